@@ -1,0 +1,111 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run_tests.py : Run test targets and summarize the verdicts
+# =============================================================================
+"""Runs each make target, reads the per-test verdict lines it prints and closes
+with one 'N passed, N failed' line.  A test listed in dv/known_issues.tsv may
+fail without failing the run; every other failure, a crash, a time-out or a
+target that reports no verdict at all fails the run."""
+
+import argparse
+import concurrent.futures
+import pathlib
+import re
+import subprocess
+import sys
+import time
+
+VERDICT = re.compile(r"^\s*(?:TEST\s+)?(PASS|FAIL)\s*[:\s]\s*([A-Za-z0-9_.\-/]+)")
+SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed")
+
+
+def known_issues(path):
+    known = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                name, _, reason = line.partition("\t")
+                known[name.strip()] = reason.strip()
+    return known
+
+
+def run_target(target, build_dir, timeout):
+    log_dir = build_dir / "logs"
+    log_dir.mkdir(parents=True, exist_ok=True)
+    log = log_dir / f"{target}.log"
+    start = time.time()
+    try:
+        proc = subprocess.run(["make", "--no-print-directory", target, f"BUILD_DIR={build_dir}"],
+                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, timeout=timeout)
+        out, code = proc.stdout, proc.returncode
+    except subprocess.TimeoutExpired as exc:
+        out = (exc.stdout or b"").decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
+        out += f"\nTIMEOUT after {timeout} s\n"
+        code = -1
+    log.write_text(out)
+    verdicts = []
+    summary = None
+    for line in out.splitlines():
+        match = VERDICT.match(line)
+        if match:
+            verdicts.append((match.group(2), match.group(1)))
+        match = SUMMARY.match(line)
+        if match:
+            summary = (int(match.group(1)), int(match.group(2)))
+    return target, code, verdicts, summary, time.time() - start, log
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("targets", nargs="+")
+    parser.add_argument("--build-dir", default="build")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--known", default="dv/known_issues.tsv")
+    args = parser.parse_args()
+
+    build_dir = pathlib.Path(args.build_dir).resolve()
+    known = known_issues(pathlib.Path(args.known))
+    passed = failed = known_failed = 0
+    problems = []
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_target, t, build_dir, args.timeout) for t in args.targets]
+        for future in concurrent.futures.as_completed(futures):
+            target, code, verdicts, summary, seconds, log = future.result()
+            target_failed = 0
+            for name, verdict in verdicts:
+                key = f"{target}/{name}"
+                if verdict == "PASS":
+                    passed += 1
+                    if key in known:
+                        print(f"NOTE  {key} passes but is listed as a known issue")
+                elif key in known:
+                    known_failed += 1
+                    print(f"KNOWN {key}: {known[key]}")
+                else:
+                    failed += 1
+                    target_failed += 1
+                    problems.append(f"{key} (log {log})")
+            if not verdicts:
+                failed += 1
+                target_failed += 1
+                problems.append(f"{target}: no test verdict found, exit {code} (log {log})")
+            elif code != 0 and target_failed == 0 and not any(
+                    v == "FAIL" and f"{target}/{n}" in known for n, v in verdicts):
+                failed += 1
+                problems.append(f"{target}: exit {code} with no failing test named (log {log})")
+            if summary and summary[0] + summary[1] != len(verdicts):
+                print(f"NOTE  {target}: summary line counts {sum(summary)} tests, {len(verdicts)} verdicts parsed")
+            print(f"{'ok  ' if target_failed == 0 else 'FAIL'}  {target:<24} {len(verdicts):4d} tests  {seconds:7.1f} s")
+
+    for problem in problems:
+        print(f"FAILED {problem}")
+    if known_failed:
+        print(f"{known_failed} known issues failed as listed in {args.known}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
