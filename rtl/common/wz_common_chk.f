@@ -1,0 +1,1 @@
+rtl/common/wz_fifo_chk.sv

@@ -1,0 +1,230 @@
+// =============================================================================
+// wz_ram_1r1w.sv : One-read one-write RAM wrapper
+// =============================================================================
+
+// A read and a write of the same address in one cycle return the old data.
+module wz_ram_1r1w #(
+    parameter int unsigned DEPTH = 64,
+    parameter int unsigned WIDTH = 64
+) (
+    input  logic                     clk,
+    input  logic                     ram_write,
+    input  logic [$clog2(DEPTH)-1:0] ram_waddr,
+    input  logic [        WIDTH-1:0] ram_wdata,
+    input  logic                     ram_read,
+    input  logic [$clog2(DEPTH)-1:0] ram_raddr,
+    output logic [        WIDTH-1:0] ram_rdata
+);
+
+  if (DEPTH < 2) begin : g_depth_error
+    $error("wz_ram_1r1w: DEPTH %0d below 2", DEPTH);
+  end
+
+`ifdef WZ_ASAP7_MACROS
+
+  // ===========================================================================
+  // ASAP7 fakeregfile tiling
+  // ===========================================================================
+
+  typedef enum int unsigned {
+    Regfile128x64,
+    Regfile64x64,
+    Regfile32x46,
+    RegfileKinds
+  } regfile_kind_e;
+
+  localparam int unsigned MaxMacros = 64;
+
+  // Shapes and footprints in 10 nm units, with a 5 um margin on every side to favor fewer macros
+  function automatic int unsigned macro_depth(input regfile_kind_e kind);
+    case (kind)
+      Regfile128x64: return 128;
+      Regfile64x64:  return 64;
+      default:       return 32;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_width(input regfile_kind_e kind);
+    case (kind)
+      Regfile128x64: return 64;
+      Regfile64x64:  return 64;
+      default:       return 46;
+    endcase
+  endfunction
+
+  function automatic longint unsigned macro_area(input regfile_kind_e kind);
+    case (kind)
+      Regfile128x64: return longint'(836 + 1000) * longint'(3360 + 1000);
+      Regfile64x64:  return longint'(836 + 1000) * longint'(2800 + 1000);
+      default:       return longint'(608 + 1000) * longint'(1680 + 1000);
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_count(input regfile_kind_e kind);
+    return ((DEPTH + macro_depth(kind) - 1) / macro_depth(kind)) *
+        ((WIDTH + macro_width(kind) - 1) / macro_width(kind));
+  endfunction
+
+  // Smallest total footprint within the macro count limit
+  function automatic regfile_kind_e pick_kind();
+    regfile_kind_e   best;
+    longint unsigned best_area;
+    best = Regfile128x64;
+    best_area = '1;
+    for (int unsigned kind = 0; kind < RegfileKinds; kind++) begin
+      if (macro_count(
+              regfile_kind_e'(kind)
+          ) <= MaxMacros && longint'(macro_count(
+              regfile_kind_e'(kind)
+          )) * macro_area(
+              regfile_kind_e'(kind)
+          ) < best_area) begin
+        best = regfile_kind_e'(kind);
+        best_area = longint'(macro_count(regfile_kind_e'(kind))) * macro_area(regfile_kind_e'(kind));
+      end
+    end
+    return best;
+  endfunction
+
+  localparam regfile_kind_e Kind = pick_kind();
+  localparam int unsigned MacroDepth = macro_depth(Kind);
+  localparam int unsigned MacroWidth = macro_width(Kind);
+  localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+  localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
+  localparam int unsigned Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+
+  if (Rows * Cols > MaxMacros) begin : g_shape_error
+    $error("wz_ram_1r1w: %0dx%0d needs more than %0d macros", DEPTH, WIDTH, MaxMacros);
+  end
+
+  logic [               31:0]                      waddr_full;
+  logic [               31:0]                      raddr_full;
+  logic [     MacroAddrW-1:0]                      macro_waddr;
+  logic [     MacroAddrW-1:0]                      macro_raddr;
+  logic [           Rows-1:0]                      row_write;
+  logic [           Rows-1:0]                      row_read;
+  logic [Cols*MacroWidth-1:0]                      wdata_pad;
+  logic [           Rows-1:0][Cols*MacroWidth-1:0] row_rdata;
+  logic [           RowW-1:0]                      read_row_q;
+  logic                                            read_done_q;
+  logic [          WIDTH-1:0]                      rdata_hold_q;
+
+  assign waddr_full  = 32'(ram_waddr);
+  assign raddr_full  = 32'(ram_raddr);
+  assign macro_waddr = waddr_full[MacroAddrW-1:0];
+  assign macro_raddr = raddr_full[MacroAddrW-1:0];
+  assign wdata_pad   = (Cols * MacroWidth)'(ram_wdata);
+
+  // Macro output is not specified between reads, so the last read is held here
+  always_ff @(posedge clk) begin
+    read_done_q <= ram_read;
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_read) begin
+      read_row_q <= RowW'(raddr_full >> MacroAddrW);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_done_q) begin
+      rdata_hold_q <= row_rdata[read_row_q][WIDTH-1:0];
+    end
+  end
+
+  assign ram_rdata = read_done_q ? row_rdata[read_row_q][WIDTH-1:0] : rdata_hold_q;
+
+  // Both ports share the clock. The macro is taken to read before it writes on a collision.
+  for (genvar r = 0; r < Rows; r++) begin : g_row
+    assign row_write[r] = ram_write && ((waddr_full >> MacroAddrW) == r);
+    assign row_read[r]  = ram_read && ((raddr_full >> MacroAddrW) == r);
+
+    for (genvar c = 0; c < Cols; c++) begin : g_col
+      if (Kind == Regfile128x64) begin : g_macro
+        fakeregfile_128x64 u_macro (
+            .rclk     (clk),
+            .wclk     (clk),
+            .ren_in   (row_read[r]),
+            .wen_in   (row_write[r]),
+            .raddr_in (macro_raddr),
+            .waddr_in (macro_waddr),
+            .wdata_in (wdata_pad[c*MacroWidth+:MacroWidth]),
+            .wmask_in ({MacroWidth{1'b1}}),
+            .rdata_out(row_rdata[r][c*MacroWidth+:MacroWidth])
+        );
+      end else if (Kind == Regfile64x64) begin : g_macro
+        fakeregfile_64x64 u_macro (
+            .rclk     (clk),
+            .wclk     (clk),
+            .ren_in   (row_read[r]),
+            .wen_in   (row_write[r]),
+            .raddr_in (macro_raddr),
+            .waddr_in (macro_waddr),
+            .wdata_in (wdata_pad[c*MacroWidth+:MacroWidth]),
+            .wmask_in ({MacroWidth{1'b1}}),
+            .rdata_out(row_rdata[r][c*MacroWidth+:MacroWidth])
+        );
+      end else begin : g_macro
+        fakeregfile_32x46 u_macro (
+            .rclk     (clk),
+            .wclk     (clk),
+            .ren_in   (row_read[r]),
+            .wen_in   (row_write[r]),
+            .raddr_in (macro_raddr),
+            .waddr_in (macro_waddr),
+            .wdata_in (wdata_pad[c*MacroWidth+:MacroWidth]),
+            .wmask_in ({MacroWidth{1'b1}}),
+            .rdata_out(row_rdata[r][c*MacroWidth+:MacroWidth])
+        );
+      end
+    end
+  end
+
+`else
+
+  // ===========================================================================
+  // Behavioral model
+  // ===========================================================================
+
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (ram_write) begin
+      mem[ram_waddr] <= ram_wdata;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_read) begin
+      ram_rdata <= mem[ram_raddr];
+    end
+  end
+
+  // Testbench access by hierarchical call
+  function automatic void inject_error(input int unsigned addr, input logic [WIDTH-1:0] flip_mask);
+    if (addr < DEPTH) begin
+      mem[addr] = mem[addr] ^ flip_mask;
+    end else begin
+      $error("%m: inject_error address %0d outside %0d words", addr, DEPTH);
+    end
+  endfunction
+
+  function automatic logic [WIDTH-1:0] peek(input int unsigned addr);
+    if (addr >= DEPTH) begin
+      $error("%m: peek address %0d outside %0d words", addr, DEPTH);
+    end
+    return mem[addr];
+  endfunction
+
+  function automatic void poke(input int unsigned addr, input logic [WIDTH-1:0] value);
+    if (addr < DEPTH) begin
+      mem[addr] = value;
+    end else begin
+      $error("%m: poke address %0d outside %0d words", addr, DEPTH);
+    end
+  endfunction
+
+`endif
+
+endmodule

@@ -1,0 +1,288 @@
+// =============================================================================
+// wz_ram_sp.sv : Single-port RAM wrapper
+// =============================================================================
+
+module wz_ram_sp #(
+    parameter int unsigned DEPTH = 256,
+    parameter int unsigned WIDTH = 64
+) (
+    input  logic                     clk,
+    input  logic                     ram_en,
+    input  logic                     ram_write,
+    input  logic [$clog2(DEPTH)-1:0] ram_addr,
+    input  logic [        WIDTH-1:0] ram_wdata,
+    output logic [        WIDTH-1:0] ram_rdata
+);
+
+  if (DEPTH < 2) begin : g_depth_error
+    $error("wz_ram_sp: DEPTH %0d below 2", DEPTH);
+  end
+
+`ifdef WZ_ASAP7_MACROS
+
+  // ===========================================================================
+  // ASAP7 fakeram tiling
+  // ===========================================================================
+
+  typedef enum int unsigned {
+    Macro256x256,
+    Macro64x256,
+    Macro256x32,
+    Macro2048x39,
+    Macro128x64,
+    Macro256x34,
+    Macro64x21,
+    Macro64x25,
+    Macro64x28,
+    MacroKinds
+  } macro_kind_e;
+
+  localparam int unsigned MaxMacros = 64;
+
+  // Shapes and footprints in 10 nm units, with a 5 um margin on every side to favor fewer macros
+  function automatic int unsigned macro_depth(input macro_kind_e kind);
+    case (kind)
+      Macro256x256: return 256;
+      Macro64x256:  return 64;
+      Macro256x32:  return 256;
+      Macro2048x39: return 2048;
+      Macro128x64:  return 128;
+      Macro256x34:  return 256;
+      default:      return 64;
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_width(input macro_kind_e kind);
+    case (kind)
+      Macro256x256: return 256;
+      Macro64x256:  return 256;
+      Macro256x32:  return 32;
+      Macro2048x39: return 39;
+      Macro128x64:  return 64;
+      Macro256x34:  return 34;
+      Macro64x21:   return 21;
+      Macro64x25:   return 25;
+      default:      return 28;
+    endcase
+  endfunction
+
+  function automatic longint unsigned macro_area(input macro_kind_e kind);
+    case (kind)
+      Macro256x256: return longint'(3325 + 1000) * longint'(8400 + 1000);
+      Macro64x256:  return longint'(3325 + 1000) * longint'(4680 + 1000);
+      Macro256x32:  return longint'(836 + 1000) * longint'(4200 + 1000);
+      Macro2048x39: return longint'(2033 + 1000) * longint'(16660 + 1000);
+      Macro128x64:  return longint'(1672 + 1000) * longint'(2160 + 1000);
+      Macro256x34:  return longint'(893 + 1000) * longint'(4200 + 1000);
+      Macro64x21:   return longint'(551 + 1000) * longint'(1120 + 1000);
+      Macro64x25:   return longint'(1311 + 1000) * longint'(600 + 1000);
+      default:      return longint'(1463 + 1000) * longint'(600 + 1000);
+    endcase
+  endfunction
+
+  function automatic int unsigned macro_count(input macro_kind_e kind);
+    return ((DEPTH + macro_depth(kind) - 1) / macro_depth(kind)) *
+        ((WIDTH + macro_width(kind) - 1) / macro_width(kind));
+  endfunction
+
+  // Smallest total footprint within the macro count limit
+  function automatic macro_kind_e pick_kind();
+    macro_kind_e best;
+    longint unsigned best_area;
+    best = Macro256x256;
+    best_area = '1;
+    for (int unsigned kind = 0; kind < MacroKinds; kind++) begin
+      if (macro_count(
+              macro_kind_e'(kind)
+          ) <= MaxMacros && longint'(macro_count(
+              macro_kind_e'(kind)
+          )) * macro_area(
+              macro_kind_e'(kind)
+          ) < best_area) begin
+        best = macro_kind_e'(kind);
+        best_area = longint'(macro_count(macro_kind_e'(kind))) * macro_area(macro_kind_e'(kind));
+      end
+    end
+    return best;
+  endfunction
+
+  localparam macro_kind_e Kind = pick_kind();
+  localparam int unsigned MacroDepth = macro_depth(Kind);
+  localparam int unsigned MacroWidth = macro_width(Kind);
+  localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+  localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
+  localparam int unsigned Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
+  localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+
+  if (Rows * Cols > MaxMacros) begin : g_shape_error
+    $error("wz_ram_sp: %0dx%0d needs more than %0d macros", DEPTH, WIDTH, MaxMacros);
+  end
+
+  logic [               31:0]                      addr_full;
+  logic [     MacroAddrW-1:0]                      macro_addr;
+  logic [           Rows-1:0]                      row_enable;
+  logic [Cols*MacroWidth-1:0]                      wdata_pad;
+  logic [           Rows-1:0][Cols*MacroWidth-1:0] row_rdata;
+  logic [           RowW-1:0]                      read_row_q;
+  logic                                            read_done_q;
+  logic [          WIDTH-1:0]                      rdata_hold_q;
+
+  assign addr_full  = 32'(ram_addr);
+  assign macro_addr = addr_full[MacroAddrW-1:0];
+  assign wdata_pad  = (Cols * MacroWidth)'(ram_wdata);
+
+  // Macro output changes on every access, so the last read is held here
+  always_ff @(posedge clk) begin
+    read_done_q <= ram_en && !ram_write;
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_en && !ram_write) begin
+      read_row_q <= RowW'(addr_full >> MacroAddrW);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_done_q) begin
+      rdata_hold_q <= row_rdata[read_row_q][WIDTH-1:0];
+    end
+  end
+
+  assign ram_rdata = read_done_q ? row_rdata[read_row_q][WIDTH-1:0] : rdata_hold_q;
+
+  for (genvar r = 0; r < Rows; r++) begin : g_row
+    assign row_enable[r] = ram_en && ((addr_full >> MacroAddrW) == r);
+
+    for (genvar c = 0; c < Cols; c++) begin : g_col
+      if (Kind == Macro256x256) begin : g_macro
+        fakeram7_256x256 u_macro (
+            .clk    (clk),
+            .ce_in  (row_enable[r]),
+            .we_in  (ram_write),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
+            .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
+        );
+      end else if (Kind == Macro64x256) begin : g_macro
+        fakeram7_64x256 u_macro (
+            .clk    (clk),
+            .ce_in  (row_enable[r]),
+            .we_in  (ram_write),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
+            .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
+        );
+      end else if (Kind == Macro256x32) begin : g_macro
+        fakeram7_256x32 u_macro (
+            .clk    (clk),
+            .ce_in  (row_enable[r]),
+            .we_in  (ram_write),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
+            .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
+        );
+      end else if (Kind == Macro2048x39) begin : g_macro
+        fakeram7_2048x39 u_macro (
+            .clk    (clk),
+            .ce_in  (row_enable[r]),
+            .we_in  (ram_write),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
+            .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
+        );
+      end else if (Kind == Macro128x64) begin : g_macro
+        fakeram7_128x64 u_macro (
+            .clk    (clk),
+            .ce_in  (row_enable[r]),
+            .we_in  (ram_write),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
+            .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
+        );
+      end else if (Kind == Macro256x34) begin : g_macro
+        fakeram7_256x34 u_macro (
+            .clk    (clk),
+            .ce_in  (row_enable[r]),
+            .we_in  (ram_write),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
+            .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
+        );
+      end else if (Kind == Macro64x21) begin : g_macro
+        fakeram7_64x21 u_macro (
+            .clk    (clk),
+            .ce_in  (row_enable[r]),
+            .we_in  (ram_write),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
+            .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
+        );
+      end else if (Kind == Macro64x25) begin : g_macro
+        fakeram7_64x25 u_macro (
+            .clk    (clk),
+            .ce_in  (row_enable[r]),
+            .we_in  (ram_write),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
+            .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
+        );
+      end else begin : g_macro
+        fakeram7_64x28 u_macro (
+            .clk    (clk),
+            .ce_in  (row_enable[r]),
+            .we_in  (ram_write),
+            .addr_in(macro_addr),
+            .wd_in  (wdata_pad[c*MacroWidth+:MacroWidth]),
+            .rd_out (row_rdata[r][c*MacroWidth+:MacroWidth])
+        );
+      end
+    end
+  end
+
+`else
+
+  // ===========================================================================
+  // Behavioral model
+  // ===========================================================================
+
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (ram_en && ram_write) begin
+      mem[ram_addr] <= ram_wdata;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ram_en && !ram_write) begin
+      ram_rdata <= mem[ram_addr];
+    end
+  end
+
+  // Testbench access by hierarchical call
+  function automatic void inject_error(input int unsigned addr, input logic [WIDTH-1:0] flip_mask);
+    if (addr < DEPTH) begin
+      mem[addr] = mem[addr] ^ flip_mask;
+    end else begin
+      $error("%m: inject_error address %0d outside %0d words", addr, DEPTH);
+    end
+  endfunction
+
+  function automatic logic [WIDTH-1:0] peek(input int unsigned addr);
+    if (addr >= DEPTH) begin
+      $error("%m: peek address %0d outside %0d words", addr, DEPTH);
+    end
+    return mem[addr];
+  endfunction
+
+  function automatic void poke(input int unsigned addr, input logic [WIDTH-1:0] value);
+    if (addr < DEPTH) begin
+      mem[addr] = value;
+    end else begin
+      $error("%m: poke address %0d outside %0d words", addr, DEPTH);
+    end
+  endfunction
+
+`endif
+
+endmodule
