@@ -1,0 +1,1 @@
+rtl/mem/wz_mem_if_chk.sv

@@ -1,0 +1,492 @@
+// =============================================================================
+// wz_mem_rd.sv : Read requests, AR bursts and read data steering
+// =============================================================================
+
+module wz_mem_rd
+  import wz_pkg::*;
+#(
+    parameter int unsigned CLIENTS = 3
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  wz_surface_t   [  SURFACES-1:0] front_all_surface,
+    input  logic          [   CLIENTS-1:0] client_rd_valid,
+    output logic          [   CLIENTS-1:0] client_rd_ready,
+    input  wz_mem_req_t   [   CLIENTS-1:0] client_rd_req,
+    output logic          [   CLIENTS-1:0] client_rdata_valid,
+    output wz_mem_rdata_t                  client_rdata,
+    output logic          [  AXI_ID_W-1:0] m_axi_arid,
+    output logic          [    ADDR_W-1:0] m_axi_araddr,
+    output logic          [ AXI_LEN_W-1:0] m_axi_arlen,
+    output logic                           m_axi_arvalid,
+    input  logic                           m_axi_arready,
+    input  logic          [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic          [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic          [           1:0] m_axi_rresp,
+    input  logic                           m_axi_rlast,
+    input  logic                           m_axi_rvalid,
+    output logic                           m_axi_rready,
+    output logic                           rd_fault_valid,
+    input  logic                           rd_fault_ready,
+    output wz_fault_rec_t                  rd_fault,
+    output logic                           rd_beat_done,
+    output logic                           rd_idle
+);
+
+  localparam int unsigned Ids = 1 << AXI_ID_W;
+  localparam int unsigned Slots = 2;
+  localparam int unsigned ClientW = $clog2(CLIENTS);
+  localparam int unsigned BeatW = MEM_BEAT_IDX_W;
+  localparam int unsigned MaxBurst = 16;
+  localparam int unsigned FaultDepth = 8;
+  localparam int unsigned FaultCountW = $clog2(FaultDepth + 1);
+  localparam int unsigned FaultHeadroom = 4;
+  localparam int unsigned BurstBytesLog2 = 9;
+
+  // Address table entry, one per outstanding request
+  typedef struct packed {
+    logic [ADDR_W-1:0]       addr;
+    logic                    half;
+    logic [SURF_IDX_W-1:0]   surface;
+    logic [TILE_COORD_W-1:0] tile_x;
+    logic [TILE_COORD_W-1:0] tile_y;
+  } rd_info_t;
+
+  localparam int unsigned InfoW = $bits(rd_info_t);
+
+  // IDs 0-31 depth cache, 32-47 tile table, 48-63 HiZ
+  function automatic logic [ClientW-1:0] client_of(input logic [1:0] id_high);
+    if (!id_high[1]) return ClientW'(0);
+    if (!id_high[0]) return ClientW'(1);
+    return ClientW'(2);
+  endfunction
+
+  logic active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Per-ID request tracker, two requests deep
+  // ===========================================================================
+
+  logic        [       Ids-1:0][Slots-1:0]            slot_valid_q;
+  logic        [       Ids-1:0][Slots-1:0][BeatW-1:0] slot_first_q;
+  logic        [       Ids-1:0][Slots-1:0][  BeatW:0] slot_beats_q;
+  logic        [       Ids-1:0]                       head_q;
+  logic        [       Ids-1:0][  BeatW:0]            received_q;
+  logic        [       Ids-1:0][      2:0]            bursts_q;
+  logic        [       Ids-1:0]                       burst_error_q;
+
+  logic                                               push_valid;
+  logic        [  AXI_ID_W-1:0]                       push_id;
+  logic                                               push_slot;
+  wz_mem_req_t                                        push_req;
+
+  logic                                               r0_valid_q;
+  logic        [  AXI_ID_W-1:0]                       r0_id_q;
+  logic        [AXI_DATA_W-1:0]                       r0_data_q;
+  logic                                               r0_error_q;
+  logic                                               r0_resp_decerr_q;
+  logic                                               r0_last_q;
+
+  logic                                               r0_known;
+  logic                                               r0_head;
+  logic        [     BeatW-1:0]                       r0_beat;
+  logic                                               r0_finish;
+  logic                                               r0_log_fault;
+
+  assign r0_head      = head_q[r0_id_q];
+  assign r0_known     = slot_valid_q[r0_id_q][r0_head];
+  assign r0_beat      = slot_first_q[r0_id_q][r0_head] + BeatW'(received_q[r0_id_q]);
+  assign r0_finish    = (received_q[r0_id_q] + 1'b1) == slot_beats_q[r0_id_q][r0_head];
+  assign r0_log_fault = r0_valid_q && r0_known && r0_error_q && !burst_error_q[r0_id_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_valid_q  <= '0;
+      head_q        <= '0;
+      received_q    <= '0;
+      bursts_q      <= '0;
+      burst_error_q <= '0;
+    end else begin
+      // Read data of the head request
+      if (r0_valid_q && r0_known) begin
+        if (r0_finish) begin
+          slot_valid_q[r0_id_q][r0_head] <= 1'b0;
+          head_q[r0_id_q]                <= !r0_head;
+          received_q[r0_id_q]            <= '0;
+          bursts_q[r0_id_q]              <= '0;
+          burst_error_q[r0_id_q]         <= 1'b0;
+        end else begin
+          received_q[r0_id_q] <= received_q[r0_id_q] + 1'b1;
+          if (r0_last_q) begin
+            bursts_q[r0_id_q]      <= bursts_q[r0_id_q] + 1'b1;
+            burst_error_q[r0_id_q] <= 1'b0;
+          end else if (r0_error_q) begin
+            burst_error_q[r0_id_q] <= 1'b1;
+          end
+        end
+      end
+
+      // New request in the free slot
+      if (push_valid) begin
+        slot_valid_q[push_id][push_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (push_valid) begin
+      slot_first_q[push_id][push_slot] <= push_req.first_beat;
+      slot_beats_q[push_id][push_slot] <= push_req.beats;
+    end
+  end
+
+  // ===========================================================================
+  // Client arbitration, round robin
+  // ===========================================================================
+
+  logic [ClientW-1:0] rr_next_q;
+  logic [CLIENTS-1:0] eligible;
+  logic               grant_valid;
+  logic [ClientW-1:0] grant;
+  logic               addr_in_ready;
+
+  always_comb begin
+    for (int c = 0; c < CLIENTS; c++) begin
+      eligible[c] = client_rd_valid[c] && !(&slot_valid_q[client_rd_req[c].id]);
+    end
+  end
+
+  always_comb begin
+    grant_valid = 1'b0;
+    grant       = '0;
+    for (int step = CLIENTS - 1; step >= 0; step--) begin
+      logic [ClientW:0] candidate;
+      candidate = {1'b0, rr_next_q} + (ClientW + 1)'(step);
+      if (candidate >= (ClientW + 1)'(CLIENTS)) begin
+        candidate = candidate - (ClientW + 1)'(CLIENTS);
+      end
+      if (eligible[candidate[ClientW-1:0]]) begin
+        grant_valid = 1'b1;
+        grant       = candidate[ClientW-1:0];
+      end
+    end
+  end
+
+  assign push_valid = active_q && grant_valid && addr_in_ready;
+  assign push_req   = client_rd_req[grant];
+  assign push_id    = push_req.id;
+  assign push_slot  = slot_valid_q[push_id][head_q[push_id]] ? !head_q[push_id] : head_q[push_id];
+
+  always_comb begin
+    client_rd_ready = '0;
+    client_rd_ready[grant] = push_valid;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_next_q <= '0;
+    end else if (push_valid) begin
+      rr_next_q <= (grant == ClientW'(CLIENTS - 1)) ? '0 : grant + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Address generation
+  // ===========================================================================
+
+  logic                     addr_out_valid;
+  logic                     addr_out_ready;
+  /* verilator lint_off UNUSEDSIGNAL */  // object and first beat are used up by the address stage
+  wz_mem_req_t              addr_out_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                     addr_out_slot;
+  logic        [ADDR_W-1:0] addr_out_addr;
+  logic                     addr_out_half;
+  logic                     addr_busy;
+
+  wz_mem_addr #(
+      .TAG_BITS(1)
+  ) u_addr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .front_all_surface(front_all_surface),
+      .addr_in_valid    (push_valid),
+      .addr_in_ready    (addr_in_ready),
+      .addr_in_req      (push_req),
+      .addr_in_tag      (push_slot),
+      .addr_out_valid   (addr_out_valid),
+      .addr_out_ready   (addr_out_ready),
+      .addr_out_req     (addr_out_req),
+      .addr_out_tag     (addr_out_slot),
+      .addr_out_addr    (addr_out_addr),
+      .addr_out_half    (addr_out_half),
+      .addr_busy        (addr_busy)
+  );
+
+  // ===========================================================================
+  // Request address table
+  // ===========================================================================
+
+  rd_info_t info_wdata;
+  rd_info_t info_rdata;
+  logic     info_write;
+
+  assign info_write         = addr_out_valid && addr_out_ready;
+  assign info_wdata.addr    = addr_out_addr;
+  assign info_wdata.half    = addr_out_half;
+  assign info_wdata.surface = addr_out_req.surface;
+  assign info_wdata.tile_x  = addr_out_req.tile_x;
+  assign info_wdata.tile_y  = addr_out_req.tile_y;
+
+  wz_ram_1r1w #(
+      .DEPTH(Ids * Slots),
+      .WIDTH(InfoW)
+  ) u_info_ram (
+      .clk      (clk),
+      .ram_write(info_write),
+      .ram_waddr({addr_out_req.id, addr_out_slot}),
+      .ram_wdata(info_wdata),
+      .ram_read (r0_valid_q),
+      .ram_raddr({r0_id_q, r0_head}),
+      .ram_rdata(info_rdata)
+  );
+
+  // ===========================================================================
+  // Burst splitter
+  // ===========================================================================
+
+  logic                split_valid_q;
+  logic [AXI_ID_W-1:0] split_id_q;
+  logic [  ADDR_W-1:0] split_addr_q;
+  logic [     BeatW:0] split_left_q;
+  logic [   BeatW+1:0] split_to_page;
+  logic [     BeatW:0] split_len;
+  logic                split_emit;
+  logic                split_done;
+  logic                ar_in_ready;
+
+  // Beats up to the next 4 KB boundary
+  assign split_to_page = (BeatW + 2)'(128) - (BeatW + 2)'(split_addr_q[11:5]);
+
+  always_comb begin
+    split_len = split_left_q;
+    if (split_len > (BeatW + 1)'(MaxBurst)) begin
+      split_len = (BeatW + 1)'(MaxBurst);
+    end
+    if ((BeatW + 2)'(split_len) > split_to_page) begin
+      split_len = split_to_page[BeatW:0];
+    end
+  end
+
+  assign split_emit     = split_valid_q && ar_in_ready;
+  assign split_done     = split_emit && (split_len == split_left_q);
+  assign addr_out_ready = !split_valid_q || split_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_valid_q <= 1'b0;
+    end else if (addr_out_ready) begin
+      split_valid_q <= addr_out_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (addr_out_ready && addr_out_valid) begin
+      split_id_q   <= addr_out_req.id;
+      split_addr_q <= addr_out_addr;
+      split_left_q <= addr_out_req.beats;
+    end else if (split_emit) begin
+      split_addr_q <= split_addr_q + ADDR_W'({split_len, 5'b00000});
+      split_left_q <= split_left_q - split_len;
+    end
+  end
+
+  // AR channel register
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]  id;
+    logic [ADDR_W-1:0]    addr;
+    logic [AXI_LEN_W-1:0] len;
+  } ar_entry_t;
+
+  ar_entry_t ar_in;
+  ar_entry_t ar_out;
+  logic [1:0] ar_count;
+
+  assign ar_in.id   = split_id_q;
+  assign ar_in.addr = split_addr_q;
+  assign ar_in.len  = AXI_LEN_W'(split_len - 1'b1);
+
+  wz_fifo #(
+      .WIDTH($bits(ar_entry_t)),
+      .DEPTH(2)
+  ) u_ar_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (split_valid_q),
+      .fifo_in_ready (ar_in_ready),
+      .fifo_in_data  (ar_in),
+      .fifo_out_valid(m_axi_arvalid),
+      .fifo_out_ready(m_axi_arready),
+      .fifo_out_data (ar_out),
+      .fifo_count    (ar_count)
+  );
+
+  assign m_axi_arid   = ar_out.id;
+  assign m_axi_araddr = ar_out.addr;
+  assign m_axi_arlen  = ar_out.len;
+
+  // ===========================================================================
+  // Read data
+  // ===========================================================================
+
+  logic                   rready_q;
+  logic [FaultCountW-1:0] fault_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rready_q <= 1'b0;
+    end else begin
+      rready_q <= (fault_count <= FaultCountW'(FaultHeadroom));
+    end
+  end
+
+  assign m_axi_rready = rready_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r0_valid_q <= 1'b0;
+    end else begin
+      r0_valid_q <= m_axi_rvalid && rready_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (m_axi_rvalid && rready_q) begin
+      r0_id_q          <= m_axi_rid;
+      r0_data_q        <= m_axi_rdata;
+      r0_error_q       <= m_axi_rresp[1];
+      r0_resp_decerr_q <= m_axi_rresp[0];
+      r0_last_q        <= m_axi_rlast;
+    end
+  end
+
+  // Stage 1: tracker lookup done, address table read under way
+  logic                  r1_valid_q;
+  logic [  AXI_ID_W-1:0] r1_id_q;
+  logic [AXI_DATA_W-1:0] r1_data_q;
+  logic [     BeatW-1:0] r1_beat_q;
+  logic                  r1_error_q;
+  logic                  r1_decerr_q;
+  logic                  r1_log_fault_q;
+  logic [           2:0] r1_bursts_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      r1_valid_q     <= 1'b0;
+      r1_log_fault_q <= 1'b0;
+    end else begin
+      r1_valid_q     <= r0_valid_q && r0_known;
+      r1_log_fault_q <= r0_log_fault;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r0_valid_q) begin
+      r1_id_q     <= r0_id_q;
+      r1_data_q   <= r0_data_q;
+      r1_beat_q   <= r0_beat;
+      r1_error_q  <= r0_error_q;
+      r1_decerr_q <= r0_resp_decerr_q;
+      r1_bursts_q <= bursts_q[r0_id_q];
+    end
+  end
+
+  // Stage 2: line rotated into place, steered by ID
+  logic          [CLIENTS-1:0] out_valid_q;
+  wz_mem_rdata_t               out_rdata_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= '0;
+    end else begin
+      out_valid_q <= '0;
+      if (r1_valid_q) begin
+        out_valid_q[client_of(r1_id_q[AXI_ID_W-1-:2])] <= 1'b1;
+      end
+    end
+  end
+
+  // A tile-state line in the upper half of its beat is moved down
+  always_ff @(posedge clk) begin
+    if (r1_valid_q) begin
+      out_rdata_q.id    <= r1_id_q;
+      out_rdata_q.beat  <= r1_beat_q;
+      out_rdata_q.data  <= info_rdata.half ? {r1_data_q[127:0], r1_data_q[255:128]} : r1_data_q;
+      out_rdata_q.error <= r1_error_q;
+    end
+  end
+
+  assign client_rdata_valid = out_valid_q;
+  assign client_rdata       = out_rdata_q;
+  assign rd_beat_done       = r0_valid_q;
+
+  // ===========================================================================
+  // Fault records, one per burst with an error response
+  // ===========================================================================
+
+  wz_fault_rec_t fault_in;
+  logic          fault_in_ready;
+
+  assign fault_in.cause    = r1_decerr_q ? FAULT_AXI_DECERR : FAULT_AXI_SLVERR;
+  assign fault_in.addr     = info_rdata.addr + ADDR_W'({r1_bursts_q, {BurstBytesLog2{1'b0}}});
+  assign fault_in.surface  = info_rdata.surface;
+  assign fault_in.tile_x   = info_rdata.tile_x;
+  assign fault_in.tile_y   = info_rdata.tile_y;
+  assign fault_in.draw_idx = '0;
+
+  wz_fifo #(
+      .WIDTH($bits(wz_fault_rec_t)),
+      .DEPTH(FaultDepth)
+  ) u_fault_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (r1_log_fault_q),
+      .fifo_in_ready (fault_in_ready),
+      .fifo_in_data  (fault_in),
+      .fifo_out_valid(rd_fault_valid),
+      .fifo_out_ready(rd_fault_ready),
+      .fifo_out_data (rd_fault),
+      .fifo_count    (fault_count)
+  );
+
+  // ===========================================================================
+  // Idle
+  // ===========================================================================
+
+  logic tracker_empty_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracker_empty_q <= 1'b1;
+    end else begin
+      tracker_empty_q <= (slot_valid_q == '0) && !push_valid;
+    end
+  end
+
+  assign rd_idle = tracker_empty_q && !push_valid && !addr_busy && !split_valid_q && (ar_count == '0) && !r0_valid_q &&
+      !r1_valid_q && (out_valid_q == '0) && (fault_count == '0);
+
+  /* verilator lint_off UNUSEDSIGNAL */  // kept for the bound checker
+  logic unused_fault_in_ready;
+  assign unused_fault_in_ready = fault_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

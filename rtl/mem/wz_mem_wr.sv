@@ -1,0 +1,664 @@
+// =============================================================================
+// wz_mem_wr.sv : Write requests, merging, AW/W bursts and responses
+// =============================================================================
+
+// A tile-state write is one beat of which the client fills bytes [15:0]. The two lines
+// that share a beat are merged into one full-strobe write when they arrive together.
+module wz_mem_wr
+  import wz_pkg::*;
+#(
+    parameter int unsigned CLIENTS = 3
+) (
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  wz_surface_t   [  SURFACES-1:0] front_all_surface,
+    input  logic          [   CLIENTS-1:0] client_wr_valid,
+    output logic          [   CLIENTS-1:0] client_wr_ready,
+    input  wz_mem_req_t   [   CLIENTS-1:0] client_wr_req,
+    input  logic          [   CLIENTS-1:0] client_wdata_valid,
+    output logic          [   CLIENTS-1:0] client_wdata_ready,
+    input  wz_mem_wdata_t [   CLIENTS-1:0] client_wdata,
+    output logic          [   CLIENTS-1:0] client_wresp_valid,
+    output wz_mem_wresp_t                  client_wresp,
+    output logic          [  AXI_ID_W-1:0] m_axi_awid,
+    output logic          [    ADDR_W-1:0] m_axi_awaddr,
+    output logic          [ AXI_LEN_W-1:0] m_axi_awlen,
+    output logic                           m_axi_awvalid,
+    input  logic                           m_axi_awready,
+    output logic          [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic          [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                           m_axi_wlast,
+    output logic                           m_axi_wvalid,
+    input  logic                           m_axi_wready,
+    input  logic          [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic          [           1:0] m_axi_bresp,
+    input  logic                           m_axi_bvalid,
+    output logic                           m_axi_bready,
+    output logic                           wr_fault_valid,
+    input  logic                           wr_fault_ready,
+    output wz_fault_rec_t                  wr_fault,
+    output logic                           wr_idle
+);
+
+  localparam int unsigned Ids = 1 << AXI_ID_W;
+  localparam int unsigned ClientW = $clog2(CLIENTS);
+  localparam int unsigned BeatW = MEM_BEAT_IDX_W;
+  localparam int unsigned MaxBurst = 16;
+  localparam int unsigned MergeWait = 8;
+  localparam int unsigned FaultDepth = 4;
+  localparam int unsigned FaultCountW = $clog2(FaultDepth + 1);
+  localparam int unsigned BurstBytesLog2 = 9;
+  localparam int unsigned HalfW = AXI_DATA_W / 2;
+  localparam int unsigned HalfStrbW = AXI_STRB_W / 2;
+
+  typedef struct packed {
+    logic [ADDR_W-1:0]       addr;
+    logic [SURF_IDX_W-1:0]   surface;
+    logic [TILE_COORD_W-1:0] tile_x;
+    logic [TILE_COORD_W-1:0] tile_y;
+  } wr_info_t;
+
+  // Order of write data: one record per AW burst
+  typedef struct packed {
+    logic [ClientW-1:0] client;
+    logic [4:0]         len;
+    logic               merged;
+    logic               line_write;
+    logic               half;
+  } w_order_t;
+
+  function automatic logic [ClientW-1:0] client_of(input logic [1:0] id_high);
+    if (!id_high[1]) return ClientW'(0);
+    if (!id_high[0]) return ClientW'(1);
+    return ClientW'(2);
+  endfunction
+
+  logic active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Per-ID write tracker, one request per ID
+  // ===========================================================================
+
+  logic        [     Ids-1:0]               busy_q;
+  logic        [     Ids-1:0][         2:0] issued_q;
+  logic        [     Ids-1:0][         2:0] done_q;
+  logic        [     Ids-1:0]               all_issued_q;
+  logic        [     Ids-1:0]               error_q;
+  logic        [     Ids-1:0]               partner_valid_q;
+  logic        [     Ids-1:0][AXI_ID_W-1:0] partner_id_q;
+
+  logic                                     push_valid;
+  logic        [ ClientW-1:0]               grant;
+  wz_mem_req_t                              push_req;
+
+  logic                                     emit_valid;
+  logic        [AXI_ID_W-1:0]               emit_id;
+  logic                                     emit_last;
+  logic                                     merge;
+  logic        [AXI_ID_W-1:0]               merge_partner_id;
+
+  logic                                     b1_valid_q;
+  logic                                     b1_partner_phase_q;
+  logic        [AXI_ID_W-1:0]               b1_id_q;
+  logic                                     b1_error_q;
+  logic                                     b1_decerr_q;
+  logic                                     b1_first;
+  logic                                     b1_complete;
+  logic                                     b1_error_total;
+
+  assign b1_first       = b1_valid_q && !b1_partner_phase_q;
+  assign b1_complete    = b1_first && all_issued_q[b1_id_q] && (done_q[b1_id_q] + 1'b1 == issued_q[b1_id_q]);
+  assign b1_error_total = error_q[b1_id_q] || b1_error_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q          <= '0;
+      issued_q        <= '0;
+      done_q          <= '0;
+      all_issued_q    <= '0;
+      error_q         <= '0;
+      partner_valid_q <= '0;
+    end else begin
+      // Request accepted
+      if (push_valid) begin
+        busy_q[push_req.id]          <= 1'b1;
+        issued_q[push_req.id]        <= '0;
+        done_q[push_req.id]          <= '0;
+        all_issued_q[push_req.id]    <= 1'b0;
+        error_q[push_req.id]         <= 1'b0;
+        partner_valid_q[push_req.id] <= 1'b0;
+      end
+
+      // Burst issued
+      if (emit_valid) begin
+        issued_q[emit_id] <= issued_q[emit_id] + 1'b1;
+        if (emit_last) begin
+          all_issued_q[emit_id] <= 1'b1;
+        end
+        if (merge) begin
+          partner_valid_q[emit_id]       <= 1'b1;
+          issued_q[merge_partner_id]     <= 3'd1;
+          all_issued_q[merge_partner_id] <= 1'b1;
+        end
+      end
+
+      // Write response
+      if (b1_first) begin
+        done_q[b1_id_q]  <= done_q[b1_id_q] + 1'b1;
+        error_q[b1_id_q] <= b1_error_total;
+        if (b1_complete) begin
+          busy_q[b1_id_q] <= 1'b0;
+        end
+      end
+      if (b1_valid_q && b1_partner_phase_q) begin
+        busy_q[partner_id_q[b1_id_q]] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (emit_valid && merge) begin
+      partner_id_q[emit_id] <= merge_partner_id;
+    end
+  end
+
+  // ===========================================================================
+  // Client arbitration, round robin
+  // ===========================================================================
+
+  logic [ClientW-1:0] rr_next_q;
+  logic [CLIENTS-1:0] eligible;
+  logic               grant_valid;
+  logic               addr_in_ready;
+
+  always_comb begin
+    for (int c = 0; c < CLIENTS; c++) begin
+      eligible[c] = client_wr_valid[c] && !busy_q[client_wr_req[c].id];
+    end
+  end
+
+  always_comb begin
+    grant_valid = 1'b0;
+    grant       = '0;
+    for (int step = CLIENTS - 1; step >= 0; step--) begin
+      logic [ClientW:0] candidate;
+      candidate = {1'b0, rr_next_q} + (ClientW + 1)'(step);
+      if (candidate >= (ClientW + 1)'(CLIENTS)) begin
+        candidate = candidate - (ClientW + 1)'(CLIENTS);
+      end
+      if (eligible[candidate[ClientW-1:0]]) begin
+        grant_valid = 1'b1;
+        grant       = candidate[ClientW-1:0];
+      end
+    end
+  end
+
+  assign push_valid = active_q && grant_valid && addr_in_ready;
+  assign push_req   = client_wr_req[grant];
+
+  always_comb begin
+    client_wr_ready = '0;
+    client_wr_ready[grant] = push_valid;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rr_next_q <= '0;
+    end else if (push_valid) begin
+      rr_next_q <= (grant == ClientW'(CLIENTS - 1)) ? '0 : grant + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Address generation
+  // ===========================================================================
+
+  logic                     addr_out_valid;
+  logic                     addr_out_ready;
+  /* verilator lint_off UNUSEDSIGNAL */  // first beat is used up by the address stage
+  wz_mem_req_t              addr_out_req;
+  logic                     addr_out_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [ADDR_W-1:0] addr_out_addr;
+  logic                     addr_out_half;
+  logic                     addr_busy;
+
+  wz_mem_addr #(
+      .TAG_BITS(1)
+  ) u_addr (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .front_all_surface(front_all_surface),
+      .addr_in_valid    (push_valid),
+      .addr_in_ready    (addr_in_ready),
+      .addr_in_req      (push_req),
+      .addr_in_tag      (1'b0),
+      .addr_out_valid   (addr_out_valid),
+      .addr_out_ready   (addr_out_ready),
+      .addr_out_req     (addr_out_req),
+      .addr_out_tag     (addr_out_tag),
+      .addr_out_addr    (addr_out_addr),
+      .addr_out_half    (addr_out_half),
+      .addr_busy        (addr_busy)
+  );
+
+  // ===========================================================================
+  // Request address table
+  // ===========================================================================
+
+  wr_info_t                info_wdata;
+  wr_info_t                info_rdata;
+  logic                    info_read;
+  logic     [AXI_ID_W-1:0] info_raddr;
+
+  assign info_wdata.addr    = addr_out_addr;
+  assign info_wdata.surface = addr_out_req.surface;
+  assign info_wdata.tile_x  = addr_out_req.tile_x;
+  assign info_wdata.tile_y  = addr_out_req.tile_y;
+
+  wz_ram_1r1w #(
+      .DEPTH(Ids),
+      .WIDTH($bits(wr_info_t))
+  ) u_info_ram (
+      .clk      (clk),
+      .ram_write(addr_out_valid && addr_out_ready),
+      .ram_waddr(addr_out_req.id),
+      .ram_wdata(info_wdata),
+      .ram_read (info_read),
+      .ram_raddr(info_raddr),
+      .ram_rdata(info_rdata)
+  );
+
+  // ===========================================================================
+  // Burst splitter and merge
+  // ===========================================================================
+
+  logic                split_valid_q;
+  logic [AXI_ID_W-1:0] split_id_q;
+  logic [  ADDR_W-1:0] split_addr_q;
+  logic [     BeatW:0] split_left_q;
+  logic                split_line_q;
+  logic                split_half_q;
+  logic                split_first_q;
+  logic [         3:0] split_wait_q;
+  logic [   BeatW+1:0] split_to_page;
+  logic [     BeatW:0] split_len;
+  logic                split_single_line;
+  logic                split_hold;
+  logic                split_done;
+  logic                aw_in_ready;
+  logic                order_in_ready;
+  logic                next_line;
+
+  assign split_to_page = (BeatW + 2)'(128) - (BeatW + 2)'(split_addr_q[11:5]);
+
+  always_comb begin
+    split_len = split_left_q;
+    if (split_len > (BeatW + 1)'(MaxBurst)) begin
+      split_len = (BeatW + 1)'(MaxBurst);
+    end
+    if ((BeatW + 2)'(split_len) > split_to_page) begin
+      split_len = split_to_page[BeatW:0];
+    end
+  end
+
+  // The other line of the same beat, next in line
+  assign split_single_line = split_valid_q && split_line_q && split_first_q;
+  assign next_line = addr_out_valid && (addr_out_req.obj == OBJ_TSTATE) && (addr_out_req.beats == 7'd1);
+  assign merge = split_single_line && next_line && (addr_out_addr == split_addr_q) &&
+      (addr_out_half != split_half_q);
+  assign merge_partner_id = addr_out_req.id;
+
+  // A lone line waits a few cycles for its neighbour
+  assign split_hold = split_single_line && !addr_out_valid && (split_wait_q != 4'(MergeWait));
+
+  assign emit_valid = split_valid_q && !split_hold && aw_in_ready && order_in_ready;
+  assign emit_id = split_id_q;
+  assign emit_last = merge || (split_len == split_left_q);
+  assign split_done = emit_valid && emit_last;
+  assign addr_out_ready = merge ? emit_valid : (!split_valid_q || split_done);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_valid_q <= 1'b0;
+    end else if (emit_valid && merge) begin
+      split_valid_q <= 1'b0;
+    end else if (addr_out_ready) begin
+      split_valid_q <= addr_out_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (addr_out_ready && addr_out_valid && !merge) begin
+      split_id_q    <= addr_out_req.id;
+      split_addr_q  <= addr_out_addr;
+      split_left_q  <= addr_out_req.beats;
+      split_line_q  <= (addr_out_req.obj == OBJ_TSTATE) && (addr_out_req.beats == 7'd1);
+      split_half_q  <= addr_out_half;
+      split_first_q <= 1'b1;
+      split_wait_q  <= '0;
+    end else begin
+      if (emit_valid) begin
+        split_addr_q  <= split_addr_q + ADDR_W'({split_len, 5'b00000});
+        split_left_q  <= split_left_q - split_len;
+        split_first_q <= 1'b0;
+      end
+      if (split_hold) begin
+        split_wait_q <= split_wait_q + 1'b1;
+      end
+    end
+  end
+
+  // AW channel register
+  typedef struct packed {
+    logic [AXI_ID_W-1:0]  id;
+    logic [ADDR_W-1:0]    addr;
+    logic [AXI_LEN_W-1:0] len;
+  } aw_entry_t;
+
+  aw_entry_t aw_in;
+  aw_entry_t aw_out;
+  logic [1:0] aw_count;
+
+  assign aw_in.id   = split_id_q;
+  assign aw_in.addr = split_addr_q;
+  assign aw_in.len  = merge ? '0 : AXI_LEN_W'(split_len - 1'b1);
+
+  wz_fifo #(
+      .WIDTH($bits(aw_entry_t)),
+      .DEPTH(2)
+  ) u_aw_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (emit_valid),
+      .fifo_in_ready (aw_in_ready),
+      .fifo_in_data  (aw_in),
+      .fifo_out_valid(m_axi_awvalid),
+      .fifo_out_ready(m_axi_awready),
+      .fifo_out_data (aw_out),
+      .fifo_count    (aw_count)
+  );
+
+  assign m_axi_awid   = aw_out.id;
+  assign m_axi_awaddr = aw_out.addr;
+  assign m_axi_awlen  = aw_out.len;
+
+  w_order_t       order_in;
+  w_order_t       order_out;
+  logic           order_out_valid;
+  logic           order_out_ready;
+  logic     [2:0] order_count;
+
+  assign order_in.client     = client_of(split_id_q[AXI_ID_W-1-:2]);
+  assign order_in.len        = merge ? 5'd1 : 5'(split_len);
+  assign order_in.merged     = merge;
+  assign order_in.line_write = split_line_q;
+  assign order_in.half       = split_half_q;
+
+  wz_fifo #(
+      .WIDTH($bits(w_order_t)),
+      .DEPTH(4)
+  ) u_order_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (emit_valid),
+      .fifo_in_ready (order_in_ready),
+      .fifo_in_data  (order_in),
+      .fifo_out_valid(order_out_valid),
+      .fifo_out_ready(order_out_ready),
+      .fifo_out_data (order_out),
+      .fifo_count    (order_count)
+  );
+
+  // ===========================================================================
+  // Write data
+  // ===========================================================================
+
+  logic                          w_in_ready;
+  logic          [          3:0] w_count_q;
+  logic                          w_second_q;
+  logic          [    HalfW-1:0] w_hold_data_q;
+  logic          [HalfStrbW-1:0] w_hold_strb_q;
+  logic                          w_take;
+  logic                          w_push;
+  logic                          w_last;
+  /* verilator lint_off UNUSEDSIGNAL */  // the end-of-request flag is checked by assertions
+  wz_mem_wdata_t                 w_client;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wz_axi_w_t                     w_beat;
+  wz_axi_w_t                     w_out;
+  logic          [          1:0] w_count;
+
+  assign w_client = client_wdata[order_out.client];
+  assign w_take   = active_q && order_out_valid && w_in_ready && client_wdata_valid[order_out.client];
+  assign w_last   = (5'(w_count_q) + 5'd1 == order_out.len);
+
+  // The first line of a merged pair waits in the hold register
+  assign w_push   = w_take && !(order_out.merged && !w_second_q);
+
+  always_comb begin
+    client_wdata_ready = '0;
+    client_wdata_ready[order_out.client] = active_q && order_out_valid && w_in_ready;
+  end
+
+  always_comb begin
+    w_beat.data = w_client.data;
+    w_beat.strb = w_client.strb;
+    w_beat.last = w_last;
+    if (order_out.merged) begin
+      if (order_out.half) begin
+        w_beat.data = {w_hold_data_q, w_client.data[HalfW-1:0]};
+        w_beat.strb = {w_hold_strb_q, w_client.strb[HalfStrbW-1:0]};
+      end else begin
+        w_beat.data = {w_client.data[HalfW-1:0], w_hold_data_q};
+        w_beat.strb = {w_client.strb[HalfStrbW-1:0], w_hold_strb_q};
+      end
+    end else if (order_out.line_write) begin
+      if (order_out.half) begin
+        w_beat.data = {w_client.data[HalfW-1:0], {HalfW{1'b0}}};
+        w_beat.strb = {w_client.strb[HalfStrbW-1:0], {HalfStrbW{1'b0}}};
+      end else begin
+        w_beat.data = {{HalfW{1'b0}}, w_client.data[HalfW-1:0]};
+        w_beat.strb = {{HalfStrbW{1'b0}}, w_client.strb[HalfStrbW-1:0]};
+      end
+    end
+  end
+
+  assign order_out_ready = w_push && w_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      w_count_q  <= '0;
+      w_second_q <= 1'b0;
+    end else begin
+      if (w_push) begin
+        w_count_q  <= w_last ? '0 : w_count_q + 1'b1;
+        w_second_q <= 1'b0;
+      end else if (w_take) begin
+        w_second_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_take && !w_push) begin
+      w_hold_data_q <= w_client.data[HalfW-1:0];
+      w_hold_strb_q <= w_client.strb[HalfStrbW-1:0];
+    end
+  end
+
+  wz_fifo #(
+      .WIDTH($bits(wz_axi_w_t)),
+      .DEPTH(2)
+  ) u_w_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (w_push),
+      .fifo_in_ready (w_in_ready),
+      .fifo_in_data  (w_beat),
+      .fifo_out_valid(m_axi_wvalid),
+      .fifo_out_ready(m_axi_wready),
+      .fifo_out_data (w_out),
+      .fifo_count    (w_count)
+  );
+
+  assign m_axi_wdata = w_out.data;
+  assign m_axi_wstrb = w_out.strb;
+  assign m_axi_wlast = w_out.last;
+
+  // ===========================================================================
+  // Write responses
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic                error;
+    logic                decerr;
+  } b_entry_t;
+
+  b_entry_t       b_in;
+  b_entry_t       b_head;
+  logic           b_head_valid;
+  logic           b_pop;
+  logic     [1:0] b_count;
+  logic           b1_ready;
+
+  assign b_in.id     = m_axi_bid;
+  assign b_in.error  = m_axi_bresp[1];
+  assign b_in.decerr = m_axi_bresp[0];
+
+  wz_fifo #(
+      .WIDTH($bits(b_entry_t)),
+      .DEPTH(2)
+  ) u_b_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (m_axi_bvalid),
+      .fifo_in_ready (m_axi_bready),
+      .fifo_in_data  (b_in),
+      .fifo_out_valid(b_head_valid),
+      .fifo_out_ready(b_pop),
+      .fifo_out_data (b_head),
+      .fifo_count    (b_count)
+  );
+
+  // A merged write answers its partner one cycle later
+  assign b1_ready   = !b1_valid_q || !(b1_complete && partner_valid_q[b1_id_q]);
+  assign b_pop      = b_head_valid && b1_ready;
+  assign info_read  = b_pop;
+  assign info_raddr = b_head.id;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b1_valid_q         <= 1'b0;
+      b1_partner_phase_q <= 1'b0;
+    end else if (b1_ready) begin
+      b1_valid_q         <= b_head_valid;
+      b1_partner_phase_q <= 1'b0;
+    end else begin
+      b1_partner_phase_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_pop) begin
+      b1_id_q     <= b_head.id;
+      b1_error_q  <= b_head.error;
+      b1_decerr_q <= b_head.decerr;
+    end else if (b1_valid_q && !b1_partner_phase_q) begin
+      b1_error_q <= b1_error_total;
+    end
+  end
+
+  logic          [CLIENTS-1:0] resp_valid_q;
+  wz_mem_wresp_t               resp_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      resp_valid_q <= '0;
+    end else begin
+      resp_valid_q <= '0;
+      if (b1_complete) begin
+        resp_valid_q[client_of(b1_id_q[AXI_ID_W-1-:2])] <= 1'b1;
+      end else if (b1_valid_q && b1_partner_phase_q) begin
+        resp_valid_q[client_of(partner_id_q[b1_id_q][AXI_ID_W-1-:2])] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b1_complete) begin
+      resp_q.id    <= b1_id_q;
+      resp_q.error <= b1_error_total;
+    end else if (b1_valid_q && b1_partner_phase_q) begin
+      resp_q.id    <= partner_id_q[b1_id_q];
+      resp_q.error <= b1_error_q;
+    end
+  end
+
+  assign client_wresp_valid = resp_valid_q;
+  assign client_wresp       = resp_q;
+
+  // ===========================================================================
+  // Fault records, one per error response
+  // ===========================================================================
+
+  wz_fault_rec_t                   fault_in;
+  logic                            fault_log;
+  logic                            fault_in_ready;
+  logic          [FaultCountW-1:0] fault_count;
+
+  assign fault_log         = b1_first && b1_error_q;
+  assign fault_in.cause    = b1_decerr_q ? FAULT_AXI_DECERR : FAULT_AXI_SLVERR;
+  assign fault_in.addr     = info_rdata.addr + ADDR_W'({done_q[b1_id_q], {BurstBytesLog2{1'b0}}});
+  assign fault_in.surface  = info_rdata.surface;
+  assign fault_in.tile_x   = info_rdata.tile_x;
+  assign fault_in.tile_y   = info_rdata.tile_y;
+  assign fault_in.draw_idx = '0;
+
+  wz_fifo #(
+      .WIDTH($bits(wz_fault_rec_t)),
+      .DEPTH(FaultDepth)
+  ) u_fault_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (fault_log),
+      .fifo_in_ready (fault_in_ready),
+      .fifo_in_data  (fault_in),
+      .fifo_out_valid(wr_fault_valid),
+      .fifo_out_ready(wr_fault_ready),
+      .fifo_out_data (wr_fault),
+      .fifo_count    (fault_count)
+  );
+
+  // ===========================================================================
+  // Idle
+  // ===========================================================================
+
+  logic tracker_empty_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tracker_empty_q <= 1'b1;
+    end else begin
+      tracker_empty_q <= (busy_q == '0) && !push_valid;
+    end
+  end
+
+  assign wr_idle = tracker_empty_q && !push_valid && !addr_busy && !split_valid_q && (aw_count == '0) && (order_count == '0) &&
+      (w_count == '0) && (b_count == '0) && !b1_valid_q && (resp_valid_q == '0) && (fault_count == '0);
+
+  /* verilator lint_off UNUSEDSIGNAL */  // kept for the bound checker
+  logic unused_fault_in_ready;
+  assign unused_fault_in_ready = fault_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule
