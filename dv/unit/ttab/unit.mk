@@ -1,0 +1,25 @@
+# =============================================================================
+# unit.mk : Unit test of the tile table
+# =============================================================================
+
+BUILD_DIR ?= build
+
+UNIT_TTAB_DIR    := $(BUILD_DIR)/unit-ttab
+UNIT_TTAB_VFLAGS := --binary --timing --assert --x-initial unique --x-assign unique -Wall -Wno-ZERODLY \
+                   --timescale 1ns/100ps -j 2 --build-jobs 2
+UNIT_TTAB_SRC    := rtl/wz_lint.vlt rtl/wz_pkg.sv -f rtl/common/wz_common.f -f rtl/common/wz_common_chk.f \
+                   -f rtl/ttab/wz_ttab.f -f rtl/ttab/wz_ttab_chk.f dv/unit/ttab/wz_tile_table_tb.sv
+UNIT_TTAB_SEEDS  := 1 2 3
+
+.PHONY: unit-ttab
+unit-ttab:
+	rm -rf $(UNIT_TTAB_DIR)
+	mkdir -p $(UNIT_TTAB_DIR)
+	verilator $(UNIT_TTAB_VFLAGS) --top-module wz_tile_table_tb -Mdir $(UNIT_TTAB_DIR)/obj $(UNIT_TTAB_SRC) \
+	  > $(UNIT_TTAB_DIR)/build.log 2>&1 || (cat $(UNIT_TTAB_DIR)/build.log; exit 1)
+	for seed in $(UNIT_TTAB_SEEDS); do \
+	  $(UNIT_TTAB_DIR)/obj/Vwz_tile_table_tb +verilator+rand+reset+2 +seed=$$seed > $(UNIT_TTAB_DIR)/seed$$seed.log 2>&1 \
+	    || { cat $(UNIT_TTAB_DIR)/seed$$seed.log; exit 1; }; \
+	  grep -H -E "^[0-9]+ passed, 0 failed" $(UNIT_TTAB_DIR)/seed$$seed.log || exit 1; \
+	done
+	@echo "unit-ttab: all passed"

@@ -1,0 +1,696 @@
+// =============================================================================
+// wz_tile_table_tb.sv : Tile table testbench with a memory model
+// =============================================================================
+
+// Testbench arithmetic mixes port fields with 64-bit integers
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+// Monitors update the testbench models in place at the clock edge
+/* verilator lint_off BLKSEQ */
+// Surface and request structs are only partly used by the reference functions
+/* verilator lint_off UNUSEDSIGNAL */
+
+module wz_tile_table_tb;
+  import wz_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 400000;
+  localparam int unsigned PhaseCycles = 6000;
+
+  typedef longint unsigned addr_t;
+  typedef bit [127:0] line_t;
+
+  logic                           clk;
+  /* verilator lint_off SYNCASYNCNET */  // the bound checker samples the reset in disable iff
+  logic                           rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  wz_surface_t     [SURFACES-1:0] surf;
+
+  logic                           lookup_valid;
+  logic                           lookup_ready;
+  wz_ttab_lookup_t                lookup;
+  logic                           state_valid;
+  wz_ttab_state_t                 state;
+  logic                           update_valid;
+  logic                           update_ready;
+  wz_ttab_update_t                update;
+  logic                           rd_valid;
+  logic                           rd_ready;
+  wz_mem_req_t                    rd_req;
+  logic                           rdata_valid;
+  wz_mem_rdata_t                  rdata;
+  logic                           wr_valid;
+  logic                           wr_ready;
+  wz_mem_req_t                    wr_req;
+  logic                           wdata_valid;
+  logic                           wdata_ready;
+  wz_mem_wdata_t                  wdata;
+  logic                           wresp_valid;
+  wz_mem_wresp_t                  wresp;
+  logic                           flush_req;
+  logic                           flush_done;
+  logic                           inval_valid;
+  logic            [         1:0] inval_idx;
+  logic                           inval_done;
+  logic                           fault_valid;
+  logic                           fault_ready;
+  wz_fault_rec_t                  fault;
+  logic                           corrected;
+  logic                           idle;
+
+  wz_tile_table u_dut (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .front_all_surface          (surf),
+      .cache_ttab_lookup_valid    (lookup_valid),
+      .ttab_cache_lookup_ready    (lookup_ready),
+      .cache_ttab_lookup          (lookup),
+      .ttab_cache_state_valid     (state_valid),
+      .ttab_cache_state           (state),
+      .cache_ttab_update_valid    (update_valid),
+      .ttab_cache_update_ready    (update_ready),
+      .cache_ttab_update          (update),
+      .ttab_mem_rd_valid          (rd_valid),
+      .mem_ttab_rd_ready          (rd_ready),
+      .ttab_mem_rd_req            (rd_req),
+      .mem_ttab_rdata_valid       (rdata_valid),
+      .mem_ttab_rdata             (rdata),
+      .ttab_mem_wr_valid          (wr_valid),
+      .mem_ttab_wr_ready          (wr_ready),
+      .ttab_mem_wr_req            (wr_req),
+      .ttab_mem_wdata_valid       (wdata_valid),
+      .mem_ttab_wdata_ready       (wdata_ready),
+      .ttab_mem_wdata             (wdata),
+      .mem_ttab_wresp_valid       (wresp_valid),
+      .mem_ttab_wresp             (wresp),
+      .ctrl_ttab_flush_req        (flush_req),
+      .ttab_ctrl_flush_done       (flush_done),
+      .front_ttab_surf_inval_valid(inval_valid),
+      .front_ttab_surf_inval_idx  (inval_idx),
+      .ttab_front_surf_inval_done (inval_done),
+      .ttab_ctrl_fault_valid      (fault_valid),
+      .ctrl_ttab_fault_ready      (fault_ready),
+      .ttab_ctrl_fault            (fault),
+      .ttab_ctrl_ecc_corrected    (corrected),
+      .ttab_ctrl_idle             (idle)
+  );
+
+  // ===========================================================================
+  // Bookkeeping
+  // ===========================================================================
+
+  int unsigned       cycle;
+  int unsigned       passed;
+  int unsigned       failed;
+
+  // Reference: memory lines by address, and the state of every tile the block has seen
+  line_t             memory        [addr_t];
+  bit          [1:0] reference     [addr_t];
+  bit                poison_allowed[addr_t];
+
+  typedef struct {
+    bit [6:0]    cache_entry;
+    addr_t       key;
+    bit [1:0]    expected;
+    int unsigned surface;
+  } lookup_t;
+
+  lookup_t         lookups_expected[$];
+  wz_ttab_lookup_t directed        [$];
+  int unsigned     lookups_checked;
+  int unsigned     updates_taken;
+  int unsigned     poisoned_seen;
+  int unsigned     corrected_seen;
+  int unsigned     faults_ecc;
+  int unsigned     fills;
+  int unsigned     writebacks;
+  int unsigned     merges_possible;
+  addr_t           last_write_addr;
+
+  // Memory model state
+  typedef struct {
+    int unsigned due;
+    addr_t       addr;
+    bit          error;
+    wz_mem_req_t req;
+  } fill_t;
+
+  fill_t             fills_pending       [ $];
+  wz_mem_req_t       writes_pending      [ $];
+  bit                write_id_busy       [64];
+  int unsigned       wresp_due           [ $];
+  bit          [5:0] wresp_id            [ $];
+  bit                wresp_error         [ $];
+  int unsigned       read_error_percent;
+  int unsigned       write_error_percent;
+  bit                generate_on;
+  bit                updates_on;
+  int unsigned       block_span;
+  addr_t             expected_fault_keys [ $];
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      if (failed < 30) begin
+        $display("FAIL cycle %0d: %s", cycle, what);
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Reference addressing
+  // ===========================================================================
+
+  function automatic addr_t tile_index(input int unsigned x, input int unsigned y, input int unsigned lx,
+                                       input int unsigned ly);
+    int unsigned n;
+    addr_t index;
+    n = (lx < ly) ? lx : ly;
+    index = 0;
+    for (int unsigned i = 0; i < n; i++) begin
+      index |= addr_t'((x >> i) & 1) << (2 * i);
+      index |= addr_t'((y >> i) & 1) << (2 * i + 1);
+    end
+    if (lx > ly) index |= addr_t'(x >> n) << (2 * n);
+    else index |= addr_t'(y >> n) << (2 * n);
+    return index;
+  endfunction
+
+  function automatic addr_t index_of(input int unsigned s, input int unsigned x, input int unsigned y);
+    return tile_index(x, y, surf[s].tiles_x_log2, surf[s].tiles_y_log2);
+  endfunction
+
+  function automatic addr_t line_addr(input int unsigned s, input addr_t index);
+    return surf[s].tstate_base + (index / 64) * 16;
+  endfunction
+
+  // Key of one tile: the byte address of its line times 64 plus its position
+  function automatic addr_t tile_key(input int unsigned s, input addr_t index);
+    return line_addr(s, index) * 64 + (index % 64);
+  endfunction
+
+  function automatic line_t memory_line(input addr_t addr);
+    line_t value;
+    if (memory.exists(addr)) return memory[addr];
+    for (int i = 0; i < 4; i++)
+    value[i*32+:32] = 32'(addr * 32'h2545_F491 + i * 32'h9E37_79B9) ^ 32'(addr >> 17);
+    return value;
+  endfunction
+
+  function automatic bit [1:0] reference_state(input addr_t key);
+    line_t value;
+    if (reference.exists(key)) return reference[key];
+    value = memory_line(key / 64);
+    return value[2*(key%64)+:2];
+  endfunction
+
+  // After a reset the block knows only what memory holds
+  task automatic reference_from_memory();
+    reference.delete();
+    poison_allowed.delete();
+  endtask
+
+  // ===========================================================================
+  // Request generation
+  // ===========================================================================
+
+  task automatic random_surfaces();
+    for (int s = 0; s < SURFACES; s++) begin
+      surf[s] = '0;
+      // Tile-state areas of different surfaces never overlap
+      surf[s].tstate_base = ADDR_W'({s[1:0], $urandom_range(12'hEFF), 12'h000});
+      surf[s].tiles_x_log2 = 4'($urandom_range(2, 9));
+      surf[s].tiles_y_log2 = 4'($urandom_range(2, 9));
+    end
+  endtask
+
+  // Tiles from a limited number of blocks per surface so that lines are reused and evicted
+  task automatic random_tile(output int unsigned s, output int unsigned x, output int unsigned y);
+    int unsigned lx;
+    int unsigned ly;
+    int unsigned n;
+    int unsigned tiles;
+    addr_t index;
+    s = $urandom_range(SURFACES - 1);
+    lx = surf[s].tiles_x_log2;
+    ly = surf[s].tiles_y_log2;
+    n = (lx < ly) ? lx : ly;
+    tiles = 1 << (lx + ly);
+    index = ($urandom_range(block_span - 1) * 64 + $urandom_range(63)) % tiles;
+    x = 0;
+    y = 0;
+    for (int unsigned i = 0; i < n; i++) begin
+      x |= ((index >> (2 * i)) & 1) << i;
+      y |= ((index >> (2 * i + 1)) & 1) << i;
+    end
+    if (lx > ly) x |= (index >> (2 * n)) << n;
+    else y |= (index >> (2 * n)) << n;
+  endtask
+
+  always @(negedge clk) begin
+    int unsigned s;
+    int unsigned x;
+    int unsigned y;
+    if (!(lookup_valid && !lookup_ready) && !(update_valid && !update_ready)) begin
+      lookup_valid = 1'b0;
+      update_valid = 1'b0;
+      if (rst_n && directed.size() != 0) begin
+        lookup_valid = 1'b1;
+        lookup = directed.pop_front();
+      end else if (rst_n && generate_on && $urandom_range(99) < 60) begin
+        random_tile(s, x, y);
+        if (updates_on && $urandom_range(99) < 40) begin
+          update_valid   = 1'b1;
+          update.surface = SURF_IDX_W'(s);
+          update.tile_x  = TILE_COORD_W'(x);
+          update.tile_y  = TILE_COORD_W'(y);
+          update.state   = wz_tile_state_e'($urandom_range(3));
+        end else begin
+          lookup_valid       = 1'b1;
+          lookup.surface     = SURF_IDX_W'(s);
+          lookup.tile_x      = TILE_COORD_W'(x);
+          lookup.tile_y      = TILE_COORD_W'(y);
+          lookup.cache_entry = CACHE_ENTRY_W'($urandom());
+        end
+      end
+    end
+    memory_drive();
+  end
+
+  // ===========================================================================
+  // Memory interface model
+  // ===========================================================================
+
+  task automatic memory_drive();
+    rd_ready    = rst_n && ($urandom_range(99) < 70);
+    wr_ready    = rst_n && ($urandom_range(99) < 70);
+    wdata_ready = rst_n && (writes_pending.size() != 0) && ($urandom_range(99) < 70);
+    fault_ready = ($urandom_range(99) < 80);
+    rdata_valid = 1'b0;
+    rdata       = '0;
+    if (rst_n && fills_pending.size() != 0 && fills_pending[0].due <= cycle) begin
+      rdata_valid = 1'b1;
+      rdata.id = fills_pending[0].req.id;
+      rdata.beat = '0;
+      rdata.error = fills_pending[0].error;
+      rdata.data = {
+        128'b0, fills_pending[0].error ? line_t'({4{$urandom()}}) : memory_line(fills_pending[0].addr)
+      };
+    end
+    wresp_valid = 1'b0;
+    wresp = '0;
+    if (rst_n && wresp_due.size() != 0 && wresp_due[0] <= cycle) begin
+      wresp_valid = 1'b1;
+      wresp.id    = wresp_id[0];
+      wresp.error = wresp_error[0];
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WatchdogCycles) begin
+      $fatal(1, "watchdog: no finish after %0d cycles", WatchdogCycles);
+    end
+    if (rst_n) begin
+      // Requests accepted, in order
+      if (update_valid && update_ready) begin
+        addr_t key;
+        key = tile_key(update.surface, index_of(update.surface, update.tile_x, update.tile_y));
+        reference[key] = update.state;
+        updates_taken++;
+      end
+      if (lookup_valid && lookup_ready) begin
+        lookup_t l;
+        l.cache_entry = lookup.cache_entry;
+        l.surface = lookup.surface;
+        l.key = tile_key(lookup.surface, index_of(lookup.surface, lookup.tile_x, lookup.tile_y));
+        l.expected = reference_state(l.key);
+        lookups_expected.push_back(l);
+      end
+      check(!(lookup_valid && lookup_ready && update_valid), "lookup taken beside an update");
+
+      // Answers
+      if (state_valid) begin
+        lookup_t l;
+        check(lookups_expected.size() != 0, "lookup answer without a lookup");
+        if (lookups_expected.size() != 0) begin
+          l = lookups_expected.pop_front();
+          check(state.cache_entry == l.cache_entry, "lookup answer out of order");
+          if (state.poisoned) begin
+            check(poison_allowed.exists(l.key), $sformatf("tile %h poisoned without a cause", l.key));
+            check(state.state == TSTATE_RAW || reference.exists(l.key), $sformatf(
+                  "poisoned tile %h state %0d", l.key, state.state));
+            poisoned_seen++;
+            reference[l.key] = state.state;
+          end else if (poison_allowed.exists(l.key)) begin
+            // The poisoned line was dropped, memory speaks again
+            line_t m;
+            m = memory_line(l.key / 64);
+            check(state.state == l.expected || state.state == m[2*(l.key%64)+:2], $sformatf(
+                  "tile %h state %0d after poison", l.key, state.state));
+            reference[l.key] = state.state;
+            poison_allowed.delete(l.key);
+          end else begin
+            check(state.state == l.expected, $sformatf(
+                  "tile %h state %0d expected %0d", l.key, state.state, l.expected));
+          end
+          lookups_checked++;
+        end
+      end
+
+      // Fills
+      if (rd_valid && rd_ready) begin
+        fill_t f;
+        addr_t index;
+        index = index_of(rd_req.surface, rd_req.tile_x, rd_req.tile_y);
+        check(
+            rd_req.obj == OBJ_TSTATE && rd_req.id >= 32 && rd_req.id < 48 && rd_req.beats == 1 &&
+              rd_req.first_beat == 0,
+            "fill request fields");
+        f.addr  = line_addr(rd_req.surface, index);
+        f.req   = rd_req;
+        f.due   = cycle + $urandom_range(3, 40);
+        f.error = ($urandom_range(99) < read_error_percent);
+        if (f.error) begin
+          // The requesting tile may come back poisoned, and so may any tile of the line later
+          for (int t = 0; t < 64; t++) poison_allowed[f.addr*64+t] = 1'b1;
+        end
+        fills_pending.push_back(f);
+        fills++;
+      end
+      if (rdata_valid) begin
+        void'(fills_pending.pop_front());
+      end
+
+      // Write-backs
+      if (wr_valid && wr_ready) begin
+        check(
+            wr_req.obj == OBJ_TSTATE && wr_req.id >= 32 && wr_req.id < 48 && wr_req.beats == 1 &&
+              wr_req.first_beat == 0,
+            "write request fields");
+        check(!write_id_busy[wr_req.id], $sformatf("write id %0d reused", wr_req.id));
+        write_id_busy[wr_req.id] = 1'b1;
+        begin
+          addr_t a;
+          a = line_addr(wr_req.surface, index_of(wr_req.surface, wr_req.tile_x, wr_req.tile_y));
+          if (writebacks != 0 && (a ^ last_write_addr) == 16) merges_possible++;
+          last_write_addr = a;
+        end
+        writes_pending.push_back(wr_req);
+        writebacks++;
+      end
+      if (wdata_valid && wdata_ready) begin
+        wz_mem_req_t w;
+        addr_t a;
+        bit error;
+        w = writes_pending.pop_front();
+        a = line_addr(w.surface, index_of(w.surface, w.tile_x, w.tile_y));
+        check(wdata.strb == 32'h0000_FFFF && wdata.last, "write data strobes");
+        error = ($urandom_range(99) < write_error_percent);
+        if (!error) memory[a] = wdata.data[127:0];
+        wresp_due.push_back(cycle + $urandom_range(2, 30));
+        wresp_id.push_back(w.id);
+        wresp_error.push_back(error);
+      end
+      if (wresp_valid) begin
+        write_id_busy[wresp_id[0]] = 1'b0;
+        void'(wresp_due.pop_front());
+        void'(wresp_id.pop_front());
+        void'(wresp_error.pop_front());
+      end
+
+      if (corrected) corrected_seen++;
+      if (fault_valid && fault_ready) begin
+        addr_t key;
+        key = tile_key(fault.surface, index_of(fault.surface, fault.tile_x, fault.tile_y));
+        check(fault.cause == FAULT_ECC_TTAB, $sformatf("fault cause %0d", fault.cause));
+        check(fault.addr == ADDR_W'(line_addr(
+              fault.surface, index_of(fault.surface, fault.tile_x, fault.tile_y)) + (index_of(
+              fault.surface, fault.tile_x, fault.tile_y) % 64) / 4), "fault address");
+        check(poison_allowed.exists(key), $sformatf("fault for tile %h without an injected error", key));
+        faults_ecc++;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Sequences
+  // ===========================================================================
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  task automatic wait_quiet();
+    int unsigned waited;
+    generate_on = 1'b0;
+    waited = 0;
+    while ((lookup_valid || update_valid || directed.size() != 0 || lookups_expected.size() != 0 || !idle) &&
+           waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(lookups_expected.size() == 0 && idle, "block did not go idle");
+  endtask
+
+  task automatic flush_and_compare(input bit expect_exact);
+    int unsigned waited;
+    wait_quiet();
+    @(negedge clk);
+    flush_req = 1'b1;
+    @(negedge clk);
+    flush_req = 1'b0;
+    waited = 0;
+    while (!flush_done && waited < 50000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(flush_done, "flush did not finish");
+    repeat (3) @(posedge clk);
+    if (expect_exact) begin
+      foreach (reference[key]) begin
+        line_t m;
+        m = memory_line(key / 64);
+        if (!poison_allowed.exists(key)) begin
+          check(m[2*(key%64)+:2] == reference[key], $sformatf(
+                "memory tile %h holds %0d expected %0d after flush", key, m[2*(key%64)+:2], reference[key]));
+        end
+      end
+    end
+  endtask
+
+  task automatic invalidate(input int unsigned s);
+    int unsigned waited;
+    wait_quiet();
+    @(negedge clk);
+    inval_valid = 1'b1;
+    inval_idx   = 2'(s);
+    @(negedge clk);
+    inval_valid = 1'b0;
+    waited = 0;
+    while (!inval_done && waited < 50000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(inval_done, "surface invalidate did not finish");
+    foreach (reference[key]) begin
+      line_t m;
+      m = memory_line(key / 64);
+      if (!poison_allowed.exists(key) && (key / 64) >> 24 == s) begin
+        check(m[2*(key%64)+:2] == reference[key], $sformatf("memory tile %h after invalidate", key));
+      end
+    end
+  endtask
+
+  // Single-bit errors in distinct tiles are always corrected
+  bit single_done[int unsigned];
+
+  task automatic inject_single();
+    int unsigned line;
+    int unsigned tile;
+    line = $urandom_range(127);
+    tile = $urandom_range(63);
+    if (!single_done.exists(line * 64 + tile)) begin
+      logic [383:0] mask;
+      mask = '0;
+      mask[tile*6+$urandom_range(5)] = 1'b1;
+      u_dut.u_line_ram.inject_error(line, mask);
+      single_done[line*64+tile] = 1'b1;
+    end
+  endtask
+
+  // Two flips in the codeword of one resident tile
+  task automatic inject_double(output bit done);
+    int unsigned s;
+    int unsigned x;
+    int unsigned y;
+    addr_t index;
+    done = 1'b0;
+    for (int tries = 0; tries < 200 && !done; tries++) begin
+      random_tile(s, x, y);
+      index = index_of(s, x, y);
+      for (int l = 0; l < 128; l++) begin
+        if (u_dut.line_state_q[l] == 2 && u_dut.line_surface_q[l] == s && u_dut.line_block_q[l] == index / 64 &&
+            !single_done.exists(
+                l * 64 + index % 64
+            ) && !done) begin
+          logic [383:0] mask;
+          int unsigned t;
+          int unsigned first;
+          t = index % 64;
+          first = $urandom_range(5);
+          mask = '0;
+          mask[t*6+first] = 1'b1;
+          mask[t*6+((first+1+$urandom_range(4))%6)] = 1'b1;
+          u_dut.u_line_ram.inject_error(l, mask);
+          poison_allowed[tile_key(s, index)] = 1'b1;
+          reference[tile_key(s, index)] = TSTATE_RAW;
+          expected_fault_keys.push_back(tile_key(s, index));
+          // Ask for the tile so the loss is seen
+          begin
+            wz_ttab_lookup_t d;
+            d.surface     = SURF_IDX_W'(s);
+            d.tile_x      = TILE_COORD_W'(x);
+            d.tile_y      = TILE_COORD_W'(y);
+            d.cache_entry = 7'h55;
+            directed.push_back(d);
+          end
+          done = 1'b1;
+        end
+      end
+    end
+  endtask
+
+  initial begin
+    int unsigned seed;
+    bit injected;
+    int unsigned doubles;
+    seed = 32'h7ab1_0001;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    cycle = 0;
+    passed = 0;
+    failed = 0;
+    lookups_checked = 0;
+    updates_taken = 0;
+    poisoned_seen = 0;
+    corrected_seen = 0;
+    faults_ecc = 0;
+    fills = 0;
+    writebacks = 0;
+    merges_possible = 0;
+    last_write_addr = 0;
+    read_error_percent = 0;
+    write_error_percent = 0;
+    generate_on = 1'b0;
+    updates_on = 1'b1;
+    block_span = 12;
+    rst_n = 1'b0;
+    lookup_valid = 1'b0;
+    update_valid = 1'b0;
+    lookup = '0;
+    update = '0;
+    flush_req = 1'b0;
+    inval_valid = 1'b0;
+    inval_idx = '0;
+    random_surfaces();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Mostly hits, then misses and evictions, each followed by a flush
+    generate_on = 1'b1;
+    repeat (PhaseCycles) @(posedge clk);
+    flush_and_compare(1'b1);
+    block_span  = 48;
+    generate_on = 1'b1;
+    repeat (PhaseCycles) @(posedge clk);
+    flush_and_compare(1'b1);
+    block_span  = 24;
+
+    // Corrected errors change nothing
+    generate_on = 1'b1;
+    for (int n = 0; n < PhaseCycles / 20; n++) begin
+      repeat (20) @(posedge clk);
+      inject_single();
+    end
+    flush_and_compare(1'b1);
+    check(corrected_seen != 0, "no corrected error was counted");
+
+    // Uncorrectable states
+    doubles = 0;
+    for (int n = 0; n < 8; n++) begin
+      generate_on = 1'b1;
+      repeat (200) @(posedge clk);
+      generate_on = 1'b0;
+      wait_quiet();
+      inject_double(injected);
+      doubles += injected;
+    end
+    wait_quiet();
+    check(doubles != 0 && faults_ecc >= doubles, $sformatf(
+          "%0d uncorrectable errors, %0d records", doubles, faults_ecc));
+    flush_and_compare(1'b1);
+
+    // Read errors on fills, lookups only
+    updates_on = 1'b0;
+    read_error_percent = 10;
+    block_span = 200;
+    generate_on = 1'b1;
+    repeat (PhaseCycles) @(posedge clk);
+    wait_quiet();
+    read_error_percent = 0;
+    check(poisoned_seen != 0, "no poisoned tile was answered");
+
+    // Write-back errors, then a clean flush
+    updates_on = 1'b1;
+    write_error_percent = 10;
+    block_span = 60;
+    generate_on = 1'b1;
+    repeat (PhaseCycles) @(posedge clk);
+    write_error_percent = 0;
+    flush_and_compare(1'b1);
+
+    // Surface invalidate, then a new surface in its place
+    generate_on = 1'b1;
+    repeat (PhaseCycles / 2) @(posedge clk);
+    invalidate(1);
+    surf[1].tstate_base = ADDR_W'({2'd1, $urandom_range(12'hEFF), 12'h000});
+    surf[1].tiles_x_log2 = 4'($urandom_range(2, 9));
+    generate_on = 1'b1;
+    repeat (PhaseCycles / 2) @(posedge clk);
+    flush_and_compare(1'b1);
+
+    // Reset in mid-traffic; the block then knows only memory
+    generate_on = 1'b1;
+    repeat (PhaseCycles / 2) @(posedge clk);
+    @(negedge clk);
+    #2;
+    rst_n = 1'b0;
+    lookups_expected.delete();
+    fills_pending.delete();
+    writes_pending.delete();
+    wresp_due.delete();
+    wresp_id.delete();
+    wresp_error.delete();
+    for (int i = 0; i < 64; i++) write_id_busy[i] = 1'b0;
+    reference_from_memory();
+    repeat (3) @(negedge clk);
+    check(!lookup_ready && !update_ready && !rd_valid && !wr_valid && !state_valid, "quiet in reset");
+    rst_n = 1'b1;
+    repeat (PhaseCycles) @(posedge clk);
+    flush_and_compare(1'b1);
+
+    $display("lookups %0d, updates %0d, fills %0d, write-backs %0d, paired %0d", lookups_checked,
+             updates_taken, fills, writebacks, merges_possible);
+    $display("poisoned %0d, corrected %0d, ecc faults %0d", poisoned_seen, corrected_seen, faults_ecc);
+    check(merges_possible != 0, "no write-back was followed by the other line of its beat");
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "wz_tile_table_tb failed");
+    end
+    $finish;
+  end
+
+endmodule

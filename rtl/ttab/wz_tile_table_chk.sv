@@ -1,0 +1,150 @@
+// =============================================================================
+// wz_tile_table_chk.sv : Tile table handshake and ordering assertions
+// =============================================================================
+
+module wz_tile_table_chk
+  import wz_pkg::*;
+(
+    input logic          clk,
+    input logic          rst_n,
+    input logic          cache_ttab_lookup_valid,
+    input logic          ttab_cache_lookup_ready,
+    input logic          ttab_cache_state_valid,
+    input logic          cache_ttab_update_valid,
+    input logic          ttab_cache_update_ready,
+    input logic          ttab_mem_rd_valid,
+    input logic          mem_ttab_rd_ready,
+    input wz_mem_req_t   ttab_mem_rd_req,
+    input logic          ttab_mem_wr_valid,
+    input logic          mem_ttab_wr_ready,
+    input wz_mem_req_t   ttab_mem_wr_req,
+    input logic          ttab_mem_wdata_valid,
+    input logic          mem_ttab_wdata_ready,
+    input wz_mem_wdata_t ttab_mem_wdata,
+    input logic          ttab_ctrl_fault_valid,
+    input logic          ctrl_ttab_fault_ready,
+    input wz_fault_rec_t ttab_ctrl_fault,
+    input logic          ttab_ctrl_flush_done,
+    input logic          ttab_front_surf_inval_done,
+    input logic          fill_busy_q
+);
+
+  localparam int unsigned MaxLookups = 8;
+
+  // Lookups taken and not yet answered
+  logic [3:0] lookups_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookups_open_q <= '0;
+    end else begin
+      lookups_open_q <= lookups_open_q + 4'(cache_ttab_lookup_valid && ttab_cache_lookup_ready) -
+          4'(ttab_cache_state_valid);
+    end
+  end
+
+  // Sampling the reset in properties is intended, not a second reset domain
+  /* verilator lint_off SYNCASYNCNET */
+
+  a_reset_quiet :
+  assert property (@(posedge clk) (!rst_n ##1 !rst_n) |-> !ttab_cache_lookup_ready && !ttab_cache_update_ready &&
+                   !ttab_cache_state_valid && !ttab_mem_rd_valid && !ttab_mem_wr_valid && !ttab_mem_wdata_valid &&
+                   !ttab_ctrl_fault_valid)
+  else $error("%m: tile table active in reset");
+
+  // Arrival order: an update offered beside a lookup goes first
+  a_update_first :
+  assert property (@(posedge clk) disable iff (!rst_n) ttab_cache_lookup_ready |-> !cache_ttab_update_valid)
+  else $error("%m: lookup taken beside an update");
+
+  // Every answer belongs to a lookup, answers never run ahead
+  a_answer_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) ttab_cache_state_valid |-> lookups_open_q != '0)
+  else $error("%m: lookup answer without a lookup");
+
+  a_lookups_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) lookups_open_q <= 4'(MaxLookups))
+  else $error("%m: more lookups open than the pipeline holds");
+
+  // One line fill at a time, with the fill ID
+  a_fill_one :
+  assert property (@(posedge clk) disable iff (!rst_n) ttab_mem_rd_valid |-> fill_busy_q &&
+                   ttab_mem_rd_req.id == 6'd32 && ttab_mem_rd_req.obj == OBJ_TSTATE && ttab_mem_rd_req.beats == 7'd1)
+  else $error("%m: line fill request malformed");
+
+  a_write_shape :
+  assert property (@(posedge clk) disable iff (!rst_n) ttab_mem_wr_valid |->
+                   ttab_mem_wr_req.id[5:4] == 2'b10 && ttab_mem_wr_req.obj == OBJ_TSTATE && ttab_mem_wr_req.beats == 7'd1)
+  else $error("%m: line write request malformed");
+
+  a_wdata_shape :
+  assert property (@(posedge clk) disable iff (!rst_n) ttab_mem_wdata_valid |->
+                   ttab_mem_wdata.strb == 32'h0000_FFFF && ttab_mem_wdata.last)
+  else $error("%m: line write data malformed");
+
+  // Requests held until taken
+  a_rd_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) ttab_mem_rd_valid && !mem_ttab_rd_ready |=>
+                   ttab_mem_rd_valid && $stable(
+      ttab_mem_rd_req
+  ))
+  else $error("%m: fill request changed before it was taken");
+
+  a_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) ttab_mem_wr_valid && !mem_ttab_wr_ready |=>
+                   ttab_mem_wr_valid && $stable(
+      ttab_mem_wr_req
+  ))
+  else $error("%m: write request changed before it was taken");
+
+  a_wdata_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) ttab_mem_wdata_valid && !mem_ttab_wdata_ready |=>
+                   ttab_mem_wdata_valid && $stable(
+      ttab_mem_wdata
+  ))
+  else $error("%m: write data changed before it was taken");
+
+  a_fault_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) ttab_ctrl_fault_valid && !ctrl_ttab_fault_ready |=>
+                   ttab_ctrl_fault_valid && $stable(
+      ttab_ctrl_fault
+  ))
+  else $error("%m: fault record changed before it was taken");
+
+  // Done pulses last one cycle
+  a_flush_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ttab_ctrl_flush_done |=> !ttab_ctrl_flush_done)
+  else $error("%m: flush done longer than a cycle");
+
+  a_inval_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ttab_front_surf_inval_done |=> !ttab_front_surf_inval_done)
+  else $error("%m: invalidate done longer than a cycle");
+
+  /* verilator lint_on SYNCASYNCNET */
+
+endmodule
+
+bind wz_tile_table wz_tile_table_chk u_tile_table_chk (
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .cache_ttab_lookup_valid   (cache_ttab_lookup_valid),
+    .ttab_cache_lookup_ready   (ttab_cache_lookup_ready),
+    .ttab_cache_state_valid    (ttab_cache_state_valid),
+    .cache_ttab_update_valid   (cache_ttab_update_valid),
+    .ttab_cache_update_ready   (ttab_cache_update_ready),
+    .ttab_mem_rd_valid         (ttab_mem_rd_valid),
+    .mem_ttab_rd_ready         (mem_ttab_rd_ready),
+    .ttab_mem_rd_req           (ttab_mem_rd_req),
+    .ttab_mem_wr_valid         (ttab_mem_wr_valid),
+    .mem_ttab_wr_ready         (mem_ttab_wr_ready),
+    .ttab_mem_wr_req           (ttab_mem_wr_req),
+    .ttab_mem_wdata_valid      (ttab_mem_wdata_valid),
+    .mem_ttab_wdata_ready      (mem_ttab_wdata_ready),
+    .ttab_mem_wdata            (ttab_mem_wdata),
+    .ttab_ctrl_fault_valid     (ttab_ctrl_fault_valid),
+    .ctrl_ttab_fault_ready     (ctrl_ttab_fault_ready),
+    .ttab_ctrl_fault           (ttab_ctrl_fault),
+    .ttab_ctrl_flush_done      (ttab_ctrl_flush_done),
+    .ttab_front_surf_inval_done(ttab_front_surf_inval_done),
+    .fill_busy_q               (fill_busy_q)
+);

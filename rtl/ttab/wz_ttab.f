@@ -1,0 +1,2 @@
+rtl/ttab/wz_ttab_wb.sv
+rtl/ttab/wz_tile_table.sv

@@ -1,0 +1,1 @@
+rtl/ttab/wz_tile_table_chk.sv
