@@ -1,0 +1,328 @@
+// =============================================================================
+// wz_hazard_table.sv : Per-position hazard counts and data-stage grant
+// =============================================================================
+
+module wz_hazard_table
+  import wz_pkg::*;
+#(
+    parameter  int unsigned QUADS_IN_FLIGHT = 512,
+    localparam int unsigned RingEntries     = order_ring_entries(QUADS_IN_FLIGHT),
+    localparam int unsigned RingW           = $clog2(RingEntries),
+    localparam int unsigned HazardW         = $clog2(QUADS_IN_FLIGHT),
+    localparam int unsigned CountW          = HazardW + 1,
+    localparam int unsigned DecPorts        = 3 * LANES
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             active,
+    input logic [RingW-1:0] ring_head,
+
+    // Requests from the data stage
+    input  logic           [LANES-1:0] split_order_hz_valid,
+    input  wz_hazard_req_t [LANES-1:0] split_order_hz_req,
+    output logic           [LANES-1:0] order_split_hz_grant,
+
+    // Granted quads for the ring
+    output logic [LANES-1:0]              grant_valid,
+    output logic [LANES-1:0][  RingW-1:0] grant_tag,
+    output logic [LANES-1:0]              grant_counted,
+    output logic [LANES-1:0][HazardW-1:0] grant_hazard_idx,
+
+    // Decrements: late updates, killed quads, parity-failed quads
+    input logic           [LANES-1:0]              late_order_hz_dec_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // the position alone selects the entry
+    input wz_hazard_req_t [LANES-1:0]              late_order_hz_dec,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic           [LANES-1:0]              killed_dec_valid,
+    input logic           [LANES-1:0][HazardW-1:0] killed_dec_idx,
+    input logic           [LANES-1:0]              parity_dec_valid,
+    input logic           [LANES-1:0][HazardW-1:0] parity_dec_idx,
+
+    // Parity fault after recovery
+    output logic               hazard_fault_valid,
+    output logic [HazardW-1:0] hazard_fault_idx,
+    input  logic               hazard_fault_ready,
+    output logic               hazard_idle
+);
+
+  localparam int unsigned Entries = QUADS_IN_FLIGHT;
+  localparam int unsigned KeyW = SURF_IDX_W + 2 * TILE_COORD_W + QUAD_IDX_W;
+
+  typedef enum logic [1:0] {
+    HzNormal = 2'd0,
+    HzDrain  = 2'd1,
+    HzReport = 2'd2
+  } hazard_state_e;
+
+  // ===========================================================================
+  // Position hash
+  // ===========================================================================
+
+  // Quad index in the low bits, then the tile coordinates interleaved, folded by XOR
+  function automatic logic [HazardW-1:0] position_hash(
+      input logic [SURF_IDX_W-1:0] surface, input logic [TILE_COORD_W-1:0] tile_x,
+      input logic [TILE_COORD_W-1:0] tile_y, input logic [QUAD_IDX_W-1:0] quad_idx);
+    logic [KeyW-1:0] key;
+    logic [HazardW-1:0] hash;
+    key[QUAD_IDX_W-1:0] = quad_idx;
+    for (int b = 0; b < TILE_COORD_W; b++) begin
+      key[QUAD_IDX_W+2*b]   = tile_x[b];
+      key[QUAD_IDX_W+2*b+1] = tile_y[b];
+    end
+    key[KeyW-1-:SURF_IDX_W] = surface;
+    hash = '0;
+    for (int b = 0; b < KeyW; b++) begin
+      hash[b%HazardW] = hash[b%HazardW] ^ key[b];
+    end
+    return hash;
+  endfunction
+
+  // ===========================================================================
+  // Table
+  // ===========================================================================
+
+  logic          [Entries-1:0][ CountW-1:0] count_q;
+  logic          [Entries-1:0]              parity_q;
+  logic                                     clear_all;
+
+  // ===========================================================================
+  // Grant
+  // ===========================================================================
+
+  hazard_state_e                            state_q;
+  logic          [  LANES-1:0][  RingW-1:0] req_tag;
+  logic          [  LANES-1:0][  RingW-1:0] req_age;
+  logic          [  LANES-1:0][HazardW-1:0] req_idx;
+  logic          [  LANES-1:0][ CountW-1:0] req_count;
+  logic          [  LANES-1:0]              req_in_window;
+  logic          [  LANES-1:0]              req_is_head;
+  logic          [  LANES-1:0]              req_checked;
+  logic          [  LANES-1:0]              req_parity_error;
+  logic          [  LANES-1:0]              req_busy;
+  logic          [  LANES-1:0]              req_blocked;
+  logic                                     lane1_forward;
+  logic                                     any_parity_error;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lookup
+    assign req_tag[l] = split_order_hz_req[l].tag[RingW-1:0];
+    assign req_age[l] = req_tag[l] - ring_head;
+    assign req_in_window[l] = !req_age[l][RingW-1];
+    assign req_is_head[l] = (req_age[l] == '0);
+    assign req_idx[l] = position_hash(
+        split_order_hz_req[l].surface,
+        split_order_hz_req[l].tile_x,
+        split_order_hz_req[l].tile_y,
+        split_order_hz_req[l].quad_idx
+    );
+    assign req_count[l] = count_q[req_idx[l]];
+    assign req_checked[l]   = split_order_hz_valid[l] &&
+        (split_order_hz_req[l].needs_tile || split_order_hz_req[l].late_update);
+    assign req_parity_error[l] = req_checked[l] && ((^req_count[l]) != parity_q[req_idx[l]]);
+  end
+
+  // Increments reach the table a cycle after the grant. Last cycle's increments
+  // and lane 0's increment of this cycle are seen by index compares.
+  logic [LANES-1:0]              inc_valid_q;
+  logic [LANES-1:0][HazardW-1:0] inc_idx_q;
+  logic [LANES-1:0]              req_recent;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_recent
+    assign req_recent[l] = (inc_valid_q[0] && (inc_idx_q[0] == req_idx[l])) ||
+        (inc_valid_q[1] && (inc_idx_q[1] == req_idx[l]));
+  end
+
+  assign lane1_forward = grant_counted[0] && order_split_hz_grant[0] && (req_idx[0] == req_idx[1]);
+  assign req_busy[0]   = split_order_hz_req[0].needs_tile && ((req_count[0] != '0) || req_recent[0]) &&
+      !req_is_head[0];
+  assign req_busy[1]   = split_order_hz_req[1].needs_tile &&
+      ((req_count[1] != '0) || req_recent[1] || lane1_forward) && !req_is_head[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inc_valid_q <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        inc_valid_q[l] <= grant_valid[l] && grant_counted[l];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    inc_idx_q <= grant_hazard_idx;
+  end
+
+  // During recovery only the ring head is granted, because younger counted quads
+  // retire behind it and the drain would never finish otherwise
+  assign any_parity_error = |req_parity_error;
+  for (genvar l = 0; l < LANES; l++) begin : g_block
+    assign req_blocked[l] = ((state_q != HzNormal) || any_parity_error) && !req_is_head[l];
+  end
+
+  assign order_split_hz_grant[0] = active && split_order_hz_valid[0] && req_in_window[0] &&
+      !req_busy[0] && !req_blocked[0];
+  assign order_split_hz_grant[1] = order_split_hz_grant[0] && split_order_hz_valid[1] &&
+      req_in_window[1] && !req_busy[1] && !req_blocked[1];
+
+  for (genvar l = 0; l < LANES; l++) begin : g_grant
+    assign grant_valid[l]      = order_split_hz_grant[l];
+    assign grant_tag[l]        = req_tag[l];
+    assign grant_counted[l]    = split_order_hz_req[l].late_update;
+    assign grant_hazard_idx[l] = req_idx[l];
+  end
+
+  // ===========================================================================
+  // Decrements, one cycle late
+  // ===========================================================================
+
+  logic [DecPorts-1:0]              dec_valid_q;
+  logic [DecPorts-1:0][HazardW-1:0] dec_idx_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_valid_q <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        dec_valid_q[l]         <= late_order_hz_dec_valid[l];
+        dec_valid_q[LANES+l]   <= killed_dec_valid[l];
+        dec_valid_q[2*LANES+l] <= parity_dec_valid[l];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      dec_idx_q[l] <= position_hash(
+          late_order_hz_dec[l].surface,
+          late_order_hz_dec[l].tile_x,
+          late_order_hz_dec[l].tile_y,
+          late_order_hz_dec[l].quad_idx
+      );
+      dec_idx_q[LANES+l] <= killed_dec_idx[l];
+      dec_idx_q[2*LANES+l] <= parity_dec_idx[l];
+    end
+  end
+
+  // ===========================================================================
+  // Count update
+  // ===========================================================================
+
+  // The stored parity is updated by the change of parity, so a corrupted entry
+  // stays detectable after increments and decrements
+  logic [Entries-1:0][CountW-1:0] count_next;
+  logic [Entries-1:0]             parity_next;
+  logic [Entries-1:0]             entry_change;
+
+  for (genvar e = 0; e < Entries; e++) begin : g_entry
+    logic [       2:0] inc;
+    logic [       2:0] dec;
+    logic [CountW+1:0] sum;
+
+    always_comb begin
+      inc = '0;
+      dec = '0;
+      for (int l = 0; l < LANES; l++) begin
+        inc = inc + 3'(inc_valid_q[l] && (inc_idx_q[l] == HazardW'(e)));
+      end
+      for (int p = 0; p < DecPorts; p++) begin
+        dec = dec + 3'(dec_valid_q[p] && (dec_idx_q[p] == HazardW'(e)));
+      end
+    end
+
+    assign sum             = (CountW + 2)'(count_q[e]) + (CountW + 2)'(inc) - (CountW + 2)'(dec);
+    assign count_next[e]   = sum[CountW+1] ? '0 : sum[CountW-1:0];
+    assign parity_next[e]  = parity_q[e] ^ (^count_q[e]) ^ (^count_next[e]);
+    assign entry_change[e] = (inc != dec);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q  <= '0;
+      parity_q <= '0;
+    end else if (clear_all) begin
+      count_q  <= '0;
+      parity_q <= '0;
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        if (entry_change[e]) begin
+          count_q[e]  <= count_next[e];
+          parity_q[e] <= parity_next[e];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Pending late updates and parity recovery
+  // ===========================================================================
+
+  logic [ CountW-1:0] pending_q;
+  logic [        2:0] pending_inc;
+  logic [        2:0] pending_dec;
+  logic [HazardW-1:0] fault_idx_q;
+
+  always_comb begin
+    pending_inc = '0;
+    pending_dec = '0;
+    for (int l = 0; l < LANES; l++) begin
+      pending_inc = pending_inc + 3'(inc_valid_q[l]);
+    end
+    for (int p = 0; p < DecPorts; p++) begin
+      pending_dec = pending_dec + 3'(dec_valid_q[p]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= pending_q + CountW'(pending_inc) - CountW'(pending_dec);
+    end
+  end
+
+  // Every count is zero once no late update is pending, so the whole table is cleared
+  assign clear_all = (state_q == HzDrain) && (pending_q == '0) && (pending_inc == '0) &&
+      (dec_valid_q == '0) && !(grant_valid[0] && grant_counted[0]) && !(grant_valid[1] && grant_counted[1]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= HzNormal;
+    end else begin
+      case (state_q)
+        HzNormal: if (any_parity_error) state_q <= HzDrain;
+        HzDrain:  if (clear_all) state_q <= HzReport;
+        HzReport: if (hazard_fault_ready) state_q <= HzNormal;
+        default:  state_q <= HzNormal;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_q == HzNormal && any_parity_error) begin
+      fault_idx_q <= req_parity_error[0] ? req_idx[0] : req_idx[1];
+    end
+  end
+
+  assign hazard_fault_valid = (state_q == HzReport);
+  assign hazard_fault_idx = fault_idx_q;
+  assign hazard_idle        = (state_q == HzNormal) && (pending_q == '0) && (dec_valid_q == '0) &&
+      (inc_valid_q == '0);
+
+  // ===========================================================================
+  // Testbench access
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  function automatic void inject_error(input logic [HazardW-1:0] idx);
+    parity_q[idx] = !parity_q[idx];
+  endfunction
+
+  function automatic logic [CountW-1:0] peek_count(input logic [HazardW-1:0] idx);
+    return count_q[idx];
+  endfunction
+
+  function automatic logic peek_parity_ok(input logic [HazardW-1:0] idx);
+    return (^count_q[idx]) == parity_q[idx];
+  endfunction
+`endif
+
+endmodule

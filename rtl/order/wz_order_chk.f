@@ -1,0 +1,1 @@
+rtl/order/wz_order_tracker_chk.sv
