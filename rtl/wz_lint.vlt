@@ -5,3 +5,6 @@
 
 // The package holds constants for every build and for the testbench, so each build leaves some unused
 lint_off -rule UNUSEDPARAM -file "*rtl/wz_pkg.sv"
+
+// The HiZ memory client has no unit behind it in this release, so its responses are not read
+lint_off -rule UNUSEDSIGNAL -file "*rtl/wz_top.sv" -match "*mem_hiz_*"

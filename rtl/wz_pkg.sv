@@ -109,11 +109,11 @@ package wz_pkg;
     return dcache_kb * 1024 / LINE_BYTES;
   endfunction
 
-  // Largest raw tile is 8x D32F: 2 KB, 32 lines
+  // Largest raw tile is 8x D32F with its stencil plane: 2.5 KB, 40 lines
   function automatic int unsigned dc_fill_lines(input int unsigned dcache_kb);
     int unsigned scaled;
     scaled = dcache_kb * 2;
-    return (scaled < 32) ? 32 : scaled;
+    return (scaled < 40) ? 40 : scaled;
   endfunction
 
   function automatic int unsigned dc_miss_entries(input int unsigned dcache_kb);

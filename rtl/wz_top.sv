@@ -208,18 +208,19 @@ module wz_top
   logic [LANES-1:0][SLOT_W-1:0]     order_split_slot;
 
   // ---------------------------------------------------------------------------
-  // Pixel path wires between split, interpolator and early test
+  // Pixel path wires between split, early test and interpolator
   // ---------------------------------------------------------------------------
 
-  logic                             split_interp_valid;
-  logic                             interp_split_ready;
-  logic [LANES-1:0]                 split_interp_lane_valid;
-  wz_quad_t [LANES-1:0]             split_interp_quad;
+  logic                             split_early_valid;
+  logic                             early_split_ready;
+  logic [LANES-1:0]                 split_early_lane_valid;
+  wz_quad_t [LANES-1:0]             split_early_quad;
 
+  logic                             early_interp_valid;
+  logic [LANES-1:0]                 early_interp_lane_valid;
+  wz_quad_t [LANES-1:0]             early_interp_quad;
   logic                             interp_early_valid;
-  logic                             early_interp_ready;
   logic [LANES-1:0]                 interp_early_lane_valid;
-  wz_quad_t [LANES-1:0]             interp_early_quad;
   logic [LANES-1:0][QUAD_COV_W-1:0][SAMPLE_WORD_W-1:0] interp_early_depth;
 
   // ---------------------------------------------------------------------------
@@ -515,10 +516,10 @@ module wz_top
       .split_order_hz_req        (split_order_hz_req),
       .order_split_hz_grant      (order_split_hz_grant),
       .order_split_slot          (order_split_slot),
-      .split_interp_valid        (split_interp_valid),
-      .interp_split_ready        (interp_split_ready),
-      .split_interp_lane_valid   (split_interp_lane_valid),
-      .split_interp_quad         (split_interp_quad),
+      .split_early_valid         (split_early_valid),
+      .early_split_ready         (early_split_ready),
+      .split_early_lane_valid    (split_early_lane_valid),
+      .split_early_quad          (split_early_quad),
       .split_ctrl_idle           (split_ctrl_idle)
   );
 
@@ -531,14 +532,11 @@ module wz_top
   ) u_sample_interp (
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
-      .split_interp_valid     (split_interp_valid),
-      .interp_split_ready     (interp_split_ready),
-      .split_interp_lane_valid(split_interp_lane_valid),
-      .split_interp_quad      (split_interp_quad),
+      .early_interp_valid     (early_interp_valid),
+      .early_interp_lane_valid(early_interp_lane_valid),
+      .early_interp_quad      (early_interp_quad),
       .interp_early_valid     (interp_early_valid),
-      .early_interp_ready     (early_interp_ready),
       .interp_early_lane_valid(interp_early_lane_valid),
-      .interp_early_quad      (interp_early_quad),
       .interp_early_depth     (interp_early_depth)
   );
 
@@ -552,10 +550,15 @@ module wz_top
       .clk                      (clk),
       .rst_n                    (rst_sync_n),
       .front_all_draw_state     (front_all_draw_state),
+      .split_early_valid        (split_early_valid),
+      .early_split_ready        (early_split_ready),
+      .split_early_lane_valid   (split_early_lane_valid),
+      .split_early_quad         (split_early_quad),
+      .early_interp_valid       (early_interp_valid),
+      .early_interp_lane_valid  (early_interp_lane_valid),
+      .early_interp_quad        (early_interp_quad),
       .interp_early_valid       (interp_early_valid),
-      .early_interp_ready       (early_interp_ready),
       .interp_early_lane_valid  (interp_early_lane_valid),
-      .interp_early_quad        (interp_early_quad),
       .interp_early_depth       (interp_early_depth),
       .early_cache_rd_valid     (early_cache_rd_valid),
       .early_cache_rd_req       (early_cache_rd_req),
@@ -642,6 +645,7 @@ module wz_top
       .clk                    (clk),
       .rst_n                  (rst_sync_n),
       .front_all_draw_state   (front_all_draw_state),
+      .front_all_surface      (front_all_surface),
       .order_late_req_valid   (order_late_req_valid),
       .late_order_req_ready   (late_order_req_ready),
       .order_late_req         (order_late_req),

@@ -2,8 +2,10 @@
 # =============================================================================
 # run_tests.py : Run test targets and summarize the verdicts
 # =============================================================================
-"""Runs each make target, reads the per-test verdict lines it prints and closes
-with one 'N passed, N failed' line.  A test listed in dv/known_issues.tsv may
+"""Runs each make target, reads the per-test verdict lines it prints
+('RESULT PASS name' or 'RESULT FAIL name', or else one 'N passed, M failed'
+line per test, where a test with no passing check fails) and closes with one
+'N passed, N failed' line.  A test listed in dv/known_issues.tsv may
 fail without failing the run; every other failure, a crash, a time-out or a
 target that reports no verdict at all fails the run."""
 
@@ -15,8 +17,8 @@ import subprocess
 import sys
 import time
 
-VERDICT = re.compile(r"^\s*(?:TEST\s+)?(PASS|FAIL)\s*[:\s]\s*([A-Za-z0-9_.\-/]+)")
-SUMMARY = re.compile(r"^\s*(?:\w+:\s*)?(\d+) passed, (\d+) failed")
+VERDICT = re.compile(r"^RESULT (PASS|FAIL) ([A-Za-z0-9_.\-/]+)")
+SUMMARY = re.compile(r"^(?:(\S+?):)?\s*(\d+) passed, (\d+) failed\s*$")
 
 
 def known_issues(path):
@@ -44,15 +46,20 @@ def run_target(target, build_dir, timeout):
         code = -1
     log.write_text(out)
     verdicts = []
-    summary = None
+    summaries = []
     for line in out.splitlines():
         match = VERDICT.match(line)
         if match:
             verdicts.append((match.group(2), match.group(1)))
+            continue
         match = SUMMARY.match(line)
         if match:
-            summary = (int(match.group(1)), int(match.group(2)))
-    return target, code, verdicts, summary, time.time() - start, log
+            name = pathlib.Path(match.group(1)).stem if match.group(1) else f"check{len(summaries) + 1}"
+            summaries.append((name, "PASS" if int(match.group(3)) == 0 and int(match.group(2)) > 0 else "FAIL"))
+    # Explicit verdict lines win; otherwise every summary line stands for one test
+    if not verdicts:
+        verdicts = summaries
+    return target, code, verdicts, None, time.time() - start, log
 
 
 def main():
@@ -95,8 +102,6 @@ def main():
                     v == "FAIL" and f"{target}/{n}" in known for n, v in verdicts):
                 failed += 1
                 problems.append(f"{target}: exit {code} with no failing test named (log {log})")
-            if summary and summary[0] + summary[1] != len(verdicts):
-                print(f"NOTE  {target}: summary line counts {sum(summary)} tests, {len(verdicts)} verdicts parsed")
             print(f"{'ok  ' if target_failed == 0 else 'FAIL'}  {target:<24} {len(verdicts):4d} tests  {seconds:7.1f} s")
 
     for problem in problems:
