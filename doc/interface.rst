@@ -1,0 +1,1659 @@
+==============================================================================
+Willemite-HiZ Interface Specification
+==============================================================================
+
+.. contents::
+   :local:
+   :depth: 1
+
+==============================================================================
+1 Overview
+==============================================================================
+
+Willemite-HiZ is the depth and stencil back end of a GPU core. It takes coarse
+8x8-pixel tile packets from the rasterizer, tests each covered sample against
+the depth and stencil buffer, sends the surviving 2x2-pixel quads to the shader
+array, applies the late test to the results that return out of order, and
+reports the final coverage of each issued quad to the color back end in
+primitive order. Depth and stencil are held in memory as 8x8 tiles and cached
+on chip. A corrupted tile is poisoned, reported and kept from affecting any
+other tile.
+
+This document specifies everything that can be observed at the ports and
+registers. The testbench and the reference model are written from it without
+reference to the RTL.
+
+1.1 Release status
+------------------
+
+Some features are specified here ahead of the RTL. The following table lists
+the features that this release does not build, and the behavior that replaces
+them at the ports.
+
+==============================  =============================================
+Feature                         Behavior in this release
+==============================  =============================================
+HiZ culling and update          No tile is culled or accepted. No HiZ record
+                                is read or written. AXI IDs 48 to 63 are never
+                                issued. Counters 0 to 2 stay zero.
+Codec (4:1 and 2:1 formats)     Tiles are written raw. A fill of a tile whose
+                                state is 4:1 or 2:1 is a rejected block
+                                (section 12.3).
+Fast clear                      The fast-clear event retires in stream order
+                                and has no other effect.
+Abort                           A write of CTRL.ABORT is ignored and
+                                STATUS.ABORT_BUSY stays 0. The aborted flag of
+                                the color back end port is always 0.
+==============================  =============================================
+
+1.2 Build parameters
+--------------------
+
+The block has four parameters that are tested across their range. They are
+read back in the BUILD register (section 11.4).
+
+================  =================  ========  =========================
+Parameter         Legal values       Default   Effect
+================  =================  ========  =========================
+MSAA_MAX          1, 2, 4, 8         8         Highest sample count
+QUADS_IN_FLIGHT   64, 128, 256, 512  512       Late slots, packet store
+DCACHE_KB         16, 32, 64         64        Depth cache size
+HIZ_ENTRIES       1024, 2048, 4096   4096      HiZ cache tiles
+================  =================  ========  =========================
+
+Two sizes follow from QUADS_IN_FLIGHT and are visible at the ports. The order
+ring holds ``2 * QUADS_IN_FLIGHT`` quads, which is the sequence-tag space, and
+at most QUADS_IN_FLIGHT quads are outstanding at the shader.
+
+==============================================================================
+2 Clock, Reset and Handshakes
+==============================================================================
+
+2.1 Clock and reset
+-------------------
+
+The block has one clock (``clk``, 450 MHz target) and one reset (``rst_n``,
+active low). All ports, including APB, are synchronous to ``clk``. Because
+there is only one clock domain, a reset of one domain is a reset of the whole
+block.
+
+``rst_n`` is asserted asynchronously and is released through a two-flop
+synchronizer inside the block. Internal reset ends at the second rising edge
+of ``clk`` at which ``rst_n`` is sampled high, and the block is out of reset
+from the cycle that follows. APB is ready in that first cycle. A stream
+transfer offered in that cycle is held by its source until the block accepts
+it, and is then processed normally.
+
+The following rules hold from the assertion of ``rst_n`` until internal reset
+ends.
+
+* No port accepts a transfer: ``rast_pkt_ready``, ``shd_return_ready``,
+  ``m_axi_bready``, ``m_axi_rready`` and ``apb_pready`` are 0.
+* No port offers a transfer: ``shd_issue_valid``, ``cbe_valid``,
+  ``m_axi_awvalid``, ``m_axi_wvalid`` and ``m_axi_arvalid`` are 0.
+* ``irq`` is 0.
+
+When reset ends, the caches (depth, HiZ, tile table) and queues are empty,
+the registers hold their reset values and the draw-state and surface
+tables, active and staging, are zero. No state survives a reset. Dirty data in
+the caches at the time of the reset is lost, and memory is not touched by the
+reset.
+
+2.2 Reset in mid-traffic
+------------------------
+
+A reset abandons all transactions in flight at all ports.
+
+* AXI transactions that were issued and not completed are forgotten. The block
+  does not complete their write data and will not accept their responses. The
+  system must reset the memory (the interconnect and the slave) together with
+  the block, and must not release the block from reset while a response to a
+  transaction issued before the reset can still arrive.
+* Quads issued to the shader before the reset are forgotten. A return of one
+  of their tags after reset is a bad return (section 12.5).
+* An APB transfer in progress is abandoned with no effect.
+* Packets accepted from the rasterizer and quads not yet reported to the color
+  back end are lost.
+
+2.3 Streams
+-----------
+
+The stream ports use a valid/ready handshake. A transfer takes place in a
+cycle in which valid and ready are both 1. While valid is 1 and ready is 0,
+the source holds valid and the whole payload stable. The block never makes
+valid depend on ready. The block requires the same behavior from the
+testbench models that drive its inputs.
+
+The shader and color back end ports carry up to two quads per transfer in two
+lanes, with a lane-valid mask. Lane 0 holds the quad that is older in the
+order given for each port, and both valid lanes move in one transfer. A mask
+with lane 1 valid and lane 0 invalid is never driven by the block. On the
+shader return port any mask is allowed, including lane 1 alone. A transfer
+whose mask is zero carries no quad. In a packed lane array lane 0 occupies the
+low bits. Lane ``i`` of ``shd_issue_quad`` is bits ``[74*i+73 : 74*i]``.
+
+==============================================================================
+3 Ports
+==============================================================================
+
+3.1 Clock, reset and interrupt
+------------------------------
+
+The global signals are listed in the following table.
+
+========  =====  =====  ================================================
+Port      Dir    Width  Description
+========  =====  =====  ================================================
+clk       In     1      Clock
+rst_n     In     1      Asynchronous reset, active low
+irq       Out    1      Level interrupt (section 11.2)
+========  =====  =====  ================================================
+
+3.2 Rasterizer input
+--------------------
+
+The rasterizer stream carries one packet per transfer. It is listed in the
+following table. The packet format is given in section 4.
+
+==============  =====  =====  ==========================================
+Port            Dir    Width  Description
+==============  =====  =====  ==========================================
+rast_pkt_valid  In     1      Packet valid
+rast_pkt_ready  Out    1      Packet accepted
+rast_pkt        In     744    ``wz_raster_pkt_t``
+==============  =====  =====  ==========================================
+
+``rast_pkt_ready`` is 0 while a flush runs (section 13.1), while a draw-state
+or surface commit waits (section 4.4), while the packet store is full, and
+whenever the pipeline behind the port is stalled.
+
+3.3 Shader issue
+----------------
+
+The shader issue stream carries up to two quads per transfer. It is listed in
+the following table. The quad format is given in section 8.1.
+
+====================  =====  =====  ====================================
+Port                  Dir    Width  Description
+====================  =====  =====  ====================================
+shd_issue_valid       Out    1      Transfer valid
+shd_issue_ready       In     1      Transfer accepted
+shd_issue_lane_valid  Out    2      Lane valid mask
+shd_issue_quad        Out    148    Two ``wz_shader_issue_t``
+====================  =====  =====  ====================================
+
+3.4 Shader return
+-----------------
+
+The shader return stream carries up to two results per transfer. It is listed
+in the following table. The result format is given in section 8.2.
+
+=====================  =====  =====  ===================================
+Port                   Dir    Width  Description
+=====================  =====  =====  ===================================
+shd_return_valid       In     1      Transfer valid
+shd_return_ready       Out    1      1 in every cycle outside reset
+shd_return_lane_valid  In     2      Lane valid mask, any value
+shd_return_quad        In     284    Two ``wz_shader_return_t``
+=====================  =====  =====  ===================================
+
+3.5 Color back end
+------------------
+
+The color back end stream carries up to two quad reports per transfer. It is
+listed in the following table. The report format is given in section 8.3.
+
+==============  =====  =====  ==========================================
+Port            Dir    Width  Description
+==============  =====  =====  ==========================================
+cbe_valid       Out    1      Transfer valid
+cbe_ready       In     1      Transfer accepted
+cbe_lane_valid  Out    2      Lane valid mask
+cbe_quad        Out    88     Two ``wz_cbe_quad_t``
+==============  =====  =====  ==========================================
+
+3.6 AXI4 master
+---------------
+
+The memory port is one AXI4 master with 40-bit addresses, 256-bit data and
+6-bit IDs. Its signals are listed in the following table. The behavior is
+given in section 10.
+
+=================  =====  =====  ================================================
+Port               Dir    Width  Value or use
+=================  =====  =====  ================================================
+m_axi_awid         Out    6      Requester ID (section 10.2)
+m_axi_awaddr       Out    40     Byte address of the first beat
+m_axi_awlen        Out    8      Beats minus one, at most 15
+m_axi_awsize       Out    3      Always 3'b101 (32 bytes)
+m_axi_awburst      Out    2      Always 2'b01 (INCR)
+m_axi_awlock       Out    1      Always 0
+m_axi_awcache      Out    4      Always 4'b0011
+m_axi_awprot       Out    3      Always 3'b000
+m_axi_awqos        Out    4      Always 4'b0000
+m_axi_awvalid      Out    1
+m_axi_awready      In     1
+m_axi_wdata        Out    256
+m_axi_wstrb        Out    32     Byte strobes (section 10.4)
+m_axi_wlast        Out    1
+m_axi_wvalid       Out    1
+m_axi_wready       In     1
+m_axi_bid          In     6
+m_axi_bresp        In     2      OKAY, SLVERR or DECERR (EXOKAY is treated as OKAY)
+m_axi_bvalid       In     1
+m_axi_bready       Out    1
+m_axi_arid         Out    6      Requester ID (section 10.2)
+m_axi_araddr       Out    40     Byte address of the first beat
+m_axi_arlen        Out    8      Beats minus one, at most 15
+m_axi_arsize       Out    3      Always 3'b101
+m_axi_arburst      Out    2      Always 2'b01
+m_axi_arlock       Out    1      Always 0
+m_axi_arcache      Out    4      Always 4'b0011
+m_axi_arprot       Out    3      Always 3'b000
+m_axi_arqos        Out    4      Always 4'b0000
+m_axi_arvalid      Out    1
+m_axi_arready      In     1
+m_axi_rid          In     6
+m_axi_rdata        In     256
+m_axi_rresp        In     2      Per beat
+m_axi_rlast        In     1
+m_axi_rvalid       In     1
+m_axi_rready       Out    1
+=================  =====  =====  ================================================
+
+3.7 APB4 slave
+--------------
+
+The register port is an APB4 slave with 12-bit byte addresses and 32-bit data.
+Its signals are listed in the following table. The register map is given in
+section 11.
+
+============  =====  =====  ================================================
+Port          Dir    Width  Description
+============  =====  =====  ================================================
+apb_psel      In     1
+apb_penable   In     1
+apb_pwrite    In     1
+apb_paddr     In     12     Byte address, bits [1:0] ignored
+apb_pwdata    In     32
+apb_pstrb     In     4      Byte strobes, honoured on RW registers
+apb_pprot     In     3      Ignored
+apb_prdata    Out    32
+apb_pready    Out    1      1 outside reset (no wait states)
+apb_pslverr   Out    1      Error response (section 11.1)
+============  =====  =====  ================================================
+
+==============================================================================
+4 Rasterizer Packets
+==============================================================================
+
+4.1 Packet layout
+-----------------
+
+A rasterizer packet is either a tile packet or an event packet, selected by
+``is_event``. Both halves are always present in the 744-bit word. The half
+that ``is_event`` does not select is ignored. The bit positions of all
+fields are given in the following table, with bit 743 the most significant.
+
+=========================  ==========  =====  ============================================
+Field                      Bits        Width  Content
+=========================  ==========  =====  ============================================
+is_event                   743         1      1 for an event packet, 0 for a tile packet
+tile.tile_x                742:731     12     Tile column, unsigned
+tile.tile_y                730:719     12     Tile row, unsigned
+tile.draw_idx              718:715     4      Active draw-state index
+tile.back_facing           714         1      Selects the back stencil state
+tile.coverage              713:202     512    Sample coverage, bit ``8*p + s`` (section 5.1)
+tile.plane_a               201:166     36     Plane constant A, signed (section 6.1)
+tile.plane_b               165:134     32     Plane slope B in x, signed
+tile.plane_c               133:102     32     Plane slope C in y, signed
+tile.z_vertex_min          101:69      33     Vertex depth minimum, unsigned zfix
+tile.z_vertex_max          68:36       33     Vertex depth maximum, unsigned zfix
+event_pkt.code             35:33       3      Event code (section 4.3)
+event_pkt.flag             32          1      Event flag
+event_pkt.arg              31:0        32     Event argument
+=========================  ==========  =====  ============================================
+
+Coverage bit ``8*p + s`` of the tile packet is packet bit ``202 + 8*p + s``,
+where ``p`` is the Morton pixel index and ``s`` the sample number.
+
+4.2 Tile packets
+----------------
+
+A tile packet describes one primitive's coverage of one tile. The rasterizer
+must keep the following rules. The block does not check them, and a packet
+that breaks one has an undefined result for its own tile.
+
+* Coverage bits of samples at or above the surface's sample count are 0.
+* The tile lies inside the surface (``tile_x < 2^tiles_x_log2`` and
+  ``tile_y < 2^tiles_y_log2``).
+* For every covered sample, the exact plane value (section 6.2) before
+  clamping lies in ``[z_vertex_min, z_vertex_max]``, and
+  ``z_vertex_min <= z_vertex_max <= 2^32``.
+* ``draw_idx`` names a draw state whose surface has a legal format and a
+  sample count no higher than MSAA_MAX.
+
+A tile packet with no covered sample is dropped at the input. It takes no
+sequence tag and has no effect.
+
+The surface of a packet is the ``surface`` field of its draw state, as the
+draw state stood when the packet was accepted. Packets are processed in the
+order they are accepted, which is primitive order.
+
+4.3 Event packets
+-----------------
+
+Event packets carry the commands that must be ordered with the draws, because
+an APB write is not ordered with the rasterizer stream. Each event takes effect
+at its position in the stream. The event codes are listed in the following
+table.
+
+====  ================  =========  ===========================================
+Code  Name              Argument   Effect
+====  ================  =========  ===========================================
+0     EVT_NOP           unused     None
+1     EVT_DRAW_COMMIT   [3:0]      Copies draw-state staging entry ``i`` into
+                                   the active table (section 4.4)
+2     EVT_SURF_COMMIT   [1:0]      Copies surface staging entry ``i`` into the
+                                   active table (section 4.4)
+3     EVT_QUERY_BEGIN   [2:0]      Starts occlusion query slot ``s`` when it
+                                   retires (section 11.6)
+4     EVT_QUERY_END     [2:0]      Ends occlusion query slot ``s`` when it
+                                   retires
+5     EVT_FAST_CLEAR    [1:0]      Fast clear of surface ``i`` (section 9.8).
+                                   Not built in this release. It retires in
+                                   stream order with no other effect.
+6     EVT_FENCE         [31:0]     Writes the argument to the FENCE register
+                                   when it retires. With ``flag = 1`` it also
+                                   sets IRQ_STATUS.FENCE.
+7     reserved          unused     None
+====  ================  =========  ===========================================
+
+Argument bits above the listed field are ignored, and ``flag`` is ignored by
+every event except the fence. A query begin, query end, fast clear or fence
+takes one sequence tag and retires in tag order with the quads around it
+(section 8.4). It is therefore complete only when all quads of earlier
+packets has been reported to the color back end.
+
+4.4 Commits
+-----------
+
+Software writes a staging copy of a draw state or surface over APB (section
+11.7) and then sends a commit event. The commit waits at the input, with
+``rast_pkt_ready`` at 0, until nothing in flight uses the old entry.
+
+* A draw-state commit of index ``i`` waits until no quad of a packet with
+  ``draw_idx = i`` is in flight. A quad is in flight until the early test kills
+  it or the color back end accepts its report.
+* A surface commit of index ``i`` waits until no quad in flight uses a draw
+  state whose surface is ``i``. It then writes back the dirty depth tiles of
+  surface ``i`` and the dirty tile-table lines of that surface (and, once HiZ
+  is built, its dirty HiZ lines), and invalidates all of them. The write-back
+  uses the old entry's addresses and format. Only then is the staging entry
+  copied.
+
+The commit copies what the staging entry holds in the cycle the copy takes
+effect. The copy takes effect after the wait, and an APB write to the staging
+entry during the wait is therefore included. Packets after the commit use the
+new entry.
+
+A surface commit replaces the surface. Tiles of the new entry whose state is
+cleared read as the new entry's clear value. Software that keeps a surface's
+contents across a commit must therefore leave its clear value unchanged.
+
+==============================================================================
+5 Geometry and Sample Positions
+==============================================================================
+
+5.1 Tiles, quads and pixels
+---------------------------
+
+A tile is 8x8 pixels and holds 16 quads of 2x2 pixels. Pixels inside a tile
+are numbered in Morton order, ``p = {y[2], x[2], y[1], x[1], y[0], x[0]}``,
+where ``x`` and ``y`` are the pixel column and row in the tile. The quad index
+is ``p[5:2]`` and the pixel within the quad is ``p[1:0]`` (0 top left, 1 top
+right, 2 bottom left, 3 bottom right). The Morton index of each pixel is
+shown in the following table, with ``x`` across and ``y`` down.
+
+=====  ===  ===  ===  ===  ===  ===  ===  ===
+y/x    0    1    2    3    4    5    6    7
+=====  ===  ===  ===  ===  ===  ===  ===  ===
+0      0    1    4    5    16   17   20   21
+1      2    3    6    7    18   19   22   23
+2      8    9    12   13   24   25   28   29
+3      10   11   14   15   26   27   30   31
+4      32   33   36   37   48   49   52   53
+5      34   35   38   39   50   51   54   55
+6      40   41   44   45   56   57   60   61
+7      42   43   46   47   58   59   62   63
+=====  ===  ===  ===  ===  ===  ===  ===  ===
+
+Tile coverage is 512 bits, bit ``8*p + s`` for sample ``s`` of pixel ``p``.
+Quad coverage is 32 bits, bit ``8*k + s`` for sample ``s`` of pixel ``k`` of
+the quad. Bits of samples at or above the sample count are 0 in all
+coverage fields that the block drives.
+
+5.2 Sample positions
+--------------------
+
+Sample positions are the standard patterns on a 1/16-pixel grid, measured from
+the top-left corner of the pixel. They are listed in the following table in
+sample order.
+
+=======  ============================================================
+Samples  Positions (sx, sy) of samples 0, 1, ...
+=======  ============================================================
+1        (8, 8)
+2        (12, 12) (4, 4)
+4        (6, 2) (14, 6) (2, 10) (10, 14)
+8        (9, 5) (7, 11) (13, 9) (5, 3) (3, 13) (1, 7) (11, 15) (15, 1)
+=======  ============================================================
+
+The position of sample ``s`` of the pixel at column ``px`` and row ``py`` of
+a tile is ``x = 16*px + sx``, ``y = 16*py + sy`` in 1/16-pixel units from the
+tile's top-left corner, and ``0 <= x, y <= 127``.
+
+==============================================================================
+6 Depth Arithmetic
+==============================================================================
+
+6.1 Plane and range fields
+--------------------------
+
+The depth plane fields are two's-complement fixed-point values with 32
+fractional bits. Their widths are listed in the following table.
+
+================  =====  ===========  ======================================
+Field             Bits   Fraction     Meaning
+================  =====  ===========  ======================================
+plane_a           36     32           Depth at the tile's top-left corner
+plane_b           32     32           Depth change per 1/16 pixel in x
+plane_c           32     32           Depth change per 1/16 pixel in y
+z_vertex_min/max  33     32           Unsigned, in ``[0, 2^32]``
+================  =====  ===========  ======================================
+
+The value ``2^32`` of a 33-bit unsigned field (a zfix value) is depth 1.0.
+
+6.2 Interpolation and rounding
+------------------------------
+
+The depth of a sample at position ``(x, y)`` is evaluated exactly, with no
+intermediate rounding:
+
+::
+
+   zi = A + B*x + C*y                      (signed integer)
+   v  = min(max(zi, 0), 2^32)              (33-bit zfix)
+
+The only rounding is the conversion of ``v`` into the surface format. It is
+defined in the following table.
+
+======  ====================================  ==================================
+Format  Stored depth ``d``                    Rounding
+======  ====================================  ==================================
+D16     ``(v * 65535 + 2^31) >> 32``          Half up, result 0 to 65535
+D24S8   ``(v * (2^24 - 1) + 2^31) >> 32``     Half up, result 0 to 2^24 - 1
+D32F    float32 of ``v / 2^32``               Nearest even, 1.0 is 0x3F800000
+======  ====================================  ==================================
+
+For D32F, ``v = 0`` gives 0x00000000. The early and late tests use the same
+evaluation. An interpolated depth is therefore identical bit for bit in both.
+Some conversions are listed in the following table.
+
+==============  ========  ==========  ============
+``v``           D16       D24S8       D32F
+==============  ========  ==========  ============
+0               0x0000    0x000000    0x00000000
+1               0x0000    0x000000    0x2F800000
+2^31            0x8000    0x800000    0x3F000000
+2^32 - 1        0xFFFF    0xFFFFFF    0x3F800000
+2^32            0xFFFF    0xFFFFFF    0x3F800000
+==============  ========  ==========  ============
+
+6.3 Stored formats
+------------------
+
+The stored sample words are listed in the following table.
+
+=========  ==========  ===========================================================
+Format     Bits        Layout
+=========  ==========  ===========================================================
+D16        16          Depth ``d``, no stencil
+D24S8      32          Depth ``d`` in [31:8], stencil in [7:0]
+D32F S8    32 + 8      Float depth in the depth plane, 8-bit stencil in a separate
+                       stencil plane (section 9.3)
+=========  ==========  ===========================================================
+
+Depth compares are unsigned integer compares of the stored format value (the
+24-bit depth for D24S8, the float bits for D32F). D32F values are never
+negative, because all written values are clamped to ``[0, 1]`` and -0.0 is
+written as +0.0. A surface of format D16 has no stencil. Its stencil test is
+always off and its stencil state is ignored.
+
+6.4 Shader depth
+----------------
+
+Shader depth is used only for a draw whose shader writes depth. It is one
+float32 per pixel and applies to every covered sample of the pixel. Before the
+late test it is processed in the following order.
+
+1. A NaN is replaced by ``viewport_min`` and counted in COUNTER 7.
+2. -0.0 becomes +0.0.
+3. A value below ``viewport_min`` or above ``viewport_max`` (infinities
+   included) is clamped to the nearer limit and counted in COUNTER 6.
+4. For D16 and D24S8 the value ``f`` is converted to
+   ``floor(f * (2^n - 1) + 1/2)`` with ``n`` = 16 or 24, computed exactly. For
+   D32F the float bits are kept.
+
+The viewport limits are float32 values of the draw state with
+``0 <= viewport_min <= viewport_max <= 1``. Each clamp or NaN is counted once
+per pixel that has a covered sample when the quad enters the late test,
+whether or not the pixel is discarded.
+
+==============================================================================
+7 Depth and Stencil Test
+==============================================================================
+
+7.1 Draw state
+--------------
+
+A tile packet is tested under its active draw state. The draw state holds
+the surface index, depth test and write enables, the compare function,
+reverse-Z, front and back stencil state, depth-bounds enable and limits, the
+viewport range, the conservative-depth mode, the shader flags (writes depth,
+discards, writes storage) and the early-test override. Its register layout is
+given in section 11.7. The compare functions and stencil operations are
+encoded as listed in the following table.
+
+====  ==========  ==========
+Code  Compare     Stencil op
+====  ==========  ==========
+0     NEVER       KEEP
+1     LESS        ZERO
+2     EQUAL       REPLACE
+3     LEQUAL      INCR_SAT
+4     GREATER     DECR_SAT
+5     NOTEQUAL    INVERT
+6     GEQUAL      INCR_WRAP
+7     ALWAYS      DECR_WRAP
+====  ==========  ==========
+
+The depth test passes when ``incoming FUNC stored``. With reverse-Z set,
+LESS and GREATER are exchanged and LEQUAL and GEQUAL are exchanged, in the
+depth test, in the test-mode resolution and in the HiZ rules. A disabled
+depth test behaves as ALWAYS with no depth write. Depth is written only when
+both the depth test and depth write are enabled.
+
+The stencil test passes when ``(ref & read_mask) FUNC (stored & read_mask)``.
+A stencil operation writes
+``(stored & ~write_mask) | (result & write_mask)``, where REPLACE gives the
+reference value and the saturating and wrapping operations work on 8 bits.
+A packet with ``back_facing = 1`` uses the back stencil state.
+
+The depth-bounds test compares the stored depth, not the incoming one. It
+passes when ``bounds_min <= stored <= bounds_max``. The limits are
+right-aligned format values (D16 in [15:0], D24 in [23:0], D32F float bits).
+
+7.2 Per-sample order
+--------------------
+
+Each covered sample is tested in the order given in the following table. A
+sample survives when it reaches the last row.
+
+=====  ===============================  =========================================
+Step   Condition                        Outcome
+=====  ===============================  =========================================
+1      Bounds enabled and bounds fail   Sample killed, no depth or stencil write
+2      Stencil test fails               Fail op applied, sample killed
+3      Depth test fails                 Depth-fail op applied, sample killed
+4      Both pass                        Pass op applied, depth written if enabled
+=====  ===============================  =========================================
+
+With the stencil test off, steps 2 to 4 apply no stencil operation.
+
+7.3 Test modes
+--------------
+
+Each draw state resolves to one of three test modes, as shown in the following
+table. The first matching row applies. "Culling direction" means conservative
+depth GREATER_EQUAL with LESS or LEQUAL, or LESS_EQUAL with GREATER or GEQUAL,
+after the reverse-Z exchange. For NEVER, EQUAL, NOTEQUAL and ALWAYS no
+conservative-depth mode is in the culling direction.
+
+===  =========================================  ============  ===================================  ================================
+Row  Shader behavior                            Mode          Early test                           Late test
+===  =========================================  ============  ===================================  ================================
+1    Writes storage, no early override          LATE          None, all covered samples survive    Full test with update
+2    Writes depth, culling direction            EARLY_REJECT  Safe reject only, no update          Full test with update
+3    Writes depth, other direction or off       LATE          None, all covered samples survive    Full test with update
+4    Discards, no depth write                   EARLY_REJECT  Safe reject only, no update          Full test with update
+5    Otherwise                                  EARLY         Full test with update                None
+===  =========================================  ============  ===================================  ================================
+
+A safe reject kills a sample only when its depth test fails and no stencil
+write can be lost, which is the case when the stencil test is off, the
+stencil write mask is 0, or both the fail and depth-fail operations are KEEP.
+HiZ culling also depends on the mode (section 9.5).
+
+The late test uses shader depth only when the draw state's shader writes
+depth. Otherwise it uses the interpolated depth of section 6.2. The shader's
+discard mask is applied only in the late test. A discarded pixel's samples
+are removed from the coverage before any test and write nothing. For a quad
+of an EARLY draw, the returned depth and discard mask are ignored.
+
+A quad whose coverage is empty after the early test is killed. It is not
+issued and produces nothing at the color back end.
+
+==============================================================================
+8 Shader and Color Back End
+==============================================================================
+
+8.1 Shader issue
+----------------
+
+Each issued quad carries the fields listed in the following table, with bit
+73 the most significant.
+
+==========  =====  =====  ==================================================
+Field       Bits   Width  Content
+==========  =====  =====  ==================================================
+tag         73:64  10     Sequence tag
+tile_x      63:52  12     Tile column
+tile_y      51:40  12     Tile row
+quad_idx    39:36  4      Quad index in the tile (section 5.1)
+draw_idx    35:32  4      Draw-state index
+coverage    31:0   32     Surviving coverage after the early test
+==========  =====  =====  ==================================================
+
+Quads are issued in the order they leave the early test, and lane 0 left it
+first. Quads of one tile are issued in primitive order. Quads of different
+tiles can be issued out of primitive order. An issued quad always has a
+non-empty coverage. At most QUADS_IN_FLIGHT quads are outstanding at the
+shader.
+
+8.2 Shader return
+-----------------
+
+Each returned result carries the fields listed in the following table, with
+bit 141 the most significant.
+
+==========  =======  =====  ================================================
+Field       Bits     Width  Content
+==========  =======  =====  ================================================
+tag         141:132  10     Tag of the issued quad
+depth       131:4    128    float32 depth of pixel ``k`` in bits
+                            ``[32*k+35 : 32*k+4]`` of the result
+discard     3:0      4      Bit ``k`` discards pixel ``k`` of the quad
+==========  =======  =====  ================================================
+
+Results can return in any order and with any latency. The block accepts a
+return in any cycle outside reset. Lane 0 of a transfer is processed before
+lane 1. A return whose tag is not outstanding, including a second return of
+the same tag, is a bad return (section 12.5).
+
+8.3 Color back end
+------------------
+
+Each report carries the fields listed in the following table, with bit 43 the
+most significant.
+
+==========  =====  =====  ==================================================
+Field       Bits   Width  Content
+==========  =====  =====  ==================================================
+tag         43:34  10     Tag of the issued quad
+coverage    33:2   32     Final coverage
+poisoned    1      1      The quad's tile is poisoned (section 12.2)
+aborted     0      1      Reported by an abort in discard mode (always 0 in
+                          this release)
+==========  =====  =====  ==================================================
+
+Each issued quad is reported exactly once, in primitive order. A quad whose
+final coverage is empty is still reported. Quads killed before issue produce
+nothing. The final coverage of a quad without a late test is its issued
+coverage. The final coverage of a quad with a late test is the set of its
+issued samples that are not discarded and survive the late test.
+
+8.4 Sequence tags
+-----------------
+
+Tags are allocated in primitive order from a ring of ``2 * QUADS_IN_FLIGHT``
+entries. Each tile packet that is not culled takes one tag for each quad with
+a covered sample, in ascending quad index. Each query, fast-clear and fence
+event takes one tag. Tags are consecutive modulo the ring size, and bits of the
+10-bit tag field above the ring size are 0. The tags seen at the color back end
+are therefore increasing modulo the ring size, with gaps for killed quads and
+events.
+
+A tag is unique among the quads in flight. It is reused only after its quad has
+been reported to the color back end (or killed). A tag is therefore never
+issued to the shader twice before the first issue has been reported.
+
+==============================================================================
+9 Memory Layout and HiZ
+==============================================================================
+
+9.1 Tile index and addresses
+----------------------------
+
+Surfaces are a power of two tiles wide and high, given as ``tiles_x_log2``
+and ``tiles_y_log2``. With ``n = min(tiles_x_log2, tiles_y_log2)``, the tile
+index interleaves the tile column ``u`` and row ``v`` and puts the extra high
+bits of the longer dimension above them:
+
+::
+
+   index = { extra high bits of u or v, v[n-1], u[n-1], ..., v[0], u[0] }
+
+For example, in a surface 16 tiles wide and 8 high (``n = 3``) the tile at
+``u = 9``, ``v = 5`` has index ``{u[3], v[2], u[2], v[1], u[1], v[0], u[0]}``
+= 1100011b = 99.
+
+The objects of a tile are placed at the addresses listed in the following
+table. ``S`` is the sample count and ``B`` the bytes per depth sample (2 for
+D16, 4 otherwise).
+
+==================  ===========================================  ================
+Object              Address                                      Size
+==================  ===========================================  ================
+Depth tile          ``depth_base + index * 64*S*B``              ``64*S*B`` bytes
+Stencil tile        ``stencil_base + index * 64*S`` (D32F S8)    ``64*S`` bytes
+HiZ record          ``hiz_base + index * 4``                     4 bytes
+Tile state          ``tstate_base + index/4``, bits              2 bits
+                    ``[2*(index%4)+1 : 2*(index%4)]``
+==================  ===========================================  ================
+
+All base addresses are 4 KB aligned. The raw tile size is a power of two no
+larger than 2 KB, and a tile never crosses a 4 KB boundary.
+
+9.2 Order inside a tile
+-----------------------
+
+Inside a depth tile, pixels are stored in Morton order and the samples of
+each pixel are contiguous, in sample order. Sample ``s`` of pixel ``p`` is at
+byte offset ``(p*S + s) * B``, stored little endian. Quad ``q`` therefore
+occupies bytes ``[q*4*S*B, (q+1)*4*S*B)``, which is exactly one 64-byte line
+at 4x with 32-bit samples.
+
+9.3 Stencil plane
+-----------------
+
+A D32F S8 surface keeps its stencil in a separate plane with the same tile
+index and the same order, one byte per sample at offset ``p*S + s``. A quad
+that does not use stencil reads and writes only the depth plane.
+
+9.4 HiZ records and codes
+-------------------------
+
+HiZ is not built in this release. A HiZ record holds a 16-bit minimum code in
+bits [15:0] and a 16-bit maximum code in [31:16] for one tile, rounded outward
+from the stored values of all samples of the tile. A HiZ line is 8 records of
+tiles that are consecutive in the index, which is one 32-byte beat at
+``hiz_base + (index/8)*32``. A record whose minimum code is above its maximum
+code is the poison code.
+
+A format value ``d`` maps to a code and low bits as listed in the following
+table.
+
+======  =============  ===========
+Format  Code           Low bits
+======  =============  ===========
+D16     ``d[15:0]``    none
+D24S8   ``d[23:8]``    ``d[7:0]``
+D32F    ``d[29:14]``   ``d[13:0]``
+======  =============  ===========
+
+The floor code is ``min(code, 0xFFFE)``. The ceiling code is ``code + 1`` when
+the low bits are not zero, otherwise ``code``, saturated at 0xFFFF. Lower
+bounds use floor codes and upper bounds use ceiling codes. For example, the
+D24S8 depth 0x123456 has floor code 0x1234 and ceiling code 0x1235, and the
+D32F depth 0.5 (0x3F000000) has both codes 0xFC00.
+
+The conservative range of a tile packet is formed in zfix and then coded:
+
+::
+
+   corner(x, y) = min(max(A + B*x + C*y, 0), 2^32)   for x, y in {0, 128}
+   low  = max(z_vertex_min, min of the four corners)
+   high = min(z_vertex_max, max of the four corners)
+   range_lo = floor code of the format value of low   (section 6.2)
+   range_hi = ceil code of the format value of high
+
+9.5 HiZ test
+------------
+
+The HiZ test compares the packet range ``[lo, hi]`` with the tile record
+``[tmin, tmax]`` and classifies the tile as culled, accepted or ambiguous. The
+conditions for each compare function, after the reverse-Z exchange, are listed
+in the following table.
+
+=========  ==========================  ==========================
+Function   Culled when                 Accepted when
+=========  ==========================  ==========================
+NEVER      always                      never
+LESS       ``lo >= tmax``              ``hi < tmin``
+LEQUAL     ``lo > tmax``               ``hi <= tmin``
+GREATER    ``hi <= tmin``              ``lo > tmax``
+GEQUAL     ``hi < tmin``               ``lo >= tmax``
+EQUAL      ``hi < tmin or lo > tmax``  never
+NOTEQUAL   never                       ``hi < tmin or lo > tmax``
+ALWAYS     never                       always
+=========  ==========================  ==========================
+
+A tile is culled only when, in addition, its failing samples need no stencil
+write (the safe-reject condition of section 7.3). Culling (zmax culling) is
+used in EARLY and EARLY_REJECT modes. Acceptance (zmin culling) is used only in
+EARLY mode. In LATE mode a tile is always ambiguous. An accepted packet still
+passes through the early test, which then needs no depth read when the packet
+writes neither depth nor stencil and the stencil test is off. With the bounds
+test enabled, a tile whose record lies wholly outside the bounds is culled
+under the same stencil condition, and acceptance also needs the record to lie
+wholly inside them. A poisoned tile, and any tile of a surface marked
+HiZ-unreliable by an abort, is neither culled nor accepted.
+
+A culled packet takes no sequence tag and produces nothing at any port. Its
+tiles are counted in COUNTER 0 and its covered samples in COUNTER 1.
+
+9.6 HiZ update
+--------------
+
+The record is kept conservative, so that HiZ never culls a tile that holds a
+sample the exact test would pass. The rules are applied in the following
+order.
+
+1. A packet that can write depth and is not culled widens the record to include
+   the depth it can write. That is its range, or for shader depth the viewport
+   range, or for conservative depth the part of the viewport range on the
+   allowed side of its range.
+2. A packet that covers every sample of the tile, is accepted, writes
+   interpolated depth and cannot lose a sample to stencil, discard or bounds
+   replaces the record with its range. A fully covering LESS or LEQUAL packet
+   under the same conditions that is not accepted lowers the maximum to at
+   most its own maximum. GREATER and GEQUAL mirror this.
+3. The depth cache reports a tile's exact range when the tile is written back,
+   and its running range when every quad has been rewritten since the last
+   report. A report is applied only if no depth-writing packet has passed the
+   HiZ test for that tile since the newest packet that the report includes.
+   A record filled from memory, or rewritten by a fast clear, accepts no
+   report until a writer passes it.
+
+A tile whose state is cleared has the range of its surface's clear value. A
+HiZ fill of a cleared tile installs the union of the memory record and the
+clear value, ignoring a poison code in the record. When the installed range
+differs from the memory record, the HiZ line is marked dirty, so that a later
+fill never reloads the stale record.
+
+9.7 Tile states
+---------------
+
+The tile state is 2 bits per tile, encoded as listed in the following table.
+A tile-state line is 16 bytes holding the 64 tiles of one 64-index block
+(an 8x8-tile block when ``n >= 3``), at ``tstate_base + (index/64)*16``.
+
+=====  ========  ===============================================
+Code   State     Meaning
+=====  ========  ===============================================
+0      CLEARED   All samples hold the surface's clear value
+1      C41       Compressed 4:1 (not built in this release)
+2      C21       Compressed 2:1 (not built in this release)
+3      RAW       Uncompressed raw tile
+=====  ========  ===============================================
+
+This release writes state 3 when it writes a tile back and never writes 1
+or 2. A cleared tile is filled from the clear value of the active surface
+entry without a memory read. Each D24S8 sample word of a cleared tile is
+``{clear_depth[23:0], clear_stencil}``, and each stencil-plane byte of a
+cleared D32F S8 tile is ``clear_stencil``.
+
+9.8 Fast clear
+--------------
+
+Fast clear is not built in this release. A fast-clear event of surface ``i``
+takes effect once all earlier packets have retired. It takes the clear depth,
+clear stencil and tile rectangle (inclusive) from surface staging entry ``i``
+in the cycle it takes effect and proceeds in the following steps.
+
+1. It waits until no depth tile, HiZ line or tile-table line of the surface is
+   being written back and no range report is pending.
+2. If the clear value differs from the active one, each tile of the surface
+   outside the rectangle whose state is cleared is first written to memory with
+   the old clear value and its state set to RAW.
+3. Resident depth tiles inside the rectangle are dropped without write-back.
+4. Resident HiZ records inside the rectangle are set to the clear value's
+   range, which removes any poison.
+5. The tile states inside the rectangle are written as CLEARED, and the new
+   clear value is copied into the active entry.
+
+==============================================================================
+10 AXI Behavior
+==============================================================================
+
+10.1 Transactions
+-----------------
+
+All bursts are INCR with 32-byte beats, at most 16 beats, and never crosses a
+4 KB boundary. Depth, stencil and HiZ transfers start on a 32-byte boundary
+and move whole beats. A raw tile larger than 512 bytes is moved as several
+bursts. A tile-state line read is a single-beat read of the 32-byte-aligned
+beat that holds it. The memory may return read data of different IDs in any
+order and must keep AXI order within an ID.
+
+10.2 IDs
+--------
+
+The AXI ID names the requester, as listed in the following table. The same
+ID is used for reads and writes.
+
+=======  ====================  =============================================
+IDs      Requester             Use
+=======  ====================  =============================================
+0-31     Depth cache           Tile fills (one ID per miss entry) and tile
+                               write-backs
+32-47    Tile table            Tile-state line fills and write-backs
+48-63    HiZ                   Not issued in this release
+=======  ====================  =============================================
+
+10.3 Ordering
+-------------
+
+The block never has a read and a write outstanding to the same bytes, and
+never two writes to the same bytes. A depth tile, HiZ line or tile-table line
+that is being written back stays in its cache as evicting until its last write
+response, and a miss on it waits for that response. A re-fill therefore always
+reads what the write-back wrote. A tile-state beat holds two lines, and a read
+of one line can be outstanding together with a write of the other. The write
+then strobes only the other half, and the reading cache uses only its own half.
+
+10.4 Write strobes
+------------------
+
+Depth, stencil and HiZ writes have all strobes set. A tile-state line write
+sets strobes [15:0] or [31:16], for the line at the lower or upper half of its
+beat. The memory interface can merge the writes of both halves of one beat into
+one beat with all strobes set.
+
+10.5 Responses
+--------------
+
+Each issued transaction is completed. The block accepts all read beats and
+write responses and never drops a transaction. SLVERR and DECERR are handled
+as described in section 12.3. EXOKAY is treated as OKAY.
+
+==============================================================================
+11 Registers
+==============================================================================
+
+11.1 Access rules
+-----------------
+
+Registers are 32-bit words at byte addresses. An access completes in its
+access phase with no wait state. PSTRB is honoured per byte on RW registers.
+PSLVERR is 1 for an access to an address not listed in section 11.3 (read
+data 0, write ignored), and for a write to a read-only register other than
+those marked RO/clr. A read of a write-only register returns 0 with no error.
+Reserved bits read as 0 and ignore writes. RW fields reset to 0.
+
+11.2 Interrupt
+--------------
+
+``irq`` is a level, 1 while any bit of ``IRQ_STATUS & IRQ_ENABLE`` is 1.
+
+11.3 Register map
+-----------------
+
+The register map is listed in the following table.
+
+================  ==================  ========  =====================================
+Address           Name                Access    Content
+================  ==================  ========  =====================================
+0x000             ID                  RO        0x575A0100
+0x004             BUILD               RO        Build parameters
+0x008             CTRL                RW/cmd    Commands and abort mode
+0x00C             STATUS              RO        Idle, busy and fault status
+0x010             IRQ_STATUS          W1C       Interrupt causes
+0x014             IRQ_ENABLE          RW        Interrupt enables
+0x018             FENCE               RO        Last retired fence value
+0x01C             WATCHDOG            RW        Watchdog bound in cycles, 0 is off
+0x020             FAULT_COUNT         RO        Records in the fault FIFO
+0x024             FAULT_INFO          RO        Head record, cause and indices
+0x028             FAULT_TILE          RO        Head record, tile
+0x02C             FAULT_ADDR_LO       RO        Head record, address [31:0]
+0x030             FAULT_ADDR_HI       RO        Head record, address [39:32]
+0x034             FAULT_POP           WO        Pops the head record
+0x038             FAULT_OVERFLOW      RO/clr    Dropped fault records
+0x03C             QUERY_STATUS        RO        Query slot status
+0x040 + 4n        COUNTER n           RO/clr    Event counter, n = 0 to 15
+0x080 + 4s        QUERY_RESULT s      RO        Query result, s = 0 to 7
+0x400 + 64i + 4w  DRAW i word w       RW        Draw staging, i = 0 to 15, w = 0 to 8
+0x800 + 64i + 4w  SURF i word w       RW        Surface staging, i = 0 to 3, w = 0 to 12
+================  ==================  ========  =====================================
+
+Addresses 0x0A0 to 0x3FC, draw words 9 to 15, surface words 13 to 15 and
+addresses from 0x900 upward are not listed.
+
+11.4 Identification, control and status
+---------------------------------------
+
+The BUILD register fields are listed in the following table.
+
+=======  =================  ====================  ======
+Bits     Field              Content               Reset
+=======  =================  ====================  ======
+3:0      MSAA_LOG2          log2 of MSAA_MAX      build
+7:4      QUADS_LOG2         log2 QUADS_IN_FLIGHT  build
+15:8     DCACHE_KB          Depth cache in KB     build
+19:16    HIZ_ENTRIES_LOG2   log2 HIZ_ENTRIES      build
+=======  =================  ====================  ======
+
+The CTRL register fields are listed in the following table.
+
+====  ================  ======  ======  ================================================
+Bit   Field             Access  Reset   Content
+====  ================  ======  ======  ================================================
+0     FLUSH             cmd     0       Write 1 starts a flush. Reads 1 while it runs.
+1     ABORT             cmd     0       Write 1 starts an abort (ignored in this release)
+2     ABORT_DISCARD     RW      0       Abort mode, 1 discards in-flight quads
+3     ABORT_INVALIDATE  RW      0       Abort mode, 1 invalidates the depth cache
+====  ================  ======  ======  ================================================
+
+A command bit is set by writing 1 and cleared by the block when the command
+completes. Writing 0 to FLUSH or ABORT has no effect. A FLUSH write while a
+flush runs has no further effect. The STATUS register fields are listed in the
+following table.
+
+======  ==============  ================================================
+Bits    Field           Content
+======  ==============  ================================================
+0       IDLE            All units are idle and no command runs
+1       FLUSH_BUSY      A flush runs
+2       ABORT_BUSY      An abort runs (0 in this release)
+3       FAULT_PENDING   The fault FIFO is not empty
+15:8    FAULT_FIFO      Records in the fault FIFO, 0 to 16
+======  ==============  ================================================
+
+The IRQ_STATUS and IRQ_ENABLE fields are listed in the following table.
+IRQ_STATUS bits are set by the event and cleared by writing 1. An event in
+the same cycle as a clearing write leaves the bit set.
+
+====  ===============  ============================================================
+Bit   Field            Set when
+====  ===============  ============================================================
+0     FAULT            A fault record is logged or dropped
+1     FENCE            A fence with ``flag = 1`` retires
+2     FLUSH_DONE       A flush completes
+3     ABORT_DONE       An abort completes (never in this release)
+4     WATCHDOG         The watchdog reports an overdue quad
+5     FAULT_OVERFLOW   A fault record is dropped because the FIFO is full
+====  ===============  ============================================================
+
+FENCE holds the argument of the last retired fence event and resets to 0.
+WATCHDOG holds the bound of section 12.6 in cycles, and 0 turns the watchdog
+off.
+
+11.5 Fault records
+------------------
+
+The fault FIFO holds 16 records. The head record is read through the
+registers listed in the following table. With the FIFO empty they read 0.
+
+=================  =======  =============  ====================================
+Register           Bits     Field          Content
+=================  =======  =============  ====================================
+FAULT_COUNT        4:0      COUNT          Records in the FIFO, 0 to 16
+FAULT_INFO         3:0      CAUSE          Cause code (section 12.1)
+FAULT_INFO         5:4      SURFACE        Surface index
+FAULT_INFO         9:6      DRAW           Draw-state index
+FAULT_INFO         31       VALID          The FIFO is not empty
+FAULT_TILE         11:0     TILE_X         Tile column
+FAULT_TILE         27:16    TILE_Y         Tile row
+FAULT_ADDR_LO      31:0     ADDR_LO        Address [31:0]
+FAULT_ADDR_HI      7:0      ADDR_HI        Address [39:32]
+FAULT_POP          any      POP            A write pops the head (none if empty)
+FAULT_OVERFLOW     31:0     DROPPED        Records dropped, a write clears it
+=================  =======  =============  ====================================
+
+A field that does not apply to a cause reads 0.
+
+11.6 Counters and queries
+-------------------------
+
+The counters are 32 bits, wrap, and are cleared by a write of any value. A
+write clears the counter in the cycle of the write, and an increment in the
+same cycle is lost. The counters are listed in the following table.
+
+===  ===================  ===========================================================
+n    Name                 Counts
+===  ===================  ===========================================================
+0    CULLED_TILES         Tile packets culled by HiZ (0 in this release)
+1    CULLED_SAMPLES       Covered samples of culled packets (0 in this release)
+2    ACCEPTED_TILES       Tile packets accepted by HiZ (0 in this release)
+3    QUADS_ISSUED         Quads issued to the shader
+4    SAMPLES_PASSED       Samples in the final coverage of reported quads
+5    EARLY_KILLED         Covered samples killed by the early test
+6    DEPTH_CLAMPED        Shader depths clamped to the viewport range (section 6.4)
+7    DEPTH_NAN            Shader depths that were NaN
+8    ECC_CORRECTED        Corrected single-bit errors
+9    BUSY_CYCLES          Cycles in which STATUS.IDLE is 0 (0 in this release)
+10   TILES_FILLED         Depth tiles filled (from memory or from the clear value)
+11   TILES_WRITTEN        Depth tiles written back
+12   BYTES_READ           Bytes of AXI read data
+13   BYTES_WRITTEN        Bytes of AXI write data with a strobe set
+14   reserved             Reads 0
+15   reserved             Reads 0
+===  ===================  ===========================================================
+
+Eight occlusion queries can be active at once. When a query-begin event of
+slot ``s`` retires, QUERY_RESULT ``s`` is cleared, the slot becomes active and
+its ready bit clears. The samples in the final coverage of every quad that
+retires between the slot's begin and end events are added to its result.
+These are the quads of the packets between the two events in the stream. When
+a query-end event retires, the slot becomes inactive and its ready bit is
+set. QUERY_STATUS holds the active
+bits in [7:0] and the ready bits in [15:8].
+
+11.7 Staging entries
+--------------------
+
+Draw-state staging entry ``i`` has 9 words at ``0x400 + 64*i``. Its fields are
+listed in the following table.
+
+====  ======  ======================  ===========================================
+Word  Bits    Field                   Content
+====  ======  ======================  ===========================================
+0     1:0     surface                 Surface index
+0     2       depth_test_en           Depth test enable
+0     3       depth_write_en          Depth write enable
+0     6:4     depth_func              Compare function (section 7.1)
+0     7       reverse_z               Reverse-Z
+0     8       stencil_en              Stencil test enable
+0     9       bounds_en               Depth-bounds test enable
+0     11:10   cons_depth              0 off, 1 GREATER_EQUAL, 2 LESS_EQUAL,
+                                      3 reserved (behaves as off)
+0     12      shader_writes_depth     Shader writes depth
+0     13      shader_discards         Shader can discard
+0     14      shader_writes_storage   Shader writes storage
+0     15      early_override          Early test allowed despite storage writes
+1     7:0     front.ref_value         Front stencil reference
+1     15:8    front.read_mask         Front stencil read mask
+1     23:16   front.write_mask        Front stencil write mask
+2     2:0     front.func              Front stencil compare function
+2     5:3     front.fail_op           Front stencil-fail operation
+2     8:6     front.depth_fail_op     Front depth-fail operation
+2     11:9    front.pass_op           Front pass operation
+3     23:0    back                    Back stencil, layout of word 1
+4     11:0    back                    Back stencil, layout of word 2
+5     31:0    bounds_min              Lower depth bound (section 7.1)
+6     31:0    bounds_max              Upper depth bound
+7     31:0    viewport_min            Viewport minimum, float32
+8     31:0    viewport_max            Viewport maximum, float32
+====  ======  ======================  ===========================================
+
+Surface staging entry ``i`` has 13 words at ``0x800 + 64*i``. Its fields are
+listed in the following table.
+
+====  ======  ==============  ======================================================
+Word  Bits    Field           Content
+====  ======  ==============  ======================================================
+0     31:12   depth_base      Depth base [31:12], bits [11:0] read as 0
+1     7:0     depth_base      Depth base [39:32]
+2     31:12   stencil_base    Stencil plane base [31:12]
+3     7:0     stencil_base    Stencil plane base [39:32]
+4     31:12   hiz_base        HiZ record base [31:12]
+5     7:0     hiz_base        HiZ record base [39:32]
+6     31:12   tstate_base     Tile-state base [31:12]
+7     7:0     tstate_base     Tile-state base [39:32]
+8     1:0     format          0 D16, 1 D24S8, 2 D32F S8, 3 reserved
+8     3:2     samples_log2    log2 of the sample count
+8     7:4     tiles_x_log2    log2 of the width in tiles
+8     11:8    tiles_y_log2    log2 of the height in tiles
+8     12      compress_en     Compression enable (ignored in this release)
+9     31:0    clear_depth     Clear depth, right-aligned format value
+10    7:0     clear_stencil   Clear stencil
+11    11:0    clear_x0        Fast-clear rectangle, first column
+11    27:16   clear_y0        Fast-clear rectangle, first row
+12    11:0    clear_x1        Fast-clear rectangle, last column
+12    27:16   clear_y1        Fast-clear rectangle, last row
+====  ======  ==============  ======================================================
+
+==============================================================================
+12 Errors
+==============================================================================
+
+12.1 Fault causes
+-----------------
+
+A detected fault writes one record into the fault FIFO. The cause codes
+are listed in the following table.
+
+====  ===================  ===========================================================
+Code  Name                 Cause
+====  ===================  ===========================================================
+1     FAULT_ECC_DCACHE     Uncorrectable error in a depth-cache bank or the fill buffer
+2     FAULT_ECC_HIZ        Uncorrectable error in a HiZ record
+3     FAULT_ECC_TTAB       Uncorrectable error in a tile state
+4     FAULT_AXI_SLVERR     SLVERR response on a read beat or a write
+5     FAULT_AXI_DECERR     DECERR response on a read beat or a write
+6     FAULT_CODEC_REJECT   Rejected compressed block, or a fill of a 4:1 or 2:1 tile
+                           in this release
+7     FAULT_PARITY_ORDER   Parity error in the order ring or the late slots
+8     FAULT_PARITY_HAZARD  Parity error in the hazard table
+9     FAULT_WATCHDOG       Shader return overdue
+10    FAULT_BAD_RETURN     Shader return of a tag that is not outstanding
+11    FAULT_ECC_TAG        Uncorrectable error in a cache tag, the miss tracker, or the
+                           draw-state or surface table
+12    FAULT_ECC_STORE      Uncorrectable error in the packet store or a descriptor queue
+13    FAULT_WB_ERROR       Uncorrectable error in write-back data (encoder or write
+                           buffer), so the memory image is lost
+====  ===================  ===========================================================
+
+Codes 0, 14 and 15 are never logged. The record's address is the byte address
+of the affected memory object (the burst address for an AXI error), and its
+tile, surface and draw index name the affected tile and the packet or quad
+that found the fault. A record is in the FIFO, and ``IRQ_STATUS.FAULT`` set,
+within 64 cycles of the detection. With the FIFO full the record is dropped,
+FAULT_OVERFLOW is incremented and ``IRQ_STATUS.FAULT`` and
+``IRQ_STATUS.FAULT_OVERFLOW`` are set.
+
+12.2 Poisoned tiles
+-------------------
+
+A poisoned tile is confined. The following effects are visible at the ports.
+
+* Every quad of the tile that reaches the data stage or the late test after
+  the poisoning, including quads queued behind the failed fill and quads
+  already issued to the shader, passes the depth, stencil and bounds tests,
+  writes nothing, and is reported with ``poisoned = 1``.
+* The poisoned depth tile is dropped from the cache without write-back, so
+  memory keeps the last image written before the fault. Its tile state is set
+  to RAW.
+* Once HiZ is built, the tile's HiZ record holds the poison code, and the
+  tile is neither culled nor accepted. The code is written back like any record and
+  survives eviction until a fast clear covers the tile.
+* Other tiles are processed normally.
+
+In this release the poisoned flag is held only by the depth-cache tag entry
+and by a tile-table entry installed after a read error. After the depth-cache
+entry has been dropped, a later miss fills the tile from memory again as a RAW
+tile, and its quads are no longer marked poisoned.
+
+12.3 Memory errors
+------------------
+
+AXI error responses are handled as listed in the following table. Each
+failing transaction produces one record from the memory interface, however
+many of its beats fail, and the requester logs no second record for it.
+
+==========================  ==================================================
+Transaction                 Response to SLVERR or DECERR
+==========================  ==================================================
+Depth or stencil fill       The tile is installed poisoned. Packets queued
+                            behind the fill are released with the poisoned flag.
+Depth tile write-back       The tile is poisoned, because its memory image is
+                            lost.
+Tile-table line fill        Only the requesting tile is installed, as poisoned
+                            with state RAW. The rest of the line stays invalid
+                            and is read again later.
+Tile-table line write-back  The line stays resident and is excluded from
+                            replacement, because its memory copy is lost.
+HiZ line fill or write      As for the tile table (not built in this release)
+==========================  ==================================================
+
+A fill of a tile whose state is C41 or C21 is treated as a rejected block
+in this release (cause 6), and the tile is installed poisoned.
+
+12.4 Storage protection
+-----------------------
+
+Each storage array carries an error code. The code of each array, how the
+affected tile is named, and the response to an uncorrectable error are listed
+in the following table. A corrected error changes no output. It is scrubbed
+where the table says so and counted in COUNTER 8. The column "This release"
+states whether the protection is built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 22 30 6 8
+
+   * - Array
+     - Code
+     - Tile named by
+     - Uncorrectable error
+     - Cause
+     - This release
+   * - Depth-cache banks
+     - SECDED (72,64) per 64-bit word, scrub on read
+     - Tag entry that owns the line
+     - Line returned with the poisoned flag, tile poisoned
+     - 1
+     - built
+   * - Tile table
+     - SECDED (6,2) per tile state, scrub on read
+     - Position of the state in the line
+     - Tile installed poisoned with state RAW
+     - 3
+     - built
+   * - HiZ records
+     - SECDED (39,32) per record, scrub on read
+     - Position of the record in the line
+     - Poison code written, tile poisoned
+     - 2
+     - not built
+   * - Order ring
+     - Parity per entry
+     - The quad's late slot
+     - Quad reported with empty coverage and the poisoned flag, no late update,
+       tile poisoned
+     - 7
+     - built
+   * - Late slots
+     - Parity per entry
+     - The quad's order-ring entry
+     - As for the order ring
+     - 7
+     - not built
+   * - Hazard table
+     - Parity per entry
+     - No tile is affected. The record names the quad that read the entry.
+     - Both queues stop issuing until no late update is pending, then the entry
+       is zeroed and issue resumes
+     - 8
+     - built
+   * - Packet store
+     - SECDED (72,64) per 64-bit word
+     - Descriptor that reads the entry
+     - Quads of the packet complete without issue, tile poisoned
+     - 12
+     - not built
+   * - Descriptor queues (HiZ, hit, miss)
+     - SECDED (72,64) per word, tile fields in a word of their own
+     - Tile field of the descriptor
+     - As for the packet store
+     - 12
+     - not built
+   * - Depth-cache tags
+     - SECDED per entry, tile identity held twice under separate codes
+     - The copy of the identity that decodes
+     - Tile poisoned, entry dropped without write-back
+     - 11
+     - not built
+   * - HiZ and tile-table tags
+     - SECDED per entry, line identity held twice under separate codes
+     - The copy of the identity that decodes
+     - Line written back and invalidated, no tile poisoned
+     - 11
+     - not built
+   * - Miss tracker
+     - SECDED per entry
+     - The tag entry that the miss entry serves
+     - Remaining beats received and discarded, tile installed poisoned
+     - 11
+     - not built
+   * - Fill buffer
+     - SECDED (72,64) per 64-bit word
+     - Miss entry that owns the line
+     - Tile installed poisoned
+     - 1
+     - not built
+   * - Encoder buffer
+     - SECDED (72,64) per 64-bit word
+     - Tag entry being written back
+     - Beat written with no strobe set, tile poisoned
+     - 13
+     - not built
+   * - Memory write buffer and request queues
+     - SECDED (72,64) per word, request identity under its own code
+     - The request (requester, object, tile)
+     - Beat written with no strobe set and the requester told of a write error
+       (section 12.3)
+     - 13
+     - not built
+   * - Draw-state table
+     - SECDED (72,64) per 64-bit word
+     - Every packet that uses the entry
+     - Each such packet's quads complete without issue and its tile is poisoned,
+       until a commit of the index rewrites the entry
+     - 11
+     - not built
+   * - Surface table
+     - SECDED (72,64) per 64-bit word
+     - Every tile of the surface that reaches the depth cache
+     - No memory request is built from the entry. Its tiles are poisoned in
+       the depth cache until a commit of the index rewrites the entry.
+     - 11
+     - not built
+
+An error in both copies of a tag identity, or in both the order-ring entry and
+the late slot of one quad, is outside the fault model. The block then logs the
+fault with the tile fields at 0.
+
+12.5 Bad shader returns
+-----------------------
+
+A shader return whose tag is not outstanding at the shader is logged with
+cause 10 and otherwise ignored. This covers a tag that was never issued, a tag
+already returned, a second lane carrying the tag of the first lane, and a
+return after a reset. The tag is not recorded.
+
+12.6 Watchdog
+-------------
+
+With WATCHDOG set to ``W > 0``, a quad issued at cycle ``t`` that has not
+returned by cycle ``t + W`` is reported once, with cause 9, the quad's tile
+and draw index, and ``IRQ_STATUS.WATCHDOG``. The record appears within 64
+cycles after ``t + W`` and never before. The block keeps waiting for the
+quad, and a later return is processed normally. Changing WATCHDOG applies to
+all outstanding quads from the next cycle.
+
+==============================================================================
+13 Commands
+==============================================================================
+
+13.1 Flush
+----------
+
+A write of 1 to CTRL.FLUSH starts a flush. The flush holds the rasterizer
+port, waits until all packets accepted before the write have been reported
+to the color back end, writes back the dirty depth tiles and then the dirty
+tile-table lines (and HiZ line once built), and completes when the last write
+response has arrived. It then sets ``IRQ_STATUS.FLUSH_DONE``, clears
+CTRL.FLUSH and releases the port. Tiles and lines stay resident and become
+clean. After a flush, the surface in memory decoded through the tile states is
+the complete depth and stencil image.
+
+13.2 Abort
+----------
+
+Abort is not built in this release. A write of 1 to CTRL.ABORT starts an
+abort in the mode held by CTRL bits 2 and 3. The abort holds the rasterizer
+port. The modes are listed in the following table.
+
+=======  ==========  ==========================================================
+Bit 2    Bit 3       Behavior
+=======  ==========  ==========================================================
+0        0           Drain. In-flight packets complete normally. The caches
+                     are written back.
+1        0           Discard. Packets not yet tagged are dropped. Tagged quads
+                     not yet issued retire silently. Issued quads are waited
+                     for, take no late test and are reported with empty
+                     coverage and ``aborted = 1``. The caches are written back.
+0 or 1   1           Drain or discard as bit 2 selects, but the depth cache is
+                     invalidated without write-back. HiZ and the tile table are
+                     still written back.
+=======  ==========  ==========================================================
+
+An abort that dropped depth writes marks every affected surface
+HiZ-unreliable until a fast clear covers the whole surface. Each issued AXI
+transaction completes before the abort ends. The abort then sets
+``IRQ_STATUS.ABORT_DONE``, clears ABORT_BUSY and releases the port.
+
+With the memory accepting one beat per cycle, the abort reaches idle within
+the following number of cycles of the CTRL write:
+
+::
+
+   T_idle <= max(T_R, T_F) + 2*N_depth + N_hiz + N_ttab + 2*L_w + 64
+
+``T_R`` is the cycle of the last shader return of a quad issued before the
+abort ends, ``T_F`` the cycle of the last read response of a fill issued
+before the abort ends (in discard mode only fills already issued at the CTRL
+write), ``N_depth`` the number of dirty 64-byte depth
+and stencil lines (0 with bit 3 set), ``N_hiz`` and ``N_ttab`` the number of
+dirty HiZ and tile-table lines, and ``L_w`` the memory's longest latency from
+the last write beat to its response. ``L_w`` appears twice because the tile
+states are updated after the depth write responses and are then written back.
+
+==============================================================================
+14 Requests that Meet
+==============================================================================
+
+This section gives the outcome wherever two requests can meet on one address
+or resource. Where the order is free, it says so.
+
+14.1 Same sample
+----------------
+
+The final buffer equals in-order processing, whatever the shader return order.
+The cases are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - Two EARLY quads of different packets on one quad position
+     - Tested in primitive order. The younger sees the older's write, including
+       back to back on one line.
+   * - Older quad with a late update (EARLY_REJECT or LATE), then a younger quad
+       of any mode on the same position that needs the tile
+     - The older quad's count is raised at the data stage in the same cycle as
+       its check, in quad order. The younger waits at the data stage until the
+       older's late write holds the line. Equal to in-order processing.
+   * - Older EARLY quad, then a younger quad with a late update
+     - The early test handles both in primitive order, so the younger's early
+       test and its late test both see the older's write.
+   * - Two positions that share a hazard-table entry
+     - A waiting quad proceeds once it is the oldest quad of the ring that has
+       not completed. The wait only delays it.
+   * - Two quads on one position in one cycle
+     - Lane 1 sees lane 0's count and write. Equal to in-order processing.
+   * - Returns in any order
+     - Late tests run in tag order at retirement. The return order has no
+       effect on the buffer or on the color back end order.
+
+14.2 Same line
+--------------
+
+At most one read-modify-write of a depth-cache line is in flight among the
+early test, the late test, fills, write-backs and scrubs. The holder locks the
+line with its read and unlocks it with its write. Other requests for the line
+wait. The late test wins conflicts with the early test. The early test
+forwards its own pending writes to a younger quad on the same line, so
+back-to-back quads on one line do not stall. A requester is granted within
+16 cycles of the line becoming unlocked.
+
+14.3 Same tile
+--------------
+
+The cases on one depth tile are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - Second packet for a tile that is filling
+     - Queued behind the fill in the miss queue. No second fill is issued.
+   * - Packets of other tiles while a tile fills
+     - A hit on a resident tile with no queued miss packets passes the waiting
+       packets. Quads of one tile stay in primitive order.
+   * - Cache space
+     - A tile's data units are reserved at the tag stage in packet order. A
+       packet that cannot reserve waits there, and younger packets wait behind
+       it. A waiting packet depends only on older packets.
+   * - Late slots
+     - A quad takes a late slot at the data stage, before the early test. One
+       slot is kept for the oldest unfinished quad of the ring. A quad without
+       a slot stalls only its own queue.
+   * - Eviction
+     - Only a tile with no pinned quad is evicted. A tile is pinned from its
+       packet's tag stage until the last quad has finished its update.
+   * - Miss on a tile being written back
+     - Waits for the last write response, then fills from memory.
+   * - Surface commit with tiles resident
+     - Dirty tiles of the surface index are written back with the old entry and
+       every tile of the index is invalidated in the depth cache, HiZ and tile
+       table before the new entry is copied.
+   * - Fill error with packets queued
+     - The tile becomes resident and poisoned, and the queued packets proceed
+       with the poisoned flag. The entry is dropped once no quad pins it and
+       the tile table has recorded the poisoning.
+   * - Flush with traffic
+     - Applies to packets accepted before the CTRL write. Later packets wait at
+       the port.
+   * - Fast clear with tiles resident or writing back (not built)
+     - Waits for write-backs and range reports, drops resident tiles of the
+       rectangle, rewrites their HiZ records, then writes the tile states.
+   * - Partial fast clear with a new clear value (not built)
+     - Cleared tiles outside the rectangle are first written with the old value
+       and set to RAW.
+
+14.4 Same HiZ line
+------------------
+
+HiZ is not built in this release. A test and an update of the same tile in
+consecutive cycles are forwarded, and the test sees the update. A miss on a
+line being written back waits for its write response. A fill that installs
+a range differing from the memory record marks the line dirty. A range
+report is applied only under the sequence rule of section 9.6.
+
+14.5 Same tile-state line
+-------------------------
+
+A lookup and an update of tiles in one line are handled in arrival order. A
+miss on a line being written back waits for its write response. The two lines
+that share a 32-byte beat are independent, and the order between their
+transactions is free (section 10.3).
+
+14.6 Registers and commands
+---------------------------
+
+The cases on registers and commands are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Case
+     - Outcome
+   * - APB write to a staging entry while a commit of it waits or takes effect
+     - The commit copies what the staging entry holds in the cycle the copy
+       takes effect.
+   * - Two APB accesses
+     - Sequential by protocol.
+   * - Counter increment in the cycle of a clearing write
+     - The counter is cleared and the increment is lost.
+   * - IRQ_STATUS event in the cycle of a clearing write
+     - The bit stays set.
+   * - Fault record arriving with the FIFO full
+     - Dropped and counted (section 12.1).
+   * - Fault records from two sources in one cycle
+     - Both are logged. Their order in the FIFO is free.
+   * - FAULT_POP in the cycle a record arrives
+     - The head is popped and the new record is appended. If the FIFO was full
+       at the start of that cycle, the new record is dropped and counted,
+       because fullness is judged before the pop.
+   * - Query begin of an active slot
+     - The slot restarts with a zero result.
+   * - FLUSH written while a flush runs
+     - No further effect.
+   * - Fence, query and commit events with traffic
+     - Applied in stream order.
+
+14.7 Shader port
+----------------
+
+A return of a tag twice is a bad return. The first return is used and the
+second is ignored (section 12.5). Results of different tags can arrive in any
+order and in the same transfer. A quad reported overdue by the watchdog is
+processed normally when it returns.
