@@ -1,0 +1,52 @@
+# =============================================================================
+# unit.mk : Unit tests of the pixel path
+# =============================================================================
+
+BUILD_DIR ?= build
+WZ_PKG    ?= rtl/wz_pkg.sv
+
+UNIT_PIX_DIR    := $(BUILD_DIR)/unit-pix
+UNIT_PIX_TB     := dv/unit/pix
+UNIT_PIX_SEEDS  ?= 1 7
+UNIT_PIX_VFLAGS := --binary --timing --timescale 1ns/1ps --assert --x-initial unique --x-assign unique \
+                   --unroll-count 8 -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O0 -I$(UNIT_PIX_TB) -j 2 --build-jobs 2
+UNIT_PIX_RUN    := +verilator+rand+reset+2
+
+UNIT_PIX_COMMON := $(WZ_PKG) rtl/common/wz_ram_1r1w.sv rtl/common/wz_ram_sp.sv rtl/common/wz_fifo.sv \
+                   rtl/common/wz_fifo_ram.sv rtl/common/wz_fifo_chk.sv
+UNIT_PIX_RTL    := $(UNIT_PIX_COMMON) $(shell cat rtl/pix/wz_pix.f) $(shell cat rtl/pix/wz_pix_chk.f)
+UNIT_PIX_MODEL  := $(UNIT_PIX_TB)/wz_pix_model_pkg.sv $(UNIT_PIX_TB)/wz_pix_cache_model.sv
+
+# Build one testbench: name, sources
+define unit_pix_build
+	verilator $(UNIT_PIX_VFLAGS) --top-module $(1) -Mdir $(UNIT_PIX_DIR)/$(1) $(2) \
+	  > $(UNIT_PIX_DIR)/$(1).build.log 2>&1 || (cat $(UNIT_PIX_DIR)/$(1).build.log; exit 1)
+
+endef
+
+# Run one testbench on every seed and require its pass line: name, arguments
+define unit_pix_run
+	for seed in $(UNIT_PIX_SEEDS); do \
+	  $(UNIT_PIX_DIR)/$(1)/V$(1) $(UNIT_PIX_RUN) +seed=$$seed $(2) > $(UNIT_PIX_DIR)/$(1).$$seed.log 2>&1 \
+	    || { tail -20 $(UNIT_PIX_DIR)/$(1).$$seed.log; exit 1; }; \
+	  grep -H "PASSED" $(UNIT_PIX_DIR)/$(1).$$seed.log || exit 1; \
+	done
+
+endef
+
+.PHONY: unit-pix
+unit-pix:
+	rm -rf $(UNIT_PIX_DIR)
+	mkdir -p $(UNIT_PIX_DIR)
+	python3 $(UNIT_PIX_TB)/wz_pix_vectors.py --out $(UNIT_PIX_DIR)/vectors --seed 3
+	$(call unit_pix_build,wz_depth_convert_tb,$(UNIT_PIX_RTL) $(UNIT_PIX_TB)/wz_depth_convert_tb.sv)
+	$(call unit_pix_run,wz_depth_convert_tb,+vectors=$(UNIT_PIX_DIR)/vectors/conv.hex)
+	$(call unit_pix_build,wz_sample_interp_tb,$(UNIT_PIX_RTL) $(UNIT_PIX_TB)/wz_sample_interp_tb.sv)
+	$(call unit_pix_run,wz_sample_interp_tb,+vectors=$(UNIT_PIX_DIR)/vectors/plane.hex)
+	$(call unit_pix_build,wz_quad_split_tb,$(UNIT_PIX_RTL) $(UNIT_PIX_TB)/wz_quad_split_tb.sv)
+	$(call unit_pix_run,wz_quad_split_tb,)
+	$(call unit_pix_build,wz_early_test_tb,$(UNIT_PIX_RTL) $(UNIT_PIX_MODEL) $(UNIT_PIX_TB)/wz_early_test_tb.sv)
+	$(call unit_pix_run,wz_early_test_tb,)
+	$(call unit_pix_build,wz_late_test_tb,$(UNIT_PIX_RTL) $(UNIT_PIX_MODEL) $(UNIT_PIX_TB)/wz_late_test_tb.sv)
+	$(call unit_pix_run,wz_late_test_tb,)
+	@echo "unit-pix: all passed"

@@ -1,0 +1,200 @@
+// =============================================================================
+// wz_pix_cache_model.sv : Depth-cache line port model with interlock
+// =============================================================================
+
+module wz_pix_cache_model
+  import wz_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 4
+) (
+    input  logic                                           clk,
+    input  logic                                           rst_n,
+    input  int unsigned                                    ready_percent,
+    input  int unsigned                                    foreign_percent,
+    input  logic            [LANES-1:0]                    rd_valid,
+    input  wz_line_rd_req_t [LANES-1:0]                    rd_req,
+    output logic            [LANES-1:0]                    rd_ready,
+    output logic            [LANES-1:0]                    rsp_valid,
+    output wz_line_rd_rsp_t [LANES-1:0]                    rsp,
+    input  logic            [LANES-1:0]                    wr_valid,
+    input  wz_line_wr_req_t [LANES-1:0]                    wr_req,
+    output logic            [LANES-1:0]                    wr_ready,
+    input  logic            [LANES-1:0]                    unpin_valid,
+    input  logic            [LANES-1:0][CACHE_ENTRY_W-1:0] unpin_entry
+);
+
+  localparam int unsigned DcRdLat = 3;
+  localparam int unsigned Lines = 2 * 32;
+
+  // Line store per entry: lines 0..31 depth plane, 32..63 stencil plane
+  logic            [LINE_W-1:0]            line_data    [ENTRIES] [Lines];
+  // 0 free, 1 held by the unit under test, 2 held by another requester
+  int                                      line_lock    [ENTRIES] [Lines];
+  // Copy of the locks as they stood before the clock edge, for the ready outputs
+  int                                      lock_view    [ENTRIES] [Lines];
+  int                                      foreign_left [ENTRIES] [Lines];
+  int                                      unpins       [ENTRIES];
+  int                                      errors;
+  int                                      reads;
+  int                                      locked_reads;
+  int                                      writes;
+  int                                      refusals;
+  // Every read of this entry returns an uncorrectable line
+  int                                      poison_entry;
+
+  logic            [ LANES-1:0]            ready_roll;
+  logic            [ LANES-1:0]            write_roll;
+  logic            [ DcRdLat:1][LANES-1:0] pipe_valid;
+  wz_line_rd_rsp_t [ DcRdLat:1][LANES-1:0] pipe_rsp;
+
+  function automatic int line_index(input wz_line_addr_t addr);
+    return (addr.stencil_plane ? 32 : 0) + int'(addr.line);
+  endfunction
+
+  function automatic bit entry_ok(input wz_line_addr_t addr);
+    return addr.cache_entry < ENTRIES;
+  endfunction
+
+  always_comb begin
+    for (int port = 0; port < LANES; port++) begin
+      rd_ready[port] = 1'b0;
+      if (rst_n && rd_valid[port] && ready_roll[port] && entry_ok(rd_req[port].addr)) begin
+        rd_ready[port] = lock_view[rd_req[port].addr.cache_entry][line_index(rd_req[port].addr)] == 0;
+      end
+      // the two ports never take the same line in one cycle
+      if (port == 1 && rd_ready[0] && rd_valid[1] && rd_req[1].addr == rd_req[0].addr) begin
+        rd_ready[port] = 1'b0;
+      end
+      wr_ready[port] = rst_n && write_roll[port];
+    end
+  end
+
+  assign rsp_valid = pipe_valid[DcRdLat];
+  assign rsp       = pipe_rsp[DcRdLat];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_valid <= '0;
+      ready_roll <= '0;
+      write_roll <= '0;
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        for (int line = 0; line < Lines; line++) begin
+          line_lock[entry][line]    = 0;
+          foreign_left[entry][line] = 0;
+          lock_view[entry][line] <= 0;
+        end
+      end
+    end else begin
+      for (int port = 0; port < LANES; port++) begin
+        ready_roll[port] <= ($urandom_range(0, 99) < ready_percent);
+        write_roll[port] <= ($urandom_range(0, 99) < ready_percent);
+      end
+
+      // Writes: only the holder writes, always a full line with unlock
+      for (int port = 0; port < LANES; port++) begin
+        if (wr_valid[port] && wr_ready[port]) begin
+          int line;
+          line = line_index(wr_req[port].addr);
+          writes++;
+          if (!entry_ok(wr_req[port].addr) || line_lock[wr_req[port].addr.cache_entry][line] != 1) begin
+            $error("write to a line not held: entry %0d line %0d", wr_req[port].addr.cache_entry, line);
+            errors++;
+          end else begin
+            line_data[wr_req[port].addr.cache_entry][line] = wr_req[port].data;
+            if (wr_req[port].unlock) line_lock[wr_req[port].addr.cache_entry][line] = 0;
+          end
+        end
+      end
+
+      // Reads
+      pipe_valid[1] <= '0;
+      for (int port = 0; port < LANES; port++) begin
+        if (rd_valid[port] && !rd_ready[port]) refusals++;
+        if (rd_valid[port] && rd_ready[port]) begin
+          int line;
+          line = line_index(rd_req[port].addr);
+          reads++;
+          pipe_valid[1][port]        <= 1'b1;
+          pipe_rsp[1][port].data     <= line_data[rd_req[port].addr.cache_entry][line];
+          pipe_rsp[1][port].poisoned <= (int'(rd_req[port].addr.cache_entry) == poison_entry);
+          if (rd_req[port].lock) begin
+            locked_reads++;
+            line_lock[rd_req[port].addr.cache_entry][line] = 1;
+          end
+        end
+      end
+      for (int stage = 2; stage <= DcRdLat; stage++) begin
+        pipe_valid[stage] <= pipe_valid[stage-1];
+        pipe_rsp[stage]   <= pipe_rsp[stage-1];
+      end
+
+      // Another requester takes free lines now and then and gives them back unchanged
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        for (int line = 0; line < Lines; line++) begin
+          if (line_lock[entry][line] == 2) begin
+            foreign_left[entry][line]--;
+            if (foreign_left[entry][line] <= 0) line_lock[entry][line] = 0;
+          end
+        end
+      end
+      if ($urandom_range(0, 99) < foreign_percent) begin
+        int entry;
+        int line;
+        entry = $urandom_range(0, ENTRIES - 1);
+        line  = $urandom_range(0, Lines - 1);
+        if (line_lock[entry][line] == 0) begin
+          line_lock[entry][line]    = 2;
+          foreign_left[entry][line] = $urandom_range(1, 12);
+        end
+      end
+
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        for (int line = 0; line < Lines; line++) begin
+          lock_view[entry][line] <= line_lock[entry][line];
+        end
+      end
+
+      for (int port = 0; port < LANES; port++) begin
+        if (unpin_valid[port]) begin
+          if (unpin_entry[port] < ENTRIES) unpins[unpin_entry[port]]++;
+          else begin
+            $error("unpin of entry %0d", unpin_entry[port]);
+            errors++;
+          end
+        end
+      end
+    end
+  end
+
+  // Lines held by the unit under test
+  function automatic int held_lines();
+    int count;
+    count = 0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      for (int line = 0; line < Lines; line++) begin
+        if (line_lock[entry][line] == 1) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  task automatic clear_locks();
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      for (int line = 0; line < Lines; line++) begin
+        line_lock[entry][line] = 0;
+        lock_view[entry][line] = 0;
+      end
+    end
+  endtask
+
+  initial begin
+    errors = 0;
+    reads = 0;
+    locked_reads = 0;
+    writes = 0;
+    refusals = 0;
+    poison_entry = -1;
+    for (int entry = 0; entry < ENTRIES; entry++) unpins[entry] = 0;
+  end
+
+endmodule

@@ -1,0 +1,526 @@
+// =============================================================================
+// wz_line_hold.sv : Held depth-cache lines of a test pipeline
+// =============================================================================
+
+module wz_line_hold
+  import wz_pkg::*;
+#(
+    parameter int unsigned LINE_ENTRIES = 16,
+    parameter int unsigned SLOTS        = 6,
+    parameter int unsigned SHARE_CAP    = 15
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Group entering the issue stage
+    input  logic                                                hold_start_valid,
+    output logic                                                hold_start_ready,
+    input  logic          [SLOTS-1:0]                           hold_slot_used,
+    input  logic          [SLOTS-1:0]                           hold_slot_primary,
+    input  logic          [SLOTS-1:0][       $clog2(SLOTS)-1:0] hold_slot_alias,
+    input  wz_line_addr_t [SLOTS-1:0]                           hold_slot_addr,
+    input  logic          [SLOTS-1:0]                           hold_slot_lock,
+    output logic                                                hold_leave,
+    output logic          [SLOTS-1:0][$clog2(LINE_ENTRIES)-1:0] hold_leave_entry,
+    output logic                                                hold_busy,
+
+    // Stored lines for the extraction stage
+    input  logic [SLOTS-1:0][$clog2(LINE_ENTRIES)-1:0] hold_read_entry,
+    output logic [SLOTS-1:0][              LINE_W-1:0] hold_read_data,
+    output logic [SLOTS-1:0]                           hold_read_poisoned,
+
+    // Test stage updates
+    input logic [SLOTS-1:0]                           hold_done_valid,
+    input logic [SLOTS-1:0][$clog2(LINE_ENTRIES)-1:0] hold_done_entry,
+    input logic [SLOTS-1:0][                     1:0] hold_done_unpins,
+    input logic [SLOTS-1:0][          LINE_BYTES-1:0] hold_done_byte_en,
+    input logic [SLOTS-1:0][              LINE_W-1:0] hold_done_data,
+    input logic [LANES-1:0]                           hold_direct_unpin_valid,
+    input logic [LANES-1:0][       CACHE_ENTRY_W-1:0] hold_direct_unpin_entry,
+
+    // Depth cache ports
+    output logic            [LANES-1:0]                    hold_cache_rd_valid,
+    output wz_line_rd_req_t [LANES-1:0]                    hold_cache_rd_req,
+    input  logic            [LANES-1:0]                    cache_hold_rd_ready,
+    input  logic            [LANES-1:0]                    cache_hold_rd_rsp_valid,
+    input  wz_line_rd_rsp_t [LANES-1:0]                    cache_hold_rd_rsp,
+    output logic            [LANES-1:0]                    hold_cache_wr_valid,
+    output wz_line_wr_req_t [LANES-1:0]                    hold_cache_wr_req,
+    input  logic            [LANES-1:0]                    cache_hold_wr_ready,
+    output logic            [LANES-1:0]                    hold_cache_unpin_valid,
+    output logic            [LANES-1:0][CACHE_ENTRY_W-1:0] hold_cache_unpin_entry,
+
+    output logic hold_idle
+);
+
+  localparam int unsigned DC_RD_LAT = 3;
+  localparam int unsigned EntryW = $clog2(LINE_ENTRIES);
+  localparam int unsigned SlotW = $clog2(SLOTS);
+  localparam int unsigned RefW = 4;
+  localparam int unsigned UnpinW = 6;
+
+  typedef logic [EntryW-1:0] entry_idx_t;
+
+  // ===========================================================================
+  // Entry table
+  // ===========================================================================
+
+  logic          [LINE_ENTRIES-1:0]                   entry_valid_q;
+  logic          [LINE_ENTRIES-1:0]                   entry_locked_q;
+  logic          [LINE_ENTRIES-1:0]                   entry_release_q;
+  logic          [LINE_ENTRIES-1:0]                   entry_poisoned_q;
+  wz_line_addr_t [LINE_ENTRIES-1:0]                   entry_addr_q;
+  logic          [LINE_ENTRIES-1:0][        RefW-1:0] entry_refs_q;
+  logic          [LINE_ENTRIES-1:0][        RefW-1:0] entry_shares_q;
+  logic          [LINE_ENTRIES-1:0][      UnpinW-1:0] entry_unpins_q;
+  logic          [LINE_ENTRIES-1:0][      LINE_W-1:0] entry_data_q;
+
+  // ===========================================================================
+  // Issue stage: share held lines, allocate the rest
+  // ===========================================================================
+
+  logic          [       SLOTS-1:0][LINE_ENTRIES-1:0] slot_match;
+  logic          [       SLOTS-1:0]                   slot_shared;
+  logic          [       SLOTS-1:0]                   slot_new;
+  entry_idx_t    [       SLOTS-1:0]                   slot_share_entry;
+  entry_idx_t    [       SLOTS-1:0]                   slot_alloc_entry;
+  logic          [       SLOTS-1:0]                   slot_alloc_ok;
+  entry_idx_t    [       SLOTS-1:0]                   fresh_entry;
+  logic          [       SLOTS-1:0]                   fresh_port;
+  logic                                               fresh_enough;
+  logic                                               fresh_start;
+  logic          [LINE_ENTRIES-1:0]                   matched_now;
+  logic          [LINE_ENTRIES-1:0]                   allocated_now;
+
+  always_comb begin
+    logic [LINE_ENTRIES-1:0] available;
+    logic                    next_port;
+    available    = ~entry_valid_q;
+    next_port    = 1'b0;
+    fresh_enough = 1'b1;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      slot_share_entry[slot] = '0;
+      slot_alloc_entry[slot] = '0;
+      slot_alloc_ok[slot]    = 1'b0;
+      fresh_port[slot]       = 1'b0;
+      for (int entry = 0; entry < LINE_ENTRIES; entry++) begin
+        slot_match[slot][entry] = hold_slot_used[slot] && hold_slot_primary[slot] && entry_valid_q[entry]
+                               && entry_locked_q[entry] && !entry_release_q[entry]
+                               && entry_addr_q[entry] == hold_slot_addr[slot]
+                               && entry_shares_q[entry] < RefW'(SHARE_CAP);
+        if (slot_match[slot][entry]) begin
+          slot_share_entry[slot] = EntryW'(entry);
+        end
+      end
+      slot_shared[slot] = |slot_match[slot];
+      slot_new[slot]    = hold_slot_used[slot] && hold_slot_primary[slot] && !slot_shared[slot];
+      if (slot_new[slot]) begin
+        for (int entry = LINE_ENTRIES - 1; entry >= 0; entry--) begin
+          if (available[entry]) begin
+            slot_alloc_entry[slot] = EntryW'(entry);
+            slot_alloc_ok[slot]    = 1'b1;
+          end
+        end
+        available[slot_alloc_entry[slot]] = 1'b0;
+        fresh_enough                      = fresh_enough && slot_alloc_ok[slot];
+        fresh_port[slot]                  = next_port;
+        next_port                         = !next_port;
+      end
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      fresh_entry[slot] = slot_new[slot] ? slot_alloc_entry[slot] : slot_share_entry[slot];
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (!hold_slot_primary[slot]) begin
+        fresh_entry[slot] = fresh_entry[hold_slot_alias[slot]];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Read ports of the group in the issue stage
+  // ===========================================================================
+
+  logic                                 parked_q;
+  logic          [SLOTS-1:0]            parked_pending_q;
+  logic          [SLOTS-1:0]            parked_port_q;
+  entry_idx_t    [SLOTS-1:0]            parked_entry_q;
+  wz_line_addr_t [SLOTS-1:0]            parked_addr_q;
+  logic          [SLOTS-1:0]            parked_lock_q;
+
+  logic                                 issue_active;
+  logic          [SLOTS-1:0]            issue_pending;
+  logic          [SLOTS-1:0]            issue_port;
+  entry_idx_t    [SLOTS-1:0]            issue_entry;
+  wz_line_addr_t [SLOTS-1:0]            issue_addr;
+  logic          [SLOTS-1:0]            issue_lock;
+  logic          [LANES-1:0][SlotW-1:0] port_slot;
+  logic          [LANES-1:0]            port_accept;
+  logic          [SLOTS-1:0]            issue_pending_next;
+
+  assign hold_start_ready = !parked_q && fresh_enough;
+  assign fresh_start      = hold_start_valid && hold_start_ready;
+  assign issue_active     = parked_q || fresh_start;
+  assign hold_busy        = parked_q;
+
+  always_comb begin
+    if (parked_q) begin
+      issue_pending = parked_pending_q;
+      issue_port    = parked_port_q;
+      issue_entry   = parked_entry_q;
+      issue_addr    = parked_addr_q;
+      issue_lock    = parked_lock_q;
+    end else begin
+      issue_pending = slot_new;
+      issue_port    = fresh_port;
+      issue_entry   = fresh_entry;
+      issue_addr    = hold_slot_addr;
+      issue_lock    = hold_slot_lock;
+    end
+  end
+
+  always_comb begin
+    hold_cache_rd_valid = '0;
+    hold_cache_rd_req   = '0;
+    port_slot           = '0;
+    for (int port = 0; port < LANES; port++) begin
+      for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+        if (issue_active && issue_pending[slot] && issue_port[slot] == port[0]) begin
+          port_slot[port]              = SlotW'(slot);
+          hold_cache_rd_valid[port]    = 1'b1;
+          hold_cache_rd_req[port].addr = issue_addr[slot];
+          hold_cache_rd_req[port].lock = issue_lock[slot];
+        end
+      end
+    end
+  end
+
+  // Acceptance in its own block, so that the request does not look like it depends on the ready
+  always_comb begin
+    for (int port = 0; port < LANES; port++) begin
+      port_accept[port] = hold_cache_rd_valid[port] && cache_hold_rd_ready[port];
+    end
+    issue_pending_next = issue_pending;
+    for (int port = 0; port < LANES; port++) begin
+      if (port_accept[port]) begin
+        issue_pending_next[port_slot[port]] = 1'b0;
+      end
+    end
+  end
+
+  assign hold_leave       = issue_active && (issue_pending_next == '0);
+  assign hold_leave_entry = issue_entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parked_q         <= 1'b0;
+      parked_pending_q <= '0;
+    end else begin
+      parked_q         <= issue_active && !hold_leave;
+      parked_pending_q <= issue_pending_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fresh_start) begin
+      parked_port_q  <= fresh_port;
+      parked_entry_q <= fresh_entry;
+      parked_addr_q  <= hold_slot_addr;
+      parked_lock_q  <= hold_slot_lock;
+    end
+  end
+
+  // Responses return on the accepting port a fixed time later
+  logic       [LANES-1:0][DC_RD_LAT:1] track_valid_q;
+  entry_idx_t [LANES-1:0][DC_RD_LAT:1] track_entry_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      track_valid_q <= '0;
+    end else begin
+      for (int port = 0; port < LANES; port++) begin
+        track_valid_q[port] <= {track_valid_q[port][DC_RD_LAT-1:1], port_accept[port]};
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < LANES; port++) begin
+      track_entry_q[port] <= {track_entry_q[port][DC_RD_LAT-1:1], issue_entry[port_slot[port]]};
+    end
+  end
+
+  // ===========================================================================
+  // Release writes
+  // ===========================================================================
+
+  logic       [LANES-1:0] write_valid_q;
+  entry_idx_t [LANES-1:0] write_entry_q;
+  logic       [LANES-1:0] write_accept;
+  logic       [LANES-1:0] write_select;
+  entry_idx_t [LANES-1:0] write_select_entry;
+
+  always_comb begin
+    logic [LINE_ENTRIES-1:0] candidate;
+    for (int entry = 0; entry < LINE_ENTRIES; entry++) begin
+      candidate[entry] = entry_valid_q[entry] && entry_locked_q[entry] && !entry_release_q[entry]
+                      && entry_refs_q[entry] == '0 && !matched_now[entry];
+    end
+    for (int port = 0; port < LANES; port++) begin
+      write_select[port]       = 1'b0;
+      write_select_entry[port] = '0;
+      write_accept[port]       = write_valid_q[port] && cache_hold_wr_ready[port];
+      if (!write_valid_q[port]) begin
+        for (int entry = LINE_ENTRIES - 1; entry >= 0; entry--) begin
+          if (candidate[entry]) begin
+            write_select[port]       = 1'b1;
+            write_select_entry[port] = EntryW'(entry);
+          end
+        end
+        if (write_select[port]) begin
+          candidate[write_select_entry[port]] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_valid_q <= '0;
+    end else begin
+      for (int port = 0; port < LANES; port++) begin
+        if (write_select[port]) begin
+          write_valid_q[port] <= 1'b1;
+        end else if (write_accept[port]) begin
+          write_valid_q[port] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < LANES; port++) begin
+      if (write_select[port]) begin
+        write_entry_q[port] <= write_select_entry[port];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < LANES; port++) begin
+      hold_cache_wr_valid[port]      = write_valid_q[port];
+      hold_cache_wr_req[port].addr   = entry_addr_q[write_entry_q[port]];
+      hold_cache_wr_req[port].data   = entry_data_q[write_entry_q[port]];
+      hold_cache_wr_req[port].unlock = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Unpin pulses: direct ones first, then drained entries
+  // ===========================================================================
+
+  logic [       LANES-1:0]                    unpin_valid_q;
+  logic [       LANES-1:0][CACHE_ENTRY_W-1:0] unpin_entry_q;
+  logic [       LANES-1:0]                    unpin_valid_next;
+  logic [       LANES-1:0][CACHE_ENTRY_W-1:0] unpin_entry_next;
+  logic [LINE_ENTRIES-1:0]                    drain_take;
+
+  always_comb begin
+    logic [LINE_ENTRIES-1:0] draining;
+    int                      port;
+    unpin_valid_next = '0;
+    unpin_entry_next = '0;
+    drain_take       = '0;
+    port             = 0;
+    for (int entry = 0; entry < LINE_ENTRIES; entry++) begin
+      draining[entry] = entry_valid_q[entry] && !entry_locked_q[entry] && entry_refs_q[entry] == '0
+                     && entry_unpins_q[entry] != '0;
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (hold_direct_unpin_valid[lane]) begin
+        unpin_valid_next[port] = 1'b1;
+        unpin_entry_next[port] = hold_direct_unpin_entry[lane];
+        port++;
+      end
+    end
+    for (int entry = 0; entry < LINE_ENTRIES; entry++) begin
+      if (draining[entry] && port < LANES) begin
+        unpin_valid_next[port] = 1'b1;
+        unpin_entry_next[port] = entry_addr_q[entry].cache_entry;
+        drain_take[entry]      = 1'b1;
+        port++;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unpin_valid_q <= '0;
+    end else begin
+      unpin_valid_q <= unpin_valid_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    unpin_entry_q <= unpin_entry_next;
+  end
+
+  assign hold_cache_unpin_valid = unpin_valid_q;
+  assign hold_cache_unpin_entry = unpin_entry_q;
+
+  // ===========================================================================
+  // Entry state update
+  // ===========================================================================
+
+  always_comb begin
+    matched_now   = '0;
+    allocated_now = '0;
+    if (fresh_start) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (slot_shared[slot]) matched_now[slot_share_entry[slot]] = 1'b1;
+        if (slot_new[slot]) allocated_now[slot_alloc_entry[slot]] = 1'b1;
+      end
+    end
+  end
+
+  logic          [LINE_ENTRIES-1:0]             entry_valid_next;
+  logic          [LINE_ENTRIES-1:0]             entry_locked_next;
+  logic          [LINE_ENTRIES-1:0]             entry_release_next;
+  logic          [LINE_ENTRIES-1:0][RefW-1:0]   entry_refs_next;
+  logic          [LINE_ENTRIES-1:0][RefW-1:0]   entry_shares_next;
+  logic          [LINE_ENTRIES-1:0][UnpinW-1:0] entry_unpins_next;
+  logic          [LINE_ENTRIES-1:0]             entry_lock_alloc;
+
+  // Lock of each newly allocated entry
+  always_comb begin
+    entry_lock_alloc = '0;
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      if (slot_new[slot]) begin
+        entry_lock_alloc[slot_alloc_entry[slot]] = hold_slot_lock[slot];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < LINE_ENTRIES; entry++) begin
+      entry_valid_next[entry]   = entry_valid_q[entry];
+      entry_locked_next[entry]  = entry_locked_q[entry];
+      entry_release_next[entry] = entry_release_q[entry];
+      entry_refs_next[entry]    = entry_refs_q[entry];
+      entry_shares_next[entry]  = entry_shares_q[entry];
+      entry_unpins_next[entry]  = entry_unpins_q[entry];
+      if (matched_now[entry]) begin
+        entry_refs_next[entry]   = entry_refs_next[entry] + 1'b1;
+        entry_shares_next[entry] = entry_shares_next[entry] + 1'b1;
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (hold_done_valid[slot] && hold_done_entry[slot] == EntryW'(entry)) begin
+          entry_refs_next[entry]   = entry_refs_next[entry] - 1'b1;
+          entry_unpins_next[entry] = entry_unpins_next[entry] + UnpinW'(hold_done_unpins[slot]);
+        end
+      end
+      if (drain_take[entry]) begin
+        entry_unpins_next[entry] = entry_unpins_next[entry] - 1'b1;
+      end
+      for (int port = 0; port < LANES; port++) begin
+        if (write_select[port] && write_select_entry[port] == EntryW'(entry)) begin
+          entry_release_next[entry] = 1'b1;
+        end
+        if (write_accept[port] && write_entry_q[port] == EntryW'(entry)) begin
+          entry_release_next[entry] = 1'b0;
+          entry_locked_next[entry]  = 1'b0;
+        end
+      end
+      if (entry_valid_q[entry] && !entry_locked_next[entry] && entry_refs_next[entry] == '0
+          && entry_unpins_next[entry] == '0) begin
+        entry_valid_next[entry] = 1'b0;
+      end
+      if (allocated_now[entry]) begin
+        entry_valid_next[entry]   = 1'b1;
+        entry_locked_next[entry]  = entry_lock_alloc[entry];
+        entry_release_next[entry] = 1'b0;
+        entry_refs_next[entry]    = RefW'(1);
+        entry_shares_next[entry]  = '0;
+        entry_unpins_next[entry]  = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid_q   <= '0;
+      entry_locked_q  <= '0;
+      entry_release_q <= '0;
+      entry_refs_q    <= '0;
+      entry_shares_q  <= '0;
+      entry_unpins_q  <= '0;
+    end else begin
+      entry_valid_q   <= entry_valid_next;
+      entry_locked_q  <= entry_locked_next;
+      entry_release_q <= entry_release_next;
+      entry_refs_q    <= entry_refs_next;
+      entry_shares_q  <= entry_shares_next;
+      entry_unpins_q  <= entry_unpins_next;
+    end
+  end
+
+  // Addresses, data and the poisoned flag
+  logic          [SLOTS-1:0][LINE_W-1:0]        done_bit_en;
+  logic          [LINE_ENTRIES-1:0][LINE_W-1:0] entry_data_next;
+  logic          [LINE_ENTRIES-1:0]             entry_poisoned_next;
+  wz_line_addr_t [LINE_ENTRIES-1:0]             entry_addr_next;
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      for (int byte_idx = 0; byte_idx < LINE_BYTES; byte_idx++) begin
+        done_bit_en[slot][byte_idx*8+:8] = {8{hold_done_byte_en[slot][byte_idx]}};
+      end
+    end
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < LINE_ENTRIES; entry++) begin
+      entry_data_next[entry]     = entry_data_q[entry];
+      entry_poisoned_next[entry] = entry_poisoned_q[entry];
+      entry_addr_next[entry]     = entry_addr_q[entry];
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (fresh_start && slot_new[slot] && slot_alloc_entry[slot] == EntryW'(entry)) begin
+          entry_addr_next[entry]     = hold_slot_addr[slot];
+          entry_poisoned_next[entry] = 1'b0;
+        end
+      end
+      for (int port = 0; port < LANES; port++) begin
+        if (track_valid_q[port][DC_RD_LAT] && track_entry_q[port][DC_RD_LAT] == EntryW'(entry)) begin
+          entry_data_next[entry]     = cache_hold_rd_rsp[port].data;
+          entry_poisoned_next[entry] = cache_hold_rd_rsp[port].poisoned;
+        end
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (hold_done_valid[slot] && hold_done_entry[slot] == EntryW'(entry)) begin
+          entry_data_next[entry] = (entry_data_next[entry] & ~done_bit_en[slot])
+                                 | (hold_done_data[slot] & done_bit_en[slot]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    entry_data_q     <= entry_data_next;
+    entry_poisoned_q <= entry_poisoned_next;
+    entry_addr_q     <= entry_addr_next;
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      hold_read_data[slot]     = entry_data_q[hold_read_entry[slot]];
+      hold_read_poisoned[slot] = entry_poisoned_q[hold_read_entry[slot]];
+    end
+  end
+
+  assign hold_idle = !parked_q && (entry_valid_q == '0) && (unpin_valid_q == '0) && (track_valid_q == '0);
+
+  // Response valids are implied by the tracking shift register
+  logic unused_rsp_valid;
+  assign unused_rsp_valid = ^cache_hold_rd_rsp_valid;
+
+endmodule
