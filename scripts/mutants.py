@@ -13,6 +13,7 @@ import concurrent.futures
 import csv
 import pathlib
 import re
+import shlex
 import shutil
 import subprocess
 import sys
@@ -148,7 +149,7 @@ def run_one(row, build_root, timeout):
     if not apply_mutant(row, workdir):
         return row, "LINE-GONE", ""
     try:
-        proc = subprocess.run(["make", "--no-print-directory", row["test"], f"BUILD_DIR={workdir}/build"],
+        proc = subprocess.run(["make", "--no-print-directory", *shlex.split(row["test"]), f"BUILD_DIR={workdir}/build"],
                               cwd=workdir, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                               timeout=timeout)
         output, code = proc.stdout, proc.returncode

@@ -9,7 +9,7 @@ UNIT_MEM_VFLAGS := --binary --timing --assert --x-initial unique --x-assign uniq
                    --timescale 1ns/100ps -j 2 --build-jobs 2
 UNIT_MEM_SRC    := rtl/wz_lint.vlt rtl/wz_pkg.sv -f rtl/common/wz_common.f -f rtl/common/wz_common_chk.f \
                    -f rtl/mem/wz_mem.f -f rtl/mem/wz_mem_chk.f dv/unit/mem/wz_mem_if_tb.sv
-UNIT_MEM_SEEDS  := 1 2 3
+UNIT_MEM_SEEDS  ?= 1 2 3
 
 .PHONY: unit-mem
 unit-mem:

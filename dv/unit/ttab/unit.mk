@@ -9,7 +9,7 @@ UNIT_TTAB_VFLAGS := --binary --timing --assert --x-initial unique --x-assign uni
                    --timescale 1ns/100ps -j 2 --build-jobs 2
 UNIT_TTAB_SRC    := rtl/wz_lint.vlt rtl/wz_pkg.sv -f rtl/common/wz_common.f -f rtl/common/wz_common_chk.f \
                    -f rtl/ttab/wz_ttab.f -f rtl/ttab/wz_ttab_chk.f dv/unit/ttab/wz_tile_table_tb.sv
-UNIT_TTAB_SEEDS  := 1 2 3
+UNIT_TTAB_SEEDS  ?= 1 2 3
 
 .PHONY: unit-ttab
 unit-ttab:
