@@ -1,0 +1,397 @@
+// =============================================================================
+// wz_control.sv : Registers, flush, interrupts, queries and counters
+// =============================================================================
+
+module wz_control
+  import wz_pkg::*;
+#(
+    parameter int unsigned MSAA_MAX        = MSAA_MAX_DEFAULT,
+    parameter int unsigned QUADS_IN_FLIGHT = QUADS_IN_FLIGHT_DEFAULT,
+    parameter int unsigned DCACHE_KB       = DCACHE_KB_DEFAULT,
+    parameter int unsigned HIZ_ENTRIES     = HIZ_ENTRIES_DEFAULT,
+    parameter int unsigned FAULT_SOURCES   = 4
+) (
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    apb_psel,
+    input  logic                                    apb_penable,
+    input  logic                                    apb_pwrite,
+    input  logic           [   APB_ADDR_W-1:0]      apb_paddr,
+    input  logic           [   APB_DATA_W-1:0]      apb_pwdata,
+    input  logic           [ APB_DATA_W/8-1:0]      apb_pstrb,
+    input  logic           [              2:0]      apb_pprot,
+    output logic           [   APB_DATA_W-1:0]      apb_prdata,
+    output logic                                    apb_pready,
+    output logic                                    apb_pslverr,
+    output logic                                    irq,
+    output wz_draw_state_t [  DRAW_STATES-1:0]      ctrl_front_draw_staging,
+    output wz_surface_t    [     SURFACES-1:0]      ctrl_front_surf_staging,
+    output logic           [             31:0]      ctrl_all_watchdog_bound,
+    output logic                                    ctrl_front_hold,
+    output logic                                    ctrl_cache_flush_req,
+    input  logic                                    cache_ctrl_flush_done,
+    output logic                                    ctrl_ttab_flush_req,
+    input  logic                                    ttab_ctrl_flush_done,
+    input  logic                                    front_ctrl_idle,
+    input  logic                                    cache_ctrl_idle,
+    input  logic                                    split_ctrl_idle,
+    input  logic                                    early_ctrl_idle,
+    input  logic                                    late_ctrl_idle,
+    input  logic                                    order_ctrl_idle,
+    input  logic                                    ttab_ctrl_idle,
+    input  logic                                    mem_ctrl_idle,
+    input  logic                                    order_ctrl_marker_valid,
+    input  wz_event_e                               order_ctrl_marker_code,
+    input  logic                                    order_ctrl_marker_flag,
+    input  logic           [             31:0]      order_ctrl_marker_arg,
+    input  logic                                    order_ctrl_passed_valid,
+    input  logic           [              6:0]      order_ctrl_passed_samples,
+    input  logic           [FAULT_SOURCES-1:0]      src_ctrl_fault_valid,
+    output logic           [FAULT_SOURCES-1:0]      ctrl_src_fault_ready,
+    input  wz_fault_rec_t  [FAULT_SOURCES-1:0]      src_ctrl_fault,
+    input  logic           [     COUNTERS-1:0][7:0] unit_ctrl_count_inc
+);
+
+  localparam int unsigned FaultDepth = 16;
+  localparam int unsigned FaultCountW = $clog2(FaultDepth + 1);
+  localparam int unsigned IdleSettle = 4;
+  localparam int unsigned SettleW = $clog2(IdleSettle + 1);
+  localparam int unsigned IrqFault = 0;
+  localparam int unsigned IrqFence = 1;
+  localparam int unsigned IrqFlushDone = 2;
+  localparam int unsigned IrqAbortDone = 3;
+  localparam int unsigned IrqWatchdog = 4;
+  localparam int unsigned IrqOverflow = 5;
+  localparam int unsigned IrqBits = 6;
+
+  typedef enum logic [2:0] {
+    FLUSH_IDLE,
+    FLUSH_DRAIN,
+    FLUSH_CACHE_REQ,
+    FLUSH_CACHE_WAIT,
+    FLUSH_TTAB_REQ,
+    FLUSH_TTAB_WAIT
+  } flush_state_e;
+
+  // ===========================================================================
+  // Register block
+  // ===========================================================================
+
+  logic [ APB_DATA_W-1:0]                 build_word;
+  logic [ APB_DATA_W-1:0]                 status_word;
+  logic [ APB_DATA_W-1:0]                 irq_status_word;
+  logic [ APB_DATA_W-1:0]                 fence_q;
+  logic [ APB_DATA_W-1:0]                 fault_count_word;
+  logic [ APB_DATA_W-1:0]                 fault_info_word;
+  logic [ APB_DATA_W-1:0]                 fault_tile_word;
+  logic [ APB_DATA_W-1:0]                 fault_addr_lo_word;
+  logic [ APB_DATA_W-1:0]                 fault_addr_hi_word;
+  logic [ APB_DATA_W-1:0]                 fault_overflow;
+  logic [ APB_DATA_W-1:0]                 query_status_word;
+  logic [   COUNTERS-1:0][APB_DATA_W-1:0] counter_q;
+  logic [QUERY_SLOTS-1:0][APB_DATA_W-1:0] query_result_q;
+  logic                                   flush_busy;
+  /* verilator lint_off UNUSEDSIGNAL */  // abort is stored but not sequenced in this release
+  logic [            2:0]                 abort_bits;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [    IrqBits-1:0]                 irq_enable;
+  logic                                   flush_start;
+  logic [    IrqBits-1:0]                 irq_clear;
+  logic [   COUNTERS-1:0]                 counter_clear;
+  logic                                   fault_pop;
+  logic                                   overflow_clear;
+
+  wz_apb_regs #(
+      .IRQ_BITS(IrqBits)
+  ) u_apb_regs (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .apb_psel           (apb_psel),
+      .apb_penable        (apb_penable),
+      .apb_pwrite         (apb_pwrite),
+      .apb_paddr          (apb_paddr),
+      .apb_pwdata         (apb_pwdata),
+      .apb_pstrb          (apb_pstrb),
+      .apb_pprot          (apb_pprot),
+      .apb_prdata         (apb_prdata),
+      .apb_pready         (apb_pready),
+      .apb_pslverr        (apb_pslverr),
+      .regs_build         (build_word),
+      .regs_status        (status_word),
+      .regs_irq_status    (irq_status_word),
+      .regs_fence         (fence_q),
+      .regs_fault_count   (fault_count_word),
+      .regs_fault_info    (fault_info_word),
+      .regs_fault_tile    (fault_tile_word),
+      .regs_fault_addr_lo (fault_addr_lo_word),
+      .regs_fault_addr_hi (fault_addr_hi_word),
+      .regs_fault_overflow(fault_overflow),
+      .regs_query_status  (query_status_word),
+      .regs_counter       (counter_q),
+      .regs_query_result  (query_result_q),
+      .regs_flush_busy    (flush_busy),
+      .regs_draw_staging  (ctrl_front_draw_staging),
+      .regs_surf_staging  (ctrl_front_surf_staging),
+      .regs_abort_bits    (abort_bits),
+      .regs_irq_enable    (irq_enable),
+      .regs_watchdog      (ctrl_all_watchdog_bound),
+      .regs_flush_start   (flush_start),
+      .regs_irq_clear     (irq_clear),
+      .regs_counter_clear (counter_clear),
+      .regs_fault_pop     (fault_pop),
+      .regs_overflow_clear(overflow_clear)
+  );
+
+  // Build identification
+  assign build_word = {
+    12'd0, 4'($clog2(HIZ_ENTRIES)), 8'(DCACHE_KB), 4'($clog2(QUADS_IN_FLIGHT)), 4'($clog2(MSAA_MAX))
+  };
+
+  // ===========================================================================
+  // Fault records
+  // ===========================================================================
+
+  logic                            fault_head_valid;
+  wz_fault_rec_t                   fault_head;
+  logic          [FaultCountW-1:0] fault_count;
+  logic                            fault_logged;
+  logic                            fault_dropped;
+  logic                            fault_watchdog;
+
+  wz_fault_fifo #(
+      .FAULT_SOURCES(FAULT_SOURCES),
+      .FAULT_DEPTH  (FaultDepth)
+  ) u_fault_fifo (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .src_ctrl_fault_valid(src_ctrl_fault_valid),
+      .ctrl_src_fault_ready(ctrl_src_fault_ready),
+      .src_ctrl_fault      (src_ctrl_fault),
+      .fault_pop           (fault_pop),
+      .fault_overflow_clear(overflow_clear),
+      .fault_head_valid    (fault_head_valid),
+      .fault_head          (fault_head),
+      .fault_count         (fault_count),
+      .fault_overflow      (fault_overflow),
+      .fault_logged        (fault_logged),
+      .fault_dropped       (fault_dropped),
+      .fault_watchdog      (fault_watchdog)
+  );
+
+  assign fault_count_word = APB_DATA_W'(fault_count);
+
+  always_comb begin
+    fault_info_word    = '0;
+    fault_tile_word    = '0;
+    fault_addr_lo_word = '0;
+    fault_addr_hi_word = '0;
+    if (fault_head_valid) begin
+      fault_info_word[31]    = 1'b1;
+      fault_info_word[3:0]   = fault_head.cause;
+      fault_info_word[5:4]   = fault_head.surface;
+      fault_info_word[9:6]   = fault_head.draw_idx;
+      fault_tile_word[11:0]  = fault_head.tile_x;
+      fault_tile_word[27:16] = fault_head.tile_y;
+      fault_addr_lo_word     = fault_head.addr[31:0];
+      fault_addr_hi_word     = APB_DATA_W'(fault_head.addr[ADDR_W-1:32]);
+    end
+  end
+
+  // ===========================================================================
+  // Flush sequence
+  // ===========================================================================
+
+  flush_state_e               flush_state_q;
+  logic                       units_idle;
+  logic         [SettleW-1:0] idle_run_q;
+  logic                       hold_q;
+  logic                       flush_done;
+
+  assign units_idle = front_ctrl_idle && cache_ctrl_idle && split_ctrl_idle && early_ctrl_idle &&
+      late_ctrl_idle && order_ctrl_idle && ttab_ctrl_idle && mem_ctrl_idle;
+
+  // Idle flags are registered in each unit, so a packet moving between two units can
+  // leave both flags set for a cycle. Idle must hold for several cycles in a row.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_run_q <= '0;
+    end else if (!units_idle) begin
+      idle_run_q <= '0;
+    end else if (idle_run_q != SettleW'(IdleSettle)) begin
+      idle_run_q <= idle_run_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_state_q <= FLUSH_IDLE;
+      hold_q        <= 1'b0;
+    end else begin
+      unique case (flush_state_q)
+        FLUSH_IDLE: begin
+          if (flush_start) begin
+            flush_state_q <= FLUSH_DRAIN;
+            hold_q        <= 1'b1;
+          end
+        end
+        FLUSH_DRAIN: begin
+          if (idle_run_q == SettleW'(IdleSettle)) begin
+            flush_state_q <= FLUSH_CACHE_REQ;
+          end
+        end
+        FLUSH_CACHE_REQ: begin
+          flush_state_q <= FLUSH_CACHE_WAIT;
+        end
+        FLUSH_CACHE_WAIT: begin
+          if (cache_ctrl_flush_done) begin
+            flush_state_q <= FLUSH_TTAB_REQ;
+          end
+        end
+        FLUSH_TTAB_REQ: begin
+          flush_state_q <= FLUSH_TTAB_WAIT;
+        end
+        FLUSH_TTAB_WAIT: begin
+          if (ttab_ctrl_flush_done) begin
+            flush_state_q <= FLUSH_IDLE;
+            hold_q        <= 1'b0;
+          end
+        end
+        default: begin
+          flush_state_q <= FLUSH_IDLE;
+          hold_q        <= 1'b0;
+        end
+      endcase
+    end
+  end
+
+  assign flush_busy           = (flush_state_q != FLUSH_IDLE);
+  assign flush_done           = (flush_state_q == FLUSH_TTAB_WAIT) && ttab_ctrl_flush_done;
+  assign ctrl_front_hold      = hold_q;
+  assign ctrl_cache_flush_req = (flush_state_q == FLUSH_CACHE_REQ);
+  assign ctrl_ttab_flush_req  = (flush_state_q == FLUSH_TTAB_REQ);
+
+  // ===========================================================================
+  // Status and interrupt
+  // ===========================================================================
+
+  logic [IrqBits-1:0] irq_status_q;
+  logic [IrqBits-1:0] irq_set;
+  logic               block_idle;
+  logic               fence_retire;
+
+  assign block_idle   = units_idle && !flush_busy;
+
+  assign status_word  = {16'd0, 8'(fault_count), 4'd0, fault_head_valid, 1'b0, flush_busy, block_idle};
+
+  assign fence_retire = order_ctrl_marker_valid && order_ctrl_marker_code == EVT_FENCE;
+
+  always_comb begin
+    irq_set               = '0;
+    irq_set[IrqFault]     = fault_logged || fault_dropped;
+    irq_set[IrqFence]     = fence_retire && order_ctrl_marker_flag;
+    irq_set[IrqFlushDone] = flush_done;
+    irq_set[IrqAbortDone] = 1'b0;
+    irq_set[IrqWatchdog]  = fault_watchdog;
+    irq_set[IrqOverflow]  = fault_dropped;
+  end
+
+  // An event in the cycle of a clearing write stays set
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+    end
+  end
+
+  assign irq_status_word = APB_DATA_W'(irq_status_q);
+  assign irq             = |(irq_status_q & irq_enable);
+
+  // ===========================================================================
+  // Fence
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fence_q <= '0;
+    end else if (fence_retire) begin
+      fence_q <= order_ctrl_marker_arg;
+    end
+  end
+
+  // ===========================================================================
+  // Occlusion queries
+  // ===========================================================================
+
+  // Samples reported in the cycle of a marker count as older than the marker.
+  logic [QUERY_SLOTS-1:0] query_active_q;
+  logic [QUERY_SLOTS-1:0] query_ready_q;
+  logic                   query_begin;
+  logic                   query_end;
+  logic [QUERY_IDX_W-1:0] query_slot;
+
+  assign query_begin = order_ctrl_marker_valid && order_ctrl_marker_code == EVT_QUERY_BEGIN;
+  assign query_end   = order_ctrl_marker_valid && order_ctrl_marker_code == EVT_QUERY_END;
+  assign query_slot  = order_ctrl_marker_arg[QUERY_IDX_W-1:0];
+
+  for (genvar slot = 0; slot < QUERY_SLOTS; slot++) begin : g_query
+    logic slot_begin;
+    logic slot_end;
+    logic slot_add;
+
+    assign slot_begin = query_begin && query_slot == QUERY_IDX_W'(slot);
+    assign slot_end   = query_end && query_slot == QUERY_IDX_W'(slot);
+    assign slot_add   = order_ctrl_passed_valid && query_active_q[slot];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        query_active_q[slot] <= 1'b0;
+        query_ready_q[slot]  <= 1'b0;
+        query_result_q[slot] <= '0;
+      end else begin
+        if (slot_begin) begin
+          query_active_q[slot] <= 1'b1;
+          query_ready_q[slot]  <= 1'b0;
+          query_result_q[slot] <= '0;
+        end else begin
+          if (slot_end) begin
+            query_active_q[slot] <= 1'b0;
+            query_ready_q[slot]  <= 1'b1;
+          end
+          if (slot_add) begin
+            query_result_q[slot] <= query_result_q[slot] + APB_DATA_W'(order_ctrl_passed_samples);
+          end
+        end
+      end
+    end
+  end
+
+  assign query_status_word = {16'd0, query_ready_q, query_active_q};
+
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
+
+  // Busy cycles are counted here, so that counter's increment input is not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [COUNTERS-1:0][7:0] count_inc;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    count_inc                  = unit_ctrl_count_inc;
+    count_inc[CNT_BUSY_CYCLES] = {7'd0, !block_idle};
+  end
+
+  for (genvar counter = 0; counter < COUNTERS; counter++) begin : g_counter
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        counter_q[counter] <= '0;
+      end else if (counter_clear[counter]) begin
+        counter_q[counter] <= '0;
+      end else if (count_inc[counter] != '0) begin
+        counter_q[counter] <= counter_q[counter] + APB_DATA_W'(count_inc[counter]);
+      end
+    end
+  end
+
+endmodule

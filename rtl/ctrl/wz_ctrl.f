@@ -1,0 +1,3 @@
+rtl/ctrl/wz_apb_regs.sv
+rtl/ctrl/wz_fault_fifo.sv
+rtl/ctrl/wz_control.sv

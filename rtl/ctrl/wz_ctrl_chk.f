@@ -1,0 +1,1 @@
+rtl/ctrl/wz_control_chk.sv

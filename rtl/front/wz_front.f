@@ -1,0 +1,4 @@
+rtl/front/wz_tile_range.sv
+rtl/front/wz_test_mode.sv
+rtl/front/wz_packet_store.sv
+rtl/front/wz_tile_front.sv

@@ -1,0 +1,1 @@
+rtl/front/wz_tile_front_chk.sv

@@ -1,0 +1,174 @@
+// =============================================================================
+// wz_packet_store.sv : Packet store with free list and SECDED
+// =============================================================================
+
+// Entries are protected by SECDED per 64-bit word: a single-bit error is corrected on
+// read, a double-bit error is flagged on store_rd_double.
+module wz_packet_store
+  import wz_pkg::*;
+#(
+    parameter int unsigned QUADS_IN_FLIGHT = QUADS_IN_FLIGHT_DEFAULT
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              store_alloc_valid,
+    output logic            [STORE_IDX_W-1:0] store_alloc_idx,
+    output logic                              store_alloc_ready,
+    input  wz_store_entry_t                   store_alloc_data,
+    input  logic                              store_rd_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // high index bits are zero below 512 entries
+    input  logic            [STORE_IDX_W-1:0] store_rd_idx,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wz_store_entry_t                   store_rd_data,
+    output logic                              store_rd_single,
+    output logic                              store_rd_double
+);
+
+  localparam int unsigned Entries = QUADS_IN_FLIGHT;
+  localparam int unsigned IdxW = $clog2(Entries);
+  localparam int unsigned EntryW = $bits(wz_store_entry_t);
+  localparam int unsigned WordW = 64;
+  localparam int unsigned Words = (EntryW + WordW - 1) / WordW;
+  localparam int unsigned PadW = Words * WordW;
+  localparam int unsigned CheckW = secded_check_w(WordW);
+  localparam int unsigned RamW = EntryW + Words * CheckW;
+
+  typedef struct packed {
+    logic [Words-1:0][CheckW-1:0] check;
+    logic [EntryW-1:0]            data;
+  } store_word_t;
+
+  // ===========================================================================
+  // Free list
+  // ===========================================================================
+
+  // Indices are handed out from a counter until each has been used once, so the
+  // free list needs no fill after reset.
+  logic [  IdxW:0] fresh_count_q;
+  logic            fresh_left;
+  logic            free_out_valid;
+  logic [IdxW-1:0] free_out_idx;
+  logic [IdxW-1:0] alloc_idx;
+  logic            free_pop;
+  /* verilator lint_off UNUSED */  // observed by the checker only
+  logic            free_in_ready;
+  logic [  IdxW:0] free_count;
+  /* verilator lint_on UNUSED */
+
+  assign fresh_left = (fresh_count_q < (IdxW + 1)'(Entries));
+  assign alloc_idx  = fresh_left ? fresh_count_q[IdxW-1:0] : free_out_idx;
+  assign free_pop   = store_alloc_valid && !fresh_left;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_count_q <= '0;
+    end else if (store_alloc_valid && fresh_left) begin
+      fresh_count_q <= fresh_count_q + 1'b1;
+    end
+  end
+
+  wz_fifo_ram #(
+      .WIDTH(IdxW),
+      .DEPTH(Entries)
+  ) u_free_list (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (store_rd_valid),
+      .fifo_in_ready (free_in_ready),
+      .fifo_in_data  (store_rd_idx[IdxW-1:0]),
+      .fifo_out_valid(free_out_valid),
+      .fifo_out_ready(free_pop),
+      .fifo_out_data (free_out_idx),
+      .fifo_count    (free_count)
+  );
+
+  assign store_alloc_idx   = STORE_IDX_W'(alloc_idx);
+  assign store_alloc_ready = fresh_left || free_out_valid;
+
+  // ===========================================================================
+  // Entry RAM
+  // ===========================================================================
+
+  logic        [PadW-1:0] write_padded;
+  store_word_t            write_word;
+  store_word_t            read_word;
+  logic        [RamW-1:0] read_raw;
+
+  assign write_padded    = PadW'(store_alloc_data);
+  assign write_word.data = store_alloc_data;
+
+  for (genvar word = 0; word < Words; word++) begin : g_encode
+    wz_secded_enc #(
+        .DATA_W(WordW)
+    ) u_encode (
+        .enc_data (write_padded[word*WordW+:WordW]),
+        .enc_check(write_word.check[word])
+    );
+  end
+
+  wz_ram_1r1w #(
+      .DEPTH(Entries),
+      .WIDTH(RamW)
+  ) u_ram (
+      .clk      (clk),
+      .ram_write(store_alloc_valid),
+      .ram_waddr(alloc_idx),
+      .ram_wdata(write_word),
+      .ram_read (store_rd_valid),
+      .ram_raddr(store_rd_idx[IdxW-1:0]),
+      .ram_rdata(read_raw)
+  );
+
+  assign read_word = read_raw;
+
+  // ===========================================================================
+  // Decode stage
+  // ===========================================================================
+
+  logic             read_valid_q;
+  logic [ PadW-1:0] read_padded;
+  /* verilator lint_off UNUSEDSIGNAL */  // padding of the last word
+  logic [ PadW-1:0] read_fixed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [Words-1:0] word_single;
+  logic [Words-1:0] word_double;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= store_rd_valid;
+    end
+  end
+
+  assign read_padded = PadW'(read_word.data);
+
+  for (genvar word = 0; word < Words; word++) begin : g_decode
+    wz_secded_dec #(
+        .DATA_W(WordW)
+    ) u_decode (
+        .dec_data      (read_padded[word*WordW+:WordW]),
+        .dec_check     (read_word.check[word]),
+        .dec_data_fixed(read_fixed[word*WordW+:WordW]),
+        .dec_single    (word_single[word]),
+        .dec_double    (word_double[word])
+    );
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_q) begin
+      store_rd_data <= read_fixed[EntryW-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_rd_single <= 1'b0;
+      store_rd_double <= 1'b0;
+    end else begin
+      store_rd_single <= read_valid_q && (|word_single);
+      store_rd_double <= read_valid_q && (|word_double);
+    end
+  end
+
+endmodule

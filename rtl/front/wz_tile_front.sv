@@ -1,0 +1,532 @@
+// =============================================================================
+// wz_tile_front.sv : Tile front, tables, commits and descriptors
+// =============================================================================
+
+module wz_tile_front
+  import wz_pkg::*;
+#(
+    parameter int unsigned MSAA_MAX        = MSAA_MAX_DEFAULT,
+    parameter int unsigned QUADS_IN_FLIGHT = QUADS_IN_FLIGHT_DEFAULT
+) (
+    input  logic                                              clk,
+    input  logic                                              rst_n,
+    input  logic                                              rast_pkt_valid,
+    output logic                                              rast_pkt_ready,
+    input  wz_raster_pkt_t                                    rast_pkt,
+    input  wz_draw_state_t  [DRAW_STATES-1:0]                 ctrl_front_draw_staging,
+    input  wz_surface_t     [   SURFACES-1:0]                 ctrl_front_surf_staging,
+    input  logic                                              ctrl_front_hold,
+    output wz_draw_state_t  [DRAW_STATES-1:0]                 front_all_draw_state,
+    output wz_surface_t     [   SURFACES-1:0]                 front_all_surface,
+    output logic                                              front_cache_desc_valid,
+    input  logic                                              cache_front_desc_ready,
+    output wz_desc_t                                          front_cache_desc,
+    input  logic                                              split_front_store_rd_valid,
+    input  logic            [STORE_IDX_W-1:0]                 split_front_store_rd_idx,
+    output wz_store_entry_t                                   front_split_store_rd_data,
+    input  logic            [      LANES-1:0]                 early_front_release_valid,
+    input  logic            [      LANES-1:0][DRAW_IDX_W-1:0] early_front_release_draw,
+    input  logic            [      LANES-1:0]                 order_front_release_valid,
+    input  logic            [      LANES-1:0][DRAW_IDX_W-1:0] order_front_release_draw,
+    output logic                                              front_cache_surf_inval_valid,
+    output logic            [ SURF_IDX_W-1:0]                 front_cache_surf_inval_idx,
+    input  logic                                              cache_front_surf_inval_done,
+    output logic                                              front_ttab_surf_inval_valid,
+    output logic            [ SURF_IDX_W-1:0]                 front_ttab_surf_inval_idx,
+    input  logic                                              ttab_front_surf_inval_done,
+    output logic                                              front_ctrl_idle
+);
+
+  /* verilator lint_off UNUSEDPARAM */  // read latency of the store port, kept equal to the split's
+  localparam int unsigned STORE_RD_LAT = 2;
+  /* verilator lint_on UNUSEDPARAM */
+  localparam int unsigned OutDepth = 16;
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned StoreCountW = $clog2(QUADS_IN_FLIGHT + 1);
+  localparam int unsigned DrawCountW = 16;
+  localparam int unsigned ReleasePorts = 2 * LANES;
+  localparam int unsigned PixelSamples = MAX_SAMPLES;
+  localparam int unsigned SampleCounts = 4;
+  localparam int unsigned CommitArgW = 4;
+
+  if (!(MSAA_MAX == 1 || MSAA_MAX == 2 || MSAA_MAX == 4 || MSAA_MAX == 8)) begin : g_bad_msaa
+    $error("wz_tile_front: MSAA_MAX %0d not supported", MSAA_MAX);
+  end
+
+  if (QUADS_IN_FLIGHT > (1 << STORE_IDX_W)) begin : g_bad_store
+    $error("wz_tile_front: store index too narrow for %0d entries", QUADS_IN_FLIGHT);
+  end
+
+  // Descriptor fields known before the range is formed
+  typedef struct packed {
+    logic                    is_marker;
+    wz_event_e               marker_code;
+    logic                    marker_flag;
+    logic [31:0]             marker_arg;
+    logic [STORE_IDX_W-1:0]  store_idx;
+    logic [TILE_COORD_W-1:0] tile_x;
+    logic [TILE_COORD_W-1:0] tile_y;
+    logic [SURF_IDX_W-1:0]   surface;
+    logic [DRAW_IDX_W-1:0]   draw_idx;
+    wz_format_e              format;
+    logic [1:0]              samples_log2;
+    logic [TILE_QUADS-1:0]   quad_mask;
+    logic [QUAD_COUNT_W-1:0] quad_count;
+    wz_test_mode_e           test_mode;
+    logic                    back_facing;
+    logic                    full_cover;
+    logic                    writes_depth;
+    logic                    writes_stencil;
+    logic                    stencil_test;
+    logic                    needs_tile;
+  } front_side_t;
+
+  typedef enum logic [2:0] {
+    COMMIT_IDLE,
+    COMMIT_DRAIN,
+    COMMIT_CACHE_REQ,
+    COMMIT_CACHE_WAIT,
+    COMMIT_TTAB_REQ,
+    COMMIT_TTAB_WAIT
+  } commit_state_e;
+
+  // ===========================================================================
+  // Input port
+  // ===========================================================================
+
+  logic                            accept_ready_q;
+  logic                            accept;
+  logic                            accept_commit;
+  logic                            accept_tile;
+  logic          [  OutCountW-1:0] out_credit_q;
+  logic          [  OutCountW-1:0] out_credit_next;
+  logic          [StoreCountW-1:0] store_credit_q;
+  logic          [StoreCountW-1:0] store_credit_next;
+  commit_state_e                   commit_state_q;
+  commit_state_e                   commit_state_next;
+  logic                            out_pop;
+  logic                            drop_s1;
+  logic                            drop_tile_s1;
+
+  assign rast_pkt_ready = accept_ready_q && !ctrl_front_hold;
+  assign accept = rast_pkt_valid && rast_pkt_ready;
+  assign accept_commit  = accept && rast_pkt.is_event &&
+      (rast_pkt.event_pkt.code == EVT_DRAW_COMMIT || rast_pkt.event_pkt.code == EVT_SURF_COMMIT);
+  assign accept_tile = accept && !rast_pkt.is_event;
+
+  // Output slots and store entries are reserved at the port, so nothing behind it stalls
+  always_comb begin
+    out_credit_next = out_credit_q;
+    if (accept && !accept_commit) begin
+      out_credit_next = out_credit_next - 1'b1;
+    end
+    if (out_pop) begin
+      out_credit_next = out_credit_next + 1'b1;
+    end
+    if (drop_s1) begin
+      out_credit_next = out_credit_next + 1'b1;
+    end
+  end
+
+  always_comb begin
+    store_credit_next = store_credit_q;
+    if (accept_tile) begin
+      store_credit_next = store_credit_next - 1'b1;
+    end
+    if (split_front_store_rd_valid) begin
+      store_credit_next = store_credit_next + 1'b1;
+    end
+    if (drop_tile_s1) begin
+      store_credit_next = store_credit_next + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_ready_q <= 1'b0;
+      out_credit_q   <= OutCountW'(OutDepth);
+      store_credit_q <= StoreCountW'(QUADS_IN_FLIGHT);
+    end else begin
+      accept_ready_q <= (out_credit_next != '0) && (store_credit_next != '0) && !accept_commit &&
+          (commit_state_next == COMMIT_IDLE);
+      out_credit_q <= out_credit_next;
+      store_credit_q <= store_credit_next;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 1: decode, table lookup, quad mask, store write
+  // ===========================================================================
+
+  logic           valid_s1;
+  wz_raster_pkt_t pkt_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+    end else begin
+      valid_s1 <= accept && !accept_commit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept && !accept_commit) begin
+      pkt_s1 <= rast_pkt;
+    end
+  end
+
+  // Quad mask and full coverage per sample count
+  logic [  TILE_QUADS-1:0] quad_mask_s1;
+  logic [SampleCounts-1:0] full_by_samples_s1;
+  logic [  TILE_COV_W-1:0] coverage_s1;
+
+  assign coverage_s1 = pkt_s1.tile.coverage;
+
+  for (genvar quad = 0; quad < TILE_QUADS; quad++) begin : g_quad_mask
+    assign quad_mask_s1[quad] = |coverage_s1[quad*QUAD_COV_W+:QUAD_COV_W];
+  end
+
+  for (genvar count = 0; count < SampleCounts; count++) begin : g_full
+    logic [TILE_PIXELS-1:0] pixel_full;
+    for (genvar pixel = 0; pixel < TILE_PIXELS; pixel++) begin : g_pixel
+      assign pixel_full[pixel] = &coverage_s1[pixel*PixelSamples+:(1<<count)];
+    end
+    assign full_by_samples_s1[count] = &pixel_full;
+  end
+
+  // Event and drop decisions
+  logic is_marker_s1;
+  logic tile_empty_s1;
+  logic store_write_s1;
+
+  assign is_marker_s1 = pkt_s1.is_event && (pkt_s1.event_pkt.code == EVT_QUERY_BEGIN ||
+      pkt_s1.event_pkt.code == EVT_QUERY_END || pkt_s1.event_pkt.code == EVT_FENCE ||
+      pkt_s1.event_pkt.code == EVT_FAST_CLEAR);
+  assign tile_empty_s1 = (quad_mask_s1 == '0);
+  assign drop_tile_s1 = valid_s1 && !pkt_s1.is_event && tile_empty_s1;
+  assign drop_s1 = drop_tile_s1 || (valid_s1 && pkt_s1.is_event && !is_marker_s1);
+  assign store_write_s1 = valid_s1 && !pkt_s1.is_event && !tile_empty_s1;
+
+  // Draw state and surface of the packet
+  wz_draw_state_t       draw_state_s1;
+  wz_format_e           format_s1;
+  logic           [1:0] samples_log2_s1;
+
+  assign draw_state_s1   = front_all_draw_state[pkt_s1.tile.draw_idx];
+  assign format_s1       = front_all_surface[draw_state_s1.surface].format;
+  assign samples_log2_s1 = front_all_surface[draw_state_s1.surface].samples_log2;
+
+  wz_test_mode_e mode_s1;
+  logic          writes_depth_s1;
+  logic          writes_stencil_s1;
+  logic          stencil_test_s1;
+  logic          needs_tile_s1;
+
+  wz_test_mode u_test_mode (
+      .mode_draw_state    (draw_state_s1),
+      .mode_back_facing   (pkt_s1.tile.back_facing),
+      .mode_test_mode     (mode_s1),
+      .mode_writes_depth  (writes_depth_s1),
+      .mode_writes_stencil(writes_stencil_s1),
+      .mode_stencil_test  (stencil_test_s1),
+      .mode_needs_tile    (needs_tile_s1)
+  );
+
+  // Packet store
+  logic            [STORE_IDX_W-1:0] store_idx_s1;
+  /* verilator lint_off UNUSED */  // observed by the checker, reserved entries keep it set
+  logic                              store_alloc_ready;
+  /* verilator lint_on UNUSED */
+  wz_store_entry_t                   store_entry_s1;
+  /* verilator lint_off UNUSED */  // no fault port here, the checker observes them
+  logic                              store_rd_single;
+  logic                              store_rd_double;
+  /* verilator lint_on UNUSED */
+
+  assign store_entry_s1.coverage = pkt_s1.tile.coverage;
+  assign store_entry_s1.plane_a  = pkt_s1.tile.plane_a;
+  assign store_entry_s1.plane_b  = pkt_s1.tile.plane_b;
+  assign store_entry_s1.plane_c  = pkt_s1.tile.plane_c;
+
+  wz_packet_store #(
+      .QUADS_IN_FLIGHT(QUADS_IN_FLIGHT)
+  ) u_packet_store (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .store_alloc_valid(store_write_s1),
+      .store_alloc_idx  (store_idx_s1),
+      .store_alloc_ready(store_alloc_ready),
+      .store_alloc_data (store_entry_s1),
+      .store_rd_valid   (split_front_store_rd_valid),
+      .store_rd_idx     (split_front_store_rd_idx),
+      .store_rd_data    (front_split_store_rd_data),
+      .store_rd_single  (store_rd_single),
+      .store_rd_double  (store_rd_double)
+  );
+
+  // Descriptor fields
+  front_side_t side_s1;
+
+  always_comb begin
+    side_s1 = '0;
+    if (pkt_s1.is_event) begin
+      side_s1.is_marker   = 1'b1;
+      side_s1.marker_code = pkt_s1.event_pkt.code;
+      side_s1.marker_flag = pkt_s1.event_pkt.flag;
+      side_s1.marker_arg  = pkt_s1.event_pkt.arg;
+      side_s1.quad_count  = QUAD_COUNT_W'(1);
+    end else begin
+      side_s1.store_idx      = store_idx_s1;
+      side_s1.tile_x         = pkt_s1.tile.tile_x;
+      side_s1.tile_y         = pkt_s1.tile.tile_y;
+      side_s1.surface        = draw_state_s1.surface;
+      side_s1.draw_idx       = pkt_s1.tile.draw_idx;
+      side_s1.format         = format_s1;
+      side_s1.samples_log2   = samples_log2_s1;
+      side_s1.quad_mask      = quad_mask_s1;
+      side_s1.quad_count     = QUAD_COUNT_W'($countones(quad_mask_s1));
+      side_s1.test_mode      = mode_s1;
+      side_s1.back_facing    = pkt_s1.tile.back_facing;
+      side_s1.full_cover     = full_by_samples_s1[samples_log2_s1];
+      side_s1.writes_depth   = writes_depth_s1;
+      side_s1.writes_stencil = writes_stencil_s1;
+      side_s1.stencil_test   = stencil_test_s1;
+      side_s1.needs_tile     = needs_tile_s1;
+    end
+  end
+
+  // ===========================================================================
+  // Conservative range pipeline
+  // ===========================================================================
+
+  logic                         range_valid;
+  logic        [HIZ_CODE_W-1:0] range_lo;
+  logic        [HIZ_CODE_W-1:0] range_hi;
+  front_side_t                  range_side;
+  logic                         range_busy;
+
+  wz_tile_range #(
+      .SIDE_W($bits(front_side_t))
+  ) u_tile_range (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .range_valid_in     (valid_s1 && !drop_s1),
+      .range_plane_a_in   (pkt_s1.tile.plane_a),
+      .range_plane_b_in   (pkt_s1.tile.plane_b),
+      .range_plane_c_in   (pkt_s1.tile.plane_c),
+      .range_vertex_min_in(pkt_s1.tile.z_vertex_min),
+      .range_vertex_max_in(pkt_s1.tile.z_vertex_max),
+      .range_format_in    (format_s1),
+      .range_side_in      (side_s1),
+      .range_valid_out    (range_valid),
+      .range_lo_out       (range_lo),
+      .range_hi_out       (range_hi),
+      .range_side_out     (range_side),
+      .range_busy         (range_busy)
+  );
+
+  // ===========================================================================
+  // Descriptor output queue
+  // ===========================================================================
+
+  wz_desc_t                          out_desc;
+  /* verilator lint_off UNUSED */  // observed by the checker, reserved slots keep it set
+  logic                              out_in_ready;
+  /* verilator lint_on UNUSED */
+  logic     [$clog2(OutDepth+1)-1:0] out_count;
+
+  always_comb begin
+    out_desc                = '0;
+    out_desc.is_marker      = range_side.is_marker;
+    out_desc.marker_code    = range_side.marker_code;
+    out_desc.marker_flag    = range_side.marker_flag;
+    out_desc.marker_arg     = range_side.marker_arg;
+    out_desc.store_idx      = range_side.store_idx;
+    out_desc.tile_x         = range_side.tile_x;
+    out_desc.tile_y         = range_side.tile_y;
+    out_desc.surface        = range_side.surface;
+    out_desc.draw_idx       = range_side.draw_idx;
+    out_desc.format         = range_side.format;
+    out_desc.samples_log2   = range_side.samples_log2;
+    out_desc.range_lo       = range_side.is_marker ? '0 : range_lo;
+    out_desc.range_hi       = range_side.is_marker ? '0 : range_hi;
+    out_desc.quad_mask      = range_side.quad_mask;
+    out_desc.quad_count     = range_side.quad_count;
+    out_desc.test_mode      = range_side.test_mode;
+    out_desc.back_facing    = range_side.back_facing;
+    out_desc.full_cover     = range_side.full_cover;
+    out_desc.writes_depth   = range_side.writes_depth;
+    out_desc.writes_stencil = range_side.writes_stencil;
+    out_desc.stencil_test   = range_side.stencil_test;
+    out_desc.needs_tile     = range_side.needs_tile;
+  end
+
+  wz_fifo_ram #(
+      .WIDTH($bits(wz_desc_t)),
+      .DEPTH(OutDepth)
+  ) u_out_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (range_valid),
+      .fifo_in_ready (out_in_ready),
+      .fifo_in_data  (out_desc),
+      .fifo_out_valid(front_cache_desc_valid),
+      .fifo_out_ready(cache_front_desc_ready),
+      .fifo_out_data (front_cache_desc),
+      .fifo_count    (out_count)
+  );
+
+  assign out_pop = front_cache_desc_valid && cache_front_desc_ready;
+
+  // ===========================================================================
+  // Quads in flight per draw state
+  // ===========================================================================
+
+  logic [ DRAW_STATES-1:0][DrawCountW-1:0] draw_count_q;
+  logic [ReleasePorts-1:0]                 release_valid;
+  logic [ReleasePorts-1:0][DRAW_IDX_W-1:0] release_draw;
+
+  assign release_valid = {order_front_release_valid, early_front_release_valid};
+  assign release_draw  = {order_front_release_draw, early_front_release_draw};
+
+  for (genvar draw = 0; draw < DRAW_STATES; draw++) begin : g_draw_count
+    logic [ReleasePorts-1:0] release_hit;
+    logic                    count_add;
+
+    for (genvar port = 0; port < ReleasePorts; port++) begin : g_port
+      assign release_hit[port] = release_valid[port] && (release_draw[port] == DRAW_IDX_W'(draw));
+    end
+
+    assign count_add = range_valid && !range_side.is_marker && (range_side.draw_idx == DRAW_IDX_W'(draw));
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        draw_count_q[draw] <= '0;
+      end else if (count_add || (release_hit != '0)) begin
+        draw_count_q[draw] <= draw_count_q[draw] + (count_add ? DrawCountW'(range_side.quad_count) : '0)
+            - DrawCountW'($countones(release_hit));
+      end
+    end
+  end
+
+  // Surfaces referenced by a draw state with quads in flight
+  logic [SURFACES-1:0] surface_busy;
+
+  always_comb begin
+    surface_busy = '0;
+    for (int draw = 0; draw < DRAW_STATES; draw++) begin
+      if (draw_count_q[draw] != '0) begin
+        surface_busy[front_all_draw_state[draw].surface] = 1'b1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Commit sequencing
+  // ===========================================================================
+
+  logic                  commit_surface_q;
+  logic [CommitArgW-1:0] commit_idx_q;
+  logic                  pipe_empty;
+  logic                  commit_clear;
+  logic                  draw_copy;
+  logic                  surface_copy;
+
+  assign pipe_empty = !valid_s1 && !range_busy;
+  assign commit_clear = pipe_empty && (commit_surface_q ?
+      !surface_busy[commit_idx_q[SURF_IDX_W-1:0]] : (draw_count_q[commit_idx_q] == '0));
+
+  always_comb begin
+    commit_state_next = commit_state_q;
+    draw_copy         = 1'b0;
+    surface_copy      = 1'b0;
+    unique case (commit_state_q)
+      COMMIT_IDLE: begin
+        if (accept_commit) begin
+          commit_state_next = COMMIT_DRAIN;
+        end
+      end
+      COMMIT_DRAIN: begin
+        if (commit_clear) begin
+          if (commit_surface_q) begin
+            commit_state_next = COMMIT_CACHE_REQ;
+          end else begin
+            draw_copy         = 1'b1;
+            commit_state_next = COMMIT_IDLE;
+          end
+        end
+      end
+      COMMIT_CACHE_REQ: begin
+        commit_state_next = COMMIT_CACHE_WAIT;
+      end
+      COMMIT_CACHE_WAIT: begin
+        if (cache_front_surf_inval_done) begin
+          commit_state_next = COMMIT_TTAB_REQ;
+        end
+      end
+      COMMIT_TTAB_REQ: begin
+        commit_state_next = COMMIT_TTAB_WAIT;
+      end
+      COMMIT_TTAB_WAIT: begin
+        if (ttab_front_surf_inval_done) begin
+          surface_copy      = 1'b1;
+          commit_state_next = COMMIT_IDLE;
+        end
+      end
+      default: begin
+        commit_state_next = COMMIT_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      commit_state_q   <= COMMIT_IDLE;
+      commit_surface_q <= 1'b0;
+      commit_idx_q     <= '0;
+    end else begin
+      commit_state_q <= commit_state_next;
+      if (accept_commit) begin
+        commit_surface_q <= (rast_pkt.event_pkt.code == EVT_SURF_COMMIT);
+        commit_idx_q     <= (rast_pkt.event_pkt.code == EVT_SURF_COMMIT) ?
+            CommitArgW'(rast_pkt.event_pkt.arg[SURF_IDX_W-1:0]) : rast_pkt.event_pkt.arg[CommitArgW-1:0];
+      end
+    end
+  end
+
+  assign front_cache_surf_inval_valid = (commit_state_q == COMMIT_CACHE_REQ);
+  assign front_cache_surf_inval_idx   = commit_idx_q[SURF_IDX_W-1:0];
+  assign front_ttab_surf_inval_valid  = (commit_state_q == COMMIT_TTAB_REQ);
+  assign front_ttab_surf_inval_idx    = commit_idx_q[SURF_IDX_W-1:0];
+
+  // ===========================================================================
+  // Active tables
+  // ===========================================================================
+
+  for (genvar draw = 0; draw < DRAW_STATES; draw++) begin : g_draw_table
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        front_all_draw_state[draw] <= '0;
+      end else if (draw_copy && commit_idx_q == DRAW_IDX_W'(draw)) begin
+        front_all_draw_state[draw] <= ctrl_front_draw_staging[draw];
+      end
+    end
+  end
+
+  for (genvar surface = 0; surface < SURFACES; surface++) begin : g_surface_table
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        front_all_surface[surface] <= '0;
+      end else if (surface_copy && commit_idx_q[SURF_IDX_W-1:0] == SURF_IDX_W'(surface)) begin
+        front_all_surface[surface] <= ctrl_front_surf_staging[surface];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Idle
+  // ===========================================================================
+
+  assign front_ctrl_idle = pipe_empty && (out_count == '0) && (commit_state_q == COMMIT_IDLE);
+
+endmodule

@@ -1,0 +1,252 @@
+// =============================================================================
+// wz_tile_range.sv : Conservative tile depth range and HiZ codes
+// =============================================================================
+
+module wz_tile_range
+  import wz_pkg::*;
+#(
+    parameter int unsigned SIDE_W = 8
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         range_valid_in,
+    input  logic signed [ PLANE_A_W-1:0] range_plane_a_in,
+    input  logic signed [PLANE_BC_W-1:0] range_plane_b_in,
+    input  logic signed [PLANE_BC_W-1:0] range_plane_c_in,
+    input  logic        [    ZFIX_W-1:0] range_vertex_min_in,
+    input  logic        [    ZFIX_W-1:0] range_vertex_max_in,
+    input  wz_format_e                   range_format_in,
+    input  logic        [    SIDE_W-1:0] range_side_in,
+    output logic                         range_valid_out,
+    output logic        [HIZ_CODE_W-1:0] range_lo_out,
+    output logic        [HIZ_CODE_W-1:0] range_hi_out,
+    output logic        [    SIDE_W-1:0] range_side_out,
+    output logic                         range_busy
+);
+
+  localparam int unsigned ZW = 44;
+  localparam int unsigned CornerShift = 7;
+  localparam int unsigned EvalLat = 4;
+  localparam int unsigned ConvLat = 2;
+  localparam int unsigned RangeLat = EvalLat + ConvLat + 1;
+  localparam int unsigned D16W = 16;
+  localparam int unsigned FloatCodeLsb = 14;
+
+  typedef logic signed [ZW-1:0] zwide_t;
+
+  // ===========================================================================
+  // Sideband delay line
+  // ===========================================================================
+
+  logic [RangeLat-1:0]             side_valid_q;
+  logic [RangeLat-1:0][SIDE_W-1:0] side_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_valid_q <= '0;
+    end else begin
+      side_valid_q <= {side_valid_q[RangeLat-2:0], range_valid_in};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (range_valid_in) begin
+      side_q[0] <= range_side_in;
+    end
+  end
+
+  for (genvar stage = 1; stage < RangeLat; stage++) begin : g_side
+    always_ff @(posedge clk) begin
+      if (side_valid_q[stage-1]) begin
+        side_q[stage] <= side_q[stage-1];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Corner evaluation
+  // ===========================================================================
+
+  // The corners are A, A + 128B, A + 128C and A + 128B + 128C, so the plane minimum
+  // takes each step only when it is negative and the maximum only when it is positive.
+  zwide_t                  step_b;
+  zwide_t                  step_c;
+  zwide_t                  partial_min_e1;
+  zwide_t                  partial_max_e1;
+  zwide_t                  step_c_e1;
+  logic       [ZFIX_W-1:0] vertex_min_e1;
+  logic       [ZFIX_W-1:0] vertex_max_e1;
+  wz_format_e              format_e1;
+
+  assign step_b = ZW'(range_plane_b_in) <<< CornerShift;
+  assign step_c = ZW'(range_plane_c_in) <<< CornerShift;
+
+  always_ff @(posedge clk) begin
+    if (range_valid_in) begin
+      partial_min_e1 <= ZW'(range_plane_a_in) + (step_b[ZW-1] ? step_b : '0);
+      partial_max_e1 <= ZW'(range_plane_a_in) + (step_b[ZW-1] ? '0 : step_b);
+      step_c_e1      <= step_c;
+      vertex_min_e1  <= range_vertex_min_in;
+      vertex_max_e1  <= range_vertex_max_in;
+      format_e1      <= range_format_in;
+    end
+  end
+
+  // Plane minimum and maximum over the tile
+  zwide_t                  plane_min_e2;
+  zwide_t                  plane_max_e2;
+  logic       [ZFIX_W-1:0] vertex_min_e2;
+  logic       [ZFIX_W-1:0] vertex_max_e2;
+  wz_format_e              format_e2;
+
+  always_ff @(posedge clk) begin
+    if (side_valid_q[0]) begin
+      plane_min_e2  <= partial_min_e1 + (step_c_e1[ZW-1] ? step_c_e1 : '0);
+      plane_max_e2  <= partial_max_e1 + (step_c_e1[ZW-1] ? '0 : step_c_e1);
+      vertex_min_e2 <= vertex_min_e1;
+      vertex_max_e2 <= vertex_max_e1;
+      format_e2     <= format_e1;
+    end
+  end
+
+  // ===========================================================================
+  // Clamp to [0, 1] and intersect with the vertex range
+  // ===========================================================================
+
+  function automatic logic [ZFIX_W-1:0] clamp_zfix(input zwide_t value);
+    if (value[ZW-1]) begin
+      return '0;
+    end else if (value[ZW-2:ZFIX_W-1] != '0) begin
+      return ZFIX_ONE;
+    end else begin
+      return value[ZFIX_W-1:0];
+    end
+  endfunction
+
+  logic       [ZFIX_W-1:0] plane_min_e3;
+  logic       [ZFIX_W-1:0] plane_max_e3;
+  logic       [ZFIX_W-1:0] vertex_min_e3;
+  logic       [ZFIX_W-1:0] vertex_max_e3;
+  wz_format_e              format_e3;
+
+  always_ff @(posedge clk) begin
+    if (side_valid_q[1]) begin
+      plane_min_e3  <= clamp_zfix(plane_min_e2);
+      plane_max_e3  <= clamp_zfix(plane_max_e2);
+      vertex_min_e3 <= vertex_min_e2;
+      vertex_max_e3 <= vertex_max_e2;
+      format_e3     <= format_e2;
+    end
+  end
+
+  logic       [ZFIX_W-1:0] zfix_lo_e4;
+  logic       [ZFIX_W-1:0] zfix_hi_e4;
+  wz_format_e              format_e4;
+
+  always_ff @(posedge clk) begin
+    if (side_valid_q[2]) begin
+      zfix_lo_e4 <= (plane_min_e3 < vertex_min_e3) ? vertex_min_e3 : plane_min_e3;
+      zfix_hi_e4 <= (plane_max_e3 < vertex_max_e3) ? plane_max_e3 : vertex_max_e3;
+      format_e4  <= format_e3;
+    end
+  end
+
+  // ===========================================================================
+  // Surface format conversion
+  // ===========================================================================
+
+  logic conv_due;
+  /* verilator lint_off UNUSED */  // observed by the checker only
+  logic conv_lo_valid;
+  logic conv_hi_valid;
+  /* verilator lint_on UNUSED */
+
+  assign conv_due = side_valid_q[EvalLat+ConvLat-1];
+  logic [SAMPLE_WORD_W-1:0] conv_lo_word;
+  logic [SAMPLE_WORD_W-1:0] conv_hi_word;
+
+  wz_depth_convert u_convert_lo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .conv_valid_in (side_valid_q[EvalLat-1]),
+      .conv_zfix_in  (zfix_lo_e4),
+      .conv_format_in(format_e4),
+      .conv_valid_out(conv_lo_valid),
+      .conv_word_out (conv_lo_word)
+  );
+
+  wz_depth_convert u_convert_hi (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .conv_valid_in (side_valid_q[EvalLat-1]),
+      .conv_zfix_in  (zfix_hi_e4),
+      .conv_format_in(format_e4),
+      .conv_valid_out(conv_hi_valid),
+      .conv_word_out (conv_hi_word)
+  );
+
+  // Format travels beside the converters
+  wz_format_e [ConvLat-1:0] conv_format_q;
+
+  always_ff @(posedge clk) begin
+    if (side_valid_q[EvalLat-1]) begin
+      conv_format_q[0] <= format_e4;
+    end
+  end
+
+  for (genvar stage = 1; stage < ConvLat; stage++) begin : g_conv_format
+    always_ff @(posedge clk) begin
+      if (side_valid_q[EvalLat+stage-1]) begin
+        conv_format_q[stage] <= conv_format_q[stage-1];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // HiZ codes, floor for the minimum and ceiling for the maximum
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [HIZ_CODE_W-1:0] code;
+    logic                  inexact;
+  } hiz_map_t;
+
+  function automatic hiz_map_t hiz_map(input logic [SAMPLE_WORD_W-1:0] word, input wz_format_e format);
+    hiz_map_t mapped;
+    unique case (format)
+      FMT_D16: begin
+        mapped.code    = word[D16W-1:0];
+        mapped.inexact = 1'b0;
+      end
+      FMT_D24S8: begin
+        mapped.code    = word[SAMPLE_WORD_W-1:SAMPLE_WORD_W-HIZ_CODE_W];
+        mapped.inexact = |word[SAMPLE_WORD_W-HIZ_CODE_W-1:STENCIL_W];
+      end
+      default: begin
+        mapped.code    = word[FloatCodeLsb+HIZ_CODE_W-1:FloatCodeLsb];
+        mapped.inexact = |word[FloatCodeLsb-1:0];
+      end
+    endcase
+    return mapped;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */  // a floor code ignores the low bits
+  hiz_map_t lo_map;
+  /* verilator lint_on UNUSEDSIGNAL */
+  hiz_map_t hi_map;
+
+  assign lo_map = hiz_map(conv_lo_word, conv_format_q[ConvLat-1]);
+  assign hi_map = hiz_map(conv_hi_word, conv_format_q[ConvLat-1]);
+
+  always_ff @(posedge clk) begin
+    if (conv_due) begin
+      range_lo_out <= (lo_map.code > HIZ_FLOOR_MAX) ? HIZ_FLOOR_MAX : lo_map.code;
+      range_hi_out <= (hi_map.inexact && hi_map.code != HIZ_CEIL_MAX) ? hi_map.code + 1'b1 : hi_map.code;
+    end
+  end
+
+  assign range_valid_out = side_valid_q[RangeLat-1];
+  assign range_side_out  = side_q[RangeLat-1];
+  assign range_busy      = |side_valid_q;
+
+endmodule
