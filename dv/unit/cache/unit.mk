@@ -1,0 +1,42 @@
+# =============================================================================
+# unit.mk : Depth cache unit testbench
+# =============================================================================
+
+BUILD_DIR ?= build
+CACHE_DIR := $(BUILD_DIR)/unit-cache
+
+# test:seed pairs on the 64 KB build, then a shorter list on the 32 KB and 16 KB builds
+CACHE_RUNS  ?= smoke:1 raw:1 evict:1 evict:2 random:1 random:2 random:3 ecc:1 poison:1 poison:2 reset:1 reset:2 \
+               inval:1
+CACHE_SMALL ?= random:4 evict:3 reset:3 poison:3
+
+CACHE_SRC := rtl/wz_lint.vlt rtl/wz_pkg.sv rtl/common/wz_secded_pkg.sv rtl/common/wz_parity.sv \
+             rtl/common/wz_secded_enc.sv rtl/common/wz_secded_dec.sv rtl/common/wz_ram_sp.sv \
+             rtl/common/wz_ram_1r1w.sv rtl/common/wz_fifo.sv rtl/common/wz_fifo_ram.sv rtl/common/wz_fifo_chk.sv \
+             $(shell cat rtl/cache/wz_cache.f rtl/cache/wz_cache_chk.f) \
+             dv/unit/cache/wz_dc_tb_pkg.sv dv/unit/cache/wz_dc_tb_mem.sv \
+             dv/unit/cache/wz_dc_tb_ttab.sv dv/unit/cache/wz_dc_tb_stage.sv dv/unit/cache/wz_dc_tb.sv
+
+CACHE_VFLAGS := --binary --timing --assert --top-module wz_dc_tb -Wno-fatal -Wno-lint -Wno-style \
+                --x-initial unique --x-assign unique --build-jobs 2 -O2 --timescale 1ns/100ps
+
+# Run one test of one build and require the pass line: build directory, test, seed
+define cache_run
+	@echo "unit-cache: $(1) $(2) seed $(3)"
+	@$(CACHE_DIR)/$(1)/Vwz_dc_tb +verilator+rand+reset+2 +verilator+seed+$(3) +test=$(2) +seed=$(3) \
+	  > $(CACHE_DIR)/$(1)/$(2)_$(3).log 2>&1 || true
+	@grep -q "wz_dc_tb: PASSED" $(CACHE_DIR)/$(1)/$(2)_$(3).log || \
+	  { tail -40 $(CACHE_DIR)/$(1)/$(2)_$(3).log; echo "unit-cache: FAIL $(1) $(2) seed $(3)"; exit 1; }
+
+endef
+
+.PHONY: unit-cache
+unit-cache: $(CACHE_DIR)/kb64/Vwz_dc_tb $(CACHE_DIR)/kb32/Vwz_dc_tb $(CACHE_DIR)/kb16/Vwz_dc_tb
+	$(foreach r,$(CACHE_RUNS),$(call cache_run,kb64,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r)))))
+	$(foreach k,kb32 kb16,$(foreach r,$(CACHE_SMALL),$(call cache_run,$(k),$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))))))
+	@echo "unit-cache: PASS"
+
+$(CACHE_DIR)/kb%/Vwz_dc_tb: $(CACHE_SRC) dv/unit/cache/unit.mk
+	@mkdir -p $(CACHE_DIR)/kb$*
+	verilator $(CACHE_VFLAGS) -GDCACHE_KB=$* -Mdir $(CACHE_DIR)/kb$* $(CACHE_SRC) \
+	  > $(CACHE_DIR)/kb$*/build.log 2>&1 || { tail -40 $(CACHE_DIR)/kb$*/build.log; exit 1; }

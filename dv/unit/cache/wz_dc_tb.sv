@@ -1,0 +1,722 @@
+// =============================================================================
+// wz_dc_tb.sv : Depth cache unit testbench
+// =============================================================================
+
+module wz_dc_tb;
+
+  import wz_pkg::*;
+  import wz_dc_tb_pkg::*;
+
+  parameter int unsigned DCACHE_KB = 64;
+  parameter int unsigned MSAA_MAX = 8;
+  parameter int unsigned QUADS_IN_FLIGHT = 512;
+
+  localparam int unsigned BankRows = DCACHE_KB * 1024 / 512;
+
+  // ===========================================================================
+  // Clock, reset and DUT ports
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = !clk;
+
+  logic                                                front_cache_desc_valid;
+  logic                                                cache_front_desc_ready;
+  wz_desc_t                                            front_cache_desc;
+  wz_surface_t     [  SURFACES-1:0]                    front_all_surface;
+  logic                                                cache_order_alloc_valid;
+  logic                                                order_cache_alloc_ready;
+  wz_desc_t                                            cache_order_alloc_desc;
+  logic            [     TAG_W-1:0]                    order_cache_alloc_tag;
+  logic            [     LANES-1:0]                    cache_split_head_valid;
+  wz_grant_t       [     LANES-1:0]                    cache_split_head;
+  logic            [     LANES-1:0]                    split_cache_head_pop;
+  logic            [     LANES-1:0]                    early_cache_rd_valid;
+  wz_line_rd_req_t [     LANES-1:0]                    early_cache_rd_req;
+  logic            [     LANES-1:0]                    cache_early_rd_ready;
+  logic            [     LANES-1:0]                    cache_early_rd_rsp_valid;
+  wz_line_rd_rsp_t [     LANES-1:0]                    cache_early_rd_rsp;
+  logic            [     LANES-1:0]                    early_cache_wr_valid;
+  wz_line_wr_req_t [     LANES-1:0]                    early_cache_wr_req;
+  logic            [     LANES-1:0]                    cache_early_wr_ready;
+  logic            [     LANES-1:0]                    late_cache_rd_valid;
+  wz_line_rd_req_t [     LANES-1:0]                    late_cache_rd_req;
+  logic            [     LANES-1:0]                    cache_late_rd_ready;
+  logic            [     LANES-1:0]                    cache_late_rd_rsp_valid;
+  wz_line_rd_rsp_t [     LANES-1:0]                    cache_late_rd_rsp;
+  logic            [     LANES-1:0]                    late_cache_wr_valid;
+  wz_line_wr_req_t [     LANES-1:0]                    late_cache_wr_req;
+  logic            [     LANES-1:0]                    cache_late_wr_ready;
+  logic            [     LANES-1:0]                    early_cache_unpin_valid;
+  logic            [     LANES-1:0][CACHE_ENTRY_W-1:0] early_cache_unpin_entry;
+  logic            [     LANES-1:0]                    late_cache_unpin_valid;
+  logic            [     LANES-1:0][CACHE_ENTRY_W-1:0] late_cache_unpin_entry;
+  logic                                                cache_ttab_lookup_valid;
+  logic                                                ttab_cache_lookup_ready;
+  wz_ttab_lookup_t                                     cache_ttab_lookup;
+  logic                                                ttab_cache_state_valid;
+  wz_ttab_state_t                                      ttab_cache_state;
+  logic                                                cache_ttab_update_valid;
+  logic                                                ttab_cache_update_ready;
+  wz_ttab_update_t                                     cache_ttab_update;
+  logic                                                cache_mem_rd_valid;
+  logic                                                mem_cache_rd_ready;
+  wz_mem_req_t                                         cache_mem_rd_req;
+  logic                                                mem_cache_rdata_valid;
+  wz_mem_rdata_t                                       mem_cache_rdata;
+  logic                                                cache_mem_wr_valid;
+  logic                                                mem_cache_wr_ready;
+  wz_mem_req_t                                         cache_mem_wr_req;
+  logic                                                cache_mem_wdata_valid;
+  logic                                                mem_cache_wdata_ready;
+  wz_mem_wdata_t                                       cache_mem_wdata;
+  logic                                                mem_cache_wresp_valid;
+  wz_mem_wresp_t                                       mem_cache_wresp;
+  logic                                                ctrl_cache_flush_req;
+  logic                                                cache_ctrl_flush_done;
+  logic                                                front_cache_surf_inval_valid;
+  logic            [SURF_IDX_W-1:0]                    front_cache_surf_inval_idx;
+  logic                                                cache_front_surf_inval_done;
+  logic                                                cache_ctrl_fault_valid;
+  logic                                                ctrl_cache_fault_ready;
+  wz_fault_rec_t                                       cache_ctrl_fault;
+  logic                                                cache_ctrl_ecc_corrected;
+  logic                                                cache_ctrl_tile_filled;
+  logic                                                cache_ctrl_tile_written;
+  logic                                                cache_ctrl_idle;
+
+  wz_depth_cache #(
+      .MSAA_MAX       (MSAA_MAX),
+      .QUADS_IN_FLIGHT(QUADS_IN_FLIGHT),
+      .DCACHE_KB      (DCACHE_KB)
+  ) u_dut (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .front_cache_desc_valid      (front_cache_desc_valid),
+      .cache_front_desc_ready      (cache_front_desc_ready),
+      .front_cache_desc            (front_cache_desc),
+      .front_all_surface           (front_all_surface),
+      .cache_order_alloc_valid     (cache_order_alloc_valid),
+      .order_cache_alloc_ready     (order_cache_alloc_ready),
+      .cache_order_alloc_desc      (cache_order_alloc_desc),
+      .order_cache_alloc_tag       (order_cache_alloc_tag),
+      .cache_split_head_valid      (cache_split_head_valid),
+      .cache_split_head            (cache_split_head),
+      .split_cache_head_pop        (split_cache_head_pop),
+      .early_cache_rd_valid        (early_cache_rd_valid),
+      .early_cache_rd_req          (early_cache_rd_req),
+      .cache_early_rd_ready        (cache_early_rd_ready),
+      .cache_early_rd_rsp_valid    (cache_early_rd_rsp_valid),
+      .cache_early_rd_rsp          (cache_early_rd_rsp),
+      .early_cache_wr_valid        (early_cache_wr_valid),
+      .early_cache_wr_req          (early_cache_wr_req),
+      .cache_early_wr_ready        (cache_early_wr_ready),
+      .late_cache_rd_valid         (late_cache_rd_valid),
+      .late_cache_rd_req           (late_cache_rd_req),
+      .cache_late_rd_ready         (cache_late_rd_ready),
+      .cache_late_rd_rsp_valid     (cache_late_rd_rsp_valid),
+      .cache_late_rd_rsp           (cache_late_rd_rsp),
+      .late_cache_wr_valid         (late_cache_wr_valid),
+      .late_cache_wr_req           (late_cache_wr_req),
+      .cache_late_wr_ready         (cache_late_wr_ready),
+      .early_cache_unpin_valid     (early_cache_unpin_valid),
+      .early_cache_unpin_entry     (early_cache_unpin_entry),
+      .late_cache_unpin_valid      (late_cache_unpin_valid),
+      .late_cache_unpin_entry      (late_cache_unpin_entry),
+      .cache_ttab_lookup_valid     (cache_ttab_lookup_valid),
+      .ttab_cache_lookup_ready     (ttab_cache_lookup_ready),
+      .cache_ttab_lookup           (cache_ttab_lookup),
+      .ttab_cache_state_valid      (ttab_cache_state_valid),
+      .ttab_cache_state            (ttab_cache_state),
+      .cache_ttab_update_valid     (cache_ttab_update_valid),
+      .ttab_cache_update_ready     (ttab_cache_update_ready),
+      .cache_ttab_update           (cache_ttab_update),
+      .cache_mem_rd_valid          (cache_mem_rd_valid),
+      .mem_cache_rd_ready          (mem_cache_rd_ready),
+      .cache_mem_rd_req            (cache_mem_rd_req),
+      .mem_cache_rdata_valid       (mem_cache_rdata_valid),
+      .mem_cache_rdata             (mem_cache_rdata),
+      .cache_mem_wr_valid          (cache_mem_wr_valid),
+      .mem_cache_wr_ready          (mem_cache_wr_ready),
+      .cache_mem_wr_req            (cache_mem_wr_req),
+      .cache_mem_wdata_valid       (cache_mem_wdata_valid),
+      .mem_cache_wdata_ready       (mem_cache_wdata_ready),
+      .cache_mem_wdata             (cache_mem_wdata),
+      .mem_cache_wresp_valid       (mem_cache_wresp_valid),
+      .mem_cache_wresp             (mem_cache_wresp),
+      .ctrl_cache_flush_req        (ctrl_cache_flush_req),
+      .cache_ctrl_flush_done       (cache_ctrl_flush_done),
+      .front_cache_surf_inval_valid(front_cache_surf_inval_valid),
+      .front_cache_surf_inval_idx  (front_cache_surf_inval_idx),
+      .cache_front_surf_inval_done (cache_front_surf_inval_done),
+      .cache_ctrl_fault_valid      (cache_ctrl_fault_valid),
+      .ctrl_cache_fault_ready      (ctrl_cache_fault_ready),
+      .cache_ctrl_fault            (cache_ctrl_fault),
+      .cache_ctrl_ecc_corrected    (cache_ctrl_ecc_corrected),
+      .cache_ctrl_tile_filled      (cache_ctrl_tile_filled),
+      .cache_ctrl_tile_written     (cache_ctrl_tile_written),
+      .cache_ctrl_idle             (cache_ctrl_idle)
+  );
+
+  // ===========================================================================
+  // Test knobs
+  // ===========================================================================
+
+  string       test_name;
+  int unsigned codec_pct;
+  int unsigned codec_tiles       [longint];
+  bit          gen_enable;
+  int unsigned seed;
+  int unsigned cycles;
+  int unsigned tiles_per_surface;
+  int unsigned ready_pct;
+  int unsigned latency_max;
+  int unsigned error_pct;
+  int unsigned cleared_pct;
+  int unsigned single_inject;
+  int unsigned double_inject;
+  int unsigned resets;
+  bit          do_inval;
+  bit          expect_faults;
+  bit          expect_evictions;
+
+  int unsigned mem_errors;
+  int unsigned mem_reads;
+  int unsigned mem_writes;
+  int unsigned ttab_errors;
+  int unsigned ttab_lookups;
+  int unsigned ttab_updates;
+
+  wz_dc_tb_mem u_mem (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ready_pct            (ready_pct),
+      .latency_max          (latency_max),
+      .error_pct            (error_pct),
+      .cache_mem_rd_valid   (cache_mem_rd_valid),
+      .mem_cache_rd_ready   (mem_cache_rd_ready),
+      .cache_mem_rd_req     (cache_mem_rd_req),
+      .mem_cache_rdata_valid(mem_cache_rdata_valid),
+      .mem_cache_rdata      (mem_cache_rdata),
+      .cache_mem_wr_valid   (cache_mem_wr_valid),
+      .mem_cache_wr_ready   (mem_cache_wr_ready),
+      .cache_mem_wr_req     (cache_mem_wr_req),
+      .cache_mem_wdata_valid(cache_mem_wdata_valid),
+      .mem_cache_wdata_ready(mem_cache_wdata_ready),
+      .cache_mem_wdata      (cache_mem_wdata),
+      .mem_cache_wresp_valid(mem_cache_wresp_valid),
+      .mem_cache_wresp      (mem_cache_wresp),
+      .mem_errors           (mem_errors),
+      .mem_reads            (mem_reads),
+      .mem_writes           (mem_writes)
+  );
+
+  wz_dc_tb_ttab u_ttab (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ready_pct              (ready_pct),
+      .latency_max            (8),
+      .cache_ttab_lookup_valid(cache_ttab_lookup_valid),
+      .ttab_cache_lookup_ready(ttab_cache_lookup_ready),
+      .cache_ttab_lookup      (cache_ttab_lookup),
+      .ttab_cache_state_valid (ttab_cache_state_valid),
+      .ttab_cache_state       (ttab_cache_state),
+      .cache_ttab_update_valid(cache_ttab_update_valid),
+      .ttab_cache_update_ready(ttab_cache_update_ready),
+      .cache_ttab_update      (cache_ttab_update),
+      .ttab_errors            (ttab_errors),
+      .ttab_lookups           (ttab_lookups),
+      .ttab_updates           (ttab_updates)
+  );
+
+  // Line contents as a fill from memory would deliver them now
+  function automatic logic [LINE_W-1:0] memory_line(input tile_id_t t, input logic plane,
+                                                    input int unsigned line);
+    logic [LINE_W-1:0] value;
+    wz_surface_t surf;
+    surf = front_all_surface[t.surface];
+    if (u_ttab.get_state(t.surface, t.tile_x, t.tile_y) == TSTATE_CLEARED) begin
+      for (int unsigned i = 0; i < LINE_W / 8; i++) begin
+        if (plane) begin
+          value[i*8+:8] = surf.clear_stencil;
+        end else if (surf.format == FMT_D16) begin
+          value[i*8+:8] = surf.clear_depth[(i%2)*8+:8];
+        end else if (surf.format == FMT_D24S8) begin
+          value[i*8+:8] = (i % 4 == 0) ? surf.clear_stencil : surf.clear_depth[(i%4)*8+:8];
+        end else begin
+          value[i*8+:8] = surf.clear_depth[(i%4)*8+:8];
+        end
+      end
+    end else begin
+      logic [1:0] obj;
+      obj = plane ? OBJ_STENCIL : OBJ_DEPTH;
+      value[AXI_DATA_W-1:0] = u_mem.read_beat(t.surface, obj, t.tile_x, t.tile_y, 2 * line);
+      value[LINE_W-1:AXI_DATA_W] = u_mem.read_beat(t.surface, obj, t.tile_x, t.tile_y, 2 * line + 1);
+    end
+    return value;
+  endfunction
+
+  function automatic logic [LINE_W-1:0] expected_line(input tile_id_t t, input logic plane,
+                                                      input int unsigned line);
+    longint key;
+    key = line_key(t, plane, line);
+    return golden.exists(key) ? golden[key] : memory_line(t, plane, line);
+  endfunction
+
+
+  // ===========================================================================
+  // Descriptor source and data stage
+  // ===========================================================================
+
+  wz_dc_tb_stage #(
+      .QUADS_IN_FLIGHT(QUADS_IN_FLIGHT)
+  ) u_stage (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .front_all_surface       (front_all_surface),
+      .gen_enable              (gen_enable),
+      .ready_pct               (ready_pct),
+      .expect_faults           (expect_faults),
+      .front_cache_desc_valid  (front_cache_desc_valid),
+      .cache_front_desc_ready  (cache_front_desc_ready),
+      .front_cache_desc        (front_cache_desc),
+      .cache_order_alloc_valid (cache_order_alloc_valid),
+      .order_cache_alloc_ready (order_cache_alloc_ready),
+      .cache_order_alloc_desc  (cache_order_alloc_desc),
+      .order_cache_alloc_tag   (order_cache_alloc_tag),
+      .cache_split_head_valid  (cache_split_head_valid),
+      .cache_split_head        (cache_split_head),
+      .split_cache_head_pop    (split_cache_head_pop),
+      .early_cache_rd_valid    (early_cache_rd_valid),
+      .early_cache_rd_req      (early_cache_rd_req),
+      .cache_early_rd_ready    (cache_early_rd_ready),
+      .cache_early_rd_rsp_valid(cache_early_rd_rsp_valid),
+      .cache_early_rd_rsp      (cache_early_rd_rsp),
+      .early_cache_wr_valid    (early_cache_wr_valid),
+      .early_cache_wr_req      (early_cache_wr_req),
+      .cache_early_wr_ready    (cache_early_wr_ready),
+      .late_cache_rd_valid     (late_cache_rd_valid),
+      .late_cache_rd_req       (late_cache_rd_req),
+      .cache_late_rd_ready     (cache_late_rd_ready),
+      .cache_late_rd_rsp_valid (cache_late_rd_rsp_valid),
+      .cache_late_rd_rsp       (cache_late_rd_rsp),
+      .late_cache_wr_valid     (late_cache_wr_valid),
+      .late_cache_wr_req       (late_cache_wr_req),
+      .cache_late_wr_ready     (cache_late_wr_ready),
+      .early_cache_unpin_valid (early_cache_unpin_valid),
+      .early_cache_unpin_entry (early_cache_unpin_entry),
+      .late_cache_unpin_valid  (late_cache_unpin_valid),
+      .late_cache_unpin_entry  (late_cache_unpin_entry),
+      .cache_ctrl_fault_valid  (cache_ctrl_fault_valid),
+      .ctrl_cache_fault_ready  (ctrl_cache_fault_ready),
+      .cache_ctrl_fault        (cache_ctrl_fault),
+      .cache_ctrl_ecc_corrected(cache_ctrl_ecc_corrected)
+  );
+
+  // ===========================================================================
+  // Error injection into the banks
+  // ===========================================================================
+
+  localparam int unsigned BankWordW = LINE_W + LINE_W / 8;
+
+  int unsigned injected_words[longint];
+
+  task automatic inject(input int unsigned bank, input int unsigned row, input logic [BankWordW-1:0] mask);
+    case (bank)
+      0: u_dut.u_banks.g_bank[0].u_ram.inject_error(row, mask);
+      1: u_dut.u_banks.g_bank[1].u_ram.inject_error(row, mask);
+      2: u_dut.u_banks.g_bank[2].u_ram.inject_error(row, mask);
+      3: u_dut.u_banks.g_bank[3].u_ram.inject_error(row, mask);
+      4: u_dut.u_banks.g_bank[4].u_ram.inject_error(row, mask);
+      5: u_dut.u_banks.g_bank[5].u_ram.inject_error(row, mask);
+      6: u_dut.u_banks.g_bank[6].u_ram.inject_error(row, mask);
+      default: u_dut.u_banks.g_bank[7].u_ram.inject_error(row, mask);
+    endcase
+  endtask
+
+  // One flipped bit per 64-bit word at most, so a single injection stays correctable
+  task automatic inject_single();
+    int unsigned bank;
+    int unsigned row;
+    int unsigned word;
+    longint key;
+    logic [BankWordW-1:0] mask;
+    bank = rand32() % DC_BANKS;
+    row  = rand32() % BankRows;
+    word = rand32() % (LINE_W / 64);
+    key  = longint'({bank[7:0], row[15:0], word[7:0]});
+    if (injected_words.exists(key)) begin
+      return;
+    end
+    injected_words[key] = 1;
+    mask = '0;
+    if (chance(80)) begin
+      mask[word*64+rand32()%64] = 1'b1;
+    end else begin
+      mask[LINE_W+word*8+rand32()%8] = 1'b1;
+    end
+    inject(bank, row, mask);
+  endtask
+
+  // Fill buffer halves and one requester's unit map copy carry parity
+  task automatic inject_side_arrays();
+    int unsigned row;
+    row = rand32() % dc_fill_lines(DCACHE_KB);
+    if (chance(50)) begin
+      u_dut.u_miss.g_fb[0].u_fb.inject_error(row, 260'(1) << (rand32() % 256));
+    end else begin
+      u_dut.u_miss.g_fb[1].u_fb.inject_error(row, 260'(1) << (rand32() % 256));
+    end
+    if (chance(30)) begin
+      u_dut.u_units.g_copy[7].u_map.inject_error(rand32() % BankRows, 1);
+    end
+  endtask
+
+  task automatic inject_double();
+    int unsigned bank;
+    int unsigned row;
+    int unsigned word;
+    int unsigned bit0;
+    logic [BankWordW-1:0] mask;
+    bank = rand32() % DC_BANKS;
+    row = rand32() % BankRows;
+    word = rand32() % (LINE_W / 64);
+    bit0 = rand32() % 63;
+    mask = '0;
+    mask[word*64+bit0] = 1'b1;
+    mask[word*64+bit0+1] = 1'b1;
+    inject(bank, row, mask);
+  endtask
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic drain();
+    longint start;
+    gen_enable = 1'b0;
+    start = cycle;
+    while (front_cache_desc_valid || u_stage.sent.size() != 0 || u_stage.by_tag.size() != 0 || !u_stage.agents_idle() || u_stage.quads_out != 0) begin
+      @(posedge clk);
+      if (cycle - start > 200000) begin
+        $fatal(1, "drain did not finish: %0d packets, %0d quads", u_stage.by_tag.size(), u_stage.quads_out);
+      end
+    end
+    wait_cycles(8);
+  endtask
+
+  task automatic flush();
+    longint start;
+    @(posedge clk);
+    ctrl_cache_flush_req <= 1'b1;
+    @(posedge clk);
+    ctrl_cache_flush_req <= 1'b0;
+    start = cycle;
+    while (!cache_ctrl_flush_done) begin
+      @(posedge clk);
+      if (cycle - start > 200000) begin
+        $fatal(1, "flush did not finish");
+      end
+    end
+  endtask
+
+  task automatic surface_invalidate(input int unsigned surface);
+    longint start;
+    @(posedge clk);
+    front_cache_surf_inval_valid <= 1'b1;
+    front_cache_surf_inval_idx   <= SURF_IDX_W'(surface);
+    @(posedge clk);
+    front_cache_surf_inval_valid <= 1'b0;
+    start = cycle;
+    while (!cache_front_surf_inval_done) begin
+      @(posedge clk);
+      if (cycle - start > 200000) begin
+        $fatal(1, "surface invalidate did not finish");
+      end
+    end
+  endtask
+
+  // Every line the cache must hold equals the memory image, read through the tile state
+  task automatic compare_memory(input string when, input int surface_only);
+    foreach (golden[key]) begin
+      tile_id_t t;
+      logic plane;
+      int unsigned line;
+      {t, plane, line[4:0]} = key[2+12+12+1+5-1:0];
+      line[31:5] = '0;
+      if (surface_only >= 0 && int'(t.surface) != surface_only) continue;
+      if (lost.exists(tkey(t)) || tainted.exists(tkey(t))) continue;
+      lines_checked++;
+      if (memory_line(t, plane, line) != golden[key]) begin
+        fail($sformatf(
+             "%s: memory line %0d plane %0d of tile (%0d,%0d,%0d) differs",
+             when,
+             line,
+             plane,
+             t.surface,
+             t.tile_x,
+             t.tile_y
+             ));
+      end
+    end
+  endtask
+
+  task automatic apply_reset(input int unsigned hold);
+    $display("[%0d] reset in traffic: %0d packets popped, %0d reads checked, %0d lines in the reference",
+             cycle, u_stage.packets_popped, reads_checked, golden.size());
+    rst_n <= 1'b0;
+    wait_cycles(hold);
+    // Dirty lines die with the cache, so the reference is the memory image again
+    golden.delete();
+    tainted.delete();
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic configure();
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng               = 64'h5DEE_CE66_D1CE_4E5B ^ (64'(seed) << 16);
+    cycles            = 20000;
+    tiles_per_surface = 40;
+    ready_pct         = 75;
+    latency_max       = 60;
+    error_pct         = 0;
+    cleared_pct       = 50;
+    single_inject     = 0;
+    double_inject     = 0;
+    resets            = 0;
+    codec_pct         = 0;
+    do_inval          = 1'b0;
+    expect_faults     = 1'b0;
+    expect_evictions  = 1'b1;
+    case (test_name)
+      "smoke": begin
+        cycles            = 2000;
+        tiles_per_surface = 4;
+        ready_pct         = 100;
+        latency_max       = 10;
+        cleared_pct       = 100;
+        expect_evictions  = 1'b0;
+      end
+      "raw": begin
+        cycles            = 4000;
+        tiles_per_surface = 6;
+        ready_pct         = 100;
+        cleared_pct       = 0;
+        expect_evictions  = 1'b0;
+      end
+      "evict": begin
+        cycles            = 15000;
+        tiles_per_surface = 120;
+        ready_pct         = 90;
+      end
+      "random": begin
+      end
+      "ecc": begin
+        single_inject = 400;
+      end
+      "poison": begin
+        error_pct     = 4;
+        codec_pct     = 5;
+        double_inject = 40;
+        expect_faults = 1'b1;
+      end
+      "reset": begin
+        resets = 2;
+      end
+      "inval": begin
+        do_inval = 1'b1;
+      end
+      default: begin
+        $fatal(1, "unknown test %s", test_name);
+      end
+    endcase
+    void'($value$plusargs("cycles=%d", cycles));
+  endtask
+
+  task automatic build_surfaces();
+    wz_format_e formats[SURFACES] = '{FMT_D24S8, FMT_D16, FMT_D32FS8, FMT_D32FS8};
+    logic [1:0] log2s[SURFACES] = '{2'd2, 2'd1, 2'd2, 2'd3};
+    for (int unsigned s = 0; s < SURFACES; s++) begin
+      front_all_surface[s]               = '0;
+      front_all_surface[s].format        = formats[s];
+      front_all_surface[s].samples_log2  = (samples(log2s[s]) > MSAA_MAX) ? 2'($clog2(MSAA_MAX)) : log2s[s];
+      front_all_surface[s].clear_depth   = rand32();
+      front_all_surface[s].clear_stencil = 8'(rand32());
+      front_all_surface[s].tiles_x_log2  = 4'd12;
+      front_all_surface[s].tiles_y_log2  = 4'd12;
+    end
+    for (int unsigned s = 0; s < SURFACES; s++) begin
+      int unsigned made;
+      made = 0;
+      while (made < tiles_per_surface) begin
+        tile_id_t t;
+        bit dup;
+        t.surface = 2'(s);
+        t.tile_x = 12'(rand32());
+        t.tile_y = 12'(rand32());
+        dup = 1'b0;
+        foreach (pool[i]) begin
+          if (pool[i] == t) dup = 1'b1;
+        end
+        if (!dup) begin
+          pool.push_back(t);
+          if (codec_pct != 0 && chance(codec_pct)) begin
+            // No codec in this release, so a compressed tile must come back poisoned
+            u_ttab.set_state(t.surface, t.tile_x, t.tile_y, chance(50) ? TSTATE_C41 : TSTATE_C21);
+            codec_tiles[tkey(t)] = 1;
+          end else begin
+            u_ttab.set_state(t.surface, t.tile_x, t.tile_y, chance(cleared_pct
+                             ) ? TSTATE_CLEARED : TSTATE_RAW);
+          end
+          made++;
+        end
+      end
+    end
+  endtask
+
+  // Reset falls after time zero so that the asynchronous reset sees an edge
+  initial begin
+    rst_n = 1'b1;
+    #1 rst_n = 1'b0;
+    gen_enable                   = 1'b0;
+    ctrl_cache_flush_req         = 1'b0;
+    front_cache_surf_inval_valid = 1'b0;
+    front_cache_surf_inval_idx   = '0;
+    cycle                        = 0;
+    errors                       = 0;
+    configure();
+    build_surfaces();
+    $display("wz_dc_tb: test %s seed %0d DCACHE_KB %0d MSAA_MAX %0d", test_name, seed, DCACHE_KB, MSAA_MAX);
+
+    wait_cycles(4);
+    rst_n <= 1'b1;
+    gen_enable = 1'b1;
+
+    for (int unsigned c = 0; c < cycles; c++) begin
+      @(posedge clk);
+      if (single_inject != 0 && (c % (cycles / single_inject + 1)) == 0) begin
+        inject_single();
+      end
+      if (double_inject != 0 && (c % (cycles / double_inject + 1)) == 0) begin
+        inject_double();
+        inject_side_arrays();
+      end
+      if (resets != 0 && c != 0 && (c % (cycles / (resets + 1))) == 0 && c / (cycles / (resets + 1)) <= resets) begin
+        apply_reset(3 + rand32() % 5);
+      end
+      if (do_inval && c == cycles / 2) begin
+        drain();
+        surface_invalidate(1);
+        compare_memory("after surface invalidate", 1);
+        u_ttab.clear_log();
+        u_stage.inval_done_flag = 1'b1;
+        gen_enable = 1'b1;
+      end
+    end
+
+    drain();
+    if (do_inval) begin
+      // Every surface-1 tile touched since the invalidate must have been looked up again
+      int unsigned inval_checked;
+      inval_checked = 0;
+      foreach (u_stage.touched_after[key]) begin
+        tile_id_t t;
+        t = tile_id_t'(key[25:0]);
+        if (t.surface == 2'd1) begin
+          inval_checked++;
+          if (!u_ttab.looked_up(t.surface, t.tile_x, t.tile_y)) begin
+            fail($sformatf(
+                 "tile (%0d,%0d) of the invalidated surface hit without a new fill", t.tile_x, t.tile_y));
+          end
+        end
+      end
+      if (inval_checked == 0) begin
+        fail("no tile of the invalidated surface was used again");
+      end
+    end
+    flush();
+    wait_cycles(20);
+    compare_memory("after flush", -1);
+    if (!cache_ctrl_idle) begin
+      fail("cache not idle after the flush");
+    end
+
+    // A second flush finds every tile clean
+    begin
+      int unsigned writes_before;
+      writes_before = mem_writes;
+      flush();
+      wait_cycles(20);
+      if (mem_writes != writes_before) begin
+        fail($sformatf("second flush wrote %0d tiles", mem_writes - writes_before));
+      end
+    end
+
+    // Mismatches are excused only on tiles with a fault record
+    foreach (mismatches[key]) begin
+      if (!lost.exists(key)) begin
+        fail($sformatf("%0d read mismatches on tile key %h without a fault record", mismatches[key], key));
+      end
+    end
+    if (mem_errors != 0 || ttab_errors != 0) begin
+      fail($sformatf("memory model errors %0d, tile table model errors %0d", mem_errors, ttab_errors));
+    end
+    if (poisoned_rsp != 0 && !expect_faults) begin
+      fail($sformatf("%0d poisoned responses", poisoned_rsp));
+    end
+    // A compressed tile that was used must have been rejected and reported
+    foreach (codec_tiles[key]) begin
+      if (u_stage.last_seq.exists(key) && !lost.exists(key)) begin
+        fail($sformatf("compressed tile key %h was used without a fault record", key));
+      end
+    end
+
+    // Every tile filled with a read error must have its own fault record
+    foreach (u_mem.error_tiles[key]) begin
+      if (!lost.exists(key)) begin
+        fail($sformatf("tile key %h had a failed fill but no fault record", key));
+      end
+    end
+    if (expect_faults && faults_seen == 0) begin
+      fail("error injection produced no fault record");
+    end
+    if (expect_evictions && ttab_updates == 0) begin
+      fail("no tile was written back during traffic");
+    end
+    if (single_inject != 0 && corrected_seen == 0) begin
+      fail("no correction was counted");
+    end
+    if (test_name == "smoke" && u_stage.min_hit_latency > 3) begin
+      fail($sformatf("hit latency through the tag stage is %0d cycles, above 3", u_stage.min_hit_latency));
+    end
+    if (lines_checked == 0 || reads_checked == 0) begin
+      fail("nothing was checked");
+    end
+
+    $display(
+        "wz_dc_tb: packets %0d popped %0d (hit %0d miss %0d) reads %0d lines %0d lookups %0d write-backs %0d",
+        u_stage.packets_sent, u_stage.packets_popped, u_stage.heads_hit, u_stage.heads_miss, reads_checked,
+        lines_checked, ttab_lookups, ttab_updates);
+    $display(
+        "wz_dc_tb: faults by cause: bank ECC %0d, AXI %0d, tag or map parity %0d, codec %0d, failed fills %0d",
+        u_stage.faults_by_cause[FAULT_ECC_DCACHE], u_stage.faults_by_cause[FAULT_AXI_SLVERR],
+        u_stage.faults_by_cause[FAULT_ECC_TAG], u_stage.faults_by_cause[FAULT_CODEC_REJECT],
+        u_mem.error_tiles.size());
+    $display("wz_dc_tb: shortest hit path %0d cycles from descriptor to head", u_stage.min_hit_latency);
+    $display("wz_dc_tb: memory reads %0d writes %0d corrected %0d poisoned %0d faults %0d lost tiles %0d",
+             mem_reads, mem_writes, corrected_seen, poisoned_rsp, faults_seen, lost.size());
+    if (errors != 0) begin
+      $fatal(1, "wz_dc_tb: FAILED with %0d errors", errors);
+    end
+    $display("wz_dc_tb: PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,9 @@
+rtl/cache/wz_dc_pkg.sv
+rtl/cache/wz_dc_tags.sv
+rtl/cache/wz_dc_queues.sv
+rtl/cache/wz_dc_units.sv
+rtl/cache/wz_dc_bank_arb.sv
+rtl/cache/wz_dc_banks.sv
+rtl/cache/wz_dc_miss.sv
+rtl/cache/wz_dc_evict.sv
+rtl/cache/wz_depth_cache.sv

@@ -1,0 +1,1 @@
+rtl/cache/wz_depth_cache_chk.sv

@@ -1,0 +1,219 @@
+// =============================================================================
+// wz_dc_bank_arb.sv : Depth cache bank arbiter and line interlock
+// =============================================================================
+
+// Requesters are served in fixed priority per bank, late lanes first. A requester
+// that has waited AGE_LIMIT cycles while eligible becomes urgent and outranks every
+// requester that is not, which bounds the wait of each one. Two requests for one
+// line always meet in the same bank, so the interlock needs no same-cycle check.
+module wz_dc_bank_arb
+  import wz_pkg::*;
+  import wz_dc_pkg::*;
+#(
+    parameter int unsigned AGE_LIMIT = 15
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic         [REQUESTERS-1:0] req_arb_valid,
+    input  dc_bank_req_t [REQUESTERS-1:0] req_arb_req,
+    output logic         [REQUESTERS-1:0] arb_req_grant,
+
+    // Commands to the bank pipelines, one cycle after the grant
+    output logic         [DC_BANKS-1:0] arb_banks_cmd_valid,
+    output dc_bank_cmd_t [DC_BANKS-1:0] arb_banks_cmd,
+
+    // Lane writes mark the tile dirty
+    output logic [2*LANES-1:0]                    arb_tags_dirty_valid,
+    output logic [2*LANES-1:0][CACHE_ENTRY_W-1:0] arb_tags_dirty_entry,
+
+    // Interlock view for the checker
+    output logic          [LOCK_POOLS*LOCKS_PER_POOL-1:0] arb_lock_valid,
+    output wz_line_addr_t [LOCK_POOLS*LOCKS_PER_POOL-1:0] arb_lock_addr,
+
+    output logic arb_idle
+);
+
+  localparam int unsigned Locks = LOCK_POOLS * LOCKS_PER_POOL;
+  localparam int unsigned AgeW = $clog2(AGE_LIMIT + 1);
+
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  // Lock pool of each requester that reads with a lock
+  function automatic int pool_of(input int unsigned requester);
+    case (requester)
+      REQ_LATE_RD0:  return 0;
+      REQ_LATE_RD1:  return 1;
+      REQ_EARLY_RD0: return 2;
+      REQ_EARLY_RD1: return 3;
+      default:       return -1;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Interlock table
+  // ===========================================================================
+
+  logic          [     Locks-1:0]                             lock_valid_q;
+  wz_line_addr_t [     Locks-1:0]                             lock_addr_q;
+  logic          [REQUESTERS-1:0]                             line_locked;
+  logic          [LOCK_POOLS-1:0]                             pool_free;
+  logic          [LOCK_POOLS-1:0][$clog2(LOCKS_PER_POOL)-1:0] pool_slot;
+
+  always_comb begin
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      line_locked[r] = 1'b0;
+      for (int unsigned k = 0; k < Locks; k++) begin
+        if (lock_valid_q[k] && lock_addr_q[k] == req_arb_req[r].addr) begin
+          line_locked[r] = 1'b1;
+        end
+      end
+    end
+    for (int unsigned p = 0; p < LOCK_POOLS; p++) begin
+      pool_free[p] = 1'b0;
+      pool_slot[p] = '0;
+      for (int k = LOCKS_PER_POOL - 1; k >= 0; k--) begin
+        if (!lock_valid_q[p*LOCKS_PER_POOL+k]) begin
+          pool_free[p] = 1'b1;
+          pool_slot[p] = $clog2(LOCKS_PER_POOL)'(k);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Eligibility and per-bank choice
+  // ===========================================================================
+
+  logic [REQUESTERS-1:0]           eligible;
+  logic [REQUESTERS-1:0][AgeW-1:0] age_q;
+  logic [REQUESTERS-1:0]           urgent;
+
+  always_comb begin
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      urgent[r] = (age_q[r] == AgeW'(AGE_LIMIT));
+      if (!out_of_reset_q || !req_arb_valid[r]) begin
+        eligible[r] = 1'b0;
+      end else if (req_arb_req[r].write) begin
+        // Scrub writes never land on a line somebody holds
+        eligible[r] = (r != REQ_SCRUB) || !line_locked[r];
+      end else if (req_arb_req[r].lock && pool_of(r) >= 0) begin
+        eligible[r] = !line_locked[r] && pool_free[pool_of(r)];
+      end else begin
+        eligible[r] = !line_locked[r];
+      end
+    end
+  end
+
+  logic [DC_BANKS-1:0]            bank_busy;
+  logic [DC_BANKS-1:0][REQ_W-1:0] bank_winner;
+
+  always_comb begin
+    arb_req_grant = '0;
+    for (int unsigned b = 0; b < DC_BANKS; b++) begin
+      logic [REQUESTERS-1:0] cand;
+      logic                  any_urgent;
+      for (int unsigned r = 0; r < REQUESTERS; r++) begin
+        cand[r] = eligible[r] && (req_arb_req[r].addr.line[2:0] == 3'(b));
+      end
+      any_urgent     = |(cand & urgent);
+      bank_busy[b]   = |cand;
+      bank_winner[b] = '0;
+      for (int r = REQUESTERS - 1; r >= 0; r--) begin
+        if (cand[r] && (urgent[r] || !any_urgent)) begin
+          bank_winner[b] = REQ_W'(r);
+        end
+      end
+      if (bank_busy[b]) begin
+        arb_req_grant[bank_winner[b]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_q <= '0;
+    end else begin
+      for (int unsigned r = 0; r < REQUESTERS; r++) begin
+        if (!eligible[r] || arb_req_grant[r]) begin
+          age_q[r] <= '0;
+        end else if (!urgent[r]) begin
+          age_q[r] <= age_q[r] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Lock updates
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lock_valid_q <= '0;
+      lock_addr_q  <= '0;
+    end else begin
+      for (int unsigned r = 0; r < REQUESTERS; r++) begin
+        if (arb_req_grant[r] && req_arb_req[r].write && req_arb_req[r].unlock) begin
+          for (int unsigned k = 0; k < Locks; k++) begin
+            if (lock_valid_q[k] && lock_addr_q[k] == req_arb_req[r].addr) begin
+              lock_valid_q[k] <= 1'b0;
+            end
+          end
+        end
+      end
+      for (int unsigned r = 0; r < REQUESTERS; r++) begin
+        if (arb_req_grant[r] && !req_arb_req[r].write && req_arb_req[r].lock && pool_of(r) >= 0) begin
+          lock_valid_q[pool_of(r)*LOCKS_PER_POOL+int'(pool_slot[pool_of(r)])] <= 1'b1;
+          lock_addr_q[pool_of(r)*LOCKS_PER_POOL+int'(pool_slot[pool_of(r)])]  <= req_arb_req[r].addr;
+        end
+      end
+    end
+  end
+
+  assign arb_lock_valid = lock_valid_q;
+  assign arb_lock_addr  = lock_addr_q;
+
+  // ===========================================================================
+  // Bank commands
+  // ===========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_banks_cmd_valid <= '0;
+    end else begin
+      arb_banks_cmd_valid <= bank_busy;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned b = 0; b < DC_BANKS; b++) begin
+      if (bank_busy[b]) begin
+        arb_banks_cmd[b].requester <= bank_winner[b];
+        arb_banks_cmd[b].write     <= req_arb_req[bank_winner[b]].write;
+        arb_banks_cmd[b].lock      <= req_arb_req[bank_winner[b]].lock;
+        arb_banks_cmd[b].addr      <= req_arb_req[bank_winner[b]].addr;
+        arb_banks_cmd[b].data      <= req_arb_req[bank_winner[b]].data;
+      end
+    end
+  end
+
+  // Dirty marks from lane writes
+  localparam int unsigned WriteReq[2*LANES] = '{REQ_EARLY_WR0, REQ_EARLY_WR1, REQ_LATE_WR0, REQ_LATE_WR1};
+
+  for (genvar w = 0; w < 2 * LANES; w++) begin : g_dirty
+    assign arb_tags_dirty_valid[w] = arb_req_grant[WriteReq[w]] && req_arb_req[WriteReq[w]].write;
+    assign arb_tags_dirty_entry[w] = req_arb_req[WriteReq[w]].addr.cache_entry;
+  end
+
+  assign arb_idle = !(|arb_banks_cmd_valid) && !(|lock_valid_q);
+
+endmodule

@@ -1,0 +1,754 @@
+// =============================================================================
+// wz_dc_tags.sv : Depth cache tag stage and tile tag array
+// =============================================================================
+
+// The tag array is a CAM in flops. Each key carries one parity bit, and an entry whose
+// parity fails stops matching and is poisoned, so its tile is refetched in a new entry.
+module wz_dc_tags
+  import wz_pkg::*;
+  import wz_dc_pkg::*;
+#(
+    parameter int unsigned DCACHE_KB   = DCACHE_KB_DEFAULT,
+    parameter int unsigned MISSQ_DEPTH = 128
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Descriptors
+    input  logic     front_cache_desc_valid,
+    output logic     cache_front_desc_ready,
+    input  wz_desc_t front_cache_desc,
+
+    // Order ring
+    output logic                 cache_order_alloc_valid,
+    input  logic                 order_cache_alloc_ready,
+    output wz_desc_t             cache_order_alloc_desc,
+    input  logic     [TAG_W-1:0] order_cache_alloc_tag,
+
+    // Queues
+    output logic                                tags_queue_hit_push,
+    output logic                                tags_queue_miss_push,
+    output wz_grant_t                           tags_queue_grant,
+    input  logic                                queue_tags_hit_room,
+    input  logic                                queue_tags_miss_room,
+    input  logic                                queue_tags_miss_pop,
+    input  logic      [      CACHE_ENTRY_W-1:0] queue_tags_miss_pop_entry,
+    output logic      [dc_units(DCACHE_KB)-1:0] tags_all_resident,
+    output logic      [dc_units(DCACHE_KB)-1:0] tags_all_poisoned,
+
+    // Miss tracker
+    output logic                                tags_miss_alloc_valid,
+    output dc_tile_t                            tags_miss_alloc,
+    input  logic                                miss_tags_alloc_avail,
+    input  logic                                miss_tags_fill_done_valid,
+    input  logic            [CACHE_ENTRY_W-1:0] miss_tags_fill_done_entry,
+    input  logic                                miss_tags_fill_done_poisoned,
+    input  wz_fault_cause_e                     miss_tags_fill_done_cause,
+
+    // Data units
+    output logic                     tags_units_take_valid,
+    output logic [CACHE_ENTRY_W-1:0] tags_units_take_entry,
+    output logic [              2:0] tags_units_take_depth,
+    output logic                     tags_units_take_stencil,
+    input  logic [              3:0] units_tags_ready_count,
+    output logic                     tags_units_free_valid,
+    output logic [CACHE_ENTRY_W-1:0] tags_units_free_entry,
+    input  logic                     units_tags_returned_valid,
+    input  logic [              2:0] units_tags_returned_count,
+
+    // Pins
+    input logic [LANES-1:0]                    early_cache_unpin_valid,
+    input logic [LANES-1:0][CACHE_ENTRY_W-1:0] early_cache_unpin_entry,
+    input logic [LANES-1:0]                    late_cache_unpin_valid,
+    input logic [LANES-1:0][CACHE_ENTRY_W-1:0] late_cache_unpin_entry,
+
+    // Line writes and poison events
+    input logic            [      2*LANES-1:0]                    arb_tags_dirty_valid,
+    input logic            [      2*LANES-1:0][CACHE_ENTRY_W-1:0] arb_tags_dirty_entry,
+    input logic            [     DC_BANKS-1:0]                    banks_tags_poison_valid,
+    input logic            [     DC_BANKS-1:0][CACHE_ENTRY_W-1:0] banks_tags_poison_entry,
+    input wz_fault_cause_e [     DC_BANKS-1:0]                    banks_tags_poison_cause,
+    input logic                                                   evict_tags_poison_valid,
+    input logic            [CACHE_ENTRY_W-1:0]                    evict_tags_poison_entry,
+    input wz_fault_cause_e                                        evict_tags_poison_cause,
+
+    // Write-back engine
+    output logic                              tags_evict_push,
+    output dc_evict_job_t                     tags_evict_job,
+    input  logic                              evict_tags_room,
+    input  logic                              evict_tags_done_valid,
+    output logic                              tags_evict_done_ready,
+    input  logic          [CACHE_ENTRY_W-1:0] evict_tags_done_entry,
+    input  logic                              evict_tags_done_drop,
+    input  logic                              evict_tags_idle,
+
+    // Flush and surface invalidate
+    input  logic                  ctrl_cache_flush_req,
+    output logic                  cache_ctrl_flush_done,
+    input  logic                  front_cache_surf_inval_valid,
+    input  logic [SURF_IDX_W-1:0] front_cache_surf_inval_idx,
+    output logic                  cache_front_surf_inval_done,
+
+    // Fault records
+    output logic          tags_fault_valid,
+    input  logic          fault_tags_ready,
+    output wz_fault_rec_t tags_fault,
+
+    // Checker view
+    output logic tags_pin_underflow,
+    output logic tags_idle
+);
+
+  localparam int unsigned Entries = dc_units(DCACHE_KB);
+  localparam int unsigned EntryW = $clog2(Entries);
+  localparam int unsigned Units = dc_units(DCACHE_KB);
+  localparam int unsigned UnitCountW = $clog2(Units + 1) + 1;
+  localparam int unsigned PinW = TAG_W + 1;
+  localparam int unsigned QueuedW = $clog2(MISSQ_DEPTH + 1);
+  localparam int unsigned KeyW = SURF_IDX_W + 2 * TILE_COORD_W;
+
+  typedef enum logic [1:0] {
+    ENT_FREE = 2'd0,
+    ENT_FILL = 2'd1,
+    ENT_RES  = 2'd2,
+    ENT_WB   = 2'd3
+  } entry_state_e;
+
+  typedef enum logic [1:0] {
+    PICK_NONE  = 2'd0,
+    PICK_FLUSH = 2'd1,
+    PICK_INVAL = 2'd2,
+    PICK_EVICT = 2'd3
+  } pick_mode_e;
+
+  // ===========================================================================
+  // Entry storage
+  // ===========================================================================
+
+  entry_state_e    [Entries-1:0]                 ent_state_q;
+  logic            [Entries-1:0][      KeyW-1:0] ent_key_q;
+  logic            [Entries-1:0]                 ent_parity_q;
+  wz_format_e      [Entries-1:0]                 ent_format_q;
+  logic            [Entries-1:0][           1:0] ent_samples_q;
+  logic            [Entries-1:0][DRAW_IDX_W-1:0] ent_draw_q;
+  logic            [Entries-1:0]                 ent_poisoned_q;
+  logic            [Entries-1:0]                 ent_dirty_q;
+  logic            [Entries-1:0][      PinW-1:0] ent_pins_q;
+  logic            [Entries-1:0][   QueuedW-1:0] ent_queued_q;
+  logic            [Entries-1:0]                 ent_fault_q;
+  wz_fault_cause_e [Entries-1:0]                 ent_cause_q;
+
+  logic            [Entries-1:0]                 ent_parity_bad;
+  logic            [Entries-1:0]                 ent_matchable;
+
+  for (genvar e = 0; e < Entries; e++) begin : g_parity
+    assign ent_parity_bad[e] = (ent_state_q[e] != ENT_FREE) && ((^ent_key_q[e]) != ent_parity_q[e]);
+    assign ent_matchable[e]  = (ent_state_q[e] != ENT_FREE) && !ent_parity_bad[e];
+  end
+
+  logic out_of_reset_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset_q <= 1'b0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 1: descriptor register and tag compare
+  // ===========================================================================
+
+  logic                   s1_valid_q;
+  wz_desc_t               desc_s1_q;
+  logic                   s1_advance;
+  logic     [   KeyW-1:0] key_s1;
+  logic     [Entries-1:0] cam_match_s1;
+  logic     [ EntryW-1:0] cam_index_s1;
+
+  logic                   s2_valid_q;
+  wz_desc_t               desc_s2_q;
+  logic     [Entries-1:0] match_s2_q;
+  logic     [ EntryW-1:0] index_s2_q;
+  logic                   tag_done_s2_q;
+  logic     [  TAG_W-1:0] first_tag_s2_q;
+  logic                   s2_advance;
+  logic     [   KeyW-1:0] key_s2;
+
+  logic                   alloc_now;
+  logic     [ EntryW-1:0] alloc_entry;
+  logic     [Entries-1:0] drop_onehot;
+
+  assign cache_front_desc_ready = out_of_reset_q && (!s1_valid_q || s1_advance);
+  assign s1_advance = s1_valid_q && (!s2_valid_q || s2_advance);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid_q <= 1'b0;
+    end else if (cache_front_desc_ready) begin
+      s1_valid_q <= front_cache_desc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cache_front_desc_ready && front_cache_desc_valid) begin
+      desc_s1_q <= front_cache_desc;
+    end
+  end
+
+  assign key_s1 = {desc_s1_q.surface, desc_s1_q.tile_x, desc_s1_q.tile_y};
+  assign key_s2 = {desc_s2_q.surface, desc_s2_q.tile_x, desc_s2_q.tile_y};
+
+  always_comb begin
+    cam_index_s1 = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      cam_match_s1[e] = ent_matchable[e] && (ent_key_q[e] == key_s1);
+      if (cam_match_s1[e]) begin
+        cam_index_s1 = cam_index_s1 | EntryW'(e);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: decision, ring allocation and queue push
+  // ===========================================================================
+
+  // An allocation or drop made this cycle is folded into the match of both stages
+  logic [Entries-1:0] match_s1_fwd;
+  logic [Entries-1:0] match_s2_fwd;
+  logic               alloc_key_match;
+
+  assign alloc_key_match = (key_s1 == key_s2);
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (alloc_now && (alloc_entry == EntryW'(e))) begin
+        match_s1_fwd[e] = alloc_key_match;
+      end else begin
+        match_s1_fwd[e] = cam_match_s1[e] && !drop_onehot[e] && !ent_parity_bad[e];
+      end
+      match_s2_fwd[e] = match_s2_q[e] && !drop_onehot[e] && !ent_parity_bad[e];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid_q    <= 1'b0;
+      tag_done_s2_q <= 1'b0;
+      match_s2_q    <= '0;
+    end else begin
+      if (s1_advance) begin
+        s2_valid_q    <= 1'b1;
+        tag_done_s2_q <= 1'b0;
+        match_s2_q    <= match_s1_fwd;
+      end else begin
+        if (s2_advance) begin
+          s2_valid_q <= 1'b0;
+        end
+        if (cache_order_alloc_valid && order_cache_alloc_ready) begin
+          tag_done_s2_q <= 1'b1;
+        end
+        match_s2_q <= match_s2_fwd;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_advance) begin
+      desc_s2_q  <= desc_s1_q;
+      index_s2_q <= (alloc_now && alloc_key_match) ? alloc_entry : cam_index_s1;
+    end
+    if (cache_order_alloc_valid && order_cache_alloc_ready) begin
+      first_tag_s2_q <= order_cache_alloc_tag;
+    end
+  end
+
+  // Decision
+  logic                      hit_s2;
+  entry_state_e              hit_state;
+  logic                      hit_queued;
+  logic                      no_tile_s2;
+  logic                      tag_ok;
+  logic         [       2:0] need_depth_units;
+  logic                      need_stencil_unit;
+  logic         [       2:0] need_units;
+  logic                      free_entry_valid_q;
+  logic         [EntryW-1:0] free_entry_q;
+  logic                      go_hit;
+  logic                      go_missq;
+  logic                      go_alloc;
+  logic                      go_marker;
+  logic                      miss_blocked_units;
+
+  assign hit_s2            = |match_s2_q;
+  assign hit_state         = ent_state_q[index_s2_q];
+  assign hit_queued        = (ent_queued_q[index_s2_q] != '0);
+  assign no_tile_s2        = !desc_s2_q.needs_tile && !desc_s2_q.writes_depth && !desc_s2_q.writes_stencil;
+  assign tag_ok            = tag_done_s2_q || order_cache_alloc_ready;
+
+  assign need_depth_units  = depth_units(desc_s2_q.format, desc_s2_q.samples_log2);
+  assign need_stencil_unit = has_stencil_plane(desc_s2_q.format);
+  assign need_units        = need_depth_units + 3'(need_stencil_unit);
+
+  always_comb begin
+    go_marker = 1'b0;
+    go_hit    = 1'b0;
+    go_missq  = 1'b0;
+    go_alloc  = 1'b0;
+    miss_blocked_units = 1'b0;
+    if (s2_valid_q && tag_ok) begin
+      if (desc_s2_q.is_marker) begin
+        go_marker = 1'b1;
+      end else if (no_tile_s2) begin
+        go_hit = queue_tags_hit_room;
+      end else if (hit_s2) begin
+        if (hit_state == ENT_RES && !hit_queued) begin
+          go_hit = queue_tags_hit_room;
+        end else if (hit_state == ENT_FILL || hit_state == ENT_RES) begin
+          go_missq = queue_tags_miss_room;
+        end
+      end else begin
+        miss_blocked_units = (units_tags_ready_count < 4'(need_units));
+        go_alloc = queue_tags_miss_room && free_entry_valid_q && miss_tags_alloc_avail && !miss_blocked_units;
+      end
+    end
+  end
+
+  assign s2_advance = go_marker || go_hit || go_missq || go_alloc;
+  assign alloc_now = go_alloc;
+  assign alloc_entry = free_entry_q;
+
+  assign cache_order_alloc_valid = s2_valid_q && !tag_done_s2_q;
+  assign cache_order_alloc_desc = desc_s2_q;
+
+  // Queue push
+  always_comb begin
+    tags_queue_grant               = '0;
+    tags_queue_grant.desc          = desc_s2_q;
+    tags_queue_grant.first_tag     = tag_done_s2_q ? first_tag_s2_q : order_cache_alloc_tag;
+    tags_queue_grant.cache_entry   = no_tile_s2 ? '0 : CACHE_ENTRY_W'(go_alloc ? free_entry_q : index_s2_q);
+    tags_queue_grant.tile_poisoned = 1'b0;
+  end
+
+  assign tags_queue_hit_push          = go_hit;
+  assign tags_queue_miss_push         = go_missq || go_alloc;
+
+  // Miss tracker and units
+  assign tags_miss_alloc_valid        = go_alloc;
+  assign tags_miss_alloc.entry        = CACHE_ENTRY_W'(free_entry_q);
+  assign tags_miss_alloc.surface      = desc_s2_q.surface;
+  assign tags_miss_alloc.tile_x       = desc_s2_q.tile_x;
+  assign tags_miss_alloc.tile_y       = desc_s2_q.tile_y;
+  assign tags_miss_alloc.format       = desc_s2_q.format;
+  assign tags_miss_alloc.samples_log2 = desc_s2_q.samples_log2;
+  assign tags_miss_alloc.draw_idx     = desc_s2_q.draw_idx;
+
+  assign tags_units_take_valid        = go_alloc;
+  assign tags_units_take_entry        = CACHE_ENTRY_W'(free_entry_q);
+  assign tags_units_take_depth        = need_depth_units;
+  assign tags_units_take_stencil      = need_stencil_unit;
+
+  // Next free entry, excluding the one taken this cycle
+  logic [Entries-1:0] free_vec;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      free_vec[e] = (ent_state_q[e] == ENT_FREE) && !(alloc_now && (free_entry_q == EntryW'(e)));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_entry_valid_q <= 1'b0;
+      free_entry_q       <= '0;
+    end else begin
+      free_entry_valid_q <= |free_vec;
+      free_entry_q       <= '0;
+      for (int e = Entries - 1; e >= 0; e--) begin
+        if (free_vec[e]) begin
+          free_entry_q <= EntryW'(e);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Victim, flush and invalidate selection
+  // ===========================================================================
+
+  logic                        flush_q;
+  logic                        inval_q;
+  logic       [SURF_IDX_W-1:0] inval_idx_q;
+  pick_mode_e                  mode;
+  pick_mode_e                  mode_q;
+  logic       [   Entries-1:0] cand_q;
+  logic       [   Entries-1:0] cand_next;
+  logic       [   Entries-1:0] evictable;
+  logic       [   Entries-1:0] flush_left;
+  logic       [   Entries-1:0] inval_left;
+  logic       [   Entries-1:0] wb_busy;
+  logic       [    EntryW-1:0] rr_ptr_q;
+  logic                        pick_valid;
+  logic       [    EntryW-1:0] pick;
+  logic                        pick_ok;
+  logic                        pick_wb;
+  logic                        pick_drop;
+  logic                        need_evict_q;
+  logic       [UnitCountW-1:0] free_units_q;
+  logic       [UnitCountW-1:0] pending_units_q;
+  logic                        done_accept;
+  logic       [   Entries-1:0] picked_onehot;
+
+  for (genvar e = 0; e < Entries; e++) begin : g_cand
+    assign evictable[e]  = (ent_state_q[e] == ENT_RES) && (ent_pins_q[e] == '0) && (ent_queued_q[e] == '0) &&
+        !ent_fault_q[e] && !(s2_valid_q && match_s2_q[e]);
+    assign flush_left[e] = (ent_state_q[e] == ENT_RES) && ent_dirty_q[e] && !ent_poisoned_q[e];
+    assign inval_left[e] = (ent_state_q[e] != ENT_FREE) && (ent_key_q[e][KeyW-1-:SURF_IDX_W] == inval_idx_q);
+    assign wb_busy[e] = (ent_state_q[e] == ENT_WB);
+  end
+
+  always_comb begin
+    if (flush_q) begin
+      mode = PICK_FLUSH;
+    end else if (inval_q) begin
+      mode = PICK_INVAL;
+    end else if (need_evict_q) begin
+      mode = PICK_EVICT;
+    end else begin
+      mode = PICK_NONE;
+    end
+  end
+
+  always_comb begin
+    case (mode)
+      PICK_FLUSH: cand_next = evictable & flush_left;
+      PICK_INVAL: cand_next = evictable & inval_left;
+      PICK_EVICT: cand_next = evictable;
+      default:    cand_next = '0;
+    endcase
+    cand_next = cand_next & ~picked_onehot;
+  end
+
+  // Round-robin pick from the registered candidates
+  always_comb begin
+    pick_valid = 1'b0;
+    pick       = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (cand_q[e]) begin
+        pick_valid = 1'b1;
+        pick       = EntryW'(e);
+      end
+    end
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (cand_q[e] && (EntryW'(e) >= rr_ptr_q)) begin
+        pick = EntryW'(e);
+      end
+    end
+  end
+
+  // Recheck at the picked entry, because the candidates are a cycle old
+  always_comb begin
+    pick_ok = pick_valid && (mode == mode_q) && (mode != PICK_NONE) && evictable[pick];
+    if (mode == PICK_FLUSH) begin
+      pick_ok = pick_ok && flush_left[pick];
+    end
+    if (mode == PICK_INVAL) begin
+      pick_ok = pick_ok && inval_left[pick];
+    end
+    pick_wb = pick_ok && ent_dirty_q[pick] && !ent_poisoned_q[pick] && evict_tags_room;
+    pick_drop = pick_ok && !(ent_dirty_q[pick] && !ent_poisoned_q[pick]) && (mode != PICK_FLUSH) &&
+        !done_accept;
+  end
+
+  always_comb begin
+    picked_onehot = '0;
+    if (pick_wb || pick_drop) begin
+      picked_onehot[pick] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cand_q   <= '0;
+      mode_q   <= PICK_NONE;
+      rr_ptr_q <= '0;
+    end else begin
+      cand_q <= cand_next;
+      mode_q <= mode;
+      if (pick_wb || pick_drop) begin
+        rr_ptr_q <= pick + 1'b1;
+      end
+    end
+  end
+
+  assign tags_evict_push                  = pick_wb;
+  assign tags_evict_job.tile.entry        = CACHE_ENTRY_W'(pick);
+  assign tags_evict_job.tile.surface      = ent_key_q[pick][KeyW-1-:SURF_IDX_W];
+  assign tags_evict_job.tile.tile_x       = ent_key_q[pick][2*TILE_COORD_W-1-:TILE_COORD_W];
+  assign tags_evict_job.tile.tile_y       = ent_key_q[pick][TILE_COORD_W-1:0];
+  assign tags_evict_job.tile.format       = ent_format_q[pick];
+  assign tags_evict_job.tile.samples_log2 = ent_samples_q[pick];
+  assign tags_evict_job.tile.draw_idx     = ent_draw_q[pick];
+  assign tags_evict_job.drop              = (mode != PICK_FLUSH);
+
+  // Write-back completion, which may drop the entry
+  assign tags_evict_done_ready            = !ent_fault_q[evict_tags_done_entry[EntryW-1:0]];
+  assign done_accept                      = evict_tags_done_valid && tags_evict_done_ready;
+
+  logic              drop_valid;
+  logic [EntryW-1:0] drop_entry;
+
+  always_comb begin
+    drop_valid = 1'b0;
+    drop_entry = pick;
+    if (done_accept && evict_tags_done_drop) begin
+      drop_valid = 1'b1;
+      drop_entry = evict_tags_done_entry[EntryW-1:0];
+    end else if (pick_drop) begin
+      drop_valid = 1'b1;
+    end
+    drop_onehot = '0;
+    if (drop_valid) begin
+      drop_onehot[drop_entry] = 1'b1;
+    end
+  end
+
+  assign tags_units_free_valid = drop_valid;
+  assign tags_units_free_entry = CACHE_ENTRY_W'(drop_entry);
+
+  // Unit accounting for the eviction trigger
+  logic [2:0] pick_units;
+
+  assign pick_units = tile_units(ent_format_q[pick], ent_samples_q[pick]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      free_units_q    <= UnitCountW'(Units);
+      pending_units_q <= '0;
+      need_evict_q    <= 1'b0;
+    end else begin
+      free_units_q <= free_units_q - (go_alloc ? UnitCountW'(need_units) : '0) +
+          (units_tags_returned_valid ? UnitCountW'(units_tags_returned_count) : '0);
+      pending_units_q <= pending_units_q +
+          (((pick_wb && mode != PICK_FLUSH) || pick_drop) ? UnitCountW'(pick_units) : '0) -
+          (units_tags_returned_valid ? UnitCountW'(units_tags_returned_count) : '0);
+      need_evict_q <= s2_valid_q && !s2_advance && !desc_s2_q.is_marker && !no_tile_s2 && !hit_s2 &&
+          ((free_units_q + pending_units_q) < UnitCountW'(need_units));
+    end
+  end
+
+  // Flush and invalidate completion
+  logic flush_finish;
+  logic inval_finish;
+
+  assign flush_finish = flush_q && !(|(flush_left | wb_busy)) && evict_tags_idle && !evict_tags_done_valid;
+  assign inval_finish = !flush_q && inval_q && !(|inval_left) && evict_tags_idle && !evict_tags_done_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_q                     <= 1'b0;
+      inval_q                     <= 1'b0;
+      inval_idx_q                 <= '0;
+      cache_ctrl_flush_done       <= 1'b0;
+      cache_front_surf_inval_done <= 1'b0;
+    end else begin
+      cache_ctrl_flush_done       <= flush_finish;
+      cache_front_surf_inval_done <= inval_finish;
+      if (ctrl_cache_flush_req) begin
+        flush_q <= 1'b1;
+      end else if (flush_finish) begin
+        flush_q <= 1'b0;
+      end
+      if (front_cache_surf_inval_valid) begin
+        inval_q     <= 1'b1;
+        inval_idx_q <= front_cache_surf_inval_idx;
+      end else if (inval_finish) begin
+        inval_q <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Per-entry updates
+  // ===========================================================================
+
+  logic [EntryW-1:0] fault_pick;
+  logic              fault_pick_valid;
+  logic              fault_load;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_state_q    <= '{default: ENT_FREE};
+      ent_poisoned_q <= '0;
+      ent_dirty_q    <= '0;
+      ent_pins_q     <= '0;
+      ent_queued_q   <= '0;
+      ent_fault_q    <= '0;
+      ent_cause_q    <= '{default: FAULT_NONE};
+      ent_key_q      <= '0;
+      ent_parity_q   <= '0;
+      ent_format_q   <= '{default: FMT_D16};
+      ent_samples_q  <= '0;
+      ent_draw_q     <= '0;
+    end else begin
+      for (int unsigned e = 0; e < Entries; e++) begin
+        logic            [2:0] unpins;
+        logic                  poison;
+        wz_fault_cause_e       cause;
+
+        // Pins and miss-queue counts
+        unpins = '0;
+        for (int unsigned l = 0; l < LANES; l++) begin
+          unpins = unpins + 3'(early_cache_unpin_valid[l] && (early_cache_unpin_entry[l] == CACHE_ENTRY_W'(e)));
+          unpins = unpins + 3'(late_cache_unpin_valid[l] && (late_cache_unpin_entry[l] == CACHE_ENTRY_W'(e)));
+        end
+        if ((go_hit && !no_tile_s2 || go_missq) && index_s2_q == EntryW'(e)) begin
+          ent_pins_q[e] <= ent_pins_q[e] + PinW'(desc_s2_q.quad_count) - PinW'(unpins);
+        end else if (go_alloc && free_entry_q == EntryW'(e)) begin
+          ent_pins_q[e] <= PinW'(desc_s2_q.quad_count) - PinW'(unpins);
+        end else begin
+          ent_pins_q[e] <= ent_pins_q[e] - PinW'(unpins);
+        end
+
+        if ((go_missq && index_s2_q == EntryW'(e)) || (go_alloc && free_entry_q == EntryW'(e))) begin
+          if (!(queue_tags_miss_pop && queue_tags_miss_pop_entry == CACHE_ENTRY_W'(e))) begin
+            ent_queued_q[e] <= ent_queued_q[e] + 1'b1;
+          end
+        end else if (queue_tags_miss_pop && queue_tags_miss_pop_entry == CACHE_ENTRY_W'(e)) begin
+          ent_queued_q[e] <= ent_queued_q[e] - 1'b1;
+        end
+
+        // Dirty on any lane write
+        for (int unsigned w = 0; w < 2 * LANES; w++) begin
+          if (arb_tags_dirty_valid[w] && arb_tags_dirty_entry[w] == CACHE_ENTRY_W'(e)) begin
+            ent_dirty_q[e] <= 1'b1;
+          end
+        end
+
+        // Poison events
+        poison = 1'b0;
+        cause  = FAULT_NONE;
+        for (int unsigned b = 0; b < DC_BANKS; b++) begin
+          if (banks_tags_poison_valid[b] && banks_tags_poison_entry[b] == CACHE_ENTRY_W'(e)) begin
+            poison = 1'b1;
+            cause  = banks_tags_poison_cause[b];
+          end
+        end
+        if (evict_tags_poison_valid && evict_tags_poison_entry == CACHE_ENTRY_W'(e)) begin
+          poison = 1'b1;
+          cause  = evict_tags_poison_cause;
+        end
+        if (ent_parity_bad[e]) begin
+          poison = 1'b1;
+          cause  = FAULT_ECC_TAG;
+        end
+        if (miss_tags_fill_done_valid && miss_tags_fill_done_entry == CACHE_ENTRY_W'(e)) begin
+          ent_state_q[e] <= ENT_RES;
+          if (miss_tags_fill_done_poisoned) begin
+            poison = 1'b1;
+            cause  = miss_tags_fill_done_cause;
+          end
+        end
+        if (poison && ent_state_q[e] != ENT_FREE) begin
+          ent_poisoned_q[e] <= 1'b1;
+          if (cause != FAULT_NONE && !ent_poisoned_q[e]) begin
+            ent_fault_q[e] <= 1'b1;
+            ent_cause_q[e] <= cause;
+          end
+        end
+        if (fault_load && fault_pick == EntryW'(e)) begin
+          ent_fault_q[e] <= 1'b0;
+        end
+
+        // Write-back start and end
+        if (pick_wb && pick == EntryW'(e)) begin
+          ent_state_q[e] <= ENT_WB;
+          ent_dirty_q[e] <= 1'b0;
+        end
+        if (done_accept && evict_tags_done_entry == CACHE_ENTRY_W'(e)) begin
+          ent_state_q[e] <= evict_tags_done_drop ? ENT_FREE : ENT_RES;
+        end
+        if (pick_drop && !done_accept && pick == EntryW'(e)) begin
+          ent_state_q[e] <= ENT_FREE;
+        end
+
+        // Allocation
+        if (go_alloc && free_entry_q == EntryW'(e)) begin
+          ent_state_q[e]    <= ENT_FILL;
+          ent_key_q[e]      <= key_s2;
+          ent_parity_q[e]   <= ^key_s2;
+          ent_format_q[e]   <= desc_s2_q.format;
+          ent_samples_q[e]  <= desc_s2_q.samples_log2;
+          ent_draw_q[e]     <= desc_s2_q.draw_idx;
+          ent_poisoned_q[e] <= 1'b0;
+          ent_dirty_q[e]    <= 1'b0;
+          ent_fault_q[e]    <= 1'b0;
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < Entries; e++) begin : g_status
+    assign tags_all_resident[e] = (ent_state_q[e] == ENT_RES) || (ent_state_q[e] == ENT_WB);
+    assign tags_all_poisoned[e] = ent_poisoned_q[e];
+  end
+
+  // ===========================================================================
+  // Fault records
+  // ===========================================================================
+
+  always_comb begin
+    fault_pick_valid = 1'b0;
+    fault_pick       = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (ent_fault_q[e]) begin
+        fault_pick_valid = 1'b1;
+        fault_pick       = EntryW'(e);
+      end
+    end
+  end
+
+  assign fault_load = fault_pick_valid && (!tags_fault_valid || fault_tags_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tags_fault_valid <= 1'b0;
+    end else if (!tags_fault_valid || fault_tags_ready) begin
+      tags_fault_valid <= fault_pick_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fault_load) begin
+      tags_fault.cause    <= ent_cause_q[fault_pick];
+      tags_fault.addr     <= '0;
+      tags_fault.surface  <= ent_key_q[fault_pick][KeyW-1-:SURF_IDX_W];
+      tags_fault.tile_x   <= ent_key_q[fault_pick][2*TILE_COORD_W-1-:TILE_COORD_W];
+      tags_fault.tile_y   <= ent_key_q[fault_pick][TILE_COORD_W-1:0];
+      tags_fault.draw_idx <= ent_draw_q[fault_pick];
+    end
+  end
+
+  // ===========================================================================
+  // Checker view and idle
+  // ===========================================================================
+
+  always_comb begin
+    tags_pin_underflow = 1'b0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      logic [2:0] unpins;
+      unpins = '0;
+      for (int unsigned l = 0; l < LANES; l++) begin
+        unpins = unpins + 3'(early_cache_unpin_valid[l] && (early_cache_unpin_entry[l] == CACHE_ENTRY_W'(e)));
+        unpins = unpins + 3'(late_cache_unpin_valid[l] && (late_cache_unpin_entry[l] == CACHE_ENTRY_W'(e)));
+      end
+      if (PinW'(unpins) > ent_pins_q[e]) begin
+        tags_pin_underflow = 1'b1;
+      end
+    end
+  end
+
+  assign tags_idle = !s1_valid_q && !s2_valid_q && !flush_q && !inval_q && !fault_pick_valid && !tags_fault_valid;
+
+endmodule

@@ -1,0 +1,541 @@
+// =============================================================================
+// wz_depth_cache.sv : Depth cache with tile tags, banks and fills
+// =============================================================================
+
+module wz_depth_cache
+  import wz_pkg::*;
+  import wz_dc_pkg::*;
+#(
+    parameter int unsigned MSAA_MAX        = MSAA_MAX_DEFAULT,
+    parameter int unsigned QUADS_IN_FLIGHT = QUADS_IN_FLIGHT_DEFAULT,
+    parameter int unsigned DCACHE_KB       = DCACHE_KB_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Descriptors and surfaces
+    input  logic                       front_cache_desc_valid,
+    output logic                       cache_front_desc_ready,
+    input  wz_desc_t                   front_cache_desc,
+    input  wz_surface_t [SURFACES-1:0] front_all_surface,
+
+    // Order ring allocation
+    output logic                 cache_order_alloc_valid,
+    input  logic                 order_cache_alloc_ready,
+    output wz_desc_t             cache_order_alloc_desc,
+    input  logic     [TAG_W-1:0] order_cache_alloc_tag,
+
+    // Queue heads
+    output logic      [LANES-1:0] cache_split_head_valid,
+    output wz_grant_t [LANES-1:0] cache_split_head,
+    input  logic      [LANES-1:0] split_cache_head_pop,
+
+    // Early lanes
+    input  logic            [LANES-1:0] early_cache_rd_valid,
+    input  wz_line_rd_req_t [LANES-1:0] early_cache_rd_req,
+    output logic            [LANES-1:0] cache_early_rd_ready,
+    output logic            [LANES-1:0] cache_early_rd_rsp_valid,
+    output wz_line_rd_rsp_t [LANES-1:0] cache_early_rd_rsp,
+    input  logic            [LANES-1:0] early_cache_wr_valid,
+    input  wz_line_wr_req_t [LANES-1:0] early_cache_wr_req,
+    output logic            [LANES-1:0] cache_early_wr_ready,
+
+    // Late lanes
+    input  logic            [LANES-1:0] late_cache_rd_valid,
+    input  wz_line_rd_req_t [LANES-1:0] late_cache_rd_req,
+    output logic            [LANES-1:0] cache_late_rd_ready,
+    output logic            [LANES-1:0] cache_late_rd_rsp_valid,
+    output wz_line_rd_rsp_t [LANES-1:0] cache_late_rd_rsp,
+    input  logic            [LANES-1:0] late_cache_wr_valid,
+    input  wz_line_wr_req_t [LANES-1:0] late_cache_wr_req,
+    output logic            [LANES-1:0] cache_late_wr_ready,
+
+    // Pins
+    input logic [LANES-1:0]                    early_cache_unpin_valid,
+    input logic [LANES-1:0][CACHE_ENTRY_W-1:0] early_cache_unpin_entry,
+    input logic [LANES-1:0]                    late_cache_unpin_valid,
+    input logic [LANES-1:0][CACHE_ENTRY_W-1:0] late_cache_unpin_entry,
+
+    // Tile table
+    output logic            cache_ttab_lookup_valid,
+    input  logic            ttab_cache_lookup_ready,
+    output wz_ttab_lookup_t cache_ttab_lookup,
+    input  logic            ttab_cache_state_valid,
+    input  wz_ttab_state_t  ttab_cache_state,
+    output logic            cache_ttab_update_valid,
+    input  logic            ttab_cache_update_ready,
+    output wz_ttab_update_t cache_ttab_update,
+
+    // Memory
+    output logic          cache_mem_rd_valid,
+    input  logic          mem_cache_rd_ready,
+    output wz_mem_req_t   cache_mem_rd_req,
+    input  logic          mem_cache_rdata_valid,
+    input  wz_mem_rdata_t mem_cache_rdata,
+    output logic          cache_mem_wr_valid,
+    input  logic          mem_cache_wr_ready,
+    output wz_mem_req_t   cache_mem_wr_req,
+    output logic          cache_mem_wdata_valid,
+    input  logic          mem_cache_wdata_ready,
+    output wz_mem_wdata_t cache_mem_wdata,
+    input  logic          mem_cache_wresp_valid,
+    input  wz_mem_wresp_t mem_cache_wresp,
+
+    // Flush and surface invalidate
+    input  logic                  ctrl_cache_flush_req,
+    output logic                  cache_ctrl_flush_done,
+    input  logic                  front_cache_surf_inval_valid,
+    input  logic [SURF_IDX_W-1:0] front_cache_surf_inval_idx,
+    output logic                  cache_front_surf_inval_done,
+
+    // Faults, counters and idle
+    output logic          cache_ctrl_fault_valid,
+    input  logic          ctrl_cache_fault_ready,
+    output wz_fault_rec_t cache_ctrl_fault,
+    output logic          cache_ctrl_ecc_corrected,
+    output logic          cache_ctrl_tile_filled,
+    output logic          cache_ctrl_tile_written,
+    output logic          cache_ctrl_idle
+);
+
+  localparam int unsigned Units = dc_units(DCACHE_KB);
+  localparam int unsigned UnitW = $clog2(Units);
+  localparam int unsigned Slots = max_depth_units(MSAA_MAX) + 1;
+  localparam int unsigned MapW = Slots * UnitW + Slots + 1;
+  localparam int unsigned MissqDepth = (QUADS_IN_FLIGHT / 4 < 16) ? 16 : QUADS_IN_FLIGHT / 4;
+  localparam int unsigned HitqDepth = 32;
+
+  if (Units > (1 << CACHE_ENTRY_W)) begin : g_entry_error
+    $error("wz_depth_cache: %0d entries do not fit the cache entry field", Units);
+  end
+
+  if (dc_miss_entries(DCACHE_KB) > (1 << AXI_ID_W) / 2) begin : g_id_error
+    $error("wz_depth_cache: miss entries exceed the read id range");
+  end
+
+  // ===========================================================================
+  // Internal wiring
+  // ===========================================================================
+
+  logic                                                                tags_queue_hit_push;
+  logic                                                                tags_queue_miss_push;
+  wz_grant_t                                                           tags_queue_grant;
+  logic                                                                queue_tags_hit_room;
+  logic                                                                queue_tags_miss_room;
+  logic                                                                queue_tags_miss_pop;
+  logic            [             CACHE_ENTRY_W-1:0]                    queue_tags_miss_pop_entry;
+  logic            [                     Units-1:0]                    tags_all_resident;
+  logic            [                     Units-1:0]                    tags_all_poisoned;
+  logic                                                                queue_fault_valid;
+  wz_fault_rec_t                                                       queue_fault;
+
+  logic                                                                tags_miss_alloc_valid;
+  dc_tile_t                                                            tags_miss_alloc;
+  logic                                                                miss_tags_alloc_avail;
+  logic                                                                miss_tags_fill_done_valid;
+  logic            [             CACHE_ENTRY_W-1:0]                    miss_tags_fill_done_entry;
+  logic                                                                miss_tags_fill_done_poisoned;
+  wz_fault_cause_e                                                     miss_tags_fill_done_cause;
+
+  logic                                                                tags_units_take_valid;
+  logic            [             CACHE_ENTRY_W-1:0]                    tags_units_take_entry;
+  logic            [                           2:0]                    tags_units_take_depth;
+  logic                                                                tags_units_take_stencil;
+  logic            [                           3:0]                    units_tags_ready_count;
+  logic                                                                tags_units_free_valid;
+  logic            [             CACHE_ENTRY_W-1:0]                    tags_units_free_entry;
+  logic                                                                units_tags_returned_valid;
+  logic            [                           2:0]                    units_tags_returned_count;
+
+  logic            [                   2*LANES-1:0]                    arb_tags_dirty_valid;
+  logic            [                   2*LANES-1:0][CACHE_ENTRY_W-1:0] arb_tags_dirty_entry;
+  logic            [                  DC_BANKS-1:0]                    banks_tags_poison_valid;
+  logic            [                  DC_BANKS-1:0][CACHE_ENTRY_W-1:0] banks_tags_poison_entry;
+  wz_fault_cause_e [                  DC_BANKS-1:0]                    banks_tags_poison_cause;
+
+  logic                                                                tags_evict_push;
+  dc_evict_job_t                                                       tags_evict_job;
+  logic                                                                evict_tags_room;
+  logic                                                                evict_tags_done_valid;
+  logic                                                                tags_evict_done_ready;
+  logic            [             CACHE_ENTRY_W-1:0]                    evict_tags_done_entry;
+  logic                                                                evict_tags_done_drop;
+  logic                                                                evict_tags_poison_valid;
+  logic            [             CACHE_ENTRY_W-1:0]                    evict_tags_poison_entry;
+  wz_fault_cause_e                                                     evict_tags_poison_cause;
+  logic                                                                evict_tags_idle;
+
+  logic                                                                tags_fault_valid;
+  logic                                                                fault_tags_ready;
+  wz_fault_rec_t                                                       tags_fault;
+
+  logic            [                REQUESTERS-1:0]                    req_arb_valid;
+  dc_bank_req_t    [                REQUESTERS-1:0]                    req_arb_req;
+  logic            [                REQUESTERS-1:0]                    arb_req_grant;
+  logic            [                REQUESTERS-1:0][CACHE_ENTRY_W-1:0] req_units_map_entry;
+  logic            [                REQUESTERS-1:0][         MapW-1:0] units_banks_map_word;
+  logic            [                  DC_BANKS-1:0]                    arb_banks_cmd_valid;
+  dc_bank_cmd_t    [                  DC_BANKS-1:0]                    arb_banks_cmd;
+  logic            [                REQUESTERS-1:0]                    banks_req_rsp_valid;
+  wz_line_rd_rsp_t [                REQUESTERS-1:0]                    banks_req_rsp;
+  logic                                                                banks_scrub_valid;
+  dc_bank_req_t                                                        banks_scrub_req;
+  logic                                                                miss_arb_valid;
+  dc_bank_req_t                                                        miss_arb_req;
+  logic                                                                evict_arb_valid;
+  dc_bank_req_t                                                        evict_arb_req;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // read only by the bound checker
+  logic            [ LOCK_POOLS*LOCKS_PER_POOL-1:0]                    arb_lock_valid;
+  wz_line_addr_t   [ LOCK_POOLS*LOCKS_PER_POOL-1:0]                    arb_lock_addr;
+  logic                                                                tags_pin_underflow;
+  logic            [dc_miss_entries(DCACHE_KB)-1:0]                    miss_chk_active;
+  logic            [dc_miss_entries(DCACHE_KB)-1:0][              6:0] miss_chk_beats_expected;
+  logic            [dc_miss_entries(DCACHE_KB)-1:0][              6:0] miss_chk_beats_received;
+  logic                                                                miss_chk_state_unexpected;
+  logic                                                                evict_chk_wresp_unexpected;
+  logic                                                                evict_chk_overflow;
+  logic                                                                miss_chk_overflow;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic                                                                tags_idle;
+  logic                                                                queues_idle;
+  logic                                                                units_idle;
+  logic                                                                arb_idle;
+  logic                                                                banks_idle;
+  logic                                                                miss_idle;
+
+  // ===========================================================================
+  // Tag stage
+  // ===========================================================================
+
+  wz_dc_tags #(
+      .DCACHE_KB  (DCACHE_KB),
+      .MISSQ_DEPTH(MissqDepth)
+  ) u_tags (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .front_cache_desc_valid      (front_cache_desc_valid),
+      .cache_front_desc_ready      (cache_front_desc_ready),
+      .front_cache_desc            (front_cache_desc),
+      .cache_order_alloc_valid     (cache_order_alloc_valid),
+      .order_cache_alloc_ready     (order_cache_alloc_ready),
+      .cache_order_alloc_desc      (cache_order_alloc_desc),
+      .order_cache_alloc_tag       (order_cache_alloc_tag),
+      .tags_queue_hit_push         (tags_queue_hit_push),
+      .tags_queue_miss_push        (tags_queue_miss_push),
+      .tags_queue_grant            (tags_queue_grant),
+      .queue_tags_hit_room         (queue_tags_hit_room),
+      .queue_tags_miss_room        (queue_tags_miss_room),
+      .queue_tags_miss_pop         (queue_tags_miss_pop),
+      .queue_tags_miss_pop_entry   (queue_tags_miss_pop_entry),
+      .tags_all_resident           (tags_all_resident),
+      .tags_all_poisoned           (tags_all_poisoned),
+      .tags_miss_alloc_valid       (tags_miss_alloc_valid),
+      .tags_miss_alloc             (tags_miss_alloc),
+      .miss_tags_alloc_avail       (miss_tags_alloc_avail),
+      .miss_tags_fill_done_valid   (miss_tags_fill_done_valid),
+      .miss_tags_fill_done_entry   (miss_tags_fill_done_entry),
+      .miss_tags_fill_done_poisoned(miss_tags_fill_done_poisoned),
+      .miss_tags_fill_done_cause   (miss_tags_fill_done_cause),
+      .tags_units_take_valid       (tags_units_take_valid),
+      .tags_units_take_entry       (tags_units_take_entry),
+      .tags_units_take_depth       (tags_units_take_depth),
+      .tags_units_take_stencil     (tags_units_take_stencil),
+      .units_tags_ready_count      (units_tags_ready_count),
+      .tags_units_free_valid       (tags_units_free_valid),
+      .tags_units_free_entry       (tags_units_free_entry),
+      .units_tags_returned_valid   (units_tags_returned_valid),
+      .units_tags_returned_count   (units_tags_returned_count),
+      .early_cache_unpin_valid     (early_cache_unpin_valid),
+      .early_cache_unpin_entry     (early_cache_unpin_entry),
+      .late_cache_unpin_valid      (late_cache_unpin_valid),
+      .late_cache_unpin_entry      (late_cache_unpin_entry),
+      .arb_tags_dirty_valid        (arb_tags_dirty_valid),
+      .arb_tags_dirty_entry        (arb_tags_dirty_entry),
+      .banks_tags_poison_valid     (banks_tags_poison_valid),
+      .banks_tags_poison_entry     (banks_tags_poison_entry),
+      .banks_tags_poison_cause     (banks_tags_poison_cause),
+      .evict_tags_poison_valid     (evict_tags_poison_valid),
+      .evict_tags_poison_entry     (evict_tags_poison_entry),
+      .evict_tags_poison_cause     (evict_tags_poison_cause),
+      .tags_evict_push             (tags_evict_push),
+      .tags_evict_job              (tags_evict_job),
+      .evict_tags_room             (evict_tags_room),
+      .evict_tags_done_valid       (evict_tags_done_valid),
+      .tags_evict_done_ready       (tags_evict_done_ready),
+      .evict_tags_done_entry       (evict_tags_done_entry),
+      .evict_tags_done_drop        (evict_tags_done_drop),
+      .evict_tags_idle             (evict_tags_idle),
+      .ctrl_cache_flush_req        (ctrl_cache_flush_req),
+      .cache_ctrl_flush_done       (cache_ctrl_flush_done),
+      .front_cache_surf_inval_valid(front_cache_surf_inval_valid),
+      .front_cache_surf_inval_idx  (front_cache_surf_inval_idx),
+      .cache_front_surf_inval_done (cache_front_surf_inval_done),
+      .tags_fault_valid            (tags_fault_valid),
+      .fault_tags_ready            (fault_tags_ready),
+      .tags_fault                  (tags_fault),
+      .tags_pin_underflow          (tags_pin_underflow),
+      .tags_idle                   (tags_idle)
+  );
+
+  // ===========================================================================
+  // Hit and miss queues
+  // ===========================================================================
+
+  wz_dc_queues #(
+      .DCACHE_KB  (DCACHE_KB),
+      .HITQ_DEPTH (HitqDepth),
+      .MISSQ_DEPTH(MissqDepth)
+  ) u_queues (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .tags_queue_hit_push      (tags_queue_hit_push),
+      .tags_queue_miss_push     (tags_queue_miss_push),
+      .tags_queue_grant         (tags_queue_grant),
+      .queue_tags_hit_room      (queue_tags_hit_room),
+      .queue_tags_miss_room     (queue_tags_miss_room),
+      .queue_tags_miss_pop      (queue_tags_miss_pop),
+      .queue_tags_miss_pop_entry(queue_tags_miss_pop_entry),
+      .tags_all_resident        (tags_all_resident),
+      .tags_all_poisoned        (tags_all_poisoned),
+      .cache_split_head_valid   (cache_split_head_valid),
+      .cache_split_head         (cache_split_head),
+      .split_cache_head_pop     (split_cache_head_pop),
+      .queue_fault_valid        (queue_fault_valid),
+      .queue_fault              (queue_fault),
+      .queues_idle              (queues_idle)
+  );
+
+  // ===========================================================================
+  // Data units and maps
+  // ===========================================================================
+
+  wz_dc_units #(
+      .DCACHE_KB(DCACHE_KB),
+      .MSAA_MAX (MSAA_MAX),
+      .MAP_W    (MapW)
+  ) u_units (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .tags_units_take_valid    (tags_units_take_valid),
+      .tags_units_take_entry    (tags_units_take_entry),
+      .tags_units_take_depth    (tags_units_take_depth),
+      .tags_units_take_stencil  (tags_units_take_stencil),
+      .units_tags_ready_count   (units_tags_ready_count),
+      .tags_units_free_valid    (tags_units_free_valid),
+      .tags_units_free_entry    (tags_units_free_entry),
+      .units_tags_returned_valid(units_tags_returned_valid),
+      .units_tags_returned_count(units_tags_returned_count),
+      .req_units_map_entry      (req_units_map_entry),
+      .units_banks_map_word     (units_banks_map_word),
+      .units_idle               (units_idle)
+  );
+
+  // ===========================================================================
+  // Bank requesters
+  // ===========================================================================
+
+  always_comb begin
+    req_arb_valid = '0;
+    req_arb_req   = '0;
+    for (int unsigned l = 0; l < LANES; l++) begin
+      req_arb_valid[REQ_LATE_WR0+l]       = late_cache_wr_valid[l];
+      req_arb_req[REQ_LATE_WR0+l].write   = 1'b1;
+      req_arb_req[REQ_LATE_WR0+l].addr    = late_cache_wr_req[l].addr;
+      req_arb_req[REQ_LATE_WR0+l].unlock  = late_cache_wr_req[l].unlock;
+      req_arb_req[REQ_LATE_WR0+l].data    = late_cache_wr_req[l].data;
+
+      req_arb_valid[REQ_LATE_RD0+l]       = late_cache_rd_valid[l];
+      req_arb_req[REQ_LATE_RD0+l].addr    = late_cache_rd_req[l].addr;
+      req_arb_req[REQ_LATE_RD0+l].lock    = late_cache_rd_req[l].lock;
+
+      req_arb_valid[REQ_EARLY_WR0+l]      = early_cache_wr_valid[l];
+      req_arb_req[REQ_EARLY_WR0+l].write  = 1'b1;
+      req_arb_req[REQ_EARLY_WR0+l].addr   = early_cache_wr_req[l].addr;
+      req_arb_req[REQ_EARLY_WR0+l].unlock = early_cache_wr_req[l].unlock;
+      req_arb_req[REQ_EARLY_WR0+l].data   = early_cache_wr_req[l].data;
+
+      req_arb_valid[REQ_EARLY_RD0+l]      = early_cache_rd_valid[l];
+      req_arb_req[REQ_EARLY_RD0+l].addr   = early_cache_rd_req[l].addr;
+      req_arb_req[REQ_EARLY_RD0+l].lock   = early_cache_rd_req[l].lock;
+    end
+    req_arb_valid[REQ_SCRUB] = banks_scrub_valid;
+    req_arb_req[REQ_SCRUB]   = banks_scrub_req;
+    req_arb_valid[REQ_FILL]  = miss_arb_valid;
+    req_arb_req[REQ_FILL]    = miss_arb_req;
+    req_arb_valid[REQ_EVICT] = evict_arb_valid;
+    req_arb_req[REQ_EVICT]   = evict_arb_req;
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      req_units_map_entry[r] = req_arb_req[r].addr.cache_entry;
+    end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    assign cache_late_wr_ready[l]      = arb_req_grant[REQ_LATE_WR0+l];
+    assign cache_late_rd_ready[l]      = arb_req_grant[REQ_LATE_RD0+l];
+    assign cache_early_wr_ready[l]     = arb_req_grant[REQ_EARLY_WR0+l];
+    assign cache_early_rd_ready[l]     = arb_req_grant[REQ_EARLY_RD0+l];
+    assign cache_late_rd_rsp_valid[l]  = banks_req_rsp_valid[REQ_LATE_RD0+l];
+    assign cache_late_rd_rsp[l]        = banks_req_rsp[REQ_LATE_RD0+l];
+    assign cache_early_rd_rsp_valid[l] = banks_req_rsp_valid[REQ_EARLY_RD0+l];
+    assign cache_early_rd_rsp[l]       = banks_req_rsp[REQ_EARLY_RD0+l];
+  end
+
+  // ===========================================================================
+  // Bank arbiter and banks
+  // ===========================================================================
+
+  wz_dc_bank_arb u_bank_arb (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .req_arb_valid       (req_arb_valid),
+      .req_arb_req         (req_arb_req),
+      .arb_req_grant       (arb_req_grant),
+      .arb_banks_cmd_valid (arb_banks_cmd_valid),
+      .arb_banks_cmd       (arb_banks_cmd),
+      .arb_tags_dirty_valid(arb_tags_dirty_valid),
+      .arb_tags_dirty_entry(arb_tags_dirty_entry),
+      .arb_lock_valid      (arb_lock_valid),
+      .arb_lock_addr       (arb_lock_addr),
+      .arb_idle            (arb_idle)
+  );
+
+  wz_dc_banks #(
+      .DCACHE_KB(DCACHE_KB),
+      .MSAA_MAX (MSAA_MAX),
+      .MAP_W    (MapW)
+  ) u_banks (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .arb_banks_cmd_valid     (arb_banks_cmd_valid),
+      .arb_banks_cmd           (arb_banks_cmd),
+      .units_banks_map_word    (units_banks_map_word),
+      .banks_req_rsp_valid     (banks_req_rsp_valid),
+      .banks_req_rsp           (banks_req_rsp),
+      .banks_scrub_valid       (banks_scrub_valid),
+      .banks_scrub_req         (banks_scrub_req),
+      .arb_scrub_grant         (arb_req_grant[REQ_SCRUB]),
+      .banks_tags_poison_valid (banks_tags_poison_valid),
+      .banks_tags_poison_entry (banks_tags_poison_entry),
+      .banks_tags_poison_cause (banks_tags_poison_cause),
+      .cache_ctrl_ecc_corrected(cache_ctrl_ecc_corrected),
+      .banks_idle              (banks_idle)
+  );
+
+  // ===========================================================================
+  // Miss tracker and fills
+  // ===========================================================================
+
+  wz_dc_miss #(
+      .DCACHE_KB(DCACHE_KB)
+  ) u_miss (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .front_all_surface           (front_all_surface),
+      .tags_miss_alloc_valid       (tags_miss_alloc_valid),
+      .tags_miss_alloc             (tags_miss_alloc),
+      .miss_tags_alloc_avail       (miss_tags_alloc_avail),
+      .miss_tags_fill_done_valid   (miss_tags_fill_done_valid),
+      .miss_tags_fill_done_entry   (miss_tags_fill_done_entry),
+      .miss_tags_fill_done_poisoned(miss_tags_fill_done_poisoned),
+      .miss_tags_fill_done_cause   (miss_tags_fill_done_cause),
+      .cache_ctrl_tile_filled      (cache_ctrl_tile_filled),
+      .cache_ttab_lookup_valid     (cache_ttab_lookup_valid),
+      .ttab_cache_lookup_ready     (ttab_cache_lookup_ready),
+      .cache_ttab_lookup           (cache_ttab_lookup),
+      .ttab_cache_state_valid      (ttab_cache_state_valid),
+      .ttab_cache_state            (ttab_cache_state),
+      .cache_mem_rd_valid          (cache_mem_rd_valid),
+      .mem_cache_rd_ready          (mem_cache_rd_ready),
+      .cache_mem_rd_req            (cache_mem_rd_req),
+      .mem_cache_rdata_valid       (mem_cache_rdata_valid),
+      .mem_cache_rdata             (mem_cache_rdata),
+      .miss_arb_valid              (miss_arb_valid),
+      .miss_arb_req                (miss_arb_req),
+      .arb_miss_grant              (arb_req_grant[REQ_FILL]),
+      .miss_chk_active             (miss_chk_active),
+      .miss_chk_beats_expected     (miss_chk_beats_expected),
+      .miss_chk_beats_received     (miss_chk_beats_received),
+      .miss_chk_state_unexpected   (miss_chk_state_unexpected),
+      .miss_chk_overflow           (miss_chk_overflow),
+      .miss_idle                   (miss_idle)
+  );
+
+  // ===========================================================================
+  // Write-back
+  // ===========================================================================
+
+  wz_dc_evict u_evict (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .tags_evict_push           (tags_evict_push),
+      .tags_evict_job            (tags_evict_job),
+      .evict_tags_room           (evict_tags_room),
+      .evict_arb_valid           (evict_arb_valid),
+      .evict_arb_req             (evict_arb_req),
+      .arb_evict_grant           (arb_req_grant[REQ_EVICT]),
+      .banks_evict_rsp_valid     (banks_req_rsp_valid[REQ_EVICT]),
+      .banks_evict_rsp           (banks_req_rsp[REQ_EVICT]),
+      .cache_mem_wr_valid        (cache_mem_wr_valid),
+      .mem_cache_wr_ready        (mem_cache_wr_ready),
+      .cache_mem_wr_req          (cache_mem_wr_req),
+      .cache_mem_wdata_valid     (cache_mem_wdata_valid),
+      .mem_cache_wdata_ready     (mem_cache_wdata_ready),
+      .cache_mem_wdata           (cache_mem_wdata),
+      .mem_cache_wresp_valid     (mem_cache_wresp_valid),
+      .mem_cache_wresp           (mem_cache_wresp),
+      .cache_ttab_update_valid   (cache_ttab_update_valid),
+      .ttab_cache_update_ready   (ttab_cache_update_ready),
+      .cache_ttab_update         (cache_ttab_update),
+      .evict_tags_done_valid     (evict_tags_done_valid),
+      .tags_evict_done_ready     (tags_evict_done_ready),
+      .evict_tags_done_entry     (evict_tags_done_entry),
+      .evict_tags_done_drop      (evict_tags_done_drop),
+      .evict_tags_poison_valid   (evict_tags_poison_valid),
+      .evict_tags_poison_entry   (evict_tags_poison_entry),
+      .evict_tags_poison_cause   (evict_tags_poison_cause),
+      .cache_ctrl_tile_written   (cache_ctrl_tile_written),
+      .evict_chk_wresp_unexpected(evict_chk_wresp_unexpected),
+      .evict_chk_overflow        (evict_chk_overflow),
+      .evict_tags_idle           (evict_tags_idle)
+  );
+
+  // ===========================================================================
+  // Fault records
+  // ===========================================================================
+
+  // A queue parity fault takes the FIFO input in its cycle, and a tag fault then waits
+  logic                fault_in_valid;
+  logic                fault_in_ready;
+  wz_fault_rec_t       fault_in;
+  logic          [2:0] fault_count;
+
+  assign fault_in_valid   = queue_fault_valid || tags_fault_valid;
+  assign fault_in         = queue_fault_valid ? queue_fault : tags_fault;
+  assign fault_tags_ready = fault_in_ready && !queue_fault_valid;
+
+  wz_fifo #(
+      .WIDTH($bits(wz_fault_rec_t)),
+      .DEPTH(4)
+  ) u_fault_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (fault_in_valid),
+      .fifo_in_ready (fault_in_ready),
+      .fifo_in_data  (fault_in),
+      .fifo_out_valid(cache_ctrl_fault_valid),
+      .fifo_out_ready(ctrl_cache_fault_ready),
+      .fifo_out_data (cache_ctrl_fault),
+      .fifo_count    (fault_count)
+  );
+
+  // ===========================================================================
+  // Idle
+  // ===========================================================================
+
+  assign cache_ctrl_idle = tags_idle && queues_idle && units_idle && arb_idle && banks_idle && miss_idle &&
+      evict_tags_idle && (fault_count == '0) && !(|early_cache_rd_valid) && !(|late_cache_rd_valid) &&
+      !(|early_cache_wr_valid) && !(|late_cache_wr_valid);
+
+endmodule

@@ -1,0 +1,228 @@
+// =============================================================================
+// wz_depth_cache_chk.sv : Depth cache assertions, bound to the unit
+// =============================================================================
+
+module wz_depth_cache_chk
+  import wz_pkg::*;
+  import wz_dc_pkg::*;
+#(
+    parameter int unsigned DCACHE_KB = DCACHE_KB_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic                  cache_front_desc_ready,
+    input logic                  cache_order_alloc_valid,
+    input logic                  order_cache_alloc_ready,
+    input wz_desc_t              cache_order_alloc_desc,
+    input logic      [LANES-1:0] cache_split_head_valid,
+    input wz_grant_t [LANES-1:0] cache_split_head,
+    input logic      [LANES-1:0] split_cache_head_pop,
+
+    input logic [LANES-1:0] early_cache_rd_valid,
+    input logic [LANES-1:0] cache_early_rd_ready,
+    input logic [LANES-1:0] cache_early_rd_rsp_valid,
+    input logic [LANES-1:0] late_cache_rd_valid,
+    input logic [LANES-1:0] cache_late_rd_ready,
+    input logic [LANES-1:0] cache_late_rd_rsp_valid,
+    input logic [LANES-1:0] cache_early_wr_ready,
+    input logic [LANES-1:0] cache_late_wr_ready,
+
+    input logic            cache_ttab_lookup_valid,
+    input logic            ttab_cache_lookup_ready,
+    input wz_ttab_lookup_t cache_ttab_lookup,
+    input logic            cache_ttab_update_valid,
+    input logic            ttab_cache_update_ready,
+    input wz_ttab_update_t cache_ttab_update,
+    input logic            cache_mem_rd_valid,
+    input logic            mem_cache_rd_ready,
+    input wz_mem_req_t     cache_mem_rd_req,
+    input logic            mem_cache_rdata_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the id of a beat is checked
+    input wz_mem_rdata_t   mem_cache_rdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic            cache_mem_wr_valid,
+    input logic            mem_cache_wr_ready,
+    input wz_mem_req_t     cache_mem_wr_req,
+    input logic            cache_mem_wdata_valid,
+    input logic            mem_cache_wdata_ready,
+    input wz_mem_wdata_t   cache_mem_wdata,
+    input logic            cache_ctrl_fault_valid,
+    input logic            ctrl_cache_fault_ready,
+    input wz_fault_rec_t   cache_ctrl_fault,
+
+    // Internal view
+    input logic                                                tags_pin_underflow,
+    input logic          [ LOCK_POOLS*LOCKS_PER_POOL-1:0]      arb_lock_valid,
+    input wz_line_addr_t [ LOCK_POOLS*LOCKS_PER_POOL-1:0]      arb_lock_addr,
+    input logic          [dc_miss_entries(DCACHE_KB)-1:0]      miss_chk_active,
+    input logic          [dc_miss_entries(DCACHE_KB)-1:0][6:0] miss_chk_beats_expected,
+    input logic          [dc_miss_entries(DCACHE_KB)-1:0][6:0] miss_chk_beats_received,
+    input logic                                                miss_chk_state_unexpected,
+    input logic                                                miss_chk_overflow,
+    input logic                                                evict_chk_wresp_unexpected,
+    input logic                                                evict_chk_overflow
+);
+
+  localparam int unsigned Misses = dc_miss_entries(DCACHE_KB);
+  localparam int unsigned Locks = LOCK_POOLS * LOCKS_PER_POOL;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Handshake stability
+  // ===========================================================================
+
+  a_alloc_stable :
+  assert property (cache_order_alloc_valid && !order_cache_alloc_ready |=> cache_order_alloc_valid && $stable(
+      cache_order_alloc_desc
+  ));
+  a_lookup_stable :
+  assert property (cache_ttab_lookup_valid && !ttab_cache_lookup_ready |=> cache_ttab_lookup_valid && $stable(
+      cache_ttab_lookup
+  ));
+  a_update_stable :
+  assert property (cache_ttab_update_valid && !ttab_cache_update_ready |=> cache_ttab_update_valid && $stable(
+      cache_ttab_update
+  ));
+  a_rd_stable :
+  assert property (cache_mem_rd_valid && !mem_cache_rd_ready |=> cache_mem_rd_valid && $stable(
+      cache_mem_rd_req
+  ));
+  a_wr_stable :
+  assert property (cache_mem_wr_valid && !mem_cache_wr_ready |=> cache_mem_wr_valid && $stable(
+      cache_mem_wr_req
+  ));
+  a_wdata_stable :
+  assert property (cache_mem_wdata_valid && !mem_cache_wdata_ready |=> cache_mem_wdata_valid && $stable(
+      cache_mem_wdata
+  ));
+  a_fault_stable :
+  assert property (cache_ctrl_fault_valid && !ctrl_cache_fault_ready |=> cache_ctrl_fault_valid && $stable(
+      cache_ctrl_fault
+  ));
+
+  // Heads hold until popped, but the poisoned flag may still rise
+  for (genvar q = 0; q < LANES; q++) begin : g_head
+    a_head_stable :
+    assert property (cache_split_head_valid[q] && !split_cache_head_pop[q] |=>
+        cache_split_head_valid[q] && $stable(
+        cache_split_head[q].desc
+    ) && $stable(
+        cache_split_head[q].first_tag
+    ) && $stable(
+        cache_split_head[q].cache_entry
+    ));
+    a_pop_valid :
+    assert property (split_cache_head_pop[q] |-> cache_split_head_valid[q]);
+  end
+
+  // ===========================================================================
+  // Pins, interlock and read latency
+  // ===========================================================================
+
+  a_pin_underflow :
+  assert property (!tags_pin_underflow);
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned i = 0; i < Locks; i++) begin
+        for (int unsigned j = i + 1; j < Locks; j++) begin
+          a_one_holder :
+          assert (!(arb_lock_valid[i] && arb_lock_valid[j] && arb_lock_addr[i] == arb_lock_addr[j]))
+          else $error("two holders of line %h", arb_lock_addr[i]);
+        end
+      end
+    end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_latency
+    a_early_rsp :
+    assert property (##DC_RD_LAT cache_early_rd_rsp_valid[l] == $past(
+        early_cache_rd_valid[l] && cache_early_rd_ready[l], DC_RD_LAT
+    ));
+    a_late_rsp :
+    assert property (##DC_RD_LAT cache_late_rd_rsp_valid[l] == $past(
+        late_cache_rd_valid[l] && cache_late_rd_ready[l], DC_RD_LAT
+    ));
+  end
+
+  // ===========================================================================
+  // Fills: exactly the requested beats per miss entry
+  // ===========================================================================
+
+  logic                beat_prev_q;
+  logic [AXI_ID_W-1:0] beat_prev_id_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_prev_q    <= 1'b0;
+      beat_prev_id_q <= '0;
+    end else begin
+      beat_prev_q    <= mem_cache_rdata_valid;
+      beat_prev_id_q <= mem_cache_rdata.id;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && mem_cache_rdata_valid) begin
+      a_beat_id :
+      assert (32'(mem_cache_rdata.id) < Misses && miss_chk_active[mem_cache_rdata.id[$clog2(Misses)-1:0]])
+      else $error("read beat for idle miss id %0d", mem_cache_rdata.id);
+      if (32'(mem_cache_rdata.id) < Misses) begin
+        a_beat_count :
+        assert ((32'(miss_chk_beats_received[mem_cache_rdata.id[$clog2(
+            Misses
+        )-1:0]]) + 32'(beat_prev_q && beat_prev_id_q == mem_cache_rdata.id)) <
+            32'(miss_chk_beats_expected[mem_cache_rdata.id[$clog2(
+            Misses
+        )-1:0]]))
+        else $error("beat beyond the request for miss id %0d", mem_cache_rdata.id);
+      end
+    end
+  end
+
+  for (genvar m = 0; m < Misses; m++) begin : g_miss
+    a_fill_complete :
+    assert property ($fell(
+        miss_chk_active[m]
+    ) |-> $past(
+        miss_chk_beats_received[m] == miss_chk_beats_expected[m]
+    ));
+  end
+
+  a_state_expected :
+  assert property (!miss_chk_state_unexpected);
+  a_wresp_expected :
+  assert property (!evict_chk_wresp_unexpected);
+  a_no_overflow :
+  assert property (!miss_chk_overflow && !evict_chk_overflow);
+
+  // ===========================================================================
+  // Quiet in reset
+  // ===========================================================================
+
+  // Checked from the second edge in reset, once the asynchronous reset has surely acted
+  logic reset_seen_q;
+
+  always_ff @(posedge clk) begin
+    reset_seen_q <= !rst_n;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n && reset_seen_q) begin
+      a_reset_quiet :
+      assert (!cache_front_desc_ready && !cache_order_alloc_valid && !(|cache_split_head_valid) &&
+                              !(|cache_early_rd_ready) && !(|cache_late_rd_ready) && !(|cache_early_wr_ready) &&
+                              !(|cache_late_wr_ready) && !cache_mem_rd_valid && !cache_mem_wr_valid &&
+                              !cache_mem_wdata_valid && !cache_ttab_lookup_valid && !cache_ttab_update_valid)
+      else $error("depth cache handshake active in reset");
+    end
+  end
+
+endmodule
+
+bind wz_depth_cache wz_depth_cache_chk #(.DCACHE_KB(DCACHE_KB)) u_depth_cache_chk (.*);
