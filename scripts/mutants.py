@@ -156,7 +156,8 @@ def run_one(row, build_root, timeout):
     except subprocess.TimeoutExpired:
         return row, "TIMEOUT", "wall-clock time-out (not a kill)"
     (workdir / "mutant.log").write_text(output)
-    build_error = re.search(r"%Error|error:|Error \d+\s*$", output) and not re.search(r"(PASS|FAIL)[:\s]", output)
+    # Verilator stops elaboration with 'Exiting due to', and g++ reports 'error:'; a run-time assertion does neither
+    build_error = re.search(r"Exiting due to|^\S+:\d+:\d+: error:", output, re.MULTILINE)
     if build_error:
         return row, "BUILD-ERROR", str(workdir / "mutant.log")
     if code != 0 or re.search(r"^\s*FAIL[:\s]", output, re.MULTILINE):
@@ -176,7 +177,7 @@ def run(args):
     killed = failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, verdict, note in pool.map(lambda r: run_one(r, build_root, args.timeout), rows):
-            ok = verdict == "KILLED" or (verdict == "SURVIVED" and row["waiver"])
+            ok = verdict == "KILLED" or (verdict == "SURVIVED" and bool(row["waiver"]))
             killed += ok
             failed += not ok
             print(f"{'PASS' if ok else 'FAIL'}: mutant_{row['id']} {verdict} {row['file']}:{row['line']} "
