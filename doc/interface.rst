@@ -1132,7 +1132,7 @@ n    Name                 Counts
 6    DEPTH_CLAMPED        Shader depths clamped to the viewport range (section 6.4)
 7    DEPTH_NAN            Shader depths that were NaN
 8    ECC_CORRECTED        Corrected single-bit errors
-9    BUSY_CYCLES          Cycles in which STATUS.IDLE is 0 (0 in this release)
+9    BUSY_CYCLES          Cycles in which STATUS.IDLE is 0
 10   TILES_FILLED         Depth tiles filled (from memory or from the clear value)
 11   TILES_WRITTEN        Depth tiles written back
 12   BYTES_READ           Bytes of AXI read data

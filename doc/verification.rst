@@ -1,0 +1,423 @@
+==============================================================================
+Willemite-HiZ Top-Level Verification
+==============================================================================
+
+.. contents::
+   :local:
+   :depth: 1
+
+==============================================================================
+1 Testbench
+==============================================================================
+
+The top-level testbench drives every port of ``wz_top`` with a bus-functional
+model and checks the block against one transaction-level reference model
+written in Python from the Interface Specification. The testbench is
+module-based SystemVerilog with tasks and runs on Verilator with assertions
+on, random initial state (``--x-initial unique``, ``+verilator+rand+reset+2``)
+and a cycle watchdog that fails the test.
+
+1.1 Structure
+-------------
+
+The testbench modules are listed in the following table.
+
+==================  ==========================================================
+Module              Function
+==================  ==========================================================
+wz_tb_top           Clock, reset, the design, the models and the command
+                    sequencer
+wz_tb_pkg           Shared test state and the shader hash
+wz_tb_raster        Rasterizer driver with random valid gaps
+wz_tb_shader        Shader array: random latency, out-of-order return, discard
+                    and shader depth, random backpressure on issue
+wz_tb_cbe           Color back end: primitive order, tags and coverage
+                    checks, random backpressure
+wz_tb_axi_mem       AXI4 slave memory: latency, reordering and interleaving
+                    across IDs, backpressure, SLVERR and DECERR by address
+                    range, memory load and dump, protocol checks
+wz_tb_apb           APB4 master with checked reads and writes
+==================  ==========================================================
+
+The Python side is in ``dv/model`` and is listed in the following table. It
+needs Python 3 and NumPy only.
+
+==================  ==========================================================
+File                Function
+==================  ==========================================================
+wz_scene.py         Scene parser, triangle setup and tile packet expansion
+wz_refmodel.py      Transaction-level model, command and expectation files
+wz_zbuffer.py       Per-sample depth and stencil buffer in NumPy
+wz_formats.py       Formats, rounding, compare functions, stencil operations
+wz_shader.py        Shader programs as a pure hash function
+wz_surface.py       Independent decoder of memory dumps
+wz_top_test.py      Test runner, surface comparison and random scenes
+==================  ==========================================================
+
+1.2 Flow of one test
+--------------------
+
+The runner expands a scene file into a command file for the sequencer, the
+expected quad stream, the initial memory image, the shader program table and
+the AXI error ranges. The simulator then runs the commands. Every tile packet
+goes to the rasterizer driver, every table write and check goes over APB, and
+every ``flush`` of the scene writes CTRL.FLUSH, polls it, checks FLUSH_DONE,
+the interrupt, the counters and the fault FIFO, and dumps the memory model to
+a file. After the run the decoder reads each surface from each dump through
+its tile states and compares it sample by sample with the NumPy buffer of the
+same point of the scene. A test passes when the simulator reports no error,
+every dump matches and every target and cover point set in the scene is met.
+
+Table writes are ordered with the stream by the commit events. Before a
+staging entry is written again while its last commit may still wait, the
+model inserts a fence and the sequencer polls FENCE for it, because a commit
+copies what the staging entry holds when it takes effect.
+
+==============================================================================
+2 Reference Model
+==============================================================================
+
+2.1 Triangle setup
+------------------
+
+Triangles have three vertices in pixel coordinates on a 1/16-pixel grid and a
+depth per vertex in ``[0, 1]``, held as zfix (``2^32`` is 1.0). A sample is
+covered when it lies inside all three edges. A sample exactly on an edge is
+covered only when the edge is a top edge (horizontal, with the interior
+below) or a left edge (the interior to its right), with ``y`` pointing down.
+A triangle whose vertices run clockwise on the screen is front-facing, the
+other winding sets ``back_facing``, and a triangle of zero area produces no
+packet.
+
+The plane slopes B and C are the exact slopes rounded half up to the integer
+zfix step per 1/16 pixel. The plane passes exactly through vertex 0, and the
+plane constant of each tile is the value of that one plane at the tile's
+top-left corner, so neighbouring tiles agree at every sample. The vertex
+range of the packet is the minimum and maximum of this plane at the three
+vertices, which bounds every covered sample before clamping. A triangle whose
+range leaves ``[0, 2^32]``, or whose plane fields do not fit their widths, is
+rejected by the scene parser. Tiles are emitted in row order over the
+triangle's bounding box, and a tile with no covered sample is not emitted.
+
+2.2 Transaction-level model
+---------------------------
+
+The model processes the packets in primitive order, quad by quad, as the
+specification defines the outcome (in-order processing whatever the return
+order). For every quad it predicts the coverage issued to the shader, the
+final coverage reported to the color back end and the poisoned flag, and it
+predicts the counters QUADS_ISSUED, SAMPLES_PASSED, EARLY_KILLED,
+DEPTH_CLAMPED and DEPTH_NAN, the query results, the FENCE value and the fault
+records of injected memory errors. A quad whose issued coverage is empty is
+not expected at any port.
+
+The color back end model matches each report to the expected stream by
+position. Its tag must be outstanding at the shader and already returned, the
+issue record of that tag must name the expected tile, quad and draw index, and
+the issued and final coverage must match. A mismatch prints the scene, the
+quad number, the tile, and each differing pixel and sample with the expected
+and seen value.
+
+2.3 Z-buffer and decoder
+------------------------
+
+The z-buffer holds depth and stencil per surface as
+``[tile_y, tile_x, pixel, sample]`` arrays and applies the bounds, stencil and
+depth tests with NumPy over a whole tile. The decoder reads a memory dump
+independently of the testbench: tile states, then cleared tiles from the
+surface's clear value and raw tiles from the depth tile and, for D32F S8, the
+stencil plane. The compressed states have no decoder in this release and are
+reported as a mismatch. A surface mismatch prints the scene, flush number,
+surface, tile and tile state, pixel, sample, and the expected and seen depth
+and stencil.
+
+2.4 Shader programs
+-------------------
+
+The shader model computes the discard bit and the depth of each pixel as a
+hash of the scene seed, the draw-state index and the absolute pixel position,
+so the reference predicts them without seeing the return order. A program
+gives a discard rate, a depth range drawn uniformly over the float bit
+patterns, and a rate of special values (NaN of both signs, infinities, -0.0,
+denormals, 1.0 and values just above it). A draw state without a program
+returns arbitrary 32-bit depths. A scene keeps one program per draw-state
+index. For conservative depth the model checks that the program keeps its
+promise against the interpolated depth and rejects the scene otherwise.
+
+==============================================================================
+3 Scene Files
+==============================================================================
+
+Scene files are in ``dv/tests/cases``. Each line holds one command, ``#``
+starts a comment, and fields are given as ``key=value``. Random geometry is
+drawn at test time from the seed. The commands are listed in the following
+table.
+
+============================================  ============================================================
+Command                                       Effect
+============================================  ============================================================
+``seed N``                                    Scene seed (random geometry and shader hash)
+``rng N``                                     Restarts the geometry generator, to draw the same triangles
+                                              again
+``option key=value``                          Simulator settings (section 8), targets and required cover
+                                              points
+``surface I key=value``                       Surface staging write and commit (format, samples, log2_w,
+                                              log2_h, bases, clear_depth, clear_stencil)
+``state I key=value``                         Draw-state staging write and commit (``front.``, ``back.``
+                                              and ``both.`` set stencil faces)
+``program I key=value``                       Shader program of draw state I (discard, depth, special)
+``tri I x0 y0 z0 x1 y1 z1 x2 y2 z2``          One triangle
+``rect I x0 y0 x1 y1 z [zx zy]``              Two triangles over a rectangle, planar depth
+``mesh I x0 y0 x1 y1 c r z00 z10 z01 z11``    Jittered mesh of c by r cells, depth blended from the
+                                              corners, optional jitter last
+``random I count min max zlo zhi``            Random triangles, with ``area=`` and ``back=``
+``empty I x y``                               Tile packet with no covered sample
+``preload S x0 y0 x1 y1``                     Raw tiles with random contents in the initial image
+``error read|write SLVERR|DECERR S x y``      AXI error range over one tile's depth or stencil
+``clear S [x0 y0 x1 y1]``                     Fast-clear event
+``fence V [irq]``                             Fence event
+``query_begin S``, ``query_end S``            Query events
+``flush``, ``flush_async``, ``idle``          Flush with checks and dump, flush written with traffic, wait
+                                              for idle
+``reset N``                                   Reset N cycles after this point, with traffic
+``watchdog W``, ``bad_return``                Watchdog bound, a return of an unused tag
+``measure start|stop``, ``latency``           Throughput window, latency probe
+``apb read|write A [V]``                      Register access with its expected outcome (``mask=``,
+                                              ``strb=``, ``error``)
+============================================  ============================================================
+
+==============================================================================
+4 Checks
+==============================================================================
+
+The checks made in every test are listed in the following table. Protocol
+rules are concurrent assertions or ``$error`` calls. The runner lets the
+simulation continue past them and fails the scene on any of them. Data checks
+are counted and reported.
+
+=============================  ===============================================================
+Check                          Rule
+=============================  ===============================================================
+Per-quad results               Issued and final coverage, flags, tag and position of every
+                               report, in primitive order
+Surface                        Every sample of every surface after every flush
+Shader port                    Tag unique while outstanding and inside the ring, at most
+                               QUADS_IN_FLIGHT outstanding, coverage not empty, lane 0 first,
+                               payload held under backpressure, quads of one tile in
+                               primitive order (checked by the runner from the order log)
+Color back end port            Tags increasing modulo the ring, no issued tag skipped, each
+                               issued quad reported once, after its return
+Streams                        Valid and payload held until ready on every stream
+AXI                            INCR, 32-byte beats, at most 16 beats, no 4 KB crossing,
+                               32-byte aligned, fixed cache, prot and qos values, WLAST on the
+                               last beat, strobes by requester, no HiZ IDs, no read and write
+                               or two writes outstanding on the same bytes, no unknown values
+APB                            No wait state, PSLVERR and read data per the register map
+Reset                          No port accepts or offers a transfer and irq is 0 until the
+                               second edge with ``rst_n`` high. A packet, an APB access and a
+                               shader return offered in the first cycle after that are
+                               accepted in it, and the return, whose tag is not outstanding,
+                               is logged as a bad return
+Counters                       Counters 0 to 9, 14 and 15 against the model, BYTES_READ and
+                               BYTES_WRITTEN against the memory model
+Commands and interrupt         FLUSH clears, FLUSH_DONE is set, ``irq`` equals the OR of the
+                               enabled status bits, IDLE after a flush, no AXI transaction
+                               outstanding after a flush
+Faults                         Every record matches an expected cause, tile and address, and
+                               every expected fault appears
+Progress                       A handshake on some port within ``stall_limit`` cycles while
+                               quads are still expected, and the whole test within
+                               ``timeout`` cycles
+=============================  ===============================================================
+
+==============================================================================
+5 Tests
+==============================================================================
+
+The scenes run by ``make test-top`` are listed in the following table.
+
+=========================  ================================================================
+Scene                      Purpose
+=========================  ================================================================
+planar_d24s8_4x            Planar draws over the whole target, crossing planes
+occluders_d32fs8_4x        Occluder first, then many hidden triangles
+mesh_d16                   Overlapping meshes at 1x, 2x, 4x and 8x (D16)
+mesh_d24s8                 The same at D24S8
+mesh_d32fs8                The same at D32F S8
+stencil_d24s8_4x           Every stencil operation and function, faces, masks
+stencil_d32fs8_8x          Stencil plane at 8x, bounds on float depth
+stencil_overlay            Stencil-masked overlays with depth writes off
+equal_prepass              Depth prepass then EQUAL passes, with and without discard
+mixed_modes                Early, early-reject and late modes interleaved, conservative
+                           depth in both directions, reverse-Z, early override
+hazard_back_to_back        Shader-depth quad followed back to back by early quads on the
+                           same pixels
+compare_funcs_d16          Every compare function, reverse-Z, bounds, depth test off
+shader_depth               NaN, infinities, -0.0, values outside narrow viewports, counters
+commits_backpressure       Draw-state commits between draws under input backpressure
+queries_fences             Query slots and fences, fence interrupt
+registers                  Access rules, reserved bits and strobes of the register map
+preload_raw                Fills of raw tiles in every format
+cache_eviction             A surface far larger than the depth cache
+surface_commit             Surface commits with resident tiles, a new region
+tile_index_shapes          Non-square surfaces and the tile index
+axi_read_error             SLVERR and DECERR on fills, poisoned quads, fault records
+axi_write_error            Failed write-backs leave the memory image
+fast_clear                 Fast-clear events (not built in this release)
+reset_midtraffic           Reset with traffic in flight, first-cycle transfers
+watchdog_bad_return        Overdue returns and a return of an unused tag
+flush_with_traffic         Flush written while packets arrive
+perf_throughput_4x         Samples per clock, visible draws on cold tiles
+perf_occluded_4x           Samples per clock, occluder-heavy
+perf_latency               Early-test hit latency
+=========================  ================================================================
+
+==============================================================================
+6 Cover Points
+==============================================================================
+
+The testbench counts the events listed in the following table and prints them
+at the end of each test. A scene names the events it must reach with
+``option cover=``, and a count of zero then fails the scene.
+
+=====================  ======================================================  ======================
+Cover point            Event                                                   Required by
+=====================  ======================================================  ======================
+raster_stall           Packet offered and not accepted                         commits_backpressure
+issue_stall            Shader issue held by backpressure                       commits_backpressure
+cbe_stall              Color back end report held by backpressure              commits_backpressure
+issue_pair             Two quads in one issue transfer                         (counted)
+cbe_pair               Two reports in one transfer                             (counted)
+return_lane1_only      Return on lane 1 with lane 0 empty                      hazard_back_to_back
+cbe_poisoned           Report with the poisoned flag                           axi_read_error
+axi_read_reorder       Several IDs with read data ready at once                cache_eviction
+axi_read_interleave    Read data of another ID inside a burst                  cache_eviction
+axi_w_before_aw        Write data accepted before its address                  (counted)
+axi_read_error         Read beat with SLVERR or DECERR                         axi_read_error
+axi_write_error        Write response with SLVERR or DECERR                    axi_write_error
+=====================  ======================================================  ======================
+
+==============================================================================
+7 Measured Figures
+==============================================================================
+
+The figures are measured by ``make test-top`` at 4x MSAA with a 200-cycle
+read latency and no backpressure. Samples per clock are the covered samples of
+the tile packets accepted in the window over the cycles from the first of
+them to the cycle STATUS.IDLE is read back as 1. The hit latency is the
+number of cycles from the acceptance of a packet at the rasterizer port to the
+first cycle ``shd_issue_valid`` is 1 for it, measured after a draw to the
+same tile and an idle block. The results are listed in the following table.
+
+=============================  ==========  ==========  ===============================
+Figure                         Target      Measured    Scene
+=============================  ==========  ==========  ===============================
+Samples per clock              >= 24       1.70        perf_throughput_4x (see below)
+Samples per clock              >= 24       0.46        perf_occluded_4x
+Early-test hit latency         <= 14       24          perf_latency
+=============================  ==========  ==========  ===============================
+
+The perf_throughput_4x figure counts accepted samples, but in the same run the
+early test killed every quad of that D24S8 scene (section 9), so it does not
+yet show the block's throughput.
+
+==============================================================================
+8 Running
+==============================================================================
+
+``make test-top`` builds the testbench into ``$(BUILD_DIR)/tb`` and runs every
+scene, two at a time. Each scene prints ``PASS`` or ``FAIL`` with its reasons,
+and the run ends with ``N passed, N failed`` and a non-zero exit status when
+any scene fails. The make variables are listed in the following table.
+
+==================  ==========================================================
+Variable            Effect
+==================  ==========================================================
+TB_FILTER           Regular expression on scene names
+TB_JOBS             Scenes run at once (2)
+TB_PLUSARGS         Extra simulator plusargs, for example ``+trace``
+TB_RANDOM           Number of random scenes for ``make test-top-random``
+TB_RANDOM_SEED      First seed of the random scenes (1)
+==================  ==========================================================
+
+The scene options that become simulator plusargs are listed in the following
+table.
+
+===================  ========  ===================================================
+Option               Default   Meaning
+===================  ========  ===================================================
+mem_rd_lat           200       Read latency in cycles, address to first beat
+mem_rd_jitter        40        Extra random read latency
+mem_wr_lat           30        Write response latency after the last beat
+mem_wr_jitter        20        Extra random write latency
+mem_ready            70        Percent of cycles with AXI ready or response valid
+mem_interleave       30        Percent chance to switch ID inside a read burst
+shd_ready            80        Percent of cycles with shader issue ready
+shd_lat_min          1         Shortest shader latency
+shd_lat_max          300       Longest shader latency
+cbe_ready            80        Percent of cycles with color back end ready
+rast_gap             20        Percent of cycles with no packet offered
+timeout              scaled    Cycle watchdog, by default scaled to the scene's work
+stall_limit          20000     Cycles with no handshake on any port, while quads
+                               are still expected, before the test fails
+===================  ========  ===================================================
+
+==============================================================================
+9 Results
+==============================================================================
+
+The first ``make test-top`` run against the integrated RTL passed no scene.
+The behaviors that caused the failures are listed in the following table,
+each with the scene that shows it and the section of the Interface
+Specification that it breaks. The last four rows were seen only after the
+D24S8 fault was worked around, with clear values whose upper byte is set, in
+a run outside the project. That run is not part of ``make test-top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Behavior seen
+     - Scene
+     - Specification
+   * - Ports are active at the first rising edge after ``rst_n`` falls
+       (``irq``, ``shd_return_ready`` and ``m_axi_wvalid`` at 1), and the
+       block's own checkers report it too
+     - every scene
+     - 2.1
+   * - Internal reset ends one cycle late. ``shd_return_ready`` and
+       ``apb_pready`` are 0 in the first cycle after the second edge with
+       ``rst_n`` high, so the packet, the APB access and the shader return
+       offered in that cycle wait one cycle
+     - every scene, reset_midtraffic
+     - 2.1, 3.7
+   * - COUNTER 9 (BUSY_CYCLES) counts, where it must read 0
+     - every scene with a flush
+     - 11.6
+   * - A cleared D24S8 tile holds the sample word 0x00FFFF00 for
+       ``clear_depth`` 0x00FFFFFF and ``clear_stencil`` 0, instead of
+       ``{clear_depth[23:0], clear_stencil}`` = 0xFFFFFF00, so LESS draws
+       against a cleared tile are all killed
+     - every D24S8 scene
+     - 9.7
+   * - A failed depth write-back is logged with cause 13 and address 0,
+       instead of cause 4 or 5 with the burst address
+     - axi_write_error
+     - 12.1, 12.3
+   * - A failed fill is logged with address 0, and a DECERR with cause 4
+     - axi_read_error
+     - 12.1, 12.3
+   * - With early, discard and shader-depth draws interleaved, reports stop
+       after 319 of 1,135 quads with 16 quads returned and never reported,
+       and the flush never completes
+     - mixed_modes, queries_fences
+     - 8.3, 13.1
+   * - DEPTH_CLAMPED and DEPTH_NAN skip discarded pixels (799 and 87
+       against 827 and 92)
+     - shader_depth
+     - 6.4
+   * - Fewer watchdog records than overdue quads (90 against at least 96)
+     - watchdog_bad_return
+     - 12.6
+
+The fast_clear scene fails because fast clear is not built in this release.

@@ -1,0 +1,604 @@
+# =============================================================================
+# wz_refmodel.py : Transaction-level reference model of the block
+# =============================================================================
+
+import copy
+
+import numpy as np
+
+import wz_formats as fm
+from wz_scene import SceneError
+from wz_shader import Program
+from wz_zbuffer import ZBuffer
+
+# =============================================================================
+# Register map and event codes
+# =============================================================================
+
+REG_FENCE = 0x018
+REG_FAULT_COUNT = 0x020
+FAULT_BAD_RETURN = 10
+REG_QUERY_STATUS = 0x03C
+REG_CNT_BASE = 0x040
+REG_QUERY_BASE = 0x080
+REG_DRAW_BASE = 0x400
+REG_SURF_BASE = 0x800
+ENTRY_STRIDE = 64
+
+EVT_DRAW_COMMIT = 1
+EVT_SURF_COMMIT = 2
+EVT_QUERY_BEGIN = 3
+EVT_QUERY_END = 4
+EVT_FAST_CLEAR = 5
+EVT_FENCE = 6
+
+RESET_FENCE = 0x5EA5E000
+
+# Counters the model predicts; busy cycles, tile fills and write-backs depend on timing and
+# the cache, and the byte counters are checked against the memory model by the testbench
+COUNTER_NAMES = {3: "issued", 4: "passed", 5: "killed", 6: "clamped", 7: "nan"}
+COUNTERS_UNPREDICTED = (9, 10, 11, 12, 13)
+COUNTERS = ("issued", "passed", "killed", "clamped", "nan")
+
+
+def draw_state_words(state):
+    def face_words(face):
+        return [face.ref | (face.read_mask << 8) | (face.write_mask << 16),
+                face.func | (face.fail_op << 3) | (face.depth_fail_op << 6) | (face.pass_op << 9)]
+
+    word0 = (state.surface | (state.depth_test << 2) | (state.depth_write << 3) | (state.func << 4)
+             | (state.reverse_z << 7) | (state.stencil << 8) | (state.bounds << 9) | (state.cons_depth << 10)
+             | (state.writes_depth << 12) | (state.discards << 13) | (state.writes_storage << 14)
+             | (state.early_override << 15))
+    return ([word0] + face_words(state.front) + face_words(state.back)
+            + [state.bounds_min, state.bounds_max, state.vp_min, state.vp_max])
+
+
+def surface_words(surface):
+    words = []
+    for base in (surface.depth_base, surface.stencil_base, surface.hiz_base, surface.tstate_base):
+        words += [base & 0xFFFFF000, (base >> 32) & 0xFF]
+    samples_log2 = surface.samples.bit_length() - 1
+    words.append(surface.format | (samples_log2 << 2) | (surface.log2_w << 4) | (surface.log2_h << 8)
+                 | (surface.compress << 12))
+    words.append(surface.clear_depth if surface.clear_depth is not None else surface.clear_value())
+    words.append(surface.clear_stencil)
+    words.append(surface.clear_x0 | (surface.clear_y0 << 16))
+    words.append(surface.clear_x1 | (surface.clear_y1 << 16))
+    return words
+
+
+def quad_bits(coverage, quad):
+    """32-bit quad coverage from a [64, 8] tile coverage array."""
+    rows = coverage[4 * quad:4 * quad + 4].reshape(-1)
+    value = 0
+    for bit in np.flatnonzero(rows):
+        value |= 1 << int(bit)
+    return value
+
+
+# =============================================================================
+# Memory image
+# =============================================================================
+
+class MemoryImage:
+    """Byte-addressed sparse memory, stored as 32-byte beats."""
+
+    def __init__(self):
+        self.beats = {}
+
+    def write(self, addr, data):
+        for offset, byte in enumerate(data):
+            a = addr + offset
+            beat = self.beats.setdefault(a >> 5, bytearray(32))
+            beat[a & 31] = byte
+
+    def read(self, addr, length):
+        out = bytearray(length)
+        for offset in range(length):
+            a = addr + offset
+            beat = self.beats.get(a >> 5)
+            if beat is None:
+                raise KeyError(a)
+            out[offset] = beat[a & 31]
+        return out
+
+    def lines(self):
+        for beat in sorted(self.beats):
+            yield "%010x %s" % (beat, bytes(reversed(self.beats[beat])).hex())
+
+
+def hiz_record(low, high, fmt):
+    return (fm.hiz_ceil(high, fmt) << 16) | fm.hiz_floor(low, fmt)
+
+
+def tile_words(depth, stencil, surface):
+    """Raw depth (and stencil plane) bytes of one tile in memory order."""
+    if surface.format == fm.FMT_D16:
+        return depth.astype("<u2").tobytes(), None
+    if surface.format == fm.FMT_D24S8:
+        word = (depth.astype(np.uint64) << 8) | stencil.astype(np.uint64)
+        return word.astype("<u4").tobytes(), None
+    return depth.astype("<u4").tobytes(), stencil.astype(np.uint8).tobytes()
+
+
+# =============================================================================
+# Model
+# =============================================================================
+
+class RefModel:
+    def __init__(self, scene):
+        self.scene = scene
+        self.commands = []
+        self.expect = []
+        self.checkpoints = []
+        self.memory = MemoryImage()
+        self.error_ranges = []
+        self.surfaces = {}
+        self.states = {}
+        self.staging_pending = set()
+        self.zbuffers = {}
+        self.regions = {}
+        self.preloads = []
+        self.fence_value = 0
+        self.fence_seen = False
+        self.queries_active = set()
+        self.query_counts = {}
+        self.queries_done = {}
+        self.packets_sent = False
+        self.segment_quads = 0
+        self.expect_surface = []
+        self.poisoned_tiles = set()
+        self.preload_image = {}
+        self.fault_specs = []
+        self.touched = set()
+        self.changed = set()
+        self.watchdog = 0
+        self.bad_returns = 0
+        self.samples_total = 0
+        self.segment = 0
+        self.counts = dict.fromkeys(COUNTERS, 0)
+
+    # -------------------------------------------------------------------------
+    # Emission
+    # -------------------------------------------------------------------------
+
+    def emit(self, line):
+        self.commands.append(line)
+
+    def apb_write(self, addr, data):
+        self.emit("A %03x %08x" % (addr, data & 0xFFFFFFFF))
+
+    def apb_read(self, addr, expect, mask=0xFFFFFFFF):
+        self.emit("R %03x %08x %08x" % (addr, expect & mask, mask))
+
+    def event(self, code, arg, flag=0):
+        self.emit("E %d %d %08x" % (code, flag, arg))
+
+    def fence_sync(self):
+        self.fence_value = (self.fence_value + 1) & 0xFFFFFFFF
+        self.event(EVT_FENCE, self.fence_value)
+        self.emit("G %08x" % self.fence_value)
+        self.fence_seen = True
+        self.staging_pending.clear()
+
+    def staging(self, key, base, words):
+        if key in self.staging_pending:
+            self.fence_sync()
+        for index, word in enumerate(words):
+            self.apb_write(base + 4 * index, word)
+        self.staging_pending.add(key)
+
+    # -------------------------------------------------------------------------
+    # Tables
+    # -------------------------------------------------------------------------
+
+    def region_init(self, surface):
+        """Memory image of a new surface: every tile cleared, HiZ records at the clear value."""
+        key = surface.depth_base
+        if key in self.regions:
+            return
+        self.regions[key] = copy.deepcopy(surface)
+        tiles = surface.tiles_w * surface.tiles_h
+        self.memory.write(surface.tstate_base, bytes(max(16, (tiles + 3) // 4)))
+        clear = surface.clear_value()
+        record = hiz_record(clear, clear, surface.format)
+        self.memory.write(surface.hiz_base, record.to_bytes(4, "little") * tiles)
+        self.zbuffers[key] = ZBuffer(surface)
+
+    def commit_surface(self, index, surface):
+        old = self.surfaces.get(index)
+        if old is not None and old.depth_base == surface.depth_base:
+            zbuffer = self.zbuffers[surface.depth_base]
+            if zbuffer.cleared.any() and (old.clear_value() != surface.clear_value()
+                                          or old.clear_stencil != surface.clear_stencil):
+                raise SceneError("surface %d changes its clear value while tiles are still cleared" % index)
+        if surface.depth_base in self.regions:
+            first = self.regions[surface.depth_base]
+            for field in ("format", "samples", "log2_w", "log2_h", "stencil_base", "hiz_base", "tstate_base"):
+                if getattr(first, field) != getattr(surface, field):
+                    raise SceneError("surface %d reuses a region with a different %s" % (index, field))
+        self.region_init(surface)
+        self.surfaces[index] = copy.deepcopy(surface)
+
+    def item_surface(self, item):
+        self.staging(("surface", item.index), REG_SURF_BASE + ENTRY_STRIDE * item.index, surface_words(item.entry))
+        self.event(EVT_SURF_COMMIT, item.index)
+        self.commit_surface(item.index, item.entry)
+
+    def item_state(self, item):
+        self.staging(("state", item.index), REG_DRAW_BASE + ENTRY_STRIDE * item.index,
+                     draw_state_words(item.entry))
+        self.event(EVT_DRAW_COMMIT, item.index)
+        self.states[item.index] = copy.deepcopy(item.entry)
+
+    # -------------------------------------------------------------------------
+    # Surface contents
+    # -------------------------------------------------------------------------
+
+    def item_clear(self, item):
+        """Fast clear from the staging entry; the active entry takes the new clear value."""
+        active = self.surfaces[item.index]
+        staged = copy.deepcopy(active)
+        for key, value in item.pairs:
+            if key not in ("clear_depth", "clear_stencil"):
+                raise SceneError("clear takes clear_depth and clear_stencil")
+            setattr(staged, key, int(value, 0))
+        staged.clear_x0, staged.clear_y0, staged.clear_x1, staged.clear_y1 = item.rect
+        self.staging(("surface", item.index), REG_SURF_BASE + ENTRY_STRIDE * item.index, surface_words(staged))
+        self.event(EVT_FAST_CLEAR, item.index)
+
+        # cleared tiles outside the rectangle keep the old value as raw tiles
+        zbuffer = self.zbuffers[active.depth_base]
+        x0, y0, x1, y1 = item.rect
+        inside = np.zeros(zbuffer.cleared.shape, dtype=bool)
+        inside[y0:y1 + 1, x0:x1 + 1] = True
+        if (staged.clear_value(), staged.clear_stencil) != (active.clear_value(), active.clear_stencil):
+            zbuffer.cleared &= inside
+        zbuffer.depth[inside] = staged.clear_value()
+        zbuffer.stencil[inside] = staged.clear_stencil
+        zbuffer.cleared |= inside
+        self.surfaces[item.index] = staged
+
+    def item_preload(self, item):
+        if self.packets_sent:
+            raise SceneError("preload must come before the first draw")
+        surface = self.surfaces[item.index]
+        zbuffer = self.zbuffers[surface.depth_base]
+        rng = np.random.default_rng(self.scene.seed * 7919 + item.index)
+        x0, y0, x1, y1 = item.rect
+        for ty in range(y0, y1 + 1):
+            for tx in range(x0, x1 + 1):
+                shape = (64, surface.samples)
+                if surface.format == fm.FMT_D16:
+                    depth = rng.integers(0, 1 << 16, shape, dtype=np.uint32)
+                elif surface.format == fm.FMT_D24S8:
+                    depth = rng.integers(0, 1 << 24, shape, dtype=np.uint32)
+                else:
+                    depth = rng.integers(0, fm.FLOAT_ONE_BITS + 1, shape, dtype=np.uint32)
+                stencil = rng.integers(0, 256, shape, dtype=np.uint8) if fm.has_stencil(surface.format) else \
+                    np.full(shape, surface.clear_stencil, dtype=np.uint8)
+                zbuffer.depth[ty, tx] = depth
+                zbuffer.stencil[ty, tx] = stencil
+                zbuffer.cleared[ty, tx] = False
+                self.preload_image[(surface.depth_base, tx, ty)] = (depth.copy(), stencil.copy())
+                self.write_raw_tile(surface, tx, ty, depth, stencil)
+        self.preloads.append(item)
+
+    def write_raw_tile(self, surface, tx, ty, depth, stencil):
+        index = fm.tile_index(tx, ty, surface.log2_w, surface.log2_h)
+        data, plane = tile_words(depth, stencil, surface)
+        self.memory.write(surface.depth_base + index * fm.raw_tile_bytes(surface.format, surface.samples), data)
+        if plane is not None:
+            self.memory.write(surface.stencil_base + index * 64 * surface.samples, plane)
+        byte_addr = surface.tstate_base + index // 4
+        old = self.memory.read(byte_addr, 1)[0]
+        shift = 2 * (index % 4)
+        self.memory.write(byte_addr, bytes([(old & ~(3 << shift)) | (fm.TSTATE_RAW << shift)]))
+        record = hiz_record(int(depth.min()), int(depth.max()), surface.format)
+        self.memory.write(surface.hiz_base + 4 * index, record.to_bytes(4, "little"))
+
+    # -------------------------------------------------------------------------
+    # Tile packets
+    # -------------------------------------------------------------------------
+
+    def item_packet(self, item):
+        packet = item.packet
+        state = self.states.get(packet.draw_idx)
+        if state is None:
+            raise SceneError("packet uses draw state %d before its commit" % packet.draw_idx)
+        surface = self.surfaces[state.surface]
+        zbuffer = self.zbuffers[surface.depth_base]
+        samples = surface.samples
+        self.packets_sent = True
+
+        self.samples_total += int(packet.coverage.sum())
+
+        coverage = packet.coverage[:, :samples]
+        off_x, off_y = fm.sample_offsets(samples)
+        zfix = fm.plane_zfix(packet.plane_a, packet.plane_b, packet.plane_c, off_x, off_y)
+        interpolated = fm.zfix_to_format(zfix, surface.format).astype(np.int64)
+        face = state.back if packet.back else state.front
+        mode = state.test_mode()
+        tx, ty = packet.tile_x, packet.tile_y
+        tile_key = (surface.depth_base, tx, ty)
+        poisoned = tile_key in self.poisoned_tiles
+        self.touched.add(tile_key)
+        before = zbuffer.snapshot_tile(tx, ty)
+
+        if poisoned:
+            # a poisoned quad passes every test and writes nothing
+            if mode != fm.MODE_EARLY:
+                raise SceneError("the model covers poisoned tiles in EARLY mode only")
+            issued = coverage.copy()
+            final = issued
+        elif mode == fm.MODE_EARLY:
+            issued = zbuffer.test(tx, ty, coverage, interpolated, state, face, update=True)
+            final = issued
+        else:
+            issued = coverage.copy()
+            safe = state.safe_reject(face) or not fm.has_stencil(surface.format)
+            if mode == fm.MODE_EARLY_REJECT and safe and state.depth_test:
+                # a safe reject looks at the depth test alone
+                func = fm.effective_depth_func(state.func, state.reverse_z)
+                stored = zbuffer.depth[ty, tx].astype(np.int64)
+                issued &= fm.compare(func, interpolated, stored)
+            program = self.scene.programs.get(packet.draw_idx, Program())
+            px = tx * 8 + fm.PIXEL_X
+            py = ty * 8 + fm.PIXEL_Y
+            discard, depth_bits = program.outputs(self.scene.seed, packet.draw_idx, px, py)
+            alive = issued & ~discard[:, None]
+            if state.writes_depth:
+                shader_depth, clamped, is_nan = fm.shader_depth_to_format(
+                    depth_bits, surface.format, state.vp_min, state.vp_max)
+                incoming = np.broadcast_to(shader_depth.astype(np.int64)[:, None], alive.shape)
+                # counted for every pixel with an issued sample, discarded or not
+                pixel_issued = issued.any(axis=1)
+                self.counts["clamped"] += int((clamped & pixel_issued).sum())
+                self.counts["nan"] += int((is_nan & pixel_issued).sum())
+                if mode == fm.MODE_EARLY_REJECT:
+                    self.check_promise(state, incoming, interpolated, alive, packet)
+            else:
+                incoming = interpolated
+            final = zbuffer.test(tx, ty, alive, incoming, state, face, update=True)
+
+        if not zbuffer.same_tile(tx, ty, before):
+            self.changed.add(tile_key)
+        self.counts["killed"] += int(coverage.sum()) - int(issued.sum())
+        line_index = len(self.commands)
+        full_issued = np.zeros((64, 8), dtype=bool)
+        full_final = np.zeros((64, 8), dtype=bool)
+        full_issued[:, :samples] = issued
+        full_final[:, :samples] = final
+        for quad in range(16):
+            issued_bits = quad_bits(full_issued, quad)
+            if not issued_bits:
+                continue
+            final_bits = quad_bits(full_final, quad)
+            self.expect.append("Q %03x %03x %x %x %08x %08x %d 0" % (
+                tx, ty, quad, packet.draw_idx, issued_bits, final_bits, int(poisoned)))
+            self.segment_quads += 1
+            self.expect_surface.append((self.segment, surface.depth_base, tx, ty))
+            self.counts["issued"] += 1
+            passed = bin(final_bits).count("1")
+            self.counts["passed"] += passed
+            for slot in self.queries_active:
+                self.query_counts[slot] += passed
+        self.commands.insert(line_index, "T %03x %03x %x %d %0128x %09x %08x %08x %09x %09x %d" % (
+            packet.tile_x, packet.tile_y, packet.draw_idx, packet.back, packet.coverage_int(),
+            packet.plane_a & ((1 << 36) - 1), packet.plane_b & 0xFFFFFFFF, packet.plane_c & 0xFFFFFFFF,
+            packet.z_min, packet.z_max, self.segment_quads))
+
+    def check_promise(self, state, shader, interpolated, alive, packet):
+        func = fm.effective_depth_func(state.func, state.reverse_z)
+        if func in (fm.CMP["LESS"], fm.CMP["LEQUAL"]):
+            broken = alive & (shader < interpolated)
+        else:
+            broken = alive & (shader > interpolated)
+        if broken.any():
+            raise SceneError("conservative depth promise broken by primitive %d at tile (%d, %d)" % (
+                packet.prim, packet.tile_x, packet.tile_y))
+
+    # -------------------------------------------------------------------------
+    # Events and testbench actions
+    # -------------------------------------------------------------------------
+
+    def item_fence(self, item):
+        self.fence_value = item.value
+        self.fence_seen = True
+        self.event(EVT_FENCE, item.value, item.irq)
+
+    def item_query_begin(self, item):
+        self.event(EVT_QUERY_BEGIN, item.value)
+        self.queries_active.add(item.value)
+        self.query_counts[item.value] = 0
+        self.queries_done.pop(item.value, None)
+
+    def item_query_end(self, item):
+        self.event(EVT_QUERY_END, item.value)
+        self.queries_active.discard(item.value)
+        self.queries_done[item.value] = self.query_counts[item.value]
+
+    def item_flush(self, _item):
+        self.emit("F %d %d" % (len(self.checkpoints), self.segment_quads))
+        # a failed write-back leaves memory as it was, and every failing fill or write-back is logged
+        expected_faults = []
+        for cause, direction, key, low, high in self.fault_specs:
+            if direction == "read" and key in self.touched:
+                expected_faults.append((cause, key, low, high))
+            if direction == "write" and key in self.changed:
+                expected_faults.append((cause, key, low, high))
+                depth, stencil = self.preload_image[key]
+                self.zbuffers[key[0]].depth[key[2], key[1]] = depth
+                self.zbuffers[key[0]].stencil[key[2], key[1]] = stencil
+        self.touched = set()
+        self.changed = set()
+        for cause, key, low, high in expected_faults:
+            self.emit("K %d %03x %03x %010x %010x" % (cause, key[1], key[2], low, high))
+        for _ in range(self.bad_returns):
+            self.emit("K %d fff fff 0 0" % FAULT_BAD_RETURN)
+        if self.watchdog:
+            self.emit("Y")
+        elif expected_faults or self.bad_returns:
+            self.emit("J")
+        else:
+            self.apb_read(REG_FAULT_COUNT, 0)
+        self.bad_returns = 0
+        self.staging_pending.clear()
+        if self.fence_seen:
+            self.apb_read(REG_FENCE, self.fence_value)
+        for index in range(16):
+            if index in COUNTERS_UNPREDICTED:
+                continue
+            name = COUNTER_NAMES.get(index)
+            self.apb_read(REG_CNT_BASE + 4 * index, self.counts[name] if name else 0)
+        self.emit("C")
+        for slot, count in sorted(self.queries_done.items()):
+            self.apb_read(REG_QUERY_BASE + 4 * slot, count)
+        if self.queries_done or self.queries_active:
+            done = sum(1 << s for s in self.queries_done)
+            active = sum(1 << s for s in self.queries_active)
+            self.apb_read(REG_QUERY_STATUS, active | (done << 8), 0xFFFF)
+        regions = []
+        for key, zbuffer in self.zbuffers.items():
+            depth, stencil = zbuffer.snapshot()
+            surface = self.regions[key]
+            regions.append({"surface": surface, "depth": depth, "stencil": stencil,
+                            "clear_depth": self.current_clear(key, surface)[0],
+                            "clear_stencil": self.current_clear(key, surface)[1]})
+        self.checkpoints.append({"segment": self.segment, "regions": regions})
+
+    def current_clear(self, key, fallback):
+        for surface in self.surfaces.values():
+            if surface.depth_base == key:
+                return surface.clear_value(), surface.clear_stencil
+        return fallback.clear_value(), fallback.clear_stencil
+
+    def item_reset(self, item):
+        self.emit("X %d %08x" % (item.delay, RESET_FENCE + self.segment))
+        self.segment += 1
+        self.segment_quads = 0
+        self.expect_surface = []
+        self.poisoned_tiles = set()
+        self.preload_image = {}
+        self.fault_specs = []
+        self.touched = set()
+        self.changed = set()
+        self.expect.append("S")
+        # after reset the memory image is loaded again and the tables are empty
+        self.zbuffers = {}
+        self.regions = {}
+        self.staging_pending.clear()
+        self.queries_active.clear()
+        self.queries_done.clear()
+        self.counts = dict.fromkeys(COUNTERS, 0)
+        self.touched = set()
+        self.changed = set()
+        self.watchdog = 0
+        self.bad_returns = 1
+        self.fence_value = RESET_FENCE + self.segment - 1
+        self.fence_seen = True
+        surfaces, states = self.surfaces, self.states
+        self.surfaces, self.states = {}, {}
+        for surface in self.scene_regions.values():
+            self.region_init(surface)
+        for preload in list(self.preloads):
+            self.replay_preload(preload)
+        for index, surface in sorted(surfaces.items()):
+            self.staging(("surface", index), REG_SURF_BASE + ENTRY_STRIDE * index, surface_words(surface))
+            self.event(EVT_SURF_COMMIT, index)
+            self.commit_surface(index, surface)
+        for index, state in sorted(states.items()):
+            self.staging(("state", index), REG_DRAW_BASE + ENTRY_STRIDE * index, draw_state_words(state))
+            self.event(EVT_DRAW_COMMIT, index)
+            self.states[index] = state
+
+    def item_error(self, item):
+        if self.packets_sent:
+            raise SceneError("error ranges must come before the first draw")
+        surface = self.surfaces[item.index]
+        index = fm.tile_index(item.tile_x, item.tile_y, surface.log2_w, surface.log2_h)
+        if item.obj == "stencil":
+            low = surface.stencil_base + index * 64 * surface.samples
+            high = low + 64 * surface.samples - 1
+        else:
+            size = fm.raw_tile_bytes(surface.format, surface.samples)
+            low = surface.depth_base + index * size
+            high = low + size - 1
+        key = (surface.depth_base, item.tile_x, item.tile_y)
+        if key not in self.preload_image:
+            raise SceneError("an error range needs a preloaded raw tile")
+        self.error_ranges.append((item.response, item.direction, low, high))
+        cause = 4 if item.response == "SLVERR" else 5
+        self.fault_specs.append((cause, item.direction, key, low, high))
+        if item.direction == "read":
+            self.poisoned_tiles.add(key)
+
+    def item_watchdog(self, item):
+        self.watchdog = item.bound
+        self.emit("D %d" % item.bound)
+
+    def item_apb(self, item):
+        words = item.words
+        error = "error" in words
+        pairs = dict(w.split("=", 1) for w in words if "=" in w)
+        addr = int(words[1], 0)
+        if words[0] == "write":
+            self.emit("%s %03x %08x %x" % ("B" if error else "A", addr, int(words[2], 0) & 0xFFFFFFFF,
+                                          int(pairs.get("strb", "0xf"), 0)))
+        elif error:
+            self.emit("V %03x" % addr)
+        else:
+            self.apb_read(addr, int(words[2], 0), int(pairs.get("mask", "0xffffffff"), 0))
+
+    def replay_preload(self, item):
+        packets_sent = self.packets_sent
+        self.packets_sent = False
+        self.preloads.remove(item)
+        self.item_preload(item)
+        self.packets_sent = packets_sent
+
+    # -------------------------------------------------------------------------
+    # Run
+    # -------------------------------------------------------------------------
+
+    def run(self):
+        handlers = {
+            "surface": self.item_surface, "state": self.item_state, "clear": self.item_clear,
+            "preload": self.item_preload, "packet": self.item_packet, "fence": self.item_fence,
+            "query_begin": self.item_query_begin, "query_end": self.item_query_end, "flush": self.item_flush,
+            "reset": self.item_reset, "error": self.item_error, "apb": self.item_apb,
+            "watchdog": self.item_watchdog,
+        }
+        self.scene_regions = {}
+        for item in self.scene.items:
+            if item.kind == "surface":
+                self.scene_regions.setdefault(item.entry.depth_base, item.entry)
+            if item.kind in handlers:
+                handlers[item.kind](item)
+            elif item.kind == "idle":
+                self.emit("I %d" % self.segment_quads)
+            elif item.kind == "bad_return":
+                # with nothing in flight, no tag is outstanding
+                self.emit("I %d" % self.segment_quads)
+                self.emit("U")
+                self.bad_returns += 1
+            elif item.kind == "flush_async":
+                self.emit("H")
+            elif item.kind == "sync":
+                self.fence_sync()
+            elif item.kind == "pause":
+                self.emit("P %d" % item.cycles)
+            elif item.kind == "latency":
+                self.emit("I %d" % self.segment_quads)
+                self.emit("L")
+            elif item.kind == "measure" and item.what == "start":
+                self.emit("M start")
+            elif item.kind == "measure":
+                self.emit("M stop %d" % self.segment_quads)
+            else:
+                raise SceneError("no handler for %s" % item.kind)
+        if not self.checkpoints or self.scene.items[-1].kind != "flush":
+            self.item_flush(None)
+        self.emit("Z %d" % self.segment_quads)
+        return self

@@ -1,0 +1,43 @@
+# =============================================================================
+# top.mk : Top-level testbench build and scene tests
+# =============================================================================
+
+BUILD_DIR     ?= build
+PYTHON        ?= python3
+VERILATOR     ?= verilator
+
+TB_DIR        := $(BUILD_DIR)/tb
+TB_OBJ        := $(TB_DIR)/obj
+TB_SIM        := $(TB_OBJ)/Vwz_tb_top
+TB_SOURCES    := dv/tb/wz_tb_pkg.sv dv/tb/wz_tb_axi_mem.sv dv/tb/wz_tb_apb.sv dv/tb/wz_tb_raster.sv \
+                 dv/tb/wz_tb_shader.sv dv/tb/wz_tb_cbe.sv dv/tb/wz_tb_top.sv
+TB_RTL        := $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null)
+TB_CASES      ?= $(sort $(wildcard dv/tests/cases/*.scn))
+TB_FILTER     ?=
+TB_JOBS       ?= 2
+TB_PLUSARGS   ?=
+TB_RANDOM     ?= 0
+TB_RANDOM_SEED ?= 1
+
+# Random initial state and assertions on; the C++ compile stays at two jobs
+TB_VFLAGS     := --binary --timing --assert --top-module wz_tb_top --timescale 1ns/1ps \
+                 --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
+                 --build-jobs 2 -j 2 -CFLAGS -O1
+
+.PHONY: test-top tb-build test-top-random
+
+tb-build: $(TB_SIM)
+
+$(TB_SIM): $(TB_SOURCES) $(TB_RTL) dv/tb/top.mk
+	@mkdir -p $(TB_OBJ)
+	$(VERILATOR) $(TB_VFLAGS) --Mdir $(TB_OBJ) -f rtl/wz_top.f -f rtl/wz_chk.f $(TB_SOURCES) \
+	  > $(TB_DIR)/build.log 2>&1 || { tail -40 $(TB_DIR)/build.log; exit 1; }
+
+test-top: $(TB_SIM)
+	$(PYTHON) dv/model/wz_top_test.py --sim $(TB_SIM) --build $(TB_DIR) --jobs $(TB_JOBS) \
+	  --filter '$(TB_FILTER)' $(addprefix --plusarg=,$(TB_PLUSARGS)) $(TB_CASES)
+
+# Longer random runs, outside CI
+test-top-random: $(TB_SIM)
+	$(PYTHON) dv/model/wz_top_test.py --sim $(TB_SIM) --build $(TB_DIR) --jobs $(TB_JOBS) \
+	  --random $(TB_RANDOM) --random-seed $(TB_RANDOM_SEED)

@@ -1,0 +1,275 @@
+// =============================================================================
+// wz_tb_cbe.sv : Color back end model checking primitive order
+// =============================================================================
+
+module wz_tb_cbe
+  import wz_pkg::*;
+  import wz_tb_pkg::*;
+(
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     valid,
+    output logic                     ready,
+    input  logic         [LANES-1:0] lane_valid,
+    input  wz_cbe_quad_t [LANES-1:0] quad
+);
+
+  typedef struct {
+    logic [TILE_COORD_W-1:0] tile_x;
+    logic [TILE_COORD_W-1:0] tile_y;
+    logic [QUAD_IDX_W-1:0]   quad_idx;
+    logic [DRAW_IDX_W-1:0]   draw_idx;
+    logic [QUAD_COV_W-1:0]   issued_coverage;
+    logic [QUAD_COV_W-1:0]   final_coverage;
+    bit                      poisoned;
+    bit                      aborted;
+  } expect_t;
+
+  expect_t                     expected           [$];
+  int unsigned                 segment_start      [$];
+  int unsigned                 segment;
+  int unsigned                 next_index;
+  int unsigned                 ready_percent = 80;
+  bit                          force_ready;
+  longint unsigned             received;
+  longint unsigned             mismatches;
+  logic            [TAG_W-1:0] last_tag;
+  bit                          have_last_tag;
+  int unsigned                 cover_pairs;
+  int unsigned                 cover_stalls;
+  int unsigned                 cover_poisoned;
+
+  initial begin
+    void'($value$plusargs("cbe_ready=%d", ready_percent));
+    ready = 1'b0;
+  end
+
+  function automatic void load(input string path);
+    int      fd;
+    string   kind;
+    expect_t e;
+    int      fields;
+    int      poisoned;
+    int      aborted;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      tb_error("cbe", $sformatf("cannot open %s", path));
+      return;
+    end
+    segment_start.push_back(0);
+    while ($fscanf(
+        fd, "%s", kind
+    ) == 1) begin
+      if (kind == "S") begin
+        segment_start.push_back(expected.size());
+        continue;
+      end
+      fields = $fscanf(
+          fd,
+          "%h %h %h %h %h %h %d %d",
+          e.tile_x,
+          e.tile_y,
+          e.quad_idx,
+          e.draw_idx,
+          e.issued_coverage,
+          e.final_coverage,
+          poisoned,
+          aborted
+      );
+      if (kind != "Q" || fields != 8) begin
+        tb_error("cbe", $sformatf("unparsed line in %s", path));
+        break;
+      end
+      e.poisoned = poisoned[0];
+      e.aborted  = aborted[0];
+      expected.push_back(e);
+    end
+    segment_start.push_back(expected.size());
+    $fclose(fd);
+    next_index = 0;
+  endfunction
+
+  // Quads of the current segment reported so far
+  function automatic int unsigned segment_count();
+    return next_index - segment_start[segment];
+  endfunction
+
+  // Quads the commands pushed so far will produce, set by the sequencer
+  int unsigned expected_so_far;
+
+  function automatic int unsigned segment_total();
+    return segment_start[segment+1] - segment_start[segment];
+  endfunction
+
+  function automatic void next_segment();
+    have_last_tag   = 1'b0;
+    expected_so_far = 0;
+    segment++;
+    next_index = segment_start[segment];
+  endfunction
+
+  function automatic string coverage_diff(input expect_t e, input logic [QUAD_COV_W-1:0] expect_cov,
+                                          input logic [QUAD_COV_W-1:0] seen_cov);
+    string text;
+    int    shown;
+    text  = "";
+    shown = 0;
+    for (int bit_index = 0; bit_index < QUAD_COV_W; bit_index++) begin
+      if (expect_cov[bit_index] !== seen_cov[bit_index] && shown < 6) begin
+        logic [31:0] px;
+        logic [31:0] py;
+        quad_pixel(e.tile_x, e.tile_y, e.quad_idx, bit_index / 8, px, py);
+        text = {
+          text,
+          $sformatf(
+              " [pixel (%0d, %0d) sample %0d expected %0d seen %0d]",
+              px,
+              py,
+              bit_index % 8,
+              expect_cov[bit_index],
+              seen_cov[bit_index]
+          )
+        };
+        shown++;
+      end
+    end
+    return text;
+  endfunction
+
+  // An issued quad between the previous report and this one in ring order was skipped
+  function automatic bit older_outstanding(input logic [TAG_W-1:0] tag);
+    int unsigned distance;
+    distance = (int'(tag) - int'(last_tag) + ring_size) % ring_size;
+    foreach (issued[other]) begin
+      int unsigned other_distance;
+      other_distance = (other - int'(last_tag) + ring_size) % ring_size;
+      if (other != int'(tag) && other_distance != 0 && other_distance < distance) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void check(input wz_cbe_quad_t seen);
+    int unsigned key;
+    expect_t     e;
+    issued_t     rec;
+    string       where;
+    key = int'(seen.tag);
+    received++;
+    log_order("C", int'(seen.tag));
+    if (have_last_tag && ((int'(seen.tag) - int'(last_tag) + ring_size) % ring_size) == 0) begin
+      tb_error("cbe", $sformatf("tag %0d repeats the previous report", seen.tag));
+    end
+    if (have_last_tag && issued.exists(key) && older_outstanding(seen.tag)) begin
+      tb_error("cbe", $sformatf("tag %0d reported while an older issued tag is still outstanding", seen.tag));
+    end
+    last_tag = seen.tag;
+    have_last_tag = 1'b1;
+    if (!issued.exists(key)) begin
+      tb_error("cbe", $sformatf("tag %0d reported but not outstanding at the shader port", seen.tag));
+      mismatches++;
+      return;
+    end
+    rec = issued[key];
+    issued.delete(key);
+    if (!rec.returned && !seen.aborted) begin
+      tb_error("cbe", $sformatf("tag %0d reported before its shader return", seen.tag));
+    end
+    if (next_index >= segment_start[segment+1]) begin
+      tb_error("cbe", $sformatf(
+               "tag %0d (tile %0d,%0d quad %0d) reported beyond the %0d expected quads",
+               seen.tag,
+               rec.tile_x,
+               rec.tile_y,
+               rec.quad_idx,
+               segment_total()
+               ));
+      mismatches++;
+      return;
+    end
+    e = expected[next_index];
+    where = $sformatf(
+        "%s quad #%0d (tile %0d,%0d quad %0d draw %0d)",
+        test_name,
+        segment_count(),
+        e.tile_x,
+        e.tile_y,
+        e.quad_idx,
+        e.draw_idx
+    );
+    next_index++;
+    if (rec.tile_x != e.tile_x || rec.tile_y != e.tile_y || rec.quad_idx != e.quad_idx
+        || rec.draw_idx != e.draw_idx) begin
+      tb_error("cbe", $sformatf(
+               "%s: out of order, seen tag %0d for tile %0d,%0d quad %0d draw %0d",
+               where,
+               seen.tag,
+               rec.tile_x,
+               rec.tile_y,
+               rec.quad_idx,
+               rec.draw_idx
+               ));
+      mismatches++;
+      return;
+    end
+    if (rec.coverage != e.issued_coverage) begin
+      tb_error("cbe", $sformatf(
+               "%s: issued coverage expected %08x seen %08x%s",
+               where,
+               e.issued_coverage,
+               rec.coverage,
+               coverage_diff(
+                   e, e.issued_coverage, rec.coverage
+               )
+               ));
+      mismatches++;
+    end
+    if (seen.coverage != e.final_coverage || seen.poisoned != e.poisoned || seen.aborted != e.aborted) begin
+      tb_error("cbe", $sformatf(
+               "%s: final coverage expected %08x p%0d a%0d seen %08x p%0d a%0d%s",
+               where,
+               e.final_coverage,
+               e.poisoned,
+               e.aborted,
+               seen.coverage,
+               seen.poisoned,
+               seen.aborted,
+               coverage_diff(
+                   e, e.final_coverage, seen.coverage
+               )
+               ));
+      mismatches++;
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ready <= 1'b0;
+    end else begin
+      if (valid && !ready) cover_stalls++;
+      if (valid && ready) begin
+        if (lane_valid == 2'b11) cover_pairs++;
+        for (int lane = 0; lane < LANES; lane++)
+        cover_poisoned += int'(lane_valid[lane] && quad[lane].poisoned);
+        if (!lane_valid[0]) tb_error("cbe", "transfer with lane 1 valid and lane 0 idle");
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (lane_valid[lane]) check(quad[lane]);
+        end
+        last_cbe_cycle = cycle;
+      end
+      ready <= force_ready || chance(ready_percent);
+    end
+  end
+
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(
+      {lane_valid, quad}
+  ))
+  else $error("cbe: payload changed while waiting");
+  a_no_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !valid)
+  else $error("cbe: valid asserted in reset");
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(valid))
+  else $error("cbe: unknown valid");
+
+endmodule

@@ -1,0 +1,893 @@
+// =============================================================================
+// wz_tb_top.sv : Top-level testbench and command sequencer
+// =============================================================================
+
+module wz_tb_top
+  import wz_pkg::*;
+  import wz_tb_pkg::*;
+#(
+    parameter int unsigned MSAA_MAX        = MSAA_MAX_DEFAULT,
+    parameter int unsigned QUADS_IN_FLIGHT = QUADS_IN_FLIGHT_DEFAULT,
+    parameter int unsigned DCACHE_KB       = DCACHE_KB_DEFAULT,
+    parameter int unsigned HIZ_ENTRIES     = HIZ_ENTRIES_DEFAULT
+);
+
+  // ===========================================================================
+  // Clock, reset, cycle count
+  // ===========================================================================
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ===========================================================================
+  // Port signals
+  // ===========================================================================
+
+  logic                                 rast_pkt_valid;
+  logic                                 rast_pkt_ready;
+  wz_raster_pkt_t                       rast_pkt;
+  logic                                 shd_issue_valid;
+  logic                                 shd_issue_ready;
+  logic              [       LANES-1:0] shd_issue_lane_valid;
+  wz_shader_issue_t  [       LANES-1:0] shd_issue_quad;
+  logic                                 shd_return_valid;
+  logic                                 shd_return_ready;
+  logic              [       LANES-1:0] shd_return_lane_valid;
+  wz_shader_return_t [       LANES-1:0] shd_return_quad;
+  logic                                 cbe_valid;
+  logic                                 cbe_ready;
+  logic              [       LANES-1:0] cbe_lane_valid;
+  wz_cbe_quad_t      [       LANES-1:0] cbe_quad;
+  logic              [    AXI_ID_W-1:0] m_axi_awid;
+  logic              [      ADDR_W-1:0] m_axi_awaddr;
+  logic              [   AXI_LEN_W-1:0] m_axi_awlen;
+  logic              [             2:0] m_axi_awsize;
+  logic              [             1:0] m_axi_awburst;
+  logic                                 m_axi_awlock;
+  logic              [             3:0] m_axi_awcache;
+  logic              [             2:0] m_axi_awprot;
+  logic              [             3:0] m_axi_awqos;
+  logic                                 m_axi_awvalid;
+  logic                                 m_axi_awready;
+  logic              [  AXI_DATA_W-1:0] m_axi_wdata;
+  logic              [  AXI_STRB_W-1:0] m_axi_wstrb;
+  logic                                 m_axi_wlast;
+  logic                                 m_axi_wvalid;
+  logic                                 m_axi_wready;
+  logic              [    AXI_ID_W-1:0] m_axi_bid;
+  logic              [             1:0] m_axi_bresp;
+  logic                                 m_axi_bvalid;
+  logic                                 m_axi_bready;
+  logic              [    AXI_ID_W-1:0] m_axi_arid;
+  logic              [      ADDR_W-1:0] m_axi_araddr;
+  logic              [   AXI_LEN_W-1:0] m_axi_arlen;
+  logic              [             2:0] m_axi_arsize;
+  logic              [             1:0] m_axi_arburst;
+  logic                                 m_axi_arlock;
+  logic              [             3:0] m_axi_arcache;
+  logic              [             2:0] m_axi_arprot;
+  logic              [             3:0] m_axi_arqos;
+  logic                                 m_axi_arvalid;
+  logic                                 m_axi_arready;
+  logic              [    AXI_ID_W-1:0] m_axi_rid;
+  logic              [  AXI_DATA_W-1:0] m_axi_rdata;
+  logic              [             1:0] m_axi_rresp;
+  logic                                 m_axi_rlast;
+  logic                                 m_axi_rvalid;
+  logic                                 m_axi_rready;
+  logic                                 apb_psel;
+  logic                                 apb_penable;
+  logic                                 apb_pwrite;
+  logic              [  APB_ADDR_W-1:0] apb_paddr;
+  logic              [  APB_DATA_W-1:0] apb_pwdata;
+  logic              [APB_DATA_W/8-1:0] apb_pstrb;
+  logic              [             2:0] apb_pprot;
+  logic              [  APB_DATA_W-1:0] apb_prdata;
+  logic                                 apb_pready;
+  logic                                 apb_pslverr;
+  logic                                 irq;
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+
+  wz_top #(
+      .MSAA_MAX       (MSAA_MAX),
+      .QUADS_IN_FLIGHT(QUADS_IN_FLIGHT),
+      .DCACHE_KB      (DCACHE_KB),
+      .HIZ_ENTRIES    (HIZ_ENTRIES)
+  ) u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .rast_pkt_valid       (rast_pkt_valid),
+      .rast_pkt_ready       (rast_pkt_ready),
+      .rast_pkt             (rast_pkt),
+      .shd_issue_valid      (shd_issue_valid),
+      .shd_issue_ready      (shd_issue_ready),
+      .shd_issue_lane_valid (shd_issue_lane_valid),
+      .shd_issue_quad       (shd_issue_quad),
+      .shd_return_valid     (shd_return_valid),
+      .shd_return_ready     (shd_return_ready),
+      .shd_return_lane_valid(shd_return_lane_valid),
+      .shd_return_quad      (shd_return_quad),
+      .cbe_valid            (cbe_valid),
+      .cbe_ready            (cbe_ready),
+      .cbe_lane_valid       (cbe_lane_valid),
+      .cbe_quad             (cbe_quad),
+      .m_axi_awid           (m_axi_awid),
+      .m_axi_awaddr         (m_axi_awaddr),
+      .m_axi_awlen          (m_axi_awlen),
+      .m_axi_awsize         (m_axi_awsize),
+      .m_axi_awburst        (m_axi_awburst),
+      .m_axi_awlock         (m_axi_awlock),
+      .m_axi_awcache        (m_axi_awcache),
+      .m_axi_awprot         (m_axi_awprot),
+      .m_axi_awqos          (m_axi_awqos),
+      .m_axi_awvalid        (m_axi_awvalid),
+      .m_axi_awready        (m_axi_awready),
+      .m_axi_wdata          (m_axi_wdata),
+      .m_axi_wstrb          (m_axi_wstrb),
+      .m_axi_wlast          (m_axi_wlast),
+      .m_axi_wvalid         (m_axi_wvalid),
+      .m_axi_wready         (m_axi_wready),
+      .m_axi_bid            (m_axi_bid),
+      .m_axi_bresp          (m_axi_bresp),
+      .m_axi_bvalid         (m_axi_bvalid),
+      .m_axi_bready         (m_axi_bready),
+      .m_axi_arid           (m_axi_arid),
+      .m_axi_araddr         (m_axi_araddr),
+      .m_axi_arlen          (m_axi_arlen),
+      .m_axi_arsize         (m_axi_arsize),
+      .m_axi_arburst        (m_axi_arburst),
+      .m_axi_arlock         (m_axi_arlock),
+      .m_axi_arcache        (m_axi_arcache),
+      .m_axi_arprot         (m_axi_arprot),
+      .m_axi_arqos          (m_axi_arqos),
+      .m_axi_arvalid        (m_axi_arvalid),
+      .m_axi_arready        (m_axi_arready),
+      .m_axi_rid            (m_axi_rid),
+      .m_axi_rdata          (m_axi_rdata),
+      .m_axi_rresp          (m_axi_rresp),
+      .m_axi_rlast          (m_axi_rlast),
+      .m_axi_rvalid         (m_axi_rvalid),
+      .m_axi_rready         (m_axi_rready),
+      .apb_psel             (apb_psel),
+      .apb_penable          (apb_penable),
+      .apb_pwrite           (apb_pwrite),
+      .apb_paddr            (apb_paddr),
+      .apb_pwdata           (apb_pwdata),
+      .apb_pstrb            (apb_pstrb),
+      .apb_pprot            (apb_pprot),
+      .apb_prdata           (apb_prdata),
+      .apb_pready           (apb_pready),
+      .apb_pslverr          (apb_pslverr),
+      .irq                  (irq)
+  );
+
+  // ===========================================================================
+  // Bus-functional models
+  // ===========================================================================
+
+  wz_tb_raster u_raster (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(rast_pkt_valid),
+      .ready(rast_pkt_ready),
+      .pkt  (rast_pkt)
+  );
+
+  wz_tb_shader u_shader (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .issue_valid      (shd_issue_valid),
+      .issue_ready      (shd_issue_ready),
+      .issue_lane_valid (shd_issue_lane_valid),
+      .issue_quad       (shd_issue_quad),
+      .return_valid     (shd_return_valid),
+      .return_ready     (shd_return_ready),
+      .return_lane_valid(shd_return_lane_valid),
+      .return_quad      (shd_return_quad)
+  );
+
+  wz_tb_cbe u_cbe (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .valid     (cbe_valid),
+      .ready     (cbe_ready),
+      .lane_valid(cbe_lane_valid),
+      .quad      (cbe_quad)
+  );
+
+  wz_tb_axi_mem u_mem (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .awid   (m_axi_awid),
+      .awaddr (m_axi_awaddr),
+      .awlen  (m_axi_awlen),
+      .awsize (m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .awlock (m_axi_awlock),
+      .awcache(m_axi_awcache),
+      .awprot (m_axi_awprot),
+      .awqos  (m_axi_awqos),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .wdata  (m_axi_wdata),
+      .wstrb  (m_axi_wstrb),
+      .wlast  (m_axi_wlast),
+      .wvalid (m_axi_wvalid),
+      .wready (m_axi_wready),
+      .bid    (m_axi_bid),
+      .bresp  (m_axi_bresp),
+      .bvalid (m_axi_bvalid),
+      .bready (m_axi_bready),
+      .arid   (m_axi_arid),
+      .araddr (m_axi_araddr),
+      .arlen  (m_axi_arlen),
+      .arsize (m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arlock (m_axi_arlock),
+      .arcache(m_axi_arcache),
+      .arprot (m_axi_arprot),
+      .arqos  (m_axi_arqos),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .rid    (m_axi_rid),
+      .rdata  (m_axi_rdata),
+      .rresp  (m_axi_rresp),
+      .rlast  (m_axi_rlast),
+      .rvalid (m_axi_rvalid),
+      .rready (m_axi_rready)
+  );
+
+  wz_tb_apb u_apb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (apb_psel),
+      .penable(apb_penable),
+      .pwrite (apb_pwrite),
+      .paddr  (apb_paddr),
+      .pwdata (apb_pwdata),
+      .pstrb  (apb_pstrb),
+      .pprot  (apb_pprot),
+      .prdata (apb_prdata),
+      .pready (apb_pready),
+      .pslverr(apb_pslverr)
+  );
+
+  // ===========================================================================
+  // Port rules not owned by one model
+  // ===========================================================================
+
+  // Internal reset ends at the second edge that samples rst_n high
+  logic rst_seen_1;
+  logic rst_seen_2;
+  logic reset_window;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rst_seen_1 <= 1'b0;
+      rst_seen_2 <= 1'b0;
+    end else begin
+      rst_seen_1 <= 1'b1;
+      rst_seen_2 <= rst_seen_1;
+    end
+  end
+
+  assign reset_window = !(rst_n && rst_seen_1 && rst_seen_2);
+
+  // Transfers in the first cycle after internal reset, and the interrupt, sampled at the clock edge
+  logic first_cycle_done;
+  logic first_raster_accepted;
+  logic first_return_accepted;
+  logic irq_sampled;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_cycle_done      <= 1'b0;
+      first_raster_accepted <= 1'b0;
+      first_return_accepted <= 1'b0;
+    end else if (!reset_window && !first_cycle_done) begin
+      first_cycle_done      <= 1'b1;
+      first_raster_accepted <= rast_pkt_valid && rast_pkt_ready;
+      first_return_accepted <= shd_return_valid && shd_return_ready;
+    end
+  end
+
+  always @(posedge clk) irq_sampled <= irq;
+
+  // Port trace for the first cycles of a run (+trace_ports=N)
+  int unsigned trace_ports;
+
+  always @(posedge clk) begin
+    if (cycle < longint'(trace_ports)) begin
+      $display(
+          "[%0d] ports: rst_n %b window %b rast %b/%b ret %b/%b issue %b/%b cbe %b/%b apb %b/%b ar %b/%b aw %b/%b w %b/%b irq %b",
+          cycle, rst_n, reset_window, rast_pkt_valid, rast_pkt_ready, shd_return_valid, shd_return_ready,
+          shd_issue_valid, shd_issue_ready, cbe_valid, cbe_ready, apb_psel, apb_pready, m_axi_arvalid,
+          m_axi_arready, m_axi_awvalid, m_axi_awready, m_axi_wvalid, m_axi_wready, irq);
+    end
+  end
+
+  a_reset_quiet :
+  assert property (@(posedge clk) reset_window |->
+                                   !rast_pkt_ready && !shd_return_ready && !m_axi_bready && !m_axi_rready
+                                   && !apb_pready && !shd_issue_valid && !cbe_valid && !m_axi_awvalid
+                                   && !m_axi_wvalid && !m_axi_arvalid && !irq)
+  else $error("tb: a port accepts or offers a transfer, or irq is set, during reset");
+  a_always_ready :
+  assert property (@(posedge clk) !reset_window |-> shd_return_ready && apb_pready)
+  else $error("tb: shader return or APB not ready outside reset");
+
+  a_rast_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) rast_pkt_valid && !rast_pkt_ready |=> $stable(
+      rast_pkt
+  ))
+  else $error("tb: raster payload changed while waiting");
+  a_irq_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(irq))
+  else $error("tb: unknown irq");
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {rast_pkt_ready, shd_issue_valid, shd_return_ready, cbe_valid}
+  ))
+  else $error("tb: unknown handshake output");
+
+  // ===========================================================================
+  // Command sequencer
+  // ===========================================================================
+
+  longint unsigned timeout_cycles = 2_000_000;
+  int unsigned     poll_gap = 4;
+  bit              trace;
+  int unsigned     reset_hold = 6;
+  string           cmd_path;
+  string           mem_path;
+
+  function automatic logic [31:0] build_word();
+    return {12'd0, 4'($clog2(HIZ_ENTRIES)), 8'(DCACHE_KB), 4'($clog2(QUADS_IN_FLIGHT)), 4'($clog2(MSAA_MAX))};
+  endfunction
+
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic wait_raster_empty();
+    while (!u_raster.empty()) @(posedge clk);
+  endtask
+
+  task automatic poll(input logic [APB_ADDR_W-1:0] addr, input logic [31:0] mask, input logic [31:0] value,
+                      output longint unsigned seen_cycle);
+    logic            [31:0] data;
+    longint unsigned        start;
+    start = cycle;
+    forever begin
+      u_apb.read(addr, data);
+      if ((data & mask) == value) break;
+      if (cycle - start > 4 * longint'(stall_limit)) begin
+        tb_error("tb", $sformatf(
+                 "register %03x still reads %08x after %0d cycles, waiting for %08x under mask %08x",
+                 addr,
+                 data,
+                 cycle - start,
+                 value,
+                 mask
+                 ));
+        break;
+      end
+      wait_cycles(poll_gap);
+    end
+    seen_cycle = cycle;
+  endtask
+
+  // Gives up when no report arrives for half the stall limit, so that the flush and dump still run
+  task automatic wait_reported(input int unsigned count, input string what);
+    longint unsigned last_count;
+    longint unsigned last_change;
+    last_count  = u_cbe.segment_count();
+    last_change = cycle;
+    while (u_cbe.segment_count() < count && cycle - last_change < longint'(stall_limit / 2)) begin
+      @(posedge clk);
+      if (u_cbe.segment_count() != last_count) begin
+        last_count  = u_cbe.segment_count();
+        last_change = cycle;
+      end
+    end
+    if (u_cbe.segment_count() != count) begin
+      tb_error("tb", $sformatf("%s: %0d quads reported, expected %0d", what, u_cbe.segment_count(), count));
+    end
+  endtask
+
+  task automatic report_probe();
+    if (probe_armed && u_shader.probe_done) begin
+      $display("MEASURE latency %0d cycles", u_shader.probe_latency);
+      probe_armed = 1'b0;
+      u_shader.force_ready = 1'b0;
+    end else if (probe_armed && probe_accepted) begin
+      tb_error("tb", "latency probe accepted but no quad reached the shader port");
+      probe_armed = 1'b0;
+    end
+  endtask
+
+  task automatic do_idle(input int unsigned count);
+    longint unsigned seen;
+    wait_raster_empty();
+    wait_reported(count, "idle");
+    poll(REG_STATUS, 32'h1, 32'h1, seen);
+    report_probe();
+  endtask
+
+  // The interrupt is the OR of the enabled status bits
+  task automatic check_irq();
+    logic [31:0] status;
+    logic [31:0] enable;
+    u_apb.read(REG_IRQ_STATUS, status);
+    u_apb.read(REG_IRQ_ENABLE, enable);
+    if (irq_sampled !== |(status & enable)) begin
+      tb_error("tb", $sformatf("irq %0d with IRQ_STATUS %08x and IRQ_ENABLE %08x", irq_sampled, status, enable
+               ));
+    end
+  endtask
+
+  task automatic do_flush(input int unsigned index, input int unsigned count);
+    longint unsigned        seen;
+    logic            [31:0] data;
+    wait_raster_empty();
+    u_apb.write(REG_CTRL, 32'h1);
+    poll(REG_CTRL, 32'h1, 32'h0, seen);
+    wait_reported(count, $sformatf("flush %0d", index));
+    u_apb.check(REG_IRQ_STATUS, 32'h4, 32'h4);
+    check_irq();
+    u_apb.write(REG_IRQ_STATUS, 32'h4);
+    u_apb.check(REG_IRQ_STATUS, 32'h0, 32'h4);
+    if (!u_mem.idle()) tb_error("tb", $sformatf("flush %0d done with AXI transactions outstanding", index));
+    u_mem.dump($sformatf("%s/dump_%0d.txt", test_dir, index));
+    report_probe();
+    u_apb.read(REG_STATUS, data);
+    if (!data[0]) tb_error("tb", $sformatf("flush %0d: STATUS.IDLE clear after the flush", index));
+  endtask
+
+  typedef struct {
+    int unsigned             cause;
+    logic [TILE_COORD_W-1:0] tile_x;
+    logic [TILE_COORD_W-1:0] tile_y;
+    logic [ADDR_W-1:0]       low;
+    logic [ADDR_W-1:0]       high;
+    bit                      matched;
+  } fault_expect_t;
+
+  fault_expect_t fault_expect[$];
+
+  // Every logged record must match an expected fault, and every expected fault must appear
+  task automatic check_faults();
+    logic [31:0] count;
+    logic [31:0] info;
+    logic [31:0] tile;
+    logic [31:0] addr_lo;
+    logic [31:0] addr_hi;
+    u_apb.read(REG_FAULT_COUNT, count);
+    if (count == 0) tb_error("tb", "an expected fault record was not logged");
+    for (int i = 0; i < int'(count); i++) begin
+      logic [ADDR_W-1:0] addr;
+      bit                found;
+      u_apb.read(REG_FAULT_INFO, info);
+      u_apb.read(REG_FAULT_TILE, tile);
+      u_apb.read(REG_FAULT_ADDR_LO, addr_lo);
+      u_apb.read(REG_FAULT_ADDR_HI, addr_hi);
+      u_apb.write(REG_FAULT_POP, 32'h1);
+      addr  = {addr_hi[7:0], addr_lo};
+      found = 1'b0;
+      foreach (fault_expect[k]) begin
+        if (info[3:0] == fault_expect[k].cause[3:0] && (fault_expect[k].tile_x == '1
+            || (tile[11:0] == fault_expect[k].tile_x && tile[27:16] == fault_expect[k].tile_y
+                && addr >= fault_expect[k].low && addr <= fault_expect[k].high))) begin
+          fault_expect[k].matched = 1'b1;
+          found = 1'b1;
+        end
+      end
+      if (!info[31] || !found) begin
+        tb_error("tb", $sformatf(
+                 "unexpected fault record: info %08x tile %08x address %010x", info, tile, addr));
+      end
+    end
+    foreach (fault_expect[k]) begin
+      if (!fault_expect[k].matched) begin
+        tb_error("tb", $sformatf(
+                 "no fault record with cause %0d for tile %0d,%0d",
+                 fault_expect[k].cause,
+                 fault_expect[k].tile_x,
+                 fault_expect[k].tile_y
+                 ));
+      end
+    end
+    fault_expect.delete();
+    u_apb.check(REG_IRQ_STATUS, 32'h1, 32'h1);
+    u_apb.write(REG_IRQ_STATUS, 32'h21);
+    u_apb.write(REG_FAULT_OVERFLOW, 32'h0);
+    u_apb.check(REG_FAULT_COUNT, 32'h0, 32'h1F);
+    u_apb.check(REG_STATUS, 32'h0, 32'h8);
+  endtask
+
+  // Overdue quads each leave one record, in the FIFO or counted as dropped
+  task automatic check_watchdog();
+    logic [31:0] count;
+    logic [31:0] dropped;
+    logic [31:0] info;
+    u_apb.read(REG_FAULT_COUNT, count);
+    u_apb.read(REG_FAULT_OVERFLOW, dropped);
+    if (count + dropped < u_shader.overdue_min || count + dropped > u_shader.overdue_max) begin
+      tb_error("tb", $sformatf(
+               "%0d watchdog records (%0d dropped), expected %0d to %0d",
+               count + dropped,
+               dropped,
+               u_shader.overdue_min,
+               u_shader.overdue_max
+               ));
+    end
+    for (int i = 0; i < int'(count); i++) begin
+      u_apb.read(REG_FAULT_INFO, info);
+      if (info[3:0] != FAULT_WATCHDOG || !info[31]) begin
+        tb_error("tb", $sformatf("fault record %08x is not a watchdog record", info));
+      end
+      u_apb.write(REG_FAULT_POP, 32'h1);
+    end
+    if (u_shader.overdue_min != 0) u_apb.check(REG_IRQ_STATUS, 32'h10, 32'h10);
+    u_apb.write(REG_IRQ_STATUS, 32'h31);
+    u_apb.write(REG_FAULT_OVERFLOW, 32'h0);
+    u_shader.overdue_min = 0;
+    u_shader.overdue_max = 0;
+  endtask
+
+  task automatic do_measure_stop(input int unsigned count);
+    longint unsigned seen;
+    longint unsigned span;
+    wait_raster_empty();
+    wait_reported(count, "measure");
+    poll(REG_STATUS, 32'h1, 32'h1, seen);
+    measuring = 1'b0;
+    if (!measure_started) begin
+      tb_error("tb", "measure window saw no tile packet");
+      return;
+    end
+    span = seen - measure_first_accept + 1;
+    $display("MEASURE samples %0d cycles %0d samples_per_clock %0.2f (last color output at +%0d)",
+             measure_samples, span, real'(measure_samples) / real'(span),
+             (last_cbe_cycle > measure_first_accept) ? last_cbe_cycle - measure_first_accept : 0);
+  endtask
+
+  // Reset in mid-traffic, then a transfer on the raster, shader return and APB ports in the first
+  // cycle after internal reset; the return names no outstanding tag, so it is logged as a bad return
+  task automatic do_reset(input int unsigned delay, input logic [31:0] fence_value);
+    wz_raster_pkt_t  fence;
+    longint unsigned accepted_before;
+    wait_cycles(delay);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    @(posedge clk);
+    u_raster.flush();
+    issued.delete();
+    u_cbe.next_segment();
+    log_order("S", 0);
+    u_mem.load(mem_path);
+    fence = '0;
+    fence.is_event = 1'b1;
+    fence.event_pkt.code = EVT_FENCE;
+    fence.event_pkt.arg = fence_value;
+    u_raster.push(fence);
+    u_raster.hold_in_reset = 1'b1;
+    u_shader.force_ready = 1'b1;
+    u_cbe.force_ready = 1'b1;
+    wait_cycles(reset_hold);
+    accepted_before = u_raster.accepted;
+    rst_n <= 1'b1;
+    u_shader.push_bad_return();
+    wait_cycles(1);
+
+    // the APB setup phase, the held packet and the return all meet the first cycle after internal reset
+    u_apb.check(REG_ID, BLOCK_ID, 32'hFFFF_FFFF);
+    wait_cycles(2);
+    if (!first_raster_accepted) begin
+      tb_error("tb", "packet offered in the first cycle after reset was not accepted in that cycle");
+    end
+    if (!first_return_accepted) begin
+      tb_error("tb", "shader return offered in the first cycle after reset was not accepted in that cycle");
+    end
+    if (u_raster.accepted == accepted_before) tb_error("tb", "packet offered during reset still waits");
+    u_raster.hold_in_reset = 1'b0;
+    u_shader.force_ready = 1'b0;
+    u_cbe.force_ready = 1'b0;
+  endtask
+
+  function automatic wz_raster_pkt_t tile_packet(input string line, output int unsigned expected_quads);
+    wz_raster_pkt_t                  packet;
+    logic           [          11:0] tile_x;
+    logic           [          11:0] tile_y;
+    logic           [           3:0] draw_idx;
+    int                              back;
+    logic           [TILE_COV_W-1:0] coverage;
+    logic           [          35:0] plane_a;
+    logic           [          31:0] plane_b;
+    logic           [          31:0] plane_c;
+    logic           [          32:0] z_min;
+    logic           [          32:0] z_max;
+    string                           kind;
+    if ($sscanf(
+            line,
+            "%s %h %h %h %d %h %h %h %h %h %h %d",
+            kind,
+            tile_x,
+            tile_y,
+            draw_idx,
+            back,
+            coverage,
+            plane_a,
+            plane_b,
+            plane_c,
+            z_min,
+            z_max,
+            expected_quads
+        ) != 12) begin
+      tb_error("tb", $sformatf("unparsed packet line: %s", line));
+    end
+    packet                   = '0;
+    packet.tile.tile_x       = tile_x;
+    packet.tile.tile_y       = tile_y;
+    packet.tile.draw_idx     = draw_idx;
+    packet.tile.back_facing  = back[0];
+    packet.tile.coverage     = coverage;
+    packet.tile.plane_a      = plane_a;
+    packet.tile.plane_b      = plane_b;
+    packet.tile.plane_c      = plane_c;
+    packet.tile.z_vertex_min = z_min;
+    packet.tile.z_vertex_max = z_max;
+    return packet;
+  endfunction
+
+  task automatic run_commands();
+    int           fd;
+    string        line;
+    string        kind;
+    logic  [31:0] a;
+    logic  [31:0] b;
+    logic  [31:0] c;
+    bit           next_probe;
+    fd = $fopen(cmd_path, "r");
+    if (fd == 0) begin
+      tb_error("tb", $sformatf("cannot open %s", cmd_path));
+      return;
+    end
+    next_probe = 1'b0;
+    while ($fgets(
+        line, fd
+    ) > 0) begin
+      if (line.len() < 1) continue;
+      kind = line.substr(0, 0);
+      if (trace) tb_note("cmd", line.substr(0, line.len() - 2));
+      case (kind)
+        "A", "B": begin
+          c = 32'hF;
+          void'($sscanf(line.substr(2, line.len() - 1), "%h %h %h", a, b, c));
+          u_apb.write(APB_ADDR_W'(a), b, kind == "B", c[3:0]);
+        end
+        "V": begin
+          void'($sscanf(line, "V %h", a));
+          wait_raster_empty();
+          u_apb.check(APB_ADDR_W'(a), 32'h0, 32'hFFFF_FFFF, 1'b1);
+        end
+        "C": begin
+          u_apb.check(REG_CNT_BASE + 12'(4 * CNT_BYTES_READ), 32'(u_mem.bytes_read), 32'hFFFF_FFFF);
+          u_apb.check(REG_CNT_BASE + 12'(4 * CNT_BYTES_WRITTEN), 32'(u_mem.bytes_written), 32'hFFFF_FFFF);
+        end
+        "R": begin
+          void'($sscanf(line, "R %h %h %h", a, b, c));
+          wait_raster_empty();
+          u_apb.check(APB_ADDR_W'(a), b, c);
+        end
+        "T": begin
+          int unsigned expected_quads;
+          u_raster.push(tile_packet(line, expected_quads), next_probe);
+          u_cbe.expected_so_far = expected_quads;
+          next_probe = 1'b0;
+        end
+        "E": begin
+          wz_raster_pkt_t packet;
+          void'($sscanf(line, "E %d %d %h", a, b, c));
+          packet                = '0;
+          packet.is_event       = 1'b1;
+          packet.event_pkt.code = wz_event_e'(a[2:0]);
+          packet.event_pkt.flag = b[0];
+          packet.event_pkt.arg  = c;
+          u_raster.push(packet);
+        end
+        "G": begin
+          longint unsigned seen;
+          void'($sscanf(line, "G %h", a));
+          wait_raster_empty();
+          poll(REG_FENCE, 32'hFFFF_FFFF, a, seen);
+        end
+        "P": begin
+          void'($sscanf(line, "P %d", a));
+          u_raster.push_gap(a);
+        end
+        "I": begin
+          void'($sscanf(line, "I %d", a));
+          do_idle(a);
+        end
+        "F": begin
+          void'($sscanf(line, "F %d %d", a, b));
+          do_flush(a, b);
+        end
+        "L": begin
+          probe_armed = 1'b1;
+          probe_accepted = 1'b0;
+          u_shader.probe_done = 1'b0;
+          u_shader.force_ready = 1'b1;
+          next_probe = 1'b1;
+        end
+        "M": begin
+          if (line.substr(2, 6) == "start") begin
+            measuring = 1'b1;
+            measure_started = 1'b0;
+            measure_samples = 0;
+          end else begin
+            void'($sscanf(line, "M stop %d", a));
+            do_measure_stop(a);
+          end
+        end
+        "X": begin
+          void'($sscanf(line, "X %d %h", a, b));
+          do_reset(a, b);
+        end
+        "Z": begin
+          void'($sscanf(line, "Z %d", a));
+          wait_reported(a, "end");
+          break;
+        end
+        "K": begin
+          fault_expect_t expect_fault;
+          logic [39:0] low;
+          logic [39:0] high;
+          void'($sscanf(line, "K %d %h %h %h %h", a, b, c, low, high));
+          expect_fault = '{
+              cause: a,
+              tile_x: b[11:0],
+              tile_y: c[11:0],
+              low: low,
+              high: high,
+              matched: 1'b0
+          };
+          fault_expect.push_back(expect_fault);
+        end
+        "J": check_faults();
+        "D": begin
+          void'($sscanf(line, "D %d", a));
+          u_apb.write(REG_WATCHDOG, a);
+          u_shader.watchdog_bound = a;
+        end
+        "Y": check_watchdog();
+        "U": begin
+          wait_raster_empty();
+          u_shader.push_bad_return();
+        end
+        "H": begin
+          u_apb.write(REG_CTRL, 32'h1);
+        end
+        "#": ;
+        default: tb_error("tb", $sformatf("unknown command: %s", line));
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  // ===========================================================================
+  // Test
+  // ===========================================================================
+
+  initial begin
+    void'($value$plusargs("test_dir=%s", test_dir));
+    void'($value$plusargs("test_name=%s", test_name));
+    void'($value$plusargs("timeout=%d", timeout_cycles));
+    void'($value$plusargs("stall_limit=%d", stall_limit));
+    trace = $test$plusargs("trace");
+    void'($value$plusargs("trace_ports=%d", trace_ports));
+    void'($value$plusargs("seed=%d", scene_seed));
+    quads_in_flight = QUADS_IN_FLIGHT;
+    ring_size = 2 * QUADS_IN_FLIGHT;
+    cmd_path = {test_dir, "/cmd.txt"};
+    mem_path = {test_dir, "/mem_init.txt"};
+    load_programs({test_dir, "/programs.txt"});
+    order_log = $fopen({test_dir, "/order.txt"}, "w");
+    u_cbe.load({test_dir, "/expect.txt"});
+    u_mem.load(mem_path);
+    u_mem.load_errors({test_dir, "/errors.txt"});
+    // a falling edge before the first clock applies every asynchronous reset
+    #0.2 rst_n = 1'b0;
+    wait_cycles(reset_hold);
+    rst_n <= 1'b1;
+    wait_cycles(3);
+    u_apb.check(REG_ID, BLOCK_ID, 32'hFFFF_FFFF);
+    u_apb.check(REG_BUILD, build_word(), 32'h000F_FFFF);
+    run_commands();
+    if (issued.size() != 0) begin
+      tb_error("tb", $sformatf("%0d quads issued to the shader were never reported", issued.size()));
+    end
+    $display(
+        "STATS cycles %0d packets %0d quads_issued %0d quads_reported %0d axi_read_bursts %0d axi_write_bursts %0d",
+        cycle, u_raster.accepted, u_shader.quads_issued, u_cbe.received, u_mem.read_bursts,
+        u_mem.write_bursts);
+    $display(
+        "COVER raster_stall %0d issue_pair %0d issue_stall %0d return_lane1_only %0d cbe_pair %0d cbe_stall %0d",
+        u_raster.stall_cycles, u_shader.cover_issue_pairs, u_shader.cover_issue_stalls,
+        u_shader.cover_return_lane1, u_cbe.cover_pairs, u_cbe.cover_stalls);
+    $display(
+        "COVER cbe_poisoned %0d axi_read_reorder %0d axi_read_interleave %0d axi_w_before_aw %0d axi_read_error %0d axi_write_error %0d",
+        u_cbe.cover_poisoned, u_mem.cover_reorder, u_mem.cover_interleave, u_mem.cover_w_before_aw,
+        u_mem.read_errors_sent, u_mem.write_errors_sent);
+    $fclose(order_log);
+    order_log = 0;
+    if (error_count == 0) $display("TEST %s PASS", test_name);
+    else $display("TEST %s FAIL (%0d errors)", test_name, error_count);
+    $finish;
+  end
+
+  // Progress watchdog: a handshake on some port at least every stall_limit cycles while work is pending
+  int unsigned     stall_limit = 20000;
+  longint unsigned last_progress;
+
+  always @(posedge clk) begin
+    if (!rst_n || (rast_pkt_valid && rast_pkt_ready) || (shd_issue_valid && shd_issue_ready)
+        || (shd_return_valid && shd_return_ready) || (cbe_valid && cbe_ready) || (m_axi_arvalid && m_axi_arready)
+        || (m_axi_rvalid && m_axi_rready) || (m_axi_awvalid && m_axi_awready) || (m_axi_wvalid && m_axi_wready)
+        || (m_axi_bvalid && m_axi_bready) || (apb_psel && apb_penable && apb_pready)
+        || (u_raster.empty() && u_cbe.segment_count() >= u_cbe.expected_so_far)
+        ) begin
+      last_progress <= cycle;
+    end else if (cycle - last_progress > longint'(stall_limit)) begin
+      tb_error("tb", $sformatf("no progress for %0d cycles: %s", stall_limit, state_summary()));
+      $display("TEST %s FAIL (%0d errors)", test_name, error_count);
+      $finish;
+    end
+  end
+
+  function automatic int unsigned issued_not_returned();
+    int unsigned count;
+    count = 0;
+    foreach (issued[tag]) count += int'(!issued[tag].returned);
+    return count;
+  endfunction
+
+  function automatic string state_summary();
+    return $sformatf(
+        {
+          "raster queue %0d valid %b ready %b, %0d packets accepted, %0d quads issued and not",
+          " reported (%0d not returned), %0d of %0d reported, AXI reads %0d writes %0d outstanding"
+        },
+        u_raster.queue.size(),
+        rast_pkt_valid,
+        rast_pkt_ready,
+        u_raster.accepted,
+        issued.size(),
+        issued_not_returned(),
+        u_cbe.segment_count(),
+        u_cbe.segment_total(),
+        u_mem.reads_outstanding,
+        u_mem.writes_outstanding
+    );
+  endfunction
+
+  // Cycle watchdog
+  always @(posedge clk) begin
+    if (cycle == timeout_cycles) begin
+      tb_error("tb", $sformatf(
+               "watchdog: test still running after %0d cycles: %s", timeout_cycles, state_summary()));
+      $display("TEST %s FAIL (%0d errors)", test_name, error_count);
+      $finish;
+    end
+  end
+
+endmodule
