@@ -64,15 +64,20 @@ lint-chk:
 # Elaboration
 # =============================================================================
 
-elab: elab-default elab-layout
-	@echo "elab: no latch, loop, undriven or multiply driven net"
+elab: elab-layout elab-min
+	@echo "elab: no latch and no combinational loop"
 
+# Yosys check -assert did not finish on the whole design within CI time (its loop analysis runs for
+# hours on the wide array reads), so loops are found with scc on the flattened design, and undriven
+# or multiply driven nets by Verilator -Wall (UNDRIVEN, MULTIDRIVEN) and slang in make lint
 elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
 	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p "read_slang --top $(TOP) -f $(TOP_F) $(call gparams,$*); \
 	  hierarchy -check -top $(TOP); proc; opt_clean; \
-	  check -assert; \
-	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
+	  flatten; opt_clean; scc -expect 0"
+	@grep -q "Found and expected 0 SCCs" $(BUILD_DIR)/elab/$*.log
+	@echo "elab-$*: no latch, no combinational loop"
 
 # =============================================================================
 # Tests

@@ -55,12 +55,21 @@ def read_table():
         return list(csv.DictReader((l for l in handle if not l.startswith("#")), delimiter="\t"))
 
 
-def write_table(rows):
+def table_notes():
+    if not TABLE.exists():
+        return []
+    return [line for line in TABLE.read_text().splitlines() if line.startswith("# Removed")]
+
+
+def write_table(rows, notes=()):
+    notes = table_notes() + list(notes)
     header = ("# Planted faults: deliberate test bugs, each applied to a copy of the repository and never to the\n"
               "# product. Rows are appended by 'scripts/mutants.py draw' and never rewritten; a row leaves only if it\n"
               "# does not build or its line is gone. joined = 1 once the unit's own tests pass (the row runs in CI).\n")
     with TABLE.open("w", newline="") as handle:
         handle.write(header)
+        for note in notes:
+            handle.write(note + "\n")
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         for row in rows:
@@ -133,7 +142,11 @@ def apply_mutant(row, workdir):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
+        # The line may have moved with edits above it; it is gone only if its text is not found exactly once
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return False
+        index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
@@ -148,6 +161,13 @@ def run_one(row, build_root, timeout):
     shutil.copy(ROOT / "Makefile", workdir / "Makefile")
     if not apply_mutant(row, workdir):
         return row, "LINE-GONE", ""
+    # A mutant that the project's lint rejects does not build
+    lint = subprocess.run(["verilator", "--lint-only", "-Wall", "--top-module", "wz_top", "rtl/wz_lint.vlt",
+                           "-f", "rtl/wz_top.f"], cwd=workdir, stdout=subprocess.PIPE,
+                          stderr=subprocess.STDOUT, text=True)
+    if lint.returncode != 0:
+        (workdir / "mutant.log").write_text(lint.stdout)
+        return row, "BUILD-ERROR", str(workdir / "mutant.log")
     try:
         proc = subprocess.run(["make", "--no-print-directory", *shlex.split(row["test"]), f"BUILD_DIR={workdir}/build"],
                               cwd=workdir, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
@@ -168,6 +188,9 @@ def run_one(row, build_root, timeout):
 
 def run(args):
     rows = [row for row in read_table() if args.all or row["joined"] == "1"]
+    if args.ids:
+        wanted = set(args.ids.split(","))
+        rows = [row for row in rows if row["id"] in wanted]
     if not rows:
         print("mutants: no joined rows")
         print("mutants: 0 passed, 1 failed")
@@ -200,6 +223,7 @@ def main():
     run_parser.add_argument("--jobs", type=int, default=4)
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--all", action="store_true")
+    run_parser.add_argument("--ids", default="", help="comma-separated row ids to run")
     args = parser.parse_args()
     return draw(args) if args.command == "draw" else run(args)
 

@@ -318,8 +318,8 @@ def main():
     for result in results:
         status = "PASS" if result["passed"] else "FAIL"
         passed += result["passed"]
-        print("%s %s (%d quads, %.0f s)" % (status, result["name"], result.get("quads", 0),
-                                           result.get("seconds", 0.0)))
+        print("RESULT %s %s (%d quads, %.0f s)" % (status, result["name"], result.get("quads", 0),
+                                                  result.get("seconds", 0.0)))
         for measure in result["measures"]:
             print("    measured %s" % measure)
         if not result["passed"]:

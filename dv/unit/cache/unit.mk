@@ -26,7 +26,8 @@ define cache_run
 	@$(CACHE_DIR)/$(1)/Vwz_dc_tb +verilator+rand+reset+2 +verilator+seed+$(3) +test=$(2) +seed=$(3) \
 	  > $(CACHE_DIR)/$(1)/$(2)_$(3).log 2>&1 || true
 	@grep -q "wz_dc_tb: PASSED" $(CACHE_DIR)/$(1)/$(2)_$(3).log || \
-	  { tail -40 $(CACHE_DIR)/$(1)/$(2)_$(3).log; echo "unit-cache: FAIL $(1) $(2) seed $(3)"; exit 1; }
+	  { tail -40 $(CACHE_DIR)/$(1)/$(2)_$(3).log; echo "RESULT FAIL cache.$(1).$(2).$(3)"; exit 1; }
+	@echo "RESULT PASS cache.$(1).$(2).$(3)"
 
 endef
 

@@ -21,7 +21,8 @@ unit-order: $(foreach q,$(ORDER_SIZES),$(ORDER_DIR)/q$(q)/Vwz_order_tb)
 	  $(ORDER_DIR)/q$$q/Vwz_order_tb +verilator+rand+reset+2 +verilator+seed+$$s +seed=$$s \
 	    > $(ORDER_DIR)/q$$q/seed$$s.log 2>&1 || true; \
 	  grep -q "wz_order_tb: PASS" $(ORDER_DIR)/q$$q/seed$$s.log || \
-	    { tail -30 $(ORDER_DIR)/q$$q/seed$$s.log; echo "unit-order: FAIL q$$q seed $$s"; exit 1; }; \
+	    { tail -30 $(ORDER_DIR)/q$$q/seed$$s.log; echo "RESULT FAIL order.q$$q.seed$$s"; exit 1; }; \
+	  echo "RESULT PASS order.q$$q.seed$$s"; \
 	done; done; echo "unit-order: PASS"
 
 $(ORDER_DIR)/q%/Vwz_order_tb: $(ORDER_SRC) dv/unit/order/unit.mk

@@ -14,7 +14,7 @@ UNIT_PIX_RUN    := +verilator+rand+reset+2
 
 UNIT_PIX_COMMON := $(WZ_PKG) rtl/common/wz_ram_1r1w.sv rtl/common/wz_ram_sp.sv rtl/common/wz_fifo.sv \
                    rtl/common/wz_fifo_ram.sv rtl/common/wz_fifo_chk.sv
-UNIT_PIX_RTL    := $(UNIT_PIX_COMMON) $(shell cat rtl/pix/wz_pix.f) $(shell cat rtl/pix/wz_pix_chk.f)
+UNIT_PIX_RTL    := $(UNIT_PIX_TB)/wz_pix_watchdog.sv $(UNIT_PIX_COMMON) $(shell cat rtl/pix/wz_pix.f) $(shell cat rtl/pix/wz_pix_chk.f)
 UNIT_PIX_MODEL  := $(UNIT_PIX_TB)/wz_pix_model_pkg.sv $(UNIT_PIX_TB)/wz_pix_cache_model.sv
 
 # Build one testbench: name, sources
@@ -28,8 +28,9 @@ endef
 define unit_pix_run
 	for seed in $(UNIT_PIX_SEEDS); do \
 	  $(UNIT_PIX_DIR)/$(1)/V$(1) $(UNIT_PIX_RUN) +seed=$$seed $(2) > $(UNIT_PIX_DIR)/$(1).$$seed.log 2>&1 \
-	    || { tail -20 $(UNIT_PIX_DIR)/$(1).$$seed.log; exit 1; }; \
-	  grep -H "PASSED" $(UNIT_PIX_DIR)/$(1).$$seed.log || exit 1; \
+	    || { tail -20 $(UNIT_PIX_DIR)/$(1).$$seed.log; echo "RESULT FAIL $(1).$$seed"; exit 1; }; \
+	  grep -H "PASSED" $(UNIT_PIX_DIR)/$(1).$$seed.log || { echo "RESULT FAIL $(1).$$seed"; exit 1; }; \
+	  echo "RESULT PASS $(1).$$seed"; \
 	done
 
 endef

@@ -29,6 +29,8 @@ module wz_depth_convert_tb;
   initial clk = 1'b0;
   always #1 clk = !clk;
 
+  wz_pix_watchdog u_watchdog (.clk(clk));
+
   // Vectors from the model
   logic [ 1:0] vec_format  [MaxVectors];
   logic [32:0] vec_zfix    [MaxVectors];

@@ -7,6 +7,8 @@ module wz_early_test_tb;
   import wz_pix_model_pkg::*;
 
   localparam int unsigned Entries = 4;
+  // Split handshake to result: the interpolator latency plus the result register
+  localparam int unsigned HitLatency = 7;
 
   logic                                                                     clk;
   logic                                                                     rst_n;
@@ -106,6 +108,8 @@ module wz_early_test_tb;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
+
+  wz_pix_watchdog u_watchdog (.clk(clk));
 
   // ===========================================================================
   // Model state
@@ -506,8 +510,8 @@ module wz_early_test_tb;
     do @(negedge clk); while (result_valid == '0);
     $display("latency: split handshake to early result %0d cycles (issue at %0d, test at %0d)",
              cycle - start, issue_cycle - start, test_cycle - start);
-    if (cycle - start > 6) begin
-      $error("early hit latency %0d cycles, budget 6", cycle - start);
+    if (cycle - start > HitLatency) begin
+      $error("early hit latency %0d cycles, budget %0d", cycle - start, HitLatency);
       errors++;
     end
     finish_phase("latency");

@@ -7,7 +7,7 @@ module wz_late_test_tb;
   import wz_pix_model_pkg::*;
 
   localparam int unsigned Entries = 4;
-  localparam int unsigned TestLat = 5;
+  localparam int unsigned TestLat = 6;
 
   logic                                                 clk;
   logic                                                 rst_n;
@@ -103,6 +103,8 @@ module wz_late_test_tb;
   initial clk = 1'b0;
   always #1 clk = !clk;
 
+  wz_pix_watchdog u_watchdog (.clk(clk));
+
   // ===========================================================================
   // Model
   // ===========================================================================
@@ -189,7 +191,7 @@ module wz_late_test_tb;
       bit clamped, nan;
       logic [31:0] pixel_word;
       pixel_word = shader_word(request.shader_depth[pixel*32+:32], state, entry_format[entry], clamped, nan);
-      if (state.shader_writes_depth && covered[pixel*8+:8] != 0) begin
+      if (state.shader_writes_depth && quad.coverage[pixel*8+:8] != 0) begin
         expect_clamped += clamped;
         expect_nan += nan;
       end

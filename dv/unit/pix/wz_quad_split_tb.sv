@@ -55,6 +55,8 @@ module wz_quad_split_tb;
   initial clk = 1'b0;
   always #1 clk = !clk;
 
+  wz_pix_watchdog u_watchdog (.clk(clk));
+
   // ===========================================================================
   // Packets, queues and the store
   // ===========================================================================

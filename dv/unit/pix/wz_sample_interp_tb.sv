@@ -5,8 +5,8 @@
 module wz_sample_interp_tb;
   import wz_pkg::*;
 
-  localparam int unsigned InterpLat = 5;
-  localparam int unsigned EvalLat = 3;
+  localparam int unsigned InterpLat = 6;
+  localparam int unsigned EvalLat = 4;
   localparam int unsigned MaxVectors = 4000;
 
   typedef logic [QUAD_COV_W-1:0][ZFIX_W-1:0] zfix_quad_t;
@@ -36,6 +36,8 @@ module wz_sample_interp_tb;
 
   initial clk = 1'b0;
   always #1 clk = !clk;
+
+  wz_pix_watchdog u_watchdog (.clk(clk));
 
   // Model vectors
   logic       [ 1:0] vec_format [MaxVectors];
