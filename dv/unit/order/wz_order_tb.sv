@@ -154,6 +154,7 @@ module wz_order_tb
     int unsigned payload_errors;
     int unsigned return_errors;
     bit          hazard_error;
+    bit          recovery;
     int unsigned reset_at;
   } test_cfg_t;
 
@@ -223,6 +224,7 @@ module wz_order_tb
     logic [ADDR_W-1:0] addr;
   } fault_exp_t;
   fault_exp_t      fault_expected        [          $];
+  fault_exp_t      fault_allowed         [          $];
 
   // Counters
   int unsigned     cbe_seq;
@@ -239,6 +241,11 @@ module wz_order_tb
   int unsigned     cover_lane1_forward;
   int unsigned     cover_return_one_lane;
   int unsigned     cover_early_conflict;
+  int unsigned     cover_recovery;
+
+  // Recovery episode: 1 packet allocated, 2 head entry corrupted, 3 second entry corrupted
+  int unsigned     episode_step;
+  int unsigned     episode_seq;
 
   function automatic entry_t blank_entry();
     entry_t e;
@@ -367,7 +374,14 @@ module wz_order_tb
     int unsigned roll;
     desc = '0;
     alloc_quads.delete();
-    if (cfg.old_packet_first && packets_sent == 0) begin
+    if (cfg.recovery) begin
+      // Even tile coordinates keep the packet in queue 0, with no fill wait
+      desc.tile_x     = TILE_COORD_W'(2 * (30 + 3 * packets_sent));
+      desc.tile_y     = TILE_COORD_W'(2 * (packets_sent % 8));
+      mask            = 16'h0003 << (2 * (packets_sent % 8));
+      desc.test_mode  = MODE_LATE;
+      desc.needs_tile = 1'b1;
+    end else if (cfg.old_packet_first && packets_sent == 0) begin
       desc.tile_x = 12'd7;
       desc.tile_y = 12'd0;
       mask = 16'hFFFF;
@@ -457,13 +471,18 @@ module wz_order_tb
         end
         queue_list[queue].push_back(pkt);
         packets_sent++;
+        if (cfg.recovery) begin
+          episode_seq  = packet[pkt].first_seq;
+          episode_step = 1;
+        end
       end
       alloc_pending = 1'b0;
     end else if (cache_order_alloc_valid) begin
       cover_alloc_full++;
     end
 
-    if (!alloc_pending && packets_sent < cfg.packets && seq_tail + 16 < MaxEntries) begin
+    if (!alloc_pending && packets_sent < cfg.packets && seq_tail + 16 < MaxEntries &&
+        (!cfg.recovery || drained())) begin
       build_descriptor();
       alloc_pending = 1'b1;
     end
@@ -880,6 +899,38 @@ module wz_order_tb
       end
     end
 
+    // The ring head finds a bad entry and is granted, so only the recovery ends the
+    // fault; the second quad of its packet then reads another bad entry while the
+    // recovery waits for the head's late update
+    if (episode_step == 1) begin
+      logic [HazardW-1:0] idx;
+      if (order_all_ring_head != TAG_W'(episode_seq % Ring)) begin
+        fail($sformatf("ring head %0d, expected seq %0d", order_all_ring_head, episode_seq));
+      end
+      idx = spec_hash(
+          entry[episode_seq].surface,
+          entry[episode_seq].tile_x,
+          entry[episode_seq].tile_y,
+          entry[episode_seq].quad_idx
+      );
+      dut.u_hazard.inject_error(idx);
+      fault_expected.push_back('{FAULT_PARITY_HAZARD, ADDR_W'(idx)});
+      episode_step = 2;
+    end else if (episode_step == 2 && entry[episode_seq].granted) begin
+      logic [HazardW-1:0] idx;
+      int unsigned second;
+      second = episode_seq + 1;
+      if (entry[second].granted) fail($sformatf("seq %0d granted beside a parity error", second));
+      idx = spec_hash(entry[second].surface, entry[second].tile_x, entry[second].tile_y,
+                      entry[second].quad_idx);
+      dut.u_hazard.inject_error(idx);
+
+      // Found during the recovery, which clears every entry, so a record of its own is allowed but not required
+      fault_allowed.push_back('{FAULT_PARITY_HAZARD, ADDR_W'(idx)});
+      cover_recovery++;
+      episode_step = 3;
+    end
+
     // One hazard entry, at the position of a quad about to be presented
     if (hazard_left && queue_available(0) && cycle > 500) begin
       int unsigned seq;
@@ -1113,6 +1164,14 @@ module wz_order_tb
           break;
         end
       end
+      foreach (fault_allowed[i]) begin
+        if (!found && fault_allowed[i].cause == order_ctrl_fault.cause &&
+            fault_allowed[i].addr == order_ctrl_fault.addr) begin
+          fault_allowed.delete(i);
+          found = 1'b1;
+          break;
+        end
+      end
       if (!found) begin
         fail($sformatf("unexpected fault cause %0d address %0d", order_ctrl_fault.cause, order_ctrl_fault.addr
              ));
@@ -1135,6 +1194,9 @@ module wz_order_tb
     pending_counted.delete();
     last_late_update.delete();
     fault_expected.delete();
+    fault_allowed.delete();
+    episode_step    = 0;
+    episode_seq     = 0;
     cbe_seq         = 0;
     late_seq        = 0;
     marker_seq      = 0;
@@ -1165,6 +1227,7 @@ module wz_order_tb
     cover_lane1_forward   = 0;
     cover_return_one_lane = 0;
     cover_early_conflict  = 0;
+    cover_recovery        = 0;
   endfunction
 
   // ===========================================================================
@@ -1210,6 +1273,11 @@ module wz_order_tb
 
   function automatic bit all_done();
     if (packets_sent < cfg.packets || alloc_pending) return 1'b0;
+    return drained();
+  endfunction
+
+  // Every allocated entry reported or killed, every marker retired, every fault seen
+  function automatic bit drained();
     while (cbe_seq < seq_tail && !entry_reported(cbe_seq) && entry[cbe_seq].marker) cbe_seq++;
     for (int unsigned s = cbe_seq; s < seq_tail; s++) begin
       if (entry_reported(s)) return 1'b0;
@@ -1275,6 +1343,9 @@ module wz_order_tb
     if (cfg.name == "ring_full" && cover_alloc_full == 0) fail("ring never full");
     if (cfg.name == "slots_full" && cover_window_refused == 0) fail("no quad refused for lack of a slot");
     if (cfg.name == "alias" && cover_lane1_forward == 0) fail("lane 1 never held by lane 0's increment");
+    if (cfg.recovery && cover_recovery != cfg.packets) begin
+      fail($sformatf("%0d of %0d recoveries saw a second bad entry", cover_recovery, cfg.packets));
+    end
 
     // Drained: idle, counts balanced, table empty
     if (!order_ctrl_idle) fail("tracker not idle after the last report");
@@ -1388,6 +1459,16 @@ module wz_order_tb
     c.return_errors  = 3;
     c.hazard_error   = 1'b1;
     c.early_pct      = 20;
+    if (only == "" || only == c.name) run_test(c);
+
+    // Hazard parity errors found by the ring head, each with a second one during the recovery
+    c                 = base_cfg("hazard_recovery");
+    c.recovery        = 1'b1;
+    c.packets         = 6;
+    c.marker_pct      = 0;
+    c.kill_pct        = 0;
+    c.shader_max      = 60;
+    c.fault_ready_pct = 100;
     if (only == "" || only == c.name) run_test(c);
 
     // Reset in the middle of traffic

@@ -116,6 +116,7 @@ module wz_tile_table_tb;
 
   lookup_t         lookups_expected[$];
   wz_ttab_lookup_t directed        [$];
+  wz_ttab_update_t directed_update [$];
   int unsigned     lookups_checked;
   int unsigned     updates_taken;
   int unsigned     poisoned_seen;
@@ -258,6 +259,9 @@ module wz_tile_table_tb;
       if (rst_n && directed.size() != 0) begin
         lookup_valid = 1'b1;
         lookup = directed.pop_front();
+      end else if (rst_n && directed_update.size() != 0) begin
+        update_valid = 1'b1;
+        update = directed_update.pop_front();
       end else if (rst_n && generate_on && $urandom_range(99) < 60) begin
         random_tile(s, x, y);
         if (updates_on && $urandom_range(99) < 40) begin
@@ -435,6 +439,32 @@ module wz_tile_table_tb;
   end
 
   // ===========================================================================
+  // Done pulses
+  // ===========================================================================
+
+  // A done pulse answers exactly one request, also in the first cycles after a reset
+  bit flush_open;
+  bit inval_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      flush_open = 1'b0;
+      inval_open = 1'b0;
+    end else begin
+      if (flush_done) begin
+        check(flush_open, "flush done without a flush request");
+        flush_open = 1'b0;
+      end
+      if (inval_done) begin
+        check(inval_open, "invalidate done without an invalidate request");
+        inval_open = 1'b0;
+      end
+      if (flush_req) flush_open = 1'b1;
+      if (inval_valid) inval_open = 1'b1;
+    end
+  end
+
+  // ===========================================================================
   // Sequences
   // ===========================================================================
 
@@ -447,7 +477,8 @@ module wz_tile_table_tb;
     int unsigned waited;
     generate_on = 1'b0;
     waited = 0;
-    while ((lookup_valid || update_valid || directed.size() != 0 || lookups_expected.size() != 0 || !idle) &&
+    while ((lookup_valid || update_valid || directed.size() != 0 || directed_update.size() != 0 ||
+            lookups_expected.size() != 0 || !idle) &&
            waited < 20000) begin
       @(posedge clk);
       waited++;
@@ -519,6 +550,51 @@ module wz_tile_table_tb;
       u_dut.u_line_ram.inject_error(line, mask);
       single_done[line*64+tile] = 1'b1;
     end
+  endtask
+
+  // One flip in a dirty line that only the flush write-back reads
+  task automatic writeback_correction();
+    int unsigned s;
+    int unsigned x;
+    int unsigned y;
+    int unsigned corrected_before;
+    int unsigned taken;
+    addr_t index;
+    wz_ttab_update_t u;
+    bit found;
+    random_tile(s, x, y);
+    index     = index_of(s, x, y);
+    u.surface = SURF_IDX_W'(s);
+    u.tile_x  = TILE_COORD_W'(x);
+    u.tile_y  = TILE_COORD_W'(y);
+    u.state   = wz_tile_state_e'($urandom_range(3));
+
+    // The driver drops a request whose ready rises after the clock edge, so it is sent again
+    taken     = updates_taken;
+    for (int tries = 0; tries < 4 && updates_taken == taken; tries++) begin
+      directed_update.push_back(u);
+      wait_quiet();
+      repeat (10) @(posedge clk);
+      wait_quiet();
+    end
+    check(updates_taken == taken + 1, "directed update not taken");
+    found = 1'b0;
+    for (int l = 0; l < 128 && !found; l++) begin
+      if (u_dut.line_state_q[l] == 2 && u_dut.line_dirty_q[l] && u_dut.line_surface_q[l] == s &&
+          u_dut.line_block_q[l] == index / 64) begin
+        logic [383:0] mask;
+        mask = '0;
+        mask[(index%64)*6+$urandom_range(5)] = 1'b1;
+        u_dut.u_line_ram.inject_error(l, mask);
+        single_done[l*64+index%64] = 1'b1;
+        found = 1'b1;
+      end
+    end
+    check(found, "updated tile not in a dirty line");
+    corrected_before = corrected_seen;
+    flush_and_compare(1'b1);
+    check(corrected_seen - corrected_before == 1, $sformatf(
+          "write-back met one single-bit error, %0d corrections counted", corrected_seen - corrected_before));
   endtask
 
   // Two flips in the codeword of one resident tile
@@ -599,6 +675,9 @@ module wz_tile_table_tb;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
+    // A correction seen only by the write-back
+    writeback_correction();
+
     // Mostly hits, then misses and evictions, each followed by a flush
     generate_on = 1'b1;
     repeat (PhaseCycles) @(posedge clk);
@@ -677,7 +756,9 @@ module wz_tile_table_tb;
     for (int i = 0; i < 64; i++) write_id_busy[i] = 1'b0;
     reference_from_memory();
     repeat (3) @(negedge clk);
-    check(!lookup_ready && !update_ready && !rd_valid && !wr_valid && !state_valid, "quiet in reset");
+    check(
+        !lookup_ready && !update_ready && !rd_valid && !wr_valid && !state_valid && !flush_done && !inval_done,
+        "quiet in reset");
     rst_n = 1'b1;
     repeat (PhaseCycles) @(posedge clk);
     flush_and_compare(1'b1);
