@@ -2,6 +2,7 @@
 # Makefile : Synthesis and layout through the OpenROAD flow
 # =============================================================================
 
+SHELL     := /bin/bash
 WZ_ROOT   := $(abspath ..)
 BUILD_DIR ?= $(WZ_ROOT)/build/syn
 NUM_CORES ?= $(shell nproc)
@@ -9,21 +10,52 @@ export WZ_ROOT NUM_CORES
 export TMPDIR := /tmp
 
 ifndef FLOW_HOME
-$(error FLOW_HOME is not set: the OpenROAD flow scripts are required)
+$(error FLOW_HOME is not set, the OpenROAD flow scripts are required)
 endif
 
-FLOW = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(WZ_ROOT)/syn/config.mk \
-       WORK_HOME=$(BUILD_DIR) FLOW_VARIANT=$(WZ_BUILD)
+FLOW   = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(WZ_ROOT)/syn/config.mk WORK_HOME=$(BUILD_DIR)
+REPORT = $(FLOW) run RUN_SCRIPT=$(WZ_ROOT)/syn/wz_report.tcl RUN_LOG_NAME_STEM=wz_report_$(1)
 
-.PHONY: synth pnr
+# Units alone as top, with their file lists
+UNITS      = wz_control wz_tile_front wz_depth_cache wz_quad_split wz_sample_interp wz_early_test \
+             wz_order_tracker wz_late_test wz_tile_table wz_mem_if
+UNIT_LISTS = rtl/wz_pkg.sv rtl/common/wz_common.f $(UNIT_FILES_$*)
+UNIT_FILES_wz_control        = rtl/ctrl/wz_ctrl.f
+UNIT_FILES_wz_tile_front     = rtl/front/wz_front.f
+UNIT_FILES_wz_depth_cache    = rtl/cache/wz_cache.f
+UNIT_FILES_wz_order_tracker  = rtl/order/wz_order.f
+UNIT_FILES_wz_quad_split     = rtl/pix/wz_pix.f
+UNIT_FILES_wz_sample_interp  = rtl/pix/wz_pix.f
+UNIT_FILES_wz_early_test     = rtl/pix/wz_pix.f
+UNIT_FILES_wz_late_test      = rtl/pix/wz_pix.f
+UNIT_FILES_wz_tile_table     = rtl/ttab/wz_ttab.f
+UNIT_FILES_wz_mem_if         = rtl/mem/wz_mem.f
 
-# Full size: synthesis, then timing of the netlist at both corners
-synth: WZ_BUILD = default
+.PHONY: synth pnr pnr-units
+
+# Full size: synthesis, then setup at WC and hold at BC on the netlist
 synth:
 	$(FLOW) WZ_BUILD=default synth
-	$(FLOW) WZ_BUILD=default floorplan
+	$(call REPORT,synth) WZ_BUILD=default WZ_REPORT_STAGE=synth WZ_REPORT_DB=1_synth.odb \
+	  WZ_REPORT_SDC=1_synth.sdc WZ_REPORT_FILE=$(BUILD_DIR)/synth_summary.txt
 
-# Layout build: 16 KB cache, 64 quads in flight, every net routed
-pnr: WZ_BUILD = layout
+# Layout build: 16 KB cache, 64 quads in flight, routed and checked at both corners
 pnr:
 	$(FLOW) WZ_BUILD=layout finish
+	$(call REPORT,final) WZ_BUILD=layout WZ_REPORT_STAGE=final WZ_REPORT_DB=6_final.odb \
+	  WZ_REPORT_SDC=6_final.sdc WZ_REPORT_FILE=$(BUILD_DIR)/pnr_summary.txt
+
+# One unit alone as top: full size (make unit-wz_tile_front) or laid out at the layout size
+UNIT_ARGS = WZ_TOP=$* WZ_FILELISTS="$(UNIT_LISTS)"
+
+unit-%:
+	$(FLOW) WZ_BUILD=default $(UNIT_ARGS) synth
+	$(call REPORT,synth) WZ_BUILD=default $(UNIT_ARGS) WZ_REPORT_STAGE=synth WZ_REPORT_DB=1_synth.odb \
+	  WZ_REPORT_SDC=1_synth.sdc WZ_REPORT_FILE=$(BUILD_DIR)/unit_$*.txt
+
+pnr-unit-%:
+	$(FLOW) WZ_BUILD=layout $(UNIT_ARGS) finish
+	$(call REPORT,final) WZ_BUILD=layout $(UNIT_ARGS) WZ_REPORT_STAGE=final WZ_REPORT_DB=6_final.odb \
+	  WZ_REPORT_SDC=6_final.sdc WZ_REPORT_FILE=$(BUILD_DIR)/pnr_$*.txt
+
+pnr-units: $(addprefix pnr-unit-,$(UNITS))

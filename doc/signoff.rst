@@ -1,0 +1,295 @@
+==============================================================================
+Willemite-HiZ Synthesis and Layout Sign-off
+==============================================================================
+
+==============================================================================
+1 Flow
+==============================================================================
+
+The design is synthesized and laid out on the ASAP7 PDK with the stock
+OpenROAD flow scripts, found through ``FLOW_HOME``. One configuration
+(``syn/config.mk``) and one constraint file (``syn/constraints.sdc``) serve
+every run. Yosys reads the RTL through the slang frontend with
+``WZ_ASAP7_MACROS`` defined, so that ``wz_ram_sp`` and ``wz_ram_1r1w`` tile
+their arrays into the platform's fakeram and fakeregfile macros. The ten
+units are kept as separate modules in the netlist, so that area and paths
+can be attributed to a unit. Every run writes into the build folder only.
+
+The runs are started by the make targets in the following table. The top
+Makefile runs ``synth`` and ``pnr`` with the build folders ``build/synth`` and
+``build/pnr``, and the unit targets write into ``build/syn``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 52 20
+
+   * - Target
+     - Run
+     - Summary
+   * - ``make synth``
+     - Full-size build (MSAA 8, 512 quads, 64 KB, 4,096 HiZ entries),
+       synthesis and timing of the netlist at both corners
+     - ``synth_summary.txt``
+   * - ``make pnr``
+     - Layout build (MSAA 8, 64 quads, 16 KB, 1,024 HiZ entries) of the whole
+       top through routing and extraction
+     - ``pnr_summary.txt``
+   * - ``make -C syn unit-<module>``
+     - One unit alone as top, full-size parameters, synthesis and timing
+     - ``unit_<module>.txt``
+   * - ``make -C syn pnr-unit-<module>``
+     - One unit alone as top, layout-build parameters, through routing and
+       extraction
+     - ``pnr_<module>.txt``
+   * - ``make -C syn pnr-units``
+     - ``pnr-unit-<module>`` for all ten units
+     - one file per unit
+
+Each summary gives the worst setup and hold slack at both corners, the number
+of violating endpoints over both corners, and the cell count, macro count and
+area per unit.
+The ten worst setup paths at WC and hold paths at BC are written beside it.
+A target fails when its check fails: ``make synth`` and ``unit-<module>`` on
+negative setup slack at WC, ``make pnr`` on negative setup or hold slack at
+either corner, an unrouted net or a router DRC violation.
+
+==============================================================================
+2 Constraints
+==============================================================================
+
+A single clock ``clk`` runs at 450 MHz. The constraint values are given in the
+following table, in picoseconds.
+
+==============================  ===========  ====================================================
+Constraint                      Value        Reason
+==============================  ===========  ====================================================
+Clock period                    2,222        450 MHz
+Setup uncertainty               50           Jitter and skew
+Hold uncertainty                20           Skew only, launch and capture share one edge
+Input delay, maximum            666.6        30% of the period is taken by the driving logic
+Input delay, minimum            111.1        5% of the period
+Output delay, maximum           666.6        30% of the period is left to the receiving logic
+Output delay, minimum           111.1        5% of the period
+``rst_n``                       false path   Asynchronous input, enters through ``wz_sync_reset``
+==============================  ===========  ====================================================
+
+The synchronized reset is one unbuffered net until placement, so the
+synthesis reports time data pins only (recovery and removal checks are off).
+After layout the reset tree is buffered, and the final report times the
+recovery and removal checks with the data paths. Before clock tree synthesis
+the clock is ideal, so hold slack at that stage is informative only. Hold
+paths are repaired during clock tree synthesis.
+
+A unit run applies the same port delays to the unit's own ports. A path that
+enters and leaves a unit without a flop therefore has 839 ps, and a unit
+whose handshake is answered in the same cycle (the ordering tracker's grant
+to the split, for example) is judged against that budget. The top-level run
+replaces this estimate with the real paths between units.
+
+==============================================================================
+3 Macros
+==============================================================================
+
+The RAM wrappers pick, for each array, the macro shape with the smallest
+total footprint within 64 macros. The shapes available to them are listed in
+the following table. Every one of them is read by the flow, and the
+placement halo around a macro is 2 um. Synthesis stops on any array of more
+than 4,096 bits left outside the wrappers.
+
+=========================  ====================================================  ===============
+Macro family               Shapes (depth x width)                                Wrapper
+=========================  ====================================================  ===============
+``fakeram7``, one port     256x256, 64x256, 256x32, 2048x39, 128x64, 256x34,     ``wz_ram_sp``
+                           64x21, 64x25, 64x28
+``fakeregfile``, 1R1W      128x64, 64x64, 32x46                                  ``wz_ram_1r1w``
+=========================  ====================================================  ===============
+
+The slang frontend unrolls at most 4,000 loop iterations by default. The
+per-entry update loops of the ordering tracker's hazard table (512 entries
+with eight ports each) exceed it, so the limit is raised to 100,000 in the
+configuration.
+
+==============================================================================
+4 Results
+==============================================================================
+
+4.1 Units alone
+------------------------------------------------------------------------------
+
+Each unit was synthesized alone with its default parameters, which are the
+full-size build. The results are given in the following table (WNS is the
+worst setup slack at WC, hold is the worst hold slack at BC before clock tree
+synthesis).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 12 12 8 14 20
+
+   * - Unit
+     - WNS at WC (ps)
+     - Hold at BC (ps)
+     - Cells
+     - Macros
+     - Area (um2)
+     - Result
+   * - ``wz_control``
+     - +569.1
+     - -51.6
+     - 35,570
+     - 2
+     - 4,844.6
+     - setup met
+   * - ``wz_tile_front``
+     - +198.3
+     - -21.9
+     - 53,117
+     - 52
+     - 21,481.0
+     - setup met
+   * - ``wz_mem_if``
+     - -76.1
+     - -21.9
+     - 39,898
+     - 4
+     - 6,721.1
+     - fails, case T1
+   * - ``wz_sample_interp``
+     - -177.1
+     - +28.0
+     - 84,737
+     - 0
+     - 10,661.2
+     - fails, case T2
+   * - ``wz_depth_cache``
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not finished
+   * - ``wz_order_tracker``
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not finished
+   * - ``wz_tile_table``
+     - +16.9
+     - +9.7
+     - 64,963
+     - 6
+     - 9,634.2
+     - setup met
+   * - ``wz_early_test``
+     - 
+     - 
+     - 
+     - 
+     - 
+     - no result, see below
+   * - ``wz_quad_split``
+     - -211.8
+     - +10.8
+     - 11,558
+     - 0
+     - 1,529.4
+     - fails, case T3
+   * - ``wz_late_test``
+     - 
+     - 
+     - 
+     - 
+     - 
+     - not finished
+
+The area includes the macros. The early test run was stopped by the
+operating system for lack of memory after an hour in the coarse synthesis
+passes (4.0 GB resident), on a host shared with other builds, and has no
+result yet. The hold figure of ``wz_control`` was taken
+with a hold uncertainty of 50 ps, before it was set to 20 ps. The worst hold
+paths before clock tree synthesis run from a flop straight into a fakeregfile
+data pin, whose model has a 50 ps hold time. They are left to the hold repair
+of the layout flow.
+
+4.2 Full-size synthesis
+------------------------------------------------------------------------------
+
+``make synth`` has been started on the complete design but has not finished,
+so no full-size figures are given here yet. The units alone above are the
+only synthesis results so far.
+
+4.3 Layout
+------------------------------------------------------------------------------
+
+The layout build has not been run. The sample interpolator keeps MSAA 8 in
+the layout build and alone exceeds 80,000 cells, so the layout build is well
+past 40,000 cells. ``make -C syn pnr-units`` lays out each unit alone at the
+layout size, from the same configuration and constraints, and ``make pnr``
+lays out the whole top.
+
+==============================================================================
+5 Timing failures
+==============================================================================
+
+The paths that fail at WC are listed in the following table, with the RTL
+change that removes them. Slack is at WC against the 2,222 ps period, and
+depth counts the cells on the path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 14 26 10 45
+
+   * - Case
+     - Unit
+     - Path
+     - Slack (ps)
+     - Fix
+   * - T1
+     - ``wz_mem_if``
+     - Client request ``id`` (``hiz_mem_rd_req``, ``ttab_mem_rd_req``) to
+       ``mem_cache_rd_ready``, depth 18
+     - -76.1
+     - The ready of each client is decided in the same cycle as the request
+       arrives: the request ``id`` selects ``slot_valid_q`` (``wz_mem_rd``,
+       ``eligible``), the round-robin grant follows, and ``push_valid`` drives
+       the ready and every slot register enable. Register each client's
+       request in a one-entry buffer in front of the arbiter, so that the
+       ready comes from the buffer's empty flag and the lookup starts from
+       flops. The write side (``busy_q`` in ``wz_mem_wr``) has the same
+       structure and meets timing by 113.7 ps only.
+   * - T2
+     - ``wz_sample_interp``
+     - ``early_interp_quad`` (``samples_log2``, ``plane_b``, ``plane_c``) to
+       ``u_plane_eval.stage1_sample_x_q`` and ``stage1_sample_y_q``,
+       depth 36, 239 endpoints
+     - -177.1
+     - Stage 1 of ``wz_plane_eval`` selects the sample position by the
+       incoming sample count and adds up to four shifted 44-bit slopes in
+       series, straight from the unit input. Register the quad at the input
+       of ``wz_plane_eval``, or form the sums of slope pairs in stage 1 and
+       add them in a following stage.
+   * - T3
+     - ``wz_quad_split``
+     - ``order_all_ring_head`` to ``split_order_hz_req`` and
+       ``split_cache_head_pop``, depth 24, 82 endpoints
+     - -211.8
+     - The head ages are subtracted and compared (``head_age``,
+       ``head_older``), the chosen head is muxed in (``select_head``,
+       ``select_mask``) and the quad tag is added (``first_tag`` plus
+       ``select_issued`` plus lane) in the cycle in which the tracker answers
+       the request. Register the queue choice, which cannot change while
+       both heads stay and the ring head only moves forward, and keep the
+       next quad tag of each head in a register updated on grant, so that
+       the request is a mux of flops.
+
+The tile table meets timing by 16.9 ps only. Its worst path runs from the
+surface table (``front_all_surface``) through the tile-address arithmetic
+straight to the ``ttab_mem_wr_req`` output, 22 cells without a flop.
+Driving the write request from a register would restore the margin.
+
+The tile front meets timing by 198.3 ps, but its worst path ends in a net of
+fanout 45 that synthesis left unbuffered: the free-list head of the packet
+store (``u_packet_store.u_free_list.buffer_head_q``) decides the stage enable
+of ``u_tile_range``, and one AOI21 gate spends 1.4 ns driving it. The margin
+after placement depends on how that net is buffered.
