@@ -142,11 +142,12 @@ def apply_mutant(row, workdir):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        # The line may have moved with edits above it; it is gone only if its text is not found exactly once
+        # The line may have moved with edits above it; take the nearest line with the same text, and call
+        # it gone only when no line has that text
         matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        if not matches:
             return False
-        index = matches[0]
+        index = min(matches, key=lambda i: abs(i - index))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
