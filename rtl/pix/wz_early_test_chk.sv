@@ -22,7 +22,7 @@ module wz_early_test_chk
     input logic                         result_in_ready
 );
 
-  localparam int unsigned InterpLat = 5;
+  localparam int unsigned InterpLat = 6;
 
   /* verilator lint_off SYNCASYNCNET */  // the reset only disables the assertions here
   default clocking cb @(posedge clk);

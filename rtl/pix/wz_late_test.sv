@@ -39,8 +39,8 @@ module wz_late_test
     output logic       late_ctrl_idle
 );
 
-  localparam int unsigned TestLat = 5;
-  localparam int unsigned EvalLat = 3;
+  localparam int unsigned TestLat = 6;
+  localparam int unsigned EvalLat = 4;
   localparam int unsigned ShaderLat = 4;
   localparam int unsigned FreeW = 4;
 
@@ -124,7 +124,7 @@ module wz_late_test
     for (int lane = 0; lane < LANES; lane++) begin
       in_depth[lane] = order_late_req[lane].shader_depth;
       for (int pixel = 0; pixel < QUAD_PIXELS; pixel++) begin
-        in_counted[lane][pixel] = order_late_req_valid[lane] && !order_late_req[lane].discard[pixel]
+        in_counted[lane][pixel] = order_late_req_valid[lane]
                                && (order_late_req[lane].quad.coverage[pixel*MAX_SAMPLES+:MAX_SAMPLES] != '0);
       end
     end
@@ -207,19 +207,19 @@ module wz_late_test
     end
   end
 
-  logic       [  LANES-1:0][ QUAD_COV_W-1:0][       ZFIX_W-1:0] eval_zfix;
-  logic       [  LANES-1:0]                                     eval_valid;
-  logic       [  LANES-1:0][ QUAD_COV_W-1:0][SAMPLE_WORD_W-1:0] interp_word;
-  logic       [  LANES-1:0][ QUAD_COV_W-1:0]                    interp_valid;
-  logic       [  LANES-1:0][QUAD_PIXELS-1:0][SAMPLE_WORD_W-1:0] shader_word;
-  logic       [  LANES-1:0][QUAD_PIXELS-1:0]                    shader_valid;
-  logic       [  LANES-1:0][QUAD_PIXELS-1:0]                    shader_clamped;
-  logic       [  LANES-1:0][QUAD_PIXELS-1:0]                    shader_nan;
-  wz_format_e [  LANES-1:0][      EvalLat:1]                    eval_format_q;
-  logic       [  LANES-1:0][QUAD_PIXELS-1:0][SAMPLE_WORD_W-1:0] shader_word_q;
-  logic       [  TestLat:1][      LANES-1:0]                    side_shader_q;
-  logic       [ShaderLat:1][      LANES-1:0][  QUAD_PIXELS-1:0] side_counted_q;
-  logic       [ShaderLat:1]                                     side_valid_q;
+  logic       [  LANES-1:0][     QUAD_COV_W-1:0][       ZFIX_W-1:0]                    eval_zfix;
+  logic       [  LANES-1:0]                                                            eval_valid;
+  logic       [  LANES-1:0][     QUAD_COV_W-1:0][SAMPLE_WORD_W-1:0]                    interp_word;
+  logic       [  LANES-1:0][     QUAD_COV_W-1:0]                                       interp_valid;
+  logic       [  LANES-1:0][    QUAD_PIXELS-1:0][SAMPLE_WORD_W-1:0]                    shader_word;
+  logic       [  LANES-1:0][    QUAD_PIXELS-1:0]                                       shader_valid;
+  logic       [  LANES-1:0][    QUAD_PIXELS-1:0]                                       shader_clamped;
+  logic       [  LANES-1:0][    QUAD_PIXELS-1:0]                                       shader_nan;
+  wz_format_e [  LANES-1:0][          EvalLat:1]                                       eval_format_q;
+  logic       [  LANES-1:0][TestLat:ShaderLat+1][  QUAD_PIXELS-1:0][SAMPLE_WORD_W-1:0] shader_word_q;
+  logic       [  TestLat:1][          LANES-1:0]                                       side_shader_q;
+  logic       [ShaderLat:1][          LANES-1:0][  QUAD_PIXELS-1:0]                    side_counted_q;
+  logic       [TestLat-1:1]                                                            side_valid_q;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     wz_plane_eval u_plane_eval (
@@ -266,7 +266,12 @@ module wz_late_test
     always_ff @(posedge clk) begin
       eval_format_q[lane] <= {eval_format_q[lane][EvalLat-1:1], issue_quad[lane].format};
       if (side_valid_q[ShaderLat]) begin
-        shader_word_q[lane] <= shader_word[lane];
+        shader_word_q[lane][ShaderLat+1] <= shader_word[lane];
+      end
+      for (int stage = ShaderLat + 2; stage <= TestLat; stage++) begin
+        if (side_valid_q[stage-1]) begin
+          shader_word_q[lane][stage] <= shader_word_q[lane][stage-1];
+        end
       end
     end
   end
@@ -275,7 +280,7 @@ module wz_late_test
     if (!rst_n) begin
       side_valid_q <= '0;
     end else begin
-      side_valid_q <= {side_valid_q[ShaderLat-1:1], issue_valid};
+      side_valid_q <= {side_valid_q[TestLat-2:1], issue_valid};
     end
   end
 
@@ -290,7 +295,7 @@ module wz_late_test
       for (int pixel = 0; pixel < QUAD_PIXELS; pixel++) begin
         for (int sample = 0; sample < MAX_SAMPLES; sample ++) begin
           test_depth[lane][pixel*MAX_SAMPLES+sample] = side_shader_q[TestLat][lane]
-              ? shader_word_q[lane][pixel] : interp_word[lane][pixel*MAX_SAMPLES+sample];
+              ? shader_word_q[lane][TestLat][pixel] : interp_word[lane][pixel*MAX_SAMPLES+sample];
         end
       end
     end

@@ -18,13 +18,15 @@ module wz_plane_eval
 );
 
   /* verilator lint_off UNUSEDPARAM */  // published for the units that pipeline around it
-  localparam int unsigned PLANE_EVAL_LAT = 3;
+  localparam int unsigned PLANE_EVAL_LAT = 4;
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int unsigned SumW = 44;
   localparam int unsigned OffsetW = 4;
+  localparam int unsigned SampleW = PLANE_BC_W + 6;
 
   typedef logic signed [SumW-1:0] sum_t;
+  typedef logic signed [SampleW-1:0] sample_sum_t;
 
   // Standard positions, [samples_log2][sample], in 1/16 pixel
   localparam logic [3:0][MAX_SAMPLES-1:0][OffsetW-1:0] SampleX = '{
@@ -40,20 +42,21 @@ module wz_plane_eval
       '{4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd8}
   };
 
-  // Product of a plane slope and a small unsigned position, as a sum of shifted slopes
-  function automatic sum_t scaled(input logic signed [PLANE_BC_W-1:0] slope, input logic [6:0] position);
-    sum_t total;
-    total = '0;
-    for (int bit_idx = 0; bit_idx < 7; bit_idx++) begin
-      if (position[bit_idx]) begin
-        total = total + (sum_t'(slope) <<< bit_idx);
-      end
-    end
-    return total;
+  // Slope times a two-bit position field at a given weight, one add
+  function automatic sample_sum_t pair(input logic signed [PLANE_BC_W-1:0] slope, input logic [1:0] field,
+                                       input int unsigned shift);
+    sample_sum_t low;
+    sample_sum_t high;
+    low  = field[0] ? (sample_sum_t'(slope) <<< shift) : '0;
+    high = field[1] ? (sample_sum_t'(slope) <<< (shift + 1)) : '0;
+    return low + high;
   endfunction
 
+  // The 15 terms of a sample value are summed as a tree of two-input adds, one
+  // level per stage, to keep each stage to one 44-bit add.
+
   // ===========================================================================
-  // Stage 1: pixel column and row terms, sample offset terms
+  // Stage 1: pairs of shifted slopes
   // ===========================================================================
 
   logic [1:0] quad_x;
@@ -62,12 +65,13 @@ module wz_plane_eval
   assign quad_x = {eval_quad_idx[2], eval_quad_idx[0]};
   assign quad_y = {eval_quad_idx[3], eval_quad_idx[1]};
 
-  logic                   stage1_valid_q;
-  sum_t                   stage1_a_q;
-  sum_t [            1:0] stage1_column_q;
-  sum_t [            1:0] stage1_row_q;
-  sum_t [MAX_SAMPLES-1:0] stage1_sample_x_q;
-  sum_t [MAX_SAMPLES-1:0] stage1_sample_y_q;
+  logic                               stage1_valid_q;
+  sum_t                               stage1_a_column_q;
+  sum_t                               stage1_column_row_q;
+  sum_t                               stage1_row_q;
+  sum_t        [QUAD_PIXELS-1:1]      stage1_pixel_offset_q;
+  sample_sum_t [MAX_SAMPLES-1:0][1:0] stage1_sample_x_q;
+  sample_sum_t [MAX_SAMPLES-1:0][1:0] stage1_sample_y_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,27 +81,38 @@ module wz_plane_eval
     end
   end
 
+  // Pixel base A + 16*B*x + 16*C*y, x and y the pixel's column and row in the tile
   always_ff @(posedge clk) begin
     if (eval_valid_in) begin
-      stage1_a_q <= sum_t'(eval_plane_a);
-      for (int column = 0; column < 2; column++) begin
-        stage1_column_q[column] <= scaled(eval_plane_b, {quad_x, column[0], 4'd0});
-        stage1_row_q[column]    <= scaled(eval_plane_c, {quad_y, column[0], 4'd0});
-      end
+      stage1_a_column_q <= sum_t'(eval_plane_a) + (quad_x[0] ? (sum_t'(eval_plane_b) <<< 5) : '0);
+      stage1_column_row_q <= (quad_x[1] ? (sum_t'(eval_plane_b) <<< 6) : '0)
+                           + (quad_y[0] ? (sum_t'(eval_plane_c) <<< 5) : '0);
+      stage1_row_q <= quad_y[1] ? (sum_t'(eval_plane_c) <<< 6) : '0;
+      stage1_pixel_offset_q[1] <= sum_t'(eval_plane_b) <<< 4;
+      stage1_pixel_offset_q[2] <= sum_t'(eval_plane_c) <<< 4;
+      stage1_pixel_offset_q[3] <= (sum_t'(eval_plane_b) <<< 4) + (sum_t'(eval_plane_c) <<< 4);
       for (int sample = 0; sample < MAX_SAMPLES; sample ++) begin
-        stage1_sample_x_q[sample] <= scaled(eval_plane_b, {3'd0, SampleX[eval_samples_log2][sample]});
-        stage1_sample_y_q[sample] <= scaled(eval_plane_c, {3'd0, SampleY[eval_samples_log2][sample]});
+        for (int half = 0; half < 2; half++) begin
+          stage1_sample_x_q[sample][half] <= pair(
+              eval_plane_b, SampleX[eval_samples_log2][sample][2*half+:2], 2 * half
+          );
+          stage1_sample_y_q[sample][half] <= pair(
+              eval_plane_c, SampleY[eval_samples_log2][sample][2*half+:2], 2 * half
+          );
+        end
       end
     end
   end
 
   // ===========================================================================
-  // Stage 2: pixel base values and sample offsets
+  // Stage 2: partial pixel values and sample offsets per axis
   // ===========================================================================
 
-  logic                   stage2_valid_q;
-  sum_t [QUAD_PIXELS-1:0] stage2_pixel_q;
-  sum_t [MAX_SAMPLES-1:0] stage2_sample_q;
+  logic                          stage2_valid_q;
+  sum_t                          stage2_base_q;
+  sum_t        [QUAD_PIXELS-1:0] stage2_pixel_offset_q;
+  sample_sum_t [MAX_SAMPLES-1:0] stage2_sample_x_q;
+  sample_sum_t [MAX_SAMPLES-1:0] stage2_sample_y_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,38 +124,25 @@ module wz_plane_eval
 
   always_ff @(posedge clk) begin
     if (stage1_valid_q) begin
-      for (int pixel = 0; pixel < QUAD_PIXELS; pixel++) begin
-        stage2_pixel_q[pixel] <= stage1_a_q + stage1_column_q[pixel%2] + stage1_row_q[pixel/2];
+      stage2_base_q <= stage1_a_column_q + stage1_column_row_q;
+      stage2_pixel_offset_q[0] <= stage1_row_q;
+      for (int pixel = 1; pixel < QUAD_PIXELS; pixel++) begin
+        stage2_pixel_offset_q[pixel] <= stage1_row_q + stage1_pixel_offset_q[pixel];
       end
       for (int sample = 0; sample < MAX_SAMPLES; sample ++) begin
-        stage2_sample_q[sample] <= stage1_sample_x_q[sample] + stage1_sample_y_q[sample];
+        stage2_sample_x_q[sample] <= stage1_sample_x_q[sample][0] + stage1_sample_x_q[sample][1];
+        stage2_sample_y_q[sample] <= stage1_sample_y_q[sample][0] + stage1_sample_y_q[sample][1];
       end
     end
   end
 
   // ===========================================================================
-  // Stage 3: sample values, clamped to [0, 1]
+  // Stage 3: pixel base values and sample offsets
   // ===========================================================================
 
-  logic                              stage3_valid_q;
-  logic [QUAD_COV_W-1:0][ZFIX_W-1:0] stage3_zfix_q;
-  logic [QUAD_COV_W-1:0][ZFIX_W-1:0] stage3_zfix_next;
-
-  always_comb begin
-    for (int pixel = 0; pixel < QUAD_PIXELS; pixel++) begin
-      for (int sample = 0; sample < MAX_SAMPLES; sample ++) begin
-        sum_t value;
-        value = stage2_pixel_q[pixel] + stage2_sample_q[sample];
-        if (value[SumW-1]) begin
-          stage3_zfix_next[pixel*MAX_SAMPLES+sample] = '0;
-        end else if ((|value[SumW-2:ZFIX_W-1]) && (|value[ZFIX_W-2:0] || |value[SumW-2:ZFIX_W])) begin
-          stage3_zfix_next[pixel*MAX_SAMPLES+sample] = ZFIX_ONE;
-        end else begin
-          stage3_zfix_next[pixel*MAX_SAMPLES+sample] = value[ZFIX_W-1:0];
-        end
-      end
-    end
-  end
+  logic                          stage3_valid_q;
+  sum_t        [QUAD_PIXELS-1:0] stage3_pixel_q;
+  sample_sum_t [MAX_SAMPLES-1:0] stage3_sample_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,11 +154,54 @@ module wz_plane_eval
 
   always_ff @(posedge clk) begin
     if (stage2_valid_q) begin
-      stage3_zfix_q <= stage3_zfix_next;
+      for (int pixel = 0; pixel < QUAD_PIXELS; pixel++) begin
+        stage3_pixel_q[pixel] <= stage2_base_q + stage2_pixel_offset_q[pixel];
+      end
+      for (int sample = 0; sample < MAX_SAMPLES; sample ++) begin
+        stage3_sample_q[sample] <= stage2_sample_x_q[sample] + stage2_sample_y_q[sample];
+      end
     end
   end
 
-  assign eval_valid_out = stage3_valid_q;
-  assign eval_zfix_out  = stage3_zfix_q;
+  // ===========================================================================
+  // Stage 4: sample values, clamped to [0, 1]
+  // ===========================================================================
+
+  logic                              stage4_valid_q;
+  logic [QUAD_COV_W-1:0][ZFIX_W-1:0] stage4_zfix_q;
+  logic [QUAD_COV_W-1:0][ZFIX_W-1:0] stage4_zfix_next;
+
+  always_comb begin
+    for (int pixel = 0; pixel < QUAD_PIXELS; pixel++) begin
+      for (int sample = 0; sample < MAX_SAMPLES; sample ++) begin
+        sum_t value;
+        value = stage3_pixel_q[pixel] + sum_t'(stage3_sample_q[sample]);
+        if (value[SumW-1]) begin
+          stage4_zfix_next[pixel*MAX_SAMPLES+sample] = '0;
+        end else if ((|value[SumW-2:ZFIX_W-1]) && (|value[ZFIX_W-2:0] || |value[SumW-2:ZFIX_W])) begin
+          stage4_zfix_next[pixel*MAX_SAMPLES+sample] = ZFIX_ONE;
+        end else begin
+          stage4_zfix_next[pixel*MAX_SAMPLES+sample] = value[ZFIX_W-1:0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage4_valid_q <= 1'b0;
+    end else begin
+      stage4_valid_q <= stage3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (stage3_valid_q) begin
+      stage4_zfix_q <= stage4_zfix_next;
+    end
+  end
+
+  assign eval_valid_out = stage4_valid_q;
+  assign eval_zfix_out  = stage4_zfix_q;
 
 endmodule

@@ -59,7 +59,8 @@ module wz_quad_split
   ctx_state_e      [Queues-1:0]                   ctx_state_q;
   logic            [Queues-1:0][STORE_RD_LAT-1:0] ctx_wait_q;
   logic            [Queues-1:0][  TILE_QUADS-1:0] ctx_mask_q;
-  logic            [Queues-1:0][QUAD_COUNT_W-1:0] ctx_issued_q;
+  logic            [Queues-1:0][       TAG_W-1:0] ctx_tag_q;
+  logic            [Queues-1:0][       TAG_W-1:0] ctx_tag_next_q;
   wz_store_entry_t [Queues-1:0]                   ctx_data_q;
   logic            [Queues-1:0]                   ctx_refused_q;
 
@@ -81,6 +82,7 @@ module wz_quad_split
 
   logic [Queues-1:0][RingW-1:0] head_age;
   logic                         head_older;
+  logic                         head_older_q;
   logic [Queues-1:0]            read_want;
   logic [Queues-1:0]            read_take;
 
@@ -99,6 +101,18 @@ module wz_quad_split
     end
   end
 
+  // The age order of two loaded heads is taken from the previous cycle to keep the
+  // ring-head subtract out of the grant path. Loaded heads are stable from their
+  // store read on, so only a ring-head move can make the order a cycle late, and
+  // that changes the priority, not the result.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_older_q <= 1'b0;
+    end else begin
+      head_older_q <= head_older;
+    end
+  end
+
   assign split_front_store_rd_valid = |read_take;
   assign split_front_store_rd_idx   = read_take[1] ? cache_split_head[1].desc.store_idx
                                                    : cache_split_head[0].desc.store_idx;
@@ -107,17 +121,20 @@ module wz_quad_split
   // Quad selection
   // ===========================================================================
 
-  logic                                               out_ready;
-  logic                                               select_valid;
-  logic                                               select_queue;
-  wz_grant_t                                          select_head;
-  wz_store_entry_t                                    select_data;
-  logic            [  TILE_QUADS-1:0]                 select_mask;
-  logic            [QUAD_COUNT_W-1:0]                 select_issued;
-  logic            [       LANES-1:0]                 lane_present;
-  logic            [       LANES-1:0][QUAD_IDX_W-1:0] lane_quad;
-  logic            [       LANES-1:0]                 lane_granted;
-  logic            [  TILE_QUADS-1:0]                 mask_after;
+  /* verilator lint_off UNUSEDSIGNAL */  // grant and descriptor records are read in part
+
+  logic                                             out_ready;
+  logic                                             select_valid;
+  logic                                             select_queue;
+  wz_grant_t                                        select_head;
+  wz_store_entry_t                                  select_data;
+  logic            [TILE_QUADS-1:0]                 select_mask;
+  logic            [     TAG_W-1:0]                 select_tag;
+  logic            [     TAG_W-1:0]                 select_tag_next;
+  logic            [     LANES-1:0]                 lane_present;
+  logic            [     LANES-1:0][QUAD_IDX_W-1:0] lane_quad;
+  logic            [     LANES-1:0]                 lane_granted;
+  logic            [TILE_QUADS-1:0]                 mask_after;
 
   always_comb begin
     logic [Queues-1:0] candidate;
@@ -132,34 +149,45 @@ module wz_quad_split
       end else if (ctx_refused_q[0] && !ctx_refused_q[1]) begin
         select_queue = 1'b1;
       end else begin
-        select_queue = head_older;
+        select_queue = head_older_q;
       end
     end else begin
       select_queue = candidate[1];
     end
-    select_head   = cache_split_head[select_queue];
-    select_data   = ctx_data[select_queue];
-    select_mask   = ctx_mask_q[select_queue];
-    select_issued = ctx_issued_q[select_queue];
+    select_head     = cache_split_head[select_queue];
+    select_data     = ctx_data[select_queue];
+    select_mask     = ctx_mask_q[select_queue];
+    select_tag      = ctx_tag_q[select_queue];
+    select_tag_next = ctx_tag_next_q[select_queue];
   end
 
-  // Lowest two quads left in the mask
+  // Lowest two quads left in each mask, found before the queue select
+  logic [Queues-1:0][LANES-1:0]                 queue_present;
+  logic [Queues-1:0][LANES-1:0][QUAD_IDX_W-1:0] queue_quad;
+
   always_comb begin
-    logic [TILE_QUADS-1:0] rest;
-    lane_present = '0;
-    lane_quad    = '0;
-    rest         = select_mask;
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int quad = TILE_QUADS - 1; quad >= 0; quad--) begin
-        if (rest[quad]) begin
-          lane_present[lane] = 1'b1;
-          lane_quad[lane]    = QUAD_IDX_W'(quad);
+    for (int queue = 0; queue < Queues; queue++) begin
+      logic [TILE_QUADS-1:0] rest;
+      queue_present[queue] = '0;
+      queue_quad[queue]    = '0;
+      rest                 = ctx_mask_q[queue];
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int quad = TILE_QUADS - 1; quad >= 0; quad--) begin
+          if (rest[quad]) begin
+            queue_present[queue][lane] = 1'b1;
+            queue_quad[queue][lane]    = QUAD_IDX_W'(quad);
+          end
+        end
+        if (queue_present[queue][lane]) begin
+          rest[queue_quad[queue][lane]] = 1'b0;
         end
       end
-      if (lane_present[lane]) begin
-        rest[lane_quad[lane]] = 1'b0;
-      end
     end
+  end
+
+  always_comb begin
+    lane_present = queue_present[select_queue];
+    lane_quad    = queue_quad[select_queue];
     // one quad per clock at 8x
     if (select_head.desc.samples_log2 == 2'd3) begin
       lane_present[1] = 1'b0;
@@ -169,13 +197,12 @@ module wz_quad_split
     end
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */  // descriptor records are read in part
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       wz_desc_t desc;
       desc = select_head.desc;
       split_order_hz_valid[lane] = lane_present[lane];
-      split_order_hz_req[lane].tag = select_head.first_tag + TAG_W'(select_issued) + TAG_W'(lane);
+      split_order_hz_req[lane].tag = (lane == 0) ? select_tag : select_tag_next;
       split_order_hz_req[lane].surface = desc.surface;
       split_order_hz_req[lane].tile_x = desc.tile_x;
       split_order_hz_req[lane].tile_y = desc.tile_y;
@@ -300,11 +327,18 @@ module wz_quad_split
   always_ff @(posedge clk) begin
     for (int queue = 0; queue < Queues; queue++) begin
       if (read_take[queue]) begin
-        ctx_mask_q[queue]   <= cache_split_head[queue].desc.quad_mask;
-        ctx_issued_q[queue] <= '0;
+        ctx_mask_q[queue]     <= cache_split_head[queue].desc.quad_mask;
+        ctx_tag_q[queue]      <= cache_split_head[queue].first_tag;
+        ctx_tag_next_q[queue] <= cache_split_head[queue].first_tag + TAG_W'(1);
       end else if (select_valid && select_queue == queue[0] && lane_granted[0]) begin
         ctx_mask_q[queue] <= mask_after;
-        ctx_issued_q[queue] <= ctx_issued_q[queue] + QUAD_COUNT_W'(lane_granted[0]) + QUAD_COUNT_W'(lane_granted[1]);
+        if (lane_granted[1]) begin
+          ctx_tag_q[queue]      <= ctx_tag_next_q[queue] + TAG_W'(1);
+          ctx_tag_next_q[queue] <= ctx_tag_next_q[queue] + TAG_W'(2);
+        end else begin
+          ctx_tag_q[queue]      <= ctx_tag_next_q[queue];
+          ctx_tag_next_q[queue] <= ctx_tag_next_q[queue] + TAG_W'(1);
+        end
       end
       if (ctx_arriving[queue]) begin
         ctx_data_q[queue] <= front_split_store_rd_data;
