@@ -180,6 +180,12 @@ module wz_mem_if
   wz_fault_rec_t wr_fault;
   logic          wr_idle;
 
+  logic rd_axi_arvalid;
+  logic rd_axi_rready;
+  logic wr_axi_awvalid;
+  logic wr_axi_wvalid;
+  logic wr_axi_bready;
+
   wz_mem_rd #(
       .CLIENTS(Clients)
   ) u_rd (
@@ -194,14 +200,14 @@ module wz_mem_if
       .m_axi_arid        (m_axi_arid),
       .m_axi_araddr      (m_axi_araddr),
       .m_axi_arlen       (m_axi_arlen),
-      .m_axi_arvalid     (m_axi_arvalid),
+      .m_axi_arvalid     (rd_axi_arvalid),
       .m_axi_arready     (m_axi_arready),
       .m_axi_rid         (m_axi_rid),
       .m_axi_rdata       (m_axi_rdata),
       .m_axi_rresp       (m_axi_rresp),
       .m_axi_rlast       (m_axi_rlast),
       .m_axi_rvalid      (m_axi_rvalid),
-      .m_axi_rready      (m_axi_rready),
+      .m_axi_rready      (rd_axi_rready),
       .rd_fault_valid    (rd_fault_valid),
       .rd_fault_ready    (rd_fault_ready),
       .rd_fault          (rd_fault),
@@ -226,22 +232,29 @@ module wz_mem_if
       .m_axi_awid        (m_axi_awid),
       .m_axi_awaddr      (m_axi_awaddr),
       .m_axi_awlen       (m_axi_awlen),
-      .m_axi_awvalid     (m_axi_awvalid),
+      .m_axi_awvalid     (wr_axi_awvalid),
       .m_axi_awready     (m_axi_awready),
       .m_axi_wdata       (m_axi_wdata),
       .m_axi_wstrb       (m_axi_wstrb),
       .m_axi_wlast       (m_axi_wlast),
-      .m_axi_wvalid      (m_axi_wvalid),
+      .m_axi_wvalid      (wr_axi_wvalid),
       .m_axi_wready      (m_axi_wready),
       .m_axi_bid         (m_axi_bid),
       .m_axi_bresp       (m_axi_bresp),
       .m_axi_bvalid      (m_axi_bvalid),
-      .m_axi_bready      (m_axi_bready),
+      .m_axi_bready      (wr_axi_bready),
       .wr_fault_valid    (wr_fault_valid),
       .wr_fault_ready    (wr_fault_ready),
       .wr_fault          (wr_fault),
       .wr_idle           (wr_idle)
   );
+
+  // AXI handshakes held low for the whole reset, before the first clock edge as well
+  assign m_axi_arvalid = rst_n && rd_axi_arvalid;
+  assign m_axi_rready  = rst_n && rd_axi_rready;
+  assign m_axi_awvalid = rst_n && wr_axi_awvalid;
+  assign m_axi_wvalid  = rst_n && wr_axi_wvalid;
+  assign m_axi_bready  = rst_n && wr_axi_bready;
 
   // Fixed AXI attributes
   assign m_axi_awsize  = 3'b101;

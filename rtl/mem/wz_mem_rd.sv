@@ -149,6 +149,46 @@ module wz_mem_rd
   end
 
   // ===========================================================================
+  // Request registers, one per client
+  // ===========================================================================
+
+  // Each request is registered before arbitration, so the client ready comes
+  // from a flop and not from the ID lookup and the grant.
+  logic        [CLIENTS-1:0] skid_valid_q;
+  wz_mem_req_t [CLIENTS-1:0] skid_req_q;
+  logic        [CLIENTS-1:0] skid_load;
+  logic        [CLIENTS-1:0] skid_take;
+
+  always_comb begin
+    for (int c = 0; c < CLIENTS; c++) begin
+      client_rd_ready[c] = active_q && !skid_valid_q[c];
+      skid_load[c]       = client_rd_valid[c] && client_rd_ready[c];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid_q <= '0;
+    end else begin
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (skid_load[c]) begin
+          skid_valid_q[c] <= 1'b1;
+        end else if (skid_take[c]) begin
+          skid_valid_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CLIENTS; c++) begin
+      if (skid_load[c]) begin
+        skid_req_q[c] <= client_rd_req[c];
+      end
+    end
+  end
+
+  // ===========================================================================
   // Client arbitration, round robin
   // ===========================================================================
 
@@ -160,7 +200,7 @@ module wz_mem_rd
 
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
-      eligible[c] = client_rd_valid[c] && !(&slot_valid_q[client_rd_req[c].id]);
+      eligible[c] = skid_valid_q[c] && !(&slot_valid_q[skid_req_q[c].id]);
     end
   end
 
@@ -181,13 +221,13 @@ module wz_mem_rd
   end
 
   assign push_valid = active_q && grant_valid && addr_in_ready;
-  assign push_req   = client_rd_req[grant];
+  assign push_req   = skid_req_q[grant];
   assign push_id    = push_req.id;
   assign push_slot  = slot_valid_q[push_id][head_q[push_id]] ? !head_q[push_id] : head_q[push_id];
 
   always_comb begin
-    client_rd_ready = '0;
-    client_rd_ready[grant] = push_valid;
+    skid_take = '0;
+    skid_take[grant] = push_valid;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -482,7 +522,7 @@ module wz_mem_rd
   end
 
   assign rd_idle = tracker_empty_q && !push_valid && !addr_busy && !split_valid_q && (ar_count == '0) && !r0_valid_q &&
-      !r1_valid_q && (out_valid_q == '0) && (fault_count == '0);
+      !r1_valid_q && (out_valid_q == '0) && (fault_count == '0) && (skid_valid_q == '0);
 
   /* verilator lint_off UNUSEDSIGNAL */  // kept for the bound checker
   logic unused_fault_in_ready;

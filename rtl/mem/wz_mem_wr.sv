@@ -171,6 +171,47 @@ module wz_mem_wr
   end
 
   // ===========================================================================
+  // Request registers, one per client
+  // ===========================================================================
+
+  // Each request is registered before arbitration, so the client ready does not
+  // wait for the grant. A request whose ID still has a write in flight is not
+  // accepted, so a write is only ever accepted on a free ID.
+  logic        [CLIENTS-1:0] skid_valid_q;
+  wz_mem_req_t [CLIENTS-1:0] skid_req_q;
+  logic        [CLIENTS-1:0] skid_load;
+  logic        [CLIENTS-1:0] skid_take;
+
+  always_comb begin
+    for (int c = 0; c < CLIENTS; c++) begin
+      client_wr_ready[c] = active_q && !skid_valid_q[c] && !busy_q[client_wr_req[c].id];
+      skid_load[c]       = client_wr_valid[c] && client_wr_ready[c];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skid_valid_q <= '0;
+    end else begin
+      for (int c = 0; c < CLIENTS; c++) begin
+        if (skid_load[c]) begin
+          skid_valid_q[c] <= 1'b1;
+        end else if (skid_take[c]) begin
+          skid_valid_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < CLIENTS; c++) begin
+      if (skid_load[c]) begin
+        skid_req_q[c] <= client_wr_req[c];
+      end
+    end
+  end
+
+  // ===========================================================================
   // Client arbitration, round robin
   // ===========================================================================
 
@@ -181,7 +222,7 @@ module wz_mem_wr
 
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
-      eligible[c] = client_wr_valid[c] && !busy_q[client_wr_req[c].id];
+      eligible[c] = skid_valid_q[c] && !busy_q[skid_req_q[c].id];
     end
   end
 
@@ -202,11 +243,11 @@ module wz_mem_wr
   end
 
   assign push_valid = active_q && grant_valid && addr_in_ready;
-  assign push_req   = client_wr_req[grant];
+  assign push_req   = skid_req_q[grant];
 
   always_comb begin
-    client_wr_ready = '0;
-    client_wr_ready[grant] = push_valid;
+    skid_take = '0;
+    skid_take[grant] = push_valid;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -654,7 +695,8 @@ module wz_mem_wr
   end
 
   assign wr_idle = tracker_empty_q && !push_valid && !addr_busy && !split_valid_q && (aw_count == '0) && (order_count == '0) &&
-      (w_count == '0) && (b_count == '0) && !b1_valid_q && (resp_valid_q == '0) && (fault_count == '0);
+      (w_count == '0) && (b_count == '0) && !b1_valid_q && (resp_valid_q == '0) && (fault_count == '0) &&
+      (skid_valid_q == '0);
 
   /* verilator lint_off UNUSEDSIGNAL */  // kept for the bound checker
   logic unused_fault_in_ready;
