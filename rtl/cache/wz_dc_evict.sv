@@ -351,7 +351,8 @@ module wz_dc_evict
 
   assign evict_tags_poison_valid = poison_pick_valid;
   assign evict_tags_poison_entry = slot_job_q[poison_pick].tile.entry;
-  assign evict_tags_poison_cause = slot_wb_error_q[poison_pick] ? FAULT_WB_ERROR : FAULT_ECC_DCACHE;
+  // A failed write response poisons without a record because the memory interface has logged it
+  assign evict_tags_poison_cause = slot_line_error_q[poison_pick] ? FAULT_ECC_DCACHE : FAULT_NONE;
 
   assign evict_tags_done_valid = done_pick_valid;
   assign evict_tags_done_entry = slot_job_q[done_pick].tile.entry;

@@ -643,9 +643,10 @@ module wz_dc_miss
       // Beats
       if (beat_valid_q) begin
         m_recv_q[beat_miss] <= m_recv_q[beat_miss] + 1'b1;
+        // The memory interface logs the AXI error itself, so the tile is poisoned without a record
         if (beat_q.error && !m_error_q[beat_miss]) begin
           m_error_q[beat_miss] <= 1'b1;
-          m_cause_q[beat_miss] <= FAULT_AXI_SLVERR;
+          m_cause_q[beat_miss] <= FAULT_NONE;
         end
       end
 

@@ -103,7 +103,7 @@ package wz_dc_pkg;
       end else if (format == FMT_D16) begin
         line[i*32+:32] = {2{clear_depth[15:0]}};
       end else if (format == FMT_D24S8) begin
-        line[i*32+:32] = {clear_depth[31:8], clear_stencil};
+        line[i*32+:32] = {clear_depth[23:0], clear_stencil};
       end else begin
         line[i*32+:32] = clear_depth;
       end

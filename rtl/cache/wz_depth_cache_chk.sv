@@ -206,22 +206,13 @@ module wz_depth_cache_chk
   // ===========================================================================
 
   // Checked from the second edge in reset, once the asynchronous reset has surely acted
-  logic reset_seen_q;
-
-  always_ff @(posedge clk) begin
-    reset_seen_q <= !rst_n;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n && reset_seen_q) begin
-      a_reset_quiet :
-      assert (!cache_front_desc_ready && !cache_order_alloc_valid && !(|cache_split_head_valid) &&
-                              !(|cache_early_rd_ready) && !(|cache_late_rd_ready) && !(|cache_early_wr_ready) &&
-                              !(|cache_late_wr_ready) && !cache_mem_rd_valid && !cache_mem_wr_valid &&
-                              !cache_mem_wdata_valid && !cache_ttab_lookup_valid && !cache_ttab_update_valid)
-      else $error("depth cache handshake active in reset");
-    end
-  end
+  a_reset_quiet :
+  assert property (@(posedge clk) (!rst_n ##1 !rst_n) |->
+                   !cache_front_desc_ready && !cache_order_alloc_valid && !(|cache_split_head_valid) &&
+                   !(|cache_early_rd_ready) && !(|cache_late_rd_ready) && !(|cache_early_wr_ready) &&
+                   !(|cache_late_wr_ready) && !cache_mem_rd_valid && !cache_mem_wr_valid &&
+                   !cache_mem_wdata_valid && !cache_ttab_lookup_valid && !cache_ttab_update_valid)
+  else $error("depth cache handshake active in reset");
 
 endmodule
 

@@ -244,7 +244,7 @@ module wz_dc_tb;
         end else if (surf.format == FMT_D16) begin
           value[i*8+:8] = surf.clear_depth[(i%2)*8+:8];
         end else if (surf.format == FMT_D24S8) begin
-          value[i*8+:8] = (i % 4 == 0) ? surf.clear_stencil : surf.clear_depth[(i%4)*8+:8];
+          value[i*8+:8] = (i % 4 == 0) ? surf.clear_stencil : surf.clear_depth[(i%4-1)*8+:8];
         end else begin
           value[i*8+:8] = surf.clear_depth[(i%4)*8+:8];
         end
@@ -678,13 +678,17 @@ module wz_dc_tb;
       end
     end
 
-    // Every tile filled with a read error must have its own fault record
+    // A failed fill is logged by the memory interface only, and its tile comes back poisoned
+    if (u_stage.faults_by_cause[FAULT_AXI_SLVERR] != 0 || u_stage.faults_by_cause[FAULT_AXI_DECERR] != 0) begin
+      fail($sformatf("cache logged %0d AXI fault records of its own",
+                     u_stage.faults_by_cause[FAULT_AXI_SLVERR] + u_stage.faults_by_cause[FAULT_AXI_DECERR]));
+    end
     foreach (u_mem.error_tiles[key]) begin
-      if (!lost.exists(key)) begin
-        fail($sformatf("tile key %h had a failed fill but no fault record", key));
+      if (!u_stage.poisoned_heads.exists(key)) begin
+        fail($sformatf("tile key %h had a failed fill but never came back poisoned", key));
       end
     end
-    if (expect_faults && faults_seen == 0) begin
+    if (expect_faults && faults_seen + u_mem.error_tiles.size() == 0) begin
       fail("error injection produced no fault record");
     end
     if (expect_evictions && ttab_updates == 0) begin

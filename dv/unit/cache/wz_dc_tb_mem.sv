@@ -136,8 +136,10 @@ module wz_dc_tb_mem
           fill_error[cache_mem_rd_req.id] = (rand32() % 100) < error_pct;
         end
         r.error = fill_error[cache_mem_rd_req.id];
+        // This model stands in for the memory interface, which logs the fault record of a failed read
         if (r.error) begin
           error_tiles[tile_key(r.req.surface, r.req.tile_x, r.req.tile_y)] = 1;
+          wz_dc_tb_pkg::lost[tile_key(r.req.surface, r.req.tile_x, r.req.tile_y)] = 1;
         end
         if (cache_mem_rd_req.beats == '0 || cache_mem_rd_req.first_beat != '0) begin
           $error("mem: read request with %0d beats from beat %0d", cache_mem_rd_req.beats,

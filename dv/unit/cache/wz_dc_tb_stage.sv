@@ -87,6 +87,7 @@ module wz_dc_tb_stage
   int unsigned tag_next;
   int unsigned quads_out;
   int unsigned last_seq        [longint];
+  int unsigned poisoned_heads  [longint];
   int unsigned packets_sent;
   int unsigned packets_popped;
 
@@ -376,6 +377,7 @@ module wz_dc_tb_stage
                 touched_after[tkey(t)] = 1;
               end
               if (g.tile_poisoned) begin
+                poisoned_heads[tkey(t)] = 1;
                 if (!tainted.exists(tkey(t))) begin
                   taint(t);
                 end
