@@ -58,6 +58,11 @@ module wz_order_issue
     logic [31:0]                 time_stamp;
   } log_entry_t;
 
+  typedef struct packed {
+    logic [LANES-1:0]            lane_valid;
+    logic [LANES-1:0][RingW-1:0] tag;
+  } report_entry_t;
+
   // ===========================================================================
   // Result intake
   // ===========================================================================
@@ -166,7 +171,7 @@ module wz_order_issue
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign shd_issue_valid      = issue_out_valid && log_ready;
+  assign shd_issue_valid      = rst_n && issue_out_valid && log_ready;
   assign shd_issue_lane_valid = shd_issue_valid ? issue_out.lane_valid : '0;
   assign shd_issue_quad       = issue_out.quad;
   assign issue_pop            = shd_issue_valid && shd_issue_ready;
@@ -190,22 +195,27 @@ module wz_order_issue
 
   // The watchdog keeps the issue time of every shader transfer in issue order and
   // checks only the oldest transfer, so an overdue quad is found without a search.
+  // The scanner takes one transfer per cycle and queues the overdue tags at their
+  // deadline, because a quad that returns while its report waits is still reported.
 
-  logic       [     31:0] now_q;
-  logic       [   LogW:0] log_count_q;
-  logic       [ LogW-1:0] log_wptr_q;
-  logic       [ LogW-1:0] log_rptr_q;
-  log_entry_t             log_in;
-  log_entry_t             log_out;
-  logic                   log_read;
-  logic                   log_drop;
-  logic                   read_pending_q;
-  logic                   entry_valid_q;
-  log_entry_t             entry_q;
-  logic       [LANES-1:0] reported_q;
-  logic                   age_valid_q;
-  logic       [     31:0] age_q;
-  logic                   watch_fault_lane;
+  logic       [    31:0] now_q;
+  logic       [  LogW:0] log_count_q;
+  logic       [LogW-1:0] log_wptr_q;
+  logic       [LogW-1:0] log_rptr_q;
+  log_entry_t            log_in;
+  log_entry_t            log_out;
+  logic                  log_read;
+  logic                  read_pending_q;
+  logic                  head_valid_q;
+  log_entry_t            head_q;
+  logic                  next_valid_q;
+  log_entry_t            next_q;
+  logic                  head_valid_next;
+  log_entry_t            head_next;
+  logic                  next_valid_next;
+  log_entry_t            next_next;
+  logic       [    31:0] age_q;
+  logic                  head_pop;
 
   assign log_ready = (log_count_q < (LogW + 1)'(LogDepth));
 
@@ -228,9 +238,30 @@ module wz_order_issue
       .ram_rdata(log_out)
   );
 
-  // A read is started once the previous entry is dropped; the written word is
-  // readable the cycle after its write
-  assign log_read = !read_pending_q && !entry_valid_q && (log_count_q != '0);
+  // Head and next transfer, refilled from the log the cycle after the read
+  always_comb begin
+    head_valid_next = head_valid_q;
+    head_next       = head_q;
+    next_valid_next = next_valid_q;
+    next_next       = next_q;
+    if (head_pop) begin
+      head_valid_next = next_valid_q;
+      head_next       = next_q;
+      next_valid_next = 1'b0;
+    end
+    if (read_pending_q) begin
+      if (!head_valid_next) begin
+        head_valid_next = 1'b1;
+        head_next       = log_out;
+      end else begin
+        next_valid_next = 1'b1;
+        next_next       = log_out;
+      end
+    end
+  end
+
+  // The written word is readable the cycle after its write
+  assign log_read = !next_valid_next && (log_count_q != '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,61 +270,94 @@ module wz_order_issue
       log_wptr_q     <= '0;
       log_rptr_q     <= '0;
       read_pending_q <= 1'b0;
-      entry_valid_q  <= 1'b0;
-      reported_q     <= '0;
-      age_valid_q    <= 1'b0;
+      head_valid_q   <= 1'b0;
+      next_valid_q   <= 1'b0;
     end else begin
       now_q          <= now_q + 32'd1;
       log_count_q    <= log_count_q + (LogW + 1)'(issue_pop) - (LogW + 1)'(log_read);
       read_pending_q <= log_read;
+      head_valid_q   <= head_valid_next;
+      next_valid_q   <= next_valid_next;
       if (issue_pop) begin
         log_wptr_q <= log_wptr_q + 1'b1;
       end
       if (log_read) begin
         log_rptr_q <= log_rptr_q + 1'b1;
       end
-      if (read_pending_q) begin
-        entry_valid_q <= 1'b1;
-        reported_q    <= '0;
-        age_valid_q   <= 1'b0;
-      end else if (log_drop) begin
-        entry_valid_q <= 1'b0;
-        age_valid_q   <= 1'b0;
-      end else if (entry_valid_q) begin
-        age_valid_q <= 1'b1;
-        if (watch_fault_valid && watch_fault_ready) begin
-          reported_q[watch_fault_lane] <= 1'b1;
-        end
-      end
     end
   end
 
+  // Age lags one cycle: age_q is the head's age less one
   always_ff @(posedge clk) begin
-    if (read_pending_q) begin
-      entry_q <= log_out;
-    end
-    age_q <= now_q - entry_q.time_stamp;
+    head_q <= head_next;
+    next_q <= next_next;
+    age_q  <= now_q - head_next.time_stamp;
   end
 
   // ===========================================================================
   // Overdue check on the oldest transfer
   // ===========================================================================
 
-  logic [LANES-1:0] live;
-  logic             overdue;
+  logic          [LANES-1:0] live;
+  logic                      overdue;
+  report_entry_t             report_in;
+  report_entry_t             report_out;
+  logic                      report_in_ready;
+  logic                      report_push;
+  logic                      report_valid;
+  logic                      report_pop;
+  logic                      report_lane_q;
+  logic                      watch_fault_lane;
 
   for (genvar l = 0; l < LANES; l++) begin : g_watch
-    assign watch_tag[l] = entry_q.tag[l];
-    assign live[l]      = entry_q.lane_valid[l] && !reported_q[l] && watch_outstanding[l];
+    assign watch_tag[l] = head_q.tag[l];
+    assign live[l]      = head_q.lane_valid[l] && watch_outstanding[l];
   end
 
-  assign overdue = age_valid_q && (age_q > ctrl_all_watchdog_bound);
-  assign log_drop = entry_valid_q && ((live == '0) || (ctrl_all_watchdog_bound == '0));
+  assign overdue = age_q > ctrl_all_watchdog_bound;
+  assign report_push = head_valid_q && (ctrl_all_watchdog_bound != '0) && (live != '0) && overdue &&
+      report_in_ready;
+  assign head_pop = head_valid_q && ((ctrl_all_watchdog_bound == '0) || (live == '0) || report_push);
 
-  assign watch_fault_lane = !live[0];
-  assign watch_fault_valid = entry_valid_q && !log_drop && overdue;
-  assign watch_fault_tag = entry_q.tag[watch_fault_lane];
+  always_comb begin
+    report_in.lane_valid = live;
+    report_in.tag        = head_q.tag;
+  end
 
-  assign issue_idle = (hold_valid_q == '0) && !issue_out_valid;
+  wz_fifo #(
+      .WIDTH($bits(report_entry_t)),
+      .DEPTH(8)
+  ) u_report_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (report_push),
+      .fifo_in_ready (report_in_ready),
+      .fifo_in_data  (report_in),
+      .fifo_out_valid(report_valid),
+      .fifo_out_ready(report_pop),
+      .fifo_out_data (report_out),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
+      .fifo_count    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Lane 0 of the oldest report goes first unless it is empty or already sent
+  assign watch_fault_lane = report_lane_q || !report_out.lane_valid[0];
+  assign watch_fault_valid = report_valid;
+  assign watch_fault_tag = report_out.tag[watch_fault_lane];
+  assign report_pop = watch_fault_valid && watch_fault_ready &&
+      (watch_fault_lane || !report_out.lane_valid[1]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      report_lane_q <= 1'b0;
+    end else if (report_pop) begin
+      report_lane_q <= 1'b0;
+    end else if (watch_fault_valid && watch_fault_ready) begin
+      report_lane_q <= 1'b1;
+    end
+  end
+
+  assign issue_idle = (hold_valid_q == '0) && !issue_out_valid && !report_valid;
 
 endmodule

@@ -290,7 +290,7 @@ module wz_order_retire
 
   // Late request register
   assign late_fire = (late_valid_q != '0) && late_order_req_ready;
-  assign order_late_req_valid = late_valid_q;
+  assign order_late_req_valid = rst_n ? late_valid_q : '0;
   assign order_late_req = late_req_q;
 
   function automatic wz_late_req_t late_req_of(input wz_early_result_t result,
@@ -581,7 +581,7 @@ module wz_order_retire
   end
 
   assign retire_held = cbe_held_q;
-  assign cbe_valid = cbe_valid_q;
+  assign cbe_valid = rst_n && cbe_valid_q;
   assign cbe_lane_valid = cbe_lane_q;
   assign cbe_quad = cbe_quad_q;
 

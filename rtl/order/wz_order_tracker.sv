@@ -90,6 +90,7 @@ module wz_order_tracker
   // ===========================================================================
 
   logic active_q;
+  logic active;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -98,6 +99,9 @@ module wz_order_tracker
       active_q <= 1'b1;
     end
   end
+
+  // Gated by the reset itself as well, so that nothing is offered before the first clock edge in reset
+  assign active = active_q && rst_n;
 
   // ===========================================================================
   // Interconnect
@@ -187,7 +191,7 @@ module wz_order_tracker
   ) u_ring (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .active                 (active_q),
+      .active                 (active),
       .cache_order_alloc_valid(cache_order_alloc_valid),
       .order_cache_alloc_ready(order_cache_alloc_ready),
       .cache_order_alloc_desc (cache_order_alloc_desc),
@@ -237,7 +241,7 @@ module wz_order_tracker
   ) u_hazard (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .active                 (active_q),
+      .active                 (active),
       .ring_head              (ring_head[RingW-1:0]),
       .split_order_hz_valid   (split_order_hz_valid),
       .split_order_hz_req     (split_order_hz_req),
@@ -267,7 +271,7 @@ module wz_order_tracker
   ) u_issue (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .active                  (active_q),
+      .active                  (active),
       .early_order_result_valid(early_order_result_valid),
       .order_early_result_ready(order_early_result_ready),
       .early_order_result      (early_order_result),
@@ -301,18 +305,20 @@ module wz_order_tracker
   wz_shader_return_t [LANES-1:0] return_q;
   logic              [LANES-1:0] return_bad;
 
-  assign shd_return_ready = active_q;
+  // Follows the synchronized reset directly so that the port is ready in the first cycle out of
+  // reset and stays low in reset even before the first clock edge
+  assign shd_return_ready = rst_n;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       return_valid_q <= '0;
     end else begin
-      return_valid_q <= (shd_return_valid && shd_return_ready) ? shd_return_lane_valid : '0;
+      return_valid_q <= shd_return_valid ? shd_return_lane_valid : '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (shd_return_valid && shd_return_ready) begin
+    if (shd_return_valid) begin
       return_q <= shd_return_quad;
     end
   end
@@ -516,7 +522,7 @@ module wz_order_tracker
     end
   end
 
-  assign order_ctrl_fault_valid = fault_valid_q;
+  assign order_ctrl_fault_valid = rst_n && fault_valid_q;
   assign order_ctrl_fault       = fault_q;
 
   // ===========================================================================

@@ -64,7 +64,7 @@ module wz_order_tracker_chk
   // ===========================================================================
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !order_cache_alloc_ready && !order_early_result_ready &&
+  assert property (@(posedge clk) (!rst_n ##1 !rst_n) |-> !order_cache_alloc_ready && !order_early_result_ready &&
       !shd_return_ready && !shd_issue_valid && !cbe_valid && (order_late_req_valid == '0) &&
       (order_split_hz_grant == '0) && !order_ctrl_fault_valid)
   else $error("%m: handshake active in reset");

@@ -1439,7 +1439,7 @@ module wz_order_tb
     c.fill_max         = 0;
     c.tile_span        = 64;
     c.needs_tile_pct   = 20;
-    c.shader_max       = 200;
+    c.shader_max       = 600;
     if (only == "" || only == c.name) run_test(c);
 
     // Returns with tags that are not outstanding
