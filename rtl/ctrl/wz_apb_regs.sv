@@ -203,33 +203,37 @@ module wz_apb_regs
   logic                  captured_q;
   logic [APB_DATA_W-1:0] read_data_q;
   logic                  error_q;
-  logic                  live_q;
+  logic                  access_error;
+  logic                  access_error_now;
   logic                  complete;
   logic                  write_fire;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      live_q      <= 1'b0;
       captured_q  <= 1'b0;
       read_data_q <= '0;
       error_q     <= 1'b0;
     end else begin
-      live_q <= 1'b1;
       if (complete) begin
         captured_q <= 1'b0;
       end else if (apb_psel && !captured_q) begin
         captured_q  <= 1'b1;
         read_data_q <= apb_pwrite ? '0 : read_data;
-        error_q     <= (access == ACCESS_NONE) || (apb_pwrite && access == ACCESS_RO);
+        error_q     <= access_error_now;
       end
     end
   end
 
-  assign apb_pready  = live_q && !(apb_psel && apb_penable && !captured_q);
+  // An access phase right after reset had its setup phase in reset, so it is served from the
+  // decode directly. Ready then follows the reset alone and no access waits.
+  assign access_error_now = (access == ACCESS_NONE) || (apb_pwrite && access == ACCESS_RO);
+  assign access_error     = captured_q ? error_q : access_error_now;
+
+  assign apb_pready  = rst_n;
   assign complete    = apb_psel && apb_penable && apb_pready;
-  assign apb_prdata  = complete ? read_data_q : '0;
-  assign apb_pslverr = complete && error_q;
-  assign write_fire  = complete && apb_pwrite && !error_q;
+  assign apb_prdata  = !complete ? '0 : captured_q ? read_data_q : apb_pwrite ? '0 : read_data;
+  assign apb_pslverr = complete && access_error;
+  assign write_fire  = complete && apb_pwrite && !access_error;
 
   // ===========================================================================
   // Writes

@@ -305,7 +305,7 @@ module wz_control
   end
 
   assign irq_status_word = APB_DATA_W'(irq_status_q);
-  assign irq             = |(irq_status_q & irq_enable);
+  assign irq             = rst_n && |(irq_status_q & irq_enable);
 
   // ===========================================================================
   // Fence

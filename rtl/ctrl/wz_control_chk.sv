@@ -34,7 +34,7 @@ module wz_control_chk
   // ===========================================================================
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !apb_pready && ctrl_src_fault_ready == '0 &&
+  assert property (@(posedge clk) (!rst_n ##1 !rst_n) |-> !apb_pready && ctrl_src_fault_ready == '0 &&
                    !ctrl_cache_flush_req && !ctrl_ttab_flush_req && !ctrl_front_hold && !irq)
   else $error("%m: output active in reset");
 

@@ -94,7 +94,8 @@ module wz_tile_front
   // Input port
   // ===========================================================================
 
-  logic                            accept_ready_q;
+  logic                            accept_stall_q;
+  logic                            out_valid;
   logic                            accept;
   logic                            accept_commit;
   logic                            accept_tile;
@@ -108,7 +109,8 @@ module wz_tile_front
   logic                            drop_s1;
   logic                            drop_tile_s1;
 
-  assign rast_pkt_ready = accept_ready_q && !ctrl_front_hold;
+  // Ready comes from the reset itself, so the port takes a packet in the first cycle out of reset
+  assign rast_pkt_ready = rst_n && !accept_stall_q && !ctrl_front_hold;
   assign accept = rast_pkt_valid && rast_pkt_ready;
   assign accept_commit  = accept && rast_pkt.is_event &&
       (rast_pkt.event_pkt.code == EVT_DRAW_COMMIT || rast_pkt.event_pkt.code == EVT_SURF_COMMIT);
@@ -143,12 +145,12 @@ module wz_tile_front
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      accept_ready_q <= 1'b0;
+      accept_stall_q <= 1'b0;
       out_credit_q   <= OutCountW'(OutDepth);
       store_credit_q <= StoreCountW'(QUADS_IN_FLIGHT);
     end else begin
-      accept_ready_q <= (out_credit_next != '0) && (store_credit_next != '0) && !accept_commit &&
-          (commit_state_next == COMMIT_IDLE);
+      accept_stall_q <= (out_credit_next == '0) || (store_credit_next == '0) || accept_commit ||
+          (commit_state_next != COMMIT_IDLE);
       out_credit_q <= out_credit_next;
       store_credit_q <= store_credit_next;
     end
@@ -370,12 +372,14 @@ module wz_tile_front
       .fifo_in_valid (range_valid),
       .fifo_in_ready (out_in_ready),
       .fifo_in_data  (out_desc),
-      .fifo_out_valid(front_cache_desc_valid),
+      .fifo_out_valid(out_valid),
       .fifo_out_ready(cache_front_desc_ready),
       .fifo_out_data (front_cache_desc),
       .fifo_count    (out_count)
   );
 
+  // Outputs held low for the whole reset, before the first clock edge as well
+  assign front_cache_desc_valid = rst_n && out_valid;
   assign out_pop = front_cache_desc_valid && cache_front_desc_ready;
 
   // ===========================================================================
@@ -494,9 +498,9 @@ module wz_tile_front
     end
   end
 
-  assign front_cache_surf_inval_valid = (commit_state_q == COMMIT_CACHE_REQ);
+  assign front_cache_surf_inval_valid = rst_n && (commit_state_q == COMMIT_CACHE_REQ);
   assign front_cache_surf_inval_idx   = commit_idx_q[SURF_IDX_W-1:0];
-  assign front_ttab_surf_inval_valid  = (commit_state_q == COMMIT_TTAB_REQ);
+  assign front_ttab_surf_inval_valid  = rst_n && (commit_state_q == COMMIT_TTAB_REQ);
   assign front_ttab_surf_inval_idx    = commit_idx_q[SURF_IDX_W-1:0];
 
   // ===========================================================================

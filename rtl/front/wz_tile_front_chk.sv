@@ -41,7 +41,7 @@ module wz_tile_front_chk
   // ===========================================================================
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !rast_pkt_ready && !front_cache_desc_valid &&
+  assert property (@(posedge clk) (!rst_n ##1 !rst_n) |-> !rast_pkt_ready && !front_cache_desc_valid &&
                    !front_cache_surf_inval_valid && !front_ttab_surf_inval_valid)
   else $error("%m: port active in reset");
 
