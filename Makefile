@@ -110,7 +110,7 @@ mutants:
 	$(PYTHON) scripts/mutants.py run --all --build-dir $(BUILD_DIR)/mutants --jobs $(JOBS)
 
 mutants-ci:
-	$(PYTHON) scripts/mutants.py run --build-dir $(BUILD_DIR)/mutants --jobs $(JOBS)
+	$(PYTHON) scripts/mutants.py run --build-dir $(BUILD_DIR)/mutants --jobs $(JOBS) --timeout 1800
 
 # =============================================================================
 # Synthesis and layout
@@ -131,7 +131,7 @@ clean:
 
 .PHONY: ci
 ci:
-	$(MAKE) lint
-	$(MAKE) elab
+	$(MAKE) -j$(JOBS) lint
+	$(MAKE) -j2 elab
 	$(MAKE) mutants-ci
 	$(MAKE) test
