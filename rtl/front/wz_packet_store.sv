@@ -29,6 +29,10 @@ module wz_packet_store
   localparam int unsigned EntryW = $bits(wz_store_entry_t);
   localparam int unsigned WordW = 64;
   localparam int unsigned Words = (EntryW + WordW - 1) / WordW;
+
+  // Store indices are wider than the store in the smaller builds, where the upper bits stay zero
+  logic unused_rd_idx_bits;
+  assign unused_rd_idx_bits = ^store_rd_idx;
   localparam int unsigned PadW = Words * WordW;
   localparam int unsigned CheckW = secded_check_w(WordW);
   localparam int unsigned RamW = EntryW + Words * CheckW;

@@ -42,6 +42,10 @@ module wz_quad_split
   localparam int unsigned Queues = 2;
   localparam int unsigned OutW = LANES + LANES * $bits(wz_quad_t);
 
+  // Tags are wider than the ring in the smaller builds, where the upper bits stay zero
+  logic unused_ring_head_bits;
+  assign unused_ring_head_bits = ^order_all_ring_head;
+
   if (MSAA_MAX > MAX_SAMPLES) begin : g_bad_msaa
     $error("wz_quad_split: MSAA_MAX above the supported sample count");
   end
