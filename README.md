@@ -135,4 +135,5 @@ weakness found by review. The failing tests are also listed in
 16. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written. Only the hazard-table proof exists.
 17. Planted faults 14 to 18 and 26 to 32 are drawn but have not yet been run to completion on the final RTL, so they have not joined CI. Faults 23 and 33 are waived as equivalent (an unreachable default branch and a constant elaboration-time condition).
 18. Top-level scenes run only in the default build. The other shipped builds are linted and unit-tested (depth cache at 16, 32 and 64 KB, tracker at 64 and 512 quads) but not run at the top level.
-19. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
+19. The counterexamples found while writing the Murphi models (doc/protocol_models.rst) are not yet directed top-level scenes. Most need HiZ or fast clear, which are not built.
+20. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
