@@ -131,7 +131,7 @@ clean:
 
 .PHONY: ci
 ci:
-	$(MAKE) -j$(JOBS) lint
-	$(MAKE) -j2 elab
-	$(MAKE) mutants-ci
-	$(MAKE) test
+	$(MAKE) --no-print-directory -j$(JOBS) lint
+	$(MAKE) --no-print-directory -j2 elab
+	$(MAKE) --no-print-directory mutants-ci
+	$(MAKE) --no-print-directory test
