@@ -59,7 +59,7 @@ def run_target(target, build_dir, timeout):
     # Explicit verdict lines win; otherwise every summary line stands for one test
     if not verdicts:
         verdicts = summaries
-    return target, code, verdicts, None, time.time() - start, log
+    return target, code, verdicts, time.time() - start, log
 
 
 def main():
@@ -79,7 +79,7 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_target, t, build_dir, args.timeout) for t in args.targets]
         for future in concurrent.futures.as_completed(futures):
-            target, code, verdicts, summary, seconds, log = future.result()
+            target, code, verdicts, seconds, log = future.result()
             target_failed = 0
             for name, verdict in verdicts:
                 key = f"{target}/{name}"
