@@ -64,6 +64,8 @@ package wz_pkg;
   localparam int unsigned STORE_IDX_W      = 9;
   localparam int unsigned CACHE_ENTRY_W    = 7;
   localparam int unsigned LINE_IN_TILE_W   = 5;
+  localparam int unsigned HIZ_SEQ_W        = 12;
+  localparam int unsigned HIZ_REQ_ID_W     = 3;
 
   // ===========================================================================
   // Memory and buses
@@ -348,6 +350,7 @@ package wz_pkg;
     logic                          needs_tile;
     logic                          hiz_accept;
     logic                          poisoned;
+    logic [HIZ_SEQ_W-1:0]          hiz_seq;
   } wz_desc_t;
 
   // Queue head offered by the depth cache to the data stage
@@ -538,6 +541,52 @@ package wz_pkg;
     logic [TILE_COORD_W-1:0]       tile_y;
     wz_tile_state_e                state;
   } wz_ttab_update_t;
+
+  // ===========================================================================
+  // HiZ updates, poisoning and fast clear between units
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [SURF_IDX_W-1:0]         surface;
+    logic [TILE_COORD_W-1:0]       tile_x;
+    logic [TILE_COORD_W-1:0]       tile_y;
+  } wz_tile_ref_t;
+
+  // Range report from the depth cache: exact on write-back, running otherwise
+  typedef struct packed {
+    wz_tile_ref_t                  tile;
+    logic [HIZ_CODE_W-1:0]         range_lo;
+    logic [HIZ_CODE_W-1:0]         range_hi;
+    logic [HIZ_SEQ_W-1:0]          seq;
+    logic                          exact;
+  } wz_hiz_report_t;
+
+  typedef struct packed {
+    wz_tile_ref_t                  tile;
+    logic [DRAW_IDX_W-1:0]         draw_idx;
+  } wz_hiz_poison_t;
+
+  // Tile state query from the HiZ fill path (id returned with the state)
+  typedef struct packed {
+    logic [HIZ_REQ_ID_W-1:0]       id;
+    wz_tile_ref_t                  tile;
+  } wz_hiz_ttab_lookup_t;
+
+  typedef struct packed {
+    logic [HIZ_REQ_ID_W-1:0]       id;
+    wz_tile_state_e                state;
+  } wz_hiz_ttab_state_t;
+
+  // Fast-clear command, sent by the tile front to each unit in turn
+  typedef struct packed {
+    logic [SURF_IDX_W-1:0]         surface;
+    logic [TILE_COORD_W-1:0]       x0;
+    logic [TILE_COORD_W-1:0]       y0;
+    logic [TILE_COORD_W-1:0]       x1;
+    logic [TILE_COORD_W-1:0]       y1;
+    logic [SAMPLE_WORD_W-1:0]      clear_depth;
+    logic [STENCIL_W-1:0]          clear_stencil;
+  } wz_clear_cmd_t;
 
   // ===========================================================================
   // Fault records

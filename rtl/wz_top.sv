@@ -151,8 +151,9 @@ module wz_top
   logic                             order_ctrl_passed_valid;
   logic [6:0]                       order_ctrl_passed_samples;
 
-  // Fault sources: 0 depth cache, 1 memory interface, 2 tile table, 3 ordering tracker
-  localparam int unsigned FAULT_SOURCES = 4;
+  // Fault sources: 0 depth cache, 1 memory interface, 2 tile table, 3 ordering tracker, 4 HiZ,
+  // 5 tile front
+  localparam int unsigned FAULT_SOURCES = 6;
   logic [FAULT_SOURCES-1:0]         src_ctrl_fault_valid;
   logic [FAULT_SOURCES-1:0]         ctrl_src_fault_ready;
   wz_fault_rec_t [FAULT_SOURCES-1:0] src_ctrl_fault;
@@ -806,6 +807,9 @@ module wz_top
   // ===========================================================================
   // Counters without a source in this build
   // ===========================================================================
+
+  assign src_ctrl_fault_valid[5:4] = '0;
+  assign src_ctrl_fault[5:4]       = '0;
 
   assign unit_ctrl_count_inc[CNT_CULLED_TILES]   = '0;
   assign unit_ctrl_count_inc[CNT_CULLED_SAMPLES] = '0;
