@@ -169,9 +169,16 @@ module wz_top
   // Descriptor path
   // ===========================================================================
 
-  logic                             front_cache_desc_valid;
-  logic                             cache_front_desc_ready;
-  wz_desc_t                         front_cache_desc;
+  logic                             front_hiz_desc_valid;
+  logic                             hiz_front_desc_ready;
+  wz_desc_t                         front_hiz_desc;
+  logic                             hiz_cache_desc_valid;
+  logic                             cache_hiz_desc_ready;
+  wz_desc_t                         hiz_cache_desc;
+
+  logic                             hiz_front_cull_valid;
+  logic [STORE_IDX_W-1:0]           hiz_front_cull_store_idx;
+  logic [DRAW_IDX_W-1:0]            hiz_front_cull_draw;
 
   logic                             split_front_store_rd_valid;
   logic [STORE_IDX_W-1:0]           split_front_store_rd_idx;
@@ -188,6 +195,18 @@ module wz_top
   logic                             front_ttab_surf_inval_valid;
   logic [SURF_IDX_W-1:0]            front_ttab_surf_inval_idx;
   logic                             ttab_front_surf_inval_done;
+  logic                             front_hiz_surf_inval_valid;
+  logic [SURF_IDX_W-1:0]            front_hiz_surf_inval_idx;
+  logic                             hiz_front_surf_inval_done;
+
+  logic                             hiz_ttab_lookup_valid;
+  logic                             ttab_hiz_lookup_ready;
+  wz_hiz_ttab_lookup_t              hiz_ttab_lookup;
+  logic                             ttab_hiz_state_valid;
+  wz_hiz_ttab_state_t               ttab_hiz_state;
+  logic                             hiz_ttab_update_valid;
+  logic                             ttab_hiz_update_ready;
+  wz_ttab_update_t                  hiz_ttab_update;
 
   // ===========================================================================
   // Order ring allocation and data stage
@@ -400,9 +419,12 @@ module wz_top
       .ctrl_front_hold             (ctrl_front_hold),
       .front_all_draw_state        (front_all_draw_state),
       .front_all_surface           (front_all_surface),
-      .front_cache_desc_valid      (front_cache_desc_valid),
-      .cache_front_desc_ready      (cache_front_desc_ready),
-      .front_cache_desc            (front_cache_desc),
+      .front_hiz_desc_valid        (front_hiz_desc_valid),
+      .hiz_front_desc_ready        (hiz_front_desc_ready),
+      .front_hiz_desc              (front_hiz_desc),
+      .hiz_front_cull_valid        (hiz_front_cull_valid),
+      .hiz_front_cull_store_idx    (hiz_front_cull_store_idx),
+      .hiz_front_cull_draw         (hiz_front_cull_draw),
       .split_front_store_rd_valid  (split_front_store_rd_valid),
       .split_front_store_rd_idx    (split_front_store_rd_idx),
       .front_split_store_rd_data   (front_split_store_rd_data),
@@ -416,8 +438,45 @@ module wz_top
       .front_ttab_surf_inval_valid (front_ttab_surf_inval_valid),
       .front_ttab_surf_inval_idx   (front_ttab_surf_inval_idx),
       .ttab_front_surf_inval_done  (ttab_front_surf_inval_done),
+      .front_hiz_surf_inval_valid  (front_hiz_surf_inval_valid),
+      .front_hiz_surf_inval_idx    (front_hiz_surf_inval_idx),
+      .hiz_front_surf_inval_done   (hiz_front_surf_inval_done),
       .front_ctrl_idle             (front_ctrl_idle)
   );
+
+  // ===========================================================================
+  // HiZ bypass
+  // ===========================================================================
+
+  // Descriptors pass straight to the depth cache and the HiZ requests stay quiet until
+  // wz_hiz is placed here. The invalidate is answered a cycle after it is asked.
+  logic hiz_inval_echo_q;
+
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      hiz_inval_echo_q <= 1'b0;
+    end else begin
+      hiz_inval_echo_q <= front_hiz_surf_inval_valid;
+    end
+  end
+
+  assign hiz_cache_desc_valid      = front_hiz_desc_valid;
+  assign hiz_front_desc_ready      = cache_hiz_desc_ready;
+  assign hiz_cache_desc            = front_hiz_desc;
+  assign hiz_front_cull_valid      = 1'b0;
+  assign hiz_front_cull_store_idx  = '0;
+  assign hiz_front_cull_draw       = '0;
+  assign hiz_front_surf_inval_done = hiz_inval_echo_q;
+  assign hiz_ttab_lookup_valid     = 1'b0;
+  assign hiz_ttab_lookup           = '0;
+  assign hiz_ttab_update_valid     = 1'b0;
+  assign hiz_ttab_update           = '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // read by wz_hiz once it is placed
+  logic unused_hiz_bypass;
+  assign unused_hiz_bypass = ^{front_hiz_surf_inval_idx, ttab_hiz_lookup_ready, ttab_hiz_state_valid,
+                               ttab_hiz_state, ttab_hiz_update_ready};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Depth cache
@@ -430,9 +489,9 @@ module wz_top
   ) u_depth_cache (
       .clk                         (clk),
       .rst_n                       (rst_sync_n),
-      .front_cache_desc_valid      (front_cache_desc_valid),
-      .cache_front_desc_ready      (cache_front_desc_ready),
-      .front_cache_desc            (front_cache_desc),
+      .front_cache_desc_valid      (hiz_cache_desc_valid),
+      .cache_front_desc_ready      (cache_hiz_desc_ready),
+      .front_cache_desc            (hiz_cache_desc),
       .front_all_surface           (front_all_surface),
       .cache_order_alloc_valid     (cache_order_alloc_valid),
       .order_cache_alloc_ready     (order_cache_alloc_ready),
@@ -687,6 +746,14 @@ module wz_top
       .cache_ttab_update_valid    (cache_ttab_update_valid),
       .ttab_cache_update_ready    (ttab_cache_update_ready),
       .cache_ttab_update          (cache_ttab_update),
+      .hiz_ttab_lookup_valid      (hiz_ttab_lookup_valid),
+      .ttab_hiz_lookup_ready      (ttab_hiz_lookup_ready),
+      .hiz_ttab_lookup            (hiz_ttab_lookup),
+      .ttab_hiz_state_valid       (ttab_hiz_state_valid),
+      .ttab_hiz_state             (ttab_hiz_state),
+      .hiz_ttab_update_valid      (hiz_ttab_update_valid),
+      .ttab_hiz_update_ready      (ttab_hiz_update_ready),
+      .hiz_ttab_update            (hiz_ttab_update),
       .ttab_mem_rd_valid          (ttab_mem_rd_valid),
       .mem_ttab_rd_ready          (mem_ttab_rd_ready),
       .ttab_mem_rd_req            (ttab_mem_rd_req),

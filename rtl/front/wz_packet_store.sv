@@ -21,7 +21,11 @@ module wz_packet_store
     /* verilator lint_on UNUSEDSIGNAL */
     output wz_store_entry_t                   store_rd_data,
     output logic                              store_rd_single,
-    output logic                              store_rd_double
+    output logic                              store_rd_double,
+    input  logic                              store_free_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // high index bits are zero below 512 entries
+    input  logic            [STORE_IDX_W-1:0] store_free_idx
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned Entries = QUADS_IN_FLIGHT;
@@ -47,21 +51,37 @@ module wz_packet_store
   // ===========================================================================
 
   // Indices are handed out from a counter until each has been used once, so the
-  // free list needs no fill after reset.
+  // free list needs no fill after reset. The split and a HiZ cull can both free an
+  // entry in one cycle, so each has its own list, each deep enough for every entry.
   logic [  IdxW:0] fresh_count_q;
   logic            fresh_left;
   logic            free_out_valid;
   logic [IdxW-1:0] free_out_idx;
+  logic            cull_out_valid;
+  logic [IdxW-1:0] cull_out_idx;
   logic [IdxW-1:0] alloc_idx;
   logic            free_pop;
+  logic            cull_pop;
   /* verilator lint_off UNUSED */  // observed by the checker only
   logic            free_in_ready;
   logic [  IdxW:0] free_count;
+  logic            cull_in_ready;
+  logic [  IdxW:0] cull_count;
   /* verilator lint_on UNUSED */
 
   assign fresh_left = (fresh_count_q < (IdxW + 1)'(Entries));
-  assign alloc_idx  = fresh_left ? fresh_count_q[IdxW-1:0] : free_out_idx;
-  assign free_pop   = store_alloc_valid && !fresh_left;
+  assign free_pop   = store_alloc_valid && !fresh_left && free_out_valid;
+  assign cull_pop   = store_alloc_valid && !fresh_left && !free_out_valid;
+
+  always_comb begin
+    if (fresh_left) begin
+      alloc_idx = fresh_count_q[IdxW-1:0];
+    end else if (free_out_valid) begin
+      alloc_idx = free_out_idx;
+    end else begin
+      alloc_idx = cull_out_idx;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,8 +106,23 @@ module wz_packet_store
       .fifo_count    (free_count)
   );
 
+  wz_fifo_ram #(
+      .WIDTH(IdxW),
+      .DEPTH(Entries)
+  ) u_cull_list (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (store_free_valid),
+      .fifo_in_ready (cull_in_ready),
+      .fifo_in_data  (store_free_idx[IdxW-1:0]),
+      .fifo_out_valid(cull_out_valid),
+      .fifo_out_ready(cull_pop),
+      .fifo_out_data (cull_out_idx),
+      .fifo_count    (cull_count)
+  );
+
   assign store_alloc_idx   = STORE_IDX_W'(alloc_idx);
-  assign store_alloc_ready = fresh_left || free_out_valid;
+  assign store_alloc_ready = fresh_left || free_out_valid || cull_out_valid;
 
   // ===========================================================================
   // Entry RAM

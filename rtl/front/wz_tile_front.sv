@@ -18,9 +18,12 @@ module wz_tile_front
     input  logic                                              ctrl_front_hold,
     output wz_draw_state_t  [DRAW_STATES-1:0]                 front_all_draw_state,
     output wz_surface_t     [   SURFACES-1:0]                 front_all_surface,
-    output logic                                              front_cache_desc_valid,
-    input  logic                                              cache_front_desc_ready,
-    output wz_desc_t                                          front_cache_desc,
+    output logic                                              front_hiz_desc_valid,
+    input  logic                                              hiz_front_desc_ready,
+    output wz_desc_t                                          front_hiz_desc,
+    input  logic                                              hiz_front_cull_valid,
+    input  logic            [STORE_IDX_W-1:0]                 hiz_front_cull_store_idx,
+    input  logic            [ DRAW_IDX_W-1:0]                 hiz_front_cull_draw,
     input  logic                                              split_front_store_rd_valid,
     input  logic            [STORE_IDX_W-1:0]                 split_front_store_rd_idx,
     output wz_store_entry_t                                   front_split_store_rd_data,
@@ -34,6 +37,9 @@ module wz_tile_front
     output logic                                              front_ttab_surf_inval_valid,
     output logic            [ SURF_IDX_W-1:0]                 front_ttab_surf_inval_idx,
     input  logic                                              ttab_front_surf_inval_done,
+    output logic                                              front_hiz_surf_inval_valid,
+    output logic            [ SURF_IDX_W-1:0]                 front_hiz_surf_inval_idx,
+    input  logic                                              hiz_front_surf_inval_done,
     output logic                                              front_ctrl_idle
 );
 
@@ -87,7 +93,9 @@ module wz_tile_front
     COMMIT_CACHE_REQ,
     COMMIT_CACHE_WAIT,
     COMMIT_TTAB_REQ,
-    COMMIT_TTAB_WAIT
+    COMMIT_TTAB_WAIT,
+    COMMIT_HIZ_REQ,
+    COMMIT_HIZ_WAIT
   } commit_state_e;
 
   // ===========================================================================
@@ -139,6 +147,9 @@ module wz_tile_front
       store_credit_next = store_credit_next + 1'b1;
     end
     if (drop_tile_s1) begin
+      store_credit_next = store_credit_next + 1'b1;
+    end
+    if (hiz_front_cull_valid) begin
       store_credit_next = store_credit_next + 1'b1;
     end
   end
@@ -263,7 +274,9 @@ module wz_tile_front
       .store_rd_idx     (split_front_store_rd_idx),
       .store_rd_data    (front_split_store_rd_data),
       .store_rd_single  (store_rd_single),
-      .store_rd_double  (store_rd_double)
+      .store_rd_double  (store_rd_double),
+      .store_free_valid (hiz_front_cull_valid),
+      .store_free_idx   (hiz_front_cull_store_idx)
   );
 
   // Descriptor fields
@@ -373,18 +386,53 @@ module wz_tile_front
       .fifo_in_ready (out_in_ready),
       .fifo_in_data  (out_desc),
       .fifo_out_valid(out_valid),
-      .fifo_out_ready(cache_front_desc_ready),
-      .fifo_out_data (front_cache_desc),
+      .fifo_out_ready(hiz_front_desc_ready),
+      .fifo_out_data (front_hiz_desc),
       .fifo_count    (out_count)
   );
 
   // Outputs held low for the whole reset, before the first clock edge as well
-  assign front_cache_desc_valid = rst_n && out_valid;
-  assign out_pop = front_cache_desc_valid && cache_front_desc_ready;
+  assign front_hiz_desc_valid = rst_n && out_valid;
+  assign out_pop = front_hiz_desc_valid && hiz_front_desc_ready;
 
   // ===========================================================================
   // Quads in flight per draw state
   // ===========================================================================
+
+  // A culled packet's quads never reach a release port, so its quad count is kept
+  // beside the store entry and subtracted a cycle after the cull
+  localparam int unsigned StoreAddrW = $clog2(QUADS_IN_FLIGHT);
+
+  logic                    cull_valid_q;
+  logic [  DRAW_IDX_W-1:0] cull_draw_q;
+  logic [QUAD_COUNT_W-1:0] cull_quads;
+
+  wz_ram_1r1w #(
+      .DEPTH(QUADS_IN_FLIGHT),
+      .WIDTH(QUAD_COUNT_W)
+  ) u_quad_count_ram (
+      .clk      (clk),
+      .ram_write(store_write_s1),
+      .ram_waddr(store_idx_s1[StoreAddrW-1:0]),
+      .ram_wdata(side_s1.quad_count),
+      .ram_read (hiz_front_cull_valid),
+      .ram_raddr(hiz_front_cull_store_idx[StoreAddrW-1:0]),
+      .ram_rdata(cull_quads)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cull_valid_q <= 1'b0;
+    end else begin
+      cull_valid_q <= hiz_front_cull_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hiz_front_cull_valid) begin
+      cull_draw_q <= hiz_front_cull_draw;
+    end
+  end
 
   logic [ DRAW_STATES-1:0][DrawCountW-1:0] draw_count_q;
   logic [ReleasePorts-1:0]                 release_valid;
@@ -396,19 +444,21 @@ module wz_tile_front
   for (genvar draw = 0; draw < DRAW_STATES; draw++) begin : g_draw_count
     logic [ReleasePorts-1:0] release_hit;
     logic                    count_add;
+    logic                    count_cull;
 
     for (genvar port = 0; port < ReleasePorts; port++) begin : g_port
       assign release_hit[port] = release_valid[port] && (release_draw[port] == DRAW_IDX_W'(draw));
     end
 
     assign count_add = range_valid && !range_side.is_marker && (range_side.draw_idx == DRAW_IDX_W'(draw));
+    assign count_cull = cull_valid_q && (cull_draw_q == DRAW_IDX_W'(draw));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         draw_count_q[draw] <= '0;
-      end else if (count_add || (release_hit != '0)) begin
+      end else if (count_add || count_cull || (release_hit != '0)) begin
         draw_count_q[draw] <= draw_count_q[draw] + (count_add ? DrawCountW'(range_side.quad_count) : '0)
-            - DrawCountW'($countones(release_hit));
+            - (count_cull ? DrawCountW'(cull_quads) : '0) - DrawCountW'($countones(release_hit));
       end
     end
   end
@@ -473,6 +523,14 @@ module wz_tile_front
       end
       COMMIT_TTAB_WAIT: begin
         if (ttab_front_surf_inval_done) begin
+          commit_state_next = COMMIT_HIZ_REQ;
+        end
+      end
+      COMMIT_HIZ_REQ: begin
+        commit_state_next = COMMIT_HIZ_WAIT;
+      end
+      COMMIT_HIZ_WAIT: begin
+        if (hiz_front_surf_inval_done) begin
           surface_copy      = 1'b1;
           commit_state_next = COMMIT_IDLE;
         end
@@ -502,6 +560,8 @@ module wz_tile_front
   assign front_cache_surf_inval_idx   = commit_idx_q[SURF_IDX_W-1:0];
   assign front_ttab_surf_inval_valid  = rst_n && (commit_state_q == COMMIT_TTAB_REQ);
   assign front_ttab_surf_inval_idx    = commit_idx_q[SURF_IDX_W-1:0];
+  assign front_hiz_surf_inval_valid   = rst_n && (commit_state_q == COMMIT_HIZ_REQ);
+  assign front_hiz_surf_inval_idx     = commit_idx_q[SURF_IDX_W-1:0];
 
   // ===========================================================================
   // Active tables
@@ -531,6 +591,6 @@ module wz_tile_front
   // Idle
   // ===========================================================================
 
-  assign front_ctrl_idle = pipe_empty && (out_count == '0) && (commit_state_q == COMMIT_IDLE);
+  assign front_ctrl_idle = pipe_empty && (out_count == '0) && (commit_state_q == COMMIT_IDLE) && !cull_valid_q;
 
 endmodule

@@ -11,11 +11,14 @@ module wz_tile_front_chk
     input logic                                             rst_n,
     input logic                                             rast_pkt_ready,
     input logic                                             ctrl_front_hold,
-    input logic                                             front_cache_desc_valid,
-    input logic                                             cache_front_desc_ready,
-    input wz_desc_t                                         front_cache_desc,
+    input logic                                             front_hiz_desc_valid,
+    input logic                                             hiz_front_desc_ready,
+    input wz_desc_t                                         front_hiz_desc,
     input logic                                             split_front_store_rd_valid,
     input logic           [STORE_IDX_W-1:0]                 split_front_store_rd_idx,
+    input logic                                             hiz_front_cull_valid,
+    input logic           [STORE_IDX_W-1:0]                 hiz_front_cull_store_idx,
+    input logic                                             store_cull_in_ready,
     input logic                                             store_write_s1,
     input logic                                             store_alloc_ready,
     input logic           [STORE_IDX_W-1:0]                 store_idx_s1,
@@ -30,7 +33,8 @@ module wz_tile_front_chk
     input logic           [    2*LANES-1:0][DRAW_IDX_W-1:0] release_draw,
     input wz_draw_state_t [DRAW_STATES-1:0]                 front_all_draw_state,
     input logic                                             front_cache_surf_inval_valid,
-    input logic                                             front_ttab_surf_inval_valid
+    input logic                                             front_ttab_surf_inval_valid,
+    input logic                                             front_hiz_surf_inval_valid
 );
 
   // Sampling the reset in properties is intended, not a second reset domain
@@ -41,8 +45,8 @@ module wz_tile_front_chk
   // ===========================================================================
 
   a_reset_quiet :
-  assert property (@(posedge clk) (!rst_n ##1 !rst_n) |-> !rast_pkt_ready && !front_cache_desc_valid &&
-                   !front_cache_surf_inval_valid && !front_ttab_surf_inval_valid)
+  assert property (@(posedge clk) (!rst_n ##1 !rst_n) |-> !rast_pkt_ready && !front_hiz_desc_valid &&
+                   !front_cache_surf_inval_valid && !front_ttab_surf_inval_valid && !front_hiz_surf_inval_valid)
   else $error("%m: port active in reset");
 
   a_hold_not_ready :
@@ -55,23 +59,23 @@ module wz_tile_front_chk
 
   a_desc_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      front_cache_desc_valid && !cache_front_desc_ready |=> front_cache_desc_valid && $stable(
-      front_cache_desc
+      front_hiz_desc_valid && !hiz_front_desc_ready |=> front_hiz_desc_valid && $stable(
+      front_hiz_desc
   ))
   else $error("%m: descriptor changed before it was taken");
 
   a_desc_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      front_cache_desc_valid && !front_cache_desc.is_marker |->
-      front_cache_desc.quad_mask != '0 && front_cache_desc.quad_count == QUAD_COUNT_W'($countones(
-      front_cache_desc.quad_mask
+      front_hiz_desc_valid && !front_hiz_desc.is_marker |->
+      front_hiz_desc.quad_mask != '0 && front_hiz_desc.quad_count == QUAD_COUNT_W'($countones(
+      front_hiz_desc.quad_mask
   )))
   else $error("%m: quad count does not match the quad mask");
 
   a_marker_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
-      front_cache_desc_valid && front_cache_desc.is_marker |->
-      front_cache_desc.quad_mask == '0 && front_cache_desc.quad_count == QUAD_COUNT_W'(1))
+      front_hiz_desc_valid && front_hiz_desc.is_marker |->
+      front_hiz_desc.quad_mask == '0 && front_hiz_desc.quad_count == QUAD_COUNT_W'(1))
   else $error("%m: marker descriptor malformed");
 
   a_out_room :
@@ -101,6 +105,19 @@ module wz_tile_front_chk
   assert property (@(posedge clk) disable iff (!rst_n) split_front_store_rd_valid |-> store_free_in_ready)
   else $error("%m: free list full on a store read");
 
+  a_cull_list_room :
+  assert property (@(posedge clk) disable iff (!rst_n) hiz_front_cull_valid |-> store_cull_in_ready)
+  else $error("%m: cull free list full on a cull");
+
+  a_cull_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) hiz_front_cull_valid |-> allocated_q[hiz_front_cull_store_idx])
+  else $error("%m: cull of a store entry that is not allocated");
+
+  a_cull_not_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hiz_front_cull_valid && split_front_store_rd_valid |-> hiz_front_cull_store_idx != split_front_store_rd_idx)
+  else $error("%m: store entry freed by a cull and a read at once");
+
   a_store_read_allocated :
   assert property (@(posedge clk) disable iff (!rst_n)
       split_front_store_rd_valid |-> allocated_q[split_front_store_rd_idx])
@@ -116,6 +133,9 @@ module wz_tile_front_chk
     end else begin
       if (split_front_store_rd_valid) begin
         allocated_q[split_front_store_rd_idx] <= 1'b0;
+      end
+      if (hiz_front_cull_valid) begin
+        allocated_q[hiz_front_cull_store_idx] <= 1'b0;
       end
       if (store_write_s1) begin
         allocated_q[store_idx_s1] <= 1'b1;
@@ -156,6 +176,10 @@ module wz_tile_front_chk
   assert property (@(posedge clk) disable iff (!rst_n) front_cache_surf_inval_valid |=> !front_cache_surf_inval_valid)
   else $error("%m: cache invalidate longer than one cycle");
 
+  a_hiz_inval_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) front_hiz_surf_inval_valid |=> !front_hiz_surf_inval_valid)
+  else $error("%m: HiZ invalidate longer than one cycle");
+
   a_ttab_inval_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) front_ttab_surf_inval_valid |=> !front_ttab_surf_inval_valid)
   else $error("%m: tile table invalidate longer than one cycle");
@@ -169,11 +193,14 @@ bind wz_tile_front wz_tile_front_chk #(
     .rst_n                       (rst_n),
     .rast_pkt_ready              (rast_pkt_ready),
     .ctrl_front_hold             (ctrl_front_hold),
-    .front_cache_desc_valid      (front_cache_desc_valid),
-    .cache_front_desc_ready      (cache_front_desc_ready),
-    .front_cache_desc            (front_cache_desc),
+    .front_hiz_desc_valid        (front_hiz_desc_valid),
+    .hiz_front_desc_ready        (hiz_front_desc_ready),
+    .front_hiz_desc              (front_hiz_desc),
     .split_front_store_rd_valid  (split_front_store_rd_valid),
     .split_front_store_rd_idx    (split_front_store_rd_idx),
+    .hiz_front_cull_valid        (hiz_front_cull_valid),
+    .hiz_front_cull_store_idx    (hiz_front_cull_store_idx),
+    .store_cull_in_ready         (u_packet_store.cull_in_ready),
     .store_write_s1              (store_write_s1),
     .store_alloc_ready           (store_alloc_ready),
     .store_idx_s1                (store_idx_s1),
@@ -188,5 +215,6 @@ bind wz_tile_front wz_tile_front_chk #(
     .release_draw                (release_draw),
     .front_all_draw_state        (front_all_draw_state),
     .front_cache_surf_inval_valid(front_cache_surf_inval_valid),
-    .front_ttab_surf_inval_valid (front_ttab_surf_inval_valid)
+    .front_ttab_surf_inval_valid (front_ttab_surf_inval_valid),
+    .front_hiz_surf_inval_valid  (front_hiz_surf_inval_valid)
 );

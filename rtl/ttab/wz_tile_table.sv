@@ -22,6 +22,14 @@ module wz_tile_table
     input  logic                             cache_ttab_update_valid,
     output logic                             ttab_cache_update_ready,
     input  wz_ttab_update_t                  cache_ttab_update,
+    input  logic                             hiz_ttab_lookup_valid,
+    output logic                             ttab_hiz_lookup_ready,
+    input  wz_hiz_ttab_lookup_t              hiz_ttab_lookup,
+    output logic                             ttab_hiz_state_valid,
+    output wz_hiz_ttab_state_t               ttab_hiz_state,
+    input  logic                             hiz_ttab_update_valid,
+    output logic                             ttab_hiz_update_ready,
+    input  wz_ttab_update_t                  hiz_ttab_update,
     output logic                             ttab_mem_rd_valid,
     input  logic                             mem_ttab_rd_ready,
     output wz_mem_req_t                      ttab_mem_rd_req,
@@ -84,6 +92,8 @@ module wz_tile_table
 
   typedef struct packed {
     logic                     is_update;
+    logic                     from_hiz;
+    logic [HIZ_REQ_ID_W-1:0]  hiz_id;
     logic [CACHE_ENTRY_W-1:0] cache_entry;
     logic [SURF_IDX_W-1:0]    surface;
     logic [TILE_COORD_W-1:0]  tile_x;
@@ -116,26 +126,64 @@ module wz_tile_table
   logic                                       head_ready;
   logic           [      2:0]                 in_count;
 
-  assign in_valid = cache_ttab_update_valid || cache_ttab_lookup_valid;
+  // Updates go ahead of lookups, and the two sources take turns within each kind
+  logic prefer_hiz_q;
+  logic take_cache_update;
+  logic take_hiz_update;
+  logic take_cache_lookup;
+  logic take_hiz_lookup;
+  logic any_update;
+
+  assign in_valid   = cache_ttab_update_valid || hiz_ttab_update_valid || cache_ttab_lookup_valid ||
+      hiz_ttab_lookup_valid;
+  assign any_update = cache_ttab_update_valid || hiz_ttab_update_valid;
+
+  assign take_cache_update = cache_ttab_update_valid && (!prefer_hiz_q || !hiz_ttab_update_valid);
+  assign take_hiz_update   = hiz_ttab_update_valid && !take_cache_update;
+  assign take_cache_lookup = !any_update && cache_ttab_lookup_valid && (!prefer_hiz_q || !hiz_ttab_lookup_valid);
+  assign take_hiz_lookup   = !any_update && hiz_ttab_lookup_valid && !take_cache_lookup;
 
   always_comb begin
     in_request = '0;
-    if (cache_ttab_update_valid) begin
+    if (take_cache_update) begin
       in_request.is_update = 1'b1;
       in_request.surface   = cache_ttab_update.surface;
       in_request.tile_x    = cache_ttab_update.tile_x;
       in_request.tile_y    = cache_ttab_update.tile_y;
       in_request.state     = cache_ttab_update.state;
-    end else begin
+    end else if (take_hiz_update) begin
+      in_request.is_update = 1'b1;
+      in_request.from_hiz  = 1'b1;
+      in_request.surface   = hiz_ttab_update.surface;
+      in_request.tile_x    = hiz_ttab_update.tile_x;
+      in_request.tile_y    = hiz_ttab_update.tile_y;
+      in_request.state     = hiz_ttab_update.state;
+    end else if (take_cache_lookup) begin
       in_request.cache_entry = cache_ttab_lookup.cache_entry;
       in_request.surface     = cache_ttab_lookup.surface;
       in_request.tile_x      = cache_ttab_lookup.tile_x;
       in_request.tile_y      = cache_ttab_lookup.tile_y;
+    end else begin
+      in_request.from_hiz = 1'b1;
+      in_request.hiz_id   = hiz_ttab_lookup.id;
+      in_request.surface  = hiz_ttab_lookup.tile.surface;
+      in_request.tile_x   = hiz_ttab_lookup.tile.tile_x;
+      in_request.tile_y   = hiz_ttab_lookup.tile.tile_y;
     end
   end
 
-  assign ttab_cache_update_ready = in_ready;
-  assign ttab_cache_lookup_ready = in_ready && !cache_ttab_update_valid;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefer_hiz_q <= 1'b0;
+    end else if (in_valid && in_ready) begin
+      prefer_hiz_q <= !(take_hiz_update || take_hiz_lookup);
+    end
+  end
+
+  assign ttab_cache_update_ready = in_ready && take_cache_update;
+  assign ttab_hiz_update_ready   = in_ready && take_hiz_update;
+  assign ttab_cache_lookup_ready = in_ready && take_cache_lookup;
+  assign ttab_hiz_lookup_ready   = in_ready && take_hiz_lookup;
 
   wz_fifo #(
       .WIDTH($bits(request_t)),
@@ -496,14 +544,18 @@ module wz_tile_table
     endcase
   end
 
-  logic           state_valid_q;
-  wz_ttab_state_t state_q;
+  logic                     state_valid_q;
+  logic                     state_hiz_q;
+  wz_ttab_state_t           state_q;
+  logic [HIZ_REQ_ID_W-1:0]  state_hiz_id_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_valid_q <= 1'b0;
+      state_hiz_q   <= 1'b0;
     end else begin
       state_valid_q <= s3_valid_q && !s3_request_q.is_update;
+      state_hiz_q   <= s3_request_q.from_hiz;
     end
   end
 
@@ -512,11 +564,15 @@ module wz_tile_table
       state_q.cache_entry <= s3_request_q.cache_entry;
       state_q.state       <= s3_answer;
       state_q.poisoned    <= s3_poisoned;
+      state_hiz_id_q      <= s3_request_q.hiz_id;
     end
   end
 
-  assign ttab_cache_state_valid = state_valid_q;
+  assign ttab_cache_state_valid = state_valid_q && !state_hiz_q;
   assign ttab_cache_state       = state_q;
+  assign ttab_hiz_state_valid   = state_valid_q && state_hiz_q;
+  assign ttab_hiz_state.id      = state_hiz_id_q;
+  assign ttab_hiz_state.state   = state_q.state;
 
   // Fault record for an uncorrectable state
   logic          ecc_fault;

@@ -12,6 +12,11 @@ module wz_tile_table_chk
     input logic          ttab_cache_state_valid,
     input logic          cache_ttab_update_valid,
     input logic          ttab_cache_update_ready,
+    input logic          hiz_ttab_lookup_valid,
+    input logic          ttab_hiz_lookup_ready,
+    input logic          ttab_hiz_state_valid,
+    input logic          hiz_ttab_update_valid,
+    input logic          ttab_hiz_update_ready,
     input logic          ttab_mem_rd_valid,
     input logic          mem_ttab_rd_ready,
     input wz_mem_req_t   ttab_mem_rd_req,
@@ -33,13 +38,17 @@ module wz_tile_table_chk
 
   // Lookups taken and not yet answered
   logic [3:0] lookups_open_q;
+  logic [3:0] hiz_lookups_open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lookups_open_q <= '0;
+      lookups_open_q     <= '0;
+      hiz_lookups_open_q <= '0;
     end else begin
       lookups_open_q <= lookups_open_q + 4'(cache_ttab_lookup_valid && ttab_cache_lookup_ready) -
           4'(ttab_cache_state_valid);
+      hiz_lookups_open_q <= hiz_lookups_open_q + 4'(hiz_ttab_lookup_valid && ttab_hiz_lookup_ready) -
+          4'(ttab_hiz_state_valid);
     end
   end
 
@@ -48,7 +57,8 @@ module wz_tile_table_chk
 
   a_reset_quiet :
   assert property (@(posedge clk) (!rst_n ##1 !rst_n) |-> !ttab_cache_lookup_ready && !ttab_cache_update_ready &&
-                   !ttab_cache_state_valid && !ttab_mem_rd_valid && !ttab_mem_wr_valid && !ttab_mem_wdata_valid &&
+                   !ttab_cache_state_valid && !ttab_hiz_lookup_ready && !ttab_hiz_update_ready &&
+                   !ttab_hiz_state_valid && !ttab_mem_rd_valid && !ttab_mem_wr_valid && !ttab_mem_wdata_valid &&
                    !ttab_ctrl_fault_valid)
   else $error("%m: tile table active in reset");
 
@@ -56,6 +66,30 @@ module wz_tile_table_chk
   a_update_first :
   assert property (@(posedge clk) disable iff (!rst_n) ttab_cache_lookup_ready |-> !cache_ttab_update_valid)
   else $error("%m: lookup taken beside an update");
+
+  a_hiz_update_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ttab_hiz_lookup_ready |-> !cache_ttab_update_valid && !hiz_ttab_update_valid)
+  else $error("%m: HiZ lookup taken beside an update");
+
+  a_one_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {
+        ttab_cache_lookup_ready,
+        ttab_hiz_lookup_ready,
+        ttab_cache_update_ready,
+        ttab_hiz_update_ready
+      }
+  ))
+  else $error("%m: two requests taken in one cycle");
+
+  a_hiz_answer_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) ttab_hiz_state_valid |-> hiz_lookups_open_q != '0)
+  else $error("%m: HiZ lookup answer without a lookup");
+
+  a_one_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ttab_cache_state_valid && ttab_hiz_state_valid))
+  else $error("%m: two answers in one cycle");
 
   // Every answer belongs to a lookup, answers never run ahead
   a_answer_owned :
@@ -132,6 +166,11 @@ bind wz_tile_table wz_tile_table_chk u_tile_table_chk (
     .ttab_cache_state_valid    (ttab_cache_state_valid),
     .cache_ttab_update_valid   (cache_ttab_update_valid),
     .ttab_cache_update_ready   (ttab_cache_update_ready),
+    .hiz_ttab_lookup_valid     (hiz_ttab_lookup_valid),
+    .ttab_hiz_lookup_ready     (ttab_hiz_lookup_ready),
+    .ttab_hiz_state_valid      (ttab_hiz_state_valid),
+    .hiz_ttab_update_valid     (hiz_ttab_update_valid),
+    .ttab_hiz_update_ready     (ttab_hiz_update_ready),
     .ttab_mem_rd_valid         (ttab_mem_rd_valid),
     .mem_ttab_rd_ready         (mem_ttab_rd_ready),
     .ttab_mem_rd_req           (ttab_mem_rd_req),

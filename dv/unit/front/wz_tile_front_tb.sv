@@ -49,6 +49,12 @@ module wz_tile_front_tb;
   logic                                              ttab_inval_valid;
   logic            [ SURF_IDX_W-1:0]                 ttab_inval_idx;
   logic                                              ttab_inval_done;
+  logic                                              hiz_inval_valid;
+  logic            [ SURF_IDX_W-1:0]                 hiz_inval_idx;
+  logic                                              hiz_inval_done;
+  logic                                              cull_valid;
+  logic            [STORE_IDX_W-1:0]                 cull_idx;
+  logic            [ DRAW_IDX_W-1:0]                 cull_draw;
   logic                                              front_idle;
 
   wz_tile_front #(
@@ -65,9 +71,12 @@ module wz_tile_front_tb;
       .ctrl_front_hold             (hold),
       .front_all_draw_state        (active_draw),
       .front_all_surface           (active_surf),
-      .front_cache_desc_valid      (desc_valid),
-      .cache_front_desc_ready      (desc_ready),
-      .front_cache_desc            (desc),
+      .front_hiz_desc_valid        (desc_valid),
+      .hiz_front_desc_ready        (desc_ready),
+      .front_hiz_desc              (desc),
+      .hiz_front_cull_valid        (cull_valid),
+      .hiz_front_cull_store_idx    (cull_idx),
+      .hiz_front_cull_draw         (cull_draw),
       .split_front_store_rd_valid  (rd_valid),
       .split_front_store_rd_idx    (rd_idx),
       .front_split_store_rd_data   (rd_data),
@@ -81,6 +90,9 @@ module wz_tile_front_tb;
       .front_ttab_surf_inval_valid (ttab_inval_valid),
       .front_ttab_surf_inval_idx   (ttab_inval_idx),
       .ttab_front_surf_inval_done  (ttab_inval_done),
+      .front_hiz_surf_inval_valid  (hiz_inval_valid),
+      .front_hiz_surf_inval_idx    (hiz_inval_idx),
+      .hiz_front_surf_inval_done   (hiz_inval_done),
       .front_ctrl_idle             (front_idle)
   );
 
@@ -284,6 +296,7 @@ module wz_tile_front_tb;
   int unsigned inval_delay_max = 12;
   int unsigned items_left = 0;
   int unsigned p_inject = 0;
+  int unsigned p_cull = 0;
   int unsigned injected_single = 0;
   int unsigned injected_double = 0;
   int unsigned seen_single = 0;
@@ -469,6 +482,10 @@ module wz_tile_front_tb;
   int                    read_pipe_idx      [StoreRdLat+1];
   longint unsigned       cache_done_due;
   longint unsigned       ttab_done_due;
+  longint unsigned       hiz_done_due;
+  bit                    hiz_done_armed;
+  read_t                 cull_q             [           $];
+  int unsigned           culls_sent;
   bit                    cache_done_armed;
   bit                    ttab_done_armed;
   int unsigned           descs_received;
@@ -486,6 +503,8 @@ module wz_tile_front_tb;
   wz_desc_t              snap_desc_value;
   bit                    snap_cache_inval;
   bit                    snap_ttab_inval;
+  bit                    snap_hiz_inval;
+  logic            [1:0] snap_hiz_idx;
   logic            [1:0] snap_cache_idx;
   logic            [1:0] snap_ttab_idx;
   wz_store_entry_t       snap_rd_data;
@@ -515,6 +534,8 @@ module wz_tile_front_tb;
     for (int i = 0; i <= StoreRdLat; i++) read_pipe_valid[i] = 0;
     cache_done_armed = 0;
     ttab_done_armed = 0;
+    hiz_done_armed = 0;
+    cull_q.delete();
     presenting = 0;
   endfunction
 
@@ -646,6 +667,8 @@ module wz_tile_front_tb;
     snap_ttab_inval  = ttab_inval_valid;
     snap_cache_idx   = cache_inval_idx;
     snap_ttab_idx    = ttab_inval_idx;
+    snap_hiz_inval   = hiz_inval_valid;
+    snap_hiz_idx     = hiz_inval_idx;
     snap_rd_data     = rd_data;
     snap_idle        = front_idle;
     snap_single      = u_dut.store_rd_single;
@@ -693,8 +716,13 @@ module wz_tile_front_tb;
           e.desc.store_idx = got.store_idx;
           expect_pending[e.desc.draw_idx]--;
           inflight[e.desc.draw_idx] += got.quad_count;
-          read_q.push_back('{cyc + $urandom_range(0, read_delay_max), got.store_idx, got.draw_idx,
-                           got.quad_count});
+          if ($urandom_range(0, 99) < p_cull) begin
+            cull_q.push_back('{cyc + $urandom_range(0, read_delay_max), got.store_idx, got.draw_idx,
+                             got.quad_count});
+          end else begin
+            read_q.push_back('{cyc + $urandom_range(0, read_delay_max), got.store_idx, got.draw_idx,
+                             got.quad_count});
+          end
         end
         check(got == e.desc, $sformatf("descriptor mismatch: got %p expected %p", got, e.desc));
       end
@@ -713,8 +741,8 @@ module wz_tile_front_tb;
     end
     for (int s = 0; s < SURFACES; s++) begin
       if (active_surf[s] != last_active_surf[s]) begin
-        check(surf_commit_pending[s] && surf_commit_step[s] == 3, $sformatf(
-              "surface %0d copied before both invalidates finished", s));
+        check(surf_commit_pending[s] && surf_commit_step[s] == 5, $sformatf(
+              "surface %0d copied before the three invalidates finished", s));
         check(active_surf[s] == model_surf[s], $sformatf("surface %0d copied wrong", s));
         surf_commit_pending[s] = 0;
         last_active_surf[s] = active_surf[s];
@@ -741,6 +769,13 @@ module wz_tile_front_tb;
       surf_commit_step[snap_ttab_idx] = 3;
       ttab_done_armed = 1;
       ttab_done_due = cyc + $urandom_range(1, inval_delay_max);
+    end
+    if (snap_hiz_inval) begin
+      check(surf_commit_pending[snap_hiz_idx] && surf_commit_step[snap_hiz_idx] == 4,
+            "HiZ invalidate before the tile table finished");
+      surf_commit_step[snap_hiz_idx] = 5;
+      hiz_done_armed = 1;
+      hiz_done_due = cyc + $urandom_range(1, inval_delay_max);
     end
   endtask
 
@@ -827,6 +862,23 @@ module wz_tile_front_tb;
       read_q.delete(pick);
     end
 
+    // HiZ culls, at most one per cycle, never the entry being read
+    cull_valid = 1'b0;
+    cull_idx = STORE_IDX_W'($urandom());
+    cull_draw = DRAW_IDX_W'($urandom());
+    for (int i = 0; i < cull_q.size(); i++) begin
+      if (cull_q[i].due <= cyc) begin
+        cull_valid = 1'b1;
+        cull_idx = cull_q[i].idx;
+        cull_draw = DRAW_IDX_W'(cull_q[i].draw);
+        store_model.delete(int'(cull_q[i].idx));
+        inflight[cull_q[i].draw] -= cull_q[i].quads;
+        culls_sent++;
+        cull_q.delete(i);
+        break;
+      end
+    end
+
     // Releases, up to four per cycle on random ports
     release_valid = '0;
     release_draw = '0;
@@ -854,6 +906,7 @@ module wz_tile_front_tb;
     // Invalidate completion pulses
     cache_inval_done = 1'b0;
     ttab_inval_done = 1'b0;
+    hiz_inval_done = 1'b0;
     if (cache_done_armed && cache_done_due <= cyc) begin
       cache_inval_done = 1'b1;
       cache_done_armed = 0;
@@ -862,6 +915,11 @@ module wz_tile_front_tb;
     if (ttab_done_armed && ttab_done_due <= cyc) begin
       ttab_inval_done = 1'b1;
       ttab_done_armed = 0;
+      for (int s = 0; s < SURFACES; s++) if (surf_commit_step[s] == 3) surf_commit_step[s] = 4;
+    end
+    if (hiz_done_armed && hiz_done_due <= cyc) begin
+      hiz_inval_done = 1'b1;
+      hiz_done_armed = 0;
     end
   endtask
 
@@ -896,7 +954,8 @@ module wz_tile_front_tb;
 
   function automatic bit drained();
     return !presenting && stream_q.size() == 0 && items_left == 0 && expect_q.size() == 0 &&
-        read_q.size() == 0 && release_q.size() == 0 && !cache_done_armed && !ttab_done_armed;
+        read_q.size() == 0 && release_q.size() == 0 && cull_q.size() == 0 && !cache_done_armed &&
+        !ttab_done_armed && !hiz_done_armed;
   endfunction
 
   function automatic bit commits_open();
@@ -1129,6 +1188,30 @@ module wz_tile_front_tb;
     finish_test("front_store_ecc", start_errors);
   endtask
 
+  // HiZ culls freeing store entries and draw references beside the split's reads
+  task automatic test_culls();
+    int unsigned start_errors;
+    int unsigned start_culls;
+    start_errors = errors;
+    void'($urandom(31));
+    p_gap = 5;
+    p_desc_ready = 90;
+    p_hold = 0;
+    read_delay_max = 40;
+    p_cull = 40;
+    p_surf_commit = 6;
+    start_culls = culls_sent;
+    apply_reset(3);
+    program_tables();
+    items_left = 3000;
+    run_until_drained(200000);
+    p_cull = 0;
+    p_surf_commit = 2;
+    $display("info: %0d packets culled", culls_sent - start_culls);
+    check(culls_sent - start_culls > 500, "too few culls sent");
+    finish_test("front_hiz_culls", start_errors);
+  endtask
+
   task automatic test_rate();
     int unsigned start_errors;
     int unsigned start_count;
@@ -1172,6 +1255,11 @@ module wz_tile_front_tb;
     order_release_draw = '0;
     cache_inval_done = 1'b0;
     ttab_inval_done = 1'b0;
+    hiz_inval_done = 1'b0;
+    cull_valid = 1'b0;
+    cull_idx = '0;
+    cull_draw = '0;
+    culls_sent = 0;
     draw_staging = '0;
     surf_staging = '0;
     descs_received = 0;
@@ -1182,6 +1270,7 @@ module wz_tile_front_tb;
     test_random("front_random_seed1", 1, 3000, 20, 70, 0, 20);
     test_random("front_random_seed2_hold", 2, 3000, 5, 40, 1, 60);
     test_random("front_random_seed3_commits", 3, 2000, 0, 90, 0, 10);
+    test_culls();
     test_store_full();
     test_reset_mid_traffic();
     test_store_ecc();

@@ -57,6 +57,15 @@ module wz_tile_table_tb;
   logic                           corrected;
   logic                           idle;
 
+  logic                hiz_lookup_valid;
+  logic                hiz_lookup_ready;
+  wz_hiz_ttab_lookup_t hiz_lookup;
+  logic                hiz_state_valid;
+  wz_hiz_ttab_state_t  hiz_state;
+  logic                hiz_update_valid;
+  logic                hiz_update_ready;
+  wz_ttab_update_t     hiz_update;
+
   wz_tile_table u_dut (
       .clk                        (clk),
       .rst_n                      (rst_n),
@@ -69,6 +78,14 @@ module wz_tile_table_tb;
       .cache_ttab_update_valid    (update_valid),
       .ttab_cache_update_ready    (update_ready),
       .cache_ttab_update          (update),
+      .hiz_ttab_lookup_valid      (hiz_lookup_valid),
+      .ttab_hiz_lookup_ready      (hiz_lookup_ready),
+      .hiz_ttab_lookup            (hiz_lookup),
+      .ttab_hiz_state_valid       (hiz_state_valid),
+      .ttab_hiz_state             (hiz_state),
+      .hiz_ttab_update_valid      (hiz_update_valid),
+      .ttab_hiz_update_ready      (hiz_update_ready),
+      .hiz_ttab_update            (hiz_update),
       .ttab_mem_rd_valid          (rd_valid),
       .mem_ttab_rd_ready          (rd_ready),
       .ttab_mem_rd_req            (rd_req),
@@ -668,6 +685,10 @@ module wz_tile_table_tb;
     update_valid = 1'b0;
     lookup = '0;
     update = '0;
+    hiz_lookup_valid = 1'b0;
+    hiz_lookup = '0;
+    hiz_update_valid = 1'b0;
+    hiz_update = '0;
     flush_req = 1'b0;
     inval_valid = 1'b0;
     inval_idx = '0;
