@@ -105,15 +105,31 @@ module wz_quad_split
     end
   end
 
-  // The age order of two loaded heads is taken from the previous cycle to keep the
-  // ring-head subtract out of the grant path. Loaded heads are stable from their
-  // store read on, so only a ring-head move can make the order a cycle late, and
-  // that changes the priority, not the result.
+  // Loaded contexts are ordered by the tag of their next quad, not by the first tag of
+  // the packet, because the ring head moves into a packet once its first quads retire
+  // and the first tag then looks like the youngest. Both the order and the ring-head
+  // match are taken from the previous cycle to keep the subtract out of the grant path.
+  // A late value changes only the priority for a cycle, never the result.
+  logic [Queues-1:0][RingW-1:0] ctx_age;
+  logic                         ctx_older;
+  logic [Queues-1:0]            ctx_at_head_q;
+
+  always_comb begin
+    for (int queue = 0; queue < Queues; queue++) begin
+      ctx_age[queue] = RingW'(ctx_tag_q[queue]) - RingW'(order_all_ring_head);
+    end
+    ctx_older = ctx_age[1] < ctx_age[0];
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_older_q <= 1'b0;
+      head_older_q  <= 1'b0;
+      ctx_at_head_q <= '0;
     end else begin
-      head_older_q <= head_older;
+      head_older_q <= ctx_older;
+      for (int queue = 0; queue < Queues; queue++) begin
+        ctx_at_head_q[queue] <= ctx_age[queue] == '0;
+      end
     end
   end
 
@@ -142,13 +158,17 @@ module wz_quad_split
 
   always_comb begin
     logic [Queues-1:0] candidate;
+    logic [Queues-1:0] head_first;
     for (int queue = 0; queue < Queues; queue++) begin
-      candidate[queue] = ctx_ready[queue] && cache_split_head_valid[queue];
+      candidate[queue]  = ctx_ready[queue] && cache_split_head_valid[queue];
+      head_first[queue] = ctx_at_head_q[queue] && !ctx_refused_q[queue];
     end
     select_valid = |candidate;
     if (candidate[0] && candidate[1]) begin
-      // oldest first, except that a refused head gives way to the other queue
-      if (ctx_refused_q[1] && !ctx_refused_q[0]) begin
+      // the ring head first, then the oldest, except that a refused head gives way
+      if (head_first[0] != head_first[1]) begin
+        select_queue = head_first[1];
+      end else if (ctx_refused_q[1] && !ctx_refused_q[0]) begin
         select_queue = 1'b0;
       end else if (ctx_refused_q[0] && !ctx_refused_q[1]) begin
         select_queue = 1'b1;
@@ -319,9 +339,10 @@ module wz_quad_split
         end else if (ctx_arriving[queue]) begin
           ctx_state_q[queue] <= CTX_LOADED;
         end
+        // A context that reaches the ring head is tried again even if it was refused
         if (select_valid && select_queue == queue[0] && lane_present[0]) begin
           ctx_refused_q[queue] <= !lane_granted[0];
-        end else if (pop[queue]) begin
+        end else if (pop[queue] || (ctx_age[queue] == '0 && !ctx_at_head_q[queue])) begin
           ctx_refused_q[queue] <= 1'b0;
         end
       end

@@ -82,6 +82,9 @@ module wz_quad_split_tb;
   int                           resident_percent;
   int                           refusals;
   int                           quads_while_blocked;
+  bit                           head_only;
+  logic            [ TAG_W-1:0] retire_tag;
+  int                           retire_wait;
 
   // Expected quads by tag
   wz_quad_t                     expect_quad         [logic          [TAG_W-1:0]];
@@ -178,11 +181,12 @@ module wz_quad_split_tb;
     end
   end
 
-  // Oldest tag still to come out
+  // Oldest tag still to come out, or in the head-only phase the oldest quad not yet retired
   always_comb begin
-    ring_head = next_tag;
+    ring_head = head_only ? retire_tag : next_tag;
     for (int queue = 0; queue < 2; queue++) begin
-      if (queue_q[queue].size() != 0 && TAG_W'(queue_q[queue][0].grant.first_tag - ring_head) > TAG_W'(512)) begin
+      if (!head_only && queue_q[queue].size() != 0
+          && TAG_W'(queue_q[queue][0].grant.first_tag - ring_head) > TAG_W'(512)) begin
         ring_head = queue_q[queue][0].grant.first_tag;
       end
     end
@@ -200,7 +204,10 @@ module wz_quad_split_tb;
     for (int lane = 0; lane < LANES; lane++) begin
       hz_slot[lane] = SLOT_W'(hz_req[lane].tag * 5 + 3);
     end
-    if (hz_valid[0] && expect_queue.exists(
+    if (head_only) begin
+      // every position is busy, so only the ring head passes, one quad at a time
+      hz_grant[0] = hz_valid[0] && hz_req[0].tag == ring_head && retire_wait == 0;
+    end else if (hz_valid[0] && expect_queue.exists(
             hz_req[0].tag
         ) && expect_queue[hz_req[0].tag] != blocked_queue && grant_roll[0]) begin
       hz_grant[0] = 1'b1;
@@ -233,6 +240,15 @@ module wz_quad_split_tb;
         end
       end
       if (hz_valid[0] && !hz_grant[0]) refusals++;
+      // the ring head retires a few cycles after its grant
+      if (head_only) begin
+        if (hz_grant[0]) begin
+          retire_wait = 3;
+        end else if (retire_wait > 0) begin
+          retire_wait--;
+          if (retire_wait == 0) retire_tag++;
+        end
+      end
       for (int lane = 0; lane < LANES; lane++) begin
         if (hz_grant[lane]) begin
           granted_slot[hz_req[lane].tag] = hz_slot[lane];
@@ -367,6 +383,8 @@ module wz_quad_split_tb;
     next_tag = '0;
     next_store = 0;
     blocked_queue = -1;
+    head_only = 1'b0;
+    retire_wait = 0;
     grant_percent = 100;
     ready_percent = 100;
     resident_percent = 100;
@@ -433,6 +451,18 @@ module wz_quad_split_tb;
     end
     blocked_queue = -1;
     drain("blocked_hit", 4000);
+
+    // Every position busy, so only the ring head is granted. Once the first quads of a
+    // packet retire, the ring head lies inside that packet while the other queue's head
+    // is refused, and the packet must still be offered.
+    head_only   = 1'b1;
+    retire_wait = 0;
+    retire_tag  = next_tag;
+    for (int packet = 0; packet < 8; packet++) begin
+      fill_queues(1, packet % 2);
+    end
+    drain("ring_head", 2000);
+    head_only = 1'b0;
 
     // Reset in mid-traffic, then packets from the first cycle after it
     grant_percent = 80;
