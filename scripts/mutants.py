@@ -58,7 +58,7 @@ def read_table():
 def table_notes():
     if not TABLE.exists():
         return []
-    return [line for line in TABLE.read_text().splitlines() if line.startswith("# Removed")]
+    return [line for line in TABLE.read_text().splitlines() if line.startswith(("# Removed", "# Rows"))]
 
 
 def write_table(rows, notes=()):

@@ -1,3 +1,4 @@
+rtl/common/wz_ram_pkg.sv
 rtl/common/wz_secded_pkg.sv
 rtl/common/wz_parity.sv
 rtl/common/wz_secded_enc.sv

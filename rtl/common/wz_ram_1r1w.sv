@@ -26,76 +26,18 @@ module wz_ram_1r1w #(
   // ASAP7 fakeregfile tiling
   // ===========================================================================
 
-  typedef enum int unsigned {
-    Regfile128x64,
-    Regfile64x64,
-    Regfile32x46,
-    RegfileKinds
-  } regfile_kind_e;
+  import wz_ram_pkg::*;
 
-  localparam int unsigned MaxMacros = 64;
-
-  // Shapes and footprints in 10 nm units, with a 5 um margin on every side to favor fewer macros
-  function automatic int unsigned macro_depth(input regfile_kind_e kind);
-    case (kind)
-      Regfile128x64: return 128;
-      Regfile64x64:  return 64;
-      default:       return 32;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(input regfile_kind_e kind);
-    case (kind)
-      Regfile128x64: return 64;
-      Regfile64x64:  return 64;
-      default:       return 46;
-    endcase
-  endfunction
-
-  function automatic longint unsigned macro_area(input regfile_kind_e kind);
-    case (kind)
-      Regfile128x64: return longint'(836 + 1000) * longint'(3360 + 1000);
-      Regfile64x64:  return longint'(836 + 1000) * longint'(2800 + 1000);
-      default:       return longint'(608 + 1000) * longint'(1680 + 1000);
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_count(input regfile_kind_e kind);
-    return ((DEPTH + macro_depth(kind) - 1) / macro_depth(kind)) *
-        ((WIDTH + macro_width(kind) - 1) / macro_width(kind));
-  endfunction
-
-  // Smallest total footprint within the macro count limit
-  function automatic regfile_kind_e pick_kind();
-    regfile_kind_e   best;
-    longint unsigned best_area;
-    best = Regfile128x64;
-    best_area = '1;
-    for (int unsigned kind = 0; kind < RegfileKinds; kind++) begin
-      if (macro_count(
-              regfile_kind_e'(kind)
-          ) <= MaxMacros && longint'(macro_count(
-              regfile_kind_e'(kind)
-          )) * macro_area(
-              regfile_kind_e'(kind)
-          ) < best_area) begin
-        best = regfile_kind_e'(kind);
-        best_area = longint'(macro_count(regfile_kind_e'(kind))) * macro_area(regfile_kind_e'(kind));
-      end
-    end
-    return best;
-  endfunction
-
-  localparam regfile_kind_e Kind = pick_kind();
-  localparam int unsigned MacroDepth = macro_depth(Kind);
-  localparam int unsigned MacroWidth = macro_width(Kind);
+  localparam ram_macro_e Kind = ram_macro_pick(RamOneReadOneWrite, DEPTH, WIDTH);
+  localparam int unsigned MacroDepth = ram_macro_depth(Kind);
+  localparam int unsigned MacroWidth = ram_macro_width(Kind);
   localparam int unsigned MacroAddrW = $clog2(MacroDepth);
   localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
   localparam int unsigned Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
 
-  if (Rows * Cols > MaxMacros) begin : g_shape_error
-    $error("wz_ram_1r1w: %0dx%0d needs more than %0d macros", DEPTH, WIDTH, MaxMacros);
+  if (Rows * Cols > RAM_MAX_MACROS) begin : g_shape_error
+    $error("wz_ram_1r1w: %0dx%0d needs more than %0d macros", DEPTH, WIDTH, RAM_MAX_MACROS);
   end
 
   logic [               31:0]                      waddr_full;

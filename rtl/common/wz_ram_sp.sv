@@ -24,98 +24,18 @@ module wz_ram_sp #(
   // ASAP7 fakeram tiling
   // ===========================================================================
 
-  typedef enum int unsigned {
-    Macro256x256,
-    Macro64x256,
-    Macro256x32,
-    Macro2048x39,
-    Macro128x64,
-    Macro256x34,
-    Macro64x21,
-    Macro64x25,
-    Macro64x28,
-    MacroKinds
-  } macro_kind_e;
+  import wz_ram_pkg::*;
 
-  localparam int unsigned MaxMacros = 64;
-
-  // Shapes and footprints in 10 nm units, with a 5 um margin on every side to favor fewer macros
-  function automatic int unsigned macro_depth(input macro_kind_e kind);
-    case (kind)
-      Macro256x256: return 256;
-      Macro64x256:  return 64;
-      Macro256x32:  return 256;
-      Macro2048x39: return 2048;
-      Macro128x64:  return 128;
-      Macro256x34:  return 256;
-      default:      return 64;
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_width(input macro_kind_e kind);
-    case (kind)
-      Macro256x256: return 256;
-      Macro64x256:  return 256;
-      Macro256x32:  return 32;
-      Macro2048x39: return 39;
-      Macro128x64:  return 64;
-      Macro256x34:  return 34;
-      Macro64x21:   return 21;
-      Macro64x25:   return 25;
-      default:      return 28;
-    endcase
-  endfunction
-
-  function automatic longint unsigned macro_area(input macro_kind_e kind);
-    case (kind)
-      Macro256x256: return longint'(3325 + 1000) * longint'(8400 + 1000);
-      Macro64x256:  return longint'(3325 + 1000) * longint'(4680 + 1000);
-      Macro256x32:  return longint'(836 + 1000) * longint'(4200 + 1000);
-      Macro2048x39: return longint'(2033 + 1000) * longint'(16660 + 1000);
-      Macro128x64:  return longint'(1672 + 1000) * longint'(2160 + 1000);
-      Macro256x34:  return longint'(893 + 1000) * longint'(4200 + 1000);
-      Macro64x21:   return longint'(551 + 1000) * longint'(1120 + 1000);
-      Macro64x25:   return longint'(1311 + 1000) * longint'(600 + 1000);
-      default:      return longint'(1463 + 1000) * longint'(600 + 1000);
-    endcase
-  endfunction
-
-  function automatic int unsigned macro_count(input macro_kind_e kind);
-    return ((DEPTH + macro_depth(kind) - 1) / macro_depth(kind)) *
-        ((WIDTH + macro_width(kind) - 1) / macro_width(kind));
-  endfunction
-
-  // Smallest total footprint within the macro count limit
-  function automatic macro_kind_e pick_kind();
-    macro_kind_e best;
-    longint unsigned best_area;
-    best = Macro256x256;
-    best_area = '1;
-    for (int unsigned kind = 0; kind < MacroKinds; kind++) begin
-      if (macro_count(
-              macro_kind_e'(kind)
-          ) <= MaxMacros && longint'(macro_count(
-              macro_kind_e'(kind)
-          )) * macro_area(
-              macro_kind_e'(kind)
-          ) < best_area) begin
-        best = macro_kind_e'(kind);
-        best_area = longint'(macro_count(macro_kind_e'(kind))) * macro_area(macro_kind_e'(kind));
-      end
-    end
-    return best;
-  endfunction
-
-  localparam macro_kind_e Kind = pick_kind();
-  localparam int unsigned MacroDepth = macro_depth(Kind);
-  localparam int unsigned MacroWidth = macro_width(Kind);
+  localparam ram_macro_e Kind = ram_macro_pick(RamSinglePort, DEPTH, WIDTH);
+  localparam int unsigned MacroDepth = ram_macro_depth(Kind);
+  localparam int unsigned MacroWidth = ram_macro_width(Kind);
   localparam int unsigned MacroAddrW = $clog2(MacroDepth);
   localparam int unsigned Rows = (DEPTH + MacroDepth - 1) / MacroDepth;
   localparam int unsigned Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
 
-  if (Rows * Cols > MaxMacros) begin : g_shape_error
-    $error("wz_ram_sp: %0dx%0d needs more than %0d macros", DEPTH, WIDTH, MaxMacros);
+  if (Rows * Cols > RAM_MAX_MACROS) begin : g_shape_error
+    $error("wz_ram_sp: %0dx%0d needs more than %0d macros", DEPTH, WIDTH, RAM_MAX_MACROS);
   end
 
   logic [               31:0]                      addr_full;

@@ -149,94 +149,42 @@ module wz_mem_rd
   end
 
   // ===========================================================================
-  // Request registers, one per client
+  // Client requests and arbitration
   // ===========================================================================
 
-  // Each request is registered before arbitration, so the client ready comes
-  // from a flop and not from the ID lookup and the grant.
-  logic        [CLIENTS-1:0] skid_valid_q;
-  wz_mem_req_t [CLIENTS-1:0] skid_req_q;
-  logic        [CLIENTS-1:0] skid_load;
-  logic        [CLIENTS-1:0] skid_take;
+  logic        [CLIENTS-1:0] held_valid;
+  wz_mem_req_t [CLIENTS-1:0] held_req;
+  logic        [CLIENTS-1:0] eligible;
+  logic                      grant_valid;
+  logic                      addr_in_ready;
 
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
-      client_rd_ready[c] = active_q && !skid_valid_q[c];
-      skid_load[c]       = client_rd_valid[c] && client_rd_ready[c];
+      eligible[c] = !(&slot_valid_q[held_req[c].id]);
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      skid_valid_q <= '0;
-    end else begin
-      for (int c = 0; c < CLIENTS; c++) begin
-        if (skid_load[c]) begin
-          skid_valid_q[c] <= 1'b1;
-        end else if (skid_take[c]) begin
-          skid_valid_q[c] <= 1'b0;
-        end
-      end
-    end
-  end
+  wz_mem_arb #(
+      .CLIENTS(CLIENTS)
+  ) u_arb (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .arb_active       (active_q),
+      .client_arb_valid (client_rd_valid),
+      .arb_client_ready (client_rd_ready),
+      .client_arb_req   (client_rd_req),
+      .client_arb_block ('0),
+      .arb_held_valid   (held_valid),
+      .arb_held_req     (held_req),
+      .held_arb_eligible(eligible),
+      .arb_out_valid    (grant_valid),
+      .arb_out_ready    (addr_in_ready),
+      .arb_out_req      (push_req)
+  );
 
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < CLIENTS; c++) begin
-      if (skid_load[c]) begin
-        skid_req_q[c] <= client_rd_req[c];
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Client arbitration, round robin
-  // ===========================================================================
-
-  logic [ClientW-1:0] rr_next_q;
-  logic [CLIENTS-1:0] eligible;
-  logic               grant_valid;
-  logic [ClientW-1:0] grant;
-  logic               addr_in_ready;
-
-  always_comb begin
-    for (int c = 0; c < CLIENTS; c++) begin
-      eligible[c] = skid_valid_q[c] && !(&slot_valid_q[skid_req_q[c].id]);
-    end
-  end
-
-  always_comb begin
-    grant_valid = 1'b0;
-    grant       = '0;
-    for (int step = CLIENTS - 1; step >= 0; step--) begin
-      logic [ClientW:0] candidate;
-      candidate = {1'b0, rr_next_q} + (ClientW + 1)'(step);
-      if (candidate >= (ClientW + 1)'(CLIENTS)) begin
-        candidate = candidate - (ClientW + 1)'(CLIENTS);
-      end
-      if (eligible[candidate[ClientW-1:0]]) begin
-        grant_valid = 1'b1;
-        grant       = candidate[ClientW-1:0];
-      end
-    end
-  end
-
-  assign push_valid = active_q && grant_valid && addr_in_ready;
-  assign push_req   = skid_req_q[grant];
+  assign push_valid = grant_valid && addr_in_ready;
   assign push_id    = push_req.id;
   assign push_slot  = slot_valid_q[push_id][head_q[push_id]] ? !head_q[push_id] : head_q[push_id];
-
-  always_comb begin
-    skid_take = '0;
-    skid_take[grant] = push_valid;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rr_next_q <= '0;
-    end else if (push_valid) begin
-      rr_next_q <= (grant == ClientW'(CLIENTS - 1)) ? '0 : grant + 1'b1;
-    end
-  end
 
   // ===========================================================================
   // Address generation
@@ -522,7 +470,7 @@ module wz_mem_rd
   end
 
   assign rd_idle = tracker_empty_q && !push_valid && !addr_busy && !split_valid_q && (ar_count == '0) && !r0_valid_q &&
-      !r1_valid_q && (out_valid_q == '0) && (fault_count == '0) && (skid_valid_q == '0);
+      !r1_valid_q && (out_valid_q == '0) && (fault_count == '0) && (held_valid == '0);
 
   /* verilator lint_off UNUSEDSIGNAL */  // kept for the bound checker
   logic unused_fault_in_ready;

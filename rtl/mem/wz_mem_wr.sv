@@ -96,7 +96,6 @@ module wz_mem_wr
   logic        [     Ids-1:0][AXI_ID_W-1:0] partner_id_q;
 
   logic                                     push_valid;
-  logic        [ ClientW-1:0]               grant;
   wz_mem_req_t                              push_req;
 
   logic                                     emit_valid;
@@ -114,7 +113,7 @@ module wz_mem_wr
   logic                                     b1_complete;
   logic                                     b1_error_total;
 
-  assign b1_first       = b1_valid_q && !b1_partner_phase_q;
+  assign b1_first = b1_valid_q && !b1_partner_phase_q;
   assign b1_complete    = b1_first && all_issued_q[b1_id_q] && (done_q[b1_id_q] + 1'b1 == issued_q[b1_id_q]);
   assign b1_error_total = error_q[b1_id_q] || b1_error_q;
 
@@ -171,92 +170,44 @@ module wz_mem_wr
   end
 
   // ===========================================================================
-  // Request registers, one per client
+  // Client requests and arbitration
   // ===========================================================================
 
-  // Each request is registered before arbitration, so the client ready does not
-  // wait for the grant. A request whose ID still has a write in flight is not
-  // accepted, so a write is only ever accepted on a free ID.
-  logic        [CLIENTS-1:0] skid_valid_q;
-  wz_mem_req_t [CLIENTS-1:0] skid_req_q;
-  logic        [CLIENTS-1:0] skid_load;
-  logic        [CLIENTS-1:0] skid_take;
+  // A request whose ID still has a write in flight is not accepted, so a write
+  // is only ever accepted on a free ID.
+  logic        [CLIENTS-1:0] client_block;
+  logic        [CLIENTS-1:0] held_valid;
+  wz_mem_req_t [CLIENTS-1:0] held_req;
+  logic        [CLIENTS-1:0] eligible;
+  logic                      grant_valid;
+  logic                      addr_in_ready;
 
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
-      client_wr_ready[c] = active_q && !skid_valid_q[c] && !busy_q[client_wr_req[c].id];
-      skid_load[c]       = client_wr_valid[c] && client_wr_ready[c];
+      client_block[c] = busy_q[client_wr_req[c].id];
+      eligible[c]     = !busy_q[held_req[c].id];
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      skid_valid_q <= '0;
-    end else begin
-      for (int c = 0; c < CLIENTS; c++) begin
-        if (skid_load[c]) begin
-          skid_valid_q[c] <= 1'b1;
-        end else if (skid_take[c]) begin
-          skid_valid_q[c] <= 1'b0;
-        end
-      end
-    end
-  end
+  wz_mem_arb #(
+      .CLIENTS(CLIENTS)
+  ) u_arb (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .arb_active       (active_q),
+      .client_arb_valid (client_wr_valid),
+      .arb_client_ready (client_wr_ready),
+      .client_arb_req   (client_wr_req),
+      .client_arb_block (client_block),
+      .arb_held_valid   (held_valid),
+      .arb_held_req     (held_req),
+      .held_arb_eligible(eligible),
+      .arb_out_valid    (grant_valid),
+      .arb_out_ready    (addr_in_ready),
+      .arb_out_req      (push_req)
+  );
 
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < CLIENTS; c++) begin
-      if (skid_load[c]) begin
-        skid_req_q[c] <= client_wr_req[c];
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Client arbitration, round robin
-  // ===========================================================================
-
-  logic [ClientW-1:0] rr_next_q;
-  logic [CLIENTS-1:0] eligible;
-  logic               grant_valid;
-  logic               addr_in_ready;
-
-  always_comb begin
-    for (int c = 0; c < CLIENTS; c++) begin
-      eligible[c] = skid_valid_q[c] && !busy_q[skid_req_q[c].id];
-    end
-  end
-
-  always_comb begin
-    grant_valid = 1'b0;
-    grant       = '0;
-    for (int step = CLIENTS - 1; step >= 0; step--) begin
-      logic [ClientW:0] candidate;
-      candidate = {1'b0, rr_next_q} + (ClientW + 1)'(step);
-      if (candidate >= (ClientW + 1)'(CLIENTS)) begin
-        candidate = candidate - (ClientW + 1)'(CLIENTS);
-      end
-      if (eligible[candidate[ClientW-1:0]]) begin
-        grant_valid = 1'b1;
-        grant       = candidate[ClientW-1:0];
-      end
-    end
-  end
-
-  assign push_valid = active_q && grant_valid && addr_in_ready;
-  assign push_req   = skid_req_q[grant];
-
-  always_comb begin
-    skid_take = '0;
-    skid_take[grant] = push_valid;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rr_next_q <= '0;
-    end else if (push_valid) begin
-      rr_next_q <= (grant == ClientW'(CLIENTS - 1)) ? '0 : grant + 1'b1;
-    end
-  end
+  assign push_valid = grant_valid && addr_in_ready;
 
   // ===========================================================================
   // Address generation
@@ -479,11 +430,11 @@ module wz_mem_wr
   logic          [          1:0] w_count;
 
   assign w_client = client_wdata[order_out.client];
-  assign w_take   = active_q && order_out_valid && w_in_ready && client_wdata_valid[order_out.client];
-  assign w_last   = (5'(w_count_q) + 5'd1 == order_out.len);
+  assign w_take = active_q && order_out_valid && w_in_ready && client_wdata_valid[order_out.client];
+  assign w_last = (5'(w_count_q) + 5'd1 == order_out.len);
 
   // The first line of a merged pair waits in the hold register
-  assign w_push   = w_take && !(order_out.merged && !w_second_q);
+  assign w_push = w_take && !(order_out.merged && !w_second_q);
 
   always_comb begin
     client_wdata_ready = '0;
@@ -696,7 +647,7 @@ module wz_mem_wr
 
   assign wr_idle = tracker_empty_q && !push_valid && !addr_busy && !split_valid_q && (aw_count == '0) && (order_count == '0) &&
       (w_count == '0) && (b_count == '0) && !b1_valid_q && (resp_valid_q == '0) && (fault_count == '0) &&
-      (skid_valid_q == '0);
+      (held_valid == '0);
 
   /* verilator lint_off UNUSEDSIGNAL */  // kept for the bound checker
   logic unused_fault_in_ready;

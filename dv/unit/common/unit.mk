@@ -25,7 +25,7 @@ endef
 # Macro tiling elaborated against blackbox stubs: kind, depth, width
 define unit_common_macro
 	TMPDIR=/tmp yosys -q -l $(UNIT_COMMON_DIR)/macro_$(1)_$(2)x$(3).log -p "read_slang -D WZ_ASAP7_MACROS \
-	  $(UNIT_COMMON_STUBS) rtl/common/wz_ram_$(1).sv --top wz_ram_$(1) -G DEPTH=$(2) -G WIDTH=$(3); \
+	  $(UNIT_COMMON_STUBS) rtl/common/wz_ram_pkg.sv rtl/common/wz_ram_$(1).sv --top wz_ram_$(1) -G DEPTH=$(2) -G WIDTH=$(3); \
 	  hierarchy -check -top wz_ram_$(1); proc; check -assert; stat" > /dev/null
 	grep -H -E "^ +[0-9]+ +fake" $(UNIT_COMMON_DIR)/macro_$(1)_$(2)x$(3).log
 
@@ -61,6 +61,6 @@ unit-common:
 	$(call unit_common_macro,1r1w,64,64)
 	$(call unit_common_macro,1r1w,32,40)
 	! TMPDIR=/tmp yosys -q -l $(UNIT_COMMON_DIR)/macro_oversize.log -p "read_slang -D WZ_ASAP7_MACROS \
-	  $(UNIT_COMMON_STUBS) rtl/common/wz_ram_1r1w.sv --top wz_ram_1r1w -G DEPTH=65536 -G WIDTH=64" > /dev/null 2>&1
+	  $(UNIT_COMMON_STUBS) rtl/common/wz_ram_pkg.sv rtl/common/wz_ram_1r1w.sv --top wz_ram_1r1w -G DEPTH=65536 -G WIDTH=64" > /dev/null 2>&1
 	grep -q "needs more than 64 macros" $(UNIT_COMMON_DIR)/macro_oversize.log
 	@echo "unit-common: all passed"
