@@ -1278,9 +1278,12 @@ tile, and its quads are no longer marked poisoned.
 12.3 Memory errors
 ------------------
 
-AXI error responses are handled as listed in the following table. Each
-failing transaction produces one record from the memory interface, however
-many of its beats fail, and the requester logs no second record for it.
+AXI error responses are handled as listed in the following table. The
+memory interface logs one record per AXI burst that fails, however many of its
+beats carry SLVERR or DECERR, with the address of that burst. A raw tile that
+is moved as several bursts (section 10.1) can therefore leave one record per
+failing burst. A write burst fails when its write response is SLVERR or DECERR.
+The requester logs no record of its own for the failure.
 
 ==========================  ==================================================
 Transaction                 Response to SLVERR or DECERR
