@@ -273,18 +273,40 @@ Every corrected bank error is scrubbed and counted.
 3.4 Data stage
 --------------
 
-The data stage arbitrates between the two heads by age, where the age of a
-head is its first tag minus the ring head, modulo the ring size. It reads the
-packet store once per packet and splits the quad mask in ascending quad index,
-two quads per cycle up to 4x and one at 8x. The tag of a quad is the first tag
-plus the rank of the quad in the mask.
+The data stage reads the packet store once per packet and splits the quad
+mask in ascending quad index, two quads per cycle up to 4x and one at 8x. The
+tag of a quad is the first tag plus the rank of the quad in the mask. Each
+queue has its own packet contexts. The hit queue is popped when its store
+entry is read, and up to four of its packets are held, so the next entry is
+read while the current packet is split and packets follow each other with no
+gap. The miss queue has one context and keeps its head until the last quad
+of the packet is granted, because the tag stage sends a later packet of the
+same tile to the hit queue as soon as the miss queue holds none. The single
+store read port goes to the miss queue when the hit queue still has a packet
+to split, and otherwise to the older head.
 
 Each quad is offered to the tracker for a hazard check and a late slot. The
 tracker answers in the same cycle. A granted lane moves on, a refused lane
-stays, and lane 1 is granted only together with lane 0. When a head's quad is
-refused, the data stage can switch to the other head and keep the refused
-packet's remaining mask, because a refusal must stall only the queue that the
-quad came from.
+stays, and lane 1 is granted only together with lane 0. When both queues have
+a packet ready, the choice is made in the following order.
+
+1. A context whose next quad is the ring head, unless it was refused there.
+2. A context that was not refused over one that was, because a refusal must
+   stall only the queue that the quad came from.
+3. The context whose next quad is older, where the age is the tag minus the
+   ring head, modulo the ring size.
+
+The age is taken from the next quad of the context, not from the first tag
+of its packet. Once the first quads of a packet have retired, the ring head
+lies inside the packet and its first tag would look like the youngest. The
+order and the ring-head match are registered, so they can be one cycle late,
+which changes only the priority of that cycle.
+
+During a discard abort (``ctrl_all_abort_discard``) every quad is still
+offered for its slot, so that it retires through the ring, but with
+``needs_tile`` and ``late_update`` clear, and it leaves with empty coverage.
+The early test kills it without reading a line, which releases its pin and
+its draw-state reference.
 
 3.5 Sample interpolator
 -----------------------
@@ -343,7 +365,9 @@ depth (counting both per pixel), or re-evaluates the plane when the shader
 does not write depth, removes discarded pixels, runs the same tests with
 update, and writes the lines. For a quad that raised a hazard count, it
 signals the decrement when its write holds the line interlock. It then unpins
-the tile and returns results in request order.
+the tile and returns results in request order. A request taken during a
+discard abort reads and writes no line and keeps its coverage, and its hazard
+count and pin are released as usual.
 
 3.9 Tile table
 --------------

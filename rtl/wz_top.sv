@@ -500,6 +500,10 @@ module wz_top
   // Data stage split
   // ===========================================================================
 
+  // Held low until control drives the discard abort
+  logic ctrl_all_abort_discard;
+  assign ctrl_all_abort_discard = 1'b0;
+
   wz_quad_split #(
       .MSAA_MAX       (MSAA_MAX),
       .QUADS_IN_FLIGHT(QUADS_IN_FLIGHT)
@@ -517,6 +521,7 @@ module wz_top
       .split_order_hz_req        (split_order_hz_req),
       .order_split_hz_grant      (order_split_hz_grant),
       .order_split_slot          (order_split_slot),
+      .ctrl_all_abort_discard    (ctrl_all_abort_discard),
       .split_early_valid         (split_early_valid),
       .early_split_ready         (early_split_ready),
       .split_early_lane_valid    (split_early_lane_valid),
@@ -647,6 +652,7 @@ module wz_top
       .rst_n                  (rst_sync_n),
       .front_all_draw_state   (front_all_draw_state),
       .front_all_surface      (front_all_surface),
+      .ctrl_all_abort_discard (ctrl_all_abort_discard),
       .order_late_req_valid   (order_late_req_valid),
       .late_order_req_ready   (late_order_req_ready),
       .order_late_req         (order_late_req),

@@ -84,7 +84,8 @@ module wz_early_test
       face = quad.back_facing ? state.back : state.front;
       may_write = (state.depth_test_en && state.depth_write_en)
                || (state.stencil_en && quad.format != FMT_D16 && face.write_mask != '0);
-      lane_lines[lane] = quad.needs_tile && !quad.poisoned && quad.test_mode != MODE_LATE;
+      // a quad killed by a discard abort arrives with no coverage and reads no line
+      lane_lines[lane] = quad.needs_tile && !quad.poisoned && quad.test_mode != MODE_LATE && quad.coverage != '0;
       lane_update[lane] = quad.test_mode == MODE_EARLY;
       lane_reject[lane] = quad.test_mode == MODE_EARLY_REJECT;
       lane_lock[lane] = lane_update[lane] && may_write;

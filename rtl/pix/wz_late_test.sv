@@ -13,6 +13,7 @@ module wz_late_test
     input wz_surface_t    [   SURFACES-1:0] front_all_surface,
 
     // Requests and results, in ring order
+    input  logic                        ctrl_all_abort_discard,
     input  logic            [LANES-1:0] order_late_req_valid,
     output logic                        late_order_req_ready,
     input  wz_late_req_t    [LANES-1:0] order_late_req,
@@ -100,9 +101,11 @@ module wz_late_test
       in_quad[lane].plane_a = early.plane_a;
       in_quad[lane].plane_b = early.plane_b;
       in_quad[lane].plane_c = early.plane_c;
-      in_lines[lane] = tile_needed(state) && !early.poisoned;
-      in_lock[lane]              = (state.depth_test_en && state.depth_write_en)
-                                || (state.stencil_en && surface.format != FMT_D16 && face.write_mask != '0);
+      // a request taken during a discard abort reads and writes no line
+      in_lines[lane] = tile_needed(state) && !early.poisoned && !ctrl_all_abort_discard;
+      in_lock[lane]              = !ctrl_all_abort_discard
+                                && ((state.depth_test_en && state.depth_write_en)
+                                    || (state.stencil_en && surface.format != FMT_D16 && face.write_mask != '0));
       in_unpin[lane] = tile_needed(state) ? UnpinAlways : UnpinNever;
     end
   end
@@ -165,7 +168,7 @@ module wz_late_test
       .pipe_in_quad           (in_quad),
       .pipe_in_lines          (in_lines),
       .pipe_in_lock           (in_lock),
-      .pipe_in_update         ({LANES{1'b1}}),
+      .pipe_in_update         ({LANES{!ctrl_all_abort_discard}}),
       .pipe_in_reject         ('0),
       .pipe_in_unpin          (in_unpin),
       .pipe_out_free          ('1),

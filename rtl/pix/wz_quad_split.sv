@@ -28,6 +28,9 @@ module wz_quad_split
     input  logic           [LANES-1:0]             order_split_hz_grant,
     input  logic           [LANES-1:0][SLOT_W-1:0] order_split_slot,
 
+    // Abort in discard mode
+    input logic ctrl_all_abort_discard,
+
     // Quads to the early test
     output logic                 split_early_valid,
     input  logic                 early_split_ready,
@@ -40,7 +43,12 @@ module wz_quad_split
   localparam int unsigned STORE_RD_LAT = 2;
   localparam int unsigned RingW = $clog2(order_ring_entries(QUADS_IN_FLIGHT));
   localparam int unsigned Queues = 2;
+  localparam int unsigned Contexts = STORE_RD_LAT + 2;
+  localparam int unsigned CtxW = $clog2(Contexts);
   localparam int unsigned OutW = LANES + LANES * $bits(wz_quad_t);
+
+  localparam int unsigned HIT = 0;
+  localparam int unsigned MISS = 1;
 
   // Tags are wider than the ring in the smaller builds, where the upper bits stay zero
   logic unused_ring_head_bits;
@@ -50,34 +58,60 @@ module wz_quad_split
     $error("wz_quad_split: MSAA_MAX above the supported sample count");
   end
 
-  typedef enum logic [1:0] {
-    CTX_IDLE    = 2'd0,
-    CTX_READING = 2'd1,
-    CTX_LOADED  = 2'd2
-  } ctx_state_e;
-
   // ===========================================================================
-  // Packet contexts, one per queue
+  // Packet contexts
   // ===========================================================================
 
-  ctx_state_e      [Queues-1:0]                   ctx_state_q;
-  logic            [Queues-1:0][STORE_RD_LAT-1:0] ctx_wait_q;
-  logic            [Queues-1:0][  TILE_QUADS-1:0] ctx_mask_q;
-  logic            [Queues-1:0][       TAG_W-1:0] ctx_tag_q;
-  logic            [Queues-1:0][       TAG_W-1:0] ctx_tag_next_q;
-  wz_store_entry_t [Queues-1:0]                   ctx_data_q;
-  logic            [Queues-1:0]                   ctx_refused_q;
+  // The hit queue is popped when its store entry is read, so up to four packets are
+  // read ahead and the next one is loaded before the current one is split. The miss
+  // queue keeps its head until the last quad is granted, because the tag stage sends
+  // later packets of that tile to the hit queue once the miss queue has none.
+  function automatic logic [CtxW-1:0] ctx_next(input int queue, input logic [CtxW-1:0] index);
+    if (queue == MISS || index == CtxW'(Contexts - 1)) return '0;
+    return index + 1'b1;
+  endfunction
 
-  logic            [Queues-1:0]                   ctx_arriving;
-  logic            [Queues-1:0]                   ctx_ready;
-  wz_store_entry_t [Queues-1:0]                   ctx_data;
+  logic            [Queues-1:0][Contexts-1:0]                 ctx_valid_q;
+  logic            [Queues-1:0][Contexts-1:0]                 ctx_loaded_q;
+  wz_grant_t       [Queues-1:0][Contexts-1:0]                 ctx_grant_q;
+  logic            [Queues-1:0][Contexts-1:0][TILE_QUADS-1:0] ctx_mask_q;
+  logic            [Queues-1:0][Contexts-1:0][     TAG_W-1:0] ctx_tag_q;
+  logic            [Queues-1:0][Contexts-1:0][     TAG_W-1:0] ctx_tag_next_q;
+  wz_store_entry_t [Queues-1:0][Contexts-1:0]                 ctx_data_q;
+  logic            [Queues-1:0][      CtxW-1:0]               ctx_front_q;
+  logic            [Queues-1:0][      CtxW-1:0]               ctx_back_q;
+  logic            [Queues-1:0]                               ctx_refused_q;
+
+  // Store reads in flight
+  logic            [STORE_RD_LAT:1]                           read_valid_q;
+  logic            [STORE_RD_LAT:1]                           read_queue_q;
+  logic            [STORE_RD_LAT:1][    CtxW-1:0]             read_ctx_q;
+
+  logic            [Queues-1:0]                               front_valid;
+  logic            [Queues-1:0]                               front_arriving;
+  logic            [Queues-1:0]                               front_ready;
+  wz_grant_t       [Queues-1:0]                               front_grant;
+  logic            [Queues-1:0][TILE_QUADS-1:0]               front_mask;
+  logic            [Queues-1:0][     TAG_W-1:0]               front_tag;
+  logic            [Queues-1:0][     TAG_W-1:0]               front_tag_next;
+  wz_store_entry_t [Queues-1:0]                               front_data;
 
   always_comb begin
     for (int queue = 0; queue < Queues; queue++) begin
-      ctx_arriving[queue] = (ctx_state_q[queue] == CTX_READING) && ctx_wait_q[queue][STORE_RD_LAT-1];
-      ctx_ready[queue]    = (ctx_state_q[queue] == CTX_LOADED) || ctx_arriving[queue];
-      ctx_data[queue]     = ctx_arriving[queue] ? front_split_store_rd_data : ctx_data_q[queue];
+      logic [CtxW-1:0] front;
+      front                 = ctx_front_q[queue];
+      front_valid[queue]    = ctx_valid_q[queue][front];
+      front_arriving[queue] = read_valid_q[STORE_RD_LAT] && read_queue_q[STORE_RD_LAT] == queue[0]
+                           && read_ctx_q[STORE_RD_LAT] == front;
+      front_ready[queue]    = front_valid[queue] && (ctx_loaded_q[queue][front] || front_arriving[queue]);
+      front_grant[queue]    = ctx_grant_q[queue][front];
+      front_mask[queue]     = ctx_mask_q[queue][front];
+      front_tag[queue]      = ctx_tag_q[queue][front];
+      front_tag_next[queue] = ctx_tag_next_q[queue][front];
+      front_data[queue]     = front_arriving[queue] ? front_split_store_rd_data : ctx_data_q[queue][front];
     end
+    // the miss head stays offered until it is popped
+    front_ready[MISS] = front_ready[MISS] && cache_split_head_valid[MISS];
   end
 
   // ===========================================================================
@@ -85,57 +119,74 @@ module wz_quad_split
   // ===========================================================================
 
   logic [Queues-1:0][RingW-1:0] head_age;
-  logic                         head_older;
-  logic                         head_older_q;
   logic [Queues-1:0]            read_want;
   logic [Queues-1:0]            read_take;
+  logic                         miss_first;
 
   always_comb begin
     for (int queue = 0; queue < Queues; queue++) begin
       head_age[queue]  = RingW'(cache_split_head[queue].first_tag) - RingW'(order_all_ring_head);
-      read_want[queue] = cache_split_head_valid[queue] && (ctx_state_q[queue] == CTX_IDLE);
+      read_want[queue] = cache_split_head_valid[queue] && !ctx_valid_q[queue][ctx_back_q[queue]];
     end
-    // queue 1 is older than queue 0
-    head_older = head_age[1] < head_age[0];
+
+    // The miss queue reads only with nothing left to split, so it goes first whenever
+    // the hit queue still has a packet, and otherwise the older head goes first
+    miss_first = front_valid[HIT] || (head_age[MISS] < head_age[HIT]);
     read_take  = '0;
-    if (read_want[1] && (head_older || !read_want[0])) begin
-      read_take[1] = 1'b1;
-    end else if (read_want[0]) begin
-      read_take[0] = 1'b1;
-    end
-  end
-
-  // Loaded contexts are ordered by the tag of their next quad, not by the first tag of
-  // the packet, because the ring head moves into a packet once its first quads retire
-  // and the first tag then looks like the youngest. Both the order and the ring-head
-  // match are taken from the previous cycle to keep the subtract out of the grant path.
-  // A late value changes only the priority for a cycle, never the result.
-  logic [Queues-1:0][RingW-1:0] ctx_age;
-  logic                         ctx_older;
-  logic [Queues-1:0]            ctx_at_head_q;
-
-  always_comb begin
-    for (int queue = 0; queue < Queues; queue++) begin
-      ctx_age[queue] = RingW'(ctx_tag_q[queue]) - RingW'(order_all_ring_head);
-    end
-    ctx_older = ctx_age[1] < ctx_age[0];
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      head_older_q  <= 1'b0;
-      ctx_at_head_q <= '0;
-    end else begin
-      head_older_q <= ctx_older;
-      for (int queue = 0; queue < Queues; queue++) begin
-        ctx_at_head_q[queue] <= ctx_age[queue] == '0;
-      end
+    if (read_want[MISS] && (miss_first || !read_want[HIT])) begin
+      read_take[MISS] = 1'b1;
+    end else if (read_want[HIT]) begin
+      read_take[HIT] = 1'b1;
     end
   end
 
   assign split_front_store_rd_valid = |read_take;
-  assign split_front_store_rd_idx   = read_take[1] ? cache_split_head[1].desc.store_idx
-                                                   : cache_split_head[0].desc.store_idx;
+  assign split_front_store_rd_idx   = read_take[MISS] ? cache_split_head[MISS].desc.store_idx
+                                                      : cache_split_head[HIT].desc.store_idx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= '0;
+    end else begin
+      read_valid_q <= {read_valid_q[STORE_RD_LAT-1:1], |read_take};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    read_queue_q <= {read_queue_q[STORE_RD_LAT-1:1], read_take[MISS]};
+    read_ctx_q   <= {read_ctx_q[STORE_RD_LAT-1:1], read_take[MISS] ? ctx_back_q[MISS] : ctx_back_q[HIT]};
+  end
+
+  // ===========================================================================
+  // Queue order
+  // ===========================================================================
+
+  // Contexts are ordered by the tag of their next quad, not by the first tag of the
+  // packet, because the ring head moves into a packet once its first quads retire
+  // and the first tag then looks like the youngest. Both the order and the ring-head
+  // match are taken from the previous cycle to keep the subtract out of the grant path.
+  // A late value changes only the priority for a cycle, never the result.
+  logic [Queues-1:0][RingW-1:0] front_age;
+  logic                         miss_older_q;
+  logic [Queues-1:0]            front_at_head_q;
+
+  always_comb begin
+    for (int queue = 0; queue < Queues; queue++) begin
+      front_age[queue] = RingW'(front_tag[queue]) - RingW'(order_all_ring_head);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_older_q    <= 1'b0;
+      front_at_head_q <= '0;
+    end else begin
+      miss_older_q <= front_age[MISS] < front_age[HIT];
+      for (int queue = 0; queue < Queues; queue++) begin
+        front_at_head_q[queue] <= front_valid[queue] && front_age[queue] == '0;
+      end
+    end
+  end
 
   // ===========================================================================
   // Quad selection
@@ -146,7 +197,7 @@ module wz_quad_split
   logic                                             out_ready;
   logic                                             select_valid;
   logic                                             select_queue;
-  wz_grant_t                                        select_head;
+  wz_grant_t                                        select_grant;
   wz_store_entry_t                                  select_data;
   logic            [TILE_QUADS-1:0]                 select_mask;
   logic            [     TAG_W-1:0]                 select_tag;
@@ -160,29 +211,29 @@ module wz_quad_split
     logic [Queues-1:0] candidate;
     logic [Queues-1:0] head_first;
     for (int queue = 0; queue < Queues; queue++) begin
-      candidate[queue]  = ctx_ready[queue] && cache_split_head_valid[queue];
-      head_first[queue] = ctx_at_head_q[queue] && !ctx_refused_q[queue];
+      candidate[queue]  = front_ready[queue] && front_mask[queue] != '0;
+      head_first[queue] = front_at_head_q[queue] && !ctx_refused_q[queue];
     end
     select_valid = |candidate;
-    if (candidate[0] && candidate[1]) begin
+    if (candidate[HIT] && candidate[MISS]) begin
       // the ring head first, then the oldest, except that a refused head gives way
-      if (head_first[0] != head_first[1]) begin
-        select_queue = head_first[1];
-      end else if (ctx_refused_q[1] && !ctx_refused_q[0]) begin
-        select_queue = 1'b0;
-      end else if (ctx_refused_q[0] && !ctx_refused_q[1]) begin
-        select_queue = 1'b1;
+      if (head_first[HIT] != head_first[MISS]) begin
+        select_queue = head_first[MISS];
+      end else if (ctx_refused_q[MISS] && !ctx_refused_q[HIT]) begin
+        select_queue = 1'(HIT);
+      end else if (ctx_refused_q[HIT] && !ctx_refused_q[MISS]) begin
+        select_queue = 1'(MISS);
       end else begin
-        select_queue = head_older_q;
+        select_queue = miss_older_q;
       end
     end else begin
-      select_queue = candidate[1];
+      select_queue = candidate[MISS];
     end
-    select_head     = cache_split_head[select_queue];
-    select_data     = ctx_data[select_queue];
-    select_mask     = ctx_mask_q[select_queue];
-    select_tag      = ctx_tag_q[select_queue];
-    select_tag_next = ctx_tag_next_q[select_queue];
+    select_grant    = front_grant[select_queue];
+    select_data     = front_data[select_queue];
+    select_mask     = front_mask[select_queue];
+    select_tag      = front_tag[select_queue];
+    select_tag_next = front_tag_next[select_queue];
   end
 
   // Lowest two quads left in each mask, found before the queue select
@@ -194,7 +245,7 @@ module wz_quad_split
       logic [TILE_QUADS-1:0] rest;
       queue_present[queue] = '0;
       queue_quad[queue]    = '0;
-      rest                 = ctx_mask_q[queue];
+      rest                 = front_mask[queue];
       for (int lane = 0; lane < LANES; lane++) begin
         for (int quad = TILE_QUADS - 1; quad >= 0; quad--) begin
           if (rest[quad]) begin
@@ -213,18 +264,20 @@ module wz_quad_split
     lane_present = queue_present[select_queue];
     lane_quad    = queue_quad[select_queue];
     // one quad per clock at 8x
-    if (select_head.desc.samples_log2 == 2'd3) begin
+    if (select_grant.desc.samples_log2 == 2'd3) begin
       lane_present[1] = 1'b0;
     end
-    if (!select_valid || !out_ready || select_mask == '0) begin
+    if (!select_valid || !out_ready) begin
       lane_present = '0;
     end
   end
 
+  // During a discard abort every quad still takes its slot, so that it retires through
+  // the ring, but it neither waits on nor raises a hazard count
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       wz_desc_t desc;
-      desc = select_head.desc;
+      desc = select_grant.desc;
       split_order_hz_valid[lane] = lane_present[lane];
       split_order_hz_req[lane].tag = (lane == 0) ? select_tag : select_tag_next;
       split_order_hz_req[lane].surface = desc.surface;
@@ -232,13 +285,13 @@ module wz_quad_split
       split_order_hz_req[lane].tile_y = desc.tile_y;
       split_order_hz_req[lane].quad_idx = lane_quad[lane];
       split_order_hz_req[lane].test_mode = desc.test_mode;
-      split_order_hz_req[lane].needs_tile = desc.needs_tile;
-      split_order_hz_req[lane].late_update = desc.needs_tile
+      split_order_hz_req[lane].needs_tile = desc.needs_tile && !ctrl_all_abort_discard;
+      split_order_hz_req[lane].late_update = desc.needs_tile && !ctrl_all_abort_discard
                                           && (desc.test_mode == MODE_EARLY_REJECT || desc.test_mode == MODE_LATE);
     end
     lane_granted[0] = lane_present[0] && order_split_hz_grant[0];
     lane_granted[1] = lane_granted[0] && lane_present[1] && order_split_hz_grant[1];
-    mask_after      = select_mask;
+    mask_after = select_mask;
     for (int lane = 0; lane < LANES; lane++) begin
       if (lane_granted[lane]) begin
         mask_after[lane_quad[lane]] = 1'b0;
@@ -252,9 +305,9 @@ module wz_quad_split
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       wz_desc_t desc;
-      desc                        = select_head.desc;
+      desc                        = select_grant.desc;
       out_quad[lane].tag          = split_order_hz_req[lane].tag;
-      out_quad[lane].cache_entry  = select_head.cache_entry;
+      out_quad[lane].cache_entry  = select_grant.cache_entry;
       out_quad[lane].tile_x       = desc.tile_x;
       out_quad[lane].tile_y       = desc.tile_y;
       out_quad[lane].quad_idx     = lane_quad[lane];
@@ -266,9 +319,10 @@ module wz_quad_split
       out_quad[lane].back_facing  = desc.back_facing;
       out_quad[lane].needs_tile   = desc.needs_tile;
       out_quad[lane].hiz_accept   = desc.hiz_accept;
-      out_quad[lane].poisoned     = desc.poisoned || select_head.tile_poisoned;
+      out_quad[lane].poisoned     = desc.poisoned || select_grant.tile_poisoned;
       out_quad[lane].slot         = order_split_slot[lane];
-      out_quad[lane].coverage     = select_data.coverage[{lane_quad[lane], 2'd0, 3'd0}+:QUAD_COV_W];
+      out_quad[lane].coverage     = ctrl_all_abort_discard ? '0
+                                  : select_data.coverage[{lane_quad[lane], 2'd0, 3'd0}+:QUAD_COV_W];
       out_quad[lane].plane_a      = select_data.plane_a;
       out_quad[lane].plane_b      = select_data.plane_b;
       out_quad[lane].plane_c      = select_data.plane_c;
@@ -307,42 +361,45 @@ module wz_quad_split
   // Context update and head pop
   // ===========================================================================
 
-  logic [Queues-1:0] pop;
+  logic [Queues-1:0] advance;
+  logic [Queues-1:0] split_here;
 
   always_comb begin
-    pop = '0;
     for (int queue = 0; queue < Queues; queue++) begin
-      if (ctx_ready[queue] && cache_split_head_valid[queue]) begin
-        if (ctx_mask_q[queue] == '0) begin
-          pop[queue] = 1'b1;
-        end else if (select_valid && select_queue == queue[0] && out_ready && mask_after == '0) begin
-          pop[queue] = lane_granted[0];
-        end
-      end
+      split_here[queue] = select_valid && select_queue == queue[0] && lane_granted[0];
+      advance[queue]    = front_ready[queue] && (front_mask[queue] == '0 || (split_here[queue] && mask_after == '0));
     end
   end
 
-  assign split_cache_head_pop = pop;
+  assign split_cache_head_pop[HIT]  = read_take[HIT];
+  assign split_cache_head_pop[MISS] = advance[MISS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctx_state_q   <= {Queues{CTX_IDLE}};
-      ctx_wait_q    <= '0;
+      ctx_valid_q   <= '0;
+      ctx_loaded_q  <= '0;
+      ctx_front_q   <= '0;
+      ctx_back_q    <= '0;
       ctx_refused_q <= '0;
     end else begin
       for (int queue = 0; queue < Queues; queue++) begin
-        ctx_wait_q[queue] <= {ctx_wait_q[queue][STORE_RD_LAT-2:0], read_take[queue]};
         if (read_take[queue]) begin
-          ctx_state_q[queue] <= CTX_READING;
-        end else if (pop[queue]) begin
-          ctx_state_q[queue] <= CTX_IDLE;
-        end else if (ctx_arriving[queue]) begin
-          ctx_state_q[queue] <= CTX_LOADED;
+          ctx_valid_q[queue][ctx_back_q[queue]]  <= 1'b1;
+          ctx_loaded_q[queue][ctx_back_q[queue]] <= 1'b0;
+          ctx_back_q[queue]                      <= ctx_next(queue, ctx_back_q[queue]);
         end
+        if (read_valid_q[STORE_RD_LAT] && read_queue_q[STORE_RD_LAT] == queue[0]) begin
+          ctx_loaded_q[queue][read_ctx_q[STORE_RD_LAT]] <= 1'b1;
+        end
+        if (advance[queue]) begin
+          ctx_valid_q[queue][ctx_front_q[queue]] <= 1'b0;
+          ctx_front_q[queue]                     <= ctx_next(queue, ctx_front_q[queue]);
+        end
+
         // A context that reaches the ring head is tried again even if it was refused
-        if (select_valid && select_queue == queue[0] && lane_present[0]) begin
+        if (select_valid && select_queue == queue[0] && lane_present[0] && !advance[queue]) begin
           ctx_refused_q[queue] <= !lane_granted[0];
-        end else if (pop[queue] || (ctx_age[queue] == '0 && !ctx_at_head_q[queue])) begin
+        end else if (advance[queue] || (front_valid[queue] && front_age[queue] == '0 && !front_at_head_q[queue])) begin
           ctx_refused_q[queue] <= 1'b0;
         end
       end
@@ -352,25 +409,27 @@ module wz_quad_split
   always_ff @(posedge clk) begin
     for (int queue = 0; queue < Queues; queue++) begin
       if (read_take[queue]) begin
-        ctx_mask_q[queue]     <= cache_split_head[queue].desc.quad_mask;
-        ctx_tag_q[queue]      <= cache_split_head[queue].first_tag;
-        ctx_tag_next_q[queue] <= cache_split_head[queue].first_tag + TAG_W'(1);
-      end else if (select_valid && select_queue == queue[0] && lane_granted[0]) begin
-        ctx_mask_q[queue] <= mask_after;
+        ctx_grant_q[queue][ctx_back_q[queue]]    <= cache_split_head[queue];
+        ctx_mask_q[queue][ctx_back_q[queue]]     <= cache_split_head[queue].desc.quad_mask;
+        ctx_tag_q[queue][ctx_back_q[queue]]      <= cache_split_head[queue].first_tag;
+        ctx_tag_next_q[queue][ctx_back_q[queue]] <= cache_split_head[queue].first_tag + TAG_W'(1);
+      end
+      if (split_here[queue]) begin
+        ctx_mask_q[queue][ctx_front_q[queue]] <= mask_after;
         if (lane_granted[1]) begin
-          ctx_tag_q[queue]      <= ctx_tag_next_q[queue] + TAG_W'(1);
-          ctx_tag_next_q[queue] <= ctx_tag_next_q[queue] + TAG_W'(2);
+          ctx_tag_q[queue][ctx_front_q[queue]]      <= front_tag_next[queue] + TAG_W'(1);
+          ctx_tag_next_q[queue][ctx_front_q[queue]] <= front_tag_next[queue] + TAG_W'(2);
         end else begin
-          ctx_tag_q[queue]      <= ctx_tag_next_q[queue];
-          ctx_tag_next_q[queue] <= ctx_tag_next_q[queue] + TAG_W'(1);
+          ctx_tag_q[queue][ctx_front_q[queue]]      <= front_tag_next[queue];
+          ctx_tag_next_q[queue][ctx_front_q[queue]] <= front_tag_next[queue] + TAG_W'(1);
         end
       end
-      if (ctx_arriving[queue]) begin
-        ctx_data_q[queue] <= front_split_store_rd_data;
+      if (read_valid_q[STORE_RD_LAT] && read_queue_q[STORE_RD_LAT] == queue[0]) begin
+        ctx_data_q[queue][read_ctx_q[STORE_RD_LAT]] <= front_split_store_rd_data;
       end
     end
   end
 
-  assign split_ctrl_idle = (ctx_state_q[0] == CTX_IDLE) && (ctx_state_q[1] == CTX_IDLE) && (out_count == '0);
+  assign split_ctrl_idle = (ctx_valid_q == '0) && (read_valid_q == '0) && (out_count == '0);
 
 endmodule

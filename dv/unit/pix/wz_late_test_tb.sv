@@ -35,12 +35,14 @@ module wz_late_test_tb;
   logic                                                 idle;
   int unsigned                                          ready_percent;
   int unsigned                                          foreign_percent;
+  logic                                                 abort_discard;
 
   wz_late_test dut (
       .clk                    (clk),
       .rst_n                  (rst_n),
       .front_all_draw_state   (draw_state),
       .front_all_surface      (surface),
+      .ctrl_all_abort_discard (abort_discard),
       .order_late_req_valid   (req_valid),
       .late_order_req_ready   (req_ready),
       .order_late_req         (req),
@@ -180,8 +182,9 @@ module wz_late_test_tb;
     state         = draw_state[quad.draw_idx];
     entry         = quad.cache_entry;
     needs_tile    = state.depth_test_en || state.stencil_en || state.bounds_en;
-    line_poisoned = needs_tile && !quad.poisoned && entry == cache.poison_entry;
-    kind          = (needs_tile && !quad.poisoned && !line_poisoned) ? 0 : 2;
+    // a request taken during a discard abort reads no line and updates nothing
+    line_poisoned = needs_tile && !quad.poisoned && entry == cache.poison_entry && !abort_discard;
+    kind          = (needs_tile && !quad.poisoned && !line_poisoned && !abort_discard) ? 0 : 2;
     pass          = '0;
     covered       = quad.coverage;
     for (int pixel = 0; pixel < 4; pixel++) begin
@@ -543,6 +546,7 @@ module wz_late_test_tb;
     surface = '0;
     ready_percent = 100;
     foreign_percent = 0;
+    abort_discard = 1'b0;
     rst_n = 1'b0;
     repeat (2) @(posedge clk);
 
@@ -567,6 +571,12 @@ module wz_late_test_tb;
     cache.poison_entry = 3;
     run_phase("poisoned_lines", 400, -1, -1, 80, 5, 0);
     cache.poison_entry = -1;
+
+    // Discard abort: no line is read or written, hazard releases and unpins still come
+    abort_discard = 1'b1;
+    run_phase("abort_discard", 300, -1, -1, 80, 5, 0);
+    abort_discard = 1'b0;
+    run_phase("after_abort", 200, -1, -1, 80, 5, 0);
 
     errors += cache.errors;
     if (results_checked < 5000 || compared_interp < 1000) begin

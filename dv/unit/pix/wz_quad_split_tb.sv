@@ -27,6 +27,7 @@ module wz_quad_split_tb;
   logic            [      LANES-1:0]             out_lane_valid;
   wz_quad_t        [      LANES-1:0]             out_quad;
   logic                                          idle;
+  logic                                          abort_discard;
 
   wz_quad_split #(
       .MSAA_MAX       (8),
@@ -45,6 +46,7 @@ module wz_quad_split_tb;
       .split_order_hz_req        (hz_req),
       .order_split_hz_grant      (hz_grant),
       .order_split_slot          (hz_slot),
+      .ctrl_all_abort_discard    (abort_discard),
       .split_early_valid         (out_valid),
       .early_split_ready         (out_ready),
       .split_early_lane_valid    (out_lane_valid),
@@ -83,6 +85,12 @@ module wz_quad_split_tb;
   int                           refusals;
   int                           quads_while_blocked;
   bit                           head_only;
+  int                           force_samples;
+  int                           force_quads;
+  longint                       cycle;
+  longint                       first_out_cycle;
+  longint                       last_out_cycle;
+  int                           window_quads;
   logic            [ TAG_W-1:0] retire_tag;
   int                           retire_wait;
 
@@ -105,7 +113,7 @@ module wz_quad_split_tb;
     packet.grant.desc.surface      = SURF_IDX_W'($urandom());
     packet.grant.desc.draw_idx     = DRAW_IDX_W'($urandom());
     packet.grant.desc.format       = wz_format_e'($urandom_range(0, 2));
-    samples_log2                   = $urandom_range(0, 3);
+    samples_log2                   = (force_samples >= 0) ? force_samples : $urandom_range(0, 3);
     packet.grant.desc.samples_log2 = 2'(samples_log2);
     packet.grant.desc.test_mode    = wz_test_mode_e'($urandom_range(0, 2));
     packet.grant.desc.back_facing  = $urandom_range(0, 1);
@@ -117,8 +125,11 @@ module wz_quad_split_tb;
     packet.data                    = wz_store_entry_t'({$urandom(), $urandom(), $urandom(), $urandom()});
     packet.data.coverage           = '0;
     while (packet.grant.desc.quad_mask == '0) begin
+      int first_quad;
+      first_quad = $urandom_range(0, TILE_QUADS - 1);
       for (int quad = 0; quad < TILE_QUADS; quad++) begin
-        if ($urandom_range(0, 2) == 0 || ($urandom_range(0, 9) == 0)) begin
+        if (force_quads > 0 ? ((quad - first_quad + TILE_QUADS) % TILE_QUADS < force_quads)
+                            : ($urandom_range(0, 2) == 0 || ($urandom_range(0, 9) == 0))) begin
           packet.grant.desc.quad_mask[quad] = 1'b1;
           for (int pixel = 0; pixel < 4; pixel++) begin
             packet.data.coverage[(quad*4+pixel)*8+:8] = 8'($urandom()) & 8'((1 << (1 << samples_log2)) - 1);
@@ -158,11 +169,12 @@ module wz_quad_split_tb;
           want.needs_tile   = packet.grant.desc.needs_tile;
           want.hiz_accept   = packet.grant.desc.hiz_accept;
           want.poisoned     = packet.grant.desc.poisoned || packet.grant.tile_poisoned;
-          want.coverage     = packet.data.coverage[quad*32+:32];
+          want.coverage     = abort_discard ? '0 : packet.data.coverage[quad*32+:32];
           want.plane_a      = packet.data.plane_a;
           want.plane_b      = packet.data.plane_b;
           want.plane_c      = packet.data.plane_c;
           expect_quad[tag]  = want;
+          pending_tags[queue].push_back(tag);
           expect_queue[tag] = queue;
           quads_expected++;
           rank++;
@@ -182,12 +194,14 @@ module wz_quad_split_tb;
   end
 
   // Oldest tag still to come out, or in the head-only phase the oldest quad not yet retired
+  logic [TAG_W-1:0] pending_tags[2][$];
+
   always_comb begin
     ring_head = head_only ? retire_tag : next_tag;
     for (int queue = 0; queue < 2; queue++) begin
-      if (!head_only && queue_q[queue].size() != 0
-          && TAG_W'(queue_q[queue][0].grant.first_tag - ring_head) > TAG_W'(512)) begin
-        ring_head = queue_q[queue][0].grant.first_tag;
+      if (!head_only && pending_tags[queue].size() != 0
+          && TAG_W'(next_tag - pending_tags[queue][0]) > TAG_W'(next_tag - ring_head)) begin
+        ring_head = pending_tags[queue][0];
       end
     end
   end
@@ -259,8 +273,9 @@ module wz_quad_split_tb;
             errors++;
           end else if (hz_req[lane].quad_idx != expect_quad[hz_req[lane].tag].quad_idx
                        || hz_req[lane].tile_x != expect_quad[hz_req[lane].tag].tile_x
-                       || hz_req[lane].late_update != (expect_quad[hz_req[lane].tag].needs_tile
-                                                       && expect_quad[hz_req[lane].tag].test_mode != MODE_EARLY)) begin
+                       || hz_req[lane].late_update != (expect_quad[hz_req[lane].tag].needs_tile && !abort_discard
+                                                       && expect_quad[hz_req[lane].tag].test_mode != MODE_EARLY)
+                       || (abort_discard && hz_req[lane].needs_tile)) begin
             $error("hazard request for tag %0d has the wrong position", hz_req[lane].tag);
             errors++;
           end
@@ -270,14 +285,23 @@ module wz_quad_split_tb;
         if (head_pop[queue]) begin
           packet_t packet;
           packet = queue_q[queue].pop_front();
-          if (granted_last[queue] != packet.grant.first_tag + TAG_W'(packet.grant.desc.quad_count) - 1'b1) begin
+          if (queue == 0 && !(store_rd_valid && store_rd_idx == packet.grant.desc.store_idx)) begin
+            $error("hit queue popped without its store read");
+            errors++;
+          end
+          if (queue == 1
+              && granted_last[queue] != packet.grant.first_tag + TAG_W'(packet.grant.desc.quad_count) - 1'b1) begin
             $error("queue %0d popped before its last quad left", queue);
             errors++;
           end
         end
       end
+      cycle++;
       // output checks
       if (out_valid && out_ready) begin
+        if (window_quads == 0) first_out_cycle = cycle;
+        last_out_cycle = cycle;
+        window_quads += $countones(out_lane_valid);
         if (!out_lane_valid[0]) begin
           $error("output without lane 0");
           errors++;
@@ -309,6 +333,9 @@ module wz_quad_split_tb;
                 errors++;
               end else if (blocked_queue >= 0) begin
                 quads_while_blocked++;
+              end
+              if (pending_tags[queue].size() != 0 && pending_tags[queue][0] == tag) begin
+                void'(pending_tags[queue].pop_front());
               end
               seen_any[queue]          = 1'b1;
               last_tag_of_queue[queue] = tag;
@@ -355,6 +382,23 @@ module wz_quad_split_tb;
     @(negedge clk);
   endtask
 
+  // Quads per clock from the first to the last quad out of a full-rate burst
+  task automatic rate_check(input string name, input int packets, input int queue, input real want);
+    real rate;
+    window_quads = 0;
+    // the other queue's last tag is too old to compare with once this burst has run
+    seen_any = '{0, 0};
+    fill_queues(packets, queue);
+    drain(name, 4000);
+    rate = real'(window_quads) / real'(last_out_cycle - first_out_cycle + 1);
+    $display("%s: %0d quads in %0d cycles, %0.2f quads per clock", name, window_quads,
+             last_out_cycle - first_out_cycle + 1, rate);
+    if (rate < want) begin
+      $error("%s: %0.2f quads per clock, expected at least %0.2f", name, rate, want);
+      errors++;
+    end
+  endtask
+
   task automatic reset_all();
     @(negedge clk);
     rst_n = 1'b0;
@@ -362,6 +406,8 @@ module wz_quad_split_tb;
     #0.2;
     queue_q[0].delete();
     queue_q[1].delete();
+    pending_tags[0].delete();
+    pending_tags[1].delete();
     expect_quad.delete();
     expect_queue.delete();
     granted_slot.delete();
@@ -385,6 +431,11 @@ module wz_quad_split_tb;
     blocked_queue = -1;
     head_only = 1'b0;
     retire_wait = 0;
+    abort_discard = 1'b0;
+    force_samples = -1;
+    force_quads = 0;
+    cycle = 0;
+    window_quads = 0;
     grant_percent = 100;
     ready_percent = 100;
     resident_percent = 100;
@@ -463,6 +514,29 @@ module wz_quad_split_tb;
     end
     drain("ring_head", 2000);
     head_only = 1'b0;
+
+    // Resident stream in the hit queue: two quads per clock at 4x with no gap between
+    // packets, even for packets of one split cycle, and one quad per clock at 8x
+    force_samples = 2;
+    force_quads = 2;
+    rate_check("rate_4x_two_quads", 60, 0, 1.9);
+    force_quads = 16;
+    rate_check("rate_4x_full_tiles", 12, 0, 1.9);
+    force_quads = 3;
+    rate_check("rate_4x_three_quads", 40, 0, 1.4);
+    force_samples = 3;
+    force_quads = 4;
+    rate_check("rate_8x", 30, 0, 0.95);
+    force_samples = -1;
+    force_quads = 0;
+
+    // Discard abort: every quad still takes a slot, without hazard fields, and leaves
+    // with empty coverage
+    abort_discard = 1'b1;
+    seen_any = '{0, 0};
+    fill_queues(30, -1);
+    drain("abort_discard", 4000);
+    abort_discard = 1'b0;
 
     // Reset in mid-traffic, then packets from the first cycle after it
     grant_percent = 80;
