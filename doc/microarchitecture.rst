@@ -330,6 +330,27 @@ quad with no surviving sample is killed, which sends a release pulse to the
 tile front and an unpin pulse to the depth cache. A surviving EARLY quad
 unpins after its write. A poisoned quad passes every test and writes nothing.
 
+Lines are kept in a table of held lines, 24 entries in the early test and 16
+in the late test. A quad whose line is already held and locked shares that
+entry, and the test stage forwards the values written by the quad tested one
+cycle earlier, so back-to-back quads on one line run without a stall. A locked
+line is written back in the cycle its last quad is tested when the table or
+the lock pools run short, and otherwise after 4 idle cycles, so that a quad
+arriving a little later still finds it held. The limits that force an early
+write are shown in the following table.
+
+=================================  ===========================================
+Condition                          Limit
+=================================  ===========================================
+Free entries                       fewer than 6 (one group's lines)
+Locked entries                     more than 10 (two read ports with 8 locks
+                                   each in the depth cache, less one group)
+Quads that shared the line         63
+=================================  ===========================================
+
+A read that the depth cache refuses parks its group, and no later group enters
+until every read of the parked group is accepted.
+
 3.7 Ordering tracker
 --------------------
 

@@ -51,6 +51,7 @@ module wz_early_test
 
   localparam int unsigned INTERP_LAT = 6;
   localparam int unsigned ResultDepth = 8;
+  localparam int unsigned EarlyLines = 24;
   localparam int unsigned CountW = $clog2(ResultDepth + 1);
   localparam int unsigned ResultW = LANES + LANES * $bits(wz_early_result_t);
 
@@ -114,9 +115,12 @@ module wz_early_test
 
   assign result_free = CountW'(ResultDepth) - result_count;
 
+  // A held line lives about ten cycles from issue to its unpin, so two new lines per
+  // clock need more than the late pipeline's sixteen entries
   wz_ds_pipe #(
-      .TEST_LAT(INTERP_LAT),
-      .FREE_W  (CountW)
+      .LINE_ENTRIES(EarlyLines),
+      .TEST_LAT    (INTERP_LAT),
+      .FREE_W      (CountW)
   ) u_ds_pipe (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -166,8 +170,7 @@ module wz_early_test
       wz_quad_t quad;
       quad = test_quad[lane];
       result_killed[lane] = test_lane_valid[lane] && (test_pass[lane] == '0);
-      result_killed_samples[lane] = test_lane_valid[lane] ? 7'($countones(quad.coverage & ~test_pass[lane])) :
-          '0;
+      result_killed_samples[lane] = test_lane_valid[lane] ? 7'($countones(quad.coverage & ~test_pass[lane])) : '0;
       result[lane].tag = quad.tag;
       result[lane].slot = quad.slot;
       result[lane].killed = result_killed[lane];

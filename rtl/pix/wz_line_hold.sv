@@ -7,7 +7,9 @@ module wz_line_hold
 #(
     parameter int unsigned LINE_ENTRIES = 16,
     parameter int unsigned SLOTS        = 6,
-    parameter int unsigned SHARE_CAP    = 15
+    parameter int unsigned SHARE_CAP    = 63,
+    parameter int unsigned HOLD_CYCLES  = 4,
+    parameter int unsigned PORT_LOCKS   = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -57,7 +59,9 @@ module wz_line_hold
   localparam int unsigned EntryW = $clog2(LINE_ENTRIES);
   localparam int unsigned SlotW = $clog2(SLOTS);
   localparam int unsigned RefW = 4;
-  localparam int unsigned UnpinW = 6;
+  localparam int unsigned ShareW = 6;
+  localparam int unsigned IdleW = $clog2(HOLD_CYCLES + 1);
+  localparam int unsigned UnpinW = ShareW + 2;
 
   typedef logic [EntryW-1:0] entry_idx_t;
 
@@ -71,7 +75,9 @@ module wz_line_hold
   logic          [LINE_ENTRIES-1:0]                   entry_poisoned_q;
   wz_line_addr_t [LINE_ENTRIES-1:0]                   entry_addr_q;
   logic          [LINE_ENTRIES-1:0][        RefW-1:0] entry_refs_q;
-  logic          [LINE_ENTRIES-1:0][        RefW-1:0] entry_shares_q;
+  logic          [LINE_ENTRIES-1:0][        RefW-1:0] entry_refs_next;
+  logic          [LINE_ENTRIES-1:0][      ShareW-1:0] entry_shares_q;
+  logic          [LINE_ENTRIES-1:0][       IdleW-1:0] entry_idle_q;
   logic          [LINE_ENTRIES-1:0][      UnpinW-1:0] entry_unpins_q;
   logic          [LINE_ENTRIES-1:0][      LINE_W-1:0] entry_data_q;
 
@@ -107,7 +113,7 @@ module wz_line_hold
         slot_match[slot][entry] = hold_slot_used[slot] && hold_slot_primary[slot] && entry_valid_q[entry]
                                && entry_locked_q[entry] && !entry_release_q[entry]
                                && entry_addr_q[entry] == hold_slot_addr[slot]
-                               && entry_shares_q[entry] < RefW'(SHARE_CAP);
+                               && entry_shares_q[entry] < ShareW'(SHARE_CAP);
         if (slot_match[slot][entry]) begin
           slot_share_entry[slot] = EntryW'(entry);
         end
@@ -254,17 +260,42 @@ module wz_line_hold
   // Release writes
   // ===========================================================================
 
-  logic       [LANES-1:0] write_valid_q;
-  entry_idx_t [LANES-1:0] write_entry_q;
-  logic       [LANES-1:0] write_accept;
-  logic       [LANES-1:0] write_select;
-  entry_idx_t [LANES-1:0] write_select_entry;
+  logic       [                 LANES-1:0] write_valid_q;
+  entry_idx_t [                 LANES-1:0] write_entry_q;
+  logic       [                 LANES-1:0] write_accept;
+  logic       [                 LANES-1:0] write_select;
+  entry_idx_t [                 LANES-1:0] write_select_entry;
+
+  // A written line stays locked for HOLD_CYCLES idle cycles, so that a later quad on it
+  // shares the held copy instead of waiting for the write and a new read. It is written
+  // at once when the table runs short of free entries, when the locks held come close to
+  // the depth cache's lock pools (PORT_LOCKS per read port), or when the line reached its
+  // share cap. The write leaves in the cycle of the last test, which keeps a lock held no
+  // longer than the pool of a port covers at one read per clock.
+  logic       [$clog2(LINE_ENTRIES+1)-1:0] free_entries;
+  logic       [$clog2(LINE_ENTRIES+1)-1:0] locked_entries;
+  logic                                    short_of_entries;
+  logic                                    short_of_locks;
+
+  always_comb begin
+    free_entries   = '0;
+    locked_entries = '0;
+    for (int entry = 0; entry < LINE_ENTRIES; entry++) begin
+      free_entries = free_entries + {{($bits(free_entries) - 1) {1'b0}}, !entry_valid_q[entry]};
+      locked_entries = locked_entries +
+          {{($bits(locked_entries) - 1) {1'b0}}, entry_valid_q[entry] && entry_locked_q[entry]};
+    end
+    short_of_entries = free_entries < ($bits(free_entries))'(SLOTS);
+    short_of_locks   = locked_entries + ($bits(locked_entries))'(SLOTS) > ($bits(locked_entries))'(LANES * PORT_LOCKS);
+  end
 
   always_comb begin
     logic [LINE_ENTRIES-1:0] candidate;
     for (int entry = 0; entry < LINE_ENTRIES; entry++) begin
       candidate[entry] = entry_valid_q[entry] && entry_locked_q[entry] && !entry_release_q[entry]
-                      && entry_refs_q[entry] == '0 && !matched_now[entry];
+                      && entry_refs_next[entry] == '0
+                      && (entry_idle_q[entry] == IdleW'(HOLD_CYCLES) || short_of_entries || short_of_locks
+                          || entry_shares_q[entry] >= ShareW'(SHARE_CAP));
     end
     for (int port = 0; port < LANES; port++) begin
       write_select[port]       = 1'b0;
@@ -383,13 +414,31 @@ module wz_line_hold
     end
   end
 
-  logic          [LINE_ENTRIES-1:0]             entry_valid_next;
-  logic          [LINE_ENTRIES-1:0]             entry_locked_next;
-  logic          [LINE_ENTRIES-1:0]             entry_release_next;
-  logic          [LINE_ENTRIES-1:0][RefW-1:0]   entry_refs_next;
-  logic          [LINE_ENTRIES-1:0][RefW-1:0]   entry_shares_next;
-  logic          [LINE_ENTRIES-1:0][UnpinW-1:0] entry_unpins_next;
-  logic          [LINE_ENTRIES-1:0]             entry_lock_alloc;
+  logic [LINE_ENTRIES-1:0]             entry_valid_next;
+  logic [LINE_ENTRIES-1:0]             entry_locked_next;
+  logic [LINE_ENTRIES-1:0]             entry_release_next;
+  logic [LINE_ENTRIES-1:0][ShareW-1:0] entry_shares_next;
+  logic [LINE_ENTRIES-1:0][ IdleW-1:0] entry_idle_next;
+  logic [LINE_ENTRIES-1:0][UnpinW-1:0] entry_unpins_next;
+  logic [LINE_ENTRIES-1:0]             entry_lock_alloc;
+
+  // References: one per group holding the entry, taken at issue and returned by the test
+  always_comb begin
+    for (int entry = 0; entry < LINE_ENTRIES; entry++) begin
+      entry_refs_next[entry] = entry_refs_q[entry];
+      if (matched_now[entry]) begin
+        entry_refs_next[entry] = entry_refs_next[entry] + 1'b1;
+      end
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (hold_done_valid[slot] && hold_done_entry[slot] == EntryW'(entry)) begin
+          entry_refs_next[entry] = entry_refs_next[entry] - 1'b1;
+        end
+      end
+      if (allocated_now[entry]) begin
+        entry_refs_next[entry] = RefW'(1);
+      end
+    end
+  end
 
   // Lock of each newly allocated entry
   always_comb begin
@@ -406,16 +455,19 @@ module wz_line_hold
       entry_valid_next[entry]   = entry_valid_q[entry];
       entry_locked_next[entry]  = entry_locked_q[entry];
       entry_release_next[entry] = entry_release_q[entry];
-      entry_refs_next[entry]    = entry_refs_q[entry];
       entry_shares_next[entry]  = entry_shares_q[entry];
-      entry_unpins_next[entry]  = entry_unpins_q[entry];
+      entry_idle_next[entry]    = entry_idle_q[entry];
+      if (matched_now[entry] || entry_refs_q[entry] != '0) begin
+        entry_idle_next[entry] = '0;
+      end else if (entry_idle_q[entry] != IdleW'(HOLD_CYCLES)) begin
+        entry_idle_next[entry] = entry_idle_q[entry] + 1'b1;
+      end
+      entry_unpins_next[entry] = entry_unpins_q[entry];
       if (matched_now[entry]) begin
-        entry_refs_next[entry]   = entry_refs_next[entry] + 1'b1;
         entry_shares_next[entry] = entry_shares_next[entry] + 1'b1;
       end
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (hold_done_valid[slot] && hold_done_entry[slot] == EntryW'(entry)) begin
-          entry_refs_next[entry]   = entry_refs_next[entry] - 1'b1;
           entry_unpins_next[entry] = entry_unpins_next[entry] + UnpinW'(hold_done_unpins[slot]);
         end
       end
@@ -439,8 +491,8 @@ module wz_line_hold
         entry_valid_next[entry]   = 1'b1;
         entry_locked_next[entry]  = entry_lock_alloc[entry];
         entry_release_next[entry] = 1'b0;
-        entry_refs_next[entry]    = RefW'(1);
         entry_shares_next[entry]  = '0;
+        entry_idle_next[entry]    = '0;
         entry_unpins_next[entry]  = '0;
       end
     end
@@ -453,6 +505,7 @@ module wz_line_hold
       entry_release_q <= '0;
       entry_refs_q    <= '0;
       entry_shares_q  <= '0;
+      entry_idle_q    <= '0;
       entry_unpins_q  <= '0;
     end else begin
       entry_valid_q   <= entry_valid_next;
@@ -460,12 +513,13 @@ module wz_line_hold
       entry_release_q <= entry_release_next;
       entry_refs_q    <= entry_refs_next;
       entry_shares_q  <= entry_shares_next;
+      entry_idle_q    <= entry_idle_next;
       entry_unpins_q  <= entry_unpins_next;
     end
   end
 
   // Addresses, data and the poisoned flag
-  logic          [SLOTS-1:0][LINE_W-1:0]        done_bit_en;
+  logic          [       SLOTS-1:0][LINE_W-1:0] done_bit_en;
   logic          [LINE_ENTRIES-1:0][LINE_W-1:0] entry_data_next;
   logic          [LINE_ENTRIES-1:0]             entry_poisoned_next;
   wz_line_addr_t [LINE_ENTRIES-1:0]             entry_addr_next;

@@ -71,44 +71,44 @@ module wz_quad_split
     return index + 1'b1;
   endfunction
 
-  logic            [Queues-1:0][Contexts-1:0]                 ctx_valid_q;
-  logic            [Queues-1:0][Contexts-1:0]                 ctx_loaded_q;
-  wz_grant_t       [Queues-1:0][Contexts-1:0]                 ctx_grant_q;
-  logic            [Queues-1:0][Contexts-1:0][TILE_QUADS-1:0] ctx_mask_q;
-  logic            [Queues-1:0][Contexts-1:0][     TAG_W-1:0] ctx_tag_q;
-  logic            [Queues-1:0][Contexts-1:0][     TAG_W-1:0] ctx_tag_next_q;
-  wz_store_entry_t [Queues-1:0][Contexts-1:0]                 ctx_data_q;
-  logic            [Queues-1:0][      CtxW-1:0]               ctx_front_q;
-  logic            [Queues-1:0][      CtxW-1:0]               ctx_back_q;
-  logic            [Queues-1:0]                               ctx_refused_q;
+  logic            [    Queues-1:0][  Contexts-1:0]                 ctx_valid_q;
+  logic            [    Queues-1:0][  Contexts-1:0]                 ctx_loaded_q;
+  wz_grant_t       [    Queues-1:0][  Contexts-1:0]                 ctx_grant_q;
+  logic            [    Queues-1:0][  Contexts-1:0][TILE_QUADS-1:0] ctx_mask_q;
+  logic            [    Queues-1:0][  Contexts-1:0][     TAG_W-1:0] ctx_tag_q;
+  logic            [    Queues-1:0][  Contexts-1:0][     TAG_W-1:0] ctx_tag_next_q;
+  wz_store_entry_t [    Queues-1:0][  Contexts-1:0]                 ctx_data_q;
+  logic            [    Queues-1:0][      CtxW-1:0]                 ctx_front_q;
+  logic            [    Queues-1:0][      CtxW-1:0]                 ctx_back_q;
+  logic            [    Queues-1:0]                                 ctx_refused_q;
 
   // Store reads in flight
-  logic            [STORE_RD_LAT:1]                           read_valid_q;
-  logic            [STORE_RD_LAT:1]                           read_queue_q;
-  logic            [STORE_RD_LAT:1][    CtxW-1:0]             read_ctx_q;
+  logic            [STORE_RD_LAT:1]                                 read_valid_q;
+  logic            [STORE_RD_LAT:1]                                 read_queue_q;
+  logic            [STORE_RD_LAT:1][      CtxW-1:0]                 read_ctx_q;
 
-  logic            [Queues-1:0]                               front_valid;
-  logic            [Queues-1:0]                               front_arriving;
-  logic            [Queues-1:0]                               front_ready;
-  wz_grant_t       [Queues-1:0]                               front_grant;
-  logic            [Queues-1:0][TILE_QUADS-1:0]               front_mask;
-  logic            [Queues-1:0][     TAG_W-1:0]               front_tag;
-  logic            [Queues-1:0][     TAG_W-1:0]               front_tag_next;
-  wz_store_entry_t [Queues-1:0]                               front_data;
+  logic            [    Queues-1:0]                                 front_valid;
+  logic            [    Queues-1:0]                                 front_arriving;
+  logic            [    Queues-1:0]                                 front_ready;
+  wz_grant_t       [    Queues-1:0]                                 front_grant;
+  logic            [    Queues-1:0][TILE_QUADS-1:0]                 front_mask;
+  logic            [    Queues-1:0][     TAG_W-1:0]                 front_tag;
+  logic            [    Queues-1:0][     TAG_W-1:0]                 front_tag_next;
+  wz_store_entry_t [    Queues-1:0]                                 front_data;
 
   always_comb begin
     for (int queue = 0; queue < Queues; queue++) begin
       logic [CtxW-1:0] front;
-      front                 = ctx_front_q[queue];
-      front_valid[queue]    = ctx_valid_q[queue][front];
+      front = ctx_front_q[queue];
+      front_valid[queue] = ctx_valid_q[queue][front];
       front_arriving[queue] = read_valid_q[STORE_RD_LAT] && read_queue_q[STORE_RD_LAT] == queue[0]
                            && read_ctx_q[STORE_RD_LAT] == front;
-      front_ready[queue]    = front_valid[queue] && (ctx_loaded_q[queue][front] || front_arriving[queue]);
-      front_grant[queue]    = ctx_grant_q[queue][front];
-      front_mask[queue]     = ctx_mask_q[queue][front];
-      front_tag[queue]      = ctx_tag_q[queue][front];
+      front_ready[queue] = front_valid[queue] && (ctx_loaded_q[queue][front] || front_arriving[queue]);
+      front_grant[queue] = ctx_grant_q[queue][front];
+      front_mask[queue] = ctx_mask_q[queue][front];
+      front_tag[queue] = ctx_tag_q[queue][front];
       front_tag_next[queue] = ctx_tag_next_q[queue][front];
-      front_data[queue]     = front_arriving[queue] ? front_split_store_rd_data : ctx_data_q[queue][front];
+      front_data[queue] = front_arriving[queue] ? front_split_store_rd_data : ctx_data_q[queue][front];
     end
     // the miss head stays offered until it is popped
     front_ready[MISS] = front_ready[MISS] && cache_split_head_valid[MISS];
@@ -300,7 +300,17 @@ module wz_quad_split
   end
 
   // Quads in the order they were granted
-  wz_quad_t [LANES-1:0] out_quad;
+  wz_quad_t [LANES-1:0]                 out_quad;
+  logic     [LANES-1:0][QUAD_COV_W-1:0] lane_coverage;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_coverage[lane] = select_data.coverage[{lane_quad[lane], 2'd0, 3'd0}+:QUAD_COV_W];
+      if (ctrl_all_abort_discard) begin
+        lane_coverage[lane] = '0;
+      end
+    end
+  end
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -321,8 +331,7 @@ module wz_quad_split
       out_quad[lane].hiz_accept   = desc.hiz_accept;
       out_quad[lane].poisoned     = desc.poisoned || select_grant.tile_poisoned;
       out_quad[lane].slot         = order_split_slot[lane];
-      out_quad[lane].coverage     = ctrl_all_abort_discard ? '0
-                                  : select_data.coverage[{lane_quad[lane], 2'd0, 3'd0}+:QUAD_COV_W];
+      out_quad[lane].coverage     = lane_coverage[lane];
       out_quad[lane].plane_a      = select_data.plane_a;
       out_quad[lane].plane_b      = select_data.plane_b;
       out_quad[lane].plane_c      = select_data.plane_c;

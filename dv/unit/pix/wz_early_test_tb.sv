@@ -130,6 +130,10 @@ module wz_early_test_tb;
   longint                        seen_killed;
   int                            result_ready_percent;
   int                            stall_cycles;
+  int                            empty_percent;
+  int                            fixed_entry;
+  int                            fixed_first;
+  bit                            fixed_early;
   int                            group_cycles;
   logic             [ TAG_W-1:0] next_tag;
 
@@ -146,9 +150,11 @@ module wz_early_test_tb;
     state = draw_state[quad.draw_idx];
     entry = quad.cache_entry;
     pass = '0;
+    // a quad without coverage, as the split sends during a discard abort, reads no line
     line_poisoned = quad.needs_tile && !quad.poisoned && quad.test_mode != MODE_LATE
-                 && entry == cache.poison_entry;
-    if (!quad.needs_tile || quad.poisoned || quad.test_mode == MODE_LATE || line_poisoned) kind = 2;
+                 && entry == cache.poison_entry && quad.coverage != '0;
+    if (!quad.needs_tile || quad.poisoned || quad.test_mode == MODE_LATE || line_poisoned
+        || quad.coverage == '0) kind = 2;
     else if (quad.test_mode == MODE_EARLY_REJECT) kind = 1;
     else kind = 0;
     for (int pixel = 0; pixel < 4; pixel++) begin
@@ -288,6 +294,7 @@ module wz_early_test_tb;
         end
       end
     end
+    if ($urandom_range(0, 99) < empty_percent) quad.coverage = '0;
     if (reuse_plane) begin
       quad.plane_a = PLANE_A_W'(last_plane[entry][0]);
       quad.plane_b = PLANE_BC_W'(last_plane[entry][1]);
@@ -314,23 +321,24 @@ module wz_early_test_tb;
     bit            poisoned;
     bit            reuse;
     int            roll;
-    entry = $urandom_range(0, Entries - 1);
+    entry = (fixed_entry >= 0) ? fixed_entry : $urandom_range(0, Entries - 1);
     draw  = $urandom_range(0, DRAW_STATES - 1);
     reuse = ($urandom_range(0, 9) < 3);
     if (prepass_draw >= 0 && reuse) draw = prepass_draw;
     roll                   = $urandom_range(0, 19);
-    mode                   = (roll < 12) ? MODE_EARLY : (roll < 17) ? MODE_EARLY_REJECT : MODE_LATE;
+    mode                   = (roll < 12 || fixed_early) ? MODE_EARLY : (roll < 17) ? MODE_EARLY_REJECT : MODE_LATE;
     back_facing            = $urandom_range(0, 1);
-    poisoned               = ($urandom_range(0, 29) == 0);
-    first                  = ($urandom_range(0, 1) != 0) ? $urandom_range(0, 3) : $urandom_range(0, 15);
+    poisoned               = ($urandom_range(0, 29) == 0) && !fixed_early;
+    first                  = (fixed_first >= 0) ? fixed_first
+                           : ($urandom_range(0, 1) != 0) ? $urandom_range(0, 3) : $urandom_range(0, 15);
     split_early_lane_valid = 2'b01;
     split_early_quad[0]    = make_quad(entry, first, draw, mode, back_facing, poisoned, reuse);
     split_early_quad[1]    = '0;
-    if (entry_samples[entry] <= 4 && first < 15 && $urandom_range(0, 9) < 7) begin
+    if (entry_samples[entry] <= 4 && first < 15 && (fixed_first >= 0 || $urandom_range(0, 9) < 7)) begin
       split_early_lane_valid = 2'b11;
       split_early_quad[1] = make_quad(
           entry,
-          $urandom_range(
+          (fixed_first >= 0) ? first + 1 : $urandom_range(
               first + 1, (first + 3 > 15) ? 15 : first + 3
           ),
           draw,
@@ -494,6 +502,43 @@ module wz_early_test_tb;
     if (dut.test_valid) test_cycle = cycle;
   end
 
+  // Input stalls over a burst at full rate, every port ready
+  task automatic rate_phase(input string name, input int groups, input int entry, input int first,
+                            input int samples_pick, input int max_stalls);
+    int stalls_before;
+    int cycles_before;
+    reset_phase();
+    ready_percent        = 100;
+    foreign_percent      = 0;
+    result_ready_percent = 100;
+    fixed_entry          = entry;
+    fixed_first          = first;
+    fixed_early          = 1'b1;
+    setup_entries(1, samples_pick);
+    for (int draw = 0; draw < DRAW_STATES; draw++) begin
+      draw_state[draw]                = random_state(0);
+      draw_state[draw].depth_test_en  = 1'b1;
+      draw_state[draw].depth_write_en = 1'b1;
+      draw_state[draw].bounds_en      = 1'b0;
+    end
+    stalls_before = stall_cycles;
+    cycles_before = group_cycles;
+    for (int group = 0; group < groups; group++) begin
+      @(negedge clk);
+      drive_group(-1);
+    end
+    $display("%s: %0d groups took %0d cycles, %0d input stalls", name, groups, group_cycles - cycles_before,
+             stall_cycles - stalls_before);
+    if (stall_cycles - stalls_before > max_stalls) begin
+      $error("%s: %0d input stalls, at most %0d allowed", name, stall_cycles - stalls_before, max_stalls);
+      errors++;
+    end
+    fixed_entry = -1;
+    fixed_first = -1;
+    fixed_early = 1'b0;
+    finish_phase(name);
+  endtask
+
   task automatic measure_latency();
     longint start;
     reset_phase();
@@ -533,11 +578,25 @@ module wz_early_test_tb;
     result_ready_percent = 100;
     ready_percent = 100;
     foreign_percent = 0;
+    empty_percent = 0;
+    fixed_entry = -1;
+    fixed_first = -1;
+    fixed_early = 1'b0;
     rst_n = 1'b0;
     repeat (2) @(posedge clk);
 
     cycle = 0;
     measure_latency();
+
+    // Back-to-back groups on one line are forwarded without a stall, and a stream of
+    // groups over many lines at 4x runs at one group per clock
+    rate_phase("same_line", 60, 2, 4, 2, 0);
+    rate_phase("resident_stream", 400, -1, -1, 2, 70);
+
+    // Quads without coverage, as the split sends them during a discard abort
+    empty_percent = 30;
+    run_phase("abort_discard", 400, -1, -1, 80, 5, 80, 10);
+    empty_percent = 0;
 
     // Every format and sample count at full rate, then with stalls everywhere, then mixed surfaces.
     // One call site keeps the compiled testbench small.

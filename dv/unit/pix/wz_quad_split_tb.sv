@@ -128,8 +128,11 @@ module wz_quad_split_tb;
       int first_quad;
       first_quad = $urandom_range(0, TILE_QUADS - 1);
       for (int quad = 0; quad < TILE_QUADS; quad++) begin
-        if (force_quads > 0 ? ((quad - first_quad + TILE_QUADS) % TILE_QUADS < force_quads)
-                            : ($urandom_range(0, 2) == 0 || ($urandom_range(0, 9) == 0))) begin
+        if (force_quads > 0 ? ((quad - first_quad + TILE_QUADS) % TILE_QUADS < force_quads) : ($urandom_range(
+                0, 2
+            ) == 0 || ($urandom_range(
+                0, 9
+            ) == 0))) begin
           packet.grant.desc.quad_mask[quad] = 1'b1;
           for (int pixel = 0; pixel < 4; pixel++) begin
             packet.data.coverage[(quad*4+pixel)*8+:8] = 8'($urandom()) & 8'((1 << (1 << samples_log2)) - 1);
@@ -266,8 +269,7 @@ module wz_quad_split_tb;
       for (int lane = 0; lane < LANES; lane++) begin
         if (hz_grant[lane]) begin
           granted_slot[hz_req[lane].tag] = hz_slot[lane];
-          if (expect_queue.exists(hz_req[lane].tag))
-            granted_last[expect_queue[hz_req[lane].tag]] = hz_req[lane].tag;
+          if (expect_queue.exists(hz_req[lane].tag)) granted_last[expect_queue[hz_req[lane].tag]] = hz_req[lane].tag;
           if (!expect_quad.exists(hz_req[lane].tag)) begin
             $error("grant for unknown tag %0d", hz_req[lane].tag);
             errors++;
@@ -525,7 +527,7 @@ module wz_quad_split_tb;
     force_quads = 3;
     rate_check("rate_4x_three_quads", 40, 0, 1.4);
     force_samples = 3;
-    force_quads = 4;
+    force_quads   = 4;
     rate_check("rate_8x", 30, 0, 0.95);
     force_samples = -1;
     force_quads = 0;
