@@ -11,3 +11,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/wz_top.sv" -match "*mem_hiz_*"
 
 // Fault sources 4 (HiZ) and 5 (tile front) have no unit driving them in this release
 lint_off -rule UNUSEDSIGNAL -file "*rtl/wz_top.sv" -match "*ctrl_src_fault_ready*"
+
+// The depth cache and HiZ take no invalidate or HiZ-unreliable mark in this release
+lint_off -rule UNUSEDSIGNAL -file "*rtl/wz_top.sv" -match "*ctrl_cache_flush_inval*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/wz_top.sv" -match "*ctrl_hiz_abort_mark*"

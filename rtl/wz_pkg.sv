@@ -674,6 +674,9 @@ package wz_pkg;
   localparam int unsigned CNT_BYTES_WRITTEN   = 13;
   localparam int unsigned COUNTERS            = 16;
 
+  // Increment per counter per cycle, wide enough for a culled tile of 512 samples
+  localparam int unsigned COUNT_INC_W         = 10;
+
   // Query results, one word per slot
   localparam logic [APB_ADDR_W-1:0] REG_QUERY_BASE    = 12'h080;
 

@@ -158,8 +158,17 @@ module wz_top
   logic [FAULT_SOURCES-1:0]         ctrl_src_fault_ready;
   wz_fault_rec_t [FAULT_SOURCES-1:0] src_ctrl_fault;
 
-  // Counter increments, one byte per counter per cycle
+  // Counter increments, one byte per counter per cycle from the units, widened for control
   logic [COUNTERS-1:0][7:0]         unit_ctrl_count_inc;
+  logic [COUNTERS-1:0][COUNT_INC_W-1:0] ctrl_count_inc;
+  logic [1:0]                       order_ctrl_fault_lost;
+
+  // Flush and abort
+  logic                             ctrl_hiz_flush_req;
+  logic                             hiz_ctrl_flush_done;
+  logic                             ctrl_cache_flush_inval;
+  logic                             ctrl_all_abort_discard;
+  logic                             ctrl_hiz_abort_mark;
   logic                             cache_ctrl_ecc_corrected;
   logic                             ttab_ctrl_ecc_corrected;
   logic                             cache_ctrl_tile_filled;
@@ -362,6 +371,11 @@ module wz_top
       .cache_ctrl_flush_done    (cache_ctrl_flush_done),
       .ctrl_ttab_flush_req      (ctrl_ttab_flush_req),
       .ttab_ctrl_flush_done     (ttab_ctrl_flush_done),
+      .ctrl_hiz_flush_req       (ctrl_hiz_flush_req),
+      .hiz_ctrl_flush_done      (hiz_ctrl_flush_done),
+      .ctrl_cache_flush_inval   (ctrl_cache_flush_inval),
+      .ctrl_all_abort_discard   (ctrl_all_abort_discard),
+      .ctrl_hiz_abort_mark      (ctrl_hiz_abort_mark),
       .front_ctrl_idle          (front_ctrl_idle),
       .cache_ctrl_idle          (cache_ctrl_idle),
       .split_ctrl_idle          (split_ctrl_idle),
@@ -379,8 +393,13 @@ module wz_top
       .src_ctrl_fault_valid     (src_ctrl_fault_valid),
       .ctrl_src_fault_ready     (ctrl_src_fault_ready),
       .src_ctrl_fault           (src_ctrl_fault),
-      .unit_ctrl_count_inc      (unit_ctrl_count_inc)
+      .order_ctrl_fault_lost    (order_ctrl_fault_lost),
+      .unit_ctrl_count_inc      (ctrl_count_inc)
   );
+
+  for (genvar counter = 0; counter < COUNTERS; counter++) begin : g_count_inc
+    assign ctrl_count_inc[counter] = COUNT_INC_W'(unit_ctrl_count_inc[counter]);
+  end
 
   // ===========================================================================
   // Tile front
@@ -629,9 +648,11 @@ module wz_top
       .order_ctrl_passed_valid  (order_ctrl_passed_valid),
       .order_ctrl_passed_samples(order_ctrl_passed_samples),
       .ctrl_all_watchdog_bound  (ctrl_all_watchdog_bound),
+      .ctrl_all_abort_discard   (ctrl_all_abort_discard),
       .order_ctrl_fault_valid   (src_ctrl_fault_valid[3]),
       .ctrl_order_fault_ready   (ctrl_src_fault_ready[3]),
       .order_ctrl_fault         (src_ctrl_fault[3]),
+      .order_ctrl_fault_lost    (order_ctrl_fault_lost),
       .order_ctrl_quads_issued  (unit_ctrl_count_inc[CNT_QUADS_ISSUED]),
       .order_ctrl_idle          (order_ctrl_idle)
   );
@@ -810,6 +831,15 @@ module wz_top
 
   assign src_ctrl_fault_valid[5:4] = '0;
   assign src_ctrl_fault[5:4]       = '0;
+
+  // HiZ is not built: its flush has nothing to write back and completes in the next cycle
+  always_ff @(posedge clk or negedge rst_sync_n) begin
+    if (!rst_sync_n) begin
+      hiz_ctrl_flush_done <= 1'b0;
+    end else begin
+      hiz_ctrl_flush_done <= ctrl_hiz_flush_req;
+    end
+  end
 
   assign unit_ctrl_count_inc[CNT_CULLED_TILES]   = '0;
   assign unit_ctrl_count_inc[CNT_CULLED_SAMPLES] = '0;

@@ -73,10 +73,10 @@ module wz_order_formal
       .late_order_hz_dec      (dec_req),
       .killed_dec_valid       ('0),
       .killed_dec_idx         ('0),
-      .parity_dec_valid       ('0),
-      .parity_dec_idx         ('0),
+      .skip_dec_valid         ('0),
+      .skip_dec_idx           ('0),
       .hazard_fault_valid     (),
-      .hazard_fault_idx       (),
+      .hazard_fault           (),
       .hazard_fault_ready     (1'b1),
       .hazard_idle            ()
   );

@@ -36,14 +36,16 @@ module wz_apb_regs
     input  logic           [    COUNTERS-1:0][APB_DATA_W-1:0] regs_counter,
     input  logic           [ QUERY_SLOTS-1:0][APB_DATA_W-1:0] regs_query_result,
     input  logic                                              regs_flush_busy,
+    input  logic                                              regs_abort_busy,
     // Stored fields
     output wz_draw_state_t [ DRAW_STATES-1:0]                 regs_draw_staging,
     output wz_surface_t    [    SURFACES-1:0]                 regs_surf_staging,
-    output logic           [             2:0]                 regs_abort_bits,
+    output logic           [             1:0]                 regs_abort_mode,
     output logic           [    IRQ_BITS-1:0]                 regs_irq_enable,
     output logic           [  APB_DATA_W-1:0]                 regs_watchdog,
     // Write events
     output logic                                              regs_flush_start,
+    output logic                                              regs_abort_start,
     output logic           [    IRQ_BITS-1:0]                 regs_irq_clear,
     output logic           [    COUNTERS-1:0]                 regs_counter_clear,
     output logic                                              regs_fault_pop,
@@ -151,7 +153,7 @@ module wz_apb_regs
 
   entry_words_t [DRAW_STATES-1:0] draw_words_q;
   entry_words_t [   SURFACES-1:0] surf_words_q;
-  logic         [            2:0] abort_bits_q;
+  logic         [            1:0] abort_mode_q;
   logic         [   IRQ_BITS-1:0] irq_enable_q;
   logic         [ APB_DATA_W-1:0] watchdog_q;
 
@@ -169,7 +171,7 @@ module wz_apb_regs
       })
         REG_ID:             read_data = BLOCK_ID;
         REG_BUILD:          read_data = regs_build;
-        REG_CTRL:           read_data = {28'd0, abort_bits_q, regs_flush_busy};
+        REG_CTRL:           read_data = {28'd0, abort_mode_q, regs_abort_busy, regs_flush_busy};
         REG_STATUS:         read_data = regs_status;
         REG_IRQ_STATUS:     read_data = regs_irq_status;
         REG_IRQ_ENABLE:     read_data = APB_DATA_W'(irq_enable_q);
@@ -229,11 +231,11 @@ module wz_apb_regs
   assign access_error_now = (access == ACCESS_NONE) || (apb_pwrite && access == ACCESS_RO);
   assign access_error     = captured_q ? error_q : access_error_now;
 
-  assign apb_pready  = rst_n;
-  assign complete    = apb_psel && apb_penable && apb_pready;
-  assign apb_prdata  = !complete ? '0 : captured_q ? read_data_q : apb_pwrite ? '0 : read_data;
-  assign apb_pslverr = complete && access_error;
-  assign write_fire  = complete && apb_pwrite && !access_error;
+  assign apb_pready       = rst_n;
+  assign complete         = apb_psel && apb_penable && apb_pready;
+  assign apb_prdata       = !complete ? '0 : captured_q ? read_data_q : apb_pwrite ? '0 : read_data;
+  assign apb_pslverr      = complete && access_error;
+  assign write_fire       = complete && apb_pwrite && !access_error;
 
   // ===========================================================================
   // Writes
@@ -257,12 +259,12 @@ module wz_apb_regs
   // Control, interrupt enable and watchdog
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      abort_bits_q <= '0;
+      abort_mode_q <= '0;
       irq_enable_q <= '0;
       watchdog_q   <= '0;
     end else if (low_write) begin
       if (apb_paddr == REG_CTRL && apb_pstrb[0]) begin
-        abort_bits_q <= apb_pwdata[3:1];
+        abort_mode_q <= apb_pwdata[3:2];
       end
       if (apb_paddr == REG_IRQ_ENABLE && apb_pstrb[0]) begin
         irq_enable_q <= apb_pwdata[IRQ_BITS-1:0];
@@ -281,7 +283,8 @@ module wz_apb_regs
           draw_words_q[draw][word] <= '0;
         end else if (write_fire && in_draw && draw_idx == DRAW_IDX_W'(draw) &&
                      word_idx == WordIdxW'(word)) begin
-          draw_words_q[draw][word] <= merge(draw_words_q[draw][word], apb_pwdata, byte_mask & DrawMask[word]);
+          draw_words_q[draw][word] <=
+              merge(draw_words_q[draw][word], apb_pwdata, byte_mask & DrawMask[word]);
         end
       end
     end
@@ -297,7 +300,8 @@ module wz_apb_regs
           surf_words_q[surf][word] <= '0;
         end else if (write_fire && in_surf && surf_idx == SURF_IDX_W'(surf) &&
                      word_idx == WordIdxW'(word)) begin
-          surf_words_q[surf][word] <= merge(surf_words_q[surf][word], apb_pwdata, byte_mask & SurfMask[word]);
+          surf_words_q[surf][word] <=
+              merge(surf_words_q[surf][word], apb_pwdata, byte_mask & SurfMask[word]);
         end
       end
     end
@@ -373,7 +377,8 @@ module wz_apb_regs
     end
   end
 
-  assign regs_abort_bits = abort_bits_q;
+  // The mode written together with ABORT applies to that abort
+  assign regs_abort_mode = (low_write && apb_paddr == REG_CTRL && apb_pstrb[0]) ? apb_pwdata[3:2] : abort_mode_q;
   assign regs_irq_enable = irq_enable_q;
   assign regs_watchdog = watchdog_q;
 
@@ -382,6 +387,7 @@ module wz_apb_regs
   // ===========================================================================
 
   assign regs_flush_start = low_write && apb_paddr == REG_CTRL && apb_pstrb[0] && apb_pwdata[0];
+  assign regs_abort_start = low_write && apb_paddr == REG_CTRL && apb_pstrb[0] && apb_pwdata[1];
   assign regs_irq_clear = (low_write && apb_paddr == REG_IRQ_STATUS && apb_pstrb[0]) ?
       apb_pwdata[IRQ_BITS-1:0] : '0;
   assign regs_fault_pop = low_write && apb_paddr == REG_FAULT_POP;

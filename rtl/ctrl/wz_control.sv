@@ -11,45 +11,51 @@ module wz_control
     parameter int unsigned HIZ_ENTRIES     = HIZ_ENTRIES_DEFAULT,
     parameter int unsigned FAULT_SOURCES   = 4
 ) (
-    input  logic                                    clk,
-    input  logic                                    rst_n,
-    input  logic                                    apb_psel,
-    input  logic                                    apb_penable,
-    input  logic                                    apb_pwrite,
-    input  logic           [   APB_ADDR_W-1:0]      apb_paddr,
-    input  logic           [   APB_DATA_W-1:0]      apb_pwdata,
-    input  logic           [ APB_DATA_W/8-1:0]      apb_pstrb,
-    input  logic           [              2:0]      apb_pprot,
-    output logic           [   APB_DATA_W-1:0]      apb_prdata,
-    output logic                                    apb_pready,
-    output logic                                    apb_pslverr,
-    output logic                                    irq,
-    output wz_draw_state_t [  DRAW_STATES-1:0]      ctrl_front_draw_staging,
-    output wz_surface_t    [     SURFACES-1:0]      ctrl_front_surf_staging,
-    output logic           [             31:0]      ctrl_all_watchdog_bound,
-    output logic                                    ctrl_front_hold,
-    output logic                                    ctrl_cache_flush_req,
-    input  logic                                    cache_ctrl_flush_done,
-    output logic                                    ctrl_ttab_flush_req,
-    input  logic                                    ttab_ctrl_flush_done,
-    input  logic                                    front_ctrl_idle,
-    input  logic                                    cache_ctrl_idle,
-    input  logic                                    split_ctrl_idle,
-    input  logic                                    early_ctrl_idle,
-    input  logic                                    late_ctrl_idle,
-    input  logic                                    order_ctrl_idle,
-    input  logic                                    ttab_ctrl_idle,
-    input  logic                                    mem_ctrl_idle,
-    input  logic                                    order_ctrl_marker_valid,
-    input  wz_event_e                               order_ctrl_marker_code,
-    input  logic                                    order_ctrl_marker_flag,
-    input  logic           [             31:0]      order_ctrl_marker_arg,
-    input  logic                                    order_ctrl_passed_valid,
-    input  logic           [              6:0]      order_ctrl_passed_samples,
-    input  logic           [FAULT_SOURCES-1:0]      src_ctrl_fault_valid,
-    output logic           [FAULT_SOURCES-1:0]      ctrl_src_fault_ready,
-    input  wz_fault_rec_t  [FAULT_SOURCES-1:0]      src_ctrl_fault,
-    input  logic           [     COUNTERS-1:0][7:0] unit_ctrl_count_inc
+    input  logic                                                clk,
+    input  logic                                                rst_n,
+    input  logic                                                apb_psel,
+    input  logic                                                apb_penable,
+    input  logic                                                apb_pwrite,
+    input  logic           [   APB_ADDR_W-1:0]                  apb_paddr,
+    input  logic           [   APB_DATA_W-1:0]                  apb_pwdata,
+    input  logic           [ APB_DATA_W/8-1:0]                  apb_pstrb,
+    input  logic           [              2:0]                  apb_pprot,
+    output logic           [   APB_DATA_W-1:0]                  apb_prdata,
+    output logic                                                apb_pready,
+    output logic                                                apb_pslverr,
+    output logic                                                irq,
+    output wz_draw_state_t [  DRAW_STATES-1:0]                  ctrl_front_draw_staging,
+    output wz_surface_t    [     SURFACES-1:0]                  ctrl_front_surf_staging,
+    output logic           [             31:0]                  ctrl_all_watchdog_bound,
+    output logic                                                ctrl_front_hold,
+    output logic                                                ctrl_cache_flush_req,
+    input  logic                                                cache_ctrl_flush_done,
+    output logic                                                ctrl_ttab_flush_req,
+    input  logic                                                ttab_ctrl_flush_done,
+    output logic                                                ctrl_hiz_flush_req,
+    input  logic                                                hiz_ctrl_flush_done,
+    output logic                                                ctrl_cache_flush_inval,
+    output logic                                                ctrl_all_abort_discard,
+    output logic                                                ctrl_hiz_abort_mark,
+    input  logic                                                front_ctrl_idle,
+    input  logic                                                cache_ctrl_idle,
+    input  logic                                                split_ctrl_idle,
+    input  logic                                                early_ctrl_idle,
+    input  logic                                                late_ctrl_idle,
+    input  logic                                                order_ctrl_idle,
+    input  logic                                                ttab_ctrl_idle,
+    input  logic                                                mem_ctrl_idle,
+    input  logic                                                order_ctrl_marker_valid,
+    input  wz_event_e                                           order_ctrl_marker_code,
+    input  logic                                                order_ctrl_marker_flag,
+    input  logic           [             31:0]                  order_ctrl_marker_arg,
+    input  logic                                                order_ctrl_passed_valid,
+    input  logic           [              6:0]                  order_ctrl_passed_samples,
+    input  logic           [FAULT_SOURCES-1:0]                  src_ctrl_fault_valid,
+    output logic           [FAULT_SOURCES-1:0]                  ctrl_src_fault_ready,
+    input  wz_fault_rec_t  [FAULT_SOURCES-1:0]                  src_ctrl_fault,
+    input  logic           [              1:0]                  order_ctrl_fault_lost,
+    input  logic           [     COUNTERS-1:0][COUNT_INC_W-1:0] unit_ctrl_count_inc
 );
 
   localparam int unsigned FaultDepth = 16;
@@ -64,14 +70,15 @@ module wz_control
   localparam int unsigned IrqOverflow = 5;
   localparam int unsigned IrqBits = 6;
 
-  typedef enum logic [2:0] {
-    FLUSH_IDLE,
-    FLUSH_DRAIN,
-    FLUSH_CACHE_REQ,
-    FLUSH_CACHE_WAIT,
-    FLUSH_TTAB_REQ,
-    FLUSH_TTAB_WAIT
-  } flush_state_e;
+  typedef enum logic [3:0] {
+    CMD_IDLE,
+    CMD_DRAIN,
+    CMD_CACHE_REQ,
+    CMD_CACHE_WAIT,
+    CMD_TABLE_REQ,
+    CMD_TABLE_WAIT,
+    CMD_MEM_WAIT
+  } cmd_state_e;
 
   // ===========================================================================
   // Register block
@@ -91,11 +98,11 @@ module wz_control
   logic [   COUNTERS-1:0][APB_DATA_W-1:0] counter_q;
   logic [QUERY_SLOTS-1:0][APB_DATA_W-1:0] query_result_q;
   logic                                   flush_busy;
-  /* verilator lint_off UNUSEDSIGNAL */  // abort is stored but not sequenced in this release
-  logic [            2:0]                 abort_bits;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                   abort_busy;
+  logic [            1:0]                 abort_mode;
   logic [    IrqBits-1:0]                 irq_enable;
   logic                                   flush_start;
+  logic                                   abort_start;
   logic [    IrqBits-1:0]                 irq_clear;
   logic [   COUNTERS-1:0]                 counter_clear;
   logic                                   fault_pop;
@@ -130,12 +137,14 @@ module wz_control
       .regs_counter       (counter_q),
       .regs_query_result  (query_result_q),
       .regs_flush_busy    (flush_busy),
+      .regs_abort_busy    (abort_busy),
       .regs_draw_staging  (ctrl_front_draw_staging),
       .regs_surf_staging  (ctrl_front_surf_staging),
-      .regs_abort_bits    (abort_bits),
+      .regs_abort_mode    (abort_mode),
       .regs_irq_enable    (irq_enable),
       .regs_watchdog      (ctrl_all_watchdog_bound),
       .regs_flush_start   (flush_start),
+      .regs_abort_start   (abort_start),
       .regs_irq_clear     (irq_clear),
       .regs_counter_clear (counter_clear),
       .regs_fault_pop     (fault_pop),
@@ -167,6 +176,7 @@ module wz_control
       .src_ctrl_fault_valid(src_ctrl_fault_valid),
       .ctrl_src_fault_ready(ctrl_src_fault_ready),
       .src_ctrl_fault      (src_ctrl_fault),
+      .src_ctrl_fault_lost (order_ctrl_fault_lost),
       .fault_pop           (fault_pop),
       .fault_overflow_clear(overflow_clear),
       .fault_head_valid    (fault_head_valid),
@@ -198,14 +208,26 @@ module wz_control
   end
 
   // ===========================================================================
-  // Flush sequence
+  // Flush and abort sequence
   // ===========================================================================
 
-  flush_state_e               flush_state_q;
-  logic                       units_idle;
-  logic         [SettleW-1:0] idle_run_q;
-  logic                       hold_q;
-  logic                       flush_done;
+  cmd_state_e               cmd_state_q;
+  logic                     cmd_abort_q;
+  logic                     abort_pending_q;
+  logic                     abort_discard_q;
+  logic                     abort_inval_q;
+  logic                     units_idle;
+  logic       [SettleW-1:0] idle_run_q;
+  logic                     idle_settled;
+  logic                     mem_idle_q;
+  logic                     hold_q;
+  logic                     hiz_done_q;
+  logic                     ttab_done_q;
+  logic                     tables_done;
+  logic                     cmd_start;
+  logic                     cmd_done;
+  logic                     flush_done;
+  logic                     abort_done;
 
   assign units_idle = front_ctrl_idle && cache_ctrl_idle && split_ctrl_idle && early_ctrl_idle &&
       late_ctrl_idle && order_ctrl_idle && ttab_ctrl_idle && mem_ctrl_idle;
@@ -222,53 +244,131 @@ module wz_control
     end
   end
 
+  assign idle_settled = (idle_run_q == SettleW'(IdleSettle));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flush_state_q <= FLUSH_IDLE;
-      hold_q        <= 1'b0;
+      mem_idle_q <= 1'b0;
     end else begin
-      unique case (flush_state_q)
-        FLUSH_IDLE: begin
-          if (flush_start) begin
-            flush_state_q <= FLUSH_DRAIN;
-            hold_q        <= 1'b1;
+      mem_idle_q <= mem_ctrl_idle;
+    end
+  end
+
+  // An abort written while a flush runs waits for the flush, and a flush written while an
+  // abort runs or waits is ignored because the abort writes the caches back as well
+  assign cmd_start = (cmd_state_q == CMD_IDLE) && (abort_start || abort_pending_q || flush_start);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_pending_q <= 1'b0;
+    end else if (cmd_start) begin
+      abort_pending_q <= 1'b0;
+    end else if (abort_start && !cmd_abort_q) begin
+      abort_pending_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_abort_q     <= 1'b0;
+      abort_discard_q <= 1'b0;
+      abort_inval_q   <= 1'b0;
+    end else if (cmd_start) begin
+      cmd_abort_q     <= abort_start || abort_pending_q;
+      abort_discard_q <= (abort_start || abort_pending_q) && abort_mode[0];
+      abort_inval_q   <= (abort_start || abort_pending_q) && abort_mode[1];
+    end else if (cmd_done) begin
+      cmd_abort_q     <= 1'b0;
+      abort_discard_q <= 1'b0;
+      abort_inval_q   <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cmd_state_q <= CMD_IDLE;
+      hold_q      <= 1'b0;
+    end else begin
+      unique case (cmd_state_q)
+        CMD_IDLE: begin
+          if (cmd_start) begin
+            cmd_state_q <= CMD_DRAIN;
+            hold_q      <= 1'b1;
           end
         end
-        FLUSH_DRAIN: begin
-          if (idle_run_q == SettleW'(IdleSettle)) begin
-            flush_state_q <= FLUSH_CACHE_REQ;
+        CMD_DRAIN: begin
+          if (idle_settled) begin
+            cmd_state_q <= CMD_CACHE_REQ;
           end
         end
-        FLUSH_CACHE_REQ: begin
-          flush_state_q <= FLUSH_CACHE_WAIT;
+        CMD_CACHE_REQ: begin
+          cmd_state_q <= CMD_CACHE_WAIT;
         end
-        FLUSH_CACHE_WAIT: begin
+        CMD_CACHE_WAIT: begin
           if (cache_ctrl_flush_done) begin
-            flush_state_q <= FLUSH_TTAB_REQ;
+            cmd_state_q <= CMD_TABLE_REQ;
           end
         end
-        FLUSH_TTAB_REQ: begin
-          flush_state_q <= FLUSH_TTAB_WAIT;
+        CMD_TABLE_REQ: begin
+          cmd_state_q <= CMD_TABLE_WAIT;
         end
-        FLUSH_TTAB_WAIT: begin
-          if (ttab_ctrl_flush_done) begin
-            flush_state_q <= FLUSH_IDLE;
-            hold_q        <= 1'b0;
+        CMD_TABLE_WAIT: begin
+          if (tables_done && cmd_abort_q) begin
+            cmd_state_q <= CMD_MEM_WAIT;
+          end else if (tables_done) begin
+            cmd_state_q <= CMD_IDLE;
+            hold_q      <= 1'b0;
+          end
+        end
+        CMD_MEM_WAIT: begin
+          if (mem_idle_q && mem_ctrl_idle) begin
+            cmd_state_q <= CMD_IDLE;
+            hold_q      <= 1'b0;
           end
         end
         default: begin
-          flush_state_q <= FLUSH_IDLE;
-          hold_q        <= 1'b0;
+          cmd_state_q <= CMD_IDLE;
+          hold_q      <= 1'b0;
         end
       endcase
     end
   end
 
-  assign flush_busy           = (flush_state_q != FLUSH_IDLE);
-  assign flush_done           = (flush_state_q == FLUSH_TTAB_WAIT) && ttab_ctrl_flush_done;
-  assign ctrl_front_hold      = hold_q;
-  assign ctrl_cache_flush_req = (flush_state_q == FLUSH_CACHE_REQ);
-  assign ctrl_ttab_flush_req  = (flush_state_q == FLUSH_TTAB_REQ);
+  // HiZ records and tile states do not depend on each other, so both are written back at once
+  // after the depth tiles, whose write-back sends the last range reports and state updates
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hiz_done_q  <= 1'b0;
+      ttab_done_q <= 1'b0;
+    end else if (cmd_state_q == CMD_TABLE_REQ) begin
+      hiz_done_q  <= 1'b0;
+      ttab_done_q <= 1'b0;
+    end else begin
+      hiz_done_q  <= hiz_done_q || hiz_ctrl_flush_done;
+      ttab_done_q <= ttab_done_q || ttab_ctrl_flush_done;
+    end
+  end
+
+  assign tables_done = (cmd_state_q == CMD_TABLE_WAIT) && (hiz_done_q || hiz_ctrl_flush_done) &&
+      (ttab_done_q || ttab_ctrl_flush_done);
+
+  assign cmd_done   = (tables_done && !cmd_abort_q) ||
+      ((cmd_state_q == CMD_MEM_WAIT) && mem_idle_q && mem_ctrl_idle);
+  assign flush_done = cmd_done && !cmd_abort_q;
+  assign abort_done = cmd_done && cmd_abort_q;
+  assign flush_busy = (cmd_state_q != CMD_IDLE) && !cmd_abort_q;
+  assign abort_busy = ((cmd_state_q != CMD_IDLE) && cmd_abort_q) || abort_pending_q;
+
+  assign ctrl_front_hold = hold_q;
+  assign ctrl_cache_flush_req = (cmd_state_q == CMD_CACHE_REQ);
+  assign ctrl_hiz_flush_req = (cmd_state_q == CMD_TABLE_REQ);
+  assign ctrl_ttab_flush_req = (cmd_state_q == CMD_TABLE_REQ);
+  assign ctrl_cache_flush_inval = abort_inval_q;
+  assign ctrl_all_abort_discard = abort_discard_q;
+
+  // Depth writes were dropped by a discard or an invalidating abort, so HiZ can no longer
+  // trust its records of any surface
+  assign ctrl_hiz_abort_mark = tables_done && cmd_abort_q && (abort_discard_q || abort_inval_q);
 
   // ===========================================================================
   // Status and interrupt
@@ -279,9 +379,9 @@ module wz_control
   logic               block_idle;
   logic               fence_retire;
 
-  assign block_idle   = units_idle && !flush_busy;
+  assign block_idle   = units_idle && !flush_busy && !abort_busy;
 
-  assign status_word  = {16'd0, 8'(fault_count), 4'd0, fault_head_valid, 1'b0, flush_busy, block_idle};
+  assign status_word  = {16'd0, 8'(fault_count), 4'd0, fault_head_valid, abort_busy, flush_busy, block_idle};
 
   assign fence_retire = order_ctrl_marker_valid && order_ctrl_marker_code == EVT_FENCE;
 
@@ -290,7 +390,7 @@ module wz_control
     irq_set[IrqFault]     = fault_logged || fault_dropped;
     irq_set[IrqFence]     = fence_retire && order_ctrl_marker_flag;
     irq_set[IrqFlushDone] = flush_done;
-    irq_set[IrqAbortDone] = 1'b0;
+    irq_set[IrqAbortDone] = abort_done;
     irq_set[IrqWatchdog]  = fault_watchdog;
     irq_set[IrqOverflow]  = fault_dropped;
   end
@@ -374,12 +474,12 @@ module wz_control
 
   // Busy cycles are counted here, so that counter's increment input is not used
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [COUNTERS-1:0][7:0] count_inc;
+  logic [COUNTERS-1:0][COUNT_INC_W-1:0] count_inc;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     count_inc                  = unit_ctrl_count_inc;
-    count_inc[CNT_BUSY_CYCLES] = {7'd0, !block_idle};
+    count_inc[CNT_BUSY_CYCLES] = COUNT_INC_W'(!block_idle);
   end
 
   for (genvar counter = 0; counter < COUNTERS; counter++) begin : g_counter

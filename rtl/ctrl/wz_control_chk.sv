@@ -21,6 +21,12 @@ module wz_control_chk
     input logic                     flush_busy,
     input logic                     ctrl_cache_flush_req,
     input logic                     ctrl_ttab_flush_req,
+    input logic                     ctrl_hiz_flush_req,
+    input logic                     abort_busy,
+    input logic                     abort_pending_q,
+    input logic                     ctrl_all_abort_discard,
+    input logic                     ctrl_cache_flush_inval,
+    input logic                     ctrl_hiz_abort_mark,
     input logic [FAULT_SOURCES-1:0] src_ctrl_fault_valid,
     input logic [FAULT_SOURCES-1:0] ctrl_src_fault_ready,
     input logic [              4:0] fault_count
@@ -35,7 +41,8 @@ module wz_control_chk
 
   a_reset_quiet :
   assert property (@(posedge clk) (!rst_n ##1 !rst_n) |-> !apb_pready && ctrl_src_fault_ready == '0 &&
-                   !ctrl_cache_flush_req && !ctrl_ttab_flush_req && !ctrl_front_hold && !irq)
+                   !ctrl_cache_flush_req && !ctrl_ttab_flush_req && !ctrl_hiz_flush_req && !ctrl_front_hold &&
+                   !ctrl_all_abort_discard && !ctrl_hiz_abort_mark && !irq)
   else $error("%m: output active in reset");
 
   // ===========================================================================
@@ -73,6 +80,40 @@ module wz_control_chk
   a_ttab_req_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_ttab_flush_req |=> !ctrl_ttab_flush_req)
   else $error("%m: tile table flush request longer than one cycle");
+
+  a_tables_together :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_hiz_flush_req == ctrl_ttab_flush_req)
+  else $error("%m: HiZ and tile table flushes requested apart");
+
+  // ===========================================================================
+  // Abort
+  // ===========================================================================
+
+  a_one_command :
+  assert property (@(posedge clk) disable iff (!rst_n) !(flush_busy && abort_busy && !abort_pending_q))
+  else $error("%m: flush and abort run at once");
+
+  a_hold_during_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_busy && !abort_pending_q |-> ctrl_front_hold)
+  else $error("%m: rasterizer not held during an abort");
+
+  a_discard_in_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) (ctrl_all_abort_discard || ctrl_cache_flush_inval) |->
+                   abort_busy && !abort_pending_q)
+  else $error("%m: abort mode driven outside an abort");
+
+  a_discard_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_all_abort_discard && !$past(
+      ctrl_all_abort_discard
+  ) |-> $past(
+      !abort_busy || abort_pending_q
+  ))
+  else $error("%m: discard raised after the abort started");
+
+  a_mark_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_hiz_abort_mark |->
+                   abort_busy && !abort_pending_q ##1 !ctrl_hiz_abort_mark)
+  else $error("%m: HiZ abort mark outside an abort or longer than one cycle");
 
   // ===========================================================================
   // Fault sources
@@ -114,21 +155,27 @@ endmodule
 bind wz_control wz_control_chk #(
     .FAULT_SOURCES(FAULT_SOURCES)
 ) u_control_chk (
-    .clk                 (clk),
-    .rst_n               (rst_n),
-    .apb_psel            (apb_psel),
-    .apb_penable         (apb_penable),
-    .apb_pready          (apb_pready),
-    .apb_pslverr         (apb_pslverr),
-    .apb_prdata          (apb_prdata),
-    .irq                 (irq),
-    .irq_status_q        (irq_status_q),
-    .irq_enable          (irq_enable),
-    .ctrl_front_hold     (ctrl_front_hold),
-    .flush_busy          (flush_busy),
-    .ctrl_cache_flush_req(ctrl_cache_flush_req),
-    .ctrl_ttab_flush_req (ctrl_ttab_flush_req),
-    .src_ctrl_fault_valid(src_ctrl_fault_valid),
-    .ctrl_src_fault_ready(ctrl_src_fault_ready),
-    .fault_count         (fault_count)
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .apb_psel              (apb_psel),
+    .apb_penable           (apb_penable),
+    .apb_pready            (apb_pready),
+    .apb_pslverr           (apb_pslverr),
+    .apb_prdata            (apb_prdata),
+    .irq                   (irq),
+    .irq_status_q          (irq_status_q),
+    .irq_enable            (irq_enable),
+    .ctrl_front_hold       (ctrl_front_hold),
+    .flush_busy            (flush_busy),
+    .ctrl_cache_flush_req  (ctrl_cache_flush_req),
+    .ctrl_ttab_flush_req   (ctrl_ttab_flush_req),
+    .ctrl_hiz_flush_req    (ctrl_hiz_flush_req),
+    .abort_busy            (abort_busy),
+    .abort_pending_q       (abort_pending_q),
+    .ctrl_all_abort_discard(ctrl_all_abort_discard),
+    .ctrl_cache_flush_inval(ctrl_cache_flush_inval),
+    .ctrl_hiz_abort_mark   (ctrl_hiz_abort_mark),
+    .src_ctrl_fault_valid  (src_ctrl_fault_valid),
+    .ctrl_src_fault_ready  (ctrl_src_fault_ready),
+    .fault_count           (fault_count)
 );

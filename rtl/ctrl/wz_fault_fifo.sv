@@ -13,6 +13,7 @@ module wz_fault_fifo
     input  logic          [        FAULT_SOURCES-1:0] src_ctrl_fault_valid,
     output logic          [        FAULT_SOURCES-1:0] ctrl_src_fault_ready,
     input  wz_fault_rec_t [        FAULT_SOURCES-1:0] src_ctrl_fault,
+    input  logic          [                      1:0] src_ctrl_fault_lost,
     input  logic                                      fault_pop,
     input  logic                                      fault_overflow_clear,
     output logic                                      fault_head_valid,
@@ -116,8 +117,12 @@ module wz_fault_fifo
       .fifo_count    (fault_count)
   );
 
+  logic [1:0] dropped_count;
+
+  // Records lost in a source queue count like records dropped here
+  assign dropped_count  = 2'(record_valid_q && !queue_in_ready) + src_ctrl_fault_lost;
   assign fault_logged   = record_valid_q && queue_in_ready;
-  assign fault_dropped  = record_valid_q && !queue_in_ready;
+  assign fault_dropped  = dropped_count != '0;
   assign fault_watchdog = record_valid_q && (record_q.cause == FAULT_WATCHDOG);
 
   // ===========================================================================
@@ -132,7 +137,7 @@ module wz_fault_fifo
     end else if (fault_overflow_clear) begin
       overflow_q <= '0;
     end else if (fault_dropped) begin
-      overflow_q <= overflow_q + 1'b1;
+      overflow_q <= overflow_q + APB_DATA_W'(dropped_count);
     end
   end
 

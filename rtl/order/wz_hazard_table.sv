@@ -28,21 +28,21 @@ module wz_hazard_table
     output logic [LANES-1:0]              grant_counted,
     output logic [LANES-1:0][HazardW-1:0] grant_hazard_idx,
 
-    // Decrements: late updates, killed quads, parity-failed quads
+    // Decrements: late updates, killed quads, quads that skip the late test
     input logic           [LANES-1:0]              late_order_hz_dec_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // the position alone selects the entry
     input wz_hazard_req_t [LANES-1:0]              late_order_hz_dec,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic           [LANES-1:0]              killed_dec_valid,
     input logic           [LANES-1:0][HazardW-1:0] killed_dec_idx,
-    input logic           [LANES-1:0]              parity_dec_valid,
-    input logic           [LANES-1:0][HazardW-1:0] parity_dec_idx,
+    input logic           [LANES-1:0]              skip_dec_valid,
+    input logic           [LANES-1:0][HazardW-1:0] skip_dec_idx,
 
     // Parity fault after recovery
-    output logic               hazard_fault_valid,
-    output logic [HazardW-1:0] hazard_fault_idx,
-    input  logic               hazard_fault_ready,
-    output logic               hazard_idle
+    output logic          hazard_fault_valid,
+    output wz_fault_rec_t hazard_fault,
+    input  logic          hazard_fault_ready,
+    output logic          hazard_idle
 );
 
   localparam int unsigned Entries = QUADS_IN_FLIGHT;
@@ -184,7 +184,7 @@ module wz_hazard_table
       for (int l = 0; l < LANES; l++) begin
         dec_valid_q[l]         <= late_order_hz_dec_valid[l];
         dec_valid_q[LANES+l]   <= killed_dec_valid[l];
-        dec_valid_q[2*LANES+l] <= parity_dec_valid[l];
+        dec_valid_q[2*LANES+l] <= skip_dec_valid[l];
       end
     end
   end
@@ -198,7 +198,7 @@ module wz_hazard_table
           late_order_hz_dec[l].quad_idx
       );
       dec_idx_q[LANES+l] <= killed_dec_idx[l];
-      dec_idx_q[2*LANES+l] <= parity_dec_idx[l];
+      dec_idx_q[2*LANES+l] <= skip_dec_idx[l];
     end
   end
 
@@ -255,10 +255,13 @@ module wz_hazard_table
   // Pending late updates and parity recovery
   // ===========================================================================
 
-  logic [ CountW-1:0] pending_q;
-  logic [        2:0] pending_inc;
-  logic [        2:0] pending_dec;
-  logic [HazardW-1:0] fault_idx_q;
+  logic           [CountW-1:0] pending_q;
+  logic           [       2:0] pending_inc;
+  logic           [       2:0] pending_dec;
+  /* verilator lint_off UNUSEDSIGNAL */  // the record takes the position only
+  wz_hazard_req_t              fault_req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wz_fault_rec_t               fault_q;
 
   always_comb begin
     pending_inc = '0;
@@ -296,14 +299,22 @@ module wz_hazard_table
     end
   end
 
+  // The record names the quad that read the entry, with its quad index in the address field
+  assign fault_req = req_parity_error[0] ? split_order_hz_req[0] : split_order_hz_req[1];
+
   always_ff @(posedge clk) begin
     if (state_q == HzNormal && any_parity_error) begin
-      fault_idx_q <= req_parity_error[0] ? req_idx[0] : req_idx[1];
+      fault_q.cause    <= FAULT_PARITY_HAZARD;
+      fault_q.addr     <= ADDR_W'(fault_req.quad_idx);
+      fault_q.surface  <= fault_req.surface;
+      fault_q.tile_x   <= fault_req.tile_x;
+      fault_q.tile_y   <= fault_req.tile_y;
+      fault_q.draw_idx <= '0;
     end
   end
 
   assign hazard_fault_valid = (state_q == HzReport);
-  assign hazard_fault_idx = fault_idx_q;
+  assign hazard_fault = fault_q;
   assign hazard_idle        = (state_q == HzNormal) && (pending_q == '0) && (dec_valid_q == '0) &&
       (inc_valid_q == '0);
 

@@ -15,6 +15,7 @@ module wz_order_retire
 ) (
     input logic clk,
     input logic rst_n,
+    input logic ctrl_all_abort_discard,
 
     // Ring
     input  logic      [  RingW:0] ring_head,
@@ -69,9 +70,9 @@ module wz_order_retire
     output logic                                  order_ctrl_passed_valid,
     output logic      [      6:0]                 order_ctrl_passed_samples,
 
-    // Parity failures
-    output logic          [LANES-1:0]              parity_dec_valid,
-    output logic          [LANES-1:0][HazardW-1:0] parity_dec_idx,
+    // Parity failures and aborted quads
+    output logic          [LANES-1:0]              skip_dec_valid,
+    output logic          [LANES-1:0][HazardW-1:0] skip_dec_idx,
     output logic                                   parity_fault_valid,
     output wz_fault_rec_t                          parity_fault,
     input  logic                                   parity_fault_ready,
@@ -118,6 +119,7 @@ module wz_order_retire
     logic [RingW-1:0]      tag;
     logic [QUAD_COV_W-1:0] coverage;
     logic                  poisoned;
+    logic                  aborted;
     logic [DRAW_IDX_W-1:0] draw_idx;
     wz_event_e             marker_code;
     logic                  marker_flag;
@@ -168,14 +170,14 @@ module wz_order_retire
 
   for (genvar l = 0; l < LANES; l++) begin : g_item
     always_comb begin
-      scan_item[l].kind        = scan_is_marker[l] ? ItemMarker : (scan_killed[l] ? ItemKilled : ItemQuad);
-      scan_item[l].tag         = scan_tag[l];
+      scan_item[l].kind = scan_is_marker[l] ? ItemMarker : (scan_killed[l] ? ItemKilled : ItemQuad);
+      scan_item[l].tag = scan_tag[l];
       scan_item[l].return_lane = scan_return_lane[l];
-      scan_item[l].counted     = scan_counted[l];
-      scan_item[l].hazard_idx  = scan_hazard_idx[l];
+      scan_item[l].counted = scan_counted[l];
+      scan_item[l].hazard_idx = scan_hazard_idx[l];
       scan_item[l].marker_code = marker_code;
       scan_item[l].marker_flag = marker_flag;
-      scan_item[l].marker_arg  = marker_arg;
+      scan_item[l].marker_arg = marker_arg;
     end
   end
 
@@ -208,6 +210,7 @@ module wz_order_retire
   wz_early_result_t [  LANES-1:0]              read_result;
   logic             [  LANES-1:0][ReturnW-1:0] read_return;
   logic             [  LANES-1:0]              read_bad;
+  logic             [  LANES-1:0]              read_abort;
   logic             [  LANES-1:0]              read_late;
   comp_t            [  LANES-1:0]              read_comp;
   logic             [        1:0]              late_count;
@@ -252,8 +255,11 @@ module wz_order_retire
 
     assign read_bad[l]  = read_valid_q[l] && (read_item_q[l].kind == ItemQuad) &&
         (!result_ok || (read_result[l].needs_late && !return_ok));
+    // An abort in discard mode reports every issued quad that reaches this stage with empty
+    // coverage and no late test
+    assign read_abort[l] = read_valid_q[l] && (read_item_q[l].kind == ItemQuad) && ctrl_all_abort_discard;
     assign read_late[l] = read_valid_q[l] && (read_item_q[l].kind == ItemQuad) && !read_bad[l] &&
-        read_result[l].needs_late;
+        !read_abort[l] && read_result[l].needs_late;
 
     always_comb begin
       read_comp[l]             = '0;
@@ -271,6 +277,11 @@ module wz_order_retire
           if (read_bad[l]) begin
             read_comp[l].kind     = CompReport;
             read_comp[l].poisoned = 1'b1;
+            read_comp[l].aborted  = read_abort[l];
+          end else if (read_abort[l]) begin
+            read_comp[l].kind     = CompReport;
+            read_comp[l].poisoned = read_result[l].poisoned;
+            read_comp[l].aborted  = 1'b1;
           end else begin
             read_comp[l].kind     = read_late[l] ? CompLate : CompReport;
             read_comp[l].coverage = read_result[l].coverage;
@@ -323,7 +334,7 @@ module wz_order_retire
     end
   end
 
-  // Parity failures: fault records and the hazard count the late test would have released
+  // Parity failures and aborted quads: fault records and the hazard count the late test would have released
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fault_valid_q <= '0;
@@ -351,8 +362,8 @@ module wz_order_retire
       end
     end
 
-    assign parity_dec_valid[l] = read_move && read_bad[l] && read_item_q[l].counted;
-    assign parity_dec_idx[l]   = read_item_q[l].hazard_idx;
+    assign skip_dec_valid[l] = read_move && (read_bad[l] || read_abort[l]) && read_item_q[l].counted;
+    assign skip_dec_idx[l]   = read_item_q[l].hazard_idx;
   end
 
   assign parity_fault_valid = fault_valid_q != '0;
@@ -495,7 +506,7 @@ module wz_order_retire
       logic late_lane;
       late_lane            = (l == 1) && (head_comp[0].kind == CompLate);
       done_quad[l].tag     = TAG_W'(head_comp[l].tag);
-      done_quad[l].aborted = 1'b0;
+      done_quad[l].aborted = head_comp[l].aborted;
       if (head_comp[l].kind == CompLate) begin
         done_quad[l].coverage = head_late[late_lane].coverage;
         done_quad[l].poisoned = head_late[late_lane].poisoned || head_comp[l].poisoned;

@@ -63,9 +63,11 @@ module wz_order_tracker
     output logic                                      order_ctrl_passed_valid,
     output logic          [      6:0]                 order_ctrl_passed_samples,
     input  logic          [     31:0]                 ctrl_all_watchdog_bound,
+    input  logic                                      ctrl_all_abort_discard,
     output logic                                      order_ctrl_fault_valid,
     input  logic                                      ctrl_order_fault_ready,
     output wz_fault_rec_t                             order_ctrl_fault,
+    output logic          [      1:0]                 order_ctrl_fault_lost,
     output logic          [      7:0]                 order_ctrl_quads_issued,
     output logic                                      order_ctrl_idle
 );
@@ -107,73 +109,73 @@ module wz_order_tracker
   // Interconnect
   // ===========================================================================
 
-  logic             [    RingW:0]                           ring_head;
-  logic             [    RingW:0]                           ring_tail;
-  logic             [        1:0]                           retire_count;
-  logic             [        1:0]                           retire_held;
-  logic                                                     marker_valid;
-  logic             [  RingW-1:0]                           marker_tag;
-  wz_event_e                                                marker_code;
-  logic                                                     marker_flag;
-  logic             [       31:0]                           marker_arg;
-  logic                                                     marker_pop;
+  logic             [  RingW:0]                           ring_head;
+  logic             [  RingW:0]                           ring_tail;
+  logic             [      1:0]                           retire_count;
+  logic             [      1:0]                           retire_held;
+  logic                                                   marker_valid;
+  logic             [RingW-1:0]                           marker_tag;
+  wz_event_e                                              marker_code;
+  logic                                                   marker_flag;
+  logic             [     31:0]                           marker_arg;
+  logic                                                   marker_pop;
 
-  logic             [  LANES-1:0]                           grant_valid;
-  logic             [  LANES-1:0][  RingW-1:0]              grant_tag;
-  logic             [  LANES-1:0]                           grant_counted;
-  logic             [  LANES-1:0][HazardW-1:0]              grant_hazard_idx;
+  logic             [LANES-1:0]                           grant_valid;
+  logic             [LANES-1:0][  RingW-1:0]              grant_tag;
+  logic             [LANES-1:0]                           grant_counted;
+  logic             [LANES-1:0][HazardW-1:0]              grant_hazard_idx;
 
-  logic             [  LANES-1:0]                           result_valid;
-  logic             [  LANES-1:0][  SlotW-1:0]              result_slot;
-  logic             [  LANES-1:0]                           result_killed;
-  wz_early_result_t [  LANES-1:0]                           result_data;
-  logic             [  LANES-1:0]                           result_write;
-  logic             [  LANES-1:0]                           result_counted;
-  logic             [  LANES-1:0][HazardW-1:0]              result_hazard_idx;
+  logic             [LANES-1:0]                           result_valid;
+  logic             [LANES-1:0][  SlotW-1:0]              result_slot;
+  logic             [LANES-1:0]                           result_killed;
+  wz_early_result_t [LANES-1:0]                           result_data;
+  logic             [LANES-1:0]                           result_write;
+  logic             [LANES-1:0]                           result_counted;
+  logic             [LANES-1:0][HazardW-1:0]              result_hazard_idx;
 
-  logic             [  LANES-1:0]                           issue_valid;
-  logic             [  LANES-1:0][  SlotW-1:0]              issue_slot;
-  logic             [  LANES-1:0]                           return_valid;
-  logic             [  LANES-1:0][  RingW-1:0]              return_tag;
-  logic             [  LANES-1:0]                           return_good;
-  logic             [  LANES-1:0][  SlotW-1:0]              return_slot;
-  logic             [  LANES-1:0][ReturnW-1:0]              return_data;
+  logic             [LANES-1:0]                           issue_valid;
+  logic             [LANES-1:0][  SlotW-1:0]              issue_slot;
+  logic             [LANES-1:0]                           return_valid;
+  logic             [LANES-1:0][  RingW-1:0]              return_tag;
+  logic             [LANES-1:0]                           return_good;
+  logic             [LANES-1:0][  SlotW-1:0]              return_slot;
+  logic             [LANES-1:0][ReturnW-1:0]              return_data;
 
-  logic             [  LANES-1:0][  SlotW-1:0]              scan_slot;
-  logic             [  LANES-1:0]                           scan_granted;
-  logic             [  LANES-1:0]                           scan_result;
-  logic             [  LANES-1:0]                           scan_killed;
-  logic             [  LANES-1:0]                           scan_returned;
-  logic             [  LANES-1:0]                           scan_return_lane;
-  logic             [  LANES-1:0]                           scan_counted;
-  logic             [  LANES-1:0][HazardW-1:0]              scan_hazard_idx;
+  logic             [LANES-1:0][  SlotW-1:0]              scan_slot;
+  logic             [LANES-1:0]                           scan_granted;
+  logic             [LANES-1:0]                           scan_result;
+  logic             [LANES-1:0]                           scan_killed;
+  logic             [LANES-1:0]                           scan_returned;
+  logic             [LANES-1:0]                           scan_return_lane;
+  logic             [LANES-1:0]                           scan_counted;
+  logic             [LANES-1:0][HazardW-1:0]              scan_hazard_idx;
 
-  logic             [  LANES-1:0][  RingW-1:0]              watch_tag;
-  logic             [  LANES-1:0]                           watch_outstanding;
-  logic                                                     watch_fault_valid;
-  logic             [  RingW-1:0]                           watch_fault_tag;
-  logic                                                     watch_fault_ready;
+  logic             [LANES-1:0][  RingW-1:0]              watch_tag;
+  logic             [LANES-1:0]                           watch_outstanding;
+  logic                                                   watch_fault_valid;
+  logic             [RingW-1:0]                           watch_fault_tag;
+  logic                                                   watch_fault_ready;
 
-  logic             [        1:0]                           bank_read;
-  logic             [        1:0][  BankW-1:0]              bank_addr;
-  wz_early_result_t [        1:0]                           bank_result;
-  logic             [        1:0]                           bank_result_ok;
-  logic             [        1:0][  LANES-1:0][ReturnW-1:0] bank_return;
-  logic             [        1:0][  LANES-1:0]              bank_return_ok;
+  logic             [      1:0]                           bank_read;
+  logic             [      1:0][  BankW-1:0]              bank_addr;
+  wz_early_result_t [      1:0]                           bank_result;
+  logic             [      1:0]                           bank_result_ok;
+  logic             [      1:0][  LANES-1:0][ReturnW-1:0] bank_return;
+  logic             [      1:0][  LANES-1:0]              bank_return_ok;
 
-  logic             [  LANES-1:0]                           killed_dec_valid;
-  logic             [  LANES-1:0]                           parity_dec_valid;
-  logic             [  LANES-1:0][HazardW-1:0]              parity_dec_idx;
-  logic                                                     parity_fault_valid;
-  wz_fault_rec_t                                            parity_fault;
-  logic                                                     parity_fault_ready;
-  logic                                                     hazard_fault_valid;
-  logic             [HazardW-1:0]                           hazard_fault_idx;
-  logic                                                     hazard_fault_ready;
+  logic             [LANES-1:0]                           killed_dec_valid;
+  logic             [LANES-1:0]                           skip_dec_valid;
+  logic             [LANES-1:0][HazardW-1:0]              skip_dec_idx;
+  logic                                                   parity_fault_valid;
+  wz_fault_rec_t                                          parity_fault;
+  logic                                                   parity_fault_ready;
+  logic                                                   hazard_fault_valid;
+  wz_fault_rec_t                                          hazard_fault;
+  logic                                                   hazard_fault_ready;
 
-  logic                                                     hazard_idle;
-  logic                                                     issue_idle;
-  logic                                                     retire_idle;
+  logic                                                   hazard_idle;
+  logic                                                   issue_idle;
+  logic                                                   retire_idle;
 
   assign order_all_ring_head = TAG_W'(ring_head[RingW-1:0]);
 
@@ -254,10 +256,10 @@ module wz_order_tracker
       .late_order_hz_dec      (late_order_hz_dec),
       .killed_dec_valid       (killed_dec_valid),
       .killed_dec_idx         (result_hazard_idx),
-      .parity_dec_valid       (parity_dec_valid),
-      .parity_dec_idx         (parity_dec_idx),
+      .skip_dec_valid         (skip_dec_valid),
+      .skip_dec_idx           (skip_dec_idx),
       .hazard_fault_valid     (hazard_fault_valid),
-      .hazard_fault_idx       (hazard_fault_idx),
+      .hazard_fault           (hazard_fault),
       .hazard_fault_ready     (hazard_fault_ready),
       .hazard_idle            (hazard_idle)
   );
@@ -272,6 +274,7 @@ module wz_order_tracker
       .clk                     (clk),
       .rst_n                   (rst_n),
       .active                  (active),
+      .ctrl_all_abort_discard  (ctrl_all_abort_discard),
       .early_order_result_valid(early_order_result_valid),
       .order_early_result_ready(order_early_result_ready),
       .early_order_result      (early_order_result),
@@ -368,6 +371,7 @@ module wz_order_tracker
   ) u_retire (
       .clk                      (clk),
       .rst_n                    (rst_n),
+      .ctrl_all_abort_discard   (ctrl_all_abort_discard),
       .ring_head                (ring_head),
       .ring_tail                (ring_tail),
       .retire_count             (retire_count),
@@ -409,8 +413,8 @@ module wz_order_tracker
       .order_ctrl_marker_arg    (order_ctrl_marker_arg),
       .order_ctrl_passed_valid  (order_ctrl_passed_valid),
       .order_ctrl_passed_samples(order_ctrl_passed_samples),
-      .parity_dec_valid         (parity_dec_valid),
-      .parity_dec_idx           (parity_dec_idx),
+      .skip_dec_valid           (skip_dec_valid),
+      .skip_dec_idx             (skip_dec_idx),
       .parity_fault_valid       (parity_fault_valid),
       .parity_fault             (parity_fault),
       .parity_fault_ready       (parity_fault_ready),
@@ -421,26 +425,28 @@ module wz_order_tracker
   // Fault records
   // ===========================================================================
 
-  // Bad returns of one transfer enter a queue together and leave one per record.
-  // A transfer that finds the queue full is dropped, because returns cannot be refused.
+  // Bad returns of one transfer enter a queue together and leave one per record. A transfer that
+  // finds the queue full is dropped and its records are counted by control as overflow, because
+  // shader returns are never refused and a rogue shader can return two bad tags every cycle.
   typedef struct packed {
     logic [LANES-1:0]            lane_valid;
     logic [LANES-1:0][TAG_W-1:0] tag;
   } bad_entry_t;
 
-  bad_entry_t    bad_in;
-  bad_entry_t    bad_out;
-  logic          bad_out_valid;
-  logic          bad_in_ready;
-  logic          bad_pop;
-  logic          bad_lane_q;
-  logic          bad_lane;
-  logic          bad_ready;
-  logic          fault_load;
-  logic          fault_valid_q;
-  wz_fault_rec_t fault_q;
-  wz_fault_rec_t fault_next;
-  logic          fault_any;
+  bad_entry_t          bad_in;
+  bad_entry_t          bad_out;
+  logic                bad_out_valid;
+  logic                bad_in_ready;
+  logic                bad_pop;
+  logic                bad_lane_q;
+  logic                bad_lane;
+  logic                bad_ready;
+  logic                fault_load;
+  logic                fault_valid_q;
+  wz_fault_rec_t       fault_q;
+  wz_fault_rec_t       fault_next;
+  logic                fault_any;
+  logic          [1:0] lost_q;
 
   always_comb begin
     bad_in = '0;
@@ -481,8 +487,7 @@ module wz_order_tracker
     watch_fault_ready  = 1'b0;
     bad_ready          = 1'b0;
     if (hazard_fault_valid) begin
-      fault_next.cause   = FAULT_PARITY_HAZARD;
-      fault_next.addr    = ADDR_W'(hazard_fault_idx);
+      fault_next         = hazard_fault;
       hazard_fault_ready = fault_load;
     end else if (parity_fault_valid) begin
       fault_next         = parity_fault;
@@ -525,6 +530,16 @@ module wz_order_tracker
   assign order_ctrl_fault_valid = rst_n && fault_valid_q;
   assign order_ctrl_fault       = fault_q;
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_q <= '0;
+    end else begin
+      lost_q <= bad_in_ready ? 2'd0 : 2'(return_bad[0]) + 2'(return_bad[1]);
+    end
+  end
+
+  assign order_ctrl_fault_lost = lost_q;
+
   // ===========================================================================
   // Idle
   // ===========================================================================
@@ -534,7 +549,7 @@ module wz_order_tracker
       order_ctrl_idle <= 1'b0;
     end else begin
       order_ctrl_idle <= (ring_head == ring_tail) && hazard_idle && issue_idle && retire_idle &&
-          (return_valid_q == '0) && !bad_out_valid && !fault_valid_q;
+          (return_valid_q == '0) && !bad_out_valid && !fault_valid_q && (lost_q == '0);
     end
   end
 

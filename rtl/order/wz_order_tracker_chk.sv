@@ -45,6 +45,9 @@ module wz_order_tracker_chk
     input logic                                              order_ctrl_fault_valid,
     input logic                                              ctrl_order_fault_ready,
     input wz_fault_rec_t                                     order_ctrl_fault,
+    input logic                                              ctrl_all_abort_discard,
+    input logic             [        LANES-1:0]              order_late_req_abort,
+    input logic             [        LANES-1:0]              issue_result_write,
     input logic             [HazardEntries-1:0][ CountW-1:0] hazard_count,
     input logic             [HazardEntries-1:0]              hazard_parity,
     input logic             [        LANES-1:0]              hazard_grant_valid,
@@ -162,6 +165,30 @@ module wz_order_tracker_chk
       order_ctrl_fault
   ))
   else $error("%m: fault record changed before it was taken");
+
+  // ===========================================================================
+  // Abort in discard mode
+  // ===========================================================================
+
+  a_no_issue_write_in_discard :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_all_abort_discard |-> issue_result_write == '0)
+  else $error("%m: result queued for issue during a discard");
+
+  for (genvar l = 0; l < LANES; l++) begin : g_abort
+    a_aborted_empty :
+    assert property (@(posedge clk) disable iff (!rst_n) cbe_valid && cbe_lane_valid[l] && cbe_quad[l].aborted |->
+                     cbe_quad[l].coverage == '0)
+    else $error("%m: aborted quad reported with coverage");
+
+    a_aborted_in_discard :
+    assert property (@(posedge clk) disable iff (!rst_n) cbe_valid && cbe_lane_valid[l] && cbe_quad[l].aborted |->
+                     ctrl_all_abort_discard)
+    else $error("%m: aborted quad reported outside a discard");
+
+    a_no_late_when_aborted :
+    assert property (@(posedge clk) disable iff (!rst_n) !order_late_req_abort[l])
+    else $error("%m: late request sent for an aborted quad");
+  end
 
   // ===========================================================================
   // Tags: unique while outstanding, reported in ring order
@@ -345,6 +372,9 @@ bind wz_order_tracker wz_order_tracker_chk #(
     .order_ctrl_fault_valid(order_ctrl_fault_valid),
     .ctrl_order_fault_ready(ctrl_order_fault_ready),
     .order_ctrl_fault(order_ctrl_fault),
+    .ctrl_all_abort_discard(ctrl_all_abort_discard),
+    .order_late_req_abort(u_retire.read_abort & u_retire.read_late),
+    .issue_result_write(u_issue.result_write),
     .hazard_count(u_hazard.count_q),
     .hazard_parity(u_hazard.parity_q),
     .hazard_grant_valid(u_hazard.inc_valid_q),

@@ -42,6 +42,12 @@ module wz_control_tb;
   logic                                   cache_flush_done;
   logic                                   ttab_flush_req;
   logic                                   ttab_flush_done;
+  logic                                   hiz_flush_req;
+  logic                                   hiz_flush_done;
+  logic                                   cache_flush_inval;
+  logic                                   abort_discard;
+  logic                                   hiz_abort_mark;
+  logic           [             1:0]      fault_lost;
   logic           [             7:0]      unit_idle;
   logic                                   marker_valid;
   wz_event_e                              marker_code;
@@ -52,7 +58,7 @@ module wz_control_tb;
   logic           [     Sources-1:0]      fault_valid;
   logic           [     Sources-1:0]      fault_ready;
   wz_fault_rec_t  [     Sources-1:0]      fault_rec;
-  logic           [    COUNTERS-1:0][7:0] count_inc;
+  logic           [    COUNTERS-1:0][COUNT_INC_W-1:0] count_inc;
 
   wz_control #(
       .MSAA_MAX       (8),
@@ -82,6 +88,11 @@ module wz_control_tb;
       .cache_ctrl_flush_done    (cache_flush_done),
       .ctrl_ttab_flush_req      (ttab_flush_req),
       .ttab_ctrl_flush_done     (ttab_flush_done),
+      .ctrl_hiz_flush_req       (hiz_flush_req),
+      .hiz_ctrl_flush_done      (hiz_flush_done),
+      .ctrl_cache_flush_inval   (cache_flush_inval),
+      .ctrl_all_abort_discard   (abort_discard),
+      .ctrl_hiz_abort_mark      (hiz_abort_mark),
       .front_ctrl_idle          (unit_idle[0]),
       .cache_ctrl_idle          (unit_idle[1]),
       .split_ctrl_idle          (unit_idle[2]),
@@ -99,6 +110,7 @@ module wz_control_tb;
       .src_ctrl_fault_valid     (fault_valid),
       .ctrl_src_fault_ready     (fault_ready),
       .src_ctrl_fault           (fault_rec),
+      .order_ctrl_fault_lost    (fault_lost),
       .unit_ctrl_count_inc      (count_inc)
   );
 
@@ -136,6 +148,11 @@ module wz_control_tb;
       .cache_ctrl_flush_done    (1'b0),
       .ctrl_ttab_flush_req      (),
       .ttab_ctrl_flush_done     (1'b0),
+      .ctrl_hiz_flush_req       (),
+      .hiz_ctrl_flush_done      (1'b0),
+      .ctrl_cache_flush_inval   (),
+      .ctrl_all_abort_discard   (),
+      .ctrl_hiz_abort_mark      (),
       .front_ctrl_idle          (1'b1),
       .cache_ctrl_idle          (1'b1),
       .split_ctrl_idle          (1'b1),
@@ -153,6 +170,7 @@ module wz_control_tb;
       .src_ctrl_fault_valid     ('0),
       .ctrl_src_fault_ready     (),
       .src_ctrl_fault           ('0),
+      .order_ctrl_fault_lost    (2'd0),
       .unit_ctrl_count_inc      ('0)
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -189,8 +207,12 @@ module wz_control_tb;
   logic          [       31:0] model_watchdog;
   logic          [IrqBits-1:0] model_irq_status;
   logic          [IrqBits-1:0] model_irq_enable;
-  logic          [        2:0] model_abort;
+  logic          [        1:0] model_abort_mode;
   bit                          model_flush_busy;
+  bit                          model_abort_busy;
+  bit                          model_abort_pending;
+  bit                          model_discard;
+  bit                          model_inval;
   wz_fault_rec_t               model_fifo         [          $];
   bit                          staged_valid;
   wz_fault_rec_t               staged_rec;
@@ -249,6 +271,10 @@ module wz_control_tb;
     return unit_idle == 8'hFF;
   endfunction
 
+  function automatic bit command_busy();
+    return model_flush_busy || model_abort_busy || model_abort_pending;
+  endfunction
+
   function automatic logic [31:0] expected_read(input int addr);
     logic [31:0] value;
     case (reg_kind(
@@ -264,11 +290,12 @@ module wz_control_tb;
     case (addr)
       'h000:   return 32'h575A_0100;
       'h004:   return {12'd0, 4'd12, 8'd64, 4'd9, 4'd3};
-      'h008:   return {28'd0, model_abort, 1'(model_flush_busy)};
+      'h008:   return {28'd0, model_abort_mode, 1'(model_abort_busy || model_abort_pending), 1'(model_flush_busy)};
       'h00C: begin
         value = 0;
-        value[0] = units_all_idle() && !model_flush_busy;
+        value[0] = units_all_idle() && !command_busy();
         value[1] = model_flush_busy;
+        value[2] = model_abort_busy || model_abort_pending;
         value[3] = (model_fifo.size() != 0);
         value[15:8] = 8'(model_fifo.size());
         return value;
@@ -305,8 +332,12 @@ module wz_control_tb;
     model_watchdog = 0;
     model_irq_status = 0;
     model_irq_enable = 0;
-    model_abort = 0;
+    model_abort_mode = 0;
     model_flush_busy = 0;
+    model_abort_busy = 0;
+    model_abort_pending = 0;
+    model_discard = 0;
+    model_inval = 0;
     model_fifo.delete();
     staged_valid   = 0;
     model_overflow = 0;
@@ -373,10 +404,20 @@ module wz_control_tb;
   int unsigned                         fault_wait          [Sources];
   longint unsigned                     fault_raised        [Sources];
   int unsigned                         fault_gap           [Sources];
+  int unsigned                         p_lost = 0;
   int unsigned                         cache_done_delay;
+  int unsigned                         hiz_done_delay;
   int unsigned                         ttab_done_delay;
   bit                                  cache_done_armed;
+  bit                                  hiz_done_armed;
   bit                                  ttab_done_armed;
+  int unsigned                         mem_busy_left;
+  bit                                  hiz_seen;
+  bit                                  ttab_seen;
+  bit                                  last_mem_idle;
+  int unsigned                         hiz_requests;
+  int unsigned                         aborts_done;
+  int unsigned                         marks_seen;
   int unsigned                         flush_phase;
   int unsigned                         idle_run;
   int unsigned                         cache_requests;
@@ -406,12 +447,16 @@ module wz_control_tb;
   logic            [        31:0]      snap_marker_arg;
   bit                                  snap_passed;
   logic            [         6:0]      snap_passed_samples;
-  logic            [COUNTERS-1:0][7:0] snap_inc;
+  logic            [COUNTERS-1:0][COUNT_INC_W-1:0] snap_inc;
   bit                                  snap_busy;
   bit                                  snap_cache_req;
+  bit                                  snap_hiz_req;
   bit                                  snap_ttab_req;
   bit                                  snap_cache_done;
+  bit                                  snap_hiz_done;
   bit                                  snap_ttab_done;
+  bit                                  snap_mark;
+  logic            [         1:0]      snap_lost;
   bit                                  snap_logged;
   bit                                  snap_dropped;
   logic            [         7:0]      snap_idle;
@@ -438,28 +483,38 @@ module wz_control_tb;
     snap_passed         = passed_valid;
     snap_passed_samples = passed_samples;
     snap_inc            = count_inc;
-    snap_busy           = !(units_all_idle() && !model_flush_busy);
+    snap_busy           = !(units_all_idle() && !command_busy());
     snap_cache_req      = cache_flush_req;
+    snap_hiz_req        = hiz_flush_req;
     snap_ttab_req       = ttab_flush_req;
     snap_cache_done     = cache_flush_done;
+    snap_hiz_done       = hiz_flush_done;
     snap_ttab_done      = ttab_flush_done;
+    snap_mark           = hiz_abort_mark;
+    snap_lost           = fault_lost;
     snap_logged         = u_dut.fault_logged;
     snap_dropped        = u_dut.fault_dropped;
     snap_idle           = unit_idle;
     if (rst_n) begin
       check(irq == |(model_irq_status & model_irq_enable), "interrupt differs from the model");
-      check(hold == hold_expected, "rasterizer hold differs from the flush state");
+      check(hold == hold_expected, "rasterizer hold differs from the command state");
+      check(abort_discard == (model_abort_busy && model_discard), "discard level differs from the abort");
+      check(cache_flush_inval == (model_abort_busy && model_inval), "invalidate level differs from the abort");
       check(staging_matches(), "staging outputs differ from the written words");
       check(watchdog_bound == model_watchdog, "watchdog bound output differs");
       check(!(psel && penable && !snap_ready && snap_complete), "transfer completed without ready");
     end else begin
-      check(!pready && fault_ready == '0 && !hold && !irq, "outputs active in reset");
+      check(!pready && fault_ready == '0 && !hold && !irq && !abort_discard && !hiz_flush_req && !hiz_abort_mark,
+            "outputs active in reset");
     end
   endtask
 
   // Model update for the rising edge just taken, in the unit's order
   function automatic void observe();
     logic [IrqBits-1:0] irq_set;
+    bit idle_before;
+    bit abort_before;
+    bit tables_done;
     bit apb_write;
     kind_e kind;
     int unsigned taken;
@@ -470,8 +525,8 @@ module wz_control_tb;
 
     // Counters: a clearing write wins over the increment of its cycle
     for (int c = 0; c < COUNTERS; c++) begin
-      logic [7:0] inc;
-      inc = (c == CNT_BUSY_CYCLES) ? 8'(snap_busy) : snap_inc[c];
+      logic [COUNT_INC_W-1:0] inc;
+      inc = (c == CNT_BUSY_CYCLES) ? COUNT_INC_W'(snap_busy) : snap_inc[c];
       if (apb_write && snap_addr == 12'(REG_CNT_BASE + 4 * c)) model_counter[c] = 0;
       else model_counter[c] += 32'(inc);
     end
@@ -485,7 +540,7 @@ module wz_control_tb;
     if (staged_valid) begin
       if (!full_before) begin
         model_fifo.push_back(staged_rec);
-        check(snap_logged && !snap_dropped, "fault record not logged when the model logs it");
+        check(snap_logged && snap_dropped == (snap_lost != 0), "fault record not logged when the model logs it");
         check(cyc - record_time[0] <= FaultBound, "fault record logged later than the bound");
       end else begin
         check(snap_dropped && !snap_logged, "fault record not dropped when the queue is full");
@@ -497,7 +552,14 @@ module wz_control_tb;
       if (staged_rec.cause == FAULT_WATCHDOG) irq_set[4] = 1;
       staged_valid = 0;
     end else begin
-      check(!snap_logged && !snap_dropped, "fault record logged with none accepted");
+      check(!snap_logged && snap_dropped == (snap_lost != 0), "fault record logged with none accepted");
+    end
+
+    // Records lost in a source queue count as dropped
+    if (snap_lost != 0) begin
+      if (!(apb_write && snap_addr == REG_FAULT_OVERFLOW)) model_overflow += 32'(snap_lost);
+      irq_set[0] = 1;
+      irq_set[5] = 1;
     end
     if (apb_write && snap_addr == REG_FAULT_OVERFLOW) model_overflow = 0;
     taken = 0;
@@ -536,11 +598,32 @@ module wz_control_tb;
       endcase
     end
 
-    // Flush completes on the tile table's done pulse
-    if (model_flush_busy && flush_phase == 4 && snap_ttab_done) begin
+    // A flush completes on the tile table's done pulse, an abort once memory has been idle
+    // for two samples after it
+    idle_before  = !model_flush_busy && !model_abort_busy;
+    abort_before = model_abort_busy;
+    tables_done  = (flush_phase == 4) && (hiz_seen || snap_hiz_done) && (ttab_seen || snap_ttab_done);
+    check(snap_mark == (model_abort_busy && tables_done && (model_discard || model_inval)),
+          "HiZ abort mark differs from the abort sequence");
+    if (snap_mark) marks_seen++;
+    if (flush_phase == 4) begin
+      hiz_seen  |= snap_hiz_done;
+      ttab_seen |= snap_ttab_done;
+    end
+    if (model_flush_busy && tables_done) begin
       model_flush_busy = 0;
       irq_set[2] = 1;
       flushes_done++;
+      flush_phase = 0;
+    end else if (model_abort_busy && flush_phase == 7 && last_mem_idle && snap_idle[7]) begin
+      model_abort_busy = 0;
+      model_discard = 0;
+      model_inval = 0;
+      irq_set[3] = 1;
+      aborts_done++;
+      flush_phase = 0;
+    end else if (model_abort_busy && tables_done) begin
+      flush_phase = 7;
     end
 
     // Register writes
@@ -563,10 +646,14 @@ module wz_control_tb;
         case (snap_addr)
           REG_CTRL: begin
             if (snap_strb[0]) begin
-              model_abort = snap_wdata[3:1];
-              if (snap_wdata[0] && !model_flush_busy) begin
+              model_abort_mode = snap_wdata[3:2];
+              if (idle_before && (snap_wdata[1] || model_abort_pending)) begin
+                start_abort(snap_wdata[3:2]);
+              end else if (idle_before && snap_wdata[0]) begin
                 model_flush_busy = 1;
                 flush_phase = 1;
+              end else if (snap_wdata[1] && !abort_before) begin
+                model_abort_pending = 1;
               end
             end
           end
@@ -578,8 +665,9 @@ module wz_control_tb;
         endcase
       end
     end
+    if (idle_before && model_abort_pending && !model_abort_busy) start_abort(model_abort_mode);
     model_irq_status |= irq_set;
-    hold_expected = model_flush_busy;
+    hold_expected = model_flush_busy || model_abort_busy;
 
     // Flush protocol seen from the units
     if (snap_cache_req) begin
@@ -590,15 +678,30 @@ module wz_control_tb;
       cache_done_armed = 1;
       cache_done_delay = $urandom_range(1, 30);
     end
+    check(snap_hiz_req == snap_ttab_req, "HiZ and tile table flushes requested apart");
     if (snap_ttab_req) begin
+      hiz_requests++;
       ttab_requests++;
-      check(flush_phase == 3, "tile table flush requested before the cache finished");
+      check(flush_phase == 3, "table flushes requested before the cache finished");
       flush_phase = 4;
+      hiz_seen = 0;
+      ttab_seen = 0;
+      hiz_done_armed = 1;
+      hiz_done_delay = $urandom_range(0, 30);
       ttab_done_armed = 1;
-      ttab_done_delay = $urandom_range(1, 30);
+      ttab_done_delay = $urandom_range(0, 30);
     end
     if (snap_cache_done) flush_phase = 3;
     idle_run = (snap_idle == 8'hFF) ? idle_run + 1 : 0;
+    last_mem_idle = snap_idle[7];
+  endfunction
+
+  function automatic void start_abort(input logic [1:0] mode);
+    model_abort_busy    = 1;
+    model_abort_pending = 0;
+    model_discard       = mode[0];
+    model_inval         = mode[1];
+    flush_phase         = 1;
   endfunction
 
   function automatic wz_fault_rec_t random_record();
@@ -643,8 +746,9 @@ module wz_control_tb;
 
     // Counter increments
     for (int c = 0; c < COUNTERS; c++) begin
-      count_inc[c] = ($urandom_range(0, 99) < p_count) ? 8'($urandom()) : 8'd0;
+      count_inc[c] = ($urandom_range(0, 99) < p_count) ? COUNT_INC_W'($urandom()) : '0;
     end
+    fault_lost = (rst_n && $urandom_range(0, 99) < p_lost) ? 2'($urandom_range(1, 2)) : 2'd0;
 
     // Unit idle flags. Under the hold, units that were all idle at once have no work to start.
     if (hold_expected && units_all_idle()) drained_under_hold = 1;
@@ -654,9 +758,24 @@ module wz_control_tb;
       else unit_idle[u] = ($urandom_range(0, 9) == 0);
     end
 
+    // Write responses still arriving after the caches report their flush done
+    if (mem_busy_left != 0) begin
+      unit_idle[7] = 1'b0;
+      mem_busy_left--;
+    end
+
     // Flush done pulses
     cache_flush_done = 1'b0;
+    hiz_flush_done   = 1'b0;
     ttab_flush_done  = 1'b0;
+    if (hiz_done_armed) begin
+      if (hiz_done_delay == 0) begin
+        hiz_flush_done = 1'b1;
+        hiz_done_armed = 0;
+      end else begin
+        hiz_done_delay--;
+      end
+    end
     if (cache_done_armed) begin
       if (cache_done_delay == 0) begin
         cache_flush_done = 1'b1;
@@ -769,7 +888,9 @@ module wz_control_tb;
     record_time.delete();
     flush_phase = 0;
     cache_done_armed = 0;
+    hiz_done_armed = 0;
     ttab_done_armed = 0;
+    mem_busy_left = 0;
     hold_expected = 0;
     drained_under_hold = 0;
     fault_valid = '0;
@@ -792,6 +913,7 @@ module wz_control_tb;
     p_marker = 0;
     p_count = 0;
     p_busy = 0;
+    p_lost = 0;
     unit_idle = 8'hFF;
     while (fault_valid != '0 || staged_valid) tick();
   endtask
@@ -879,6 +1001,88 @@ module wz_control_tb;
     finish_test("ctrl_flush", start_errors);
   endtask
 
+  // Abort in every mode, with units busy, write responses late, a flush before it and
+  // commands written while it runs
+  task automatic test_abort();
+    int unsigned start_errors;
+    int unsigned spent;
+    start_errors = errors;
+    void'($urandom(71));
+    quiet();
+    apply_reset(3);
+    apb_write(REG_IRQ_ENABLE, 32'h0C);
+    for (int round = 0; round < 24; round++) begin
+      int unsigned aborts_before;
+      int unsigned hiz_before;
+      int unsigned marks_before;
+      logic [1:0] mode;
+      aborts_before = aborts_done;
+      hiz_before    = hiz_requests;
+      marks_before  = marks_seen;
+      mode          = 2'(round % 4);
+      unit_idle     = 8'($urandom());
+      p_busy        = (round % 3 == 0) ? 20 : 0;
+
+      // Every third abort is written while a flush runs and waits for it
+      if (round % 3 == 1) apb_write(REG_CTRL, 32'h1, 4'h1);
+      apb_write(REG_CTRL, {28'd0, mode, 2'b10}, 4'h1);
+      apb_read(REG_CTRL);
+      apb_read(REG_STATUS);
+
+      // Flush and abort written while the abort runs have no effect
+      apb_write(REG_CTRL, 32'h1, 4'h1);
+      apb_write(REG_CTRL, {28'd0, mode, 2'b10}, 4'h1);
+      for (int i = 0; i < $urandom_range(0, 40); i++) tick();
+      p_busy = 0;
+      spent  = 0;
+      while (command_busy() && spent < 3000) begin
+        if (flush_phase == 7 && mem_busy_left == 0 && $urandom_range(0, 1) && !last_mem_idle) tick();
+        else if (flush_phase == 4 && ttab_done_armed && ttab_done_delay == 0) mem_busy_left = $urandom_range(0, 12);
+        if ($urandom_range(0, 3) == 0) apb_read(REG_CTRL);
+        else tick();
+        spent++;
+      end
+      check(!command_busy(), "abort did not finish");
+      check(aborts_done == aborts_before + 1, "abort did not complete exactly once");
+      check(hiz_requests >= hiz_before + 1, "abort did not flush HiZ");
+      check(marks_seen == marks_before + ((mode != 0) ? 1 : 0), "HiZ abort mark count differs from the mode");
+      apb_read(REG_IRQ_STATUS);
+      apb_write(REG_IRQ_STATUS, 32'hC, 4'h1);
+      apb_read(REG_IRQ_STATUS);
+      apb_read(REG_STATUS);
+    end
+    finish_test("ctrl_abort", start_errors);
+  endtask
+
+  // Records lost in the tracker's queue, alone and beside records dropped by a full FIFO
+  task automatic test_lost_records();
+    int unsigned start_errors;
+    start_errors = errors;
+    void'($urandom(81));
+    quiet();
+    apply_reset(3);
+    apb_write(REG_IRQ_ENABLE, 32'h21);
+    for (int round = 0; round < 8; round++) begin
+      p_lost  = (round % 2) ? 30 : 5;
+      p_fault = (round >= 4) ? 90 : 0;
+      for (int i = 0; i < 80; i++) begin
+        case ($urandom_range(0, 5))
+          0: apb_read(REG_FAULT_OVERFLOW);
+          1: apb_read(REG_IRQ_STATUS);
+          2: apb_write(REG_IRQ_STATUS, 32'h21, 4'h1);
+          3: apb_write(REG_FAULT_POP, 0);
+          default: tick();
+        endcase
+      end
+      if (round % 3 == 2) apb_write(REG_FAULT_OVERFLOW, 0);
+      quiet();
+      apb_read(REG_FAULT_OVERFLOW);
+      while (model_fifo.size() != 0) apb_write(REG_FAULT_POP, 0);
+    end
+    check(model_overflow != 0, "no lost record was counted");
+    finish_test("ctrl_lost_records", start_errors);
+  endtask
+
   // Fault bursts past the queue depth, pops, overflow count and clear
   task automatic test_faults();
     int unsigned start_errors;
@@ -963,7 +1167,7 @@ module wz_control_tb;
       for (int i = 0; i < 1500; i++) begin
         int addr;
         addr = random_address();
-        if (addr == REG_CTRL && model_flush_busy) continue;
+        if (addr == REG_CTRL && command_busy()) continue;
         if ($urandom_range(0, 1)) apb_write(addr, $urandom(), 4'($urandom()));
         else apb_read(addr);
       end
@@ -972,7 +1176,7 @@ module wz_control_tb;
       apb_read(REG_STATUS);
     end
     quiet();
-    while (model_flush_busy) tick();
+    while (command_busy()) tick();
     finish_test($sformatf("ctrl_random_mix_seed%0d", seed), start_errors);
   endtask
 
@@ -986,7 +1190,14 @@ module wz_control_tb;
     pstrb = '0;
     pprot = '0;
     cache_flush_done = 1'b0;
+    hiz_flush_done = 1'b0;
     ttab_flush_done = 1'b0;
+    fault_lost = '0;
+    mem_busy_left = 0;
+    last_mem_idle = 1'b1;
+    hiz_requests = 0;
+    aborts_done = 0;
+    marks_seen = 0;
     unit_idle = 8'hFF;
     marker_valid = 1'b0;
     marker_code = EVT_NOP;
@@ -1007,12 +1218,14 @@ module wz_control_tb;
     test_reset_values();
     test_register_access();
     test_flush();
+    test_abort();
     test_faults();
+    test_lost_records();
     test_queries_counters();
     test_random_mix(61);
     test_random_mix(62);
 
-    $display("info: %0d checks, %0d errors, %0d flushes", checks, errors, flushes_done);
+    $display("info: %0d checks, %0d errors, %0d flushes, %0d aborts", checks, errors, flushes_done, aborts_done);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) $fatal(1, "wz_control_tb failed");
     $finish;

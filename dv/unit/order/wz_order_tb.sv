@@ -68,9 +68,11 @@ module wz_order_tb
   logic                                          order_ctrl_passed_valid;
   logic              [      6:0]                 order_ctrl_passed_samples;
   logic              [     31:0]                 ctrl_all_watchdog_bound;
+  logic                                          ctrl_all_abort_discard;
   logic                                          order_ctrl_fault_valid;
   logic                                          ctrl_order_fault_ready;
   wz_fault_rec_t                                 order_ctrl_fault;
+  logic              [      1:0]                 order_ctrl_fault_lost;
   logic              [      7:0]                 order_ctrl_quads_issued;
   logic                                          order_ctrl_idle;
 
@@ -119,9 +121,11 @@ module wz_order_tb
       .order_ctrl_passed_valid  (order_ctrl_passed_valid),
       .order_ctrl_passed_samples(order_ctrl_passed_samples),
       .ctrl_all_watchdog_bound  (ctrl_all_watchdog_bound),
+      .ctrl_all_abort_discard   (ctrl_all_abort_discard),
       .order_ctrl_fault_valid   (order_ctrl_fault_valid),
       .ctrl_order_fault_ready   (ctrl_order_fault_ready),
       .order_ctrl_fault         (order_ctrl_fault),
+      .order_ctrl_fault_lost    (order_ctrl_fault_lost),
       .order_ctrl_quads_issued  (order_ctrl_quads_issued),
       .order_ctrl_idle          (order_ctrl_idle)
   );
@@ -156,6 +160,8 @@ module wz_order_tb
     bit          hazard_error;
     bit          recovery;
     int unsigned reset_at;
+    int unsigned abort_at;
+    int unsigned watchdog_bound;
   } test_cfg_t;
 
   test_cfg_t cfg;
@@ -190,6 +196,8 @@ module wz_order_tb
     bit                             late_done;
     logic [QUAD_COV_W-1:0]          final_cov;
     bit                             final_poison;
+    longint unsigned                issue_cycle;
+    bit                             abort_window;
   } entry_t;
 
   typedef struct {
@@ -225,6 +233,18 @@ module wz_order_tb
   } fault_exp_t;
   fault_exp_t      fault_expected        [          $];
   fault_exp_t      fault_allowed         [          $];
+  int unsigned     faults_seen;
+  int unsigned     faults_lost;
+  longint unsigned watchdog_late_max;
+
+  // A hazard record names the quad that read the entry, so any position of that entry matches
+  function automatic bit fault_matches(input fault_exp_t expected, input wz_fault_rec_t record);
+    if (expected.cause != record.cause) return 1'b0;
+    if (record.cause != FAULT_PARITY_HAZARD) return expected.addr == record.addr;
+    return record.addr[ADDR_W-1:QUAD_IDX_W] == '0 && record.draw_idx == '0 &&
+        ADDR_W'(spec_hash(record.surface, record.tile_x, record.tile_y, record.addr[QUAD_IDX_W-1:0])) ==
+        expected.addr;
+  endfunction
 
   // Counters
   int unsigned     cbe_seq;
@@ -242,6 +262,9 @@ module wz_order_tb
   int unsigned     cover_return_one_lane;
   int unsigned     cover_early_conflict;
   int unsigned     cover_recovery;
+  int unsigned     cover_aborted;
+  int unsigned     cover_abort_killed;
+  bit              abort_seen;
 
   // Recovery episode: 1 packet allocated, 2 head entry corrupted, 3 second entry corrupted
   int unsigned     episode_step;
@@ -274,6 +297,8 @@ module wz_order_tb
     e.late_done    = 1'b0;
     e.final_cov    = '0;
     e.final_poison = 1'b0;
+    e.issue_cycle  = 0;
+    e.abort_window = 1'b0;
     return e;
   endfunction
 
@@ -467,6 +492,7 @@ module wz_order_tb
           entry[seq_tail].needs_tile = desc.needs_tile;
           entry[seq_tail].counted    = desc.needs_tile && (desc.test_mode != MODE_EARLY);
           entry[seq_tail].draw_idx   = desc.draw_idx;
+          entry[seq_tail].abort_window = abort_seen;
           seq_tail++;
         end
         queue_list[queue].push_back(pkt);
@@ -522,7 +548,7 @@ module wz_order_tb
           foreach (pending_counted[key][i]) begin
             int unsigned older;
             older = pending_counted[key][i];
-            if (older < seq && !entry[older].corrupt) begin
+            if (older < seq && !entry[older].corrupt && !entry[older].abort_window) begin
               fail($sformatf("seq %0d granted before the late update of seq %0d at its position", seq, older
                    ));
             end
@@ -701,6 +727,12 @@ module wz_order_tb
       for (int l = 0; l < LANES; l++) begin
         if (early_fifo.size() > l && early_fifo[l].ready_cycle <= cycle && (l == 0 || chance(70))) begin
           if (l == 0 || valid[0]) begin
+            if (ctrl_all_abort_discard && !entry[early_fifo[l].seq].killed) begin
+              entry[early_fifo[l].seq].killed          = 1'b1;
+              entry[early_fifo[l].seq].result.killed   = 1'b1;
+              entry[early_fifo[l].seq].result.coverage = '0;
+              cover_abort_killed++;
+            end
             valid[l]             = 1'b1;
             data[l]              = entry[early_fifo[l].seq].result;
             early_present_seq[l] = early_fifo[l].seq;
@@ -740,7 +772,8 @@ module wz_order_tb
               shd_issue_quad[l].draw_idx != entry[seq].draw_idx) begin
             fail($sformatf("issue payload of seq %0d", seq));
           end
-          entry[seq].issued = 1'b1;
+          entry[seq].issued      = 1'b1;
+          entry[seq].issue_cycle = cycle;
           if (overdue_left > 0 && chance(5)) begin
             overdue_left--;
             entry[seq].latency = OverdueLatency;
@@ -971,7 +1004,10 @@ module wz_order_tb
         if (order_late_req_valid[l]) begin
           late_item_t  item;
           int unsigned seq;
-          while (late_seq < seq_tail && !entry_needs_late(late_seq)) late_seq++;
+          while (late_seq < seq_tail && (!entry_needs_late(late_seq) ||
+                 (entry[late_seq].abort_window && order_late_req[l].quad.tag != TAG_W'(late_seq % Ring)))) begin
+            late_seq++;
+          end
           seq = late_seq;
           late_seq++;
           if (order_late_req[l].quad.tag != TAG_W'(seq % Ring)) begin
@@ -1073,8 +1109,9 @@ module wz_order_tb
   // Color back end, markers, releases and faults
   // ===========================================================================
 
+  // A quad caught by a discard before issue retires silently
   function automatic bit entry_reported(input int unsigned seq);
-    return !entry[seq].marker && !entry[seq].killed;
+    return !entry[seq].marker && !entry[seq].killed && !(entry[seq].abort_window && !entry[seq].issued);
   endfunction
 
   task automatic cbe_sample();
@@ -1106,14 +1143,34 @@ module wz_order_tb
           end else if (entry[seq].result.needs_late) begin
             coverage = entry[seq].final_cov;
             poisoned = entry[seq].final_poison;
-            if (!entry[seq].late_done) fail($sformatf("seq %0d reported before its late result", seq));
           end else begin
             coverage = entry[seq].result.coverage;
             poisoned = entry[seq].result.poisoned;
           end
+          if (entry[seq].abort_window && cbe_quad[l].aborted) begin
+            int unsigned key;
+            coverage = '0;
+            poisoned = entry[seq].corrupt || entry[seq].result.poisoned;
+            key      = position_key(seq);
+            cover_aborted++;
+            foreach (pending_counted[key][i]) begin
+              if (pending_counted[key][i] == seq) begin
+                pending_counted[key].delete(i);
+                break;
+              end
+            end
+            if (cbe_quad[l].tag == TAG_W'(seq % Ring) &&
+                (cbe_quad[l].coverage != coverage || cbe_quad[l].poisoned != poisoned)) begin
+              fail($sformatf("aborted seq %0d coverage %h/%0d", seq, cbe_quad[l].coverage, cbe_quad[l].poisoned));
+            end
+          end else if (entry[seq].result.needs_late && !entry[seq].corrupt && !entry[seq].late_done) begin
+            fail($sformatf("seq %0d reported before its late result", seq));
+          end
           if (!entry[seq].returned) fail($sformatf("seq %0d reported before its shader return", seq));
           if (cbe_quad[l].tag != TAG_W'(seq % Ring)) begin
             fail($sformatf("color back end tag %0d, expected seq %0d", cbe_quad[l].tag, seq));
+          end else if (cbe_quad[l].aborted) begin
+            if (!entry[seq].abort_window) fail($sformatf("seq %0d reported aborted outside an abort", seq));
           end else if (cbe_quad[l].coverage != coverage || cbe_quad[l].poisoned != poisoned ||
                        cbe_quad[l].aborted) begin
             fail($sformatf(
@@ -1157,16 +1214,16 @@ module wz_order_tb
       if (verbose)
         $display("[%0d] fault cause %0d address %0d", cycle, order_ctrl_fault.cause, order_ctrl_fault.addr);
       found = 1'b0;
+      faults_seen++;
       foreach (fault_expected[i]) begin
-        if (fault_expected[i].cause == order_ctrl_fault.cause && fault_expected[i].addr == order_ctrl_fault.addr) begin
+        if (fault_matches(fault_expected[i], order_ctrl_fault)) begin
           fault_expected.delete(i);
           found = 1'b1;
           break;
         end
       end
       foreach (fault_allowed[i]) begin
-        if (!found && fault_allowed[i].cause == order_ctrl_fault.cause &&
-            fault_allowed[i].addr == order_ctrl_fault.addr) begin
+        if (!found && fault_matches(fault_allowed[i], order_ctrl_fault)) begin
           fault_allowed.delete(i);
           found = 1'b1;
           break;
@@ -1176,7 +1233,22 @@ module wz_order_tb
         fail($sformatf("unexpected fault cause %0d address %0d", order_ctrl_fault.cause, order_ctrl_fault.addr
              ));
       end
+
+      // Reported no earlier than the bound and within the logging bound after it
+      if (order_ctrl_fault.cause == FAULT_WATCHDOG) begin
+        int unsigned seq;
+        longint unsigned age;
+        seq = seq_of_tag(TAG_W'(order_ctrl_fault.addr));
+        age = cycle - entry[seq].issue_cycle;
+        if (age < longint'(ctrl_all_watchdog_bound) || age > longint'(ctrl_all_watchdog_bound) + 64) begin
+          fail($sformatf("seq %0d reported overdue at age %0d with bound %0d", seq, age, ctrl_all_watchdog_bound));
+        end
+        if (age - longint'(ctrl_all_watchdog_bound) > watchdog_late_max) begin
+          watchdog_late_max = age - longint'(ctrl_all_watchdog_bound);
+        end
+      end
     end
+    faults_lost += int'(order_ctrl_fault_lost);
     ctrl_order_fault_ready <= chance(cfg.fault_ready_pct);
   endtask
 
@@ -1228,6 +1300,12 @@ module wz_order_tb
     cover_return_one_lane = 0;
     cover_early_conflict  = 0;
     cover_recovery        = 0;
+    cover_aborted         = 0;
+    cover_abort_killed    = 0;
+    abort_seen            = 1'b0;
+    faults_seen           = 0;
+    faults_lost           = 0;
+    watchdog_late_max     = 0;
   endfunction
 
   // ===========================================================================
@@ -1269,6 +1347,7 @@ module wz_order_tb
     late_order_hz_dec        <= '0;
     cbe_ready                <= 1'b0;
     ctrl_order_fault_ready   <= 1'b0;
+    ctrl_all_abort_discard   <= 1'b0;
   endtask
 
   function automatic bit all_done();
@@ -1310,7 +1389,8 @@ module wz_order_tb
     cfg = test_cfg;
     test_errors_at_start = errors;
     if (cfg.alias_tiles) make_alias_tiles();
-    ctrl_all_watchdog_bound = (cfg.overdue_quads > 0) ? WatchdogBound : 32'd0;
+    ctrl_all_watchdog_bound = (cfg.overdue_quads == 0) ? 32'd0 :
+        (cfg.watchdog_bound != 0) ? cfg.watchdog_bound : WatchdogBound;
     apply_reset(3);
     start = cycle;
     last_progress = cycle;
@@ -1321,6 +1401,16 @@ module wz_order_tb
       $display("[%0d] %s: reset with %0d entries allocated", cycle, cfg.name, seq_tail);
       apply_reset(2);
       last_progress = cycle;
+    end
+
+    // Discard from the abort cycle: allocation stops and every quad not yet reported is in the window
+    if (cfg.abort_at > 0) begin
+      while (cycle - start < cfg.abort_at) @(posedge clk);
+      for (int unsigned s = cbe_seq; s < seq_tail; s++) entry[s].abort_window = 1'b1;
+      cfg.packets = packets_sent + (alloc_pending ? 1 : 0);
+      abort_seen = 1'b1;
+      ctrl_all_abort_discard <= 1'b1;
+      $display("[%0d] %s: discard with %0d entries allocated, %0d reported", cycle, cfg.name, seq_tail, cbe_seq);
     end
 
     while (!all_done()) begin
@@ -1337,12 +1427,21 @@ module wz_order_tb
       end
     end
     repeat (50) @(posedge clk);
+    ctrl_all_abort_discard <= 1'b0;
+    @(posedge clk);
 
     // Each directed case must reach the state it is named for
     if (cfg.name == "alias" && cover_head_pass == 0) fail("no quad passed a held entry as the ring head");
     if (cfg.name == "ring_full" && cover_alloc_full == 0) fail("ring never full");
     if (cfg.name == "slots_full" && cover_window_refused == 0) fail("no quad refused for lack of a slot");
     if (cfg.name == "alias" && cover_lane1_forward == 0) fail("lane 1 never held by lane 0's increment");
+    if (cfg.abort_at > 0 && (cover_aborted == 0 || cover_abort_killed == 0)) begin
+      fail($sformatf("abort reported %0d quads aborted and killed %0d", cover_aborted, cover_abort_killed));
+    end
+    if (cfg.watchdog_bound != 0) begin
+      $display("[%0d] %s: overdue records at most %0d cycles after the bound of %0d", cycle, cfg.name,
+               watchdog_late_max, cfg.watchdog_bound);
+    end
     if (cfg.recovery && cover_recovery != cfg.packets) begin
       fail($sformatf("%0d of %0d recoveries saw a second bad entry", cover_recovery, cfg.packets));
     end
@@ -1366,10 +1465,50 @@ module wz_order_tb
       fail($sformatf(
            "fault cause %0d address %0d not reported", fault_expected[i].cause, fault_expected[i].addr));
     end
+    if (faults_lost != 0) fail($sformatf("%0d fault records lost in ordinary traffic", faults_lost));
     $display(
         "[%0d] %s: %0d entries, %0d errors, cover: full %0d window %0d wait %0d head %0d fwd %0d lane1ret %0d conflict %0d",
         cycle, cfg.name, seq_tail, errors - test_errors_at_start, cover_alloc_full, cover_window_refused,
         cover_hazard_wait, cover_head_pass, cover_lane1_forward, cover_return_one_lane, cover_early_conflict);
+  endtask
+
+  // Two bad returns in every cycle while the fault port stalls: each record is sent or counted lost
+  task automatic test_bad_flood(input int unsigned flood_cycles);
+    int unsigned sent;
+    int unsigned seen;
+    int unsigned lost;
+    int unsigned start_errors;
+    cfg = base_cfg("bad_flood");
+    cfg.packets = 0;
+    start_errors = errors;
+    apply_reset(3);
+    running = 1'b0;
+    sent = 0;
+    seen = 0;
+    lost = 0;
+    for (int unsigned c = 0; c < flood_cycles + 200; c++) begin
+      wz_shader_return_t [LANES-1:0] quad;
+      @(posedge clk);
+      if (order_ctrl_fault_valid && ctrl_order_fault_ready) begin
+        if (order_ctrl_fault.cause != FAULT_BAD_RETURN) fail("flood record with another cause");
+        seen++;
+      end
+      lost += int'(order_ctrl_fault_lost);
+      quad = '0;
+      quad[0].tag = TAG_W'($urandom % Ring);
+      quad[1].tag = TAG_W'($urandom % Ring);
+      shd_return_valid      <= (c < flood_cycles);
+      shd_return_lane_valid <= (c < flood_cycles) ? 2'b11 : 2'b00;
+      shd_return_quad       <= quad;
+      if (c < flood_cycles) sent += 2;
+      ctrl_order_fault_ready <= (c > flood_cycles / 2) && chance(50);
+    end
+    if (seen + lost != sent) fail($sformatf("%0d bad returns, %0d records and %0d lost", sent, seen, lost));
+    if (lost == 0 || seen == 0) fail($sformatf("flood saw %0d records and %0d lost", seen, lost));
+    if (!order_ctrl_idle) fail("tracker not idle after the flood");
+    $display("[%0d] bad_flood: %0d bad returns, %0d records, %0d lost, %0d errors", cycle, sent, seen, lost,
+             errors - start_errors);
+    idle_inputs();
   endtask
 
   function automatic test_cfg_t base_cfg(input string name);
@@ -1469,6 +1608,25 @@ module wz_order_tb
     c.kill_pct        = 0;
     c.shader_max      = 60;
     c.fault_ready_pct = 100;
+    if (only == "" || only == c.name) run_test(c);
+
+    // Overdue quads at a programmable bound, each record checked against the bound
+    c                 = base_cfg("watchdog_bound");
+    c.packets         = 400;
+    c.overdue_quads   = 6;
+    c.watchdog_bound  = urange(400, 2800);
+    c.fault_ready_pct = 100;
+    if (only == "" || only == c.name) run_test(c);
+
+    // Bad returns faster than the fault port takes them
+    if (only == "" || only == "bad_flood") test_bad_flood(300);
+
+    // Discard in the middle of traffic, with parity errors and bad returns
+    c                = base_cfg("abort");
+    c.abort_at       = 900;
+    c.shader_max     = 200;
+    c.payload_errors = 2;
+    c.bad_returns    = 4;
     if (only == "" || only == c.name) run_test(c);
 
     // Reset in the middle of traffic
