@@ -41,9 +41,12 @@ Codec (4:1 and 2:1 formats)     Tiles are written raw. A fill of a tile whose
                                 (section 12.3).
 Fast clear                      The fast-clear event retires in stream order
                                 and has no other effect.
-Abort                           A write of CTRL.ABORT is ignored and
-                                STATUS.ABORT_BUSY stays 0. The aborted flag of
-                                the color back end port is always 0.
+Abort (depth cache part)        CTRL.ABORT_INVALIDATE has no effect, and the
+                                depth cache is written back in every mode. In
+                                discard mode, packets not yet tagged are
+                                carried through and killed before issue
+                                instead of being dropped, so they can still
+                                cause fills.
 ==============================  =============================================
 
 1.2 Build parameters
@@ -703,8 +706,7 @@ Field       Bits   Width  Content
 tag         43:34  10     Tag of the issued quad
 coverage    33:2   32     Final coverage
 poisoned    1      1      The quad's tile is poisoned (section 12.2)
-aborted     0      1      Reported by an abort in discard mode (always 0 in
-                          this release)
+aborted     0      1      Reported by an abort in discard mode (section 13.2)
 ==========  =====  =====  ==================================================
 
 Each issued quad is reported exactly once, in primitive order. A quad whose
@@ -1050,22 +1052,24 @@ The CTRL register fields are listed in the following table.
 Bit   Field             Access  Reset   Content
 ====  ================  ======  ======  ================================================
 0     FLUSH             cmd     0       Write 1 starts a flush. Reads 1 while it runs.
-1     ABORT             cmd     0       Write 1 starts an abort (ignored in this release)
+1     ABORT             cmd     0       Write 1 starts an abort. Reads 1 while it runs
+                                        or waits for a flush.
 2     ABORT_DISCARD     RW      0       Abort mode, 1 discards in-flight quads
 3     ABORT_INVALIDATE  RW      0       Abort mode, 1 invalidates the depth cache
 ====  ================  ======  ======  ================================================
 
 A command bit is set by writing 1 and cleared by the block when the command
-completes. Writing 0 to FLUSH or ABORT has no effect. A FLUSH write while a
-flush runs has no further effect. The STATUS register fields are listed in the
-following table.
+completes. Writing 0 to FLUSH or ABORT has no effect. One command runs at a
+time, and section 14.6 gives the outcome when commands are written while
+another runs. The abort mode written together with ABORT applies to that
+abort. The STATUS register fields are listed in the following table.
 
 ======  ==============  ================================================
 Bits    Field           Content
 ======  ==============  ================================================
 0       IDLE            All units are idle and no command runs
 1       FLUSH_BUSY      A flush runs
-2       ABORT_BUSY      An abort runs (0 in this release)
+2       ABORT_BUSY      An abort runs or waits for a flush
 3       FAULT_PENDING   The fault FIFO is not empty
 15:8    FAULT_FIFO      Records in the fault FIFO, 0 to 16
 ======  ==============  ================================================
@@ -1080,7 +1084,7 @@ Bit   Field            Set when
 0     FAULT            A fault record is logged or dropped
 1     FENCE            A fence with ``flag = 1`` retires
 2     FLUSH_DONE       A flush completes
-3     ABORT_DONE       An abort completes (never in this release)
+3     ABORT_DONE       An abort completes
 4     WATCHDOG         The watchdog reports an overdue quad
 5     FAULT_OVERFLOW   A fault record is dropped because the FIFO is full
 ====  ===============  ============================================================
@@ -1352,7 +1356,9 @@ states whether the protection is built.
      - not built
    * - Hazard table
      - Parity per entry
-     - No tile is affected. The record names the quad that read the entry.
+     - No tile is affected. The record names the quad that read the entry:
+       its surface and tile, and its quad index (section 5.1) in ADDR. The
+       draw index reads 0.
      - Both queues stop issuing until no late update is pending, then the entry
        is zeroed and issue resumes
      - 8
@@ -1433,6 +1439,13 @@ cause 10 and otherwise ignored. This covers a tag that was never issued, a tag
 already returned, a second lane carrying the tag of the first lane, and a
 return after a reset. The tag is not recorded.
 
+Returns are never refused, and a shader can return two bad tags in every
+cycle, which is faster than records can be logged. The block therefore holds
+bad returns in a queue of 8 transfers. A transfer that finds this queue full
+is dropped, and each of its bad returns counts as a dropped record: it
+increments FAULT_OVERFLOW and sets ``IRQ_STATUS.FAULT`` and
+``IRQ_STATUS.FAULT_OVERFLOW``, as a record dropped at a full FIFO does.
+
 12.6 Watchdog
 -------------
 
@@ -1452,9 +1465,9 @@ all outstanding quads from the next cycle.
 
 A write of 1 to CTRL.FLUSH starts a flush. The flush holds the rasterizer
 port, waits until all packets accepted before the write have been reported
-to the color back end, writes back the dirty depth tiles and then the dirty
-tile-table lines (and HiZ line once built), and completes when the last write
-response has arrived. It then sets ``IRQ_STATUS.FLUSH_DONE``, clears
+to the color back end, writes back the dirty depth tiles, then writes back the
+dirty HiZ lines and tile-table lines together, and completes when the last
+write response has arrived. It then sets ``IRQ_STATUS.FLUSH_DONE``, clears
 CTRL.FLUSH and releases the port. Tiles and lines stay resident and become
 clean. After a flush, the surface in memory decoded through the tile states is
 the complete depth and stencil image.
@@ -1462,9 +1475,9 @@ the complete depth and stencil image.
 13.2 Abort
 ----------
 
-Abort is not built in this release. A write of 1 to CTRL.ABORT starts an
-abort in the mode held by CTRL bits 2 and 3. The abort holds the rasterizer
-port. The modes are listed in the following table.
+A write of 1 to CTRL.ABORT starts an abort in the mode held by CTRL bits 2 and
+3. The abort holds the rasterizer port. The modes are listed in the following
+table.
 
 =======  ==========  ==========================================================
 Bit 2    Bit 3       Behavior
@@ -1480,25 +1493,35 @@ Bit 2    Bit 3       Behavior
                      still written back.
 =======  ==========  ==========================================================
 
-An abort that dropped depth writes marks every affected surface
+Once every in-flight quad has been reported, the depth cache is flushed (or
+invalidated), and then HiZ and the tile table are written back together. An
+abort that dropped depth writes (bit 2 or bit 3 set) then marks every surface
 HiZ-unreliable until a fast clear covers the whole surface. Each issued AXI
 transaction completes before the abort ends. The abort then sets
 ``IRQ_STATUS.ABORT_DONE``, clears ABORT_BUSY and releases the port.
 
-With the memory accepting one beat per cycle, the abort reaches idle within
-the following number of cycles of the CTRL write:
+In discard mode, an issued quad that is reported after the CTRL write is
+reported either normally or with ``aborted = 1``, empty coverage and its own
+poisoned flag, because quads already past the retirement read are completed
+normally. Each issued quad is still reported exactly once in primitive order.
+A quad reported with ``aborted = 1`` makes no late update.
+
+With the memory accepting one beat per cycle and the color back end accepting
+every transfer, the abort reaches idle within the following number of cycles
+of the CTRL write:
 
 ::
 
-   T_idle <= max(T_R, T_F) + 2*N_depth + N_hiz + N_ttab + 2*L_w + 64
+   T_idle <= max(T_R, T_F) + N_q/2 + 2*N_depth + N_hiz + N_ttab + 2*L_w + 64
 
 ``T_R`` is the cycle of the last shader return of a quad issued before the
-abort ends, ``T_F`` the cycle of the last read response of a fill issued
-before the abort ends (in discard mode only fills already issued at the CTRL
-write), ``N_depth`` the number of dirty 64-byte depth
-and stencil lines (0 with bit 3 set), ``N_hiz`` and ``N_ttab`` the number of
-dirty HiZ and tile-table lines, and ``L_w`` the memory's longest latency from
-the last write beat to its response. ``L_w`` appears twice because the tile
+abort ends, and ``T_F`` the cycle of the last read response of a fill issued
+before the abort ends. ``N_q`` is the number of order-ring entries at
+``max(T_R, T_F)``, at most ``2 * QUADS_IN_FLIGHT``, which retire at two per
+cycle. ``N_depth`` is the number of dirty 64-byte depth and stencil lines (0
+with bit 3 set), ``N_hiz`` and ``N_ttab`` the number of dirty HiZ and
+tile-table lines, and ``L_w`` the memory's longest latency from the last write
+beat to its response. ``L_w`` appears twice because the HiZ records and tile
 states are updated after the depth write responses and are then written back.
 
 ==============================================================================
@@ -1647,6 +1670,16 @@ The cases on registers and commands are listed in the following table.
      - The slot restarts with a zero result.
    * - FLUSH written while a flush runs
      - No further effect.
+   * - ABORT written while a flush runs
+     - The abort waits and starts when the flush completes. ABORT and
+       ABORT_BUSY read 1 while it waits.
+   * - FLUSH written while an abort runs or waits, or ABORT while an abort runs
+     - No further effect. The abort writes the caches back as a flush would.
+   * - FLUSH and ABORT written together
+     - The abort runs and no separate flush is made.
+   * - Bad shader returns faster than records can be logged
+     - Dropped and counted once the tracker's queue of 8 transfers is full
+       (section 12.5).
    * - Fence, query and commit events with traffic
      - Applied in stream order.
 

@@ -331,9 +331,18 @@ and completes with its late result. Any other returned quad completes with its
 issued coverage. Completed quads are reported to the color back end, markers
 go to control, and every retired quad sends a release pulse to the tile front
 and adds its final covered samples to the passed-sample count. A return whose
-tag is not outstanding is logged as a bad return and dropped.
-The watchdog compares the age of each outstanding quad, taken from the issue
-time in its slot, with the programmed bound.
+tag is not outstanding is logged as a bad return and dropped. Bad returns wait
+for the fault port in a queue of 8 transfers, and a transfer that finds it
+full is counted by control as dropped records. A hazard-table parity record
+carries the position of the quad that read the entry. The watchdog keeps the
+issue time of every shader transfer in issue order and checks only the oldest
+one against the programmed bound, so no search is needed.
+
+While control drives ``ctrl_all_abort_discard``, every early result that
+reaches the tracker is treated as killed, so it is not issued and retires
+silently. Every quad that reaches the retirement read is reported with empty
+coverage and the aborted flag, sends no late request, and has its hazard count
+released there, as a quad with a parity error does.
 
 3.8 Late test
 -------------
@@ -374,13 +383,25 @@ memory interface places in the right half of a beat with strobes.
 
 Control decodes APB with no wait states, holds the staging tables, counters,
 query results and interrupt state, and arbitrates the four fault sources
-(depth cache, memory interface, tile table, tracker) round robin into a
-16-record FIFO. A record reaches the FIFO within 8 cycles of its source
-raising valid, which leaves the rest of the 64-cycle fault budget to the
-source. A flush holds the input, waits for every unit to be idle, then flushes
-the depth cache and then the tile table, each by a one-cycle request and a
-one-cycle done. Retired markers update the query slots and the fence register.
-Fast-clear markers are ignored in this release.
+(depth cache, memory interface, tile table, tracker, HiZ, tile front) round
+robin into a 16-record FIFO. A record reaches the FIFO within 8 cycles of its
+source raising valid, which leaves the rest of the 64-cycle fault budget to
+the source. Records lost in the tracker's bad-return queue arrive as a count
+and are added to the overflow counter. Counter increments are 10 bits per
+counter per cycle, because a culled tile can hold 512 samples, and the busy
+counter is driven inside control from STATUS.IDLE.
+
+One command sequencer runs flushes and aborts. It holds the input, waits until
+every unit has been idle for 4 cycles in a row, flushes the depth cache, and
+then flushes HiZ and the tile table together, each by a one-cycle request and
+a one-cycle done. An abort latches its mode at the start, drives
+``ctrl_all_abort_discard`` for its whole length in discard mode and
+``ctrl_cache_flush_inval`` with bit 3, pulses ``ctrl_hiz_abort_mark`` when the
+table flushes complete if depth writes were dropped, and then waits until the
+memory interface has been idle for 2 cycles before it ends. An abort written
+during a flush is kept pending until the flush ends. Retired markers update the
+query slots and the fence register. Fast-clear markers are ignored in this
+release.
 
 ==============================================================================
 4 Storage
