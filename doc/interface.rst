@@ -1252,7 +1252,9 @@ Code  Name                 Cause
 Codes 0, 14 and 15 are never logged. The record's address is the byte address
 of the affected memory object (the burst address for an AXI error), and its
 tile, surface and draw index name the affected tile and the packet or quad
-that found the fault. A record is in the FIFO, and ``IRQ_STATUS.FAULT`` set,
+that found the fault. Causes 7 to 10 have no memory object, and their
+address field holds the quad index (cause 8) or the sequence tag (causes 7, 9
+and 10) instead. A record is in the FIFO, and ``IRQ_STATUS.FAULT`` set,
 within 64 cycles of the detection. With the FIFO full the record is dropped,
 FAULT_OVERFLOW is incremented and ``IRQ_STATUS.FAULT`` and
 ``IRQ_STATUS.FAULT_OVERFLOW`` are set.
@@ -1437,7 +1439,7 @@ fault with the tile fields at 0.
 A shader return whose tag is not outstanding at the shader is logged with
 cause 10 and otherwise ignored. This covers a tag that was never issued, a tag
 already returned, a second lane carrying the tag of the first lane, and a
-return after a reset. The tag is not recorded.
+return after a reset. ADDR holds the returned tag, and the tile fields read 0.
 
 Returns are never refused, and a shader can return two bad tags in every
 cycle, which is faster than records can be logged. The block therefore holds
@@ -1451,7 +1453,7 @@ increments FAULT_OVERFLOW and sets ``IRQ_STATUS.FAULT`` and
 
 With WATCHDOG set to ``W > 0``, a quad issued at cycle ``t`` that has not
 returned by cycle ``t + W`` is reported once, with cause 9, the quad's tile
-and draw index, and ``IRQ_STATUS.WATCHDOG``. The record appears within 64
+and draw index, its tag in ADDR, and ``IRQ_STATUS.WATCHDOG``. The record appears within 64
 cycles after ``t + W`` and never before. The block keeps waiting for the
 quad, and a later return is processed normally. Changing WATCHDOG applies to
 all outstanding quads from the next cycle.

@@ -39,13 +39,13 @@ module wz_order_issue
     output logic             [      7:0]            order_ctrl_quads_issued,
 
     // Watchdog
-    input  logic [     31:0]            ctrl_all_watchdog_bound,
-    output logic [LANES-1:0][RingW-1:0] watch_tag,
-    input  logic [LANES-1:0]            watch_outstanding,
-    output logic                        watch_fault_valid,
-    output logic [RingW-1:0]            watch_fault_tag,
-    input  logic                        watch_fault_ready,
-    output logic                        issue_idle
+    input  logic          [     31:0]            ctrl_all_watchdog_bound,
+    output logic          [LANES-1:0][RingW-1:0] watch_tag,
+    input  logic          [LANES-1:0]            watch_outstanding,
+    output logic                                 watch_fault_valid,
+    output wz_fault_rec_t                        watch_fault,
+    input  logic                                 watch_fault_ready,
+    output logic                                 issue_idle
 );
 
   typedef struct packed {
@@ -53,15 +53,23 @@ module wz_order_issue
     wz_shader_issue_t [LANES-1:0] quad;
   } issue_entry_t;
 
+  // Tile and draw index travel with the tag so that an overdue record names the quad
   typedef struct packed {
-    logic [LANES-1:0]            lane_valid;
-    logic [LANES-1:0][RingW-1:0] tag;
-    logic [31:0]                 time_stamp;
+    logic [RingW-1:0]        tag;
+    logic [TILE_COORD_W-1:0] tile_x;
+    logic [TILE_COORD_W-1:0] tile_y;
+    logic [DRAW_IDX_W-1:0]   draw_idx;
+  } watch_quad_t;
+
+  typedef struct packed {
+    logic [LANES-1:0]        lane_valid;
+    watch_quad_t [LANES-1:0] quad;
+    logic [31:0]             time_stamp;
   } log_entry_t;
 
   typedef struct packed {
-    logic [LANES-1:0]            lane_valid;
-    logic [LANES-1:0][RingW-1:0] tag;
+    logic [LANES-1:0]        lane_valid;
+    watch_quad_t [LANES-1:0] quad;
   } report_entry_t;
 
   // ===========================================================================
@@ -228,8 +236,11 @@ module wz_order_issue
 
   assign log_in.lane_valid = issue_out.lane_valid;
   assign log_in.time_stamp = now_q;
-  for (genvar l = 0; l < LANES; l++) begin : g_log_tag
-    assign log_in.tag[l] = issue_out.quad[l].tag[RingW-1:0];
+  for (genvar l = 0; l < LANES; l++) begin : g_log_quad
+    assign log_in.quad[l].tag      = issue_out.quad[l].tag[RingW-1:0];
+    assign log_in.quad[l].tile_x   = issue_out.quad[l].tile_x;
+    assign log_in.quad[l].tile_y   = issue_out.quad[l].tile_y;
+    assign log_in.quad[l].draw_idx = issue_out.quad[l].draw_idx;
   end
 
   wz_ram_1r1w #(
@@ -317,7 +328,7 @@ module wz_order_issue
   logic                      watch_fault_lane;
 
   for (genvar l = 0; l < LANES; l++) begin : g_watch
-    assign watch_tag[l] = head_q.tag[l];
+    assign watch_tag[l] = head_q.quad[l].tag;
     assign live[l]      = head_q.lane_valid[l] && watch_outstanding[l];
   end
 
@@ -328,7 +339,7 @@ module wz_order_issue
 
   always_comb begin
     report_in.lane_valid = live;
-    report_in.tag        = head_q.tag;
+    report_in.quad       = head_q.quad;
   end
 
   wz_fifo #(
@@ -349,9 +360,17 @@ module wz_order_issue
   );
 
   // Lane 0 of the oldest report goes first unless it is empty or already sent
-  assign watch_fault_lane = report_lane_q || !report_out.lane_valid[0];
+  assign watch_fault_lane  = report_lane_q || !report_out.lane_valid[0];
   assign watch_fault_valid = report_valid;
-  assign watch_fault_tag = report_out.tag[watch_fault_lane];
+  // The tag goes in the address field, where it helps to find the shader wave
+  always_comb begin
+    watch_fault          = '0;
+    watch_fault.cause    = FAULT_WATCHDOG;
+    watch_fault.addr     = ADDR_W'(report_out.quad[watch_fault_lane].tag);
+    watch_fault.tile_x   = report_out.quad[watch_fault_lane].tile_x;
+    watch_fault.tile_y   = report_out.quad[watch_fault_lane].tile_y;
+    watch_fault.draw_idx = report_out.quad[watch_fault_lane].draw_idx;
+  end
   assign report_pop = watch_fault_valid && watch_fault_ready &&
       (watch_fault_lane || !report_out.lane_valid[1]);
 

@@ -153,7 +153,7 @@ module wz_order_tracker
   logic             [LANES-1:0][  RingW-1:0]              watch_tag;
   logic             [LANES-1:0]                           watch_outstanding;
   logic                                                   watch_fault_valid;
-  logic             [RingW-1:0]                           watch_fault_tag;
+  wz_fault_rec_t                                          watch_fault;
   logic                                                   watch_fault_ready;
 
   logic             [      1:0]                           bank_read;
@@ -294,7 +294,7 @@ module wz_order_tracker
       .watch_tag               (watch_tag),
       .watch_outstanding       (watch_outstanding),
       .watch_fault_valid       (watch_fault_valid),
-      .watch_fault_tag         (watch_fault_tag),
+      .watch_fault             (watch_fault),
       .watch_fault_ready       (watch_fault_ready),
       .issue_idle              (issue_idle)
   );
@@ -493,8 +493,7 @@ module wz_order_tracker
       fault_next         = parity_fault;
       parity_fault_ready = fault_load;
     end else if (watch_fault_valid) begin
-      fault_next.cause  = FAULT_WATCHDOG;
-      fault_next.addr   = ADDR_W'(watch_fault_tag);
+      fault_next        = watch_fault;
       watch_fault_ready = fault_load;
     end else if (bad_out_valid) begin
       fault_next.cause = FAULT_BAD_RETURN;

@@ -59,7 +59,10 @@ module wz_order_tracker_chk
     input logic             [        LANES-1:0]              late_done,
     input logic             [        LANES-1:0]              late_kind,
     input logic             [        LANES-1:0][  RingW-1:0] late_entry_tag,
-    input logic             [        LANES-1:0][  RingW-1:0] late_result_tag
+    input logic             [        LANES-1:0][  RingW-1:0] late_result_tag,
+    input logic             [        LANES-1:0][HazardW-1:0] hazard_req_idx,
+    input logic                                              hazard_req_in_window,
+    input logic                                              hazard_recovering
 );
 
   // ===========================================================================
@@ -102,6 +105,44 @@ module wz_order_tracker_chk
       out_of_reset_q && split_order_hz_valid[0] &&
       (split_order_hz_req[0].tag[RingW-1:0] == order_all_ring_head[RingW-1:0]) |-> order_split_hz_grant[0])
   else $error("%m: ring head quad held");
+
+  // Per-position order: a quad that needs the tile is granted past the table only as the ring
+  // head, so its entry holds no count, applied or in flight, of an older late update
+  for (genvar l = 0; l < LANES; l++) begin : g_position_order
+    logic head;
+    assign head = split_order_hz_req[l].tag[RingW-1:0] == order_all_ring_head[RingW-1:0];
+
+    a_position_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        order_split_hz_grant[l] && split_order_hz_req[l].needs_tile && !head |->
+        hazard_count[hazard_req_idx[l]] == '0 &&
+        !(hazard_grant_valid[0] && hazard_grant_idx[0] == hazard_req_idx[l]) &&
+        !(hazard_grant_valid[1] && hazard_grant_idx[1] == hazard_req_idx[l]))
+    else $error("%m: lane %0d passed a pending late update of its entry", l);
+  end
+
+  // Release bound: two cycles after the last late update with none pending, a request in the
+  // slot window is granted
+  logic [1:0] hazard_quiet_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hazard_quiet_q <= '0;
+    end else begin
+      hazard_quiet_q <= {
+        hazard_quiet_q[0],
+        (hazard_pending == '0) && (hazard_dec_valid == '0) &&
+                         (hazard_grant_valid == '0) && !(order_split_hz_grant[0] && split_order_hz_req[0].late_update) &&
+                         !(order_split_hz_grant[1] && split_order_hz_req[1].late_update)
+      };
+    end
+  end
+
+  a_release_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_of_reset_q && hazard_quiet_q == 2'b11 && !hazard_recovering && split_order_hz_valid[0] &&
+      hazard_req_in_window |-> order_split_hz_grant[0])
+  else $error("%m: request held with no late update pending");
 
   a_issue_lanes :
   assert property (@(posedge clk) disable iff (!rst_n) shd_issue_valid |-> shd_issue_lane_valid[0])
@@ -390,5 +431,8 @@ bind wz_order_tracker wz_order_tracker_chk #(
       (u_retire.head_comp[0].kind == 2'd3) ? u_retire.head_late[1].tag[RingW-1:0] :
                                u_retire.head_late[0].tag[RingW-1:0],
       u_retire.head_late[0].tag[RingW-1:0]
-    })
+    }),
+    .hazard_req_idx(u_hazard.req_idx),
+    .hazard_req_in_window(u_hazard.req_in_window[0]),
+    .hazard_recovering((u_hazard.state_q != 2'd0) || u_hazard.any_parity_error)
 );

@@ -1240,6 +1240,10 @@ module wz_order_tb
         longint unsigned age;
         seq = seq_of_tag(TAG_W'(order_ctrl_fault.addr));
         age = cycle - entry[seq].issue_cycle;
+        if (order_ctrl_fault.tile_x != entry[seq].tile_x || order_ctrl_fault.tile_y != entry[seq].tile_y ||
+            order_ctrl_fault.draw_idx != entry[seq].draw_idx || order_ctrl_fault.surface != '0) begin
+          fail($sformatf("overdue record of seq %0d names another quad", seq));
+        end
         if (age < longint'(ctrl_all_watchdog_bound) || age > longint'(ctrl_all_watchdog_bound) + 64) begin
           fail($sformatf("seq %0d reported overdue at age %0d with bound %0d", seq, age, ctrl_all_watchdog_bound));
         end
