@@ -1514,7 +1514,7 @@ of the CTRL write:
 
 ::
 
-   T_idle <= max(T_R, T_F) + N_q/2 + 2*N_depth + N_hiz + N_ttab + 2*L_w + 64
+   T_idle <= max(T_R, T_F) + N_q/2 + 2*N_depth + W_t + N_hiz + N_ttab + 2*L_w + 64
 
 ``T_R`` is the cycle of the last shader return of a quad issued before the
 abort ends, and ``T_F`` the cycle of the last read response of a fill issued
@@ -1522,8 +1522,9 @@ before the abort ends. ``N_q`` is the number of order-ring entries at
 ``max(T_R, T_F)``, at most ``2 * QUADS_IN_FLIGHT``, which retire at two per
 cycle. ``N_depth`` is the number of dirty 64-byte depth and stencil lines (0
 with bit 3 set), ``N_hiz`` and ``N_ttab`` the number of dirty HiZ and
-tile-table lines, and ``L_w`` the memory's longest latency from the last write
-beat to its response. ``L_w`` appears twice because the HiZ records and tile
+tile-table lines, ``W_t`` the number of tile-table lines (128), which the
+tile-table flush visits at one per cycle, and ``L_w`` the memory's longest
+latency from the last write beat to its response. ``L_w`` appears twice because the HiZ records and tile
 states are updated after the depth write responses and are then written back.
 
 ==============================================================================
