@@ -15,6 +15,7 @@ module wz_order_issue
     input logic clk,
     input logic rst_n,
     input logic active,
+    input logic ctrl_all_abort_discard,
 
     // Early test results
     input  logic             [LANES-1:0] early_order_result_valid,
@@ -38,13 +39,13 @@ module wz_order_issue
     output logic             [      7:0]            order_ctrl_quads_issued,
 
     // Watchdog
-    input  logic [     31:0]            ctrl_all_watchdog_bound,
-    output logic [LANES-1:0][RingW-1:0] watch_tag,
-    input  logic [LANES-1:0]            watch_outstanding,
-    output logic                        watch_fault_valid,
-    output logic [RingW-1:0]            watch_fault_tag,
-    input  logic                        watch_fault_ready,
-    output logic                        issue_idle
+    input  logic          [     31:0]            ctrl_all_watchdog_bound,
+    output logic          [LANES-1:0][RingW-1:0] watch_tag,
+    input  logic          [LANES-1:0]            watch_outstanding,
+    output logic                                 watch_fault_valid,
+    output wz_fault_rec_t                        watch_fault,
+    input  logic                                 watch_fault_ready,
+    output logic                                 issue_idle
 );
 
   typedef struct packed {
@@ -52,15 +53,23 @@ module wz_order_issue
     wz_shader_issue_t [LANES-1:0] quad;
   } issue_entry_t;
 
+  // Tile and draw index travel with the tag so that an overdue record names the quad
   typedef struct packed {
-    logic [LANES-1:0]            lane_valid;
-    logic [LANES-1:0][RingW-1:0] tag;
-    logic [31:0]                 time_stamp;
+    logic [RingW-1:0]        tag;
+    logic [TILE_COORD_W-1:0] tile_x;
+    logic [TILE_COORD_W-1:0] tile_y;
+    logic [DRAW_IDX_W-1:0]   draw_idx;
+  } watch_quad_t;
+
+  typedef struct packed {
+    logic [LANES-1:0]        lane_valid;
+    watch_quad_t [LANES-1:0] quad;
+    logic [31:0]             time_stamp;
   } log_entry_t;
 
   typedef struct packed {
-    logic [LANES-1:0]            lane_valid;
-    logic [LANES-1:0][RingW-1:0] tag;
+    logic [LANES-1:0]        lane_valid;
+    watch_quad_t [LANES-1:0] quad;
   } report_entry_t;
 
   // ===========================================================================
@@ -75,14 +84,20 @@ module wz_order_issue
   logic                         need_issue;
   logic                         drain_all;
   logic                         in_fire;
+  logic             [LANES-1:0] hold_killed;
+
+  // An abort in discard mode kills every result not yet issued, so its quad retires silently
+  for (genvar l = 0; l < LANES; l++) begin : g_killed
+    assign hold_killed[l] = hold_q[l].killed || ctrl_all_abort_discard;
+  end
 
   // Two surviving results of one bank are written in two cycles
-  assign bank_conflict = hold_valid_q[0] && hold_valid_q[1] && !hold_q[0].killed && !hold_q[1].killed &&
+  assign bank_conflict = hold_valid_q[0] && hold_valid_q[1] && !hold_killed[0] && !hold_killed[1] &&
       (hold_q[0].tag[0] == hold_q[1].tag[0]);
-  assign take[0] = hold_valid_q[0] && (issue_in_ready || hold_q[0].killed);
-  assign take[1]       = hold_valid_q[1] && !bank_conflict && (issue_in_ready || hold_q[1].killed) &&
+  assign take[0] = hold_valid_q[0] && (issue_in_ready || hold_killed[0]);
+  assign take[1]       = hold_valid_q[1] && !bank_conflict && (issue_in_ready || hold_killed[1]) &&
       (take[0] || !hold_valid_q[0]);
-  assign need_issue = (hold_valid_q[0] && !hold_q[0].killed) || (hold_valid_q[1] && !hold_q[1].killed);
+  assign need_issue = (hold_valid_q[0] && !hold_killed[0]) || (hold_valid_q[1] && !hold_killed[1]);
   assign drain_all = !bank_conflict && (issue_in_ready || !need_issue);
 
   assign order_early_result_ready = active && drain_all;
@@ -107,9 +122,9 @@ module wz_order_issue
   for (genvar l = 0; l < LANES; l++) begin : g_take
     assign result_valid[l]  = take[l];
     assign result_slot[l]   = hold_q[l].tag[SlotW-1:0];
-    assign result_killed[l] = hold_q[l].killed;
+    assign result_killed[l] = hold_killed[l];
     assign result_data[l]   = hold_q[l];
-    assign result_write[l]  = take[l] && !hold_q[l].killed;
+    assign result_write[l]  = take[l] && !hold_killed[l];
   end
 
   // ===========================================================================
@@ -221,8 +236,11 @@ module wz_order_issue
 
   assign log_in.lane_valid = issue_out.lane_valid;
   assign log_in.time_stamp = now_q;
-  for (genvar l = 0; l < LANES; l++) begin : g_log_tag
-    assign log_in.tag[l] = issue_out.quad[l].tag[RingW-1:0];
+  for (genvar l = 0; l < LANES; l++) begin : g_log_quad
+    assign log_in.quad[l].tag      = issue_out.quad[l].tag[RingW-1:0];
+    assign log_in.quad[l].tile_x   = issue_out.quad[l].tile_x;
+    assign log_in.quad[l].tile_y   = issue_out.quad[l].tile_y;
+    assign log_in.quad[l].draw_idx = issue_out.quad[l].draw_idx;
   end
 
   wz_ram_1r1w #(
@@ -310,7 +328,7 @@ module wz_order_issue
   logic                      watch_fault_lane;
 
   for (genvar l = 0; l < LANES; l++) begin : g_watch
-    assign watch_tag[l] = head_q.tag[l];
+    assign watch_tag[l] = head_q.quad[l].tag;
     assign live[l]      = head_q.lane_valid[l] && watch_outstanding[l];
   end
 
@@ -321,7 +339,7 @@ module wz_order_issue
 
   always_comb begin
     report_in.lane_valid = live;
-    report_in.tag        = head_q.tag;
+    report_in.quad       = head_q.quad;
   end
 
   wz_fifo #(
@@ -342,9 +360,17 @@ module wz_order_issue
   );
 
   // Lane 0 of the oldest report goes first unless it is empty or already sent
-  assign watch_fault_lane = report_lane_q || !report_out.lane_valid[0];
+  assign watch_fault_lane  = report_lane_q || !report_out.lane_valid[0];
   assign watch_fault_valid = report_valid;
-  assign watch_fault_tag = report_out.tag[watch_fault_lane];
+  // The tag goes in the address field, where it helps to find the shader wave
+  always_comb begin
+    watch_fault          = '0;
+    watch_fault.cause    = FAULT_WATCHDOG;
+    watch_fault.addr     = ADDR_W'(report_out.quad[watch_fault_lane].tag);
+    watch_fault.tile_x   = report_out.quad[watch_fault_lane].tile_x;
+    watch_fault.tile_y   = report_out.quad[watch_fault_lane].tile_y;
+    watch_fault.draw_idx = report_out.quad[watch_fault_lane].draw_idx;
+  end
   assign report_pop = watch_fault_valid && watch_fault_ready &&
       (watch_fault_lane || !report_out.lane_valid[1]);
 
