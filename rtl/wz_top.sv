@@ -199,6 +199,19 @@ module wz_top
   logic [SURF_IDX_W-1:0]            front_hiz_surf_inval_idx;
   logic                             hiz_front_surf_inval_done;
 
+  logic                             front_cache_clear_valid;
+  logic                             cache_front_clear_ready;
+  wz_clear_cmd_t                    front_cache_clear;
+  logic                             cache_front_clear_done;
+  logic                             front_hiz_clear_valid;
+  logic                             hiz_front_clear_ready;
+  wz_clear_cmd_t                    front_hiz_clear;
+  logic                             hiz_front_clear_done;
+  logic                             front_ttab_clear_valid;
+  logic                             ttab_front_clear_ready;
+  wz_clear_cmd_t                    front_ttab_clear;
+  logic                             ttab_front_clear_done;
+
   logic                             hiz_ttab_lookup_valid;
   logic                             ttab_hiz_lookup_ready;
   wz_hiz_ttab_lookup_t              hiz_ttab_lookup;
@@ -441,6 +454,18 @@ module wz_top
       .front_hiz_surf_inval_valid  (front_hiz_surf_inval_valid),
       .front_hiz_surf_inval_idx    (front_hiz_surf_inval_idx),
       .hiz_front_surf_inval_done   (hiz_front_surf_inval_done),
+      .front_cache_clear_valid     (front_cache_clear_valid),
+      .cache_front_clear_ready     (cache_front_clear_ready),
+      .front_cache_clear           (front_cache_clear),
+      .cache_front_clear_done      (cache_front_clear_done),
+      .front_hiz_clear_valid       (front_hiz_clear_valid),
+      .hiz_front_clear_ready       (hiz_front_clear_ready),
+      .front_hiz_clear             (front_hiz_clear),
+      .hiz_front_clear_done        (hiz_front_clear_done),
+      .front_ttab_clear_valid      (front_ttab_clear_valid),
+      .ttab_front_clear_ready      (ttab_front_clear_ready),
+      .front_ttab_clear            (front_ttab_clear),
+      .ttab_front_clear_done       (ttab_front_clear_done),
       .front_ctrl_idle             (front_ctrl_idle)
   );
 
@@ -449,16 +474,29 @@ module wz_top
   // ===========================================================================
 
   // Descriptors pass straight to the depth cache and the HiZ requests stay quiet until
-  // wz_hiz is placed here. The invalidate is answered a cycle after it is asked.
+  // wz_hiz is placed here. The invalidate is answered a cycle after it is asked. The
+  // fast-clear steps of the depth cache and HiZ are answered the same way until those units
+  // take the command, so only the tile states are cleared.
   logic hiz_inval_echo_q;
+  logic cache_clear_echo_q;
+  logic hiz_clear_echo_q;
 
   always_ff @(posedge clk or negedge rst_sync_n) begin
     if (!rst_sync_n) begin
-      hiz_inval_echo_q <= 1'b0;
+      hiz_inval_echo_q   <= 1'b0;
+      cache_clear_echo_q <= 1'b0;
+      hiz_clear_echo_q   <= 1'b0;
     end else begin
-      hiz_inval_echo_q <= front_hiz_surf_inval_valid;
+      hiz_inval_echo_q   <= front_hiz_surf_inval_valid;
+      cache_clear_echo_q <= front_cache_clear_valid;
+      hiz_clear_echo_q   <= front_hiz_clear_valid;
     end
   end
+
+  assign cache_front_clear_ready = 1'b1;
+  assign cache_front_clear_done  = cache_clear_echo_q;
+  assign hiz_front_clear_ready   = 1'b1;
+  assign hiz_front_clear_done    = hiz_clear_echo_q;
 
   assign hiz_cache_desc_valid      = front_hiz_desc_valid;
   assign hiz_front_desc_ready      = cache_hiz_desc_ready;
@@ -475,7 +513,7 @@ module wz_top
   /* verilator lint_off UNUSEDSIGNAL */  // read by wz_hiz once it is placed
   logic unused_hiz_bypass;
   assign unused_hiz_bypass = ^{front_hiz_surf_inval_idx, ttab_hiz_lookup_ready, ttab_hiz_state_valid,
-                               ttab_hiz_state, ttab_hiz_update_ready};
+                               ttab_hiz_state, ttab_hiz_update_ready, front_cache_clear, front_hiz_clear};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -772,6 +810,10 @@ module wz_top
       .front_ttab_surf_inval_valid(front_ttab_surf_inval_valid),
       .front_ttab_surf_inval_idx  (front_ttab_surf_inval_idx),
       .ttab_front_surf_inval_done (ttab_front_surf_inval_done),
+      .front_ttab_clear_valid     (front_ttab_clear_valid),
+      .ttab_front_clear_ready     (ttab_front_clear_ready),
+      .front_ttab_clear           (front_ttab_clear),
+      .ttab_front_clear_done      (ttab_front_clear_done),
       .ttab_ctrl_fault_valid      (src_ctrl_fault_valid[2]),
       .ctrl_ttab_fault_ready      (ctrl_src_fault_ready[2]),
       .ttab_ctrl_fault            (src_ctrl_fault[2]),

@@ -40,6 +40,18 @@ module wz_tile_front
     output logic                                              front_hiz_surf_inval_valid,
     output logic            [ SURF_IDX_W-1:0]                 front_hiz_surf_inval_idx,
     input  logic                                              hiz_front_surf_inval_done,
+    output logic                                              front_cache_clear_valid,
+    input  logic                                              cache_front_clear_ready,
+    output wz_clear_cmd_t                                     front_cache_clear,
+    input  logic                                              cache_front_clear_done,
+    output logic                                              front_hiz_clear_valid,
+    input  logic                                              hiz_front_clear_ready,
+    output wz_clear_cmd_t                                     front_hiz_clear,
+    input  logic                                              hiz_front_clear_done,
+    output logic                                              front_ttab_clear_valid,
+    input  logic                                              ttab_front_clear_ready,
+    output wz_clear_cmd_t                                     front_ttab_clear,
+    input  logic                                              ttab_front_clear_done,
     output logic                                              front_ctrl_idle
 );
 
@@ -87,7 +99,7 @@ module wz_tile_front
     logic                    needs_tile;
   } front_side_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     COMMIT_IDLE,
     COMMIT_DRAIN,
     COMMIT_CACHE_REQ,
@@ -95,7 +107,13 @@ module wz_tile_front
     COMMIT_TTAB_REQ,
     COMMIT_TTAB_WAIT,
     COMMIT_HIZ_REQ,
-    COMMIT_HIZ_WAIT
+    COMMIT_HIZ_WAIT,
+    CLEAR_CACHE_REQ,
+    CLEAR_CACHE_WAIT,
+    CLEAR_HIZ_REQ,
+    CLEAR_HIZ_WAIT,
+    CLEAR_TTAB_REQ,
+    CLEAR_TTAB_WAIT
   } commit_state_e;
 
   // ===========================================================================
@@ -106,6 +124,7 @@ module wz_tile_front
   logic                            out_valid;
   logic                            accept;
   logic                            accept_commit;
+  logic                            accept_clear;
   logic                            accept_tile;
   logic          [  OutCountW-1:0] out_credit_q;
   logic          [  OutCountW-1:0] out_credit_next;
@@ -122,6 +141,7 @@ module wz_tile_front
   assign accept = rast_pkt_valid && rast_pkt_ready;
   assign accept_commit  = accept && rast_pkt.is_event &&
       (rast_pkt.event_pkt.code == EVT_DRAW_COMMIT || rast_pkt.event_pkt.code == EVT_SURF_COMMIT);
+  assign accept_clear = accept && rast_pkt.is_event && (rast_pkt.event_pkt.code == EVT_FAST_CLEAR);
   assign accept_tile = accept && !rast_pkt.is_event;
 
   // Output slots and store entries are reserved at the port, so nothing behind it stalls
@@ -160,7 +180,7 @@ module wz_tile_front
       out_credit_q   <= OutCountW'(OutDepth);
       store_credit_q <= StoreCountW'(QUADS_IN_FLIGHT);
     end else begin
-      accept_stall_q <= (out_credit_next == '0) || (store_credit_next == '0) || accept_commit ||
+      accept_stall_q <= (out_credit_next == '0) || (store_credit_next == '0) || accept_commit || accept_clear ||
           (commit_state_next != COMMIT_IDLE);
       out_credit_q <= out_credit_next;
       store_credit_q <= store_credit_next;
@@ -479,30 +499,47 @@ module wz_tile_front
   // Commit sequencing
   // ===========================================================================
 
-  logic                  commit_surface_q;
-  logic [CommitArgW-1:0] commit_idx_q;
-  logic                  pipe_empty;
-  logic                  commit_clear;
-  logic                  draw_copy;
-  logic                  surface_copy;
+  logic                           commit_surface_q;
+  logic                           commit_fast_clear_q;
+  logic          [CommitArgW-1:0] commit_idx_q;
+  logic                           pipe_empty;
+  logic                           all_retired;
+  logic                           commit_clear;
+  logic                           draw_copy;
+  logic                           surface_copy;
+  logic                           clear_copy;
+  wz_clear_cmd_t                  clear_cmd_q;
 
-  assign pipe_empty = !valid_s1 && !range_busy;
-  assign commit_clear = pipe_empty && (commit_surface_q ?
-      !surface_busy[commit_idx_q[SURF_IDX_W-1:0]] : (draw_count_q[commit_idx_q] == '0));
+  assign pipe_empty  = !valid_s1 && !range_busy;
+  assign all_retired = pipe_empty && (draw_count_q == '0) && !cull_valid_q;
+
+  // A fast clear waits for every earlier packet, a commit for those of its own entry
+  always_comb begin
+    if (commit_fast_clear_q) begin
+      commit_clear = all_retired;
+    end else if (commit_surface_q) begin
+      commit_clear = pipe_empty && !surface_busy[commit_idx_q[SURF_IDX_W-1:0]];
+    end else begin
+      commit_clear = pipe_empty && (draw_count_q[commit_idx_q] == '0);
+    end
+  end
 
   always_comb begin
     commit_state_next = commit_state_q;
     draw_copy         = 1'b0;
     surface_copy      = 1'b0;
+    clear_copy        = 1'b0;
     unique case (commit_state_q)
       COMMIT_IDLE: begin
-        if (accept_commit) begin
+        if (accept_commit || accept_clear) begin
           commit_state_next = COMMIT_DRAIN;
         end
       end
       COMMIT_DRAIN: begin
         if (commit_clear) begin
-          if (commit_surface_q) begin
+          if (commit_fast_clear_q) begin
+            commit_state_next = CLEAR_CACHE_REQ;
+          end else if (commit_surface_q) begin
             commit_state_next = COMMIT_CACHE_REQ;
           end else begin
             draw_copy         = 1'b1;
@@ -535,6 +572,39 @@ module wz_tile_front
           commit_state_next = COMMIT_IDLE;
         end
       end
+
+      // Fast clear: depth cache, then HiZ, then the tile states
+      CLEAR_CACHE_REQ: begin
+        if (cache_front_clear_ready) begin
+          commit_state_next = CLEAR_CACHE_WAIT;
+        end
+      end
+      CLEAR_CACHE_WAIT: begin
+        if (cache_front_clear_done) begin
+          commit_state_next = CLEAR_HIZ_REQ;
+        end
+      end
+      CLEAR_HIZ_REQ: begin
+        if (hiz_front_clear_ready) begin
+          commit_state_next = CLEAR_HIZ_WAIT;
+        end
+      end
+      CLEAR_HIZ_WAIT: begin
+        if (hiz_front_clear_done) begin
+          commit_state_next = CLEAR_TTAB_REQ;
+        end
+      end
+      CLEAR_TTAB_REQ: begin
+        if (ttab_front_clear_ready) begin
+          commit_state_next = CLEAR_TTAB_WAIT;
+        end
+      end
+      CLEAR_TTAB_WAIT: begin
+        if (ttab_front_clear_done) begin
+          clear_copy        = 1'b1;
+          commit_state_next = COMMIT_IDLE;
+        end
+      end
       default: begin
         commit_state_next = COMMIT_IDLE;
       end
@@ -543,18 +613,40 @@ module wz_tile_front
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      commit_state_q   <= COMMIT_IDLE;
-      commit_surface_q <= 1'b0;
-      commit_idx_q     <= '0;
+      commit_state_q      <= COMMIT_IDLE;
+      commit_surface_q    <= 1'b0;
+      commit_fast_clear_q <= 1'b0;
+      commit_idx_q        <= '0;
     end else begin
       commit_state_q <= commit_state_next;
-      if (accept_commit) begin
+      if (accept_commit || accept_clear) begin
         commit_surface_q <= (rast_pkt.event_pkt.code == EVT_SURF_COMMIT);
-        commit_idx_q     <= (rast_pkt.event_pkt.code == EVT_SURF_COMMIT) ?
-            CommitArgW'(rast_pkt.event_pkt.arg[SURF_IDX_W-1:0]) : rast_pkt.event_pkt.arg[CommitArgW-1:0];
+        commit_fast_clear_q <= accept_clear;
+        commit_idx_q        <= (rast_pkt.event_pkt.code == EVT_DRAW_COMMIT) ?
+            rast_pkt.event_pkt.arg[CommitArgW-1:0] : CommitArgW'(rast_pkt.event_pkt.arg[SURF_IDX_W-1:0]);
       end
     end
   end
+
+  // Clear command, taken from the staging entry when the clear takes effect
+  always_ff @(posedge clk) begin
+    if (commit_state_q == COMMIT_DRAIN && commit_clear && commit_fast_clear_q) begin
+      clear_cmd_q.surface <= commit_idx_q[SURF_IDX_W-1:0];
+      clear_cmd_q.x0 <= ctrl_front_surf_staging[commit_idx_q[SURF_IDX_W-1:0]].clear_x0;
+      clear_cmd_q.y0 <= ctrl_front_surf_staging[commit_idx_q[SURF_IDX_W-1:0]].clear_y0;
+      clear_cmd_q.x1 <= ctrl_front_surf_staging[commit_idx_q[SURF_IDX_W-1:0]].clear_x1;
+      clear_cmd_q.y1 <= ctrl_front_surf_staging[commit_idx_q[SURF_IDX_W-1:0]].clear_y1;
+      clear_cmd_q.clear_depth <= ctrl_front_surf_staging[commit_idx_q[SURF_IDX_W-1:0]].clear_depth;
+      clear_cmd_q.clear_stencil <= ctrl_front_surf_staging[commit_idx_q[SURF_IDX_W-1:0]].clear_stencil;
+    end
+  end
+
+  assign front_cache_clear_valid      = rst_n && (commit_state_q == CLEAR_CACHE_REQ);
+  assign front_cache_clear            = clear_cmd_q;
+  assign front_hiz_clear_valid        = rst_n && (commit_state_q == CLEAR_HIZ_REQ);
+  assign front_hiz_clear              = clear_cmd_q;
+  assign front_ttab_clear_valid       = rst_n && (commit_state_q == CLEAR_TTAB_REQ);
+  assign front_ttab_clear             = clear_cmd_q;
 
   assign front_cache_surf_inval_valid = rst_n && (commit_state_q == COMMIT_CACHE_REQ);
   assign front_cache_surf_inval_idx   = commit_idx_q[SURF_IDX_W-1:0];
@@ -583,6 +675,13 @@ module wz_tile_front
         front_all_surface[surface] <= '0;
       end else if (surface_copy && commit_idx_q[SURF_IDX_W-1:0] == SURF_IDX_W'(surface)) begin
         front_all_surface[surface] <= ctrl_front_surf_staging[surface];
+      end else if (clear_copy && clear_cmd_q.surface == SURF_IDX_W'(surface)) begin
+        front_all_surface[surface].clear_depth   <= clear_cmd_q.clear_depth;
+        front_all_surface[surface].clear_stencil <= clear_cmd_q.clear_stencil;
+        front_all_surface[surface].clear_x0      <= clear_cmd_q.x0;
+        front_all_surface[surface].clear_y0      <= clear_cmd_q.y0;
+        front_all_surface[surface].clear_x1      <= clear_cmd_q.x1;
+        front_all_surface[surface].clear_y1      <= clear_cmd_q.y1;
       end
     end
   end

@@ -2,57 +2,61 @@
 // wz_tile_table.sv : Tile-state cache with SECDED per tile
 // =============================================================================
 
-// Requests are handled in arrival order, and an update offered in the same cycle as a
-// lookup goes first. A miss holds the requests behind it until its line is filled.
 module wz_tile_table
   import wz_pkg::*;
 #(
     /* verilator lint_off UNUSEDPARAM */  // the tile table is the same size in every build
-    parameter int unsigned DCACHE_KB = DCACHE_KB_DEFAULT
+    parameter int unsigned DCACHE_KB      = DCACHE_KB_DEFAULT,
     /* verilator lint_on UNUSEDPARAM */
+    // Depth-cache requests leave in arrival order while the depth cache matches answers in order
+    parameter bit          CACHE_IN_ORDER = 1'b1
 ) (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  wz_surface_t     [  SURFACES-1:0] front_all_surface,
-    input  logic                             cache_ttab_lookup_valid,
-    output logic                             ttab_cache_lookup_ready,
-    input  wz_ttab_lookup_t                  cache_ttab_lookup,
-    output logic                             ttab_cache_state_valid,
-    output wz_ttab_state_t                   ttab_cache_state,
-    input  logic                             cache_ttab_update_valid,
-    output logic                             ttab_cache_update_ready,
-    input  wz_ttab_update_t                  cache_ttab_update,
-    input  logic                             hiz_ttab_lookup_valid,
-    output logic                             ttab_hiz_lookup_ready,
-    input  wz_hiz_ttab_lookup_t              hiz_ttab_lookup,
-    output logic                             ttab_hiz_state_valid,
-    output wz_hiz_ttab_state_t               ttab_hiz_state,
-    input  logic                             hiz_ttab_update_valid,
-    output logic                             ttab_hiz_update_ready,
-    input  wz_ttab_update_t                  hiz_ttab_update,
-    output logic                             ttab_mem_rd_valid,
-    input  logic                             mem_ttab_rd_ready,
-    output wz_mem_req_t                      ttab_mem_rd_req,
-    input  logic                             mem_ttab_rdata_valid,
-    input  wz_mem_rdata_t                    mem_ttab_rdata,
-    output logic                             ttab_mem_wr_valid,
-    input  logic                             mem_ttab_wr_ready,
-    output wz_mem_req_t                      ttab_mem_wr_req,
-    output logic                             ttab_mem_wdata_valid,
-    input  logic                             mem_ttab_wdata_ready,
-    output wz_mem_wdata_t                    ttab_mem_wdata,
-    input  logic                             mem_ttab_wresp_valid,
-    input  wz_mem_wresp_t                    mem_ttab_wresp,
-    input  logic                             ctrl_ttab_flush_req,
-    output logic                             ttab_ctrl_flush_done,
-    input  logic                             front_ttab_surf_inval_valid,
-    input  logic            [SURF_IDX_W-1:0] front_ttab_surf_inval_idx,
-    output logic                             ttab_front_surf_inval_done,
-    output logic                             ttab_ctrl_fault_valid,
-    input  logic                             ctrl_ttab_fault_ready,
-    output wz_fault_rec_t                    ttab_ctrl_fault,
-    output logic                             ttab_ctrl_ecc_corrected,
-    output logic                             ttab_ctrl_idle
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  wz_surface_t         [  SURFACES-1:0] front_all_surface,
+    input  logic                                 cache_ttab_lookup_valid,
+    output logic                                 ttab_cache_lookup_ready,
+    input  wz_ttab_lookup_t                      cache_ttab_lookup,
+    output logic                                 ttab_cache_state_valid,
+    output wz_ttab_state_t                       ttab_cache_state,
+    input  logic                                 cache_ttab_update_valid,
+    output logic                                 ttab_cache_update_ready,
+    input  wz_ttab_update_t                      cache_ttab_update,
+    input  logic                                 hiz_ttab_lookup_valid,
+    output logic                                 ttab_hiz_lookup_ready,
+    input  wz_hiz_ttab_lookup_t                  hiz_ttab_lookup,
+    output logic                                 ttab_hiz_state_valid,
+    output wz_hiz_ttab_state_t                   ttab_hiz_state,
+    input  logic                                 hiz_ttab_update_valid,
+    output logic                                 ttab_hiz_update_ready,
+    input  wz_ttab_update_t                      hiz_ttab_update,
+    output logic                                 ttab_mem_rd_valid,
+    input  logic                                 mem_ttab_rd_ready,
+    output wz_mem_req_t                          ttab_mem_rd_req,
+    input  logic                                 mem_ttab_rdata_valid,
+    input  wz_mem_rdata_t                        mem_ttab_rdata,
+    output logic                                 ttab_mem_wr_valid,
+    input  logic                                 mem_ttab_wr_ready,
+    output wz_mem_req_t                          ttab_mem_wr_req,
+    output logic                                 ttab_mem_wdata_valid,
+    input  logic                                 mem_ttab_wdata_ready,
+    output wz_mem_wdata_t                        ttab_mem_wdata,
+    input  logic                                 mem_ttab_wresp_valid,
+    input  wz_mem_wresp_t                        mem_ttab_wresp,
+    input  logic                                 ctrl_ttab_flush_req,
+    output logic                                 ttab_ctrl_flush_done,
+    input  logic                                 front_ttab_surf_inval_valid,
+    input  logic                [SURF_IDX_W-1:0] front_ttab_surf_inval_idx,
+    output logic                                 ttab_front_surf_inval_done,
+    input  logic                                 front_ttab_clear_valid,
+    output logic                                 ttab_front_clear_ready,
+    input  wz_clear_cmd_t                        front_ttab_clear,
+    output logic                                 ttab_front_clear_done,
+    output logic                                 ttab_ctrl_fault_valid,
+    input  logic                                 ctrl_ttab_fault_ready,
+    output wz_fault_rec_t                        ttab_ctrl_fault,
+    output logic                                 ttab_ctrl_ecc_corrected,
+    output logic                                 ttab_ctrl_idle
 );
 
   localparam int unsigned Ways = 8;
@@ -68,6 +72,10 @@ module wz_tile_table
   localparam int unsigned BlockW = IndexW - 6;
   localparam int unsigned FillId = 32;
   localparam int unsigned FaultDepth = 4;
+  localparam int unsigned Misses = 4;
+  localparam int unsigned MissW = $clog2(Misses);
+  localparam int unsigned ParkDepth = 8;
+  localparam int unsigned ParkCountW = $clog2(ParkDepth + 1);
 
   typedef enum logic [2:0] {
     LINE_INVALID,
@@ -77,10 +85,12 @@ module wz_tile_table
     LINE_WRITEBACK
   } line_state_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     OP_RAM,
     OP_POISON_SLOT,
-    OP_FILL_FAILED
+    OP_FILL_FAILED,
+    OP_CLEAR,
+    OP_CLEAR_FULL
   } op_e;
 
   typedef enum logic [1:0] {
@@ -92,6 +102,9 @@ module wz_tile_table
 
   typedef struct packed {
     logic                     is_update;
+    logic                     is_clear;
+    logic                     clear_single;
+    logic [63:0]              clear_mask;
     logic                     from_hiz;
     logic [HIZ_REQ_ID_W-1:0]  hiz_id;
     logic [CACHE_ENTRY_W-1:0] cache_entry;
@@ -105,47 +118,64 @@ module wz_tile_table
   // Line tags and status, in flops
   // ===========================================================================
 
-  line_state_e    [Lines-1:0]                 line_state_q;
-  logic           [Lines-1:0][SURF_IDX_W-1:0] line_surface_q;
-  logic           [Lines-1:0][    BlockW-1:0] line_block_q;
-  logic           [Lines-1:0]                 line_dirty_q;
-  logic           [Lines-1:0]                 line_pinned_q;
-  logic           [Lines-1:0]                 line_poison_q;
-  logic           [Lines-1:0][           5:0] line_poison_tile_q;
-  wz_tile_state_e [Lines-1:0]                 line_poison_state_q;
+  line_state_e    [       Lines-1:0]                 line_state_q;
+  logic           [       Lines-1:0][SURF_IDX_W-1:0] line_surface_q;
+  logic           [       Lines-1:0][    BlockW-1:0] line_block_q;
+  logic           [       Lines-1:0]                 line_dirty_q;
+  logic           [       Lines-1:0]                 line_pinned_q;
+  logic           [       Lines-1:0]                 line_poison_q;
+  logic           [       Lines-1:0][           5:0] line_poison_tile_q;
+  wz_tile_state_e [       Lines-1:0]                 line_poison_state_q;
 
   // ===========================================================================
   // Input, one request stream
   // ===========================================================================
 
-  request_t                                   in_request;
-  request_t                                   head_request;
-  logic                                       in_valid;
-  logic                                       in_ready;
-  logic                                       head_valid;
-  logic                                       head_ready;
-  logic           [      2:0]                 in_count;
+  request_t                                          in_request;
+  request_t                                          head_request;
+  logic                                              in_valid;
+  logic                                              in_ready;
+  logic                                              head_valid;
+  logic                                              head_ready;
+  logic           [             2:0]                 in_count;
 
-  // Updates go ahead of lookups, and the two sources take turns within each kind
-  logic prefer_hiz_q;
-  logic take_cache_update;
-  logic take_hiz_update;
-  logic take_cache_lookup;
-  logic take_hiz_lookup;
-  logic any_update;
+  // Fast-clear lines go first, then updates, then lookups. The depth cache and HiZ take
+  // turns within each kind.
+  logic                                              clear_req_valid;
+  logic                                              clear_req_ready;
+  logic           [  SURF_IDX_W-1:0]                 clear_req_surface;
+  logic           [TILE_COORD_W-1:0]                 clear_req_tile_x;
+  logic           [TILE_COORD_W-1:0]                 clear_req_tile_y;
+  logic                                              clear_req_single;
+  logic           [            63:0]                 clear_req_mask;
+  logic                                              prefer_hiz_q;
+  logic                                              take_clear;
+  logic                                              take_cache_update;
+  logic                                              take_hiz_update;
+  logic                                              take_cache_lookup;
+  logic                                              take_hiz_lookup;
+  logic                                              any_update;
 
-  assign in_valid   = cache_ttab_update_valid || hiz_ttab_update_valid || cache_ttab_lookup_valid ||
-      hiz_ttab_lookup_valid;
-  assign any_update = cache_ttab_update_valid || hiz_ttab_update_valid;
+  assign in_valid   = clear_req_valid || cache_ttab_update_valid || hiz_ttab_update_valid ||
+      cache_ttab_lookup_valid || hiz_ttab_lookup_valid;
+  assign any_update = clear_req_valid || cache_ttab_update_valid || hiz_ttab_update_valid;
 
-  assign take_cache_update = cache_ttab_update_valid && (!prefer_hiz_q || !hiz_ttab_update_valid);
-  assign take_hiz_update   = hiz_ttab_update_valid && !take_cache_update;
+  assign take_clear = clear_req_valid;
+  assign take_cache_update = !take_clear && cache_ttab_update_valid && (!prefer_hiz_q || !hiz_ttab_update_valid);
+  assign take_hiz_update = !take_clear && hiz_ttab_update_valid && !take_cache_update;
   assign take_cache_lookup = !any_update && cache_ttab_lookup_valid && (!prefer_hiz_q || !hiz_ttab_lookup_valid);
-  assign take_hiz_lookup   = !any_update && hiz_ttab_lookup_valid && !take_cache_lookup;
+  assign take_hiz_lookup = !any_update && hiz_ttab_lookup_valid && !take_cache_lookup;
 
   always_comb begin
     in_request = '0;
-    if (take_cache_update) begin
+    if (take_clear) begin
+      in_request.is_clear     = 1'b1;
+      in_request.clear_single = clear_req_single;
+      in_request.clear_mask   = clear_req_mask;
+      in_request.surface      = clear_req_surface;
+      in_request.tile_x       = clear_req_tile_x;
+      in_request.tile_y       = clear_req_tile_y;
+    end else if (take_cache_update) begin
       in_request.is_update = 1'b1;
       in_request.surface   = cache_ttab_update.surface;
       in_request.tile_x    = cache_ttab_update.tile_x;
@@ -175,11 +205,12 @@ module wz_tile_table
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       prefer_hiz_q <= 1'b0;
-    end else if (in_valid && in_ready) begin
+    end else if (in_valid && in_ready && !take_clear) begin
       prefer_hiz_q <= !(take_hiz_update || take_hiz_lookup);
     end
   end
 
+  assign clear_req_ready         = in_ready && take_clear;
   assign ttab_cache_update_ready = in_ready && take_cache_update;
   assign ttab_hiz_update_ready   = in_ready && take_hiz_update;
   assign ttab_cache_lookup_ready = in_ready && take_cache_lookup;
@@ -253,30 +284,169 @@ module wz_tile_table
       s1_request_q <= head_request;
       s1_block_q   <= head_index[IndexW-1:6];
       s1_tile_q    <= head_index[5:0];
+      if (head_request.clear_single) begin
+        s1_request_q.clear_mask <= 64'(1) << head_index[5:0];
+      end
     end
   end
+
+  // Request stage registers
+  logic                  s2_valid_q;
+  request_t              s2_request_q;
+  logic     [BlockW-1:0] s2_block_q;
+  logic     [       5:0] s2_tile_q;
+  logic                  s2_replay_q;
+  logic                  s2_has_miss_q;
+  logic     [ MissW-1:0] s2_miss_q;
+
+  // ===========================================================================
+  // Parked requests
+  // ===========================================================================
+
+  // A request that waits on a line miss, or behind an older depth-cache request when answers
+  // must stay in order, is parked here and replayed from the head in arrival order. The
+  // head can be sent back to wait on another miss without leaving the queue.
+  typedef struct packed {
+    request_t          request;
+    logic [BlockW-1:0] block;
+    logic [5:0]        tile;
+    logic              has_miss;
+    logic [MissW-1:0]  miss;
+  } park_t;
+
+  park_t                  park_in;
+  park_t                  park_head;
+  logic                   park_push;
+  logic                   park_room;
+  logic                   park_head_valid;
+  logic                   park_pop;
+  logic  [ParkCountW-1:0] park_count;
+  logic                   retarget_q;
+  logic  [     MissW-1:0] retarget_miss_q;
+  logic                   head_in_s2_q;
+  logic                   park_has_miss;
+  logic  [     MissW-1:0] park_miss;
+  logic                   park_ready;
+  logic  [ParkCountW-1:0] cache_parked_q;
+
+  wz_fifo #(
+      .WIDTH($bits(park_t)),
+      .DEPTH(ParkDepth)
+  ) u_park_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (park_push),
+      .fifo_in_ready (park_room),
+      .fifo_in_data  (park_in),
+      .fifo_out_valid(park_head_valid),
+      .fifo_out_ready(park_pop),
+      .fifo_out_data (park_head),
+      .fifo_count    (park_count)
+  );
+
+  // ===========================================================================
+  // Line misses in flight
+  // ===========================================================================
+
+  logic                                miss_alloc_valid;
+  logic                                miss_alloc_evict;
+  logic                                miss_alloc_refill;
+  logic [LineIdxW-1:0]                 miss_alloc_line;
+  logic [   MissW-1:0]                 miss_alloc_idx;
+  logic                                miss_park_valid;
+  logic [   MissW-1:0]                 miss_park_idx;
+  logic                                miss_leave_valid;
+  logic [   MissW-1:0]                 miss_leave_idx;
+  logic [  Misses-1:0]                 miss_active;
+  logic [  Misses-1:0]                 miss_done;
+  logic [  Misses-1:0]                 miss_failed;
+  logic [  Misses-1:0]                 miss_retry;
+  logic [  Misses-1:0]                 miss_evicting;
+  logic [  Misses-1:0][  LineIdxW-1:0] miss_line;
+  logic [  Misses-1:0][SURF_IDX_W-1:0] miss_surface;
+  logic [  Misses-1:0][    BlockW-1:0] miss_block;
+  logic [  Misses-1:0][           5:0] miss_tile;
+  logic                                miss_fill_valid;
+  logic [LineIdxW-1:0]                 miss_fill_line;
+  logic [       127:0]                 miss_fill_data;
+  logic                                miss_fill_error;
+  logic                                miss_fill_refill;
+  logic                                miss_fill_taken;
+  logic                                wb_done_valid;
+  logic [LineIdxW-1:0]                 wb_done_line;
+  logic                                wb_done_evict;
+  logic                                wb_done_force;
+  logic                                wb_done_error;
+  logic                                wb_kept;
+
+  assign wb_kept = wb_done_error && !wb_done_force;
+
+  wz_ttab_miss #(
+      .MISSES    (Misses),
+      .LINE_IDX_W(LineIdxW),
+      .BLOCK_W   (BlockW),
+      .FILL_ID   (FillId)
+  ) u_miss (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .miss_alloc_valid    (miss_alloc_valid),
+      .miss_alloc_evict    (miss_alloc_evict),
+      .miss_alloc_refill   (miss_alloc_refill),
+      .miss_alloc_line     (miss_alloc_line),
+      .miss_alloc_surface  (s2_request_q.surface),
+      .miss_alloc_block    (s2_block_q),
+      .miss_alloc_tile_x   (s2_request_q.tile_x),
+      .miss_alloc_tile_y   (s2_request_q.tile_y),
+      .miss_alloc_tile     (s2_tile_q),
+      .miss_alloc_idx      (miss_alloc_idx),
+      .miss_park_valid     (miss_park_valid),
+      .miss_park_idx       (miss_park_idx),
+      .miss_leave_valid    (miss_leave_valid),
+      .miss_leave_idx      (miss_leave_idx),
+      .miss_active         (miss_active),
+      .miss_done           (miss_done),
+      .miss_failed         (miss_failed),
+      .miss_retry          (miss_retry),
+      .miss_evicting       (miss_evicting),
+      .miss_line           (miss_line),
+      .miss_surface        (miss_surface),
+      .miss_block          (miss_block),
+      .miss_tile           (miss_tile),
+      .miss_wb_done_valid  (wb_done_valid && wb_done_evict),
+      .miss_wb_done_line   (wb_done_line),
+      .miss_wb_done_kept   (wb_kept),
+      .ttab_mem_rd_valid   (ttab_mem_rd_valid),
+      .mem_ttab_rd_ready   (mem_ttab_rd_ready),
+      .ttab_mem_rd_req     (ttab_mem_rd_req),
+      .mem_ttab_rdata_valid(mem_ttab_rdata_valid),
+      .mem_ttab_rdata      (mem_ttab_rdata),
+      .miss_fill_valid     (miss_fill_valid),
+      .miss_fill_line      (miss_fill_line),
+      .miss_fill_data      (miss_fill_data),
+      .miss_fill_error     (miss_fill_error),
+      .miss_fill_refill    (miss_fill_refill),
+      .miss_fill_taken     (miss_fill_taken)
+  );
 
   // ===========================================================================
   // Stage 2: tag compare, miss handling
   // ===========================================================================
 
-  logic                       s2_valid_q;
-  request_t                   s2_request_q;
-  logic        [  BlockW-1:0] s2_block_q;
-  logic        [         5:0] s2_tile_q;
   logic        [    SetW-1:0] s2_set;
-  logic                       s2_ready;
+  logic                       s2_free;
+  logic                       s2_load_replay;
+  logic                       s2_load_new;
   logic                       s2_advance;
+  logic                       s2_park;
+  logic                       s2_leave;
   op_e                        s2_op;
 
+  logic                       walk_hold;
   logic                       freeze;
   logic                       s3_valid_q;
   logic        [LineIdxW-1:0] s3_line_q;
   logic                       wb_ram_read;
   logic        [LineIdxW-1:0] wb_ram_addr;
-  logic                       fill_busy_q;
-  logic                       fill_failed_q;
-  logic        [LineIdxW-1:0] fill_line_q;
   logic        [         2:0] fault_count;
   logic                       job_ready;
 
@@ -291,10 +461,21 @@ module wz_tile_table
   logic        [LineIdxW-1:0] victim_line;
   logic                       victim_dirty;
 
+  logic        [  Misses-1:0] miss_match;
+  logic                       wait_any;
+  logic        [   MissW-1:0] wait_idx;
+  logic                       own_failed;
+  logic                       poison_tile;
+  logic                       ordered_wait;
+  logic                       mask_full;
+  logic                       fault_room;
+
   logic                       start_fill;
   logic                       start_refill;
-  logic        [LineIdxW-1:0] start_fill_line;
   logic                       start_evict;
+  logic                       clear_claim;
+  logic                       park_target_valid;
+  logic        [   MissW-1:0] park_target;
 
   assign s2_set = s2_block_q[SetW-1:0];
 
@@ -317,7 +498,30 @@ module wz_tile_table
   assign hit_state = line_state_q[hit_line];
   assign hazard    = s3_valid_q && (s3_line_q == hit_line);
 
-  // Victim: an invalid way, then a clean one, then a dirty one to write back
+  // Misses of the same line, other than the one a replayed request waited on
+  always_comb begin
+    wait_any = 1'b0;
+    wait_idx = '0;
+    for (int m = Misses - 1; m >= 0; m--) begin
+      miss_match[m] = miss_active[m] && (miss_surface[m] == s2_request_q.surface) && (miss_block[m] == s2_block_q) &&
+          !(s2_has_miss_q && s2_miss_q == MissW'(m));
+      if (miss_match[m]) begin
+        wait_any = 1'b1;
+        wait_idx = MissW'(m);
+      end
+    end
+  end
+
+  assign own_failed = s2_has_miss_q && miss_failed[s2_miss_q] && !miss_retry[s2_miss_q];
+  assign poison_tile = (line_poison_tile_q[hit_line] == s2_tile_q);
+  // HiZ updates wait behind parked depth-cache requests too, only HiZ lookups pass them
+  assign ordered_wait = CACHE_IN_ORDER && !s2_replay_q && !s2_request_q.is_clear &&
+      (s2_request_q.is_update || !s2_request_q.from_hiz) && (cache_parked_q != '0);
+  assign mask_full = (s2_request_q.clear_mask == '1);
+  assign fault_room = (fault_count < 3'(FaultDepth - 1));
+
+  // Victim: an invalid way, then a clean one, then a dirty one to write back. Lines with a
+  // miss in flight, or in the request stage behind, are never taken.
   always_comb begin
     logic found_clean;
     logic found_dirty;
@@ -332,8 +536,15 @@ module wz_tile_table
     dirty_way    = '0;
     for (int w = Ways - 1; w >= 0; w--) begin
       logic [LineIdxW-1:0] line;
-      line = {s2_set, WayW'(w)};
-      if (!(s3_valid_q && s3_line_q == line)) begin
+      logic                owned;
+      line  = {s2_set, WayW'(w)};
+      owned = s3_valid_q && (s3_line_q == line);
+      for (int m = 0; m < Misses; m++) begin
+        if (miss_active[m] && miss_line[m] == line) begin
+          owned = 1'b1;
+        end
+      end
+      if (!owned) begin
         if (line_state_q[line] == LINE_INVALID) begin
           victim_found = 1'b1;
           victim_way   = WayW'(w);
@@ -359,52 +570,167 @@ module wz_tile_table
 
   assign victim_line = {s2_set, victim_way};
 
-  // What the head request does this cycle
+  // What the request in this stage does. One miss entry is kept for the replayed head, which
+  // may need one while every other entry waits on requests queued behind it. A new request
+  // that cannot start its miss is parked without one, so that it never blocks the replays,
+  // and looks again from the head.
+  logic [MissW:0] miss_idle_count;
+  logic           miss_room;
+
   always_comb begin
-    s2_advance      = 1'b0;
-    s2_op           = OP_RAM;
-    start_fill      = 1'b0;
-    start_refill    = 1'b0;
-    start_fill_line = victim_line;
-    start_evict     = 1'b0;
+    miss_idle_count = '0;
+    for (int m = 0; m < Misses; m++) begin
+      miss_idle_count = miss_idle_count + (MissW + 1)'(!miss_active[m]);
+    end
+  end
+
+  assign miss_room = s2_replay_q ? (miss_idle_count != '0) : (miss_idle_count > (MissW + 1)'(1));
+
+  always_comb begin
+    logic park_ok;
+    park_ok           = s2_replay_q || park_room;
+    s2_advance        = 1'b0;
+    s2_park           = 1'b0;
+    s2_op             = OP_RAM;
+    start_fill        = 1'b0;
+    start_refill      = 1'b0;
+    start_evict       = 1'b0;
+    clear_claim       = 1'b0;
+    miss_alloc_valid  = 1'b0;
+    miss_alloc_evict  = 1'b0;
+    miss_alloc_refill = 1'b0;
+    miss_alloc_line   = victim_line;
+    park_target_valid = 1'b0;
+    park_target       = wait_idx;
     if (s2_valid_q && !freeze) begin
-      if (fill_failed_q && hit && hit_line == fill_line_q) begin
-        s2_advance = 1'b1;
-        s2_op      = OP_FILL_FAILED;
-      end else if (hit && hit_state == LINE_VALID) begin
-        s2_advance = !hazard && !wb_ram_read && (fault_count < 3'(FaultDepth - 1));
-        s2_op      = OP_RAM;
-      end else if (hit && hit_state == LINE_PARTIAL && line_poison_tile_q[hit_line] == s2_tile_q) begin
+      if (own_failed) begin
+        // The refill of this line failed, so only the poisoned tile has a state
         s2_advance = !hazard;
+        s2_op = (hit && hit_state == LINE_PARTIAL && poison_tile) ? OP_POISON_SLOT : OP_FILL_FAILED;
+      end else if (wait_any) begin
+        s2_park           = park_ok;
+        park_target_valid = 1'b1;
+      end else if (hit && hit_state == LINE_VALID) begin
+        s2_op = s2_request_q.is_clear ? OP_CLEAR : OP_RAM;
+        s2_park = ordered_wait && park_room;
+        s2_advance = !ordered_wait && !hazard && !wb_ram_read && (s2_request_q.is_clear || fault_room);
+      end else if (hit && hit_state == LINE_PARTIAL && s2_request_q.is_clear && mask_full) begin
+        s2_op       = OP_CLEAR_FULL;
+        s2_advance  = !hazard;
+        clear_claim = !hazard;
+      end else if (hit && hit_state == LINE_PARTIAL && !s2_request_q.is_clear && poison_tile) begin
         s2_op      = OP_POISON_SLOT;
+        s2_park    = ordered_wait && park_room;
+        s2_advance = !ordered_wait && !hazard;
       end else if (hit && hit_state == LINE_PARTIAL) begin
-        start_fill      = !fill_busy_q && !hazard;
-        start_refill    = 1'b1;
-        start_fill_line = hit_line;
-      end else if (!hit && victim_found && !victim_dirty) begin
-        start_fill = !fill_busy_q;
-      end else if (!hit && victim_found && victim_dirty) begin
-        start_evict = job_ready;
+        miss_alloc_line   = hit_line;
+        miss_alloc_refill = 1'b1;
+        miss_alloc_valid  = !hazard && miss_room && park_ok;
+        start_fill        = miss_alloc_valid;
+        start_refill      = 1'b1;
+        s2_park           = miss_alloc_valid || (!s2_replay_q && park_room);
+        park_target_valid = miss_alloc_valid;
+        park_target       = miss_alloc_idx;
+      end else if (!hit && victim_found && s2_request_q.is_clear && mask_full && !victim_dirty) begin
+        // A whole line of cleared tiles needs no fill
+        s2_op       = OP_CLEAR_FULL;
+        s2_advance  = 1'b1;
+        clear_claim = 1'b1;
+      end else if (!hit) begin
+        miss_alloc_evict  = victim_dirty;
+        miss_alloc_valid  = victim_found && miss_room && park_ok && (!victim_dirty || job_ready);
+        start_fill        = miss_alloc_valid && !victim_dirty;
+        start_evict       = miss_alloc_valid && victim_dirty;
+        s2_park           = miss_alloc_valid || (!s2_replay_q && park_room);
+        park_target_valid = miss_alloc_valid;
+        park_target       = miss_alloc_idx;
+      end else begin
+        // Line still being written back
+        s2_park = !s2_replay_q && park_room;
       end
     end
   end
 
-  assign s2_ready = !s2_valid_q || s2_advance;
-  assign s1_ready = s2_ready || !s1_valid_q;
+  assign s2_leave         = s2_advance || s2_park;
+
+  // Parking: a new request enters the queue, a replayed one stays at its head
+  assign park_push        = s2_park && !s2_replay_q;
+  assign park_pop         = s2_advance && s2_replay_q;
+  assign miss_park_valid  = s2_park && park_target_valid;
+  assign miss_park_idx    = park_target;
+  assign miss_leave_valid = s2_leave && s2_replay_q && s2_has_miss_q;
+  assign miss_leave_idx   = s2_miss_q;
+
+  always_comb begin
+    park_in          = '0;
+    park_in.request  = s2_request_q;
+    park_in.block    = s2_block_q;
+    park_in.tile     = s2_tile_q;
+    park_in.has_miss = park_target_valid;
+    park_in.miss     = park_target;
+  end
+
+  assign park_has_miss = retarget_q || park_head.has_miss;
+  assign park_miss = retarget_q ? retarget_miss_q : park_head.miss;
+  assign park_ready = park_head_valid && !head_in_s2_q && (!park_has_miss || miss_done[park_miss]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retarget_q      <= 1'b0;
+      retarget_miss_q <= '0;
+      head_in_s2_q    <= 1'b0;
+      cache_parked_q  <= '0;
+    end else begin
+      if (park_pop) begin
+        retarget_q <= 1'b0;
+      end else if (s2_park && s2_replay_q) begin
+        retarget_q      <= park_target_valid;
+        retarget_miss_q <= park_target;
+      end
+      if (s2_load_replay) begin
+        head_in_s2_q <= 1'b1;
+      end else if (s2_leave && s2_replay_q) begin
+        head_in_s2_q <= 1'b0;
+      end
+      cache_parked_q <= cache_parked_q + ParkCountW'(park_push && !s2_request_q.from_hiz &&
+          !s2_request_q.is_clear) - ParkCountW'(park_pop && !s2_request_q.from_hiz && !s2_request_q.is_clear);
+    end
+  end
+
+  // Stage load: the ready head of the parked queue goes before a new request. A new request
+  // enters only with room to park it, so it can always leave the stage to the replays.
+  logic park_space;
+
+  assign park_space     = (ParkCountW + 1)'(park_count) + (ParkCountW + 1)'(park_push) <
+      (ParkCountW + 1)'(ParkDepth) + (ParkCountW + 1)'(park_pop);
+  assign s2_free = !s2_valid_q || s2_leave;
+  assign s2_load_replay = s2_free && park_ready;
+  assign s2_load_new = s2_free && !park_ready && s1_valid_q && !walk_hold && park_space;
+  assign s1_ready = !s1_valid_q || s2_load_new;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2_valid_q <= 1'b0;
-    end else if (s2_ready) begin
-      s2_valid_q <= s1_valid_q;
+    end else if (s2_free) begin
+      s2_valid_q <= s2_load_replay || s2_load_new;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (s2_ready && s1_valid_q) begin
-      s2_request_q <= s1_request_q;
-      s2_block_q   <= s1_block_q;
-      s2_tile_q    <= s1_tile_q;
+    if (s2_load_replay) begin
+      s2_request_q  <= park_head.request;
+      s2_block_q    <= park_head.block;
+      s2_tile_q     <= park_head.tile;
+      s2_replay_q   <= 1'b1;
+      s2_has_miss_q <= park_has_miss;
+      s2_miss_q     <= park_miss;
+    end else if (s2_load_new) begin
+      s2_request_q  <= s1_request_q;
+      s2_block_q    <= s1_block_q;
+      s2_tile_q     <= s1_tile_q;
+      s2_replay_q   <= 1'b0;
+      s2_has_miss_q <= 1'b0;
+      s2_miss_q     <= '0;
     end
   end
 
@@ -423,17 +749,17 @@ module wz_tile_table
   logic [LineBits-1:0] s3_ram_wdata;
   logic                fill_write;
   logic [LineBits-1:0] fill_line_wdata;
-  logic                fill_data_valid_q;
 
-  // The write-back engine reads first, the head request waits a cycle
-  assign ram_read   = wb_ram_read || (s2_advance && s2_op == OP_RAM);
-  assign ram_raddr  = wb_ram_read ? wb_ram_addr : hit_line;
+  // The write-back engine reads first, the request waits a cycle
+  assign ram_read        = wb_ram_read || (s2_advance && (s2_op == OP_RAM || s2_op == OP_CLEAR));
+  assign ram_raddr       = wb_ram_read ? wb_ram_addr : hit_line;
 
-  // A fill waits for a cycle without a request write
-  assign fill_write = fill_data_valid_q && !s3_ram_write;
-  assign ram_write  = s3_ram_write || fill_write;
-  assign ram_waddr  = s3_ram_write ? s3_line_q : fill_line_q;
-  assign ram_wdata  = s3_ram_write ? s3_ram_wdata : fill_line_wdata;
+  // A fill waits for a cycle without a request write, a failed fill writes nothing
+  assign fill_write      = miss_fill_valid && !miss_fill_error && !s3_ram_write;
+  assign miss_fill_taken = fill_write || (miss_fill_valid && miss_fill_error);
+  assign ram_write       = s3_ram_write || fill_write;
+  assign ram_waddr       = s3_ram_write ? s3_line_q : miss_fill_line;
+  assign ram_wdata       = s3_ram_write ? s3_ram_wdata : fill_line_wdata;
 
   wz_ram_1r1w #(
       .DEPTH(Lines),
@@ -480,7 +806,7 @@ module wz_tile_table
       s3_request_q <= s2_request_q;
       s3_tile_q    <= s2_tile_q;
       s3_op_q      <= s2_op;
-      s3_line_q    <= hit_line;
+      s3_line_q    <= clear_claim && !hit ? victim_line : hit_line;
       s3_block_q   <= s2_block_q;
     end
   end
@@ -518,12 +844,31 @@ module wz_tile_table
 
   assign s3_line_poison = line_poison_q[s3_line_q] && (line_poison_tile_q[s3_line_q] == s3_tile_q);
 
+  // Cleared tiles carry the code of state 0
+  logic [3:0] cleared_check;
+
+  wz_secded_enc #(
+      .DATA_W(2)
+  ) u_cleared_enc (
+      .enc_data (TSTATE_CLEARED),
+      .enc_check(cleared_check)
+  );
+
   always_comb begin
     s3_ram_wdata = ram_rdata;
-    s3_ram_wdata[s3_tile_q*CodeW+:CodeW] = {s3_new_check, s3_new_state};
+    if (s3_op_q == OP_RAM) begin
+      s3_ram_wdata[s3_tile_q*CodeW+:CodeW] = {s3_new_check, s3_new_state};
+    end else begin
+      for (int t = 0; t < Tiles; t++) begin
+        if (s3_op_q == OP_CLEAR_FULL || s3_request_q.clear_mask[t]) begin
+          s3_ram_wdata[t*CodeW+:CodeW] = {cleared_check, TSTATE_CLEARED};
+        end
+      end
+    end
   end
 
-  assign s3_ram_write = s3_valid_q && (s3_op_q == OP_RAM) && (s3_request_q.is_update || s3_single || s3_double);
+  assign s3_ram_write = s3_valid_q && (((s3_op_q == OP_RAM) && (s3_request_q.is_update || s3_single || s3_double)) ||
+                                       s3_op_q == OP_CLEAR || s3_op_q == OP_CLEAR_FULL);
 
   always_comb begin
     s3_answer   = s3_state_fixed;
@@ -544,17 +889,17 @@ module wz_tile_table
     endcase
   end
 
-  logic                     state_valid_q;
-  logic                     state_hiz_q;
-  wz_ttab_state_t           state_q;
-  logic [HIZ_REQ_ID_W-1:0]  state_hiz_id_q;
+  logic                              state_valid_q;
+  logic                              state_hiz_q;
+  wz_ttab_state_t                    state_q;
+  logic           [HIZ_REQ_ID_W-1:0] state_hiz_id_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_valid_q <= 1'b0;
       state_hiz_q   <= 1'b0;
     end else begin
-      state_valid_q <= s3_valid_q && !s3_request_q.is_update;
+      state_valid_q <= s3_valid_q && !s3_request_q.is_update && !s3_request_q.is_clear;
       state_hiz_q   <= s3_request_q.from_hiz;
     end
   end
@@ -614,70 +959,13 @@ module wz_tile_table
   // Line fill
   // ===========================================================================
 
-  logic                fill_req_valid_q;
-  wz_mem_req_t         fill_req_q;
-  logic                fill_refill_q;
-  logic        [127:0] fill_data_q;
-  logic                fill_error_q;
-  logic                fill_done;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_busy_q       <= 1'b0;
-      fill_req_valid_q  <= 1'b0;
-      fill_data_valid_q <= 1'b0;
-      fill_failed_q     <= 1'b0;
-    end else begin
-      if (start_fill) begin
-        fill_busy_q      <= 1'b1;
-        fill_req_valid_q <= 1'b1;
-      end else if (fill_req_valid_q && mem_ttab_rd_ready) begin
-        fill_req_valid_q <= 1'b0;
-      end
-      if (mem_ttab_rdata_valid && fill_busy_q && !fill_data_valid_q) begin
-        fill_data_valid_q <= 1'b1;
-      end else if (fill_done) begin
-        fill_data_valid_q <= 1'b0;
-        fill_busy_q       <= 1'b0;
-      end
-      if (fill_done && fill_error_q && fill_refill_q) begin
-        fill_failed_q <= 1'b1;
-      end else if (s2_advance && s2_op == OP_FILL_FAILED) begin
-        fill_failed_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (start_fill) begin
-      fill_line_q           <= start_fill_line;
-      fill_refill_q         <= start_refill;
-      fill_req_q.id         <= AXI_ID_W'(FillId);
-      fill_req_q.obj        <= OBJ_TSTATE;
-      fill_req_q.surface    <= s2_request_q.surface;
-      fill_req_q.tile_x     <= s2_request_q.tile_x;
-      fill_req_q.tile_y     <= s2_request_q.tile_y;
-      fill_req_q.first_beat <= '0;
-      fill_req_q.beats      <= 7'd1;
-    end
-    if (mem_ttab_rdata_valid && fill_busy_q && !fill_data_valid_q) begin
-      fill_data_q  <= mem_ttab_rdata.data[127:0];
-      fill_error_q <= mem_ttab_rdata.error;
-    end
-  end
-
-  assign ttab_mem_rd_valid = fill_req_valid_q;
-  assign ttab_mem_rd_req = fill_req_q;
-
-  // A failed read leaves only the poisoned tile. A refill keeps that tile's state.
-  assign fill_done = fill_write || (fill_data_valid_q && fill_error_q);
-
+  // A refill keeps the state of the poisoned tile
   for (genvar t = 0; t < Tiles; t++) begin : g_fill_encode
     logic [1:0] fill_state;
     logic [3:0] fill_check;
 
-    assign fill_state = (fill_refill_q && line_poison_tile_q[fill_line_q] == 6'(t)) ?
-        line_poison_state_q[fill_line_q] : fill_data_q[2*t+:2];
+    assign fill_state = (miss_fill_refill && line_poison_tile_q[miss_fill_line] == 6'(t)) ?
+        line_poison_state_q[miss_fill_line] : miss_fill_data[2*t+:2];
 
     wz_secded_enc #(
         .DATA_W(2)
@@ -725,11 +1013,6 @@ module wz_tile_table
   logic                           walk_step;
   logic                           walk_drop;
 
-  logic                           wb_done_valid;
-  logic          [  LineIdxW-1:0] wb_done_line;
-  logic                           wb_done_evict;
-  logic                           wb_done_force;
-  logic                           wb_done_error;
   logic                           wb_fault_valid;
   logic                           wb_fault_ready;
   wz_fault_rec_t                  wb_fault;
@@ -812,8 +1095,10 @@ module wz_tile_table
       .wb_idle             (wb_idle)
   );
 
-  // Walk every line once, with requests held while it runs
-  assign freeze     = (walk_state_q != WALK_IDLE);
+  // Walk every line once. New requests are held from the start, and the walk begins once the
+  // parked requests and their misses have finished.
+  assign walk_hold  = (walk_state_q != WALK_IDLE);
+  assign freeze     = (walk_state_q == WALK_RUN) || (walk_state_q == WALK_WAIT);
   assign walk_match = walk_flush_q || (line_surface_q[walk_line_q] == walk_surface_q);
 
   // The other line of the same 32-byte beat follows at once, so the two writes merge
@@ -834,7 +1119,7 @@ module wz_tile_table
   end
 
   assign partner_settled = (line_state_q[partner_line_q] == LINE_VALID) && line_dirty_q[partner_line_q];
-  assign partner_job     = partner_pending_q && partner_settled && job_ready;
+  assign partner_job = partner_pending_q && partner_settled && job_ready;
 
   always_comb begin
     walk_job  = 1'b0;
@@ -913,7 +1198,7 @@ module wz_tile_table
           end
         end
         WALK_START: begin
-          if (!s3_valid_q) begin
+          if (!s2_valid_q && !s3_valid_q && !park_head_valid && (miss_active == '0)) begin
             walk_state_q <= WALK_RUN;
           end
         end
@@ -943,6 +1228,26 @@ module wz_tile_table
   // Line status updates
   // ===========================================================================
 
+  // A write-back that frees the victim of a miss hands the line straight to its fill
+  logic             evict_take;
+  logic [MissW-1:0] evict_miss;
+
+  always_comb begin
+    evict_take = 1'b0;
+    evict_miss = '0;
+    for (int m = Misses - 1; m >= 0; m--) begin
+      if (wb_done_valid && wb_done_evict && !wb_kept && miss_evicting[m] && miss_line[m] == wb_done_line) begin
+        evict_take = 1'b1;
+        evict_miss = MissW'(m);
+      end
+    end
+  end
+
+  logic s3_clears_poison;
+
+  assign s3_clears_poison = s3_valid_q && (s3_op_q == OP_CLEAR) &&
+      s3_request_q.clear_mask[line_poison_tile_q[s3_line_q]];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int l = 0; l < Lines; l++) begin
@@ -952,25 +1257,29 @@ module wz_tile_table
       line_pinned_q <= '0;
       line_poison_q <= '0;
     end else begin
-      // Fill finished
-      if (fill_done) begin
-        if (!fill_error_q) begin
-          line_state_q[fill_line_q] <= LINE_VALID;
-          line_dirty_q[fill_line_q] <= fill_refill_q;
-        end else if (!fill_refill_q) begin
-          line_state_q[fill_line_q]  <= LINE_PARTIAL;
-          line_poison_q[fill_line_q] <= 1'b1;
+      // Fill finished. A failed first read stays filling for its refill.
+      if (miss_fill_taken) begin
+        if (!miss_fill_error) begin
+          line_state_q[miss_fill_line] <= LINE_VALID;
+          line_dirty_q[miss_fill_line] <= miss_fill_refill;
+        end else if (!miss_fill_refill) begin
+          line_poison_q[miss_fill_line] <= 1'b1;
         end else begin
-          line_state_q[fill_line_q] <= LINE_PARTIAL;
+          line_state_q[miss_fill_line] <= LINE_PARTIAL;
         end
       end
 
       // Write-back answered
       if (wb_done_valid) begin
-        if (wb_done_error && !wb_done_force) begin
+        if (wb_kept) begin
           line_state_q[wb_done_line]  <= LINE_VALID;
           line_dirty_q[wb_done_line]  <= 1'b1;
           line_pinned_q[wb_done_line] <= 1'b1;
+        end else if (evict_take) begin
+          line_state_q[wb_done_line]  <= LINE_FILLING;
+          line_dirty_q[wb_done_line]  <= 1'b0;
+          line_pinned_q[wb_done_line] <= 1'b0;
+          line_poison_q[wb_done_line] <= 1'b0;
         end else if (wb_done_evict) begin
           line_state_q[wb_done_line] <= LINE_INVALID;
         end else begin
@@ -980,17 +1289,23 @@ module wz_tile_table
         end
       end
 
-      // Head request allocates or evicts
+      // Request stage allocates, evicts or claims a line
       if (start_fill) begin
-        line_state_q[start_fill_line] <= LINE_FILLING;
+        line_state_q[miss_alloc_line] <= LINE_FILLING;
         if (!start_refill) begin
-          line_dirty_q[start_fill_line]  <= 1'b0;
-          line_pinned_q[start_fill_line] <= 1'b0;
-          line_poison_q[start_fill_line] <= 1'b0;
+          line_dirty_q[miss_alloc_line]  <= 1'b0;
+          line_pinned_q[miss_alloc_line] <= 1'b0;
+          line_poison_q[miss_alloc_line] <= 1'b0;
         end
       end
       if (start_evict) begin
         line_state_q[victim_line] <= LINE_WRITEBACK;
+      end
+      if (clear_claim) begin
+        line_state_q[hit?hit_line : victim_line]  <= LINE_VALID;
+        line_dirty_q[hit?hit_line : victim_line]  <= 1'b1;
+        line_pinned_q[hit?hit_line : victim_line] <= 1'b0;
+        line_poison_q[hit?hit_line : victim_line] <= 1'b0;
       end
 
       // Request writes and lost states
@@ -999,6 +1314,9 @@ module wz_tile_table
       end
       if (s3_valid_q && s3_op_q == OP_POISON_SLOT && s3_request_q.is_update) begin
         line_dirty_q[s3_line_q] <= 1'b1;
+      end
+      if (s3_clears_poison) begin
+        line_poison_q[s3_line_q] <= 1'b0;
       end
       if (ecc_fault && !line_poison_q[s3_line_q]) begin
         line_poison_q[s3_line_q] <= 1'b1;
@@ -1019,10 +1337,20 @@ module wz_tile_table
 
   always_ff @(posedge clk) begin
     if (start_fill && !start_refill) begin
-      line_surface_q[start_fill_line]      <= s2_request_q.surface;
-      line_block_q[start_fill_line]        <= s2_block_q;
-      line_poison_tile_q[start_fill_line]  <= s2_tile_q;
-      line_poison_state_q[start_fill_line] <= TSTATE_RAW;
+      line_surface_q[miss_alloc_line]      <= s2_request_q.surface;
+      line_block_q[miss_alloc_line]        <= s2_block_q;
+      line_poison_tile_q[miss_alloc_line]  <= s2_tile_q;
+      line_poison_state_q[miss_alloc_line] <= TSTATE_RAW;
+    end
+    if (evict_take) begin
+      line_surface_q[wb_done_line]      <= miss_surface[evict_miss];
+      line_block_q[wb_done_line]        <= miss_block[evict_miss];
+      line_poison_tile_q[wb_done_line]  <= miss_tile[evict_miss];
+      line_poison_state_q[wb_done_line] <= TSTATE_RAW;
+    end
+    if (clear_claim && !hit) begin
+      line_surface_q[victim_line] <= s2_request_q.surface;
+      line_block_q[victim_line]   <= s2_block_q;
     end
     if (s3_valid_q && s3_op_q == OP_POISON_SLOT && s3_request_q.is_update) begin
       line_poison_state_q[s3_line_q] <= s3_request_q.state;
@@ -1074,6 +1402,44 @@ module wz_tile_table
 
   assign s3_corrected = s3_valid_q && (s3_op_q == OP_RAM) && s3_single;
 
+  // Fast clear, lines handed to the pipeline and not yet written
+  logic       clear_quiet;
+  logic       clear_settled;
+  logic       clear_busy;
+  logic [4:0] clear_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_open_q <= '0;
+    end else begin
+      clear_open_q <= clear_open_q + 5'(clear_req_valid && clear_req_ready) -
+          5'(s3_valid_q && s3_request_q.is_clear);
+    end
+  end
+
+  assign clear_settled = (clear_open_q == '0);
+  assign clear_quiet   = (job_count == '0) && !job_valid && wb_idle && (miss_evicting == '0);
+
+  wz_ttab_clear u_clear (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .front_all_surface     (front_all_surface),
+      .front_ttab_clear_valid(front_ttab_clear_valid),
+      .ttab_front_clear_ready(ttab_front_clear_ready),
+      .front_ttab_clear      (front_ttab_clear),
+      .ttab_front_clear_done (ttab_front_clear_done),
+      .clear_quiet           (clear_quiet),
+      .clear_settled         (clear_settled),
+      .clear_busy            (clear_busy),
+      .clear_req_valid       (clear_req_valid),
+      .clear_req_ready       (clear_req_ready),
+      .clear_req_surface     (clear_req_surface),
+      .clear_req_tile_x      (clear_req_tile_x),
+      .clear_req_tile_y      (clear_req_tile_y),
+      .clear_req_single      (clear_req_single),
+      .clear_req_mask        (clear_req_mask)
+  );
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       corrected_pending_q <= '0;
@@ -1092,7 +1458,7 @@ module wz_tile_table
       idle_q <= 1'b0;
     end else begin
       idle_q <= !in_valid && (in_count == '0) && !s1_valid_q && !s2_valid_q && !s3_valid_q && !state_valid_q &&
-          !fill_busy_q && (walk_state_q == WALK_IDLE) && !flush_pending_q && !inval_pending_q &&
+          (park_count == '0) && (miss_active == '0) && !clear_busy && (walk_state_q == WALK_IDLE) && !flush_pending_q && !inval_pending_q &&
           (job_count == '0) && wb_idle && (fault_count == '0) && !fault_valid_q && (corrected_pending_q == '0);
     end
   end
@@ -1100,10 +1466,10 @@ module wz_tile_table
   assign ttab_ctrl_idle = idle_q;
 
   /* verilator lint_off UNUSEDSIGNAL */  // kept for the bound checker
-  logic        unused_ecc_fault_ready;
-  logic [11:0] unused_rdata_fields;
+  logic unused_ecc_fault_ready;
+  logic unused_clear_single;
   assign unused_ecc_fault_ready = ecc_fault_ready;
-  assign unused_rdata_fields    = {mem_ttab_rdata.id, mem_ttab_rdata.beat};
+  assign unused_clear_single    = s3_request_q.clear_single;
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

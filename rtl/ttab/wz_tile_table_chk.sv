@@ -5,50 +5,55 @@
 module wz_tile_table_chk
   import wz_pkg::*;
 (
-    input logic          clk,
-    input logic          rst_n,
-    input logic          cache_ttab_lookup_valid,
-    input logic          ttab_cache_lookup_ready,
-    input logic          ttab_cache_state_valid,
-    input logic          cache_ttab_update_valid,
-    input logic          ttab_cache_update_ready,
-    input logic          hiz_ttab_lookup_valid,
-    input logic          ttab_hiz_lookup_ready,
-    input logic          ttab_hiz_state_valid,
-    input logic          hiz_ttab_update_valid,
-    input logic          ttab_hiz_update_ready,
-    input logic          ttab_mem_rd_valid,
-    input logic          mem_ttab_rd_ready,
-    input wz_mem_req_t   ttab_mem_rd_req,
-    input logic          ttab_mem_wr_valid,
-    input logic          mem_ttab_wr_ready,
-    input wz_mem_req_t   ttab_mem_wr_req,
-    input logic          ttab_mem_wdata_valid,
-    input logic          mem_ttab_wdata_ready,
-    input wz_mem_wdata_t ttab_mem_wdata,
-    input logic          ttab_ctrl_fault_valid,
-    input logic          ctrl_ttab_fault_ready,
-    input wz_fault_rec_t ttab_ctrl_fault,
-    input logic          ttab_ctrl_flush_done,
-    input logic          ttab_front_surf_inval_done,
-    input logic          fill_busy_q
+    input logic                clk,
+    input logic                rst_n,
+    input logic                cache_ttab_lookup_valid,
+    input logic                ttab_cache_lookup_ready,
+    input logic                ttab_cache_state_valid,
+    input logic                cache_ttab_update_valid,
+    input logic                ttab_cache_update_ready,
+    input logic                hiz_ttab_lookup_valid,
+    input logic                ttab_hiz_lookup_ready,
+    input logic                ttab_hiz_state_valid,
+    input logic                hiz_ttab_update_valid,
+    input logic                ttab_hiz_update_ready,
+    input logic                ttab_mem_rd_valid,
+    input logic                mem_ttab_rd_ready,
+    input wz_mem_req_t         ttab_mem_rd_req,
+    input logic                ttab_mem_wr_valid,
+    input logic                mem_ttab_wr_ready,
+    input wz_mem_req_t         ttab_mem_wr_req,
+    input logic                ttab_mem_wdata_valid,
+    input logic                mem_ttab_wdata_ready,
+    input wz_mem_wdata_t       ttab_mem_wdata,
+    input logic                ttab_ctrl_fault_valid,
+    input logic                ctrl_ttab_fault_ready,
+    input wz_fault_rec_t       ttab_ctrl_fault,
+    input logic                ttab_ctrl_flush_done,
+    input logic                ttab_front_surf_inval_done,
+    input logic                front_ttab_clear_valid,
+    input logic                ttab_front_clear_ready,
+    input logic                ttab_front_clear_done,
+    input logic                park_push,
+    input logic                park_room,
+    input logic          [3:0] miss_active
 );
 
-  localparam int unsigned MaxLookups = 8;
+  localparam int unsigned MaxLookups = 16;
 
   // Lookups taken and not yet answered
-  logic [3:0] lookups_open_q;
-  logic [3:0] hiz_lookups_open_q;
+  logic [4:0] lookups_open_q;
+  logic [4:0] hiz_lookups_open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lookups_open_q     <= '0;
       hiz_lookups_open_q <= '0;
     end else begin
-      lookups_open_q <= lookups_open_q + 4'(cache_ttab_lookup_valid && ttab_cache_lookup_ready) -
-          4'(ttab_cache_state_valid);
-      hiz_lookups_open_q <= hiz_lookups_open_q + 4'(hiz_ttab_lookup_valid && ttab_hiz_lookup_ready) -
-          4'(ttab_hiz_state_valid);
+      lookups_open_q <= lookups_open_q + 5'(cache_ttab_lookup_valid && ttab_cache_lookup_ready) -
+          5'(ttab_cache_state_valid);
+      hiz_lookups_open_q <= hiz_lookups_open_q + 5'(hiz_ttab_lookup_valid && ttab_hiz_lookup_ready) -
+          5'(ttab_hiz_state_valid);
     end
   end
 
@@ -97,14 +102,44 @@ module wz_tile_table_chk
   else $error("%m: lookup answer without a lookup");
 
   a_lookups_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) lookups_open_q <= 4'(MaxLookups))
+  assert property (@(posedge clk) disable iff (!rst_n) lookups_open_q <= 5'(MaxLookups))
   else $error("%m: more lookups open than the pipeline holds");
 
-  // One line fill at a time, with the fill ID
-  a_fill_one :
-  assert property (@(posedge clk) disable iff (!rst_n) ttab_mem_rd_valid |-> fill_busy_q &&
-                   ttab_mem_rd_req.id == 6'd32 && ttab_mem_rd_req.obj == OBJ_TSTATE && ttab_mem_rd_req.beats == 7'd1)
+  // Line fills carry the ID of their miss entry
+  a_fill_shape :
+  assert property (@(posedge clk) disable iff (!rst_n) ttab_mem_rd_valid |-> miss_active != '0 &&
+                   ttab_mem_rd_req.id >= 6'd32 && ttab_mem_rd_req.id < 6'd36 && ttab_mem_rd_req.obj == OBJ_TSTATE &&
+                   ttab_mem_rd_req.beats == 7'd1)
   else $error("%m: line fill request malformed");
+
+  a_park_room :
+  assert property (@(posedge clk) disable iff (!rst_n) park_push |-> park_room)
+  else $error("%m: request parked into a full queue");
+
+  // Fast clear: one command at a time, done only while one runs
+  logic clear_running_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_running_q <= 1'b0;
+    end else if (front_ttab_clear_valid && ttab_front_clear_ready) begin
+      clear_running_q <= 1'b1;
+    end else if (ttab_front_clear_done) begin
+      clear_running_q <= 1'b0;
+    end
+  end
+
+  a_clear_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) ttab_front_clear_done |-> clear_running_q)
+  else $error("%m: fast-clear done without a command");
+
+  a_clear_one :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_running_q |-> !ttab_front_clear_ready)
+  else $error("%m: second fast clear taken while one runs");
+
+  a_clear_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ttab_front_clear_done |=> !ttab_front_clear_done)
+  else $error("%m: fast-clear done longer than a cycle");
 
   a_write_shape :
   assert property (@(posedge clk) disable iff (!rst_n) ttab_mem_wr_valid |->
@@ -185,5 +220,10 @@ bind wz_tile_table wz_tile_table_chk u_tile_table_chk (
     .ttab_ctrl_fault           (ttab_ctrl_fault),
     .ttab_ctrl_flush_done      (ttab_ctrl_flush_done),
     .ttab_front_surf_inval_done(ttab_front_surf_inval_done),
-    .fill_busy_q               (fill_busy_q)
+    .front_ttab_clear_valid    (front_ttab_clear_valid),
+    .ttab_front_clear_ready    (ttab_front_clear_ready),
+    .ttab_front_clear_done     (ttab_front_clear_done),
+    .park_push                 (park_push),
+    .park_room                 (park_room),
+    .miss_active               (miss_active)
 );

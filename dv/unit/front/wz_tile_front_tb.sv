@@ -56,6 +56,10 @@ module wz_tile_front_tb;
   logic            [STORE_IDX_W-1:0]                 cull_idx;
   logic            [ DRAW_IDX_W-1:0]                 cull_draw;
   logic                                              front_idle;
+  logic            [                2:0]             clear_valid;
+  logic            [                2:0]             clear_ready;
+  wz_clear_cmd_t   [                2:0]             clear_cmd;
+  logic            [                2:0]             clear_done;
 
   wz_tile_front #(
       .MSAA_MAX       (MsaaMax),
@@ -93,6 +97,18 @@ module wz_tile_front_tb;
       .front_hiz_surf_inval_valid  (hiz_inval_valid),
       .front_hiz_surf_inval_idx    (hiz_inval_idx),
       .hiz_front_surf_inval_done   (hiz_inval_done),
+      .front_cache_clear_valid     (clear_valid[0]),
+      .cache_front_clear_ready     (clear_ready[0]),
+      .front_cache_clear           (clear_cmd[0]),
+      .cache_front_clear_done      (clear_done[0]),
+      .front_hiz_clear_valid       (clear_valid[1]),
+      .hiz_front_clear_ready       (clear_ready[1]),
+      .front_hiz_clear             (clear_cmd[1]),
+      .hiz_front_clear_done        (clear_done[1]),
+      .front_ttab_clear_valid      (clear_valid[2]),
+      .ttab_front_clear_ready      (clear_ready[2]),
+      .front_ttab_clear            (clear_cmd[2]),
+      .ttab_front_clear_done       (clear_done[2]),
       .front_ctrl_idle             (front_idle)
   );
 
@@ -485,6 +501,16 @@ module wz_tile_front_tb;
   longint unsigned       hiz_done_due;
   bit                    hiz_done_armed;
   read_t                 cull_q             [           $];
+
+  // Fast clear in progress: the unit being asked (0 cache, 1 HiZ, 2 tile table, 3 copied)
+  bit                    clear_pending;
+  int unsigned           clear_step;
+  bit                    clear_asked;
+  longint unsigned       clear_done_due;
+  wz_clear_cmd_t         clear_expected;
+  int unsigned           clears_run;
+  bit              [2:0] snap_clear_take;
+  wz_clear_cmd_t   [2:0] snap_clear_cmd;
   int unsigned           culls_sent;
   bit                    cache_done_armed;
   bit                    ttab_done_armed;
@@ -535,6 +561,8 @@ module wz_tile_front_tb;
     cache_done_armed = 0;
     ttab_done_armed = 0;
     hiz_done_armed = 0;
+    clear_pending = 0;
+    clear_asked = 0;
     cull_q.delete();
     presenting = 0;
   endfunction
@@ -560,6 +588,19 @@ module wz_tile_front_tb;
           surf_commit_step[idx] = 0;
         end
         EVT_QUERY_BEGIN, EVT_QUERY_END, EVT_FENCE, EVT_FAST_CLEAR: begin
+          if (pkt.event_pkt.code == EVT_FAST_CLEAR) begin
+            idx = pkt.event_pkt.arg[1:0];
+            clear_pending = 1;
+            clear_step = 0;
+            clear_asked = 0;
+            clear_expected.surface = 2'(idx);
+            clear_expected.x0 = surf_staging[idx].clear_x0;
+            clear_expected.y0 = surf_staging[idx].clear_y0;
+            clear_expected.x1 = surf_staging[idx].clear_x1;
+            clear_expected.y1 = surf_staging[idx].clear_y1;
+            clear_expected.clear_depth = surf_staging[idx].clear_depth;
+            clear_expected.clear_stencil = surf_staging[idx].clear_stencil;
+          end
           e.desc = '0;
           e.desc.is_marker = 1'b1;
           e.desc.marker_code = pkt.event_pkt.code;
@@ -649,6 +690,10 @@ module wz_tile_front_tb;
 
   function automatic bit commit_blocked(input item_t item);
     if (!item.pkt.is_event) return 0;
+    // Staging stays put while a fast clear may still read it
+    if (clear_pending && (item.pkt.event_pkt.code == EVT_SURF_COMMIT || item.pkt.event_pkt.code == EVT_FAST_CLEAR))
+      return 1;
+    if (item.pkt.event_pkt.code == EVT_FAST_CLEAR) return surf_commit_pending[item.pkt.event_pkt.arg[1:0]];
     if (item.pkt.event_pkt.code == EVT_DRAW_COMMIT) return draw_commit_pending[item.pkt.event_pkt.arg[3:0]];
     if (item.pkt.event_pkt.code == EVT_SURF_COMMIT) return surf_commit_pending[item.pkt.event_pkt.arg[1:0]];
     return 0;
@@ -669,6 +714,8 @@ module wz_tile_front_tb;
     snap_ttab_idx    = ttab_inval_idx;
     snap_hiz_inval   = hiz_inval_valid;
     snap_hiz_idx     = hiz_inval_idx;
+    snap_clear_take  = clear_valid & clear_ready;
+    snap_clear_cmd   = clear_cmd;
     snap_rd_data     = rd_data;
     snap_idle        = front_idle;
     snap_single      = u_dut.store_rd_single;
@@ -739,6 +786,37 @@ module wz_tile_front_tb;
         last_active_draw[i] = active_draw[i];
       end
     end
+    // Fast-clear steps in order, once everything before the clear has retired
+    for (int unit = 0; unit < 3; unit++) begin
+      if (snap_clear_take[unit]) begin
+        check(clear_pending && clear_step == unit && !clear_asked, $sformatf("clear step %0d out of order", unit));
+        check(snap_clear_cmd[unit] == clear_expected, $sformatf("clear command to unit %0d wrong", unit));
+        if (unit == 0) begin
+          for (int i = 0; i < DRAW_STATES; i++) begin
+            check(inflight[i] == 0 && expect_pending[i] == 0, $sformatf(
+                  "fast clear started with draw state %0d quads in flight", i));
+          end
+        end
+        clear_asked = 1;
+        clear_done_due = cyc + $urandom_range(1, inval_delay_max);
+      end
+    end
+    if (clear_pending && clear_step == 3) begin
+      wz_surface_t expected;
+      expected = last_active_surf[clear_expected.surface];
+      expected.clear_x0 = clear_expected.x0;
+      expected.clear_y0 = clear_expected.y0;
+      expected.clear_x1 = clear_expected.x1;
+      expected.clear_y1 = clear_expected.y1;
+      expected.clear_depth = clear_expected.clear_depth;
+      expected.clear_stencil = clear_expected.clear_stencil;
+      check(active_surf[clear_expected.surface] == expected, "clear value not copied into the active surface");
+      last_active_surf[clear_expected.surface] = active_surf[clear_expected.surface];
+      model_surf[clear_expected.surface] = active_surf[clear_expected.surface];
+      clear_pending = 0;
+      clears_run++;
+    end
+
     for (int s = 0; s < SURFACES; s++) begin
       if (active_surf[s] != last_active_surf[s]) begin
         check(surf_commit_pending[s] && surf_commit_step[s] == 5, $sformatf(
@@ -803,6 +881,13 @@ module wz_tile_front_tb;
           draw_staging[current.pkt.event_pkt.arg[3:0]] = current.draw_value;
         end else if (current.pkt.event_pkt.code == EVT_SURF_COMMIT) begin
           surf_staging[current.pkt.event_pkt.arg[1:0]] = current.surf_value;
+        end else if (current.pkt.event_pkt.code == EVT_FAST_CLEAR) begin
+          surf_staging[current.pkt.event_pkt.arg[1:0]].clear_x0 = TILE_COORD_W'($urandom());
+          surf_staging[current.pkt.event_pkt.arg[1:0]].clear_y0 = TILE_COORD_W'($urandom());
+          surf_staging[current.pkt.event_pkt.arg[1:0]].clear_x1 = TILE_COORD_W'($urandom());
+          surf_staging[current.pkt.event_pkt.arg[1:0]].clear_y1 = TILE_COORD_W'($urandom());
+          surf_staging[current.pkt.event_pkt.arg[1:0]].clear_depth = SAMPLE_WORD_W'($urandom());
+          surf_staging[current.pkt.event_pkt.arg[1:0]].clear_stencil = STENCIL_W'($urandom());
         end
       end
     end
@@ -921,6 +1006,15 @@ module wz_tile_front_tb;
       hiz_inval_done = 1'b1;
       hiz_done_armed = 0;
     end
+
+    // Fast-clear handshakes
+    clear_done = '0;
+    for (int unit = 0; unit < 3; unit++) clear_ready[unit] = ($urandom_range(0, 99) < 60);
+    if (clear_asked && clear_done_due <= cyc) begin
+      clear_done[clear_step] = 1'b1;
+      clear_asked = 0;
+      clear_step++;
+    end
   endtask
 
   task automatic tick();
@@ -955,7 +1049,7 @@ module wz_tile_front_tb;
   function automatic bit drained();
     return !presenting && stream_q.size() == 0 && items_left == 0 && expect_q.size() == 0 &&
         read_q.size() == 0 && release_q.size() == 0 && cull_q.size() == 0 && !cache_done_armed &&
-        !ttab_done_armed && !hiz_done_armed;
+        !ttab_done_armed && !hiz_done_armed && !clear_pending;
   endfunction
 
   function automatic bit commits_open();
@@ -1256,6 +1350,9 @@ module wz_tile_front_tb;
     cache_inval_done = 1'b0;
     ttab_inval_done = 1'b0;
     hiz_inval_done = 1'b0;
+    clear_ready = '0;
+    clear_done = '0;
+    clears_run = 0;
     cull_valid = 1'b0;
     cull_idx = '0;
     cull_draw = '0;
@@ -1276,6 +1373,13 @@ module wz_tile_front_tb;
     test_store_ecc();
     test_rate();
 
+    begin
+      int unsigned start_errors;
+      start_errors = errors;
+      $display("info: %0d fast clears run", clears_run);
+      check(clears_run > 20, "too few fast clears run");
+      finish_test("front_fast_clears", start_errors);
+    end
     $display("info: %0d checks, %0d errors, %0d items accepted", checks, errors, items_accepted);
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     if (tests_failed != 0) begin

@@ -65,6 +65,10 @@ module wz_tile_table_tb;
   logic                hiz_update_valid;
   logic                hiz_update_ready;
   wz_ttab_update_t     hiz_update;
+  logic                clear_valid;
+  logic                clear_ready;
+  wz_clear_cmd_t       clear_cmd;
+  logic                clear_done;
 
   wz_tile_table u_dut (
       .clk                        (clk),
@@ -104,6 +108,10 @@ module wz_tile_table_tb;
       .front_ttab_surf_inval_valid(inval_valid),
       .front_ttab_surf_inval_idx  (inval_idx),
       .ttab_front_surf_inval_done (inval_done),
+      .front_ttab_clear_valid     (clear_valid),
+      .ttab_front_clear_ready     (clear_ready),
+      .front_ttab_clear           (clear_cmd),
+      .ttab_front_clear_done      (clear_done),
       .ttab_ctrl_fault_valid      (fault_valid),
       .ctrl_ttab_fault_ready      (fault_ready),
       .ttab_ctrl_fault            (fault),
@@ -132,6 +140,28 @@ module wz_tile_table_tb;
   } lookup_t;
 
   lookup_t         lookups_expected[$];
+
+  // HiZ lookups are answered by id in any order. Their answer may be any state the tile held
+  // from shortly before the lookup was taken until the answer, because depth-cache requests
+  // queued behind a miss may be passed.
+  localparam int unsigned HizWindow = 400;
+
+  typedef struct {
+    int unsigned cycle;
+    bit [1:0]    value;
+  } write_t;
+
+  typedef struct {
+    addr_t       key;
+    bit [1:0]    expected;
+    int unsigned cycle;
+  } hiz_open_t;
+
+  hiz_open_t       hiz_open        [8];
+  bit              cache_taken;
+  bit              hiz_taken;
+  bit              hiz_id_busy     [8];
+  write_t          write_log       [addr_t][$];
   wz_ttab_lookup_t directed        [$];
   wz_ttab_update_t directed_update [$];
   int unsigned     lookups_checked;
@@ -153,6 +183,12 @@ module wz_tile_table_tb;
   } fill_t;
 
   fill_t             fills_pending       [ $];
+  int                fill_pick;
+  int unsigned       fill_latency_max;
+  int unsigned       fills_in_flight_max;
+  int unsigned       hiz_percent;
+  int unsigned       hiz_checked;
+  int unsigned       hits_under_miss;
   wz_mem_req_t       writes_pending      [ $];
   bit                write_id_busy       [64];
   int unsigned       wresp_due           [ $];
@@ -227,6 +263,7 @@ module wz_tile_table_tb;
   task automatic reference_from_memory();
     reference.delete();
     poison_allowed.delete();
+    write_log.delete();
   endtask
 
   // ===========================================================================
@@ -270,7 +307,9 @@ module wz_tile_table_tb;
     int unsigned s;
     int unsigned x;
     int unsigned y;
-    if (!(lookup_valid && !lookup_ready) && !(update_valid && !update_ready)) begin
+    // Ready can fall again after a transfer, so a request is replaced only once it was taken
+    if (!(lookup_valid || update_valid) || cache_taken) begin
+      cache_taken  = 1'b0;
       lookup_valid = 1'b0;
       update_valid = 1'b0;
       if (rst_n && directed.size() != 0) begin
@@ -299,6 +338,38 @@ module wz_tile_table_tb;
     memory_drive();
   end
 
+  always @(negedge clk) begin
+    int unsigned s;
+    int unsigned x;
+    int unsigned y;
+    int id;
+    if (!(hiz_lookup_valid || hiz_update_valid) || hiz_taken) begin
+      hiz_taken        = 1'b0;
+      hiz_lookup_valid = 1'b0;
+      hiz_update_valid = 1'b0;
+      if (rst_n && generate_on && $urandom_range(99) < hiz_percent) begin
+        random_tile(s, x, y);
+        if (updates_on && $urandom_range(99) < 15) begin
+          hiz_update_valid   = 1'b1;
+          hiz_update.surface = SURF_IDX_W'(s);
+          hiz_update.tile_x  = TILE_COORD_W'(x);
+          hiz_update.tile_y  = TILE_COORD_W'(y);
+          hiz_update.state   = TSTATE_RAW;
+        end else begin
+          id = -1;
+          for (int i = 0; i < 8; i++) if (!hiz_id_busy[i] && (id < 0 || $urandom_range(1) == 0)) id = i;
+          if (id >= 0) begin
+            hiz_lookup_valid        = 1'b1;
+            hiz_lookup.id           = HIZ_REQ_ID_W'(id);
+            hiz_lookup.tile.surface = SURF_IDX_W'(s);
+            hiz_lookup.tile.tile_x  = TILE_COORD_W'(x);
+            hiz_lookup.tile.tile_y  = TILE_COORD_W'(y);
+          end
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Memory interface model
   // ===========================================================================
@@ -310,13 +381,19 @@ module wz_tile_table_tb;
     fault_ready = ($urandom_range(99) < 80);
     rdata_valid = 1'b0;
     rdata       = '0;
-    if (rst_n && fills_pending.size() != 0 && fills_pending[0].due <= cycle) begin
+    // Any fill whose latency has passed may return, so IDs come back out of order
+    fill_pick = -1;
+    for (int i = 0; i < fills_pending.size(); i++) begin
+      if (fills_pending[i].due <= cycle && (fill_pick < 0 || $urandom_range(1) == 0)) fill_pick = i;
+    end
+    if (rst_n && fill_pick >= 0) begin
       rdata_valid = 1'b1;
-      rdata.id = fills_pending[0].req.id;
+      rdata.id = fills_pending[fill_pick].req.id;
       rdata.beat = '0;
-      rdata.error = fills_pending[0].error;
+      rdata.error = fills_pending[fill_pick].error;
       rdata.data = {
-        128'b0, fills_pending[0].error ? line_t'({4{$urandom()}}) : memory_line(fills_pending[0].addr)
+        128'b0,
+        fills_pending[fill_pick].error ? line_t'({4{$urandom()}}) : memory_line(fills_pending[fill_pick].addr)
       };
     end
     wresp_valid = 1'b0;
@@ -335,11 +412,46 @@ module wz_tile_table_tb;
     end
     if (rst_n) begin
       // Requests accepted, in order
+      if ((update_valid && update_ready) || (lookup_valid && lookup_ready)) cache_taken = 1'b1;
+      if ((hiz_update_valid && hiz_update_ready) || (hiz_lookup_valid && hiz_lookup_ready)) hiz_taken = 1'b1;
       if (update_valid && update_ready) begin
         addr_t key;
         key = tile_key(update.surface, index_of(update.surface, update.tile_x, update.tile_y));
         reference[key] = update.state;
+        write_log[key].push_back('{cycle, update.state});
         updates_taken++;
+      end
+      if (hiz_update_valid && hiz_update_ready) begin
+        addr_t key;
+        key = tile_key(hiz_update.surface, index_of(hiz_update.surface, hiz_update.tile_x, hiz_update.tile_y));
+        reference[key] = hiz_update.state;
+        write_log[key].push_back('{cycle, hiz_update.state});
+        updates_taken++;
+      end
+      if (hiz_lookup_valid && hiz_lookup_ready) begin
+        addr_t key;
+        key = tile_key(hiz_lookup.tile.surface, index_of(
+                       hiz_lookup.tile.surface, hiz_lookup.tile.tile_x, hiz_lookup.tile.tile_y));
+        check(!hiz_id_busy[hiz_lookup.id], "HiZ lookup id reused while open");
+        hiz_id_busy[hiz_lookup.id] = 1'b1;
+        hiz_open[hiz_lookup.id] = '{key, reference_state(key), cycle};
+      end
+      if (hiz_state_valid) begin
+        hiz_open_t h;
+        bit ok;
+        check(hiz_id_busy[hiz_state.id], $sformatf("HiZ answer for id %0d with no lookup", hiz_state.id));
+        h = hiz_open[hiz_state.id];
+        hiz_id_busy[hiz_state.id] = 1'b0;
+        ok = (hiz_state.state == h.expected) || poison_allowed.exists(h.key);
+        if (write_log.exists(h.key)) begin
+          foreach (write_log[h.key][i]) begin
+            if (write_log[h.key][i].cycle + HizWindow >= h.cycle && write_log[h.key][i].value == hiz_state.state) begin
+              ok = 1'b1;
+            end
+          end
+        end
+        check(ok, $sformatf("HiZ answer for tile %h state %0d, expected %0d", h.key, hiz_state.state, h.expected));
+        hiz_checked++;
       end
       if (lookup_valid && lookup_ready) begin
         lookup_t l;
@@ -391,7 +503,8 @@ module wz_tile_table_tb;
             "fill request fields");
         f.addr  = line_addr(rd_req.surface, index);
         f.req   = rd_req;
-        f.due   = cycle + $urandom_range(3, 40);
+        f.due   = cycle + $urandom_range(3, fill_latency_max);
+        check(fills_pending.size() < 4, "more than four line fills in flight");
         f.error = ($urandom_range(99) < read_error_percent);
         if (f.error) begin
           // The requesting tile may come back poisoned, and so may any tile of the line later
@@ -401,8 +514,10 @@ module wz_tile_table_tb;
         fills++;
       end
       if (rdata_valid) begin
-        void'(fills_pending.pop_front());
+        fills_pending.delete(fill_pick);
       end
+      if (fills_pending.size() > fills_in_flight_max) fills_in_flight_max = fills_pending.size();
+      if (state_valid && fills_pending.size() != 0) hits_under_miss++;
 
       // Write-backs
       if (wr_valid && wr_ready) begin
@@ -490,12 +605,17 @@ module wz_tile_table_tb;
     forever #5 clk = ~clk;
   end
 
+  function automatic bit hiz_busy();
+    for (int i = 0; i < 8; i++) if (hiz_id_busy[i]) return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic wait_quiet();
     int unsigned waited;
     generate_on = 1'b0;
     waited = 0;
-    while ((lookup_valid || update_valid || directed.size() != 0 || directed_update.size() != 0 ||
-            lookups_expected.size() != 0 || !idle) &&
+    while ((lookup_valid || update_valid || hiz_lookup_valid || hiz_update_valid || directed.size() != 0 ||
+            directed_update.size() != 0 || lookups_expected.size() != 0 || hiz_busy() || !idle) &&
            waited < 20000) begin
       @(posedge clk);
       waited++;
@@ -550,6 +670,55 @@ module wz_tile_table_tb;
         check(m[2*(key%64)+:2] == reference[key], $sformatf("memory tile %h after invalidate", key));
       end
     end
+  endtask
+
+  // Fast clear of a tile rectangle. Every tile inside reads CLEARED afterwards, including
+  // tiles whose line was poisoned, and every tile outside keeps its state.
+  task automatic fast_clear(input int unsigned s, input int unsigned x0, input int unsigned y0,
+                            input int unsigned x1, input int unsigned y1);
+    int unsigned waited;
+    int unsigned started;
+    wait_quiet();
+    @(negedge clk);
+    clear_valid           = 1'b1;
+    clear_cmd             = '0;
+    clear_cmd.surface     = SURF_IDX_W'(s);
+    clear_cmd.x0          = TILE_COORD_W'(x0);
+    clear_cmd.y0          = TILE_COORD_W'(y0);
+    clear_cmd.x1          = TILE_COORD_W'(x1);
+    clear_cmd.y1          = TILE_COORD_W'(y1);
+    clear_cmd.clear_depth = SAMPLE_WORD_W'($urandom());
+    while (!clear_ready) @(negedge clk);
+    started = cycle;
+    @(negedge clk);
+    clear_valid = 1'b0;
+    clear_cmd   = '0;
+    waited = 0;
+    while (!clear_done && waited < 50000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(clear_done, "fast clear did not finish");
+    $display("fast clear of %0dx%0d tiles on surface %0d took %0d cycles", x1 - x0 + 1, y1 - y0 + 1, s,
+             cycle - started);
+    for (int unsigned y = y0; y <= y1; y++) begin
+      for (int unsigned x = x0; x <= x1; x++) begin
+        addr_t key;
+        key = tile_key(s, index_of(s, x, y));
+        reference[key] = 2'd0;
+        poison_allowed.delete(key);
+        directed.push_back('{cache_entry: CACHE_ENTRY_W'($urandom()), surface: SURF_IDX_W'(s),
+                             tile_x: TILE_COORD_W'(x), tile_y: TILE_COORD_W'(y)});
+      end
+    end
+    // Neighbours just outside the rectangle
+    for (int unsigned x = x0; x <= x1; x++) begin
+      if (y0 > 0) directed.push_back('{CACHE_ENTRY_W'($urandom()), SURF_IDX_W'(s), TILE_COORD_W'(x),
+                                       TILE_COORD_W'(y0 - 1)});
+      if (y1 + 1 < (1 << surf[s].tiles_y_log2)) directed.push_back('{CACHE_ENTRY_W'($urandom()), SURF_IDX_W'(s),
+                                                                      TILE_COORD_W'(x), TILE_COORD_W'(y1 + 1)});
+    end
+    wait_quiet();
   endtask
 
   // Single-bit errors in distinct tiles are always corrected
@@ -691,6 +860,16 @@ module wz_tile_table_tb;
     hiz_update = '0;
     flush_req = 1'b0;
     inval_valid = 1'b0;
+    clear_valid = 1'b0;
+    clear_cmd = '0;
+    cache_taken = 1'b0;
+    hiz_taken = 1'b0;
+    fill_latency_max = 40;
+    fills_in_flight_max = 0;
+    hiz_percent = 0;
+    hiz_checked = 0;
+    hits_under_miss = 0;
+    for (int i = 0; i < 8; i++) hiz_id_busy[i] = 1'b0;
     inval_idx = '0;
     random_surfaces();
     repeat (4) @(negedge clk);
@@ -762,6 +941,42 @@ module wz_tile_table_tb;
     repeat (PhaseCycles / 2) @(posedge clk);
     flush_and_compare(1'b1);
 
+    // Long random memory latency with HiZ lookups, so several line misses are in flight
+    hiz_percent      = 30;
+    fill_latency_max = 250;
+    block_span       = 200;
+    generate_on      = 1'b1;
+    repeat (2 * PhaseCycles) @(posedge clk);
+    flush_and_compare(1'b1);
+    $display("line fills in flight at most %0d, %0d answers given under a miss, %0d HiZ answers checked",
+             fills_in_flight_max, hits_under_miss, hiz_checked);
+    check(fills_in_flight_max == 4, "fewer than four line misses were in flight");
+    check(hits_under_miss > 100, "too few answers under a miss");
+    check(hiz_checked > 50, "too few HiZ answers");
+    fill_latency_max = 40;
+    block_span       = 24;
+
+    // Fast clears: whole and partial lines on an 8x8-tile surface, one tile at a time on a narrow one
+    surf[2].tiles_x_log2 = 4'd7;
+    surf[2].tiles_y_log2 = 4'd6;
+    generate_on = 1'b1;
+    repeat (PhaseCycles / 2) @(posedge clk);
+    fast_clear(2, 3, 5, 40, 29);
+    fast_clear(2, 0, 0, 63, 15);
+    fast_clear(2, 9, 9, 9, 9);
+    generate_on = 1'b1;
+    repeat (PhaseCycles / 2) @(posedge clk);
+    flush_and_compare(1'b1);
+    surf[3].tiles_x_log2 = 4'd2;
+    surf[3].tiles_y_log2 = 4'd8;
+    generate_on = 1'b1;
+    repeat (PhaseCycles / 2) @(posedge clk);
+    fast_clear(3, 1, 10, 3, 40);
+    generate_on = 1'b1;
+    repeat (PhaseCycles / 2) @(posedge clk);
+    flush_and_compare(1'b1);
+    hiz_percent = 10;
+
     // Reset in mid-traffic; the block then knows only memory
     generate_on = 1'b1;
     repeat (PhaseCycles / 2) @(posedge clk);
@@ -775,6 +990,7 @@ module wz_tile_table_tb;
     wresp_id.delete();
     wresp_error.delete();
     for (int i = 0; i < 64; i++) write_id_busy[i] = 1'b0;
+    for (int i = 0; i < 8; i++) hiz_id_busy[i] = 1'b0;
     reference_from_memory();
     repeat (3) @(negedge clk);
     check(
