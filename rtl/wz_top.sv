@@ -183,6 +183,7 @@ module wz_top
   logic                             split_front_store_rd_valid;
   logic [STORE_IDX_W-1:0]           split_front_store_rd_idx;
   wz_store_entry_t                  front_split_store_rd_data;
+  logic                             front_split_store_rd_poisoned;
 
   logic [LANES-1:0]                 early_front_release_valid;
   logic [LANES-1:0][DRAW_IDX_W-1:0] early_front_release_draw;
@@ -441,6 +442,7 @@ module wz_top
       .split_front_store_rd_valid  (split_front_store_rd_valid),
       .split_front_store_rd_idx    (split_front_store_rd_idx),
       .front_split_store_rd_data   (front_split_store_rd_data),
+      .front_split_store_rd_poisoned(front_split_store_rd_poisoned),
       .early_front_release_valid   (early_front_release_valid),
       .early_front_release_draw    (early_front_release_draw),
       .order_front_release_valid   (order_front_release_valid),
@@ -466,6 +468,9 @@ module wz_top
       .ttab_front_clear_ready      (ttab_front_clear_ready),
       .front_ttab_clear            (front_ttab_clear),
       .ttab_front_clear_done       (ttab_front_clear_done),
+      .front_ctrl_fault_valid      (src_ctrl_fault_valid[5]),
+      .ctrl_front_fault_ready      (ctrl_src_fault_ready[5]),
+      .front_ctrl_fault            (src_ctrl_fault[5]),
       .front_ctrl_idle             (front_ctrl_idle)
   );
 
@@ -514,6 +519,10 @@ module wz_top
   logic unused_hiz_bypass;
   assign unused_hiz_bypass = ^{front_hiz_surf_inval_idx, ttab_hiz_lookup_ready, ttab_hiz_state_valid,
                                ttab_hiz_state, ttab_hiz_update_ready, front_cache_clear, front_hiz_clear};
+
+  // The split does not yet mark the quads of an entry read with an uncorrectable error
+  logic unused_store_poisoned;
+  assign unused_store_poisoned = front_split_store_rd_poisoned;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -917,8 +926,8 @@ module wz_top
   // Counters without a source in this build
   // ===========================================================================
 
-  assign src_ctrl_fault_valid[5:4] = '0;
-  assign src_ctrl_fault[5:4]       = '0;
+  assign src_ctrl_fault_valid[4] = 1'b0;
+  assign src_ctrl_fault[4]       = '0;
 
   assign unit_ctrl_count_inc[CNT_CULLED_TILES]   = '0;
   assign unit_ctrl_count_inc[CNT_CULLED_SAMPLES] = '0;

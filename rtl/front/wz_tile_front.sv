@@ -27,6 +27,7 @@ module wz_tile_front
     input  logic                                              split_front_store_rd_valid,
     input  logic            [STORE_IDX_W-1:0]                 split_front_store_rd_idx,
     output wz_store_entry_t                                   front_split_store_rd_data,
+    output logic                                              front_split_store_rd_poisoned,
     input  logic            [      LANES-1:0]                 early_front_release_valid,
     input  logic            [      LANES-1:0][DRAW_IDX_W-1:0] early_front_release_draw,
     input  logic            [      LANES-1:0]                 order_front_release_valid,
@@ -52,6 +53,9 @@ module wz_tile_front
     input  logic                                              ttab_front_clear_ready,
     output wz_clear_cmd_t                                     front_ttab_clear,
     input  logic                                              ttab_front_clear_done,
+    output logic                                              front_ctrl_fault_valid,
+    input  logic                                              ctrl_front_fault_ready,
+    output wz_fault_rec_t                                     front_ctrl_fault,
     output logic                                              front_ctrl_idle
 );
 
@@ -271,10 +275,10 @@ module wz_tile_front
   logic                              store_alloc_ready;
   /* verilator lint_on UNUSED */
   wz_store_entry_t                   store_entry_s1;
-  /* verilator lint_off UNUSED */  // no fault port here, the checker observes them
+  /* verilator lint_off UNUSED */  // corrected reads change nothing, the checker observes them
   logic                              store_rd_single;
-  logic                              store_rd_double;
   /* verilator lint_on UNUSED */
+  logic                              store_rd_double;
 
   assign store_entry_s1.coverage = pkt_s1.tile.coverage;
   assign store_entry_s1.plane_a  = pkt_s1.tile.plane_a;
@@ -329,6 +333,89 @@ module wz_tile_front
       side_s1.needs_tile     = needs_tile_s1;
     end
   end
+
+  // ===========================================================================
+  // Packet-store errors
+  // ===========================================================================
+
+  // The tile and draw state of each entry are kept beside it for the fault record, and
+  // read with the entry so that they line up with its decode two cycles later
+  typedef struct packed {
+    logic [SURF_IDX_W-1:0]   surface;
+    logic [TILE_COORD_W-1:0] tile_x;
+    logic [TILE_COORD_W-1:0] tile_y;
+    logic [DRAW_IDX_W-1:0]   draw_idx;
+  } store_owner_t;
+
+  localparam int unsigned OwnerAddrW = $clog2(QUADS_IN_FLIGHT);
+  localparam int unsigned FaultDepth = 4;
+
+  store_owner_t                             owner_s1;
+  store_owner_t                             owner_rdata;
+  store_owner_t                             owner_q;
+  logic                                     owner_read_q;
+  wz_fault_rec_t                            store_fault;
+  /* verilator lint_off UNUSEDSIGNAL */  // observed by the checker
+  logic                                     store_fault_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [$clog2(FaultDepth+1)-1:0] store_fault_count;
+
+  assign owner_s1.surface  = draw_state_s1.surface;
+  assign owner_s1.tile_x   = pkt_s1.tile.tile_x;
+  assign owner_s1.tile_y   = pkt_s1.tile.tile_y;
+  assign owner_s1.draw_idx = pkt_s1.tile.draw_idx;
+
+  wz_ram_1r1w #(
+      .DEPTH(QUADS_IN_FLIGHT),
+      .WIDTH($bits(store_owner_t))
+  ) u_owner_ram (
+      .clk      (clk),
+      .ram_write(store_write_s1),
+      .ram_waddr(store_idx_s1[OwnerAddrW-1:0]),
+      .ram_wdata(owner_s1),
+      .ram_read (split_front_store_rd_valid),
+      .ram_raddr(split_front_store_rd_idx[OwnerAddrW-1:0]),
+      .ram_rdata(owner_rdata)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owner_read_q <= 1'b0;
+    end else begin
+      owner_read_q <= split_front_store_rd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (owner_read_q) begin
+      owner_q <= owner_rdata;
+    end
+  end
+
+  // The packet store is not a memory object, so the record's address is 0
+  assign store_fault.cause    = FAULT_ECC_STORE;
+  assign store_fault.addr     = '0;
+  assign store_fault.surface  = owner_q.surface;
+  assign store_fault.tile_x   = owner_q.tile_x;
+  assign store_fault.tile_y   = owner_q.tile_y;
+  assign store_fault.draw_idx = owner_q.draw_idx;
+
+  wz_fifo #(
+      .WIDTH($bits(wz_fault_rec_t)),
+      .DEPTH(FaultDepth)
+  ) u_fault_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (store_rd_double),
+      .fifo_in_ready (store_fault_room),
+      .fifo_in_data  (store_fault),
+      .fifo_out_valid(front_ctrl_fault_valid),
+      .fifo_out_ready(ctrl_front_fault_ready),
+      .fifo_out_data (front_ctrl_fault),
+      .fifo_count    (store_fault_count)
+  );
+
+  assign front_split_store_rd_poisoned = store_rd_double;
 
   // ===========================================================================
   // Conservative range pipeline
@@ -690,6 +777,7 @@ module wz_tile_front
   // Idle
   // ===========================================================================
 
-  assign front_ctrl_idle = pipe_empty && (out_count == '0) && (commit_state_q == COMMIT_IDLE) && !cull_valid_q;
+  assign front_ctrl_idle = pipe_empty && (out_count == '0) && (commit_state_q == COMMIT_IDLE) && !cull_valid_q &&
+      (store_fault_count == '0);
 
 endmodule

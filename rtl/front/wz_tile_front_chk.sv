@@ -34,7 +34,12 @@ module wz_tile_front_chk
     input wz_draw_state_t [DRAW_STATES-1:0]                 front_all_draw_state,
     input logic                                             front_cache_surf_inval_valid,
     input logic                                             front_ttab_surf_inval_valid,
-    input logic                                             front_hiz_surf_inval_valid
+    input logic                                             front_hiz_surf_inval_valid,
+    input logic                                             store_rd_double,
+    input logic                                             store_fault_room,
+    input logic                                             front_ctrl_fault_valid,
+    input logic                                             ctrl_front_fault_ready,
+    input wz_fault_rec_t                                    front_ctrl_fault
 );
 
   // Sampling the reset in properties is intended, not a second reset domain
@@ -176,6 +181,18 @@ module wz_tile_front_chk
   assert property (@(posedge clk) disable iff (!rst_n) front_cache_surf_inval_valid |=> !front_cache_surf_inval_valid)
   else $error("%m: cache invalidate longer than one cycle");
 
+  // Fault records
+  a_fault_room :
+  assert property (@(posedge clk) disable iff (!rst_n) store_rd_double |-> store_fault_room)
+  else $error("%m: packet-store fault record lost");
+
+  a_fault_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      front_ctrl_fault_valid && !ctrl_front_fault_ready |=> front_ctrl_fault_valid && $stable(
+      front_ctrl_fault
+  ))
+  else $error("%m: fault record changed before it was taken");
+
   a_hiz_inval_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) front_hiz_surf_inval_valid |=> !front_hiz_surf_inval_valid)
   else $error("%m: HiZ invalidate longer than one cycle");
@@ -216,5 +233,10 @@ bind wz_tile_front wz_tile_front_chk #(
     .front_all_draw_state        (front_all_draw_state),
     .front_cache_surf_inval_valid(front_cache_surf_inval_valid),
     .front_ttab_surf_inval_valid (front_ttab_surf_inval_valid),
-    .front_hiz_surf_inval_valid  (front_hiz_surf_inval_valid)
+    .front_hiz_surf_inval_valid  (front_hiz_surf_inval_valid),
+    .store_rd_double             (store_rd_double),
+    .store_fault_room            (store_fault_room),
+    .front_ctrl_fault_valid      (front_ctrl_fault_valid),
+    .ctrl_front_fault_ready      (ctrl_front_fault_ready),
+    .front_ctrl_fault            (front_ctrl_fault)
 );

@@ -56,6 +56,10 @@ module wz_tile_front_tb;
   logic            [STORE_IDX_W-1:0]                 cull_idx;
   logic            [ DRAW_IDX_W-1:0]                 cull_draw;
   logic                                              front_idle;
+  logic                                              rd_poisoned;
+  logic                                              fault_valid;
+  logic                                              fault_ready;
+  wz_fault_rec_t                                     fault;
   logic            [                2:0]             clear_valid;
   logic            [                2:0]             clear_ready;
   wz_clear_cmd_t   [                2:0]             clear_cmd;
@@ -84,6 +88,7 @@ module wz_tile_front_tb;
       .split_front_store_rd_valid  (rd_valid),
       .split_front_store_rd_idx    (rd_idx),
       .front_split_store_rd_data   (rd_data),
+      .front_split_store_rd_poisoned(rd_poisoned),
       .early_front_release_valid   (early_release_valid),
       .early_front_release_draw    (early_release_draw),
       .order_front_release_valid   (order_release_valid),
@@ -109,6 +114,9 @@ module wz_tile_front_tb;
       .ttab_front_clear_ready      (clear_ready[2]),
       .front_ttab_clear            (clear_cmd[2]),
       .ttab_front_clear_done       (clear_done[2]),
+      .front_ctrl_fault_valid      (fault_valid),
+      .ctrl_front_fault_ready      (fault_ready),
+      .front_ctrl_fault            (fault),
       .front_ctrl_idle             (front_idle)
   );
 
@@ -476,6 +484,7 @@ module wz_tile_front_tb;
     logic [STORE_IDX_W-1:0] idx;
     int unsigned draw;
     int unsigned quads;
+    wz_fault_rec_t owner;
   } read_t;
 
   typedef struct {
@@ -538,6 +547,12 @@ module wz_tile_front_tb;
   bit                    snap_single;
   bit                    snap_double;
   int                    read_pipe_flips    [StoreRdLat+1];
+  wz_fault_rec_t         read_pipe_owner    [StoreRdLat+1];
+  wz_fault_rec_t         faults_expected    [           $];
+  bit                    snap_poisoned;
+  bit                    snap_fault;
+  wz_fault_rec_t         snap_fault_value;
+  int unsigned           faults_seen;
 
   function automatic void model_reset();
     for (int i = 0; i < DRAW_STATES; i++) begin
@@ -558,6 +573,7 @@ module wz_tile_front_tb;
     release_q.delete();
     store_model.delete();
     for (int i = 0; i <= StoreRdLat; i++) read_pipe_valid[i] = 0;
+    faults_expected.delete();
     cache_done_armed = 0;
     ttab_done_armed = 0;
     hiz_done_armed = 0;
@@ -622,6 +638,18 @@ module wz_tile_front_tb;
       expect_q.push_back(e);
       expect_pending[pkt.tile.draw_idx]++;
     end
+  endfunction
+
+  // Fault record expected for an uncorrectable error in the entry of this descriptor
+  function automatic wz_fault_rec_t owner_of(input wz_desc_t d);
+    wz_fault_rec_t r;
+    r = '0;
+    r.cause    = FAULT_ECC_STORE;
+    r.surface  = d.surface;
+    r.tile_x   = d.tile_x;
+    r.tile_y   = d.tile_y;
+    r.draw_idx = d.draw_idx;
+    return r;
   endfunction
 
   function automatic item_t make_event(input wz_event_e code, input logic [31:0] arg, input bit flag);
@@ -720,6 +748,9 @@ module wz_tile_front_tb;
     snap_idle        = front_idle;
     snap_single      = u_dut.store_rd_single;
     snap_double      = u_dut.store_rd_double;
+    snap_poisoned    = rd_poisoned;
+    snap_fault       = fault_valid && fault_ready;
+    snap_fault_value = fault;
     check(!(hold && rast_pkt_ready), "rasterizer port ready under hold");
     check(!(front_idle && expect_q.size() != 0), "idle with descriptors still expected");
   endtask
@@ -737,9 +768,22 @@ module wz_tile_front_tb;
       end
       check(snap_single == (read_pipe_flips[StoreRdLat] == 1), "store single-bit flag wrong");
       check(snap_double == (read_pipe_flips[StoreRdLat] == 2), "store double-bit flag wrong");
+      check(snap_poisoned == (read_pipe_flips[StoreRdLat] == 2), "store entry poisoned flag wrong");
+      if (read_pipe_flips[StoreRdLat] == 2) faults_expected.push_back(read_pipe_owner[StoreRdLat]);
       if (snap_single) seen_single++;
       if (snap_double) seen_double++;
       store_model.delete(read_pipe_idx[StoreRdLat]);
+    end
+
+    // Fault records, in detection order
+    if (snap_fault) begin
+      faults_seen++;
+      if (faults_expected.size() == 0) begin
+        check(0, "fault record with no uncorrectable store error");
+      end else begin
+        check(snap_fault_value == faults_expected.pop_front(), $sformatf("fault record wrong: %p",
+                                                                            snap_fault_value));
+      end
     end
 
     // Rasterizer acceptance
@@ -765,10 +809,10 @@ module wz_tile_front_tb;
           inflight[e.desc.draw_idx] += got.quad_count;
           if ($urandom_range(0, 99) < p_cull) begin
             cull_q.push_back('{cyc + $urandom_range(0, read_delay_max), got.store_idx, got.draw_idx,
-                             got.quad_count});
+                             got.quad_count, owner_of(got)});
           end else begin
             read_q.push_back('{cyc + $urandom_range(0, read_delay_max), got.store_idx, got.draw_idx,
-                             got.quad_count});
+                             got.quad_count, owner_of(got)});
           end
         end
         check(got == e.desc, $sformatf("descriptor mismatch: got %p expected %p", got, e.desc));
@@ -899,7 +943,8 @@ module wz_tile_front_tb;
       hold = 1'b0;
     end
 
-    // Descriptor backpressure
+    // Descriptor and fault backpressure
+    fault_ready = ($urandom_range(0, 99) < 70);
     desc_ready = ($urandom_range(0, 99) < p_desc_ready);
 
     // Store reads, one per cycle, any order once due
@@ -907,6 +952,7 @@ module wz_tile_front_tb;
       read_pipe_valid[i] = read_pipe_valid[i-1];
       read_pipe_idx[i]   = read_pipe_idx[i-1];
       read_pipe_flips[i] = read_pipe_flips[i-1];
+      read_pipe_owner[i] = read_pipe_owner[i-1];
     end
     read_pipe_valid[0] = 0;
     rd_valid = 1'b0;
@@ -920,6 +966,7 @@ module wz_tile_front_tb;
       rd_idx = read_q[pick].idx;
       read_pipe_valid[0] = 1;
       read_pipe_idx[0] = int'(read_q[pick].idx);
+      read_pipe_owner[0] = read_q[pick].owner;
       read_pipe_flips[0] = 0;
       if ($urandom_range(0, 99) < p_inject) begin
         logic [StoreRamW-1:0] flip;
@@ -1048,7 +1095,8 @@ module wz_tile_front_tb;
 
   function automatic bit drained();
     return !presenting && stream_q.size() == 0 && items_left == 0 && expect_q.size() == 0 &&
-        read_q.size() == 0 && release_q.size() == 0 && cull_q.size() == 0 && !cache_done_armed &&
+        read_q.size() == 0 && release_q.size() == 0 && cull_q.size() == 0 && faults_expected.size() == 0 &&
+        !cache_done_armed &&
         !ttab_done_armed && !hiz_done_armed && !clear_pending;
   endfunction
 
@@ -1279,6 +1327,8 @@ module wz_tile_front_tb;
              injected_double, seen_single, seen_double);
     check(injected_single > 20 && injected_double > 5, "too few store errors injected");
     check(seen_single == injected_single && seen_double == injected_double, "store error flags miscounted");
+    $display("info: %0d fault records taken", faults_seen);
+    check(faults_seen == injected_double, "fault records miscounted");
     finish_test("front_store_ecc", start_errors);
   endtask
 
@@ -1352,6 +1402,8 @@ module wz_tile_front_tb;
     hiz_inval_done = 1'b0;
     clear_ready = '0;
     clear_done = '0;
+    fault_ready = 1'b0;
+    faults_seen = 0;
     clears_run = 0;
     cull_valid = 1'b0;
     cull_idx = '0;
