@@ -947,7 +947,8 @@ ID is used for reads and writes.
 IDs      Requester             Use
 =======  ====================  =============================================
 0-31     Depth cache           Tile fills (one ID per miss entry) and tile
-                               write-backs
+                               write-backs (one ID per plane write awaiting
+                               its response)
 32-47    Tile table            Tile-state line fills and write-backs
 48-63    HiZ                   Not issued in this release
 =======  ====================  =============================================
@@ -966,7 +967,9 @@ then strobes only the other half, and the reading cache uses only its own half.
 10.4 Write strobes
 ------------------
 
-Depth, stencil and HiZ writes have all strobes set. A tile-state line write
+Depth, stencil and HiZ writes have all strobes set, except that a depth or
+stencil beat whose write-back data failed its check is written with no strobe
+set (section 12.4). A tile-state line write
 sets strobes [15:0] or [31:16], for the line at the lower or upper half of its
 beat. The memory interface can merge the writes of both halves of one beat into
 one beat with all strobes set.
@@ -1324,6 +1327,12 @@ states whether the protection is built.
      - Tag entry that owns the line
      - Line returned with the poisoned flag, tile poisoned
      - 1
+     - built
+   * - Depth-cache write buffer
+     - Parity per 64-bit word
+     - Tag entry being written back
+     - Beat written with no strobe set, tile poisoned
+     - 13
      - built
    * - Tile table
      - SECDED (6,2) per tile state, scrub on read

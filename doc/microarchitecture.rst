@@ -229,8 +229,8 @@ No tile needed and nothing written                   Hit queue, no tile referenc
 Resident tile with no packet in the miss queue       Hit queue
 Tile filling, or with packets in the miss queue      Miss queue
 Tile absent                                          Miss queue, fill requested
-Tile evicting                                        Miss queue, fill after the
-                                                     last write response
+Tile evicting                                        Tag stage waits for the last
+                                                     write response
 ===================================================  ============================
 
 A miss reserves the tile's data units at the tag stage, in packet order. If
@@ -259,16 +259,64 @@ tile is built from the clear value with no memory read. A raw tile is read
 through the memory interface with the miss entry's ID. Read data arrives per
 beat with no ready, and a miss therefore requests only what the fill buffer can
 take. A 4:1 or 2:1 state, a read error response, and an uncorrectable bank
-error all leave the tag entry resident and
-poisoned, which releases the packets queued behind it. A poisoned entry is
-dropped without write-back once it has no pins.
+error all leave the tag entry resident and poisoned, which releases the
+packets queued behind it.
 
-Eviction and flush write a tile raw (request, then the beats, then the
-response) and then set its tile state to RAW. A flush is requested by control
-only when the pipeline is idle. It writes back every dirty tile, leaves the
-tiles resident and clean, and signals done after the last write response. A
-surface invalidate writes back and drops every tile of that surface index.
-Every corrected bank error is scrubbed and counted.
+Eviction and flush write a tile raw. The write-back engine reads the tile's
+lines through the bank arbiter into an 8-line write buffer and streams them to
+the memory interface, one plane per write request. Each request takes one of 32
+pending-write records, and the record index is its AXI ID. The engine starts
+the next tile as soon as the last line of the current one has been read, so
+write-backs overlap their responses. When an evicted tile's last line has left
+the banks, its units return to the free pool, and only the record and the tag
+entry (state evicting) wait for the responses. Once every record of the tile
+has its response, the tile state is set to RAW and the entry is dropped, or
+for a flush returns to resident and clean. A flush is requested by control
+only when the pipeline is idle, and it signals done after the last write
+response. A surface invalidate writes back and drops every tile of that
+surface index. Every corrected bank error is scrubbed and counted.
+
+The depth cache keeps the following state per tag entry for the HiZ range
+reports.
+
+=======================  =====================================================
+Field                    Meaning
+=======================  =====================================================
+Reference number         ``hiz_seq`` of the newest descriptor that reached the
+                         tile, with a valid bit
+Running range            Minimum floor code and maximum ceiling code of the
+                         depth lines written since the last report
+Written lines            One bit per depth-plane line written since the last
+                         report
+=======================  =====================================================
+
+The running range is taken from the whole lines that the early and late lanes
+write, through a two-stage minimum and maximum tree per lane, and needs no bank
+read. Because a lane write carries every sample of its line, the running range
+holds every value of the tile once each depth line has been written since the
+last report. The entry is then reported (``exact`` = 0) when it is resident,
+has no pins and no queued packet, and none of its lane writes is still in the
+tree. A write-back reports the exact range (``exact`` = 1) from the lines as
+they leave the banks. A report clears the running range and the written lines.
+The reference number is dropped once the writer count seen at the tag stage is
+half the sequence space (2,048) ahead of it, and a tile without a reference
+number sends no report. A poisoned tile sends no report.
+
+Every poisoned tile is sent once to HiZ (``cache_hiz_poison``) and once to the
+tile table as a RAW update. A poisoned entry is dropped without write-back as
+soon as it has no pins, no queued packet and both requests have been taken. A
+write-back whose data fails a check (a double-bit bank error, or a parity
+error in the write buffer) writes the affected beats with no strobe set and
+poisons the tile with cause 1 or 13. A failed write response poisons the tile
+without a record of its own, because the memory interface logs it.
+
+A fast clear command (``front_cache_clear``) waits until no tile is being
+written back and no range report is pending, then drops every resident tile of
+the surface inside the rectangle without write-back, and pulses
+``cache_front_clear_done``. The checker asserts that none of these tiles is
+pinned, filling or has a queued packet. A flush with ``ctrl_cache_flush_inval``
+set drops every tile without write-back, waits for write-backs already under
+way and for fills in flight, and signals done once the tag array is empty.
 
 3.4 Data stage
 --------------

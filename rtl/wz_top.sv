@@ -423,6 +423,29 @@ module wz_top
   // Depth cache
   // ===========================================================================
 
+  // Depth cache to HiZ, fast clear and invalidating flush
+  /* verilator lint_off UNUSEDSIGNAL */  // no HiZ or fast-clear sequencer reads them in this build
+  logic                             cache_hiz_report_valid;
+  wz_hiz_report_t                   cache_hiz_report;
+  logic                             cache_hiz_poison_valid;
+  wz_hiz_poison_t                   cache_hiz_poison;
+  logic                             cache_front_clear_ready;
+  logic                             cache_front_clear_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                             hiz_cache_report_ready;
+  logic                             hiz_cache_poison_ready;
+  logic                             ctrl_cache_flush_inval;
+  logic                             front_cache_clear_valid;
+  wz_clear_cmd_t                    front_cache_clear;
+
+  // HiZ, the fast-clear event and the abort are not wired in this build, so the depth
+  // cache's reports and poison requests are taken and dropped here
+  assign hiz_cache_report_ready  = 1'b1;
+  assign hiz_cache_poison_ready  = 1'b1;
+  assign ctrl_cache_flush_inval  = 1'b0;
+  assign front_cache_clear_valid = 1'b0;
+  assign front_cache_clear       = '0;
+
   wz_depth_cache #(
       .MSAA_MAX       (MSAA_MAX),
       .QUADS_IN_FLIGHT(QUADS_IN_FLIGHT),
@@ -482,8 +505,19 @@ module wz_top
       .cache_mem_wdata             (cache_mem_wdata),
       .mem_cache_wresp_valid       (mem_cache_wresp_valid),
       .mem_cache_wresp             (mem_cache_wresp),
+      .cache_hiz_report_valid      (cache_hiz_report_valid),
+      .hiz_cache_report_ready      (hiz_cache_report_ready),
+      .cache_hiz_report            (cache_hiz_report),
+      .cache_hiz_poison_valid      (cache_hiz_poison_valid),
+      .hiz_cache_poison_ready      (hiz_cache_poison_ready),
+      .cache_hiz_poison            (cache_hiz_poison),
       .ctrl_cache_flush_req        (ctrl_cache_flush_req),
+      .ctrl_cache_flush_inval      (ctrl_cache_flush_inval),
       .cache_ctrl_flush_done       (cache_ctrl_flush_done),
+      .front_cache_clear_valid     (front_cache_clear_valid),
+      .cache_front_clear_ready     (cache_front_clear_ready),
+      .front_cache_clear           (front_cache_clear),
+      .cache_front_clear_done      (cache_front_clear_done),
       .front_cache_surf_inval_valid(front_cache_surf_inval_valid),
       .front_cache_surf_inval_idx  (front_cache_surf_inval_idx),
       .cache_front_surf_inval_done (cache_front_surf_inval_done),

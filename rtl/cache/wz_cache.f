@@ -1,4 +1,5 @@
 rtl/cache/wz_dc_pkg.sv
+rtl/cache/wz_dc_range_tree.sv
 rtl/cache/wz_dc_tags.sv
 rtl/cache/wz_dc_queues.sv
 rtl/cache/wz_dc_units.sv
@@ -6,4 +7,5 @@ rtl/cache/wz_dc_bank_arb.sv
 rtl/cache/wz_dc_banks.sv
 rtl/cache/wz_dc_miss.sv
 rtl/cache/wz_dc_evict.sv
+rtl/cache/wz_dc_report.sv
 rtl/cache/wz_depth_cache.sv

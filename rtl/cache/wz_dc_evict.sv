@@ -1,16 +1,17 @@
 // =============================================================================
-// wz_dc_evict.sv : Depth cache write-back engine
+// wz_dc_evict.sv : Depth cache write-back engine and pending writes
 // =============================================================================
 
-// Tiles are read one at a time, line by line, into a line buffer that carries a
-// parity bit per 64-bit word. The tile stays in its write-back state until every
-// write response has arrived and the tile table has taken the raw state, so a miss on
-// the tile cannot read memory before the write lands. Write ids are the slot index.
+// Every plane of a tile is one write request under the AXI ID of its pending-write
+// record. The engine streams a tile's lines into the line buffer and moves on, and a
+// dropped tile returns its units once its last line has left the banks. The tag entry
+// stays evicting until every record of the tile has its response and the tile table
+// has taken the raw state, so a miss on the tile cannot read memory before the write.
 module wz_dc_evict
   import wz_pkg::*;
   import wz_dc_pkg::*;
 #(
-    parameter int unsigned WB_SLOTS   = 4,
+    parameter int unsigned WB_RECORDS = 32,
     parameter int unsigned JOB_DEPTH  = 4,
     parameter int unsigned LINE_DEPTH = 8
 ) (
@@ -40,11 +41,20 @@ module wz_dc_evict
     input  wz_mem_wresp_t mem_cache_wresp,
 
     // Tile table
-    output logic            cache_ttab_update_valid,
-    input  logic            ttab_cache_update_ready,
-    output wz_ttab_update_t cache_ttab_update,
+    output logic            evict_ttab_update_valid,
+    input  logic            ttab_evict_update_ready,
+    output wz_ttab_update_t evict_ttab_update,
 
-    // Completion and poison
+    // Exact range of a tile written back
+    output logic                     evict_report_valid,
+    input  logic                     report_evict_ready,
+    output logic [CACHE_ENTRY_W-1:0] evict_report_entry,
+    output logic [  DEPTH_KEY_W-1:0] evict_report_min,
+    output logic [  DEPTH_KEY_W-1:0] evict_report_max,
+
+    // Early unit return, completion and poison
+    output logic                                evict_tags_units_free_valid,
+    output logic            [CACHE_ENTRY_W-1:0] evict_tags_units_free_entry,
     output logic                                evict_tags_done_valid,
     input  logic                                tags_evict_done_ready,
     output logic            [CACHE_ENTRY_W-1:0] evict_tags_done_entry,
@@ -56,23 +66,30 @@ module wz_dc_evict
 
     output logic evict_chk_wresp_unexpected,
     output logic evict_chk_overflow,
+    output logic evict_writing,
     output logic evict_tags_idle
 );
 
-  localparam int unsigned SlotW = $clog2(WB_SLOTS);
+  localparam int unsigned RecW = $clog2(WB_RECORDS);
+
+  if (WB_RECORDS > (1 << AXI_ID_W) / 2) begin : g_record_error
+    $error("wz_dc_evict: %0d records exceed the depth cache id range", WB_RECORDS);
+  end
 
   typedef enum logic [2:0] {
-    SLOT_FREE   = 3'd0,
-    SLOT_WRITE  = 3'd1,
-    SLOT_UPDATE = 3'd2,
-    SLOT_POISON = 3'd3,
-    SLOT_DONE   = 3'd4
-  } slot_state_e;
+    REC_FREE   = 3'd0,
+    REC_WRITE  = 3'd1,
+    REC_HELD   = 3'd2,
+    REC_UPDATE = 3'd3,
+    REC_POISON = 3'd4,
+    REC_DONE   = 3'd5
+  } record_state_e;
 
   typedef enum logic [1:0] {
-    ENG_IDLE = 2'd0,
-    ENG_REQ  = 2'd1,
-    ENG_READ = 2'd2
+    ENG_IDLE  = 2'd0,
+    ENG_ALLOC = 2'd1,
+    ENG_REQ   = 2'd2,
+    ENG_READ  = 2'd3
   } engine_state_e;
 
   typedef struct packed {
@@ -80,7 +97,7 @@ module wz_dc_evict
     logic [LINE_WORDS-1:0] parity;
     logic                  bad;
     logic                  last;
-    logic [SlotW-1:0]      slot;
+    logic [RecW-1:0]       record;
   } wb_line_t;
 
   // ===========================================================================
@@ -108,24 +125,29 @@ module wz_dc_evict
   );
 
   // ===========================================================================
-  // Slots waiting for write responses
+  // Pending-write records
   // ===========================================================================
 
-  slot_state_e   [WB_SLOTS-1:0]      slot_state_q;
-  dc_evict_job_t [WB_SLOTS-1:0]      slot_job_q;
-  logic          [WB_SLOTS-1:0][1:0] slot_resp_left_q;
-  logic          [WB_SLOTS-1:0]      slot_wb_error_q;
-  logic          [WB_SLOTS-1:0]      slot_line_error_q;
-  logic                              slot_free_valid;
-  logic          [   SlotW-1:0]      slot_free;
+  record_state_e [WB_RECORDS-1:0]           rec_state_q;
+  dc_evict_job_t [WB_RECORDS-1:0]           rec_job_q;
+  logic          [WB_RECORDS-1:0]           rec_tail_q;
+  logic          [WB_RECORDS-1:0]           rec_paired_q;
+  logic          [WB_RECORDS-1:0][RecW-1:0] rec_partner_q;
+  logic          [WB_RECORDS-1:0]           rec_read_q;
+  logic          [WB_RECORDS-1:0]           rec_resp_q;
+  logic          [WB_RECORDS-1:0]           rec_wb_error_q;
+  logic          [WB_RECORDS-1:0]           rec_line_bad_q;
+  logic          [WB_RECORDS-1:0]           rec_parity_bad_q;
+  logic                                     rec_free_valid;
+  logic          [      RecW-1:0]           rec_free;
 
   always_comb begin
-    slot_free_valid = 1'b0;
-    slot_free       = '0;
-    for (int s = WB_SLOTS - 1; s >= 0; s--) begin
-      if (slot_state_q[s] == SLOT_FREE) begin
-        slot_free_valid = 1'b1;
-        slot_free       = SlotW'(s);
+    rec_free_valid = 1'b0;
+    rec_free       = '0;
+    for (int r = WB_RECORDS - 1; r >= 0; r--) begin
+      if (rec_state_q[r] == REC_FREE) begin
+        rec_free_valid = 1'b1;
+        rec_free       = RecW'(r);
       end
     end
   end
@@ -135,34 +157,41 @@ module wz_dc_evict
   // ===========================================================================
 
   engine_state_e                            eng_state_q;
-  logic          [               SlotW-1:0] eng_slot_q;
+  dc_evict_job_t                            eng_job_q;
+  logic          [                RecW-1:0] eng_record_q;
+  logic          [                RecW-1:0] eng_depth_record_q;
   logic                                     eng_stencil_q;
   logic          [                     5:0] eng_line_q;
   logic          [                     5:0] eng_lines;
-  logic                                     eng_start;
+  logic                                     eng_alloc;
+  logic                                     eng_tile_has_stencil;
   logic                                     wr_req_valid_q;
   logic          [                     2:0] inflight_q;
   logic          [$clog2(LINE_DEPTH+1)-1:0] line_count;
   logic                                     line_room;
   logic                                     read_ok;
+  logic                                     read_grant;
   logic                                     read_last;
   logic                                     line_pop;
-  /* verilator lint_off UNUSEDSIGNAL */  // draw index not part of the request
-  dc_tile_t                                 eng_tile;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                     report_hold;
+  logic                                     range_last_inflight_q;
 
-  assign eng_tile = slot_job_q[eng_slot_q].tile;
-  assign eng_lines = plane_lines(eng_tile.format, eng_tile.samples_log2, eng_stencil_q);
-  assign eng_start = (eng_state_q == ENG_IDLE) && job_valid && slot_free_valid;
-  assign job_pop = eng_start;
+  assign eng_tile_has_stencil = has_stencil_plane(eng_job_q.tile.format);
+  assign eng_lines = plane_lines(eng_job_q.tile.format, eng_job_q.tile.samples_log2, eng_stencil_q);
+  assign job_pop = (eng_state_q == ENG_IDLE) && job_valid && rec_free_valid;
+  assign eng_alloc = job_pop || ((eng_state_q == ENG_ALLOC) && rec_free_valid);
 
-  // Reads are issued only with room for every line in flight
-  assign read_ok = (eng_state_q == ENG_READ) && ((32'(line_count) + 32'(inflight_q)) < (LINE_DEPTH - 1));
+  // Reads are issued only with room for every line in flight. The last depth line of a
+  // tile also waits for the range register, so one finished range is held at most.
   assign read_last = (eng_line_q == eng_lines - 6'd1);
+  assign report_hold = read_last && !eng_stencil_q && (range_last_inflight_q || evict_report_valid);
+  assign read_ok = (eng_state_q == ENG_READ) && ((32'(line_count) + 32'(inflight_q)) < (LINE_DEPTH - 1)) &&
+      !report_hold;
+  assign read_grant = read_ok && arb_evict_grant;
 
   assign evict_arb_valid = read_ok;
   assign evict_arb_req.write = 1'b0;
-  assign evict_arb_req.addr.cache_entry = eng_tile.entry;
+  assign evict_arb_req.addr.cache_entry = eng_job_q.tile.entry;
   assign evict_arb_req.addr.stencil_plane = eng_stencil_q;
   assign evict_arb_req.addr.line = LINE_IN_TILE_W'(eng_line_q);
   assign evict_arb_req.lock = 1'b0;
@@ -171,19 +200,30 @@ module wz_dc_evict
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eng_state_q    <= ENG_IDLE;
-      eng_slot_q     <= '0;
-      eng_stencil_q  <= 1'b0;
-      eng_line_q     <= '0;
-      wr_req_valid_q <= 1'b0;
+      eng_state_q        <= ENG_IDLE;
+      eng_job_q          <= '0;
+      eng_record_q       <= '0;
+      eng_depth_record_q <= '0;
+      eng_stencil_q      <= 1'b0;
+      eng_line_q         <= '0;
+      wr_req_valid_q     <= 1'b0;
     end else begin
       case (eng_state_q)
         ENG_IDLE: begin
-          if (eng_start) begin
+          if (job_pop) begin
+            eng_state_q        <= ENG_REQ;
+            eng_job_q          <= job;
+            eng_record_q       <= rec_free;
+            eng_depth_record_q <= rec_free;
+            eng_stencil_q      <= 1'b0;
+            eng_line_q         <= '0;
+            wr_req_valid_q     <= 1'b1;
+          end
+        end
+        ENG_ALLOC: begin
+          if (eng_alloc) begin
             eng_state_q    <= ENG_REQ;
-            eng_slot_q     <= slot_free;
-            eng_stencil_q  <= 1'b0;
-            eng_line_q     <= '0;
+            eng_record_q   <= rec_free;
             wr_req_valid_q <= 1'b1;
           end
         end
@@ -194,14 +234,13 @@ module wz_dc_evict
           end
         end
         default: begin
-          if (read_ok && arb_evict_grant) begin
+          if (read_grant) begin
             if (!read_last) begin
               eng_line_q <= eng_line_q + 1'b1;
-            end else if (!eng_stencil_q && has_stencil_plane(eng_tile.format)) begin
-              eng_stencil_q  <= 1'b1;
-              eng_line_q     <= '0;
-              eng_state_q    <= ENG_REQ;
-              wr_req_valid_q <= 1'b1;
+            end else if (!eng_stencil_q && eng_tile_has_stencil) begin
+              eng_stencil_q <= 1'b1;
+              eng_line_q    <= '0;
+              eng_state_q   <= ENG_ALLOC;
             end else begin
               eng_state_q <= ENG_IDLE;
             end
@@ -212,27 +251,134 @@ module wz_dc_evict
   end
 
   assign cache_mem_wr_valid          = wr_req_valid_q;
-  assign cache_mem_wr_req.id         = AXI_ID_W'(eng_slot_q);
+  assign cache_mem_wr_req.id         = AXI_ID_W'(eng_record_q);
   assign cache_mem_wr_req.obj        = eng_stencil_q ? OBJ_STENCIL : OBJ_DEPTH;
-  assign cache_mem_wr_req.surface    = eng_tile.surface;
-  assign cache_mem_wr_req.tile_x     = eng_tile.tile_x;
-  assign cache_mem_wr_req.tile_y     = eng_tile.tile_y;
+  assign cache_mem_wr_req.surface    = eng_job_q.tile.surface;
+  assign cache_mem_wr_req.tile_x     = eng_job_q.tile.tile_x;
+  assign cache_mem_wr_req.tile_y     = eng_job_q.tile.tile_y;
   assign cache_mem_wr_req.first_beat = '0;
   assign cache_mem_wr_req.beats      = 7'({eng_lines, 1'b0});
 
+  // ===========================================================================
   // Lines in flight through the banks
-  logic [DC_RD_LAT-1:0] pipe_last_q;
-  logic [DC_RD_LAT-1:0][SlotW-1:0] pipe_slot_q;
+  // ===========================================================================
+
+  typedef struct packed {
+    logic                     plane_last;
+    logic                     tile_last;
+    logic                     stencil;
+    logic                     drop;
+    logic [RecW-1:0]          record;
+    logic [CACHE_ENTRY_W-1:0] entry;
+    wz_format_e               format;
+  } line_tag_t;
+
+  line_tag_t [DC_RD_LAT-1:0] pipe_q;
+  line_tag_t                 pipe_in;
+  line_tag_t                 pipe_out;
+
+  assign pipe_in.plane_last = read_last;
+  assign pipe_in.tile_last  = read_last && (eng_stencil_q || !eng_tile_has_stencil);
+  assign pipe_in.stencil    = eng_stencil_q;
+  assign pipe_in.drop       = eng_job_q.drop;
+  assign pipe_in.record     = eng_record_q;
+  assign pipe_in.entry      = eng_job_q.tile.entry;
+  assign pipe_in.format     = eng_job_q.tile.format;
+  assign pipe_out           = pipe_q[DC_RD_LAT-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      inflight_q  <= '0;
-      pipe_last_q <= '0;
-      pipe_slot_q <= '0;
+      inflight_q <= '0;
+      pipe_q     <= '0;
     end else begin
-      inflight_q  <= inflight_q + 3'(read_ok && arb_evict_grant) - 3'(banks_evict_rsp_valid);
-      pipe_last_q <= {pipe_last_q[DC_RD_LAT-2:0], read_ok && arb_evict_grant && read_last};
-      pipe_slot_q <= {pipe_slot_q[DC_RD_LAT-2:0], eng_slot_q};
+      inflight_q <= inflight_q + 3'(read_grant) - 3'(banks_evict_rsp_valid);
+      pipe_q     <= {pipe_q[DC_RD_LAT-2:0], pipe_in};
+    end
+  end
+
+  // A dropped tile's units are free once its last line is out of the banks
+  assign evict_tags_units_free_valid = banks_evict_rsp_valid && pipe_out.tile_last && pipe_out.drop;
+  assign evict_tags_units_free_entry = pipe_out.entry;
+
+  // ===========================================================================
+  // Exact range of the depth plane
+  // ===========================================================================
+
+  typedef struct packed {
+    logic                     plane_last;
+    logic                     bad;
+    logic [CACHE_ENTRY_W-1:0] entry;
+  } range_tag_t;
+
+  range_tag_t                   tree_in_tag;
+  range_tag_t                   tree_out_tag;
+  logic                         tree_out_valid;
+  logic       [DEPTH_KEY_W-1:0] tree_out_min;
+  logic       [DEPTH_KEY_W-1:0] tree_out_max;
+  logic       [DEPTH_KEY_W-1:0] acc_min_q;
+  logic       [DEPTH_KEY_W-1:0] acc_max_q;
+  logic                         acc_started_q;
+  logic                         acc_bad_q;
+  logic       [            2:0] tree_busy_q;
+
+  assign tree_in_tag.plane_last = pipe_out.plane_last;
+  assign tree_in_tag.bad        = banks_evict_rsp.poisoned;
+  assign tree_in_tag.entry      = pipe_out.entry;
+
+  wz_dc_range_tree #(
+      .PAYLOAD_W($bits(range_tag_t))
+  ) u_range_tree (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .tree_in_valid   (banks_evict_rsp_valid && !pipe_out.stencil),
+      .tree_in_format  (pipe_out.format),
+      .tree_in_line    (banks_evict_rsp.data),
+      .tree_in_payload (tree_in_tag),
+      .tree_out_valid  (tree_out_valid),
+      .tree_out_min    (tree_out_min),
+      .tree_out_max    (tree_out_max),
+      .tree_out_payload(tree_out_tag)
+  );
+
+  logic report_load;
+
+  assign report_load = tree_out_valid && tree_out_tag.plane_last && !acc_bad_q && !tree_out_tag.bad;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_started_q         <= 1'b0;
+      acc_bad_q             <= 1'b0;
+      evict_report_valid    <= 1'b0;
+      tree_busy_q           <= '0;
+      range_last_inflight_q <= 1'b0;
+    end else begin
+      if (read_grant && read_last && !eng_stencil_q) begin
+        range_last_inflight_q <= 1'b1;
+      end else if (tree_out_valid && tree_out_tag.plane_last) begin
+        range_last_inflight_q <= 1'b0;
+      end
+      tree_busy_q <= tree_busy_q + 3'(banks_evict_rsp_valid && !pipe_out.stencil) - 3'(tree_out_valid);
+      if (tree_out_valid) begin
+        acc_started_q <= !tree_out_tag.plane_last;
+        acc_bad_q     <= !tree_out_tag.plane_last && (acc_bad_q || tree_out_tag.bad);
+      end
+      if (report_load) begin
+        evict_report_valid <= 1'b1;
+      end else if (report_evict_ready) begin
+        evict_report_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tree_out_valid) begin
+      acc_min_q <= acc_started_q ? key_min(acc_min_q, tree_out_min) : tree_out_min;
+      acc_max_q <= acc_started_q ? key_max(acc_max_q, tree_out_max) : tree_out_max;
+    end
+    if (report_load) begin
+      evict_report_entry <= tree_out_tag.entry;
+      evict_report_min   <= acc_started_q ? key_min(acc_min_q, tree_out_min) : tree_out_min;
+      evict_report_max   <= acc_started_q ? key_max(acc_max_q, tree_out_max) : tree_out_max;
     end
   end
 
@@ -244,12 +390,14 @@ module wz_dc_evict
   wb_line_t line_out;
   logic     line_out_valid;
   logic     beat_high_q;
+  logic     line_parity_bad;
+  logic     line_bad;
 
   assign line_in.data   = banks_evict_rsp.data;
   assign line_in.parity = line_parity(banks_evict_rsp.data);
   assign line_in.bad    = banks_evict_rsp.poisoned;
-  assign line_in.last   = pipe_last_q[DC_RD_LAT-1];
-  assign line_in.slot   = pipe_slot_q[DC_RD_LAT-1];
+  assign line_in.last   = pipe_out.plane_last;
+  assign line_in.record = pipe_out.record;
 
   wz_fifo_ram #(
       .WIDTH($bits(wb_line_t)),
@@ -268,9 +416,13 @@ module wz_dc_evict
 
   assign evict_chk_overflow = banks_evict_rsp_valid && !line_room;
 
+  // A bad line goes out with no strobe set, so memory keeps its old image
+  assign line_parity_bad = line_parity(line_out.data) != line_out.parity;
+  assign line_bad = line_out.bad || line_parity_bad;
+
   assign cache_mem_wdata_valid = line_out_valid;
-  assign cache_mem_wdata.data  = beat_high_q ? line_out.data[LINE_W-1-:AXI_DATA_W] : line_out.data[AXI_DATA_W-1:0];
-  assign cache_mem_wdata.strb = '1;
+  assign cache_mem_wdata.data = beat_high_q ? line_out.data[LINE_W-1-:AXI_DATA_W] : line_out.data[AXI_DATA_W-1:0];
+  assign cache_mem_wdata.strb = line_bad ? '0 : '1;
   assign cache_mem_wdata.last = beat_high_q && line_out.last;
   assign line_pop = line_out_valid && mem_cache_wdata_ready && beat_high_q;
 
@@ -282,138 +434,184 @@ module wz_dc_evict
     end
   end
 
-  logic line_error;
-
-  assign line_error = line_pop && (line_out.bad || (line_parity(line_out.data) != line_out.parity));
-
   // ===========================================================================
-  // Slot progress
+  // Record progress
   // ===========================================================================
 
-  logic [SlotW-1:0] resp_slot;
-  logic             update_valid;
-  logic [SlotW-1:0] update_slot;
-  logic             update_hold_q;
-  logic [SlotW-1:0] update_slot_q;
-  logic             done_pick_valid;
-  logic [SlotW-1:0] done_pick;
-  logic             poison_pick_valid;
-  logic [SlotW-1:0] poison_pick;
+  logic [      RecW-1:0] resp_record;
+  logic                  update_valid;
+  logic [      RecW-1:0] update_record;
+  logic                  update_hold_q;
+  logic [      RecW-1:0] update_record_q;
+  logic                  done_pick_valid;
+  logic [      RecW-1:0] done_pick;
+  logic                  poison_pick_valid;
+  logic [      RecW-1:0] poison_pick;
+  logic [WB_RECORDS-1:0] rec_ready_to_update;
 
-  assign resp_slot = mem_cache_wresp.id[SlotW-1:0];
+  assign resp_record = mem_cache_wresp.id[RecW-1:0];
   assign evict_chk_wresp_unexpected = mem_cache_wresp_valid &&
-      ((32'(mem_cache_wresp.id) >= WB_SLOTS) || slot_state_q[resp_slot] != SLOT_WRITE ||
-       slot_resp_left_q[resp_slot] == '0);
+      ((32'(mem_cache_wresp.id) >= WB_RECORDS) || rec_state_q[resp_record] != REC_WRITE || rec_resp_q[resp_record]);
+
+  // The tail record of a tile moves on once every record of the tile has its response
+  always_comb begin
+    for (int unsigned r = 0; r < WB_RECORDS; r++) begin
+      rec_ready_to_update[r] = (rec_state_q[r] == REC_WRITE) && rec_tail_q[r] && rec_resp_q[r] &&
+          rec_read_q[r] && (!rec_paired_q[r] || rec_state_q[rec_partner_q[r]] == REC_HELD);
+    end
+  end
 
   always_comb begin
     update_valid      = 1'b0;
-    update_slot       = '0;
+    update_record     = '0;
     done_pick_valid   = 1'b0;
     done_pick         = '0;
     poison_pick_valid = 1'b0;
     poison_pick       = '0;
-    for (int s = WB_SLOTS - 1; s >= 0; s--) begin
-      if (slot_state_q[s] == SLOT_UPDATE && !update_hold_q) begin
-        update_valid = 1'b1;
-        update_slot  = SlotW'(s);
+    for (int r = WB_RECORDS - 1; r >= 0; r--) begin
+      if (rec_state_q[r] == REC_UPDATE && !update_hold_q) begin
+        update_valid  = 1'b1;
+        update_record = RecW'(r);
       end
-      if (slot_state_q[s] == SLOT_DONE) begin
+      if (rec_state_q[r] == REC_DONE) begin
         done_pick_valid = 1'b1;
-        done_pick       = SlotW'(s);
+        done_pick       = RecW'(r);
       end
-      if (slot_state_q[s] == SLOT_POISON) begin
+      if (rec_state_q[r] == REC_POISON) begin
         poison_pick_valid = 1'b1;
-        poison_pick       = SlotW'(s);
+        poison_pick       = RecW'(r);
       end
     end
     if (update_hold_q) begin
-      update_valid = 1'b1;
-      update_slot  = update_slot_q;
+      update_valid  = 1'b1;
+      update_record = update_record_q;
     end
   end
 
-  // The offered update stays on one slot until the tile table takes it
+  // The offered update stays on one record until the tile table takes it
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      update_hold_q <= 1'b0;
-      update_slot_q <= '0;
+      update_hold_q   <= 1'b0;
+      update_record_q <= '0;
     end else begin
-      update_hold_q <= update_valid && !ttab_cache_update_ready;
-      update_slot_q <= update_slot;
+      update_hold_q   <= update_valid && !ttab_evict_update_ready;
+      update_record_q <= update_record;
     end
   end
 
-  assign cache_ttab_update_valid = update_valid;
-  assign cache_ttab_update.surface = slot_job_q[update_slot].tile.surface;
-  assign cache_ttab_update.tile_x = slot_job_q[update_slot].tile.tile_x;
-  assign cache_ttab_update.tile_y = slot_job_q[update_slot].tile.tile_y;
-  assign cache_ttab_update.state = TSTATE_RAW;
+  assign evict_ttab_update_valid   = update_valid;
+  assign evict_ttab_update.surface = rec_job_q[update_record].tile.surface;
+  assign evict_ttab_update.tile_x  = rec_job_q[update_record].tile.tile_x;
+  assign evict_ttab_update.tile_y  = rec_job_q[update_record].tile.tile_y;
+  assign evict_ttab_update.state   = TSTATE_RAW;
+
+  // Errors of a tile, gathered from both of its records
+  function automatic logic tile_flag(input logic [WB_RECORDS-1:0] flags, input logic [RecW-1:0] record);
+    return flags[record] || (rec_paired_q[record] && flags[rec_partner_q[record]]);
+  endfunction
 
   assign evict_tags_poison_valid = poison_pick_valid;
-  assign evict_tags_poison_entry = slot_job_q[poison_pick].tile.entry;
+  assign evict_tags_poison_entry = rec_job_q[poison_pick].tile.entry;
   // A failed write response poisons without a record because the memory interface has logged it
-  assign evict_tags_poison_cause = slot_line_error_q[poison_pick] ? FAULT_ECC_DCACHE : FAULT_NONE;
+  always_comb begin
+    if (tile_flag(rec_line_bad_q, poison_pick)) begin
+      evict_tags_poison_cause = FAULT_ECC_DCACHE;
+    end else if (tile_flag(rec_parity_bad_q, poison_pick)) begin
+      evict_tags_poison_cause = FAULT_WB_ERROR;
+    end else begin
+      evict_tags_poison_cause = FAULT_NONE;
+    end
+  end
 
-  assign evict_tags_done_valid = done_pick_valid;
-  assign evict_tags_done_entry = slot_job_q[done_pick].tile.entry;
-  assign evict_tags_done_drop = slot_job_q[done_pick].drop;
+  // An entry leaves only after its exact range has been taken, so the report names the right tile
+  assign evict_tags_done_valid = done_pick_valid && !range_last_inflight_q && !evict_report_valid;
+  assign evict_tags_done_entry = rec_job_q[done_pick].tile.entry;
+  assign evict_tags_done_drop  = rec_job_q[done_pick].drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_state_q            <= '{default: SLOT_FREE};
-      slot_job_q              <= '0;
-      slot_resp_left_q        <= '0;
-      slot_wb_error_q         <= '0;
-      slot_line_error_q       <= '0;
+      rec_state_q             <= '{default: REC_FREE};
+      rec_job_q               <= '0;
+      rec_tail_q              <= '0;
+      rec_paired_q            <= '0;
+      rec_partner_q           <= '0;
+      rec_read_q              <= '0;
+      rec_resp_q              <= '0;
+      rec_wb_error_q          <= '0;
+      rec_line_bad_q          <= '0;
+      rec_parity_bad_q        <= '0;
       cache_ctrl_tile_written <= 1'b0;
     end else begin
       cache_ctrl_tile_written <= 1'b0;
-      if (line_error) begin
-        slot_line_error_q[line_out.slot] <= 1'b1;
+
+      // Lines leaving for memory
+      if (line_pop && line_out.bad) begin
+        rec_line_bad_q[line_out.record] <= 1'b1;
       end
-      for (int unsigned s = 0; s < WB_SLOTS; s++) begin
-        logic [1:0] left;
-        left = slot_resp_left_q[s];
-        if (mem_cache_wresp_valid && resp_slot == SlotW'(s) && left != '0) begin
-          left = left - 2'd1;
-          if (mem_cache_wresp.error) begin
-            slot_wb_error_q[s] <= 1'b1;
-          end
-        end
-        slot_resp_left_q[s] <= left;
-        if (slot_state_q[s] == SLOT_WRITE && left == '0 && !eng_busy_on(SlotW'(s))) begin
-          slot_state_q[s] <= SLOT_UPDATE;
+      if (line_pop && line_parity_bad) begin
+        rec_parity_bad_q[line_out.record] <= 1'b1;
+      end
+
+      // Last line read and write responses
+      if (read_grant && read_last) begin
+        rec_read_q[eng_record_q] <= 1'b1;
+      end
+      if (mem_cache_wresp_valid && 32'(mem_cache_wresp.id) < WB_RECORDS) begin
+        rec_resp_q[resp_record] <= 1'b1;
+        if (mem_cache_wresp.error) begin
+          rec_wb_error_q[resp_record] <= 1'b1;
         end
       end
-      if (update_valid && ttab_cache_update_ready) begin
-        slot_state_q[update_slot] <= (slot_wb_error_q[update_slot] || slot_line_error_q[update_slot]) ?
-            SLOT_POISON : SLOT_DONE;
+
+      for (int unsigned r = 0; r < WB_RECORDS; r++) begin
+        if (rec_state_q[r] == REC_WRITE && !rec_tail_q[r] && rec_resp_q[r] && rec_read_q[r]) begin
+          rec_state_q[r] <= REC_HELD;
+        end
+        if (rec_ready_to_update[r]) begin
+          rec_state_q[r] <= REC_UPDATE;
+        end
+      end
+
+      if (update_valid && ttab_evict_update_ready) begin
+        rec_state_q[update_record] <= (tile_flag(
+            rec_wb_error_q, update_record
+        ) || tile_flag(
+            rec_line_bad_q, update_record
+        ) || tile_flag(
+            rec_parity_bad_q, update_record
+        )) ? REC_POISON : REC_DONE;
         cache_ctrl_tile_written <= 1'b1;
       end
       if (poison_pick_valid) begin
-        slot_state_q[poison_pick] <= SLOT_DONE;
+        rec_state_q[poison_pick] <= REC_DONE;
       end
-      if (done_pick_valid && tags_evict_done_ready) begin
-        slot_state_q[done_pick] <= SLOT_FREE;
+      if (evict_tags_done_valid && tags_evict_done_ready) begin
+        rec_state_q[done_pick] <= REC_FREE;
+        if (rec_paired_q[done_pick]) begin
+          rec_state_q[rec_partner_q[done_pick]] <= REC_FREE;
+        end
       end
 
-      // A new slot starts after the per-slot updates above
-      if (eng_start) begin
-        slot_state_q[slot_free]      <= SLOT_WRITE;
-        slot_job_q[slot_free]        <= job;
-        slot_resp_left_q[slot_free]  <= 2'd1 + 2'(has_stencil_plane(job.tile.format));
-        slot_wb_error_q[slot_free]   <= 1'b0;
-        slot_line_error_q[slot_free] <= 1'b0;
+      // A record is taken after the updates above, since only a free record is taken
+      if (eng_alloc) begin
+        rec_state_q[rec_free]      <= REC_WRITE;
+        rec_job_q[rec_free]        <= job_pop ? job : eng_job_q;
+        rec_tail_q[rec_free]       <= job_pop ? !has_stencil_plane(job.tile.format) : 1'b1;
+        rec_paired_q[rec_free]     <= !job_pop;
+        rec_partner_q[rec_free]    <= eng_depth_record_q;
+        rec_read_q[rec_free]       <= 1'b0;
+        rec_resp_q[rec_free]       <= 1'b0;
+        rec_wb_error_q[rec_free]   <= 1'b0;
+        rec_line_bad_q[rec_free]   <= 1'b0;
+        rec_parity_bad_q[rec_free] <= 1'b0;
       end
     end
   end
 
-  // A slot is still being read while the engine works on it
-  function automatic logic eng_busy_on(input logic [SlotW-1:0] slot);
-    return (eng_state_q != ENG_IDLE) && (eng_slot_q == slot);
-  endfunction
+  // Tiles still being read or written, which a fast clear waits for
+  assign evict_writing = (job_count != '0) || (eng_state_q != ENG_IDLE) || (|rec_state_q);
 
   assign evict_tags_idle = (job_count == '0) && (eng_state_q == ENG_IDLE) && (inflight_q == '0) &&
-      !line_out_valid && (line_count == '0) && !(|slot_state_q);
+      !line_out_valid && (line_count == '0) && !(|rec_state_q) && (tree_busy_q == '0) && !evict_report_valid;
 
 endmodule

@@ -76,26 +76,58 @@ module wz_dc_tags
     output logic                              tags_evict_push,
     output dc_evict_job_t                     tags_evict_job,
     input  logic                              evict_tags_room,
+    input  logic                              evict_tags_units_free_valid,
+    input  logic          [CACHE_ENTRY_W-1:0] evict_tags_units_free_entry,
     input  logic                              evict_tags_done_valid,
     output logic                              tags_evict_done_ready,
     input  logic          [CACHE_ENTRY_W-1:0] evict_tags_done_entry,
     input  logic                              evict_tags_done_drop,
     input  logic                              evict_tags_idle,
 
-    // Flush and surface invalidate
-    input  logic                  ctrl_cache_flush_req,
-    output logic                  cache_ctrl_flush_done,
-    input  logic                  front_cache_surf_inval_valid,
-    input  logic [SURF_IDX_W-1:0] front_cache_surf_inval_idx,
-    output logic                  cache_front_surf_inval_done,
+    // Flush, fast clear and surface invalidate
+    input  logic                           ctrl_cache_flush_req,
+    input  logic                           ctrl_cache_flush_inval,
+    output logic                           cache_ctrl_flush_done,
+    input  logic                           front_cache_clear_valid,
+    output logic                           cache_front_clear_ready,
+    /* verilator lint_off UNUSEDSIGNAL */  // the clear value is the tile table's concern
+    input  wz_clear_cmd_t                  front_cache_clear,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                           cache_front_clear_done,
+    input  logic                           evict_writing,
+    input  logic                           report_idle,
+    input  logic                           front_cache_surf_inval_valid,
+    input  logic          [SURF_IDX_W-1:0] front_cache_surf_inval_idx,
+    output logic                           cache_front_surf_inval_done,
 
     // Fault records
     output logic          tags_fault_valid,
     input  logic          fault_tags_ready,
     output wz_fault_rec_t tags_fault,
 
+    // Poisoning sent to HiZ and the tile table
+    output logic            cache_hiz_poison_valid,
+    input  logic            hiz_cache_poison_ready,
+    output wz_hiz_poison_t  cache_hiz_poison,
+    output logic            poison_ttab_update_valid,
+    input  logic            ttab_poison_update_ready,
+    output wz_ttab_update_t poison_ttab_update,
+
+    // Range report bookkeeping
+    output logic                                   tags_report_touch_valid,
+    output logic                                   tags_report_touch_alloc,
+    output logic         [      CACHE_ENTRY_W-1:0] tags_report_touch_entry,
+    output wz_format_e                             tags_report_touch_format,
+    output logic         [                    1:0] tags_report_touch_samples_log2,
+    output logic         [          HIZ_SEQ_W-1:0] tags_report_touch_seq,
+    output logic                                   tags_report_seq_valid,
+    output logic         [          HIZ_SEQ_W-1:0] tags_report_seq,
+    output logic         [dc_units(DCACHE_KB)-1:0] tags_all_reportable,
+    output wz_tile_ref_t [dc_units(DCACHE_KB)-1:0] tags_all_tile,
+
     // Checker view
     output logic tags_pin_underflow,
+    output logic tags_chk_clear_pinned,
     output logic tags_idle
 );
 
@@ -114,11 +146,13 @@ module wz_dc_tags
     ENT_WB   = 2'd3
   } entry_state_e;
 
-  typedef enum logic [1:0] {
-    PICK_NONE  = 2'd0,
-    PICK_FLUSH = 2'd1,
-    PICK_INVAL = 2'd2,
-    PICK_EVICT = 2'd3
+  typedef enum logic [2:0] {
+    PICK_NONE   = 3'd0,
+    PICK_FLUSH  = 3'd1,
+    PICK_INVAL  = 3'd2,
+    PICK_EVICT  = 3'd3,
+    PICK_CLEAR  = 3'd4,
+    PICK_POISON = 3'd5
   } pick_mode_e;
 
   // ===========================================================================
@@ -136,6 +170,8 @@ module wz_dc_tags
   logic            [Entries-1:0][      PinW-1:0] ent_pins_q;
   logic            [Entries-1:0][   QueuedW-1:0] ent_queued_q;
   logic            [Entries-1:0]                 ent_fault_q;
+  logic            [Entries-1:0]                 ent_hiz_pending_q;
+  logic            [Entries-1:0]                 ent_ttab_pending_q;
   wz_fault_cause_e [Entries-1:0]                 ent_cause_q;
 
   logic            [Entries-1:0]                 ent_parity_bad;
@@ -377,33 +413,49 @@ module wz_dc_tags
   // Victim, flush and invalidate selection
   // ===========================================================================
 
-  logic                        flush_q;
-  logic                        inval_q;
-  logic       [SURF_IDX_W-1:0] inval_idx_q;
-  pick_mode_e                  mode;
-  pick_mode_e                  mode_q;
-  logic       [   Entries-1:0] cand_q;
-  logic       [   Entries-1:0] cand_next;
-  logic       [   Entries-1:0] evictable;
-  logic       [   Entries-1:0] flush_left;
-  logic       [   Entries-1:0] inval_left;
-  logic       [   Entries-1:0] wb_busy;
-  logic       [    EntryW-1:0] rr_ptr_q;
-  logic                        pick_valid;
-  logic       [    EntryW-1:0] pick;
-  logic                        pick_ok;
-  logic                        pick_wb;
-  logic                        pick_drop;
-  logic                        need_evict_q;
-  logic       [UnitCountW-1:0] free_units_q;
-  logic       [UnitCountW-1:0] pending_units_q;
-  logic                        done_accept;
-  logic       [   Entries-1:0] picked_onehot;
+  logic                          flush_q;
+  logic                          inval_q;
+  logic       [  SURF_IDX_W-1:0] inval_idx_q;
+  pick_mode_e                    mode;
+  pick_mode_e                    mode_q;
+  logic       [     Entries-1:0] cand_q;
+  logic       [     Entries-1:0] cand_next;
+  logic       [     Entries-1:0] evictable;
+  logic       [     Entries-1:0] flush_left;
+  logic       [     Entries-1:0] clear_left;
+  logic                          flush_inval_q;
+  logic                          clear_q;
+  logic                          clear_go_q;
+  logic       [  SURF_IDX_W-1:0] clear_surface_q;
+  logic       [TILE_COORD_W-1:0] clear_x0_q;
+  logic       [TILE_COORD_W-1:0] clear_y0_q;
+  logic       [TILE_COORD_W-1:0] clear_x1_q;
+  logic       [TILE_COORD_W-1:0] clear_y1_q;
+  logic       [     Entries-1:0] inval_left;
+  logic       [     Entries-1:0] wb_busy;
+  logic       [      EntryW-1:0] rr_ptr_q;
+  logic                          pick_valid;
+  logic       [      EntryW-1:0] pick;
+  logic                          pick_ok;
+  logic                          pick_wb;
+  logic                          pick_drop;
+  logic                          need_evict_q;
+  logic       [  UnitCountW-1:0] free_units_q;
+  logic       [  UnitCountW-1:0] pending_units_q;
+  logic                          done_accept;
+  logic       [     Entries-1:0] picked_onehot;
 
   for (genvar e = 0; e < Entries; e++) begin : g_cand
     assign evictable[e]  = (ent_state_q[e] == ENT_RES) && (ent_pins_q[e] == '0) && (ent_queued_q[e] == '0) &&
-        !ent_fault_q[e] && !(s2_valid_q && match_s2_q[e]);
-    assign flush_left[e] = (ent_state_q[e] == ENT_RES) && ent_dirty_q[e] && !ent_poisoned_q[e];
+        !ent_fault_q[e] && !ent_hiz_pending_q[e] && !ent_ttab_pending_q[e] && !(s2_valid_q && match_s2_q[e]);
+    assign flush_left[e] = flush_inval_q ? (ent_state_q[e] != ENT_FREE) :
+        ((ent_state_q[e] == ENT_RES) && ent_dirty_q[e] && !ent_poisoned_q[e]);
+    assign clear_left[e] = (ent_state_q[e] != ENT_FREE) && in_clear_rect(e);
+    assign tags_all_reportable[e] = (ent_state_q[e] == ENT_RES) && (ent_pins_q[e] == '0) &&
+        (ent_queued_q[e] == '0) && !(s2_valid_q && match_s2_q[e]);
+    assign tags_all_tile[e].surface = ent_key_q[e][KeyW-1-:SURF_IDX_W];
+    assign tags_all_tile[e].tile_x = ent_key_q[e][2*TILE_COORD_W-1-:TILE_COORD_W];
+    assign tags_all_tile[e].tile_y = ent_key_q[e][TILE_COORD_W-1:0];
     assign inval_left[e] = (ent_state_q[e] != ENT_FREE) && (ent_key_q[e][KeyW-1-:SURF_IDX_W] == inval_idx_q);
     assign wb_busy[e] = (ent_state_q[e] == ENT_WB);
   end
@@ -413,6 +465,10 @@ module wz_dc_tags
       mode = PICK_FLUSH;
     end else if (inval_q) begin
       mode = PICK_INVAL;
+    end else if (clear_q) begin
+      mode = clear_go_q ? PICK_CLEAR : PICK_NONE;
+    end else if (|(evictable & ent_poisoned_q)) begin
+      mode = PICK_POISON;
     end else if (need_evict_q) begin
       mode = PICK_EVICT;
     end else begin
@@ -424,6 +480,8 @@ module wz_dc_tags
     case (mode)
       PICK_FLUSH: cand_next = evictable & flush_left;
       PICK_INVAL: cand_next = evictable & inval_left;
+      PICK_CLEAR: cand_next = evictable & clear_left;
+      PICK_POISON: cand_next = evictable & ent_poisoned_q;
       PICK_EVICT: cand_next = evictable;
       default:    cand_next = '0;
     endcase
@@ -456,9 +514,21 @@ module wz_dc_tags
     if (mode == PICK_INVAL) begin
       pick_ok = pick_ok && inval_left[pick];
     end
-    pick_wb = pick_ok && ent_dirty_q[pick] && !ent_poisoned_q[pick] && evict_tags_room;
-    pick_drop = pick_ok && !(ent_dirty_q[pick] && !ent_poisoned_q[pick]) && (mode != PICK_FLUSH) &&
-        !done_accept;
+    if (mode == PICK_CLEAR) begin
+      pick_ok = pick_ok && clear_left[pick];
+    end
+    if (mode == PICK_POISON) begin
+      pick_ok = pick_ok && ent_poisoned_q[pick];
+    end
+    // A fast clear and an invalidating flush drop dirty tiles too
+    if (mode == PICK_CLEAR || (mode == PICK_FLUSH && flush_inval_q)) begin
+      pick_wb   = 1'b0;
+      pick_drop = pick_ok && !evict_tags_units_free_valid;
+    end else begin
+      pick_wb = pick_ok && ent_dirty_q[pick] && !ent_poisoned_q[pick] && evict_tags_room;
+      pick_drop = pick_ok && !(ent_dirty_q[pick] && !ent_poisoned_q[pick]) && (mode != PICK_FLUSH) &&
+          !evict_tags_units_free_valid;
+    end
   end
 
   always_comb begin
@@ -482,40 +552,36 @@ module wz_dc_tags
     end
   end
 
-  assign tags_evict_push                  = pick_wb;
-  assign tags_evict_job.tile.entry        = CACHE_ENTRY_W'(pick);
-  assign tags_evict_job.tile.surface      = ent_key_q[pick][KeyW-1-:SURF_IDX_W];
-  assign tags_evict_job.tile.tile_x       = ent_key_q[pick][2*TILE_COORD_W-1-:TILE_COORD_W];
-  assign tags_evict_job.tile.tile_y       = ent_key_q[pick][TILE_COORD_W-1:0];
-  assign tags_evict_job.tile.format       = ent_format_q[pick];
+  assign tags_evict_push = pick_wb;
+  assign tags_evict_job.tile.entry = CACHE_ENTRY_W'(pick);
+  assign tags_evict_job.tile.surface = ent_key_q[pick][KeyW-1-:SURF_IDX_W];
+  assign tags_evict_job.tile.tile_x = ent_key_q[pick][2*TILE_COORD_W-1-:TILE_COORD_W];
+  assign tags_evict_job.tile.tile_y = ent_key_q[pick][TILE_COORD_W-1:0];
+  assign tags_evict_job.tile.format = ent_format_q[pick];
   assign tags_evict_job.tile.samples_log2 = ent_samples_q[pick];
-  assign tags_evict_job.tile.draw_idx     = ent_draw_q[pick];
-  assign tags_evict_job.drop              = (mode != PICK_FLUSH);
+  assign tags_evict_job.tile.draw_idx = ent_draw_q[pick];
+  assign tags_evict_job.drop = (mode != PICK_FLUSH);
 
   // Write-back completion, which may drop the entry
-  assign tags_evict_done_ready            = !ent_fault_q[evict_tags_done_entry[EntryW-1:0]];
-  assign done_accept                      = evict_tags_done_valid && tags_evict_done_ready;
+  assign tags_evict_done_ready            = !ent_fault_q[evict_tags_done_entry[EntryW-1:0]] &&
+      !ent_hiz_pending_q[evict_tags_done_entry[EntryW-1:0]] &&
+      !ent_ttab_pending_q[evict_tags_done_entry[EntryW-1:0]];
+  assign done_accept = evict_tags_done_valid && tags_evict_done_ready;
 
-  logic              drop_valid;
-  logic [EntryW-1:0] drop_entry;
-
+  // Entries that leave the array this cycle
   always_comb begin
-    drop_valid = 1'b0;
-    drop_entry = pick;
-    if (done_accept && evict_tags_done_drop) begin
-      drop_valid = 1'b1;
-      drop_entry = evict_tags_done_entry[EntryW-1:0];
-    end else if (pick_drop) begin
-      drop_valid = 1'b1;
-    end
     drop_onehot = '0;
-    if (drop_valid) begin
-      drop_onehot[drop_entry] = 1'b1;
+    if (done_accept && evict_tags_done_drop) begin
+      drop_onehot[evict_tags_done_entry[EntryW-1:0]] = 1'b1;
+    end
+    if (pick_drop) begin
+      drop_onehot[pick] = 1'b1;
     end
   end
 
-  assign tags_units_free_valid = drop_valid;
-  assign tags_units_free_entry = CACHE_ENTRY_W'(drop_entry);
+  // A written-back tile returns its units before its entry leaves, and takes the port first
+  assign tags_units_free_valid = evict_tags_units_free_valid || pick_drop;
+  assign tags_units_free_entry = evict_tags_units_free_valid ? evict_tags_units_free_entry : CACHE_ENTRY_W'(pick);
 
   // Unit accounting for the eviction trigger
   logic [2:0] pick_units;
@@ -542,12 +608,67 @@ module wz_dc_tags
   logic flush_finish;
   logic inval_finish;
 
-  assign flush_finish = flush_q && !(|(flush_left | wb_busy)) && evict_tags_idle && !evict_tags_done_valid;
+  assign flush_finish = flush_q && !(|(flush_left | wb_busy)) && evict_tags_idle && !evict_tags_done_valid &&
+      !tags_units_free_valid;
   assign inval_finish = !flush_q && inval_q && !(|inval_left) && evict_tags_idle && !evict_tags_done_valid;
+
+  // A fast clear waits for write-backs and range reports before it drops anything
+  logic clear_finish;
+
+  assign cache_front_clear_ready = out_of_reset_q && !clear_q;
+  assign clear_finish = clear_q && clear_go_q && (mode == PICK_CLEAR) && !(|clear_left) && !tags_units_free_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_q                <= 1'b0;
+      clear_go_q             <= 1'b0;
+      cache_front_clear_done <= 1'b0;
+    end else begin
+      cache_front_clear_done <= clear_finish;
+      if (front_cache_clear_valid && cache_front_clear_ready) begin
+        clear_q    <= 1'b1;
+        clear_go_q <= 1'b0;
+      end else if (clear_finish) begin
+        clear_q    <= 1'b0;
+        clear_go_q <= 1'b0;
+      end else if (clear_q && !evict_writing && report_idle && !(|wb_busy)) begin
+        clear_go_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (front_cache_clear_valid && cache_front_clear_ready) begin
+      clear_surface_q <= front_cache_clear.surface;
+      clear_x0_q      <= front_cache_clear.x0;
+      clear_y0_q      <= front_cache_clear.y0;
+      clear_x1_q      <= front_cache_clear.x1;
+      clear_y1_q      <= front_cache_clear.y1;
+    end
+  end
+
+  function automatic logic in_clear_rect(input int unsigned e);
+    logic [TILE_COORD_W-1:0] x;
+    logic [TILE_COORD_W-1:0] y;
+    x = ent_key_q[e][2*TILE_COORD_W-1-:TILE_COORD_W];
+    y = ent_key_q[e][TILE_COORD_W-1:0];
+    return clear_q && (ent_key_q[e][KeyW-1-:SURF_IDX_W] == clear_surface_q) && (x >= clear_x0_q) &&
+        (x <= clear_x1_q) && (y >= clear_y0_q) && (y <= clear_y1_q);
+  endfunction
+
+  always_comb begin
+    tags_chk_clear_pinned = 1'b0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (clear_left[e] && (ent_pins_q[e] != '0 || ent_queued_q[e] != '0 || ent_state_q[e] == ENT_FILL)) begin
+        tags_chk_clear_pinned = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_q                     <= 1'b0;
+      flush_inval_q               <= 1'b0;
       inval_q                     <= 1'b0;
       inval_idx_q                 <= '0;
       cache_ctrl_flush_done       <= 1'b0;
@@ -555,10 +676,12 @@ module wz_dc_tags
     end else begin
       cache_ctrl_flush_done       <= flush_finish;
       cache_front_surf_inval_done <= inval_finish;
-      if (ctrl_cache_flush_req) begin
-        flush_q <= 1'b1;
+      if (ctrl_cache_flush_req && !flush_q) begin
+        flush_q       <= 1'b1;
+        flush_inval_q <= ctrl_cache_flush_inval;
       end else if (flush_finish) begin
-        flush_q <= 1'b0;
+        flush_q       <= 1'b0;
+        flush_inval_q <= 1'b0;
       end
       if (front_cache_surf_inval_valid) begin
         inval_q     <= 1'b1;
@@ -573,24 +696,30 @@ module wz_dc_tags
   // Per-entry updates
   // ===========================================================================
 
+  logic              hiz_take;
+  logic              ttab_take;
+  logic [EntryW-1:0] hiz_entry_q;
+  logic [EntryW-1:0] ttab_entry_q;
   logic [EntryW-1:0] fault_pick;
   logic              fault_pick_valid;
   logic              fault_load;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ent_state_q    <= '{default: ENT_FREE};
-      ent_poisoned_q <= '0;
-      ent_dirty_q    <= '0;
-      ent_pins_q     <= '0;
-      ent_queued_q   <= '0;
-      ent_fault_q    <= '0;
-      ent_cause_q    <= '{default: FAULT_NONE};
-      ent_key_q      <= '0;
-      ent_parity_q   <= '0;
-      ent_format_q   <= '{default: FMT_D16};
-      ent_samples_q  <= '0;
-      ent_draw_q     <= '0;
+      ent_state_q        <= '{default: ENT_FREE};
+      ent_poisoned_q     <= '0;
+      ent_dirty_q        <= '0;
+      ent_pins_q         <= '0;
+      ent_queued_q       <= '0;
+      ent_fault_q        <= '0;
+      ent_hiz_pending_q  <= '0;
+      ent_ttab_pending_q <= '0;
+      ent_cause_q        <= '{default: FAULT_NONE};
+      ent_key_q          <= '0;
+      ent_parity_q       <= '0;
+      ent_format_q       <= '{default: FMT_D16};
+      ent_samples_q      <= '0;
+      ent_draw_q         <= '0;
     end else begin
       for (int unsigned e = 0; e < Entries; e++) begin
         logic            [2:0] unpins;
@@ -652,6 +781,10 @@ module wz_dc_tags
         end
         if (poison && ent_state_q[e] != ENT_FREE) begin
           ent_poisoned_q[e] <= 1'b1;
+          if (!ent_poisoned_q[e]) begin
+            ent_hiz_pending_q[e]  <= 1'b1;
+            ent_ttab_pending_q[e] <= 1'b1;
+          end
           if (cause != FAULT_NONE && !ent_poisoned_q[e]) begin
             ent_fault_q[e] <= 1'b1;
             ent_cause_q[e] <= cause;
@@ -659,6 +792,12 @@ module wz_dc_tags
         end
         if (fault_load && fault_pick == EntryW'(e)) begin
           ent_fault_q[e] <= 1'b0;
+        end
+        if (hiz_take && hiz_entry_q == EntryW'(e)) begin
+          ent_hiz_pending_q[e] <= 1'b0;
+        end
+        if (ttab_take && ttab_entry_q == EntryW'(e)) begin
+          ent_ttab_pending_q[e] <= 1'b0;
         end
 
         // Write-back start and end
@@ -669,21 +808,23 @@ module wz_dc_tags
         if (done_accept && evict_tags_done_entry == CACHE_ENTRY_W'(e)) begin
           ent_state_q[e] <= evict_tags_done_drop ? ENT_FREE : ENT_RES;
         end
-        if (pick_drop && !done_accept && pick == EntryW'(e)) begin
+        if (pick_drop && pick == EntryW'(e)) begin
           ent_state_q[e] <= ENT_FREE;
         end
 
         // Allocation
         if (go_alloc && free_entry_q == EntryW'(e)) begin
-          ent_state_q[e]    <= ENT_FILL;
-          ent_key_q[e]      <= key_s2;
-          ent_parity_q[e]   <= ^key_s2;
-          ent_format_q[e]   <= desc_s2_q.format;
-          ent_samples_q[e]  <= desc_s2_q.samples_log2;
-          ent_draw_q[e]     <= desc_s2_q.draw_idx;
-          ent_poisoned_q[e] <= 1'b0;
-          ent_dirty_q[e]    <= 1'b0;
-          ent_fault_q[e]    <= 1'b0;
+          ent_state_q[e]        <= ENT_FILL;
+          ent_key_q[e]          <= key_s2;
+          ent_parity_q[e]       <= ^key_s2;
+          ent_format_q[e]       <= desc_s2_q.format;
+          ent_samples_q[e]      <= desc_s2_q.samples_log2;
+          ent_draw_q[e]         <= desc_s2_q.draw_idx;
+          ent_poisoned_q[e]     <= 1'b0;
+          ent_dirty_q[e]        <= 1'b0;
+          ent_fault_q[e]        <= 1'b0;
+          ent_hiz_pending_q[e]  <= 1'b0;
+          ent_ttab_pending_q[e] <= 1'b0;
         end
       end
     end
@@ -731,6 +872,77 @@ module wz_dc_tags
   end
 
   // ===========================================================================
+  // Poison requests
+  // ===========================================================================
+
+  // Each register holds one entry until its port takes it, and the entry's pending
+  // bit clears only then, so the entry cannot be dropped before the handshake.
+  logic              hiz_next_valid;
+  logic [EntryW-1:0] hiz_next;
+  logic              ttab_next_valid;
+  logic [EntryW-1:0] ttab_next;
+
+  assign hiz_take  = cache_hiz_poison_valid && hiz_cache_poison_ready;
+  assign ttab_take = poison_ttab_update_valid && ttab_poison_update_ready;
+
+  always_comb begin
+    hiz_next_valid  = 1'b0;
+    hiz_next        = '0;
+    ttab_next_valid = 1'b0;
+    ttab_next       = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (ent_hiz_pending_q[e] && !(cache_hiz_poison_valid && hiz_entry_q == EntryW'(e))) begin
+        hiz_next_valid = 1'b1;
+        hiz_next       = EntryW'(e);
+      end
+      if (ent_ttab_pending_q[e] && !(poison_ttab_update_valid && ttab_entry_q == EntryW'(e))) begin
+        ttab_next_valid = 1'b1;
+        ttab_next       = EntryW'(e);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cache_hiz_poison_valid   <= 1'b0;
+      poison_ttab_update_valid <= 1'b0;
+      hiz_entry_q              <= '0;
+      ttab_entry_q             <= '0;
+    end else begin
+      if (!cache_hiz_poison_valid || hiz_cache_poison_ready) begin
+        cache_hiz_poison_valid <= hiz_next_valid;
+        hiz_entry_q            <= hiz_next;
+      end
+      if (!poison_ttab_update_valid || ttab_poison_update_ready) begin
+        poison_ttab_update_valid <= ttab_next_valid;
+        ttab_entry_q             <= ttab_next;
+      end
+    end
+  end
+
+  assign cache_hiz_poison.tile.surface  = ent_key_q[hiz_entry_q][KeyW-1-:SURF_IDX_W];
+  assign cache_hiz_poison.tile.tile_x   = ent_key_q[hiz_entry_q][2*TILE_COORD_W-1-:TILE_COORD_W];
+  assign cache_hiz_poison.tile.tile_y   = ent_key_q[hiz_entry_q][TILE_COORD_W-1:0];
+  assign cache_hiz_poison.draw_idx      = ent_draw_q[hiz_entry_q];
+  assign poison_ttab_update.surface     = ent_key_q[ttab_entry_q][KeyW-1-:SURF_IDX_W];
+  assign poison_ttab_update.tile_x      = ent_key_q[ttab_entry_q][2*TILE_COORD_W-1-:TILE_COORD_W];
+  assign poison_ttab_update.tile_y      = ent_key_q[ttab_entry_q][TILE_COORD_W-1:0];
+  assign poison_ttab_update.state       = TSTATE_RAW;
+
+  // ===========================================================================
+  // Range report bookkeeping
+  // ===========================================================================
+
+  assign tags_report_touch_valid        = (go_hit && !no_tile_s2) || go_missq || go_alloc;
+  assign tags_report_touch_alloc        = go_alloc;
+  assign tags_report_touch_entry        = CACHE_ENTRY_W'(go_alloc ? free_entry_q : index_s2_q);
+  assign tags_report_touch_format       = desc_s2_q.format;
+  assign tags_report_touch_samples_log2 = desc_s2_q.samples_log2;
+  assign tags_report_touch_seq          = desc_s2_q.hiz_seq;
+  assign tags_report_seq_valid          = s2_advance && !desc_s2_q.is_marker;
+  assign tags_report_seq                = desc_s2_q.hiz_seq;
+
+  // ===========================================================================
   // Checker view and idle
   // ===========================================================================
 
@@ -749,6 +961,7 @@ module wz_dc_tags
     end
   end
 
-  assign tags_idle = !s1_valid_q && !s2_valid_q && !flush_q && !inval_q && !fault_pick_valid && !tags_fault_valid;
+  assign tags_idle = !s1_valid_q && !s2_valid_q && !flush_q && !inval_q && !clear_q && !fault_pick_valid &&
+      !tags_fault_valid && !(|ent_hiz_pending_q) && !(|ent_ttab_pending_q);
 
 endmodule

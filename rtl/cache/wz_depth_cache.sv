@@ -81,12 +81,25 @@ module wz_depth_cache
     input  logic          mem_cache_wresp_valid,
     input  wz_mem_wresp_t mem_cache_wresp,
 
-    // Flush and surface invalidate
-    input  logic                  ctrl_cache_flush_req,
-    output logic                  cache_ctrl_flush_done,
-    input  logic                  front_cache_surf_inval_valid,
-    input  logic [SURF_IDX_W-1:0] front_cache_surf_inval_idx,
-    output logic                  cache_front_surf_inval_done,
+    // HiZ range reports and poisoning
+    output logic           cache_hiz_report_valid,
+    input  logic           hiz_cache_report_ready,
+    output wz_hiz_report_t cache_hiz_report,
+    output logic           cache_hiz_poison_valid,
+    input  logic           hiz_cache_poison_ready,
+    output wz_hiz_poison_t cache_hiz_poison,
+
+    // Flush, fast clear and surface invalidate
+    input  logic                           ctrl_cache_flush_req,
+    input  logic                           ctrl_cache_flush_inval,
+    output logic                           cache_ctrl_flush_done,
+    input  logic                           front_cache_clear_valid,
+    output logic                           cache_front_clear_ready,
+    input  wz_clear_cmd_t                  front_cache_clear,
+    output logic                           cache_front_clear_done,
+    input  logic                           front_cache_surf_inval_valid,
+    input  logic          [SURF_IDX_W-1:0] front_cache_surf_inval_idx,
+    output logic                           cache_front_surf_inval_done,
 
     // Faults, counters and idle
     output logic          cache_ctrl_fault_valid,
@@ -104,6 +117,7 @@ module wz_depth_cache
   localparam int unsigned MapW = Slots * UnitW + Slots + 1;
   localparam int unsigned MissqDepth = (QUADS_IN_FLIGHT / 4 < 16) ? 16 : QUADS_IN_FLIGHT / 4;
   localparam int unsigned HitqDepth = 32;
+  localparam int unsigned WbRecords = 32;
 
   if (Units > (1 << CACHE_ENTRY_W)) begin : g_entry_error
     $error("wz_depth_cache: %0d entries do not fit the cache entry field", Units);
@@ -164,6 +178,31 @@ module wz_depth_cache
   logic            [             CACHE_ENTRY_W-1:0]                    evict_tags_poison_entry;
   wz_fault_cause_e                                                     evict_tags_poison_cause;
   logic                                                                evict_tags_idle;
+  logic                                                                evict_tags_units_free_valid;
+  logic            [             CACHE_ENTRY_W-1:0]                    evict_tags_units_free_entry;
+  logic                                                                evict_report_valid;
+  logic                                                                report_evict_ready;
+  logic            [             CACHE_ENTRY_W-1:0]                    evict_report_entry;
+  logic            [               DEPTH_KEY_W-1:0]                    evict_report_min;
+  logic            [               DEPTH_KEY_W-1:0]                    evict_report_max;
+  logic                                                                evict_writing;
+  logic                                                                report_idle;
+  logic                                                                evict_ttab_update_valid;
+  logic                                                                ttab_evict_update_ready;
+  wz_ttab_update_t                                                     evict_ttab_update;
+  logic                                                                poison_ttab_update_valid;
+  logic                                                                ttab_poison_update_ready;
+  wz_ttab_update_t                                                     poison_ttab_update;
+  logic                                                                tags_report_touch_valid;
+  logic                                                                tags_report_touch_alloc;
+  logic            [             CACHE_ENTRY_W-1:0]                    tags_report_touch_entry;
+  wz_format_e                                                          tags_report_touch_format;
+  logic            [                           1:0]                    tags_report_touch_samples_log2;
+  logic            [                 HIZ_SEQ_W-1:0]                    tags_report_touch_seq;
+  logic                                                                tags_report_seq_valid;
+  logic            [                 HIZ_SEQ_W-1:0]                    tags_report_seq;
+  logic            [                     Units-1:0]                    tags_all_reportable;
+  wz_tile_ref_t    [                     Units-1:0]                    tags_all_tile;
 
   logic                                                                tags_fault_valid;
   logic                                                                fault_tags_ready;
@@ -196,6 +235,9 @@ module wz_depth_cache
   logic                                                                evict_chk_wresp_unexpected;
   logic                                                                evict_chk_overflow;
   logic                                                                miss_chk_overflow;
+  logic                                                                tags_chk_clear_pinned;
+  logic            [                     Units-1:0]                    report_chk_seq_valid;
+  logic            [                     Units-1:0][    HIZ_SEQ_W-1:0] report_chk_seq_age;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                                                tags_idle;
@@ -213,70 +255,96 @@ module wz_depth_cache
       .DCACHE_KB  (DCACHE_KB),
       .MISSQ_DEPTH(MissqDepth)
   ) u_tags (
-      .clk                         (clk),
-      .rst_n                       (rst_n),
-      .front_cache_desc_valid      (front_cache_desc_valid),
-      .cache_front_desc_ready      (cache_front_desc_ready),
-      .front_cache_desc            (front_cache_desc),
-      .cache_order_alloc_valid     (cache_order_alloc_valid),
-      .order_cache_alloc_ready     (order_cache_alloc_ready),
-      .cache_order_alloc_desc      (cache_order_alloc_desc),
-      .order_cache_alloc_tag       (order_cache_alloc_tag),
-      .tags_queue_hit_push         (tags_queue_hit_push),
-      .tags_queue_miss_push        (tags_queue_miss_push),
-      .tags_queue_grant            (tags_queue_grant),
-      .queue_tags_hit_room         (queue_tags_hit_room),
-      .queue_tags_miss_room        (queue_tags_miss_room),
-      .queue_tags_miss_pop         (queue_tags_miss_pop),
-      .queue_tags_miss_pop_entry   (queue_tags_miss_pop_entry),
-      .tags_all_resident           (tags_all_resident),
-      .tags_all_poisoned           (tags_all_poisoned),
-      .tags_miss_alloc_valid       (tags_miss_alloc_valid),
-      .tags_miss_alloc             (tags_miss_alloc),
-      .miss_tags_alloc_avail       (miss_tags_alloc_avail),
-      .miss_tags_fill_done_valid   (miss_tags_fill_done_valid),
-      .miss_tags_fill_done_entry   (miss_tags_fill_done_entry),
-      .miss_tags_fill_done_poisoned(miss_tags_fill_done_poisoned),
-      .miss_tags_fill_done_cause   (miss_tags_fill_done_cause),
-      .tags_units_take_valid       (tags_units_take_valid),
-      .tags_units_take_entry       (tags_units_take_entry),
-      .tags_units_take_depth       (tags_units_take_depth),
-      .tags_units_take_stencil     (tags_units_take_stencil),
-      .units_tags_ready_count      (units_tags_ready_count),
-      .tags_units_free_valid       (tags_units_free_valid),
-      .tags_units_free_entry       (tags_units_free_entry),
-      .units_tags_returned_valid   (units_tags_returned_valid),
-      .units_tags_returned_count   (units_tags_returned_count),
-      .early_cache_unpin_valid     (early_cache_unpin_valid),
-      .early_cache_unpin_entry     (early_cache_unpin_entry),
-      .late_cache_unpin_valid      (late_cache_unpin_valid),
-      .late_cache_unpin_entry      (late_cache_unpin_entry),
-      .arb_tags_dirty_valid        (arb_tags_dirty_valid),
-      .arb_tags_dirty_entry        (arb_tags_dirty_entry),
-      .banks_tags_poison_valid     (banks_tags_poison_valid),
-      .banks_tags_poison_entry     (banks_tags_poison_entry),
-      .banks_tags_poison_cause     (banks_tags_poison_cause),
-      .evict_tags_poison_valid     (evict_tags_poison_valid),
-      .evict_tags_poison_entry     (evict_tags_poison_entry),
-      .evict_tags_poison_cause     (evict_tags_poison_cause),
-      .tags_evict_push             (tags_evict_push),
-      .tags_evict_job              (tags_evict_job),
-      .evict_tags_room             (evict_tags_room),
-      .evict_tags_done_valid       (evict_tags_done_valid),
-      .tags_evict_done_ready       (tags_evict_done_ready),
-      .evict_tags_done_entry       (evict_tags_done_entry),
-      .evict_tags_done_drop        (evict_tags_done_drop),
-      .evict_tags_idle             (evict_tags_idle),
-      .ctrl_cache_flush_req        (ctrl_cache_flush_req),
-      .cache_ctrl_flush_done       (cache_ctrl_flush_done),
-      .front_cache_surf_inval_valid(front_cache_surf_inval_valid),
-      .front_cache_surf_inval_idx  (front_cache_surf_inval_idx),
-      .cache_front_surf_inval_done (cache_front_surf_inval_done),
-      .tags_fault_valid            (tags_fault_valid),
-      .fault_tags_ready            (fault_tags_ready),
-      .tags_fault                  (tags_fault),
-      .tags_pin_underflow          (tags_pin_underflow),
-      .tags_idle                   (tags_idle)
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .front_cache_desc_valid        (front_cache_desc_valid),
+      .cache_front_desc_ready        (cache_front_desc_ready),
+      .front_cache_desc              (front_cache_desc),
+      .cache_order_alloc_valid       (cache_order_alloc_valid),
+      .order_cache_alloc_ready       (order_cache_alloc_ready),
+      .cache_order_alloc_desc        (cache_order_alloc_desc),
+      .order_cache_alloc_tag         (order_cache_alloc_tag),
+      .tags_queue_hit_push           (tags_queue_hit_push),
+      .tags_queue_miss_push          (tags_queue_miss_push),
+      .tags_queue_grant              (tags_queue_grant),
+      .queue_tags_hit_room           (queue_tags_hit_room),
+      .queue_tags_miss_room          (queue_tags_miss_room),
+      .queue_tags_miss_pop           (queue_tags_miss_pop),
+      .queue_tags_miss_pop_entry     (queue_tags_miss_pop_entry),
+      .tags_all_resident             (tags_all_resident),
+      .tags_all_poisoned             (tags_all_poisoned),
+      .tags_miss_alloc_valid         (tags_miss_alloc_valid),
+      .tags_miss_alloc               (tags_miss_alloc),
+      .miss_tags_alloc_avail         (miss_tags_alloc_avail),
+      .miss_tags_fill_done_valid     (miss_tags_fill_done_valid),
+      .miss_tags_fill_done_entry     (miss_tags_fill_done_entry),
+      .miss_tags_fill_done_poisoned  (miss_tags_fill_done_poisoned),
+      .miss_tags_fill_done_cause     (miss_tags_fill_done_cause),
+      .tags_units_take_valid         (tags_units_take_valid),
+      .tags_units_take_entry         (tags_units_take_entry),
+      .tags_units_take_depth         (tags_units_take_depth),
+      .tags_units_take_stencil       (tags_units_take_stencil),
+      .units_tags_ready_count        (units_tags_ready_count),
+      .tags_units_free_valid         (tags_units_free_valid),
+      .tags_units_free_entry         (tags_units_free_entry),
+      .units_tags_returned_valid     (units_tags_returned_valid),
+      .units_tags_returned_count     (units_tags_returned_count),
+      .early_cache_unpin_valid       (early_cache_unpin_valid),
+      .early_cache_unpin_entry       (early_cache_unpin_entry),
+      .late_cache_unpin_valid        (late_cache_unpin_valid),
+      .late_cache_unpin_entry        (late_cache_unpin_entry),
+      .arb_tags_dirty_valid          (arb_tags_dirty_valid),
+      .arb_tags_dirty_entry          (arb_tags_dirty_entry),
+      .banks_tags_poison_valid       (banks_tags_poison_valid),
+      .banks_tags_poison_entry       (banks_tags_poison_entry),
+      .banks_tags_poison_cause       (banks_tags_poison_cause),
+      .evict_tags_poison_valid       (evict_tags_poison_valid),
+      .evict_tags_poison_entry       (evict_tags_poison_entry),
+      .evict_tags_poison_cause       (evict_tags_poison_cause),
+      .tags_evict_push               (tags_evict_push),
+      .tags_evict_job                (tags_evict_job),
+      .evict_tags_room               (evict_tags_room),
+      .evict_tags_units_free_valid   (evict_tags_units_free_valid),
+      .evict_tags_units_free_entry   (evict_tags_units_free_entry),
+      .evict_tags_done_valid         (evict_tags_done_valid),
+      .tags_evict_done_ready         (tags_evict_done_ready),
+      .evict_tags_done_entry         (evict_tags_done_entry),
+      .evict_tags_done_drop          (evict_tags_done_drop),
+      .evict_tags_idle               (evict_tags_idle),
+      .ctrl_cache_flush_req          (ctrl_cache_flush_req),
+      .ctrl_cache_flush_inval        (ctrl_cache_flush_inval),
+      .cache_ctrl_flush_done         (cache_ctrl_flush_done),
+      .front_cache_clear_valid       (front_cache_clear_valid),
+      .cache_front_clear_ready       (cache_front_clear_ready),
+      .front_cache_clear             (front_cache_clear),
+      .cache_front_clear_done        (cache_front_clear_done),
+      .evict_writing                 (evict_writing),
+      .report_idle                   (report_idle),
+      .front_cache_surf_inval_valid  (front_cache_surf_inval_valid),
+      .front_cache_surf_inval_idx    (front_cache_surf_inval_idx),
+      .cache_front_surf_inval_done   (cache_front_surf_inval_done),
+      .tags_fault_valid              (tags_fault_valid),
+      .fault_tags_ready              (fault_tags_ready),
+      .tags_fault                    (tags_fault),
+      .cache_hiz_poison_valid        (cache_hiz_poison_valid),
+      .hiz_cache_poison_ready        (hiz_cache_poison_ready),
+      .cache_hiz_poison              (cache_hiz_poison),
+      .poison_ttab_update_valid      (poison_ttab_update_valid),
+      .ttab_poison_update_ready      (ttab_poison_update_ready),
+      .poison_ttab_update            (poison_ttab_update),
+      .tags_report_touch_valid       (tags_report_touch_valid),
+      .tags_report_touch_alloc       (tags_report_touch_alloc),
+      .tags_report_touch_entry       (tags_report_touch_entry),
+      .tags_report_touch_format      (tags_report_touch_format),
+      .tags_report_touch_samples_log2(tags_report_touch_samples_log2),
+      .tags_report_touch_seq         (tags_report_touch_seq),
+      .tags_report_seq_valid         (tags_report_seq_valid),
+      .tags_report_seq               (tags_report_seq),
+      .tags_all_reportable           (tags_all_reportable),
+      .tags_all_tile                 (tags_all_tile),
+      .tags_pin_underflow            (tags_pin_underflow),
+      .tags_chk_clear_pinned         (tags_chk_clear_pinned),
+      .tags_idle                     (tags_idle)
   );
 
   // ===========================================================================
@@ -466,39 +534,118 @@ module wz_depth_cache
   // Write-back
   // ===========================================================================
 
-  wz_dc_evict u_evict (
-      .clk                       (clk),
-      .rst_n                     (rst_n),
-      .tags_evict_push           (tags_evict_push),
-      .tags_evict_job            (tags_evict_job),
-      .evict_tags_room           (evict_tags_room),
-      .evict_arb_valid           (evict_arb_valid),
-      .evict_arb_req             (evict_arb_req),
-      .arb_evict_grant           (arb_req_grant[REQ_EVICT]),
-      .banks_evict_rsp_valid     (banks_req_rsp_valid[REQ_EVICT]),
-      .banks_evict_rsp           (banks_req_rsp[REQ_EVICT]),
-      .cache_mem_wr_valid        (cache_mem_wr_valid),
-      .mem_cache_wr_ready        (mem_cache_wr_ready),
-      .cache_mem_wr_req          (cache_mem_wr_req),
-      .cache_mem_wdata_valid     (cache_mem_wdata_valid),
-      .mem_cache_wdata_ready     (mem_cache_wdata_ready),
-      .cache_mem_wdata           (cache_mem_wdata),
-      .mem_cache_wresp_valid     (mem_cache_wresp_valid),
-      .mem_cache_wresp           (mem_cache_wresp),
-      .cache_ttab_update_valid   (cache_ttab_update_valid),
-      .ttab_cache_update_ready   (ttab_cache_update_ready),
-      .cache_ttab_update         (cache_ttab_update),
-      .evict_tags_done_valid     (evict_tags_done_valid),
-      .tags_evict_done_ready     (tags_evict_done_ready),
-      .evict_tags_done_entry     (evict_tags_done_entry),
-      .evict_tags_done_drop      (evict_tags_done_drop),
-      .evict_tags_poison_valid   (evict_tags_poison_valid),
-      .evict_tags_poison_entry   (evict_tags_poison_entry),
-      .evict_tags_poison_cause   (evict_tags_poison_cause),
-      .cache_ctrl_tile_written   (cache_ctrl_tile_written),
-      .evict_chk_wresp_unexpected(evict_chk_wresp_unexpected),
-      .evict_chk_overflow        (evict_chk_overflow),
-      .evict_tags_idle           (evict_tags_idle)
+  // ===========================================================================
+  // Range reports
+  // ===========================================================================
+
+  logic            [2*LANES-1:0] lane_report_write_valid;
+  wz_line_wr_req_t [2*LANES-1:0] lane_report_write;
+
+  always_comb begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      lane_report_write_valid[l]       = early_cache_wr_valid[l] && arb_req_grant[REQ_EARLY_WR0+l];
+      lane_report_write[l]             = early_cache_wr_req[l];
+      lane_report_write_valid[LANES+l] = late_cache_wr_valid[l] && arb_req_grant[REQ_LATE_WR0+l];
+      lane_report_write[LANES+l]       = late_cache_wr_req[l];
+    end
+  end
+
+  wz_dc_report #(
+      .DCACHE_KB(DCACHE_KB)
+  ) u_report (
+      .clk                           (clk),
+      .rst_n                         (rst_n),
+      .tags_report_touch_valid       (tags_report_touch_valid),
+      .tags_report_touch_alloc       (tags_report_touch_alloc),
+      .tags_report_touch_entry       (tags_report_touch_entry),
+      .tags_report_touch_format      (tags_report_touch_format),
+      .tags_report_touch_samples_log2(tags_report_touch_samples_log2),
+      .tags_report_touch_seq         (tags_report_touch_seq),
+      .tags_report_seq_valid         (tags_report_seq_valid),
+      .tags_report_seq               (tags_report_seq),
+      .tags_all_reportable           (tags_all_reportable),
+      .tags_all_poisoned             (tags_all_poisoned),
+      .tags_all_tile                 (tags_all_tile),
+      .lane_report_write_valid       (lane_report_write_valid),
+      .lane_report_write             (lane_report_write),
+      .evict_report_valid            (evict_report_valid),
+      .report_evict_ready            (report_evict_ready),
+      .evict_report_entry            (evict_report_entry),
+      .evict_report_min              (evict_report_min),
+      .evict_report_max              (evict_report_max),
+      .cache_hiz_report_valid        (cache_hiz_report_valid),
+      .hiz_cache_report_ready        (hiz_cache_report_ready),
+      .cache_hiz_report              (cache_hiz_report),
+      .report_chk_seq_valid          (report_chk_seq_valid),
+      .report_chk_seq_age            (report_chk_seq_age),
+      .report_idle                   (report_idle)
+  );
+
+  // ===========================================================================
+  // Tile-table updates from write-back and poisoning
+  // ===========================================================================
+
+  // The source offered first keeps the port until its update is taken
+  logic poison_owns_q;
+  logic poison_owns;
+
+  assign poison_owns = evict_ttab_update_valid ? (poison_owns_q && poison_ttab_update_valid) : poison_ttab_update_valid;
+  assign cache_ttab_update_valid = evict_ttab_update_valid || poison_ttab_update_valid;
+  assign cache_ttab_update = poison_owns ? poison_ttab_update : evict_ttab_update;
+  assign ttab_evict_update_ready = ttab_cache_update_ready && !poison_owns;
+  assign ttab_poison_update_ready = ttab_cache_update_ready && poison_owns;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_owns_q <= 1'b0;
+    end else begin
+      poison_owns_q <= poison_owns && !ttab_cache_update_ready;
+    end
+  end
+
+  wz_dc_evict #(
+      .WB_RECORDS(WbRecords)
+  ) u_evict (
+      .clk                        (clk),
+      .rst_n                      (rst_n),
+      .tags_evict_push            (tags_evict_push),
+      .tags_evict_job             (tags_evict_job),
+      .evict_tags_room            (evict_tags_room),
+      .evict_arb_valid            (evict_arb_valid),
+      .evict_arb_req              (evict_arb_req),
+      .arb_evict_grant            (arb_req_grant[REQ_EVICT]),
+      .banks_evict_rsp_valid      (banks_req_rsp_valid[REQ_EVICT]),
+      .banks_evict_rsp            (banks_req_rsp[REQ_EVICT]),
+      .cache_mem_wr_valid         (cache_mem_wr_valid),
+      .mem_cache_wr_ready         (mem_cache_wr_ready),
+      .cache_mem_wr_req           (cache_mem_wr_req),
+      .cache_mem_wdata_valid      (cache_mem_wdata_valid),
+      .mem_cache_wdata_ready      (mem_cache_wdata_ready),
+      .cache_mem_wdata            (cache_mem_wdata),
+      .mem_cache_wresp_valid      (mem_cache_wresp_valid),
+      .mem_cache_wresp            (mem_cache_wresp),
+      .evict_ttab_update_valid    (evict_ttab_update_valid),
+      .ttab_evict_update_ready    (ttab_evict_update_ready),
+      .evict_ttab_update          (evict_ttab_update),
+      .evict_report_valid         (evict_report_valid),
+      .report_evict_ready         (report_evict_ready),
+      .evict_report_entry         (evict_report_entry),
+      .evict_report_min           (evict_report_min),
+      .evict_report_max           (evict_report_max),
+      .evict_tags_units_free_valid(evict_tags_units_free_valid),
+      .evict_tags_units_free_entry(evict_tags_units_free_entry),
+      .evict_tags_done_valid      (evict_tags_done_valid),
+      .tags_evict_done_ready      (tags_evict_done_ready),
+      .evict_tags_done_entry      (evict_tags_done_entry),
+      .evict_tags_done_drop       (evict_tags_done_drop),
+      .evict_tags_poison_valid    (evict_tags_poison_valid),
+      .evict_tags_poison_entry    (evict_tags_poison_entry),
+      .evict_tags_poison_cause    (evict_tags_poison_cause),
+      .cache_ctrl_tile_written    (cache_ctrl_tile_written),
+      .evict_chk_wresp_unexpected (evict_chk_wresp_unexpected),
+      .evict_chk_overflow         (evict_chk_overflow),
+      .evict_writing              (evict_writing),
+      .evict_tags_idle            (evict_tags_idle)
   );
 
   // ===========================================================================
@@ -535,7 +682,7 @@ module wz_depth_cache
   // ===========================================================================
 
   assign cache_ctrl_idle = tags_idle && queues_idle && units_idle && arb_idle && banks_idle && miss_idle &&
-      evict_tags_idle && (fault_count == '0) && !(|early_cache_rd_valid) && !(|late_cache_rd_valid) &&
+      evict_tags_idle && report_idle && (fault_count == '0) && !(|early_cache_rd_valid) && !(|late_cache_rd_valid) &&
       !(|early_cache_wr_valid) && !(|late_cache_wr_valid);
 
 endmodule

@@ -47,21 +47,31 @@ module wz_depth_cache_chk
     input logic            cache_mem_wdata_valid,
     input logic            mem_cache_wdata_ready,
     input wz_mem_wdata_t   cache_mem_wdata,
+    input logic            cache_hiz_report_valid,
+    input logic            hiz_cache_report_ready,
+    input wz_hiz_report_t  cache_hiz_report,
+    input logic            cache_hiz_poison_valid,
+    input logic            hiz_cache_poison_ready,
+    input wz_hiz_poison_t  cache_hiz_poison,
+    input logic            cache_front_clear_ready,
     input logic            cache_ctrl_fault_valid,
     input logic            ctrl_cache_fault_ready,
     input wz_fault_rec_t   cache_ctrl_fault,
 
     // Internal view
-    input logic                                                tags_pin_underflow,
-    input logic          [ LOCK_POOLS*LOCKS_PER_POOL-1:0]      arb_lock_valid,
-    input wz_line_addr_t [ LOCK_POOLS*LOCKS_PER_POOL-1:0]      arb_lock_addr,
-    input logic          [dc_miss_entries(DCACHE_KB)-1:0]      miss_chk_active,
-    input logic          [dc_miss_entries(DCACHE_KB)-1:0][6:0] miss_chk_beats_expected,
-    input logic          [dc_miss_entries(DCACHE_KB)-1:0][6:0] miss_chk_beats_received,
-    input logic                                                miss_chk_state_unexpected,
-    input logic                                                miss_chk_overflow,
-    input logic                                                evict_chk_wresp_unexpected,
-    input logic                                                evict_chk_overflow
+    input logic                                                          tags_pin_underflow,
+    input logic          [ LOCK_POOLS*LOCKS_PER_POOL-1:0]                arb_lock_valid,
+    input wz_line_addr_t [ LOCK_POOLS*LOCKS_PER_POOL-1:0]                arb_lock_addr,
+    input logic          [dc_miss_entries(DCACHE_KB)-1:0]                miss_chk_active,
+    input logic          [dc_miss_entries(DCACHE_KB)-1:0][          6:0] miss_chk_beats_expected,
+    input logic          [dc_miss_entries(DCACHE_KB)-1:0][          6:0] miss_chk_beats_received,
+    input logic                                                          miss_chk_state_unexpected,
+    input logic                                                          miss_chk_overflow,
+    input logic                                                          evict_chk_wresp_unexpected,
+    input logic                                                          evict_chk_overflow,
+    input logic                                                          tags_chk_clear_pinned,
+    input logic          [       dc_units(DCACHE_KB)-1:0]                report_chk_seq_valid,
+    input logic          [       dc_units(DCACHE_KB)-1:0][HIZ_SEQ_W-1:0] report_chk_seq_age
 );
 
   localparam int unsigned Misses = dc_miss_entries(DCACHE_KB);
@@ -89,16 +99,20 @@ module wz_depth_cache_chk
       cache_ttab_update
   ));
   a_rd_stable :
-  assert property (cache_mem_rd_valid && !mem_cache_rd_ready |=> cache_mem_rd_valid && $stable(
-      cache_mem_rd_req
-  ));
+  assert property (cache_mem_rd_valid && !mem_cache_rd_ready |=> cache_mem_rd_valid && $stable(cache_mem_rd_req));
   a_wr_stable :
-  assert property (cache_mem_wr_valid && !mem_cache_wr_ready |=> cache_mem_wr_valid && $stable(
-      cache_mem_wr_req
-  ));
+  assert property (cache_mem_wr_valid && !mem_cache_wr_ready |=> cache_mem_wr_valid && $stable(cache_mem_wr_req));
   a_wdata_stable :
   assert property (cache_mem_wdata_valid && !mem_cache_wdata_ready |=> cache_mem_wdata_valid && $stable(
       cache_mem_wdata
+  ));
+  a_report_stable :
+  assert property (cache_hiz_report_valid && !hiz_cache_report_ready |=> cache_hiz_report_valid && $stable(
+      cache_hiz_report
+  ));
+  a_poison_stable :
+  assert property (cache_hiz_poison_valid && !hiz_cache_poison_ready |=> cache_hiz_poison_valid && $stable(
+      cache_hiz_poison
   ));
   a_fault_stable :
   assert property (cache_ctrl_fault_valid && !ctrl_cache_fault_ready |=> cache_ctrl_fault_valid && $stable(
@@ -108,8 +122,7 @@ module wz_depth_cache_chk
   // Heads hold until popped, but the poisoned flag may still rise
   for (genvar q = 0; q < LANES; q++) begin : g_head
     a_head_stable :
-    assert property (cache_split_head_valid[q] && !split_cache_head_pop[q] |=>
-        cache_split_head_valid[q] && $stable(
+    assert property (cache_split_head_valid[q] && !split_cache_head_pop[q] |=> cache_split_head_valid[q] && $stable(
         cache_split_head[q].desc
     ) && $stable(
         cache_split_head[q].first_tag
@@ -151,6 +164,20 @@ module wz_depth_cache_chk
   end
 
   // ===========================================================================
+  // Fast clear and report reference numbers
+  // ===========================================================================
+
+  // Every packet before a fast clear has retired, so no tile it drops is pinned or filling
+  a_clear_unpinned :
+  assert property (!tags_chk_clear_pinned);
+
+  // A reference number is dropped before the writer count can come back to it
+  for (genvar e = 0; e < dc_units(DCACHE_KB); e++) begin : g_seq
+    a_seq_age :
+    assert property (report_chk_seq_valid[e] |-> report_chk_seq_age[e] <= (HIZ_SEQ_W'(1) << (HIZ_SEQ_W - 1)));
+  end
+
+  // ===========================================================================
   // Fills: exactly the requested beats per miss entry
   // ===========================================================================
 
@@ -187,11 +214,7 @@ module wz_depth_cache_chk
 
   for (genvar m = 0; m < Misses; m++) begin : g_miss
     a_fill_complete :
-    assert property ($fell(
-        miss_chk_active[m]
-    ) |-> $past(
-        miss_chk_beats_received[m] == miss_chk_beats_expected[m]
-    ));
+    assert property ($fell(miss_chk_active[m]) |-> $past(miss_chk_beats_received[m] == miss_chk_beats_expected[m]));
   end
 
   a_state_expected :
@@ -211,7 +234,8 @@ module wz_depth_cache_chk
                    !cache_front_desc_ready && !cache_order_alloc_valid && !(|cache_split_head_valid) &&
                    !(|cache_early_rd_ready) && !(|cache_late_rd_ready) && !(|cache_early_wr_ready) &&
                    !(|cache_late_wr_ready) && !cache_mem_rd_valid && !cache_mem_wr_valid &&
-                   !cache_mem_wdata_valid && !cache_ttab_lookup_valid && !cache_ttab_update_valid)
+                   !cache_mem_wdata_valid && !cache_ttab_lookup_valid && !cache_ttab_update_valid &&
+                   !cache_hiz_report_valid && !cache_hiz_poison_valid && !cache_front_clear_ready)
   else $error("depth cache handshake active in reset");
 
 endmodule

@@ -74,8 +74,19 @@ module wz_dc_tb;
   wz_mem_wdata_t                                       cache_mem_wdata;
   logic                                                mem_cache_wresp_valid;
   wz_mem_wresp_t                                       mem_cache_wresp;
+  logic                                                cache_hiz_report_valid;
+  logic                                                hiz_cache_report_ready;
+  wz_hiz_report_t                                      cache_hiz_report;
+  logic                                                cache_hiz_poison_valid;
+  logic                                                hiz_cache_poison_ready;
+  wz_hiz_poison_t                                      cache_hiz_poison;
   logic                                                ctrl_cache_flush_req;
+  logic                                                ctrl_cache_flush_inval;
   logic                                                cache_ctrl_flush_done;
+  logic                                                front_cache_clear_valid;
+  logic                                                cache_front_clear_ready;
+  wz_clear_cmd_t                                       front_cache_clear;
+  logic                                                cache_front_clear_done;
   logic                                                front_cache_surf_inval_valid;
   logic            [SURF_IDX_W-1:0]                    front_cache_surf_inval_idx;
   logic                                                cache_front_surf_inval_done;
@@ -146,8 +157,19 @@ module wz_dc_tb;
       .cache_mem_wdata             (cache_mem_wdata),
       .mem_cache_wresp_valid       (mem_cache_wresp_valid),
       .mem_cache_wresp             (mem_cache_wresp),
+      .cache_hiz_report_valid      (cache_hiz_report_valid),
+      .hiz_cache_report_ready      (hiz_cache_report_ready),
+      .cache_hiz_report            (cache_hiz_report),
+      .cache_hiz_poison_valid      (cache_hiz_poison_valid),
+      .hiz_cache_poison_ready      (hiz_cache_poison_ready),
+      .cache_hiz_poison            (cache_hiz_poison),
       .ctrl_cache_flush_req        (ctrl_cache_flush_req),
+      .ctrl_cache_flush_inval      (ctrl_cache_flush_inval),
       .cache_ctrl_flush_done       (cache_ctrl_flush_done),
+      .front_cache_clear_valid     (front_cache_clear_valid),
+      .cache_front_clear_ready     (cache_front_clear_ready),
+      .front_cache_clear           (front_cache_clear),
+      .cache_front_clear_done      (cache_front_clear_done),
       .front_cache_surf_inval_valid(front_cache_surf_inval_valid),
       .front_cache_surf_inval_idx  (front_cache_surf_inval_idx),
       .cache_front_surf_inval_done (cache_front_surf_inval_done),
@@ -166,7 +188,7 @@ module wz_dc_tb;
 
   string       test_name;
   int unsigned codec_pct;
-  int unsigned codec_tiles       [longint];
+  int unsigned codec_tiles            [longint];
   bit          gen_enable;
   int unsigned seed;
   int unsigned cycles;
@@ -179,9 +201,18 @@ module wz_dc_tb;
   int unsigned double_inject;
   int unsigned resets;
   bit          do_inval;
+  bit          do_clear;
+  bit          do_abort;
+  bit          do_seqwrap;
+  int unsigned clear_tiles            [longint];
   bit          expect_faults;
   bit          expect_evictions;
 
+  int unsigned wresp_latency;
+  int unsigned wresp_error_pct;
+  int unsigned writes_outstanding_min;
+  int unsigned writes_outstanding_max;
+  int unsigned beats_dropped;
   int unsigned mem_errors;
   int unsigned mem_reads;
   int unsigned mem_writes;
@@ -190,27 +221,31 @@ module wz_dc_tb;
   int unsigned ttab_updates;
 
   wz_dc_tb_mem u_mem (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .ready_pct            (ready_pct),
-      .latency_max          (latency_max),
-      .error_pct            (error_pct),
-      .cache_mem_rd_valid   (cache_mem_rd_valid),
-      .mem_cache_rd_ready   (mem_cache_rd_ready),
-      .cache_mem_rd_req     (cache_mem_rd_req),
-      .mem_cache_rdata_valid(mem_cache_rdata_valid),
-      .mem_cache_rdata      (mem_cache_rdata),
-      .cache_mem_wr_valid   (cache_mem_wr_valid),
-      .mem_cache_wr_ready   (mem_cache_wr_ready),
-      .cache_mem_wr_req     (cache_mem_wr_req),
-      .cache_mem_wdata_valid(cache_mem_wdata_valid),
-      .mem_cache_wdata_ready(mem_cache_wdata_ready),
-      .cache_mem_wdata      (cache_mem_wdata),
-      .mem_cache_wresp_valid(mem_cache_wresp_valid),
-      .mem_cache_wresp      (mem_cache_wresp),
-      .mem_errors           (mem_errors),
-      .mem_reads            (mem_reads),
-      .mem_writes           (mem_writes)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ready_pct             (ready_pct),
+      .latency_max           (latency_max),
+      .error_pct             (error_pct),
+      .wresp_latency         (wresp_latency),
+      .wresp_error_pct       (wresp_error_pct),
+      .cache_mem_rd_valid    (cache_mem_rd_valid),
+      .mem_cache_rd_ready    (mem_cache_rd_ready),
+      .cache_mem_rd_req      (cache_mem_rd_req),
+      .mem_cache_rdata_valid (mem_cache_rdata_valid),
+      .mem_cache_rdata       (mem_cache_rdata),
+      .cache_mem_wr_valid    (cache_mem_wr_valid),
+      .mem_cache_wr_ready    (mem_cache_wr_ready),
+      .cache_mem_wr_req      (cache_mem_wr_req),
+      .cache_mem_wdata_valid (cache_mem_wdata_valid),
+      .mem_cache_wdata_ready (mem_cache_wdata_ready),
+      .cache_mem_wdata       (cache_mem_wdata),
+      .mem_cache_wresp_valid (mem_cache_wresp_valid),
+      .mem_cache_wresp       (mem_cache_wresp),
+      .mem_errors            (mem_errors),
+      .mem_reads             (mem_reads),
+      .mem_writes            (mem_writes),
+      .writes_outstanding_max(writes_outstanding_max),
+      .beats_dropped         (beats_dropped)
   );
 
   wz_dc_tb_ttab u_ttab (
@@ -232,8 +267,7 @@ module wz_dc_tb;
   );
 
   // Line contents as a fill from memory would deliver them now
-  function automatic logic [LINE_W-1:0] memory_line(input tile_id_t t, input logic plane,
-                                                    input int unsigned line);
+  function automatic logic [LINE_W-1:0] memory_line(input tile_id_t t, input logic plane, input int unsigned line);
     logic [LINE_W-1:0] value;
     wz_surface_t surf;
     surf = front_all_surface[t.surface];
@@ -258,8 +292,7 @@ module wz_dc_tb;
     return value;
   endfunction
 
-  function automatic logic [LINE_W-1:0] expected_line(input tile_id_t t, input logic plane,
-                                                      input int unsigned line);
+  function automatic logic [LINE_W-1:0] expected_line(input tile_id_t t, input logic plane, input int unsigned line);
     longint key;
     key = line_key(t, plane, line);
     return golden.exists(key) ? golden[key] : memory_line(t, plane, line);
@@ -314,6 +347,137 @@ module wz_dc_tb;
       .cache_ctrl_fault        (cache_ctrl_fault),
       .cache_ctrl_ecc_corrected(cache_ctrl_ecc_corrected)
   );
+
+  // ===========================================================================
+  // HiZ port model: range reports and poison requests
+  // ===========================================================================
+
+  localparam int unsigned SeqSpace = 1 << HIZ_SEQ_W;
+
+  int unsigned hiz_poisoned   [longint];
+  int unsigned reports_exact;
+  int unsigned reports_running;
+  int unsigned reports_unchecked;
+  int unsigned reports_by_tile[longint];
+  int unsigned poison_requests;
+
+  // Floor and ceiling codes of every depth sample of the tile, as the specification maps them
+  task automatic expected_range(input tile_id_t t, output logic [15:0] lo, output logic [15:0] hi);
+    wz_surface_t surf;
+    int unsigned lines;
+    int unsigned depth_bytes;
+    surf = front_all_surface[t.surface];
+    depth_bytes = 64 * samples(surf.samples_log2) * bytes_per_sample(surf.format);
+    lines = (depth_bytes < LINE_BYTES) ? 1 : depth_bytes / LINE_BYTES;
+    lo = 16'hFFFF;
+    hi = 16'h0000;
+    for (int unsigned l = 0; l < lines; l++) begin
+      logic [LINE_W-1:0] line;
+      line = expected_line(t, 1'b0, l);
+      for (int unsigned w = 0; w < LINE_W / 32; w++) begin
+        for (int unsigned h = 0; h < 2; h++) begin
+          logic [15:0] code;
+          logic low_nonzero;
+          logic [31:0] word;
+          word = line[w*32+:32];
+          if (surf.format == FMT_D16) begin
+            code = h ? word[31:16] : word[15:0];
+            low_nonzero = 1'b0;
+          end else if (surf.format == FMT_D24S8) begin
+            code = word[31:16];
+            low_nonzero = word[15:8] != 0;
+          end else begin
+            code = word[29:14];
+            low_nonzero = word[13:0] != 0;
+          end
+          if (((code > 16'hFFFE) ? 16'hFFFE : code) < lo) lo = (code > 16'hFFFE) ? 16'hFFFE : code;
+          if (((low_nonzero && code != 16'hFFFF) ? code + 1 : code) > hi)
+            hi = (low_nonzero && code != 16'hFFFF) ? code + 1 : code;
+        end
+      end
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hiz_cache_report_ready <= 1'b0;
+      hiz_cache_poison_ready <= 1'b0;
+    end else begin
+      // Reports are taken at once, so the tile has not changed when the check runs
+      hiz_cache_report_ready <= 1'b1;
+      hiz_cache_poison_ready <= chance(ready_pct);
+      if (cache_hiz_report_valid && hiz_cache_report_ready) begin
+        tile_id_t t;
+        int unsigned age;
+        logic [15:0] lo;
+        logic [15:0] hi;
+        t.surface = cache_hiz_report.tile.surface;
+        t.tile_x  = cache_hiz_report.tile.tile_x;
+        t.tile_y  = cache_hiz_report.tile.tile_y;
+        if (reports_by_tile.exists(tkey(t))) reports_by_tile[tkey(t)]++;
+        else reports_by_tile[tkey(t)] = 1;
+        if (cache_hiz_report.exact) reports_exact++;
+        else reports_running++;
+        age = (u_stage.writer_count - int'(cache_hiz_report.seq)) % SeqSpace;
+        if (age >= SeqSpace / 2 + 16) begin
+          fail($sformatf(
+               "report for tile (%0d,%0d,%0d) carries writer %0d, %0d behind the count",
+               t.surface,
+               t.tile_x,
+               t.tile_y,
+               cache_hiz_report.seq,
+               age
+               ));
+        end
+        if (!u_stage.seq_sent.exists(tkey(t)) || !u_stage.seq_sent[tkey(t)].exists(int'(cache_hiz_report.seq))) begin
+          fail($sformatf(
+               "report for tile (%0d,%0d,%0d) carries writer %0d, never sent to the tile",
+               t.surface,
+               t.tile_x,
+               t.tile_y,
+               cache_hiz_report.seq
+               ));
+        end
+        if (lost.exists(tkey(t)) || tainted.exists(tkey(t))) begin
+          reports_unchecked++;
+        end else begin
+          expected_range(t, lo, hi);
+          if (cache_hiz_report.exact && (cache_hiz_report.range_lo != lo || cache_hiz_report.range_hi != hi)) begin
+            fail($sformatf(
+                 "exact report [%h,%h] for tile (%0d,%0d,%0d), expected [%h,%h]",
+                 cache_hiz_report.range_lo,
+                 cache_hiz_report.range_hi,
+                 t.surface,
+                 t.tile_x,
+                 t.tile_y,
+                 lo,
+                 hi
+                 ));
+          end
+          if (!cache_hiz_report.exact && (cache_hiz_report.range_lo > lo || cache_hiz_report.range_hi < hi)) begin
+            fail($sformatf(
+                 "running report [%h,%h] for tile (%0d,%0d,%0d) does not hold [%h,%h]",
+                 cache_hiz_report.range_lo,
+                 cache_hiz_report.range_hi,
+                 t.surface,
+                 t.tile_x,
+                 t.tile_y,
+                 lo,
+                 hi
+                 ));
+          end
+        end
+      end
+      if (cache_hiz_poison_valid && hiz_cache_poison_ready) begin
+        tile_id_t t;
+        t.surface = cache_hiz_poison.tile.surface;
+        t.tile_x = cache_hiz_poison.tile.tile_x;
+        t.tile_y = cache_hiz_poison.tile.tile_y;
+        hiz_poisoned[tkey(t)] = 1;
+        poison_requests++;
+      end
+    end
+  end
 
   // ===========================================================================
   // Error injection into the banks
@@ -411,12 +575,14 @@ module wz_dc_tb;
     wait_cycles(8);
   endtask
 
-  task automatic flush();
+  task automatic flush(input bit invalidate = 1'b0);
     longint start;
     @(posedge clk);
-    ctrl_cache_flush_req <= 1'b1;
+    ctrl_cache_flush_req   <= 1'b1;
+    ctrl_cache_flush_inval <= invalidate;
     @(posedge clk);
-    ctrl_cache_flush_req <= 1'b0;
+    ctrl_cache_flush_req   <= 1'b0;
+    ctrl_cache_flush_inval <= 1'b0;
     start = cycle;
     while (!cache_ctrl_flush_done) begin
       @(posedge clk);
@@ -438,6 +604,175 @@ module wz_dc_tb;
       @(posedge clk);
       if (cycle - start > 200000) begin
         $fatal(1, "surface invalidate did not finish");
+      end
+    end
+  endtask
+
+  // The tile front's part of a fast clear: command to the cache, then the tile states
+  task automatic fast_clear(input int unsigned surface, input int unsigned x0, input int unsigned y0,
+                            input int unsigned x1, input int unsigned y1);
+    longint start;
+    @(posedge clk);
+    front_cache_clear_valid         <= 1'b1;
+    front_cache_clear               <= '0;
+    front_cache_clear.surface       <= SURF_IDX_W'(surface);
+    front_cache_clear.x0            <= TILE_COORD_W'(x0);
+    front_cache_clear.y0            <= TILE_COORD_W'(y0);
+    front_cache_clear.x1            <= TILE_COORD_W'(x1);
+    front_cache_clear.y1            <= TILE_COORD_W'(y1);
+    front_cache_clear.clear_depth   <= front_all_surface[surface].clear_depth;
+    front_cache_clear.clear_stencil <= front_all_surface[surface].clear_stencil;
+    @(posedge clk);
+    while (!cache_front_clear_ready) @(posedge clk);
+    front_cache_clear_valid <= 1'b0;
+    start = cycle;
+    while (!cache_front_clear_done) begin
+      @(posedge clk);
+      if (cycle - start > 200000) begin
+        $fatal(1, "fast clear did not finish");
+      end
+    end
+    foreach (pool[i]) begin
+      if (int'(pool[i].surface) == surface && pool[i].tile_x >= x0 && pool[i].tile_x <= x1 &&
+          pool[i].tile_y >= y0 && pool[i].tile_y <= y1) begin
+        u_ttab.set_state(pool[i].surface, pool[i].tile_x, pool[i].tile_y, TSTATE_CLEARED);
+        taint(pool[i]);
+        tainted.delete(tkey(pool[i]));
+        lost.delete(tkey(pool[i]));
+        clear_tiles[tkey(pool[i])] = 1;
+      end
+    end
+  endtask
+
+  task automatic clear_rectangle();
+    int unsigned writes_before;
+    int unsigned updates_before;
+    int unsigned x0;
+    int unsigned y0;
+    int unsigned x1;
+    int unsigned y1;
+    tile_id_t picks[$];
+    drain();
+    wait_idle();
+    foreach (pool[i]) begin
+      if (pool[i].surface == 2'd0 && picks.size() < 3) picks.push_back(pool[i]);
+    end
+    x0 = 4095;
+    y0 = 4095;
+    x1 = 0;
+    y1 = 0;
+    foreach (picks[i]) begin
+      if (picks[i].tile_x < x0) x0 = picks[i].tile_x;
+      if (picks[i].tile_y < y0) y0 = picks[i].tile_y;
+      if (picks[i].tile_x > x1) x1 = picks[i].tile_x;
+      if (picks[i].tile_y > y1) y1 = picks[i].tile_y;
+    end
+    writes_before  = mem_writes;
+    updates_before = ttab_updates;
+    u_ttab.clear_log();
+    $display("[%0d] fast clear of surface 0 tiles (%0d,%0d) to (%0d,%0d)", cycle, x0, y0, x1, y1);
+    fast_clear(0, x0, y0, x1, y1);
+    if (mem_writes != writes_before || ttab_updates != updates_before) begin
+      fail($sformatf(
+           "fast clear wrote %0d tiles and %0d tile states", mem_writes - writes_before, ttab_updates - updates_before
+           ));
+    end
+    u_stage.touched_after.delete();
+    u_stage.inval_done_flag = 1'b1;
+    gen_enable = 1'b1;
+  endtask
+
+  task automatic abort_invalidate();
+    int unsigned reads_before;
+    drain();
+    $display("[%0d] flush with invalidate", cycle);
+    flush(1'b1);
+    wait_idle();
+    // The cache held the only copy of its dirty lines, so memory is the reference again
+    golden.delete();
+    tainted.delete();
+    u_ttab.clear_log();
+    reads_before = mem_reads;
+    wait_cycles(50);
+    if (mem_reads != reads_before) begin
+      fail("memory read after the invalidating flush without traffic");
+    end
+    u_stage.touched_after.delete();
+    u_stage.inval_done_flag = 1'b1;
+    gen_enable = 1'b1;
+  endtask
+
+  task automatic run_seqwrap();
+    tile_id_t all_tiles[$];
+    tile_id_t idle_tiles[$];
+    int unsigned reports_before[longint];
+    int unsigned writes_before[longint];
+    int unsigned start_count;
+    int unsigned idle_written;
+    longint start;
+    all_tiles = pool;
+    for (int unsigned i = 0; i < 4; i++) idle_tiles.push_back(all_tiles[i]);
+
+    // Phase 1: only the tiles that will go idle
+    pool = idle_tiles;
+    wait_cycles(1500);
+    drain();
+
+    // Phase 2: the other tiles, until the writer count has moved past half the space
+    foreach (idle_tiles[i]) begin
+      reports_before[tkey(idle_tiles[i])] = reports_by_tile.exists(tkey(idle_tiles[i])) ?
+          reports_by_tile[tkey(idle_tiles[i])] : 0;
+    end
+    pool.delete();
+    for (int unsigned i = 4; i < all_tiles.size(); i++) pool.push_back(all_tiles[i]);
+    start_count = u_stage.writer_count;
+    gen_enable = 1'b1;
+    start = cycle;
+    while (u_stage.writer_count - start_count < SeqSpace / 2 + 200) begin
+      @(posedge clk);
+      if (cycle - start > 100000) $fatal(1, "writer count did not advance");
+    end
+    drain();
+    foreach (idle_tiles[i]) begin
+      writes_before[tkey(idle_tiles[i])] = u_mem.writes_by_tile.exists(tkey(idle_tiles[i])) ?
+          u_mem.writes_by_tile[tkey(idle_tiles[i])] : 0;
+    end
+    flush();
+    wait_cycles(20);
+
+    // The idle tiles were written back, and none of them may report with its old number
+    idle_written = 0;
+    foreach (idle_tiles[i]) begin
+      longint key;
+      key = tkey(idle_tiles[i]);
+      if (u_mem.writes_by_tile.exists(key) && u_mem.writes_by_tile[key] > writes_before[key]) idle_written++;
+      if ((reports_by_tile.exists(key) ? reports_by_tile[key] : 0) != reports_before[key]) begin
+        fail($sformatf(
+             "idle tile (%0d,%0d,%0d) reported after its number was %0d writers old",
+             idle_tiles[i].surface,
+             idle_tiles[i].tile_x,
+             idle_tiles[i].tile_y,
+             u_stage.writer_count - start_count
+             ));
+      end
+    end
+    if (idle_written == 0) begin
+      fail("no idle tile was written back, so the sequence-wrap rule was not exercised");
+    end
+    if (reports_exact == 0) begin
+      fail("no exact report from the tiles in use");
+    end
+    $display("[%0d] sequence wrap: %0d idle tiles written back without a report", cycle, idle_written);
+    pool = all_tiles;
+  endtask
+
+  task automatic wait_idle();
+    longint start;
+    start = cycle;
+    while (!cache_ctrl_idle || u_mem.pending() != 0) begin
+      @(posedge clk);
+      if (cycle - start > 200000) begin
+        $fatal(1, "cache did not become idle");
       end
     end
   endtask
@@ -468,8 +803,8 @@ module wz_dc_tb;
   endtask
 
   task automatic apply_reset(input int unsigned hold);
-    $display("[%0d] reset in traffic: %0d packets popped, %0d reads checked, %0d lines in the reference",
-             cycle, u_stage.packets_popped, reads_checked, golden.size());
+    $display("[%0d] reset in traffic: %0d packets popped, %0d reads checked, %0d lines in the reference", cycle,
+             u_stage.packets_popped, reads_checked, golden.size());
     rst_n <= 1'b0;
     wait_cycles(hold);
     // Dirty lines die with the cache, so the reference is the memory image again
@@ -481,20 +816,26 @@ module wz_dc_tb;
   task automatic configure();
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    rng               = 64'h5DEE_CE66_D1CE_4E5B ^ (64'(seed) << 16);
-    cycles            = 20000;
-    tiles_per_surface = 40;
-    ready_pct         = 75;
-    latency_max       = 60;
-    error_pct         = 0;
-    cleared_pct       = 50;
-    single_inject     = 0;
-    double_inject     = 0;
-    resets            = 0;
-    codec_pct         = 0;
-    do_inval          = 1'b0;
-    expect_faults     = 1'b0;
-    expect_evictions  = 1'b1;
+    rng                    = 64'h5DEE_CE66_D1CE_4E5B ^ (64'(seed) << 16);
+    cycles                 = 20000;
+    tiles_per_surface      = 40;
+    ready_pct              = 75;
+    latency_max            = 60;
+    error_pct              = 0;
+    cleared_pct            = 50;
+    single_inject          = 0;
+    double_inject          = 0;
+    resets                 = 0;
+    codec_pct              = 0;
+    do_inval               = 1'b0;
+    do_clear               = 1'b0;
+    do_abort               = 1'b0;
+    do_seqwrap             = 1'b0;
+    wresp_latency          = 0;
+    wresp_error_pct        = 0;
+    writes_outstanding_min = 0;
+    expect_faults          = 1'b0;
+    expect_evictions       = 1'b1;
     case (test_name)
       "smoke": begin
         cycles            = 2000;
@@ -518,6 +859,21 @@ module wz_dc_tb;
       end
       "random": begin
       end
+      "wbdepth": begin
+        // Cold tiles behind 200-cycle write responses: the write-backs must overlap
+        cycles                 = 12000;
+        tiles_per_surface      = 400;
+        ready_pct              = 100;
+        latency_max            = 20;
+        cleared_pct            = 100;
+        wresp_latency          = 200;
+        writes_outstanding_min = 12;
+      end
+      "wberror": begin
+        tiles_per_surface = 120;
+        wresp_error_pct   = 5;
+        expect_faults     = 1'b1;
+      end
       "ecc": begin
         single_inject = 400;
       end
@@ -532,6 +888,21 @@ module wz_dc_tb;
       end
       "inval": begin
         do_inval = 1'b1;
+      end
+      "clear": begin
+        do_clear = 1'b1;
+      end
+      "abortinv": begin
+        do_abort = 1'b1;
+      end
+      "seqwrap": begin
+        // A few tiles go idle while the writer count passes half the sequence space
+        do_seqwrap        = 1'b1;
+        tiles_per_surface = 5;
+        cleared_pct       = 100;
+        ready_pct         = 100;
+        latency_max       = 10;
+        expect_evictions  = 1'b0;
       end
       default: begin
         $fatal(1, "unknown test %s", test_name);
@@ -572,8 +943,7 @@ module wz_dc_tb;
             u_ttab.set_state(t.surface, t.tile_x, t.tile_y, chance(50) ? TSTATE_C41 : TSTATE_C21);
             codec_tiles[tkey(t)] = 1;
           end else begin
-            u_ttab.set_state(t.surface, t.tile_x, t.tile_y, chance(cleared_pct
-                             ) ? TSTATE_CLEARED : TSTATE_RAW);
+            u_ttab.set_state(t.surface, t.tile_x, t.tile_y, chance(cleared_pct) ? TSTATE_CLEARED : TSTATE_RAW);
           end
           made++;
         end
@@ -587,6 +957,13 @@ module wz_dc_tb;
     #1 rst_n = 1'b0;
     gen_enable                   = 1'b0;
     ctrl_cache_flush_req         = 1'b0;
+    ctrl_cache_flush_inval       = 1'b0;
+    front_cache_clear_valid      = 1'b0;
+    front_cache_clear            = '0;
+    reports_exact                = 0;
+    reports_running              = 0;
+    reports_unchecked            = 0;
+    poison_requests              = 0;
     front_cache_surf_inval_valid = 1'b0;
     front_cache_surf_inval_idx   = '0;
     cycle                        = 0;
@@ -599,7 +976,11 @@ module wz_dc_tb;
     rst_n <= 1'b1;
     gen_enable = 1'b1;
 
-    for (int unsigned c = 0; c < cycles; c++) begin
+    if (do_seqwrap) begin
+      run_seqwrap();
+    end
+
+    for (int unsigned c = 0; c < (do_seqwrap ? 0 : cycles); c++) begin
       @(posedge clk);
       if (single_inject != 0 && (c % (cycles / single_inject + 1)) == 0) begin
         inject_single();
@@ -610,6 +991,12 @@ module wz_dc_tb;
       end
       if (resets != 0 && c != 0 && (c % (cycles / (resets + 1))) == 0 && c / (cycles / (resets + 1)) <= resets) begin
         apply_reset(3 + rand32() % 5);
+      end
+      if (do_clear && c == cycles / 2) begin
+        clear_rectangle();
+      end
+      if (do_abort && c == cycles / 2) begin
+        abort_invalidate();
       end
       if (do_inval && c == cycles / 2) begin
         drain();
@@ -632,13 +1019,30 @@ module wz_dc_tb;
         if (t.surface == 2'd1) begin
           inval_checked++;
           if (!u_ttab.looked_up(t.surface, t.tile_x, t.tile_y)) begin
-            fail($sformatf(
-                 "tile (%0d,%0d) of the invalidated surface hit without a new fill", t.tile_x, t.tile_y));
+            fail($sformatf("tile (%0d,%0d) of the invalidated surface hit without a new fill", t.tile_x, t.tile_y));
           end
         end
       end
       if (inval_checked == 0) begin
         fail("no tile of the invalidated surface was used again");
+      end
+    end
+    if (do_clear || do_abort) begin
+      // Every dropped tile used again must have been looked up again
+      int unsigned rechecked;
+      rechecked = 0;
+      foreach (u_stage.touched_after[key]) begin
+        tile_id_t t;
+        t = tile_id_t'(key[25:0]);
+        if (do_abort || clear_tiles.exists(key)) begin
+          rechecked++;
+          if (!u_ttab.looked_up(t.surface, t.tile_x, t.tile_y)) begin
+            fail($sformatf("dropped tile (%0d,%0d,%0d) hit without a new fill", t.surface, t.tile_x, t.tile_y));
+          end
+        end
+      end
+      if (rechecked == 0) begin
+        fail("no dropped tile was used again");
       end
     end
     flush();
@@ -680,16 +1084,37 @@ module wz_dc_tb;
 
     // A failed fill is logged by the memory interface only, and its tile comes back poisoned
     if (u_stage.faults_by_cause[FAULT_AXI_SLVERR] != 0 || u_stage.faults_by_cause[FAULT_AXI_DECERR] != 0) begin
-      fail($sformatf("cache logged %0d AXI fault records of its own",
-                     u_stage.faults_by_cause[FAULT_AXI_SLVERR] + u_stage.faults_by_cause[FAULT_AXI_DECERR]));
+      fail($sformatf(
+           "cache logged %0d AXI fault records of its own",
+           u_stage.faults_by_cause[FAULT_AXI_SLVERR] + u_stage.faults_by_cause[FAULT_AXI_DECERR]
+           ));
     end
     foreach (u_mem.error_tiles[key]) begin
       if (!u_stage.poisoned_heads.exists(key)) begin
         fail($sformatf("tile key %h had a failed fill but never came back poisoned", key));
       end
     end
-    if (expect_faults && faults_seen + u_mem.error_tiles.size() == 0) begin
+    if (expect_faults && faults_seen + u_mem.error_tiles.size() + u_mem.wb_error_tiles.size() == 0) begin
       fail("error injection produced no fault record");
+    end
+    // Every failed fill or write-back must reach HiZ as a poison request
+    if (resets == 0) begin
+      foreach (u_mem.error_tiles[key]) begin
+        if (!hiz_poisoned.exists(key)) begin
+          fail($sformatf("tile key %h failed a fill but HiZ was not told to poison it", key));
+        end
+      end
+      foreach (u_mem.wb_error_tiles[key]) begin
+        if (!hiz_poisoned.exists(key)) begin
+          fail($sformatf("tile key %h failed a write-back but HiZ was not told to poison it", key));
+        end
+      end
+    end
+    if (!expect_faults && resets == 0 && mem_writes != 0 && reports_exact == 0) begin
+      fail("tiles were written back without an exact range report");
+    end
+    if (writes_outstanding_max < writes_outstanding_min) begin
+      fail($sformatf("at most %0d writes were outstanding, below %0d", writes_outstanding_max, writes_outstanding_min));
     end
     if (expect_evictions && ttab_updates == 0) begin
       fail("no tile was written back during traffic");
@@ -704,18 +1129,20 @@ module wz_dc_tb;
       fail("nothing was checked");
     end
 
-    $display(
-        "wz_dc_tb: packets %0d popped %0d (hit %0d miss %0d) reads %0d lines %0d lookups %0d write-backs %0d",
-        u_stage.packets_sent, u_stage.packets_popped, u_stage.heads_hit, u_stage.heads_miss, reads_checked,
-        lines_checked, ttab_lookups, ttab_updates);
-    $display(
-        "wz_dc_tb: faults by cause: bank ECC %0d, AXI %0d, tag or map parity %0d, codec %0d, failed fills %0d",
-        u_stage.faults_by_cause[FAULT_ECC_DCACHE], u_stage.faults_by_cause[FAULT_AXI_SLVERR],
-        u_stage.faults_by_cause[FAULT_ECC_TAG], u_stage.faults_by_cause[FAULT_CODEC_REJECT],
-        u_mem.error_tiles.size());
+    $display("wz_dc_tb: packets %0d popped %0d (hit %0d miss %0d) reads %0d lines %0d lookups %0d write-backs %0d",
+             u_stage.packets_sent, u_stage.packets_popped, u_stage.heads_hit, u_stage.heads_miss, reads_checked,
+             lines_checked, ttab_lookups, ttab_updates);
+    $display("wz_dc_tb: faults by cause: bank ECC %0d, AXI %0d, tag or map parity %0d, codec %0d, failed fills %0d",
+             u_stage.faults_by_cause[FAULT_ECC_DCACHE], u_stage.faults_by_cause[FAULT_AXI_SLVERR],
+             u_stage.faults_by_cause[FAULT_ECC_TAG], u_stage.faults_by_cause[FAULT_CODEC_REJECT],
+             u_mem.error_tiles.size());
+    $display("wz_dc_tb: write responses outstanding at most %0d, write beats without strobes %0d",
+             writes_outstanding_max, beats_dropped);
+    $display("wz_dc_tb: range reports exact %0d running %0d unchecked %0d, poison requests %0d", reports_exact,
+             reports_running, reports_unchecked, poison_requests);
     $display("wz_dc_tb: shortest hit path %0d cycles from descriptor to head", u_stage.min_hit_latency);
-    $display("wz_dc_tb: memory reads %0d writes %0d corrected %0d poisoned %0d faults %0d lost tiles %0d",
-             mem_reads, mem_writes, corrected_seen, poisoned_rsp, faults_seen, lost.size());
+    $display("wz_dc_tb: memory reads %0d writes %0d corrected %0d poisoned %0d faults %0d lost tiles %0d", mem_reads,
+             mem_writes, corrected_seen, poisoned_rsp, faults_seen, lost.size());
     if (errors != 0) begin
       $fatal(1, "wz_dc_tb: FAILED with %0d errors", errors);
     end

@@ -13,6 +13,8 @@ module wz_dc_tb_mem
     input int unsigned ready_pct,
     input int unsigned latency_max,
     input int unsigned error_pct,
+    input int unsigned wresp_latency,
+    input int unsigned wresp_error_pct,
 
     input  logic          cache_mem_rd_valid,
     output logic          mem_cache_rd_ready,
@@ -30,7 +32,9 @@ module wz_dc_tb_mem
 
     output int unsigned mem_errors,
     output int unsigned mem_reads,
-    output int unsigned mem_writes
+    output int unsigned mem_writes,
+    output int unsigned writes_outstanding_max,
+    output int unsigned beats_dropped
 );
 
   typedef struct {
@@ -43,20 +47,23 @@ module wz_dc_tb_mem
   typedef struct {
     logic [AXI_ID_W-1:0] id;
     longint              due;
+    wz_mem_req_t         req;
   } resp_t;
 
-  logic            [AXI_DATA_W-1:0] mem        [longint];
-  read_t                            reads      [ $];
-  wz_mem_req_t                      writes     [ $];
+  logic            [AXI_DATA_W-1:0] mem           [longint];
+  read_t                            reads         [ $];
+  wz_mem_req_t                      writes        [ $];
   int unsigned                      write_beat;
-  resp_t                            resps      [ $];
-  logic                             fill_error [64];
+  resp_t                            resps         [ $];
+  logic                             fill_error    [64];
   longint                           cycle;
   longint unsigned                  rng;
   bit                               trace;
 
   // Error-injected tiles, keyed by surface and tile
-  int unsigned                      error_tiles[longint];
+  int unsigned                      error_tiles   [longint];
+  int unsigned                      wb_error_tiles[longint];
+  int unsigned                      writes_by_tile[longint];
 
   function automatic int unsigned rand32();
     rng = rng ^ (rng << 13);
@@ -65,9 +72,8 @@ module wz_dc_tb_mem
     return rng[31:0];
   endfunction
 
-  function automatic longint beat_key(input logic [1:0] surface, input logic [1:0] obj,
-                                      input logic [11:0] tile_x, input logic [11:0] tile_y,
-                                      input int unsigned beat);
+  function automatic longint beat_key(input logic [1:0] surface, input logic [1:0] obj, input logic [11:0] tile_x,
+                                      input logic [11:0] tile_y, input int unsigned beat);
     return longint'({surface, obj, tile_x, tile_y, 6'(beat)});
   endfunction
 
@@ -90,8 +96,7 @@ module wz_dc_tb_mem
     return value;
   endfunction
 
-  function automatic longint tile_key(input logic [1:0] surface, input logic [11:0] tile_x,
-                                      input logic [11:0] tile_y);
+  function automatic longint tile_key(input logic [1:0] surface, input logic [11:0] tile_x, input logic [11:0] tile_y);
     return longint'({surface, tile_x, tile_y});
   endfunction
 
@@ -106,7 +111,26 @@ module wz_dc_tb_mem
     mem_errors = 0;
     mem_reads = 0;
     mem_writes = 0;
+    writes_outstanding_max = 0;
+    beats_dropped = 0;
   end
+
+  // A write is pending from its request until its response has been delivered
+  function automatic bit write_pending(input wz_mem_req_t rd);
+    foreach (writes[i]) begin
+      if (writes[i].surface == rd.surface && writes[i].obj == rd.obj && writes[i].tile_x == rd.tile_x &&
+          writes[i].tile_y == rd.tile_y) begin
+        return 1'b1;
+      end
+    end
+    foreach (resps[i]) begin
+      if (resps[i].req.surface == rd.surface && resps[i].req.obj == rd.obj && resps[i].req.tile_x == rd.tile_x &&
+          resps[i].req.tile_y == rd.tile_y) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -141,16 +165,20 @@ module wz_dc_tb_mem
           error_tiles[tile_key(r.req.surface, r.req.tile_x, r.req.tile_y)] = 1;
           wz_dc_tb_pkg::lost[tile_key(r.req.surface, r.req.tile_x, r.req.tile_y)] = 1;
         end
+        if (write_pending(cache_mem_rd_req)) begin
+          $error("mem: read of tile (%0d,%0d,%0d) obj %0d overtakes its pending write", cache_mem_rd_req.surface,
+                 cache_mem_rd_req.tile_x, cache_mem_rd_req.tile_y, cache_mem_rd_req.obj);
+          mem_errors++;
+        end
         if (cache_mem_rd_req.beats == '0 || cache_mem_rd_req.first_beat != '0) begin
-          $error("mem: read request with %0d beats from beat %0d", cache_mem_rd_req.beats,
-                 cache_mem_rd_req.first_beat);
+          $error("mem: read request with %0d beats from beat %0d", cache_mem_rd_req.beats, cache_mem_rd_req.first_beat);
           mem_errors++;
         end
         reads.push_back(r);
         if (trace) begin
           $display("[%0d] mem: read id %0d obj %0d tile (%0d,%0d,%0d) beats %0d", cycle, cache_mem_rd_req.id,
-                   cache_mem_rd_req.obj, cache_mem_rd_req.surface, cache_mem_rd_req.tile_x,
-                   cache_mem_rd_req.tile_y, cache_mem_rd_req.beats);
+                   cache_mem_rd_req.obj, cache_mem_rd_req.surface, cache_mem_rd_req.tile_x, cache_mem_rd_req.tile_y,
+                   cache_mem_rd_req.beats);
         end
         mem_reads++;
       end
@@ -198,8 +226,30 @@ module wz_dc_tb_mem
 
       // Write requests and data
       if (cache_mem_wr_valid && mem_cache_wr_ready) begin
+        foreach (writes[i]) begin
+          if (writes[i].id == cache_mem_wr_req.id) begin
+            $error("mem: write id %0d reused while its write is pending", cache_mem_wr_req.id);
+            mem_errors++;
+          end
+        end
+        foreach (resps[i]) begin
+          if (resps[i].id == cache_mem_wr_req.id) begin
+            $error("mem: write id %0d reused before its response", cache_mem_wr_req.id);
+            mem_errors++;
+          end
+        end
         writes.push_back(cache_mem_wr_req);
         mem_writes++;
+        if (writes_by_tile.exists(
+                tile_key(cache_mem_wr_req.surface, cache_mem_wr_req.tile_x, cache_mem_wr_req.tile_y)
+            )) begin
+          writes_by_tile[tile_key(cache_mem_wr_req.surface, cache_mem_wr_req.tile_x, cache_mem_wr_req.tile_y)]++;
+        end else begin
+          writes_by_tile[tile_key(cache_mem_wr_req.surface, cache_mem_wr_req.tile_x, cache_mem_wr_req.tile_y)] = 1;
+        end
+      end
+      if (writes.size() + resps.size() > writes_outstanding_max) begin
+        writes_outstanding_max = writes.size() + resps.size();
       end
       if (cache_mem_wdata_valid && mem_cache_wdata_ready) begin
         if (writes.size() == 0) begin
@@ -208,12 +258,15 @@ module wz_dc_tb_mem
         end else begin
           wz_mem_req_t w;
           w = writes[0];
-          if (cache_mem_wdata.strb != '1) begin
+          // A beat with no strobe set is dropped, as the cache does for bad write-back data
+          if (cache_mem_wdata.strb == '1) begin
+            mem[beat_key(w.surface, w.obj, w.tile_x, w.tile_y, int'(w.first_beat)+write_beat)] = cache_mem_wdata.data;
+          end else if (cache_mem_wdata.strb == '0) begin
+            beats_dropped++;
+          end else begin
             $error("mem: partial write strobes");
             mem_errors++;
           end
-          mem[beat_key(w.surface, w.obj, w.tile_x, w.tile_y, int'(w.first_beat)+write_beat)] =
-              cache_mem_wdata.data;
           write_beat++;
           if (cache_mem_wdata.last != (write_beat == int'(w.beats))) begin
             $error("mem: last flag at beat %0d of %0d", write_beat, w.beats);
@@ -222,7 +275,8 @@ module wz_dc_tb_mem
           if (write_beat == int'(w.beats)) begin
             resp_t r;
             r.id  = w.id;
-            r.due = cycle + longint'(1 + rand32() % latency_max);
+            r.req = w;
+            r.due = cycle + longint'(wresp_latency + 1 + rand32() % latency_max);
             resps.push_back(r);
             void'(writes.pop_front());
             write_beat = 0;
@@ -239,6 +293,12 @@ module wz_dc_tb_mem
           mem_cache_wresp_valid <= 1'b1;
           mem_cache_wresp.id    <= resps[pick].id;
           mem_cache_wresp.error <= 1'b0;
+          // A failed write loses the tile image, and this model stands in for the fault record
+          if ((rand32() % 100) < wresp_error_pct) begin
+            mem_cache_wresp.error <= 1'b1;
+            wb_error_tiles[tile_key(resps[pick].req.surface, resps[pick].req.tile_x, resps[pick].req.tile_y)] = 1;
+            wz_dc_tb_pkg::lost[tile_key(resps[pick].req.surface, resps[pick].req.tile_x, resps[pick].req.tile_y)] = 1;
+          end
           resps.delete(pick);
         end
       end

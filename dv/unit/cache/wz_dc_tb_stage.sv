@@ -64,6 +64,7 @@ module wz_dc_tb_stage
     ag_wr_req        = '0;
     ag_unpin_entry   = '0;
     seq_next         = 0;
+    writer_count     = 0;
     min_hit_latency  = 1000000;
     inval_done_flag  = 1'b0;
   end
@@ -90,6 +91,8 @@ module wz_dc_tb_stage
   int unsigned poisoned_heads  [longint];
   int unsigned packets_sent;
   int unsigned packets_popped;
+  int unsigned writer_count;
+  bit          seq_sent        [longint]      [int];
 
   function automatic wz_desc_t make_desc();
     wz_desc_t d;
@@ -124,6 +127,12 @@ module wz_dc_tb_stage
     d.writes_stencil = (surf.format != FMT_D16) && chance(30);
     d.stencil_test   = d.writes_stencil || ((surf.format != FMT_D16) && chance(20));
     d.needs_tile     = chance(92);
+    // Writer numbers as HiZ would give them, one per depth-writing packet
+    if (d.writes_depth) begin
+      writer_count++;
+    end
+    d.hiz_seq = HIZ_SEQ_W'(writer_count);
+    seq_sent[tkey(t)][int'(d.hiz_seq)] = 1;
     return d;
   endfunction
 
@@ -369,8 +378,7 @@ module wz_dc_tb_stage
             has_tile  = g.desc.needs_tile || g.desc.writes_depth || g.desc.writes_stencil;
             if (has_tile) begin
               if (last_seq.exists(tkey(t)) && last_seq[tkey(t)] > a.seq) begin
-                fail($sformatf("tile (%0d,%0d,%0d) packet passed an older one", t.surface, t.tile_x, t.tile_y
-                     ));
+                fail($sformatf("tile (%0d,%0d,%0d) packet passed an older one", t.surface, t.tile_x, t.tile_y));
               end
               last_seq[tkey(t)] = a.seq;
               if (inval_done_flag) begin
@@ -505,12 +513,7 @@ module wz_dc_tb_stage
         lost[tkey(t)] = 1;
         if (!expect_faults) begin
           fail($sformatf(
-               "fault record cause %0d for tile (%0d,%0d,%0d)",
-               cache_ctrl_fault.cause,
-               t.surface,
-               t.tile_x,
-               t.tile_y
-               ));
+               "fault record cause %0d for tile (%0d,%0d,%0d)", cache_ctrl_fault.cause, t.surface, t.tile_x, t.tile_y));
         end
       end
       ctrl_cache_fault_ready <= chance(ready_pct);
