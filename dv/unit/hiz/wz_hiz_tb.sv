@@ -1,0 +1,1103 @@
+// =============================================================================
+// wz_hiz_tb.sv : HiZ unit testbench and reference model
+// =============================================================================
+
+module wz_hiz_tb;
+  import wz_pkg::*;
+
+  localparam int unsigned Entries = 1024;
+  localparam int unsigned SeqW = 4;
+  localparam logic [ADDR_W-1:0] HizBase0 = 40'h00_0001_0000;
+  localparam logic [ADDR_W-1:0] HizBase1 = 40'h00_0002_0000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  int unsigned seed;
+  bit debug;
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  longint unsigned cycle = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL cycle %0d: %s", cycle, what);
+    end
+  endtask
+
+  // ===========================================================================
+  // DUT ports
+  // ===========================================================================
+
+  wz_draw_state_t [DRAW_STATES-1:0] draw_states;
+  wz_surface_t    [SURFACES-1:0]    surfaces;
+  logic                desc_valid;
+  logic                desc_ready;
+  wz_desc_t            desc_in;
+  logic                out_valid;
+  logic                out_ready;
+  wz_desc_t            out_desc;
+  logic                cull_valid;
+  logic [STORE_IDX_W-1:0] cull_store;
+  logic [DRAW_IDX_W-1:0]  cull_draw;
+  logic                inval_valid = 1'b0;
+  logic [SURF_IDX_W-1:0] inval_idx = '0;
+  logic                inval_done;
+  logic                clear_valid = 1'b0;
+  logic                clear_ready;
+  wz_clear_cmd_t       clear_cmd;
+  logic                clear_done;
+  logic                lookup_valid;
+  logic                lookup_ready;
+  wz_hiz_ttab_lookup_t lookup;
+  logic                state_valid;
+  wz_hiz_ttab_state_t  state_rsp;
+  logic                update_valid;
+  logic                update_ready;
+  wz_ttab_update_t     update;
+  logic                report_valid = 1'b0;
+  logic                report_ready;
+  wz_hiz_report_t      report;
+  logic                cpoison_valid = 1'b0;
+  logic                cpoison_ready;
+  wz_hiz_poison_t      cpoison;
+  logic                tpoison_valid = 1'b0;
+  logic                tpoison_ready;
+  wz_hiz_poison_t      tpoison;
+  logic                abort_discard = 1'b0;
+  logic                abort_mark = 1'b0;
+  logic                flush_req = 1'b0;
+  logic                flush_done;
+  logic                fault_valid;
+  logic                fault_ready = 1'b1;
+  wz_fault_rec_t       fault;
+  logic                culled_tile;
+  logic                accepted_tile;
+  logic                corrected;
+  logic                idle;
+  logic                rd_valid;
+  logic                rd_ready;
+  wz_mem_req_t         rd_req;
+  logic                rdata_valid;
+  wz_mem_rdata_t       rdata;
+  logic                wr_valid;
+  logic                wr_ready;
+  wz_mem_req_t         wr_req;
+  logic                wdata_valid;
+  logic                wdata_ready;
+  wz_mem_wdata_t       wdata;
+  logic                wresp_valid;
+  wz_mem_wresp_t       wresp;
+
+  wz_hiz #(
+      .HIZ_ENTRIES(Entries),
+      .SEQ_W      (SeqW)
+  ) u_dut (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .front_all_draw_state      (draw_states),
+      .front_all_surface         (surfaces),
+      .front_hiz_desc_valid      (desc_valid),
+      .hiz_front_desc_ready      (desc_ready),
+      .front_hiz_desc            (desc_in),
+      .hiz_cache_desc_valid      (out_valid),
+      .cache_hiz_desc_ready      (out_ready),
+      .hiz_cache_desc            (out_desc),
+      .hiz_front_cull_valid      (cull_valid),
+      .hiz_front_cull_store_idx  (cull_store),
+      .hiz_front_cull_draw       (cull_draw),
+      .front_hiz_surf_inval_valid(inval_valid),
+      .front_hiz_surf_inval_idx  (inval_idx),
+      .hiz_front_surf_inval_done (inval_done),
+      .front_hiz_clear_valid     (clear_valid),
+      .hiz_front_clear_ready     (clear_ready),
+      .front_hiz_clear           (clear_cmd),
+      .hiz_front_clear_done      (clear_done),
+      .hiz_ttab_lookup_valid     (lookup_valid),
+      .ttab_hiz_lookup_ready     (lookup_ready),
+      .hiz_ttab_lookup           (lookup),
+      .ttab_hiz_state_valid      (state_valid),
+      .ttab_hiz_state            (state_rsp),
+      .hiz_ttab_update_valid     (update_valid),
+      .ttab_hiz_update_ready     (update_ready),
+      .hiz_ttab_update           (update),
+      .cache_hiz_report_valid    (report_valid),
+      .hiz_cache_report_ready    (report_ready),
+      .cache_hiz_report          (report),
+      .cache_hiz_poison_valid    (cpoison_valid),
+      .hiz_cache_poison_ready    (cpoison_ready),
+      .cache_hiz_poison          (cpoison),
+      .ttab_hiz_poison_valid     (tpoison_valid),
+      .hiz_ttab_poison_ready     (tpoison_ready),
+      .ttab_hiz_poison           (tpoison),
+      .ctrl_all_abort_discard    (abort_discard),
+      .ctrl_hiz_abort_mark       (abort_mark),
+      .ctrl_hiz_flush_req        (flush_req),
+      .hiz_ctrl_flush_done       (flush_done),
+      .hiz_ctrl_fault_valid      (fault_valid),
+      .ctrl_hiz_fault_ready      (fault_ready),
+      .hiz_ctrl_fault            (fault),
+      .hiz_ctrl_culled_tile      (culled_tile),
+      .hiz_ctrl_accepted_tile    (accepted_tile),
+      .hiz_ctrl_ecc_corrected    (corrected),
+      .hiz_ctrl_idle             (idle),
+      .hiz_mem_rd_valid          (rd_valid),
+      .mem_hiz_rd_ready          (rd_ready),
+      .hiz_mem_rd_req            (rd_req),
+      .mem_hiz_rdata_valid       (rdata_valid),
+      .mem_hiz_rdata             (rdata),
+      .hiz_mem_wr_valid          (wr_valid),
+      .mem_hiz_wr_ready          (wr_ready),
+      .hiz_mem_wr_req            (wr_req),
+      .hiz_mem_wdata_valid       (wdata_valid),
+      .mem_hiz_wdata_ready       (wdata_ready),
+      .hiz_mem_wdata             (wdata),
+      .mem_hiz_wresp_valid       (wresp_valid),
+      .mem_hiz_wresp             (wresp)
+  );
+
+  // ===========================================================================
+  // Tile index of the specification (section 9.1)
+  // ===========================================================================
+
+  function automatic int unsigned spec_index(input int unsigned u, input int unsigned v, input int unsigned lx,
+                                             input int unsigned ly);
+    int unsigned n;
+    int unsigned index;
+    n = (lx < ly) ? lx : ly;
+    index = 0;
+    for (int i = 0; i < n; i++) begin
+      index |= ((u >> i) & 1) << (2 * i);
+      index |= ((v >> i) & 1) << (2 * i + 1);
+    end
+    index |= ((lx > ly) ? (u >> n) : (v >> n)) << (2 * n);
+    return index;
+  endfunction
+
+  function automatic int unsigned tile_key(input int unsigned surface, input int unsigned index);
+    return (surface << 24) | index;
+  endfunction
+
+  // ===========================================================================
+  // Memory model: HiZ beats by address, random latency, error injection
+  // ===========================================================================
+
+  logic [AXI_DATA_W-1:0] memory[longint unsigned];
+  bit read_error_armed[longint unsigned];
+  bit write_error_armed[longint unsigned];
+  int unsigned max_latency = 40;
+  int unsigned fills_seen = 0;
+  int unsigned writes_seen = 0;
+  int unsigned fills_open = 0;
+  int unsigned fills_open_max = 0;
+
+  function automatic longint unsigned beat_address(input wz_mem_req_t req);
+    int unsigned index;
+    index = spec_index(req.tile_x, req.tile_y, surfaces[req.surface].tiles_x_log2,
+                       surfaces[req.surface].tiles_y_log2);
+    return longint'(surfaces[req.surface].hiz_base) + longint'(index) * 4;
+  endfunction
+
+  typedef struct {
+    longint unsigned due;
+    logic [AXI_ID_W-1:0] id;
+    longint unsigned addr;
+  } pending_t;
+
+  pending_t reads[$];
+  pending_t writes[$];
+  wz_mem_req_t write_reqs[$];
+  longint unsigned open_write_addr[$];
+
+  assign rd_ready = rst_n && ($urandom_range(0, 3) != 0);
+  assign wr_ready = rst_n && ($urandom_range(0, 3) != 0);
+  assign wdata_ready = rst_n && ($urandom_range(0, 3) != 0);
+
+  always @(posedge clk) begin
+    if (rst_n && rd_valid && rd_ready) begin
+      pending_t p;
+      p.addr = beat_address(rd_req);
+      check(rd_req.obj == OBJ_HIZ && rd_req.beats == 7'd1 && rd_req.first_beat == '0 && (p.addr % 32) == 0,
+            $sformatf("fill request shape, address %h", p.addr));
+      check(rd_req.id >= 6'd48, "fill ID in the HiZ range");
+      foreach (open_write_addr[i]) begin
+        check(open_write_addr[i] != p.addr, $sformatf("read of %h overtakes its write", p.addr));
+      end
+      p.due = cycle + $urandom_range(1, max_latency);
+      p.id = rd_req.id;
+      reads.push_back(p);
+      fills_seen++;
+      fills_open++;
+      if (fills_open > fills_open_max) fills_open_max = fills_open;
+    end
+    if (rst_n && wr_valid && wr_ready) begin
+      write_reqs.push_back(wr_req);
+      open_write_addr.push_back(beat_address(wr_req));
+    end
+    if (rst_n && wdata_valid && wdata_ready) begin
+      wz_mem_req_t req;
+      pending_t p;
+      check(write_reqs.size() != 0, "write data before its request");
+      if (write_reqs.size() != 0) begin
+        req = write_reqs.pop_front();
+        p.addr = beat_address(req);
+        check(wdata.last, "single-beat write carries last");
+        if (!memory.exists(p.addr)) memory[p.addr] = '0;
+        for (int b = 0; b < AXI_STRB_W; b++) begin
+          if (wdata.strb[b]) memory[p.addr][8*b+:8] = wdata.data[8*b+:8];
+        end
+        p.due = cycle + $urandom_range(1, max_latency);
+        p.id = req.id;
+        writes.push_back(p);
+        writes_seen++;
+      end
+    end
+  end
+
+  // One read beat and one write response per cycle, oldest due first
+  always @(posedge clk) begin
+    rdata_valid <= 1'b0;
+    wresp_valid <= 1'b0;
+    if (reads.size() != 0) begin
+      int pick;
+      pick = -1;
+      foreach (reads[i]) if (pick < 0 && reads[i].due <= cycle) pick = i;
+      if (pick >= 0) begin
+        rdata_valid <= 1'b1;
+        rdata.id <= reads[pick].id;
+        rdata.beat <= '0;
+        rdata.data <= memory.exists(reads[pick].addr) ? memory[reads[pick].addr] : '0;
+        rdata.error <= read_error_armed.exists(reads[pick].addr);
+        if (read_error_armed.exists(reads[pick].addr)) read_error_armed.delete(reads[pick].addr);
+        reads.delete(pick);
+        fills_open--;
+      end
+    end
+    if (writes.size() != 0) begin
+      int pick;
+      pick = -1;
+      foreach (writes[i]) if (pick < 0 && writes[i].due <= cycle) pick = i;
+      if (pick >= 0) begin
+        wresp_valid <= 1'b1;
+        wresp.id <= writes[pick].id;
+        wresp.error <= write_error_armed.exists(writes[pick].addr);
+        if (write_error_armed.exists(writes[pick].addr)) write_error_armed.delete(writes[pick].addr);
+        foreach (open_write_addr[i]) begin
+          if (open_write_addr[i] == writes[pick].addr) begin
+            open_write_addr.delete(i);
+            break;
+          end
+        end
+        writes.delete(pick);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Tile-table model: states by tile, answers in any order
+  // ===========================================================================
+
+  wz_tile_state_e tile_state[int unsigned];
+  typedef struct {
+    longint unsigned due;
+    logic [HIZ_REQ_ID_W-1:0] id;
+    wz_tile_state_e state;
+  } answer_t;
+  answer_t answers[$];
+  wz_ttab_update_t updates_seen[$];
+
+  assign lookup_ready = rst_n && ($urandom_range(0, 2) != 0);
+  assign update_ready = rst_n && ($urandom_range(0, 2) != 0);
+
+  always @(posedge clk) begin
+    state_valid <= 1'b0;
+    if (rst_n && lookup_valid && lookup_ready) begin
+      answer_t a;
+      int unsigned key;
+      key = tile_key(lookup.tile.surface, spec_index(lookup.tile.tile_x, lookup.tile.tile_y,
+                                                     surfaces[lookup.tile.surface].tiles_x_log2,
+                                                     surfaces[lookup.tile.surface].tiles_y_log2));
+      a.due = cycle + $urandom_range(1, 12);
+      a.id = lookup.id;
+      a.state = tile_state.exists(key) ? tile_state[key] : TSTATE_CLEARED;
+      answers.push_back(a);
+    end
+    if (answers.size() != 0) begin
+      int pick;
+      pick = -1;
+      foreach (answers[i]) if (pick < 0 && answers[i].due <= cycle && $urandom_range(0, 1)) pick = i;
+      if (pick >= 0) begin
+        state_valid <= 1'b1;
+        state_rsp.id <= answers[pick].id;
+        state_rsp.state <= answers[pick].state;
+        answers.delete(pick);
+      end
+    end
+    if (rst_n && update_valid && update_ready) begin
+      updates_seen.push_back(update);
+    end
+  end
+
+  // ===========================================================================
+  // Reference model, written from the interface specification
+  // ===========================================================================
+
+  typedef struct {
+    logic [15:0] lo;
+    logic [15:0] hi;
+    bit seq_valid;
+    int unsigned seq;
+    bit present;
+  } model_rec_t;
+
+  model_rec_t model[int unsigned];
+  bit line_touched[int unsigned];
+  int unsigned writer_count = 0;
+  bit unreliable[SURFACES];
+
+  function automatic logic [15:0] fmt_code(input logic [31:0] d, input wz_format_e f);
+    return (f == FMT_D16) ? d[15:0] : (f == FMT_D24S8) ? d[23:8] : d[29:14];
+  endfunction
+
+  function automatic bit fmt_low(input logic [31:0] d, input wz_format_e f);
+    return (f == FMT_D16) ? 1'b0 : (f == FMT_D24S8) ? (d[7:0] != 0) : (d[13:0] != 0);
+  endfunction
+
+  function automatic logic [15:0] fmt_floor(input logic [31:0] d, input wz_format_e f);
+    logic [15:0] c;
+    c = fmt_code(d, f);
+    return (c > 16'hFFFE) ? 16'hFFFE : c;
+  endfunction
+
+  function automatic logic [15:0] fmt_ceil(input logic [31:0] d, input wz_format_e f);
+    logic [15:0] c;
+    c = fmt_code(d, f);
+    return (fmt_low(d, f) && c != 16'hFFFF) ? c + 1 : c;
+  endfunction
+
+  function automatic real f32_value(input logic [31:0] b);
+    real scale;
+    int exponent;
+    if (b[30:23] == 0) return 0.0;
+    exponent = int'(b[30:23]) - 150;
+    scale = 1.0;
+    for (int i = 0; i < -exponent; i++) scale = scale / 2.0;
+    for (int i = 0; i < exponent; i++) scale = scale * 2.0;
+    return (8388608.0 + real'(b[22:0])) * scale;
+  endfunction
+
+  function automatic logic [31:0] f32_bits(input real r);
+    logic [63:0] d;
+    if (r <= 0.0) return 32'd0;
+    d = $realtobits(r);
+    return {1'b0, 8'(int'(d[62:52]) - 1023 + 127), d[51:29]};
+  endfunction
+
+  // Viewport limit one format unit outward of floor(f * (2^n - 1) + 1/2)
+  function automatic logic [31:0] vp_value(input logic [31:0] fbits, input wz_format_e f, input bit upper);
+    real r;
+    longint unsigned u;
+    longint unsigned lim;
+    if (f == FMT_D32FS8) return fbits;
+    r = f32_value(fbits);
+    lim = (f == FMT_D16) ? 65535 : 16777215;
+    u = longint'($floor(r * ((f == FMT_D16) ? 65536.0 : 16777216.0)));
+    if (upper) u = (u + 1 > lim) ? lim : u + 1;
+    else u = (u == 0) ? 0 : ((u - 1 > lim) ? lim : u - 1);
+    return 32'(u);
+  endfunction
+
+  function automatic model_rec_t install_value(input logic [31:0] mem_word, input wz_tile_state_e st,
+                                               input logic [31:0] clear_depth, input wz_format_e f);
+    model_rec_t r;
+    logic [15:0] clo;
+    logic [15:0] chi;
+    r.lo = mem_word[15:0];
+    r.hi = mem_word[31:16];
+    r.seq_valid = 0;
+    r.seq = 0;
+    r.present = 1;
+    if (st == TSTATE_CLEARED) begin
+      clo = fmt_floor(clear_depth, f);
+      chi = fmt_ceil(clear_depth, f);
+      if (r.lo > r.hi) begin
+        r.lo = clo;
+        r.hi = chi;
+      end else begin
+        r.lo = (r.lo < clo) ? r.lo : clo;
+        r.hi = (r.hi > chi) ? r.hi : chi;
+      end
+    end
+    return r;
+  endfunction
+
+  // First touch of a tile installs every tile of its line that is not present
+  task automatic model_touch(input int unsigned surface, input int unsigned index, input bit fill_fails);
+    longint unsigned addr;
+    int unsigned line_key;
+    addr = longint'(surfaces[surface].hiz_base) + longint'(index / 8) * 32;
+    line_key = tile_key(surface, index / 8);
+    if (model.exists(tile_key(surface, index)) && model[tile_key(surface, index)].present) return;
+    if (fill_fails) begin
+      model_rec_t r;
+      r.lo = 16'hFFFF;
+      r.hi = 16'h0000;
+      r.seq_valid = 0;
+      r.seq = 0;
+      r.present = 1;
+      model[tile_key(surface, index)] = r;
+      line_touched[line_key] = 1;
+      return;
+    end
+    for (int t = 0; t < 8; t++) begin
+      int unsigned key;
+      logic [31:0] word;
+      key = tile_key(surface, (index / 8) * 8 + t);
+      word = memory.exists(addr) ? memory[addr][32*t+:32] : 32'd0;
+      if (!(model.exists(key) && model[key].present)) begin
+        model[key] = install_value(word, tile_state.exists(key) ? tile_state[key] : TSTATE_CLEARED,
+                                   surfaces[surface].clear_depth, surfaces[surface].format);
+      end
+    end
+    line_touched[line_key] = 1;
+  endtask
+
+  typedef struct {
+    bit culled;
+    bit accepted;
+    bit poisoned;
+    bit writer;
+    int unsigned seq;
+  } verdict_t;
+
+  function automatic wz_cmp_e effective_func(input wz_draw_state_t ds);
+    if (!ds.depth_test_en) return CMP_ALWAYS;
+    if (!ds.reverse_z) return ds.depth_func;
+    case (ds.depth_func)
+      CMP_LESS: return CMP_GREATER;
+      CMP_GREATER: return CMP_LESS;
+      CMP_LEQUAL: return CMP_GEQUAL;
+      CMP_GEQUAL: return CMP_LEQUAL;
+      default: return ds.depth_func;
+    endcase
+  endfunction
+
+  function automatic verdict_t model_desc(input wz_desc_t d);
+    verdict_t v;
+    model_rec_t r;
+    wz_draw_state_t ds;
+    wz_cmp_e fn;
+    wz_stencil_face_t face;
+    logic [15:0] lo, hi, tmin, tmax, bmin_ceil, bmax_code, bmax_floor, wlo, whi, vlo, vhi;
+    bit cull_cmp, acc_cmp, cull_b, inside_b, safe, usable, full;
+    int unsigned key;
+    key = tile_key(d.surface, spec_index(d.tile_x, d.tile_y, surfaces[d.surface].tiles_x_log2,
+                                         surfaces[d.surface].tiles_y_log2));
+    r = model[key];
+    ds = draw_states[d.draw_idx];
+    fn = effective_func(ds);
+    lo = d.range_lo;
+    hi = d.range_hi;
+    tmin = r.lo;
+    tmax = r.hi;
+    cull_cmp = 0;
+    acc_cmp = 0;
+    case (fn)
+      CMP_NEVER: cull_cmp = 1;
+      CMP_LESS: begin cull_cmp = lo >= tmax; acc_cmp = hi < tmin; end
+      CMP_LEQUAL: begin cull_cmp = lo > tmax; acc_cmp = hi <= tmin; end
+      CMP_GREATER: begin cull_cmp = hi <= tmin; acc_cmp = lo > tmax; end
+      CMP_GEQUAL: begin cull_cmp = hi < tmin; acc_cmp = lo >= tmax; end
+      CMP_EQUAL: cull_cmp = (hi < tmin) || (lo > tmax);
+      CMP_NOTEQUAL: acc_cmp = (hi < tmin) || (lo > tmax);
+      default: acc_cmp = 1;
+    endcase
+    bmin_ceil = fmt_ceil(ds.bounds_min, d.format);
+    bmax_code = fmt_code(ds.bounds_max, d.format);
+    bmax_floor = fmt_floor(ds.bounds_max, d.format);
+    cull_b = ds.bounds_en && ((tmax < bmin_ceil) || (tmin > bmax_code));
+    inside_b = !ds.bounds_en || ((tmin >= bmin_ceil) && (tmax <= bmax_floor));
+    face = d.back_facing ? ds.back : ds.front;
+    safe = !d.stencil_test || face.write_mask == 0 || (face.fail_op == SOP_KEEP && face.depth_fail_op == SOP_KEEP);
+    v.poisoned = r.lo > r.hi;
+    usable = !v.poisoned && !unreliable[d.surface];
+    v.culled = usable && safe && (cull_cmp || cull_b) && (d.test_mode == MODE_EARLY || d.test_mode == MODE_EARLY_REJECT);
+    v.accepted = usable && !v.culled && acc_cmp && inside_b && d.test_mode == MODE_EARLY;
+    v.writer = d.writes_depth && !v.culled && !abort_discard && !v.poisoned;
+    v.seq = writer_count % (1 << SeqW);
+    if (v.writer) begin
+      wlo = lo;
+      whi = hi;
+      if (ds.shader_writes_depth) begin
+        vlo = fmt_floor(vp_value(ds.viewport_min, d.format, 0), d.format);
+        vhi = fmt_ceil(vp_value(ds.viewport_max, d.format, 1), d.format);
+        wlo = vlo;
+        whi = vhi;
+        if (ds.cons_depth == CONS_GREATER_EQUAL) wlo = (lo < vhi) ? lo : vhi;
+        if (ds.cons_depth == CONS_LESS_EQUAL) whi = (hi > vlo) ? hi : vlo;
+      end
+      full = d.full_cover && !unreliable[d.surface] && d.test_mode == MODE_EARLY && !ds.shader_writes_depth &&
+          !d.stencil_test && !ds.shader_discards && !ds.bounds_en;
+      if (full && v.accepted) begin
+        r.lo = lo;
+        r.hi = hi;
+      end else if (full && (fn == CMP_LESS || fn == CMP_LEQUAL)) begin
+        r.lo = (tmin < lo) ? tmin : lo;
+        r.hi = (tmax < hi) ? tmax : hi;
+      end else if (full && (fn == CMP_GREATER || fn == CMP_GEQUAL)) begin
+        r.lo = (tmin > lo) ? tmin : lo;
+        r.hi = (tmax > hi) ? tmax : hi;
+      end else begin
+        r.lo = (tmin < wlo) ? tmin : wlo;
+        r.hi = (tmax > whi) ? tmax : whi;
+      end
+      r.seq_valid = 1;
+      r.seq = v.seq;
+      writer_count++;
+    end
+    model[key] = r;
+    return v;
+  endfunction
+
+  // ===========================================================================
+  // Stimulus bookkeeping and output checking
+  // ===========================================================================
+
+  wz_desc_t expected_out[$];
+  wz_desc_t expected_cull[$];
+  int unsigned tiles_out[int unsigned];
+  bit fail_next_fill[int unsigned];
+  int unsigned culls = 0;
+  int unsigned accepts = 0;
+  int unsigned poisoned_out = 0;
+  int unsigned corrected_count = 0;
+  wz_fault_rec_t faults_seen[$];
+  longint unsigned fault_cycles[$];
+
+  // The model follows the order in which the ports hand requests over
+  always @(posedge clk) begin
+    if (rst_n && tpoison_valid && tpoison_ready) begin
+      int unsigned idx;
+      idx = spec_index(tpoison.tile.tile_x, tpoison.tile.tile_y, surfaces[tpoison.tile.surface].tiles_x_log2,
+                       surfaces[tpoison.tile.surface].tiles_y_log2);
+      model_touch(tpoison.tile.surface, idx, fail_next_fill.exists(tile_key(tpoison.tile.surface, idx / 8)));
+      if (fail_next_fill.exists(tile_key(tpoison.tile.surface, idx / 8))) begin
+        fail_next_fill.delete(tile_key(tpoison.tile.surface, idx / 8));
+      end
+      model[tile_key(tpoison.tile.surface, idx)].lo = 16'hFFFF;
+      model[tile_key(tpoison.tile.surface, idx)].hi = 16'h0000;
+      model[tile_key(tpoison.tile.surface, idx)].seq_valid = 0;
+    end else if (rst_n && cpoison_valid && cpoison_ready) begin
+      int unsigned idx;
+      idx = spec_index(cpoison.tile.tile_x, cpoison.tile.tile_y, surfaces[cpoison.tile.surface].tiles_x_log2,
+                       surfaces[cpoison.tile.surface].tiles_y_log2);
+      model_touch(cpoison.tile.surface, idx, 0);
+      model[tile_key(cpoison.tile.surface, idx)].lo = 16'hFFFF;
+      model[tile_key(cpoison.tile.surface, idx)].hi = 16'h0000;
+      model[tile_key(cpoison.tile.surface, idx)].seq_valid = 0;
+    end else if (rst_n && report_valid && report_ready) begin
+      int unsigned key;
+      key = tile_key(report.tile.surface, spec_index(report.tile.tile_x, report.tile.tile_y,
+                                                    surfaces[report.tile.surface].tiles_x_log2,
+                                                    surfaces[report.tile.surface].tiles_y_log2));
+      if (model.exists(key) && model[key].present && model[key].lo <= model[key].hi && model[key].seq_valid &&
+          model[key].seq == (report.seq % (1 << SeqW))) begin
+        model[key].lo = report.range_lo;
+        model[key].hi = report.range_hi;
+      end
+    end else if (rst_n && desc_valid && desc_ready) begin
+      wz_desc_t e;
+      e = desc_in;
+      if (!desc_in.is_marker) begin
+        verdict_t v;
+        int unsigned idx;
+        idx = spec_index(desc_in.tile_x, desc_in.tile_y, surfaces[desc_in.surface].tiles_x_log2,
+                         surfaces[desc_in.surface].tiles_y_log2);
+        model_touch(desc_in.surface, idx, fail_next_fill.exists(tile_key(desc_in.surface, idx / 8)));
+        if (fail_next_fill.exists(tile_key(desc_in.surface, idx / 8))) begin
+          fail_next_fill.delete(tile_key(desc_in.surface, idx / 8));
+        end
+        if (debug) begin
+          model_rec_t r0;
+          r0 = model[tile_key(desc_in.surface, idx)];
+          $display("  model store %0d s%0d tile %0d draw %0d mode %0d func %0d rz %0d dt %0d range %h-%h rec %h-%h",
+                   desc_in.store_idx, desc_in.surface, idx, desc_in.draw_idx, desc_in.test_mode,
+                   draw_states[desc_in.draw_idx].depth_func, draw_states[desc_in.draw_idx].reverse_z,
+                   draw_states[desc_in.draw_idx].depth_test_en, desc_in.range_lo, desc_in.range_hi, r0.lo, r0.hi);
+        end
+        v = model_desc(desc_in);
+        e.hiz_accept = v.accepted;
+        e.poisoned = v.poisoned;
+        e.hiz_seq = HIZ_SEQ_W'(v.seq);
+        if (v.culled) begin
+          expected_cull.push_back(e);
+        end else begin
+          expected_out.push_back(e);
+        end
+      end else begin
+        expected_out.push_back(e);
+      end
+    end
+  end
+
+  assign out_ready = rst_n && ($urandom_range(0, 4) != 0);
+
+  always @(posedge clk) begin
+    if (rst_n && out_valid && out_ready) begin
+      wz_desc_t e;
+      if (expected_out.size() == 0) begin
+        check(0, "descriptor out with none expected");
+      end else begin
+        e = expected_out.pop_front();
+        if (!e.writes_depth || e.is_marker) begin
+          e.hiz_seq = out_desc.hiz_seq;
+        end
+        if (e.is_marker) begin
+          e.hiz_accept = out_desc.hiz_accept;
+          e.poisoned = out_desc.poisoned;
+        end
+        if (out_desc != e) $display("  got %p\n  exp %p", out_desc, e);
+        check(out_desc == e, $sformatf("descriptor store %0d tile (%0d,%0d): accept %0d/%0d poisoned %0d/%0d seq %0d/%0d",
+                                       e.store_idx, e.tile_x, e.tile_y, out_desc.hiz_accept, e.hiz_accept,
+                                       out_desc.poisoned, e.poisoned, out_desc.hiz_seq, e.hiz_seq));
+        if (!e.is_marker) begin
+          tiles_out[tile_key(e.surface, spec_index(e.tile_x, e.tile_y, surfaces[e.surface].tiles_x_log2,
+                                                   surfaces[e.surface].tiles_y_log2))] = 1;
+        end
+        if (out_desc.hiz_accept) accepts++;
+        if (out_desc.poisoned) poisoned_out++;
+      end
+    end
+    if (rst_n && cull_valid) begin
+      if (expected_cull.size() == 0) begin
+        check(0, $sformatf("cull of store %0d not expected", cull_store));
+      end else begin
+        wz_desc_t e;
+        e = expected_cull.pop_front();
+        check(cull_store == e.store_idx && cull_draw == e.draw_idx,
+              $sformatf("cull store %0d expected %0d", cull_store, e.store_idx));
+        culls++;
+      end
+    end
+    if (rst_n && corrected) corrected_count++;
+    if (rst_n && fault_valid && fault_ready) begin
+      faults_seen.push_back(fault);
+      fault_cycles.push_back(cycle);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (debug && u_dut.l2_valid_q) begin
+      $display("  l2 %0d kind %0d store %0d set %0d tag %h match %b valid %b hit %0d alloc %0d done %0d",
+               cycle, u_dut.l2_op_q.kind, u_dut.l2_op_q.desc.store_idx, u_dut.l2_set_q, u_dut.l2_tag_q,
+               u_dut.match, u_dut.way_valid, u_dut.hit, u_dut.l2_alloc, u_dut.l2_done);
+    end
+    if (debug && u_dut.u_pipe.s3_valid_q) begin
+      $display("  dut %0d kind %0d store %0d line %0d slot %0d rec %h culled %0d acc %0d wmask %b tv %b",
+               cycle, u_dut.u_pipe.s3_op_q.kind, u_dut.u_pipe.s3_op_q.desc.store_idx, u_dut.u_pipe.s3_op_q.line,
+               u_dut.u_pipe.s3_op_q.slot, u_dut.u_pipe.checked[u_dut.u_pipe.s3_op_q.slot].range,
+               u_dut.u_pipe.rules_culled, u_dut.u_pipe.rules_accepted, u_dut.u_pipe.write_mask,
+               u_dut.u_pipe.meta_pipe_tile_valid);
+    end
+  end
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  int unsigned store_next = 0;
+
+  function automatic wz_draw_state_t random_draw(input int unsigned surface);
+    wz_draw_state_t ds;
+    ds = '0;
+    ds.surface = SURF_IDX_W'(surface);
+    ds.depth_test_en = $urandom_range(0, 9) != 0;
+    ds.depth_write_en = $urandom_range(0, 3) != 0;
+    ds.depth_func = wz_cmp_e'($urandom_range(0, 7));
+    ds.reverse_z = $urandom_range(0, 1);
+    ds.stencil_en = $urandom_range(0, 3) == 0;
+    ds.bounds_en = $urandom_range(0, 5) == 0;
+    ds.cons_depth = wz_cons_depth_e'($urandom_range(0, 2));
+    ds.shader_writes_depth = $urandom_range(0, 4) == 0;
+    ds.shader_discards = $urandom_range(0, 4) == 0;
+    ds.front.write_mask = $urandom_range(0, 1) ? 8'hFF : 8'h00;
+    ds.front.fail_op = wz_stencil_op_e'($urandom_range(0, 1) ? 0 : $urandom_range(0, 7));
+    ds.front.depth_fail_op = wz_stencil_op_e'($urandom_range(0, 1) ? 0 : $urandom_range(0, 7));
+    ds.back = ds.front;
+    ds.bounds_min = $urandom_range(0, 32'h0040_0000);
+    ds.bounds_max = ds.bounds_min + $urandom_range(0, 32'h00C0_0000);
+    ds.viewport_min = f32_bits(real'($urandom_range(0, 400)) / 1000.0);
+    ds.viewport_max = f32_bits(real'($urandom_range(600, 1000)) / 1000.0);
+    return ds;
+  endfunction
+
+  task automatic send_desc(input int unsigned surface, input int unsigned x, input int unsigned y,
+                           input int unsigned draw, input int unsigned center, input int unsigned spread);
+    wz_desc_t d;
+    int unsigned a;
+    int unsigned b;
+    d = '0;
+    d.store_idx = STORE_IDX_W'(store_next++);
+    d.tile_x = TILE_COORD_W'(x);
+    d.tile_y = TILE_COORD_W'(y);
+    d.surface = SURF_IDX_W'(surface);
+    d.draw_idx = DRAW_IDX_W'(draw);
+    d.format = surfaces[surface].format;
+    a = center + $urandom_range(0, spread);
+    b = center + $urandom_range(0, spread);
+    if (a > 16'hFFFE) a = 16'hFFFE;
+    if (b > 16'hFFFE) b = 16'hFFFE;
+    d.range_lo = 16'((a < b) ? a : b);
+    d.range_hi = 16'((a < b) ? b : a) + 16'($urandom_range(0, 1));
+    d.quad_mask = '1;
+    d.quad_count = 5'd16;
+    d.test_mode = wz_test_mode_e'($urandom_range(0, 2));
+    d.back_facing = $urandom_range(0, 1);
+    d.full_cover = $urandom_range(0, 1);
+    d.writes_depth = draw_states[draw].depth_test_en && draw_states[draw].depth_write_en;
+    d.stencil_test = draw_states[draw].stencil_en;
+    d.needs_tile = 1'b1;
+    desc_in <= d;
+    desc_valid <= 1'b1;
+    @(posedge clk);
+    while (!desc_ready) @(posedge clk);
+    desc_valid <= 1'b0;
+  endtask
+
+  task automatic send_marker();
+    wz_desc_t d;
+    d = '0;
+    d.is_marker = 1'b1;
+    d.marker_code = EVT_FENCE;
+    d.marker_arg = 32'(store_next++);
+    desc_in <= d;
+    desc_valid <= 1'b1;
+    @(posedge clk);
+    while (!desc_ready) @(posedge clk);
+    desc_valid <= 1'b0;
+  endtask
+
+  task automatic send_report(input int unsigned surface, input int unsigned x, input int unsigned y,
+                             input logic [15:0] lo, input logic [15:0] hi, input int unsigned seq);
+    report.tile.surface <= SURF_IDX_W'(surface);
+    report.tile.tile_x <= TILE_COORD_W'(x);
+    report.tile.tile_y <= TILE_COORD_W'(y);
+    report.range_lo <= lo;
+    report.range_hi <= hi;
+    report.seq <= HIZ_SEQ_W'(seq);
+    report.exact <= 1'b1;
+    report_valid <= 1'b1;
+    @(posedge clk);
+    while (!report_ready) @(posedge clk);
+    report_valid <= 1'b0;
+  endtask
+
+  task automatic drain(input int unsigned limit);
+    int unsigned waited;
+    waited = 0;
+    repeat (4) @(posedge clk);
+    while ((expected_out.size() != 0 || expected_cull.size() != 0 || !idle) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(waited < limit, "unit drains within the bound");
+  endtask
+
+  task automatic flush();
+    flush_req <= 1'b1;
+    @(posedge clk);
+    flush_req <= 1'b0;
+    fork
+      begin : wait_done
+        while (!flush_done) @(posedge clk);
+      end
+      begin : timeout
+        repeat (20000) @(posedge clk);
+        check(0, "flush done");
+      end
+    join_any
+    disable fork;
+    @(posedge clk);
+  endtask
+
+  // Memory after a flush holds the model's range for every touched tile
+  task automatic check_memory(input string phase);
+    int unsigned bad;
+    bad = 0;
+    foreach (model[key]) begin
+      if (model[key].present) begin
+        int unsigned surface;
+        int unsigned index;
+        longint unsigned addr;
+        logic [31:0] word;
+        surface = key >> 24;
+        index = key & 32'hFF_FFFF;
+        addr = longint'(surfaces[surface].hiz_base) + longint'(index / 8) * 32;
+        word = memory.exists(addr) ? memory[addr][32*(index%8)+:32] : 32'd0;
+        if (word != {model[key].hi, model[key].lo}) begin
+          if (bad < 5) $display("  %s: tile %0d of surface %0d memory %h model %h", phase, index, surface, word,
+                                {model[key].hi, model[key].lo});
+          bad++;
+        end
+      end
+    end
+    check(bad == 0, $sformatf("%s: %0d records differ in memory after flush", phase, bad));
+  endtask
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    debug = $test$plusargs("debug");
+    void'($urandom(seed));
+    desc_valid = 1'b0;
+    draw_states = '0;
+    surfaces = '0;
+    surfaces[0].format = FMT_D24S8;
+    surfaces[0].tiles_x_log2 = 4'd4;
+    surfaces[0].tiles_y_log2 = 4'd4;
+    surfaces[0].hiz_base = HizBase0;
+    surfaces[0].clear_depth = 32'h00FF_FFFF;
+    surfaces[1].format = FMT_D16;
+    surfaces[1].tiles_x_log2 = 4'd5;
+    surfaces[1].tiles_y_log2 = 4'd3;
+    surfaces[1].hiz_base = HizBase1;
+    surfaces[1].clear_depth = 32'h0000_8000;
+    for (int d = 0; d < DRAW_STATES; d++) draw_states[d] = random_draw(d % 2);
+
+    // Memory records and tile states: some raw with real ranges, some cleared
+    for (int s = 0; s < 2; s++) begin
+      int unsigned tiles;
+      tiles = 1 << (surfaces[s].tiles_x_log2 + surfaces[s].tiles_y_log2);
+      for (int i = 0; i < tiles; i++) begin
+        longint unsigned addr;
+        logic [15:0] lo;
+        logic [15:0] hi;
+        addr = longint'(surfaces[s].hiz_base) + longint'(i / 8) * 32;
+        if (!memory.exists(addr)) memory[addr] = '0;
+        lo = 16'($urandom_range(0, 16'hC000));
+        hi = lo + 16'($urandom_range(0, 16'h3000));
+        memory[addr][32*(i%8)+:32] = {hi, lo};
+        tile_state[tile_key(s, i)] = $urandom_range(0, 2) ? TSTATE_RAW : TSTATE_CLEARED;
+      end
+    end
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Phase 1: random tiles and draws, every compare function, hits under misses
+    for (int n = 0; n < 3000; n++) begin
+      int unsigned s;
+      s = $urandom_range(0, 1);
+      if ($urandom_range(0, 40) == 0) begin
+        send_marker();
+      end else begin
+        int unsigned draw;
+        draw = 2 * $urandom_range(0, 7) + s;
+        send_desc(s, $urandom_range(0, (1 << surfaces[s].tiles_x_log2) - 1),
+                  $urandom_range(0, (1 << surfaces[s].tiles_y_log2) - 1), draw, $urandom_range(0, 16'hE000),
+                  $urandom_range(0, 16'h2000));
+      end
+      if ($urandom_range(0, 5) == 0) @(posedge clk);
+    end
+    drain(5000);
+    check(culls > 0 && accepts > 0, $sformatf("phase 1 saw %0d culls and %0d accepts", culls, accepts));
+    check(fills_open_max >= 2, $sformatf("fills in flight reached %0d", fills_open_max));
+
+    // Phase 2: reports against the writer number, including a stale one
+    for (int n = 0; n < 300; n++) begin
+      int unsigned keys[$];
+      foreach (tiles_out[k]) if ((k >> 24) == 0) keys.push_back(k);
+      if (keys.size() != 0) begin
+        int unsigned k;
+        int unsigned x;
+        int unsigned y;
+        logic [15:0] lo;
+        k = keys[$urandom_range(0, keys.size() - 1)];
+        x = 0;
+        y = 0;
+        for (int i = 0; i < 4; i++) begin
+          x |= ((k >> (2 * i)) & 1) << i;
+          y |= ((k >> (2 * i + 1)) & 1) << i;
+        end
+        lo = 16'($urandom_range(0, 16'hC000));
+        send_report(0, x, y, lo, lo + 16'($urandom_range(0, 16'h1000)),
+                    $urandom_range(0, 1) ? model[k].seq : $urandom_range(0, 15));
+        if ($urandom_range(0, 1)) begin
+          send_desc(0, x, y, 0, $urandom_range(0, 16'hE000), 16'h800);
+        end
+      end
+    end
+    drain(5000);
+
+    // Phase 3: flush, then memory must hold every record
+    flush();
+    drain(5000);
+    check_memory("after flush");
+
+    // Phase 4: single-bit errors change nothing, double-bit errors poison one tile
+    begin
+      int unsigned corrected_before;
+      int unsigned faults_before;
+      longint unsigned start;
+      int unsigned line;
+      corrected_before = corrected_count;
+      faults_before = faults_seen.size();
+      // Tile (0,0) of surface 0 is at way 0 or another way of set 0; find its line by probing
+      line = find_line(0, 0);
+      if (line != 32'hFFFF_FFFF) begin
+        inject(line, 0, 39'h1);
+        send_desc(0, 0, 0, 0, 16'h4000, 16'h100);
+        drain(2000);
+        check(corrected_count == corrected_before + 1, "single-bit error corrected and counted");
+        check(faults_seen.size() == faults_before, "single-bit error logs no fault");
+        inject(line, 0, 39'h3);
+        start = cycle;
+        model[tile_key(0, 0)].lo = 16'hFFFF;
+        model[tile_key(0, 0)].hi = 16'h0000;
+        model[tile_key(0, 0)].seq_valid = 0;
+        send_desc(0, 0, 0, 0, 16'h4000, 16'h100);
+        drain(2000);
+        check(faults_seen.size() == faults_before + 1, "double-bit error logs one fault record");
+        if (faults_seen.size() == faults_before + 1) begin
+          check(faults_seen[$].cause == FAULT_ECC_HIZ && faults_seen[$].tile_x == 0 && faults_seen[$].tile_y == 0 &&
+                faults_seen[$].addr == HizBase0, "fault record names the tile");
+          check(fault_cycles[$] - start <= 64, $sformatf("fault logged within 64 cycles (%0d)", fault_cycles[$] - start));
+        end
+        check(updates_seen.size() != 0 && updates_seen[$].state == TSTATE_RAW && updates_seen[$].tile_x == 0 &&
+              updates_seen[$].tile_y == 0, "poisoned tile set to RAW");
+      end else begin
+        check(0, "tile (0,0) resident for the error test");
+      end
+    end
+
+    // Phase 5: fill error poisons only the requesting tile, write-back error keeps the line
+    begin
+      longint unsigned addr;
+      int unsigned updates_before;
+      updates_before = updates_seen.size();
+      inval_idx <= 2'd1;
+      inval_valid <= 1'b1;
+      @(posedge clk);
+      inval_valid <= 1'b0;
+      while (!inval_done) @(posedge clk);
+      foreach (model[k]) if ((k >> 24) == 1) model[k].present = 0;
+      addr = longint'(HizBase1);
+      read_error_armed[addr] = 1;
+      fail_next_fill[tile_key(1, 0)] = 1;
+      send_desc(1, 0, 0, 1, 16'h1000, 16'h100);
+      send_desc(1, 1, 0, 1, 16'h1000, 16'h100);
+      drain(3000);
+      check(updates_seen.size() == updates_before + 1 && updates_seen[$].surface == 1 &&
+            updates_seen[$].tile_x == 0 && updates_seen[$].tile_y == 0, "fill error sets the requesting tile RAW");
+      write_error_armed[addr] = 1;
+      flush();
+      flush();
+      drain(3000);
+      check_memory("after write error and second flush");
+    end
+
+    // Phase 6: poison requests, fast clear and abort
+    begin
+      tpoison.tile.surface <= 2'd0;
+      tpoison.tile.tile_x <= 12'd3;
+      tpoison.tile.tile_y <= 12'd2;
+      tpoison.draw_idx <= '0;
+      tpoison_valid <= 1'b1;
+      @(posedge clk);
+      while (!tpoison_ready) @(posedge clk);
+      tpoison_valid <= 1'b0;
+      send_desc(0, 3, 2, 0, 16'h100, 16'h10);
+      drain(3000);
+      clear_cmd <= '0;
+      clear_cmd.surface <= 2'd0;
+      clear_cmd.x0 <= 12'd0;
+      clear_cmd.y0 <= 12'd0;
+      clear_cmd.x1 <= 12'd7;
+      clear_cmd.y1 <= 12'd3;
+      clear_cmd.clear_depth <= 32'h0080_0000;
+      clear_valid <= 1'b1;
+      @(posedge clk);
+      while (!clear_ready) @(posedge clk);
+      clear_valid <= 1'b0;
+      while (!clear_done) @(posedge clk);
+      foreach (model[k]) begin
+        if ((k >> 24) == 0 && model[k].present) begin
+          int unsigned x;
+          int unsigned y;
+          x = 0;
+          y = 0;
+          for (int i = 0; i < 4; i++) begin
+            x |= ((k >> (2 * i)) & 1) << i;
+            y |= ((k >> (2 * i + 1)) & 1) << i;
+          end
+          if (x <= 7 && y <= 3) begin
+            model[k].lo = 16'h8000;
+            model[k].hi = 16'h8000;
+            model[k].seq_valid = 0;
+          end
+        end
+      end
+      abort_mark <= 1'b1;
+      @(posedge clk);
+      abort_mark <= 1'b0;
+      unreliable[0] = 1;
+      unreliable[1] = 1;
+      for (int n = 0; n < 300; n++) begin
+        send_desc(0, $urandom_range(0, 15), $urandom_range(0, 15), 2 * $urandom_range(0, 7),
+                  $urandom_range(0, 16'hE000), 16'h1000);
+      end
+      drain(5000);
+      flush();
+      drain(3000);
+      check_memory("after poison, clear and abort");
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+  // ===========================================================================
+  // Array access for error injection
+  // ===========================================================================
+
+  function automatic int unsigned find_line(input int unsigned x, input int unsigned y);
+    int unsigned index;
+    int unsigned set;
+    index = spec_index(x, y, 4, 4);
+    set = (index >> 3) % (Entries / 64);
+    for (int w = 0; w < 8; w++) begin
+      int unsigned l;
+      l = w * (Entries / 64) + set;
+      if (u_dut.meta_valid_q[l] && u_dut.meta_tag_q[l] == {2'd0, 21'(index >> 3) >> $clog2(Entries / 64)}) begin
+        return l;
+      end
+    end
+    return 32'hFFFF_FFFF;
+  endfunction
+
+  task automatic inject(input int unsigned line, input int unsigned slot, input logic [38:0] flip);
+    case (slot)
+      0: u_dut.u_pipe.g_array[0].u_records.inject_error(line, 58'(flip));
+      default: $error("inject slot %0d not wired", slot);
+    endcase
+  endtask
+
+  initial begin
+    #2000000;
+    $display("FAIL: watchdog");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,5 @@
+rtl/hiz/wz_hiz_pkg.sv
+rtl/hiz/wz_hiz_rules.sv
+rtl/hiz/wz_hiz_pipe.sv
+rtl/hiz/wz_hiz_mem.sv
+rtl/hiz/wz_hiz.sv

@@ -1,0 +1,236 @@
+// =============================================================================
+// wz_hiz_pkg.sv : HiZ unit types, codes and tile index helpers
+// =============================================================================
+
+package wz_hiz_pkg;
+
+  import wz_pkg::*;
+
+  // ===========================================================================
+  // Sizes
+  // ===========================================================================
+
+  localparam int unsigned HIZ_LINE_TILES   = 8;
+  localparam int unsigned HIZ_SLOT_W       = 3;
+  localparam int unsigned HIZ_WAYS         = 8;
+  localparam int unsigned HIZ_WAY_W        = 3;
+  localparam int unsigned HIZ_LINE_MAX_W   = 9;
+  localparam int unsigned TILE_INDEX_W     = 2 * TILE_COORD_W;
+  localparam int unsigned LINE_INDEX_W     = TILE_INDEX_W - HIZ_SLOT_W;
+  localparam int unsigned HIZ_RECORD_W     = 2 * HIZ_CODE_W;
+  localparam int unsigned HIZ_RECORD_CHK_W = secded_check_w(HIZ_RECORD_W);
+  localparam int unsigned HIZ_SEQ_FIELD_W  = HIZ_SEQ_W + 1;
+  localparam int unsigned HIZ_SEQ_CHK_W    = secded_check_w(HIZ_SEQ_FIELD_W);
+  localparam int unsigned HIZ_WORD_W       = HIZ_RECORD_W + HIZ_RECORD_CHK_W + HIZ_SEQ_FIELD_W + HIZ_SEQ_CHK_W;
+  localparam int unsigned HIZ_FILLS        = 4;
+  localparam int unsigned HIZ_FILL_W       = 2;
+  localparam int unsigned HIZ_WBS          = 12;
+  localparam int unsigned HIZ_WB_W         = 4;
+  localparam int unsigned HIZ_FILL_ID_BASE = 48;
+  localparam int unsigned HIZ_WB_ID_BASE   = 52;
+
+  localparam logic [HIZ_CODE_W-1:0] HIZ_POISON_LO = 16'hFFFF;
+  localparam logic [HIZ_CODE_W-1:0] HIZ_POISON_HI = 16'h0000;
+
+  // ===========================================================================
+  // Records and operations
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [HIZ_CODE_W-1:0] hi;
+    logic [HIZ_CODE_W-1:0] lo;
+  } hiz_range_t;
+
+  // Record as held on chip: the range goes to memory, the writer number does not
+  typedef struct packed {
+    logic                 seq_valid;
+    logic [HIZ_SEQ_W-1:0] seq;
+    hiz_range_t           range;
+  } hiz_entry_t;
+
+  typedef enum logic [2:0] {
+    OP_DESC    = 3'd0,
+    OP_MARKER  = 3'd1,
+    OP_REPORT  = 3'd2,
+    OP_POISON  = 3'd3,
+    OP_INSTALL = 3'd4,
+    OP_WB      = 3'd5,
+    OP_CLEAR   = 3'd6,
+    OP_NONE    = 3'd7
+  } hiz_op_e;
+
+  typedef enum logic [1:0] {
+    WB_EVICT = 2'd0,
+    WB_FLUSH = 2'd1,
+    WB_INVAL = 2'd2
+  } hiz_wb_kind_e;
+
+  // One operation of the record pipeline
+  typedef struct packed {
+    hiz_op_e                     kind;
+    logic [HIZ_LINE_MAX_W-1:0]   line;
+    logic [HIZ_SLOT_W-1:0]       slot;
+    wz_tile_ref_t                tile;
+    logic [LINE_INDEX_W-1:0]     line_index;
+    wz_desc_t                    desc;
+    hiz_range_t                  report_range;
+    logic [HIZ_SEQ_W-1:0]        report_seq;
+    logic [HIZ_FILL_W-1:0]       fill;
+    logic [HIZ_WB_W-1:0]         wb_id;
+    hiz_wb_kind_e                wb_kind;
+    logic [HIZ_LINE_TILES-1:0]   clear_mask;
+    hiz_range_t                  clear_range;
+  } hiz_op_t;
+
+  // ===========================================================================
+  // Format codes
+  // ===========================================================================
+
+  function automatic logic [HIZ_CODE_W-1:0] code_of(input logic [SAMPLE_WORD_W-1:0] value,
+                                                    input wz_format_e format);
+    case (format)
+      FMT_D16:   return value[15:0];
+      FMT_D24S8: return value[23:8];
+      default:   return value[29:14];
+    endcase
+  endfunction
+
+  function automatic logic low_bits_set(input logic [SAMPLE_WORD_W-1:0] value, input wz_format_e format);
+    case (format)
+      FMT_D16:   return 1'b0;
+      FMT_D24S8: return value[7:0] != '0;
+      default:   return value[13:0] != '0;
+    endcase
+  endfunction
+
+  function automatic logic [HIZ_CODE_W-1:0] floor_code(input logic [SAMPLE_WORD_W-1:0] value,
+                                                       input wz_format_e format);
+    logic [HIZ_CODE_W-1:0] code;
+    code = code_of(value, format);
+    return (code > HIZ_FLOOR_MAX) ? HIZ_FLOOR_MAX : code;
+  endfunction
+
+  function automatic logic [HIZ_CODE_W-1:0] ceil_code(input logic [SAMPLE_WORD_W-1:0] value,
+                                                      input wz_format_e format);
+    logic [HIZ_CODE_W-1:0] code;
+    code = code_of(value, format);
+    if (low_bits_set(value, format) && code != HIZ_CEIL_MAX) begin
+      code = code + 1'b1;
+    end
+    return code;
+  endfunction
+
+  // floor(f * 2^24) of a float32 in [0, 1]
+  function automatic logic [24:0] float_fixed24(input logic [FLOAT_W-1:0] value);
+    logic [ 7:0] exponent;
+    logic [23:0] mantissa;
+    exponent = value[30:23];
+    mantissa = {1'b1, value[22:0]};
+    if (value[31] || exponent == 8'd0) begin
+      return '0;
+    end else if (exponent >= 8'd127) begin
+      return 25'h100_0000;
+    end else if (exponent < 8'd102) begin
+      return '0;
+    end else begin
+      return 25'(mantissa >> (8'd126 - exponent));
+    end
+  endfunction
+
+  // Viewport limit as a format value, one unit outward of the late test rounding
+  function automatic logic [SAMPLE_WORD_W-1:0] viewport_value(input logic [FLOAT_W-1:0] value,
+                                                              input wz_format_e format,
+                                                              input logic upper);
+    logic [24:0] fixed;
+    logic [24:0] widened;
+    logic [24:0] limit;
+    if (format == FMT_D32FS8) begin
+      return value[31] ? '0 : value;
+    end
+    fixed = float_fixed24(value);
+    if (format == FMT_D16) begin
+      fixed = fixed >> 8;
+      limit = 25'h00_FFFF;
+    end else begin
+      limit = 25'hFF_FFFF;
+    end
+    if (upper) begin
+      widened = fixed + 1'b1;
+      widened = (widened > limit) ? limit : widened;
+    end else begin
+      widened = (fixed == '0) ? '0 : fixed - 1'b1;
+      widened = (widened > limit) ? limit : widened;
+    end
+    return SAMPLE_WORD_W'(widened);
+  endfunction
+
+  function automatic logic is_poison(input hiz_range_t range);
+    return range.lo > range.hi;
+  endfunction
+
+  function automatic hiz_range_t range_union(input hiz_range_t a, input hiz_range_t b);
+    hiz_range_t result;
+    result.lo = (a.lo < b.lo) ? a.lo : b.lo;
+    result.hi = (a.hi > b.hi) ? a.hi : b.hi;
+    return result;
+  endfunction
+
+  // ===========================================================================
+  // Interleaved tile index
+  // ===========================================================================
+
+  function automatic logic [TILE_INDEX_W-1:0] tile_index(input logic [TILE_COORD_W-1:0] x,
+                                                         input logic [TILE_COORD_W-1:0] y,
+                                                         input logic [3:0] log2_x,
+                                                         input logic [3:0] log2_y);
+    logic [3:0] lx;
+    logic [3:0] ly;
+    logic [3:0] common;
+    logic [TILE_COORD_W-1:0] longer;
+    logic [TILE_INDEX_W-1:0] interleaved;
+    logic [TILE_INDEX_W-1:0] low_mask;
+    lx = (log2_x > 4'(TILE_COORD_W)) ? 4'(TILE_COORD_W) : log2_x;
+    ly = (log2_y > 4'(TILE_COORD_W)) ? 4'(TILE_COORD_W) : log2_y;
+    common = (lx < ly) ? lx : ly;
+    longer = (lx > ly) ? x : y;
+    for (int i = 0; i < TILE_COORD_W; i++) begin
+      interleaved[2*i]   = x[i];
+      interleaved[2*i+1] = y[i];
+    end
+    low_mask = ~({TILE_INDEX_W{1'b1}} << {common, 1'b0});
+    return (interleaved & low_mask) | ((TILE_INDEX_W'(longer) >> common) << {common, 1'b0});
+  endfunction
+
+  function automatic wz_tile_ref_t tile_of_index(input logic [SURF_IDX_W-1:0] surface,
+                                                 input logic [TILE_INDEX_W-1:0] index,
+                                                 input logic [3:0] log2_x,
+                                                 input logic [3:0] log2_y);
+    logic [3:0] lx;
+    logic [3:0] ly;
+    logic [3:0] common;
+    logic [TILE_COORD_W-1:0] even;
+    logic [TILE_COORD_W-1:0] odd;
+    logic [TILE_COORD_W-1:0] low_mask;
+    logic [TILE_COORD_W-1:0] high;
+    wz_tile_ref_t tile;
+    lx = (log2_x > 4'(TILE_COORD_W)) ? 4'(TILE_COORD_W) : log2_x;
+    ly = (log2_y > 4'(TILE_COORD_W)) ? 4'(TILE_COORD_W) : log2_y;
+    common = (lx < ly) ? lx : ly;
+    for (int i = 0; i < TILE_COORD_W; i++) begin
+      even[i] = index[2*i];
+      odd[i]  = index[2*i+1];
+    end
+    low_mask = ~({TILE_COORD_W{1'b1}} << common);
+    high = TILE_COORD_W'(index >> {common, 1'b0}) << common;
+    tile.surface = surface;
+    tile.tile_x  = even & low_mask;
+    tile.tile_y  = odd & low_mask;
+    if (lx > ly) begin
+      tile.tile_x = tile.tile_x | high;
+    end else begin
+      tile.tile_y = tile.tile_y | high;
+    end
+    return tile;
+  endfunction
+
+endpackage

@@ -1,0 +1,163 @@
+// =============================================================================
+// wz_hiz_rules.sv : HiZ tile test and record update rules
+// =============================================================================
+
+module wz_hiz_rules
+  import wz_pkg::*;
+  import wz_hiz_pkg::*;
+#(
+    parameter int unsigned SEQ_W = HIZ_SEQ_W
+) (
+    input  wz_desc_t               rules_desc,
+    input  wz_draw_state_t         rules_draw,
+    input  hiz_entry_t             rules_entry,
+    input  logic                   rules_unreliable,
+    input  logic                   rules_abort_discard,
+    input  logic [  SEQ_W-1:0]     rules_writer_seq,
+    input  hiz_range_t             rules_viewport,
+    input  logic [HIZ_CODE_W-1:0]  rules_bounds_min_ceil,
+    input  logic [HIZ_CODE_W-1:0]  rules_bounds_max_code,
+    input  logic [HIZ_CODE_W-1:0]  rules_bounds_max_floor,
+    output logic                   rules_culled,
+    output logic                   rules_accepted,
+    output logic                   rules_poisoned,
+    output logic                   rules_writer,
+    output hiz_entry_t             rules_entry_next
+);
+
+  // ===========================================================================
+  // Compare function after the reverse-Z exchange
+  // ===========================================================================
+
+  wz_cmp_e func;
+
+  always_comb begin
+    func = rules_draw.depth_func;
+    if (!rules_draw.depth_test_en) begin
+      func = CMP_ALWAYS;
+    end else if (rules_draw.reverse_z) begin
+      case (rules_draw.depth_func)
+        CMP_LESS:    func = CMP_GREATER;
+        CMP_LEQUAL:  func = CMP_GEQUAL;
+        CMP_GREATER: func = CMP_LESS;
+        CMP_GEQUAL:  func = CMP_LEQUAL;
+        default:     func = rules_draw.depth_func;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Classification
+  // ===========================================================================
+
+  logic [HIZ_CODE_W-1:0] lo;
+  logic [HIZ_CODE_W-1:0] hi;
+  logic [HIZ_CODE_W-1:0] tmin;
+  logic [HIZ_CODE_W-1:0] tmax;
+  logic                  cmp_cull;
+  logic                  cmp_accept;
+  logic                  bounds_cull;
+  logic                  bounds_inside;
+  logic                  stencil_safe;
+  wz_stencil_face_t      face;
+  logic                  usable;
+
+  assign lo   = rules_desc.range_lo;
+  assign hi   = rules_desc.range_hi;
+  assign tmin = rules_entry.range.lo;
+  assign tmax = rules_entry.range.hi;
+
+  always_comb begin
+    cmp_cull   = 1'b0;
+    cmp_accept = 1'b0;
+    case (func)
+      CMP_NEVER: cmp_cull = 1'b1;
+      CMP_LESS: begin
+        cmp_cull   = lo >= tmax;
+        cmp_accept = hi < tmin;
+      end
+      CMP_LEQUAL: begin
+        cmp_cull   = lo > tmax;
+        cmp_accept = hi <= tmin;
+      end
+      CMP_GREATER: begin
+        cmp_cull   = hi <= tmin;
+        cmp_accept = lo > tmax;
+      end
+      CMP_GEQUAL: begin
+        cmp_cull   = hi < tmin;
+        cmp_accept = lo >= tmax;
+      end
+      CMP_EQUAL:    cmp_cull = (hi < tmin) || (lo > tmax);
+      CMP_NOTEQUAL: cmp_accept = (hi < tmin) || (lo > tmax);
+      default:      cmp_accept = 1'b1;
+    endcase
+  end
+
+  assign bounds_cull   = rules_draw.bounds_en && ((tmax < rules_bounds_min_ceil) || (tmin > rules_bounds_max_code));
+  assign bounds_inside = !rules_draw.bounds_en ||
+      ((tmin >= rules_bounds_min_ceil) && (tmax <= rules_bounds_max_floor));
+
+  assign face = rules_desc.back_facing ? rules_draw.back : rules_draw.front;
+  assign stencil_safe = !rules_desc.stencil_test || (face.write_mask == '0) ||
+      ((face.fail_op == SOP_KEEP) && (face.depth_fail_op == SOP_KEEP));
+
+  assign rules_poisoned = is_poison(rules_entry.range);
+  assign usable = !rules_poisoned && !rules_unreliable;
+
+  assign rules_culled = usable && stencil_safe && (cmp_cull || bounds_cull) &&
+      ((rules_desc.test_mode == MODE_EARLY) || (rules_desc.test_mode == MODE_EARLY_REJECT));
+  assign rules_accepted = usable && !rules_culled && cmp_accept && bounds_inside &&
+      (rules_desc.test_mode == MODE_EARLY);
+
+  // ===========================================================================
+  // Update
+  // ===========================================================================
+
+  hiz_range_t writable;
+  hiz_range_t packet;
+  hiz_range_t widened;
+  logic       full_update;
+
+  assign packet.lo = lo;
+  assign packet.hi = hi;
+
+  // Shader depth may land anywhere in the viewport, conservative depth only on its own side
+  always_comb begin
+    writable = packet;
+    if (rules_draw.shader_writes_depth) begin
+      writable = rules_viewport;
+      if (rules_draw.cons_depth == CONS_GREATER_EQUAL) begin
+        writable.lo = (lo < rules_viewport.hi) ? lo : rules_viewport.hi;
+      end else if (rules_draw.cons_depth == CONS_LESS_EQUAL) begin
+        writable.hi = (hi > rules_viewport.lo) ? hi : rules_viewport.lo;
+      end
+    end
+  end
+
+  assign rules_writer = rules_desc.writes_depth && !rules_culled && !rules_abort_discard && !rules_poisoned;
+  assign widened = range_union(rules_entry.range, writable);
+
+  assign full_update = rules_writer && rules_desc.full_cover && !rules_unreliable &&
+      (rules_desc.test_mode == MODE_EARLY) && !rules_draw.shader_writes_depth && !rules_desc.stencil_test &&
+      !rules_draw.shader_discards && !rules_draw.bounds_en;
+
+  always_comb begin
+    rules_entry_next = rules_entry;
+    if (rules_writer) begin
+      rules_entry_next.range     = widened;
+      rules_entry_next.seq_valid = 1'b1;
+      rules_entry_next.seq       = HIZ_SEQ_W'(rules_writer_seq);
+      if (full_update && rules_accepted) begin
+        rules_entry_next.range = packet;
+      end else if (full_update && (func == CMP_LESS || func == CMP_LEQUAL)) begin
+        rules_entry_next.range.lo = (tmin < lo) ? tmin : lo;
+        rules_entry_next.range.hi = (tmax < hi) ? tmax : hi;
+      end else if (full_update && (func == CMP_GREATER || func == CMP_GEQUAL)) begin
+        rules_entry_next.range.lo = (tmin > lo) ? tmin : lo;
+        rules_entry_next.range.hi = (tmax > hi) ? tmax : hi;
+      end
+    end
+  end
+
+endmodule
