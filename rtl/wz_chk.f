@@ -5,4 +5,5 @@
 -f rtl/pix/wz_pix_chk.f
 -f rtl/order/wz_order_chk.f
 -f rtl/ttab/wz_ttab_chk.f
+-f rtl/hiz/wz_hiz_chk.f
 -f rtl/mem/wz_mem_chk.f

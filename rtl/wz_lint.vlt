@@ -6,8 +6,5 @@
 // The package holds constants for every build and for the testbench, so each build leaves some unused
 lint_off -rule UNUSEDPARAM -file "*rtl/wz_pkg.sv"
 
-// The HiZ memory client has no unit behind it in this release, so its responses are not read
-lint_off -rule UNUSEDSIGNAL -file "*rtl/wz_top.sv" -match "*mem_hiz_*"
-
-// Fault sources 4 (HiZ) and 5 (tile front) have no unit driving them in this release
+// Fault source 5 (tile front) has no unit driving it in this release
 lint_off -rule UNUSEDSIGNAL -file "*rtl/wz_top.sv" -match "*ctrl_src_fault_ready*"

@@ -6,5 +6,6 @@ rtl/wz_pkg.sv
 -f rtl/pix/wz_pix.f
 -f rtl/order/wz_order.f
 -f rtl/ttab/wz_ttab.f
+-f rtl/hiz/wz_hiz.f
 -f rtl/mem/wz_mem.f
 rtl/wz_top.sv

@@ -327,7 +327,7 @@ module wz_top
   logic                             mem_ttab_wresp_valid;
   wz_mem_wresp_t                    mem_ttab_wresp;
 
-  // HiZ memory client, not yet connected to a HiZ unit
+  // HiZ memory client
   logic                             hiz_mem_rd_valid;
   logic                             mem_hiz_rd_ready;
   wz_mem_req_t                      hiz_mem_rd_req;
@@ -342,12 +342,6 @@ module wz_top
   logic                             mem_hiz_wresp_valid;
   wz_mem_wresp_t                    mem_hiz_wresp;
 
-  assign hiz_mem_rd_valid    = 1'b0;
-  assign hiz_mem_rd_req      = '0;
-  assign hiz_mem_wr_valid    = 1'b0;
-  assign hiz_mem_wr_req      = '0;
-  assign hiz_mem_wdata_valid = 1'b0;
-  assign hiz_mem_wdata       = '0;
 
   // ===========================================================================
   // Control and registers
@@ -445,37 +439,101 @@ module wz_top
   );
 
   // ===========================================================================
-  // HiZ bypass
+  // HiZ unit
   // ===========================================================================
 
-  // Descriptors pass straight to the depth cache and the HiZ requests stay quiet until
-  // wz_hiz is placed here. The invalidate is answered a cycle after it is asked.
-  logic hiz_inval_echo_q;
+  // Requests whose source unit has no port yet are held quiet: no range report, no poison
+  // request, no fast clear, no abort and no HiZ flush
+  logic                             hiz_front_clear_ready;
+  logic                             hiz_front_clear_done;
+  logic                             hiz_cache_report_ready;
+  logic                             hiz_cache_poison_ready;
+  logic                             hiz_ttab_poison_ready;
+  logic                             hiz_ctrl_flush_done;
+  logic                             hiz_ctrl_culled_tile;
+  logic                             hiz_ctrl_accepted_tile;
+  logic                             hiz_ctrl_ecc_corrected;
+  logic                             hiz_ctrl_idle;
+  wz_clear_cmd_t                    front_hiz_clear;
+  wz_hiz_report_t                   cache_hiz_report;
+  wz_hiz_poison_t                   cache_hiz_poison;
+  wz_hiz_poison_t                   ttab_hiz_poison;
 
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      hiz_inval_echo_q <= 1'b0;
-    end else begin
-      hiz_inval_echo_q <= front_hiz_surf_inval_valid;
-    end
-  end
+  assign front_hiz_clear  = '0;
+  assign cache_hiz_report = '0;
+  assign cache_hiz_poison = '0;
+  assign ttab_hiz_poison  = '0;
 
-  assign hiz_cache_desc_valid      = front_hiz_desc_valid;
-  assign hiz_front_desc_ready      = cache_hiz_desc_ready;
-  assign hiz_cache_desc            = front_hiz_desc;
-  assign hiz_front_cull_valid      = 1'b0;
-  assign hiz_front_cull_store_idx  = '0;
-  assign hiz_front_cull_draw       = '0;
-  assign hiz_front_surf_inval_done = hiz_inval_echo_q;
-  assign hiz_ttab_lookup_valid     = 1'b0;
-  assign hiz_ttab_lookup           = '0;
-  assign hiz_ttab_update_valid     = 1'b0;
-  assign hiz_ttab_update           = '0;
+  wz_hiz #(
+      .HIZ_ENTRIES(HIZ_ENTRIES)
+  ) u_hiz (
+      .clk                       (clk),
+      .rst_n                     (rst_sync_n),
+      .front_all_draw_state      (front_all_draw_state),
+      .front_all_surface         (front_all_surface),
+      .front_hiz_desc_valid      (front_hiz_desc_valid),
+      .hiz_front_desc_ready      (hiz_front_desc_ready),
+      .front_hiz_desc            (front_hiz_desc),
+      .hiz_cache_desc_valid      (hiz_cache_desc_valid),
+      .cache_hiz_desc_ready      (cache_hiz_desc_ready),
+      .hiz_cache_desc            (hiz_cache_desc),
+      .hiz_front_cull_valid      (hiz_front_cull_valid),
+      .hiz_front_cull_store_idx  (hiz_front_cull_store_idx),
+      .hiz_front_cull_draw       (hiz_front_cull_draw),
+      .front_hiz_surf_inval_valid(front_hiz_surf_inval_valid),
+      .front_hiz_surf_inval_idx  (front_hiz_surf_inval_idx),
+      .hiz_front_surf_inval_done (hiz_front_surf_inval_done),
+      .front_hiz_clear_valid     (1'b0),
+      .hiz_front_clear_ready     (hiz_front_clear_ready),
+      .front_hiz_clear           (front_hiz_clear),
+      .hiz_front_clear_done      (hiz_front_clear_done),
+      .hiz_ttab_lookup_valid     (hiz_ttab_lookup_valid),
+      .ttab_hiz_lookup_ready     (ttab_hiz_lookup_ready),
+      .hiz_ttab_lookup           (hiz_ttab_lookup),
+      .ttab_hiz_state_valid      (ttab_hiz_state_valid),
+      .ttab_hiz_state            (ttab_hiz_state),
+      .hiz_ttab_update_valid     (hiz_ttab_update_valid),
+      .ttab_hiz_update_ready     (ttab_hiz_update_ready),
+      .hiz_ttab_update           (hiz_ttab_update),
+      .cache_hiz_report_valid    (1'b0),
+      .hiz_cache_report_ready    (hiz_cache_report_ready),
+      .cache_hiz_report          (cache_hiz_report),
+      .cache_hiz_poison_valid    (1'b0),
+      .hiz_cache_poison_ready    (hiz_cache_poison_ready),
+      .cache_hiz_poison          (cache_hiz_poison),
+      .ttab_hiz_poison_valid     (1'b0),
+      .hiz_ttab_poison_ready     (hiz_ttab_poison_ready),
+      .ttab_hiz_poison           (ttab_hiz_poison),
+      .ctrl_all_abort_discard    (1'b0),
+      .ctrl_hiz_abort_mark       (1'b0),
+      .ctrl_hiz_flush_req        (1'b0),
+      .hiz_ctrl_flush_done       (hiz_ctrl_flush_done),
+      .hiz_ctrl_fault_valid      (src_ctrl_fault_valid[4]),
+      .ctrl_hiz_fault_ready      (ctrl_src_fault_ready[4]),
+      .hiz_ctrl_fault            (src_ctrl_fault[4]),
+      .hiz_ctrl_culled_tile      (hiz_ctrl_culled_tile),
+      .hiz_ctrl_accepted_tile    (hiz_ctrl_accepted_tile),
+      .hiz_ctrl_ecc_corrected    (hiz_ctrl_ecc_corrected),
+      .hiz_ctrl_idle             (hiz_ctrl_idle),
+      .hiz_mem_rd_valid          (hiz_mem_rd_valid),
+      .mem_hiz_rd_ready          (mem_hiz_rd_ready),
+      .hiz_mem_rd_req            (hiz_mem_rd_req),
+      .mem_hiz_rdata_valid       (mem_hiz_rdata_valid),
+      .mem_hiz_rdata             (mem_hiz_rdata),
+      .hiz_mem_wr_valid          (hiz_mem_wr_valid),
+      .mem_hiz_wr_ready          (mem_hiz_wr_ready),
+      .hiz_mem_wr_req            (hiz_mem_wr_req),
+      .hiz_mem_wdata_valid       (hiz_mem_wdata_valid),
+      .mem_hiz_wdata_ready       (mem_hiz_wdata_ready),
+      .hiz_mem_wdata             (hiz_mem_wdata),
+      .mem_hiz_wresp_valid       (mem_hiz_wresp_valid),
+      .mem_hiz_wresp             (mem_hiz_wresp)
+  );
 
-  /* verilator lint_off UNUSEDSIGNAL */  // read by wz_hiz once it is placed
-  logic unused_hiz_bypass;
-  assign unused_hiz_bypass = ^{front_hiz_surf_inval_idx, ttab_hiz_lookup_ready, ttab_hiz_state_valid,
-                               ttab_hiz_state, ttab_hiz_update_ready};
+  /* verilator lint_off UNUSEDSIGNAL */  // answers to requests that are held quiet until their sources exist
+  logic unused_hiz_answers;
+  assign unused_hiz_answers = ^{hiz_front_clear_ready, hiz_front_clear_done, hiz_cache_report_ready,
+                                hiz_cache_poison_ready, hiz_ttab_poison_ready, hiz_ctrl_flush_done, hiz_ctrl_idle};
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -875,15 +933,16 @@ module wz_top
   // Counters without a source in this build
   // ===========================================================================
 
-  assign src_ctrl_fault_valid[5:4] = '0;
-  assign src_ctrl_fault[5:4]       = '0;
+  assign src_ctrl_fault_valid[5] = 1'b0;
+  assign src_ctrl_fault[5]       = '0;
 
-  assign unit_ctrl_count_inc[CNT_CULLED_TILES]   = '0;
+  assign unit_ctrl_count_inc[CNT_CULLED_TILES]   = {7'd0, hiz_ctrl_culled_tile};
   assign unit_ctrl_count_inc[CNT_CULLED_SAMPLES] = '0;
-  assign unit_ctrl_count_inc[CNT_ACCEPTED_TILES] = '0;
+  assign unit_ctrl_count_inc[CNT_ACCEPTED_TILES] = {7'd0, hiz_ctrl_accepted_tile};
   assign unit_ctrl_count_inc[CNT_SAMPLES_PASSED] = order_ctrl_passed_valid ? {1'b0, order_ctrl_passed_samples} : '0;
   assign unit_ctrl_count_inc[CNT_BUSY_CYCLES]    = '0;
-  assign unit_ctrl_count_inc[CNT_ECC_CORRECTED]  = {7'd0, cache_ctrl_ecc_corrected} + {7'd0, ttab_ctrl_ecc_corrected};
+  assign unit_ctrl_count_inc[CNT_ECC_CORRECTED]  = {7'd0, cache_ctrl_ecc_corrected} + {7'd0, ttab_ctrl_ecc_corrected} +
+      {7'd0, hiz_ctrl_ecc_corrected};
   assign unit_ctrl_count_inc[CNT_TILES_FILLED]   = {7'd0, cache_ctrl_tile_filled};
   assign unit_ctrl_count_inc[CNT_TILES_WRITTEN]  = {7'd0, cache_ctrl_tile_written};
   assign unit_ctrl_count_inc[14]                 = '0;

@@ -9,79 +9,81 @@ module wz_hiz
     parameter int unsigned HIZ_ENTRIES = HIZ_ENTRIES_DEFAULT,
     parameter int unsigned SEQ_W       = HIZ_SEQ_W
 ) (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
-    input  wz_draw_state_t      [DRAW_STATES-1:0]       front_all_draw_state,
-    input  wz_surface_t         [   SURFACES-1:0]       front_all_surface,
+    input logic                             clk,
+    input logic                             rst_n,
+    input wz_draw_state_t [DRAW_STATES-1:0] front_all_draw_state,
+    input wz_surface_t    [   SURFACES-1:0] front_all_surface,
 
     // Descriptors
-    input  logic                                        front_hiz_desc_valid,
-    output logic                                        hiz_front_desc_ready,
-    input  wz_desc_t                                    front_hiz_desc,
-    output logic                                        hiz_cache_desc_valid,
-    input  logic                                        cache_hiz_desc_ready,
-    output wz_desc_t                                    hiz_cache_desc,
-    output logic                                        hiz_front_cull_valid,
-    output logic                [STORE_IDX_W-1:0]       hiz_front_cull_store_idx,
-    output logic                [ DRAW_IDX_W-1:0]       hiz_front_cull_draw,
+    input  logic                       front_hiz_desc_valid,
+    output logic                       hiz_front_desc_ready,
+    input  wz_desc_t                   front_hiz_desc,
+    output logic                       hiz_cache_desc_valid,
+    input  logic                       cache_hiz_desc_ready,
+    output wz_desc_t                   hiz_cache_desc,
+    output logic                       hiz_front_cull_valid,
+    output logic     [STORE_IDX_W-1:0] hiz_front_cull_store_idx,
+    output logic     [ DRAW_IDX_W-1:0] hiz_front_cull_draw,
 
     // Surface invalidate and fast clear
-    input  logic                                        front_hiz_surf_inval_valid,
-    input  logic                [ SURF_IDX_W-1:0]       front_hiz_surf_inval_idx,
-    output logic                                        hiz_front_surf_inval_done,
-    input  logic                                        front_hiz_clear_valid,
-    output logic                                        hiz_front_clear_ready,
-    input  wz_clear_cmd_t                               front_hiz_clear,
-    output logic                                        hiz_front_clear_done,
+    input  logic                           front_hiz_surf_inval_valid,
+    input  logic          [SURF_IDX_W-1:0] front_hiz_surf_inval_idx,
+    output logic                           hiz_front_surf_inval_done,
+    input  logic                           front_hiz_clear_valid,
+    output logic                           hiz_front_clear_ready,
+    input  wz_clear_cmd_t                  front_hiz_clear,
+    output logic                           hiz_front_clear_done,
 
     // Tile table
-    output logic                                        hiz_ttab_lookup_valid,
-    input  logic                                        ttab_hiz_lookup_ready,
-    output wz_hiz_ttab_lookup_t                         hiz_ttab_lookup,
-    input  logic                                        ttab_hiz_state_valid,
-    input  wz_hiz_ttab_state_t                          ttab_hiz_state,
-    output logic                                        hiz_ttab_update_valid,
-    input  logic                                        ttab_hiz_update_ready,
-    output wz_ttab_update_t                             hiz_ttab_update,
+    output logic                hiz_ttab_lookup_valid,
+    input  logic                ttab_hiz_lookup_ready,
+    output wz_hiz_ttab_lookup_t hiz_ttab_lookup,
+    input  logic                ttab_hiz_state_valid,
+    input  wz_hiz_ttab_state_t  ttab_hiz_state,
+    output logic                hiz_ttab_update_valid,
+    input  logic                ttab_hiz_update_ready,
+    output wz_ttab_update_t     hiz_ttab_update,
 
     // Range reports and poisoning
-    input  logic                                        cache_hiz_report_valid,
-    output logic                                        hiz_cache_report_ready,
-    input  wz_hiz_report_t                              cache_hiz_report,
-    input  logic                                        cache_hiz_poison_valid,
-    output logic                                        hiz_cache_poison_ready,
-    input  wz_hiz_poison_t                              cache_hiz_poison,
-    input  logic                                        ttab_hiz_poison_valid,
-    output logic                                        hiz_ttab_poison_ready,
-    input  wz_hiz_poison_t                              ttab_hiz_poison,
+    input  logic           cache_hiz_report_valid,
+    output logic           hiz_cache_report_ready,
+    /* verilator lint_off UNUSEDSIGNAL */  // exact and running reports are applied alike
+    input  wz_hiz_report_t cache_hiz_report,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic           cache_hiz_poison_valid,
+    output logic           hiz_cache_poison_ready,
+    input  wz_hiz_poison_t cache_hiz_poison,
+    input  logic           ttab_hiz_poison_valid,
+    output logic           hiz_ttab_poison_ready,
+    input  wz_hiz_poison_t ttab_hiz_poison,
 
     // Control
-    input  logic                                        ctrl_all_abort_discard,
-    input  logic                                        ctrl_hiz_abort_mark,
-    input  logic                                        ctrl_hiz_flush_req,
-    output logic                                        hiz_ctrl_flush_done,
-    output logic                                        hiz_ctrl_fault_valid,
-    input  logic                                        ctrl_hiz_fault_ready,
-    output wz_fault_rec_t                               hiz_ctrl_fault,
-    output logic                                        hiz_ctrl_culled_tile,
-    output logic                                        hiz_ctrl_accepted_tile,
-    output logic                                        hiz_ctrl_ecc_corrected,
-    output logic                                        hiz_ctrl_idle,
+    input  logic          ctrl_all_abort_discard,
+    input  logic          ctrl_hiz_abort_mark,
+    input  logic          ctrl_hiz_flush_req,
+    output logic          hiz_ctrl_flush_done,
+    output logic          hiz_ctrl_fault_valid,
+    input  logic          ctrl_hiz_fault_ready,
+    output wz_fault_rec_t hiz_ctrl_fault,
+    output logic          hiz_ctrl_culled_tile,
+    output logic          hiz_ctrl_accepted_tile,
+    output logic          hiz_ctrl_ecc_corrected,
+    output logic          hiz_ctrl_idle,
 
     // Memory interface
-    output logic                                        hiz_mem_rd_valid,
-    input  logic                                        mem_hiz_rd_ready,
-    output wz_mem_req_t                                 hiz_mem_rd_req,
-    input  logic                                        mem_hiz_rdata_valid,
-    input  wz_mem_rdata_t                               mem_hiz_rdata,
-    output logic                                        hiz_mem_wr_valid,
-    input  logic                                        mem_hiz_wr_ready,
-    output wz_mem_req_t                                 hiz_mem_wr_req,
-    output logic                                        hiz_mem_wdata_valid,
-    input  logic                                        mem_hiz_wdata_ready,
-    output wz_mem_wdata_t                               hiz_mem_wdata,
-    input  logic                                        mem_hiz_wresp_valid,
-    input  wz_mem_wresp_t                               mem_hiz_wresp
+    output logic          hiz_mem_rd_valid,
+    input  logic          mem_hiz_rd_ready,
+    output wz_mem_req_t   hiz_mem_rd_req,
+    input  logic          mem_hiz_rdata_valid,
+    input  wz_mem_rdata_t mem_hiz_rdata,
+    output logic          hiz_mem_wr_valid,
+    input  logic          mem_hiz_wr_ready,
+    output wz_mem_req_t   hiz_mem_wr_req,
+    output logic          hiz_mem_wdata_valid,
+    input  logic          mem_hiz_wdata_ready,
+    output wz_mem_wdata_t hiz_mem_wdata,
+    input  logic          mem_hiz_wresp_valid,
+    input  wz_mem_wresp_t mem_hiz_wresp
 );
 
   localparam int unsigned Lines = HIZ_ENTRIES / HIZ_LINE_TILES;
@@ -89,7 +91,6 @@ module wz_hiz
   localparam int unsigned SetW = $clog2(Sets);
   localparam int unsigned LineW = $clog2(Lines);
   localparam int unsigned TagW = SURF_IDX_W + LINE_INDEX_W - SetW;
-  localparam int unsigned Ways = HIZ_WAYS;
   localparam int unsigned Tiles = HIZ_LINE_TILES;
   localparam int unsigned PinW = 5;
   localparam int unsigned QueueDepth = 16;
@@ -114,308 +115,100 @@ module wz_hiz
   // Line state
   // ===========================================================================
 
-  logic [Lines-1:0]                 meta_valid_q;
-  logic [Lines-1:0][TagW-1:0]       meta_tag_q;
-  logic [Lines-1:0]                 meta_dirty_q;
-  logic [Lines-1:0][Tiles-1:0]      meta_tile_valid_q;
-  logic [Lines-1:0]                 meta_filling_q;
-  logic [Lines-1:0]                 meta_evicting_q;
-  logic [Lines-1:0]                 meta_held_q;
-  logic [Lines-1:0][PinW-1:0]       meta_pins_q;
-  logic [SURFACES-1:0]              unreliable_q;
+  logic    [         Lines-1:0]            meta_valid_q;
+  logic    [         Lines-1:0][ TagW-1:0] meta_tag_q;
+  logic    [         Lines-1:0]            meta_dirty_q;
+  logic    [         Lines-1:0][Tiles-1:0] meta_tile_valid_q;
+  logic    [         Lines-1:0]            meta_filling_q;
+  logic    [         Lines-1:0]            meta_evicting_q;
+  logic    [         Lines-1:0]            meta_held_q;
+  logic    [         Lines-1:0][ PinW-1:0] meta_pins_q;
+  logic    [      SURFACES-1:0]            unreliable_q;
 
   // ===========================================================================
-  // L0: request choice, tile index
+  // Lookup
   // ===========================================================================
 
-  logic                    walk_active;
-  logic                    l1_valid_q;
-  hiz_op_t                 l1_op_q;
-  logic [TILE_INDEX_W-1:0] l1_index_q;
-  logic                    l1_advance;
-  logic                    l0_ready;
-  logic                    l0_take;
-  hiz_op_t                 l0_op;
-  wz_surface_t             l0_surface;
+  logic                                    walk_active;
+  logic                                    l1_valid_q;
+  logic                                    l2_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the fill fields of the waiting request are read here
+  hiz_op_t                                 l2_op_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic    [          TagW-1:0]            l2_tag_q;
+  logic                                    queue_in_ready;
+  logic                                    queue_push;
+  hiz_op_t                                 queue_in;
+  logic                                    l2_alloc;
+  logic                                    l2_refill;
+  logic                                    l2_evict;
+  logic                                    l2_pin;
+  logic                                    l2_drop;
+  logic                                    fill_alloc_valid;
+  logic                                    fill_alloc_ready;
+  logic    [HIZ_LINE_MAX_W-1:0]            fill_alloc_line;
+  logic    [  LINE_INDEX_W-1:0]            fill_alloc_line_index;
+  logic    [    SURF_IDX_W-1:0]            fill_alloc_surface;
+  logic    [    HIZ_SLOT_W-1:0]            fill_alloc_req_slot;
+  logic                                    evict_in_ready;
+  /* verilator lint_off UNUSEDSIGNAL */  // line numbers are carried at the width of the largest build
+  logic    [HIZ_LINE_MAX_W-1:0]            alloc_line;
+  logic    [HIZ_LINE_MAX_W-1:0]            evict_victim;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign l0_ready = !walk_active && (!l1_valid_q || l1_advance);
+  wz_hiz_lookup #(
+      .LINES     (Lines),
+      .LINE_TAG_W(TagW),
+      .PIN_W     (PinW)
+  ) u_lookup (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .front_all_surface     (front_all_surface),
+      .front_hiz_desc_valid  (front_hiz_desc_valid),
+      .hiz_front_desc_ready  (hiz_front_desc_ready),
+      .front_hiz_desc        (front_hiz_desc),
+      .cache_hiz_report_valid(cache_hiz_report_valid),
+      .hiz_cache_report_ready(hiz_cache_report_ready),
+      .cache_hiz_report      (cache_hiz_report),
+      .cache_hiz_poison_valid(cache_hiz_poison_valid),
+      .hiz_cache_poison_ready(hiz_cache_poison_ready),
+      .cache_hiz_poison      (cache_hiz_poison),
+      .ttab_hiz_poison_valid (ttab_hiz_poison_valid),
+      .hiz_ttab_poison_ready (hiz_ttab_poison_ready),
+      .ttab_hiz_poison       (ttab_hiz_poison),
+      .walk_active           (walk_active),
+      .meta_valid_q          (meta_valid_q),
+      .meta_tag_q            (meta_tag_q),
+      .meta_dirty_q          (meta_dirty_q),
+      .meta_tile_valid_q     (meta_tile_valid_q),
+      .meta_filling_q        (meta_filling_q),
+      .meta_evicting_q       (meta_evicting_q),
+      .meta_held_q           (meta_held_q),
+      .meta_pins_q           (meta_pins_q),
+      .queue_in_ready        (queue_in_ready),
+      .queue_push            (queue_push),
+      .queue_in              (queue_in),
+      .fill_alloc_ready      (fill_alloc_ready),
+      .evict_in_ready        (evict_in_ready),
+      .l1_valid_q            (l1_valid_q),
+      .l2_valid_q            (l2_valid_q),
+      .l2_op_q               (l2_op_q),
+      .l2_tag_q              (l2_tag_q),
+      .l2_alloc              (l2_alloc),
+      .l2_refill             (l2_refill),
+      .l2_evict              (l2_evict),
+      .l2_pin                (l2_pin),
+      .l2_drop               (l2_drop),
+      .alloc_line            (alloc_line),
+      .evict_victim          (evict_victim)
+  );
 
-  assign hiz_ttab_poison_ready  = l0_ready;
-  assign hiz_cache_poison_ready = l0_ready && !ttab_hiz_poison_valid;
-  assign hiz_cache_report_ready = l0_ready && !ttab_hiz_poison_valid && !cache_hiz_poison_valid;
-  assign hiz_front_desc_ready   = l0_ready && !ttab_hiz_poison_valid && !cache_hiz_poison_valid &&
-      !cache_hiz_report_valid;
 
-  assign l0_take = l0_ready && (ttab_hiz_poison_valid || cache_hiz_poison_valid || cache_hiz_report_valid ||
-                                front_hiz_desc_valid);
-
-  always_comb begin
-    l0_op = '0;
-    if (ttab_hiz_poison_valid) begin
-      l0_op.kind          = OP_POISON;
-      l0_op.tile          = ttab_hiz_poison.tile;
-      l0_op.desc.draw_idx = ttab_hiz_poison.draw_idx;
-    end else if (cache_hiz_poison_valid) begin
-      l0_op.kind          = OP_POISON;
-      l0_op.tile          = cache_hiz_poison.tile;
-      l0_op.desc.draw_idx = cache_hiz_poison.draw_idx;
-    end else if (cache_hiz_report_valid) begin
-      l0_op.kind            = OP_REPORT;
-      l0_op.tile            = cache_hiz_report.tile;
-      l0_op.report_range.lo = cache_hiz_report.range_lo;
-      l0_op.report_range.hi = cache_hiz_report.range_hi;
-      l0_op.report_seq      = cache_hiz_report.seq;
-    end else begin
-      l0_op.kind         = front_hiz_desc.is_marker ? OP_MARKER : OP_DESC;
-      l0_op.desc         = front_hiz_desc;
-      l0_op.tile.surface = front_hiz_desc.surface;
-      l0_op.tile.tile_x  = front_hiz_desc.tile_x;
-      l0_op.tile.tile_y  = front_hiz_desc.tile_y;
-    end
-  end
-
-  assign l0_surface = front_all_surface[l0_op.tile.surface];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      l1_valid_q <= 1'b0;
-    end else if (l0_take) begin
-      l1_valid_q <= 1'b1;
-    end else if (l1_advance) begin
-      l1_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (l0_take) begin
-      l1_op_q    <= l0_op;
-      l1_index_q <= tile_index(l0_op.tile.tile_x, l0_op.tile.tile_y, l0_surface.tiles_x_log2,
-                               l0_surface.tiles_y_log2);
-    end
-  end
-
-  // ===========================================================================
-  // L1: tag compare
-  // ===========================================================================
-
-  logic [SetW-1:0] l1_set;
-  logic [TagW-1:0] l1_tag;
-  logic [Ways-1:0] l1_match;
-  logic            l2_valid_q;
-  logic            l2_done;
-
-  assign l1_set = l1_index_q[HIZ_SLOT_W+:SetW];
-  assign l1_tag = {l1_op_q.tile.surface, l1_index_q[TILE_INDEX_W-1:HIZ_SLOT_W+SetW]};
-
-  for (genvar w = 0; w < Ways; w++) begin : g_compare
-    assign l1_match[w] = meta_tag_q[w*Sets+int'(l1_set)] == l1_tag;
-  end
-
-  assign l1_advance = l1_valid_q && (!l2_valid_q || l2_done);
-
-  hiz_op_t         l2_op_q;
-  logic [SetW-1:0] l2_set_q;
-  logic [TagW-1:0] l2_tag_q;
-  logic [Ways-1:0] l2_match_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      l2_valid_q <= 1'b0;
-    end else if (l1_advance) begin
-      l2_valid_q <= 1'b1;
-    end else if (l2_done) begin
-      l2_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (l1_advance) begin
-      l2_op_q            <= l1_op_q;
-      l2_op_q.slot       <= l1_index_q[HIZ_SLOT_W-1:0];
-      l2_op_q.line_index <= l1_index_q[TILE_INDEX_W-1:HIZ_SLOT_W];
-      l2_set_q           <= l1_set;
-      l2_tag_q           <= l1_tag;
-      l2_match_q         <= l1_match;
-    end else if (l2_valid_q) begin
-      l2_match_q <= match;
-    end
-  end
-
-  // ===========================================================================
-  // L2: hit, allocation and queue entry
-  // ===========================================================================
-
-  logic                   last_alloc_q;
-  logic [SetW-1:0]        last_alloc_set_q;
-  logic [HIZ_WAY_W-1:0]   last_alloc_way_q;
-  logic [Ways-1:0]        match;
-  logic [Ways-1:0]        way_valid;
-  logic [Ways-1:0]        way_dirty;
-  logic [Ways-1:0]        way_eligible;
-  logic [Ways-1:0]        way_evicting;
-  logic                   hit;
-  logic [HIZ_WAY_W-1:0]   hit_way;
-  logic [HIZ_LINE_MAX_W-1:0] hit_line;
-  logic                   hit_tile_valid;
-  logic                   hit_filling;
-
-  always_comb begin
-    match = l2_match_q;
-    if (last_alloc_q && last_alloc_set_q == l2_set_q) begin
-      match[last_alloc_way_q] = (meta_tag_q[int'(last_alloc_way_q)*Sets+int'(l2_set_q)] == l2_tag_q);
-    end
-    for (int w = 0; w < Ways; w++) begin
-      way_valid[w]    = meta_valid_q[w*Sets+int'(l2_set_q)];
-      way_dirty[w]    = meta_dirty_q[w*Sets+int'(l2_set_q)];
-      way_evicting[w] = meta_evicting_q[w*Sets+int'(l2_set_q)];
-      way_eligible[w] = (meta_pins_q[w*Sets+int'(l2_set_q)] == '0) && !meta_filling_q[w*Sets+int'(l2_set_q)] &&
-          !way_evicting[w] && !meta_held_q[w*Sets+int'(l2_set_q)];
-    end
-    hit     = 1'b0;
-    hit_way = '0;
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (match[w] && way_valid[w]) begin
-        hit     = 1'b1;
-        hit_way = HIZ_WAY_W'(w);
-      end
-    end
-  end
-
-  assign hit_line       = line_of(hit_way, l2_set_q);
-  assign hit_tile_valid = meta_tile_valid_q[hit_line[LineW-1:0]][l2_op_q.slot];
-  assign hit_filling    = meta_filling_q[hit_line[LineW-1:0]];
-
-  // Victim: a free way, else a clean one, else write a dirty one back first
-  logic                 free_found;
-  logic [HIZ_WAY_W-1:0] free_way;
-  logic                 clean_found;
-  logic [HIZ_WAY_W-1:0] clean_way;
-  logic                 dirty_found;
-  logic [HIZ_WAY_W-1:0] dirty_way;
-  logic [Sets-1:0][HIZ_WAY_W-1:0] rotate_q;
-
-  always_comb begin
-    free_found  = 1'b0;
-    free_way    = '0;
-    clean_found = 1'b0;
-    clean_way   = '0;
-    dirty_found = 1'b0;
-    dirty_way   = '0;
-    for (int k = Ways - 1; k >= 0; k--) begin
-      logic [HIZ_WAY_W-1:0] w;
-      w = HIZ_WAY_W'(k) + rotate_q[l2_set_q];
-      if (!way_valid[w]) begin
-        free_found = 1'b1;
-        free_way   = w;
-      end
-      if (way_valid[w] && way_eligible[w] && !way_dirty[w]) begin
-        clean_found = 1'b1;
-        clean_way   = w;
-      end
-      if (way_valid[w] && way_eligible[w] && way_dirty[w]) begin
-        dirty_found = 1'b1;
-        dirty_way   = w;
-      end
-    end
-  end
-
-  logic                      queue_in_ready;
-  logic                      queue_push;
-  hiz_op_t                   queue_in;
-  logic                      needs_line;
-  logic                      l2_alloc;
-  logic [HIZ_WAY_W-1:0]      l2_alloc_way;
-  logic                      l2_refill;
-  logic                      l2_evict;
-  logic                      l2_pin;
-  logic                      l2_drop;
-  logic                      fill_alloc_valid;
-  logic                      fill_alloc_ready;
-  logic [HIZ_LINE_MAX_W-1:0] fill_alloc_line;
-  logic [LINE_INDEX_W-1:0]   fill_alloc_line_index;
-  logic [SURF_IDX_W-1:0]     fill_alloc_surface;
-  logic [HIZ_SLOT_W-1:0]     fill_alloc_req_slot;
-  logic                      evict_in_ready;
-
-  assign needs_line = (l2_op_q.kind == OP_DESC) || (l2_op_q.kind == OP_POISON);
-
-  always_comb begin
-    l2_done      = 1'b0;
-    l2_alloc     = 1'b0;
-    l2_alloc_way = free_found ? free_way : clean_way;
-    l2_refill    = 1'b0;
-    l2_evict     = 1'b0;
-    l2_pin       = 1'b0;
-    l2_drop      = 1'b0;
-    queue_push   = 1'b0;
-    queue_in     = l2_op_q;
-    queue_in.line = hit_line;
-    if (l2_valid_q) begin
-      if (l2_op_q.kind == OP_MARKER) begin
-        queue_push = queue_in_ready;
-        l2_done    = queue_in_ready;
-      end else if (l2_op_q.kind == OP_REPORT) begin
-        // A report for a tile that is not resident meets a record with no writer number
-        if (hit && hit_tile_valid) begin
-          queue_push = queue_in_ready;
-          l2_pin     = queue_in_ready;
-          l2_done    = queue_in_ready;
-        end else begin
-          l2_drop = 1'b1;
-          l2_done = 1'b1;
-        end
-      end else if (needs_line && hit) begin
-        if (!hit_tile_valid && !hit_filling) begin
-          l2_refill  = queue_in_ready && fill_alloc_ready;
-          queue_push = l2_refill;
-        end else begin
-          queue_push = queue_in_ready;
-        end
-        l2_pin  = queue_push;
-        l2_done = queue_push;
-      end else if (needs_line) begin
-        if (free_found || clean_found) begin
-          l2_alloc      = queue_in_ready && fill_alloc_ready;
-          queue_in.line = line_of(l2_alloc_way, l2_set_q);
-          queue_push    = l2_alloc;
-          l2_pin        = l2_alloc;
-          l2_done       = l2_alloc;
-        end else begin
-          l2_evict = dirty_found && (way_evicting == '0) && evict_in_ready;
-        end
-      end
-    end
-  end
-
-  assign fill_alloc_valid      = l2_alloc || l2_refill || head_refill;
-  assign fill_alloc_line       = (l2_alloc || l2_refill) ? queue_in.line : head.line;
-  assign fill_alloc_line_index = (l2_alloc || l2_refill) ? l2_op_q.line_index : head.line_index;
-  assign fill_alloc_surface    = (l2_alloc || l2_refill) ? l2_op_q.tile.surface : head.tile.surface;
-  assign fill_alloc_req_slot   = (l2_alloc || l2_refill) ? l2_op_q.slot : head.slot;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_alloc_q <= 1'b0;
-      rotate_q     <= '0;
-    end else begin
-      last_alloc_q <= l2_alloc;
-      if (l2_alloc) begin
-        rotate_q[l2_set_q] <= rotate_q[l2_set_q] + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (l2_alloc) begin
-      last_alloc_set_q <= l2_set_q;
-      last_alloc_way_q <= l2_alloc_way;
-    end
-  end
 
   // Evictions wait here for a write-back slot
-  logic                      evict_valid;
-  logic [HIZ_LINE_MAX_W-1:0] evict_line;
-  logic                      evict_take;
+  logic                            evict_valid;
+  logic [      HIZ_LINE_MAX_W-1:0] evict_line;
+  logic                            evict_take;
   logic [$clog2(EvictDepth+1)-1:0] evict_count;
 
   wz_fifo #(
@@ -426,7 +219,7 @@ module wz_hiz
       .rst_n         (rst_n),
       .fifo_in_valid (l2_evict),
       .fifo_in_ready (evict_in_ready),
-      .fifo_in_data  (line_of(dirty_way, l2_set_q)),
+      .fifo_in_data  (evict_victim),
       .fifo_out_valid(evict_valid),
       .fifo_out_ready(evict_take),
       .fifo_out_data (evict_line),
@@ -437,12 +230,12 @@ module wz_hiz
   // In-order queue in front of the record pipeline
   // ===========================================================================
 
-  logic                          head_valid;
-  hiz_op_t                       head;
-  logic                          head_take;
-  logic                          head_ready;
-  logic                          head_refill;
-  logic [$clog2(QueueDepth+1)-1:0] queue_count;
+  logic                               head_valid;
+  hiz_op_t                            head;
+  logic                               head_take;
+  logic                               head_ready;
+  logic                               head_refill;
+  logic    [$clog2(QueueDepth+1)-1:0] queue_count;
 
   wz_fifo #(
       .WIDTH($bits(hiz_op_t)),
@@ -463,48 +256,57 @@ module wz_hiz
   logic head_filling;
 
   assign head_tile_valid = meta_tile_valid_q[head.line[LineW-1:0]][head.slot];
-  assign head_filling    = meta_filling_q[head.line[LineW-1:0]];
+  assign head_filling = meta_filling_q[head.line[LineW-1:0]];
   assign head_ready = head_valid && ((head.kind == OP_MARKER) || (head.kind == OP_REPORT) || head_tile_valid);
 
   // A line left partly invalid by a fill error is read again for the tiles behind it
   assign head_refill = head_valid && !head_ready && !head_filling && !l2_alloc && !l2_refill && fill_alloc_ready;
 
+  // Fill requests from the lookup first, then from the queue head
+  assign fill_alloc_valid = l2_alloc || l2_refill || head_refill;
+  assign fill_alloc_line = (l2_alloc || l2_refill) ? queue_in.line : head.line;
+  assign fill_alloc_line_index = (l2_alloc || l2_refill) ? l2_op_q.line_index : head.line_index;
+  assign fill_alloc_surface = (l2_alloc || l2_refill) ? l2_op_q.tile.surface : head.tile.surface;
+  assign fill_alloc_req_slot = (l2_alloc || l2_refill) ? l2_op_q.slot : head.slot;
+
   // ===========================================================================
   // Fills and write-backs
   // ===========================================================================
 
-  logic                      fill_install_valid;
-  logic [HIZ_FILL_W-1:0]     fill_install_slot;
-  logic [HIZ_LINE_MAX_W-1:0] fill_install_line;
-  logic [SURF_IDX_W-1:0]     fill_install_surface;
-  logic [LINE_INDEX_W-1:0]   fill_install_line_index;
-  logic                      fill_install_take;
-  logic [HIZ_FILL_W-1:0]     pipe_fill_slot;
-  logic [AXI_DATA_W-1:0]     fill_pipe_data;
-  logic [Tiles-1:0][1:0]     fill_pipe_states;
-  logic                      fill_pipe_error;
-  logic [HIZ_SLOT_W-1:0]     fill_pipe_req_slot;
-  logic [HIZ_FILLS-1:0]      fill_busy;
-  logic                      wb_alloc_ready;
-  logic [HIZ_WB_W-1:0]       wb_alloc_id;
-  logic                      wb_alloc_take;
-  logic [HIZ_LINE_MAX_W-1:0] wb_alloc_line;
-  hiz_wb_kind_e              wb_alloc_kind;
-  logic [SURF_IDX_W-1:0]     wb_alloc_surface;
-  logic [LINE_INDEX_W-1:0]   wb_alloc_line_index;
-  logic [2:0]                wb_queue_count;
-  logic                      wb_done_valid;
-  logic [HIZ_LINE_MAX_W-1:0] wb_done_line;
-  hiz_wb_kind_e              wb_done_kind;
-  logic                      wb_done_error;
-  logic [HIZ_WBS-1:0]        wb_busy;
-  logic [HIZ_WBS-1:0][SURF_IDX_W-1:0]   wb_surface;
-  logic [HIZ_WBS-1:0][LINE_INDEX_W-1:0] wb_line_index;
-  logic                      mem_idle;
-  logic                      out_valid;
-  hiz_op_t                   out_op;
-  logic [AXI_DATA_W-1:0]     out_wb_data;
-  logic [AXI_STRB_W-1:0]     out_wb_strb;
+  logic                                                fill_install_valid;
+  logic         [    HIZ_FILL_W-1:0]                   fill_install_slot;
+  logic         [HIZ_LINE_MAX_W-1:0]                   fill_install_line;
+  logic         [    SURF_IDX_W-1:0]                   fill_install_surface;
+  logic         [  LINE_INDEX_W-1:0]                   fill_install_line_index;
+  logic                                                fill_install_take;
+  logic         [    HIZ_FILL_W-1:0]                   pipe_fill_slot;
+  logic         [    AXI_DATA_W-1:0]                   fill_pipe_data;
+  logic         [         Tiles-1:0][             1:0] fill_pipe_states;
+  logic                                                fill_pipe_error;
+  logic         [    HIZ_SLOT_W-1:0]                   fill_pipe_req_slot;
+  logic         [     HIZ_FILLS-1:0]                   fill_busy;
+  logic                                                wb_alloc_ready;
+  logic         [      HIZ_WB_W-1:0]                   wb_alloc_id;
+  logic                                                wb_alloc_take;
+  logic         [HIZ_LINE_MAX_W-1:0]                   wb_alloc_line;
+  hiz_wb_kind_e                                        wb_alloc_kind;
+  logic         [    SURF_IDX_W-1:0]                   wb_alloc_surface;
+  logic         [  LINE_INDEX_W-1:0]                   wb_alloc_line_index;
+  logic         [               2:0]                   wb_queue_count;
+  logic                                                wb_done_valid;
+  logic         [HIZ_LINE_MAX_W-1:0]                   wb_done_line;
+  hiz_wb_kind_e                                        wb_done_kind;
+  logic                                                wb_done_error;
+  logic         [       HIZ_WBS-1:0]                   wb_busy;
+  logic         [       HIZ_WBS-1:0][  SURF_IDX_W-1:0] wb_surface;
+  logic         [       HIZ_WBS-1:0][LINE_INDEX_W-1:0] wb_line_index;
+  logic                                                mem_idle;
+  logic                                                out_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // each result reads only the fields of its own operation
+  hiz_op_t                                             out_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         [    AXI_DATA_W-1:0]                   out_wb_data;
+  logic         [    AXI_STRB_W-1:0]                   out_wb_strb;
 
   wz_hiz_mem u_mem (
       .clk                    (clk),
@@ -574,200 +376,83 @@ module wz_hiz
   // Flush, surface invalidate and fast-clear walk
   // ===========================================================================
 
-  typedef enum logic [2:0] {
-    WALK_IDLE,
-    WALK_DRAIN,
-    WALK_LINES,
-    WALK_WAIT,
-    WALK_DONE
-  } walk_state_e;
-
-  typedef enum logic [1:0] {
-    JOB_FLUSH,
-    JOB_INVAL,
-    JOB_CLEAR
-  } walk_job_e;
-
-  walk_state_e               walk_state_q;
-  walk_job_e                 walk_job_q;
-  logic [LineW-1:0]          walk_line_q;
-  logic                      flush_pending_q;
-  logic                      inval_pending_q;
-  logic [SURF_IDX_W-1:0]     inval_surface_q;
-  wz_clear_cmd_t             clear_q;
-  hiz_range_t                clear_range_q;
-  logic                      clear_whole_q;
-  logic                      walk_start;
-  logic                      clear_take;
-  logic                      pipeline_empty;
-  logic                      walk_issue_valid;
-  hiz_op_t                   walk_op;
-  logic                      walk_take;
-  logic                      walk_skip;
-  logic                      walk_inval_now;
-  logic [SURF_IDX_W-1:0]     walk_surface;
-  logic [SetW-1:0]           walk_set;
-  logic [LINE_INDEX_W-1:0]   walk_line_index;
-  logic [Tiles-1:0]          walk_clear_mask;
-  wz_surface_t               walk_surface_entry;
-  wz_surface_t               clear_surface_entry;
-  logic [3:0]                pipe_count_q;
-
-  assign walk_active = (walk_state_q != WALK_IDLE);
-  assign hiz_front_clear_ready = (walk_state_q == WALK_IDLE) && !flush_pending_q && !inval_pending_q;
-  assign clear_take = front_hiz_clear_valid && hiz_front_clear_ready;
-  assign walk_start = (walk_state_q == WALK_IDLE) && (flush_pending_q || inval_pending_q || clear_take);
+  logic                     walk_issue_valid;
+  hiz_op_t                  walk_op;
+  logic                     walk_take;
+  logic                     walk_inval_now;
+  logic    [     LineW-1:0] walk_line_q;
+  logic                     walk_idle;
+  logic                     clear_whole_q;
+  logic    [SURF_IDX_W-1:0] clear_surface;
+  logic                     pipeline_empty;
+  logic    [           3:0] pipe_count_q;
 
   assign pipeline_empty = !l1_valid_q && !l2_valid_q && !head_valid && !evict_valid && (pipe_count_q == '0) &&
       (fill_busy == '0);
 
-  assign walk_set        = walk_line_q[SetW-1:0];
-  assign walk_surface    = meta_tag_q[walk_line_q][TagW-1:TagW-SURF_IDX_W];
-  assign walk_line_index = {meta_tag_q[walk_line_q][TagW-SURF_IDX_W-1:0], walk_set};
-  assign walk_surface_entry  = front_all_surface[walk_surface];
-  assign clear_surface_entry = front_all_surface[front_hiz_clear.surface];
-
-  always_comb begin
-    for (int t = 0; t < Tiles; t++) begin
-      wz_tile_ref_t tile;
-      tile = tile_of_index(walk_surface, {walk_line_index, HIZ_SLOT_W'(t)}, walk_surface_entry.tiles_x_log2,
-                           walk_surface_entry.tiles_y_log2);
-      walk_clear_mask[t] = (tile.tile_x >= clear_q.x0) && (tile.tile_x <= clear_q.x1) &&
-          (tile.tile_y >= clear_q.y0) && (tile.tile_y <= clear_q.y1) && meta_tile_valid_q[walk_line_q][t];
-    end
-  end
-
-  always_comb begin
-    walk_issue_valid = 1'b0;
-    walk_inval_now   = 1'b0;
-    walk_op          = '0;
-    walk_op.line     = HIZ_LINE_MAX_W'(walk_line_q);
-    walk_op.tile.surface = walk_surface;
-    walk_op.line_index   = walk_line_index;
-    walk_op.wb_id        = wb_alloc_id;
-    walk_op.clear_range  = clear_range_q;
-    walk_op.clear_mask   = walk_clear_mask;
-    if (walk_state_q == WALK_LINES && meta_valid_q[walk_line_q] && !meta_evicting_q[walk_line_q]) begin
-      case (walk_job_q)
-        JOB_FLUSH: begin
-          walk_op.kind     = OP_WB;
-          walk_op.wb_kind  = WB_FLUSH;
-          walk_issue_valid = meta_dirty_q[walk_line_q];
-        end
-        JOB_INVAL: begin
-          walk_op.kind     = OP_WB;
-          walk_op.wb_kind  = WB_INVAL;
-          walk_issue_valid = (walk_surface == inval_surface_q) && meta_dirty_q[walk_line_q];
-          walk_inval_now   = (walk_surface == inval_surface_q) && !meta_dirty_q[walk_line_q];
-        end
-        default: begin
-          walk_op.kind     = OP_CLEAR;
-          walk_issue_valid = (walk_surface == clear_q.surface) && (walk_clear_mask != '0);
-        end
-      endcase
-    end
-  end
-
-  assign walk_skip = (walk_state_q == WALK_LINES) && (!walk_issue_valid || walk_take);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      walk_state_q    <= WALK_IDLE;
-      walk_job_q      <= JOB_FLUSH;
-      walk_line_q     <= '0;
-      flush_pending_q <= 1'b0;
-      inval_pending_q <= 1'b0;
-    end else begin
-      if (ctrl_hiz_flush_req) begin
-        flush_pending_q <= 1'b1;
-      end
-      if (front_hiz_surf_inval_valid) begin
-        inval_pending_q <= 1'b1;
-      end
-      case (walk_state_q)
-        WALK_IDLE: begin
-          if (walk_start) begin
-            walk_state_q <= WALK_DRAIN;
-            walk_line_q  <= '0;
-            if (inval_pending_q) begin
-              walk_job_q      <= JOB_INVAL;
-              inval_pending_q <= front_hiz_surf_inval_valid;
-            end else if (flush_pending_q) begin
-              walk_job_q      <= JOB_FLUSH;
-              flush_pending_q <= ctrl_hiz_flush_req;
-            end else begin
-              walk_job_q <= JOB_CLEAR;
-            end
-          end
-        end
-        WALK_DRAIN: begin
-          // A fast clear also waits for its own write-backs
-          if (pipeline_empty && (walk_job_q != JOB_CLEAR || ((wb_busy == '0) && (wb_queue_count == '0)))) begin
-            walk_state_q <= WALK_LINES;
-          end
-        end
-        WALK_LINES: begin
-          if (walk_skip) begin
-            walk_line_q <= walk_line_q + 1'b1;
-            if (walk_line_q == LineW'(Lines - 1)) begin
-              walk_state_q <= WALK_WAIT;
-            end
-          end
-        end
-        WALK_WAIT: begin
-          if ((pipe_count_q == '0) && (wb_busy == '0) && (wb_queue_count == '0)) begin
-            walk_state_q <= WALK_DONE;
-          end
-        end
-        default: walk_state_q <= WALK_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (front_hiz_surf_inval_valid) begin
-      inval_surface_q <= front_hiz_surf_inval_idx;
-    end
-    if (clear_take) begin
-      clear_q          <= front_hiz_clear;
-      clear_range_q.lo <= floor_code(front_hiz_clear.clear_depth, clear_surface_entry.format);
-      clear_range_q.hi <= ceil_code(front_hiz_clear.clear_depth, clear_surface_entry.format);
-      clear_whole_q    <= (front_hiz_clear.x0 == '0) && (front_hiz_clear.y0 == '0) &&
-          ({1'b0, front_hiz_clear.x1} >= ((TILE_COORD_W + 1)'(1) << clear_surface_entry.tiles_x_log2) - 1'b1) &&
-          ({1'b0, front_hiz_clear.y1} >= ((TILE_COORD_W + 1)'(1) << clear_surface_entry.tiles_y_log2) - 1'b1);
-    end
-  end
-
-  assign hiz_ctrl_flush_done       = (walk_state_q == WALK_DONE) && (walk_job_q == JOB_FLUSH);
-  assign hiz_front_surf_inval_done = (walk_state_q == WALK_DONE) && (walk_job_q == JOB_INVAL);
-  assign hiz_front_clear_done      = (walk_state_q == WALK_DONE) && (walk_job_q == JOB_CLEAR);
+  wz_hiz_walk #(
+      .LINES(Lines),
+      .LINE_TAG_W(TagW)
+  ) u_walk (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .front_all_surface         (front_all_surface),
+      .ctrl_hiz_flush_req        (ctrl_hiz_flush_req),
+      .front_hiz_surf_inval_valid(front_hiz_surf_inval_valid),
+      .front_hiz_surf_inval_idx  (front_hiz_surf_inval_idx),
+      .front_hiz_clear_valid     (front_hiz_clear_valid),
+      .hiz_front_clear_ready     (hiz_front_clear_ready),
+      .front_hiz_clear           (front_hiz_clear),
+      .meta_valid_q              (meta_valid_q),
+      .meta_tag_q                (meta_tag_q),
+      .meta_dirty_q              (meta_dirty_q),
+      .meta_tile_valid_q         (meta_tile_valid_q),
+      .meta_evicting_q           (meta_evicting_q),
+      .pipeline_empty            (pipeline_empty),
+      .pipe_count                (pipe_count_q),
+      .wb_busy                   (wb_busy),
+      .wb_queue_count            (wb_queue_count),
+      .wb_alloc_id               (wb_alloc_id),
+      .walk_active               (walk_active),
+      .walk_issue_valid          (walk_issue_valid),
+      .walk_op                   (walk_op),
+      .walk_take                 (walk_take),
+      .walk_inval_now            (walk_inval_now),
+      .walk_line                 (walk_line_q),
+      .walk_idle                 (walk_idle),
+      .walk_clear_whole          (clear_whole_q),
+      .walk_clear_surface        (clear_surface),
+      .hiz_ctrl_flush_done       (hiz_ctrl_flush_done),
+      .hiz_front_surf_inval_done (hiz_front_surf_inval_done),
+      .hiz_front_clear_done      (hiz_front_clear_done)
+  );
 
   // ===========================================================================
   // Issue into the record pipeline
   // ===========================================================================
 
-  logic                            out_culled;
-  logic                            out_accepted;
-  logic [Tiles-1:0]                out_write_mask;
-  logic                            out_dirty;
-  logic [Tiles-1:0]                out_installed;
-  logic                            out_fault;
-  logic [HIZ_SLOT_W-1:0]           out_fault_slot;
-  logic                            out_corrected;
-  logic                            out_install_error;
-  logic                            out_busy;
-  logic                            desc_in_ready;
-  logic [$clog2(OutDepth+1)-1:0]   desc_count;
-  logic [$clog2(SideDepth+1)-1:0]  fault_count;
-  logic [$clog2(SideDepth+1)-1:0]  update_count;
-  logic                            side_room;
-  logic                            wb_room;
-  logic                            issue_valid;
-  hiz_op_t                         issue_op;
-  logic                            install_go;
-  logic                            evict_go;
-  logic                            walk_go;
-  logic                            head_go;
+  logic                              out_culled;
+  logic                              out_accepted;
+  logic    [              Tiles-1:0] out_write_mask;
+  logic                              out_dirty;
+  logic    [              Tiles-1:0] out_installed;
+  logic                              out_fault;
+  logic    [         HIZ_SLOT_W-1:0] out_fault_slot;
+  logic                              out_corrected;
+  logic                              out_install_error;
+  logic                              out_busy;
+  logic                              desc_in_ready;
+  logic    [ $clog2(OutDepth+1)-1:0] desc_count;
+  logic    [$clog2(SideDepth+1)-1:0] fault_count;
+  logic    [$clog2(SideDepth+1)-1:0] update_count;
+  logic                              side_room;
+  logic                              wb_room;
+  logic                              issue_valid;
+  hiz_op_t                           issue_op;
+  logic                              install_go;
+  logic                              evict_go;
+  logic                              walk_go;
+  logic                              head_go;
 
   // Every operation in flight is sure of a place in the queues behind the pipeline
   assign side_room = (4'(fault_count) + pipe_count_q < 4'(SideDepth)) &&
@@ -775,22 +460,23 @@ module wz_hiz
   assign wb_room = wb_alloc_ready && (4'(wb_queue_count) + pipe_count_q < 4'd4);
 
   assign install_go = side_room && fill_install_valid;
-  assign evict_go   = side_room && !install_go && evict_valid && wb_room;
+  assign evict_go = side_room && !install_go && evict_valid && wb_room;
   assign walk_go    = side_room && !install_go && !evict_go && walk_issue_valid &&
       (walk_op.kind != OP_WB || wb_room);
   assign head_go    = side_room && !install_go && !evict_go && !walk_go && head_ready &&
       (4'(desc_count) + pipe_count_q < 4'(OutDepth));
 
   assign fill_install_take = install_go;
-  assign evict_take        = evict_go;
-  assign walk_take         = walk_go;
-  assign head_take         = head_go;
-  assign wb_alloc_take     = evict_go || (walk_go && walk_op.kind == OP_WB);
-  assign wb_alloc_line     = evict_go ? evict_line : walk_op.line;
-  assign wb_alloc_kind     = evict_go ? WB_EVICT : walk_op.wb_kind;
-  assign wb_alloc_surface  = meta_tag_q[wb_alloc_line[LineW-1:0]][TagW-1:TagW-SURF_IDX_W];
-  assign wb_alloc_line_index = {meta_tag_q[wb_alloc_line[LineW-1:0]][TagW-SURF_IDX_W-1:0],
-                                wb_alloc_line[SetW-1:0]};
+  assign evict_take = evict_go;
+  assign walk_take = walk_go;
+  assign head_take = head_go;
+  assign wb_alloc_take = evict_go || (walk_go && walk_op.kind == OP_WB);
+  assign wb_alloc_line = evict_go ? evict_line : walk_op.line;
+  assign wb_alloc_kind = evict_go ? WB_EVICT : walk_op.wb_kind;
+  assign wb_alloc_surface = meta_tag_q[wb_alloc_line[LineW-1:0]][TagW-1:TagW-SURF_IDX_W];
+  assign wb_alloc_line_index = {
+    meta_tag_q[wb_alloc_line[LineW-1:0]][TagW-SURF_IDX_W-1:0], wb_alloc_line[SetW-1:0]
+  };
 
   always_comb begin
     issue_op = head;
@@ -823,6 +509,10 @@ module wz_hiz
       pipe_count_q <= pipe_count_q + 4'(issue_valid) - 4'(out_valid);
     end
   end
+
+  /* verilator lint_off UNUSEDSIGNAL */  // line numbers are carried at the width of the largest build
+  logic [HIZ_LINE_MAX_W-1:0] pipe_meta_line;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wz_hiz_pipe #(
       .LINES(Lines),
@@ -859,7 +549,6 @@ module wz_hiz
       .out_busy              (out_busy)
   );
 
-  logic [HIZ_LINE_MAX_W-1:0] pipe_meta_line;
 
   // ===========================================================================
   // Results: descriptors, culls and counters
@@ -905,8 +594,10 @@ module wz_hiz
   fault_note_t  fault_head;
   logic         fault_in_ready;
   logic         fault_push;
+  /* verilator lint_off UNUSEDSIGNAL */  // the record takes the base, tile counts and coordinates only
   wz_surface_t  fault_surface;
   wz_tile_ref_t fault_tile;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign fault_push        = out_valid && out_fault;
   assign fault_in.surface  = out_op.tile.surface;
@@ -929,25 +620,28 @@ module wz_hiz
   );
 
   assign fault_surface = front_all_surface[fault_head.surface];
-  assign fault_tile = tile_of_index(fault_head.surface, fault_head.index, fault_surface.tiles_x_log2,
-                                    fault_surface.tiles_y_log2);
-  assign hiz_ctrl_fault.cause    = FAULT_ECC_HIZ;
-  assign hiz_ctrl_fault.addr     = fault_surface.hiz_base + {14'd0, fault_head.index, 2'b00};
-  assign hiz_ctrl_fault.surface  = fault_head.surface;
-  assign hiz_ctrl_fault.tile_x   = fault_tile.tile_x;
-  assign hiz_ctrl_fault.tile_y   = fault_tile.tile_y;
+  assign fault_tile = tile_of_index(
+      fault_head.surface, fault_head.index, fault_surface.tiles_x_log2, fault_surface.tiles_y_log2
+  );
+  assign hiz_ctrl_fault.cause = FAULT_ECC_HIZ;
+  assign hiz_ctrl_fault.addr = fault_surface.hiz_base + {14'd0, fault_head.index, 2'b00};
+  assign hiz_ctrl_fault.surface = fault_head.surface;
+  assign hiz_ctrl_fault.tile_x = fault_tile.tile_x;
+  assign hiz_ctrl_fault.tile_y = fault_tile.tile_y;
   assign hiz_ctrl_fault.draw_idx = fault_head.draw_idx;
 
   fault_note_t  update_in;
+  /* verilator lint_off UNUSEDSIGNAL */  // a tile-state update names no draw and reads only the tile counts
   fault_note_t  update_head;
+  wz_surface_t  update_surface;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic         update_in_ready;
   logic         update_push;
-  wz_surface_t  update_surface;
   wz_tile_ref_t update_tile;
 
-  assign update_push       = out_valid && (out_fault || out_install_error);
-  assign update_in.surface = out_op.tile.surface;
-  assign update_in.index   = {out_op.line_index, out_fault ? out_fault_slot : out_op.slot};
+  assign update_push        = out_valid && (out_fault || out_install_error);
+  assign update_in.surface  = out_op.tile.surface;
+  assign update_in.index    = {out_op.line_index, out_fault ? out_fault_slot : out_op.slot};
   assign update_in.draw_idx = '0;
 
   wz_fifo #(
@@ -966,24 +660,26 @@ module wz_hiz
   );
 
   assign update_surface = front_all_surface[update_head.surface];
-  assign update_tile = tile_of_index(update_head.surface, update_head.index, update_surface.tiles_x_log2,
-                                     update_surface.tiles_y_log2);
+  assign update_tile = tile_of_index(
+      update_head.surface,
+      update_head.index,
+      update_surface.tiles_x_log2,
+      update_surface.tiles_y_log2
+  );
   assign hiz_ttab_update.surface = update_tile.surface;
-  assign hiz_ttab_update.tile_x  = update_tile.tile_x;
-  assign hiz_ttab_update.tile_y  = update_tile.tile_y;
-  assign hiz_ttab_update.state   = TSTATE_RAW;
+  assign hiz_ttab_update.tile_x = update_tile.tile_x;
+  assign hiz_ttab_update.tile_y = update_tile.tile_y;
+  assign hiz_ttab_update.state = TSTATE_RAW;
 
   // ===========================================================================
   // Line state updates
   // ===========================================================================
 
-  logic [HIZ_LINE_MAX_W-1:0] alloc_line;
   logic [HIZ_LINE_MAX_W-1:0] pin_line;
   logic                      out_pinned;
   logic                      out_releases_pin;
 
-  assign alloc_line = line_of(l2_alloc_way, l2_set_q);
-  assign pin_line   = queue_in.line;
+  assign pin_line = queue_in.line;
   assign out_releases_pin = out_valid && (out_op.kind == OP_DESC || out_op.kind == OP_POISON ||
                                           out_op.kind == OP_REPORT);
   assign out_pinned = l2_pin && (pin_line == wb_done_line);
@@ -997,12 +693,10 @@ module wz_hiz
       meta_evicting_q   <= '0;
       meta_held_q       <= '0;
       meta_pins_q       <= '0;
-      meta_tag_q        <= '0;
     end else begin
       // Allocation and fills
       if (l2_alloc) begin
         meta_valid_q[alloc_line[LineW-1:0]]      <= 1'b1;
-        meta_tag_q[alloc_line[LineW-1:0]]        <= l2_tag_q;
         meta_dirty_q[alloc_line[LineW-1:0]]      <= 1'b0;
         meta_tile_valid_q[alloc_line[LineW-1:0]] <= '0;
         meta_held_q[alloc_line[LineW-1:0]]       <= 1'b0;
@@ -1011,7 +705,7 @@ module wz_hiz
         meta_filling_q[fill_alloc_line[LineW-1:0]] <= 1'b1;
       end
       if (l2_evict) begin
-        meta_evicting_q[line_of(dirty_way, l2_set_q)] <= 1'b1;
+        meta_evicting_q[evict_victim[LineW-1:0]] <= 1'b1;
       end
       if (walk_go && walk_op.kind == OP_WB) begin
         meta_evicting_q[walk_op.line[LineW-1:0]] <= 1'b1;
@@ -1035,7 +729,7 @@ module wz_hiz
         end
         if (out_op.kind == OP_INSTALL) begin
           meta_tile_valid_q[out_op.line[LineW-1:0]] <= meta_tile_valid_q[out_op.line[LineW-1:0]] | out_installed;
-          meta_filling_q[out_op.line[LineW-1:0]]    <= 1'b0;
+          meta_filling_q[out_op.line[LineW-1:0]] <= 1'b0;
         end
       end
 
@@ -1054,6 +748,13 @@ module wz_hiz
     end
   end
 
+  // Tags are read only where the line is valid
+  always_ff @(posedge clk) begin
+    if (l2_alloc) begin
+      meta_tag_q[alloc_line[LineW-1:0]] <= l2_tag_q;
+    end
+  end
+
   // ===========================================================================
   // HiZ-unreliable surfaces
   // ===========================================================================
@@ -1064,7 +765,7 @@ module wz_hiz
     end else if (ctrl_hiz_abort_mark) begin
       unreliable_q <= '1;
     end else if (hiz_front_clear_done && clear_whole_q) begin
-      unreliable_q[clear_q.surface] <= 1'b0;
+      unreliable_q[clear_surface] <= 1'b0;
     end
   end
 
@@ -1079,7 +780,7 @@ module wz_hiz
       idle_q <= 1'b0;
     end else begin
       idle_q <= pipeline_empty && !out_busy && mem_idle && (desc_count == '0) && (fault_count == '0) &&
-          (update_count == '0) && (walk_state_q == WALK_IDLE) && !flush_pending_q && !inval_pending_q;
+          (update_count == '0) && walk_idle;
     end
   end
 

@@ -1,1 +1,1 @@
-
+rtl/hiz/wz_hiz_chk.sv

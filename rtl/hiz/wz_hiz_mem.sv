@@ -6,76 +6,76 @@ module wz_hiz_mem
   import wz_pkg::*;
   import wz_hiz_pkg::*;
 (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-    input  wz_surface_t   [      SURFACES-1:0]              front_all_surface,
+    input logic                       clk,
+    input logic                       rst_n,
+    input wz_surface_t [SURFACES-1:0] front_all_surface,
 
     // Fill slots
-    input  logic                                            fill_alloc_valid,
-    output logic                                            fill_alloc_ready,
-    input  logic          [HIZ_LINE_MAX_W-1:0]              fill_alloc_line,
-    input  logic          [    SURF_IDX_W-1:0]              fill_alloc_surface,
-    input  logic          [  LINE_INDEX_W-1:0]              fill_alloc_line_index,
-    input  logic          [    HIZ_SLOT_W-1:0]              fill_alloc_req_slot,
-    output logic                                            fill_install_valid,
-    output logic          [    HIZ_FILL_W-1:0]              fill_install_slot,
-    output logic          [HIZ_LINE_MAX_W-1:0]              fill_install_line,
-    output logic          [    SURF_IDX_W-1:0]              fill_install_surface,
-    output logic          [  LINE_INDEX_W-1:0]              fill_install_line_index,
-    input  logic                                            fill_install_take,
-    input  logic                                            fill_release_valid,
-    input  logic          [    HIZ_FILL_W-1:0]              fill_release_slot,
-    input  logic          [    HIZ_FILL_W-1:0]              pipe_fill_slot,
-    output logic          [    AXI_DATA_W-1:0]              fill_pipe_data,
-    output logic          [HIZ_LINE_TILES-1:0][1:0]         fill_pipe_states,
-    output logic                                            fill_pipe_error,
-    output logic          [    HIZ_SLOT_W-1:0]              fill_pipe_req_slot,
-    output logic          [    HIZ_FILLS-1:0]               fill_busy,
+    input  logic                           fill_alloc_valid,
+    output logic                           fill_alloc_ready,
+    input  logic [HIZ_LINE_MAX_W-1:0]      fill_alloc_line,
+    input  logic [    SURF_IDX_W-1:0]      fill_alloc_surface,
+    input  logic [  LINE_INDEX_W-1:0]      fill_alloc_line_index,
+    input  logic [    HIZ_SLOT_W-1:0]      fill_alloc_req_slot,
+    output logic                           fill_install_valid,
+    output logic [    HIZ_FILL_W-1:0]      fill_install_slot,
+    output logic [HIZ_LINE_MAX_W-1:0]      fill_install_line,
+    output logic [    SURF_IDX_W-1:0]      fill_install_surface,
+    output logic [  LINE_INDEX_W-1:0]      fill_install_line_index,
+    input  logic                           fill_install_take,
+    input  logic                           fill_release_valid,
+    input  logic [    HIZ_FILL_W-1:0]      fill_release_slot,
+    input  logic [    HIZ_FILL_W-1:0]      pipe_fill_slot,
+    output logic [    AXI_DATA_W-1:0]      fill_pipe_data,
+    output logic [HIZ_LINE_TILES-1:0][1:0] fill_pipe_states,
+    output logic                           fill_pipe_error,
+    output logic [    HIZ_SLOT_W-1:0]      fill_pipe_req_slot,
+    output logic [     HIZ_FILLS-1:0]      fill_busy,
 
     // Write-back slots
-    output logic                                            wb_alloc_ready,
-    output logic          [      HIZ_WB_W-1:0]              wb_alloc_id,
-    input  logic                                            wb_alloc_take,
-    input  logic          [HIZ_LINE_MAX_W-1:0]              wb_alloc_line,
-    input  hiz_wb_kind_e                                    wb_alloc_kind,
-    input  logic          [    SURF_IDX_W-1:0]              wb_alloc_surface,
-    input  logic          [  LINE_INDEX_W-1:0]              wb_alloc_line_index,
-    input  logic                                            wb_push_valid,
-    input  logic          [      HIZ_WB_W-1:0]              wb_push_id,
-    input  logic          [    AXI_DATA_W-1:0]              wb_push_data,
-    input  logic          [    AXI_STRB_W-1:0]              wb_push_strb,
-    output logic          [               2:0]              wb_queue_count,
-    output logic                                            wb_done_valid,
-    output logic          [HIZ_LINE_MAX_W-1:0]              wb_done_line,
-    output hiz_wb_kind_e                                    wb_done_kind,
-    output logic                                            wb_done_error,
-    output logic          [       HIZ_WBS-1:0]              wb_busy,
-    output logic          [       HIZ_WBS-1:0][SURF_IDX_W-1:0]   wb_surface,
-    output logic          [       HIZ_WBS-1:0][LINE_INDEX_W-1:0] wb_line_index,
+    output logic                                                wb_alloc_ready,
+    output logic         [      HIZ_WB_W-1:0]                   wb_alloc_id,
+    input  logic                                                wb_alloc_take,
+    input  logic         [HIZ_LINE_MAX_W-1:0]                   wb_alloc_line,
+    input  hiz_wb_kind_e                                        wb_alloc_kind,
+    input  logic         [    SURF_IDX_W-1:0]                   wb_alloc_surface,
+    input  logic         [  LINE_INDEX_W-1:0]                   wb_alloc_line_index,
+    input  logic                                                wb_push_valid,
+    input  logic         [      HIZ_WB_W-1:0]                   wb_push_id,
+    input  logic         [    AXI_DATA_W-1:0]                   wb_push_data,
+    input  logic         [    AXI_STRB_W-1:0]                   wb_push_strb,
+    output logic         [               2:0]                   wb_queue_count,
+    output logic                                                wb_done_valid,
+    output logic         [HIZ_LINE_MAX_W-1:0]                   wb_done_line,
+    output hiz_wb_kind_e                                        wb_done_kind,
+    output logic                                                wb_done_error,
+    output logic         [       HIZ_WBS-1:0]                   wb_busy,
+    output logic         [       HIZ_WBS-1:0][  SURF_IDX_W-1:0] wb_surface,
+    output logic         [       HIZ_WBS-1:0][LINE_INDEX_W-1:0] wb_line_index,
 
     // Tile table
-    output logic                                            hiz_ttab_lookup_valid,
-    input  logic                                            ttab_hiz_lookup_ready,
-    output wz_hiz_ttab_lookup_t                             hiz_ttab_lookup,
-    input  logic                                            ttab_hiz_state_valid,
-    input  wz_hiz_ttab_state_t                              ttab_hiz_state,
+    output logic                hiz_ttab_lookup_valid,
+    input  logic                ttab_hiz_lookup_ready,
+    output wz_hiz_ttab_lookup_t hiz_ttab_lookup,
+    input  logic                ttab_hiz_state_valid,
+    input  wz_hiz_ttab_state_t  ttab_hiz_state,
 
     // Memory interface
-    output logic                                            hiz_mem_rd_valid,
-    input  logic                                            mem_hiz_rd_ready,
-    output wz_mem_req_t                                     hiz_mem_rd_req,
-    input  logic                                            mem_hiz_rdata_valid,
-    input  wz_mem_rdata_t                                   mem_hiz_rdata,
-    output logic                                            hiz_mem_wr_valid,
-    input  logic                                            mem_hiz_wr_ready,
-    output wz_mem_req_t                                     hiz_mem_wr_req,
-    output logic                                            hiz_mem_wdata_valid,
-    input  logic                                            mem_hiz_wdata_ready,
-    output wz_mem_wdata_t                                   hiz_mem_wdata,
-    input  logic                                            mem_hiz_wresp_valid,
-    input  wz_mem_wresp_t                                   mem_hiz_wresp,
+    output logic          hiz_mem_rd_valid,
+    input  logic          mem_hiz_rd_ready,
+    output wz_mem_req_t   hiz_mem_rd_req,
+    input  logic          mem_hiz_rdata_valid,
+    input  wz_mem_rdata_t mem_hiz_rdata,
+    output logic          hiz_mem_wr_valid,
+    input  logic          mem_hiz_wr_ready,
+    output wz_mem_req_t   hiz_mem_wr_req,
+    output logic          hiz_mem_wdata_valid,
+    input  logic          mem_hiz_wdata_ready,
+    output wz_mem_wdata_t hiz_mem_wdata,
+    input  logic          mem_hiz_wresp_valid,
+    input  wz_mem_wresp_t mem_hiz_wresp,
 
-    output logic                                            mem_idle
+    output logic mem_idle
 );
 
   localparam int unsigned Fills = HIZ_FILLS;
@@ -86,22 +86,22 @@ module wz_hiz_mem
   // Fill slots
   // ===========================================================================
 
-  logic [Fills-1:0]                     busy_q;
-  logic [Fills-1:0]                     request_q;
-  logic [Fills-1:0]                     data_q;
-  logic [Fills-1:0]                     states_q;
-  logic [Fills-1:0]                     installing_q;
-  logic [Fills-1:0][HIZ_LINE_MAX_W-1:0] line_q;
-  logic [Fills-1:0][SURF_IDX_W-1:0]     surface_q;
-  logic [Fills-1:0][LINE_INDEX_W-1:0]   line_index_q;
-  logic [Fills-1:0][HIZ_SLOT_W-1:0]     req_slot_q;
-  logic [Fills-1:0][AXI_DATA_W-1:0]     rdata_q;
-  logic [Fills-1:0]                     error_q;
-  logic [Fills-1:0][Tiles-1:0][1:0]     tstate_q;
+  logic [     Fills-1:0]                          busy_q;
+  logic [     Fills-1:0]                          request_q;
+  logic [     Fills-1:0]                          data_q;
+  logic [     Fills-1:0]                          states_q;
+  logic [     Fills-1:0]                          installing_q;
+  logic [     Fills-1:0][HIZ_LINE_MAX_W-1:0]      line_q;
+  logic [     Fills-1:0][    SURF_IDX_W-1:0]      surface_q;
+  logic [     Fills-1:0][  LINE_INDEX_W-1:0]      line_index_q;
+  logic [     Fills-1:0][    HIZ_SLOT_W-1:0]      req_slot_q;
+  logic [     Fills-1:0][    AXI_DATA_W-1:0]      rdata_q;
+  logic [     Fills-1:0]                          error_q;
+  logic [     Fills-1:0][         Tiles-1:0][1:0] tstate_q;
 
-  logic                  alloc_free;
-  logic [HIZ_FILL_W-1:0] alloc_slot;
-  logic                  alloc;
+  logic                                           alloc_free;
+  logic [HIZ_FILL_W-1:0]                          alloc_slot;
+  logic                                           alloc;
 
   always_comb begin
     alloc_free = 1'b0;
@@ -118,10 +118,12 @@ module wz_hiz_mem
   assign alloc = fill_alloc_valid && alloc_free;
 
   // Memory request, lowest waiting slot first
-  logic                  request_any;
-  logic [HIZ_FILL_W-1:0] request_slot;
-  wz_surface_t           request_surface;
-  wz_tile_ref_t          request_tile;
+  logic                          request_any;
+  logic         [HIZ_FILL_W-1:0] request_slot;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the tile counts of a surface entry are read here
+  wz_surface_t                   request_surface;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wz_tile_ref_t                  request_tile;
 
   always_comb begin
     request_any  = 1'b0;
@@ -135,30 +137,38 @@ module wz_hiz_mem
   end
 
   assign request_surface = front_all_surface[surface_q[request_slot]];
-  assign request_tile = tile_of_index(surface_q[request_slot], {line_index_q[request_slot], 3'b000},
-                                      request_surface.tiles_x_log2, request_surface.tiles_y_log2);
+  assign request_tile = tile_of_index(
+      surface_q[request_slot],
+      {
+        line_index_q[request_slot], 3'b000
+      },
+      request_surface.tiles_x_log2,
+      request_surface.tiles_y_log2
+  );
 
-  assign hiz_mem_rd_valid          = request_any;
-  assign hiz_mem_rd_req.id         = AXI_ID_W'(HIZ_FILL_ID_BASE) + AXI_ID_W'(request_slot);
-  assign hiz_mem_rd_req.obj        = OBJ_HIZ;
-  assign hiz_mem_rd_req.surface    = request_tile.surface;
-  assign hiz_mem_rd_req.tile_x     = request_tile.tile_x;
-  assign hiz_mem_rd_req.tile_y     = request_tile.tile_y;
+  assign hiz_mem_rd_valid = request_any;
+  assign hiz_mem_rd_req.id = AXI_ID_W'(HIZ_FILL_ID_BASE) + AXI_ID_W'(request_slot);
+  assign hiz_mem_rd_req.obj = OBJ_HIZ;
+  assign hiz_mem_rd_req.surface = request_tile.surface;
+  assign hiz_mem_rd_req.tile_x = request_tile.tile_x;
+  assign hiz_mem_rd_req.tile_y = request_tile.tile_y;
   assign hiz_mem_rd_req.first_beat = '0;
-  assign hiz_mem_rd_req.beats      = 7'd1;
+  assign hiz_mem_rd_req.beats = 7'd1;
 
   // ===========================================================================
   // Tile-state queries, one slot at a time so the tile position is the query ID
   // ===========================================================================
 
-  logic                  query_head_valid;
-  logic [HIZ_FILL_W-1:0] query_slot;
-  logic [HIZ_SLOT_W:0]   query_sent_q;
-  logic [HIZ_SLOT_W:0]   query_answered_q;
-  logic                  query_done;
-  logic                  query_fifo_ready;
-  logic [$clog2(Fills+1)-1:0] query_count;
-  wz_surface_t           query_surface;
+  logic                              query_head_valid;
+  logic        [     HIZ_FILL_W-1:0] query_slot;
+  logic        [       HIZ_SLOT_W:0] query_sent_q;
+  logic        [       HIZ_SLOT_W:0] query_answered_q;
+  logic                              query_done;
+  logic                              query_fifo_ready;
+  logic        [$clog2(Fills+1)-1:0] query_count;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the tile counts of a surface entry are read here
+  wz_surface_t                       query_surface;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wz_fifo #(
       .WIDTH(HIZ_FILL_W),
@@ -179,8 +189,12 @@ module wz_hiz_mem
   assign hiz_ttab_lookup_valid = query_head_valid && (query_sent_q != 4'(Tiles));
   assign hiz_ttab_lookup.id = HIZ_REQ_ID_W'(query_sent_q);
   assign hiz_ttab_lookup.tile = tile_of_index(
-      surface_q[query_slot], {line_index_q[query_slot], query_sent_q[HIZ_SLOT_W-1:0]},
-      query_surface.tiles_x_log2, query_surface.tiles_y_log2
+      surface_q[query_slot],
+      {
+        line_index_q[query_slot], query_sent_q[HIZ_SLOT_W-1:0]
+      },
+      query_surface.tiles_x_log2,
+      query_surface.tiles_y_log2
   );
 
   assign query_done = query_head_valid && (query_answered_q == 4'(Tiles));
@@ -279,22 +293,22 @@ module wz_hiz_mem
   assign fill_install_surface    = surface_q[fill_install_slot];
   assign fill_install_line_index = line_index_q[fill_install_slot];
 
-  assign fill_pipe_data     = rdata_q[pipe_fill_slot];
-  assign fill_pipe_states   = tstate_q[pipe_fill_slot];
-  assign fill_pipe_error    = error_q[pipe_fill_slot];
-  assign fill_pipe_req_slot = req_slot_q[pipe_fill_slot];
-  assign fill_busy          = busy_q;
+  assign fill_pipe_data          = rdata_q[pipe_fill_slot];
+  assign fill_pipe_states        = tstate_q[pipe_fill_slot];
+  assign fill_pipe_error         = error_q[pipe_fill_slot];
+  assign fill_pipe_req_slot      = req_slot_q[pipe_fill_slot];
+  assign fill_busy               = busy_q;
 
   // ===========================================================================
   // Write-back slots
   // ===========================================================================
 
-  logic [Wbs-1:0]                     wb_busy_q;
-  logic [Wbs-1:0][HIZ_LINE_MAX_W-1:0] wb_line_q;
-  hiz_wb_kind_e [Wbs-1:0]             wb_kind_q;
-  logic [Wbs-1:0][SURF_IDX_W-1:0]     wb_surface_q;
-  logic [Wbs-1:0][LINE_INDEX_W-1:0]   wb_line_index_q;
-  logic [HIZ_WB_W-1:0]                resp_id;
+  logic         [     Wbs-1:0]                     wb_busy_q;
+  logic         [     Wbs-1:0][HIZ_LINE_MAX_W-1:0] wb_line_q;
+  hiz_wb_kind_e [     Wbs-1:0]                     wb_kind_q;
+  logic         [     Wbs-1:0][    SURF_IDX_W-1:0] wb_surface_q;
+  logic         [     Wbs-1:0][  LINE_INDEX_W-1:0] wb_line_index_q;
+  logic         [HIZ_WB_W-1:0]                     resp_id;
 
   always_comb begin
     wb_alloc_ready = 1'b0;
@@ -346,13 +360,15 @@ module wz_hiz_mem
     logic [AXI_STRB_W-1:0] strb;
   } wb_entry_t;
 
-  wb_entry_t   push_entry;
-  wb_entry_t   head;
-  logic        head_valid;
-  logic        push_ready;
-  logic        request_sent_q;
-  logic        head_pop;
-  wz_surface_t head_surface;
+  wb_entry_t    push_entry;
+  wb_entry_t    head;
+  logic         head_valid;
+  logic         push_ready;
+  logic         request_sent_q;
+  logic         head_pop;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the tile counts of a surface entry are read here
+  wz_surface_t  head_surface;
+  /* verilator lint_on UNUSEDSIGNAL */
   wz_tile_ref_t head_tile;
 
   assign push_entry.id   = wb_push_id;
@@ -375,23 +391,29 @@ module wz_hiz_mem
   );
 
   assign head_surface = front_all_surface[wb_surface_q[head.id]];
-  assign head_tile = tile_of_index(wb_surface_q[head.id], {wb_line_index_q[head.id], 3'b000},
-                                   head_surface.tiles_x_log2, head_surface.tiles_y_log2);
+  assign head_tile = tile_of_index(
+      wb_surface_q[head.id],
+      {
+        wb_line_index_q[head.id], 3'b000
+      },
+      head_surface.tiles_x_log2,
+      head_surface.tiles_y_log2
+  );
 
-  assign hiz_mem_wr_valid          = head_valid && !request_sent_q;
-  assign hiz_mem_wr_req.id         = AXI_ID_W'(HIZ_WB_ID_BASE) + AXI_ID_W'(head.id);
-  assign hiz_mem_wr_req.obj        = OBJ_HIZ;
-  assign hiz_mem_wr_req.surface    = head_tile.surface;
-  assign hiz_mem_wr_req.tile_x     = head_tile.tile_x;
-  assign hiz_mem_wr_req.tile_y     = head_tile.tile_y;
+  assign hiz_mem_wr_valid = head_valid && !request_sent_q;
+  assign hiz_mem_wr_req.id = AXI_ID_W'(HIZ_WB_ID_BASE) + AXI_ID_W'(head.id);
+  assign hiz_mem_wr_req.obj = OBJ_HIZ;
+  assign hiz_mem_wr_req.surface = head_tile.surface;
+  assign hiz_mem_wr_req.tile_x = head_tile.tile_x;
+  assign hiz_mem_wr_req.tile_y = head_tile.tile_y;
   assign hiz_mem_wr_req.first_beat = '0;
-  assign hiz_mem_wr_req.beats      = 7'd1;
+  assign hiz_mem_wr_req.beats = 7'd1;
 
   assign hiz_mem_wdata_valid = head_valid && request_sent_q;
-  assign hiz_mem_wdata.data  = head.data;
-  assign hiz_mem_wdata.strb  = head.strb;
-  assign hiz_mem_wdata.last  = 1'b1;
-  assign head_pop            = hiz_mem_wdata_valid && mem_hiz_wdata_ready;
+  assign hiz_mem_wdata.data = head.data;
+  assign hiz_mem_wdata.strb = head.strb;
+  assign hiz_mem_wdata.last = 1'b1;
+  assign head_pop = hiz_mem_wdata_valid && mem_hiz_wdata_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

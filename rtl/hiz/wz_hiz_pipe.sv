@@ -9,43 +9,43 @@ module wz_hiz_pipe
     parameter int unsigned LINES = 512,
     parameter int unsigned SEQ_W = HIZ_SEQ_W
 ) (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-    input  wz_draw_state_t     [     DRAW_STATES-1:0]         front_all_draw_state,
-    input  wz_surface_t        [        SURFACES-1:0]         front_all_surface,
-    input  logic               [        SURFACES-1:0]         pipe_unreliable,
-    input  logic                                              ctrl_all_abort_discard,
+    input logic                             clk,
+    input logic                             rst_n,
+    input wz_draw_state_t [DRAW_STATES-1:0] front_all_draw_state,
+    input wz_surface_t    [   SURFACES-1:0] front_all_surface,
+    input logic           [   SURFACES-1:0] pipe_unreliable,
+    input logic                             ctrl_all_abort_discard,
 
     // Issue
-    input  logic                                              pipe_in_valid,
-    input  hiz_op_t                                           pipe_in_op,
+    input logic    pipe_in_valid,
+    input hiz_op_t pipe_in_op,
 
     // Line state at the merge stage
-    output logic               [HIZ_LINE_MAX_W-1:0]           pipe_meta_line,
-    input  logic               [HIZ_LINE_TILES-1:0]           meta_pipe_tile_valid,
+    output logic [HIZ_LINE_MAX_W-1:0] pipe_meta_line,
+    input  logic [HIZ_LINE_TILES-1:0] meta_pipe_tile_valid,
 
     // Fill data for an install
-    output logic               [    HIZ_FILL_W-1:0]           pipe_fill_slot,
-    input  logic               [    AXI_DATA_W-1:0]           fill_pipe_data,
-    input  logic               [HIZ_LINE_TILES-1:0][1:0]      fill_pipe_states,
-    input  logic                                              fill_pipe_error,
-    input  logic               [    HIZ_SLOT_W-1:0]           fill_pipe_req_slot,
+    output logic [    HIZ_FILL_W-1:0]      pipe_fill_slot,
+    input  logic [    AXI_DATA_W-1:0]      fill_pipe_data,
+    input  logic [HIZ_LINE_TILES-1:0][1:0] fill_pipe_states,
+    input  logic                           fill_pipe_error,
+    input  logic [    HIZ_SLOT_W-1:0]      fill_pipe_req_slot,
 
     // Results of the last stage
-    output logic                                              out_valid,
-    output hiz_op_t                                           out_op,
-    output logic                                              out_culled,
-    output logic                                              out_accepted,
-    output logic               [HIZ_LINE_TILES-1:0]           out_write_mask,
-    output logic                                              out_dirty,
-    output logic               [HIZ_LINE_TILES-1:0]           out_installed,
-    output logic               [    AXI_DATA_W-1:0]           out_wb_data,
-    output logic               [    AXI_STRB_W-1:0]           out_wb_strb,
-    output logic                                              out_fault,
-    output logic               [    HIZ_SLOT_W-1:0]           out_fault_slot,
-    output logic                                              out_corrected,
-    output logic                                              out_install_error,
-    output logic                                              out_busy
+    output logic                         out_valid,
+    output hiz_op_t                      out_op,
+    output logic                         out_culled,
+    output logic                         out_accepted,
+    output logic    [HIZ_LINE_TILES-1:0] out_write_mask,
+    output logic                         out_dirty,
+    output logic    [HIZ_LINE_TILES-1:0] out_installed,
+    output logic    [    AXI_DATA_W-1:0] out_wb_data,
+    output logic    [    AXI_STRB_W-1:0] out_wb_strb,
+    output logic                         out_fault,
+    output logic    [    HIZ_SLOT_W-1:0] out_fault_slot,
+    output logic                         out_corrected,
+    output logic                         out_install_error,
+    output logic                         out_busy
 );
 
   localparam int unsigned LineW = $clog2(LINES);
@@ -61,13 +61,15 @@ module wz_hiz_pipe
   // S1: array read and draw-state codes
   // ===========================================================================
 
-  logic                  s1_valid_q;
-  hiz_op_t               s1_op_q;
-  logic                  s1_read;
-  wz_format_e            s1_format;
-  wz_draw_state_t        s1_draw;
-  wz_surface_t           s1_surface;
-  logic [Tiles-1:0][WordW-1:0] s2_rdata;
+  logic                                  s1_valid_q;
+  hiz_op_t                               s1_op_q;
+  logic                                  s1_read;
+  wz_format_e                            s1_format;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the bounds, viewport, format and clear value are coded here
+  wz_draw_state_t                        s1_draw;
+  wz_surface_t                           s1_surface;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           [Tiles-1:0][WordW-1:0] s2_rdata;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,14 +95,14 @@ module wz_hiz_pipe
   // S2: SECDED decode
   // ===========================================================================
 
-  logic                  s2_valid_q;
-  hiz_op_t               s2_op_q;
-  logic                  s2_read_q;
-  hiz_range_t            s2_viewport_q;
-  logic [HIZ_CODE_W-1:0] s2_bounds_min_ceil_q;
-  logic [HIZ_CODE_W-1:0] s2_bounds_max_code_q;
-  logic [HIZ_CODE_W-1:0] s2_bounds_max_floor_q;
-  hiz_range_t            s2_clear_q;
+  logic                        s2_valid_q;
+  hiz_op_t                     s2_op_q;
+  logic                        s2_read_q;
+  hiz_range_t                  s2_viewport_q;
+  logic       [HIZ_CODE_W-1:0] s2_bounds_min_ceil_q;
+  logic       [HIZ_CODE_W-1:0] s2_bounds_max_code_q;
+  logic       [HIZ_CODE_W-1:0] s2_bounds_max_floor_q;
+  hiz_range_t                  s2_clear_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -112,15 +114,19 @@ module wz_hiz_pipe
 
   always_ff @(posedge clk) begin
     if (s1_valid_q) begin
-      s2_op_q               <= s1_op_q;
-      s2_read_q             <= s1_read;
-      s2_viewport_q.lo      <= floor_code(viewport_value(s1_draw.viewport_min, s1_format, 1'b0), s1_format);
-      s2_viewport_q.hi      <= ceil_code(viewport_value(s1_draw.viewport_max, s1_format, 1'b1), s1_format);
-      s2_bounds_min_ceil_q  <= ceil_code(s1_draw.bounds_min, s1_format);
-      s2_bounds_max_code_q  <= code_of(s1_draw.bounds_max, s1_format);
+      s2_op_q <= s1_op_q;
+      s2_read_q <= s1_read;
+      s2_viewport_q.lo <= floor_code(
+          viewport_value(s1_draw.viewport_min, s1_format, 1'b0), s1_format
+      );
+      s2_viewport_q.hi <= ceil_code(
+          viewport_value(s1_draw.viewport_max, s1_format, 1'b1), s1_format
+      );
+      s2_bounds_min_ceil_q <= ceil_code(s1_draw.bounds_min, s1_format);
+      s2_bounds_max_code_q <= code_of(s1_draw.bounds_max, s1_format);
       s2_bounds_max_floor_q <= floor_code(s1_draw.bounds_max, s1_format);
-      s2_clear_q.lo         <= floor_code(s1_surface.clear_depth, s1_format);
-      s2_clear_q.hi         <= ceil_code(s1_surface.clear_depth, s1_format);
+      s2_clear_q.lo <= floor_code(s1_surface.clear_depth, s1_format);
+      s2_clear_q.hi <= ceil_code(s1_surface.clear_depth, s1_format);
     end
   end
 
@@ -131,7 +137,7 @@ module wz_hiz_pipe
   logic       [Tiles-1:0] s2_seq_double;
 
   for (genvar t = 0; t < Tiles; t++) begin : g_decode
-    logic [RecW-1:0]      rec_fixed;
+    logic [     RecW-1:0] rec_fixed;
     logic [SeqFieldW-1:0] seq_fixed;
 
     wz_secded_dec #(
@@ -163,19 +169,18 @@ module wz_hiz_pipe
   // S3: forwarding, rules and line rewrite
   // ===========================================================================
 
-  logic                   s3_valid_q;
-  hiz_op_t                s3_op_q;
-  logic                   s3_read_q;
-  hiz_range_t             s3_viewport_q;
-  logic [HIZ_CODE_W-1:0]  s3_bounds_min_ceil_q;
-  logic [HIZ_CODE_W-1:0]  s3_bounds_max_code_q;
-  logic [HIZ_CODE_W-1:0]  s3_bounds_max_floor_q;
-  hiz_range_t             s3_clear_q;
-  hiz_entry_t [Tiles-1:0] s3_entry_q;
-  logic       [Tiles-1:0] s3_rec_single_q;
-  logic       [Tiles-1:0] s3_rec_double_q;
-  logic       [Tiles-1:0] s3_seq_single_q;
-  logic       [Tiles-1:0] s3_seq_double_q;
+  logic                        s3_valid_q;
+  hiz_op_t                     s3_op_q;
+  hiz_range_t                  s3_viewport_q;
+  logic       [HIZ_CODE_W-1:0] s3_bounds_min_ceil_q;
+  logic       [HIZ_CODE_W-1:0] s3_bounds_max_code_q;
+  logic       [HIZ_CODE_W-1:0] s3_bounds_max_floor_q;
+  hiz_range_t                  s3_clear_q;
+  hiz_entry_t [     Tiles-1:0] s3_entry_q;
+  logic       [     Tiles-1:0] s3_rec_single_q;
+  logic       [     Tiles-1:0] s3_rec_double_q;
+  logic       [     Tiles-1:0] s3_seq_single_q;
+  logic       [     Tiles-1:0] s3_seq_double_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -188,7 +193,6 @@ module wz_hiz_pipe
   always_ff @(posedge clk) begin
     if (s2_valid_q) begin
       s3_op_q               <= s2_op_q;
-      s3_read_q             <= s2_read_q;
       s3_viewport_q         <= s2_viewport_q;
       s3_bounds_min_ceil_q  <= s2_bounds_min_ceil_q;
       s3_bounds_max_code_q  <= s2_bounds_max_code_q;
@@ -206,13 +210,13 @@ module wz_hiz_pipe
   assign pipe_fill_slot = s3_op_q.fill;
 
   // Writes of the last three cycles, newest first, cover the read-to-merge window
-  logic       [Forwards-1:0]                         fwd_valid;
-  logic       [Forwards-1:0][HIZ_LINE_MAX_W-1:0]     fwd_line;
-  logic       [Forwards-1:0][Tiles-1:0]              fwd_mask;
-  hiz_entry_t [Forwards-1:0][Tiles-1:0]              fwd_entry;
+  logic       [Forwards-1:0]                     fwd_valid;
+  logic       [Forwards-1:0][HIZ_LINE_MAX_W-1:0] fwd_line;
+  logic       [Forwards-1:0][         Tiles-1:0] fwd_mask;
+  hiz_entry_t [Forwards-1:0][         Tiles-1:0] fwd_entry;
 
-  hiz_entry_t [Tiles-1:0] merged;
-  logic       [Tiles-1:0] forwarded;
+  hiz_entry_t [   Tiles-1:0]                     merged;
+  logic       [   Tiles-1:0]                     forwarded;
 
   always_comb begin
     for (int t = 0; t < Tiles; t++) begin
@@ -304,8 +308,9 @@ module wz_hiz_pipe
   logic       report_applies;
 
   assign own_entry = checked[s3_op_q.slot];
-  assign report_applies = !is_poison(own_entry.range) && own_entry.seq_valid &&
-      (SEQ_W'(own_entry.seq) == SEQ_W'(s3_op_q.report_seq));
+  assign report_applies = !is_poison(
+      own_entry.range
+  ) && own_entry.seq_valid && (SEQ_W'(own_entry.seq) == SEQ_W'(s3_op_q.report_seq));
 
   // Install: a cleared tile takes the union with the clear value, and a poison code there is void
   hiz_entry_t [Tiles-1:0] install_entry;
@@ -315,7 +320,7 @@ module wz_hiz_pipe
   always_comb begin
     for (int t = 0; t < Tiles; t++) begin
       hiz_range_t memory_range;
-      memory_range = fill_pipe_data[32*t+:32];
+      memory_range               = fill_pipe_data[32*t+:32];
       install_entry[t].seq_valid = 1'b0;
       install_entry[t].seq       = '0;
       install_entry[t].range     = memory_range;
@@ -323,7 +328,8 @@ module wz_hiz_pipe
         install_entry[t].range.lo = HIZ_POISON_LO;
         install_entry[t].range.hi = HIZ_POISON_HI;
       end else if (wz_tile_state_e'(fill_pipe_states[t]) == TSTATE_CLEARED) begin
-        install_entry[t].range = is_poison(memory_range) ? s3_clear_q : range_union(memory_range, s3_clear_q);
+        install_entry[t].range = is_poison(memory_range) ? s3_clear_q :
+            range_union(memory_range, s3_clear_q);
       end
       install_changed[t] = install_entry[t].range != memory_range;
     end
@@ -332,13 +338,13 @@ module wz_hiz_pipe
   end
 
   // Line rewrite per operation
-  hiz_entry_t [Tiles-1:0] next_entry;
-  logic       [Tiles-1:0] write_mask;
-  logic                   dirty;
-  logic                   fault;
+  hiz_entry_t [     Tiles-1:0] next_entry;
+  logic       [     Tiles-1:0] write_mask;
+  logic                        dirty;
+  logic                        fault;
   logic       [HIZ_SLOT_W-1:0] fault_slot;
-  logic                   corrected;
-  logic       [Tiles-1:0] scrub;
+  logic                        corrected;
+  logic       [     Tiles-1:0] scrub;
 
   assign scrub = rec_single | seq_single | seq_double;
 
@@ -368,8 +374,8 @@ module wz_hiz_pipe
         corrected = (scrub & own_slot) != '0;
       end
       OP_POISON: begin
-        next_entry[s3_op_q.slot].range.lo  = HIZ_POISON_LO;
-        next_entry[s3_op_q.slot].range.hi  = HIZ_POISON_HI;
+        next_entry[s3_op_q.slot].range.lo = HIZ_POISON_LO;
+        next_entry[s3_op_q.slot].range.hi = HIZ_POISON_HI;
         next_entry[s3_op_q.slot].seq_valid = 1'b0;
         write_mask = own_slot;
         dirty = 1'b1;
@@ -415,21 +421,21 @@ module wz_hiz_pipe
   // S4: encode, write and results
   // ===========================================================================
 
-  logic                   s4_valid_q;
-  hiz_op_t                s4_op_q;
-  hiz_entry_t [Tiles-1:0] s4_entry_q;
-  logic       [Tiles-1:0] s4_write_q;
-  logic       [Tiles-1:0] s4_valid_tiles_q;
-  logic       [Tiles-1:0] s4_installed_q;
-  logic                   s4_dirty_q;
-  logic                   s4_fault_q;
-  logic [HIZ_SLOT_W-1:0]  s4_fault_slot_q;
-  logic                   s4_corrected_q;
-  logic                   s4_install_error_q;
-  logic                   s4_culled_q;
-  logic                   s4_accepted_q;
-  logic                   s4_poisoned_q;
-  logic [SEQ_W-1:0]       s4_seq_q;
+  logic                        s4_valid_q;
+  hiz_op_t                     s4_op_q;
+  hiz_entry_t [     Tiles-1:0] s4_entry_q;
+  logic       [     Tiles-1:0] s4_write_q;
+  logic       [     Tiles-1:0] s4_valid_tiles_q;
+  logic       [     Tiles-1:0] s4_installed_q;
+  logic                        s4_dirty_q;
+  logic                        s4_fault_q;
+  logic       [HIZ_SLOT_W-1:0] s4_fault_slot_q;
+  logic                        s4_corrected_q;
+  logic                        s4_install_error_q;
+  logic                        s4_culled_q;
+  logic                        s4_accepted_q;
+  logic                        s4_poisoned_q;
+  logic       [     SEQ_W-1:0] s4_seq_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -441,35 +447,35 @@ module wz_hiz_pipe
 
   always_ff @(posedge clk) begin
     if (s3_valid_q) begin
-      s4_op_q          <= s3_op_q;
+      s4_op_q <= s3_op_q;
       if (s3_op_q.kind == OP_INSTALL) begin
         s4_op_q.slot <= fill_pipe_req_slot;
       end
       s4_install_error_q <= (s3_op_q.kind == OP_INSTALL) && fill_pipe_error;
-      s4_entry_q       <= next_entry;
-      s4_write_q       <= write_mask;
-      s4_valid_tiles_q <= meta_pipe_tile_valid;
-      s4_installed_q   <= (s3_op_q.kind == OP_INSTALL) ? install_mask : '0;
-      s4_dirty_q       <= dirty;
-      s4_fault_q       <= fault;
-      s4_fault_slot_q  <= fault_slot;
-      s4_corrected_q   <= corrected;
-      s4_culled_q      <= rules_culled;
-      s4_accepted_q    <= rules_accepted;
-      s4_poisoned_q    <= rules_poisoned || rec_double[s3_op_q.slot];
-      s4_seq_q         <= writer_seq_q;
+      s4_entry_q         <= next_entry;
+      s4_write_q         <= write_mask;
+      s4_valid_tiles_q   <= meta_pipe_tile_valid;
+      s4_installed_q     <= (s3_op_q.kind == OP_INSTALL) ? install_mask : '0;
+      s4_dirty_q         <= dirty;
+      s4_fault_q         <= fault;
+      s4_fault_slot_q    <= fault_slot;
+      s4_corrected_q     <= corrected;
+      s4_culled_q        <= rules_culled;
+      s4_accepted_q      <= rules_accepted;
+      s4_poisoned_q      <= rules_poisoned || rec_double[s3_op_q.slot];
+      s4_seq_q           <= writer_seq_q;
     end
   end
 
   // History of written lines
-  logic                   h5_valid_q;
-  logic [HIZ_LINE_MAX_W-1:0] h5_line_q;
-  logic       [Tiles-1:0] h5_mask_q;
-  hiz_entry_t [Tiles-1:0] h5_entry_q;
-  logic                   h6_valid_q;
-  logic [HIZ_LINE_MAX_W-1:0] h6_line_q;
-  logic       [Tiles-1:0] h6_mask_q;
-  hiz_entry_t [Tiles-1:0] h6_entry_q;
+  logic                            h5_valid_q;
+  logic       [HIZ_LINE_MAX_W-1:0] h5_line_q;
+  logic       [         Tiles-1:0] h5_mask_q;
+  hiz_entry_t [         Tiles-1:0] h5_entry_q;
+  logic                            h6_valid_q;
+  logic       [HIZ_LINE_MAX_W-1:0] h6_line_q;
+  logic       [         Tiles-1:0] h6_mask_q;
+  hiz_entry_t [         Tiles-1:0] h6_entry_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -505,8 +511,8 @@ module wz_hiz_pipe
 
   // One array per tile position, so a line is read whole and written per tile
   for (genvar t = 0; t < Tiles; t++) begin : g_array
-    logic [RecChkW-1:0] rec_check;
-    logic [SeqChkW-1:0] seq_check;
+    logic [  RecChkW-1:0] rec_check;
+    logic [  SeqChkW-1:0] seq_check;
     logic [SeqFieldW-1:0] seq_field;
 
     assign seq_field = {s4_entry_q[t].seq_valid, s4_entry_q[t].seq};
@@ -550,21 +556,21 @@ module wz_hiz_pipe
     out_op.desc.hiz_seq    = HIZ_SEQ_W'(s4_seq_q);
   end
 
-  assign out_valid      = s4_valid_q;
-  assign out_culled     = s4_culled_q && (s4_op_q.kind == OP_DESC);
-  assign out_accepted   = s4_accepted_q && (s4_op_q.kind == OP_DESC);
-  assign out_write_mask = s4_write_q;
-  assign out_dirty      = s4_dirty_q;
-  assign out_installed  = s4_installed_q;
-  assign out_fault      = s4_fault_q;
-  assign out_fault_slot = s4_fault_slot_q;
-  assign out_corrected  = s4_corrected_q;
+  assign out_valid         = s4_valid_q;
+  assign out_culled        = s4_culled_q && (s4_op_q.kind == OP_DESC);
+  assign out_accepted      = s4_accepted_q && (s4_op_q.kind == OP_DESC);
+  assign out_write_mask    = s4_write_q;
+  assign out_dirty         = s4_dirty_q;
+  assign out_installed     = s4_installed_q;
+  assign out_fault         = s4_fault_q;
+  assign out_fault_slot    = s4_fault_slot_q;
+  assign out_corrected     = s4_corrected_q;
   assign out_install_error = s4_install_error_q;
 
   // Tiles that are not resident keep their memory copy through the strobes
   for (genvar t = 0; t < Tiles; t++) begin : g_beat
-    assign out_wb_data[32*t+:32]  = s4_valid_tiles_q[t] ? s4_entry_q[t].range : 32'd0;
-    assign out_wb_strb[4*t+:4]    = {4{s4_valid_tiles_q[t]}};
+    assign out_wb_data[32*t+:32] = s4_valid_tiles_q[t] ? s4_entry_q[t].range : 32'd0;
+    assign out_wb_strb[4*t+:4]   = {4{s4_valid_tiles_q[t]}};
   end
 
   assign out_busy = s1_valid_q || s2_valid_q || s3_valid_q || s4_valid_q;

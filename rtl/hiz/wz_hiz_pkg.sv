@@ -10,24 +10,24 @@ package wz_hiz_pkg;
   // Sizes
   // ===========================================================================
 
-  localparam int unsigned HIZ_LINE_TILES   = 8;
-  localparam int unsigned HIZ_SLOT_W       = 3;
-  localparam int unsigned HIZ_WAYS         = 8;
-  localparam int unsigned HIZ_WAY_W        = 3;
-  localparam int unsigned HIZ_LINE_MAX_W   = 9;
-  localparam int unsigned TILE_INDEX_W     = 2 * TILE_COORD_W;
-  localparam int unsigned LINE_INDEX_W     = TILE_INDEX_W - HIZ_SLOT_W;
-  localparam int unsigned HIZ_RECORD_W     = 2 * HIZ_CODE_W;
+  localparam int unsigned HIZ_LINE_TILES = 8;
+  localparam int unsigned HIZ_SLOT_W = 3;
+  localparam int unsigned HIZ_WAYS = 8;
+  localparam int unsigned HIZ_WAY_W = 3;
+  localparam int unsigned HIZ_LINE_MAX_W = 9;
+  localparam int unsigned TILE_INDEX_W = 2 * TILE_COORD_W;
+  localparam int unsigned LINE_INDEX_W = TILE_INDEX_W - HIZ_SLOT_W;
+  localparam int unsigned HIZ_RECORD_W = 2 * HIZ_CODE_W;
   localparam int unsigned HIZ_RECORD_CHK_W = secded_check_w(HIZ_RECORD_W);
-  localparam int unsigned HIZ_SEQ_FIELD_W  = HIZ_SEQ_W + 1;
-  localparam int unsigned HIZ_SEQ_CHK_W    = secded_check_w(HIZ_SEQ_FIELD_W);
+  localparam int unsigned HIZ_SEQ_FIELD_W = HIZ_SEQ_W + 1;
+  localparam int unsigned HIZ_SEQ_CHK_W = secded_check_w(HIZ_SEQ_FIELD_W);
   localparam int unsigned HIZ_WORD_W       = HIZ_RECORD_W + HIZ_RECORD_CHK_W + HIZ_SEQ_FIELD_W + HIZ_SEQ_CHK_W;
-  localparam int unsigned HIZ_FILLS        = 4;
-  localparam int unsigned HIZ_FILL_W       = 2;
-  localparam int unsigned HIZ_WBS          = 12;
-  localparam int unsigned HIZ_WB_W         = 4;
+  localparam int unsigned HIZ_FILLS = 4;
+  localparam int unsigned HIZ_FILL_W = 2;
+  localparam int unsigned HIZ_WBS = 12;
+  localparam int unsigned HIZ_WB_W = 4;
   localparam int unsigned HIZ_FILL_ID_BASE = 48;
-  localparam int unsigned HIZ_WB_ID_BASE   = 52;
+  localparam int unsigned HIZ_WB_ID_BASE = 52;
 
   localparam logic [HIZ_CODE_W-1:0] HIZ_POISON_LO = 16'hFFFF;
   localparam logic [HIZ_CODE_W-1:0] HIZ_POISON_HI = 16'h0000;
@@ -67,25 +67,26 @@ package wz_hiz_pkg;
 
   // One operation of the record pipeline
   typedef struct packed {
-    hiz_op_e                     kind;
-    logic [HIZ_LINE_MAX_W-1:0]   line;
-    logic [HIZ_SLOT_W-1:0]       slot;
-    wz_tile_ref_t                tile;
-    logic [LINE_INDEX_W-1:0]     line_index;
-    wz_desc_t                    desc;
-    hiz_range_t                  report_range;
-    logic [HIZ_SEQ_W-1:0]        report_seq;
-    logic [HIZ_FILL_W-1:0]       fill;
-    logic [HIZ_WB_W-1:0]         wb_id;
-    hiz_wb_kind_e                wb_kind;
-    logic [HIZ_LINE_TILES-1:0]   clear_mask;
-    hiz_range_t                  clear_range;
+    hiz_op_e                   kind;
+    logic [HIZ_LINE_MAX_W-1:0] line;
+    logic [HIZ_SLOT_W-1:0]     slot;
+    wz_tile_ref_t              tile;
+    logic [LINE_INDEX_W-1:0]   line_index;
+    wz_desc_t                  desc;
+    hiz_range_t                report_range;
+    logic [HIZ_SEQ_W-1:0]      report_seq;
+    logic [HIZ_FILL_W-1:0]     fill;
+    logic [HIZ_WB_W-1:0]       wb_id;
+    hiz_wb_kind_e              wb_kind;
+    logic [HIZ_LINE_TILES-1:0] clear_mask;
+    hiz_range_t                clear_range;
   } hiz_op_t;
 
   // ===========================================================================
   // Format codes
   // ===========================================================================
 
+  /* verilator lint_off UNUSEDSIGNAL */  // each format reads its own bits of the word
   function automatic logic [HIZ_CODE_W-1:0] code_of(input logic [SAMPLE_WORD_W-1:0] value,
                                                     input wz_format_e format);
     case (format)
@@ -95,13 +96,16 @@ package wz_hiz_pkg;
     endcase
   endfunction
 
-  function automatic logic low_bits_set(input logic [SAMPLE_WORD_W-1:0] value, input wz_format_e format);
+  function automatic logic low_bits_set(input logic [SAMPLE_WORD_W-1:0] value,
+                                        input wz_format_e format);
     case (format)
       FMT_D16:   return 1'b0;
       FMT_D24S8: return value[7:0] != '0;
       default:   return value[13:0] != '0;
     endcase
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [HIZ_CODE_W-1:0] floor_code(input logic [SAMPLE_WORD_W-1:0] value,
                                                        input wz_format_e format);
@@ -138,9 +142,8 @@ package wz_hiz_pkg;
   endfunction
 
   // Viewport limit as a format value, one unit outward of the late test rounding
-  function automatic logic [SAMPLE_WORD_W-1:0] viewport_value(input logic [FLOAT_W-1:0] value,
-                                                              input wz_format_e format,
-                                                              input logic upper);
+  function automatic logic [SAMPLE_WORD_W-1:0] viewport_value(
+      input logic [FLOAT_W-1:0] value, input wz_format_e format, input logic upper);
     logic [24:0] fixed;
     logic [24:0] widened;
     logic [24:0] limit;
@@ -179,10 +182,9 @@ package wz_hiz_pkg;
   // Interleaved tile index
   // ===========================================================================
 
-  function automatic logic [TILE_INDEX_W-1:0] tile_index(input logic [TILE_COORD_W-1:0] x,
-                                                         input logic [TILE_COORD_W-1:0] y,
-                                                         input logic [3:0] log2_x,
-                                                         input logic [3:0] log2_y);
+  function automatic logic [TILE_INDEX_W-1:0] tile_index(
+      input logic [TILE_COORD_W-1:0] x, input logic [TILE_COORD_W-1:0] y, input logic [3:0] log2_x,
+      input logic [3:0] log2_y);
     logic [3:0] lx;
     logic [3:0] ly;
     logic [3:0] common;
@@ -201,10 +203,9 @@ package wz_hiz_pkg;
     return (interleaved & low_mask) | ((TILE_INDEX_W'(longer) >> common) << {common, 1'b0});
   endfunction
 
-  function automatic wz_tile_ref_t tile_of_index(input logic [SURF_IDX_W-1:0] surface,
-                                                 input logic [TILE_INDEX_W-1:0] index,
-                                                 input logic [3:0] log2_x,
-                                                 input logic [3:0] log2_y);
+  function automatic wz_tile_ref_t tile_of_index(
+      input logic [SURF_IDX_W-1:0] surface, input logic [TILE_INDEX_W-1:0] index,
+      input logic [3:0] log2_x, input logic [3:0] log2_y);
     logic [3:0] lx;
     logic [3:0] ly;
     logic [3:0] common;
@@ -223,8 +224,8 @@ package wz_hiz_pkg;
     low_mask = ~({TILE_COORD_W{1'b1}} << common);
     high = TILE_COORD_W'(index >> {common, 1'b0}) << common;
     tile.surface = surface;
-    tile.tile_x  = even & low_mask;
-    tile.tile_y  = odd & low_mask;
+    tile.tile_x = even & low_mask;
+    tile.tile_y = odd & low_mask;
     if (lx > ly) begin
       tile.tile_x = tile.tile_x | high;
     end else begin

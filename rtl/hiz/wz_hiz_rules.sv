@@ -8,21 +8,23 @@ module wz_hiz_rules
 #(
     parameter int unsigned SEQ_W = HIZ_SEQ_W
 ) (
-    input  wz_desc_t               rules_desc,
-    input  wz_draw_state_t         rules_draw,
-    input  hiz_entry_t             rules_entry,
-    input  logic                   rules_unreliable,
-    input  logic                   rules_abort_discard,
-    input  logic [  SEQ_W-1:0]     rules_writer_seq,
-    input  hiz_range_t             rules_viewport,
-    input  logic [HIZ_CODE_W-1:0]  rules_bounds_min_ceil,
-    input  logic [HIZ_CODE_W-1:0]  rules_bounds_max_code,
-    input  logic [HIZ_CODE_W-1:0]  rules_bounds_max_floor,
-    output logic                   rules_culled,
-    output logic                   rules_accepted,
-    output logic                   rules_poisoned,
-    output logic                   rules_writer,
-    output hiz_entry_t             rules_entry_next
+    /* verilator lint_off UNUSEDSIGNAL */  // the rules read only the test fields of the descriptor and draw state
+    input  wz_desc_t                        rules_desc,
+    input  wz_draw_state_t                  rules_draw,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  hiz_entry_t                      rules_entry,
+    input  logic                            rules_unreliable,
+    input  logic                            rules_abort_discard,
+    input  logic           [     SEQ_W-1:0] rules_writer_seq,
+    input  hiz_range_t                      rules_viewport,
+    input  logic           [HIZ_CODE_W-1:0] rules_bounds_min_ceil,
+    input  logic           [HIZ_CODE_W-1:0] rules_bounds_max_code,
+    input  logic           [HIZ_CODE_W-1:0] rules_bounds_max_floor,
+    output logic                            rules_culled,
+    output logic                            rules_accepted,
+    output logic                            rules_poisoned,
+    output logic                            rules_writer,
+    output hiz_entry_t                      rules_entry_next
 );
 
   // ===========================================================================
@@ -50,17 +52,19 @@ module wz_hiz_rules
   // Classification
   // ===========================================================================
 
-  logic [HIZ_CODE_W-1:0] lo;
-  logic [HIZ_CODE_W-1:0] hi;
-  logic [HIZ_CODE_W-1:0] tmin;
-  logic [HIZ_CODE_W-1:0] tmax;
-  logic                  cmp_cull;
-  logic                  cmp_accept;
-  logic                  bounds_cull;
-  logic                  bounds_inside;
-  logic                  stencil_safe;
-  wz_stencil_face_t      face;
-  logic                  usable;
+  logic             [HIZ_CODE_W-1:0] lo;
+  logic             [HIZ_CODE_W-1:0] hi;
+  logic             [HIZ_CODE_W-1:0] tmin;
+  logic             [HIZ_CODE_W-1:0] tmax;
+  logic                              cmp_cull;
+  logic                              cmp_accept;
+  logic                              bounds_cull;
+  logic                              bounds_inside;
+  logic                              stencil_safe;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the write mask and the fail operations decide a safe reject
+  wz_stencil_face_t                  face;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                              usable;
 
   assign lo   = rules_desc.range_lo;
   assign hi   = rules_desc.range_hi;
@@ -71,7 +75,7 @@ module wz_hiz_rules
     cmp_cull   = 1'b0;
     cmp_accept = 1'b0;
     case (func)
-      CMP_NEVER: cmp_cull = 1'b1;
+      CMP_NEVER:    cmp_cull = 1'b1;
       CMP_LESS: begin
         cmp_cull   = lo >= tmax;
         cmp_accept = hi < tmin;

@@ -5,6 +5,18 @@
 module wz_hiz_tb;
   import wz_pkg::*;
 
+  // The model works in 32-bit integers and narrows only where it drives the ports
+  /* verilator lint_off WIDTHEXPAND */
+  /* verilator lint_off WIDTHTRUNC */
+  // Model processes share its queues and update them with blocking assignments on purpose
+  /* verilator lint_off BLKSEQ */
+  /* verilator lint_off MULTIDRIVENPROC */
+  /* verilator lint_off PROCASSINIT */
+  // Model functions take whole words and read the fields they need
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The bound checkers sample the reset in their disable iff
+  /* verilator lint_off SYNCASYNCNET */
+
   localparam int unsigned Entries = 1024;
   localparam int unsigned SeqW = 4;
   localparam logic [ADDR_W-1:0] HizBase0 = 40'h00_0001_0000;
@@ -36,65 +48,65 @@ module wz_hiz_tb;
   // DUT ports
   // ===========================================================================
 
-  wz_draw_state_t [DRAW_STATES-1:0] draw_states;
-  wz_surface_t    [SURFACES-1:0]    surfaces;
-  logic                desc_valid;
-  logic                desc_ready;
-  wz_desc_t            desc_in;
-  logic                out_valid;
-  logic                out_ready;
-  wz_desc_t            out_desc;
-  logic                cull_valid;
-  logic [STORE_IDX_W-1:0] cull_store;
-  logic [DRAW_IDX_W-1:0]  cull_draw;
-  logic                inval_valid = 1'b0;
-  logic [SURF_IDX_W-1:0] inval_idx = '0;
-  logic                inval_done;
-  logic                clear_valid = 1'b0;
-  logic                clear_ready;
-  wz_clear_cmd_t       clear_cmd;
-  logic                clear_done;
-  logic                lookup_valid;
-  logic                lookup_ready;
-  wz_hiz_ttab_lookup_t lookup;
-  logic                state_valid;
-  wz_hiz_ttab_state_t  state_rsp;
-  logic                update_valid;
-  logic                update_ready;
-  wz_ttab_update_t     update;
-  logic                report_valid = 1'b0;
-  logic                report_ready;
-  wz_hiz_report_t      report;
-  logic                cpoison_valid = 1'b0;
-  logic                cpoison_ready;
-  wz_hiz_poison_t      cpoison;
-  logic                tpoison_valid = 1'b0;
-  logic                tpoison_ready;
-  wz_hiz_poison_t      tpoison;
-  logic                abort_discard = 1'b0;
-  logic                abort_mark = 1'b0;
-  logic                flush_req = 1'b0;
-  logic                flush_done;
-  logic                fault_valid;
-  logic                fault_ready = 1'b1;
-  wz_fault_rec_t       fault;
-  logic                culled_tile;
-  logic                accepted_tile;
-  logic                corrected;
-  logic                idle;
-  logic                rd_valid;
-  logic                rd_ready;
-  wz_mem_req_t         rd_req;
-  logic                rdata_valid;
-  wz_mem_rdata_t       rdata;
-  logic                wr_valid;
-  logic                wr_ready;
-  wz_mem_req_t         wr_req;
-  logic                wdata_valid;
-  logic                wdata_ready;
-  wz_mem_wdata_t       wdata;
-  logic                wresp_valid;
-  wz_mem_wresp_t       wresp;
+  wz_draw_state_t      [DRAW_STATES-1:0] draw_states;
+  wz_surface_t         [   SURFACES-1:0] surfaces;
+  logic                                  desc_valid;
+  logic                                  desc_ready;
+  wz_desc_t                              desc_in;
+  logic                                  out_valid;
+  logic                                  out_ready;
+  wz_desc_t                              out_desc;
+  logic                                  cull_valid;
+  logic                [STORE_IDX_W-1:0] cull_store;
+  logic                [ DRAW_IDX_W-1:0] cull_draw;
+  logic                                  inval_valid = 1'b0;
+  logic                [ SURF_IDX_W-1:0] inval_idx = '0;
+  logic                                  inval_done;
+  logic                                  clear_valid = 1'b0;
+  logic                                  clear_ready;
+  wz_clear_cmd_t                         clear_cmd;
+  logic                                  clear_done;
+  logic                                  lookup_valid;
+  logic                                  lookup_ready;
+  wz_hiz_ttab_lookup_t                   lookup;
+  logic                                  state_valid;
+  wz_hiz_ttab_state_t                    state_rsp;
+  logic                                  update_valid;
+  logic                                  update_ready;
+  wz_ttab_update_t                       update;
+  logic                                  report_valid = 1'b0;
+  logic                                  report_ready;
+  wz_hiz_report_t                        report;
+  logic                                  cpoison_valid = 1'b0;
+  logic                                  cpoison_ready;
+  wz_hiz_poison_t                        cpoison;
+  logic                                  tpoison_valid = 1'b0;
+  logic                                  tpoison_ready;
+  wz_hiz_poison_t                        tpoison;
+  logic                                  abort_discard = 1'b0;
+  logic                                  abort_mark = 1'b0;
+  logic                                  flush_req = 1'b0;
+  logic                                  flush_done;
+  logic                                  fault_valid;
+  logic                                  fault_ready = 1'b1;
+  wz_fault_rec_t                         fault;
+  logic                                  culled_tile;
+  logic                                  accepted_tile;
+  logic                                  corrected;
+  logic                                  idle;
+  logic                                  rd_valid;
+  logic                                  rd_ready;
+  wz_mem_req_t                           rd_req;
+  logic                                  rdata_valid;
+  wz_mem_rdata_t                         rdata;
+  logic                                  wr_valid;
+  logic                                  wr_ready;
+  wz_mem_req_t                           wr_req;
+  logic                                  wdata_valid;
+  logic                                  wdata_ready;
+  wz_mem_wdata_t                         wdata;
+  logic                                  wresp_valid;
+  wz_mem_wresp_t                         wresp;
 
   wz_hiz #(
       .HIZ_ENTRIES(Entries),
@@ -167,8 +179,8 @@ module wz_hiz_tb;
   // Tile index of the specification (section 9.1)
   // ===========================================================================
 
-  function automatic int unsigned spec_index(input int unsigned u, input int unsigned v, input int unsigned lx,
-                                             input int unsigned ly);
+  function automatic int unsigned spec_index(input int unsigned u, input int unsigned v,
+                                             input int unsigned lx, input int unsigned ly);
     int unsigned n;
     int unsigned index;
     n = (lx < ly) ? lx : ly;
@@ -200,8 +212,12 @@ module wz_hiz_tb;
 
   function automatic longint unsigned beat_address(input wz_mem_req_t req);
     int unsigned index;
-    index = spec_index(req.tile_x, req.tile_y, surfaces[req.surface].tiles_x_log2,
-                       surfaces[req.surface].tiles_y_log2);
+    index = spec_index(
+        req.tile_x,
+        req.tile_y,
+        surfaces[req.surface].tiles_x_log2,
+        surfaces[req.surface].tiles_y_log2
+    );
     return longint'(surfaces[req.surface].hiz_base) + longint'(index) * 4;
   endfunction
 
@@ -224,14 +240,15 @@ module wz_hiz_tb;
     if (rst_n && rd_valid && rd_ready) begin
       pending_t p;
       p.addr = beat_address(rd_req);
-      check(rd_req.obj == OBJ_HIZ && rd_req.beats == 7'd1 && rd_req.first_beat == '0 && (p.addr % 32) == 0,
-            $sformatf("fill request shape, address %h", p.addr));
+      check(
+          rd_req.obj == OBJ_HIZ && rd_req.beats == 7'd1 && rd_req.first_beat == '0 && (p.addr % 32) == 0,
+          $sformatf("fill request shape, address %h", p.addr));
       check(rd_req.id >= 6'd48, "fill ID in the HiZ range");
       foreach (open_write_addr[i]) begin
         check(open_write_addr[i] != p.addr, $sformatf("read of %h overtakes its write", p.addr));
       end
       p.due = cycle + $urandom_range(1, max_latency);
-      p.id = rd_req.id;
+      p.id  = rd_req.id;
       reads.push_back(p);
       fills_seen++;
       fills_open++;
@@ -254,7 +271,7 @@ module wz_hiz_tb;
           if (wdata.strb[b]) memory[p.addr][8*b+:8] = wdata.data[8*b+:8];
         end
         p.due = cycle + $urandom_range(1, max_latency);
-        p.id = req.id;
+        p.id  = req.id;
         writes.push_back(p);
         writes_seen++;
       end
@@ -288,7 +305,8 @@ module wz_hiz_tb;
         wresp_valid <= 1'b1;
         wresp.id <= writes[pick].id;
         wresp.error <= write_error_armed.exists(writes[pick].addr);
-        if (write_error_armed.exists(writes[pick].addr)) write_error_armed.delete(writes[pick].addr);
+        if (write_error_armed.exists(writes[pick].addr))
+          write_error_armed.delete(writes[pick].addr);
         foreach (open_write_addr[i]) begin
           if (open_write_addr[i] == writes[pick].addr) begin
             open_write_addr.delete(i);
@@ -321,9 +339,14 @@ module wz_hiz_tb;
     if (rst_n && lookup_valid && lookup_ready) begin
       answer_t a;
       int unsigned key;
-      key = tile_key(lookup.tile.surface, spec_index(lookup.tile.tile_x, lookup.tile.tile_y,
-                                                     surfaces[lookup.tile.surface].tiles_x_log2,
-                                                     surfaces[lookup.tile.surface].tiles_y_log2));
+      key = tile_key(
+        lookup.tile.surface,
+        spec_index(
+          lookup.tile.tile_x,
+          lookup.tile.tile_y,
+          surfaces[lookup.tile.surface].tiles_x_log2,
+          surfaces[lookup.tile.surface].tiles_y_log2)
+      );
       a.due = cycle + $urandom_range(1, 12);
       a.id = lookup.id;
       a.state = tile_state.exists(key) ? tile_state[key] : TSTATE_CLEARED;
@@ -332,7 +355,8 @@ module wz_hiz_tb;
     if (answers.size() != 0) begin
       int pick;
       pick = -1;
-      foreach (answers[i]) if (pick < 0 && answers[i].due <= cycle && $urandom_range(0, 1)) pick = i;
+      foreach (answers[i])
+      if (pick < 0 && answers[i].due <= cycle && $urandom_range(0, 1)) pick = i;
       if (pick >= 0) begin
         state_valid <= 1'b1;
         state_rsp.id <= answers[pick].id;
@@ -384,7 +408,7 @@ module wz_hiz_tb;
 
   function automatic real f32_value(input logic [31:0] b);
     real scale;
-    int exponent;
+    int  exponent;
     if (b[30:23] == 0) return 0.0;
     exponent = int'(b[30:23]) - 150;
     scale = 1.0;
@@ -401,20 +425,22 @@ module wz_hiz_tb;
   endfunction
 
   // Viewport limit one format unit outward of floor(f * (2^n - 1) + 1/2)
-  function automatic logic [31:0] vp_value(input logic [31:0] fbits, input wz_format_e f, input bit upper);
+  function automatic logic [31:0] vp_value(input logic [31:0] fbits, input wz_format_e f,
+                                           input bit upper);
     real r;
     longint unsigned u;
     longint unsigned lim;
     if (f == FMT_D32FS8) return fbits;
-    r = f32_value(fbits);
+    r   = f32_value(fbits);
     lim = (f == FMT_D16) ? 65535 : 16777215;
-    u = longint'($floor(r * ((f == FMT_D16) ? 65536.0 : 16777216.0)));
+    u   = longint'($floor(r * ((f == FMT_D16) ? 65536.0 : 16777216.0)));
     if (upper) u = (u + 1 > lim) ? lim : u + 1;
     else u = (u == 0) ? 0 : ((u - 1 > lim) ? lim : u - 1);
     return 32'(u);
   endfunction
 
-  function automatic model_rec_t install_value(input logic [31:0] mem_word, input wz_tile_state_e st,
+  function automatic model_rec_t install_value(input logic [31:0] mem_word,
+                                               input wz_tile_state_e st,
                                                input logic [31:0] clear_depth, input wz_format_e f);
     model_rec_t r;
     logic [15:0] clo;
@@ -439,7 +465,8 @@ module wz_hiz_tb;
   endfunction
 
   // First touch of a tile installs every tile of its line that is not present
-  task automatic model_touch(input int unsigned surface, input int unsigned index, input bit fill_fails);
+  task automatic model_touch(input int unsigned surface, input int unsigned index,
+                             input bit fill_fails);
     longint unsigned addr;
     int unsigned line_key;
     addr = longint'(surfaces[surface].hiz_base) + longint'(index / 8) * 32;
@@ -459,11 +486,17 @@ module wz_hiz_tb;
     for (int t = 0; t < 8; t++) begin
       int unsigned key;
       logic [31:0] word;
-      key = tile_key(surface, (index / 8) * 8 + t);
+      key  = tile_key(surface, (index / 8) * 8 + t);
       word = memory.exists(addr) ? memory[addr][32*t+:32] : 32'd0;
       if (!(model.exists(key) && model[key].present)) begin
-        model[key] = install_value(word, tile_state.exists(key) ? tile_state[key] : TSTATE_CLEARED,
-                                   surfaces[surface].clear_depth, surfaces[surface].format);
+        model[key] = install_value(
+            word,
+            tile_state.exists(
+                key
+            ) ? tile_state[key] : TSTATE_CLEARED,
+            surfaces[surface].clear_depth,
+            surfaces[surface].format
+        );
       end
     end
     line_touched[line_key] = 1;
@@ -498,8 +531,11 @@ module wz_hiz_tb;
     logic [15:0] lo, hi, tmin, tmax, bmin_ceil, bmax_code, bmax_floor, wlo, whi, vlo, vhi;
     bit cull_cmp, acc_cmp, cull_b, inside_b, safe, usable, full;
     int unsigned key;
-    key = tile_key(d.surface, spec_index(d.tile_x, d.tile_y, surfaces[d.surface].tiles_x_log2,
-                                         surfaces[d.surface].tiles_y_log2));
+    key = tile_key(
+        d.surface,
+        spec_index(
+            d.tile_x, d.tile_y, surfaces[d.surface].tiles_x_log2, surfaces[d.surface].tiles_y_log2)
+    );
     r = model[key];
     ds = draw_states[d.draw_idx];
     fn = effective_func(ds);
@@ -511,10 +547,22 @@ module wz_hiz_tb;
     acc_cmp = 0;
     case (fn)
       CMP_NEVER: cull_cmp = 1;
-      CMP_LESS: begin cull_cmp = lo >= tmax; acc_cmp = hi < tmin; end
-      CMP_LEQUAL: begin cull_cmp = lo > tmax; acc_cmp = hi <= tmin; end
-      CMP_GREATER: begin cull_cmp = hi <= tmin; acc_cmp = lo > tmax; end
-      CMP_GEQUAL: begin cull_cmp = hi < tmin; acc_cmp = lo >= tmax; end
+      CMP_LESS: begin
+        cull_cmp = lo >= tmax;
+        acc_cmp  = hi < tmin;
+      end
+      CMP_LEQUAL: begin
+        cull_cmp = lo > tmax;
+        acc_cmp  = hi <= tmin;
+      end
+      CMP_GREATER: begin
+        cull_cmp = hi <= tmin;
+        acc_cmp  = lo > tmax;
+      end
+      CMP_GEQUAL: begin
+        cull_cmp = hi < tmin;
+        acc_cmp  = lo >= tmax;
+      end
       CMP_EQUAL: cull_cmp = (hi < tmin) || (lo > tmax);
       CMP_NOTEQUAL: acc_cmp = (hi < tmin) || (lo > tmax);
       default: acc_cmp = 1;
@@ -571,6 +619,8 @@ module wz_hiz_tb;
   // ===========================================================================
 
   wz_desc_t expected_out[$];
+  longint unsigned accepted_at[$];
+  longint unsigned min_latency = 1000;
   wz_desc_t expected_cull[$];
   int unsigned tiles_out[int unsigned];
   bit fail_next_fill[int unsigned];
@@ -578,6 +628,8 @@ module wz_hiz_tb;
   int unsigned accepts = 0;
   int unsigned poisoned_out = 0;
   int unsigned corrected_count = 0;
+  int unsigned culled_counted = 0;
+  int unsigned accepted_counted = 0;
   wz_fault_rec_t faults_seen[$];
   longint unsigned fault_cycles[$];
 
@@ -585,9 +637,14 @@ module wz_hiz_tb;
   always @(posedge clk) begin
     if (rst_n && tpoison_valid && tpoison_ready) begin
       int unsigned idx;
-      idx = spec_index(tpoison.tile.tile_x, tpoison.tile.tile_y, surfaces[tpoison.tile.surface].tiles_x_log2,
-                       surfaces[tpoison.tile.surface].tiles_y_log2);
-      model_touch(tpoison.tile.surface, idx, fail_next_fill.exists(tile_key(tpoison.tile.surface, idx / 8)));
+      idx = spec_index(
+        tpoison.tile.tile_x,
+        tpoison.tile.tile_y,
+        surfaces[tpoison.tile.surface].tiles_x_log2,
+        surfaces[tpoison.tile.surface].tiles_y_log2
+      );
+      model_touch(tpoison.tile.surface, idx, fail_next_fill.exists(
+                  tile_key(tpoison.tile.surface, idx / 8)));
       if (fail_next_fill.exists(tile_key(tpoison.tile.surface, idx / 8))) begin
         fail_next_fill.delete(tile_key(tpoison.tile.surface, idx / 8));
       end
@@ -596,19 +653,30 @@ module wz_hiz_tb;
       model[tile_key(tpoison.tile.surface, idx)].seq_valid = 0;
     end else if (rst_n && cpoison_valid && cpoison_ready) begin
       int unsigned idx;
-      idx = spec_index(cpoison.tile.tile_x, cpoison.tile.tile_y, surfaces[cpoison.tile.surface].tiles_x_log2,
-                       surfaces[cpoison.tile.surface].tiles_y_log2);
+      idx = spec_index(
+        cpoison.tile.tile_x,
+        cpoison.tile.tile_y,
+        surfaces[cpoison.tile.surface].tiles_x_log2,
+        surfaces[cpoison.tile.surface].tiles_y_log2
+      );
       model_touch(cpoison.tile.surface, idx, 0);
       model[tile_key(cpoison.tile.surface, idx)].lo = 16'hFFFF;
       model[tile_key(cpoison.tile.surface, idx)].hi = 16'h0000;
       model[tile_key(cpoison.tile.surface, idx)].seq_valid = 0;
     end else if (rst_n && report_valid && report_ready) begin
       int unsigned key;
-      key = tile_key(report.tile.surface, spec_index(report.tile.tile_x, report.tile.tile_y,
-                                                    surfaces[report.tile.surface].tiles_x_log2,
-                                                    surfaces[report.tile.surface].tiles_y_log2));
-      if (model.exists(key) && model[key].present && model[key].lo <= model[key].hi && model[key].seq_valid &&
-          model[key].seq == (report.seq % (1 << SeqW))) begin
+      key = tile_key(
+        report.tile.surface,
+        spec_index(
+          report.tile.tile_x,
+          report.tile.tile_y,
+          surfaces[report.tile.surface].tiles_x_log2,
+          surfaces[report.tile.surface].tiles_y_log2)
+      );
+      if (model.exists(
+              key
+          ) && model[key].present && model[key].lo <= model[key].hi && model[key].seq_valid &&
+              model[key].seq == (report.seq % (1 << SeqW))) begin
         model[key].lo = report.range_lo;
         model[key].hi = report.range_hi;
       end
@@ -618,19 +686,26 @@ module wz_hiz_tb;
       if (!desc_in.is_marker) begin
         verdict_t v;
         int unsigned idx;
-        idx = spec_index(desc_in.tile_x, desc_in.tile_y, surfaces[desc_in.surface].tiles_x_log2,
-                         surfaces[desc_in.surface].tiles_y_log2);
-        model_touch(desc_in.surface, idx, fail_next_fill.exists(tile_key(desc_in.surface, idx / 8)));
+        idx = spec_index(
+          desc_in.tile_x,
+          desc_in.tile_y,
+          surfaces[desc_in.surface].tiles_x_log2,
+          surfaces[desc_in.surface].tiles_y_log2
+        );
+        model_touch(desc_in.surface, idx, fail_next_fill.exists(tile_key(desc_in.surface, idx / 8)
+                    ));
         if (fail_next_fill.exists(tile_key(desc_in.surface, idx / 8))) begin
           fail_next_fill.delete(tile_key(desc_in.surface, idx / 8));
         end
         if (debug) begin
           model_rec_t r0;
           r0 = model[tile_key(desc_in.surface, idx)];
-          $display("  model store %0d s%0d tile %0d draw %0d mode %0d func %0d rz %0d dt %0d range %h-%h rec %h-%h",
-                   desc_in.store_idx, desc_in.surface, idx, desc_in.draw_idx, desc_in.test_mode,
-                   draw_states[desc_in.draw_idx].depth_func, draw_states[desc_in.draw_idx].reverse_z,
-                   draw_states[desc_in.draw_idx].depth_test_en, desc_in.range_lo, desc_in.range_hi, r0.lo, r0.hi);
+          $display(
+              "  model store %0d s%0d tile %0d draw %0d mode %0d func %0d rz %0d dt %0d range %h-%h rec %h-%h",
+              desc_in.store_idx, desc_in.surface, idx, desc_in.draw_idx, desc_in.test_mode,
+              draw_states[desc_in.draw_idx].depth_func, draw_states[desc_in.draw_idx].reverse_z,
+              draw_states[desc_in.draw_idx].depth_test_en, desc_in.range_lo, desc_in.range_hi,
+              r0.lo, r0.hi);
         end
         v = model_desc(desc_in);
         e.hiz_accept = v.accepted;
@@ -640,9 +715,11 @@ module wz_hiz_tb;
           expected_cull.push_back(e);
         end else begin
           expected_out.push_back(e);
+          accepted_at.push_back(cycle);
         end
       end else begin
         expected_out.push_back(e);
+        accepted_at.push_back(cycle);
       end
     end
   end
@@ -656,20 +733,40 @@ module wz_hiz_tb;
         check(0, "descriptor out with none expected");
       end else begin
         e = expected_out.pop_front();
+        if (accepted_at.size() != 0) begin
+          longint unsigned taken;
+          taken = accepted_at.pop_front();
+          if (cycle - taken < min_latency) min_latency = cycle - taken;
+        end
         if (!e.writes_depth || e.is_marker) begin
           e.hiz_seq = out_desc.hiz_seq;
         end
         if (e.is_marker) begin
           e.hiz_accept = out_desc.hiz_accept;
-          e.poisoned = out_desc.poisoned;
+          e.poisoned   = out_desc.poisoned;
         end
         if (out_desc != e) $display("  got %p\n  exp %p", out_desc, e);
-        check(out_desc == e, $sformatf("descriptor store %0d tile (%0d,%0d): accept %0d/%0d poisoned %0d/%0d seq %0d/%0d",
-                                       e.store_idx, e.tile_x, e.tile_y, out_desc.hiz_accept, e.hiz_accept,
-                                       out_desc.poisoned, e.poisoned, out_desc.hiz_seq, e.hiz_seq));
+        check(out_desc == e, $sformatf(
+              "descriptor store %0d tile (%0d,%0d): accept %0d/%0d poisoned %0d/%0d seq %0d/%0d",
+              e.store_idx,
+              e.tile_x,
+              e.tile_y,
+              out_desc.hiz_accept,
+              e.hiz_accept,
+              out_desc.poisoned,
+              e.poisoned,
+              out_desc.hiz_seq,
+              e.hiz_seq
+              ));
         if (!e.is_marker) begin
-          tiles_out[tile_key(e.surface, spec_index(e.tile_x, e.tile_y, surfaces[e.surface].tiles_x_log2,
-                                                   surfaces[e.surface].tiles_y_log2))] = 1;
+          tiles_out[tile_key(
+            e.surface,
+            spec_index(
+              e.tile_x,
+              e.tile_y,
+              surfaces[e.surface].tiles_x_log2,
+              surfaces[e.surface].tiles_y_log2)
+          )] = 1;
         end
         if (out_desc.hiz_accept) accepts++;
         if (out_desc.poisoned) poisoned_out++;
@@ -681,12 +778,14 @@ module wz_hiz_tb;
       end else begin
         wz_desc_t e;
         e = expected_cull.pop_front();
-        check(cull_store == e.store_idx && cull_draw == e.draw_idx,
-              $sformatf("cull store %0d expected %0d", cull_store, e.store_idx));
+        check(cull_store == e.store_idx && cull_draw == e.draw_idx, $sformatf(
+              "cull store %0d expected %0d", cull_store, e.store_idx));
         culls++;
       end
     end
     if (rst_n && corrected) corrected_count++;
+    if (rst_n && culled_tile) culled_counted++;
+    if (rst_n && accepted_tile) accepted_counted++;
     if (rst_n && fault_valid && fault_ready) begin
       faults_seen.push_back(fault);
       fault_cycles.push_back(cycle);
@@ -694,17 +793,13 @@ module wz_hiz_tb;
   end
 
   always @(posedge clk) begin
-    if (debug && u_dut.l2_valid_q) begin
-      $display("  l2 %0d kind %0d store %0d set %0d tag %h match %b valid %b hit %0d alloc %0d done %0d",
-               cycle, u_dut.l2_op_q.kind, u_dut.l2_op_q.desc.store_idx, u_dut.l2_set_q, u_dut.l2_tag_q,
-               u_dut.match, u_dut.way_valid, u_dut.hit, u_dut.l2_alloc, u_dut.l2_done);
-    end
     if (debug && u_dut.u_pipe.s3_valid_q) begin
-      $display("  dut %0d kind %0d store %0d line %0d slot %0d rec %h culled %0d acc %0d wmask %b tv %b",
-               cycle, u_dut.u_pipe.s3_op_q.kind, u_dut.u_pipe.s3_op_q.desc.store_idx, u_dut.u_pipe.s3_op_q.line,
-               u_dut.u_pipe.s3_op_q.slot, u_dut.u_pipe.checked[u_dut.u_pipe.s3_op_q.slot].range,
-               u_dut.u_pipe.rules_culled, u_dut.u_pipe.rules_accepted, u_dut.u_pipe.write_mask,
-               u_dut.u_pipe.meta_pipe_tile_valid);
+      $display(
+          "  dut %0d kind %0d store %0d line %0d slot %0d rec %h culled %0d acc %0d wmask %b tv %b",
+          cycle, u_dut.u_pipe.s3_op_q.kind, u_dut.u_pipe.s3_op_q.desc.store_idx,
+          u_dut.u_pipe.s3_op_q.line, u_dut.u_pipe.s3_op_q.slot,
+          u_dut.u_pipe.checked[u_dut.u_pipe.s3_op_q.slot].range, u_dut.u_pipe.rules_culled,
+          u_dut.u_pipe.rules_accepted, u_dut.u_pipe.write_mask, u_dut.u_pipe.meta_pipe_tile_valid);
     end
   end
 
@@ -739,7 +834,8 @@ module wz_hiz_tb;
   endfunction
 
   task automatic send_desc(input int unsigned surface, input int unsigned x, input int unsigned y,
-                           input int unsigned draw, input int unsigned center, input int unsigned spread);
+                           input int unsigned draw, input int unsigned center,
+                           input int unsigned spread);
     wz_desc_t d;
     int unsigned a;
     int unsigned b;
@@ -842,8 +938,17 @@ module wz_hiz_tb;
         addr = longint'(surfaces[surface].hiz_base) + longint'(index / 8) * 32;
         word = memory.exists(addr) ? memory[addr][32*(index%8)+:32] : 32'd0;
         if (word != {model[key].hi, model[key].lo}) begin
-          if (bad < 5) $display("  %s: tile %0d of surface %0d memory %h model %h", phase, index, surface, word,
-                                {model[key].hi, model[key].lo});
+          if (bad < 5)
+            $display(
+                "  %s: tile %0d of surface %0d memory %h model %h",
+                phase,
+                index,
+                surface,
+                word,
+                {
+                  model[key].hi, model[key].lo
+                }
+            );
           bad++;
         end
       end
@@ -904,15 +1009,18 @@ module wz_hiz_tb;
       end else begin
         int unsigned draw;
         draw = 2 * $urandom_range(0, 7) + s;
-        send_desc(s, $urandom_range(0, (1 << surfaces[s].tiles_x_log2) - 1),
-                  $urandom_range(0, (1 << surfaces[s].tiles_y_log2) - 1), draw, $urandom_range(0, 16'hE000),
+        send_desc(s, $urandom_range(0, (1 << surfaces[s].tiles_x_log2) - 1), $urandom_range(
+                  0, (1 << surfaces[s].tiles_y_log2) - 1), draw, $urandom_range(0, 16'hE000),
                   $urandom_range(0, 16'h2000));
       end
       if ($urandom_range(0, 5) == 0) @(posedge clk);
     end
     drain(5000);
-    check(culls > 0 && accepts > 0, $sformatf("phase 1 saw %0d culls and %0d accepts", culls, accepts));
+    check(culls > 0 && accepts > 0, $sformatf(
+          "phase 1 saw %0d culls and %0d accepts", culls, accepts));
     check(fills_open_max >= 2, $sformatf("fills in flight reached %0d", fills_open_max));
+    check(culled_counted == culls && accepted_counted == accepts, $sformatf(
+          "counters %0d culled %0d accepted", culled_counted, accepted_counted));
 
     // Phase 2: reports against the writer number, including a stale one
     for (int n = 0; n < 300; n++) begin
@@ -923,7 +1031,7 @@ module wz_hiz_tb;
         int unsigned x;
         int unsigned y;
         logic [15:0] lo;
-        k = keys[$urandom_range(0, keys.size() - 1)];
+        k = keys[$urandom_range(0, keys.size()-1)];
         x = 0;
         y = 0;
         for (int i = 0; i < 4; i++) begin
@@ -931,8 +1039,8 @@ module wz_hiz_tb;
           y |= ((k >> (2 * i + 1)) & 1) << i;
         end
         lo = 16'($urandom_range(0, 16'hC000));
-        send_report(0, x, y, lo, lo + 16'($urandom_range(0, 16'h1000)),
-                    $urandom_range(0, 1) ? model[k].seq : $urandom_range(0, 15));
+        send_report(0, x, y, lo, lo + 16'($urandom_range(0, 16'h1000)), $urandom_range(0, 1
+                    ) ? model[k].seq : $urandom_range(0, 15));
         if ($urandom_range(0, 1)) begin
           send_desc(0, x, y, 0, $urandom_range(0, 16'hE000), 16'h800);
         end
@@ -970,12 +1078,17 @@ module wz_hiz_tb;
         drain(2000);
         check(faults_seen.size() == faults_before + 1, "double-bit error logs one fault record");
         if (faults_seen.size() == faults_before + 1) begin
-          check(faults_seen[$].cause == FAULT_ECC_HIZ && faults_seen[$].tile_x == 0 && faults_seen[$].tile_y == 0 &&
-                faults_seen[$].addr == HizBase0, "fault record names the tile");
-          check(fault_cycles[$] - start <= 64, $sformatf("fault logged within 64 cycles (%0d)", fault_cycles[$] - start));
+          check(
+              faults_seen[$].cause == FAULT_ECC_HIZ && faults_seen[$].tile_x == 0 && faults_seen[$].tile_y == 0 &&
+                faults_seen[$].addr == HizBase0,
+              "fault record names the tile");
+          check(fault_cycles[$] - start <= 64, $sformatf(
+                "fault logged within 64 cycles (%0d)", fault_cycles[$] - start));
         end
-        check(updates_seen.size() != 0 && updates_seen[$].state == TSTATE_RAW && updates_seen[$].tile_x == 0 &&
-              updates_seen[$].tile_y == 0, "poisoned tile set to RAW");
+        check(
+            updates_seen.size() != 0 && updates_seen[$].state == TSTATE_RAW && updates_seen[$].tile_x == 0 &&
+              updates_seen[$].tile_y == 0,
+            "poisoned tile set to RAW");
       end else begin
         check(0, "tile (0,0) resident for the error test");
       end
@@ -986,7 +1099,7 @@ module wz_hiz_tb;
       longint unsigned addr;
       int unsigned updates_before;
       updates_before = updates_seen.size();
-      inval_idx <= 2'd1;
+      inval_idx   <= 2'd1;
       inval_valid <= 1'b1;
       @(posedge clk);
       inval_valid <= 1'b0;
@@ -998,8 +1111,10 @@ module wz_hiz_tb;
       send_desc(1, 0, 0, 1, 16'h1000, 16'h100);
       send_desc(1, 1, 0, 1, 16'h1000, 16'h100);
       drain(3000);
-      check(updates_seen.size() == updates_before + 1 && updates_seen[$].surface == 1 &&
-            updates_seen[$].tile_x == 0 && updates_seen[$].tile_y == 0, "fill error sets the requesting tile RAW");
+      check(
+          updates_seen.size() == updates_before + 1 && updates_seen[$].surface == 1 &&
+            updates_seen[$].tile_x == 0 && updates_seen[$].tile_y == 0,
+          "fill error sets the requesting tile RAW");
       write_error_armed[addr] = 1;
       flush();
       flush();
@@ -1018,6 +1133,15 @@ module wz_hiz_tb;
       while (!tpoison_ready) @(posedge clk);
       tpoison_valid <= 1'b0;
       send_desc(0, 3, 2, 0, 16'h100, 16'h10);
+      cpoison.tile.surface <= 2'd1;
+      cpoison.tile.tile_x <= 12'd9;
+      cpoison.tile.tile_y <= 12'd5;
+      cpoison.draw_idx <= '0;
+      cpoison_valid <= 1'b1;
+      @(posedge clk);
+      while (!cpoison_ready) @(posedge clk);
+      cpoison_valid <= 1'b0;
+      send_desc(1, 9, 5, 1, 16'h100, 16'h10);
       drain(3000);
       clear_cmd <= '0;
       clear_cmd.surface <= 2'd0;
@@ -1063,6 +1187,7 @@ module wz_hiz_tb;
       check_memory("after poison, clear and abort");
     end
 
+    $display("hit latency %0d cycles from descriptor taken to descriptor out", min_latency);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
@@ -1075,11 +1200,13 @@ module wz_hiz_tb;
     int unsigned index;
     int unsigned set;
     index = spec_index(x, y, 4, 4);
-    set = (index >> 3) % (Entries / 64);
+    set   = (index >> 3) % (Entries / 64);
     for (int w = 0; w < 8; w++) begin
       int unsigned l;
       l = w * (Entries / 64) + set;
-      if (u_dut.meta_valid_q[l] && u_dut.meta_tag_q[l] == {2'd0, 21'(index >> 3) >> $clog2(Entries / 64)}) begin
+      if (u_dut.meta_valid_q[l] && u_dut.meta_tag_q[l] == {2'd0, 21'(index >> 3) >> $clog2(
+              Entries / 64
+          )}) begin
         return l;
       end
     end
