@@ -33,9 +33,13 @@ them at the ports.
 ==============================  =============================================
 Feature                         Behavior in this release
 ==============================  =============================================
-HiZ culling and update          No tile is culled or accepted. No HiZ record
-                                is read or written. AXI IDs 48 to 63 are never
-                                issued. Counters 0 to 2 stay zero.
+HiZ reports, poisoning, flush   The depth cache sends no range reports and no
+                                poison requests, so a record only widens
+                                between full-coverage replacements and a
+                                poisoned depth tile leaves no poison code.
+                                A flush does not write HiZ lines back (they
+                                are written on eviction and surface commit).
+                                Counter 1 stays zero.
 Codec (4:1 and 2:1 formats)     Tiles are written raw. A fill of a tile whose
                                 state is 4:1 or 2:1 is a rejected block
                                 (section 12.3).
@@ -387,8 +391,8 @@ Software writes a staging copy of a draw state or surface over APB (section
   it or the color back end accepts its report.
 * A surface commit of index ``i`` waits until no quad in flight uses a draw
   state whose surface is ``i``. It then writes back the dirty depth tiles of
-  surface ``i`` and the dirty tile-table lines of that surface (and, once HiZ
-  is built, its dirty HiZ lines), and invalidates all of them. The write-back
+  surface ``i``, the dirty tile-table lines and the dirty HiZ lines of that
+  surface, and invalidates all of them. The write-back
   uses the old entry's addresses and format. Only then is the staging entry
   copied.
 
@@ -784,7 +788,7 @@ that does not use stencil reads and writes only the depth plane.
 9.4 HiZ records and codes
 -------------------------
 
-HiZ is not built in this release. A HiZ record holds a 16-bit minimum code in
+A HiZ record holds a 16-bit minimum code in
 bits [15:0] and a 16-bit maximum code in [31:16] for one tile, rounded outward
 from the stored values of all samples of the tile. A HiZ line is 8 records of
 tiles that are consecutive in the index, which is one 32-byte beat at
@@ -818,6 +822,18 @@ The conservative range of a tile packet is formed in zfix and then coded:
    range_lo = floor code of the format value of low   (section 6.2)
    range_hi = ceil code of the format value of high
 
+A record ``[tmin, tmax]`` states that every stored value ``d`` of the tile
+lies between ``tmin * 2^k`` and ``tmax * 2^k``, where ``k`` is the number of
+low bits of the format (0, 8 or 14). A maximum code of 0xFFFF places no upper
+limit.
+
+The HiZ records in memory must be conservative for the tile data before a
+surface is first drawn. Memory at zero is conservative for a surface whose
+tile states are CLEARED, because the fill takes the union with the clear
+value (section 9.6). A tile written into memory as RAW by other means needs a
+record at least as wide as the floor code of its smallest value and the
+ceiling code of its largest, for example ``[0x0000, 0xFFFF]``.
+
 9.5 HiZ test
 ------------
 
@@ -839,7 +855,9 @@ NOTEQUAL   never                       ``hi < tmin or lo > tmax``
 ALWAYS     never                       always
 =========  ==========================  ==========================
 
-A tile is culled only when, in addition, its failing samples need no stencil
+The compare function is that of the packet's draw state, and a disabled depth
+test counts as ALWAYS. A tile is culled only when, in addition, its failing
+samples need no stencil
 write (the safe-reject condition of section 7.3). Culling (zmax culling) is
 used in EARLY and EARLY_REJECT modes. Acceptance (zmin culling) is used only in
 EARLY mode. In LATE mode a tile is always ambiguous. An accepted packet still
@@ -849,6 +867,12 @@ test enabled, a tile whose record lies wholly outside the bounds is culled
 under the same stencil condition, and acceptance also needs the record to lie
 wholly inside them. A poisoned tile, and any tile of a surface marked
 HiZ-unreliable by an abort, is neither culled nor accepted.
+
+The bounds are coded in the packet's format as ``bmin`` (ceiling code of
+``bounds_min``), ``bmax`` (code of ``bounds_max``, not saturated) and
+``bmaxf`` (floor code of ``bounds_max``). The record lies wholly outside the
+bounds when ``tmax < bmin`` or ``tmin > bmax``, and wholly inside when
+``tmin >= bmin`` and ``tmax <= bmaxf``.
 
 A culled packet takes no sequence tag and produces nothing at any port. Its
 tiles are counted in COUNTER 0 and its covered samples in COUNTER 1.
@@ -860,21 +884,41 @@ The record is kept conservative, so that HiZ never culls a tile that holds a
 sample the exact test would pass. The rules are applied in the following
 order.
 
-1. A packet that can write depth and is not culled widens the record to include
-   the depth it can write. That is its range, or for shader depth the viewport
-   range, or for conservative depth the part of the viewport range on the
-   allowed side of its range.
-2. A packet that covers every sample of the tile, is accepted, writes
-   interpolated depth and cannot lose a sample to stencil, discard or bounds
-   replaces the record with its range. A fully covering LESS or LEQUAL packet
-   under the same conditions that is not accepted lowers the maximum to at
-   most its own maximum. GREATER and GEQUAL mirror this.
+1. A writer is a packet with ``writes_depth = 1`` that is not culled, whose
+   record is not poisoned, and that arrives while ``ctrl_all_abort_discard``
+   is 0. A writer widens the record to the union with the range
+   ``[wlo, whi]`` that it can write. Without shader depth that is
+   ``[range_lo, range_hi]``. With shader depth it is the viewport range
+   ``[vlo, vhi]``, narrowed for conservative depth GREATER_EQUAL to
+   ``[min(range_lo, vhi), vhi]`` and for LESS_EQUAL to
+   ``[vlo, max(range_hi, vlo)]``.
+2. A writer in EARLY mode with ``full_cover = 1``, no shader depth, no
+   discard, the stencil test and the bounds test off, on a surface that is
+   not HiZ-unreliable, updates the record instead as follows. If it is
+   accepted, the record becomes ``[range_lo, range_hi]``. Otherwise under LESS
+   or LEQUAL it becomes ``[min(tmin, range_lo), min(tmax, range_hi)]``, and
+   under GREATER or GEQUAL ``[max(tmin, range_lo), max(tmax, range_hi)]``.
 3. The depth cache reports a tile's exact range when the tile is written back,
    and its running range when every quad has been rewritten since the last
    report. A report is applied only if no depth-writing packet has passed the
    HiZ test for that tile since the newest packet that the report includes.
    A record filled from memory, or rewritten by a fast clear, accepts no
    report until a writer passes it.
+
+The viewport codes are ``vlo``, the floor code of the lower limit, and
+``vhi``, the ceiling code of the upper limit. For D32F the limits are the
+float bits of ``viewport_min`` and ``viewport_max``. For D16 and D24S8 they
+are one format unit outside the late test's conversion (section 6.4). With
+``u = floor(f * 2^n)`` for ``n`` = 16 or 24, the lower limit is
+``max(u - 1, 0)`` and the upper limit is ``min(u + 1, 2^n - 1)``.
+
+Each writer takes the next number of a writer count, which starts at 0 after
+reset and wraps at ``2^12``, and the record keeps that number. The descriptor
+passed to the depth cache carries it in ``hiz_seq``. A report is applied when
+the record is not poisoned, holds a writer number, and that number equals the
+report's ``seq``. Equality is the whole test, so the depth cache must drop a
+number once the writer count has advanced by half its range. A report for a
+tile whose line is not resident is dropped.
 
 A tile whose state is cleared has the range of its surface's clear value. A
 HiZ fill of a cleared tile installs the union of the memory record and the
@@ -949,7 +993,8 @@ IDs      Requester             Use
 0-31     Depth cache           Tile fills (one ID per miss entry) and tile
                                write-backs
 32-47    Tile table            Tile-state line fills and write-backs
-48-63    HiZ                   Not issued in this release
+48-51    HiZ                   Line fills (one ID per fill slot)
+52-63    HiZ                   Line write-backs
 =======  ====================  =============================================
 
 10.3 Ordering
@@ -966,7 +1011,9 @@ then strobes only the other half, and the reading cache uses only its own half.
 10.4 Write strobes
 ------------------
 
-Depth, stencil and HiZ writes have all strobes set. A tile-state line write
+Depth and stencil writes have all strobes set. A HiZ line write sets the
+strobes of the resident records, which is every record except after a fill
+error (section 12.3). A tile-state line write
 sets strobes [15:0] or [31:16], for the line at the lower or upper half of its
 beat. The memory interface can merge the writes of both halves of one beat into
 one beat with all strobes set.
@@ -1123,9 +1170,9 @@ same cycle is lost. The counters are listed in the following table.
 ===  ===================  ===========================================================
 n    Name                 Counts
 ===  ===================  ===========================================================
-0    CULLED_TILES         Tile packets culled by HiZ (0 in this release)
+0    CULLED_TILES         Tile packets culled by HiZ
 1    CULLED_SAMPLES       Covered samples of culled packets (0 in this release)
-2    ACCEPTED_TILES       Tile packets accepted by HiZ (0 in this release)
+2    ACCEPTED_TILES       Tile packets accepted by HiZ
 3    QUADS_ISSUED         Quads issued to the shader
 4    SAMPLES_PASSED       Samples in the final coverage of reported quads
 5    EARLY_KILLED         Covered samples killed by the early test
@@ -1265,13 +1312,16 @@ A poisoned tile is confined. The following effects are visible at the ports.
 * The poisoned depth tile is dropped from the cache without write-back, so
   memory keeps the last image written before the fault. Its tile state is set
   to RAW.
-* Once HiZ is built, the tile's HiZ record holds the poison code, and the
+* The tile's HiZ record holds the poison code, and the
   tile is neither culled nor accepted. The code is written back like any record and
   survives eviction until a fast clear covers the tile.
 * Other tiles are processed normally.
 
-In this release the poisoned flag is held only by the depth-cache tag entry
-and by a tile-table entry installed after a read error. After the depth-cache
+In this release the depth cache sends no poison request to HiZ, so the
+poison code is written only for errors that HiZ finds itself (an
+uncorrectable record or a failed line fill), and the depth cache's own
+poisoned flag is held only by its tag entry and by a tile-table entry
+installed after a read error. After the depth-cache
 entry has been dropped, a later miss fills the tile from memory again as a RAW
 tile, and its quads are no longer marked poisoned.
 
@@ -1294,7 +1344,11 @@ Tile-table line fill        Only the requesting tile is installed, as poisoned
                             and is read again later.
 Tile-table line write-back  The line stays resident and is excluded from
                             replacement, because its memory copy is lost.
-HiZ line fill or write      As for the tile table (not built in this release)
+HiZ line fill               Only the requesting tile is installed, as
+                            poisoned with state RAW. The rest of the line
+                            stays invalid and is read again later.
+HiZ line write-back         The line stays resident and is excluded from
+                            replacement. A later write-back writes it again.
 ==========================  ==================================================
 
 A fill of a tile whose state is C41 or C21 is treated as a rejected block
@@ -1334,9 +1388,10 @@ states whether the protection is built.
    * - HiZ records
      - SECDED (39,32) per record, scrub on read
      - Position of the record in the line
-     - Poison code written, tile poisoned
+     - Poison code written, tile state set to RAW, record address
+       ``hiz_base + 4 * index``
      - 2
-     - not built
+     - built
    * - Order ring
      - Parity per entry
      - The quad's late slot
@@ -1601,8 +1656,12 @@ The cases on one depth tile are listed in the following table.
 14.4 Same HiZ line
 ------------------
 
-HiZ is not built in this release. A test and an update of the same tile in
-consecutive cycles are forwarded, and the test sees the update. A miss on a
+Requests that reach HiZ (descriptors, range reports and poison requests) are
+handled in the order in which their ports accept them, and at most one is
+accepted per cycle. A poison request from the tile table goes first, then one
+from the depth cache, then a report, then a descriptor. A test and an update
+of the same tile in consecutive cycles are forwarded, and the test sees the
+update. A miss on a
 line being written back waits for its write response. A fill that installs
 a range differing from the memory record marks the line dirty. A range
 report is applied only under the sequence rule of section 9.6.

@@ -27,7 +27,7 @@ Module             Prefix  Function                                         Stor
 =================  ======  ===============================================  ==================================
 wz_tile_front      front   Input port, events, draw-state and surface       Draw-state table (16), surface
                            tables, conservative range, quad mask            table (4), packet store
-wz_hiz             hiz     HiZ cache, tile test and update (not built)      HiZ records, 8-way
+wz_hiz             hiz     HiZ cache, tile test and update                  HiZ records, 8-way
 wz_depth_cache     cache   Tags, miss tracker, hit and miss queues, line    Data banks, tags, miss tracker,
                            access, pins, eviction, flush                    fill buffer
 wz_quad_split      split   Head arbitration, packet store read, quad        None
@@ -63,8 +63,7 @@ are bypassed when they are empty.
 2. The HiZ unit looks the tile up. A miss requests a fill and parks the
    descriptor in an in-order queue while later tiles are looked up. At the
    queue head the tile is tested and its record updated. A culled packet
-   frees its store entry and ends here. This stage is not built in this
-   release, and the descriptor goes from the tile front to the depth cache.
+   frees its store entry and ends here.
 3. The depth cache allocates one order-ring tag per quad, looks the tile up
    and places the descriptor in the hit queue or the miss queue. A miss
    reserves the tile's data units, takes a tag entry and a miss entry, and
@@ -132,10 +131,9 @@ The full budget depends on four overlaps.
 * The line read of the early test is issued from the quad position in the
   cycle the quad leaves the data stage, in parallel with interpolation.
 
-This release has no HiZ stage, and its unit contracts place the packet store
-read (2 cycles) and the line read (3 cycles) in series with interpolation.
-That path is shown in the following table and meets 14 cycles with no
-margin.
+Without a HiZ stage, the unit contracts place the packet store read (2
+cycles) and the line read (3 cycles) in series with interpolation. That path
+is shown in the following table and meets 14 cycles with no margin.
 
 =====  ======================================================================
 Cycle  Work
@@ -156,8 +154,8 @@ Cycle  Work
 14     ``shd_issue_valid``
 =====  ======================================================================
 
-With HiZ added in series to this path the latency would be about 20 cycles,
-so the overlaps above are required when HiZ is built.
+This release places HiZ in series with this path, and HiZ adds 8 cycles on a
+hit (section 3.2), so the overlaps above are still required.
 
 ==============================================================================
 3 Units
@@ -202,17 +200,79 @@ cycles later (``STORE_RD_LAT``). The read frees the entry.
 3.2 HiZ unit
 ------------
 
-The HiZ unit is not built in this release. It will hold one record per tile
-in an 8-way cache of HIZ_ENTRIES tiles, with 8 tiles per line, and test one
-tile per cycle. Its tags are banked by the low set bits, so that the 8 lines
-of one 8x8-tile block are looked up in one cycle. A miss parks the descriptor
-in an in-order queue while later tiles are looked up, and several fills are in
-flight. A test and an update of one tile in consecutive cycles are forwarded.
-Range reports from the depth cache carry the sequence number of the newest
-packet they include, and each record keeps the number of the last writer
-that passed it. The depth cache drops a tile's reference number once the
-writer count has advanced by half the sequence space, so a wrapped number
-cannot match.
+The HiZ unit holds one record per tile in an 8-way cache of HIZ_ENTRIES
+tiles with 8 index-consecutive tiles per line, so 512 lines in 64 sets at the
+default size. Tags and line state are flops. The records are held in eight
+1R1W RAMs, one per tile position of a line, so that a line is read whole and
+a single record is written without a write mask. Each RAM word carries the
+32-bit record under SECDED (39,32) and the 12-bit writer number with its
+valid bit under a second SECDED code. The number never goes to memory.
+
+Every request passes three lookup stages and then an in-order queue of 16
+entries in front of a four-stage record pipeline. The stages are listed in
+the following table.
+
+=====  ================  ===========================================================
+Stage  Module            Work
+=====  ================  ===========================================================
+L0     wz_hiz_lookup     Choice among the request ports, tile index from the surface
+L1     wz_hiz_lookup     Tag compare of the 8 ways of the set
+L2     wz_hiz_lookup     Hit or allocation, fill request, pin, queue entry
+Q      wz_hiz            In-order queue, head waits until its tile is valid
+S1     wz_hiz_pipe       Record read of the whole line, draw-state codes
+S2     wz_hiz_pipe       SECDED decode of 8 records and 8 writer numbers
+S3     wz_hiz_pipe       Forwarding, test and update rules (wz_hiz_rules)
+S4     wz_hiz_pipe       SECDED encode, record write, descriptor, cull and counters
+=====  ================  ===========================================================
+
+A line is pinned from L2 until its request leaves S4, so it cannot be
+evicted while a request waits for it. A miss takes a free way, else a clean
+unpinned one in round-robin order. When only dirty lines are left, L2 starts
+the write-back of one of them and holds until its response frees the way, so
+a set full of dirty lines costs one write round trip. A tag written by an
+allocation in L2 is compared again for the request behind it in L1.
+
+The record pipeline never stalls. An operation enters S1 only when the
+descriptor queue, the fault queue, the tile-state update queue and the
+write-back queue can take everything already in the pipeline, so a full
+downstream queue holds the issue stage and nothing else. Because the RAMs
+return the old word when a row is read and written in one cycle, S3 takes
+the record from the writes of the three previous cycles when they name the
+same line and tile. A test and an update of one tile in consecutive cycles
+therefore see each other.
+
+Four fill slots keep four line misses in flight, and hits to other lines
+pass under them through the queue. A fill asks the tile table for the states
+of the line's 8 tiles, one slot at a time so that the tile position is the
+query ID, and installs the line once its data and all states are in. A
+cleared tile takes the union of its memory record and the clear value, and a
+poison code in the record is then ignored. A line whose installed records
+differ from memory becomes dirty. A read error installs only the requesting
+tile, as poisoned, and sends its RAW state to the tile table. The other tiles
+stay invalid, and the first request that meets one at the queue head reads
+the line again.
+
+Write-backs read the line through the same pipeline, so they see every
+earlier update, and write only the resident records (strobes per record).
+Twelve write IDs are available. A line being written back stays resident and
+valid until its response, so a later miss on it cannot occur and no read
+overtakes a write of the same address. After an eviction response the line
+is dropped unless it was pinned or written again meanwhile. An error
+response keeps the line dirty and excluded from replacement.
+
+Flush, surface invalidate and fast clear are walks over all lines, one line
+per cycle, after the lookup stages, the queue, the pipeline and the fills
+have drained. A fast clear also waits for its own write-backs. It rewrites
+the resident records of the rectangle to the clear value's range without a
+writer number, and a clear of the whole surface ends the surface's
+HiZ-unreliable state. An uncorrectable record found by any operation becomes
+the poison code, its tile state is set to RAW, and a fault record is queued
+in the same cycle. A single-bit error is corrected and written back.
+
+A descriptor that hits is offered to the depth cache 8 cycles after HiZ takes
+it, measured by ``make unit-hiz``. The lookup does not yet start from the tile
+coordinates in parallel with the range computation (section 2.2), so HiZ adds
+these cycles in series with the tile front.
 
 3.3 Depth cache
 ---------------
@@ -360,7 +420,7 @@ rest of the line invalid. Its memory IDs are 32 to 47.
 ---------------------
 
 The memory interface serves the depth cache (IDs 0 to 31), the tile table (32
-to 47) and HiZ (48 to 63, tied off in this release). It builds addresses from
+to 47) and HiZ (48 to 63). It builds addresses from
 the active surface table, splits objects into INCR bursts of at most 16 beats
 that do not cross 4 KB, steers read data by ID, merges partial writes of one
 beat, and captures every error response into a fault record while flagging the

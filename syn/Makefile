@@ -17,11 +17,12 @@ FLOW   = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(WZ_ROOT)/syn/config.mk
 REPORT = $(FLOW) run RUN_SCRIPT=$(WZ_ROOT)/syn/wz_report.tcl RUN_LOG_NAME_STEM=wz_report_$(1)
 
 # Units alone as top, with their file lists
-UNITS      = wz_control wz_tile_front wz_depth_cache wz_quad_split wz_sample_interp wz_early_test \
+UNITS      = wz_control wz_tile_front wz_hiz wz_depth_cache wz_quad_split wz_sample_interp wz_early_test \
              wz_order_tracker wz_late_test wz_tile_table wz_mem_if
 UNIT_LISTS = rtl/wz_pkg.sv rtl/common/wz_common.f $(UNIT_FILES_$*)
 UNIT_FILES_wz_control        = rtl/ctrl/wz_ctrl.f
 UNIT_FILES_wz_tile_front     = rtl/front/wz_front.f
+UNIT_FILES_wz_hiz            = rtl/hiz/wz_hiz.f
 UNIT_FILES_wz_depth_cache    = rtl/cache/wz_cache.f
 UNIT_FILES_wz_order_tracker  = rtl/order/wz_order.f
 UNIT_FILES_wz_quad_split     = rtl/pix/wz_pix.f

@@ -34,7 +34,7 @@ export SYNTH_SLANG_ARGS   = --unroll-limit=100000
 
 # Unit boundaries are kept so that area and paths can be told apart by unit. The
 # frontend names every module instance as module$path, so the kept names carry the path.
-WZ_UNITS = wz_control wz_tile_front wz_depth_cache wz_quad_split wz_sample_interp \
+WZ_UNITS = wz_control wz_tile_front wz_hiz wz_depth_cache wz_quad_split wz_sample_interp \
            wz_early_test wz_order_tracker wz_late_test wz_tile_table wz_mem_if
 
 ifeq ($(WZ_TOP),wz_top)

@@ -20,6 +20,10 @@ module wz_hiz_chk
     input logic                                                       cache_hiz_desc_ready,
     input wz_desc_t                                                   hiz_cache_desc,
     input logic                                                       hiz_front_cull_valid,
+    input logic                                                       out_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // order is checked on the identity fields only
+    input hiz_op_t                                                    out_op,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic                [   STORE_IDX_W-1:0]                   hiz_front_cull_store_idx,
     input logic                                                       hiz_ttab_lookup_valid,
     input logic                                                       ttab_hiz_lookup_ready,
@@ -83,7 +87,7 @@ module wz_hiz_chk
   order_note_t       order_head;
 
   assign order_in   = front_hiz_desc_valid && hiz_front_desc_ready;
-  assign order_out  = (hiz_cache_desc_valid && cache_hiz_desc_ready) || hiz_front_cull_valid;
+  assign order_out  = out_valid && (out_op.kind == OP_DESC || out_op.kind == OP_MARKER);
   assign order_head = order_q[order_head_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -123,22 +127,17 @@ module wz_hiz_chk
   assert property (@(posedge clk) disable iff (!rst_n) order_out |-> order_count_q != '0)
   else $error("%m: descriptor or cull without an arriving descriptor");
 
-  a_one_result :
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !(hiz_cache_desc_valid && cache_hiz_desc_ready && hiz_front_cull_valid))
-  else $error("%m: descriptor and cull in one cycle");
+  a_result_order :
+  assert property (@(posedge clk) disable iff (!rst_n) order_out |->
+                   (out_op.desc.is_marker == order_head.is_marker) &&
+                   (out_op.desc.is_marker ? out_op.desc.marker_arg == order_head.marker_arg :
+                    out_op.desc.store_idx == order_head.store_idx))
+  else $error("%m: descriptor left the record pipeline out of order");
 
-  a_desc_order :
-  assert property (@(posedge clk) disable iff (!rst_n) (hiz_cache_desc_valid && cache_hiz_desc_ready) |->
-                   (hiz_cache_desc.is_marker == order_head.is_marker) &&
-                   (hiz_cache_desc.is_marker ? hiz_cache_desc.marker_arg == order_head.marker_arg :
-                    hiz_cache_desc.store_idx == order_head.store_idx))
-  else $error("%m: descriptor left out of order");
-
-  a_cull_order :
+  a_cull_result :
   assert property (@(posedge clk) disable iff (!rst_n) hiz_front_cull_valid |->
-                   !order_head.is_marker && hiz_front_cull_store_idx == order_head.store_idx)
-  else $error("%m: cull out of order or of a marker");
+                   order_out && !out_op.desc.is_marker && hiz_front_cull_store_idx == out_op.desc.store_idx)
+  else $error("%m: cull pulse without its descriptor");
 
   a_order_bounded :
   assert property (@(posedge clk) disable iff (!rst_n) order_count_q <= 7'(OrderDepth))
@@ -304,6 +303,8 @@ bind wz_hiz wz_hiz_chk #(
     .cache_hiz_desc_ready     (cache_hiz_desc_ready),
     .hiz_cache_desc           (hiz_cache_desc),
     .hiz_front_cull_valid     (hiz_front_cull_valid),
+    .out_valid                (out_valid),
+    .out_op                   (out_op),
     .hiz_front_cull_store_idx (hiz_front_cull_store_idx),
     .hiz_ttab_lookup_valid    (hiz_ttab_lookup_valid),
     .ttab_hiz_lookup_ready    (ttab_hiz_lookup_ready),

@@ -549,11 +549,14 @@ module wz_hiz_pipe
   // Results
   // ===========================================================================
 
+  // Markers pass unchanged
   always_comb begin
     out_op = s4_op_q;
-    out_op.desc.hiz_accept = s4_accepted_q;
-    out_op.desc.poisoned   = s4_poisoned_q;
-    out_op.desc.hiz_seq    = HIZ_SEQ_W'(s4_seq_q);
+    if (s4_op_q.kind == OP_DESC) begin
+      out_op.desc.hiz_accept = s4_accepted_q;
+      out_op.desc.poisoned   = s4_poisoned_q;
+      out_op.desc.hiz_seq    = HIZ_SEQ_W'(s4_seq_q);
+    end
   end
 
   assign out_valid         = s4_valid_q;

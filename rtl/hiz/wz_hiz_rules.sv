@@ -142,9 +142,10 @@ module wz_hiz_rules
   assign rules_writer = rules_desc.writes_depth && !rules_culled && !rules_abort_discard && !rules_poisoned;
   assign widened = range_union(rules_entry.range, writable);
 
+  // A packet range with its ends crossed would write the poison code, so it only widens
   assign full_update = rules_writer && rules_desc.full_cover && !rules_unreliable &&
       (rules_desc.test_mode == MODE_EARLY) && !rules_draw.shader_writes_depth && !rules_desc.stencil_test &&
-      !rules_draw.shader_discards && !rules_draw.bounds_en;
+      !rules_draw.shader_discards && !rules_draw.bounds_en && (lo <= hi);
 
   always_comb begin
     rules_entry_next = rules_entry;

@@ -592,7 +592,7 @@ module wz_hiz_tb;
         if (ds.cons_depth == CONS_LESS_EQUAL) whi = (hi > vlo) ? hi : vlo;
       end
       full = d.full_cover && !unreliable[d.surface] && d.test_mode == MODE_EARLY && !ds.shader_writes_depth &&
-          !d.stencil_test && !ds.shader_discards && !ds.bounds_en;
+          !d.stencil_test && !ds.shader_discards && !ds.bounds_en && lo <= hi;
       if (full && v.accepted) begin
         r.lo = lo;
         r.hi = hi;
@@ -738,12 +738,9 @@ module wz_hiz_tb;
           taken = accepted_at.pop_front();
           if (cycle - taken < min_latency) min_latency = cycle - taken;
         end
-        if (!e.writes_depth || e.is_marker) begin
+        // The writer number of a packet that writes no depth is free
+        if (!e.writes_depth && !e.is_marker) begin
           e.hiz_seq = out_desc.hiz_seq;
-        end
-        if (e.is_marker) begin
-          e.hiz_accept = out_desc.hiz_accept;
-          e.poisoned   = out_desc.poisoned;
         end
         if (out_desc != e) $display("  got %p\n  exp %p", out_desc, e);
         check(out_desc == e, $sformatf(
@@ -768,7 +765,7 @@ module wz_hiz_tb;
               surfaces[e.surface].tiles_y_log2)
           )] = 1;
         end
-        if (out_desc.hiz_accept) accepts++;
+        if (out_desc.hiz_accept && !out_desc.is_marker) accepts++;
         if (out_desc.poisoned) poisoned_out++;
       end
     end
@@ -852,6 +849,10 @@ module wz_hiz_tb;
     if (b > 16'hFFFE) b = 16'hFFFE;
     d.range_lo = 16'((a < b) ? a : b);
     d.range_hi = 16'((a < b) ? b : a) + 16'($urandom_range(0, 1));
+    // The tile front can cross the ends when the vertex range and the plane disagree
+    if ($urandom_range(0, 30) == 0) begin
+      d.range_lo = d.range_hi + 16'($urandom_range(1, 16));
+    end
     d.quad_mask = '1;
     d.quad_count = 5'd16;
     d.test_mode = wz_test_mode_e'($urandom_range(0, 2));
