@@ -1173,6 +1173,14 @@ module wz_hiz_tb;
           end
         end
       end
+      // Discarding abort: packets are tested but make no update
+      abort_discard = 1'b1;
+      for (int n = 0; n < 100; n++) begin
+        send_desc(0, $urandom_range(0, 15), $urandom_range(0, 15), 2 * $urandom_range(0, 7),
+                  $urandom_range(0, 16'hE000), 16'h1000);
+      end
+      drain(5000);
+      abort_discard = 1'b0;
       abort_mark <= 1'b1;
       @(posedge clk);
       abort_mark <= 1'b0;
