@@ -868,6 +868,30 @@ module wz_hiz_tb;
     desc_valid <= 1'b0;
   endtask
 
+  // A LATE packet of draw 14 whose range lies inside the record, so it only takes a number
+  task automatic send_late_inside(input int unsigned x, input int unsigned y, input logic [15:0] code);
+    wz_desc_t d;
+    d = '0;
+    d.store_idx = STORE_IDX_W'(store_next++);
+    d.tile_x = TILE_COORD_W'(x);
+    d.tile_y = TILE_COORD_W'(y);
+    d.surface = 2'd0;
+    d.draw_idx = 4'd14;
+    d.format = surfaces[0].format;
+    d.range_lo = code;
+    d.range_hi = code;
+    d.quad_mask = '1;
+    d.quad_count = 5'd16;
+    d.test_mode = MODE_LATE;
+    d.writes_depth = 1'b1;
+    d.needs_tile = 1'b1;
+    desc_in <= d;
+    desc_valid <= 1'b1;
+    @(posedge clk);
+    while (!desc_ready) @(posedge clk);
+    desc_valid <= 1'b0;
+  endtask
+
   task automatic send_marker();
     wz_desc_t d;
     d = '0;
@@ -1053,6 +1077,28 @@ module wz_hiz_tb;
     flush();
     drain(5000);
     check_memory("after flush");
+
+    // A report alone must make a clean line dirty: a writer inside the record sets the
+    // writer number without widening, then a matching report narrows the record
+    draw_states[14] = '0;
+    draw_states[14].depth_test_en = 1'b1;
+    draw_states[14].depth_write_en = 1'b1;
+    draw_states[14].depth_func = CMP_ALWAYS;
+    for (int n = 0; n < 8; n++) begin
+      int unsigned k;
+      logic [15:0] mid;
+      k = tile_key(0, spec_index(n, 7, 4, 4));
+      if (model.exists(k) && model[k].present && model[k].lo < model[k].hi) begin
+        mid = model[k].lo + ((model[k].hi - model[k].lo) >> 1);
+        send_late_inside(n, 7, mid);
+        drain(2000);
+        send_report(0, n, 7, model[k].lo + 1, mid, model[k].seq);
+      end
+    end
+    drain(2000);
+    flush();
+    drain(3000);
+    check_memory("after reports on clean lines");
 
     // Phase 4: single-bit errors change nothing, double-bit errors poison one tile
     begin
