@@ -136,6 +136,7 @@ module wz_top
   logic                             ttab_ctrl_flush_done;
 
   logic                             front_ctrl_idle;
+  logic                             front_hiz_ctrl_idle;
   logic                             cache_ctrl_idle;
   logic                             split_ctrl_idle;
   logic                             early_ctrl_idle;
@@ -350,7 +351,7 @@ module wz_top
   logic                             mem_ttab_wresp_valid;
   wz_mem_wresp_t                    mem_ttab_wresp;
 
-  // HiZ memory client, not yet connected to a HiZ unit
+  // HiZ memory client
   logic                             hiz_mem_rd_valid;
   logic                             mem_hiz_rd_ready;
   wz_mem_req_t                      hiz_mem_rd_req;
@@ -365,12 +366,6 @@ module wz_top
   logic                             mem_hiz_wresp_valid;
   wz_mem_wresp_t                    mem_hiz_wresp;
 
-  assign hiz_mem_rd_valid    = 1'b0;
-  assign hiz_mem_rd_req      = '0;
-  assign hiz_mem_wr_valid    = 1'b0;
-  assign hiz_mem_wr_req      = '0;
-  assign hiz_mem_wdata_valid = 1'b0;
-  assign hiz_mem_wdata       = '0;
 
   // ===========================================================================
   // Control and registers
@@ -409,7 +404,7 @@ module wz_top
       .ctrl_cache_flush_inval   (ctrl_cache_flush_inval),
       .ctrl_all_abort_discard   (ctrl_all_abort_discard),
       .ctrl_hiz_abort_mark      (ctrl_hiz_abort_mark),
-      .front_ctrl_idle          (front_ctrl_idle),
+      .front_ctrl_idle          (front_hiz_ctrl_idle),
       .cache_ctrl_idle          (cache_ctrl_idle),
       .split_ctrl_idle          (split_ctrl_idle),
       .early_ctrl_idle          (early_ctrl_idle),
@@ -494,52 +489,93 @@ module wz_top
   );
 
   // ===========================================================================
-  // HiZ bypass
+  // HiZ unit
   // ===========================================================================
 
-  // Descriptors pass straight to the depth cache and the HiZ requests stay quiet until
-  // wz_hiz is placed here. The invalidate is answered a cycle after it is asked. The
-  // fast-clear steps of the depth cache and HiZ are answered the same way until those units
-  // take the command, so only the tile states are cleared.
-  logic hiz_inval_echo_q;
-  logic cache_clear_echo_q;
-  logic hiz_clear_echo_q;
+  // The tile table has no poison request of its own yet, so that input stays quiet
+  logic                             hiz_ttab_poison_ready;
+  logic                             hiz_ctrl_culled_tile;
+  logic                             hiz_ctrl_accepted_tile;
+  logic                             hiz_ctrl_ecc_corrected;
+  logic                             hiz_ctrl_idle;
+  wz_hiz_poison_t                   ttab_hiz_poison;
 
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      hiz_inval_echo_q   <= 1'b0;
-      cache_clear_echo_q <= 1'b0;
-      hiz_clear_echo_q   <= 1'b0;
-    end else begin
-      hiz_inval_echo_q   <= front_hiz_surf_inval_valid;
-      cache_clear_echo_q <= front_cache_clear_valid;
-      hiz_clear_echo_q   <= front_hiz_clear_valid;
-    end
-  end
+  assign ttab_hiz_poison = '0;
 
-  assign cache_front_clear_ready = 1'b1;
-  assign cache_front_clear_done  = cache_clear_echo_q;
-  assign hiz_front_clear_ready   = 1'b1;
-  assign hiz_front_clear_done    = hiz_clear_echo_q;
+  wz_hiz #(
+      .HIZ_ENTRIES(HIZ_ENTRIES)
+  ) u_hiz (
+      .clk                       (clk),
+      .rst_n                     (rst_sync_n),
+      .front_all_draw_state      (front_all_draw_state),
+      .front_all_surface         (front_all_surface),
+      .front_hiz_desc_valid      (front_hiz_desc_valid),
+      .hiz_front_desc_ready      (hiz_front_desc_ready),
+      .front_hiz_desc            (front_hiz_desc),
+      .hiz_cache_desc_valid      (hiz_cache_desc_valid),
+      .cache_hiz_desc_ready      (cache_hiz_desc_ready),
+      .hiz_cache_desc            (hiz_cache_desc),
+      .hiz_front_cull_valid      (hiz_front_cull_valid),
+      .hiz_front_cull_store_idx  (hiz_front_cull_store_idx),
+      .hiz_front_cull_draw       (hiz_front_cull_draw),
+      .front_hiz_surf_inval_valid(front_hiz_surf_inval_valid),
+      .front_hiz_surf_inval_idx  (front_hiz_surf_inval_idx),
+      .hiz_front_surf_inval_done (hiz_front_surf_inval_done),
+      .front_hiz_clear_valid     (front_hiz_clear_valid),
+      .hiz_front_clear_ready     (hiz_front_clear_ready),
+      .front_hiz_clear           (front_hiz_clear),
+      .hiz_front_clear_done      (hiz_front_clear_done),
+      .hiz_ttab_lookup_valid     (hiz_ttab_lookup_valid),
+      .ttab_hiz_lookup_ready     (ttab_hiz_lookup_ready),
+      .hiz_ttab_lookup           (hiz_ttab_lookup),
+      .ttab_hiz_state_valid      (ttab_hiz_state_valid),
+      .ttab_hiz_state            (ttab_hiz_state),
+      .hiz_ttab_update_valid     (hiz_ttab_update_valid),
+      .ttab_hiz_update_ready     (ttab_hiz_update_ready),
+      .hiz_ttab_update           (hiz_ttab_update),
+      .cache_hiz_report_valid    (cache_hiz_report_valid),
+      .hiz_cache_report_ready    (hiz_cache_report_ready),
+      .cache_hiz_report          (cache_hiz_report),
+      .cache_hiz_poison_valid    (cache_hiz_poison_valid),
+      .hiz_cache_poison_ready    (hiz_cache_poison_ready),
+      .cache_hiz_poison          (cache_hiz_poison),
+      .ttab_hiz_poison_valid     (1'b0),
+      .hiz_ttab_poison_ready     (hiz_ttab_poison_ready),
+      .ttab_hiz_poison           (ttab_hiz_poison),
+      .ctrl_all_abort_discard    (ctrl_all_abort_discard),
+      .ctrl_hiz_abort_mark       (ctrl_hiz_abort_mark),
+      .ctrl_hiz_flush_req        (ctrl_hiz_flush_req),
+      .hiz_ctrl_flush_done       (hiz_ctrl_flush_done),
+      .hiz_ctrl_fault_valid      (src_ctrl_fault_valid[4]),
+      .ctrl_hiz_fault_ready      (ctrl_src_fault_ready[4]),
+      .hiz_ctrl_fault            (src_ctrl_fault[4]),
+      .hiz_ctrl_culled_tile      (hiz_ctrl_culled_tile),
+      .hiz_ctrl_accepted_tile    (hiz_ctrl_accepted_tile),
+      .hiz_ctrl_ecc_corrected    (hiz_ctrl_ecc_corrected),
+      .hiz_ctrl_idle             (hiz_ctrl_idle),
+      .hiz_mem_rd_valid          (hiz_mem_rd_valid),
+      .mem_hiz_rd_ready          (mem_hiz_rd_ready),
+      .hiz_mem_rd_req            (hiz_mem_rd_req),
+      .mem_hiz_rdata_valid       (mem_hiz_rdata_valid),
+      .mem_hiz_rdata             (mem_hiz_rdata),
+      .hiz_mem_wr_valid          (hiz_mem_wr_valid),
+      .mem_hiz_wr_ready          (mem_hiz_wr_ready),
+      .hiz_mem_wr_req            (hiz_mem_wr_req),
+      .hiz_mem_wdata_valid       (hiz_mem_wdata_valid),
+      .mem_hiz_wdata_ready       (mem_hiz_wdata_ready),
+      .hiz_mem_wdata             (hiz_mem_wdata),
+      .mem_hiz_wresp_valid       (mem_hiz_wresp_valid),
+      .mem_hiz_wresp             (mem_hiz_wresp)
+  );
 
-  assign hiz_cache_desc_valid      = front_hiz_desc_valid;
-  assign hiz_front_desc_ready      = cache_hiz_desc_ready;
-  assign hiz_cache_desc            = front_hiz_desc;
-  assign hiz_front_cull_valid      = 1'b0;
-  assign hiz_front_cull_store_idx  = '0;
-  assign hiz_front_cull_draw       = '0;
-  assign hiz_front_surf_inval_done = hiz_inval_echo_q;
-  assign hiz_ttab_lookup_valid     = 1'b0;
-  assign hiz_ttab_lookup           = '0;
-  assign hiz_ttab_update_valid     = 1'b0;
-  assign hiz_ttab_update           = '0;
-
-  /* verilator lint_off UNUSEDSIGNAL */  // read by wz_hiz once it is placed
-  logic unused_hiz_bypass;
-  assign unused_hiz_bypass = ^{front_hiz_surf_inval_idx, ttab_hiz_lookup_ready, ttab_hiz_state_valid,
-                               ttab_hiz_state, ttab_hiz_update_ready, front_cache_clear, front_hiz_clear};
+  // HiZ idle is reported to control together with the tile front's
+  assign front_hiz_ctrl_idle = front_ctrl_idle && hiz_ctrl_idle;
 
   // The split does not yet mark the quads of an entry read with an uncorrectable error
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_ttab_poison_ready;
+  assign unused_ttab_poison_ready = hiz_ttab_poison_ready;
+
   logic unused_store_poisoned;
   assign unused_store_poisoned = front_split_store_rd_poisoned;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -548,28 +584,12 @@ module wz_top
   // Depth cache
   // ===========================================================================
 
-  // Depth cache to HiZ, fast clear and invalidating flush
-  /* verilator lint_off UNUSEDSIGNAL */  // no HiZ or fast-clear sequencer reads them in this build
   logic                             cache_hiz_report_valid;
+  logic                             hiz_cache_report_ready;
   wz_hiz_report_t                   cache_hiz_report;
   logic                             cache_hiz_poison_valid;
-  wz_hiz_poison_t                   cache_hiz_poison;
-  logic                             cache_front_clear_ready;
-  logic                             cache_front_clear_done;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                             hiz_cache_report_ready;
   logic                             hiz_cache_poison_ready;
-  logic                             ctrl_cache_flush_inval;
-  logic                             front_cache_clear_valid;
-  wz_clear_cmd_t                    front_cache_clear;
-
-  // HiZ, the fast-clear event and the abort are not wired in this build, so the depth
-  // cache's reports and poison requests are taken and dropped here
-  assign hiz_cache_report_ready  = 1'b1;
-  assign hiz_cache_poison_ready  = 1'b1;
-  assign ctrl_cache_flush_inval  = 1'b0;
-  assign front_cache_clear_valid = 1'b0;
-  assign front_cache_clear       = '0;
+  wz_hiz_poison_t                   cache_hiz_poison;
 
   wz_depth_cache #(
       .MSAA_MAX       (MSAA_MAX),
@@ -658,10 +678,6 @@ module wz_top
   // ===========================================================================
   // Data stage split
   // ===========================================================================
-
-  // Held low until control drives the discard abort
-  logic ctrl_all_abort_discard;
-  assign ctrl_all_abort_discard = 1'b0;
 
   wz_quad_split #(
       .MSAA_MAX       (MSAA_MAX),
@@ -987,24 +1003,14 @@ module wz_top
   // Counters without a source in this build
   // ===========================================================================
 
-  assign src_ctrl_fault_valid[4] = 1'b0;
-  assign src_ctrl_fault[4]       = '0;
 
-  // HiZ is not built: its flush has nothing to write back and completes in the next cycle
-  always_ff @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      hiz_ctrl_flush_done <= 1'b0;
-    end else begin
-      hiz_ctrl_flush_done <= ctrl_hiz_flush_req;
-    end
-  end
-
-  assign unit_ctrl_count_inc[CNT_CULLED_TILES]   = '0;
+  assign unit_ctrl_count_inc[CNT_CULLED_TILES]   = {7'd0, hiz_ctrl_culled_tile};
   assign unit_ctrl_count_inc[CNT_CULLED_SAMPLES] = '0;
-  assign unit_ctrl_count_inc[CNT_ACCEPTED_TILES] = '0;
+  assign unit_ctrl_count_inc[CNT_ACCEPTED_TILES] = {7'd0, hiz_ctrl_accepted_tile};
   assign unit_ctrl_count_inc[CNT_SAMPLES_PASSED] = order_ctrl_passed_valid ? {1'b0, order_ctrl_passed_samples} : '0;
   assign unit_ctrl_count_inc[CNT_BUSY_CYCLES]    = '0;
-  assign unit_ctrl_count_inc[CNT_ECC_CORRECTED]  = {7'd0, cache_ctrl_ecc_corrected} + {7'd0, ttab_ctrl_ecc_corrected};
+  assign unit_ctrl_count_inc[CNT_ECC_CORRECTED]  = {7'd0, cache_ctrl_ecc_corrected} + {7'd0, ttab_ctrl_ecc_corrected} +
+      {7'd0, hiz_ctrl_ecc_corrected};
   assign unit_ctrl_count_inc[CNT_TILES_FILLED]   = {7'd0, cache_ctrl_tile_filled};
   assign unit_ctrl_count_inc[CNT_TILES_WRITTEN]  = {7'd0, cache_ctrl_tile_written};
   assign unit_ctrl_count_inc[14]                 = '0;
