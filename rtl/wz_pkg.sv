@@ -543,6 +543,55 @@ package wz_pkg;
   } wz_ttab_update_t;
 
   // ===========================================================================
+  // Codec
+  // ===========================================================================
+
+  localparam int unsigned CODEC_BEATS_W = MEM_BEAT_IDX_W + 1;
+
+  // Raw tile into the encoder: depth plane, then the stencil plane of D32F S8
+  typedef struct packed {
+    wz_format_e                    format;
+    logic [1:0]                    samples_log2;
+    logic                          compress_en;
+  } wz_codec_enc_tile_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0]         data;
+    logic                          last;
+  } wz_codec_beat_t;
+
+  // Encoder result, stable with every beat of the tile
+  typedef struct packed {
+    wz_tile_state_e                state;
+    logic [CODEC_BEATS_W-1:0]      beats;
+    logic [HIZ_CODE_W-1:0]         range_lo;
+    logic [HIZ_CODE_W-1:0]         range_hi;
+  } wz_codec_enc_info_t;
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0]         data;
+    logic                          stencil_plane;
+    logic                          last;
+    logic                          error;
+  } wz_codec_enc_beat_t;
+
+  // Block into the decoder, tagged with the tile state that sized the fill
+  typedef struct packed {
+    wz_format_e                    format;
+    logic [1:0]                    samples_log2;
+    wz_tile_state_e                state;
+  } wz_codec_dec_tile_t;
+
+  // Raw tile out of the decoder; reject and error are valid with last
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0]         data;
+    logic                          stencil_plane;
+    logic                          last;
+    logic                          reject;
+    logic                          error;
+  } wz_codec_dec_beat_t;
+
+  // ===========================================================================
   // HiZ updates, poisoning and fast clear between units
   // ===========================================================================
 

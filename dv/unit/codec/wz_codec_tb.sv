@@ -1,0 +1,535 @@
+// =============================================================================
+// wz_codec_tb.sv : Codec testbench against the reference model vectors
+// =============================================================================
+
+// Vector parsing mixes file integers with port fields
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+// Vector fields are plain integers of which the ports take the low bits
+/* verilator lint_off UNUSEDSIGNAL */
+
+module wz_codec_tb;
+  import wz_pkg::*;
+
+  localparam int unsigned MsaaMax = 8;
+  localparam int unsigned WatchdogCycles = 2000000;
+  localparam int unsigned EncSlotBeats = 10 * MsaaMax;
+  localparam int unsigned DecSlotBeats = 4 * MsaaMax;
+
+  typedef logic [AXI_DATA_W-1:0] beat_t;
+
+  typedef struct {
+    string      name;
+    int         format;
+    int         samples_log2;
+    int         compress_en;
+    beat_t      beats[$];
+  } enc_case_t;
+
+  typedef struct {
+    string      name;
+    int         format;
+    int         samples_log2;
+    int         state;
+    int         reject;
+    beat_t      beats[$];
+    beat_t      expect_beats[$];
+  } dec_case_t;
+
+  typedef struct {
+    int         state;
+    int         range_lo;
+    int         range_hi;
+    int         error;
+    beat_t      beats[$];
+    logic       stencil[$];
+  } enc_result_t;
+
+  typedef struct {
+    int         reject;
+    int         error;
+    beat_t      beats[$];
+    logic       stencil[$];
+    int         gaps;
+  } dec_result_t;
+
+  logic               clk;
+  logic               rst_n;
+  logic               enc_in_valid;
+  logic               enc_in_ready;
+  wz_codec_enc_tile_t enc_in_tile;
+  wz_codec_beat_t     enc_in_beat;
+  logic               enc_out_valid;
+  logic               enc_out_ready;
+  wz_codec_enc_info_t enc_out_info;
+  wz_codec_enc_beat_t enc_out_beat;
+  logic               dec_in_valid;
+  logic               dec_in_ready;
+  wz_codec_dec_tile_t dec_in_tile;
+  wz_codec_beat_t     dec_in_beat;
+  logic               dec_out_valid;
+  logic               dec_out_ready;
+  wz_codec_dec_beat_t dec_out_beat;
+  logic               corrected;
+  logic               idle;
+
+  wz_codec #(
+      .MSAA_MAX(MsaaMax)
+  ) u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cache_codec_enc_valid(enc_in_valid),
+      .cache_codec_enc_ready(enc_in_ready),
+      .cache_codec_enc_tile (enc_in_tile),
+      .cache_codec_enc_beat (enc_in_beat),
+      .codec_cache_enc_valid(enc_out_valid),
+      .codec_cache_enc_ready(enc_out_ready),
+      .codec_cache_enc_info (enc_out_info),
+      .codec_cache_enc_beat (enc_out_beat),
+      .cache_codec_dec_valid(dec_in_valid),
+      .cache_codec_dec_ready(dec_in_ready),
+      .cache_codec_dec_tile (dec_in_tile),
+      .cache_codec_dec_beat (dec_in_beat),
+      .codec_cache_dec_valid(dec_out_valid),
+      .codec_cache_dec_ready(dec_out_ready),
+      .codec_cache_dec_beat (dec_out_beat),
+      .codec_cache_corrected(corrected),
+      .codec_cache_idle     (idle)
+  );
+
+  // ===========================================================================
+  // Clock, watchdog, checks
+  // ===========================================================================
+
+  int unsigned cycle;
+  int unsigned passed;
+  int unsigned failed;
+  int unsigned corrected_count;
+  int unsigned stall_percent;
+  int unsigned seed;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (corrected) corrected_count <= corrected_count + 1;
+    if (cycle > WatchdogCycles) begin
+      $display("FAIL watchdog: no progress after %0d cycles", cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
+  task automatic check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s", what);
+    end
+  endtask
+
+  // ===========================================================================
+  // Vectors
+  // ===========================================================================
+
+  enc_case_t enc_cases[$];
+  dec_case_t dec_cases[$];
+
+  task automatic read_vectors(input string path);
+    int fd;
+    string kind;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    forever begin
+      void'($fscanf(fd, "%s", kind));
+      if (kind == "E") begin
+        enc_case_t ec;
+        int count;
+        void'($fscanf(fd, "%s %d %d %d %d", ec.name, ec.format, ec.samples_log2, ec.compress_en, count));
+        for (int i = 0; i < count; i++) begin
+          beat_t b;
+          void'($fscanf(fd, "%h", b));
+          ec.beats.push_back(b);
+        end
+        enc_cases.push_back(ec);
+      end else if (kind == "D") begin
+        dec_case_t dc;
+        int count_in;
+        int count_out;
+        void'($fscanf(fd, "%s %d %d %d %d %d %d", dc.name, dc.format, dc.samples_log2, dc.state, count_in,
+                      dc.reject, count_out));
+        for (int i = 0; i < count_in; i++) begin
+          beat_t b;
+          void'($fscanf(fd, "%h", b));
+          dc.beats.push_back(b);
+        end
+        for (int i = 0; i < count_out; i++) begin
+          beat_t b;
+          void'($fscanf(fd, "%h", b));
+          dc.expect_beats.push_back(b);
+        end
+        dec_cases.push_back(dc);
+      end else begin
+        break;
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // ===========================================================================
+  // Drivers and monitors
+  // ===========================================================================
+
+  function automatic bit stall();
+    return ($urandom % 100) < stall_percent;
+  endfunction
+
+  task automatic drive_enc(input enc_case_t ec);
+    for (int i = 0; i < ec.beats.size(); i++) begin
+      while (stall()) begin
+        enc_in_valid <= 1'b0;
+        @(posedge clk);
+      end
+      enc_in_valid <= 1'b1;
+      enc_in_tile.format <= wz_format_e'(ec.format);
+      enc_in_tile.samples_log2 <= 2'(ec.samples_log2);
+      enc_in_tile.compress_en <= 1'(ec.compress_en);
+      enc_in_beat.data <= ec.beats[i];
+      enc_in_beat.last <= i == ec.beats.size() - 1;
+      @(negedge clk);
+      while (!enc_in_ready) @(negedge clk);
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic collect_enc(output enc_result_t result);
+    result.beats = {};
+    result.stencil = {};
+    result.error = 0;
+    forever begin
+      bit done;
+      done = 0;
+      enc_out_ready <= !stall();
+      @(negedge clk);
+      if (enc_out_valid && enc_out_ready) begin
+        result.state = int'(enc_out_info.state);
+        result.range_lo = int'(enc_out_info.range_lo);
+        result.range_hi = int'(enc_out_info.range_hi);
+        result.error |= int'(enc_out_beat.error);
+        result.beats.push_back(enc_out_beat.data);
+        result.stencil.push_back(enc_out_beat.stencil_plane);
+        done = enc_out_beat.last;
+      end
+      @(posedge clk);
+      if (done) break;
+    end
+    check(result.beats.size() == int'(enc_out_info.beats), "encoder beat count matches its info");
+  endtask
+
+  task automatic drive_dec(input int format, input int samples_log2, input int state, input beat_t beats[$]);
+    for (int i = 0; i < beats.size(); i++) begin
+      while (stall()) begin
+        dec_in_valid <= 1'b0;
+        @(posedge clk);
+      end
+      dec_in_valid <= 1'b1;
+      dec_in_tile.format <= wz_format_e'(format);
+      dec_in_tile.samples_log2 <= 2'(samples_log2);
+      dec_in_tile.state <= wz_tile_state_e'(state);
+      dec_in_beat.data <= beats[i];
+      dec_in_beat.last <= i == beats.size() - 1;
+      @(negedge clk);
+      while (!dec_in_ready) @(negedge clk);
+      @(posedge clk);
+    end
+  endtask
+
+  // Gaps count cycles between output beats of one tile while ready is held
+  task automatic collect_dec(output dec_result_t result);
+    bit started;
+    result.beats = {};
+    result.stencil = {};
+    result.reject = 0;
+    result.error = 0;
+    result.gaps = 0;
+    started = 0;
+    forever begin
+      bit done;
+      done = 0;
+      dec_out_ready <= !stall();
+      @(negedge clk);
+      if (dec_out_valid && dec_out_ready) begin
+        started = 1;
+        result.beats.push_back(dec_out_beat.data);
+        result.stencil.push_back(dec_out_beat.stencil_plane);
+        if (dec_out_beat.last) begin
+          result.reject = int'(dec_out_beat.reject);
+          result.error = int'(dec_out_beat.error);
+          done = 1;
+        end
+      end else if (started && dec_out_ready) begin
+        result.gaps++;
+      end
+      @(posedge clk);
+      if (done) break;
+    end
+  endtask
+
+  function automatic int raw_depth_beats(input int format, input int samples_log2);
+    return (format == 0 ? 4 : 8) << samples_log2;
+  endfunction
+
+  function automatic bit stencil_flags_ok(input logic flags[$], input int format, input int samples_log2,
+                                          input bit raw);
+    for (int i = 0; i < flags.size(); i++) begin
+      if (flags[i] != (raw && format == 2 && i >= raw_depth_beats(format, samples_log2))) return 0;
+    end
+    return 1;
+  endfunction
+
+  // ===========================================================================
+  // Phases
+  // ===========================================================================
+
+  int results_fd;
+  int unsigned enc_cycles;
+  int unsigned enc_beats_in;
+
+  // Encoder tiles back to back, results to the file, then each block back through the decoder
+  task automatic run_encoder(input bit record);
+    enc_result_t results[$];
+    int unsigned start;
+    results = {};
+    start = cycle;
+    fork
+      begin
+        foreach (enc_cases[i]) drive_enc(enc_cases[i]);
+        enc_in_valid <= 1'b0;
+      end
+      begin
+        foreach (enc_cases[i]) begin
+          enc_result_t r;
+          collect_enc(r);
+          results.push_back(r);
+        end
+      end
+    join
+    if (record) begin
+      enc_cycles = cycle - start;
+      enc_beats_in = 0;
+      foreach (enc_cases[i]) enc_beats_in += enc_cases[i].beats.size();
+    end
+    foreach (results[i]) begin
+      check(results[i].error == 0, {"no buffer error on ", enc_cases[i].name});
+      check(stencil_flags_ok(results[i].stencil, enc_cases[i].format, enc_cases[i].samples_log2,
+                             results[i].state == 3), {"stencil plane flags of ", enc_cases[i].name});
+      if (record) begin
+        $fdisplay(results_fd, "E %s %0d %0d %04x %04x %0d", enc_cases[i].name, results[i].state,
+                  results[i].beats.size(), results[i].range_lo, results[i].range_hi, results[i].error);
+        foreach (results[i].beats[j]) $fdisplay(results_fd, "%064x", results[i].beats[j]);
+      end
+    end
+
+    // Round trip through the decoder
+    fork
+      begin
+        foreach (results[i]) drive_dec(enc_cases[i].format, enc_cases[i].samples_log2, results[i].state,
+                                       results[i].beats);
+        dec_in_valid <= 1'b0;
+      end
+      begin
+        foreach (results[i]) begin
+          dec_result_t d;
+          collect_dec(d);
+          check(d.reject == 0 && d.error == 0, {"round trip accepted: ", enc_cases[i].name});
+          check(d.beats == enc_cases[i].beats, {"round trip data: ", enc_cases[i].name});
+          check(stencil_flags_ok(d.stencil, enc_cases[i].format, enc_cases[i].samples_log2, 1'b1),
+                {"round trip stencil flags: ", enc_cases[i].name});
+          if (stall_percent == 0) check(d.gaps == 0, {"round trip one beat per clock: ", enc_cases[i].name});
+        end
+      end
+    join
+  endtask
+
+  // Decoder vectors: reference-model blocks, valid and malformed
+  task automatic run_decoder();
+    fork
+      begin
+        foreach (dec_cases[i]) drive_dec(dec_cases[i].format, dec_cases[i].samples_log2, dec_cases[i].state,
+                                         dec_cases[i].beats);
+        dec_in_valid <= 1'b0;
+      end
+      begin
+        foreach (dec_cases[i]) begin
+          dec_result_t d;
+          collect_dec(d);
+          check(d.beats.size() == dec_cases[i].expect_beats.size(), {"decoder beat count: ", dec_cases[i].name});
+          check(d.reject == dec_cases[i].reject, {"decoder verdict: ", dec_cases[i].name});
+          if (!dec_cases[i].reject) begin
+            check(d.beats == dec_cases[i].expect_beats, {"decoder data: ", dec_cases[i].name});
+          end
+          check(d.error == 0, {"decoder buffer error: ", dec_cases[i].name});
+          if (stall_percent == 0 && !dec_cases[i].reject) begin
+            check(d.gaps == 0, {"decoder one beat per clock: ", dec_cases[i].name});
+          end
+        end
+      end
+    join
+  endtask
+
+  // ===========================================================================
+  // Buffer error injection
+  // ===========================================================================
+
+  function automatic int first_case(input int format, input int samples_log2, input string prefix);
+    foreach (enc_cases[i]) begin
+      if (enc_cases[i].format == format && enc_cases[i].samples_log2 == samples_log2 &&
+          enc_cases[i].name.substr(0, prefix.len() - 1) == prefix) return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic inject_encoder(input int index, input bit double_error);
+    enc_result_t r;
+    int slot;
+    logic [287:0] mask;
+    mask = double_error ? 288'h3 << 8 : 288'h1 << 17;
+    slot = int'(u_dut.u_enc.fill_slot_q);
+    fork
+      begin
+        drive_enc(enc_cases[index]);
+        enc_in_valid <= 1'b0;
+        u_dut.u_enc.u_buf.u_ram.inject_error(slot * EncSlotBeats + 1, mask);
+      end
+      collect_enc(r);
+    join
+    if (double_error) begin
+      check(r.error == 1, {"encoder flags a double error: ", enc_cases[index].name});
+    end else begin
+      check(r.error == 0, {"encoder corrects a single error: ", enc_cases[index].name});
+      if (results_fd != 0) begin
+        $fdisplay(results_fd, "E %s %0d %0d %04x %04x %0d", enc_cases[index].name, r.state, r.beats.size(),
+                  r.range_lo, r.range_hi, r.error);
+        foreach (r.beats[j]) $fdisplay(results_fd, "%064x", r.beats[j]);
+      end
+    end
+  endtask
+
+  task automatic inject_decoder(input int index, input bit double_error);
+    dec_result_t d;
+    int slot;
+    logic [287:0] mask;
+    mask = double_error ? 288'h5 << 3 : 288'h1 << 3;
+    slot = int'(u_dut.u_dec.fill_slot_q);
+    fork
+      begin
+        drive_dec(dec_cases[index].format, dec_cases[index].samples_log2, dec_cases[index].state,
+                  dec_cases[index].beats);
+        dec_in_valid <= 1'b0;
+        u_dut.u_dec.u_buf.u_ram.inject_error(slot * DecSlotBeats, mask);
+      end
+      collect_dec(d);
+    join
+    if (double_error) begin
+      check(d.error == 1, {"decoder flags a double error: ", dec_cases[index].name});
+    end else begin
+      check(d.error == 0 && d.reject == 0 && d.beats == dec_cases[index].expect_beats,
+            {"decoder corrects a single error: ", dec_cases[index].name});
+    end
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
+
+  initial begin
+    string vectors;
+    string results;
+    int unsigned corrected_before;
+    int dec_index;
+
+    if (!$value$plusargs("vectors=%s", vectors)) $fatal(1, "+vectors= missing");
+    if (!$value$plusargs("results=%s", results)) $fatal(1, "+results= missing");
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    read_vectors(vectors);
+    results_fd = $fopen(results, "w");
+
+    cycle = 0;
+    stall_percent = 0;
+    rst_n = 1'b0;
+    enc_in_valid = 1'b0;
+    enc_out_ready = 1'b0;
+    dec_in_valid = 1'b0;
+    dec_out_ready = 1'b0;
+    enc_in_tile = '0;
+    enc_in_beat = '0;
+    dec_in_tile = '0;
+    dec_in_beat = '0;
+
+    // Ports closed in reset
+    repeat (3) begin
+      @(posedge clk);
+      check(!enc_in_ready && !dec_in_ready && !enc_out_valid && !dec_out_valid, "ports closed in reset");
+    end
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    // Full rate, then with backpressure on every port
+    run_encoder(1'b1);
+    $display("encoder: %0d raw beats in %0d cycles", enc_beats_in, enc_cycles);
+    run_decoder();
+    stall_percent = 30;
+    run_encoder(1'b0);
+    run_decoder();
+    stall_percent = 0;
+
+    // Single errors are corrected and counted, double errors flagged
+    corrected_before = corrected_count;
+    inject_encoder(first_case(1, 2, "planar1"), 1'b0);
+    check(corrected_count > corrected_before, "encoder buffer correction counted");
+    inject_encoder(first_case(2, 3, "random"), 1'b1);
+    dec_index = -1;
+    foreach (dec_cases[i]) if (dec_cases[i].name == "dec_c21_f1s2") dec_index = i;
+    corrected_before = corrected_count;
+    inject_decoder(dec_index, 1'b0);
+    check(corrected_count > corrected_before, "decoder buffer correction counted");
+    inject_decoder(dec_index, 1'b1);
+
+    // Reset in mid-tile, then a tile in the first cycle after reset
+    fork
+      drive_enc(enc_cases[0]);
+      begin
+        repeat (3) @(posedge clk);
+        rst_n <= 1'b0;
+      end
+    join_any
+    disable fork;
+    enc_in_valid <= 1'b0;
+    repeat (2) @(posedge clk);
+    check(!enc_in_ready && !enc_out_valid && !dec_out_valid, "ports closed in reset during traffic");
+    rst_n <= 1'b1;
+    begin
+      enc_result_t r;
+      fork
+        begin
+          drive_enc(enc_cases[1]);
+          enc_in_valid <= 1'b0;
+        end
+        collect_enc(r);
+      join
+      check(r.beats.size() > 0 && r.error == 0, "encoder works after reset in mid-tile");
+    end
+    repeat (20) @(posedge clk);
+    check(idle == 1'b1, "codec idle at the end");
+
+    $fclose(results_fd);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/codec/wz_codec_chk.sv

@@ -1,0 +1,534 @@
+// =============================================================================
+// wz_codec_dec.sv : Tile decoder with block checker
+// =============================================================================
+
+module wz_codec_dec
+  import wz_pkg::*;
+  import wz_codec_pkg::*;
+#(
+    parameter int unsigned MSAA_MAX = MSAA_MAX_DEFAULT
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               cache_codec_dec_valid,
+    output logic               cache_codec_dec_ready,
+    input  wz_codec_dec_tile_t cache_codec_dec_tile,
+    input  wz_codec_beat_t     cache_codec_dec_beat,
+    output logic               codec_cache_dec_valid,
+    input  logic               codec_cache_dec_ready,
+    output wz_codec_dec_beat_t codec_cache_dec_beat,
+    output logic               codec_cache_dec_corrected,
+    output logic               codec_dec_idle
+);
+
+  // Largest block is 2:1 of a 32-bit tile at the sample ceiling
+  localparam int unsigned SlotBeats = 4 * MSAA_MAX;
+  localparam int unsigned BufDepth = 2 * SlotBeats;
+  localparam int unsigned BufAddrW = $clog2(BufDepth);
+  localparam int unsigned BlockBeatW = $clog2(SlotBeats);
+
+  typedef enum logic [2:0] {
+    RD_IDLE,
+    RD_SETUP,
+    RD_EMIT,
+    RD_PASS,
+    RD_PAD,
+    RD_DROP
+  } read_state_e;
+
+  function automatic logic [BufAddrW-1:0] buf_addr(input logic slot, input logic [BufAddrW-1:0] beat);
+    return BufAddrW'(slot ? SlotBeats : 0) + beat;
+  endfunction
+
+  // ===========================================================================
+  // Input side: block beats into a slot, header chunks captured
+  // ===========================================================================
+
+  logic                          in_fire;
+  logic                          running_q;
+  logic                          in_raw;
+  logic                          fill_slot_q;
+  logic [     CODEC_BEATS_W-1:0] in_count_q;
+  logic [                   1:0] slot_busy_q;
+  logic [                   1:0] slot_full_q;
+  logic                          slot_release;
+  read_state_e                   read_state_q;
+  logic                          read_slot_q;
+  logic                          pass_take;
+  logic [                   1:0] tab_done;
+
+  logic                          i1_valid_q;
+  logic                          i1_slot_q;
+  logic                          i1_last_q;
+  logic [     CODEC_BEATS_W-1:0] i1_beat_q;
+  logic [        AXI_DATA_W-1:0] i1_data_q;
+  wz_codec_dec_tile_t            i1_tile_q;
+
+  wz_codec_dec_tile_t            tile_q          [2];
+  logic [          HEADER_W-1:0] header_q        [2];
+  logic [     CODEC_BEATS_W-1:0] count_q         [2];
+  logic                          chunk_rsvd_q    [2];
+
+  assign in_raw = cache_codec_dec_tile.state == TSTATE_RAW;
+  // The port stays closed until the first clock after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign cache_codec_dec_ready = running_q && (in_raw ? pass_take : !slot_busy_q[fill_slot_q]);
+  assign in_fire = cache_codec_dec_valid && cache_codec_dec_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_slot_q <= 1'b0;
+      in_count_q  <= '0;
+      i1_valid_q  <= 1'b0;
+    end else begin
+      i1_valid_q <= in_fire && !in_raw;
+      if (in_fire) begin
+        in_count_q <= cache_codec_dec_beat.last ? '0 : in_count_q + 1'b1;
+        if (cache_codec_dec_beat.last && !in_raw) begin
+          fill_slot_q <= !fill_slot_q;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_fire && !in_raw) begin
+      i1_slot_q <= fill_slot_q;
+      i1_last_q <= cache_codec_dec_beat.last;
+      i1_beat_q <= in_count_q;
+      i1_data_q <= cache_codec_dec_beat.data;
+      i1_tile_q <= cache_codec_dec_tile;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (i1_valid_q) begin
+      count_q[i1_slot_q] <= i1_beat_q + 1'b1;
+      if (i1_beat_q == '0) begin
+        tile_q[i1_slot_q]       <= i1_tile_q;
+        header_q[i1_slot_q]     <= HEADER_W'(i1_data_q[AXI_DATA_W-1:FIELD_W]);
+        chunk_rsvd_q[i1_slot_q] <= 1'b0;
+      end else if (i1_beat_q < CODEC_BEATS_W'(HEADER_CHUNKS)) begin
+        header_q[i1_slot_q][CHUNK_W*i1_beat_q[1:0]+:CHUNK_W] <= i1_data_q[AXI_DATA_W-1:FIELD_W];
+      end else if (i1_data_q[AXI_DATA_W-1:FIELD_W] != '0) begin
+        chunk_rsvd_q[i1_slot_q] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_busy_q <= '0;
+      slot_full_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        if (in_fire && !in_raw && cache_codec_dec_beat.last && fill_slot_q == 1'(slot)) begin
+          slot_busy_q[slot] <= 1'b1;
+        end else if (slot_release && read_slot_q == 1'(slot)) begin
+          slot_busy_q[slot] <= 1'b0;
+        end
+        if (i1_valid_q && i1_last_q && i1_slot_q == 1'(slot)) begin
+          slot_full_q[slot] <= 1'b1;
+        end else if (slot_release && read_slot_q == 1'(slot)) begin
+          slot_full_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Read side: control
+  // ===========================================================================
+
+  wz_codec_dec_tile_t       work_tile;
+  wz_tile_state_e           work_state;
+  logic [CODEC_BEATS_W-1:0] work_depth_beats;
+  logic [CODEC_BEATS_W-1:0] work_out_beats;
+  logic [CODEC_BEATS_W-1:0] pass_beats;
+  logic [CODEC_BEATS_W-1:0] out_count_q;
+  logic [              2:0] setup_step_q;
+  logic                     reads_done_q;
+  logic                     advance;
+  logic                     buf_read;
+  logic                     read_last;
+  logic                     out_valid_q;
+  wz_codec_dec_beat_t       out_beat_q;
+  logic                     pass_last;
+  logic                     pass_early;
+  wz_format_e               pass_format_q;
+  logic [              1:0] pass_samples_log2_q;
+
+  assign work_tile = tile_q[read_slot_q];
+  assign work_state = work_tile.state;
+  assign work_depth_beats = depth_beats(work_tile.format, work_tile.samples_log2);
+  assign work_out_beats = work_depth_beats + stencil_beats(work_tile.format, work_tile.samples_log2);
+  assign pass_beats = block_beats(pass_format_q, pass_samples_log2_q, TSTATE_RAW);
+  assign advance = !out_valid_q || codec_cache_dec_ready;
+  assign buf_read = advance && read_state_q == RD_EMIT && !reads_done_q;
+  assign read_last = out_count_q == work_out_beats - 1'b1;
+  assign slot_release = read_state_q == RD_EMIT && out_valid_q && codec_cache_dec_ready && out_beat_q.last;
+
+  // Raw tiles pass straight through once every earlier block has left
+  assign pass_take = (read_state_q == RD_PASS && advance) || read_state_q == RD_DROP;
+  assign pass_last = out_count_q == pass_beats - 1'b1;
+  assign pass_early = cache_codec_dec_beat.last && !pass_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_state_q <= RD_IDLE;
+      read_slot_q  <= 1'b0;
+      setup_step_q <= '0;
+      out_count_q  <= '0;
+      reads_done_q <= 1'b0;
+    end else begin
+      case (read_state_q)
+        RD_IDLE: begin
+          out_count_q  <= '0;
+          reads_done_q <= 1'b0;
+          setup_step_q <= '0;
+          if (slot_full_q[read_slot_q]) begin
+            read_state_q <= RD_SETUP;
+          end else if (slot_busy_q == '0 && cache_codec_dec_valid && in_raw && in_count_q == '0) begin
+            read_state_q <= RD_PASS;
+          end
+        end
+        RD_SETUP: begin
+          setup_step_q <= setup_step_q + 1'b1;
+          if (setup_step_q == 3'd5 && &tab_done) begin
+            read_state_q <= RD_EMIT;
+          end
+        end
+        RD_EMIT: begin
+          if (buf_read) begin
+            out_count_q  <= out_count_q + 1'b1;
+            reads_done_q <= read_last;
+          end
+          if (slot_release) begin
+            read_state_q <= RD_IDLE;
+            read_slot_q  <= !read_slot_q;
+          end
+        end
+        RD_PASS: begin
+          if (in_fire) begin
+            out_count_q <= out_count_q + 1'b1;
+            if (pass_last) begin
+              read_state_q <= cache_codec_dec_beat.last ? RD_IDLE : RD_DROP;
+            end else if (pass_early) begin
+              read_state_q <= RD_PAD;
+            end
+          end
+        end
+        RD_PAD: begin
+          if (advance) begin
+            out_count_q <= out_count_q + 1'b1;
+            if (out_count_q == pass_beats - 1'b1) begin
+              read_state_q <= RD_IDLE;
+            end
+          end
+        end
+        RD_DROP: begin
+          if (in_fire && cache_codec_dec_beat.last) begin
+            read_state_q <= RD_IDLE;
+          end
+        end
+        default: read_state_q <= RD_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_state_q == RD_IDLE) begin
+      pass_format_q       <= cache_codec_dec_tile.format;
+      pass_samples_log2_q <= cache_codec_dec_tile.samples_log2;
+    end
+  end
+
+  // ===========================================================================
+  // Read side: header checks and plane tables
+  // ===========================================================================
+
+  logic [HEADER_W-1:0] header;
+  logic [       1:0]   code;
+  logic                header_bad_q;
+  logic                one_plane_q;
+  logic [STENCIL_W-1:0] stencil_q;
+  wz_codec_plane_t     plane_q   [2];
+  table_t              tab_x     [2];
+  table_t              tab_y     [2];
+  table_t              tab_s     [2];
+  logic [HEADER_W-1:0] used_mask;
+
+  assign header = header_q[read_slot_q];
+  assign code = header[1:0];
+  assign used_mask = (HEADER_W'(1) << header_used(work_tile.format, work_state)) - 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (read_state_q == RD_SETUP && setup_step_q == 3'd0) begin
+      plane_q[0]   <= header_plane(work_tile.format, header, 1'b0);
+      plane_q[1]   <= header_plane(work_tile.format, header, 1'b1);
+      one_plane_q  <= code == CODE_ONE_PLANE;
+      stencil_q    <= is_d16(work_tile.format) ? '0 : header[2+:STENCIL_W];
+      header_bad_q <= (work_state != TSTATE_C41 && work_state != TSTATE_C21) ||
+          work_tile.format == FMT_RSVD || (4'd1 << work_tile.samples_log2) > 4'(MSAA_MAX) ||
+          count_q[read_slot_q] != block_beats(work_tile.format, work_tile.samples_log2, work_state) ||
+          chunk_rsvd_q[read_slot_q] || (header & ~used_mask) != '0 ||
+          (work_state == TSTATE_C41 && code != CODE_ONE_PLANE) ||
+          (work_state == TSTATE_C21 && code != CODE_ONE_PLANE && code != CODE_TWO_PLANES);
+    end
+    // A one-plane 2:1 block leaves the second plane zero
+    if (read_state_q == RD_SETUP && setup_step_q == 3'd1 && work_state == TSTATE_C21 && one_plane_q &&
+        plane_q[1] != '0) begin
+      header_bad_q <= 1'b1;
+    end
+  end
+
+  for (genvar plane = 0; plane < 2; plane++) begin : g_plane
+    wz_codec_plane_tab u_tab (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .tab_load        (read_state_q == RD_SETUP && setup_step_q == 3'd1),
+        .tab_samples_log2(work_tile.samples_log2),
+        .tab_gx          (plane_q[plane].gx),
+        .tab_gy          (plane_q[plane].gy),
+        .tab_x           (tab_x[plane]),
+        .tab_y           (tab_y[plane]),
+        .tab_s           (tab_s[plane]),
+        .tab_done        (tab_done[plane])
+    );
+  end
+
+  // ===========================================================================
+  // Read side: block beat read and correction
+  // ===========================================================================
+
+  logic [BlockBeatW-1:0]    read_block_beat;
+  logic [   AXI_DATA_W-1:0] buf_rdata;
+  logic                     buf_single;
+  logic                     buf_double;
+
+  assign read_block_beat = (out_count_q >= work_depth_beats) ? '0 :
+      (work_state == TSTATE_C41) ? BlockBeatW'(out_count_q >> 2) : BlockBeatW'(out_count_q >> 1);
+
+  wz_codec_buf #(
+      .DEPTH(BufDepth)
+  ) u_buf (
+      .clk       (clk),
+      .buf_write (i1_valid_q && i1_beat_q < CODEC_BEATS_W'(SlotBeats)),
+      .buf_waddr (buf_addr(i1_slot_q, BufAddrW'(i1_beat_q))),
+      .buf_wdata (i1_data_q),
+      .buf_read  (buf_read),
+      .buf_raddr (buf_addr(read_slot_q, BufAddrW'(read_block_beat))),
+      .buf_rdata (buf_rdata),
+      .buf_single(buf_single),
+      .buf_double(buf_double)
+  );
+
+  // Stage valid bits: p1 buffer read, p2 corrected, p3 sums, p4 value
+  logic [4:1]                    pipe_valid_q;
+  logic [4:1]                    pipe_last_q;
+  logic [4:1][CODEC_BEATS_W-1:0] pipe_beat_q;
+  logic [4:2]                    pipe_error_q;
+  logic [AXI_DATA_W-1:0]         block_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_valid_q              <= '0;
+      codec_cache_dec_corrected <= 1'b0;
+    end else begin
+      codec_cache_dec_corrected <= 1'b0;
+      if (advance) begin
+        pipe_valid_q              <= {pipe_valid_q[3:1], buf_read};
+        codec_cache_dec_corrected <= pipe_valid_q[1] && buf_single;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      pipe_last_q[1]  <= read_last;
+      pipe_beat_q[1]  <= out_count_q;
+      block_q         <= buf_rdata;
+      pipe_error_q[2] <= buf_double;
+      for (int unsigned stage = 2; stage <= 4; stage++) begin
+        pipe_last_q[stage] <= pipe_last_q[stage-1];
+        pipe_beat_q[stage] <= pipe_beat_q[stage-1];
+      end
+      for (int unsigned stage = 3; stage <= 4; stage++) begin
+        pipe_error_q[stage] <= pipe_error_q[stage-1];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Read side: fields and reconstruction per lane
+  // ===========================================================================
+
+  logic [SLICE21_W-1:0]     slice;
+  logic [SAMPLE_LANES-1:0]         select_bad_q;
+  logic [SAMPLE_LANES-1:0]         residual_bad_q;
+  logic [SAMPLE_LANES-1:0]         value_bad;
+  logic [PRED_W-1:0]        value_q [SAMPLE_LANES];
+  logic                     stencil_beat_q;
+
+  always_comb begin
+    if (work_state == TSTATE_C41) begin
+      slice = SLICE21_W'(block_q[SLICE41_W*pipe_beat_q[2][1:0]+:SLICE41_W]);
+    end else begin
+      slice = block_q[SLICE21_W*pipe_beat_q[2][0]+:SLICE21_W];
+    end
+  end
+
+  for (genvar lane = 0; lane < SAMPLE_LANES; lane++) begin : g_lane
+    logic [SAMPLE_IDX_W-1:0]   sample;
+    logic [5:0]                pixel;
+    logic [2:0]                slot;
+    logic                      select;
+    logic signed [RES_W-1:0]   residual;
+    logic                      reserved;
+    eval_t                     sum_xb_q;
+    eval_t                     sum_ys_q;
+    logic signed [RES_W-1:0]   residual_q;
+
+    assign sample = lane_sample(work_tile.format, pipe_beat_q[2], 4'(lane));
+    assign pixel  = sample_pixel(sample, work_tile.samples_log2);
+    assign slot   = sample_slot(sample[2:0], work_tile.samples_log2);
+
+    // Field of this lane: residual alone at 4:1, residual over selector at 2:1
+    always_comb begin
+      select   = 1'b0;
+      residual = '0;
+      reserved = 1'b0;
+      if (work_state == TSTATE_C41 && is_d16(work_tile.format)) begin
+        residual = RES_W'(signed'(slice[D16_RES41*lane+:D16_RES41]));
+        reserved = slice[D16_RES41*lane+:D16_RES41] == 3'b100;
+      end else if (work_state == TSTATE_C41 && lane < WORD_LANES) begin
+        residual = RES_W'(signed'(slice[W32_RES41*(lane%WORD_LANES)+:W32_RES41]));
+        reserved = slice[W32_RES41*(lane%WORD_LANES)+:W32_RES41] == 6'b10_0000;
+      end else if (is_d16(work_tile.format)) begin
+        select   = slice[(D16_RES21+1)*lane];
+        residual = RES_W'(signed'(slice[(D16_RES21+1)*lane+1+:D16_RES21]));
+        reserved = slice[(D16_RES21+1)*lane+1+:D16_RES21] == 5'b1_0000;
+      end else if (lane < WORD_LANES) begin
+        select   = slice[(W32_RES21+1)*(lane%WORD_LANES)];
+        residual = RES_W'(signed'(slice[(W32_RES21+1)*(lane%WORD_LANES)+1+:W32_RES21]));
+        reserved = slice[(W32_RES21+1)*(lane%WORD_LANES)+1+:W32_RES21] == 11'b100_0000_0000;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        sum_xb_q <= EVAL_W'(plane_q[select].base) + tab_x[select][morton_x(pixel)];
+        sum_ys_q <= tab_y[select][morton_y(pixel)] + tab_s[select][slot];
+        residual_q <= residual;
+        residual_bad_q[lane] <= reserved;
+        select_bad_q[lane] <= select && one_plane_q;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        value_q[lane] <= PRED_W'((sum_xb_q + sum_ys_q + (EVAL_W'(residual_q) <<< FRAC_W)) >>> FRAC_W);
+      end
+    end
+
+    assign value_bad[lane] = value_q[lane][PRED_W-1] || (value_q[lane] > PRED_W'(value_max(work_tile.format)));
+  end
+
+  logic [SAMPLE_LANES-1:0] lane_bad_q;
+  logic             reject_acc_q;
+  logic             error_acc_q;
+  logic [AXI_DATA_W-1:0] words;
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      lane_bad_q     <= select_bad_q | residual_bad_q;
+      stencil_beat_q <= pipe_beat_q[3] >= work_depth_beats;
+    end
+  end
+
+  // Raw words of the beat, and the lanes that count for the checks
+  logic [SAMPLE_LANES-1:0] lane_used;
+
+  always_comb begin
+    words = '0;
+    lane_used = '0;
+    if (stencil_beat_q) begin
+      words = {(AXI_DATA_W / STENCIL_W) {stencil_q}};
+    end else if (is_d16(work_tile.format)) begin
+      lane_used = '1;
+      for (int unsigned j = 0; j < SAMPLE_LANES; j++) begin
+        words[16*j+:16] = value_q[j][15:0];
+      end
+    end else begin
+      lane_used = SAMPLE_LANES'({WORD_LANES{1'b1}});
+      for (int unsigned j = 0; j < WORD_LANES; j++) begin
+        words[32*j+:32] = (work_tile.format == FMT_D24S8) ? {value_q[j][23:0], stencil_q} : value_q[j][31:0];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Output
+  // ===========================================================================
+
+  logic beat_reject;
+  logic beat_error;
+
+  assign beat_reject = header_bad_q || |((value_bad | lane_bad_q) & lane_used);
+  assign beat_error = pipe_error_q[4];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q  <= 1'b0;
+      reject_acc_q <= 1'b0;
+      error_acc_q  <= 1'b0;
+    end else begin
+      if (read_state_q == RD_IDLE) begin
+        reject_acc_q <= 1'b0;
+        error_acc_q  <= 1'b0;
+      end else if (advance && pipe_valid_q[4]) begin
+        reject_acc_q <= reject_acc_q || beat_reject;
+        error_acc_q  <= error_acc_q || beat_error;
+      end
+      if (advance) begin
+        out_valid_q <= pipe_valid_q[4] || (read_state_q == RD_PASS && in_fire) || read_state_q == RD_PAD;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      if (read_state_q == RD_PASS) begin
+        out_beat_q.data          <= cache_codec_dec_beat.data;
+        out_beat_q.stencil_plane <= out_count_q >= depth_beats(pass_format_q, pass_samples_log2_q);
+        out_beat_q.last          <= pass_last;
+        out_beat_q.reject        <= pass_last && !cache_codec_dec_beat.last;
+        out_beat_q.error         <= 1'b0;
+      end else if (read_state_q == RD_PAD) begin
+        out_beat_q.data          <= '0;
+        out_beat_q.stencil_plane <= out_count_q >= depth_beats(pass_format_q, pass_samples_log2_q);
+        out_beat_q.last          <= out_count_q == pass_beats - 1'b1;
+        out_beat_q.reject        <= 1'b1;
+        out_beat_q.error         <= 1'b0;
+      end else begin
+        out_beat_q.data          <= words;
+        out_beat_q.stencil_plane <= stencil_beat_q;
+        out_beat_q.last          <= pipe_last_q[4];
+        out_beat_q.reject        <= reject_acc_q || beat_reject;
+        out_beat_q.error         <= error_acc_q || beat_error;
+      end
+    end
+  end
+
+  assign codec_cache_dec_valid = out_valid_q;
+  assign codec_cache_dec_beat  = out_beat_q;
+  assign codec_dec_idle = read_state_q == RD_IDLE && slot_busy_q == '0 && in_count_q == '0 && !out_valid_q;
+
+endmodule
