@@ -923,6 +923,122 @@ in the cycle it takes effect and proceeds in the following steps.
 5. The tile states inside the rectangle are written as CLEARED, and the new
    clear value is copied into the active entry.
 
+9.9 Compressed tile formats
+---------------------------
+
+A tile in state C41 or C21 is stored as one block at its depth tile address
+(section 9.1). The block is a quarter (C41) or a half (C21) of the raw depth
+tile. The stencil plane of a D32F S8 tile is neither read nor written while
+the tile is compressed, because a compressed tile has one stencil value for
+all samples and the block carries it. The compression method follows the
+plane-equation and anchor encoding described in the reference document
+*Hardware Depth Culling & Texture Units*, section "early-z and limitations"
+(depth compression paragraph).
+
+Every block beat holds sample fields in bits [191:0] and a 64-bit header
+chunk in bits [255:192]. The header is the concatenation of the chunks in
+beat order, so header bit ``i`` is bit ``192 + i%64`` of beat ``i/64``. The
+block sizes and field layouts are listed in the following table, where ``S``
+is the sample count.
+
+=========  ============  ===========  ===========  ===============  ===========
+Format     Raw beats     C41 beats    C21 beats    Samples a beat   Field bits
+                                                   (C41, C21)       (C41, C21)
+=========  ============  ===========  ===========  ===============  ===========
+D16        ``4*S``       ``S``        ``2*S``      64, 32           3, 6
+D24S8      ``8*S``       ``2*S``      ``4*S``      32, 16           6, 12
+D32F S8    ``8*S``       ``2*S``      ``4*S``      32, 16           6, 12
+=========  ============  ===========  ===========  ===============  ===========
+
+Sample ``n = p*S + s`` (the order of section 9.2) is held in block beat
+``n / K`` at bits ``[f*(n%K) + f-1 : f*(n%K)]``, with ``K`` samples a beat
+and ``f`` field bits. A C41 field is a residual ``r`` of ``R = f`` bits. A
+C21 field holds the plane selector in bit 0 and a residual of ``R = f - 1``
+bits above it. Residuals are two's complement, and the value ``-2^(R-1)`` is
+reserved.
+
+The header fields are listed in the following table. Base and slopes are
+two's complement. Every header bit outside the fields of the block's format,
+including every bit of chunks beyond the last field, is 0.
+
+=========  ===========  ===========  ===============================================
+Field      D16 bits     32-bit bits  Content
+=========  ===========  ===========  ===============================================
+code       [1:0]        [1:0]        1 one plane, 2 two planes (C21 only), 0 and 3
+                                     reserved
+stencil    none         [9:2]        Stencil of every sample
+base0      [27:2]       [50:10]      Plane 0 base, 6 fraction bits
+gx0        [45:28]      [83:51]      Plane 0 slope in x, 6 fraction bits
+gy0        [63:46]      [116:84]     Plane 0 slope in y, 6 fraction bits
+base1      [89:64]      [157:117]    Plane 1 base (C21 only)
+gx1        [107:90]     [190:158]    Plane 1 slope in x (C21 only)
+gy1        [125:108]    [223:191]    Plane 1 slope in y (C21 only)
+=========  ===========  ===========  ===============================================
+
+A sample at position ``(x, y)`` of section 5.2 decodes with plane ``k``, the
+selector of its field (always 0 in C41), as
+
+::
+
+   value = floor((base_k + gx_k*x + gy_k*y) / 64) + r
+
+in exact integer arithmetic with the floor toward minus infinity. The value
+is the 16-bit D16 depth, the 24-bit D24S8 depth or the D32F float bits. A
+D24S8 sample word is ``{value[23:0], stencil}``, and every byte of the
+stencil plane of a D32F S8 tile is ``stencil``.
+
+The decoder rejects a block, and the tile is poisoned with cause 6, when any
+of the following holds.
+
+1. The tile state is neither C41 nor C21, or the number of beats differs from
+   the table above.
+2. The code is 0 or 3, or a C41 block has code 2.
+3. A header bit outside the fields of the format is 1. A C21 block of code 1
+   has ``base1``, ``gx1`` and ``gy1`` equal to 0.
+4. A residual holds the reserved value ``-2^(R-1)``.
+5. A selector is 1 in a block of code 1.
+6. A decoded value is below 0 or above the format's largest value (0xFFFF,
+   0xFFFFFF, or 0x3F800000 for D32F).
+
+The encoder writes a tile in the smallest format that holds it exactly, from
+planes fitted to sample 0 of fixed pixels. The fitted planes are listed in
+the following table, with pixels given as ``(column, row)``.
+
+======  ===========  ==========  ==========  =====  ==========
+Plane   Reference    x partner   y partner   Scale  Use
+======  ===========  ==========  ==========  =====  ==========
+W       (2, 2)       (6, 2)      (2, 6)      1      C41
+TL      (0, 0)       (2, 0)      (0, 2)      2      C21 pair A
+BR      (7, 7)       (5, 7)      (7, 5)      2      C21 pair A
+TR      (7, 0)       (5, 0)      (7, 2)      2      C21 pair B
+BL      (0, 7)       (2, 7)      (0, 5)      2      C21 pair B
+======  ===========  ==========  ==========  =====  ==========
+
+With ``d`` the stored value of sample 0 of a pixel, ``gx`` is the scale
+times ``d`` of the right pixel of the reference and x partner minus ``d`` of
+the left one, and ``gy`` is the scale times ``d`` of the lower pixel of the
+reference and y partner minus ``d`` of the upper one. The base is
+``64*d_ref + 32 - gx*x_ref - gy*y_ref``, where ``(x_ref, y_ref)`` is the
+position of sample 0 of the reference pixel. A plane is usable when its base
+and slopes fit their header fields, and a sample is held by a plane when its
+residual ``r`` lies within ``±(2^(R-1) - 1)``. The encoder chooses as
+follows.
+
+1. RAW when the surface has ``compress_en`` at 0, or when the stencil is not
+   the same in every sample (D24S8) or in every stencil-plane byte (D32F S8).
+2. C41 with plane W and code 1 when W is usable and holds every sample.
+3. C21 with code 2 and planes TL and BR when both are usable and every sample
+   is held by at least one of them. The selector is 0 when TL holds the sample.
+4. C21 with code 2 and planes TR and BL under the same rule.
+5. RAW otherwise.
+
+A tile whose samples lie on one plane evaluated at the sample positions and
+rounded to D16 or D24S8 is held by plane W. Two planes split by an edge are
+held by pair A or pair B when the edge leaves the three points of each plane
+of the pair on that plane's side. D32F float bits are linear in depth only
+within one exponent, so a planar D32F tile that spans an exponent change is
+held only by a plane pair or stays raw.
+
 ==============================================================================
 10 AXI Behavior
 ==============================================================================
@@ -1307,7 +1423,8 @@ Each storage array carries an error code. The code of each array, how the
 affected tile is named, and the response to an uncorrectable error are listed
 in the following table. A corrected error changes no output. It is scrubbed
 where the table says so and counted in COUNTER 8. The column "This release"
-states whether the protection is built.
+states whether the protection is built. The codec's buffers are built in the
+codec unit, which this release does not yet connect.
 
 .. list-table::
    :header-rows: 1
@@ -1398,7 +1515,13 @@ states whether the protection is built.
      - Tag entry being written back
      - Beat written with no strobe set, tile poisoned
      - 13
-     - not built
+     - codec unit only
+   * - Decoder block buffer
+     - SECDED (72,64) per 64-bit word
+     - Miss entry that owns the fill
+     - Tile installed poisoned
+     - 1
+     - codec unit only
    * - Memory write buffer and request queues
      - SECDED (72,64) per word, request identity under its own code
      - The request (requester, object, tile)

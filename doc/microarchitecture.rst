@@ -382,6 +382,93 @@ the depth cache and then the tile table, each by a one-cycle request and a
 one-cycle done. Retired markers update the query slots and the fence register.
 Fast-clear markers are ignored in this release.
 
+3.12 Codec
+----------
+
+The codec (``wz_codec``) holds an encoder and a decoder that work
+independently. Both take and give one 32-byte beat per transfer on
+valid/ready streams, so the depth cache can place the encoder between its
+banks and the write buffer and the decoder between the fill buffer and its
+banks. The codec is not yet instantiated in ``wz_top``. Its ports are listed
+in the following table.
+
+==========================  ======  =====================  ====================================
+Port                        Dir     Type                   Content
+==========================  ======  =====================  ====================================
+cache_codec_enc_valid       in      logic                  Raw beat offered
+cache_codec_enc_ready       out     logic                  Raw beat taken
+cache_codec_enc_tile        in      wz_codec_enc_tile_t    Format, samples, compression enable
+cache_codec_enc_beat        in      wz_codec_beat_t        Raw beat, last beat of the tile
+codec_cache_enc_valid       out     logic                  Written beat offered
+codec_cache_enc_ready       in      logic                  Written beat taken
+codec_cache_enc_info        out     wz_codec_enc_info_t    State, beat count, range codes
+codec_cache_enc_beat        out     wz_codec_enc_beat_t    Beat, stencil-plane flag, last, error
+cache_codec_dec_valid       in      logic                  Memory beat offered
+cache_codec_dec_ready       out     logic                  Memory beat taken
+cache_codec_dec_tile        in      wz_codec_dec_tile_t    Format, samples, tile state of the fill
+cache_codec_dec_beat        in      wz_codec_beat_t        Memory beat, last beat of the fill
+codec_cache_dec_valid       out     logic                  Raw beat offered
+codec_cache_dec_ready       in      logic                  Raw beat taken
+codec_cache_dec_beat        out     wz_codec_dec_beat_t    Beat, stencil-plane flag, last,
+                                                           reject, error
+codec_cache_corrected       out     logic                  Corrected buffer error, one a cycle
+codec_cache_idle            out     logic                  No tile held
+==========================  ======  =====================  ====================================
+
+The encoder takes the raw tile in memory order, the depth plane and then,
+for D32F S8, the stencil plane, with ``last`` on the final beat. It writes
+the tile into one of two slots of its buffer (``10 * MSAA_MAX`` beats each,
+SECDED per 64-bit word), and on the way captures the 15 plane points,
+checks that the stencil is uniform and reduces the exact depth range, one
+compare level per stage. A slot is then read twice. The first pass
+evaluates the five planes of section 9.9 of the interface specification on
+16 lanes and reduces the verdicts, and the second pass packs the chosen
+format. Before the first pass eight cycles fit the planes (slopes, the
+slope tables of ``wz_codec_plane_tab``, the base, and the field check). A
+tile with compression disabled or a mixed stencil skips the fit and the
+first pass. The encoder info (state, beat count and the HiZ range codes of
+section 9.4) is stable with every beat of the tile. Raw beats of the
+stencil plane carry the stencil-plane flag. An uncorrectable buffer error
+sets ``error`` on the beats from that point and on the last beat, and the
+depth cache must then poison the tile.
+
+The decoder takes the fill in memory order with the tile state that sized
+it and always returns the full raw tile, depth plane first, with the
+verdict on the last beat. A C41 or C21 block (or a fill whose state is not
+RAW) is written into one of two slots of its buffer (``4 * MSAA_MAX`` beats
+each, SECDED per 64-bit word), and header chunks of the first four beats
+are captured as they arrive. After six cycles of setup (header checks,
+plane tables) the slot is expanded at one raw beat per cycle. A RAW fill
+passes straight through once every earlier block has left. A raw fill that
+ends early is padded with zero beats and rejected, and one that runs long
+is cut at the raw length and rejected.
+
+The read side of each half has a single stall condition. Every pipeline
+register and the buffer read advance when the output register is empty or
+taken. The stages are listed in the following table.
+
+=====  ===============================================  ===============================================
+Stage  Encoder                                          Decoder
+=====  ===============================================  ===============================================
+1      Buffer RAM read                                  Buffer RAM read
+2      SECDED correction                                SECDED correction
+3      Base plus x term, y term plus sample term        Field extraction, selected plane's two sums
+4      Three-input sum less the stored value, floor     Three-input sum with the residual, floor
+5      Residual limits, selectors, fields               Range and field checks, word format, output
+6      Verdicts or packing, output register
+=====  ===============================================  ===============================================
+
+The evaluation sums are 44 bits wide, and stage 4 is a carry-save level in
+front of one 44-bit add. That is wider than the 32-bit add of the stage
+budget and has not been timed, because synthesis was not run on the codec.
+
+A tile of ``T`` raw beats occupies the encoder's read side for about
+``2*T + 16`` cycles. The input takes one beat per cycle while a slot is
+free, so one tile streams in at full rate while the previous one is being
+read, but over many tiles the encoder takes about one raw beat every two
+cycles. The decoder gives one raw beat per cycle within a tile and adds the
+setup cycles between tiles when the next block arrives late.
+
 ==============================================================================
 4 Storage
 ==============================================================================
@@ -404,6 +491,8 @@ Fill buffer                 max(32, 2 x DCACHE_KB)       128 lines         32 li
 HiZ records                 HIZ_ENTRIES, 8 per line      4,096             1,024
 Tile states                 8,192, 64 per line           128 lines         128 lines
 Fault FIFO                  fixed                        16 records        16 records
+Encoder buffer              2 x 10 x MSAA_MAX beats      160 x 288 bits    160 x 288 bits
+Decoder block buffer        2 x 4 x MSAA_MAX beats       64 x 288 bits     64 x 288 bits
 ==========================  ===========================  ================  ================
 
 A tile takes as many 512-byte units as its raw footprint, for example two at
