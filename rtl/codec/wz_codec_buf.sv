@@ -18,10 +18,10 @@ module wz_codec_buf
     output logic                     buf_double
 );
 
-  localparam int unsigned WordW  = 64;
-  localparam int unsigned Words  = AXI_DATA_W / WordW;
+  localparam int unsigned WordW = 64;
+  localparam int unsigned Words = AXI_DATA_W / WordW;
   localparam int unsigned CheckW = secded_check_w(WordW);
-  localparam int unsigned CodeW  = WordW + CheckW;
+  localparam int unsigned CodeW = WordW + CheckW;
 
   logic [Words*CodeW-1:0] ram_wdata;
   logic [Words*CodeW-1:0] ram_rdata;

@@ -29,21 +29,21 @@ module wz_codec_chk
 
   localparam int unsigned Pending = 4;
 
-  logic                                     enc_in_fire;
-  logic                                     enc_out_fire;
-  logic                                     dec_in_fire;
-  logic                                     dec_out_fire;
-  logic [CODEC_BEATS_W-1:0]                 enc_in_count_q;
-  logic [CODEC_BEATS_W-1:0]                 enc_out_count_q;
-  logic [CODEC_BEATS_W-1:0]                 dec_in_count_q;
-  logic [CODEC_BEATS_W-1:0]                 dec_out_count_q;
-  logic [Pending-1:0][CODEC_BEATS_W-1:0]    dec_expect_q;
-  logic [$clog2(Pending):0]                 dec_expect_count_q;
-  logic [CODEC_BEATS_W-1:0]                 dec_expect_head;
-  logic [$clog2(Pending)-1:0]               dec_write_q;
-  logic [$clog2(Pending)-1:0]               dec_read_q;
-  logic                                     dec_push;
-  logic                                     dec_pop;
+  logic                                          enc_in_fire;
+  logic                                          enc_out_fire;
+  logic                                          dec_in_fire;
+  logic                                          dec_out_fire;
+  logic [  CODEC_BEATS_W-1:0]                    enc_in_count_q;
+  logic [  CODEC_BEATS_W-1:0]                    enc_out_count_q;
+  logic [  CODEC_BEATS_W-1:0]                    dec_in_count_q;
+  logic [  CODEC_BEATS_W-1:0]                    dec_out_count_q;
+  logic [        Pending-1:0][CODEC_BEATS_W-1:0] dec_expect_q;
+  logic [  $clog2(Pending):0]                    dec_expect_count_q;
+  logic [  CODEC_BEATS_W-1:0]                    dec_expect_head;
+  logic [$clog2(Pending)-1:0]                    dec_write_q;
+  logic [$clog2(Pending)-1:0]                    dec_read_q;
+  logic                                          dec_push;
+  logic                                          dec_pop;
 
   assign enc_in_fire  = cache_codec_enc_valid && cache_codec_enc_ready;
   assign enc_out_fire = codec_cache_enc_valid && codec_cache_enc_ready;
@@ -80,15 +80,19 @@ module wz_codec_chk
         dec_out_count_q <= codec_cache_dec_beat.last ? '0 : dec_out_count_q + 1'b1;
       end
       if (dec_push) begin
-        dec_expect_q[dec_write_q] <= block_beats(cache_codec_dec_tile.format, cache_codec_dec_tile.samples_log2,
-                                                 TSTATE_RAW);
+        dec_expect_q[dec_write_q] <= block_beats(
+            cache_codec_dec_tile.format, cache_codec_dec_tile.samples_log2, TSTATE_RAW
+        );
         dec_write_q <= dec_write_q + 1'b1;
       end
       if (dec_pop) begin
         dec_read_q <= dec_read_q + 1'b1;
       end
-      dec_expect_count_q <= dec_expect_count_q + ($clog2(Pending) + 1)'(dec_push) -
-          ($clog2(Pending) + 1)'(dec_pop);
+      dec_expect_count_q <= dec_expect_count_q + ($clog2(
+          Pending
+      ) + 1)'(dec_push) - ($clog2(
+          Pending
+      ) + 1)'(dec_pop);
     end
   end
 
@@ -108,22 +112,36 @@ module wz_codec_chk
 
   a_enc_in_stable :
   assert property (@(posedge clk) disable iff (!rst_n) cache_codec_enc_valid && !cache_codec_enc_ready |=>
-                   cache_codec_enc_valid && $stable(cache_codec_enc_beat) && $stable(cache_codec_enc_tile))
+                   cache_codec_enc_valid && $stable(
+      cache_codec_enc_beat
+  ) && $stable(
+      cache_codec_enc_tile
+  ))
   else $error("%m: encoder input changed while stalled");
 
   a_enc_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n) codec_cache_enc_valid && !codec_cache_enc_ready |=>
-                   codec_cache_enc_valid && $stable(codec_cache_enc_beat) && $stable(codec_cache_enc_info))
+                   codec_cache_enc_valid && $stable(
+      codec_cache_enc_beat
+  ) && $stable(
+      codec_cache_enc_info
+  ))
   else $error("%m: encoder output changed while stalled");
 
   a_dec_in_stable :
   assert property (@(posedge clk) disable iff (!rst_n) cache_codec_dec_valid && !cache_codec_dec_ready |=>
-                   cache_codec_dec_valid && $stable(cache_codec_dec_beat) && $stable(cache_codec_dec_tile))
+                   cache_codec_dec_valid && $stable(
+      cache_codec_dec_beat
+  ) && $stable(
+      cache_codec_dec_tile
+  ))
   else $error("%m: decoder input changed while stalled");
 
   a_dec_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n) codec_cache_dec_valid && !codec_cache_dec_ready |=>
-                   codec_cache_dec_valid && $stable(codec_cache_dec_beat))
+                   codec_cache_dec_valid && $stable(
+      codec_cache_dec_beat
+  ))
   else $error("%m: decoder output changed while stalled");
 
   // ===========================================================================
@@ -136,7 +154,9 @@ module wz_codec_chk
                    cache_codec_enc_tile.format != FMT_RSVD &&
                    (4'd1 << cache_codec_enc_tile.samples_log2) <= 4'(MSAA_MAX) &&
                    cache_codec_enc_beat.last == (enc_in_count_q + 1'b1 ==
-                   block_beats(cache_codec_enc_tile.format, cache_codec_enc_tile.samples_log2, TSTATE_RAW)))
+                   block_beats(
+      cache_codec_enc_tile.format, cache_codec_enc_tile.samples_log2, TSTATE_RAW
+  )))
   else $error("%m: encoder input tile length wrong");
 
   a_enc_out_length :
@@ -146,7 +166,9 @@ module wz_codec_chk
 
   a_enc_info_stable :
   assert property (@(posedge clk) disable iff (!rst_n) enc_out_fire && !codec_cache_enc_beat.last |=>
-                   $stable(codec_cache_enc_info))
+                   $stable(
+      codec_cache_enc_info
+  ))
   else $error("%m: encoder state changed inside a tile");
 
   a_dec_out_length :
@@ -155,7 +177,9 @@ module wz_codec_chk
   else $error("%m: decoder output length differs from the raw tile");
 
   a_dec_pending :
-  assert property (@(posedge clk) disable iff (!rst_n) dec_expect_count_q <= ($clog2(Pending) + 1)'(Pending))
+  assert property (@(posedge clk) disable iff (!rst_n) dec_expect_count_q <= ($clog2(
+      Pending
+  ) + 1)'(Pending))
   else $error("%m: more decoder tiles in flight than the checker tracks");
 
   /* verilator lint_on SYNCASYNCNET */

@@ -36,7 +36,8 @@ module wz_codec_dec
     RD_DROP
   } read_state_e;
 
-  function automatic logic [BufAddrW-1:0] buf_addr(input logic slot, input logic [BufAddrW-1:0] beat);
+  function automatic logic [BufAddrW-1:0] buf_addr(input logic slot,
+                                                   input logic [BufAddrW-1:0] beat);
     return BufAddrW'(slot ? SlotBeats : 0) + beat;
   endfunction
 
@@ -44,30 +45,30 @@ module wz_codec_dec
   // Input side: block beats into a slot, header chunks captured
   // ===========================================================================
 
-  logic                          in_fire;
-  logic                          running_q;
-  logic                          in_raw;
-  logic                          fill_slot_q;
-  logic [     CODEC_BEATS_W-1:0] in_count_q;
-  logic [                   1:0] slot_busy_q;
-  logic [                   1:0] slot_full_q;
-  logic                          slot_release;
-  read_state_e                   read_state_q;
-  logic                          read_slot_q;
-  logic                          pass_take;
-  logic [                   1:0] tab_done;
+  logic                                   in_fire;
+  logic                                   running_q;
+  logic                                   in_raw;
+  logic                                   fill_slot_q;
+  logic               [CODEC_BEATS_W-1:0] in_count_q;
+  logic               [              1:0] slot_busy_q;
+  logic               [              1:0] slot_full_q;
+  logic                                   slot_release;
+  read_state_e                            read_state_q;
+  logic                                   read_slot_q;
+  logic                                   pass_take;
+  logic               [              1:0] tab_done;
 
-  logic                          i1_valid_q;
-  logic                          i1_slot_q;
-  logic                          i1_last_q;
-  logic [     CODEC_BEATS_W-1:0] i1_beat_q;
-  logic [        AXI_DATA_W-1:0] i1_data_q;
-  wz_codec_dec_tile_t            i1_tile_q;
+  logic                                   i1_valid_q;
+  logic                                   i1_slot_q;
+  logic                                   i1_last_q;
+  logic               [CODEC_BEATS_W-1:0] i1_beat_q;
+  logic               [   AXI_DATA_W-1:0] i1_data_q;
+  wz_codec_dec_tile_t                     i1_tile_q;
 
-  wz_codec_dec_tile_t            tile_q          [2];
-  logic [          HEADER_W-1:0] header_q        [2];
-  logic [     CODEC_BEATS_W-1:0] count_q         [2];
-  logic                          chunk_rsvd_q    [2];
+  wz_codec_dec_tile_t                     tile_q       [2];
+  logic               [     HEADER_W-1:0] header_q     [2];
+  logic               [CODEC_BEATS_W-1:0] count_q      [2];
+  logic                                   chunk_rsvd_q [2];
 
   assign in_raw = cache_codec_dec_tile.state == TSTATE_RAW;
   // The port stays closed until the first clock after reset
@@ -147,28 +148,30 @@ module wz_codec_dec
   // Read side: control
   // ===========================================================================
 
-  wz_codec_dec_tile_t       work_tile;
-  wz_tile_state_e           work_state;
-  logic [CODEC_BEATS_W-1:0] work_depth_beats;
-  logic [CODEC_BEATS_W-1:0] work_out_beats;
-  logic [CODEC_BEATS_W-1:0] pass_beats;
-  logic [CODEC_BEATS_W-1:0] out_count_q;
-  logic [              2:0] setup_step_q;
-  logic                     reads_done_q;
-  logic                     advance;
-  logic                     buf_read;
-  logic                     read_last;
-  logic                     out_valid_q;
-  wz_codec_dec_beat_t       out_beat_q;
-  logic                     pass_last;
-  logic                     pass_early;
-  wz_format_e               pass_format_q;
-  logic [              1:0] pass_samples_log2_q;
+  wz_codec_dec_tile_t                     work_tile;
+  wz_tile_state_e                         work_state;
+  logic               [CODEC_BEATS_W-1:0] work_depth_beats;
+  logic               [CODEC_BEATS_W-1:0] work_out_beats;
+  logic               [CODEC_BEATS_W-1:0] pass_beats;
+  logic               [CODEC_BEATS_W-1:0] out_count_q;
+  logic               [              2:0] setup_step_q;
+  logic                                   reads_done_q;
+  logic                                   advance;
+  logic                                   buf_read;
+  logic                                   read_last;
+  logic                                   out_valid_q;
+  wz_codec_dec_beat_t                     out_beat_q;
+  logic                                   pass_last;
+  logic                                   pass_early;
+  wz_format_e                             pass_format_q;
+  logic               [              1:0] pass_samples_log2_q;
 
   assign work_tile = tile_q[read_slot_q];
   assign work_state = work_tile.state;
   assign work_depth_beats = depth_beats(work_tile.format, work_tile.samples_log2);
-  assign work_out_beats = work_depth_beats + stencil_beats(work_tile.format, work_tile.samples_log2);
+  assign work_out_beats = work_depth_beats + stencil_beats(
+      work_tile.format, work_tile.samples_log2
+  );
   assign pass_beats = block_beats(pass_format_q, pass_samples_log2_q, TSTATE_RAW);
   assign advance = !out_valid_q || codec_cache_dec_ready;
   assign buf_read = advance && read_state_q == RD_EMIT && !reads_done_q;
@@ -254,16 +257,16 @@ module wz_codec_dec
   // Read side: header checks and plane tables
   // ===========================================================================
 
-  logic [HEADER_W-1:0] header;
-  logic [       1:0]   code;
-  logic                header_bad_q;
-  logic                one_plane_q;
-  logic [STENCIL_W-1:0] stencil_q;
-  wz_codec_plane_t     plane_q   [2];
-  table_t              tab_x     [2];
-  table_t              tab_y     [2];
-  table_t              tab_s     [2];
-  logic [HEADER_W-1:0] used_mask;
+  logic            [ HEADER_W-1:0] header;
+  logic            [          1:0] code;
+  logic                            header_bad_q;
+  logic                            one_plane_q;
+  logic            [STENCIL_W-1:0] stencil_q;
+  wz_codec_plane_t                 plane_q      [2];
+  table_t                          tab_x        [2];
+  table_t                          tab_y        [2];
+  table_t                          tab_s        [2];
+  logic            [ HEADER_W-1:0] used_mask;
 
   assign header = header_q[read_slot_q];
   assign code = header[1:0];
@@ -271,14 +274,15 @@ module wz_codec_dec
 
   always_ff @(posedge clk) begin
     if (read_state_q == RD_SETUP && setup_step_q == 3'd0) begin
-      plane_q[0]   <= header_plane(work_tile.format, header, 1'b0);
-      plane_q[1]   <= header_plane(work_tile.format, header, 1'b1);
-      one_plane_q  <= code == CODE_ONE_PLANE;
-      stencil_q    <= is_d16(work_tile.format) ? '0 : header[2+:STENCIL_W];
+      plane_q[0] <= header_plane(work_tile.format, header, 1'b0);
+      plane_q[1] <= header_plane(work_tile.format, header, 1'b1);
+      one_plane_q <= code == CODE_ONE_PLANE;
+      stencil_q <= is_d16(work_tile.format) ? '0 : header[2+:STENCIL_W];
       header_bad_q <= (work_state != TSTATE_C41 && work_state != TSTATE_C21) ||
           work_tile.format == FMT_RSVD || (4'd1 << work_tile.samples_log2) > 4'(MSAA_MAX) ||
-          count_q[read_slot_q] != block_beats(work_tile.format, work_tile.samples_log2, work_state) ||
-          chunk_rsvd_q[read_slot_q] || (header & ~used_mask) != '0 ||
+          count_q[read_slot_q] != block_beats(
+          work_tile.format, work_tile.samples_log2, work_state
+      ) || chunk_rsvd_q[read_slot_q] || (header & ~used_mask) != '0 ||
           (work_state == TSTATE_C41 && code != CODE_ONE_PLANE) ||
           (work_state == TSTATE_C21 && code != CODE_ONE_PLANE && code != CODE_TWO_PLANES);
     end
@@ -308,10 +312,10 @@ module wz_codec_dec
   // Read side: block beat read and correction
   // ===========================================================================
 
-  logic [BlockBeatW-1:0]    read_block_beat;
-  logic [   AXI_DATA_W-1:0] buf_rdata;
-  logic                     buf_single;
-  logic                     buf_double;
+  logic [BlockBeatW-1:0] read_block_beat;
+  logic [AXI_DATA_W-1:0] buf_rdata;
+  logic                  buf_single;
+  logic                  buf_double;
 
   assign read_block_beat = (out_count_q >= work_depth_beats) ? '0 :
       (work_state == TSTATE_C41) ? BlockBeatW'(out_count_q >> 2) : BlockBeatW'(out_count_q >> 1);
@@ -331,11 +335,11 @@ module wz_codec_dec
   );
 
   // Stage valid bits: p1 buffer read, p2 corrected, p3 sums, p4 value
-  logic [4:1]                    pipe_valid_q;
-  logic [4:1]                    pipe_last_q;
-  logic [4:1][CODEC_BEATS_W-1:0] pipe_beat_q;
-  logic [4:2]                    pipe_error_q;
-  logic [AXI_DATA_W-1:0]         block_q;
+  logic [           4:1]                    pipe_valid_q;
+  logic [           4:1]                    pipe_last_q;
+  logic [           4:1][CODEC_BEATS_W-1:0] pipe_beat_q;
+  logic [           4:2]                    pipe_error_q;
+  logic [AXI_DATA_W-1:0]                    block_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -370,12 +374,12 @@ module wz_codec_dec
   // Read side: fields and reconstruction per lane
   // ===========================================================================
 
-  logic [SLICE21_W-1:0]     slice;
-  logic [SAMPLE_LANES-1:0]         select_bad_q;
-  logic [SAMPLE_LANES-1:0]         residual_bad_q;
-  logic [SAMPLE_LANES-1:0]         value_bad;
-  logic [PRED_W-1:0]        value_q [SAMPLE_LANES];
-  logic                     stencil_beat_q;
+  logic [   SLICE21_W-1:0] slice;
+  logic [SAMPLE_LANES-1:0] select_bad_q;
+  logic [SAMPLE_LANES-1:0] residual_bad_q;
+  logic [SAMPLE_LANES-1:0] value_bad;
+  logic [      PRED_W-1:0] value_q        [SAMPLE_LANES];
+  logic                    stencil_beat_q;
 
   always_comb begin
     if (work_state == TSTATE_C41) begin
@@ -386,15 +390,15 @@ module wz_codec_dec
   end
 
   for (genvar lane = 0; lane < SAMPLE_LANES; lane++) begin : g_lane
-    logic [SAMPLE_IDX_W-1:0]   sample;
-    logic [5:0]                pixel;
-    logic [2:0]                slot;
-    logic                      select;
-    logic signed [RES_W-1:0]   residual;
-    logic                      reserved;
-    eval_t                     sum_xb_q;
-    eval_t                     sum_ys_q;
-    logic signed [RES_W-1:0]   residual_q;
+    logic        [SAMPLE_IDX_W-1:0] sample;
+    logic        [             5:0] pixel;
+    logic        [             2:0] slot;
+    logic                           select;
+    logic signed [       RES_W-1:0] residual;
+    logic                           reserved;
+    eval_t                          sum_xb_q;
+    eval_t                          sum_ys_q;
+    logic signed [       RES_W-1:0] residual_q;
 
     assign sample = lane_sample(work_tile.format, pipe_beat_q[2], 4'(lane));
     assign pixel  = sample_pixel(sample, work_tile.samples_log2);
@@ -438,13 +442,15 @@ module wz_codec_dec
       end
     end
 
-    assign value_bad[lane] = value_q[lane][PRED_W-1] || (value_q[lane] > PRED_W'(value_max(work_tile.format)));
+    assign value_bad[lane] = value_q[lane][PRED_W-1] || (value_q[lane] > PRED_W'(value_max(
+        work_tile.format
+    )));
   end
 
   logic [SAMPLE_LANES-1:0] lane_bad_q;
-  logic             reject_acc_q;
-  logic             error_acc_q;
-  logic [AXI_DATA_W-1:0] words;
+  logic                    reject_acc_q;
+  logic                    error_acc_q;
+  logic [  AXI_DATA_W-1:0] words;
 
   always_ff @(posedge clk) begin
     if (advance) begin
@@ -482,7 +488,7 @@ module wz_codec_dec
   logic beat_error;
 
   assign beat_reject = header_bad_q || |((value_bad | lane_bad_q) & lane_used);
-  assign beat_error = pipe_error_q[4];
+  assign beat_error  = pipe_error_q[4];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -528,7 +534,7 @@ module wz_codec_dec
   end
 
   assign codec_cache_dec_valid = out_valid_q;
-  assign codec_cache_dec_beat  = out_beat_q;
+  assign codec_cache_dec_beat = out_beat_q;
   assign codec_dec_idle = read_state_q == RD_IDLE && slot_busy_q == '0 && in_count_q == '0 && !out_valid_q;
 
 endmodule

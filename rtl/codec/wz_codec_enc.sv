@@ -39,7 +39,8 @@ module wz_codec_enc
   typedef logic [31:0] value_t;
   typedef logic signed [RES_W-1:0] res_t;
 
-  function automatic logic [BufAddrW-1:0] buf_addr(input logic slot, input logic [BufAddrW-1:0] beat);
+  function automatic logic [BufAddrW-1:0] buf_addr(input logic slot,
+                                                   input logic [BufAddrW-1:0] beat);
     return BufAddrW'(slot ? SlotBeats : 0) + beat;
   endfunction
 
@@ -47,33 +48,33 @@ module wz_codec_enc
   // Input side: registered beat, buffer write, per-slot capture
   // ===========================================================================
 
-  logic                           in_fire;
-  logic                           running_q;
-  logic                           fill_slot_q;
-  logic [      CODEC_BEATS_W-1:0] in_count_q;
-  logic [                    1:0] slot_busy_q;
-  logic [                    1:0] slot_full_q;
-  logic                           slot_release;
-  logic                           read_slot_q;
-  logic [PLANES-1:0]              tab_done;
+  logic                                   in_fire;
+  logic                                   running_q;
+  logic                                   fill_slot_q;
+  logic               [CODEC_BEATS_W-1:0] in_count_q;
+  logic               [              1:0] slot_busy_q;
+  logic               [              1:0] slot_full_q;
+  logic                                   slot_release;
+  logic                                   read_slot_q;
+  logic               [       PLANES-1:0] tab_done;
 
-  logic                           i1_valid_q;
-  logic                           i1_slot_q;
-  logic                           i1_last_q;
-  logic [      CODEC_BEATS_W-1:0] i1_beat_q;
-  wz_codec_enc_tile_t             i1_tile_q;
-  logic [         AXI_DATA_W-1:0] i1_data_q;
-  logic                           i1_depth;
-  logic                           i1_stencil_first;
-  logic                           i1_stencil_match;
-  logic [          STENCIL_W-1:0] i1_stencil_ref;
+  logic                                   i1_valid_q;
+  logic                                   i1_slot_q;
+  logic                                   i1_last_q;
+  logic               [CODEC_BEATS_W-1:0] i1_beat_q;
+  wz_codec_enc_tile_t                     i1_tile_q;
+  logic               [   AXI_DATA_W-1:0] i1_data_q;
+  logic                                   i1_depth;
+  logic                                   i1_stencil_first;
+  logic                                   i1_stencil_match;
+  logic               [    STENCIL_W-1:0] i1_stencil_ref;
 
-  wz_codec_enc_tile_t             tile_q       [2];
-  value_t             [POINTS-1:0] point_q     [2];
-  logic [          STENCIL_W-1:0] stencil_q    [2];
-  logic                           uniform_q    [2];
-  value_t                         min_q        [2];
-  value_t                         max_q        [2];
+  wz_codec_enc_tile_t                     tile_q           [2];
+  value_t             [       POINTS-1:0] point_q          [2];
+  logic               [    STENCIL_W-1:0] stencil_q        [2];
+  logic                                   uniform_q        [2];
+  value_t                                 min_q            [2];
+  value_t                                 max_q            [2];
 
   // The port stays closed until the first clock after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -114,8 +115,9 @@ module wz_codec_enc
   end
 
   assign i1_depth = i1_beat_q < depth_beats(i1_tile_q.format, i1_tile_q.samples_log2);
-  assign i1_stencil_first = (i1_tile_q.format == FMT_D32FS8) ?
-      (i1_beat_q == depth_beats(i1_tile_q.format, i1_tile_q.samples_log2)) : (i1_beat_q == '0);
+  assign i1_stencil_first = (i1_tile_q.format == FMT_D32FS8) ? (i1_beat_q == depth_beats(
+      i1_tile_q.format, i1_tile_q.samples_log2
+  )) : (i1_beat_q == '0);
   assign i1_stencil_ref = i1_stencil_first ? i1_data_q[STENCIL_W-1:0] : stencil_q[i1_slot_q];
 
   // Stencil bytes: low byte of each D24S8 word, every byte of a D32F stencil beat
@@ -150,13 +152,17 @@ module wz_codec_enc
 
   // Plane points: sample 0 of fixed pixels
   logic [POINTS-1:0][CODEC_BEATS_W-1:0] point_beat;
-  logic [POINTS-1:0][3:0]               point_lane;
+  logic [POINTS-1:0][              3:0] point_lane;
 
   for (genvar pt = 0; pt < POINTS; pt++) begin : g_point
     logic [SAMPLE_IDX_W-1:0] sample;
 
-    assign sample = SAMPLE_IDX_W'(point_pixel(wz_codec_plane_e'(pt / 3), 2'(pt % 3))) << i1_tile_q.samples_log2;
-    assign point_beat[pt] = is_d16(i1_tile_q.format) ? CODEC_BEATS_W'(sample >> 4) : CODEC_BEATS_W'(sample >> 3);
+    assign sample = SAMPLE_IDX_W'(point_pixel(
+        wz_codec_plane_e'(pt / 3), 2'(pt % 3)
+    )) << i1_tile_q.samples_log2;
+    assign point_beat[pt] = is_d16(
+        i1_tile_q.format
+    ) ? CODEC_BEATS_W'(sample >> 4) : CODEC_BEATS_W'(sample >> 3);
     assign point_lane[pt] = is_d16(i1_tile_q.format) ? sample[3:0] : {1'b0, sample[2:0]};
   end
 
@@ -172,13 +178,13 @@ module wz_codec_enc
   // Input side: exact depth range, one compare level per stage
   // ===========================================================================
 
-  logic   [RangeLevels:0]                  range_valid_q;
-  logic   [RangeLevels:0]                  range_first_q;
-  logic   [RangeLevels:0]                  range_last_q;
-  logic   [RangeLevels:0]                  range_depth_q;
-  logic   [RangeLevels:0]                  range_slot_q;
-  value_t [RangeLevels:0][SAMPLE_LANES-1:0]       range_min_q;
-  value_t [RangeLevels:0][SAMPLE_LANES-1:0]       range_max_q;
+  logic   [RangeLevels:0]                   range_valid_q;
+  logic   [RangeLevels:0]                   range_first_q;
+  logic   [RangeLevels:0]                   range_last_q;
+  logic   [RangeLevels:0]                   range_depth_q;
+  logic   [RangeLevels:0]                   range_slot_q;
+  value_t [RangeLevels:0][SAMPLE_LANES-1:0] range_min_q;
+  value_t [RangeLevels:0][SAMPLE_LANES-1:0] range_max_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -254,23 +260,23 @@ module wz_codec_enc
   // Read side: control
   // ===========================================================================
 
-  read_state_e                             read_state_q;
-  logic [3:0]                              fit_step_q;
-  logic [CODEC_BEATS_W-1:0]                read_beat_q;
-  logic                                    advance;
-  logic                                    buf_read;
-  logic                                    read_last;
-  logic                                    pipe_busy;
-  logic                                    reads_done_q;
-  wz_codec_enc_tile_t                      work_tile;
-  logic [CODEC_BEATS_W-1:0]                work_depth_beats;
-  logic [CODEC_BEATS_W-1:0]                emit_reads;
-  logic                                    skip_fit;
-  logic                                    out_valid_q;
-  wz_codec_enc_beat_t                      out_beat_q;
-  wz_codec_enc_info_t                      info_q;
-  logic                                    pair_b_q;
-  logic [HEADER_W-1:0]                     header_q;
+  read_state_e                            read_state_q;
+  logic               [              3:0] fit_step_q;
+  logic               [CODEC_BEATS_W-1:0] read_beat_q;
+  logic                                   advance;
+  logic                                   buf_read;
+  logic                                   read_last;
+  logic                                   pipe_busy;
+  logic                                   reads_done_q;
+  wz_codec_enc_tile_t                     work_tile;
+  logic               [CODEC_BEATS_W-1:0] work_depth_beats;
+  logic               [CODEC_BEATS_W-1:0] emit_reads;
+  logic                                   skip_fit;
+  logic                                   out_valid_q;
+  wz_codec_enc_beat_t                     out_beat_q;
+  wz_codec_enc_info_t                     info_q;
+  logic                                   pair_b_q;
+  logic               [     HEADER_W-1:0] header_q;
 
   assign work_tile = tile_q[read_slot_q];
   assign work_depth_beats = depth_beats(work_tile.format, work_tile.samples_log2);
@@ -341,38 +347,44 @@ module wz_codec_enc
   // Read side: plane fit
   // ===========================================================================
 
-  logic signed [SLOPE_W-1:0] gx_q      [PLANES];
-  logic signed [SLOPE_W-1:0] gy_q      [PLANES];
-  eval_t                     base_q    [PLANES];
-  eval_t                     corner_q  [PLANES];
-  eval_t                     anchor_q  [PLANES];
-  logic                      usable_q  [PLANES];
-  table_t                    tab_x     [PLANES];
-  table_t                    tab_y     [PLANES];
-  table_t                    tab_s     [PLANES];
+  logic signed [SLOPE_W-1:0] gx_q    [PLANES];
+  logic signed [SLOPE_W-1:0] gy_q    [PLANES];
+  eval_t                     base_q  [PLANES];
+  eval_t                     corner_q[PLANES];
+  eval_t                     anchor_q[PLANES];
+  logic                      usable_q[PLANES];
+  table_t                    tab_x   [PLANES];
+  table_t                    tab_y   [PLANES];
+  table_t                    tab_s   [PLANES];
 
   for (genvar plane = 0; plane < PLANES; plane++) begin : g_plane
-    logic [5:0]        ref_pixel;
-    logic [5:0]        x_pixel;
-    logic [5:0]        y_pixel;
-    value_t            ref_value;
-    value_t            x_value;
-    value_t            y_value;
+    logic        [        5:0] ref_pixel;
+    logic        [        5:0] x_pixel;
+    logic        [        5:0] y_pixel;
+    value_t                    ref_value;
+    value_t                    x_value;
+    value_t                    y_value;
     logic signed [SLOPE_W-1:0] x_diff;
     logic signed [SLOPE_W-1:0] y_diff;
 
     assign ref_pixel = point_pixel(wz_codec_plane_e'(plane), 2'd0);
-    assign x_pixel   = point_pixel(wz_codec_plane_e'(plane), 2'd1);
-    assign y_pixel   = point_pixel(wz_codec_plane_e'(plane), 2'd2);
+    assign x_pixel = point_pixel(wz_codec_plane_e'(plane), 2'd1);
+    assign y_pixel = point_pixel(wz_codec_plane_e'(plane), 2'd2);
     assign ref_value = point_q[read_slot_q][3*plane];
-    assign x_value   = point_q[read_slot_q][3*plane+1];
-    assign y_value   = point_q[read_slot_q][3*plane+2];
+    assign x_value = point_q[read_slot_q][3*plane+1];
+    assign y_value = point_q[read_slot_q][3*plane+2];
 
     // The partner to the right or below is the minuend
-    assign x_diff = (morton_x(x_pixel) > morton_x(ref_pixel)) ? SLOPE_W'(x_value) - SLOPE_W'(ref_value) :
-        SLOPE_W'(ref_value) - SLOPE_W'(x_value);
-    assign y_diff = (morton_y(y_pixel) > morton_y(ref_pixel)) ? SLOPE_W'(y_value) - SLOPE_W'(ref_value) :
-        SLOPE_W'(ref_value) - SLOPE_W'(y_value);
+    assign x_diff = (morton_x(
+        x_pixel
+    ) > morton_x(
+        ref_pixel
+    )) ? SLOPE_W'(x_value) - SLOPE_W'(ref_value) : SLOPE_W'(ref_value) - SLOPE_W'(x_value);
+    assign y_diff = (morton_y(
+        y_pixel
+    ) > morton_y(
+        ref_pixel
+    )) ? SLOPE_W'(y_value) - SLOPE_W'(ref_value) : SLOPE_W'(ref_value) - SLOPE_W'(y_value);
 
     always_ff @(posedge clk) begin
       if (read_state_q == RD_IDLE) begin
@@ -434,12 +446,12 @@ module wz_codec_enc
   );
 
   // Stage valid bits: p1 buffer read, p2 corrected, p3 sums, p4 residual, p5 fields
-  logic [5:1]                     pipe_valid_q;
-  logic [5:1]                     pipe_last_q;
-  logic [5:1]                     pipe_emit_q;
-  logic [5:2]                     pipe_error_q;
-  logic [5:1][CODEC_BEATS_W-1:0]  pipe_beat_q;
-  logic [5:2][AXI_DATA_W-1:0]     pipe_data_q;
+  logic [5:1]                    pipe_valid_q;
+  logic [5:1]                    pipe_last_q;
+  logic [5:1]                    pipe_emit_q;
+  logic [5:2]                    pipe_error_q;
+  logic [5:1][CODEC_BEATS_W-1:0] pipe_beat_q;
+  logic [5:2][   AXI_DATA_W-1:0] pipe_data_q;
 
   assign pipe_busy = |pipe_valid_q;
 
@@ -479,23 +491,23 @@ module wz_codec_enc
   // Read side: plane evaluation per lane
   // ===========================================================================
 
-  eval_t                     sum_xb_q  [PLANES][SAMPLE_LANES];
-  eval_t                     sum_ys_q  [PLANES][SAMPLE_LANES];
-  value_t                    depth_q   [SAMPLE_LANES];
-  logic signed [RES_W-1:0]   diff_q    [PLANES][SAMPLE_LANES];
-  logic                      fit_q     [PLANES][SAMPLE_LANES];
-  logic [W32_RES41-1:0]      field41_q [SAMPLE_LANES];
-  logic [W32_RES21:0]        field21_q [SAMPLE_LANES];
-  logic [SAMPLE_LANES-1:0]          lane_on_q;
+  eval_t                          sum_xb_q  [      PLANES] [SAMPLE_LANES];
+  eval_t                          sum_ys_q  [      PLANES] [SAMPLE_LANES];
+  value_t                         depth_q   [SAMPLE_LANES];
+  logic signed [       RES_W-1:0] diff_q    [      PLANES] [SAMPLE_LANES];
+  logic                           fit_q     [      PLANES] [SAMPLE_LANES];
+  logic        [   W32_RES41-1:0] field41_q [SAMPLE_LANES];
+  logic        [     W32_RES21:0] field21_q [SAMPLE_LANES];
+  logic        [SAMPLE_LANES-1:0] lane_on_q;
 
   for (genvar lane = 0; lane < SAMPLE_LANES; lane++) begin : g_lane
-    logic [SAMPLE_IDX_W-1:0] sample;
-    logic [5:0]              pixel;
-    logic [2:0]              slot;
-    logic                    first_fits;
-    logic signed [RES_W-1:0] chosen;
-    logic [W32_RES41-1:0]    negated41;
-    logic [W32_RES21-1:0]    negated21;
+    logic        [SAMPLE_IDX_W-1:0] sample;
+    logic        [             5:0] pixel;
+    logic        [             2:0] slot;
+    logic                           first_fits;
+    logic signed [       RES_W-1:0] chosen;
+    logic        [   W32_RES41-1:0] negated41;
+    logic        [   W32_RES21-1:0] negated21;
 
     assign sample = lane_sample(work_tile.format, pipe_beat_q[2], 4'(lane));
     assign pixel  = sample_pixel(sample, work_tile.samples_log2);
@@ -520,9 +532,11 @@ module wz_codec_enc
       always_ff @(posedge clk) begin
         if (advance) begin
           if (plane == PLANE_WIDE) begin
-            fit_q[plane][lane] <= fits_residual(EVAL_W'(diff_q[plane][lane]), res41_w(work_tile.format));
+            fit_q[plane][lane] <=
+                fits_residual(EVAL_W'(diff_q[plane][lane]), res41_w(work_tile.format));
           end else begin
-            fit_q[plane][lane] <= fits_residual(EVAL_W'(diff_q[plane][lane]), res21_w(work_tile.format));
+            fit_q[plane][lane] <=
+                fits_residual(EVAL_W'(diff_q[plane][lane]), res21_w(work_tile.format));
           end
         end
       end
@@ -535,9 +549,11 @@ module wz_codec_enc
     end
 
     // Fields of the chosen format, from the residual stage
-    assign first_fits = pair_b_q ?
-        fits_residual(EVAL_W'(diff_q[PLANE_TR][lane]), res21_w(work_tile.format)) :
-        fits_residual(EVAL_W'(diff_q[PLANE_TL][lane]), res21_w(work_tile.format));
+    assign first_fits = pair_b_q ? fits_residual(
+        EVAL_W'(diff_q[PLANE_TR][lane]), res21_w(work_tile.format)
+    ) : fits_residual(
+        EVAL_W'(diff_q[PLANE_TL][lane]), res21_w(work_tile.format)
+    );
     assign chosen = pair_b_q ? (first_fits ? diff_q[PLANE_TR][lane] : diff_q[PLANE_BL][lane]) :
         (first_fits ? diff_q[PLANE_TL][lane] : diff_q[PLANE_BR][lane]);
     assign negated41 = W32_RES41'(-diff_q[PLANE_WIDE][lane]);
@@ -570,7 +586,7 @@ module wz_codec_enc
     beat_ok_pair_b = 1'b1;
     for (int unsigned j = 0; j < SAMPLE_LANES; j++) begin
       if (lane_on_q[j]) begin
-        beat_ok41      &= fit_q[PLANE_WIDE][j];
+        beat_ok41 &= fit_q[PLANE_WIDE][j];
         beat_ok_pair_a &= fit_q[PLANE_TL][j] || fit_q[PLANE_BR][j];
         beat_ok_pair_b &= fit_q[PLANE_TR][j] || fit_q[PLANE_BL][j];
       end
@@ -595,11 +611,11 @@ module wz_codec_enc
   // Read side: format choice, header and range
   // ===========================================================================
 
-  wz_tile_state_e       decide_state;
-  logic                 decide_pair_b;
-  logic [HIZ_CODE_W-1:0] min_code;
-  logic [HIZ_CODE_W:0]  max_code;
-  wz_codec_plane_t      plane_param [PLANES];
+  wz_tile_state_e                   decide_state;
+  logic                             decide_pair_b;
+  logic            [HIZ_CODE_W-1:0] min_code;
+  logic            [  HIZ_CODE_W:0] max_code;
+  wz_codec_plane_t                  plane_param   [PLANES];
 
   for (genvar plane = 0; plane < PLANES; plane++) begin : g_param
     assign plane_param[plane].base = BASE_W'(base_q[plane]);
@@ -627,21 +643,31 @@ module wz_codec_enc
 
   always_ff @(posedge clk) begin
     if (read_state_q == RD_DECIDE) begin
-      info_q.state    <= decide_state;
-      info_q.beats    <= block_beats(work_tile.format, work_tile.samples_log2, decide_state);
+      info_q.state <= decide_state;
+      info_q.beats <= block_beats(work_tile.format, work_tile.samples_log2, decide_state);
       info_q.range_lo <= (min_code > HIZ_FLOOR_MAX) ? HIZ_FLOOR_MAX : min_code;
       info_q.range_hi <= (max_code[0] && max_code[HIZ_CODE_W:1] != HIZ_CEIL_MAX) ?
           max_code[HIZ_CODE_W:1] + 1'b1 : max_code[HIZ_CODE_W:1];
-      pair_b_q        <= decide_pair_b;
+      pair_b_q <= decide_pair_b;
       if (decide_state == TSTATE_C41) begin
         header_q <= header_pack(work_tile.format, CODE_ONE_PLANE, stencil_q[read_slot_q],
                                 plane_param[PLANE_WIDE], '0);
       end else if (decide_pair_b) begin
-        header_q <= header_pack(work_tile.format, CODE_TWO_PLANES, stencil_q[read_slot_q],
-                                plane_param[PLANE_TR], plane_param[PLANE_BL]);
+        header_q <= header_pack(
+            work_tile.format,
+            CODE_TWO_PLANES,
+            stencil_q[read_slot_q],
+            plane_param[PLANE_TR],
+            plane_param[PLANE_BL]
+        );
       end else begin
-        header_q <= header_pack(work_tile.format, CODE_TWO_PLANES, stencil_q[read_slot_q],
-                                plane_param[PLANE_TL], plane_param[PLANE_BR]);
+        header_q <= header_pack(
+            work_tile.format,
+            CODE_TWO_PLANES,
+            stencil_q[read_slot_q],
+            plane_param[PLANE_TL],
+            plane_param[PLANE_BR]
+        );
       end
     end
   end
@@ -650,14 +676,14 @@ module wz_codec_enc
   // Read side: packing and output
   // ===========================================================================
 
-  logic [FIELD_W-1:0]   pack_q;
-  logic [FIELD_W-1:0]   pack_next;
-  logic [SLICE21_W-1:0] slice;
-  logic [1:0]           slice_index;
-  logic                 slice_closes;
+  logic [      FIELD_W-1:0] pack_q;
+  logic [      FIELD_W-1:0] pack_next;
+  logic [    SLICE21_W-1:0] slice;
+  logic [              1:0] slice_index;
+  logic                     slice_closes;
   logic [CODEC_BEATS_W-1:0] block_beat;
-  logic [CHUNK_W-1:0]   chunk;
-  logic                 tile_error_q;
+  logic [      CHUNK_W-1:0] chunk;
+  logic                     tile_error_q;
 
   always_comb begin
     slice = '0;
@@ -724,8 +750,8 @@ module wz_codec_enc
   end
 
   assign codec_cache_enc_valid = out_valid_q;
-  assign codec_cache_enc_beat  = out_beat_q;
-  assign codec_cache_enc_info  = info_q;
+  assign codec_cache_enc_beat = out_beat_q;
+  assign codec_cache_enc_info = info_q;
   assign codec_enc_idle = (slot_busy_q == '0) && (in_count_q == '0) && !i1_valid_q && (range_valid_q == '0);
 
 endmodule

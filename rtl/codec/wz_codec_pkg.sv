@@ -9,50 +9,50 @@ package wz_codec_pkg;
   // Datapath widths
   // ===========================================================================
 
-  localparam int unsigned SAMPLE_LANES         = 16;
-  localparam int unsigned WORD_LANES    = 8;
-  localparam int unsigned FRAC_W        = 6;
-  localparam int unsigned EVAL_W        = 44;
-  localparam int unsigned PRED_W        = EVAL_W - FRAC_W;
-  localparam int unsigned RES_W         = PRED_W + 1;
-  localparam int unsigned TAB_ENTRIES   = 8;
-  localparam int unsigned SAMPLE_IDX_W  = 9;
-  localparam int unsigned PLANES        = 5;
-  localparam int unsigned PLANE_IDX_W   = 3;
-  localparam int unsigned POINTS        = 3 * PLANES;
+  localparam int unsigned SAMPLE_LANES = 16;
+  localparam int unsigned WORD_LANES = 8;
+  localparam int unsigned FRAC_W = 6;
+  localparam int unsigned EVAL_W = 44;
+  localparam int unsigned PRED_W = EVAL_W - FRAC_W;
+  localparam int unsigned RES_W = PRED_W + 1;
+  localparam int unsigned TAB_ENTRIES = 8;
+  localparam int unsigned SAMPLE_IDX_W = 9;
+  localparam int unsigned PLANES = 5;
+  localparam int unsigned PLANE_IDX_W = 3;
+  localparam int unsigned POINTS = 3 * PLANES;
 
   // ===========================================================================
   // Block layout
   // ===========================================================================
 
-  localparam int unsigned FIELD_W       = 192;
-  localparam int unsigned CHUNK_W       = 64;
+  localparam int unsigned FIELD_W = 192;
+  localparam int unsigned CHUNK_W = 64;
   localparam int unsigned HEADER_CHUNKS = 4;
-  localparam int unsigned HEADER_W      = CHUNK_W * HEADER_CHUNKS;
-  localparam int unsigned SLICE41_W     = 48;
-  localparam int unsigned SLICE21_W     = 96;
+  localparam int unsigned HEADER_W = CHUNK_W * HEADER_CHUNKS;
+  localparam int unsigned SLICE41_W = 48;
+  localparam int unsigned SLICE21_W = 96;
 
   // Widest header fields (32-bit formats)
-  localparam int unsigned BASE_W        = 41;
-  localparam int unsigned SLOPE_W       = 33;
+  localparam int unsigned BASE_W = 41;
+  localparam int unsigned SLOPE_W = 33;
 
   // Field widths by depth class
-  localparam int unsigned D16_RES41     = 3;
-  localparam int unsigned D16_RES21     = 5;
-  localparam int unsigned D16_BASE      = 26;
-  localparam int unsigned D16_SLOPE     = 18;
-  localparam int unsigned W32_RES41     = 6;
-  localparam int unsigned W32_RES21     = 11;
-  localparam int unsigned W32_BASE      = 41;
-  localparam int unsigned W32_SLOPE     = 33;
+  localparam int unsigned D16_RES41 = 3;
+  localparam int unsigned D16_RES21 = 5;
+  localparam int unsigned D16_BASE = 26;
+  localparam int unsigned D16_SLOPE = 18;
+  localparam int unsigned W32_RES41 = 6;
+  localparam int unsigned W32_RES21 = 11;
+  localparam int unsigned W32_BASE = 41;
+  localparam int unsigned W32_SLOPE = 33;
 
   // Header codes
-  localparam logic [1:0] CODE_ONE_PLANE  = 2'd1;
+  localparam logic [1:0] CODE_ONE_PLANE = 2'd1;
   localparam logic [1:0] CODE_TWO_PLANES = 2'd2;
 
   // Largest value of each depth format
-  localparam logic [31:0] D16_MAX  = 32'h0000_FFFF;
-  localparam logic [31:0] D24_MAX  = 32'h00FF_FFFF;
+  localparam logic [31:0] D16_MAX = 32'h0000_FFFF;
+  localparam logic [31:0] D24_MAX = 32'h00FF_FFFF;
   localparam logic [31:0] D32F_MAX = 32'h3F80_0000;
 
   typedef enum logic [PLANE_IDX_W-1:0] {
@@ -81,18 +81,17 @@ package wz_codec_pkg;
   endfunction
 
   function automatic logic [CODEC_BEATS_W-1:0] depth_beats(input wz_format_e format,
-                                                          input logic [1:0] samples_log2);
+                                                           input logic [1:0] samples_log2);
     return is_d16(format) ? CODEC_BEATS_W'(4) << samples_log2 : CODEC_BEATS_W'(8) << samples_log2;
   endfunction
 
   function automatic logic [CODEC_BEATS_W-1:0] stencil_beats(input wz_format_e format,
-                                                            input logic [1:0] samples_log2);
+                                                             input logic [1:0] samples_log2);
     return (format == FMT_D32FS8) ? CODEC_BEATS_W'(2) << samples_log2 : '0;
   endfunction
 
-  function automatic logic [CODEC_BEATS_W-1:0] block_beats(input wz_format_e format,
-                                                          input logic [1:0] samples_log2,
-                                                          input wz_tile_state_e state);
+  function automatic logic [CODEC_BEATS_W-1:0] block_beats(
+      input wz_format_e format, input logic [1:0] samples_log2, input wz_tile_state_e state);
     case (state)
       TSTATE_C41: return depth_beats(format, samples_log2) >> 2;
       TSTATE_C21: return depth_beats(format, samples_log2) >> 1;
@@ -157,9 +156,8 @@ package wz_codec_pkg;
   endfunction
 
   // Sample index of a lane within a beat
-  function automatic logic [SAMPLE_IDX_W-1:0] lane_sample(input wz_format_e format,
-                                                          input logic [CODEC_BEATS_W-1:0] beat,
-                                                          input logic [3:0] lane);
+  function automatic logic [SAMPLE_IDX_W-1:0] lane_sample(
+      input wz_format_e format, input logic [CODEC_BEATS_W-1:0] beat, input logic [3:0] lane);
     logic [SAMPLE_IDX_W+3:0] index;
     index = is_d16(format) ? ((SAMPLE_IDX_W + 4)'(beat) << 4) : ((SAMPLE_IDX_W + 4)'(beat) << 3);
     return SAMPLE_IDX_W'(index + (SAMPLE_IDX_W + 4)'(lane));
@@ -170,7 +168,8 @@ package wz_codec_pkg;
     return 6'(sample >> samples_log2);
   endfunction
 
-  function automatic logic [2:0] sample_slot(input logic [2:0] sample_low, input logic [1:0] samples_log2);
+  function automatic logic [2:0] sample_slot(input logic [2:0] sample_low,
+                                             input logic [1:0] samples_log2);
     return sample_low & ((3'd1 << samples_log2) - 3'd1);
   endfunction
 
@@ -194,11 +193,16 @@ package wz_codec_pkg;
     logic [2:0] x;
     logic [2:0] y;
     case (plane)
-      PLANE_WIDE: {x, y} = (role == 2'd0) ? {3'd2, 3'd2} : (role == 2'd1) ? {3'd6, 3'd2} : {3'd2, 3'd6};
-      PLANE_TL:   {x, y} = (role == 2'd0) ? {3'd0, 3'd0} : (role == 2'd1) ? {3'd2, 3'd0} : {3'd0, 3'd2};
-      PLANE_TR:   {x, y} = (role == 2'd0) ? {3'd7, 3'd0} : (role == 2'd1) ? {3'd5, 3'd0} : {3'd7, 3'd2};
-      PLANE_BL:   {x, y} = (role == 2'd0) ? {3'd0, 3'd7} : (role == 2'd1) ? {3'd2, 3'd7} : {3'd0, 3'd5};
-      default:    {x, y} = (role == 2'd0) ? {3'd7, 3'd7} : (role == 2'd1) ? {3'd5, 3'd7} : {3'd7, 3'd5};
+      PLANE_WIDE:
+      {x, y} = (role == 2'd0) ? {3'd2, 3'd2} : (role == 2'd1) ? {3'd6, 3'd2} : {3'd2, 3'd6};
+      PLANE_TL:
+      {x, y} = (role == 2'd0) ? {3'd0, 3'd0} : (role == 2'd1) ? {3'd2, 3'd0} : {3'd0, 3'd2};
+      PLANE_TR:
+      {x, y} = (role == 2'd0) ? {3'd7, 3'd0} : (role == 2'd1) ? {3'd5, 3'd0} : {3'd7, 3'd2};
+      PLANE_BL:
+      {x, y} = (role == 2'd0) ? {3'd0, 3'd7} : (role == 2'd1) ? {3'd2, 3'd7} : {3'd0, 3'd5};
+      default:
+      {x, y} = (role == 2'd0) ? {3'd7, 3'd7} : (role == 2'd1) ? {3'd5, 3'd7} : {3'd7, 3'd5};
     endcase
     return pixel_morton(x, y);
   endfunction
@@ -227,27 +231,35 @@ package wz_codec_pkg;
     return (is_d16(format) ? 2 : 10) + index * (base_w(format) + 2 * slope_w(format));
   endfunction
 
-  function automatic int unsigned header_used(input wz_format_e format, input wz_tile_state_e state);
+  function automatic int unsigned header_used(input wz_format_e format,
+                                              input wz_tile_state_e state);
     return plane_pos(format, (state == TSTATE_C41) ? 1 : 2);
   endfunction
 
-  function automatic logic [HEADER_W-1:0] header_pack(input wz_format_e format, input logic [1:0] code,
-                                                      input logic [STENCIL_W-1:0] stencil,
-                                                      input wz_codec_plane_t plane0,
-                                                      input wz_codec_plane_t plane1);
+  function automatic logic [HEADER_W-1:0] header_pack(
+      input wz_format_e format, input logic [1:0] code, input logic [STENCIL_W-1:0] stencil,
+      input wz_codec_plane_t plane0, input wz_codec_plane_t plane1);
     logic [HEADER_W-1:0] header;
     if (is_d16(format)) begin
-      header = HEADER_W'({plane1.gy[D16_SLOPE-1:0], plane1.gx[D16_SLOPE-1:0], plane1.base[D16_BASE-1:0],
-                          plane0.gy[D16_SLOPE-1:0], plane0.gx[D16_SLOPE-1:0], plane0.base[D16_BASE-1:0],
-                          code});
+      header = HEADER_W'({
+        plane1.gy[D16_SLOPE-1:0],
+        plane1.gx[D16_SLOPE-1:0],
+        plane1.base[D16_BASE-1:0],
+        plane0.gy[D16_SLOPE-1:0],
+        plane0.gx[D16_SLOPE-1:0],
+        plane0.base[D16_BASE-1:0],
+        code
+      });
     end else begin
-      header = HEADER_W'({plane1.gy, plane1.gx, plane1.base, plane0.gy, plane0.gx, plane0.base, stencil, code});
+      header = HEADER_W'({
+        plane1.gy, plane1.gx, plane1.base, plane0.gy, plane0.gx, plane0.base, stencil, code
+      });
     end
     return header;
   endfunction
 
-  function automatic wz_codec_plane_t header_plane(input wz_format_e format, input logic [HEADER_W-1:0] header,
-                                                   input logic index);
+  function automatic wz_codec_plane_t header_plane(
+      input wz_format_e format, input logic [HEADER_W-1:0] header, input logic index);
     wz_codec_plane_t plane;
     logic [W32_BASE+2*W32_SLOPE-1:0] fields;
     fields = (W32_BASE + 2 * W32_SLOPE)'(header >> plane_pos(format, 32'(index)));
@@ -263,7 +275,8 @@ package wz_codec_pkg;
     return plane;
   endfunction
 
-  function automatic logic fits_signed(input logic signed [EVAL_W-1:0] value, input int unsigned width);
+  function automatic logic fits_signed(input logic signed [EVAL_W-1:0] value,
+                                       input int unsigned width);
     logic signed [EVAL_W-1:0] low;
     logic signed [EVAL_W-1:0] high;
     low  = -(EVAL_W'(1) <<< (width - 1));
@@ -272,7 +285,8 @@ package wz_codec_pkg;
   endfunction
 
   // Residuals leave out the most negative code, which the checker rejects
-  function automatic logic fits_residual(input logic signed [EVAL_W-1:0] value, input int unsigned width);
+  function automatic logic fits_residual(input logic signed [EVAL_W-1:0] value,
+                                         input int unsigned width);
     logic signed [EVAL_W-1:0] limit;
     limit = (EVAL_W'(1) <<< (width - 1)) - 1;
     return (value >= -limit) && (value <= limit);
@@ -287,8 +301,8 @@ package wz_codec_pkg;
   endfunction
 
   // Depth value of a lane of a raw depth beat
-  function automatic logic [31:0] lane_depth(input wz_format_e format, input logic [AXI_DATA_W-1:0] data,
-                                             input int unsigned lane);
+  function automatic logic [31:0] lane_depth(
+      input wz_format_e format, input logic [AXI_DATA_W-1:0] data, input int unsigned lane);
     case (format)
       FMT_D16:   return 32'(data[16*lane+:16]);
       FMT_D24S8: return 32'(data[32*(lane%WORD_LANES)+8+:24]);
@@ -298,7 +312,8 @@ package wz_codec_pkg;
 
   // HiZ code and nonzero low bits of a depth value; D32F values in [0, 1] have bits 31:30 clear
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [HIZ_CODE_W:0] hiz_code(input wz_format_e format, input logic [31:0] value);
+  function automatic logic [HIZ_CODE_W:0] hiz_code(input wz_format_e format,
+                                                   input logic [31:0] value);
     case (format)
       FMT_D16:   return {value[15:0], 1'b0};
       FMT_D24S8: return {value[23:8], |value[7:0]};

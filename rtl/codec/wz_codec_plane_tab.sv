@@ -9,7 +9,7 @@ module wz_codec_plane_tab
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic                      tab_load,
-    input  logic [               1:0] tab_samples_log2,
+    input  logic        [        1:0] tab_samples_log2,
     input  logic signed [SLOPE_W-1:0] tab_gx,
     input  logic signed [SLOPE_W-1:0] tab_gy,
     output table_t                    tab_x,
@@ -22,14 +22,14 @@ module wz_codec_plane_tab
 
   typedef logic signed [MultW-1:0] mult_t;
 
-  logic        [                1:0] samples_log2_q;
-  logic signed [        SLOPE_W-1:0] gx_q;
-  logic signed [        SLOPE_W-1:0] gy_q;
-  mult_t       [    TAB_ENTRIES-1:0] gx_mult_q;
-  mult_t       [    TAB_ENTRIES-1:0] gy_mult_q;
-  eval_t       [    TAB_ENTRIES-1:0] sx_part_q;
-  eval_t       [    TAB_ENTRIES-1:0] sy_part_q;
-  logic        [                3:0] stage_q;
+  logic        [            1:0] samples_log2_q;
+  logic signed [    SLOPE_W-1:0] gx_q;
+  logic signed [    SLOPE_W-1:0] gy_q;
+  mult_t       [TAB_ENTRIES-1:0] gx_mult_q;
+  mult_t       [TAB_ENTRIES-1:0] gy_mult_q;
+  eval_t       [TAB_ENTRIES-1:0] sx_part_q;
+  eval_t       [TAB_ENTRIES-1:0] sy_part_q;
+  logic        [            3:0] stage_q;
 
   // ===========================================================================
   // Stage control
@@ -61,7 +61,8 @@ module wz_codec_plane_tab
   // Multiples 0 to 7, one add each
   // ===========================================================================
 
-  function automatic mult_t multiple(input logic signed [SLOPE_W-1:0] slope, input int unsigned factor);
+  function automatic mult_t multiple(input logic signed [SLOPE_W-1:0] slope,
+                                     input int unsigned factor);
     mult_t one;
     one = MultW'(slope);
     case (factor)
