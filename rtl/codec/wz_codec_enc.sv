@@ -25,7 +25,6 @@ module wz_codec_enc
   localparam int unsigned SlotBeats = 10 * MSAA_MAX;
   localparam int unsigned BufDepth = 2 * SlotBeats;
   localparam int unsigned BufAddrW = $clog2(BufDepth);
-  localparam int unsigned RangeLevels = 4;
 
   typedef enum logic [2:0] {
     RD_IDLE,
@@ -37,7 +36,6 @@ module wz_codec_enc
   } read_state_e;
 
   typedef logic [31:0] value_t;
-  typedef logic signed [RES_W-1:0] res_t;
 
   function automatic logic [BufAddrW-1:0] buf_addr(input logic slot,
                                                    input logic [BufAddrW-1:0] beat);
@@ -45,216 +43,47 @@ module wz_codec_enc
   endfunction
 
   // ===========================================================================
-  // Input side: registered beat, buffer write, per-slot capture
+  // Input side
   // ===========================================================================
 
-  logic                                   in_fire;
-  logic                                   running_q;
-  logic                                   fill_slot_q;
-  logic               [CODEC_BEATS_W-1:0] in_count_q;
-  logic               [              1:0] slot_busy_q;
-  logic               [              1:0] slot_full_q;
-  logic                                   slot_release;
-  logic                                   read_slot_q;
-  logic               [       PLANES-1:0] tab_done;
+  logic                                         slot_release;
+  logic                                         read_slot_q;
+  logic               [       PLANES-1:0]       tab_done;
+  logic                                         in_write;
+  logic                                         in_write_slot;
+  logic               [CODEC_BEATS_W-1:0]       in_write_beat;
+  logic               [   AXI_DATA_W-1:0]       in_write_data;
+  logic                                         slot_full;
+  wz_codec_enc_tile_t                           work_tile;
+  logic               [       POINTS-1:0][31:0] slot_points;
+  logic               [    STENCIL_W-1:0]       slot_stencil;
+  logic                                         slot_uniform;
+  value_t                                       slot_min;
+  value_t                                       slot_max;
+  logic                                         in_idle;
 
-  logic                                   i1_valid_q;
-  logic                                   i1_slot_q;
-  logic                                   i1_last_q;
-  logic               [CODEC_BEATS_W-1:0] i1_beat_q;
-  wz_codec_enc_tile_t                     i1_tile_q;
-  logic               [   AXI_DATA_W-1:0] i1_data_q;
-  logic                                   i1_depth;
-  logic                                   i1_stencil_first;
-  logic                                   i1_stencil_match;
-  logic               [    STENCIL_W-1:0] i1_stencil_ref;
-
-  wz_codec_enc_tile_t                     tile_q           [2];
-  value_t             [       POINTS-1:0] point_q          [2];
-  logic               [    STENCIL_W-1:0] stencil_q        [2];
-  logic                                   uniform_q        [2];
-  value_t                                 min_q            [2];
-  value_t                                 max_q            [2];
-
-  // The port stays closed until the first clock after reset
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      running_q <= 1'b0;
-    end else begin
-      running_q <= 1'b1;
-    end
-  end
-
-  assign cache_codec_enc_ready = running_q && (!slot_busy_q[fill_slot_q]);
-  assign in_fire = cache_codec_enc_valid && cache_codec_enc_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fill_slot_q <= 1'b0;
-      in_count_q  <= '0;
-      i1_valid_q  <= 1'b0;
-    end else begin
-      i1_valid_q <= in_fire;
-      if (in_fire) begin
-        in_count_q <= cache_codec_enc_beat.last ? '0 : in_count_q + 1'b1;
-        if (cache_codec_enc_beat.last) begin
-          fill_slot_q <= !fill_slot_q;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (in_fire) begin
-      i1_slot_q <= fill_slot_q;
-      i1_last_q <= cache_codec_enc_beat.last;
-      i1_beat_q <= in_count_q;
-      i1_tile_q <= cache_codec_enc_tile;
-      i1_data_q <= cache_codec_enc_beat.data;
-    end
-  end
-
-  assign i1_depth = i1_beat_q < depth_beats(i1_tile_q.format, i1_tile_q.samples_log2);
-  assign i1_stencil_first = (i1_tile_q.format == FMT_D32FS8) ? (i1_beat_q == depth_beats(
-      i1_tile_q.format, i1_tile_q.samples_log2
-  )) : (i1_beat_q == '0);
-  assign i1_stencil_ref = i1_stencil_first ? i1_data_q[STENCIL_W-1:0] : stencil_q[i1_slot_q];
-
-  // Stencil bytes: low byte of each D24S8 word, every byte of a D32F stencil beat
-  always_comb begin
-    i1_stencil_match = 1'b1;
-    if (i1_tile_q.format == FMT_D24S8) begin
-      for (int unsigned j = 0; j < WORD_LANES; j++) begin
-        i1_stencil_match &= (i1_data_q[32*j+:STENCIL_W] == i1_stencil_ref);
-      end
-    end else if (i1_tile_q.format == FMT_D32FS8 && !i1_depth) begin
-      for (int unsigned j = 0; j < AXI_DATA_W / STENCIL_W; j++) begin
-        i1_stencil_match &= (i1_data_q[STENCIL_W*j+:STENCIL_W] == i1_stencil_ref);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (i1_valid_q) begin
-      if (i1_beat_q == '0) begin
-        tile_q[i1_slot_q] <= i1_tile_q;
-      end
-      if (i1_stencil_first) begin
-        stencil_q[i1_slot_q] <= i1_data_q[STENCIL_W-1:0];
-      end
-      if (i1_beat_q == '0) begin
-        uniform_q[i1_slot_q] <= i1_stencil_match;
-      end else begin
-        uniform_q[i1_slot_q] <= uniform_q[i1_slot_q] && i1_stencil_match;
-      end
-    end
-  end
-
-  // Plane points: sample 0 of fixed pixels
-  logic [POINTS-1:0][CODEC_BEATS_W-1:0] point_beat;
-  logic [POINTS-1:0][              3:0] point_lane;
-
-  for (genvar pt = 0; pt < POINTS; pt++) begin : g_point
-    logic [SAMPLE_IDX_W-1:0] sample;
-
-    assign sample = SAMPLE_IDX_W'(point_pixel(
-        wz_codec_plane_e'(pt / 3), 2'(pt % 3)
-    )) << i1_tile_q.samples_log2;
-    assign point_beat[pt] = is_d16(
-        i1_tile_q.format
-    ) ? CODEC_BEATS_W'(sample >> 4) : CODEC_BEATS_W'(sample >> 3);
-    assign point_lane[pt] = is_d16(i1_tile_q.format) ? sample[3:0] : {1'b0, sample[2:0]};
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned pt = 0; pt < POINTS; pt++) begin
-      if (i1_valid_q && i1_beat_q == point_beat[pt]) begin
-        point_q[i1_slot_q][pt] <= lane_depth(i1_tile_q.format, i1_data_q, 32'(point_lane[pt]));
-      end
-    end
-  end
-
-  // ===========================================================================
-  // Input side: exact depth range, one compare level per stage
-  // ===========================================================================
-
-  logic   [RangeLevels:0]                   range_valid_q;
-  logic   [RangeLevels:0]                   range_first_q;
-  logic   [RangeLevels:0]                   range_last_q;
-  logic   [RangeLevels:0]                   range_depth_q;
-  logic   [RangeLevels:0]                   range_slot_q;
-  value_t [RangeLevels:0][SAMPLE_LANES-1:0] range_min_q;
-  value_t [RangeLevels:0][SAMPLE_LANES-1:0] range_max_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      range_valid_q <= '0;
-    end else begin
-      range_valid_q <= {range_valid_q[RangeLevels-1:0], i1_valid_q};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (i1_valid_q) begin
-      range_first_q[0] <= i1_beat_q == '0;
-      range_last_q[0]  <= i1_last_q;
-      range_depth_q[0] <= i1_depth;
-      range_slot_q[0]  <= i1_slot_q;
-      for (int unsigned j = 0; j < SAMPLE_LANES; j++) begin
-        range_min_q[0][j] <= lane_depth(i1_tile_q.format, i1_data_q, j);
-        range_max_q[0][j] <= lane_depth(i1_tile_q.format, i1_data_q, j);
-      end
-    end
-  end
-
-  for (genvar level = 1; level <= RangeLevels; level++) begin : g_range
-    always_ff @(posedge clk) begin
-      if (range_valid_q[level-1]) begin
-        range_first_q[level] <= range_first_q[level-1];
-        range_last_q[level]  <= range_last_q[level-1];
-        range_depth_q[level] <= range_depth_q[level-1];
-        range_slot_q[level]  <= range_slot_q[level-1];
-        for (int unsigned j = 0; j < (SAMPLE_LANES >> level); j++) begin
-          range_min_q[level][j] <= (range_min_q[level-1][2*j] < range_min_q[level-1][2*j+1]) ?
-              range_min_q[level-1][2*j] : range_min_q[level-1][2*j+1];
-          range_max_q[level][j] <= (range_max_q[level-1][2*j] > range_max_q[level-1][2*j+1]) ?
-              range_max_q[level-1][2*j] : range_max_q[level-1][2*j+1];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (range_valid_q[RangeLevels] && range_depth_q[RangeLevels]) begin
-      if (range_first_q[RangeLevels] || range_min_q[RangeLevels][0] < min_q[range_slot_q[RangeLevels]]) begin
-        min_q[range_slot_q[RangeLevels]] <= range_min_q[RangeLevels][0];
-      end
-      if (range_first_q[RangeLevels] || range_max_q[RangeLevels][0] > max_q[range_slot_q[RangeLevels]]) begin
-        max_q[range_slot_q[RangeLevels]] <= range_max_q[RangeLevels][0];
-      end
-    end
-  end
-
-  // A slot is busy from its last input beat until its last output beat
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_busy_q <= '0;
-      slot_full_q <= '0;
-    end else begin
-      for (int unsigned slot = 0; slot < 2; slot++) begin
-        if (in_fire && cache_codec_enc_beat.last && fill_slot_q == 1'(slot)) begin
-          slot_busy_q[slot] <= 1'b1;
-        end else if (slot_release && read_slot_q == 1'(slot)) begin
-          slot_busy_q[slot] <= 1'b0;
-        end
-        if (range_valid_q[RangeLevels] && range_last_q[RangeLevels] && range_slot_q[RangeLevels] == 1'(slot)) begin
-          slot_full_q[slot] <= 1'b1;
-        end else if (slot_release && read_slot_q == 1'(slot)) begin
-          slot_full_q[slot] <= 1'b0;
-        end
-      end
-    end
-  end
+  wz_codec_enc_in u_in (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cache_codec_enc_valid(cache_codec_enc_valid),
+      .cache_codec_enc_ready(cache_codec_enc_ready),
+      .cache_codec_enc_tile (cache_codec_enc_tile),
+      .cache_codec_enc_beat (cache_codec_enc_beat),
+      .enc_read_slot        (read_slot_q),
+      .enc_slot_release     (slot_release),
+      .enc_write            (in_write),
+      .enc_write_slot       (in_write_slot),
+      .enc_write_beat       (in_write_beat),
+      .enc_write_data       (in_write_data),
+      .enc_slot_full        (slot_full),
+      .enc_slot_tile        (work_tile),
+      .enc_slot_points      (slot_points),
+      .enc_slot_stencil     (slot_stencil),
+      .enc_slot_uniform     (slot_uniform),
+      .enc_slot_min         (slot_min),
+      .enc_slot_max         (slot_max),
+      .enc_in_idle          (in_idle)
+  );
 
   // ===========================================================================
   // Read side: control
@@ -268,7 +97,6 @@ module wz_codec_enc
   logic                                   read_last;
   logic                                   pipe_busy;
   logic                                   reads_done_q;
-  wz_codec_enc_tile_t                     work_tile;
   logic               [CODEC_BEATS_W-1:0] work_depth_beats;
   logic               [CODEC_BEATS_W-1:0] emit_reads;
   logic                                   skip_fit;
@@ -278,10 +106,9 @@ module wz_codec_enc
   logic                                   pair_b_q;
   logic               [     HEADER_W-1:0] header_q;
 
-  assign work_tile = tile_q[read_slot_q];
   assign work_depth_beats = depth_beats(work_tile.format, work_tile.samples_log2);
   assign emit_reads = (info_q.state == TSTATE_RAW) ? info_q.beats : work_depth_beats;
-  assign skip_fit = !work_tile.compress_en || !uniform_q[read_slot_q];
+  assign skip_fit = !work_tile.compress_en || !slot_uniform;
   assign advance = !out_valid_q || codec_cache_enc_ready;
   assign buf_read = advance && (read_state_q == RD_SCAN || (read_state_q == RD_EMIT && !reads_done_q));
   assign read_last = (read_state_q == RD_SCAN) ? (read_beat_q == work_depth_beats - 1'b1) :
@@ -298,7 +125,7 @@ module wz_codec_enc
     end else begin
       case (read_state_q)
         RD_IDLE: begin
-          if (slot_full_q[read_slot_q]) begin
+          if (slot_full) begin
             read_state_q <= skip_fit ? RD_DECIDE : RD_FIT;
             fit_step_q   <= '0;
           end
@@ -370,9 +197,9 @@ module wz_codec_enc
     assign ref_pixel = point_pixel(wz_codec_plane_e'(plane), 2'd0);
     assign x_pixel = point_pixel(wz_codec_plane_e'(plane), 2'd1);
     assign y_pixel = point_pixel(wz_codec_plane_e'(plane), 2'd2);
-    assign ref_value = point_q[read_slot_q][3*plane];
-    assign x_value = point_q[read_slot_q][3*plane+1];
-    assign y_value = point_q[read_slot_q][3*plane+2];
+    assign ref_value = slot_points[3*plane];
+    assign x_value = slot_points[3*plane+1];
+    assign y_value = slot_points[3*plane+2];
 
     // The partner to the right or below is the minuend
     assign x_diff = (morton_x(
@@ -435,9 +262,9 @@ module wz_codec_enc
       .DEPTH(BufDepth)
   ) u_buf (
       .clk       (clk),
-      .buf_write (i1_valid_q && i1_beat_q < CODEC_BEATS_W'(SlotBeats)),
-      .buf_waddr (buf_addr(i1_slot_q, BufAddrW'(i1_beat_q))),
-      .buf_wdata (i1_data_q),
+      .buf_write (in_write && in_write_beat < CODEC_BEATS_W'(SlotBeats)),
+      .buf_waddr (buf_addr(in_write_slot, BufAddrW'(in_write_beat))),
+      .buf_wdata (in_write_data),
       .buf_read  (buf_read),
       .buf_raddr (buf_addr(read_slot_q, BufAddrW'(read_beat_q))),
       .buf_rdata (buf_rdata),
@@ -638,8 +465,8 @@ module wz_codec_enc
     end
   end
 
-  assign min_code = HIZ_CODE_W'(hiz_code(work_tile.format, min_q[read_slot_q]) >> 1);
-  assign max_code = hiz_code(work_tile.format, max_q[read_slot_q]);
+  assign min_code = HIZ_CODE_W'(hiz_code(work_tile.format, slot_min) >> 1);
+  assign max_code = hiz_code(work_tile.format, slot_max);
 
   always_ff @(posedge clk) begin
     if (read_state_q == RD_DECIDE) begin
@@ -650,13 +477,13 @@ module wz_codec_enc
           max_code[HIZ_CODE_W:1] + 1'b1 : max_code[HIZ_CODE_W:1];
       pair_b_q <= decide_pair_b;
       if (decide_state == TSTATE_C41) begin
-        header_q <= header_pack(work_tile.format, CODE_ONE_PLANE, stencil_q[read_slot_q],
+        header_q <= header_pack(work_tile.format, CODE_ONE_PLANE, slot_stencil,
                                 plane_param[PLANE_WIDE], '0);
       end else if (decide_pair_b) begin
         header_q <= header_pack(
             work_tile.format,
             CODE_TWO_PLANES,
-            stencil_q[read_slot_q],
+            slot_stencil,
             plane_param[PLANE_TR],
             plane_param[PLANE_BL]
         );
@@ -664,7 +491,7 @@ module wz_codec_enc
         header_q <= header_pack(
             work_tile.format,
             CODE_TWO_PLANES,
-            stencil_q[read_slot_q],
+            slot_stencil,
             plane_param[PLANE_TL],
             plane_param[PLANE_BR]
         );
@@ -752,6 +579,6 @@ module wz_codec_enc
   assign codec_cache_enc_valid = out_valid_q;
   assign codec_cache_enc_beat = out_beat_q;
   assign codec_cache_enc_info = info_q;
-  assign codec_enc_idle = (slot_busy_q == '0) && (in_count_q == '0) && !i1_valid_q && (range_valid_q == '0);
+  assign codec_enc_idle = in_idle && read_state_q == RD_IDLE && !out_valid_q;
 
 endmodule

@@ -10,24 +10,30 @@ UNIT_CODEC_VFLAGS := --binary --timing --assert --x-initial unique --x-assign un
 UNIT_CODEC_SRC    := rtl/wz_lint.vlt rtl/wz_pkg.sv -f rtl/common/wz_common.f -f rtl/codec/wz_codec.f \
                      -f rtl/codec/wz_codec_chk.f dv/unit/codec/wz_codec_tb.sv
 UNIT_CODEC_MODEL  := dv/unit/codec/wz_codec_model.py
-UNIT_CODEC_SEEDS  ?= 1 2
+
+# Build at one sample ceiling, then per seed: vectors, simulation, reference check
+define unit_codec_run
+	verilator $(UNIT_CODEC_VFLAGS) --top-module wz_codec_tb -GMSAA_MAX=$(1) -Mdir $(UNIT_CODEC_DIR)/msaa$(1) \
+	  $(UNIT_CODEC_SRC) > $(UNIT_CODEC_DIR)/msaa$(1).build.log 2>&1 || (cat $(UNIT_CODEC_DIR)/msaa$(1).build.log; exit 1)
+	for seed in $(2); do \
+	  run=$(UNIT_CODEC_DIR)/msaa$(1)_seed$$seed; \
+	  python3 $(UNIT_CODEC_MODEL) gen $$run.vectors $$seed $(1) || exit 1; \
+	  $(UNIT_CODEC_DIR)/msaa$(1)/Vwz_codec_tb +verilator+rand+reset+2 +seed=$$seed +vectors=$$run.vectors \
+	    +results=$$run.results > $$run.sim.log 2>&1 || { cat $$run.sim.log; exit 1; }; \
+	  grep -H -E "^encoder:|^[0-9]+ passed, 0 failed" $$run.sim.log || { grep FAIL $$run.sim.log | head -40; exit 1; }; \
+	  python3 $(UNIT_CODEC_MODEL) check $$run.vectors $$run.results > $$run.model.log 2>&1 \
+	    || { cat $$run.model.log; exit 1; }; \
+	  grep -H -E "^ratio|^[0-9]+ passed, 0 failed" $$run.model.log || exit 1; \
+	done
+
+endef
 
 .PHONY: unit-codec lint-codec
 unit-codec:
 	rm -rf $(UNIT_CODEC_DIR)
 	mkdir -p $(UNIT_CODEC_DIR)
-	verilator $(UNIT_CODEC_VFLAGS) --top-module wz_codec_tb -Mdir $(UNIT_CODEC_DIR)/obj $(UNIT_CODEC_SRC) \
-	  > $(UNIT_CODEC_DIR)/build.log 2>&1 || (cat $(UNIT_CODEC_DIR)/build.log; exit 1)
-	for seed in $(UNIT_CODEC_SEEDS); do \
-	  python3 $(UNIT_CODEC_MODEL) gen $(UNIT_CODEC_DIR)/vectors$$seed.txt $$seed || exit 1; \
-	  $(UNIT_CODEC_DIR)/obj/Vwz_codec_tb +verilator+rand+reset+2 +seed=$$seed \
-	    +vectors=$(UNIT_CODEC_DIR)/vectors$$seed.txt +results=$(UNIT_CODEC_DIR)/results$$seed.txt \
-	    > $(UNIT_CODEC_DIR)/sim$$seed.log 2>&1 || { cat $(UNIT_CODEC_DIR)/sim$$seed.log; exit 1; }; \
-	  grep -H -E "^[0-9]+ passed, 0 failed" $(UNIT_CODEC_DIR)/sim$$seed.log || { tail -40 $(UNIT_CODEC_DIR)/sim$$seed.log; exit 1; }; \
-	  python3 $(UNIT_CODEC_MODEL) check $(UNIT_CODEC_DIR)/vectors$$seed.txt $(UNIT_CODEC_DIR)/results$$seed.txt \
-	    > $(UNIT_CODEC_DIR)/model$$seed.log 2>&1 || { cat $(UNIT_CODEC_DIR)/model$$seed.log; exit 1; }; \
-	  grep -H -E "^ratio|^[0-9]+ passed, 0 failed" $(UNIT_CODEC_DIR)/model$$seed.log || exit 1; \
-	done
+	$(call unit_codec_run,8,1 2)
+	$(call unit_codec_run,2,3)
 	@echo "unit-codec: all passed"
 
 # The codec is not yet instantiated in wz_top, so it is linted alone at every sample ceiling

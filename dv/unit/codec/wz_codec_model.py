@@ -4,7 +4,7 @@
 # =============================================================================
 """Reference encoder and decoder of the compressed tile formats.
 
-  wz_codec_model.py gen VECTORS SEED     write the testbench vectors
+  wz_codec_model.py gen VECTORS SEED [MSAA_MAX]  write the testbench vectors
   wz_codec_model.py check VECTORS RESULTS  check the encoder results
 """
 
@@ -520,8 +520,9 @@ def with_field_from(beats, fmt, state, n, select):
 # =============================================================================
 
 
-def gen(path, seed):
+def gen(path, seed, msaa_max=8):
     rng = random.Random(seed)
+    sample_counts = [s for s in (1, 2, 4, 8) if s <= msaa_max]
     lines = []
     encoder_cases = []
 
@@ -532,7 +533,7 @@ def gen(path, seed):
         encoder_cases.append((tile, compress_en, name))
 
     for fmt in (D16, D24S8, D32FS8):
-        for samples in (1, 2, 4, 8):
+        for samples in sample_counts:
             tag = f"f{fmt}s{samples}"
             for i in range(3):
                 add_encoder(planar_tile(rng, fmt, samples, [random_plane(rng)]), f"planar1_{tag}_{i}")
@@ -561,7 +562,7 @@ def gen(path, seed):
     # Decoder: valid blocks of every state, then malformed ones
     decoder_cases = []
     for fmt in (D16, D24S8, D32FS8):
-        for samples in (1, 2, 4, 8):
+        for samples in sample_counts:
             tag = f"f{fmt}s{samples}"
             one = planar_tile(rng, fmt, samples, [random_plane(rng)])
             two = None
@@ -583,8 +584,16 @@ def gen(path, seed):
             raw = random_tile(rng, fmt, samples).raw_beats()
             decoder_cases.append((f"bad_rawshort_{tag}", fmt, samples, RAW, raw[:-1]))
 
+    # A well-formed block above the build's sample ceiling does not fit its buffer
+    if msaa_max < 8:
+        over = planar_tile(rng, D24S8, 2 * msaa_max, [random_plane(rng)])
+        state, beats = encode(over)
+        decoder_cases.append((f"bad_samples_{state}", D24S8, 2 * msaa_max, state, beats))
+
     for name, fmt, samples, state, beats in decoder_cases:
         reject, out = decode(fmt, samples, state, beats)
+        if name.startswith("bad_samples"):
+            reject, out = True, None
         out_beats = depth_beats(fmt, samples) + stencil_beats(fmt, samples)
         lines.append(f"D {name} {fmt} {samples.bit_length() - 1} {state} {len(beats)} {int(reject)} {out_beats}")
         lines += [f"{b:064x}" for b in beats]
@@ -622,6 +631,7 @@ def check(vectors, results):
             int(res[pos + 4], 16), int(res[pos + 5], 16), int(res[pos + 6])
         beats = [int(w, 16) for w in res[pos + 7:pos + 7 + count]]
         pos += 7 + count
+        repeat = name in seen
         seen.add(name)
         tile, comp = tiles[name]
         exp_state, exp_beats = encode(tile, comp)
@@ -643,7 +653,7 @@ def check(vectors, results):
             print(f"FAIL {name}: " + ", ".join(problems))
         else:
             passed += 1
-        if name.startswith("planar"):
+        if name.startswith("planar") and not repeat:
             key = name.split("_")[0] if "clear" not in name else "planar2_clear"
             raw = 32 * len(tile.raw_beats())
             raw_bytes[key] = raw_bytes.get(key, 0) + raw
@@ -663,8 +673,8 @@ def check(vectors, results):
 
 
 def main():
-    if len(sys.argv) == 4 and sys.argv[1] == "gen":
-        gen(sys.argv[2], int(sys.argv[3]))
+    if len(sys.argv) in (4, 5) and sys.argv[1] == "gen":
+        gen(sys.argv[2], int(sys.argv[3]), int(sys.argv[4]) if len(sys.argv) == 5 else 8)
     elif len(sys.argv) == 4 and sys.argv[1] == "check":
         sys.exit(0 if check(sys.argv[2], sys.argv[3]) else 1)
     else:

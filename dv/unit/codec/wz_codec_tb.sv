@@ -8,49 +8,50 @@
 // Vector fields are plain integers of which the ports take the low bits
 /* verilator lint_off UNUSEDSIGNAL */
 
-module wz_codec_tb;
+module wz_codec_tb #(
+    parameter int unsigned MSAA_MAX = 8
+);
   import wz_pkg::*;
 
-  localparam int unsigned MsaaMax = 8;
   localparam int unsigned WatchdogCycles = 2000000;
-  localparam int unsigned EncSlotBeats = 10 * MsaaMax;
-  localparam int unsigned DecSlotBeats = 4 * MsaaMax;
+  localparam int unsigned EncSlotBeats = 10 * MSAA_MAX;
+  localparam int unsigned DecSlotBeats = 4 * MSAA_MAX;
 
   typedef logic [AXI_DATA_W-1:0] beat_t;
 
   typedef struct {
-    string      name;
-    int         format;
-    int         samples_log2;
-    int         compress_en;
-    beat_t      beats[$];
+    string name;
+    int    format;
+    int    samples_log2;
+    int    compress_en;
+    beat_t beats[$];
   } enc_case_t;
 
   typedef struct {
-    string      name;
-    int         format;
-    int         samples_log2;
-    int         state;
-    int         reject;
-    beat_t      beats[$];
-    beat_t      expect_beats[$];
+    string name;
+    int    format;
+    int    samples_log2;
+    int    state;
+    int    reject;
+    beat_t beats[$];
+    beat_t expect_beats[$];
   } dec_case_t;
 
   typedef struct {
-    int         state;
-    int         range_lo;
-    int         range_hi;
-    int         error;
-    beat_t      beats[$];
-    logic       stencil[$];
+    int    state;
+    int    range_lo;
+    int    range_hi;
+    int    error;
+    beat_t beats[$];
+    logic  stencil[$];
   } enc_result_t;
 
   typedef struct {
-    int         reject;
-    int         error;
-    beat_t      beats[$];
-    logic       stencil[$];
-    int         gaps;
+    int    reject;
+    int    error;
+    beat_t beats[$];
+    logic  stencil[$];
+    int    gaps;
   } dec_result_t;
 
   logic               clk;
@@ -74,7 +75,7 @@ module wz_codec_tb;
   logic               idle;
 
   wz_codec #(
-      .MSAA_MAX(MsaaMax)
+      .MSAA_MAX(MSAA_MAX)
   ) u_dut (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -149,7 +150,9 @@ module wz_codec_tb;
       if (kind == "E") begin
         enc_case_t ec;
         int count;
-        void'($fscanf(fd, "%s %d %d %d %d", ec.name, ec.format, ec.samples_log2, ec.compress_en, count));
+        void'($fscanf(
+            fd, "%s %d %d %d %d", ec.name, ec.format, ec.samples_log2, ec.compress_en, count
+        ));
         for (int i = 0; i < count; i++) begin
           beat_t b;
           void'($fscanf(fd, "%h", b));
@@ -160,8 +163,17 @@ module wz_codec_tb;
         dec_case_t dc;
         int count_in;
         int count_out;
-        void'($fscanf(fd, "%s %d %d %d %d %d %d", dc.name, dc.format, dc.samples_log2, dc.state, count_in,
-                      dc.reject, count_out));
+        void'($fscanf(
+            fd,
+            "%s %d %d %d %d %d %d",
+            dc.name,
+            dc.format,
+            dc.samples_log2,
+            dc.state,
+            count_in,
+            dc.reject,
+            count_out
+        ));
         for (int i = 0; i < count_in; i++) begin
           beat_t b;
           void'($fscanf(fd, "%h", b));
@@ -207,9 +219,9 @@ module wz_codec_tb;
   endtask
 
   task automatic collect_enc(output enc_result_t result);
-    result.beats = {};
+    result.beats   = {};
     result.stencil = {};
-    result.error = 0;
+    result.error   = 0;
     forever begin
       bit done;
       done = 0;
@@ -230,7 +242,8 @@ module wz_codec_tb;
     check(result.beats.size() == int'(enc_out_info.beats), "encoder beat count matches its info");
   endtask
 
-  task automatic drive_dec(input int format, input int samples_log2, input int state, input beat_t beats[$]);
+  task automatic drive_dec(input int format, input int samples_log2, input int state,
+                           input beat_t beats[$]);
     for (int i = 0; i < beats.size(); i++) begin
       while (stall()) begin
         dec_in_valid <= 1'b0;
@@ -283,8 +296,8 @@ module wz_codec_tb;
     return (format == 0 ? 4 : 8) << samples_log2;
   endfunction
 
-  function automatic bit stencil_flags_ok(input logic flags[$], input int format, input int samples_log2,
-                                          input bit raw);
+  function automatic bit stencil_flags_ok(input logic flags[$], input int format,
+                                          input int samples_log2, input bit raw);
     for (int i = 0; i < flags.size(); i++) begin
       if (flags[i] != (raw && format == 2 && i >= raw_depth_beats(format, samples_log2))) return 0;
     end
@@ -304,7 +317,7 @@ module wz_codec_tb;
     enc_result_t results[$];
     int unsigned start;
     results = {};
-    start = cycle;
+    start   = cycle;
     fork
       begin
         foreach (enc_cases[i]) drive_enc(enc_cases[i]);
@@ -319,17 +332,20 @@ module wz_codec_tb;
       end
     join
     if (record) begin
-      enc_cycles = cycle - start;
+      enc_cycles   = cycle - start;
       enc_beats_in = 0;
       foreach (enc_cases[i]) enc_beats_in += enc_cases[i].beats.size();
     end
     foreach (results[i]) begin
       check(results[i].error == 0, {"no buffer error on ", enc_cases[i].name});
-      check(stencil_flags_ok(results[i].stencil, enc_cases[i].format, enc_cases[i].samples_log2,
-                             results[i].state == 3), {"stencil plane flags of ", enc_cases[i].name});
+      check(
+          stencil_flags_ok(
+          results[i].stencil, enc_cases[i].format, enc_cases[i].samples_log2, results[i].state == 3
+          ), {"stencil plane flags of ", enc_cases[i].name});
       if (record) begin
         $fdisplay(results_fd, "E %s %0d %0d %04x %04x %0d", enc_cases[i].name, results[i].state,
-                  results[i].beats.size(), results[i].range_lo, results[i].range_hi, results[i].error);
+                  results[i].beats.size(), results[i].range_lo, results[i].range_hi,
+                  results[i].error);
         foreach (results[i].beats[j]) $fdisplay(results_fd, "%064x", results[i].beats[j]);
       end
     end
@@ -337,8 +353,9 @@ module wz_codec_tb;
     // Round trip through the decoder
     fork
       begin
-        foreach (results[i]) drive_dec(enc_cases[i].format, enc_cases[i].samples_log2, results[i].state,
-                                       results[i].beats);
+        foreach (results[i])
+        drive_dec(enc_cases[i].format, enc_cases[i].samples_log2, results[i].state,
+                  results[i].beats);
         dec_in_valid <= 1'b0;
       end
       begin
@@ -347,9 +364,10 @@ module wz_codec_tb;
           collect_dec(d);
           check(d.reject == 0 && d.error == 0, {"round trip accepted: ", enc_cases[i].name});
           check(d.beats == enc_cases[i].beats, {"round trip data: ", enc_cases[i].name});
-          check(stencil_flags_ok(d.stencil, enc_cases[i].format, enc_cases[i].samples_log2, 1'b1),
-                {"round trip stencil flags: ", enc_cases[i].name});
-          if (stall_percent == 0) check(d.gaps == 0, {"round trip one beat per clock: ", enc_cases[i].name});
+          check(stencil_flags_ok(d.stencil, enc_cases[i].format, enc_cases[i].samples_log2, 1'b1), {
+                "round trip stencil flags: ", enc_cases[i].name});
+          if (stall_percent == 0)
+            check(d.gaps == 0, {"round trip one beat per clock: ", enc_cases[i].name});
         end
       end
     join
@@ -359,15 +377,17 @@ module wz_codec_tb;
   task automatic run_decoder();
     fork
       begin
-        foreach (dec_cases[i]) drive_dec(dec_cases[i].format, dec_cases[i].samples_log2, dec_cases[i].state,
-                                         dec_cases[i].beats);
+        foreach (dec_cases[i])
+        drive_dec(dec_cases[i].format, dec_cases[i].samples_log2, dec_cases[i].state,
+                  dec_cases[i].beats);
         dec_in_valid <= 1'b0;
       end
       begin
         foreach (dec_cases[i]) begin
           dec_result_t d;
           collect_dec(d);
-          check(d.beats.size() == dec_cases[i].expect_beats.size(), {"decoder beat count: ", dec_cases[i].name});
+          check(d.beats.size() == dec_cases[i].expect_beats.size(), {
+                "decoder beat count: ", dec_cases[i].name});
           check(d.reject == dec_cases[i].reject, {"decoder verdict: ", dec_cases[i].name});
           if (!dec_cases[i].reject) begin
             check(d.beats == dec_cases[i].expect_beats, {"decoder data: ", dec_cases[i].name});
@@ -388,7 +408,10 @@ module wz_codec_tb;
   function automatic int first_case(input int format, input int samples_log2, input string prefix);
     foreach (enc_cases[i]) begin
       if (enc_cases[i].format == format && enc_cases[i].samples_log2 == samples_log2 &&
-          enc_cases[i].name.substr(0, prefix.len() - 1) == prefix) return i;
+          enc_cases[i].name.substr(
+              0, prefix.len() - 1
+          ) == prefix)
+        return i;
     end
     return -1;
   endfunction
@@ -398,7 +421,7 @@ module wz_codec_tb;
     int slot;
     logic [287:0] mask;
     mask = double_error ? 288'h3 << 8 : 288'h1 << 17;
-    slot = int'(u_dut.u_enc.fill_slot_q);
+    slot = int'(u_dut.u_enc.u_in.fill_slot_q);
     fork
       begin
         drive_enc(enc_cases[index]);
@@ -412,8 +435,8 @@ module wz_codec_tb;
     end else begin
       check(r.error == 0, {"encoder corrects a single error: ", enc_cases[index].name});
       if (results_fd != 0) begin
-        $fdisplay(results_fd, "E %s %0d %0d %04x %04x %0d", enc_cases[index].name, r.state, r.beats.size(),
-                  r.range_lo, r.range_hi, r.error);
+        $fdisplay(results_fd, "E %s %0d %0d %04x %04x %0d", enc_cases[index].name, r.state,
+                  r.beats.size(), r.range_lo, r.range_hi, r.error);
         foreach (r.beats[j]) $fdisplay(results_fd, "%064x", r.beats[j]);
       end
     end
@@ -437,8 +460,8 @@ module wz_codec_tb;
     if (double_error) begin
       check(d.error == 1, {"decoder flags a double error: ", dec_cases[index].name});
     end else begin
-      check(d.error == 0 && d.reject == 0 && d.beats == dec_cases[index].expect_beats,
-            {"decoder corrects a single error: ", dec_cases[index].name});
+      check(d.error == 0 && d.reject == 0 && d.beats == dec_cases[index].expect_beats, {
+            "decoder corrects a single error: ", dec_cases[index].name});
     end
   endtask
 
@@ -474,7 +497,8 @@ module wz_codec_tb;
     // Ports closed in reset
     repeat (3) begin
       @(posedge clk);
-      check(!enc_in_ready && !dec_in_ready && !enc_out_valid && !dec_out_valid, "ports closed in reset");
+      check(!enc_in_ready && !dec_in_ready && !enc_out_valid && !dec_out_valid,
+            "ports closed in reset");
     end
     rst_n <= 1'b1;
     @(posedge clk);
@@ -490,11 +514,12 @@ module wz_codec_tb;
 
     // Single errors are corrected and counted, double errors flagged
     corrected_before = corrected_count;
-    inject_encoder(first_case(1, 2, "planar1"), 1'b0);
+    inject_encoder(first_case(1, $clog2(MSAA_MAX), "planar1"), 1'b0);
     check(corrected_count > corrected_before, "encoder buffer correction counted");
-    inject_encoder(first_case(2, 3, "random"), 1'b1);
+    inject_encoder(first_case(2, $clog2(MSAA_MAX), "random"), 1'b1);
     dec_index = -1;
-    foreach (dec_cases[i]) if (dec_cases[i].name == "dec_c21_f1s2") dec_index = i;
+    foreach (dec_cases[i])
+    if (dec_cases[i].name == $sformatf("dec_c21_f1s%0d", MSAA_MAX)) dec_index = i;
     corrected_before = corrected_count;
     inject_decoder(dec_index, 1'b0);
     check(corrected_count > corrected_before, "decoder buffer correction counted");
@@ -511,7 +536,8 @@ module wz_codec_tb;
     disable fork;
     enc_in_valid <= 1'b0;
     repeat (2) @(posedge clk);
-    check(!enc_in_ready && !enc_out_valid && !dec_out_valid, "ports closed in reset during traffic");
+    check(!enc_in_ready && !enc_out_valid && !dec_out_valid,
+          "ports closed in reset during traffic");
     rst_n <= 1'b1;
     begin
       enc_result_t r;
@@ -523,6 +549,34 @@ module wz_codec_tb;
         collect_enc(r);
       join
       check(r.beats.size() > 0 && r.error == 0, "encoder works after reset in mid-tile");
+    end
+
+    // The same for the decoder, with a block offered as reset ends
+    fork
+      drive_dec(dec_cases[1].format, dec_cases[1].samples_log2, dec_cases[1].state,
+                dec_cases[1].beats);
+      begin
+        @(posedge clk);
+        rst_n <= 1'b0;
+      end
+    join_any
+    disable fork;
+    dec_in_valid <= 1'b0;
+    repeat (2) @(posedge clk);
+    check(!dec_in_ready && !dec_out_valid, "decoder closed in reset during traffic");
+    rst_n <= 1'b1;
+    begin
+      dec_result_t d;
+      fork
+        begin
+          drive_dec(dec_cases[0].format, dec_cases[0].samples_log2, dec_cases[0].state,
+                    dec_cases[0].beats);
+          dec_in_valid <= 1'b0;
+        end
+        collect_dec(d);
+      join
+      check(d.reject == dec_cases[0].reject && d.beats == dec_cases[0].expect_beats,
+            "decoder works after reset in mid-block");
     end
     repeat (20) @(posedge clk);
     check(idle == 1'b1, "codec idle at the end");

@@ -1,0 +1,257 @@
+// =============================================================================
+// wz_codec_enc_in.sv : Encoder input side, capture and exact range
+// =============================================================================
+
+module wz_codec_enc_in
+  import wz_pkg::*;
+  import wz_codec_pkg::*;
+(
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         cache_codec_enc_valid,
+    output logic                                         cache_codec_enc_ready,
+    input  wz_codec_enc_tile_t                           cache_codec_enc_tile,
+    input  wz_codec_beat_t                               cache_codec_enc_beat,
+    input  logic                                         enc_read_slot,
+    input  logic                                         enc_slot_release,
+    output logic                                         enc_write,
+    output logic                                         enc_write_slot,
+    output logic               [CODEC_BEATS_W-1:0]       enc_write_beat,
+    output logic               [   AXI_DATA_W-1:0]       enc_write_data,
+    output logic                                         enc_slot_full,
+    output wz_codec_enc_tile_t                           enc_slot_tile,
+    output logic               [       POINTS-1:0][31:0] enc_slot_points,
+    output logic               [    STENCIL_W-1:0]       enc_slot_stencil,
+    output logic                                         enc_slot_uniform,
+    output logic               [             31:0]       enc_slot_min,
+    output logic               [             31:0]       enc_slot_max,
+    output logic                                         enc_in_idle
+);
+
+  localparam int unsigned RangeLevels = 4;
+
+  typedef logic [31:0] value_t;
+
+  logic                                   in_fire;
+  logic                                   running_q;
+  logic                                   fill_slot_q;
+  logic               [CODEC_BEATS_W-1:0] in_count_q;
+  logic               [              1:0] slot_busy_q;
+  logic               [              1:0] slot_full_q;
+
+  logic                                   i1_valid_q;
+  logic                                   i1_slot_q;
+  logic                                   i1_last_q;
+  logic               [CODEC_BEATS_W-1:0] i1_beat_q;
+  wz_codec_enc_tile_t                     i1_tile_q;
+  logic               [   AXI_DATA_W-1:0] i1_data_q;
+  logic                                   i1_depth;
+  logic                                   i1_stencil_first;
+  logic                                   i1_stencil_match;
+  logic               [    STENCIL_W-1:0] i1_stencil_ref;
+
+  wz_codec_enc_tile_t                     tile_q           [2];
+  value_t             [       POINTS-1:0] point_q          [2];
+  logic               [    STENCIL_W-1:0] stencil_q        [2];
+  logic                                   uniform_q        [2];
+  value_t                                 min_q            [2];
+  value_t                                 max_q            [2];
+
+  // The port stays closed until the first clock after reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign cache_codec_enc_ready = running_q && (!slot_busy_q[fill_slot_q]);
+  assign in_fire = cache_codec_enc_valid && cache_codec_enc_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_slot_q <= 1'b0;
+      in_count_q  <= '0;
+      i1_valid_q  <= 1'b0;
+    end else begin
+      i1_valid_q <= in_fire;
+      if (in_fire) begin
+        in_count_q <= cache_codec_enc_beat.last ? '0 : in_count_q + 1'b1;
+        if (cache_codec_enc_beat.last) begin
+          fill_slot_q <= !fill_slot_q;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_fire) begin
+      i1_slot_q <= fill_slot_q;
+      i1_last_q <= cache_codec_enc_beat.last;
+      i1_beat_q <= in_count_q;
+      i1_tile_q <= cache_codec_enc_tile;
+      i1_data_q <= cache_codec_enc_beat.data;
+    end
+  end
+
+  assign i1_depth = i1_beat_q < depth_beats(i1_tile_q.format, i1_tile_q.samples_log2);
+  assign i1_stencil_first = (i1_tile_q.format == FMT_D32FS8) ? (i1_beat_q == depth_beats(
+      i1_tile_q.format, i1_tile_q.samples_log2
+  )) : (i1_beat_q == '0);
+  assign i1_stencil_ref = i1_stencil_first ? i1_data_q[STENCIL_W-1:0] : stencil_q[i1_slot_q];
+
+  // Stencil bytes: low byte of each D24S8 word, every byte of a D32F stencil beat
+  always_comb begin
+    i1_stencil_match = 1'b1;
+    if (i1_tile_q.format == FMT_D24S8) begin
+      for (int unsigned j = 0; j < WORD_LANES; j++) begin
+        i1_stencil_match &= (i1_data_q[32*j+:STENCIL_W] == i1_stencil_ref);
+      end
+    end else if (i1_tile_q.format == FMT_D32FS8 && !i1_depth) begin
+      for (int unsigned j = 0; j < AXI_DATA_W / STENCIL_W; j++) begin
+        i1_stencil_match &= (i1_data_q[STENCIL_W*j+:STENCIL_W] == i1_stencil_ref);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (i1_valid_q) begin
+      if (i1_beat_q == '0) begin
+        tile_q[i1_slot_q] <= i1_tile_q;
+      end
+      if (i1_stencil_first) begin
+        stencil_q[i1_slot_q] <= i1_data_q[STENCIL_W-1:0];
+      end
+      if (i1_beat_q == '0) begin
+        uniform_q[i1_slot_q] <= i1_stencil_match;
+      end else begin
+        uniform_q[i1_slot_q] <= uniform_q[i1_slot_q] && i1_stencil_match;
+      end
+    end
+  end
+
+  // Plane points: sample 0 of fixed pixels
+  logic [POINTS-1:0][CODEC_BEATS_W-1:0] point_beat;
+  logic [POINTS-1:0][              3:0] point_lane;
+
+  for (genvar pt = 0; pt < POINTS; pt++) begin : g_point
+    logic [SAMPLE_IDX_W-1:0] sample;
+
+    assign sample = SAMPLE_IDX_W'(point_pixel(
+        wz_codec_plane_e'(pt / 3), 2'(pt % 3)
+    )) << i1_tile_q.samples_log2;
+    assign point_beat[pt] = is_d16(
+        i1_tile_q.format
+    ) ? CODEC_BEATS_W'(sample >> 4) : CODEC_BEATS_W'(sample >> 3);
+    assign point_lane[pt] = is_d16(i1_tile_q.format) ? sample[3:0] : {1'b0, sample[2:0]};
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned pt = 0; pt < POINTS; pt++) begin
+      if (i1_valid_q && i1_beat_q == point_beat[pt]) begin
+        point_q[i1_slot_q][pt] <= lane_depth(i1_tile_q.format, i1_data_q, 32'(point_lane[pt]));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Exact depth range, one compare level per stage
+  // ===========================================================================
+
+  logic   [RangeLevels:0]                   range_valid_q;
+  logic   [RangeLevels:0]                   range_first_q;
+  logic   [RangeLevels:0]                   range_last_q;
+  logic   [RangeLevels:0]                   range_depth_q;
+  logic   [RangeLevels:0]                   range_slot_q;
+  value_t [RangeLevels:0][SAMPLE_LANES-1:0] range_min_q;
+  value_t [RangeLevels:0][SAMPLE_LANES-1:0] range_max_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_valid_q <= '0;
+    end else begin
+      range_valid_q <= {range_valid_q[RangeLevels-1:0], i1_valid_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (i1_valid_q) begin
+      range_first_q[0] <= i1_beat_q == '0;
+      range_last_q[0]  <= i1_last_q;
+      range_depth_q[0] <= i1_depth;
+      range_slot_q[0]  <= i1_slot_q;
+      for (int unsigned j = 0; j < SAMPLE_LANES; j++) begin
+        range_min_q[0][j] <= lane_depth(i1_tile_q.format, i1_data_q, j);
+        range_max_q[0][j] <= lane_depth(i1_tile_q.format, i1_data_q, j);
+      end
+    end
+  end
+
+  for (genvar level = 1; level <= RangeLevels; level++) begin : g_range
+    always_ff @(posedge clk) begin
+      if (range_valid_q[level-1]) begin
+        range_first_q[level] <= range_first_q[level-1];
+        range_last_q[level]  <= range_last_q[level-1];
+        range_depth_q[level] <= range_depth_q[level-1];
+        range_slot_q[level]  <= range_slot_q[level-1];
+        for (int unsigned j = 0; j < (SAMPLE_LANES >> level); j++) begin
+          range_min_q[level][j] <= (range_min_q[level-1][2*j] < range_min_q[level-1][2*j+1]) ?
+              range_min_q[level-1][2*j] : range_min_q[level-1][2*j+1];
+          range_max_q[level][j] <= (range_max_q[level-1][2*j] > range_max_q[level-1][2*j+1]) ?
+              range_max_q[level-1][2*j] : range_max_q[level-1][2*j+1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (range_valid_q[RangeLevels] && range_depth_q[RangeLevels]) begin
+      if (range_first_q[RangeLevels] || range_min_q[RangeLevels][0] < min_q[range_slot_q[RangeLevels]]) begin
+        min_q[range_slot_q[RangeLevels]] <= range_min_q[RangeLevels][0];
+      end
+      if (range_first_q[RangeLevels] || range_max_q[RangeLevels][0] > max_q[range_slot_q[RangeLevels]]) begin
+        max_q[range_slot_q[RangeLevels]] <= range_max_q[RangeLevels][0];
+      end
+    end
+  end
+
+  // A slot is busy from its last input beat until its last output beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_busy_q <= '0;
+      slot_full_q <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        if (in_fire && cache_codec_enc_beat.last && fill_slot_q == 1'(slot)) begin
+          slot_busy_q[slot] <= 1'b1;
+        end else if (enc_slot_release && enc_read_slot == 1'(slot)) begin
+          slot_busy_q[slot] <= 1'b0;
+        end
+        if (range_valid_q[RangeLevels] && range_last_q[RangeLevels] && range_slot_q[RangeLevels] == 1'(slot)) begin
+          slot_full_q[slot] <= 1'b1;
+        end else if (enc_slot_release && enc_read_slot == 1'(slot)) begin
+          slot_full_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+
+  assign enc_write = i1_valid_q;
+  assign enc_write_slot = i1_slot_q;
+  assign enc_write_beat = i1_beat_q;
+  assign enc_write_data = i1_data_q;
+  assign enc_slot_full = slot_full_q[enc_read_slot];
+  assign enc_slot_tile = tile_q[enc_read_slot];
+  assign enc_slot_points = point_q[enc_read_slot];
+  assign enc_slot_stencil = stencil_q[enc_read_slot];
+  assign enc_slot_uniform = uniform_q[enc_read_slot];
+  assign enc_slot_min = min_q[enc_read_slot];
+  assign enc_slot_max = max_q[enc_read_slot];
+  assign enc_in_idle = (slot_busy_q == '0) && (in_count_q == '0) && !i1_valid_q && (range_valid_q == '0);
+
+endmodule
