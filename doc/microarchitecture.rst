@@ -469,6 +469,23 @@ read, but over many tiles the encoder takes about one raw beat every two
 cycles. The decoder gives one raw beat per cycle within a tile and adds the
 setup cycles between tiles when the next block arrives late.
 
+The figures measured by ``make unit-codec`` at MSAA_MAX 8 are listed in the
+following table. Its planar tiles use steep random planes and random edges,
+and five of every eight hold two planes, so the ratios describe that tile
+mix. The compressed-traffic target applies to the block's planar scenes,
+which cannot be run until the depth cache uses the codec.
+
+=================================================  ================  ================
+Figure                                             Seed 1            Seed 2
+=================================================  ================  ================
+Encoder input, raw beats over cycles, all tiles    6,210 / 15,324    6,210 / 15,340
+Compressed over raw bytes, one-plane tiles         35.4%             38.5%
+Compressed over raw bytes, two-plane tiles         76.4%             70.6%
+Compressed over raw bytes, clear beside a plane    50.3%             58.2%
+Compressed over raw bytes, all planar tiles        57.7%             57.0%
+Decoder output gaps inside a tile, ready held      0                 0
+=================================================  ================  ================
+
 ==============================================================================
 4 Storage
 ==============================================================================

@@ -371,7 +371,7 @@ module wz_codec_enc
 
     always_ff @(posedge clk) begin
       if (advance) begin
-        depth_q[lane] <= lane_depth(work_tile.format, pipe_data_q[2], lane);
+        depth_q[lane] <= lane_depth(work_tile.format, pipe_data_q[2], 4'(lane));
       end
     end
 

@@ -150,7 +150,7 @@ module wz_codec_enc_in
   always_ff @(posedge clk) begin
     for (int unsigned pt = 0; pt < POINTS; pt++) begin
       if (i1_valid_q && i1_beat_q == point_beat[pt]) begin
-        point_q[i1_slot_q][pt] <= lane_depth(i1_tile_q.format, i1_data_q, 32'(point_lane[pt]));
+        point_q[i1_slot_q][pt] <= lane_depth(i1_tile_q.format, i1_data_q, point_lane[pt]);
       end
     end
   end
@@ -182,8 +182,8 @@ module wz_codec_enc_in
       range_depth_q[0] <= i1_depth;
       range_slot_q[0]  <= i1_slot_q;
       for (int unsigned j = 0; j < SAMPLE_LANES; j++) begin
-        range_min_q[0][j] <= lane_depth(i1_tile_q.format, i1_data_q, j);
-        range_max_q[0][j] <= lane_depth(i1_tile_q.format, i1_data_q, j);
+        range_min_q[0][j] <= lane_depth(i1_tile_q.format, i1_data_q, 4'(j));
+        range_max_q[0][j] <= lane_depth(i1_tile_q.format, i1_data_q, 4'(j));
       end
     end
   end

@@ -301,12 +301,13 @@ package wz_codec_pkg;
   endfunction
 
   // Depth value of a lane of a raw depth beat
+  // 32-bit formats use the low three lane bits, so lanes 8 to 15 repeat lanes 0 to 7
   function automatic logic [31:0] lane_depth(
-      input wz_format_e format, input logic [AXI_DATA_W-1:0] data, input int unsigned lane);
+      input wz_format_e format, input logic [AXI_DATA_W-1:0] data, input logic [3:0] lane);
     case (format)
       FMT_D16:   return 32'(data[16*lane+:16]);
-      FMT_D24S8: return 32'(data[32*(lane%WORD_LANES)+8+:24]);
-      default:   return data[32*(lane%WORD_LANES)+:32];
+      FMT_D24S8: return 32'(data[32*lane[2:0]+8+:24]);
+      default:   return data[32*lane[2:0]+:32];
     endcase
   endfunction
 
