@@ -941,17 +941,17 @@ beat order, so header bit ``i`` is bit ``192 + i%64`` of beat ``i/64``. The
 block sizes and field layouts are listed in the following table, where ``S``
 is the sample count.
 
-=========  ============  ===========  ===========  ===============  ===========
-Format     Raw beats     C41 beats    C21 beats    Samples a beat   Field bits
-                                                   (C41, C21)       (C41, C21)
-=========  ============  ===========  ===========  ===============  ===========
-D16        ``4*S``       ``S``        ``2*S``      64, 32           3, 6
-D24S8      ``8*S``       ``2*S``      ``4*S``      32, 16           6, 12
-D32F S8    ``8*S``       ``2*S``      ``4*S``      32, 16           6, 12
-=========  ============  ===========  ===========  ===============  ===========
+=========  ============  ===========  ===========  ================  ===========
+Format     Raw beats     C41 beats    C21 beats    Samples per beat  Field bits
+                                                   (C41, C21)        (C41, C21)
+=========  ============  ===========  ===========  ================  ===========
+D16        ``4*S``       ``S``        ``2*S``      64, 32            3, 6
+D24S8      ``8*S``       ``2*S``      ``4*S``      32, 16            6, 12
+D32F S8    ``8*S``       ``2*S``      ``4*S``      32, 16            6, 12
+=========  ============  ===========  ===========  ================  ===========
 
 Sample ``n = p*S + s`` (the order of section 9.2) is held in block beat
-``n / K`` at bits ``[f*(n%K) + f-1 : f*(n%K)]``, with ``K`` samples a beat
+``n / K`` at bits ``[f*(n%K) + f-1 : f*(n%K)]``, with ``K`` samples per beat
 and ``f`` field bits. A C41 field is a residual ``r`` of ``R = f`` bits. A
 C21 field holds the plane selector in bit 0 and a residual of ``R = f - 1``
 bits above it. Residuals are two's complement, and the value ``-2^(R-1)`` is
@@ -990,8 +990,7 @@ stencil plane of a D32F S8 tile is ``stencil``.
 The decoder rejects a block, and the tile is poisoned with cause 6, when any
 of the following holds.
 
-1. The tile state is neither C41 nor C21, or the number of beats differs from
-   the table above.
+1. The number of beats differs from the table above for the tile's state.
 2. The code is 0 or 3, or a C41 block has code 2.
 3. A header bit outside the fields of the format is 1. A C21 block of code 1
    has ``base1``, ``gx1`` and ``gy1`` equal to 0.
