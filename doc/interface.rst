@@ -1515,6 +1515,12 @@ codec unit, which this release does not yet connect.
      - Beat written with no strobe set, tile poisoned
      - 13
      - codec unit only
+   * - Encoder field buffer
+     - SECDED (72,64) per 64-bit word
+     - Tag entry being written back
+     - Beat written with no strobe set, tile poisoned
+     - 13
+     - codec unit only
    * - Decoder block buffer
      - SECDED (72,64) per 64-bit word
      - Miss entry that owns the fill

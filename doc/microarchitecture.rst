@@ -411,26 +411,34 @@ codec_cache_dec_valid       out     logic                  Raw beat offered
 codec_cache_dec_ready       in      logic                  Raw beat taken
 codec_cache_dec_beat        out     wz_codec_dec_beat_t    Beat, stencil-plane flag, last,
                                                            reject, error
-codec_cache_corrected       out     logic                  Corrected buffer error, one a cycle
+codec_cache_corrected       out     logic [1:0]            Corrected buffer errors this cycle
 codec_cache_idle            out     logic                  No tile held
 ==========================  ======  =====================  ====================================
 
 The encoder takes the raw tile in memory order, the depth plane and then,
 for D32F S8, the stencil plane, with ``last`` on the final beat. It writes
-the tile into one of two slots of its buffer (``10 * MSAA_MAX`` beats each,
-SECDED per 64-bit word), and on the way captures the 15 plane points,
+the tile into one of two slots of its tile buffer (``10 * MSAA_MAX`` beats
+each, SECDED per 64-bit word), and on the way captures the 15 plane points,
 checks that the stencil is uniform and reduces the exact depth range, one
-compare level per stage. A slot is then read twice. The first pass
-evaluates the five planes of section 9.9 of the interface specification on
-16 lanes and reduces the verdicts, and the second pass packs the chosen
-format. Before the first pass eight cycles fit the planes (slopes, the
-slope tables of ``wz_codec_plane_tab``, the base, and the field check). A
-tile with compression disabled or a mixed stencil skips the fit and the
-first pass. The encoder info (state, beat count and the HiZ range codes of
-section 9.4) is stable with every beat of the tile. Raw beats of the
-stencil plane carry the stencil-plane flag. An uncorrectable buffer error
-sets ``error`` on the beats from that point and on the last beat, and the
-depth cache must then poison the tile.
+compare level per stage. The residual pass then reads the slot once. Eight
+cycles first fit the planes (slopes, the slope tables of
+``wz_codec_plane_tab``, the base and the field check), and the five planes
+of section 9.9 of the interface specification are then evaluated on 16
+lanes. For every raw beat the pass reduces the verdicts and writes the
+fields of all three candidates (4:1, and 2:1 with either plane pair) into
+one of two slots of a field buffer (``8 * MSAA_MAX`` entries each, SECDED
+per 64-bit word). When the pass ends the format is chosen and the tile is
+handed to the output side, which packs the chosen fields and adds the
+header chunks. A compressed tile frees its tile slot at the hand-over, so
+the next tile's residual pass runs while the previous tile is written out.
+A raw tile (compression disabled, a mixed stencil, or no fit) skips or
+finishes the pass and is read again from its tile slot by the output side,
+and the next residual pass waits for that read port. The encoder info
+(state, beat count and the HiZ range codes of section 9.4) is stable with
+every beat of the tile. Raw beats of the stencil plane carry the
+stencil-plane flag. An uncorrectable buffer error sets ``error`` on the
+beats from that point and on the last beat, and the depth cache must then
+poison the tile.
 
 The decoder takes the fill in memory order with the tile state that sized
 it and always returns the full raw tile, depth plane first, with the
@@ -443,31 +451,38 @@ passes straight through once every earlier block has left. A raw fill that
 ends early is padded with zero beats and rejected, and one that runs long
 is cut at the raw length and rejected.
 
-The read side of each half has a single stall condition. Every pipeline
-register and the buffer read advance when the output register is empty or
-taken. The stages are listed in the following table.
+The encoder's residual pass never stalls. Its output side and the
+decoder's read side each stall as a whole: every pipeline register and the
+buffer read advance when the output register is empty or taken. The stages
+are listed in the following table.
 
-=====  ===============================================  ===============================================
-Stage  Encoder                                          Decoder
-=====  ===============================================  ===============================================
-1      Buffer RAM read                                  Buffer RAM read
-2      SECDED correction                                SECDED correction
-3      Base plus x term, y term plus sample term        Field extraction, selected plane's two sums
-4      Three-input sum less the stored value, floor     Three-input sum with the residual, floor
-5      Residual limits, selectors, fields               Range and field checks, word format, output
-6      Verdicts or packing, output register
-=====  ===============================================  ===============================================
+=====  ==========================================  ======================  ======================================
+Stage  Encoder residual pass                       Encoder output side     Decoder
+=====  ==========================================  ======================  ======================================
+1      Tile buffer RAM read                        Field or tile buffer    Block buffer RAM read
+                                                   RAM read
+2      SECDED correction                           SECDED correction       SECDED correction
+3      Base plus x term, y term plus sample term   Packing, output         Field extraction, selected plane's
+                                                   register                two sums
+4      Three-input sum less the stored value,                              Three-input sum with the residual,
+       floor                                                               floor
+5      Residual limits, selectors, fields                                  Range and field checks, word format,
+                                                                           output register
+6      Verdicts, field buffer write
+=====  ==========================================  ======================  ======================================
 
 The evaluation sums are 44 bits wide, and stage 4 is a carry-save level in
 front of one 44-bit add. That is wider than the 32-bit add of the stage
 budget and has not been timed, because synthesis was not run on the codec.
 
-A tile of ``T`` raw beats occupies the encoder's read side for about
-``2*T + 16`` cycles. The input takes one beat per cycle while a slot is
-free, so one tile streams in at full rate while the previous one is being
-read, but over many tiles the encoder takes about one raw beat every two
-cycles. The decoder gives one raw beat per cycle within a tile and adds the
-setup cycles between tiles when the next block arrives late.
+A compressed tile of ``T`` raw beats holds the residual pass for about
+``T + 16`` cycles and the output side for about ``T + 3``, and the two
+overlap across tiles, so back-to-back compressed tiles stream at close to
+one raw beat per cycle. A raw tile holds the tile buffer's read port for
+its own write-out as well, so a stream of raw tiles takes about one raw
+beat every two cycles. The decoder gives one raw beat per cycle within a
+tile and adds the setup cycles between tiles when the next block arrives
+late.
 
 The figures measured by ``make unit-codec`` at MSAA_MAX 8 are listed in the
 following table. Its planar tiles use steep random planes and random edges,
@@ -509,6 +524,7 @@ HiZ records                 HIZ_ENTRIES, 8 per line      4,096             1,024
 Tile states                 8,192, 64 per line           128 lines         128 lines
 Fault FIFO                  fixed                        16 records        16 records
 Encoder buffer              2 x 10 x MSAA_MAX beats      160 x 288 bits    160 x 288 bits
+Encoder field buffer        2 x 8 x MSAA_MAX entries     128 x 288 bits    128 x 288 bits
 Decoder block buffer        2 x 4 x MSAA_MAX beats       64 x 288 bits     64 x 288 bits
 ==========================  ===========================  ================  ================
 

@@ -7,28 +7,28 @@ module wz_codec
 #(
     parameter int unsigned MSAA_MAX = MSAA_MAX_DEFAULT
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               cache_codec_enc_valid,
-    output logic               cache_codec_enc_ready,
-    input  wz_codec_enc_tile_t cache_codec_enc_tile,
-    input  wz_codec_beat_t     cache_codec_enc_beat,
-    output logic               codec_cache_enc_valid,
-    input  logic               codec_cache_enc_ready,
-    output wz_codec_enc_info_t codec_cache_enc_info,
-    output wz_codec_enc_beat_t codec_cache_enc_beat,
-    input  logic               cache_codec_dec_valid,
-    output logic               cache_codec_dec_ready,
-    input  wz_codec_dec_tile_t cache_codec_dec_tile,
-    input  wz_codec_beat_t     cache_codec_dec_beat,
-    output logic               codec_cache_dec_valid,
-    input  logic               codec_cache_dec_ready,
-    output wz_codec_dec_beat_t codec_cache_dec_beat,
-    output logic               codec_cache_corrected,
-    output logic               codec_cache_idle
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     cache_codec_enc_valid,
+    output logic                     cache_codec_enc_ready,
+    input  wz_codec_enc_tile_t       cache_codec_enc_tile,
+    input  wz_codec_beat_t           cache_codec_enc_beat,
+    output logic                     codec_cache_enc_valid,
+    input  logic                     codec_cache_enc_ready,
+    output wz_codec_enc_info_t       codec_cache_enc_info,
+    output wz_codec_enc_beat_t       codec_cache_enc_beat,
+    input  logic                     cache_codec_dec_valid,
+    output logic                     cache_codec_dec_ready,
+    input  wz_codec_dec_tile_t       cache_codec_dec_tile,
+    input  wz_codec_beat_t           cache_codec_dec_beat,
+    output logic                     codec_cache_dec_valid,
+    input  logic                     codec_cache_dec_ready,
+    output wz_codec_dec_beat_t       codec_cache_dec_beat,
+    output logic               [1:0] codec_cache_corrected,
+    output logic                     codec_cache_idle
 );
 
-  logic enc_corrected;
+  logic [1:0] enc_corrected;
   logic dec_corrected;
   logic enc_idle;
   logic dec_idle;
@@ -66,8 +66,8 @@ module wz_codec
       .codec_dec_idle           (dec_idle)
   );
 
-  // Both halves can correct in one cycle, so the count port takes two bits
-  assign codec_cache_corrected = enc_corrected || dec_corrected;
+  // Up to three buffers can correct in one cycle
+  assign codec_cache_corrected = enc_corrected + 2'(dec_corrected);
   assign codec_cache_idle = enc_idle && dec_idle;
 
 endmodule

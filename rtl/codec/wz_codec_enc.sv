@@ -8,18 +8,18 @@ module wz_codec_enc
 #(
     parameter int unsigned MSAA_MAX = MSAA_MAX_DEFAULT
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               cache_codec_enc_valid,
-    output logic               cache_codec_enc_ready,
-    input  wz_codec_enc_tile_t cache_codec_enc_tile,
-    input  wz_codec_beat_t     cache_codec_enc_beat,
-    output logic               codec_cache_enc_valid,
-    input  logic               codec_cache_enc_ready,
-    output wz_codec_enc_info_t codec_cache_enc_info,
-    output wz_codec_enc_beat_t codec_cache_enc_beat,
-    output logic               codec_cache_enc_corrected,
-    output logic               codec_enc_idle
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     cache_codec_enc_valid,
+    output logic                     cache_codec_enc_ready,
+    input  wz_codec_enc_tile_t       cache_codec_enc_tile,
+    input  wz_codec_beat_t           cache_codec_enc_beat,
+    output logic                     codec_cache_enc_valid,
+    input  logic                     codec_cache_enc_ready,
+    output wz_codec_enc_info_t       codec_cache_enc_info,
+    output wz_codec_enc_beat_t       codec_cache_enc_beat,
+    output logic               [1:0] codec_cache_enc_corrected,
+    output logic                     codec_enc_idle
 );
 
   localparam int unsigned SlotBeats = 10 * MSAA_MAX;
@@ -27,13 +27,12 @@ module wz_codec_enc
   localparam int unsigned BufAddrW = $clog2(BufDepth);
 
   typedef enum logic [2:0] {
-    RD_IDLE,
-    RD_FIT,
-    RD_SCAN,
-    RD_DRAIN,
-    RD_DECIDE,
-    RD_EMIT
-  } read_state_e;
+    SC_IDLE,
+    SC_FIT,
+    SC_SCAN,
+    SC_DRAIN,
+    SC_DECIDE
+  } scan_state_e;
 
   typedef logic [31:0] value_t;
 
@@ -47,6 +46,8 @@ module wz_codec_enc
   // ===========================================================================
 
   logic                                         slot_release;
+
+  logic                                         release_slot;
   logic                                         read_slot_q;
   logic               [       PLANES-1:0]       tab_done;
   logic                                         in_write;
@@ -71,6 +72,7 @@ module wz_codec_enc
       .cache_codec_enc_beat (cache_codec_enc_beat),
       .enc_read_slot        (read_slot_q),
       .enc_slot_release     (slot_release),
+      .enc_release_slot     (release_slot),
       .enc_write            (in_write),
       .enc_write_slot       (in_write_slot),
       .enc_write_beat       (in_write_beat),
@@ -86,92 +88,96 @@ module wz_codec_enc
   );
 
   // ===========================================================================
-  // Read side: control
+  // Scan side: control
   // ===========================================================================
 
-  read_state_e                            read_state_q;
-  logic               [              3:0] fit_step_q;
-  logic               [CODEC_BEATS_W-1:0] read_beat_q;
-  logic                                   advance;
-  logic                                   buf_read;
-  logic                                   read_last;
-  logic                                   pipe_busy;
-  logic                                   reads_done_q;
-  logic               [CODEC_BEATS_W-1:0] work_depth_beats;
-  logic               [CODEC_BEATS_W-1:0] emit_reads;
-  logic                                   skip_fit;
-  logic                                   out_valid_q;
-  wz_codec_enc_beat_t                     out_beat_q;
-  wz_codec_enc_info_t                     info_q;
-  logic                                   pair_b_q;
-  logic               [     HEADER_W-1:0] header_q;
+  scan_state_e                           read_state_q;
+  logic              [              3:0] fit_step_q;
+  logic              [CODEC_BEATS_W-1:0] read_beat_q;
+  logic                                  buf_read;
+  logic                                  scan_read;
+  logic                                  read_last;
+  logic                                  pipe_busy;
+  logic              [CODEC_BEATS_W-1:0] work_depth_beats;
+  logic                                  skip_fit;
+  logic                                  side_slot_q;
+  logic                                  job_valid;
+  logic                                  job_ready;
+  wz_codec_enc_job_t                     job;
+  logic                                  raw_active;
+  logic                                  raw_read;
+  logic                                  raw_slot;
+  // The buffer address takes only the beat bits that a slot of this build needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              [CODEC_BEATS_W-1:0] raw_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                  raw_release;
+  logic                                  raw_release_slot;
 
   assign work_depth_beats = depth_beats(work_tile.format, work_tile.samples_log2);
-  assign emit_reads = (info_q.state == TSTATE_RAW) ? info_q.beats : work_depth_beats;
   assign skip_fit = !work_tile.compress_en || !slot_uniform;
-  assign advance = !out_valid_q || codec_cache_enc_ready;
-  assign buf_read = advance && (read_state_q == RD_SCAN || (read_state_q == RD_EMIT && !reads_done_q));
-  assign read_last = (read_state_q == RD_SCAN) ? (read_beat_q == work_depth_beats - 1'b1) :
-      (read_beat_q == emit_reads - 1'b1);
-  assign slot_release = out_valid_q && codec_cache_enc_ready && out_beat_q.last;
+
+  // The residual pass and a raw write-back share the buffer read port
+  assign scan_read = read_state_q == SC_SCAN && !raw_active;
+  assign buf_read = scan_read || raw_read;
+  assign read_last = read_beat_q == work_depth_beats - 1'b1;
+  assign job_valid = read_state_q == SC_DECIDE && job_ready;
+
+  // A compressed tile leaves its slot once its fields are held, a raw one after its last beat
+  assign slot_release = (job_valid && job.info.state != TSTATE_RAW) || raw_release;
+  assign release_slot = raw_release ? raw_release_slot : read_slot_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_state_q <= RD_IDLE;
+      read_state_q <= SC_IDLE;
       read_slot_q  <= 1'b0;
+      side_slot_q  <= 1'b0;
       fit_step_q   <= '0;
       read_beat_q  <= '0;
-      reads_done_q <= 1'b0;
     end else begin
       case (read_state_q)
-        RD_IDLE: begin
+        SC_IDLE: begin
           if (slot_full) begin
-            read_state_q <= skip_fit ? RD_DECIDE : RD_FIT;
+            read_state_q <= skip_fit ? SC_DECIDE : SC_FIT;
             fit_step_q   <= '0;
           end
         end
-        RD_FIT: begin
+        SC_FIT: begin
           fit_step_q <= fit_step_q + 1'b1;
           if (fit_step_q == 4'd7 && &tab_done) begin
-            read_state_q <= RD_SCAN;
+            read_state_q <= SC_SCAN;
             read_beat_q  <= '0;
           end
         end
-        RD_SCAN: begin
-          if (buf_read) begin
+        SC_SCAN: begin
+          if (scan_read) begin
             read_beat_q <= read_beat_q + 1'b1;
             if (read_last) begin
-              read_state_q <= RD_DRAIN;
+              read_state_q <= SC_DRAIN;
             end
           end
         end
-        RD_DRAIN: begin
+        SC_DRAIN: begin
           if (!pipe_busy) begin
-            read_state_q <= RD_DECIDE;
+            read_state_q <= SC_DECIDE;
           end
         end
-        RD_DECIDE: begin
-          read_state_q <= RD_EMIT;
-          read_beat_q  <= '0;
-          reads_done_q <= 1'b0;
-        end
-        RD_EMIT: begin
-          if (buf_read) begin
-            read_beat_q  <= read_beat_q + 1'b1;
-            reads_done_q <= read_last;
-          end
-          if (slot_release) begin
-            read_state_q <= RD_IDLE;
+        SC_DECIDE: begin
+          if (job_ready) begin
+            read_state_q <= SC_IDLE;
             read_slot_q  <= !read_slot_q;
+            if (!skip_fit) begin
+              side_slot_q <= !side_slot_q;
+            end
           end
         end
-        default: read_state_q <= RD_IDLE;
+        default: read_state_q <= SC_IDLE;
       endcase
     end
   end
 
   // ===========================================================================
-  // Read side: plane fit
+  // Scan side: plane fit
   // ===========================================================================
 
   logic signed [SLOPE_W-1:0] gx_q    [PLANES];
@@ -214,7 +220,7 @@ module wz_codec_enc
     )) ? SLOPE_W'(y_value) - SLOPE_W'(ref_value) : SLOPE_W'(ref_value) - SLOPE_W'(y_value);
 
     always_ff @(posedge clk) begin
-      if (read_state_q == RD_IDLE) begin
+      if (read_state_q == SC_IDLE) begin
         gx_q[plane] <= (plane == PLANE_WIDE) ? x_diff : x_diff <<< 1;
         gy_q[plane] <= (plane == PLANE_WIDE) ? y_diff : y_diff <<< 1;
       end
@@ -223,7 +229,7 @@ module wz_codec_enc
     wz_codec_plane_tab u_tab (
         .clk             (clk),
         .rst_n           (rst_n),
-        .tab_load        (read_state_q == RD_FIT && fit_step_q == 4'd0),
+        .tab_load        (read_state_q == SC_FIT && fit_step_q == 4'd0),
         .tab_samples_log2(work_tile.samples_log2),
         .tab_gx          (gx_q[plane]),
         .tab_gy          (gy_q[plane]),
@@ -235,14 +241,14 @@ module wz_codec_enc
 
     // Base puts the reference sample at 64 * value + 32 before the floor
     always_ff @(posedge clk) begin
-      if (read_state_q == RD_FIT && fit_step_q == 4'd4) begin
+      if (read_state_q == SC_FIT && fit_step_q == 4'd4) begin
         corner_q[plane] <= tab_x[plane][morton_x(ref_pixel)] + tab_y[plane][morton_y(ref_pixel)];
         anchor_q[plane] <= (EVAL_W'(ref_value) <<< FRAC_W) + EVAL_W'(32) - tab_s[plane][0];
       end
-      if (read_state_q == RD_FIT && fit_step_q == 4'd5) begin
+      if (read_state_q == SC_FIT && fit_step_q == 4'd5) begin
         base_q[plane] <= anchor_q[plane] - corner_q[plane];
       end
-      if (read_state_q == RD_FIT && fit_step_q == 4'd6) begin
+      if (read_state_q == SC_FIT && fit_step_q == 4'd6) begin
         usable_q[plane] <= fits_signed(base_q[plane], base_w(work_tile.format)) &&
             fits_signed(EVAL_W'(gx_q[plane]), slope_w(work_tile.format)) &&
             fits_signed(EVAL_W'(gy_q[plane]), slope_w(work_tile.format));
@@ -251,71 +257,71 @@ module wz_codec_enc
   end
 
   // ===========================================================================
-  // Read side: buffer read and correction
+  // Scan side: buffer read and correction
   // ===========================================================================
 
   logic [AXI_DATA_W-1:0] buf_rdata;
   logic                  buf_single;
   logic                  buf_double;
+  logic                  side_single;
 
   wz_codec_buf #(
       .DEPTH(BufDepth)
   ) u_buf (
-      .clk       (clk),
-      .buf_write (in_write && in_write_beat < CODEC_BEATS_W'(SlotBeats)),
-      .buf_waddr (buf_addr(in_write_slot, BufAddrW'(in_write_beat))),
-      .buf_wdata (in_write_data),
-      .buf_read  (buf_read),
-      .buf_raddr (buf_addr(read_slot_q, BufAddrW'(read_beat_q))),
-      .buf_rdata (buf_rdata),
+      .clk(clk),
+      .buf_write(in_write && in_write_beat < CODEC_BEATS_W'(SlotBeats)),
+      .buf_waddr(buf_addr(in_write_slot, BufAddrW'(in_write_beat))),
+      .buf_wdata(in_write_data),
+      .buf_read(buf_read),
+      .buf_raddr(raw_read ? buf_addr(
+          raw_slot, BufAddrW'(raw_beat)
+      ) : buf_addr(
+          read_slot_q, BufAddrW'(read_beat_q)
+      )),
+      .buf_rdata(buf_rdata),
       .buf_single(buf_single),
       .buf_double(buf_double)
   );
 
   // Stage valid bits: p1 buffer read, p2 corrected, p3 sums, p4 residual, p5 fields
-  logic [5:1]                    pipe_valid_q;
-  logic [5:1]                    pipe_last_q;
-  logic [5:1]                    pipe_emit_q;
-  logic [5:2]                    pipe_error_q;
-  logic [5:1][CODEC_BEATS_W-1:0] pipe_beat_q;
-  logic [5:2][   AXI_DATA_W-1:0] pipe_data_q;
+  logic [           5:1]                    pipe_valid_q;
+  logic [           5:2]                    pipe_error_q;
+  logic [           5:1][CODEC_BEATS_W-1:0] pipe_beat_q;
+  logic [AXI_DATA_W-1:0]                    pipe_data_q;
+  logic                                     scan_corrected;
 
   assign pipe_busy = |pipe_valid_q;
+  assign scan_corrected = pipe_valid_q[1] && buf_single;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pipe_valid_q              <= '0;
-      codec_cache_enc_corrected <= 1'b0;
+      codec_cache_enc_corrected <= '0;
     end else begin
-      codec_cache_enc_corrected <= 1'b0;
-      if (advance) begin
-        pipe_valid_q <= {pipe_valid_q[4:1], buf_read};
-        codec_cache_enc_corrected <= pipe_valid_q[1] && buf_single;
-      end
+      pipe_valid_q <= {pipe_valid_q[4:1], scan_read};
+      codec_cache_enc_corrected <= 2'(scan_corrected) + 2'(side_single);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
-      pipe_last_q[1]  <= read_last;
-      pipe_emit_q[1]  <= read_state_q == RD_EMIT;
-      pipe_beat_q[1]  <= read_beat_q;
-      pipe_data_q[2]  <= buf_rdata;
+    if (scan_read) begin
+      pipe_beat_q[1] <= read_beat_q;
+    end
+    if (pipe_valid_q[1]) begin
+      pipe_beat_q[2]  <= pipe_beat_q[1];
+      pipe_data_q     <= buf_rdata;
       pipe_error_q[2] <= buf_double;
-      for (int unsigned stage = 2; stage <= 5; stage++) begin
-        pipe_last_q[stage] <= pipe_last_q[stage-1];
-        pipe_emit_q[stage] <= pipe_emit_q[stage-1];
-        pipe_beat_q[stage] <= pipe_beat_q[stage-1];
-      end
-      for (int unsigned stage = 3; stage <= 5; stage++) begin
-        pipe_data_q[stage]  <= pipe_data_q[stage-1];
+    end
+    for (int unsigned stage = 3; stage <= 5; stage++) begin
+      if (pipe_valid_q[stage-1]) begin
+        pipe_beat_q[stage]  <= pipe_beat_q[stage-1];
         pipe_error_q[stage] <= pipe_error_q[stage-1];
       end
     end
   end
 
   // ===========================================================================
-  // Read side: plane evaluation per lane
+  // Scan side: plane evaluation per lane
   // ===========================================================================
 
   eval_t                          sum_xb_q  [      PLANES] [SAMPLE_LANES];
@@ -324,17 +330,19 @@ module wz_codec_enc
   logic signed [       RES_W-1:0] diff_q    [      PLANES] [SAMPLE_LANES];
   logic                           fit_q     [      PLANES] [SAMPLE_LANES];
   logic        [   W32_RES41-1:0] field41_q [SAMPLE_LANES];
-  logic        [     W32_RES21:0] field21_q [SAMPLE_LANES];
+  logic        [     W32_RES21:0] field21a_q[SAMPLE_LANES];
+  logic        [     W32_RES21:0] field21b_q[SAMPLE_LANES];
   logic        [SAMPLE_LANES-1:0] lane_on_q;
 
   for (genvar lane = 0; lane < SAMPLE_LANES; lane++) begin : g_lane
-    logic        [SAMPLE_IDX_W-1:0] sample;
-    logic        [             5:0] pixel;
-    logic        [             2:0] slot;
-    logic                           first_fits;
-    logic signed [       RES_W-1:0] chosen;
-    logic        [   W32_RES41-1:0] negated41;
-    logic        [   W32_RES21-1:0] negated21;
+    logic [SAMPLE_IDX_W-1:0] sample;
+    logic [             5:0] pixel;
+    logic [             2:0] slot;
+    logic                    tl_fits;
+    logic                    tr_fits;
+    logic [   W32_RES41-1:0] negated41;
+    logic [   W32_RES21-1:0] negated21a;
+    logic [   W32_RES21-1:0] negated21b;
 
     assign sample = lane_sample(work_tile.format, pipe_beat_q[2], 4'(lane));
     assign pixel  = sample_pixel(sample, work_tile.samples_log2);
@@ -342,7 +350,7 @@ module wz_codec_enc
 
     for (genvar plane = 0; plane < PLANES; plane++) begin : g_eval
       always_ff @(posedge clk) begin
-        if (advance) begin
+        if (pipe_valid_q[2]) begin
           sum_xb_q[plane][lane] <= base_q[plane] + tab_x[plane][morton_x(pixel)];
           sum_ys_q[plane][lane] <= tab_y[plane][morton_y(pixel)] + tab_s[plane][slot];
         end
@@ -350,14 +358,14 @@ module wz_codec_enc
 
       // Predicted minus stored value, floored: the residual negated
       always_ff @(posedge clk) begin
-        if (advance) begin
+        if (pipe_valid_q[3]) begin
           diff_q[plane][lane] <= RES_W'((sum_xb_q[plane][lane] + sum_ys_q[plane][lane] -
                                          (signed'(EVAL_W'(depth_q[lane])) <<< FRAC_W)) >>> FRAC_W);
         end
       end
 
       always_ff @(posedge clk) begin
-        if (advance) begin
+        if (pipe_valid_q[4]) begin
           if (plane == PLANE_WIDE) begin
             fit_q[plane][lane] <=
                 fits_residual(EVAL_W'(diff_q[plane][lane]), res41_w(work_tile.format));
@@ -370,63 +378,75 @@ module wz_codec_enc
     end
 
     always_ff @(posedge clk) begin
-      if (advance) begin
-        depth_q[lane] <= lane_depth(work_tile.format, pipe_data_q[2], 4'(lane));
+      if (pipe_valid_q[2]) begin
+        depth_q[lane] <= lane_depth(work_tile.format, pipe_data_q, 4'(lane));
       end
     end
 
-    // Fields of the chosen format, from the residual stage
-    assign first_fits = pair_b_q ? fits_residual(
-        EVAL_W'(diff_q[PLANE_TR][lane]), res21_w(work_tile.format)
-    ) : fits_residual(
-        EVAL_W'(diff_q[PLANE_TL][lane]), res21_w(work_tile.format)
-    );
-    assign chosen = pair_b_q ? (first_fits ? diff_q[PLANE_TR][lane] : diff_q[PLANE_BL][lane]) :
-        (first_fits ? diff_q[PLANE_TL][lane] : diff_q[PLANE_BR][lane]);
+    // Fields of every candidate format, kept until the choice is made
+    assign tl_fits = fits_residual(EVAL_W'(diff_q[PLANE_TL][lane]), res21_w(work_tile.format));
+    assign tr_fits = fits_residual(EVAL_W'(diff_q[PLANE_TR][lane]), res21_w(work_tile.format));
     assign negated41 = W32_RES41'(-diff_q[PLANE_WIDE][lane]);
-    assign negated21 = W32_RES21'(-chosen);
+    assign negated21a = W32_RES21'(tl_fits ? -diff_q[PLANE_TL][lane] : -diff_q[PLANE_BR][lane]);
+    assign negated21b = W32_RES21'(tr_fits ? -diff_q[PLANE_TR][lane] : -diff_q[PLANE_BL][lane]);
 
     always_ff @(posedge clk) begin
-      if (advance) begin
-        field41_q[lane] <= negated41;
-        field21_q[lane] <= {negated21, !first_fits};
-        lane_on_q[lane] <= is_d16(work_tile.format) || lane < WORD_LANES;
+      if (pipe_valid_q[4]) begin
+        field41_q[lane]  <= negated41;
+        field21a_q[lane] <= {negated21a, !tl_fits};
+        field21b_q[lane] <= {negated21b, !tr_fits};
+        lane_on_q[lane]  <= is_d16(work_tile.format) || lane < WORD_LANES;
       end
     end
   end
 
   // ===========================================================================
-  // Read side: scan verdicts
+  // Scan side: verdicts and held fields
   // ===========================================================================
 
-  logic ok41_q;
-  logic ok_pair_a_q;
-  logic ok_pair_b_q;
-  logic scan_error_q;
-  logic beat_ok41;
-  logic beat_ok_pair_a;
-  logic beat_ok_pair_b;
+  logic                 ok41_q;
+  logic                 ok_pair_a_q;
+  logic                 ok_pair_b_q;
+  logic                 scan_error_q;
+  logic                 beat_ok41;
+  logic                 beat_ok_pair_a;
+  logic                 beat_ok_pair_b;
+  logic [SLICE41_W-1:0] slice41;
+  logic [SLICE21_W-1:0] slice21a;
+  logic [SLICE21_W-1:0] slice21b;
 
   always_comb begin
     beat_ok41      = 1'b1;
     beat_ok_pair_a = 1'b1;
     beat_ok_pair_b = 1'b1;
+    slice41        = '0;
+    slice21a       = '0;
+    slice21b       = '0;
     for (int unsigned j = 0; j < SAMPLE_LANES; j++) begin
       if (lane_on_q[j]) begin
         beat_ok41 &= fit_q[PLANE_WIDE][j];
         beat_ok_pair_a &= fit_q[PLANE_TL][j] || fit_q[PLANE_BR][j];
         beat_ok_pair_b &= fit_q[PLANE_TR][j] || fit_q[PLANE_BL][j];
       end
+      if (is_d16(work_tile.format)) begin
+        slice41[D16_RES41*j+:D16_RES41] = field41_q[j][D16_RES41-1:0];
+        slice21a[(D16_RES21+1)*j+:D16_RES21+1] = field21a_q[j][D16_RES21:0];
+        slice21b[(D16_RES21+1)*j+:D16_RES21+1] = field21b_q[j][D16_RES21:0];
+      end else if (j < WORD_LANES) begin
+        slice41[W32_RES41*j+:W32_RES41] = field41_q[j];
+        slice21a[(W32_RES21+1)*j+:W32_RES21+1] = field21a_q[j];
+        slice21b[(W32_RES21+1)*j+:W32_RES21+1] = field21b_q[j];
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (read_state_q == RD_IDLE) begin
+    if (read_state_q == SC_IDLE) begin
       ok41_q       <= 1'b1;
       ok_pair_a_q  <= 1'b1;
       ok_pair_b_q  <= 1'b1;
       scan_error_q <= 1'b0;
-    end else if (advance && pipe_valid_q[5] && !pipe_emit_q[5]) begin
+    end else if (pipe_valid_q[5]) begin
       ok41_q       <= ok41_q && beat_ok41;
       ok_pair_a_q  <= ok_pair_a_q && beat_ok_pair_a;
       ok_pair_b_q  <= ok_pair_b_q && beat_ok_pair_b;
@@ -435,7 +455,7 @@ module wz_codec_enc
   end
 
   // ===========================================================================
-  // Read side: format choice, header and range
+  // Scan side: format choice, header and range
   // ===========================================================================
 
   wz_tile_state_e                   decide_state;
@@ -468,117 +488,74 @@ module wz_codec_enc
   assign min_code = HIZ_CODE_W'(hiz_code(work_tile.format, slot_min) >> 1);
   assign max_code = hiz_code(work_tile.format, slot_max);
 
-  always_ff @(posedge clk) begin
-    if (read_state_q == RD_DECIDE) begin
-      info_q.state <= decide_state;
-      info_q.beats <= block_beats(work_tile.format, work_tile.samples_log2, decide_state);
-      info_q.range_lo <= (min_code > HIZ_FLOOR_MAX) ? HIZ_FLOOR_MAX : min_code;
-      info_q.range_hi <= (max_code[0] && max_code[HIZ_CODE_W:1] != HIZ_CEIL_MAX) ?
-          max_code[HIZ_CODE_W:1] + 1'b1 : max_code[HIZ_CODE_W:1];
-      pair_b_q <= decide_pair_b;
-      if (decide_state == TSTATE_C41) begin
-        header_q <= header_pack(work_tile.format, CODE_ONE_PLANE, slot_stencil,
-                                plane_param[PLANE_WIDE], '0);
-      end else if (decide_pair_b) begin
-        header_q <= header_pack(
-            work_tile.format,
-            CODE_TWO_PLANES,
-            slot_stencil,
-            plane_param[PLANE_TR],
-            plane_param[PLANE_BL]
-        );
-      end else begin
-        header_q <= header_pack(
-            work_tile.format,
-            CODE_TWO_PLANES,
-            slot_stencil,
-            plane_param[PLANE_TL],
-            plane_param[PLANE_BR]
-        );
-      end
+  always_comb begin
+    job.info.state = decide_state;
+    job.info.beats = block_beats(work_tile.format, work_tile.samples_log2, decide_state);
+    job.info.range_lo = (min_code > HIZ_FLOOR_MAX) ? HIZ_FLOOR_MAX : min_code;
+    job.info.range_hi = (max_code[0] && max_code[HIZ_CODE_W:1] != HIZ_CEIL_MAX) ?
+        max_code[HIZ_CODE_W:1] + 1'b1 : max_code[HIZ_CODE_W:1];
+    job.format = work_tile.format;
+    job.samples_log2 = work_tile.samples_log2;
+    job.pair_b = decide_pair_b;
+    job.tile_slot = read_slot_q;
+    job.side_slot = side_slot_q;
+    job.error = scan_error_q;
+    if (decide_state == TSTATE_C41) begin
+      job.header =
+          header_pack(work_tile.format, CODE_ONE_PLANE, slot_stencil, plane_param[PLANE_WIDE], '0);
+    end else if (decide_pair_b) begin
+      job.header = header_pack(
+        work_tile.format,
+        CODE_TWO_PLANES,
+        slot_stencil,
+        plane_param[PLANE_TR],
+        plane_param[PLANE_BL]
+      );
+    end else begin
+      job.header = header_pack(
+        work_tile.format,
+        CODE_TWO_PLANES,
+        slot_stencil,
+        plane_param[PLANE_TL],
+        plane_param[PLANE_BR]
+      );
     end
   end
 
   // ===========================================================================
-  // Read side: packing and output
+  // Output side
   // ===========================================================================
 
-  logic [      FIELD_W-1:0] pack_q;
-  logic [      FIELD_W-1:0] pack_next;
-  logic [    SLICE21_W-1:0] slice;
-  logic [              1:0] slice_index;
-  logic                     slice_closes;
-  logic [CODEC_BEATS_W-1:0] block_beat;
-  logic [      CHUNK_W-1:0] chunk;
-  logic                     tile_error_q;
+  logic out_idle;
 
-  always_comb begin
-    slice = '0;
-    for (int unsigned j = 0; j < SAMPLE_LANES; j++) begin
-      if (info_q.state == TSTATE_C41) begin
-        if (is_d16(work_tile.format)) begin
-          slice[D16_RES41*j+:D16_RES41] = field41_q[j][D16_RES41-1:0];
-        end else if (j < WORD_LANES) begin
-          slice[W32_RES41*j+:W32_RES41] = field41_q[j];
-        end
-      end else begin
-        if (is_d16(work_tile.format)) begin
-          slice[(D16_RES21+1)*j+:D16_RES21+1] = field21_q[j][D16_RES21:0];
-        end else if (j < WORD_LANES) begin
-          slice[(W32_RES21+1)*j+:W32_RES21+1] = field21_q[j];
-        end
-      end
-    end
-  end
+  wz_codec_enc_out #(
+      .MSAA_MAX(MSAA_MAX)
+  ) u_out (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .job_valid            (job_valid),
+      .job_ready            (job_ready),
+      .job                  (job),
+      .side_write           (pipe_valid_q[5]),
+      .side_write_slot      (side_slot_q),
+      .side_write_beat      (pipe_beat_q[5]),
+      .side_write_data      ({slice21b, slice21a, slice41}),
+      .raw_active           (raw_active),
+      .raw_read             (raw_read),
+      .raw_slot             (raw_slot),
+      .raw_beat             (raw_beat),
+      .raw_rdata            (buf_rdata),
+      .raw_double           (buf_double),
+      .raw_release          (raw_release),
+      .raw_release_slot     (raw_release_slot),
+      .side_single          (side_single),
+      .codec_cache_enc_valid(codec_cache_enc_valid),
+      .codec_cache_enc_ready(codec_cache_enc_ready),
+      .codec_cache_enc_info (codec_cache_enc_info),
+      .codec_cache_enc_beat (codec_cache_enc_beat),
+      .out_idle             (out_idle)
+  );
 
-  assign slice_index = (info_q.state == TSTATE_C41) ? pipe_beat_q[5][1:0] : {1'b0, pipe_beat_q[5][0]};
-  assign slice_closes = (info_q.state == TSTATE_C41) ? (pipe_beat_q[5][1:0] == 2'd3) : pipe_beat_q[5][0];
-  assign block_beat = (info_q.state == TSTATE_C41) ? pipe_beat_q[5] >> 2 : pipe_beat_q[5] >> 1;
-  assign chunk = (block_beat < CODEC_BEATS_W'(HEADER_CHUNKS)) ? header_q[CHUNK_W*block_beat[1:0]+:CHUNK_W] : '0;
-
-  always_comb begin
-    pack_next = pack_q;
-    if (info_q.state == TSTATE_C41) begin
-      pack_next[SLICE41_W*slice_index+:SLICE41_W] = slice[SLICE41_W-1:0];
-    end else begin
-      pack_next[SLICE21_W*slice_index[0]+:SLICE21_W] = slice;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance && pipe_valid_q[5] && pipe_emit_q[5]) begin
-      pack_q <= pack_next;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      out_valid_q  <= 1'b0;
-      tile_error_q <= 1'b0;
-    end else begin
-      if (read_state_q == RD_DECIDE) begin
-        tile_error_q <= scan_error_q;
-      end else if (advance && pipe_valid_q[5] && pipe_emit_q[5]) begin
-        tile_error_q <= tile_error_q || pipe_error_q[5];
-      end
-      if (advance) begin
-        out_valid_q <= pipe_valid_q[5] && pipe_emit_q[5] && (info_q.state == TSTATE_RAW || slice_closes);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance && pipe_valid_q[5] && pipe_emit_q[5]) begin
-      out_beat_q.data <= (info_q.state == TSTATE_RAW) ? pipe_data_q[5] : {chunk, pack_next};
-      out_beat_q.stencil_plane <= (info_q.state == TSTATE_RAW) && (pipe_beat_q[5] >= work_depth_beats);
-      out_beat_q.last <= pipe_last_q[5];
-      out_beat_q.error <= tile_error_q || pipe_error_q[5];
-    end
-  end
-
-  assign codec_cache_enc_valid = out_valid_q;
-  assign codec_cache_enc_beat = out_beat_q;
-  assign codec_cache_enc_info = info_q;
-  assign codec_enc_idle = in_idle && read_state_q == RD_IDLE && !out_valid_q;
+  assign codec_enc_idle = in_idle && read_state_q == SC_IDLE && out_idle;
 
 endmodule

@@ -14,6 +14,7 @@ module wz_codec_enc_in
     input  wz_codec_beat_t                               cache_codec_enc_beat,
     input  logic                                         enc_read_slot,
     input  logic                                         enc_slot_release,
+    input  logic                                         enc_release_slot,
     output logic                                         enc_write,
     output logic                                         enc_write_slot,
     output logic               [CODEC_BEATS_W-1:0]       enc_write_beat,
@@ -225,12 +226,12 @@ module wz_codec_enc_in
       for (int unsigned slot = 0; slot < 2; slot++) begin
         if (in_fire && cache_codec_enc_beat.last && fill_slot_q == 1'(slot)) begin
           slot_busy_q[slot] <= 1'b1;
-        end else if (enc_slot_release && enc_read_slot == 1'(slot)) begin
+        end else if (enc_slot_release && enc_release_slot == 1'(slot)) begin
           slot_busy_q[slot] <= 1'b0;
         end
         if (range_valid_q[RangeLevels] && range_last_q[RangeLevels] && range_slot_q[RangeLevels] == 1'(slot)) begin
           slot_full_q[slot] <= 1'b1;
-        end else if (enc_slot_release && enc_read_slot == 1'(slot)) begin
+        end else if (enc_slot_release && enc_release_slot == 1'(slot)) begin
           slot_full_q[slot] <= 1'b0;
         end
       end

@@ -31,6 +31,7 @@ package wz_codec_pkg;
   localparam int unsigned HEADER_W = CHUNK_W * HEADER_CHUNKS;
   localparam int unsigned SLICE41_W = 48;
   localparam int unsigned SLICE21_W = 96;
+  localparam int unsigned SIDE_FIELD_W = SLICE41_W + 2 * SLICE21_W;
 
   // Widest header fields (32-bit formats)
   localparam int unsigned BASE_W = 41;
@@ -71,6 +72,18 @@ package wz_codec_pkg;
     logic signed [SLOPE_W-1:0] gx;
     logic signed [SLOPE_W-1:0] gy;
   } wz_codec_plane_t;
+
+  // Tile handed from the residual pass to the output side
+  typedef struct packed {
+    wz_codec_enc_info_t  info;
+    wz_format_e          format;
+    logic [1:0]          samples_log2;
+    logic                pair_b;
+    logic                tile_slot;
+    logic                side_slot;
+    logic                error;
+    logic [HEADER_W-1:0] header;
+  } wz_codec_enc_job_t;
 
   // ===========================================================================
   // Tile geometry
