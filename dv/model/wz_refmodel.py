@@ -7,6 +7,7 @@ import copy
 import numpy as np
 
 import wz_formats as fm
+import wz_hiz as wh
 from wz_scene import SceneError
 from wz_shader import Program
 from wz_zbuffer import ZBuffer
@@ -18,6 +19,7 @@ from wz_zbuffer import ZBuffer
 REG_FENCE = 0x018
 REG_FAULT_COUNT = 0x020
 FAULT_BAD_RETURN = 10
+FAULT_FIFO_DEPTH = 16
 REG_QUERY_STATUS = 0x03C
 REG_CNT_BASE = 0x040
 REG_QUERY_BASE = 0x080
@@ -38,7 +40,18 @@ RESET_FENCE = 0x5EA5E000
 # the cache, and the byte counters are checked against the memory model by the testbench
 COUNTER_NAMES = {3: "issued", 4: "passed", 5: "killed", 6: "clamped", 7: "nan"}
 COUNTERS_UNPREDICTED = (9, 10, 11, 12, 13)
+CNT_CULLED_TILES = 0
+CNT_CULLED_SAMPLES = 1
+CNT_ACCEPTED_TILES = 2
 COUNTERS = ("issued", "passed", "killed", "clamped", "nan")
+HIZ_COUNTERS = ("culled", "culled_samples", "accepted")
+
+# The Interface Specification's release status: while HiZ is not built, no tile may be culled or
+# accepted. A scene with "option hiz=built" is checked against the HiZ rules ahead of the release.
+HIZ_BUILT_IN_RELEASE = False
+
+# HiZ lines of the smallest build, beyond which the model no longer knows which lines are resident
+HIZ_LINES_RESIDENT = 128
 
 
 def draw_state_words(state):
@@ -152,12 +165,37 @@ class RefModel:
         self.preload_image = {}
         self.fault_specs = []
         self.touched = set()
+        self.touched_maybe = set()
         self.changed = set()
         self.watchdog = 0
         self.bad_returns = 0
         self.samples_total = 0
         self.segment = 0
-        self.counts = dict.fromkeys(COUNTERS, 0)
+        self.counts = {name: [0, 0] for name in COUNTERS}
+        self.hiz_counts = {name: [0, 0] for name in HIZ_COUNTERS}
+        self.hiz = {}
+        self.hiz_lines = set()
+        self.hiz_lost = False
+        self.hiz_unreliable = set()
+        self.optional_groups = 0
+        self.abort_unpredicted = False
+        self.hiz_error_lines = {}
+        self.hiz_poisoned_tiles = set()
+        self.hiz_touched_lines = set()
+        self.hiz_written_lines = set()
+        self.hiz_built = scene.options.get("hiz", "built" if HIZ_BUILT_IN_RELEASE else "absent") == "built"
+        self.exact_culls = 0
+        # tag-taking items and the item of every expected quad, one list per reset segment
+        self.segment_tag_items = [[]]
+        self.segment_entry_items = [[]]
+
+    @property
+    def tag_items(self):
+        return self.segment_tag_items[-1]
+
+    @property
+    def entry_items(self):
+        return self.segment_entry_items[-1]
 
     # -------------------------------------------------------------------------
     # Emission
@@ -174,6 +212,8 @@ class RefModel:
 
     def event(self, code, arg, flag=0):
         self.emit("E %d %d %08x" % (code, flag, arg))
+        if code in (EVT_QUERY_BEGIN, EVT_QUERY_END, EVT_FAST_CLEAR, EVT_FENCE):
+            self.tag_items.append(("E", 1, False, "event %d" % code))
 
     def fence_sync(self):
         self.fence_value = (self.fence_value + 1) & 0xFFFFFFFF
@@ -260,6 +300,14 @@ class RefModel:
         zbuffer.cleared |= inside
         self.surfaces[item.index] = staged
 
+        # a record filled later unites the memory copy, which may be older than the clear
+        hiz = self.hiz_surface(active)
+        for ty in range(y0, y1 + 1):
+            for tx in range(x0, x1 + 1):
+                hiz.records[(tx, ty)] = None
+        if (x0, y0, x1, y1) == (0, 0, active.tiles_w - 1, active.tiles_h - 1):
+            self.hiz_unreliable.discard(active.depth_base)
+
     def item_preload(self, item):
         if self.packets_sent:
             raise SceneError("preload must come before the first draw")
@@ -323,8 +371,12 @@ class RefModel:
         tx, ty = packet.tile_x, packet.tile_y
         tile_key = (surface.depth_base, tx, ty)
         poisoned = tile_key in self.poisoned_tiles
-        self.touched.add(tile_key)
         before = zbuffer.snapshot_tile(tx, ty)
+        delta = dict.fromkeys(COUNTERS, 0)
+
+        # HiZ test against the loosest legal record, and what the exact test allows
+        hiz_outcome, legal_cull, legal_accept = self.hiz_packet(packet, state, surface, zbuffer, coverage,
+                                                                interpolated, face, mode, poisoned)
 
         if poisoned:
             # a poisoned quad passes every test and writes nothing
@@ -354,40 +406,159 @@ class RefModel:
                 incoming = np.broadcast_to(shader_depth.astype(np.int64)[:, None], alive.shape)
                 # counted for every pixel with an issued sample, discarded or not
                 pixel_issued = issued.any(axis=1)
-                self.counts["clamped"] += int((clamped & pixel_issued).sum())
-                self.counts["nan"] += int((is_nan & pixel_issued).sum())
+                delta["clamped"] = int((clamped & pixel_issued).sum())
+                delta["nan"] = int((is_nan & pixel_issued).sum())
                 if mode == fm.MODE_EARLY_REJECT:
                     self.check_promise(state, incoming, interpolated, alive, packet)
             else:
                 incoming = interpolated
             final = zbuffer.test(tx, ty, alive, incoming, state, face, update=True)
 
+        # a packet that may be culled and still issues quads has them only when HiZ lets it through
+        optional = legal_cull and bool(issued.any())
+        if coverage.any():
+            (self.touched_maybe if legal_cull else self.touched).add(tile_key)
+        if optional:
+            self.optional_groups += 1
+        group = self.optional_groups if optional else 0
+
         if not zbuffer.same_tile(tx, ty, before):
             self.changed.add(tile_key)
-        self.counts["killed"] += int(coverage.sum()) - int(issued.sum())
+        delta["killed"] = int(coverage.sum()) - int(issued.sum())
         line_index = len(self.commands)
         full_issued = np.zeros((64, 8), dtype=bool)
         full_final = np.zeros((64, 8), dtype=bool)
         full_issued[:, :samples] = issued
         full_final[:, :samples] = final
+        item_index = len(self.tag_items)
+        tags = sum(1 for quad in range(16) if coverage[4 * quad:4 * quad + 4].any())
+        self.tag_items.append(("P", tags, legal_cull, "tile %d,%d draw %d primitive %d" % (
+            tx, ty, packet.draw_idx, packet.prim)))
+        offset = 0
         for quad in range(16):
+            if not coverage[4 * quad:4 * quad + 4].any():
+                continue
+            offset += 1
             issued_bits = quad_bits(full_issued, quad)
             if not issued_bits:
                 continue
             final_bits = quad_bits(full_final, quad)
-            self.expect.append("Q %03x %03x %x %x %08x %08x %d 0" % (
-                tx, ty, quad, packet.draw_idx, issued_bits, final_bits, int(poisoned)))
+            self.expect.append("Q %03x %03x %x %x %08x %08x %d 0 %d" % (
+                tx, ty, quad, packet.draw_idx, issued_bits, final_bits, int(poisoned), group))
+            self.entry_items.append((item_index, offset - 1))
             self.segment_quads += 1
             self.expect_surface.append((self.segment, surface.depth_base, tx, ty))
-            self.counts["issued"] += 1
+            delta["issued"] += 1
             passed = bin(final_bits).count("1")
-            self.counts["passed"] += passed
-            for slot in self.queries_active:
-                self.query_counts[slot] += passed
+            delta["passed"] += passed
+        for name, value in delta.items():
+            if optional and name == "killed":
+                # a culled packet counts its samples in CULLED_SAMPLES, which is checked with EARLY_KILLED
+                self.counts[name][1] += int(coverage.sum())
+                self.counts[name][0] += value
+                continue
+            self.counts[name][1] += value
+            if not optional:
+                self.counts[name][0] += value
+        for slot in self.queries_active:
+            self.query_counts[slot][1] += delta["passed"]
+            if not optional:
+                self.query_counts[slot][0] += delta["passed"]
         self.commands.insert(line_index, "T %03x %03x %x %d %0128x %09x %08x %08x %09x %09x %d" % (
             packet.tile_x, packet.tile_y, packet.draw_idx, packet.back, packet.coverage_int(),
             packet.plane_a & ((1 << 36) - 1), packet.plane_b & 0xFFFFFFFF, packet.plane_c & 0xFFFFFFFF,
             packet.z_min, packet.z_max, self.segment_quads))
+
+    # -------------------------------------------------------------------------
+    # HiZ
+    # -------------------------------------------------------------------------
+
+    def hiz_surface(self, surface):
+        key = surface.depth_base
+        if key not in self.hiz:
+            self.hiz[key] = wh.HizSurface(surface)
+        return self.hiz[key]
+
+    def hiz_poisoned_key(self, surface):
+        return {(tx, ty) for base, tx, ty in self.hiz_poisoned_tiles if base == surface.depth_base}
+
+    def hiz_packet(self, packet, state, surface, zbuffer, coverage, interpolated, face, mode, poisoned):
+        """HiZ outcome of the loosest legal record, and the culls and accepts the exact test allows."""
+        if not coverage.any():
+            return wh.HIZ_AMBIGUOUS, False, False
+        tx, ty = packet.tile_x, packet.tile_y
+        tile = (tx, ty)
+        fmt = surface.format
+        hiz = self.hiz_surface(surface)
+        index = fm.tile_index(tx, ty, surface.log2_w, surface.log2_h)
+        line = (surface.depth_base, surface.hiz_base + (index // 8) * 32)
+        if (surface.depth_base, index // 8) in self.hiz_error_lines and line not in self.hiz_touched_lines:
+            if self.hiz_error_lines[(surface.depth_base, index // 8)] != (surface.depth_base, tx, ty):
+                raise SceneError("the first packet on the failing HiZ line must be on the named tile")
+        self.hiz_touched_lines.add(line)
+        if tile not in hiz.records:
+            word = int.from_bytes(self.memory.read(surface.hiz_base + 4 * index, 4), "little")
+            hiz.install(tile, word, bool(zbuffer.cleared[ty, tx]), surface.clear_value())
+            self.hiz_lines.add((surface.depth_base, index // 8))
+        if len(self.hiz_lines) > HIZ_LINES_RESIDENT:
+            # lines may be evicted and filled again with the clear value united in, so records are not known
+            self.hiz_lost = True
+        unreliable = surface.depth_base in self.hiz_unreliable
+        if poisoned or unreliable:
+            hiz.poison(tile)
+        safe = state.safe_reject(face) or not fm.has_stencil(fmt)
+        codes = wh.packet_range(packet, fmt)
+        record = None if self.hiz_lost else hiz.record(tile)
+        outcome = wh.hiz_test(state, mode, safe, codes, record)
+
+        # exact test on the covered samples at this point in primitive order
+        stored = zbuffer.depth[ty, tx].astype(np.int64)
+        if state.depth_test:
+            depth_pass = fm.compare(fm.effective_depth_func(state.func, state.reverse_z), interpolated, stored)
+        else:
+            depth_pass = np.ones(coverage.shape, dtype=bool)
+        if state.bounds:
+            bounds_pass = (stored >= state.bounds_min) & (stored <= state.bounds_max)
+        else:
+            bounds_pass = np.ones(coverage.shape, dtype=bool)
+        exact_pass = depth_pass & bounds_pass & coverage
+        eligible = mode != fm.MODE_LATE and not unreliable
+        # a tile poisoned by a depth fill error can still be culled or accepted before the poison reaches HiZ
+        eligible = eligible and (packet.tile_x, packet.tile_y) not in self.hiz_poisoned_key(surface)
+        legal_cull = eligible and safe and not exact_pass.any()
+        legal_accept = eligible and mode == fm.MODE_EARLY and not (coverage & ~(depth_pass & bounds_pass)).any()
+        if not legal_cull and wh.written_codes(state, mode, codes, fmt) is not None:
+            self.hiz_written_lines.add(line)
+        self.exact_culls += int(legal_cull)
+        if not self.hiz_built:
+            return wh.HIZ_AMBIGUOUS, False, False
+        if outcome == wh.HIZ_CULLED and not legal_cull:
+            raise SceneError("model HiZ record %s culls tile (%d, %d) of primitive %d, which has a passing sample"
+                             % (record, tx, ty, packet.prim))
+        if outcome == wh.HIZ_ACCEPTED and not legal_accept:
+            raise SceneError("model HiZ record %s accepts tile (%d, %d) of primitive %d, which has a failing sample"
+                             % (record, tx, ty, packet.prim))
+        self.hiz_counts["culled"][0] += int(outcome == wh.HIZ_CULLED)
+        self.hiz_counts["culled"][1] += int(legal_cull)
+        self.hiz_counts["culled_samples"][0] += int(coverage.sum()) if outcome == wh.HIZ_CULLED else 0
+        self.hiz_counts["culled_samples"][1] += int(coverage.sum()) if legal_cull else 0
+        self.hiz_counts["accepted"][0] += int(outcome == wh.HIZ_ACCEPTED)
+        self.hiz_counts["accepted"][1] += int(legal_accept)
+
+        # updates of a packet that passes
+        if outcome != wh.HIZ_CULLED and not poisoned and not unreliable:
+            written = wh.written_codes(state, mode, codes, fmt)
+            if written is not None:
+                hiz.widen(tile, written)
+            if wh.full_update(state, mode, coverage, surface.samples):
+                func = fm.effective_depth_func(state.func, state.reverse_z)
+                if outcome == wh.HIZ_ACCEPTED:
+                    hiz.replace(tile, codes)
+                elif func in wh.LESS_SIDE:
+                    hiz.lower_max(tile, codes[1])
+                elif func in wh.GREATER_SIDE:
+                    hiz.raise_min(tile, codes[0])
+        return outcome, legal_cull, legal_accept
 
     def check_promise(self, state, shader, interpolated, alive, packet):
         func = fm.effective_depth_func(state.func, state.reverse_z)
@@ -411,7 +582,7 @@ class RefModel:
     def item_query_begin(self, item):
         self.event(EVT_QUERY_BEGIN, item.value)
         self.queries_active.add(item.value)
-        self.query_counts[item.value] = 0
+        self.query_counts[item.value] = [0, 0]
         self.queries_done.pop(item.value, None)
 
     def item_query_end(self, item):
@@ -423,38 +594,56 @@ class RefModel:
         self.emit("F %d %d" % (len(self.checkpoints), self.segment_quads))
         # a failed write-back leaves memory as it was, and every failing fill or write-back is logged
         expected_faults = []
-        for cause, direction, key, low, high in self.fault_specs:
+        remaining = []
+        for spec in self.fault_specs:
+            cause, direction, key, low, high = spec
+            line = (key[0], low)
             if direction == "read" and key in self.touched:
-                expected_faults.append((cause, key, low, high))
+                expected_faults.append((cause, key, low, high, ""))
+            elif direction == "read" and key in self.touched_maybe:
+                # every packet of the tile may have been culled, so the fill may never have been read
+                expected_faults.append((cause, key, low, high, " optional"))
             if direction == "write" and key in self.changed:
-                expected_faults.append((cause, key, low, high))
+                expected_faults.append((cause, key, low, high, ""))
                 depth, stencil = self.preload_image[key]
                 self.zbuffers[key[0]].depth[key[2], key[1]] = depth
                 self.zbuffers[key[0]].stencil[key[2], key[1]] = stencil
+            if direction == "hizread" and line in self.hiz_touched_lines:
+                expected_faults.append((cause, key, low, high, ""))
+                continue
+            if direction == "hizwrite" and line in self.hiz_written_lines:
+                # a line write-back names no single tile
+                expected_faults.append((cause, (key[0], 0xFFF, 0xFFF), low, high, ""))
+                continue
+            remaining.append(spec)
+        self.fault_specs = remaining
         self.touched = set()
+        self.touched_maybe = set()
         self.changed = set()
-        for cause, key, low, high in expected_faults:
-            self.emit("K %d %03x %03x %010x %010x" % (cause, key[1], key[2], low, high))
-        for _ in range(self.bad_returns):
+        self.hiz_written_lines = set()
+        for cause, key, low, high, optional in expected_faults:
+            self.emit("K %d %03x %03x %010x %010x%s" % (cause, key[1], key[2], low, high, optional))
+        overflow = self.bad_returns > FAULT_FIFO_DEPTH and not expected_faults and not self.watchdog
+        for _ in range(0 if overflow else self.bad_returns):
             self.emit("K %d fff fff 0 0" % FAULT_BAD_RETURN)
-        if self.watchdog:
+        if overflow:
+            self.emit("O %d %d" % (self.bad_returns, FAULT_BAD_RETURN))
+        elif self.watchdog:
             self.emit("Y")
-        elif expected_faults or self.bad_returns:
+        elif [fault for fault in expected_faults if not fault[4]] or self.bad_returns:
             self.emit("J")
+        elif expected_faults:
+            self.emit("J optional")
         else:
             self.apb_read(REG_FAULT_COUNT, 0)
         self.bad_returns = 0
         self.staging_pending.clear()
         if self.fence_seen:
             self.apb_read(REG_FENCE, self.fence_value)
-        for index in range(16):
-            if index in COUNTERS_UNPREDICTED:
-                continue
-            name = COUNTER_NAMES.get(index)
-            self.apb_read(REG_CNT_BASE + 4 * index, self.counts[name] if name else 0)
+        self.counter_checks()
         self.emit("C")
-        for slot, count in sorted(self.queries_done.items()):
-            self.apb_read(REG_QUERY_BASE + 4 * slot, count)
+        for slot, (low, high) in sorted(self.queries_done.items()):
+            self.apb_range(REG_QUERY_BASE + 4 * slot, None, low, high)
         if self.queries_done or self.queries_active:
             done = sum(1 << s for s in self.queries_done)
             active = sum(1 << s for s in self.queries_active)
@@ -468,6 +657,32 @@ class RefModel:
                             "clear_stencil": self.current_clear(key, surface)[1]})
         self.checkpoints.append({"segment": self.segment, "regions": regions})
 
+    def counter_checks(self):
+        """Counters that depend on culling are checked within what HiZ may legally do."""
+        culled = self.hiz_counts["culled"]
+        self.apb_range(REG_CNT_BASE + 4 * CNT_CULLED_TILES, None, culled[0], culled[1], "hiz_culled_tiles")
+        self.exact_culls_at_flush = self.exact_culls
+        samples = self.hiz_counts["culled_samples"]
+        self.apb_range(REG_CNT_BASE + 4 * CNT_CULLED_SAMPLES, None, samples[0], samples[1])
+        accepted = self.hiz_counts["accepted"]
+        self.apb_range(REG_CNT_BASE + 4 * CNT_ACCEPTED_TILES, None, accepted[0], accepted[1])
+        for index, name in sorted(COUNTER_NAMES.items()):
+            low, high = self.counts[name]
+            if name == "killed":
+                # culled samples are not killed by the early test, so the two counters are checked as a sum
+                self.apb_range(REG_CNT_BASE + 4 * index, REG_CNT_BASE + 4 * CNT_CULLED_SAMPLES, low, high)
+            elif low == high:
+                self.apb_read(REG_CNT_BASE + 4 * index, low)
+            else:
+                self.apb_range(REG_CNT_BASE + 4 * index, None, low, high)
+        for index in (8, 14, 15):
+            self.apb_read(REG_CNT_BASE + 4 * index, 0)
+
+    def apb_range(self, addr, second, low, high, label="-"):
+        """Register value, or the sum of two registers, within [low, high]."""
+        self.emit("N %03x %03x %08x %08x %s" % (addr, 0xFFF if second is None else second, low & 0xFFFFFFFF,
+                                                high & 0xFFFFFFFF, label))
+
     def current_clear(self, key, fallback):
         for surface in self.surfaces.values():
             if surface.depth_base == key:
@@ -476,6 +691,7 @@ class RefModel:
 
     def item_reset(self, item):
         self.emit("X %d %08x" % (item.delay, RESET_FENCE + self.segment))
+        self.abort_unpredicted = False
         self.segment += 1
         self.segment_quads = 0
         self.expect_surface = []
@@ -491,8 +707,17 @@ class RefModel:
         self.staging_pending.clear()
         self.queries_active.clear()
         self.queries_done.clear()
-        self.counts = dict.fromkeys(COUNTERS, 0)
+        self.counts = {name: [0, 0] for name in COUNTERS}
+        self.hiz_counts = {name: [0, 0] for name in HIZ_COUNTERS}
+        self.hiz = {}
+        self.hiz_lines = set()
+        self.hiz_lost = False
+        self.hiz_unreliable = set()
+        self.exact_culls = 0
+        self.segment_tag_items.append([])
+        self.segment_entry_items.append([])
         self.touched = set()
+        self.touched_maybe = set()
         self.changed = set()
         self.watchdog = 0
         self.bad_returns = 1
@@ -518,6 +743,24 @@ class RefModel:
             raise SceneError("error ranges must come before the first draw")
         surface = self.surfaces[item.index]
         index = fm.tile_index(item.tile_x, item.tile_y, surface.log2_w, surface.log2_h)
+        key = (surface.depth_base, item.tile_x, item.tile_y)
+        cause = 4 if item.response == "SLVERR" else 5
+        if key not in self.preload_image and not (item.obj == "hiz" and item.direction == "write"):
+            raise SceneError("an error range needs a preloaded raw tile")
+        if item.obj == "hiz":
+            # one failing burst on the HiZ line; a fill poisons the tile that requested it
+            if not self.hiz_built:
+                raise SceneError("a HiZ error range needs option hiz=built")
+            low = surface.hiz_base + (index // 8) * 32
+            high = low + 31
+            self.error_ranges.append((item.response, item.direction, low, high, 1))
+            line = (surface.depth_base, index // 8)
+            if item.direction == "read":
+                self.hiz_error_lines[line] = key
+                self.poisoned_tiles.add(key)
+                self.hiz_poisoned_tiles.add(key)
+            self.fault_specs.append((cause, "hiz" + item.direction, key, low, high))
+            return
         if item.obj == "stencil":
             low = surface.stencil_base + index * 64 * surface.samples
             high = low + 64 * surface.samples - 1
@@ -525,14 +768,20 @@ class RefModel:
             size = fm.raw_tile_bytes(surface.format, surface.samples)
             low = surface.depth_base + index * size
             high = low + size - 1
-        key = (surface.depth_base, item.tile_x, item.tile_y)
-        if key not in self.preload_image:
-            raise SceneError("an error range needs a preloaded raw tile")
-        self.error_ranges.append((item.response, item.direction, low, high))
-        cause = 4 if item.response == "SLVERR" else 5
+        self.error_ranges.append((item.response, item.direction, low, high, 0))
         self.fault_specs.append((cause, item.direction, key, low, high))
         if item.direction == "read":
             self.poisoned_tiles.add(key)
+
+    def item_abort(self, item):
+        """Abort in mid-traffic; after a discard or an invalidation the surface is not predicted."""
+        self.emit("Q %d %d %d" % (item.discard, item.invalidate, item.delay))
+        if item.discard or item.invalidate:
+            self.abort_unpredicted = True
+
+    def item_busy(self, item):
+        self.emit("I %d" % self.segment_quads)
+        self.emit("W %s" % item.what)
 
     def item_watchdog(self, item):
         self.watchdog = item.bound
@@ -568,10 +817,12 @@ class RefModel:
             "preload": self.item_preload, "packet": self.item_packet, "fence": self.item_fence,
             "query_begin": self.item_query_begin, "query_end": self.item_query_end, "flush": self.item_flush,
             "reset": self.item_reset, "error": self.item_error, "apb": self.item_apb,
-            "watchdog": self.item_watchdog,
+            "watchdog": self.item_watchdog, "abort": self.item_abort, "busy": self.item_busy,
         }
         self.scene_regions = {}
         for item in self.scene.items:
+            if self.abort_unpredicted and item.kind not in ("reset", "pause"):
+                raise SceneError("a discarding or invalidating abort must be followed by a reset")
             if item.kind == "surface":
                 self.scene_regions.setdefault(item.entry.depth_base, item.entry)
             if item.kind in handlers:

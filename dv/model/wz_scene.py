@@ -524,6 +524,13 @@ class Scene:
             self.items.append(Item("error", direction=args[0], response=args[1].upper(), index=parse_int(args[2]),
                                    tile_x=parse_int(args[3]), tile_y=parse_int(args[4]),
                                    obj=args[5] if len(args) > 5 else "depth"))
+        elif op == "abort":
+            pairs = dict(split_pairs(args))
+            self.items.append(Item("abort", discard=parse_int(pairs.get("discard", "0")),
+                                   invalidate=parse_int(pairs.get("invalidate", "0")),
+                                   delay=parse_int(pairs.get("delay", "0"))))
+        elif op == "busy":
+            self.items.append(Item("busy", what=args[0]))
         elif op == "latency":
             self.items.append(Item("latency"))
         elif op == "measure":

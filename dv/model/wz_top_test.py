@@ -19,9 +19,12 @@ from wz_scene import SceneError, load_scene
 from wz_surface import Dump, compare_region, decode_region
 
 PLUSARG_OPTIONS = ("mem_rd_lat", "mem_rd_jitter", "mem_wr_lat", "mem_wr_jitter", "mem_ready", "mem_interleave",
-                   "shd_ready", "shd_lat_min", "shd_lat_max", "cbe_ready", "rast_gap", "timeout", "stall_limit")
+                   "shd_ready", "shd_lat_min", "shd_lat_max", "cbe_ready", "rast_gap", "timeout", "stall_limit",
+                   "fault_irq")
 TARGET_SAMPLES_PER_CLOCK = 24.0
 TARGET_LATENCY = 14
+TARGET_CULL_RATIO = 0.9
+OCCLUDER_SCENES = ("perf_occluded_4x", "occluders_d32fs8_4x", "hiz_occluders_order_4x")
 
 
 # =============================================================================
@@ -43,8 +46,8 @@ def write_inputs(model, directory):
         for index, program in sorted(model.scene.programs.items()):
             handle.write(program.line(index) + "\n")
     with open(os.path.join(directory, "errors.txt"), "w") as handle:
-        for kind, direction, low, high in model.error_ranges:
-            handle.write("%s %s %010x %010x\n" % (kind, direction, low, high))
+        for kind, direction, low, high, once in model.error_ranges:
+            handle.write("%s %s %010x %010x %d\n" % (kind, direction, low, high, once))
 
 
 def check_issue_order(model, directory, name):
@@ -56,19 +59,19 @@ def check_issue_order(model, directory, name):
     for segment, surface, tile_x, tile_y in model.expect_surface:
         expected.setdefault(segment, []).append((surface, tile_x, tile_y))
     with open(path) as handle:
-        events = [line.split() for line in handle if line.strip()]
-    events.append(["S", "0"])
+        events = [line.split()[:3] for line in handle if line.strip()]
+    events.append(["S", "0", "-1"])
 
-    # each report closes the issue of its tag, and the k-th report is the k-th expected quad
+    # each report closes the issue of its tag and names the expected quad it was matched with
     lines = []
     segment = 0
     open_issues = {}
     pairs = []
-    for kind, tag in events:
+    for kind, tag, entry in events:
         if kind == "I":
             open_issues[tag] = len(open_issues) + len(pairs)
-        elif kind == "C" and tag in open_issues:
-            pairs.append((open_issues.pop(tag), len(pairs)))
+        elif kind == "C" and tag in open_issues and int(entry) >= 0:
+            pairs.append((open_issues.pop(tag), int(entry)))
         elif kind == "S":
             quads = expected.get(segment, [])
             last = {}
@@ -84,6 +87,103 @@ def check_issue_order(model, directory, name):
             open_issues = {}
             pairs = []
     return lines[:10]
+
+
+def read_reports(directory):
+    """Reported tags and their expected quads, one list per reset segment."""
+    segments = [[]]
+    with open(os.path.join(directory, "order.txt")) as handle:
+        for line in handle:
+            words = line.split()
+            if not words:
+                continue
+            if words[0] == "S":
+                segments.append([])
+            elif words[0] == "C" and len(words) >= 3 and int(words[2]) >= 0:
+                segments[-1].append((int(words[1]), int(words[2])))
+    return segments
+
+
+def cull_gap_problem(items, first, last, gap, ring):
+    """Whether the tags allocated between two reports can be explained by legal culls only.
+
+    items is the tag-taking stream, first and last are (item, offset) of the two reports and gap
+    the tag distance between them. Every packet strictly between them may have been culled,
+    which takes away its tags. Returns None, or a description of what went wrong.
+    """
+    first_item, first_offset = first
+    last_item, last_offset = last
+    if first_item == last_item:
+        return None if gap == last_offset - first_offset else "tags inside one packet are not consecutive"
+    fixed = items[first_item][1] - first_offset + last_offset
+    legal = 1 << (fixed % ring)
+    anything = legal
+    mask = (1 << ring) - 1
+
+    def rotate(value, amount):
+        amount %= ring
+        return ((value << amount) | (value >> (ring - amount))) & mask
+
+    forbidden = []
+    for kind, tags, cullable, label in items[first_item + 1:last_item]:
+        if tags == 0:
+            continue
+        if kind == "P":
+            anything |= rotate(anything, tags)
+            legal = (legal | rotate(legal, tags)) if cullable else rotate(legal, tags)
+            if not cullable:
+                forbidden.append(label)
+        else:
+            anything = rotate(anything, tags)
+            legal = rotate(legal, tags)
+    if (legal >> (gap % ring)) & 1:
+        return None
+    if (anything >> (gap % ring)) & 1:
+        return "HiZ culled a packet with a sample that passes the exact test (one of: %s)" % ", ".join(
+            forbidden[:4])
+    return "tag gap %d matches no set of culled packets" % gap
+
+
+def check_cull_invariant(model, directory, name, ring):
+    """HiZ never culls a tile holding a sample that the exact test passes, judged from the tag gaps."""
+    path = os.path.join(directory, "order.txt")
+    if not os.path.exists(path):
+        return ["%s: report log missing" % name]
+    lines = []
+    for segment, reports in enumerate(read_reports(directory)):
+        if segment >= len(model.segment_tag_items):
+            break
+        items = model.segment_tag_items[segment]
+        entries = model.segment_entry_items[segment]
+        previous = None
+        for tag, entry in reports:
+            if entry >= len(entries):
+                continue
+            here = entries[entry]
+            if previous is not None and here > previous[1]:
+                gap = (tag - previous[0]) % ring
+                problem = cull_gap_problem(items, previous[1], here, gap, ring)
+                if problem:
+                    lines.append("%s: between the reports of tags %d and %d: %s" % (name, previous[0], tag, problem))
+            previous = (tag, here)
+    return lines[:10]
+
+
+def cull_checker_self_check():
+    """The tag-gap check must fail on a forbidden cull and pass on a legal one."""
+    items = [("P", 3, False, "a"), ("P", 2, True, "b"), ("P", 4, False, "c"), ("E", 1, False, "fence"),
+             ("P", 1, False, "d")]
+    problems = []
+    # b culled (legal): a's last quad at offset 2, d at offset 0, tags between are c's 4 and the fence
+    if cull_gap_problem(items, (0, 2), (4, 0), 1 + 4 + 1, 16) is not None:
+        problems.append("a legal cull is reported")
+    # c culled (forbidden)
+    if cull_gap_problem(items, (0, 2), (4, 0), 1 + 2 + 1, 16) is None:
+        problems.append("a forbidden cull is not reported")
+    # nothing culled
+    if cull_gap_problem(items, (0, 2), (4, 0), 1 + 2 + 4 + 1, 16) is not None:
+        problems.append("a stream without culls is reported")
+    return problems
 
 
 def check_surfaces(model, directory, name):
@@ -107,6 +207,12 @@ def check_surfaces(model, directory, name):
 # =============================================================================
 # One test
 # =============================================================================
+
+def ring_size(text):
+    """Tag ring of the build that ran, from the BUILD register line of the log."""
+    match = re.search(r"^RING (\d+)$", text, re.M)
+    return int(match.group(1)) if match else 1024
+
 
 def run_case(path, sim, build, extra_args):
     name = os.path.splitext(os.path.basename(path))[0]
@@ -132,6 +238,8 @@ def run_case(path, sim, build, extra_args):
         # generous for the work in the scene, so that a hang ends early
         packets = sum(1 for line in model.commands if line[0] in "TE")
         args.append("+timeout=%d" % (40000 + 60 * len(model.expect) + 40 * packets + 20000 * len(model.checkpoints)))
+    if model.hiz_built:
+        args.append("+hiz_built")
     args += extra_args
     log_path = os.path.join(directory, "sim.log")
     with open(log_path, "w") as log:
@@ -169,12 +277,14 @@ def run_case(path, sim, build, extra_args):
     # the order check maps reports to expected quads by position, so it needs a clean report stream
     if verdict is not None and " ERROR cbe:" not in text:
         surface_lines += check_issue_order(model, directory, name)
+        surface_lines += check_cull_invariant(model, directory, name, ring_size(text))
     result["lines"] += surface_lines
 
     # measured figures and their targets
     measure_ok = True
     for match in re.finditer(r"^MEASURE (.*)$", text, re.M):
-        result["measures"].append(match.group(1))
+        if not match.group(1).startswith("hiz_culled_tiles"):
+            result["measures"].append(match.group(1))
     if "target_samples_per_clock" in scene.options:
         target = float(scene.options["target_samples_per_clock"])
         values = [float(m) for m in re.findall(r"samples_per_clock ([0-9.]+)", text)]
@@ -193,6 +303,24 @@ def run_case(path, sim, build, extra_args):
         elif max(values) > target:
             measure_ok = False
             result["lines"].append("early-test hit latency %d cycles above the target %d" % (max(values), target))
+
+    # culled tiles over the tiles the exact test culls
+    culled = re.findall(r"^MEASURE hiz_culled_tiles (\d+) ", text, re.M)
+    if culled:
+        value = int(culled[-1])
+        exact = getattr(model, "exact_culls_at_flush", 0)
+        result["cull_ratio"] = (value, exact)
+        result["measures"].append("hiz culled tiles %d of %d culled by the exact test (%s)" % (
+            value, exact, "%.1f%%" % (100.0 * value / exact) if exact else "none to cull"))
+        if "target_cull_ratio" in scene.options and exact:
+            target = float(scene.options["target_cull_ratio"])
+            if value < target * exact:
+                measure_ok = False
+                result["lines"].append("HiZ culled %.1f%% of the exactly culled tiles, below the target %.0f%%" % (
+                    100.0 * value / exact, 100.0 * target))
+    elif "target_cull_ratio" in scene.options:
+        measure_ok = False
+        result["lines"].append("no culled-tile figure measured")
 
     # cover points the scene is there to reach
     covers = {}
@@ -291,7 +419,7 @@ def main():
     parser.add_argument("cases", nargs="*", help="scene files")
     args = parser.parse_args()
 
-    problems = fm.self_check()
+    problems = fm.self_check() + cull_checker_self_check()
     if problems:
         for problem in problems:
             print("model self-check: " + problem)
@@ -334,6 +462,13 @@ def main():
     if spc:
         print("samples per clock averaged over %d measured scenes: %.2f (target %.1f)" % (
             len(spc), sum(spc) / len(spc), TARGET_SAMPLES_PER_CLOCK))
+    ratios = [r["cull_ratio"] for r in results if "cull_ratio" in r and r["name"] in OCCLUDER_SCENES]
+    if ratios:
+        culled = sum(value for value, _ in ratios)
+        exact = sum(exact for _, exact in ratios)
+        print("HiZ culled tiles over exactly culled tiles on %d occluder-heavy scenes: %d of %d (%s, target %.0f%%)" % (
+            len(ratios), culled, exact, "%.1f%%" % (100.0 * culled / exact) if exact else "n/a",
+            100.0 * TARGET_CULL_RATIO))
     totals = {}
     for result in results:
         for key, value in result.get("covers", {}).items():

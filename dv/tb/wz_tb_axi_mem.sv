@@ -92,6 +92,8 @@ module wz_tb_axi_mem
     logic [1:0]        resp;
     bit                on_read;
     bit                on_write;
+    bit                once;
+    bit                spent;
   } error_range_t;
 
   // ===========================================================================
@@ -131,6 +133,7 @@ module wz_tb_axi_mem
   int unsigned                      cover_w_before_aw;
   int unsigned                      cover_reorder;
   int unsigned                      write_errors_sent;
+  bit                               hiz_ids_allowed;
 
   initial begin
     void'($value$plusargs("mem_rd_lat=%d", rd_latency));
@@ -139,6 +142,7 @@ module wz_tb_axi_mem
     void'($value$plusargs("mem_wr_jitter=%d", wr_jitter));
     void'($value$plusargs("mem_ready=%d", ready_percent));
     void'($value$plusargs("mem_interleave=%d", interleave_percent));
+    hiz_ids_allowed = $test$plusargs("hiz_built");
     r_current = -1;
   end
 
@@ -195,24 +199,39 @@ module wz_tb_axi_mem
     string        dir;
     logic  [39:0] lo;
     logic  [39:0] hi;
+    int           once;
     fd = $fopen(path, "r");
     if (fd == 0) return;
     while ($fscanf(
-        fd, "%s %s %h %h", kind, dir, lo, hi
-    ) == 4) begin
+        fd, "%s %s %h %h %d", kind, dir, lo, hi, once
+    ) == 5) begin
       errors.push_back('{lo: lo, hi: hi, resp: (kind == "DECERR") ? AXI_RESP_DECERR : AXI_RESP_SLVERR,
-                       on_read: (dir != "write"), on_write: (dir != "read")});
+                       on_read: (dir != "write"), on_write: (dir != "read"), once: once[0], spent: 1'b0});
     end
     $fclose(fd);
   endfunction
 
   function automatic logic [1:0] error_at(input logic [ADDR_W-1:0] addr, input bit is_read);
     foreach (errors[i]) begin
-      if (addr >= errors[i].lo && addr <= errors[i].hi && (is_read ? errors[i].on_read : errors[i].on_write)) begin
+      if (addr >= errors[i].lo && addr <= errors[i].hi && (is_read ? errors[i].on_read : errors[i].on_write)
+          && !errors[i].spent) begin
         return errors[i].resp;
       end
     end
     return AXI_RESP_OKAY;
+  endfunction
+
+  // A range marked once fails only the first burst that touches it
+  function automatic void spend_errors(input logic [ADDR_W-1:0] first, input int unsigned beats,
+                                       input bit is_read);
+    logic [ADDR_W-1:0] last;
+    last = first + ADDR_W'(32 * beats - 1);
+    foreach (errors[i]) begin
+      if (errors[i].once && first <= errors[i].hi && last >= errors[i].lo
+          && (is_read ? errors[i].on_read : errors[i].on_write)) begin
+        errors[i].spent = 1'b1;
+      end
+    end
   endfunction
 
   function automatic bit idle();
@@ -256,7 +275,10 @@ module wz_tb_axi_mem
                                              input logic [AXI_LEN_W-1:0] len);
     beat_addr_t first;
     first = beat_addr_t'(addr >> 5);
-    if (32'(id) >= 48) $error("axi read: ID %0d belongs to HiZ, which this release does not build", id);
+    if (32'(id) >= 48 && !hiz_ids_allowed) begin
+      $error("axi read: ID %0d belongs to HiZ, which this release does not build", id);
+    end
+    if (32'(id) >= 48 && len != 0) $error("axi read: HiZ ID %0d reads %0d beats, a HiZ line is one", id, len + 1);
     for (int i = 0; i <= int'(len); i++) begin
       beat_addr_t beat;
       beat = first + beat_addr_t'(i);
@@ -282,9 +304,11 @@ module wz_tb_axi_mem
 
   function automatic void check_write_beat(input logic [AXI_ID_W-1:0] id, input beat_addr_t beat,
                                            input logic [AXI_STRB_W-1:0] strb);
-    if (32'(id) >= 48) $error("axi write: ID %0d belongs to HiZ, which this release does not build", id);
-    if (id < 32 && strb != '1)
-      $error("axi write: depth ID %0d writes beat %010x with strobes %08x", id, {beat, 5'd0}, strb);
+    if (32'(id) >= 48 && !hiz_ids_allowed) begin
+      $error("axi write: ID %0d belongs to HiZ, which this release does not build", id);
+    end
+    if ((id < 32 || 32'(id) >= 48) && strb != '1)
+      $error("axi write: depth or HiZ ID %0d writes beat %010x with strobes %08x", id, {beat, 5'd0}, strb);
     if (tile_table_id(id) && !(half_strobe(strb) || strb == '1)) begin
       $error("axi write: tile-table ID %0d writes beat %010x with strobes %08x", id, {beat, 5'd0}, strb);
     end
@@ -385,6 +409,7 @@ module wz_tb_axi_mem
           if (burst.sent == burst.beats) begin
             reads_outstanding--;
             r_current = -1;
+            spend_errors(burst.addr, burst.beats, 1'b1);
           end else begin
             reads[pick].push_front(burst);
           end
@@ -441,6 +466,7 @@ module wz_tb_axi_mem
         end
       end
       if (resp != AXI_RESP_OKAY) write_errors_sent++;
+      spend_errors(head.addr, head.beats, 1'b0);
       response.resp = resp;
       response.ready_cycle = cycle + 64'(wr_latency) + 64'($urandom_range(wr_jitter, 0));
       b_queue[head.id].push_back(response);

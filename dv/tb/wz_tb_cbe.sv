@@ -23,6 +23,7 @@ module wz_tb_cbe
     logic [QUAD_COV_W-1:0]   final_coverage;
     bit                      poisoned;
     bit                      aborted;
+    int unsigned             group;
   } expect_t;
 
   expect_t                     expected           [$];
@@ -31,6 +32,7 @@ module wz_tb_cbe
   int unsigned                 next_index;
   int unsigned                 ready_percent = 80;
   bit                          force_ready;
+  bit                          abort_window;
   longint unsigned             received;
   longint unsigned             mismatches;
   logic            [TAG_W-1:0] last_tag;
@@ -51,6 +53,7 @@ module wz_tb_cbe
     int      fields;
     int      poisoned;
     int      aborted;
+    int      group;
     fd = $fopen(path, "r");
     if (fd == 0) begin
       tb_error("cbe", $sformatf("cannot open %s", path));
@@ -66,7 +69,7 @@ module wz_tb_cbe
       end
       fields = $fscanf(
           fd,
-          "%h %h %h %h %h %h %d %d",
+          "%h %h %h %h %h %h %d %d %d",
           e.tile_x,
           e.tile_y,
           e.quad_idx,
@@ -74,14 +77,16 @@ module wz_tb_cbe
           e.issued_coverage,
           e.final_coverage,
           poisoned,
-          aborted
+          aborted,
+          group
       );
-      if (kind != "Q" || fields != 8) begin
+      if (kind != "Q" || fields != 9) begin
         tb_error("cbe", $sformatf("unparsed line in %s", path));
         break;
       end
       e.poisoned = poisoned[0];
       e.aborted  = aborted[0];
+      e.group    = group;
       expected.push_back(e);
     end
     segment_start.push_back(expected.size());
@@ -101,7 +106,34 @@ module wz_tb_cbe
     return segment_start[segment+1] - segment_start[segment];
   endfunction
 
+  // Optional groups are the quads of a packet that HiZ may cull; they come all or not at all
+  function automatic bit only_optional_left(input int unsigned count);
+    for (int unsigned index = next_index; index < segment_start[segment] + count; index++) begin
+      if (index >= segment_start[segment+1] || expected[index].group == 0) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void skip_optional(input int unsigned count);
+    if (only_optional_left(count)) next_index = segment_start[segment] + count;
+  endfunction
+
+  function automatic bit same_quad(input issued_t rec, input expect_t e);
+    return rec.tile_x == e.tile_x && rec.tile_y == e.tile_y && rec.quad_idx == e.quad_idx
+        && rec.draw_idx == e.draw_idx && rec.coverage == e.issued_coverage;
+  endfunction
+
+  function automatic void skip_culled(input issued_t rec);
+    while (next_index < segment_start[segment+1] && expected[next_index].group != 0
+           && !same_quad(rec, expected[next_index])) begin
+      int unsigned group;
+      group = expected[next_index].group;
+      while (next_index < segment_start[segment+1] && expected[next_index].group == group) next_index++;
+    end
+  endfunction
+
   function automatic void next_segment();
+    abort_window    = 1'b0;
     have_last_tag   = 1'b0;
     expected_so_far = 0;
     segment++;
@@ -155,7 +187,6 @@ module wz_tb_cbe
     string       where;
     key = int'(seen.tag);
     received++;
-    log_order("C", int'(seen.tag));
     if (have_last_tag && ((int'(seen.tag) - int'(last_tag) + ring_size) % ring_size) == 0) begin
       tb_error("cbe", $sformatf("tag %0d repeats the previous report", seen.tag));
     end
@@ -165,12 +196,33 @@ module wz_tb_cbe
     last_tag = seen.tag;
     have_last_tag = 1'b1;
     if (!issued.exists(key)) begin
+      log_order("C", int'(seen.tag));
       tb_error("cbe", $sformatf("tag %0d reported but not outstanding at the shader port", seen.tag));
       mismatches++;
       return;
     end
     rec = issued[key];
     issued.delete(key);
+    skip_culled(rec);
+    if (abort_window) begin
+      // a discarding abort retires unissued quads silently, so the report may skip expected quads
+      int unsigned index;
+      index = next_index;
+      while (index < segment_start[segment+1] && !same_quad(rec, expected[index])) index++;
+      if (index < segment_start[segment+1]) next_index = index;
+      if (seen.aborted) begin
+        if (seen.coverage != '0 || seen.poisoned) begin
+          tb_error("cbe", $sformatf("aborted report of tag %0d with coverage %08x poisoned %0d", seen.tag,
+                                    seen.coverage, seen.poisoned));
+        end
+        log_order("C", int'(seen.tag));
+        if (index < segment_start[segment+1]) next_index++;
+        return;
+      end
+    end else if (seen.aborted) begin
+      tb_error("cbe", $sformatf("tag %0d reported aborted outside a discarding abort", seen.tag));
+    end
+    log_order("C", int'(seen.tag), int'(next_index - segment_start[segment]));
     if (!rec.returned && !seen.aborted) begin
       tb_error("cbe", $sformatf("tag %0d reported before its shader return", seen.tag));
     end

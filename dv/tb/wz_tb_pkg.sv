@@ -34,8 +34,9 @@ package wz_tb_pkg;
   // Issue and report order, for the order check of the runner
   int order_log;
 
-  function automatic void log_order(input string kind, input int unsigned tag);
-    if (order_log != 0) $fdisplay(order_log, "%s %0d", kind, tag);
+  // Reports carry the index of the expected quad they were matched with, or -1
+  function automatic void log_order(input string kind, input int unsigned tag, input int entry = -1);
+    if (order_log != 0) $fdisplay(order_log, "%s %0d %0d", kind, tag, entry);
   endfunction
 
   function automatic void tb_note(input string unit_name, input string text);

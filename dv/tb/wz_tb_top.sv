@@ -337,6 +337,75 @@ module wz_tb_top
   ))
   else $error("tb: unknown handshake output");
 
+  // Fault reporting delay: with +fault_irq=N the interrupt must be raised within N cycles of each
+  // AXI error response (the last beat of a failing read burst, or a failing write response)
+  int unsigned     fault_irq_limit;
+  longint unsigned fault_deadline;
+  bit              fault_waiting;
+  bit              read_failed      [64];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fault_waiting <= 1'b0;
+      foreach (read_failed[id]) read_failed[id] <= 1'b0;
+    end else if (fault_irq_limit != 0) begin
+      if (m_axi_rvalid && m_axi_rready) begin
+        if (m_axi_rlast) read_failed[m_axi_rid] <= 1'b0;
+        else if (m_axi_rresp[1]) read_failed[m_axi_rid] <= 1'b1;
+      end
+      if (irq) begin
+        fault_waiting <= 1'b0;
+      end else if ((m_axi_rvalid && m_axi_rready && m_axi_rlast && (m_axi_rresp[1] || read_failed[m_axi_rid]))
+                   || (m_axi_bvalid && m_axi_bready && m_axi_bresp[1])) begin
+        if (!fault_waiting) fault_deadline <= cycle + longint'(fault_irq_limit);
+        fault_waiting <= 1'b1;
+      end else if (fault_waiting && cycle > fault_deadline) begin
+        tb_error("tb", $sformatf("no interrupt within %0d cycles of an AXI error response", fault_irq_limit));
+        fault_waiting <= 1'b0;
+      end
+    end
+  end
+
+  // Abort window: the terms of the idle bound, measured at the ports
+  bit              abort_tracking;
+  longint unsigned abort_last_return;
+  longint unsigned abort_last_fill;
+  int unsigned     abort_depth_beats;
+  int unsigned     abort_hiz_beats;
+  int unsigned     abort_ttab_beats;
+  longint unsigned write_latency_max;
+  int unsigned     aw_order         [$];
+  longint unsigned wlast_cycles     [$];
+  longint unsigned wdone            [64][$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_order.delete();
+      wlast_cycles.delete();
+      foreach (wdone[id]) wdone[id].delete();
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) aw_order.push_back(int'(m_axi_awid));
+      if (m_axi_wvalid && m_axi_wready && m_axi_wlast) wlast_cycles.push_back(cycle);
+      while (aw_order.size() != 0 && wlast_cycles.size() != 0) begin
+        wdone[aw_order.pop_front()].push_back(wlast_cycles.pop_front());
+      end
+      if (m_axi_bvalid && m_axi_bready && wdone[m_axi_bid].size() != 0) begin
+        longint unsigned latency;
+        latency = cycle - wdone[m_axi_bid].pop_front();
+        if (abort_tracking && latency > write_latency_max) write_latency_max = latency;
+      end
+      if (abort_tracking) begin
+        if (shd_return_valid && shd_return_ready && shd_return_lane_valid != '0) abort_last_return = cycle;
+        if (m_axi_rvalid && m_axi_rready) abort_last_fill = cycle;
+        if (m_axi_awvalid && m_axi_awready) begin
+          if (m_axi_awid < 32) abort_depth_beats += int'(m_axi_awlen) + 1;
+          else if (m_axi_awid < 48) abort_ttab_beats += int'(m_axi_awlen) + 1;
+          else abort_hiz_beats += int'(m_axi_awlen) + 1;
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Command sequencer
   // ===========================================================================
@@ -384,22 +453,28 @@ module wz_tb_top
     seen_cycle = cycle;
   endtask
 
-  // Gives up when no report arrives for half the stall limit, so that the flush and dump still run
+  // Gives up when no report arrives for half the stall limit, so that the flush and dump still run.
+  // Quads of packets that HiZ may cull need not arrive, and are skipped once the block is idle.
   task automatic wait_reported(input int unsigned count, input string what);
     longint unsigned last_count;
     longint unsigned last_change;
     last_count  = u_cbe.segment_count();
     last_change = cycle;
-    while (u_cbe.segment_count() < count && cycle - last_change < longint'(stall_limit / 2)) begin
+    while (u_cbe.segment_count() < count && !u_cbe.only_optional_left(count)
+           && cycle - last_change < longint'(stall_limit / 2)) begin
       @(posedge clk);
       if (u_cbe.segment_count() != last_count) begin
         last_count  = u_cbe.segment_count();
         last_change = cycle;
       end
     end
-    if (u_cbe.segment_count() != count) begin
+    if (u_cbe.segment_count() != count && !u_cbe.only_optional_left(count)) begin
       tb_error("tb", $sformatf("%s: %0d quads reported, expected %0d", what, u_cbe.segment_count(), count));
     end
+  endtask
+
+  task automatic settle_reported(input int unsigned count);
+    u_cbe.skip_optional(count);
   endtask
 
   task automatic report_probe();
@@ -418,6 +493,7 @@ module wz_tb_top
     wait_raster_empty();
     wait_reported(count, "idle");
     poll(REG_STATUS, 32'h1, 32'h1, seen);
+    settle_reported(count);
     report_probe();
   endtask
 
@@ -440,6 +516,7 @@ module wz_tb_top
     u_apb.write(REG_CTRL, 32'h1);
     poll(REG_CTRL, 32'h1, 32'h0, seen);
     wait_reported(count, $sformatf("flush %0d", index));
+    settle_reported(count);
     u_apb.check(REG_IRQ_STATUS, 32'h4, 32'h4);
     check_irq();
     u_apb.write(REG_IRQ_STATUS, 32'h4);
@@ -457,20 +534,21 @@ module wz_tb_top
     logic [TILE_COORD_W-1:0] tile_y;
     logic [ADDR_W-1:0]       low;
     logic [ADDR_W-1:0]       high;
+    bit                      optional;
     bit                      matched;
   } fault_expect_t;
 
   fault_expect_t fault_expect[$];
 
   // Every logged record must match an expected fault, and every expected fault must appear
-  task automatic check_faults();
+  task automatic check_faults(input bit all_optional);
     logic [31:0] count;
     logic [31:0] info;
     logic [31:0] tile;
     logic [31:0] addr_lo;
     logic [31:0] addr_hi;
     u_apb.read(REG_FAULT_COUNT, count);
-    if (count == 0) tb_error("tb", "an expected fault record was not logged");
+    if (count == 0 && !all_optional) tb_error("tb", "an expected fault record was not logged");
     for (int i = 0; i < int'(count); i++) begin
       logic [ADDR_W-1:0] addr;
       bit                found;
@@ -483,8 +561,9 @@ module wz_tb_top
       found = 1'b0;
       foreach (fault_expect[k]) begin
         if (info[3:0] == fault_expect[k].cause[3:0] && (fault_expect[k].tile_x == '1
-            || (tile[11:0] == fault_expect[k].tile_x && tile[27:16] == fault_expect[k].tile_y
-                && addr >= fault_expect[k].low && addr <= fault_expect[k].high))) begin
+            || (tile[11:0] == fault_expect[k].tile_x && tile[27:16] == fault_expect[k].tile_y))
+            && (fault_expect[k].high == '0
+                || (addr >= fault_expect[k].low && addr <= fault_expect[k].high))) begin
           fault_expect[k].matched = 1'b1;
           found = 1'b1;
         end
@@ -495,7 +574,7 @@ module wz_tb_top
       end
     end
     foreach (fault_expect[k]) begin
-      if (!fault_expect[k].matched) begin
+      if (!fault_expect[k].matched && !fault_expect[k].optional) begin
         tb_error("tb", $sformatf(
                  "no fault record with cause %0d for tile %0d,%0d",
                  fault_expect[k].cause,
@@ -505,11 +584,28 @@ module wz_tb_top
       end
     end
     fault_expect.delete();
-    u_apb.check(REG_IRQ_STATUS, 32'h1, 32'h1);
+    if (count != 0) u_apb.check(REG_IRQ_STATUS, 32'h1, 32'h1);
     u_apb.write(REG_IRQ_STATUS, 32'h21);
     u_apb.write(REG_FAULT_OVERFLOW, 32'h0);
     u_apb.check(REG_FAULT_COUNT, 32'h0, 32'h1F);
     u_apb.check(REG_STATUS, 32'h0, 32'h8);
+  endtask
+
+  // A register, or the sum of two, within the range the model allows; a label prints it as a figure
+  task automatic check_range(input logic [APB_ADDR_W-1:0] addr, input logic [APB_ADDR_W-1:0] second,
+                             input logic [31:0] low, input logic [31:0] high, input string label);
+    logic [31:0] value;
+    logic [31:0] other;
+    u_apb.read(addr, value);
+    if (second != '1) begin
+      u_apb.read(second, other);
+      value += other;
+    end
+    if (value < low || value > high) begin
+      tb_error("tb", $sformatf("register %03x%s reads %0d, expected %0d to %0d", addr,
+                               (second != '1) ? $sformatf(" plus %03x", second) : "", value, low, high));
+    end
+    if (label != "-") $display("MEASURE %s %0d of at most %0d, at least %0d", label, value, high, low);
   endtask
 
   // Overdue quads each leave one record, in the FIFO or counted as dropped
@@ -548,6 +644,7 @@ module wz_tb_top
     wait_raster_empty();
     wait_reported(count, "measure");
     poll(REG_STATUS, 32'h1, 32'h1, seen);
+    settle_reported(count);
     measuring = 1'b0;
     if (!measure_started) begin
       tb_error("tb", "measure window saw no tile packet");
@@ -601,6 +698,129 @@ module wz_tb_top
     u_raster.hold_in_reset = 1'b0;
     u_shader.force_ready = 1'b0;
     u_cbe.force_ready = 1'b0;
+  endtask
+
+  // Abort in mid-traffic: the idle bound of the specification, the ports in the first cycle after
+  // idle, and no AXI transaction left open or started before the next packet is accepted
+  task automatic do_abort(input bit discard, input bit invalidate, input int unsigned delay);
+    logic            [31:0] enable;
+    logic            [31:0] status;
+    longint unsigned        start;
+    longint unsigned        done;
+    longint unsigned        bound;
+    longint unsigned        last_event;
+    longint unsigned        accepted_before;
+    int unsigned            depth_lines;
+    wait_cycles(delay);
+    u_apb.read(REG_IRQ_ENABLE, enable);
+    u_apb.write(REG_IRQ_ENABLE, 32'h8);
+    u_apb.check(REG_IRQ_STATUS, 32'h0, 32'h8);
+    abort_last_return = 0;
+    abort_last_fill   = 0;
+    abort_depth_beats = 0;
+    abort_hiz_beats   = 0;
+    abort_ttab_beats  = 0;
+    write_latency_max = 0;
+    abort_tracking    = 1'b1;
+    u_cbe.abort_window = discard;
+    u_apb.write(REG_CTRL, {28'd0, invalidate, discard, 2'b10});
+    start = cycle;
+
+    // packets not yet offered are dropped in discard mode, and held at the port in drain mode
+    if (discard) u_raster.flush();
+    while (!irq && cycle - start < longint'(4 * stall_limit)) @(posedge clk);
+    done = cycle;
+    if (!rast_pkt_ready || !shd_return_ready) begin
+      tb_error("tb", $sformatf("abort done but ready is low: raster %b shader return %b", rast_pkt_ready,
+                               shd_return_ready));
+    end
+    @(posedge clk);
+    if (!rast_pkt_ready || !shd_return_ready) begin
+      tb_error("tb", $sformatf("first cycle after the abort: raster ready %b shader return ready %b",
+                               rast_pkt_ready, shd_return_ready));
+    end
+    abort_tracking = 1'b0;
+    if (!irq) begin
+      tb_error("tb", $sformatf("abort not done after %0d cycles: %s", done - start, state_summary()));
+      return;
+    end
+    if (!u_mem.idle()) tb_error("tb", "abort done with AXI transactions outstanding");
+    u_apb.read(REG_STATUS, status);
+    if (status[2:0] != 3'b001) tb_error("tb", $sformatf("STATUS %08x after the abort, expected IDLE alone", status));
+    u_apb.check(REG_CTRL, {28'd0, invalidate, discard, 2'b00}, 32'hF);
+    u_apb.check(REG_IRQ_STATUS, 32'h8, 32'h8);
+
+    // T_idle <= max(T_R, T_F) + 2*N_depth + N_hiz + N_ttab + 2*L_w + 64, from the CTRL write
+    last_event = abort_last_return > abort_last_fill ? abort_last_return : abort_last_fill;
+    last_event = last_event > start ? last_event - start : 0;
+    depth_lines = invalidate ? 0 : (abort_depth_beats + 1) / 2;
+    bound = last_event + 2 * longint'(depth_lines) + longint'(abort_hiz_beats) + longint'(abort_ttab_beats)
+        + 2 * write_latency_max + 64;
+    $display("MEASURE abort_idle %0d cycles, bound %0d (last return or fill %0d, depth lines %0d, HiZ %0d, tile table %0d, write latency %0d)",
+             done - start, bound, last_event, depth_lines, abort_hiz_beats, abort_ttab_beats, write_latency_max);
+    if (done - start > bound) begin
+      tb_error("tb", $sformatf("abort reached idle after %0d cycles, beyond the bound %0d", done - start, bound));
+    end
+
+    // nothing new on AXI until the next packet is accepted
+    accepted_before = u_raster.accepted;
+    for (int i = 0; i < 200 && u_raster.accepted == accepted_before; i++) begin
+      if (m_axi_arvalid || m_axi_awvalid || m_axi_wvalid) begin
+        tb_error("tb", "AXI request after the abort reached idle");
+        break;
+      end
+      @(posedge clk);
+    end
+    u_apb.write(REG_IRQ_STATUS, 32'h8);
+    u_apb.write(REG_IRQ_ENABLE, enable);
+  endtask
+
+  // Busy cycles: cleared while idle, then at least the cycles with a quad at the shader and at most
+  // the cycles elapsed, and unchanged while idle
+  longint unsigned busy_start;
+  longint unsigned busy_floor;
+  bit              busy_window;
+
+  always @(posedge clk) if (busy_window && issued.size() != 0) busy_floor <= busy_floor + 1;
+
+  task automatic do_busy(input bit stop);
+    logic [31:0] value;
+    logic [31:0] again;
+    if (!stop) begin
+      u_apb.write(REG_CNT_BASE + 12'(4 * CNT_BUSY_CYCLES), 32'h0);
+      busy_start  = cycle;
+      busy_floor  = 0;
+      busy_window = 1'b1;
+      return;
+    end
+    busy_window = 1'b0;
+    u_apb.read(REG_CNT_BASE + 12'(4 * CNT_BUSY_CYCLES), value);
+    if (longint'(value) < busy_floor || longint'(value) > cycle - busy_start) begin
+      tb_error("tb", $sformatf("BUSY_CYCLES %0d, expected %0d to %0d", value, busy_floor, cycle - busy_start));
+    end
+    wait_cycles(200);
+    u_apb.read(REG_CNT_BASE + 12'(4 * CNT_BUSY_CYCLES), again);
+    if (again != value) tb_error("tb", $sformatf("BUSY_CYCLES moved from %0d to %0d while idle", value, again));
+    $display("MEASURE busy_cycles %0d (at least %0d, window %0d)", value, busy_floor, cycle - busy_start);
+  endtask
+
+  // More fault records than the FIFO holds: 16 kept, the rest counted as dropped
+  task automatic check_overflow(input int unsigned total, input int unsigned cause);
+    logic [31:0] info;
+    u_apb.check(REG_FAULT_COUNT, 32'd16, 32'h1F);
+    u_apb.check(REG_FAULT_OVERFLOW, 32'(total - 16), 32'hFFFF_FFFF);
+    u_apb.check(REG_IRQ_STATUS, 32'h21, 32'h21);
+    u_apb.check(REG_STATUS, 32'h0000_1008, 32'h0000_FF08);
+    for (int i = 0; i < 16; i++) begin
+      u_apb.read(REG_FAULT_INFO, info);
+      if (info[3:0] != 4'(cause) || !info[31]) tb_error("tb", $sformatf("fault record %08x, expected cause %0d",
+                                                                      info, cause));
+      u_apb.write(REG_FAULT_POP, 32'h1);
+    end
+    u_apb.check(REG_FAULT_COUNT, 32'h0, 32'h1F);
+    u_apb.write(REG_IRQ_STATUS, 32'h21);
+    u_apb.write(REG_FAULT_OVERFLOW, 32'h0);
+    u_apb.check(REG_FAULT_OVERFLOW, 32'h0, 32'hFFFF_FFFF);
   endtask
 
   function automatic wz_raster_pkt_t tile_packet(input string line, output int unsigned expected_quads);
@@ -746,24 +966,45 @@ module wz_tb_top
         "Z": begin
           void'($sscanf(line, "Z %d", a));
           wait_reported(a, "end");
+          settle_reported(a);
           break;
         end
         "K": begin
           fault_expect_t expect_fault;
           logic [39:0] low;
           logic [39:0] high;
-          void'($sscanf(line, "K %d %h %h %h %h", a, b, c, low, high));
+          string       optional;
+          optional = "";
+          void'($sscanf(line, "K %d %h %h %h %h %s", a, b, c, low, high, optional));
           expect_fault = '{
               cause: a,
               tile_x: b[11:0],
               tile_y: c[11:0],
               low: low,
               high: high,
+              optional: optional == "optional",
               matched: 1'b0
           };
           fault_expect.push_back(expect_fault);
         end
-        "J": check_faults();
+        "J": check_faults(line.len() > 3);
+        "O": begin
+          void'($sscanf(line, "O %d %d", a, b));
+          check_overflow(a, b);
+        end
+        "W": do_busy(line.substr(2, 5) == "stop");
+        "Q": begin
+          void'($sscanf(line, "Q %d %d %d", a, b, c));
+          do_abort(a[0], b[0], c);
+        end
+        "N": begin
+          logic  [31:0] low;
+          logic  [31:0] high;
+          string        label;
+          void'($sscanf(line, "N %h %h %h %h %s", a, b, low, high, label));
+          wait_raster_empty();
+          check_range(APB_ADDR_W'(a), APB_ADDR_W'(b), low, high, label);
+        end
         "D": begin
           void'($sscanf(line, "D %d", a));
           u_apb.write(REG_WATCHDOG, a);
@@ -796,8 +1037,10 @@ module wz_tb_top
     trace = $test$plusargs("trace");
     void'($value$plusargs("trace_ports=%d", trace_ports));
     void'($value$plusargs("seed=%d", scene_seed));
+    void'($value$plusargs("fault_irq=%d", fault_irq_limit));
     quads_in_flight = QUADS_IN_FLIGHT;
     ring_size = 2 * QUADS_IN_FLIGHT;
+    $display("RING %0d", ring_size);
     cmd_path = {test_dir, "/cmd.txt"};
     mem_path = {test_dir, "/mem_init.txt"};
     load_programs({test_dir, "/programs.txt"});
@@ -812,6 +1055,7 @@ module wz_tb_top
     wait_cycles(3);
     u_apb.check(REG_ID, BLOCK_ID, 32'hFFFF_FFFF);
     u_apb.check(REG_BUILD, build_word(), 32'h000F_FFFF);
+    if (fault_irq_limit != 0) u_apb.write(REG_IRQ_ENABLE, 32'h1);
     run_commands();
     if (issued.size() != 0) begin
       tb_error("tb", $sformatf("%0d quads issued to the shader were never reported", issued.size()));
@@ -844,7 +1088,8 @@ module wz_tb_top
         || (shd_return_valid && shd_return_ready) || (cbe_valid && cbe_ready) || (m_axi_arvalid && m_axi_arready)
         || (m_axi_rvalid && m_axi_rready) || (m_axi_awvalid && m_axi_awready) || (m_axi_wvalid && m_axi_wready)
         || (m_axi_bvalid && m_axi_bready) || (apb_psel && apb_penable && apb_pready)
-        || (u_raster.empty() && u_cbe.segment_count() >= u_cbe.expected_so_far)
+        || (u_raster.empty() && (u_cbe.segment_count() >= u_cbe.expected_so_far
+                                 || u_cbe.only_optional_left(u_cbe.expected_so_far)))
         ) begin
       last_progress <= cycle;
     end else if (cycle - last_progress > longint'(stall_limit)) begin
