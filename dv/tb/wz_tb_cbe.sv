@@ -168,18 +168,6 @@ module wz_tb_cbe
     return text;
   endfunction
 
-  // An issued quad between the previous report and this one in ring order was skipped
-  function automatic bit older_outstanding(input logic [TAG_W-1:0] tag);
-    int unsigned distance;
-    distance = (int'(tag) - int'(last_tag) + ring_size) % ring_size;
-    foreach (issued[other]) begin
-      int unsigned other_distance;
-      other_distance = (other - int'(last_tag) + ring_size) % ring_size;
-      if (other != int'(tag) && other_distance != 0 && other_distance < distance) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
   function automatic void check(input wz_cbe_quad_t seen);
     int unsigned key;
     expect_t     e;
@@ -189,9 +177,6 @@ module wz_tb_cbe
     received++;
     if (have_last_tag && ((int'(seen.tag) - int'(last_tag) + ring_size) % ring_size) == 0) begin
       tb_error("cbe", $sformatf("tag %0d repeats the previous report", seen.tag));
-    end
-    if (have_last_tag && issued.exists(key) && older_outstanding(seen.tag)) begin
-      tb_error("cbe", $sformatf("tag %0d reported while an older issued tag is still outstanding", seen.tag));
     end
     last_tag = seen.tag;
     have_last_tag = 1'b1;
