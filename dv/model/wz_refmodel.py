@@ -243,6 +243,9 @@ class RefModel:
         self.memory.write(surface.tstate_base, bytes(max(16, (tiles + 3) // 4)))
         clear = surface.clear_value()
         record = hiz_record(clear, clear, surface.format)
+        if self.scene.options.get("hiz_memory") == "zero":
+            # a zero record is [0, 0], which the first fill of a cleared tile unites with the clear value
+            record = 0
         self.memory.write(surface.hiz_base, record.to_bytes(4, "little") * tiles)
         self.zbuffers[key] = ZBuffer(surface)
 
