@@ -49,6 +49,7 @@ wz_scene.py         Scene parser, triangle setup and tile packet expansion
 wz_refmodel.py      Transaction-level model, command and expectation files
 wz_zbuffer.py       Per-sample depth and stencil buffer in NumPy
 wz_formats.py       Formats, rounding, compare functions, stencil operations
+wz_hiz.py           HiZ record codes, tile test table and update rules
 wz_shader.py        Shader programs as a pure hash function
 wz_surface.py       Independent decoder of memory dumps
 wz_top_test.py      Test runner, surface comparison and random scenes
@@ -118,7 +119,85 @@ the issued and final coverage must match. A mismatch prints the scene, the
 quad number, the tile, and each differing pixel and sample with the expected
 and seen value.
 
-2.3 Z-buffer and decoder
+2.3 HiZ and the freedom it has
+------------------------------
+
+Whether HiZ culls a tile depends on range reports whose timing is free, so
+the model predicts a range rather than one outcome. For every tile packet it
+computes two things at the packet's point in primitive order.
+
+* The exact test decides whether a cull is legal. A cull is legal when the
+  mode is EARLY or EARLY_REJECT, the safe-reject stencil condition holds, the
+  surface is not HiZ-unreliable, and every covered sample fails the depth test
+  or the bounds test against the z-buffer. An accept is legal in EARLY mode
+  when every covered sample passes both.
+* A model HiZ holds, for each tile, the loosest record that a HiZ following
+  the update rules can hold: the memory record united with the clear value at
+  the first fill, widening by every packet that passes and can write depth,
+  full-coverage replacement when accepted, and the lowered maximum (or raised
+  minimum) otherwise. Range reports and forwarding only tighten a record, so
+  every tile that this record culls or accepts must be culled or accepted by
+  the block. The model stops at this lower bound after a fast clear of the
+  tile, after an abort, and once more HiZ lines are touched than the smallest
+  build holds, because a later fill can then unite an older record.
+
+The memory image holds every tile of a new surface as CLEARED with a HiZ
+record at the clear value, or at zero with ``option hiz_memory=zero``, which
+the first fill unites with the clear value. A preloaded raw tile gets a record
+that bounds its contents, as software must write it.
+
+The model checks its own record against the exact test and stops the scene
+if the record would cull a tile with a passing sample. The bounds test only
+takes acceptance away in the model HiZ, because the specification does not
+fix how bounds are compared with record codes. Poisoned tiles and surfaces
+marked HiZ-unreliable are neither culled nor accepted.
+
+A culled packet produces nothing and takes no tag. In EARLY mode, and in
+EARLY_REJECT mode without bounds, a legally culled packet would have had every
+sample killed by the early test anyway, so the quad stream is exact. Where a
+legal cull removes quads that would otherwise be issued (an EARLY_REJECT
+packet outside the bounds, or the first packets of a tile whose depth fill
+fails before the poison reaches HiZ), the packet's quads form an optional
+group that the color back end model accepts either whole or not at all. The
+counters that depend on culling are checked as ranges, as listed in the
+following table.
+
+==========================  =============================================================
+Counter                     Range checked at every flush
+==========================  =============================================================
+CULLED_TILES                From the tiles the model HiZ culls to the legal culls
+CULLED_SAMPLES              From the samples of the first to those of the second
+ACCEPTED_TILES              From the tiles the model HiZ accepts to the legal accepts
+EARLY_KILLED plus           Exact, except that an optional group adds its covered samples
+CULLED_SAMPLES              to the upper end
+QUADS_ISSUED and the rest   Exact, except that optional groups widen the range
+==========================  =============================================================
+
+The Interface Specification's release status says that HiZ is not built, so
+a scene is checked against that status (no cull, no accept, counters 0 to 2
+at zero, no AXI ID from 48 to 63) unless it sets ``option hiz=built``. The
+constant ``HIZ_BUILT_IN_RELEASE`` in ``wz_refmodel.py`` changes the default
+together with the specification.
+
+2.4 Cull invariant
+------------------
+
+HiZ must never cull a tile that holds a sample the exact test would pass. The
+runner checks this after every scene from the color back end stream alone.
+Tags are allocated in primitive order, one for each quad with a covered sample
+of every packet that is not culled and one for each query, fast-clear and
+fence event. The report log names each reported tag and the expected quad it
+was matched with, so the tag distance between two consecutive reports must
+equal the tags of the packets and events between them, less the tags of the
+packets that were culled. The runner solves this modulo the ring size and
+fails the scene when the distance can only be explained by culling a packet
+whose cull is not legal, or by no set of culls at all. Where many packets lie
+between two reports, several sets can explain the distance and the check is
+weaker. The CULLED_TILES range above bounds the total. The runner's self-check
+applies the same function to a made-up stream with one forbidden cull and
+fails every test if that cull is not found.
+
+2.5 Z-buffer and decoder
 ------------------------
 
 The z-buffer holds depth and stencil per surface as
@@ -131,7 +210,7 @@ reported as a mismatch. A surface mismatch prints the scene, flush number,
 surface, tile and tile state, pixel, sample, and the expected and seen depth
 and stencil.
 
-2.4 Shader programs
+2.6 Shader programs
 -------------------
 
 The shader model computes the discard bit and the depth of each pixel as a
@@ -173,13 +252,17 @@ Command                                       Effect
 ``random I count min max zlo zhi``            Random triangles, with ``area=`` and ``back=``
 ``empty I x y``                               Tile packet with no covered sample
 ``preload S x0 y0 x1 y1``                     Raw tiles with random contents in the initial image
-``error read|write SLVERR|DECERR S x y``      AXI error range over one tile's depth or stencil
+``error read|write SLVERR|DECERR S x y``      AXI error range over one tile's depth or stencil, or with
+                                              ``hiz`` one failing burst on the tile's HiZ line
 ``clear S [x0 y0 x1 y1]``                     Fast-clear event
 ``fence V [irq]``                             Fence event
 ``query_begin S``, ``query_end S``            Query events
 ``flush``, ``flush_async``, ``idle``          Flush with checks and dump, flush written with traffic, wait
                                               for idle
 ``reset N``                                   Reset N cycles after this point, with traffic
+``abort discard= invalidate= delay=``         Abort in the given mode, delay cycles after the packets
+                                              before it were queued
+``busy start|stop``                           BUSY_CYCLES window between two idle points
 ``watchdog W``, ``bad_return``                Watchdog bound, a return of an unused tag
 ``measure start|stop``, ``latency``           Throughput window, latency probe
 ``apb read|write A [V]``                      Register access with its expected outcome (``mask=``,
@@ -205,8 +288,10 @@ Shader port                    Tag unique while outstanding and inside the ring,
                                QUADS_IN_FLIGHT outstanding, coverage not empty, lane 0 first,
                                payload held under backpressure, quads of one tile in
                                primitive order (checked by the runner from the order log)
-Color back end port            Tags increasing modulo the ring, no issued tag skipped, each
-                               issued quad reported once, after its return
+Color back end port            Each issued quad reported once, after its return, at its
+                               expected position, and each tag at the distance from the
+                               previous report that the tags allocated between them give
+                               (section 2.4)
 Streams                        Valid and payload held until ready on every stream
 AXI                            INCR, 32-byte beats, at most 16 beats, no 4 KB crossing,
                                32-byte aligned, fixed cache, prot and qos values, WLAST on the
@@ -225,6 +310,15 @@ Commands and interrupt         FLUSH clears, FLUSH_DONE is set, ``irq`` equals t
                                outstanding after a flush
 Faults                         Every record matches an expected cause, tile and address, and
                                every expected fault appears
+HiZ                            Culled and accepted tiles within the legal range, the cull
+                               invariant from the tag gaps, tags allocated as the
+                               specification gives
+Fault delay                    With ``fault_irq=N``, the interrupt within N cycles of every AXI
+                               error response
+Abort                          The idle bound of the specification from the CTRL write,
+                               rasterizer and shader return ready in the first cycle after
+                               idle, no AXI transaction open at idle and none started before
+                               the next packet is accepted, aborted reports with empty coverage
 Progress                       A handshake on some port within ``stall_limit`` cycles while
                                quads are still expected, and the whole test within
                                ``timeout`` cycles
@@ -270,6 +364,26 @@ flush_with_traffic         Flush written while packets arrive
 perf_throughput_4x         Samples per clock, visible draws on cold tiles
 perf_occluded_4x           Samples per clock, occluder-heavy
 perf_latency               Early-test hit latency
+hiz_occluders_order_4x     Occluder layers front to back and back to front, cull ratio target
+hiz_conservative_depth     Conservative depth in both directions, zmin culling off
+hiz_shader_then_early      Shader-depth quads followed by early quads on the same pixels
+hiz_compare_funcs          Every compare function with and without reverse-Z, record updates
+hiz_stencil_overlay        Accepted overlays masked by the stencil test
+hiz_surface_commit         Surface commits with HiZ lines resident
+hiz_bounds_discard         Early-reject draws outside the depth bounds, optional culls
+hiz_axi_read_error         SLVERR and DECERR on HiZ line fills, one tile poisoned each
+hiz_axi_write_error        SLVERR and DECERR on HiZ line write-backs
+fast_clear_evict           A fast-cleared tile partly covered, then evicted
+fast_clear_resident        Fast clears after a flush with tiles and records resident
+fast_clear_evicting        A fast clear with write-backs in flight
+abort_drain                Abort in drain mode with fills, write-backs and returns outstanding
+abort_discard              The same in discard mode, followed by a reset
+abort_drain_invalidate     Drain with the depth cache invalidated, followed by a reset
+abort_discard_invalidate   Discard with the depth cache invalidated, followed by a reset
+fault_overflow             Twenty bad returns against a sixteen-record fault FIFO
+busy_cycles                BUSY_CYCLES over a window of traffic and while idle
+mixed_random_2721 to 2723  Early, early-reject, late, discard and shader depth with stencil on
+                           and off, random geometry on three seeds
 =========================  ================================================================
 
 ==============================================================================
@@ -301,8 +415,13 @@ axi_write_error        Write response with SLVERR or DECERR                    a
 7 Measured Figures
 ==============================================================================
 
-The figures are measured by ``make test-top`` at 4x MSAA with a 200-cycle
-read latency and no backpressure. Samples per clock are the covered samples of
+The cull ratio is COUNTER 0 (CULLED_TILES) at the last flush of a scene over
+the legal culls that the model counts for it (section 2.3), and the runner
+sums both over the occluder-heavy scenes perf_occluded_4x,
+occluders_d32fs8_4x and hiz_occluders_order_4x. Only hiz_occluders_order_4x
+carries the 90% target as a pass condition. The other figures are measured
+by ``make test-top`` at 4x MSAA with a 200-cycle read latency and no
+backpressure. Samples per clock are the covered samples of
 the tile packets accepted in the window over the cycles from the first of
 them to the cycle STATUS.IDLE is read back as 1. The hit latency is the
 number of cycles from the acceptance of a packet at the rasterizer port to the
@@ -421,3 +540,36 @@ a run outside the project. That run is not part of ``make test-top``.
      - 12.6
 
 The fast_clear scene fails because fast clear is not built in this release.
+
+9.1 Scenes for HiZ, errors and abort
+------------------------------------
+
+The scenes added for HiZ, fast clear, errors and abort were run by
+``make test-top`` against the RTL of this release, in which HiZ, fast clear
+and abort are not built. Their results are listed in the following table.
+The existing scenes gave the same 22 passes and 7 failures in the same run,
+with the HiZ range checks and the tag-gap check in place.
+
+==========================  ======  =====================================================
+Scene                       Result  Reason
+==========================  ======  =====================================================
+fault_overflow              pass
+busy_cycles                 pass    BUSY_CYCLES 1,887 in a window of 2,097 cycles, at
+                                    least 1,594 with a quad at the shader
+hiz_* (9 scenes)            fail    CULLED_TILES, CULLED_SAMPLES and ACCEPTED_TILES read
+                                    0 below the lower bound of the model HiZ. The HiZ
+                                    line errors are never seen, so no fault record is
+                                    logged and no quad is poisoned. HiZ is not built.
+hiz_occluders_order_4x      fail    Also 0 of 461 exactly culled tiles culled, against
+                                    the 90% target
+fast_clear_* (3 scenes)     fail    Surface and coverage mismatches after the clear.
+                                    Fast clear is not built.
+abort_* (4 scenes)          fail    STATUS never reports the abort done, because abort
+                                    is not built
+mixed_random_2721 to 2723   fail    The mixed-mode hang of mixed_modes: the rasterizer
+                                    port stops while issued quads have returned and are
+                                    never reported
+==========================  ======  =====================================================
+
+The HiZ culled-tile figure over the three occluder-heavy scenes is 0 of 1,283
+exactly culled tiles (0%) against the 90% target, because HiZ is not built.
