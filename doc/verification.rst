@@ -434,6 +434,9 @@ Figure                         Target      Measured    Scene
 Samples per clock              >= 24       1.70        perf_throughput_4x (see below)
 Samples per clock              >= 24       0.46        perf_occluded_4x
 Early-test hit latency         <= 14       24          perf_latency
+Cull ratio (HiZ over exact)    >= 90%      0%          perf_occluded_4x,
+                                                       occluders_d32fs8_4x,
+                                                       hiz_occluders_order_4x
 =============================  ==========  ==========  ===============================
 
 The perf_throughput_4x figure counts accepted samples, but in the same run the
