@@ -137,8 +137,8 @@ computes two things at the packet's point in primitive order.
   full-coverage replacement when accepted, and the lowered maximum (or raised
   minimum) otherwise. Range reports and forwarding only tighten a record, so
   every tile that this record culls or accepts must be culled or accepted by
-  the block. The model stops at this lower bound after a fast clear of the
-  tile, after an abort, and once more HiZ lines are touched than the smallest
+  the block. The model drops this lower bound for a tile after a fast clear
+  of it, and for every tile once more HiZ lines are touched than the smallest
   build holds, because a later fill can then unite an older record.
 
 The memory image holds every tile of a new surface as CLEARED with a HiZ
@@ -147,10 +147,12 @@ the first fill unites with the clear value. A preloaded raw tile gets a record
 that bounds its contents, as software must write it.
 
 The model checks its own record against the exact test and stops the scene
-if the record would cull a tile with a passing sample. The bounds test only
-takes acceptance away in the model HiZ, because the specification does not
-fix how bounds are compared with record codes. Poisoned tiles and surfaces
-marked HiZ-unreliable are neither culled nor accepted.
+if the record would cull a tile with a passing sample or accept one with a
+failing sample. The bounds test only takes acceptance away in the model HiZ,
+because the specification does not fix how bounds are compared with record
+codes. Poisoned tiles are neither culled nor accepted. A scene must reset
+after an abort that discards or invalidates, so HiZ-unreliable surfaces are
+never predicted.
 
 A culled packet produces nothing and takes no tag. In EARLY mode, and in
 EARLY_REJECT mode without bounds, a legally culled packet would have had every
