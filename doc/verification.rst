@@ -207,10 +207,14 @@ The z-buffer holds depth and stencil per surface as
 depth tests with NumPy over a whole tile. The decoder reads a memory dump
 independently of the testbench: tile states, then cleared tiles from the
 surface's clear value and raw tiles from the depth tile and, for D32F S8, the
-stencil plane. The compressed states have no decoder in this release and are
-reported as a mismatch. A surface mismatch prints the scene, flush number,
-surface, tile and tile state, pixel, sample, and the expected and seen depth
-and stencil.
+stencil plane. Blocks in state C41 or C21 are decoded by the rules of the
+compressed tile formats (Interface Specification, section 9.9): header
+fields from the top 64 bits of each beat, one residual (and plane selector)
+per sample, and the plane evaluated at the sample position. A block that those
+rules reject is reported as a mismatch of its tile. The runner's self-check
+decodes a hand-packed 2:1 block before every run. A surface mismatch prints
+the scene, flush number, surface, tile and tile state, pixel, sample, and the
+expected and seen depth and stencil.
 
 2.6 Shader programs
 -------------------

@@ -16,7 +16,7 @@ import numpy as np
 import wz_formats as fm
 from wz_refmodel import RefModel
 from wz_scene import SceneError, load_scene
-from wz_surface import Dump, compare_region, decode_region
+from wz_surface import Dump, block_self_check, compare_region, decode_region
 
 PLUSARG_OPTIONS = ("mem_rd_lat", "mem_rd_jitter", "mem_wr_lat", "mem_wr_jitter", "mem_ready", "mem_interleave",
                    "shd_ready", "shd_lat_min", "shd_lat_max", "cbe_ready", "rast_gap", "timeout", "stall_limit",
@@ -419,7 +419,7 @@ def main():
     parser.add_argument("cases", nargs="*", help="scene files")
     args = parser.parse_args()
 
-    problems = fm.self_check() + cull_checker_self_check()
+    problems = fm.self_check() + cull_checker_self_check() + block_self_check()
     if problems:
         for problem in problems:
             print("model self-check: " + problem)
