@@ -27,6 +27,7 @@ package wz_pkg;
   localparam int unsigned TILE_COORD_W     = 12;
   localparam int unsigned QUAD_IDX_W       = 4;
   localparam int unsigned QUAD_COUNT_W     = 5;
+  localparam int unsigned TILE_SAMPLE_CNT_W = 10;
   localparam int unsigned SAMPLES_PER_CLK  = 32;
   localparam int unsigned LANES            = 2;
 
@@ -341,6 +342,7 @@ package wz_pkg;
     logic [HIZ_CODE_W-1:0]         range_hi;
     logic [TILE_QUADS-1:0]         quad_mask;
     logic [QUAD_COUNT_W-1:0]       quad_count;
+    logic [TILE_SAMPLE_CNT_W-1:0]  sample_count;
     wz_test_mode_e                 test_mode;
     logic                          back_facing;
     logic                          full_cover;

@@ -162,6 +162,7 @@ module wz_top
   // Counter increments, one byte per counter per cycle from the units, widened for control
   logic [COUNTERS-1:0][7:0]         unit_ctrl_count_inc;
   logic [COUNTERS-1:0][COUNT_INC_W-1:0] ctrl_count_inc;
+  logic [TILE_SAMPLE_CNT_W-1:0]     hiz_ctrl_culled_samples;
   logic [1:0]                       order_ctrl_fault_lost;
 
   // Flush and abort
@@ -231,6 +232,13 @@ module wz_top
   logic                             hiz_ttab_update_valid;
   logic                             ttab_hiz_update_ready;
   wz_ttab_update_t                  hiz_ttab_update;
+
+  logic                             cache_hiz_report_valid;
+  logic                             hiz_cache_report_ready;
+  wz_hiz_report_t                   cache_hiz_report;
+  logic                             cache_hiz_poison_valid;
+  logic                             hiz_cache_poison_ready;
+  wz_hiz_poison_t                   cache_hiz_poison;
 
   // ===========================================================================
   // Order ring allocation and data stage
@@ -425,8 +433,13 @@ module wz_top
       .unit_ctrl_count_inc      (ctrl_count_inc)
   );
 
+  // A culled tile can count up to 512 samples in one cycle, so HiZ drives its counter at full width
   for (genvar counter = 0; counter < COUNTERS; counter++) begin : g_count_inc
-    assign ctrl_count_inc[counter] = COUNT_INC_W'(unit_ctrl_count_inc[counter]);
+    if (counter == CNT_CULLED_SAMPLES) begin : g_wide
+      assign ctrl_count_inc[counter] = COUNT_INC_W'(hiz_ctrl_culled_samples);
+    end else begin : g_byte
+      assign ctrl_count_inc[counter] = COUNT_INC_W'(unit_ctrl_count_inc[counter]);
+    end
   end
 
   // ===========================================================================
@@ -550,6 +563,7 @@ module wz_top
       .ctrl_hiz_fault_ready      (ctrl_src_fault_ready[4]),
       .hiz_ctrl_fault            (src_ctrl_fault[4]),
       .hiz_ctrl_culled_tile      (hiz_ctrl_culled_tile),
+      .hiz_ctrl_culled_samples   (hiz_ctrl_culled_samples),
       .hiz_ctrl_accepted_tile    (hiz_ctrl_accepted_tile),
       .hiz_ctrl_ecc_corrected    (hiz_ctrl_ecc_corrected),
       .hiz_ctrl_idle             (hiz_ctrl_idle),
@@ -583,13 +597,6 @@ module wz_top
   // ===========================================================================
   // Depth cache
   // ===========================================================================
-
-  logic                             cache_hiz_report_valid;
-  logic                             hiz_cache_report_ready;
-  wz_hiz_report_t                   cache_hiz_report;
-  logic                             cache_hiz_poison_valid;
-  logic                             hiz_cache_poison_ready;
-  wz_hiz_poison_t                   cache_hiz_poison;
 
   wz_depth_cache #(
       .MSAA_MAX       (MSAA_MAX),
@@ -1005,7 +1012,7 @@ module wz_top
 
 
   assign unit_ctrl_count_inc[CNT_CULLED_TILES]   = {7'd0, hiz_ctrl_culled_tile};
-  assign unit_ctrl_count_inc[CNT_CULLED_SAMPLES] = '0;
+  assign unit_ctrl_count_inc[CNT_CULLED_SAMPLES] = '0;  // driven at full width by HiZ
   assign unit_ctrl_count_inc[CNT_ACCEPTED_TILES] = {7'd0, hiz_ctrl_accepted_tile};
   assign unit_ctrl_count_inc[CNT_SAMPLES_PASSED] = order_ctrl_passed_valid ? {1'b0, order_ctrl_passed_samples} : '0;
   assign unit_ctrl_count_inc[CNT_BUSY_CYCLES]    = '0;

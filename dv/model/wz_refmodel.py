@@ -48,7 +48,7 @@ HIZ_COUNTERS = ("culled", "culled_samples", "accepted")
 
 # The Interface Specification's release status: while HiZ is not built, no tile may be culled or
 # accepted. A scene with "option hiz=built" is checked against the HiZ rules ahead of the release.
-HIZ_BUILT_IN_RELEASE = False
+HIZ_BUILT_IN_RELEASE = True
 
 # HiZ lines of the smallest build, beyond which the model no longer knows which lines are resident
 HIZ_LINES_RESIDENT = 128

@@ -94,6 +94,7 @@ module wz_tile_front
     logic [1:0]              samples_log2;
     logic [TILE_QUADS-1:0]   quad_mask;
     logic [QUAD_COUNT_W-1:0] quad_count;
+    logic [TILE_SAMPLE_CNT_W-1:0] sample_count;
     wz_test_mode_e           test_mode;
     logic                    back_facing;
     logic                    full_cover;
@@ -303,6 +304,13 @@ module wz_tile_front
       .store_free_idx   (hiz_front_cull_store_idx)
   );
 
+  // Covered samples, for the culled-sample counter
+  logic [TILE_COV_W-1:0] sample_mask_s1;
+
+  for (genvar pixel = 0; pixel < TILE_PIXELS; pixel++) begin : g_sample_mask
+    assign sample_mask_s1[pixel*MAX_SAMPLES+:MAX_SAMPLES] = MAX_SAMPLES'((1 << (1 << samples_log2_s1)) - 1);
+  end
+
   // Descriptor fields
   front_side_t side_s1;
 
@@ -324,6 +332,7 @@ module wz_tile_front
       side_s1.samples_log2   = samples_log2_s1;
       side_s1.quad_mask      = quad_mask_s1;
       side_s1.quad_count     = QUAD_COUNT_W'($countones(quad_mask_s1));
+      side_s1.sample_count   = TILE_SAMPLE_CNT_W'($countones(coverage_s1 & sample_mask_s1));
       side_s1.test_mode      = mode_s1;
       side_s1.back_facing    = pkt_s1.tile.back_facing;
       side_s1.full_cover     = full_by_samples_s1[samples_log2_s1];
@@ -474,6 +483,7 @@ module wz_tile_front
     out_desc.range_hi       = range_side.is_marker ? '0 : range_hi;
     out_desc.quad_mask      = range_side.quad_mask;
     out_desc.quad_count     = range_side.quad_count;
+    out_desc.sample_count   = range_side.sample_count;
     out_desc.test_mode      = range_side.test_mode;
     out_desc.back_facing    = range_side.back_facing;
     out_desc.full_cover     = range_side.full_cover;

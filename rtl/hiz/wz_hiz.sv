@@ -66,6 +66,7 @@ module wz_hiz
     input  logic          ctrl_hiz_fault_ready,
     output wz_fault_rec_t hiz_ctrl_fault,
     output logic          hiz_ctrl_culled_tile,
+    output logic [TILE_SAMPLE_CNT_W-1:0] hiz_ctrl_culled_samples,
     output logic          hiz_ctrl_accepted_tile,
     output logic          hiz_ctrl_ecc_corrected,
     output logic          hiz_ctrl_idle,
@@ -577,6 +578,7 @@ module wz_hiz
   assign hiz_front_cull_store_idx = out_op.desc.store_idx;
   assign hiz_front_cull_draw      = out_op.desc.draw_idx;
   assign hiz_ctrl_culled_tile     = out_valid && out_culled;
+  assign hiz_ctrl_culled_samples  = (out_valid && out_culled) ? out_op.desc.sample_count : '0;
   assign hiz_ctrl_accepted_tile   = out_valid && out_accepted;
   assign hiz_ctrl_ecc_corrected   = out_valid && out_corrected;
 
