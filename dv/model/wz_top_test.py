@@ -108,16 +108,20 @@ def check_surfaces(model, directory, name):
 # One test
 # =============================================================================
 
-def run_case(path, sim, build, extra_args):
+def run_case(path, sim, build, extra_args, max_samples=8):
     name = os.path.splitext(os.path.basename(path))[0]
     directory = os.path.join(build, "run", name)
     started = time.time()
-    result = {"name": name, "passed": False, "lines": [], "measures": []}
+    result = {"name": name, "passed": False, "lines": [], "measures": [], "probes": []}
     try:
         scene = load_scene(path, name)
         model = RefModel(scene).run()
     except SceneError as error:
         result["lines"].append("scene error: %s" % error)
+        return result
+    samples = max(surface.samples for surface in model.surfaces.values()) if model.surfaces else 1
+    if samples > max_samples:
+        result["lines"].append("scene uses %dx surfaces, above the build's ceiling of %dx" % (samples, max_samples))
         return result
     write_inputs(model, directory)
 
@@ -175,6 +179,10 @@ def run_case(path, sim, build, extra_args):
     measure_ok = True
     for match in re.finditer(r"^MEASURE (.*)$", text, re.M):
         result["measures"].append(match.group(1))
+    result["probes"] = re.findall(r"^PROBE (.*)$", text, re.M)
+    result["average_target"] = scene.options.get("average_samples_per_clock")
+    if "target_samples_per_clock" in scene.options:
+        result["spc_target"] = float(scene.options["target_samples_per_clock"])
     if "target_samples_per_clock" in scene.options:
         target = float(scene.options["target_samples_per_clock"])
         values = [float(m) for m in re.findall(r"samples_per_clock ([0-9.]+)", text)]
@@ -288,6 +296,8 @@ def main():
     parser.add_argument("--plusarg", action="append", default=[], help="extra simulator plusarg")
     parser.add_argument("--random", type=int, default=0, help="number of random scenes")
     parser.add_argument("--random-seed", type=int, default=1)
+    parser.add_argument("--max-samples", type=int, default=8, help="MSAA ceiling of the build; scenes above it fail")
+    parser.add_argument("--require-cover", default="", help="cover points the whole run must reach")
     parser.add_argument("cases", nargs="*", help="scene files")
     args = parser.parse_args()
 
@@ -312,7 +322,7 @@ def main():
         print("0 passed, 1 failed")
         return 1
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda c: run_case(c, args.sim, args.build, args.plusarg), cases))
+        results = list(pool.map(lambda c: run_case(c, args.sim, args.build, args.plusarg, args.max_samples), cases))
 
     passed = 0
     for result in results:
@@ -322,6 +332,9 @@ def main():
                                                   result.get("seconds", 0.0)))
         for measure in result["measures"]:
             print("    measured %s" % measure)
+        if result["name"].startswith("perf_"):
+            for probe in result.get("probes", []):
+                print("    probe %s" % probe)
         if not result["passed"]:
             for line in result["lines"][:30]:
                 print("    " + line)
@@ -334,12 +347,43 @@ def main():
     if spc:
         print("samples per clock averaged over %d measured scenes: %.2f (target %.1f)" % (
             len(spc), sum(spc) / len(spc), TARGET_SAMPLES_PER_CLOCK))
+    for result in results:
+        latencies = [int(m) for x in result["measures"] for m in re.findall(r"latency (\d+) cycles", x)]
+        if latencies:
+            print("early-test hit latency %-23s %d cycles (target %d)" % (result["name"], max(latencies),
+                                                                         TARGET_LATENCY))
+    for result in results:
+        if result.get("spc_target", 0) > TARGET_SAMPLES_PER_CLOCK:
+            figures = re.findall(r"samples_per_clock ([0-9.]+)", " ".join(result["measures"]))
+            print("samples per clock %-28s %s (resident target %.1f)" % (
+                result["name"], figures[0] if figures else "not measured", result["spc_target"]))
+    # the application-frame figure: the 4x scenes whose own target or averaged target is 24
+    frame = [r for r in results if r.get("average_target") or r.get("spc_target") == TARGET_SAMPLES_PER_CLOCK]
+    if frame:
+        values = []
+        for result in frame:
+            figures = [float(m.group(1)) for m in
+                       (re.search(r"samples_per_clock ([0-9.]+)", x) for x in result["measures"]) if m]
+            print("samples per clock %-28s %s" % (result["name"], "%.2f" % figures[0] if figures else "not measured"))
+            values += figures[:1]
+        average = sum(values) / len(values) if len(values) == len(frame) else None
+        met = average is not None and average >= TARGET_SAMPLES_PER_CLOCK
+        print("samples per clock averaged over %d frame scenes: %s (target %.1f)" % (
+            len(frame), "%.2f" % average if average is not None else "not measured", TARGET_SAMPLES_PER_CLOCK))
+        print("RESULT %s perf_average_4x" % ("PASS" if met else "FAIL"))
+        passed += met
+        results.append({"passed": met})
     totals = {}
     for result in results:
         for key, value in result.get("covers", {}).items():
             totals[key] = totals.get(key, 0) + value
     if totals:
         print("cover points over all scenes: " + ", ".join("%s %d" % item for item in sorted(totals.items())))
+    for name in filter(None, args.require_cover.split(",")):
+        reached = totals.get(name, 0) > 0
+        print("RESULT %s cover_%s" % ("PASS" if reached else "FAIL", name))
+        passed += reached
+        results.append({"passed": reached})
     failed = len(results) - passed
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0
