@@ -421,3 +421,108 @@ a run outside the project. That run is not part of ``make test-top``.
      - 12.6
 
 The fast_clear scene fails because fast clear is not built in this release.
+
+==============================================================================
+10 Performance Scenes and Probes
+==============================================================================
+
+10.1 Frame scenes
+-----------------
+
+The samples-per-clock target is an average over the scenes listed in the
+following table. Each draws one frame at 4x MSAA as an application would, with
+a fast clear at frame start, 200-cycle memory, no backpressure and a shader
+latency of 40 to 200 cycles. The measured window runs from the clear to the
+cycle STATUS.IDLE is read back as 1. The scenes carry
+``option average_samples_per_clock=24``, and the two earlier throughput scenes
+(perf_throughput_4x and perf_occluded_4x) count in the average as well.
+
+===========================  ========  ============================================================
+Scene                        Format    Frame
+===========================  ========  ============================================================
+perf_frame_mesh_d24s8        D24S8     Three jittered mesh layers with triangles from a quarter
+                                       tile to whole tiles, mostly front to back
+perf_frame_occluders_d32fs8  D32F S8   Two large occluders first, then 120 small and mid-size
+                                       triangles and a mesh, mostly hidden
+perf_frame_planar_d32fs8     D32F S8   A planar room: floor, back wall and three boxes, depth
+                                       complexity about three
+perf_frame_layers_d24s8      D24S8     Four layers of random triangles of 4 to 32 pixels in any
+                                       depth order
+perf_resident_4x             D24S8     Sixteen resident tiles filled before the window, then eight
+                                       full-coverage draws that all pass (target 32 samples per
+                                       clock)
+===========================  ========  ============================================================
+
+``make test-top`` prints each scene's samples per clock, their average
+against 24 as the verdict ``perf_average_4x``, the resident scene against 32
+and the hit latency of perf_latency against 14. A missed target fails the
+scene or the average, and the failure is listed as a known issue.
+
+10.2 Probes
+-----------
+
+``wz_tb_probes`` is bound into ``wz_top`` by the testbench and holds no
+product logic. For each unit boundary from the rasterizer port to the shader
+port and back to the color back end it counts the cycles with valid and not
+ready (stall) and the cycles without valid (idle). A stream with one valid per
+lane is valid when any lane is, and stalled when a valid lane is not taken. It
+also averages the AXI read bursts and write responses outstanding and counts
+the transfer cycles of each AXI channel. The counts cover the measured window
+when the scene has one, and every cycle out of reset otherwise. The runner
+prints them for every ``perf_`` scene.
+
+The boundaries are listed in the following table, in stream order.
+
+======================  =======================================================
+Boundary                Ready side
+======================  =======================================================
+rast_pkt                Tile front accepts a packet
+front_cache_desc        Depth-cache tag stage accepts a descriptor
+cache_order_alloc       Order ring allocates tags for the packet's quads
+cache_split_head        Split pops a queue head
+split_order_hz          Tracker grants the hazard check and late slot
+split_early             Early test accepts a quad pair
+early_cache_rd          Depth-cache bank accepts a line read
+early_order_result      Tracker accepts an early result
+shd_issue               Shader array accepts an issue
+shd_return              Tracker accepts a shader return
+order_late_req          Late test accepts a request
+late_cache_rd           Depth-cache bank accepts a late line read
+cbe                     Color back end accepts a report
+cache_mem_rd            Memory interface accepts a depth-cache fill request
+======================  =======================================================
+
+The internal cover points added by the probes are listed in the following
+table. Each prints a ``COVER`` line like the testbench's own.
+
+===================  ===========================================================
+Cover point          Event (cycles)
+===================  ===========================================================
+dc_miss              Depth-cache miss allocated
+dc_evict             Entry picked for eviction to make room (write-back or drop)
+ring_full            Allocation offered while the order ring has no room for a
+                     whole packet
+late_slots_full      Hazard request outside the late-slot window
+late_quad            Late-test request taken
+===================  ===========================================================
+
+10.3 Build range
+----------------
+
+Every shipped build other than the default builds its own testbench with the
+build's parameters and runs a short subset of scenes (``make test-range-<build>``,
+part of ``make test``). Each build must reach dc_miss, dc_evict, late_quad,
+raster_stall, issue_stall and cbe_stall over its subset, and the smallest build
+must also reach ring_full and late_slots_full. The subsets are listed in the
+following table. The scene range_1x draws at 1x on a surface larger than the
+16 KB cache with shader-depth draws and backpressure on every port, so it fits
+every build.
+
+==========  ======  ======  ========  =======  ================================
+Build       MSAA    Quads   Cache     HiZ      Scenes
+==========  ======  ======  ========  =======  ================================
+min         1x      64      16 KB     1,024    range_1x
+layout      8x      64      16 KB     1,024    range_1x, stencil_d32fs8_8x
+msaa2       2x      128     32 KB     2,048    range_1x, commits_backpressure
+msaa4       4x      256     64 KB     4,096    range_1x, shader_depth
+==========  ======  ======  ========  =======  ================================

@@ -379,11 +379,14 @@ def main():
             totals[key] = totals.get(key, 0) + value
     if totals:
         print("cover points over all scenes: " + ", ".join("%s %d" % item for item in sorted(totals.items())))
-    for name in filter(None, args.require_cover.split(",")):
-        reached = totals.get(name, 0) > 0
-        print("RESULT %s cover_%s" % ("PASS" if reached else "FAIL", name))
-        passed += reached
-        results.append({"passed": reached})
+    required = [name for name in args.require_cover.split(",") if name]
+    if required:
+        missing = [name for name in required if totals.get(name, 0) == 0]
+        print("RESULT %s required_covers" % ("FAIL" if missing else "PASS"))
+        if missing:
+            print("    not reached over the run: " + ", ".join(missing))
+        passed += not missing
+        results.append({"passed": not missing})
     failed = len(results) - passed
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0

@@ -10,7 +10,7 @@ TB_DIR        := $(BUILD_DIR)/tb
 TB_OBJ        := $(TB_DIR)/obj
 TB_SIM        := $(TB_OBJ)/Vwz_tb_top
 TB_SOURCES    := dv/tb/wz_tb_pkg.sv dv/tb/wz_tb_axi_mem.sv dv/tb/wz_tb_apb.sv dv/tb/wz_tb_raster.sv \
-                 dv/tb/wz_tb_shader.sv dv/tb/wz_tb_cbe.sv dv/tb/wz_tb_top.sv
+                 dv/tb/wz_tb_shader.sv dv/tb/wz_tb_cbe.sv dv/tb/wz_tb_cover.sv dv/tb/wz_tb_probes.sv dv/tb/wz_tb_top.sv
 TB_RTL        := $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null)
 TB_CASES      ?= $(sort $(wildcard dv/tests/cases/*.scn))
 TB_FILTER     ?=
@@ -36,6 +36,34 @@ $(TB_SIM): $(TB_SOURCES) $(TB_RTL) dv/tb/top.mk
 test-top: $(TB_SIM)
 	$(PYTHON) dv/model/wz_top_test.py --sim $(TB_SIM) --build $(TB_DIR) --jobs $(TB_JOBS) \
 	  --filter '$(TB_FILTER)' $(addprefix --plusarg=,$(TB_PLUSARGS)) $(TB_CASES)
+
+# =============================================================================
+# Build range
+# =============================================================================
+
+# Each shipped build other than the default gets its own testbench and a short
+# subset of scenes. Every build must reach the common cover points, and the
+# smallest must also fill its late slots and its order ring.
+RANGE_BUILDS       := min layout msaa2 msaa4
+RANGE_CASES_min    := range_1x
+RANGE_CASES_layout := range_1x stencil_d32fs8_8x
+RANGE_CASES_msaa2  := range_1x commits_backpressure
+RANGE_CASES_msaa4  := range_1x shader_depth
+RANGE_COVER        := dc_miss,dc_evict,late_quad,raster_stall,issue_stall,cbe_stall
+RANGE_COVER_min    := $(RANGE_COVER),ring_full,late_slots_full
+RANGE_TARGETS      := $(addprefix test-range-,$(RANGE_BUILDS))
+
+.PHONY: $(RANGE_TARGETS)
+
+$(BUILD_DIR)/tb-%/obj/Vwz_tb_top: $(TB_SOURCES) $(TB_RTL) dv/tb/top.mk
+	@mkdir -p $(BUILD_DIR)/tb-$*/obj
+	$(VERILATOR) $(TB_VFLAGS) $(call gparams,$*) --Mdir $(BUILD_DIR)/tb-$*/obj -f rtl/wz_top.f -f rtl/wz_chk.f \
+	  $(TB_SOURCES) > $(BUILD_DIR)/tb-$*/build.log 2>&1 || { tail -40 $(BUILD_DIR)/tb-$*/build.log; exit 1; }
+
+$(RANGE_TARGETS): test-range-%: $(BUILD_DIR)/tb-%/obj/Vwz_tb_top
+	$(PYTHON) dv/model/wz_top_test.py --sim $< --build $(BUILD_DIR)/tb-$* --jobs $(TB_JOBS) \
+	  --max-samples $(word 1,$(BUILD_$*)) --require-cover '$(or $(RANGE_COVER_$*),$(RANGE_COVER))' \
+	  $(addprefix --plusarg=,$(TB_PLUSARGS)) $(patsubst %,dv/tests/cases/%.scn,$(RANGE_CASES_$*))
 
 # Longer random runs, outside CI
 test-top-random: $(TB_SIM)

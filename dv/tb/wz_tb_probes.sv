@@ -1,0 +1,261 @@
+// =============================================================================
+// wz_tb_probes.sv : Unit boundary and AXI occupancy probes
+// =============================================================================
+
+// Bound into wz_top by the testbench. The port names are the wz_top wires, so
+// the bind connects them with .*.
+module wz_tb_probes
+  import wz_pkg::*;
+(
+    input logic             clk,
+    input logic             rst_n,
+    input logic             rast_pkt_valid,
+    input logic             rast_pkt_ready,
+    input logic             front_cache_desc_valid,
+    input logic             cache_front_desc_ready,
+    input logic             cache_order_alloc_valid,
+    input logic             order_cache_alloc_ready,
+    input logic [LANES-1:0] cache_split_head_valid,
+    input logic [LANES-1:0] split_cache_head_pop,
+    input logic [LANES-1:0] split_order_hz_valid,
+    input logic [LANES-1:0] order_split_hz_grant,
+    input logic             split_early_valid,
+    input logic             early_split_ready,
+    input logic [LANES-1:0] early_cache_rd_valid,
+    input logic [LANES-1:0] cache_early_rd_ready,
+    input logic [LANES-1:0] early_order_result_valid,
+    input logic             order_early_result_ready,
+    input logic             shd_issue_valid,
+    input logic             shd_issue_ready,
+    input logic             shd_return_valid,
+    input logic             shd_return_ready,
+    input logic [LANES-1:0] order_late_req_valid,
+    input logic             late_order_req_ready,
+    input logic [LANES-1:0] late_cache_rd_valid,
+    input logic [LANES-1:0] cache_late_rd_ready,
+    input logic             cbe_valid,
+    input logic             cbe_ready,
+    input logic             cache_mem_rd_valid,
+    input logic             mem_cache_rd_ready,
+    input logic             cache_mem_wr_valid,
+    input logic             mem_cache_wr_ready,
+    input logic             m_axi_arvalid,
+    input logic             m_axi_arready,
+    input logic             m_axi_rvalid,
+    input logic             m_axi_rready,
+    input logic             m_axi_rlast,
+    input logic             m_axi_awvalid,
+    input logic             m_axi_awready,
+    input logic             m_axi_wvalid,
+    input logic             m_axi_wready,
+    input logic             m_axi_bvalid,
+    input logic             m_axi_bready
+);
+
+  localparam int Boundaries = 14;
+  localparam int Channels = 5;
+
+  // ===========================================================================
+  // Boundary names and handshakes
+  // ===========================================================================
+
+  // Per-lane streams count as valid when any lane is valid, and as stalled
+  // when a valid lane is not taken.
+  string                  boundary_name  [Boundaries];
+  logic  [Boundaries-1:0] boundary_valid;
+  logic  [Boundaries-1:0] boundary_stall;
+
+  initial begin
+    boundary_name = '{
+        "rast_pkt",
+        "front_cache_desc",
+        "cache_order_alloc",
+        "cache_split_head",
+        "split_order_hz",
+        "split_early",
+        "early_cache_rd",
+        "early_order_result",
+        "shd_issue",
+        "shd_return",
+        "order_late_req",
+        "late_cache_rd",
+        "cbe",
+        "cache_mem_rd"
+    };
+  end
+
+  always_comb begin
+    boundary_valid = {
+      cache_mem_rd_valid,
+      cbe_valid,
+      |late_cache_rd_valid,
+      |order_late_req_valid,
+      shd_return_valid,
+      shd_issue_valid,
+      |early_order_result_valid,
+      |early_cache_rd_valid,
+      split_early_valid,
+      |split_order_hz_valid,
+      |cache_split_head_valid,
+      cache_order_alloc_valid,
+      front_cache_desc_valid,
+      rast_pkt_valid
+    };
+    boundary_stall = {
+      cache_mem_rd_valid && !mem_cache_rd_ready,
+      cbe_valid && !cbe_ready,
+      |(late_cache_rd_valid & ~cache_late_rd_ready),
+      |order_late_req_valid && !late_order_req_ready,
+      shd_return_valid && !shd_return_ready,
+      shd_issue_valid && !shd_issue_ready,
+      |early_order_result_valid && !order_early_result_ready,
+      |(early_cache_rd_valid & ~cache_early_rd_ready),
+      split_early_valid && !early_split_ready,
+      |(split_order_hz_valid & ~order_split_hz_grant),
+      |(cache_split_head_valid & ~split_cache_head_pop),
+      cache_order_alloc_valid && !order_cache_alloc_ready,
+      front_cache_desc_valid && !cache_front_desc_ready,
+      rast_pkt_valid && !rast_pkt_ready
+    };
+  end
+
+  // ===========================================================================
+  // Window
+  // ===========================================================================
+
+  // The measured window of the scene when it has one, otherwise every cycle
+  // out of reset
+  logic window;
+  logic measured;
+
+  assign measured = wz_tb_pkg::measuring && wz_tb_pkg::measure_started;
+  assign window   = rst_n && measured;
+
+  // ===========================================================================
+  // Counters
+  // ===========================================================================
+
+  longint unsigned                cycles             [2];
+  longint unsigned                stall_cycles       [2] [Boundaries];
+  longint unsigned                idle_cycles        [2] [Boundaries];
+  longint unsigned                channel_busy       [2] [  Channels];
+  longint unsigned                reads_sum          [2];
+  longint unsigned                writes_sum         [2];
+  longint signed                  reads_outstanding;
+  longint signed                  writes_outstanding;
+  logic            [Channels-1:0] channel_fire;
+
+  assign channel_fire = {
+    m_axi_bvalid && m_axi_bready,
+    m_axi_wvalid && m_axi_wready,
+    m_axi_awvalid && m_axi_awready,
+    m_axi_rvalid && m_axi_rready,
+    m_axi_arvalid && m_axi_arready
+  };
+
+  initial begin
+    cycles             = '{default: 0};
+    stall_cycles       = '{default: '{default: 0}};
+    idle_cycles        = '{default: '{default: 0}};
+    channel_busy       = '{default: '{default: 0}};
+    reads_sum          = '{default: 0};
+    writes_sum         = '{default: 0};
+    reads_outstanding  = 0;
+    writes_outstanding = 0;
+  end
+
+  // Index 0 counts every cycle out of reset, index 1 the measured window
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reads_outstanding  = 0;
+      writes_outstanding = 0;
+    end else begin
+      reads_outstanding += longint'(channel_fire[0]) - longint'(channel_fire[1] && m_axi_rlast);
+      writes_outstanding += longint'(channel_fire[2]) - longint'(channel_fire[4]);
+      for (int w = 0; w < 2; w++) begin
+        if (w == 0 || window) begin
+          cycles[w]++;
+          reads_sum[w] += longint'(reads_outstanding);
+          writes_sum[w] += longint'(writes_outstanding);
+          for (int b = 0; b < Boundaries; b++) begin
+            stall_cycles[w][b] += longint'(boundary_stall[b]);
+            idle_cycles[w][b] += longint'(!boundary_valid[b]);
+          end
+          for (int c = 0; c < Channels; c++) begin
+            channel_busy[w][c] += longint'(channel_fire[c]);
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Report
+  // ===========================================================================
+
+  function automatic real percent(input longint unsigned part, input longint unsigned whole);
+    return (whole == 0) ? 0.0 : 100.0 * real'(part) / real'(whole);
+  endfunction
+
+  final begin
+    int w;
+    w = (cycles[1] != 0) ? 1 : 0;
+    $display("PROBE window %s cycles %0d", (w == 1) ? "measured" : "scene", cycles[w]);
+    for (int b = 0; b < Boundaries; b++) begin
+      $display("PROBE boundary %-20s stall %6.2f%% idle %6.2f%%", boundary_name[b], percent(
+               stall_cycles[w][b], cycles[w]), percent(idle_cycles[w][b], cycles[w]));
+    end
+    $display("PROBE axi reads_outstanding %0.2f write_responses_outstanding %0.2f",
+             (cycles[w] == 0) ? 0.0 : real'(reads_sum[w]) / real'(cycles[w]),
+             (cycles[w] == 0) ? 0.0 : real'(writes_sum[w]) / real'(cycles[w]));
+    $display("PROBE axi busy ar %6.2f%% r %6.2f%% aw %6.2f%% w %6.2f%% b %6.2f%%", percent(
+             channel_busy[w][0], cycles[w]), percent(channel_busy[w][1], cycles[w]), percent(
+             channel_busy[w][2], cycles[w]), percent(channel_busy[w][3], cycles[w]), percent(
+             channel_busy[w][4], cycles[w]));
+  end
+
+endmodule
+
+// =============================================================================
+// Internal cover points
+// =============================================================================
+
+bind wz_dc_tags wz_tb_cover #(
+    .NAME("dc_miss")
+) u_cover_miss (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .hit  (tags_miss_alloc_valid)
+);
+
+bind wz_dc_tags wz_tb_cover #(
+    .NAME("dc_evict")
+) u_cover_evict (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .hit  (need_evict_q && !flush_q && !inval_q && (pick_wb || pick_drop))
+);
+
+bind wz_order_ring wz_tb_cover #(
+    .NAME("ring_full")
+) u_cover_ring_full (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .hit  (cache_order_alloc_valid && (occupancy > (RingW + 1)'(RingEntries - MaxAlloc)))
+);
+
+bind wz_hazard_table wz_tb_cover #(
+    .NAME("late_slots_full")
+) u_cover_slots_full (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .hit  (|(split_order_hz_valid & ~req_in_window))
+);
+
+bind wz_top wz_tb_cover #(
+    .NAME("late_quad")
+) u_cover_late_quad (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .hit  (|order_late_req_valid && late_order_req_ready)
+);
