@@ -526,3 +526,30 @@ layout      8x      64      16 KB     1,024    range_1x, stencil_d32fs8_8x
 msaa2       2x      128     32 KB     2,048    range_1x, commits_backpressure
 msaa4       4x      256     64 KB     4,096    range_1x, shader_depth
 ==========  ======  ======  ========  =======  ================================
+
+10.4 Results
+------------
+
+The frame scenes were run on the default testbench with the runner of
+``make test-top``, whose wall-clock limit per scene was raised for this run
+because the host was shared. The figures are listed in the following table
+(window as in section 10.1). Every scene listed passed its functional checks.
+perf_occluded_4x did not finish in that run and is not listed.
+
+===========================  ===========  ==========  =======================================
+Scene                        Samples per  Target      Largest stall (share of window cycles)
+                             clock
+===========================  ===========  ==========  =======================================
+perf_frame_mesh_d24s8        1.85         average 24  front_cache_desc 93.9%
+perf_frame_occluders_d32fs8  0.46         average 24  front_cache_desc 99.2%
+perf_frame_planar_d32fs8     0.73         average 24  front_cache_desc 99.3%
+perf_frame_layers_d24s8      0.54         average 24  front_cache_desc 98.9%
+perf_throughput_4x           1.85         24          front_cache_desc 98.4%
+perf_resident_4x             13.86        32          cache_split_head 83.9%, split_early 44.5%
+===========================  ===========  ==========  =======================================
+
+On every cold frame the depth-cache tag stage refuses descriptors for most of
+the window while fewer than three read bursts are outstanding on average, so
+the frame time follows the number of misses times the 200-cycle read latency.
+With all tiles resident the queue heads wait for the split, and the split
+waits for the early test.
