@@ -92,7 +92,7 @@ UNIT_TARGETS := $(patsubst dv/unit/%/unit.mk,unit-%,$(UNIT_MK))
 unit-tests: $(UNIT_TARGETS)
 
 test:
-	@$(PYTHON) scripts/run_tests.py --build-dir $(BUILD_DIR) --jobs $(JOBS) $(UNIT_TARGETS) test-top
+	@$(PYTHON) scripts/run_tests.py --build-dir $(BUILD_DIR) --jobs $(JOBS) $(UNIT_TARGETS) test-top $(RANGE_TARGETS)
 
 # =============================================================================
 # Models, formal, mutants
