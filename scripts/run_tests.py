@@ -18,6 +18,8 @@ import sys
 import time
 
 VERDICT = re.compile(r"^RESULT (PASS|FAIL) ([A-Za-z0-9_.\-/]+)")
+# Performance figures and probe counts that the top-level runner prints
+FIGURE = re.compile(r"^(RESULT \S+ perf_\S+|    measured |    probe |samples per clock |early-test hit latency )")
 SUMMARY = re.compile(r"^(?:(\S+?):)?\s*(\d+) passed, (\d+) failed\s*$")
 
 
@@ -45,6 +47,7 @@ def run_target(target, build_dir, timeout):
         out += f"\nTIMEOUT after {timeout} s\n"
         code = -1
     log.write_text(out)
+    figures = [line for line in out.splitlines() if FIGURE.match(line)]
     verdicts = []
     summaries = []
     for line in out.splitlines():
@@ -59,7 +62,7 @@ def run_target(target, build_dir, timeout):
     # Explicit verdict lines win; otherwise every summary line stands for one test
     if not verdicts:
         verdicts = summaries
-    return target, code, verdicts, time.time() - start, log
+    return target, code, verdicts, time.time() - start, log, figures
 
 
 def main():
@@ -79,7 +82,9 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_target, t, build_dir, args.timeout) for t in args.targets]
         for future in concurrent.futures.as_completed(futures):
-            target, code, verdicts, seconds, log = future.result()
+            target, code, verdicts, seconds, log, figures = future.result()
+            for line in figures:
+                print(f"{target}: {line}")
             target_failed = 0
             for name, verdict in verdicts:
                 key = f"{target}/{name}"
