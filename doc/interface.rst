@@ -41,12 +41,15 @@ Codec (4:1 and 2:1 formats)     Tiles are written raw. A fill of a tile whose
                                 (section 12.3).
 Fast clear                      The fast-clear event retires in stream order
                                 and has no other effect.
-Abort (depth cache part)        CTRL.ABORT_INVALIDATE has no effect, and the
-                                depth cache is written back in every mode. In
-                                discard mode, packets not yet tagged are
-                                carried through and killed before issue
-                                instead of being dropped, so they can still
-                                cause fills.
+Abort in discard mode and with  The split, the late test, HiZ and the depth
+invalidate                      cache do not yet take the abort signals.
+                                Packets and quads not yet issued are still
+                                processed and issued, and quads with a late
+                                test still update the buffer, although every
+                                quad that reaches retirement after the CTRL
+                                write is reported with ``aborted = 1``.
+                                CTRL.ABORT_INVALIDATE has no effect, and the
+                                depth cache is written back in every mode.
 ==============================  =============================================
 
 1.2 Build parameters

@@ -338,11 +338,12 @@ carries the position of the quad that read the entry. The watchdog keeps the
 issue time of every shader transfer in issue order and checks only the oldest
 one against the programmed bound, so no search is needed.
 
-While control drives ``ctrl_all_abort_discard``, every early result that
-reaches the tracker is treated as killed, so it is not issued and retires
-silently. Every quad that reaches the retirement read is reported with empty
-coverage and the aborted flag, sends no late request, and has its hazard count
-released there, as a quad with a parity error does.
+While control drives ``ctrl_all_abort_discard``, every quad that reaches the
+retirement read is reported with empty coverage and the aborted flag. A quad
+with the late flag is still sent to the late test, because the late test
+unpins its tile and releases its hazard count, and under the discard it makes
+no update. Quads not yet issued are killed by the split, which sees the same
+signal, and retire silently.
 
 3.8 Late test
 -------------

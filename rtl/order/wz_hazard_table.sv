@@ -28,7 +28,7 @@ module wz_hazard_table
     output logic [LANES-1:0]              grant_counted,
     output logic [LANES-1:0][HazardW-1:0] grant_hazard_idx,
 
-    // Decrements: late updates, killed quads, quads that skip the late test
+    // Decrements: late updates, killed quads, parity-failed quads
     input logic           [LANES-1:0]              late_order_hz_dec_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // the position alone selects the entry
     input wz_hazard_req_t [LANES-1:0]              late_order_hz_dec,

@@ -15,7 +15,6 @@ module wz_order_issue
     input logic clk,
     input logic rst_n,
     input logic active,
-    input logic ctrl_all_abort_discard,
 
     // Early test results
     input  logic             [LANES-1:0] early_order_result_valid,
@@ -84,20 +83,14 @@ module wz_order_issue
   logic                         need_issue;
   logic                         drain_all;
   logic                         in_fire;
-  logic             [LANES-1:0] hold_killed;
-
-  // An abort in discard mode kills every result not yet issued, so its quad retires silently
-  for (genvar l = 0; l < LANES; l++) begin : g_killed
-    assign hold_killed[l] = hold_q[l].killed || ctrl_all_abort_discard;
-  end
 
   // Two surviving results of one bank are written in two cycles
-  assign bank_conflict = hold_valid_q[0] && hold_valid_q[1] && !hold_killed[0] && !hold_killed[1] &&
+  assign bank_conflict = hold_valid_q[0] && hold_valid_q[1] && !hold_q[0].killed && !hold_q[1].killed &&
       (hold_q[0].tag[0] == hold_q[1].tag[0]);
-  assign take[0] = hold_valid_q[0] && (issue_in_ready || hold_killed[0]);
-  assign take[1]       = hold_valid_q[1] && !bank_conflict && (issue_in_ready || hold_killed[1]) &&
+  assign take[0] = hold_valid_q[0] && (issue_in_ready || hold_q[0].killed);
+  assign take[1]       = hold_valid_q[1] && !bank_conflict && (issue_in_ready || hold_q[1].killed) &&
       (take[0] || !hold_valid_q[0]);
-  assign need_issue = (hold_valid_q[0] && !hold_killed[0]) || (hold_valid_q[1] && !hold_killed[1]);
+  assign need_issue = (hold_valid_q[0] && !hold_q[0].killed) || (hold_valid_q[1] && !hold_q[1].killed);
   assign drain_all = !bank_conflict && (issue_in_ready || !need_issue);
 
   assign order_early_result_ready = active && drain_all;
@@ -122,9 +115,9 @@ module wz_order_issue
   for (genvar l = 0; l < LANES; l++) begin : g_take
     assign result_valid[l]  = take[l];
     assign result_slot[l]   = hold_q[l].tag[SlotW-1:0];
-    assign result_killed[l] = hold_killed[l];
+    assign result_killed[l] = hold_q[l].killed;
     assign result_data[l]   = hold_q[l];
-    assign result_write[l]  = take[l] && !hold_killed[l];
+    assign result_write[l]  = take[l] && !hold_q[l].killed;
   end
 
   // ===========================================================================

@@ -70,7 +70,7 @@ module wz_order_retire
     output logic                                  order_ctrl_passed_valid,
     output logic      [      6:0]                 order_ctrl_passed_samples,
 
-    // Parity failures and aborted quads
+    // Parity failures
     output logic          [LANES-1:0]              skip_dec_valid,
     output logic          [LANES-1:0][HazardW-1:0] skip_dec_idx,
     output logic                                   parity_fault_valid,
@@ -256,10 +256,11 @@ module wz_order_retire
     assign read_bad[l]  = read_valid_q[l] && (read_item_q[l].kind == ItemQuad) &&
         (!result_ok || (read_result[l].needs_late && !return_ok));
     // An abort in discard mode reports every issued quad that reaches this stage with empty
-    // coverage and no late test
+    // coverage. A quad with the late flag still goes to the late test, which makes no update
+    // under the discard but unpins the tile and releases the hazard count.
     assign read_abort[l] = read_valid_q[l] && (read_item_q[l].kind == ItemQuad) && ctrl_all_abort_discard;
     assign read_late[l] = read_valid_q[l] && (read_item_q[l].kind == ItemQuad) && !read_bad[l] &&
-        !read_abort[l] && read_result[l].needs_late;
+        read_result[l].needs_late;
 
     always_comb begin
       read_comp[l]             = '0;
@@ -278,14 +279,11 @@ module wz_order_retire
             read_comp[l].kind     = CompReport;
             read_comp[l].poisoned = 1'b1;
             read_comp[l].aborted  = read_abort[l];
-          end else if (read_abort[l]) begin
-            read_comp[l].kind     = CompReport;
-            read_comp[l].poisoned = read_result[l].poisoned;
-            read_comp[l].aborted  = 1'b1;
           end else begin
             read_comp[l].kind     = read_late[l] ? CompLate : CompReport;
-            read_comp[l].coverage = read_result[l].coverage;
+            read_comp[l].coverage = read_abort[l] ? '0 : read_result[l].coverage;
             read_comp[l].poisoned = read_result[l].poisoned;
+            read_comp[l].aborted  = read_abort[l];
           end
         end
       endcase
@@ -334,7 +332,7 @@ module wz_order_retire
     end
   end
 
-  // Parity failures and aborted quads: fault records and the hazard count the late test would have released
+  // Parity failures: fault records and the hazard count the late test would have released
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fault_valid_q <= '0;
@@ -362,7 +360,7 @@ module wz_order_retire
       end
     end
 
-    assign skip_dec_valid[l] = read_move && (read_bad[l] || read_abort[l]) && read_item_q[l].counted;
+    assign skip_dec_valid[l] = read_move && read_bad[l] && read_item_q[l].counted;
     assign skip_dec_idx[l]   = read_item_q[l].hazard_idx;
   end
 
@@ -508,7 +506,7 @@ module wz_order_retire
       done_quad[l].tag     = TAG_W'(head_comp[l].tag);
       done_quad[l].aborted = head_comp[l].aborted;
       if (head_comp[l].kind == CompLate) begin
-        done_quad[l].coverage = head_late[late_lane].coverage;
+        done_quad[l].coverage = head_comp[l].aborted ? '0 : head_late[late_lane].coverage;
         done_quad[l].poisoned = head_late[late_lane].poisoned || head_comp[l].poisoned;
       end else begin
         done_quad[l].coverage = head_comp[l].coverage;

@@ -274,7 +274,6 @@ module wz_order_tracker
       .clk                     (clk),
       .rst_n                   (rst_n),
       .active                  (active),
-      .ctrl_all_abort_discard  (ctrl_all_abort_discard),
       .early_order_result_valid(early_order_result_valid),
       .order_early_result_ready(order_early_result_ready),
       .early_order_result      (early_order_result),

@@ -46,8 +46,6 @@ module wz_order_tracker_chk
     input logic                                              ctrl_order_fault_ready,
     input wz_fault_rec_t                                     order_ctrl_fault,
     input logic                                              ctrl_all_abort_discard,
-    input logic             [        LANES-1:0]              order_late_req_abort,
-    input logic             [        LANES-1:0]              issue_result_write,
     input logic             [HazardEntries-1:0][ CountW-1:0] hazard_count,
     input logic             [HazardEntries-1:0]              hazard_parity,
     input logic             [        LANES-1:0]              hazard_grant_valid,
@@ -211,10 +209,6 @@ module wz_order_tracker_chk
   // Abort in discard mode
   // ===========================================================================
 
-  a_no_issue_write_in_discard :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_all_abort_discard |-> issue_result_write == '0)
-  else $error("%m: result queued for issue during a discard");
-
   for (genvar l = 0; l < LANES; l++) begin : g_abort
     a_aborted_empty :
     assert property (@(posedge clk) disable iff (!rst_n) cbe_valid && cbe_lane_valid[l] && cbe_quad[l].aborted |->
@@ -225,10 +219,6 @@ module wz_order_tracker_chk
     assert property (@(posedge clk) disable iff (!rst_n) cbe_valid && cbe_lane_valid[l] && cbe_quad[l].aborted |->
                      ctrl_all_abort_discard)
     else $error("%m: aborted quad reported outside a discard");
-
-    a_no_late_when_aborted :
-    assert property (@(posedge clk) disable iff (!rst_n) !order_late_req_abort[l])
-    else $error("%m: late request sent for an aborted quad");
   end
 
   // ===========================================================================
@@ -414,8 +404,6 @@ bind wz_order_tracker wz_order_tracker_chk #(
     .ctrl_order_fault_ready(ctrl_order_fault_ready),
     .order_ctrl_fault(order_ctrl_fault),
     .ctrl_all_abort_discard(ctrl_all_abort_discard),
-    .order_late_req_abort(u_retire.read_abort & u_retire.read_late),
-    .issue_result_write(u_issue.result_write),
     .hazard_count(u_hazard.count_q),
     .hazard_parity(u_hazard.parity_q),
     .hazard_grant_valid(u_hazard.inc_valid_q),

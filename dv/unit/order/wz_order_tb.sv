@@ -1004,10 +1004,7 @@ module wz_order_tb
         if (order_late_req_valid[l]) begin
           late_item_t  item;
           int unsigned seq;
-          while (late_seq < seq_tail && (!entry_needs_late(late_seq) ||
-                 (entry[late_seq].abort_window && order_late_req[l].quad.tag != TAG_W'(late_seq % Ring)))) begin
-            late_seq++;
-          end
+          while (late_seq < seq_tail && !entry_needs_late(late_seq)) late_seq++;
           seq = late_seq;
           late_seq++;
           if (order_late_req[l].quad.tag != TAG_W'(seq % Ring)) begin
@@ -1147,24 +1144,18 @@ module wz_order_tb
             coverage = entry[seq].result.coverage;
             poisoned = entry[seq].result.poisoned;
           end
+          // An aborted quad still has its late test, which releases its tile and hazard count
+          if (entry[seq].result.needs_late && !entry[seq].corrupt && !entry[seq].late_done) begin
+            fail($sformatf("seq %0d reported before its late result", seq));
+          end
           if (entry[seq].abort_window && cbe_quad[l].aborted) begin
-            int unsigned key;
             coverage = '0;
-            poisoned = entry[seq].corrupt || entry[seq].result.poisoned;
-            key      = position_key(seq);
+            poisoned = entry[seq].corrupt || poisoned;
             cover_aborted++;
-            foreach (pending_counted[key][i]) begin
-              if (pending_counted[key][i] == seq) begin
-                pending_counted[key].delete(i);
-                break;
-              end
-            end
             if (cbe_quad[l].tag == TAG_W'(seq % Ring) &&
                 (cbe_quad[l].coverage != coverage || cbe_quad[l].poisoned != poisoned)) begin
               fail($sformatf("aborted seq %0d coverage %h/%0d", seq, cbe_quad[l].coverage, cbe_quad[l].poisoned));
             end
-          end else if (entry[seq].result.needs_late && !entry[seq].corrupt && !entry[seq].late_done) begin
-            fail($sformatf("seq %0d reported before its late result", seq));
           end
           if (!entry[seq].returned) fail($sformatf("seq %0d reported before its shader return", seq));
           if (cbe_quad[l].tag != TAG_W'(seq % Ring)) begin
