@@ -432,10 +432,11 @@ module wz_tile_front
   ) u_tile_range (
       .clk                (clk),
       .rst_n              (rst_n),
+      .range_load_in      (accept && !accept_commit),
+      .range_plane_a_in   (rast_pkt.tile.plane_a),
+      .range_plane_b_in   (rast_pkt.tile.plane_b),
+      .range_plane_c_in   (rast_pkt.tile.plane_c),
       .range_valid_in     (valid_s1 && !drop_s1),
-      .range_plane_a_in   (pkt_s1.tile.plane_a),
-      .range_plane_b_in   (pkt_s1.tile.plane_b),
-      .range_plane_c_in   (pkt_s1.tile.plane_c),
       .range_vertex_min_in(pkt_s1.tile.z_vertex_min),
       .range_vertex_max_in(pkt_s1.tile.z_vertex_max),
       .range_format_in    (format_s1),
@@ -452,6 +453,9 @@ module wz_tile_front
   // ===========================================================================
 
   wz_desc_t                          out_desc;
+  wz_desc_t                          out_queued;
+  logic                              out_bypass;
+  logic                              out_push;
   /* verilator lint_off UNUSED */  // observed by the checker, reserved slots keep it set
   logic                              out_in_ready;
   /* verilator lint_on UNUSED */
@@ -489,18 +493,22 @@ module wz_tile_front
   ) u_out_fifo (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (range_valid),
+      .fifo_in_valid (out_push),
       .fifo_in_ready (out_in_ready),
       .fifo_in_data  (out_desc),
       .fifo_out_valid(out_valid),
-      .fifo_out_ready(hiz_front_desc_ready),
-      .fifo_out_data (front_hiz_desc),
+      .fifo_out_ready(hiz_front_desc_ready && out_valid),
+      .fifo_out_data (out_queued),
       .fifo_count    (out_count)
   );
 
-  // Outputs held low for the whole reset, before the first clock edge as well
-  assign front_hiz_desc_valid = rst_n && out_valid;
-  assign out_pop = front_hiz_desc_valid && hiz_front_desc_ready;
+  // A new descriptor passes the empty queue in the cycle it is formed, and is queued
+  // only when it is not taken at once. Outputs are held low for the whole reset.
+  assign out_bypass           = range_valid && (out_count == '0);
+  assign out_push             = range_valid && !(out_bypass && hiz_front_desc_ready);
+  assign front_hiz_desc_valid = rst_n && (out_valid || out_bypass);
+  assign front_hiz_desc       = out_valid ? out_queued : out_desc;
+  assign out_pop              = front_hiz_desc_valid && hiz_front_desc_ready;
 
   // ===========================================================================
   // Quads in flight per draw state

@@ -222,7 +222,7 @@ bind wz_tile_front wz_tile_front_chk #(
     .store_alloc_ready           (store_alloc_ready),
     .store_idx_s1                (store_idx_s1),
     .store_free_in_ready         (u_packet_store.free_in_ready),
-    .out_push                    (range_valid),
+    .out_push                    (out_push),
     .out_in_ready                (out_in_ready),
     .conv_lo_valid               (u_tile_range.conv_lo_valid),
     .conv_hi_valid               (u_tile_range.conv_hi_valid),

@@ -9,10 +9,11 @@ module wz_tile_range
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
-    input  logic                         range_valid_in,
+    input  logic                         range_load_in,
     input  logic signed [ PLANE_A_W-1:0] range_plane_a_in,
     input  logic signed [PLANE_BC_W-1:0] range_plane_b_in,
     input  logic signed [PLANE_BC_W-1:0] range_plane_c_in,
+    input  logic                         range_valid_in,
     input  logic        [    ZFIX_W-1:0] range_vertex_min_in,
     input  logic        [    ZFIX_W-1:0] range_vertex_max_in,
     input  wz_format_e                   range_format_in,
@@ -26,7 +27,7 @@ module wz_tile_range
 
   localparam int unsigned ZW = 44;
   localparam int unsigned CornerShift = 7;
-  localparam int unsigned EvalLat = 4;
+  localparam int unsigned EvalLat = 2;
   localparam int unsigned ConvLat = 2;
   localparam int unsigned RangeLat = EvalLat + ConvLat + 1;
   localparam int unsigned D16W = 16;
@@ -69,26 +70,22 @@ module wz_tile_range
 
   // The corners are A, A + 128B, A + 128C and A + 128B + 128C, so the plane minimum
   // takes each step only when it is negative and the maximum only when it is positive.
-  zwide_t                  step_b;
-  zwide_t                  step_c;
-  zwide_t                  partial_min_e1;
-  zwide_t                  partial_max_e1;
-  zwide_t                  step_c_e1;
-  logic       [ZFIX_W-1:0] vertex_min_e1;
-  logic       [ZFIX_W-1:0] vertex_max_e1;
-  wz_format_e              format_e1;
+  // The first add is taken from the packet at the port, beside the tile front's own first
+  // stage, and the second follows once the packet is known to need a range.
+  zwide_t step_b;
+  zwide_t step_c;
+  zwide_t partial_min_e1;
+  zwide_t partial_max_e1;
+  zwide_t step_c_e1;
 
   assign step_b = ZW'(range_plane_b_in) <<< CornerShift;
   assign step_c = ZW'(range_plane_c_in) <<< CornerShift;
 
   always_ff @(posedge clk) begin
-    if (range_valid_in) begin
+    if (range_load_in) begin
       partial_min_e1 <= ZW'(range_plane_a_in) + (step_b[ZW-1] ? step_b : '0);
       partial_max_e1 <= ZW'(range_plane_a_in) + (step_b[ZW-1] ? '0 : step_b);
       step_c_e1      <= step_c;
-      vertex_min_e1  <= range_vertex_min_in;
-      vertex_max_e1  <= range_vertex_max_in;
-      format_e1      <= range_format_in;
     end
   end
 
@@ -100,12 +97,12 @@ module wz_tile_range
   wz_format_e              format_e2;
 
   always_ff @(posedge clk) begin
-    if (side_valid_q[0]) begin
+    if (range_valid_in) begin
       plane_min_e2  <= partial_min_e1 + (step_c_e1[ZW-1] ? step_c_e1 : '0);
       plane_max_e2  <= partial_max_e1 + (step_c_e1[ZW-1] ? '0 : step_c_e1);
-      vertex_min_e2 <= vertex_min_e1;
-      vertex_max_e2 <= vertex_max_e1;
-      format_e2     <= format_e1;
+      vertex_min_e2 <= range_vertex_min_in;
+      vertex_max_e2 <= range_vertex_max_in;
+      format_e2     <= range_format_in;
     end
   end
 
@@ -123,31 +120,21 @@ module wz_tile_range
     end
   endfunction
 
-  logic       [ZFIX_W-1:0] plane_min_e3;
-  logic       [ZFIX_W-1:0] plane_max_e3;
-  logic       [ZFIX_W-1:0] vertex_min_e3;
-  logic       [ZFIX_W-1:0] vertex_max_e3;
+  // The clamp is a select on the sum's top bits, so it shares a stage with the compare
+  logic       [ZFIX_W-1:0] plane_min_clamped;
+  logic       [ZFIX_W-1:0] plane_max_clamped;
+  logic       [ZFIX_W-1:0] zfix_lo_e3;
+  logic       [ZFIX_W-1:0] zfix_hi_e3;
   wz_format_e              format_e3;
 
-  always_ff @(posedge clk) begin
-    if (side_valid_q[1]) begin
-      plane_min_e3  <= clamp_zfix(plane_min_e2);
-      plane_max_e3  <= clamp_zfix(plane_max_e2);
-      vertex_min_e3 <= vertex_min_e2;
-      vertex_max_e3 <= vertex_max_e2;
-      format_e3     <= format_e2;
-    end
-  end
-
-  logic       [ZFIX_W-1:0] zfix_lo_e4;
-  logic       [ZFIX_W-1:0] zfix_hi_e4;
-  wz_format_e              format_e4;
+  assign plane_min_clamped = clamp_zfix(plane_min_e2);
+  assign plane_max_clamped = clamp_zfix(plane_max_e2);
 
   always_ff @(posedge clk) begin
-    if (side_valid_q[2]) begin
-      zfix_lo_e4 <= (plane_min_e3 < vertex_min_e3) ? vertex_min_e3 : plane_min_e3;
-      zfix_hi_e4 <= (plane_max_e3 < vertex_max_e3) ? plane_max_e3 : vertex_max_e3;
-      format_e4  <= format_e3;
+    if (side_valid_q[0]) begin
+      zfix_lo_e3 <= (plane_min_clamped < vertex_min_e2) ? vertex_min_e2 : plane_min_clamped;
+      zfix_hi_e3 <= (plane_max_clamped < vertex_max_e2) ? plane_max_clamped : vertex_max_e2;
+      format_e3  <= format_e2;
     end
   end
 
@@ -169,8 +156,8 @@ module wz_tile_range
       .clk           (clk),
       .rst_n         (rst_n),
       .conv_valid_in (side_valid_q[EvalLat-1]),
-      .conv_zfix_in  (zfix_lo_e4),
-      .conv_format_in(format_e4),
+      .conv_zfix_in  (zfix_lo_e3),
+      .conv_format_in(format_e3),
       .conv_valid_out(conv_lo_valid),
       .conv_word_out (conv_lo_word)
   );
@@ -179,8 +166,8 @@ module wz_tile_range
       .clk           (clk),
       .rst_n         (rst_n),
       .conv_valid_in (side_valid_q[EvalLat-1]),
-      .conv_zfix_in  (zfix_hi_e4),
-      .conv_format_in(format_e4),
+      .conv_zfix_in  (zfix_hi_e3),
+      .conv_format_in(format_e3),
       .conv_valid_out(conv_hi_valid),
       .conv_word_out (conv_hi_word)
   );
@@ -190,7 +177,7 @@ module wz_tile_range
 
   always_ff @(posedge clk) begin
     if (side_valid_q[EvalLat-1]) begin
-      conv_format_q[0] <= format_e4;
+      conv_format_q[0] <= format_e3;
     end
   end
 
@@ -211,7 +198,8 @@ module wz_tile_range
     logic                  inexact;
   } hiz_map_t;
 
-  function automatic hiz_map_t hiz_map(input logic [SAMPLE_WORD_W-1:0] word, input wz_format_e format);
+  function automatic hiz_map_t hiz_map(input logic [SAMPLE_WORD_W-1:0] word,
+                                       input wz_format_e format);
     hiz_map_t mapped;
     unique case (format)
       FMT_D16: begin

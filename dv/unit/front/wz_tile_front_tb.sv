@@ -1382,6 +1382,20 @@ module wz_tile_front_tb;
     $display("info: 400 descriptors in %0d cycles", cyc - start_cycle);
     check(cyc - start_cycle <= 400 + 20, "tile front below one descriptor per clock");
     run_until_drained(10000);
+
+    // Latency of a lone packet, from the cycle it is taken to the cycle its descriptor is taken
+    for (int i = 0; i < 4; i++) begin
+      longint unsigned taken_cycle;
+      item = make_tile($urandom_range(0, DRAW_STATES - 1));
+      stream_q.push_back(item);
+      start_count = descs_received;
+      while (!snap_accept) tick();
+      taken_cycle = cyc;
+      while (descs_received == start_count) tick();
+      $display("info: descriptor %0d cycles after the packet was taken", cyc - taken_cycle);
+      check(cyc - taken_cycle <= 6, "descriptor later than six cycles");
+      run_until_drained(10000);
+    end
     release_delay_max = 40;
     finish_test("front_sustained_rate", start_errors);
   endtask
