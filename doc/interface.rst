@@ -39,8 +39,9 @@ HiZ culling and update          No tile is culled or accepted. No HiZ record
 Codec (4:1 and 2:1 formats)     Tiles are written raw. A fill of a tile whose
                                 state is 4:1 or 2:1 is a rejected block
                                 (section 12.3).
-Fast clear                      The fast-clear event retires in stream order
-                                and has no other effect.
+Fast clear                      Only the tile states and the active surface
+                                entry are changed (section 9.8). Resident
+                                depth tiles of the rectangle keep their data.
 Abort                           A write of CTRL.ABORT is ignored and
                                 STATUS.ABORT_BUSY stays 0. The aborted flag of
                                 the color back end port is always 0.
@@ -907,8 +908,8 @@ cleared D32F S8 tile is ``clear_stencil``.
 9.8 Fast clear
 --------------
 
-Fast clear is not built in this release. A fast-clear event of surface ``i``
-takes effect once all earlier packets have retired. It takes the clear depth,
+A fast-clear event of surface ``i`` takes effect once all earlier packets
+have retired. It takes the clear depth,
 clear stencil and tile rectangle (inclusive) from surface staging entry ``i``
 in the cycle it takes effect and proceeds in the following steps.
 
@@ -921,7 +922,16 @@ in the cycle it takes effect and proceeds in the following steps.
 4. Resident HiZ records inside the rectangle are set to the clear value's
    range, which removes any poison.
 5. The tile states inside the rectangle are written as CLEARED, and the new
-   clear value is copied into the active entry.
+   clear value and rectangle are copied into the active entry.
+
+No packet after the event is accepted until step 5 is complete. The tile
+states are written one 64-tile line per cycle when the surface is at least
+8 tiles wide and 8 tiles high, and one tile per cycle otherwise.
+
+This release builds step 5 and, for the tile table alone, the wait of
+step 1. Steps 2 to 4 are not built. A resident depth tile inside the
+rectangle therefore keeps its old data, and a clear with a new clear value
+also changes every cleared tile outside the rectangle.
 
 ==============================================================================
 10 AXI Behavior
@@ -948,7 +958,8 @@ IDs      Requester             Use
 =======  ====================  =============================================
 0-31     Depth cache           Tile fills (one ID per miss entry) and tile
                                write-backs
-32-47    Tile table            Tile-state line fills and write-backs
+32-47    Tile table            Tile-state line fills (32 to 35, one per
+                               line miss) and write-backs
 48-63    HiZ                   Not issued in this release
 =======  ====================  =============================================
 
@@ -1248,7 +1259,9 @@ Code  Name                 Cause
 Codes 0, 14 and 15 are never logged. The record's address is the byte address
 of the affected memory object (the burst address for an AXI error), and its
 tile, surface and draw index name the affected tile and the packet or quad
-that found the fault. A record is in the FIFO, and ``IRQ_STATUS.FAULT`` set,
+that found the fault. A packet-store record (cause 12) has address 0 and names
+the packet's tile. In this release the packet's quads are not poisoned after
+such an error (the storage table below says "record only"). A record is in the FIFO, and ``IRQ_STATUS.FAULT`` set,
 within 64 cycles of the detection. With the FIFO full the record is dropped,
 FAULT_OVERFLOW is incremented and ``IRQ_STATUS.FAULT`` and
 ``IRQ_STATUS.FAULT_OVERFLOW`` are set.
@@ -1362,7 +1375,7 @@ states whether the protection is built.
      - Descriptor that reads the entry
      - Quads of the packet complete without issue, tile poisoned
      - 12
-     - not built
+     - record only
    * - Descriptor queues (HiZ, hit, miss)
      - SECDED (72,64) per word, tile fields in a word of their own
      - Tile field of the descriptor

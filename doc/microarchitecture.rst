@@ -157,7 +157,8 @@ Cycle  Work
 =====  ======================================================================
 
 With HiZ added in series to this path the latency would be about 20 cycles,
-so the overlaps above are required when HiZ is built.
+so the overlaps above are required when HiZ is built. The tile front in this
+release takes 6 cycles instead of the one in row 1 (section 3.1).
 
 ==============================================================================
 3 Units
@@ -176,28 +177,63 @@ drives exactly the signals whose names begin with its own prefix.
 The tile front accepts one packet per cycle. A tile packet with no covered
 sample is dropped. Every other tile packet is written into the packet store
 (QUADS_IN_FLIGHT entries of 612 bits in a RAM wrapper with a free list), and a
-descriptor is sent to the depth cache. The input stalls while the store is
-full. The descriptor carries the surface, format and sample count of the
-packet's draw state, the range codes, the quad mask and its population count,
-the test mode, and the flags that the later stages need: full coverage,
-depth write, stencil write, stencil test and whether the tile is needed at
-all (depth test, stencil test or bounds test enabled).
+descriptor is sent to HiZ (``front_hiz_desc``), which passes it on to the
+depth cache. The input stalls while the store or the descriptor queue is full.
+The descriptor carries the surface, format and sample count of the packet's
+draw state, the range codes, the quad mask and its population count, the test
+mode, and the flags that the later stages need: full coverage, depth write,
+stencil write, stencil test and whether the tile is needed at all (depth
+test, stencil test or bounds test enabled).
 
-Events are decoded in stream order. A draw-state commit counts the quads in
-flight per draw index (up by the quad count when a descriptor leaves, down by
-one per release pulse from the early test or the tracker, up to four pulses a
-cycle) and copies the staging entry when its index reaches zero. A surface
-commit waits until no quad in flight uses a draw state of that surface, asks
-the depth cache and then the tile table to write back and invalidate the
-surface index (one-cycle request, one-cycle done), and then copies the staging
-entry. Query, fence and fast-clear events become marker descriptors with one
-ring entry and no quads. The active tables are flops, reset to zero, and are
-broadcast to every unit. While control holds the input for a flush, the port
-is not ready. The tile front reports idle when it holds no packet and no
-commit is pending.
+The stages from the packet to the descriptor are listed in the following
+table. A descriptor leaves 6 cycles after its packet is accepted when the
+descriptor queue is empty, which ``unit-front`` measures.
+
+=====  ======================================================================
+Cycle  Work
+=====  ======================================================================
+0      Packet accepted. First corner add (A and the B step) from the port
+1      Input register, store write, draw state, test mode, quad mask. Second
+       corner add (the C step)
+2      Clamp to [0, 1] and intersection with the vertex range
+3      Format conversion, first stage
+4      Format conversion, second stage
+5      Floor and ceiling codes, registered
+6      Descriptor valid, through the queue bypass
+=====  ======================================================================
+
+The corner minimum and maximum are taken from the signs of B and C, so each
+needs two adds and no compare. The clamp is a select on the sum's top bits
+and shares its stage with the vertex-range compare. The two conversion
+stages belong to ``wz_depth_convert``, which the early and late tests share.
+
+Events are decoded in stream order, and the port takes no packet after an
+event until the event has taken effect. A draw-state commit counts the quads
+in flight per draw index (up by the quad count when a descriptor is formed,
+down by one per release pulse from the early test or the tracker, up to four
+pulses a cycle, and down by the packet's quad count when HiZ culls it) and
+copies the staging entry when its index reaches zero. A surface commit waits
+until no quad in flight uses a draw state of that surface, asks the depth
+cache, then the tile table, then HiZ to write back and invalidate the surface
+index (one-cycle request, one-cycle done), and then copies the staging entry.
+A fast clear waits until every quad count is zero and the pipeline is empty,
+sends the rectangle and clear value of the staging entry to the depth cache,
+HiZ and the tile table in turn (valid and ready, then a one-cycle done from
+each), and copies the clear value and rectangle into the active entry. Query,
+fence and fast-clear events also become marker descriptors with one ring
+entry and no quads. The active tables are flops, reset to zero, and are
+broadcast to every unit. While control holds the input, the port is not
+ready. The tile front reports idle when it holds no packet, no commit or
+clear is pending and no fault record waits.
 
 The data stage reads a store entry by index, and the data arrives exactly two
-cycles later (``STORE_RD_LAT``). The read frees the entry.
+cycles later (``STORE_RD_LAT``). The read frees the entry. A HiZ cull frees
+the entry through a second free list, because a cull and a read can free two
+entries in one cycle. The quad count of each entry is kept in a small RAM
+beside the store for the cull. The surface, tile and draw index of each entry
+are kept in another, read with the entry, so that an uncorrectable error in
+the read data is logged as a FAULT_ECC_STORE record (fault source 5) and
+flagged on ``front_split_store_rd_poisoned``.
 
 3.2 HiZ unit
 ------------
@@ -349,12 +385,37 @@ the tile and returns results in request order.
 --------------
 
 The tile table caches 2-bit tile states with a SECDED (6,2) code each, in
-lines of 64 tiles (16 bytes in memory) for 8,192 tiles. Lookups return states
-in order. Updates write one state, reading the line first if it is absent.
-Lines are written back on eviction, flush and surface invalidate. An evicting
-line stays until its write response, and a miss on it waits. A read error
-installs only the requesting tile, as poisoned with state RAW, and leaves the
-rest of the line invalid. Its memory IDs are 32 to 47.
+lines of 64 tiles (16 bytes in memory), 8 ways by 16 sets for 8,192 tiles.
+Requests from the depth cache and HiZ, and fast-clear lines, enter one
+pipeline (input queue, index, tag compare, line read and answer). Fast-clear
+lines go first, then updates, then lookups, and the two sources take turns.
+
+A request whose line is missing allocates one of 4 miss entries, which reads
+the line (AXI IDs 32 to 35), and the request is parked. Requests to other
+lines continue and are answered under the misses. Parked requests are replayed
+in arrival order from the head of an 8-entry queue once their miss has
+written the line, and a request to a line with a miss in flight parks behind
+it, so requests to one tile keep their order. A new request enters the tag
+stage only with room to park it, and one miss entry is kept for the replayed
+head, so the queue always drains. With CACHE_IN_ORDER set, which ``wz_top``
+sets because the depth cache matches answers in order, depth-cache requests
+and HiZ updates also park behind any parked depth-cache request. HiZ lookups
+are answered by id in any order.
+
+A dirty victim is written back first, and its line is handed to the waiting
+miss when the write response arrives. An evicting line stays until its write
+response, and a request to it parks and retries. A read error installs only
+the requesting tile, as poisoned with state RAW, and the miss reads the line
+once more to fill the other tiles. If that read fails too, the rest of the
+line stays invalid.
+
+A fast clear waits until no line is being written back, then sends one
+request per 8x8-tile block of the rectangle with a mask of the tiles inside
+it. A resident line takes the mask in a read-modify-write. A block wholly
+inside the rectangle that is not resident takes a clean way and is written
+as cleared without a fill. An edge block that is not resident is filled
+first. On surfaces narrower or shorter than 8 tiles the requests go one tile
+at a time. Lines are written back on eviction, flush and surface invalidate.
 
 3.10 Memory interface
 ---------------------

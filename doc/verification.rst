@@ -263,7 +263,7 @@ surface_commit             Surface commits with resident tiles, a new region
 tile_index_shapes          Non-square surfaces and the tile index
 axi_read_error             SLVERR and DECERR on fills, poisoned quads, fault records
 axi_write_error            Failed write-backs leave the memory image
-fast_clear                 Fast-clear events (not built in this release)
+fast_clear                 Fast-clear events (depth-cache and HiZ steps not built)
 reset_midtraffic           Reset with traffic in flight, first-cycle transfers
 watchdog_bad_return        Overdue returns and a return of an unused tag
 flush_with_traffic         Flush written while packets arrive
