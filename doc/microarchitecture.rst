@@ -390,14 +390,17 @@ Requests from the depth cache and HiZ, and fast-clear lines, enter one
 pipeline (input queue, index, tag compare, line read and answer). Fast-clear
 lines go first, then updates, then lookups, and the two sources take turns.
 
-A request whose line is missing allocates one of 4 miss entries, which reads
-the line (AXI IDs 32 to 35), and the request is parked. Requests to other
-lines continue and are answered under the misses. Parked requests are replayed
-in arrival order from the head of an 8-entry queue once their miss has
-written the line, and a request to a line with a miss in flight parks behind
-it, so requests to one tile keep their order. A new request enters the tag
-stage only with room to park it, and one miss entry is kept for the replayed
-head, so the queue always drains. With CACHE_IN_ORDER set, which ``wz_top``
+A request whose line is missing starts a line read in one of 4 miss entries
+(AXI IDs 32 to 35) and is parked. Requests to other lines continue and are
+answered under the misses. Parked requests are replayed in arrival order from
+the head of an 8-entry queue once their miss has written the line. A new
+request to a line with a miss in flight or a request parked parks behind it,
+so requests to one tile keep their order. New requests use 3 of the miss
+entries. The fourth is kept for the request at the head of the queue, which
+may need a miss while the other entries wait on requests queued behind it. A
+new request enters the tag stage only with room to park it, and one that
+finds no free entry is parked without a miss and looks again from the head,
+so the queue always drains. With CACHE_IN_ORDER set, which ``wz_top``
 sets because the depth cache matches answers in order, depth-cache requests
 and HiZ updates also park behind any parked depth-cache request. HiZ lookups
 are answered by id in any order.

@@ -322,6 +322,7 @@ module wz_tile_table
   logic                   park_pop;
   logic  [ParkCountW-1:0] park_count;
   logic                   retarget_q;
+  logic                   retarget_has_miss_q;
   logic  [     MissW-1:0] retarget_miss_q;
   logic                   head_in_s2_q;
   logic                   park_has_miss;
@@ -515,8 +516,8 @@ module wz_tile_table
   assign own_failed = s2_has_miss_q && miss_failed[s2_miss_q] && !miss_retry[s2_miss_q];
   assign poison_tile = (line_poison_tile_q[hit_line] == s2_tile_q);
   // HiZ updates wait behind parked depth-cache requests too, only HiZ lookups pass them
-  assign ordered_wait = CACHE_IN_ORDER && !s2_replay_q && !s2_request_q.is_clear &&
-      (s2_request_q.is_update || !s2_request_q.from_hiz) && (cache_parked_q != '0);
+  assign ordered_wait = !s2_replay_q && (parked_line_match || (CACHE_IN_ORDER && !s2_request_q.is_clear &&
+      (s2_request_q.is_update || !s2_request_q.from_hiz) && (cache_parked_q != '0)));
   assign mask_full = (s2_request_q.clear_mask == '1);
   assign fault_room = (fault_count < 3'(FaultDepth - 1));
 
@@ -570,21 +571,33 @@ module wz_tile_table
 
   assign victim_line = {s2_set, victim_way};
 
-  // What the request in this stage does. One miss entry is kept for the replayed head, which
-  // may need one while every other entry waits on requests queued behind it. A new request
-  // that cannot start its miss is parked without one, so that it never blocks the replays,
-  // and looks again from the head.
-  logic [MissW:0] miss_idle_count;
-  logic           miss_room;
+  // What the request in this stage does. The last miss entry belongs to the replayed head,
+  // which may need one while every other entry waits on requests queued behind it. New
+  // requests never start or join a miss in that entry. A new request that cannot start its
+  // miss is parked without one, so that it never blocks the replays, and looks again from
+  // the head. A head that finds no free entry gives up its own and parks again without one.
+  localparam int unsigned HeadMiss = Misses - 1;
+
+  logic             miss_room;
+  logic [MissW-1:0] miss_free_idx;
+  logic             wait_on_head;
 
   always_comb begin
-    miss_idle_count = '0;
-    for (int m = 0; m < Misses; m++) begin
-      miss_idle_count = miss_idle_count + (MissW + 1)'(!miss_active[m]);
+    miss_room     = 1'b0;
+    miss_free_idx = '0;
+    for (int m = Misses - 1; m >= 0; m--) begin
+      if (!miss_active[m] && (s2_replay_q || m != HeadMiss)) begin
+        miss_room     = 1'b1;
+        miss_free_idx = MissW'(m);
+      end
+    end
+    if (s2_replay_q && !miss_active[HeadMiss]) begin
+      miss_free_idx = MissW'(HeadMiss);
     end
   end
 
-  assign miss_room = s2_replay_q ? (miss_idle_count != '0) : (miss_idle_count > (MissW + 1)'(1));
+  assign miss_alloc_idx = miss_free_idx;
+  assign wait_on_head   = !s2_replay_q && (wait_idx == MissW'(HeadMiss));
 
   always_comb begin
     logic park_ok;
@@ -609,41 +622,43 @@ module wz_tile_table
         s2_op = (hit && hit_state == LINE_PARTIAL && poison_tile) ? OP_POISON_SLOT : OP_FILL_FAILED;
       end else if (wait_any) begin
         s2_park           = park_ok;
-        park_target_valid = 1'b1;
+        park_target_valid = !wait_on_head;
       end else if (hit && hit_state == LINE_VALID) begin
         s2_op = s2_request_q.is_clear ? OP_CLEAR : OP_RAM;
         s2_park = ordered_wait && park_room;
         s2_advance = !ordered_wait && !hazard && !wb_ram_read && (s2_request_q.is_clear || fault_room);
       end else if (hit && hit_state == LINE_PARTIAL && s2_request_q.is_clear && mask_full) begin
         s2_op       = OP_CLEAR_FULL;
-        s2_advance  = !hazard;
-        clear_claim = !hazard;
+        s2_park     = ordered_wait && park_room;
+        s2_advance  = !ordered_wait && !hazard;
+        clear_claim = !ordered_wait && !hazard;
       end else if (hit && hit_state == LINE_PARTIAL && !s2_request_q.is_clear && poison_tile) begin
         s2_op      = OP_POISON_SLOT;
         s2_park    = ordered_wait && park_room;
         s2_advance = !ordered_wait && !hazard;
       end else if (hit && hit_state == LINE_PARTIAL) begin
-        miss_alloc_line   = hit_line;
+        miss_alloc_line = hit_line;
         miss_alloc_refill = 1'b1;
-        miss_alloc_valid  = !hazard && miss_room && park_ok;
-        start_fill        = miss_alloc_valid;
-        start_refill      = 1'b1;
-        s2_park           = miss_alloc_valid || (!s2_replay_q && park_room);
+        miss_alloc_valid = !hazard && miss_room && park_ok;
+        start_fill = miss_alloc_valid;
+        start_refill = 1'b1;
+        s2_park = miss_alloc_valid || (!s2_replay_q && park_room) || (!miss_room && s2_has_miss_q);
         park_target_valid = miss_alloc_valid;
-        park_target       = miss_alloc_idx;
+        park_target = miss_alloc_idx;
       end else if (!hit && victim_found && s2_request_q.is_clear && mask_full && !victim_dirty) begin
         // A whole line of cleared tiles needs no fill
         s2_op       = OP_CLEAR_FULL;
-        s2_advance  = 1'b1;
-        clear_claim = 1'b1;
+        s2_park     = ordered_wait && park_room;
+        s2_advance  = !ordered_wait;
+        clear_claim = !ordered_wait;
       end else if (!hit) begin
-        miss_alloc_evict  = victim_dirty;
-        miss_alloc_valid  = victim_found && miss_room && park_ok && (!victim_dirty || job_ready);
-        start_fill        = miss_alloc_valid && !victim_dirty;
-        start_evict       = miss_alloc_valid && victim_dirty;
-        s2_park           = miss_alloc_valid || (!s2_replay_q && park_room);
+        miss_alloc_evict = victim_dirty;
+        miss_alloc_valid = victim_found && miss_room && park_ok && (!victim_dirty || job_ready);
+        start_fill = miss_alloc_valid && !victim_dirty;
+        start_evict = miss_alloc_valid && victim_dirty;
+        s2_park = miss_alloc_valid || (!s2_replay_q && park_room) || (!miss_room && s2_has_miss_q);
         park_target_valid = miss_alloc_valid;
-        park_target       = miss_alloc_idx;
+        park_target = miss_alloc_idx;
       end else begin
         // Line still being written back
         s2_park = !s2_replay_q && park_room;
@@ -670,22 +685,69 @@ module wz_tile_table
     park_in.miss     = park_target;
   end
 
-  assign park_has_miss = retarget_q || park_head.has_miss;
-  assign park_miss = retarget_q ? retarget_miss_q : park_head.miss;
+  assign park_has_miss = retarget_q ? retarget_has_miss_q : park_head.has_miss;
+
+  // Lines of the parked requests, kept beside the queue in the same order, so that a new
+  // request to a line with a request parked never passes it
+  localparam int unsigned ParkPtrW = $clog2(ParkDepth);
+
+  logic [ParkDepth-1:0]                 parked_line_valid_q;
+  logic [ParkDepth-1:0][SURF_IDX_W-1:0] parked_line_surface_q;
+  logic [ParkDepth-1:0][    BlockW-1:0] parked_line_block_q;
+  logic [ ParkPtrW-1:0]                 parked_write_q;
+  logic [ ParkPtrW-1:0]                 parked_read_q;
+  logic                                 parked_line_match;
+
+  always_comb begin
+    parked_line_match = 1'b0;
+    for (int i = 0; i < ParkDepth; i++) begin
+      if (parked_line_valid_q[i] && parked_line_surface_q[i] == s2_request_q.surface &&
+          parked_line_block_q[i] == s2_block_q) begin
+        parked_line_match = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parked_line_valid_q <= '0;
+      parked_write_q      <= '0;
+      parked_read_q       <= '0;
+    end else begin
+      if (park_push) begin
+        parked_line_valid_q[parked_write_q] <= 1'b1;
+        parked_write_q                      <= parked_write_q + 1'b1;
+      end
+      if (park_pop) begin
+        parked_line_valid_q[parked_read_q] <= 1'b0;
+        parked_read_q                      <= parked_read_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (park_push) begin
+      parked_line_surface_q[parked_write_q] <= s2_request_q.surface;
+      parked_line_block_q[parked_write_q]   <= s2_block_q;
+    end
+  end
+  assign park_miss  = retarget_q ? retarget_miss_q : park_head.miss;
   assign park_ready = park_head_valid && !head_in_s2_q && (!park_has_miss || miss_done[park_miss]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      retarget_q      <= 1'b0;
-      retarget_miss_q <= '0;
-      head_in_s2_q    <= 1'b0;
-      cache_parked_q  <= '0;
+      retarget_q          <= 1'b0;
+      retarget_has_miss_q <= 1'b0;
+      retarget_miss_q     <= '0;
+      head_in_s2_q        <= 1'b0;
+      cache_parked_q      <= '0;
     end else begin
       if (park_pop) begin
         retarget_q <= 1'b0;
       end else if (s2_park && s2_replay_q) begin
-        retarget_q      <= park_target_valid;
-        retarget_miss_q <= park_target;
+        retarget_q          <= 1'b1;
+        retarget_has_miss_q <= park_target_valid;
+        retarget_miss_q     <= park_target;
       end
       if (s2_load_replay) begin
         head_in_s2_q <= 1'b1;

@@ -21,7 +21,7 @@ module wz_ttab_miss
     input  logic          [  TILE_COORD_W-1:0]                 miss_alloc_tile_x,
     input  logic          [  TILE_COORD_W-1:0]                 miss_alloc_tile_y,
     input  logic          [               5:0]                 miss_alloc_tile,
-    output logic          [$clog2(MISSES)-1:0]                 miss_alloc_idx,
+    input  logic          [$clog2(MISSES)-1:0]                 miss_alloc_idx,
     input  logic                                               miss_park_valid,
     input  logic          [$clog2(MISSES)-1:0]                 miss_park_idx,
     input  logic                                               miss_leave_valid,
@@ -80,19 +80,6 @@ module wz_ttab_miss
   miss_entry_t [MISSES-1:0]             entry_q;
   logic        [MISSES-1:0][CountW-1:0] parked_q;
   logic        [MISSES-1:0][     127:0] data_q;
-
-  // ===========================================================================
-  // Free entry
-  // ===========================================================================
-
-  always_comb begin
-    miss_alloc_idx = '0;
-    for (int m = MISSES - 1; m >= 0; m--) begin
-      if (state_q[m] == MISS_IDLE) begin
-        miss_alloc_idx = MissW'(m);
-      end
-    end
-  end
 
   for (genvar m = 0; m < MISSES; m++) begin : g_status
     assign miss_active[m]   = (state_q[m] != MISS_IDLE);

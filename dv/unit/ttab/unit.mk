@@ -22,4 +22,9 @@ unit-ttab:
 	    || { cat $(UNIT_TTAB_DIR)/seed$$seed.log; exit 1; }; \
 	  grep -H -E "^[0-9]+ passed, 0 failed" $(UNIT_TTAB_DIR)/seed$$seed.log || exit 1; \
 	done
+	verilator $(UNIT_TTAB_VFLAGS) -GCacheInOrder=0 --top-module wz_tile_table_tb -Mdir $(UNIT_TTAB_DIR)/obj_any \
+	  $(UNIT_TTAB_SRC) > $(UNIT_TTAB_DIR)/build_any.log 2>&1 || (cat $(UNIT_TTAB_DIR)/build_any.log; exit 1)
+	$(UNIT_TTAB_DIR)/obj_any/Vwz_tile_table_tb +verilator+rand+reset+2 +seed=1 > $(UNIT_TTAB_DIR)/any_order.log 2>&1 \
+	  || { cat $(UNIT_TTAB_DIR)/any_order.log; exit 1; }
+	grep -H -E "^[0-9]+ passed, 0 failed" $(UNIT_TTAB_DIR)/any_order.log
 	@echo "unit-ttab: all passed"

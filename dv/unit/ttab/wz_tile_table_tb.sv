@@ -10,7 +10,10 @@
 // Surface and request structs are only partly used by the reference functions
 /* verilator lint_off UNUSEDSIGNAL */
 
-module wz_tile_table_tb;
+// CacheInOrder = 0 answers depth-cache lookups by cache entry in any order
+module wz_tile_table_tb #(
+    parameter bit CacheInOrder = 1'b1
+);
   import wz_pkg::*;
 
   localparam int unsigned WatchdogCycles = 400000;
@@ -70,7 +73,9 @@ module wz_tile_table_tb;
   wz_clear_cmd_t       clear_cmd;
   logic                clear_done;
 
-  wz_tile_table u_dut (
+  wz_tile_table #(
+      .CACHE_IN_ORDER(CacheInOrder)
+  ) u_dut (
       .clk                        (clk),
       .rst_n                      (rst_n),
       .front_all_surface          (surf),
@@ -158,7 +163,9 @@ module wz_tile_table_tb;
   } hiz_open_t;
 
   hiz_open_t       hiz_open        [8];
+  bit              entry_busy      [128];
   bit              cache_taken;
+  int unsigned     answers_passed;
   bit              hiz_taken;
   bit              hiz_id_busy     [8];
   write_t          write_log       [addr_t][$];
@@ -303,6 +310,14 @@ module wz_tile_table_tb;
     else y |= (index >> (2 * n)) << n;
   endtask
 
+  // A random cache entry with no lookup open, so that answers can be matched by entry
+  function automatic int free_entry();
+    int pick;
+    pick = -1;
+    for (int i = 0; i < 128; i++) if (!entry_busy[i] && (pick < 0 || $urandom_range(3) == 0)) pick = i;
+    return pick;
+  endfunction
+
   always @(negedge clk) begin
     int unsigned s;
     int unsigned x;
@@ -312,9 +327,10 @@ module wz_tile_table_tb;
       cache_taken  = 1'b0;
       lookup_valid = 1'b0;
       update_valid = 1'b0;
-      if (rst_n && directed.size() != 0) begin
+      if (rst_n && directed.size() != 0 && free_entry() >= 0) begin
         lookup_valid = 1'b1;
         lookup = directed.pop_front();
+        lookup.cache_entry = CACHE_ENTRY_W'(free_entry());
       end else if (rst_n && directed_update.size() != 0) begin
         update_valid = 1'b1;
         update = directed_update.pop_front();
@@ -326,12 +342,12 @@ module wz_tile_table_tb;
           update.tile_x  = TILE_COORD_W'(x);
           update.tile_y  = TILE_COORD_W'(y);
           update.state   = wz_tile_state_e'($urandom_range(3));
-        end else begin
+        end else if (free_entry() >= 0) begin
           lookup_valid       = 1'b1;
           lookup.surface     = SURF_IDX_W'(s);
           lookup.tile_x      = TILE_COORD_W'(x);
           lookup.tile_y      = TILE_COORD_W'(y);
-          lookup.cache_entry = CACHE_ENTRY_W'($urandom());
+          lookup.cache_entry = CACHE_ENTRY_W'(free_entry());
         end
       end
     end
@@ -460,6 +476,7 @@ module wz_tile_table_tb;
         l.key = tile_key(lookup.surface, index_of(lookup.surface, lookup.tile_x, lookup.tile_y));
         l.expected = reference_state(l.key);
         lookups_expected.push_back(l);
+        entry_busy[lookup.cache_entry] = 1'b1;
       end
       check(!(lookup_valid && lookup_ready && update_valid), "lookup taken beside an update");
 
@@ -468,8 +485,20 @@ module wz_tile_table_tb;
         lookup_t l;
         check(lookups_expected.size() != 0, "lookup answer without a lookup");
         if (lookups_expected.size() != 0) begin
-          l = lookups_expected.pop_front();
-          check(state.cache_entry == l.cache_entry, "lookup answer out of order");
+          if (CacheInOrder) begin
+            l = lookups_expected.pop_front();
+            check(state.cache_entry == l.cache_entry, "lookup answer out of order");
+          end else begin
+            int found;
+            found = -1;
+            foreach (lookups_expected[i]) if (found < 0 && lookups_expected[i].cache_entry == state.cache_entry) found = i;
+            check(found >= 0, $sformatf("answer for cache entry %0d with no lookup", state.cache_entry));
+            if (found < 0) found = 0;
+            l = lookups_expected[found];
+            lookups_expected.delete(found);
+            if (found != 0) answers_passed++;
+          end
+          entry_busy[state.cache_entry] = 1'b0;
           if (state.poisoned) begin
             check(poison_allowed.exists(l.key), $sformatf("tile %h poisoned without a cause", l.key));
             check(state.state == TSTATE_RAW || reference.exists(l.key), $sformatf(
@@ -864,6 +893,8 @@ module wz_tile_table_tb;
     clear_cmd = '0;
     cache_taken = 1'b0;
     hiz_taken = 1'b0;
+    answers_passed = 0;
+    for (int i = 0; i < 128; i++) entry_busy[i] = 1'b0;
     fill_latency_max = 40;
     fills_in_flight_max = 0;
     hiz_percent = 0;
@@ -984,6 +1015,7 @@ module wz_tile_table_tb;
     #2;
     rst_n = 1'b0;
     lookups_expected.delete();
+    for (int i = 0; i < 128; i++) entry_busy[i] = 1'b0;
     fills_pending.delete();
     writes_pending.delete();
     wresp_due.delete();
@@ -1000,6 +1032,10 @@ module wz_tile_table_tb;
     repeat (PhaseCycles) @(posedge clk);
     flush_and_compare(1'b1);
 
+    if (!CacheInOrder) begin
+      $display("%0d depth-cache answers passed an older lookup", answers_passed);
+      check(answers_passed > 100, "too few depth-cache answers out of order");
+    end
     $display("lookups %0d, updates %0d, fills %0d, write-backs %0d, paired %0d", lookups_checked,
              updates_taken, fills, writebacks, merges_possible);
     $display("poisoned %0d, corrected %0d, ecc faults %0d", poisoned_seen, corrected_seen, faults_ecc);
