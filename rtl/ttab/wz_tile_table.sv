@@ -291,6 +291,7 @@ module wz_tile_table
   end
 
   // Request stage registers
+  logic                  parked_line_match;
   logic                  s2_valid_q;
   request_t              s2_request_q;
   logic     [BlockW-1:0] s2_block_q;
@@ -696,7 +697,6 @@ module wz_tile_table
   logic [ParkDepth-1:0][    BlockW-1:0] parked_line_block_q;
   logic [ ParkPtrW-1:0]                 parked_write_q;
   logic [ ParkPtrW-1:0]                 parked_read_q;
-  logic                                 parked_line_match;
 
   always_comb begin
     parked_line_match = 1'b0;
