@@ -33,27 +33,9 @@ them at the ports.
 ==============================  =============================================
 Feature                         Behavior in this release
 ==============================  =============================================
-HiZ reports, poisoning, flush   The depth cache sends no range reports and no
-                                poison requests, so a record only widens
-                                between full-coverage replacements and a
-                                poisoned depth tile leaves no poison code.
-                                A flush does not write HiZ lines back (they
-                                are written on eviction and surface commit).
-                                Counter 1 stays zero.
 Codec (4:1 and 2:1 formats)     Tiles are written raw. A fill of a tile whose
                                 state is 4:1 or 2:1 is a rejected block
                                 (section 12.3).
-Fast clear                      The fast-clear event retires in stream order
-                                and has no other effect.
-Abort in discard mode and with  The split, the late test, HiZ and the depth
-invalidate                      cache do not yet take the abort signals.
-                                Packets and quads not yet issued are still
-                                processed and issued, and quads with a late
-                                test still update the buffer, although every
-                                quad that reaches retirement after the CTRL
-                                write is reported with ``aborted = 1``.
-                                CTRL.ABORT_INVALIDATE has no effect, and the
-                                depth cache is written back in every mode.
 ==============================  =============================================
 
 1.2 Build parameters
@@ -956,8 +938,8 @@ cleared D32F S8 tile is ``clear_stencil``.
 9.8 Fast clear
 --------------
 
-Fast clear is not built in this release. A fast-clear event of surface ``i``
-takes effect once all earlier packets have retired. It takes the clear depth,
+A fast-clear event of surface ``i`` takes effect once all earlier packets
+have retired. It takes the clear depth,
 clear stencil and tile rectangle (inclusive) from surface staging entry ``i``
 in the cycle it takes effect and proceeds in the following steps.
 
@@ -970,7 +952,16 @@ in the cycle it takes effect and proceeds in the following steps.
 4. Resident HiZ records inside the rectangle are set to the clear value's
    range, which removes any poison.
 5. The tile states inside the rectangle are written as CLEARED, and the new
-   clear value is copied into the active entry.
+   clear value and rectangle are copied into the active entry.
+
+No packet after the event is accepted until step 5 is complete. The tile
+states are written one 64-tile line per cycle when the surface is at least
+8 tiles wide and 8 tiles high, and one tile per cycle otherwise.
+
+This release builds step 5 and, for the tile table alone, the wait of
+step 1. Steps 2 to 4 are not built. A resident depth tile inside the
+rectangle therefore keeps its old data, and a clear with a new clear value
+also changes every cleared tile outside the rectangle.
 
 9.9 Compressed tile formats
 ---------------------------
@@ -1113,7 +1104,8 @@ IDs      Requester             Use
 0-31     Depth cache           Tile fills (one ID per miss entry) and tile
                                write-backs (one ID per plane write awaiting
                                its response)
-32-47    Tile table            Tile-state line fills and write-backs
+32-47    Tile table            Tile-state line fills (32 to 35, one per
+                               line miss) and write-backs
 48-51    HiZ                   Line fills (one ID per fill slot)
 52-63    HiZ                   Line write-backs
 =======  ====================  =============================================
@@ -1422,7 +1414,10 @@ of the affected memory object (the burst address for an AXI error), and its
 tile, surface and draw index name the affected tile and the packet or quad
 that found the fault. Causes 7 to 10 have no memory object, and their
 address field holds the quad index (cause 8) or the sequence tag (causes 7, 9
-and 10) instead. A record is in the FIFO, and ``IRQ_STATUS.FAULT`` set,
+and 10) instead. A packet-store record (cause 12) has address 0 and names the
+packet's tile. In this release the packet's quads are not poisoned after such
+an error (the storage table below says "record only"). A record is in the
+FIFO, and ``IRQ_STATUS.FAULT`` set,
 within 64 cycles of the detection. With the FIFO full the record is dropped,
 FAULT_OVERFLOW is incremented and ``IRQ_STATUS.FAULT`` and
 ``IRQ_STATUS.FAULT_OVERFLOW`` are set.
@@ -1556,7 +1551,7 @@ codec unit, which this release does not yet connect.
      - Descriptor that reads the entry
      - Quads of the packet complete without issue, tile poisoned
      - 12
-     - not built
+     - record only
    * - Descriptor queues (HiZ, hit, miss)
      - SECDED (72,64) per word, tile fields in a word of their own
      - Tile field of the descriptor
