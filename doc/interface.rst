@@ -1372,18 +1372,31 @@ states whether the protection is built.
      - Quads of the packet complete without issue, tile poisoned
      - 12
      - not built
-   * - Descriptor queues (HiZ, hit, miss)
+   * - Hit and miss queues of the depth cache
+     - Parity over the tile fields and parity over the rest of each word
+     - Tile field of the descriptor, or no tile when the tile fields fail
+     - As for the packet store
+     - 12
+     - built
+   * - HiZ queue
      - SECDED (72,64) per word, tile fields in a word of their own
      - Tile field of the descriptor
      - As for the packet store
      - 12
      - not built
    * - Depth-cache tags
-     - SECDED per entry, tile identity held twice under separate codes
-     - The copy of the identity that decodes
+     - Tile identity held twice, each copy with its own parity bit
+     - The copy of the identity that passes its check
      - Tile poisoned, entry dropped without write-back
      - 11
-     - not built
+     - built
+   * - Depth-cache unit map
+     - Parity per word, in every copy
+     - Tag entry that owns the map word
+     - On a line access, tile poisoned. On the free of an entry, its units are
+       not returned to the pool and the fault is logged.
+     - 11
+     - built
    * - HiZ and tile-table tags
      - SECDED per entry, line identity held twice under separate codes
      - The copy of the identity that decodes

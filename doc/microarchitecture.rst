@@ -304,11 +304,27 @@ number sends no report. A poisoned tile sends no report.
 
 Every poisoned tile is sent once to HiZ (``cache_hiz_poison``) and once to the
 tile table as a RAW update. A poisoned entry is dropped without write-back as
-soon as it has no pins, no queued packet and both requests have been taken. A
+soon as it has no pins, no queued packet and both requests have been taken,
+and a free entry is not reused while its fault record or a poison request is
+still waiting. A
 write-back whose data fails a check (a double-bit bank error, or a parity
 error in the write buffer) writes the affected beats with no strobe set and
 poisons the tile with cause 1 or 13. A failed write response poisons the tile
 without a record of its own, because the memory interface logs it.
+
+The tag key is held twice, each copy with its own parity bit, and the second
+copy is stored inverted so that synthesis cannot merge the two. An entry whose
+key fails either check stops matching and is poisoned, and the copy that still
+passes names the tile in the fault record and in the poison requests. The hit
+and miss queue words carry one parity bit over the tile fields (surface, tile,
+cache entry and the three flags that say whether the packet uses the tile) and
+one over the rest. A popped word that fails either check is logged with cause
+12, and its quads complete with the poisoned flag. When the tile fields pass,
+the tile is poisoned as well, because the packet's writes are lost. Every copy
+of the unit map carries a parity bit. A bad word on a line access poisons the
+entry (cause 11), and a bad word on the free path returns no unit and logs
+cause 11 for the entry's tile, so a unit that another tile may own is never
+freed. The units named by that word stay out of the pool until reset.
 
 A fast clear command (``front_cache_clear``) waits until no tile is being
 written back and no range report is pending, then drops every resident tile of
@@ -509,6 +525,13 @@ fills in flight hold cache space. At the default size, 8 raw 4x D24S8 misses
 hold 16 of the 128 units. The layout build's 32-line buffer holds two raw 4x
 tiles, which covers about 64 cycles. That build is not sized for throughput at
 200-cycle memory.
+
+Write-back needs the same depth. At 200 cycles of write-response latency and
+one beat per cycle, a raw 4x D24S8 tile (32 beats) leaves every 32 cycles, so
+about 7 tiles wait for their responses at once, and the 32 pending-write
+records also cover compressed tiles of 8 beats. The ``wbdepth`` run of
+``make unit-cache`` measured at most 15 write requests outstanding at a
+200-cycle response latency, which is the bus limit for raw tiles.
 
 5.4 Packet store
 ----------------

@@ -32,9 +32,11 @@ module wz_dc_queues
     output wz_grant_t [LANES-1:0] cache_split_head,
     input  logic      [LANES-1:0] split_cache_head_pop,
 
-    // Parity fault on a popped head
-    output logic          queue_fault_valid,
-    output wz_fault_rec_t queue_fault,
+    // Parity fault on a popped head, and the tile it poisons
+    output logic                              queue_fault_valid,
+    output wz_fault_rec_t                     queue_fault,
+    output logic                              queue_tags_poison_valid,
+    output logic          [CACHE_ENTRY_W-1:0] queue_tags_poison_entry,
 
     output logic queues_idle
 );
@@ -43,15 +45,26 @@ module wz_dc_queues
   localparam int unsigned EntryW = $clog2(Entries);
   localparam int unsigned GrantW = $bits(wz_grant_t);
 
-  logic [ GrantW:0]           push_word;
-  logic [LANES-1:0]           push;
-  logic [LANES-1:0]           room;
-  logic [LANES-1:0]           out_valid;
-  logic [LANES-1:0][GrantW:0] out_word;
-  logic [LANES-1:0]           parity_bad;
-  logic [LANES-1:0]           has_tile;
+  localparam int unsigned WordW = GrantW + 2;
 
-  assign push_word = {^tags_queue_grant, tags_queue_grant};
+  // The tile fields carry their own parity bit, so a bad word can still name its tile
+  /* verilator lint_off UNUSEDSIGNAL */  // only the tile fields are covered
+  function automatic logic tile_parity(input wz_grant_t grant);
+    return ^{grant.desc.surface, grant.desc.tile_x, grant.desc.tile_y, grant.desc.needs_tile,
+             grant.desc.writes_depth, grant.desc.writes_stencil, grant.cache_entry};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [WordW-1:0]            push_word;
+  logic [LANES-1:0]            push;
+  logic [LANES-1:0]            room;
+  logic [LANES-1:0]            out_valid;
+  logic [LANES-1:0][WordW-1:0] out_word;
+  logic [LANES-1:0]            parity_bad;
+  logic [LANES-1:0]            tile_bad;
+  logic [LANES-1:0]            has_tile;
+
+  assign push_word = {tile_parity(tags_queue_grant), ^tags_queue_grant, tags_queue_grant};
   assign push[0]   = tags_queue_hit_push;
   assign push[1]   = tags_queue_miss_push;
 
@@ -63,7 +76,7 @@ module wz_dc_queues
   logic [$clog2(MISSQ_DEPTH+1)-1:0] miss_count;
 
   wz_fifo_ram #(
-      .WIDTH(GrantW + 1),
+      .WIDTH(WordW),
       .DEPTH(HITQ_DEPTH)
   ) u_hit_queue (
       .clk           (clk),
@@ -78,7 +91,7 @@ module wz_dc_queues
   );
 
   wz_fifo_ram #(
-      .WIDTH(GrantW + 1),
+      .WIDTH(WordW),
       .DEPTH(MISSQ_DEPTH)
   ) u_miss_queue (
       .clk           (clk),
@@ -103,7 +116,8 @@ module wz_dc_queues
     wz_grant_t grant;
 
     assign grant         = out_word[q][GrantW-1:0];
-    assign parity_bad[q] = out_valid[q] && ((^out_word[q]) != 1'b0);
+    assign tile_bad[q]   = out_valid[q] && (tile_parity(grant) != out_word[q][GrantW+1]);
+    assign parity_bad[q] = tile_bad[q] || (out_valid[q] && ((^out_word[q][GrantW:0]) != 1'b0));
     assign has_tile[q]   = grant.desc.needs_tile || grant.desc.writes_depth || grant.desc.writes_stencil;
 
     always_comb begin
@@ -123,28 +137,35 @@ module wz_dc_queues
   // Parity fault
   // ===========================================================================
 
+  // The packet's quads complete with the poisoned flag, so the writes they drop poison
+  // the tile too. A word whose tile fields fail names no tile and poisons none.
   logic pop_bad;
   logic pop_bad_lane;
+  logic pop_tile_ok;
 
   assign pop_bad      = |(parity_bad & split_cache_head_pop);
   assign pop_bad_lane = !(parity_bad[0] && split_cache_head_pop[0]);
+  assign pop_tile_ok  = !tile_bad[pop_bad_lane] && has_tile[pop_bad_lane];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_fault_valid <= 1'b0;
+      queue_fault_valid       <= 1'b0;
+      queue_tags_poison_valid <= 1'b0;
     end else begin
-      queue_fault_valid <= pop_bad;
+      queue_fault_valid       <= pop_bad;
+      queue_tags_poison_valid <= pop_bad && pop_tile_ok;
     end
   end
 
   always_ff @(posedge clk) begin
     if (pop_bad) begin
-      queue_fault.cause    <= FAULT_ECC_TAG;
-      queue_fault.addr     <= '0;
-      queue_fault.surface  <= cache_split_head[pop_bad_lane].desc.surface;
-      queue_fault.tile_x   <= cache_split_head[pop_bad_lane].desc.tile_x;
-      queue_fault.tile_y   <= cache_split_head[pop_bad_lane].desc.tile_y;
-      queue_fault.draw_idx <= cache_split_head[pop_bad_lane].desc.draw_idx;
+      queue_fault.cause       <= FAULT_ECC_STORE;
+      queue_fault.addr        <= '0;
+      queue_fault.surface     <= tile_bad[pop_bad_lane] ? '0 : cache_split_head[pop_bad_lane].desc.surface;
+      queue_fault.tile_x      <= tile_bad[pop_bad_lane] ? '0 : cache_split_head[pop_bad_lane].desc.tile_x;
+      queue_fault.tile_y      <= tile_bad[pop_bad_lane] ? '0 : cache_split_head[pop_bad_lane].desc.tile_y;
+      queue_fault.draw_idx    <= cache_split_head[pop_bad_lane].desc.draw_idx;
+      queue_tags_poison_entry <= cache_split_head[pop_bad_lane].cache_entry;
     end
   end
 

@@ -2,8 +2,10 @@
 // wz_dc_tags.sv : Depth cache tag stage and tile tag array
 // =============================================================================
 
-// The tag array is a CAM in flops. Each key carries one parity bit, and an entry whose
-// parity fails stops matching and is poisoned, so its tile is refetched in a new entry.
+// The tag array is a CAM in flops. The tile key is held twice, each copy with its own
+// parity bit, and the copy is stored inverted so that synthesis cannot merge the two.
+// An entry whose key fails either check stops matching and is poisoned, and the copy
+// that passes names the tile, so its tile is refetched in a new entry.
 module wz_dc_tags
   import wz_pkg::*;
   import wz_dc_pkg::*;
@@ -53,8 +55,14 @@ module wz_dc_tags
     input  logic [              3:0] units_tags_ready_count,
     output logic                     tags_units_free_valid,
     output logic [CACHE_ENTRY_W-1:0] tags_units_free_entry,
+    output logic [              2:0] tags_units_free_count,
     input  logic                     units_tags_returned_valid,
     input  logic [              2:0] units_tags_returned_count,
+    input  logic [              2:0] units_tags_released_count,
+    input  logic                     units_tags_map_error_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // entry field is wider than a small build needs
+    input  logic [CACHE_ENTRY_W-1:0] units_tags_map_error_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Pins
     input logic [LANES-1:0]                    early_cache_unpin_valid,
@@ -68,6 +76,8 @@ module wz_dc_tags
     input logic            [     DC_BANKS-1:0]                    banks_tags_poison_valid,
     input logic            [     DC_BANKS-1:0][CACHE_ENTRY_W-1:0] banks_tags_poison_entry,
     input wz_fault_cause_e [     DC_BANKS-1:0]                    banks_tags_poison_cause,
+    input logic                                                   queue_tags_poison_valid,
+    input logic            [CACHE_ENTRY_W-1:0]                    queue_tags_poison_entry,
     input logic                                                   evict_tags_poison_valid,
     input logic            [CACHE_ENTRY_W-1:0]                    evict_tags_poison_entry,
     input wz_fault_cause_e                                        evict_tags_poison_cause,
@@ -162,6 +172,9 @@ module wz_dc_tags
   entry_state_e    [Entries-1:0]                 ent_state_q;
   logic            [Entries-1:0][      KeyW-1:0] ent_key_q;
   logic            [Entries-1:0]                 ent_parity_q;
+  logic            [Entries-1:0][      KeyW-1:0] ent_key_copy_q;
+  logic            [Entries-1:0]                 ent_parity_copy_q;
+  logic            [Entries-1:0][      KeyW-1:0] ent_name;
   wz_format_e      [Entries-1:0]                 ent_format_q;
   logic            [Entries-1:0][           1:0] ent_samples_q;
   logic            [Entries-1:0][DRAW_IDX_W-1:0] ent_draw_q;
@@ -178,8 +191,16 @@ module wz_dc_tags
   logic            [Entries-1:0]                 ent_matchable;
 
   for (genvar e = 0; e < Entries; e++) begin : g_parity
-    assign ent_parity_bad[e] = (ent_state_q[e] != ENT_FREE) && ((^ent_key_q[e]) != ent_parity_q[e]);
+    logic key_ok;
+    logic copy_ok;
+
+    assign key_ok            = (^ent_key_q[e]) == ent_parity_q[e];
+    assign copy_ok           = (^ent_key_copy_q[e]) == ent_parity_copy_q[e];
+    assign ent_parity_bad[e] = (ent_state_q[e] != ENT_FREE) && !(key_ok && copy_ok);
     assign ent_matchable[e]  = (ent_state_q[e] != ENT_FREE) && !ent_parity_bad[e];
+
+    // A key that fails both checks is outside the fault model and names tile 0
+    assign ent_name[e]       = key_ok ? ent_key_q[e] : (copy_ok ? ~ent_key_copy_q[e] : '0);
   end
 
   logic out_of_reset_q;
@@ -390,7 +411,9 @@ module wz_dc_tags
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      free_vec[e] = (ent_state_q[e] == ENT_FREE) && !(alloc_now && (free_entry_q == EntryW'(e)));
+      // A dropped entry is reused only once its fault record and poison requests are out
+      free_vec[e] = (ent_state_q[e] == ENT_FREE) && !(alloc_now && (free_entry_q == EntryW'(e))) &&
+          !ent_fault_q[e] && !ent_hiz_pending_q[e] && !ent_ttab_pending_q[e];
     end
   end
 
@@ -453,10 +476,10 @@ module wz_dc_tags
     assign clear_left[e] = (ent_state_q[e] != ENT_FREE) && in_clear_rect(e);
     assign tags_all_reportable[e] = (ent_state_q[e] == ENT_RES) && (ent_pins_q[e] == '0) &&
         (ent_queued_q[e] == '0) && !(s2_valid_q && match_s2_q[e]);
-    assign tags_all_tile[e].surface = ent_key_q[e][KeyW-1-:SURF_IDX_W];
-    assign tags_all_tile[e].tile_x = ent_key_q[e][2*TILE_COORD_W-1-:TILE_COORD_W];
-    assign tags_all_tile[e].tile_y = ent_key_q[e][TILE_COORD_W-1:0];
-    assign inval_left[e] = (ent_state_q[e] != ENT_FREE) && (ent_key_q[e][KeyW-1-:SURF_IDX_W] == inval_idx_q);
+    assign tags_all_tile[e].surface = ent_name[e][KeyW-1-:SURF_IDX_W];
+    assign tags_all_tile[e].tile_x = ent_name[e][2*TILE_COORD_W-1-:TILE_COORD_W];
+    assign tags_all_tile[e].tile_y = ent_name[e][TILE_COORD_W-1:0];
+    assign inval_left[e] = (ent_state_q[e] != ENT_FREE) && (ent_name[e][KeyW-1-:SURF_IDX_W] == inval_idx_q);
     assign wb_busy[e] = (ent_state_q[e] == ENT_WB);
   end
 
@@ -553,14 +576,14 @@ module wz_dc_tags
   end
 
   assign tags_evict_push = pick_wb;
-  assign tags_evict_job.tile.entry = CACHE_ENTRY_W'(pick);
-  assign tags_evict_job.tile.surface = ent_key_q[pick][KeyW-1-:SURF_IDX_W];
-  assign tags_evict_job.tile.tile_x = ent_key_q[pick][2*TILE_COORD_W-1-:TILE_COORD_W];
-  assign tags_evict_job.tile.tile_y = ent_key_q[pick][TILE_COORD_W-1:0];
-  assign tags_evict_job.tile.format = ent_format_q[pick];
+  assign tags_evict_job.tile.entry        = CACHE_ENTRY_W'(pick);
+  assign tags_evict_job.tile.surface      = ent_name[pick][KeyW-1-:SURF_IDX_W];
+  assign tags_evict_job.tile.tile_x       = ent_name[pick][2*TILE_COORD_W-1-:TILE_COORD_W];
+  assign tags_evict_job.tile.tile_y       = ent_name[pick][TILE_COORD_W-1:0];
+  assign tags_evict_job.tile.format       = ent_format_q[pick];
   assign tags_evict_job.tile.samples_log2 = ent_samples_q[pick];
-  assign tags_evict_job.tile.draw_idx = ent_draw_q[pick];
-  assign tags_evict_job.drop = (mode != PICK_FLUSH);
+  assign tags_evict_job.tile.draw_idx     = ent_draw_q[pick];
+  assign tags_evict_job.drop              = (mode != PICK_FLUSH);
 
   // Write-back completion, which may drop the entry
   assign tags_evict_done_ready            = !ent_fault_q[evict_tags_done_entry[EntryW-1:0]] &&
@@ -588,6 +611,10 @@ module wz_dc_tags
 
   assign pick_units = tile_units(ent_format_q[pick], ent_samples_q[pick]);
 
+  assign tags_units_free_count = evict_tags_units_free_valid ? tile_units(
+      ent_format_q[evict_tags_units_free_entry[EntryW-1:0]], ent_samples_q[evict_tags_units_free_entry[EntryW-1:0]]
+  ) : pick_units;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_units_q    <= UnitCountW'(Units);
@@ -596,9 +623,10 @@ module wz_dc_tags
     end else begin
       free_units_q <= free_units_q - (go_alloc ? UnitCountW'(need_units) : '0) +
           (units_tags_returned_valid ? UnitCountW'(units_tags_returned_count) : '0);
+      // Units lost to a bad map word leave the pending count without reaching the free count
       pending_units_q <= pending_units_q +
           (((pick_wb && mode != PICK_FLUSH) || pick_drop) ? UnitCountW'(pick_units) : '0) -
-          (units_tags_returned_valid ? UnitCountW'(units_tags_returned_count) : '0);
+          (units_tags_returned_valid ? UnitCountW'(units_tags_released_count) : '0);
       need_evict_q <= s2_valid_q && !s2_advance && !desc_s2_q.is_marker && !no_tile_s2 && !hit_s2 &&
           ((free_units_q + pending_units_q) < UnitCountW'(need_units));
     end
@@ -650,9 +678,9 @@ module wz_dc_tags
   function automatic logic in_clear_rect(input int unsigned e);
     logic [TILE_COORD_W-1:0] x;
     logic [TILE_COORD_W-1:0] y;
-    x = ent_key_q[e][2*TILE_COORD_W-1-:TILE_COORD_W];
-    y = ent_key_q[e][TILE_COORD_W-1:0];
-    return clear_q && (ent_key_q[e][KeyW-1-:SURF_IDX_W] == clear_surface_q) && (x >= clear_x0_q) &&
+    x = ent_name[e][2*TILE_COORD_W-1-:TILE_COORD_W];
+    y = ent_name[e][TILE_COORD_W-1:0];
+    return clear_q && (ent_name[e][KeyW-1-:SURF_IDX_W] == clear_surface_q) && (x >= clear_x0_q) &&
         (x <= clear_x1_q) && (y >= clear_y0_q) && (y <= clear_y1_q);
   endfunction
 
@@ -701,7 +729,6 @@ module wz_dc_tags
   logic [EntryW-1:0] hiz_entry_q;
   logic [EntryW-1:0] ttab_entry_q;
   logic [EntryW-1:0] fault_pick;
-  logic              fault_pick_valid;
   logic              fault_load;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -717,6 +744,8 @@ module wz_dc_tags
       ent_cause_q        <= '{default: FAULT_NONE};
       ent_key_q          <= '0;
       ent_parity_q       <= '0;
+      ent_key_copy_q     <= '0;
+      ent_parity_copy_q  <= '0;
       ent_format_q       <= '{default: FMT_D16};
       ent_samples_q      <= '0;
       ent_draw_q         <= '0;
@@ -758,6 +787,10 @@ module wz_dc_tags
         // Poison events
         poison = 1'b0;
         cause  = FAULT_NONE;
+        // A queue parity fault is logged by the queue, so it poisons without a record here
+        if (queue_tags_poison_valid && queue_tags_poison_entry == CACHE_ENTRY_W'(e)) begin
+          poison = 1'b1;
+        end
         for (int unsigned b = 0; b < DC_BANKS; b++) begin
           if (banks_tags_poison_valid[b] && banks_tags_poison_entry[b] == CACHE_ENTRY_W'(e)) begin
             poison = 1'b1;
@@ -817,6 +850,8 @@ module wz_dc_tags
           ent_state_q[e]        <= ENT_FILL;
           ent_key_q[e]          <= key_s2;
           ent_parity_q[e]       <= ^key_s2;
+          ent_key_copy_q[e]     <= ~key_s2;
+          ent_parity_copy_q[e]  <= ^(~key_s2);
           ent_format_q[e]       <= desc_s2_q.format;
           ent_samples_q[e]      <= desc_s2_q.samples_log2;
           ent_draw_q[e]         <= desc_s2_q.draw_idx;
@@ -836,98 +871,41 @@ module wz_dc_tags
   end
 
   // ===========================================================================
-  // Fault records
+  // Fault records and poison requests
   // ===========================================================================
 
-  always_comb begin
-    fault_pick_valid = 1'b0;
-    fault_pick       = '0;
-    for (int e = Entries - 1; e >= 0; e--) begin
-      if (ent_fault_q[e]) begin
-        fault_pick_valid = 1'b1;
-        fault_pick       = EntryW'(e);
-      end
-    end
-  end
+  logic notify_idle;
 
-  assign fault_load = fault_pick_valid && (!tags_fault_valid || fault_tags_ready);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      tags_fault_valid <= 1'b0;
-    end else if (!tags_fault_valid || fault_tags_ready) begin
-      tags_fault_valid <= fault_pick_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fault_load) begin
-      tags_fault.cause    <= ent_cause_q[fault_pick];
-      tags_fault.addr     <= '0;
-      tags_fault.surface  <= ent_key_q[fault_pick][KeyW-1-:SURF_IDX_W];
-      tags_fault.tile_x   <= ent_key_q[fault_pick][2*TILE_COORD_W-1-:TILE_COORD_W];
-      tags_fault.tile_y   <= ent_key_q[fault_pick][TILE_COORD_W-1:0];
-      tags_fault.draw_idx <= ent_draw_q[fault_pick];
-    end
-  end
-
-  // ===========================================================================
-  // Poison requests
-  // ===========================================================================
-
-  // Each register holds one entry until its port takes it, and the entry's pending
-  // bit clears only then, so the entry cannot be dropped before the handshake.
-  logic              hiz_next_valid;
-  logic [EntryW-1:0] hiz_next;
-  logic              ttab_next_valid;
-  logic [EntryW-1:0] ttab_next;
-
-  assign hiz_take  = cache_hiz_poison_valid && hiz_cache_poison_ready;
-  assign ttab_take = poison_ttab_update_valid && ttab_poison_update_ready;
-
-  always_comb begin
-    hiz_next_valid  = 1'b0;
-    hiz_next        = '0;
-    ttab_next_valid = 1'b0;
-    ttab_next       = '0;
-    for (int e = Entries - 1; e >= 0; e--) begin
-      if (ent_hiz_pending_q[e] && !(cache_hiz_poison_valid && hiz_entry_q == EntryW'(e))) begin
-        hiz_next_valid = 1'b1;
-        hiz_next       = EntryW'(e);
-      end
-      if (ent_ttab_pending_q[e] && !(poison_ttab_update_valid && ttab_entry_q == EntryW'(e))) begin
-        ttab_next_valid = 1'b1;
-        ttab_next       = EntryW'(e);
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cache_hiz_poison_valid   <= 1'b0;
-      poison_ttab_update_valid <= 1'b0;
-      hiz_entry_q              <= '0;
-      ttab_entry_q             <= '0;
-    end else begin
-      if (!cache_hiz_poison_valid || hiz_cache_poison_ready) begin
-        cache_hiz_poison_valid <= hiz_next_valid;
-        hiz_entry_q            <= hiz_next;
-      end
-      if (!poison_ttab_update_valid || ttab_poison_update_ready) begin
-        poison_ttab_update_valid <= ttab_next_valid;
-        ttab_entry_q             <= ttab_next;
-      end
-    end
-  end
-
-  assign cache_hiz_poison.tile.surface  = ent_key_q[hiz_entry_q][KeyW-1-:SURF_IDX_W];
-  assign cache_hiz_poison.tile.tile_x   = ent_key_q[hiz_entry_q][2*TILE_COORD_W-1-:TILE_COORD_W];
-  assign cache_hiz_poison.tile.tile_y   = ent_key_q[hiz_entry_q][TILE_COORD_W-1:0];
-  assign cache_hiz_poison.draw_idx      = ent_draw_q[hiz_entry_q];
-  assign poison_ttab_update.surface     = ent_key_q[ttab_entry_q][KeyW-1-:SURF_IDX_W];
-  assign poison_ttab_update.tile_x      = ent_key_q[ttab_entry_q][2*TILE_COORD_W-1-:TILE_COORD_W];
-  assign poison_ttab_update.tile_y      = ent_key_q[ttab_entry_q][TILE_COORD_W-1:0];
-  assign poison_ttab_update.state       = TSTATE_RAW;
+  wz_dc_tag_notify #(
+      .ENTRIES(Entries)
+  ) u_notify (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .ent_fault               (ent_fault_q),
+      .ent_cause               (ent_cause_q),
+      .ent_hiz_pending         (ent_hiz_pending_q),
+      .ent_ttab_pending        (ent_ttab_pending_q),
+      .ent_tile                (tags_all_tile),
+      .ent_draw                (ent_draw_q),
+      .units_map_error_valid   (units_tags_map_error_valid),
+      .units_map_error_entry   (units_tags_map_error_entry[EntryW-1:0]),
+      .notify_fault_taken      (fault_load),
+      .notify_fault_entry      (fault_pick),
+      .notify_hiz_taken        (hiz_take),
+      .notify_hiz_entry        (hiz_entry_q),
+      .notify_ttab_taken       (ttab_take),
+      .notify_ttab_entry       (ttab_entry_q),
+      .tags_fault_valid        (tags_fault_valid),
+      .fault_tags_ready        (fault_tags_ready),
+      .tags_fault              (tags_fault),
+      .cache_hiz_poison_valid  (cache_hiz_poison_valid),
+      .hiz_cache_poison_ready  (hiz_cache_poison_ready),
+      .cache_hiz_poison        (cache_hiz_poison),
+      .poison_ttab_update_valid(poison_ttab_update_valid),
+      .ttab_poison_update_ready(ttab_poison_update_ready),
+      .poison_ttab_update      (poison_ttab_update),
+      .notify_idle             (notify_idle)
+  );
 
   // ===========================================================================
   // Range report bookkeeping
@@ -961,7 +939,6 @@ module wz_dc_tags
     end
   end
 
-  assign tags_idle = !s1_valid_q && !s2_valid_q && !flush_q && !inval_q && !clear_q && !fault_pick_valid &&
-      !tags_fault_valid && !(|ent_hiz_pending_q) && !(|ent_ttab_pending_q);
+  assign tags_idle = !s1_valid_q && !s2_valid_q && !flush_q && !inval_q && !clear_q && notify_idle;
 
 endmodule

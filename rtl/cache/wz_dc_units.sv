@@ -5,7 +5,8 @@
 // Every requester of the bank arbiter reads its own copy of the unit map, addressed
 // by the entry of its current request, so the map word is ready in the cycle after
 // the grant. A map word holds one unit per depth slot, one stencil unit, a valid bit
-// per slot and an even parity bit over the word.
+// per slot and an even parity bit over the word. A free whose map word fails its
+// parity returns no unit, because the units it names cannot be trusted.
 module wz_dc_units
   import wz_pkg::*;
   import wz_dc_pkg::*;
@@ -28,11 +29,13 @@ module wz_dc_units
 
     // Return when an entry is dropped
     input  logic                     tags_units_free_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // entry field is wider than a small build needs
     input  logic [CACHE_ENTRY_W-1:0] tags_units_free_entry,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [              2:0] tags_units_free_count,
     output logic                     units_tags_returned_valid,
     output logic [              2:0] units_tags_returned_count,
+    output logic [              2:0] units_tags_released_count,
+    output logic                     units_tags_map_error_valid,
+    output logic [CACHE_ENTRY_W-1:0] units_tags_map_error_entry,
 
     // Map reads, data in the next cycle
     input  logic [REQUESTERS-1:0][CACHE_ENTRY_W-1:0] req_units_map_entry,
@@ -85,9 +88,15 @@ module wz_dc_units
   end
 
   // Units named by a dropped entry's map word
+  logic                     free_map_bad;
+  logic [              2:0] free_count_q;
+  logic [CACHE_ENTRY_W-1:0] free_entry_q;
+
+  assign free_map_bad = return_valid_q && (^free_map_word != 1'b0);
+
   always_comb begin
     return_vec = '0;
-    if (return_valid_q) begin
+    if (return_valid_q && !free_map_bad) begin
       for (int unsigned s = 0; s < Slots; s++) begin
         if (free_map_word[Slots*UnitW+s]) begin
           return_vec[free_map_word[s*UnitW+:UnitW]] = 1'b1;
@@ -115,6 +124,13 @@ module wz_dc_units
   end
 
   always_ff @(posedge clk) begin
+    if (tags_units_free_valid) begin
+      free_count_q <= tags_units_free_count;
+      free_entry_q <= tags_units_free_entry;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (refill) begin
       ready_q[ready_wr_q] <= refill_unit;
     end
@@ -127,9 +143,15 @@ module wz_dc_units
     for (int unsigned s = 0; s < Slots; s++) begin
       units_tags_returned_count = units_tags_returned_count + 3'(free_map_word[Slots*UnitW+s]);
     end
+    if (free_map_bad) begin
+      units_tags_returned_count = '0;
+    end
   end
 
-  assign units_tags_returned_valid = return_valid_q;
+  assign units_tags_returned_valid  = return_valid_q;
+  assign units_tags_released_count  = free_count_q;
+  assign units_tags_map_error_valid = free_map_bad;
+  assign units_tags_map_error_entry = free_entry_q;
 
   // ===========================================================================
   // Map word written one cycle after the reservation

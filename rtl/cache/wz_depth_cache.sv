@@ -141,6 +141,8 @@ module wz_depth_cache
   logic            [                     Units-1:0]                    tags_all_resident;
   logic            [                     Units-1:0]                    tags_all_poisoned;
   logic                                                                queue_fault_valid;
+  logic                                                                queue_tags_poison_valid;
+  logic            [             CACHE_ENTRY_W-1:0]                    queue_tags_poison_entry;
   wz_fault_rec_t                                                       queue_fault;
 
   logic                                                                tags_miss_alloc_valid;
@@ -159,6 +161,10 @@ module wz_depth_cache
   logic                                                                tags_units_free_valid;
   logic            [             CACHE_ENTRY_W-1:0]                    tags_units_free_entry;
   logic                                                                units_tags_returned_valid;
+  logic                                                                units_tags_map_error_valid;
+  logic            [             CACHE_ENTRY_W-1:0]                    units_tags_map_error_entry;
+  logic            [                           2:0]                    units_tags_released_count;
+  logic            [                           2:0]                    tags_units_free_count;
   logic            [                           2:0]                    units_tags_returned_count;
 
   logic            [                   2*LANES-1:0]                    arb_tags_dirty_valid;
@@ -287,8 +293,12 @@ module wz_depth_cache
       .units_tags_ready_count        (units_tags_ready_count),
       .tags_units_free_valid         (tags_units_free_valid),
       .tags_units_free_entry         (tags_units_free_entry),
+      .tags_units_free_count         (tags_units_free_count),
       .units_tags_returned_valid     (units_tags_returned_valid),
       .units_tags_returned_count     (units_tags_returned_count),
+      .units_tags_released_count     (units_tags_released_count),
+      .units_tags_map_error_valid    (units_tags_map_error_valid),
+      .units_tags_map_error_entry    (units_tags_map_error_entry),
       .early_cache_unpin_valid       (early_cache_unpin_valid),
       .early_cache_unpin_entry       (early_cache_unpin_entry),
       .late_cache_unpin_valid        (late_cache_unpin_valid),
@@ -298,6 +308,8 @@ module wz_depth_cache
       .banks_tags_poison_valid       (banks_tags_poison_valid),
       .banks_tags_poison_entry       (banks_tags_poison_entry),
       .banks_tags_poison_cause       (banks_tags_poison_cause),
+      .queue_tags_poison_valid       (queue_tags_poison_valid),
+      .queue_tags_poison_entry       (queue_tags_poison_entry),
       .evict_tags_poison_valid       (evict_tags_poison_valid),
       .evict_tags_poison_entry       (evict_tags_poison_entry),
       .evict_tags_poison_cause       (evict_tags_poison_cause),
@@ -372,6 +384,8 @@ module wz_depth_cache
       .split_cache_head_pop     (split_cache_head_pop),
       .queue_fault_valid        (queue_fault_valid),
       .queue_fault              (queue_fault),
+      .queue_tags_poison_valid  (queue_tags_poison_valid),
+      .queue_tags_poison_entry  (queue_tags_poison_entry),
       .queues_idle              (queues_idle)
   );
 
@@ -384,20 +398,24 @@ module wz_depth_cache
       .MSAA_MAX (MSAA_MAX),
       .MAP_W    (MapW)
   ) u_units (
-      .clk                      (clk),
-      .rst_n                    (rst_n),
-      .tags_units_take_valid    (tags_units_take_valid),
-      .tags_units_take_entry    (tags_units_take_entry),
-      .tags_units_take_depth    (tags_units_take_depth),
-      .tags_units_take_stencil  (tags_units_take_stencil),
-      .units_tags_ready_count   (units_tags_ready_count),
-      .tags_units_free_valid    (tags_units_free_valid),
-      .tags_units_free_entry    (tags_units_free_entry),
-      .units_tags_returned_valid(units_tags_returned_valid),
-      .units_tags_returned_count(units_tags_returned_count),
-      .req_units_map_entry      (req_units_map_entry),
-      .units_banks_map_word     (units_banks_map_word),
-      .units_idle               (units_idle)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .tags_units_take_valid     (tags_units_take_valid),
+      .tags_units_take_entry     (tags_units_take_entry),
+      .tags_units_take_depth     (tags_units_take_depth),
+      .tags_units_take_stencil   (tags_units_take_stencil),
+      .units_tags_ready_count    (units_tags_ready_count),
+      .tags_units_free_valid     (tags_units_free_valid),
+      .tags_units_free_entry     (tags_units_free_entry),
+      .tags_units_free_count     (tags_units_free_count),
+      .units_tags_returned_valid (units_tags_returned_valid),
+      .units_tags_returned_count (units_tags_returned_count),
+      .units_tags_released_count (units_tags_released_count),
+      .units_tags_map_error_valid(units_tags_map_error_valid),
+      .units_tags_map_error_entry(units_tags_map_error_entry),
+      .req_units_map_entry       (req_units_map_entry),
+      .units_banks_map_word      (units_banks_map_word),
+      .units_idle                (units_idle)
   );
 
   // ===========================================================================

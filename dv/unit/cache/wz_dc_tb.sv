@@ -204,6 +204,7 @@ module wz_dc_tb;
   bit          do_clear;
   bit          do_abort;
   bit          do_seqwrap;
+  bit          do_protect;
   int unsigned clear_tiles            [longint];
   bit          expect_faults;
   bit          expect_evictions;
@@ -538,6 +539,74 @@ module wz_dc_tb;
     end
   endtask
 
+  // ===========================================================================
+  // Injection into the tags, queues, unit map and write buffer
+  // ===========================================================================
+
+  localparam int unsigned Entries = DCACHE_KB * 1024 / 512;
+
+  int unsigned protect_kind;
+  int unsigned protect_done [4];
+  int unsigned protect_tiles[longint];
+  int unsigned queue_tiles  [longint];
+
+  function automatic tile_id_t key_tile(input logic [25:0] key);
+    tile_id_t t;
+    t.surface = key[25:24];
+    t.tile_x  = key[23:12];
+    t.tile_y  = key[11:0];
+    return t;
+  endfunction
+
+  // One injection per call, cycling through the four arrays; the tile named is read first
+  task automatic inject_protect();
+    int unsigned e;
+    int unsigned row;
+    logic [599:0] line_mask;
+    e = rand32() % Entries;
+    case (protect_kind % 4)
+      0: begin
+        if (u_dut.u_tags.ent_state_q[e] == 2'd2 && !u_dut.u_tags.ent_poisoned_q[e]) begin
+          protect_tiles[tkey(key_tile(u_dut.u_tags.ent_key_q[e]))] = 1;
+          row = rand32() % 26;
+          if (chance(50)) begin
+            u_dut.u_tags.ent_key_q[e][row] = !u_dut.u_tags.ent_key_q[e][row];
+          end else begin
+            u_dut.u_tags.ent_key_copy_q[e][row] = !u_dut.u_tags.ent_key_copy_q[e][row];
+          end
+          protect_done[0]++;
+        end
+      end
+      1: begin
+        if (u_dut.u_queues.u_miss_queue.ram_count_q >= 2) begin
+          wz_grant_t g;
+          row = (int'(u_dut.u_queues.u_miss_queue.ram_write_ptr_q) + 127) % 128;
+          g = wz_grant_t'(u_dut.u_queues.u_miss_queue.u_ram.peek(row));
+          queue_tiles[tkey({g.desc.surface, g.desc.tile_x, g.desc.tile_y})] = 1;
+          // Bit 0 is outside the tile fields, so the word still names its tile
+          u_dut.u_queues.u_miss_queue.u_ram.inject_error(row, 1);
+          protect_done[1]++;
+        end
+      end
+      2: begin
+        if (u_dut.u_tags.ent_state_q[e] == 2'd2 && !u_dut.u_tags.ent_poisoned_q[e]) begin
+          u_dut.u_units.u_map_free.inject_error(e, 1);
+          protect_done[2]++;
+        end
+      end
+      default: begin
+        if (u_dut.u_evict.u_line_fifo.ram_count_q >= 2) begin
+          row = (int'(u_dut.u_evict.u_line_fifo.ram_write_ptr_q) + 7) % 8;
+          line_mask = '0;
+          line_mask[8+rand32()%200] = 1'b1;
+          u_dut.u_evict.u_line_fifo.u_ram.inject_error(row, line_mask);
+          protect_done[3]++;
+        end
+      end
+    endcase
+    protect_kind++;
+  endtask
+
   task automatic inject_double();
     int unsigned bank;
     int unsigned row;
@@ -831,6 +900,7 @@ module wz_dc_tb;
     do_clear               = 1'b0;
     do_abort               = 1'b0;
     do_seqwrap             = 1'b0;
+    do_protect             = 1'b0;
     wresp_latency          = 0;
     wresp_error_pct        = 0;
     writes_outstanding_min = 0;
@@ -868,6 +938,12 @@ module wz_dc_tb;
         cleared_pct            = 100;
         wresp_latency          = 200;
         writes_outstanding_min = 12;
+      end
+      "protect": begin
+        tiles_per_surface = 120;
+        cycles            = 30000;
+        do_protect        = 1'b1;
+        expect_faults     = 1'b1;
       end
       "wberror": begin
         tiles_per_surface = 120;
@@ -992,6 +1068,11 @@ module wz_dc_tb;
       if (resets != 0 && c != 0 && (c % (cycles / (resets + 1))) == 0 && c / (cycles / (resets + 1)) <= resets) begin
         apply_reset(3 + rand32() % 5);
       end
+      // Flops are flipped between edges, away from their own updates
+      if (do_protect && c % 97 == 0) begin
+        @(negedge clk);
+        inject_protect();
+      end
       if (do_clear && c == cycles / 2) begin
         clear_rectangle();
       end
@@ -1112,6 +1193,31 @@ module wz_dc_tb;
     end
     if (!expect_faults && resets == 0 && mem_writes != 0 && reports_exact == 0) begin
       fail("tiles were written back without an exact range report");
+    end
+    if (do_protect) begin
+      foreach (protect_tiles[key]) begin
+        if (!lost.exists(key) || !hiz_poisoned.exists(key)) begin
+          fail($sformatf("tile key %h with a tag parity error: logged %0d, poisoned %0d", key, lost.exists(key),
+                         hiz_poisoned.exists(key)));
+        end
+      end
+      foreach (queue_tiles[key]) begin
+        if (!lost.exists(key) || !hiz_poisoned.exists(key)) begin
+          fail($sformatf("tile key %h behind a queue parity error was not logged and poisoned", key));
+        end
+      end
+      if (u_stage.faults_by_cause[FAULT_ECC_STORE] == 0 || u_stage.faults_by_cause[FAULT_WB_ERROR] == 0 ||
+          u_stage.faults_by_cause[FAULT_ECC_TAG] < protect_tiles.size() + 1 || beats_dropped == 0) begin
+        fail($sformatf(
+             "protection faults: tag or map %0d, queue %0d, write buffer %0d, beats dropped %0d",
+             u_stage.faults_by_cause[FAULT_ECC_TAG],
+             u_stage.faults_by_cause[FAULT_ECC_STORE],
+             u_stage.faults_by_cause[FAULT_WB_ERROR],
+             beats_dropped
+             ));
+      end
+      $display("wz_dc_tb: injected tag %0d, queue %0d, map %0d, write buffer %0d", protect_done[0], protect_done[1],
+               protect_done[2], protect_done[3]);
     end
     if (writes_outstanding_max < writes_outstanding_min) begin
       fail($sformatf("at most %0d writes were outstanding, below %0d", writes_outstanding_max, writes_outstanding_min));
