@@ -11,7 +11,7 @@ CACHE_RUNS  ?= smoke:1 raw:1 evict:1 evict:2 random:1 random:2 random:3 ecc:1 po
                protect:1 protect:2
 CACHE_SMALL ?= random:4 evict:3 reset:3 poison:3 wbdepth:2 clear:3
 
-CACHE_SRC := rtl/wz_lint.vlt rtl/wz_pkg.sv rtl/common/wz_secded_pkg.sv rtl/common/wz_parity.sv \
+CACHE_SRC := rtl/wz_lint.vlt rtl/wz_pkg.sv rtl/common/wz_ram_pkg.sv rtl/common/wz_secded_pkg.sv rtl/common/wz_parity.sv \
              rtl/common/wz_secded_enc.sv rtl/common/wz_secded_dec.sv rtl/common/wz_ram_sp.sv \
              rtl/common/wz_ram_1r1w.sv rtl/common/wz_fifo.sv rtl/common/wz_fifo_ram.sv rtl/common/wz_fifo_chk.sv \
              $(shell cat rtl/cache/wz_cache.f rtl/cache/wz_cache_chk.f) \
