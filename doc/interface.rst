@@ -788,9 +788,9 @@ that does not use stencil reads and writes only the depth plane.
 9.4 HiZ records and codes
 -------------------------
 
-A HiZ record holds a 16-bit minimum code in
-bits [15:0] and a 16-bit maximum code in [31:16] for one tile, rounded outward
-from the stored values of all samples of the tile. A HiZ line is 8 records of
+A HiZ record holds a 16-bit minimum code in bits [15:0] and a 16-bit maximum
+code in [31:16] for one tile, rounded outward from the stored values of all
+samples of the tile. A HiZ line is 8 records of
 tiles that are consecutive in the index, which is one 32-byte beat at
 ``hiz_base + (index/8)*32``. A record whose minimum code is above its maximum
 code is the poison code.
@@ -857,8 +857,7 @@ ALWAYS     never                       always
 
 The compare function is that of the packet's draw state, and a disabled depth
 test counts as ALWAYS. A tile is culled only when, in addition, its failing
-samples need no stencil
-write (the safe-reject condition of section 7.3). Culling (zmax culling) is
+samples need no stencil write (the safe-reject condition of section 7.3). Culling (zmax culling) is
 used in EARLY and EARLY_REJECT modes. Acceptance (zmin culling) is used only in
 EARLY mode. In LATE mode a tile is always ambiguous. An accepted packet still
 passes through the early test, which then needs no depth read when the packet
@@ -892,9 +891,10 @@ order.
    ``[vlo, vhi]``, narrowed for conservative depth GREATER_EQUAL to
    ``[min(range_lo, vhi), vhi]`` and for LESS_EQUAL to
    ``[vlo, max(range_hi, vlo)]``.
-2. A writer in EARLY mode with ``full_cover = 1``, no shader depth, no
-   discard, the stencil test and the bounds test off, on a surface that is
-   not HiZ-unreliable, updates the record instead as follows. If it is
+2. A writer in EARLY mode with ``full_cover = 1``, ``range_lo <= range_hi``,
+   no shader depth, no discard, the stencil test and the bounds test off, on
+   a surface that is not HiZ-unreliable, updates the record instead as
+   follows. If it is
    accepted, the record becomes ``[range_lo, range_hi]``. Otherwise under LESS
    or LEQUAL it becomes ``[min(tmin, range_lo), min(tmax, range_hi)]``, and
    under GREATER or GEQUAL ``[max(tmin, range_lo), max(tmax, range_hi)]``.
@@ -1312,18 +1312,19 @@ A poisoned tile is confined. The following effects are visible at the ports.
 * The poisoned depth tile is dropped from the cache without write-back, so
   memory keeps the last image written before the fault. Its tile state is set
   to RAW.
-* The tile's HiZ record holds the poison code, and the
-  tile is neither culled nor accepted. The code is written back like any record and
-  survives eviction until a fast clear covers the tile.
+* The tile's HiZ record holds the poison code, and the tile is neither culled
+  nor accepted. Every descriptor of the tile that HiZ tests afterwards carries
+  ``poisoned = 1``. The code is written back like any record and survives
+  eviction until a fast clear covers the tile.
 * Other tiles are processed normally.
 
 In this release the depth cache sends no poison request to HiZ, so the
 poison code is written only for errors that HiZ finds itself (an
-uncorrectable record or a failed line fill), and the depth cache's own
-poisoned flag is held only by its tag entry and by a tile-table entry
-installed after a read error. After the depth-cache
-entry has been dropped, a later miss fills the tile from memory again as a RAW
-tile, and its quads are no longer marked poisoned.
+uncorrectable record or a failed line fill). A tile poisoned by the depth
+cache keeps its flag only in the tag entry and in a tile-table entry
+installed after a read error. After the depth-cache entry has been dropped, a
+later miss fills the tile from memory again as a RAW tile, and its quads are
+no longer marked poisoned.
 
 12.3 Memory errors
 ------------------
