@@ -786,7 +786,8 @@ module wz_hiz
 
   assign hiz_ctrl_idle = idle_q;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // the queue readies are checked by the bound checker
+  // The issue stage reserves room in the queues behind the pipeline, which the checker asserts
+  /* verilator lint_off UNUSEDSIGNAL */
   logic unused_signals;
   assign unused_signals = desc_in_ready || fault_in_ready || update_in_ready || (queue_count != '0) ||
       (evict_count != '0) || (out_write_mask != '0) || l2_drop || (wb_busy != '0) || (wb_surface != '0) ||

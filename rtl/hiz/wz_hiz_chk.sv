@@ -21,6 +21,12 @@ module wz_hiz_chk
     input wz_desc_t                                                   hiz_cache_desc,
     input logic                                                       hiz_front_cull_valid,
     input logic                                                       out_valid,
+    input logic                                                       desc_push,
+    input logic                                                       desc_in_ready,
+    input logic                                                       fault_push,
+    input logic                                                       fault_in_ready,
+    input logic                                                       update_push,
+    input logic                                                       update_in_ready,
     /* verilator lint_off UNUSEDSIGNAL */  // order is checked on the identity fields only
     input hiz_op_t                                                    out_op,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -262,6 +268,11 @@ module wz_hiz_chk
   // Line state
   // ===========================================================================
 
+  a_queues_have_room :
+  assert property (@(posedge clk) disable iff (!rst_n) (!desc_push || desc_in_ready) &&
+                   (!fault_push || fault_in_ready) && (!update_push || update_in_ready))
+  else $error("%m: result pushed into a full queue");
+
   a_fill_alloc :
   assert property (@(posedge clk) disable iff (!rst_n) fill_alloc_valid |-> fill_alloc_ready)
   else $error("%m: fill slot taken while none is free");
@@ -304,6 +315,12 @@ bind wz_hiz wz_hiz_chk #(
     .hiz_cache_desc           (hiz_cache_desc),
     .hiz_front_cull_valid     (hiz_front_cull_valid),
     .out_valid                (out_valid),
+    .desc_push                (out_desc_push),
+    .desc_in_ready            (desc_in_ready),
+    .fault_push               (fault_push),
+    .fault_in_ready           (fault_in_ready),
+    .update_push              (update_push),
+    .update_in_ready          (update_in_ready),
     .out_op                   (out_op),
     .hiz_front_cull_store_idx (hiz_front_cull_store_idx),
     .hiz_ttab_lookup_valid    (hiz_ttab_lookup_valid),

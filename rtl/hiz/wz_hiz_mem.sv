@@ -427,7 +427,8 @@ module wz_hiz_mem
 
   assign mem_idle = (busy_q == '0) && (wb_busy_q == '0) && !head_valid;
 
-  /* verilator lint_off UNUSEDSIGNAL */  // both are checked by the bound checker
+  // The issue stage reserves room in the write queue, and the query queue holds every fill slot
+  /* verilator lint_off UNUSEDSIGNAL */
   logic unused_ready;
   assign unused_ready = push_ready || query_fifo_ready || (query_count != '0) || (mem_hiz_rdata.beat != '0);
   /* verilator lint_on UNUSEDSIGNAL */
