@@ -477,8 +477,8 @@ budget and has not been timed, because synthesis was not run on the codec.
 
 A compressed tile of ``T`` raw beats holds the residual pass for about
 ``T + 16`` cycles and the output side for about ``T + 3``, and the two
-overlap across tiles, so back-to-back compressed tiles stream at close to
-one raw beat per cycle. A raw tile holds the tile buffer's read port for
+overlap across tiles, so back-to-back compressed tiles stream at about
+``T / (T + 16)`` of a raw beat per cycle. A raw tile holds the tile buffer's read port for
 its own write-out as well, so a stream of raw tiles takes about one raw
 beat every two cycles. The decoder gives one raw beat per cycle within a
 tile and adds the setup cycles between tiles when the next block arrives
@@ -487,19 +487,28 @@ late.
 The figures measured by ``make unit-codec`` at MSAA_MAX 8 are listed in the
 following table. Its planar tiles use steep random planes and random edges,
 and five of every eight hold two planes, so the ratios describe that tile
-mix. The compressed-traffic target applies to the block's planar scenes,
-which cannot be run until the depth cache uses the codec.
+mix. The one-plane run streams the one-plane D16 and D24S8 tiles at 8x
+back to back with no backpressure. The compressed-traffic target applies to
+the block's planar scenes, which cannot be run until the depth cache uses
+the codec.
 
 =================================================  ================  ================
 Figure                                             Seed 1            Seed 2
 =================================================  ================  ================
-Encoder input, raw beats over cycles, all tiles    6,210 / 15,324    6,210 / 15,340
+Encoder, all tiles, raw beats over cycles          6,210 / 10,650    6,210 / 10,623
+Encoder, one-plane run, raw beats over cycles      288 / 511         288 / 511
+Decoder, one-plane run, raw beats over cycles      288 / 369         288 / 369
 Compressed over raw bytes, one-plane tiles         35.4%             38.5%
 Compressed over raw bytes, two-plane tiles         76.4%             70.6%
 Compressed over raw bytes, clear beside a plane    50.3%             58.2%
 Compressed over raw bytes, all planar tiles        57.7%             57.0%
 Decoder output gaps inside a tile, ready held      0                 0
 =================================================  ================  ================
+
+The one-plane run shows the fixed cost per tile. The residual pass spends
+about 16 cycles per tile on the fit and the pipeline drain, and the decoder
+about 11 cycles on setup and its pipeline, so 8x tiles of 32 and 64 raw
+beats reach 0.56 and 0.78 of a beat per cycle.
 
 ==============================================================================
 4 Storage

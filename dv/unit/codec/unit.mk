@@ -20,7 +20,7 @@ define unit_codec_run
 	  python3 $(UNIT_CODEC_MODEL) gen $$run.vectors $$seed $(1) || exit 1; \
 	  $(UNIT_CODEC_DIR)/msaa$(1)/Vwz_codec_tb +verilator+rand+reset+2 +seed=$$seed +vectors=$$run.vectors \
 	    +results=$$run.results > $$run.sim.log 2>&1 || { cat $$run.sim.log; exit 1; }; \
-	  grep -H -E "^encoder:|^[0-9]+ passed, 0 failed" $$run.sim.log || { grep FAIL $$run.sim.log | head -40; exit 1; }; \
+	  grep -H -E "^encoder|^decoder|^[0-9]+ passed, 0 failed" $$run.sim.log || { grep FAIL $$run.sim.log | head -40; exit 1; }; \
 	  python3 $(UNIT_CODEC_MODEL) check $$run.vectors $$run.results > $$run.model.log 2>&1 \
 	    || { cat $$run.model.log; exit 1; }; \
 	  grep -H -E "^ratio|^[0-9]+ passed, 0 failed" $$run.model.log || exit 1; \
@@ -36,7 +36,8 @@ unit-codec:
 	$(call unit_codec_run,2,3)
 	@echo "unit-codec: all passed"
 
-# The codec is not yet instantiated in wz_top, so it is linted alone at every sample ceiling
+# The codec is not yet instantiated in wz_top, so it is linted alone at every sample ceiling and
+# elaborated in Yosys
 lint-codec:
 	for msaa in 1 2 4 8; do \
 	  verilator --lint-only -Wall --top-module wz_codec -GMSAA_MAX=$$msaa rtl/wz_lint.vlt rtl/wz_pkg.sv \
@@ -46,3 +47,10 @@ lint-codec:
 	done
 	verilator --lint-only -Wall --assert --top-module wz_codec rtl/wz_lint.vlt rtl/wz_pkg.sv \
 	  -f rtl/common/wz_common.f -f rtl/codec/wz_codec.f -f rtl/codec/wz_codec_chk.f
+	mkdir -p $(BUILD_DIR)/lint-codec
+	TMPDIR=/tmp yosys -q -l $(BUILD_DIR)/lint-codec/elab.log -p "read_slang --top wz_codec -f rtl/common/wz_common.f \
+	  rtl/wz_pkg.sv -f rtl/codec/wz_codec.f; hierarchy -check -top wz_codec; proc; opt_clean; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; flatten; opt_clean; scc -expect 0" \
+	  > /dev/null
+	grep -q "Found and expected 0 SCCs" $(BUILD_DIR)/lint-codec/elab.log
+	@echo "lint-codec: clean, no latch and no combinational loop"

@@ -54,25 +54,25 @@ module wz_codec_tb #(
     int    gaps;
   } dec_result_t;
 
-  logic               clk;
-  logic               rst_n;
-  logic               enc_in_valid;
-  logic               enc_in_ready;
-  wz_codec_enc_tile_t enc_in_tile;
-  wz_codec_beat_t     enc_in_beat;
-  logic               enc_out_valid;
-  logic               enc_out_ready;
-  wz_codec_enc_info_t enc_out_info;
-  wz_codec_enc_beat_t enc_out_beat;
-  logic               dec_in_valid;
-  logic               dec_in_ready;
-  wz_codec_dec_tile_t dec_in_tile;
-  wz_codec_beat_t     dec_in_beat;
-  logic               dec_out_valid;
-  logic               dec_out_ready;
-  wz_codec_dec_beat_t dec_out_beat;
-  logic               corrected;
-  logic               idle;
+  logic                     clk;
+  logic                     rst_n;
+  logic                     enc_in_valid;
+  logic                     enc_in_ready;
+  wz_codec_enc_tile_t       enc_in_tile;
+  wz_codec_beat_t           enc_in_beat;
+  logic                     enc_out_valid;
+  logic                     enc_out_ready;
+  wz_codec_enc_info_t       enc_out_info;
+  wz_codec_enc_beat_t       enc_out_beat;
+  logic                     dec_in_valid;
+  logic                     dec_in_ready;
+  wz_codec_dec_tile_t       dec_in_tile;
+  wz_codec_beat_t           dec_in_beat;
+  logic                     dec_out_valid;
+  logic                     dec_out_ready;
+  wz_codec_dec_beat_t       dec_out_beat;
+  logic               [1:0] corrected;
+  logic                     idle;
 
   wz_codec #(
       .MSAA_MAX(MSAA_MAX)
@@ -116,7 +116,7 @@ module wz_codec_tb #(
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (corrected) corrected_count <= corrected_count + 1;
+    corrected_count <= corrected_count + corrected;
     if (cycle > WatchdogCycles) begin
       $display("FAIL watchdog: no progress after %0d cycles", cycle);
       $display("%0d passed, %0d failed", passed, failed + 1);
@@ -373,6 +373,62 @@ module wz_codec_tb #(
     join
   endtask
 
+  // Rates on back-to-back one-plane tiles at the sample ceiling, no backpressure
+  task automatic measure_planar();
+    enc_case_t picked[$];
+    enc_result_t results[$];
+    int unsigned beats;
+    int unsigned start;
+    int unsigned enc_span;
+    int unsigned dec_span;
+    picked = {};
+    foreach (enc_cases[i]) begin
+      if (enc_cases[i].samples_log2 == $clog2(
+              MSAA_MAX
+          ) && enc_cases[i].format != 2 && enc_cases[i].name.substr(
+              0, 6
+          ) == "planar1") begin
+        picked.push_back(enc_cases[i]);
+      end
+    end
+    beats = 0;
+    foreach (picked[i]) beats += picked[i].beats.size();
+    start = cycle;
+    fork
+      begin
+        foreach (picked[i]) drive_enc(picked[i]);
+        enc_in_valid <= 1'b0;
+      end
+      begin
+        foreach (picked[i]) begin
+          enc_result_t r;
+          collect_enc(r);
+          results.push_back(r);
+        end
+      end
+    join
+    enc_span = cycle - start;
+    start = cycle;
+    fork
+      begin
+        foreach (results[i]) begin
+          drive_dec(picked[i].format, picked[i].samples_log2, results[i].state, results[i].beats);
+        end
+        dec_in_valid <= 1'b0;
+      end
+      begin
+        foreach (results[i]) begin
+          dec_result_t d;
+          collect_dec(d);
+          check(d.beats == picked[i].beats && d.reject == 0, {"planar rate run: ", picked[i].name});
+        end
+      end
+    join
+    dec_span = cycle - start;
+    $display("encoder planar: %0d raw beats in %0d cycles", beats, enc_span);
+    $display("decoder planar: %0d raw beats in %0d cycles", beats, dec_span);
+  endtask
+
   // Decoder vectors: reference-model blocks, valid and malformed
   task automatic run_decoder();
     fork
@@ -507,6 +563,7 @@ module wz_codec_tb #(
     run_encoder(1'b1);
     $display("encoder: %0d raw beats in %0d cycles", enc_beats_in, enc_cycles);
     run_decoder();
+    measure_planar();
     stall_percent = 30;
     run_encoder(1'b0);
     run_decoder();
