@@ -505,10 +505,11 @@ Compressed over raw bytes, all planar tiles        57.7%             57.0%
 Decoder output gaps inside a tile, ready held      0                 0
 =================================================  ================  ================
 
-The one-plane run shows the fixed cost per tile. The residual pass spends
-about 16 cycles per tile on the fit and the pipeline drain, and the decoder
-about 11 cycles on setup and its pipeline, so 8x tiles of 32 and 64 raw
-beats reach 0.56 and 0.78 of a beat per cycle.
+The one-plane run holds three 8x D16 tiles of 32 raw beats and three 8x
+D24S8 tiles of 64, and its cycles include the first tile's input and the
+last tile's write-out. The fixed cost per tile is the fit and the pipeline
+drain of the residual pass (about 16 cycles) in the encoder, and the setup
+and pipeline (about 11 cycles) in the decoder.
 
 ==============================================================================
 4 Storage
