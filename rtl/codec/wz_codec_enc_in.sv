@@ -217,7 +217,7 @@ module wz_codec_enc_in
     end
   end
 
-  // A slot is busy from its last input beat until its last output beat
+  // A slot is busy from its last input beat until its release (hand-over, or last raw beat)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_busy_q <= '0;
