@@ -415,6 +415,9 @@ axi_read_interleave    Read data of another ID inside a burst                  c
 axi_w_before_aw        Write data accepted before its address                  (counted)
 axi_read_error         Read beat with SLVERR or DECERR                         axi_read_error
 axi_write_error        Write response with SLVERR or DECERR                    axi_write_error
+abort_with_reads       AXI reads outstanding at the abort write                abort_* (4 scenes)
+abort_with_writes      AXI writes outstanding at the abort write               abort_* (4 scenes)
+abort_with_returns     Issued quads not yet returned at the abort write        abort_* (4 scenes)
 =====================  ======================================================  ======================
 
 ==============================================================================

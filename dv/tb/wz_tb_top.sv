@@ -725,6 +725,8 @@ module wz_tb_top
     u_cbe.abort_window = discard;
     u_apb.write(REG_CTRL, {28'd0, invalidate, discard, 2'b10});
     start = cycle;
+    $display("COVER abort_with_reads %0d abort_with_writes %0d abort_with_returns %0d",
+             u_mem.reads_outstanding != 0, u_mem.writes_outstanding != 0, issued_not_returned() != 0);
 
     // packets not yet offered are dropped in discard mode, and held at the port in drain mode
     if (discard) u_raster.flush();
