@@ -560,7 +560,9 @@ The scenes added for HiZ, fast clear, errors and abort were run by
 ``make test-top`` against the RTL of this release, in which HiZ, fast clear
 and abort are not built. Their results are listed in the following table.
 The existing scenes gave the same 22 passes and 7 failures in the same run,
-with the HiZ range checks and the tag-gap check in place.
+with the HiZ range checks and the tag-gap check in place. Every scene was run
+twice, before and after the HiZ-facing ports of the tile front and tile table
+were added, with the same verdicts.
 
 ==========================  ======  =====================================================
 Scene                       Result  Reason
@@ -574,6 +576,8 @@ hiz_* (9 scenes)            fail    CULLED_TILES, CULLED_SAMPLES and ACCEPTED_TI
                                     logged and no quad is poisoned. HiZ is not built.
 hiz_occluders_order_4x      fail    Also 0 of 461 exactly culled tiles culled, against
                                     the 90% target
+hiz_bounds_discard          fail    Also stopped by the mixed-mode hang of mixed_modes in
+                                    one of two runs, after 1,074 of 2,006 quads
 fast_clear_* (3 scenes)     fail    Surface and coverage mismatches after the clear.
                                     Fast clear is not built.
 abort_* (4 scenes)          fail    STATUS never reports the abort done, because abort
