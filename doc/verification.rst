@@ -580,8 +580,11 @@ hiz_bounds_discard          fail    Also stopped by the mixed-mode hang of mixed
                                     one of two runs, after 1,074 of 2,006 quads
 fast_clear_* (3 scenes)     fail    Surface and coverage mismatches after the clear.
                                     Fast clear is not built.
-abort_* (4 scenes)          fail    STATUS never reports the abort done, because abort
-                                    is not built
+abort_* (4 scenes)          fail    The abort never reports done, because abort is not
+                                    built. Fills, write-backs and shader returns are
+                                    outstanding at the abort write in all four.
+                                    abort_drain_invalidate then stops after its reset in
+                                    the mixed-mode hang.
 mixed_random_2721 to 2723   fail    The mixed-mode hang of mixed_modes: the rasterizer
                                     port stops while issued quads have returned and are
                                     never reported
