@@ -21,10 +21,6 @@ GREATER_SIDE = (fm.CMP["GREATER"], fm.CMP["GEQUAL"])
 # Codes
 # =============================================================================
 
-def record_word(low_code, high_code):
-    return (high_code << 16) | low_code
-
-
 def record_codes(word):
     return word & 0xFFFF, (word >> 16) & 0xFFFF
 
@@ -131,13 +127,6 @@ class HizSurface:
     def record(self, tile):
         return self.records.get(tile)
 
-    def forget(self, tile=None):
-        if tile is None:
-            for key in self.records:
-                self.records[key] = None
-        else:
-            self.records[tile] = None
-
     def widen(self, tile, codes):
         current = self.records.get(tile)
         if current is not None and not is_poison(current):
@@ -160,13 +149,8 @@ class HizSurface:
     def poison(self, tile):
         self.records[tile] = (1, 0)
 
-    def unite_clear(self, tile, clear_value):
-        current = self.records.get(tile)
-        if current is not None and not is_poison(current):
-            self.records[tile] = union(current, value_codes(clear_value, clear_value, self.format))
 
-
-def written_codes(state, mode, packet_codes, fmt):
+def written_codes(state, packet_codes, fmt):
     """Depth range a packet can write (rule 1), or None when it writes no depth."""
     if not (state.depth_test and state.depth_write) or state.func == fm.CMP["NEVER"]:
         return None

@@ -378,8 +378,8 @@ class RefModel:
         delta = dict.fromkeys(COUNTERS, 0)
 
         # HiZ test against the loosest legal record, and what the exact test allows
-        hiz_outcome, legal_cull, legal_accept = self.hiz_packet(packet, state, surface, zbuffer, coverage,
-                                                                interpolated, face, mode, poisoned)
+        _, legal_cull, _ = self.hiz_packet(packet, state, surface, zbuffer, coverage,
+                                          interpolated, face, mode, poisoned)
 
         if poisoned:
             # a poisoned quad passes every test and writes nothing
@@ -530,7 +530,7 @@ class RefModel:
         eligible = eligible and (packet.tile_x, packet.tile_y) not in self.hiz_poisoned_key(surface)
         legal_cull = eligible and safe and not exact_pass.any()
         legal_accept = eligible and mode == fm.MODE_EARLY and not (coverage & ~(depth_pass & bounds_pass)).any()
-        if not legal_cull and wh.written_codes(state, mode, codes, fmt) is not None:
+        if not legal_cull and wh.written_codes(state, codes, fmt) is not None:
             self.hiz_written_lines.add(line)
         self.exact_culls += int(legal_cull)
         if not self.hiz_built:
@@ -550,7 +550,7 @@ class RefModel:
 
         # updates of a packet that passes
         if outcome != wh.HIZ_CULLED and not poisoned and not unreliable:
-            written = wh.written_codes(state, mode, codes, fmt)
+            written = wh.written_codes(state, codes, fmt)
             if written is not None:
                 hiz.widen(tile, written)
             if wh.full_update(state, mode, coverage, surface.samples):
