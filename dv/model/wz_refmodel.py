@@ -7,6 +7,7 @@ import copy
 import numpy as np
 
 import wz_formats as fm
+import wz_inject
 from wz_scene import SceneError
 from wz_shader import Program
 from wz_zbuffer import ZBuffer
@@ -420,6 +421,7 @@ class RefModel:
         self.queries_done[item.value] = self.query_counts[item.value]
 
     def item_flush(self, _item):
+        wz_inject.settle(self)
         self.emit("F %d %d" % (len(self.checkpoints), self.segment_quads))
         # a failed write-back leaves memory as it was, and every failing fill or write-back is logged
         expected_faults = []
@@ -569,6 +571,7 @@ class RefModel:
             "query_begin": self.item_query_begin, "query_end": self.item_query_end, "flush": self.item_flush,
             "reset": self.item_reset, "error": self.item_error, "apb": self.item_apb,
             "watchdog": self.item_watchdog,
+            "inject": lambda item: wz_inject.arm(self, item),
         }
         self.scene_regions = {}
         for item in self.scene.items:

@@ -524,6 +524,9 @@ class Scene:
             self.items.append(Item("error", direction=args[0], response=args[1].upper(), index=parse_int(args[2]),
                                    tile_x=parse_int(args[3]), tile_y=parse_int(args[4]),
                                    obj=args[5] if len(args) > 5 else "depth"))
+        elif op == "inject":
+            from wz_inject import parse as parse_inject
+            self.items.append(Item("inject", spec=parse_inject(args)))
         elif op == "latency":
             self.items.append(Item("latency"))
         elif op == "measure":

@@ -14,6 +14,7 @@ import time
 import numpy as np
 
 import wz_formats as fm
+import wz_inject
 from wz_refmodel import RefModel
 from wz_scene import SceneError, load_scene
 from wz_surface import Dump, compare_region, decode_region
@@ -45,6 +46,7 @@ def write_inputs(model, directory):
     with open(os.path.join(directory, "errors.txt"), "w") as handle:
         for kind, direction, low, high in model.error_ranges:
             handle.write("%s %s %010x %010x\n" % (kind, direction, low, high))
+    wz_inject.write_file(model, directory)
 
 
 def check_issue_order(model, directory, name):

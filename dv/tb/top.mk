@@ -10,7 +10,7 @@ TB_DIR        := $(BUILD_DIR)/tb
 TB_OBJ        := $(TB_DIR)/obj
 TB_SIM        := $(TB_OBJ)/Vwz_tb_top
 TB_SOURCES    := dv/tb/wz_tb_pkg.sv dv/tb/wz_tb_axi_mem.sv dv/tb/wz_tb_apb.sv dv/tb/wz_tb_raster.sv \
-                 dv/tb/wz_tb_shader.sv dv/tb/wz_tb_cbe.sv dv/tb/wz_tb_top.sv
+                 dv/tb/wz_tb_shader.sv dv/tb/wz_tb_cbe.sv dv/tb/wz_tb_inject.sv dv/tb/wz_tb_top.sv
 TB_RTL        := $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null)
 TB_CASES      ?= $(sort $(wildcard dv/tests/cases/*.scn))
 TB_FILTER     ?=

@@ -1,0 +1,171 @@
+# =============================================================================
+# wz_inject.py : Array error injection and its predicted outcome
+# =============================================================================
+
+import numpy as np
+
+import wz_formats as fm
+from wz_scene import SceneError
+
+REG_IRQ_ENABLE = 0x014
+REG_ECC_CORRECTED = 0x040 + 4 * 8
+IRQ_FAULT = 0x1
+
+FAULT_ECC_DCACHE = 1
+FAULT_ECC_TTAB = 3
+FAULT_PARITY_ORDER = 7
+FAULT_PARITY_HAZARD = 8
+
+TSTATE_LINE_TILES = 64
+TSTATE_CODE_BITS = 6
+
+# Array name, its code and the cause of an uncorrectable error
+ARRAYS = {
+    "dc_bank":     ("secded", FAULT_ECC_DCACHE),
+    "ttab":        ("secded", FAULT_ECC_TTAB),
+    "slot_result": ("parity", FAULT_PARITY_ORDER),
+    "slot_return": ("parity", FAULT_PARITY_ORDER),
+    "hazard":      ("parity", FAULT_PARITY_HAZARD),
+}
+
+
+# =============================================================================
+# Scene command
+# =============================================================================
+
+def parse(args):
+    """inject <array> <single|double> <surface> <tile_x> <tile_y>"""
+    if len(args) != 5 or args[0] not in ARRAYS or args[1] not in ("single", "double"):
+        raise SceneError("inject takes an array (%s), single or double, a surface and a tile" %
+                         ", ".join(sorted(ARRAYS)))
+    if ARRAYS[args[0]][0] == "parity" and args[1] != "single":
+        raise SceneError("a parity array takes a single-bit error only")
+    return {"array": args[0], "double": args[1] == "double", "surface": int(args[2], 0),
+            "tile_x": int(args[3], 0), "tile_y": int(args[4], 0)}
+
+
+def tile_range(surface, tile_x, tile_y):
+    index = fm.tile_index(tile_x, tile_y, surface.log2_w, surface.log2_h)
+    size = fm.raw_tile_bytes(surface.format, surface.samples)
+    low = surface.depth_base + index * size
+    return low, low + size - 1
+
+
+def flipped_bits(spec, surface):
+    """Bits to flip in the RAM word that is read or written first after arming."""
+    if spec["array"] == "ttab":
+        # the tile's own 6-bit code, at its position in the 64-tile line
+        index = fm.tile_index(spec["tile_x"], spec["tile_y"], surface.log2_w, surface.log2_h)
+        base = (index % TSTATE_LINE_TILES) * TSTATE_CODE_BITS
+        return base, base + 1 if spec["double"] else -1
+    return 0, 1 if spec["double"] else -1
+
+
+# =============================================================================
+# Model hooks
+# =============================================================================
+
+def arm(model, item):
+    """Called where the scene places the injection, before the victim packet."""
+    spec = dict(item.spec)
+    if spec["surface"] not in model.surfaces:
+        raise SceneError("inject names surface %d before its commit" % spec["surface"])
+    surface = model.surfaces[spec["surface"]]
+    spec["key"] = (surface.depth_base, spec["tile_x"], spec["tile_y"])
+    spec["command_pos"] = len(model.commands)
+    spec["expect_pos"] = len(model.expect)
+    spec["before"] = model.zbuffers[surface.depth_base].snapshot_tile(spec["tile_x"], spec["tile_y"])
+    spec["settled"] = False
+    kind, cause = ARRAYS[spec["array"]]
+    spec["cause"] = cause if (spec["double"] or kind == "parity") else 0
+
+    # expected record address: the tile, its tile-state byte, or none for the hazard table
+    low, high = tile_range(surface, spec["tile_x"], spec["tile_y"])
+    if spec["array"] == "ttab":
+        index = fm.tile_index(spec["tile_x"], spec["tile_y"], surface.log2_w, surface.log2_h)
+        low = surface.tstate_base + (index - index % TSTATE_LINE_TILES) // 4
+        high = surface.tstate_base + index // 4
+    elif spec["array"] == "hazard":
+        low, high = 0, 0
+    spec["fault"] = (spec["cause"], "read", spec["key"], low, high)
+
+    if spec["cause"]:
+        model.apb_write(REG_IRQ_ENABLE, IRQ_FAULT)
+        model.fault_specs.append(spec["fault"])
+    if spec["cause"] in (FAULT_ECC_DCACHE, FAULT_ECC_TTAB):
+        model.poisoned_tiles.add(spec["key"])
+    if not hasattr(model, "injections"):
+        model.injections = []
+        model.inject_lines = []
+    model.injections.append(spec)
+
+
+def victim_packet(model, spec):
+    """The first tile packet after the injection point, and the packets accepted up to it."""
+    accepted = sum(1 for line in model.commands[:spec["command_pos"]] if line[0] in "TE")
+    for line in model.commands[spec["command_pos"]:]:
+        if line[0] in "TE":
+            accepted += 1
+        if line[0] == "T":
+            words = line.split()
+            return int(words[1], 16), int(words[2], 16), int(words[3], 16), accepted
+    raise SceneError("inject is followed by no tile packet before the flush")
+
+
+def settle(model):
+    """Called at the start of every flush to fix the expected results of the segment."""
+    for spec in getattr(model, "injections", []):
+        if spec["settled"]:
+            # the record is expected once, at the flush that follows the injection
+            if spec["fault"] in model.fault_specs:
+                model.fault_specs.remove(spec["fault"])
+            if spec["key"] in model.touched:
+                raise SceneError("the injected tile is drawn again after its flush")
+            continue
+        spec["settled"] = True
+        tile_x, tile_y, draw_idx, accepted = victim_packet(model, spec)
+        if (tile_x, tile_y) != (spec["tile_x"], spec["tile_y"]):
+            raise SceneError("the packet after inject is at tile %d,%d, not the named tile" % (tile_x, tile_y))
+        surface = model.surfaces[spec["surface"]]
+        low_bit, high_bit = flipped_bits(spec, surface)
+        model.inject_lines.append("%d %s %d %d %d %d %d" % (accepted, spec["array"], low_bit, high_bit,
+                                                             spec["cause"], spec["surface"], draw_idx))
+        model.poisoned_tiles.discard(spec["key"])
+
+        if spec["cause"] == 0:
+            # one corrected error, counted once and scrubbed
+            model.emit("I %d" % model.segment_quads)
+            model.apb_read(REG_ECC_CORRECTED, 1)
+            model.apb_write(REG_ECC_CORRECTED, 0)
+        elif spec["cause"] == FAULT_PARITY_ORDER:
+            poison_quads(model, spec)
+
+
+def poison_quads(model, spec):
+    """A quad whose order-ring or late-slot entry fails parity reports empty coverage and writes nothing."""
+    if model.queries_active:
+        raise SceneError("inject on the order ring does not model active queries")
+    prefix = "Q %03x %03x " % (spec["tile_x"], spec["tile_y"])
+    changed = 0
+    for position in range(spec["expect_pos"], len(model.expect)):
+        line = model.expect[position]
+        if not line.startswith(prefix):
+            continue
+        words = line.split()
+        model.counts["passed"] -= bin(int(words[6], 16)).count("1")
+        words[6] = "%08x" % 0
+        words[7] = "1"
+        model.expect[position] = " ".join(words)
+        changed += 1
+    if changed != 1:
+        raise SceneError("inject on the order ring needs exactly one quad of the tile, found %d" % changed)
+    depth, stencil = spec["before"]
+    zbuffer = model.zbuffers[spec["key"][0]]
+    zbuffer.depth[spec["tile_y"], spec["tile_x"]] = np.asarray(depth)
+    zbuffer.stencil[spec["tile_y"], spec["tile_x"]] = np.asarray(stencil)
+
+
+def write_file(model, directory):
+    with open(directory + "/inject.txt", "w") as handle:
+        for line in getattr(model, "inject_lines", []):
+            handle.write(line + "\n")

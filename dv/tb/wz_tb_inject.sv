@@ -1,0 +1,301 @@
+// =============================================================================
+// wz_tb_inject.sv : Array bit-error injection and fault timing checks
+// =============================================================================
+
+module wz_tb_inject
+  import wz_pkg::*;
+  import wz_tb_pkg::*;
+(
+    input logic clk
+);
+
+  localparam int unsigned MaskW = 1024;
+  localparam int unsigned FaultDeadline = 64;
+
+  typedef enum int unsigned {
+    ArrayDcBank,
+    ArrayTileTable,
+    ArraySlotResult,
+    ArraySlotReturn,
+    ArrayHazard
+  } array_e;
+
+  typedef struct {
+    longint unsigned arm_packets;
+    array_e          target;
+    int              bit_low;
+    int              bit_high;
+    int unsigned     cause;
+    int unsigned     surface;
+    int unsigned     draw_idx;
+  } inject_spec_t;
+
+  inject_spec_t specs[$];
+
+  // ===========================================================================
+  // Injection list
+  // ===========================================================================
+
+  function automatic bit parse_spec(input string line, output inject_spec_t spec);
+    string name;
+    int    count;
+    count = $sscanf(line, "%d %s %d %d %d %d %d", spec.arm_packets, name, spec.bit_low, spec.bit_high,
+                    spec.cause, spec.surface, spec.draw_idx);
+    if (count != 7) return 1'b0;
+    case (name)
+      "dc_bank":     spec.target = ArrayDcBank;
+      "ttab":        spec.target = ArrayTileTable;
+      "slot_result": spec.target = ArraySlotResult;
+      "slot_return": spec.target = ArraySlotReturn;
+      "hazard":      spec.target = ArrayHazard;
+      default:       return 1'b0;
+    endcase
+    return 1'b1;
+  endfunction
+
+  task automatic load_specs();
+    int           fd;
+    string        line;
+    string        plusarg;
+    inject_spec_t spec;
+    fd = $fopen({test_dir, "/inject.txt"}, "r");
+    if (fd != 0) begin
+      while ($fgets(line, fd) > 0) begin
+        if (line.len() < 2) continue;
+        if (!parse_spec(line, spec)) tb_error("inject", $sformatf("bad injection line: %s", line));
+        else specs.push_back(spec);
+      end
+      $fclose(fd);
+    end
+    if ($value$plusargs("inject=%s", plusarg)) begin
+      foreach (plusarg[i]) if (plusarg[i] == ",") plusarg[i] = " ";
+      if (!parse_spec(plusarg, spec)) tb_error("inject", $sformatf("bad +inject: %s", plusarg));
+      else specs.push_back(spec);
+    end
+  endtask
+
+  function automatic logic [MaskW-1:0] flip_mask(input inject_spec_t spec);
+    logic [MaskW-1:0] mask;
+    mask = '0;
+    mask[spec.bit_low] = 1'b1;
+    if (spec.bit_high >= 0) mask[spec.bit_high] = 1'b1;
+    return mask;
+  endfunction
+
+  // ===========================================================================
+  // RAM port taps
+  // ===========================================================================
+
+  logic [DC_BANKS-1:0]                     bank_read;
+  int unsigned                             bank_addr         [DC_BANKS];
+  logic                                    ttab_read;
+  int unsigned                             ttab_addr;
+  logic [       1:0]                       result_write;
+  logic [       1:0]                       result_read;
+  int unsigned                             result_waddr      [2];
+  int unsigned                             result_raddr      [2];
+  logic [       1:0][LANES-1:0]            return_write;
+  int unsigned                             return_waddr      [2]       [LANES];
+  logic [LANES-1:0]                        hazard_checked;
+  int unsigned                             hazard_idx        [LANES];
+
+  for (genvar b = 0; b < DC_BANKS; b++) begin : g_bank_tap
+    assign bank_read[b] = wz_tb_top.u_dut.u_depth_cache.u_banks.g_bank[b].u_ram.ram_en &&
+        !wz_tb_top.u_dut.u_depth_cache.u_banks.g_bank[b].u_ram.ram_write;
+    assign bank_addr[b] = 32'(wz_tb_top.u_dut.u_depth_cache.u_banks.g_bank[b].u_ram.ram_addr);
+  end
+
+  assign ttab_read = wz_tb_top.u_dut.u_tile_table.u_line_ram.ram_read;
+  assign ttab_addr = 32'(wz_tb_top.u_dut.u_tile_table.u_line_ram.ram_raddr);
+
+  for (genvar b = 0; b < 2; b++) begin : g_slot_tap
+    assign result_write[b] = wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[b].u_result_ram.ram_write;
+    assign result_read[b]  = wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[b].u_result_ram.ram_read;
+    assign result_waddr[b] = 32'(wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[b].u_result_ram.ram_waddr);
+    assign result_raddr[b] = 32'(wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[b].u_result_ram.ram_raddr);
+    for (genvar l = 0; l < LANES; l++) begin : g_lane
+      assign return_write[b][l] =
+          wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[b].g_lane[l].u_return_ram.ram_write;
+      assign return_waddr[b][l] =
+          32'(wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[b].g_lane[l].u_return_ram.ram_waddr);
+    end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_hazard_tap
+    assign hazard_checked[l] = wz_tb_top.u_dut.u_order_tracker.u_hazard.req_checked[l];
+    assign hazard_idx[l]     = 32'(wz_tb_top.u_dut.u_order_tracker.u_hazard.req_idx[l]);
+  end
+
+  // ===========================================================================
+  // Flips by hierarchical call
+  // ===========================================================================
+
+  // Generate scopes cannot be indexed by a variable, so each instance gets its own branch
+  task automatic flip_bank(input int unsigned bank, input int unsigned addr, input logic [MaskW-1:0] mask);
+    case (bank)
+      0: wz_tb_top.u_dut.u_depth_cache.u_banks.g_bank[0].u_ram.inject_error(addr, mask);
+      1: wz_tb_top.u_dut.u_depth_cache.u_banks.g_bank[1].u_ram.inject_error(addr, mask);
+      2: wz_tb_top.u_dut.u_depth_cache.u_banks.g_bank[2].u_ram.inject_error(addr, mask);
+      3: wz_tb_top.u_dut.u_depth_cache.u_banks.g_bank[3].u_ram.inject_error(addr, mask);
+      4: wz_tb_top.u_dut.u_depth_cache.u_banks.g_bank[4].u_ram.inject_error(addr, mask);
+      5: wz_tb_top.u_dut.u_depth_cache.u_banks.g_bank[5].u_ram.inject_error(addr, mask);
+      6: wz_tb_top.u_dut.u_depth_cache.u_banks.g_bank[6].u_ram.inject_error(addr, mask);
+      default: wz_tb_top.u_dut.u_depth_cache.u_banks.g_bank[7].u_ram.inject_error(addr, mask);
+    endcase
+  endtask
+
+  task automatic flip_result(input int unsigned bank, input int unsigned addr, input logic [MaskW-1:0] mask);
+    if (bank == 0) wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[0].u_result_ram.inject_error(addr, mask);
+    else wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[1].u_result_ram.inject_error(addr, mask);
+  endtask
+
+  task automatic flip_return(input int unsigned bank, input int unsigned lane, input int unsigned addr,
+                             input logic [MaskW-1:0] mask);
+    case ({bank[0], lane[0]})
+      2'b00: wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[0].g_lane[0].u_return_ram.inject_error(addr, mask);
+      2'b01: wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[0].g_lane[1].u_return_ram.inject_error(addr, mask);
+      2'b10: wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[1].g_lane[0].u_return_ram.inject_error(addr, mask);
+      default:
+      wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[1].g_lane[1].u_return_ram.inject_error(addr, mask);
+    endcase
+  endtask
+
+  // ===========================================================================
+  // Injection sequence
+  // ===========================================================================
+
+  longint unsigned detect_cycle;
+  bit              detect_pending;
+  inject_spec_t    active;
+  bit              active_valid;
+
+  // Flips are applied on the falling edge, between the request and the RAM clock edge that serves it
+  task automatic run_spec(input inject_spec_t spec);
+    logic [MaskW-1:0] mask;
+    bit               done;
+    int unsigned      bank;
+    int unsigned      lane;
+    int unsigned      addr;
+    mask = flip_mask(spec);
+    wait (wz_tb_top.u_raster.accepted >= spec.arm_packets);
+    done = 1'b0;
+    while (!done) begin
+      @(negedge clk);
+      case (spec.target)
+        ArrayDcBank: begin
+          for (int b = 0; b < DC_BANKS && !done; b++) begin
+            if (bank_read[b]) begin
+              flip_bank(b, bank_addr[b], mask);
+              tb_note("inject", $sformatf("depth-cache bank %0d line %0d flipped on read", b, bank_addr[b]));
+              done = 1'b1;
+            end
+          end
+        end
+        ArrayTileTable: begin
+          if (ttab_read) begin
+            wz_tb_top.u_dut.u_tile_table.u_line_ram.inject_error(ttab_addr, mask);
+            tb_note("inject", $sformatf("tile-table line %0d flipped on read", ttab_addr));
+            done = 1'b1;
+          end
+        end
+        ArraySlotResult: begin
+          for (int b = 0; b < 2 && !done; b++) begin
+            if (result_write[b]) begin
+              bank = b;
+              addr = result_waddr[b];
+              done = 1'b1;
+            end
+          end
+          if (done) begin
+            @(negedge clk);
+            flip_result(bank, addr, mask);
+            tb_note("inject", $sformatf("late-slot result bank %0d entry %0d flipped after write", bank, addr));
+
+            // Detection is the first read of the corrupted entry
+            forever begin
+              @(negedge clk);
+              if (result_read[bank] && result_raddr[bank] == addr) break;
+            end
+          end
+        end
+        ArraySlotReturn: begin
+          for (int b = 0; b < 2 && !done; b++) begin
+            for (int l = 0; l < LANES && !done; l++) begin
+              if (return_write[b][l]) begin
+                bank = b;
+                lane = l;
+                addr = return_waddr[b][l];
+                done = 1'b1;
+              end
+            end
+          end
+          if (done) begin
+            @(negedge clk);
+            flip_return(bank, lane, addr, mask);
+            tb_note("inject", $sformatf("late-slot return bank %0d lane %0d entry %0d flipped after write", bank,
+                                        lane, addr));
+            forever begin
+              @(negedge clk);
+              if (result_read[bank] && result_raddr[bank] == addr) break;
+            end
+          end
+        end
+        default: begin
+          for (int l = 0; l < LANES && !done; l++) begin
+            if (hazard_checked[l]) begin
+              wz_tb_top.u_dut.u_order_tracker.u_hazard.inject_error(hazard_idx[l]);
+              tb_note("inject", $sformatf("hazard-table entry %0d parity flipped at its check", hazard_idx[l]));
+              done = 1'b1;
+            end
+          end
+        end
+      endcase
+    end
+    active       = spec;
+    active_valid = 1'b1;
+    if (spec.cause != 0) begin
+      detect_cycle   = cycle;
+      detect_pending = 1'b1;
+    end
+  endtask
+
+  initial begin
+    detect_pending = 1'b0;
+    active_valid   = 1'b0;
+    @(posedge clk);
+    load_specs();
+    foreach (specs[i]) run_spec(specs[i]);
+  end
+
+  // ===========================================================================
+  // Fault timing and record fields
+  // ===========================================================================
+
+  // The count starts at the read that returns the bad word, which is no later than detection
+  always @(posedge clk) begin
+    if (detect_pending && wz_tb_top.irq) begin
+      tb_note("inject", $sformatf("interrupt %0d cycles after the corrupted read", cycle - detect_cycle));
+      detect_pending <= 1'b0;
+    end else if (detect_pending && cycle - detect_cycle > FaultDeadline) begin
+      tb_error("inject", $sformatf("no interrupt within %0d cycles of the corrupted read at cycle %0d",
+                                   FaultDeadline, detect_cycle));
+      detect_pending <= 1'b0;
+    end
+  end
+
+  logic [31:0] info;
+
+  assign info = wz_tb_top.apb_prdata;
+
+  always @(posedge clk) begin
+    if (active_valid && wz_tb_top.apb_psel && wz_tb_top.apb_penable && wz_tb_top.apb_pready
+        && !wz_tb_top.apb_pwrite && wz_tb_top.apb_paddr == REG_FAULT_INFO && info[31]
+        && 32'(info[3:0]) == active.cause) begin
+      if (32'(info[5:4]) != active.surface || 32'(info[9:6]) != active.draw_idx) begin
+        tb_error("inject", $sformatf("fault record %08x names surface %0d draw %0d, expected surface %0d draw %0d",
+                                     info, info[5:4], info[9:6], active.surface, active.draw_idx));
+      end
+    end
+  end
+
+endmodule
