@@ -15,6 +15,7 @@ FAULT_ECC_DCACHE = 1
 FAULT_ECC_TTAB = 3
 FAULT_PARITY_ORDER = 7
 FAULT_PARITY_HAZARD = 8
+FAULT_ECC_STORE = 12
 
 TSTATE_LINE_TILES = 64
 TSTATE_CODE_BITS = 6
@@ -26,6 +27,7 @@ ARRAYS = {
     "slot_result": ("parity", FAULT_PARITY_ORDER),
     "slot_return": ("parity", FAULT_PARITY_ORDER),
     "hazard":      ("parity", FAULT_PARITY_HAZARD),
+    "store":       ("secded", FAULT_ECC_STORE),
 }
 
 
@@ -40,6 +42,9 @@ def parse(args):
                          ", ".join(sorted(ARRAYS)))
     if ARRAYS[args[0]][0] == "parity" and args[1] != "single":
         raise SceneError("a parity array takes a single-bit error only")
+    if args[0] == "store" and args[1] == "double":
+        # the quads of the packet would vanish from the expected stream, which the model does not rewrite
+        raise SceneError("a double-bit error in the packet store is not predicted by the model")
     return {"array": args[0], "double": args[1] == "double", "surface": int(args[2], 0),
             "tile_x": int(args[3], 0), "tile_y": int(args[4], 0)}
 

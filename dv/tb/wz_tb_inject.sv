@@ -17,7 +17,8 @@ module wz_tb_inject
     ArrayTileTable,
     ArraySlotResult,
     ArraySlotReturn,
-    ArrayHazard
+    ArrayHazard,
+    ArrayStore
   } array_e;
 
   typedef struct {
@@ -39,8 +40,17 @@ module wz_tb_inject
   function automatic bit parse_spec(input string line, output inject_spec_t spec);
     string name;
     int    count;
-    count = $sscanf(line, "%d %s %d %d %d %d %d", spec.arm_packets, name, spec.bit_low, spec.bit_high,
-                    spec.cause, spec.surface, spec.draw_idx);
+    count = $sscanf(
+        line,
+        "%d %s %d %d %d %d %d",
+        spec.arm_packets,
+        name,
+        spec.bit_low,
+        spec.bit_high,
+        spec.cause,
+        spec.surface,
+        spec.draw_idx
+    );
     if (count != 7) return 1'b0;
     case (name)
       "dc_bank":     spec.target = ArrayDcBank;
@@ -48,6 +58,7 @@ module wz_tb_inject
       "slot_result": spec.target = ArraySlotResult;
       "slot_return": spec.target = ArraySlotReturn;
       "hazard":      spec.target = ArrayHazard;
+      "store":       spec.target = ArrayStore;
       default:       return 1'b0;
     endcase
     return 1'b1;
@@ -60,7 +71,9 @@ module wz_tb_inject
     inject_spec_t spec;
     fd = $fopen({test_dir, "/inject.txt"}, "r");
     if (fd != 0) begin
-      while ($fgets(line, fd) > 0) begin
+      while ($fgets(
+          line, fd
+      ) > 0) begin
         if (line.len() < 2) continue;
         if (!parse_spec(line, spec)) tb_error("inject", $sformatf("bad injection line: %s", line));
         else specs.push_back(spec);
@@ -86,18 +99,22 @@ module wz_tb_inject
   // RAM port taps
   // ===========================================================================
 
-  logic [DC_BANKS-1:0]                     bank_read;
-  int unsigned                             bank_addr         [DC_BANKS];
-  logic                                    ttab_read;
-  int unsigned                             ttab_addr;
-  logic [       1:0]                       result_write;
-  logic [       1:0]                       result_read;
-  int unsigned                             result_waddr      [2];
-  int unsigned                             result_raddr      [2];
-  logic [       1:0][LANES-1:0]            return_write;
-  int unsigned                             return_waddr      [2]       [LANES];
-  logic [LANES-1:0]                        hazard_checked;
-  int unsigned                             hazard_idx        [LANES];
+  logic        [DC_BANKS-1:0]            bank_read;
+  int unsigned                           bank_addr      [DC_BANKS];
+  logic                                  ttab_read;
+  int unsigned                           ttab_addr;
+  logic        [         1:0]            result_write;
+  logic        [         1:0]            result_read;
+  int unsigned                           result_waddr   [       2];
+  int unsigned                           result_raddr   [       2];
+  logic        [         1:0][LANES-1:0] return_write;
+  int unsigned                           return_waddr   [       2] [LANES];
+  logic                                  store_write;
+  logic                                  store_read;
+  int unsigned                           store_waddr;
+  int unsigned                           store_raddr;
+  logic        [   LANES-1:0]            hazard_checked;
+  int unsigned                           hazard_idx     [   LANES];
 
   for (genvar b = 0; b < DC_BANKS; b++) begin : g_bank_tap
     assign bank_read[b] = wz_tb_top.u_dut.u_depth_cache.u_banks.g_bank[b].u_ram.ram_en &&
@@ -114,12 +131,16 @@ module wz_tb_inject
     assign result_waddr[b] = 32'(wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[b].u_result_ram.ram_waddr);
     assign result_raddr[b] = 32'(wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[b].u_result_ram.ram_raddr);
     for (genvar l = 0; l < LANES; l++) begin : g_lane
-      assign return_write[b][l] =
-          wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[b].g_lane[l].u_return_ram.ram_write;
+      assign return_write[b][l] = wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[b].g_lane[l].u_return_ram.ram_write;
       assign return_waddr[b][l] =
           32'(wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[b].g_lane[l].u_return_ram.ram_waddr);
     end
   end
+
+  assign store_write = wz_tb_top.u_dut.u_tile_front.u_packet_store.u_ram.ram_write;
+  assign store_read  = wz_tb_top.u_dut.u_tile_front.u_packet_store.u_ram.ram_read;
+  assign store_waddr = 32'(wz_tb_top.u_dut.u_tile_front.u_packet_store.u_ram.ram_waddr);
+  assign store_raddr = 32'(wz_tb_top.u_dut.u_tile_front.u_packet_store.u_ram.ram_raddr);
 
   for (genvar l = 0; l < LANES; l++) begin : g_hazard_tap
     assign hazard_checked[l] = wz_tb_top.u_dut.u_order_tracker.u_hazard.req_checked[l];
@@ -151,12 +172,13 @@ module wz_tb_inject
 
   task automatic flip_return(input int unsigned bank, input int unsigned lane, input int unsigned addr,
                              input logic [MaskW-1:0] mask);
-    case ({bank[0], lane[0]})
-      2'b00: wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[0].g_lane[0].u_return_ram.inject_error(addr, mask);
-      2'b01: wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[0].g_lane[1].u_return_ram.inject_error(addr, mask);
-      2'b10: wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[1].g_lane[0].u_return_ram.inject_error(addr, mask);
-      default:
-      wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[1].g_lane[1].u_return_ram.inject_error(addr, mask);
+    case ({
+      bank[0], lane[0]
+    })
+      2'b00:   wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[0].g_lane[0].u_return_ram.inject_error(addr, mask);
+      2'b01:   wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[0].g_lane[1].u_return_ram.inject_error(addr, mask);
+      2'b10:   wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[1].g_lane[0].u_return_ram.inject_error(addr, mask);
+      default: wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[1].g_lane[1].u_return_ram.inject_error(addr, mask);
     endcase
   endtask
 
@@ -171,11 +193,11 @@ module wz_tb_inject
 
   // Flips are applied on the falling edge, between the request and the RAM clock edge that serves it
   task automatic run_spec(input inject_spec_t spec);
-    logic [MaskW-1:0] mask;
-    bit               done;
-    int unsigned      bank;
-    int unsigned      lane;
-    int unsigned      addr;
+    logic        [MaskW-1:0] mask;
+    bit                      done;
+    int unsigned             bank;
+    int unsigned             lane;
+    int unsigned             addr;
     mask = flip_mask(spec);
     wait (wz_tb_top.u_raster.accepted >= spec.arm_packets);
     done = 1'b0;
@@ -212,10 +234,7 @@ module wz_tb_inject
             tb_note("inject", $sformatf("late-slot result bank %0d entry %0d flipped after write", bank, addr));
 
             // Detection is the first read of the corrupted entry
-            forever begin
-              @(negedge clk);
-              if (result_read[bank] && result_raddr[bank] == addr) break;
-            end
+            while (!(result_read[bank] && result_raddr[bank] == addr)) @(negedge clk);
           end
         end
         ArraySlotReturn: begin
@@ -232,12 +251,19 @@ module wz_tb_inject
           if (done) begin
             @(negedge clk);
             flip_return(bank, lane, addr, mask);
-            tb_note("inject", $sformatf("late-slot return bank %0d lane %0d entry %0d flipped after write", bank,
-                                        lane, addr));
-            forever begin
-              @(negedge clk);
-              if (result_read[bank] && result_raddr[bank] == addr) break;
-            end
+            tb_note("inject", $sformatf(
+                    "late-slot return bank %0d lane %0d entry %0d flipped after write", bank, lane, addr));
+            while (!(result_read[bank] && result_raddr[bank] == addr)) @(negedge clk);
+          end
+        end
+        ArrayStore: begin
+          if (store_write) begin
+            addr = store_waddr;
+            done = 1'b1;
+            @(negedge clk);
+            wz_tb_top.u_dut.u_tile_front.u_packet_store.u_ram.inject_error(addr, mask);
+            tb_note("inject", $sformatf("packet-store entry %0d flipped after write", addr));
+            while (!(store_read && store_raddr == addr)) @(negedge clk);
           end
         end
         default: begin
@@ -251,6 +277,7 @@ module wz_tb_inject
         end
       endcase
     end
+    tb_note("inject", "corrupted word read or checked");
     active       = spec;
     active_valid = 1'b1;
     if (spec.cause != 0) begin
@@ -277,8 +304,8 @@ module wz_tb_inject
       tb_note("inject", $sformatf("interrupt %0d cycles after the corrupted read", cycle - detect_cycle));
       detect_pending <= 1'b0;
     end else if (detect_pending && cycle - detect_cycle > FaultDeadline) begin
-      tb_error("inject", $sformatf("no interrupt within %0d cycles of the corrupted read at cycle %0d",
-                                   FaultDeadline, detect_cycle));
+      tb_error("inject", $sformatf(
+               "no interrupt within %0d cycles of the corrupted read at cycle %0d", FaultDeadline, detect_cycle));
       detect_pending <= 1'b0;
     end
   end
@@ -292,8 +319,14 @@ module wz_tb_inject
         && !wz_tb_top.apb_pwrite && wz_tb_top.apb_paddr == REG_FAULT_INFO && info[31]
         && 32'(info[3:0]) == active.cause) begin
       if (32'(info[5:4]) != active.surface || 32'(info[9:6]) != active.draw_idx) begin
-        tb_error("inject", $sformatf("fault record %08x names surface %0d draw %0d, expected surface %0d draw %0d",
-                                     info, info[5:4], info[9:6], active.surface, active.draw_idx));
+        tb_error("inject", $sformatf(
+                 "fault record %08x names surface %0d draw %0d, expected surface %0d draw %0d",
+                 info,
+                 info[5:4],
+                 info[9:6],
+                 active.surface,
+                 active.draw_idx
+                 ));
       end
     end
   end
