@@ -531,6 +531,9 @@ class Scene:
                                    delay=parse_int(pairs.get("delay", "0"))))
         elif op == "busy":
             self.items.append(Item("busy", what=args[0]))
+        elif op == "inject":
+            from wz_inject import parse as parse_inject
+            self.items.append(Item("inject", spec=parse_inject(args)))
         elif op == "latency":
             self.items.append(Item("latency"))
         elif op == "measure":

@@ -14,6 +14,7 @@ import time
 import numpy as np
 
 import wz_formats as fm
+import wz_inject
 from wz_refmodel import RefModel
 from wz_scene import SceneError, load_scene
 from wz_surface import Dump, block_self_check, compare_region, decode_region
@@ -48,6 +49,7 @@ def write_inputs(model, directory):
     with open(os.path.join(directory, "errors.txt"), "w") as handle:
         for kind, direction, low, high, once in model.error_ranges:
             handle.write("%s %s %010x %010x %d\n" % (kind, direction, low, high, once))
+    wz_inject.write_file(model, directory)
 
 
 def check_issue_order(model, directory, name):
