@@ -684,6 +684,10 @@ module wz_tb_top
     wait_cycles(reset_hold);
     accepted_before = u_raster.accepted;
     rst_n <= 1'b1;
+
+    // The shader model clears its queue while it still sees reset at this edge, so the
+    // return is pushed half a cycle later, still ahead of the internal reset release
+    @(negedge clk);
     u_shader.push_bad_return();
     wait_cycles(1);
 
