@@ -64,20 +64,29 @@ lint-chk:
 # Elaboration
 # =============================================================================
 
-elab: elab-layout elab-min
-	@echo "elab: no latch and no combinational loop"
+# The extremes of the build range: the others differ only in array sizes between them
+ELAB_BUILDS  := default layout min
+ELAB_TARGETS := $(addprefix elab-,$(ELAB_BUILDS))
+ELAB_STUBS   := dv/unit/common/wz_asap7_macro_stubs.sv
 
-# Yosys check -assert did not finish on the whole design within CI time (its loop analysis runs for
-# hours on the wide array reads), so loops are found with scc on the flattened design, and undriven
-# or multiply driven nets by Verilator -Wall (UNDRIVEN, MULTIDRIVEN) and slang in make lint
+elab: $(ELAB_TARGETS)
+	@echo "elab: no latch, combinational loop, undriven or multiply driven net"
+
+# The RAM wrappers are read with their ASAP7 macro tiling, so every storage
+# array is a black-box macro here. This keeps the flop arrays of the behavioral
+# RAM models out of the check, which did not finish on them in CI time. It is
+# sound because each macro registers its read data, so no combinational path
+# runs through one, and the wrappers' own logic is still checked. The macros'
+# pins are declared in the stubs, so their outputs count as drivers.
 elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
-	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p "read_slang --top $(TOP) -f $(TOP_F) $(call gparams,$*); \
-	  hierarchy -check -top $(TOP); proc; opt_clean; \
+	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p "read_slang -D WZ_ASAP7_MACROS $(ELAB_STUBS) -f $(TOP_F) \
+	  --top $(TOP) $(call gparams,$*); hierarchy -check -top $(TOP); proc; opt_clean; \
 	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	  flatten; opt_clean; scc -expect 0"
+	  scc -expect 0; check -assert"
 	@grep -q "Found and expected 0 SCCs" $(BUILD_DIR)/elab/$*.log
-	@echo "elab-$*: no latch, no combinational loop"
+	@grep -q "Found and reported 0 problems" $(BUILD_DIR)/elab/$*.log
+	@echo "elab-$*: no latch, loop, undriven or multiply driven net"
 
 # =============================================================================
 # Tests

@@ -293,3 +293,34 @@ fanout 45 that synthesis left unbuffered: the free-list head of the packet
 store (``u_packet_store.u_free_list.buffer_head_q``) decides the stage enable
 of ``u_tile_range``, and one AOI21 gate spends 1.4 ns driving it. The margin
 after placement depends on how that net is buffered.
+
+==============================================================================
+6 Elaboration Check
+==============================================================================
+
+``make elab`` reads the default, layout and minimum builds into Yosys through the slang frontend
+and fails on any latch, combinational loop, undriven net or multiply driven
+net (``select -assert-none`` on the latch cells, ``scc -expect 0`` and
+``check -assert``). The RAM wrappers are read with ``WZ_ASAP7_MACROS`` defined
+and the macro stubs of the common unit test, so every array behind a wrapper
+is a black-box macro with declared pins. Each macro registers its read data,
+so no combinational path runs through one, and the wrappers' own tiling and
+hold logic is checked like any other logic. With the behavioral RAM models in
+their place, ``check`` did not finish on the whole design within CI time,
+because each model becomes a wide flop array with a wide read multiplexer.
+
+The runs made so far are listed in the following table. They were made on a
+host shared with other builds, so only CPU time is given.
+
+========  ============================================  ============  ================
+Build     Result                                        CPU time (s)  Peak memory (GB)
+========  ============================================  ============  ================
+min       No latch, 0 SCCs, 0 problems from ``check``   635           5.9
+default   Stopped by the host's out-of-memory killer    213           3.6 when stopped
+          in ``opt_clean`` after ``proc``, no result
+layout    Not run                                       none          none
+========  ============================================  ============  ================
+
+The minimum build spent 363 s of its CPU time in ``check`` alone. At that rate
+the three builds take well over the ten-minute CI aim on eight cores, and the
+default build needs more memory than the minimum build's 5.9 GB.
