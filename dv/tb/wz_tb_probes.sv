@@ -11,8 +11,8 @@ module wz_tb_probes
     input logic             rst_n,
     input logic             rast_pkt_valid,
     input logic             rast_pkt_ready,
-    input logic             front_cache_desc_valid,
-    input logic             cache_front_desc_ready,
+    input logic             hiz_cache_desc_valid,
+    input logic             cache_hiz_desc_ready,
     input logic             cache_order_alloc_valid,
     input logic             order_cache_alloc_ready,
     input logic [LANES-1:0] cache_split_head_valid,
@@ -68,7 +68,7 @@ module wz_tb_probes
   initial begin
     boundary_name = '{
         "rast_pkt",
-        "front_cache_desc",
+        "hiz_cache_desc",
         "cache_order_alloc",
         "cache_split_head",
         "split_order_hz",
@@ -98,7 +98,7 @@ module wz_tb_probes
       |split_order_hz_valid,
       |cache_split_head_valid,
       cache_order_alloc_valid,
-      front_cache_desc_valid,
+      hiz_cache_desc_valid,
       rast_pkt_valid
     };
     boundary_stall = {
@@ -114,7 +114,7 @@ module wz_tb_probes
       |(split_order_hz_valid & ~order_split_hz_grant),
       |(cache_split_head_valid & ~split_cache_head_pop),
       cache_order_alloc_valid && !order_cache_alloc_ready,
-      front_cache_desc_valid && !cache_front_desc_ready,
+      hiz_cache_desc_valid && !cache_hiz_desc_ready,
       rast_pkt_valid && !rast_pkt_ready
     };
   end

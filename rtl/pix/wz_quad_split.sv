@@ -42,6 +42,11 @@ module wz_quad_split
 
   localparam int unsigned STORE_RD_LAT = 2;
   localparam int unsigned RingW = $clog2(order_ring_entries(QUADS_IN_FLIGHT));
+
+  // Tags wrap at the ring size, which is below the tag width in the smaller builds
+  function automatic logic [TAG_W-1:0] ring_step(input logic [TAG_W-1:0] tag, input logic [1:0] step);
+    return TAG_W'(RingW'(tag + TAG_W'(step)));
+  endfunction
   localparam int unsigned Queues = 2;
   localparam int unsigned Contexts = STORE_RD_LAT + 2;
   localparam int unsigned CtxW = $clog2(Contexts);
@@ -421,16 +426,16 @@ module wz_quad_split
         ctx_grant_q[queue][ctx_back_q[queue]]    <= cache_split_head[queue];
         ctx_mask_q[queue][ctx_back_q[queue]]     <= cache_split_head[queue].desc.quad_mask;
         ctx_tag_q[queue][ctx_back_q[queue]]      <= cache_split_head[queue].first_tag;
-        ctx_tag_next_q[queue][ctx_back_q[queue]] <= cache_split_head[queue].first_tag + TAG_W'(1);
+        ctx_tag_next_q[queue][ctx_back_q[queue]] <= ring_step(cache_split_head[queue].first_tag, 2'd1);
       end
       if (split_here[queue]) begin
         ctx_mask_q[queue][ctx_front_q[queue]] <= mask_after;
         if (lane_granted[1]) begin
-          ctx_tag_q[queue][ctx_front_q[queue]]      <= front_tag_next[queue] + TAG_W'(1);
-          ctx_tag_next_q[queue][ctx_front_q[queue]] <= front_tag_next[queue] + TAG_W'(2);
+          ctx_tag_q[queue][ctx_front_q[queue]]      <= ring_step(front_tag_next[queue], 2'd1);
+          ctx_tag_next_q[queue][ctx_front_q[queue]] <= ring_step(front_tag_next[queue], 2'd2);
         end else begin
           ctx_tag_q[queue][ctx_front_q[queue]]      <= front_tag_next[queue];
-          ctx_tag_next_q[queue][ctx_front_q[queue]] <= front_tag_next[queue] + TAG_W'(1);
+          ctx_tag_next_q[queue][ctx_front_q[queue]] <= ring_step(front_tag_next[queue], 2'd1);
         end
       end
       if (read_valid_q[STORE_RD_LAT] && read_queue_q[STORE_RD_LAT] == queue[0]) begin
