@@ -18,6 +18,8 @@ FAULT_PARITY_HAZARD = 8
 FAULT_ECC_STORE = 12
 
 TSTATE_LINE_TILES = 64
+TILE_QUADS = 16
+TAG_SPACE = 1 << 10
 TSTATE_CODE_BITS = 6
 
 # Array name, its code and the cause of an uncorrectable error
@@ -91,7 +93,11 @@ def arm(model, item):
         low = surface.tstate_base + (index - index % TSTATE_LINE_TILES) // 4
         high = surface.tstate_base + index // 4
     elif spec["array"] == "hazard":
-        low, high = 0, 0
+        # the address field holds the quad index of the quad that read the entry
+        low, high = 0, TILE_QUADS - 1
+    elif spec["cause"] == FAULT_PARITY_ORDER:
+        # the address field holds the quad's sequence tag
+        low, high = 0, TAG_SPACE - 1
     spec["fault"] = (spec["cause"], "read", spec["key"], low, high)
 
     if spec["cause"]:
