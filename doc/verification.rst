@@ -556,38 +556,31 @@ The fast_clear scene fails because fast clear is not built in this release.
 9.1 Scenes for HiZ, errors and abort
 ------------------------------------
 
-The scenes added for HiZ, fast clear, errors and abort were run by
-``make test-top`` against the RTL of this release, in which HiZ, fast clear
-and abort are not built. Their results are listed in the following table.
-The existing scenes gave the same 22 passes and 7 failures in the same run,
-with the HiZ range checks and the tag-gap check in place. Every scene was run
-twice, before and after the HiZ-facing ports of the tile front and tile table
-were added, with the same verdicts.
+The scenes added for HiZ, fast clear, errors and abort were run by the
+``make test-top`` runner against the RTL in which HiZ, fast clear and abort
+are not built, including the fix of the mixed-mode hang. All 50 scenes gave
+28 passes and 22 failures, and the existing scenes kept their verdicts with
+the HiZ range checks and the tag-gap check in place. The results of the new
+scenes are listed in the following table.
 
 ==========================  ======  =====================================================
 Scene                       Result  Reason
 ==========================  ======  =====================================================
 fault_overflow              pass
-busy_cycles                 pass    BUSY_CYCLES 1,887 in a window of 2,097 cycles, at
-                                    least 1,594 with a quad at the shader
+busy_cycles                 pass    BUSY_CYCLES within the window and unchanged while
+                                    idle
+mixed_random_2721 to 2723   pass
 hiz_* (9 scenes)            fail    CULLED_TILES, CULLED_SAMPLES and ACCEPTED_TILES read
                                     0 below the lower bound of the model HiZ. The HiZ
                                     line errors are never seen, so no fault record is
                                     logged and no quad is poisoned. HiZ is not built.
 hiz_occluders_order_4x      fail    Also 0 of 461 exactly culled tiles culled, against
                                     the 90% target
-hiz_bounds_discard          fail    Also stopped by the mixed-mode hang of mixed_modes in
-                                    one of two runs, after 1,074 of 2,006 quads
 fast_clear_* (3 scenes)     fail    Surface and coverage mismatches after the clear.
                                     Fast clear is not built.
 abort_* (4 scenes)          fail    The abort never reports done, because abort is not
                                     built. Fills, write-backs and shader returns are
                                     outstanding at the abort write in all four.
-                                    abort_drain_invalidate then stops after its reset in
-                                    the mixed-mode hang.
-mixed_random_2721 to 2723   fail    The mixed-mode hang of mixed_modes: the rasterizer
-                                    port stops while issued quads have returned and are
-                                    never reported
 ==========================  ======  =====================================================
 
 The HiZ culled-tile figure over the three occluder-heavy scenes is 0 of 1,283
