@@ -163,7 +163,8 @@ def poison_quads(model, spec):
         if not line.startswith(prefix):
             continue
         words = line.split()
-        model.counts["passed"] -= bin(int(words[6], 16)).count("1")
+        lost = bin(int(words[6], 16)).count("1")
+        model.counts["passed"] = [bound - lost for bound in model.counts["passed"]]
         words[6] = "%08x" % 0
         words[7] = "1"
         model.expect[position] = " ".join(words)
