@@ -4,7 +4,9 @@
 
 module wz_quad_split_chk
   import wz_pkg::*;
-(
+#(
+    parameter int unsigned RING_W = TAG_W
+) (
     input logic                 clk,
     input logic                 rst_n,
     input logic     [LANES-1:0] cache_split_head_valid,
@@ -34,7 +36,7 @@ module wz_quad_split_chk
   ));
   a_out_tags :
   assert property (split_early_valid && split_early_lane_valid[1] |->
-                               split_early_quad[1].tag == split_early_quad[0].tag + 1'b1);
+                               split_early_quad[1].tag == TAG_W'(RING_W'(split_early_quad[0].tag + 1'b1)));
   a_out_eight :
   assert property (split_early_valid && split_early_quad[0].samples_log2 == 2'd3 |->
                                 !split_early_lane_valid[1]);
@@ -63,7 +65,9 @@ module wz_quad_split_chk
 
 endmodule
 
-bind wz_quad_split wz_quad_split_chk u_wz_quad_split_chk (
+bind wz_quad_split wz_quad_split_chk #(
+    .RING_W(RingW)
+) u_wz_quad_split_chk (
     .clk                       (clk),
     .rst_n                     (rst_n),
     .cache_split_head_valid    (cache_split_head_valid),

@@ -279,6 +279,10 @@ module wz_tile_front_tb;
     d.quad_count = 0;
     for (int q = 0; q < 16; q++) d.quad_count += QUAD_COUNT_W'(d.quad_mask[q]);
     samples = 1 << surf.samples_log2;
+    d.sample_count = 0;
+    for (int p = 0; p < 64; p++) begin
+      for (int s = 0; s < samples; s++) d.sample_count += TILE_SAMPLE_CNT_W'(tile.coverage[p*8+s]);
+    end
     full = 1;
     for (int p = 0; p < 64; p++) begin
       for (int s = 0; s < samples; s++) begin

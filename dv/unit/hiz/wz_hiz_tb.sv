@@ -91,6 +91,7 @@ module wz_hiz_tb;
   logic                                  fault_ready = 1'b1;
   wz_fault_rec_t                         fault;
   logic                                  culled_tile;
+  logic [TILE_SAMPLE_CNT_W-1:0]          culled_samples;
   logic                                  accepted_tile;
   logic                                  corrected;
   logic                                  idle;
@@ -157,6 +158,7 @@ module wz_hiz_tb;
       .ctrl_hiz_fault_ready      (fault_ready),
       .hiz_ctrl_fault            (fault),
       .hiz_ctrl_culled_tile      (culled_tile),
+      .hiz_ctrl_culled_samples   (culled_samples),
       .hiz_ctrl_accepted_tile    (accepted_tile),
       .hiz_ctrl_ecc_corrected    (corrected),
       .hiz_ctrl_idle             (idle),
@@ -775,6 +777,8 @@ module wz_hiz_tb;
       end else begin
         wz_desc_t e;
         e = expected_cull.pop_front();
+        check(culled_samples == e.sample_count, $sformatf(
+              "cull of store %0d counts %0d samples, expected %0d", cull_store, culled_samples, e.sample_count));
         check(cull_store == e.store_idx && cull_draw == e.draw_idx, $sformatf(
               "cull store %0d expected %0d", cull_store, e.store_idx));
         culls++;
@@ -855,6 +859,7 @@ module wz_hiz_tb;
     end
     d.quad_mask = '1;
     d.quad_count = 5'd16;
+    d.sample_count = TILE_SAMPLE_CNT_W'($urandom_range(1, 512));
     d.test_mode = wz_test_mode_e'($urandom_range(0, 2));
     d.back_facing = $urandom_range(0, 1);
     d.full_cover = $urandom_range(0, 1);

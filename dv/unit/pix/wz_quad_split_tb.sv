@@ -5,7 +5,9 @@
 module wz_quad_split_tb;
   import wz_pkg::*;
 
-  localparam int unsigned QuadsInFlight = 64;
+  localparam int unsigned QuadsInFlight = 512;
+  // The testbench allocates tags without a ring window, so its ring spans the whole tag space
+  localparam int unsigned RingW         = $clog2(2 * QuadsInFlight);
   localparam int unsigned StoreEntries = 512;
   localparam int unsigned StoreRdLat = 2;
 
@@ -143,7 +145,7 @@ module wz_quad_split_tb;
     end
     packet.grant.desc.quad_count = QUAD_COUNT_W'($countones(packet.grant.desc.quad_mask));
     packet.grant.first_tag       = next_tag;
-    next_tag                     = next_tag + TAG_W'(packet.grant.desc.quad_count);
+    next_tag                     = TAG_W'(RingW'(next_tag + TAG_W'(packet.grant.desc.quad_count)));
     store[next_store]            = packet.data;
     store_reads[next_store]      = 0;
     next_store                   = (next_store + 1) % StoreEntries;
@@ -156,7 +158,7 @@ module wz_quad_split_tb;
         if (packet.grant.desc.quad_mask[quad]) begin
           wz_quad_t want;
           logic [TAG_W-1:0] tag;
-          tag               = packet.grant.first_tag + TAG_W'(rank);
+          tag               = TAG_W'(RingW'(packet.grant.first_tag + TAG_W'(rank)));
           want              = '0;
           want.tag          = tag;
           want.cache_entry  = packet.grant.cache_entry;
@@ -203,7 +205,7 @@ module wz_quad_split_tb;
     ring_head = head_only ? retire_tag : next_tag;
     for (int queue = 0; queue < 2; queue++) begin
       if (!head_only && pending_tags[queue].size() != 0
-          && TAG_W'(next_tag - pending_tags[queue][0]) > TAG_W'(next_tag - ring_head)) begin
+          && RingW'(next_tag - pending_tags[queue][0]) > RingW'(next_tag - ring_head)) begin
         ring_head = pending_tags[queue][0];
       end
     end
@@ -292,7 +294,7 @@ module wz_quad_split_tb;
             errors++;
           end
           if (queue == 1
-              && granted_last[queue] != packet.grant.first_tag + TAG_W'(packet.grant.desc.quad_count) - 1'b1) begin
+              && granted_last[queue] != TAG_W'(RingW'(packet.grant.first_tag + TAG_W'(packet.grant.desc.quad_count) - 1'b1))) begin
             $error("queue %0d popped before its last quad left", queue);
             errors++;
           end
@@ -325,8 +327,8 @@ module wz_quad_split_tb;
                 $error("quad tag %0d differs: %h, expected %h", tag, out_quad[lane], want);
                 errors++;
               end
-              if (seen_any[queue] && (TAG_W'(tag - last_tag_of_queue[queue]) == '0
-                                      || TAG_W'(tag - last_tag_of_queue[queue]) > TAG_W'(512))) begin
+              if (seen_any[queue] && (RingW'(tag - last_tag_of_queue[queue]) == '0
+                                      || RingW'(tag - last_tag_of_queue[queue]) > RingW'(QuadsInFlight))) begin
                 $error("queue %0d out of order at tag %0d", queue, tag);
                 errors++;
               end
