@@ -57,14 +57,14 @@ status column gives the state of the covering test or run.
      - The count is checked and raised in one stage, in quad order, with
        forwarding to the following cycles.
      - ``make model`` (forwarding), ``hazard_back_to_back.scn``
-     - model passes; ``hazard_back_to_back.scn`` not run
+     - model passes; ``hazard_back_to_back.scn`` and ``hiz_shader_then_early.scn`` pass
    * - O3
      - A stencil EQUAL overlay with depth writes off is accepted by HiZ and
        skips the cache, so samples outside the stencil mask are drawn.
      - Critical
      - The cache is skipped only with the stencil test off.
      - ``stencil_overlay.scn``
-     - ``stencil_overlay.scn`` not run; HiZ accept path not built
+     - ``stencil_overlay.scn`` and ``hiz_stencil_overlay.scn`` pass
    * - O4
      - A fast clear after a flush leaves a clean resident tile that the next
        packet hits with its old data. In a variant a write-back in flight
@@ -73,9 +73,9 @@ status column gives the state of the covering test or run.
      - Critical
      - The fast clear waits for write-backs and range reports, drops resident
        tiles of the rectangle, rewrites their HiZ records, then writes the
-       tile states. Fast clear is not built in this release.
+       tile states.
      - ``make model`` (fast clear in four steps), ``fast_clear.scn``
-     - model passes; fast clear not built, ``fast_clear.scn`` not run
+     - model passes; ``fast_clear_resident.scn`` and ``fast_clear_evicting.scn`` pass
    * - O5
      - A query end written over APB retires before the rest of the draw
        arrives, and a draw-state rewrite changes packets still in the
@@ -84,7 +84,7 @@ status column gives the state of the covering test or run.
      - Commits, query begin and end, fast clear and fence are event packets in
        the rasterizer stream.
      - ``commits_backpressure.scn``, ``queries_fences.scn``
-     - ``commits_backpressure.scn`` not run; ``queries_fences.scn`` not run
+     - ``commits_backpressure.scn`` and ``queries_fences.scn`` pass
    * - L1
      - A compressed block is rejected while two packets wait behind the fill.
        The miss-queue head waits for a tile that never becomes resident, and
@@ -94,17 +94,16 @@ status column gives the state of the covering test or run.
        and the late test apply the flag, and the entry is freed only with no
        pins and the poisoning recorded.
      - ``make model`` (poison with queued packets), ``unit-cache`` poison runs, ``axi_read_error.scn``
-     - model passes, unit test passes; ``axi_read_error.scn`` not run
+     - model passes, unit test passes; ``axi_read_error.scn`` passes
    * - L2
      - The writer count advances by exactly the sequence space while a tile is
        idle, so a new writer matches the number of the tile's old range report,
        which then discards the writer's widening.
      - Critical
      - The depth cache drops a tile's reference number after the writer count
-       has advanced by half the sequence space. HiZ is not built in this
-       release.
+       has advanced by half the sequence space.
      - ``make model`` (sequence aging)
-     - model passes; HiZ not built, no RTL test
+     - model passes; ``unit-cache`` seqwrap and ``unit-hiz`` wrapping writer numbers pass
    * - L3
      - A hazard entry with bad parity is zeroed after the older quads retire,
        which erases the count of a younger late quad issued meanwhile from the
@@ -121,7 +120,7 @@ status column gives the state of the covering test or run.
      - Poison is a reserved HiZ code per tile, written back like any record,
        and the tile state is set to RAW.
      - none yet
-     - HiZ poison code not built; not covered
+     - ``unit-hiz`` poison requests pass; no top-level scene with more faulty tiles than a list
    * - B1
      - Slots allocated at the tag stage live through a 216-cycle fill and 256
        cycles of shader latency, which caps throughput near 17 samples per
@@ -130,21 +129,21 @@ status column gives the state of the covering test or run.
      - A 1,024-entry order ring at the tag stage and 512 late slots taken
        later (at the data stage, see R2).
      - ``perf_throughput_4x.scn``
-     - ``perf_throughput_4x.scn`` not run; target missed, see README
+     - ``perf_throughput_4x.scn`` runs; target missed, see README
    * - B2
      - A 4:1 tile at 4x is 8 beats, and 8 misses of 216 cycles deliver 9.5
        samples per cycle with the bus 30% busy.
      - Critical
      - 32 miss entries share the 128-line fill buffer.
      - none yet
-     - codec not built; not covered
+     - codec built but not placed; not covered
    * - B3
      - D32F with S8 at 64 bits per sample makes a 4x quad two lines, and two
        quads take every bank for the early test alone.
      - Major
      - Stencil is kept in a separate plane.
      - ``occluders_d32fs8_4x.scn``
-     - ``occluders_d32fs8_4x.scn`` not run
+     - ``occluders_d32fs8_4x.scn`` passes
    * - B4
      - A cold tile waits for a HiZ fill and then a depth fill, about 436
        cycles, which a 256-entry packet store cannot cover at the target rate.
@@ -152,7 +151,7 @@ status column gives the state of the covering test or run.
      - The store has as many entries as quads in flight and is freed at the
        split.
      - ``perf_throughput_4x.scn``
-     - ``perf_throughput_4x.scn`` not run
+     - ``perf_throughput_4x.scn`` runs; target missed, see README
    * - B5
      - A fixed 8 KB fill buffer and 4 KB encoder buffer sit beside a 16 KB
        cache, and 1 KB units waste most of the array for small tiles.
@@ -188,25 +187,25 @@ status column gives the state of the covering test or run.
      - The commit writes back and invalidates every entry of that surface
        index in all three caches, using the old entry, before the copy.
      - ``make model`` (surface commit), ``surface_commit.scn``
-     - model passes; ``surface_commit.scn`` not run
+     - model passes; ``surface_commit.scn`` and ``hiz_surface_commit.scn`` pass
    * - R4
      - A HiZ fill of a cleared tile installs the union with the clear value,
        but the line stays clean and is later dropped. The next fill reloads
        the stale record and culls a visible tile.
      - Critical
      - A fill that installs a range differing from the memory record marks the
-       line dirty. HiZ is not built in this release.
+       line dirty.
      - ``make model`` (union fill marked dirty)
-     - model passes; HiZ not built
+     - model passes; ``unit-hiz`` cleared-tile fill union passes
    * - R5
      - A partial fast clear with a new clear value changes every cleared tile
        of the surface outside its rectangle, because their state refers to the
        surface's clear value.
      - Critical
      - The cleared tiles outside the rectangle are first written to memory with
-       the old value and set to RAW. Fast clear is not built in this release.
+       the old value and set to RAW.
      - ``make model`` (partial clear with a new value)
-     - model passes; fast clear not built
+     - model passes; this step of the fast clear is not built (README)
    * - R6
      - An upset in the packet store, fill buffer, encoder or write buffer,
        tags, tables, miss tracker or late slots goes undetected and corrupts a
@@ -222,3 +221,187 @@ The budget review also found that the 14-cycle hit latency holds only if the
 empty HiZ and hit queues are bypassed. The hit-queue bypass is built and the
 latency is measured by ``perf_latency.scn`` (``make test``). The measured figure
 is given in the README.
+
+==============================================================================
+3 Findings from the Build
+==============================================================================
+
+The faults below were found while the units were built and joined, by unit
+tests, top-level scenes, the block's own performance probes and reasoning
+about the RTL. They were not found by an independent review of the plan.
+Findings B6 to B8 come from the first measurements and amend the budget
+paragraph and the depth-cache eviction rule of the architecture.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 16 8
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - B6
+     - A cold 4x scene that evicts a dirty tile for every miss runs at 1.85
+       samples per cycle. Four write-back slots each hold their tile's units
+       until the write response, 200 cycles later.
+     - Critical
+     - Units return once the data has left the banks, and 32 pending-write
+       records (one AXI ID per plane write) wait for the responses.
+     - ``unit-cache`` wbdepth (15 writes outstanding at 200 cycles),
+       ``perf_throughput_4x.scn``
+     - unit test passes; the scene reaches 7.13 samples per cycle, below 24
+   * - B7
+     - Every tile-table miss stalls all tile lookups for a memory round trip,
+       in series with the depth fill that needs its answer.
+     - Major
+     - Four line misses in flight and a parked queue replayed in order, with
+       the fourth miss entry kept for the request at the queue head.
+     - ``unit-ttab`` long-latency and any-order runs
+     - unit test passes; the depth cache still takes tile-table answers in
+       order, and no cold multi-surface scene is written
+   * - B8
+     - A 4x planar scene with almost every tile resident issues 0.43 quads per
+       cycle with the rasterizer stalled 45% of the time.
+     - Critical
+     - The hit queue's store entries are read ahead so that packets split
+       without a gap, and written lines stay held so that back-to-back quads
+       on one line share them.
+     - ``unit-pix`` rate and resident_stream runs, ``perf_resident_4x.scn``
+     - unit tests pass (2.00 quads per cycle at 4x); the scene reaches 13.97
+       samples per cycle against 32
+   * - M1
+     - Early, discard and shader-depth draws interleaved. The ring head moves
+       into a partly split packet, whose first tag then looks youngest, and
+       with both queue heads refused the split offers only the other queue's
+       younger quad, so the ring-head packet is never offered.
+     - Critical
+     - Split contexts are ordered by the tag of their next quad, a context at
+       the ring head goes first, and its refusal is cleared there.
+     - ``mixed_modes.scn``, ``unit-pix`` ring_head case
+     - passes
+   * - M2
+     - In every build below 512 quads in flight the split steps quad tags past
+       the end of the order ring, and the tracker waits for a tag that never
+       comes.
+     - Critical
+     - Tags wrap at the ring size in the split and in its checker.
+     - ``range_1x.scn`` in each reduced build
+     - fixed in the split; the reduced builds still fail (README)
+   * - M3
+     - An eviction waits for HiZ to take its exact range report, HiZ waits
+       for the tag stage to take its next descriptor, and the tag stage waits
+       for the units that the eviction frees. ``equal_prepass`` and
+       ``mesh_d32fs8`` hang once the reports are joined.
+     - Critical
+     - An exact report that finds the report register busy is dropped, which
+       only leaves the HiZ record wider.
+     - ``equal_prepass.scn``, ``mesh_d32fs8.scn``, ``perf_frame_*.scn``
+     - passes
+   * - H1
+     - A HiZ request compares its tag in the cycle in which the request ahead
+       allocates a line in the same set, then stalls for a fill slot, and its
+       stale match hits another surface's line.
+     - Critical
+     - The waiting request's match is refreshed every cycle, including the
+       previous cycle's allocation.
+     - ``unit-hiz`` seed 1, planted fault 34
+     - passes
+   * - H2
+     - A packet range with crossed ends under full coverage replaces the
+       record with the poison code.
+     - Major
+     - Full-coverage updates need the low end at or below the high end,
+       otherwise the packet only widens.
+     - ``unit-hiz`` crossed ranges
+     - passes
+   * - H3
+     - A HiZ write error during a surface invalidate drops the line, and the
+       next fill reads an older record that need not be conservative.
+     - Major
+     - None yet.
+     - none
+     - open
+   * - H4
+     - A HiZ hit adds 8 cycles in series, against the overlap of the latency
+       budget.
+     - Major
+     - A probe port from the tile front is needed.
+     - ``perf_latency.scn``
+     - open, 29 cycles against 14
+   * - T1
+     - Bad shader returns arrive faster than the fault port drains, and the
+       full tracker queue drops them without a count.
+     - Major
+     - Lost records are counted in FAULT_OVERFLOW with the interrupt set.
+     - ``unit-order`` bad_flood, ``unit-ctrl`` ctrl_lost_records
+     - passes
+   * - T2
+     - A culled tile of 512 samples overflows the 8-bit counter increment.
+     - Major
+     - Counter increments are 10 bits, and the tile front carries each
+       packet's covered-sample count to HiZ.
+     - ``unit-ctrl`` counters, ``unit-hiz`` culled samples
+     - passes
+   * - T3
+     - The abort idle bound left out the ring drain after the last return and
+       the tile-table flush walk.
+     - Major
+     - Both terms are added to the bound.
+     - ``abort_*.scn``
+     - the invalidating scenes exceed the bound (README)
+   * - T4
+     - An abort that skips the late test leaves the quad's tile pinned.
+     - Critical
+     - Quads with a late test still pass through the late test, which makes
+       no update and unpins.
+     - ``unit-order`` abort, ``unit-pix`` abort_discard
+     - unit tests pass
+   * - K1
+     - Interpolated depth is rounded to the format, so a plane fitted from
+       stored samples misses by up to about 2 LSB, and residuals sized for one
+       LSB send most planar tiles raw.
+     - Major
+     - Planes use baselines in 1/64 units with exact slopes, and the 4:1
+       residuals cover 3 LSB (D16) and 31 LSB.
+     - ``unit-codec`` planar and limit tiles
+     - passes
+   * - K2
+     - A fill whose length disagrees with its tile state is decoded from stale
+       buffer contents.
+     - Critical
+     - The decoder counts beats against the state, always returns the raw
+       length and rejects the block.
+     - ``unit-codec`` short, long and cleared fills
+     - passes
+   * - K3
+     - A compressed D32F S8 tile has no stencil-plane image in memory, so a
+       fill that reads the plane installs stale stencil.
+     - Critical
+     - The decoder rebuilds the stencil plane from the header, and the plane
+       is never read or written while the tile is compressed.
+     - ``unit-codec`` D32F S8 round trips
+     - codec passes; the codec is not yet placed in the depth cache
+   * - V1
+     - Software writes a raw tile at depth 0.8 with a HiZ record of [0.1, 0.2].
+       A LESS packet at 0.5 is culled although every sample passes.
+     - Critical
+     - The specification requires software to write a record that bounds any
+       raw tile it writes.
+     - preloaded scenes write bounding records
+     - specified
+   * - E1
+     - The fault record of an uncorrectable depth-cache bank error carries
+       address 0.
+     - Minor
+     - None yet.
+     - ``inj_dcache_double.scn``
+     - open
+   * - E2
+     - A hazard-table parity record is logged only after the late updates
+       drain, past the 64-cycle bound.
+     - Major
+     - None yet.
+     - ``inj_hazard.scn``
+     - open

@@ -36,6 +36,8 @@ Feature                         Behavior in this release
 Codec (4:1 and 2:1 formats)     Tiles are written raw. A fill of a tile whose
                                 state is 4:1 or 2:1 is a rejected block
                                 (section 12.3).
+Fast clear with a new value     Cleared tiles outside the rectangle are not
+                                written first (section 9.8, step 2).
 ==============================  =============================================
 
 1.2 Build parameters
@@ -352,9 +354,7 @@ Code  Name              Argument   Effect
                                    retires (section 11.6)
 4     EVT_QUERY_END     [2:0]      Ends occlusion query slot ``s`` when it
                                    retires
-5     EVT_FAST_CLEAR    [1:0]      Fast clear of surface ``i`` (section 9.8).
-                                   Not built in this release. It retires in
-                                   stream order with no other effect.
+5     EVT_FAST_CLEAR    [1:0]      Fast clear of surface ``i`` (section 9.8)
 6     EVT_FENCE         [31:0]     Writes the argument to the FENCE register
                                    when it retires. With ``flag = 1`` it also
                                    sets IRQ_STATUS.FENCE.
@@ -958,10 +958,9 @@ No packet after the event is accepted until step 5 is complete. The tile
 states are written one 64-tile line per cycle when the surface is at least
 8 tiles wide and 8 tiles high, and one tile per cycle otherwise.
 
-This release builds step 5 and, for the tile table alone, the wait of
-step 1. Steps 2 to 4 are not built. A resident depth tile inside the
-rectangle therefore keeps its old data, and a clear with a new clear value
-also changes every cleared tile outside the rectangle.
+This release builds steps 1 and 3 to 5. Step 2 is not built, so a clear
+with a new clear value also changes every cleared tile of the surface outside
+the rectangle.
 
 9.9 Compressed tile formats
 ---------------------------
@@ -1288,7 +1287,7 @@ same cycle is lost. The counters are listed in the following table.
 n    Name                 Counts
 ===  ===================  ===========================================================
 0    CULLED_TILES         Tile packets culled by HiZ
-1    CULLED_SAMPLES       Covered samples of culled packets (0 in this release)
+1    CULLED_SAMPLES       Covered samples of culled packets
 2    ACCEPTED_TILES       Tile packets accepted by HiZ
 3    QUADS_ISSUED         Quads issued to the shader
 4    SAMPLES_PASSED       Samples in the final coverage of reported quads

@@ -223,7 +223,10 @@ module wz_dc_report
   assign out_load           = !cache_hiz_report_valid || hiz_cache_report_ready;
   assign exact_take         = evict_report_valid && out_load;
   assign running_take       = pick_ok && out_load && !evict_report_valid;
-  assign report_evict_ready = out_load;
+  // An exact report that finds the register busy is dropped rather than held. Eviction must
+  // never wait for HiZ, because HiZ can be waiting for the tag stage, which waits for the
+  // units that eviction frees. A dropped report only leaves the HiZ record wider.
+  assign report_evict_ready = 1'b1;
 
   // ===========================================================================
   // Report register

@@ -2,50 +2,54 @@
 
 Willemite-HiZ is the depth and stencil back end of a GPU core, written in
 SystemVerilog for a single 450 MHz clock on ASAP7. It takes coarse 8x8-pixel
-tile packets from the rasterizer, runs the early per-sample depth, stencil and
-depth-bounds test at 32 samples per clock, sends surviving quads to the shader
-array, applies the late test to shader results that return out of order, and
-reports final coverage to the color back end in primitive order. Depth and
-stencil live in memory as bit-interleaved 8x8 tiles behind a write-back depth
-cache, and every storage array carries error detection so that a corrupted
-tile is poisoned, reported and confined.
+tile packets from the rasterizer, culls whole tiles against a hierarchical-Z
+(HiZ) cache, runs the early per-sample depth, stencil and depth-bounds test at
+32 samples per clock, sends surviving quads to the shader array, applies the
+late test to shader results that return out of order, and reports final
+coverage to the color back end in primitive order. Depth and stencil live in
+memory as bit-interleaved 8x8 tiles behind a write-back depth cache, and every
+storage array carries error detection so that a corrupted tile is poisoned,
+reported and confined.
 
 ## Block diagram
 
 ```
-             APB4 ──► wz_control ──► irq           (registers, flush, faults, queries, counters)
-                          │ staging tables, commands
+             APB4 ──► wz_control ──► irq      (registers, flush, abort, faults, queries, counters)
+                          │ staging tables, commands, abort
                           ▼
- rasterizer ──► wz_tile_front ──► [HiZ: later] ──► wz_depth_cache ──► wz_quad_split ──► wz_early_test ──┐
-  (tiles,       range, test mode,                  tag stage, hit/miss   per-queue split,  bounds/stencil/ │
-   events)      packet store ◄─────────────────────── queues, 8 banks ◄── hazard + slot    depth + update   │
-                                                   │  ▲   ▲               ▲                  │  ▲           │
-                                                   │  │   └─ line access ─┼──────────────────┘  │           │
-                                                   │  │                   │     wz_sample_interp┘           │
-                                                   ▼  │                   │                                 ▼
-                                           wz_tile_table          wz_order_tracker ◄──────────── early results
-                                                   │                order ring, late slots,  ──► shader issue
-                                                   ▼                hazard table, watchdog   ◄── shader return
-                                               wz_mem_if ◄────────── wz_late_test (retirement) ──► color back end
-                                                   │
-                                              AXI4 256-bit master
+ rasterizer ──► wz_tile_front ──► wz_hiz ──► wz_depth_cache ──► wz_quad_split ──► wz_early_test ──┐
+  (tiles,       range, mode,      cull,      tag stage, queues,  two quads/clk,   bounds/stencil/  │
+   events)      packet store,     accept,    8 SECDED banks,     hazard + slot    depth + update   │
+                fast-clear steps  update     reports, poison ◄────────────────────┘  ▲              │
+                     │  ▲            │  ▲        │   ▲                  wz_sample_interp              │
+                     │  └── culls ───┘  └ range ─┘   │                                              ▼
+                     ▼                  reports      │            wz_order_tracker ◄──────── early results
+               wz_tile_table ◄── states ──┘          │            order ring, late slots,  ──► shader issue
+                     │                               │            hazard table, watchdog   ◄── shader return
+                     ▼                               │                     │
+                 wz_mem_if ◄─────────────────────────┘            wz_late_test (retirement) ──► color back end
+                     │
+                AXI4 256-bit master              wz_codec (encoder, decoder, checker): built, not yet placed
 ```
 
 ## Features
 
-| Feature | Status in this release |
+The status of each feature in this release is listed below.
+
+| Feature | Status |
 |---|---|
 | Rasterizer tile and event packets, draw-state and surface commits in stream order | built |
 | Conservative tile depth range, test-mode resolution (early, early reject, late) | built |
+| HiZ: 8-way cache of 16-bit zmin and zmax per tile, SECDED per record, 4 line fills in flight, cull and accept under all compare functions, widening, full-coverage replacement, range reports by sequence number, cleared-tile union, poison code | built |
 | Per-sample interpolation at the standard 1x, 2x, 4x and 8x positions, 32 samples per clock | built |
 | Early and late depth, stencil and bounds test with update, D16, D24S8, D32F with S8 | built |
 | Ordering tracker: order ring, late slots, hazard table, out-of-order shader return, in-order retirement | built |
-| Depth cache: tags, hit and miss queues, 8 SECDED banks, miss tracker, eviction, flush | built |
-| Tile table with per-tile SECDED, memory interface with ID reordering, write merging, error capture | built |
+| Depth cache: tags, hit and miss queues, 8 SECDED banks, miss tracker, 32 pending-write records, range reports, poisoning, flush and invalidating flush | built |
+| Tile table with per-tile SECDED and 4 line misses in flight, memory interface with ID reordering, write merging, error capture | built |
+| Fast clear: ordered event, depth-cache drop, HiZ rewrite, tile states at 64 tiles per clock | built, except a partial clear with a new clear value |
+| Abort in drain and discard mode, with write-back or invalidation of the depth cache | built, its scenes fail (known issue 4) |
 | APB registers, interrupt, flush, fault FIFO, queries, fences, counters, watchdog | built |
-| HiZ culling and update | not built |
-| Lossless 4:1 and 2:1 compression, fast clear | not built |
-| Abort | not built |
+| Lossless 4:1 and 2:1 codec with decode checker | built and unit-tested, not placed in the fill and eviction path |
 
 ## Repository
 
@@ -53,9 +57,9 @@ tile is poisoned, reported and confined.
 |---|---|
 | `rtl/` | RTL, one folder per unit, with `.f` file lists (`rtl/wz_top.f` for synthesis, `rtl/wz_chk.f` for the bound checkers) |
 | `dv/unit/` | Unit testbenches of the common wrappers and of every unit |
-| `dv/tb/`, `dv/model/` | Top-level testbench and the Python reference model, z-buffer and surface decoder |
+| `dv/tb/`, `dv/model/` | Top-level testbench, probes and error injector, and the Python reference model, z-buffer and surface decoder |
 | `dv/tests/cases/` | Scenes written for this project |
-| `dv/mutants/` | Planted-fault table |
+| `dv/mutants/` | Planted-fault table (deliberate test bugs, applied to copies only) |
 | `formal/` | SymbiYosys proofs |
 | `model/` | Murphi protocol models |
 | `doc/` | Interface specification, microarchitecture, review table, verification plan, sign-off |
@@ -71,8 +75,8 @@ closes with one `N passed, N failed` line.
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default, layout, minimum, 2x and 4x builds, and the checkers |
-| `make elab` | Yosys `read_slang`, `proc` and `check -assert`, no latch, on the default and layout builds |
-| `make test` | Unit tests and top-level scene tests, self-checking, fixed seeds |
+| `make elab` | Yosys `read_slang`, `proc`, latch select, `scc` and `check -assert` on the layout and minimum builds, RAM macros as black boxes |
+| `make test` | Unit tests, top-level scenes in the default build and a subset in each reduced build, self-checking, fixed seeds |
 | `make mutants-ci` | Planted faults of the units whose own tests pass |
 | `make model` | Murphi models (needs the Debian package `rumur`), outside CI |
 | `make formal` | SymbiYosys proofs |
@@ -80,60 +84,56 @@ closes with one `N passed, N failed` line.
 
 ## Measured results
 
-The figures below were measured in this release. Each names the make target
-that measured it. Targets are the requirement statement's.
+The figures below were measured in this release by the make target named in
+each row. Targets are the requirement statement's.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Samples per clock, 4x MSAA, 200-cycle memory (`perf_throughput_4x`) | at least 24 | 1.85 | `make test` |
-| Samples per clock, 4x MSAA, occluder-heavy (`perf_occluded_4x`) | at least 24 | 0.46 | `make test` |
-| Early-test hit latency, packet accepted to first quad at the shader port (`perf_latency`) | at most 14 cycles | 24 cycles | `make test` |
-| HiZ culled tiles over exactly culled tiles | at least 90% | not measured (HiZ not built) | `make test` |
-| Compressed over uncompressed traffic, planar scenes | at most 55% | not measured (codec not built) | `make test` |
-| Top-level scenes passing | all | 22 of 29 | `make test` |
-| Unit test runs passing | all | 58 of 58 | `make test` |
-| Planted faults killed or waived, of the rows that have joined CI | all | 18 of 18 (2 waived) | `make mutants-ci` |
-| Murphi models, 7 configurations | no violation, no deadlock | all pass | `make model` |
-| Hazard-table proof, 8 quads in flight, k-induction depth 6 | proved | proved | `make formal` |
+| Samples per clock, 4x MSAA, 200-cycle memory, averaged over the six frame scenes | at least 24 | 7.86 | `make test` |
+| Samples per clock, `perf_throughput_4x` | at least 24 | 7.31 | `make test` |
+| Samples per clock, `perf_occluded_4x` | at least 24 | 9.95 | `make test` |
+| Samples per clock, resident tiles (`perf_resident_4x`) | 32 | 13.97 | `make test` |
+| HiZ culled tiles over exactly culled tiles, occluder-heavy scenes | at least 90% | 89.9% over three scenes (1,287 of 1,432): 92.0% on `perf_occluded_4x` and `occluders_d32fs8_4x`, 85.5% on `hiz_occluders_order_4x` | `make test` |
+| Compressed over uncompressed traffic, planar scenes | at most 55% | not measured at the top level (codec not placed); 57.0% to 57.7% on the codec unit test's planar tiles | `make unit-codec` |
+| Early-test hit latency (`perf_latency`) | at most 14 cycles | 29 cycles | `make test` |
+| Planted faults killed, of the rows that have joined CI | all | 24 of 24 before rows 31 and 32 joined (both killed by `unit-front` on the tile front's final RTL) | `make mutants-ci` |
+| Murphi models, 7 configurations | no violation, no deadlock | all pass (not rerun in this release) | `make model` |
+| Hazard-table order and release-bound proof, k-induction depth 6 | proved | proved | `make formal` |
 
-Setup slack at the slow corner (WC) at 450 MHz, each unit synthesized alone at
-full size, before placement. The depth cache, ordering tracker, early test and
-late test did not finish synthesis on the shared machine and are not timed, and
-the whole design has not been synthesized (`make synth`) or laid out
-(`make pnr`).
+The scene and unit-test counts are printed by `make test`; the failing scenes
+are listed in `dv/known_issues.tsv` and below.
 
-| Unit | Setup slack (ps) | Make target |
-|---|---|---|
-| `wz_control` | +569 | `make -C syn unit-wz_control` |
-| `wz_tile_front` | +198 | `make -C syn unit-wz_tile_front` |
-| `wz_tile_table` | +17 | `make -C syn unit-wz_tile_table` |
-| `wz_mem_if` | +337 | `make -C syn unit-wz_mem_if` |
-| `wz_sample_interp` | +434 | `make -C syn unit-wz_sample_interp` |
-| `wz_quad_split` | +142 | `make -C syn unit-wz_quad_split` |
+Setup slack at the slow corner at 450 MHz was measured in an earlier release
+for six units synthesized alone (`make -C syn unit-<module>`): control +569 ps,
+tile front +198, tile table +17, memory interface +337, interpolator +434,
+split +142. Those units have changed since. The whole default build was started
+with `make synth` and was still in Yosys coarse optimization after 2 hours 30
+minutes on the shared 8-core machine when it was stopped, so no full-size timing
+exists, and `make pnr` has not been run.
 
 ## Known issues
 
 Each line is a missed target, a failing test, a feature not yet built or a
-weakness found by review. The failing tests are also listed in
+weakness found by review, a test or reasoning. Failing tests are also listed in
 `dv/known_issues.tsv`, which lets CI pass while they fail.
 
-1. HiZ is not built. No tile is culled or accepted, the cull-ratio target is not measured, and a poisoned tile loses its poison once it leaves the depth cache, because the poison code lives in the HiZ record.
-2. The codec is not built. Tiles are written raw, the compressed-traffic target is not measured, and a fill of a tile in a compressed state is treated as a rejected block.
-3. Fast clear is not built. The event retires as a marker only, and `fast_clear` fails.
-4. Abort is not built. A write of CTRL.ABORT is ignored.
-5. `mixed_modes` hangs. With early, discard and shader-depth draws interleaved, the ring-head quad's packet is never offered to the hazard check while younger counted quads wait. The cause lies between the depth-cache queue heads and the split and is not yet found.
-6. `axi_read_error` fails. After a fill read error the tile is poisoned, but no fault record from the memory interface reaches the fault FIFO.
-7. `reset_midtraffic` fails. A bad shader return offered right after a mid-traffic reset is not logged.
-8. Throughput misses its target by a wide margin (1.85 and 0.46 samples per clock against 24). The split works on one packet per queue with a two-cycle gap, the tile table serves one fill at a time, and the miss queue is strictly in order. None of these has been profiled yet.
-9. The early-test hit latency is 24 cycles against 14. The tile front takes 9 cycles to the descriptor and the interpolator gained a stage for timing.
-10. The depth cache, ordering tracker, early test and late test have not been timed, and neither `make synth` nor `make pnr` has been run. Unit synthesis of the first two did not finish on the shared machine.
-11. Yosys `check -assert` does not finish on the whole design within CI time (its loop analysis ran for over 45 minutes on the wide array reads). `make elab` finds loops with `scc` on the flattened layout and minimum builds, and relies on Verilator `-Wall` (UNDRIVEN, MULTIDRIVEN) and slang in `make lint` for undriven and multiply driven nets. The default build is not elaborated in Yosys.
-12. A double-bit error in the packet store is detected but neither reported nor poisoned, because the tile front has no fault port.
-13. Protection paths not yet exercised by a test: tag and queue parity in the depth cache, the unit-map copy used to free units (which has no parity), and a write-buffer parity error (logged as a depth-cache ECC fault rather than a write-back fault). The tracker's bad-return queue drops a record when full, and a hazard-table parity record names the table entry rather than the tile.
-14. The memory interface logs one fault record per failing burst, not per error beat.
-15. The held-line tables of the early and late test (16 lines each) and the split contexts are flops, not RAM wrappers.
-16. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written. Only the hazard-table proof exists.
-17. Planted faults 14 to 18 and 26 to 32 are drawn but have not yet been run to completion on the final RTL, so they have not joined CI. Faults 23 and 33 are waived as equivalent (an unreachable default branch and a constant elaboration-time condition).
-18. Top-level scenes run only in the default build. The other shipped builds are linted and unit-tested (depth cache at 16, 32 and 64 KB, tracker at 64 and 512 quads) but not run at the top level.
-19. The counterexamples found while writing the Murphi models (doc/protocol_models.rst) are not yet directed top-level scenes. Most need HiZ or fast clear, which are not built.
+1. The cull target is missed on `hiz_occluders_order_4x` (85.5% against 90%), and `hiz_conservative_depth` and `range_1x` cull fewer tiles than the reference model's lower bound. An exact range report that finds the depth cache's report register busy is dropped, because an eviction that waited for HiZ deadlocked against the tag stage (review M3), so HiZ records stay wider than they could be.
+2. Each reduced build (minimum, layout, 2x, 4x) runs `range_1x` and one more scene in `make test`, and reaches its required cover points. `range_1x` fails in every build, default included, because HiZ culls fewer tiles than the reference model's lower bound (about 21 against at least 24).
+3. The codec is built and unit-tested but not placed in the depth cache's fill and eviction path. Tiles are written raw, a fill of a 4:1 or 2:1 tile is a rejected block, and the compressed-traffic target is not measured at the top level. The encoder sustains about half a beat per clock on raw tiles, its plane adds are 44 bits wide (beyond the one-add stage budget), it has no planted faults drawn and its field buffer has no injection test.
+4. The abort scenes fail. STATUS.IDLE reads 0 when the abort reports done, an AXI request follows the end of a discarding abort, and with invalidation the abort ends later than the bound of the interface specification (2,482 cycles against 1,953 and 2,110 against 1,564). The HiZ-unreliable marking after an abort is not predicted by the reference model.
+5. Throughput misses its target: 7.86 samples per clock averaged over the frame scenes (7.31 and 9.95 on the two original performance scenes) and 13.97 on resident tiles, against 24 and 32. A hit on a depth tile being written back stalls the tag stage until the write response, early line reads are refused by the depth cache's lock pools (8 locks per port against an 8-cycle lock life) and then by bank conflicts with early writes, a refused line read parks the whole early pipeline, and the miss queue has a gap of about 3 cycles per packet.
+6. The early-test hit latency is 29 cycles against 14. The tile front takes 6 cycles to the descriptor and HiZ adds 8 in series, because the probe port that would overlap the HiZ lookup with the range computation is not built.
+7. `hiz_axi_read_error` fails: the fault records of a HiZ line-fill error name other tiles than the reference model expects.
+8. Fast clear with a new clear value and a rectangle smaller than the surface (review R5) is not built. A fast clear on a tile-table line whose refill failed leaves that line uncleared.
+9. A double-bit error in the packet store is logged (cause 12) but the packet's quads and tile are not poisoned, because the split does not use the store's poisoned flag. A corrected packet-store error is not counted in COUNTER 8 (`inj_store_single`).
+10. The fault record of an uncorrectable depth-cache bank error carries address 0 instead of the tile's byte address (`inj_dcache_double`). A hazard-table parity record is logged only after the late updates drain, past the 64-cycle bound (`inj_hazard`).
+11. The tile table has no poison request to HiZ, so a tile poisoned by an uncorrectable tile-state error is not marked in its HiZ record.
+12. HiZ: a miss in a set whose lines are all dirty waits for a write response, tile-state queries run one fill at a time, a write error during a surface invalidate drops the line so that the next fill reads an older record, and when one write-back finds two uncorrectable records only the first is logged and set RAW.
+13. Depth cache: units named by a bad unit-map word on the free path stay out of the pool until reset, and a second such error that arrives while the first record waits is not logged. Tag and queue protection is parity, not SECDED.
+14. An order-ring or late-slot parity error on a quad with a late test skips the late test, which is what unpins the quad's depth tile (found by reasoning, not tested). A queued bad-return record can miss the 64-cycle bound when other fault sources keep the port busy (found by reasoning, not tested).
+15. Top-level injection tests do not yet cover the depth-cache tags, descriptor queues, unit map, miss tracker and fill buffer, memory write buffer, tile-front table, HiZ array or encoder buffer. The tags, descriptor queues and encoder buffer have no injection hook.
+16. The held-line tables of the early (24 lines) and late (16 lines) test, the split's contexts, the HiZ tags and the depth cache's per-entry report state are flops, not RAM wrappers.
+17. `make synth` did not finish (see Measured results) and `make pnr` has not been run. No unit changed in this release has been timed. `make elab-default` ran out of memory on the shared machine, so CI elaborates the layout and minimum builds only.
+18. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written.
+19. Planted faults 27 to 30 (depth cache) have not joined CI: 27 and 30 were killed by `unit-cache` before the depth cache was joined with HiZ but were not run again after, and 28 and 29 have not been run. Rows 20, 21, 23, 25, 26, 33 and 37 left the table because they did not build or their line is gone. The control unit has one row left (24), and no new rows were drawn for it.
 20. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
