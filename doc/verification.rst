@@ -718,3 +718,27 @@ the window while fewer than three read bursts are outstanding on average, so
 the frame time follows the number of misses times the 200-cycle read latency.
 With all tiles resident the queue heads wait for the split, and the split
 waits for the early test.
+
+After the depth cache's pending-write records, the non-blocking tile table,
+the split's read-ahead and HiZ were joined, the same scenes were run again with
+``make test-top``. The figures are listed in the following table. The largest
+stall is now at the rasterizer port and the HiZ-to-depth-cache boundary.
+
+===========================  ===========  ==========  =======================================
+Scene                        Samples per  Target      Largest stall (share of window cycles)
+                             clock
+===========================  ===========  ==========  =======================================
+perf_frame_mesh_d24s8        10.78        average 24  rast_pkt 66.0%, hiz_cache_desc 44.5%
+perf_frame_occluders_d32fs8  11.17        average 24  rast_pkt 79.2%, hiz_cache_desc 79.1%
+perf_frame_planar_d32fs8     5.91         average 24  hiz_cache_desc 90.4%, rast_pkt 88.3%
+perf_frame_layers_d24s8      2.05         average 24  hiz_cache_desc 94.3%, rast_pkt 94.2%
+perf_throughput_4x           7.31         24          rast_pkt 91.9%, hiz_cache_desc 90.4%
+perf_occluded_4x             9.95         24          rast_pkt 90.6%, hiz_cache_desc 87.6%
+===========================  ===========  ==========  =======================================
+
+The average over the six scenes is 7.86 samples per clock. On
+``perf_throughput_4x`` the AXI write data channel is now 87.6% busy and the
+read data channel 64.9%, with 9.3 reads and 12.5 write responses outstanding
+on average, so the cold scenes are bound by raw tile traffic. The codec, which
+is not yet placed in the fill and eviction path, is what the budget relies on
+to lift this limit.
