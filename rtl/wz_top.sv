@@ -1007,15 +1007,14 @@ module wz_top
   );
 
   // ===========================================================================
-  // Counters without a source in this build
+  // Counter increments
   // ===========================================================================
-
 
   assign unit_ctrl_count_inc[CNT_CULLED_TILES]   = {7'd0, hiz_ctrl_culled_tile};
   assign unit_ctrl_count_inc[CNT_CULLED_SAMPLES] = '0;  // driven at full width by HiZ
   assign unit_ctrl_count_inc[CNT_ACCEPTED_TILES] = {7'd0, hiz_ctrl_accepted_tile};
   assign unit_ctrl_count_inc[CNT_SAMPLES_PASSED] = order_ctrl_passed_valid ? {1'b0, order_ctrl_passed_samples} : '0;
-  assign unit_ctrl_count_inc[CNT_BUSY_CYCLES]    = '0;
+  assign unit_ctrl_count_inc[CNT_BUSY_CYCLES]    = '0;  // counted inside control from STATUS.IDLE
   assign unit_ctrl_count_inc[CNT_ECC_CORRECTED]  = {7'd0, cache_ctrl_ecc_corrected} + {7'd0, ttab_ctrl_ecc_corrected} +
       {7'd0, hiz_ctrl_ecc_corrected};
   assign unit_ctrl_count_inc[CNT_TILES_FILLED]   = {7'd0, cache_ctrl_tile_filled};
