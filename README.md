@@ -96,7 +96,7 @@ each row. Targets are the requirement statement's.
 | HiZ culled tiles over exactly culled tiles, occluder-heavy scenes | at least 90% | 89.9% over three scenes (1,287 of 1,432): 92.0% on `perf_occluded_4x` and `occluders_d32fs8_4x`, 85.5% on `hiz_occluders_order_4x` | `make test` |
 | Compressed over uncompressed traffic, planar scenes | at most 55% | not measured at the top level (codec not placed); 57.0% to 57.7% on the codec unit test's planar tiles | `make unit-codec` |
 | Early-test hit latency (`perf_latency`) | at most 14 cycles | 29 cycles | `make test` |
-| Planted faults killed, of the rows that have joined CI | all | 24 of 24 before rows 31 and 32 joined (both killed by `unit-front` on the tile front's final RTL) | `make mutants-ci` |
+| Planted faults killed, of the rows that have joined CI | all | 26 of 26 | `make mutants-ci` |
 | Murphi models, 7 configurations | no violation, no deadlock | all pass (not rerun in this release) | `make model` |
 | Hazard-table order and release-bound proof, k-induction depth 6 | proved | proved | `make formal` |
 
