@@ -137,4 +137,5 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 18. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written.
 19. Planted faults 27 to 30 (depth cache) have not joined CI: 27 and 30 were killed by `unit-cache` before the depth cache was joined with HiZ but were not run again after, and 28 and 29 have not been run. Rows 20, 21, 23, 25, 26, 33 and 37 left the table because they did not build or their line is gone. The control unit has one row left (24), and no new rows were drawn for it.
 20. Code written more than once: the floor and ceiling HiZ codes are computed by their own functions in `wz_hiz_pkg`, `wz_dc_pkg` and `wz_codec_pkg`, the tile-index interleave of `wz_hiz_pkg` repeats the memory interface's address generation, and the HiZ line write-back in `wz_hiz_mem` has the shape of the tile table's `wz_ttab_wb`. Each belongs in one shared function or module.
-21. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
+21. The CI command took 35 minutes on 8 cores (lint 1, elaboration 9, planted faults 16, tests 9), above the aim of ten minutes.
+22. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
