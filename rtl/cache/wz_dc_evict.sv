@@ -47,7 +47,6 @@ module wz_dc_evict
 
     // Exact range of a tile written back
     output logic                     evict_report_valid,
-    input  logic                     report_evict_ready,
     output logic [CACHE_ENTRY_W-1:0] evict_report_entry,
     output logic [  DEPTH_KEY_W-1:0] evict_report_min,
     output logic [  DEPTH_KEY_W-1:0] evict_report_max,
@@ -364,7 +363,7 @@ module wz_dc_evict
       end
       if (report_load) begin
         evict_report_valid <= 1'b1;
-      end else if (report_evict_ready) begin
+      end else begin
         evict_report_valid <= 1'b0;
       end
     end

@@ -35,7 +35,6 @@ module wz_dc_report
 
     // Exact range of a tile written back
     input  logic                     evict_report_valid,
-    output logic                     report_evict_ready,
     /* verilator lint_off UNUSEDSIGNAL */  // entry field is wider than a small build needs
     input  logic [CACHE_ENTRY_W-1:0] evict_report_entry,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -221,12 +220,12 @@ module wz_dc_report
   // The registered choice is checked again against the entry as it is now
   assign pick_ok            = pick_valid_q && ent_ready[pick_q];
   assign out_load           = !cache_hiz_report_valid || hiz_cache_report_ready;
-  assign exact_take         = evict_report_valid && out_load;
-  assign running_take       = pick_ok && out_load && !evict_report_valid;
+
   // An exact report that finds the register busy is dropped rather than held. Eviction must
   // never wait for HiZ, because HiZ can be waiting for the tag stage, which waits for the
   // units that eviction frees. A dropped report only leaves the HiZ record wider.
-  assign report_evict_ready = 1'b1;
+  assign exact_take         = evict_report_valid && out_load;
+  assign running_take       = pick_ok && out_load && !evict_report_valid;
 
   // ===========================================================================
   // Report register

@@ -187,7 +187,6 @@ module wz_depth_cache
   logic                                                                evict_tags_units_free_valid;
   logic            [             CACHE_ENTRY_W-1:0]                    evict_tags_units_free_entry;
   logic                                                                evict_report_valid;
-  logic                                                                report_evict_ready;
   logic            [             CACHE_ENTRY_W-1:0]                    evict_report_entry;
   logic            [               DEPTH_KEY_W-1:0]                    evict_report_min;
   logic            [               DEPTH_KEY_W-1:0]                    evict_report_max;
@@ -587,7 +586,6 @@ module wz_depth_cache
       .lane_report_write_valid       (lane_report_write_valid),
       .lane_report_write             (lane_report_write),
       .evict_report_valid            (evict_report_valid),
-      .report_evict_ready            (report_evict_ready),
       .evict_report_entry            (evict_report_entry),
       .evict_report_min              (evict_report_min),
       .evict_report_max              (evict_report_max),
@@ -646,7 +644,6 @@ module wz_depth_cache
       .ttab_evict_update_ready    (ttab_evict_update_ready),
       .evict_ttab_update          (evict_ttab_update),
       .evict_report_valid         (evict_report_valid),
-      .report_evict_ready         (report_evict_ready),
       .evict_report_entry         (evict_report_entry),
       .evict_report_min           (evict_report_min),
       .evict_report_max           (evict_report_max),
