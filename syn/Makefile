@@ -18,7 +18,7 @@ REPORT = $(FLOW) run RUN_SCRIPT=$(WZ_ROOT)/syn/wz_report.tcl RUN_LOG_NAME_STEM=w
 
 # Units alone as top, with their file lists
 UNITS      = wz_control wz_tile_front wz_hiz wz_depth_cache wz_quad_split wz_sample_interp wz_early_test \
-             wz_order_tracker wz_late_test wz_tile_table wz_mem_if
+             wz_order_tracker wz_late_test wz_tile_table wz_mem_if wz_codec_enc wz_codec_dec
 UNIT_LISTS = rtl/wz_pkg.sv rtl/common/wz_common.f $(UNIT_FILES_$*)
 UNIT_FILES_wz_control        = rtl/ctrl/wz_ctrl.f
 UNIT_FILES_wz_tile_front     = rtl/front/wz_front.f
@@ -31,6 +31,8 @@ UNIT_FILES_wz_early_test     = rtl/pix/wz_pix.f
 UNIT_FILES_wz_late_test      = rtl/pix/wz_pix.f
 UNIT_FILES_wz_tile_table     = rtl/ttab/wz_ttab.f
 UNIT_FILES_wz_mem_if         = rtl/mem/wz_mem.f
+UNIT_FILES_wz_codec_enc      = rtl/codec/wz_codec.f
+UNIT_FILES_wz_codec_dec      = rtl/codec/wz_codec.f
 
 .PHONY: synth pnr pnr-units
 
