@@ -56,22 +56,29 @@ lint-%:
 	@mkdir -p $(BUILD_DIR)/lint
 	$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(LINT_VLT) -f $(TOP_F) $(call gparams,$*)
 	$(SLANG) --top $(TOP) -f $(TOP_F) $(call gparams,$*) -q --error-limit 20
+	@echo "RESULT PASS lint.$*"
 
 lint-chk:
 	$(VERILATOR) --lint-only -Wall --assert --top-module $(TOP) $(LINT_VLT) -f $(TOP_F) -f $(CHK_F)
+	@echo "RESULT PASS lint.chk"
 
 # =============================================================================
 # Elaboration
 # =============================================================================
 
-# The smallest builds run in CI. The default build (make elab-default) ran out of
-# memory on the shared machine before it finished, so it stays outside CI for now.
-ELAB_BUILDS  := layout min
-ELAB_TARGETS := $(addprefix elab-,$(ELAB_BUILDS))
+# The minimum build is read whole and flattened, so a combinational loop that
+# runs through several units is found there. The default and layout builds do
+# not fit in memory that way, so each is read once per unit, with the top and
+# that one unit elaborated and every other unit a black box. The unit then sees
+# exactly the parameters that the top gives it.
+ELAB_UNITS   := wz_control wz_tile_front wz_hiz wz_depth_cache wz_quad_split wz_sample_interp \
+                wz_early_test wz_order_tracker wz_late_test wz_tile_table wz_mem_if
+ELAB_WHOLE   := min
+ELAB_SPLIT   := default layout
+ELAB_PARTS   := top $(ELAB_UNITS)
 ELAB_STUBS   := dv/unit/common/wz_asap7_macro_stubs.sv
-
-elab: $(ELAB_TARGETS)
-	@echo "elab: no latch, combinational loop, undriven or multiply driven net"
+ELAB_TARGETS := $(addprefix elab-,$(ELAB_WHOLE)) \
+                $(foreach b,$(ELAB_SPLIT),$(addprefix elab-$(b)-,$(ELAB_PARTS)))
 
 # The RAM wrappers are read with their ASAP7 macro tiling, so every storage
 # array is a black-box macro here. This keeps the flop arrays of the behavioral
@@ -79,15 +86,37 @@ elab: $(ELAB_TARGETS)
 # sound because each macro registers its read data, so no combinational path
 # runs through one, and the wrappers' own logic is still checked. The macros'
 # pins are declared in the stubs, so their outputs count as drivers.
-elab-%:
-	@mkdir -p $(BUILD_DIR)/elab
-	$(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -p "read_slang -D WZ_ASAP7_MACROS $(ELAB_STUBS) -f $(TOP_F) \
-	  --top $(TOP) $(call gparams,$*); hierarchy -check -top $(TOP); proc; opt_clean; \
-	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; \
-	  scc -expect 0; check -assert"
-	@grep -q "Found and expected 0 SCCs" $(BUILD_DIR)/elab/$*.log
-	@grep -q "Found and reported 0 problems" $(BUILD_DIR)/elab/$*.log
-	@echo "elab-$*: no latch, loop, undriven or multiply driven net"
+ELAB_READ  = read_slang -D WZ_ASAP7_MACROS $(ELAB_STUBS) -f $(TOP_F) --top $(TOP)
+ELAB_CHECK = hierarchy -check -top $(TOP); proc; opt_clean; \
+             select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; scc -expect 0; check -assert
+
+# Run one elaboration and require both verdict lines: name, build, black boxes, extra commands
+define elab_rule
+.PHONY: elab-$(1)
+elab-$(1):
+	@mkdir -p $$(BUILD_DIR)/elab
+	$$(YOSYS) -q -l $$(BUILD_DIR)/elab/$(1).log -p "$$(ELAB_READ) $$(call gparams,$(2)) \
+	  $(addprefix --blackboxed-module ,$(3)); $(4) $$(ELAB_CHECK)"
+	@grep -q "Found and expected 0 SCCs" $$(BUILD_DIR)/elab/$(1).log
+	@grep -q "Found and reported 0 problems" $$(BUILD_DIR)/elab/$(1).log
+	@echo "RESULT PASS elab.$(1)"
+
+endef
+
+$(foreach b,$(ELAB_WHOLE),$(eval $(call elab_rule,$(b),$(b),,)))
+$(foreach b,$(ELAB_SPLIT),$(foreach u,$(ELAB_UNITS),\
+  $(eval $(call elab_rule,$(b)-$(u),$(b),$(filter-out $(u),$(ELAB_UNITS)),))))
+
+# The top alone also proves that every listed unit is instantiated, so that no
+# unit run passes on an empty unit
+$(foreach b,$(ELAB_SPLIT),$(eval $(call elab_rule,$(b)-top,$(b),$(ELAB_UNITS),\
+  $(foreach u,$(ELAB_UNITS),select -assert-count 1 t:$(u);))))
+
+$(foreach b,$(ELAB_SPLIT),$(eval elab-$(b): $(addprefix elab-$(b)-,$(ELAB_PARTS))))
+
+.PHONY: elab $(addprefix elab-,$(ELAB_SPLIT))
+elab: $(ELAB_TARGETS)
+	@echo "elab: no latch, combinational loop, undriven or multiply driven net"
 
 # =============================================================================
 # Tests
@@ -116,11 +145,19 @@ FORMAL_TARGETS := $(patsubst formal/%/formal.mk,formal-%,$(wildcard formal/*/for
 
 formal: $(FORMAL_TARGETS)
 
+# Each joined row is its own target, so that CI can run the rows beside the tests
+MUTANT_IDS     := $(shell $(PYTHON) scripts/mutants.py list)
+MUTANT_TARGETS := $(addprefix mutant-,$(MUTANT_IDS))
+
+.PHONY: mutants mutants-ci
 mutants:
 	$(PYTHON) scripts/mutants.py run --all --build-dir $(BUILD_DIR)/mutants --jobs $(JOBS)
 
 mutants-ci:
-	$(PYTHON) scripts/mutants.py run --build-dir $(BUILD_DIR)/mutants --jobs $(JOBS) --timeout 1800
+	$(PYTHON) scripts/mutants.py run --build-dir $(BUILD_DIR)/mutants --jobs $(JOBS)
+
+mutant-%:
+	@$(PYTHON) scripts/mutants.py run --ids $* --build-dir $(BUILD_DIR)/mutants --jobs 1
 
 # =============================================================================
 # Synthesis and layout
@@ -139,9 +176,19 @@ clean:
 # Continuous integration
 # =============================================================================
 
+# All stages share one pool of JOBS cores. The targets start longest first, and
+# a target claims the cores it keeps busy, so the whole-design elaboration and
+# the top-level testbench start at once and the short checks fill the gaps.
+CI_TB_JOBS  := $(if $(filter 1 2,$(JOBS)),$(JOBS),$(shell echo $$(( $(JOBS) / 2 ))))
+CI_ELAB     := elab-min elab-default-wz_depth_cache elab-layout-wz_depth_cache elab-default-wz_early_test \
+               elab-layout-wz_early_test
+CI_TARGETS  := $(CI_ELAB) test-top $(RANGE_TARGETS) $(MUTANT_TARGETS) $(UNIT_TARGETS) \
+               $(filter-out $(CI_ELAB),$(ELAB_TARGETS)) $(LINT_TARGETS) lint-chk lint-codec
+CI_WEIGHTS  := test-top=$(CI_TB_JOBS) $(addsuffix =2,$(RANGE_TARGETS))
+CI_STAGES   := 'lint=lint-*' 'elab=elab-*' 'mutants=mutant-*' 'test=*'
+CI_MUTANTS  := $(if $(MUTANT_IDS),,mutants-ci)
+
 .PHONY: ci
 ci:
-	$(MAKE) --no-print-directory -j$(JOBS) lint
-	$(MAKE) --no-print-directory -j2 elab
-	$(MAKE) --no-print-directory mutants-ci
-	$(MAKE) --no-print-directory test
+	@TB_JOBS=$(CI_TB_JOBS) TB_BUILD_JOBS=$(CI_TB_JOBS) $(PYTHON) scripts/run_tests.py --build-dir $(BUILD_DIR) --jobs $(JOBS) \
+	  $(addprefix --weight ,$(CI_WEIGHTS)) $(addprefix --stage ,$(CI_STAGES)) $(CI_TARGETS) $(CI_MUTANTS)

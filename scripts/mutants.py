@@ -4,9 +4,10 @@
 # =============================================================================
 """Planted faults are deliberate test bugs.  Each is applied to a copy of the
 repository, never to the product, and run against the test named in its row of
-dv/mutants/mutants.tsv.  'draw' picks lines with shuf and appends rows (rows are
-never rewritten); 'run' builds every mutant whose unit has joined and fails if
-one survives without a waiver."""
+dv/mutants/mutants.tsv.  'draw' picks lines with shuf and appends rows (old and
+new text are never rewritten); 'pick' runs a mutant against its unit's single
+tests, cheapest first, and records the first that kills it; 'run' builds every
+mutant whose unit has joined and fails if one survives without a waiver."""
 
 import argparse
 import concurrent.futures
@@ -18,6 +19,7 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
@@ -40,6 +42,38 @@ OPERATORS = [
     ("plus_to_minus", r"(?<![+])\+(?![+:])", "-"),
     ("minus_to_plus", r"(?<![-])-(?![-:>])", "+"),
 ]
+
+# Unit tops that a mutant of each unit is linted under, at default parameters
+UNIT_TOPS = {
+    "order": ["wz_order_tracker"],
+    "mem": ["wz_mem_if"],
+    "ttab": ["wz_tile_table"],
+    "pix": ["wz_quad_split", "wz_sample_interp", "wz_early_test", "wz_late_test"],
+    "front": ["wz_tile_front"],
+    "ctrl": ["wz_control"],
+    "cache": ["wz_depth_cache"],
+    "hiz": ["wz_hiz"],
+    "codec": ["wz_codec"],
+}
+
+# Single tests of each unit, cheapest first (testbench build and run on an unloaded core)
+PIX_BENCHES = ["wz_depth_convert_tb", "wz_quad_split_tb", "wz_sample_interp_tb", "wz_early_test_tb",
+               "wz_late_test_tb"]
+CACHE_TESTS = ["smoke:1", "raw:1", "evict:1", "ecc:1", "poison:1", "reset:1", "inval:1", "wbdepth:1", "wberror:1",
+               "clear:1", "abortinv:1", "seqwrap:1", "protect:1", "random:1", "evict:2", "poison:2", "reset:2",
+               "wberror:2", "clear:2", "abortinv:2", "protect:2", "random:2", "random:3"]
+SINGLE_TESTS = {
+    "order": [f"unit-order ORDER_SIZES={q} ORDER_SEEDS={s}" for q in (64, 512) for s in (1, 2, 3)],
+    "mem": [f"unit-mem UNIT_MEM_SEEDS={s}" for s in (1, 2, 3)],
+    "ttab": [f"unit-ttab UNIT_TTAB_ANY=0 UNIT_TTAB_SEEDS={s}" for s in (1, 2, 3)]
+            + ["unit-ttab UNIT_TTAB_ANY=1 UNIT_TTAB_SEEDS="],
+    "pix": [f"unit-pix UNIT_PIX_BENCHES={b} UNIT_PIX_SEEDS={s}" for b in PIX_BENCHES for s in (1, 7)],
+    "front": ["unit-front FRONT_BENCHES=convert", "unit-front FRONT_BENCHES=front"],
+    "ctrl": ["unit-ctrl"],
+    "cache": [f"unit-cache CACHE_BUILDS=64 CACHE_SMALL= CACHE_RUNS={t}" for t in CACHE_TESTS],
+    "hiz": [f"unit-hiz UNIT_HIZ_SEEDS={s}" for s in (1, 2, 3)],
+    "codec": [f"unit-codec UNIT_CODEC_RUNS={r}" for r in ("2:3", "8:1", "8:2")],
+}
 
 CONTROL = re.compile(r"\b(if|case|valid|ready|state|grant|pop|push|lock|pin|stall|full|empty|busy|idle|done|"
                      r"enable|en\b|hold|req|ack|free|alloc|retire|wait)", re.IGNORECASE)
@@ -64,8 +98,10 @@ def table_notes():
 def write_table(rows, notes=()):
     notes = table_notes() + list(notes)
     header = ("# Planted faults: deliberate test bugs, each applied to a copy of the repository and never to the\n"
-              "# product. Rows are appended by 'scripts/mutants.py draw' and never rewritten; a row leaves only if it\n"
-              "# does not build or its line is gone. joined = 1 once the unit's own tests pass (the row runs in CI).\n")
+              "# product. Rows are appended by 'scripts/mutants.py draw' and their old and new text are never\n"
+              "# rewritten; a row leaves only if it does not build or its line is gone. The test is the cheapest\n"
+              "# single test of the unit that kills the row ('scripts/mutants.py pick'). joined = 1 once the unit's\n"
+              "# own tests pass (the row runs in CI).\n")
     with TABLE.open("w", newline="") as handle:
         handle.write(header)
         for note in notes:
@@ -154,44 +190,115 @@ def apply_mutant(row, workdir):
     return True
 
 
-def run_one(row, build_root, timeout):
+def file_list(path, seen=None):
+    seen = [] if seen is None else seen
+    for line in (ROOT / path).read_text().splitlines():
+        entry = line.split("//")[0].strip()
+        if entry.startswith("-f "):
+            file_list(entry[3:].strip(), seen)
+        elif entry.endswith(".sv"):
+            seen.append(entry)
+    return seen
+
+
+def lint_sources():
+    sources = file_list("rtl/wz_top.f")
+    # The codec is linted from its own list while the top does not place it
+    for extra in file_list("rtl/codec/wz_codec.f"):
+        if extra not in sources:
+            sources.append(extra)
+    return sources
+
+
+def instances():
+    """Module name to the wz_ modules it instantiates, read from the RTL text."""
+    graph = {}
+    pattern = re.compile(r"^\s*(wz_\w+)\s*(?:#\s*\(|\w+\s*\()", re.MULTILINE)
+    for path in (ROOT / "rtl").rglob("*.sv"):
+        graph[path.stem] = set(pattern.findall(path.read_text())) - {path.stem}
+    return graph
+
+
+def lint_tops(row):
+    """The unit tops whose hierarchy holds the mutated file, or all of the unit's tops for a package."""
+    tops = UNIT_TOPS.get(row["unit"], ["wz_top"])
+    graph = instances()
+    module = pathlib.Path(row["file"]).stem
+
+    def reaches(top, seen):
+        if top == module:
+            return True
+        seen.add(top)
+        return any(reaches(child, seen) for child in graph.get(top, ()) if child not in seen)
+
+    holding = [top for top in tops if reaches(top, set())]
+    return holding or tops
+
+
+def prepare(row, build_root):
+    """Copy, apply and lint one mutant: returns the copy and a verdict when it cannot run."""
     workdir = pathlib.Path(tempfile.mkdtemp(prefix=f"wz_mutant_{row['id']}_", dir=build_root))
-    for folder in ("rtl", "dv", "scripts", "formal"):
-        if (ROOT / folder).exists():
-            shutil.copytree(ROOT / folder, workdir / folder)
+    for folder in ("rtl", "dv", "scripts"):
+        shutil.copytree(ROOT / folder, workdir / folder)
     shutil.copy(ROOT / "Makefile", workdir / "Makefile")
     if not apply_mutant(row, workdir):
-        return row, "LINE-GONE", ""
-    # A mutant that the project's lint rejects does not build
-    lint = subprocess.run(["verilator", "--lint-only", "-Wall", "--top-module", "wz_top", "rtl/wz_lint.vlt",
-                           "-f", "rtl/wz_top.f"], cwd=workdir, stdout=subprocess.PIPE,
-                          stderr=subprocess.STDOUT, text=True)
-    if lint.returncode != 0:
-        (workdir / "mutant.log").write_text(lint.stdout)
-        return row, "BUILD-ERROR", str(workdir / "mutant.log")
+        return workdir, "LINE-GONE", ""
+    # A mutant that the project's lint rejects does not build. Each top is a unit alone, so package
+    # parameters that only other units use are not reported.
+    sources = lint_sources()
+    for top in lint_tops(row):
+        lint = subprocess.run(["verilator", "--lint-only", "-Wall", "-Wno-UNUSEDPARAM", "--top-module", top,
+                               "rtl/wz_lint.vlt", *sources], cwd=workdir, stdout=subprocess.PIPE,
+                              stderr=subprocess.STDOUT, text=True)
+        if lint.returncode != 0:
+            (workdir / "mutant.log").write_text(lint.stdout)
+            return workdir, "BUILD-ERROR", f"lint under {top}, {workdir / 'mutant.log'}"
+    return workdir, None, ""
+
+
+def run_test(test, workdir, timeout):
+    """Run one make test in the mutant's copy: KILLED, SURVIVED, BUILD-ERROR or TIMEOUT, and seconds."""
+    start = time.time()
     try:
-        proc = subprocess.run(["make", "--no-print-directory", *shlex.split(row["test"]), f"BUILD_DIR={workdir}/build"],
+        proc = subprocess.run(["make", "--no-print-directory", *shlex.split(test), f"BUILD_DIR={workdir}/build"],
                               cwd=workdir, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                               timeout=timeout)
         output, code = proc.stdout, proc.returncode
     except subprocess.TimeoutExpired:
-        return row, "TIMEOUT", "wall-clock time-out (not a kill)"
-    (workdir / "mutant.log").write_text(output)
+        return "TIMEOUT", time.time() - start
+    seconds = time.time() - start
+    with (workdir / "mutant.log").open("a") as log:
+        log.write(f"==== make {test} (exit {code}, {seconds:.0f} s)\n{output}")
     # Verilator stops elaboration with 'Exiting due to', and g++ reports 'error:'; a run-time assertion does neither
-    build_error = re.search(r"Exiting due to|^\S+:\d+:\d+: error:", output, re.MULTILINE)
-    if build_error:
-        return row, "BUILD-ERROR", str(workdir / "mutant.log")
+    if re.search(r"Exiting due to|^\S+:\d+:\d+: error:", output, re.MULTILINE):
+        return "BUILD-ERROR", seconds
     if code != 0 or re.search(r"^\s*FAIL[:\s]", output, re.MULTILINE):
+        return "KILLED", seconds
+    return "SURVIVED", seconds
+
+
+def run_one(row, build_root, timeout):
+    workdir, verdict, note = prepare(row, build_root)
+    if verdict is None:
+        verdict, seconds = run_test(row["test"], workdir, timeout)
+        note = f"{seconds:.0f} s" if verdict != "TIMEOUT" else "wall-clock time-out (not a kill)"
+    if verdict == "KILLED":
         shutil.rmtree(workdir, ignore_errors=True)
-        return row, "KILLED", ""
-    return row, "SURVIVED", str(workdir / "mutant.log")
+    elif verdict != "TIMEOUT":
+        note += f" (log {workdir / 'mutant.log'})"
+    return row, verdict, note
 
 
-def run(args):
+def selected(args):
     rows = [row for row in read_table() if args.all or row["joined"] == "1"]
     if args.ids:
         wanted = set(args.ids.split(","))
-        rows = [row for row in rows if row["id"] in wanted]
+        rows = [row for row in read_table() if row["id"] in wanted]
+    return rows
+
+
+def run(args):
+    rows = selected(args)
     if not rows:
         print("mutants: no joined rows")
         print("mutants: 0 passed, 1 failed")
@@ -204,10 +311,51 @@ def run(args):
             ok = verdict == "KILLED" or (verdict == "SURVIVED" and bool(row["waiver"]))
             killed += ok
             failed += not ok
-            print(f"{'PASS' if ok else 'FAIL'}: mutant_{row['id']} {verdict} {row['file']}:{row['line']} "
-                  f"{row['operator']} via {row['test']} {note}")
+            print(f"RESULT {'PASS' if ok else 'FAIL'} mutant.{row['id']}")
+            print(f"    {verdict} {row['file']}:{row['line']} {row['operator']} via {row['test']} {note}")
     print(f"mutants: {killed} passed, {failed} failed")
     return 1 if failed else 0
+
+
+def pick_one(row, build_root, timeout):
+    workdir, verdict, note = prepare(row, build_root)
+    tried = []
+    if verdict is None:
+        for test in SINGLE_TESTS.get(row["unit"], []):
+            verdict, seconds = run_test(test, workdir, timeout)
+            tried.append(f"{verdict.lower()} {seconds:.0f} s: {test}")
+            if verdict in ("KILLED", "BUILD-ERROR"):
+                break
+        if verdict == "KILLED":
+            shutil.rmtree(workdir, ignore_errors=True)
+            return row, test, tried
+    return row, None, tried + [f"{verdict} {note}"]
+
+
+def pick(args):
+    rows = selected(args)
+    build_root = pathlib.Path(args.build_dir).resolve()
+    build_root.mkdir(parents=True, exist_ok=True)
+    found = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, test, tried in pool.map(lambda r: pick_one(r, build_root, args.timeout), rows):
+            print(f"mutant_{row['id']} {row['file']}:{row['line']}: {test or 'no single test kills it'}")
+            for line in tried:
+                print(f"    {line}")
+            if test:
+                found[row["id"]] = test
+    # Only the test column changes, and only for rows that a single test kills
+    table = read_table()
+    for row in table:
+        if row["id"] in found:
+            row["test"] = found[row["id"]]
+    write_table(table)
+    return 0 if len(found) == len(rows) else 1
+
+
+def list_rows(args):
+    print(" ".join(row["id"] for row in read_table() if row["joined"] == "1"))
+    return 0
 
 
 def main():
@@ -219,14 +367,16 @@ def main():
     draw_parser.add_argument("--count", type=int, required=True)
     draw_parser.add_argument("--test", required=True)
     draw_parser.add_argument("--seed", default="willemite")
-    run_parser = sub.add_parser("run")
-    run_parser.add_argument("--build-dir", default="build/mutants")
-    run_parser.add_argument("--jobs", type=int, default=4)
-    run_parser.add_argument("--timeout", type=int, default=900)
-    run_parser.add_argument("--all", action="store_true")
-    run_parser.add_argument("--ids", default="", help="comma-separated row ids to run")
+    for name in ("run", "pick"):
+        sub_parser = sub.add_parser(name)
+        sub_parser.add_argument("--build-dir", default="build/mutants")
+        sub_parser.add_argument("--jobs", type=int, default=4)
+        sub_parser.add_argument("--timeout", type=int, default=1200)
+        sub_parser.add_argument("--all", action="store_true")
+        sub_parser.add_argument("--ids", default="", help="comma-separated row ids, joined or not")
+    sub.add_parser("list")
     args = parser.parse_args()
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "pick": pick, "list": list_rows}[args.command](args)
 
 
 if __name__ == "__main__":

@@ -1,20 +1,26 @@
 #!/usr/bin/env python3
 # =============================================================================
-# run_tests.py : Run test targets and summarize the verdicts
+# run_tests.py : Run check targets in parallel and summarize the verdicts
 # =============================================================================
 """Runs each make target, reads the per-test verdict lines it prints
 ('RESULT PASS name' or 'RESULT FAIL name', or else one 'N passed, M failed'
 line per test, where a test with no passing check fails) and closes with one
 'N passed, N failed' line.  A test listed in dv/known_issues.tsv may
 fail without failing the run; every other failure, a crash, a time-out or a
-target that reports no verdict at all fails the run."""
+target that reports no verdict at all fails the run.
+
+Targets start in the order given, as long as the cores they claim (--weight,
+one by default) fit within --jobs.  Each target belongs to the stage named by
+the first --stage pattern that matches it, and the wall time of every stage is
+printed before the closing line."""
 
 import argparse
-import concurrent.futures
+import fnmatch
 import pathlib
 import re
 import subprocess
 import sys
+import threading
 import time
 
 VERDICT = re.compile(r"^RESULT (PASS|FAIL) ([A-Za-z0-9_.\-/]+)")
@@ -62,52 +68,124 @@ def run_target(target, build_dir, timeout):
     # Explicit verdict lines win; otherwise every summary line stands for one test
     if not verdicts:
         verdicts = summaries
-    return target, code, verdicts, time.time() - start, log, figures
+    return {"target": target, "code": code, "verdicts": verdicts, "start": start, "end": time.time(),
+            "log": log, "figures": figures}
+
+
+def parse_pairs(items, convert):
+    pairs = []
+    for item in items:
+        name, _, value = item.partition("=")
+        if not value:
+            raise SystemExit(f"run_tests: expected NAME=VALUE, got '{item}'")
+        pairs.append((name, convert(value)))
+    return pairs
+
+
+def run_all(targets, args, build_dir, weights):
+    results = []
+    lock = threading.Condition()
+    free = [args.jobs]
+    pending = list(targets)
+
+    def worker(target, weight):
+        result = run_target(target, build_dir, args.timeout)
+        with lock:
+            results.append(result)
+            free[0] += weight
+            lock.notify_all()
+
+    threads = []
+    with lock:
+        while pending:
+            # First waiting target that fits; a target wider than the machine runs alone
+            chosen = None
+            for target in pending:
+                weight = min(weights.get(target, 1), args.jobs)
+                if weight <= free[0]:
+                    chosen = target
+                    break
+            if chosen is None:
+                lock.wait()
+                continue
+            pending.remove(chosen)
+            weight = min(weights.get(chosen, 1), args.jobs)
+            free[0] -= weight
+            thread = threading.Thread(target=worker, args=(chosen, weight))
+            thread.start()
+            threads.append(thread)
+    for thread in threads:
+        thread.join()
+    return results
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("targets", nargs="+")
     parser.add_argument("--build-dir", default="build")
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--jobs", type=int, default=4, help="cores shared by the running targets")
     parser.add_argument("--timeout", type=int, default=1800)
     parser.add_argument("--known", default="dv/known_issues.tsv")
+    parser.add_argument("--weight", action="append", default=[], help="TARGET=CORES")
+    parser.add_argument("--stage", action="append", default=[], help="NAME=GLOB, first match wins")
     args = parser.parse_args()
 
     build_dir = pathlib.Path(args.build_dir).resolve()
     known = known_issues(pathlib.Path(args.known))
+    weights = dict(parse_pairs(args.weight, int))
+    stages = parse_pairs(args.stage, str)
     passed = failed = known_failed = 0
     problems = []
+    started = time.time()
 
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_target, t, build_dir, args.timeout) for t in args.targets]
-        for future in concurrent.futures.as_completed(futures):
-            target, code, verdicts, seconds, log, figures = future.result()
-            for line in figures:
-                print(f"{target}: {line}")
-            target_failed = 0
-            for name, verdict in verdicts:
-                key = f"{target}/{name}"
-                if verdict == "PASS":
-                    passed += 1
-                    if key in known:
-                        print(f"NOTE  {key} passes but is listed as a known issue")
-                elif key in known:
-                    known_failed += 1
-                    print(f"KNOWN {key}: {known[key]}")
-                else:
-                    failed += 1
-                    target_failed += 1
-                    problems.append(f"{key} (log {log})")
-            if not verdicts:
+    results = run_all(args.targets, args, build_dir, weights)
+    results.sort(key=lambda result: args.targets.index(result["target"]))
+
+    for result in results:
+        target, code, verdicts, log = result["target"], result["code"], result["verdicts"], result["log"]
+        for line in result["figures"]:
+            print(f"{target}: {line}")
+        target_failed = 0
+        for name, verdict in verdicts:
+            key = f"{target}/{name}"
+            if verdict == "PASS":
+                passed += 1
+                if key in known:
+                    print(f"NOTE  {key} passes but is listed as a known issue")
+            elif key in known:
+                known_failed += 1
+                print(f"KNOWN {key}: {known[key]}")
+            else:
                 failed += 1
                 target_failed += 1
-                problems.append(f"{target}: no test verdict found, exit {code} (log {log})")
-            elif code != 0 and target_failed == 0 and not any(
-                    v == "FAIL" and f"{target}/{n}" in known for n, v in verdicts):
+                problems.append(f"{key} (log {log})")
+        if not verdicts:
+            failed += 1
+            target_failed += 1
+            problems.append(f"{target}: no test verdict found, exit {code} (log {log})")
+        elif code != 0 and target_failed == 0 and not any(
+                v == "FAIL" and f"{target}/{n}" in known for n, v in verdicts):
+            failed += 1
+            target_failed += 1
+            problems.append(f"{target}: exit {code} with no failing test named (log {log})")
+        seconds = result["end"] - result["start"]
+        print(f"{'ok  ' if target_failed == 0 else 'FAIL'}  {target:<28} {len(verdicts):4d} tests  {seconds:7.1f} s")
+
+    # Stage wall times
+    if stages:
+        print(f"{'stage':<10} {'targets':>8} {'start (s)':>10} {'end (s)':>10} {'wall (s)':>10} {'busy (s)':>10}")
+        for name in dict.fromkeys(stage for stage, _ in stages):
+            members = [r for r in results
+                       if next((s for s, glob in stages if fnmatch.fnmatch(r["target"], glob)), None) == name]
+            if not members:
                 failed += 1
-                problems.append(f"{target}: exit {code} with no failing test named (log {log})")
-            print(f"{'ok  ' if target_failed == 0 else 'FAIL'}  {target:<24} {len(verdicts):4d} tests  {seconds:7.1f} s")
+                problems.append(f"stage {name}: no target ran")
+                continue
+            first = min(r["start"] for r in members) - started
+            last = max(r["end"] for r in members) - started
+            busy = sum(r["end"] - r["start"] for r in members)
+            print(f"{name:<10} {len(members):>8} {first:>10.0f} {last:>10.0f} {last - first:>10.0f} {busy:>10.0f}")
+        print(f"{'total':<10} {len(results):>8} {0:>10.0f} {time.time() - started:>10.0f}")
 
     for problem in problems:
         print(f"FAILED {problem}")

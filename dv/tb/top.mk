@@ -18,11 +18,13 @@ TB_JOBS       ?= 2
 TB_PLUSARGS   ?=
 TB_RANDOM     ?= 0
 TB_RANDOM_SEED ?= 1
+TB_BUILD_JOBS ?= 2
 
-# Random initial state and assertions on; the C++ compile stays at two jobs
-TB_VFLAGS     := --binary --timing --assert --top-module wz_tb_top --timescale 1ns/1ps \
-                 --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
-                 --build-jobs 2 -j 2 -CFLAGS -O1
+# Random initial state and assertions on
+TB_VBASE      := --binary --timing --assert --top-module wz_tb_top --timescale 1ns/1ps \
+                 --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1
+TB_VFLAGS     := $(TB_VBASE) --build-jobs $(TB_BUILD_JOBS) -j $(TB_BUILD_JOBS)
+RANGE_VFLAGS  := $(TB_VBASE) --build-jobs 2 -j 2
 
 .PHONY: test-top tb-build test-top-random
 
@@ -57,7 +59,7 @@ RANGE_TARGETS      := $(addprefix test-range-,$(RANGE_BUILDS))
 
 $(BUILD_DIR)/tb-%/obj/Vwz_tb_top: $(TB_SOURCES) $(TB_RTL) dv/tb/top.mk
 	@mkdir -p $(BUILD_DIR)/tb-$*/obj
-	$(VERILATOR) $(TB_VFLAGS) $(call gparams,$*) --Mdir $(BUILD_DIR)/tb-$*/obj -f rtl/wz_top.f -f rtl/wz_chk.f \
+	$(VERILATOR) $(RANGE_VFLAGS) $(call gparams,$*) --Mdir $(BUILD_DIR)/tb-$*/obj -f rtl/wz_top.f -f rtl/wz_chk.f \
 	  $(TB_SOURCES) > $(BUILD_DIR)/tb-$*/build.log 2>&1 || { tail -40 $(BUILD_DIR)/tb-$*/build.log; exit 1; }
 
 $(RANGE_TARGETS): test-range-%: $(BUILD_DIR)/tb-%/obj/Vwz_tb_top

@@ -10,6 +10,7 @@ CACHE_RUNS  ?= smoke:1 raw:1 evict:1 evict:2 random:1 random:2 random:3 ecc:1 po
                inval:1 wbdepth:1 wberror:1 wberror:2 clear:1 clear:2 abortinv:1 abortinv:2 seqwrap:1 \
                protect:1 protect:2
 CACHE_SMALL ?= random:4 evict:3 reset:3 poison:3 wbdepth:2 clear:3
+CACHE_BUILDS ?= 64 32 16
 
 CACHE_SRC := rtl/wz_lint.vlt rtl/wz_pkg.sv rtl/common/wz_ram_pkg.sv rtl/common/wz_secded_pkg.sv rtl/common/wz_parity.sv \
              rtl/common/wz_secded_enc.sv rtl/common/wz_secded_dec.sv rtl/common/wz_ram_sp.sv \
@@ -33,9 +34,9 @@ define cache_run
 endef
 
 .PHONY: unit-cache
-unit-cache: $(CACHE_DIR)/kb64/Vwz_dc_tb $(CACHE_DIR)/kb32/Vwz_dc_tb $(CACHE_DIR)/kb16/Vwz_dc_tb
-	$(foreach r,$(CACHE_RUNS),$(call cache_run,kb64,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r)))))
-	$(foreach k,kb32 kb16,$(foreach r,$(CACHE_SMALL),$(call cache_run,$(k),$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))))))
+unit-cache: $(foreach k,$(CACHE_BUILDS),$(CACHE_DIR)/kb$(k)/Vwz_dc_tb)
+	$(if $(filter 64,$(CACHE_BUILDS)),$(foreach r,$(CACHE_RUNS),$(call cache_run,kb64,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))))))
+	$(foreach k,$(addprefix kb,$(filter-out 64,$(CACHE_BUILDS))),$(foreach r,$(CACHE_SMALL),$(call cache_run,$(k),$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))))))
 	@echo "unit-cache: PASS"
 
 $(CACHE_DIR)/kb%/Vwz_dc_tb: $(CACHE_SRC) dv/unit/cache/unit.mk

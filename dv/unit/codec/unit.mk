@@ -11,30 +11,33 @@ UNIT_CODEC_SRC    := rtl/wz_lint.vlt rtl/wz_pkg.sv -f rtl/common/wz_common.f -f 
                      -f rtl/codec/wz_codec_chk.f dv/unit/codec/wz_codec_tb.sv
 UNIT_CODEC_MODEL  := dv/unit/codec/wz_codec_model.py
 
-# Build at one sample ceiling, then per seed: vectors, simulation, reference check
+UNIT_CODEC_RUNS   ?= 8:1 8:2 2:3
+UNIT_CODEC_DEPS   := rtl/wz_lint.vlt rtl/wz_pkg.sv $(shell cat rtl/common/wz_common.f rtl/codec/wz_codec.f \
+                     rtl/codec/wz_codec_chk.f) dv/unit/codec/wz_codec_tb.sv dv/unit/codec/unit.mk
+
+# Per run of sample ceiling and seed: vectors, simulation, reference check
 define unit_codec_run
-	verilator $(UNIT_CODEC_VFLAGS) --top-module wz_codec_tb -GMSAA_MAX=$(1) -Mdir $(UNIT_CODEC_DIR)/msaa$(1) \
-	  $(UNIT_CODEC_SRC) > $(UNIT_CODEC_DIR)/msaa$(1).build.log 2>&1 || (cat $(UNIT_CODEC_DIR)/msaa$(1).build.log; exit 1)
-	for seed in $(2); do \
-	  run=$(UNIT_CODEC_DIR)/msaa$(1)_seed$$seed; \
-	  python3 $(UNIT_CODEC_MODEL) gen $$run.vectors $$seed $(1) || exit 1; \
-	  $(UNIT_CODEC_DIR)/msaa$(1)/Vwz_codec_tb +verilator+rand+reset+2 +seed=$$seed +vectors=$$run.vectors \
-	    +results=$$run.results > $$run.sim.log 2>&1 || { cat $$run.sim.log; exit 1; }; \
-	  grep -H -E "^encoder|^decoder|^[0-9]+ passed, 0 failed" $$run.sim.log || { grep FAIL $$run.sim.log | head -40; exit 1; }; \
-	  python3 $(UNIT_CODEC_MODEL) check $$run.vectors $$run.results > $$run.model.log 2>&1 \
-	    || { cat $$run.model.log; exit 1; }; \
-	  grep -H -E "^ratio|^[0-9]+ passed, 0 failed" $$run.model.log || exit 1; \
-	done
+	run=$(UNIT_CODEC_DIR)/msaa$(1)_seed$(2); \
+	python3 $(UNIT_CODEC_MODEL) gen $$run.vectors $(2) $(1) || exit 1; \
+	$(UNIT_CODEC_DIR)/msaa$(1)/Vwz_codec_tb +verilator+rand+reset+2 +seed=$(2) +vectors=$$run.vectors \
+	  +results=$$run.results > $$run.sim.log 2>&1 || { cat $$run.sim.log; exit 1; }; \
+	grep -H -E "^encoder|^decoder|^[0-9]+ passed, 0 failed" $$run.sim.log || { grep FAIL $$run.sim.log | head -40; exit 1; }; \
+	python3 $(UNIT_CODEC_MODEL) check $$run.vectors $$run.results > $$run.model.log 2>&1 \
+	  || { cat $$run.model.log; exit 1; }; \
+	grep -H -E "^ratio|^[0-9]+ passed, 0 failed" $$run.model.log || exit 1
 
 endef
 
 .PHONY: unit-codec lint-codec
-unit-codec:
-	rm -rf $(UNIT_CODEC_DIR)
-	mkdir -p $(UNIT_CODEC_DIR)
-	$(call unit_codec_run,8,1 2)
-	$(call unit_codec_run,2,3)
+unit-codec: $(sort $(foreach r,$(UNIT_CODEC_RUNS),$(UNIT_CODEC_DIR)/msaa$(word 1,$(subst :, ,$(r)))/Vwz_codec_tb))
+	$(foreach r,$(UNIT_CODEC_RUNS),$(call unit_codec_run,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r)))))
 	@echo "unit-codec: all passed"
+
+$(UNIT_CODEC_DIR)/msaa%/Vwz_codec_tb: $(UNIT_CODEC_DEPS)
+	rm -rf $(UNIT_CODEC_DIR)/msaa$*
+	mkdir -p $(UNIT_CODEC_DIR)
+	verilator $(UNIT_CODEC_VFLAGS) --top-module wz_codec_tb -GMSAA_MAX=$* -Mdir $(UNIT_CODEC_DIR)/msaa$* \
+	  $(UNIT_CODEC_SRC) > $(UNIT_CODEC_DIR)/msaa$*.build.log 2>&1 || (cat $(UNIT_CODEC_DIR)/msaa$*.build.log; exit 1)
 
 # The codec is not yet instantiated in wz_top, so it is linted alone at every sample ceiling and
 # elaborated in Yosys
@@ -54,3 +57,4 @@ lint-codec:
 	  > /dev/null
 	grep -q "Found and expected 0 SCCs" $(BUILD_DIR)/lint-codec/elab.log
 	@echo "lint-codec: clean, no latch and no combinational loop"
+	@echo "RESULT PASS lint.codec"

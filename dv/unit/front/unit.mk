@@ -12,12 +12,18 @@ FRONT_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-i
 FRONT_RUN    := +verilator+rand+reset+2 +verilator+seed+7
 
 .PHONY: unit-front
-unit-front: $(FRONT_TB_DIR)/Vwz_tile_front_tb $(FRONT_TB_DIR)/Vwz_depth_convert_tb
-	@set -o pipefail; status=0; \
-	$(FRONT_TB_DIR)/Vwz_depth_convert_tb $(FRONT_RUN) | tee $(FRONT_TB_DIR)/convert.log || status=1; \
-	$(FRONT_TB_DIR)/Vwz_tile_front_tb $(FRONT_RUN) | tee $(FRONT_TB_DIR)/front.log || status=1; \
-	passed=$$(cat $(FRONT_TB_DIR)/convert.log $(FRONT_TB_DIR)/front.log | grep -c '^PASS: '); \
-	failed=$$(cat $(FRONT_TB_DIR)/convert.log $(FRONT_TB_DIR)/front.log | grep -c '^FAIL: '); \
+FRONT_BENCHES ?= convert front
+FRONT_BIN_convert := $(FRONT_TB_DIR)/Vwz_depth_convert_tb
+FRONT_BIN_front   := $(FRONT_TB_DIR)/Vwz_tile_front_tb
+
+unit-front: $(foreach b,$(FRONT_BENCHES),$(FRONT_BIN_$(b)))
+	@set -o pipefail; status=0; rm -f $(addprefix $(FRONT_TB_DIR)/,convert.log front.log); \
+	for bench in $(FRONT_BENCHES); do \
+	  case $$bench in convert) sim=$(FRONT_BIN_convert) ;; *) sim=$(FRONT_BIN_front) ;; esac; \
+	  $$sim $(FRONT_RUN) | tee $(FRONT_TB_DIR)/$$bench.log || status=1; \
+	done; \
+	passed=$$(cat $(FRONT_BENCHES:%=$(FRONT_TB_DIR)/%.log) | grep -c '^PASS: '); \
+	failed=$$(cat $(FRONT_BENCHES:%=$(FRONT_TB_DIR)/%.log) | grep -c '^FAIL: '); \
 	echo "$$passed passed, $$failed failed"; \
 	test $$status -eq 0 -a $$failed -eq 0 -a $$passed -gt 0
 

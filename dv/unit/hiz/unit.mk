@@ -10,16 +10,20 @@ UNIT_HIZ_VFLAGS := --binary --timing --assert --x-initial unique --x-assign uniq
 UNIT_HIZ_SRC    := rtl/wz_lint.vlt rtl/wz_pkg.sv -f rtl/common/wz_common.f -f rtl/common/wz_common_chk.f \
                    -f rtl/hiz/wz_hiz.f -f rtl/hiz/wz_hiz_chk.f dv/unit/hiz/wz_hiz_tb.sv
 UNIT_HIZ_SEEDS  ?= 1 2 3
+UNIT_HIZ_DEPS   := rtl/wz_lint.vlt rtl/wz_pkg.sv $(shell cat rtl/common/wz_common.f rtl/common/wz_common_chk.f \
+                   rtl/hiz/wz_hiz.f rtl/hiz/wz_hiz_chk.f) dv/unit/hiz/wz_hiz_tb.sv dv/unit/hiz/unit.mk
 
 .PHONY: unit-hiz
-unit-hiz:
-	rm -rf $(UNIT_HIZ_DIR)
-	mkdir -p $(UNIT_HIZ_DIR)
-	verilator $(UNIT_HIZ_VFLAGS) --top-module wz_hiz_tb -Mdir $(UNIT_HIZ_DIR)/obj $(UNIT_HIZ_SRC) \
-	  > $(UNIT_HIZ_DIR)/build.log 2>&1 || (cat $(UNIT_HIZ_DIR)/build.log; exit 1)
+unit-hiz: $(UNIT_HIZ_DIR)/obj/Vwz_hiz_tb
 	for seed in $(UNIT_HIZ_SEEDS); do \
 	  $(UNIT_HIZ_DIR)/obj/Vwz_hiz_tb +verilator+rand+reset+2 +seed=$$seed > $(UNIT_HIZ_DIR)/seed$$seed.log 2>&1 \
 	    || { cat $(UNIT_HIZ_DIR)/seed$$seed.log; exit 1; }; \
 	  grep -H -E "^[0-9]+ passed, 0 failed" $(UNIT_HIZ_DIR)/seed$$seed.log || exit 1; \
 	done
 	@echo "unit-hiz: all passed"
+
+$(UNIT_HIZ_DIR)/obj/Vwz_hiz_tb: $(UNIT_HIZ_DEPS)
+	rm -rf $(UNIT_HIZ_DIR)/obj
+	mkdir -p $(UNIT_HIZ_DIR)
+	verilator $(UNIT_HIZ_VFLAGS) --top-module wz_hiz_tb -Mdir $(UNIT_HIZ_DIR)/obj $(UNIT_HIZ_SRC) \
+	  > $(UNIT_HIZ_DIR)/build.log 2>&1 || (cat $(UNIT_HIZ_DIR)/build.log; exit 1)

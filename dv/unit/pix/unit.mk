@@ -8,6 +8,7 @@ WZ_PKG    ?= rtl/wz_pkg.sv
 UNIT_PIX_DIR    := $(BUILD_DIR)/unit-pix
 UNIT_PIX_TB     := dv/unit/pix
 UNIT_PIX_SEEDS  ?= 1 7
+UNIT_PIX_BENCHES ?= wz_depth_convert_tb wz_sample_interp_tb wz_quad_split_tb wz_early_test_tb wz_late_test_tb
 UNIT_PIX_VFLAGS := --binary --timing --timescale 1ns/1ps --assert --x-initial unique --x-assign unique \
                    --unroll-count 8 -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O0 -I$(UNIT_PIX_TB) -j 2 --build-jobs 2
 UNIT_PIX_RUN    := +verilator+rand+reset+2
@@ -17,17 +18,19 @@ UNIT_PIX_COMMON := $(WZ_PKG) rtl/common/wz_ram_1r1w.sv rtl/common/wz_ram_sp.sv r
 UNIT_PIX_RTL    := $(UNIT_PIX_TB)/wz_pix_watchdog.sv $(UNIT_PIX_COMMON) $(shell cat rtl/pix/wz_pix.f) $(shell cat rtl/pix/wz_pix_chk.f)
 UNIT_PIX_MODEL  := $(UNIT_PIX_TB)/wz_pix_model_pkg.sv $(UNIT_PIX_TB)/wz_pix_cache_model.sv
 
-# Build one testbench: name, sources
-define unit_pix_build
-	verilator $(UNIT_PIX_VFLAGS) --top-module $(1) -Mdir $(UNIT_PIX_DIR)/$(1) $(2) \
-	  > $(UNIT_PIX_DIR)/$(1).build.log 2>&1 || (cat $(UNIT_PIX_DIR)/$(1).build.log; exit 1)
+# Sources and arguments of each testbench
+UNIT_PIX_SRC_wz_depth_convert_tb  := $(UNIT_PIX_RTL) $(UNIT_PIX_TB)/wz_depth_convert_tb.sv
+UNIT_PIX_SRC_wz_sample_interp_tb  := $(UNIT_PIX_RTL) $(UNIT_PIX_TB)/wz_sample_interp_tb.sv
+UNIT_PIX_SRC_wz_quad_split_tb     := $(UNIT_PIX_RTL) $(UNIT_PIX_TB)/wz_quad_split_tb.sv
+UNIT_PIX_SRC_wz_early_test_tb     := $(UNIT_PIX_RTL) $(UNIT_PIX_MODEL) $(UNIT_PIX_TB)/wz_early_test_tb.sv
+UNIT_PIX_SRC_wz_late_test_tb      := $(UNIT_PIX_RTL) $(UNIT_PIX_MODEL) $(UNIT_PIX_TB)/wz_late_test_tb.sv
+UNIT_PIX_ARGS_wz_depth_convert_tb := +vectors=$(UNIT_PIX_DIR)/vectors/conv.hex
+UNIT_PIX_ARGS_wz_sample_interp_tb := +vectors=$(UNIT_PIX_DIR)/vectors/plane.hex
 
-endef
-
-# Run one testbench on every seed and require its pass line: name, arguments
+# Run one testbench on every seed and require its pass line: name
 define unit_pix_run
 	for seed in $(UNIT_PIX_SEEDS); do \
-	  $(UNIT_PIX_DIR)/$(1)/V$(1) $(UNIT_PIX_RUN) +seed=$$seed $(2) > $(UNIT_PIX_DIR)/$(1).$$seed.log 2>&1 \
+	  $(UNIT_PIX_DIR)/$(1)/V$(1) $(UNIT_PIX_RUN) +seed=$$seed $(UNIT_PIX_ARGS_$(1)) > $(UNIT_PIX_DIR)/$(1).$$seed.log 2>&1 \
 	    || { tail -20 $(UNIT_PIX_DIR)/$(1).$$seed.log; echo "RESULT FAIL $(1).$$seed"; exit 1; }; \
 	  grep -H "PASSED" $(UNIT_PIX_DIR)/$(1).$$seed.log || { echo "RESULT FAIL $(1).$$seed"; exit 1; }; \
 	  echo "RESULT PASS $(1).$$seed"; \
@@ -36,18 +39,22 @@ define unit_pix_run
 endef
 
 .PHONY: unit-pix
-unit-pix:
-	rm -rf $(UNIT_PIX_DIR)
+unit-pix: $(UNIT_PIX_DIR)/vectors/plane.hex $(foreach b,$(UNIT_PIX_BENCHES),$(UNIT_PIX_DIR)/$(b)/V$(b))
+	$(foreach b,$(UNIT_PIX_BENCHES),$(call unit_pix_run,$(b)))
+	@echo "unit-pix: all passed"
+
+$(UNIT_PIX_DIR)/vectors/plane.hex: $(UNIT_PIX_TB)/wz_pix_vectors.py
 	mkdir -p $(UNIT_PIX_DIR)
 	python3 $(UNIT_PIX_TB)/wz_pix_vectors.py --out $(UNIT_PIX_DIR)/vectors --seed 3
-	$(call unit_pix_build,wz_depth_convert_tb,$(UNIT_PIX_RTL) $(UNIT_PIX_TB)/wz_depth_convert_tb.sv)
-	$(call unit_pix_run,wz_depth_convert_tb,+vectors=$(UNIT_PIX_DIR)/vectors/conv.hex)
-	$(call unit_pix_build,wz_sample_interp_tb,$(UNIT_PIX_RTL) $(UNIT_PIX_TB)/wz_sample_interp_tb.sv)
-	$(call unit_pix_run,wz_sample_interp_tb,+vectors=$(UNIT_PIX_DIR)/vectors/plane.hex)
-	$(call unit_pix_build,wz_quad_split_tb,$(UNIT_PIX_RTL) $(UNIT_PIX_TB)/wz_quad_split_tb.sv)
-	$(call unit_pix_run,wz_quad_split_tb,)
-	$(call unit_pix_build,wz_early_test_tb,$(UNIT_PIX_RTL) $(UNIT_PIX_MODEL) $(UNIT_PIX_TB)/wz_early_test_tb.sv)
-	$(call unit_pix_run,wz_early_test_tb,)
-	$(call unit_pix_build,wz_late_test_tb,$(UNIT_PIX_RTL) $(UNIT_PIX_MODEL) $(UNIT_PIX_TB)/wz_late_test_tb.sv)
-	$(call unit_pix_run,wz_late_test_tb,)
-	@echo "unit-pix: all passed"
+
+# Build one testbench: name
+define unit_pix_build
+$(UNIT_PIX_DIR)/$(1)/V$(1): $$(UNIT_PIX_SRC_$(1)) $(UNIT_PIX_TB)/wz_pix_shadow.svh $(UNIT_PIX_TB)/unit.mk
+	rm -rf $(UNIT_PIX_DIR)/$(1)
+	mkdir -p $(UNIT_PIX_DIR)
+	verilator $$(UNIT_PIX_VFLAGS) --top-module $(1) -Mdir $(UNIT_PIX_DIR)/$(1) $$(UNIT_PIX_SRC_$(1)) \
+	  > $(UNIT_PIX_DIR)/$(1).build.log 2>&1 || (cat $(UNIT_PIX_DIR)/$(1).build.log; exit 1)
+
+endef
+
+$(foreach b,$(UNIT_PIX_BENCHES),$(eval $(call unit_pix_build,$(b))))
