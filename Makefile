@@ -7,6 +7,12 @@ BUILD_DIR  ?= build
 JOBS       ?= 4
 export TMPDIR := /tmp
 
+# Make names its job-server pipe after its process id. Builds in other process
+# namespaces that share /tmp can then open or delete the same pipe, which leaves
+# a Verilator compile waiting for ever, so make keeps its files in the build folder.
+export MAKE_TMPDIR := $(abspath $(BUILD_DIR))/tmp
+$(shell mkdir -p $(MAKE_TMPDIR))
+
 VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys

@@ -56,6 +56,8 @@ UNIT_TOPS = {
     "codec": ["wz_codec"],
 }
 
+UNIT_TOPS_ALL = {top for tops in UNIT_TOPS.values() for top in tops}
+
 # Single tests of each unit, cheapest first (testbench build and run on an unloaded core)
 PIX_BENCHES = ["wz_depth_convert_tb", "wz_quad_split_tb", "wz_sample_interp_tb", "wz_early_test_tb",
                "wz_late_test_tb"]
@@ -74,6 +76,10 @@ SINGLE_TESTS = {
     "hiz": [f"unit-hiz UNIT_HIZ_SEEDS={s}" for s in (1, 2, 3)],
     "codec": [f"unit-codec UNIT_CODEC_RUNS={r}" for r in ("2:3", "8:1", "8:2")],
 }
+
+# Design under test of the single tests that exercise only part of a unit
+BENCH_DUT = {f"UNIT_PIX_BENCHES={bench}": bench[:-3] for bench in PIX_BENCHES}
+BENCH_DUT.update({"FRONT_BENCHES=convert": "wz_depth_convert", "FRONT_BENCHES=front": "wz_tile_front"})
 
 CONTROL = re.compile(r"\b(if|case|valid|ready|state|grant|pop|push|lock|pin|stall|full|empty|busy|idle|done|"
                      r"enable|en\b|hold|req|ack|free|alloc|retire|wait)", re.IGNORECASE)
@@ -219,20 +225,36 @@ def instances():
     return graph
 
 
-def lint_tops(row):
-    """The unit tops whose hierarchy holds the mutated file, or all of the unit's tops for a package."""
-    tops = UNIT_TOPS.get(row["unit"], ["wz_top"])
-    graph = instances()
-    module = pathlib.Path(row["file"]).stem
-
-    def reaches(top, seen):
-        if top == module:
+def reaches(top, path, graph):
+    """Whether the hierarchy of top holds the file; a package or include is held by every top."""
+    module = pathlib.Path(path).stem
+    if not any(module in children for children in graph.values()) and module not in UNIT_TOPS_ALL:
+        return True
+    seen, stack = set(), [top]
+    while stack:
+        name = stack.pop()
+        if name == module:
             return True
-        seen.add(top)
-        return any(reaches(child, seen) for child in graph.get(top, ()) if child not in seen)
+        seen.add(name)
+        stack.extend(child for child in graph.get(name, ()) if child not in seen)
+    return False
 
-    holding = [top for top in tops if reaches(top, set())]
-    return holding or tops
+
+def lint_tops(row):
+    graph = instances()
+    tops = UNIT_TOPS.get(row["unit"], ["wz_top"])
+    return [top for top in tops if reaches(top, row["file"], graph)] or tops
+
+
+def single_tests(row):
+    """The unit's single tests whose testbench holds the mutated file."""
+    graph = instances()
+    tests = []
+    for test in SINGLE_TESTS.get(row["unit"], []):
+        dut = next((dut for key, dut in BENCH_DUT.items() if key in test), None)
+        if dut is None or reaches(dut, row["file"], graph):
+            tests.append(test)
+    return tests
 
 
 def prepare(row, build_root):
@@ -292,8 +314,8 @@ def run_one(row, build_root, timeout):
 def selected(args):
     rows = [row for row in read_table() if args.all or row["joined"] == "1"]
     if args.ids:
-        wanted = set(args.ids.split(","))
-        rows = [row for row in read_table() if row["id"] in wanted]
+        by_id = {row["id"]: row for row in read_table()}
+        rows = [by_id[item] for item in args.ids.split(",") if item in by_id]
     return rows
 
 
@@ -321,7 +343,7 @@ def pick_one(row, build_root, timeout):
     workdir, verdict, note = prepare(row, build_root)
     tried = []
     if verdict is None:
-        for test in SINGLE_TESTS.get(row["unit"], []):
+        for test in single_tests(row):
             verdict, seconds = run_test(test, workdir, timeout)
             tried.append(f"{verdict.lower()} {seconds:.0f} s: {test}")
             if verdict in ("KILLED", "BUILD-ERROR"):
