@@ -12,12 +12,14 @@ target that reports no verdict at all fails the run.
 Targets start in the order given, as long as the cores they claim (--weight,
 one by default) fit within --jobs.  Each target belongs to the stage named by
 the first --stage pattern that matches it, and the wall time of every stage is
-printed before the closing line."""
+printed with its CPU time before the closing line."""
 
 import argparse
 import fnmatch
+import os
 import pathlib
 import re
+import signal
 import subprocess
 import sys
 import threading
@@ -44,12 +46,23 @@ def run_target(target, build_dir, timeout):
     log_dir.mkdir(parents=True, exist_ok=True)
     log = log_dir / f"{target}.log"
     start = time.time()
-    try:
-        proc = subprocess.run(["make", "--no-print-directory", target, f"BUILD_DIR={build_dir}"],
-                              stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, timeout=timeout)
-        out, code = proc.stdout, proc.returncode
-    except subprocess.TimeoutExpired as exc:
-        out = (exc.stdout or b"").decode(errors="replace") if isinstance(exc.stdout, bytes) else (exc.stdout or "")
+    # Own process group, so that a time-out also stops the simulators below make
+    proc = subprocess.Popen(["make", "--no-print-directory", target, f"BUILD_DIR={build_dir}"],
+                            stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    expired = threading.Event()
+
+    def expire():
+        expired.set()
+        os.killpg(proc.pid, signal.SIGKILL)
+
+    timer = threading.Timer(timeout, expire)
+    timer.start()
+    out = proc.stdout.read()
+    # wait4 gives the CPU time of make and everything it waited for
+    _, status, usage = os.wait4(proc.pid, 0)
+    timer.cancel()
+    code = os.waitstatus_to_exitcode(status)
+    if expired.is_set():
         out += f"\nTIMEOUT after {timeout} s\n"
         code = -1
     log.write_text(out)
@@ -69,7 +82,7 @@ def run_target(target, build_dir, timeout):
     if not verdicts:
         verdicts = summaries
     return {"target": target, "code": code, "verdicts": verdicts, "start": start, "end": time.time(),
-            "log": log, "figures": figures}
+            "cpu": usage.ru_utime + usage.ru_stime, "log": log, "figures": figures}
 
 
 def parse_pairs(items, convert):
@@ -169,11 +182,12 @@ def main():
             target_failed += 1
             problems.append(f"{target}: exit {code} with no failing test named (log {log})")
         seconds = result["end"] - result["start"]
-        print(f"{'ok  ' if target_failed == 0 else 'FAIL'}  {target:<28} {len(verdicts):4d} tests  {seconds:7.1f} s")
+        print(f"{'ok  ' if target_failed == 0 else 'FAIL'}  {target:<28} {len(verdicts):4d} tests  {seconds:7.1f} s"
+              f"  cpu {result['cpu']:7.1f} s")
 
     # Stage wall times
     if stages:
-        print(f"{'stage':<10} {'targets':>8} {'start (s)':>10} {'end (s)':>10} {'wall (s)':>10} {'busy (s)':>10}")
+        print(f"{'stage':<10} {'targets':>8} {'start (s)':>10} {'end (s)':>10} {'wall (s)':>10} {'cpu (s)':>10}")
         for name in dict.fromkeys(stage for stage, _ in stages):
             members = [r for r in results
                        if next((s for s, glob in stages if fnmatch.fnmatch(r["target"], glob)), None) == name]
@@ -183,9 +197,11 @@ def main():
                 continue
             first = min(r["start"] for r in members) - started
             last = max(r["end"] for r in members) - started
-            busy = sum(r["end"] - r["start"] for r in members)
-            print(f"{name:<10} {len(members):>8} {first:>10.0f} {last:>10.0f} {last - first:>10.0f} {busy:>10.0f}")
-        print(f"{'total':<10} {len(results):>8} {0:>10.0f} {time.time() - started:>10.0f}")
+            cpu = sum(r["cpu"] for r in members)
+            print(f"{name:<10} {len(members):>8} {first:>10.0f} {last:>10.0f} {last - first:>10.0f} {cpu:>10.0f}")
+        total = time.time() - started
+        print(f"{'total':<10} {len(results):>8} {0:>10.0f} {total:>10.0f} {total:>10.0f} "
+              f"{sum(r['cpu'] for r in results):>10.0f}")
 
     for problem in problems:
         print(f"FAILED {problem}")
