@@ -186,10 +186,9 @@ clean:
 # a target claims the cores it keeps busy, so the whole-design elaboration and
 # the top-level testbench start at once and the short checks fill the gaps.
 CI_TB_JOBS  := $(if $(filter 1 2,$(JOBS)),$(JOBS),$(shell echo $$(( $(JOBS) / 2 ))))
-CI_ELAB     := elab-min elab-default-wz_depth_cache elab-layout-wz_depth_cache elab-default-wz_early_test \
-               elab-layout-wz_early_test
-CI_TARGETS  := $(CI_ELAB) test-top $(RANGE_TARGETS) $(MUTANT_TARGETS) $(UNIT_TARGETS) \
-               $(filter-out $(CI_ELAB),$(ELAB_TARGETS)) $(LINT_TARGETS) lint-chk lint-codec
+CI_ELAB     := $(foreach u,wz_late_test wz_early_test wz_depth_cache,elab-default-$(u) elab-layout-$(u))
+CI_TARGETS  := elab-min test-top $(CI_ELAB) $(RANGE_TARGETS) $(MUTANT_TARGETS) $(UNIT_TARGETS) \
+               $(filter-out elab-min $(CI_ELAB),$(ELAB_TARGETS)) $(LINT_TARGETS) lint-chk lint-codec
 CI_WEIGHTS  := test-top=$(CI_TB_JOBS) $(addsuffix =2,$(RANGE_TARGETS))
 CI_STAGES   := 'lint=lint-*' 'elab=elab-*' 'mutants=mutant-*' 'test=*'
 CI_MUTANTS  := $(if $(MUTANT_IDS),,mutants-ci)
@@ -197,4 +196,5 @@ CI_MUTANTS  := $(if $(MUTANT_IDS),,mutants-ci)
 .PHONY: ci
 ci:
 	@TB_JOBS=$(CI_TB_JOBS) TB_BUILD_JOBS=$(CI_TB_JOBS) $(PYTHON) scripts/run_tests.py --build-dir $(BUILD_DIR) --jobs $(JOBS) \
+	  --timeout 3600 \
 	  $(addprefix --weight ,$(CI_WEIGHTS)) $(addprefix --stage ,$(CI_STAGES)) $(CI_TARGETS) $(CI_MUTANTS)

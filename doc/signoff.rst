@@ -298,29 +298,31 @@ after placement depends on how that net is buffered.
 6 Elaboration Check
 ==============================================================================
 
-``make elab`` reads the default, layout and minimum builds into Yosys through the slang frontend
-and fails on any latch, combinational loop, undriven net or multiply driven
-net (``select -assert-none`` on the latch cells, ``scc -expect 0`` and
-``check -assert``). The RAM wrappers are read with ``WZ_ASAP7_MACROS`` defined
-and the macro stubs of the common unit test, so every array behind a wrapper
-is a black-box macro with declared pins. Each macro registers its read data,
-so no combinational path runs through one, and the wrappers' own tiling and
-hold logic is checked like any other logic. With the behavioral RAM models in
+``make elab`` reads the design into Yosys through the slang frontend and fails
+on any latch, combinational loop, undriven net or multiply driven net
+(``select -assert-none`` on the latch cells, ``scc -expect 0`` and
+``check -assert``). The frontend flattens everything below the top into one
+module, so a loop that runs through several units is found as well. A run that
+is stopped, or whose log lacks either verdict line, fails.
+
+The minimum build is read whole. The default and layout builds do not fit in
+memory that way. A whole default build was stopped by the host's
+out-of-memory killer in ``opt_clean`` after ``proc`` at 3.6 GB, and a whole
+layout build at 4.3 GB. These two builds are therefore read once per unit
+(``elab-<build>-<module>``), with the top and that unit elaborated and the
+other ten units black boxes, and once more with every unit a black box
+(``elab-<build>-top``). The last run also asserts that each of the eleven
+units is instantiated exactly once, so that no unit run passes on an empty
+unit. Every module of the default build is checked in this way with exactly
+the parameters that the top gives it. A loop that runs through two units is
+found only in the minimum build.
+
+The RAM wrappers are read with ``WZ_ASAP7_MACROS`` defined and the macro
+stubs of the common unit test, so every array behind a wrapper is a black-box
+macro with declared pins. Each macro registers its read data, so no
+combinational path runs through one, and the wrappers' own tiling and hold
+logic is checked like any other logic. With the behavioral RAM models in
 their place, ``check`` did not finish on the whole design within CI time,
 because each model becomes a wide flop array with a wide read multiplexer.
 
-The runs made so far are listed in the following table. They were made on a
-host shared with other builds, so only CPU time is given.
-
-========  ============================================  ============  ================
-Build     Result                                        CPU time (s)  Peak memory (GB)
-========  ============================================  ============  ================
-min       No latch, 0 SCCs, 0 problems from ``check``   635           5.9
-default   Stopped by the host's out-of-memory killer    213           3.6 when stopped
-          in ``opt_clean`` after ``proc``, no result
-layout    Not run                                       none          none
-========  ============================================  ============  ================
-
-The minimum build spent 363 s of its CPU time in ``check`` alone. At that rate
-the three builds take well over the ten-minute CI aim on eight cores, and the
-default build needs more memory than the minimum build's 5.9 GB.
+@@ELAB_TABLE@@

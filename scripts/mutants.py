@@ -358,21 +358,24 @@ def pick(args):
     rows = selected(args)
     build_root = pathlib.Path(args.build_dir).resolve()
     build_root.mkdir(parents=True, exist_ok=True)
-    found = {}
+    found = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, test, tried in pool.map(lambda r: pick_one(r, build_root, args.timeout), rows):
+        futures = [pool.submit(pick_one, row, build_root, args.timeout) for row in rows]
+        for future in concurrent.futures.as_completed(futures):
+            row, test, tried = future.result()
             print(f"mutant_{row['id']} {row['file']}:{row['line']}: {test or 'no single test kills it'}")
             for line in tried:
-                print(f"    {line}")
-            if test:
-                found[row["id"]] = test
-    # Only the test column changes, and only for rows that a single test kills
-    table = read_table()
-    for row in table:
-        if row["id"] in found:
-            row["test"] = found[row["id"]]
-    write_table(table)
-    return 0 if len(found) == len(rows) else 1
+                print(f"    {line}", flush=True)
+            if not test:
+                continue
+            found += 1
+            # Only the test column changes, and only for a row that a single test kills
+            table = read_table()
+            for entry in table:
+                if entry["id"] == row["id"]:
+                    entry["test"] = test
+            write_table(table)
+    return 0 if found == len(rows) else 1
 
 
 def list_rows(args):

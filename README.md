@@ -69,18 +69,29 @@ The status of each feature in this release is listed below.
 ## Running
 
 The test command is `make ci`, which `.ci/run` calls after installing what it
-needs. It runs `make lint`, `make elab`, `make mutants-ci` and `make test`, and
-closes with one `N passed, N failed` line.
+needs. It runs every lint, elaboration, planted-fault and test target below
+from one pool of `JOBS` cores (`nproc` in `.ci/run`), and closes with one
+`N passed, N failed` line. The longest targets start first, and a target
+claims the cores it keeps busy (the top-level testbench takes half the pool).
+A target that crashes, times out or prints no verdict counts as failed. Before
+the closing line the runner prints the wall and CPU time of every target and
+of each stage (`lint`, `elab`, `mutants`, `test`).
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the default, layout, minimum, 2x and 4x builds, and the checkers |
-| `make elab` | Yosys `read_slang`, `proc`, latch select, `scc` and `check -assert` on the layout and minimum builds, RAM macros as black boxes |
+| `make lint` | Verilator `-Wall` and slang on the default, layout, minimum, 2x and 4x builds, and the checkers (`make lint-codec` lints the codec, which the top does not yet place) |
+| `make elab` | Yosys `read_slang`, `proc`, latch select, `scc` and `check -assert`, RAM macros as black boxes: the minimum build whole, and the default and layout builds once per unit with the other units as black boxes (`make elab-<build>-<module>`, and `elab-<build>-top` with every unit a black box) |
 | `make test` | Unit tests, top-level scenes in the default build and a subset in each reduced build, self-checking, fixed seeds |
-| `make mutants-ci` | Planted faults of the units whose own tests pass |
+| `make mutant-<id>`, `make mutants-ci` | Planted faults of the units whose own tests pass, each against the one test named in its row of `dv/mutants/mutants.tsv` |
 | `make model` | Murphi models (needs the Debian package `rumur`), outside CI |
 | `make formal` | SymbiYosys proofs |
 | `make synth`, `make pnr` | ASAP7 synthesis and layout through the OpenROAD flow, outside CI |
+
+Each simulator is built once per run and shared by every scene or seed that
+uses it. A planted fault is applied to its own copy of the repository, and only
+the testbench of its test is built there.
+
+@@CI_TIMES@@
 
 ## Measured results
 
