@@ -7,11 +7,10 @@ BUILD_DIR  ?= build
 JOBS       ?= 4
 export TMPDIR := /tmp
 
-# Make names its job-server pipe after its process id. Builds in other process
-# namespaces that share /tmp can then open or delete the same pipe, which leaves
-# a Verilator compile waiting for ever, so make keeps its files in the build folder.
-export MAKE_TMPDIR := $(abspath $(BUILD_DIR))/tmp
-$(shell mkdir -p $(MAKE_TMPDIR))
+# Verilator's C++ builds run make -j with the anonymous-pipe job server. With
+# the named-pipe default of make 4.4 some of them were left waiting for a job
+# slot with no job running.
+MAKEFLAGS += --jobserver-style=pipe
 
 VERILATOR  ?= verilator
 SLANG      ?= slang

@@ -12,10 +12,12 @@ mutant whose unit has joined and fails if one survives without a waiver."""
 import argparse
 import concurrent.futures
 import csv
+import os
 import pathlib
 import re
 import shlex
 import shutil
+import signal
 import subprocess
 import sys
 import tempfile
@@ -281,18 +283,24 @@ def prepare(row, build_root):
 def run_test(test, workdir, timeout):
     """Run one make test in the mutant's copy: KILLED, SURVIVED, BUILD-ERROR or TIMEOUT, and seconds."""
     start = time.time()
+    # Own process group, so that a time-out also stops the compilers and simulators below make
+    proc = subprocess.Popen(["make", "--no-print-directory", *shlex.split(test), f"BUILD_DIR={workdir}/build"],
+                            cwd=workdir, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            start_new_session=True)
     try:
-        proc = subprocess.run(["make", "--no-print-directory", *shlex.split(test), f"BUILD_DIR={workdir}/build"],
-                              cwd=workdir, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                              timeout=timeout)
-        output, code = proc.stdout, proc.returncode
+        output, _ = proc.communicate(timeout=timeout)
+        code = proc.returncode
     except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        proc.communicate()
         return "TIMEOUT", time.time() - start
     seconds = time.time() - start
     with (workdir / "mutant.log").open("a") as log:
         log.write(f"==== make {test} (exit {code}, {seconds:.0f} s)\n{output}")
-    # Verilator stops elaboration with 'Exiting due to', and g++ reports 'error:'; a run-time assertion does neither
-    if re.search(r"Exiting due to|^\S+:\d+:\d+: error:", output, re.MULTILINE):
+    # A failed testbench build is never a kill: Verilator stops with 'Exiting due to', g++ reports 'error:' or
+    # loses its compiler to the host, and make names the simulator target that failed
+    if re.search(r"Exiting due to|^\S+:\d+:\d+: error:|Killed signal terminated|\*\*\* \[[^]]*/V\w+\] Error",
+                 output, re.MULTILINE):
         return "BUILD-ERROR", seconds
     if code != 0 or re.search(r"^\s*FAIL[:\s]", output, re.MULTILINE):
         return "KILLED", seconds
