@@ -81,36 +81,18 @@ foreach inst [$block getInsts] {
   set area($unit) [expr { $area($unit) + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu }]
 }
 
-array set flops {}
-foreach unit [array names cells] {
-  set flops($unit) 0
-}
-foreach reg [all_registers -cells] {
-  set inst [$block findInst [get_full_name $reg]]
-  if { $inst == "NULL" || [[$inst getMaster] isBlock] } {
-    continue
-  }
-  set unit [lindex [split [$inst getName] "/"] 0]
-  if { $unit == [$inst getName] } {
-    set unit "(top)"
-  }
-  incr flops($unit)
-}
-
 emit ""
-emit [format "%-24s %10s %10s %8s %14s" unit cells flops macros "area (um2)"]
+emit [format "%-24s %10s %8s %14s" unit cells macros "area (um2)"]
 set total_cells 0
-set total_flops 0
 set total_macros 0
 set total_area 0.0
 foreach unit [lsort [array names cells]] {
-  emit [format "%-24s %10d %10d %8d %14.1f" $unit $cells($unit) $flops($unit) $macros($unit) $area($unit)]
+  emit [format "%-24s %10d %8d %14.1f" $unit $cells($unit) $macros($unit) $area($unit)]
   incr total_cells $cells($unit)
-  incr total_flops $flops($unit)
   incr total_macros $macros($unit)
   set total_area [expr { $total_area + $area($unit) }]
 }
-emit [format "%-24s %10d %10d %8d %14.1f" total $total_cells $total_flops $total_macros $total_area]
+emit [format "%-24s %10d %8d %14.1f" total $total_cells $total_macros $total_area]
 
 # =============================================================================
 # Routing
