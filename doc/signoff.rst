@@ -116,108 +116,140 @@ configuration.
 4.1 Units alone
 ------------------------------------------------------------------------------
 
-Each unit was synthesized alone with its default parameters, which are the
-full-size build. The results are given in the following table (WNS is the
-worst setup slack at WC, hold is the worst hold slack at BC before clock tree
-synthesis).
+Each unit was synthesized alone at its default parameters, which are those of
+the full-size build, with ``make -C syn unit-<module>`` on a copy of the
+repository on 2026-12-20. The runs shared the 8-core host with other builds
+and with each other, each limited to 75 minutes and 7 GB of virtual memory,
+so their wall times are long against their CPU times. The results are given
+in the following table. WNS is the worst setup slack at WC at 450 MHz, flops
+are the cells of the synthesis statistics (``synth_stat.txt``) whose names
+begin with ``DFF``, and the CPU time is that of the Yosys step.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 12 12 12 8 14 20
+   :widths: 18 10 10 10 8 10 8 26
 
    * - Unit
-     - WNS at WC (ps)
-     - Hold at BC (ps)
+     - Wall time
+     - CPU time
      - Cells
-     - Macros
+     - Flops
      - Area (um2)
+     - WNS (ps)
      - Result
-   * - ``wz_control``
-     - +569.1
-     - -51.6
-     - 35,570
-     - 2
-     - 4,844.6
-     - setup met
-   * - ``wz_tile_front``
-     - +198.3
-     - -21.9
-     - 53,117
-     - 52
-     - 21,481.0
-     - setup met
-   * - ``wz_mem_if``
-     - -76.1
-     - -21.9
-     - 39,898
-     - 4
-     - 6,721.1
-     - fails, case T1
-   * - ``wz_sample_interp``
-     - -177.1
-     - +28.0
-     - 84,737
-     - 0
-     - 10,661.2
-     - fails, case T2
+   * - ``wz_codec_dec``
+     - 29.5 min
+     - 510 s
+     - 93,513
+     - 7,307
+     - 12,576
+     - +612.0
+     - setup met, 5 macros
+   * - ``wz_hiz``
+     - 47 s
+     - 40 s
+     -
+     -
+     -
+     -
+     - refused: an inferred array of 16 rows by 270 bits (4,320 bits) is
+       outside the RAM wrappers
+   * - ``wz_codec_enc``
+     - 9.0 min
+     - 53 s
+     -
+     -
+     -
+     -
+     - refused: inferred arrays of 5,632 and 4,992 bits are outside the RAM
+       wrappers
    * - ``wz_depth_cache``
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not finished
-   * - ``wz_order_tracker``
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not finished
-   * - ``wz_tile_table``
-     - +16.9
-     - +9.7
-     - 64,963
-     - 6
-     - 9,634.2
-     - setup met
+     - 25.1 min
+     - 379 s
+     -
+     -
+     -
+     -
+     - stopped by the host's out-of-memory killer in ``techmap`` at 2.6 GB
    * - ``wz_early_test``
-     - 
-     - 
-     - 
-     - 
-     - 
-     - no result, see below
-   * - ``wz_quad_split``
-     - -211.8
-     - +10.8
-     - 11,558
-     - 0
-     - 1,529.4
-     - fails, case T3
+     - 27.0 min
+     - 321 s
+     -
+     -
+     -
+     -
+     - stopped by the host's out-of-memory killer in coarse optimization
+       after ``flatten``, at 1.8 GB
    * - ``wz_late_test``
-     - 
-     - 
-     - 
-     - 
-     - 
-     - not finished
+     - 57.5 min
+     - 691 s
+     -
+     -
+     -
+     -
+     - stopped by the host's out-of-memory killer in coarse optimization, at
+       2.5 GB
+   * - ``wz_order_tracker``
+     - 75 min
+     - 244 s before ABC
+     -
+     -
+     -
+     -
+     - stopped at the 75-minute limit in ABC technology mapping
 
-The area includes the macros. The early test run was stopped by the
-operating system for lack of memory after an hour in the coarse synthesis
-passes (4.0 GB resident), on a host shared with other builds, and has no
-result yet. The hold figure of ``wz_control`` was taken
-with a hold uncertainty of 50 ps, before it was set to 20 ps. The worst hold
-paths before clock tree synthesis run from a flop straight into a fakeregfile
-data pin, whose model has a 50 ps hold time. They are left to the hold repair
-of the layout flow.
+The refused arrays are pipeline and buffer registers declared as unpacked
+arrays, which Yosys infers as memories and the flow refuses above 4,096 bits.
+The out-of-memory stops were made by the host, which was short of memory for
+all its builds at the time, not by the 7 GB limit of the runs. The other units
+were queued behind these runs and have no result from this release.
+
+The units whose synthesis takes long, or whose size is well above what their
+function needs, hold the structures listed in the following table. Each is a
+table of entries in flops that is read or written at a computed index, or
+updated for every entry in one cycle, or compared per entry against several
+ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 24 54
+
+   * - Unit
+     - Module
+     - Structure
+   * - ``wz_order_tracker``
+     - ``wz_hazard_table``
+     - 512 counts with parity, each compared in every cycle against the
+       indices of 2 increment and 6 decrement ports and summed, which is
+       4,096 index compares and 512 adders
+   * - ``wz_early_test``, ``wz_late_test``
+     - ``wz_line_hold``
+     - 24 (early) and 16 (late) held lines of 512 data bits in flops, read at
+       a computed entry by six slots and two write ports, written per entry on
+       every merge, and each entry's address compared against six slots
+   * - ``wz_depth_cache``
+     - ``wz_dc_tags``, ``wz_dc_report``
+     - per-entry state (pins, queue counts, dirty, poison, report ranges and
+       written lines) updated in one loop over every unit entry per cycle, each
+       entry compared against 4 unpin, 4 dirty, 8 bank-poison and the report
+       lane ports
+   * - ``wz_codec_dec``
+     - ``wz_codec_dec``
+     - 7,307 flops for a tile decoder, close to the 30-minute mark
+
+In an earlier release the control unit met setup by +569.1 ps, the tile front
+by +198.3 ps and the tile table by +16.9 ps, and the memory interface
+(-76.1 ps), the sample interpolator (-177.1 ps) and the split (-211.8 ps)
+failed. Section 5 lists those paths. These units have changed since.
 
 4.2 Full-size synthesis
 ------------------------------------------------------------------------------
 
-``make synth`` has been started on the complete design but has not finished,
-so no full-size figures are given here yet. The units alone above are the
-only synthesis results so far.
+``make synth`` was started on the complete default build on 2026-12-20 on the
+same shared host. The canonicalization step finished in 19.7 minutes (252 s of
+CPU time, 1.3 GB). The synthesis step ended after about 17 minutes in coarse
+optimization after ``flatten``, when make reported that it had no child
+process left and the run was terminated. No full-size figures are given.
 
 4.3 Layout
 ------------------------------------------------------------------------------
@@ -232,8 +264,8 @@ lays out the whole top.
 5 Timing failures
 ==============================================================================
 
-The paths that fail at WC are listed in the following table, with the RTL
-change that removes them. Slack is at WC against the 2,222 ps period, and
+The paths that failed at WC in the earlier release are listed in the
+following table, with the RTL change that removes them. Slack is at WC against the 2,222 ps period, and
 depth counts the cells on the path.
 
 .. list-table::
