@@ -81,4 +81,13 @@ module wz_fifo #(
   assign fifo_out_data  = storage_q[read_ptr_q];
   assign fifo_count     = count_q;
 
+`ifndef SYNTHESIS
+
+  // Testbench access by hierarchical call, on the word at the head
+  function automatic void inject_error(input logic [WIDTH-1:0] flip_mask);
+    storage_q[read_ptr_q] = storage_q[read_ptr_q] ^ flip_mask;
+  endfunction
+
+`endif
+
 endmodule

@@ -141,4 +141,14 @@ module wz_fifo_ram #(
   assign fifo_out_data  = buffer_q[buffer_head_q];
   assign fifo_count     = count_q;
 
+`ifndef SYNTHESIS
+
+  // Testbench access by hierarchical call, on the word at the head. Words further back
+  // are reached through the RAM's own hook.
+  function automatic void inject_error(input logic [WIDTH-1:0] flip_mask);
+    buffer_q[buffer_head_q] = buffer_q[buffer_head_q] ^ flip_mask;
+  endfunction
+
+`endif
+
 endmodule

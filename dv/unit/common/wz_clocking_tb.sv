@@ -10,6 +10,7 @@ module wz_clocking_tb;
   logic clk;
   logic rst_n_async;
   logic rst_n_sync;
+  logic reset_done;
   logic gate_enable;
   logic gate_test_enable;
   logic clk_gated;
@@ -21,7 +22,8 @@ module wz_clocking_tb;
   wz_sync_reset u_sync_reset (
       .clk        (clk),
       .rst_n_async(rst_n_async),
-      .rst_n_sync (rst_n_sync)
+      .rst_n_sync (rst_n_sync),
+      .reset_done (reset_done)
   );
 
   wz_clock_gate u_clock_gate (
@@ -62,6 +64,7 @@ module wz_clocking_tb;
     rst_n_async = 1'b0;
     #0.1;
     check(rst_n_sync == 1'b0, "reset output not asserted at once");
+    check(reset_done == 1'b0, "reset-done flag not cleared at once");
     repeat ($urandom_range(1, 4)) @(posedge clk);
     #($urandom_range(1, 9));
     rst_n_async = 1'b1;
@@ -72,6 +75,10 @@ module wz_clocking_tb;
       edges++;
     end
     check(edges == 2, $sformatf("reset released after %0d edges", edges));
+    check(reset_done == 1'b0, "reset-done flag set with the reset release");
+    @(posedge clk);
+    #1;
+    check(reset_done == 1'b1, "reset-done flag not set one edge after the release");
     repeat ($urandom_range(0, 3)) @(posedge clk);
     check(rst_n_sync == 1'b1, "reset output dropped without input");
   endtask
