@@ -422,6 +422,16 @@ package wz_pkg;
     logic signed [PLANE_BC_W-1:0]  plane_c;
   } wz_early_result_t;
 
+  // Copy of a late slot's tile identity, kept under its own parity
+  typedef struct packed {
+    logic                          needs_late;
+    logic [CACHE_ENTRY_W-1:0]      cache_entry;
+    logic [SURF_IDX_W-1:0]         surface;
+    logic [TILE_COORD_W-1:0]       tile_x;
+    logic [TILE_COORD_W-1:0]       tile_y;
+    logic [DRAW_IDX_W-1:0]         draw_idx;
+  } wz_slot_ident_t;
+
   // Late test request from the ordering tracker at retirement
   typedef struct packed {
     wz_early_result_t              quad;

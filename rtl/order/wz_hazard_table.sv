@@ -50,8 +50,7 @@ module wz_hazard_table
 
   typedef enum logic [1:0] {
     HzNormal = 2'd0,
-    HzDrain  = 2'd1,
-    HzReport = 2'd2
+    HzDrain  = 2'd1
   } hazard_state_e;
 
   // ===========================================================================
@@ -292,10 +291,27 @@ module wz_hazard_table
     end else begin
       case (state_q)
         HzNormal: if (any_parity_error) state_q <= HzDrain;
-        HzDrain:  if (clear_all) state_q <= HzReport;
-        HzReport: if (hazard_fault_ready) state_q <= HzNormal;
+        HzDrain:  if (clear_all) state_q <= HzNormal;
         default:  state_q <= HzNormal;
       endcase
+    end
+  end
+
+  // The record leaves at detection, while the drain runs, so that it meets the fault deadline
+  // however long the late updates take. A second error found during the drain is the same
+  // recovery and is not logged again.
+  logic fault_pending_q;
+  logic fault_detect;
+
+  assign fault_detect = (state_q == HzNormal) && any_parity_error;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_pending_q <= 1'b0;
+    end else if (fault_detect) begin
+      fault_pending_q <= 1'b1;
+    end else if (hazard_fault_ready) begin
+      fault_pending_q <= 1'b0;
     end
   end
 
@@ -303,7 +319,7 @@ module wz_hazard_table
   assign fault_req = req_parity_error[0] ? split_order_hz_req[0] : split_order_hz_req[1];
 
   always_ff @(posedge clk) begin
-    if (state_q == HzNormal && any_parity_error) begin
+    if (fault_detect) begin
       fault_q.cause    <= FAULT_PARITY_HAZARD;
       fault_q.addr     <= ADDR_W'(fault_req.quad_idx);
       fault_q.surface  <= fault_req.surface;
@@ -313,10 +329,10 @@ module wz_hazard_table
     end
   end
 
-  assign hazard_fault_valid = (state_q == HzReport);
+  assign hazard_fault_valid = fault_pending_q;
   assign hazard_fault = fault_q;
-  assign hazard_idle        = (state_q == HzNormal) && (pending_q == '0) && (dec_valid_q == '0) &&
-      (inc_valid_q == '0);
+  assign hazard_idle        = (state_q == HzNormal) && !fault_pending_q && (pending_q == '0) &&
+      (dec_valid_q == '0) && (inc_valid_q == '0);
 
   // ===========================================================================
   // Testbench access

@@ -10,6 +10,7 @@ module wz_late_slots
     localparam int unsigned BankDepth       = QUADS_IN_FLIGHT / 2,
     localparam int unsigned BankW           = SlotW - 1,
     localparam int unsigned ResultW         = $bits(wz_early_result_t),
+    localparam int unsigned IdentW          = $bits(wz_slot_ident_t),
     localparam int unsigned ReturnW         = QUAD_PIXELS * FLOAT_W + QUAD_PIXELS
 ) (
     input logic clk,
@@ -29,6 +30,8 @@ module wz_late_slots
     input  logic             [1:0][BankW-1:0]              bank_addr,
     output wz_early_result_t [1:0]                         bank_result,
     output logic             [1:0]                         bank_result_ok,
+    output wz_slot_ident_t   [1:0]                         bank_ident,
+    output logic             [1:0]                         bank_ident_ok,
     output logic             [1:0][LANES-1:0][ReturnW-1:0] bank_return,
     output logic             [1:0][LANES-1:0]              bank_return_ok
 );
@@ -93,6 +96,54 @@ module wz_late_slots
 
     assign bank_result[b]    = result_rword[ResultW-1:0];
     assign bank_result_ok[b] = (result_rparity == result_rword[ResultW]);
+
+    // =========================================================================
+    // Tile identity copy
+    // =========================================================================
+
+    // The tile and cache entry are kept a second time, so that a quad whose result word
+    // fails parity can still unpin its tile and name it in the fault record
+    wz_slot_ident_t            ident_wdata;
+    logic                      ident_wparity;
+    logic           [IdentW:0] ident_rword;
+    logic                      ident_rparity;
+
+    assign ident_wdata.needs_late  = result_wdata.needs_late;
+    assign ident_wdata.cache_entry = result_wdata.cache_entry;
+    assign ident_wdata.surface     = result_wdata.surface;
+    assign ident_wdata.tile_x      = result_wdata.tile_x;
+    assign ident_wdata.tile_y      = result_wdata.tile_y;
+    assign ident_wdata.draw_idx    = result_wdata.draw_idx;
+
+    wz_parity #(
+        .WIDTH(IdentW)
+    ) u_ident_wparity (
+        .par_data(ident_wdata),
+        .par_bit (ident_wparity)
+    );
+
+    wz_ram_1r1w #(
+        .DEPTH(BankDepth),
+        .WIDTH(IdentW + 1)
+    ) u_ident_ram (
+        .clk      (clk),
+        .ram_write(result_hit),
+        .ram_waddr(result_waddr),
+        .ram_wdata({ident_wparity, ident_wdata}),
+        .ram_read (bank_read[b]),
+        .ram_raddr(bank_addr[b]),
+        .ram_rdata(ident_rword)
+    );
+
+    wz_parity #(
+        .WIDTH(IdentW)
+    ) u_ident_rparity (
+        .par_data(ident_rword[IdentW-1:0]),
+        .par_bit (ident_rparity)
+    );
+
+    assign bank_ident[b]    = ident_rword[IdentW-1:0];
+    assign bank_ident_ok[b] = (ident_rparity == ident_rword[IdentW]);
 
     // =========================================================================
     // Shader returns, one array per lane

@@ -179,7 +179,7 @@ module wz_order_issue
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign shd_issue_valid      = rst_n && issue_out_valid && log_ready;
+  assign shd_issue_valid      = active && issue_out_valid && log_ready;
   assign shd_issue_lane_valid = shd_issue_valid ? issue_out.lane_valid : '0;
   assign shd_issue_quad       = issue_out.quad;
   assign issue_pop            = shd_issue_valid && shd_issue_ready;

@@ -15,6 +15,7 @@ module wz_order_retire
 ) (
     input logic clk,
     input logic rst_n,
+    input logic active,
     input logic ctrl_all_abort_discard,
 
     // Ring
@@ -44,6 +45,8 @@ module wz_order_retire
     output logic             [1:0][BankW-1:0]              bank_addr,
     input  wz_early_result_t [1:0]                         bank_result,
     input  logic             [1:0]                         bank_result_ok,
+    input  wz_slot_ident_t   [1:0]                         bank_ident,
+    input  logic             [1:0]                         bank_ident_ok,
     input  logic             [1:0][LANES-1:0][ReturnW-1:0] bank_return,
     input  logic             [1:0][LANES-1:0]              bank_return_ok,
 
@@ -212,6 +215,9 @@ module wz_order_retire
   logic             [  LANES-1:0]              read_bad;
   logic             [  LANES-1:0]              read_abort;
   logic             [  LANES-1:0]              read_late;
+  wz_slot_ident_t   [  LANES-1:0]              read_ident;
+  logic             [  LANES-1:0]              read_ident_ok;
+  wz_early_result_t [  LANES-1:0]              read_late_quad;
   comp_t            [  LANES-1:0]              read_comp;
   logic             [        1:0]              late_count;
   logic                                        late_space;
@@ -259,15 +265,55 @@ module wz_order_retire
     // coverage. A quad with the late flag still goes to the late test, which makes no update
     // under the discard but unpins the tile and releases the hazard count.
     assign read_abort[l] = read_valid_q[l] && (read_item_q[l].kind == ItemQuad) && ctrl_all_abort_discard;
-    assign read_late[l] = read_valid_q[l] && (read_item_q[l].kind == ItemQuad) && !read_bad[l] &&
-        read_result[l].needs_late;
+
+    // Tile identity from the result word, or from its copy when the result word is bad
+    always_comb begin
+      if (result_ok) begin
+        read_ident[l].needs_late  = read_result[l].needs_late;
+        read_ident[l].cache_entry = read_result[l].cache_entry;
+        read_ident[l].surface     = read_result[l].surface;
+        read_ident[l].tile_x      = read_result[l].tile_x;
+        read_ident[l].tile_y      = read_result[l].tile_y;
+        read_ident[l].draw_idx    = read_result[l].draw_idx;
+      end else begin
+        read_ident[l] = bank_ident[bank];
+      end
+      read_ident_ok[l] = result_ok || bank_ident_ok[bank];
+      if (!read_ident_ok[l]) begin
+        read_ident[l] = '0;
+      end
+    end
+
+    // A bad quad that holds a late pin still goes to the late test, poisoned and with no
+    // coverage, so that the test unpins its tile and writes nothing. Its mode is sent as
+    // early so that the late test leaves the hazard count alone, because the skip decrement
+    // below releases it from the ring's own copy of the index.
+    assign read_late[l] = read_valid_q[l] && (read_item_q[l].kind == ItemQuad) &&
+        (read_bad[l] ? (read_ident_ok[l] && read_ident[l].needs_late) : read_result[l].needs_late);
+
+    always_comb begin
+      read_late_quad[l] = read_result[l];
+      if (read_bad[l]) begin
+        read_late_quad[l]             = '0;
+        read_late_quad[l].tag         = TAG_W'(read_item_q[l].tag);
+        read_late_quad[l].slot        = SLOT_W'(read_item_q[l].tag[SlotW-1:0]);
+        read_late_quad[l].needs_late  = 1'b1;
+        read_late_quad[l].cache_entry = read_ident[l].cache_entry;
+        read_late_quad[l].surface     = read_ident[l].surface;
+        read_late_quad[l].tile_x      = read_ident[l].tile_x;
+        read_late_quad[l].tile_y      = read_ident[l].tile_y;
+        read_late_quad[l].draw_idx    = read_ident[l].draw_idx;
+        read_late_quad[l].test_mode   = MODE_EARLY;
+        read_late_quad[l].poisoned    = 1'b1;
+      end
+    end
 
     always_comb begin
       read_comp[l]             = '0;
       read_comp[l].tag         = read_item_q[l].tag;
       read_comp[l].marker_code = read_item_q[l].marker_code;
       read_comp[l].marker_flag = read_item_q[l].marker_flag;
-      read_comp[l].draw_idx    = read_result[l].draw_idx;
+      read_comp[l].draw_idx    = read_ident[l].draw_idx;
       case (read_item_q[l].kind)
         ItemKilled: read_comp[l].kind = CompSilent;
         ItemMarker: begin
@@ -276,7 +322,7 @@ module wz_order_retire
         end
         default: begin
           if (read_bad[l]) begin
-            read_comp[l].kind     = CompReport;
+            read_comp[l].kind     = read_late[l] ? CompLate : CompReport;
             read_comp[l].poisoned = 1'b1;
             read_comp[l].aborted  = read_abort[l];
           end else begin
@@ -299,7 +345,7 @@ module wz_order_retire
 
   // Late request register
   assign late_fire = (late_valid_q != '0) && late_order_req_ready;
-  assign order_late_req_valid = rst_n ? late_valid_q : '0;
+  assign order_late_req_valid = active ? late_valid_q : '0;
   assign order_late_req = late_req_q;
 
   function automatic wz_late_req_t late_req_of(input wz_early_result_t result,
@@ -324,11 +370,11 @@ module wz_order_retire
   always_ff @(posedge clk) begin
     if (read_move && (late_count != '0)) begin
       late_req_q[0] <= read_late[0] ? late_req_of(
-          read_result[0], read_return[0]
+          read_late_quad[0], read_return[0]
       ) : late_req_of(
-          read_result[1], read_return[1]
+          read_late_quad[1], read_return[1]
       );
-      late_req_q[1] <= late_req_of(read_result[1], read_return[1]);
+      late_req_q[1] <= late_req_of(read_late_quad[1], read_return[1]);
     end
   end
 
@@ -349,10 +395,10 @@ module wz_order_retire
     wz_fault_rec_t record;
     assign record.cause    = FAULT_PARITY_ORDER;
     assign record.addr     = ADDR_W'(read_item_q[l].tag);
-    assign record.surface  = read_result[l].surface;
-    assign record.tile_x   = read_result[l].tile_x;
-    assign record.tile_y   = read_result[l].tile_y;
-    assign record.draw_idx = read_result[l].draw_idx;
+    assign record.surface  = read_ident[l].surface;
+    assign record.tile_x   = read_ident[l].tile_x;
+    assign record.tile_y   = read_ident[l].tile_y;
+    assign record.draw_idx = read_ident[l].draw_idx;
 
     always_ff @(posedge clk) begin
       if (read_move && (read_bad != '0)) begin
@@ -590,7 +636,7 @@ module wz_order_retire
   end
 
   assign retire_held = cbe_held_q;
-  assign cbe_valid = rst_n && cbe_valid_q;
+  assign cbe_valid = active && cbe_valid_q;
   assign cbe_lane_valid = cbe_lane_q;
   assign cbe_quad = cbe_quad_q;
 

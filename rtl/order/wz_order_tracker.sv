@@ -9,6 +9,7 @@ module wz_order_tracker
 ) (
     input logic clk,
     input logic rst_n,
+    input logic reset_done,
 
     // Order ring allocation
     input  logic                 cache_order_alloc_valid,
@@ -88,24 +89,6 @@ module wz_order_tracker
   end
 
   // ===========================================================================
-  // Reset release
-  // ===========================================================================
-
-  logic active_q;
-  logic active;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
-
-  // Gated by the reset itself as well, so that nothing is offered before the first clock edge in reset
-  assign active = active_q && rst_n;
-
-  // ===========================================================================
   // Interconnect
   // ===========================================================================
 
@@ -160,6 +143,8 @@ module wz_order_tracker
   logic             [      1:0][  BankW-1:0]              bank_addr;
   wz_early_result_t [      1:0]                           bank_result;
   logic             [      1:0]                           bank_result_ok;
+  wz_slot_ident_t   [      1:0]                           bank_ident;
+  logic             [      1:0]                           bank_ident_ok;
   logic             [      1:0][  LANES-1:0][ReturnW-1:0] bank_return;
   logic             [      1:0][  LANES-1:0]              bank_return_ok;
 
@@ -193,7 +178,7 @@ module wz_order_tracker
   ) u_ring (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .active                 (active),
+      .active                 (reset_done),
       .cache_order_alloc_valid(cache_order_alloc_valid),
       .order_cache_alloc_ready(order_cache_alloc_ready),
       .cache_order_alloc_desc (cache_order_alloc_desc),
@@ -243,7 +228,7 @@ module wz_order_tracker
   ) u_hazard (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .active                 (active),
+      .active                 (reset_done),
       .ring_head              (ring_head[RingW-1:0]),
       .split_order_hz_valid   (split_order_hz_valid),
       .split_order_hz_req     (split_order_hz_req),
@@ -273,7 +258,7 @@ module wz_order_tracker
   ) u_issue (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .active                  (active),
+      .active                  (reset_done),
       .early_order_result_valid(early_order_result_valid),
       .order_early_result_ready(order_early_result_ready),
       .early_order_result      (early_order_result),
@@ -357,6 +342,8 @@ module wz_order_tracker
       .bank_addr     (bank_addr),
       .bank_result   (bank_result),
       .bank_result_ok(bank_result_ok),
+      .bank_ident    (bank_ident),
+      .bank_ident_ok (bank_ident_ok),
       .bank_return   (bank_return),
       .bank_return_ok(bank_return_ok)
   );
@@ -370,6 +357,7 @@ module wz_order_tracker
   ) u_retire (
       .clk                      (clk),
       .rst_n                    (rst_n),
+      .active                   (reset_done),
       .ctrl_all_abort_discard   (ctrl_all_abort_discard),
       .ring_head                (ring_head),
       .ring_tail                (ring_tail),
@@ -393,6 +381,8 @@ module wz_order_tracker
       .bank_addr                (bank_addr),
       .bank_result              (bank_result),
       .bank_result_ok           (bank_result_ok),
+      .bank_ident               (bank_ident),
+      .bank_ident_ok            (bank_ident_ok),
       .bank_return              (bank_return),
       .bank_return_ok           (bank_return_ok),
       .order_late_req_valid     (order_late_req_valid),
@@ -478,28 +468,68 @@ module wz_order_tracker
 
   assign fault_load = !fault_valid_q || ctrl_order_fault_ready;
 
+  // The four record sources take turns, so that a steady stream from one of them (a burst
+  // of overdue quads, say) cannot hold a queued bad return past the logging deadline
+  localparam int unsigned FaultKinds = 4;
+  localparam int unsigned KindHazard = 0;
+  localparam int unsigned KindParity = 1;
+  localparam int unsigned KindWatch = 2;
+  localparam int unsigned KindBad = 3;
+
+  logic [FaultKinds-1:0] kind_valid;
+  logic [           1:0] kind_last_q;
+  logic [           1:0] kind_pick;
+
+  assign kind_valid[KindHazard] = hazard_fault_valid;
+  assign kind_valid[KindParity] = parity_fault_valid;
+  assign kind_valid[KindWatch]  = watch_fault_valid;
+  assign kind_valid[KindBad]    = bad_out_valid;
+
+  always_comb begin
+    kind_pick = kind_last_q;
+    fault_any = 1'b0;
+    for (int offset = FaultKinds; offset >= 1; offset--) begin
+      logic [1:0] candidate;
+      candidate = kind_last_q + 2'(offset);
+      if (kind_valid[candidate]) begin
+        kind_pick = candidate;
+        fault_any = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     fault_next         = '0;
-    fault_any          = 1'b1;
     hazard_fault_ready = 1'b0;
     parity_fault_ready = 1'b0;
     watch_fault_ready  = 1'b0;
     bad_ready          = 1'b0;
-    if (hazard_fault_valid) begin
-      fault_next         = hazard_fault;
-      hazard_fault_ready = fault_load;
-    end else if (parity_fault_valid) begin
-      fault_next         = parity_fault;
-      parity_fault_ready = fault_load;
-    end else if (watch_fault_valid) begin
-      fault_next        = watch_fault;
-      watch_fault_ready = fault_load;
-    end else if (bad_out_valid) begin
-      fault_next.cause = FAULT_BAD_RETURN;
-      fault_next.addr  = ADDR_W'(bad_out.tag[bad_lane]);
-      bad_ready        = fault_load;
-    end else begin
-      fault_any = 1'b0;
+    case (kind_pick)
+      2'(KindHazard): begin
+        fault_next         = hazard_fault;
+        hazard_fault_ready = fault_load && fault_any;
+      end
+      2'(KindParity): begin
+        fault_next         = parity_fault;
+        parity_fault_ready = fault_load && fault_any;
+      end
+      2'(KindWatch): begin
+        fault_next        = watch_fault;
+        watch_fault_ready = fault_load && fault_any;
+      end
+      default: begin
+        fault_next.cause = FAULT_BAD_RETURN;
+        fault_next.addr  = ADDR_W'(bad_out.tag[bad_lane]);
+        bad_ready        = fault_load && fault_any;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kind_last_q <= '0;
+    end else if (fault_load && fault_any) begin
+      kind_last_q <= kind_pick;
     end
   end
 
@@ -525,7 +555,7 @@ module wz_order_tracker
     end
   end
 
-  assign order_ctrl_fault_valid = rst_n && fault_valid_q;
+  assign order_ctrl_fault_valid = reset_done && fault_valid_q;
   assign order_ctrl_fault       = fault_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -76,11 +76,23 @@ module wz_order_tb
   logic              [      7:0]                 order_ctrl_quads_issued;
   logic                                          order_ctrl_idle;
 
+  // Reset-done flag, as the top level's reset synchronizer gives it
+  logic reset_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_done <= 1'b0;
+    end else begin
+      reset_done <= 1'b1;
+    end
+  end
+
   wz_order_tracker #(
       .QUADS_IN_FLIGHT(QUADS_IN_FLIGHT)
   ) dut (
       .clk                      (clk),
       .rst_n                    (rst_n),
+      .reset_done               (reset_done),
       .cache_order_alloc_valid  (cache_order_alloc_valid),
       .order_cache_alloc_ready  (order_cache_alloc_ready),
       .cache_order_alloc_desc   (cache_order_alloc_desc),
@@ -994,7 +1006,25 @@ module wz_order_tb
   longint unsigned late_last_result;
 
   function automatic bit entry_needs_late(input int unsigned seq);
-    return !entry[seq].marker && !entry[seq].killed && !entry[seq].corrupt && entry[seq].result.needs_late;
+    return !entry[seq].marker && !entry[seq].killed && entry[seq].result.needs_late;
+  endfunction
+
+  // A quad whose slot word failed parity goes to the late test poisoned, with no coverage and
+  // its mode sent as early, carrying only the tile identity from the slot's copy
+  function automatic wz_early_result_t corrupt_late_quad(input int unsigned seq);
+    wz_early_result_t quad;
+    quad             = '0;
+    quad.tag         = TAG_W'(seq % Ring);
+    quad.slot        = SLOT_W'(seq % QUADS_IN_FLIGHT);
+    quad.needs_late  = 1'b1;
+    quad.cache_entry = entry[seq].result.cache_entry;
+    quad.surface     = entry[seq].result.surface;
+    quad.tile_x      = entry[seq].result.tile_x;
+    quad.tile_y      = entry[seq].result.tile_y;
+    quad.draw_idx    = entry[seq].result.draw_idx;
+    quad.test_mode   = MODE_EARLY;
+    quad.poisoned    = 1'b1;
+    return quad;
   endfunction
 
   task automatic late_sample();
@@ -1009,6 +1039,11 @@ module wz_order_tb
           late_seq++;
           if (order_late_req[l].quad.tag != TAG_W'(seq % Ring)) begin
             fail($sformatf("late request tag %0d, expected seq %0d", order_late_req[l].quad.tag, seq));
+          end else if (entry[seq].corrupt) begin
+            if (order_late_req[l].quad != corrupt_late_quad(seq)) begin
+              fail($sformatf("late quad of corrupted seq %0d", seq));
+            end
+            if (!entry[seq].returned) fail($sformatf("late request of seq %0d before its return", seq));
           end else begin
             if (order_late_req[l].quad != entry[seq].result) fail($sformatf("late quad of seq %0d", seq));
             if (!entry[seq].returned) fail($sformatf("late request of seq %0d before its return", seq));
@@ -1048,14 +1083,14 @@ module wz_order_tb
         seq = late_dec_fifo[0].seq;
         void'(late_dec_fifo.pop_front());
         key = position_key(seq);
-        if (entry[seq].needs_tile) begin
+        if (entry[seq].needs_tile && !entry[seq].corrupt) begin
           if (last_late_update.exists(key) && last_late_update[key] > seq) begin
             fail($sformatf(
                  "late update of seq %0d after seq %0d at the same position", seq, last_late_update[key]));
           end
           last_late_update[key] = seq;
         end
-        if (entry[seq].counted) begin
+        if (entry[seq].counted && !entry[seq].corrupt) begin
           dec_valid[l]       = 1'b1;
           dec[l].tag         = TAG_W'(seq % Ring);
           dec[l].surface     = entry[seq].surface;
@@ -1087,8 +1122,8 @@ module wz_order_tb
         for (int p = 0; p < QUAD_PIXELS; p++) begin
           if (entry[seq].discard[p]) keep[p*8+:8] = '0;
         end
-        entry[seq].final_cov    = entry[seq].result.coverage & keep;
-        entry[seq].final_poison = entry[seq].result.poisoned;
+        entry[seq].final_cov    = entry[seq].corrupt ? '0 : entry[seq].result.coverage & keep;
+        entry[seq].final_poison = entry[seq].corrupt || entry[seq].result.poisoned;
         entry[seq].late_done    = 1'b1;
         result_valid[l]         = 1'b1;
         result[l].tag           = TAG_W'(seq % Ring);
@@ -1145,7 +1180,7 @@ module wz_order_tb
             poisoned = entry[seq].result.poisoned;
           end
           // An aborted quad still has its late test, which releases its tile and hazard count
-          if (entry[seq].result.needs_late && !entry[seq].corrupt && !entry[seq].late_done) begin
+          if (entry[seq].result.needs_late && !entry[seq].late_done) begin
             fail($sformatf("seq %0d reported before its late result", seq));
           end
           if (entry[seq].abort_window && cbe_quad[l].aborted) begin
