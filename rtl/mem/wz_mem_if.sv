@@ -7,6 +7,7 @@ module wz_mem_if
 (
     input logic                       clk,
     input logic                       rst_n,
+    input logic                       reset_done,
     input wz_surface_t [SURFACES-1:0] front_all_surface,
 
     // Depth cache
@@ -99,6 +100,7 @@ module wz_mem_if
     output wz_fault_rec_t       mem_ctrl_fault,
     output logic          [7:0] mem_ctrl_bytes_read,
     output logic          [7:0] mem_ctrl_bytes_written,
+    output logic                mem_ctrl_ecc_corrected,
     output logic                mem_ctrl_idle
 );
 
@@ -246,15 +248,16 @@ module wz_mem_if
       .wr_fault_valid    (wr_fault_valid),
       .wr_fault_ready    (wr_fault_ready),
       .wr_fault          (wr_fault),
+      .wr_ecc_corrected  (mem_ctrl_ecc_corrected),
       .wr_idle           (wr_idle)
   );
 
-  // AXI handshakes held low for the whole reset, before the first clock edge as well
-  assign m_axi_arvalid = rst_n && rd_axi_arvalid;
-  assign m_axi_rready  = rst_n && rd_axi_rready;
-  assign m_axi_awvalid = rst_n && wr_axi_awvalid;
-  assign m_axi_wvalid  = rst_n && wr_axi_wvalid;
-  assign m_axi_bready  = rst_n && wr_axi_bready;
+  // AXI handshakes, enabled by the registered reset-done flag
+  assign m_axi_arvalid = reset_done && rd_axi_arvalid;
+  assign m_axi_rready  = reset_done && rd_axi_rready;
+  assign m_axi_awvalid = reset_done && wr_axi_awvalid;
+  assign m_axi_wvalid  = reset_done && wr_axi_wvalid;
+  assign m_axi_bready  = reset_done && wr_axi_bready;
 
   // Fixed AXI attributes
   assign m_axi_awsize  = 3'b101;

@@ -37,6 +37,7 @@ module wz_mem_wr
     output logic                           wr_fault_valid,
     input  logic                           wr_fault_ready,
     output wz_fault_rec_t                  wr_fault,
+    output logic                           wr_ecc_corrected,
     output logic                           wr_idle
 );
 
@@ -60,11 +61,12 @@ module wz_mem_wr
 
   // Order of write data: one record per AW burst
   typedef struct packed {
-    logic [ClientW-1:0] client;
-    logic [4:0]         len;
-    logic               merged;
-    logic               line_write;
-    logic               half;
+    logic [ClientW-1:0]  client;
+    logic [AXI_ID_W-1:0] id;
+    logic [4:0]          len;
+    logic                merged;
+    logic                line_write;
+    logic                half;
   } w_order_t;
 
   function automatic logic [ClientW-1:0] client_of(input logic [1:0] id_high);
@@ -92,6 +94,9 @@ module wz_mem_wr
   logic        [     Ids-1:0][         2:0] done_q;
   logic        [     Ids-1:0]               all_issued_q;
   logic        [     Ids-1:0]               error_q;
+  logic        [     Ids-1:0]               data_error_q;
+  logic                                     data_error_valid;
+  logic        [AXI_ID_W-1:0]               data_error_id;
   logic        [     Ids-1:0]               partner_valid_q;
   logic        [     Ids-1:0][AXI_ID_W-1:0] partner_id_q;
 
@@ -115,7 +120,21 @@ module wz_mem_wr
 
   assign b1_first = b1_valid_q && !b1_partner_phase_q;
   assign b1_complete    = b1_first && all_issued_q[b1_id_q] && (done_q[b1_id_q] + 1'b1 == issued_q[b1_id_q]);
-  assign b1_error_total = error_q[b1_id_q] || b1_error_q;
+  assign b1_error_total = error_q[b1_id_q] || b1_error_q || data_error_q[b1_id_q];
+
+  // A beat that left the write buffer with an uncorrectable error fails its whole request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_error_q <= '0;
+    end else begin
+      if (push_valid) begin
+        data_error_q[push_req.id] <= 1'b0;
+      end
+      if (data_error_valid) begin
+        data_error_q[data_error_id] <= 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -390,6 +409,7 @@ module wz_mem_wr
   logic     [2:0] order_count;
 
   assign order_in.client     = client_of(split_id_q[AXI_ID_W-1-:2]);
+  assign order_in.id         = split_id_q;
   assign order_in.len        = merge ? 5'd1 : 5'(split_len);
   assign order_in.merged     = merge;
   assign order_in.line_write = split_line_q;
@@ -487,24 +507,200 @@ module wz_mem_wr
     end
   end
 
+  // ===========================================================================
+  // Write buffer with SECDED
+  // ===========================================================================
+
+  // Each 64-bit word is coded together with its eight strobes, and the ID and last flag
+  // under a code of their own. The decode has its own stage between the buffer and the
+  // AXI register, and a word that cannot be corrected leaves with its strobes cleared.
+  localparam int unsigned Words = AXI_DATA_W / 64;
+  localparam int unsigned WordW = 64 + 8;
+  localparam int unsigned WordChkW = secded_check_w(WordW);
+  localparam int unsigned CtlW = AXI_ID_W + 1;
+  localparam int unsigned CtlChkW = secded_check_w(CtlW);
+
+  typedef struct packed {
+    logic [Words-1:0][WordChkW-1:0] word_check;
+    logic [CtlChkW-1:0]             ctl_check;
+    logic [Words-1:0][WordW-1:0]    word;
+    logic [CtlW-1:0]                ctl;
+  } w_coded_t;
+
+  typedef struct packed {
+    wz_axi_w_t           beat;
+    logic [AXI_ID_W-1:0] id;
+    logic                failed;
+  } w_plain_t;
+
+  w_coded_t                        w_coded_in;
+  w_coded_t                        w_coded_out;
+  logic                            w_coded_valid;
+  logic                            w_coded_pop;
+  logic                            w_plain_ready;
+  w_plain_t                        w_plain_in;
+  /* verilator lint_off UNUSEDSIGNAL */  // the ID and failure flag were taken at the decode
+  w_plain_t                        w_plain_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     [Words-1:0]            w_word_single;
+  logic     [Words-1:0]            w_word_double;
+  logic                            w_ctl_single;
+  logic                            w_ctl_double;
+  logic     [Words-1:0][WordW-1:0] w_word_fixed;
+  logic     [ CtlW-1:0]            w_ctl_fixed;
+  logic     [      1:0]            w_coded_count;
+
+  always_comb begin
+    for (int word = 0; word < Words; word++) begin
+      w_coded_in.word[word] = {w_beat.strb[word*8+:8], w_beat.data[word*64+:64]};
+    end
+    w_coded_in.ctl = {order_out.id, w_beat.last};
+  end
+
+  for (genvar word = 0; word < Words; word++) begin : g_word_code
+    wz_secded_enc #(
+        .DATA_W(WordW)
+    ) u_encode (
+        .enc_data (w_coded_in.word[word]),
+        .enc_check(w_coded_in.word_check[word])
+    );
+
+    wz_secded_dec #(
+        .DATA_W(WordW)
+    ) u_decode (
+        .dec_data      (w_coded_out.word[word]),
+        .dec_check     (w_coded_out.word_check[word]),
+        .dec_data_fixed(w_word_fixed[word]),
+        .dec_single    (w_word_single[word]),
+        .dec_double    (w_word_double[word])
+    );
+  end
+
+  wz_secded_enc #(
+      .DATA_W(CtlW)
+  ) u_ctl_encode (
+      .enc_data (w_coded_in.ctl),
+      .enc_check(w_coded_in.ctl_check)
+  );
+
+  wz_secded_dec #(
+      .DATA_W(CtlW)
+  ) u_ctl_decode (
+      .dec_data      (w_coded_out.ctl),
+      .dec_check     (w_coded_out.ctl_check),
+      .dec_data_fixed(w_ctl_fixed),
+      .dec_single    (w_ctl_single),
+      .dec_double    (w_ctl_double)
+  );
+
   wz_fifo #(
-      .WIDTH($bits(wz_axi_w_t)),
+      .WIDTH($bits(w_coded_t)),
       .DEPTH(2)
   ) u_w_fifo (
       .clk           (clk),
       .rst_n         (rst_n),
       .fifo_in_valid (w_push),
       .fifo_in_ready (w_in_ready),
-      .fifo_in_data  (w_beat),
+      .fifo_in_data  (w_coded_in),
+      .fifo_out_valid(w_coded_valid),
+      .fifo_out_ready(w_coded_pop),
+      .fifo_out_data (w_coded_out),
+      .fifo_count    (w_coded_count)
+  );
+
+  // Decode stage
+  always_comb begin
+    for (int word = 0; word < Words; word++) begin
+      w_plain_in.beat.data[word*64+:64] = w_word_fixed[word][63:0];
+      w_plain_in.beat.strb[word*8+:8]   = w_word_double[word] ? 8'h00 : w_word_fixed[word][71:64];
+    end
+    {w_plain_in.id, w_plain_in.beat.last} = w_ctl_fixed;
+    w_plain_in.failed = (|w_word_double) || w_ctl_double;
+  end
+
+  assign w_coded_pop = w_coded_valid && w_plain_ready;
+
+  wz_fifo #(
+      .WIDTH($bits(w_plain_t)),
+      .DEPTH(2)
+  ) u_w_out (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (w_coded_valid),
+      .fifo_in_ready (w_plain_ready),
+      .fifo_in_data  (w_plain_in),
       .fifo_out_valid(m_axi_wvalid),
       .fifo_out_ready(m_axi_wready),
-      .fifo_out_data (w_out),
+      .fifo_out_data (w_plain_out),
       .fifo_count    (w_count)
   );
+
+  assign w_out = w_plain_out.beat;
 
   assign m_axi_wdata = w_out.data;
   assign m_axi_wstrb = w_out.strb;
   assign m_axi_wlast = w_out.last;
+
+  // Corrected words are counted once per beat, and a failed beat fails its request. A
+  // failed control field leaves the ID in doubt, so the record then names no tile.
+  logic                ecc_single_q;
+  logic                data_error_q1;
+  logic [AXI_ID_W-1:0] data_error_id_q;
+  logic                data_error_ctl_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_single_q  <= 1'b0;
+      data_error_q1 <= 1'b0;
+    end else begin
+      ecc_single_q  <= w_coded_pop && ((|w_word_single) || w_ctl_single) && !w_plain_in.failed;
+      data_error_q1 <= w_coded_pop && w_plain_in.failed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (w_coded_pop) begin
+      data_error_id_q  <= w_plain_in.id;
+      data_error_ctl_q <= w_ctl_double;
+    end
+  end
+
+  assign wr_ecc_corrected = ecc_single_q;
+  assign data_error_valid = data_error_q1 && !data_error_ctl_q;
+  assign data_error_id    = data_error_id_q;
+
+  // The request's tile is read from a copy of the address table, because the response
+  // path owns the read port of the first one
+  wr_info_t data_error_info;
+  logic     data_error_rec_q;
+  logic     data_error_rec_ctl_q;
+
+  wz_ram_1r1w #(
+      .DEPTH(Ids),
+      .WIDTH($bits(wr_info_t))
+  ) u_info_copy (
+      .clk      (clk),
+      .ram_write(addr_out_valid && addr_out_ready),
+      .ram_waddr(addr_out_req.id),
+      .ram_wdata(info_wdata),
+      .ram_read (data_error_q1),
+      .ram_raddr(data_error_id_q),
+      .ram_rdata(data_error_info)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_error_rec_q <= 1'b0;
+    end else begin
+      data_error_rec_q <= data_error_q1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_error_q1) begin
+      data_error_rec_ctl_q <= data_error_ctl_q;
+    end
+  end
 
   // ===========================================================================
   // Write responses
@@ -608,13 +804,55 @@ module wz_mem_wr
   logic                            fault_in_ready;
   logic          [FaultCountW-1:0] fault_count;
 
-  assign fault_log         = b1_first && b1_error_q;
-  assign fault_in.cause    = b1_decerr_q ? FAULT_AXI_DECERR : FAULT_AXI_SLVERR;
-  assign fault_in.addr     = info_rdata.addr + ADDR_W'({done_q[b1_id_q], {BurstBytesLog2{1'b0}}});
-  assign fault_in.surface  = info_rdata.surface;
-  assign fault_in.tile_x   = info_rdata.tile_x;
-  assign fault_in.tile_y   = info_rdata.tile_y;
-  assign fault_in.draw_idx = '0;
+  wz_fault_rec_t                   wb_fault_in;
+  wz_fault_rec_t                   wb_fault_out;
+  logic                            wb_fault_valid;
+  logic                            wb_fault_pop;
+  logic          [            1:0] wb_fault_count;
+  logic                            response_log;
+  /* verilator lint_off UNUSEDSIGNAL */  // kept for the bound checker
+  logic                            wb_fault_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign wb_fault_in.cause    = FAULT_WB_ERROR;
+  assign wb_fault_in.addr     = data_error_rec_ctl_q ? '0 : data_error_info.addr;
+  assign wb_fault_in.surface  = data_error_rec_ctl_q ? '0 : data_error_info.surface;
+  assign wb_fault_in.tile_x   = data_error_rec_ctl_q ? '0 : data_error_info.tile_x;
+  assign wb_fault_in.tile_y   = data_error_rec_ctl_q ? '0 : data_error_info.tile_y;
+  assign wb_fault_in.draw_idx = '0;
+
+  wz_fifo #(
+      .WIDTH($bits(wz_fault_rec_t)),
+      .DEPTH(2)
+  ) u_wb_fault_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (data_error_rec_q),
+      .fifo_in_ready (wb_fault_in_ready),
+      .fifo_in_data  (wb_fault_in),
+      .fifo_out_valid(wb_fault_valid),
+      .fifo_out_ready(wb_fault_pop),
+      .fifo_out_data (wb_fault_out),
+      .fifo_count    (wb_fault_count)
+  );
+
+  // Response records go first, so a buffer record waits at most for the responses of one cycle
+  assign response_log = b1_first && b1_error_q;
+  assign fault_log    = response_log || wb_fault_valid;
+  assign wb_fault_pop = wb_fault_valid && !response_log && fault_in_ready;
+
+  always_comb begin
+    if (response_log) begin
+      fault_in.cause    = b1_decerr_q ? FAULT_AXI_DECERR : FAULT_AXI_SLVERR;
+      fault_in.addr     = info_rdata.addr + ADDR_W'({done_q[b1_id_q], {BurstBytesLog2{1'b0}}});
+      fault_in.surface  = info_rdata.surface;
+      fault_in.tile_x   = info_rdata.tile_x;
+      fault_in.tile_y   = info_rdata.tile_y;
+      fault_in.draw_idx = '0;
+    end else begin
+      fault_in = wb_fault_out;
+    end
+  end
 
   wz_fifo #(
       .WIDTH($bits(wz_fault_rec_t)),
@@ -647,7 +885,7 @@ module wz_mem_wr
 
   assign wr_idle = tracker_empty_q && !push_valid && !addr_busy && !split_valid_q && (aw_count == '0) && (order_count == '0) &&
       (w_count == '0) && (b_count == '0) && !b1_valid_q && (resp_valid_q == '0) && (fault_count == '0) &&
-      (held_valid == '0);
+      (held_valid == '0) && (w_coded_count == '0) && (wb_fault_count == '0) && !data_error_q1 && !data_error_rec_q;
 
   /* verilator lint_off UNUSEDSIGNAL */  // kept for the bound checker
   logic unused_fault_in_ready;

@@ -89,11 +89,24 @@ module wz_mem_if_tb;
   wz_fault_rec_t                  fault;
   logic          [           7:0] bytes_read;
   logic          [           7:0] bytes_written;
+  logic                           ecc_corrected;
   logic                           idle;
+
+  // Reset-done flag, as the top level's reset synchronizer gives it
+  logic reset_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_done <= 1'b0;
+    end else begin
+      reset_done <= 1'b1;
+    end
+  end
 
   wz_mem_if u_dut (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .reset_done            (reset_done),
       .front_all_surface     (surf),
       .cache_mem_rd_valid    (rd_valid[0]),
       .mem_cache_rd_ready    (rd_ready[0]),
@@ -176,6 +189,7 @@ module wz_mem_if_tb;
       .mem_ctrl_fault        (fault),
       .mem_ctrl_bytes_read   (bytes_read),
       .mem_ctrl_bytes_written(bytes_written),
+      .mem_ctrl_ecc_corrected(ecc_corrected),
       .mem_ctrl_idle         (idle)
   );
 
