@@ -112,11 +112,13 @@ module wz_top
   // ===========================================================================
 
   logic rst_sync_n;
+  logic reset_done;
 
   wz_sync_reset u_sync_reset (
       .clk        (clk),
       .rst_n_async(rst_n),
-      .rst_n_sync (rst_sync_n)
+      .rst_n_sync (rst_sync_n),
+      .reset_done (reset_done)
   );
 
   // ===========================================================================
@@ -172,6 +174,8 @@ module wz_top
   logic                             ctrl_all_abort_discard;
   logic                             ctrl_hiz_abort_mark;
   logic                             cache_ctrl_ecc_corrected;
+  logic                             cache_ctrl_map_corrected;
+  logic                             mem_ctrl_ecc_corrected;
   logic                             ttab_ctrl_ecc_corrected;
   logic                             cache_ctrl_tile_filled;
   logic                             cache_ctrl_tile_written;
@@ -195,6 +199,13 @@ module wz_top
   logic [STORE_IDX_W-1:0]           split_front_store_rd_idx;
   wz_store_entry_t                  front_split_store_rd_data;
   logic                             front_split_store_rd_poisoned;
+  logic                             split_cache_poison_valid;
+  logic                             cache_fault_valid;
+  logic                             cache_fault_ready;
+  wz_fault_rec_t                    cache_fault;
+  logic                             cache_unit_idle;
+  logic [CACHE_ENTRY_W-1:0]         split_cache_poison_entry;
+  logic                             front_ctrl_ecc_corrected;
 
   logic [LANES-1:0]                 early_front_release_valid;
   logic [LANES-1:0][DRAW_IDX_W-1:0] early_front_release_draw;
@@ -497,6 +508,7 @@ module wz_top
       .front_ctrl_fault_valid      (src_ctrl_fault_valid[5]),
       .ctrl_front_fault_ready      (ctrl_src_fault_ready[5]),
       .front_ctrl_fault            (src_ctrl_fault[5]),
+      .front_ctrl_ecc_corrected    (front_ctrl_ecc_corrected),
       .front_ctrl_idle             (front_ctrl_idle)
   );
 
@@ -589,8 +601,6 @@ module wz_top
   logic unused_ttab_poison_ready;
   assign unused_ttab_poison_ready = hiz_ttab_poison_ready;
 
-  logic unused_store_poisoned;
-  assign unused_store_poisoned = front_split_store_rd_poisoned;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
@@ -662,6 +672,8 @@ module wz_top
       .cache_hiz_poison_valid      (cache_hiz_poison_valid),
       .hiz_cache_poison_ready      (hiz_cache_poison_ready),
       .cache_hiz_poison            (cache_hiz_poison),
+      .split_cache_poison_valid    (split_cache_poison_valid),
+      .split_cache_poison_entry    (split_cache_poison_entry),
       .ctrl_cache_flush_req        (ctrl_cache_flush_req),
       .ctrl_cache_flush_inval      (ctrl_cache_flush_inval),
       .cache_ctrl_flush_done       (cache_ctrl_flush_done),
@@ -672,14 +684,66 @@ module wz_top
       .front_cache_surf_inval_valid(front_cache_surf_inval_valid),
       .front_cache_surf_inval_idx  (front_cache_surf_inval_idx),
       .cache_front_surf_inval_done (cache_front_surf_inval_done),
-      .cache_ctrl_fault_valid      (src_ctrl_fault_valid[0]),
-      .ctrl_cache_fault_ready      (ctrl_src_fault_ready[0]),
-      .cache_ctrl_fault            (src_ctrl_fault[0]),
+      .cache_ctrl_fault_valid      (cache_fault_valid),
+      .ctrl_cache_fault_ready      (cache_fault_ready),
+      .cache_ctrl_fault            (cache_fault),
       .cache_ctrl_ecc_corrected    (cache_ctrl_ecc_corrected),
+      .cache_ctrl_map_corrected    (cache_ctrl_map_corrected),
       .cache_ctrl_tile_filled      (cache_ctrl_tile_filled),
       .cache_ctrl_tile_written     (cache_ctrl_tile_written),
-      .cache_ctrl_idle             (cache_ctrl_idle)
+      .cache_ctrl_idle             (cache_unit_idle)
   );
+
+  // ===========================================================================
+  // Depth-cache fault address
+  // ===========================================================================
+
+  // Depth-cache records name a tile, and the tile's byte address is filled in here by the
+  // memory interface's address pipeline. Queue and packet-store records keep address 0.
+  wz_mem_req_t                      cache_fault_req;
+  wz_fault_rec_t                    cache_fault_out;
+  logic          [ADDR_W-1:0]       cache_fault_addr;
+  logic                             cache_fault_addr_busy;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the tile address is taken
+  wz_mem_req_t                      cache_fault_req_out;
+  logic                             cache_fault_half;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    cache_fault_req         = '0;
+    cache_fault_req.obj     = OBJ_DEPTH;
+    cache_fault_req.surface = cache_fault.surface;
+    cache_fault_req.tile_x  = cache_fault.tile_x;
+    cache_fault_req.tile_y  = cache_fault.tile_y;
+  end
+
+  wz_mem_addr #(
+      .TAG_BITS($bits(wz_fault_rec_t))
+  ) u_cache_fault_addr (
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .front_all_surface(front_all_surface),
+      .addr_in_valid    (cache_fault_valid),
+      .addr_in_ready    (cache_fault_ready),
+      .addr_in_req      (cache_fault_req),
+      .addr_in_tag      (cache_fault),
+      .addr_out_valid   (src_ctrl_fault_valid[0]),
+      .addr_out_ready   (ctrl_src_fault_ready[0]),
+      .addr_out_req     (cache_fault_req_out),
+      .addr_out_tag     (cache_fault_out),
+      .addr_out_addr    (cache_fault_addr),
+      .addr_out_half    (cache_fault_half),
+      .addr_busy        (cache_fault_addr_busy)
+  );
+
+  always_comb begin
+    src_ctrl_fault[0] = cache_fault_out;
+    if (cache_fault_out.cause != FAULT_ECC_STORE) begin
+      src_ctrl_fault[0].addr = cache_fault_addr;
+    end
+  end
+
+  assign cache_ctrl_idle = cache_unit_idle && !cache_fault_addr_busy;
 
   // ===========================================================================
   // Data stage split
@@ -698,6 +762,9 @@ module wz_top
       .split_front_store_rd_valid(split_front_store_rd_valid),
       .split_front_store_rd_idx  (split_front_store_rd_idx),
       .front_split_store_rd_data (front_split_store_rd_data),
+      .front_split_store_rd_poisoned(front_split_store_rd_poisoned),
+      .split_cache_poison_valid  (split_cache_poison_valid),
+      .split_cache_poison_entry  (split_cache_poison_entry),
       .split_order_hz_valid      (split_order_hz_valid),
       .split_order_hz_req        (split_order_hz_req),
       .order_split_hz_grant      (order_split_hz_grant),
@@ -775,6 +842,7 @@ module wz_top
   ) u_order_tracker (
       .clk                      (clk),
       .rst_n                    (rst_sync_n),
+      .reset_done               (reset_done),
       .cache_order_alloc_valid  (cache_order_alloc_valid),
       .order_cache_alloc_ready  (order_cache_alloc_ready),
       .cache_order_alloc_desc   (cache_order_alloc_desc),
@@ -920,6 +988,7 @@ module wz_top
   wz_mem_if u_mem_if (
       .clk                  (clk),
       .rst_n                (rst_sync_n),
+      .reset_done           (reset_done),
       .front_all_surface    (front_all_surface),
       .cache_mem_rd_valid   (cache_mem_rd_valid),
       .mem_cache_rd_ready   (mem_cache_rd_ready),
@@ -1002,6 +1071,7 @@ module wz_top
       .mem_ctrl_fault       (src_ctrl_fault[1]),
       .mem_ctrl_bytes_read  (unit_ctrl_count_inc[CNT_BYTES_READ]),
       .mem_ctrl_bytes_written(unit_ctrl_count_inc[CNT_BYTES_WRITTEN]),
+      .mem_ctrl_ecc_corrected(mem_ctrl_ecc_corrected),
       .mem_ctrl_idle        (mem_ctrl_idle)
   );
 
@@ -1015,7 +1085,8 @@ module wz_top
   assign unit_ctrl_count_inc[CNT_SAMPLES_PASSED] = order_ctrl_passed_valid ? {1'b0, order_ctrl_passed_samples} : '0;
   assign unit_ctrl_count_inc[CNT_BUSY_CYCLES]    = '0;  // counted inside control from STATUS.IDLE
   assign unit_ctrl_count_inc[CNT_ECC_CORRECTED]  = {7'd0, cache_ctrl_ecc_corrected} + {7'd0, ttab_ctrl_ecc_corrected} +
-      {7'd0, hiz_ctrl_ecc_corrected};
+      {7'd0, hiz_ctrl_ecc_corrected} + {7'd0, front_ctrl_ecc_corrected} + {7'd0, cache_ctrl_map_corrected} +
+      {7'd0, mem_ctrl_ecc_corrected};
   assign unit_ctrl_count_inc[CNT_TILES_FILLED]   = {7'd0, cache_ctrl_tile_filled};
   assign unit_ctrl_count_inc[CNT_TILES_WRITTEN]  = {7'd0, cache_ctrl_tile_written};
   assign unit_ctrl_count_inc[14]                 = '0;

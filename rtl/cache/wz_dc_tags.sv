@@ -78,6 +78,8 @@ module wz_dc_tags
     input wz_fault_cause_e [     DC_BANKS-1:0]                    banks_tags_poison_cause,
     input logic                                                   queue_tags_poison_valid,
     input logic            [CACHE_ENTRY_W-1:0]                    queue_tags_poison_entry,
+    input logic                                                   split_tags_poison_valid,
+    input logic            [CACHE_ENTRY_W-1:0]                    split_tags_poison_entry,
     input logic                                                   evict_tags_poison_valid,
     input logic            [CACHE_ENTRY_W-1:0]                    evict_tags_poison_entry,
     input wz_fault_cause_e                                        evict_tags_poison_cause,
@@ -789,6 +791,9 @@ module wz_dc_tags
         cause  = FAULT_NONE;
         // A queue parity fault is logged by the queue, so it poisons without a record here
         if (queue_tags_poison_valid && queue_tags_poison_entry == CACHE_ENTRY_W'(e)) begin
+          poison = 1'b1;
+        end
+        if (split_tags_poison_valid && split_tags_poison_entry == CACHE_ENTRY_W'(e)) begin
           poison = 1'b1;
         end
         for (int unsigned b = 0; b < DC_BANKS; b++) begin

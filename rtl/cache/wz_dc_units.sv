@@ -5,8 +5,9 @@
 // Every requester of the bank arbiter reads its own copy of the unit map, addressed
 // by the entry of its current request, so the map word is ready in the cycle after
 // the grant. A map word holds one unit per depth slot, one stencil unit, a valid bit
-// per slot and an even parity bit over the word. A free whose map word fails its
-// parity returns no unit, because the units it names cannot be trusted.
+// per slot and an even parity bit over the word. The free path reads a copy of its
+// own held twice, so a word that fails in one copy is taken from the other. A free
+// whose word fails in both returns no unit, because the units it names cannot be trusted.
 module wz_dc_units
   import wz_pkg::*;
   import wz_dc_pkg::*;
@@ -36,6 +37,7 @@ module wz_dc_units
     output logic [              2:0] units_tags_released_count,
     output logic                     units_tags_map_error_valid,
     output logic [CACHE_ENTRY_W-1:0] units_tags_map_error_entry,
+    output logic                     units_ctrl_map_corrected,
 
     // Map reads, data in the next cycle
     input  logic [REQUESTERS-1:0][CACHE_ENTRY_W-1:0] req_units_map_entry,
@@ -72,6 +74,8 @@ module wz_dc_units
   logic [     Units-1:0]            return_vec;
   logic                             return_valid_q;
   logic [     MAP_W-1:0]            free_map_word;
+  logic                             free_map_ok;
+  logic                             free_map_fixed;
 
   assign take_count = tags_units_take_valid ? (tags_units_take_depth + 3'(tags_units_take_stencil)) : 3'd0;
 
@@ -92,7 +96,7 @@ module wz_dc_units
   logic [              2:0] free_count_q;
   logic [CACHE_ENTRY_W-1:0] free_entry_q;
 
-  assign free_map_bad = return_valid_q && (^free_map_word != 1'b0);
+  assign free_map_bad = return_valid_q && !free_map_ok;
 
   always_comb begin
     return_vec = '0;
@@ -211,18 +215,22 @@ module wz_dc_units
     );
   end
 
-  wz_ram_1r1w #(
+  wz_ram_dup #(
       .DEPTH(Entries),
       .WIDTH(MAP_W)
   ) u_map_free (
-      .clk      (clk),
-      .ram_write(map_write_q),
-      .ram_waddr(map_waddr_q),
-      .ram_wdata(map_wdata_q),
-      .ram_read (tags_units_free_valid),
-      .ram_raddr(tags_units_free_entry[EntryW-1:0]),
-      .ram_rdata(free_map_word)
+      .clk            (clk),
+      .ram_write      (map_write_q),
+      .ram_waddr      (map_waddr_q),
+      .ram_wdata      (map_wdata_q),
+      .ram_read       (tags_units_free_valid),
+      .ram_raddr      (tags_units_free_entry[EntryW-1:0]),
+      .ram_rdata      (free_map_word),
+      .ram_rdata_ok   (free_map_ok),
+      .ram_rdata_fixed(free_map_fixed)
   );
+
+  assign units_ctrl_map_corrected = return_valid_q && free_map_fixed;
 
   assign units_idle = !map_write_q && !return_valid_q;
 

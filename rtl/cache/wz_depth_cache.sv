@@ -88,6 +88,8 @@ module wz_depth_cache
     output logic           cache_hiz_poison_valid,
     input  logic           hiz_cache_poison_ready,
     output wz_hiz_poison_t cache_hiz_poison,
+    input  logic                     split_cache_poison_valid,
+    input  logic [CACHE_ENTRY_W-1:0] split_cache_poison_entry,
 
     // Flush, fast clear and surface invalidate
     input  logic                           ctrl_cache_flush_req,
@@ -106,6 +108,7 @@ module wz_depth_cache
     input  logic          ctrl_cache_fault_ready,
     output wz_fault_rec_t cache_ctrl_fault,
     output logic          cache_ctrl_ecc_corrected,
+    output logic          cache_ctrl_map_corrected,
     output logic          cache_ctrl_tile_filled,
     output logic          cache_ctrl_tile_written,
     output logic          cache_ctrl_idle
@@ -309,6 +312,8 @@ module wz_depth_cache
       .banks_tags_poison_cause       (banks_tags_poison_cause),
       .queue_tags_poison_valid       (queue_tags_poison_valid),
       .queue_tags_poison_entry       (queue_tags_poison_entry),
+      .split_tags_poison_valid       (split_cache_poison_valid),
+      .split_tags_poison_entry       (split_cache_poison_entry),
       .evict_tags_poison_valid       (evict_tags_poison_valid),
       .evict_tags_poison_entry       (evict_tags_poison_entry),
       .evict_tags_poison_cause       (evict_tags_poison_cause),
@@ -412,6 +417,7 @@ module wz_depth_cache
       .units_tags_released_count (units_tags_released_count),
       .units_tags_map_error_valid(units_tags_map_error_valid),
       .units_tags_map_error_entry(units_tags_map_error_entry),
+      .units_ctrl_map_corrected  (cache_ctrl_map_corrected),
       .req_units_map_entry       (req_units_map_entry),
       .units_banks_map_word      (units_banks_map_word),
       .units_idle                (units_idle)

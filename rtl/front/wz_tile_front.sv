@@ -56,6 +56,7 @@ module wz_tile_front
     output logic                                              front_ctrl_fault_valid,
     input  logic                                              ctrl_front_fault_ready,
     output wz_fault_rec_t                                     front_ctrl_fault,
+    output logic                                              front_ctrl_ecc_corrected,
     output logic                                              front_ctrl_idle
 );
 
@@ -276,9 +277,7 @@ module wz_tile_front
   logic                              store_alloc_ready;
   /* verilator lint_on UNUSED */
   wz_store_entry_t                   store_entry_s1;
-  /* verilator lint_off UNUSED */  // corrected reads change nothing, the checker observes them
   logic                              store_rd_single;
-  /* verilator lint_on UNUSED */
   logic                              store_rd_double;
 
   assign store_entry_s1.coverage = pkt_s1.tile.coverage;
@@ -425,6 +424,7 @@ module wz_tile_front
   );
 
   assign front_split_store_rd_poisoned = store_rd_double;
+  assign front_ctrl_ecc_corrected      = store_rd_single;
 
   // ===========================================================================
   // Conservative range pipeline
@@ -797,5 +797,15 @@ module wz_tile_front
 
   assign front_ctrl_idle = pipe_empty && (out_count == '0) && (commit_state_q == COMMIT_IDLE) && !cull_valid_q &&
       (store_fault_count == '0);
+
+`ifndef SYNTHESIS
+
+  // Testbench access by hierarchical call
+  function automatic void inject_draw_error(input int unsigned draw,
+                                            input logic [$bits(wz_draw_state_t)-1:0] flip_mask);
+    front_all_draw_state[draw] = front_all_draw_state[draw] ^ flip_mask;
+  endfunction
+
+`endif
 
 endmodule

@@ -21,6 +21,11 @@ module wz_quad_split
     output logic                              split_front_store_rd_valid,
     output logic            [STORE_IDX_W-1:0] split_front_store_rd_idx,
     input  wz_store_entry_t                   front_split_store_rd_data,
+    input  logic                              front_split_store_rd_poisoned,
+
+    // Tile poisoned by a packet-store error
+    output logic                     split_cache_poison_valid,
+    output logic [CACHE_ENTRY_W-1:0] split_cache_poison_entry,
 
     // Hazard check and late slot
     output logic           [LANES-1:0]             split_order_hz_valid,
@@ -83,6 +88,7 @@ module wz_quad_split
   logic            [    Queues-1:0][  Contexts-1:0][     TAG_W-1:0] ctx_tag_q;
   logic            [    Queues-1:0][  Contexts-1:0][     TAG_W-1:0] ctx_tag_next_q;
   wz_store_entry_t [    Queues-1:0][  Contexts-1:0]                 ctx_data_q;
+  logic            [    Queues-1:0][  Contexts-1:0]                 ctx_data_bad_q;
   logic            [    Queues-1:0][      CtxW-1:0]                 ctx_front_q;
   logic            [    Queues-1:0][      CtxW-1:0]                 ctx_back_q;
   logic            [    Queues-1:0]                                 ctx_refused_q;
@@ -100,6 +106,7 @@ module wz_quad_split
   logic            [    Queues-1:0][     TAG_W-1:0]                 front_tag;
   logic            [    Queues-1:0][     TAG_W-1:0]                 front_tag_next;
   wz_store_entry_t [    Queues-1:0]                                 front_data;
+  logic            [    Queues-1:0]                                 front_data_bad;
 
   always_comb begin
     for (int queue = 0; queue < Queues; queue++) begin
@@ -114,6 +121,7 @@ module wz_quad_split
       front_tag[queue] = ctx_tag_q[queue][front];
       front_tag_next[queue] = ctx_tag_next_q[queue][front];
       front_data[queue] = front_arriving[queue] ? front_split_store_rd_data : ctx_data_q[queue][front];
+      front_data_bad[queue] = front_arriving[queue] ? front_split_store_rd_poisoned : ctx_data_bad_q[queue][front];
     end
     // the miss head stays offered until it is popped
     front_ready[MISS] = front_ready[MISS] && cache_split_head_valid[MISS];
@@ -204,6 +212,7 @@ module wz_quad_split
   logic                                             select_queue;
   wz_grant_t                                        select_grant;
   wz_store_entry_t                                  select_data;
+  logic                                             select_data_bad;
   logic            [TILE_QUADS-1:0]                 select_mask;
   logic            [     TAG_W-1:0]                 select_tag;
   logic            [     TAG_W-1:0]                 select_tag_next;
@@ -236,6 +245,7 @@ module wz_quad_split
     end
     select_grant    = front_grant[select_queue];
     select_data     = front_data[select_queue];
+    select_data_bad = front_data_bad[select_queue];
     select_mask     = front_mask[select_queue];
     select_tag      = front_tag[select_queue];
     select_tag_next = front_tag_next[select_queue];
@@ -311,7 +321,8 @@ module wz_quad_split
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       lane_coverage[lane] = select_data.coverage[{lane_quad[lane], 2'd0, 3'd0}+:QUAD_COV_W];
-      if (ctrl_all_abort_discard) begin
+      // A quad whose store entry failed its check has no coverage to trust, so it retires unissued
+      if (ctrl_all_abort_discard || select_data_bad) begin
         lane_coverage[lane] = '0;
       end
     end
@@ -334,7 +345,7 @@ module wz_quad_split
       out_quad[lane].back_facing  = desc.back_facing;
       out_quad[lane].needs_tile   = desc.needs_tile;
       out_quad[lane].hiz_accept   = desc.hiz_accept;
-      out_quad[lane].poisoned     = desc.poisoned || select_grant.tile_poisoned;
+      out_quad[lane].poisoned     = desc.poisoned || select_grant.tile_poisoned || select_data_bad;
       out_quad[lane].slot         = order_split_slot[lane];
       out_quad[lane].coverage     = lane_coverage[lane];
       out_quad[lane].plane_a      = select_data.plane_a;
@@ -439,8 +450,36 @@ module wz_quad_split
         end
       end
       if (read_valid_q[STORE_RD_LAT] && read_queue_q[STORE_RD_LAT] == queue[0]) begin
-        ctx_data_q[queue][read_ctx_q[STORE_RD_LAT]] <= front_split_store_rd_data;
+        ctx_data_q[queue][read_ctx_q[STORE_RD_LAT]]     <= front_split_store_rd_data;
+        ctx_data_bad_q[queue][read_ctx_q[STORE_RD_LAT]] <= front_split_store_rd_poisoned;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Store error poisons the tile
+  // ===========================================================================
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the entry and tile flags are taken
+  wz_grant_t arriving_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      arriving_has_tile;
+
+  assign arriving_grant    = ctx_grant_q[read_queue_q[STORE_RD_LAT]][read_ctx_q[STORE_RD_LAT]];
+  assign arriving_has_tile = arriving_grant.desc.needs_tile || arriving_grant.desc.writes_depth ||
+      arriving_grant.desc.writes_stencil;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_cache_poison_valid <= 1'b0;
+    end else begin
+      split_cache_poison_valid <= read_valid_q[STORE_RD_LAT] && front_split_store_rd_poisoned && arriving_has_tile;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_q[STORE_RD_LAT]) begin
+      split_cache_poison_entry <= arriving_grant.cache_entry;
     end
   end
 

@@ -590,7 +590,9 @@ module wz_dc_tb;
       end
       2: begin
         if (u_dut.u_tags.ent_state_q[e] == 2'd2 && !u_dut.u_tags.ent_poisoned_q[e]) begin
-          u_dut.u_units.u_map_free.inject_error(e, 1);
+          // The free path corrects a word that fails in one copy, so both copies are hit
+          u_dut.u_units.u_map_free.inject_error(0, e, 1);
+          u_dut.u_units.u_map_free.inject_error(1, e, 1);
           protect_done[2]++;
         end
       end
