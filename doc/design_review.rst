@@ -214,8 +214,13 @@ status column gives the state of the covering test or run.
      - Every array carries a code, and each names the tile to poison. The
        protection table of the interface specification lists each array and
        whether this release builds it.
-     - ``unit-front`` store ECC, ``unit-cache`` bank, fill buffer and map flips
-     - unit tests pass; packet-store double errors are detected but not reported, and several arrays are not yet injected
+     - The injection scenes named in the protection table of the interface
+       specification, ``unit-front`` store ECC, ``unit-cache`` protect cases,
+       ``unit-order`` parity cases, ``unit-mem``
+     - open: the HiZ records, HiZ queue, order ring, tags, queues, unit map,
+       miss tracker, fill buffer, codec buffers, memory write buffer and
+       request queues, and draw-state and surface tables lack a passing
+       top-level scene or a code
 
 The budget review also found that the 14-cycle hit latency holds only if the
 empty HiZ and hit queues are bypassed. The hit-queue bypass is built and the

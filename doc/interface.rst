@@ -1413,9 +1413,8 @@ of the affected memory object (the burst address for an AXI error), and its
 tile, surface and draw index name the affected tile and the packet or quad
 that found the fault. Causes 7 to 10 have no memory object, and their
 address field holds the quad index (cause 8) or the sequence tag (causes 7, 9
-and 10) instead. A packet-store record (cause 12) has address 0 and names the
-packet's tile. In this release the packet's quads are not poisoned after such
-an error (the storage table below says "record only"). A record is in the
+and 10) instead. A record of the packet store or a descriptor queue (cause 12)
+has address 0 and names the packet's tile. A record is in the
 FIFO, and ``IRQ_STATUS.FAULT`` set,
 within 64 cycles of the detection. With the FIFO full the record is dropped,
 FAULT_OVERFLOW is incremented and ``IRQ_STATUS.FAULT`` and
@@ -1485,38 +1484,45 @@ in this release (cause 6), and the tile is installed poisoned.
 Each storage array carries an error code. The code of each array, how the
 affected tile is named, and the response to an uncorrectable error are listed
 in the following table. A corrected error changes no output. It is scrubbed
-where the table says so and counted in COUNTER 8. The column "This release"
-states whether the protection is built. The codec's buffers are built in the
-codec unit, which this release does not yet connect.
+where the table says so and counted in COUNTER 8. The column "Built" states
+whether the protection is in this release, and the column "Top-level test"
+names the injection scenes that pass against the reference model. An array
+with no passing scene has been checked only by its unit test or not at all.
+The codec's buffers are built in the codec unit, which this release does not
+yet connect.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 18 22 30 6 8
+   :widths: 14 17 16 27 5 8 13
 
    * - Array
      - Code
      - Tile named by
      - Uncorrectable error
      - Cause
-     - This release
+     - Built
+     - Top-level test
    * - Depth-cache banks
      - SECDED (72,64) per 64-bit word, scrub on read
      - Tag entry that owns the line
      - Line returned with the poisoned flag, tile poisoned
      - 1
      - built
+     - ``inj_dcache_single``, ``inj_dcache_double``
    * - Depth-cache write buffer
      - Parity per 64-bit word
      - Tag entry being written back
      - Beat written with no strobe set, tile poisoned
      - 13
-     - built
+     - parity only
+     - none
    * - Tile table
      - SECDED (6,2) per tile state, scrub on read
      - Position of the state in the line
      - Tile installed poisoned with state RAW
      - 3
      - built
+     - ``inj_ttab_single``, ``inj_ttab_double``
    * - HiZ records
      - SECDED (39,32) per record, scrub on read
      - Position of the record in the line
@@ -1524,102 +1530,152 @@ codec unit, which this release does not yet connect.
        ``hiz_base + 4 * index``
      - 2
      - built
+     - none
    * - Order ring
+     - None. The per-slot flags and hazard index are flops.
+     - Not applicable
+     - Not applicable
+     - None
+     - not built
+     - none
+   * - Late slots, early result
      - Parity per entry
-     - The quad's late slot
-     - Quad reported with empty coverage and the poisoned flag, no late update,
-       tile poisoned
+     - The slot's identity copy
+     - Quad reported with empty coverage and the poisoned flag, no late
+       update. A quad with a late test still passes through the late test,
+       poisoned and with no coverage, so that its tile is unpinned.
      - 7
      - built
-   * - Late slots
+     - ``inj_slot_result``, ``inj_slot_result_pin``
+   * - Late slots, shader return
      - Parity per entry
-     - The quad's order-ring entry
-     - As for the order ring
+     - The slot's early result
+     - As for the early result
      - 7
-     - not built
+     - built
+     - ``inj_slot_return``, ``inj_slot_return_pin``
+   * - Late slots, identity copy (tile, cache entry, draw index, late flag)
+     - Parity per entry
+     - Read only when the early result fails
+     - Both words failing is outside the fault model
+     - 7
+     - built
+     - none
    * - Hazard table
      - Parity per entry
      - No tile is affected. The record names the quad that read the entry:
        its surface and tile, and its quad index (section 5.1) in ADDR. The
        draw index reads 0.
-     - Both queues stop issuing until no late update is pending, then the entry
-       is zeroed and issue resumes
+     - The record is logged when the error is found. Both queues stop issuing
+       until no late update is pending, then the table is zeroed and issue
+       resumes.
      - 8
      - built
+     - ``inj_hazard``
    * - Packet store
      - SECDED (72,64) per 64-bit word
      - Descriptor that reads the entry
-     - Quads of the packet complete without issue, tile poisoned
+     - The packet's quads get empty coverage and retire without issue, so none
+       reaches the color back end, and the tile is poisoned
      - 12
-     - record only
+     - built
+     - ``inj_store_single``
    * - Hit and miss queues of the depth cache
      - Parity over the tile fields and parity over the rest of each word
      - Tile field of the descriptor, or no tile when the tile fields fail
-     - As for the packet store
+     - The packet's quads complete with the poisoned flag, tile poisoned
      - 12
-     - built
+     - parity only
+     - none
    * - HiZ queue
      - SECDED (72,64) per word, tile fields in a word of their own
      - Tile field of the descriptor
      - As for the packet store
      - 12
      - not built
+     - none
    * - Depth-cache tags
      - Tile identity held twice, each copy with its own parity bit
      - The copy of the identity that passes its check
-     - Tile poisoned, entry dropped without write-back
+     - Tile poisoned, entry dropped without write-back. A failure in either
+       copy does this.
      - 11
-     - built
-   * - Depth-cache unit map
-     - Parity per word, in every copy
+     - parity only
+     - none
+   * - Depth-cache unit map, line access
+     - Parity per word, in every requester's copy
      - Tag entry that owns the map word
-     - On a line access, tile poisoned. On the free of an entry, its units are
-       not returned to the pool and the fault is logged.
+     - Tile poisoned
+     - 11
+     - parity only
+     - none
+   * - Depth-cache unit map, free path
+     - Word held twice, each copy with its own parity bit
+     - Tag entry being freed
+     - A word that fails in one copy is taken from the other and counted as
+       corrected. With both copies failing, the units are not returned to
+       the pool and the fault is logged.
      - 11
      - built
+     - none
    * - HiZ and tile-table tags
      - SECDED per entry, line identity held twice under separate codes
      - The copy of the identity that decodes
      - Line written back and invalidated, no tile poisoned
      - 11
      - not built
+     - none
    * - Miss tracker
      - SECDED per entry
      - The tag entry that the miss entry serves
      - Remaining beats received and discarded, tile installed poisoned
      - 11
      - not built
+     - none
    * - Fill buffer
-     - SECDED (72,64) per 64-bit word
+     - Parity per 64-bit word (SECDED not built)
      - Miss entry that owns the line
      - Tile installed poisoned
      - 1
-     - not built
+     - parity only
+     - none
    * - Encoder buffer
      - SECDED (72,64) per 64-bit word
      - Tag entry being written back
      - Beat written with no strobe set, tile poisoned
      - 13
      - codec unit only
+     - none
    * - Encoder field buffer
      - SECDED (72,64) per 64-bit word
      - Tag entry being written back
      - Beat written with no strobe set, tile poisoned
      - 13
      - codec unit only
+     - none
    * - Decoder block buffer
      - SECDED (72,64) per 64-bit word
      - Miss entry that owns the fill
      - Tile installed poisoned
      - 1
      - codec unit only
-   * - Memory write buffer and request queues
+     - none
+   * - Memory write buffer
+     - SECDED per 64-bit word together with its 8 strobes, and the request ID
+       and last flag under a code of their own
+     - The write request (requester, object, tile)
+     - Beat written with no strobe set, the requester told of a write error
+       (section 12.3), one record with the request's tile and address
+     - 13
+     - built
+     - none
+   * - Memory request queues
      - SECDED (72,64) per word, request identity under its own code
      - The request (requester, object, tile)
-     - Beat written with no strobe set and the requester told of a write error
-       (section 12.3)
+     - As for the write buffer
      - 13
      - not built
+     - none
    * - Draw-state table
      - SECDED (72,64) per 64-bit word
      - Every packet that uses the entry
@@ -1627,6 +1683,7 @@ codec unit, which this release does not yet connect.
        until a commit of the index rewrites the entry
      - 11
      - not built
+     - none
    * - Surface table
      - SECDED (72,64) per 64-bit word
      - Every tile of the surface that reaches the depth cache
@@ -1634,10 +1691,21 @@ codec unit, which this release does not yet connect.
        the depth cache until a commit of the index rewrites the entry.
      - 11
      - not built
+     - none
 
-An error in both copies of a tag identity, or in both the order-ring entry and
-the late slot of one quad, is outside the fault model. The block then logs the
-fault with the tile fields at 0.
+Five arrays are parity only in this release, so a single-bit error in them
+poisons a tile instead of being corrected. The queue heads and the
+line-access copies of the unit map are used in the cycle after they are read
+(by the data stage's arbitration and by the bank arbiter), and the tag keys
+feed the tag compare directly. A decode or a copy select in any of these
+places would add a stage to the hit path, which the hit-latency budget does
+not hold. The depth-cache write buffer and the fill buffer carry a parity bit
+per 64-bit word, because their SECDED is not yet built.
+
+An error in both copies of a tag identity or of a free-path map word, in both
+the early result and the identity copy of one late slot, or in the ID and
+last-flag code of a write-buffer beat, is outside the fault model. The block
+then logs the fault with the tile fields at 0.
 
 12.5 Bad shader returns
 -----------------------

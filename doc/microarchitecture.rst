@@ -231,7 +231,10 @@ entries in one cycle. The quad count of each entry is kept in a small RAM
 beside the store for the cull. The surface, tile and draw index of each entry
 are kept in another, read with the entry, so that an uncorrectable error in
 the read data is logged as a FAULT_ECC_STORE record (fault source 5) and
-flagged on ``front_split_store_rd_poisoned``.
+flagged on ``front_split_store_rd_poisoned``. The split keeps that flag with the
+packet's context, clears the coverage of every quad of the packet so that each
+retires unissued, and sends the packet's cache entry to the tags as a poison
+event (``split_cache_poison``). A corrected read is counted in COUNTER 8.
 
 3.2 HiZ unit
 ------------
@@ -418,9 +421,14 @@ one over the rest. A popped word that fails either check is logged with cause
 12, and its quads complete with the poisoned flag. When the tile fields pass,
 the tile is poisoned as well, because the packet's writes are lost. Every copy
 of the unit map carries a parity bit. A bad word on a line access poisons the
-entry (cause 11), and a bad word on the free path returns no unit and logs
-cause 11 for the entry's tile, so a unit that another tile may own is never
-freed. The units named by that word stay out of the pool until reset.
+entry (cause 11). The free path reads a copy of its own that is held twice
+(``wz_ram_dup``), so a word that fails in one copy is taken from the other and
+counted in COUNTER 8. A word that fails in both returns no unit and logs cause
+11 for the entry's tile, so a unit that another tile may own is never freed.
+
+Records of the depth cache name a tile, and ``wz_top`` passes them through a
+second instance of the memory interface's address pipeline (``wz_mem_addr``),
+which fills in the tile's byte address. Queue records (cause 12) keep address 0.
 
 A fast clear command (``front_cache_clear``) waits until no tile is being
 written back and no range report is pending, then drops every resident tile of
@@ -537,7 +545,20 @@ and adds its final covered samples to the passed-sample count. A return whose
 tag is not outstanding is logged as a bad return and dropped. Bad returns wait
 for the fault port in a queue of 8 transfers, and a transfer that finds it
 full is counted by control as dropped records. A hazard-table parity record
-carries the position of the quad that read the entry. The watchdog keeps the
+carries the position of the quad that read the entry, and it is sent as soon
+as the error is found, while the recovery drains the late updates. The four
+record sources of the tracker (hazard table, slot parity, watchdog and bad
+returns) take turns at its fault port, so a burst from one of them cannot hold
+another past the fault deadline.
+
+Each late slot keeps a second copy of its tile identity (tile, cache entry,
+draw index and late flag) under its own parity bit. When the early result of
+a retiring quad fails parity, the copy names the tile in the record, and a
+quad with the late flag is still sent to the late test, poisoned, with no
+coverage and with its mode given as early. The late test then unpins the tile
+and writes nothing, and the ring's own copy of the hazard index releases the
+count. A failed shader-return word is handled the same way with the early
+result itself. The watchdog keeps the
 issue time of every shader transfer in issue order and checks only the oldest
 one against the programmed bound, so no search is needed.
 
@@ -607,7 +628,14 @@ to 47) and HiZ (48 to 63). It builds addresses from
 the active surface table, splits objects into INCR bursts of at most 16 beats
 that do not cross 4 KB, steers read data by ID, merges partial writes of one
 beat, and captures every error response into a fault record while flagging the
-requester. Read data has no ready, and it therefore issues a read only when the
+requester. The write buffer holds each beat with a SECDED code per 64-bit word
+and its strobes, and the request ID and last flag under a code of their own.
+The decode has its own stage before the AXI register. A beat whose data cannot
+be corrected is written with no strobe set, its request is answered with a
+write error, and a FAULT_WB_ERROR record is read from a copy of the request
+address table. AXI valid and ready signals are enabled by ``reset_done``, a
+flag that the reset synchronizer sets one edge after the internal reset ends
+and that the input reset clears at once. Read data has no ready, and it therefore issues a read only when the
 client has reserved room for it. It never drops a transaction. A tile-state
 request names the first tile of its 64-tile block and moves 16 bytes, which the
 memory interface places in the right half of a beat with strobes.
@@ -616,7 +644,7 @@ memory interface places in the right half of a beat with strobes.
 ------------
 
 Control decodes APB with no wait states, holds the staging tables, counters,
-query results and interrupt state, and arbitrates the four fault sources
+query results and interrupt state, and arbitrates the six fault sources
 (depth cache, memory interface, tile table, tracker, HiZ, tile front) round
 robin into a 16-record FIFO. A record reaches the FIFO within 8 cycles of its
 source raising valid, which leaves the rest of the 64-cycle fault budget to

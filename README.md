@@ -125,13 +125,13 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 6. The early-test hit latency is 29 cycles against 14. The tile front takes 6 cycles to the descriptor and HiZ adds 8 in series, because the probe port that would overlap the HiZ lookup with the range computation is not built.
 7. `hiz_axi_read_error` fails: the fault records of a HiZ line-fill error name other tiles than the reference model expects.
 8. Fast clear with a new clear value and a rectangle smaller than the surface (review R5) is not built. A fast clear on a tile-table line whose refill failed leaves that line uncleared.
-9. A double-bit error in the packet store is logged (cause 12) but the packet's quads and tile are not poisoned, because the split does not use the store's poisoned flag. A corrected packet-store error is not counted in COUNTER 8 (`inj_store_single`).
-10. The fault record of an uncorrectable depth-cache bank error carries address 0 instead of the tile's byte address (`inj_dcache_double`). A hazard-table parity record is logged only after the late updates drain, past the 64-cycle bound (`inj_hazard`).
+9. A double-bit error in the packet store poisons the packet's quads and tile, but the reference model does not predict it, so `inj_store_double` fails with a scene error.
+10. `inj_hazard` fails because the testbench expects the victim packet's draw index in the hazard-table record, which the interface specification gives as 0. The record itself is logged 5 cycles after the error.
 11. The tile table has no poison request to HiZ, so a tile poisoned by an uncorrectable tile-state error is not marked in its HiZ record.
 12. HiZ: a miss in a set whose lines are all dirty waits for a write response, tile-state queries run one fill at a time, a write error during a surface invalidate drops the line so that the next fill reads an older record, and when one write-back finds two uncorrectable records only the first is logged and set RAW.
-13. Depth cache: units named by a bad unit-map word on the free path stay out of the pool until reset, and a second such error that arrives while the first record waits is not logged. Tag and queue protection is parity, not SECDED.
-14. An order-ring or late-slot parity error on a quad with a late test skips the late test, which is what unpins the quad's depth tile (found by reasoning, not tested). A queued bad-return record can miss the 64-cycle bound when other fault sources keep the port busy (found by reasoning, not tested).
-15. Top-level injection tests do not yet cover the depth-cache tags, descriptor queues, unit map, miss tracker and fill buffer, memory write buffer, tile-front table, HiZ array or encoder buffer. The tags, descriptor queues and encoder buffer have no injection hook.
+13. Depth cache: the tag keys, the hit and miss queue words, the line-access copies of the unit map, the write buffer and the fill buffer are parity only, so a single-bit error there poisons a tile instead of being corrected (the interface specification gives the reason). The miss tracker has no code. A second bad free-path map word that arrives while the first record waits is not logged.
+14. The order ring's per-slot flags, the draw-state and surface tables, the memory request queues and the HiZ queue have no code. A double-bit error in the write buffer's ID and last-flag code cannot be tied to a request, so it is logged with the tile fields at 0 and no tile is poisoned.
+15. Injection scenes for the memory write buffer, the free-path unit map, the depth-cache tags, the miss queue, the fill buffer and the draw-state table (`inj_wbuf_*`, `inj_map_free_single`, `inj_dc_tag_single`, `inj_dc_queue_single`, `inj_fill_buf_double`, `inj_draw_state_single`) fail with a scene error, because the testbench injector and the reference model do not know these arrays yet. The HiZ array, the miss tracker and the encoder buffer have no scene, and the encoder buffer has no hook.
 16. The held-line tables of the early (24 lines) and late (16 lines) test, the split's contexts, the HiZ tags and the depth cache's per-entry report state are flops, not RAM wrappers.
 17. `make synth` did not finish (see Measured results) and `make pnr` has not been run. No unit changed in this release has been timed. `make elab-default` ran out of memory on the shared machine, so CI elaborates the layout and minimum builds only.
 18. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written.
