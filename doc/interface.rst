@@ -1597,10 +1597,11 @@ yet connect.
    * - Depth-cache tags
      - Tile identity held twice, each copy with its own parity bit
      - The copy of the identity that passes its check
-     - Tile poisoned, entry dropped without write-back. A failure in either
-       copy does this.
+     - A copy that fails is rewritten from the other and counted as
+       corrected. Both copies failing, or both passing and disagreeing, poison
+       the tile, and the entry is dropped without write-back.
      - 11
-     - parity only
+     - built
      - none
    * - Depth-cache unit map, line access
      - Parity per word, in every requester's copy
@@ -1693,14 +1694,13 @@ yet connect.
      - not built
      - none
 
-Five arrays are parity only in this release, so a single-bit error in them
+Four arrays are parity only in this release, so a single-bit error in them
 poisons a tile instead of being corrected. The queue heads and the
 line-access copies of the unit map are used in the cycle after they are read
-(by the data stage's arbitration and by the bank arbiter), and the tag keys
-feed the tag compare directly. A decode or a copy select in any of these
-places would add a stage to the hit path, which the hit-latency budget does
-not hold. The depth-cache write buffer and the fill buffer carry a parity bit
-per 64-bit word, because their SECDED is not yet built.
+(by the data stage's arbitration and by the bank arbiter), and a decode or a
+copy select there would add a stage to the hit path, which the hit-latency
+budget does not hold. The depth-cache write buffer and the fill buffer carry a
+parity bit per 64-bit word, because their SECDED is not yet built.
 
 An error in both copies of a tag identity or of a free-path map word, in both
 the early result and the identity copy of one late slot, or in the ID and

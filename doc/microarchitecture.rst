@@ -412,9 +412,10 @@ poisons the tile with cause 1 or 13. A failed write response poisons the tile
 without a record of its own, because the memory interface logs it.
 
 The tag key is held twice, each copy with its own parity bit, and the second
-copy is stored inverted so that synthesis cannot merge the two. An entry whose
-key fails either check stops matching and is poisoned, and the copy that still
-passes names the tile in the fault record and in the poison requests. The hit
+copy is stored inverted so that synthesis cannot merge the two. The compare
+uses the copy that passes, and a copy that fails is rewritten from the other in
+the next cycle and counted in COUNTER 8. An entry whose copies both fail, or
+both pass and disagree, stops matching and is poisoned. The hit
 and miss queue words carry one parity bit over the tile fields (surface, tile,
 cache entry and the three flags that say whether the packet uses the tile) and
 one over the rest. A popped word that fails either check is logged with cause

@@ -174,7 +174,7 @@ module wz_top
   logic                             ctrl_all_abort_discard;
   logic                             ctrl_hiz_abort_mark;
   logic                             cache_ctrl_ecc_corrected;
-  logic                             cache_ctrl_map_corrected;
+  logic [1:0]                       cache_ctrl_copy_corrected;
   logic                             mem_ctrl_ecc_corrected;
   logic                             ttab_ctrl_ecc_corrected;
   logic                             cache_ctrl_tile_filled;
@@ -688,7 +688,7 @@ module wz_top
       .ctrl_cache_fault_ready      (cache_fault_ready),
       .cache_ctrl_fault            (cache_fault),
       .cache_ctrl_ecc_corrected    (cache_ctrl_ecc_corrected),
-      .cache_ctrl_map_corrected    (cache_ctrl_map_corrected),
+      .cache_ctrl_copy_corrected   (cache_ctrl_copy_corrected),
       .cache_ctrl_tile_filled      (cache_ctrl_tile_filled),
       .cache_ctrl_tile_written     (cache_ctrl_tile_written),
       .cache_ctrl_idle             (cache_unit_idle)
@@ -1085,7 +1085,8 @@ module wz_top
   assign unit_ctrl_count_inc[CNT_SAMPLES_PASSED] = order_ctrl_passed_valid ? {1'b0, order_ctrl_passed_samples} : '0;
   assign unit_ctrl_count_inc[CNT_BUSY_CYCLES]    = '0;  // counted inside control from STATUS.IDLE
   assign unit_ctrl_count_inc[CNT_ECC_CORRECTED]  = {7'd0, cache_ctrl_ecc_corrected} + {7'd0, ttab_ctrl_ecc_corrected} +
-      {7'd0, hiz_ctrl_ecc_corrected} + {7'd0, front_ctrl_ecc_corrected} + {7'd0, cache_ctrl_map_corrected} +
+      {7'd0, hiz_ctrl_ecc_corrected} + {7'd0, front_ctrl_ecc_corrected} + {7'd0, cache_ctrl_copy_corrected[0]} +
+      {7'd0, cache_ctrl_copy_corrected[1]} +
       {7'd0, mem_ctrl_ecc_corrected};
   assign unit_ctrl_count_inc[CNT_TILES_FILLED]   = {7'd0, cache_ctrl_tile_filled};
   assign unit_ctrl_count_inc[CNT_TILES_WRITTEN]  = {7'd0, cache_ctrl_tile_written};

@@ -4,8 +4,9 @@
 
 // The tag array is a CAM in flops. The tile key is held twice, each copy with its own
 // parity bit, and the copy is stored inverted so that synthesis cannot merge the two.
-// An entry whose key fails either check stops matching and is poisoned, and the copy
-// that passes names the tile, so its tile is refetched in a new entry.
+// A copy that fails its check is rewritten from the other, which keeps matching in the
+// meantime. An entry whose copies both fail, or both pass and disagree, stops matching
+// and is poisoned, so its tile is refetched in a new entry.
 module wz_dc_tags
   import wz_pkg::*;
   import wz_dc_pkg::*;
@@ -113,6 +114,7 @@ module wz_dc_tags
     output logic                           cache_front_surf_inval_done,
 
     // Fault records
+    output logic          tags_ctrl_key_corrected,
     output logic          tags_fault_valid,
     input  logic          fault_tags_ready,
     output wz_fault_rec_t tags_fault,
@@ -192,14 +194,22 @@ module wz_dc_tags
   logic            [Entries-1:0]                 ent_parity_bad;
   logic            [Entries-1:0]                 ent_matchable;
 
+  logic [Entries-1:0] ent_key_fix;
+  logic [Entries-1:0] ent_copy_fix;
+
   for (genvar e = 0; e < Entries; e++) begin : g_parity
     logic key_ok;
     logic copy_ok;
+    logic in_use;
 
     assign key_ok            = (^ent_key_q[e]) == ent_parity_q[e];
     assign copy_ok           = (^ent_key_copy_q[e]) == ent_parity_copy_q[e];
-    assign ent_parity_bad[e] = (ent_state_q[e] != ENT_FREE) && !(key_ok && copy_ok);
-    assign ent_matchable[e]  = (ent_state_q[e] != ENT_FREE) && !ent_parity_bad[e];
+    assign in_use            = ent_state_q[e] != ENT_FREE;
+    assign ent_parity_bad[e] = in_use && ((!key_ok && !copy_ok) ||
+        (key_ok && copy_ok && (ent_key_q[e] != ~ent_key_copy_q[e])));
+    assign ent_matchable[e]  = in_use && !ent_parity_bad[e];
+    assign ent_key_fix[e]    = in_use && !key_ok && copy_ok;
+    assign ent_copy_fix[e]   = in_use && key_ok && !copy_ok;
 
     // A key that fails both checks is outside the fault model and names tile 0
     assign ent_name[e]       = key_ok ? ent_key_q[e] : (copy_ok ? ~ent_key_copy_q[e] : '0);
@@ -262,7 +272,7 @@ module wz_dc_tags
   always_comb begin
     cam_index_s1 = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
-      cam_match_s1[e] = ent_matchable[e] && (ent_key_q[e] == key_s1);
+      cam_match_s1[e] = ent_matchable[e] && (ent_name[e] == key_s1);
       if (cam_match_s1[e]) begin
         cam_index_s1 = cam_index_s1 | EntryW'(e);
       end
@@ -838,6 +848,16 @@ module wz_dc_tags
           ent_ttab_pending_q[e] <= 1'b0;
         end
 
+        // Key scrub from the copy that passes
+        if (ent_key_fix[e]) begin
+          ent_key_q[e]    <= ~ent_key_copy_q[e];
+          ent_parity_q[e] <= ^(~ent_key_copy_q[e]);
+        end
+        if (ent_copy_fix[e]) begin
+          ent_key_copy_q[e]    <= ~ent_key_q[e];
+          ent_parity_copy_q[e] <= ^(~ent_key_q[e]);
+        end
+
         // Write-back start and end
         if (pick_wb && pick == EntryW'(e)) begin
           ent_state_q[e] <= ENT_WB;
@@ -869,6 +889,8 @@ module wz_dc_tags
       end
     end
   end
+
+  assign tags_ctrl_key_corrected = |(ent_key_fix | ent_copy_fix);
 
   for (genvar e = 0; e < Entries; e++) begin : g_status
     assign tags_all_resident[e] = (ent_state_q[e] == ENT_RES) || (ent_state_q[e] == ENT_WB);

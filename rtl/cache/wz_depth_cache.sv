@@ -108,7 +108,7 @@ module wz_depth_cache
     input  logic          ctrl_cache_fault_ready,
     output wz_fault_rec_t cache_ctrl_fault,
     output logic          cache_ctrl_ecc_corrected,
-    output logic          cache_ctrl_map_corrected,
+    output logic [1:0]    cache_ctrl_copy_corrected,
     output logic          cache_ctrl_tile_filled,
     output logic          cache_ctrl_tile_written,
     output logic          cache_ctrl_idle
@@ -339,6 +339,7 @@ module wz_depth_cache
       .front_cache_surf_inval_valid  (front_cache_surf_inval_valid),
       .front_cache_surf_inval_idx    (front_cache_surf_inval_idx),
       .cache_front_surf_inval_done   (cache_front_surf_inval_done),
+      .tags_ctrl_key_corrected       (cache_ctrl_copy_corrected[1]),
       .tags_fault_valid              (tags_fault_valid),
       .fault_tags_ready              (fault_tags_ready),
       .tags_fault                    (tags_fault),
@@ -417,7 +418,7 @@ module wz_depth_cache
       .units_tags_released_count (units_tags_released_count),
       .units_tags_map_error_valid(units_tags_map_error_valid),
       .units_tags_map_error_entry(units_tags_map_error_entry),
-      .units_ctrl_map_corrected  (cache_ctrl_map_corrected),
+      .units_ctrl_map_corrected  (cache_ctrl_copy_corrected[0]),
       .req_units_map_entry       (req_units_map_entry),
       .units_banks_map_word      (units_banks_map_word),
       .units_idle                (units_idle)

@@ -566,8 +566,8 @@ module wz_dc_tb;
     e = rand32() % Entries;
     case (protect_kind % 4)
       0: begin
+        // A flip in one copy is corrected from the other, so the tile is neither logged nor poisoned
         if (u_dut.u_tags.ent_state_q[e] == 2'd2 && !u_dut.u_tags.ent_poisoned_q[e]) begin
-          protect_tiles[tkey(key_tile(u_dut.u_tags.ent_key_q[e]))] = 1;
           row = rand32() % 26;
           if (chance(50)) begin
             u_dut.u_tags.ent_key_q[e][row] = !u_dut.u_tags.ent_key_q[e][row];

@@ -129,7 +129,7 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 10. `inj_hazard` fails because the testbench expects the victim packet's draw index in the hazard-table record, which the interface specification gives as 0. The record itself is logged 5 cycles after the error.
 11. The tile table has no poison request to HiZ, so a tile poisoned by an uncorrectable tile-state error is not marked in its HiZ record.
 12. HiZ: a miss in a set whose lines are all dirty waits for a write response, tile-state queries run one fill at a time, a write error during a surface invalidate drops the line so that the next fill reads an older record, and when one write-back finds two uncorrectable records only the first is logged and set RAW.
-13. Depth cache: the tag keys, the hit and miss queue words, the line-access copies of the unit map, the write buffer and the fill buffer are parity only, so a single-bit error there poisons a tile instead of being corrected (the interface specification gives the reason). The miss tracker has no code. A second bad free-path map word that arrives while the first record waits is not logged.
+13. Depth cache: the hit and miss queue words, the line-access copies of the unit map, the write buffer and the fill buffer are parity only, so a single-bit error there poisons a tile instead of being corrected (the interface specification gives the reason). The miss tracker has no code. A second bad free-path map word that arrives while the first record waits is not logged.
 14. The order ring's per-slot flags, the draw-state and surface tables, the memory request queues and the HiZ queue have no code. A double-bit error in the write buffer's ID and last-flag code cannot be tied to a request, so it is logged with the tile fields at 0 and no tile is poisoned.
 15. Injection scenes for the memory write buffer, the free-path unit map, the depth-cache tags, the miss queue, the fill buffer and the draw-state table (`inj_wbuf_*`, `inj_map_free_single`, `inj_dc_tag_single`, `inj_dc_queue_single`, `inj_fill_buf_double`, `inj_draw_state_single`) fail with a scene error, because the testbench injector and the reference model do not know these arrays yet. The HiZ array, the miss tracker and the encoder buffer have no scene, and the encoder buffer has no hook.
 16. The held-line tables of the early (24 lines) and late (16 lines) test, the split's contexts, the HiZ tags and the depth cache's per-entry report state are flops, not RAM wrappers.
