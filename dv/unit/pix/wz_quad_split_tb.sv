@@ -44,6 +44,11 @@ module wz_quad_split_tb;
       .split_front_store_rd_valid(store_rd_valid),
       .split_front_store_rd_idx  (store_rd_idx),
       .front_split_store_rd_data (store_rd_data),
+      .front_split_store_rd_poisoned(1'b0),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .split_cache_poison_valid  (),
+      .split_cache_poison_entry  (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .split_order_hz_valid      (hz_valid),
       .split_order_hz_req        (hz_req),
       .order_split_hz_grant      (hz_grant),
