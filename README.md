@@ -131,7 +131,8 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 12. HiZ: a miss in a set whose lines are all dirty waits for a write response, tile-state queries run one fill at a time, a write error during a surface invalidate drops the line so that the next fill reads an older record, and when one write-back finds two uncorrectable records only the first is logged and set RAW.
 13. Depth cache: the hit and miss queue words, the line-access copies of the unit map, the write buffer and the fill buffer are parity only, so a single-bit error there poisons a tile instead of being corrected (the interface specification gives the reason). The miss tracker has no code. A second bad free-path map word that arrives while the first record waits is not logged.
 14. The order ring's per-slot flags, the draw-state and surface tables, the memory request queues and the HiZ queue have no code. A double-bit error in the write buffer's ID and last-flag code cannot be tied to a request, so it is logged with the tile fields at 0 and no tile is poisoned.
-15. Injection scenes for the memory write buffer, the free-path unit map, the depth-cache tags, the miss queue, the fill buffer and the draw-state table (`inj_wbuf_*`, `inj_map_free_single`, `inj_dc_tag_single`, `inj_dc_queue_single`, `inj_fill_buf_double`, `inj_draw_state_single`) fail with a scene error, because the testbench injector and the reference model do not know these arrays yet. The HiZ array, the miss tracker and the encoder buffer have no scene, and the encoder buffer has no hook.
+15. The last changes to the write buffer, tags, tracker fault arbitration and reset-done flag were not run at the top level in this release, because the testbench build did not finish on the shared machine. The injection scenes in the protection table passed on a build that held the earlier changes (store, hazard record, late-slot unpin, depth-cache record address).
+16. Injection scenes for the memory write buffer, the free-path unit map, the depth-cache tags, the miss queue, the fill buffer and the draw-state table (`inj_wbuf_*`, `inj_map_free_single`, `inj_dc_tag_single`, `inj_dc_queue_single`, `inj_fill_buf_double`, `inj_draw_state_single`) fail with a scene error, because the testbench injector and the reference model do not know these arrays yet. The HiZ array, the miss tracker and the encoder buffer have no scene, and the encoder buffer has no hook.
 16. The held-line tables of the early (24 lines) and late (16 lines) test, the split's contexts, the HiZ tags and the depth cache's per-entry report state are flops, not RAM wrappers.
 17. `make synth` did not finish (see Measured results) and `make pnr` has not been run. No unit changed in this release has been timed. `make elab-default` ran out of memory on the shared machine, so CI elaborates the layout and minimum builds only.
 18. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written.
