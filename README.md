@@ -133,10 +133,10 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 14. The order ring's per-slot flags, the draw-state and surface tables, the memory request queues and the HiZ queue have no code. A double-bit error in the write buffer's ID and last-flag code cannot be tied to a request, so it is logged with the tile fields at 0 and no tile is poisoned.
 15. The last changes to the write buffer, tags, tracker fault arbitration and reset-done flag were not run at the top level in this release, because the testbench build did not finish on the shared machine. The injection scenes in the protection table passed on a build that held the earlier changes (store, hazard record, late-slot unpin, depth-cache record address).
 16. Injection scenes for the memory write buffer, the free-path unit map, the depth-cache tags, the miss queue, the fill buffer and the draw-state table (`inj_wbuf_*`, `inj_map_free_single`, `inj_dc_tag_single`, `inj_dc_queue_single`, `inj_fill_buf_double`, `inj_draw_state_single`) fail with a scene error, because the testbench injector and the reference model do not know these arrays yet. The HiZ array, the miss tracker and the encoder buffer have no scene, and the encoder buffer has no hook.
-16. The held-line tables of the early (24 lines) and late (16 lines) test, the split's contexts, the HiZ tags and the depth cache's per-entry report state are flops, not RAM wrappers.
-17. `make synth` did not finish (see Measured results) and `make pnr` has not been run. No unit changed in this release has been timed. `make elab-default` ran out of memory on the shared machine, so CI elaborates the layout and minimum builds only.
-18. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written.
-19. Planted faults 27 to 30 (depth cache) have not joined CI: 27 and 30 were killed by `unit-cache` before the depth cache was joined with HiZ but were not run again after, and 28 and 29 have not been run. Rows 20, 21, 23, 25, 26, 33 and 37 left the table because they did not build or their line is gone. The control unit has one row left (24), and no new rows were drawn for it.
-20. Code written more than once: the floor and ceiling HiZ codes are computed by their own functions in `wz_hiz_pkg`, `wz_dc_pkg` and `wz_codec_pkg`, the tile-index interleave of `wz_hiz_pkg` repeats the memory interface's address generation, and the HiZ line write-back in `wz_hiz_mem` has the shape of the tile table's `wz_ttab_wb`. Each belongs in one shared function or module.
-21. The CI command took 35 minutes on 8 cores (lint 1, elaboration 9, planted faults 16, tests 9), above the aim of ten minutes.
-22. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
+17. The held-line tables of the early (24 lines) and late (16 lines) test, the split's contexts, the HiZ tags and the depth cache's per-entry report state are flops, not RAM wrappers.
+18. `make synth` did not finish (see Measured results) and `make pnr` has not been run. No unit changed in this release has been timed. `make elab-default` ran out of memory on the shared machine, so CI elaborates the layout and minimum builds only.
+19. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written.
+20. Planted faults 27 to 30 (depth cache) have not joined CI: 27 and 30 were killed by `unit-cache` before the depth cache was joined with HiZ but were not run again after, and 28 and 29 have not been run. Rows 20, 21, 23, 25, 26, 33 and 37 left the table because they did not build or their line is gone. The control unit has one row left (24), and no new rows were drawn for it.
+21. Code written more than once: the floor and ceiling HiZ codes are computed by their own functions in `wz_hiz_pkg`, `wz_dc_pkg` and `wz_codec_pkg`, the tile-index interleave of `wz_hiz_pkg` repeats the memory interface's address generation, and the HiZ line write-back in `wz_hiz_mem` has the shape of the tile table's `wz_ttab_wb`. Each belongs in one shared function or module.
+22. The CI command took 35 minutes on 8 cores (lint 1, elaboration 9, planted faults 16, tests 9), above the aim of ten minutes.
+23. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
