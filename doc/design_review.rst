@@ -299,7 +299,7 @@ paragraph and the depth-cache eviction rule of the architecture.
        only leaves the HiZ record wider.
      - ``equal_prepass.scn``, ``mesh_d32fs8.scn``, ``perf_frame_*.scn``
      - passes
-   * - H1
+   * - Z1
      - A HiZ request compares its tag in the cycle in which the request ahead
        allocates a line in the same set, then stalls for a fill slot, and its
        stale match hits another surface's line.
@@ -308,7 +308,7 @@ paragraph and the depth-cache eviction rule of the architecture.
        previous cycle's allocation.
      - ``unit-hiz`` seed 1, planted fault 34
      - passes
-   * - H2
+   * - Z2
      - A packet range with crossed ends under full coverage replaces the
        record with the poison code.
      - Major
@@ -316,14 +316,14 @@ paragraph and the depth-cache eviction rule of the architecture.
        otherwise the packet only widens.
      - ``unit-hiz`` crossed ranges
      - passes
-   * - H3
+   * - Z3
      - A HiZ write error during a surface invalidate drops the line, and the
        next fill reads an older record that need not be conservative.
      - Major
      - None yet.
      - none
      - open
-   * - H4
+   * - Z4
      - A HiZ hit adds 8 cycles in series, against the overlap of the latency
        budget.
      - Major

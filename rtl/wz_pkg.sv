@@ -355,6 +355,13 @@ package wz_pkg;
     logic [HIZ_SEQ_W-1:0]          hiz_seq;
   } wz_desc_t;
 
+  // Range of a tile descriptor, which reaches the HiZ test after the descriptor itself
+  typedef struct packed {
+    logic [HIZ_CODE_W-1:0]         range_lo;
+    logic [HIZ_CODE_W-1:0]         range_hi;
+    logic [TILE_SAMPLE_CNT_W-1:0]  sample_count;
+  } wz_desc_range_t;
+
   // Queue head offered by the depth cache to the data stage
   typedef struct packed {
     wz_desc_t                      desc;
@@ -751,6 +758,37 @@ package wz_pkg;
 
   function automatic logic [1:0] bytes_per_sample_log2(input wz_format_e format);
     return (format == FMT_D16) ? 2'd1 : 2'd2;
+  endfunction
+
+  // HiZ code rounded outward: the floor code for a lower bound, the ceiling code for an upper one
+  function automatic logic [HIZ_CODE_W-1:0] hiz_code_round(input logic [HIZ_CODE_W-1:0] code,
+                                                           input logic low_bits_set, input logic upper);
+    if (!upper) begin
+      return (code > HIZ_FLOOR_MAX) ? HIZ_FLOOR_MAX : code;
+    end
+    return (low_bits_set && code != HIZ_CEIL_MAX) ? code + 1'b1 : code;
+  endfunction
+
+  // Interleaved tile index, with the longer dimension's extra high bits above the interleave
+  function automatic logic [2*TILE_COORD_W-1:0] tile_index(
+      input logic [TILE_COORD_W-1:0] x, input logic [TILE_COORD_W-1:0] y, input logic [3:0] log2_x,
+      input logic [3:0] log2_y);
+    logic [3:0] lx;
+    logic [3:0] ly;
+    logic [3:0] common;
+    logic [TILE_COORD_W-1:0] longer;
+    logic [2*TILE_COORD_W-1:0] interleaved;
+    logic [2*TILE_COORD_W-1:0] low_mask;
+    lx = (log2_x > 4'(TILE_COORD_W)) ? 4'(TILE_COORD_W) : log2_x;
+    ly = (log2_y > 4'(TILE_COORD_W)) ? 4'(TILE_COORD_W) : log2_y;
+    common = (lx < ly) ? lx : ly;
+    longer = (lx > ly) ? x : y;
+    for (int i = 0; i < TILE_COORD_W; i++) begin
+      interleaved[2*i]   = x[i];
+      interleaved[2*i+1] = y[i];
+    end
+    low_mask = ~({(2 * TILE_COORD_W) {1'b1}} << {common, 1'b0});
+    return (interleaved & low_mask) | (((2 * TILE_COORD_W)'(longer) >> common) << {common, 1'b0});
   endfunction
 
 endpackage

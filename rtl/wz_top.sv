@@ -183,6 +183,9 @@ module wz_top
   logic                             front_hiz_desc_valid;
   logic                             hiz_front_desc_ready;
   wz_desc_t                         front_hiz_desc;
+  logic                             front_hiz_range_valid;
+  wz_desc_range_t                   front_hiz_range;
+  logic                             hiz_front_range_pop;
   logic                             hiz_cache_desc_valid;
   logic                             cache_hiz_desc_ready;
   wz_desc_t                         hiz_cache_desc;
@@ -462,6 +465,9 @@ module wz_top
       .front_hiz_desc_valid        (front_hiz_desc_valid),
       .hiz_front_desc_ready        (hiz_front_desc_ready),
       .front_hiz_desc              (front_hiz_desc),
+      .front_hiz_range_valid       (front_hiz_range_valid),
+      .front_hiz_range             (front_hiz_range),
+      .hiz_front_range_pop         (hiz_front_range_pop),
       .hiz_front_cull_valid        (hiz_front_cull_valid),
       .hiz_front_cull_store_idx    (hiz_front_cull_store_idx),
       .hiz_front_cull_draw         (hiz_front_cull_draw),
@@ -524,6 +530,9 @@ module wz_top
       .front_hiz_desc_valid      (front_hiz_desc_valid),
       .hiz_front_desc_ready      (hiz_front_desc_ready),
       .front_hiz_desc            (front_hiz_desc),
+      .front_hiz_range_valid     (front_hiz_range_valid),
+      .front_hiz_range           (front_hiz_range),
+      .hiz_front_range_pop       (hiz_front_range_pop),
       .hiz_cache_desc_valid      (hiz_cache_desc_valid),
       .cache_hiz_desc_ready      (cache_hiz_desc_ready),
       .hiz_cache_desc            (hiz_cache_desc),

@@ -146,19 +146,12 @@ package wz_dc_pkg;
 
   /* verilator lint_off UNUSEDSIGNAL */  // a floor code ignores the low bits
   function automatic logic [HIZ_CODE_W-1:0] floor_code(input logic [DEPTH_KEY_W-1:0] key);
-    logic [HIZ_CODE_W-1:0] code;
-    code = key[DEPTH_KEY_W-1-:HIZ_CODE_W];
-    return (code > HIZ_FLOOR_MAX) ? HIZ_FLOOR_MAX : code;
+    return hiz_code_round(key[DEPTH_KEY_W-1-:HIZ_CODE_W], 1'b0, 1'b0);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [HIZ_CODE_W-1:0] ceil_code(input logic [DEPTH_KEY_W-1:0] key);
-    logic [HIZ_CODE_W-1:0] code;
-    code = key[DEPTH_KEY_W-1-:HIZ_CODE_W];
-    if (key[DEPTH_KEY_W-HIZ_CODE_W-1:0] != '0 && code != HIZ_CEIL_MAX) begin
-      code = code + 1'b1;
-    end
-    return code;
+    return hiz_code_round(key[DEPTH_KEY_W-1-:HIZ_CODE_W], key[DEPTH_KEY_W-HIZ_CODE_W-1:0] != '0, 1'b1);
   endfunction
 
   // ===========================================================================

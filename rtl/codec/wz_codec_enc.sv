@@ -491,9 +491,8 @@ module wz_codec_enc
   always_comb begin
     job.info.state = decide_state;
     job.info.beats = block_beats(work_tile.format, work_tile.samples_log2, decide_state);
-    job.info.range_lo = (min_code > HIZ_FLOOR_MAX) ? HIZ_FLOOR_MAX : min_code;
-    job.info.range_hi = (max_code[0] && max_code[HIZ_CODE_W:1] != HIZ_CEIL_MAX) ?
-        max_code[HIZ_CODE_W:1] + 1'b1 : max_code[HIZ_CODE_W:1];
+    job.info.range_lo = hiz_code_round(min_code, 1'b0, 1'b0);
+    job.info.range_hi = hiz_code_round(max_code[HIZ_CODE_W:1], max_code[0], 1'b1);
     job.format = work_tile.format;
     job.samples_log2 = work_tile.samples_log2;
     job.pair_b = decide_pair_b;

@@ -21,6 +21,9 @@ module wz_tile_front
     output logic                                              front_hiz_desc_valid,
     input  logic                                              hiz_front_desc_ready,
     output wz_desc_t                                          front_hiz_desc,
+    output logic                                              front_hiz_range_valid,
+    output wz_desc_range_t                                    front_hiz_range,
+    input  logic                                              hiz_front_range_pop,
     input  logic                                              hiz_front_cull_valid,
     input  logic            [STORE_IDX_W-1:0]                 hiz_front_cull_store_idx,
     input  logic            [ DRAW_IDX_W-1:0]                 hiz_front_cull_draw,
@@ -64,6 +67,8 @@ module wz_tile_front
   /* verilator lint_on UNUSEDPARAM */
   localparam int unsigned OutDepth = 16;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned RangeDepth = 32;
+  localparam int unsigned RangeCountW = $clog2(RangeDepth + 1);
   localparam int unsigned StoreCountW = $clog2(QUADS_IN_FLIGHT + 1);
   localparam int unsigned DrawCountW = 16;
   localparam int unsigned ReleasePorts = 2 * LANES;
@@ -104,6 +109,12 @@ module wz_tile_front
     logic                    needs_tile;
   } front_side_t;
 
+  // Fields that travel beside the range pipeline
+  typedef struct packed {
+    logic                         is_marker;
+    logic [TILE_SAMPLE_CNT_W-1:0] sample_count;
+  } range_side_t;
+
   typedef enum logic [3:0] {
     COMMIT_IDLE,
     COMMIT_DRAIN,
@@ -135,14 +146,26 @@ module wz_tile_front
   logic          [  OutCountW-1:0] out_credit_next;
   logic          [StoreCountW-1:0] store_credit_q;
   logic          [StoreCountW-1:0] store_credit_next;
+  logic          [RangeCountW-1:0] range_credit_q;
+  logic          [RangeCountW-1:0] range_credit_next;
   commit_state_e                   commit_state_q;
   commit_state_e                   commit_state_next;
   logic                            out_pop;
   logic                            drop_s1;
   logic                            drop_tile_s1;
 
-  // Ready comes from the reset itself, so the port takes a packet in the first cycle out of reset
-  assign rast_pkt_ready = rst_n && !accept_stall_q && !ctrl_front_hold;
+  // Out of reset from the first clock after release
+  logic active_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  assign rast_pkt_ready = active_q && !accept_stall_q && !ctrl_front_hold;
   assign accept = rast_pkt_valid && rast_pkt_ready;
   assign accept_commit  = accept && rast_pkt.is_event &&
       (rast_pkt.event_pkt.code == EVT_DRAW_COMMIT || rast_pkt.event_pkt.code == EVT_SURF_COMMIT);
@@ -160,6 +183,20 @@ module wz_tile_front
     end
     if (drop_s1) begin
       out_credit_next = out_credit_next + 1'b1;
+    end
+  end
+
+  // A range waits for HiZ to test its descriptor, so its slot is freed by the test
+  always_comb begin
+    range_credit_next = range_credit_q;
+    if (accept && !accept_commit) begin
+      range_credit_next = range_credit_next - 1'b1;
+    end
+    if (hiz_front_range_pop) begin
+      range_credit_next = range_credit_next + 1'b1;
+    end
+    if (drop_s1) begin
+      range_credit_next = range_credit_next + 1'b1;
     end
   end
 
@@ -184,11 +221,13 @@ module wz_tile_front
       accept_stall_q <= 1'b0;
       out_credit_q   <= OutCountW'(OutDepth);
       store_credit_q <= StoreCountW'(QUADS_IN_FLIGHT);
+      range_credit_q <= RangeCountW'(RangeDepth);
     end else begin
-      accept_stall_q <= (out_credit_next == '0) || (store_credit_next == '0) || accept_commit || accept_clear ||
-          (commit_state_next != COMMIT_IDLE);
+      accept_stall_q <= (out_credit_next == '0) || (store_credit_next == '0) || (range_credit_next == '0) ||
+          accept_commit || accept_clear || (commit_state_next != COMMIT_IDLE);
       out_credit_q <= out_credit_next;
       store_credit_q <= store_credit_next;
+      range_credit_q <= range_credit_next;
     end
   end
 
@@ -433,11 +472,15 @@ module wz_tile_front
   logic                         range_valid;
   logic        [HIZ_CODE_W-1:0] range_lo;
   logic        [HIZ_CODE_W-1:0] range_hi;
-  front_side_t                  range_side;
+  range_side_t                  range_side_in;
+  range_side_t                  range_side;
   logic                         range_busy;
 
+  assign range_side_in.is_marker    = side_s1.is_marker;
+  assign range_side_in.sample_count = side_s1.sample_count;
+
   wz_tile_range #(
-      .SIDE_W($bits(front_side_t))
+      .SIDE_W($bits(range_side_t))
   ) u_tile_range (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -449,7 +492,7 @@ module wz_tile_front
       .range_vertex_min_in(pkt_s1.tile.z_vertex_min),
       .range_vertex_max_in(pkt_s1.tile.z_vertex_max),
       .range_format_in    (format_s1),
-      .range_side_in      (side_s1),
+      .range_side_in      (range_side_in),
       .range_valid_out    (range_valid),
       .range_lo_out       (range_lo),
       .range_hi_out       (range_hi),
@@ -461,6 +504,9 @@ module wz_tile_front
   // Descriptor output queue
   // ===========================================================================
 
+  // The descriptor leaves in the packet's first cycle so that the HiZ lookup runs beside
+  // the range pipeline. Its range follows through the range queue below.
+  logic                              probe_valid;
   wz_desc_t                          out_desc;
   wz_desc_t                          out_queued;
   logic                              out_bypass;
@@ -470,31 +516,30 @@ module wz_tile_front
   /* verilator lint_on UNUSED */
   logic     [$clog2(OutDepth+1)-1:0] out_count;
 
+  assign probe_valid = valid_s1 && !drop_s1;
+
   always_comb begin
     out_desc                = '0;
-    out_desc.is_marker      = range_side.is_marker;
-    out_desc.marker_code    = range_side.marker_code;
-    out_desc.marker_flag    = range_side.marker_flag;
-    out_desc.marker_arg     = range_side.marker_arg;
-    out_desc.store_idx      = range_side.store_idx;
-    out_desc.tile_x         = range_side.tile_x;
-    out_desc.tile_y         = range_side.tile_y;
-    out_desc.surface        = range_side.surface;
-    out_desc.draw_idx       = range_side.draw_idx;
-    out_desc.format         = range_side.format;
-    out_desc.samples_log2   = range_side.samples_log2;
-    out_desc.range_lo       = range_side.is_marker ? '0 : range_lo;
-    out_desc.range_hi       = range_side.is_marker ? '0 : range_hi;
-    out_desc.quad_mask      = range_side.quad_mask;
-    out_desc.quad_count     = range_side.quad_count;
-    out_desc.sample_count   = range_side.sample_count;
-    out_desc.test_mode      = range_side.test_mode;
-    out_desc.back_facing    = range_side.back_facing;
-    out_desc.full_cover     = range_side.full_cover;
-    out_desc.writes_depth   = range_side.writes_depth;
-    out_desc.writes_stencil = range_side.writes_stencil;
-    out_desc.stencil_test   = range_side.stencil_test;
-    out_desc.needs_tile     = range_side.needs_tile;
+    out_desc.is_marker      = side_s1.is_marker;
+    out_desc.marker_code    = side_s1.marker_code;
+    out_desc.marker_flag    = side_s1.marker_flag;
+    out_desc.marker_arg     = side_s1.marker_arg;
+    out_desc.store_idx      = side_s1.store_idx;
+    out_desc.tile_x         = side_s1.tile_x;
+    out_desc.tile_y         = side_s1.tile_y;
+    out_desc.surface        = side_s1.surface;
+    out_desc.draw_idx       = side_s1.draw_idx;
+    out_desc.format         = side_s1.format;
+    out_desc.samples_log2   = side_s1.samples_log2;
+    out_desc.quad_mask      = side_s1.quad_mask;
+    out_desc.quad_count     = side_s1.quad_count;
+    out_desc.test_mode      = side_s1.test_mode;
+    out_desc.back_facing    = side_s1.back_facing;
+    out_desc.full_cover     = side_s1.full_cover;
+    out_desc.writes_depth   = side_s1.writes_depth;
+    out_desc.writes_stencil = side_s1.writes_stencil;
+    out_desc.stencil_test   = side_s1.stencil_test;
+    out_desc.needs_tile     = side_s1.needs_tile;
   end
 
   wz_fifo_ram #(
@@ -513,12 +558,49 @@ module wz_tile_front
   );
 
   // A new descriptor passes the empty queue in the cycle it is formed, and is queued
-  // only when it is not taken at once. Outputs are held low for the whole reset.
-  assign out_bypass           = range_valid && (out_count == '0);
-  assign out_push             = range_valid && !(out_bypass && hiz_front_desc_ready);
-  assign front_hiz_desc_valid = rst_n && (out_valid || out_bypass);
+  // only when it is not taken at once
+  assign out_bypass           = probe_valid && (out_count == '0);
+  assign out_push             = probe_valid && !(out_bypass && hiz_front_desc_ready);
+  assign front_hiz_desc_valid = out_valid || out_bypass;
   assign front_hiz_desc       = out_valid ? out_queued : out_desc;
   assign out_pop              = front_hiz_desc_valid && hiz_front_desc_ready;
+
+  // ===========================================================================
+  // Range queue
+  // ===========================================================================
+
+  wz_desc_range_t                        range_out;
+  wz_desc_range_t                        range_queued;
+  logic                                  range_queue_valid;
+  logic                                  range_push;
+  /* verilator lint_off UNUSED */  // observed by the checker, reserved slots keep it set
+  logic                                  range_in_ready;
+  /* verilator lint_on UNUSED */
+  logic           [$clog2(RangeDepth+1)-1:0] range_count;
+
+  assign range_out.range_lo     = range_side.is_marker ? '0 : range_lo;
+  assign range_out.range_hi     = range_side.is_marker ? '0 : range_hi;
+  assign range_out.sample_count = range_side.sample_count;
+
+  wz_fifo #(
+      .WIDTH($bits(wz_desc_range_t)),
+      .DEPTH(RangeDepth)
+  ) u_range_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (range_push),
+      .fifo_in_ready (range_in_ready),
+      .fifo_in_data  (range_out),
+      .fifo_out_valid(range_queue_valid),
+      .fifo_out_ready(hiz_front_range_pop && range_queue_valid),
+      .fifo_out_data (range_queued),
+      .fifo_count    (range_count)
+  );
+
+  // The HiZ test can meet a range in the cycle it leaves the pipeline
+  assign range_push            = range_valid && !(range_count == '0 && hiz_front_range_pop);
+  assign front_hiz_range_valid = range_queue_valid || range_valid;
+  assign front_hiz_range       = range_queue_valid ? range_queued : range_out;
 
   // ===========================================================================
   // Quads in flight per draw state
@@ -575,14 +657,14 @@ module wz_tile_front
       assign release_hit[port] = release_valid[port] && (release_draw[port] == DRAW_IDX_W'(draw));
     end
 
-    assign count_add = range_valid && !range_side.is_marker && (range_side.draw_idx == DRAW_IDX_W'(draw));
+    assign count_add = probe_valid && !side_s1.is_marker && (side_s1.draw_idx == DRAW_IDX_W'(draw));
     assign count_cull = cull_valid_q && (cull_draw_q == DRAW_IDX_W'(draw));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         draw_count_q[draw] <= '0;
       end else if (count_add || count_cull || (release_hit != '0)) begin
-        draw_count_q[draw] <= draw_count_q[draw] + (count_add ? DrawCountW'(range_side.quad_count) : '0)
+        draw_count_q[draw] <= draw_count_q[draw] + (count_add ? DrawCountW'(side_s1.quad_count) : '0)
             - (count_cull ? DrawCountW'(cull_quads) : '0) - DrawCountW'($countones(release_hit));
       end
     end
@@ -746,18 +828,18 @@ module wz_tile_front
     end
   end
 
-  assign front_cache_clear_valid      = rst_n && (commit_state_q == CLEAR_CACHE_REQ);
+  assign front_cache_clear_valid      = (commit_state_q == CLEAR_CACHE_REQ);
   assign front_cache_clear            = clear_cmd_q;
-  assign front_hiz_clear_valid        = rst_n && (commit_state_q == CLEAR_HIZ_REQ);
+  assign front_hiz_clear_valid        = (commit_state_q == CLEAR_HIZ_REQ);
   assign front_hiz_clear              = clear_cmd_q;
-  assign front_ttab_clear_valid       = rst_n && (commit_state_q == CLEAR_TTAB_REQ);
+  assign front_ttab_clear_valid       = (commit_state_q == CLEAR_TTAB_REQ);
   assign front_ttab_clear             = clear_cmd_q;
 
-  assign front_cache_surf_inval_valid = rst_n && (commit_state_q == COMMIT_CACHE_REQ);
+  assign front_cache_surf_inval_valid = (commit_state_q == COMMIT_CACHE_REQ);
   assign front_cache_surf_inval_idx   = commit_idx_q[SURF_IDX_W-1:0];
-  assign front_ttab_surf_inval_valid  = rst_n && (commit_state_q == COMMIT_TTAB_REQ);
+  assign front_ttab_surf_inval_valid  = (commit_state_q == COMMIT_TTAB_REQ);
   assign front_ttab_surf_inval_idx    = commit_idx_q[SURF_IDX_W-1:0];
-  assign front_hiz_surf_inval_valid   = rst_n && (commit_state_q == COMMIT_HIZ_REQ);
+  assign front_hiz_surf_inval_valid   = (commit_state_q == COMMIT_HIZ_REQ);
   assign front_hiz_surf_inval_idx     = commit_idx_q[SURF_IDX_W-1:0];
 
   // ===========================================================================
@@ -795,7 +877,7 @@ module wz_tile_front
   // Idle
   // ===========================================================================
 
-  assign front_ctrl_idle = pipe_empty && (out_count == '0) && (commit_state_q == COMMIT_IDLE) && !cull_valid_q &&
-      (store_fault_count == '0);
+  assign front_ctrl_idle = pipe_empty && (out_count == '0) && (range_count == '0) &&
+      (commit_state_q == COMMIT_IDLE) && !cull_valid_q && (store_fault_count == '0);
 
 endmodule

@@ -228,8 +228,8 @@ module wz_tile_range
 
   always_ff @(posedge clk) begin
     if (conv_due) begin
-      range_lo_out <= (lo_map.code > HIZ_FLOOR_MAX) ? HIZ_FLOOR_MAX : lo_map.code;
-      range_hi_out <= (hi_map.inexact && hi_map.code != HIZ_CEIL_MAX) ? hi_map.code + 1'b1 : hi_map.code;
+      range_lo_out <= hiz_code_round(lo_map.code, 1'b0, 1'b0);
+      range_hi_out <= hiz_code_round(hi_map.code, hi_map.inexact, 1'b1);
     end
   end
 

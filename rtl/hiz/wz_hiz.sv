@@ -18,6 +18,11 @@ module wz_hiz
     input  logic                       front_hiz_desc_valid,
     output logic                       hiz_front_desc_ready,
     input  wz_desc_t                   front_hiz_desc,
+    /* verilator lint_off UNUSEDSIGNAL */  // the range is there by construction, the checker asserts it
+    input  logic                       front_hiz_range_valid,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wz_desc_range_t             front_hiz_range,
+    output logic                       hiz_front_range_pop,
     output logic                       hiz_cache_desc_valid,
     input  logic                       cache_hiz_desc_ready,
     output wz_desc_t                   hiz_cache_desc,
@@ -236,6 +241,10 @@ module wz_hiz
   logic                               head_take;
   logic                               head_ready;
   logic                               head_refill;
+  logic                               queue_valid;
+  hiz_op_t                            queue_head;
+  logic                               bypass_offer;
+  logic                               bypass_take;
   logic    [$clog2(QueueDepth+1)-1:0] queue_count;
 
   wz_fifo #(
@@ -244,14 +253,21 @@ module wz_hiz
   ) u_queue (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (queue_push),
+      .fifo_in_valid (queue_push && !bypass_take),
       .fifo_in_ready (queue_in_ready),
       .fifo_in_data  (queue_in),
-      .fifo_out_valid(head_valid),
-      .fifo_out_ready(head_take),
-      .fifo_out_data (head),
+      .fifo_out_valid(queue_valid),
+      .fifo_out_ready(head_take && queue_valid),
+      .fifo_out_data (queue_head),
       .fifo_count    (queue_count)
   );
+
+  // A hit in L2 issues at once when nothing waits ahead of it. An allocation or a refill
+  // is never offered, because the tile-valid bits of its line are still the old line's.
+  assign bypass_offer = queue_push && !queue_valid && !l2_alloc && !l2_refill;
+  assign bypass_take  = bypass_offer && head_take;
+  assign head_valid   = queue_valid || bypass_offer;
+  assign head         = queue_valid ? queue_head : queue_in;
 
   logic head_tile_valid;
   logic head_filling;
@@ -527,6 +543,8 @@ module wz_hiz
       .ctrl_all_abort_discard(ctrl_all_abort_discard),
       .pipe_in_valid         (issue_valid),
       .pipe_in_op            (issue_op),
+      .pipe_range            (front_hiz_range),
+      .pipe_range_pop        (hiz_front_range_pop),
       .pipe_meta_line        (pipe_meta_line),
       .meta_pipe_tile_valid  (meta_tile_valid_q[pipe_meta_line[LineW-1:0]]),
       .pipe_fill_slot        (pipe_fill_slot),
@@ -555,7 +573,10 @@ module wz_hiz
   // Results: descriptors, culls and counters
   // ===========================================================================
 
-  logic out_desc_push;
+  logic     out_desc_push;
+  logic     desc_queue_valid;
+  wz_desc_t desc_queued;
+  logic     desc_bypass;
 
   assign out_desc_push = out_valid && ((out_op.kind == OP_MARKER) || (out_op.kind == OP_DESC && !out_culled));
 
@@ -565,14 +586,19 @@ module wz_hiz
   ) u_desc_fifo (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (out_desc_push),
+      .fifo_in_valid (out_desc_push && !(desc_bypass && cache_hiz_desc_ready)),
       .fifo_in_ready (desc_in_ready),
       .fifo_in_data  (out_op.desc),
-      .fifo_out_valid(hiz_cache_desc_valid),
-      .fifo_out_ready(cache_hiz_desc_ready),
-      .fifo_out_data (hiz_cache_desc),
+      .fifo_out_valid(desc_queue_valid),
+      .fifo_out_ready(cache_hiz_desc_ready && desc_queue_valid),
+      .fifo_out_data (desc_queued),
       .fifo_count    (desc_count)
   );
+
+  // The empty queue is passed, and a descriptor the depth cache does not take is queued
+  assign desc_bypass          = out_desc_push && !desc_queue_valid;
+  assign hiz_cache_desc_valid = desc_queue_valid || desc_bypass;
+  assign hiz_cache_desc       = desc_queue_valid ? desc_queued : out_op.desc;
 
   assign hiz_front_cull_valid     = out_valid && out_culled;
   assign hiz_front_cull_store_idx = out_op.desc.store_idx;

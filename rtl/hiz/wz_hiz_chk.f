@@ -1,1 +1,2 @@
 rtl/hiz/wz_hiz_chk.sv
+rtl/hiz/wz_hiz_pipe_chk.sv

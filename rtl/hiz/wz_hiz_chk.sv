@@ -13,6 +13,8 @@ module wz_hiz_chk
     input wz_surface_t         [      SURFACES-1:0]                   front_all_surface,
     input logic                                                       front_hiz_desc_valid,
     input logic                                                       hiz_front_desc_ready,
+    input logic                                                       front_hiz_range_valid,
+    input logic                                                       hiz_front_range_pop,
     /* verilator lint_off UNUSEDSIGNAL */  // order is checked on the identity fields only
     input wz_desc_t                                                   front_hiz_desc,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -128,6 +130,10 @@ module wz_hiz_chk
                    !hiz_front_cull_valid && !hiz_ttab_lookup_valid && !hiz_ttab_update_valid &&
                    !hiz_ctrl_fault_valid && !hiz_mem_rd_valid && !hiz_mem_wr_valid && !hiz_mem_wdata_valid)
   else $error("%m: HiZ active in reset");
+
+  a_range_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n) hiz_front_range_pop |-> front_hiz_range_valid)
+  else $error("%m: descriptor reached its test before its range");
 
   a_out_owned :
   assert property (@(posedge clk) disable iff (!rst_n) order_out |-> order_count_q != '0)
@@ -310,6 +316,8 @@ bind wz_hiz wz_hiz_chk #(
     .front_hiz_desc_valid     (front_hiz_desc_valid),
     .hiz_front_desc_ready     (hiz_front_desc_ready),
     .front_hiz_desc           (front_hiz_desc),
+    .front_hiz_range_valid    (front_hiz_range_valid),
+    .hiz_front_range_pop      (hiz_front_range_pop),
     .hiz_cache_desc_valid     (hiz_cache_desc_valid),
     .cache_hiz_desc_ready     (cache_hiz_desc_ready),
     .hiz_cache_desc           (hiz_cache_desc),

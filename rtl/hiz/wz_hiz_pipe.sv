@@ -20,6 +20,10 @@ module wz_hiz_pipe
     input logic    pipe_in_valid,
     input hiz_op_t pipe_in_op,
 
+    // Range of the descriptor at the test stage
+    input  wz_desc_range_t pipe_range,
+    output logic           pipe_range_pop,
+
     // Line state at the merge stage
     output logic [HIZ_LINE_MAX_W-1:0] pipe_meta_line,
     input  logic [HIZ_LINE_TILES-1:0] meta_pipe_tile_valid,
@@ -271,10 +275,24 @@ module wz_hiz_pipe
 
   assign s3_draw = front_all_draw_state[s3_op_q.desc.draw_idx];
 
+  // The range arrives from the tile front in order, one per descriptor or marker
+  wz_desc_t s3_desc;
+
+  assign pipe_range_pop = s3_valid_q && (s3_op_q.kind == OP_DESC || s3_op_q.kind == OP_MARKER);
+
+  always_comb begin
+    s3_desc = s3_op_q.desc;
+    if (s3_op_q.kind == OP_DESC) begin
+      s3_desc.range_lo     = pipe_range.range_lo;
+      s3_desc.range_hi     = pipe_range.range_hi;
+      s3_desc.sample_count = pipe_range.sample_count;
+    end
+  end
+
   wz_hiz_rules #(
       .SEQ_W(SEQ_W)
   ) u_rules (
-      .rules_desc            (s3_op_q.desc),
+      .rules_desc            (s3_desc),
       .rules_draw            (s3_draw),
       .rules_entry           (checked[s3_op_q.slot]),
       .rules_unreliable      (pipe_unreliable[s3_op_q.tile.surface]),
@@ -445,9 +463,12 @@ module wz_hiz_pipe
     end
   end
 
+  // A packet that writes no depth carries the record's own writer number, so that a
+  // report which includes it still matches the record
   always_ff @(posedge clk) begin
     if (s3_valid_q) begin
-      s4_op_q <= s3_op_q;
+      s4_op_q      <= s3_op_q;
+      s4_op_q.desc <= s3_desc;
       if (s3_op_q.kind == OP_INSTALL) begin
         s4_op_q.slot <= fill_pipe_req_slot;
       end
@@ -463,7 +484,7 @@ module wz_hiz_pipe
       s4_culled_q        <= rules_culled;
       s4_accepted_q      <= rules_accepted;
       s4_poisoned_q      <= rules_poisoned || rec_double[s3_op_q.slot];
-      s4_seq_q           <= writer_seq_q;
+      s4_seq_q           <= rules_writer ? writer_seq_q : SEQ_W'(own_entry.seq);
     end
   end
 

@@ -109,19 +109,12 @@ package wz_hiz_pkg;
 
   function automatic logic [HIZ_CODE_W-1:0] floor_code(input logic [SAMPLE_WORD_W-1:0] value,
                                                        input wz_format_e format);
-    logic [HIZ_CODE_W-1:0] code;
-    code = code_of(value, format);
-    return (code > HIZ_FLOOR_MAX) ? HIZ_FLOOR_MAX : code;
+    return hiz_code_round(code_of(value, format), 1'b0, 1'b0);
   endfunction
 
   function automatic logic [HIZ_CODE_W-1:0] ceil_code(input logic [SAMPLE_WORD_W-1:0] value,
                                                       input wz_format_e format);
-    logic [HIZ_CODE_W-1:0] code;
-    code = code_of(value, format);
-    if (low_bits_set(value, format) && code != HIZ_CEIL_MAX) begin
-      code = code + 1'b1;
-    end
-    return code;
+    return hiz_code_round(code_of(value, format), low_bits_set(value, format), 1'b1);
   endfunction
 
   // floor(f * 2^24) of a float32 in [0, 1]
@@ -181,27 +174,6 @@ package wz_hiz_pkg;
   // ===========================================================================
   // Interleaved tile index
   // ===========================================================================
-
-  function automatic logic [TILE_INDEX_W-1:0] tile_index(
-      input logic [TILE_COORD_W-1:0] x, input logic [TILE_COORD_W-1:0] y, input logic [3:0] log2_x,
-      input logic [3:0] log2_y);
-    logic [3:0] lx;
-    logic [3:0] ly;
-    logic [3:0] common;
-    logic [TILE_COORD_W-1:0] longer;
-    logic [TILE_INDEX_W-1:0] interleaved;
-    logic [TILE_INDEX_W-1:0] low_mask;
-    lx = (log2_x > 4'(TILE_COORD_W)) ? 4'(TILE_COORD_W) : log2_x;
-    ly = (log2_y > 4'(TILE_COORD_W)) ? 4'(TILE_COORD_W) : log2_y;
-    common = (lx < ly) ? lx : ly;
-    longer = (lx > ly) ? x : y;
-    for (int i = 0; i < TILE_COORD_W; i++) begin
-      interleaved[2*i]   = x[i];
-      interleaved[2*i+1] = y[i];
-    end
-    low_mask = ~({TILE_INDEX_W{1'b1}} << {common, 1'b0});
-    return (interleaved & low_mask) | ((TILE_INDEX_W'(longer) >> common) << {common, 1'b0});
-  endfunction
 
   function automatic wz_tile_ref_t tile_of_index(
       input logic [SURF_IDX_W-1:0] surface, input logic [TILE_INDEX_W-1:0] index,

@@ -43,33 +43,14 @@ module wz_mem_addr
   /* verilator lint_off UNUSEDSIGNAL */  // clear fields belong to the caches
   wz_surface_t                    in_surface;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [             3:0] in_log2_x;
-  logic        [             3:0] in_log2_y;
-  logic        [             3:0] in_common;
-  logic        [      IndexW-1:0] in_interleaved;
-  logic        [TILE_COORD_W-1:0] in_longer;
-  logic        [      IndexW-1:0] in_low_mask;
   logic        [      IndexW-1:0] in_index;
   logic        [             3:0] in_shift;
   logic        [  ADDR_W-1:PageW] in_base;
 
   assign in_surface = front_all_surface[addr_in_req.surface];
 
-  // Coordinates are 12 bits, so larger log2 sizes act as 12
-  assign in_log2_x  = (in_surface.tiles_x_log2 > 4'(TILE_COORD_W)) ? 4'(TILE_COORD_W) : in_surface.tiles_x_log2;
-  assign in_log2_y  = (in_surface.tiles_y_log2 > 4'(TILE_COORD_W)) ? 4'(TILE_COORD_W) : in_surface.tiles_y_log2;
-  assign in_common = (in_log2_x < in_log2_y) ? in_log2_x : in_log2_y;
-  assign in_longer = (in_log2_x > in_log2_y) ? addr_in_req.tile_x : addr_in_req.tile_y;
-
-  always_comb begin
-    for (int i = 0; i < TILE_COORD_W; i++) begin
-      in_interleaved[2*i]   = addr_in_req.tile_x[i];
-      in_interleaved[2*i+1] = addr_in_req.tile_y[i];
-    end
-  end
-
-  assign in_low_mask = ~({IndexW{1'b1}} << {in_common, 1'b0});
-  assign in_index = (in_interleaved & in_low_mask) | ((IndexW'(in_longer) >> in_common) << {in_common, 1'b0});
+  assign in_index = tile_index(addr_in_req.tile_x, addr_in_req.tile_y, in_surface.tiles_x_log2,
+                              in_surface.tiles_y_log2);
 
   // Object size as a shift, and its base
   always_comb begin

@@ -35,6 +35,9 @@ module wz_tile_front_tb;
   wz_surface_t     [   SURFACES-1:0]                 active_surf;
   logic                                              desc_valid;
   logic                                              desc_ready;
+  logic                                              range_valid;
+  wz_desc_range_t                                    range_value;
+  logic                                              range_pop;
   wz_desc_t                                          desc;
   logic                                              rd_valid;
   logic            [STORE_IDX_W-1:0]                 rd_idx;
@@ -82,6 +85,9 @@ module wz_tile_front_tb;
       .front_hiz_desc_valid        (desc_valid),
       .hiz_front_desc_ready        (desc_ready),
       .front_hiz_desc              (desc),
+      .front_hiz_range_valid       (range_valid),
+      .front_hiz_range             (range_value),
+      .hiz_front_range_pop         (range_pop),
       .hiz_front_cull_valid        (cull_valid),
       .hiz_front_cull_store_idx    (cull_idx),
       .hiz_front_cull_draw         (cull_draw),
@@ -499,6 +505,12 @@ module wz_tile_front_tb;
   wz_draw_state_t        model_draw         [ DRAW_STATES];
   wz_surface_t           model_surf         [    SURFACES];
   expect_t               expect_q           [           $];
+  // Descriptors taken whose range has not been popped yet, with what was expected of them
+  wz_desc_t              range_wait_got     [           $];
+  expect_t               range_wait_exp     [           $];
+  int unsigned           p_range_pop = 70;
+  bit                    snap_range;
+  wz_desc_range_t        snap_range_value;
   read_t                 read_q             [           $];
   release_t              release_q          [           $];
   wz_store_entry_t       store_model        [int];
@@ -573,6 +585,8 @@ module wz_tile_front_tb;
       last_active_surf[s] = '0;
     end
     expect_q.delete();
+    range_wait_got.delete();
+    range_wait_exp.delete();
     read_q.delete();
     release_q.delete();
     store_model.delete();
@@ -740,6 +754,8 @@ module wz_tile_front_tb;
     snap_accept      = rast_pkt_valid && rast_pkt_ready;
     snap_desc        = desc_valid && desc_ready;
     snap_desc_value  = desc;
+    snap_range       = range_valid && range_pop;
+    snap_range_value = range_value;
     snap_cache_inval = cache_inval_valid;
     snap_ttab_inval  = ttab_inval_valid;
     snap_cache_idx   = cache_inval_idx;
@@ -756,7 +772,8 @@ module wz_tile_front_tb;
     snap_fault       = fault_valid && fault_ready;
     snap_fault_value = fault;
     check(!(hold && rast_pkt_ready), "rasterizer port ready under hold");
-    check(!(front_idle && expect_q.size() != 0), "idle with descriptors still expected");
+    check(!(front_idle && (expect_q.size() != 0 || range_wait_got.size() != 0)),
+          "idle with descriptors still expected");
   endtask
 
   task automatic observe();
@@ -797,14 +814,21 @@ module wz_tile_front_tb;
       presenting = 0;
     end
 
-    // Descriptor acceptance
-    if (snap_desc) begin
-      got = snap_desc_value;
-      descs_received++;
-      if (expect_q.size() == 0) begin
-        check(0, "unexpected descriptor");
+    // A range pops only behind its own descriptor, and completes it
+    if (snap_range) begin
+      if (range_wait_got.size() == 0) begin
+        check(0, "range popped with no descriptor waiting");
       end else begin
-        e = expect_q.pop_front();
+        got = range_wait_got.pop_front();
+        e = range_wait_exp.pop_front();
+        if (!got.is_marker) begin
+          got.range_lo = snap_range_value.range_lo;
+          got.range_hi = snap_range_value.range_hi;
+          got.sample_count = snap_range_value.sample_count;
+        end else begin
+          check(snap_range_value == '0, "marker range not zero");
+        end
+        descs_received++;
         if (!got.is_marker) begin
           check(!store_model.exists(int'(got.store_idx)), "store index handed out twice");
           store_model[int'(got.store_idx)] = e.entry;
@@ -820,6 +844,19 @@ module wz_tile_front_tb;
           end
         end
         check(got == e.desc, $sformatf("descriptor mismatch: got %p expected %p", got, e.desc));
+      end
+    end
+
+    // Descriptor acceptance, ahead of its range
+    if (snap_desc) begin
+      got = snap_desc_value;
+      if (expect_q.size() == 0) begin
+        check(0, "unexpected descriptor");
+      end else begin
+        check(got.range_lo == '0 && got.range_hi == '0 && got.sample_count == '0,
+              "descriptor carries a range before its range pops");
+        range_wait_got.push_back(got);
+        range_wait_exp.push_back(expect_q.pop_front());
       end
     end
 
@@ -950,6 +987,7 @@ module wz_tile_front_tb;
     // Descriptor and fault backpressure
     fault_ready = ($urandom_range(0, 99) < 70);
     desc_ready = ($urandom_range(0, 99) < p_desc_ready);
+    range_pop = range_valid && (range_wait_got.size() != 0) && ($urandom_range(0, 99) < p_range_pop);
 
     // Store reads, one per cycle, any order once due
     for (int i = StoreRdLat; i > 0; i--) begin
@@ -1099,7 +1137,7 @@ module wz_tile_front_tb;
 
   function automatic bit drained();
     return !presenting && stream_q.size() == 0 && items_left == 0 && expect_q.size() == 0 &&
-        read_q.size() == 0 && release_q.size() == 0 && cull_q.size() == 0 && faults_expected.size() == 0 &&
+        range_wait_got.size() == 0 && read_q.size() == 0 && release_q.size() == 0 && cull_q.size() == 0 && faults_expected.size() == 0 &&
         !cache_done_armed &&
         !ttab_done_armed && !hiz_done_armed && !clear_pending;
   endfunction
@@ -1369,6 +1407,7 @@ module wz_tile_front_tb;
     void'($urandom(9));
     p_gap = 0;
     p_desc_ready = 100;
+    p_range_pop = 100;
     p_hold = 0;
     read_delay_max = 0;
     release_delay_max = 5;
@@ -1387,19 +1426,26 @@ module wz_tile_front_tb;
     check(cyc - start_cycle <= 400 + 20, "tile front below one descriptor per clock");
     run_until_drained(10000);
 
-    // Latency of a lone packet, from the cycle it is taken to the cycle its descriptor is taken
+    // Latency of a lone packet: its descriptor leaves one cycle after the packet is taken,
+    // and its range five cycles after that
     for (int i = 0; i < 4; i++) begin
       longint unsigned taken_cycle;
+      longint unsigned desc_cycle;
       item = make_tile($urandom_range(0, DRAW_STATES - 1));
       stream_q.push_back(item);
       start_count = descs_received;
       while (!snap_accept) tick();
       taken_cycle = cyc;
+      while (!snap_desc) tick();
+      desc_cycle = cyc;
       while (descs_received == start_count) tick();
-      $display("info: descriptor %0d cycles after the packet was taken", cyc - taken_cycle);
-      check(cyc - taken_cycle <= 6, "descriptor later than six cycles");
+      $display("info: descriptor %0d cycles and range %0d cycles after the packet was taken",
+               desc_cycle - taken_cycle, cyc - taken_cycle);
+      check(desc_cycle - taken_cycle <= 1, "descriptor later than one cycle");
+      check(cyc - taken_cycle <= 6, "range later than six cycles");
       run_until_drained(10000);
     end
+    p_range_pop = 70;
     release_delay_max = 40;
     finish_test("front_sustained_rate", start_errors);
   endtask
@@ -1409,6 +1455,7 @@ module wz_tile_front_tb;
     rast_pkt = '0;
     hold = 1'b0;
     desc_ready = 1'b0;
+    range_pop = 1'b0;
     rd_valid = 1'b0;
     rd_idx = '0;
     early_release_valid = '0;

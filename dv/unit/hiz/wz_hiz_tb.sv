@@ -52,6 +52,9 @@ module wz_hiz_tb;
   wz_surface_t         [   SURFACES-1:0] surfaces;
   logic                                  desc_valid;
   logic                                  desc_ready;
+  logic                                  range_valid;
+  wz_desc_range_t                        range_value;
+  logic                                  range_pop;
   wz_desc_t                              desc_in;
   logic                                  out_valid;
   logic                                  out_ready;
@@ -120,6 +123,9 @@ module wz_hiz_tb;
       .front_hiz_desc_valid      (desc_valid),
       .hiz_front_desc_ready      (desc_ready),
       .front_hiz_desc            (desc_in),
+      .front_hiz_range_valid     (range_valid),
+      .front_hiz_range           (range_value),
+      .hiz_front_range_pop       (range_pop),
       .hiz_cache_desc_valid      (out_valid),
       .cache_hiz_desc_ready      (out_ready),
       .hiz_cache_desc            (out_desc),
@@ -634,6 +640,38 @@ module wz_hiz_tb;
   int unsigned accepted_counted = 0;
   wz_fault_rec_t faults_seen[$];
   longint unsigned fault_cycles[$];
+
+  // The tile front sends a descriptor's range five cycles after the descriptor itself
+  localparam int unsigned RangeLag = 5;
+
+  wz_desc_range_t  range_q    [$];
+  longint unsigned range_due_q[$];
+  int unsigned     range_early = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      range_q.delete();
+      range_due_q.delete();
+    end else begin
+      if (range_pop) begin
+        if (!range_valid) range_early++;
+        check(range_valid, "range popped before the tile front could send it");
+        if (range_q.size() != 0) begin
+          void'(range_q.pop_front());
+          void'(range_due_q.pop_front());
+        end
+      end
+      if (desc_valid && desc_ready) begin
+        range_q.push_back('{desc_in.range_lo, desc_in.range_hi, desc_in.sample_count});
+        range_due_q.push_back(cycle + RangeLag);
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    range_valid = (range_q.size() != 0) && (range_due_q[0] <= cycle);
+    range_value = (range_q.size() != 0) ? range_q[0] : '0;
+  end
 
   // The model follows the order in which the ports hand requests over
   always @(posedge clk) begin

@@ -1,0 +1,87 @@
+// =============================================================================
+// wz_hiz_pipe_chk.sv : HiZ record forwarding assertions
+// =============================================================================
+
+module wz_hiz_pipe_chk
+  import wz_pkg::*;
+  import wz_hiz_pkg::*;
+#(
+    parameter int unsigned LINES = 512
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            s3_valid_q,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the kind, line and slot are read
+    input hiz_op_t                         s3_op_q,
+    input hiz_op_t                         s4_op_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input hiz_entry_t [HIZ_LINE_TILES-1:0] merged,
+    input logic       [HIZ_LINE_TILES-1:0] meta_pipe_tile_valid,
+    input logic       [HIZ_LINE_TILES-1:0] s3_rec_double_q,
+    input logic       [HIZ_LINE_TILES-1:0] s3_seq_double_q,
+    input logic                            s4_valid_q,
+    input logic       [HIZ_LINE_TILES-1:0] s4_write_q,
+    input hiz_entry_t [HIZ_LINE_TILES-1:0] s4_entry_q
+);
+
+  localparam int unsigned LineW = $clog2(LINES);
+  localparam int unsigned Tiles = HIZ_LINE_TILES;
+
+  // ===========================================================================
+  // Shadow of every record write
+  // ===========================================================================
+
+  hiz_entry_t shadow_q[LINES][Tiles];
+
+  always_ff @(posedge clk) begin
+    if (s4_valid_q) begin
+      for (int t = 0; t < Tiles; t++) begin
+        if (s4_write_q[t]) begin
+          shadow_q[s4_op_q.line[LineW-1:0]][t] <= s4_entry_q[t];
+        end
+      end
+    end
+  end
+
+  // The write in the test's own cycle has not reached the shadow yet
+  hiz_entry_t expected;
+  logic       own_write;
+  logic       tested;
+
+  assign own_write = s4_valid_q && s4_write_q[s3_op_q.slot] && (s4_op_q.line == s3_op_q.line);
+  assign expected  = own_write ? s4_entry_q[s3_op_q.slot] : shadow_q[s3_op_q.line[LineW-1:0]][s3_op_q.slot];
+  assign tested    = s3_valid_q && (s3_op_q.kind == OP_DESC || s3_op_q.kind == OP_REPORT ||
+                                    s3_op_q.kind == OP_POISON) &&
+      meta_pipe_tile_valid[s3_op_q.slot] && !s3_rec_double_q[s3_op_q.slot] && !s3_seq_double_q[s3_op_q.slot];
+
+  // ===========================================================================
+  // Every update reaches the test of each later request on its tile
+  // ===========================================================================
+
+  a_update_forwarded :
+  assert property (@(posedge clk) disable iff (!rst_n) tested |-> merged[s3_op_q.slot] == expected)
+  else
+    $error(
+        "%m: test of line %0d tile %0d used a record older than the last update",
+        s3_op_q.line,
+        s3_op_q.slot
+    );
+
+endmodule
+
+bind wz_hiz_pipe wz_hiz_pipe_chk #(
+    .LINES(LINES)
+) u_hiz_pipe_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .s3_valid_q          (s3_valid_q),
+    .s3_op_q             (s3_op_q),
+    .s4_op_q             (s4_op_q),
+    .merged              (merged),
+    .meta_pipe_tile_valid(meta_pipe_tile_valid),
+    .s3_rec_double_q     (s3_rec_double_q),
+    .s3_seq_double_q     (s3_seq_double_q),
+    .s4_valid_q          (s4_valid_q),
+    .s4_write_q          (s4_write_q),
+    .s4_entry_q          (s4_entry_q)
+);
