@@ -16,7 +16,7 @@ specifications.
 
 Findings O1 to O5 concern ordinary operation, L1 to L4 limits, errors and mode
 changes, and B1 to B5 the budgets. Findings R1 to R6 come from the second
-review. Severity is critical for a wrong result, a silent corruption, a hang,
+review, and H1 from the review of the hit-path amendment. Severity is critical for a wrong result, a silent corruption, a hang,
 a lost write or a target missed by a wide margin, major for a smaller missed
 target or a broken confinement, and minor otherwise.
 
@@ -216,6 +216,23 @@ status column gives the state of the covering test or run.
        whether this release builds it.
      - ``unit-front`` store ECC, ``unit-cache`` bank, fill buffer and map flips
      - unit tests pass; packet-store double errors are detected but not reported, and several arrays are not yet injected
+   * - H1
+     - Packets T, U and T arrive in consecutive cycles. The first T widens the
+       HiZ minimum one cycle after the second T read its record, the second T
+       writes back its stale copy, and a later non-writing T packet is then
+       accepted and skips the cache over samples that fail. Two back-to-back
+       packets for an absent depth tile both miss the early tag lookup and
+       allocate two entries.
+     - Critical
+     - Every HiZ update and every tag allocation or state change is forwarded
+       by tile to each packet whose early read it follows, up to that
+       packet's test.
+     - ``hiz_forward_gap1.scn``, ``hiz_forward_gap2.scn`` and
+       ``hiz_forward_gap3.scn`` (same-tile packets one, two and three cycles
+       apart), the HiZ checker's shadow of every record write in ``unit-hiz``
+       and every scene
+     - HiZ part passes; the early depth-cache tag lookup is not built, so its
+       part has no scene yet
 
 The budget review also found that the 14-cycle hit latency holds only if the
 empty HiZ and hit queues are bypassed. The hit-queue bypass is built and the
@@ -327,9 +344,22 @@ paragraph and the depth-cache eviction rule of the architecture.
      - A HiZ hit adds 8 cycles in series, against the overlap of the latency
        budget.
      - Major
-     - A probe port from the tile front is needed.
-     - ``perf_latency.scn``
-     - open, 29 cycles against 14
+     - The descriptor leaves the tile front in the packet's first cycle, and
+       its range joins it at the HiZ test five cycles later.
+     - ``perf_latency.scn``, ``unit-front`` and ``unit-hiz`` latency checks
+     - built; 22 cycles against 14, see the microarchitecture specification,
+       section 2.2
+   * - Z5
+     - A running range report, which spans every value written since the last
+       report, replaces a record that a fully covering writer had narrowed
+       after the first of those writes, so HiZ culls less than the update rules
+       allow (``hiz_conservative_depth``, ``range_1x``).
+     - Major
+     - An applied report narrows the record to its overlap with the reported
+       range, and a packet that writes no depth carries the record's own
+       writer number, so that reports which include it still apply.
+     - ``hiz_conservative_depth.scn``, ``range_1x.scn``, ``unit-hiz``
+     - see the README for the measured culls
    * - T1
      - Bad shader returns arrive faster than the fault port drains, and the
        full tracker queue drops them without a count.

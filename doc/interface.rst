@@ -889,8 +889,10 @@ order.
    and its running range when every quad has been rewritten since the last
    report. A report is applied only if no depth-writing packet has passed the
    HiZ test for that tile since the newest packet that the report includes.
-   A record filled from memory, or rewritten by a fast clear, accepts no
-   report until a writer passes it.
+   An applied report narrows the record to the overlap of the record and the
+   reported range, so a report never widens a record. A record filled from
+   memory, or rewritten by a fast clear, accepts no report until a writer
+   passes it.
 
 The viewport codes are ``vlo``, the floor code of the lower limit, and
 ``vhi``, the ceiling code of the upper limit. For D32F the limits are the
@@ -901,7 +903,9 @@ are one format unit outside the late test's conversion (section 6.4). With
 
 Each writer takes the next number of a writer count, which starts at 0 after
 reset and wraps at ``2^12``, and the record keeps that number. The descriptor
-passed to the depth cache carries it in ``hiz_seq``. A report is applied when
+passed to the depth cache carries the record's number in ``hiz_seq``, which
+for a writer is its own number and for any other packet the number of the
+last writer that passed the record, when the record holds one. A report is applied when
 the record is not poisoned, holds a writer number, and that number equals the
 report's ``seq``. Equality is the whole test, so the depth cache must drop a
 number once the writer count has advanced by half its range. A report for a

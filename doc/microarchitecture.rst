@@ -77,86 +77,79 @@ are bypassed when they are empty.
    a late test is tested at retirement, then reported.
 7. The color back end receives every issued quad in ring order.
 
-2.2 Hit latency budget
-----------------------
+2.2 Hit latency
+---------------
 
 The requirement limits the early-test hit latency to 14 cycles, from the cycle
 a packet is accepted to the cycle its first quad is valid at the shader port,
 with HiZ and depth-cache hits and empty queues. Each stage holds at most one
 32-bit add with its muxing, and a RAM read, an ECC decode and a tag compare
-each take a stage of their own. The budget for the full design is shown in
-the following table. Work in one row runs in parallel.
+each take a stage of their own. The cycles of the built path are listed in the
+following table, which ``perf_latency.scn`` measures as 22 cycles
+(``make test``). Work in one row runs in parallel.
 
 =====  ====================================  ==================================  ==================================
 Cycle  Tile front and HiZ                    Depth cache and data stage          Pixel path
 =====  ====================================  ==================================  ==================================
-0      Packet accepted
+0      Packet accepted, first corner add
 1      Input register, store write, draw
-       state, test mode, quad mask. Tile
-       coordinates sent to HiZ and tags.
-2      Corner minimum and maximum, selected  Depth tag compare (tags in flops)
-       by the signs of B and C.
-       HiZ tag and record read (RAM)
-3      Clamp and vertex range.
-       HiZ ECC decode
-4      Format conversion, first stage.
-       HiZ tag compare and way select
-5      Format conversion, second stage,
-       floor and ceiling codes
-6      HiZ test and update decision
-7                                            Ring allocation, hit decision,
-                                             hit-queue bypass
-8                                            Head arbitration, hazard and slot
-                                             grant, store entry forwarded
-9                                                                                Interpolation, partial products.
-                                                                                 Line read issued.
-10                                                                               Interpolation, final add and clamp.
-                                                                                 Bank RAM read
-11                                                                               Format conversion. Line ECC decode
-12                                                                               Bounds, stencil and depth test
-13                                                                               Result to the tracker, issue
-                                                                                 register
-14                                                                               ``shd_issue_valid``
+       state, test mode, quad mask.
+       Descriptor to HiZ L0, tile index.
+       Second corner add
+2      HiZ L1 tag compare. Clamp and
+       vertex range
+3      HiZ L2 hit, queue bypass. Format
+       conversion, first stage
+4      HiZ S1 record read. Format
+       conversion, second stage
+5      HiZ S2 SECDED decode. Floor and
+       ceiling codes
+6      HiZ S3 range joins, forwarding,
+       test and update decision
+7      HiZ S4 record write, descriptor to    Tag stage takes the descriptor
+       the depth cache (queue bypass)
+8                                            Tag stage
+9                                            Tag stage, ring allocation, hit
+                                             decision
+10                                           Hit head at the split, store read
+                                             issued
+11                                           Packet store RAM read
+12                                           Store data, quad selected, hazard
+                                             and slot grant
+13                                                                               Split output register. Line read
+                                                                                 issued, plane evaluation starts
+14                                                                               Plane evaluation. Line read
+                                                                                 accepted
+15                                                                               Plane evaluation. Bank RAM read
+16                                                                               Plane evaluation and clamp. Line
+                                                                                 response
+17                                                                               Format conversion, first stage
+18                                                                               Format conversion, second stage.
+                                                                                 Stored samples extracted
+19                                                                               Bounds, stencil and depth test
+20                                                                               Early result to the tracker
+21                                                                               Tracker issue stage
+22                                                                               ``shd_issue_valid``
 =====  ====================================  ==================================  ==================================
 
-The full budget depends on four overlaps.
+The 14-cycle budget depends on four overlaps. Their state in this release is
+listed below.
 
-* The HiZ and depth-cache tag lookups start from the tile coordinates in
-  cycle 1, beside the range computation, and the hit decision waits only for
-  the HiZ result.
-* The conservative range takes the corner minimum and maximum from the signs
-  of B and C instead of comparing four corners.
-* When the hit queue is empty, the packet store entry is forwarded from the
-  tile front instead of being read back.
-* The line read of the early test is issued from the quad position in the
-  cycle the quad leaves the data stage, in parallel with interpolation.
+* The HiZ tag and record read start from the tile coordinates in cycle 1,
+  beside the range computation, so only the HiZ test (cycle 6) follows the
+  range. This is built (section 3.2).
+* The depth-cache tag lookup also starts from the tile coordinates. This is
+  not built, so the tag stage adds cycles 7 to 9 after HiZ.
+* The packet store entry is forwarded from the tile front when the hit queue
+  is empty. This is not built, so the store read adds cycles 10 to 12.
+* The line read of the early test is issued in the cycle the quad leaves the
+  split, in parallel with interpolation. This is built (cycle 13).
 
-Without a HiZ stage, the unit contracts place the packet store read (2
-cycles) and the line read (3 cycles) in series with interpolation. That path
-is shown in the following table and meets 14 cycles with no margin.
-
-=====  ======================================================================
-Cycle  Work
-=====  ======================================================================
-1      Tile front input register, store write, mode, descriptor out
-2      Depth tag compare, ring allocation, hit-queue bypass
-3      Head arbitration, packet store read issued
-4      Packet store RAM read
-5      Store data, quad selected, hazard and slot grant
-6      Interpolation, partial products
-7      Interpolation, final add and clamp
-8      Format conversion
-9      Early test line read accepted
-10     Bank RAM read
-11     Line ECC decode
-12     Response, bounds, stencil and depth test
-13     Result to the tracker, issue register
-14     ``shd_issue_valid``
-=====  ======================================================================
-
-This release places HiZ in series with this path, and HiZ adds 8 cycles on a
-hit (section 3.2). The tile front takes 6 cycles instead of the one in row 1
-(section 3.1), so the overlaps above are still required.
+Against the budget, the path loses 2 cycles in the depth-cache tag stage, 2 in
+the store read, 3 in interpolation (four plane-evaluation stages and two
+conversion stages, against three stages in the budget) and 1 in the tracker,
+which takes two cycles from the early result to ``shd_issue_valid``. The early overlap of the HiZ lookup
+removed 7 cycles from the 29 of the previous release.
 
 ==============================================================================
 3 Units
@@ -176,28 +169,37 @@ The tile front accepts one packet per cycle. A tile packet with no covered
 sample is dropped. Every other tile packet is written into the packet store
 (QUADS_IN_FLIGHT entries of 612 bits in a RAM wrapper with a free list), and a
 descriptor is sent to HiZ (``front_hiz_desc``), which passes it on to the
-depth cache. The input stalls while the store or the descriptor queue is full.
-The descriptor carries the surface, format and sample count of the packet's
-draw state, the range codes, the quad mask and its population count, the test
+depth cache. The descriptor carries the surface, format and sample count of
+the packet's draw state, the quad mask and its population count, the test
 mode, and the flags that the later stages need: full coverage, depth write,
 stencil write, stencil test and whether the tile is needed at all (depth
 test, stencil test or bounds test enabled).
 
-The stages from the packet to the descriptor are listed in the following
-table. A descriptor leaves 6 cycles after its packet is accepted when the
-descriptor queue is empty, which ``unit-front`` measures.
+The descriptor leaves in the packet's first cycle, before its range is known,
+so that the HiZ lookup runs beside the range computation. The range codes and
+the covered-sample count follow five cycles later through an in-order range
+queue of 32 entries (``front_hiz_range``), which HiZ pops when the descriptor
+reaches its test. Descriptors and markers each take one range entry, and a
+marker's range is zero. The port reserves a descriptor slot, a range slot and
+a store entry for every packet it takes, so it stalls while any of the three
+is exhausted and nothing behind it stalls.
+
+The stages from the packet to the descriptor and its range are listed in the
+following table. The figures hold with empty queues and are measured by
+``unit-front``.
 
 =====  ======================================================================
 Cycle  Work
 =====  ======================================================================
 0      Packet accepted. First corner add (A and the B step) from the port
-1      Input register, store write, draw state, test mode, quad mask. Second
-       corner add (the C step)
+1      Input register, store write, draw state, test mode, quad mask.
+       Descriptor valid through the queue bypass. Second corner add (the C
+       step)
 2      Clamp to [0, 1] and intersection with the vertex range
 3      Format conversion, first stage
 4      Format conversion, second stage
 5      Floor and ceiling codes, registered
-6      Descriptor valid, through the queue bypass
+6      Range valid through the range-queue bypass
 =====  ======================================================================
 
 The corner minimum and maximum are taken from the signs of B and C, so each
@@ -245,21 +247,28 @@ a single record is written without a write mask. Each RAM word carries the
 valid bit under a second SECDED code. The number never goes to memory.
 
 Every request passes three lookup stages and then an in-order queue of 16
-entries in front of a four-stage record pipeline. The stages are listed in
-the following table.
+entries in front of a four-stage record pipeline. The stages are listed in the
+following table. A hit found in L2 with nothing queued ahead of it issues into
+S1 in the same cycle, and a result that finds the descriptor queue empty is
+offered to the depth cache from S4 directly.
 
 =====  ================  ===========================================================
 Stage  Module            Work
 =====  ================  ===========================================================
 L0     wz_hiz_lookup     Choice among the request ports, tile index from the surface
 L1     wz_hiz_lookup     Tag compare of the 8 ways of the set
-L2     wz_hiz_lookup     Hit or allocation, fill request, pin, queue entry
+L2     wz_hiz_lookup     Hit or allocation, fill request, pin, queue entry or bypass
 Q      wz_hiz            In-order queue, head waits until its tile is valid
 S1     wz_hiz_pipe       Record read of the whole line, draw-state codes
 S2     wz_hiz_pipe       SECDED decode of 8 records and 8 writer numbers
-S3     wz_hiz_pipe       Forwarding, test and update rules (wz_hiz_rules)
+S3     wz_hiz_pipe       Range from the tile front, forwarding, test and update rules
 S4     wz_hiz_pipe       SECDED encode, record write, descriptor, cull and counters
 =====  ================  ===========================================================
+
+A descriptor enters L0 in the cycle after its packet is accepted and reaches S3
+no earlier than five cycles later, which is the cycle in which the tile front
+delivers its range. The range is therefore always waiting when the descriptor
+is tested, which the HiZ checker asserts.
 
 A line is pinned from L2 until its request leaves S4, so it cannot be
 evicted while a request waits for it. A miss takes a free way, else a clean
@@ -274,8 +283,12 @@ write-back queue can take everything already in the pipeline, so a full
 downstream queue holds the issue stage and nothing else. Because the RAMs
 return the old word when a row is read and written in one cycle, S3 takes
 the record from the writes of the three previous cycles when they name the
-same line and tile. A test and an update of one tile in consecutive cycles
-therefore see each other.
+same line and tile. Every update (widening, replacement, report, poison,
+install and clear) therefore reaches the test of each later request on its
+tile, however close behind it the request is, and the HiZ checker compares
+the record used at S3 with a shadow of every record write. A descriptor that
+writes no depth carries the record's own writer number to the depth cache, so
+that a report which includes it can still be applied.
 
 Four fill slots keep four line misses in flight, and hits to other lines
 pass under them through the queue. A fill asks the tile table for the states
@@ -305,10 +318,8 @@ HiZ-unreliable state. An uncorrectable record found by any operation becomes
 the poison code, its tile state is set to RAW, and a fault record is queued
 in the same cycle. A single-bit error is corrected and written back.
 
-A descriptor that hits is offered to the depth cache 8 cycles after HiZ takes
-it, measured by ``make unit-hiz``. The lookup does not yet start from the tile
-coordinates in parallel with the range computation (section 2.2), so HiZ adds
-these cycles in series with the tile front.
+A descriptor that hits is offered to the depth cache 6 cycles after HiZ takes
+it, measured by ``make unit-hiz``, and 7 cycles after its packet is accepted.
 
 3.3 Depth cache
 ---------------

@@ -247,7 +247,7 @@ module wz_hiz
   logic                               bypass_take;
   logic    [$clog2(QueueDepth+1)-1:0] queue_count;
 
-  wz_fifo #(
+  wz_fifo_ram #(
       .WIDTH($bits(hiz_op_t)),
       .DEPTH(QueueDepth)
   ) u_queue (
@@ -264,7 +264,7 @@ module wz_hiz
 
   // A hit in L2 issues at once when nothing waits ahead of it. An allocation or a refill
   // is never offered, because the tile-valid bits of its line are still the old line's.
-  assign bypass_offer = queue_push && !queue_valid && !l2_alloc && !l2_refill;
+  assign bypass_offer = queue_push && (queue_count == '0) && !l2_alloc && !l2_refill;
   assign bypass_take  = bypass_offer && head_take;
   assign head_valid   = queue_valid || bypass_offer;
   assign head         = queue_valid ? queue_head : queue_in;

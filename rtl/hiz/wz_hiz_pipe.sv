@@ -321,13 +321,22 @@ module wz_hiz_pipe
     end
   end
 
-  // Report with a matching writer number
+  // Report with a matching writer number. The record and the report both bound the tile, so
+  // the record is narrowed to their overlap. A running report can be wider than a record that
+  // a full-coverage writer replaced after the report's first write, and must not widen it.
   hiz_entry_t own_entry;
+  hiz_range_t report_overlap;
   logic       report_applies;
 
   assign own_entry = checked[s3_op_q.slot];
+  assign report_overlap.lo = (s3_op_q.report_range.lo > own_entry.range.lo) ? s3_op_q.report_range.lo :
+      own_entry.range.lo;
+  assign report_overlap.hi = (s3_op_q.report_range.hi < own_entry.range.hi) ? s3_op_q.report_range.hi :
+      own_entry.range.hi;
   assign report_applies = !is_poison(
       own_entry.range
+  ) && !is_poison(
+      report_overlap
   ) && own_entry.seq_valid && (SEQ_W'(own_entry.seq) == SEQ_W'(s3_op_q.report_seq));
 
   // Install: a cleared tile takes the union with the clear value, and a poison code there is void
@@ -383,10 +392,10 @@ module wz_hiz_pipe
       end
       OP_REPORT: begin
         if (report_applies) begin
-          next_entry[s3_op_q.slot].range = s3_op_q.report_range;
+          next_entry[s3_op_q.slot].range = report_overlap;
         end
         write_mask = own_slot & ({Tiles{report_applies}} | scrub | rec_double);
-        dirty = (report_applies && (s3_op_q.report_range != merged[s3_op_q.slot].range)) ||
+        dirty = (report_applies && (report_overlap != merged[s3_op_q.slot].range)) ||
             rec_double[s3_op_q.slot];
         fault = rec_double[s3_op_q.slot];
         corrected = (scrub & own_slot) != '0;
@@ -473,18 +482,18 @@ module wz_hiz_pipe
         s4_op_q.slot <= fill_pipe_req_slot;
       end
       s4_install_error_q <= (s3_op_q.kind == OP_INSTALL) && fill_pipe_error;
-      s4_entry_q         <= next_entry;
-      s4_write_q         <= write_mask;
-      s4_valid_tiles_q   <= meta_pipe_tile_valid;
-      s4_installed_q     <= (s3_op_q.kind == OP_INSTALL) ? install_mask : '0;
-      s4_dirty_q         <= dirty;
-      s4_fault_q         <= fault;
-      s4_fault_slot_q    <= fault_slot;
-      s4_corrected_q     <= corrected;
-      s4_culled_q        <= rules_culled;
-      s4_accepted_q      <= rules_accepted;
-      s4_poisoned_q      <= rules_poisoned || rec_double[s3_op_q.slot];
-      s4_seq_q           <= rules_writer ? writer_seq_q : SEQ_W'(own_entry.seq);
+      s4_entry_q <= next_entry;
+      s4_write_q <= write_mask;
+      s4_valid_tiles_q <= meta_pipe_tile_valid;
+      s4_installed_q <= (s3_op_q.kind == OP_INSTALL) ? install_mask : '0;
+      s4_dirty_q <= dirty;
+      s4_fault_q <= fault;
+      s4_fault_slot_q <= fault_slot;
+      s4_corrected_q <= corrected;
+      s4_culled_q <= rules_culled;
+      s4_accepted_q <= rules_accepted;
+      s4_poisoned_q <= rules_poisoned || rec_double[s3_op_q.slot];
+      s4_seq_q <= (rules_writer || !own_entry.seq_valid) ? writer_seq_q : SEQ_W'(own_entry.seq);
     end
   end
 

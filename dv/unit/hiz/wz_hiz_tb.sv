@@ -717,8 +717,15 @@ module wz_hiz_tb;
               key
           ) && model[key].present && model[key].lo <= model[key].hi && model[key].seq_valid &&
               model[key].seq == (report.seq % (1 << SeqW))) begin
-        model[key].lo = report.range_lo;
-        model[key].hi = report.range_hi;
+        // the record is narrowed to its overlap with the report
+        logic [15:0] lo;
+        logic [15:0] hi;
+        lo = (report.range_lo > model[key].lo) ? report.range_lo : model[key].lo;
+        hi = (report.range_hi < model[key].hi) ? report.range_hi : model[key].hi;
+        if (lo <= hi) begin
+          model[key].lo = lo;
+          model[key].hi = hi;
+        end
       end
     end else if (rst_n && desc_valid && desc_ready) begin
       wz_desc_t e;
