@@ -95,7 +95,7 @@ each row. Targets are the requirement statement's.
 | Samples per clock, resident tiles (`perf_resident_4x`) | 32 | 13.97 | `make test` |
 | HiZ culled tiles over exactly culled tiles, occluder-heavy scenes | at least 90% | 89.9% over three scenes (1,287 of 1,432): 92.0% on `perf_occluded_4x` and `occluders_d32fs8_4x`, 85.5% on `hiz_occluders_order_4x` | `make test` |
 | Compressed over uncompressed traffic, planar scenes | at most 55% | not measured at the top level (codec not placed); 57.0% to 57.7% on the codec unit test's planar tiles | `make unit-codec` |
-| Early-test hit latency (`perf_latency`) | at most 14 cycles | 29 cycles | `make test` |
+| Early-test hit latency (`perf_latency`) | at most 14 cycles | 22 cycles | `make test` |
 | Planted faults killed, of the rows that have joined CI | all | 26 of 26 | `make mutants-ci` |
 | Murphi models, 7 configurations | no violation, no deadlock | all pass (not rerun in this release) | `make model` |
 | Hazard-table order and release-bound proof, k-induction depth 6 | proved | proved | `make formal` |
@@ -122,7 +122,7 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 3. The codec is built and unit-tested but not placed in the depth cache's fill and eviction path. Tiles are written raw, a fill of a 4:1 or 2:1 tile is a rejected block, and the compressed-traffic target is not measured at the top level. The encoder sustains about half a beat per clock on raw tiles, its plane adds are 44 bits wide (beyond the one-add stage budget), it has no planted faults drawn and its field buffer has no injection test.
 4. The abort scenes fail. STATUS.IDLE reads 0 when the abort reports done, an AXI request follows the end of a discarding abort, and with invalidation the abort ends later than the bound of the interface specification (2,482 cycles against 1,953 and 2,110 against 1,564). The HiZ-unreliable marking after an abort is not predicted by the reference model.
 5. Throughput misses its target: 7.86 samples per clock averaged over the frame scenes (7.31 and 9.95 on the two original performance scenes) and 13.97 on resident tiles, against 24 and 32. A hit on a depth tile being written back stalls the tag stage until the write response, early line reads are refused by the depth cache's lock pools (8 locks per port against an 8-cycle lock life) and then by bank conflicts with early writes, a refused line read parks the whole early pipeline, and the miss queue has a gap of about 3 cycles per packet.
-6. The early-test hit latency is 29 cycles against 14. The tile front takes 6 cycles to the descriptor and HiZ adds 8 in series, because the probe port that would overlap the HiZ lookup with the range computation is not built.
+6. The early-test hit latency is 22 cycles against 14. The HiZ lookup now starts beside the range computation, but the depth-cache tag lookup does not start from the tile coordinates (3 cycles after HiZ), the packet store entry is read back rather than forwarded (2 cycles), interpolation takes 6 cycles against 3 in the budget, and the tracker takes 2 cycles to issue against 1. The microarchitecture specification, section 2.2, lists every cycle.
 7. `hiz_axi_read_error` fails: the fault records of a HiZ line-fill error name other tiles than the reference model expects.
 8. Fast clear with a new clear value and a rectangle smaller than the surface (review R5) is not built. A fast clear on a tile-table line whose refill failed leaves that line uncleared.
 9. A double-bit error in the packet store is logged (cause 12) but the packet's quads and tile are not poisoned, because the split does not use the store's poisoned flag. A corrected packet-store error is not counted in COUNTER 8 (`inj_store_single`).
@@ -136,6 +136,6 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 17. `make synth` did not finish (see Measured results) and `make pnr` has not been run. No unit changed in this release has been timed. `make elab-default` ran out of memory on the shared machine, so CI elaborates the layout and minimum builds only.
 18. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written.
 19. Planted faults 27 to 30 (depth cache) have not joined CI: 27 and 30 were killed by `unit-cache` before the depth cache was joined with HiZ but were not run again after, and 28 and 29 have not been run. Rows 20, 21, 23, 25, 26, 33 and 37 left the table because they did not build or their line is gone. The control unit has one row left (24), and no new rows were drawn for it.
-20. Code written more than once: the floor and ceiling HiZ codes are computed by their own functions in `wz_hiz_pkg`, `wz_dc_pkg` and `wz_codec_pkg`, the tile-index interleave of `wz_hiz_pkg` repeats the memory interface's address generation, and the HiZ line write-back in `wz_hiz_mem` has the shape of the tile table's `wz_ttab_wb`. Each belongs in one shared function or module.
+20. Code written more than once: the HiZ line write-back in `wz_hiz_mem` has the shape of the tile table's `wz_ttab_wb` and belongs in one shared module. The floor and ceiling HiZ codes and the tile-index interleave are now single functions in `wz_pkg` (`hiz_code_round`, `tile_index`).
 21. The CI command took 35 minutes on 8 cores (lint 1, elaboration 9, planted faults 16, tests 9), above the aim of ten minutes.
 22. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
