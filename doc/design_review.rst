@@ -359,7 +359,8 @@ paragraph and the depth-cache eviction rule of the architecture.
        range, and a packet that writes no depth carries the record's own
        writer number, so that reports which include it still apply.
      - ``hiz_conservative_depth.scn``, ``range_1x.scn``, ``unit-hiz``
-     - see the README for the measured culls
+     - ``unit-hiz`` passes; the scenes have not been rerun with the fix, so
+       they stay in the known-issues list
    * - T1
      - Bad shader returns arrive faster than the fault port drains, and the
        full tracker queue drops them without a count.
