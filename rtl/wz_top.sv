@@ -187,6 +187,9 @@ module wz_top
   logic                             front_hiz_desc_valid;
   logic                             hiz_front_desc_ready;
   wz_desc_t                         front_hiz_desc;
+  logic                             front_hiz_range_valid;
+  wz_desc_range_t                   front_hiz_range;
+  logic                             hiz_front_range_pop;
   logic                             hiz_cache_desc_valid;
   logic                             cache_hiz_desc_ready;
   wz_desc_t                         hiz_cache_desc;
@@ -473,6 +476,9 @@ module wz_top
       .front_hiz_desc_valid        (front_hiz_desc_valid),
       .hiz_front_desc_ready        (hiz_front_desc_ready),
       .front_hiz_desc              (front_hiz_desc),
+      .front_hiz_range_valid       (front_hiz_range_valid),
+      .front_hiz_range             (front_hiz_range),
+      .hiz_front_range_pop         (hiz_front_range_pop),
       .hiz_front_cull_valid        (hiz_front_cull_valid),
       .hiz_front_cull_store_idx    (hiz_front_cull_store_idx),
       .hiz_front_cull_draw         (hiz_front_cull_draw),
@@ -536,6 +542,9 @@ module wz_top
       .front_hiz_desc_valid      (front_hiz_desc_valid),
       .hiz_front_desc_ready      (hiz_front_desc_ready),
       .front_hiz_desc            (front_hiz_desc),
+      .front_hiz_range_valid     (front_hiz_range_valid),
+      .front_hiz_range           (front_hiz_range),
+      .hiz_front_range_pop       (hiz_front_range_pop),
       .hiz_cache_desc_valid      (hiz_cache_desc_valid),
       .cache_hiz_desc_ready      (cache_hiz_desc_ready),
       .hiz_cache_desc            (hiz_cache_desc),

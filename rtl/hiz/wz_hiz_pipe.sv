@@ -20,6 +20,10 @@ module wz_hiz_pipe
     input logic    pipe_in_valid,
     input hiz_op_t pipe_in_op,
 
+    // Range of the descriptor at the test stage
+    input  wz_desc_range_t pipe_range,
+    output logic           pipe_range_pop,
+
     // Line state at the merge stage
     output logic [HIZ_LINE_MAX_W-1:0] pipe_meta_line,
     input  logic [HIZ_LINE_TILES-1:0] meta_pipe_tile_valid,
@@ -271,10 +275,24 @@ module wz_hiz_pipe
 
   assign s3_draw = front_all_draw_state[s3_op_q.desc.draw_idx];
 
+  // The range arrives from the tile front in order, one per descriptor or marker
+  wz_desc_t s3_desc;
+
+  assign pipe_range_pop = s3_valid_q && (s3_op_q.kind == OP_DESC || s3_op_q.kind == OP_MARKER);
+
+  always_comb begin
+    s3_desc = s3_op_q.desc;
+    if (s3_op_q.kind == OP_DESC) begin
+      s3_desc.range_lo     = pipe_range.range_lo;
+      s3_desc.range_hi     = pipe_range.range_hi;
+      s3_desc.sample_count = pipe_range.sample_count;
+    end
+  end
+
   wz_hiz_rules #(
       .SEQ_W(SEQ_W)
   ) u_rules (
-      .rules_desc            (s3_op_q.desc),
+      .rules_desc            (s3_desc),
       .rules_draw            (s3_draw),
       .rules_entry           (checked[s3_op_q.slot]),
       .rules_unreliable      (pipe_unreliable[s3_op_q.tile.surface]),
@@ -303,13 +321,22 @@ module wz_hiz_pipe
     end
   end
 
-  // Report with a matching writer number
+  // Report with a matching writer number. The record and the report both bound the tile, so
+  // the record is narrowed to their overlap. A running report can be wider than a record that
+  // a full-coverage writer replaced after the report's first write, and must not widen it.
   hiz_entry_t own_entry;
+  hiz_range_t report_overlap;
   logic       report_applies;
 
   assign own_entry = checked[s3_op_q.slot];
+  assign report_overlap.lo = (s3_op_q.report_range.lo > own_entry.range.lo) ? s3_op_q.report_range.lo :
+      own_entry.range.lo;
+  assign report_overlap.hi = (s3_op_q.report_range.hi < own_entry.range.hi) ? s3_op_q.report_range.hi :
+      own_entry.range.hi;
   assign report_applies = !is_poison(
       own_entry.range
+  ) && !is_poison(
+      report_overlap
   ) && own_entry.seq_valid && (SEQ_W'(own_entry.seq) == SEQ_W'(s3_op_q.report_seq));
 
   // Install: a cleared tile takes the union with the clear value, and a poison code there is void
@@ -365,10 +392,10 @@ module wz_hiz_pipe
       end
       OP_REPORT: begin
         if (report_applies) begin
-          next_entry[s3_op_q.slot].range = s3_op_q.report_range;
+          next_entry[s3_op_q.slot].range = report_overlap;
         end
         write_mask = own_slot & ({Tiles{report_applies}} | scrub | rec_double);
-        dirty = (report_applies && (s3_op_q.report_range != merged[s3_op_q.slot].range)) ||
+        dirty = (report_applies && (report_overlap != merged[s3_op_q.slot].range)) ||
             rec_double[s3_op_q.slot];
         fault = rec_double[s3_op_q.slot];
         corrected = (scrub & own_slot) != '0;
@@ -445,25 +472,28 @@ module wz_hiz_pipe
     end
   end
 
+  // A packet that writes no depth carries the record's own writer number, so that a
+  // report which includes it still matches the record
   always_ff @(posedge clk) begin
     if (s3_valid_q) begin
-      s4_op_q <= s3_op_q;
+      s4_op_q      <= s3_op_q;
+      s4_op_q.desc <= s3_desc;
       if (s3_op_q.kind == OP_INSTALL) begin
         s4_op_q.slot <= fill_pipe_req_slot;
       end
       s4_install_error_q <= (s3_op_q.kind == OP_INSTALL) && fill_pipe_error;
-      s4_entry_q         <= next_entry;
-      s4_write_q         <= write_mask;
-      s4_valid_tiles_q   <= meta_pipe_tile_valid;
-      s4_installed_q     <= (s3_op_q.kind == OP_INSTALL) ? install_mask : '0;
-      s4_dirty_q         <= dirty;
-      s4_fault_q         <= fault;
-      s4_fault_slot_q    <= fault_slot;
-      s4_corrected_q     <= corrected;
-      s4_culled_q        <= rules_culled;
-      s4_accepted_q      <= rules_accepted;
-      s4_poisoned_q      <= rules_poisoned || rec_double[s3_op_q.slot];
-      s4_seq_q           <= writer_seq_q;
+      s4_entry_q <= next_entry;
+      s4_write_q <= write_mask;
+      s4_valid_tiles_q <= meta_pipe_tile_valid;
+      s4_installed_q <= (s3_op_q.kind == OP_INSTALL) ? install_mask : '0;
+      s4_dirty_q <= dirty;
+      s4_fault_q <= fault;
+      s4_fault_slot_q <= fault_slot;
+      s4_corrected_q <= corrected;
+      s4_culled_q <= rules_culled;
+      s4_accepted_q <= rules_accepted;
+      s4_poisoned_q <= rules_poisoned || rec_double[s3_op_q.slot];
+      s4_seq_q <= (rules_writer || !own_entry.seq_valid) ? writer_seq_q : SEQ_W'(own_entry.seq);
     end
   end
 
