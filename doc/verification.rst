@@ -150,9 +150,23 @@ The model checks its own record against the exact test and stops the scene
 if the record would cull a tile with a passing sample or accept one with a
 failing sample. The bounds test only takes acceptance away in the model HiZ,
 because the specification does not fix how bounds are compared with record
-codes. Poisoned tiles are neither culled nor accepted. A scene must reset
-after an abort that discards or invalidates, so HiZ-unreliable surfaces are
-never predicted.
+codes. Poisoned tiles are neither culled nor accepted.
+
+A record that the model no longer knows after a fast clear is still bounded
+by a full-coverage EARLY writer. Whatever the design holds, the writer lowers
+its maximum to the writer's upper code under LESS and LEQUAL (or raises its
+minimum under GREATER and GEQUAL), so the model continues from the full range
+with that side bounded.
+
+An abort with ABORT_DISCARD or ABORT_INVALIDATE set marks every surface
+HiZ-unreliable. From that point the model allows no cull and no accept on the
+surface, so CULLED_TILES and ACCEPTED_TILES must not move and the cull
+invariant forbids every cull, until a fast clear of the whole surface lifts
+the marking. A partial clear leaves it in place. What an abort drops depends
+on timing, so the model continues after a discarding abort only when the
+scene placed it after ``idle`` or ``flush``, and after an invalidating abort
+only when it follows ``flush`` (the depth cache is then clean). Any other
+discarding or invalidating abort must be followed by a reset.
 
 A culled packet produces nothing and takes no tag. In EARLY mode, and in
 EARLY_REJECT mode without bounds, a legally culled packet would have had every
@@ -210,9 +224,21 @@ surface's clear value and raw tiles from the depth tile and, for D32F S8, the
 stencil plane. Blocks in state C41 or C21 are decoded by the rules of the
 compressed tile formats (Interface Specification, section 9.9): header
 fields from the top 64 bits of each beat, one residual (and plane selector)
-per sample, and the plane evaluated at the sample position. A block that those
-rules reject is reported as a mismatch of its tile. The runner's self-check
-decodes a hand-packed 2:1 block before every run. A surface mismatch prints
+per sample, and the plane evaluated at the sample position with the floor
+taken toward minus infinity. The decoder applies rules 2 to 6 of the block
+checker (rule 1, the beat count, is fixed by the tile state), and a block
+that they reject is reported as a mismatch of its tile. Every top-level scene
+decodes each surface through its tile states after every flush, so every
+compressed tile that the design writes is checked against the z-buffer.
+
+The model also holds its own encoder, written from the encoder rules of the
+same section: planes W, TL, BR, TR and BL fitted to sample 0 of their pixels,
+the usable and held tests, and the choice of C41, then pair A, then pair B,
+then RAW. Before every run the runner's self-check decodes a hand-packed 2:1
+block, encodes a planar and a two-plane tile at every format and sample
+count, decodes each back to its tile, and checks that the decoder rejects the
+same blocks with a bad code, a header bit outside the fields, a reserved
+residual and a value outside the format. A surface mismatch prints
 the scene, flush number, surface, tile and tile state, pixel, sample, and the
 expected and seen depth and stencil.
 
@@ -228,6 +254,84 @@ denormals, 1.0 and values just above it). A draw state without a program
 returns arbitrary 32-bit depths. A scene keeps one program per draw-state
 index. For conservative depth the model checks that the program keeps its
 promise against the interpolated depth and rejects the scene otherwise.
+
+2.7 Compressed blocks
+---------------------
+
+A scene preloads a compressed tile with ``preload_block``. The model draws a
+plane (or, for 2:1, two planes split along the tile's anti-diagonal so that
+pair A holds them), converts it to the format, encodes it with its own
+encoder and stops the scene if the encoder does not choose the requested
+state. An ill-formed block is the encoded block with one rule broken. The
+block is placed at the depth tile address with the rest of the raw footprint
+at zero, the tile state is set to C41 or C21, and the HiZ record is the full
+range so that HiZ never decides the tile on contents the fill may not deliver.
+
+The Interface Specification's release status says that a fill of a 4:1 or
+2:1 tile is a rejected block in this release. The constant
+``CODEC_BUILT_IN_RELEASE`` in ``wz_refmodel.py`` follows it and is false, so
+every preloaded block is expected to be rejected at its first fill. A
+rejected block, or a fill that ends in SLVERR or DECERR, poisons the tile.
+Its quads are reported with the poisoned flag, it writes nothing, and memory
+keeps the block while the tile state becomes RAW, so the surface check reads
+the block bytes as a raw tile. The record of a rejected block has cause 6 and
+the block's address. With an AXI error on the block the record of the error
+(cause 4 or 5) may come as well in this release, and it is the required one
+once the codec is built. A rejected block without an AXI error is refilled
+later as a raw tile at a time the specification leaves free, so the model
+allows one packet on such a tile.
+
+2.8 Fault record timing
+-----------------------
+
+With ``fault_watch`` on, the sequencer reads FAULT_COUNT whenever APB is
+otherwise free, so each record is known to arrive after the previous read and
+no later than the read that first counts it. The testbench collects the first
+cycle at which each fault can be detected, as listed in the following table,
+and pairs every record read at a flush with an unused detection of its cause
+and address. A record passes when its earliest possible arrival is within 64
+cycles of its detection. A record that follows no detection seen by the
+testbench fails the scene, because its timing cannot be checked.
+
+=============================  ================================================================
+Cause                          Detection used
+=============================  ================================================================
+1, 3, 7, 8, 12 (injected)      The read or check of the corrupted word by the design
+4, 5 on a read                 The last beat of the failing burst, with the burst address
+4, 5 on a write                The failing write response, with the burst address
+6                              The last beat of a fill burst over an ill-formed or, in this
+                               release, any compressed block, with the block address
+9                              Issue cycle plus the WATCHDOG bound, with the quad's tag
+10                             The return of a tag that is not outstanding, with the tag
+=============================  ================================================================
+
+For a compressed block the detection is taken at the last beat of its read,
+so the decoder's own latency counts against the bound. A fault whose record
+the design logs before any of these points is reported as following no
+detection.
+
+2.9 Abort idle bound
+--------------------
+
+The abort check evaluates the bound of the Interface Specification, section
+13.2, with each term measured at the ports from the CTRL write, as listed in
+the following table. Every term is an upper estimate of the specification's,
+so the check never fails a design that meets the bound.
+
+=========  ===================================================================
+Term       Measured as
+=========  ===================================================================
+T_R, T_F   Last shader return and last AXI read beat while the abort runs
+N_q        Tags of the packets accepted in the segment (as if none were
+           culled) less the quads reported, at the last return or read beat,
+           at most ``2 * QUADS_IN_FLIGHT``
+N_depth    AXI write beats of IDs 0 to 31 after the CTRL write, two per line,
+           and 0 with ABORT_INVALIDATE
+W_t        128
+N_hiz      AXI write beats of IDs 48 to 63 after the CTRL write
+N_ttab     Strobed halves of the tile-table write beats after the CTRL write
+L_w        Longest delay from a last write beat to its response in the window
+=========  ===================================================================
 
 ==============================================================================
 3 Scene Files
@@ -258,6 +362,9 @@ Command                                       Effect
 ``random I count min max zlo zhi``            Random triangles, with ``area=`` and ``back=``
 ``empty I x y``                               Tile packet with no covered sample
 ``preload S x0 y0 x1 y1``                     Raw tiles with random contents in the initial image
+``preload_block S x y c41|c21``               A compressed block from the model's encoder in the initial
+                                              image, with ``bad=code|header|residual|range`` for an
+                                              ill-formed one and ``z=`` for its depth
 ``error read|write SLVERR|DECERR S x y``      AXI error range over one tile's depth or stencil, or with
                                               ``hiz`` one failing burst on the tile's HiZ line
 ``clear S [x0 y0 x1 y1]``                     Fast-clear event
@@ -321,10 +428,15 @@ HiZ                            Culled and accepted tiles within the legal range,
                                specification gives
 Fault delay                    With ``fault_irq=N``, the interrupt within N cycles of every AXI
                                error response
-Abort                          The idle bound of the specification from the CTRL write,
-                               rasterizer and shader return ready in the first cycle after
-                               idle, no AXI transaction open at idle and none started before
-                               the next packet is accepted, aborted reports with empty coverage
+Fault timing                   With ``fault_watch=1``, and in every scene with an injection,
+                               each record arrives within 64 cycles of a detection of its cause
+                               (section 2.8), and the interrupt is low before each injection
+Abort                          The idle bound of the specification from the CTRL write
+                               (section 2.9), STATUS reading IDLE alone when ABORT_DONE is
+                               seen, rasterizer and shader return ready in the first cycle
+                               after idle, no AXI transaction open at idle and none started
+                               before the next packet is accepted, aborted reports with empty
+                               coverage
 Progress                       A handshake on some port within ``stall_limit`` cycles while
                                quads are still expected, and the whole test within
                                ``timeout`` cycles
@@ -390,6 +502,19 @@ fault_overflow             Twenty bad returns against a sixteen-record fault FIF
 busy_cycles                BUSY_CYCLES over a window of traffic and while idle
 mixed_random_2721 to 2723  Early, early-reject, late, discard and shader depth with stencil on
                            and off, random geometry on three seeds
+planar_traffic_d24s8_4x    Planar frame at 4x D24S8 with compression on, traffic figure
+codec_reject               Ill-formed blocks (residual, header, code, range) and a
+                           well-formed one, each poisoning only its tile, records timed
+codec_axi_error            SLVERR and DECERR on fills of 4:1 and 2:1 tiles with packets
+                           queued behind each fill
+abort_hiz_unreliable       Discarding and invalidating aborts on an idle block, HiZ neither
+                           culling nor accepting until a whole-surface fast clear
+faults_together            Every fault source with an injection hook, AXI read and write
+                           errors, a HiZ line fill error, a rejected block, a bad return
+                           and the watchdog in one segment, every record timed
+hiz_same_tile_gaps         Same-tile packets back to back and one or two offers apart
+                           (another tile's packet or an idle cycle between them), on
+                           resident HiZ records and on cold depth tiles
 =========================  ================================================================
 
 ==============================================================================
@@ -427,8 +552,21 @@ abort_with_returns     Issued quads not yet returned at the abort write        a
 The cull ratio is COUNTER 0 (CULLED_TILES) at the last flush of a scene over
 the legal culls that the model counts for it (section 2.3), and the runner
 sums both over the occluder-heavy scenes perf_occluded_4x,
-occluders_d32fs8_4x and hiz_occluders_order_4x. Only hiz_occluders_order_4x
-carries the 90% target as a pass condition. The other figures are measured
+occluders_d32fs8_4x and hiz_occluders_order_4x. Each of the three carries the
+90% target as a pass condition of its own.
+
+The compressed-traffic figure is the number of bytes moved on the AXI read
+and write data channels under IDs 0 to 31, which carry the depth and stencil
+tiles, counted as 32 bytes per beat over the whole scene. It is taken with
+compression on, over the same count for the same scene with ``compress_en``
+at 0 on every surface. A scene takes part with ``option measure_traffic=1``
+and must set ``compress=1`` on its surfaces. The runner then runs it a second
+time with compression off, which must pass its checks as well, and prints the
+ratio with the scene. The verdict ``perf_traffic_planar`` passes when every
+such scene is at or below 55%. The planar scenes are planar_traffic_d24s8_4x
+and perf_frame_planar_d32fs8. HiZ and tile-table traffic are not counted.
+
+The other figures are measured
 by ``make test-top`` at 4x MSAA with a 200-cycle read latency and no
 backpressure. Samples per clock are the covered samples of
 the tile packets accepted in the window over the cycles from the first of
@@ -483,6 +621,10 @@ mem_wr_lat           30        Write response latency after the last beat
 mem_wr_jitter        20        Extra random write latency
 mem_ready            70        Percent of cycles with AXI ready or response valid
 mem_interleave       30        Percent chance to switch ID inside a read burst
+fault_watch          0         At 1, every fault record is timed (section 2.8). It is
+                               on in every scene with an injection.
+measure_traffic      0         At 1, the scene runs again with compression off
+                               (section 7)
 shd_ready            80        Percent of cycles with shader issue ready
 shd_lat_min          1         Shortest shader latency
 shd_lat_max          300       Longest shader latency
@@ -585,7 +727,7 @@ abort_* (4 scenes)          fail    The abort never reports done, because abort 
 
 The HiZ culled-tile figure over the three occluder-heavy scenes is 0 of 1,283
 exactly culled tiles (0%) against the 90% target, because HiZ is not built.
-=======
+
 ==============================================================================
 10 Performance Scenes and Probes
 ==============================================================================

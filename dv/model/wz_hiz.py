@@ -136,14 +136,16 @@ class HizSurface:
         if tile in self.records and not is_poison(self.records[tile] or FULL_RANGE):
             self.records[tile] = codes
 
+    # A record that is not known after a fast clear is still bounded by a full-coverage writer, because
+    # the design's record, whatever it holds, is lowered (or raised) to the writer's range
     def lower_max(self, tile, high):
-        current = self.records.get(tile)
-        if current is not None and not is_poison(current):
+        current = self.records.get(tile, FULL_RANGE) or FULL_RANGE
+        if not is_poison(current):
             self.records[tile] = (current[0], min(current[1], high))
 
     def raise_min(self, tile, low):
-        current = self.records.get(tile)
-        if current is not None and not is_poison(current):
+        current = self.records.get(tile, FULL_RANGE) or FULL_RANGE
+        if not is_poison(current):
             self.records[tile] = (max(current[0], low), current[1])
 
     def poison(self, tile):

@@ -7,6 +7,7 @@ import numpy as np
 import wz_formats as fm
 from wz_scene import SceneError
 
+REG_IRQ_STATUS = 0x010
 REG_IRQ_ENABLE = 0x014
 REG_ECC_CORRECTED = 0x040 + 4 * 8
 IRQ_FAULT = 0x1
@@ -44,9 +45,6 @@ def parse(args):
                          ", ".join(sorted(ARRAYS)))
     if ARRAYS[args[0]][0] == "parity" and args[1] != "single":
         raise SceneError("a parity array takes a single-bit error only")
-    if args[0] == "store" and args[1] == "double":
-        # the quads of the packet would vanish from the expected stream, which the model does not rewrite
-        raise SceneError("a double-bit error in the packet store is not predicted by the model")
     return {"array": args[0], "double": args[1] == "double", "surface": int(args[2], 0),
             "tile_x": int(args[3], 0), "tile_y": int(args[4], 0)}
 
@@ -98,9 +96,20 @@ def arm(model, item):
     elif spec["cause"] == FAULT_PARITY_ORDER:
         # the address field holds the quad's sequence tag
         low, high = 0, TAG_SPACE - 1
+    elif spec["cause"] == FAULT_ECC_STORE:
+        # the record's address is 0, and the testbench takes a zero range as any address
+        low, high = 0, 0
+        zbuffer = model.zbuffers[surface.depth_base]
+        if spec["key"] in model.changed or zbuffer.cleared[spec["tile_y"], spec["tile_x"]]:
+            raise SceneError("a packet-store victim tile must hold raw data written no later than the last flush,"
+                             " because its dirty data is dropped and its state becomes RAW")
+        model.store_victim = spec["key"]
     spec["fault"] = (spec["cause"], "read", spec["key"], low, high)
 
     if spec["cause"]:
+        # the interrupt must be low before the injection, so that the check of its rise means something
+        model.apb_write(REG_IRQ_STATUS, IRQ_FAULT)
+        model.apb_read(REG_IRQ_STATUS, 0, IRQ_FAULT)
         model.apb_write(REG_IRQ_ENABLE, IRQ_FAULT)
         model.fault_specs.append(spec["fault"])
     if spec["cause"] in (FAULT_ECC_DCACHE, FAULT_ECC_TTAB):
@@ -139,9 +148,12 @@ def settle(model):
             raise SceneError("the packet after inject is at tile %d,%d, not the named tile" % (tile_x, tile_y))
         surface = model.surfaces[spec["surface"]]
         low_bit, high_bit = flipped_bits(spec, surface)
+        # a hazard-table record names no draw, so its draw index reads 0
+        record_draw = 0 if spec["cause"] == FAULT_PARITY_HAZARD else draw_idx
         model.inject_lines.append("%d %s %d %d %d %d %d" % (accepted, spec["array"], low_bit, high_bit,
-                                                             spec["cause"], spec["surface"], draw_idx))
-        model.poisoned_tiles.discard(spec["key"])
+                                                             spec["cause"], spec["surface"], record_draw))
+        if spec["cause"] != FAULT_ECC_STORE:
+            model.poisoned_tiles.discard(spec["key"])
 
         if spec["cause"] == 0:
             # one corrected error, counted once and scrubbed

@@ -9,6 +9,7 @@ import numpy as np
 import wz_formats as fm
 import wz_hiz as wh
 import wz_inject
+import wz_surface as ws
 from wz_scene import SceneError
 from wz_shader import Program
 from wz_zbuffer import ZBuffer
@@ -20,6 +21,7 @@ from wz_zbuffer import ZBuffer
 REG_FENCE = 0x018
 REG_FAULT_COUNT = 0x020
 FAULT_BAD_RETURN = 10
+FAULT_WATCHDOG = 9
 FAULT_FIFO_DEPTH = 16
 REG_QUERY_STATUS = 0x03C
 REG_CNT_BASE = 0x040
@@ -53,6 +55,13 @@ HIZ_BUILT_IN_RELEASE = True
 
 # HiZ lines of the smallest build, beyond which the model no longer knows which lines are resident
 HIZ_LINES_RESIDENT = 128
+
+# The Interface Specification's release status: while the codec is not built, a fill of a 4:1 or 2:1
+# tile is a rejected block, however well formed the block is.
+CODEC_BUILT_IN_RELEASE = False
+
+FAULT_CODEC_REJECT = 6
+FULL_RANGE_RECORD = 0xFFFF0000
 
 
 def draw_state_words(state):
@@ -186,6 +195,7 @@ class RefModel:
         self.hiz_written_lines = set()
         self.hiz_built = scene.options.get("hiz", "built" if HIZ_BUILT_IN_RELEASE else "absent") == "built"
         self.exact_culls = 0
+        self.block_tiles = {}
         # tag-taking items and the item of every expected quad, one list per reset segment
         self.segment_tag_items = [[]]
         self.segment_entry_items = [[]]
@@ -350,6 +360,114 @@ class RefModel:
         record = hiz_record(int(depth.min()), int(depth.max()), surface.format)
         self.memory.write(surface.hiz_base + 4 * index, record.to_bytes(4, "little"))
 
+    def raw_view(self, surface, data, plane):
+        """Depth and stencil of a tile read as raw from its memory bytes."""
+        samples = surface.samples
+        if surface.format == fm.FMT_D16:
+            depth = np.frombuffer(data, dtype="<u2").astype(np.uint32).reshape(64, samples)
+            return depth, np.full((64, samples), surface.clear_stencil, dtype=np.uint8)
+        words = np.frombuffer(data, dtype="<u4").reshape(64, samples)
+        if surface.format == fm.FMT_D24S8:
+            return (words >> 8).astype(np.uint32), (words & 0xFF).astype(np.uint8)
+        return words.astype(np.uint32), np.frombuffer(plane, dtype=np.uint8).reshape(64, samples).copy()
+
+    def item_preload_block(self, item):
+        """A 4:1 or 2:1 block written by the model's own encoder, well formed or broken on purpose."""
+        if self.packets_sent:
+            raise SceneError("preload_block must come before the first draw")
+        surface = self.surfaces[item.index]
+        zbuffer = self.zbuffers[surface.depth_base]
+        fmt = surface.format
+        samples = surface.samples
+        tx, ty = item.tile_x, item.tile_y
+        rng = np.random.default_rng(self.scene.seed * 7919 + 31 * tx + ty)
+        off_x, off_y = fm.sample_offsets(samples)
+
+        # one plane, or two split along the anti-diagonal so that pair A holds them
+        zfix = None
+        for part in range(2 if item.state == "c21" else 1):
+            plane_a = item.depth + part * (fm.ZFIX_ONE // 10)
+            plane = fm.plane_zfix(plane_a, int(rng.integers(-(1 << 16), 1 << 16)),
+                                  int(rng.integers(-(1 << 16), 1 << 16)), off_x, off_y)
+            zfix = plane if part == 0 else np.where((fm.PIXEL_X + fm.PIXEL_Y)[:, None] >= 7, plane, zfix)
+        depth = fm.zfix_to_format(zfix, fmt)
+        stencil_value = int(rng.integers(0, 256)) if fm.has_stencil(fmt) else surface.clear_stencil
+        stencil = np.full((64, samples), stencil_value, dtype=np.uint8)
+        state, data = ws.encode_block(depth, stencil, fmt, samples)
+        want = fm.TSTATE_C41 if item.state == "c41" else fm.TSTATE_C21
+        if state != want:
+            raise SceneError("tile (%d, %d) encodes as state %d, not %s" % (tx, ty, state, item.state))
+        if item.bad:
+            data = ws.break_block(data, fmt, samples, state, item.bad)
+            if ws.decode_block(data, fmt, samples, state)[2] is None:
+                raise SceneError("the broken block of tile (%d, %d) still decodes" % (tx, ty))
+
+        # the block at the depth tile address, the rest of the raw footprint zero
+        index = fm.tile_index(tx, ty, surface.log2_w, surface.log2_h)
+        size = fm.raw_tile_bytes(fmt, samples)
+        low = surface.depth_base + index * size
+        raw = bytes(data) + bytes(size - len(data))
+        self.memory.write(low, raw)
+        plane = None
+        if fmt == fm.FMT_D32FS8:
+            plane = bytes([stencil_value]) * (64 * samples)
+            self.memory.write(surface.stencil_base + index * 64 * samples, plane)
+        byte_addr = surface.tstate_base + index // 4
+        old = self.memory.read(byte_addr, 1)[0]
+        shift = 2 * (index % 4)
+        self.memory.write(byte_addr, bytes([(old & ~(3 << shift)) | (state << shift)]))
+        # a full-range record, so that HiZ never decides the tile on contents the fill may not deliver
+        self.memory.write(surface.hiz_base + 4 * index, FULL_RANGE_RECORD.to_bytes(4, "little"))
+
+        key = (surface.depth_base, tx, ty)
+        raw_depth, raw_stencil = self.raw_view(surface, raw, plane)
+        zbuffer.cleared[ty, tx] = False
+        if item.bad:
+            zbuffer.depth[ty, tx], zbuffer.stencil[ty, tx] = raw_depth, raw_stencil
+        else:
+            zbuffer.depth[ty, tx], zbuffer.stencil[ty, tx] = depth, stencil
+        high = low + len(data) - 1
+        self.block_tiles[key] = {"raw": (raw_depth, raw_stencil), "bad": bool(item.bad), "axi": None,
+                                 "touches": 0, "low": low, "high": high}
+        if item.bad or not CODEC_BUILT_IN_RELEASE:
+            self.fault_specs.append((FAULT_CODEC_REJECT, "block", key, low, high))
+            self.error_ranges.append(("REJECT", "read", low, high, 0))
+
+    def store_packet(self, packet, state, surface, zbuffer, coverage, interpolated, tile_key, mode):
+        """A packet whose store entry fails its check: tags taken, no quad issued, its tile poisoned."""
+        face = state.back if packet.back else state.front
+        _, legal_cull, _ = self.hiz_packet(packet, state, surface, zbuffer, coverage, interpolated, face, mode,
+                                           False)
+        if legal_cull:
+            raise SceneError("the packet-store victim at tile (%d, %d) may be culled, so its entry may never be"
+                             " read" % (packet.tile_x, packet.tile_y))
+        tags = sum(1 for quad in range(16) if coverage[4 * quad:4 * quad + 4].any())
+        self.tag_items.append(("P", tags, False, "tile %d,%d draw %d primitive %d (store error)" % (
+            packet.tile_x, packet.tile_y, packet.draw_idx, packet.prim)))
+        # whether the failed packet's samples count as killed is not fixed, so the sum is a range
+        self.counts["killed"][1] += int(coverage.sum())
+        self.touched.add(tile_key)
+        self.poisoned_tiles.add(tile_key)
+        self.hiz_poisoned_tiles.add(tile_key)
+        self.hiz_surface(surface).poison((packet.tile_x, packet.tile_y))
+        self.commands.append("T %03x %03x %x %d %0128x %09x %08x %08x %09x %09x %d" % (
+            packet.tile_x, packet.tile_y, packet.draw_idx, packet.back, packet.coverage_int(),
+            packet.plane_a & ((1 << 36) - 1), packet.plane_b & 0xFFFFFFFF, packet.plane_c & 0xFFFFFFFF,
+            packet.z_min, packet.z_max, self.segment_quads))
+
+    def block_fill(self, tile_key, zbuffer, tx, ty):
+        """The first fill of a preloaded block: a rejected block or a failed fill poisons the tile."""
+        block = self.block_tiles[tile_key]
+        block["touches"] += 1
+        rejected = block["bad"] or not CODEC_BUILT_IN_RELEASE
+        if rejected and block["axi"] is None and block["touches"] > 1:
+            raise SceneError("tile (%d, %d) holds a rejected block and takes one packet only, because the"
+                             " time of its refill as a raw tile is free" % (tx, ty))
+        if (rejected or block["axi"] is not None) and tile_key not in self.poisoned_tiles:
+            # memory keeps the block, and the tile state becomes RAW
+            self.poisoned_tiles.add(tile_key)
+            zbuffer.depth[ty, tx], zbuffer.stencil[ty, tx] = block["raw"]
+
     # -------------------------------------------------------------------------
     # Tile packets
     # -------------------------------------------------------------------------
@@ -374,6 +492,12 @@ class RefModel:
         mode = state.test_mode()
         tx, ty = packet.tile_x, packet.tile_y
         tile_key = (surface.depth_base, tx, ty)
+        if getattr(self, "store_victim", None) == tile_key and coverage.any():
+            self.store_victim = None
+            self.store_packet(packet, state, surface, zbuffer, coverage, interpolated, tile_key, mode)
+            return
+        if tile_key in self.block_tiles and coverage.any():
+            self.block_fill(tile_key, zbuffer, tx, ty)
         poisoned = tile_key in self.poisoned_tiles
         before = zbuffer.snapshot_tile(tx, ty)
         delta = dict.fromkeys(COUNTERS, 0)
@@ -613,6 +737,10 @@ class RefModel:
                 depth, stencil = self.preload_image[key]
                 self.zbuffers[key[0]].depth[key[2], key[1]] = depth
                 self.zbuffers[key[0]].stencil[key[2], key[1]] = stencil
+            if direction in ("block", "blockoptional") and (key in self.touched or key in self.touched_maybe):
+                required = direction == "block" and key in self.touched
+                expected_faults.append((cause, key, low, high, "" if required else " optional"))
+                continue
             if direction == "hizread" and line in self.hiz_touched_lines:
                 expected_faults.append((cause, key, low, high, ""))
                 continue
@@ -633,6 +761,10 @@ class RefModel:
             self.emit("K %d fff fff 0 0" % FAULT_BAD_RETURN)
         if overflow:
             self.emit("O %d %d" % (self.bad_returns, FAULT_BAD_RETURN))
+        elif self.watchdog and (expected_faults or self.bad_returns):
+            # watchdog records come with the others, and their number is checked against the overdue quads
+            self.emit("K %d fff fff 0 0 optional" % FAULT_WATCHDOG)
+            self.emit("J watchdog")
         elif self.watchdog:
             self.emit("Y")
         elif [fault for fault in expected_faults if not fault[4]] or self.bad_returns:
@@ -695,6 +827,8 @@ class RefModel:
         return fallback.clear_value(), fallback.clear_stencil
 
     def item_reset(self, item):
+        if self.block_tiles:
+            raise SceneError("a scene with preloaded blocks takes no reset")
         self.emit("X %d %08x" % (item.delay, RESET_FENCE + self.segment))
         self.abort_unpredicted = False
         self.segment += 1
@@ -750,6 +884,21 @@ class RefModel:
         index = fm.tile_index(item.tile_x, item.tile_y, surface.log2_w, surface.log2_h)
         key = (surface.depth_base, item.tile_x, item.tile_y)
         cause = 4 if item.response == "SLVERR" else 5
+        if key in self.block_tiles:
+            block = self.block_tiles[key]
+            if item.direction != "read" or item.obj != "depth":
+                raise SceneError("an error range on a block tile is a depth read error")
+            block["axi"] = cause
+            self.error_ranges.append((item.response, "read", block["low"], block["high"], 0))
+            if CODEC_BUILT_IN_RELEASE:
+                spec = (FAULT_CODEC_REJECT, "block", key, block["low"], block["high"])
+                if spec in self.fault_specs and not block["bad"]:
+                    self.fault_specs.remove(spec)
+                self.fault_specs.append((cause, "block", key, block["low"], block["high"]))
+            else:
+                # the fill may still read the block before it is rejected
+                self.fault_specs.append((cause, "blockoptional", key, block["low"], block["high"]))
+            return
         if key not in self.preload_image and not (item.obj == "hiz" and item.direction == "write"):
             raise SceneError("an error range needs a preloaded raw tile")
         if item.obj == "hiz":
@@ -779,10 +928,21 @@ class RefModel:
             self.poisoned_tiles.add(key)
 
     def item_abort(self, item):
-        """Abort in mid-traffic; after a discard or an invalidation the surface is not predicted."""
+        """Abort in mid-traffic, or on an idle block.
+
+        An abort that discards or invalidates marks every surface HiZ-unreliable until a fast clear
+        covers it whole. With traffic in flight, what it drops is not predicted and a reset must follow.
+        On a block left idle by a flush nothing is dropped, and the same holds for a discard after an
+        idle point, so the scene goes on.
+        """
         self.emit("Q %d %d %d" % (item.discard, item.invalidate, item.delay))
-        if item.discard or item.invalidate:
+        if not (item.discard or item.invalidate):
+            return
+        quiet = self.previous_kind == "flush" or (self.previous_kind == "idle" and not item.invalidate)
+        if not quiet:
             self.abort_unpredicted = True
+            return
+        self.hiz_unreliable |= set(self.zbuffers)
 
     def item_busy(self, item):
         self.emit("I %d" % self.segment_quads)
@@ -819,13 +979,15 @@ class RefModel:
     def run(self):
         handlers = {
             "surface": self.item_surface, "state": self.item_state, "clear": self.item_clear,
-            "preload": self.item_preload, "packet": self.item_packet, "fence": self.item_fence,
+            "preload": self.item_preload, "preload_block": self.item_preload_block,
+            "packet": self.item_packet, "fence": self.item_fence,
             "query_begin": self.item_query_begin, "query_end": self.item_query_end, "flush": self.item_flush,
             "reset": self.item_reset, "error": self.item_error, "apb": self.item_apb,
             "watchdog": self.item_watchdog, "abort": self.item_abort, "busy": self.item_busy,
             "inject": lambda item: wz_inject.arm(self, item),
         }
         self.scene_regions = {}
+        self.previous_kind = None
         for item in self.scene.items:
             if self.abort_unpredicted and item.kind not in ("reset", "pause"):
                 raise SceneError("a discarding or invalidating abort must be followed by a reset")
@@ -855,6 +1017,7 @@ class RefModel:
                 self.emit("M stop %d" % self.segment_quads)
             else:
                 raise SceneError("no handler for %s" % item.kind)
+            self.previous_kind = item.kind
         if not self.checkpoints or self.scene.items[-1].kind != "flush":
             self.item_flush(None)
         self.emit("Z %d" % self.segment_quads)

@@ -464,6 +464,14 @@ class Scene:
             index = parse_int(args[0])
             rect = [parse_int(a) for a in args[1:5]]
             self.items.append(Item("preload", index=index, rect=rect))
+        elif op == "preload_block":
+            index = parse_int(args[0])
+            pairs = dict(split_pairs(args[4:]))
+            if args[3].lower() not in ("c41", "c21"):
+                raise SceneError("preload_block takes c41 or c21")
+            self.items.append(Item("preload_block", index=index, tile_x=parse_int(args[1]),
+                                   tile_y=parse_int(args[2]), state=args[3].lower(), bad=pairs.get("bad"),
+                                   depth=parse_depth(pairs.get("z", "0.6"))))
         elif op == "tri":
             draw_idx = parse_int(args[0])
             values = args[1:10]

@@ -222,3 +222,179 @@ def block_self_check():
     if reason or stencil != 0x5A or not np.array_equal(values.astype(np.int64), expected):
         return ["2:1 block decode: %s" % (reason or "values or stencil differ")]
     return []
+
+
+# =============================================================================
+# Block encoder
+# =============================================================================
+
+# Fitted planes as (reference, x partner, y partner, scale), pixels as (column, row)
+PLANES = {
+    "W": ((2, 2), (6, 2), (2, 6), 1),
+    "TL": ((0, 0), (2, 0), (0, 2), 2),
+    "BR": ((7, 7), (5, 7), (7, 5), 2),
+    "TR": ((7, 0), (5, 0), (7, 2), 2),
+    "BL": ((0, 7), (2, 7), (0, 5), 2),
+}
+
+
+def fits(value, width):
+    return -(1 << (width - 1)) <= value < (1 << (width - 1))
+
+
+def fit_plane(depth, samples, name, fmt):
+    """Base and slopes of one fitted plane, or None when they do not fit the header."""
+    (rx, ry), (xx, xy), (yx, yy), scale = PLANES[name]
+
+    def d(px, py):
+        return int(depth[fm.morton_pixel(px, py), 0])
+
+    left, right = sorted([(rx, ry), (xx, xy)])
+    upper, lower = sorted([(rx, ry), (yx, yy)], key=lambda p: p[1])
+    gx = scale * (d(*right) - d(*left))
+    gy = scale * (d(*lower) - d(*upper))
+    sx, sy = fm.SAMPLE_POSITIONS[samples][0]
+    base = 64 * d(rx, ry) + 32 - gx * (16 * rx + sx) - gy * (16 * ry + sy)
+    layout = HEADER_D16 if fmt == fm.FMT_D16 else HEADER_32
+    if not (fits(base, layout["base0"][1]) and fits(gx, layout["gx0"][1]) and fits(gy, layout["gy0"][1])):
+        return None
+    return base, gx, gy
+
+
+def plane_residuals(plane, samples):
+    base, gx, gy = plane
+    off_x, off_y = fm.sample_offsets(samples)
+    return (base + gx * off_x.astype(object) + gy * off_y.astype(object)) // 64
+
+
+def encode_block(depth, stencil, fmt, samples, compress=True):
+    """State and bytes of a tile by the encoder rules, or (RAW, None)."""
+    if not compress:
+        return fm.TSTATE_RAW, None
+    if fm.has_stencil(fmt) and len(np.unique(stencil)) != 1:
+        return fm.TSTATE_RAW, None
+    values = depth.astype(object)
+    stencil_value = int(stencil.reshape(-1)[0]) if fm.has_stencil(fmt) else 0
+
+    def held(plane, residual_bits):
+        limit = (1 << (residual_bits - 1)) - 1
+        residual = values - plane_residuals(plane, samples)
+        return residual, np.vectorize(lambda r: abs(r) <= limit)(residual).astype(bool)
+
+    field_c41, field_c21 = FIELD_BITS[fmt]
+    plane_w = fit_plane(depth, samples, "W", fmt)
+    if plane_w is not None:
+        residual, ok = held(plane_w, field_c41)
+        if ok.all():
+            return fm.TSTATE_C41, pack_block(fmt, samples, fm.TSTATE_C41, 1, stencil_value, [plane_w],
+                                             residual, np.zeros(residual.shape, dtype=int))
+    for first, second in (("TL", "BR"), ("TR", "BL")):
+        plane_0 = fit_plane(depth, samples, first, fmt)
+        plane_1 = fit_plane(depth, samples, second, fmt)
+        if plane_0 is None or plane_1 is None:
+            continue
+        residual_0, ok_0 = held(plane_0, field_c21 - 1)
+        residual_1, ok_1 = held(plane_1, field_c21 - 1)
+        if (ok_0 | ok_1).all():
+            select = np.where(ok_0, 0, 1)
+            residual = np.where(ok_0, residual_0, residual_1)
+            return fm.TSTATE_C21, pack_block(fmt, samples, fm.TSTATE_C21, 2, stencil_value, [plane_0, plane_1],
+                                             residual, select)
+    return fm.TSTATE_RAW, None
+
+
+def pack_block(fmt, samples, state, code, stencil_value, planes, residual, select):
+    """Block bytes from header fields and per-sample residuals and selectors."""
+    c21 = state == fm.TSTATE_C21
+    layout = HEADER_D16 if fmt == fm.FMT_D16 else HEADER_32
+    fields = {"code": code}
+    if fm.has_stencil(fmt):
+        fields["stencil"] = stencil_value
+    for k, (base, gx, gy) in enumerate(planes):
+        fields.update({"base%d" % k: base, "gx%d" % k: gx, "gy%d" % k: gy})
+    header = 0
+    for name, value in fields.items():
+        low, width = layout[name]
+        header |= (int(value) & ((1 << width) - 1)) << low
+    field_bits = FIELD_BITS[fmt][int(c21)]
+    per_beat = SAMPLES_PER_BEAT[fmt][int(c21)]
+    residual_bits = field_bits - 1 if c21 else field_bits
+    beats = [0] * block_beats(fmt, samples, state)
+    for pixel in range(64):
+        for sample in range(samples):
+            n = pixel * samples + sample
+            value = int(residual[pixel, sample]) & ((1 << residual_bits) - 1)
+            field = (value << 1 | int(select[pixel, sample])) if c21 else value
+            beats[n // per_beat] |= field << (field_bits * (n % per_beat))
+    for index in range(len(beats)):
+        beats[index] |= ((header >> (64 * index)) & ((1 << 64) - 1)) << 192
+    return b"".join(beat.to_bytes(32, "little") for beat in beats)
+
+
+# Breaks of the decoder's rules, one for each kind of ill-formed block
+def break_block(data, fmt, samples, state, rule):
+    beats = [int.from_bytes(data[32 * b:32 * b + 32], "little") for b in range(len(data) // 32)]
+    c21 = state == fm.TSTATE_C21
+    field_bits = FIELD_BITS[fmt][int(c21)]
+    if rule == "code":
+        beats[0] &= ~(3 << 192)
+    elif rule == "header":
+        # the last header bit of the last beat lies outside every field
+        beats[-1] |= 1 << 255
+    elif rule == "residual":
+        residual_bits = field_bits - 1 if c21 else field_bits
+        reserved = 1 << (residual_bits - 1)
+        field = (reserved << 1) if c21 else reserved
+        beats[0] = (beats[0] & ~((1 << field_bits) - 1)) | field
+    elif rule == "range":
+        # plane 0 moved far above the largest value of the format
+        layout = HEADER_D16 if fmt == fm.FMT_D16 else HEADER_32
+        low, width = layout["base0"]
+        header_beat, bit = divmod(low + width - 2, 64)
+        beats[header_beat] |= 1 << (192 + bit)
+    else:
+        raise ValueError("unknown block fault %r" % rule)
+    return b"".join(beat.to_bytes(32, "little") for beat in beats)
+
+
+def encoder_self_check():
+    """Planar and two-plane tiles encode to the expected state and decode back exactly."""
+    problems = []
+    rng = np.random.default_rng(11)
+    for fmt in (fm.FMT_D16, fm.FMT_D24S8, fm.FMT_D32FS8):
+        for samples in (1, 2, 4, 8):
+            off_x, off_y = fm.sample_offsets(samples)
+            for kind in ("planar", "split"):
+                zfix = np.zeros((64, samples), dtype=np.int64)
+                for part in (0, 1):
+                    a = int(rng.integers(1 << 31, 3 << 30))
+                    b = int(rng.integers(-(1 << 18), 1 << 18))
+                    c = int(rng.integers(-(1 << 18), 1 << 18))
+                    plane = fm.plane_zfix(a, b, c, off_x, off_y)
+                    if part == 0:
+                        zfix = plane
+                    else:
+                        second = (fm.PIXEL_X + fm.PIXEL_Y)[:, None] >= 7
+                        zfix = np.where(second, plane, zfix)
+                    if kind == "planar":
+                        break
+                depth = fm.zfix_to_format(zfix, fmt)
+                stencil = np.full((64, samples), 0x3C, dtype=np.uint8)
+                state, data = encode_block(depth, stencil, fmt, samples)
+                want = fm.TSTATE_C41 if kind == "planar" else fm.TSTATE_C21
+                label = "%s %s %dx" % (kind, {0: "D16", 1: "D24S8", 2: "D32F"}[fmt], samples)
+                if state != want:
+                    # D32F planes that cross an exponent are not linear in the float bits
+                    if fmt != fm.FMT_D32FS8:
+                        problems.append("%s tile encodes as state %d" % (label, state))
+                    continue
+                values, block_stencil, reason = decode_block(data, fmt, samples, state)
+                if reason or not np.array_equal(values, depth) or (
+                        fm.has_stencil(fmt) and block_stencil != 0x3C):
+                    problems.append("%s block does not decode to its tile (%s)" % (label, reason))
+                    continue
+                for rule in ("code", "header", "residual", "range"):
+                    _, _, reason = decode_block(break_block(data, fmt, samples, state, rule), fmt, samples, state)
+                    if reason is None:
+                        problems.append("%s block with a bad %s is not rejected" % (label, rule))
+    return problems

@@ -17,7 +17,7 @@ import wz_formats as fm
 import wz_inject
 from wz_refmodel import RefModel
 from wz_scene import SceneError, load_scene
-from wz_surface import Dump, block_self_check, compare_region, decode_region
+from wz_surface import Dump, block_self_check, compare_region, decode_region, encoder_self_check
 
 PLUSARG_OPTIONS = ("mem_rd_lat", "mem_rd_jitter", "mem_wr_lat", "mem_wr_jitter", "mem_ready", "mem_interleave",
                    "shd_ready", "shd_lat_min", "shd_lat_max", "cbe_ready", "rast_gap", "timeout", "stall_limit",
@@ -25,6 +25,7 @@ PLUSARG_OPTIONS = ("mem_rd_lat", "mem_rd_jitter", "mem_wr_lat", "mem_wr_jitter",
 TARGET_SAMPLES_PER_CLOCK = 24.0
 TARGET_LATENCY = 14
 TARGET_CULL_RATIO = 0.9
+TARGET_TRAFFIC = 0.55
 OCCLUDER_SCENES = ("perf_occluded_4x", "occluders_d32fs8_4x", "hiz_occluders_order_4x")
 
 
@@ -216,13 +217,44 @@ def ring_size(text):
     return int(match.group(1)) if match else 1024
 
 
-def run_case(path, sim, build, extra_args, max_samples=8):
+def traffic_bytes(text):
+    """AXI bytes of depth and stencil tiles (IDs 0 to 31), read and written, from the log."""
+    match = re.search(r"^TRAFFIC depth_read_bytes (\d+) depth_write_bytes (\d+)$", text, re.M)
+    return int(match.group(1)) + int(match.group(2)) if match else None
+
+
+def run_traffic(path, sim, build, extra_args, max_samples, result):
+    """The same scene with compression off on every surface; the ratio is judged over all such scenes."""
+    other = run_case(path, sim, build, extra_args, max_samples, compress_off=True)
+    result["lines"] += ["uncompressed run: " + line for line in other["lines"]]
+    compressed = result.get("traffic")
+    plain = other.get("traffic")
+    if compressed is None or not plain:
+        result["lines"].append("no depth and stencil traffic figure from %s run" % (
+            "the compressed" if compressed is None else "the uncompressed"))
+        result["traffic_ratio"] = None
+        return False
+    result["traffic_ratio"] = (compressed, plain)
+    result["measures"].append("depth and stencil traffic %d bytes with compression, %d without, %.1f%% (target %.0f%%)"
+                              % (compressed, plain, 100.0 * compressed / plain, 100.0 * TARGET_TRAFFIC))
+    return other["passed"]
+
+
+def run_case(path, sim, build, extra_args, max_samples=8, compress_off=False):
     name = os.path.splitext(os.path.basename(path))[0]
-    directory = os.path.join(build, "run", name)
+    directory = os.path.join(build, "run", name + ("_uncompressed" if compress_off else ""))
     started = time.time()
     result = {"name": name, "passed": False, "lines": [], "measures": [], "probes": []}
     try:
         scene = load_scene(path, name)
+        if scene.options.get("measure_traffic") == "1":
+            result["traffic_target"] = TARGET_TRAFFIC
+            if not any(item.entry.compress for item in scene.items if item.kind == "surface"):
+                raise SceneError("a traffic scene needs compress=1 on its surfaces")
+        if compress_off:
+            for item in scene.items:
+                if item.kind == "surface":
+                    item.entry.compress = 0
         model = RefModel(scene).run()
     except SceneError as error:
         result["lines"].append("scene error: %s" % error)
@@ -246,6 +278,8 @@ def run_case(path, sim, build, extra_args, max_samples=8):
         args.append("+timeout=%d" % (40000 + 60 * len(model.expect) + 40 * packets + 20000 * len(model.checkpoints)))
     if model.hiz_built:
         args.append("+hiz_built")
+    if scene.options.get("fault_watch") == "1" or any(item.kind == "inject" for item in scene.items):
+        args.append("+fault_watch")
     args += extra_args
     log_path = os.path.join(directory, "sim.log")
     with open(log_path, "w") as log:
@@ -344,7 +378,10 @@ def run_case(path, sim, build, extra_args, max_samples=8):
             measure_ok = False
             result["lines"].append("cover point %s not reached" % name)
 
+    result["traffic"] = traffic_bytes(text)
     result["passed"] = sim_ok and not surface_lines and measure_ok
+    if "traffic_target" in result and not compress_off:
+        result["passed"] = run_traffic(path, sim, build, extra_args, max_samples, result) and result["passed"]
     result["seconds"] = time.time() - started
     result["quads"] = sum(1 for line in model.expect if line.startswith("Q"))
     return result
@@ -431,7 +468,7 @@ def main():
     parser.add_argument("cases", nargs="*", help="scene files")
     args = parser.parse_args()
 
-    problems = fm.self_check() + cull_checker_self_check() + block_self_check()
+    problems = fm.self_check() + cull_checker_self_check() + block_self_check() + encoder_self_check()
     if problems:
         for problem in problems:
             print("model self-check: " + problem)
@@ -508,6 +545,20 @@ def main():
         print("samples per clock averaged over %d frame scenes: %s (target %.1f)" % (
             len(frame), "%.2f" % average if average is not None else "not measured", TARGET_SAMPLES_PER_CLOCK))
         print("RESULT %s perf_average_4x" % ("PASS" if met else "FAIL"))
+        passed += met
+        results.append({"passed": met})
+    # compressed traffic: every planar scene within the target, and the sum over them printed
+    traffic = [r for r in results if "traffic_target" in r]
+    if traffic:
+        measured = [r["traffic_ratio"] for r in traffic if r.get("traffic_ratio")]
+        met = len(measured) == len(traffic) and all(value <= TARGET_TRAFFIC * plain for value, plain in measured)
+        compressed = sum(value for value, _ in measured)
+        plain = sum(value for _, value in measured)
+        print("RESULT %s perf_traffic_planar" % ("PASS" if met else "FAIL"))
+        print("    measured depth and stencil traffic with compression over without, %d of %d planar scenes: %s"
+              " (target at most %.0f%% on each)" % (len(measured), len(traffic),
+                                                    "%.1f%%" % (100.0 * compressed / plain) if plain else "n/a",
+                                                    100.0 * TARGET_TRAFFIC))
         passed += met
         results.append({"passed": met})
     totals = {}

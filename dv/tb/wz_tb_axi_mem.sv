@@ -134,6 +134,11 @@ module wz_tb_axi_mem
   int unsigned                      cover_reorder;
   int unsigned                      write_errors_sent;
   bit                               hiz_ids_allowed;
+  logic            [    ADDR_W-1:0] reject_lo               [          $];
+  logic            [    ADDR_W-1:0] reject_hi               [          $];
+  longint unsigned                  depth_read_beats;
+  longint unsigned                  depth_write_beats;
+  longint unsigned                  ttab_lines_written;
 
   initial begin
     void'($value$plusargs("mem_rd_lat=%d", rd_latency));
@@ -205,6 +210,11 @@ module wz_tb_axi_mem
     while ($fscanf(
         fd, "%s %s %h %h %d", kind, dir, lo, hi, once
     ) == 5) begin
+      if (kind == "REJECT") begin
+        reject_lo.push_back(lo);
+        reject_hi.push_back(hi);
+        continue;
+      end
       errors.push_back('{lo: lo, hi: hi, resp: (kind == "DECERR") ? AXI_RESP_DECERR : AXI_RESP_SLVERR,
                        on_read: (dir != "write"), on_write: (dir != "read"), once: once[0], spent: 1'b0});
     end
@@ -232,6 +242,19 @@ module wz_tb_axi_mem
         errors[i].spent = 1'b1;
       end
     end
+  endfunction
+
+  // A fill burst over a block that the decoder must reject, and the block's address
+  function automatic bit rejects(input logic [ADDR_W-1:0] addr, input int unsigned beats,
+                                 output logic [ADDR_W-1:0] block);
+    block = '0;
+    foreach (reject_lo[i]) begin
+      if (addr <= reject_hi[i] && addr + ADDR_W'(32 * beats) > reject_lo[i]) begin
+        block = reject_lo[i];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit idle();
@@ -302,13 +325,24 @@ module wz_tb_axi_mem
     end
   endfunction
 
+  function automatic bit record_strobe(input logic [AXI_STRB_W-1:0] strb);
+    for (int record = 0; record < AXI_STRB_W / 4; record++) begin
+      if (strb[4*record+:4] != 4'h0 && strb[4*record+:4] != 4'hF) return 1'b0;
+    end
+    return strb != '0;
+  endfunction
+
   function automatic void check_write_beat(input logic [AXI_ID_W-1:0] id, input beat_addr_t beat,
                                            input logic [AXI_STRB_W-1:0] strb);
     if (32'(id) >= 48 && !hiz_ids_allowed) begin
       $error("axi write: ID %0d belongs to HiZ, which this release does not build", id);
     end
-    if ((id < 32 || 32'(id) >= 48) && strb != '1)
-      $error("axi write: depth or HiZ ID %0d writes beat %010x with strobes %08x", id, {beat, 5'd0}, strb);
+    // A depth beat whose data failed its check goes out with no strobe, and a HiZ line write
+    // strobes only its resident records, which after a fill error is not all of them
+    if (id < 32 && strb != '1 && strb != '0)
+      $error("axi write: depth ID %0d writes beat %010x with strobes %08x", id, {beat, 5'd0}, strb);
+    if (32'(id) >= 48 && !record_strobe(strb))
+      $error("axi write: HiZ ID %0d writes beat %010x with strobes %08x", id, {beat, 5'd0}, strb);
     if (tile_table_id(id) && !(half_strobe(strb) || strb == '1)) begin
       $error("axi write: tile-table ID %0d writes beat %010x with strobes %08x", id, {beat, 5'd0}, strb);
     end
@@ -358,6 +392,7 @@ module wz_tb_axi_mem
     end else begin
       if (rvalid && rready) begin
         bytes_read += 64'(BEAT_BYTES);
+        if (32'(rid) < 32) depth_read_beats++;
         if (rlast) release_read(rid);
       end
 
@@ -449,6 +484,8 @@ module wz_tb_axi_mem
         w    = w_queue.pop_front();
         beat = beat_addr_t'(head.addr >> 5) + beat_addr_t'(i);
         check_write_beat(head.id, beat, w.strb);
+        if (32'(head.id) < 32) depth_write_beats++;
+        if (tile_table_id(head.id)) ttab_lines_written += 64'(w.strb[15:0] != '0) + 64'(w.strb[31:16] != '0);
         if (i < MAX_BEATS) response.strobes[i] = w.strb;
         if (w.last != (i == head.beats - 1)) begin
           $error("axi write: WLAST=%0d on beat %0d of a %0d-beat burst at %010x", w.last, i + 1, head.beats,

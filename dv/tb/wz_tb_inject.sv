@@ -283,6 +283,7 @@ module wz_tb_inject
     if (spec.cause != 0) begin
       detect_cycle   = cycle;
       detect_pending = 1'b1;
+      fault_trigger(spec.cause, '0, 1'b1);
     end
   endtask
 

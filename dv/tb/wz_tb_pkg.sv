@@ -196,4 +196,31 @@ package wz_tb_pkg;
   longint unsigned measure_samples;
   longint unsigned last_cbe_cycle;
 
+  // ===========================================================================
+  // Fault detections for the record timing check
+  // ===========================================================================
+
+  // Each entry spans the cycles in which a fault can be detected, as seen at the ports or by the
+  // injector: the beats of a failing or rejected fill, a failing write response, a bad return, an
+  // overdue quad's bound, or the read of a corrupted word.
+  typedef struct {
+    longint unsigned   cycle;
+    longint unsigned   last_cycle;
+    int unsigned       cause;
+    logic [ADDR_W-1:0] addr;
+    bit                any_addr;
+    bit                used;
+  } fault_trigger_t;
+
+  bit             fault_watch;
+  fault_trigger_t fault_triggers[$];
+
+  function automatic void fault_trigger(input int unsigned cause, input logic [ADDR_W-1:0] addr,
+                                        input bit any_addr = 0);
+    if (fault_watch) begin
+      fault_triggers.push_back('{cycle: cycle, last_cycle: cycle, cause: cause, addr: addr, any_addr: any_addr,
+                                 used: 1'b0});
+    end
+  endfunction
+
 endpackage

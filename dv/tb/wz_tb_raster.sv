@@ -25,6 +25,7 @@ module wz_tb_raster
   bit              hold_in_reset;
   bit              current_probe;
   longint unsigned accepted;
+  longint unsigned tags_accepted;
   longint unsigned stall_cycles;
 
   initial begin
@@ -49,6 +50,17 @@ module wz_tb_raster
     queue.delete();
   endfunction
 
+  // Tags a packet takes if HiZ culls nothing: one per covered quad, one per query, clear or fence
+  function automatic int unsigned packet_tags(input wz_raster_pkt_t packet);
+    int unsigned count;
+    count = 0;
+    if (packet.is_event) begin
+      return int'(packet.event_pkt.code inside {EVT_QUERY_BEGIN, EVT_QUERY_END, EVT_FAST_CLEAR, EVT_FENCE});
+    end
+    for (int quad = 0; quad < 16; quad++) count += int'(packet.tile.coverage[32*quad+:32] != '0);
+    return count;
+  endfunction
+
   function automatic int unsigned popcount(input logic [TILE_COV_W-1:0] coverage);
     int unsigned count;
     count = 0;
@@ -71,6 +83,7 @@ module wz_tb_raster
     if (valid && !ready && rst_n) stall_cycles++;
     if (valid && ready) begin
       accepted++;
+      tags_accepted += 64'(packet_tags(pkt));
       if (measuring && !pkt.is_event) begin
         if (!measure_started) begin
           measure_started      = 1'b1;

@@ -162,6 +162,8 @@ module wz_tb_shader
               issued[key].returned = 1'b1;
               returned_total++;
               count_overdue(cycle - issued[key].issue_cycle);
+            end else begin
+              fault_trigger(FAULT_BAD_RETURN, ADDR_W'(key));
             end
           end
         end
@@ -198,6 +200,17 @@ module wz_tb_shader
           return_valid      <= 1'b1;
           return_lane_valid <= lanes;
           return_quad       <= quads;
+        end
+      end
+    end
+  end
+
+  // Overdue quads, at the cycle the watchdog bound runs out
+  always @(posedge clk) begin
+    if (rst_n && fault_watch && watchdog_bound != 0) begin
+      foreach (issued[key]) begin
+        if (!issued[key].returned && cycle == issued[key].issue_cycle + longint'(watchdog_bound)) begin
+          fault_trigger(FAULT_WATCHDOG, ADDR_W'(key));
         end
       end
     end

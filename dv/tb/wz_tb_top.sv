@@ -368,6 +368,166 @@ module wz_tb_top
     end
   end
 
+  localparam int unsigned FAULT_BOUND = 64;
+  localparam int unsigned TTAB_LINES = 128;
+
+  // ===========================================================================
+  // Fault detections at the AXI port
+  // ===========================================================================
+
+  typedef struct {
+    logic [ADDR_W-1:0] addr;
+    int unsigned       beats;
+  } burst_t;
+
+  burst_t            read_open  [64][$];
+  logic [ADDR_W-1:0] write_open [64][$];
+  logic [       1:0] read_resp  [64];
+  int                read_trigger [64][$];
+
+  function automatic int unsigned resp_cause(input logic [1:0] resp);
+    return (resp == AXI_RESP_DECERR) ? FAULT_AXI_DECERR : FAULT_AXI_SLVERR;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (read_open[id]) read_open[id].delete();
+      foreach (write_open[id]) write_open[id].delete();
+      foreach (read_resp[id]) read_resp[id] = '0;
+      foreach (read_trigger[id]) read_trigger[id].delete();
+    end else begin
+      if (m_axi_arvalid && m_axi_arready) begin
+        read_open[m_axi_arid].push_back('{addr: m_axi_araddr, beats: int'(m_axi_arlen) + 1});
+      end
+      if (m_axi_awvalid && m_axi_awready) write_open[m_axi_awid].push_back(m_axi_awaddr);
+      // The first failing beat and the first beat of a block are the earliest points of detection
+      if (m_axi_rvalid && m_axi_rready && read_open[m_axi_rid].size() != 0) begin
+        burst_t            burst;
+        logic [ADDR_W-1:0] block;
+        burst = read_open[m_axi_rid][0];
+        if (m_axi_rresp[1] && !read_resp[m_axi_rid][1]) begin
+          read_resp[m_axi_rid] = m_axi_rresp;
+          fault_trigger(resp_cause(m_axi_rresp), burst.addr);
+          if (fault_watch) read_trigger[m_axi_rid].push_back(fault_triggers.size() - 1);
+        end
+        if (!read_resp[m_axi_rid][0] && u_mem.rejects(burst.addr, burst.beats, block)) begin
+          read_resp[m_axi_rid][0] = 1'b1;
+          fault_trigger(FAULT_CODEC_REJECT, block);
+          if (fault_watch) read_trigger[m_axi_rid].push_back(fault_triggers.size() - 1);
+        end
+
+        // the bound runs from the last beat, when the whole burst has been seen
+        if (m_axi_rlast) begin
+          foreach (read_trigger[m_axi_rid][k]) begin
+            if (read_trigger[m_axi_rid][k] >= 0 && read_trigger[m_axi_rid][k] < fault_triggers.size()) begin
+              fault_triggers[read_trigger[m_axi_rid][k]].last_cycle = cycle;
+            end
+          end
+          read_trigger[m_axi_rid].delete();
+          void'(read_open[m_axi_rid].pop_front());
+          read_resp[m_axi_rid] = '0;
+        end
+      end
+      if (m_axi_bvalid && m_axi_bready && write_open[m_axi_bid].size() != 0) begin
+        logic [ADDR_W-1:0] addr;
+        addr = write_open[m_axi_bid].pop_front();
+        if (m_axi_bresp[1]) fault_trigger(resp_cause(m_axi_bresp), addr);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Fault record arrivals
+  // ===========================================================================
+
+  // With +fault_watch the FIFO count is read whenever APB is free, so each record's arrival is
+  // known to lie after the previous read and no later than the read that first counts it.
+  longint unsigned arrival_early[$];
+  longint unsigned arrival_late [$];
+  bit              poll_paused;
+
+  task automatic poll_faults();
+    logic            [31:0] count;
+    longint unsigned        previous;
+    previous = cycle;
+    forever begin
+      if (poll_paused || reset_window) begin
+        @(posedge clk);
+        previous = cycle;
+        continue;
+      end
+      u_apb.read(REG_FAULT_COUNT, count);
+      if (!poll_paused) begin
+        while (arrival_late.size() < int'(count[4:0])) begin
+          arrival_early.push_back(previous + 1);
+          arrival_late.push_back(cycle);
+        end
+      end
+      previous = cycle;
+    end
+  endtask
+
+  task automatic pause_polling();
+    poll_paused = 1'b1;
+    wait_cycles(6);
+  endtask
+
+  task automatic resume_polling();
+    arrival_early.delete();
+    arrival_late.delete();
+    fault_triggers.delete();
+    poll_paused = 1'b0;
+  endtask
+
+  // The record's detection: an unused trigger of its cause and address, no later than its arrival.
+  // Among those the earliest that still meets the deadline is taken.
+  int unsigned     timed_records;
+  longint unsigned worst_delay;
+
+  function automatic void time_record(input int unsigned index, input int unsigned cause,
+                                      input logic [ADDR_W-1:0] addr, input logic [31:0] tile);
+    longint unsigned early;
+    longint unsigned late;
+    int              pick;
+    int              late_pick;
+    if (!fault_watch) return;
+    if (index < arrival_late.size()) begin
+      early = arrival_early[index];
+      late  = arrival_late[index];
+    end else begin
+      early = cycle;
+      late  = cycle;
+    end
+    pick      = -1;
+    late_pick = -1;
+    foreach (fault_triggers[k]) begin
+      if (!fault_triggers[k].used && fault_triggers[k].cause == cause && fault_triggers[k].cycle <= late
+          && (fault_triggers[k].any_addr || fault_triggers[k].addr == addr)) begin
+        if (early <= fault_triggers[k].last_cycle + FAULT_BOUND) begin
+          if (pick < 0) pick = k;
+        end else if (late_pick < 0) begin
+          late_pick = k;
+        end
+      end
+    end
+    if (pick >= 0) begin
+      fault_triggers[pick].used = 1'b1;
+      timed_records++;
+      if (late > fault_triggers[pick].last_cycle + worst_delay) worst_delay = late - fault_triggers[pick].last_cycle;
+    end else if (late_pick >= 0) begin
+      fault_triggers[late_pick].used = 1'b1;
+      tb_error("tb", $sformatf(
+               "fault record cause %0d tile %08x address %010x arrived %0d to %0d cycles after its detection, beyond %0d",
+               cause, tile, addr, early - fault_triggers[late_pick].last_cycle,
+               late - fault_triggers[late_pick].last_cycle,
+               FAULT_BOUND));
+    end else begin
+      tb_error("tb", $sformatf(
+               "fault record cause %0d tile %08x address %010x (arrived by cycle %0d) follows no detection seen at the ports",
+               cause, tile, addr, late));
+    end
+  endfunction
+
   // Abort window: the terms of the idle bound, measured at the ports
   bit              abort_tracking;
   longint unsigned abort_last_return;
@@ -375,6 +535,8 @@ module wz_tb_top
   int unsigned     abort_depth_beats;
   int unsigned     abort_hiz_beats;
   int unsigned     abort_ttab_beats;
+  longint unsigned abort_ring;
+  longint unsigned segment_tags;
   longint unsigned write_latency_max;
   int unsigned     aw_order         [$];
   longint unsigned wlast_cycles     [$];
@@ -397,8 +559,14 @@ module wz_tb_top
         if (abort_tracking && latency > write_latency_max) write_latency_max = latency;
       end
       if (abort_tracking) begin
-        if (shd_return_valid && shd_return_ready && shd_return_lane_valid != '0) abort_last_return = cycle;
-        if (m_axi_rvalid && m_axi_rready) abort_last_fill = cycle;
+        if (shd_return_valid && shd_return_ready && shd_return_lane_valid != '0) begin
+          abort_last_return = cycle;
+          abort_ring = ring_entries();
+        end
+        if (m_axi_rvalid && m_axi_rready) begin
+          abort_last_fill = cycle;
+          abort_ring = ring_entries();
+        end
         if (m_axi_awvalid && m_axi_awready) begin
           if (m_axi_awid < 32) abort_depth_beats += int'(m_axi_awlen) + 1;
           else if (m_axi_awid < 48) abort_ttab_beats += int'(m_axi_awlen) + 1;
@@ -543,12 +711,16 @@ module wz_tb_top
   fault_expect_t fault_expect[$];
 
   // Every logged record must match an expected fault, and every expected fault must appear
-  task automatic check_faults(input bit all_optional);
+  task automatic check_faults(input bit all_optional, input bit with_watchdog);
+    int unsigned overdue;
+    logic [31:0] dropped;
     logic [31:0] count;
     logic [31:0] info;
     logic [31:0] tile;
     logic [31:0] addr_lo;
     logic [31:0] addr_hi;
+    if (fault_watch) pause_polling();
+    overdue = 0;
     u_apb.read(REG_FAULT_COUNT, count);
     if (count == 0 && !all_optional) tb_error("tb", "an expected fault record was not logged");
     for (int i = 0; i < int'(count); i++) begin
@@ -561,6 +733,8 @@ module wz_tb_top
       u_apb.write(REG_FAULT_POP, 32'h1);
       addr  = {addr_hi[7:0], addr_lo};
       found = 1'b0;
+      time_record(i, 32'(info[3:0]), addr, tile);
+      if (info[3:0] == FAULT_WATCHDOG) overdue++;
       foreach (fault_expect[k]) begin
         if (info[3:0] == fault_expect[k].cause[3:0] && (fault_expect[k].tile_x == '1
             || (tile[11:0] == fault_expect[k].tile_x && tile[27:16] == fault_expect[k].tile_y))
@@ -586,6 +760,22 @@ module wz_tb_top
       end
     end
     fault_expect.delete();
+    if (with_watchdog) begin
+      u_apb.read(REG_FAULT_OVERFLOW, dropped);
+      if (overdue + dropped < u_shader.overdue_min || overdue > u_shader.overdue_max) begin
+        tb_error("tb", $sformatf("%0d watchdog records (%0d records dropped), expected %0d to %0d", overdue,
+                                 dropped, u_shader.overdue_min, u_shader.overdue_max));
+      end
+      if (u_shader.overdue_min != 0) u_apb.check(REG_IRQ_STATUS, 32'h10, 32'h10);
+      u_apb.write(REG_IRQ_STATUS, 32'h10);
+      u_shader.overdue_min = 0;
+      u_shader.overdue_max = 0;
+    end
+    if (fault_watch) begin
+      $display("MEASURE fault_records %0d timed against their detection, longest at most %0d cycles (bound %0d)",
+               timed_records, worst_delay, FAULT_BOUND);
+      resume_polling();
+    end
     if (count != 0) u_apb.check(REG_IRQ_STATUS, 32'h1, 32'h1);
     u_apb.write(REG_IRQ_STATUS, 32'h21);
     u_apb.write(REG_FAULT_OVERFLOW, 32'h0);
@@ -615,6 +805,7 @@ module wz_tb_top
     logic [31:0] count;
     logic [31:0] dropped;
     logic [31:0] info;
+    if (fault_watch) pause_polling();
     u_apb.read(REG_FAULT_COUNT, count);
     u_apb.read(REG_FAULT_OVERFLOW, dropped);
     if (count + dropped < u_shader.overdue_min || count + dropped > u_shader.overdue_max) begin
@@ -638,6 +829,7 @@ module wz_tb_top
     u_apb.write(REG_FAULT_OVERFLOW, 32'h0);
     u_shader.overdue_min = 0;
     u_shader.overdue_max = 0;
+    if (fault_watch) resume_polling();
   endtask
 
   task automatic do_measure_stop(input int unsigned count);
@@ -664,11 +856,13 @@ module wz_tb_top
     wz_raster_pkt_t  fence;
     longint unsigned accepted_before;
     wait_cycles(delay);
+    if (fault_watch) pause_polling();
     @(posedge clk);
     rst_n <= 1'b0;
     @(posedge clk);
     @(posedge clk);
     u_raster.flush();
+    segment_tags = u_raster.tags_accepted;
     issued.delete();
     u_cbe.next_segment();
     log_order("S", 0);
@@ -704,6 +898,7 @@ module wz_tb_top
     u_raster.hold_in_reset = 1'b0;
     u_shader.force_ready = 1'b0;
     u_cbe.force_ready = 1'b0;
+    if (fault_watch) resume_polling();
   endtask
 
   // Abort in mid-traffic: the idle bound of the specification, the ports in the first cycle after
@@ -717,6 +912,8 @@ module wz_tb_top
     longint unsigned        last_event;
     longint unsigned        accepted_before;
     int unsigned            depth_lines;
+    longint unsigned        ttab_lines_before;
+    longint unsigned        ttab_lines;
     wait_cycles(delay);
     u_apb.read(REG_IRQ_ENABLE, enable);
     u_apb.write(REG_IRQ_ENABLE, 32'h8);
@@ -726,6 +923,8 @@ module wz_tb_top
     abort_depth_beats = 0;
     abort_hiz_beats   = 0;
     abort_ttab_beats  = 0;
+    abort_ring        = ring_entries();
+    ttab_lines_before = u_mem.ttab_lines_written;
     write_latency_max = 0;
     abort_tracking    = 1'b1;
     u_cbe.abort_window = discard;
@@ -758,14 +957,19 @@ module wz_tb_top
     u_apb.check(REG_CTRL, {28'd0, invalidate, discard, 2'b00}, 32'hF);
     u_apb.check(REG_IRQ_STATUS, 32'h8, 32'h8);
 
-    // T_idle <= max(T_R, T_F) + 2*N_depth + N_hiz + N_ttab + 2*L_w + 64, from the CTRL write
+    // T_idle <= max(T_R, T_F) + N_q/2 + 2*N_depth + W_t + N_hiz + N_ttab + 2*L_w + 64, from the CTRL
+    // write. N_q is the ring bound at the last return or fill, and the line counts are the lines
+    // written back after the CTRL write (a 64-byte depth line is two beats, a HiZ line one beat, a
+    // tile-table line one strobe half).
     last_event = abort_last_return > abort_last_fill ? abort_last_return : abort_last_fill;
     last_event = last_event > start ? last_event - start : 0;
     depth_lines = invalidate ? 0 : (abort_depth_beats + 1) / 2;
-    bound = last_event + 2 * longint'(depth_lines) + longint'(abort_hiz_beats) + longint'(abort_ttab_beats)
-        + 2 * write_latency_max + 64;
-    $display("MEASURE abort_idle %0d cycles, bound %0d (last return or fill %0d, depth lines %0d, HiZ %0d, tile table %0d, write latency %0d)",
-             done - start, bound, last_event, depth_lines, abort_hiz_beats, abort_ttab_beats, write_latency_max);
+    ttab_lines = u_mem.ttab_lines_written - ttab_lines_before;
+    bound = last_event + (abort_ring + 1) / 2 + 2 * longint'(depth_lines) + TTAB_LINES
+        + longint'(abort_hiz_beats) + ttab_lines + 2 * write_latency_max + 64;
+    $display("MEASURE abort_idle %0d cycles, bound %0d (last return or fill %0d, ring entries %0d, depth lines %0d, HiZ %0d, tile table %0d, write latency %0d)",
+             done - start, bound, last_event, abort_ring, depth_lines, abort_hiz_beats, ttab_lines,
+             write_latency_max);
     if (done - start > bound) begin
       tb_error("tb", $sformatf("abort reached idle after %0d cycles, beyond the bound %0d", done - start, bound));
     end
@@ -815,6 +1019,7 @@ module wz_tb_top
   // More fault records than the FIFO holds: 16 kept, the rest counted as dropped
   task automatic check_overflow(input int unsigned total, input int unsigned cause);
     logic [31:0] info;
+    if (fault_watch) pause_polling();
     u_apb.check(REG_FAULT_COUNT, 32'd16, 32'h1F);
     u_apb.check(REG_FAULT_OVERFLOW, 32'(total - 16), 32'hFFFF_FFFF);
     u_apb.check(REG_IRQ_STATUS, 32'h21, 32'h21);
@@ -829,6 +1034,7 @@ module wz_tb_top
     u_apb.write(REG_IRQ_STATUS, 32'h21);
     u_apb.write(REG_FAULT_OVERFLOW, 32'h0);
     u_apb.check(REG_FAULT_OVERFLOW, 32'h0, 32'hFFFF_FFFF);
+    if (fault_watch) resume_polling();
   endtask
 
   function automatic wz_raster_pkt_t tile_packet(input string line, output int unsigned expected_quads);
@@ -874,6 +1080,13 @@ module wz_tb_top
     packet.tile.z_vertex_min = z_min;
     packet.tile.z_vertex_max = z_max;
     return packet;
+  endfunction
+
+  function automatic bit line_has(input string line, input string word);
+    for (int i = 0; i + word.len() <= line.len(); i++) begin
+      if (line.substr(i, i + word.len() - 1) == word) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   task automatic run_commands();
@@ -995,7 +1208,7 @@ module wz_tb_top
           };
           fault_expect.push_back(expect_fault);
         end
-        "J": check_faults(line.len() > 3);
+        "J": check_faults(line_has(line, "optional"), line_has(line, "watchdog"));
         "O": begin
           void'($sscanf(line, "O %d %d", a, b));
           check_overflow(a, b);
@@ -1066,6 +1279,12 @@ module wz_tb_top
     u_apb.check(REG_ID, BLOCK_ID, 32'hFFFF_FFFF);
     u_apb.check(REG_BUILD, build_word(), 32'h000F_FFFF);
     if (fault_irq_limit != 0) u_apb.write(REG_IRQ_ENABLE, 32'h1);
+    fault_watch = $test$plusargs("fault_watch");
+    if (fault_watch) begin
+      fork
+        poll_faults();
+      join_none
+    end
     run_commands();
     if (issued.size() != 0) begin
       tb_error("tb", $sformatf("%0d quads issued to the shader were never reported", issued.size()));
@@ -1074,6 +1293,8 @@ module wz_tb_top
         "STATS cycles %0d packets %0d quads_issued %0d quads_reported %0d axi_read_bursts %0d axi_write_bursts %0d",
         cycle, u_raster.accepted, u_shader.quads_issued, u_cbe.received, u_mem.read_bursts,
         u_mem.write_bursts);
+    $display("TRAFFIC depth_read_bytes %0d depth_write_bytes %0d", 32 * u_mem.depth_read_beats,
+             32 * u_mem.depth_write_beats);
     $display(
         "COVER raster_stall %0d issue_pair %0d issue_stall %0d return_lane1_only %0d cbe_pair %0d cbe_stall %0d",
         u_raster.stall_cycles, u_shader.cover_issue_pairs, u_shader.cover_issue_stalls,
@@ -1108,6 +1329,15 @@ module wz_tb_top
       $finish;
     end
   end
+
+  // Order-ring entries at most: tags of the packets accepted in this segment, as if none were
+  // culled, less the quads already reported, which retired one tag each
+  function automatic longint unsigned ring_entries();
+    longint unsigned tags;
+    tags = u_raster.tags_accepted - segment_tags;
+    tags = (tags > longint'(u_cbe.segment_count())) ? tags - longint'(u_cbe.segment_count()) : 0;
+    return (tags < longint'(ring_size)) ? tags : longint'(ring_size);
+  endfunction
 
   function automatic int unsigned issued_not_returned();
     int unsigned count;
