@@ -333,6 +333,37 @@ N_ttab     Strobed halves of the tile-table write beats after the CTRL write
 L_w        Longest delay from a last write beat to its response in the window
 =========  ===================================================================
 
+2.10 Array errors
+-----------------
+
+The ``inject`` command flips one bit (single) or two bits (double) of the
+first word of the named array that the design reads after the packets before
+the command have been accepted. The next tile packet of the scene must lie on
+the named tile. The model predicts the outcome as listed in the following
+table, and every other tile and quad must come out exactly as without the
+error. For every injection with a record, IRQ_STATUS.FAULT is cleared and read
+as 0 before the injection, the interrupt must rise within 64 cycles of the
+corrupted read, and the record's cause, tile, address, surface and draw index
+are checked.
+
+=====================  =====================================================================
+Injection              Predicted outcome
+=====================  =====================================================================
+Any single-bit error   No output changes, COUNTER 8 reads 1, no record
+dc_bank double         Quads of the tile poisoned, the tile keeps its last flushed image,
+                       cause 1 with the tile's byte address
+ttab double            As for dc_bank, cause 3 with the tile-state line address
+slot_result,           The one quad of the tile reported poisoned with empty coverage and no
+slot_return            late update, cause 7 with the sequence tag
+hazard                 No output changes, cause 8 with the quad index, draw index 0
+store double           The packet's quads are not issued, its tile is poisoned (HiZ poison
+                       code, later quads poisoned), cause 12 with address 0
+=====================  =====================================================================
+
+A store victim must hold raw data written no later than the last flush and
+must not be cullable, because its dirty data is dropped and an entry that HiZ
+culls is never read.
+
 ==============================================================================
 3 Scene Files
 ==============================================================================
@@ -373,6 +404,7 @@ Command                                       Effect
 ``flush``, ``flush_async``, ``idle``          Flush with checks and dump, flush written with traffic, wait
                                               for idle
 ``reset N``                                   Reset N cycles after this point, with traffic
+``inject A single|double S x y``              Bit error in array A on the next read (section 2.10)
 ``abort discard= invalidate= delay=``         Abort in the given mode, delay cycles after the packets
                                               before it were queued
 ``busy start|stop``                           BUSY_CYCLES window between two idle points
@@ -502,6 +534,9 @@ fault_overflow             Twenty bad returns against a sixteen-record fault FIF
 busy_cycles                BUSY_CYCLES over a window of traffic and while idle
 mixed_random_2721 to 2723  Early, early-reject, late, discard and shader depth with stencil on
                            and off, random geometry on three seeds
+inj_* (8 scenes)           Single and double errors in the depth-cache banks and the tile
+                           table, late-slot result and return parity, hazard parity and a
+                           single error in the packet store, each on one victim tile
 planar_traffic_d24s8_4x    Planar frame at 4x D24S8 with compression on, traffic figure
 codec_reject               Ill-formed blocks (residual, header, code, range) and a
                            well-formed one, each poisoning only its tile, records timed

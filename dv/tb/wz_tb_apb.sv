@@ -156,7 +156,7 @@ module wz_tb_apb
   endtask
 
   a_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pready)
+  assert property (@(posedge clk) reset_checks_on && !rst_n |-> !pready)
   else $error("apb: PREADY asserted in reset");
 
 endmodule

@@ -604,10 +604,10 @@ module wz_tb_axi_mem
   else $error("axi: W payload changed while waiting");
 
   a_no_valid_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !arvalid && !awvalid && !wvalid)
+  assert property (@(posedge clk) reset_checks_on && !rst_n |-> !arvalid && !awvalid && !wvalid)
   else $error("axi: master valid asserted in reset");
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !rready && !bready)
+  assert property (@(posedge clk) reset_checks_on && !rst_n |-> !rready && !bready)
   else $error("axi: RREADY or BREADY asserted in reset");
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(

@@ -303,7 +303,7 @@ module wz_tb_cbe
   ))
   else $error("cbe: payload changed while waiting");
   a_no_valid_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !valid)
+  assert property (@(posedge clk) reset_checks_on && !rst_n |-> !valid)
   else $error("cbe: valid asserted in reset");
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(valid))

@@ -212,6 +212,11 @@ package wz_tb_pkg;
     bit                used;
   } fault_trigger_t;
 
+  // The reset checks skip the first clock edge of the run. With random initial state the
+  // synchronized reset can start low, which gives no edge, so flops behind it take their reset
+  // value only at that first edge.
+  bit reset_checks_on;
+
   bit             fault_watch;
   fault_trigger_t fault_triggers[$];
 

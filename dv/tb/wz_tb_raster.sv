@@ -23,6 +23,7 @@ module wz_tb_raster
   int unsigned     gap_percent = 20;
   int unsigned     gap_cycles;
   bit              hold_in_reset;
+  bit              paused;
   bit              current_probe;
   longint unsigned accepted;
   longint unsigned tags_accepted;
@@ -104,7 +105,7 @@ module wz_tb_raster
       end else if (queue.size() != 0 && queue[0].gap != 0) begin
         gap_cycles = queue[0].gap - 1;
         void'(queue.pop_front());
-      end else if (queue.size() != 0 && (hold_in_reset || !chance(gap_percent))) begin
+      end else if (queue.size() != 0 && !paused && (hold_in_reset || !chance(gap_percent))) begin
         entry_t next;
         next = queue.pop_front();
         valid <= 1'b1;
@@ -115,7 +116,7 @@ module wz_tb_raster
   endtask
 
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !ready)
+  assert property (@(posedge clk) reset_checks_on && !rst_n |-> !ready)
   else $error("raster: ready asserted in reset");
 
 endmodule

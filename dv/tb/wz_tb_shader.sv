@@ -222,7 +222,7 @@ module wz_tb_shader
   ))
   else $error("shader: issue payload changed while waiting");
   a_no_issue_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !issue_valid && !return_ready)
+  assert property (@(posedge clk) reset_checks_on && !rst_n |-> !issue_valid && !return_ready)
   else $error("shader: issue valid or return ready asserted in reset");
 
 endmodule

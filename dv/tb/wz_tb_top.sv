@@ -302,6 +302,8 @@ module wz_tb_top
 
   always @(posedge clk) irq_sampled <= irq;
 
+  always @(posedge clk) reset_checks_on <= 1'b1;
+
   // Port trace for the first cycles of a run (+trace_ports=N)
   int unsigned trace_ports;
 
@@ -316,7 +318,7 @@ module wz_tb_top
   end
 
   a_reset_quiet :
-  assert property (@(posedge clk) reset_window |->
+  assert property (@(posedge clk) reset_checks_on && reset_window |->
                                    !rast_pkt_ready && !shd_return_ready && !m_axi_bready && !m_axi_rready
                                    && !apb_pready && !shd_issue_valid && !cbe_valid && !m_axi_awvalid
                                    && !m_axi_wvalid && !m_axi_arvalid && !irq)
@@ -928,8 +930,13 @@ module wz_tb_top
     write_latency_max = 0;
     abort_tracking    = 1'b1;
     u_cbe.abort_window = discard;
+
+    // No new packet is offered until the checks are done. A packet already on the wire stays there,
+    // and it may be accepted in the cycle the abort ends, which ends the quiet window below.
+    u_raster.paused = 1'b1;
     u_apb.write(REG_CTRL, {28'd0, invalidate, discard, 2'b10});
     start = cycle;
+    accepted_before = u_raster.accepted;
     $display("COVER abort_with_reads %0d abort_with_writes %0d abort_with_returns %0d",
              u_mem.reads_outstanding != 0, u_mem.writes_outstanding != 0, issued_not_returned() != 0);
 
@@ -937,6 +944,9 @@ module wz_tb_top
     if (discard) u_raster.flush();
     while (!irq && cycle - start < longint'(4 * stall_limit)) @(posedge clk);
     done = cycle;
+    abort_quiet_accepted = accepted_before;
+    abort_quiet_end = done + 200;
+    abort_quiet = irq;
     if (!rast_pkt_ready || !shd_return_ready) begin
       tb_error("tb", $sformatf("abort done but ready is low: raster %b shader return %b", rast_pkt_ready,
                                shd_return_ready));
@@ -949,11 +959,16 @@ module wz_tb_top
     abort_tracking = 1'b0;
     if (!irq) begin
       tb_error("tb", $sformatf("abort not done after %0d cycles: %s", done - start, state_summary()));
+      u_raster.paused = 1'b0;
       return;
     end
     if (!u_mem.idle()) tb_error("tb", "abort done with AXI transactions outstanding");
     u_apb.read(REG_STATUS, status);
-    if (status[2:0] != 3'b001) tb_error("tb", $sformatf("STATUS %08x after the abort, expected IDLE alone", status));
+    if (u_raster.accepted == accepted_before && status[2:0] != 3'b001) begin
+      tb_error("tb", $sformatf("STATUS %08x after the abort, expected IDLE alone", status));
+    end else if (status[2:1] != 2'b00) begin
+      tb_error("tb", $sformatf("STATUS %08x after the abort, expected no command running", status));
+    end
     u_apb.check(REG_CTRL, {28'd0, invalidate, discard, 2'b00}, 32'hF);
     u_apb.check(REG_IRQ_STATUS, 32'h8, 32'h8);
 
@@ -974,18 +989,27 @@ module wz_tb_top
       tb_error("tb", $sformatf("abort reached idle after %0d cycles, beyond the bound %0d", done - start, bound));
     end
 
-    // nothing new on AXI until the next packet is accepted
-    accepted_before = u_raster.accepted;
-    for (int i = 0; i < 200 && u_raster.accepted == accepted_before; i++) begin
-      if (m_axi_arvalid || m_axi_awvalid || m_axi_wvalid) begin
-        tb_error("tb", "AXI request after the abort reached idle");
-        break;
-      end
-      @(posedge clk);
-    end
+    while (abort_quiet) @(posedge clk);
     u_apb.write(REG_IRQ_STATUS, 32'h8);
     u_apb.write(REG_IRQ_ENABLE, enable);
+    u_raster.paused = 1'b0;
   endtask
+
+  // Nothing new on AXI from the end of an abort until the next packet is accepted
+  bit              abort_quiet;
+  longint unsigned abort_quiet_accepted;
+  longint unsigned abort_quiet_end;
+
+  always @(posedge clk) begin
+    if (abort_quiet) begin
+      if (u_raster.accepted != abort_quiet_accepted || cycle > abort_quiet_end) begin
+        abort_quiet <= 1'b0;
+      end else if (m_axi_arvalid || m_axi_awvalid || m_axi_wvalid) begin
+        tb_error("tb", "AXI request after the abort reached idle, before any packet was accepted");
+        abort_quiet <= 1'b0;
+      end
+    end
+  end
 
   // Busy cycles: cleared while idle, then at least the cycles with a quad at the shader and at most
   // the cycles elapsed, and unchanged while idle
