@@ -763,6 +763,44 @@ abort_* (4 scenes)          fail    The abort never reports done, because abort 
 The HiZ culled-tile figure over the three occluder-heavy scenes is 0 of 1,283
 exactly culled tiles (0%) against the 90% target, because HiZ is not built.
 
+9.2 Scenes for compression, fault timing and the HiZ-unreliable marking
+-----------------------------------------------------------------------
+
+The scenes added for compression, fault record timing, aborts on an idle
+block and same-tile packets were run by the ``make test-top`` runner against
+the RTL of this release, in which the codec is not placed in the fill and
+eviction path. The results are listed in the following table.
+
+=========================  ======  ==================================================
+Scene                      Result  Reason
+=========================  ======  ==================================================
+planar_traffic_d24s8_4x    pass    Both runs pass, 577,536 bytes with and without
+                                   compression (100.0%)
+perf_frame_planar_d32fs8   pass    Both runs pass, 793,600 bytes with and without
+                                   compression (100.0%)
+perf_traffic_planar        fail    100.0% against at most 55%, every tile is written
+                                   raw because the codec is not placed
+hiz_same_tile_gaps         pass
+codec_reject               fail    Every block tile is poisoned alone and its quads are
+                                   reported poisoned, but the records carry address 0
+                                   and no block is read, so the records follow no
+                                   detection seen at the ports
+codec_axi_error            fail    As codec_reject, and no SLVERR or DECERR is ever
+                                   returned, because the compressed fill is not read
+abort_hiz_unreliable       fail    No cull and no accept while the surface is
+                                   HiZ-unreliable, culls again after the whole-surface
+                                   clear, but the first abort on an idle, clean block
+                                   ends after 522 cycles against a bound of 328
+faults_together            fail    12 records within the bound (at most 19 cycles), the
+                                   hazard record 133 to 135 cycles after its check,
+                                   COUNTER 8 at 0 after the corrected store error, the
+                                   depth-cache and rejected-block records at address 0
+=========================  ======  ==================================================
+
+With ``fault_watch`` on in every injection scene, inj_slot_result,
+inj_slot_return and inj_ttab_double log their records within 7, 10 and 22
+cycles of the corrupted read.
+
 ==============================================================================
 10 Performance Scenes and Probes
 ==============================================================================

@@ -94,7 +94,8 @@ each row. Targets are the requirement statement's.
 | Samples per clock, `perf_occluded_4x` | at least 24 | 9.95 | `make test` |
 | Samples per clock, resident tiles (`perf_resident_4x`) | 32 | 13.97 | `make test` |
 | HiZ culled tiles over exactly culled tiles, occluder-heavy scenes | at least 90% | 89.9% over three scenes (1,287 of 1,432): 92.0% on `perf_occluded_4x` and `occluders_d32fs8_4x`, 85.5% on `hiz_occluders_order_4x` | `make test` |
-| Compressed over uncompressed traffic, planar scenes | at most 55% | not measured at the top level (codec not placed); 57.0% to 57.7% on the codec unit test's planar tiles | `make unit-codec` |
+| Compressed over uncompressed traffic, planar scenes | at most 55% | 100.0% on `planar_traffic_d24s8_4x` and `perf_frame_planar_d32fs8` (codec not placed, every tile written raw) | `make test` |
+| Compressed over uncompressed traffic, codec unit test's planar tiles | at most 55% | 57.0% to 57.7% | `make unit-codec` |
 | Early-test hit latency (`perf_latency`) | at most 14 cycles | 29 cycles | `make test` |
 | Planted faults killed, of the rows that have joined CI | all | 26 of 26 | `make mutants-ci` |
 | Murphi models, 7 configurations | no violation, no deadlock | all pass (not rerun in this release) | `make model` |
@@ -119,8 +120,8 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 
 1. The cull target is missed on `hiz_occluders_order_4x` (85.5% against 90%), and `hiz_conservative_depth` and `range_1x` cull fewer tiles than the reference model's lower bound. An exact range report that finds the depth cache's report register busy is dropped, because an eviction that waited for HiZ deadlocked against the tag stage (review M3), so HiZ records stay wider than they could be.
 2. Each reduced build (minimum, layout, 2x, 4x) runs `range_1x` and one more scene in `make test`, and reaches its required cover points. `range_1x` fails in every build, default included, because HiZ culls fewer tiles than the reference model's lower bound (about 21 against at least 24).
-3. The codec is built and unit-tested but not placed in the depth cache's fill and eviction path. Tiles are written raw, a fill of a 4:1 or 2:1 tile is a rejected block, and the compressed-traffic target is not measured at the top level. The encoder sustains about half a beat per clock on raw tiles, its plane adds are 44 bits wide (beyond the one-add stage budget), it has no planted faults drawn and its field buffer has no injection test.
-4. The abort scenes fail. STATUS.IDLE reads 0 when the abort reports done, an AXI request follows the end of a discarding abort, and with invalidation the abort ends later than the bound of the interface specification (2,482 cycles against 1,953 and 2,110 against 1,564). The HiZ-unreliable marking after an abort is not predicted by the reference model.
+3. The codec is built and unit-tested but not placed in the depth cache's fill and eviction path. Tiles are written raw, a fill of a 4:1 or 2:1 tile is a rejected block, and the compressed-traffic figure of `make test` is 100.0% against 55% (`perf_traffic_planar`). A rejected block is never read, so its record (cause 6, which carries address 0 instead of the block's address) cannot be timed against a detection at the ports, and no SLVERR or DECERR is ever seen on a compressed fill (`codec_reject`, `codec_axi_error`). The encoder sustains about half a beat per clock on raw tiles, its plane adds are 44 bits wide (beyond the one-add stage budget), it has no planted faults drawn and its field buffer has no injection test.
+4. The abort scenes fail. STATUS.IDLE reads 0 when the abort reports done, an AXI request follows the end of a discarding abort, and with invalidation the abort ends later than the bound of the interface specification (2,482 cycles against 1,953 and 2,110 against 1,564). An abort on an idle, clean block ends 522 cycles after the CTRL write, beyond the specified bound (`abort_hiz_unreliable`, where the HiZ-unreliable marking and its lifting by a whole-surface fast clear are predicted by the reference model and checked).
 5. Throughput misses its target: 7.86 samples per clock averaged over the frame scenes (7.31 and 9.95 on the two original performance scenes) and 13.97 on resident tiles, against 24 and 32. A hit on a depth tile being written back stalls the tag stage until the write response, early line reads are refused by the depth cache's lock pools (8 locks per port against an 8-cycle lock life) and then by bank conflicts with early writes, a refused line read parks the whole early pipeline, and the miss queue has a gap of about 3 cycles per packet.
 6. The early-test hit latency is 29 cycles against 14. The tile front takes 6 cycles to the descriptor and HiZ adds 8 in series, because the probe port that would overlap the HiZ lookup with the range computation is not built.
 7. `hiz_axi_read_error` fails: the fault records of a HiZ line-fill error name other tiles than the reference model expects.
@@ -131,7 +132,7 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 12. HiZ: a miss in a set whose lines are all dirty waits for a write response, tile-state queries run one fill at a time, a write error during a surface invalidate drops the line so that the next fill reads an older record, and when one write-back finds two uncorrectable records only the first is logged and set RAW.
 13. Depth cache: units named by a bad unit-map word on the free path stay out of the pool until reset, and a second such error that arrives while the first record waits is not logged. Tag and queue protection is parity, not SECDED.
 14. An order-ring or late-slot parity error on a quad with a late test skips the late test, which is what unpins the quad's depth tile (found by reasoning, not tested). A queued bad-return record can miss the 64-cycle bound when other fault sources keep the port busy (found by reasoning, not tested).
-15. Top-level injection tests do not yet cover the depth-cache tags, descriptor queues, unit map, miss tracker and fill buffer, memory write buffer, tile-front table, HiZ array or encoder buffer. The tags, descriptor queues and encoder buffer have no injection hook.
+15. Top-level injection tests do not yet cover the depth-cache tags, descriptor queues, unit map, miss tracker and fill buffer, memory write buffer, tile-front table, HiZ array or encoder buffer. The tags, descriptor queues and encoder buffer have no injection hook. The scene with every fault source at once (`faults_together`) therefore leaves out the HiZ records, the order ring and the tags, and it fails on issues 3, 9 and 10.
 16. The held-line tables of the early (24 lines) and late (16 lines) test, the split's contexts, the HiZ tags and the depth cache's per-entry report state are flops, not RAM wrappers.
 17. `make synth` did not finish (see Measured results) and `make pnr` has not been run. No unit changed in this release has been timed. `make elab-default` ran out of memory on the shared machine, so CI elaborates the layout and minimum builds only.
 18. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written.
