@@ -162,6 +162,8 @@ module wz_tb_shader
               issued[key].returned = 1'b1;
               returned_total++;
               count_overdue(cycle - issued[key].issue_cycle);
+            end else begin
+              fault_trigger(FAULT_BAD_RETURN, ADDR_W'(key));
             end
           end
         end
@@ -203,13 +205,24 @@ module wz_tb_shader
     end
   end
 
+  // Overdue quads, at the cycle the watchdog bound runs out
+  always @(posedge clk) begin
+    if (rst_n && fault_watch && watchdog_bound != 0) begin
+      foreach (issued[key]) begin
+        if (!issued[key].returned && cycle == issued[key].issue_cycle + longint'(watchdog_bound)) begin
+          fault_trigger(FAULT_WATCHDOG, ADDR_W'(key));
+        end
+      end
+    end
+  end
+
   a_issue_hold :
   assert property (@(posedge clk) disable iff (!rst_n) issue_valid && !issue_ready |=> issue_valid && $stable(
       {issue_lane_valid, issue_quad}
   ))
   else $error("shader: issue payload changed while waiting");
   a_no_issue_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !issue_valid && !return_ready)
+  assert property (@(posedge clk) reset_checks_on && !rst_n |-> !issue_valid && !return_ready)
   else $error("shader: issue valid or return ready asserted in reset");
 
 endmodule
