@@ -504,15 +504,13 @@ module wz_top
   // HiZ unit
   // ===========================================================================
 
-  // The tile table has no poison request of its own yet, so that input stays quiet
+  logic                             ttab_hiz_poison_valid;
   logic                             hiz_ttab_poison_ready;
   logic                             hiz_ctrl_culled_tile;
   logic                             hiz_ctrl_accepted_tile;
   logic                             hiz_ctrl_ecc_corrected;
   logic                             hiz_ctrl_idle;
   wz_hiz_poison_t                   ttab_hiz_poison;
-
-  assign ttab_hiz_poison = '0;
 
   wz_hiz #(
       .HIZ_ENTRIES(HIZ_ENTRIES)
@@ -551,7 +549,7 @@ module wz_top
       .cache_hiz_poison_valid    (cache_hiz_poison_valid),
       .hiz_cache_poison_ready    (hiz_cache_poison_ready),
       .cache_hiz_poison          (cache_hiz_poison),
-      .ttab_hiz_poison_valid     (1'b0),
+      .ttab_hiz_poison_valid     (ttab_hiz_poison_valid),
       .hiz_ttab_poison_ready     (hiz_ttab_poison_ready),
       .ttab_hiz_poison           (ttab_hiz_poison),
       .ctrl_all_abort_discard    (ctrl_all_abort_discard),
@@ -586,9 +584,6 @@ module wz_top
 
   // The split does not yet mark the quads of an entry read with an uncorrectable error
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_ttab_poison_ready;
-  assign unused_ttab_poison_ready = hiz_ttab_poison_ready;
-
   logic unused_store_poisoned;
   assign unused_store_poisoned = front_split_store_rd_poisoned;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -906,6 +901,9 @@ module wz_top
       .ttab_front_clear_ready     (ttab_front_clear_ready),
       .front_ttab_clear           (front_ttab_clear),
       .ttab_front_clear_done      (ttab_front_clear_done),
+      .ttab_hiz_poison_valid      (ttab_hiz_poison_valid),
+      .hiz_ttab_poison_ready      (hiz_ttab_poison_ready),
+      .ttab_hiz_poison            (ttab_hiz_poison),
       .ttab_ctrl_fault_valid      (src_ctrl_fault_valid[2]),
       .ctrl_ttab_fault_ready      (ctrl_src_fault_ready[2]),
       .ttab_ctrl_fault            (src_ctrl_fault[2]),

@@ -137,10 +137,11 @@ module wz_hiz_mem
   end
 
   assign request_surface = front_all_surface[surface_q[request_slot]];
+  // The request names the tile that missed, so a fault record of a failed fill names it too
   assign request_tile = tile_of_index(
       surface_q[request_slot],
       {
-        line_index_q[request_slot], 3'b000
+        line_index_q[request_slot], req_slot_q[request_slot]
       },
       request_surface.tiles_x_log2,
       request_surface.tiles_y_log2
@@ -300,137 +301,72 @@ module wz_hiz_mem
   assign fill_busy               = busy_q;
 
   // ===========================================================================
-  // Write-back slots
+  // Write-back records
   // ===========================================================================
 
-  logic         [     Wbs-1:0]                     wb_busy_q;
-  logic         [     Wbs-1:0][HIZ_LINE_MAX_W-1:0] wb_line_q;
-  hiz_wb_kind_e [     Wbs-1:0]                     wb_kind_q;
-  logic         [     Wbs-1:0][    SURF_IDX_W-1:0] wb_surface_q;
-  logic         [     Wbs-1:0][  LINE_INDEX_W-1:0] wb_line_index_q;
-  logic         [HIZ_WB_W-1:0]                     resp_id;
-
-  always_comb begin
-    wb_alloc_ready = 1'b0;
-    wb_alloc_id    = '0;
-    for (int w = Wbs - 1; w >= 0; w--) begin
-      if (!wb_busy_q[w]) begin
-        wb_alloc_ready = 1'b1;
-        wb_alloc_id    = HIZ_WB_W'(w);
-      end
-    end
-  end
-
-  assign resp_id = HIZ_WB_W'(mem_hiz_wresp.id - AXI_ID_W'(HIZ_WB_ID_BASE));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wb_busy_q <= '0;
-    end else begin
-      if (wb_alloc_take) begin
-        wb_busy_q[wb_alloc_id] <= 1'b1;
-      end
-      if (mem_hiz_wresp_valid) begin
-        wb_busy_q[resp_id] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wb_alloc_take) begin
-      wb_line_q[wb_alloc_id]       <= wb_alloc_line;
-      wb_kind_q[wb_alloc_id]       <= wb_alloc_kind;
-      wb_surface_q[wb_alloc_id]    <= wb_alloc_surface;
-      wb_line_index_q[wb_alloc_id] <= wb_alloc_line_index;
-    end
-  end
-
-  assign wb_done_valid = mem_hiz_wresp_valid;
-  assign wb_done_line  = wb_line_q[resp_id];
-  assign wb_done_kind  = wb_kind_q[resp_id];
-  assign wb_done_error = mem_hiz_wresp.error;
-  assign wb_busy       = wb_busy_q;
-  assign wb_surface    = wb_surface_q;
-  assign wb_line_index = wb_line_index_q;
-
-  // Request and data leave together from one queue, the data after its request
-  typedef struct packed {
-    logic [HIZ_WB_W-1:0]   id;
-    logic [AXI_DATA_W-1:0] data;
-    logic [AXI_STRB_W-1:0] strb;
-  } wb_entry_t;
-
-  wb_entry_t    push_entry;
-  wb_entry_t    head;
-  logic         head_valid;
-  logic         push_ready;
-  logic         request_sent_q;
-  logic         head_pop;
   /* verilator lint_off UNUSEDSIGNAL */  // only the tile counts of a surface entry are read here
-  wz_surface_t  head_surface;
+  wz_surface_t        wb_alloc_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  wz_tile_ref_t head_tile;
+  wz_tile_ref_t       wb_alloc_tile;
+  logic         [1:0] wb_done_kind_bits;
+  logic               wb_push_ready;
+  logic               wb_idle;
 
-  assign push_entry.id   = wb_push_id;
-  assign push_entry.data = wb_push_data;
-  assign push_entry.strb = wb_push_strb;
-
-  wz_fifo #(
-      .WIDTH($bits(wb_entry_t)),
-      .DEPTH(4)
-  ) u_wb_fifo (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (wb_push_valid),
-      .fifo_in_ready (push_ready),
-      .fifo_in_data  (push_entry),
-      .fifo_out_valid(head_valid),
-      .fifo_out_ready(head_pop),
-      .fifo_out_data (head),
-      .fifo_count    (wb_queue_count)
+  assign wb_alloc_entry = front_all_surface[wb_alloc_surface];
+  assign wb_alloc_tile = tile_of_index(
+      wb_alloc_surface, {wb_alloc_line_index, 3'b000}, wb_alloc_entry.tiles_x_log2, wb_alloc_entry.tiles_y_log2
   );
 
-  assign head_surface = front_all_surface[wb_surface_q[head.id]];
-  assign head_tile = tile_of_index(
-      wb_surface_q[head.id],
-      {
-        wb_line_index_q[head.id], 3'b000
-      },
-      head_surface.tiles_x_log2,
-      head_surface.tiles_y_log2
+  wz_line_wb #(
+      .IDS        (Wbs),
+      .ID_BASE    (HIZ_WB_ID_BASE),
+      .LINE_NUM_W (HIZ_LINE_MAX_W),
+      .KIND_W     (2),
+      .INDEX_W    (LINE_INDEX_W),
+      .QUEUE_DEPTH(4),
+      .OBJ        (OBJ_HIZ)
+  ) u_wb (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .wb_alloc_ready      (wb_alloc_ready),
+      .wb_alloc_id         (wb_alloc_id),
+      .wb_alloc_take       (wb_alloc_take),
+      .wb_alloc_line       (wb_alloc_line),
+      .wb_alloc_kind       (wb_alloc_kind),
+      .wb_alloc_tile       (wb_alloc_tile),
+      .wb_alloc_line_index (wb_alloc_line_index),
+      .wb_push_valid       (wb_push_valid),
+      .wb_push_ready       (wb_push_ready),
+      .wb_push_id          (wb_push_id),
+      .wb_push_data        (wb_push_data),
+      .wb_push_strb        (wb_push_strb),
+      .wb_queue_count      (wb_queue_count),
+      .line_mem_wr_valid   (hiz_mem_wr_valid),
+      .mem_line_wr_ready   (mem_hiz_wr_ready),
+      .line_mem_wr_req     (hiz_mem_wr_req),
+      .line_mem_wdata_valid(hiz_mem_wdata_valid),
+      .mem_line_wdata_ready(mem_hiz_wdata_ready),
+      .line_mem_wdata      (hiz_mem_wdata),
+      .mem_line_wresp_valid(mem_hiz_wresp_valid),
+      .mem_line_wresp      (mem_hiz_wresp),
+      .wb_done_valid       (wb_done_valid),
+      .wb_done_line        (wb_done_line),
+      .wb_done_kind        (wb_done_kind_bits),
+      .wb_done_error       (wb_done_error),
+      .wb_busy             (wb_busy),
+      .wb_surface          (wb_surface),
+      .wb_line_index       (wb_line_index),
+      .wb_idle             (wb_idle)
   );
 
-  assign hiz_mem_wr_valid = head_valid && !request_sent_q;
-  assign hiz_mem_wr_req.id = AXI_ID_W'(HIZ_WB_ID_BASE) + AXI_ID_W'(head.id);
-  assign hiz_mem_wr_req.obj = OBJ_HIZ;
-  assign hiz_mem_wr_req.surface = head_tile.surface;
-  assign hiz_mem_wr_req.tile_x = head_tile.tile_x;
-  assign hiz_mem_wr_req.tile_y = head_tile.tile_y;
-  assign hiz_mem_wr_req.first_beat = '0;
-  assign hiz_mem_wr_req.beats = 7'd1;
+  assign wb_done_kind = hiz_wb_kind_e'(wb_done_kind_bits);
 
-  assign hiz_mem_wdata_valid = head_valid && request_sent_q;
-  assign hiz_mem_wdata.data = head.data;
-  assign hiz_mem_wdata.strb = head.strb;
-  assign hiz_mem_wdata.last = 1'b1;
-  assign head_pop = hiz_mem_wdata_valid && mem_hiz_wdata_ready;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      request_sent_q <= 1'b0;
-    end else if (head_pop) begin
-      request_sent_q <= 1'b0;
-    end else if (hiz_mem_wr_valid && mem_hiz_wr_ready) begin
-      request_sent_q <= 1'b1;
-    end
-  end
-
-  assign mem_idle = (busy_q == '0) && (wb_busy_q == '0) && !head_valid;
+  assign mem_idle = (busy_q == '0) && wb_idle;
 
   // The issue stage reserves room in the write queue, and the query queue holds every fill slot
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_ready;
-  assign unused_ready = push_ready || query_fifo_ready || (query_count != '0) || (mem_hiz_rdata.beat != '0);
+  assign unused_ready = wb_push_ready || query_fifo_ready || (query_count != '0) || (mem_hiz_rdata.beat != '0);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -5,38 +5,43 @@
 module wz_tile_table_chk
   import wz_pkg::*;
 (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                cache_ttab_lookup_valid,
-    input logic                ttab_cache_lookup_ready,
-    input logic                ttab_cache_state_valid,
-    input logic                cache_ttab_update_valid,
-    input logic                ttab_cache_update_ready,
-    input logic                hiz_ttab_lookup_valid,
-    input logic                ttab_hiz_lookup_ready,
-    input logic                ttab_hiz_state_valid,
-    input logic                hiz_ttab_update_valid,
-    input logic                ttab_hiz_update_ready,
-    input logic                ttab_mem_rd_valid,
-    input logic                mem_ttab_rd_ready,
-    input wz_mem_req_t         ttab_mem_rd_req,
-    input logic                ttab_mem_wr_valid,
-    input logic                mem_ttab_wr_ready,
-    input wz_mem_req_t         ttab_mem_wr_req,
-    input logic                ttab_mem_wdata_valid,
-    input logic                mem_ttab_wdata_ready,
-    input wz_mem_wdata_t       ttab_mem_wdata,
-    input logic                ttab_ctrl_fault_valid,
-    input logic                ctrl_ttab_fault_ready,
-    input wz_fault_rec_t       ttab_ctrl_fault,
-    input logic                ttab_ctrl_flush_done,
-    input logic                ttab_front_surf_inval_done,
-    input logic                front_ttab_clear_valid,
-    input logic                ttab_front_clear_ready,
-    input logic                ttab_front_clear_done,
-    input logic                park_push,
-    input logic                park_room,
-    input logic          [3:0] miss_active
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 cache_ttab_lookup_valid,
+    input logic                 ttab_cache_lookup_ready,
+    input logic                 ttab_cache_state_valid,
+    input logic                 cache_ttab_update_valid,
+    input logic                 ttab_cache_update_ready,
+    input logic                 hiz_ttab_lookup_valid,
+    input logic                 ttab_hiz_lookup_ready,
+    input logic                 ttab_hiz_state_valid,
+    input logic                 hiz_ttab_update_valid,
+    input logic                 ttab_hiz_update_ready,
+    input logic                 ttab_mem_rd_valid,
+    input logic                 mem_ttab_rd_ready,
+    input wz_mem_req_t          ttab_mem_rd_req,
+    input logic                 ttab_mem_wr_valid,
+    input logic                 mem_ttab_wr_ready,
+    input wz_mem_req_t          ttab_mem_wr_req,
+    input logic                 ttab_mem_wdata_valid,
+    input logic                 mem_ttab_wdata_ready,
+    input wz_mem_wdata_t        ttab_mem_wdata,
+    input logic                 ttab_ctrl_fault_valid,
+    input logic                 ctrl_ttab_fault_ready,
+    input wz_fault_rec_t        ttab_ctrl_fault,
+    input logic                 ttab_ctrl_flush_done,
+    input logic                 ttab_front_surf_inval_done,
+    input logic                 front_ttab_clear_valid,
+    input logic                 ttab_front_clear_ready,
+    input logic                 ttab_front_clear_done,
+    input logic                 ttab_hiz_poison_valid,
+    input logic                 hiz_ttab_poison_ready,
+    input wz_hiz_poison_t       ttab_hiz_poison,
+    input logic                 owner_valid,
+    input logic                 owner_raw,
+    input logic                 park_push,
+    input logic                 park_room,
+    input logic           [3:0] miss_active
 );
 
   localparam int unsigned MaxLookups = 16;
@@ -64,7 +69,7 @@ module wz_tile_table_chk
   assert property (@(posedge clk) (!rst_n ##1 !rst_n) |-> !ttab_cache_lookup_ready && !ttab_cache_update_ready &&
                    !ttab_cache_state_valid && !ttab_hiz_lookup_ready && !ttab_hiz_update_ready &&
                    !ttab_hiz_state_valid && !ttab_mem_rd_valid && !ttab_mem_wr_valid && !ttab_mem_wdata_valid &&
-                   !ttab_ctrl_fault_valid)
+                   !ttab_ctrl_fault_valid && !ttab_hiz_poison_valid)
   else $error("%m: tile table active in reset");
 
   // Arrival order: an update offered beside a lookup goes first
@@ -79,12 +84,7 @@ module wz_tile_table_chk
 
   a_one_taken :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {
-        ttab_cache_lookup_ready,
-        ttab_hiz_lookup_ready,
-        ttab_cache_update_ready,
-        ttab_hiz_update_ready
-      }
+      {ttab_cache_lookup_ready, ttab_hiz_lookup_ready, ttab_cache_update_ready, ttab_hiz_update_ready}
   ))
   else $error("%m: two requests taken in one cycle");
 
@@ -141,15 +141,29 @@ module wz_tile_table_chk
   assert property (@(posedge clk) disable iff (!rst_n) ttab_front_clear_done |=> !ttab_front_clear_done)
   else $error("%m: fast-clear done longer than a cycle");
 
+  // Line writes use IDs 32 to 43, raw tiles of a fast clear 44 to 47
   a_write_shape :
   assert property (@(posedge clk) disable iff (!rst_n) ttab_mem_wr_valid |->
-                   ttab_mem_wr_req.id[5:4] == 2'b10 && ttab_mem_wr_req.obj == OBJ_TSTATE && ttab_mem_wr_req.beats == 7'd1)
-  else $error("%m: line write request malformed");
+                   ttab_mem_wr_req.id[5:4] == 2'b10 &&
+                   ((ttab_mem_wr_req.id < 6'd44 && ttab_mem_wr_req.obj == OBJ_TSTATE && ttab_mem_wr_req.beats == 7'd1) ||
+                    (ttab_mem_wr_req.id >= 6'd44 && ttab_mem_wr_req.obj != OBJ_TSTATE)))
+  else $error("%m: write request malformed");
 
   a_wdata_shape :
-  assert property (@(posedge clk) disable iff (!rst_n) ttab_mem_wdata_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n) ttab_mem_wdata_valid && !owner_raw |->
                    ttab_mem_wdata.strb == 32'h0000_FFFF && ttab_mem_wdata.last)
   else $error("%m: line write data malformed");
+
+  a_wdata_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) ttab_mem_wdata_valid |-> owner_valid)
+  else $error("%m: write data without a request");
+
+  a_poison_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) ttab_hiz_poison_valid && !hiz_ttab_poison_ready |=>
+                   ttab_hiz_poison_valid && $stable(
+      ttab_hiz_poison
+  ))
+  else $error("%m: poison request changed before it was taken");
 
   // Requests held until taken
   a_rd_hold :
@@ -223,6 +237,11 @@ bind wz_tile_table wz_tile_table_chk u_tile_table_chk (
     .front_ttab_clear_valid    (front_ttab_clear_valid),
     .ttab_front_clear_ready    (ttab_front_clear_ready),
     .ttab_front_clear_done     (ttab_front_clear_done),
+    .ttab_hiz_poison_valid     (ttab_hiz_poison_valid),
+    .hiz_ttab_poison_ready     (hiz_ttab_poison_ready),
+    .ttab_hiz_poison           (ttab_hiz_poison),
+    .owner_valid               (owner_valid),
+    .owner_raw                 (owner_raw),
     .park_push                 (park_push),
     .park_room                 (park_room),
     .miss_active               (miss_active)

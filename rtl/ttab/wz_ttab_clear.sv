@@ -4,100 +4,156 @@
 
 module wz_ttab_clear
   import wz_pkg::*;
+  import wz_ttab_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  wz_surface_t   [    SURFACES-1:0] front_all_surface,
-    input  logic                             front_ttab_clear_valid,
-    output logic                             ttab_front_clear_ready,
-    input  wz_clear_cmd_t                    front_ttab_clear,
-    output logic                             ttab_front_clear_done,
-    input  logic                             clear_quiet,
-    input  logic                             clear_settled,
-    output logic                             clear_busy,
-    output logic                             clear_req_valid,
-    input  logic                             clear_req_ready,
-    output logic          [  SURF_IDX_W-1:0] clear_req_surface,
-    output logic          [TILE_COORD_W-1:0] clear_req_tile_x,
-    output logic          [TILE_COORD_W-1:0] clear_req_tile_y,
-    output logic                             clear_req_single,
-    output logic          [            63:0] clear_req_mask
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  wz_surface_t   [SURFACES-1:0] front_all_surface,
+    input  logic                         front_ttab_clear_valid,
+    output logic                         ttab_front_clear_ready,
+    input  wz_clear_cmd_t                front_ttab_clear,
+    output logic                         ttab_front_clear_done,
+    input  logic                         clear_quiet,
+    input  logic                         clear_settled,
+    input  logic                         raw_idle,
+    output logic                         clear_busy,
+    output logic                         clear_req_valid,
+    input  logic                         clear_req_ready,
+    output ttab_request_t                clear_req
 );
 
   typedef enum logic [2:0] {
     CLEAR_IDLE,
     CLEAR_WAIT,
+    CLEAR_RAW_RUN,
+    CLEAR_RAW_DRAIN,
     CLEAR_RUN,
     CLEAR_DRAIN,
     CLEAR_DONE
   } clear_state_e;
 
   clear_state_e                     state_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the clear value is compared when the command is taken
   wz_clear_cmd_t                    cmd_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                             active_q;
   logic                             block_mode_q;
+  logic                             new_value_q;
+  logic                             empty_q;
   logic          [TILE_COORD_W-1:0] x_q;
   logic          [TILE_COORD_W-1:0] y_q;
   logic          [TILE_COORD_W-1:0] x_first;
   logic          [TILE_COORD_W-1:0] x_last;
   logic          [TILE_COORD_W-1:0] y_last;
+  logic          [TILE_COORD_W-1:0] x_start;
+  logic          [TILE_COORD_W-1:0] y_start;
+  logic          [TILE_COORD_W-1:0] surface_x_last;
+  logic          [TILE_COORD_W-1:0] surface_y_last;
+  logic                             running;
+  logic                             raw_phase;
   logic                             step;
   logic                             row_end;
   logic                             rect_end;
   logic                             cmd_block_mode;
   logic                             cmd_empty;
+  logic                             cmd_new_value;
+  /* verilator lint_off UNUSEDSIGNAL */  // the tile counts and clear value are read here
+  wz_surface_t                      cmd_surface;
+  wz_surface_t                      run_surface;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Out-of-reset flag
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
 
   // Whole 8x8-tile lines need both dimensions at least 8 tiles, otherwise tiles go one at a time
-  assign cmd_block_mode = (front_all_surface[front_ttab_clear.surface].tiles_x_log2 >= 4'd3) &&
-      (front_all_surface[front_ttab_clear.surface].tiles_y_log2 >= 4'd3);
+  assign cmd_surface = front_all_surface[front_ttab_clear.surface];
+  assign cmd_block_mode = (cmd_surface.tiles_x_log2 >= 4'd3) && (cmd_surface.tiles_y_log2 >= 4'd3);
   assign cmd_empty = (front_ttab_clear.x0 > front_ttab_clear.x1) || (front_ttab_clear.y0 > front_ttab_clear.y1);
 
-  assign ttab_front_clear_ready = rst_n && (state_q == CLEAR_IDLE);
+  // The active entry still holds the old clear value until the clear is done
+  assign cmd_new_value = (front_ttab_clear.clear_depth != cmd_surface.clear_depth) ||
+      (front_ttab_clear.clear_stencil != cmd_surface.clear_stencil);
+
+  assign ttab_front_clear_ready = active_q && (state_q == CLEAR_IDLE);
   assign clear_busy = (state_q != CLEAR_IDLE);
 
   // ===========================================================================
-  // Rectangle walk
+  // Walk over the surface, then over the rectangle
   // ===========================================================================
 
-  assign x_first = block_mode_q ? {cmd_q.x0[TILE_COORD_W-1:3], 3'b000} : cmd_q.x0;
-  assign x_last = block_mode_q ? {cmd_q.x1[TILE_COORD_W-1:3], 3'b000} : cmd_q.x1;
-  assign y_last = block_mode_q ? {cmd_q.y1[TILE_COORD_W-1:3], 3'b000} : cmd_q.y1;
+  // Coordinates are 12 bits, so larger log2 sizes act as 12
+  assign run_surface = front_all_surface[cmd_q.surface];
+  assign surface_x_last = (run_surface.tiles_x_log2 >= 4'(TILE_COORD_W)) ? '1 :
+      ~({TILE_COORD_W{1'b1}} << run_surface.tiles_x_log2);
+  assign surface_y_last = (run_surface.tiles_y_log2 >= 4'(TILE_COORD_W)) ? '1 :
+      ~({TILE_COORD_W{1'b1}} << run_surface.tiles_y_log2);
+
+  assign raw_phase = (state_q == CLEAR_RAW_RUN);
+  assign running = (state_q == CLEAR_RUN) || raw_phase;
+  assign x_start = raw_phase ? '0 : cmd_q.x0;
+  assign x_first = block_mode_q ? {x_start[TILE_COORD_W-1:3], 3'b000} : x_start;
+  assign x_last = raw_phase ? (block_mode_q ? {surface_x_last[TILE_COORD_W-1:3], 3'b000} : surface_x_last) :
+      (block_mode_q ? {cmd_q.x1[TILE_COORD_W-1:3], 3'b000} : cmd_q.x1);
+  assign y_last = raw_phase ? (block_mode_q ? {surface_y_last[TILE_COORD_W-1:3], 3'b000} : surface_y_last) :
+      (block_mode_q ? {cmd_q.y1[TILE_COORD_W-1:3], 3'b000} : cmd_q.y1);
+  assign y_start = block_mode_q ? {cmd_q.y0[TILE_COORD_W-1:3], 3'b000} : cmd_q.y0;
   assign row_end = (x_q == x_last);
   assign rect_end = row_end && (y_q == y_last);
-  assign step = (state_q == CLEAR_RUN) && (!clear_req_valid || clear_req_ready);
+  assign step = running && (!clear_req_valid || clear_req_ready);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q      <= CLEAR_IDLE;
       block_mode_q <= 1'b0;
+      new_value_q  <= 1'b0;
+      empty_q      <= 1'b0;
       x_q          <= '0;
       y_q          <= '0;
     end else begin
       unique case (state_q)
         CLEAR_IDLE: begin
-          if (front_ttab_clear_valid) begin
-            state_q <= cmd_empty ? CLEAR_DONE : CLEAR_WAIT;
+          if (front_ttab_clear_valid && ttab_front_clear_ready) begin
+            state_q      <= (cmd_empty && !cmd_new_value) ? CLEAR_DONE : CLEAR_WAIT;
             block_mode_q <= cmd_block_mode;
-            x_q          <= cmd_block_mode ? {front_ttab_clear.x0[TILE_COORD_W-1:3], 3'b000} :
-                front_ttab_clear.x0;
-            y_q          <= cmd_block_mode ? {front_ttab_clear.y0[TILE_COORD_W-1:3], 3'b000} :
-                front_ttab_clear.y0;
+            new_value_q  <= cmd_new_value;
+            empty_q      <= cmd_empty;
+            x_q          <= '0;
+            y_q          <= '0;
           end
         end
         CLEAR_WAIT: begin
           if (clear_quiet) begin
-            state_q <= CLEAR_RUN;
+            state_q <= new_value_q ? CLEAR_RAW_RUN : CLEAR_RUN;
+            if (!new_value_q) begin
+              x_q <= x_first;
+              y_q <= y_start;
+            end
           end
         end
-        CLEAR_RUN: begin
+        CLEAR_RAW_RUN, CLEAR_RUN: begin
           if (step) begin
             if (rect_end) begin
-              state_q <= CLEAR_DRAIN;
+              state_q <= raw_phase ? CLEAR_RAW_DRAIN : CLEAR_DRAIN;
             end else if (row_end) begin
               x_q <= x_first;
               y_q <= y_q + (block_mode_q ? TILE_COORD_W'(8) : TILE_COORD_W'(1));
             end else begin
               x_q <= x_q + (block_mode_q ? TILE_COORD_W'(8) : TILE_COORD_W'(1));
             end
+          end
+        end
+        CLEAR_RAW_DRAIN: begin
+          // Every raw tile is written, and answered, before a tile of the rectangle is cleared
+          if (!clear_req_valid && clear_settled && raw_idle) begin
+            state_q <= empty_q ? CLEAR_DRAIN : CLEAR_RUN;
+            x_q     <= x_first;
+            y_q     <= y_start;
           end
         end
         CLEAR_DRAIN: begin
@@ -113,7 +169,7 @@ module wz_ttab_clear
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == CLEAR_IDLE && front_ttab_clear_valid) begin
+    if (front_ttab_clear_valid && ttab_front_clear_ready) begin
       cmd_q <= front_ttab_clear;
     end
   end
@@ -127,6 +183,7 @@ module wz_ttab_clear
   logic [ 7:0] column_in;
   logic [ 7:0] row_in;
   logic [63:0] block_mask;
+  logic        send;
 
   for (genvar i = 0; i < 8; i++) begin : g_edges
     logic [TILE_COORD_W:0] column;
@@ -142,27 +199,28 @@ module wz_ttab_clear
     assign block_mask[t] = column_in[{t[4], t[2], t[0]}] && row_in[{t[5], t[3], t[1]}];
   end
 
+  // The surface walk skips lines and tiles that lie wholly inside the rectangle
+  assign send = !raw_phase || (block_mode_q ? (block_mask != '1) : !(column_in[0] && row_in[0]));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clear_req_valid <= 1'b0;
     end else if (!clear_req_valid || clear_req_ready) begin
-      clear_req_valid <= (state_q == CLEAR_RUN);
+      clear_req_valid <= running && send;
     end
   end
 
   always_ff @(posedge clk) begin
     if (step) begin
-      clear_req_surface <= cmd_q.surface;
-      clear_req_tile_x  <= x_q;
-      clear_req_tile_y  <= y_q;
-      clear_req_single  <= !block_mode_q;
-      clear_req_mask    <= block_mask;
+      clear_req              <= '0;
+      clear_req.is_clear     <= 1'b1;
+      clear_req.materialize  <= raw_phase;
+      clear_req.clear_single <= !block_mode_q;
+      clear_req.clear_mask   <= raw_phase ? ~block_mask : block_mask;
+      clear_req.surface      <= cmd_q.surface;
+      clear_req.tile_x       <= x_q;
+      clear_req.tile_y       <= y_q;
     end
   end
-
-  /* verilator lint_off UNUSEDSIGNAL */  // the clear values are used by the tile front and depth cache
-  logic unused_cmd;
-  assign unused_cmd = ^{cmd_q.clear_depth, cmd_q.clear_stencil};
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

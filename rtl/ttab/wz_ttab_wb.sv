@@ -4,6 +4,7 @@
 
 module wz_ttab_wb
   import wz_pkg::*;
+  import wz_ttab_pkg::*;
 #(
     parameter int unsigned LINES = 128,
     parameter int unsigned LINE_BITS = 384
@@ -17,7 +18,7 @@ module wz_ttab_wb
     input  logic                              wb_job_evict,
     input  logic                              wb_job_force,
     input  logic          [   SURF_IDX_W-1:0] wb_job_surface,
-    input  logic          [             17:0] wb_job_block,
+    input  logic          [ TTAB_BLOCK_W-1:0] wb_job_block,
     output logic                              wb_ram_read,
     output logic          [$clog2(LINES)-1:0] wb_ram_addr,
     input  logic          [    LINE_BITS-1:0] wb_ram_rdata,
@@ -44,43 +45,9 @@ module wz_ttab_wb
   localparam int unsigned WayW = $clog2(LINES);
   localparam int unsigned Tiles = 64;
   localparam int unsigned CodeW = 6;
-  localparam int unsigned Ids = 16;
-  localparam int unsigned IdBase = 32;
-  localparam int unsigned IndexW = 2 * TILE_COORD_W;
-
-  // ===========================================================================
-  // Tile of a line index, inverse of the interleaved layout
-  // ===========================================================================
-
-  function automatic logic [2*TILE_COORD_W-1:0] tile_of_index(
-      input logic [IndexW-1:0] index, input logic [3:0] log2_x, input logic [3:0] log2_y);
-    logic [3:0] lx;
-    logic [3:0] ly;
-    logic [3:0] common;
-    logic [TILE_COORD_W-1:0] even;
-    logic [TILE_COORD_W-1:0] odd;
-    logic [TILE_COORD_W-1:0] low_mask;
-    logic [TILE_COORD_W-1:0] high;
-    logic [TILE_COORD_W-1:0] x;
-    logic [TILE_COORD_W-1:0] y;
-    lx = (log2_x > 4'(TILE_COORD_W)) ? 4'(TILE_COORD_W) : log2_x;
-    ly = (log2_y > 4'(TILE_COORD_W)) ? 4'(TILE_COORD_W) : log2_y;
-    common = (lx < ly) ? lx : ly;
-    for (int i = 0; i < TILE_COORD_W; i++) begin
-      even[i] = index[2*i];
-      odd[i]  = index[2*i+1];
-    end
-    low_mask = ~({TILE_COORD_W{1'b1}} << common);
-    high = TILE_COORD_W'(index >> {common, 1'b0}) << common;
-    x = even & low_mask;
-    y = odd & low_mask;
-    if (lx > ly) begin
-      x = x | high;
-    end else begin
-      y = y | high;
-    end
-    return {x, y};
-  endfunction
+  localparam int unsigned Ids = TTAB_WB_IDS;
+  localparam int unsigned IdW = $clog2(Ids);
+  localparam int unsigned QueueDepth = 4;
 
   logic active_q;
 
@@ -93,41 +60,36 @@ module wz_ttab_wb
   end
 
   // ===========================================================================
-  // ID pool and outstanding writes
+  // Stage 1: line read and pending-write record
   // ===========================================================================
 
-  logic [Ids-1:0]           id_busy_q;
-  logic [Ids-1:0][WayW-1:0] id_way_q;
-  logic [Ids-1:0]           id_evict_q;
-  logic [Ids-1:0]           id_force_q;
-  logic                     id_free;
-  logic [    3:0]           id_next;
+  logic                              id_free;
+  logic         [           IdW-1:0] id_next;
+  logic                              e2_valid_q;
+  logic         [    SURF_IDX_W-1:0] e2_surface_q;
+  logic         [  TTAB_BLOCK_W-1:0] e2_block_q;
+  logic         [           IdW-1:0] e2_id_q;
+  logic         [               1:0] fault_count;
+  logic         [               2:0] queue_count;
+  logic         [2*TILE_COORD_W-1:0] job_tile;
+  logic         [               1:0] done_kind;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the tile-count fields name the tile
+  wz_surface_t                       job_surface_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wz_tile_ref_t                      job_ref;
 
-  always_comb begin
-    id_free = 1'b0;
-    id_next = '0;
-    for (int i = Ids - 1; i >= 0; i--) begin
-      if (!id_busy_q[i]) begin
-        id_free = 1'b1;
-        id_next = 4'(i);
-      end
-    end
-  end
+  // A job enters only with room for its record, its data and a fault record
+  assign wb_job_ready = active_q && id_free && !e2_valid_q && (fault_count != 2'd2) && (queue_count < 3'(QueueDepth));
+  assign wb_ram_read = wb_job_valid && wb_job_ready;
+  assign wb_ram_addr = wb_job_way;
 
-  // ===========================================================================
-  // Stage 1: line read
-  // ===========================================================================
-
-  logic                  e2_valid_q;
-  logic [SURF_IDX_W-1:0] e2_surface_q;
-  logic [          17:0] e2_block_q;
-  logic [           3:0] e2_id_q;
-  logic                  e3_free;
-  logic [           1:0] fault_count;
-
-  assign wb_job_ready = active_q && id_free && e3_free && !e2_valid_q && (fault_count != 2'd2);
-  assign wb_ram_read  = wb_job_valid && wb_job_ready;
-  assign wb_ram_addr  = wb_job_way;
+  assign job_surface_entry = front_all_surface[wb_job_surface];
+  assign job_tile = ttab_tile_of_index(
+      {wb_job_block, 6'd0}, job_surface_entry.tiles_x_log2, job_surface_entry.tiles_y_log2
+  );
+  assign job_ref.surface = wb_job_surface;
+  assign job_ref.tile_x = job_tile[2*TILE_COORD_W-1:TILE_COORD_W];
+  assign job_ref.tile_y = job_tile[TILE_COORD_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -183,114 +145,61 @@ module wz_ttab_wb
   end
 
   // ===========================================================================
-  // Stage 3: request and data to the memory interface
+  // Requests, data and responses
   // ===========================================================================
 
-  logic                             e3_valid_q;
-  logic                             data_in_ready;
-  logic        [               2:0] data_count;
-  logic        [    SURF_IDX_W-1:0] e3_surface_q;
-  logic        [              17:0] e3_block_q;
-  logic        [               3:0] e3_id_q;
-  logic        [             127:0] e3_payload_q;
-  logic                             e3_done;
-  logic        [2*TILE_COORD_W-1:0] e3_tile;
-  /* verilator lint_off UNUSEDSIGNAL */  // only the tile-count fields name the tile
-  wz_surface_t                      e3_surface_entry;
+  logic                             push_ready;
+  logic [Ids-1:0]                   wb_busy;
+  /* verilator lint_off UNUSEDSIGNAL */  // the tile table checks no read against a write
+  logic [Ids-1:0][  SURF_IDX_W-1:0] wb_surface;
+  logic [Ids-1:0][TTAB_BLOCK_W-1:0] wb_block;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                             records_idle;
 
-  // The data waits in its own queue, so the next line's request can follow at once
-  assign e3_done = ttab_mem_wr_valid && mem_ttab_wr_ready;
-  assign e3_free = !e3_valid_q || e3_done;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      e3_valid_q <= 1'b0;
-    end else if (e2_valid_q) begin
-      e3_valid_q <= 1'b1;
-    end else if (e3_done) begin
-      e3_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (e2_valid_q) begin
-      e3_surface_q <= e2_surface_q;
-      e3_block_q   <= e2_block_q;
-      e3_id_q      <= e2_id_q;
-      e3_payload_q <= line_payload;
-    end
-  end
-
-  assign e3_surface_entry = front_all_surface[e3_surface_q];
-  assign e3_tile = tile_of_index(
-      {e3_block_q, 6'd0}, e3_surface_entry.tiles_x_log2, e3_surface_entry.tiles_y_log2
+  wz_line_wb #(
+      .IDS        (Ids),
+      .ID_BASE    (TTAB_WB_ID_BASE),
+      .LINE_NUM_W (WayW),
+      .KIND_W     (2),
+      .INDEX_W    (TTAB_BLOCK_W),
+      .QUEUE_DEPTH(QueueDepth),
+      .OBJ        (OBJ_TSTATE)
+  ) u_wb (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .wb_alloc_ready      (id_free),
+      .wb_alloc_id         (id_next),
+      .wb_alloc_take       (wb_ram_read),
+      .wb_alloc_line       (wb_job_way),
+      .wb_alloc_kind       ({wb_job_force, wb_job_evict}),
+      .wb_alloc_tile       (job_ref),
+      .wb_alloc_line_index (wb_job_block),
+      .wb_push_valid       (e2_valid_q),
+      .wb_push_ready       (push_ready),
+      .wb_push_id          (e2_id_q),
+      .wb_push_data        ({128'b0, line_payload}),
+      .wb_push_strb        ({16'h0000, 16'hFFFF}),
+      .wb_queue_count      (queue_count),
+      .line_mem_wr_valid   (ttab_mem_wr_valid),
+      .mem_line_wr_ready   (mem_ttab_wr_ready),
+      .line_mem_wr_req     (ttab_mem_wr_req),
+      .line_mem_wdata_valid(ttab_mem_wdata_valid),
+      .mem_line_wdata_ready(mem_ttab_wdata_ready),
+      .line_mem_wdata      (ttab_mem_wdata),
+      .mem_line_wresp_valid(mem_ttab_wresp_valid),
+      .mem_line_wresp      (mem_ttab_wresp),
+      .wb_done_valid       (wb_done_valid),
+      .wb_done_line        (wb_done_way),
+      .wb_done_kind        (done_kind),
+      .wb_done_error       (wb_done_error),
+      .wb_busy             (wb_busy),
+      .wb_surface          (wb_surface),
+      .wb_line_index       (wb_block),
+      .wb_idle             (records_idle)
   );
 
-  assign ttab_mem_wr_valid = e3_valid_q && data_in_ready;
-  assign ttab_mem_wr_req.id = AXI_ID_W'(IdBase + e3_id_q);
-  assign ttab_mem_wr_req.obj = OBJ_TSTATE;
-  assign ttab_mem_wr_req.surface = e3_surface_q;
-  assign ttab_mem_wr_req.tile_x = e3_tile[2*TILE_COORD_W-1:TILE_COORD_W];
-  assign ttab_mem_wr_req.tile_y = e3_tile[TILE_COORD_W-1:0];
-  assign ttab_mem_wr_req.first_beat = '0;
-  assign ttab_mem_wr_req.beats = 7'd1;
-
-  logic [127:0] data_out;
-
-  wz_fifo #(
-      .WIDTH(128),
-      .DEPTH(4)
-  ) u_data_fifo (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (e3_done),
-      .fifo_in_ready (data_in_ready),
-      .fifo_in_data  (e3_payload_q),
-      .fifo_out_valid(ttab_mem_wdata_valid),
-      .fifo_out_ready(mem_ttab_wdata_ready),
-      .fifo_out_data (data_out),
-      .fifo_count    (data_count)
-  );
-
-  assign ttab_mem_wdata.data = {128'b0, data_out};
-  assign ttab_mem_wdata.strb = {16'h0000, 16'hFFFF};
-  assign ttab_mem_wdata.last = 1'b1;
-
-  // ===========================================================================
-  // Responses
-  // ===========================================================================
-
-  logic [3:0] resp_index;
-
-  assign resp_index = mem_ttab_wresp.id[3:0];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      id_busy_q <= '0;
-    end else begin
-      if (wb_ram_read) begin
-        id_busy_q[id_next] <= 1'b1;
-      end
-      if (mem_ttab_wresp_valid) begin
-        id_busy_q[resp_index] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wb_ram_read) begin
-      id_way_q[id_next]   <= wb_job_way;
-      id_evict_q[id_next] <= wb_job_evict;
-      id_force_q[id_next] <= wb_job_force;
-    end
-  end
-
-  assign wb_done_valid = mem_ttab_wresp_valid;
-  assign wb_done_way   = id_way_q[resp_index];
-  assign wb_done_evict = id_evict_q[resp_index];
-  assign wb_done_force = id_force_q[resp_index];
-  assign wb_done_error = mem_ttab_wresp.error;
+  assign wb_done_evict = done_kind[0];
+  assign wb_done_force = done_kind[1];
 
   // ===========================================================================
   // Errors found while reading the line out
@@ -305,7 +214,7 @@ module wz_ttab_wb
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign e2_surface_entry = front_all_surface[e2_surface_q];
-  assign bad_coord = tile_of_index(
+  assign bad_coord = ttab_tile_of_index(
       {e2_block_q, bad_tile}, e2_surface_entry.tiles_x_log2, e2_surface_entry.tiles_y_log2
   );
 
@@ -344,11 +253,11 @@ module wz_ttab_wb
   end
 
   assign wb_corrected = corrected_q;
-  assign wb_idle = (id_busy_q == '0) && !e2_valid_q && !e3_valid_q && (data_count == '0) && (fault_count == '0);
+  assign wb_idle = records_idle && !e2_valid_q && (fault_count == '0);
 
-  /* verilator lint_off UNUSEDSIGNAL */  // kept for the bound checker
-  logic unused_fault_in_ready;
-  assign unused_fault_in_ready = fault_in_ready;
+  /* verilator lint_off UNUSEDSIGNAL */  // room is checked before a job is taken
+  logic unused_ready;
+  assign unused_ready = fault_in_ready || push_ready || (wb_busy != '0);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -72,6 +72,8 @@ module wz_tile_table_tb #(
   logic                clear_ready;
   wz_clear_cmd_t       clear_cmd;
   logic                clear_done;
+  logic                poison_valid;
+  wz_hiz_poison_t      poison;
 
   wz_tile_table #(
       .CACHE_IN_ORDER(CacheInOrder)
@@ -95,6 +97,9 @@ module wz_tile_table_tb #(
       .hiz_ttab_update_valid      (hiz_update_valid),
       .ttab_hiz_update_ready      (hiz_update_ready),
       .hiz_ttab_update            (hiz_update),
+      .ttab_hiz_poison_valid      (poison_valid),
+      .hiz_ttab_poison_ready      (1'b1),
+      .ttab_hiz_poison            (poison),
       .ttab_mem_rd_valid          (rd_valid),
       .mem_ttab_rd_ready          (rd_ready),
       .ttab_mem_rd_req            (rd_req),
@@ -202,6 +207,13 @@ module wz_tile_table_tb #(
   bit          [5:0] wresp_id            [ $];
   bit                wresp_error         [ $];
   int unsigned       read_error_percent;
+  int unsigned       raw_depth_writes;
+  int unsigned       raw_hiz_writes;
+  int unsigned       raw_beats;
+  int unsigned       poison_requests;
+  bit                raw_expected  [addr_t];
+  bit                fail_line     [addr_t];
+  int unsigned       clear_lost_seen;
   int unsigned       write_error_percent;
   bit                generate_on;
   bit                updates_on;
@@ -257,6 +269,14 @@ module wz_tile_table_tb #(
     for (int i = 0; i < 4; i++)
     value[i*32+:32] = 32'(addr * 32'h2545_F491 + i * 32'h9E37_79B9) ^ 32'(addr >> 17);
     return value;
+  endfunction
+
+  // One 4-byte record of the beat
+  function automatic bit record_strobes(input logic [31:0] strb);
+    for (int k = 0; k < 8; k++) begin
+      if (strb == (32'hF << (4 * k))) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit [1:0] reference_state(input addr_t key);
@@ -534,7 +554,7 @@ module wz_tile_table_tb #(
         f.req   = rd_req;
         f.due   = cycle + $urandom_range(3, fill_latency_max);
         check(fills_pending.size() < 4, "more than four line fills in flight");
-        f.error = ($urandom_range(99) < read_error_percent);
+        f.error = ($urandom_range(99) < read_error_percent) || fail_line.exists(f.addr);
         if (f.error) begin
           // The requesting tile may come back poisoned, and so may any tile of the line later
           for (int t = 0; t < 64; t++) poison_allowed[f.addr*64+t] = 1'b1;
@@ -548,36 +568,67 @@ module wz_tile_table_tb #(
       if (fills_pending.size() > fills_in_flight_max) fills_in_flight_max = fills_pending.size();
       if (state_valid && fills_pending.size() != 0) hits_under_miss++;
 
-      // Write-backs
+      // Write-backs, and raw tiles of a fast clear with a new value on IDs 44 to 47
       if (wr_valid && wr_ready) begin
-        check(
-            wr_req.obj == OBJ_TSTATE && wr_req.id >= 32 && wr_req.id < 48 && wr_req.beats == 1 &&
-              wr_req.first_beat == 0,
-            "write request fields");
         check(!write_id_busy[wr_req.id], $sformatf("write id %0d reused", wr_req.id));
         write_id_busy[wr_req.id] = 1'b1;
-        begin
+        if (wr_req.id >= 44) begin
+          addr_t key;
+          check(wr_req.id < 48 && wr_req.first_beat == 0, "raw write request fields");
+          key = tile_key(wr_req.surface, index_of(wr_req.surface, wr_req.tile_x, wr_req.tile_y));
+          if (wr_req.obj == OBJ_DEPTH) begin
+            check(wr_req.beats == (7'd4 << surf[wr_req.surface].samples_log2), "raw depth tile beats");
+            check(raw_expected.exists(key), $sformatf("raw tile %h was not a cleared tile outside", key));
+            reference[key] = 2'd3;
+            raw_depth_writes++;
+          end else begin
+            check(wr_req.obj == OBJ_HIZ && wr_req.beats == 1 && (key % 8) == 0, "raw HiZ record request");
+            raw_hiz_writes++;
+          end
+        end else begin
           addr_t a;
+          check(wr_req.obj == OBJ_TSTATE && wr_req.id >= 32 && wr_req.beats == 1 && wr_req.first_beat == 0,
+                "write request fields");
           a = line_addr(wr_req.surface, index_of(wr_req.surface, wr_req.tile_x, wr_req.tile_y));
           if (writebacks != 0 && (a ^ last_write_addr) == 16) merges_possible++;
           last_write_addr = a;
+          writebacks++;
         end
         writes_pending.push_back(wr_req);
-        writebacks++;
       end
       if (wdata_valid && wdata_ready) begin
         wz_mem_req_t w;
         addr_t a;
         bit error;
-        w = writes_pending.pop_front();
-        a = line_addr(w.surface, index_of(w.surface, w.tile_x, w.tile_y));
-        check(wdata.strb == 32'h0000_FFFF && wdata.last, "write data strobes");
-        error = ($urandom_range(99) < write_error_percent);
-        if (!error) memory[a] = wdata.data[127:0];
-        wresp_due.push_back(cycle + $urandom_range(2, 30));
-        wresp_id.push_back(w.id);
-        wresp_error.push_back(error);
+        w = writes_pending[0];
+        if (w.id >= 44) begin
+          if (w.obj == OBJ_DEPTH) begin
+            check(wdata.data == {16{surf[w.surface].clear_depth[15:0]}} && wdata.strb == '1,
+                  "raw depth tile data is not the old clear value");
+          end else begin
+            check(record_strobes(wdata.strb) && wdata.data[31:0] == 32'hFFFF_0000, "raw HiZ record is not the full range");
+          end
+          raw_beats++;
+          check(wdata.last == (raw_beats == w.beats), "raw write last beat");
+          if (wdata.last) begin
+            raw_beats = 0;
+            void'(writes_pending.pop_front());
+            wresp_due.push_back(cycle + $urandom_range(2, 30));
+            wresp_id.push_back(w.id);
+            wresp_error.push_back(1'b0);
+          end
+        end else begin
+          void'(writes_pending.pop_front());
+          a = line_addr(w.surface, index_of(w.surface, w.tile_x, w.tile_y));
+          check(wdata.strb == 32'h0000_FFFF && wdata.last, "write data strobes");
+          error = ($urandom_range(99) < write_error_percent);
+          if (!error) memory[a] = wdata.data[127:0];
+          wresp_due.push_back(cycle + $urandom_range(2, 30));
+          wresp_id.push_back(w.id);
+          wresp_error.push_back(error);
+        end
       end
+      if (poison_valid) poison_requests++;
       if (wresp_valid) begin
         write_id_busy[wresp_id[0]] = 1'b0;
         void'(wresp_due.pop_front());
@@ -594,6 +645,7 @@ module wz_tile_table_tb #(
               fault.surface, index_of(fault.surface, fault.tile_x, fault.tile_y)) + (index_of(
               fault.surface, fault.tile_x, fault.tile_y) % 64) / 4), "fault address");
         check(poison_allowed.exists(key), $sformatf("fault for tile %h without an injected error", key));
+        if (fail_line.exists(key / 64)) clear_lost_seen++;
         faults_ecc++;
       end
     end
@@ -704,10 +756,37 @@ module wz_tile_table_tb #(
   // Fast clear of a tile rectangle. Every tile inside reads CLEARED afterwards, including
   // tiles whose line was poisoned, and every tile outside keeps its state.
   task automatic fast_clear(input int unsigned s, input int unsigned x0, input int unsigned y0,
-                            input int unsigned x1, input int unsigned y1);
+                            input int unsigned x1, input int unsigned y1, input bit new_value = 1'b0,
+                            input bit lost = 1'b0);
     int unsigned waited;
     int unsigned started;
+    int unsigned raw_min;
+    int unsigned raw_allowed;
     wait_quiet();
+    // With a new value every cleared tile outside the rectangle becomes a raw tile
+    raw_expected.delete();
+    raw_min          = 0;
+    raw_allowed      = 0;
+    raw_depth_writes = 0;
+    raw_hiz_writes   = 0;
+    if (new_value) begin
+      for (int unsigned y = 0; y < (1 << surf[s].tiles_y_log2); y++) begin
+        for (int unsigned x = 0; x < (1 << surf[s].tiles_x_log2); x++) begin
+          addr_t key;
+          key = tile_key(s, index_of(s, x, y));
+          if ((x < x0 || x > x1 || y < y0 || y > y1) &&
+              (reference_state(key) == 2'd0 || poison_allowed.exists(key))) begin
+            raw_expected[key] = 1'b1;
+            if (poison_allowed.exists(key)) begin
+              raw_allowed++;
+            end else begin
+              raw_min++;
+              reference[key] = 2'd3;
+            end
+          end
+        end
+      end
+    end
     @(negedge clk);
     clear_valid           = 1'b1;
     clear_cmd             = '0;
@@ -716,7 +795,8 @@ module wz_tile_table_tb #(
     clear_cmd.y0          = TILE_COORD_W'(y0);
     clear_cmd.x1          = TILE_COORD_W'(x1);
     clear_cmd.y1          = TILE_COORD_W'(y1);
-    clear_cmd.clear_depth = SAMPLE_WORD_W'($urandom());
+    clear_cmd.clear_depth = surf[s].clear_depth ^ SAMPLE_WORD_W'(new_value);
+    clear_cmd.clear_stencil = surf[s].clear_stencil;
     while (!clear_ready) @(negedge clk);
     started = cycle;
     @(negedge clk);
@@ -728,9 +808,12 @@ module wz_tile_table_tb #(
       waited++;
     end
     check(clear_done, "fast clear did not finish");
-    $display("fast clear of %0dx%0d tiles on surface %0d took %0d cycles", x1 - x0 + 1, y1 - y0 + 1, s,
-             cycle - started);
-    for (int unsigned y = y0; y <= y1; y++) begin
+    $display("fast clear of %0dx%0d tiles on surface %0d took %0d cycles, %0d raw tiles written", x1 - x0 + 1,
+             y1 - y0 + 1, s, cycle - started, raw_depth_writes);
+    check(raw_depth_writes == raw_hiz_writes, "one HiZ record per raw tile");
+    check(raw_depth_writes >= raw_min && raw_depth_writes <= raw_min + raw_allowed,
+          $sformatf("%0d raw tiles written, expected %0d to %0d", raw_depth_writes, raw_min, raw_min + raw_allowed));
+    for (int unsigned y = y0; y <= y1 && !lost; y++) begin
       for (int unsigned x = x0; x <= x1; x++) begin
         addr_t key;
         key = tile_key(s, index_of(s, x, y));
@@ -741,7 +824,7 @@ module wz_tile_table_tb #(
       end
     end
     // Neighbours just outside the rectangle
-    for (int unsigned x = x0; x <= x1; x++) begin
+    for (int unsigned x = x0; x <= x1 && !lost; x++) begin
       if (y0 > 0) directed.push_back('{CACHE_ENTRY_W'($urandom()), SURF_IDX_W'(s), TILE_COORD_W'(x),
                                        TILE_COORD_W'(y0 - 1)});
       if (y1 + 1 < (1 << surf[s].tiles_y_log2)) directed.push_back('{CACHE_ENTRY_W'($urandom()), SURF_IDX_W'(s),
@@ -990,11 +1073,20 @@ module wz_tile_table_tb #(
     // Fast clears: whole and partial lines on an 8x8-tile surface, one tile at a time on a narrow one
     surf[2].tiles_x_log2 = 4'd7;
     surf[2].tiles_y_log2 = 4'd6;
+    surf[2].clear_depth  = 32'h0000_5A3C;
     generate_on = 1'b1;
     repeat (PhaseCycles / 2) @(posedge clk);
-    fast_clear(2, 3, 5, 40, 29);
+    fast_clear(2, 3, 5, 40, 29, 1'b1);
     fast_clear(2, 0, 0, 63, 15);
     fast_clear(2, 9, 9, 9, 9);
+
+    // A clear of a line whose fill and refill both fail is reported, never dropped silently
+    invalidate(2);
+    fail_line[line_addr(2, index_of(2, 16, 16))] = 1'b1;
+    clear_lost_seen = 0;
+    fast_clear(2, 18, 18, 20, 20, 1'b0, 1'b1);
+    check(clear_lost_seen == 1, $sformatf("%0d records for a clear of an unreadable line", clear_lost_seen));
+    fail_line.delete();
     generate_on = 1'b1;
     repeat (PhaseCycles / 2) @(posedge clk);
     flush_and_compare(1'b1);
@@ -1002,7 +1094,7 @@ module wz_tile_table_tb #(
     surf[3].tiles_y_log2 = 4'd8;
     generate_on = 1'b1;
     repeat (PhaseCycles / 2) @(posedge clk);
-    fast_clear(3, 1, 10, 3, 40);
+    fast_clear(3, 1, 10, 3, 40, 1'b1);
     generate_on = 1'b1;
     repeat (PhaseCycles / 2) @(posedge clk);
     flush_and_compare(1'b1);

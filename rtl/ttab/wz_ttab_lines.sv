@@ -1,0 +1,209 @@
+// =============================================================================
+// wz_ttab_lines.sv : Tile-table line tags and status
+// =============================================================================
+
+module wz_ttab_lines
+  import wz_pkg::*;
+  import wz_ttab_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Fills and write responses
+    input logic                                     miss_fill_taken,
+    input logic                                     miss_fill_error,
+    input logic                                     miss_fill_refill,
+    input logic [TTAB_LINE_W-1:0]                   miss_fill_line,
+    input logic                                     wb_done_valid,
+    input logic [TTAB_LINE_W-1:0]                   wb_done_line,
+    input logic                                     wb_done_evict,
+    input logic                                     wb_done_error,
+    input logic [TTAB_MISSES-1:0]                   miss_evicting,
+    input logic [TTAB_MISSES-1:0][ TTAB_LINE_W-1:0] miss_line,
+    input logic [TTAB_MISSES-1:0][  SURF_IDX_W-1:0] miss_surface,
+    input logic [TTAB_MISSES-1:0][TTAB_BLOCK_W-1:0] miss_block,
+    input logic [TTAB_MISSES-1:0][             5:0] miss_tile,
+
+    // Request stage
+    input logic                    start_fill,
+    input logic                    start_refill,
+    input logic [ TTAB_LINE_W-1:0] miss_alloc_line,
+    input logic                    start_evict,
+    input logic [ TTAB_LINE_W-1:0] victim_line,
+    input logic                    clear_claim,
+    input logic                    hit,
+    input logic [ TTAB_LINE_W-1:0] hit_line,
+    input logic [  SURF_IDX_W-1:0] s2_surface,
+    input logic [TTAB_BLOCK_W-1:0] s2_block_q,
+    input logic [             5:0] s2_tile_q,
+
+    // Tile stage
+    input logic                            s3_valid_q,
+    input ttab_op_e                        s3_op_q,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the mask, update flag and state are read
+    input ttab_request_t                   s3_request_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic          [TTAB_LINE_W-1:0] s3_line_q,
+    input logic          [            5:0] s3_tile_q,
+    input logic                            s3_ram_write,
+    input logic                            ecc_fault,
+
+    // Walk
+    input logic                   walk_job,
+    input logic                   walk_drop,
+    input logic [TTAB_LINE_W-1:0] walk_line_q,
+    input logic                   partner_job,
+    input logic [TTAB_LINE_W-1:0] partner_line_q,
+
+    // Line state
+    output ttab_line_state_e [TTAB_LINES-1:0]                   line_state_q,
+    output logic             [TTAB_LINES-1:0][  SURF_IDX_W-1:0] line_surface_q,
+    output logic             [TTAB_LINES-1:0][TTAB_BLOCK_W-1:0] line_block_q,
+    output logic             [TTAB_LINES-1:0]                   line_dirty_q,
+    output logic             [TTAB_LINES-1:0]                   line_pinned_q,
+    output logic             [TTAB_LINES-1:0]                   line_poison_q,
+    output logic             [TTAB_LINES-1:0][             5:0] line_poison_tile_q,
+    output wz_tile_state_e   [TTAB_LINES-1:0]                   line_poison_state_q
+);
+
+  localparam int unsigned Misses = TTAB_MISSES;
+  localparam int unsigned MissW = TTAB_MISS_W;
+
+  // A write-back that frees the victim of a miss hands the line straight to its fill. An
+  // error response keeps the line, also during an invalidate, because its memory copy is
+  // older than the line.
+  logic                   evict_take;
+  logic [      MissW-1:0] evict_miss;
+  logic                   claim_line_valid;
+  logic [TTAB_LINE_W-1:0] claim_line;
+  logic                   s3_clears_poison;
+
+  always_comb begin
+    evict_take = 1'b0;
+    evict_miss = '0;
+    for (int m = Misses - 1; m >= 0; m--) begin
+      if (wb_done_valid && wb_done_evict && !wb_done_error && miss_evicting[m] && miss_line[m] == wb_done_line) begin
+        evict_take = 1'b1;
+        evict_miss = MissW'(m);
+      end
+    end
+  end
+
+  assign claim_line_valid = clear_claim;
+  assign claim_line = hit ? hit_line : victim_line;
+  assign s3_clears_poison = s3_valid_q && (s3_op_q == OP_CLEAR) &&
+      s3_request_q.clear_mask[line_poison_tile_q[s3_line_q]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int l = 0; l < TTAB_LINES; l++) begin
+        line_state_q[l] <= LINE_INVALID;
+      end
+      line_dirty_q  <= '0;
+      line_pinned_q <= '0;
+      line_poison_q <= '0;
+    end else begin
+      // Fill finished. A failed first read stays filling for its refill.
+      if (miss_fill_taken) begin
+        if (!miss_fill_error) begin
+          line_state_q[miss_fill_line] <= LINE_VALID;
+          line_dirty_q[miss_fill_line] <= miss_fill_refill;
+        end else if (!miss_fill_refill) begin
+          line_poison_q[miss_fill_line] <= 1'b1;
+        end else begin
+          line_state_q[miss_fill_line] <= LINE_PARTIAL;
+        end
+      end
+
+      // Write-back answered
+      if (wb_done_valid) begin
+        if (wb_done_error) begin
+          line_state_q[wb_done_line]  <= LINE_VALID;
+          line_dirty_q[wb_done_line]  <= 1'b1;
+          line_pinned_q[wb_done_line] <= 1'b1;
+        end else if (evict_take) begin
+          line_state_q[wb_done_line]  <= LINE_FILLING;
+          line_dirty_q[wb_done_line]  <= 1'b0;
+          line_pinned_q[wb_done_line] <= 1'b0;
+          line_poison_q[wb_done_line] <= 1'b0;
+        end else if (wb_done_evict) begin
+          line_state_q[wb_done_line] <= LINE_INVALID;
+        end else begin
+          line_state_q[wb_done_line]  <= LINE_VALID;
+          line_dirty_q[wb_done_line]  <= 1'b0;
+          line_pinned_q[wb_done_line] <= 1'b0;
+        end
+      end
+
+      // Request stage allocates, evicts or claims a line
+      if (start_fill) begin
+        line_state_q[miss_alloc_line] <= LINE_FILLING;
+        if (!start_refill) begin
+          line_dirty_q[miss_alloc_line]  <= 1'b0;
+          line_pinned_q[miss_alloc_line] <= 1'b0;
+          line_poison_q[miss_alloc_line] <= 1'b0;
+        end
+      end
+      if (start_evict) begin
+        line_state_q[victim_line] <= LINE_WRITEBACK;
+      end
+      if (claim_line_valid) begin
+        line_state_q[claim_line]  <= LINE_VALID;
+        line_dirty_q[claim_line]  <= 1'b1;
+        line_pinned_q[claim_line] <= 1'b0;
+        line_poison_q[claim_line] <= 1'b0;
+      end
+
+      // Request writes and lost states
+      if (s3_ram_write) begin
+        line_dirty_q[s3_line_q] <= 1'b1;
+      end
+      if (s3_valid_q && s3_op_q == OP_POISON_SLOT && s3_request_q.is_update) begin
+        line_dirty_q[s3_line_q] <= 1'b1;
+      end
+      if (s3_clears_poison) begin
+        line_poison_q[s3_line_q] <= 1'b0;
+      end
+      if (ecc_fault && !line_poison_q[s3_line_q]) begin
+        line_poison_q[s3_line_q] <= 1'b1;
+      end
+
+      // Walk
+      if (walk_job) begin
+        line_state_q[walk_line_q] <= LINE_WRITEBACK;
+      end
+      if (partner_job) begin
+        line_state_q[partner_line_q] <= LINE_WRITEBACK;
+      end
+      if (walk_drop) begin
+        line_state_q[walk_line_q] <= LINE_INVALID;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (start_fill && !start_refill) begin
+      line_surface_q[miss_alloc_line]      <= s2_surface;
+      line_block_q[miss_alloc_line]        <= s2_block_q;
+      line_poison_tile_q[miss_alloc_line]  <= s2_tile_q;
+      line_poison_state_q[miss_alloc_line] <= TSTATE_RAW;
+    end
+    if (evict_take) begin
+      line_surface_q[wb_done_line]      <= miss_surface[evict_miss];
+      line_block_q[wb_done_line]        <= miss_block[evict_miss];
+      line_poison_tile_q[wb_done_line]  <= miss_tile[evict_miss];
+      line_poison_state_q[wb_done_line] <= TSTATE_RAW;
+    end
+    if (clear_claim && !hit) begin
+      line_surface_q[victim_line] <= s2_surface;
+      line_block_q[victim_line]   <= s2_block_q;
+    end
+    if (s3_valid_q && s3_op_q == OP_POISON_SLOT && s3_request_q.is_update) begin
+      line_poison_state_q[s3_line_q] <= s3_request_q.state;
+    end
+    if (ecc_fault && !line_poison_q[s3_line_q]) begin
+      line_poison_tile_q[s3_line_q] <= s3_tile_q;
+    end
+  end
+
+endmodule
