@@ -439,6 +439,7 @@ module wz_hiz
   logic    [              Tiles-1:0] out_installed;
   logic                              out_fault;
   logic    [         HIZ_SLOT_W-1:0] out_fault_slot;
+  logic    [              Tiles-1:0] out_fault_mask;
   logic                              out_corrected;
   logic                              out_install_error;
   logic                              out_busy;
@@ -545,6 +546,7 @@ module wz_hiz
       .out_wb_strb           (out_wb_strb),
       .out_fault             (out_fault),
       .out_fault_slot        (out_fault_slot),
+      .out_fault_mask        (out_fault_mask),
       .out_corrected         (out_corrected),
       .out_install_error     (out_install_error),
       .out_busy              (out_busy)
@@ -586,16 +588,34 @@ module wz_hiz
   // Fault records and tile states for poisoned tiles
   // ===========================================================================
 
+  // A write-back can find several uncorrectable records, so a note holds a mask of the tiles
+  // of its line and leaves its queue after the last of them
   typedef struct packed {
     logic [SURF_IDX_W-1:0]   surface;
     logic [TILE_INDEX_W-1:0] index;
+    logic [Tiles-1:0]        mask;
     logic [DRAW_IDX_W-1:0]   draw_idx;
   } fault_note_t;
 
-  fault_note_t  fault_in;
-  fault_note_t  fault_head;
-  logic         fault_in_ready;
-  logic         fault_push;
+  function automatic logic [HIZ_SLOT_W-1:0] next_slot(input logic [Tiles-1:0] mask);
+    for (int t = 0; t < Tiles; t++) begin
+      if (mask[t]) return HIZ_SLOT_W'(t);
+    end
+    return '0;
+  endfunction
+
+  fault_note_t                  fault_in;
+  /* verilator lint_off UNUSEDSIGNAL */  // the slot comes from the mask
+  fault_note_t                  fault_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         fault_in_ready;
+  logic                         fault_push;
+  logic                         fault_out_valid;
+  logic                         fault_pop;
+  logic        [     Tiles-1:0] fault_done_q;
+  logic        [     Tiles-1:0] fault_left;
+  logic        [HIZ_SLOT_W-1:0] fault_pick;
+  logic        [TILE_INDEX_W-1:0] fault_index;
   /* verilator lint_off UNUSEDSIGNAL */  // the record takes the base, tile counts and coordinates only
   wz_surface_t  fault_surface;
   wz_tile_ref_t fault_tile;
@@ -604,6 +624,7 @@ module wz_hiz
   assign fault_push        = out_valid && out_fault;
   assign fault_in.surface  = out_op.tile.surface;
   assign fault_in.index    = {out_op.line_index, out_fault_slot};
+  assign fault_in.mask     = out_fault_mask;
   assign fault_in.draw_idx = (out_op.kind == OP_DESC) ? out_op.desc.draw_idx : '0;
 
   wz_fifo #(
@@ -615,35 +636,59 @@ module wz_hiz
       .fifo_in_valid (fault_push),
       .fifo_in_ready (fault_in_ready),
       .fifo_in_data  (fault_in),
-      .fifo_out_valid(hiz_ctrl_fault_valid),
-      .fifo_out_ready(ctrl_hiz_fault_ready),
+      .fifo_out_valid(fault_out_valid),
+      .fifo_out_ready(fault_pop),
       .fifo_out_data (fault_head),
       .fifo_count    (fault_count)
   );
 
+  assign fault_left = fault_head.mask & ~fault_done_q;
+  assign fault_pick = next_slot(fault_left);
+  assign fault_index = {fault_head.index[TILE_INDEX_W-1:HIZ_SLOT_W], fault_pick};
+  assign hiz_ctrl_fault_valid = fault_out_valid;
+  assign fault_pop = fault_out_valid && ctrl_hiz_fault_ready &&
+      ((fault_left & ~(Tiles'(1) << fault_pick)) == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fault_done_q <= '0;
+    end else if (fault_pop) begin
+      fault_done_q <= '0;
+    end else if (fault_out_valid && ctrl_hiz_fault_ready) begin
+      fault_done_q <= fault_done_q | (Tiles'(1) << fault_pick);
+    end
+  end
+
   assign fault_surface = front_all_surface[fault_head.surface];
   assign fault_tile = tile_of_index(
-      fault_head.surface, fault_head.index, fault_surface.tiles_x_log2, fault_surface.tiles_y_log2
+      fault_head.surface, fault_index, fault_surface.tiles_x_log2, fault_surface.tiles_y_log2
   );
   assign hiz_ctrl_fault.cause = FAULT_ECC_HIZ;
-  assign hiz_ctrl_fault.addr = fault_surface.hiz_base + {14'd0, fault_head.index, 2'b00};
+  assign hiz_ctrl_fault.addr = fault_surface.hiz_base + {14'd0, fault_index, 2'b00};
   assign hiz_ctrl_fault.surface = fault_head.surface;
   assign hiz_ctrl_fault.tile_x = fault_tile.tile_x;
   assign hiz_ctrl_fault.tile_y = fault_tile.tile_y;
   assign hiz_ctrl_fault.draw_idx = fault_head.draw_idx;
 
-  fault_note_t  update_in;
+  fault_note_t                    update_in;
   /* verilator lint_off UNUSEDSIGNAL */  // a tile-state update names no draw and reads only the tile counts
-  fault_note_t  update_head;
-  wz_surface_t  update_surface;
+  fault_note_t                    update_head;
+  wz_surface_t                    update_surface;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic         update_in_ready;
-  logic         update_push;
-  wz_tile_ref_t update_tile;
+  logic                           update_in_ready;
+  logic                           update_push;
+  wz_tile_ref_t                   update_tile;
+  logic                           update_out_valid;
+  logic                           update_pop;
+  logic        [       Tiles-1:0] update_done_q;
+  logic        [       Tiles-1:0] update_left;
+  logic        [  HIZ_SLOT_W-1:0] update_pick;
+  logic        [TILE_INDEX_W-1:0] update_index;
 
   assign update_push        = out_valid && (out_fault || out_install_error);
   assign update_in.surface  = out_op.tile.surface;
   assign update_in.index    = {out_op.line_index, out_fault ? out_fault_slot : out_op.slot};
+  assign update_in.mask     = out_fault ? out_fault_mask : (Tiles'(1) << out_op.slot);
   assign update_in.draw_idx = '0;
 
   wz_fifo #(
@@ -655,16 +700,33 @@ module wz_hiz
       .fifo_in_valid (update_push),
       .fifo_in_ready (update_in_ready),
       .fifo_in_data  (update_in),
-      .fifo_out_valid(hiz_ttab_update_valid),
-      .fifo_out_ready(ttab_hiz_update_ready),
+      .fifo_out_valid(update_out_valid),
+      .fifo_out_ready(update_pop),
       .fifo_out_data (update_head),
       .fifo_count    (update_count)
   );
 
+  assign update_left = update_head.mask & ~update_done_q;
+  assign update_pick = next_slot(update_left);
+  assign update_index = {update_head.index[TILE_INDEX_W-1:HIZ_SLOT_W], update_pick};
+  assign hiz_ttab_update_valid = update_out_valid;
+  assign update_pop = update_out_valid && ttab_hiz_update_ready &&
+      ((update_left & ~(Tiles'(1) << update_pick)) == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_done_q <= '0;
+    end else if (update_pop) begin
+      update_done_q <= '0;
+    end else if (update_out_valid && ttab_hiz_update_ready) begin
+      update_done_q <= update_done_q | (Tiles'(1) << update_pick);
+    end
+  end
+
   assign update_surface = front_all_surface[update_head.surface];
   assign update_tile = tile_of_index(
       update_head.surface,
-      update_head.index,
+      update_index,
       update_surface.tiles_x_log2,
       update_surface.tiles_y_log2
   );
@@ -735,10 +797,11 @@ module wz_hiz
         end
       end
 
-      // Write responses: a line written again or pinned since its read stays
+      // Write responses: a line written again or pinned since its read stays. An error keeps
+      // the line, also during a surface invalidate, because memory holds an older record.
       if (wb_done_valid) begin
         meta_evicting_q[wb_done_line[LineW-1:0]] <= 1'b0;
-        if (wb_done_error && wb_done_kind != WB_INVAL) begin
+        if (wb_done_error) begin
           meta_held_q[wb_done_line[LineW-1:0]]  <= 1'b1;
           meta_dirty_q[wb_done_line[LineW-1:0]] <= 1'b1;
         end else if (wb_done_kind == WB_INVAL || (wb_done_kind == WB_EVICT &&

@@ -213,7 +213,9 @@ module wz_hiz_chk
   /* verilator lint_off UNUSEDSIGNAL */  // only the tile counts of a surface entry are read here
   wz_surface_t                    read_surface;
   /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // a fill names the tile that missed, any of its line
   logic        [TILE_INDEX_W-1:0] read_index;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign read_surface = front_all_surface[hiz_mem_rd_req.surface];
   assign read_index = tile_index(
@@ -245,7 +247,7 @@ module wz_hiz_chk
 
   a_line_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) hiz_mem_rd_valid |->
-                   read_index[HIZ_SLOT_W-1:0] == '0 && hiz_mem_rd_req.beats == 7'd1 && hiz_mem_rd_req.obj == OBJ_HIZ)
+                   hiz_mem_rd_req.beats == 7'd1 && hiz_mem_rd_req.obj == OBJ_HIZ)
   else $error("%m: fill request is not one whole line");
 
   a_fills_bounded :

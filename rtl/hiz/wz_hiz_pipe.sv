@@ -43,6 +43,7 @@ module wz_hiz_pipe
     output logic    [    AXI_STRB_W-1:0] out_wb_strb,
     output logic                         out_fault,
     output logic    [    HIZ_SLOT_W-1:0] out_fault_slot,
+    output logic    [HIZ_LINE_TILES-1:0] out_fault_mask,
     output logic                         out_corrected,
     output logic                         out_install_error,
     output logic                         out_busy
@@ -430,6 +431,7 @@ module wz_hiz_pipe
   logic                        s4_dirty_q;
   logic                        s4_fault_q;
   logic       [HIZ_SLOT_W-1:0] s4_fault_slot_q;
+  logic       [     Tiles-1:0] s4_fault_mask_q;
   logic                        s4_corrected_q;
   logic                        s4_install_error_q;
   logic                        s4_culled_q;
@@ -459,6 +461,7 @@ module wz_hiz_pipe
       s4_dirty_q         <= dirty;
       s4_fault_q         <= fault;
       s4_fault_slot_q    <= fault_slot;
+      s4_fault_mask_q    <= (s3_op_q.kind == OP_WB) ? rec_double : (Tiles'(fault) << fault_slot);
       s4_corrected_q     <= corrected;
       s4_culled_q        <= rules_culled;
       s4_accepted_q      <= rules_accepted;
@@ -567,6 +570,7 @@ module wz_hiz_pipe
   assign out_installed     = s4_installed_q;
   assign out_fault         = s4_fault_q;
   assign out_fault_slot    = s4_fault_slot_q;
+  assign out_fault_mask    = s4_fault_mask_q;
   assign out_corrected     = s4_corrected_q;
   assign out_install_error = s4_install_error_q;
 

@@ -131,6 +131,9 @@ module wz_mem_addr
   always_comb begin
     if (s1_req_q.obj == OBJ_TSTATE) begin
       s1_offset = OffsetW'({s1_index_q[IndexW-1:6], 4'b0000});
+    end else if (s1_req_q.obj == OBJ_HIZ) begin
+      // A HiZ request may name any tile of its line, and always moves the line's beat
+      s1_offset = OffsetW'({s1_index_q[IndexW-1:3], 5'b00000});
     end else begin
       s1_offset = (OffsetW'(s1_index_q) << s1_shift_q) + OffsetW'({s1_req_q.first_beat, 5'b00000});
     end

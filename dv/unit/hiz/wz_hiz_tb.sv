@@ -220,7 +220,8 @@ module wz_hiz_tb;
         surfaces[req.surface].tiles_x_log2,
         surfaces[req.surface].tiles_y_log2
     );
-    return longint'(surfaces[req.surface].hiz_base) + longint'(index) * 4;
+    // A request may name any tile of its line and moves the line's beat
+    return longint'(surfaces[req.surface].hiz_base) + longint'(index / 8) * 32;
   endfunction
 
   typedef struct {
