@@ -203,9 +203,12 @@ status column gives the state of the covering test or run.
        surface's clear value.
      - Critical
      - The cleared tiles outside the rectangle are first written to memory with
-       the old value and set to RAW.
-     - ``make model`` (partial clear with a new value)
-     - model passes; this step of the fast clear is not built (README)
+       the old value and set to RAW. The tile table finds them line by line
+       and writes each one's raw tile and a full-range HiZ record before the
+       rectangle is cleared.
+     - ``make model`` (partial clear with a new value), ``fast_clear.scn``,
+       ``unit-ttab`` new-value clears
+     - fixed; see the test results of this release
    * - R6
      - An upset in the packet store, fill buffer, encoder or write buffer,
        tags, tables, miss tracker or late slots goes undetected and corrupts a
@@ -318,11 +321,15 @@ paragraph and the depth-cache eviction rule of the architecture.
      - passes
    * - H3
      - A HiZ write error during a surface invalidate drops the line, and the
-       next fill reads an older record that need not be conservative.
+       next fill reads an older record that need not be conservative. The
+       tile table did the same with its lines.
      - Major
-     - None yet.
-     - none
-     - open
+     - An error response keeps the HiZ or tile-table line resident, dirty and
+       excluded from replacement for every kind of write-back. The pending
+       write keeps its line in the RAM until the response.
+     - ``hiz_inval_write_error.scn``, ``hiz_axi_write_error.scn``,
+       ``unit-ttab`` write-error phase
+     - fixed; see the test results of this release
    * - H4
      - A HiZ hit adds 8 cycles in series, against the overlap of the latency
        budget.
@@ -330,6 +337,13 @@ paragraph and the depth-cache eviction rule of the architecture.
      - A probe port from the tile front is needed.
      - ``perf_latency.scn``
      - open, 29 cycles against 14
+   * - H5
+     - A fast clear meets a tile-table line whose fill and refill both fail,
+       and the tiles of that line stay uncleared with no record.
+     - Major
+     - The clear request logs a record of cause 3 for the line.
+     - ``unit-ttab`` unreadable-line clear
+     - fixed
    * - T1
      - Bad shader returns arrive faster than the fault port drains, and the
        full tracker queue drops them without a count.

@@ -36,8 +36,6 @@ Feature                         Behavior in this release
 Codec (4:1 and 2:1 formats)     Tiles are written raw. A fill of a tile whose
                                 state is 4:1 or 2:1 is a rejected block
                                 (section 12.3).
-Fast clear with a new value     Cleared tiles outside the rectangle are not
-                                written first (section 9.8, step 2).
 ==============================  =============================================
 
 1.2 Build parameters
@@ -958,9 +956,41 @@ No packet after the event is accepted until step 5 is complete. The tile
 states are written one 64-tile line per cycle when the surface is at least
 8 tiles wide and 8 tiles high, and one tile per cycle otherwise.
 
-This release builds steps 1 and 3 to 5. Step 2 is not built, so a clear
-with a new clear value also changes every cleared tile of the surface outside
-the rectangle.
+The clear value differs from the active one when ``clear_depth`` or
+``clear_stencil`` of the staging entry differs from the active entry in any
+bit. Step 2 is carried out by the tile table after steps 3 and 4, which gives
+the same result because those steps touch only tiles inside the rectangle.
+The tile table reads every tile-state line of the surface, at one line per
+cycle (one tile per cycle on a surface narrower or shorter than 8 tiles), and
+for each tile outside the rectangle whose state is CLEARED it writes the
+objects listed in the following table at the tile's addresses (section 9.1).
+
+=============  ==============================================================
+Object         Content
+=============  ==============================================================
+Depth tile     Every sample word holds the old clear value as a cleared tile
+               reads (section 9.7), all strobes set
+Stencil tile   D32F S8 only. Every byte holds the old ``clear_stencil``
+HiZ record     ``[0x0000, 0xFFFF]``, one beat at the tile's HiZ line with the
+               strobes of the tile's 4 bytes only
+=============  ==============================================================
+
+The tile state becomes RAW in the same read-modify-write. The HiZ record is
+the full range because the record in memory may be older than the last
+clear, and a RAW tile no longer takes the union with the clear value
+(section 9.6). A resident HiZ line keeps its own record, which is at least as
+wide as the tile's data and is written back later. Step 5 starts only after
+the last response to these writes. An error response to one of them poisons
+the tile (section 12.2), and the memory interface logs the record
+(section 12.3).
+
+A tile-state line that step 2 or step 5 must change, but that cannot be read
+because its fill and the refill both fail (section 12.3), is left unchanged.
+The tile table then logs a record of cause 3 with the address of the tile
+state of the tile that the line request names: the first tile of the
+rectangle in that line, or the tile itself when tiles are cleared one at a
+time. Software that sees such a record after a fast clear must repeat the
+clear.
 
 9.9 Compressed tile formats
 ---------------------------
@@ -1104,7 +1134,9 @@ IDs      Requester             Use
                                write-backs (one ID per plane write awaiting
                                its response)
 32-47    Tile table            Tile-state line fills (32 to 35, one per
-                               line miss) and write-backs
+                               line miss), line write-backs (32 to 43) and
+                               the raw tiles of a fast clear (44 to 47,
+                               section 9.8)
 48-51    HiZ                   Line fills (one ID per fill slot)
 52-63    HiZ                   Line write-backs
 =======  ====================  =============================================
@@ -1126,8 +1158,9 @@ then strobes only the other half, and the reading cache uses only its own half.
 Depth and stencil writes have all strobes set, except that a depth or stencil
 beat whose write-back data failed its check is written with no strobe set
 (section 12.4). A HiZ line write sets the strobes of the resident records,
-which is every record except after a fill error (section 12.3). A tile-state
-line write
+which is every record except after a fill error (section 12.3). A HiZ record
+written by a fast clear sets the strobes of its own 4 bytes (section 9.8). A
+tile-state line write
 sets strobes [15:0] or [31:16], for the line at the lower or upper half of its
 beat. The memory interface can merge the writes of both halves of one beat into
 one beat with all strobes set.
@@ -1392,7 +1425,8 @@ Code  Name                 Cause
 ====  ===================  ===========================================================
 1     FAULT_ECC_DCACHE     Uncorrectable error in a depth-cache bank or the fill buffer
 2     FAULT_ECC_HIZ        Uncorrectable error in a HiZ record
-3     FAULT_ECC_TTAB       Uncorrectable error in a tile state
+3     FAULT_ECC_TTAB       Uncorrectable error in a tile state, or a tile-state
+                           line that a fast clear could not read (section 9.8)
 4     FAULT_AXI_SLVERR     SLVERR response on a read beat or a write
 5     FAULT_AXI_DECERR     DECERR response on a read beat or a write
 6     FAULT_CODEC_REJECT   Rejected compressed block, or a fill of a 4:1 or 2:1 tile
@@ -1439,10 +1473,10 @@ A poisoned tile is confined. The following effects are visible at the ports.
   eviction until a fast clear covers the tile.
 * Other tiles are processed normally.
 
-In this release the depth cache sends no poison request to HiZ, so the
-poison code is written only for errors that HiZ finds itself (an
-uncorrectable record or a failed line fill). A tile poisoned by the depth
-cache keeps its flag only in the tag entry and in a tile-table entry
+The tile table sends a poison request to HiZ for every tile whose state it
+finds uncorrectable and for every tile whose raw write of a fast clear fails
+(section 9.8). In this release the depth cache sends no poison request to
+HiZ, so a tile poisoned by the depth cache keeps its flag only in the tag entry and in a tile-table entry
 installed after a read error. After the depth-cache entry has been dropped, a
 later miss fills the tile from memory again as a RAW tile, and its quads are
 no longer marked poisoned.
@@ -1469,12 +1503,19 @@ Tile-table line fill        Only the requesting tile is installed, as poisoned
                             and is read again later.
 Tile-table line write-back  The line stays resident and is excluded from
                             replacement, because its memory copy is lost.
+                            A later write-back writes it again.
 HiZ line fill               Only the requesting tile is installed, as
                             poisoned with state RAW. The rest of the line
                             stays invalid and is read again later.
 HiZ line write-back         The line stays resident and is excluded from
                             replacement. A later write-back writes it again.
+Raw tile of a fast clear    The tile is poisoned (section 9.8).
 ==========================  ==================================================
+
+A HiZ line fill names the requesting tile in its request, so its record names
+that tile and carries the address of the line. A tile-table or HiZ line whose
+write-back for a surface commit fails stays resident as well, and belongs to
+the new entry after the commit, because memory holds only an older copy.
 
 A fill of a tile whose state is C41 or C21 is treated as a rejected block
 in this release (cause 6), and the tile is installed poisoned.
@@ -1514,7 +1555,8 @@ codec unit, which this release does not yet connect.
    * - Tile table
      - SECDED (6,2) per tile state, scrub on read
      - Position of the state in the line
-     - Tile installed poisoned with state RAW
+     - Tile installed poisoned with state RAW, poison code written to its HiZ
+       record
      - 3
      - built
    * - HiZ records
@@ -1823,10 +1865,10 @@ The cases on one depth tile are listed in the following table.
    * - Flush with traffic
      - Applies to packets accepted before the CTRL write. Later packets wait at
        the port.
-   * - Fast clear with tiles resident or writing back (not built)
+   * - Fast clear with tiles resident or writing back
      - Waits for write-backs and range reports, drops resident tiles of the
        rectangle, rewrites their HiZ records, then writes the tile states.
-   * - Partial fast clear with a new clear value (not built)
+   * - Partial fast clear with a new clear value
      - Cleared tiles outside the rectangle are first written with the old value
        and set to RAW.
 

@@ -283,18 +283,24 @@ of the line's 8 tiles, one slot at a time so that the tile position is the
 query ID, and installs the line once its data and all states are in. A
 cleared tile takes the union of its memory record and the clear value, and a
 poison code in the record is then ignored. A line whose installed records
-differ from memory becomes dirty. A read error installs only the requesting
-tile, as poisoned, and sends its RAW state to the tile table. The other tiles
-stay invalid, and the first request that meets one at the queue head reads
-the line again.
+differ from memory becomes dirty. The fill request names the tile that
+missed, so a read error is logged against that tile, while the memory
+interface reads the whole line beat. A read error installs only the
+requesting tile, as poisoned, and sends its RAW state to the tile table. The
+other tiles stay invalid, and the first request that meets one at the queue
+head reads the line again.
 
 Write-backs read the line through the same pipeline, so they see every
 earlier update, and write only the resident records (strobes per record).
-Twelve write IDs are available. A line being written back stays resident and
-valid until its response, so a later miss on it cannot occur and no read
-overtakes a write of the same address. After an eviction response the line
-is dropped unless it was pinned or written again meanwhile. An error
-response keeps the line dirty and excluded from replacement.
+The pending-write records, the request queue and the data queue are in
+``wz_line_wb``, which the tile table uses as well, with twelve write IDs
+here. A line being written back stays resident and valid until its
+response, so its data stays in the RAM beside the record, a later miss on it
+cannot occur and no read overtakes a write of the same address. After an
+eviction response the line is dropped unless it was pinned or written again
+meanwhile. An error response keeps the line dirty and excluded from
+replacement, including the write-back of a surface invalidate, so the next
+request never reads the older record from memory.
 
 Flush, surface invalidate and fast clear are walks over all lines, one line
 per cycle, after the lookup stages, the queue, the pipeline and the fills
@@ -303,7 +309,9 @@ the resident records of the rectangle to the clear value's range without a
 writer number, and a clear of the whole surface ends the surface's
 HiZ-unreliable state. An uncorrectable record found by any operation becomes
 the poison code, its tile state is set to RAW, and a fault record is queued
-in the same cycle. A single-bit error is corrected and written back.
+in the same cycle. A write-back that finds several queues one note with a
+mask of their tiles, which then gives one record and one tile-state update
+per tile. A single-bit error is corrected and written back.
 
 A descriptor that hits is offered to the depth cache 8 cycles after HiZ takes
 it, measured by ``make unit-hiz``. The lookup does not yet start from the tile
@@ -568,6 +576,24 @@ lines of 64 tiles (16 bytes in memory), 8 ways by 16 sets for 8,192 tiles.
 Requests from the depth cache and HiZ, and fast-clear lines, enter one
 pipeline (input queue, index, tag compare, line read and answer). Fast-clear
 lines go first, then updates, then lookups, and the two sources take turns.
+The modules of the unit are listed in the following table.
+
+=================  ==============================================================
+Module             Work
+=================  ==============================================================
+wz_tile_table      Line RAM, write port shared by write-backs and raw tiles,
+                   fault records and poison requests, idle
+wz_ttab_input      Choice among the request ports, input queue, tile index
+wz_ttab_tags       Tag compare, victim choice, miss start and the request's fate
+wz_ttab_park       Parked requests, their lines and the replay of the head
+wz_ttab_miss       Four line misses in flight with their fills and refills
+wz_ttab_access     Tile decode, update and scrub, answers, fill encode
+wz_ttab_lines      Line tags and states
+wz_ttab_walk       Flush and invalidate walk, write-back jobs
+wz_ttab_wb         Line read and decode for write-back, on ``wz_line_wb``
+wz_ttab_clear      Fast-clear line requests
+wz_ttab_raw        Raw tiles of the old clear value
+=================  ==============================================================
 
 A request whose line is missing starts a line read in one of 4 miss entries
 (AXI IDs 32 to 35) and is parked. Requests to other lines continue and are
@@ -586,18 +612,38 @@ are answered by id in any order.
 
 A dirty victim is written back first, and its line is handed to the waiting
 miss when the write response arrives. An evicting line stays until its write
-response, and a request to it parks and retries. A read error installs only
+response, and a request to it parks and retries, so the line data stays in
+the RAM for as long as its pending-write record waits. Write-backs use IDs 32
+to 43. An error response keeps the line dirty and excluded from replacement,
+also for the write-back of a surface invalidate. A read error installs only
 the requesting tile, as poisoned with state RAW, and the miss reads the line
 once more to fill the other tiles. If that read fails too, the rest of the
 line stays invalid.
 
-A fast clear waits until no line is being written back, then sends one
-request per 8x8-tile block of the rectangle with a mask of the tiles inside
-it. A resident line takes the mask in a read-modify-write. A block wholly
-inside the rectangle that is not resident takes a clean way and is written
-as cleared without a fill. An edge block that is not resident is filled
-first. On surfaces narrower or shorter than 8 tiles the requests go one tile
-at a time. Lines are written back on eviction, flush and surface invalidate.
+An uncorrectable state found by a request or by a write-back gives a fault
+record and a poison request to HiZ for the tile. Both leave one merge point
+together, so a full poison queue holds the record, and the record queue holds
+the requests behind it.
+
+A fast clear waits until no line is being written back. When the clear
+value changes, ``wz_ttab_clear`` first walks the whole surface, one line per
+cycle, and sends a materialize request for every line that has tiles outside
+the rectangle, with a mask of those tiles. The request reads the line like
+any other (filling it if needed), and the tile stage decodes all 64 states,
+rewrites the cleared tiles of the mask as RAW and hands the line's mask to
+``wz_ttab_raw``. That engine writes each tile's raw depth tile, the stencil
+tile for D32F S8 and the full-range HiZ record on IDs 44 to 47, beside the
+line write-backs through one write port. The port queues the owner of each
+request taken so that the data follows in request order. A failed raw write
+sends a poison request for its tile. The rectangle starts once every raw
+write has been answered. Then one request per 8x8-tile block of the rectangle
+carries a mask of the tiles inside it. A resident line takes the mask in a
+read-modify-write. A block wholly inside the rectangle that is not resident
+takes a clean way and is written as cleared without a fill. An edge block
+that is not resident is filled first. On surfaces narrower or shorter than 8
+tiles the requests go one tile at a time. A clear or materialize request
+whose line refill failed writes nothing and logs a record of cause 3 instead.
+Lines are written back on eviction, flush and surface invalidate.
 
 3.10 Memory interface
 ---------------------

@@ -12,6 +12,7 @@ REG_ECC_CORRECTED = 0x040 + 4 * 8
 IRQ_FAULT = 0x1
 
 FAULT_ECC_DCACHE = 1
+FAULT_ECC_HIZ = 2
 FAULT_ECC_TTAB = 3
 FAULT_PARITY_ORDER = 7
 FAULT_PARITY_HAZARD = 8
@@ -21,11 +22,14 @@ TSTATE_LINE_TILES = 64
 TILE_QUADS = 16
 TAG_SPACE = 1 << 10
 TSTATE_CODE_BITS = 6
+HIZ_LINE_TILES = 8
+HIZ_SLOT_BITS = 64
 
 # Array name, its code and the cause of an uncorrectable error
 ARRAYS = {
     "dc_bank":     ("secded", FAULT_ECC_DCACHE),
     "ttab":        ("secded", FAULT_ECC_TTAB),
+    "hiz":         ("secded", FAULT_ECC_HIZ),
     "slot_result": ("parity", FAULT_PARITY_ORDER),
     "slot_return": ("parity", FAULT_PARITY_ORDER),
     "hazard":      ("parity", FAULT_PARITY_HAZARD),
@@ -65,6 +69,11 @@ def flipped_bits(spec, surface):
         index = fm.tile_index(spec["tile_x"], spec["tile_y"], surface.log2_w, surface.log2_h)
         base = (index % TSTATE_LINE_TILES) * TSTATE_CODE_BITS
         return base, base + 1 if spec["double"] else -1
+    if spec["array"] == "hiz":
+        # the low bits of the tile's record, in the array of its position in the line
+        index = fm.tile_index(spec["tile_x"], spec["tile_y"], surface.log2_w, surface.log2_h)
+        base = (index % HIZ_LINE_TILES) * HIZ_SLOT_BITS
+        return base, base + 1 if spec["double"] else -1
     return 0, 1 if spec["double"] else -1
 
 
@@ -92,6 +101,9 @@ def arm(model, item):
         index = fm.tile_index(spec["tile_x"], spec["tile_y"], surface.log2_w, surface.log2_h)
         low = surface.tstate_base + (index - index % TSTATE_LINE_TILES) // 4
         high = surface.tstate_base + index // 4
+    elif spec["array"] == "hiz":
+        index = fm.tile_index(spec["tile_x"], spec["tile_y"], surface.log2_w, surface.log2_h)
+        low = high = surface.hiz_base + 4 * index
     elif spec["array"] == "hazard":
         # the address field holds the quad index of the quad that read the entry
         low, high = 0, TILE_QUADS - 1
@@ -103,8 +115,12 @@ def arm(model, item):
     if spec["cause"]:
         model.apb_write(REG_IRQ_ENABLE, IRQ_FAULT)
         model.fault_specs.append(spec["fault"])
-    if spec["cause"] in (FAULT_ECC_DCACHE, FAULT_ECC_TTAB):
+    if spec["cause"] in (FAULT_ECC_DCACHE, FAULT_ECC_TTAB, FAULT_ECC_HIZ):
         model.poisoned_tiles.add(spec["key"])
+    if spec["cause"] == FAULT_ECC_HIZ:
+        if not model.hiz_built:
+            raise SceneError("inject on the HiZ array needs option hiz=built")
+        model.hiz_poisoned_tiles.add(spec["key"])
     if not hasattr(model, "injections"):
         model.injections = []
         model.inject_lines = []

@@ -309,7 +309,8 @@ module wz_tb_axi_mem
     end
     if ((id < 32 || 32'(id) >= 48) && strb != '1)
       $error("axi write: depth or HiZ ID %0d writes beat %010x with strobes %08x", id, {beat, 5'd0}, strb);
-    if (tile_table_id(id) && !(half_strobe(strb) || strb == '1)) begin
+    // IDs 44 to 47 carry the raw tiles and single HiZ records of a fast clear
+    if (tile_table_id(id) && 32'(id) < 44 && !(half_strobe(strb) || strb == '1)) begin
       $error("axi write: tile-table ID %0d writes beat %010x with strobes %08x", id, {beat, 5'd0}, strb);
     end
     if (write_bytes.exists(beat) && (write_bytes[beat] & strb) != '0) begin

@@ -18,7 +18,8 @@ module wz_tb_inject
     ArraySlotResult,
     ArraySlotReturn,
     ArrayHazard,
-    ArrayStore
+    ArrayStore,
+    ArrayHiz
   } array_e;
 
   typedef struct {
@@ -59,6 +60,7 @@ module wz_tb_inject
       "slot_return": spec.target = ArraySlotReturn;
       "hazard":      spec.target = ArrayHazard;
       "store":       spec.target = ArrayStore;
+      "hiz":         spec.target = ArrayHiz;
       default:       return 1'b0;
     endcase
     return 1'b1;
@@ -113,6 +115,8 @@ module wz_tb_inject
   logic                                  store_read;
   int unsigned                           store_waddr;
   int unsigned                           store_raddr;
+  logic                                  hiz_read;
+  int unsigned                           hiz_addr;
   logic        [   LANES-1:0]            hazard_checked;
   int unsigned                           hazard_idx     [   LANES];
 
@@ -136,6 +140,9 @@ module wz_tb_inject
           32'(wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[b].g_lane[l].u_return_ram.ram_waddr);
     end
   end
+
+  assign hiz_read = wz_tb_top.u_dut.u_hiz.u_pipe.s1_read;
+  assign hiz_addr = 32'(wz_tb_top.u_dut.u_hiz.u_pipe.s1_op_q.line);
 
   assign store_write = wz_tb_top.u_dut.u_tile_front.u_packet_store.u_ram.ram_write;
   assign store_read  = wz_tb_top.u_dut.u_tile_front.u_packet_store.u_ram.ram_read;
@@ -182,6 +189,24 @@ module wz_tb_inject
     endcase
   endtask
 
+  // A HiZ bit number names the array of the tile's position, 64 bits apart
+  task automatic flip_hiz(input int unsigned addr, input inject_spec_t spec);
+    logic [MaskW-1:0] mask;
+    mask = '0;
+    mask[spec.bit_low%64] = 1'b1;
+    if (spec.bit_high >= 0) mask[spec.bit_high%64] = 1'b1;
+    case (spec.bit_low / 64)
+      0: wz_tb_top.u_dut.u_hiz.u_pipe.g_array[0].u_records.inject_error(addr, mask);
+      1: wz_tb_top.u_dut.u_hiz.u_pipe.g_array[1].u_records.inject_error(addr, mask);
+      2: wz_tb_top.u_dut.u_hiz.u_pipe.g_array[2].u_records.inject_error(addr, mask);
+      3: wz_tb_top.u_dut.u_hiz.u_pipe.g_array[3].u_records.inject_error(addr, mask);
+      4: wz_tb_top.u_dut.u_hiz.u_pipe.g_array[4].u_records.inject_error(addr, mask);
+      5: wz_tb_top.u_dut.u_hiz.u_pipe.g_array[5].u_records.inject_error(addr, mask);
+      6: wz_tb_top.u_dut.u_hiz.u_pipe.g_array[6].u_records.inject_error(addr, mask);
+      default: wz_tb_top.u_dut.u_hiz.u_pipe.g_array[7].u_records.inject_error(addr, mask);
+    endcase
+  endtask
+
   // ===========================================================================
   // Injection sequence
   // ===========================================================================
@@ -217,6 +242,13 @@ module wz_tb_inject
           if (ttab_read) begin
             wz_tb_top.u_dut.u_tile_table.u_line_ram.inject_error(ttab_addr, mask);
             tb_note("inject", $sformatf("tile-table line %0d flipped on read", ttab_addr));
+            done = 1'b1;
+          end
+        end
+        ArrayHiz: begin
+          if (hiz_read) begin
+            flip_hiz(hiz_addr, spec);
+            tb_note("inject", $sformatf("HiZ record array %0d line %0d flipped on read", spec.bit_low / 64, hiz_addr));
             done = 1'b1;
           end
         end
