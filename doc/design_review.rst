@@ -208,7 +208,8 @@ status column gives the state of the covering test or run.
        rectangle is cleared.
      - ``make model`` (partial clear with a new value), ``fast_clear.scn``,
        ``unit-ttab`` new-value clears
-     - fixed; see the test results of this release
+     - fixed; ``unit-ttab`` passes, ``fast_clear.scn`` not rerun on the final
+       build (README)
    * - R6
      - An upset in the packet store, fill buffer, encoder or write buffer,
        tags, tables, miss tracker or late slots goes undetected and corrupts a
@@ -329,7 +330,8 @@ paragraph and the depth-cache eviction rule of the architecture.
        write keeps its line in the RAM until the response.
      - ``hiz_inval_write_error.scn``, ``hiz_axi_write_error.scn``,
        ``unit-ttab`` write-error phase
-     - fixed; see the test results of this release
+     - fixed; the scenes passed on an earlier build of this release and were
+       not rerun on the final one (README)
    * - H4
      - A HiZ hit adds 8 cycles in series, against the overlap of the latency
        budget.

@@ -46,7 +46,7 @@ The status of each feature in this release is listed below.
 | Ordering tracker: order ring, late slots, hazard table, out-of-order shader return, in-order retirement | built |
 | Depth cache: tags, hit and miss queues, 8 SECDED banks, miss tracker, 32 pending-write records, range reports, poisoning, flush and invalidating flush | built |
 | Tile table with per-tile SECDED and 4 line misses in flight, memory interface with ID reordering, write merging, error capture | built |
-| Fast clear: ordered event, depth-cache drop, HiZ rewrite, tile states at 64 tiles per clock | built, except a partial clear with a new clear value |
+| Fast clear: ordered event, depth-cache drop, HiZ rewrite, tile states at 64 tiles per clock, raw tiles of the old value outside the rectangle when the value changes | built |
 | Abort in drain and discard mode, with write-back or invalidation of the depth cache | built, its scenes fail (known issue 4) |
 | APB registers, interrupt, flush, fault FIFO, queries, fences, counters, watchdog | built |
 | Lossless 4:1 and 2:1 codec with decode checker | built and unit-tested, not placed in the fill and eviction path |
@@ -123,19 +123,20 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 4. The abort scenes fail. STATUS.IDLE reads 0 when the abort reports done, an AXI request follows the end of a discarding abort, and with invalidation the abort ends later than the bound of the interface specification (2,482 cycles against 1,953 and 2,110 against 1,564). The HiZ-unreliable marking after an abort is not predicted by the reference model.
 5. Throughput misses its target: 7.86 samples per clock averaged over the frame scenes (7.31 and 9.95 on the two original performance scenes) and 13.97 on resident tiles, against 24 and 32. A hit on a depth tile being written back stalls the tag stage until the write response, early line reads are refused by the depth cache's lock pools (8 locks per port against an 8-cycle lock life) and then by bank conflicts with early writes, a refused line read parks the whole early pipeline, and the miss queue has a gap of about 3 cycles per packet.
 6. The early-test hit latency is 29 cycles against 14. The tile front takes 6 cycles to the descriptor and HiZ adds 8 in series, because the probe port that would overlap the HiZ lookup with the range computation is not built.
-7. `hiz_axi_read_error` fails: the fault records of a HiZ line-fill error name other tiles than the reference model expects.
-8. Fast clear with a new clear value and a rectangle smaller than the surface (review R5) is not built. A fast clear on a tile-table line whose refill failed leaves that line uncleared.
+7. A fast clear on a tile-table line whose fill and refill both fail leaves that line's tiles as they were and logs a record of cause 3, so software must repeat the clear. This is tested in `unit-ttab` only, because the scene language has no tile-state read error.
+8. A fast clear with a new clear value writes a full-range HiZ record for each tile it turns into a raw tile, so HiZ culls nothing on such a tile until a packet or report narrows the record again.
 9. A double-bit error in the packet store is logged (cause 12) but the packet's quads and tile are not poisoned, because the split does not use the store's poisoned flag. A corrected packet-store error is not counted in COUNTER 8 (`inj_store_single`).
 10. The fault record of an uncorrectable depth-cache bank error carries address 0 instead of the tile's byte address (`inj_dcache_double`). A hazard-table parity record is logged only after the late updates drain, past the 64-cycle bound (`inj_hazard`).
-11. The tile table has no poison request to HiZ, so a tile poisoned by an uncorrectable tile-state error is not marked in its HiZ record.
-12. HiZ: a miss in a set whose lines are all dirty waits for a write response, tile-state queries run one fill at a time, a write error during a surface invalidate drops the line so that the next fill reads an older record, and when one write-back finds two uncorrectable records only the first is logged and set RAW.
+11. A tile-table or HiZ line whose write-back for a surface commit fails stays resident and belongs to the new entry after the commit. That is right when the commit keeps the surface's memory, and wrong when it moves the surface to other addresses.
+12. HiZ: a miss in a set whose lines are all dirty holds the lookup until a write response, and tile-state queries run one fill at a time. The interface specification sets no rule against this, so it is a throughput cost only. A tile-table write-back that finds several uncorrectable states logs only the first, and no test puts two uncorrectable HiZ records in one write-back.
 13. Depth cache: units named by a bad unit-map word on the free path stay out of the pool until reset, and a second such error that arrives while the first record waits is not logged. Tag and queue protection is parity, not SECDED.
 14. An order-ring or late-slot parity error on a quad with a late test skips the late test, which is what unpins the quad's depth tile (found by reasoning, not tested). A queued bad-return record can miss the 64-cycle bound when other fault sources keep the port busy (found by reasoning, not tested).
-15. Top-level injection tests do not yet cover the depth-cache tags, descriptor queues, unit map, miss tracker and fill buffer, memory write buffer, tile-front table, HiZ array or encoder buffer. The tags, descriptor queues and encoder buffer have no injection hook.
+15. Top-level injection tests do not yet cover the depth-cache tags, descriptor queues, unit map, miss tracker and fill buffer, memory write buffer, tile-front table or encoder buffer. The tags, descriptor queues and encoder buffer have no injection hook.
 16. The held-line tables of the early (24 lines) and late (16 lines) test, the split's contexts, the HiZ tags and the depth cache's per-entry report state are flops, not RAM wrappers.
 17. `make synth` did not finish (see Measured results) and `make pnr` has not been run. No unit changed in this release has been timed. `make elab-default` ran out of memory on the shared machine, so CI elaborates the layout and minimum builds only.
 18. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written.
 19. Planted faults 27 to 30 (depth cache) have not joined CI: 27 and 30 were killed by `unit-cache` before the depth cache was joined with HiZ but were not run again after, and 28 and 29 have not been run. Rows 20, 21, 23, 25, 26, 33 and 37 left the table because they did not build or their line is gone. The control unit has one row left (24), and no new rows were drawn for it.
-20. Code written more than once: the floor and ceiling HiZ codes are computed by their own functions in `wz_hiz_pkg`, `wz_dc_pkg` and `wz_codec_pkg`, the tile-index interleave of `wz_hiz_pkg` repeats the memory interface's address generation, and the HiZ line write-back in `wz_hiz_mem` has the shape of the tile table's `wz_ttab_wb`. Each belongs in one shared function or module.
+20. Code written more than once: the floor and ceiling HiZ codes are computed by their own functions in `wz_hiz_pkg`, `wz_dc_pkg` and `wz_codec_pkg`, and the tile-index interleave of `wz_hiz_pkg` repeats the memory interface's address generation and the tile table's `ttab_tile_of_index`. Each belongs in one shared function. The HiZ and tile-table line write-backs share `wz_line_wb`.
 21. The CI command took 35 minutes on 8 cores (lint 1, elaboration 9, planted faults 16, tests 9), above the aim of ten minutes.
 22. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
+23. The last changes of this release (tile-table split, fast clear with a new value, HiZ fault notes per tile mask, HiZ injection hook) were not run through the whole `make test-top`, because the testbench build did not finish on the shared machine in time. `unit-ttab` and `unit-hiz` passed, and on an earlier build with all but the HiZ fault-note change `hiz_axi_read_error`, `hiz_axi_write_error`, `hiz_inval_write_error`, `hiz_surface_commit`, `surface_commit`, `inj_ttab_single`, `inj_ttab_double`, `fast_clear_evicting` and `fast_clear_resident` passed. `fast_clear` passed its surface check there but tripped the testbench's strobe rule for tile-table IDs, which now allows IDs 44 to 47. `inj_hiz_single` and `inj_hiz_double` have not run. These scenes are listed in `dv/known_issues.tsv` until they are rerun.
