@@ -46,7 +46,7 @@ The status of each feature in this release is listed below.
 | Ordering tracker: order ring, late slots, hazard table, out-of-order shader return, in-order retirement | built |
 | Depth cache: tags, hit and miss queues, 8 SECDED banks, miss tracker, 32 pending-write records, range reports, poisoning, flush and invalidating flush | built |
 | Tile table with per-tile SECDED and 4 line misses in flight, memory interface with ID reordering, write merging, error capture | built |
-| Fast clear: ordered event, depth-cache drop, HiZ rewrite, tile states at 64 tiles per clock | built, except a partial clear with a new clear value |
+| Fast clear: ordered event, depth-cache drop, HiZ rewrite, tile states at 64 tiles per clock, raw tiles of the old value outside the rectangle when the value changes | built |
 | Abort in drain and discard mode, with write-back or invalidation of the depth cache | built, its scenes fail (known issue 4) |
 | APB registers, interrupt, flush, fault FIFO, queries, fences, counters, watchdog | built |
 | Lossless 4:1 and 2:1 codec with decode checker | built and unit-tested, not placed in the fill and eviction path |
