@@ -93,6 +93,53 @@ module wz_hiz_walk
 
   logic          [       LineW-1:0] walk_line_q;
 
+  // ===========================================================================
+  // Line scan
+  // ===========================================================================
+
+  // The walk looks at eight lines at a time and moves straight to the next line that needs
+  // work, so a walk takes one cycle per group plus one per line it acts on
+  localparam int unsigned ScanLines = 8;
+  localparam int unsigned ScanW = $clog2(ScanLines);
+  localparam int unsigned Groups = Lines / ScanLines;
+  localparam int unsigned GroupW = LineW - ScanW;
+
+  if (Lines % ScanLines != 0 || Lines < ScanLines) begin : g_bad_lines
+    $error("wz_hiz_walk: line count must be a multiple of the scan group");
+  end
+
+  logic [   GroupW-1:0] scan_group;
+  logic [    ScanW-1:0] scan_offset;
+  logic [ScanLines-1:0] scan_wanted;
+  logic                 scan_found;
+  logic [    ScanW-1:0] scan_next;
+
+  assign scan_group  = walk_line_q[LineW-1:ScanW];
+  assign scan_offset = walk_line_q[ScanW-1:0];
+
+  always_comb begin
+    for (int i = 0; i < ScanLines; i++) begin
+      logic [     LineW-1:0] line;
+      logic [SURF_IDX_W-1:0] surface;
+      line           = {scan_group, ScanW'(i)};
+      surface        = meta_tag_q[line][TagW-1-:SURF_IDX_W];
+      scan_wanted[i] = meta_valid_q[line] && !meta_evicting_q[line] && (ScanW'(i) > scan_offset);
+      case (walk_job_q)
+        JOB_FLUSH: scan_wanted[i] = scan_wanted[i] && meta_dirty_q[line];
+        JOB_INVAL: scan_wanted[i] = scan_wanted[i] && (surface == inval_surface_q);
+        default:   scan_wanted[i] = scan_wanted[i] && (surface == clear_q.surface);
+      endcase
+    end
+    scan_found = 1'b0;
+    scan_next  = '0;
+    for (int i = ScanLines - 1; i >= 0; i--) begin
+      if (scan_wanted[i]) begin
+        scan_found = 1'b1;
+        scan_next  = ScanW'(i);
+      end
+    end
+  end
+
   assign walk_active = (walk_state_q != WALK_IDLE);
   assign walk_line   = walk_line_q;
   logic active_q;
@@ -203,9 +250,11 @@ module wz_hiz_walk
           end
         end
         WALK_LINES: begin
-          if (walk_skip) begin
-            walk_line_q <= walk_line_q + 1'b1;
-            if (walk_line_q == LineW'(Lines - 1)) begin
+          if (walk_skip && scan_found) begin
+            walk_line_q <= {scan_group, scan_next};
+          end else if (walk_skip) begin
+            walk_line_q <= {scan_group + 1'b1, ScanW'(0)};
+            if (scan_group == GroupW'(Groups - 1)) begin
               walk_state_q <= WALK_WAIT;
             end
           end
