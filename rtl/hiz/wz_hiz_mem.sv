@@ -353,31 +353,38 @@ module wz_hiz_mem
   assign wb_surface    = wb_surface_q;
   assign wb_line_index = wb_line_index_q;
 
-  // Request and data leave together from one queue, the data after its request
+  // Requests leave from their own queue, so the next line's request does not wait until this
+  // line's data has passed the memory interface's address stages
   typedef struct packed {
-    logic [HIZ_WB_W-1:0]   id;
     logic [AXI_DATA_W-1:0] data;
     logic [AXI_STRB_W-1:0] strb;
   } wb_entry_t;
 
-  wb_entry_t    push_entry;
-  wb_entry_t    head;
-  logic         head_valid;
-  logic         push_ready;
-  logic         request_sent_q;
-  logic         head_pop;
-  /* verilator lint_off UNUSEDSIGNAL */  // only the tile counts of a surface entry are read here
-  wz_surface_t  head_surface;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wz_tile_ref_t head_tile;
+  localparam int unsigned WbQueueDepth = 4;
+  localparam int unsigned WbQueueCountW = $clog2(WbQueueDepth + 1);
 
-  assign push_entry.id   = wb_push_id;
+  wb_entry_t                        push_entry;
+  wb_entry_t                        head;
+  logic                             head_valid;
+  logic                             push_ready;
+  logic                             head_pop;
+  logic                             wb_request_valid;
+  logic                             wb_request_ready;
+  logic                             wb_request_pop;
+  logic         [     HIZ_WB_W-1:0] wb_request_id;
+  logic         [WbQueueCountW-1:0] wb_request_count;
+  logic         [WbQueueCountW-1:0] wb_requests_ahead_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the tile counts of a surface entry are read here
+  wz_surface_t                      wb_request_surface;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wz_tile_ref_t                     wb_request_tile;
+
   assign push_entry.data = wb_push_data;
   assign push_entry.strb = wb_push_strb;
 
   wz_fifo #(
       .WIDTH($bits(wb_entry_t)),
-      .DEPTH(4)
+      .DEPTH(WbQueueDepth)
   ) u_wb_fifo (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -390,26 +397,43 @@ module wz_hiz_mem
       .fifo_count    (wb_queue_count)
   );
 
-  assign head_surface = front_all_surface[wb_surface_q[head.id]];
-  assign head_tile = tile_of_index(
-      wb_surface_q[head.id],
-      {
-        wb_line_index_q[head.id], 3'b000
-      },
-      head_surface.tiles_x_log2,
-      head_surface.tiles_y_log2
+  wz_fifo #(
+      .WIDTH(HIZ_WB_W),
+      .DEPTH(WbQueueDepth)
+  ) u_wb_request_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (wb_push_valid),
+      .fifo_in_ready (wb_request_ready),
+      .fifo_in_data  (wb_push_id),
+      .fifo_out_valid(wb_request_valid),
+      .fifo_out_ready(wb_request_pop),
+      .fifo_out_data (wb_request_id),
+      .fifo_count    (wb_request_count)
   );
 
-  assign hiz_mem_wr_valid = head_valid && !request_sent_q;
-  assign hiz_mem_wr_req.id = AXI_ID_W'(HIZ_WB_ID_BASE) + AXI_ID_W'(head.id);
+  assign wb_request_surface = front_all_surface[wb_surface_q[wb_request_id]];
+  assign wb_request_tile = tile_of_index(
+      wb_surface_q[wb_request_id],
+      {
+        wb_line_index_q[wb_request_id], 3'b000
+      },
+      wb_request_surface.tiles_x_log2,
+      wb_request_surface.tiles_y_log2
+  );
+
+  assign hiz_mem_wr_valid = wb_request_valid;
+  assign hiz_mem_wr_req.id = AXI_ID_W'(HIZ_WB_ID_BASE) + AXI_ID_W'(wb_request_id);
   assign hiz_mem_wr_req.obj = OBJ_HIZ;
-  assign hiz_mem_wr_req.surface = head_tile.surface;
-  assign hiz_mem_wr_req.tile_x = head_tile.tile_x;
-  assign hiz_mem_wr_req.tile_y = head_tile.tile_y;
+  assign hiz_mem_wr_req.surface = wb_request_tile.surface;
+  assign hiz_mem_wr_req.tile_x = wb_request_tile.tile_x;
+  assign hiz_mem_wr_req.tile_y = wb_request_tile.tile_y;
   assign hiz_mem_wr_req.first_beat = '0;
   assign hiz_mem_wr_req.beats = 7'd1;
+  assign wb_request_pop = wb_request_valid && mem_hiz_wr_ready;
 
-  assign hiz_mem_wdata_valid = head_valid && request_sent_q;
+  // Data goes out only behind its own request
+  assign hiz_mem_wdata_valid = head_valid && (wb_requests_ahead_q != '0);
   assign hiz_mem_wdata.data = head.data;
   assign hiz_mem_wdata.strb = head.strb;
   assign hiz_mem_wdata.last = 1'b1;
@@ -417,11 +441,9 @@ module wz_hiz_mem
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      request_sent_q <= 1'b0;
-    end else if (head_pop) begin
-      request_sent_q <= 1'b0;
-    end else if (hiz_mem_wr_valid && mem_hiz_wr_ready) begin
-      request_sent_q <= 1'b1;
+      wb_requests_ahead_q <= '0;
+    end else begin
+      wb_requests_ahead_q <= wb_requests_ahead_q + WbQueueCountW'(wb_request_pop) - WbQueueCountW'(head_pop);
     end
   end
 
@@ -430,7 +452,8 @@ module wz_hiz_mem
   // The issue stage reserves room in the write queue, and the query queue holds every fill slot
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_ready;
-  assign unused_ready = push_ready || query_fifo_ready || (query_count != '0) || (mem_hiz_rdata.beat != '0);
+  assign unused_ready = push_ready || wb_request_ready || (wb_request_count != '0) || query_fifo_ready ||
+      (query_count != '0) || (mem_hiz_rdata.beat != '0);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule
