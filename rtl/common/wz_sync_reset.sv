@@ -5,22 +5,29 @@
 module wz_sync_reset (
     input  logic clk,
     input  logic rst_n_async,
-    output logic rst_n_sync
+    output logic rst_n_sync,
+    output logic out_of_reset
 );
 
   logic sync_stage1_q;
   logic sync_stage2_q;
+  logic out_of_reset_q;
 
   always_ff @(posedge clk or negedge rst_n_async) begin
     if (!rst_n_async) begin
-      sync_stage1_q <= 1'b0;
-      sync_stage2_q <= 1'b0;
+      sync_stage1_q  <= 1'b0;
+      sync_stage2_q  <= 1'b0;
+      out_of_reset_q <= 1'b0;
     end else begin
-      sync_stage1_q <= 1'b1;
-      sync_stage2_q <= sync_stage1_q;
+      sync_stage1_q  <= 1'b1;
+      sync_stage2_q  <= sync_stage1_q;
+      out_of_reset_q <= sync_stage1_q;
     end
   end
 
-  assign rst_n_sync = sync_stage2_q;
+  // The flag is a twin of the last stage, so ports that refuse transfers in reset open in the
+  // first cycle out of reset without using the reset net as logic
+  assign rst_n_sync   = sync_stage2_q;
+  assign out_of_reset = out_of_reset_q;
 
 endmodule

@@ -10,6 +10,7 @@ module wz_clocking_tb;
   logic clk;
   logic rst_n_async;
   logic rst_n_sync;
+  logic out_of_reset;
   logic gate_enable;
   logic gate_test_enable;
   logic clk_gated;
@@ -20,8 +21,9 @@ module wz_clocking_tb;
 
   wz_sync_reset u_sync_reset (
       .clk        (clk),
-      .rst_n_async(rst_n_async),
-      .rst_n_sync (rst_n_sync)
+      .rst_n_async (rst_n_async),
+      .rst_n_sync  (rst_n_sync),
+      .out_of_reset(out_of_reset)
   );
 
   wz_clock_gate u_clock_gate (
@@ -62,6 +64,7 @@ module wz_clocking_tb;
     rst_n_async = 1'b0;
     #0.1;
     check(rst_n_sync == 1'b0, "reset output not asserted at once");
+    check(out_of_reset == 1'b0, "out-of-reset flag not cleared at once");
     repeat ($urandom_range(1, 4)) @(posedge clk);
     #($urandom_range(1, 9));
     rst_n_async = 1'b1;
@@ -70,6 +73,7 @@ module wz_clocking_tb;
       @(posedge clk);
       #1;
       edges++;
+      check(out_of_reset == rst_n_sync, "out-of-reset flag apart from the reset output");
     end
     check(edges == 2, $sformatf("reset released after %0d edges", edges));
     repeat ($urandom_range(0, 3)) @(posedge clk);
