@@ -112,11 +112,13 @@ module wz_top
   // ===========================================================================
 
   logic rst_sync_n;
+  logic reset_ctrl_out_of_reset;
 
   wz_sync_reset u_sync_reset (
-      .clk        (clk),
-      .rst_n_async(rst_n),
-      .rst_n_sync (rst_sync_n)
+      .clk         (clk),
+      .rst_n_async (rst_n),
+      .rst_n_sync  (rst_sync_n),
+      .out_of_reset(reset_ctrl_out_of_reset)
   );
 
   // ===========================================================================
@@ -387,6 +389,7 @@ module wz_top
   ) u_control (
       .clk                      (clk),
       .rst_n                    (rst_sync_n),
+      .reset_ctrl_out_of_reset  (reset_ctrl_out_of_reset),
       .apb_psel                 (apb_psel),
       .apb_penable              (apb_penable),
       .apb_pwrite               (apb_pwrite),

@@ -9,6 +9,7 @@ module wz_apb_regs
 ) (
     input  logic                                              clk,
     input  logic                                              rst_n,
+    input  logic                                              regs_out_of_reset,
     input  logic                                              apb_psel,
     input  logic                                              apb_penable,
     input  logic                                              apb_pwrite,
@@ -227,11 +228,11 @@ module wz_apb_regs
   end
 
   // An access phase right after reset had its setup phase in reset, so it is served from the
-  // decode directly. Ready then follows the reset alone and no access waits.
+  // decode directly. Ready follows the out-of-reset flag alone and no access waits.
   assign access_error_now = (access == ACCESS_NONE) || (apb_pwrite && access == ACCESS_RO);
   assign access_error     = captured_q ? error_q : access_error_now;
 
-  assign apb_pready       = rst_n;
+  assign apb_pready       = regs_out_of_reset;
   assign complete         = apb_psel && apb_penable && apb_pready;
   assign apb_prdata       = !complete ? '0 : captured_q ? read_data_q : apb_pwrite ? '0 : read_data;
   assign apb_pslverr      = complete && access_error;

@@ -13,6 +13,7 @@ module wz_control
 ) (
     input  logic                                                clk,
     input  logic                                                rst_n,
+    input  logic                                                reset_ctrl_out_of_reset,
     input  logic                                                apb_psel,
     input  logic                                                apb_penable,
     input  logic                                                apb_pwrite,
@@ -113,6 +114,7 @@ module wz_control
   ) u_apb_regs (
       .clk                (clk),
       .rst_n              (rst_n),
+      .regs_out_of_reset  (reset_ctrl_out_of_reset),
       .apb_psel           (apb_psel),
       .apb_penable        (apb_penable),
       .apb_pwrite         (apb_pwrite),
@@ -223,6 +225,7 @@ module wz_control
   logic                     hold_q;
   logic                     hiz_done_q;
   logic                     ttab_done_q;
+  logic                     tables_req;
   logic                     tables_done;
   logic                     cmd_start;
   logic                     cmd_done;
@@ -305,7 +308,9 @@ module wz_control
           cmd_state_q <= CMD_CACHE_WAIT;
         end
         CMD_CACHE_WAIT: begin
-          if (cache_ctrl_flush_done) begin
+          if (cache_ctrl_flush_done && abort_inval_q) begin
+            cmd_state_q <= CMD_TABLE_WAIT;
+          end else if (cache_ctrl_flush_done) begin
             cmd_state_q <= CMD_TABLE_REQ;
           end
         end
@@ -335,12 +340,16 @@ module wz_control
   end
 
   // HiZ records and tile states do not depend on each other, so both are written back at once
-  // after the depth tiles, whose write-back sends the last range reports and state updates
+  // after the depth tiles, whose write-back sends the last range reports and state updates.
+  // An invalidating abort drops the depth tiles without a report or a state update, so its
+  // table walks start together with the invalidation and run beside it.
+  assign tables_req = (cmd_state_q == CMD_TABLE_REQ) || ((cmd_state_q == CMD_CACHE_REQ) && abort_inval_q);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hiz_done_q  <= 1'b0;
       ttab_done_q <= 1'b0;
-    end else if (cmd_state_q == CMD_TABLE_REQ) begin
+    end else if (tables_req) begin
       hiz_done_q  <= 1'b0;
       ttab_done_q <= 1'b0;
     end else begin
@@ -361,8 +370,8 @@ module wz_control
 
   assign ctrl_front_hold = hold_q;
   assign ctrl_cache_flush_req = (cmd_state_q == CMD_CACHE_REQ);
-  assign ctrl_hiz_flush_req = (cmd_state_q == CMD_TABLE_REQ);
-  assign ctrl_ttab_flush_req = (cmd_state_q == CMD_TABLE_REQ);
+  assign ctrl_hiz_flush_req = tables_req;
+  assign ctrl_ttab_flush_req = tables_req;
   assign ctrl_cache_flush_inval = abort_inval_q;
   assign ctrl_all_abort_discard = abort_discard_q;
 
@@ -405,7 +414,9 @@ module wz_control
   end
 
   assign irq_status_word = APB_DATA_W'(irq_status_q);
-  assign irq             = rst_n && |(irq_status_q & irq_enable);
+  // The flag falls with the reset input itself, so irq stays low in reset also under random
+  // initial state, where a reset that starts low reaches these flops only at the first edge
+  assign irq             = reset_ctrl_out_of_reset && |(irq_status_q & irq_enable);
 
   // ===========================================================================
   // Fence

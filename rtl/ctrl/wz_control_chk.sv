@@ -85,6 +85,11 @@ module wz_control_chk
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_hiz_flush_req == ctrl_ttab_flush_req)
   else $error("%m: HiZ and tile table flushes requested apart");
 
+  a_tables_with_inval :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_ttab_flush_req |->
+                   (ctrl_cache_flush_req == ctrl_cache_flush_inval))
+  else $error("%m: table flush not placed as the abort mode requires");
+
   // ===========================================================================
   // Abort
   // ===========================================================================

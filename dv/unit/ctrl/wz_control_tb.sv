@@ -69,6 +69,7 @@ module wz_control_tb;
   ) u_dut (
       .clk                      (clk),
       .rst_n                    (rst_n),
+      .reset_ctrl_out_of_reset  (rst_n),
       .apb_psel                 (psel),
       .apb_penable              (penable),
       .apb_pwrite               (pwrite),
@@ -129,6 +130,7 @@ module wz_control_tb;
   ) u_small (
       .clk                      (clk),
       .rst_n                    (rst_n),
+      .reset_ctrl_out_of_reset  (rst_n),
       .apb_psel                 (small_psel),
       .apb_penable              (penable),
       .apb_pwrite               (pwrite),
@@ -414,6 +416,8 @@ module wz_control_tb;
   int unsigned                         mem_busy_left;
   bit                                  hiz_seen;
   bit                                  ttab_seen;
+  bit                                  cache_seen;
+  int unsigned                         parallel_flushes;
   bit                                  last_mem_idle;
   int unsigned                         hiz_requests;
   int unsigned                         aborts_done;
@@ -602,13 +606,14 @@ module wz_control_tb;
     // for two samples after it
     idle_before  = !model_flush_busy && !model_abort_busy;
     abort_before = model_abort_busy;
-    tables_done  = (flush_phase == 4) && (hiz_seen || snap_hiz_done) && (ttab_seen || snap_ttab_done);
+    tables_done  = (flush_phase == 4) && (hiz_seen || snap_hiz_done) && (ttab_seen || snap_ttab_done) && cache_seen;
     check(snap_mark == (model_abort_busy && tables_done && (model_discard || model_inval)),
           "HiZ abort mark differs from the abort sequence");
     if (snap_mark) marks_seen++;
     if (flush_phase == 4) begin
-      hiz_seen  |= snap_hiz_done;
-      ttab_seen |= snap_ttab_done;
+      hiz_seen   |= snap_hiz_done;
+      ttab_seen  |= snap_ttab_done;
+      cache_seen |= snap_cache_done;
     end
     if (model_flush_busy && tables_done) begin
       model_flush_busy = 0;
@@ -679,10 +684,22 @@ module wz_control_tb;
       cache_done_delay = $urandom_range(1, 30);
     end
     check(snap_hiz_req == snap_ttab_req, "HiZ and tile table flushes requested apart");
+
+    // An invalidating abort walks the tables beside the cache invalidation
+    if (snap_cache_req && model_abort_busy && model_inval) begin
+      check(snap_ttab_req, "invalidating abort: table flushes not requested with the invalidation");
+    end
     if (snap_ttab_req) begin
       hiz_requests++;
       ttab_requests++;
-      check(flush_phase == 3, "table flushes requested before the cache finished");
+      if (model_abort_busy && model_inval) begin
+        check(snap_cache_req, "invalidating abort: table flushes requested apart from the invalidation");
+        cache_seen = 0;
+        parallel_flushes++;
+      end else begin
+        check(flush_phase == 3, "table flushes requested before the cache finished");
+        cache_seen = 1;
+      end
       flush_phase = 4;
       hiz_seen = 0;
       ttab_seen = 0;
@@ -691,7 +708,7 @@ module wz_control_tb;
       ttab_done_armed = 1;
       ttab_done_delay = $urandom_range(0, 30);
     end
-    if (snap_cache_done) flush_phase = 3;
+    if (snap_cache_done && flush_phase == 2) flush_phase = 3;
     idle_run = (snap_idle == 8'hFF) ? idle_run + 1 : 0;
     last_mem_idle = snap_idle[7];
   endfunction
@@ -887,6 +904,7 @@ module wz_control_tb;
     model_reset();
     record_time.delete();
     flush_phase = 0;
+    cache_seen = 0;
     cache_done_armed = 0;
     hiz_done_armed = 0;
     ttab_done_armed = 0;
@@ -1015,8 +1033,10 @@ module wz_control_tb;
       int unsigned aborts_before;
       int unsigned hiz_before;
       int unsigned marks_before;
+      int unsigned parallel_before;
       logic [1:0] mode;
       aborts_before = aborts_done;
+      parallel_before = parallel_flushes;
       hiz_before    = hiz_requests;
       marks_before  = marks_seen;
       mode          = 2'(round % 4);
@@ -1046,6 +1066,8 @@ module wz_control_tb;
       check(aborts_done == aborts_before + 1, "abort did not complete exactly once");
       check(hiz_requests >= hiz_before + 1, "abort did not flush HiZ");
       check(marks_seen == marks_before + ((mode != 0) ? 1 : 0), "HiZ abort mark count differs from the mode");
+      check(parallel_flushes == parallel_before + (mode[1] ? 1 : 0),
+            "table walks beside the invalidation differ from the mode");
       apb_read(REG_IRQ_STATUS);
       apb_write(REG_IRQ_STATUS, 32'hC, 4'h1);
       apb_read(REG_IRQ_STATUS);
@@ -1198,6 +1220,7 @@ module wz_control_tb;
     hiz_requests = 0;
     aborts_done = 0;
     marks_seen = 0;
+    parallel_flushes = 0;
     unit_idle = 8'hFF;
     marker_valid = 1'b0;
     marker_code = EVT_NOP;
