@@ -302,6 +302,35 @@ module wz_tb_top
 
   always @(posedge clk) irq_sampled <= irq;
 
+  // Where the cycles of an abort go, from the CTRL write to the interrupt
+  bit              phase_open;
+  longint unsigned phase_start;
+  longint unsigned phase_report;
+  longint unsigned phase_depth_response;
+  longint unsigned phase_table_response;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phase_open = 1'b0;
+    end else if (apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == REG_CTRL && apb_pwdata[1]) begin
+      phase_open           = 1'b1;
+      phase_start          = cycle;
+      phase_report         = cycle;
+      phase_depth_response = cycle;
+      phase_table_response = cycle;
+    end else if (phase_open) begin
+      if (cbe_valid && cbe_ready) phase_report = cycle;
+      if (m_axi_bvalid && m_axi_bready && m_axi_bid < 32) phase_depth_response = cycle;
+      if (m_axi_bvalid && m_axi_bready && m_axi_bid >= 32) phase_table_response = cycle;
+      if (irq) begin
+        $display("MEASURE abort_phases last report %0d, last depth write response %0d, last HiZ or tile-table write response %0d, interrupt %0d",
+                 phase_report - phase_start, phase_depth_response - phase_start,
+                 phase_table_response - phase_start, cycle - phase_start);
+        phase_open = 1'b0;
+      end
+    end
+  end
+
   // Port trace for the first cycles of a run (+trace_ports=N)
   int unsigned trace_ports;
 
