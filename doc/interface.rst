@@ -1701,9 +1701,11 @@ Bit 2    Bit 3       Behavior
                      still written back.
 =======  ==========  ==========================================================
 
-Once every in-flight quad has been reported, the depth cache is flushed (or
-invalidated), and then HiZ and the tile table are written back together. An
-abort that dropped depth writes (bit 2 or bit 3 set) then marks every surface
+Once every in-flight quad has been reported, the depth cache is flushed, and
+then HiZ and the tile table are written back together. With bit 3 set, HiZ and
+the tile table are written back while the depth cache is invalidated, because
+a dropped tile changes no HiZ record and no tile state. An abort that dropped
+depth writes (bit 2 or bit 3 set) then marks every surface
 HiZ-unreliable until a fast clear covers the whole surface. Each issued AXI
 transaction completes before the abort ends. The abort then sets
 ``IRQ_STATUS.ABORT_DONE``, clears ABORT_BUSY and releases the port.

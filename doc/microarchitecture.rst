@@ -290,15 +290,19 @@ the line again.
 
 Write-backs read the line through the same pipeline, so they see every
 earlier update, and write only the resident records (strobes per record).
-Twelve write IDs are available. A line being written back stays resident and
+Twelve write IDs are available. Requests wait in a queue of their own ahead
+of the data, so a line's request goes to the memory interface without waiting
+for the data of the line before it. A line being written back stays resident and
 valid until its response, so a later miss on it cannot occur and no read
 overtakes a write of the same address. After an eviction response the line
 is dropped unless it was pinned or written again meanwhile. An error
 response keeps the line dirty and excluded from replacement.
 
-Flush, surface invalidate and fast clear are walks over all lines, one line
-per cycle, after the lookup stages, the queue, the pipeline and the fills
-have drained. A fast clear also waits for its own write-backs. It rewrites
+Flush, surface invalidate and fast clear are walks over all lines, after the
+lookup stages, the queue, the pipeline and the fills have drained. The walk
+looks at eight lines at a time and moves straight to the next line that needs
+work, so it takes one cycle per group of eight lines (64 cycles at 4,096
+entries) and one cycle per line it acts on. A fast clear also waits for its own write-backs. It rewrites
 the resident records of the rectangle to the clear value's range without a
 writer number, and a clear of the whole surface ends the surface's
 HiZ-unreliable state. An uncorrectable record found by any operation becomes
@@ -632,7 +636,16 @@ a one-cycle done. An abort latches its mode at the start, drives
 ``ctrl_all_abort_discard`` for its whole length in discard mode and
 ``ctrl_cache_flush_inval`` with bit 3, pulses ``ctrl_hiz_abort_mark`` when the
 table flushes complete if depth writes were dropped, and then waits until the
-memory interface has been idle for 2 cycles before it ends. An abort written
+memory interface has been idle for 2 cycles before it ends. With bit 3 the
+table flushes are requested in the same cycle as the invalidation, because the
+depth cache drops its tiles without a range report or a tile-state update. The
+invalidation, at one tag entry per cycle, then runs beside the tile-table walk
+of 128 lines and the HiZ walk, and neither is added to the other.
+
+``apb_pready`` and ``irq`` are qualified by an out-of-reset flag that the reset
+synchronizer keeps in a flop beside its last stage. The flag falls with
+``rst_n`` and rises at the edge that ends internal reset, so APB is ready in the
+first cycle out of reset and the reset net is not used as logic. An abort written
 during a flush is kept pending until the flush ends. Retired markers update the
 query slots and the fence register. Fast-clear markers are ignored in this
 release.
