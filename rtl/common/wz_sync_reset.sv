@@ -11,32 +11,23 @@ module wz_sync_reset (
 
   logic sync_stage1_q;
   logic sync_stage2_q;
-  logic done_q;
+  logic reset_done_q;
 
   always_ff @(posedge clk or negedge rst_n_async) begin
     if (!rst_n_async) begin
-      sync_stage1_q <= 1'b0;
-      sync_stage2_q <= 1'b0;
+      sync_stage1_q  <= 1'b0;
+      sync_stage2_q  <= 1'b0;
+      reset_done_q <= 1'b0;
     end else begin
-      sync_stage1_q <= 1'b1;
-      sync_stage2_q <= sync_stage1_q;
+      sync_stage1_q  <= 1'b1;
+      sync_stage2_q  <= sync_stage1_q;
+      reset_done_q <= sync_stage1_q;
     end
   end
 
+  // The flag is a twin of the last stage, so ports that refuse transfers in reset open in the
+  // first cycle out of reset without using the reset net as logic
   assign rst_n_sync = sync_stage2_q;
-
-  // Ports that must refuse transfers in reset are enabled by this flag, one edge after the
-  // internal reset ends. It is cleared by the input reset rather than the synchronized one,
-  // so that it is low as soon as the input reset falls, even when the synchronizer output
-  // was already low and has no edge of its own.
-  always_ff @(posedge clk or negedge rst_n_async) begin
-    if (!rst_n_async) begin
-      done_q <= 1'b0;
-    end else begin
-      done_q <= sync_stage2_q;
-    end
-  end
-
-  assign reset_done = done_q;
+  assign reset_done   = reset_done_q;
 
 endmodule

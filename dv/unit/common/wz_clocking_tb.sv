@@ -21,9 +21,9 @@ module wz_clocking_tb;
 
   wz_sync_reset u_sync_reset (
       .clk        (clk),
-      .rst_n_async(rst_n_async),
-      .rst_n_sync (rst_n_sync),
-      .reset_done (reset_done)
+      .rst_n_async (rst_n_async),
+      .rst_n_sync  (rst_n_sync),
+      .reset_done(reset_done)
   );
 
   wz_clock_gate u_clock_gate (
@@ -73,12 +73,9 @@ module wz_clocking_tb;
       @(posedge clk);
       #1;
       edges++;
+      check(reset_done == rst_n_sync, "reset-done flag apart from the reset output");
     end
     check(edges == 2, $sformatf("reset released after %0d edges", edges));
-    check(reset_done == 1'b0, "reset-done flag set with the reset release");
-    @(posedge clk);
-    #1;
-    check(reset_done == 1'b1, "reset-done flag not set one edge after the release");
     repeat ($urandom_range(0, 3)) @(posedge clk);
     check(rst_n_sync == 1'b1, "reset output dropped without input");
   endtask
