@@ -27,6 +27,8 @@ module wz_codec_enc
   localparam int unsigned Sets = 2;
 
   typedef logic [31:0] value_t;
+  typedef logic signed [SLOPE_W-1:0] slope_t;
+  typedef logic signed [RES_W-1:0] res_t;
 
   // Per-beat context carried down the scan pipeline, so a new tile can follow at once
   typedef struct packed {
@@ -136,17 +138,17 @@ module wz_codec_enc
     end
   end
 
-  logic signed [SLOPE_W-1:0] gx_q           [  Sets] [PLANES];
-  logic signed [SLOPE_W-1:0] gy_q           [  Sets] [PLANES];
-  eval_t                     base_q         [  Sets] [PLANES];
-  logic                      usable_q       [  Sets] [PLANES];
-  table_t                    tab_x          [  Sets] [PLANES];
-  table_t                    tab_y          [  Sets] [PLANES];
-  table_t                    tab_s          [  Sets] [PLANES];
-  eval_t                     fit_save_q     [PLANES];
-  eval_t                     fit_carry_q    [PLANES];
-  logic        [ HALF_W-1:0] fit_low_q      [PLANES];
-  logic                      fit_low_carry_q[PLANES];
+  slope_t [PLANES-1:0] gx_q           [  Sets];
+  slope_t [PLANES-1:0] gy_q           [  Sets];
+  eval_t  [PLANES-1:0] base_q         [  Sets];
+  logic   [PLANES-1:0] usable_q       [  Sets];
+  table_t [PLANES-1:0] tab_x          [  Sets];
+  table_t [PLANES-1:0] tab_y          [  Sets];
+  table_t [PLANES-1:0] tab_s          [  Sets];
+  eval_t               fit_save_q     [PLANES];
+  eval_t               fit_carry_q    [PLANES];
+  logic   [HALF_W-1:0] fit_low_q      [PLANES];
+  logic                fit_low_carry_q[PLANES];
 
   for (genvar plane = 0; plane < PLANES; plane++) begin : g_plane
     logic        [        5:0] ref_pixel;
@@ -211,8 +213,8 @@ module wz_codec_enc
         end
         if (fit_active_q && fit_set_q == 1'(set) && fit_step_q == 4'd7) begin
           usable_q[set][plane] <= fits_signed(base_q[set][plane], base_w(fit_tile.format)) &&
-              fits_signed(EVAL_W'(gx_q[set][plane]), slope_w(fit_tile.format)) &&
-              fits_signed(EVAL_W'(gy_q[set][plane]), slope_w(fit_tile.format));
+              fits_signed(EVAL_W'(signed'(gx_q[set][plane])), slope_w(fit_tile.format)) &&
+              fits_signed(EVAL_W'(signed'(gy_q[set][plane])), slope_w(fit_tile.format));
         end
       end
     end
@@ -391,30 +393,30 @@ module wz_codec_enc
   // Scan side: plane evaluation per lane
   // ===========================================================================
 
-  eval_t                           save_q      [      PLANES] [SAMPLE_LANES];
-  eval_t                           carry_q     [      PLANES] [SAMPLE_LANES];
-  logic        [       HALF_W-1:0] low_q       [      PLANES] [SAMPLE_LANES];
-  logic                            low_carry_q [      PLANES] [SAMPLE_LANES];
-  logic        [EVAL_W-HALF_W-1:0] save_high_q [      PLANES] [SAMPLE_LANES];
-  logic        [EVAL_W-HALF_W-1:0] carry_high_q[      PLANES] [SAMPLE_LANES];
-  logic signed [        RES_W-1:0] diff_q      [      PLANES] [SAMPLE_LANES];
-  logic                            fit_q       [      PLANES] [SAMPLE_LANES];
-  logic        [    W32_RES41-1:0] field41_q   [SAMPLE_LANES];
-  logic        [      W32_RES21:0] field21a_q  [SAMPLE_LANES];
-  logic        [      W32_RES21:0] field21b_q  [SAMPLE_LANES];
-  logic        [ SAMPLE_LANES-1:0] lane_on_q;
+  logic                    fit_q     [      PLANES] [SAMPLE_LANES];
+  logic [   W32_RES41-1:0] field41_q [SAMPLE_LANES];
+  logic [     W32_RES21:0] field21a_q[SAMPLE_LANES];
+  logic [     W32_RES21:0] field21b_q[SAMPLE_LANES];
+  logic [SAMPLE_LANES-1:0] lane_on_q;
 
   for (genvar lane = 0; lane < SAMPLE_LANES; lane++) begin : g_lane
-    logic  [SAMPLE_IDX_W-1:0] sample;
-    logic  [             5:0] pixel;
-    logic  [             2:0] slot;
-    logic                     set;
-    logic                     tl_fits;
-    logic                     tr_fits;
-    logic  [   W32_RES41-1:0] negated41;
-    logic  [   W32_RES21-1:0] negated21a;
-    logic  [   W32_RES21-1:0] negated21b;
-    eval_t                    stored;
+    logic  [SAMPLE_IDX_W-1:0]                    sample;
+    logic  [             5:0]                    pixel;
+    logic  [             2:0]                    slot;
+    logic                                        set;
+    logic                                        tl_fits;
+    logic                                        tr_fits;
+    logic  [   W32_RES41-1:0]                    negated41;
+    logic  [   W32_RES21-1:0]                    negated21a;
+    logic  [   W32_RES21-1:0]                    negated21b;
+    eval_t                                       stored;
+    eval_t [      PLANES-1:0]                    save_q;
+    eval_t [      PLANES-1:0]                    carry_q;
+    logic  [      PLANES-1:0][       HALF_W-1:0] low_q;
+    logic  [      PLANES-1:0]                    low_carry_q;
+    logic  [      PLANES-1:0][EVAL_W-HALF_W-1:0] save_high_q;
+    logic  [      PLANES-1:0][EVAL_W-HALF_W-1:0] carry_high_q;
+    res_t  [      PLANES-1:0]                    diff_q;
 
     assign sample = lane_sample(pipe_tag_q[2].format, pipe_tag_q[2].beat, 4'(lane));
     assign pixel  = sample_pixel(sample, pipe_tag_q[2].samples_log2);
@@ -442,30 +444,30 @@ module wz_codec_enc
 
       always_ff @(posedge clk) begin
         if (pipe_valid_q[2]) begin
-          save_q[plane][lane]  <= save;
-          carry_q[plane][lane] <= carry | EVAL_W'(1);
+          save_q[plane]  <= save;
+          carry_q[plane] <= carry | EVAL_W'(1);
         end
       end
 
       // The 44-bit add takes two stages, low half first
-      assign low = (HALF_W + 1)'(save_q[plane][lane][HALF_W-1:0]) +
-          (HALF_W + 1)'(carry_q[plane][lane][HALF_W-1:0]);
+      assign low = (HALF_W + 1)'(save_q[plane][HALF_W-1:0]) +
+          (HALF_W + 1)'(carry_q[plane][HALF_W-1:0]);
 
       always_ff @(posedge clk) begin
         if (pipe_valid_q[3]) begin
-          low_q[plane][lane]        <= low[HALF_W-1:0];
-          low_carry_q[plane][lane]  <= low[HALF_W];
-          save_high_q[plane][lane]  <= save_q[plane][lane][EVAL_W-1:HALF_W];
-          carry_high_q[plane][lane] <= carry_q[plane][lane][EVAL_W-1:HALF_W];
+          low_q[plane]        <= low[HALF_W-1:0];
+          low_carry_q[plane]  <= low[HALF_W];
+          save_high_q[plane]  <= save_q[plane][EVAL_W-1:HALF_W];
+          carry_high_q[plane] <= carry_q[plane][EVAL_W-1:HALF_W];
         end
       end
 
       // Predicted minus stored value, floored: the residual negated
       always_ff @(posedge clk) begin
         if (pipe_valid_q[4]) begin
-          diff_q[plane][lane] <= RES_W'(signed'({save_high_q[plane][lane] + carry_high_q[plane][lane] +
-                                                 (EVAL_W - HALF_W)'(low_carry_q[plane][lane]),
-                                                 low_q[plane][lane]}) >>> FRAC_W);
+          diff_q[plane] <= RES_W'(signed'({save_high_q[plane] + carry_high_q[plane] +
+                                                 (EVAL_W - HALF_W)'(low_carry_q[plane]),
+                                                 low_q[plane]}) >>> FRAC_W);
         end
       end
 
@@ -473,21 +475,21 @@ module wz_codec_enc
         if (pipe_valid_q[5]) begin
           if (plane == PLANE_WIDE) begin
             fit_q[plane][lane] <=
-                fits_residual(EVAL_W'(diff_q[plane][lane]), res41_w(pipe_tag_q[5].format));
+                fits_residual(EVAL_W'(diff_q[plane]), res41_w(pipe_tag_q[5].format));
           end else begin
             fit_q[plane][lane] <=
-                fits_residual(EVAL_W'(diff_q[plane][lane]), res21_w(pipe_tag_q[5].format));
+                fits_residual(EVAL_W'(diff_q[plane]), res21_w(pipe_tag_q[5].format));
           end
         end
       end
     end
 
     // Fields of every candidate format, kept until the choice is made
-    assign tl_fits = fits_residual(EVAL_W'(diff_q[PLANE_TL][lane]), res21_w(pipe_tag_q[5].format));
-    assign tr_fits = fits_residual(EVAL_W'(diff_q[PLANE_TR][lane]), res21_w(pipe_tag_q[5].format));
-    assign negated41 = W32_RES41'(-diff_q[PLANE_WIDE][lane]);
-    assign negated21a = W32_RES21'(tl_fits ? -diff_q[PLANE_TL][lane] : -diff_q[PLANE_BR][lane]);
-    assign negated21b = W32_RES21'(tr_fits ? -diff_q[PLANE_TR][lane] : -diff_q[PLANE_BL][lane]);
+    assign tl_fits = fits_residual(EVAL_W'(diff_q[PLANE_TL]), res21_w(pipe_tag_q[5].format));
+    assign tr_fits = fits_residual(EVAL_W'(diff_q[PLANE_TR]), res21_w(pipe_tag_q[5].format));
+    assign negated41 = W32_RES41'(-diff_q[PLANE_WIDE]);
+    assign negated21a = W32_RES21'(tl_fits ? -diff_q[PLANE_TL] : -diff_q[PLANE_BR]);
+    assign negated21b = W32_RES21'(tr_fits ? -diff_q[PLANE_TR] : -diff_q[PLANE_BL]);
 
     always_ff @(posedge clk) begin
       if (pipe_valid_q[5]) begin
