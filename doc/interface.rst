@@ -33,9 +33,6 @@ them at the ports.
 ==============================  =============================================
 Feature                         Behavior in this release
 ==============================  =============================================
-Codec (4:1 and 2:1 formats)     Tiles are written raw. A fill of a tile whose
-                                state is 4:1 or 2:1 is a rejected block
-                                (section 12.3).
 Fast clear with a new value     Cleared tiles outside the rectangle are not
                                 written first (section 9.8, step 2).
 ==============================  =============================================
@@ -924,13 +921,14 @@ A tile-state line is 16 bytes holding the 64 tiles of one 64-index block
 Code   State     Meaning
 =====  ========  ===============================================
 0      CLEARED   All samples hold the surface's clear value
-1      C41       Compressed 4:1 (not built in this release)
-2      C21       Compressed 2:1 (not built in this release)
+1      C41       Compressed 4:1
+2      C21       Compressed 2:1
 3      RAW       Uncompressed raw tile
 =====  ========  ===============================================
 
-This release writes state 3 when it writes a tile back and never writes 1
-or 2. A cleared tile is filled from the clear value of the active surface
+A tile written back takes the state of the format that the encoder chose
+for it (section 9.9). A tile whose write-back fails is poisoned and takes
+RAW. A cleared tile is filled from the clear value of the active surface
 entry without a memory read. Each D24S8 sample word of a cleared tile is
 ``{clear_depth[23:0], clear_stencil}``, and each stencil-plane byte of a
 cleared D32F S8 tile is ``clear_stencil``.
@@ -1368,7 +1366,7 @@ Word  Bits    Field           Content
 8     3:2     samples_log2    log2 of the sample count
 8     7:4     tiles_x_log2    log2 of the width in tiles
 8     11:8    tiles_y_log2    log2 of the height in tiles
-8     12      compress_en     Compression enable (ignored in this release)
+8     12      compress_en     Compression enable (section 9.9)
 9     31:0    clear_depth     Clear depth, right-aligned format value
 10    7:0     clear_stencil   Clear stencil
 11    11:0    clear_x0        Fast-clear rectangle, first column
@@ -1395,8 +1393,7 @@ Code  Name                 Cause
 3     FAULT_ECC_TTAB       Uncorrectable error in a tile state
 4     FAULT_AXI_SLVERR     SLVERR response on a read beat or a write
 5     FAULT_AXI_DECERR     DECERR response on a read beat or a write
-6     FAULT_CODEC_REJECT   Rejected compressed block, or a fill of a 4:1 or 2:1 tile
-                           in this release
+6     FAULT_CODEC_REJECT   Rejected compressed block
 7     FAULT_PARITY_ORDER   Parity error in the order ring or the late slots
 8     FAULT_PARITY_HAZARD  Parity error in the hazard table
 9     FAULT_WATCHDOG       Shader return overdue
@@ -1476,8 +1473,8 @@ HiZ line write-back         The line stays resident and is excluded from
                             replacement. A later write-back writes it again.
 ==========================  ==================================================
 
-A fill of a tile whose state is C41 or C21 is treated as a rejected block
-in this release (cause 6), and the tile is installed poisoned.
+A fill of a C41 or C21 tile reads only its block, so an error response on
+a compressed fill poisons the tile in the same way as on a raw one.
 
 12.4 Storage protection
 -----------------------
@@ -1487,7 +1484,7 @@ affected tile is named, and the response to an uncorrectable error are listed
 in the following table. A corrected error changes no output. It is scrubbed
 where the table says so and counted in COUNTER 8. The column "This release"
 states whether the protection is built. The codec's buffers are built in the
-codec unit, which this release does not yet connect.
+codec unit, which sits in the depth cache's fill and write-back path.
 
 .. list-table::
    :header-rows: 1
@@ -1600,19 +1597,19 @@ codec unit, which this release does not yet connect.
      - Tag entry being written back
      - Beat written with no strobe set, tile poisoned
      - 13
-     - codec unit only
+     - built
    * - Encoder field buffer
      - SECDED (72,64) per 64-bit word
      - Tag entry being written back
      - Beat written with no strobe set, tile poisoned
      - 13
-     - codec unit only
+     - built
    * - Decoder block buffer
      - SECDED (72,64) per 64-bit word
      - Miss entry that owns the fill
      - Tile installed poisoned
      - 1
-     - codec unit only
+     - built
    * - Memory write buffer and request queues
      - SECDED (72,64) per word, request identity under its own code
      - The request (requester, object, tile)
