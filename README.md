@@ -119,7 +119,7 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 
 1. The cull target is missed on `hiz_occluders_order_4x` (85.5% against 90%), and `hiz_conservative_depth` and `range_1x` cull fewer tiles than the reference model's lower bound. An exact range report that finds the depth cache's report register busy is dropped, because an eviction that waited for HiZ deadlocked against the tag stage (review M3), so HiZ records stay wider than they could be.
 2. Each reduced build (minimum, layout, 2x, 4x) runs `range_1x` and one more scene in `make test`, and reaches its required cover points. `range_1x` fails in every build, default included, because HiZ culls fewer tiles than the reference model's lower bound (about 21 against at least 24).
-3. The codec is built and unit-tested but not placed in the depth cache's fill and eviction path. Tiles are written raw, a fill of a 4:1 or 2:1 tile is a rejected block, and the compressed-traffic target is not measured at the top level. The encoder sustains about half a beat per clock on raw tiles, its plane adds are 44 bits wide (beyond the one-add stage budget), it has no planted faults drawn and its field buffer has no injection test.
+3. The codec sits in the depth cache's fill and write-back path, but the compressed-traffic figure has not been measured at the top level and the whole top-level suite has not been run with it. A one-plane D32F tile whose float bits cross an exponent is not held by plane W, so planar D32F tiles often stay 2:1 or raw (57.7% over all planar tiles of the codec unit test). The slope tables of `wz_codec_plane_tab` keep 36-bit and 44-bit adds in single stages, a tile shorter than the nine-cycle fit is encoded below one beat per clock, a bank correction and a codec correction in the same cycle count once in COUNTER 8, the codec buffers have no top-level injection scene, and no planted faults are drawn for the codec.
 4. The abort scenes fail. STATUS.IDLE reads 0 when the abort reports done, an AXI request follows the end of a discarding abort, and with invalidation the abort ends later than the bound of the interface specification (2,482 cycles against 1,953 and 2,110 against 1,564). The HiZ-unreliable marking after an abort is not predicted by the reference model.
 5. Throughput misses its target: 7.86 samples per clock averaged over the frame scenes (7.31 and 9.95 on the two original performance scenes) and 13.97 on resident tiles, against 24 and 32. A hit on a depth tile being written back stalls the tag stage until the write response, early line reads are refused by the depth cache's lock pools (8 locks per port against an 8-cycle lock life) and then by bank conflicts with early writes, a refused line read parks the whole early pipeline, and the miss queue has a gap of about 3 cycles per packet.
 6. The early-test hit latency is 29 cycles against 14. The tile front takes 6 cycles to the descriptor and HiZ adds 8 in series, because the probe port that would overlap the HiZ lookup with the range computation is not built.
