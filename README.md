@@ -29,7 +29,7 @@ reported and confined.
                      ▼                               │                     │
                  wz_mem_if ◄─────────────────────────┘            wz_late_test (retirement) ──► color back end
                      │
-                AXI4 256-bit master              wz_codec (encoder, decoder, checker): built, not yet placed
+                AXI4 256-bit master              wz_codec (encoder, decoder, checker) inside wz_depth_cache
 ```
 
 ## Features
