@@ -83,6 +83,7 @@ package wz_pkg;
   localparam int unsigned UNIT_BYTES       = 512;
   localparam int unsigned UNIT_LINES       = UNIT_BYTES / LINE_BYTES;
   localparam int unsigned DC_BANKS         = 8;
+  localparam int unsigned DC_PORT_LOCKS    = 16;
   localparam int unsigned MEM_BEAT_IDX_W   = 6;
   localparam int unsigned APB_ADDR_W       = 12;
   localparam int unsigned APB_DATA_W       = 32;

@@ -1,6 +1,7 @@
 rtl/cache/wz_dc_pkg.sv
 rtl/cache/wz_dc_range_tree.sv
 rtl/cache/wz_dc_tag_notify.sv
+rtl/cache/wz_dc_tag_victim.sv
 rtl/cache/wz_dc_tags.sv
 rtl/cache/wz_dc_queues.sv
 rtl/cache/wz_dc_units.sv

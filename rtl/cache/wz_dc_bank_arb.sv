@@ -2,10 +2,11 @@
 // wz_dc_bank_arb.sv : Depth cache bank arbiter and line interlock
 // =============================================================================
 
-// Requesters are served in fixed priority per bank, late lanes first. A requester
-// that has waited AGE_LIMIT cycles while eligible becomes urgent and outranks every
-// requester that is not, which bounds the wait of each one. Two requests for one
-// line always meet in the same bank, so the interlock needs no same-cycle check.
+// Each bank takes one read and one write per cycle. Writes go into the bank's write
+// queue, so they never compete with reads. Requesters of one kind are served in fixed
+// priority, late lanes first, and one that has waited AGE_LIMIT cycles while eligible
+// outranks every one that has not. Two requests for one line always meet in the same
+// bank, so the interlock needs no same-cycle check.
 module wz_dc_bank_arb
   import wz_pkg::*;
   import wz_dc_pkg::*;
@@ -19,23 +20,30 @@ module wz_dc_bank_arb
     input  dc_bank_req_t [REQUESTERS-1:0] req_arb_req,
     output logic         [REQUESTERS-1:0] arb_req_grant,
 
+    // Write queue occupancy at the start of the cycle
+    input logic [DC_BANKS-1:0][WQ_COUNT_W-1:0] banks_arb_queue_count,
+
     // Commands to the bank pipelines, one cycle after the grant
-    output logic         [DC_BANKS-1:0] arb_banks_cmd_valid,
-    output dc_bank_cmd_t [DC_BANKS-1:0] arb_banks_cmd,
+    output logic         [DC_BANKS-1:0] arb_banks_rd_valid,
+    output dc_bank_cmd_t [DC_BANKS-1:0] arb_banks_rd,
+    output logic         [DC_BANKS-1:0] arb_banks_wr_valid,
+    output dc_bank_cmd_t [DC_BANKS-1:0] arb_banks_wr,
 
     // Lane writes mark the tile dirty
     output logic [2*LANES-1:0]                    arb_tags_dirty_valid,
     output logic [2*LANES-1:0][CACHE_ENTRY_W-1:0] arb_tags_dirty_entry,
 
-    // Interlock view for the checker
+    // Interlock view for the checker and the occupancy probe
     output logic          [LOCK_POOLS*LOCKS_PER_POOL-1:0] arb_lock_valid,
     output wz_line_addr_t [LOCK_POOLS*LOCKS_PER_POOL-1:0] arb_lock_addr,
+    output logic          [                 DC_BANKS-1:0] arb_chk_queue_full,
 
     output logic arb_idle
 );
 
   localparam int unsigned Locks = LOCK_POOLS * LOCKS_PER_POOL;
   localparam int unsigned AgeW = $clog2(AGE_LIMIT + 1);
+  localparam int unsigned SlotW = $clog2(LOCKS_PER_POOL);
 
   logic out_of_reset_q;
 
@@ -62,11 +70,11 @@ module wz_dc_bank_arb
   // Interlock table
   // ===========================================================================
 
-  logic          [     Locks-1:0]                             lock_valid_q;
-  wz_line_addr_t [     Locks-1:0]                             lock_addr_q;
-  logic          [REQUESTERS-1:0]                             line_locked;
-  logic          [LOCK_POOLS-1:0]                             pool_free;
-  logic          [LOCK_POOLS-1:0][$clog2(LOCKS_PER_POOL)-1:0] pool_slot;
+  logic          [     Locks-1:0]            lock_valid_q;
+  wz_line_addr_t [     Locks-1:0]            lock_addr_q;
+  logic          [REQUESTERS-1:0]            line_locked;
+  logic          [LOCK_POOLS-1:0]            pool_free;
+  logic          [LOCK_POOLS-1:0][SlotW-1:0] pool_slot;
 
   always_comb begin
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
@@ -83,11 +91,26 @@ module wz_dc_bank_arb
       for (int k = LOCKS_PER_POOL - 1; k >= 0; k--) begin
         if (!lock_valid_q[p*LOCKS_PER_POOL+k]) begin
           pool_free[p] = 1'b1;
-          pool_slot[p] = $clog2(LOCKS_PER_POOL)'(k);
+          pool_slot[p] = SlotW'(k);
         end
       end
     end
   end
+
+  // ===========================================================================
+  // Write queue room
+  // ===========================================================================
+
+  // The write granted last cycle reaches its queue this cycle, so it counts as held
+  logic [DC_BANKS-1:0] queue_full;
+
+  for (genvar b = 0; b < DC_BANKS; b++) begin : g_room
+    logic [WQ_COUNT_W:0] used;
+    assign used          = (WQ_COUNT_W + 1)'(banks_arb_queue_count[b]) + (WQ_COUNT_W + 1)'(arb_banks_wr_valid[b]);
+    assign queue_full[b] = used >= (WQ_COUNT_W + 1)'(DC_WRITE_QUEUE);
+  end
+
+  assign arb_chk_queue_full = queue_full;
 
   // ===========================================================================
   // Eligibility and per-bank choice
@@ -96,11 +119,14 @@ module wz_dc_bank_arb
   logic [REQUESTERS-1:0]           eligible;
   logic [REQUESTERS-1:0][AgeW-1:0] age_q;
   logic [REQUESTERS-1:0]           urgent;
+  logic [REQUESTERS-1:0][     2:0] bank_of;
 
+  // A bank whose queue is full takes no read, so that the queue drains in that cycle
   always_comb begin
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
-      urgent[r] = (age_q[r] == AgeW'(AGE_LIMIT));
-      if (!out_of_reset_q || !req_arb_valid[r]) begin
+      bank_of[r] = req_arb_req[r].addr.line[2:0];
+      urgent[r]  = (age_q[r] == AgeW'(AGE_LIMIT));
+      if (!out_of_reset_q || !req_arb_valid[r] || queue_full[bank_of[r]]) begin
         eligible[r] = 1'b0;
       end else if (req_arb_req[r].write) begin
         // Scrub writes never land on a line somebody holds
@@ -113,27 +139,41 @@ module wz_dc_bank_arb
     end
   end
 
-  logic [DC_BANKS-1:0]            bank_busy;
-  logic [DC_BANKS-1:0][REQ_W-1:0] bank_winner;
+  logic [DC_BANKS-1:0]            rd_busy;
+  logic [DC_BANKS-1:0][REQ_W-1:0] rd_winner;
+  logic [DC_BANKS-1:0]            wr_busy;
+  logic [DC_BANKS-1:0][REQ_W-1:0] wr_winner;
 
   always_comb begin
     arb_req_grant = '0;
     for (int unsigned b = 0; b < DC_BANKS; b++) begin
-      logic [REQUESTERS-1:0] cand;
-      logic                  any_urgent;
+      logic [REQUESTERS-1:0] rd_cand;
+      logic [REQUESTERS-1:0] wr_cand;
+      logic                  rd_urgent;
+      logic                  wr_urgent;
       for (int unsigned r = 0; r < REQUESTERS; r++) begin
-        cand[r] = eligible[r] && (req_arb_req[r].addr.line[2:0] == 3'(b));
+        rd_cand[r] = eligible[r] && !req_arb_req[r].write && (bank_of[r] == 3'(b));
+        wr_cand[r] = eligible[r] && req_arb_req[r].write && (bank_of[r] == 3'(b));
       end
-      any_urgent     = |(cand & urgent);
-      bank_busy[b]   = |cand;
-      bank_winner[b] = '0;
+      rd_urgent    = |(rd_cand & urgent);
+      wr_urgent    = |(wr_cand & urgent);
+      rd_busy[b]   = |rd_cand;
+      wr_busy[b]   = |wr_cand;
+      rd_winner[b] = '0;
+      wr_winner[b] = '0;
       for (int r = REQUESTERS - 1; r >= 0; r--) begin
-        if (cand[r] && (urgent[r] || !any_urgent)) begin
-          bank_winner[b] = REQ_W'(r);
+        if (rd_cand[r] && (urgent[r] || !rd_urgent)) begin
+          rd_winner[b] = REQ_W'(r);
+        end
+        if (wr_cand[r] && (urgent[r] || !wr_urgent)) begin
+          wr_winner[b] = REQ_W'(r);
         end
       end
-      if (bank_busy[b]) begin
-        arb_req_grant[bank_winner[b]] = 1'b1;
+      if (rd_busy[b]) begin
+        arb_req_grant[rd_winner[b]] = 1'b1;
+      end
+      if (wr_busy[b]) begin
+        arb_req_grant[wr_winner[b]] = 1'b1;
       end
     end
   end
@@ -156,6 +196,8 @@ module wz_dc_bank_arb
   // Lock updates
   // ===========================================================================
 
+  // A line is unlocked when its write enters the queue. A read that follows it is
+  // answered from the queue, so the lock need not wait for the RAM write.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lock_valid_q <= '0;
@@ -171,9 +213,11 @@ module wz_dc_bank_arb
         end
       end
       for (int unsigned r = 0; r < REQUESTERS; r++) begin
-        if (arb_req_grant[r] && !req_arb_req[r].write && req_arb_req[r].lock && pool_of(r) >= 0) begin
+        if (arb_req_grant[r] && !req_arb_req[r].write && req_arb_req[r].lock && pool_of(
+                r
+            ) >= 0) begin
           lock_valid_q[pool_of(r)*LOCKS_PER_POOL+int'(pool_slot[pool_of(r)])] <= 1'b1;
-          lock_addr_q[pool_of(r)*LOCKS_PER_POOL+int'(pool_slot[pool_of(r)])]  <= req_arb_req[r].addr;
+          lock_addr_q[pool_of(r)*LOCKS_PER_POOL+int'(pool_slot[pool_of(r)])] <= req_arb_req[r].addr;
         end
       end
     end
@@ -188,32 +232,46 @@ module wz_dc_bank_arb
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arb_banks_cmd_valid <= '0;
+      arb_banks_rd_valid <= '0;
+      arb_banks_wr_valid <= '0;
     end else begin
-      arb_banks_cmd_valid <= bank_busy;
+      arb_banks_rd_valid <= rd_busy;
+      arb_banks_wr_valid <= wr_busy;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int unsigned b = 0; b < DC_BANKS; b++) begin
-      if (bank_busy[b]) begin
-        arb_banks_cmd[b].requester <= bank_winner[b];
-        arb_banks_cmd[b].write     <= req_arb_req[bank_winner[b]].write;
-        arb_banks_cmd[b].lock      <= req_arb_req[bank_winner[b]].lock;
-        arb_banks_cmd[b].addr      <= req_arb_req[bank_winner[b]].addr;
-        arb_banks_cmd[b].data      <= req_arb_req[bank_winner[b]].data;
+      if (rd_busy[b]) begin
+        arb_banks_rd[b].requester <= rd_winner[b];
+        arb_banks_rd[b].write     <= 1'b0;
+        arb_banks_rd[b].lock      <= req_arb_req[rd_winner[b]].lock;
+        arb_banks_rd[b].addr      <= req_arb_req[rd_winner[b]].addr;
+        arb_banks_rd[b].data      <= '0;
+      end
+      if (wr_busy[b]) begin
+        arb_banks_wr[b].requester <= wr_winner[b];
+        arb_banks_wr[b].write     <= 1'b1;
+        arb_banks_wr[b].lock      <= 1'b0;
+        arb_banks_wr[b].addr      <= req_arb_req[wr_winner[b]].addr;
+        arb_banks_wr[b].data      <= req_arb_req[wr_winner[b]].data;
       end
     end
   end
 
   // Dirty marks from lane writes
-  localparam int unsigned WriteReq[2*LANES] = '{REQ_EARLY_WR0, REQ_EARLY_WR1, REQ_LATE_WR0, REQ_LATE_WR1};
+  localparam int unsigned WriteReq[2*LANES] = '{
+      REQ_EARLY_WR0,
+      REQ_EARLY_WR1,
+      REQ_LATE_WR0,
+      REQ_LATE_WR1
+  };
 
   for (genvar w = 0; w < 2 * LANES; w++) begin : g_dirty
     assign arb_tags_dirty_valid[w] = arb_req_grant[WriteReq[w]] && req_arb_req[WriteReq[w]].write;
     assign arb_tags_dirty_entry[w] = req_arb_req[WriteReq[w]].addr.cache_entry;
   end
 
-  assign arb_idle = !(|arb_banks_cmd_valid) && !(|lock_valid_q);
+  assign arb_idle = !(|arb_banks_rd_valid) && !(|arb_banks_wr_valid) && !(|lock_valid_q);
 
 endmodule

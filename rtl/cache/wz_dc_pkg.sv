@@ -28,7 +28,11 @@ package wz_dc_pkg;
 
   // Line reads that may take the interlock, in lock pool order
   localparam int unsigned LOCK_POOLS = 4;
-  localparam int unsigned LOCKS_PER_POOL = 8;
+  localparam int unsigned LOCKS_PER_POOL = DC_PORT_LOCKS;
+
+  // Lines waiting in each bank's write queue
+  localparam int unsigned DC_WRITE_QUEUE = 4;
+  localparam int unsigned WQ_COUNT_W = $clog2(DC_WRITE_QUEUE + 1);
 
   localparam int unsigned LINE_WORDS = LINE_W / 64;
   localparam int unsigned LINE_CHECK_W = LINE_WORDS * 8;

@@ -34,17 +34,19 @@ module wz_dc_report
     input wz_line_wr_req_t [2*LANES-1:0] lane_report_write,
 
     // Exact range of a tile written back
-    input  logic                     evict_report_valid,
+    input logic                     evict_report_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // entry field is wider than a small build needs
-    input  logic [CACHE_ENTRY_W-1:0] evict_report_entry,
+    input logic [CACHE_ENTRY_W-1:0] evict_report_entry,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [  DEPTH_KEY_W-1:0] evict_report_min,
-    input  logic [  DEPTH_KEY_W-1:0] evict_report_max,
+    input logic [  DEPTH_KEY_W-1:0] evict_report_min,
+    input logic [  DEPTH_KEY_W-1:0] evict_report_max,
 
     // HiZ
     output logic           cache_hiz_report_valid,
     input  logic           hiz_cache_report_ready,
     output wz_hiz_report_t cache_hiz_report,
+
+    output logic [dc_units(DCACHE_KB)-1:0] report_tags_hold,
 
     output logic [dc_units(DCACHE_KB)-1:0] report_chk_seq_valid,
     output logic [dc_units(DCACHE_KB)-1:0][HIZ_SEQ_W-1:0] report_chk_seq_age,
@@ -90,9 +92,9 @@ module wz_dc_report
   logic       [    Lanes-1:0][            1:0]             tree_valid_q;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
-    assign lane_valid[l]     = lane_report_write_valid[l] && !lane_report_write[l].addr.stencil_plane;
+    assign lane_valid[l] = lane_report_write_valid[l] && !lane_report_write[l].addr.stencil_plane;
     assign lane_tag[l].entry = lane_report_write[l].addr.cache_entry[EntryW-1:0];
-    assign lane_tag[l].line  = lane_report_write[l].addr.line;
+    assign lane_tag[l].line = lane_report_write[l].addr.line;
 
     wz_dc_range_tree #(
         .PAYLOAD_W($bits(lane_tag_t))
@@ -218,39 +220,86 @@ module wz_dc_report
   end
 
   // The registered choice is checked again against the entry as it is now
-  assign pick_ok            = pick_valid_q && ent_ready[pick_q];
-  assign out_load           = !cache_hiz_report_valid || hiz_cache_report_ready;
+  assign pick_ok  = pick_valid_q && ent_ready[pick_q];
+  assign out_load = !cache_hiz_report_valid || hiz_cache_report_ready;
 
-  // An exact report that finds the register busy is dropped rather than held. Eviction must
-  // never wait for HiZ, because HiZ can be waiting for the tag stage, which waits for the
-  // units that eviction frees. A dropped report only leaves the HiZ record wider.
-  assign exact_take         = evict_report_valid && out_load;
-  assign running_take       = pick_ok && out_load && !evict_report_valid;
+  // ===========================================================================
+  // Exact reports
+  // ===========================================================================
+
+  // An exact report waits in its entry, and the entry is not reused until it has been
+  // sent. Eviction therefore never waits for HiZ, which can be waiting for the tag
+  // stage, and no report is lost.
+  logic [Entries-1:0]                 exact_pending_q;
+  logic [Entries-1:0][HIZ_CODE_W-1:0] exact_lo_q;
+  logic [Entries-1:0][HIZ_CODE_W-1:0] exact_hi_q;
+  logic [Entries-1:0][ HIZ_SEQ_W-1:0] exact_seq_q;
+  logic                               exact_valid;
+  logic [ EntryW-1:0]                 exact_pick;
+  logic [ EntryW-1:0]                 exact_entry;
+  logic                               exact_sendable;
+  logic                               exact_capture;
+
+  assign exact_entry    = evict_report_entry[EntryW-1:0];
+  assign exact_sendable = ent_seq_valid_q[exact_entry] && !tags_all_poisoned[exact_entry];
+  assign exact_capture  = evict_report_valid && exact_sendable;
+
+  always_comb begin
+    exact_valid = 1'b0;
+    exact_pick  = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (exact_pending_q[e]) begin
+        exact_valid = 1'b1;
+        exact_pick  = EntryW'(e);
+      end
+    end
+  end
+
+  assign exact_take   = exact_valid && out_load;
+  assign running_take = pick_ok && out_load && !exact_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exact_pending_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < Entries; e++) begin
+        if (exact_capture && exact_entry == EntryW'(e)) begin
+          exact_pending_q[e] <= 1'b1;
+        end else if (exact_take && exact_pick == EntryW'(e)) begin
+          exact_pending_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (exact_capture) begin
+      exact_lo_q[exact_entry]  <= floor_code(evict_report_min);
+      exact_hi_q[exact_entry]  <= ceil_code(evict_report_max);
+      exact_seq_q[exact_entry] <= ent_seq_q[exact_entry];
+    end
+  end
+
+  assign report_tags_hold = exact_pending_q;
 
   // ===========================================================================
   // Report register
   // ===========================================================================
 
-  logic [EntryW-1:0] exact_entry;
-  logic              exact_sendable;
-
-  assign exact_entry    = evict_report_entry[EntryW-1:0];
-  assign exact_sendable = ent_seq_valid_q[exact_entry] && !tags_all_poisoned[exact_entry];
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cache_hiz_report_valid <= 1'b0;
     end else if (out_load) begin
-      cache_hiz_report_valid <= (exact_take && exact_sendable) || running_take;
+      cache_hiz_report_valid <= exact_take || running_take;
     end
   end
 
   always_ff @(posedge clk) begin
     if (exact_take) begin
-      cache_hiz_report.tile     <= tags_all_tile[exact_entry];
-      cache_hiz_report.range_lo <= floor_code(evict_report_min);
-      cache_hiz_report.range_hi <= ceil_code(evict_report_max);
-      cache_hiz_report.seq      <= ent_seq_q[exact_entry];
+      cache_hiz_report.tile     <= tags_all_tile[exact_pick];
+      cache_hiz_report.range_lo <= exact_lo_q[exact_pick];
+      cache_hiz_report.range_hi <= exact_hi_q[exact_pick];
+      cache_hiz_report.seq      <= exact_seq_q[exact_pick];
       cache_hiz_report.exact    <= 1'b1;
     end else if (running_take) begin
       cache_hiz_report.tile     <= tags_all_tile[pick_q];
@@ -308,7 +357,7 @@ module wz_dc_report
         end
 
         // A report starts a new running range
-        if ((exact_take && exact_entry == EntryW'(e)) || (running_take && pick_q == EntryW'(e))) begin
+        if ((evict_report_valid && exact_entry == EntryW'(e)) || (running_take && pick_q == EntryW'(e))) begin
           ent_started_q[e] <= 1'b0;
           ent_written_q[e] <= '0;
         end
@@ -341,6 +390,6 @@ module wz_dc_report
     assign report_chk_seq_age[e]   = seq_now_q - ent_seq_q[e];
   end
 
-  assign report_idle = !cache_hiz_report_valid && !evict_report_valid;
+  assign report_idle = !cache_hiz_report_valid && !evict_report_valid && !(|exact_pending_q);
 
 endmodule

@@ -6,6 +6,11 @@
 // parity bit, and the copy is stored inverted so that synthesis cannot merge the two.
 // An entry whose key fails either check stops matching and is poisoned, and the copy
 // that passes names the tile, so its tile is refetched in a new entry.
+//
+// A packet for a tile that is being written back and dropped takes a new entry, which
+// stops the old one from matching. The new entry reserves units at once and requests
+// its fill only when the old entry's last write response has arrived, so the fill
+// reads what the write-back wrote.
 module wz_dc_tags
   import wz_pkg::*;
   import wz_dc_pkg::*;
@@ -76,6 +81,8 @@ module wz_dc_tags
     input logic            [     DC_BANKS-1:0]                    banks_tags_poison_valid,
     input logic            [     DC_BANKS-1:0][CACHE_ENTRY_W-1:0] banks_tags_poison_entry,
     input wz_fault_cause_e [     DC_BANKS-1:0]                    banks_tags_poison_cause,
+    input logic            [     DC_BANKS-1:0]                    banks_tags_wpoison_valid,
+    input logic            [     DC_BANKS-1:0][CACHE_ENTRY_W-1:0] banks_tags_wpoison_entry,
     input logic                                                   queue_tags_poison_valid,
     input logic            [CACHE_ENTRY_W-1:0]                    queue_tags_poison_entry,
     input logic                                                   evict_tags_poison_valid,
@@ -100,9 +107,7 @@ module wz_dc_tags
     output logic                           cache_ctrl_flush_done,
     input  logic                           front_cache_clear_valid,
     output logic                           cache_front_clear_ready,
-    /* verilator lint_off UNUSEDSIGNAL */  // the clear value is the tile table's concern
     input  wz_clear_cmd_t                  front_cache_clear,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic                           cache_front_clear_done,
     input  logic                           evict_writing,
     input  logic                           report_idle,
@@ -134,17 +139,18 @@ module wz_dc_tags
     output logic         [          HIZ_SEQ_W-1:0] tags_report_seq,
     output logic         [dc_units(DCACHE_KB)-1:0] tags_all_reportable,
     output wz_tile_ref_t [dc_units(DCACHE_KB)-1:0] tags_all_tile,
+    input  logic         [dc_units(DCACHE_KB)-1:0] report_tags_hold,
 
     // Checker view
     output logic tags_pin_underflow,
     output logic tags_chk_clear_pinned,
+    output logic tags_chk_leave_pinned,
+    output logic tags_chk_unpin_free,
     output logic tags_idle
 );
 
   localparam int unsigned Entries = dc_units(DCACHE_KB);
   localparam int unsigned EntryW = $clog2(Entries);
-  localparam int unsigned Units = dc_units(DCACHE_KB);
-  localparam int unsigned UnitCountW = $clog2(Units + 1) + 1;
   localparam int unsigned PinW = TAG_W + 1;
   localparam int unsigned QueuedW = $clog2(MISSQ_DEPTH + 1);
   localparam int unsigned KeyW = SURF_IDX_W + 2 * TILE_COORD_W;
@@ -155,15 +161,6 @@ module wz_dc_tags
     ENT_RES  = 2'd2,
     ENT_WB   = 2'd3
   } entry_state_e;
-
-  typedef enum logic [2:0] {
-    PICK_NONE   = 3'd0,
-    PICK_FLUSH  = 3'd1,
-    PICK_INVAL  = 3'd2,
-    PICK_EVICT  = 3'd3,
-    PICK_CLEAR  = 3'd4,
-    PICK_POISON = 3'd5
-  } pick_mode_e;
 
   // ===========================================================================
   // Entry storage
@@ -187,20 +184,29 @@ module wz_dc_tags
   logic            [Entries-1:0]                 ent_ttab_pending_q;
   wz_fault_cause_e [Entries-1:0]                 ent_cause_q;
 
+  // Write-back hand-off
+  logic            [Entries-1:0]                 ent_wb_drop_q;
+  logic            [Entries-1:0]                 ent_superseded_q;
+  logic            [Entries-1:0]                 ent_has_successor_q;
+  logic            [Entries-1:0][    EntryW-1:0] ent_successor_q;
+  logic            [Entries-1:0]                 ent_refill_q;
+
   logic            [Entries-1:0]                 ent_parity_bad;
   logic            [Entries-1:0]                 ent_matchable;
+  logic            [Entries-1:0]                 ent_notify_pending;
 
   for (genvar e = 0; e < Entries; e++) begin : g_parity
     logic key_ok;
     logic copy_ok;
 
-    assign key_ok            = (^ent_key_q[e]) == ent_parity_q[e];
-    assign copy_ok           = (^ent_key_copy_q[e]) == ent_parity_copy_q[e];
+    assign key_ok = (^ent_key_q[e]) == ent_parity_q[e];
+    assign copy_ok = (^ent_key_copy_q[e]) == ent_parity_copy_q[e];
     assign ent_parity_bad[e] = (ent_state_q[e] != ENT_FREE) && !(key_ok && copy_ok);
-    assign ent_matchable[e]  = (ent_state_q[e] != ENT_FREE) && !ent_parity_bad[e];
+    assign ent_matchable[e]      = (ent_state_q[e] != ENT_FREE) && !ent_parity_bad[e] && !ent_superseded_q[e];
+    assign ent_notify_pending[e] = ent_fault_q[e] || ent_hiz_pending_q[e] || ent_ttab_pending_q[e];
 
     // A key that fails both checks is outside the fault model and names tile 0
-    assign ent_name[e]       = key_ok ? ent_key_q[e] : (copy_ok ? ~ent_key_copy_q[e] : '0);
+    assign ent_name[e] = key_ok ? ent_key_q[e] : (copy_ok ? ~ent_key_copy_q[e] : '0);
   end
 
   logic out_of_reset_q;
@@ -235,7 +241,8 @@ module wz_dc_tags
 
   logic                   alloc_now;
   logic     [ EntryW-1:0] alloc_entry;
-  logic     [Entries-1:0] drop_onehot;
+  logic     [Entries-1:0] leave_onehot;
+  logic     [Entries-1:0] supersede_onehot;
 
   assign cache_front_desc_ready = out_of_reset_q && (!s1_valid_q || s1_advance);
   assign s1_advance = s1_valid_q && (!s2_valid_q || s2_advance);
@@ -271,7 +278,7 @@ module wz_dc_tags
   // Stage 2: decision, ring allocation and queue push
   // ===========================================================================
 
-  // An allocation or drop made this cycle is folded into the match of both stages
+  // An allocation, a drop or a superseded entry in this cycle is folded into the match of both stages
   logic [Entries-1:0] match_s1_fwd;
   logic [Entries-1:0] match_s2_fwd;
   logic               alloc_key_match;
@@ -283,9 +290,9 @@ module wz_dc_tags
       if (alloc_now && (alloc_entry == EntryW'(e))) begin
         match_s1_fwd[e] = alloc_key_match;
       end else begin
-        match_s1_fwd[e] = cam_match_s1[e] && !drop_onehot[e] && !ent_parity_bad[e];
+        match_s1_fwd[e] = cam_match_s1[e] && !leave_onehot[e] && !supersede_onehot[e] && !ent_parity_bad[e];
       end
-      match_s2_fwd[e] = match_s2_q[e] && !drop_onehot[e] && !ent_parity_bad[e];
+      match_s2_fwd[e] = match_s2_q[e] && !leave_onehot[e] && !supersede_onehot[e] && !ent_parity_bad[e];
     end
   end
 
@@ -325,40 +332,55 @@ module wz_dc_tags
   logic                      hit_s2;
   entry_state_e              hit_state;
   logic                      hit_queued;
+  logic                      hit_leaving;
   logic                      no_tile_s2;
   logic                      tag_ok;
   logic         [       2:0] need_depth_units;
   logic                      need_stencil_unit;
   logic         [       2:0] need_units;
+  logic                      wants_alloc;
   logic                      free_entry_valid_q;
   logic         [EntryW-1:0] free_entry_q;
   logic                      go_hit;
   logic                      go_missq;
   logic                      go_alloc;
+  logic                      alloc_defer;
   logic                      go_marker;
-  logic                      miss_blocked_units;
+  logic                      refill_valid;
+  logic         [EntryW-1:0] refill_entry;
+  logic                      done_accept;
+  logic         [EntryW-1:0] done_entry;
+  logic                      refill_take;
 
-  assign hit_s2            = |match_s2_q;
-  assign hit_state         = ent_state_q[index_s2_q];
-  assign hit_queued        = (ent_queued_q[index_s2_q] != '0);
-  assign no_tile_s2        = !desc_s2_q.needs_tile && !desc_s2_q.writes_depth && !desc_s2_q.writes_stencil;
-  assign tag_ok            = tag_done_s2_q || order_cache_alloc_ready;
+  assign hit_s2 = |match_s2_q;
+  assign hit_state = ent_state_q[index_s2_q];
+  assign hit_queued = (ent_queued_q[index_s2_q] != '0);
+  // A write-back that ends in this cycle frees the entry, and the packet then misses
+  assign hit_leaving = hit_s2 && (hit_state == ENT_WB) && ent_wb_drop_q[index_s2_q] &&
+      !(done_accept && done_entry == index_s2_q);
+  assign no_tile_s2 = !desc_s2_q.needs_tile && !desc_s2_q.writes_depth && !desc_s2_q.writes_stencil;
+  assign tag_ok = tag_done_s2_q || order_cache_alloc_ready;
 
-  assign need_depth_units  = depth_units(desc_s2_q.format, desc_s2_q.samples_log2);
+  assign need_depth_units = depth_units(desc_s2_q.format, desc_s2_q.samples_log2);
   assign need_stencil_unit = has_stencil_plane(desc_s2_q.format);
-  assign need_units        = need_depth_units + 3'(need_stencil_unit);
+  assign need_units = need_depth_units + 3'(need_stencil_unit);
+  assign wants_alloc = !no_tile_s2 && (!hit_s2 || hit_leaving);
 
+  // A flush write-back keeps its entry, so a packet for it waits for the response
   always_comb begin
-    go_marker = 1'b0;
-    go_hit    = 1'b0;
-    go_missq  = 1'b0;
-    go_alloc  = 1'b0;
-    miss_blocked_units = 1'b0;
+    go_marker   = 1'b0;
+    go_hit      = 1'b0;
+    go_missq    = 1'b0;
+    go_alloc    = 1'b0;
+    alloc_defer = 1'b0;
     if (s2_valid_q && tag_ok) begin
       if (desc_s2_q.is_marker) begin
         go_marker = 1'b1;
       end else if (no_tile_s2) begin
         go_hit = queue_tags_hit_room;
+      end else if (hit_leaving) begin
+        alloc_defer = 1'b1;
+        go_alloc = queue_tags_miss_room && free_entry_valid_q && (units_tags_ready_count >= 4'(need_units));
       end else if (hit_s2) begin
         if (hit_state == ENT_RES && !hit_queued) begin
           go_hit = queue_tags_hit_room;
@@ -366,54 +388,91 @@ module wz_dc_tags
           go_missq = queue_tags_miss_room;
         end
       end else begin
-        miss_blocked_units = (units_tags_ready_count < 4'(need_units));
-        go_alloc = queue_tags_miss_room && free_entry_valid_q && miss_tags_alloc_avail && !miss_blocked_units;
+        go_alloc = queue_tags_miss_room && free_entry_valid_q && miss_tags_alloc_avail && !refill_valid &&
+            (units_tags_ready_count >= 4'(need_units));
       end
     end
   end
 
-  assign s2_advance = go_marker || go_hit || go_missq || go_alloc;
-  assign alloc_now = go_alloc;
+  assign s2_advance  = go_marker || go_hit || go_missq || go_alloc;
+  assign alloc_now   = go_alloc;
   assign alloc_entry = free_entry_q;
 
+  always_comb begin
+    supersede_onehot = '0;
+    if (go_alloc && alloc_defer) begin
+      supersede_onehot[index_s2_q] = 1'b1;
+    end
+  end
+
   assign cache_order_alloc_valid = s2_valid_q && !tag_done_s2_q;
-  assign cache_order_alloc_desc = desc_s2_q;
+  assign cache_order_alloc_desc  = desc_s2_q;
 
   // Queue push
   always_comb begin
-    tags_queue_grant               = '0;
-    tags_queue_grant.desc          = desc_s2_q;
-    tags_queue_grant.first_tag     = tag_done_s2_q ? first_tag_s2_q : order_cache_alloc_tag;
+    tags_queue_grant = '0;
+    tags_queue_grant.desc = desc_s2_q;
+    tags_queue_grant.first_tag = tag_done_s2_q ? first_tag_s2_q : order_cache_alloc_tag;
     tags_queue_grant.cache_entry   = no_tile_s2 ? '0 : CACHE_ENTRY_W'(go_alloc ? free_entry_q : index_s2_q);
     tags_queue_grant.tile_poisoned = 1'b0;
   end
 
-  assign tags_queue_hit_push          = go_hit;
-  assign tags_queue_miss_push         = go_missq || go_alloc;
+  assign tags_queue_hit_push  = go_hit;
+  assign tags_queue_miss_push = go_missq || go_alloc;
 
-  // Miss tracker and units
-  assign tags_miss_alloc_valid        = go_alloc;
-  assign tags_miss_alloc.entry        = CACHE_ENTRY_W'(free_entry_q);
-  assign tags_miss_alloc.surface      = desc_s2_q.surface;
-  assign tags_miss_alloc.tile_x       = desc_s2_q.tile_x;
-  assign tags_miss_alloc.tile_y       = desc_s2_q.tile_y;
-  assign tags_miss_alloc.format       = desc_s2_q.format;
-  assign tags_miss_alloc.samples_log2 = desc_s2_q.samples_log2;
-  assign tags_miss_alloc.draw_idx     = desc_s2_q.draw_idx;
+  // ===========================================================================
+  // Fill requests
+  // ===========================================================================
 
-  assign tags_units_take_valid        = go_alloc;
-  assign tags_units_take_entry        = CACHE_ENTRY_W'(free_entry_q);
-  assign tags_units_take_depth        = need_depth_units;
-  assign tags_units_take_stencil      = need_stencil_unit;
+  // An entry that waited for a write-back asks for its fill ahead of new misses
+  always_comb begin
+    refill_valid = 1'b0;
+    refill_entry = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (ent_refill_q[e]) begin
+        refill_valid = 1'b1;
+        refill_entry = EntryW'(e);
+      end
+    end
+  end
+
+  assign refill_take           = refill_valid && miss_tags_alloc_avail;
+
+  assign tags_miss_alloc_valid = (go_alloc && !alloc_defer) || refill_take;
+
+  always_comb begin
+    if (refill_valid) begin
+      tags_miss_alloc.entry        = CACHE_ENTRY_W'(refill_entry);
+      tags_miss_alloc.surface      = ent_name[refill_entry][KeyW-1-:SURF_IDX_W];
+      tags_miss_alloc.tile_x       = ent_name[refill_entry][2*TILE_COORD_W-1-:TILE_COORD_W];
+      tags_miss_alloc.tile_y       = ent_name[refill_entry][TILE_COORD_W-1:0];
+      tags_miss_alloc.format       = ent_format_q[refill_entry];
+      tags_miss_alloc.samples_log2 = ent_samples_q[refill_entry];
+      tags_miss_alloc.draw_idx     = ent_draw_q[refill_entry];
+    end else begin
+      tags_miss_alloc.entry        = CACHE_ENTRY_W'(free_entry_q);
+      tags_miss_alloc.surface      = desc_s2_q.surface;
+      tags_miss_alloc.tile_x       = desc_s2_q.tile_x;
+      tags_miss_alloc.tile_y       = desc_s2_q.tile_y;
+      tags_miss_alloc.format       = desc_s2_q.format;
+      tags_miss_alloc.samples_log2 = desc_s2_q.samples_log2;
+      tags_miss_alloc.draw_idx     = desc_s2_q.draw_idx;
+    end
+  end
+
+  assign tags_units_take_valid   = go_alloc;
+  assign tags_units_take_entry   = CACHE_ENTRY_W'(free_entry_q);
+  assign tags_units_take_depth   = need_depth_units;
+  assign tags_units_take_stencil = need_stencil_unit;
 
   // Next free entry, excluding the one taken this cycle
   logic [Entries-1:0] free_vec;
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      // A dropped entry is reused only once its fault record and poison requests are out
+      // A dropped entry is reused only once its fault record, poison requests and exact report are out
       free_vec[e] = (ent_state_q[e] == ENT_FREE) && !(alloc_now && (free_entry_q == EntryW'(e))) &&
-          !ent_fault_q[e] && !ent_hiz_pending_q[e] && !ent_ttab_pending_q[e];
+          !ent_notify_pending[e] && !report_tags_hold[e] && !ent_has_successor_q[e];
     end
   end
 
@@ -433,340 +492,158 @@ module wz_dc_tags
   end
 
   // ===========================================================================
-  // Victim, flush and invalidate selection
+  // Victim, flush and clear selection
   // ===========================================================================
 
-  logic                          flush_q;
-  logic                          inval_q;
-  logic       [  SURF_IDX_W-1:0] inval_idx_q;
-  pick_mode_e                    mode;
-  pick_mode_e                    mode_q;
-  logic       [     Entries-1:0] cand_q;
-  logic       [     Entries-1:0] cand_next;
-  logic       [     Entries-1:0] evictable;
-  logic       [     Entries-1:0] flush_left;
-  logic       [     Entries-1:0] clear_left;
-  logic                          flush_inval_q;
-  logic                          clear_q;
-  logic                          clear_go_q;
-  logic       [  SURF_IDX_W-1:0] clear_surface_q;
-  logic       [TILE_COORD_W-1:0] clear_x0_q;
-  logic       [TILE_COORD_W-1:0] clear_y0_q;
-  logic       [TILE_COORD_W-1:0] clear_x1_q;
-  logic       [TILE_COORD_W-1:0] clear_y1_q;
-  logic       [     Entries-1:0] inval_left;
-  logic       [     Entries-1:0] wb_busy;
-  logic       [      EntryW-1:0] rr_ptr_q;
-  logic                          pick_valid;
-  logic       [      EntryW-1:0] pick;
-  logic                          pick_ok;
-  logic                          pick_wb;
-  logic                          pick_drop;
-  logic                          need_evict_q;
-  logic       [  UnitCountW-1:0] free_units_q;
-  logic       [  UnitCountW-1:0] pending_units_q;
-  logic                          done_accept;
-  logic       [     Entries-1:0] picked_onehot;
+  logic [Entries-1:0] view_free;
+  logic [Entries-1:0] view_resident;
+  logic [Entries-1:0] view_filling;
+  logic [Entries-1:0] view_writing;
+  logic [Entries-1:0] view_idle;
+  logic [Entries-1:0] view_busy;
+  logic               victim_wb;
+  logic               victim_drop;
+  logic [ EntryW-1:0] victim_entry;
+  logic               victim_done;
+  logic               victim_idle;
 
-  for (genvar e = 0; e < Entries; e++) begin : g_cand
-    assign evictable[e]  = (ent_state_q[e] == ENT_RES) && (ent_pins_q[e] == '0) && (ent_queued_q[e] == '0) &&
-        !ent_fault_q[e] && !ent_hiz_pending_q[e] && !ent_ttab_pending_q[e] && !(s2_valid_q && match_s2_q[e]);
-    assign flush_left[e] = flush_inval_q ? (ent_state_q[e] != ENT_FREE) :
-        ((ent_state_q[e] == ENT_RES) && ent_dirty_q[e] && !ent_poisoned_q[e]);
-    assign clear_left[e] = (ent_state_q[e] != ENT_FREE) && in_clear_rect(e);
-    assign tags_all_reportable[e] = (ent_state_q[e] == ENT_RES) && (ent_pins_q[e] == '0) &&
-        (ent_queued_q[e] == '0) && !(s2_valid_q && match_s2_q[e]);
-    assign tags_all_tile[e].surface = ent_name[e][KeyW-1-:SURF_IDX_W];
-    assign tags_all_tile[e].tile_x = ent_name[e][2*TILE_COORD_W-1-:TILE_COORD_W];
-    assign tags_all_tile[e].tile_y = ent_name[e][TILE_COORD_W-1:0];
-    assign inval_left[e] = (ent_state_q[e] != ENT_FREE) && (ent_name[e][KeyW-1-:SURF_IDX_W] == inval_idx_q);
-    assign wb_busy[e] = (ent_state_q[e] == ENT_WB);
+  for (genvar e = 0; e < Entries; e++) begin : g_view
+    assign view_free[e]     = (ent_state_q[e] == ENT_FREE);
+    assign view_resident[e] = (ent_state_q[e] == ENT_RES);
+    assign view_filling[e]  = (ent_state_q[e] == ENT_FILL);
+    assign view_writing[e]  = (ent_state_q[e] == ENT_WB);
+    assign view_busy[e]     = (ent_pins_q[e] != '0) || (ent_queued_q[e] != '0);
+    assign view_idle[e]     = !view_busy[e] && !(s2_valid_q && match_s2_q[e]);
   end
 
-  always_comb begin
-    if (flush_q) begin
-      mode = PICK_FLUSH;
-    end else if (inval_q) begin
-      mode = PICK_INVAL;
-    end else if (clear_q) begin
-      mode = clear_go_q ? PICK_CLEAR : PICK_NONE;
-    end else if (|(evictable & ent_poisoned_q)) begin
-      mode = PICK_POISON;
-    end else if (need_evict_q) begin
-      mode = PICK_EVICT;
-    end else begin
-      mode = PICK_NONE;
-    end
-  end
+  wz_dc_tag_victim #(
+      .ENTRIES(Entries),
+      .KEY_W  (KeyW)
+  ) u_victim (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ent_free(view_free),
+      .ent_resident(view_resident),
+      .ent_filling(view_filling),
+      .ent_writing(view_writing),
+      .ent_idle(view_idle),
+      .ent_busy(view_busy),
+      .ent_poisoned(ent_poisoned_q),
+      .ent_dirty(ent_dirty_q),
+      .ent_notify_pending(ent_notify_pending),
+      .ent_name(ent_name),
+      .ent_format(ent_format_q),
+      .ent_samples(ent_samples_q),
+      .ent_draw(ent_draw_q),
+      .s2_wants_units(s2_valid_q && !s2_advance && !desc_s2_q.is_marker && wants_alloc),
+      .s2_need_units(need_units),
+      .alloc_take(go_alloc),
+      .units_tags_returned_valid(units_tags_returned_valid),
+      .units_tags_returned_count(units_tags_returned_count),
+      .units_tags_released_count(units_tags_released_count),
+      .tags_evict_push(tags_evict_push),
+      .tags_evict_job(tags_evict_job),
+      .evict_tags_room(evict_tags_room),
+      .evict_tags_units_free_valid(evict_tags_units_free_valid),
+      .evict_tags_units_free_entry(evict_tags_units_free_entry),
+      .evict_tags_done_valid(evict_tags_done_valid),
+      .tags_evict_done_ready(tags_evict_done_ready),
+      .evict_tags_done_entry(evict_tags_done_entry),
+      .evict_tags_done_drop(evict_tags_done_drop),
+      .evict_tags_idle(evict_tags_idle),
+      .evict_writing(evict_writing),
+      .report_idle(report_idle),
+      .tags_units_free_valid(tags_units_free_valid),
+      .tags_units_free_entry(tags_units_free_entry),
+      .tags_units_free_count(tags_units_free_count),
+      .victim_wb(victim_wb),
+      .victim_drop(victim_drop),
+      .victim_entry(victim_entry),
+      .victim_done(victim_done),
+      .victim_leave(leave_onehot),
+      .ctrl_cache_flush_req(ctrl_cache_flush_req),
+      .ctrl_cache_flush_inval(ctrl_cache_flush_inval),
+      .cache_ctrl_flush_done(cache_ctrl_flush_done),
+      .front_cache_clear_valid(front_cache_clear_valid),
+      .cache_front_clear_ready(cache_front_clear_ready),
+      .front_cache_clear(front_cache_clear),
+      .cache_front_clear_done(cache_front_clear_done),
+      .front_cache_surf_inval_valid(front_cache_surf_inval_valid),
+      .front_cache_surf_inval_idx(front_cache_surf_inval_idx),
+      .cache_front_surf_inval_done(cache_front_surf_inval_done),
+      .victim_chk_clear_pinned(tags_chk_clear_pinned),
+      .victim_idle(victim_idle)
+  );
 
-  always_comb begin
-    case (mode)
-      PICK_FLUSH: cand_next = evictable & flush_left;
-      PICK_INVAL: cand_next = evictable & inval_left;
-      PICK_CLEAR: cand_next = evictable & clear_left;
-      PICK_POISON: cand_next = evictable & ent_poisoned_q;
-      PICK_EVICT: cand_next = evictable;
-      default:    cand_next = '0;
-    endcase
-    cand_next = cand_next & ~picked_onehot;
-  end
+  assign done_accept = victim_done;
 
-  // Round-robin pick from the registered candidates
-  always_comb begin
-    pick_valid = 1'b0;
-    pick       = '0;
-    for (int e = Entries - 1; e >= 0; e--) begin
-      if (cand_q[e]) begin
-        pick_valid = 1'b1;
-        pick       = EntryW'(e);
-      end
-    end
-    for (int e = Entries - 1; e >= 0; e--) begin
-      if (cand_q[e] && (EntryW'(e) >= rr_ptr_q)) begin
-        pick = EntryW'(e);
-      end
-    end
-  end
+  // The entry waiting on a finished write-back is released, poisoned if the write-back failed
+  logic              succ_release;
+  logic [EntryW-1:0] succ_entry;
+  logic              succ_poison;
 
-  // Recheck at the picked entry, because the candidates are a cycle old
-  always_comb begin
-    pick_ok = pick_valid && (mode == mode_q) && (mode != PICK_NONE) && evictable[pick];
-    if (mode == PICK_FLUSH) begin
-      pick_ok = pick_ok && flush_left[pick];
-    end
-    if (mode == PICK_INVAL) begin
-      pick_ok = pick_ok && inval_left[pick];
-    end
-    if (mode == PICK_CLEAR) begin
-      pick_ok = pick_ok && clear_left[pick];
-    end
-    if (mode == PICK_POISON) begin
-      pick_ok = pick_ok && ent_poisoned_q[pick];
-    end
-    // A fast clear and an invalidating flush drop dirty tiles too
-    if (mode == PICK_CLEAR || (mode == PICK_FLUSH && flush_inval_q)) begin
-      pick_wb   = 1'b0;
-      pick_drop = pick_ok && !evict_tags_units_free_valid;
-    end else begin
-      pick_wb = pick_ok && ent_dirty_q[pick] && !ent_poisoned_q[pick] && evict_tags_room;
-      pick_drop = pick_ok && !(ent_dirty_q[pick] && !ent_poisoned_q[pick]) && (mode != PICK_FLUSH) &&
-          !evict_tags_units_free_valid;
-    end
-  end
-
-  always_comb begin
-    picked_onehot = '0;
-    if (pick_wb || pick_drop) begin
-      picked_onehot[pick] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cand_q   <= '0;
-      mode_q   <= PICK_NONE;
-      rr_ptr_q <= '0;
-    end else begin
-      cand_q <= cand_next;
-      mode_q <= mode;
-      if (pick_wb || pick_drop) begin
-        rr_ptr_q <= pick + 1'b1;
-      end
-    end
-  end
-
-  assign tags_evict_push = pick_wb;
-  assign tags_evict_job.tile.entry        = CACHE_ENTRY_W'(pick);
-  assign tags_evict_job.tile.surface      = ent_name[pick][KeyW-1-:SURF_IDX_W];
-  assign tags_evict_job.tile.tile_x       = ent_name[pick][2*TILE_COORD_W-1-:TILE_COORD_W];
-  assign tags_evict_job.tile.tile_y       = ent_name[pick][TILE_COORD_W-1:0];
-  assign tags_evict_job.tile.format       = ent_format_q[pick];
-  assign tags_evict_job.tile.samples_log2 = ent_samples_q[pick];
-  assign tags_evict_job.tile.draw_idx     = ent_draw_q[pick];
-  assign tags_evict_job.drop              = (mode != PICK_FLUSH);
-
-  // Write-back completion, which may drop the entry
-  assign tags_evict_done_ready            = !ent_fault_q[evict_tags_done_entry[EntryW-1:0]] &&
-      !ent_hiz_pending_q[evict_tags_done_entry[EntryW-1:0]] &&
-      !ent_ttab_pending_q[evict_tags_done_entry[EntryW-1:0]];
-  assign done_accept = evict_tags_done_valid && tags_evict_done_ready;
-
-  // Entries that leave the array this cycle
-  always_comb begin
-    drop_onehot = '0;
-    if (done_accept && evict_tags_done_drop) begin
-      drop_onehot[evict_tags_done_entry[EntryW-1:0]] = 1'b1;
-    end
-    if (pick_drop) begin
-      drop_onehot[pick] = 1'b1;
-    end
-  end
-
-  // A written-back tile returns its units before its entry leaves, and takes the port first
-  assign tags_units_free_valid = evict_tags_units_free_valid || pick_drop;
-  assign tags_units_free_entry = evict_tags_units_free_valid ? evict_tags_units_free_entry : CACHE_ENTRY_W'(pick);
-
-  // Unit accounting for the eviction trigger
-  logic [2:0] pick_units;
-
-  assign pick_units = tile_units(ent_format_q[pick], ent_samples_q[pick]);
-
-  assign tags_units_free_count = evict_tags_units_free_valid ? tile_units(
-      ent_format_q[evict_tags_units_free_entry[EntryW-1:0]], ent_samples_q[evict_tags_units_free_entry[EntryW-1:0]]
-  ) : pick_units;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_units_q    <= UnitCountW'(Units);
-      pending_units_q <= '0;
-      need_evict_q    <= 1'b0;
-    end else begin
-      free_units_q <= free_units_q - (go_alloc ? UnitCountW'(need_units) : '0) +
-          (units_tags_returned_valid ? UnitCountW'(units_tags_returned_count) : '0);
-      // Units lost to a bad map word leave the pending count without reaching the free count
-      pending_units_q <= pending_units_q +
-          (((pick_wb && mode != PICK_FLUSH) || pick_drop) ? UnitCountW'(pick_units) : '0) -
-          (units_tags_returned_valid ? UnitCountW'(units_tags_released_count) : '0);
-      need_evict_q <= s2_valid_q && !s2_advance && !desc_s2_q.is_marker && !no_tile_s2 && !hit_s2 &&
-          ((free_units_q + pending_units_q) < UnitCountW'(need_units));
-    end
-  end
-
-  // Flush and invalidate completion
-  logic flush_finish;
-  logic inval_finish;
-
-  assign flush_finish = flush_q && !(|(flush_left | wb_busy)) && evict_tags_idle && !evict_tags_done_valid &&
-      !tags_units_free_valid;
-  assign inval_finish = !flush_q && inval_q && !(|inval_left) && evict_tags_idle && !evict_tags_done_valid;
-
-  // A fast clear waits for write-backs and range reports before it drops anything
-  logic clear_finish;
-
-  assign cache_front_clear_ready = out_of_reset_q && !clear_q;
-  assign clear_finish = clear_q && clear_go_q && (mode == PICK_CLEAR) && !(|clear_left) && !tags_units_free_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clear_q                <= 1'b0;
-      clear_go_q             <= 1'b0;
-      cache_front_clear_done <= 1'b0;
-    end else begin
-      cache_front_clear_done <= clear_finish;
-      if (front_cache_clear_valid && cache_front_clear_ready) begin
-        clear_q    <= 1'b1;
-        clear_go_q <= 1'b0;
-      end else if (clear_finish) begin
-        clear_q    <= 1'b0;
-        clear_go_q <= 1'b0;
-      end else if (clear_q && !evict_writing && report_idle && !(|wb_busy)) begin
-        clear_go_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (front_cache_clear_valid && cache_front_clear_ready) begin
-      clear_surface_q <= front_cache_clear.surface;
-      clear_x0_q      <= front_cache_clear.x0;
-      clear_y0_q      <= front_cache_clear.y0;
-      clear_x1_q      <= front_cache_clear.x1;
-      clear_y1_q      <= front_cache_clear.y1;
-    end
-  end
-
-  function automatic logic in_clear_rect(input int unsigned e);
-    logic [TILE_COORD_W-1:0] x;
-    logic [TILE_COORD_W-1:0] y;
-    x = ent_name[e][2*TILE_COORD_W-1-:TILE_COORD_W];
-    y = ent_name[e][TILE_COORD_W-1:0];
-    return clear_q && (ent_name[e][KeyW-1-:SURF_IDX_W] == clear_surface_q) && (x >= clear_x0_q) &&
-        (x <= clear_x1_q) && (y >= clear_y0_q) && (y <= clear_y1_q);
-  endfunction
-
-  always_comb begin
-    tags_chk_clear_pinned = 1'b0;
-    for (int unsigned e = 0; e < Entries; e++) begin
-      if (clear_left[e] && (ent_pins_q[e] != '0 || ent_queued_q[e] != '0 || ent_state_q[e] == ENT_FILL)) begin
-        tags_chk_clear_pinned = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      flush_q                     <= 1'b0;
-      flush_inval_q               <= 1'b0;
-      inval_q                     <= 1'b0;
-      inval_idx_q                 <= '0;
-      cache_ctrl_flush_done       <= 1'b0;
-      cache_front_surf_inval_done <= 1'b0;
-    end else begin
-      cache_ctrl_flush_done       <= flush_finish;
-      cache_front_surf_inval_done <= inval_finish;
-      if (ctrl_cache_flush_req && !flush_q) begin
-        flush_q       <= 1'b1;
-        flush_inval_q <= ctrl_cache_flush_inval;
-      end else if (flush_finish) begin
-        flush_q       <= 1'b0;
-        flush_inval_q <= 1'b0;
-      end
-      if (front_cache_surf_inval_valid) begin
-        inval_q     <= 1'b1;
-        inval_idx_q <= front_cache_surf_inval_idx;
-      end else if (inval_finish) begin
-        inval_q <= 1'b0;
-      end
-    end
-  end
+  assign done_entry   = evict_tags_done_entry[EntryW-1:0];
+  assign succ_release = done_accept && ent_has_successor_q[done_entry];
+  assign succ_entry   = ent_successor_q[done_entry];
+  assign succ_poison  = ent_poisoned_q[done_entry];
 
   // ===========================================================================
   // Per-entry updates
   // ===========================================================================
 
-  logic              hiz_take;
-  logic              ttab_take;
-  logic [EntryW-1:0] hiz_entry_q;
-  logic [EntryW-1:0] ttab_entry_q;
-  logic [EntryW-1:0] fault_pick;
-  logic              fault_load;
+  logic                    hiz_take;
+  logic                    ttab_take;
+  logic [ EntryW-1:0]      hiz_entry_q;
+  logic [ EntryW-1:0]      ttab_entry_q;
+  logic [ EntryW-1:0]      fault_pick;
+  logic                    fault_load;
+  logic [Entries-1:0][2:0] unpin_count;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      unpin_count[e] = '0;
+      for (int unsigned l = 0; l < LANES; l++) begin
+        unpin_count[e] = unpin_count[e] + 3'(early_cache_unpin_valid[l] && (early_cache_unpin_entry[l] == CACHE_ENTRY_W'(e)));
+        unpin_count[e] = unpin_count[e] + 3'(late_cache_unpin_valid[l] && (late_cache_unpin_entry[l] == CACHE_ENTRY_W'(e)));
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ent_state_q        <= '{default: ENT_FREE};
-      ent_poisoned_q     <= '0;
-      ent_dirty_q        <= '0;
-      ent_pins_q         <= '0;
-      ent_queued_q       <= '0;
-      ent_fault_q        <= '0;
-      ent_hiz_pending_q  <= '0;
-      ent_ttab_pending_q <= '0;
-      ent_cause_q        <= '{default: FAULT_NONE};
-      ent_key_q          <= '0;
-      ent_parity_q       <= '0;
-      ent_key_copy_q     <= '0;
-      ent_parity_copy_q  <= '0;
-      ent_format_q       <= '{default: FMT_D16};
-      ent_samples_q      <= '0;
-      ent_draw_q         <= '0;
+      ent_state_q         <= '{default: ENT_FREE};
+      ent_poisoned_q      <= '0;
+      ent_dirty_q         <= '0;
+      ent_pins_q          <= '0;
+      ent_queued_q        <= '0;
+      ent_fault_q         <= '0;
+      ent_hiz_pending_q   <= '0;
+      ent_ttab_pending_q  <= '0;
+      ent_cause_q         <= '{default: FAULT_NONE};
+      ent_key_q           <= '0;
+      ent_parity_q        <= '0;
+      ent_key_copy_q      <= '0;
+      ent_parity_copy_q   <= '0;
+      ent_format_q        <= '{default: FMT_D16};
+      ent_samples_q       <= '0;
+      ent_draw_q          <= '0;
+      ent_wb_drop_q       <= '0;
+      ent_superseded_q    <= '0;
+      ent_has_successor_q <= '0;
+      ent_successor_q     <= '0;
+      ent_refill_q        <= '0;
     end else begin
       for (int unsigned e = 0; e < Entries; e++) begin
-        logic            [2:0] unpins;
-        logic                  poison;
-        wz_fault_cause_e       cause;
+        logic            poison;
+        wz_fault_cause_e cause;
 
-        // Pins and miss-queue counts
-        unpins = '0;
-        for (int unsigned l = 0; l < LANES; l++) begin
-          unpins = unpins + 3'(early_cache_unpin_valid[l] && (early_cache_unpin_entry[l] == CACHE_ENTRY_W'(e)));
-          unpins = unpins + 3'(late_cache_unpin_valid[l] && (late_cache_unpin_entry[l] == CACHE_ENTRY_W'(e)));
-        end
+        // Pins count unfinished quads, so the order in which quads finish does not matter
         if ((go_hit && !no_tile_s2 || go_missq) && index_s2_q == EntryW'(e)) begin
-          ent_pins_q[e] <= ent_pins_q[e] + PinW'(desc_s2_q.quad_count) - PinW'(unpins);
+          ent_pins_q[e] <= ent_pins_q[e] + PinW'(desc_s2_q.quad_count) - PinW'(unpin_count[e]);
         end else if (go_alloc && free_entry_q == EntryW'(e)) begin
-          ent_pins_q[e] <= PinW'(desc_s2_q.quad_count) - PinW'(unpins);
+          ent_pins_q[e] <= PinW'(desc_s2_q.quad_count) - PinW'(unpin_count[e]);
         end else begin
-          ent_pins_q[e] <= ent_pins_q[e] - PinW'(unpins);
+          ent_pins_q[e] <= ent_pins_q[e] - PinW'(unpin_count[e]);
         end
 
         if ((go_missq && index_s2_q == EntryW'(e)) || (go_alloc && free_entry_q == EntryW'(e))) begin
@@ -792,6 +669,10 @@ module wz_dc_tags
           poison = 1'b1;
         end
         for (int unsigned b = 0; b < DC_BANKS; b++) begin
+          if (banks_tags_wpoison_valid[b] && banks_tags_wpoison_entry[b] == CACHE_ENTRY_W'(e)) begin
+            poison = 1'b1;
+            cause  = FAULT_ECC_TAG;
+          end
           if (banks_tags_poison_valid[b] && banks_tags_poison_entry[b] == CACHE_ENTRY_W'(e)) begin
             poison = 1'b1;
             cause  = banks_tags_poison_cause[b];
@@ -812,6 +693,20 @@ module wz_dc_tags
             cause  = miss_tags_fill_done_cause;
           end
         end
+
+        // A failed write-back leaves the waiting entry resident and poisoned, with no fill
+        if (succ_release && succ_entry == EntryW'(e)) begin
+          if (succ_poison) begin
+            ent_state_q[e] <= ENT_RES;
+            poison = 1'b1;
+          end else begin
+            ent_refill_q[e] <= 1'b1;
+          end
+        end
+        if (refill_take && refill_entry == EntryW'(e)) begin
+          ent_refill_q[e] <= 1'b0;
+        end
+
         if (poison && ent_state_q[e] != ENT_FREE) begin
           ent_poisoned_q[e] <= 1'b1;
           if (!ent_poisoned_q[e]) begin
@@ -834,15 +729,24 @@ module wz_dc_tags
         end
 
         // Write-back start and end
-        if (pick_wb && pick == EntryW'(e)) begin
-          ent_state_q[e] <= ENT_WB;
-          ent_dirty_q[e] <= 1'b0;
+        if (victim_wb && victim_entry == EntryW'(e)) begin
+          ent_state_q[e]   <= ENT_WB;
+          ent_dirty_q[e]   <= 1'b0;
+          ent_wb_drop_q[e] <= tags_evict_job.drop;
         end
-        if (done_accept && evict_tags_done_entry == CACHE_ENTRY_W'(e)) begin
-          ent_state_q[e] <= evict_tags_done_drop ? ENT_FREE : ENT_RES;
+        if (done_accept && done_entry == EntryW'(e)) begin
+          ent_state_q[e]         <= evict_tags_done_drop ? ENT_FREE : ENT_RES;
+          ent_has_successor_q[e] <= 1'b0;
         end
-        if (pick_drop && pick == EntryW'(e)) begin
+        if (victim_drop && victim_entry == EntryW'(e)) begin
           ent_state_q[e] <= ENT_FREE;
+        end
+
+        // A packet for a dropped write-back names this entry as the one that waits for it
+        if (go_alloc && alloc_defer && index_s2_q == EntryW'(e)) begin
+          ent_superseded_q[e]    <= 1'b1;
+          ent_has_successor_q[e] <= 1'b1;
+          ent_successor_q[e]     <= free_entry_q;
         end
 
         // Allocation
@@ -860,14 +764,20 @@ module wz_dc_tags
           ent_fault_q[e]        <= 1'b0;
           ent_hiz_pending_q[e]  <= 1'b0;
           ent_ttab_pending_q[e] <= 1'b0;
+          ent_superseded_q[e]   <= 1'b0;
+          ent_refill_q[e]       <= 1'b0;
         end
       end
     end
   end
 
   for (genvar e = 0; e < Entries; e++) begin : g_status
-    assign tags_all_resident[e] = (ent_state_q[e] == ENT_RES) || (ent_state_q[e] == ENT_WB);
-    assign tags_all_poisoned[e] = ent_poisoned_q[e];
+    assign tags_all_resident[e]     = (ent_state_q[e] == ENT_RES) || (ent_state_q[e] == ENT_WB);
+    assign tags_all_poisoned[e]     = ent_poisoned_q[e];
+    assign tags_all_reportable[e]   = (ent_state_q[e] == ENT_RES) && view_idle[e];
+    assign tags_all_tile[e].surface = ent_name[e][KeyW-1-:SURF_IDX_W];
+    assign tags_all_tile[e].tile_x  = ent_name[e][2*TILE_COORD_W-1-:TILE_COORD_W];
+    assign tags_all_tile[e].tile_y  = ent_name[e][TILE_COORD_W-1:0];
   end
 
   // ===========================================================================
@@ -925,20 +835,23 @@ module wz_dc_tags
   // ===========================================================================
 
   always_comb begin
-    tags_pin_underflow = 1'b0;
+    tags_pin_underflow    = 1'b0;
+    tags_chk_unpin_free   = 1'b0;
+    tags_chk_leave_pinned = 1'b0;
     for (int unsigned e = 0; e < Entries; e++) begin
-      logic [2:0] unpins;
-      unpins = '0;
-      for (int unsigned l = 0; l < LANES; l++) begin
-        unpins = unpins + 3'(early_cache_unpin_valid[l] && (early_cache_unpin_entry[l] == CACHE_ENTRY_W'(e)));
-        unpins = unpins + 3'(late_cache_unpin_valid[l] && (late_cache_unpin_entry[l] == CACHE_ENTRY_W'(e)));
-      end
-      if (PinW'(unpins) > ent_pins_q[e]) begin
+      if (PinW'(unpin_count[e]) > ent_pins_q[e]) begin
         tags_pin_underflow = 1'b1;
+      end
+      if (unpin_count[e] != '0 && ent_state_q[e] == ENT_FREE) begin
+        tags_chk_unpin_free = 1'b1;
+      end
+      if ((leave_onehot[e] || (victim_wb && victim_entry == EntryW'(e))) && ent_pins_q[e] != '0) begin
+        tags_chk_leave_pinned = 1'b1;
       end
     end
   end
 
-  assign tags_idle = !s1_valid_q && !s2_valid_q && !flush_q && !inval_q && !clear_q && notify_idle;
+  assign tags_idle = !s1_valid_q && !s2_valid_q && victim_idle && notify_idle && !(|ent_refill_q) &&
+      !(|ent_has_successor_q);
 
 endmodule

@@ -131,126 +131,137 @@ module wz_depth_cache
   // Internal wiring
   // ===========================================================================
 
-  logic                                                                tags_queue_hit_push;
-  logic                                                                tags_queue_miss_push;
-  wz_grant_t                                                           tags_queue_grant;
-  logic                                                                queue_tags_hit_room;
-  logic                                                                queue_tags_miss_room;
-  logic                                                                queue_tags_miss_pop;
-  logic            [             CACHE_ENTRY_W-1:0]                    queue_tags_miss_pop_entry;
-  logic            [                     Units-1:0]                    tags_all_resident;
-  logic            [                     Units-1:0]                    tags_all_poisoned;
-  logic                                                                queue_fault_valid;
-  logic                                                                queue_tags_poison_valid;
-  logic            [             CACHE_ENTRY_W-1:0]                    queue_tags_poison_entry;
-  wz_fault_rec_t                                                       queue_fault;
+  logic tags_queue_hit_push;
+  logic tags_queue_miss_push;
+  wz_grant_t tags_queue_grant;
+  logic queue_tags_hit_room;
+  logic queue_tags_miss_room;
+  logic queue_tags_miss_pop;
+  logic [CACHE_ENTRY_W-1:0] queue_tags_miss_pop_entry;
+  logic [Units-1:0] tags_all_resident;
+  logic [Units-1:0] tags_all_poisoned;
+  logic queue_fault_valid;
+  logic queue_tags_poison_valid;
+  logic [CACHE_ENTRY_W-1:0] queue_tags_poison_entry;
+  wz_fault_rec_t queue_fault;
 
-  logic                                                                tags_miss_alloc_valid;
-  dc_tile_t                                                            tags_miss_alloc;
-  logic                                                                miss_tags_alloc_avail;
-  logic                                                                miss_tags_fill_done_valid;
-  logic            [             CACHE_ENTRY_W-1:0]                    miss_tags_fill_done_entry;
-  logic                                                                miss_tags_fill_done_poisoned;
-  wz_fault_cause_e                                                     miss_tags_fill_done_cause;
+  logic tags_miss_alloc_valid;
+  dc_tile_t tags_miss_alloc;
+  logic miss_tags_alloc_avail;
+  logic miss_tags_fill_done_valid;
+  logic [CACHE_ENTRY_W-1:0] miss_tags_fill_done_entry;
+  logic miss_tags_fill_done_poisoned;
+  wz_fault_cause_e miss_tags_fill_done_cause;
 
-  logic                                                                tags_units_take_valid;
-  logic            [             CACHE_ENTRY_W-1:0]                    tags_units_take_entry;
-  logic            [                           2:0]                    tags_units_take_depth;
-  logic                                                                tags_units_take_stencil;
-  logic            [                           3:0]                    units_tags_ready_count;
-  logic                                                                tags_units_free_valid;
-  logic            [             CACHE_ENTRY_W-1:0]                    tags_units_free_entry;
-  logic                                                                units_tags_returned_valid;
-  logic                                                                units_tags_map_error_valid;
-  logic            [             CACHE_ENTRY_W-1:0]                    units_tags_map_error_entry;
-  logic            [                           2:0]                    units_tags_released_count;
-  logic            [                           2:0]                    tags_units_free_count;
-  logic            [                           2:0]                    units_tags_returned_count;
+  logic tags_units_take_valid;
+  logic [CACHE_ENTRY_W-1:0] tags_units_take_entry;
+  logic [2:0] tags_units_take_depth;
+  logic tags_units_take_stencil;
+  logic [3:0] units_tags_ready_count;
+  logic tags_units_free_valid;
+  logic [CACHE_ENTRY_W-1:0] tags_units_free_entry;
+  logic units_tags_returned_valid;
+  logic units_tags_map_error_valid;
+  logic [CACHE_ENTRY_W-1:0] units_tags_map_error_entry;
+  logic [2:0] units_tags_released_count;
+  logic [2:0] tags_units_free_count;
+  logic [2:0] units_tags_returned_count;
 
-  logic            [                   2*LANES-1:0]                    arb_tags_dirty_valid;
-  logic            [                   2*LANES-1:0][CACHE_ENTRY_W-1:0] arb_tags_dirty_entry;
-  logic            [                  DC_BANKS-1:0]                    banks_tags_poison_valid;
-  logic            [                  DC_BANKS-1:0][CACHE_ENTRY_W-1:0] banks_tags_poison_entry;
-  wz_fault_cause_e [                  DC_BANKS-1:0]                    banks_tags_poison_cause;
+  logic [2*LANES-1:0] arb_tags_dirty_valid;
+  logic [2*LANES-1:0][CACHE_ENTRY_W-1:0] arb_tags_dirty_entry;
+  logic [DC_BANKS-1:0] banks_tags_poison_valid;
+  logic [DC_BANKS-1:0][CACHE_ENTRY_W-1:0] banks_tags_poison_entry;
+  wz_fault_cause_e [DC_BANKS-1:0] banks_tags_poison_cause;
 
-  logic                                                                tags_evict_push;
-  dc_evict_job_t                                                       tags_evict_job;
-  logic                                                                evict_tags_room;
-  logic                                                                evict_tags_done_valid;
-  logic                                                                tags_evict_done_ready;
-  logic            [             CACHE_ENTRY_W-1:0]                    evict_tags_done_entry;
-  logic                                                                evict_tags_done_drop;
-  logic                                                                evict_tags_poison_valid;
-  logic            [             CACHE_ENTRY_W-1:0]                    evict_tags_poison_entry;
-  wz_fault_cause_e                                                     evict_tags_poison_cause;
-  logic                                                                evict_tags_idle;
-  logic                                                                evict_tags_units_free_valid;
-  logic            [             CACHE_ENTRY_W-1:0]                    evict_tags_units_free_entry;
-  logic                                                                evict_report_valid;
-  logic            [             CACHE_ENTRY_W-1:0]                    evict_report_entry;
-  logic            [               DEPTH_KEY_W-1:0]                    evict_report_min;
-  logic            [               DEPTH_KEY_W-1:0]                    evict_report_max;
-  logic                                                                evict_writing;
-  logic                                                                report_idle;
-  logic                                                                evict_ttab_update_valid;
-  logic                                                                ttab_evict_update_ready;
-  wz_ttab_update_t                                                     evict_ttab_update;
-  logic                                                                poison_ttab_update_valid;
-  logic                                                                ttab_poison_update_ready;
-  wz_ttab_update_t                                                     poison_ttab_update;
-  logic                                                                tags_report_touch_valid;
-  logic                                                                tags_report_touch_alloc;
-  logic            [             CACHE_ENTRY_W-1:0]                    tags_report_touch_entry;
-  wz_format_e                                                          tags_report_touch_format;
-  logic            [                           1:0]                    tags_report_touch_samples_log2;
-  logic            [                 HIZ_SEQ_W-1:0]                    tags_report_touch_seq;
-  logic                                                                tags_report_seq_valid;
-  logic            [                 HIZ_SEQ_W-1:0]                    tags_report_seq;
-  logic            [                     Units-1:0]                    tags_all_reportable;
-  wz_tile_ref_t    [                     Units-1:0]                    tags_all_tile;
+  logic tags_evict_push;
+  dc_evict_job_t tags_evict_job;
+  logic evict_tags_room;
+  logic evict_tags_done_valid;
+  logic tags_evict_done_ready;
+  logic [CACHE_ENTRY_W-1:0] evict_tags_done_entry;
+  logic evict_tags_done_drop;
+  logic evict_tags_poison_valid;
+  logic [CACHE_ENTRY_W-1:0] evict_tags_poison_entry;
+  wz_fault_cause_e evict_tags_poison_cause;
+  logic evict_tags_idle;
+  logic evict_tags_units_free_valid;
+  logic [CACHE_ENTRY_W-1:0] evict_tags_units_free_entry;
+  logic evict_report_valid;
+  logic [CACHE_ENTRY_W-1:0] evict_report_entry;
+  logic [DEPTH_KEY_W-1:0] evict_report_min;
+  logic [DEPTH_KEY_W-1:0] evict_report_max;
+  logic evict_writing;
+  logic report_idle;
+  logic evict_ttab_update_valid;
+  logic ttab_evict_update_ready;
+  wz_ttab_update_t evict_ttab_update;
+  logic poison_ttab_update_valid;
+  logic ttab_poison_update_ready;
+  wz_ttab_update_t poison_ttab_update;
+  logic tags_report_touch_valid;
+  logic tags_report_touch_alloc;
+  logic [CACHE_ENTRY_W-1:0] tags_report_touch_entry;
+  wz_format_e tags_report_touch_format;
+  logic [1:0] tags_report_touch_samples_log2;
+  logic [HIZ_SEQ_W-1:0] tags_report_touch_seq;
+  logic tags_report_seq_valid;
+  logic [HIZ_SEQ_W-1:0] tags_report_seq;
+  logic [Units-1:0] tags_all_reportable;
+  logic [Units-1:0] report_tags_hold;
+  wz_tile_ref_t [Units-1:0] tags_all_tile;
 
-  logic                                                                tags_fault_valid;
-  logic                                                                fault_tags_ready;
-  wz_fault_rec_t                                                       tags_fault;
+  logic tags_fault_valid;
+  logic fault_tags_ready;
+  wz_fault_rec_t tags_fault;
 
-  logic            [                REQUESTERS-1:0]                    req_arb_valid;
-  dc_bank_req_t    [                REQUESTERS-1:0]                    req_arb_req;
-  logic            [                REQUESTERS-1:0]                    arb_req_grant;
-  logic            [                REQUESTERS-1:0][CACHE_ENTRY_W-1:0] req_units_map_entry;
-  logic            [                REQUESTERS-1:0][         MapW-1:0] units_banks_map_word;
-  logic            [                  DC_BANKS-1:0]                    arb_banks_cmd_valid;
-  dc_bank_cmd_t    [                  DC_BANKS-1:0]                    arb_banks_cmd;
-  logic            [                REQUESTERS-1:0]                    banks_req_rsp_valid;
-  wz_line_rd_rsp_t [                REQUESTERS-1:0]                    banks_req_rsp;
-  logic                                                                banks_scrub_valid;
-  dc_bank_req_t                                                        banks_scrub_req;
-  logic                                                                miss_arb_valid;
-  dc_bank_req_t                                                        miss_arb_req;
-  logic                                                                evict_arb_valid;
-  dc_bank_req_t                                                        evict_arb_req;
+  logic [REQUESTERS-1:0] req_arb_valid;
+  dc_bank_req_t [REQUESTERS-1:0] req_arb_req;
+  logic [REQUESTERS-1:0] arb_req_grant;
+  logic [REQUESTERS-1:0][CACHE_ENTRY_W-1:0] req_units_map_entry;
+  logic [REQUESTERS-1:0][MapW-1:0] units_banks_map_word;
+  logic [DC_BANKS-1:0] arb_banks_rd_valid;
+  dc_bank_cmd_t [DC_BANKS-1:0] arb_banks_rd;
+  logic [DC_BANKS-1:0] arb_banks_wr_valid;
+  dc_bank_cmd_t [DC_BANKS-1:0] arb_banks_wr;
+  logic [DC_BANKS-1:0][WQ_COUNT_W-1:0] banks_arb_queue_count;
+  logic [DC_BANKS-1:0] banks_tags_wpoison_valid;
+  logic [DC_BANKS-1:0][CACHE_ENTRY_W-1:0] banks_tags_wpoison_entry;
+  logic [REQUESTERS-1:0] banks_req_rsp_valid;
+  wz_line_rd_rsp_t [REQUESTERS-1:0] banks_req_rsp;
+  logic banks_scrub_valid;
+  dc_bank_req_t banks_scrub_req;
+  logic miss_arb_valid;
+  dc_bank_req_t miss_arb_req;
+  logic evict_arb_valid;
+  dc_bank_req_t evict_arb_req;
 
   /* verilator lint_off UNUSEDSIGNAL */  // read only by the bound checker
-  logic            [ LOCK_POOLS*LOCKS_PER_POOL-1:0]                    arb_lock_valid;
-  wz_line_addr_t   [ LOCK_POOLS*LOCKS_PER_POOL-1:0]                    arb_lock_addr;
-  logic                                                                tags_pin_underflow;
-  logic            [dc_miss_entries(DCACHE_KB)-1:0]                    miss_chk_active;
-  logic            [dc_miss_entries(DCACHE_KB)-1:0][              6:0] miss_chk_beats_expected;
-  logic            [dc_miss_entries(DCACHE_KB)-1:0][              6:0] miss_chk_beats_received;
-  logic                                                                miss_chk_state_unexpected;
-  logic                                                                evict_chk_wresp_unexpected;
-  logic                                                                evict_chk_overflow;
-  logic                                                                miss_chk_overflow;
-  logic                                                                tags_chk_clear_pinned;
-  logic            [                     Units-1:0]                    report_chk_seq_valid;
-  logic            [                     Units-1:0][    HIZ_SEQ_W-1:0] report_chk_seq_age;
+  logic [LOCK_POOLS*LOCKS_PER_POOL-1:0] arb_lock_valid;
+  wz_line_addr_t [LOCK_POOLS*LOCKS_PER_POOL-1:0] arb_lock_addr;
+  logic tags_pin_underflow;
+  logic [DC_BANKS-1:0] arb_chk_queue_full;
+  logic [DC_BANKS-1:0] banks_chk_ram_read;
+  logic [DC_BANKS-1:0] banks_chk_ram_write;
+  logic [dc_miss_entries(DCACHE_KB)-1:0] miss_chk_active;
+  logic [dc_miss_entries(DCACHE_KB)-1:0][6:0] miss_chk_beats_expected;
+  logic [dc_miss_entries(DCACHE_KB)-1:0][6:0] miss_chk_beats_received;
+  logic miss_chk_state_unexpected;
+  logic evict_chk_wresp_unexpected;
+  logic evict_chk_overflow;
+  logic miss_chk_overflow;
+  logic tags_chk_clear_pinned;
+  logic tags_chk_leave_pinned;
+  logic tags_chk_unpin_free;
+  logic [Units-1:0] report_chk_seq_valid;
+  logic [Units-1:0][HIZ_SEQ_W-1:0] report_chk_seq_age;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                                                                tags_idle;
-  logic                                                                queues_idle;
-  logic                                                                units_idle;
-  logic                                                                arb_idle;
-  logic                                                                banks_idle;
-  logic                                                                miss_idle;
+  logic tags_idle;
+  logic queues_idle;
+  logic units_idle;
+  logic arb_idle;
+  logic banks_idle;
+  logic miss_idle;
 
   // ===========================================================================
   // Tag stage
@@ -307,6 +318,8 @@ module wz_depth_cache
       .banks_tags_poison_valid       (banks_tags_poison_valid),
       .banks_tags_poison_entry       (banks_tags_poison_entry),
       .banks_tags_poison_cause       (banks_tags_poison_cause),
+      .banks_tags_wpoison_valid      (banks_tags_wpoison_valid),
+      .banks_tags_wpoison_entry      (banks_tags_wpoison_entry),
       .queue_tags_poison_valid       (queue_tags_poison_valid),
       .queue_tags_poison_entry       (queue_tags_poison_entry),
       .evict_tags_poison_valid       (evict_tags_poison_valid),
@@ -353,8 +366,11 @@ module wz_depth_cache
       .tags_report_seq               (tags_report_seq),
       .tags_all_reportable           (tags_all_reportable),
       .tags_all_tile                 (tags_all_tile),
+      .report_tags_hold              (report_tags_hold),
       .tags_pin_underflow            (tags_pin_underflow),
       .tags_chk_clear_pinned         (tags_chk_clear_pinned),
+      .tags_chk_leave_pinned         (tags_chk_leave_pinned),
+      .tags_chk_unpin_free           (tags_chk_unpin_free),
       .tags_idle                     (tags_idle)
   );
 
@@ -472,18 +488,22 @@ module wz_depth_cache
   // ===========================================================================
 
   wz_dc_bank_arb u_bank_arb (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .req_arb_valid       (req_arb_valid),
-      .req_arb_req         (req_arb_req),
-      .arb_req_grant       (arb_req_grant),
-      .arb_banks_cmd_valid (arb_banks_cmd_valid),
-      .arb_banks_cmd       (arb_banks_cmd),
-      .arb_tags_dirty_valid(arb_tags_dirty_valid),
-      .arb_tags_dirty_entry(arb_tags_dirty_entry),
-      .arb_lock_valid      (arb_lock_valid),
-      .arb_lock_addr       (arb_lock_addr),
-      .arb_idle            (arb_idle)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .req_arb_valid        (req_arb_valid),
+      .req_arb_req          (req_arb_req),
+      .arb_req_grant        (arb_req_grant),
+      .banks_arb_queue_count(banks_arb_queue_count),
+      .arb_banks_rd_valid   (arb_banks_rd_valid),
+      .arb_banks_rd         (arb_banks_rd),
+      .arb_banks_wr_valid   (arb_banks_wr_valid),
+      .arb_banks_wr         (arb_banks_wr),
+      .arb_tags_dirty_valid (arb_tags_dirty_valid),
+      .arb_tags_dirty_entry (arb_tags_dirty_entry),
+      .arb_lock_valid       (arb_lock_valid),
+      .arb_lock_addr        (arb_lock_addr),
+      .arb_chk_queue_full   (arb_chk_queue_full),
+      .arb_idle             (arb_idle)
   );
 
   wz_dc_banks #(
@@ -493,8 +513,11 @@ module wz_depth_cache
   ) u_banks (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .arb_banks_cmd_valid     (arb_banks_cmd_valid),
-      .arb_banks_cmd           (arb_banks_cmd),
+      .arb_banks_rd_valid      (arb_banks_rd_valid),
+      .arb_banks_rd            (arb_banks_rd),
+      .arb_banks_wr_valid      (arb_banks_wr_valid),
+      .arb_banks_wr            (arb_banks_wr),
+      .banks_arb_queue_count   (banks_arb_queue_count),
       .units_banks_map_word    (units_banks_map_word),
       .banks_req_rsp_valid     (banks_req_rsp_valid),
       .banks_req_rsp           (banks_req_rsp),
@@ -504,7 +527,11 @@ module wz_depth_cache
       .banks_tags_poison_valid (banks_tags_poison_valid),
       .banks_tags_poison_entry (banks_tags_poison_entry),
       .banks_tags_poison_cause (banks_tags_poison_cause),
+      .banks_tags_wpoison_valid(banks_tags_wpoison_valid),
+      .banks_tags_wpoison_entry(banks_tags_wpoison_entry),
       .cache_ctrl_ecc_corrected(cache_ctrl_ecc_corrected),
+      .banks_chk_ram_read      (banks_chk_ram_read),
+      .banks_chk_ram_write     (banks_chk_ram_write),
       .banks_idle              (banks_idle)
   );
 
@@ -592,6 +619,7 @@ module wz_depth_cache
       .cache_hiz_report_valid        (cache_hiz_report_valid),
       .hiz_cache_report_ready        (hiz_cache_report_ready),
       .cache_hiz_report              (cache_hiz_report),
+      .report_tags_hold              (report_tags_hold),
       .report_chk_seq_valid          (report_chk_seq_valid),
       .report_chk_seq_age            (report_chk_seq_age),
       .report_idle                   (report_idle)

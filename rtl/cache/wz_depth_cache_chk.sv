@@ -59,19 +59,25 @@ module wz_depth_cache_chk
     input wz_fault_rec_t   cache_ctrl_fault,
 
     // Internal view
-    input logic                                                          tags_pin_underflow,
-    input logic          [ LOCK_POOLS*LOCKS_PER_POOL-1:0]                arb_lock_valid,
-    input wz_line_addr_t [ LOCK_POOLS*LOCKS_PER_POOL-1:0]                arb_lock_addr,
-    input logic          [dc_miss_entries(DCACHE_KB)-1:0]                miss_chk_active,
-    input logic          [dc_miss_entries(DCACHE_KB)-1:0][          6:0] miss_chk_beats_expected,
-    input logic          [dc_miss_entries(DCACHE_KB)-1:0][          6:0] miss_chk_beats_received,
-    input logic                                                          miss_chk_state_unexpected,
-    input logic                                                          miss_chk_overflow,
-    input logic                                                          evict_chk_wresp_unexpected,
-    input logic                                                          evict_chk_overflow,
-    input logic                                                          tags_chk_clear_pinned,
-    input logic          [       dc_units(DCACHE_KB)-1:0]                report_chk_seq_valid,
-    input logic          [       dc_units(DCACHE_KB)-1:0][HIZ_SEQ_W-1:0] report_chk_seq_age
+    input logic tags_pin_underflow,
+    input logic tags_chk_leave_pinned,
+    input logic tags_chk_unpin_free,
+    input logic [DC_BANKS-1:0][WQ_COUNT_W-1:0] banks_arb_queue_count,
+    input logic [DC_BANKS-1:0] arb_chk_queue_full,
+    input logic [DC_BANKS-1:0] arb_banks_rd_valid,
+    input dc_bank_cmd_t [DC_BANKS-1:0] arb_banks_rd,
+    input logic [LOCK_POOLS*LOCKS_PER_POOL-1:0] arb_lock_valid,
+    input wz_line_addr_t [LOCK_POOLS*LOCKS_PER_POOL-1:0] arb_lock_addr,
+    input logic [dc_miss_entries(DCACHE_KB)-1:0] miss_chk_active,
+    input logic [dc_miss_entries(DCACHE_KB)-1:0][6:0] miss_chk_beats_expected,
+    input logic [dc_miss_entries(DCACHE_KB)-1:0][6:0] miss_chk_beats_received,
+    input logic miss_chk_state_unexpected,
+    input logic miss_chk_overflow,
+    input logic evict_chk_wresp_unexpected,
+    input logic evict_chk_overflow,
+    input logic tags_chk_clear_pinned,
+    input logic [dc_units(DCACHE_KB)-1:0] report_chk_seq_valid,
+    input logic [dc_units(DCACHE_KB)-1:0][HIZ_SEQ_W-1:0] report_chk_seq_age
 );
 
   localparam int unsigned Misses = dc_miss_entries(DCACHE_KB);
@@ -99,9 +105,13 @@ module wz_depth_cache_chk
       cache_ttab_update
   ));
   a_rd_stable :
-  assert property (cache_mem_rd_valid && !mem_cache_rd_ready |=> cache_mem_rd_valid && $stable(cache_mem_rd_req));
+  assert property (cache_mem_rd_valid && !mem_cache_rd_ready |=> cache_mem_rd_valid && $stable(
+      cache_mem_rd_req
+  ));
   a_wr_stable :
-  assert property (cache_mem_wr_valid && !mem_cache_wr_ready |=> cache_mem_wr_valid && $stable(cache_mem_wr_req));
+  assert property (cache_mem_wr_valid && !mem_cache_wr_ready |=> cache_mem_wr_valid && $stable(
+      cache_mem_wr_req
+  ));
   a_wdata_stable :
   assert property (cache_mem_wdata_valid && !mem_cache_wdata_ready |=> cache_mem_wdata_valid && $stable(
       cache_mem_wdata
@@ -139,6 +149,22 @@ module wz_depth_cache_chk
 
   a_pin_underflow :
   assert property (!tags_pin_underflow);
+
+  // Quads of a packet may finish in any order, and the tile stays until the last one has
+  a_leave_unpinned :
+  assert property (!tags_chk_leave_pinned)
+  else $error("tile evicted or dropped with unfinished quads");
+  a_unpin_held :
+  assert property (!tags_chk_unpin_free)
+  else $error("unpin of a free tag entry");
+
+  // Write queues never overflow, and a full queue takes no locked read
+  for (genvar b = 0; b < DC_BANKS; b++) begin : g_write_queue
+    a_queue_bound :
+    assert property (banks_arb_queue_count[b] <= WQ_COUNT_W'(DC_WRITE_QUEUE));
+    a_full_no_lock :
+    assert property (arb_chk_queue_full[b] |=> !(arb_banks_rd_valid[b] && arb_banks_rd[b].lock));
+  end
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -197,7 +223,9 @@ module wz_depth_cache_chk
   always_ff @(posedge clk) begin
     if (rst_n && mem_cache_rdata_valid) begin
       a_beat_id :
-      assert (32'(mem_cache_rdata.id) < Misses && miss_chk_active[mem_cache_rdata.id[$clog2(Misses)-1:0]])
+      assert (32'(mem_cache_rdata.id) < Misses && miss_chk_active[mem_cache_rdata.id[$clog2(
+          Misses
+      )-1:0]])
       else $error("read beat for idle miss id %0d", mem_cache_rdata.id);
       if (32'(mem_cache_rdata.id) < Misses) begin
         a_beat_count :
@@ -214,7 +242,11 @@ module wz_depth_cache_chk
 
   for (genvar m = 0; m < Misses; m++) begin : g_miss
     a_fill_complete :
-    assert property ($fell(miss_chk_active[m]) |-> $past(miss_chk_beats_received[m] == miss_chk_beats_expected[m]));
+    assert property ($fell(
+        miss_chk_active[m]
+    ) |-> $past(
+        miss_chk_beats_received[m] == miss_chk_beats_expected[m]
+    ));
   end
 
   a_state_expected :
