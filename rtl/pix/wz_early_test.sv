@@ -51,7 +51,7 @@ module wz_early_test
 
   localparam int unsigned INTERP_LAT = 6;
   localparam int unsigned ResultDepth = 8;
-  localparam int unsigned EarlyLines = 24;
+  localparam int unsigned EarlyLines = 32;
   localparam int unsigned CountW = $clog2(ResultDepth + 1);
   localparam int unsigned ResultW = LANES + LANES * $bits(wz_early_result_t);
 
@@ -115,8 +115,8 @@ module wz_early_test
 
   assign result_free = CountW'(ResultDepth) - result_count;
 
-  // A held line lives about ten cycles from issue to its unpin, so two new lines per
-  // clock need more than the late pipeline's sixteen entries
+  // A held line lives about twelve cycles from issue to its unpin, so two new lines per
+  // clock need 24 entries and one group's six more
   wz_ds_pipe #(
       .LINE_ENTRIES(EarlyLines),
       .TEST_LAT    (INTERP_LAT),

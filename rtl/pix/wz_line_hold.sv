@@ -8,8 +8,8 @@ module wz_line_hold
     parameter int unsigned LINE_ENTRIES = 16,
     parameter int unsigned SLOTS        = 6,
     parameter int unsigned SHARE_CAP    = 63,
-    parameter int unsigned HOLD_CYCLES  = 4,
-    parameter int unsigned PORT_LOCKS   = 8
+    parameter int unsigned HOLD_CYCLES  = 2,
+    parameter int unsigned PORT_LOCKS   = DC_PORT_LOCKS
 ) (
     input logic clk,
     input logic rst_n,
