@@ -217,6 +217,76 @@ module wz_tb_probes
 endmodule
 
 // =============================================================================
+// Depth cache bank use
+// =============================================================================
+
+// Line accesses granted per client and RAM cycles per bank, over the same window
+module wz_tb_bank_probe
+  import wz_pkg::*;
+  import wz_dc_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic [REQUESTERS-1:0] arb_req_grant,
+    input logic [  DC_BANKS-1:0] banks_chk_ram_read,
+    input logic [  DC_BANKS-1:0] banks_chk_ram_write,
+    input logic [  DC_BANKS-1:0] arb_chk_queue_full
+);
+
+  // Index 0 counts every cycle out of reset, index 1 the measured window
+  string           client_name[REQUESTERS];
+  longint unsigned grants     [2][REQUESTERS];
+  longint unsigned cycles     [2];
+  longint unsigned ram_reads  [2];
+  longint unsigned ram_writes [2];
+  longint unsigned queue_full [2];
+
+  initial begin
+    client_name = '{"late_wr0", "late_wr1", "late_rd0", "late_rd1", "scrub", "early_wr0", "early_wr1",
+                    "early_rd0", "early_rd1", "fill", "evict"};
+    grants      = '{default: '{default: 0}};
+    cycles      = '{default: 0};
+    ram_reads   = '{default: 0};
+    ram_writes  = '{default: 0};
+    queue_full  = '{default: 0};
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int w = 0; w < 2; w++) begin
+        if (w == 0 || (wz_tb_pkg::measuring && wz_tb_pkg::measure_started)) begin
+          cycles[w]++;
+          for (int r = 0; r < REQUESTERS; r++) begin
+            grants[w][r] += longint'(arb_req_grant[r]);
+          end
+          ram_reads[w] += longint'($countones(banks_chk_ram_read));
+          ram_writes[w] += longint'($countones(banks_chk_ram_write));
+          queue_full[w] += longint'($countones(arb_chk_queue_full));
+        end
+      end
+    end
+  end
+
+  function automatic real per(input longint unsigned part, input longint unsigned whole);
+    return (whole == 0) ? 0.0 : real'(part) / real'(whole);
+  endfunction
+
+  final begin
+    int w;
+    w = (cycles[1] != 0) ? 1 : 0;
+    for (int r = 0; r < REQUESTERS; r++) begin
+      $display("PROBE bank client %-10s lines per clock %0.3f", client_name[r], per(grants[w][r], cycles[w]));
+    end
+    $display("PROBE bank occupancy reads %0.2f%% writes %0.2f%% queue_full %0.2f%%",
+             100.0 * per(ram_reads[w], cycles[w] * DC_BANKS), 100.0 * per(ram_writes[w], cycles[w] * DC_BANKS),
+             100.0 * per(queue_full[w], cycles[w] * DC_BANKS));
+  end
+
+endmodule
+
+bind wz_depth_cache wz_tb_bank_probe u_bank_probe (.*);
+
+// =============================================================================
 // Internal cover points
 // =============================================================================
 
@@ -228,7 +298,7 @@ bind wz_dc_tags wz_tb_cover #(
     .hit  (tags_miss_alloc_valid)
 );
 
-bind wz_dc_tags wz_tb_cover #(
+bind wz_dc_tag_victim wz_tb_cover #(
     .NAME("dc_evict")
 ) u_cover_evict (
     .clk  (clk),
