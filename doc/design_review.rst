@@ -295,10 +295,12 @@ paragraph and the depth-cache eviction rule of the architecture.
        for the units that the eviction frees. ``equal_prepass`` and
        ``mesh_d32fs8`` hang once the reports are joined.
      - Critical
-     - An exact report that finds the report register busy is dropped, which
-       only leaves the HiZ record wider.
+     - An exact report waits in its tag entry until the report register takes
+       it, and the entry is not reused meanwhile, so eviction never waits for
+       HiZ and no report is lost. An earlier fix dropped the report, which
+       left HiZ records wider than the tiles.
      - ``equal_prepass.scn``, ``mesh_d32fs8.scn``, ``perf_frame_*.scn``
-     - passes
+     - not rerun since the change
    * - H1
      - A HiZ request compares its tag in the cycle in which the request ahead
        allocates a line in the same set, then stalls for a fill slot, and its
@@ -405,3 +407,73 @@ paragraph and the depth-cache eviction rule of the architecture.
      - None yet.
      - ``inj_hazard.scn``
      - open
+
+==============================================================================
+4 Review of the Hit-Path Amendment
+==============================================================================
+
+The hit-path amendment (bank write queues, lock pools sized from the lock
+lifetime, refused reads that stall only their own line, evicting tiles that no
+longer stop the tag stage, and a HiZ lookup that starts beside the range
+computation) was reviewed from the plan alone. Its findings carry the
+identifiers of that review, which are separate from the HiZ build findings of
+section 3. The depth-cache findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 16 8
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - H1
+     - Two packets for an absent depth tile arrive back to back, both miss an
+       early tag lookup, and two entries are allocated for one tile.
+     - Critical
+     - The tag lookup still starts at the tag stage, and an allocation in
+       the decision stage is forwarded to the packet being compared behind
+       it. The early lookup from the tile coordinates is not built.
+     - ``unit-cache`` random runs
+     - open for the early lookup
+   * - H2
+     - A packet for an evicting tile waits in the miss queue while a younger
+       miss decodes into the freed units, and younger hits pin every other
+       tile until their late updates, which retire only after the older
+       packet.
+     - Critical
+     - A packet for a tile being evicted takes a new entry and reserves its
+       units at the tag stage in packet order, like any miss. Its fill is
+       requested when the old entry's last write response has been taken.
+     - ``evict_refetch_shader_depth.scn`` in the default and layout builds
+     - scene written, not yet run
+   * - H3
+     - A packet waits for its evicting tile, the write response is SLVERR,
+       and the fill then reads the older image, so the packet's quads are
+       tested against stale data and leave unpoisoned.
+     - Critical
+     - A failed write-back makes the waiting entry resident and poisoned with
+       no fill, which releases its packets with the poisoned flag.
+     - ``wb_error_queued_packet.scn``
+     - scene written, not yet run
+   * - H4
+     - Quad 1 of a packet passes its refused quad 0 and, as the last quad,
+       releases the tile's pin, so the tile is evicted before quad 0 writes.
+     - Critical
+     - The pin count is raised by the packet's quad count and lowered by one
+       per finished quad, in any order. The checker asserts that no tile
+       starts a write-back or leaves the array with pins, and that no unpin
+       names a free entry.
+     - ``write_queue_full_evict.scn``, depth-cache checker
+     - scene written, not yet run
+   * - H5
+     - At 2x D32F with S8 and stencil writes, an early quad holds the stencil
+       line and waits for the depth line, while the oldest late quad holds
+       the depth line and waits for the stencil line.
+     - Critical
+     - None yet. The early and late tests still take a quad's locks one read
+       at a time, and a refused read parks its whole group.
+     - ``lock_pairs_d32fs8_2x.scn``
+     - open, scene written, not yet run

@@ -1812,6 +1812,9 @@ The cases on one depth tile are listed in the following table.
        packet's tag stage until the last quad has finished its update.
    * - Miss on a tile being written back
      - Waits for the last write response, then fills from memory.
+   * - Write-back error with a packet waiting for the tile
+     - The tile becomes resident and poisoned without a fill, and the waiting
+       packets proceed with the poisoned flag.
    * - Surface commit with tiles resident
      - Dirty tiles of the surface index are written back with the old entry and
        every tile of the index is invalidated in the depth cache, HiZ and tile

@@ -325,15 +325,32 @@ No tile needed and nothing written                   Hit queue, no tile referenc
 Resident tile with no packet in the miss queue       Hit queue
 Tile filling, or with packets in the miss queue      Miss queue
 Tile absent                                          Miss queue, fill requested
-Tile evicting                                        Tag stage waits for the last
+Tile being evicted                                   Miss queue, new entry, fill
+                                                     requested after the last
+                                                     write response
+Tile being written back by a flush                   Tag stage waits for the last
                                                      write response
 ===================================================  ============================
 
 A miss reserves the tile's data units at the tag stage, in packet order. If
 no unit can be freed, the tag stage waits, and every later packet waits behind
 it. A tag entry holds a pin count, raised by the quad count at the tag stage
-and lowered by one per unpin pulse from the early or late test. An entry with
-pins is never evicted.
+and lowered by one per unpin pulse from the early or late test. The count is
+of unfinished quads, so quads of one packet may finish in any order, and the
+tile stays pinned until the last of them has finished. An entry with pins is
+never evicted, and the checker asserts that no entry starts a write-back or
+leaves the array with pins.
+
+A packet for a tile that is being evicted is handled like a miss. It takes a
+new tag entry and reserves units in packet order, and the old entry stops
+matching, so later packets of the tile find the new one. The old entry
+records the new one, and the fill is requested when the old entry's last
+write response has been taken. Such a fill has priority over new misses at
+the miss tracker. When the write-back fails (SLVERR or DECERR, or a bad line
+read on the way out), the new entry becomes resident and poisoned without a
+fill, which releases its queued packets. The tag stage therefore never waits
+for a memory round trip, except behind a flush, which control starts only
+when the pipeline is idle.
 
 The two queue heads are offered to the data stage, the hit queue on lane 0 and
 the miss queue on lane 1. The miss head is offered only when its tile is
@@ -345,9 +362,60 @@ Every write is a whole line with regenerated ECC. A read is answered on the
 same lane exactly three cycles after it is accepted (``DC_RD_LAT``). A read
 with ``lock`` set takes the line interlock, and the holder releases it with a
 write that has ``unlock`` set, carrying the unchanged line if it decided not
-to write. The late lanes win conflicts with the early lanes. The early lanes
-can hold a lock across several quads on one line and forward their own
-pending writes.
+to write. The early lanes can hold a lock across several quads on one line
+and forward their own pending writes.
+
+Each cycle a bank accepts one read and one write. Reads and writes are
+arbitrated separately, each in fixed priority (late lanes, scrub, early
+lanes, fill, eviction) with an age limit of 15 cycles that bounds every wait.
+A write enters the bank's write queue of 4 lines, and the lock is released
+when it enters. The queue is keyed by RAM word, so a second write to a
+queued word replaces the queued data, and a unit that changes owner while a
+write to it waits keeps a single copy. The bank performs the read of the
+cycle if there is one, and otherwise writes one queued line, or the arriving
+line directly when the queue is empty. A read of a word that waits in the
+queue, or that is written in the same cycle, returns the queued data with no
+ECC check, so it never starts a scrub. A write or a locked read of a line
+still cancels an older scrub of that line. A bank whose queue is full,
+counting the write in flight to it, takes no read and no write in that cycle,
+so the queue drains. The queue is part of the bank for the interlock, the
+scrub and the ECC, and the depth cache is idle only when every queue is
+empty.
+
+Each read lane that locks has its own pool of 16 locks. A lock lives from
+the cycle its read is accepted to the cycle its write enters the queue. In
+the early test that is 8 cycles when the line is written at its last test
+(issue, 6 stages to the test, one cycle for the write request), so a pool
+covers twice one quad per clock per lane. A line kept held for later quads
+lives longer, and the table of held lines writes it back early when its
+locks come within one group of the two pools (section 3.6).
+
+The accesses each client makes at two quads per clock, 4x MSAA and 32-bit
+samples are budgeted in the following table, beside what
+``perf_resident_4x`` measured (``make test``, the probe lines ``PROBE bank``
+of the scene log). The measurement was taken with the write queues and the
+16-lock pools, but before the early test's held-line table grew to 32
+entries with a 2-cycle hold, and it has not been repeated since. A late client is busy only while quads of a shader-depth
+or discard draw retire, and fill and eviction only while tiles move.
+
+===================  ====================  ====================
+Client               Budget, lines/clock   Measured, lines/clock
+===================  ====================  ====================
+Early reads          2.0                   0.91
+Early writes         2.0                   0.91
+Late reads           2.0                   0
+Late writes          2.0                   0
+Fill                 0.5                   0
+Eviction             0.5                   0
+Scrub                0 (corrected errors)  0
+Bank occupancy       62.5% (early draw),   11.4% reads,
+                     112% (both lanes)     11.4% writes
+===================  ====================  ====================
+
+The early lanes alone with fills and eviction take 5 of the 8 bank cycles per
+clock. When an early draw overlaps the late tests of an earlier shader-depth
+draw, the demand is 9 accesses per clock and the early lanes slow down, which
+the age limit keeps fair.
 
 A miss asks the tile table for the tile's state, and the states come back in
 request order with any latency. Fills are sized by the tile state. A cleared
@@ -397,6 +465,13 @@ they leave the banks. A report clears the running range and the written lines.
 The reference number is dropped once the writer count seen at the tag stage is
 half the sequence space (2,048) ahead of it, and a tile without a reference
 number sends no report. A poisoned tile sends no report.
+
+An exact report is kept in its entry (range codes and reference number) until
+the report register takes it, and exact reports go ahead of running ones. The
+entry is not reused while its exact report waits, so every report is sent
+and eviction never waits for HiZ. This breaks the cycle in which an eviction
+waits for HiZ, HiZ waits for the tag stage and the tag stage waits for the
+units that the eviction frees.
 
 Every poisoned tile is sent once to HiZ (``cache_hiz_poison``) and once to the
 tile table as a RAW update. A poisoned entry is dropped without write-back as
@@ -490,12 +565,12 @@ quad with no surviving sample is killed, which sends a release pulse to the
 tile front and an unpin pulse to the depth cache. A surviving EARLY quad
 unpins after its write. A poisoned quad passes every test and writes nothing.
 
-Lines are kept in a table of held lines, 24 entries in the early test and 16
+Lines are kept in a table of held lines, 32 entries in the early test and 16
 in the late test. A quad whose line is already held and locked shares that
 entry, and the test stage forwards the values written by the quad tested one
 cycle earlier, so back-to-back quads on one line run without a stall. A locked
 line is written back in the cycle its last quad is tested when the table or
-the lock pools run short, and otherwise after 4 idle cycles, so that a quad
+the lock pools run short, and otherwise after 2 idle cycles, so that a quad
 arriving a little later still finds it held. The limits that force an early
 write are shown in the following table.
 
@@ -503,8 +578,9 @@ write are shown in the following table.
 Condition                          Limit
 =================================  ===========================================
 Free entries                       fewer than 6 (one group's lines)
-Locked entries                     more than 10 (two read ports with 8 locks
-                                   each in the depth cache, less one group)
+Locked entries                     more than 26 (two read ports with 16
+                                   locks each in the depth cache, less one
+                                   group)
 Quads that shared the line         63
 =================================  ===========================================
 

@@ -44,7 +44,7 @@ The status of each feature in this release is listed below.
 | Per-sample interpolation at the standard 1x, 2x, 4x and 8x positions, 32 samples per clock | built |
 | Early and late depth, stencil and bounds test with update, D16, D24S8, D32F with S8 | built |
 | Ordering tracker: order ring, late slots, hazard table, out-of-order shader return, in-order retirement | built |
-| Depth cache: tags, hit and miss queues, 8 SECDED banks, miss tracker, 32 pending-write records, range reports, poisoning, flush and invalidating flush | built |
+| Depth cache: tags, hit and miss queues, 8 SECDED banks with 4-line write queues, miss tracker, 32 pending-write records, evicting tiles refetched without stalling the tag stage, range reports, poisoning, flush and invalidating flush | built |
 | Tile table with per-tile SECDED and 4 line misses in flight, memory interface with ID reordering, write merging, error capture | built |
 | Fast clear: ordered event, depth-cache drop, HiZ rewrite, tile states at 64 tiles per clock | built, except a partial clear with a new clear value |
 | Abort in drain and discard mode, with write-back or invalidation of the depth cache | built, its scenes fail (known issue 4) |
@@ -117,11 +117,11 @@ Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by review, a test or reasoning. Failing tests are also listed in
 `dv/known_issues.tsv`, which lets CI pass while they fail.
 
-1. The cull target is missed on `hiz_occluders_order_4x` (85.5% against 90%), and `hiz_conservative_depth` and `range_1x` cull fewer tiles than the reference model's lower bound. An exact range report that finds the depth cache's report register busy is dropped, because an eviction that waited for HiZ deadlocked against the tag stage (review M3), so HiZ records stay wider than they could be.
+1. The cull target is missed on `hiz_occluders_order_4x` (85.5% against 90%), and `hiz_conservative_depth` and `range_1x` cull fewer tiles than the reference model's lower bound. These figures were measured while an exact range report that found the report register busy was dropped. Exact reports now wait in their tag entry and are all sent, and the cull figures have not been measured again.
 2. Each reduced build (minimum, layout, 2x, 4x) runs `range_1x` and one more scene in `make test`, and reaches its required cover points. `range_1x` fails in every build, default included, because HiZ culls fewer tiles than the reference model's lower bound (about 21 against at least 24).
 3. The codec is built and unit-tested but not placed in the depth cache's fill and eviction path. Tiles are written raw, a fill of a 4:1 or 2:1 tile is a rejected block, and the compressed-traffic target is not measured at the top level. The encoder sustains about half a beat per clock on raw tiles, its plane adds are 44 bits wide (beyond the one-add stage budget), it has no planted faults drawn and its field buffer has no injection test.
 4. The abort scenes fail. STATUS.IDLE reads 0 when the abort reports done, an AXI request follows the end of a discarding abort, and with invalidation the abort ends later than the bound of the interface specification (2,482 cycles against 1,953 and 2,110 against 1,564). The HiZ-unreliable marking after an abort is not predicted by the reference model.
-5. Throughput misses its target: 7.86 samples per clock averaged over the frame scenes (7.31 and 9.95 on the two original performance scenes) and 13.97 on resident tiles, against 24 and 32. A hit on a depth tile being written back stalls the tag stage until the write response, early line reads are refused by the depth cache's lock pools (8 locks per port against an 8-cycle lock life) and then by bank conflicts with early writes, a refused line read parks the whole early pipeline, and the miss queue has a gap of about 3 cycles per packet.
+5. Throughput misses its target: 7.86 samples per clock averaged over the frame scenes (7.31 and 9.95 on the two original performance scenes) and 13.97 on resident tiles, against 24 and 32. With the bank write queues and 16-lock pools, `perf_resident_4x` measured 14.23 samples per clock with no refused early read, the early pipeline then being held by its table of held lines; the table was grown to 32 lines with a 2-cycle hold afterwards and has not been measured. A refused line read still parks the whole early group, and the miss queue still has a gap of about 3 cycles per packet, because the split keeps the miss head until its last quad.
 6. The early-test hit latency is 29 cycles against 14. The tile front takes 6 cycles to the descriptor and HiZ adds 8 in series, because the probe port that would overlap the HiZ lookup with the range computation is not built.
 7. `hiz_axi_read_error` fails: the fault records of a HiZ line-fill error name other tiles than the reference model expects.
 8. Fast clear with a new clear value and a rectangle smaller than the surface (review R5) is not built. A fast clear on a tile-table line whose refill failed leaves that line uncleared.
@@ -132,10 +132,12 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 13. Depth cache: units named by a bad unit-map word on the free path stay out of the pool until reset, and a second such error that arrives while the first record waits is not logged. Tag and queue protection is parity, not SECDED.
 14. An order-ring or late-slot parity error on a quad with a late test skips the late test, which is what unpins the quad's depth tile (found by reasoning, not tested). A queued bad-return record can miss the 64-cycle bound when other fault sources keep the port busy (found by reasoning, not tested).
 15. Top-level injection tests do not yet cover the depth-cache tags, descriptor queues, unit map, miss tracker and fill buffer, memory write buffer, tile-front table, HiZ array or encoder buffer. The tags, descriptor queues and encoder buffer have no injection hook.
-16. The held-line tables of the early (24 lines) and late (16 lines) test, the split's contexts, the HiZ tags and the depth cache's per-entry report state are flops, not RAM wrappers.
+16. The held-line tables of the early (32 lines) and late (16 lines) test, the split's contexts, the HiZ tags, the depth cache's bank write queues and its per-entry report state are flops, not RAM wrappers.
 17. `make synth` did not finish (see Measured results) and `make pnr` has not been run. No unit changed in this release has been timed. `make elab-default` ran out of memory on the shared machine, so CI elaborates the layout and minimum builds only.
 18. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written.
 19. Planted faults 27 to 30 (depth cache) have not joined CI: 27 and 30 were killed by `unit-cache` before the depth cache was joined with HiZ but were not run again after, and 28 and 29 have not been run. Rows 20, 21, 23, 25, 26, 33 and 37 left the table because they did not build or their line is gone. The control unit has one row left (24), and no new rows were drawn for it.
 20. Code written more than once: the floor and ceiling HiZ codes are computed by their own functions in `wz_hiz_pkg`, `wz_dc_pkg` and `wz_codec_pkg`, the tile-index interleave of `wz_hiz_pkg` repeats the memory interface's address generation, and the HiZ line write-back in `wz_hiz_mem` has the shape of the tile table's `wz_ttab_wb`. Each belongs in one shared function or module.
 21. The CI command took 35 minutes on 8 cores (lint 1, elaboration 9, planted faults 16, tests 9), above the aim of ten minutes.
 22. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
+23. A quad's line locks are still taken one read at a time, and a parked group keeps the locks it holds, so at D32F with S8 an early group and a late group can each hold a line the other waits for (review H5, not fixed). The depth-cache tag lookup from the tile coordinates and its forwarding (review H1) are not built.
+24. The scenes `evict_refetch_shader_depth`, `wb_error_queued_packet`, `write_queue_full_evict` and `lock_pairs_d32fs8_2x` were written for review H2 to H5 and have not been run.
