@@ -44,7 +44,7 @@ The status of each feature in this release is listed below.
 | Per-sample interpolation at the standard 1x, 2x, 4x and 8x positions, 32 samples per clock | built |
 | Early and late depth, stencil and bounds test with update, D16, D24S8, D32F with S8 | built |
 | Ordering tracker: order ring, late slots, hazard table, out-of-order shader return, in-order retirement | built |
-| Depth cache: tags, hit and miss queues, 8 SECDED banks, miss tracker, 32 pending-write records, range reports, poisoning, flush and invalidating flush | built |
+| Depth cache: tags, hit and miss queues, 8 SECDED banks with 4-line write queues, miss tracker, 32 pending-write records, evicting tiles refetched without stalling the tag stage, range reports, poisoning, flush and invalidating flush | built |
 | Tile table with per-tile SECDED and 4 line misses in flight, memory interface with ID reordering, write merging, error capture | built |
 | Fast clear: ordered event, depth-cache drop, HiZ rewrite, tile states at 64 tiles per clock, raw tiles of the old value outside the rectangle when the value changes | built |
 | Abort in drain and discard mode, with write-back or invalidation of the depth cache | built, its scenes fail (known issue 4) |
@@ -128,7 +128,7 @@ Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by review, a test or reasoning. Failing tests are also listed in
 `dv/known_issues.tsv`, which lets CI pass while they fail.
 
-1. The cull target is missed on `hiz_occluders_order_4x` (85.5% against 90%), and `hiz_conservative_depth` and `range_1x` cull fewer tiles than the reference model's lower bound. An exact range report that finds the depth cache's report register busy is dropped, because an eviction that waited for HiZ deadlocked against the tag stage (review M3), so HiZ records stay wider than they could be.
+1. The cull target is missed on `hiz_occluders_order_4x` (85.5% against 90%), and `hiz_conservative_depth` and `range_1x` cull fewer tiles than the reference model's lower bound. These figures were measured while an exact range report that found the report register busy was dropped. Exact reports now wait in their tag entry and are all sent, and the cull figures have not been measured again.
 2. Each reduced build (minimum, layout, 2x, 4x) runs `range_1x` and one more scene in `make test`, and reaches its required cover points. `range_1x` fails in every build, default included, because HiZ culls fewer tiles than the reference model's lower bound (about 21 against at least 24).
 3. The codec is built and unit-tested but not placed in the depth cache's fill and eviction path. Tiles are written raw, a fill of a 4:1 or 2:1 tile is a rejected block, and the compressed-traffic figure of `make test` is 100.0% against 55% (`perf_traffic_planar`). A rejected block is never read, so its record (cause 6, which carries address 0 instead of the block's address) cannot be timed against a detection at the ports, and no SLVERR or DECERR is ever seen on a compressed fill (`codec_reject`, `codec_axi_error`). The encoder sustains about half a beat per clock on raw tiles, its plane adds are 44 bits wide (beyond the one-add stage budget), it has no planted faults drawn and its field buffer has no injection test.
 4. The abort scenes fail. STATUS.IDLE reads 0 when the abort reports done, an AXI request follows the end of a discarding abort, and with invalidation the abort ends later than the bound of the interface specification (2,482 cycles against 1,953 and 2,110 against 1,564). An abort on an idle, clean block ends 522 cycles after the CTRL write, beyond the specified bound (`abort_hiz_unreliable`, where the HiZ-unreliable marking and its lifting by a whole-surface fast clear are predicted by the reference model and checked).
