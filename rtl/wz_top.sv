@@ -401,7 +401,7 @@ module wz_top
   ) u_control (
       .clk                      (clk),
       .rst_n                    (rst_sync_n),
-      .reset_done  (reset_done),
+      .reset_ctrl_out_of_reset  (reset_done),
       .apb_psel                 (apb_psel),
       .apb_penable              (apb_penable),
       .apb_pwrite               (apb_pwrite),
