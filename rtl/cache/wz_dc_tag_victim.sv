@@ -43,7 +43,9 @@ module wz_dc_tag_victim
     input  logic          [CACHE_ENTRY_W-1:0] evict_tags_units_free_entry,
     input  logic                              evict_tags_done_valid,
     output logic                              tags_evict_done_ready,
+    /* verilator lint_off UNUSEDSIGNAL */  // smaller caches use the low entry bits only
     input  logic          [CACHE_ENTRY_W-1:0] evict_tags_done_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                              evict_tags_done_drop,
     input  logic                              evict_tags_idle,
     input  logic                              evict_writing,

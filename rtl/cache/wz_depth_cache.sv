@@ -513,6 +513,8 @@ module wz_depth_cache
       .arb_idle             (arb_idle)
   );
 
+  logic banks_ecc_corrected;
+
   wz_dc_banks #(
       .DCACHE_KB(DCACHE_KB),
       .MSAA_MAX (MSAA_MAX),
@@ -546,7 +548,6 @@ module wz_depth_cache
   // Codec
   // ===========================================================================
 
-  logic                     banks_ecc_corrected;
   logic                     miss_codec_dec_valid;
   logic                     codec_miss_dec_ready;
   wz_codec_dec_tile_t       miss_codec_dec_tile;
