@@ -466,6 +466,7 @@ module wz_top
   ) u_tile_front (
       .clk                         (clk),
       .rst_n                       (rst_sync_n),
+      .reset_done                  (reset_done),
       .rast_pkt_valid              (rast_pkt_valid),
       .rast_pkt_ready              (rast_pkt_ready),
       .rast_pkt                    (rast_pkt),

@@ -21,7 +21,7 @@ UNITS      = wz_control wz_tile_front wz_hiz wz_depth_cache wz_quad_split wz_sam
              wz_order_tracker wz_late_test wz_tile_table wz_mem_if wz_codec_enc wz_codec_dec
 UNIT_LISTS = rtl/wz_pkg.sv rtl/common/wz_common.f $(UNIT_FILES_$*)
 UNIT_FILES_wz_control        = rtl/ctrl/wz_ctrl.f
-UNIT_FILES_wz_tile_front     = rtl/front/wz_front.f
+UNIT_FILES_wz_tile_front     = rtl/front/wz_front.f rtl/pix/wz_depth_convert.sv
 UNIT_FILES_wz_hiz            = rtl/hiz/wz_hiz.f
 UNIT_FILES_wz_depth_cache    = rtl/cache/wz_cache.f
 UNIT_FILES_wz_order_tracker  = rtl/order/wz_order.f

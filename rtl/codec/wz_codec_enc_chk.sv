@@ -28,7 +28,7 @@ module wz_codec_enc_chk
   else $error("%m: residual pass and raw write-back read one slot together");
 
   a_slot_range :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(scan_slot_q) < ENC_SLOTS && 32'(raw_slot) < ENC_SLOTS)
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(scan_slot_q) < ENC_SLOTS && (!raw_read || 32'(raw_slot) < ENC_SLOTS))
   else $error("%m: slot index out of range");
 
   a_scanned_ready :

@@ -10,6 +10,7 @@ module wz_tile_front
 ) (
     input  logic                                              clk,
     input  logic                                              rst_n,
+    input  logic                                              reset_done,
     input  logic                                              rast_pkt_valid,
     output logic                                              rast_pkt_ready,
     input  wz_raster_pkt_t                                    rast_pkt,
@@ -155,18 +156,7 @@ module wz_tile_front
   logic                            drop_s1;
   logic                            drop_tile_s1;
 
-  // Out of reset from the first clock after release
-  logic active_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
-
-  assign rast_pkt_ready = active_q && !accept_stall_q && !ctrl_front_hold;
+  assign rast_pkt_ready = reset_done && !accept_stall_q && !ctrl_front_hold;
   assign accept = rast_pkt_valid && rast_pkt_ready;
   assign accept_commit  = accept && rast_pkt.is_event &&
       (rast_pkt.event_pkt.code == EVT_DRAW_COMMIT || rast_pkt.event_pkt.code == EVT_SURF_COMMIT);

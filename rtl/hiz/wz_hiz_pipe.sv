@@ -496,7 +496,7 @@ module wz_hiz_pipe
       s4_culled_q <= rules_culled;
       s4_accepted_q <= rules_accepted;
       s4_poisoned_q <= rules_poisoned || rec_double[s3_op_q.slot];
-      s4_seq_q <= (rules_writer || !own_entry.seq_valid) ? writer_seq_q : SEQ_W'(own_entry.seq);
+      s4_seq_q <= writer_seq_q;
     end
   end
 

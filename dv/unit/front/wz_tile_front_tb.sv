@@ -74,6 +74,7 @@ module wz_tile_front_tb;
   ) u_dut (
       .clk                         (clk),
       .rst_n                       (rst_n),
+      .reset_done                  (rst_n),
       .rast_pkt_valid              (rast_pkt_valid),
       .rast_pkt_ready              (rast_pkt_ready),
       .rast_pkt                    (rast_pkt),
