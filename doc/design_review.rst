@@ -225,23 +225,6 @@ status column gives the state of the covering test or run.
        miss tracker, fill buffer, codec buffers, memory write buffer and
        request queues, and draw-state and surface tables lack a passing
        top-level scene or a code
-   * - H1
-     - Packets T, U and T arrive in consecutive cycles. The first T widens the
-       HiZ minimum one cycle after the second T read its record, the second T
-       writes back its stale copy, and a later non-writing T packet is then
-       accepted and skips the cache over samples that fail. Two back-to-back
-       packets for an absent depth tile both miss the early tag lookup and
-       allocate two entries.
-     - Critical
-     - Every HiZ update and every tag allocation or state change is forwarded
-       by tile to each packet whose early read it follows, up to that
-       packet's test.
-     - ``hiz_forward_gap1.scn``, ``hiz_forward_gap2.scn`` and
-       ``hiz_forward_gap3.scn`` (same-tile packets one, two and three cycles
-       apart), the HiZ checker's shadow of every record write in ``unit-hiz``
-       and every scene
-     - HiZ part passes; the early depth-cache tag lookup is not built, so its
-       part has no scene yet
 
 The budget review also found that the 14-cycle hit latency holds only if the
 empty HiZ and hit queues are bypassed. The hit-queue bypass is built and the
@@ -328,8 +311,6 @@ paragraph and the depth-cache eviction rule of the architecture.
      - ``equal_prepass.scn``, ``mesh_d32fs8.scn``, ``perf_frame_*.scn``
      - passes
    * - Z1
-     - not rerun since the change
-   * - H1
      - A HiZ request compares its tag in the cycle in which the request ahead
        allocates a line in the same set, then stalls for a fill slot, and its
        stale match hits another surface's line.
@@ -351,9 +332,12 @@ paragraph and the depth-cache eviction rule of the architecture.
        next fill reads an older record that need not be conservative. The
        tile table did the same with its lines.
      - Major
-     - None yet.
-     - none
-     - open
+     - An error response keeps the HiZ or tile-table line resident, dirty and
+       excluded from replacement for every kind of write-back. The pending
+       write keeps its line in the RAM until the response.
+     - ``hiz_inval_write_error.scn``, ``hiz_axi_write_error.scn``,
+       ``unit-ttab`` write-error phase
+     - fixed; both scenes pass
    * - Z4
      - A HiZ hit adds 8 cycles in series, against the overlap of the latency
        budget.
@@ -370,26 +354,10 @@ paragraph and the depth-cache eviction rule of the architecture.
        allow (``hiz_conservative_depth``, ``range_1x``).
      - Major
      - An applied report narrows the record to its overlap with the reported
-       range, and a packet that writes no depth carries the record's own
-       writer number, so that reports which include it still apply.
+       range.
      - ``hiz_conservative_depth.scn``, ``range_1x.scn``, ``unit-hiz``
-     - ``unit-hiz`` passes; the scenes have not been rerun with the fix, so
-       they stay in the known-issues list
-     - An error response keeps the HiZ or tile-table line resident, dirty and
-       excluded from replacement for every kind of write-back. The pending
-       write keeps its line in the RAM until the response.
-     - ``hiz_inval_write_error.scn``, ``hiz_axi_write_error.scn``,
-       ``unit-ttab`` write-error phase
-     - fixed; the scenes passed on an earlier build of this release and were
-       not rerun on the final one (README)
-   * - H4
-     - A HiZ hit adds 8 cycles in series, against the overlap of the latency
-       budget.
-     - Major
-     - A probe port from the tile front is needed.
-     - ``perf_latency.scn``
-     - open, 29 cycles against 14
-   * - H5
+     - ``unit-hiz`` and both scenes pass in the default build
+   * - Z6
      - A fast clear meets a tile-table line whose fill and refill both fail,
        and the tiles of that line stay uncleared with no record.
      - Major
@@ -494,14 +462,21 @@ section 3. The depth-cache findings are listed in the following table.
      - Covered by
      - Status
    * - H1
-     - Two packets for an absent depth tile arrive back to back, both miss an
-       early tag lookup, and two entries are allocated for one tile.
+     - Packets T, U and T arrive in consecutive cycles. The first T widens the
+       HiZ minimum one cycle after the second T read its record, and the
+       second T writes back its stale copy. Two packets for an absent depth
+       tile arrive back to back, both miss an early tag lookup, and two
+       entries are allocated for one tile.
      - Critical
-     - The tag lookup still starts at the tag stage, and an allocation in
-       the decision stage is forwarded to the packet being compared behind
-       it. The early lookup from the tile coordinates is not built.
-     - ``unit-cache`` random runs
-     - open for the early lookup
+     - Every HiZ update is forwarded by tile to each packet whose record read
+       it follows, up to that packet's test, and the HiZ checker keeps a copy
+       of every record write. The depth-cache tag lookup still starts at the
+       tag stage, where an allocation is forwarded to the packet compared
+       behind it. The early lookup from the tile coordinates is not built.
+     - ``hiz_forward_gap1.scn``, ``hiz_forward_gap2.scn``,
+       ``hiz_forward_gap3.scn``, ``hiz_same_tile_gaps.scn``, ``unit-hiz``,
+       ``unit-cache`` random runs
+     - HiZ part passes; open for the early depth-cache lookup
    * - H2
      - A packet for an evicting tile waits in the miss queue while a younger
        miss decodes into the freed units, and younger hits pin every other
@@ -512,7 +487,7 @@ section 3. The depth-cache findings are listed in the following table.
        units at the tag stage in packet order, like any miss. Its fill is
        requested when the old entry's last write response has been taken.
      - ``evict_refetch_shader_depth.scn`` in the default and layout builds
-     - scene written, not yet run
+     - passes
    * - H3
      - A packet waits for its evicting tile, the write response is SLVERR,
        and the fill then reads the older image, so the packet's quads are
@@ -521,7 +496,8 @@ section 3. The depth-cache findings are listed in the following table.
      - A failed write-back makes the waiting entry resident and poisoned with
        no fill, which releases its packets with the poisoned flag.
      - ``wb_error_queued_packet.scn``
-     - scene written, not yet run
+     - built; the scene fails because the reference model does not yet
+       poison the queued quads (known issue)
    * - H4
      - Quad 1 of a packet passes its refused quad 0 and, as the last quad,
        releases the tile's pin, so the tile is evicted before quad 0 writes.
@@ -531,7 +507,7 @@ section 3. The depth-cache findings are listed in the following table.
        starts a write-back or leaves the array with pins, and that no unpin
        names a free entry.
      - ``write_queue_full_evict.scn``, depth-cache checker
-     - scene written, not yet run
+     - passes
    * - H5
      - At 2x D32F with S8 and stencil writes, an early quad holds the stencil
        line and waits for the depth line, while the oldest late quad holds
@@ -540,4 +516,5 @@ section 3. The depth-cache findings are listed in the following table.
      - None yet. The early and late tests still take a quad's locks one read
        at a time, and a refused read parks its whole group.
      - ``lock_pairs_d32fs8_2x.scn``
-     - open, scene written, not yet run
+     - open; the scene passes but does not show that the deadlock cannot
+       occur

@@ -26,19 +26,8 @@ reference to the RTL.
 1.1 Release status
 ------------------
 
-Some features are specified here ahead of the RTL. The following table lists
-the features that this release does not build, and the behavior that replaces
-them at the ports.
-
-==============================  =============================================
-Feature                         Behavior in this release
-==============================  =============================================
-Codec (4:1 and 2:1 formats)     Tiles are written raw. A fill of a tile whose
-                                state is 4:1 or 2:1 is a rejected block
-                                (section 12.3).
-Fast clear with a new value     Cleared tiles outside the rectangle are not
-                                written first (section 9.8, step 2).
-==============================  =============================================
+Every feature specified here is built in this release. Where a behavior is
+not yet met, the README lists it as a known issue.
 
 1.2 Build parameters
 --------------------
@@ -1522,8 +1511,6 @@ that tile and carries the address of the line. A tile-table or HiZ line whose
 write-back for a surface commit fails stays resident as well, and belongs to
 the new entry after the commit, because memory holds only an older copy.
 
-A fill of a tile whose state is C41 or C21 is treated as a rejected block
-in this release (cause 6), and the tile is installed poisoned.
 A fill of a C41 or C21 tile reads only its block, so an error response on
 a compressed fill poisons the tile in the same way as on a raw one.
 
@@ -1537,11 +1524,8 @@ where the table says so and counted in COUNTER 8. The column "Built" states
 whether the protection is in this release, and the column "Top-level test"
 names the injection scenes that pass against the reference model. An array
 with no passing scene has been checked only by its unit test or not at all.
-The codec's buffers are built in the codec unit, which this release does not
-yet connect.
-where the table says so and counted in COUNTER 8. The column "This release"
-states whether the protection is built. The codec's buffers are built in the
-codec unit, which sits in the depth cache's fill and write-back path.
+The codec's buffers are built in the codec unit, which sits in the depth
+cache's fill and write-back path.
 
 .. list-table::
    :header-rows: 1
@@ -1698,23 +1682,21 @@ codec unit, which sits in the depth cache's fill and write-back path.
      - Tag entry being written back
      - Beat written with no strobe set, tile poisoned
      - 13
-     - codec unit only
-     - none
      - built
+     - none
    * - Encoder field buffer
      - SECDED (72,64) per 64-bit word
      - Tag entry being written back
      - Beat written with no strobe set, tile poisoned
      - 13
-     - codec unit only
-     - none
      - built
+     - none
    * - Decoder block buffer
      - SECDED (72,64) per 64-bit word
      - Miss entry that owns the fill
      - Tile installed poisoned
      - 1
-     - codec unit only
+     - built
      - none
    * - Memory write buffer
      - SECDED per 64-bit word together with its 8 strobes, and the request ID
@@ -1726,8 +1708,6 @@ codec unit, which sits in the depth cache's fill and write-back path.
      - built
      - none
    * - Memory request queues
-     - built
-   * - Memory write buffer and request queues
      - SECDED (72,64) per word, request identity under its own code
      - The request (requester, object, tile)
      - As for the write buffer

@@ -317,13 +317,6 @@ eviction response the line is dropped unless it was pinned or written again
 meanwhile. An error response keeps the line dirty and excluded from
 replacement, including the write-back of a surface invalidate, so the next
 request never reads the older record from memory.
-Twelve write IDs are available. Requests wait in a queue of their own ahead
-of the data, so a line's request goes to the memory interface without waiting
-for the data of the line before it. A line being written back stays resident and
-valid until its response, so a later miss on it cannot occur and no read
-overtakes a write of the same address. After an eviction response the line
-is dropped unless it was pinned or written again meanwhile. An error
-response keeps the line dirty and excluded from replacement.
 
 Flush, surface invalidate and fast clear are walks over all lines, after the
 lookup stages, the queue, the pipeline and the fills have drained. The walk
