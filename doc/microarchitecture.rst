@@ -967,6 +967,27 @@ Decoder block buffer        2 x 4 x MSAA_MAX beats       64 x 288 bits     64 x 
 A tile takes as many 512-byte units as its raw footprint, for example two at
 4x D24S8 and three at 4x D32F S8 (two for depth, one for stencil).
 
+Some tables stay in flops rather than behind a RAM wrapper. Each is read or
+updated in ways that no single-port or 1R1W macro supports, as the following
+table gives. Their synthesized size is reported by ``make -C syn unit-<module>``.
+
+==============================  ==============================================
+Table                           Reason it is held in flops
+==============================  ==============================================
+Early and late held lines       Addresses are compared against every slot each
+                                cycle, and the line data is read by up to 8
+                                ports, which no ASAP7 macro offers.
+Hazard table counts             Every entry can take up to 8 updates in one
+                                cycle.
+Depth-cache tags and report     Read and updated per entry in parallel, as a
+state                           content-addressable memory.
+HiZ tags                        Compared per way in the lookup cycle, as a
+                                content-addressable memory.
+Split contexts                  2 x 4 entries, below any macro size.
+Order-ring per-slot flags       Single bits set by return and cleared by
+                                retirement in the same cycle.
+==============================  ==============================================
+
 ==============================================================================
 5 Budgets
 ==============================================================================
