@@ -204,6 +204,71 @@ The out-of-memory stops were made by the host, which was short of memory for
 all its builds at the time, not by the 7 GB limit of the runs. The other units
 were queued behind these runs and have no result from this release.
 
+A second round ran on the joined tree on 2026-12-21, with three units at a
+time and no other builds beside them for most of its length. It used the same
+target and limits. The units that finished are given in the following table.
+The units of this round were not changed after it, except the tile front,
+which failed at once because its file list lacked the depth converter (fixed
+since, not rerun).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 10 10 8 10 8 26
+
+   * - Unit
+     - Wall time
+     - CPU time
+     - Cells
+     - Flops
+     - Area (um2)
+     - WNS (ps)
+     - Result
+   * - ``wz_control``
+     - 1.9 min
+     - 85 s
+     - 35,810
+     - 5,574
+     - 4,878
+     - +204.5
+     - setup met, 2 macros
+   * - ``wz_mem_if``
+     - 3.9 min
+     - 157 s
+     - 48,992
+     - 8,415
+     - 8,437
+     - +373.5
+     - setup met, 6 macros
+   * - ``wz_sample_interp``
+     - 7.2 min
+     - 398 s
+     - 83,184
+     - 8,100
+     - 10,792
+     - +434.1
+     - setup met
+   * - ``wz_quad_split``
+     - 1.6 min
+     - 60 s
+     - 24,062
+     - 4,054
+     - 3,302
+     - +12.3
+     - setup met
+
+Several units have no result from this round. ``wz_hiz`` now passes the
+memory-size check that refused it in the first round, because its queue sits
+in a RAM-backed FIFO, but it was held while the CI runs used the machine and
+stopped at the 90-minute limit in ABC. ``wz_tile_table``, ``wz_late_test`` and
+``wz_early_test`` were still running when this release was made, and
+``wz_depth_cache``, ``wz_order_tracker`` and ``wz_codec_dec`` did not start.
+The encoder of a trial build that placed the codec in the depth cache, whose
+arrays are packed so that none is inferred as a memory, synthesized in 78
+minutes to 327,055 cells, 38,306 flops, 20 macros and 49,588 um2 with a WNS of
++581.7 ps. That is several times what its function needs, so its buffers and
+per-lane state are a structure to fix. That encoder is not in this release,
+whose encoder is still refused for arrays over 4,096 bits.
+
 The units whose synthesis takes long, or whose size is well above what their
 function needs, hold the structures listed in the following table. Each is a
 table of entries in flops that is read or written at a computed index, or
@@ -357,4 +422,15 @@ logic is checked like any other logic. With the behavioral RAM models in
 their place, ``check`` did not finish on the whole design within CI time,
 because each model becomes a wide flop array with a wide read multiplexer.
 
-@@ELAB_TABLE@@
+The runs of this release's ``make ci`` took the wall times given in the
+following table, each on one core.
+
+==============================  ==========  ==============================
+Run                             Wall (s)    Result
+==============================  ==========  ==============================
+``elab-min``                    434         no latch, loop or problem
+``elab-default-<module>``       7 to 163    no latch, loop or problem
+``elab-default-top``            8           no latch, loop or problem
+``elab-layout-<module>``        7 to 176    no latch, loop or problem
+``elab-layout-top``             8           no latch, loop or problem
+==============================  ==========  ==============================
