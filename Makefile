@@ -12,6 +12,16 @@ export TMPDIR := /tmp
 # slot with no job running.
 MAKEFLAGS += --jobserver-style=pipe
 
+# Verilator's C++ compiles go through ccache where it is installed, so that the
+# copy of a planted fault recompiles only the files that its line changes
+ifeq ($(origin OBJCACHE),undefined)
+OBJCACHE                 := $(shell command -v ccache 2>/dev/null)
+endif
+export OBJCACHE
+export CCACHE_DIR        ?= $(abspath $(BUILD_DIR))/ccache
+export CCACHE_NOHASHDIR  := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+
 VERILATOR  ?= verilator
 SLANG      ?= slang
 YOSYS      ?= yosys
@@ -153,6 +163,7 @@ formal: $(FORMAL_TARGETS)
 # Each joined row is its own target, so that CI can run the rows beside the tests
 MUTANT_IDS     := $(shell $(PYTHON) scripts/mutants.py list)
 MUTANT_TARGETS := $(addprefix mutant-,$(MUTANT_IDS))
+MUTANT_AFTER   := $(shell $(PYTHON) scripts/mutants.py list --after)
 
 .PHONY: mutants mutants-ci
 mutants:
@@ -182,18 +193,21 @@ clean:
 # =============================================================================
 
 # All stages share one pool of JOBS cores. The targets start longest first, and
-# a target claims the cores it keeps busy, so the whole-design elaboration and
-# the top-level testbench start at once and the short checks fill the gaps.
-CI_TB_JOBS  := $(if $(filter 1 2,$(JOBS)),$(JOBS),$(shell echo $$(( $(JOBS) / 2 ))))
-CI_ELAB     := $(foreach u,wz_late_test wz_early_test wz_depth_cache,elab-default-$(u) elab-layout-$(u))
-CI_TARGETS  := elab-min test-top $(CI_ELAB) $(RANGE_TARGETS) $(MUTANT_TARGETS) $(UNIT_TARGETS) \
-               $(filter-out elab-min $(CI_ELAB),$(ELAB_TARGETS)) $(LINT_TARGETS) lint-chk lint-codec
-CI_WEIGHTS  := test-top=$(CI_TB_JOBS) $(addsuffix =2,$(RANGE_TARGETS))
-CI_STAGES   := 'lint=lint-*' 'elab=elab-*' 'mutants=mutant-*' 'test=*'
-CI_MUTANTS  := $(if $(MUTANT_IDS),,mutants-ci)
+# a target claims the cores it keeps busy. The top-level testbench is built by
+# its own target, and its scenes start when the build has ended, so each claims
+# its cores only while it uses them. The whole-design elaboration starts at once
+# and the short checks fill the gaps. CI_SELECT (make patterns) runs a subset.
+CI_HALF      := $(if $(filter 1 2,$(JOBS)),$(JOBS),$(shell echo $$(( $(JOBS) * 3 / 4 ))))
+CI_ELAB      := $(foreach u,wz_late_test wz_early_test wz_depth_cache,elab-default-$(u) elab-layout-$(u))
+CI_ALL       := tb-build elab-min test-top $(CI_ELAB) $(RANGE_TARGETS) $(MUTANT_TARGETS) $(UNIT_TARGETS) \
+                $(filter-out elab-min $(CI_ELAB),$(ELAB_TARGETS)) $(LINT_TARGETS) lint-chk lint-codec
+CI_TARGETS   := $(if $(CI_SELECT),$(filter $(CI_SELECT),$(CI_ALL)),$(CI_ALL))
+CI_WEIGHTS   := tb-build=$(CI_HALF) test-top=$(CI_HALF) $(addsuffix =2,$(RANGE_TARGETS))
+CI_STAGES    := 'lint=lint-*' 'elab=elab-*' 'mutants=mutant-*' 'test=*'
+CI_MUTANTS   := $(if $(MUTANT_IDS),,mutants-ci)
 
 .PHONY: ci
 ci:
-	@TB_JOBS=$(CI_TB_JOBS) TB_BUILD_JOBS=$(CI_TB_JOBS) $(PYTHON) scripts/run_tests.py --build-dir $(BUILD_DIR) --jobs $(JOBS) \
-	  --timeout 3600 \
+	@TB_JOBS=$(CI_HALF) TB_BUILD_JOBS=$(CI_HALF) $(PYTHON) scripts/run_tests.py --build-dir $(BUILD_DIR) \
+	  --jobs $(JOBS) --timeout 3600 --after test-top=tb-build $(addprefix --after ,$(MUTANT_AFTER)) $(if $(CI_SELECT),--partial) \
 	  $(addprefix --weight ,$(CI_WEIGHTS)) $(addprefix --stage ,$(CI_STAGES)) $(CI_TARGETS) $(CI_MUTANTS)

@@ -166,7 +166,9 @@ def draw(args):
     half = args.count // 2
     picks = [("control", item) for item in shuf(control, args.count - half, args.seed + "c")]
     picks += [("data", item) for item in shuf(data, half, args.seed + "d")]
-    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    # Ids of removed rows are never given again
+    removed = [int(number) for note in table_notes() for number in re.findall(r"\b\d+\b", note.split(":")[0])]
+    next_id = max([int(row["id"]) for row in rows] + removed + [0]) + 1
     for kind, item in picks:
         path, number = item.rsplit(":", 1)
         text = (ROOT / path).read_text().splitlines()[int(number) - 1]
@@ -387,7 +389,12 @@ def pick(args):
 
 
 def list_rows(args):
-    print(" ".join(row["id"] for row in read_table() if row["joined"] == "1"))
+    rows = [row for row in read_table() if row["joined"] == "1"]
+    if args.after:
+        # Each row starts after its unit's own tests, whose compiled objects it then reuses
+        print(" ".join(f"mutant-{row['id']}={row['test'].split()[0]}" for row in rows))
+    else:
+        print(" ".join(row["id"] for row in rows))
     return 0
 
 
@@ -407,7 +414,8 @@ def main():
         sub_parser.add_argument("--timeout", type=int, default=1200)
         sub_parser.add_argument("--all", action="store_true")
         sub_parser.add_argument("--ids", default="", help="comma-separated row ids, joined or not")
-    sub.add_parser("list")
+    list_parser = sub.add_parser("list")
+    list_parser.add_argument("--after", action="store_true", help="print mutant-ID=UNIT-TARGET pairs")
     args = parser.parse_args()
     return {"draw": draw, "run": run, "pick": pick, "list": list_rows}[args.command](args)
 

@@ -10,7 +10,9 @@ fail without failing the run; every other failure, a crash, a time-out or a
 target that reports no verdict at all fails the run.
 
 Targets start in the order given, as long as the cores they claim (--weight,
-one by default) fit within --jobs.  Each target belongs to the stage named by
+one by default) fit within --jobs and the targets named for them by --after
+have ended.  A target whose prerequisite failed still runs, and its own make
+rule reports what is missing.  Each target belongs to the stage named by
 the first --stage pattern that matches it, and the wall time of every stage is
 printed with its CPU time before the closing line."""
 
@@ -95,16 +97,18 @@ def parse_pairs(items, convert):
     return pairs
 
 
-def run_all(targets, args, build_dir, weights):
+def run_all(targets, args, build_dir, weights, after):
     results = []
     lock = threading.Condition()
     free = [args.jobs]
     pending = list(targets)
+    ended = set()
 
     def worker(target, weight):
         result = run_target(target, build_dir, args.timeout)
         with lock:
             results.append(result)
+            ended.add(target)
             free[0] += weight
             lock.notify_all()
 
@@ -115,7 +119,8 @@ def run_all(targets, args, build_dir, weights):
             chosen = None
             for target in pending:
                 weight = min(weights.get(target, 1), args.jobs)
-                if weight <= free[0]:
+                waiting = [name for name in after.get(target, ()) if name in targets and name not in ended]
+                if weight <= free[0] and not waiting:
                     chosen = target
                     break
             if chosen is None:
@@ -141,17 +146,20 @@ def main():
     parser.add_argument("--known", default="dv/known_issues.tsv")
     parser.add_argument("--weight", action="append", default=[], help="TARGET=CORES")
     parser.add_argument("--stage", action="append", default=[], help="NAME=GLOB, first match wins")
+    parser.add_argument("--after", action="append", default=[], help="TARGET=PREREQUISITE,PREREQUISITE")
+    parser.add_argument("--partial", action="store_true", help="a subset of the targets: a stage may be empty")
     args = parser.parse_args()
 
     build_dir = pathlib.Path(args.build_dir).resolve()
     known = known_issues(pathlib.Path(args.known))
     weights = dict(parse_pairs(args.weight, int))
     stages = parse_pairs(args.stage, str)
+    after = {target: names.split(",") for target, names in parse_pairs(args.after, str)}
     passed = failed = known_failed = 0
     problems = []
     started = time.time()
 
-    results = run_all(args.targets, args, build_dir, weights)
+    results = run_all(args.targets, args, build_dir, weights, after)
     results.sort(key=lambda result: args.targets.index(result["target"]))
 
     for result in results:
@@ -191,6 +199,8 @@ def main():
         for name in dict.fromkeys(stage for stage, _ in stages):
             members = [r for r in results
                        if next((s for s, glob in stages if fnmatch.fnmatch(r["target"], glob)), None) == name]
+            if not members and args.partial:
+                continue
             if not members:
                 failed += 1
                 problems.append(f"stage {name}: no target ran")

@@ -12,13 +12,23 @@ TB_SIM        := $(TB_OBJ)/Vwz_tb_top
 TB_SOURCES    := dv/tb/wz_tb_pkg.sv dv/tb/wz_tb_axi_mem.sv dv/tb/wz_tb_apb.sv dv/tb/wz_tb_raster.sv \
                  dv/tb/wz_tb_shader.sv dv/tb/wz_tb_cbe.sv dv/tb/wz_tb_cover.sv dv/tb/wz_tb_probes.sv dv/tb/wz_tb_inject.sv dv/tb/wz_tb_top.sv
 TB_RTL        := $(shell find rtl -name '*.sv' -o -name '*.f' 2>/dev/null)
-TB_CASES      ?= $(sort $(wildcard dv/tests/cases/*.scn))
+TB_ALL_CASES  := $(sort $(wildcard dv/tests/cases/*.scn))
 TB_FILTER     ?=
 TB_JOBS       ?= 2
+RANGE_JOBS    ?= 2
 TB_PLUSARGS   ?=
 TB_RANDOM     ?= 0
 TB_RANDOM_SEED ?= 1
 TB_BUILD_JOBS ?= 2
+
+# The longest scenes start first, so that the scene pool ends evenly
+TB_LONG       := cache_eviction perf_frame_layers_d24s8 fast_clear_evict fast_clear_evicting \
+                 perf_frame_planar_d32fs8 planar_traffic_d24s8_4x evict_refetch_shader_depth \
+                 abort_outstanding_discard_invalidate range_1x abort_drain perf_throughput_4x \
+                 abort_outstanding_drain_invalidate abort_outstanding_drain equal_prepass \
+                 abort_outstanding_discard perf_frame_mesh_d24s8 hiz_bounds_discard
+TB_LONG_CASES := $(foreach name,$(TB_LONG),$(filter dv/tests/cases/$(name).scn,$(TB_ALL_CASES)))
+TB_CASES      ?= $(TB_LONG_CASES) $(filter-out $(TB_LONG_CASES),$(TB_ALL_CASES))
 
 # Random initial state and assertions on
 TB_VBASE      := --binary --timing --assert --top-module wz_tb_top --timescale 1ns/1ps \
@@ -29,6 +39,7 @@ RANGE_VFLAGS  := $(TB_VBASE) --build-jobs 2 -j 2
 .PHONY: test-top tb-build test-top-random
 
 tb-build: $(TB_SIM)
+	@echo "RESULT PASS build.tb_top"
 
 $(TB_SIM): $(TB_SOURCES) $(TB_RTL) dv/tb/top.mk
 	@mkdir -p $(TB_OBJ)
@@ -63,7 +74,7 @@ $(BUILD_DIR)/tb-%/obj/Vwz_tb_top: $(TB_SOURCES) $(TB_RTL) dv/tb/top.mk
 	  $(TB_SOURCES) > $(BUILD_DIR)/tb-$*/build.log 2>&1 || { tail -40 $(BUILD_DIR)/tb-$*/build.log; exit 1; }
 
 $(RANGE_TARGETS): test-range-%: $(BUILD_DIR)/tb-%/obj/Vwz_tb_top
-	$(PYTHON) dv/model/wz_top_test.py --sim $< --build $(BUILD_DIR)/tb-$* --jobs $(TB_JOBS) \
+	$(PYTHON) dv/model/wz_top_test.py --sim $< --build $(BUILD_DIR)/tb-$* --jobs $(RANGE_JOBS) \
 	  --max-samples $(word 1,$(BUILD_$*)) --require-cover '$(or $(RANGE_COVER_$*),$(RANGE_COVER))' \
 	  $(addprefix --plusarg=,$(TB_PLUSARGS)) $(patsubst %,dv/tests/cases/%.scn,$(RANGE_CASES_$*))
 
