@@ -422,8 +422,8 @@ logic is checked like any other logic. With the behavioral RAM models in
 their place, ``check`` did not finish on the whole design within CI time,
 because each model becomes a wide flop array with a wide read multiplexer.
 
-The runs of this release's ``make ci`` took the wall times given in the
-following table, each on one core.
+The last whole ``make ci`` run, made before the CI changes of this release,
+took the wall times given in the following table, each run on one core.
 
 ==============================  ==========  ==============================
 Run                             Wall (s)    Result
@@ -434,3 +434,11 @@ Run                             Wall (s)    Result
 ``elab-layout-<module>``        7 to 176    no latch, loop or problem
 ``elab-layout-top``             8           no latch, loop or problem
 ==============================  ==========  ==============================
+
+``make elab-min`` was run again in this release on the shared host. Yosys
+reported 362 s of CPU time and a peak of 6.1 GB, and its own pass timing
+gives ``check`` 192 s and ``opt_clean`` 58 s. Reading, ``proc`` and ``scc``
+take the rest. The time therefore goes into checking the flattened netlist,
+not into reading it, and one read per build shared by the unit runs would save
+only the few seconds that ``elab-<build>-top`` takes. The elaboration runs are
+kept as they are, and every check is still made.

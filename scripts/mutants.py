@@ -309,12 +309,21 @@ def run_test(test, workdir, timeout):
     return "SURVIVED", seconds
 
 
+def first_failure(workdir):
+    """The first failure line of the mutant's log, so that a kill shows what caught it."""
+    log = workdir / "mutant.log"
+    text = log.read_text(errors="replace").split("==== make")[-1] if log.exists() else ""
+    match = re.search(r"^.*(FAIL|%Error|Assertion failed|ERROR|mismatch).*$", text, re.MULTILINE)
+    return match.group(0).strip()[:160] if match else "no failure line in the log"
+
+
 def run_one(row, build_root, timeout):
     workdir, verdict, note = prepare(row, build_root)
     if verdict is None:
         verdict, seconds = run_test(row["test"], workdir, timeout)
         note = f"{seconds:.0f} s" if verdict != "TIMEOUT" else "wall-clock time-out (not a kill)"
     if verdict == "KILLED":
+        note += f": {first_failure(workdir)}"
         shutil.rmtree(workdir, ignore_errors=True)
     elif verdict != "TIMEOUT":
         note += f" (log {workdir / 'mutant.log'})"
@@ -356,6 +365,8 @@ def pick_one(row, build_root, timeout):
         for test in single_tests(row):
             verdict, seconds = run_test(test, workdir, timeout)
             tried.append(f"{verdict.lower()} {seconds:.0f} s: {test}")
+            if verdict == "KILLED":
+                tried.append(f"    {first_failure(workdir)}")
             if verdict in ("KILLED", "BUILD-ERROR"):
                 break
         if verdict == "KILLED":

@@ -31,10 +31,12 @@ TB_LONG_CASES := $(foreach name,$(TB_LONG),$(filter dv/tests/cases/$(name).scn,$
 TB_CASES      ?= $(TB_LONG_CASES) $(filter-out $(TB_LONG_CASES),$(TB_ALL_CASES))
 
 # Random initial state and assertions on
+TB_COPT       ?= -O1
+RANGE_COPT    ?= -O1
 TB_VBASE      := --binary --timing --assert --top-module wz_tb_top --timescale 1ns/1ps \
-                 --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O1
-TB_VFLAGS     := $(TB_VBASE) --build-jobs $(TB_BUILD_JOBS) -j $(TB_BUILD_JOBS)
-RANGE_VFLAGS  := $(TB_VBASE) --build-jobs 2 -j 2
+                 --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style
+TB_VFLAGS     := $(TB_VBASE) -CFLAGS $(TB_COPT) --build-jobs $(TB_BUILD_JOBS) -j $(TB_BUILD_JOBS)
+RANGE_VFLAGS  := $(TB_VBASE) -CFLAGS $(RANGE_COPT) --build-jobs 2 -j 2
 
 .PHONY: test-top tb-build test-top-random
 
