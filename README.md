@@ -72,10 +72,16 @@ The test command is `make ci`, which `.ci/run` calls after installing what it
 needs. It runs every lint, elaboration, planted-fault and test target below
 from one pool of `JOBS` cores (`nproc` in `.ci/run`), and closes with one
 `N passed, N failed` line. The longest targets start first, and a target
-claims the cores it keeps busy (the top-level testbench takes half the pool).
-A target that crashes, times out or prints no verdict counts as failed. Before
-the closing line the runner prints the wall and CPU time of every target and
-of each stage (`lint`, `elab`, `mutants`, `test`).
+claims the cores it keeps busy. The top-level testbench is built by its own
+target (`tb-build`, three quarters of the pool), and its scenes (`test-top`)
+start on the same cores when the build has ended, longest scene first. A
+planted fault starts after its unit's own tests have ended. Verilator's C++
+objects go through ccache (in `build/ccache`), so the copy of a planted fault
+recompiles only the files that its line changes. A target that crashes, times
+out or prints no verdict counts as failed. Before the closing line the runner
+prints the wall and CPU time of every target and of each stage (`lint`,
+`elab`, `mutants`, `test`). `CI_SELECT` runs a subset of the targets, for
+example `make ci CI_SELECT='unit-% mutant-%'`.
 
 | Target | What it runs |
 |---|---|
@@ -89,7 +95,8 @@ of each stage (`lint`, `elab`, `mutants`, `test`).
 
 Each simulator is built once per run and shared by every scene or seed that
 uses it. A planted fault is applied to its own copy of the repository, and only
-the testbench of its test is built there.
+the testbench of its test is built there, from the objects that its unit's own
+tests left in the compiler cache.
 
 The stage times of `make ci` on the 8-core machine (`JOBS=8`) in this release
 are given in the following table. A stage's wall time runs from its first
