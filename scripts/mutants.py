@@ -313,8 +313,11 @@ def first_failure(workdir):
     """The first failure line of the mutant's log, so that a kill shows what caught it."""
     log = workdir / "mutant.log"
     text = log.read_text(errors="replace").split("==== make")[-1] if log.exists() else ""
-    match = re.search(r"^.*(FAIL|%Error|Assertion failed|ERROR|mismatch).*$", text, re.MULTILINE)
-    return match.group(0).strip()[:160] if match else "no failure line in the log"
+    # Lines that make echoes from a recipe are skipped
+    pattern = re.compile(r"FAIL|%Error|Assertion failed|ERROR|mismatch|\b[1-9][0-9]* failed|Error [0-9]")
+    lines = [line for line in text.splitlines() if pattern.search(line) and "grep" not in line]
+    named = [line for line in lines if line.startswith("RESULT FAIL")]
+    return "; ".join(line.strip()[:160] for line in (named + lines)[:2]) if lines else "no failure line in the log"
 
 
 def run_one(row, build_root, timeout):
