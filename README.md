@@ -98,10 +98,10 @@ uses it. A planted fault is applied to its own copy of the repository, and only
 the testbench of its test is built there, from the objects that its unit's own
 tests left in the compiler cache.
 
-The stage times of `make ci` on the 8-core machine (`JOBS=8`) in this release
-are given in the following table. A stage's wall time runs from its first
-target's start to its last target's end, and stages overlap. The whole run
-took 31.9 minutes, above the aim of 20 minutes.
+The last whole `make ci` run on the 8-core machine (`JOBS=8`), made before
+the CI changes of this release, took 31.9 minutes. Its stage times are given
+in the following table. A stage's wall time runs from its first target's start
+to its last target's end, and stages overlap.
 
 | Stage | Targets | Wall (s) | CPU (s) |
 |---|---|---|---|
@@ -110,6 +110,33 @@ took 31.9 minutes, above the aim of 20 minutes.
 | mutants | 24 | 1,124 | 4,812 |
 | test | 15 | 1,914 | 6,024 |
 | total | 71 | 1,914 | 12,639 |
+
+A whole run has not been made since the changes. The targets in the following
+table were run through the runner (`make ci CI_SELECT=... JOBS=2`) on a host
+shared with other builds, so the wall times are long and the CPU times are the
+better guide. The planted faults ran after their unit's tests, with the
+compiler cache filled by those tests.
+
+| Target | Wall (s) | CPU (s) |
+|---|---|---|
+| `unit-order` | 230 | 303 |
+| `unit-pix` | 253 | 306 |
+| `unit-hiz` | 38 | 66 |
+| `lint-min` | 48 | 47 |
+| `mutant-1`, `-3`, `-4`, `-5` (ordering tracker) | 107 to 203 | 107 to 266, 742 in all |
+| `mutant-13` to `-18` (pixel path, all five testbenches) | 92 to 153 | 97 to 183, 691 in all |
+| `mutant-34`, `mutant-35` (HiZ) | 16 and 27 | 18 and 28 |
+| `mutant-35` without the compiler cache | 53 | 75 |
+| `elab-min` (Yosys' own time, through `make elab-min`) | 522 | 362 |
+
+The whole run is estimated from these figures, not measured. The lint,
+elaboration and test targets keep the CPU times of the last whole run (7,827 s
+in all), and the 33 joined planted faults are estimated at 2,900 s (the 12
+measured above, and the others at 0.6 of their time in the last whole run or,
+for a new row, of its time when it was run alone). The sum, about 10,700 s of
+CPU time, gives about 22 minutes on 8 cores, above the aim of 20 minutes, and
+about 90 minutes on 2 cores. The longest chain, the testbench build and its
+scenes on 6 cores, is about 10 minutes.
 
 ## Measured results
 
@@ -127,7 +154,7 @@ each row, on 2026-12-21. Targets are the requirement statement's.
 | Compressed over uncompressed bytes, codec unit test's planar tiles | at most 55% | 55.1% (2x), 57.7% (8x) | `make unit-codec` |
 | Early-test hit latency (`perf_latency`) | at most 14 cycles | 22 cycles | `make test` |
 | Top-level scenes and verdicts in the default build | all pass | 72 of 96 pass; the 24 others are in `dv/known_issues.tsv` | `make test` |
-| Planted faults killed, of the rows that have joined CI | all | 24 of 24 | `make ci` |
+| Planted faults killed, of the rows that have joined CI | all | 24 of 24 in the last whole run; 33 rows have joined since, and each was killed by its own test when it was run alone (`make mutant-<id>` or `scripts/mutants.py pick`) | `make ci` |
 | Murphi models, 7 configurations | no violation, no deadlock | all pass (not rerun in this release) | `make model` |
 | Hazard-table order and release-bound proof, k-induction depth 6 | proved | proved (not rerun in this release) | `make formal` |
 
@@ -152,7 +179,7 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 8. Seven injection scenes (`inj_wbuf_single`, `inj_wbuf_double`, `inj_map_free_single`, `inj_dc_tag_single`, `inj_dc_queue_single`, `inj_fill_buf_double`, `inj_draw_state_single`) fail with a scene error, because the testbench injector and the reference model do not know these arrays yet. `inj_store_double` fails because the quads of the poisoned tile that follow are reported without the poisoned flag. `faults_together` fails: with every source firing together a rejected-block record arrives 74 to 76 cycles after its detection, and a tile-table record is missing.
 9. `wb_error_queued_packet` fails because the reference model does not poison the quads of a packet queued behind a failed depth-tile write-back, which the RTL does as the specification requires.
 10. HiZ: a miss in a set whose lines are all dirty waits for a write response. A line kept after a failed write-back during a surface commit stays with the new entry, which is wrong if the commit moves the surface. Tiles written as raw tiles by a fast clear with a new value get a full-range HiZ record, so HiZ does not cull them until the record narrows again. When one tile-table write-back finds several uncorrectable states, only the first is logged.
-11. CI takes 31.9 minutes on 8 cores against the aim of 20; the minimum build's whole elaboration (434 s) and the top-level suite (933 s) are the longest targets. Synthesis: `make synth` on the whole default build has not finished in two attempts (stopped after 2 h 30 min in the previous release, and stopped for memory in this one), and `make pnr` has not been run. Unit results and the units that did not finish are in the sign-off document, section 4.1.
+11. The last whole CI run took 31.9 minutes on 8 cores against the aim of 20. After the changes of this release it is estimated at about 22 minutes (not measured), because the top-level scenes (about 2,400 s of CPU time), the five top-level testbench builds and the elaboration runs (about 1,500 s, half of it in Yosys `check`) are unchanged. Synthesis: `make synth` on the whole default build has not finished in two attempts (stopped after 2 h 30 min in the previous release, and stopped for memory in this one), and `make pnr` has not been run. Unit results and the units that did not finish are in the sign-off document, section 4.1.
 12. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written.
-13. Planted faults: rows 28 to 30 (depth cache) have not joined CI, and rows 38 to 47 (control, HiZ, codec and tile front) were drawn in this release and have not been run.
+13. Planted faults: two rows survive their unit's tests and have not joined CI. Row 29 (depth-cache lock pool always free) survives every single 64 KB run of the depth-cache unit test, and row 45 (codec plane usable on a base out of range) survives every codec unit run. Each needs a new test. Row 39 was removed because its line is gone, and row 47 because it does not build.
 14. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
