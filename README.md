@@ -125,18 +125,20 @@ compiler cache filled by those tests.
 | `lint-min` | 48 | 47 |
 | `mutant-1`, `-3`, `-4`, `-5` (ordering tracker) | 107 to 203 | 107 to 266, 742 in all |
 | `mutant-13` to `-18` (pixel path, all five testbenches) | 92 to 153 | 97 to 183, 691 in all |
+| `mutant-13` to `-18` (pixel path, the one testbench that kills each) | 14 to 67 | 13 to 77, 274 in all |
 | `mutant-34`, `mutant-35` (HiZ) | 16 and 27 | 18 and 28 |
 | `mutant-35` without the compiler cache | 53 | 75 |
 | `elab-min` (Yosys' own time, through `make elab-min`) | 522 | 362 |
 
 The whole run is estimated from these figures, not measured. The lint,
 elaboration and test targets keep the CPU times of the last whole run (7,827 s
-in all), and the 33 joined planted faults are estimated at 2,900 s (the 12
-measured above, and the others at 0.6 of their time in the last whole run or,
-for a new row, of its time when it was run alone). The sum, about 10,700 s of
-CPU time, gives about 22 minutes on 8 cores, above the aim of 20 minutes, and
-about 90 minutes on 2 cores. The longest chain, the testbench build and its
-scenes on 6 cores, is about 10 minutes.
+in all), and the 33 joined planted faults are estimated at 2,500 s (the 12
+measured above with one testbench each for the pixel path, and the others at
+0.6 of their time in the last whole run or, for a new row, of its time when it
+was run alone). The sum, about 10,300 s of CPU time, gives about 21.5 minutes
+on 8 cores, above the aim of 20 minutes, and about 86 minutes on 2 cores. The
+longest chain, the testbench build and its scenes on 6 cores, is about 10
+minutes.
 
 ## Measured results
 
@@ -179,7 +181,7 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 8. Seven injection scenes (`inj_wbuf_single`, `inj_wbuf_double`, `inj_map_free_single`, `inj_dc_tag_single`, `inj_dc_queue_single`, `inj_fill_buf_double`, `inj_draw_state_single`) fail with a scene error, because the testbench injector and the reference model do not know these arrays yet. `inj_store_double` fails because the quads of the poisoned tile that follow are reported without the poisoned flag. `faults_together` fails: with every source firing together a rejected-block record arrives 74 to 76 cycles after its detection, and a tile-table record is missing.
 9. `wb_error_queued_packet` fails because the reference model does not poison the quads of a packet queued behind a failed depth-tile write-back, which the RTL does as the specification requires.
 10. HiZ: a miss in a set whose lines are all dirty waits for a write response. A line kept after a failed write-back during a surface commit stays with the new entry, which is wrong if the commit moves the surface. Tiles written as raw tiles by a fast clear with a new value get a full-range HiZ record, so HiZ does not cull them until the record narrows again. When one tile-table write-back finds several uncorrectable states, only the first is logged.
-11. The last whole CI run took 31.9 minutes on 8 cores against the aim of 20. After the changes of this release it is estimated at about 22 minutes (not measured), because the top-level scenes (about 2,400 s of CPU time), the five top-level testbench builds and the elaboration runs (about 1,500 s, half of it in Yosys `check`) are unchanged. Synthesis: `make synth` on the whole default build has not finished in two attempts (stopped after 2 h 30 min in the previous release, and stopped for memory in this one), and `make pnr` has not been run. Unit results and the units that did not finish are in the sign-off document, section 4.1.
+11. The last whole CI run took 31.9 minutes on 8 cores against the aim of 20. After the changes of this release it is estimated at about 21.5 minutes (not measured), because the top-level scenes (about 2,400 s of CPU time), the five top-level testbench builds and the elaboration runs (about 1,500 s, half of it in Yosys `check`) are unchanged. Synthesis: `make synth` on the whole default build has not finished in two attempts (stopped after 2 h 30 min in the previous release, and stopped for memory in this one), and `make pnr` has not been run. Unit results and the units that did not finish are in the sign-off document, section 4.1.
 12. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written.
 13. Planted faults: two rows survive their unit's tests and have not joined CI. Row 29 (depth-cache lock pool always free) survives every single 64 KB run of the depth-cache unit test, and row 45 (codec plane usable on a base out of range) survives every codec unit run. Each needs a new test. Row 39 was removed because its line is gone, and row 47 because it does not build.
 14. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
