@@ -128,7 +128,7 @@ compiler cache filled by those tests.
 | `mutant-13` to `-18` (pixel path, the one testbench that kills each) | 14 to 67 | 13 to 77, 274 in all |
 | `mutant-34`, `mutant-35` (HiZ) | 16 and 27 | 18 and 28 |
 | `mutant-35` without the compiler cache | 53 | 75 |
-| `elab-min` (Yosys' own time, through `make elab-min`) | 522 | 362 |
+| `elab-min` (Yosys' own count, through `make elab-min`) | not timed | 362 |
 
 The whole run is estimated from these figures, not measured. The lint,
 elaboration and test targets keep the CPU times of the last whole run (7,827 s
