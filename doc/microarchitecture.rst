@@ -802,6 +802,16 @@ depth cache drops its tiles without a range report or a tile-state update. The
 invalidation, at one tag entry per cycle, then runs beside the tile-table walk
 of 128 lines and the HiZ walk, and neither is added to the other.
 
+HiZ and tile-table line write-backs are bound by their 12 write IDs each,
+because the memory interface keeps one write per ID, so a walk over many
+dirty lines takes one write round trip per 12 lines. An abort that writes the
+depth cache back therefore requests a HiZ flush in the same cycle as the
+depth-cache flush, and the two run side by side. The table flush requests
+that follow wait until that HiZ walk has reported done, so that each done
+pulse answers its own request, and the second HiZ walk writes only the lines
+that the depth tiles' range reports dirtied. The tile table is not flushed
+early, because its walk holds tile-state lookups while it runs.
+
 ``apb_pready`` and ``irq`` are qualified by an out-of-reset flag that the reset
 synchronizer keeps in a flop beside its last stage. The flag falls with
 ``rst_n`` and rises at the edge that ends internal reset, so APB is ready in the

@@ -225,6 +225,11 @@ module wz_control
   logic                     hold_q;
   logic                     hiz_done_q;
   logic                     ttab_done_q;
+  logic                     hiz_early_req;
+  logic                     hiz_early_open_q;
+  logic                     hiz_table_due_q;
+  logic                     hiz_table_due;
+  logic                     hiz_table_req;
   logic                     tables_req;
   logic                     tables_done;
   logic                     cmd_start;
@@ -326,7 +331,7 @@ module wz_control
           end
         end
         CMD_MEM_WAIT: begin
-          if (mem_idle_q && mem_ctrl_idle) begin
+          if (mem_idle_q && units_idle) begin
             cmd_state_q <= CMD_IDLE;
             hold_q      <= 1'b0;
           end
@@ -339,30 +344,64 @@ module wz_control
     end
   end
 
-  // HiZ records and tile states do not depend on each other, so both are written back at once
-  // after the depth tiles, whose write-back sends the last range reports and state updates.
-  // An invalidating abort drops the depth tiles without a report or a state update, so its
-  // table walks start together with the invalidation and run beside it.
-  assign tables_req = (cmd_state_q == CMD_TABLE_REQ) || ((cmd_state_q == CMD_CACHE_REQ) && abort_inval_q);
+  // Early HiZ pass
+  // HiZ line write-backs are bound by their 12 write IDs, so an abort that writes the depth
+  // cache back starts a HiZ flush walk together with it and lets the two run side by side.
+  // The walk after the depth tiles then finds only the lines that their range reports dirtied.
+  assign hiz_early_req = (cmd_state_q == CMD_CACHE_REQ) && cmd_abort_q && !abort_inval_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      hiz_done_q  <= 1'b0;
+      hiz_early_open_q <= 1'b0;
+    end else if (hiz_early_req) begin
+      hiz_early_open_q <= 1'b1;
+    end else if (hiz_ctrl_flush_done) begin
+      hiz_early_open_q <= 1'b0;
+    end
+  end
+
+  // HiZ records and tile states do not depend on each other, so both are written back at once
+  // after the depth tiles, whose write-back sends the last range reports and state updates.
+  // An invalidating abort drops the depth tiles without a report or a state update, so its
+  // table walks start together with the invalidation and run beside it. The HiZ request waits
+  // for the early HiZ pass to report done, so that each done answers its own request.
+  assign tables_req = (cmd_state_q == CMD_TABLE_REQ) || ((cmd_state_q == CMD_CACHE_REQ) && abort_inval_q);
+  assign hiz_table_due = tables_req || hiz_table_due_q;
+  assign hiz_table_req = hiz_table_due && !hiz_early_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hiz_table_due_q <= 1'b0;
+    end else begin
+      hiz_table_due_q <= hiz_table_due && !hiz_table_req;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hiz_done_q <= 1'b0;
+    end else if (hiz_table_req) begin
+      hiz_done_q <= 1'b0;
+    end else begin
+      hiz_done_q <= hiz_done_q || (hiz_ctrl_flush_done && !hiz_early_open_q);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       ttab_done_q <= 1'b0;
     end else if (tables_req) begin
-      hiz_done_q  <= 1'b0;
       ttab_done_q <= 1'b0;
     end else begin
-      hiz_done_q  <= hiz_done_q || hiz_ctrl_flush_done;
       ttab_done_q <= ttab_done_q || ttab_ctrl_flush_done;
     end
   end
 
-  assign tables_done = (cmd_state_q == CMD_TABLE_WAIT) && (hiz_done_q || hiz_ctrl_flush_done) &&
-      (ttab_done_q || ttab_ctrl_flush_done);
+  assign tables_done = (cmd_state_q == CMD_TABLE_WAIT) && !hiz_table_due_q &&
+      (hiz_done_q || hiz_ctrl_flush_done) && (ttab_done_q || ttab_ctrl_flush_done);
 
-  assign cmd_done   = (tables_done && !cmd_abort_q) ||
-      ((cmd_state_q == CMD_MEM_WAIT) && mem_idle_q && mem_ctrl_idle);
+  // An abort ends with every unit idle, so STATUS.IDLE reads 1 once ABORT_DONE is set
+  assign cmd_done   = (tables_done && !cmd_abort_q) || ((cmd_state_q == CMD_MEM_WAIT) && mem_idle_q && units_idle);
   assign flush_done = cmd_done && !cmd_abort_q;
   assign abort_done = cmd_done && cmd_abort_q;
   assign flush_busy = (cmd_state_q != CMD_IDLE) && !cmd_abort_q;
@@ -370,7 +409,7 @@ module wz_control
 
   assign ctrl_front_hold = hold_q;
   assign ctrl_cache_flush_req = (cmd_state_q == CMD_CACHE_REQ);
-  assign ctrl_hiz_flush_req = tables_req;
+  assign ctrl_hiz_flush_req = hiz_table_req || hiz_early_req;
   assign ctrl_ttab_flush_req = tables_req;
   assign ctrl_cache_flush_inval = abort_inval_q;
   assign ctrl_all_abort_discard = abort_discard_q;

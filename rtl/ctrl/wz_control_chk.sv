@@ -27,6 +27,9 @@ module wz_control_chk
     input logic                     ctrl_all_abort_discard,
     input logic                     ctrl_cache_flush_inval,
     input logic                     ctrl_hiz_abort_mark,
+    input logic                     abort_done,
+    input logic                     block_idle,
+    input logic                     mem_ctrl_idle,
     input logic [FAULT_SOURCES-1:0] src_ctrl_fault_valid,
     input logic [FAULT_SOURCES-1:0] ctrl_src_fault_ready,
     input logic [              4:0] fault_count
@@ -82,12 +85,17 @@ module wz_control_chk
   else $error("%m: tile table flush request longer than one cycle");
 
   a_tables_together :
-  assert property (@(posedge clk) disable iff (!rst_n) ctrl_hiz_flush_req == ctrl_ttab_flush_req)
-  else $error("%m: HiZ and tile table flushes requested apart");
+  assert property (@(posedge clk) disable iff (!rst_n) flush_busy |-> ctrl_hiz_flush_req == ctrl_ttab_flush_req)
+  else $error("%m: HiZ and tile table flushes requested apart in a flush");
+
+  a_hiz_alone_in_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrl_hiz_flush_req != ctrl_ttab_flush_req |->
+                   abort_busy && !abort_pending_q)
+  else $error("%m: HiZ and tile table flushes requested apart outside an abort");
 
   a_tables_with_inval :
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_ttab_flush_req |->
-                   (ctrl_cache_flush_req == ctrl_cache_flush_inval))
+                   (!ctrl_cache_flush_req || ctrl_cache_flush_inval))
   else $error("%m: table flush not placed as the abort mode requires");
 
   // ===========================================================================
@@ -119,6 +127,14 @@ module wz_control_chk
   assert property (@(posedge clk) disable iff (!rst_n) ctrl_hiz_abort_mark |->
                    abort_busy && !abort_pending_q ##1 !ctrl_hiz_abort_mark)
   else $error("%m: HiZ abort mark outside an abort or longer than one cycle");
+
+  a_abort_done_mem_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_done |-> mem_ctrl_idle)
+  else $error("%m: abort done with memory transactions outstanding");
+
+  a_abort_done_status_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_done |=> block_idle)
+  else $error("%m: STATUS.IDLE not set when ABORT_DONE is set");
 
   // ===========================================================================
   // Fault sources
@@ -180,6 +196,9 @@ bind wz_control wz_control_chk #(
     .ctrl_all_abort_discard(ctrl_all_abort_discard),
     .ctrl_cache_flush_inval(ctrl_cache_flush_inval),
     .ctrl_hiz_abort_mark   (ctrl_hiz_abort_mark),
+    .abort_done            (abort_done),
+    .block_idle            (block_idle),
+    .mem_ctrl_idle         (mem_ctrl_idle),
     .src_ctrl_fault_valid  (src_ctrl_fault_valid),
     .ctrl_src_fault_ready  (ctrl_src_fault_ready),
     .fault_count           (fault_count)

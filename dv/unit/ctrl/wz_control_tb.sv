@@ -340,6 +340,8 @@ module wz_control_tb;
     model_abort_pending = 0;
     model_discard = 0;
     model_inval = 0;
+    hiz_early_open = 0;
+    hiz_table_pending = 0;
     model_fifo.delete();
     staged_valid   = 0;
     model_overflow = 0;
@@ -420,6 +422,9 @@ module wz_control_tb;
   int unsigned                         parallel_flushes;
   bit                                  last_mem_idle;
   int unsigned                         hiz_requests;
+  int unsigned                         hiz_early_requests;
+  bit                                  hiz_early_open;
+  bit                                  hiz_table_pending;
   int unsigned                         aborts_done;
   int unsigned                         marks_seen;
   int unsigned                         flush_phase;
@@ -429,6 +434,7 @@ module wz_control_tb;
   int unsigned                         flushes_done;
   bit                                  hold_expected;
   bit                                  drained_under_hold;
+  bit                                  hold_was_expected;
   longint unsigned                     record_time         [      $];
 
   // Values sampled at the falling edge, in effect at the next rising edge
@@ -519,6 +525,7 @@ module wz_control_tb;
     bit idle_before;
     bit abort_before;
     bit tables_done;
+    bit early_req;
     bit apb_write;
     kind_e kind;
     int unsigned taken;
@@ -606,12 +613,13 @@ module wz_control_tb;
     // for two samples after it
     idle_before  = !model_flush_busy && !model_abort_busy;
     abort_before = model_abort_busy;
-    tables_done  = (flush_phase == 4) && (hiz_seen || snap_hiz_done) && (ttab_seen || snap_ttab_done) && cache_seen;
+    tables_done  = (flush_phase == 4) && !hiz_table_pending && (hiz_seen || snap_hiz_done) &&
+        (ttab_seen || snap_ttab_done) && cache_seen;
     check(snap_mark == (model_abort_busy && tables_done && (model_discard || model_inval)),
           "HiZ abort mark differs from the abort sequence");
     if (snap_mark) marks_seen++;
     if (flush_phase == 4) begin
-      hiz_seen   |= snap_hiz_done;
+      if (!hiz_table_pending) hiz_seen |= snap_hiz_done;
       ttab_seen  |= snap_ttab_done;
       cache_seen |= snap_cache_done;
     end
@@ -620,7 +628,7 @@ module wz_control_tb;
       irq_set[2] = 1;
       flushes_done++;
       flush_phase = 0;
-    end else if (model_abort_busy && flush_phase == 7 && last_mem_idle && snap_idle[7]) begin
+    end else if (model_abort_busy && flush_phase == 7 && last_mem_idle && snap_idle == 8'hFF) begin
       model_abort_busy = 0;
       model_discard = 0;
       model_inval = 0;
@@ -683,28 +691,47 @@ module wz_control_tb;
       cache_done_armed = 1;
       cache_done_delay = $urandom_range(1, 30);
     end
-    check(snap_hiz_req == snap_ttab_req, "HiZ and tile table flushes requested apart");
+    // An abort that writes the depth cache back flushes HiZ beside it, and the HiZ table flush
+    // waits for that walk's done
+    early_req = snap_hiz_req && snap_cache_req && !snap_ttab_req;
+    check(early_req == (snap_cache_req && model_abort_busy && !model_inval),
+          "early HiZ flush not placed with the depth write-back of an abort");
+    if (!model_abort_busy) check(snap_hiz_req == snap_ttab_req, "HiZ and tile table flushes requested apart");
+    if (snap_hiz_req && !early_req) begin
+      check(!hiz_early_open, "HiZ table flush requested before the early HiZ flush ended");
+      check(snap_ttab_req || hiz_table_pending, "HiZ table flush requested without the tile table's");
+      hiz_requests++;
+      hiz_table_pending = 0;
+      hiz_seen = 0;
+      hiz_done_armed = 1;
+      hiz_done_delay = $urandom_range(0, 30);
+    end
+    if (snap_ttab_req && !snap_hiz_req) begin
+      check(hiz_early_open, "tile table flushed alone with no early HiZ flush running");
+      hiz_table_pending = 1;
+    end
+    if (hiz_early_open && snap_hiz_done) hiz_early_open = 0;
+    if (early_req) begin
+      hiz_early_open = 1;
+      hiz_early_requests++;
+      hiz_done_armed = 1;
+      hiz_done_delay = $urandom_range(0, 60);
+    end
 
     // An invalidating abort walks the tables beside the cache invalidation
-    if (snap_cache_req && model_abort_busy && model_inval) begin
-      check(snap_ttab_req, "invalidating abort: table flushes not requested with the invalidation");
-    end
     if (snap_ttab_req) begin
-      hiz_requests++;
       ttab_requests++;
       if (model_abort_busy && model_inval) begin
-        check(snap_cache_req, "invalidating abort: table flushes requested apart from the invalidation");
-        cache_seen = 0;
+        check(flush_phase == 2 || flush_phase == 3,
+              "invalidating abort: table flushes requested before the invalidation");
+        cache_seen = (flush_phase == 3) || snap_cache_done;
         parallel_flushes++;
       end else begin
         check(flush_phase == 3, "table flushes requested before the cache finished");
         cache_seen = 1;
       end
       flush_phase = 4;
-      hiz_seen = 0;
       ttab_seen = 0;
-      hiz_done_armed = 1;
-      hiz_done_delay = $urandom_range(0, 30);
       ttab_done_armed = 1;
       ttab_done_delay = $urandom_range(0, 30);
     end
@@ -767,9 +794,11 @@ module wz_control_tb;
     end
     fault_lost = (rst_n && $urandom_range(0, 99) < p_lost) ? 2'($urandom_range(1, 2)) : 2'd0;
 
-    // Unit idle flags. Under the hold, units that were all idle at once have no work to start.
+    // Unit idle flags. Under the hold, units that were all idle at once have no work to start,
+    // and a packet taken in the first cycle after the hold reaches their flags a cycle later.
     if (hold_expected && units_all_idle()) drained_under_hold = 1;
-    if (!hold_expected) drained_under_hold = 0;
+    if (!hold_expected && !hold_was_expected) drained_under_hold = 0;
+    hold_was_expected = hold_expected;
     for (int u = 0; u < 8; u++) begin
       if (unit_idle[u]) unit_idle[u] = drained_under_hold || !($urandom_range(0, 999) < p_busy);
       else unit_idle[u] = ($urandom_range(0, 9) == 0);
@@ -1032,12 +1061,14 @@ module wz_control_tb;
     for (int round = 0; round < 24; round++) begin
       int unsigned aborts_before;
       int unsigned hiz_before;
+      int unsigned early_before;
       int unsigned marks_before;
       int unsigned parallel_before;
       logic [1:0] mode;
       aborts_before = aborts_done;
       parallel_before = parallel_flushes;
       hiz_before    = hiz_requests;
+      early_before  = hiz_early_requests;
       marks_before  = marks_seen;
       mode          = 2'(round % 4);
       unit_idle     = 8'($urandom());
@@ -1065,6 +1096,8 @@ module wz_control_tb;
       check(!command_busy(), "abort did not finish");
       check(aborts_done == aborts_before + 1, "abort did not complete exactly once");
       check(hiz_requests >= hiz_before + 1, "abort did not flush HiZ");
+      check(hiz_early_requests == early_before + (mode[1] ? 0 : 1),
+            "early HiZ flushes differ from the abort mode");
       check(marks_seen == marks_before + ((mode != 0) ? 1 : 0), "HiZ abort mark count differs from the mode");
       check(parallel_flushes == parallel_before + (mode[1] ? 1 : 0),
             "table walks beside the invalidation differ from the mode");
@@ -1218,6 +1251,9 @@ module wz_control_tb;
     mem_busy_left = 0;
     last_mem_idle = 1'b1;
     hiz_requests = 0;
+    hiz_early_requests = 0;
+    hiz_early_open = 0;
+    hiz_table_pending = 0;
     aborts_done = 0;
     marks_seen = 0;
     parallel_flushes = 0;
