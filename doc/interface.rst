@@ -1129,7 +1129,7 @@ order and must keep AXI order within an ID.
 --------
 
 The AXI ID names the requester, as listed in the following table. The same
-ID is used for reads and writes.
+ID is used for reads and writes. An ID carries at most one write at a time.
 
 =======  ====================  =============================================
 IDs      Requester             Use
@@ -1816,9 +1816,12 @@ Bit 2    Bit 3       Behavior
 =======  ==========  ==========================================================
 
 Once every in-flight quad has been reported, the depth cache is flushed, and
-then HiZ and the tile table are written back together. With bit 3 set, HiZ and
-the tile table are written back while the depth cache is invalidated, because
-a dropped tile changes no HiZ record and no tile state. An abort that dropped
+then HiZ and the tile table are written back together. An abort that writes
+the depth cache back also writes HiZ back beside the depth tiles, so the later
+HiZ write-back finds only the lines that the depth tiles' range reports
+changed. With bit 3 set, HiZ and the tile table are written back while the
+depth cache is invalidated, because a dropped tile changes no HiZ record and
+no tile state. An abort that dropped
 depth writes (bit 2 or bit 3 set) then marks every surface
 HiZ-unreliable until a fast clear covers the whole surface. Each issued AXI
 transaction completes before the abort ends. The abort then sets
@@ -1836,18 +1839,30 @@ of the CTRL write:
 
 ::
 
-   T_idle <= max(T_R, T_F) + N_q/2 + 2*N_depth + W_t + N_hiz + N_ttab + 2*L_w + 64
+   T_idle <= max(T_R, T_F) + N_q/2 + 2*N_depth + W_t + N_hiz + N_ttab + L_w + R*(L_w + 32) + 64
+
+   R = ceil(N_hiz/12) + ceil(N_ttab/12) + 1
 
 ``T_R`` is the cycle of the last shader return of a quad issued before the
 abort ends, and ``T_F`` the cycle of the last read response of a fill issued
 before the abort ends. ``N_q`` is the number of order-ring entries at
 ``max(T_R, T_F)``, at most ``2 * QUADS_IN_FLIGHT``, which retire at two per
 cycle. ``N_depth`` is the number of dirty 64-byte depth and stencil lines (0
-with bit 3 set), ``N_hiz`` and ``N_ttab`` the number of dirty HiZ and
-tile-table lines, ``W_t`` the number of tile-table lines (128), which the
-tile-table flush visits at one per cycle, and ``L_w`` the memory's longest
-latency from the last write beat to its response. ``L_w`` appears twice because the HiZ records and tile
-states are updated after the depth write responses and are then written back.
+with bit 3 set), ``N_hiz`` and ``N_ttab`` the number of HiZ and tile-table
+line writes made by the abort, ``W_t`` the number of tile-table lines (128),
+which the tile-table flush visits at one per cycle, and ``L_w`` the memory's
+longest latency from the last write beat to its response.
+
+The first ``L_w`` is the last depth write response, after which the HiZ
+records and tile states are final. ``R`` counts the write rounds of the HiZ
+and tile-table lines. Each has 12 write-back IDs (section 10.2), and an ID
+carries one write at a time, so at most 12 lines of each are in flight and a
+line write that finds every ID in use waits for a response. A round is one
+write latency plus at most 32 cycles from the response to the next write on
+the freed ID (the pending-write record, the line read and the memory
+interface). The HiZ write-back beside the depth tiles and the one after them
+can each end part-way through a round, which the final 1 covers. The rounds
+of HiZ and of the tile table are added, although the two run side by side.
 
 ==============================================================================
 14 Requests that Meet

@@ -331,6 +331,7 @@ W_t        128
 N_hiz      AXI write beats of IDs 48 to 63 after the CTRL write
 N_ttab     Strobed halves of the tile-table write beats after the CTRL write
 L_w        Longest delay from a last write beat to its response in the window
+R          ``ceil(N_hiz/12) + ceil(N_ttab/12) + 1`` from the two counts above
 =========  ===================================================================
 
 2.10 Array errors
@@ -544,6 +545,8 @@ codec_axi_error            SLVERR and DECERR on fills of 4:1 and 2:1 tiles with 
                            queued behind each fill
 abort_hiz_unreliable       Discarding and invalidating aborts on an idle block, HiZ neither
                            culling nor accepting until a whole-surface fast clear
+abort_fast_clear           A drain while a fast clear is under way in the depth cache, then
+                           a discard that drops a partial clear waiting at the tile front
 faults_together            Every fault source with an injection hook, AXI read and write
                            errors, a HiZ line fill error, a rejected block, a bad return
                            and the watchdog in one segment, every record timed

@@ -945,6 +945,7 @@ module wz_tb_top
     int unsigned            depth_lines;
     longint unsigned        ttab_lines_before;
     longint unsigned        ttab_lines;
+    longint unsigned        rounds;
     wait_cycles(delay);
     u_apb.read(REG_IRQ_ENABLE, enable);
     u_apb.write(REG_IRQ_ENABLE, 32'h8);
@@ -1001,16 +1002,17 @@ module wz_tb_top
     u_apb.check(REG_CTRL, {28'd0, invalidate, discard, 2'b00}, 32'hF);
     u_apb.check(REG_IRQ_STATUS, 32'h8, 32'h8);
 
-    // T_idle <= max(T_R, T_F) + N_q/2 + 2*N_depth + W_t + N_hiz + N_ttab + 2*L_w + 64, from the CTRL
-    // write. N_q is the ring bound at the last return or fill, and the line counts are the lines
-    // written back after the CTRL write (a 64-byte depth line is two beats, a HiZ line one beat, a
-    // tile-table line one strobe half).
+    // T_idle <= max(T_R, T_F) + N_q/2 + 2*N_depth + W_t + N_hiz + N_ttab + L_w + R*(L_w + 32) + 64,
+    // R = ceil(N_hiz/12) + ceil(N_ttab/12) + 1, from the CTRL write. N_q is the ring bound at the
+    // last return or fill, and the line counts are the lines written back after the CTRL write (a
+    // 64-byte depth line is two beats, a HiZ line one beat, a tile-table line one strobe half).
     last_event = abort_last_return > abort_last_fill ? abort_last_return : abort_last_fill;
     last_event = last_event > start ? last_event - start : 0;
     depth_lines = invalidate ? 0 : (abort_depth_beats + 1) / 2;
     ttab_lines = u_mem.ttab_lines_written - ttab_lines_before;
+    rounds = (longint'(abort_hiz_beats) + 11) / 12 + (ttab_lines + 11) / 12 + 1;
     bound = last_event + (abort_ring + 1) / 2 + 2 * longint'(depth_lines) + TTAB_LINES
-        + longint'(abort_hiz_beats) + ttab_lines + 2 * write_latency_max + 64;
+        + longint'(abort_hiz_beats) + ttab_lines + write_latency_max + rounds * (write_latency_max + 32) + 64;
     $display("MEASURE abort_idle %0d cycles, bound %0d (last return or fill %0d, ring entries %0d, depth lines %0d, HiZ %0d, tile table %0d, write latency %0d)",
              done - start, bound, last_event, abort_ring, depth_lines, abort_hiz_beats, ttab_lines,
              write_latency_max);
