@@ -384,7 +384,8 @@ paragraph and the depth-cache eviction rule of the architecture.
      - Major
      - Both terms are added to the bound.
      - ``abort_*.scn``
-     - the invalidating scenes exceed the bound (README)
+     - the idle bound holds in every abort scene; the bound now also counts
+       the HiZ and tile-table write rounds of 12 lines each
    * - T4
      - An abort that skips the late test leaves the quad's tile pinned.
      - Critical

@@ -47,7 +47,7 @@ The status of each feature in this release is listed below.
 | Depth cache: tags, hit and miss queues, 8 SECDED banks with 4-line write queues, miss tracker, 32 pending-write records, evicting tiles refetched without stalling the tag stage, range reports, poisoning, flush and invalidating flush | built |
 | Tile table with per-tile SECDED and 4 line misses in flight, memory interface with ID reordering, write merging, error capture | built |
 | Fast clear: ordered event, depth-cache drop, HiZ rewrite, tile states at 64 tiles per clock, raw tiles of the old value outside the rectangle when the value changes | built |
-| Abort in drain and discard mode, with write-back or invalidation of the depth cache, HiZ-unreliable marking | built; the idle bound is missed with line fills and write-backs outstanding (known issue 6) |
+| Abort in drain and discard mode, with write-back or invalidation of the depth cache, HiZ-unreliable marking | built; HiZ and tile-table line write-backs are limited to 12 in flight each (known issue 6) |
 | APB registers, interrupt, flush, fault FIFO, queries, fences, counters, watchdog | built |
 | Lossless 4:1 and 2:1 codec with decode checker | built and unit-tested, not placed in the fill and write-back path (known issue 5) |
 
@@ -140,7 +140,7 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 3. The cull target is missed on `hiz_occluders_order_4x` (85.5%) and `occluders_d32fs8_4x` (80.4%, which was 92.0% in the previous release; the cause of the drop is not yet found). A HiZ descriptor that writes no depth carries the writer count, not its record's writer number: the record's number let the depth cache's reference number run backward and broke its age check, so that part of the range-report change (review Z5) was taken out when the units were joined.
 4. Not built: the depth-cache tag lookup from the tile coordinates with forwarding of allocations to younger packets (review H1, cold depth tile), the forwarding of the packet-store entry to the split, and a refused line read that stalls only the quads of its line. A quad's line locks are still taken one read at a time, so the lock deadlock of review H5 (2x D32F S8) is not excluded; `lock_pairs_d32fs8_2x` passes but does not show that.
 5. The codec is built and unit-tested but not placed in the depth cache's fill and write-back path, so tiles are written raw and a fill of a 4:1 or 2:1 tile is a rejected block. It was joined in a trial build of this release, where every top-level scene that passes here also passed and the planar traffic was 26.1% of uncompressed, but three depth-cache unit runs failed: an exact range report under corrected bank errors was narrower than the tile (`ecc` seed 1), a compressed tile was used without a fault record (`poison` seed 1), and fewer than 12 write-backs were outstanding because raw tiles pass the encoder at half a beat per clock (`wbdepth` seed 1). The codec was taken out again until these are fixed. Beside that, a block that the decode checker must reject does not poison its tile (`codec_reject`), an SLVERR or DECERR on a compressed fill logs no cause-6 record (`codec_axi_error`), the codec buffers have no top-level injection scene, and the slope-table adds of `wz_codec_plane_tab` are 36 and 44 bits in one stage.
-6. Abort with line fills, write-backs and shader returns outstanding reaches idle beyond the specified bound in every mode (`abort_outstanding_*`, for example 7,247 cycles against 6,191 in drain mode), because the HiZ and tile-table line write-backs finish about 2,200 cycles after the last depth write response. Tile-table line writes wait up to 8 cycles for a partner line to merge with in the memory interface (found by reading). A reset in the middle of an abort is not tested.
+6. Abort: HiZ and tile-table line write-backs have 12 write IDs each and the memory interface keeps one write per ID, so a walk over many dirty lines takes one write round trip per 12 lines (about 2,200 cycles for 87 HiZ lines at a 272-cycle write latency in `abort_outstanding_discard_invalidate`, `make test-top`). The idle bound of the interface specification, section 13.2, counts these rounds, and an abort that writes the depth cache back flushes HiZ beside it. `abort_outstanding_discard`, `abort_outstanding_discard_invalidate` and `abort_outstanding_drain_invalidate` meet the bound but fail the surface check after the reset that follows the abort, because the reference model re-stages a fast-cleared surface with its new clear value while it expects the initial image. Tile-table line writes wait up to 8 cycles for a partner line to merge with in the memory interface (found by reading). A reset in the middle of an abort is not tested.
 7. Containment: the hit and miss queue words, the line-access copies of the unit map and the fill buffer are parity only, so a single-bit error there poisons a tile instead of being corrected (the interface specification gives the reason). The miss tracker, the order ring's per-slot flags, the draw-state and surface tables, the memory request queues and the HiZ queue have no code. A double-bit error in the write buffer's ID and last-flag code is logged with the tile fields at 0. Review finding R6 stays open.
 8. Seven injection scenes (`inj_wbuf_single`, `inj_wbuf_double`, `inj_map_free_single`, `inj_dc_tag_single`, `inj_dc_queue_single`, `inj_fill_buf_double`, `inj_draw_state_single`) fail with a scene error, because the testbench injector and the reference model do not know these arrays yet. `inj_store_double` fails because the quads of the poisoned tile that follow are reported without the poisoned flag. `faults_together` fails: with every source firing together a rejected-block record arrives 74 to 76 cycles after its detection, and a tile-table record is missing.
 9. `wb_error_queued_packet` fails because the reference model does not poison the quads of a packet queued behind a failed depth-tile write-back, which the RTL does as the specification requires.
