@@ -1129,7 +1129,8 @@ order and must keep AXI order within an ID.
 --------
 
 The AXI ID names the requester, as listed in the following table. The same
-ID is used for reads and writes. An ID carries at most one write at a time.
+ID is used for reads and writes. A HiZ or tile-table write-back ID carries at
+most one write at a time.
 
 =======  ====================  =============================================
 IDs      Requester             Use
@@ -1860,7 +1861,8 @@ carries one write at a time, so at most 12 lines of each are in flight and a
 line write that finds every ID in use waits for a response. A round is one
 write latency plus at most 32 cycles from the response to the next write on
 the freed ID (the pending-write record, the line read and the memory
-interface). The HiZ write-back beside the depth tiles and the one after them
+interface). Depth write beats that hold up a round are already counted in
+``2*N_depth``. The HiZ write-back beside the depth tiles and the one after them
 can each end part-way through a round, which the final 1 covers. The rounds
 of HiZ and of the tile table are added, although the two run side by side.
 
