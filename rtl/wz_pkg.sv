@@ -490,9 +490,14 @@ package wz_pkg;
     logic [LINE_IN_TILE_W-1:0]     line;
   } wz_line_addr_t;
 
+  // A locked read with pair set also takes the lock of pair_addr, so a quad's two
+  // lines are locked together. The partner line is then read with lock set on either
+  // port of the same pipeline.
   typedef struct packed {
     wz_line_addr_t                 addr;
     logic                          lock;
+    logic                          pair;
+    wz_line_addr_t                 pair_addr;
   } wz_line_rd_req_t;
 
   typedef struct packed {

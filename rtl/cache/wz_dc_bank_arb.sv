@@ -6,7 +6,8 @@
 // queue, so they never compete with reads. Requesters of one kind are served in fixed
 // priority, late lanes first, and one that has waited AGE_LIMIT cycles while eligible
 // outranks every one that has not. Two requests for one line always meet in the same
-// bank, so the interlock needs no same-cycle check.
+// bank, so the interlock needs no same-cycle check, except for the second line of a
+// paired read, which is locked without being read.
 module wz_dc_bank_arb
   import wz_pkg::*;
   import wz_dc_pkg::*;
@@ -19,6 +20,10 @@ module wz_dc_bank_arb
     input  logic         [REQUESTERS-1:0] req_arb_valid,
     input  dc_bank_req_t [REQUESTERS-1:0] req_arb_req,
     output logic         [REQUESTERS-1:0] arb_req_grant,
+
+    // Partner line of a locked lane read, locked in the same grant
+    input logic          [REQUESTERS-1:0] req_arb_pair,
+    input wz_line_addr_t [REQUESTERS-1:0] req_arb_pair_addr,
 
     // Write queue occupancy at the start of the cycle
     input logic [DC_BANKS-1:0][WQ_COUNT_W-1:0] banks_arb_queue_count,
@@ -36,6 +41,7 @@ module wz_dc_bank_arb
     // Interlock view for the checker and the occupancy probe
     output logic          [LOCK_POOLS*LOCKS_PER_POOL-1:0] arb_lock_valid,
     output wz_line_addr_t [LOCK_POOLS*LOCKS_PER_POOL-1:0] arb_lock_addr,
+    output logic          [LOCK_POOLS*LOCKS_PER_POOL-1:0] arb_lock_reserved,
     output logic          [                 DC_BANKS-1:0] arb_chk_queue_full,
 
     output logic arb_idle
@@ -44,6 +50,7 @@ module wz_dc_bank_arb
   localparam int unsigned Locks = LOCK_POOLS * LOCKS_PER_POOL;
   localparam int unsigned AgeW = $clog2(AGE_LIMIT + 1);
   localparam int unsigned SlotW = $clog2(LOCKS_PER_POOL);
+  localparam int unsigned PipeLocks = 2 * LOCKS_PER_POOL;
 
   logic out_of_reset_q;
 
@@ -66,32 +73,92 @@ module wz_dc_bank_arb
     endcase
   endfunction
 
+  // Pipeline that owns a lock pool, late first
+  function automatic int pipe_of(input int unsigned requester);
+    return (pool_of(requester) >= 0) ? pool_of(requester) / 2 : -1;
+  endfunction
+
   // ===========================================================================
   // Interlock table
   // ===========================================================================
 
   logic          [     Locks-1:0]            lock_valid_q;
+  logic          [     Locks-1:0]            lock_reserved_q;
   wz_line_addr_t [     Locks-1:0]            lock_addr_q;
   logic          [REQUESTERS-1:0]            line_locked;
+  logic          [REQUESTERS-1:0]            pair_locked;
+  logic          [REQUESTERS-1:0]            line_claim;
+  logic          [REQUESTERS-1:0][Locks-1:0] claim_hit;
   logic          [LOCK_POOLS-1:0]            pool_free;
+  logic          [LOCK_POOLS-1:0]            pool_free_two;
   logic          [LOCK_POOLS-1:0][SlotW-1:0] pool_slot;
+  logic          [LOCK_POOLS-1:0][SlotW-1:0] pool_slot_second;
 
+  // A reserved lock belongs to the next locked read of its line from the same pipeline
   always_comb begin
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
       line_locked[r] = 1'b0;
+      pair_locked[r] = 1'b0;
       for (int unsigned k = 0; k < Locks; k++) begin
-        if (lock_valid_q[k] && lock_addr_q[k] == req_arb_req[r].addr) begin
+        claim_hit[r][k] = lock_valid_q[k] && lock_reserved_q[k] && lock_addr_q[k] == req_arb_req[r].addr
+                       && !req_arb_req[r].write && req_arb_req[r].lock && pipe_of(r) == int'(k / PipeLocks);
+        if (lock_valid_q[k] && lock_addr_q[k] == req_arb_req[r].addr && !claim_hit[r][k]) begin
           line_locked[r] = 1'b1;
+        end
+        if (lock_valid_q[k] && lock_addr_q[k] == req_arb_pair_addr[r]) begin
+          pair_locked[r] = 1'b1;
+        end
+      end
+      line_claim[r] = |claim_hit[r];
+    end
+    for (int unsigned p = 0; p < LOCK_POOLS; p++) begin
+      pool_free[p]        = 1'b0;
+      pool_free_two[p]    = 1'b0;
+      pool_slot[p]        = '0;
+      pool_slot_second[p] = '0;
+      for (int k = LOCKS_PER_POOL - 1; k >= 0; k--) begin
+        if (!lock_valid_q[p*LOCKS_PER_POOL+k]) begin
+          if (pool_free[p]) begin
+            pool_free_two[p]    = 1'b1;
+            pool_slot_second[p] = pool_slot[p];
+          end
+          pool_free[p] = 1'b1;
+          pool_slot[p] = SlotW'(k);
         end
       end
     end
-    for (int unsigned p = 0; p < LOCK_POOLS; p++) begin
-      pool_free[p] = 1'b0;
-      pool_slot[p] = '0;
-      for (int k = LOCKS_PER_POOL - 1; k >= 0; k--) begin
-        if (!lock_valid_q[p*LOCKS_PER_POOL+k]) begin
-          pool_free[p] = 1'b1;
-          pool_slot[p] = SlotW'(k);
+  end
+
+  // ===========================================================================
+  // Paired reads
+  // ===========================================================================
+
+  // The partner line is not read in this cycle, so its bank does not order it against
+  // other requests. A paired read therefore yields to any higher-priority request for
+  // its partner line, and every lower-priority request for that line yields to it. A
+  // paired read whose lines are held blocks nobody, because the holder may be the one
+  // that must read the line next.
+  logic [REQUESTERS-1:0] pair_request;
+  logic [REQUESTERS-1:0] pair_contested;
+  logic [REQUESTERS-1:0] pair_blocked;
+
+  always_comb begin
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      pair_request[r] = req_arb_valid[r] && !req_arb_req[r].write && req_arb_req[r].lock && pool_of(r) >= 0 &&
+          req_arb_pair[r] && !line_claim[r] && !line_locked[r] && !pair_locked[r];
+    end
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      pair_contested[r] = 1'b0;
+      pair_blocked[r]   = 1'b0;
+      for (int unsigned o = 0; o < r; o++) begin
+        if (req_arb_valid[o] && req_arb_req[o].addr == req_arb_pair_addr[r]) begin
+          pair_contested[r] = 1'b1;
+        end
+        if (pair_request[o] && req_arb_pair_addr[o] == req_arb_pair_addr[r]) begin
+          pair_contested[r] = 1'b1;
+        end
+        if (pair_request[o] && req_arb_pair_addr[o] == req_arb_req[r].addr) begin
+          pair_blocked[r] = 1'b1;
         end
       end
     end
@@ -131,10 +198,18 @@ module wz_dc_bank_arb
       end else if (req_arb_req[r].write) begin
         // Scrub writes never land on a line somebody holds
         eligible[r] = (r != REQ_SCRUB) || !line_locked[r];
+      end else if (req_arb_req[r].lock && pool_of(r) >= 0 && line_claim[r]) begin
+        eligible[r] = !line_locked[r];
+      end else if (req_arb_req[r].lock && pool_of(r) >= 0 && req_arb_pair[r]) begin
+        eligible[r] = !line_locked[r] && !pair_locked[r] && pool_free_two[pool_of(r)] && !pair_contested[r] &&
+            req_arb_pair_addr[r] != req_arb_req[r].addr;
       end else if (req_arb_req[r].lock && pool_of(r) >= 0) begin
         eligible[r] = !line_locked[r] && pool_free[pool_of(r)];
       end else begin
         eligible[r] = !line_locked[r];
+      end
+      if (pair_blocked[r]) begin
+        eligible[r] = 1'b0;
       end
     end
   end
@@ -200,31 +275,46 @@ module wz_dc_bank_arb
   // answered from the queue, so the lock need not wait for the RAM write.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lock_valid_q <= '0;
-      lock_addr_q  <= '0;
+      lock_valid_q    <= '0;
+      lock_reserved_q <= '0;
+      lock_addr_q     <= '0;
     end else begin
       for (int unsigned r = 0; r < REQUESTERS; r++) begin
         if (arb_req_grant[r] && req_arb_req[r].write && req_arb_req[r].unlock) begin
           for (int unsigned k = 0; k < Locks; k++) begin
             if (lock_valid_q[k] && lock_addr_q[k] == req_arb_req[r].addr) begin
-              lock_valid_q[k] <= 1'b0;
+              lock_valid_q[k]    <= 1'b0;
+              lock_reserved_q[k] <= 1'b0;
             end
           end
         end
       end
       for (int unsigned r = 0; r < REQUESTERS; r++) begin
-        if (arb_req_grant[r] && !req_arb_req[r].write && req_arb_req[r].lock && pool_of(
-                r
-            ) >= 0) begin
-          lock_valid_q[pool_of(r)*LOCKS_PER_POOL+int'(pool_slot[pool_of(r)])] <= 1'b1;
-          lock_addr_q[pool_of(r)*LOCKS_PER_POOL+int'(pool_slot[pool_of(r)])] <= req_arb_req[r].addr;
+        if (arb_req_grant[r] && !req_arb_req[r].write && req_arb_req[r].lock && pool_of(r) >= 0) begin
+          if (line_claim[r]) begin
+            for (int unsigned k = 0; k < Locks; k++) begin
+              if (claim_hit[r][k]) begin
+                lock_reserved_q[k] <= 1'b0;
+              end
+            end
+          end else begin
+            lock_valid_q[pool_of(r)*LOCKS_PER_POOL+int'(pool_slot[pool_of(r)])]    <= 1'b1;
+            lock_reserved_q[pool_of(r)*LOCKS_PER_POOL+int'(pool_slot[pool_of(r)])] <= 1'b0;
+            lock_addr_q[pool_of(r)*LOCKS_PER_POOL+int'(pool_slot[pool_of(r)])]     <= req_arb_req[r].addr;
+            if (req_arb_pair[r]) begin
+              lock_valid_q[pool_of(r)*LOCKS_PER_POOL+int'(pool_slot_second[pool_of(r)])]    <= 1'b1;
+              lock_reserved_q[pool_of(r)*LOCKS_PER_POOL+int'(pool_slot_second[pool_of(r)])] <= 1'b1;
+              lock_addr_q[pool_of(r)*LOCKS_PER_POOL+int'(pool_slot_second[pool_of(r)])]     <= req_arb_pair_addr[r];
+            end
+          end
         end
       end
     end
   end
 
   assign arb_lock_valid = lock_valid_q;
-  assign arb_lock_addr  = lock_addr_q;
+  assign arb_lock_addr = lock_addr_q;
+  assign arb_lock_reserved = lock_reserved_q;
 
   // ===========================================================================
   // Bank commands
@@ -260,12 +350,7 @@ module wz_dc_bank_arb
   end
 
   // Dirty marks from lane writes
-  localparam int unsigned WriteReq[2*LANES] = '{
-      REQ_EARLY_WR0,
-      REQ_EARLY_WR1,
-      REQ_LATE_WR0,
-      REQ_LATE_WR1
-  };
+  localparam int unsigned WriteReq[2*LANES] = '{REQ_EARLY_WR0, REQ_EARLY_WR1, REQ_LATE_WR0, REQ_LATE_WR1};
 
   for (genvar w = 0; w < 2 * LANES; w++) begin : g_dirty
     assign arb_tags_dirty_valid[w] = arb_req_grant[WriteReq[w]] && req_arb_req[WriteReq[w]].write;

@@ -220,6 +220,8 @@ module wz_depth_cache
   logic [REQUESTERS-1:0] req_arb_valid;
   dc_bank_req_t [REQUESTERS-1:0] req_arb_req;
   logic [REQUESTERS-1:0] arb_req_grant;
+  logic [REQUESTERS-1:0] req_arb_pair;
+  wz_line_addr_t [REQUESTERS-1:0] req_arb_pair_addr;
   logic [REQUESTERS-1:0][CACHE_ENTRY_W-1:0] req_units_map_entry;
   logic [REQUESTERS-1:0][MapW-1:0] units_banks_map_word;
   logic [DC_BANKS-1:0] arb_banks_rd_valid;
@@ -241,6 +243,7 @@ module wz_depth_cache
   /* verilator lint_off UNUSEDSIGNAL */  // read only by the bound checker
   logic [LOCK_POOLS*LOCKS_PER_POOL-1:0] arb_lock_valid;
   wz_line_addr_t [LOCK_POOLS*LOCKS_PER_POOL-1:0] arb_lock_addr;
+  logic [LOCK_POOLS*LOCKS_PER_POOL-1:0] arb_lock_reserved;
   logic tags_pin_underflow;
   logic [DC_BANKS-1:0] arb_chk_queue_full;
   logic [DC_BANKS-1:0] banks_chk_ram_read;
@@ -445,8 +448,10 @@ module wz_depth_cache
   // ===========================================================================
 
   always_comb begin
-    req_arb_valid = '0;
-    req_arb_req   = '0;
+    req_arb_valid     = '0;
+    req_arb_req       = '0;
+    req_arb_pair      = '0;
+    req_arb_pair_addr = '0;
     for (int unsigned l = 0; l < LANES; l++) begin
       req_arb_valid[REQ_LATE_WR0+l]       = late_cache_wr_valid[l];
       req_arb_req[REQ_LATE_WR0+l].write   = 1'b1;
@@ -457,6 +462,8 @@ module wz_depth_cache
       req_arb_valid[REQ_LATE_RD0+l]       = late_cache_rd_valid[l];
       req_arb_req[REQ_LATE_RD0+l].addr    = late_cache_rd_req[l].addr;
       req_arb_req[REQ_LATE_RD0+l].lock    = late_cache_rd_req[l].lock;
+      req_arb_pair[REQ_LATE_RD0+l]        = late_cache_rd_req[l].pair;
+      req_arb_pair_addr[REQ_LATE_RD0+l]   = late_cache_rd_req[l].pair_addr;
 
       req_arb_valid[REQ_EARLY_WR0+l]      = early_cache_wr_valid[l];
       req_arb_req[REQ_EARLY_WR0+l].write  = 1'b1;
@@ -467,6 +474,8 @@ module wz_depth_cache
       req_arb_valid[REQ_EARLY_RD0+l]      = early_cache_rd_valid[l];
       req_arb_req[REQ_EARLY_RD0+l].addr   = early_cache_rd_req[l].addr;
       req_arb_req[REQ_EARLY_RD0+l].lock   = early_cache_rd_req[l].lock;
+      req_arb_pair[REQ_EARLY_RD0+l]       = early_cache_rd_req[l].pair;
+      req_arb_pair_addr[REQ_EARLY_RD0+l]  = early_cache_rd_req[l].pair_addr;
     end
     req_arb_valid[REQ_SCRUB] = banks_scrub_valid;
     req_arb_req[REQ_SCRUB]   = banks_scrub_req;
@@ -500,6 +509,8 @@ module wz_depth_cache
       .req_arb_valid        (req_arb_valid),
       .req_arb_req          (req_arb_req),
       .arb_req_grant        (arb_req_grant),
+      .req_arb_pair         (req_arb_pair),
+      .req_arb_pair_addr    (req_arb_pair_addr),
       .banks_arb_queue_count(banks_arb_queue_count),
       .arb_banks_rd_valid   (arb_banks_rd_valid),
       .arb_banks_rd         (arb_banks_rd),
@@ -509,6 +520,7 @@ module wz_depth_cache
       .arb_tags_dirty_entry (arb_tags_dirty_entry),
       .arb_lock_valid       (arb_lock_valid),
       .arb_lock_addr        (arb_lock_addr),
+      .arb_lock_reserved    (arb_lock_reserved),
       .arb_chk_queue_full   (arb_chk_queue_full),
       .arb_idle             (arb_idle)
   );

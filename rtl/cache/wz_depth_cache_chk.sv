@@ -68,6 +68,11 @@ module wz_depth_cache_chk
     input dc_bank_cmd_t [DC_BANKS-1:0] arb_banks_rd,
     input logic [LOCK_POOLS*LOCKS_PER_POOL-1:0] arb_lock_valid,
     input wz_line_addr_t [LOCK_POOLS*LOCKS_PER_POOL-1:0] arb_lock_addr,
+    input logic [LOCK_POOLS*LOCKS_PER_POOL-1:0] arb_lock_reserved,
+    input dc_bank_req_t [REQUESTERS-1:0] req_arb_req,
+    input logic [REQUESTERS-1:0] arb_req_grant,
+    input logic [REQUESTERS-1:0] req_arb_pair,
+    input wz_line_addr_t [REQUESTERS-1:0] req_arb_pair_addr,
     input logic [dc_miss_entries(DCACHE_KB)-1:0] miss_chk_active,
     input logic [dc_miss_entries(DCACHE_KB)-1:0][6:0] miss_chk_beats_expected,
     input logic [dc_miss_entries(DCACHE_KB)-1:0][6:0] miss_chk_beats_received,
@@ -105,13 +110,9 @@ module wz_depth_cache_chk
       cache_ttab_update
   ));
   a_rd_stable :
-  assert property (cache_mem_rd_valid && !mem_cache_rd_ready |=> cache_mem_rd_valid && $stable(
-      cache_mem_rd_req
-  ));
+  assert property (cache_mem_rd_valid && !mem_cache_rd_ready |=> cache_mem_rd_valid && $stable(cache_mem_rd_req));
   a_wr_stable :
-  assert property (cache_mem_wr_valid && !mem_cache_wr_ready |=> cache_mem_wr_valid && $stable(
-      cache_mem_wr_req
-  ));
+  assert property (cache_mem_wr_valid && !mem_cache_wr_ready |=> cache_mem_wr_valid && $stable(cache_mem_wr_req));
   a_wdata_stable :
   assert property (cache_mem_wdata_valid && !mem_cache_wdata_ready |=> cache_mem_wdata_valid && $stable(
       cache_mem_wdata
@@ -178,6 +179,102 @@ module wz_depth_cache_chk
     end
   end
 
+  // ===========================================================================
+  // Paired locks
+  // ===========================================================================
+
+  // A quad's two lines are locked in one grant, so no quad holds one of them while it
+  // waits for the other. At the grant both lines are free, and in the next cycle both
+  // are held in the requester's pool, the partner reserved until its own read.
+  localparam int unsigned LaneReads = 2 * LANES;
+  localparam int unsigned LaneRead[LaneReads] = '{REQ_LATE_RD0, REQ_LATE_RD1, REQ_EARLY_RD0, REQ_EARLY_RD1};
+
+  logic          [LaneReads-1:0] pair_grant_q;
+  wz_line_addr_t [LaneReads-1:0] pair_addr_q;
+  wz_line_addr_t [LaneReads-1:0] pair_partner_q;
+  logic          [LaneReads-1:0] pair_grant;
+
+  function automatic logic reserved_line(input wz_line_addr_t addr, input logic [Locks-1:0] valid,
+                                         input logic [Locks-1:0] reserved, input wz_line_addr_t [Locks-1:0] held);
+    for (int unsigned k = 0; k < Locks; k++) begin
+      if (valid[k] && reserved[k] && held[k] == addr) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic held_in_pool(input wz_line_addr_t addr, input int unsigned pool, input logic want_reserved,
+                                        input logic [Locks-1:0] valid, input logic [Locks-1:0] reserved,
+                                        input wz_line_addr_t [Locks-1:0] held);
+    for (int unsigned k = pool * LOCKS_PER_POOL; k < (pool + 1) * LOCKS_PER_POOL; k++) begin
+      if (valid[k] && held[k] == addr && reserved[k] == want_reserved) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  always_comb begin
+    for (int unsigned i = 0; i < LaneReads; i++) begin
+      pair_grant[i] = arb_req_grant[LaneRead[i]] && !req_arb_req[LaneRead[i]].write && req_arb_req[LaneRead[i]].lock
+                   && req_arb_pair[LaneRead[i]]
+                   && !reserved_line(req_arb_req[LaneRead[i]].addr, arb_lock_valid, arb_lock_reserved, arb_lock_addr);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pair_grant_q <= '0;
+    end else begin
+      pair_grant_q <= pair_grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned i = 0; i < LaneReads; i++) begin
+      pair_addr_q[i]    <= req_arb_req[LaneRead[i]].addr;
+      pair_partner_q[i] <= req_arb_pair_addr[LaneRead[i]];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      for (int unsigned i = 0; i < LaneReads; i++) begin
+        if (pair_grant[i]) begin
+          for (int unsigned k = 0; k < Locks; k++) begin
+            a_pair_free :
+            assert (!(arb_lock_valid[k] && (arb_lock_addr[k] == req_arb_req[LaneRead[i]].addr
+                                            || arb_lock_addr[k] == req_arb_pair_addr[LaneRead[i]])))
+            else $error("paired read granted while line %h is held", arb_lock_addr[k]);
+          end
+        end
+        if (pair_grant_q[i]) begin
+          a_pair_whole :
+          assert (held_in_pool(
+              pair_addr_q[i], i, 1'b0, arb_lock_valid, arb_lock_reserved, arb_lock_addr
+          ) && held_in_pool(
+              pair_partner_q[i], i, 1'b1, arb_lock_valid, arb_lock_reserved, arb_lock_addr
+          ))
+          else $error("paired read %h with %h not held together", pair_addr_q[i], pair_partner_q[i]);
+        end
+      end
+      // A reserved line is read by its quad before the quad writes it back
+      for (int unsigned r = 0; r < REQUESTERS; r++) begin
+        if (arb_req_grant[r] && req_arb_req[r].write && req_arb_req[r].unlock) begin
+          a_reserved_read_first :
+          assert (!reserved_line(req_arb_req[r].addr, arb_lock_valid, arb_lock_reserved, arb_lock_addr))
+          else $error("reserved line %h unlocked before its read", req_arb_req[r].addr);
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < LaneReads; i++) begin : g_pair_cover
+    c_pair_grant :
+    cover property (pair_grant[i]);
+  end
+
   for (genvar l = 0; l < LANES; l++) begin : g_latency
     a_early_rsp :
     assert property (##DC_RD_LAT cache_early_rd_rsp_valid[l] == $past(
@@ -223,9 +320,7 @@ module wz_depth_cache_chk
   always_ff @(posedge clk) begin
     if (rst_n && mem_cache_rdata_valid) begin
       a_beat_id :
-      assert (32'(mem_cache_rdata.id) < Misses && miss_chk_active[mem_cache_rdata.id[$clog2(
-          Misses
-      )-1:0]])
+      assert (32'(mem_cache_rdata.id) < Misses && miss_chk_active[mem_cache_rdata.id[$clog2(Misses)-1:0]])
       else $error("read beat for idle miss id %0d", mem_cache_rdata.id);
       if (32'(mem_cache_rdata.id) < Misses) begin
         a_beat_count :
@@ -242,11 +337,7 @@ module wz_depth_cache_chk
 
   for (genvar m = 0; m < Misses; m++) begin : g_miss
     a_fill_complete :
-    assert property ($fell(
-        miss_chk_active[m]
-    ) |-> $past(
-        miss_chk_beats_received[m] == miss_chk_beats_expected[m]
-    ));
+    assert property ($fell(miss_chk_active[m]) |-> $past(miss_chk_beats_received[m] == miss_chk_beats_expected[m]));
   end
 
   a_state_expected :

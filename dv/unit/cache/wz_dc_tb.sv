@@ -1236,6 +1236,9 @@ module wz_dc_tb;
     if (lines_checked == 0 || reads_checked == 0) begin
       fail("nothing was checked");
     end
+    if ((test_name == "random" || test_name == "evict") && pair_grants == 0) begin
+      fail("no paired depth and stencil lock was granted");
+    end
 
     $display("wz_dc_tb: packets %0d popped %0d (hit %0d miss %0d) reads %0d lines %0d lookups %0d write-backs %0d",
              u_stage.packets_sent, u_stage.packets_popped, u_stage.heads_hit, u_stage.heads_miss, reads_checked,
@@ -1248,6 +1251,7 @@ module wz_dc_tb;
              writes_outstanding_max, beats_dropped);
     $display("wz_dc_tb: range reports exact %0d running %0d unchecked %0d, poison requests %0d", reports_exact,
              reports_running, reports_unchecked, poison_requests);
+    $display("wz_dc_tb: paired lock grants %0d", pair_grants);
     $display("wz_dc_tb: shortest hit path %0d cycles from descriptor to head", u_stage.min_hit_latency);
     $display("wz_dc_tb: memory reads %0d writes %0d corrected %0d poisoned %0d faults %0d lost tiles %0d", mem_reads,
              mem_writes, corrected_seen, poisoned_rsp, faults_seen, lost.size());

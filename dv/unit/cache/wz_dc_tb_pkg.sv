@@ -18,6 +18,8 @@ package wz_dc_tb_pkg;
   int unsigned corrected_seen;
   int unsigned poisoned_rsp;
   int unsigned faults_seen;
+  bit          pair_locks = 1'b1;
+  int unsigned pair_grants;
 
   function automatic int unsigned rand32();
     rng = rng ^ (rng << 13);

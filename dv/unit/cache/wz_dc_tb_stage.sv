@@ -146,6 +146,8 @@ module wz_dc_tb_stage
     logic                     plane;
     int unsigned              line;
     logic                     lock;
+    logic                     pair;
+    int unsigned              pair_line;
   } line_op_t;
 
   typedef struct {
@@ -230,6 +232,8 @@ module wz_dc_tb_stage
         op.plane = 1'b0;
         op.line  = l;
         op.lock  = depth_lock;
+        op.pair  = 1'b0;
+        op.pair_line = 0;
         item.ops.push_back(op);
       end
     end
@@ -240,6 +244,13 @@ module wz_dc_tb_stage
       op.plane = 1'b1;
       op.line  = quad * 4 * samples(g.desc.samples_log2) / LINE_BYTES;
       op.lock  = g.desc.writes_stencil;
+      op.pair  = 1'b0;
+      op.pair_line = 0;
+      // Depth and stencil locks of one quad are taken together, the stencil line in reserve
+      if (op.lock && item.ops.size() != 0 && item.ops[0].lock && pair_locks) begin
+        item.ops[0].pair      = 1'b1;
+        item.ops[0].pair_line = op.line;
+      end
       item.ops.push_back(op);
     end
     return item;
@@ -426,6 +437,9 @@ module wz_dc_tb_stage
           AG_READ: begin
             if (ag_rd_valid[a] && rd_ready[a]) begin
               ag_rd_valid[a] <= 1'b0;
+              if (ag_op[a].pair) begin
+                pair_grants++;
+              end
               ag_check[a]  = !tainted.exists(tkey(ag_op[a].tile));
               ag_expect[a] = wz_dc_tb.expected_line(ag_op[a].tile, ag_op[a].plane, ag_op[a].line);
               ag_due[a]    = cycle + RdLat;
@@ -438,6 +452,10 @@ module wz_dc_tb_stage
               ag_rd_req[a].addr.stencil_plane <= ag_op[a].plane;
               ag_rd_req[a].addr.line          <= LINE_IN_TILE_W'(ag_op[a].line);
               ag_rd_req[a].lock               <= ag_op[a].lock;
+              ag_rd_req[a].pair               <= ag_op[a].pair;
+              ag_rd_req[a].pair_addr.cache_entry   <= ag_op[a].entry;
+              ag_rd_req[a].pair_addr.stencil_plane <= 1'b1;
+              ag_rd_req[a].pair_addr.line          <= LINE_IN_TILE_W'(ag_op[a].pair_line);
             end
           end
           AG_WAIT: begin
