@@ -513,8 +513,13 @@ section 3. The depth-cache findings are listed in the following table.
        line and waits for the depth line, while the oldest late quad holds
        the depth line and waits for the stencil line.
      - Critical
-     - None yet. The early and late tests still take a quad's locks one read
-       at a time, and a refused read parks its whole group.
-     - ``lock_pairs_d32fs8_2x.scn``
-     - open; the scene passes but does not show that the deadlock cannot
-       occur
+     - A quad's depth and stencil locks are granted together or not at all.
+       Its first read names the partner line, the depth cache takes both locks
+       in one grant and keeps the partner reserved for the quad's own read,
+       and the depth-cache checker asserts that a pair is never taken in
+       part. The early and late tests do not yet mark their reads as pairs,
+       and a refused read still parks its whole group.
+     - ``lock_pairs_d32fs8_2x.scn``, ``unit-cache`` random and eviction runs
+       (paired reads from the line agents)
+     - open; depth-cache side built and unit-tested, the test pipelines do
+       not use it yet

@@ -106,11 +106,13 @@ Cycle  Tile front and HiZ                    Depth cache and data stage         
        ceiling codes
 6      HiZ S3 range joins, forwarding,
        test and update decision
-7      HiZ S4 record write, descriptor to    Tag stage takes the descriptor
-       the depth cache (queue bypass)
-8                                            Tag stage
-9                                            Tag stage, ring allocation, hit
-                                             decision
+7      HiZ S4 record write, descriptor to    Tag stage input register takes
+       the depth cache (queue bypass)        the descriptor
+8                                            Tag stage 1, key compare with
+                                             every entry
+9                                            Tag stage 2, forwarding, ring
+                                             allocation, hit decision, hit
+                                             queue push
 10                                           Hit head at the split, store read
                                              issued
 11                                           Packet store RAM read
@@ -356,6 +358,15 @@ Tile being written back by a flush                   Tag stage waits for the las
                                                      write response
 ===================================================  ============================
 
+The tile key is compared with every entry in the first of the two tag
+stages, and the outcome is decided in the second. An allocation, a drop or
+a superseded entry in the decision cycle is forwarded into the matches of
+both stages, so a packet compared one cycle behind another packet of the same
+tile sees the entry that the first one allocated. The tags checker compares
+the match used by every decision with a lookup made in that cycle, and
+asserts that no tile matches two entries. The lookup does not yet start
+from the tile coordinates in the tile front, which section 2.2 counts.
+
 A miss reserves the tile's data units at the tag stage, in packet order. If
 no unit can be freed, the tag stage waits, and every later packet waits behind
 it. A tag entry holds a pin count, raised by the quad count at the tag stage
@@ -413,6 +424,38 @@ the early test that is 8 cycles when the line is written at its last test
 covers twice one quad per clock per lane. A line kept held for later quads
 lives longer, and the table of held lines writes it back early when its
 locks come within one group of the two pools (section 3.6).
+
+A quad that writes both its depth line and its stencil line (D32F with S8)
+must lock them together, because a quad that holds one of them while it
+waits for the other can deadlock against the oldest late quad doing the
+same in the opposite order. Its first read therefore carries ``pair`` and
+the partner line in ``pair_addr``. Such a read is granted only when both
+lines are unlocked and its pool has two free locks, and the grant takes
+both. The partner line is not read then. Its lock is kept reserved for the
+next locked read of that line from the same pipeline (early or late, on
+either port), which needs no new lock and is never refused by the
+interlock. Because the partner line does not pass its bank in the grant
+cycle, a paired read yields to any higher-priority request for the partner
+line in that cycle, and lower-priority requests for it yield to the paired
+read. The lock parameters are shown in the following table.
+
+==============================  =============================================
+Item                            Value
+==============================  =============================================
+Locks per read port             16 (``DC_PORT_LOCKS``)
+Early lock lifetime             8 cycles, read accepted to write queued, for
+                                a line written at its last test
+Demand per read port            8 locks at one quad per clock, half the pool
+Locks taken by a paired read    2, both in the grant cycle
+Reserved partner lock           Held from the paired grant to the partner's
+                                write
+==============================  =============================================
+
+The checker asserts that a paired read is granted only with both lines free,
+that both are held by its pool in the next cycle, and that a reserved line is
+read before any write releases it. The early and late tests do not yet mark
+their reads as pairs, so the deadlock of review finding H5 is excluded by the
+depth cache only for requesters that do.
 
 The accesses each client makes at two quads per clock, 4x MSAA and 32-bit
 samples are budgeted in the following table, beside what

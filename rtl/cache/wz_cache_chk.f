@@ -1,1 +1,2 @@
 rtl/cache/wz_depth_cache_chk.sv
+rtl/cache/wz_dc_tags_chk.sv

@@ -1,0 +1,70 @@
+// =============================================================================
+// wz_dc_tags_chk.sv : Tag stage lookup forwarding checks
+// =============================================================================
+
+module wz_dc_tags_chk
+  import wz_pkg::*;
+  import wz_dc_pkg::*;
+#(
+    parameter int unsigned DCACHE_KB = DCACHE_KB_DEFAULT
+) (
+    input logic                                                                      clk,
+    input logic                                                                      rst_n,
+    input logic                                                                      s2_valid_q,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the tile fields are compared
+    input wz_desc_t                                                                  desc_s2_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     [        dc_units(DCACHE_KB)-1:0]                                match_s2_q,
+    input logic     [$clog2(dc_units(DCACHE_KB))-1:0]                                index_s2_q,
+    input logic     [        dc_units(DCACHE_KB)-1:0]                                ent_matchable,
+    input logic     [        dc_units(DCACHE_KB)-1:0]                                ent_parity_bad,
+    input logic     [        dc_units(DCACHE_KB)-1:0][SURF_IDX_W+2*TILE_COORD_W-1:0] ent_name,
+    input logic                                                                      go_alloc,
+    input logic     [        dc_units(DCACHE_KB)-1:0]                                supersede_onehot
+);
+
+  localparam int unsigned Entries = dc_units(DCACHE_KB);
+  localparam int unsigned KeyW = SURF_IDX_W + 2 * TILE_COORD_W;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Shadow lookup at the decision stage
+  // ===========================================================================
+
+  // The match used by the decision was taken one or more cycles earlier and kept up to
+  // date by forwarding every allocation, drop and supersede of the tile. It must equal a
+  // lookup made now, so that a packet never acts on a stale tag read, and a tile never
+  // has two entries that match.
+  logic [KeyW-1:0]    key_now;
+  logic [Entries-1:0] shadow_match;
+
+  assign key_now = {desc_s2_q.surface, desc_s2_q.tile_x, desc_s2_q.tile_y};
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      shadow_match[e] = ent_matchable[e] && ent_name[e] == key_now;
+    end
+  end
+
+  a_shadow_match :
+  assert property (s2_valid_q && !desc_s2_q.is_marker |-> (match_s2_q & ~ent_parity_bad) == shadow_match)
+  else $error("tag stage match %h differs from a fresh lookup %h", match_s2_q, shadow_match);
+
+  a_shadow_index :
+  assert property (s2_valid_q && !desc_s2_q.is_marker && shadow_match != '0 |-> shadow_match[index_s2_q]);
+
+  a_one_entry :
+  assert property (s2_valid_q && !desc_s2_q.is_marker |-> $onehot0(shadow_match))
+  else $error("tile key %h matches several entries", key_now);
+
+  // An allocation leaves no other entry of its tile matching
+  a_alloc_alone :
+  assert property (go_alloc |-> (shadow_match & ~supersede_onehot) == '0);
+
+endmodule
+
+bind wz_dc_tags wz_dc_tags_chk #(.DCACHE_KB(DCACHE_KB)) u_dc_tags_chk (.*);
