@@ -472,10 +472,12 @@ section 3. The depth-cache findings are listed in the following table.
        it follows, up to that packet's test, and the HiZ checker keeps a copy
        of every record write. The depth-cache tag lookup still starts at the
        tag stage, where an allocation is forwarded to the packet compared
-       behind it. The early lookup from the tile coordinates is not built.
+       behind it, and the tags checker compares every decision's match with
+       a fresh lookup and asserts one entry per tile. The early lookup from
+       the tile coordinates is not built.
      - ``hiz_forward_gap1.scn``, ``hiz_forward_gap2.scn``,
        ``hiz_forward_gap3.scn``, ``hiz_same_tile_gaps.scn``, ``unit-hiz``,
-       ``unit-cache`` random runs
+       ``unit-cache`` random runs, depth-cache tags checker
      - HiZ part passes; open for the early depth-cache lookup
    * - H2
      - A packet for an evicting tile waits in the miss queue while a younger
