@@ -112,9 +112,10 @@ module wz_dc_bank_arb
       line_claim[r] = |claim_hit[r];
     end
     for (int unsigned p = 0; p < LOCK_POOLS; p++) begin
-      pool_free[p]        = 1'b0;
+      pool_free[p] = 1'b0;
+      pool_slot[p] = '0;
+
       pool_free_two[p]    = 1'b0;
-      pool_slot[p]        = '0;
       pool_slot_second[p] = '0;
       for (int k = LOCKS_PER_POOL - 1; k >= 0; k--) begin
         if (!lock_valid_q[p*LOCKS_PER_POOL+k]) begin

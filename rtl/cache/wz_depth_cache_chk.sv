@@ -238,9 +238,22 @@ module wz_depth_cache_chk
     end
   end
 
+  function automatic int unsigned pool_used(input int unsigned pool, input logic [Locks-1:0] valid);
+    return $countones(valid[pool*LOCKS_PER_POOL+:LOCKS_PER_POOL]);
+  endfunction
+
   always_ff @(posedge clk) begin
     if (rst_n) begin
       for (int unsigned i = 0; i < LaneReads; i++) begin
+        // A new lock goes into a free slot of the requester's own pool
+        if (arb_req_grant[LaneRead[i]] && !req_arb_req[LaneRead[i]].write && req_arb_req[LaneRead[i]].lock
+            && !reserved_line(
+                req_arb_req[LaneRead[i]].addr, arb_lock_valid, arb_lock_reserved, arb_lock_addr
+            )) begin
+          a_pool_room :
+          assert (pool_used(i, arb_lock_valid) + (req_arb_pair[LaneRead[i]] ? 2 : 1) <= LOCKS_PER_POOL)
+          else $error("lock granted to a full pool %0d", i);
+        end
         if (pair_grant[i]) begin
           for (int unsigned k = 0; k < Locks; k++) begin
             a_pair_free :

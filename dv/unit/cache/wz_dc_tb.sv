@@ -931,6 +931,10 @@ module wz_dc_tb;
       end
       "random": begin
       end
+      "lockpool": begin
+        // Early port 0 keeps its locks until its pool is full
+        hold_locks = 1'b1;
+      end
       "wbdepth": begin
         // Cold tiles behind 200-cycle write responses: the write-backs must overlap
         cycles                 = 12000;
@@ -1236,6 +1240,9 @@ module wz_dc_tb;
     if (lines_checked == 0 || reads_checked == 0) begin
       fail("nothing was checked");
     end
+    if (hold_locks && pool_full_waits == 0) begin
+      fail("the held locks never filled the pool of early port 0");
+    end
     if ((test_name == "random" || test_name == "evict") && pair_grants == 0) begin
       fail("no paired depth and stencil lock was granted");
     end
@@ -1251,7 +1258,7 @@ module wz_dc_tb;
              writes_outstanding_max, beats_dropped);
     $display("wz_dc_tb: range reports exact %0d running %0d unchecked %0d, poison requests %0d", reports_exact,
              reports_running, reports_unchecked, poison_requests);
-    $display("wz_dc_tb: paired lock grants %0d", pair_grants);
+    $display("wz_dc_tb: paired lock grants %0d, refusals with a full pool %0d", pair_grants, pool_full_waits);
     $display("wz_dc_tb: shortest hit path %0d cycles from descriptor to head", u_stage.min_hit_latency);
     $display("wz_dc_tb: memory reads %0d writes %0d corrected %0d poisoned %0d faults %0d lost tiles %0d", mem_reads,
              mem_writes, corrected_seen, poisoned_rsp, faults_seen, lost.size());

@@ -20,6 +20,9 @@ package wz_dc_tb_pkg;
   int unsigned faults_seen;
   bit          pair_locks = 1'b1;
   int unsigned pair_grants;
+  // Early read port 0 keeps its locked lines until its pool is full
+  bit          hold_locks;
+  int unsigned pool_full_waits;
 
   function automatic int unsigned rand32();
     rng = rng ^ (rng << 13);

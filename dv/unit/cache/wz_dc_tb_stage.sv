@@ -161,8 +161,21 @@ module wz_dc_tb_stage
     AG_READ,
     AG_WAIT,
     AG_WRITE,
-    AG_UNPIN
+    AG_UNPIN,
+    AG_FLUSH
   } agent_state_e;
+
+  // Lines kept locked by the holding agent, and the quads whose unpin waits for them
+  typedef struct {
+    line_op_t          op;
+    logic [LINE_W-1:0] data;
+  } held_line_t;
+
+  held_line_t                  held          [$];
+  logic [CACHE_ENTRY_W-1:0]    held_unpins   [$];
+  int unsigned                 hold_wait;
+  bit                          resv_valid;
+  line_op_t                    resv_op;
 
   quad_item_t                                      work           [Agents] [$];
   agent_state_e                                    ag_state       [Agents];
@@ -270,7 +283,16 @@ module wz_dc_tb_stage
         return 1'b0;
       end
     end
-    return 1'b1;
+    return held.size() == 0 && held_unpins.size() == 0;
+  endfunction
+
+  function automatic bit line_held(input line_op_t op);
+    foreach (held[i]) begin
+      if (held[i].op.entry == op.entry && held[i].op.plane == op.plane && held[i].op.line == op.line) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   // ===========================================================================
@@ -304,6 +326,10 @@ module wz_dc_tb_stage
         work[a].delete();
         ag_state[a] = AG_IDLE;
       end
+      held.delete();
+      held_unpins.delete();
+      hold_wait  = 0;
+      resv_valid = 1'b0;
       last_progress = cycle;
     end else begin
 
@@ -406,7 +432,7 @@ module wz_dc_tb_stage
               end
               for (int unsigned quad = 0; quad < TILE_QUADS; quad++) begin
                 if (g.desc.quad_mask[quad]) begin
-                  work[rand32()%Agents].push_back(make_item(g, quad));
+                  work[(hold_locks && chance(50)) ? 0 : rand32() % Agents].push_back(make_item(g, quad));
                 end
               end
             end else begin
@@ -425,7 +451,14 @@ module wz_dc_tb_stage
         ag_unpin_valid[a] <= 1'b0;
         case (ag_state[a])
           AG_IDLE: begin
-            if (work[a].size() != 0 && chance(75)) begin
+            if (a == 0 && work[a].size() == 0) begin
+              hold_wait++;
+            end
+            // Lines held while the agent has no work are released after a short wait
+            if (a == 0 && (held.size() != 0 || held_unpins.size() != 0) && work[a].size() == 0 && hold_wait > 40) begin
+              ag_state[a] = AG_FLUSH;
+            end else if (work[a].size() != 0 && chance(75)) begin
+              hold_wait  = 0;
               ag_item[a] = work[a].pop_front();
               if (ag_item[a].ops.size() == 0) begin
                 ag_state[a] = AG_UNPIN;
@@ -435,8 +468,40 @@ module wz_dc_tb_stage
             end
           end
           AG_READ: begin
-            if (ag_rd_valid[a] && rd_ready[a]) begin
+            if (a == 0 && hold_locks && ag_rd_valid[a] && !rd_ready[a]) begin
+              hold_wait++;
+            end
+            if (a == 0 && hold_locks && ag_rd_valid[a] && rd_ready[a] && ag_op[a].lock) begin
+              bit claim;
+              claim = resv_valid && resv_op.entry == ag_op[a].entry && resv_op.plane == ag_op[a].plane
+                   && resv_op.line == ag_op[a].line;
+              if (!claim && held.size() + int'(resv_valid) + (ag_op[a].pair ? 2 : 1) > DC_PORT_LOCKS) begin
+                fail($sformatf("lock granted with %0d of %0d locks held", held.size() + int'(resv_valid),
+                               DC_PORT_LOCKS));
+              end
+              if (claim) begin
+                resv_valid = 1'b0;
+              end
+              if (ag_op[a].pair) begin
+                resv_valid    = 1'b1;
+                resv_op       = ag_op[a];
+                resv_op.plane = 1'b1;
+                resv_op.line  = ag_op[a].pair_line;
+                resv_op.pair  = 1'b0;
+              end
+            end
+            if (a == 0 && hold_locks && !ag_rd_valid[a] && line_held(ag_item[a].ops[0])) begin
+              ag_state[a] = AG_FLUSH;
+            end else if (a == 0 && hold_locks && ag_rd_valid[a] && !rd_ready[a] && hold_wait > 20) begin
+              // Withdraw the read and release what is held, so the read can be granted
+              if (ag_op[a].lock && held.size() + int'(resv_valid) + (ag_op[a].pair ? 2 : 1) > DC_PORT_LOCKS) begin
+                pool_full_waits++;
+              end
               ag_rd_valid[a] <= 1'b0;
+              ag_state[a] = AG_FLUSH;
+            end else if (ag_rd_valid[a] && rd_ready[a]) begin
+              ag_rd_valid[a] <= 1'b0;
+              hold_wait = 0;
               if (ag_op[a].pair) begin
                 pair_grants++;
               end
@@ -482,7 +547,19 @@ module wz_dc_tb_stage
                          ag_op[a].tile.tile_y
                          ));
               end
-              if (ag_op[a].lock) begin
+              if (ag_op[a].lock && a == 0 && hold_locks) begin
+                held_line_t h;
+                h.op   = ag_op[a];
+                h.data = tainted.exists(tkey(ag_op[a].tile)) ? rsp[a].data : random_line();
+                held.push_back(h);
+                void'(ag_item[a].ops.pop_front());
+                if (ag_item[a].ops.size() == 0) begin
+                  held_unpins.push_back(ag_item[a].entry);
+                  ag_state[a] = AG_IDLE;
+                end else begin
+                  ag_state[a] = AG_READ;
+                end
+              end else if (ag_op[a].lock) begin
                 ag_wr_valid[a] <= 1'b1;
                 ag_wr_req[a].addr.cache_entry <= ag_op[a].entry;
                 ag_wr_req[a].addr.stencil_plane <= ag_op[a].plane;
@@ -506,6 +583,31 @@ module wz_dc_tb_stage
               void'(ag_item[a].ops.pop_front());
               ag_state[a]   = (ag_item[a].ops.size() == 0) ? AG_UNPIN : AG_READ;
               last_progress = cycle;
+            end
+          end
+          AG_FLUSH: begin
+            // Held lines are written back one by one, then the waiting quads unpin
+            if (ag_wr_valid[a] && wr_ready[a]) begin
+              ag_wr_valid[a] <= 1'b0;
+              if (!tainted.exists(tkey(held[0].op.tile))) begin
+                golden[line_key(held[0].op.tile, held[0].op.plane, held[0].op.line)] = held[0].data;
+              end
+              void'(held.pop_front());
+              last_progress = cycle;
+            end else if (!ag_wr_valid[a] && held.size() != 0) begin
+              ag_wr_valid[a] <= 1'b1;
+              ag_wr_req[a].addr.cache_entry <= held[0].op.entry;
+              ag_wr_req[a].addr.stencil_plane <= held[0].op.plane;
+              ag_wr_req[a].addr.line <= LINE_IN_TILE_W'(held[0].op.line);
+              ag_wr_req[a].unlock <= 1'b1;
+              ag_wr_req[a].data <= held[0].data;
+            end else if (!ag_wr_valid[a] && held_unpins.size() != 0) begin
+              ag_unpin_valid[a] <= 1'b1;
+              ag_unpin_entry[a] <= held_unpins.pop_front();
+              quads_out--;
+            end else if (!ag_wr_valid[a]) begin
+              hold_wait   = 0;
+              ag_state[a] = (ag_item[a].ops.size() != 0) ? AG_READ : AG_IDLE;
             end
           end
           default: begin
