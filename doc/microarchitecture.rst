@@ -452,8 +452,11 @@ Reserved partner lock           Held from the paired grant to the partner's
 ==============================  =============================================
 
 The checker asserts that a paired read is granted only with both lines free,
-that both are held by its pool in the next cycle, and that a reserved line is
-read before any write releases it. The early and late tests do not yet mark
+that both are held by its pool in the next cycle, that a reserved line is
+read before any write releases it, and that a new lock goes only into a pool
+with room. The ``lockpool`` run of ``unit-cache`` keeps the locks of one early
+port until its pool is full and then offers one more locked read, which must
+wait. The early and late tests do not yet mark
 their reads as pairs, so the deadlock of review finding H5 is excluded by the
 depth cache only for requesters that do.
 
