@@ -211,26 +211,71 @@ module wz_hazard_table
   logic [Entries-1:0]             parity_next;
   logic [Entries-1:0]             entry_change;
 
-  for (genvar e = 0; e < Entries; e++) begin : g_entry
-    logic [       2:0] inc;
-    logic [       2:0] dec;
-    logic [CountW+1:0] sum;
+  // Each port's index is decoded once into an entry select, so that an entry costs one AND
+  // per port rather than a full index compare
+  localparam int unsigned Fields = (HazardW + 2) / 3;
 
-    always_comb begin
-      inc = '0;
-      dec = '0;
-      for (int l = 0; l < LANES; l++) begin
-        inc = inc + 3'(inc_valid_q[l] && (inc_idx_q[l] == HazardW'(e)));
-      end
-      for (int p = 0; p < DecPorts; p++) begin
-        dec = dec + 3'(dec_valid_q[p] && (dec_idx_q[p] == HazardW'(e)));
+  function automatic logic [Entries-1:0] entry_select(input logic valid,
+                                                      input logic [HazardW-1:0] idx);
+    logic [Fields-1:0][7:0] field_hot;
+    logic [ Entries-1:0]    select;
+    for (int f = 0; f < Fields; f++) begin
+      field_hot[f] = '0;
+      field_hot[f][3'(idx>>(3*f))] = 1'b1;
+    end
+    // The entry number is taken as an unsigned vector, because a size cast of the
+    // signed loop index would make field values 4 to 7 negative selects
+    for (int e = 0; e < Entries; e++) begin
+      logic [HazardW-1:0] position;
+      position  = e[HazardW-1:0];
+      select[e] = valid;
+      for (int f = 0; f < Fields; f++) begin
+        select[e] = select[e] && field_hot[f][3'(position>>(3*f))];
       end
     end
+    return select;
+  endfunction
 
-    assign sum             = (CountW + 2)'(count_q[e]) + (CountW + 2)'(inc) - (CountW + 2)'(dec);
-    assign count_next[e]   = sum[CountW+1] ? '0 : sum[CountW-1:0];
-    assign parity_next[e]  = parity_q[e] ^ (^count_q[e]) ^ (^count_next[e]);
-    assign entry_change[e] = (inc != dec);
+  logic [   LANES-1:0][Entries-1:0] inc_select;
+  logic [DecPorts-1:0][Entries-1:0] dec_select;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_inc_select
+    assign inc_select[l] = entry_select(inc_valid_q[l], inc_idx_q[l]);
+  end
+
+  for (genvar p = 0; p < DecPorts; p++) begin : g_dec_select
+    assign dec_select[p] = entry_select(dec_valid_q[p], dec_idx_q[p]);
+  end
+
+  // The per-entry sum is built for two increment and six decrement ports
+  if (LANES != 2) begin : g_bad_lanes
+    $error("wz_hazard_table: the count update is built for 2 lanes, not %0d", LANES);
+  end
+
+  function automatic logic [1:0] ones_of_three(input logic [2:0] bits);
+    return {(bits[0] && bits[1]) || (bits[0] && bits[2]) || (bits[1] && bits[2]), ^bits};
+  endfunction
+
+  for (genvar e = 0; e < Entries; e++) begin : g_entry
+    logic [DecPorts-1:0] dec_bits;
+    logic [         1:0] inc;
+    logic [         2:0] dec;
+    logic [         3:0] delta;
+    logic [  CountW+1:0] sum;
+
+    for (genvar p = 0; p < DecPorts; p++) begin : g_dec_bit
+      assign dec_bits[p] = dec_select[p][e];
+    end
+
+    // Net change of the entry, from -6 to +2
+    assign inc = {inc_select[0][e] && inc_select[1][e], inc_select[0][e] ^ inc_select[1][e]};
+    assign dec = 3'(ones_of_three(dec_bits[2:0])) + 3'(ones_of_three(dec_bits[5:3]));
+    assign delta = 4'(inc) - 4'(dec);
+
+    assign sum = (CountW + 2)'(count_q[e]) + {{(CountW - 2) {delta[3]}}, delta};
+    assign count_next[e] = sum[CountW+1] ? '0 : sum[CountW-1:0];
+    assign parity_next[e] = parity_q[e] ^ (^count_q[e]) ^ (^count_next[e]);
+    assign entry_change[e] = (delta != '0);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
