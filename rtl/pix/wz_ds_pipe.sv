@@ -558,12 +558,17 @@ module wz_ds_pipe
     for (int slot = 0; slot < Slots; slot++) begin
       done_valid[slot] = test_valid && test_group.slot_used[slot] && test_group.slot_primary[slot];
     end
+    // The target slot is a loop constant, so each byte is one 2:1 mux rather than a write
+    // at a computed slot
     for (int slot = 3; slot < Slots; slot++) begin
-      if (test_group.slot_used[slot] && !test_group.slot_primary[slot]) begin
-        for (int byte_idx = 0; byte_idx < LINE_BYTES; byte_idx++) begin
-          if (slot_byte_en[slot][byte_idx]) begin
-            done_byte_en[test_group.slot_alias[slot]][byte_idx]   = 1'b1;
-            done_data[test_group.slot_alias[slot]][byte_idx*8+:8] = slot_data[slot][byte_idx*8+:8];
+      for (int target = 0; target < Slots; target++) begin
+        if (test_group.slot_used[slot] && !test_group.slot_primary[slot] &&
+            test_group.slot_alias[slot] == SlotW'(target)) begin
+          for (int byte_idx = 0; byte_idx < LINE_BYTES; byte_idx++) begin
+            if (slot_byte_en[slot][byte_idx]) begin
+              done_byte_en[target][byte_idx]   = 1'b1;
+              done_data[target][byte_idx*8+:8] = slot_data[slot][byte_idx*8+:8];
+            end
           end
         end
       end

@@ -519,18 +519,9 @@ module wz_line_hold
   end
 
   // Addresses, data and the poisoned flag
-  logic          [       SLOTS-1:0][LINE_W-1:0] done_bit_en;
   logic          [LINE_ENTRIES-1:0][LINE_W-1:0] entry_data_next;
   logic          [LINE_ENTRIES-1:0]             entry_poisoned_next;
   wz_line_addr_t [LINE_ENTRIES-1:0]             entry_addr_next;
-
-  always_comb begin
-    for (int slot = 0; slot < SLOTS; slot++) begin
-      for (int byte_idx = 0; byte_idx < LINE_BYTES; byte_idx++) begin
-        done_bit_en[slot][byte_idx*8+:8] = {8{hold_done_byte_en[slot][byte_idx]}};
-      end
-    end
-  end
 
   always_comb begin
     for (int entry = 0; entry < LINE_ENTRIES; entry++) begin
@@ -549,10 +540,14 @@ module wz_line_hold
           entry_poisoned_next[entry] = cache_hold_rd_rsp[port].poisoned;
         end
       end
+      // Byte merges as 2:1 muxes, one per slot in slot order
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (hold_done_valid[slot] && hold_done_entry[slot] == EntryW'(entry)) begin
-          entry_data_next[entry] = (entry_data_next[entry] & ~done_bit_en[slot])
-                                 | (hold_done_data[slot] & done_bit_en[slot]);
+          for (int byte_idx = 0; byte_idx < LINE_BYTES; byte_idx++) begin
+            if (hold_done_byte_en[slot][byte_idx]) begin
+              entry_data_next[entry][byte_idx*8+:8] = hold_done_data[slot][byte_idx*8+:8];
+            end
+          end
         end
       end
     end
