@@ -25,6 +25,7 @@ package wz_pkg;
   localparam int unsigned TILE_COV_W       = TILE_PIXELS * MAX_SAMPLES;
   localparam int unsigned QUAD_COV_W       = QUAD_PIXELS * MAX_SAMPLES;
   localparam int unsigned TILE_COORD_W     = 12;
+  localparam int unsigned TILE_INDEX_W     = 2 * TILE_COORD_W;
   localparam int unsigned QUAD_IDX_W       = 4;
   localparam int unsigned QUAD_COUNT_W     = 5;
   localparam int unsigned TILE_SAMPLE_CNT_W = 10;
@@ -800,6 +801,38 @@ package wz_pkg;
     end
     low_mask = ~({(2 * TILE_COORD_W) {1'b1}} << {common, 1'b0});
     return (interleaved & low_mask) | (((2 * TILE_COORD_W)'(longer) >> common) << {common, 1'b0});
+  endfunction
+
+  // Tile of an interleaved index, the inverse of tile_index
+  function automatic wz_tile_ref_t tile_of_index(
+      input logic [SURF_IDX_W-1:0] surface, input logic [TILE_INDEX_W-1:0] index,
+      input logic [3:0] log2_x, input logic [3:0] log2_y);
+    logic [3:0] lx;
+    logic [3:0] ly;
+    logic [3:0] common;
+    logic [TILE_COORD_W-1:0] even;
+    logic [TILE_COORD_W-1:0] odd;
+    logic [TILE_COORD_W-1:0] low_mask;
+    logic [TILE_COORD_W-1:0] high;
+    wz_tile_ref_t tile;
+    lx = (log2_x > 4'(TILE_COORD_W)) ? 4'(TILE_COORD_W) : log2_x;
+    ly = (log2_y > 4'(TILE_COORD_W)) ? 4'(TILE_COORD_W) : log2_y;
+    common = (lx < ly) ? lx : ly;
+    for (int i = 0; i < TILE_COORD_W; i++) begin
+      even[i] = index[2*i];
+      odd[i]  = index[2*i+1];
+    end
+    low_mask = ~({TILE_COORD_W{1'b1}} << common);
+    high = TILE_COORD_W'(index >> {common, 1'b0}) << common;
+    tile.surface = surface;
+    tile.tile_x = even & low_mask;
+    tile.tile_y = odd & low_mask;
+    if (lx > ly) begin
+      tile.tile_x = tile.tile_x | high;
+    end else begin
+      tile.tile_y = tile.tile_y | high;
+    end
+    return tile;
   endfunction
 
 endpackage

@@ -10,4 +10,5 @@ rtl/common/wz_fifo.sv
 rtl/common/wz_fifo_ram.sv
 rtl/common/wz_sync_reset.sv
 rtl/common/wz_clock_gate.sv
+rtl/common/wz_id_pool.sv
 rtl/common/wz_line_wb.sv

@@ -1,1 +1,2 @@
 rtl/common/wz_fifo_chk.sv
+rtl/common/wz_id_pool_chk.sv

@@ -63,61 +63,51 @@ module wz_line_wb
   // Pending-write records
   // ===========================================================================
 
-  logic         [IDS-1:0]                 busy_q;
-  logic         [IDS-1:0][LINE_NUM_W-1:0] line_q;
-  logic         [IDS-1:0][    KIND_W-1:0] kind_q;
-  wz_tile_ref_t [IDS-1:0]                 tile_q;
-  logic         [IDS-1:0][   INDEX_W-1:0] line_index_q;
-  logic         [IdW-1:0]                 resp_id;
+  typedef struct packed {
+    logic [LINE_NUM_W-1:0] line;
+    logic [KIND_W-1:0]     kind;
+    wz_tile_ref_t          tile;
+    logic [INDEX_W-1:0]    line_index;
+  } record_t;
 
-  always_comb begin
-    wb_alloc_ready = 1'b0;
-    wb_alloc_id    = '0;
-    for (int i = IDS - 1; i >= 0; i--) begin
-      if (!busy_q[i]) begin
-        wb_alloc_ready = 1'b1;
-        wb_alloc_id    = IdW'(i);
-      end
-    end
-  end
+  record_t           alloc_record;
+  record_t [IDS-1:0] record;
+  logic    [IDS-1:0] busy;
+  logic    [IdW-1:0] resp_id;
 
-  assign resp_id = IdW'(mem_line_wresp.id - AXI_ID_W'(ID_BASE));
+  assign alloc_record.line       = wb_alloc_line;
+  assign alloc_record.kind       = wb_alloc_kind;
+  assign alloc_record.tile       = wb_alloc_tile;
+  assign alloc_record.line_index = wb_alloc_line_index;
+  assign resp_id                 = IdW'(mem_line_wresp.id - AXI_ID_W'(ID_BASE));
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy_q <= '0;
-    end else begin
-      if (wb_alloc_take) begin
-        busy_q[wb_alloc_id] <= 1'b1;
-      end
-      if (mem_line_wresp_valid) begin
-        busy_q[resp_id] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (wb_alloc_take) begin
-      line_q[wb_alloc_id]       <= wb_alloc_line;
-      kind_q[wb_alloc_id]       <= wb_alloc_kind;
-      tile_q[wb_alloc_id]       <= wb_alloc_tile;
-      line_index_q[wb_alloc_id] <= wb_alloc_line_index;
-    end
-  end
+  wz_id_pool #(
+      .IDS  (IDS),
+      .REC_W($bits(record_t))
+  ) u_ids (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pool_free_valid (wb_alloc_ready),
+      .pool_free_id    (wb_alloc_id),
+      .pool_take       (wb_alloc_take),
+      .pool_take_id    (wb_alloc_id),
+      .pool_take_record(alloc_record),
+      .pool_release    (mem_line_wresp_valid),
+      .pool_release_id (resp_id),
+      .pool_busy       (busy),
+      .pool_record     (record)
+  );
 
   assign wb_done_valid = mem_line_wresp_valid;
-  assign wb_done_line  = line_q[resp_id];
-  assign wb_done_kind  = kind_q[resp_id];
+  assign wb_done_line  = record[resp_id].line;
+  assign wb_done_kind  = record[resp_id].kind;
   assign wb_done_error = mem_line_wresp.error;
-  assign wb_busy       = busy_q;
+  assign wb_busy       = busy;
 
-  always_comb begin
-    for (int i = 0; i < IDS; i++) begin
-      wb_surface[i] = tile_q[i].surface;
-    end
+  for (genvar i = 0; i < IDS; i++) begin : g_record
+    assign wb_surface[i]    = record[i].tile.surface;
+    assign wb_line_index[i] = record[i].line_index;
   end
-
-  assign wb_line_index = line_index_q;
 
   // ===========================================================================
   // Request and data queues
@@ -182,9 +172,9 @@ module wz_line_wb
   assign request_pop                = line_mem_wr_valid && mem_line_wr_ready;
   assign line_mem_wr_req.id         = AXI_ID_W'(ID_BASE) + AXI_ID_W'(request_id);
   assign line_mem_wr_req.obj        = OBJ;
-  assign line_mem_wr_req.surface    = tile_q[request_id].surface;
-  assign line_mem_wr_req.tile_x     = tile_q[request_id].tile_x;
-  assign line_mem_wr_req.tile_y     = tile_q[request_id].tile_y;
+  assign line_mem_wr_req.surface    = record[request_id].tile.surface;
+  assign line_mem_wr_req.tile_x     = record[request_id].tile.tile_x;
+  assign line_mem_wr_req.tile_y     = record[request_id].tile.tile_y;
   assign line_mem_wr_req.first_beat = '0;
   assign line_mem_wr_req.beats      = 7'd1;
 
@@ -202,7 +192,7 @@ module wz_line_wb
     end
   end
 
-  assign wb_idle = (busy_q == '0) && !data_valid;
+  assign wb_idle = (busy == '0) && !data_valid;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the data queue is never shorter than the request queue
   logic unused_count;

@@ -86,33 +86,49 @@ module wz_hiz_mem
   // Fill slots
   // ===========================================================================
 
-  logic [     Fills-1:0]                          busy_q;
-  logic [     Fills-1:0]                          request_q;
-  logic [     Fills-1:0]                          data_q;
-  logic [     Fills-1:0]                          states_q;
-  logic [     Fills-1:0]                          installing_q;
-  logic [     Fills-1:0][HIZ_LINE_MAX_W-1:0]      line_q;
-  logic [     Fills-1:0][    SURF_IDX_W-1:0]      surface_q;
-  logic [     Fills-1:0][  LINE_INDEX_W-1:0]      line_index_q;
-  logic [     Fills-1:0][    HIZ_SLOT_W-1:0]      req_slot_q;
-  logic [     Fills-1:0][    AXI_DATA_W-1:0]      rdata_q;
-  logic [     Fills-1:0]                          error_q;
-  logic [     Fills-1:0][         Tiles-1:0][1:0] tstate_q;
+  typedef struct packed {
+    logic [HIZ_LINE_MAX_W-1:0] line;
+    logic [SURF_IDX_W-1:0]     surface;
+    logic [LINE_INDEX_W-1:0]   line_index;
+    logic [HIZ_SLOT_W-1:0]     req_slot;
+  } fill_record_t;
 
-  logic                                           alloc_free;
-  logic [HIZ_FILL_W-1:0]                          alloc_slot;
-  logic                                           alloc;
+  logic         [     Fills-1:0]                      busy;
+  fill_record_t [     Fills-1:0]                      record;
+  fill_record_t                                       alloc_record;
+  logic         [     Fills-1:0]                      request_q;
+  logic         [     Fills-1:0]                      data_q;
+  logic         [     Fills-1:0]                      states_q;
+  logic         [     Fills-1:0]                      installing_q;
+  logic         [     Fills-1:0][AXI_DATA_W-1:0]      rdata_q;
+  logic         [     Fills-1:0]                      error_q;
+  logic         [     Fills-1:0][     Tiles-1:0][1:0] tstate_q;
 
-  always_comb begin
-    alloc_free = 1'b0;
-    alloc_slot = '0;
-    for (int f = Fills - 1; f >= 0; f--) begin
-      if (!busy_q[f]) begin
-        alloc_free = 1'b1;
-        alloc_slot = HIZ_FILL_W'(f);
-      end
-    end
-  end
+  logic                                               alloc_free;
+  logic         [HIZ_FILL_W-1:0]                      alloc_slot;
+  logic                                               alloc;
+
+  assign alloc_record.line       = fill_alloc_line;
+  assign alloc_record.surface    = fill_alloc_surface;
+  assign alloc_record.line_index = fill_alloc_line_index;
+  assign alloc_record.req_slot   = fill_alloc_req_slot;
+
+  wz_id_pool #(
+      .IDS  (Fills),
+      .REC_W($bits(fill_record_t))
+  ) u_fill_ids (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pool_free_valid (alloc_free),
+      .pool_free_id    (alloc_slot),
+      .pool_take       (alloc),
+      .pool_take_id    (alloc_slot),
+      .pool_take_record(alloc_record),
+      .pool_release    (fill_release_valid),
+      .pool_release_id (fill_release_slot),
+      .pool_busy       (busy),
+      .pool_record     (record)
+  );
 
   assign fill_alloc_ready = alloc_free;
   assign alloc = fill_alloc_valid && alloc_free;
@@ -136,12 +152,12 @@ module wz_hiz_mem
     end
   end
 
-  assign request_surface = front_all_surface[surface_q[request_slot]];
+  assign request_surface = front_all_surface[record[request_slot].surface];
   // The request names the tile that missed, so a fault record of a failed fill names it too
   assign request_tile = tile_of_index(
-      surface_q[request_slot],
+      record[request_slot].surface,
       {
-        line_index_q[request_slot], req_slot_q[request_slot]
+        record[request_slot].line_index, record[request_slot].req_slot
       },
       request_surface.tiles_x_log2,
       request_surface.tiles_y_log2
@@ -186,13 +202,13 @@ module wz_hiz_mem
       .fifo_count    (query_count)
   );
 
-  assign query_surface = front_all_surface[surface_q[query_slot]];
+  assign query_surface = front_all_surface[record[query_slot].surface];
   assign hiz_ttab_lookup_valid = query_head_valid && (query_sent_q != 4'(Tiles));
   assign hiz_ttab_lookup.id = HIZ_REQ_ID_W'(query_sent_q);
   assign hiz_ttab_lookup.tile = tile_of_index(
-      surface_q[query_slot],
+      record[query_slot].surface,
       {
-        line_index_q[query_slot], query_sent_q[HIZ_SLOT_W-1:0]
+        record[query_slot].line_index, query_sent_q[HIZ_SLOT_W-1:0]
       },
       query_surface.tiles_x_log2,
       query_surface.tiles_y_log2
@@ -227,14 +243,12 @@ module wz_hiz_mem
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy_q       <= '0;
       request_q    <= '0;
       data_q       <= '0;
       states_q     <= '0;
       installing_q <= '0;
     end else begin
       if (alloc) begin
-        busy_q[alloc_slot]    <= 1'b1;
         request_q[alloc_slot] <= 1'b1;
         data_q[alloc_slot]    <= 1'b0;
         states_q[alloc_slot]  <= 1'b0;
@@ -252,19 +266,12 @@ module wz_hiz_mem
         installing_q[fill_install_slot] <= 1'b1;
       end
       if (fill_release_valid) begin
-        busy_q[fill_release_slot]       <= 1'b0;
         installing_q[fill_release_slot] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (alloc) begin
-      line_q[alloc_slot]       <= fill_alloc_line;
-      surface_q[alloc_slot]    <= fill_alloc_surface;
-      line_index_q[alloc_slot] <= fill_alloc_line_index;
-      req_slot_q[alloc_slot]   <= fill_alloc_req_slot;
-    end
     if (mem_hiz_rdata_valid) begin
       rdata_q[rdata_slot] <= mem_hiz_rdata.data;
       error_q[rdata_slot] <= mem_hiz_rdata.error;
@@ -277,7 +284,7 @@ module wz_hiz_mem
   // Install when the line and all its tile states are in
   logic [Fills-1:0] ready_to_install;
 
-  assign ready_to_install = busy_q & data_q & states_q & ~installing_q;
+  assign ready_to_install = busy & data_q & states_q & ~installing_q;
 
   always_comb begin
     fill_install_valid = 1'b0;
@@ -290,15 +297,15 @@ module wz_hiz_mem
     end
   end
 
-  assign fill_install_line       = line_q[fill_install_slot];
-  assign fill_install_surface    = surface_q[fill_install_slot];
-  assign fill_install_line_index = line_index_q[fill_install_slot];
+  assign fill_install_line       = record[fill_install_slot].line;
+  assign fill_install_surface    = record[fill_install_slot].surface;
+  assign fill_install_line_index = record[fill_install_slot].line_index;
 
   assign fill_pipe_data          = rdata_q[pipe_fill_slot];
   assign fill_pipe_states        = tstate_q[pipe_fill_slot];
   assign fill_pipe_error         = error_q[pipe_fill_slot];
-  assign fill_pipe_req_slot      = req_slot_q[pipe_fill_slot];
-  assign fill_busy               = busy_q;
+  assign fill_pipe_req_slot      = record[pipe_fill_slot].req_slot;
+  assign fill_busy               = busy;
 
   // ===========================================================================
   // Write-back records
@@ -314,7 +321,12 @@ module wz_hiz_mem
 
   assign wb_alloc_entry = front_all_surface[wb_alloc_surface];
   assign wb_alloc_tile = tile_of_index(
-      wb_alloc_surface, {wb_alloc_line_index, 3'b000}, wb_alloc_entry.tiles_x_log2, wb_alloc_entry.tiles_y_log2
+      wb_alloc_surface,
+      {
+        wb_alloc_line_index, 3'b000
+      },
+      wb_alloc_entry.tiles_x_log2,
+      wb_alloc_entry.tiles_y_log2
   );
 
   wz_line_wb #(
@@ -361,7 +373,7 @@ module wz_hiz_mem
 
   assign wb_done_kind = hiz_wb_kind_e'(wb_done_kind_bits);
 
-  assign mem_idle = (busy_q == '0) && wb_idle;
+  assign mem_idle = (busy == '0) && wb_idle;
 
   // The issue stage reserves room in the write queue, and the query queue holds every fill slot
   /* verilator lint_off UNUSEDSIGNAL */

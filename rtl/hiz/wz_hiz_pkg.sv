@@ -15,7 +15,6 @@ package wz_hiz_pkg;
   localparam int unsigned HIZ_WAYS = 8;
   localparam int unsigned HIZ_WAY_W = 3;
   localparam int unsigned HIZ_LINE_MAX_W = 9;
-  localparam int unsigned TILE_INDEX_W = 2 * TILE_COORD_W;
   localparam int unsigned LINE_INDEX_W = TILE_INDEX_W - HIZ_SLOT_W;
   localparam int unsigned HIZ_RECORD_W = 2 * HIZ_CODE_W;
   localparam int unsigned HIZ_RECORD_CHK_W = secded_check_w(HIZ_RECORD_W);
@@ -169,41 +168,6 @@ package wz_hiz_pkg;
     result.lo = (a.lo < b.lo) ? a.lo : b.lo;
     result.hi = (a.hi > b.hi) ? a.hi : b.hi;
     return result;
-  endfunction
-
-  // ===========================================================================
-  // Interleaved tile index
-  // ===========================================================================
-
-  function automatic wz_tile_ref_t tile_of_index(
-      input logic [SURF_IDX_W-1:0] surface, input logic [TILE_INDEX_W-1:0] index,
-      input logic [3:0] log2_x, input logic [3:0] log2_y);
-    logic [3:0] lx;
-    logic [3:0] ly;
-    logic [3:0] common;
-    logic [TILE_COORD_W-1:0] even;
-    logic [TILE_COORD_W-1:0] odd;
-    logic [TILE_COORD_W-1:0] low_mask;
-    logic [TILE_COORD_W-1:0] high;
-    wz_tile_ref_t tile;
-    lx = (log2_x > 4'(TILE_COORD_W)) ? 4'(TILE_COORD_W) : log2_x;
-    ly = (log2_y > 4'(TILE_COORD_W)) ? 4'(TILE_COORD_W) : log2_y;
-    common = (lx < ly) ? lx : ly;
-    for (int i = 0; i < TILE_COORD_W; i++) begin
-      even[i] = index[2*i];
-      odd[i]  = index[2*i+1];
-    end
-    low_mask = ~({TILE_COORD_W{1'b1}} << common);
-    high = TILE_COORD_W'(index >> {common, 1'b0}) << common;
-    tile.surface = surface;
-    tile.tile_x = even & low_mask;
-    tile.tile_y = odd & low_mask;
-    if (lx > ly) begin
-      tile.tile_x = tile.tile_x | high;
-    end else begin
-      tile.tile_y = tile.tile_y | high;
-    end
-    return tile;
   endfunction
 
 endpackage

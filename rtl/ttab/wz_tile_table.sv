@@ -336,10 +336,10 @@ module wz_tile_table
       .miss_alloc_evict    (miss_alloc_evict),
       .miss_alloc_refill   (miss_alloc_refill),
       .miss_alloc_line     (miss_alloc_line),
-      .miss_alloc_surface  (s2_request_q.surface),
+      .miss_alloc_surface  (s2_request_q.tile.surface),
       .miss_alloc_block    (s2_block_q),
-      .miss_alloc_tile_x   (s2_request_q.tile_x),
-      .miss_alloc_tile_y   (s2_request_q.tile_y),
+      .miss_alloc_tile_x   (s2_request_q.tile.tile_x),
+      .miss_alloc_tile_y   (s2_request_q.tile.tile_y),
       .miss_alloc_tile     (s2_tile_q),
       .miss_alloc_idx      (miss_alloc_idx),
       .miss_park_valid     (miss_park_valid),
@@ -472,7 +472,7 @@ module wz_tile_table
       .clear_claim        (clear_claim),
       .hit                (hit),
       .hit_line           (hit_line),
-      .s2_surface         (s2_request_q.surface),
+      .s2_surface         (s2_request_q.tile.surface),
       .s2_block_q         (s2_block_q),
       .s2_tile_q          (s2_tile_q),
       .s3_valid_q         (s3_valid_q),
@@ -708,9 +708,9 @@ module wz_tile_table
   );
 
   assign ttab_mem_wdata_valid = owner_valid && (owner_raw ? raw_mem_wdata_valid : wb_mem_wdata_valid);
-  assign ttab_mem_wdata       = owner_raw ? raw_mem_wdata : wb_mem_wdata;
-  assign wb_mem_wdata_ready   = owner_valid && !owner_raw && mem_ttab_wdata_ready;
-  assign raw_mem_wdata_ready  = owner_valid && owner_raw && mem_ttab_wdata_ready;
+  assign ttab_mem_wdata = owner_raw ? raw_mem_wdata : wb_mem_wdata;
+  assign wb_mem_wdata_ready = owner_valid && !owner_raw && mem_ttab_wdata_ready;
+  assign raw_mem_wdata_ready = owner_valid && owner_raw && mem_ttab_wdata_ready;
 
   // ===========================================================================
   // Fault records and poison requests to HiZ
@@ -732,14 +732,14 @@ module wz_tile_table
   wz_hiz_poison_t                             poison_in;
   logic           [$clog2(PoisonDepth+1)-1:0] poison_count;
 
-  assign fault_load         = !fault_valid_q || ctrl_ttab_fault_ready;
-  assign pick_wb            = wb_fault_valid && (!access_fault_valid || !fault_last_wb_q);
-  assign pick_access        = access_fault_valid && !pick_wb;
-  assign pick_raw           = raw_poison_valid && !wb_fault_valid && !access_fault_valid;
+  assign fault_load = !fault_valid_q || ctrl_ttab_fault_ready;
+  assign pick_wb = wb_fault_valid && (!access_fault_valid || !fault_last_wb_q);
+  assign pick_access = access_fault_valid && !pick_wb;
+  assign pick_raw = raw_poison_valid && !wb_fault_valid && !access_fault_valid;
 
-  assign wb_fault_ready     = pick_wb && fault_load && poison_in_ready;
+  assign wb_fault_ready = pick_wb && fault_load && poison_in_ready;
   assign access_fault_ready = pick_access && fault_load && (!access_fault.poison || poison_in_ready);
-  assign raw_poison_ready   = pick_raw && poison_in_ready;
+  assign raw_poison_ready = pick_raw && poison_in_ready;
 
   always_comb begin
     poison_in = raw_poison;

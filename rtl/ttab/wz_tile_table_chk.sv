@@ -84,7 +84,12 @@ module wz_tile_table_chk
 
   a_one_taken :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {ttab_cache_lookup_ready, ttab_hiz_lookup_ready, ttab_cache_update_ready, ttab_hiz_update_ready}
+      {
+        ttab_cache_lookup_ready,
+        ttab_hiz_lookup_ready,
+        ttab_cache_update_ready,
+        ttab_hiz_update_ready
+      }
   ))
   else $error("%m: two requests taken in one cycle");
 

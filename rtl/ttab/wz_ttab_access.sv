@@ -298,7 +298,7 @@ module wz_ttab_access
   wz_surface_t s3_surface;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign s3_surface = front_all_surface[s3_request_q.surface];
+  assign s3_surface = front_all_surface[s3_request_q.tile.surface];
   assign ecc_fault  = s3_valid_q && (s3_op_q == OP_RAM) && s3_double;
   assign clear_lost = s3_valid_q && (s3_op_q == OP_FILL_FAILED) && s3_request_q.is_clear;
   assign fault_push = ecc_fault || clear_lost;
@@ -306,9 +306,9 @@ module wz_ttab_access
   always_comb begin
     fault_in              = '0;
     fault_in.rec.cause    = FAULT_ECC_TTAB;
-    fault_in.rec.surface  = s3_request_q.surface;
-    fault_in.rec.tile_x   = s3_request_q.tile_x;
-    fault_in.rec.tile_y   = s3_request_q.tile_y;
+    fault_in.rec.surface  = s3_request_q.tile.surface;
+    fault_in.rec.tile_x   = s3_request_q.tile.tile_x;
+    fault_in.rec.tile_y   = s3_request_q.tile.tile_y;
     fault_in.rec.draw_idx = '0;
     fault_in.log          = 1'b1;
     fault_in.poison       = ecc_fault;
@@ -343,7 +343,7 @@ module wz_ttab_access
   ttab_raw_job_t raw_in;
 
   assign raw_push       = s3_valid_q && (s3_op_q == OP_MATERIAL) && (s3_raw_mask != '0);
-  assign raw_in.surface = s3_request_q.surface;
+  assign raw_in.surface = s3_request_q.tile.surface;
   assign raw_in.block   = s3_block_q;
   assign raw_in.mask    = s3_raw_mask;
   assign raw_room       = (2'(raw_count) + 2'(s3_valid_q && s3_op_q == OP_MATERIAL)) < 2'd2;

@@ -217,9 +217,9 @@ module wz_ttab_clear
       clear_req.materialize  <= raw_phase;
       clear_req.clear_single <= !block_mode_q;
       clear_req.clear_mask   <= raw_phase ? ~block_mask : block_mask;
-      clear_req.surface      <= cmd_q.surface;
-      clear_req.tile_x       <= x_q;
-      clear_req.tile_y       <= y_q;
+      clear_req.tile.surface <= cmd_q.surface;
+      clear_req.tile.tile_x  <= x_q;
+      clear_req.tile.tile_y  <= y_q;
     end
   end
 

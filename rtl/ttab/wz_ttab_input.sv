@@ -32,7 +32,7 @@ module wz_ttab_input
     output logic                                   input_idle
 );
 
-  localparam int unsigned IndexW = TTAB_INDEX_W;
+  localparam int unsigned IndexW = TILE_INDEX_W;
 
   // ===========================================================================
   // Request choice
@@ -70,29 +70,27 @@ module wz_ttab_input
     if (take_clear) begin
       in_request = clear_req;
     end else if (take_cache_update) begin
-      in_request.is_update = 1'b1;
-      in_request.surface   = cache_ttab_update.surface;
-      in_request.tile_x    = cache_ttab_update.tile_x;
-      in_request.tile_y    = cache_ttab_update.tile_y;
-      in_request.state     = cache_ttab_update.state;
+      in_request.is_update    = 1'b1;
+      in_request.tile.surface = cache_ttab_update.surface;
+      in_request.tile.tile_x  = cache_ttab_update.tile_x;
+      in_request.tile.tile_y  = cache_ttab_update.tile_y;
+      in_request.state        = cache_ttab_update.state;
     end else if (take_hiz_update) begin
-      in_request.is_update = 1'b1;
-      in_request.from_hiz  = 1'b1;
-      in_request.surface   = hiz_ttab_update.surface;
-      in_request.tile_x    = hiz_ttab_update.tile_x;
-      in_request.tile_y    = hiz_ttab_update.tile_y;
-      in_request.state     = hiz_ttab_update.state;
+      in_request.is_update    = 1'b1;
+      in_request.from_hiz     = 1'b1;
+      in_request.tile.surface = hiz_ttab_update.surface;
+      in_request.tile.tile_x  = hiz_ttab_update.tile_x;
+      in_request.tile.tile_y  = hiz_ttab_update.tile_y;
+      in_request.state        = hiz_ttab_update.state;
     end else if (take_cache_lookup) begin
-      in_request.cache_entry = cache_ttab_lookup.cache_entry;
-      in_request.surface     = cache_ttab_lookup.surface;
-      in_request.tile_x      = cache_ttab_lookup.tile_x;
-      in_request.tile_y      = cache_ttab_lookup.tile_y;
+      in_request.cache_entry  = cache_ttab_lookup.cache_entry;
+      in_request.tile.surface = cache_ttab_lookup.surface;
+      in_request.tile.tile_x  = cache_ttab_lookup.tile_x;
+      in_request.tile.tile_y  = cache_ttab_lookup.tile_y;
     end else begin
       in_request.from_hiz = 1'b1;
       in_request.hiz_id   = hiz_ttab_lookup.id;
-      in_request.surface  = hiz_ttab_lookup.tile.surface;
-      in_request.tile_x   = hiz_ttab_lookup.tile.tile_x;
-      in_request.tile_y   = hiz_ttab_lookup.tile.tile_y;
+      in_request.tile     = hiz_ttab_lookup.tile;
     end
   end
 
@@ -139,16 +137,16 @@ module wz_ttab_input
   logic        [TILE_COORD_W-1:0] head_longer;
   logic        [      IndexW-1:0] head_index;
 
-  assign head_surface = front_all_surface[head_request.surface];
+  assign head_surface = front_all_surface[head_request.tile.surface];
   assign head_log2_x  = (head_surface.tiles_x_log2 > 4'(TILE_COORD_W)) ? 4'(TILE_COORD_W) : head_surface.tiles_x_log2;
   assign head_log2_y  = (head_surface.tiles_y_log2 > 4'(TILE_COORD_W)) ? 4'(TILE_COORD_W) : head_surface.tiles_y_log2;
-  assign head_common  = (head_log2_x < head_log2_y) ? head_log2_x : head_log2_y;
-  assign head_longer  = (head_log2_x > head_log2_y) ? head_request.tile_x : head_request.tile_y;
+  assign head_common = (head_log2_x < head_log2_y) ? head_log2_x : head_log2_y;
+  assign head_longer  = (head_log2_x > head_log2_y) ? head_request.tile.tile_x : head_request.tile.tile_y;
 
   always_comb begin
     for (int i = 0; i < TILE_COORD_W; i++) begin
-      head_interleaved[2*i]   = head_request.tile_x[i];
-      head_interleaved[2*i+1] = head_request.tile_y[i];
+      head_interleaved[2*i]   = head_request.tile.tile_x[i];
+      head_interleaved[2*i+1] = head_request.tile.tile_y[i];
     end
   end
 

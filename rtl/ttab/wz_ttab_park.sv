@@ -88,7 +88,7 @@ module wz_ttab_park
   always_comb begin
     parked_line_match = 1'b0;
     for (int i = 0; i < Depth; i++) begin
-      if (parked_line_valid_q[i] && parked_line_surface_q[i] == s2_request_q.surface &&
+      if (parked_line_valid_q[i] && parked_line_surface_q[i] == s2_request_q.tile.surface &&
           parked_line_block_q[i] == s2_block_q) begin
         parked_line_match = 1'b1;
       end
@@ -114,7 +114,7 @@ module wz_ttab_park
 
   always_ff @(posedge clk) begin
     if (park_push) begin
-      parked_line_surface_q[parked_write_q] <= s2_request_q.surface;
+      parked_line_surface_q[parked_write_q] <= s2_request_q.tile.surface;
       parked_line_block_q[parked_write_q]   <= s2_block_q;
     end
   end
@@ -124,8 +124,8 @@ module wz_ttab_park
   // ===========================================================================
 
   assign park_has_miss = retarget_q ? retarget_has_miss_q : park_head.has_miss;
-  assign park_miss     = retarget_q ? retarget_miss_q : park_head.miss;
-  assign park_ready    = park_head_valid && !head_in_s2_q && (!park_has_miss || miss_done[park_miss]);
+  assign park_miss = retarget_q ? retarget_miss_q : park_head.miss;
+  assign park_ready = park_head_valid && !head_in_s2_q && (!park_has_miss || miss_done[park_miss]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

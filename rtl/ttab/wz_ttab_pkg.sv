@@ -18,8 +18,7 @@ package wz_ttab_pkg;
   localparam int unsigned TTAB_TILES = 64;
   localparam int unsigned TTAB_CODE_W = 6;
   localparam int unsigned TTAB_LINE_BITS = TTAB_TILES * TTAB_CODE_W;
-  localparam int unsigned TTAB_INDEX_W = 2 * TILE_COORD_W;
-  localparam int unsigned TTAB_BLOCK_W = TTAB_INDEX_W - 6;
+  localparam int unsigned TTAB_BLOCK_W = TILE_INDEX_W - 6;
   localparam int unsigned TTAB_FILL_ID = 32;
   localparam int unsigned TTAB_MISSES = 4;
   localparam int unsigned TTAB_MISS_W = $clog2(TTAB_MISSES);
@@ -70,9 +69,7 @@ package wz_ttab_pkg;
     logic                     from_hiz;
     logic [HIZ_REQ_ID_W-1:0]  hiz_id;
     logic [CACHE_ENTRY_W-1:0] cache_entry;
-    logic [SURF_IDX_W-1:0]    surface;
-    logic [TILE_COORD_W-1:0]  tile_x;
-    logic [TILE_COORD_W-1:0]  tile_y;
+    wz_tile_ref_t             tile;
     wz_tile_state_e           state;
   } ttab_request_t;
 
@@ -105,39 +102,5 @@ package wz_ttab_pkg;
     logic          log;
     logic          poison;
   } ttab_fault_t;
-
-  // ===========================================================================
-  // Tile of an index, inverse of the interleaved layout
-  // ===========================================================================
-
-  function automatic logic [2*TILE_COORD_W-1:0] ttab_tile_of_index(input logic [TTAB_INDEX_W-1:0] index,
-                                                                   input logic [3:0] log2_x, input logic [3:0] log2_y);
-    logic [3:0] lx;
-    logic [3:0] ly;
-    logic [3:0] common;
-    logic [TILE_COORD_W-1:0] even;
-    logic [TILE_COORD_W-1:0] odd;
-    logic [TILE_COORD_W-1:0] low_mask;
-    logic [TILE_COORD_W-1:0] high;
-    logic [TILE_COORD_W-1:0] x;
-    logic [TILE_COORD_W-1:0] y;
-    lx = (log2_x > 4'(TILE_COORD_W)) ? 4'(TILE_COORD_W) : log2_x;
-    ly = (log2_y > 4'(TILE_COORD_W)) ? 4'(TILE_COORD_W) : log2_y;
-    common = (lx < ly) ? lx : ly;
-    for (int i = 0; i < TILE_COORD_W; i++) begin
-      even[i] = index[2*i];
-      odd[i]  = index[2*i+1];
-    end
-    low_mask = ~({TILE_COORD_W{1'b1}} << common);
-    high = TILE_COORD_W'(index >> {common, 1'b0}) << common;
-    x = even & low_mask;
-    y = odd & low_mask;
-    if (lx > ly) begin
-      x = x | high;
-    end else begin
-      y = y | high;
-    end
-    return {x, y};
-  endfunction
 
 endpackage

@@ -68,21 +68,26 @@ module wz_ttab_raw
   // Current job
   // ===========================================================================
 
-  logic                             job_valid_q;
-  logic        [    SURF_IDX_W-1:0] job_surface_q;
-  logic        [  TTAB_BLOCK_W-1:0] job_block_q;
-  logic        [              63:0] job_mask_q;
-  part_e                            part_q;
-  logic        [               5:0] tile;
-  logic                             tile_found;
-  logic                             request_done;
-  logic                             tile_done;
-  logic                             stencil_plane;
+  logic                            job_valid_q;
+  logic         [  SURF_IDX_W-1:0] job_surface_q;
+  logic         [TTAB_BLOCK_W-1:0] job_block_q;
+  logic         [            63:0] job_mask_q;
+  part_e                           part_q;
+  logic         [             5:0] tile;
+  logic                            tile_found;
+  logic                            request_done;
+  logic                            tile_done;
+  logic                            stencil_plane;
   /* verilator lint_off UNUSEDSIGNAL */  // the tile counts, format and clear value are read here
-  wz_surface_t                      surface;
+  // The surface entry is taken with the job, which keeps the surface table out of the
+  // request path. The entry does not change while a fast clear runs.
+  wz_surface_t                     surface_q;
+  wz_surface_t                     surface;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [2*TILE_COORD_W-1:0] coord;
-  logic        [2*TILE_COORD_W-1:0] line_coord;
+  wz_tile_ref_t                    coord;
+  /* verilator lint_off UNUSEDSIGNAL */  // the request carries the surface of the job
+  wz_tile_ref_t                    line_coord;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     tile_found = 1'b0;
@@ -95,10 +100,14 @@ module wz_ttab_raw
     end
   end
 
-  assign surface = front_all_surface[job_surface_q];
+  assign surface = surface_q;
   assign stencil_plane = (surface.format == FMT_D32FS8);
-  assign coord = ttab_tile_of_index({job_block_q, tile}, surface.tiles_x_log2, surface.tiles_y_log2);
-  assign line_coord = ttab_tile_of_index({job_block_q, tile[5:3], 3'b000}, surface.tiles_x_log2, surface.tiles_y_log2);
+  assign coord = tile_of_index(
+      job_surface_q, {job_block_q, tile}, surface.tiles_x_log2, surface.tiles_y_log2
+  );
+  assign line_coord = tile_of_index(
+      job_surface_q, {job_block_q, tile[5:3], 3'b000}, surface.tiles_x_log2, surface.tiles_y_log2
+  );
 
   assign tile_done = request_done && (part_q == PART_HIZ);
   assign raw_job_ready = active_q && (!job_valid_q || (tile_done && (job_mask_q & ~(64'(1) << tile)) == '0));
@@ -126,6 +135,7 @@ module wz_ttab_raw
   always_ff @(posedge clk) begin
     if (raw_job_valid && raw_job_ready) begin
       job_surface_q <= raw_job.surface;
+      surface_q     <= front_all_surface[raw_job.surface];
       job_block_q   <= raw_job.block;
       job_mask_q    <= raw_job.mask;
     end else if (tile_done) begin
@@ -137,30 +147,18 @@ module wz_ttab_raw
   // Requests
   // ===========================================================================
 
-  logic   [Ids-1:0]                   id_busy_q;
-  logic   [Ids-1:0][  SURF_IDX_W-1:0] id_surface_q;
-  logic   [Ids-1:0][TILE_COORD_W-1:0] id_tile_x_q;
-  logic   [Ids-1:0][TILE_COORD_W-1:0] id_tile_y_q;
-  logic                               id_free;
-  logic   [IdW-1:0]                   id_next;
-  logic   [IdW-1:0]                   id_pick;
-  logic                               id_held_q;
-  logic   [IdW-1:0]                   id_held_value_q;
-  logic                               order_room;
-  logic   [    6:0]                   beats;
-  order_t                             order_in;
-  logic   [   31:0]                   depth_word;
-
-  always_comb begin
-    id_free = 1'b0;
-    id_next = '0;
-    for (int i = Ids - 1; i >= 0; i--) begin
-      if (!id_busy_q[i]) begin
-        id_free = 1'b1;
-        id_next = IdW'(i);
-      end
-    end
-  end
+  logic         [Ids-1:0] id_busy;
+  wz_tile_ref_t [Ids-1:0] id_tile;
+  wz_tile_ref_t           id_take_tile;
+  logic                   id_free;
+  logic         [IdW-1:0] id_next;
+  logic         [IdW-1:0] id_pick;
+  logic                   id_held_q;
+  logic         [IdW-1:0] id_held_value_q;
+  logic                   order_room;
+  logic         [    6:0] beats;
+  order_t                 order_in;
+  logic         [   31:0] depth_word;
 
   // Sample words of the old clear value
   always_comb begin
@@ -224,11 +222,11 @@ module wz_ttab_raw
       default: raw_mem_wr_req.obj = OBJ_HIZ;
     endcase
     if (part_q == PART_HIZ) begin
-      raw_mem_wr_req.tile_x = line_coord[2*TILE_COORD_W-1:TILE_COORD_W];
-      raw_mem_wr_req.tile_y = line_coord[TILE_COORD_W-1:0];
+      raw_mem_wr_req.tile_x = line_coord.tile_x;
+      raw_mem_wr_req.tile_y = line_coord.tile_y;
     end else begin
-      raw_mem_wr_req.tile_x = coord[2*TILE_COORD_W-1:TILE_COORD_W];
-      raw_mem_wr_req.tile_y = coord[TILE_COORD_W-1:0];
+      raw_mem_wr_req.tile_x = coord.tile_x;
+      raw_mem_wr_req.tile_y = coord.tile_y;
     end
   end
 
@@ -283,35 +281,31 @@ module wz_ttab_raw
   wz_hiz_poison_t           poison_in;
   logic           [    2:0] poison_count;
 
-  assign resp_index = IdW'(mem_raw_wresp.id - AXI_ID_W'(TTAB_RAW_ID_BASE));
+  assign resp_index   = IdW'(mem_raw_wresp.id - AXI_ID_W'(TTAB_RAW_ID_BASE));
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      id_busy_q <= '0;
-    end else begin
-      if (request_done) begin
-        id_busy_q[id_pick] <= 1'b1;
-      end
-      if (mem_raw_wresp_valid) begin
-        id_busy_q[resp_index] <= 1'b0;
-      end
-    end
-  end
+  assign id_take_tile = coord;
 
-  always_ff @(posedge clk) begin
-    if (request_done) begin
-      id_surface_q[id_pick] <= job_surface_q;
-      id_tile_x_q[id_pick]  <= coord[2*TILE_COORD_W-1:TILE_COORD_W];
-      id_tile_y_q[id_pick]  <= coord[TILE_COORD_W-1:0];
-    end
-  end
+  wz_id_pool #(
+      .IDS  (Ids),
+      .REC_W($bits(wz_tile_ref_t))
+  ) u_ids (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pool_free_valid (id_free),
+      .pool_free_id    (id_next),
+      .pool_take       (request_done),
+      .pool_take_id    (id_pick),
+      .pool_take_record(id_take_tile),
+      .pool_release    (mem_raw_wresp_valid),
+      .pool_release_id (resp_index),
+      .pool_busy       (id_busy),
+      .pool_record     (id_tile)
+  );
 
   // A failed write loses the tile's memory image, so the tile is poisoned. The queue holds
   // one entry per ID, so it never overflows.
-  assign poison_in.tile.surface = id_surface_q[resp_index];
-  assign poison_in.tile.tile_x  = id_tile_x_q[resp_index];
-  assign poison_in.tile.tile_y  = id_tile_y_q[resp_index];
-  assign poison_in.draw_idx     = '0;
+  assign poison_in.tile     = id_tile[resp_index];
+  assign poison_in.draw_idx = '0;
 
   wz_fifo #(
       .WIDTH($bits(wz_hiz_poison_t)),
@@ -328,7 +322,7 @@ module wz_ttab_raw
       .fifo_count    (poison_count)
   );
 
-  assign raw_idle = !job_valid_q && (id_busy_q == '0) && !order_valid && (poison_count == '0);
+  assign raw_idle = !job_valid_q && (id_busy == '0) && !order_valid && (poison_count == '0);
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_ready;

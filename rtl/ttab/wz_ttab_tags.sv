@@ -134,7 +134,7 @@ module wz_ttab_tags
     for (int w = Ways - 1; w >= 0; w--) begin
       logic [LineW-1:0] line;
       line = {s2_set, WayW'(w)};
-      way_match[w] = (line_state_q[line] != LINE_INVALID) && (line_surface_q[line] == s2_request_q.surface) &&
+      way_match[w] = (line_state_q[line] != LINE_INVALID) && (line_surface_q[line] == s2_request_q.tile.surface) &&
           (line_block_q[line] == s2_block_q);
       if (way_match[w]) begin
         hit     = 1'b1;
@@ -152,7 +152,7 @@ module wz_ttab_tags
     wait_any = 1'b0;
     wait_idx = '0;
     for (int m = Misses - 1; m >= 0; m--) begin
-      miss_match[m] = miss_active[m] && (miss_surface[m] == s2_request_q.surface) && (miss_block[m] == s2_block_q) &&
+      miss_match[m] = miss_active[m] && (miss_surface[m] == s2_request_q.tile.surface) && (miss_block[m] == s2_block_q) &&
           !(s2_has_miss_q && s2_miss_q == MissW'(m));
       if (miss_match[m]) begin
         wait_any = 1'b1;

@@ -248,8 +248,8 @@ module wz_ttab_walk
     end
   end
 
-  assign ttab_ctrl_flush_done       = flush_done_q;
+  assign ttab_ctrl_flush_done = flush_done_q;
   assign ttab_front_surf_inval_done = inval_done_q;
-  assign walk_idle                  = (walk_state_q == WALK_IDLE) && !flush_pending_q && !inval_pending_q;
+  assign walk_idle = (walk_state_q == WALK_IDLE) && !flush_pending_q && !inval_pending_q;
 
 endmodule

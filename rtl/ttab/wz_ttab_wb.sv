@@ -63,20 +63,19 @@ module wz_ttab_wb
   // Stage 1: line read and pending-write record
   // ===========================================================================
 
-  logic                              id_free;
-  logic         [           IdW-1:0] id_next;
-  logic                              e2_valid_q;
-  logic         [    SURF_IDX_W-1:0] e2_surface_q;
-  logic         [  TTAB_BLOCK_W-1:0] e2_block_q;
-  logic         [           IdW-1:0] e2_id_q;
-  logic         [               1:0] fault_count;
-  logic         [               2:0] queue_count;
-  logic         [2*TILE_COORD_W-1:0] job_tile;
-  logic         [               1:0] done_kind;
+  logic                            id_free;
+  logic         [         IdW-1:0] id_next;
+  logic                            e2_valid_q;
+  logic         [  SURF_IDX_W-1:0] e2_surface_q;
+  logic         [TTAB_BLOCK_W-1:0] e2_block_q;
+  logic         [         IdW-1:0] e2_id_q;
+  logic         [             1:0] fault_count;
+  logic         [             2:0] queue_count;
+  logic         [             1:0] done_kind;
   /* verilator lint_off UNUSEDSIGNAL */  // only the tile-count fields name the tile
-  wz_surface_t                       job_surface_entry;
+  wz_surface_t                     job_surface_entry;
   /* verilator lint_on UNUSEDSIGNAL */
-  wz_tile_ref_t                      job_ref;
+  wz_tile_ref_t                    job_ref;
 
   // A job enters only with room for its record, its data and a fault record
   assign wb_job_ready = active_q && id_free && !e2_valid_q && (fault_count != 2'd2) && (queue_count < 3'(QueueDepth));
@@ -84,12 +83,14 @@ module wz_ttab_wb
   assign wb_ram_addr = wb_job_way;
 
   assign job_surface_entry = front_all_surface[wb_job_surface];
-  assign job_tile = ttab_tile_of_index(
-      {wb_job_block, 6'd0}, job_surface_entry.tiles_x_log2, job_surface_entry.tiles_y_log2
+  assign job_ref = tile_of_index(
+      wb_job_surface,
+      {
+        wb_job_block, 6'd0
+      },
+      job_surface_entry.tiles_x_log2,
+      job_surface_entry.tiles_y_log2
   );
-  assign job_ref.surface = wb_job_surface;
-  assign job_ref.tile_x = job_tile[2*TILE_COORD_W-1:TILE_COORD_W];
-  assign job_ref.tile_y = job_tile[TILE_COORD_W-1:0];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -205,25 +206,30 @@ module wz_ttab_wb
   // Errors found while reading the line out
   // ===========================================================================
 
-  logic                               fault_in_valid;
-  wz_fault_rec_t                      fault_in;
-  logic                               fault_in_ready;
-  logic          [2*TILE_COORD_W-1:0] bad_coord;
+  logic          fault_in_valid;
+  wz_fault_rec_t fault_in;
+  logic          fault_in_ready;
+  wz_tile_ref_t  bad_ref;
   /* verilator lint_off UNUSEDSIGNAL */  // only the tile-count fields and base are used
-  wz_surface_t                        e2_surface_entry;
+  wz_surface_t   e2_surface_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign e2_surface_entry = front_all_surface[e2_surface_q];
-  assign bad_coord = ttab_tile_of_index(
-      {e2_block_q, bad_tile}, e2_surface_entry.tiles_x_log2, e2_surface_entry.tiles_y_log2
+  assign bad_ref = tile_of_index(
+      e2_surface_q,
+      {
+        e2_block_q, bad_tile
+      },
+      e2_surface_entry.tiles_x_log2,
+      e2_surface_entry.tiles_y_log2
   );
 
   assign fault_in_valid = e2_valid_q && bad_found;
   assign fault_in.cause = FAULT_ECC_TTAB;
   assign fault_in.addr = e2_surface_entry.tstate_base + ADDR_W'({e2_block_q, bad_tile[5:2]});
-  assign fault_in.surface = e2_surface_q;
-  assign fault_in.tile_x = bad_coord[2*TILE_COORD_W-1:TILE_COORD_W];
-  assign fault_in.tile_y = bad_coord[TILE_COORD_W-1:0];
+  assign fault_in.surface = bad_ref.surface;
+  assign fault_in.tile_x = bad_ref.tile_x;
+  assign fault_in.tile_y = bad_ref.tile_y;
   assign fault_in.draw_idx = '0;
 
   // Jobs wait while a record could not be taken, so none is lost
