@@ -15,20 +15,20 @@ module wz_hiz
     input wz_surface_t    [   SURFACES-1:0] front_all_surface,
 
     // Descriptors
-    input  logic                       front_hiz_desc_valid,
-    output logic                       hiz_front_desc_ready,
-    input  wz_desc_t                   front_hiz_desc,
+    input  logic                             front_hiz_desc_valid,
+    output logic                             hiz_front_desc_ready,
+    input  wz_desc_t                         front_hiz_desc,
     /* verilator lint_off UNUSEDSIGNAL */  // the range is there by construction, the checker asserts it
-    input  logic                       front_hiz_range_valid,
+    input  logic                             front_hiz_range_valid,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  wz_desc_range_t             front_hiz_range,
-    output logic                       hiz_front_range_pop,
-    output logic                       hiz_cache_desc_valid,
-    input  logic                       cache_hiz_desc_ready,
-    output wz_desc_t                   hiz_cache_desc,
-    output logic                       hiz_front_cull_valid,
-    output logic     [STORE_IDX_W-1:0] hiz_front_cull_store_idx,
-    output logic     [ DRAW_IDX_W-1:0] hiz_front_cull_draw,
+    input  wz_desc_range_t                   front_hiz_range,
+    output logic                             hiz_front_range_pop,
+    output logic                             hiz_cache_desc_valid,
+    input  logic                             cache_hiz_desc_ready,
+    output wz_desc_t                         hiz_cache_desc,
+    output logic                             hiz_front_cull_valid,
+    output logic           [STORE_IDX_W-1:0] hiz_front_cull_store_idx,
+    output logic           [ DRAW_IDX_W-1:0] hiz_front_cull_draw,
 
     // Surface invalidate and fast clear
     input  logic                           front_hiz_surf_inval_valid,
@@ -63,18 +63,18 @@ module wz_hiz
     input  wz_hiz_poison_t ttab_hiz_poison,
 
     // Control
-    input  logic          ctrl_all_abort_discard,
-    input  logic          ctrl_hiz_abort_mark,
-    input  logic          ctrl_hiz_flush_req,
-    output logic          hiz_ctrl_flush_done,
-    output logic          hiz_ctrl_fault_valid,
-    input  logic          ctrl_hiz_fault_ready,
-    output wz_fault_rec_t hiz_ctrl_fault,
-    output logic          hiz_ctrl_culled_tile,
-    output logic [TILE_SAMPLE_CNT_W-1:0] hiz_ctrl_culled_samples,
-    output logic          hiz_ctrl_accepted_tile,
-    output logic          hiz_ctrl_ecc_corrected,
-    output logic          hiz_ctrl_idle,
+    input  logic                                  ctrl_all_abort_discard,
+    input  logic                                  ctrl_hiz_abort_mark,
+    input  logic                                  ctrl_hiz_flush_req,
+    output logic                                  hiz_ctrl_flush_done,
+    output logic                                  hiz_ctrl_fault_valid,
+    input  logic                                  ctrl_hiz_fault_ready,
+    output wz_fault_rec_t                         hiz_ctrl_fault,
+    output logic                                  hiz_ctrl_culled_tile,
+    output logic          [TILE_SAMPLE_CNT_W-1:0] hiz_ctrl_culled_samples,
+    output logic                                  hiz_ctrl_accepted_tile,
+    output logic                                  hiz_ctrl_ecc_corrected,
+    output logic                                  hiz_ctrl_idle,
 
     // Memory interface
     output logic          hiz_mem_rd_valid,
@@ -598,9 +598,9 @@ module wz_hiz
   );
 
   // The empty queue is passed, and a descriptor the depth cache does not take is queued
-  assign desc_bypass          = out_desc_push && !desc_queue_valid;
-  assign hiz_cache_desc_valid = desc_queue_valid || desc_bypass;
-  assign hiz_cache_desc       = desc_queue_valid ? desc_queued : out_op.desc;
+  assign desc_bypass              = out_desc_push && !desc_queue_valid;
+  assign hiz_cache_desc_valid     = desc_queue_valid || desc_bypass;
+  assign hiz_cache_desc           = desc_queue_valid ? desc_queued : out_op.desc;
 
   assign hiz_front_cull_valid     = out_valid && out_culled;
   assign hiz_front_cull_store_idx = out_op.desc.store_idx;
@@ -615,151 +615,78 @@ module wz_hiz
   // ===========================================================================
 
   // A write-back can find several uncorrectable records, so a note holds a mask of the tiles
-  // of its line and leaves its queue after the last of them
-  typedef struct packed {
-    logic [SURF_IDX_W-1:0]   surface;
-    logic [TILE_INDEX_W-1:0] index;
-    logic [Tiles-1:0]        mask;
-    logic [DRAW_IDX_W-1:0]   draw_idx;
-  } fault_note_t;
-
-  function automatic logic [HIZ_SLOT_W-1:0] next_slot(input logic [Tiles-1:0] mask);
-    for (int t = 0; t < Tiles; t++) begin
-      if (mask[t]) return HIZ_SLOT_W'(t);
-    end
-    return '0;
-  endfunction
-
-  fault_note_t                  fault_in;
-  /* verilator lint_off UNUSEDSIGNAL */  // the slot comes from the mask
-  fault_note_t                  fault_head;
+  // of its line and gives one record and one tile-state update per tile
+  logic                            fault_push;
+  logic                            fault_in_ready;
+  logic         [TILE_INDEX_W-1:0] fault_index;
+  /* verilator lint_off UNUSEDSIGNAL */  // the record takes the HiZ base of the surface entry
+  wz_surface_t                     fault_surface;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                         fault_in_ready;
-  logic                         fault_push;
-  logic                         fault_out_valid;
-  logic                         fault_pop;
-  logic        [     Tiles-1:0] fault_done_q;
-  logic        [     Tiles-1:0] fault_left;
-  logic        [HIZ_SLOT_W-1:0] fault_pick;
-  logic        [TILE_INDEX_W-1:0] fault_index;
-  /* verilator lint_off UNUSEDSIGNAL */  // the record takes the base, tile counts and coordinates only
-  wz_surface_t  fault_surface;
-  wz_tile_ref_t fault_tile;
+  wz_tile_ref_t                    fault_tile;
+  logic                            update_push;
+  logic                            update_in_ready;
+  wz_tile_ref_t                    update_tile;
+  /* verilator lint_off UNUSEDSIGNAL */  // a tile-state update names no draw and needs no base
+  logic         [TILE_INDEX_W-1:0] update_index;
+  wz_surface_t                     update_surface;
+  logic         [  DRAW_IDX_W-1:0] update_draw_idx;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign fault_push        = out_valid && out_fault;
-  assign fault_in.surface  = out_op.tile.surface;
-  assign fault_in.index    = {out_op.line_index, out_fault_slot};
-  assign fault_in.mask     = out_fault_mask;
-  assign fault_in.draw_idx = (out_op.kind == OP_DESC) ? out_op.desc.draw_idx : '0;
+  assign fault_push  = out_valid && out_fault;
+  assign update_push = out_valid && (out_fault || out_install_error);
 
-  wz_fifo #(
-      .WIDTH($bits(fault_note_t)),
+  wz_hiz_notes #(
       .DEPTH(SideDepth)
-  ) u_fault_fifo (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (fault_push),
-      .fifo_in_ready (fault_in_ready),
-      .fifo_in_data  (fault_in),
-      .fifo_out_valid(fault_out_valid),
-      .fifo_out_ready(fault_pop),
-      .fifo_out_data (fault_head),
-      .fifo_count    (fault_count)
+  ) u_fault_notes (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .front_all_surface (front_all_surface),
+      .note_in_valid     (fault_push),
+      .note_in_ready     (fault_in_ready),
+      .note_in_surface   (out_op.tile.surface),
+      .note_in_line_index(out_op.line_index),
+      .note_in_mask      (out_fault_mask),
+      .note_in_draw_idx  ((out_op.kind == OP_DESC) ? out_op.desc.draw_idx : '0),
+      .note_count        (fault_count),
+      .note_out_valid    (hiz_ctrl_fault_valid),
+      .note_out_ready    (ctrl_hiz_fault_ready),
+      .note_out_index    (fault_index),
+      .note_out_tile     (fault_tile),
+      .note_out_surface  (fault_surface),
+      .note_out_draw_idx (hiz_ctrl_fault.draw_idx)
   );
 
-  assign fault_left = fault_head.mask & ~fault_done_q;
-  assign fault_pick = next_slot(fault_left);
-  assign fault_index = {fault_head.index[TILE_INDEX_W-1:HIZ_SLOT_W], fault_pick};
-  assign hiz_ctrl_fault_valid = fault_out_valid;
-  assign fault_pop = fault_out_valid && ctrl_hiz_fault_ready &&
-      ((fault_left & ~(Tiles'(1) << fault_pick)) == '0);
+  assign hiz_ctrl_fault.cause   = FAULT_ECC_HIZ;
+  assign hiz_ctrl_fault.addr    = fault_surface.hiz_base + {14'd0, fault_index, 2'b00};
+  assign hiz_ctrl_fault.surface = fault_tile.surface;
+  assign hiz_ctrl_fault.tile_x  = fault_tile.tile_x;
+  assign hiz_ctrl_fault.tile_y  = fault_tile.tile_y;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fault_done_q <= '0;
-    end else if (fault_pop) begin
-      fault_done_q <= '0;
-    end else if (fault_out_valid && ctrl_hiz_fault_ready) begin
-      fault_done_q <= fault_done_q | (Tiles'(1) << fault_pick);
-    end
-  end
-
-  assign fault_surface = front_all_surface[fault_head.surface];
-  assign fault_tile = tile_of_index(
-      fault_head.surface, fault_index, fault_surface.tiles_x_log2, fault_surface.tiles_y_log2
-  );
-  assign hiz_ctrl_fault.cause = FAULT_ECC_HIZ;
-  assign hiz_ctrl_fault.addr = fault_surface.hiz_base + {14'd0, fault_index, 2'b00};
-  assign hiz_ctrl_fault.surface = fault_head.surface;
-  assign hiz_ctrl_fault.tile_x = fault_tile.tile_x;
-  assign hiz_ctrl_fault.tile_y = fault_tile.tile_y;
-  assign hiz_ctrl_fault.draw_idx = fault_head.draw_idx;
-
-  fault_note_t                    update_in;
-  /* verilator lint_off UNUSEDSIGNAL */  // a tile-state update names no draw and reads only the tile counts
-  fault_note_t                    update_head;
-  wz_surface_t                    update_surface;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                           update_in_ready;
-  logic                           update_push;
-  wz_tile_ref_t                   update_tile;
-  logic                           update_out_valid;
-  logic                           update_pop;
-  logic        [       Tiles-1:0] update_done_q;
-  logic        [       Tiles-1:0] update_left;
-  logic        [  HIZ_SLOT_W-1:0] update_pick;
-  logic        [TILE_INDEX_W-1:0] update_index;
-
-  assign update_push        = out_valid && (out_fault || out_install_error);
-  assign update_in.surface  = out_op.tile.surface;
-  assign update_in.index    = {out_op.line_index, out_fault ? out_fault_slot : out_op.slot};
-  assign update_in.mask     = out_fault ? out_fault_mask : (Tiles'(1) << out_op.slot);
-  assign update_in.draw_idx = '0;
-
-  wz_fifo #(
-      .WIDTH($bits(fault_note_t)),
+  wz_hiz_notes #(
       .DEPTH(SideDepth)
-  ) u_update_fifo (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (update_push),
-      .fifo_in_ready (update_in_ready),
-      .fifo_in_data  (update_in),
-      .fifo_out_valid(update_out_valid),
-      .fifo_out_ready(update_pop),
-      .fifo_out_data (update_head),
-      .fifo_count    (update_count)
+  ) u_update_notes (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .front_all_surface (front_all_surface),
+      .note_in_valid     (update_push),
+      .note_in_ready     (update_in_ready),
+      .note_in_surface   (out_op.tile.surface),
+      .note_in_line_index(out_op.line_index),
+      .note_in_mask      (out_fault ? out_fault_mask : (Tiles'(1) << out_op.slot)),
+      .note_in_draw_idx  ('0),
+      .note_count        (update_count),
+      .note_out_valid    (hiz_ttab_update_valid),
+      .note_out_ready    (ttab_hiz_update_ready),
+      .note_out_index    (update_index),
+      .note_out_tile     (update_tile),
+      .note_out_surface  (update_surface),
+      .note_out_draw_idx (update_draw_idx)
   );
 
-  assign update_left = update_head.mask & ~update_done_q;
-  assign update_pick = next_slot(update_left);
-  assign update_index = {update_head.index[TILE_INDEX_W-1:HIZ_SLOT_W], update_pick};
-  assign hiz_ttab_update_valid = update_out_valid;
-  assign update_pop = update_out_valid && ttab_hiz_update_ready &&
-      ((update_left & ~(Tiles'(1) << update_pick)) == '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      update_done_q <= '0;
-    end else if (update_pop) begin
-      update_done_q <= '0;
-    end else if (update_out_valid && ttab_hiz_update_ready) begin
-      update_done_q <= update_done_q | (Tiles'(1) << update_pick);
-    end
-  end
-
-  assign update_surface = front_all_surface[update_head.surface];
-  assign update_tile = tile_of_index(
-      update_head.surface,
-      update_index,
-      update_surface.tiles_x_log2,
-      update_surface.tiles_y_log2
-  );
   assign hiz_ttab_update.surface = update_tile.surface;
-  assign hiz_ttab_update.tile_x = update_tile.tile_x;
-  assign hiz_ttab_update.tile_y = update_tile.tile_y;
-  assign hiz_ttab_update.state = TSTATE_RAW;
+  assign hiz_ttab_update.tile_x  = update_tile.tile_x;
+  assign hiz_ttab_update.tile_y  = update_tile.tile_y;
+  assign hiz_ttab_update.state   = TSTATE_RAW;
 
   // ===========================================================================
   // Line state updates
@@ -773,6 +700,18 @@ module wz_hiz
   assign out_releases_pin = out_valid && (out_op.kind == OP_DESC || out_op.kind == OP_POISON ||
                                           out_op.kind == OP_REPORT);
   assign out_pinned = l2_pin && (pin_line == wb_done_line);
+
+  logic            pin_same_line;
+  logic            pin_up;
+  logic            pin_down;
+  logic [PinW-1:0] pin_up_count;
+  logic [PinW-1:0] pin_down_count;
+
+  assign pin_same_line  = (pin_line[LineW-1:0] == out_op.line[LineW-1:0]);
+  assign pin_up         = l2_pin && !(out_releases_pin && pin_same_line);
+  assign pin_down       = out_releases_pin && !(l2_pin && pin_same_line);
+  assign pin_up_count   = meta_pins_q[pin_line[LineW-1:0]] + PinW'(1);
+  assign pin_down_count = meta_pins_q[out_op.line[LineW-1:0]] - PinW'(1);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -804,10 +743,12 @@ module wz_hiz
         meta_valid_q[walk_line_q] <= 1'b0;
       end
 
-      // Pins
-      for (int l = 0; l < Lines; l++) begin
-        meta_pins_q[l] <= meta_pins_q[l] + PinW'(l2_pin && pin_line[LineW-1:0] == LineW'(l)) -
-            PinW'(out_releases_pin && out_op.line[LineW-1:0] == LineW'(l));
+      // Pins, one line up and one down, which cancel on the same line
+      if (pin_up) begin
+        meta_pins_q[pin_line[LineW-1:0]] <= pin_up_count;
+      end
+      if (pin_down) begin
+        meta_pins_q[out_op.line[LineW-1:0]] <= pin_down_count;
       end
 
       // Pipeline results
@@ -882,7 +823,7 @@ module wz_hiz
   logic unused_signals;
   assign unused_signals = desc_in_ready || fault_in_ready || update_in_ready || (queue_count != '0) ||
       (evict_count != '0) || (out_write_mask != '0) || l2_drop || (wb_busy != '0) || (wb_surface != '0) ||
-      (wb_line_index != '0);
+      (wb_line_index != '0) || (out_fault_slot != '0);
   /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

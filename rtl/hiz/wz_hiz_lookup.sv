@@ -166,7 +166,7 @@ module wz_hiz_lookup
   assign l1_tag = {l1_op_q.tile.surface, l1_index_q[TILE_INDEX_W-1:HIZ_SLOT_W+SetW]};
 
   for (genvar w = 0; w < Ways; w++) begin : g_compare
-    assign l1_match[w] = meta_tag_q[w*Sets+int'(l1_set)] == l1_tag;
+    assign l1_match[w] = meta_tag_q[{HIZ_WAY_W'(w), l1_set}] == l1_tag;
   end
 
   assign l1_advance = l1_valid_q && (!l2_valid_q || l2_done);
@@ -218,14 +218,14 @@ module wz_hiz_lookup
   always_comb begin
     match = l2_match_q;
     if (last_alloc_q && last_alloc_set_q == l2_set_q) begin
-      match[last_alloc_way_q] = (meta_tag_q[int'(last_alloc_way_q)*Sets+int'(l2_set_q)] == l2_tag_q);
+      match[last_alloc_way_q] = (meta_tag_q[{last_alloc_way_q, l2_set_q}] == l2_tag_q);
     end
     for (int w = 0; w < Ways; w++) begin
-      way_valid[w] = meta_valid_q[w*Sets+int'(l2_set_q)];
-      way_dirty[w] = meta_dirty_q[w*Sets+int'(l2_set_q)];
-      way_evicting[w] = meta_evicting_q[w*Sets+int'(l2_set_q)];
-      way_eligible[w] = (meta_pins_q[w*Sets+int'(l2_set_q)] == '0) && !meta_filling_q[w*Sets+int'(l2_set_q)] &&
-          !way_evicting[w] && !meta_held_q[w*Sets+int'(l2_set_q)];
+      way_valid[w] = meta_valid_q[{HIZ_WAY_W'(w), l2_set_q}];
+      way_dirty[w] = meta_dirty_q[{HIZ_WAY_W'(w), l2_set_q}];
+      way_evicting[w] = meta_evicting_q[{HIZ_WAY_W'(w), l2_set_q}];
+      way_eligible[w] = (meta_pins_q[{HIZ_WAY_W'(w), l2_set_q}] == '0) && !meta_filling_q[{HIZ_WAY_W'(w), l2_set_q}] &&
+          !way_evicting[w] && !meta_held_q[{HIZ_WAY_W'(w), l2_set_q}];
     end
     hit     = 1'b0;
     hit_way = '0;
