@@ -44,7 +44,10 @@ wz_control         ctrl    APB registers, interrupt, flush, queries,        Regi
 =================  ======  ===============================================  ==================================
 
 Shared types and the register map are in ``wz_pkg``. RAMs, SECDED, parity,
-FIFOs and the reset synchronizer are wrappers in ``rtl/common``. Each unit
+FIFOs and the reset synchronizer are wrappers in ``rtl/common``. The pools of
+memory IDs (HiZ fill slots, HiZ and tile-table write-backs and the tile
+table's raw tiles) share ``wz_id_pool``, which sets a busy bit and keeps a
+record when an ID is taken and clears the bit when its response returns. Each unit
 has a checker module bound to it that holds its assertions.
 
 ==============================================================================
@@ -988,6 +991,16 @@ HiZ tags                        Compared per way in the lookup cycle, as a
 Split contexts                  2 x 4 entries, below any macro size.
 Order-ring per-slot flags       Single bits set by return and cleared by
                                 retirement in the same cycle.
+Order-ring hazard index,        Written by both grant lanes and read by the
+counted and lap bits            result, scan and return ports in the cycle of
+                                the request.
+HiZ line state (valid, dirty,   Read for the 8 ways of a set in the lookup
+tile-valid, filling,            cycle and for 8 lines in the walk, and written
+evicting, held, pins)           by up to five sources per cycle.
+Tile-table line state           128 lines, read per way in the tag stage and
+                                written by fills, responses and the walk in
+                                one cycle.
+ID pool records                 At most 12 entries, below any macro size.
 ==============================  ==============================================
 
 ==============================================================================

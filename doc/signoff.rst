@@ -286,12 +286,34 @@ ports.
      - ``wz_hazard_table``
      - 512 counts with parity, each compared in every cycle against the
        indices of 2 increment and 6 decrement ports and summed, which is
-       4,096 index compares and 512 adders
+       4,096 index compares and 512 adders (now one decoder per port and a
+       four-bit change per entry)
+   * - ``wz_order_tracker``
+     - ``wz_order_ring``
+     - 512 slots of flags, hazard index and lap bit in flops, written by
+       grant, result, issue, return and retirement and read by six ports
    * - ``wz_early_test``, ``wz_late_test``
      - ``wz_line_hold``
      - 24 (early) and 16 (late) held lines of 512 data bits in flops, read at
        a computed entry by six slots and two write ports, written per entry on
-       every merge, and each entry's address compared against six slots
+       every merge, and each entry's address compared against six slots (the
+       merge is now one 2:1 mux per byte and slot)
+   * - ``wz_early_test``, ``wz_late_test``
+     - ``wz_ds_pipe``
+     - the bytes of a shared line were written into the slot named by a
+       computed alias, which built a write decoder over all six slots for
+       every byte (now a loop over constant target slots), and the sample to
+       line position steering is a 32-input mux per word
+   * - ``wz_hiz``
+     - ``wz_hiz_lookup``
+     - the 8 ways of a set were read with a 32-bit computed line number, so
+       that each way read all 512 lines instead of the 64 of its way (now the
+       line number is the way and set concatenated)
+   * - ``wz_hiz``
+     - ``wz_hiz``
+     - 512 lines of tag, valid, dirty, tile-valid, pin and state bits in flops,
+       read per way, per walk group and per result, and written by up to five
+       sources per cycle
    * - ``wz_depth_cache``
      - ``wz_dc_tags``, ``wz_dc_report``
      - per-entry state (pins, queue counts, dirty, poison, report ranges and
