@@ -402,10 +402,15 @@ depth counts the cells on the path.
        next quad tag of each head in a register updated on grant, so that
        the request is a mux of flops.
 
-The tile table meets timing by 16.9 ps only. Its worst path runs from the
-surface table (``front_all_surface``) through the tile-address arithmetic
-straight to the ``ttab_mem_wr_req`` output, 22 cells without a flop.
-Driving the write request from a register would restore the margin.
+The tile table met timing by 16.9 ps only in an earlier release, and on the
+release before this change ``make -C syn unit-wz_tile_table`` (2026-12-21,
+34 minutes) gave 94,871 cells, 10,270 flops, 6 macros and a WC setup slack
+of -8.2 ps on 6 endpoints. The path runs from the surface table
+(``front_all_surface``) through the raw-tile address arithmetic of
+``wz_ttab_raw`` straight to the ``ttab_mem_wr_req`` tile fields, 22 cells
+without a flop. The raw-tile engine now takes the surface entry into a
+register with each job, so that the request starts from flops. The unit has
+not been synthesized again since that change.
 
 The tile front meets timing by 198.3 ps, but its worst path ends in a net of
 fanout 45 that synthesis left unbuffered: the free-list head of the packet
