@@ -286,12 +286,34 @@ ports.
      - ``wz_hazard_table``
      - 512 counts with parity, each compared in every cycle against the
        indices of 2 increment and 6 decrement ports and summed, which is
-       4,096 index compares and 512 adders
+       4,096 index compares and 512 adders (now one decoder per port and a
+       four-bit change per entry)
+   * - ``wz_order_tracker``
+     - ``wz_order_ring``
+     - 512 slots of flags, hazard index and lap bit in flops, written by
+       grant, result, issue, return and retirement and read by six ports
    * - ``wz_early_test``, ``wz_late_test``
      - ``wz_line_hold``
      - 24 (early) and 16 (late) held lines of 512 data bits in flops, read at
        a computed entry by six slots and two write ports, written per entry on
-       every merge, and each entry's address compared against six slots
+       every merge, and each entry's address compared against six slots (the
+       merge is now one 2:1 mux per byte and slot)
+   * - ``wz_early_test``, ``wz_late_test``
+     - ``wz_ds_pipe``
+     - the bytes of a shared line were written into the slot named by a
+       computed alias, which built a write decoder over all six slots for
+       every byte (now a loop over constant target slots), and the sample to
+       line position steering is a 32-input mux per word
+   * - ``wz_hiz``
+     - ``wz_hiz_lookup``
+     - the 8 ways of a set were read with a 32-bit computed line number, so
+       that each way read all 512 lines instead of the 64 of its way (now the
+       line number is the way and set concatenated)
+   * - ``wz_hiz``
+     - ``wz_hiz``
+     - 512 lines of tag, valid, dirty, tile-valid, pin and state bits in flops,
+       read per way, per walk group and per result, and written by up to five
+       sources per cycle
    * - ``wz_depth_cache``
      - ``wz_dc_tags``, ``wz_dc_report``
      - per-entry state (pins, queue counts, dirty, poison, report ranges and
@@ -380,10 +402,15 @@ depth counts the cells on the path.
        next quad tag of each head in a register updated on grant, so that
        the request is a mux of flops.
 
-The tile table meets timing by 16.9 ps only. Its worst path runs from the
-surface table (``front_all_surface``) through the tile-address arithmetic
-straight to the ``ttab_mem_wr_req`` output, 22 cells without a flop.
-Driving the write request from a register would restore the margin.
+The tile table met timing by 16.9 ps only in an earlier release, and on the
+release before this change ``make -C syn unit-wz_tile_table`` (2026-12-21,
+34 minutes) gave 94,871 cells, 10,270 flops, 6 macros and a WC setup slack
+of -8.2 ps on 6 endpoints. The path runs from the surface table
+(``front_all_surface``) through the raw-tile address arithmetic of
+``wz_ttab_raw`` straight to the ``ttab_mem_wr_req`` tile fields, 22 cells
+without a flop. The raw-tile engine now takes the surface entry into a
+register with each job, so that the request starts from flops. The unit has
+not been synthesized again since that change.
 
 The tile front meets timing by 198.3 ps, but its worst path ends in a net of
 fanout 45 that synthesis left unbuffered: the free-list head of the packet
