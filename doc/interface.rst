@@ -26,17 +26,8 @@ reference to the RTL.
 1.1 Release status
 ------------------
 
-Some features are specified here ahead of the RTL. The following table lists
-the features that this release does not build, and the behavior that replaces
-them at the ports.
-
-==============================  =============================================
-Feature                         Behavior in this release
-==============================  =============================================
-Codec (4:1 and 2:1 formats)     Tiles are written raw. A fill of a tile whose
-                                state is 4:1 or 2:1 is a rejected block
-                                (section 12.3).
-==============================  =============================================
+Every feature specified here is built in this release. Where a behavior is
+not yet met, the README lists it as a known issue.
 
 1.2 Build parameters
 --------------------
@@ -926,13 +917,14 @@ A tile-state line is 16 bytes holding the 64 tiles of one 64-index block
 Code   State     Meaning
 =====  ========  ===============================================
 0      CLEARED   All samples hold the surface's clear value
-1      C41       Compressed 4:1 (not built in this release)
-2      C21       Compressed 2:1 (not built in this release)
+1      C41       Compressed 4:1
+2      C21       Compressed 2:1
 3      RAW       Uncompressed raw tile
 =====  ========  ===============================================
 
-This release writes state 3 when it writes a tile back and never writes 1
-or 2. A cleared tile is filled from the clear value of the active surface
+A tile written back takes the state of the format that the encoder chose
+for it (section 9.9). A tile whose write-back fails is poisoned and takes
+RAW. A cleared tile is filled from the clear value of the active surface
 entry without a memory read. Each D24S8 sample word of a cleared tile is
 ``{clear_depth[23:0], clear_stencil}``, and each stencil-plane byte of a
 cleared D32F S8 tile is ``clear_stencil``.
@@ -1405,7 +1397,7 @@ Word  Bits    Field           Content
 8     3:2     samples_log2    log2 of the sample count
 8     7:4     tiles_x_log2    log2 of the width in tiles
 8     11:8    tiles_y_log2    log2 of the height in tiles
-8     12      compress_en     Compression enable (ignored in this release)
+8     12      compress_en     Compression enable (section 9.9)
 9     31:0    clear_depth     Clear depth, right-aligned format value
 10    7:0     clear_stencil   Clear stencil
 11    11:0    clear_x0        Fast-clear rectangle, first column
@@ -1433,8 +1425,7 @@ Code  Name                 Cause
                            line that a fast clear could not read (section 9.8)
 4     FAULT_AXI_SLVERR     SLVERR response on a read beat or a write
 5     FAULT_AXI_DECERR     DECERR response on a read beat or a write
-6     FAULT_CODEC_REJECT   Rejected compressed block, or a fill of a 4:1 or 2:1 tile
-                           in this release
+6     FAULT_CODEC_REJECT   Rejected compressed block
 7     FAULT_PARITY_ORDER   Parity error in the order ring or the late slots
 8     FAULT_PARITY_HAZARD  Parity error in the hazard table
 9     FAULT_WATCHDOG       Shader return overdue
@@ -1520,8 +1511,8 @@ that tile and carries the address of the line. A tile-table or HiZ line whose
 write-back for a surface commit fails stays resident as well, and belongs to
 the new entry after the commit, because memory holds only an older copy.
 
-A fill of a tile whose state is C41 or C21 is treated as a rejected block
-in this release (cause 6), and the tile is installed poisoned.
+A fill of a C41 or C21 tile reads only its block, so an error response on
+a compressed fill poisons the tile in the same way as on a raw one.
 
 12.4 Storage protection
 -----------------------
@@ -1533,8 +1524,8 @@ where the table says so and counted in COUNTER 8. The column "Built" states
 whether the protection is in this release, and the column "Top-level test"
 names the injection scenes that pass against the reference model. An array
 with no passing scene has been checked only by its unit test or not at all.
-The codec's buffers are built in the codec unit, which this release does not
-yet connect.
+The codec's buffers are built in the codec unit, which sits in the depth
+cache's fill and write-back path.
 
 .. list-table::
    :header-rows: 1
@@ -1691,14 +1682,14 @@ yet connect.
      - Tag entry being written back
      - Beat written with no strobe set, tile poisoned
      - 13
-     - codec unit only
+     - built
      - none
    * - Encoder field buffer
      - SECDED (72,64) per 64-bit word
      - Tag entry being written back
      - Beat written with no strobe set, tile poisoned
      - 13
-     - codec unit only
+     - built
      - none
    * - Decoder block buffer
      - SECDED (72,64) per 64-bit word

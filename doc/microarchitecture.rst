@@ -444,21 +444,31 @@ the age limit keeps fair.
 A miss asks the tile table for the tile's state, and the states come back in
 request order with any latency. Fills are sized by the tile state. A cleared
 tile is built from the clear value with no memory read. A raw tile is read
-through the memory interface with the miss entry's ID. Read data arrives per
-beat with no ready, and a miss therefore requests only what the fill buffer can
-take. A 4:1 or 2:1 state, a read error response, and an uncorrectable bank
-error all leave the tag entry resident and poisoned, which releases the
-packets queued behind it.
+through the memory interface with the miss entry's ID, and a 4:1 or 2:1 tile
+reads only its block, a quarter or a half of the depth plane. Read data arrives
+per beat with no ready, and a miss therefore requests only what the fill buffer
+can take. Raw lines go from the fill buffer to the banks directly. A block is
+read from the fill buffer one beat per cycle into the decoder, whose raw beats
+are paired into lines and written beside the direct lines, the two sources
+taking turns at the bank port. A read error response, a fill-buffer parity
+error, an uncorrectable decoder buffer error and a rejected block (cause 6)
+all leave the tag entry resident and poisoned, which releases the packets
+queued behind it.
 
-Eviction and flush write a tile raw. The write-back engine reads the tile's
-lines through the bank arbiter into an 8-line write buffer and streams them to
-the memory interface, one plane per write request. Each request takes one of 32
+Eviction and flush write a tile through the encoder. The write-back engine
+reads the tile's lines through the bank arbiter into an 8-line buffer, which
+feeds the encoder one beat per cycle. The write side takes each encoded tile in
+order and sends one write request per plane, sized by the chosen format: one
+block for 4:1 and 2:1, and the depth and stencil planes for a raw D32F S8 tile.
+A tile with a bad line (uncorrectable bank error or buffer parity) is still
+encoded, its beats go out with no strobe set and it is poisoned. Each request takes one of 32
 pending-write records, and the record index is its AXI ID. The engine starts
 the next tile as soon as the last line of the current one has been read, so
 write-backs overlap their responses. When an evicted tile's last line has left
 the banks, its units return to the free pool, and only the record and the tag
 entry (state evicting) wait for the responses. Once every record of the tile
-has its response, the tile state is set to RAW and the entry is dropped, or
+has its response, the tile state is set to the chosen format (RAW for a
+poisoned tile) and the entry is dropped, or
 for a flush returns to resident and clean. A flush is requested by control
 only when the pipeline is idle, and it signals done after the last write
 response. A surface invalidate writes back and drops every tile of that
@@ -815,10 +825,10 @@ release.
 
 The codec (``wz_codec``) holds an encoder and a decoder that work
 independently. Both take and give one 32-byte beat per transfer on
-valid/ready streams, so the depth cache can place the encoder between its
-banks and the write buffer and the decoder between the fill buffer and its
-banks. The codec is not yet instantiated in ``wz_top``. Its ports are listed
-in the following table.
+valid/ready streams. It is instantiated in ``wz_depth_cache``, with the
+encoder between the write-back engine's bank reads and its memory writes and
+the decoder between the fill buffer and the banks. Its ports are listed in the
+following table.
 
 ==========================  ======  =====================  ====================================
 Port                        Dir     Type                   Content
@@ -840,49 +850,49 @@ codec_cache_dec_ready       in      logic                  Raw beat taken
 codec_cache_dec_beat        out     wz_codec_dec_beat_t    Beat, stencil-plane flag, last,
                                                            reject, error
 codec_cache_corrected       out     logic [1:0]            Corrected buffer errors this cycle
-codec_cache_idle            out     logic                  No tile held
+codec_cache_enc_idle        out     logic                  Encoder holds no tile
+codec_cache_dec_idle        out     logic                  Decoder holds no block
 ==========================  ======  =====================  ====================================
 
 The encoder takes the raw tile in memory order, the depth plane and then,
-for D32F S8, the stencil plane, with ``last`` on the final beat. It writes
-the tile into one of two slots of its tile buffer (``10 * MSAA_MAX`` beats
-each, SECDED per 64-bit word), and on the way captures the 15 plane points,
-checks that the stencil is uniform and reduces the exact depth range, one
-compare level per stage. The residual pass then reads the slot once. Eight
-cycles first fit the planes (slopes, the slope tables of
-``wz_codec_plane_tab``, the base and the field check), and the five planes
-of section 9.9 of the interface specification are then evaluated on 16
-lanes. For every raw beat the pass reduces the verdicts and writes the
-fields of all three candidates (4:1, and 2:1 with either plane pair) into
-one of two slots of a field buffer (``8 * MSAA_MAX`` entries each, SECDED
-per 64-bit word). When the pass ends the format is chosen and the tile is
-handed to the output side, which packs the chosen fields and adds the
-header chunks. A compressed tile frees its tile slot at the hand-over, so
-the next tile's residual pass runs while the previous tile is written out.
-A raw tile (compression disabled, a mixed stencil, or no fit) skips or
-finishes the pass and is read again from its tile slot by the output side,
-and the next residual pass waits for that read port. The encoder info
-(state, beat count and the HiZ range codes of section 9.4) is stable with
-every beat of the tile. Raw beats of the stencil plane carry the
-stencil-plane flag. An uncorrectable buffer error sets ``error`` on the
-beats from that point and on the last beat, and the depth cache must then
-poison the tile.
+for D32F S8, the stencil plane, with ``last`` on the final beat. It writes the
+tile into one of three slots, each its own buffer of ``10 * MSAA_MAX`` beats
+with SECDED per 64-bit word, and on the way captures the 15 plane points,
+checks that the stencil is uniform and reduces the exact depth range. Three
+steps then follow in slot order, each on its own tile: the fit (slopes, the
+slope tables of ``wz_codec_plane_tab``, the base and the field check), the
+residual pass, which reads the slot once and evaluates the five planes of
+section 9.9 of the interface specification on 16 lanes, and the format
+choice. Fit and choice use one of two plane sets, so the next tile's fit runs
+while the current one is scanned, and a residual pass starts in the cycle
+after the previous one's last read. The pass writes the fields of all three
+candidates into its set's half of the field buffer (``8 * MSAA_MAX`` entries
+per half, SECDED per 64-bit word). The output side packs the chosen fields and
+adds the header chunks, or reads a raw tile back from its slot. A compressed
+tile frees its slot at the choice and a raw one after its last beat, so
+filling, scanning and raw write-out use three different slots at once. The
+encoder info (state, beat count and the HiZ range codes of section 9.4) is
+stable with every beat of the tile. An uncorrectable buffer error sets
+``error`` on the beats from that point, and the depth cache then poisons the
+tile.
 
-The decoder takes the fill in memory order with the tile state that sized
-it and always returns the full raw tile, depth plane first, with the
-verdict on the last beat. A C41 or C21 block (or a fill whose state is not
-RAW) is written into one of two slots of its buffer (``4 * MSAA_MAX`` beats
-each, SECDED per 64-bit word), and header chunks of the first four beats
-are captured as they arrive. After six cycles of setup (header checks,
-plane tables) the slot is expanded at one raw beat per cycle. A RAW fill
-passes straight through once every earlier block has left. A raw fill that
-ends early is padded with zero beats and rejected, and one that runs long
-is cut at the raw length and rejected.
+The decoder writes a C41 or C21 block into one of two slots of its buffer
+(``4 * MSAA_MAX`` beats each, SECDED per 64-bit word) and captures the header
+chunks. Each slot has its own header checks and plane tables, which are set
+up while the other slot is expanded, so consecutive blocks leave at one raw
+beat per cycle, depth plane first, with the verdict on the last beat. A RAW
+fill passes straight through once every earlier block has left. The depth
+cache sends only compressed blocks through the decoder.
 
-The encoder's residual pass never stalls. Its output side and the
-decoder's read side each stall as a whole: every pipeline register and the
-buffer read advance when the output register is empty or taken. The stages
-are listed in the following table.
+Every evaluation sum (base, three table terms and the stored value or the
+residual) is reduced by three carry-save levels to two 44-bit words, and the
+44-bit add is split into a 22-bit low half and a high half that takes the
+carry in the next stage. The fit's base uses the same split. The slope tables
+of ``wz_codec_plane_tab`` still hold one 36-bit and two 44-bit adds in single
+stages. They run once per tile inside the fit and have not been timed. The
+stages of the streaming paths are listed in the following table. The
+encoder's residual pass never stalls, and its output side and the decoder's
+read side each stall as a whole.
 
 =====  ==========================================  ======================  ======================================
 Stage  Encoder residual pass                       Encoder output side     Decoder
@@ -890,54 +900,42 @@ Stage  Encoder residual pass                       Encoder output side     Decod
 1      Tile buffer RAM read                        Field or tile buffer    Block buffer RAM read
                                                    RAM read
 2      SECDED correction                           SECDED correction       SECDED correction
-3      Base plus x term, y term plus sample term   Packing, output         Field extraction, selected plane's
-                                                   register                two sums
-4      Three-input sum less the stored value,                              Three-input sum with the residual,
-       floor                                                               floor
-5      Residual limits, selectors, fields                                  Range and field checks, word format,
+3      Table lookup, carry-save sums               Packing, output         Field extraction, table lookup,
+                                                   register                carry-save sums
+4      Low half of the add                                                 Low half of the add
+5      High half, floor, residual                                          High half, floor, value
+6      Residual limits, selectors, fields                                  Range and field checks, word format,
                                                                            output register
-6      Verdicts, field buffer write
+7      Verdicts, field buffer write
 =====  ==========================================  ======================  ======================================
 
-The evaluation sums are 44 bits wide, and stage 4 is a carry-save level in
-front of one 44-bit add. That is wider than the 32-bit add of the stage
-budget and has not been timed, because synthesis was not run on the codec.
+The figures measured by ``make unit-codec`` at MSAA_MAX 8, seed 1, are listed
+in the following table. Each rate run streams the one-plane (or the random,
+raw) D16 and D24S8 tiles at 8x back to back with no backpressure, and its
+cycles include the first tile's input and the last tile's write-out. Input
+stalls are the cycles in which a beat was offered and not taken.
 
-A compressed tile of ``T`` raw beats holds the residual pass for about
-``T + 16`` cycles and the output side for about ``T + 3``, and the two
-overlap across tiles, so back-to-back compressed tiles stream at about
-``T / (T + 16)`` of a raw beat per cycle. A raw tile holds the tile buffer's read port for
-its own write-out as well, so a stream of raw tiles takes about one raw
-beat every two cycles. The decoder gives one raw beat per cycle within a
-tile and adds the setup cycles between tiles when the next block arrives
-late.
+=================================================  ================
+Figure                                             Seed 1
+=================================================  ================
+Encoder, all tiles, raw beats over cycles          6,210 / 8,208
+Encoder, one-plane run, raw beats over cycles      288 / 464
+Encoder, one-plane run, input stall cycles         0
+Encoder, raw run, raw beats over cycles            96 / 191
+Encoder, raw run, input stall cycles               0
+Decoder, one-plane run, raw beats over cycles      288 / 316
+Compressed over raw bytes, one-plane tiles         35.4%
+Compressed over raw bytes, two-plane tiles         76.4%
+Compressed over raw bytes, clear beside a plane    50.3%
+Compressed over raw bytes, all planar tiles        57.7%
+Decoder output gaps inside a tile, ready held      0
+=================================================  ================
 
-The figures measured by ``make unit-codec`` at MSAA_MAX 8 are listed in the
-following table. Its planar tiles use steep random planes and random edges,
-and five of every eight hold two planes, so the ratios describe that tile
-mix. The one-plane run streams the one-plane D16 and D24S8 tiles at 8x
-back to back with no backpressure. The compressed-traffic target applies to
-the block's planar scenes, which cannot be run until the depth cache uses
-the codec.
-
-=================================================  ================  ================
-Figure                                             Seed 1            Seed 2
-=================================================  ================  ================
-Encoder, all tiles, raw beats over cycles          6,210 / 10,650    6,210 / 10,623
-Encoder, one-plane run, raw beats over cycles      288 / 511         288 / 511
-Decoder, one-plane run, raw beats over cycles      288 / 369         288 / 369
-Compressed over raw bytes, one-plane tiles         35.4%             38.5%
-Compressed over raw bytes, two-plane tiles         76.4%             70.6%
-Compressed over raw bytes, clear beside a plane    50.3%             58.2%
-Compressed over raw bytes, all planar tiles        57.7%             57.0%
-Decoder output gaps inside a tile, ready held      0                 0
-=================================================  ================  ================
-
-The one-plane run holds three 8x D16 tiles of 32 raw beats and three 8x
-D24S8 tiles of 64, and its cycles include the first tile's input and the
-last tile's write-out. The fixed cost per tile is the fit and the pipeline
-drain of the residual pass (about 16 cycles) in the encoder, and the setup
-and pipeline (about 11 cycles) in the decoder.
+The fit takes nine cycles, so a tile shorter than that (1x D16, four beats)
+is encoded at less than one beat per cycle. One-plane D16 and D24S8 tiles
+land in 4:1. A one-plane D32F tile lands in 4:1 only when its float bits share
+one exponent, which the unit test's steep planes often cross, so most of the
+planar shortfall comes from D32F and from two-plane tiles.
 
 ==============================================================================
 4 Storage
@@ -961,7 +959,7 @@ Fill buffer                 max(32, 2 x DCACHE_KB)       128 lines         32 li
 HiZ records                 HIZ_ENTRIES, 8 per line      4,096             1,024
 Tile states                 8,192, 64 per line           128 lines         128 lines
 Fault FIFO                  fixed                        16 records        16 records
-Encoder buffer              2 x 10 x MSAA_MAX beats      160 x 288 bits    160 x 288 bits
+Encoder buffer              3 x 10 x MSAA_MAX beats      240 x 288 bits    240 x 288 bits
 Encoder field buffer        2 x 8 x MSAA_MAX entries     128 x 288 bits    128 x 288 bits
 Decoder block buffer        2 x 4 x MSAA_MAX beats       64 x 288 bits     64 x 288 bits
 ==========================  ===========================  ================  ================
@@ -1033,7 +1031,7 @@ Tile                           Lines        Tiles in flight  Beats          Cove
 4x D24S8 raw                   16           8                256            256
 4x D32F S8 raw                 20           6                240            240
 8x D32F S8 raw                 40           3                240            240
-4x D24S8 at 4:1 (not built)    4            32               256            256
+4x D24S8 at 4:1                4            32               256            256
 =============================  ===========  ===============  =============  ==================
 
 Every raw case covers the 216-cycle fill. For compressed tiles the limit is the

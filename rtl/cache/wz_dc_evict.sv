@@ -2,21 +2,25 @@
 // wz_dc_evict.sv : Depth cache write-back engine and pending writes
 // =============================================================================
 
-// Every plane of a tile is one write request under the AXI ID of its pending-write
-// record. The engine streams a tile's lines into the line buffer and moves on, and a
-// dropped tile returns its units once its last line has left the banks. The tag entry
-// stays evicting until every record of the tile has its response and the tile table
-// has taken the raw state, so a miss on the tile cannot read memory before the write.
+// The read engine streams a tile's lines through the encoder and moves on, and a
+// dropped tile returns its units once its last line has left the banks. The write side
+// takes each encoded tile in order, and every plane it writes is one request under the
+// AXI ID of its pending-write record. The tag entry stays evicting until every record of
+// the tile has its response and the tile table has taken the chosen state, so a miss on
+// the tile cannot read memory before the write.
 module wz_dc_evict
   import wz_pkg::*;
   import wz_dc_pkg::*;
 #(
     parameter int unsigned WB_RECORDS = 32,
     parameter int unsigned JOB_DEPTH  = 4,
-    parameter int unsigned LINE_DEPTH = 8
+    parameter int unsigned LINE_DEPTH = 8,
+    parameter int unsigned TILE_DEPTH = 6
 ) (
     input logic clk,
     input logic rst_n,
+
+    input wz_surface_t [SURFACES-1:0] front_all_surface,
 
     // Jobs from the tag stage
     input  logic          tags_evict_push,
@@ -29,6 +33,19 @@ module wz_dc_evict
     input  logic            arb_evict_grant,
     input  logic            banks_evict_rsp_valid,
     input  wz_line_rd_rsp_t banks_evict_rsp,
+
+    // Encoder
+    output logic               evict_codec_enc_valid,
+    input  logic               codec_evict_enc_ready,
+    output wz_codec_enc_tile_t evict_codec_enc_tile,
+    output wz_codec_beat_t     evict_codec_enc_beat,
+    input  logic               codec_evict_enc_valid,
+    output logic               evict_codec_enc_ready,
+    /* verilator lint_off UNUSEDSIGNAL */  // range codes and beat framing are checked, not used
+    input  wz_codec_enc_info_t codec_evict_enc_info,
+    input  wz_codec_enc_beat_t codec_evict_enc_beat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic               codec_evict_enc_idle,
 
     // Memory writes
     output logic          cache_mem_wr_valid,
@@ -85,19 +102,25 @@ module wz_dc_evict
   } record_state_e;
 
   typedef enum logic [1:0] {
-    ENG_IDLE  = 2'd0,
-    ENG_ALLOC = 2'd1,
-    ENG_REQ   = 2'd2,
-    ENG_READ  = 2'd3
-  } engine_state_e;
+    WR_IDLE  = 2'd0,
+    WR_ALLOC = 2'd1,
+    WR_REQ   = 2'd2,
+    WR_DATA  = 2'd3
+  } write_state_e;
 
   typedef struct packed {
     logic [LINE_W-1:0]     data;
     logic [LINE_WORDS-1:0] parity;
     logic                  bad;
     logic                  last;
-    logic [RecW-1:0]       record;
+    wz_codec_enc_tile_t    tile;
   } wb_line_t;
+
+  // Line errors of one tile, known before its first encoded beat
+  typedef struct packed {
+    logic line_bad;
+    logic parity_bad;
+  } tile_flags_t;
 
   // ===========================================================================
   // Job queue
@@ -123,22 +146,45 @@ module wz_dc_evict
       .fifo_count    (job_count)
   );
 
+  // Tiles between the read engine and the write side, in encoder order
+  logic                                     tile_room;
+  logic                                     tile_valid;
+  dc_evict_job_t                            tile_job;
+  logic                                     tile_pop;
+  logic          [$clog2(TILE_DEPTH+1)-1:0] tile_count;
+
+  wz_fifo #(
+      .WIDTH($bits(dc_evict_job_t)),
+      .DEPTH(TILE_DEPTH)
+  ) u_tile_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (job_pop),
+      .fifo_in_ready (tile_room),
+      .fifo_in_data  (job),
+      .fifo_out_valid(tile_valid),
+      .fifo_out_ready(tile_pop),
+      .fifo_out_data (tile_job),
+      .fifo_count    (tile_count)
+  );
+
   // ===========================================================================
   // Pending-write records
   // ===========================================================================
 
-  record_state_e [WB_RECORDS-1:0]           rec_state_q;
-  dc_evict_job_t [WB_RECORDS-1:0]           rec_job_q;
-  logic          [WB_RECORDS-1:0]           rec_tail_q;
-  logic          [WB_RECORDS-1:0]           rec_paired_q;
-  logic          [WB_RECORDS-1:0][RecW-1:0] rec_partner_q;
-  logic          [WB_RECORDS-1:0]           rec_read_q;
-  logic          [WB_RECORDS-1:0]           rec_resp_q;
-  logic          [WB_RECORDS-1:0]           rec_wb_error_q;
-  logic          [WB_RECORDS-1:0]           rec_line_bad_q;
-  logic          [WB_RECORDS-1:0]           rec_parity_bad_q;
-  logic                                     rec_free_valid;
-  logic          [      RecW-1:0]           rec_free;
+  record_state_e  [WB_RECORDS-1:0]           rec_state_q;
+  dc_evict_job_t  [WB_RECORDS-1:0]           rec_job_q;
+  wz_tile_state_e [WB_RECORDS-1:0]           rec_tstate_q;
+  logic           [WB_RECORDS-1:0]           rec_tail_q;
+  logic           [WB_RECORDS-1:0]           rec_paired_q;
+  logic           [WB_RECORDS-1:0][RecW-1:0] rec_partner_q;
+  logic           [WB_RECORDS-1:0]           rec_read_q;
+  logic           [WB_RECORDS-1:0]           rec_resp_q;
+  logic           [WB_RECORDS-1:0]           rec_wb_error_q;
+  logic           [WB_RECORDS-1:0]           rec_line_bad_q;
+  logic           [WB_RECORDS-1:0]           rec_parity_bad_q;
+  logic                                      rec_free_valid;
+  logic           [      RecW-1:0]           rec_free;
 
   always_comb begin
     rec_free_valid = 1'b0;
@@ -155,16 +201,12 @@ module wz_dc_evict
   // Read engine
   // ===========================================================================
 
-  engine_state_e                            eng_state_q;
+  logic                                     eng_active_q;
   dc_evict_job_t                            eng_job_q;
-  logic          [                RecW-1:0] eng_record_q;
-  logic          [                RecW-1:0] eng_depth_record_q;
   logic                                     eng_stencil_q;
   logic          [                     5:0] eng_line_q;
   logic          [                     5:0] eng_lines;
-  logic                                     eng_alloc;
   logic                                     eng_tile_has_stencil;
-  logic                                     wr_req_valid_q;
   logic          [                     2:0] inflight_q;
   logic          [$clog2(LINE_DEPTH+1)-1:0] line_count;
   logic                                     line_room;
@@ -177,15 +219,13 @@ module wz_dc_evict
 
   assign eng_tile_has_stencil = has_stencil_plane(eng_job_q.tile.format);
   assign eng_lines = plane_lines(eng_job_q.tile.format, eng_job_q.tile.samples_log2, eng_stencil_q);
-  assign job_pop = (eng_state_q == ENG_IDLE) && job_valid && rec_free_valid;
-  assign eng_alloc = job_pop || ((eng_state_q == ENG_ALLOC) && rec_free_valid);
+  assign job_pop = !eng_active_q && job_valid && tile_room;
 
   // Reads are issued only with room for every line in flight. The last depth line of a
   // tile also waits for the range register, so one finished range is held at most.
   assign read_last = (eng_line_q == eng_lines - 6'd1);
   assign report_hold = read_last && !eng_stencil_q && (range_last_inflight_q || evict_report_valid);
-  assign read_ok = (eng_state_q == ENG_READ) && ((32'(line_count) + 32'(inflight_q)) < (LINE_DEPTH - 1)) &&
-      !report_hold;
+  assign read_ok = eng_active_q && ((32'(line_count) + 32'(inflight_q)) < (LINE_DEPTH - 1)) && !report_hold;
   assign read_grant = read_ok && arb_evict_grant;
 
   assign evict_arb_valid = read_ok;
@@ -199,64 +239,28 @@ module wz_dc_evict
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eng_state_q        <= ENG_IDLE;
-      eng_job_q          <= '0;
-      eng_record_q       <= '0;
-      eng_depth_record_q <= '0;
-      eng_stencil_q      <= 1'b0;
-      eng_line_q         <= '0;
-      wr_req_valid_q     <= 1'b0;
+      eng_active_q  <= 1'b0;
+      eng_job_q     <= '0;
+      eng_stencil_q <= 1'b0;
+      eng_line_q    <= '0;
     end else begin
-      case (eng_state_q)
-        ENG_IDLE: begin
-          if (job_pop) begin
-            eng_state_q        <= ENG_REQ;
-            eng_job_q          <= job;
-            eng_record_q       <= rec_free;
-            eng_depth_record_q <= rec_free;
-            eng_stencil_q      <= 1'b0;
-            eng_line_q         <= '0;
-            wr_req_valid_q     <= 1'b1;
-          end
+      if (job_pop) begin
+        eng_active_q  <= 1'b1;
+        eng_job_q     <= job;
+        eng_stencil_q <= 1'b0;
+        eng_line_q    <= '0;
+      end else if (read_grant) begin
+        if (!read_last) begin
+          eng_line_q <= eng_line_q + 1'b1;
+        end else if (!eng_stencil_q && eng_tile_has_stencil) begin
+          eng_stencil_q <= 1'b1;
+          eng_line_q    <= '0;
+        end else begin
+          eng_active_q <= 1'b0;
         end
-        ENG_ALLOC: begin
-          if (eng_alloc) begin
-            eng_state_q    <= ENG_REQ;
-            eng_record_q   <= rec_free;
-            wr_req_valid_q <= 1'b1;
-          end
-        end
-        ENG_REQ: begin
-          if (mem_cache_wr_ready) begin
-            wr_req_valid_q <= 1'b0;
-            eng_state_q    <= ENG_READ;
-          end
-        end
-        default: begin
-          if (read_grant) begin
-            if (!read_last) begin
-              eng_line_q <= eng_line_q + 1'b1;
-            end else if (!eng_stencil_q && eng_tile_has_stencil) begin
-              eng_stencil_q <= 1'b1;
-              eng_line_q    <= '0;
-              eng_state_q   <= ENG_ALLOC;
-            end else begin
-              eng_state_q <= ENG_IDLE;
-            end
-          end
-        end
-      endcase
+      end
     end
   end
-
-  assign cache_mem_wr_valid          = wr_req_valid_q;
-  assign cache_mem_wr_req.id         = AXI_ID_W'(eng_record_q);
-  assign cache_mem_wr_req.obj        = eng_stencil_q ? OBJ_STENCIL : OBJ_DEPTH;
-  assign cache_mem_wr_req.surface    = eng_job_q.tile.surface;
-  assign cache_mem_wr_req.tile_x     = eng_job_q.tile.tile_x;
-  assign cache_mem_wr_req.tile_y     = eng_job_q.tile.tile_y;
-  assign cache_mem_wr_req.first_beat = '0;
-  assign cache_mem_wr_req.beats      = 7'({eng_lines, 1'b0});
 
   // ===========================================================================
   // Lines in flight through the banks
@@ -267,23 +271,23 @@ module wz_dc_evict
     logic                     tile_last;
     logic                     stencil;
     logic                     drop;
-    logic [RecW-1:0]          record;
     logic [CACHE_ENTRY_W-1:0] entry;
-    wz_format_e               format;
+    wz_codec_enc_tile_t       tile;
   } line_tag_t;
 
   line_tag_t [DC_RD_LAT-1:0] pipe_q;
   line_tag_t                 pipe_in;
   line_tag_t                 pipe_out;
 
-  assign pipe_in.plane_last = read_last;
-  assign pipe_in.tile_last  = read_last && (eng_stencil_q || !eng_tile_has_stencil);
-  assign pipe_in.stencil    = eng_stencil_q;
-  assign pipe_in.drop       = eng_job_q.drop;
-  assign pipe_in.record     = eng_record_q;
-  assign pipe_in.entry      = eng_job_q.tile.entry;
-  assign pipe_in.format     = eng_job_q.tile.format;
-  assign pipe_out           = pipe_q[DC_RD_LAT-1];
+  assign pipe_in.plane_last        = read_last;
+  assign pipe_in.tile_last         = read_last && (eng_stencil_q || !eng_tile_has_stencil);
+  assign pipe_in.stencil           = eng_stencil_q;
+  assign pipe_in.drop              = eng_job_q.drop;
+  assign pipe_in.entry             = eng_job_q.tile.entry;
+  assign pipe_in.tile.format       = eng_job_q.tile.format;
+  assign pipe_in.tile.samples_log2 = eng_job_q.tile.samples_log2;
+  assign pipe_in.tile.compress_en  = front_all_surface[eng_job_q.tile.surface].compress_en;
+  assign pipe_out                  = pipe_q[DC_RD_LAT-1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -330,7 +334,7 @@ module wz_dc_evict
       .clk             (clk),
       .rst_n           (rst_n),
       .tree_in_valid   (banks_evict_rsp_valid && !pipe_out.stencil),
-      .tree_in_format  (pipe_out.format),
+      .tree_in_format  (pipe_out.tile.format),
       .tree_in_line    (banks_evict_rsp.data),
       .tree_in_payload (tree_in_tag),
       .tree_out_valid  (tree_out_valid),
@@ -361,11 +365,7 @@ module wz_dc_evict
         acc_started_q <= !tree_out_tag.plane_last;
         acc_bad_q     <= !tree_out_tag.plane_last && (acc_bad_q || tree_out_tag.bad);
       end
-      if (report_load) begin
-        evict_report_valid <= 1'b1;
-      end else begin
-        evict_report_valid <= 1'b0;
-      end
+      evict_report_valid <= report_load;
     end
   end
 
@@ -382,21 +382,27 @@ module wz_dc_evict
   end
 
   // ===========================================================================
-  // Line buffer and beats
+  // Line buffer and encoder input
   // ===========================================================================
 
-  wb_line_t line_in;
-  wb_line_t line_out;
-  logic     line_out_valid;
-  logic     beat_high_q;
-  logic     line_parity_bad;
-  logic     line_bad;
+  wb_line_t                               line_in;
+  wb_line_t                               line_out;
+  logic                                   line_out_valid;
+  logic                                   beat_high_q;
+  logic                                   line_parity_bad;
+  tile_flags_t                            feed_flags_q;
+  tile_flags_t                            feed_flags;
+  logic                                   flags_room;
+  logic                                   flags_valid;
+  tile_flags_t                            flags;
+  logic                                   flags_pop;
+  logic        [$clog2(TILE_DEPTH+1)-1:0] flags_count;
 
   assign line_in.data   = banks_evict_rsp.data;
   assign line_in.parity = line_parity(banks_evict_rsp.data);
   assign line_in.bad    = banks_evict_rsp.poisoned;
-  assign line_in.last   = pipe_out.plane_last;
-  assign line_in.record = pipe_out.record;
+  assign line_in.last   = pipe_out.tile_last;
+  assign line_in.tile   = pipe_out.tile;
 
   wz_fifo_ram #(
       .WIDTH($bits(wb_line_t)),
@@ -413,25 +419,151 @@ module wz_dc_evict
       .fifo_count    (line_count)
   );
 
-  assign evict_chk_overflow = banks_evict_rsp_valid && !line_room;
+  assign line_parity_bad           = line_parity(line_out.data) != line_out.parity;
 
-  // A bad line goes out with no strobe set, so memory keeps its old image
-  assign line_parity_bad = line_parity(line_out.data) != line_out.parity;
-  assign line_bad = line_out.bad || line_parity_bad;
+  assign evict_codec_enc_valid     = line_out_valid;
+  assign evict_codec_enc_tile      = line_out.tile;
+  assign evict_codec_enc_beat.data = beat_high_q ? line_out.data[LINE_W-1-:AXI_DATA_W] : line_out.data[AXI_DATA_W-1:0];
+  assign evict_codec_enc_beat.last = beat_high_q && line_out.last;
+  assign line_pop                  = line_out_valid && codec_evict_enc_ready && beat_high_q;
 
-  assign cache_mem_wdata_valid = line_out_valid;
-  assign cache_mem_wdata.data = beat_high_q ? line_out.data[LINE_W-1-:AXI_DATA_W] : line_out.data[AXI_DATA_W-1:0];
-  assign cache_mem_wdata.strb = line_bad ? '0 : '1;
-  assign cache_mem_wdata.last = beat_high_q && line_out.last;
-  assign line_pop = line_out_valid && mem_cache_wdata_ready && beat_high_q;
+  // A bad line still goes through the encoder, and the tile's beats then carry no strobe
+  assign feed_flags.line_bad       = feed_flags_q.line_bad || line_out.bad;
+  assign feed_flags.parity_bad     = feed_flags_q.parity_bad || line_parity_bad;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_high_q <= 1'b0;
-    end else if (line_out_valid && mem_cache_wdata_ready) begin
-      beat_high_q <= !beat_high_q;
+      beat_high_q  <= 1'b0;
+      feed_flags_q <= '0;
+    end else begin
+      if (line_out_valid && codec_evict_enc_ready) begin
+        beat_high_q <= !beat_high_q;
+      end
+      if (line_pop) begin
+        feed_flags_q <= line_out.last ? '0 : feed_flags;
+      end
     end
   end
+
+  wz_fifo #(
+      .WIDTH($bits(tile_flags_t)),
+      .DEPTH(TILE_DEPTH)
+  ) u_flags_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (line_pop && line_out.last),
+      .fifo_in_ready (flags_room),
+      .fifo_in_data  (feed_flags),
+      .fifo_out_valid(flags_valid),
+      .fifo_out_ready(flags_pop),
+      .fifo_out_data (flags),
+      .fifo_count    (flags_count)
+  );
+
+  assign evict_chk_overflow = (banks_evict_rsp_valid && !line_room) || (line_pop && line_out.last && !flags_room);
+
+  // ===========================================================================
+  // Write side
+  // ===========================================================================
+
+  write_state_e                     wr_state_q;
+  logic                             wr_req_valid_q;
+  logic                             wr_stencil_q;
+  logic                             wr_split_q;
+  logic                             wr_bad_q;
+  logic         [         RecW-1:0] wr_record_q;
+  logic         [         RecW-1:0] wr_depth_record_q;
+  logic         [CODEC_BEATS_W-1:0] wr_beats_q;
+  logic         [CODEC_BEATS_W-1:0] wr_count_q;
+  logic                             wr_start;
+  logic                             wr_split;
+  logic                             wr_alloc;
+  logic                             wr_fire;
+  logic                             wr_plane_last;
+  logic         [CODEC_BEATS_W-1:0] wr_depth_beats;
+  logic         [CODEC_BEATS_W-1:0] wr_stencil_beats;
+
+  assign wr_depth_beats = CODEC_BEATS_W'({plane_lines(tile_job.tile.format, tile_job.tile.samples_log2, 1'b0), 1'b0});
+  assign wr_stencil_beats = CODEC_BEATS_W'({plane_lines(tile_job.tile.format, tile_job.tile.samples_log2, 1'b1), 1'b0});
+
+  // A raw D32F S8 tile is written as two planes, a compressed one as one block
+  assign wr_split = (codec_evict_enc_info.state == TSTATE_RAW) && has_stencil_plane(tile_job.tile.format);
+  assign wr_start = (wr_state_q == WR_IDLE) && codec_evict_enc_valid && tile_valid && flags_valid && rec_free_valid;
+  assign wr_alloc = wr_start || ((wr_state_q == WR_ALLOC) && rec_free_valid);
+  assign wr_fire = (wr_state_q == WR_DATA) && codec_evict_enc_valid && mem_cache_wdata_ready;
+  assign wr_plane_last = wr_count_q == wr_beats_q - 1'b1;
+  assign tile_pop = wr_fire && wr_plane_last && !(wr_split_q && !wr_stencil_q);
+  assign flags_pop = tile_pop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_state_q        <= WR_IDLE;
+      wr_req_valid_q    <= 1'b0;
+      wr_stencil_q      <= 1'b0;
+      wr_split_q        <= 1'b0;
+      wr_bad_q          <= 1'b0;
+      wr_record_q       <= '0;
+      wr_depth_record_q <= '0;
+      wr_beats_q        <= '0;
+      wr_count_q        <= '0;
+    end else begin
+      case (wr_state_q)
+        WR_IDLE: begin
+          if (wr_start) begin
+            wr_state_q        <= WR_REQ;
+            wr_req_valid_q    <= 1'b1;
+            wr_stencil_q      <= 1'b0;
+            wr_split_q        <= wr_split;
+            wr_bad_q          <= flags.line_bad || flags.parity_bad;
+            wr_record_q       <= rec_free;
+            wr_depth_record_q <= rec_free;
+            wr_beats_q        <= wr_split ? wr_depth_beats : codec_evict_enc_info.beats;
+            wr_count_q        <= '0;
+          end
+        end
+        WR_ALLOC: begin
+          if (wr_alloc) begin
+            wr_state_q     <= WR_REQ;
+            wr_req_valid_q <= 1'b1;
+            wr_stencil_q   <= 1'b1;
+            wr_record_q    <= rec_free;
+            wr_beats_q     <= wr_stencil_beats;
+            wr_count_q     <= '0;
+          end
+        end
+        WR_REQ: begin
+          if (mem_cache_wr_ready) begin
+            wr_req_valid_q <= 1'b0;
+            wr_state_q     <= WR_DATA;
+          end
+        end
+        default: begin
+          if (wr_fire) begin
+            wr_count_q <= wr_count_q + 1'b1;
+            if (wr_plane_last) begin
+              wr_state_q <= (wr_split_q && !wr_stencil_q) ? WR_ALLOC : WR_IDLE;
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  assign cache_mem_wr_valid          = wr_req_valid_q;
+  assign cache_mem_wr_req.id         = AXI_ID_W'(wr_record_q);
+  assign cache_mem_wr_req.obj        = wr_stencil_q ? OBJ_STENCIL : OBJ_DEPTH;
+  assign cache_mem_wr_req.surface    = tile_job.tile.surface;
+  assign cache_mem_wr_req.tile_x     = tile_job.tile.tile_x;
+  assign cache_mem_wr_req.tile_y     = tile_job.tile.tile_y;
+  assign cache_mem_wr_req.first_beat = '0;
+  assign cache_mem_wr_req.beats      = (MEM_BEAT_IDX_W + 1)'(wr_beats_q);
+
+  // A beat that failed a check goes out with no strobe set, so memory keeps its old image
+  assign evict_codec_enc_ready       = (wr_state_q == WR_DATA) && mem_cache_wdata_ready;
+  assign cache_mem_wdata_valid       = (wr_state_q == WR_DATA) && codec_evict_enc_valid;
+  assign cache_mem_wdata.data        = codec_evict_enc_beat.data;
+  assign cache_mem_wdata.strb        = (wr_bad_q || codec_evict_enc_beat.error) ? '0 : '1;
+  assign cache_mem_wdata.last        = wr_plane_last;
 
   // ===========================================================================
   // Record progress
@@ -447,6 +579,7 @@ module wz_dc_evict
   logic                  poison_pick_valid;
   logic [      RecW-1:0] poison_pick;
   logic [WB_RECORDS-1:0] rec_ready_to_update;
+  logic                  update_error;
 
   assign resp_record = mem_cache_wresp.id[RecW-1:0];
   assign evict_chk_wresp_unexpected = mem_cache_wresp_valid &&
@@ -502,12 +635,21 @@ module wz_dc_evict
   assign evict_ttab_update.surface = rec_job_q[update_record].tile.surface;
   assign evict_ttab_update.tile_x  = rec_job_q[update_record].tile.tile_x;
   assign evict_ttab_update.tile_y  = rec_job_q[update_record].tile.tile_y;
-  assign evict_ttab_update.state   = TSTATE_RAW;
+  assign evict_ttab_update.state   = update_error ? TSTATE_RAW : rec_tstate_q[update_record];
 
   // Errors of a tile, gathered from both of its records
-  function automatic logic tile_flag(input logic [WB_RECORDS-1:0] flags, input logic [RecW-1:0] record);
-    return flags[record] || (rec_paired_q[record] && flags[rec_partner_q[record]]);
+  function automatic logic tile_flag(input logic [WB_RECORDS-1:0] flag_vec, input logic [RecW-1:0] record);
+    return flag_vec[record] || (rec_paired_q[record] && flag_vec[rec_partner_q[record]]);
   endfunction
+
+  // A tile that is about to be poisoned is recorded as raw
+  assign update_error = tile_flag(
+      rec_wb_error_q, update_record
+  ) || tile_flag(
+      rec_line_bad_q, update_record
+  ) || tile_flag(
+      rec_parity_bad_q, update_record
+  );
 
   assign evict_tags_poison_valid = poison_pick_valid;
   assign evict_tags_poison_entry = rec_job_q[poison_pick].tile.entry;
@@ -531,6 +673,7 @@ module wz_dc_evict
     if (!rst_n) begin
       rec_state_q             <= '{default: REC_FREE};
       rec_job_q               <= '0;
+      rec_tstate_q            <= '{default: TSTATE_RAW};
       rec_tail_q              <= '0;
       rec_paired_q            <= '0;
       rec_partner_q           <= '0;
@@ -543,17 +686,14 @@ module wz_dc_evict
     end else begin
       cache_ctrl_tile_written <= 1'b0;
 
-      // Lines leaving for memory
-      if (line_pop && line_out.bad) begin
-        rec_line_bad_q[line_out.record] <= 1'b1;
-      end
-      if (line_pop && line_parity_bad) begin
-        rec_parity_bad_q[line_out.record] <= 1'b1;
+      // Beats leaving for memory
+      if (wr_fire && codec_evict_enc_beat.error) begin
+        rec_parity_bad_q[wr_record_q] <= 1'b1;
       end
 
-      // Last line read and write responses
-      if (read_grant && read_last) begin
-        rec_read_q[eng_record_q] <= 1'b1;
+      // Last beat sent and write responses
+      if (wr_fire && wr_plane_last) begin
+        rec_read_q[wr_record_q] <= 1'b1;
       end
       if (mem_cache_wresp_valid && 32'(mem_cache_wresp.id) < WB_RECORDS) begin
         rec_resp_q[resp_record] <= 1'b1;
@@ -572,13 +712,7 @@ module wz_dc_evict
       end
 
       if (update_valid && ttab_evict_update_ready) begin
-        rec_state_q[update_record] <= (tile_flag(
-            rec_wb_error_q, update_record
-        ) || tile_flag(
-            rec_line_bad_q, update_record
-        ) || tile_flag(
-            rec_parity_bad_q, update_record
-        )) ? REC_POISON : REC_DONE;
+        rec_state_q[update_record] <= update_error ? REC_POISON : REC_DONE;
         cache_ctrl_tile_written <= 1'b1;
       end
       if (poison_pick_valid) begin
@@ -592,25 +726,28 @@ module wz_dc_evict
       end
 
       // A record is taken after the updates above, since only a free record is taken
-      if (eng_alloc) begin
+      if (wr_alloc) begin
         rec_state_q[rec_free]      <= REC_WRITE;
-        rec_job_q[rec_free]        <= job_pop ? job : eng_job_q;
-        rec_tail_q[rec_free]       <= job_pop ? !has_stencil_plane(job.tile.format) : 1'b1;
-        rec_paired_q[rec_free]     <= !job_pop;
-        rec_partner_q[rec_free]    <= eng_depth_record_q;
+        rec_job_q[rec_free]        <= tile_job;
+        rec_tstate_q[rec_free]     <= wr_start ? codec_evict_enc_info.state : TSTATE_RAW;
+        rec_tail_q[rec_free]       <= wr_start ? !wr_split : 1'b1;
+        rec_paired_q[rec_free]     <= !wr_start;
+        rec_partner_q[rec_free]    <= wr_depth_record_q;
         rec_read_q[rec_free]       <= 1'b0;
         rec_resp_q[rec_free]       <= 1'b0;
         rec_wb_error_q[rec_free]   <= 1'b0;
-        rec_line_bad_q[rec_free]   <= 1'b0;
-        rec_parity_bad_q[rec_free] <= 1'b0;
+        rec_line_bad_q[rec_free]   <= wr_start ? flags.line_bad : 1'b0;
+        rec_parity_bad_q[rec_free] <= wr_start ? flags.parity_bad : 1'b0;
       end
     end
   end
 
   // Tiles still being read or written, which a fast clear waits for
-  assign evict_writing = (job_count != '0) || (eng_state_q != ENG_IDLE) || (|rec_state_q);
+  assign evict_writing = (job_count != '0) || eng_active_q || (tile_count != '0) || (wr_state_q != WR_IDLE) ||
+      (|rec_state_q);
 
-  assign evict_tags_idle = (job_count == '0) && (eng_state_q == ENG_IDLE) && (inflight_q == '0) &&
-      !line_out_valid && (line_count == '0) && !(|rec_state_q) && (tree_busy_q == '0) && !evict_report_valid;
+  assign evict_tags_idle = (job_count == '0) && !eng_active_q && (inflight_q == '0) && !line_out_valid &&
+      (line_count == '0) && (tile_count == '0) && (flags_count == '0) && (wr_state_q == WR_IDLE) &&
+      codec_evict_enc_idle && !(|rec_state_q) && (tree_busy_q == '0) && !evict_report_valid;
 
 endmodule

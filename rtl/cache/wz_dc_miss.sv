@@ -5,7 +5,9 @@
 // The fill buffer is a ring of lines shared by every miss entry. Space is reserved
 // when a plane's read is requested and given back in request order, so a plane that
 // completes early keeps its lines until the older ones drain. Each 64-bit word of the
-// buffer carries a parity bit, and a failing line poisons the tile.
+// buffer carries a parity bit, and a failing line poisons the tile. A compressed block
+// leaves the buffer one beat per clock through the decoder, whose raw beats are paired
+// into lines beside the lines of raw and cleared tiles.
 module wz_dc_miss
   import wz_pkg::*;
   import wz_dc_pkg::*;
@@ -48,6 +50,16 @@ module wz_dc_miss
     output dc_bank_req_t miss_arb_req,
     input  logic         arb_miss_grant,
 
+    // Decoder
+    output logic               miss_codec_dec_valid,
+    input  logic               codec_miss_dec_ready,
+    output wz_codec_dec_tile_t miss_codec_dec_tile,
+    output wz_codec_beat_t     miss_codec_dec_beat,
+    input  logic               codec_miss_dec_valid,
+    output logic               miss_codec_dec_ready,
+    input  wz_codec_dec_beat_t codec_miss_dec_beat,
+    input  logic               codec_miss_dec_idle,
+
     // Checker view
     output logic [dc_miss_entries(DCACHE_KB)-1:0]      miss_chk_active,
     output logic [dc_miss_entries(DCACHE_KB)-1:0][6:0] miss_chk_beats_expected,
@@ -65,6 +77,14 @@ module wz_dc_miss
   localparam int unsigned FbSlots = 1 << $clog2(2 * Misses);
   localparam int unsigned FbSlotW = $clog2(FbSlots);
   localparam int unsigned HalfW = AXI_DATA_W + AXI_DATA_W / 64;
+
+  // Beats of a compressed block, a quarter or a half of the depth plane
+  function automatic logic [6:0] block_beats(input wz_format_e format, input logic [1:0] samples_log2,
+                                             input wz_tile_state_e state);
+    logic [6:0] depth;
+    depth = 7'({plane_lines(format, samples_log2, 1'b0), 1'b0});
+    return (state == TSTATE_C41) ? depth >> 2 : depth >> 1;
+  endfunction
 
   // The ring need not be a power of two, so offsets wrap explicitly
   function automatic logic [FbW-1:0] fb_add(input logic [FbW-1:0] base, input logic [6:0] offset);
@@ -92,6 +112,8 @@ module wz_dc_miss
   logic            [Misses-1:0]              m_error_q;
   wz_fault_cause_e [Misses-1:0]              m_cause_q;
   logic            [Misses-1:0]              m_done_q;
+  logic            [Misses-1:0]              m_comp_q;
+  wz_tile_state_e  [Misses-1:0]              m_tstate_q;
 
   logic                                      free_valid_q;
   logic            [ MissW-1:0]              free_miss_q;
@@ -177,16 +199,17 @@ module wz_dc_miss
   // State decides the fill
   logic state_clear;
   logic state_raw;
-  logic state_reject;
+  logic state_comp;
+  logic state_read;
   logic state_poisoned;
 
   assign state_poisoned = ttab_cache_state_valid && ttab_cache_state.poisoned;
-  assign state_reject   = ttab_cache_state_valid && !ttab_cache_state.poisoned &&
+  assign state_comp     = ttab_cache_state_valid && !ttab_cache_state.poisoned &&
       (ttab_cache_state.state == TSTATE_C41 || ttab_cache_state.state == TSTATE_C21);
   assign state_clear    = ttab_cache_state_valid && !ttab_cache_state.poisoned &&
       (ttab_cache_state.state == TSTATE_CLEARED);
-  assign state_raw      = ttab_cache_state_valid && !ttab_cache_state.poisoned &&
-      (ttab_cache_state.state == TSTATE_RAW);
+  assign state_raw = ttab_cache_state_valid && !ttab_cache_state.poisoned && (ttab_cache_state.state == TSTATE_RAW);
+  assign state_read = state_raw || state_comp;
 
   // ===========================================================================
   // Memory read requests
@@ -211,7 +234,7 @@ module wz_dc_miss
   ) u_read_fifo (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (state_raw),
+      .fifo_in_valid (state_read),
       .fifo_in_ready (read_room),
       .fifo_in_data  (pending_miss),
       .fifo_out_valid(read_valid),
@@ -246,12 +269,16 @@ module wz_dc_miss
   logic                        slot_release;
   logic                        slot_finish;
   logic     [FbSlotW-1:0]      slot_finish_idx;
+  logic                        feed_finish;
+  logic     [FbSlotW-1:0]      feed_finish_idx;
 
   // Request register
   logic                        rd_req_valid_q;
   logic                        rd_stencil_q;
   logic                        rd_load;
   logic                        rd_plane_stencil;
+  logic                        rd_comp;
+  logic     [        6:0]      rd_beats;
   logic     [        5:0]      rd_lines;
   /* verilator lint_off UNUSEDSIGNAL */  // entry and draw index not part of the request
   dc_tile_t                    rd_tile;
@@ -259,10 +286,16 @@ module wz_dc_miss
 
   assign rd_tile = m_tile_q[read_miss];
   assign rd_plane_stencil = rd_stencil_q;
-  assign rd_lines = plane_lines(rd_tile.format, rd_tile.samples_log2, rd_plane_stencil);
+  assign rd_comp = m_comp_q[read_miss];
+  assign rd_beats = rd_comp ? block_beats(
+      rd_tile.format, rd_tile.samples_log2, m_tstate_q[read_miss]
+  ) : 7'({plane_lines(
+      rd_tile.format, rd_tile.samples_log2, rd_plane_stencil
+  ), 1'b0});
+  assign rd_lines = 6'((rd_beats + 7'd1) >> 1);
   assign rd_load = read_valid && (!rd_req_valid_q || mem_cache_rd_ready) &&
       (fb_free_q >= (FbW + 1)'(rd_lines)) && (slot_count_q < (FbSlotW + 1)'(FbSlots));
-  assign read_pop = rd_load && (rd_plane_stencil || !has_stencil_plane(rd_tile.format));
+  assign read_pop = rd_load && (rd_comp || rd_plane_stencil || !has_stencil_plane(rd_tile.format));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -286,7 +319,7 @@ module wz_dc_miss
       cache_mem_rd_req.tile_x     <= rd_tile.tile_x;
       cache_mem_rd_req.tile_y     <= rd_tile.tile_y;
       cache_mem_rd_req.first_beat <= '0;
-      cache_mem_rd_req.beats      <= 7'({rd_lines, 1'b0});
+      cache_mem_rd_req.beats      <= rd_beats;
     end
   end
 
@@ -312,6 +345,9 @@ module wz_dc_miss
       end
       if (slot_finish) begin
         slot_done_q[slot_finish_idx] <= 1'b1;
+      end
+      if (feed_finish) begin
+        slot_done_q[feed_finish_idx] <= 1'b1;
       end
       if (slot_release) begin
         slot_head_q <= slot_head_q + 1'b1;
@@ -355,17 +391,17 @@ module wz_dc_miss
 
   assign beat_miss = beat_q.id[MissW-1:0];
   assign beat_count = m_recv_q[beat_miss];
-  assign beat_depth_total = {
-    plane_lines(m_tile_q[beat_miss].format, m_tile_q[beat_miss].samples_log2, 1'b0), 1'b0
-  };
-  assign beat_stencil = (beat_count >= beat_depth_total);
+  assign beat_depth_total = m_comp_q[beat_miss] ? block_beats(
+      m_tile_q[beat_miss].format, m_tile_q[beat_miss].samples_log2, m_tstate_q[beat_miss]
+  ) : {plane_lines(
+      m_tile_q[beat_miss].format, m_tile_q[beat_miss].samples_log2, 1'b0
+  ), 1'b0};
+  assign beat_stencil = !m_comp_q[beat_miss] && (beat_count >= beat_depth_total);
   assign beat_in_plane = beat_stencil ? (beat_count - beat_depth_total) : beat_count;
-  assign beat_line = fb_add(
-      beat_stencil ? m_stencil_base_q[beat_miss] : m_base_q[beat_miss], 7'(beat_in_plane[6:1])
-  );
-  assign beat_plane_end = beat_in_plane == 7'({plane_lines(
-      m_tile_q[beat_miss].format, m_tile_q[beat_miss].samples_log2, beat_stencil
-  ), 1'b0} - 7'd1);
+  assign beat_line = fb_add(beat_stencil ? m_stencil_base_q[beat_miss] : m_base_q[beat_miss], 7'(beat_in_plane[6:1]));
+  assign beat_plane_end = beat_stencil ? (beat_in_plane == 7'({plane_lines(
+      m_tile_q[beat_miss].format, m_tile_q[beat_miss].samples_log2, 1'b1
+  ), 1'b0} - 7'd1)) : (beat_in_plane == beat_depth_total - 7'd1);
 
   always_comb begin
     beat_word[AXI_DATA_W-1:0] = beat_q.data;
@@ -433,6 +469,7 @@ module wz_dc_miss
 
   logic                   job_active_q;
   logic                   job_drain_q;
+  logic                   job_comp_q;
   logic                   job_stencil_q;
   logic       [MissW-1:0] job_miss_q;
   logic       [      5:0] job_line_q;
@@ -440,6 +477,7 @@ module wz_dc_miss
   logic                   job_start_drain;
   logic                   job_start_clear;
   logic                   job_step;
+  logic                   job_feed;
   logic                   job_plane_end;
   logic                   job_end;
   /* verilator lint_off UNUSEDSIGNAL */  // tile coordinates not needed by the writer
@@ -450,30 +488,41 @@ module wz_dc_miss
   fill_line_t             out_line;
   logic                   out_room;
   logic       [      1:0] out_count;
+  logic                   out_grant;
   logic                   stage_valid_q;
   fill_line_t             stage_q;
   fill_line_t             stage_line;
   logic                   stage_fb_q;
   logic       [      1:0] credit;
+  logic       [      1:0] feed_credit;
+  logic                   order_room;
 
+  // A compressed job counts block beats in job_line_q, one buffer half per step
   assign job_tile = m_tile_q[job_miss_q];
-  assign job_lines = plane_lines(job_tile.format, job_tile.samples_log2, job_stencil_q);
-  assign credit = out_count + 2'(stage_valid_q) - 2'(arb_miss_grant);
+  assign job_lines = job_comp_q ? 6'(block_beats(
+      job_tile.format, job_tile.samples_log2, m_tstate_q[job_miss_q]
+  )) : plane_lines(
+      job_tile.format, job_tile.samples_log2, job_stencil_q
+  );
+  assign credit = out_count + 2'(stage_valid_q) - 2'(out_grant);
 
-  assign job_start_drain = !job_active_q && drain_valid;
+  assign job_start_drain = !job_active_q && drain_valid && (!m_comp_q[drain_job[MissW-1:0]] || order_room);
   assign job_start_clear = !job_active_q && !drain_valid && clear_valid;
   assign drain_pop = job_start_drain;
   assign clear_pop = job_start_clear;
-  assign job_step = job_active_q && (credit < 2'd2);
+  assign job_step = job_active_q && !job_comp_q && (credit < 2'd2);
+  assign job_feed = job_active_q && job_comp_q && (feed_credit < 2'd2);
   assign job_plane_end = (job_line_q == job_lines - 6'd1);
-  assign job_end = job_step && job_plane_end && (job_drain_q || job_stencil_q || !has_stencil_plane(
+  assign job_end = (job_feed && job_plane_end) || (job_step && job_plane_end && (job_drain_q || job_stencil_q ||
+      !has_stencil_plane(
       job_tile.format
-  ));
+  )));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       job_active_q  <= 1'b0;
       job_drain_q   <= 1'b0;
+      job_comp_q    <= 1'b0;
       job_stencil_q <= 1'b0;
       job_miss_q    <= '0;
       job_line_q    <= '0;
@@ -481,12 +530,14 @@ module wz_dc_miss
       if (job_start_drain) begin
         job_active_q  <= 1'b1;
         job_drain_q   <= 1'b1;
+        job_comp_q    <= m_comp_q[drain_job[MissW-1:0]];
         job_stencil_q <= drain_job[MissW];
         job_miss_q    <= drain_job[MissW-1:0];
         job_line_q    <= '0;
       end else if (job_start_clear) begin
         job_active_q  <= 1'b1;
         job_drain_q   <= 1'b0;
+        job_comp_q    <= 1'b0;
         job_stencil_q <= 1'b0;
         job_miss_q    <= clear_miss;
         job_line_q    <= '0;
@@ -495,7 +546,7 @@ module wz_dc_miss
       end else if (job_step && job_plane_end) begin
         job_stencil_q <= 1'b1;
         job_line_q    <= '0;
-      end else if (job_step) begin
+      end else if (job_step || job_feed) begin
         job_line_q <= job_line_q + 1'b1;
       end
     end
@@ -503,9 +554,10 @@ module wz_dc_miss
 
   // Buffer read, or clear value, for the next line
   assign fb_raddr = fb_add(
-      job_stencil_q ? m_stencil_base_q[job_miss_q] : m_base_q[job_miss_q], 7'(job_line_q)
+      job_stencil_q ? m_stencil_base_q[job_miss_q] : m_base_q[job_miss_q],
+      job_comp_q ? 7'(job_line_q[5:1]) : 7'(job_line_q)
   );
-  assign fb_read = {2{job_step && job_drain_q}};
+  assign fb_read = {2{(job_step && job_drain_q) || job_feed}};
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -556,26 +608,229 @@ module wz_dc_miss
       .fifo_in_ready (out_room),
       .fifo_in_data  (stage_line),
       .fifo_out_valid(out_valid),
-      .fifo_out_ready(arb_miss_grant),
+      .fifo_out_ready(out_grant),
       .fifo_out_data (out_line),
       .fifo_count    (out_count)
   );
 
-  assign miss_arb_valid      = out_valid;
+  // ===========================================================================
+  // Decoder feed
+  // ===========================================================================
+
+  typedef struct packed {
+    logic [AXI_DATA_W-1:0] data;
+    logic                  last;
+    logic [MissW-1:0]      miss;
+  } feed_beat_t;
+
+  logic                              feed_stage_valid_q;
+  logic                              feed_stage_high_q;
+  logic                              feed_stage_last_q;
+  logic       [           MissW-1:0] feed_stage_miss_q;
+  feed_beat_t                        feed_in;
+  logic                              feed_bad;
+  feed_beat_t                        feed_out;
+  logic                              feed_valid;
+  logic                              feed_room;
+  logic       [                 1:0] feed_count;
+  logic                              feed_pop;
+  logic                              order_valid;
+  logic       [           MissW-1:0] order_miss;
+  logic                              order_pop;
+  /* verilator lint_off UNUSEDSIGNAL */  // occupancy not needed, the FIFO holds every entry
+  logic       [$clog2(Misses+1)-1:0] order_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign feed_credit = feed_count + 2'(feed_stage_valid_q) - 2'(feed_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feed_stage_valid_q <= 1'b0;
+    end else begin
+      feed_stage_valid_q <= job_feed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_feed) begin
+      feed_stage_high_q <= job_line_q[0];
+      feed_stage_last_q <= job_plane_end;
+      feed_stage_miss_q <= job_miss_q;
+    end
+  end
+
+  always_comb begin
+    logic [HalfW-1:0] half;
+    half         = fb_rdata[feed_stage_high_q];
+    feed_in.data = half[AXI_DATA_W-1:0];
+    feed_in.last = feed_stage_last_q;
+    feed_in.miss = feed_stage_miss_q;
+    feed_bad     = 1'b0;
+    for (int unsigned w = 0; w < AXI_DATA_W / 64; w++) begin
+      feed_bad |= (^half[w*64+:64]) != half[AXI_DATA_W+w];
+    end
+  end
+
+  wz_fifo #(
+      .WIDTH($bits(feed_beat_t)),
+      .DEPTH(2)
+  ) u_feed_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (feed_stage_valid_q),
+      .fifo_in_ready (feed_room),
+      .fifo_in_data  (feed_in),
+      .fifo_out_valid(feed_valid),
+      .fifo_out_ready(feed_pop),
+      .fifo_out_data (feed_out),
+      .fifo_count    (feed_count)
+  );
+
+  assign miss_codec_dec_valid             = feed_valid;
+  assign miss_codec_dec_tile.format       = m_tile_q[feed_out.miss].format;
+  assign miss_codec_dec_tile.samples_log2 = m_tile_q[feed_out.miss].samples_log2;
+  assign miss_codec_dec_tile.state        = m_tstate_q[feed_out.miss];
+  assign miss_codec_dec_beat.data         = feed_out.data;
+  assign miss_codec_dec_beat.last         = feed_out.last;
+  assign feed_pop                         = feed_valid && codec_miss_dec_ready;
+
+  // Blocks leave the decoder in the order they went in
+  wz_fifo #(
+      .WIDTH(MissW),
+      .DEPTH(Misses)
+  ) u_order_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (job_start_drain && m_comp_q[drain_job[MissW-1:0]]),
+      .fifo_in_ready (order_room),
+      .fifo_in_data  (drain_job[MissW-1:0]),
+      .fifo_out_valid(order_valid),
+      .fifo_out_ready(order_pop),
+      .fifo_out_data (order_miss),
+      .fifo_count    (order_count)
+  );
+
+  // ===========================================================================
+  // Decoded beats paired into lines
+  // ===========================================================================
+
+  typedef struct packed {
+    wz_line_addr_t     addr;
+    logic [LINE_W-1:0] data;
+    logic              last;
+    logic              reject;
+    logic              error;
+    logic [MissW-1:0]  miss;
+  } dec_line_t;
+
+  logic                       dec_hold_valid_q;
+  logic      [AXI_DATA_W-1:0] dec_hold_q;
+  logic      [           6:0] dec_count_q;
+  logic      [           6:0] dec_depth_beats;
+  /* verilator lint_off UNUSEDSIGNAL */  // the beat within a line is the hold register
+  logic      [           6:0] dec_in_plane;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                       dec_accept;
+  logic                       dec_push;
+  dec_line_t                  dec_in;
+  dec_line_t                  dline;
+  logic                       dline_valid;
+  logic                       dline_room;
+  logic                       dline_grant;
+  /* verilator lint_off UNUSEDSIGNAL */  // occupancy not needed, the grant drains it
+  logic      [           1:0] dline_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign dec_depth_beats = 7'({
+    plane_lines(m_tile_q[order_miss].format, m_tile_q[order_miss].samples_log2, 1'b0), 1'b0
+  });
+  assign dec_in_plane = codec_miss_dec_beat.stencil_plane ? dec_count_q - dec_depth_beats : dec_count_q;
+  assign miss_codec_dec_ready = order_valid && (!dec_hold_valid_q || dline_room);
+  assign dec_accept = codec_miss_dec_valid && miss_codec_dec_ready;
+  assign dec_push = dec_accept && dec_hold_valid_q;
+  assign order_pop = dec_accept && codec_miss_dec_beat.last;
+
+  assign dec_in.addr.cache_entry = m_tile_q[order_miss].entry;
+  assign dec_in.addr.stencil_plane = codec_miss_dec_beat.stencil_plane;
+  assign dec_in.addr.line = LINE_IN_TILE_W'(dec_in_plane[6:1]);
+  assign dec_in.data = {codec_miss_dec_beat.data, dec_hold_q};
+  assign dec_in.last = codec_miss_dec_beat.last;
+  assign dec_in.reject = codec_miss_dec_beat.reject;
+  assign dec_in.error = codec_miss_dec_beat.error;
+  assign dec_in.miss = order_miss;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_hold_valid_q <= 1'b0;
+      dec_count_q      <= '0;
+    end else if (dec_accept) begin
+      dec_hold_valid_q <= !dec_hold_valid_q;
+      dec_count_q      <= codec_miss_dec_beat.last ? '0 : dec_count_q + 7'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dec_accept && !dec_hold_valid_q) begin
+      dec_hold_q <= codec_miss_dec_beat.data;
+    end
+  end
+
+  wz_fifo #(
+      .WIDTH($bits(dec_line_t)),
+      .DEPTH(2)
+  ) u_dline_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (dec_push),
+      .fifo_in_ready (dline_room),
+      .fifo_in_data  (dec_in),
+      .fifo_out_valid(dline_valid),
+      .fifo_out_ready(dline_grant),
+      .fifo_out_data (dline),
+      .fifo_count    (dline_count)
+  );
+
+  // ===========================================================================
+  // Bank write port
+  // ===========================================================================
+
+  // Decoded and direct lines take turns when both wait
+  logic prefer_dec_q;
+  logic sel_dec;
+
+  assign sel_dec = dline_valid && (!out_valid || prefer_dec_q);
+  assign out_grant = arb_miss_grant && !sel_dec;
+  assign dline_grant = arb_miss_grant && sel_dec;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefer_dec_q <= 1'b0;
+    end else if (arb_miss_grant) begin
+      prefer_dec_q <= !sel_dec;
+    end
+  end
+
+  assign miss_arb_valid      = out_valid || dline_valid;
   assign miss_arb_req.write  = 1'b1;
-  assign miss_arb_req.addr   = out_line.addr;
+  assign miss_arb_req.addr   = sel_dec ? dline.addr : out_line.addr;
   assign miss_arb_req.lock   = 1'b0;
   assign miss_arb_req.unlock = 1'b0;
-  assign miss_arb_req.data   = out_line.data;
+  assign miss_arb_req.data   = sel_dec ? dline.data : out_line.data;
 
   // Plane and job completion at the grant of their last line
   logic             line_done;
   logic [MissW-1:0] line_miss;
+  logic             dline_done;
 
-  assign line_done       = out_valid && arb_miss_grant && out_line.last;
+  assign line_done       = out_valid && out_grant && out_line.last;
   assign line_miss       = out_line.miss;
   assign slot_finish     = line_done && out_line.drain;
   assign slot_finish_idx = out_line.addr.stencil_plane ? m_stencil_slot_q[line_miss] : m_slot_q[line_miss];
+
+  // A block's buffer lines are free once its last beat has been read for the decoder
+  assign feed_finish     = feed_stage_valid_q && feed_stage_last_q;
+  assign feed_finish_idx = m_slot_q[feed_stage_miss_q];
+  assign dline_done      = dline_valid && dline_grant && dline.last;
 
   // ===========================================================================
   // Entry updates and completion
@@ -609,6 +864,8 @@ module wz_dc_miss
       m_error_q        <= '0;
       m_cause_q        <= '{default: FAULT_NONE};
       m_done_q         <= '0;
+      m_comp_q         <= '0;
+      m_tstate_q       <= '{default: TSTATE_RAW};
     end else begin
       if (tags_miss_alloc_valid) begin
         m_valid_q[free_miss_q]       <= 1'b1;
@@ -618,19 +875,27 @@ module wz_dc_miss
         m_error_q[free_miss_q]       <= 1'b0;
         m_cause_q[free_miss_q]       <= FAULT_NONE;
         m_done_q[free_miss_q]        <= 1'b0;
+        m_comp_q[free_miss_q]        <= 1'b0;
         m_planes_left_q[free_miss_q] <= 2'd1 + 2'(has_stencil_plane(tags_miss_alloc.format));
       end
 
-      // State answers that end the miss at once
-      if (state_poisoned || state_reject) begin
+      // State answers: a poisoned tile ends the miss at once, a compressed one is read as one block
+      if (state_poisoned) begin
         m_done_q[pending_miss]  <= 1'b1;
         m_error_q[pending_miss] <= 1'b1;
-        m_cause_q[pending_miss] <= state_reject ? FAULT_CODEC_REJECT : FAULT_NONE;
+        m_cause_q[pending_miss] <= FAULT_NONE;
+      end
+      if (ttab_cache_state_valid) begin
+        m_tstate_q[pending_miss] <= ttab_cache_state.state;
+      end
+      if (state_comp) begin
+        m_comp_q[pending_miss]        <= 1'b1;
+        m_planes_left_q[pending_miss] <= 2'd1;
       end
 
       // Read issue reserves the plane's lines
       if (rd_load) begin
-        m_expect_q[read_miss] <= m_expect_q[read_miss] + 7'({rd_lines, 1'b0});
+        m_expect_q[read_miss] <= m_expect_q[read_miss] + rd_beats;
         if (rd_plane_stencil) begin
           m_stencil_base_q[read_miss] <= fb_tail_q;
           m_stencil_slot_q[read_miss] <= slot_tail_q;
@@ -651,7 +916,7 @@ module wz_dc_miss
       end
 
       // Written lines
-      if (out_valid && arb_miss_grant && out_line.bad && !m_error_q[line_miss]) begin
+      if (out_valid && out_grant && out_line.bad && !m_error_q[line_miss]) begin
         m_error_q[line_miss] <= 1'b1;
         m_cause_q[line_miss] <= FAULT_ECC_DCACHE;
       end
@@ -663,6 +928,19 @@ module wz_dc_miss
           end
         end else begin
           m_done_q[line_miss] <= 1'b1;
+        end
+      end
+
+      // Blocks: a buffer parity error, then the decoder's verdict with the last line
+      if (feed_stage_valid_q && feed_bad && !m_error_q[feed_stage_miss_q]) begin
+        m_error_q[feed_stage_miss_q] <= 1'b1;
+        m_cause_q[feed_stage_miss_q] <= FAULT_ECC_DCACHE;
+      end
+      if (dline_done) begin
+        m_done_q[dline.miss] <= 1'b1;
+        if ((dline.reject || dline.error) && !m_error_q[dline.miss]) begin
+          m_error_q[dline.miss] <= 1'b1;
+          m_cause_q[dline.miss] <= dline.error ? FAULT_ECC_DCACHE : FAULT_CODEC_REJECT;
         end
       end
 
@@ -694,14 +972,15 @@ module wz_dc_miss
   // ===========================================================================
 
   assign miss_chk_overflow = (tags_miss_alloc_valid && !lookup_room) ||
-      (lookup_valid && ttab_cache_lookup_ready && !pending_room) || (state_raw && !read_room) ||
+      (lookup_valid && ttab_cache_lookup_ready && !pending_room) || (state_read && !read_room) ||
       (state_clear && !clear_room) || (beat_valid_q && beat_plane_end && !drain_room) ||
-      (stage_valid_q && !out_room);
+      (stage_valid_q && !out_room) || (feed_stage_valid_q && !feed_room);
   assign miss_chk_active = m_valid_q;
   assign miss_chk_beats_expected = m_expect_q;
   assign miss_chk_beats_received = m_recv_q;
 
   assign miss_idle = !(|m_valid_q) && !rd_req_valid_q && !beat_valid_q && !job_active_q && !stage_valid_q &&
-      !out_valid && (slot_count_q == '0);
+      !out_valid && (slot_count_q == '0) && !feed_stage_valid_q && !feed_valid && !order_valid &&
+      !dec_hold_valid_q && !dline_valid && codec_miss_dec_idle;
 
 endmodule

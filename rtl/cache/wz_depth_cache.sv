@@ -513,6 +513,8 @@ module wz_depth_cache
       .arb_idle             (arb_idle)
   );
 
+  logic banks_ecc_corrected;
+
   wz_dc_banks #(
       .DCACHE_KB(DCACHE_KB),
       .MSAA_MAX (MSAA_MAX),
@@ -536,11 +538,62 @@ module wz_depth_cache
       .banks_tags_poison_cause (banks_tags_poison_cause),
       .banks_tags_wpoison_valid(banks_tags_wpoison_valid),
       .banks_tags_wpoison_entry(banks_tags_wpoison_entry),
-      .cache_ctrl_ecc_corrected(cache_ctrl_ecc_corrected),
+      .cache_ctrl_ecc_corrected(banks_ecc_corrected),
       .banks_chk_ram_read      (banks_chk_ram_read),
       .banks_chk_ram_write     (banks_chk_ram_write),
       .banks_idle              (banks_idle)
   );
+
+  // ===========================================================================
+  // Codec
+  // ===========================================================================
+
+  logic                     miss_codec_dec_valid;
+  logic                     codec_miss_dec_ready;
+  wz_codec_dec_tile_t       miss_codec_dec_tile;
+  wz_codec_beat_t           miss_codec_dec_beat;
+  logic                     codec_miss_dec_valid;
+  logic                     miss_codec_dec_ready;
+  wz_codec_dec_beat_t       codec_miss_dec_beat;
+  logic                     codec_miss_dec_idle;
+  logic                     evict_codec_enc_valid;
+  logic                     codec_evict_enc_ready;
+  wz_codec_enc_tile_t       evict_codec_enc_tile;
+  wz_codec_beat_t           evict_codec_enc_beat;
+  logic                     codec_evict_enc_valid;
+  logic                     evict_codec_enc_ready;
+  wz_codec_enc_info_t       codec_evict_enc_info;
+  wz_codec_enc_beat_t       codec_evict_enc_beat;
+  logic                     codec_evict_enc_idle;
+  logic               [1:0] codec_corrected;
+
+  wz_codec #(
+      .MSAA_MAX(MSAA_MAX)
+  ) u_codec (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .cache_codec_enc_valid(evict_codec_enc_valid),
+      .cache_codec_enc_ready(codec_evict_enc_ready),
+      .cache_codec_enc_tile (evict_codec_enc_tile),
+      .cache_codec_enc_beat (evict_codec_enc_beat),
+      .codec_cache_enc_valid(codec_evict_enc_valid),
+      .codec_cache_enc_ready(evict_codec_enc_ready),
+      .codec_cache_enc_info (codec_evict_enc_info),
+      .codec_cache_enc_beat (codec_evict_enc_beat),
+      .cache_codec_dec_valid(miss_codec_dec_valid),
+      .cache_codec_dec_ready(codec_miss_dec_ready),
+      .cache_codec_dec_tile (miss_codec_dec_tile),
+      .cache_codec_dec_beat (miss_codec_dec_beat),
+      .codec_cache_dec_valid(codec_miss_dec_valid),
+      .codec_cache_dec_ready(miss_codec_dec_ready),
+      .codec_cache_dec_beat (codec_miss_dec_beat),
+      .codec_cache_corrected(codec_corrected),
+      .codec_cache_enc_idle (codec_evict_enc_idle),
+      .codec_cache_dec_idle (codec_miss_dec_idle)
+  );
+
+  // A codec correction in the same cycle as a bank correction is counted once
+  assign cache_ctrl_ecc_corrected = banks_ecc_corrected || (codec_corrected != '0);
 
   // ===========================================================================
   // Miss tracker and fills
@@ -573,6 +626,14 @@ module wz_depth_cache
       .miss_arb_valid              (miss_arb_valid),
       .miss_arb_req                (miss_arb_req),
       .arb_miss_grant              (arb_req_grant[REQ_FILL]),
+      .miss_codec_dec_valid        (miss_codec_dec_valid),
+      .codec_miss_dec_ready        (codec_miss_dec_ready),
+      .miss_codec_dec_tile         (miss_codec_dec_tile),
+      .miss_codec_dec_beat         (miss_codec_dec_beat),
+      .codec_miss_dec_valid        (codec_miss_dec_valid),
+      .miss_codec_dec_ready        (miss_codec_dec_ready),
+      .codec_miss_dec_beat         (codec_miss_dec_beat),
+      .codec_miss_dec_idle         (codec_miss_dec_idle),
       .miss_chk_active             (miss_chk_active),
       .miss_chk_beats_expected     (miss_chk_beats_expected),
       .miss_chk_beats_received     (miss_chk_beats_received),
@@ -659,6 +720,7 @@ module wz_depth_cache
   ) u_evict (
       .clk                        (clk),
       .rst_n                      (rst_n),
+      .front_all_surface          (front_all_surface),
       .tags_evict_push            (tags_evict_push),
       .tags_evict_job             (tags_evict_job),
       .evict_tags_room            (evict_tags_room),
@@ -667,6 +729,15 @@ module wz_depth_cache
       .arb_evict_grant            (arb_req_grant[REQ_EVICT]),
       .banks_evict_rsp_valid      (banks_req_rsp_valid[REQ_EVICT]),
       .banks_evict_rsp            (banks_req_rsp[REQ_EVICT]),
+      .evict_codec_enc_valid      (evict_codec_enc_valid),
+      .codec_evict_enc_ready      (codec_evict_enc_ready),
+      .evict_codec_enc_tile       (evict_codec_enc_tile),
+      .evict_codec_enc_beat       (evict_codec_enc_beat),
+      .codec_evict_enc_valid      (codec_evict_enc_valid),
+      .evict_codec_enc_ready      (evict_codec_enc_ready),
+      .codec_evict_enc_info       (codec_evict_enc_info),
+      .codec_evict_enc_beat       (codec_evict_enc_beat),
+      .codec_evict_enc_idle       (codec_evict_enc_idle),
       .cache_mem_wr_valid         (cache_mem_wr_valid),
       .mem_cache_wr_ready         (mem_cache_wr_ready),
       .cache_mem_wr_req           (cache_mem_wr_req),

@@ -25,7 +25,8 @@ module wz_codec
     input  logic                     codec_cache_dec_ready,
     output wz_codec_dec_beat_t       codec_cache_dec_beat,
     output logic               [1:0] codec_cache_corrected,
-    output logic                     codec_cache_idle
+    output logic                     codec_cache_enc_idle,
+    output logic                     codec_cache_dec_idle
 );
 
   logic [1:0] enc_corrected;
@@ -68,6 +69,7 @@ module wz_codec
 
   // Up to three buffers can correct in one cycle
   assign codec_cache_corrected = enc_corrected + 2'(dec_corrected);
-  assign codec_cache_idle = enc_idle && dec_idle;
+  assign codec_cache_enc_idle  = enc_idle;
+  assign codec_cache_dec_idle  = dec_idle;
 
 endmodule

@@ -101,8 +101,9 @@ module wz_codec_chk
   // Sampling the reset in properties is intended, not a second reset domain
   /* verilator lint_off SYNCASYNCNET */
 
+  // Checked from the second edge in reset, once the asynchronous reset has surely acted
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !cache_codec_enc_ready && !cache_codec_dec_ready &&
+  assert property (@(posedge clk) (!rst_n ##1 !rst_n) |-> !cache_codec_enc_ready && !cache_codec_dec_ready &&
                    !codec_cache_enc_valid && !codec_cache_dec_valid)
   else $error("%m: codec port active in reset");
 

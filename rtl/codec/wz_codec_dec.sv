@@ -27,14 +27,19 @@ module wz_codec_dec
   localparam int unsigned BufAddrW = $clog2(BufDepth);
   localparam int unsigned BlockBeatW = $clog2(SlotBeats);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     RD_IDLE,
-    RD_SETUP,
-    RD_EMIT,
     RD_PASS,
     RD_PAD,
     RD_DROP
   } read_state_e;
+
+  // Per-beat context carried down the read pipeline, so the next block can follow at once
+  typedef struct packed {
+    logic                     slot;
+    logic                     last;
+    logic [CODEC_BEATS_W-1:0] beat;
+  } read_tag_t;
 
   function automatic logic [BufAddrW-1:0] buf_addr(input logic slot,
                                                    input logic [BufAddrW-1:0] beat);
@@ -55,8 +60,9 @@ module wz_codec_dec
   logic                                   slot_release;
   read_state_e                            read_state_q;
   logic                                   read_slot_q;
+  logic                                   release_slot;
   logic                                   pass_take;
-  logic               [              1:0] tab_done;
+  logic               [              1:0] tab_done     [2];
 
   logic                                   i1_valid_q;
   logic                                   i1_slot_q;
@@ -132,12 +138,12 @@ module wz_codec_dec
       for (int unsigned slot = 0; slot < 2; slot++) begin
         if (in_fire && !in_raw && cache_codec_dec_beat.last && fill_slot_q == 1'(slot)) begin
           slot_busy_q[slot] <= 1'b1;
-        end else if (slot_release && read_slot_q == 1'(slot)) begin
+        end else if (slot_release && release_slot == 1'(slot)) begin
           slot_busy_q[slot] <= 1'b0;
         end
         if (i1_valid_q && i1_last_q && i1_slot_q == 1'(slot)) begin
           slot_full_q[slot] <= 1'b1;
-        end else if (slot_release && read_slot_q == 1'(slot)) begin
+        end else if (slot_release && release_slot == 1'(slot)) begin
           slot_full_q[slot] <= 1'b0;
         end
       end
@@ -145,38 +151,133 @@ module wz_codec_dec
   end
 
   // ===========================================================================
+  // Setup side: header checks and plane tables, one slot ahead of the read side
+  // ===========================================================================
+
+  logic                               setup_active_q;
+  logic                               setup_slot_q;
+  logic               [          2:0] setup_step_q;
+  logic               [          1:0] setup_done_q;
+  logic                               setup_start;
+  logic                               setup_end;
+  wz_codec_dec_tile_t                 setup_tile;
+  logic               [ HEADER_W-1:0] header;
+  logic               [          1:0] code;
+  logic               [ HEADER_W-1:0] used_mask;
+  logic                               header_bad_q   [2];
+  logic                               one_plane_q    [2];
+  logic               [STENCIL_W-1:0] stencil_q      [2];
+  wz_codec_plane_t                    plane_q        [2] [2];
+  table_t                             tab_x          [2] [2];
+  table_t                             tab_y          [2] [2];
+  table_t                             tab_s          [2] [2];
+
+  assign setup_tile = tile_q[setup_slot_q];
+  assign header = header_q[setup_slot_q];
+  assign code = header[1:0];
+  assign used_mask = (HEADER_W'(1) << header_used(setup_tile.format, setup_tile.state)) - 1'b1;
+  assign setup_start = !setup_active_q && slot_full_q[setup_slot_q] && !setup_done_q[setup_slot_q];
+  assign setup_end = setup_active_q && setup_step_q == 3'd5 && &tab_done[setup_slot_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      setup_active_q <= 1'b0;
+      setup_slot_q   <= 1'b0;
+      setup_step_q   <= '0;
+    end else begin
+      if (setup_start) begin
+        setup_active_q <= 1'b1;
+        setup_step_q   <= '0;
+      end else if (setup_end) begin
+        setup_active_q <= 1'b0;
+        setup_slot_q   <= !setup_slot_q;
+      end else if (setup_active_q && setup_step_q != 3'd5) begin
+        setup_step_q <= setup_step_q + 1'b1;
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_setup
+    logic setup_here;
+
+    assign setup_here = setup_active_q && setup_slot_q == 1'(slot);
+
+    always_ff @(posedge clk) begin
+      if (setup_here && setup_step_q == 3'd0) begin
+        plane_q[slot][0] <= header_plane(setup_tile.format, header, 1'b0);
+        plane_q[slot][1] <= header_plane(setup_tile.format, header, 1'b1);
+        one_plane_q[slot] <= code == CODE_ONE_PLANE;
+        stencil_q[slot] <= is_d16(setup_tile.format) ? '0 : header[2+:STENCIL_W];
+        header_bad_q[slot] <= (setup_tile.state != TSTATE_C41 && setup_tile.state != TSTATE_C21) ||
+            setup_tile.format == FMT_RSVD || (4'd1 << setup_tile.samples_log2) > 4'(MSAA_MAX) ||
+            count_q[slot] != block_beats(
+            setup_tile.format, setup_tile.samples_log2, setup_tile.state
+        ) || chunk_rsvd_q[slot] || (header & ~used_mask) != '0 ||
+            (setup_tile.state == TSTATE_C41 && code != CODE_ONE_PLANE) ||
+            (setup_tile.state == TSTATE_C21 && code != CODE_ONE_PLANE && code != CODE_TWO_PLANES);
+      end
+      // A one-plane 2:1 block leaves the second plane zero
+      if (setup_here && setup_step_q == 3'd1 && setup_tile.state == TSTATE_C21 && one_plane_q[slot] &&
+          plane_q[slot][1] != '0) begin
+        header_bad_q[slot] <= 1'b1;
+      end
+    end
+
+    for (genvar plane = 0; plane < 2; plane++) begin : g_plane
+      wz_codec_plane_tab u_tab (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .tab_load        (setup_here && setup_step_q == 3'd1),
+          .tab_samples_log2(setup_tile.samples_log2),
+          .tab_gx          (plane_q[slot][plane].gx),
+          .tab_gy          (plane_q[slot][plane].gy),
+          .tab_x           (tab_x[slot][plane]),
+          .tab_y           (tab_y[slot][plane]),
+          .tab_s           (tab_s[slot][plane]),
+          .tab_done        (tab_done[slot][plane])
+      );
+    end
+  end
+
+  // ===========================================================================
   // Read side: control
   // ===========================================================================
 
-  wz_codec_dec_tile_t                     work_tile;
-  wz_tile_state_e                         work_state;
-  logic               [CODEC_BEATS_W-1:0] work_depth_beats;
-  logic               [CODEC_BEATS_W-1:0] work_out_beats;
+  wz_codec_dec_tile_t                     emit_tile;
+  logic               [CODEC_BEATS_W-1:0] emit_depth_beats;
+  logic               [CODEC_BEATS_W-1:0] emit_out_beats;
+  logic                                   emit_active_q;
+  logic               [              1:0] emitted_q;
   logic               [CODEC_BEATS_W-1:0] pass_beats;
   logic               [CODEC_BEATS_W-1:0] out_count_q;
-  logic               [              2:0] setup_step_q;
-  logic                                   reads_done_q;
+  logic                                   emit_start;
   logic                                   advance;
   logic                                   buf_read;
   logic                                   read_last;
   logic                                   out_valid_q;
   wz_codec_dec_beat_t                     out_beat_q;
+  logic                                   out_slot_q;
+  logic                                   pass_out_q;
   logic                                   pass_last;
   logic                                   pass_early;
   wz_format_e                             pass_format_q;
   logic               [              1:0] pass_samples_log2_q;
 
-  assign work_tile = tile_q[read_slot_q];
-  assign work_state = work_tile.state;
-  assign work_depth_beats = depth_beats(work_tile.format, work_tile.samples_log2);
-  assign work_out_beats = work_depth_beats + stencil_beats(
-      work_tile.format, work_tile.samples_log2
+  assign emit_tile = tile_q[read_slot_q];
+  assign emit_depth_beats = depth_beats(emit_tile.format, emit_tile.samples_log2);
+  assign emit_out_beats = emit_depth_beats + stencil_beats(
+      emit_tile.format, emit_tile.samples_log2
   );
   assign pass_beats = block_beats(pass_format_q, pass_samples_log2_q, TSTATE_RAW);
   assign advance = !out_valid_q || codec_cache_dec_ready;
-  assign buf_read = advance && read_state_q == RD_EMIT && !reads_done_q;
-  assign read_last = out_count_q == work_out_beats - 1'b1;
-  assign slot_release = read_state_q == RD_EMIT && out_valid_q && codec_cache_dec_ready && out_beat_q.last;
+  assign emit_start = read_state_q == RD_IDLE && !emit_active_q && setup_done_q[read_slot_q] &&
+      !emitted_q[read_slot_q];
+  assign buf_read = advance && emit_active_q;
+  assign read_last = out_count_q == emit_out_beats - 1'b1;
+
+  // A slot is freed when its last raw beat is taken
+  assign slot_release = out_valid_q && codec_cache_dec_ready && out_beat_q.last && !pass_out_q;
+  assign release_slot = out_slot_q;
 
   // Raw tiles pass straight through once every earlier block has left
   assign pass_take = (read_state_q == RD_PASS && advance) || read_state_q == RD_DROP;
@@ -185,37 +286,36 @@ module wz_codec_dec
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_state_q <= RD_IDLE;
-      read_slot_q  <= 1'b0;
-      setup_step_q <= '0;
-      out_count_q  <= '0;
-      reads_done_q <= 1'b0;
+      read_state_q  <= RD_IDLE;
+      read_slot_q   <= 1'b0;
+      emit_active_q <= 1'b0;
+      emitted_q     <= '0;
+      setup_done_q  <= '0;
+      out_count_q   <= '0;
     end else begin
+      if (setup_end) begin
+        setup_done_q[setup_slot_q] <= 1'b1;
+      end
+      if (slot_release) begin
+        setup_done_q[release_slot] <= 1'b0;
+        emitted_q[release_slot]    <= 1'b0;
+      end
+      if (emit_start) begin
+        emit_active_q <= 1'b1;
+        out_count_q   <= '0;
+      end else if (buf_read) begin
+        out_count_q <= out_count_q + 1'b1;
+        if (read_last) begin
+          emit_active_q          <= 1'b0;
+          emitted_q[read_slot_q] <= 1'b1;
+          read_slot_q            <= !read_slot_q;
+        end
+      end
       case (read_state_q)
         RD_IDLE: begin
-          out_count_q  <= '0;
-          reads_done_q <= 1'b0;
-          setup_step_q <= '0;
-          if (slot_full_q[read_slot_q]) begin
-            read_state_q <= RD_SETUP;
-          end else if (slot_busy_q == '0 && cache_codec_dec_valid && in_raw && in_count_q == '0) begin
+          if (!emit_active_q && slot_busy_q == '0 && cache_codec_dec_valid && in_raw && in_count_q == '0) begin
             read_state_q <= RD_PASS;
-          end
-        end
-        RD_SETUP: begin
-          setup_step_q <= setup_step_q + 1'b1;
-          if (setup_step_q == 3'd5 && &tab_done) begin
-            read_state_q <= RD_EMIT;
-          end
-        end
-        RD_EMIT: begin
-          if (buf_read) begin
-            out_count_q  <= out_count_q + 1'b1;
-            reads_done_q <= read_last;
-          end
-          if (slot_release) begin
-            read_state_q <= RD_IDLE;
-            read_slot_q  <= !read_slot_q;
+            out_count_q  <= '0;
           end
         end
         RD_PASS: begin
@@ -254,61 +354,6 @@ module wz_codec_dec
   end
 
   // ===========================================================================
-  // Read side: header checks and plane tables
-  // ===========================================================================
-
-  logic            [ HEADER_W-1:0] header;
-  logic            [          1:0] code;
-  logic                            header_bad_q;
-  logic                            one_plane_q;
-  logic            [STENCIL_W-1:0] stencil_q;
-  wz_codec_plane_t                 plane_q      [2];
-  table_t                          tab_x        [2];
-  table_t                          tab_y        [2];
-  table_t                          tab_s        [2];
-  logic            [ HEADER_W-1:0] used_mask;
-
-  assign header = header_q[read_slot_q];
-  assign code = header[1:0];
-  assign used_mask = (HEADER_W'(1) << header_used(work_tile.format, work_state)) - 1'b1;
-
-  always_ff @(posedge clk) begin
-    if (read_state_q == RD_SETUP && setup_step_q == 3'd0) begin
-      plane_q[0] <= header_plane(work_tile.format, header, 1'b0);
-      plane_q[1] <= header_plane(work_tile.format, header, 1'b1);
-      one_plane_q <= code == CODE_ONE_PLANE;
-      stencil_q <= is_d16(work_tile.format) ? '0 : header[2+:STENCIL_W];
-      header_bad_q <= (work_state != TSTATE_C41 && work_state != TSTATE_C21) ||
-          work_tile.format == FMT_RSVD || (4'd1 << work_tile.samples_log2) > 4'(MSAA_MAX) ||
-          count_q[read_slot_q] != block_beats(
-          work_tile.format, work_tile.samples_log2, work_state
-      ) || chunk_rsvd_q[read_slot_q] || (header & ~used_mask) != '0 ||
-          (work_state == TSTATE_C41 && code != CODE_ONE_PLANE) ||
-          (work_state == TSTATE_C21 && code != CODE_ONE_PLANE && code != CODE_TWO_PLANES);
-    end
-    // A one-plane 2:1 block leaves the second plane zero
-    if (read_state_q == RD_SETUP && setup_step_q == 3'd1 && work_state == TSTATE_C21 && one_plane_q &&
-        plane_q[1] != '0) begin
-      header_bad_q <= 1'b1;
-    end
-  end
-
-  for (genvar plane = 0; plane < 2; plane++) begin : g_plane
-    wz_codec_plane_tab u_tab (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .tab_load        (read_state_q == RD_SETUP && setup_step_q == 3'd1),
-        .tab_samples_log2(work_tile.samples_log2),
-        .tab_gx          (plane_q[plane].gx),
-        .tab_gy          (plane_q[plane].gy),
-        .tab_x           (tab_x[plane]),
-        .tab_y           (tab_y[plane]),
-        .tab_s           (tab_s[plane]),
-        .tab_done        (tab_done[plane])
-    );
-  end
-
-  // ===========================================================================
   // Read side: block beat read and correction
   // ===========================================================================
 
@@ -317,8 +362,8 @@ module wz_codec_dec
   logic                  buf_single;
   logic                  buf_double;
 
-  assign read_block_beat = (out_count_q >= work_depth_beats) ? '0 :
-      (work_state == TSTATE_C41) ? BlockBeatW'(out_count_q >> 2) : BlockBeatW'(out_count_q >> 1);
+  assign read_block_beat = (out_count_q >= emit_depth_beats) ? '0 :
+      (emit_tile.state == TSTATE_C41) ? BlockBeatW'(out_count_q >> 2) : BlockBeatW'(out_count_q >> 1);
 
   wz_codec_buf #(
       .DEPTH(BufDepth)
@@ -334,12 +379,16 @@ module wz_codec_dec
       .buf_double(buf_double)
   );
 
-  // Stage valid bits: p1 buffer read, p2 corrected, p3 sums, p4 value
-  logic [           4:1]                    pipe_valid_q;
-  logic [           4:1]                    pipe_last_q;
-  logic [           4:1][CODEC_BEATS_W-1:0] pipe_beat_q;
-  logic [           4:2]                    pipe_error_q;
-  logic [AXI_DATA_W-1:0]                    block_q;
+  // Stage valid bits: p1 buffer read, p2 corrected, p3 carry-save sums, p4 low half, p5 value
+  logic      [           5:1] pipe_valid_q;
+  read_tag_t [           5:1] pipe_tag_q;
+  logic      [           5:2] pipe_error_q;
+  logic      [AXI_DATA_W-1:0] block_q;
+  read_tag_t                  read_tag;
+
+  assign read_tag.slot = read_slot_q;
+  assign read_tag.last = read_last;
+  assign read_tag.beat = out_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -348,7 +397,7 @@ module wz_codec_dec
     end else begin
       codec_cache_dec_corrected <= 1'b0;
       if (advance) begin
-        pipe_valid_q              <= {pipe_valid_q[3:1], buf_read};
+        pipe_valid_q              <= {pipe_valid_q[4:1], buf_read};
         codec_cache_dec_corrected <= pipe_valid_q[1] && buf_single;
       end
     end
@@ -356,15 +405,13 @@ module wz_codec_dec
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      pipe_last_q[1]  <= read_last;
-      pipe_beat_q[1]  <= out_count_q;
+      pipe_tag_q[1]   <= read_tag;
       block_q         <= buf_rdata;
       pipe_error_q[2] <= buf_double;
-      for (int unsigned stage = 2; stage <= 4; stage++) begin
-        pipe_last_q[stage] <= pipe_last_q[stage-1];
-        pipe_beat_q[stage] <= pipe_beat_q[stage-1];
+      for (int unsigned stage = 2; stage <= 5; stage++) begin
+        pipe_tag_q[stage] <= pipe_tag_q[stage-1];
       end
-      for (int unsigned stage = 3; stage <= 4; stage++) begin
+      for (int unsigned stage = 3; stage <= 5; stage++) begin
         pipe_error_q[stage] <= pipe_error_q[stage-1];
       end
     end
@@ -374,48 +421,66 @@ module wz_codec_dec
   // Read side: fields and reconstruction per lane
   // ===========================================================================
 
-  logic [   SLICE21_W-1:0] slice;
-  logic [SAMPLE_LANES-1:0] select_bad_q;
-  logic [SAMPLE_LANES-1:0] residual_bad_q;
-  logic [SAMPLE_LANES-1:0] value_bad;
-  logic [      PRED_W-1:0] value_q        [SAMPLE_LANES];
-  logic                    stencil_beat_q;
+  wz_codec_dec_tile_t                    p2_tile;
+  logic                                  p2_slot;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the format is needed at the last stage
+  wz_codec_dec_tile_t                    p5_tile;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                  p5_slot;
+  logic               [   SLICE21_W-1:0] slice;
+  logic               [SAMPLE_LANES-1:0] select_bad_q;
+  logic               [SAMPLE_LANES-1:0] residual_bad_q;
+  logic               [SAMPLE_LANES-1:0] value_bad;
+  logic               [      PRED_W-1:0] value_q        [SAMPLE_LANES];
+  logic                                  stencil_beat_q;
+
+  // A slot's tile record holds still until the slot is freed by its last output beat
+  assign p2_slot = pipe_tag_q[2].slot;
+  assign p2_tile = tile_q[p2_slot];
+  assign p5_slot = pipe_tag_q[5].slot;
+  assign p5_tile = tile_q[p5_slot];
 
   always_comb begin
-    if (work_state == TSTATE_C41) begin
-      slice = SLICE21_W'(block_q[SLICE41_W*pipe_beat_q[2][1:0]+:SLICE41_W]);
+    if (p2_tile.state == TSTATE_C41) begin
+      slice = SLICE21_W'(block_q[SLICE41_W*pipe_tag_q[2].beat[1:0]+:SLICE41_W]);
     end else begin
-      slice = block_q[SLICE21_W*pipe_beat_q[2][0]+:SLICE21_W];
+      slice = block_q[SLICE21_W*pipe_tag_q[2].beat[0]+:SLICE21_W];
     end
   end
 
   for (genvar lane = 0; lane < SAMPLE_LANES; lane++) begin : g_lane
-    logic        [SAMPLE_IDX_W-1:0] sample;
-    logic        [             5:0] pixel;
-    logic        [             2:0] slot;
-    logic                           select;
-    logic signed [       RES_W-1:0] residual;
-    logic                           reserved;
-    eval_t                          sum_xb_q;
-    eval_t                          sum_ys_q;
-    logic signed [       RES_W-1:0] residual_q;
+    logic        [ SAMPLE_IDX_W-1:0] sample;
+    logic        [              5:0] pixel;
+    logic        [              2:0] slot;
+    logic                            select;
+    logic signed [        RES_W-1:0] residual;
+    logic                            reserved;
+    eval_t                           save;
+    eval_t                           carry;
+    eval_t                           save_q;
+    eval_t                           carry_q;
+    logic        [         HALF_W:0] low;
+    logic        [       HALF_W-1:0] low_q;
+    logic                            low_carry_q;
+    logic        [EVAL_W-HALF_W-1:0] save_high_q;
+    logic        [EVAL_W-HALF_W-1:0] carry_high_q;
 
-    assign sample = lane_sample(work_tile.format, pipe_beat_q[2], 4'(lane));
-    assign pixel  = sample_pixel(sample, work_tile.samples_log2);
-    assign slot   = sample_slot(sample[2:0], work_tile.samples_log2);
+    assign sample = lane_sample(p2_tile.format, pipe_tag_q[2].beat, 4'(lane));
+    assign pixel  = sample_pixel(sample, p2_tile.samples_log2);
+    assign slot   = sample_slot(sample[2:0], p2_tile.samples_log2);
 
     // Field of this lane: residual alone at 4:1, residual over selector at 2:1
     always_comb begin
       select   = 1'b0;
       residual = '0;
       reserved = 1'b0;
-      if (work_state == TSTATE_C41 && is_d16(work_tile.format)) begin
+      if (p2_tile.state == TSTATE_C41 && is_d16(p2_tile.format)) begin
         residual = RES_W'(signed'(slice[D16_RES41*lane+:D16_RES41]));
         reserved = slice[D16_RES41*lane+:D16_RES41] == 3'b100;
-      end else if (work_state == TSTATE_C41 && lane < WORD_LANES) begin
+      end else if (p2_tile.state == TSTATE_C41 && lane < WORD_LANES) begin
         residual = RES_W'(signed'(slice[W32_RES41*(lane%WORD_LANES)+:W32_RES41]));
         reserved = slice[W32_RES41*(lane%WORD_LANES)+:W32_RES41] == 6'b10_0000;
-      end else if (is_d16(work_tile.format)) begin
+      end else if (is_d16(p2_tile.format)) begin
         select   = slice[(D16_RES21+1)*lane];
         residual = RES_W'(signed'(slice[(D16_RES21+1)*lane+1+:D16_RES21]));
         reserved = slice[(D16_RES21+1)*lane+1+:D16_RES21] == 5'b1_0000;
@@ -426,36 +491,65 @@ module wz_codec_dec
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (advance) begin
-        sum_xb_q <= EVAL_W'(plane_q[select].base) + tab_x[select][morton_x(pixel)];
-        sum_ys_q <= tab_y[select][morton_y(pixel)] + tab_s[select][slot];
-        residual_q <= residual;
-        residual_bad_q[lane] <= reserved;
-        select_bad_q[lane] <= select && one_plane_q;
-      end
+    // Base, three table terms and the residual reduced to two words
+    always_comb begin
+      eval_t s1;
+      eval_t c1;
+      eval_t s2;
+      eval_t c2;
+      {s1, c1} = carry_save(
+        EVAL_W'(plane_q[p2_slot][select].base),
+        tab_x[p2_slot][select][morton_x(
+          pixel
+        )],
+        tab_y[p2_slot][select][morton_y(
+          pixel)]
+      );
+      {s2, c2} = carry_save(s1, c1, tab_s[p2_slot][select][slot]);
+      {save, carry} = carry_save(s2, c2, EVAL_W'(residual) <<< FRAC_W);
     end
 
     always_ff @(posedge clk) begin
       if (advance) begin
-        value_q[lane] <= PRED_W'((sum_xb_q + sum_ys_q + (EVAL_W'(residual_q) <<< FRAC_W)) >>> FRAC_W);
+        save_q <= save;
+        carry_q <= carry;
+        residual_bad_q[lane] <= reserved;
+        select_bad_q[lane] <= select && one_plane_q[p2_slot];
+      end
+    end
+
+    // The 44-bit add takes two stages, low half first
+    assign low = (HALF_W + 1)'(save_q[HALF_W-1:0]) + (HALF_W + 1)'(carry_q[HALF_W-1:0]);
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        low_q <= low[HALF_W-1:0];
+        low_carry_q <= low[HALF_W];
+        save_high_q <= save_q[EVAL_W-1:HALF_W];
+        carry_high_q <= carry_q[EVAL_W-1:HALF_W];
+        value_q[lane] <= PRED_W'(signed'({save_high_q + carry_high_q + (EVAL_W - HALF_W)'(low_carry_q), low_q}) >>>
+                                 FRAC_W);
       end
     end
 
     assign value_bad[lane] = value_q[lane][PRED_W-1] || (value_q[lane] > PRED_W'(value_max(
-        work_tile.format
+        p5_tile.format
     )));
   end
 
   logic [SAMPLE_LANES-1:0] lane_bad_q;
+  logic [SAMPLE_LANES-1:0] lane_bad_early_q;
   logic                    reject_acc_q;
   logic                    error_acc_q;
   logic [  AXI_DATA_W-1:0] words;
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      lane_bad_q     <= select_bad_q | residual_bad_q;
-      stencil_beat_q <= pipe_beat_q[3] >= work_depth_beats;
+      lane_bad_early_q <= select_bad_q | residual_bad_q;
+      lane_bad_q <= lane_bad_early_q;
+      stencil_beat_q <= pipe_tag_q[4].beat >= depth_beats(
+          tile_q[pipe_tag_q[4].slot].format, tile_q[pipe_tag_q[4].slot].samples_log2
+      );
     end
   end
 
@@ -466,8 +560,8 @@ module wz_codec_dec
     words = '0;
     lane_used = '0;
     if (stencil_beat_q) begin
-      words = {(AXI_DATA_W / STENCIL_W) {stencil_q}};
-    end else if (is_d16(work_tile.format)) begin
+      words = {(AXI_DATA_W / STENCIL_W) {stencil_q[p5_slot]}};
+    end else if (is_d16(p5_tile.format)) begin
       lane_used = '1;
       for (int unsigned j = 0; j < SAMPLE_LANES; j++) begin
         words[16*j+:16] = value_q[j][15:0];
@@ -475,7 +569,7 @@ module wz_codec_dec
     end else begin
       lane_used = SAMPLE_LANES'({WORD_LANES{1'b1}});
       for (int unsigned j = 0; j < WORD_LANES; j++) begin
-        words[32*j+:32] = (work_tile.format == FMT_D24S8) ? {value_q[j][23:0], stencil_q} : value_q[j][31:0];
+        words[32*j+:32] = (p5_tile.format == FMT_D24S8) ? {value_q[j][23:0], stencil_q[p5_slot]} : value_q[j][31:0];
       end
     end
   end
@@ -487,24 +581,26 @@ module wz_codec_dec
   logic beat_reject;
   logic beat_error;
 
-  assign beat_reject = header_bad_q || |((value_bad | lane_bad_q) & lane_used);
-  assign beat_error  = pipe_error_q[4];
+  // Verdicts start again at the first beat of each tile
+  assign beat_reject = header_bad_q[p5_slot] || |((value_bad | lane_bad_q) & lane_used);
+  assign beat_error  = pipe_error_q[5];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q  <= 1'b0;
       reject_acc_q <= 1'b0;
       error_acc_q  <= 1'b0;
+      pass_out_q   <= 1'b0;
+      out_slot_q   <= 1'b0;
     end else begin
-      if (read_state_q == RD_IDLE) begin
-        reject_acc_q <= 1'b0;
-        error_acc_q  <= 1'b0;
-      end else if (advance && pipe_valid_q[4]) begin
-        reject_acc_q <= reject_acc_q || beat_reject;
-        error_acc_q  <= error_acc_q || beat_error;
+      if (advance && pipe_valid_q[5]) begin
+        reject_acc_q <= (pipe_tag_q[5].beat != '0 && reject_acc_q) || beat_reject;
+        error_acc_q  <= (pipe_tag_q[5].beat != '0 && error_acc_q) || beat_error;
       end
       if (advance) begin
-        out_valid_q <= pipe_valid_q[4] || (read_state_q == RD_PASS && in_fire) || read_state_q == RD_PAD;
+        out_valid_q <= pipe_valid_q[5] || (read_state_q == RD_PASS && in_fire) || read_state_q == RD_PAD;
+        pass_out_q <= !pipe_valid_q[5];
+        out_slot_q <= p5_slot;
       end
     end
   end
@@ -526,15 +622,16 @@ module wz_codec_dec
       end else begin
         out_beat_q.data          <= words;
         out_beat_q.stencil_plane <= stencil_beat_q;
-        out_beat_q.last          <= pipe_last_q[4];
-        out_beat_q.reject        <= reject_acc_q || beat_reject;
-        out_beat_q.error         <= error_acc_q || beat_error;
+        out_beat_q.last          <= pipe_tag_q[5].last;
+        out_beat_q.reject        <= (pipe_tag_q[5].beat != '0 && reject_acc_q) || beat_reject;
+        out_beat_q.error         <= (pipe_tag_q[5].beat != '0 && error_acc_q) || beat_error;
       end
     end
   end
 
   assign codec_cache_dec_valid = out_valid_q;
   assign codec_cache_dec_beat = out_beat_q;
-  assign codec_dec_idle = read_state_q == RD_IDLE && slot_busy_q == '0 && in_count_q == '0 && !out_valid_q;
+  assign codec_dec_idle = read_state_q == RD_IDLE && slot_busy_q == '0 && in_count_q == '0 && !out_valid_q &&
+      !setup_active_q && !emit_active_q;
 
 endmodule

@@ -10,7 +10,8 @@ module wz_codec_dec_chk (
     input logic [1:0] slot_busy_q,
     input logic [1:0] slot_full_q,
     input logic       pass_take,
-    input logic [1:0] tab_done
+    input logic [1:0] setup_done_q,
+    input logic [1:0] tab_done    [2]
 );
 
   // Sampling the reset in properties is intended, not a second reset domain
@@ -21,7 +22,8 @@ module wz_codec_dec_chk (
   else $error("%m: a slot is full but not busy");
 
   a_read_full_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) buf_read |-> slot_full_q[read_slot_q] && &tab_done)
+  assert property (@(posedge clk) disable iff (!rst_n) buf_read |->
+                   slot_full_q[read_slot_q] && setup_done_q[read_slot_q] && &tab_done[read_slot_q])
   else $error("%m: block read before its slot and tables are ready");
 
   // A raw fill passes only with no earlier block held, which keeps tiles in order

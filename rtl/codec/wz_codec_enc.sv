@@ -23,44 +23,39 @@ module wz_codec_enc
 );
 
   localparam int unsigned SlotBeats = 10 * MSAA_MAX;
-  localparam int unsigned BufDepth = 2 * SlotBeats;
-  localparam int unsigned BufAddrW = $clog2(BufDepth);
-
-  typedef enum logic [2:0] {
-    SC_IDLE,
-    SC_FIT,
-    SC_SCAN,
-    SC_DRAIN,
-    SC_DECIDE
-  } scan_state_e;
+  localparam int unsigned BufAddrW = $clog2(SlotBeats);
+  localparam int unsigned Sets = 2;
 
   typedef logic [31:0] value_t;
+  typedef logic signed [SLOPE_W-1:0] slope_t;
+  typedef logic signed [RES_W-1:0] res_t;
 
-  function automatic logic [BufAddrW-1:0] buf_addr(input logic slot,
-                                                   input logic [BufAddrW-1:0] beat);
-    return BufAddrW'(slot ? SlotBeats : 0) + beat;
-  endfunction
+  // Per-beat context carried down the scan pipeline, so a new tile can follow at once
+  typedef struct packed {
+    wz_format_e               format;
+    logic [1:0]               samples_log2;
+    logic                     set;
+    logic                     last;
+    logic [CODEC_BEATS_W-1:0] beat;
+  } scan_tag_t;
 
   // ===========================================================================
   // Input side
   // ===========================================================================
 
   logic                                         slot_release;
-
-  logic                                         release_slot;
-  logic                                         read_slot_q;
-  logic               [       PLANES-1:0]       tab_done;
+  logic               [   ENC_SLOT_W-1:0]       release_slot;
   logic                                         in_write;
-  logic                                         in_write_slot;
+  logic               [   ENC_SLOT_W-1:0]       in_write_slot;
   logic               [CODEC_BEATS_W-1:0]       in_write_beat;
   logic               [   AXI_DATA_W-1:0]       in_write_data;
-  logic                                         slot_full;
-  wz_codec_enc_tile_t                           work_tile;
-  logic               [       POINTS-1:0][31:0] slot_points;
-  logic               [    STENCIL_W-1:0]       slot_stencil;
-  logic                                         slot_uniform;
-  value_t                                       slot_min;
-  value_t                                       slot_max;
+  logic               [    ENC_SLOTS-1:0]       slot_full;
+  wz_codec_enc_tile_t                           slot_tile     [ENC_SLOTS];
+  logic               [       POINTS-1:0][31:0] slot_points   [ENC_SLOTS];
+  logic               [    STENCIL_W-1:0]       slot_stencil  [ENC_SLOTS];
+  logic                                         slot_uniform  [ENC_SLOTS];
+  value_t                                       slot_min      [ENC_SLOTS];
+  value_t                                       slot_max      [ENC_SLOTS];
   logic                                         in_idle;
 
   wz_codec_enc_in u_in (
@@ -70,7 +65,6 @@ module wz_codec_enc
       .cache_codec_enc_ready(cache_codec_enc_ready),
       .cache_codec_enc_tile (cache_codec_enc_tile),
       .cache_codec_enc_beat (cache_codec_enc_beat),
-      .enc_read_slot        (read_slot_q),
       .enc_slot_release     (slot_release),
       .enc_release_slot     (release_slot),
       .enc_write            (in_write),
@@ -78,7 +72,7 @@ module wz_codec_enc
       .enc_write_beat       (in_write_beat),
       .enc_write_data       (in_write_data),
       .enc_slot_full        (slot_full),
-      .enc_slot_tile        (work_tile),
+      .enc_slot_tile        (slot_tile),
       .enc_slot_points      (slot_points),
       .enc_slot_stencil     (slot_stencil),
       .enc_slot_uniform     (slot_uniform),
@@ -88,107 +82,73 @@ module wz_codec_enc
   );
 
   // ===========================================================================
-  // Scan side: control
+  // Set ownership
   // ===========================================================================
 
-  scan_state_e                           read_state_q;
-  logic              [              3:0] fit_step_q;
-  logic              [CODEC_BEATS_W-1:0] read_beat_q;
-  logic                                  buf_read;
-  logic                                  scan_read;
-  logic                                  read_last;
-  logic                                  pipe_busy;
-  logic              [CODEC_BEATS_W-1:0] work_depth_beats;
-  logic                                  skip_fit;
-  logic                                  side_slot_q;
-  logic                                  job_valid;
-  logic                                  job_ready;
-  wz_codec_enc_job_t                     job;
-  logic                                  raw_active;
-  logic                                  raw_read;
-  logic                                  raw_slot;
-  // The buffer address takes only the beat bits that a slot of this build needs
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic              [CODEC_BEATS_W-1:0] raw_beat;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                  raw_release;
-  logic                                  raw_release_slot;
+  // A set holds one tile's planes from its fit to its format choice. Fit, scan and choice
+  // take tiles in slot order, each on its own set, so the fit of one tile overlaps the scan
+  // of the one before.
+  logic               [      Sets-1:0] set_ready_q;
+  logic               [      Sets-1:0] set_skip_q;
+  logic               [      Sets-1:0] set_scanned_q;
+  logic               [      Sets-1:0] set_done_q;
+  logic                                side_busy;
+  logic                                side_busy_slot;
 
-  assign work_depth_beats = depth_beats(work_tile.format, work_tile.samples_log2);
-  assign skip_fit = !work_tile.compress_en || !slot_uniform;
+  // ===========================================================================
+  // Fit side
+  // ===========================================================================
 
-  // The residual pass and a raw write-back share the buffer read port
-  assign scan_read = read_state_q == SC_SCAN && !raw_active;
-  assign buf_read = scan_read || raw_read;
-  assign read_last = read_beat_q == work_depth_beats - 1'b1;
-  assign job_valid = read_state_q == SC_DECIDE && job_ready;
+  logic                                fit_active_q;
+  logic                                fit_set_q;
+  logic               [ENC_SLOT_W-1:0] fit_slot_q;
+  logic               [           3:0] fit_step_q;
+  logic                                fit_start;
+  logic                                fit_skip;
+  logic                                fit_end;
+  logic               [    PLANES-1:0] tab_done       [Sets];
+  wz_codec_enc_tile_t                  fit_tile;
 
-  // A compressed tile leaves its slot once its fields are held, a raw one after its last beat
-  assign slot_release = (job_valid && job.info.state != TSTATE_RAW) || raw_release;
-  assign release_slot = raw_release ? raw_release_slot : read_slot_q;
+  assign fit_tile = slot_tile[fit_slot_q];
+  assign fit_skip = !fit_tile.compress_en || !slot_uniform[fit_slot_q];
+
+  // The set's field slot must also be out of the output side's hands
+  assign fit_start = !fit_active_q && slot_full[fit_slot_q] && !set_ready_q[fit_set_q] &&
+      !(side_busy && side_busy_slot == fit_set_q);
+  assign fit_end = (fit_start && fit_skip) || (fit_active_q && fit_step_q == 4'd8 && &tab_done[fit_set_q]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_state_q <= SC_IDLE;
-      read_slot_q  <= 1'b0;
-      side_slot_q  <= 1'b0;
+      fit_active_q <= 1'b0;
+      fit_set_q    <= 1'b0;
+      fit_slot_q   <= '0;
       fit_step_q   <= '0;
-      read_beat_q  <= '0;
     end else begin
-      case (read_state_q)
-        SC_IDLE: begin
-          if (slot_full) begin
-            read_state_q <= skip_fit ? SC_DECIDE : SC_FIT;
-            fit_step_q   <= '0;
-          end
-        end
-        SC_FIT: begin
-          fit_step_q <= fit_step_q + 1'b1;
-          if (fit_step_q == 4'd7 && &tab_done) begin
-            read_state_q <= SC_SCAN;
-            read_beat_q  <= '0;
-          end
-        end
-        SC_SCAN: begin
-          if (scan_read) begin
-            read_beat_q <= read_beat_q + 1'b1;
-            if (read_last) begin
-              read_state_q <= SC_DRAIN;
-            end
-          end
-        end
-        SC_DRAIN: begin
-          if (!pipe_busy) begin
-            read_state_q <= SC_DECIDE;
-          end
-        end
-        SC_DECIDE: begin
-          if (job_ready) begin
-            read_state_q <= SC_IDLE;
-            read_slot_q  <= !read_slot_q;
-            if (!skip_fit) begin
-              side_slot_q <= !side_slot_q;
-            end
-          end
-        end
-        default: read_state_q <= SC_IDLE;
-      endcase
+      if (fit_start && !fit_skip) begin
+        fit_active_q <= 1'b1;
+        fit_step_q   <= '0;
+      end else if (fit_active_q && fit_step_q != 4'd8) begin
+        fit_step_q <= fit_step_q + 1'b1;
+      end
+      if (fit_end) begin
+        fit_active_q <= 1'b0;
+        fit_set_q    <= !fit_set_q;
+        fit_slot_q   <= next_enc_slot(fit_slot_q);
+      end
     end
   end
 
-  // ===========================================================================
-  // Scan side: plane fit
-  // ===========================================================================
-
-  logic signed [SLOPE_W-1:0] gx_q    [PLANES];
-  logic signed [SLOPE_W-1:0] gy_q    [PLANES];
-  eval_t                     base_q  [PLANES];
-  eval_t                     corner_q[PLANES];
-  eval_t                     anchor_q[PLANES];
-  logic                      usable_q[PLANES];
-  table_t                    tab_x   [PLANES];
-  table_t                    tab_y   [PLANES];
-  table_t                    tab_s   [PLANES];
+  slope_t [PLANES-1:0] gx_q           [  Sets];
+  slope_t [PLANES-1:0] gy_q           [  Sets];
+  eval_t  [PLANES-1:0] base_q         [  Sets];
+  logic   [PLANES-1:0] usable_q       [  Sets];
+  table_t [PLANES-1:0] tab_x          [  Sets];
+  table_t [PLANES-1:0] tab_y          [  Sets];
+  table_t [PLANES-1:0] tab_s          [  Sets];
+  eval_t               fit_save_q     [PLANES];
+  eval_t               fit_carry_q    [PLANES];
+  logic   [HALF_W-1:0] fit_low_q      [PLANES];
+  logic                fit_low_carry_q[PLANES];
 
   for (genvar plane = 0; plane < PLANES; plane++) begin : g_plane
     logic        [        5:0] ref_pixel;
@@ -199,13 +159,16 @@ module wz_codec_enc
     value_t                    y_value;
     logic signed [SLOPE_W-1:0] x_diff;
     logic signed [SLOPE_W-1:0] y_diff;
+    eval_t                     fit_save;
+    eval_t                     fit_carry;
+    logic        [   HALF_W:0] fit_low;
 
     assign ref_pixel = point_pixel(wz_codec_plane_e'(plane), 2'd0);
     assign x_pixel = point_pixel(wz_codec_plane_e'(plane), 2'd1);
     assign y_pixel = point_pixel(wz_codec_plane_e'(plane), 2'd2);
-    assign ref_value = slot_points[3*plane];
-    assign x_value = slot_points[3*plane+1];
-    assign y_value = slot_points[3*plane+2];
+    assign ref_value = slot_points[fit_slot_q][3*plane];
+    assign x_value = slot_points[fit_slot_q][3*plane+1];
+    assign y_value = slot_points[fit_slot_q][3*plane+2];
 
     // The partner to the right or below is the minuend
     assign x_diff = (morton_x(
@@ -219,39 +182,117 @@ module wz_codec_enc
         ref_pixel
     )) ? SLOPE_W'(y_value) - SLOPE_W'(ref_value) : SLOPE_W'(ref_value) - SLOPE_W'(y_value);
 
-    always_ff @(posedge clk) begin
-      if (read_state_q == SC_IDLE) begin
-        gx_q[plane] <= (plane == PLANE_WIDE) ? x_diff : x_diff <<< 1;
-        gy_q[plane] <= (plane == PLANE_WIDE) ? y_diff : y_diff <<< 1;
+    for (genvar set = 0; set < Sets; set++) begin : g_set
+      always_ff @(posedge clk) begin
+        if (fit_start && fit_set_q == 1'(set)) begin
+          gx_q[set][plane] <= (plane == PLANE_WIDE) ? x_diff : x_diff <<< 1;
+          gy_q[set][plane] <= (plane == PLANE_WIDE) ? y_diff : y_diff <<< 1;
+        end
+      end
+
+      wz_codec_plane_tab u_tab (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .tab_load        (fit_active_q && fit_set_q == 1'(set) && fit_step_q == 4'd0),
+          .tab_samples_log2(fit_tile.samples_log2),
+          .tab_gx          (gx_q[set][plane]),
+          .tab_gy          (gy_q[set][plane]),
+          .tab_x           (tab_x[set][plane]),
+          .tab_y           (tab_y[set][plane]),
+          .tab_s           (tab_s[set][plane]),
+          .tab_done        (tab_done[set][plane])
+      );
+
+      always_ff @(posedge clk) begin
+        if (fit_active_q && fit_set_q == 1'(set) && fit_step_q == 4'd6) begin
+          base_q[set][plane] <= {
+            fit_save_q[plane][EVAL_W-1:HALF_W] + fit_carry_q[plane][EVAL_W-1:HALF_W] +
+                                 (EVAL_W - HALF_W)'(fit_low_carry_q[plane]),
+            fit_low_q[plane]
+          };
+        end
+        if (fit_active_q && fit_set_q == 1'(set) && fit_step_q == 4'd7) begin
+          usable_q[set][plane] <= fits_signed(base_q[set][plane], base_w(fit_tile.format)) &&
+              fits_signed(EVAL_W'(signed'(gx_q[set][plane])), slope_w(fit_tile.format)) &&
+              fits_signed(EVAL_W'(signed'(gy_q[set][plane])), slope_w(fit_tile.format));
+        end
       end
     end
 
-    wz_codec_plane_tab u_tab (
-        .clk             (clk),
-        .rst_n           (rst_n),
-        .tab_load        (read_state_q == SC_FIT && fit_step_q == 4'd0),
-        .tab_samples_log2(work_tile.samples_log2),
-        .tab_gx          (gx_q[plane]),
-        .tab_gy          (gy_q[plane]),
-        .tab_x           (tab_x[plane]),
-        .tab_y           (tab_y[plane]),
-        .tab_s           (tab_s[plane]),
-        .tab_done        (tab_done[plane])
-    );
+    // Base puts the reference sample at 64 * value + 32 before the floor. The three
+    // table terms are subtracted as inverted words, and their +3 rides in a constant word
+    // and the free low bit of the carry word.
+    always_comb begin
+      eval_t s1;
+      eval_t c1;
+      eval_t s2;
+      eval_t c2;
+      {s1, c1} = carry_save(
+        (EVAL_W'(ref_value) <<< FRAC_W) | EVAL_W'(32),
+        ~tab_x[fit_set_q][plane][morton_x(
+          ref_pixel
+        )],
+        ~tab_y[fit_set_q][plane][morton_y(
+          ref_pixel)]
+      );
+      {s2, c2} = carry_save(s1, c1, ~tab_s[fit_set_q][plane][0]);
+      {fit_save, fit_carry} = carry_save(s2, c2, EVAL_W'(2));
+    end
 
-    // Base puts the reference sample at 64 * value + 32 before the floor
+    // The 44-bit add takes two steps, low half first
+    assign fit_low = (HALF_W + 1)'(fit_save_q[plane][HALF_W-1:0]) +
+        (HALF_W + 1)'(fit_carry_q[plane][HALF_W-1:0]);
+
     always_ff @(posedge clk) begin
-      if (read_state_q == SC_FIT && fit_step_q == 4'd4) begin
-        corner_q[plane] <= tab_x[plane][morton_x(ref_pixel)] + tab_y[plane][morton_y(ref_pixel)];
-        anchor_q[plane] <= (EVAL_W'(ref_value) <<< FRAC_W) + EVAL_W'(32) - tab_s[plane][0];
+      if (fit_active_q && fit_step_q == 4'd4) begin
+        fit_save_q[plane]  <= fit_save;
+        fit_carry_q[plane] <= fit_carry | EVAL_W'(1);
       end
-      if (read_state_q == SC_FIT && fit_step_q == 4'd5) begin
-        base_q[plane] <= anchor_q[plane] - corner_q[plane];
+      if (fit_active_q && fit_step_q == 4'd5) begin
+        fit_low_q[plane]       <= fit_low[HALF_W-1:0];
+        fit_low_carry_q[plane] <= fit_low[HALF_W];
       end
-      if (read_state_q == SC_FIT && fit_step_q == 4'd6) begin
-        usable_q[plane] <= fits_signed(base_q[plane], base_w(work_tile.format)) &&
-            fits_signed(EVAL_W'(gx_q[plane]), slope_w(work_tile.format)) &&
-            fits_signed(EVAL_W'(gy_q[plane]), slope_w(work_tile.format));
+    end
+  end
+
+  // ===========================================================================
+  // Scan side: control
+  // ===========================================================================
+
+  logic                                   scan_active_q;
+  logic                                   scan_set_q;
+  logic               [   ENC_SLOT_W-1:0] scan_slot_q;
+  logic               [CODEC_BEATS_W-1:0] read_beat_q;
+  logic                                   scan_start;
+  logic                                   scan_read;
+  logic                                   read_last;
+  /* verilator lint_off UNUSEDSIGNAL */  // the enable was used by the fit
+  wz_codec_enc_tile_t                     scan_tile;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign scan_tile  = slot_tile[scan_slot_q];
+  assign scan_start = !scan_active_q && set_ready_q[scan_set_q] && !set_scanned_q[scan_set_q];
+  assign scan_read  = scan_active_q;
+  assign read_last  = read_beat_q == depth_beats(scan_tile.format, scan_tile.samples_log2) - 1'b1;
+
+  // A skipped tile is marked scanned without a read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_active_q <= 1'b0;
+      scan_set_q    <= 1'b0;
+      scan_slot_q   <= '0;
+      read_beat_q   <= '0;
+    end else begin
+      if (scan_start && !set_skip_q[scan_set_q]) begin
+        scan_active_q <= 1'b1;
+        read_beat_q   <= '0;
+      end else if (scan_read) begin
+        read_beat_q <= read_beat_q + 1'b1;
+      end
+      if ((scan_start && set_skip_q[scan_set_q]) || (scan_read && read_last)) begin
+        scan_active_q <= 1'b0;
+        scan_set_q    <= !scan_set_q;
+        scan_slot_q   <= next_enc_slot(scan_slot_q);
       end
     end
   end
@@ -260,61 +301,89 @@ module wz_codec_enc
   // Scan side: buffer read and correction
   // ===========================================================================
 
-  logic [AXI_DATA_W-1:0] buf_rdata;
-  logic                  buf_single;
-  logic                  buf_double;
-  logic                  side_single;
+  logic [    ENC_SLOTS-1:0][AXI_DATA_W-1:0] slot_rdata;
+  logic [    ENC_SLOTS-1:0]                 slot_single;
+  logic [    ENC_SLOTS-1:0]                 slot_double;
+  logic [   AXI_DATA_W-1:0]                 raw_rdata;
+  logic                                     raw_double;
+  logic                                     raw_single;
+  logic                                     side_single;
+  logic                                     raw_read;
+  logic [   ENC_SLOT_W-1:0]                 raw_slot;
+  // The buffer address takes only the beat bits that a slot of this build needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CODEC_BEATS_W-1:0]                 raw_beat;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                     raw_release;
+  logic [   ENC_SLOT_W-1:0]                 raw_release_slot;
+  logic [   ENC_SLOT_W-1:0]                 scan_read_slot_q;
 
-  wz_codec_buf #(
-      .DEPTH(BufDepth)
-  ) u_buf (
-      .clk(clk),
-      .buf_write(in_write && in_write_beat < CODEC_BEATS_W'(SlotBeats)),
-      .buf_waddr(buf_addr(in_write_slot, BufAddrW'(in_write_beat))),
-      .buf_wdata(in_write_data),
-      .buf_read(buf_read),
-      .buf_raddr(raw_read ? buf_addr(
-          raw_slot, BufAddrW'(raw_beat)
-      ) : buf_addr(
-          read_slot_q, BufAddrW'(read_beat_q)
-      )),
-      .buf_rdata(buf_rdata),
-      .buf_single(buf_single),
-      .buf_double(buf_double)
-  );
+  // One buffer per slot, so filling, scanning and raw write-back run side by side
+  for (genvar slot = 0; slot < ENC_SLOTS; slot++) begin : g_slot
+    logic scan_here;
+    logic raw_here;
 
-  // Stage valid bits: p1 buffer read, p2 corrected, p3 sums, p4 residual, p5 fields
-  logic [           5:1]                    pipe_valid_q;
-  logic [           5:2]                    pipe_error_q;
-  logic [           5:1][CODEC_BEATS_W-1:0] pipe_beat_q;
-  logic [AXI_DATA_W-1:0]                    pipe_data_q;
-  logic                                     scan_corrected;
+    assign scan_here = scan_read && scan_slot_q == ENC_SLOT_W'(slot);
+    assign raw_here  = raw_read && raw_slot == ENC_SLOT_W'(slot);
 
-  assign pipe_busy = |pipe_valid_q;
-  assign scan_corrected = pipe_valid_q[1] && buf_single;
+    wz_codec_buf #(
+        .DEPTH(SlotBeats)
+    ) u_buf (
+        .clk(clk),
+        .buf_write (in_write && in_write_slot == ENC_SLOT_W'(slot) && in_write_beat < CODEC_BEATS_W'(SlotBeats)),
+        .buf_waddr(BufAddrW'(in_write_beat)),
+        .buf_wdata(in_write_data),
+        .buf_read(scan_here || raw_here),
+        .buf_raddr(raw_here ? BufAddrW'(raw_beat) : BufAddrW'(read_beat_q)),
+        .buf_rdata(slot_rdata[slot]),
+        .buf_single(slot_single[slot]),
+        .buf_double(slot_double[slot])
+    );
+  end
+
+  assign raw_rdata  = slot_rdata[raw_slot];
+  assign raw_double = slot_double[raw_slot];
+  assign raw_single = slot_single[raw_slot];
+
+  // Stage valid bits: p1 buffer read, p2 corrected, p3 carry-save sums, p4 low half,
+  // p5 residual, p6 fields
+  logic      [           6:1] pipe_valid_q;
+  logic      [           6:2] pipe_error_q;
+  scan_tag_t [           6:1] pipe_tag_q;
+  logic      [AXI_DATA_W-1:0] pipe_data_q;
+  logic                       scan_corrected;
+  scan_tag_t                  read_tag;
+
+  assign read_tag.format       = scan_tile.format;
+  assign read_tag.samples_log2 = scan_tile.samples_log2;
+  assign read_tag.set          = scan_set_q;
+  assign read_tag.last         = read_last;
+  assign read_tag.beat         = read_beat_q;
+  assign scan_corrected        = pipe_valid_q[1] && slot_single[scan_read_slot_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pipe_valid_q              <= '0;
       codec_cache_enc_corrected <= '0;
     end else begin
-      pipe_valid_q <= {pipe_valid_q[4:1], scan_read};
+      pipe_valid_q              <= {pipe_valid_q[5:1], scan_read};
       codec_cache_enc_corrected <= 2'(scan_corrected) + 2'(side_single);
     end
   end
 
   always_ff @(posedge clk) begin
     if (scan_read) begin
-      pipe_beat_q[1] <= read_beat_q;
+      pipe_tag_q[1]    <= read_tag;
+      scan_read_slot_q <= scan_slot_q;
     end
     if (pipe_valid_q[1]) begin
-      pipe_beat_q[2]  <= pipe_beat_q[1];
-      pipe_data_q     <= buf_rdata;
-      pipe_error_q[2] <= buf_double;
+      pipe_tag_q[2]   <= pipe_tag_q[1];
+      pipe_data_q     <= slot_rdata[scan_read_slot_q];
+      pipe_error_q[2] <= slot_double[scan_read_slot_q];
     end
-    for (int unsigned stage = 3; stage <= 5; stage++) begin
+    for (int unsigned stage = 3; stage <= 6; stage++) begin
       if (pipe_valid_q[stage-1]) begin
-        pipe_beat_q[stage]  <= pipe_beat_q[stage-1];
+        pipe_tag_q[stage]   <= pipe_tag_q[stage-1];
         pipe_error_q[stage] <= pipe_error_q[stage-1];
       end
     end
@@ -324,78 +393,110 @@ module wz_codec_enc
   // Scan side: plane evaluation per lane
   // ===========================================================================
 
-  eval_t                          sum_xb_q  [      PLANES] [SAMPLE_LANES];
-  eval_t                          sum_ys_q  [      PLANES] [SAMPLE_LANES];
-  value_t                         depth_q   [SAMPLE_LANES];
-  logic signed [       RES_W-1:0] diff_q    [      PLANES] [SAMPLE_LANES];
-  logic                           fit_q     [      PLANES] [SAMPLE_LANES];
-  logic        [   W32_RES41-1:0] field41_q [SAMPLE_LANES];
-  logic        [     W32_RES21:0] field21a_q[SAMPLE_LANES];
-  logic        [     W32_RES21:0] field21b_q[SAMPLE_LANES];
-  logic        [SAMPLE_LANES-1:0] lane_on_q;
+  logic                    fit_q     [      PLANES] [SAMPLE_LANES];
+  logic [   W32_RES41-1:0] field41_q [SAMPLE_LANES];
+  logic [     W32_RES21:0] field21a_q[SAMPLE_LANES];
+  logic [     W32_RES21:0] field21b_q[SAMPLE_LANES];
+  logic [SAMPLE_LANES-1:0] lane_on_q;
 
   for (genvar lane = 0; lane < SAMPLE_LANES; lane++) begin : g_lane
-    logic [SAMPLE_IDX_W-1:0] sample;
-    logic [             5:0] pixel;
-    logic [             2:0] slot;
-    logic                    tl_fits;
-    logic                    tr_fits;
-    logic [   W32_RES41-1:0] negated41;
-    logic [   W32_RES21-1:0] negated21a;
-    logic [   W32_RES21-1:0] negated21b;
+    logic  [SAMPLE_IDX_W-1:0]                    sample;
+    logic  [             5:0]                    pixel;
+    logic  [             2:0]                    slot;
+    logic                                        set;
+    logic                                        tl_fits;
+    logic                                        tr_fits;
+    logic  [   W32_RES41-1:0]                    negated41;
+    logic  [   W32_RES21-1:0]                    negated21a;
+    logic  [   W32_RES21-1:0]                    negated21b;
+    eval_t                                       stored;
+    eval_t [      PLANES-1:0]                    save_q;
+    eval_t [      PLANES-1:0]                    carry_q;
+    logic  [      PLANES-1:0][       HALF_W-1:0] low_q;
+    logic  [      PLANES-1:0]                    low_carry_q;
+    logic  [      PLANES-1:0][EVAL_W-HALF_W-1:0] save_high_q;
+    logic  [      PLANES-1:0][EVAL_W-HALF_W-1:0] carry_high_q;
+    res_t  [      PLANES-1:0]                    diff_q;
 
-    assign sample = lane_sample(work_tile.format, pipe_beat_q[2], 4'(lane));
-    assign pixel  = sample_pixel(sample, work_tile.samples_log2);
-    assign slot   = sample_slot(sample[2:0], work_tile.samples_log2);
+    assign sample = lane_sample(pipe_tag_q[2].format, pipe_tag_q[2].beat, 4'(lane));
+    assign pixel  = sample_pixel(sample, pipe_tag_q[2].samples_log2);
+    assign slot   = sample_slot(sample[2:0], pipe_tag_q[2].samples_log2);
+    assign set    = pipe_tag_q[2].set;
+    assign stored = ~(EVAL_W'(lane_depth(pipe_tag_q[2].format, pipe_data_q, 4'(lane))) <<< FRAC_W);
 
     for (genvar plane = 0; plane < PLANES; plane++) begin : g_eval
+      eval_t save;
+      eval_t carry;
+      logic [HALF_W:0] low;
+
+      // Base, three table terms and the negated stored value reduced to two words. The
+      // negation's +1 rides in the free low bit of the shifted carry word.
+      always_comb begin
+        eval_t s1;
+        eval_t c1;
+        eval_t s2;
+        eval_t c2;
+        {s1, c1} = carry_save(base_q[set][plane], tab_x[set][plane][morton_x(pixel)],
+                              tab_y[set][plane][morton_y(pixel)]);
+        {s2, c2} = carry_save(s1, c1, tab_s[set][plane][slot]);
+        {save, carry} = carry_save(s2, c2, stored);
+      end
+
       always_ff @(posedge clk) begin
         if (pipe_valid_q[2]) begin
-          sum_xb_q[plane][lane] <= base_q[plane] + tab_x[plane][morton_x(pixel)];
-          sum_ys_q[plane][lane] <= tab_y[plane][morton_y(pixel)] + tab_s[plane][slot];
+          save_q[plane]  <= save;
+          carry_q[plane] <= carry | EVAL_W'(1);
+        end
+      end
+
+      // The 44-bit add takes two stages, low half first
+      assign low = (HALF_W + 1)'(save_q[plane][HALF_W-1:0]) +
+          (HALF_W + 1)'(carry_q[plane][HALF_W-1:0]);
+
+      always_ff @(posedge clk) begin
+        if (pipe_valid_q[3]) begin
+          low_q[plane]        <= low[HALF_W-1:0];
+          low_carry_q[plane]  <= low[HALF_W];
+          save_high_q[plane]  <= save_q[plane][EVAL_W-1:HALF_W];
+          carry_high_q[plane] <= carry_q[plane][EVAL_W-1:HALF_W];
         end
       end
 
       // Predicted minus stored value, floored: the residual negated
       always_ff @(posedge clk) begin
-        if (pipe_valid_q[3]) begin
-          diff_q[plane][lane] <= RES_W'((sum_xb_q[plane][lane] + sum_ys_q[plane][lane] -
-                                         (signed'(EVAL_W'(depth_q[lane])) <<< FRAC_W)) >>> FRAC_W);
+        if (pipe_valid_q[4]) begin
+          diff_q[plane] <= RES_W'(signed'({save_high_q[plane] + carry_high_q[plane] +
+                                                 (EVAL_W - HALF_W)'(low_carry_q[plane]),
+                                                 low_q[plane]}) >>> FRAC_W);
         end
       end
 
       always_ff @(posedge clk) begin
-        if (pipe_valid_q[4]) begin
+        if (pipe_valid_q[5]) begin
           if (plane == PLANE_WIDE) begin
             fit_q[plane][lane] <=
-                fits_residual(EVAL_W'(diff_q[plane][lane]), res41_w(work_tile.format));
+                fits_residual(EVAL_W'(diff_q[plane]), res41_w(pipe_tag_q[5].format));
           end else begin
             fit_q[plane][lane] <=
-                fits_residual(EVAL_W'(diff_q[plane][lane]), res21_w(work_tile.format));
+                fits_residual(EVAL_W'(diff_q[plane]), res21_w(pipe_tag_q[5].format));
           end
         end
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (pipe_valid_q[2]) begin
-        depth_q[lane] <= lane_depth(work_tile.format, pipe_data_q, 4'(lane));
-      end
-    end
-
     // Fields of every candidate format, kept until the choice is made
-    assign tl_fits = fits_residual(EVAL_W'(diff_q[PLANE_TL][lane]), res21_w(work_tile.format));
-    assign tr_fits = fits_residual(EVAL_W'(diff_q[PLANE_TR][lane]), res21_w(work_tile.format));
-    assign negated41 = W32_RES41'(-diff_q[PLANE_WIDE][lane]);
-    assign negated21a = W32_RES21'(tl_fits ? -diff_q[PLANE_TL][lane] : -diff_q[PLANE_BR][lane]);
-    assign negated21b = W32_RES21'(tr_fits ? -diff_q[PLANE_TR][lane] : -diff_q[PLANE_BL][lane]);
+    assign tl_fits = fits_residual(EVAL_W'(diff_q[PLANE_TL]), res21_w(pipe_tag_q[5].format));
+    assign tr_fits = fits_residual(EVAL_W'(diff_q[PLANE_TR]), res21_w(pipe_tag_q[5].format));
+    assign negated41 = W32_RES41'(-diff_q[PLANE_WIDE]);
+    assign negated21a = W32_RES21'(tl_fits ? -diff_q[PLANE_TL] : -diff_q[PLANE_BR]);
+    assign negated21b = W32_RES21'(tr_fits ? -diff_q[PLANE_TR] : -diff_q[PLANE_BL]);
 
     always_ff @(posedge clk) begin
-      if (pipe_valid_q[4]) begin
+      if (pipe_valid_q[5]) begin
         field41_q[lane]  <= negated41;
         field21a_q[lane] <= {negated21a, !tl_fits};
         field21b_q[lane] <= {negated21b, !tr_fits};
-        lane_on_q[lane]  <= is_d16(work_tile.format) || lane < WORD_LANES;
+        lane_on_q[lane]  <= is_d16(pipe_tag_q[5].format) || lane < WORD_LANES;
       end
     end
   end
@@ -404,16 +505,21 @@ module wz_codec_enc
   // Scan side: verdicts and held fields
   // ===========================================================================
 
-  logic                 ok41_q;
-  logic                 ok_pair_a_q;
-  logic                 ok_pair_b_q;
-  logic                 scan_error_q;
-  logic                 beat_ok41;
-  logic                 beat_ok_pair_a;
-  logic                 beat_ok_pair_b;
-  logic [SLICE41_W-1:0] slice41;
-  logic [SLICE21_W-1:0] slice21a;
-  logic [SLICE21_W-1:0] slice21b;
+  logic      [     Sets-1:0] ok41_q;
+  logic      [     Sets-1:0] ok_pair_a_q;
+  logic      [     Sets-1:0] ok_pair_b_q;
+  logic      [     Sets-1:0] scan_error_q;
+  logic                      beat_ok41;
+  logic                      beat_ok_pair_a;
+  logic                      beat_ok_pair_b;
+  logic      [SLICE41_W-1:0] slice41;
+  logic      [SLICE21_W-1:0] slice21a;
+  logic      [SLICE21_W-1:0] slice21b;
+  /* verilator lint_off UNUSEDSIGNAL */  // the sample count is not needed past the residual
+  scan_tag_t                 out_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign out_tag = pipe_tag_q[6];
 
   always_comb begin
     beat_ok41      = 1'b1;
@@ -428,7 +534,7 @@ module wz_codec_enc
         beat_ok_pair_a &= fit_q[PLANE_TL][j] || fit_q[PLANE_BR][j];
         beat_ok_pair_b &= fit_q[PLANE_TR][j] || fit_q[PLANE_BL][j];
       end
-      if (is_d16(work_tile.format)) begin
+      if (is_d16(out_tag.format)) begin
         slice41[D16_RES41*j+:D16_RES41] = field41_q[j][D16_RES41-1:0];
         slice21a[(D16_RES21+1)*j+:D16_RES21+1] = field21a_q[j][D16_RES21:0];
         slice21b[(D16_RES21+1)*j+:D16_RES21+1] = field21b_q[j][D16_RES21:0];
@@ -440,84 +546,130 @@ module wz_codec_enc
     end
   end
 
+  // Verdicts start at the set's first beat
   always_ff @(posedge clk) begin
-    if (read_state_q == SC_IDLE) begin
-      ok41_q       <= 1'b1;
-      ok_pair_a_q  <= 1'b1;
-      ok_pair_b_q  <= 1'b1;
-      scan_error_q <= 1'b0;
-    end else if (pipe_valid_q[5]) begin
-      ok41_q       <= ok41_q && beat_ok41;
-      ok_pair_a_q  <= ok_pair_a_q && beat_ok_pair_a;
-      ok_pair_b_q  <= ok_pair_b_q && beat_ok_pair_b;
-      scan_error_q <= scan_error_q || pipe_error_q[5];
+    if (pipe_valid_q[6]) begin
+      ok41_q[out_tag.set] <= (out_tag.beat == '0 || ok41_q[out_tag.set]) && beat_ok41;
+      ok_pair_a_q[out_tag.set]  <= (out_tag.beat == '0 || ok_pair_a_q[out_tag.set]) && beat_ok_pair_a;
+      ok_pair_b_q[out_tag.set]  <= (out_tag.beat == '0 || ok_pair_b_q[out_tag.set]) && beat_ok_pair_b;
+      scan_error_q[out_tag.set] <= (out_tag.beat != '0 && scan_error_q[out_tag.set]) || pipe_error_q[6];
     end
   end
 
   // ===========================================================================
-  // Scan side: format choice, header and range
+  // Format choice, header and range
   // ===========================================================================
 
-  wz_tile_state_e                   decide_state;
-  logic                             decide_pair_b;
-  logic            [HIZ_CODE_W-1:0] min_code;
-  logic            [  HIZ_CODE_W:0] max_code;
-  wz_codec_plane_t                  plane_param   [PLANES];
+  logic                                decide_set_q;
+  logic               [ENC_SLOT_W-1:0] decide_slot_q;
+  logic                                decide_ready;
+  logic                                decide_skip;
+  /* verilator lint_off UNUSEDSIGNAL */  // the enable was used by the fit
+  wz_codec_enc_tile_t                  decide_tile;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wz_tile_state_e                      decide_state;
+  logic                                decide_pair_b;
+  logic               [HIZ_CODE_W-1:0] min_code;
+  logic               [  HIZ_CODE_W:0] max_code;
+  wz_codec_plane_t                     plane_param   [PLANES];
+  logic                                job_valid;
+  logic                                job_ready;
+  wz_codec_enc_job_t                   job;
+
+  assign decide_tile = slot_tile[decide_slot_q];
+  assign decide_skip = set_skip_q[decide_set_q];
+  assign decide_ready = set_scanned_q[decide_set_q] && (decide_skip || set_done_q[decide_set_q]);
+  assign job_valid = decide_ready && job_ready;
 
   for (genvar plane = 0; plane < PLANES; plane++) begin : g_param
-    assign plane_param[plane].base = BASE_W'(base_q[plane]);
-    assign plane_param[plane].gx   = gx_q[plane];
-    assign plane_param[plane].gy   = gy_q[plane];
+    assign plane_param[plane].base = BASE_W'(base_q[decide_set_q][plane]);
+    assign plane_param[plane].gx   = gx_q[decide_set_q][plane];
+    assign plane_param[plane].gy   = gy_q[decide_set_q][plane];
   end
 
   always_comb begin
     decide_state  = TSTATE_RAW;
     decide_pair_b = 1'b0;
-    if (!skip_fit) begin
-      if (ok41_q && usable_q[PLANE_WIDE]) begin
+    if (!decide_skip) begin
+      if (ok41_q[decide_set_q] && usable_q[decide_set_q][PLANE_WIDE]) begin
         decide_state = TSTATE_C41;
-      end else if (ok_pair_a_q && usable_q[PLANE_TL] && usable_q[PLANE_BR]) begin
+      end else if (ok_pair_a_q[decide_set_q] && usable_q[decide_set_q][PLANE_TL] &&
+                   usable_q[decide_set_q][PLANE_BR]) begin
         decide_state = TSTATE_C21;
-      end else if (ok_pair_b_q && usable_q[PLANE_TR] && usable_q[PLANE_BL]) begin
+      end else if (ok_pair_b_q[decide_set_q] && usable_q[decide_set_q][PLANE_TR] &&
+                   usable_q[decide_set_q][PLANE_BL]) begin
         decide_state  = TSTATE_C21;
         decide_pair_b = 1'b1;
       end
     end
   end
 
-  assign min_code = HIZ_CODE_W'(hiz_code(work_tile.format, slot_min) >> 1);
-  assign max_code = hiz_code(work_tile.format, slot_max);
+  assign min_code = HIZ_CODE_W'(hiz_code(decide_tile.format, slot_min[decide_slot_q]) >> 1);
+  assign max_code = hiz_code(decide_tile.format, slot_max[decide_slot_q]);
 
   always_comb begin
     job.info.state = decide_state;
-    job.info.beats = block_beats(work_tile.format, work_tile.samples_log2, decide_state);
+    job.info.beats = block_beats(decide_tile.format, decide_tile.samples_log2, decide_state);
     job.info.range_lo = hiz_code_round(min_code, 1'b0, 1'b0);
     job.info.range_hi = hiz_code_round(max_code[HIZ_CODE_W:1], max_code[0], 1'b1);
-    job.format = work_tile.format;
-    job.samples_log2 = work_tile.samples_log2;
+    job.format = decide_tile.format;
+    job.samples_log2 = decide_tile.samples_log2;
     job.pair_b = decide_pair_b;
-    job.tile_slot = read_slot_q;
-    job.side_slot = side_slot_q;
-    job.error = scan_error_q;
+    job.tile_slot = decide_slot_q;
+    job.side_slot = decide_set_q;
+    job.error = !decide_skip && scan_error_q[decide_set_q];
     if (decide_state == TSTATE_C41) begin
-      job.header =
-          header_pack(work_tile.format, CODE_ONE_PLANE, slot_stencil, plane_param[PLANE_WIDE], '0);
+      job.header = header_pack(decide_tile.format, CODE_ONE_PLANE, slot_stencil[decide_slot_q],
+                               plane_param[PLANE_WIDE], '0);
     end else if (decide_pair_b) begin
       job.header = header_pack(
-        work_tile.format,
+        decide_tile.format,
         CODE_TWO_PLANES,
-        slot_stencil,
+        slot_stencil[decide_slot_q],
         plane_param[PLANE_TR],
         plane_param[PLANE_BL]
       );
     end else begin
       job.header = header_pack(
-        work_tile.format,
+        decide_tile.format,
         CODE_TWO_PLANES,
-        slot_stencil,
+        slot_stencil[decide_slot_q],
         plane_param[PLANE_TL],
         plane_param[PLANE_BR]
       );
+    end
+  end
+
+  // A compressed tile leaves its slot once its fields are held, a raw one after its last beat
+  assign slot_release = (job_valid && job.info.state != TSTATE_RAW) || raw_release;
+  assign release_slot = raw_release ? raw_release_slot : decide_slot_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_set_q  <= 1'b0;
+      decide_slot_q <= '0;
+      set_ready_q   <= '0;
+      set_skip_q    <= '0;
+      set_scanned_q <= '0;
+      set_done_q    <= '0;
+    end else begin
+      if (fit_end) begin
+        set_ready_q[fit_set_q] <= 1'b1;
+        set_skip_q[fit_set_q]  <= fit_skip && fit_start;
+      end
+      if (scan_start) begin
+        set_scanned_q[scan_set_q] <= 1'b1;
+      end
+      if (pipe_valid_q[6] && out_tag.last) begin
+        set_done_q[out_tag.set] <= 1'b1;
+      end
+      if (job_valid) begin
+        set_ready_q[decide_set_q]   <= 1'b0;
+        set_scanned_q[decide_set_q] <= 1'b0;
+        set_done_q[decide_set_q]    <= 1'b0;
+        decide_set_q                <= !decide_set_q;
+        decide_slot_q               <= next_enc_slot(decide_slot_q);
+      end
     end
   end
 
@@ -535,19 +687,21 @@ module wz_codec_enc
       .job_valid            (job_valid),
       .job_ready            (job_ready),
       .job                  (job),
-      .side_write           (pipe_valid_q[5]),
-      .side_write_slot      (side_slot_q),
-      .side_write_beat      (pipe_beat_q[5]),
+      .side_write           (pipe_valid_q[6]),
+      .side_write_slot      (out_tag.set),
+      .side_write_beat      (out_tag.beat),
       .side_write_data      ({slice21b, slice21a, slice41}),
-      .raw_active           (raw_active),
       .raw_read             (raw_read),
       .raw_slot             (raw_slot),
       .raw_beat             (raw_beat),
-      .raw_rdata            (buf_rdata),
-      .raw_double           (buf_double),
+      .raw_rdata            (raw_rdata),
+      .raw_double           (raw_double),
+      .raw_single           (raw_single),
       .raw_release          (raw_release),
       .raw_release_slot     (raw_release_slot),
       .side_single          (side_single),
+      .side_busy            (side_busy),
+      .side_busy_slot       (side_busy_slot),
       .codec_cache_enc_valid(codec_cache_enc_valid),
       .codec_cache_enc_ready(codec_cache_enc_ready),
       .codec_cache_enc_info (codec_cache_enc_info),
@@ -555,6 +709,7 @@ module wz_codec_enc
       .out_idle             (out_idle)
   );
 
-  assign codec_enc_idle = in_idle && read_state_q == SC_IDLE && out_idle;
+  assign codec_enc_idle = in_idle && !fit_active_q && (set_ready_q == '0) && !scan_active_q &&
+      (pipe_valid_q == '0) && out_idle;
 
 endmodule

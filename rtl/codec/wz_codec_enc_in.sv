@@ -12,20 +12,19 @@ module wz_codec_enc_in
     output logic                                         cache_codec_enc_ready,
     input  wz_codec_enc_tile_t                           cache_codec_enc_tile,
     input  wz_codec_beat_t                               cache_codec_enc_beat,
-    input  logic                                         enc_read_slot,
     input  logic                                         enc_slot_release,
-    input  logic                                         enc_release_slot,
+    input  logic               [   ENC_SLOT_W-1:0]       enc_release_slot,
     output logic                                         enc_write,
-    output logic                                         enc_write_slot,
+    output logic               [   ENC_SLOT_W-1:0]       enc_write_slot,
     output logic               [CODEC_BEATS_W-1:0]       enc_write_beat,
     output logic               [   AXI_DATA_W-1:0]       enc_write_data,
-    output logic                                         enc_slot_full,
-    output wz_codec_enc_tile_t                           enc_slot_tile,
-    output logic               [       POINTS-1:0][31:0] enc_slot_points,
-    output logic               [    STENCIL_W-1:0]       enc_slot_stencil,
-    output logic                                         enc_slot_uniform,
-    output logic               [             31:0]       enc_slot_min,
-    output logic               [             31:0]       enc_slot_max,
+    output logic               [    ENC_SLOTS-1:0]       enc_slot_full,
+    output wz_codec_enc_tile_t                           enc_slot_tile        [ENC_SLOTS],
+    output logic               [       POINTS-1:0][31:0] enc_slot_points      [ENC_SLOTS],
+    output logic               [    STENCIL_W-1:0]       enc_slot_stencil     [ENC_SLOTS],
+    output logic                                         enc_slot_uniform     [ENC_SLOTS],
+    output logic               [             31:0]       enc_slot_min         [ENC_SLOTS],
+    output logic               [             31:0]       enc_slot_max         [ENC_SLOTS],
     output logic                                         enc_in_idle
 );
 
@@ -35,13 +34,13 @@ module wz_codec_enc_in
 
   logic                                   in_fire;
   logic                                   running_q;
-  logic                                   fill_slot_q;
+  logic               [   ENC_SLOT_W-1:0] fill_slot_q;
   logic               [CODEC_BEATS_W-1:0] in_count_q;
-  logic               [              1:0] slot_busy_q;
-  logic               [              1:0] slot_full_q;
+  logic               [    ENC_SLOTS-1:0] slot_busy_q;
+  logic               [    ENC_SLOTS-1:0] slot_full_q;
 
   logic                                   i1_valid_q;
-  logic                                   i1_slot_q;
+  logic               [   ENC_SLOT_W-1:0] i1_slot_q;
   logic                                   i1_last_q;
   logic               [CODEC_BEATS_W-1:0] i1_beat_q;
   wz_codec_enc_tile_t                     i1_tile_q;
@@ -51,12 +50,12 @@ module wz_codec_enc_in
   logic                                   i1_stencil_match;
   logic               [    STENCIL_W-1:0] i1_stencil_ref;
 
-  wz_codec_enc_tile_t                     tile_q           [2];
-  value_t             [       POINTS-1:0] point_q          [2];
-  logic               [    STENCIL_W-1:0] stencil_q        [2];
-  logic                                   uniform_q        [2];
-  value_t                                 min_q            [2];
-  value_t                                 max_q            [2];
+  wz_codec_enc_tile_t                     tile_q           [ENC_SLOTS];
+  value_t             [       POINTS-1:0] point_q          [ENC_SLOTS];
+  logic               [    STENCIL_W-1:0] stencil_q        [ENC_SLOTS];
+  logic                                   uniform_q        [ENC_SLOTS];
+  value_t                                 min_q            [ENC_SLOTS];
+  value_t                                 max_q            [ENC_SLOTS];
 
   // The port stays closed until the first clock after reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -72,7 +71,7 @@ module wz_codec_enc_in
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_slot_q <= 1'b0;
+      fill_slot_q <= '0;
       in_count_q  <= '0;
       i1_valid_q  <= 1'b0;
     end else begin
@@ -80,7 +79,7 @@ module wz_codec_enc_in
       if (in_fire) begin
         in_count_q <= cache_codec_enc_beat.last ? '0 : in_count_q + 1'b1;
         if (cache_codec_enc_beat.last) begin
-          fill_slot_q <= !fill_slot_q;
+          fill_slot_q <= next_enc_slot(fill_slot_q);
         end
       end
     end
@@ -164,7 +163,7 @@ module wz_codec_enc_in
   logic   [RangeLevels:0]                   range_first_q;
   logic   [RangeLevels:0]                   range_last_q;
   logic   [RangeLevels:0]                   range_depth_q;
-  logic   [RangeLevels:0]                   range_slot_q;
+  logic   [RangeLevels:0][  ENC_SLOT_W-1:0] range_slot_q;
   value_t [RangeLevels:0][SAMPLE_LANES-1:0] range_min_q;
   value_t [RangeLevels:0][SAMPLE_LANES-1:0] range_max_q;
 
@@ -223,15 +222,16 @@ module wz_codec_enc_in
       slot_busy_q <= '0;
       slot_full_q <= '0;
     end else begin
-      for (int unsigned slot = 0; slot < 2; slot++) begin
-        if (in_fire && cache_codec_enc_beat.last && fill_slot_q == 1'(slot)) begin
+      for (int unsigned slot = 0; slot < ENC_SLOTS; slot++) begin
+        if (in_fire && cache_codec_enc_beat.last && fill_slot_q == ENC_SLOT_W'(slot)) begin
           slot_busy_q[slot] <= 1'b1;
-        end else if (enc_slot_release && enc_release_slot == 1'(slot)) begin
+        end else if (enc_slot_release && enc_release_slot == ENC_SLOT_W'(slot)) begin
           slot_busy_q[slot] <= 1'b0;
         end
-        if (range_valid_q[RangeLevels] && range_last_q[RangeLevels] && range_slot_q[RangeLevels] == 1'(slot)) begin
+        if (range_valid_q[RangeLevels] && range_last_q[RangeLevels] &&
+            range_slot_q[RangeLevels] == ENC_SLOT_W'(slot)) begin
           slot_full_q[slot] <= 1'b1;
-        end else if (enc_slot_release && enc_release_slot == 1'(slot)) begin
+        end else if (enc_slot_release && enc_release_slot == ENC_SLOT_W'(slot)) begin
           slot_full_q[slot] <= 1'b0;
         end
       end
@@ -246,13 +246,13 @@ module wz_codec_enc_in
   assign enc_write_slot = i1_slot_q;
   assign enc_write_beat = i1_beat_q;
   assign enc_write_data = i1_data_q;
-  assign enc_slot_full = slot_full_q[enc_read_slot];
-  assign enc_slot_tile = tile_q[enc_read_slot];
-  assign enc_slot_points = point_q[enc_read_slot];
-  assign enc_slot_stencil = stencil_q[enc_read_slot];
-  assign enc_slot_uniform = uniform_q[enc_read_slot];
-  assign enc_slot_min = min_q[enc_read_slot];
-  assign enc_slot_max = max_q[enc_read_slot];
+  assign enc_slot_full = slot_full_q;
+  assign enc_slot_tile = tile_q;
+  assign enc_slot_points = point_q;
+  assign enc_slot_stencil = stencil_q;
+  assign enc_slot_uniform = uniform_q;
+  assign enc_slot_min = min_q;
+  assign enc_slot_max = max_q;
   assign enc_in_idle = (slot_busy_q == '0) && (in_count_q == '0) && !i1_valid_q && (range_valid_q == '0);
 
 endmodule

@@ -4,13 +4,14 @@
 
 module wz_codec_enc_in_chk
   import wz_pkg::*;
+  import wz_codec_pkg::*;
 (
     input logic                     clk,
     input logic                     rst_n,
     input logic                     in_fire,
-    input logic                     fill_slot_q,
-    input logic [              1:0] slot_busy_q,
-    input logic [              1:0] slot_full_q,
+    input logic [   ENC_SLOT_W-1:0] fill_slot_q,
+    input logic [    ENC_SLOTS-1:0] slot_busy_q,
+    input logic [    ENC_SLOTS-1:0] slot_full_q,
     input logic [CODEC_BEATS_W-1:0] in_count_q
 );
 

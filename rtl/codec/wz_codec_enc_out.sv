@@ -17,15 +17,17 @@ module wz_codec_enc_out
     input  logic                                   side_write_slot,
     input  logic               [CODEC_BEATS_W-1:0] side_write_beat,
     input  logic               [ SIDE_FIELD_W-1:0] side_write_data,
-    output logic                                   raw_active,
     output logic                                   raw_read,
-    output logic                                   raw_slot,
+    output logic               [   ENC_SLOT_W-1:0] raw_slot,
     output logic               [CODEC_BEATS_W-1:0] raw_beat,
     input  logic               [   AXI_DATA_W-1:0] raw_rdata,
     input  logic                                   raw_double,
+    input  logic                                   raw_single,
     output logic                                   raw_release,
-    output logic                                   raw_release_slot,
+    output logic               [   ENC_SLOT_W-1:0] raw_release_slot,
     output logic                                   side_single,
+    output logic                                   side_busy,
+    output logic                                   side_busy_slot,
     output logic                                   codec_cache_enc_valid,
     input  logic                                   codec_cache_enc_ready,
     output wz_codec_enc_info_t                     codec_cache_enc_info,
@@ -69,7 +71,6 @@ module wz_codec_enc_out
   assign advance = !out_valid_q || codec_cache_enc_ready;
   assign read_issue = active_q && !reads_done_q && advance;
   assign read_last = read_beat_q == reads_total - 1'b1;
-  assign raw_active = active_q && raw_job;
   assign raw_read = read_issue && raw_job;
   assign side_read = read_issue && !raw_job;
   assign raw_slot = job_q.tile_slot;
@@ -147,7 +148,7 @@ module wz_codec_enc_out
       q2_valid_q  <= 1'b0;
       side_single <= 1'b0;
     end else begin
-      side_single <= advance && q1_valid_q && !raw_job && side_single_raw;
+      side_single <= advance && q1_valid_q && (raw_job ? raw_single : side_single_raw);
       if (advance) begin
         q1_valid_q <= read_issue;
         q2_valid_q <= q1_valid_q;
@@ -233,5 +234,7 @@ module wz_codec_enc_out
   assign codec_cache_enc_beat = out_beat_q;
   assign codec_cache_enc_info = job_q.info;
   assign out_idle = !active_q && !out_valid_q;
+  assign side_busy = active_q && !raw_job;
+  assign side_busy_slot = job_q.side_slot;
 
 endmodule

@@ -15,11 +15,16 @@ package wz_codec_pkg;
   localparam int unsigned EVAL_W = 44;
   localparam int unsigned PRED_W = EVAL_W - FRAC_W;
   localparam int unsigned RES_W = PRED_W + 1;
+  localparam int unsigned HALF_W = EVAL_W / 2;
   localparam int unsigned TAB_ENTRIES = 8;
   localparam int unsigned SAMPLE_IDX_W = 9;
   localparam int unsigned PLANES = 5;
   localparam int unsigned PLANE_IDX_W = 3;
   localparam int unsigned POINTS = 3 * PLANES;
+
+  // Encoder tile slots: one filling, one scanned, one written out raw
+  localparam int unsigned ENC_SLOTS = 3;
+  localparam int unsigned ENC_SLOT_W = 2;
 
   // ===========================================================================
   // Block layout
@@ -67,6 +72,16 @@ package wz_codec_pkg;
   typedef logic signed [EVAL_W-1:0] eval_t;
   typedef eval_t [TAB_ENTRIES-1:0] table_t;
 
+  // Three words to two, with the carry word already shifted into place
+  function automatic logic [2*EVAL_W-1:0] carry_save(input eval_t a, input eval_t b,
+                                                     input eval_t c);
+    eval_t sum;
+    eval_t carry;
+    sum   = a ^ b ^ c;
+    carry = ((a & b) | (a & c) | (b & c)) <<< 1;
+    return {sum, carry};
+  endfunction
+
   typedef struct packed {
     logic signed [BASE_W-1:0]  base;
     logic signed [SLOPE_W-1:0] gx;
@@ -75,19 +90,23 @@ package wz_codec_pkg;
 
   // Tile handed from the residual pass to the output side
   typedef struct packed {
-    wz_codec_enc_info_t  info;
-    wz_format_e          format;
-    logic [1:0]          samples_log2;
-    logic                pair_b;
-    logic                tile_slot;
-    logic                side_slot;
-    logic                error;
-    logic [HEADER_W-1:0] header;
+    wz_codec_enc_info_t    info;
+    wz_format_e            format;
+    logic [1:0]            samples_log2;
+    logic                  pair_b;
+    logic [ENC_SLOT_W-1:0] tile_slot;
+    logic                  side_slot;
+    logic                  error;
+    logic [HEADER_W-1:0]   header;
   } wz_codec_enc_job_t;
 
   // ===========================================================================
   // Tile geometry
   // ===========================================================================
+
+  function automatic logic [ENC_SLOT_W-1:0] next_enc_slot(input logic [ENC_SLOT_W-1:0] slot);
+    return (32'(slot) == ENC_SLOTS - 1) ? '0 : slot + 1'b1;
+  endfunction
 
   function automatic logic is_d16(input wz_format_e format);
     return format == FMT_D16;

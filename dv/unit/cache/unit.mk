@@ -16,6 +16,7 @@ CACHE_SRC := rtl/wz_lint.vlt rtl/wz_pkg.sv rtl/common/wz_ram_pkg.sv rtl/common/w
              rtl/common/wz_secded_enc.sv rtl/common/wz_secded_dec.sv rtl/common/wz_ram_sp.sv \
              rtl/common/wz_ram_1r1w.sv rtl/common/wz_ram_dup.sv rtl/common/wz_fifo.sv rtl/common/wz_fifo_ram.sv \
              rtl/common/wz_fifo_chk.sv \
+             $(shell cat rtl/codec/wz_codec.f rtl/codec/wz_codec_chk.f) \
              $(shell cat rtl/cache/wz_cache.f rtl/cache/wz_cache_chk.f) \
              dv/unit/cache/wz_dc_tb_pkg.sv dv/unit/cache/wz_dc_tb_mem.sv \
              dv/unit/cache/wz_dc_tb_ttab.sv dv/unit/cache/wz_dc_tb_stage.sv dv/unit/cache/wz_dc_tb.sv

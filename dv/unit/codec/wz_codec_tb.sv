@@ -14,7 +14,6 @@ module wz_codec_tb #(
   import wz_pkg::*;
 
   localparam int unsigned WatchdogCycles = 2000000;
-  localparam int unsigned EncSlotBeats = 10 * MSAA_MAX;
   localparam int unsigned DecSlotBeats = 4 * MSAA_MAX;
 
   typedef logic [AXI_DATA_W-1:0] beat_t;
@@ -73,6 +72,8 @@ module wz_codec_tb #(
   wz_codec_dec_beat_t       dec_out_beat;
   logic               [1:0] corrected;
   logic                     idle;
+  logic                     enc_idle;
+  logic                     dec_idle;
 
   wz_codec #(
       .MSAA_MAX(MSAA_MAX)
@@ -95,8 +96,11 @@ module wz_codec_tb #(
       .codec_cache_dec_ready(dec_out_ready),
       .codec_cache_dec_beat (dec_out_beat),
       .codec_cache_corrected(corrected),
-      .codec_cache_idle     (idle)
+      .codec_cache_enc_idle (enc_idle),
+      .codec_cache_dec_idle (dec_idle)
   );
+
+  assign idle = enc_idle && dec_idle;
 
   // ===========================================================================
   // Clock, watchdog, checks
@@ -106,6 +110,8 @@ module wz_codec_tb #(
   int unsigned passed;
   int unsigned failed;
   int unsigned corrected_count;
+  int unsigned enc_in_stalls;
+  int unsigned dec_in_stalls;
   int unsigned stall_percent;
   int unsigned seed;
 
@@ -117,6 +123,8 @@ module wz_codec_tb #(
   always @(posedge clk) begin
     cycle <= cycle + 1;
     corrected_count <= corrected_count + corrected;
+    if (enc_in_valid && !enc_in_ready) enc_in_stalls <= enc_in_stalls + 1;
+    if (dec_in_valid && !dec_in_ready) dec_in_stalls <= dec_in_stalls + 1;
     if (cycle > WatchdogCycles) begin
       $display("FAIL watchdog: no progress after %0d cycles", cycle);
       $display("%0d passed, %0d failed", passed, failed + 1);
@@ -373,26 +381,31 @@ module wz_codec_tb #(
     join
   endtask
 
-  // Rates on back-to-back one-plane tiles at the sample ceiling, no backpressure
-  task automatic measure_planar();
+  // Rates on back-to-back tiles of one kind at the sample ceiling, no backpressure. Input
+  // stalls are the cycles in which a beat was offered and not taken.
+  task automatic measure(input string prefix, input string label);
     enc_case_t picked[$];
     enc_result_t results[$];
     int unsigned beats;
     int unsigned start;
     int unsigned enc_span;
     int unsigned dec_span;
+    int unsigned enc_stalls;
+    int unsigned dec_stalls;
+    int unsigned out_beats;
     picked = {};
     foreach (enc_cases[i]) begin
       if (enc_cases[i].samples_log2 == $clog2(
               MSAA_MAX
           ) && enc_cases[i].format != 2 && enc_cases[i].name.substr(
-              0, 6
-          ) == "planar1") begin
+              0, prefix.len() - 1
+          ) == prefix) begin
         picked.push_back(enc_cases[i]);
       end
     end
     beats = 0;
     foreach (picked[i]) beats += picked[i].beats.size();
+    enc_stalls = enc_in_stalls;
     start = cycle;
     fork
       begin
@@ -407,7 +420,11 @@ module wz_codec_tb #(
         end
       end
     join
-    enc_span = cycle - start;
+    enc_span   = cycle - start;
+    enc_stalls = enc_in_stalls - enc_stalls;
+    out_beats  = 0;
+    foreach (results[i]) out_beats += results[i].beats.size();
+    dec_stalls = dec_in_stalls;
     start = cycle;
     fork
       begin
@@ -420,13 +437,17 @@ module wz_codec_tb #(
         foreach (results[i]) begin
           dec_result_t d;
           collect_dec(d);
-          check(d.beats == picked[i].beats && d.reject == 0, {"planar rate run: ", picked[i].name});
+          check(d.beats == picked[i].beats && d.reject == 0, {label, " rate run: ", picked[i].name
+                });
         end
       end
     join
-    dec_span = cycle - start;
-    $display("encoder planar: %0d raw beats in %0d cycles", beats, enc_span);
-    $display("decoder planar: %0d raw beats in %0d cycles", beats, dec_span);
+    dec_span   = cycle - start;
+    dec_stalls = dec_in_stalls - dec_stalls;
+    $display("encoder %s: %0d raw beats in %0d cycles, %0d input stall cycles", label, beats,
+             enc_span, enc_stalls);
+    $display("decoder %s: %0d raw beats in %0d cycles, %0d input stall cycles for %0d block beats",
+             label, beats, dec_span, dec_stalls, out_beats);
   endtask
 
   // Decoder vectors: reference-model blocks, valid and malformed
@@ -482,7 +503,11 @@ module wz_codec_tb #(
       begin
         drive_enc(enc_cases[index]);
         enc_in_valid <= 1'b0;
-        u_dut.u_enc.u_buf.u_ram.inject_error(slot * EncSlotBeats + 1, mask);
+        case (slot)
+          0: u_dut.u_enc.g_slot[0].u_buf.u_ram.inject_error(1, mask);
+          1: u_dut.u_enc.g_slot[1].u_buf.u_ram.inject_error(1, mask);
+          default: u_dut.u_enc.g_slot[2].u_buf.u_ram.inject_error(1, mask);
+        endcase
       end
       collect_enc(r);
     join
@@ -563,7 +588,8 @@ module wz_codec_tb #(
     run_encoder(1'b1);
     $display("encoder: %0d raw beats in %0d cycles", enc_beats_in, enc_cycles);
     run_decoder();
-    measure_planar();
+    measure("planar1", "planar");
+    measure("random", "raw");
     stall_percent = 30;
     run_encoder(1'b0);
     run_decoder();

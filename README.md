@@ -29,7 +29,7 @@ reported and confined.
                      ▼                               │                     │
                  wz_mem_if ◄─────────────────────────┘            wz_late_test (retirement) ──► color back end
                      │
-                AXI4 256-bit master              wz_codec (encoder, decoder, checker): built, not yet placed
+                AXI4 256-bit master              wz_codec (encoder, decoder, checker) inside wz_depth_cache
 ```
 
 ## Features
@@ -49,7 +49,7 @@ The status of each feature in this release is listed below.
 | Fast clear: ordered event, depth-cache drop, HiZ rewrite, tile states at 64 tiles per clock, raw tiles of the old value outside the rectangle when the value changes | built |
 | Abort in drain and discard mode, with write-back or invalidation of the depth cache, HiZ-unreliable marking | built; the idle bound is missed with line fills and write-backs outstanding (known issue 6) |
 | APB registers, interrupt, flush, fault FIFO, queries, fences, counters, watchdog | built |
-| Lossless 4:1 and 2:1 codec with decode checker | built and unit-tested, not placed in the fill and write-back path (known issue 5) |
+| Lossless 4:1 and 2:1 codec with decode checker, in the depth cache's fill and write-back path, compression enabled per surface | built |
 
 ## Repository
 
