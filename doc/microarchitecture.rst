@@ -453,7 +453,10 @@ are paired into lines and written beside the direct lines, the two sources
 taking turns at the bank port. A read error response, a fill-buffer parity
 error, an uncorrectable decoder buffer error and a rejected block (cause 6)
 all leave the tag entry resident and poisoned, which releases the packets
-queued behind it.
+queued behind it. A block that the decoder flags before its last beat is
+not expanded into the banks any further. Its fill ends as soon as the lines
+already paired have been written, and the miss entry stays allocated, taking
+and dropping the decoder's remaining beats, until the block's last beat.
 
 Eviction and flush write a tile through the encoder. The write-back engine
 reads the tile's lines through the bank arbiter into an 8-line buffer, which
@@ -856,40 +859,52 @@ codec_cache_dec_idle        out     logic                  Decoder holds no bloc
 
 The encoder takes the raw tile in memory order, the depth plane and then,
 for D32F S8, the stencil plane, with ``last`` on the final beat. It writes the
-tile into one of three slots, each its own buffer of ``10 * MSAA_MAX`` beats
-with SECDED per 64-bit word, and on the way captures the 15 plane points,
-checks that the stencil is uniform and reduces the exact depth range. Three
-steps then follow in slot order, each on its own tile: the fit (slopes, the
-slope tables of ``wz_codec_plane_tab``, the base and the field check), the
-residual pass, which reads the slot once and evaluates the five planes of
-section 9.9 of the interface specification on 16 lanes, and the format
-choice. Fit and choice use one of two plane sets, so the next tile's fit runs
-while the current one is scanned, and a residual pass starts in the cycle
-after the previous one's last read. The pass writes the fields of all three
-candidates into its set's half of the field buffer (``8 * MSAA_MAX`` entries
-per half, SECDED per 64-bit word). The output side packs the chosen fields and
-adds the header chunks, or reads a raw tile back from its slot. A compressed
-tile frees its slot at the choice and a raw one after its last beat, so
-filling, scanning and raw write-out use three different slots at once. The
-encoder info (state, beat count and the HiZ range codes of section 9.4) is
-stable with every beat of the tile. An uncorrectable buffer error sets
-``error`` on the beats from that point, and the depth cache then poisons the
-tile.
+tile into one of four slots, each its own buffer of ``10 * MSAA_MAX`` beats
+behind the RAM wrapper with SECDED per 64-bit word, and on the way captures
+the 15 plane points, checks that the stencil is uniform and reduces the exact
+depth range. Three steps then follow in slot order, each on its own tile: the
+fit, the residual pass and the format choice. The fit forms the slopes, builds
+the slope tables of ``wz_codec_plane_tab``, the base and the field check, and
+sums each lane's offset. The residual pass reads the slot once and evaluates
+the five planes of section 9.9 of the interface specification on 16 lanes.
+Fit and choice use one of two plane sets, so the next tile's fit runs while
+the current one is scanned, and a residual pass starts in the cycle after the
+previous one's last read. The pass writes the fields of all three candidates
+into its set's half of the field buffer (``8 * MSAA_MAX`` entries per half,
+SECDED per 64-bit word). The output side packs the chosen fields and adds the
+header chunks, or reads a raw tile back from its slot. It takes the next tile
+in the cycle after the last read of the current one, and each beat carries
+its tile's format, header chunk and info down the read pipeline. A compressed
+tile frees its slot at the choice and a raw one after its last beat. Four
+slots are needed because a raw tile holds its slot from its first input beat
+to its last output beat, about three tile lengths plus 30 cycles. The encoder
+info (state, beat count and the HiZ range codes of section 9.4) is stable with
+every beat of the tile. An uncorrectable buffer error sets ``error`` on the
+beats from that point, and the depth cache then poisons the tile.
+
+A sample's plane sum is split in two parts, because the pixel index of a
+sample is the beat's first pixel plus a lane part whose bits do not overlap.
+The lane part (the pixel bits below the beat's first pixel and the sample
+slot) depends only on the lane, the format and the sample count, so the fit
+sums it once per tile for each lane and plane, four lanes per cycle, into a
+lane offset register. The beat part (base and the table terms of the beat's
+first pixel) is summed once per beat and plane. Each lane then adds its
+offset and the negated stored value without any table lookup.
 
 The decoder writes a C41 or C21 block into one of two slots of its buffer
 (``4 * MSAA_MAX`` beats each, SECDED per 64-bit word) and captures the header
 chunks. Each slot has its own header checks and plane tables, which are set
 up while the other slot is expanded, so consecutive blocks leave at one raw
-beat per cycle, depth plane first, with the verdict on the last beat. A RAW
-fill passes straight through once every earlier block has left. The depth
-cache sends only compressed blocks through the decoder.
+beat per cycle, depth plane first. The reject flag is set on the beat at which
+a rule first fails and on every later beat of the block. A RAW fill passes
+straight through once every earlier block has left. The depth cache sends only
+compressed blocks through the decoder.
 
-Every evaluation sum (base, three table terms and the stored value or the
-residual) is reduced by three carry-save levels to two 44-bit words, and the
-44-bit add is split into a 22-bit low half and a high half that takes the
-carry in the next stage. The fit's base uses the same split. The slope tables
-of ``wz_codec_plane_tab`` still hold one 36-bit and two 44-bit adds in single
-stages. They run once per tile inside the fit and have not been timed. The
+Every evaluation sum is reduced by carry-save levels to two 44-bit words, and
+the 44-bit add is split into a 22-bit low half and a high half that takes the
+carry in the next stage. The fit's base, the lane offsets and every add of
+``wz_codec_plane_tab`` (the 36-bit slope multiples and the 44-bit sample
+terms) use the same split, so no stage holds an add wider than 22 bits. The
 stages of the streaming paths are listed in the following table. The
 encoder's residual pass never stalls, and its output side and the decoder's
 read side each stall as a whole.
@@ -897,10 +912,10 @@ read side each stall as a whole.
 =====  ==========================================  ======================  ======================================
 Stage  Encoder residual pass                       Encoder output side     Decoder
 =====  ==========================================  ======================  ======================================
-1      Tile buffer RAM read                        Field or tile buffer    Block buffer RAM read
+1      Tile buffer RAM read, beat sums             Field or tile buffer    Block buffer RAM read
                                                    RAM read
 2      SECDED correction                           SECDED correction       SECDED correction
-3      Table lookup, carry-save sums               Packing, output         Field extraction, table lookup,
+3      Carry-save sums with the lane offset        Packing, output         Field extraction, table lookup,
                                                    register                carry-save sums
 4      Low half of the add                                                 Low half of the add
 5      High half, floor, residual                                          High half, floor, value
@@ -931,8 +946,9 @@ Compressed over raw bytes, all planar tiles        57.7%
 Decoder output gaps inside a tile, ready held      0
 =================================================  ================
 
-The fit takes nine cycles, so a tile shorter than that (1x D16, four beats)
-is encoded at less than one beat per cycle. One-plane D16 and D24S8 tiles
+The fit takes 13 cycles and a plane set is held from the fit to the choice,
+so a tile shorter than about 16 beats (1x and 2x tiles) is encoded at less
+than one beat per cycle. One-plane D16 and D24S8 tiles
 land in 4:1. A one-plane D32F tile lands in 4:1 only when its float bits share
 one exponent, which the unit test's steep planes often cross, so most of the
 planar shortfall comes from D32F and from two-plane tiles.
@@ -959,7 +975,7 @@ Fill buffer                 max(32, 2 x DCACHE_KB)       128 lines         32 li
 HiZ records                 HIZ_ENTRIES, 8 per line      4,096             1,024
 Tile states                 8,192, 64 per line           128 lines         128 lines
 Fault FIFO                  fixed                        16 records        16 records
-Encoder buffer              3 x 10 x MSAA_MAX beats      240 x 288 bits    240 x 288 bits
+Encoder buffer              4 x 10 x MSAA_MAX beats      320 x 288 bits    320 x 288 bits
 Encoder field buffer        2 x 8 x MSAA_MAX entries     128 x 288 bits    128 x 288 bits
 Decoder block buffer        2 x 4 x MSAA_MAX beats       64 x 288 bits     64 x 288 bits
 ==========================  ===========================  ================  ================

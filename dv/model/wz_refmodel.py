@@ -58,7 +58,7 @@ HIZ_LINES_RESIDENT = 128
 
 # The Interface Specification's release status: while the codec is not built, a fill of a 4:1 or 2:1
 # tile is a rejected block, however well formed the block is.
-CODEC_BUILT_IN_RELEASE = False
+CODEC_BUILT_IN_RELEASE = True
 
 FAULT_CODEC_REJECT = 6
 FULL_RANGE_RECORD = 0xFFFF0000

@@ -79,8 +79,8 @@ module wz_dc_miss
   localparam int unsigned HalfW = AXI_DATA_W + AXI_DATA_W / 64;
 
   // Beats of a compressed block, a quarter or a half of the depth plane
-  function automatic logic [6:0] block_beats(input wz_format_e format, input logic [1:0] samples_log2,
-                                             input wz_tile_state_e state);
+  function automatic logic [6:0] block_beats(
+      input wz_format_e format, input logic [1:0] samples_log2, input wz_tile_state_e state);
     logic [6:0] depth;
     depth = 7'({plane_lines(format, samples_log2, 1'b0), 1'b0});
     return (state == TSTATE_C41) ? depth >> 2 : depth >> 1;
@@ -398,7 +398,9 @@ module wz_dc_miss
   ), 1'b0};
   assign beat_stencil = !m_comp_q[beat_miss] && (beat_count >= beat_depth_total);
   assign beat_in_plane = beat_stencil ? (beat_count - beat_depth_total) : beat_count;
-  assign beat_line = fb_add(beat_stencil ? m_stencil_base_q[beat_miss] : m_base_q[beat_miss], 7'(beat_in_plane[6:1]));
+  assign beat_line = fb_add(
+      beat_stencil ? m_stencil_base_q[beat_miss] : m_base_q[beat_miss], 7'(beat_in_plane[6:1])
+  );
   assign beat_plane_end = beat_stencil ? (beat_in_plane == 7'({plane_lines(
       m_tile_q[beat_miss].format, m_tile_q[beat_miss].samples_log2, 1'b1
   ), 1'b0} - 7'd1)) : (beat_in_plane == beat_depth_total - 7'd1);
@@ -745,10 +747,34 @@ module wz_dc_miss
     plane_lines(m_tile_q[order_miss].format, m_tile_q[order_miss].samples_log2, 1'b0), 1'b0
   });
   assign dec_in_plane = codec_miss_dec_beat.stencil_plane ? dec_count_q - dec_depth_beats : dec_count_q;
+  // A block found bad before its last beat is dropped from that beat on, and its fill ends
+  // once the lines already paired have left, so the fault record does not wait for the
+  // rest of the expansion
+  logic [Misses-1:0] m_early_q;
+  logic [Misses-1:0] m_early_sent_q;
+  logic              dec_bad;
+  logic              early_start;
+  logic              early_done_valid;
+  logic [ MissW-1:0] early_done_miss;
+
+  assign dec_bad = codec_miss_dec_beat.reject || codec_miss_dec_beat.error;
   assign miss_codec_dec_ready = order_valid && (!dec_hold_valid_q || dline_room);
   assign dec_accept = codec_miss_dec_valid && miss_codec_dec_ready;
-  assign dec_push = dec_accept && dec_hold_valid_q;
+  assign early_start = dec_accept && dec_bad && !codec_miss_dec_beat.last && !m_early_q[order_miss];
+  assign dec_push = dec_accept && dec_hold_valid_q && !m_early_q[order_miss] && !early_start;
   assign order_pop = dec_accept && codec_miss_dec_beat.last;
+
+  always_comb begin
+    early_done_valid = 1'b0;
+    early_done_miss  = '0;
+    for (int m = Misses - 1; m >= 0; m--) begin
+      if (m_early_q[m] && !m_early_sent_q[m]) begin
+        early_done_valid = 1'b1;
+        early_done_miss  = MissW'(m);
+      end
+    end
+    early_done_valid = early_done_valid && !dline_valid;
+  end
 
   assign dec_in.addr.cache_entry = m_tile_q[order_miss].entry;
   assign dec_in.addr.stencil_plane = codec_miss_dec_beat.stencil_plane;
@@ -822,15 +848,15 @@ module wz_dc_miss
   logic [MissW-1:0] line_miss;
   logic             dline_done;
 
-  assign line_done       = out_valid && out_grant && out_line.last;
-  assign line_miss       = out_line.miss;
-  assign slot_finish     = line_done && out_line.drain;
+  assign line_done = out_valid && out_grant && out_line.last;
+  assign line_miss = out_line.miss;
+  assign slot_finish = line_done && out_line.drain;
   assign slot_finish_idx = out_line.addr.stencil_plane ? m_stencil_slot_q[line_miss] : m_slot_q[line_miss];
 
   // A block's buffer lines are free once its last beat has been read for the decoder
-  assign feed_finish     = feed_stage_valid_q && feed_stage_last_q;
+  assign feed_finish = feed_stage_valid_q && feed_stage_last_q;
   assign feed_finish_idx = m_slot_q[feed_stage_miss_q];
-  assign dline_done      = dline_valid && dline_grant && dline.last;
+  assign dline_done = dline_valid && dline_grant && dline.last;
 
   // ===========================================================================
   // Entry updates and completion
@@ -866,6 +892,8 @@ module wz_dc_miss
       m_done_q         <= '0;
       m_comp_q         <= '0;
       m_tstate_q       <= '{default: TSTATE_RAW};
+      m_early_q        <= '0;
+      m_early_sent_q   <= '0;
     end else begin
       if (tags_miss_alloc_valid) begin
         m_valid_q[free_miss_q]       <= 1'b1;
@@ -944,9 +972,31 @@ module wz_dc_miss
         end
       end
 
+      // Early end of a bad block, with its entry kept until the decoder's last beat
+      if (early_start) begin
+        m_early_q[order_miss] <= 1'b1;
+        if (!m_error_q[order_miss]) begin
+          m_error_q[order_miss] <= 1'b1;
+          m_cause_q[order_miss] <= codec_miss_dec_beat.error ? FAULT_ECC_DCACHE : FAULT_CODEC_REJECT;
+        end
+      end
+      if (early_done_valid) begin
+        m_done_q[early_done_miss]       <= 1'b1;
+        m_early_sent_q[early_done_miss] <= 1'b1;
+      end
+
       if (done_valid) begin
-        m_done_q[done_miss]  <= 1'b0;
-        m_valid_q[done_miss] <= 1'b0;
+        m_done_q[done_miss] <= 1'b0;
+        if (!(m_early_q[done_miss] && order_valid && order_miss == done_miss && !order_pop)) begin
+          m_valid_q[done_miss]      <= 1'b0;
+          m_early_q[done_miss]      <= 1'b0;
+          m_early_sent_q[done_miss] <= 1'b0;
+        end
+      end
+      if (order_pop && m_early_q[order_miss] && m_early_sent_q[order_miss] && !m_done_q[order_miss]) begin
+        m_valid_q[order_miss]      <= 1'b0;
+        m_early_q[order_miss]      <= 1'b0;
+        m_early_sent_q[order_miss] <= 1'b0;
       end
     end
   end

@@ -26,6 +26,16 @@ module wz_codec_enc
   localparam int unsigned BufAddrW = $clog2(SlotBeats);
   localparam int unsigned Sets = 2;
 
+  // Fit steps: slope tables (six stages), base sums, base in two halves, field check. The
+  // lane offsets are summed four lanes per step from FitSums and written two steps later.
+  localparam logic [3:0] FitSums = 4'd7;
+  localparam logic [3:0] FitBaseLow = 4'd8;
+  localparam logic [3:0] FitBaseHigh = 4'd9;
+  localparam logic [3:0] FitUsable = 4'd10;
+  localparam logic [3:0] FitEnd = 4'd12;
+  localparam int unsigned GroupLanes = 4;
+  localparam int unsigned Groups = SAMPLE_LANES / GroupLanes;
+
   typedef logic [31:0] value_t;
   typedef logic signed [SLOPE_W-1:0] slope_t;
   typedef logic signed [RES_W-1:0] res_t;
@@ -43,8 +53,7 @@ module wz_codec_enc
   // Input side
   // ===========================================================================
 
-  logic                                         slot_release;
-  logic               [   ENC_SLOT_W-1:0]       release_slot;
+  logic               [    ENC_SLOTS-1:0]       slot_release;
   logic                                         in_write;
   logic               [   ENC_SLOT_W-1:0]       in_write_slot;
   logic               [CODEC_BEATS_W-1:0]       in_write_beat;
@@ -66,7 +75,6 @@ module wz_codec_enc
       .cache_codec_enc_tile (cache_codec_enc_tile),
       .cache_codec_enc_beat (cache_codec_enc_beat),
       .enc_slot_release     (slot_release),
-      .enc_release_slot     (release_slot),
       .enc_write            (in_write),
       .enc_write_slot       (in_write_slot),
       .enc_write_beat       (in_write_beat),
@@ -115,7 +123,7 @@ module wz_codec_enc
   // The set's field slot must also be out of the output side's hands
   assign fit_start = !fit_active_q && slot_full[fit_slot_q] && !set_ready_q[fit_set_q] &&
       !(side_busy && side_busy_slot == fit_set_q);
-  assign fit_end = (fit_start && fit_skip) || (fit_active_q && fit_step_q == 4'd8 && &tab_done[fit_set_q]);
+  assign fit_end = (fit_start && fit_skip) || (fit_active_q && fit_step_q == FitEnd && &tab_done[fit_set_q]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,7 +135,7 @@ module wz_codec_enc
       if (fit_start && !fit_skip) begin
         fit_active_q <= 1'b1;
         fit_step_q   <= '0;
-      end else if (fit_active_q && fit_step_q != 4'd8) begin
+      end else if (fit_active_q && fit_step_q != FitEnd) begin
         fit_step_q <= fit_step_q + 1'b1;
       end
       if (fit_end) begin
@@ -204,14 +212,14 @@ module wz_codec_enc
       );
 
       always_ff @(posedge clk) begin
-        if (fit_active_q && fit_set_q == 1'(set) && fit_step_q == 4'd6) begin
+        if (fit_active_q && fit_set_q == 1'(set) && fit_step_q == FitBaseHigh) begin
           base_q[set][plane] <= {
             fit_save_q[plane][EVAL_W-1:HALF_W] + fit_carry_q[plane][EVAL_W-1:HALF_W] +
                                  (EVAL_W - HALF_W)'(fit_low_carry_q[plane]),
             fit_low_q[plane]
           };
         end
-        if (fit_active_q && fit_set_q == 1'(set) && fit_step_q == 4'd7) begin
+        if (fit_active_q && fit_set_q == 1'(set) && fit_step_q == FitUsable) begin
           usable_q[set][plane] <= fits_signed(base_q[set][plane], base_w(fit_tile.format)) &&
               fits_signed(EVAL_W'(signed'(gx_q[set][plane])), slope_w(fit_tile.format)) &&
               fits_signed(EVAL_W'(signed'(gy_q[set][plane])), slope_w(fit_tile.format));
@@ -244,13 +252,97 @@ module wz_codec_enc
         (HALF_W + 1)'(fit_carry_q[plane][HALF_W-1:0]);
 
     always_ff @(posedge clk) begin
-      if (fit_active_q && fit_step_q == 4'd4) begin
+      if (fit_active_q && fit_step_q == FitSums) begin
         fit_save_q[plane]  <= fit_save;
         fit_carry_q[plane] <= fit_carry | EVAL_W'(1);
       end
-      if (fit_active_q && fit_step_q == 4'd5) begin
+      if (fit_active_q && fit_step_q == FitBaseLow) begin
         fit_low_q[plane]       <= fit_low[HALF_W-1:0];
         fit_low_carry_q[plane] <= fit_low[HALF_W];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Fit side: lane offsets
+  // ===========================================================================
+
+  // A lane's offset is the part of the plane sum that depends on the lane alone: the
+  // pixel bits below the beat's first pixel and the sample slot. The beat's own part is
+  // added once per beat on the scan side.
+  logic                                                  group_valid_q      [2];
+  logic  [       1:0]                                    group_index_q      [2];
+  logic                                                  group_set_q        [2];
+  eval_t [PLANES-1:0][GroupLanes-1:0]                    group_save_q;
+  eval_t [PLANES-1:0][GroupLanes-1:0]                    group_carry_q;
+  logic  [PLANES-1:0][GroupLanes-1:0][       HALF_W-1:0] group_low_q;
+  logic  [PLANES-1:0][GroupLanes-1:0]                    group_low_carry_q;
+  logic  [PLANES-1:0][GroupLanes-1:0][EVAL_W-HALF_W-1:0] group_save_high_q;
+  logic  [PLANES-1:0][GroupLanes-1:0][EVAL_W-HALF_W-1:0] group_carry_high_q;
+  logic                                                  group_issue;
+  logic  [       1:0]                                    group_issue_index;
+
+  assign group_issue = fit_active_q && fit_step_q >= FitSums && fit_step_q < FitSums + 4'(Groups);
+  assign group_issue_index = 2'(fit_step_q - FitSums);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_valid_q <= '{default: 1'b0};
+    end else begin
+      group_valid_q[0] <= group_issue;
+      group_valid_q[1] <= group_valid_q[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (group_issue) begin
+      group_index_q[0] <= group_issue_index;
+      group_set_q[0]   <= fit_set_q;
+    end
+    if (group_valid_q[0]) begin
+      group_index_q[1] <= group_index_q[0];
+      group_set_q[1]   <= group_set_q[0];
+    end
+  end
+
+  for (genvar plane = 0; plane < PLANES; plane++) begin : g_group_plane
+    for (genvar i = 0; i < GroupLanes; i++) begin : g_group_lane
+      logic [     3:0] lane;
+      logic [     5:0] pixel_low;
+      logic [     2:0] slot;
+      logic [HALF_W:0] low;
+
+      assign lane = {group_issue_index, 2'(i)};
+      assign pixel_low = is_d16(
+          fit_tile.format
+      ) ? 6'(lane >> fit_tile.samples_log2) : 6'(lane[2:0] >> fit_tile.samples_log2);
+      assign slot = sample_slot(lane[2:0], fit_tile.samples_log2);
+
+      always_ff @(posedge clk) begin
+        if (group_issue) begin
+          {group_save_q[plane][i], group_carry_q[plane][i]} <= carry_save(
+              tab_x[fit_set_q][plane][morton_x(
+                  pixel_low
+              )],
+              tab_y[fit_set_q][plane][morton_y(
+                  pixel_low
+              )],
+              tab_s[fit_set_q][plane][slot]
+          );
+        end
+      end
+
+      // The 44-bit add takes two steps, low half first
+      assign low = (HALF_W + 1)'(group_save_q[plane][i][HALF_W-1:0]) +
+          (HALF_W + 1)'(group_carry_q[plane][i][HALF_W-1:0]);
+
+      always_ff @(posedge clk) begin
+        if (group_valid_q[0]) begin
+          group_low_q[plane][i]        <= low[HALF_W-1:0];
+          group_low_carry_q[plane][i]  <= low[HALF_W];
+          group_save_high_q[plane][i]  <= group_save_q[plane][i][EVAL_W-1:HALF_W];
+          group_carry_high_q[plane][i] <= group_carry_q[plane][i][EVAL_W-1:HALF_W];
+        end
       end
     end
   end
@@ -341,9 +433,19 @@ module wz_codec_enc
     );
   end
 
-  assign raw_rdata  = slot_rdata[raw_slot];
-  assign raw_double = slot_double[raw_slot];
-  assign raw_single = slot_single[raw_slot];
+  // The output side takes the next tile after its last read, so the read data is
+  // selected by the slot that was read rather than by the current job
+  logic [ENC_SLOT_W-1:0] raw_read_slot_q;
+
+  always_ff @(posedge clk) begin
+    if (raw_read) begin
+      raw_read_slot_q <= raw_slot;
+    end
+  end
+
+  assign raw_rdata  = slot_rdata[raw_read_slot_q];
+  assign raw_double = slot_double[raw_read_slot_q];
+  assign raw_single = slot_single[raw_read_slot_q];
 
   // Stage valid bits: p1 buffer read, p2 corrected, p3 carry-save sums, p4 low half,
   // p5 residual, p6 fields
@@ -390,6 +492,35 @@ module wz_codec_enc
   end
 
   // ===========================================================================
+  // Scan side: beat sums
+  // ===========================================================================
+
+  // Base and the table terms of the beat's first pixel, once per beat and plane
+  eval_t [PLANES-1:0] beat_save_q;
+  eval_t [PLANES-1:0] beat_carry_q;
+  logic  [       5:0] beat_pixel;
+
+  assign beat_pixel = is_d16(
+      pipe_tag_q[1].format
+  ) ? 6'((SAMPLE_IDX_W'(pipe_tag_q[1].beat) << 4) >> pipe_tag_q[1].samples_log2) :
+      6'((SAMPLE_IDX_W'(pipe_tag_q[1].beat) << 3) >> pipe_tag_q[1].samples_log2);
+
+  for (genvar plane = 0; plane < PLANES; plane++) begin : g_beat
+    always_ff @(posedge clk) begin
+      if (pipe_valid_q[1]) begin
+        {beat_save_q[plane], beat_carry_q[plane]} <= carry_save(
+            base_q[pipe_tag_q[1].set][plane],
+            tab_x[pipe_tag_q[1].set][plane][morton_x(
+                beat_pixel
+            )],
+            tab_y[pipe_tag_q[1].set][plane][morton_y(
+                beat_pixel)]
+        );
+      end
+    end
+  end
+
+  // ===========================================================================
   // Scan side: plane evaluation per lane
   // ===========================================================================
 
@@ -400,27 +531,21 @@ module wz_codec_enc
   logic [SAMPLE_LANES-1:0] lane_on_q;
 
   for (genvar lane = 0; lane < SAMPLE_LANES; lane++) begin : g_lane
-    logic  [SAMPLE_IDX_W-1:0]                    sample;
-    logic  [             5:0]                    pixel;
-    logic  [             2:0]                    slot;
-    logic                                        set;
-    logic                                        tl_fits;
-    logic                                        tr_fits;
-    logic  [   W32_RES41-1:0]                    negated41;
-    logic  [   W32_RES21-1:0]                    negated21a;
-    logic  [   W32_RES21-1:0]                    negated21b;
-    eval_t                                       stored;
-    eval_t [      PLANES-1:0]                    save_q;
-    eval_t [      PLANES-1:0]                    carry_q;
-    logic  [      PLANES-1:0][       HALF_W-1:0] low_q;
-    logic  [      PLANES-1:0]                    low_carry_q;
-    logic  [      PLANES-1:0][EVAL_W-HALF_W-1:0] save_high_q;
-    logic  [      PLANES-1:0][EVAL_W-HALF_W-1:0] carry_high_q;
-    res_t  [      PLANES-1:0]                    diff_q;
+    logic                                     set;
+    logic                                     tl_fits;
+    logic                                     tr_fits;
+    logic  [W32_RES41-1:0]                    negated41;
+    logic  [W32_RES21-1:0]                    negated21a;
+    logic  [W32_RES21-1:0]                    negated21b;
+    eval_t                                    stored;
+    eval_t [   PLANES-1:0]                    save_q;
+    eval_t [   PLANES-1:0]                    carry_q;
+    logic  [   PLANES-1:0][       HALF_W-1:0] low_q;
+    logic  [   PLANES-1:0]                    low_carry_q;
+    logic  [   PLANES-1:0][EVAL_W-HALF_W-1:0] save_high_q;
+    logic  [   PLANES-1:0][EVAL_W-HALF_W-1:0] carry_high_q;
+    res_t  [   PLANES-1:0]                    diff_q;
 
-    assign sample = lane_sample(pipe_tag_q[2].format, pipe_tag_q[2].beat, 4'(lane));
-    assign pixel  = sample_pixel(sample, pipe_tag_q[2].samples_log2);
-    assign slot   = sample_slot(sample[2:0], pipe_tag_q[2].samples_log2);
     assign set    = pipe_tag_q[2].set;
     assign stored = ~(EVAL_W'(lane_depth(pipe_tag_q[2].format, pipe_data_q, 4'(lane))) <<< FRAC_W);
 
@@ -428,18 +553,29 @@ module wz_codec_enc
       eval_t save;
       eval_t carry;
       logic [HALF_W:0] low;
+      eval_t lane_off_q[Sets];
 
-      // Base, three table terms and the negated stored value reduced to two words. The
-      // negation's +1 rides in the free low bit of the shifted carry word.
+      // Offset of this lane, written by the fit's last group stage
+      for (genvar set_index = 0; set_index < Sets; set_index++) begin : g_off
+        always_ff @(posedge clk) begin
+          if (group_valid_q[1] && group_set_q[1] == 1'(set_index) &&
+              group_index_q[1] == 2'(lane / GroupLanes)) begin
+            lane_off_q[set_index] <= {
+              group_save_high_q[plane][lane%GroupLanes] + group_carry_high_q[plane][lane%GroupLanes] +
+                  (EVAL_W - HALF_W)'(group_low_carry_q[plane][lane%GroupLanes]),
+              group_low_q[plane][lane%GroupLanes]
+            };
+          end
+        end
+      end
+
+      // Beat sum (two words), lane offset and the negated stored value reduced to two words.
+      // The negation's +1 rides in the free low bit of the shifted carry word.
       always_comb begin
         eval_t s1;
         eval_t c1;
-        eval_t s2;
-        eval_t c2;
-        {s1, c1} = carry_save(base_q[set][plane], tab_x[set][plane][morton_x(pixel)],
-                              tab_y[set][plane][morton_y(pixel)]);
-        {s2, c2} = carry_save(s1, c1, tab_s[set][plane][slot]);
-        {save, carry} = carry_save(s2, c2, stored);
+        {s1, c1} = carry_save(beat_save_q[plane], beat_carry_q[plane], lane_off_q[set]);
+        {save, carry} = carry_save(s1, c1, stored);
       end
 
       always_ff @(posedge clk) begin
@@ -641,8 +777,16 @@ module wz_codec_enc
   end
 
   // A compressed tile leaves its slot once its fields are held, a raw one after its last beat
-  assign slot_release = (job_valid && job.info.state != TSTATE_RAW) || raw_release;
-  assign release_slot = raw_release ? raw_release_slot : decide_slot_q;
+  // The output side can free a raw tile's slot in the cycle a compressed one is chosen
+  always_comb begin
+    slot_release = '0;
+    if (job_valid && job.info.state != TSTATE_RAW) begin
+      slot_release[decide_slot_q] = 1'b1;
+    end
+    if (raw_release) begin
+      slot_release[raw_release_slot] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -12,8 +12,7 @@ module wz_codec_enc_in
     output logic                                         cache_codec_enc_ready,
     input  wz_codec_enc_tile_t                           cache_codec_enc_tile,
     input  wz_codec_beat_t                               cache_codec_enc_beat,
-    input  logic                                         enc_slot_release,
-    input  logic               [   ENC_SLOT_W-1:0]       enc_release_slot,
+    input  logic               [    ENC_SLOTS-1:0]       enc_slot_release,
     output logic                                         enc_write,
     output logic               [   ENC_SLOT_W-1:0]       enc_write_slot,
     output logic               [CODEC_BEATS_W-1:0]       enc_write_beat,
@@ -225,13 +224,13 @@ module wz_codec_enc_in
       for (int unsigned slot = 0; slot < ENC_SLOTS; slot++) begin
         if (in_fire && cache_codec_enc_beat.last && fill_slot_q == ENC_SLOT_W'(slot)) begin
           slot_busy_q[slot] <= 1'b1;
-        end else if (enc_slot_release && enc_release_slot == ENC_SLOT_W'(slot)) begin
+        end else if (enc_slot_release[slot]) begin
           slot_busy_q[slot] <= 1'b0;
         end
         if (range_valid_q[RangeLevels] && range_last_q[RangeLevels] &&
             range_slot_q[RangeLevels] == ENC_SLOT_W'(slot)) begin
           slot_full_q[slot] <= 1'b1;
-        end else if (enc_slot_release && enc_release_slot == ENC_SLOT_W'(slot)) begin
+        end else if (enc_slot_release[slot]) begin
           slot_full_q[slot] <= 1'b0;
         end
       end

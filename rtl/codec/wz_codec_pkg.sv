@@ -22,8 +22,9 @@ package wz_codec_pkg;
   localparam int unsigned PLANE_IDX_W = 3;
   localparam int unsigned POINTS = 3 * PLANES;
 
-  // Encoder tile slots: one filling, one scanned, one written out raw
-  localparam int unsigned ENC_SLOTS = 3;
+  // Encoder tile slots: a raw tile holds its slot through fill, fit, scan and write-out,
+  // so four slots keep the input at one beat per cycle for tiles of 32 beats and more
+  localparam int unsigned ENC_SLOTS = 4;
   localparam int unsigned ENC_SLOT_W = 2;
 
   // ===========================================================================

@@ -189,6 +189,7 @@ module wz_dc_tb;
   string       test_name;
   int unsigned codec_pct;
   int unsigned codec_tiles            [longint];
+  int unsigned good_blocks            [longint];
   bit          gen_enable;
   int unsigned seed;
   int unsigned cycles;
@@ -267,6 +268,239 @@ module wz_dc_tb;
       .ttab_updates           (ttab_updates)
   );
 
+  // ===========================================================================
+  // Compressed blocks, read by the format rules of the interface specification
+  // ===========================================================================
+
+  localparam int unsigned BlockHeaderMax = 32 * 64;
+
+  function automatic int unsigned sample_offset(input int unsigned count, input int unsigned s, input bit along_y);
+    int unsigned pos_x8[8] = '{9, 7, 13, 5, 3, 1, 11, 15};
+    int unsigned pos_y8[8] = '{5, 11, 9, 3, 13, 7, 15, 1};
+    int unsigned pos_x4[4] = '{6, 14, 2, 10};
+    int unsigned pos_y4[4] = '{2, 6, 10, 14};
+    case (count)
+      1: return 8;
+      2: return (s == 0) ? 12 : 4;
+      4: return along_y ? pos_y4[s] : pos_x4[s];
+      default: return along_y ? pos_y8[s] : pos_x8[s];
+    endcase
+  endfunction
+
+  function automatic int unsigned block_beats(input wz_surface_t surf, input wz_tile_state_e state);
+    int unsigned raw;
+    raw = ((surf.format == FMT_D16) ? 4 : 8) * samples(surf.samples_log2);
+    return (state == TSTATE_C41) ? raw / 4 : raw / 2;
+  endfunction
+
+  function automatic int unsigned block_field_w(input wz_surface_t surf, input wz_tile_state_e state);
+    if (surf.format == FMT_D16) return (state == TSTATE_C41) ? 3 : 6;
+    return (state == TSTATE_C41) ? 6 : 12;
+  endfunction
+
+  function automatic longint signed_field(input logic [BlockHeaderMax-1:0] header, input int unsigned pos,
+                                          input int unsigned width);
+    longint value;
+    value = 0;
+    for (int unsigned i = 0; i < width; i++) value[i] = header[pos+i];
+    if (header[pos+width-1]) value = value - (longint'(1) << width);
+    return value;
+  endfunction
+
+  // Plane k of a header: base, gx, gy
+  function automatic void block_plane(input wz_format_e format, input logic [BlockHeaderMax-1:0] header,
+                                      input int unsigned k, output longint base, output longint gx,
+                                      output longint gy);
+    int unsigned base_w;
+    int unsigned slope_w;
+    int unsigned pos;
+    base_w  = (format == FMT_D16) ? 26 : 41;
+    slope_w = (format == FMT_D16) ? 18 : 33;
+    pos     = ((format == FMT_D16) ? 2 : 10) + k * (base_w + 2 * slope_w);
+    base    = signed_field(header, pos, base_w);
+    gx      = signed_field(header, pos + base_w, slope_w);
+    gy      = signed_field(header, pos + base_w + slope_w, slope_w);
+  endfunction
+
+  function automatic logic [BlockHeaderMax-1:0] block_header(input tile_id_t t, input int unsigned beats);
+    logic [BlockHeaderMax-1:0] header;
+    header = '0;
+    for (int unsigned b = 0; b < beats; b++) begin
+      header[b*64+:64] = u_mem.read_beat(t.surface, OBJ_DEPTH, t.tile_x, t.tile_y, b) >> 192;
+    end
+    return header;
+  endfunction
+
+  // Decoded value of sample n, and whether the sample breaks a rule
+  function automatic longint block_sample(input tile_id_t t, input wz_tile_state_e state,
+                                          input logic [BlockHeaderMax-1:0] header, input int unsigned n,
+                                          output bit bad);
+    wz_surface_t surf;
+    int unsigned f;
+    int unsigned per_beat;
+    int unsigned count;
+    int unsigned pixel;
+    int unsigned s;
+    int unsigned x;
+    int unsigned y;
+    logic [AXI_DATA_W-1:0] beat;
+    logic [11:0] field;
+    int unsigned res_w;
+    longint r;
+    bit select;
+    longint base;
+    longint gx;
+    longint gy;
+    longint value;
+    longint largest;
+    surf     = front_all_surface[t.surface];
+    f        = block_field_w(surf, state);
+    per_beat = 192 / f;
+    count    = samples(surf.samples_log2);
+    beat     = u_mem.read_beat(t.surface, OBJ_DEPTH, t.tile_x, t.tile_y, n / per_beat);
+    field    = 12'(beat >> (f * (n % per_beat))) & 12'((1 << f) - 1);
+    if (state == TSTATE_C41) begin
+      res_w  = f;
+      select = 1'b0;
+      r      = longint'(field);
+    end else begin
+      res_w  = f - 1;
+      select = field[0];
+      r      = longint'(field >> 1);
+    end
+    if (r >= (longint'(1) << (res_w - 1))) r = r - (longint'(1) << res_w);
+    pixel = n / count;
+    s     = n % count;
+    x     = 16 * ((pixel & 1) | ((pixel >> 1) & 2) | ((pixel >> 2) & 4)) + sample_offset(count, s, 1'b0);
+    y     = 16 * (((pixel >> 1) & 1) | ((pixel >> 2) & 2) | ((pixel >> 3) & 4)) + sample_offset(count, s, 1'b1);
+    block_plane(surf.format, header, select, base, gx, gy);
+    value   = ((base + gx * x + gy * y) >>> 6) + r;
+    largest = (surf.format == FMT_D16) ? 64'hFFFF : (surf.format == FMT_D24S8) ? 64'hFF_FFFF : 64'h3F80_0000;
+    bad     = (r == -(longint'(1) << (res_w - 1))) || (select && header[1:0] == 2'd1) || value < 0 ||
+        value > largest;
+    return value;
+  endfunction
+
+  // Every rule of a block that the decoder's checker applies, beat count aside
+  function automatic bit block_well_formed(input tile_id_t t, input wz_tile_state_e state);
+    wz_surface_t surf;
+    logic [BlockHeaderMax-1:0] header;
+    int unsigned beats;
+    int unsigned used;
+    bit bad;
+    surf   = front_all_surface[t.surface];
+    beats  = block_beats(surf, state);
+    header = block_header(t, beats);
+    if (header[1:0] == 2'd0 || header[1:0] == 2'd3 || (state == TSTATE_C41 && header[1:0] == 2'd2)) return 1'b0;
+    if (surf.format == FMT_D16) used = (state == TSTATE_C41 || header[1:0] == 2'd1) ? 64 : 126;
+    else used = (state == TSTATE_C41 || header[1:0] == 2'd1) ? 117 : 224;
+    for (int unsigned i = used; i < beats * 64; i++) begin
+      if (header[i]) return 1'b0;
+    end
+    for (int unsigned n = 0; n < 64 * samples(surf.samples_log2); n++) begin
+      void'(block_sample(t, state, header, n, bad));
+      if (bad) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Raw line of a compressed tile, depth plane or stencil plane
+  function automatic logic [LINE_W-1:0] block_line(input tile_id_t t, input wz_tile_state_e state,
+                                                   input logic plane, input int unsigned line);
+    wz_surface_t surf;
+    logic [BlockHeaderMax-1:0] header;
+    logic [LINE_W-1:0] value;
+    logic [7:0] stencil;
+    bit bad;
+    surf    = front_all_surface[t.surface];
+    header  = block_header(t, block_beats(surf, state));
+    stencil = header[9:2];
+    if (plane) return {(LINE_W / 8) {stencil}};
+    if (surf.format == FMT_D16) begin
+      for (int unsigned i = 0; i < 32; i++) begin
+        value[i*16+:16] = 16'(block_sample(t, state, header, 32 * line + i, bad));
+      end
+    end else begin
+      for (int unsigned i = 0; i < 16; i++) begin
+        logic [31:0] word;
+        word = 32'(block_sample(t, state, header, 16 * line + i, bad));
+        value[i*32+:32] = (surf.format == FMT_D24S8) ? {word[23:0], stencil} : word;
+      end
+    end
+    return value;
+  endfunction
+
+  // A block on one or two planes with residuals in range; a spoiled one holds one reserved residual
+  task automatic write_block(input tile_id_t t, input wz_tile_state_e state, input bit spoil);
+    wz_surface_t surf;
+    logic [BlockHeaderMax-1:0] header;
+    int unsigned beats;
+    int unsigned f;
+    int unsigned res_w;
+    int unsigned per_beat;
+    int unsigned base_w;
+    int unsigned slope_w;
+    int unsigned planes;
+    int unsigned spoiled;
+    longint largest;
+    logic [AXI_DATA_W-1:0] data[32];
+    surf     = front_all_surface[t.surface];
+    beats    = block_beats(surf, state);
+    f        = block_field_w(surf, state);
+    res_w    = (state == TSTATE_C41) ? f : f - 1;
+    per_beat = 192 / f;
+    base_w   = (surf.format == FMT_D16) ? 26 : 41;
+    slope_w  = (surf.format == FMT_D16) ? 18 : 33;
+    largest  = (surf.format == FMT_D16) ? 64'hFFFF : (surf.format == FMT_D24S8) ? 64'hFF_FFFF : 64'h3F80_0000;
+    planes   = (state == TSTATE_C21 && chance(70)) ? 2 : 1;
+    header   = '0;
+    header[1:0] = 2'(planes);
+    if (surf.format != FMT_D16) header[9:2] = 8'(rand32());
+    for (int unsigned k = 0; k < planes; k++) begin
+      longint base;
+      longint gx;
+      longint gy;
+      int unsigned pos;
+      pos  = ((surf.format == FMT_D16) ? 2 : 10) + k * (base_w + 2 * slope_w);
+      base = 64 * (largest / 4 + longint'(rand32()) % (largest / 2)) + 32;
+      gx   = longint'(rand32() % 2048) - 1024;
+      gy   = longint'(rand32() % 2048) - 1024;
+      for (int unsigned i = 0; i < base_w; i++) header[pos+i] = base[i];
+      for (int unsigned i = 0; i < slope_w; i++) header[pos+base_w+i] = gx[i];
+      for (int unsigned i = 0; i < slope_w; i++) header[pos+base_w+slope_w+i] = gy[i];
+    end
+    spoiled = rand32() % (64 * samples(surf.samples_log2));
+    for (int unsigned b = 0; b < beats; b++) data[b] = {header[b*64+:64], 192'(0)};
+    for (int unsigned n = 0; n < 64 * samples(surf.samples_log2); n++) begin
+      longint limit;
+      longint r;
+      logic [11:0] field;
+      limit = (longint'(1) << (res_w - 1)) - 1;
+      r     = longint'(rand32() % (2 * limit + 1)) - limit;
+      if (spoil && n == spoiled) r = -(limit + 1);
+      field = 12'(r);
+      if (state == TSTATE_C21) field = {field[10:0], 1'b0} | 12'((planes == 2) ? rand32() % 2 : 0);
+      field = field & 12'((1 << f) - 1);
+      data[n/per_beat] |= AXI_DATA_W'(field) << (f * (n % per_beat));
+    end
+    for (int unsigned b = 0; b < beats; b++) begin
+      u_mem.mem[u_mem.beat_key(t.surface, OBJ_DEPTH, t.tile_x, t.tile_y, b)] = data[b];
+    end
+  endtask
+
+  // A well-formed block is never rejected
+  always @(posedge clk) begin
+    if (rst_n && cache_ctrl_fault_valid && ctrl_cache_fault_ready && cache_ctrl_fault.cause == FAULT_CODEC_REJECT) begin
+      tile_id_t t;
+      t.surface = cache_ctrl_fault.surface;
+      t.tile_x  = cache_ctrl_fault.tile_x;
+      t.tile_y  = cache_ctrl_fault.tile_y;
+      if (good_blocks.exists(tkey(t))) begin
+        fail($sformatf("well-formed block of tile (%0d,%0d,%0d) was rejected", t.surface, t.tile_x, t.tile_y));
+      end
+    end
+  end
+
   // Line contents as a fill from memory would deliver them now
   function automatic logic [LINE_W-1:0] memory_line(input tile_id_t t, input logic plane, input int unsigned line);
     logic [LINE_W-1:0] value;
@@ -284,6 +518,8 @@ module wz_dc_tb;
           value[i*8+:8] = surf.clear_depth[(i%4)*8+:8];
         end
       end
+    end else if (u_ttab.get_state(t.surface, t.tile_x, t.tile_y) != TSTATE_RAW) begin
+      value = block_line(t, u_ttab.get_state(t.surface, t.tile_x, t.tile_y), plane, line);
     end else begin
       logic [1:0] obj;
       obj = plane ? OBJ_STENCIL : OBJ_DEPTH;
@@ -1017,9 +1253,15 @@ module wz_dc_tb;
         if (!dup) begin
           pool.push_back(t);
           if (codec_pct != 0 && chance(codec_pct)) begin
-            // No codec in this release, so a compressed tile must come back poisoned
-            u_ttab.set_state(t.surface, t.tile_x, t.tile_y, chance(50) ? TSTATE_C41 : TSTATE_C21);
-            codec_tiles[tkey(t)] = 1;
+            // Well-formed blocks, blocks with one reserved residual, and plain random data
+            wz_tile_state_e state;
+            int unsigned kind;
+            state = chance(50) ? TSTATE_C41 : TSTATE_C21;
+            kind  = rand32() % 3;
+            u_ttab.set_state(t.surface, t.tile_x, t.tile_y, state);
+            if (kind < 2) write_block(t, state, kind == 1);
+            if (block_well_formed(t, state)) good_blocks[tkey(t)] = 1;
+            else codec_tiles[tkey(t)] = 1;
           end else begin
             u_ttab.set_state(t.surface, t.tile_x, t.tile_y, chance(cleared_pct) ? TSTATE_CLEARED : TSTATE_RAW);
           end
@@ -1158,11 +1400,22 @@ module wz_dc_tb;
     if (poisoned_rsp != 0 && !expect_faults) begin
       fail($sformatf("%0d poisoned responses", poisoned_rsp));
     end
-    // A compressed tile that was used must have been rejected and reported
+    // An ill-formed block that was used must have been rejected and reported, and a
+    // well-formed one must have been taken at least once
     foreach (codec_tiles[key]) begin
       if (u_stage.last_seq.exists(key) && !lost.exists(key)) begin
-        fail($sformatf("compressed tile key %h was used without a fault record", key));
+        fail($sformatf("ill-formed block of tile key %h was used without a fault record", key));
       end
+    end
+    if (codec_pct != 0) begin
+      int unsigned good_used;
+      good_used = 0;
+      foreach (good_blocks[key]) begin
+        if (u_stage.last_seq.exists(key) && !lost.exists(key)) good_used++;
+      end
+      if (good_used == 0) fail("no well-formed block was used");
+      $display("wz_dc_tb: blocks ill-formed %0d, well-formed %0d, well-formed used %0d", codec_tiles.size(),
+               good_blocks.size(), good_used);
     end
 
     // A failed fill is logged by the memory interface only, and its tile comes back poisoned

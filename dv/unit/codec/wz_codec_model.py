@@ -544,6 +544,17 @@ def gen(path, seed, msaa_max=8):
             flat = (rng.randrange(1 << 31, 1 << 32), 0, 0)
             add_encoder(planar_tile(rng, fmt, samples, [flat, random_plane(rng)], random_edge(rng)),
                         f"planar2_clear_{tag}")
+            # Fast-cleared tile covered beyond its anti-diagonal and then evicted: the clear value
+            # and the triangle's plane are pair A, so the tile must be written 2:1
+            cover = None
+            for _ in range(50):
+                cand = planar_tile(rng, fmt, samples, [flat, random_plane(rng)], (1, 1, -128))
+                if encode(cand)[0] == C21:
+                    cover = cand
+                    break
+            if cover is None:
+                raise SystemExit(f"generator: no partly covered cleared tile of {tag} compresses")
+            add_encoder(cover, f"clear_cover_{tag}", expect=C21)
             add_encoder(random_tile(rng, fmt, samples), f"random_{tag}", expect=RAW)
             add_encoder(planar_tile(rng, fmt, samples, [random_plane(rng)]), f"disabled_{tag}",
                         compress_en=False, expect=RAW)
