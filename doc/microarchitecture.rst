@@ -928,27 +928,33 @@ The figures measured by ``make unit-codec`` at MSAA_MAX 8, seed 1, are listed
 in the following table. Each rate run streams the one-plane (or the random,
 raw) D16 and D24S8 tiles at 8x back to back with no backpressure, and its
 cycles include the first tile's input and the last tile's write-out. Input
-stalls are the cycles in which a beat was offered and not taken.
+stalls are the cycles in which a beat was offered and not taken. Every
+output gap inside a tile with ready held fails the test, as does a fast-cleared
+tile covered beyond its anti-diagonal that is not written 2:1.
 
 =================================================  ================
 Figure                                             Seed 1
 =================================================  ================
-Encoder, all tiles, raw beats over cycles          6,210 / 8,208
-Encoder, one-plane run, raw beats over cycles      288 / 464
+Encoder, all tiles, raw beats over cycles          6,540 / 8,349
+Encoder, one-plane run, raw beats over cycles      288 / 469
 Encoder, one-plane run, input stall cycles         0
-Encoder, raw run, raw beats over cycles            96 / 191
+Encoder, raw run, raw beats over cycles            96 / 192
 Encoder, raw run, input stall cycles               0
-Decoder, one-plane run, raw beats over cycles      288 / 316
-Compressed over raw bytes, one-plane tiles         35.4%
-Compressed over raw bytes, two-plane tiles         76.4%
-Compressed over raw bytes, clear beside a plane    50.3%
-Compressed over raw bytes, all planar tiles        57.7%
+Decoder, one-plane run, raw beats over cycles      288 / 319
+Compressed over raw bytes, one-plane tiles         37.0%
+Compressed over raw bytes, two-plane tiles         71.4%
+Compressed over raw bytes, clear beside a plane    55.8%
+Compressed over raw bytes, all planar tiles        56.5%
 Decoder output gaps inside a tile, ready held      0
 =================================================  ================
 
 The fit takes 13 cycles and a plane set is held from the fit to the choice,
 so a tile shorter than about 16 beats (1x and 2x tiles) is encoded at less
-than one beat per cycle. One-plane D16 and D24S8 tiles
+than one beat per cycle. By the stage counts, the first beat of an encoded
+tile leaves the encoder about ``N + 27`` cycles after the last of its ``N``
+depth beats was taken (range capture 5, fit 13, residual pass ``N`` plus 7
+stages, output side 3), and the first raw beat of a block leaves the decoder
+about 15 cycles after the block's last beat (setup 9, read side 6). One-plane D16 and D24S8 tiles
 land in 4:1. A one-plane D32F tile lands in 4:1 only when its float bits share
 one exponent, which the unit test's steep planes often cross, so most of the
 planar shortfall comes from D32F and from two-plane tiles.

@@ -116,8 +116,8 @@ each row, on 2026-12-21. Targets are the requirement statement's.
 | Samples per clock, `perf_throughput_4x` and `perf_occluded_4x` | at least 24 | 7.36 and 10.03 | `make test` |
 | Samples per clock, resident tiles (`perf_resident_4x`) | 32 | 14.54 | `make test` |
 | HiZ culled tiles over exactly culled tiles, occluder-heavy scenes | at least 90% on each | 89.9% over three scenes (1,153 of 1,283): 99.6% on `perf_occluded_4x`, 85.5% on `hiz_occluders_order_4x`, 80.4% on `occluders_d32fs8_4x` | `make test` |
-| Compressed over uncompressed depth and stencil traffic, planar scenes | at most 55% | 100.0% on `planar_traffic_d24s8_4x` and `perf_frame_planar_d32fs8`, because the codec is not placed (26.1% on both when it was joined in a trial build of this release, which failed three depth-cache unit runs, known issue 5) | `make test` |
-| Compressed over uncompressed bytes, codec unit test's planar tiles | at most 55% | 55.1% (2x), 57.7% (8x) | `make unit-codec` |
+| Compressed over uncompressed depth and stencil traffic, planar scenes | at most 55% | 26.1% on `planar_traffic_d24s8_4x` and on `perf_frame_planar_d32fs8` | `make test` |
+| Compressed over uncompressed bytes, codec unit test's planar tiles | at most 55% | 59.7% (2x, seed 3), 56.5% (8x, seed 1) | `make unit-codec` |
 | Early-test hit latency (`perf_latency`) | at most 14 cycles | 22 cycles | `make test` |
 | Top-level scenes and verdicts in the default build | all pass | 72 of 96 pass; the 24 others are in `dv/known_issues.tsv` | `make test` |
 | Planted faults killed, of the rows that have joined CI | all | 24 of 24 | `make ci` |
@@ -139,10 +139,10 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 2. The early-test hit latency is 22 cycles against 14. The HiZ lookup starts beside the range computation, but the depth-cache tag lookup does not start from the tile coordinates, the packet-store entry is read back rather than forwarded (2 cycles), interpolation takes 6 cycles against 3 in the budget, and the tracker takes 2 cycles to issue against 1. The microarchitecture specification, section 2.2, lists every cycle.
 3. The cull target is missed on `hiz_occluders_order_4x` (85.5%) and `occluders_d32fs8_4x` (80.4%, which was 92.0% in the previous release; the cause of the drop is not yet found). A HiZ descriptor that writes no depth carries the writer count, not its record's writer number: the record's number let the depth cache's reference number run backward and broke its age check, so that part of the range-report change (review Z5) was taken out when the units were joined.
 4. Not built: the depth-cache tag lookup from the tile coordinates with forwarding of allocations to younger packets (review H1, cold depth tile), the forwarding of the packet-store entry to the split, and a refused line read that stalls only the quads of its line. A quad's line locks are still taken one read at a time, so the lock deadlock of review H5 (2x D32F S8) is not excluded; `lock_pairs_d32fs8_2x` passes but does not show that.
-5. The codec is built and unit-tested but not placed in the depth cache's fill and write-back path, so tiles are written raw and a fill of a 4:1 or 2:1 tile is a rejected block. It was joined in a trial build of this release, where every top-level scene that passes here also passed and the planar traffic was 26.1% of uncompressed, but three depth-cache unit runs failed: an exact range report under corrected bank errors was narrower than the tile (`ecc` seed 1), a compressed tile was used without a fault record (`poison` seed 1), and fewer than 12 write-backs were outstanding because raw tiles pass the encoder at half a beat per clock (`wbdepth` seed 1). The codec was taken out again until these are fixed. Beside that, a block that the decode checker must reject does not poison its tile (`codec_reject`), an SLVERR or DECERR on a compressed fill logs no cause-6 record (`codec_axi_error`), the codec buffers have no top-level injection scene, and the slope-table adds of `wz_codec_plane_tab` are 36 and 44 bits in one stage.
+5. Codec: a block that the decoder rejects is logged 74 to 90 cycles after the last beat of its read, against 64 (`codec_reject`), because the block is fed to the decoder only after its fill is complete and the verdict follows the decoder's setup and the expansion up to the failing beat. A bad block found before its last beat now ends its fill at once. Tiles of 1x and 2x (under 16 beats) pass the encoder at less than one beat per clock, because a plane set is held for the 13-cycle fit and the residual pass. The codec buffers have no top-level injection scene yet. The depth-cache unit test `ecc` seed 12 (outside the CI seeds) reports an exact range that differs from the tile: the tile was filled as cleared and its written lines are missing from the evicted entry, which points at two tag entries for one tile (known issue 4) and has not been isolated.
 6. Abort with line fills, write-backs and shader returns outstanding reaches idle beyond the specified bound in every mode (`abort_outstanding_*`, for example 7,247 cycles against 6,191 in drain mode), because the HiZ and tile-table line write-backs finish about 2,200 cycles after the last depth write response. Tile-table line writes wait up to 8 cycles for a partner line to merge with in the memory interface (found by reading). A reset in the middle of an abort is not tested.
 7. Containment: the hit and miss queue words, the line-access copies of the unit map and the fill buffer are parity only, so a single-bit error there poisons a tile instead of being corrected (the interface specification gives the reason). The miss tracker, the order ring's per-slot flags, the draw-state and surface tables, the memory request queues and the HiZ queue have no code. A double-bit error in the write buffer's ID and last-flag code is logged with the tile fields at 0. Review finding R6 stays open.
-8. Seven injection scenes (`inj_wbuf_single`, `inj_wbuf_double`, `inj_map_free_single`, `inj_dc_tag_single`, `inj_dc_queue_single`, `inj_fill_buf_double`, `inj_draw_state_single`) fail with a scene error, because the testbench injector and the reference model do not know these arrays yet. `inj_store_double` fails because the quads of the poisoned tile that follow are reported without the poisoned flag. `faults_together` fails: with every source firing together a rejected-block record arrives 74 to 76 cycles after its detection, and a tile-table record is missing.
+8. Seven injection scenes (`inj_wbuf_single`, `inj_wbuf_double`, `inj_map_free_single`, `inj_dc_tag_single`, `inj_dc_queue_single`, `inj_fill_buf_double`, `inj_draw_state_single`) fail with a scene error, because the testbench injector and the reference model do not know these arrays yet. `inj_store_double` fails because the quads of the poisoned tile that follow are reported without the poisoned flag.
 9. `wb_error_queued_packet` fails because the reference model does not poison the quads of a packet queued behind a failed depth-tile write-back, which the RTL does as the specification requires.
 10. HiZ: a miss in a set whose lines are all dirty waits for a write response. A line kept after a failed write-back during a surface commit stays with the new entry, which is wrong if the commit moves the surface. Tiles written as raw tiles by a fast clear with a new value get a full-range HiZ record, so HiZ does not cull them until the record narrows again. When one tile-table write-back finds several uncorrectable states, only the first is logged.
 11. CI takes 31.9 minutes on 8 cores against the aim of 20; the minimum build's whole elaboration (434 s) and the top-level suite (933 s) are the longest targets. Synthesis: `make synth` on the whole default build has not finished in two attempts (stopped after 2 h 30 min in the previous release, and stopped for memory in this one), and `make pnr` has not been run. Unit results and the units that did not finish are in the sign-off document, section 4.1.
