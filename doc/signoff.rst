@@ -265,9 +265,12 @@ stopped at the 90-minute limit in ABC. ``wz_tile_table``, ``wz_late_test`` and
 The encoder of a trial build that placed the codec in the depth cache, whose
 arrays are packed so that none is inferred as a memory, synthesized in 78
 minutes to 327,055 cells, 38,306 flops, 20 macros and 49,588 um2 with a WNS of
-+581.7 ps. That is several times what its function needs, so its buffers and
-per-lane state are a structure to fix. That encoder is not in this release,
-whose encoder is still refused for arrays over 4,096 bits.
++581.7 ps. That is several times what its function needs. The encoder of this
+release, with four tile slots behind the RAM wrapper, lane offsets summed once
+per tile in place of per-lane table lookups, and every add above 22 bits split
+into halves, passed the memory-size check and was stopped by the 45-minute
+limit (6 GB of virtual memory, 2 cores, a shared host at a load of about 15)
+in ABC on 2026-12-21, so its cells, flops and slack are not known.
 
 The units whose synthesis takes long, or whose size is well above what their
 function needs, hold the structures listed in the following table. Each is a

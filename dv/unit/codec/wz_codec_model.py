@@ -556,6 +556,14 @@ def gen(path, seed, msaa_max=8):
                 raise SystemExit(f"generator: no partly covered cleared tile of {tag} compresses")
             add_encoder(cover, f"clear_cover_{tag}", expect=C21)
             add_encoder(random_tile(rng, fmt, samples), f"random_{tag}", expect=RAW)
+            if fmt == D32FS8 and samples == 1:
+                # Float bits above 1.0 at the three points of plane BR give it slopes that fit and a
+                # base that does not, so pair A, which would hold every sample, must be refused
+                tile = flat_tile(fmt, samples, 0x10000000, 7)
+                tile.depth[morton(7, 7)] = 0x83215600
+                tile.depth[morton(5, 7)] = 0xFFB00000
+                tile.depth[morton(7, 5)] = 0xFFB00000
+                add_encoder(tile, f"base_limit_{tag}", expect=RAW)
             add_encoder(planar_tile(rng, fmt, samples, [random_plane(rng)]), f"disabled_{tag}",
                         compress_en=False, expect=RAW)
             if fmt != D16:
