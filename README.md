@@ -147,5 +147,5 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 10. HiZ: a miss in a set whose lines are all dirty waits for a write response. A line kept after a failed write-back during a surface commit stays with the new entry, which is wrong if the commit moves the surface. Tiles written as raw tiles by a fast clear with a new value get a full-range HiZ record, so HiZ does not cull them until the record narrows again. When one tile-table write-back finds several uncorrectable states, only the first is logged.
 11. CI takes 31.9 minutes on 8 cores against the aim of 20; the minimum build's whole elaboration (434 s) and the top-level suite (933 s) are the longest targets. Synthesis: `make synth` on the whole default build has not finished in two attempts (stopped after 2 h 30 min in the previous release, and stopped for memory in this one), and `make pnr` has not been run. Unit results and the units that did not finish are in the sign-off document, section 4.1.
 12. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written.
-13. Planted faults: rows 28 to 30 (depth cache) have not joined CI, and rows 38 to 47 (control, HiZ, codec and tile front) were drawn in this release and have not been run.
+13. Planted faults: rows 28 to 30 (depth cache) have not joined CI, and rows 38 to 47 (control, HiZ, codec and tile front) were drawn in this release and have not been run. Codec rows 36 to 39 were drawn on the codec branch: 36, 38 and 39 are killed by `make unit-codec` (run 8:1), and 37 survives and is waived as equivalent by reasoning, not by eqy (the input-stage registers it changes are read only in the cycle after a take). They have not joined CI.
 14. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
