@@ -111,15 +111,15 @@ each row, on 2026-12-21. Targets are the requirement statement's.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Samples per clock, 4x MSAA, 200-cycle memory, averaged over the six frame scenes | at least 24 | 8.38 | `make test` |
-| Samples per clock, `perf_frame_layers_d24s8`, `perf_frame_mesh_d24s8`, `perf_frame_occluders_d32fs8`, `perf_frame_planar_d32fs8` | at least 24 | 2.07, 11.86, 13.01, 5.92 | `make test` |
-| Samples per clock, `perf_throughput_4x` and `perf_occluded_4x` | at least 24 | 7.36 and 10.03 | `make test` |
+| Samples per clock, 4x MSAA, 200-cycle memory, averaged over the six frame scenes | at least 24 | 7.36 | `make test` |
+| Samples per clock, `perf_frame_layers_d24s8`, `perf_frame_mesh_d24s8`, `perf_frame_occluders_d32fs8`, `perf_frame_planar_d32fs8` | at least 24 | 1.89, 12.00, 10.66, 5.40 | `make test` |
+| Samples per clock, `perf_throughput_4x` and `perf_occluded_4x` | at least 24 | 6.37 and 7.85 | `make test` |
 | Samples per clock, resident tiles (`perf_resident_4x`) | 32 | 14.54 | `make test` |
-| HiZ culled tiles over exactly culled tiles, occluder-heavy scenes | at least 90% on each | 89.9% over three scenes (1,153 of 1,283): 99.6% on `perf_occluded_4x`, 85.5% on `hiz_occluders_order_4x`, 80.4% on `occluders_d32fs8_4x` | `make test` |
+| HiZ culled tiles over exactly culled tiles, occluder-heavy scenes | at least 90% on each | 89.6% over three scenes (1,149 of 1,283): 99.6% on `perf_occluded_4x`, 85.9% on `hiz_occluders_order_4x`, 78.5% on `occluders_d32fs8_4x` | `make test` |
 | Compressed over uncompressed depth and stencil traffic, planar scenes | at most 55% | 26.1% on `planar_traffic_d24s8_4x` and on `perf_frame_planar_d32fs8` | `make test` |
 | Compressed over uncompressed bytes, codec unit test's planar tiles | at most 55% | 59.7% (2x, seed 3), 56.5% (8x, seed 1) | `make unit-codec` |
 | Early-test hit latency (`perf_latency`) | at most 14 cycles | 22 cycles | `make test` |
-| Top-level scenes and verdicts in the default build | all pass | 72 of 96 pass; the 24 others are in `dv/known_issues.tsv` | `make test` |
+| Top-level scenes and verdicts in the default build | all pass | 75 of 96 pass; the 21 others are in `dv/known_issues.tsv` | `make test` |
 | Planted faults killed, of the rows that have joined CI | all | 24 of 24 | `make ci` |
 | Murphi models, 7 configurations | no violation, no deadlock | all pass (not rerun in this release) | `make model` |
 | Hazard-table order and release-bound proof, k-induction depth 6 | proved | proved (not rerun in this release) | `make formal` |
@@ -135,9 +135,9 @@ Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by review, a test or reasoning. Failing tests are also listed in
 `dv/known_issues.tsv`, which lets CI pass while they fail.
 
-1. Throughput misses its targets: 8.38 samples per clock averaged over the six frame scenes against 24 (7.86 in the previous release), and 14.54 on resident tiles against 32 (13.97 then). `perf_frame_layers_d24s8` runs at 2.07. Where the cycles go after the bank write queues were joined has not been profiled. Known causes: a refused line read still parks the whole early group, the early test's held-line table runs short, and the miss queue leaves about 3 idle cycles per packet.
+1. Throughput misses its targets: 7.36 samples per clock averaged over the six frame scenes against 24 (8.38 before the codec was placed in the fill and write-back path, so placing it cost about 12%, which has not been profiled), and 14.54 on resident tiles against 32. `perf_frame_layers_d24s8` runs at 1.89. Where the cycles go after the bank write queues were joined has not been profiled. Known causes: a refused line read still parks the whole early group, the early test's held-line table runs short, and the miss queue leaves about 3 idle cycles per packet.
 2. The early-test hit latency is 22 cycles against 14. The HiZ lookup starts beside the range computation, but the depth-cache tag lookup does not start from the tile coordinates, the packet-store entry is read back rather than forwarded (2 cycles), interpolation takes 6 cycles against 3 in the budget, and the tracker takes 2 cycles to issue against 1. The microarchitecture specification, section 2.2, lists every cycle.
-3. The cull target is missed on `hiz_occluders_order_4x` (85.5%) and `occluders_d32fs8_4x` (80.4%, which was 92.0% in the previous release; the cause of the drop is not yet found). A HiZ descriptor that writes no depth carries the writer count, not its record's writer number: the record's number let the depth cache's reference number run backward and broke its age check, so that part of the range-report change (review Z5) was taken out when the units were joined.
+3. The cull target is missed on `hiz_occluders_order_4x` (85.9%) and `occluders_d32fs8_4x` (78.5%, which was 92.0% in the previous release; the cause of the drop is not yet found). A HiZ descriptor that writes no depth carries the writer count, not its record's writer number: the record's number let the depth cache's reference number run backward and broke its age check, so that part of the range-report change (review Z5) was taken out when the units were joined.
 4. Not built: the depth-cache tag lookup from the tile coordinates with forwarding of allocations to younger packets (review H1, cold depth tile), the forwarding of the packet-store entry to the split, and a refused line read that stalls only the quads of its line. A quad's line locks are still taken one read at a time, so the lock deadlock of review H5 (2x D32F S8) is not excluded; `lock_pairs_d32fs8_2x` passes but does not show that.
 5. Codec: a block that the decoder rejects is logged 74 to 90 cycles after the last beat of its read, against 64 (`codec_reject`), because the block is fed to the decoder only after its fill is complete and the verdict follows the decoder's setup and the expansion up to the failing beat. A bad block found before its last beat now ends its fill at once. Tiles of 1x and 2x (under 16 beats) pass the encoder at less than one beat per clock, because a plane set is held for the 13-cycle fit and the residual pass. The codec buffers have no top-level injection scene yet. The depth-cache unit test `ecc` seed 12 (outside the CI seeds) reports an exact range that differs from the tile: the tile was filled as cleared and its written lines are missing from the evicted entry, which points at two tag entries for one tile (known issue 4) and has not been isolated.
 6. Abort with line fills, write-backs and shader returns outstanding reaches idle beyond the specified bound in every mode (`abort_outstanding_*`, for example 7,247 cycles against 6,191 in drain mode), because the HiZ and tile-table line write-backs finish about 2,200 cycles after the last depth write response. Tile-table line writes wait up to 8 cycles for a partner line to merge with in the memory interface (found by reading). A reset in the middle of an abort is not tested.
