@@ -139,7 +139,7 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 2. The early-test hit latency is 22 cycles against 14. The HiZ lookup starts beside the range computation, but the depth-cache tag lookup does not start from the tile coordinates, the packet-store entry is read back rather than forwarded (2 cycles), interpolation takes 6 cycles against 3 in the budget, and the tracker takes 2 cycles to issue against 1. The microarchitecture specification, section 2.2, lists every cycle.
 3. The cull target is missed on `hiz_occluders_order_4x` (85.9%) and `occluders_d32fs8_4x` (78.5%, which was 92.0% in the previous release; the cause of the drop is not yet found). A HiZ descriptor that writes no depth carries the writer count, not its record's writer number: the record's number let the depth cache's reference number run backward and broke its age check, so that part of the range-report change (review Z5) was taken out when the units were joined.
 4. Not built: the depth-cache tag lookup from the tile coordinates with forwarding of allocations to younger packets (review H1, cold depth tile), the forwarding of the packet-store entry to the split, and a refused line read that stalls only the quads of its line. A quad's line locks are still taken one read at a time, so the lock deadlock of review H5 (2x D32F S8) is not excluded; `lock_pairs_d32fs8_2x` passes but does not show that.
-5. Codec: a block that the decoder rejects is logged 74 to 90 cycles after the last beat of its read, against 64 (`codec_reject`), because the block is fed to the decoder only after its fill is complete and the verdict follows the decoder's setup and the expansion up to the failing beat. A bad block found before its last beat now ends its fill at once. Tiles of 1x and 2x (under 16 beats) pass the encoder at less than one beat per clock, because a plane set is held for the 13-cycle fit and the residual pass. The codec buffers have no top-level injection scene yet. The depth-cache unit test `ecc` seed 12 (outside the CI seeds) reports an exact range that differs from the tile: the tile was filled as cleared and its written lines are missing from the evicted entry, which points at two tag entries for one tile (known issue 4) and has not been isolated.
+5. Codec: a block that the decoder rejects is logged 74 to 90 cycles after the last beat of its read, against 64 (`codec_reject`), because the block is fed to the decoder only after its fill is complete and the verdict follows the decoder's setup and the expansion up to the failing beat. A bad block found before its last beat now ends its fill at once. Tiles of 1x and 2x (under 16 beats) pass the encoder at less than one beat per clock, because a plane set is held for the 13-cycle fit and the residual pass. The codec buffers have no top-level injection scene yet. The depth-cache unit test `ecc` seed 12 (outside the CI seeds, which pass) reports an exact range that differs from the tile: the tile was filled as cleared, and 15 of its 16 depth lines are read back on write-back as the clear value while the testbench holds written data in them. The same seed passes without the codec in the path, so the write-back engine that feeds the encoder is implicated. It has not been isolated, and it is a HiZ correctness risk, because a range report that misses written depth can let HiZ cull visible samples.
 6. Abort with line fills, write-backs and shader returns outstanding reaches idle beyond the specified bound in every mode (`abort_outstanding_*`, for example 7,247 cycles against 6,191 in drain mode), because the HiZ and tile-table line write-backs finish about 2,200 cycles after the last depth write response. Tile-table line writes wait up to 8 cycles for a partner line to merge with in the memory interface (found by reading). A reset in the middle of an abort is not tested.
 7. Containment: the hit and miss queue words, the line-access copies of the unit map and the fill buffer are parity only, so a single-bit error there poisons a tile instead of being corrected (the interface specification gives the reason). The miss tracker, the order ring's per-slot flags, the draw-state and surface tables, the memory request queues and the HiZ queue have no code. A double-bit error in the write buffer's ID and last-flag code is logged with the tile fields at 0. Review finding R6 stays open.
 8. Seven injection scenes (`inj_wbuf_single`, `inj_wbuf_double`, `inj_map_free_single`, `inj_dc_tag_single`, `inj_dc_queue_single`, `inj_fill_buf_double`, `inj_draw_state_single`) fail with a scene error, because the testbench injector and the reference model do not know these arrays yet. `inj_store_double` fails because the quads of the poisoned tile that follow are reported without the poisoned flag.
