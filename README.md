@@ -29,7 +29,7 @@ reported and confined.
                      ▼                               │                     │
                  wz_mem_if ◄─────────────────────────┘            wz_late_test (retirement) ──► color back end
                      │
-                AXI4 256-bit master              wz_codec (encoder, decoder, checker): built, not yet placed
+                AXI4 256-bit master              wz_codec (encoder, decoder, checker) inside wz_depth_cache
 ```
 
 ## Features
@@ -49,7 +49,7 @@ The status of each feature in this release is listed below.
 | Fast clear: ordered event, depth-cache drop, HiZ rewrite, tile states at 64 tiles per clock, raw tiles of the old value outside the rectangle when the value changes | built |
 | Abort in drain and discard mode, with write-back or invalidation of the depth cache, HiZ-unreliable marking | built; HiZ and tile-table line write-backs are limited to 12 in flight each (known issue 6) |
 | APB registers, interrupt, flush, fault FIFO, queries, fences, counters, watchdog | built |
-| Lossless 4:1 and 2:1 codec with decode checker | built and unit-tested, not placed in the fill and write-back path (known issue 5) |
+| Lossless 4:1 and 2:1 codec with decode checker, in the depth cache's fill and write-back path, compression enabled per surface | built |
 
 ## Repository
 
@@ -147,15 +147,15 @@ each row, on 2026-12-21. Targets are the requirement statement's.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Samples per clock, 4x MSAA, 200-cycle memory, averaged over the six frame scenes | at least 24 | 8.38 | `make test` |
-| Samples per clock, `perf_frame_layers_d24s8`, `perf_frame_mesh_d24s8`, `perf_frame_occluders_d32fs8`, `perf_frame_planar_d32fs8` | at least 24 | 2.07, 11.86, 13.01, 5.92 | `make test` |
-| Samples per clock, `perf_throughput_4x` and `perf_occluded_4x` | at least 24 | 7.36 and 10.03 | `make test` |
+| Samples per clock, 4x MSAA, 200-cycle memory, averaged over the six frame scenes | at least 24 | 7.36 | `make test` |
+| Samples per clock, `perf_frame_layers_d24s8`, `perf_frame_mesh_d24s8`, `perf_frame_occluders_d32fs8`, `perf_frame_planar_d32fs8` | at least 24 | 1.89, 12.00, 10.66, 5.40 | `make test` |
+| Samples per clock, `perf_throughput_4x` and `perf_occluded_4x` | at least 24 | 6.37 and 7.85 | `make test` |
 | Samples per clock, resident tiles (`perf_resident_4x`) | 32 | 14.54 | `make test` |
-| HiZ culled tiles over exactly culled tiles, occluder-heavy scenes | at least 90% on each | 89.9% over three scenes (1,153 of 1,283): 99.6% on `perf_occluded_4x`, 85.5% on `hiz_occluders_order_4x`, 80.4% on `occluders_d32fs8_4x` | `make test` |
-| Compressed over uncompressed depth and stencil traffic, planar scenes | at most 55% | 100.0% on `planar_traffic_d24s8_4x` and `perf_frame_planar_d32fs8`, because the codec is not placed (26.1% on both when it was joined in a trial build of this release, which failed three depth-cache unit runs, known issue 5) | `make test` |
-| Compressed over uncompressed bytes, codec unit test's planar tiles | at most 55% | 55.1% (2x), 57.7% (8x) | `make unit-codec` |
+| HiZ culled tiles over exactly culled tiles, occluder-heavy scenes | at least 90% on each | 89.6% over three scenes (1,149 of 1,283): 99.6% on `perf_occluded_4x`, 85.9% on `hiz_occluders_order_4x`, 78.5% on `occluders_d32fs8_4x` | `make test` |
+| Compressed over uncompressed depth and stencil traffic, planar scenes | at most 55% | 26.1% on `planar_traffic_d24s8_4x` and on `perf_frame_planar_d32fs8` | `make test` |
+| Compressed over uncompressed bytes, codec unit test's planar tiles | at most 55% | 59.7% (2x, seed 3), 56.5% (8x, seed 1) | `make unit-codec` |
 | Early-test hit latency (`perf_latency`) | at most 14 cycles | 22 cycles | `make test` |
-| Top-level scenes and verdicts in the default build | all pass | 72 of 96 pass; the 24 others are in `dv/known_issues.tsv` | `make test` |
+| Top-level scenes and verdicts in the default build | all pass | 75 of 96 pass; the 21 others are in `dv/known_issues.tsv` | `make test` |
 | Planted faults killed, of the rows that have joined CI | all | 24 of 24 in the last whole run; 33 rows have joined since, and each was killed by its own test when it was run alone (`make mutant-<id>` or `scripts/mutants.py pick`) | `make ci` |
 | Murphi models, 7 configurations | no violation, no deadlock | all pass (not rerun in this release) | `make model` |
 | Hazard-table order and release-bound proof, k-induction depth 6 | proved | proved (not rerun in this release) | `make formal` |
@@ -171,17 +171,17 @@ Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by review, a test or reasoning. Failing tests are also listed in
 `dv/known_issues.tsv`, which lets CI pass while they fail.
 
-1. Throughput misses its targets: 8.38 samples per clock averaged over the six frame scenes against 24 (7.86 in the previous release), and 14.54 on resident tiles against 32 (13.97 then). `perf_frame_layers_d24s8` runs at 2.07. Where the cycles go after the bank write queues were joined has not been profiled. Known causes: a refused line read still parks the whole early group, the early test's held-line table runs short, and the miss queue leaves about 3 idle cycles per packet.
+1. Throughput misses its targets: 7.36 samples per clock averaged over the six frame scenes against 24 (8.38 before the codec was placed in the fill and write-back path, so placing it cost about 12%, which has not been profiled), and 14.54 on resident tiles against 32. `perf_frame_layers_d24s8` runs at 1.89. Where the cycles go after the bank write queues were joined has not been profiled. Known causes: a refused line read still parks the whole early group, the early test's held-line table runs short, and the miss queue leaves about 3 idle cycles per packet.
 2. The early-test hit latency is 22 cycles against 14. The HiZ lookup starts beside the range computation, but the depth-cache tag lookup does not start from the tile coordinates, the packet-store entry is read back rather than forwarded (2 cycles), interpolation takes 6 cycles against 3 in the budget, and the tracker takes 2 cycles to issue against 1. The microarchitecture specification, section 2.2, lists every cycle.
-3. The cull target is missed on `hiz_occluders_order_4x` (85.5%) and `occluders_d32fs8_4x` (80.4%, which was 92.0% in the previous release; the cause of the drop is not yet found). A HiZ descriptor that writes no depth carries the writer count, not its record's writer number: the record's number let the depth cache's reference number run backward and broke its age check, so that part of the range-report change (review Z5) was taken out when the units were joined.
+3. The cull target is missed on `hiz_occluders_order_4x` (85.9%) and `occluders_d32fs8_4x` (78.5%, which was 92.0% in the previous release; the cause of the drop is not yet found). A HiZ descriptor that writes no depth carries the writer count, not its record's writer number: the record's number let the depth cache's reference number run backward and broke its age check, so that part of the range-report change (review Z5) was taken out when the units were joined.
 4. Not built: the depth-cache tag lookup from the tile coordinates with forwarding of allocations to younger packets (review H1, cold depth tile), the forwarding of the packet-store entry to the split, and a refused line read that stalls only the quads of its line. The depth cache can grant a quad's depth and stencil locks together (a paired read), but the early and late tests do not issue paired reads yet and still take a quad's locks one read at a time, so the lock deadlock of review H5 (2x D32F S8) is not excluded; `lock_pairs_d32fs8_2x` passes but does not show that.
-5. The codec is built and unit-tested but not placed in the depth cache's fill and write-back path, so tiles are written raw and a fill of a 4:1 or 2:1 tile is a rejected block. It was joined in a trial build of this release, where every top-level scene that passes here also passed and the planar traffic was 26.1% of uncompressed, but three depth-cache unit runs failed: an exact range report under corrected bank errors was narrower than the tile (`ecc` seed 1), a compressed tile was used without a fault record (`poison` seed 1), and fewer than 12 write-backs were outstanding because raw tiles pass the encoder at half a beat per clock (`wbdepth` seed 1). The codec was taken out again until these are fixed. Beside that, a block that the decode checker must reject does not poison its tile (`codec_reject`), an SLVERR or DECERR on a compressed fill logs no cause-6 record (`codec_axi_error`), the codec buffers have no top-level injection scene, and the slope-table adds of `wz_codec_plane_tab` are 36 and 44 bits in one stage.
+5. Codec: a block that the decoder rejects is logged 74 to 90 cycles after the last beat of its read, against 64 (`codec_reject`), because the block is fed to the decoder only after its fill is complete and the verdict follows the decoder's setup and the expansion up to the failing beat. A bad block found before its last beat now ends its fill at once. Tiles of 1x and 2x (under 16 beats) pass the encoder at less than one beat per clock, because a plane set is held for the 13-cycle fit and the residual pass. The codec buffers have no top-level injection scene yet. The depth-cache unit test `ecc` seed 12 (outside the CI seeds, which pass) reports an exact range that differs from the tile: the tile was filled as cleared, and 15 of its 16 depth lines are read back on write-back as the clear value while the testbench holds written data in them. The same seed passes without the codec in the path, so the write-back engine that feeds the encoder is implicated. It has not been isolated, and it is a HiZ correctness risk, because a range report that misses written depth can let HiZ cull visible samples.
 6. Abort: HiZ and tile-table line write-backs have 12 write IDs each and the memory interface keeps one write per ID, so a walk over many dirty lines takes one write round trip per 12 lines (about 2,200 cycles for 87 HiZ lines at a 272-cycle write latency in `abort_outstanding_discard_invalidate`, `make test-top`). The idle bound of the interface specification, section 13.2, counts these rounds, and an abort that writes the depth cache back flushes HiZ beside it. `abort_outstanding_discard`, `abort_outstanding_discard_invalidate` and `abort_outstanding_drain_invalidate` meet the bound but fail the surface check after the reset that follows the abort, because the reference model re-stages a fast-cleared surface with its new clear value while it expects the initial image. Tile-table line writes wait up to 8 cycles for a partner line to merge with in the memory interface (found by reading). A reset in the middle of an abort is not tested.
 7. Containment: the hit and miss queue words, the line-access copies of the unit map and the fill buffer are parity only, so a single-bit error there poisons a tile instead of being corrected (the interface specification gives the reason). The miss tracker, the order ring's per-slot flags, the draw-state and surface tables, the memory request queues and the HiZ queue have no code. A double-bit error in the write buffer's ID and last-flag code is logged with the tile fields at 0. Review finding R6 stays open.
-8. Seven injection scenes (`inj_wbuf_single`, `inj_wbuf_double`, `inj_map_free_single`, `inj_dc_tag_single`, `inj_dc_queue_single`, `inj_fill_buf_double`, `inj_draw_state_single`) fail with a scene error, because the testbench injector and the reference model do not know these arrays yet. `inj_store_double` fails because the quads of the poisoned tile that follow are reported without the poisoned flag. `faults_together` fails: with every source firing together a rejected-block record arrives 74 to 76 cycles after its detection, and a tile-table record is missing.
+8. Seven injection scenes (`inj_wbuf_single`, `inj_wbuf_double`, `inj_map_free_single`, `inj_dc_tag_single`, `inj_dc_queue_single`, `inj_fill_buf_double`, `inj_draw_state_single`) fail with a scene error, because the testbench injector and the reference model do not know these arrays yet. `inj_store_double` fails because the quads of the poisoned tile that follow are reported without the poisoned flag.
 9. `wb_error_queued_packet` fails because the reference model does not poison the quads of a packet queued behind a failed depth-tile write-back, which the RTL does as the specification requires.
 10. HiZ: a miss in a set whose lines are all dirty waits for a write response. A line kept after a failed write-back during a surface commit stays with the new entry, which is wrong if the commit moves the surface. Tiles written as raw tiles by a fast clear with a new value get a full-range HiZ record, so HiZ does not cull them until the record narrows again. When one tile-table write-back finds several uncorrectable states, only the first is logged.
 11. The last whole CI run took 31.9 minutes on 8 cores against the aim of 20. After the changes of this release it is estimated at about 21.5 minutes (not measured), because the top-level scenes (about 2,400 s of CPU time), the five top-level testbench builds and the elaboration runs (about 1,500 s, half of it in Yosys `check`) are unchanged. Synthesis: `make synth` on the whole default build has not finished in two attempts (stopped after 2 h 30 min in the previous release, and stopped for memory in this one), and `make pnr` has not been run. Unit results and the units that did not finish are in the sign-off document, section 4.1.
 12. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written.
-13. Planted faults: two rows survive their unit's tests and have not joined CI. Row 29 (depth-cache lock pool always free) survives every single 64 KB run of the depth-cache unit test, and row 45 (codec plane usable on a base out of range) survives every codec unit run. Each needs a new test. Row 39 was removed because its line is gone, and row 47 because it does not build.
+13. Planted faults: two rows survive their unit's tests and have not joined CI. Row 29 (depth-cache lock pool always free) survives every single 64 KB run of the depth-cache unit test, and row 45 (codec plane usable on a base out of range) survives every codec unit run. Each needs a new test. Row 39 was removed because its line is gone, and row 47 because it does not build. Codec rows 48 to 51 were drawn in this release: 48, 50 and 51 are killed by `make unit-codec` (run 8:1), and 49 survives and is waived as equivalent by reasoning, not by eqy (the input-stage registers it changes are read only in the cycle after a take).
 14. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
