@@ -431,10 +431,27 @@ module wz_quad_split
     end
   end
 
+  // A store error poisons its tile before the tag entry shows it, so the packets of
+  // that tile already read ahead, and heads read in the next two cycles, take the flag here.
+  logic                     store_poison_now;
+  logic [CACHE_ENTRY_W-1:0] store_poison_entry_now;
+
   always_ff @(posedge clk) begin
     for (int queue = 0; queue < Queues; queue++) begin
+      for (int ctx = 0; ctx < Contexts; ctx++) begin
+        if (store_poison_now && ctx_valid_q[queue][ctx] && ctx_grant_q[queue][ctx].cache_entry == store_poison_entry_now
+            && (ctx_grant_q[queue][ctx].desc.needs_tile || ctx_grant_q[queue][ctx].desc.writes_depth
+            || ctx_grant_q[queue][ctx].desc.writes_stencil)) begin
+          ctx_grant_q[queue][ctx].tile_poisoned <= 1'b1;
+        end
+      end
       if (read_take[queue]) begin
-        ctx_grant_q[queue][ctx_back_q[queue]]    <= cache_split_head[queue];
+        ctx_grant_q[queue][ctx_back_q[queue]] <= cache_split_head[queue];
+        if ((store_poison_now && cache_split_head[queue].cache_entry == store_poison_entry_now) ||
+            (split_cache_poison_valid && cache_split_head[queue].cache_entry == split_cache_poison_entry)) begin
+          ctx_grant_q[queue][ctx_back_q[queue]].tile_poisoned <= cache_split_head[queue].desc.needs_tile ||
+              cache_split_head[queue].desc.writes_depth || cache_split_head[queue].desc.writes_stencil;
+        end
         ctx_mask_q[queue][ctx_back_q[queue]]     <= cache_split_head[queue].desc.quad_mask;
         ctx_tag_q[queue][ctx_back_q[queue]]      <= cache_split_head[queue].first_tag;
         ctx_tag_next_q[queue][ctx_back_q[queue]] <= ring_step(cache_split_head[queue].first_tag, 2'd1);
@@ -469,11 +486,14 @@ module wz_quad_split
   assign arriving_has_tile = arriving_grant.desc.needs_tile || arriving_grant.desc.writes_depth ||
       arriving_grant.desc.writes_stencil;
 
+  assign store_poison_now = read_valid_q[STORE_RD_LAT] && front_split_store_rd_poisoned && arriving_has_tile;
+  assign store_poison_entry_now = arriving_grant.cache_entry;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       split_cache_poison_valid <= 1'b0;
     end else begin
-      split_cache_poison_valid <= read_valid_q[STORE_RD_LAT] && front_split_store_rd_poisoned && arriving_has_tile;
+      split_cache_poison_valid <= store_poison_now;
     end
   end
 
