@@ -7,7 +7,7 @@
 // the grant. A map word holds one unit per depth slot, one stencil unit, a valid bit
 // per slot and an even parity bit over the word. The free path reads a copy of its
 // own held twice, so a word that fails in one copy is taken from the other. A free
-// whose word fails in both returns no unit, because the units it names cannot be trusted.
+// whose word fails in both returns the units that the owner table gives to the entry.
 module wz_dc_units
   import wz_pkg::*;
   import wz_dc_pkg::*;
@@ -98,9 +98,20 @@ module wz_dc_units
 
   assign free_map_bad = return_valid_q && !free_map_ok;
 
+  // Owner of every unit taken
+  logic [Units-1:0]             unit_held_q;
+  logic [Units-1:0][EntryW-1:0] unit_owner_q;
+  logic [Units-1:0]             unit_taken;
+
+  // A free whose word fails in both copies returns the units that the owner table
+  // gives to the entry, so no unit is lost until reset.
   always_comb begin
     return_vec = '0;
-    if (return_valid_q && !free_map_bad) begin
+    if (free_map_bad) begin
+      for (int unsigned u = 0; u < Units; u++) begin
+        return_vec[u] = unit_held_q[u] && (unit_owner_q[u] == free_entry_q[EntryW-1:0]);
+      end
+    end else if (return_valid_q) begin
       for (int unsigned s = 0; s < Slots; s++) begin
         if (free_map_word[Slots*UnitW+s]) begin
           return_vec[free_map_word[s*UnitW+:UnitW]] = 1'b1;
@@ -148,7 +159,7 @@ module wz_dc_units
       units_tags_returned_count = units_tags_returned_count + 3'(free_map_word[Slots*UnitW+s]);
     end
     if (free_map_bad) begin
-      units_tags_returned_count = '0;
+      units_tags_returned_count = free_count_q;
     end
   end
 
@@ -193,6 +204,36 @@ module wz_dc_units
     if (tags_units_take_valid) begin
       map_waddr_q <= tags_units_take_entry[EntryW-1:0];
       map_wdata_q <= map_word;
+    end
+  end
+
+  // ===========================================================================
+  // Owner table
+  // ===========================================================================
+
+  // Flops rather than a RAM, because a failed free compares every unit at once
+  always_comb begin
+    unit_taken = '0;
+    for (int unsigned s = 0; s < Slots; s++) begin
+      if (map_write_q && map_wdata_q[Slots*UnitW+s]) begin
+        unit_taken[map_wdata_q[s*UnitW+:UnitW]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unit_held_q <= '0;
+    end else begin
+      unit_held_q <= (unit_held_q & ~return_vec) | unit_taken;
+    end
+  end
+
+  for (genvar u = 0; u < Units; u++) begin : g_owner
+    always_ff @(posedge clk) begin
+      if (unit_taken[u]) begin
+        unit_owner_q[u] <= map_waddr_q;
+      end
     end
   end
 
