@@ -881,4 +881,28 @@ module wz_dc_tags
   assign tags_idle = !s1_valid_q && !s2_valid_q && victim_idle && notify_idle && !(|ent_refill_q) &&
       !(|ent_has_successor_q);
 
+`ifndef SYNTHESIS
+
+  // Testbench access by hierarchical call. Copy 1 is stored inverted.
+  function automatic void inject_key_error(input int unsigned copy, input int unsigned entry,
+                                           input logic [KeyW-1:0] flip_mask);
+    if (entry >= Entries) begin
+      $error("%m: inject_key_error entry %0d outside %0d entries", entry, Entries);
+    end else if (copy == 0) begin
+      ent_key_q[entry] = ent_key_q[entry] ^ flip_mask;
+    end else begin
+      ent_key_copy_q[entry] = ent_key_copy_q[entry] ^ flip_mask;
+    end
+  endfunction
+
+  // Entry that holds a tile key, or -1
+  function automatic int entry_of_key(input logic [KeyW-1:0] key);
+    for (int e = 0; e < Entries; e++) begin
+      if (ent_state_q[e] != ENT_FREE && ent_name[e] == key) return e;
+    end
+    return -1;
+  endfunction
+
+`endif
+
 endmodule
