@@ -6,6 +6,7 @@ rtl/common/wz_secded_dec.sv
 rtl/common/wz_ram_sp.sv
 rtl/common/wz_ram_1r1w.sv
 rtl/common/wz_ram_dup.sv
+rtl/common/wz_vote_reg.sv
 rtl/common/wz_fifo.sv
 rtl/common/wz_fifo_ram.sv
 rtl/common/wz_sync_reset.sv
