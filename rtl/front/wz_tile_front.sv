@@ -453,7 +453,7 @@ module wz_tile_front
   );
 
   assign front_split_store_rd_poisoned = store_rd_double;
-  assign front_ctrl_ecc_corrected      = store_rd_single;
+  assign front_ctrl_ecc_corrected      = store_rd_single || (|draw_fixed) || (|surface_fixed);
 
   // ===========================================================================
   // Conservative range pipeline
@@ -836,31 +836,55 @@ module wz_tile_front
   // Active tables
   // ===========================================================================
 
+  // Both tables are read by every unit in the cycle they are needed, so each entry is
+  // held three times and voted rather than decoded
+  logic        [DRAW_STATES-1:0] draw_fixed;
+  logic        [   SURFACES-1:0] surface_fixed;
+  wz_surface_t [   SURFACES-1:0] surface_next;
+
   for (genvar draw = 0; draw < DRAW_STATES; draw++) begin : g_draw_table
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        front_all_draw_state[draw] <= '0;
-      end else if (draw_copy && commit_idx_q == DRAW_IDX_W'(draw)) begin
-        front_all_draw_state[draw] <= ctrl_front_draw_staging[draw];
-      end
-    end
+    wz_vote_reg #(
+        .WIDTH($bits(wz_draw_state_t))
+    ) u_entry (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .vote_write(draw_copy && commit_idx_q == DRAW_IDX_W'(draw)),
+        .vote_wdata(ctrl_front_draw_staging[draw]),
+        .vote_rdata(front_all_draw_state[draw]),
+        .vote_fixed(draw_fixed[draw])
+    );
   end
 
   for (genvar surface = 0; surface < SURFACES; surface++) begin : g_surface_table
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        front_all_surface[surface] <= '0;
-      end else if (surface_copy && commit_idx_q[SURF_IDX_W-1:0] == SURF_IDX_W'(surface)) begin
-        front_all_surface[surface] <= ctrl_front_surf_staging[surface];
-      end else if (clear_copy && clear_cmd_q.surface == SURF_IDX_W'(surface)) begin
-        front_all_surface[surface].clear_depth   <= clear_cmd_q.clear_depth;
-        front_all_surface[surface].clear_stencil <= clear_cmd_q.clear_stencil;
-        front_all_surface[surface].clear_x0      <= clear_cmd_q.x0;
-        front_all_surface[surface].clear_y0      <= clear_cmd_q.y0;
-        front_all_surface[surface].clear_x1      <= clear_cmd_q.x1;
-        front_all_surface[surface].clear_y1      <= clear_cmd_q.y1;
+    logic surface_write;
+
+    always_comb begin
+      surface_next[surface] = front_all_surface[surface];
+      if (surface_copy && commit_idx_q[SURF_IDX_W-1:0] == SURF_IDX_W'(surface)) begin
+        surface_next[surface] = ctrl_front_surf_staging[surface];
+      end else begin
+        surface_next[surface].clear_depth   = clear_cmd_q.clear_depth;
+        surface_next[surface].clear_stencil = clear_cmd_q.clear_stencil;
+        surface_next[surface].clear_x0      = clear_cmd_q.x0;
+        surface_next[surface].clear_y0      = clear_cmd_q.y0;
+        surface_next[surface].clear_x1      = clear_cmd_q.x1;
+        surface_next[surface].clear_y1      = clear_cmd_q.y1;
       end
     end
+
+    assign surface_write = (surface_copy && commit_idx_q[SURF_IDX_W-1:0] == SURF_IDX_W'(surface)) ||
+        (clear_copy && clear_cmd_q.surface == SURF_IDX_W'(surface));
+
+    wz_vote_reg #(
+        .WIDTH($bits(wz_surface_t))
+    ) u_entry (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .vote_write(surface_write),
+        .vote_wdata(surface_next[surface]),
+        .vote_rdata(front_all_surface[surface]),
+        .vote_fixed(surface_fixed[surface])
+    );
   end
 
   // ===========================================================================
@@ -869,15 +893,5 @@ module wz_tile_front
 
   assign front_ctrl_idle = pipe_empty && (out_count == '0) && (range_count == '0) &&
       (commit_state_q == COMMIT_IDLE) && !cull_valid_q && (store_fault_count == '0);
-
-`ifndef SYNTHESIS
-
-  // Testbench access by hierarchical call
-  function automatic void inject_draw_error(input int unsigned draw,
-                                            input logic [$bits(wz_draw_state_t)-1:0] flip_mask);
-    front_all_draw_state[draw] = front_all_draw_state[draw] ^ flip_mask;
-  endfunction
-
-`endif
 
 endmodule
