@@ -35,7 +35,8 @@ module wz_mem_if_chk
     input logic                           m_axi_rready,
     input logic                           mem_ctrl_fault_valid,
     input logic                           ctrl_mem_fault_ready,
-    input wz_fault_rec_t                  mem_ctrl_fault
+    input wz_fault_rec_t                  mem_ctrl_fault,
+    input logic                           wr_w_failed
 );
 
   // Sampling the reset in properties is intended, not a second reset domain
@@ -106,9 +107,10 @@ module wz_mem_if_chk
                    ({1'b0, m_axi_awaddr[11:5]} + {1'b0, m_axi_awlen[6:0]}) < 8'd128)
   else $error("%m: AW burst too long, unaligned or across 4 KB");
 
+  // A beat that failed its write-buffer check leaves with every strobe cleared
   a_w_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> m_axi_wstrb != '0)
-  else $error("%m: W beat without strobes");
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> (m_axi_wstrb != '0) != wr_w_failed)
+  else $error("%m: W beat without strobes, or a failed beat with strobes");
 
   // One read data beat per cycle, to one client
   a_rdata_one :
@@ -167,5 +169,6 @@ bind wz_mem_if wz_mem_if_chk u_mem_if_chk (
     .m_axi_rready         (m_axi_rready),
     .mem_ctrl_fault_valid (mem_ctrl_fault_valid),
     .ctrl_mem_fault_ready (ctrl_mem_fault_ready),
-    .mem_ctrl_fault       (mem_ctrl_fault)
+    .mem_ctrl_fault       (mem_ctrl_fault),
+    .wr_w_failed          (u_wr.w_out_failed)
 );

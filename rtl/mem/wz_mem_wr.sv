@@ -513,7 +513,8 @@ module wz_mem_wr
 
   // Each 64-bit word is coded together with its eight strobes, and the ID and last flag
   // under a code of their own. The decode has its own stage between the buffer and the
-  // AXI register, and a word that cannot be corrected leaves with its strobes cleared.
+  // AXI register, and a beat with a word that cannot be corrected leaves with every
+  // strobe cleared.
   localparam int unsigned Words = AXI_DATA_W / 64;
   localparam int unsigned WordW = 64 + 8;
   localparam int unsigned WordChkW = secded_check_w(WordW);
@@ -539,8 +540,11 @@ module wz_mem_wr
   logic                            w_coded_pop;
   logic                            w_plain_ready;
   w_plain_t                        w_plain_in;
-  /* verilator lint_off UNUSEDSIGNAL */  // the ID and failure flag were taken at the decode
+  /* verilator lint_off UNUSEDSIGNAL */  // the ID was taken at the decode
   w_plain_t                        w_plain_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_off UNUSEDSIGNAL */  // observed by the checker only
+  logic                            w_out_failed;
   /* verilator lint_on UNUSEDSIGNAL */
   logic     [Words-1:0]            w_word_single;
   logic     [Words-1:0]            w_word_double;
@@ -610,12 +614,12 @@ module wz_mem_wr
 
   // Decode stage
   always_comb begin
+    w_plain_in.failed = (|w_word_double) || w_ctl_double;
     for (int word = 0; word < Words; word++) begin
       w_plain_in.beat.data[word*64+:64] = w_word_fixed[word][63:0];
-      w_plain_in.beat.strb[word*8+:8]   = w_word_double[word] ? 8'h00 : w_word_fixed[word][71:64];
+      w_plain_in.beat.strb[word*8+:8]   = w_plain_in.failed ? 8'h00 : w_word_fixed[word][71:64];
     end
     {w_plain_in.id, w_plain_in.beat.last} = w_ctl_fixed;
-    w_plain_in.failed = (|w_word_double) || w_ctl_double;
   end
 
   assign w_coded_pop = w_coded_valid && w_plain_ready;
@@ -635,7 +639,8 @@ module wz_mem_wr
       .fifo_count    (w_count)
   );
 
-  assign w_out = w_plain_out.beat;
+  assign w_out        = w_plain_out.beat;
+  assign w_out_failed = w_plain_out.failed;
 
   assign m_axi_wdata = w_out.data;
   assign m_axi_wstrb = w_out.strb;

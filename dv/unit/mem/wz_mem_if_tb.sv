@@ -275,6 +275,15 @@ module wz_mem_if_tb;
   longint unsigned        bytes_written_dut;
   int unsigned            faults_seen;
 
+  // Write-buffer injection
+  int unsigned            inject_double_left [     64];
+  int unsigned            inject_single_count;
+  int unsigned            inject_double_count;
+  int unsigned            inject_double_seen;
+  int unsigned            corrected_seen;
+  bit                     inject_on;
+  bit                     inject_wait_pop;
+
   function automatic void check(input bit ok, input string what);
     if (ok) begin
       passed++;
@@ -786,7 +795,10 @@ module wz_mem_if_tb;
         check(wlast == (b.beat == b.len), $sformatf("W last wrong in burst of id %0d", b.id));
         write_beats++;
         bytes_written_seen += $countones(wstrb);
-        if (r.line) begin
+        if (wstrb == '0 && inject_double_left[b.id] != 0) begin
+          inject_double_left[b.id]--;
+          inject_double_seen++;
+        end else if (r.line) begin
           beat_t expect_data;
           bit [31:0] expect_strb;
           expect_data = r.half ? {wr_data[b.id][0][127:0], 128'b0} : {128'b0, wr_data[b.id][0][127:0]};
@@ -891,6 +903,69 @@ module wz_mem_if_tb;
   endfunction
 
   // ===========================================================================
+  // Write-buffer injection
+  // ===========================================================================
+
+  localparam int unsigned WbufCtlW = AXI_ID_W + 1;
+  localparam int unsigned WbufWordW = 72;
+  localparam int unsigned WbufCodedW = (AXI_DATA_W / 64) * (WbufWordW + secded_check_w(WbufWordW)) +
+      WbufCtlW + secded_check_w(WbufCtlW);
+
+  // One flip at a time on the word at the head of the coded buffer, which is decoded
+  // when it leaves. Tile-state beats are left alone, because a merged beat answers two
+  // IDs. The flip lands in the first cycle a word is at the head, because the FIFO
+  // checker requires a head that was offered and not taken to stay unchanged.
+  bit w_head_held;
+
+  always @(posedge clk) begin
+    w_head_held <= u_dut.u_wr.u_w_fifo.fifo_out_valid && !u_dut.u_wr.u_w_fifo.fifo_out_ready;
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && inject_on && !inject_wait_pop && u_dut.u_wr.u_w_fifo.fifo_out_valid && !w_head_held &&
+        $urandom_range(99) < 3) begin
+      int unsigned id;
+      int unsigned word;
+      int unsigned position;
+      logic [WbufCodedW-1:0] mask;
+      id = int'(u_dut.u_wr.w_coded_out.ctl[WbufCtlW-1:1]);
+      if (id < 32 || id >= 48) begin
+        word = $urandom_range(AXI_DATA_W / 64 - 1);
+        position = WbufCtlW + WbufWordW * word + $urandom_range(62);
+        mask = '0;
+        mask[position] = 1'b1;
+        if ($urandom_range(99) < 40) begin
+          fault_t f;
+          mask[position+1] = 1'b1;
+          inject_double_left[id]++;
+          inject_double_count++;
+          wr_expect[id].error = 1'b1;
+          f.cause = FAULT_WB_ERROR;
+          f.addr = wr_expect[id].start;
+          f.surface = wr_expect[id].req.surface;
+          f.tile_x = wr_expect[id].req.tile_x;
+          f.tile_y = wr_expect[id].req.tile_y;
+          f.time_seen = cycle;
+          faults_expected.push_back(f);
+        end else begin
+          inject_single_count++;
+        end
+        u_dut.u_wr.u_w_fifo.inject_error(mask);
+        inject_wait_pop = 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (u_dut.u_wr.w_coded_pop) begin
+      inject_wait_pop <= 1'b0;
+    end
+    if (rst_n && ecc_corrected) begin
+      corrected_seen++;
+    end
+  end
+
+  // ===========================================================================
   // Stimulus
   // ===========================================================================
 
@@ -969,6 +1044,13 @@ module wz_mem_if_tb;
     read_beats = 0;
     write_beats = 0;
     faults_seen = 0;
+    inject_on = 1'b0;
+    inject_wait_pop = 1'b0;
+    inject_single_count = 0;
+    inject_double_count = 0;
+    inject_double_seen = 0;
+    corrected_seen = 0;
+    foreach (inject_double_left[id]) inject_double_left[id] = 0;
     bytes_read_seen = 0;
     bytes_written_seen = 0;
     bytes_read_dut = 0;
@@ -1001,8 +1083,10 @@ module wz_mem_if_tb;
     for (int round = 0; round <= Resets; round++) begin
       // Traffic, the first request offered in the first cycle after reset
       generate_on = 1'b1;
+      inject_on = (round == Resets);
       repeat (TrafficCycles / (Resets + 1)) @(posedge clk);
       if (round == Resets) begin
+        inject_on = 1'b0;
         drain();
       end else begin
         // Reset in mid-traffic, memory reset with the block
@@ -1023,12 +1107,21 @@ module wz_mem_if_tb;
     end
 
     check(merged_beats != 0, "no tile-state writes were merged");
+    check(inject_single_count != 0 && inject_double_count != 0, $sformatf(
+          "write-buffer injections: %0d single, %0d double", inject_single_count, inject_double_count));
+    check(corrected_seen == inject_single_count, $sformatf(
+          "corrected write-buffer words %0d, single-bit errors injected %0d", corrected_seen, inject_single_count));
+    check(inject_double_seen == inject_double_count, $sformatf(
+          "beats written with no strobe %0d, double-bit errors injected %0d", inject_double_seen,
+          inject_double_count));
     check(bytes_read_dut == bytes_read_seen, $sformatf(
           "bytes read %0d expected %0d", bytes_read_dut, bytes_read_seen));
     check(bytes_written_dut == bytes_written_seen, $sformatf(
           "bytes written %0d expected %0d", bytes_written_dut, bytes_written_seen));
     $display("read beats %0d, write beats %0d, merged beats %0d, faults %0d", read_beats, write_beats,
              merged_beats, faults_seen);
+    $display("write buffer: %0d single-bit errors corrected, %0d double-bit errors written with no strobe",
+             corrected_seen, inject_double_seen);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "wz_mem_if_tb failed");
