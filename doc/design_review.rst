@@ -220,11 +220,16 @@ status column gives the state of the covering test or run.
        whether this release builds it.
      - The injection scenes named in the protection table of the interface
        specification, ``unit-front`` store ECC, ``unit-cache`` protect cases,
-       ``unit-order`` parity cases, ``unit-mem``
-     - open: the HiZ records, HiZ queue, order ring, tags, queues, unit map,
-       miss tracker, fill buffer, codec buffers, memory write buffer and
-       request queues, and draw-state and surface tables lack a passing
-       top-level scene or a code
+       ``unit-order`` parity cases, ``unit-mem`` write-buffer injection,
+       ``unit-common`` voted register and duplicated RAM
+     - open: the HiZ queue, the order ring's per-slot flags, the HiZ and
+       tile-table tags, the miss tracker and the memory request queues have
+       no code. The hit and miss queues, the line-access unit map, the fill
+       buffer and the depth cache's write buffer are parity only. The
+       depth-cache tags, the free-path unit map, the memory write buffer
+       (``unit-mem`` injects it), the draw-state and surface tables
+       (``unit-common`` tests the voted register), the late-slot identity
+       copy and the codec buffers have no passing top-level scene.
 
 The budget review also found that the 14-cycle hit latency holds only if the
 empty HiZ and hit queues are bypassed. The hit-queue bypass is built and the

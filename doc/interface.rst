@@ -1439,8 +1439,8 @@ Code  Name                 Cause
 8     FAULT_PARITY_HAZARD  Parity error in the hazard table
 9     FAULT_WATCHDOG       Shader return overdue
 10    FAULT_BAD_RETURN     Shader return of a tag that is not outstanding
-11    FAULT_ECC_TAG        Uncorrectable error in a cache tag, the miss tracker, or the
-                           draw-state or surface table
+11    FAULT_ECC_TAG        Uncorrectable error in a cache tag, the miss tracker or the
+                           unit map
 12    FAULT_ECC_STORE      Uncorrectable error in the packet store or a descriptor queue
 13    FAULT_WB_ERROR       Uncorrectable error in write-back data (encoder or write
                            buffer), so the memory image is lost
@@ -1576,7 +1576,7 @@ yet connect.
        ``hiz_base + 4 * index``
      - 2
      - built
-     - none
+     - ``inj_hiz_single``, ``inj_hiz_double``
    * - Order ring
      - None. The per-slot flags and hazard index are flops.
      - Not applicable
@@ -1660,8 +1660,9 @@ yet connect.
      - Word held twice, each copy with its own parity bit
      - Tag entry being freed
      - A word that fails in one copy is taken from the other and counted as
-       corrected. With both copies failing, the units are not returned to
-       the pool and the fault is logged.
+       corrected. With both copies failing, the fault is logged and the units
+       that the per-unit owner table gives to the entry are returned, so no
+       unit is lost until reset.
      - 11
      - built
      - none
@@ -1724,34 +1725,42 @@ yet connect.
      - not built
      - none
    * - Draw-state table
-     - SECDED (72,64) per 64-bit word
-     - Every packet that uses the entry
-     - Each such packet's quads complete without issue and its tile is poisoned,
-       until a commit of the index rewrites the entry
-     - 11
-     - not built
+     - Each entry held three times and voted bit by bit. A copy that
+       disagrees with the vote is rewritten from it in the next cycle and
+       counted as corrected.
+     - Not applicable
+     - None within the fault model, because any error confined to one copy is
+       outvoted
+     - None
+     - built
      - none
    * - Surface table
-     - SECDED (72,64) per 64-bit word
-     - Every tile of the surface that reaches the depth cache
-     - No memory request is built from the entry. Its tiles are poisoned in
-       the depth cache until a commit of the index rewrites the entry.
-     - 11
-     - not built
+     - Each entry held three times and voted bit by bit, as for the draw-state
+       table
+     - Not applicable
+     - None within the fault model, because any error confined to one copy is
+       outvoted
+     - None
+     - built
      - none
 
 Four arrays are parity only in this release, so a single-bit error in them
-poisons a tile instead of being corrected. The queue heads and the
-line-access copies of the unit map are used in the cycle after they are read
-(by the data stage's arbitration and by the bank arbiter), and a decode or a
-copy select there would add a stage to the hit path, which the hit-latency
-budget does not hold. The depth-cache write buffer and the fill buffer carry a
-parity bit per 64-bit word, because their SECDED is not yet built.
+poisons a tile instead of being corrected, and the tile's quads are reported
+with the poisoned flag. The hit and miss queue heads are read by the data
+stage's arbitration in the cycle they are offered, and the line-access copies
+of the unit map by the bank arbiter in the cycle after the grant. A SECDED
+decode or a copy select on either path would add a stage to the hit path,
+which the hit-latency budget does not hold. The depth-cache write buffer and
+the fill buffer carry a parity bit per 64-bit word, because their SECDED is
+not yet built. Two flipped bits in one 64-bit word of either buffer pass the
+parity check and are not detected.
 
-An error in both copies of a tag identity or of a free-path map word, in both
-the early result and the identity copy of one late slot, or in the ID and
-last-flag code of a write-buffer beat, is outside the fault model. The block
-then logs the fault with the tile fields at 0.
+An error in both copies of a tag identity, in both the early result and the
+identity copy of one late slot, or in the ID and last-flag code of a
+write-buffer beat, is outside the fault model. The block then logs the fault
+with the tile fields at 0. The same bit flipped in two copies of a draw-state
+or surface entry is outside the fault model as well, and it is neither
+corrected nor detected.
 
 12.5 Bad shader returns
 -----------------------

@@ -44,7 +44,8 @@ wz_control         ctrl    APB registers, interrupt, flush, queries,        Regi
 =================  ======  ===============================================  ==================================
 
 Shared types and the register map are in ``wz_pkg``. RAMs, SECDED, parity,
-FIFOs and the reset synchronizer are wrappers in ``rtl/common``. Each unit
+the voted three-copy register, FIFOs and the reset synchronizer are wrappers
+in ``rtl/common``. Each unit
 has a checker module bound to it that holds its assertions.
 
 ==============================================================================
@@ -222,8 +223,12 @@ HiZ and the tile table in turn (valid and ready, then a one-cycle done from
 each), and copies the clear value and rectangle into the active entry. Query,
 fence and fast-clear events also become marker descriptors with one ring
 entry and no quads. The active tables are flops, reset to zero, and are
-broadcast to every unit. While control holds the input, the port is not
-ready. The tile front reports idle when it holds no packet, no commit or
+broadcast to every unit. Each entry of the draw-state and surface tables is
+a ``wz_vote_reg``, held three times, and every unit reads the bit-by-bit
+vote, which costs one gate level on the broadcast where a SECDED decode would
+cost a stage. A copy that disagrees with the vote is rewritten from it in the
+next cycle and counted in COUNTER 8. While control holds the input, the port
+is not ready. The tile front reports idle when it holds no packet, no commit or
 clear is pending and no fault record waits.
 
 The data stage reads a store entry by index, and the data arrives exactly two
@@ -236,7 +241,11 @@ the read data is logged as a FAULT_ECC_STORE record (fault source 5) and
 flagged on ``front_split_store_rd_poisoned``. The split keeps that flag with the
 packet's context, clears the coverage of every quad of the packet so that each
 retires unissued, and sends the packet's cache entry to the tags as a poison
-event (``split_cache_poison``). A corrected read is counted in COUNTER 8.
+event (``split_cache_poison``). The tag entry shows the poison two cycles
+later, so the split also marks the contexts of that entry that it has already
+read ahead, and the heads it reads in those two cycles, as poisoned. Every
+later packet of the tile therefore completes with the poisoned flag. A
+corrected read is counted in COUNTER 8.
 
 3.2 HiZ unit
 ------------
@@ -520,8 +529,10 @@ the tile is poisoned as well, because the packet's writes are lost. Every copy
 of the unit map carries a parity bit. A bad word on a line access poisons the
 entry (cause 11). The free path reads a copy of its own that is held twice
 (``wz_ram_dup``), so a word that fails in one copy is taken from the other and
-counted in COUNTER 8. A word that fails in both returns no unit and logs cause
-11 for the entry's tile, so a unit that another tile may own is never freed.
+counted in COUNTER 8. A word that fails in both logs cause 11 for the entry's
+tile and frees the units found in an owner table, which holds the owning entry
+of every unit taken (flops, because a failed free compares every unit at
+once). No unit is then lost until reset, and no unit of another tile is freed.
 
 Records of the depth cache name a tile, and ``wz_top`` passes them through a
 second instance of the memory interface's address pipeline (``wz_mem_addr``),
