@@ -120,10 +120,13 @@ module wz_dc_queues
     assign parity_bad[q] = tile_bad[q] || (out_valid[q] && ((^out_word[q][GrantW:0]) != 1'b0));
     assign has_tile[q]   = grant.desc.needs_tile || grant.desc.writes_depth || grant.desc.writes_stencil;
 
+    // The tag entry shows a queue poison two cycles after the pop, so the head read in
+    // between takes it from the poison request itself
     always_comb begin
       cache_split_head[q] = grant;
       cache_split_head[q].tile_poisoned = parity_bad[q] ||
-          (has_tile[q] && tags_all_poisoned[grant.cache_entry[EntryW-1:0]]);
+          (has_tile[q] && (tags_all_poisoned[grant.cache_entry[EntryW-1:0]] ||
+          (queue_tags_poison_valid && queue_tags_poison_entry == grant.cache_entry)));
     end
   end
 

@@ -449,8 +449,9 @@ module wz_quad_split
         ctx_grant_q[queue][ctx_back_q[queue]] <= cache_split_head[queue];
         if ((store_poison_now && cache_split_head[queue].cache_entry == store_poison_entry_now) ||
             (split_cache_poison_valid && cache_split_head[queue].cache_entry == split_cache_poison_entry)) begin
-          ctx_grant_q[queue][ctx_back_q[queue]].tile_poisoned <= cache_split_head[queue].desc.needs_tile ||
-              cache_split_head[queue].desc.writes_depth || cache_split_head[queue].desc.writes_stencil;
+          ctx_grant_q[queue][ctx_back_q[queue]].tile_poisoned <= cache_split_head[queue].tile_poisoned ||
+              cache_split_head[queue].desc.needs_tile || cache_split_head[queue].desc.writes_depth ||
+              cache_split_head[queue].desc.writes_stencil;
         end
         ctx_mask_q[queue][ctx_back_q[queue]]     <= cache_split_head[queue].desc.quad_mask;
         ctx_tag_q[queue][ctx_back_q[queue]]      <= cache_split_head[queue].first_tag;
