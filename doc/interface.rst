@@ -1755,6 +1755,12 @@ the fill buffer carry a parity bit per 64-bit word, because their SECDED is
 not yet built. Two flipped bits in one 64-bit word of either buffer pass the
 parity check and are not detected.
 
+A hit or miss queue word is checked when the data stage reads its packet and
+again when it is popped, which for the miss queue is after the packet's last
+quad. A word that fails only at the pop has already been used intact, so its
+packet's quads are not poisoned, but the record is logged and the tile is
+poisoned as for any queue error.
+
 An error in both copies of a tag identity, in both the early result and the
 identity copy of one late slot, or in the ID and last-flag code of a
 write-buffer beat, is outside the fault model. The block then logs the fault
