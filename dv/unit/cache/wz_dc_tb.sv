@@ -609,6 +609,25 @@ module wz_dc_tb;
     protect_kind++;
   endtask
 
+  // Every unit is free, in the ready list or named by the map word of a live entry, so a
+  // free whose map word failed in both copies lost none. The map is read from a
+  // requester's copy, which the protect runs leave alone.
+  localparam int unsigned MapUnitW = $clog2(Entries);
+  localparam int unsigned MapSlots = wz_dc_pkg::max_depth_units(MSAA_MAX) + 1;
+
+  task automatic check_unit_count();
+    int unsigned units_seen;
+    logic [MapSlots*MapUnitW+MapSlots:0] word;
+    units_seen = $countones(u_dut.u_units.free_vec_q) + int'(u_dut.u_units.ready_count_q);
+    for (int e = 0; e < Entries; e++) begin
+      if (u_dut.u_tags.ent_state_q[e] != 2'd0) begin
+        word = u_dut.u_units.g_copy[0].u_map.peek(e);
+        units_seen += $countones(word[MapSlots*MapUnitW+:MapSlots]);
+      end
+    end
+    if (units_seen != Entries) fail($sformatf("%0d of %0d units accounted for", units_seen, Entries));
+  endtask
+
   task automatic inject_double();
     int unsigned bank;
     int unsigned row;
@@ -1220,6 +1239,7 @@ module wz_dc_tb;
       end
       $display("wz_dc_tb: injected tag %0d, queue %0d, map %0d, write buffer %0d", protect_done[0], protect_done[1],
                protect_done[2], protect_done[3]);
+      check_unit_count();
     end
     if (writes_outstanding_max < writes_outstanding_min) begin
       fail($sformatf("at most %0d writes were outstanding, below %0d", writes_outstanding_max, writes_outstanding_min));
