@@ -177,8 +177,8 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 4. Not built: the depth-cache tag lookup from the tile coordinates with forwarding of allocations to younger packets (review H1, cold depth tile), the forwarding of the packet-store entry to the split, and a refused line read that stalls only the quads of its line. The depth cache can grant a quad's depth and stencil locks together (a paired read), but the early and late tests do not issue paired reads yet and still take a quad's locks one read at a time, so the lock deadlock of review H5 (2x D32F S8) is not excluded; `lock_pairs_d32fs8_2x` passes but does not show that.
 5. Codec: a block that the decoder rejects is logged 74 to 90 cycles after the last beat of its read, against 64 (`codec_reject`), because the block is fed to the decoder only after its fill is complete and the verdict follows the decoder's setup and the expansion up to the failing beat. A bad block found before its last beat now ends its fill at once. Tiles of 1x and 2x (under 16 beats) pass the encoder at less than one beat per clock, because a plane set is held for the 13-cycle fit and the residual pass. The codec buffers have no top-level injection scene yet. The depth-cache unit test `ecc` seed 12 (outside the CI seeds, which pass) reports an exact range that differs from the tile: the tile was filled as cleared, and 15 of its 16 depth lines are read back on write-back as the clear value while the testbench holds written data in them. The same seed passes without the codec in the path, so the write-back engine that feeds the encoder is implicated. It has not been isolated, and it is a HiZ correctness risk, because a range report that misses written depth can let HiZ cull visible samples.
 6. Abort: HiZ and tile-table line write-backs have 12 write IDs each and the memory interface keeps one write per ID, so a walk over many dirty lines takes one write round trip per 12 lines (about 2,200 cycles for 87 HiZ lines at a 272-cycle write latency in `abort_outstanding_discard_invalidate`, `make test-top`). The idle bound of the interface specification, section 13.2, counts these rounds, and an abort that writes the depth cache back flushes HiZ beside it. `abort_outstanding_discard`, `abort_outstanding_discard_invalidate` and `abort_outstanding_drain_invalidate` meet the bound but fail the surface check after the reset that follows the abort, because the reference model re-stages a fast-cleared surface with its new clear value while it expects the initial image. Tile-table line writes wait up to 8 cycles for a partner line to merge with in the memory interface (found by reading). A reset in the middle of an abort is not tested.
-7. Containment: the hit and miss queue words, the line-access copies of the unit map and the fill buffer are parity only, so a single-bit error there poisons a tile instead of being corrected (the interface specification gives the reason). The miss tracker, the order ring's per-slot flags, the draw-state and surface tables, the memory request queues and the HiZ queue have no code. A double-bit error in the write buffer's ID and last-flag code is logged with the tile fields at 0. Review finding R6 stays open.
-8. Seven injection scenes (`inj_wbuf_single`, `inj_wbuf_double`, `inj_map_free_single`, `inj_dc_tag_single`, `inj_dc_queue_single`, `inj_fill_buf_double`, `inj_draw_state_single`) fail with a scene error, because the testbench injector and the reference model do not know these arrays yet. `inj_store_double` fails because the quads of the poisoned tile that follow are reported without the poisoned flag.
+7. Containment: the hit and miss queue words, the line-access copies of the unit map, the fill buffer and the depth cache's own write buffer are parity only, so a single-bit error there poisons a tile instead of being corrected (the interface specification gives the reason), and two flipped bits in one 64-bit word of either buffer are not detected. The miss tracker, the order ring's per-slot flags, the memory request queues, the HiZ queue and the HiZ and tile-table tags have no code. A single-bit error in the cache-entry field of a queued hit or miss word is detected, but the packet's miss-queue residency check, pop and unpins then use the flipped entry, so another entry's counts go wrong (found by reading, not tested). A double-bit error in the write buffer's ID and last-flag code is logged with the tile fields at 0. The draw-state and surface tables are held three times and voted, and the same bit flipped in two copies is not detected. Review finding R6 stays open.
+8. Seven injection scenes (`inj_wbuf_single`, `inj_wbuf_double`, `inj_map_free_single`, `inj_dc_tag_single`, `inj_dc_queue_single`, `inj_fill_buf_double`, `inj_draw_state_single`) fail with a scene error, because the testbench injector and the reference model do not know these arrays yet. The RTL hooks they need are in place (the write buffer's decode is also checked by `make unit-mem`, and the voted register of the draw-state and surface tables by `make unit-common`). `faults_together` fails because the fill of the preloaded 4:1 block ends from its tile state without a memory read, so its rejected-block record has no detection at the ports. With the codec placed (a trial build) the same scene's rejected-block record arrives 74 to 76 cycles after the block's last beat, because the decoder takes the block only after eight raw fills queued ahead of it, and a write-error record at the flush is dropped at a full fault FIFO, which the scene's seven watchdog records fill.
 9. `wb_error_queued_packet` fails because the reference model does not poison the quads of a packet queued behind a failed depth-tile write-back, which the RTL does as the specification requires.
 10. HiZ: a miss in a set whose lines are all dirty waits for a write response. A line kept after a failed write-back during a surface commit stays with the new entry, which is wrong if the commit moves the surface. Tiles written as raw tiles by a fast clear with a new value get a full-range HiZ record, so HiZ does not cull them until the record narrows again. When one tile-table write-back finds several uncorrectable states, only the first is logged.
 11. The last whole CI run took 31.9 minutes on 8 cores against the aim of 20. After the changes of this release it is estimated at about 21.5 minutes (not measured), because the top-level scenes (about 2,400 s of CPU time), the five top-level testbench builds and the elaboration runs (about 1,500 s, half of it in Yosys `check`) are unchanged. Synthesis: `make synth` on the whole default build has not finished in two attempts (stopped after 2 h 30 min in the previous release, and stopped for memory in this one), and `make pnr` has not been run. Unit results and the units that did not finish are in the sign-off document, section 4.1.
