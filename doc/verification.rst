@@ -310,8 +310,31 @@ so the decoder's own latency counts against the bound. A fault whose record
 the design logs before any of these points is reported as following no
 detection.
 
-2.9 Abort idle bound
---------------------
+2.9 Memory write errors
+-----------------------
+
+A depth or stencil write error range fails every write-back of its tile, so
+memory keeps the preloaded image, which the surface check expects at every
+flush. The first write-back after the tile is made dirty must fail and log a
+record. A write-back that fails during eviction leaves the tile resident and
+poisoned until its entry is dropped, and a later miss fills the old image
+again, so what a later packet on the tile sees depends on eviction timing.
+The model therefore predicts exactly only until an eviction is possible, which
+it takes to be once the tiles drawn since the last flush exceed 16 KB (the
+smallest depth cache), or once a flush has written the tile back. After that
+the tile takes only early draws with depth ALWAYS and no stencil or bounds
+test, whose quads pass whole, and their poisoned flag is left free. Later
+records for the tile are optional. A scene that must show the poisoned path
+requires the ``cbe_poisoned`` cover point.
+
+A ``ttab`` range fails the first write of the tile's state line. The line
+stays resident and dirty, so at that flush memory holds the old states and the
+surface check reads every tile of the line through them (a tile still cleared
+in memory reads as the clear value). The next flush writes the line, and the
+surface is exact again. The record names no tile.
+
+2.10 Abort idle bound
+---------------------
 
 The abort check evaluates the bound of the Interface Specification, section
 13.2, with each term measured at the ports from the CTRL write, as listed in
@@ -333,7 +356,7 @@ N_ttab     Strobed halves of the tile-table write beats after the CTRL write
 L_w        Longest delay from a last write beat to its response in the window
 =========  ===================================================================
 
-2.10 Array errors
+2.11 Array errors
 -----------------
 
 The ``inject`` command flips one bit (single) or two bits (double) of the
@@ -358,7 +381,26 @@ slot_return            late update, cause 7 with the sequence tag
 hazard                 No output changes, cause 8 with the quad index, draw index 0
 store double           The packet's quads are not issued, its tile is poisoned (HiZ poison
                        code, later quads poisoned), cause 12 with address 0
+dc_queue single        Parity only: the packet's quads and the later quads of its tile
+                       poisoned, cause 12 with address 0 and the packet's tile
+fill_buf double        Quads of the tile poisoned, the tile keeps its last flushed image,
+                       cause 1 with the tile's byte address
+wbuf double            The first write-back beat of the tile keeps the bytes memory held and
+                       the rest of the tile is written, cause 13 with the tile's first byte
+                       address and draw index 0
 =====================  =====================================================================
+
+The ``map_free`` flip lands in one copy of the free-path unit map word that is
+read first, which a fast clear or an eviction reads when it drops a tile. The
+``dc_queue`` flip lands in the head word of the miss queue, and its detection
+is the pop of that word. The ``fill_buf`` flip lands in a fill-buffer row
+after it is written, and ``bits=`` places the two bits of a double error in
+two 64-bit words. The ``wbuf`` flip lands in the head beat of the memory
+write buffer that carries a depth-cache ID, on data bits 0 and 1 of its first
+64-bit word, and its detection is the decode of that beat. A ``wbuf`` victim
+must be the only tile drawn between the flushes around the injection, so that
+its write-back is the first one after it. The testbench has no target yet for
+``dc_tag`` and ``draw_state``, whose hooks are not in this release.
 
 A store victim must hold raw data written no later than the last flush and
 must not be cullable, because its dirty data is dropped and an entry that HiZ
@@ -397,14 +439,15 @@ Command                                       Effect
                                               image, with ``bad=code|header|residual|range`` for an
                                               ill-formed one and ``z=`` for its depth
 ``error read|write SLVERR|DECERR S x y``      AXI error range over one tile's depth or stencil, or with
-                                              ``hiz`` one failing burst on the tile's HiZ line
+                                              ``hiz`` one failing burst on the tile's HiZ line, or with
+                                              ``ttab`` one failing write of the tile's state line
 ``clear S [x0 y0 x1 y1]``                     Fast-clear event
 ``fence V [irq]``                             Fence event
 ``query_begin S``, ``query_end S``            Query events
 ``flush``, ``flush_async``, ``idle``          Flush with checks and dump, flush written with traffic, wait
                                               for idle
 ``reset N``                                   Reset N cycles after this point, with traffic
-``inject A single|double S x y``              Bit error in array A on the next read (section 2.10)
+``inject A single|double S x y [bits=B,B]``   Bit error in array A on the next read (section 2.11)
 ``abort discard= invalidate= delay=``         Abort in the given mode, delay cycles after the packets
                                               before it were queued
 ``busy start|stop``                           BUSY_CYCLES window between two idle points
@@ -464,7 +507,7 @@ Fault timing                   With ``fault_watch=1``, and in every scene with a
                                each record arrives within 64 cycles of a detection of its cause
                                (section 2.8), and the interrupt is low before each injection
 Abort                          The idle bound of the specification from the CTRL write
-                               (section 2.9), STATUS reading IDLE alone when ABORT_DONE is
+                               (section 2.10), STATUS reading IDLE alone when ABORT_DONE is
                                seen, rasterizer and shader return ready in the first cycle
                                after idle, no AXI transaction open at idle and none started
                                before the next packet is accepted, aborted reports with empty
@@ -523,6 +566,10 @@ hiz_surface_commit         Surface commits with HiZ lines resident
 hiz_bounds_discard         Early-reject draws outside the depth bounds, optional culls
 hiz_axi_read_error         SLVERR and DECERR on HiZ line fills, one tile poisoned each
 hiz_axi_write_error        SLVERR and DECERR on HiZ line write-backs
+ttab_axi_write_error       SLVERR and DECERR on tile-table line write-backs, memory keeping
+                           the old states until the next flush
+wb_error_queued_packet     Depth-tile write-backs that fail during eviction while packets
+                           for the tile follow closely, poisoned path required
 fast_clear_evict           A fast-cleared tile partly covered, then evicted
 fast_clear_resident        Fast clears after a flush with tiles and records resident
 fast_clear_evicting        A fast clear with write-backs in flight
@@ -534,9 +581,11 @@ fault_overflow             Twenty bad returns against a sixteen-record fault FIF
 busy_cycles                BUSY_CYCLES over a window of traffic and while idle
 mixed_random_2721 to 2723  Early, early-reject, late, discard and shader depth with stencil on
                            and off, random geometry on three seeds
-inj_* (8 scenes)           Single and double errors in the depth-cache banks and the tile
-                           table, late-slot result and return parity, hazard parity and a
-                           single error in the packet store, each on one victim tile
+inj_* (24 scenes)          Single and double errors in the depth-cache banks, the tile table,
+                           the HiZ records, the packet store, the memory write buffer, the
+                           fill buffer, the free-path unit map, the miss queue, the tag keys,
+                           the draw-state table and the codec buffers, late-slot result and
+                           return parity and hazard parity, each on one victim tile
 planar_traffic_d24s8_4x    Planar frame at 4x D24S8 with compression on, traffic figure
 codec_reject               Ill-formed blocks (residual, header, code, range) and a
                            well-formed one, each poisoning only its tile, records timed
@@ -547,6 +596,10 @@ abort_hiz_unreliable       Discarding and invalidating aborts on an idle block, 
 faults_together            Every fault source with an injection hook, AXI read and write
                            errors, a HiZ line fill error, a rejected block, a bad return
                            and the watchdog in one segment, every record timed
+dc_same_tile_gap1 to 3     Packets for one cold depth tile one, two and three cycles apart at
+                           the tag stage with its HiZ line resident, one fill per tile
+                           checked on TILES_FILLED
+inj_fill_buf_two_words     One flipped bit in each of two 64-bit words of a fill-buffer line
 hiz_same_tile_gaps         Same-tile packets back to back and one or two offers apart
                            (another tile's packet or an idle cycle between them), on
                            resident HiZ records and on cold depth tiles
@@ -658,6 +711,9 @@ mem_ready            70        Percent of cycles with AXI ready or response vali
 mem_interleave       30        Percent chance to switch ID inside a read burst
 fault_watch          0         At 1, every fault record is timed (section 2.8). It is
                                on in every scene with an injection.
+check_fills          0         At 1, TILES_FILLED is checked at every flush against
+                               the tiles drawn, which must fit the smallest depth
+                               cache, with no clear, abort, reset or error in the scene
 measure_traffic      0         At 1, the scene runs again with compression off
                                (section 7)
 shd_ready            80        Percent of cycles with shader issue ready

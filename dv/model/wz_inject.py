@@ -17,17 +17,31 @@ FAULT_ECC_HIZ = 2
 FAULT_ECC_TTAB = 3
 FAULT_PARITY_ORDER = 7
 FAULT_PARITY_HAZARD = 8
+FAULT_ECC_TAG = 11
 FAULT_ECC_STORE = 12
+FAULT_WB_ERROR = 13
 
 TSTATE_LINE_TILES = 64
+WBUF_DATA_LOW = 7
+BEAT_BYTES = 32
 TILE_QUADS = 16
 TAG_SPACE = 1 << 10
 TSTATE_CODE_BITS = 6
 HIZ_LINE_TILES = 8
 HIZ_SLOT_BITS = 64
 
-# Array name, its code and the cause of an uncorrectable error
+# Array name, its code and the cause of an uncorrectable error. A "dup" array holds each word twice
+# with a parity bit per copy, so one failing copy is corrected. A "tile parity" array has parity only,
+# so any detected error poisons the tile that the word names.
 ARRAYS = {
+    "map_free":    ("dup", FAULT_ECC_TAG),
+    "dc_tag":      ("dup", FAULT_ECC_TAG),
+    "wbuf":        ("secded", FAULT_WB_ERROR),
+    "codec_enc":   ("secded", FAULT_WB_ERROR),
+    "codec_dec":   ("secded", FAULT_ECC_DCACHE),
+    "draw_state":  ("secded", FAULT_ECC_TAG),
+    "dc_queue":    ("tile parity", FAULT_ECC_STORE),
+    "fill_buf":    ("tile parity", FAULT_ECC_DCACHE),
     "dc_bank":     ("secded", FAULT_ECC_DCACHE),
     "ttab":        ("secded", FAULT_ECC_TTAB),
     "hiz":         ("secded", FAULT_ECC_HIZ),
@@ -43,14 +57,20 @@ ARRAYS = {
 # =============================================================================
 
 def parse(args):
-    """inject <array> <single|double> <surface> <tile_x> <tile_y>"""
+    """inject <array> <single|double> <surface> <tile_x> <tile_y> [bits=low[,high]]"""
+    bits = None
+    if len(args) == 6 and args[5].startswith("bits="):
+        bits = [int(value, 0) for value in args[5][5:].split(",")]
+        args = args[:5]
+        if len(bits) != (2 if args[1] == "double" else 1):
+            raise SceneError("bits= names one bit for a single error and two for a double")
     if len(args) != 5 or args[0] not in ARRAYS or args[1] not in ("single", "double"):
         raise SceneError("inject takes an array (%s), single or double, a surface and a tile" %
                          ", ".join(sorted(ARRAYS)))
     if ARRAYS[args[0]][0] == "parity" and args[1] != "single":
         raise SceneError("a parity array takes a single-bit error only")
     return {"array": args[0], "double": args[1] == "double", "surface": int(args[2], 0),
-            "tile_x": int(args[3], 0), "tile_y": int(args[4], 0)}
+            "tile_x": int(args[3], 0), "tile_y": int(args[4], 0), "bits": bits}
 
 
 def tile_range(surface, tile_x, tile_y):
@@ -62,6 +82,11 @@ def tile_range(surface, tile_x, tile_y):
 
 def flipped_bits(spec, surface):
     """Bits to flip in the RAM word that is read or written first after arming."""
+    if spec.get("bits"):
+        return spec["bits"][0], spec["bits"][1] if spec["double"] else -1
+    if spec["array"] == "wbuf":
+        # data bits 0 and 1 of the beat's first 64-bit word, above the 7 bits of ID and last flag
+        return WBUF_DATA_LOW, WBUF_DATA_LOW + 1 if spec["double"] else -1
     if spec["array"] == "ttab":
         # the tile's own 6-bit code, at its position in the 64-tile line
         index = fm.tile_index(spec["tile_x"], spec["tile_y"], surface.log2_w, surface.log2_h)
@@ -91,7 +116,7 @@ def arm(model, item):
     spec["before"] = model.zbuffers[surface.depth_base].snapshot_tile(spec["tile_x"], spec["tile_y"])
     spec["settled"] = False
     kind, cause = ARRAYS[spec["array"]]
-    spec["cause"] = cause if (spec["double"] or kind == "parity") else 0
+    spec["cause"] = cause if (spec["double"] or kind in ("parity", "tile parity")) else 0
 
     # expected record address: the tile, its tile-state byte, or none for the hazard table
     low, high = tile_range(surface, spec["tile_x"], spec["tile_y"])
@@ -108,7 +133,21 @@ def arm(model, item):
     elif spec["cause"] == FAULT_PARITY_ORDER:
         # the address field holds the quad's sequence tag
         low, high = 0, TAG_SPACE - 1
-    elif spec["cause"] == FAULT_ECC_STORE:
+    elif spec["array"] == "codec_dec":
+        if spec["key"] not in model.block_tiles or model.block_tiles[spec["key"]]["bad"]:
+            raise SceneError("a decoder-buffer victim must be a well-formed preloaded block")
+    elif spec["array"] in ("wbuf", "codec_enc"):
+        # the record carries the first byte address of the write request, which is the tile's
+        low = high = low
+        if spec["cause"]:
+            zbuffer = model.zbuffers[surface.depth_base]
+            if spec["key"] in model.changed or zbuffer.cleared[spec["tile_y"], spec["tile_x"]]:
+                raise SceneError("a write-buffer victim tile must hold raw data written no later than the last"
+                                 " flush, because the failing beat keeps what memory holds")
+    elif spec["array"] == "dc_queue":
+        # a descriptor-queue record has address 0 and names the packet's tile
+        low, high = 0, 0
+    elif spec["array"] == "store" and spec["cause"]:
         # the record's address is 0, and the testbench takes a zero range as any address
         low, high = 0, 0
         zbuffer = model.zbuffers[surface.depth_base]
@@ -124,7 +163,8 @@ def arm(model, item):
         model.apb_read(REG_IRQ_STATUS, 0, IRQ_FAULT)
         model.apb_write(REG_IRQ_ENABLE, IRQ_FAULT)
         model.fault_specs.append(spec["fault"])
-    if spec["cause"] in (FAULT_ECC_DCACHE, FAULT_ECC_TTAB, FAULT_ECC_HIZ):
+    if spec["cause"] in (FAULT_ECC_DCACHE, FAULT_ECC_TTAB, FAULT_ECC_HIZ) or (
+            spec["cause"] and spec["array"] == "dc_queue"):
         model.poisoned_tiles.add(spec["key"])
     if spec["cause"] == FAULT_ECC_HIZ:
         if not model.hiz_built:
@@ -164,12 +204,34 @@ def settle(model):
             raise SceneError("the packet after inject is at tile %d,%d, not the named tile" % (tile_x, tile_y))
         surface = model.surfaces[spec["surface"]]
         low_bit, high_bit = flipped_bits(spec, surface)
-        # a hazard-table record names no draw, so its draw index reads 0
-        record_draw = 0 if spec["cause"] == FAULT_PARITY_HAZARD else draw_idx
-        model.inject_lines.append("%d %s %d %d %d %d %d" % (accepted, spec["array"], low_bit, high_bit,
-                                                             spec["cause"], spec["surface"], record_draw))
-        if spec["cause"] != FAULT_ECC_STORE:
+        # hazard-table and write-back records name no draw, so their draw index reads 0
+        record_draw = 0 if spec["cause"] in (FAULT_PARITY_HAZARD, FAULT_WB_ERROR) else draw_idx
+        model.inject_lines.append("%d %s %d %d %d %d %d %d %d" % (
+            accepted, spec["array"], low_bit, high_bit, spec["cause"], spec["surface"], record_draw,
+            spec["tile_x"], spec["tile_y"]))
+        if spec["array"] != "store":
             model.poisoned_tiles.discard(spec["key"])
+
+        if spec["array"] == "wbuf" and spec["cause"]:
+            lose_first_beat(model, spec, surface)
+        elif spec["array"] == "codec_enc" and spec["cause"]:
+            lose_first_beat(model, spec, surface, whole=True)
+        elif spec["array"] == "codec_dec" and spec["cause"]:
+            # memory keeps the block and the poisoned tile's state becomes RAW
+            zbuffer = model.zbuffers[spec["key"][0]]
+            raw_depth, raw_stencil = model.block_tiles[spec["key"]]["raw"]
+            zbuffer.depth[spec["tile_y"], spec["tile_x"]] = raw_depth
+            zbuffer.stencil[spec["tile_y"], spec["tile_x"]] = raw_stencil
+
+        if spec["cause"] == 0 and spec["array"] in ("wbuf", "codec_enc"):
+            # write-back data is read during the flush, and the encoder reads a raw tile's beat twice
+            model.ecc_after_flush = (1, 1 if spec["array"] == "wbuf" else 2)
+            continue
+        if spec["cause"] == 0 and spec["array"] == "codec_dec":
+            model.emit("I %d" % model.segment_quads)
+            model.apb_range(REG_ECC_CORRECTED, None, 1, 2)
+            model.apb_write(REG_ECC_CORRECTED, 0)
+            continue
 
         if spec["cause"] == 0:
             # one corrected error, counted once and scrubbed
@@ -178,6 +240,29 @@ def settle(model):
             model.apb_write(REG_ECC_CORRECTED, 0)
         elif spec["cause"] == FAULT_PARITY_ORDER:
             poison_quads(model, spec)
+
+
+def lose_first_beat(model, spec, surface, whole=False):
+    """A beat written with no strobe keeps the bytes memory held, and the rest of the tile is written.
+
+    The encoder buffer's check withholds the strobes of every beat from the failing one on, and its
+    flip lands in the first beat, so there the whole tile keeps what memory held.
+    """
+    others = {key for key in model.touched | model.touched_maybe if key != spec["key"]}
+    if others:
+        raise SceneError("a write-buffer victim must be the only tile drawn between the flushes around it,"
+                         " so that its write-back is the first one after the injection")
+    depth, stencil = spec["before"]
+    zbuffer = model.zbuffers[spec["key"][0]]
+    sample_bytes = 2 if surface.format == fm.FMT_D16 else 4
+    count = 64 * surface.samples if whole else BEAT_BYTES // sample_bytes
+    tile_depth = zbuffer.depth[spec["tile_y"], spec["tile_x"]].reshape(-1)
+    tile_stencil = zbuffer.stencil[spec["tile_y"], spec["tile_x"]].reshape(-1)
+    tile_depth[:count] = np.asarray(depth).reshape(-1)[:count]
+    if whole or surface.format == fm.FMT_D24S8:
+        tile_stencil[:count] = np.asarray(stencil).reshape(-1)[:count]
+    # the depth cache poisons the tile, and its HiZ record takes the poison code
+    model.hiz_poisoned_tiles.add(spec["key"])
 
 
 def poison_quads(model, spec):

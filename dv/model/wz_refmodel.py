@@ -46,6 +46,7 @@ COUNTERS_UNPREDICTED = (9, 10, 11, 12, 13)
 CNT_CULLED_TILES = 0
 CNT_CULLED_SAMPLES = 1
 CNT_ACCEPTED_TILES = 2
+CNT_TILES_FILLED = 10
 COUNTERS = ("issued", "passed", "killed", "clamped", "nan")
 HIZ_COUNTERS = ("culled", "culled_samples", "accepted")
 
@@ -61,6 +62,10 @@ HIZ_LINES_RESIDENT = 128
 CODEC_BUILT_IN_RELEASE = False
 
 FAULT_CODEC_REJECT = 6
+
+# Smallest depth cache of the parameter range. While the tiles drawn since the last flush fit in it,
+# no tile needs to be evicted, so a dirty tile is written back only by the flush.
+DCACHE_MIN_BYTES = 16 * 1024
 FULL_RANGE_RECORD = 0xFFFF0000
 
 
@@ -177,6 +182,12 @@ class RefModel:
         self.touched = set()
         self.touched_maybe = set()
         self.changed = set()
+        self.wb_error_tiles = {}
+        self.wb_dirty = set()
+        self.wb_first_dirty = set()
+        self.segment_tiles = set()
+        self.fill_tiles = set()
+        self.fill_tiles_maybe = set()
         self.watchdog = 0
         self.bad_returns = 0
         self.samples_total = 0
@@ -190,6 +201,7 @@ class RefModel:
         self.optional_groups = 0
         self.abort_unpredicted = False
         self.hiz_error_lines = {}
+        self.tstate_memory = {}
         self.hiz_poisoned_tiles = set()
         self.hiz_touched_lines = set()
         self.hiz_written_lines = set()
@@ -259,6 +271,7 @@ class RefModel:
             record = 0
         self.memory.write(surface.hiz_base, record.to_bytes(4, "little") * tiles)
         self.zbuffers[key] = ZBuffer(surface)
+        self.tstate_memory[key] = self.zbuffers[key].cleared.copy()
 
     def commit_surface(self, index, surface):
         old = self.surfaces.get(index)
@@ -345,6 +358,7 @@ class RefModel:
                 zbuffer.cleared[ty, tx] = False
                 self.preload_image[(surface.depth_base, tx, ty)] = (depth.copy(), stencil.copy())
                 self.write_raw_tile(surface, tx, ty, depth, stencil)
+                self.tstate_memory[surface.depth_base][ty, tx] = False
         self.preloads.append(item)
 
     def write_raw_tile(self, surface, tx, ty, depth, stencil):
@@ -422,6 +436,7 @@ class RefModel:
         key = (surface.depth_base, tx, ty)
         raw_depth, raw_stencil = self.raw_view(surface, raw, plane)
         zbuffer.cleared[ty, tx] = False
+        self.tstate_memory[surface.depth_base][ty, tx] = False
         if item.bad:
             zbuffer.depth[ty, tx], zbuffer.stencil[ty, tx] = raw_depth, raw_stencil
         else:
@@ -452,6 +467,65 @@ class RefModel:
         self.hiz_surface(surface).poison((packet.tile_x, packet.tile_y))
         self.commands.append("T %03x %03x %x %d %0128x %09x %08x %08x %09x %09x %d" % (
             packet.tile_x, packet.tile_y, packet.draw_idx, packet.back, packet.coverage_int(),
+            packet.plane_a & ((1 << 36) - 1), packet.plane_b & 0xFFFFFFFF, packet.plane_c & 0xFFFFFFFF,
+            packet.z_min, packet.z_max, self.segment_quads))
+
+    def footprint(self):
+        """Raw bytes of the tiles drawn since the last flush, stencil plane included."""
+        total = 0
+        for base, _, _ in self.segment_tiles:
+            surface = self.regions[base]
+            total += fm.raw_tile_bytes(surface.format, surface.samples)
+            if surface.format == fm.FMT_D32FS8:
+                total += 64 * surface.samples
+        return total
+
+    def wb_error_packet(self, packet, state, surface, zbuffer, coverage, interpolated, face, mode, tile_key):
+        """A packet on a tile whose write-back fails, after the tile was first made dirty.
+
+        A failed write-back leaves the tile resident and poisoned until the entry is dropped, and a later
+        miss fills the last image that reached memory, so both the poisoned flag and the stored contents
+        depend on when the tile was evicted. Only packets whose results do not depend on the stored
+        contents are predicted: their quads pass whole, with the poisoned flag left free.
+        """
+        func = fm.effective_depth_func(state.func, state.reverse_z)
+        if mode != fm.MODE_EARLY or state.stencil or state.bounds or (
+                state.depth_test and func != fm.CMP["ALWAYS"]):
+            raise SceneError("tile (%d, %d) has a failing write-back and was drawn before, so it takes only early"
+                             " draws with depth ALWAYS and no stencil or bounds test" % (packet.tile_x,
+                                                                                           packet.tile_y))
+        tx, ty = packet.tile_x, packet.tile_y
+        # whether HiZ has taken the poison code by now is free, so its accept is too
+        self.hiz_packet(packet, state, surface, zbuffer, coverage, interpolated, face, mode, True)
+        self.touched.add(tile_key)
+        self.wb_dirty.add(tile_key)
+        full = np.zeros((64, 8), dtype=bool)
+        full[:, :surface.samples] = coverage
+        item_index = len(self.tag_items)
+        tags = sum(1 for quad in range(16) if coverage[4 * quad:4 * quad + 4].any())
+        self.tag_items.append(("P", tags, False, "tile %d,%d draw %d primitive %d" % (
+            tx, ty, packet.draw_idx, packet.prim)))
+        line_index = len(self.commands)
+        offset = 0
+        passed = 0
+        for quad in range(16):
+            if not coverage[4 * quad:4 * quad + 4].any():
+                continue
+            offset += 1
+            bits = quad_bits(full, quad)
+            self.expect.append("Q %03x %03x %x %x %08x %08x 2 0 0" % (tx, ty, quad, packet.draw_idx, bits, bits))
+            self.entry_items.append((item_index, offset - 1))
+            self.segment_quads += 1
+            self.expect_surface.append((self.segment, surface.depth_base, tx, ty))
+            passed += bin(bits).count("1")
+        for name, value in (("issued", tags), ("passed", passed)):
+            self.counts[name][0] += value
+            self.counts[name][1] += value
+        for slot in self.queries_active:
+            self.query_counts[slot][0] += passed
+            self.query_counts[slot][1] += passed
+        self.commands.insert(line_index, "T %03x %03x %x %d %0128x %09x %08x %08x %09x %09x %d" % (
+            tx, ty, packet.draw_idx, packet.back, packet.coverage_int(),
             packet.plane_a & ((1 << 36) - 1), packet.plane_b & 0xFFFFFFFF, packet.plane_c & 0xFFFFFFFF,
             packet.z_min, packet.z_max, self.segment_quads))
 
@@ -498,6 +572,13 @@ class RefModel:
             return
         if tile_key in self.block_tiles and coverage.any():
             self.block_fill(tile_key, zbuffer, tx, ty)
+        if coverage.any():
+            self.segment_tiles.add(tile_key)
+            if self.wb_error_tiles.get(tile_key) == "dirty" and self.footprint() > DCACHE_MIN_BYTES:
+                self.wb_error_tiles[tile_key] = "failed"
+        if self.wb_error_tiles.get(tile_key) == "failed" and coverage.any():
+            self.wb_error_packet(packet, state, surface, zbuffer, coverage, interpolated, face, mode, tile_key)
+            return
         poisoned = tile_key in self.poisoned_tiles
         before = zbuffer.snapshot_tile(tx, ty)
         delta = dict.fromkeys(COUNTERS, 0)
@@ -546,12 +627,19 @@ class RefModel:
         optional = legal_cull and bool(issued.any())
         if coverage.any():
             (self.touched_maybe if legal_cull else self.touched).add(tile_key)
+            # a packet that may be culled, or that skips the cache, need not fill its tile
+            skips = (state.depth_write == 0 or not state.depth_test) and not state.stencil
+            (self.fill_tiles_maybe if (legal_cull or skips) else self.fill_tiles).add(tile_key)
         if optional:
             self.optional_groups += 1
         group = self.optional_groups if optional else 0
 
         if not zbuffer.same_tile(tx, ty, before):
             self.changed.add(tile_key)
+        if self.wb_error_tiles.get(tile_key) == "clean" and final.any() and (state.depth_write or state.stencil):
+            self.wb_error_tiles[tile_key] = "dirty"
+            self.wb_dirty.add(tile_key)
+            self.wb_first_dirty.add(tile_key)
         delta["killed"] = int(coverage.sum()) - int(issued.sum())
         line_index = len(self.commands)
         full_issued = np.zeros((64, 8), dtype=bool)
@@ -723,6 +811,7 @@ class RefModel:
         self.emit("F %d %d" % (len(self.checkpoints), self.segment_quads))
         # a failed write-back leaves memory as it was, and every failing fill or write-back is logged
         expected_faults = []
+        failed_lines = set()
         remaining = []
         for spec in self.fault_specs:
             cause, direction, key, low, high = spec
@@ -732,8 +821,13 @@ class RefModel:
             elif direction == "read" and key in self.touched_maybe:
                 # every packet of the tile may have been culled, so the fill may never have been read
                 expected_faults.append((cause, key, low, high, " optional"))
-            if direction == "write" and key in self.changed:
-                expected_faults.append((cause, key, low, high, ""))
+            if direction == "write" and (key in self.changed or key in self.wb_dirty):
+                # a tile made dirty for the first time fails at least once, by eviction or by this flush,
+                # but a tile left poisoned by an earlier failure may have nothing left to write back
+                required = key in self.wb_first_dirty
+                expected_faults.append((cause, key, low, high, "" if required else " optional"))
+                if key in self.wb_error_tiles and key in self.wb_dirty:
+                    self.wb_error_tiles[key] = "failed"
                 depth, stencil = self.preload_image[key]
                 self.zbuffers[key[0]].depth[key[2], key[1]] = depth
                 self.zbuffers[key[0]].stencil[key[2], key[1]] = stencil
@@ -744,6 +838,11 @@ class RefModel:
             if direction == "hizread" and line in self.hiz_touched_lines:
                 expected_faults.append((cause, key, low, high, ""))
                 continue
+            if direction == "ttabwrite" and self.tstate_line_dirty(key):
+                # the line stays resident and dirty, so memory keeps the old states until the next flush
+                expected_faults.append((cause, (key[0], 0xFFF, 0xFFF), low, high, ""))
+                failed_lines.add(self.tstate_line(key))
+                continue
             if direction == "hizwrite" and line in self.hiz_written_lines:
                 # a line write-back names no single tile
                 expected_faults.append((cause, (key[0], 0xFFF, 0xFFF), low, high, ""))
@@ -753,6 +852,9 @@ class RefModel:
         self.touched = set()
         self.touched_maybe = set()
         self.changed = set()
+        self.wb_dirty = set()
+        self.wb_first_dirty = set()
+        self.segment_tiles = set()
         self.hiz_written_lines = set()
         for cause, key, low, high, optional in expected_faults:
             self.emit("K %d %03x %03x %010x %010x%s" % (cause, key[1], key[2], low, high, optional))
@@ -778,6 +880,8 @@ class RefModel:
         if self.fence_seen:
             self.apb_read(REG_FENCE, self.fence_value)
         self.counter_checks()
+        if self.scene.options.get("check_fills") == "1":
+            self.fill_check()
         self.emit("C")
         for slot, (low, high) in sorted(self.queries_done.items()):
             self.apb_range(REG_QUERY_BASE + 4 * slot, None, low, high)
@@ -789,10 +893,58 @@ class RefModel:
         for key, zbuffer in self.zbuffers.items():
             depth, stencil = zbuffer.snapshot()
             surface = self.regions[key]
+            memory = self.tstate_memory.setdefault(key, zbuffer.cleared.copy())
+            kept = np.zeros(zbuffer.cleared.shape, dtype=bool)
+            for base, line_index in failed_lines:
+                if base == key:
+                    kept |= self.tstate_line_mask(surface, line_index)
+            # tiles whose state line failed to reach memory read back through the old states
+            stale = kept & memory
+            depth[stale] = self.current_clear(key, surface)[0]
+            stencil[stale] = self.current_clear(key, surface)[1]
+            self.tstate_memory[key] = np.where(kept, memory, zbuffer.cleared)
             regions.append({"surface": surface, "depth": depth, "stencil": stencil,
                             "clear_depth": self.current_clear(key, surface)[0],
                             "clear_stencil": self.current_clear(key, surface)[1]})
         self.checkpoints.append({"segment": self.segment, "regions": regions})
+
+    def tstate_line(self, key):
+        surface = self.regions[key[0]]
+        index = fm.tile_index(key[1], key[2], surface.log2_w, surface.log2_h)
+        return key[0], index // wz_inject.TSTATE_LINE_TILES
+
+    def tstate_line_mask(self, surface, line_index):
+        mask = np.zeros((surface.tiles_h, surface.tiles_w), dtype=bool)
+        for ty in range(surface.tiles_h):
+            for tx in range(surface.tiles_w):
+                index = fm.tile_index(tx, ty, surface.log2_w, surface.log2_h)
+                mask[ty, tx] = index // wz_inject.TSTATE_LINE_TILES == line_index
+        return mask
+
+    def tstate_line_dirty(self, key):
+        """Whether a tile of the key's state line changed its cleared flag since memory last took the line."""
+        surface = self.regions[key[0]]
+        mask = self.tstate_line_mask(surface, self.tstate_line(key)[1])
+        memory = self.tstate_memory.get(key[0])
+        cleared = self.zbuffers[key[0]].cleared
+        return memory is not None and bool((mask & (memory != cleared)).any())
+
+    def fill_check(self):
+        """TILES_FILLED counts one fill per drawn tile while nothing can be evicted or dropped."""
+        for item in self.scene.items:
+            if item.kind in ("clear", "abort", "reset", "error", "inject", "preload_block"):
+                raise SceneError("check_fills takes no %s, which can drop or refill a tile" % item.kind)
+        tiles = self.fill_tiles | self.fill_tiles_maybe
+        total = 0
+        for base, _, _ in tiles:
+            surface = self.regions[base]
+            total += fm.raw_tile_bytes(surface.format, surface.samples)
+            if surface.format == fm.FMT_D32FS8:
+                total += 64 * surface.samples
+        if total > DCACHE_MIN_BYTES:
+            raise SceneError("check_fills needs every drawn tile to fit the smallest depth cache")
+        self.apb_range(REG_CNT_BASE + 4 * CNT_TILES_FILLED, None, len(self.fill_tiles), len(tiles),
+                       "tiles_filled")
 
     def counter_checks(self):
         """Counters that depend on culling are checked within what HiZ may legally do."""
@@ -812,7 +964,15 @@ class RefModel:
                 self.apb_read(REG_CNT_BASE + 4 * index, low)
             else:
                 self.apb_range(REG_CNT_BASE + 4 * index, None, low, high)
-        for index in (8, 14, 15):
+        low, high = getattr(self, "ecc_after_flush", (0, 0))
+        if high:
+            # a corrected error in write-back data is counted during the flush
+            self.apb_range(REG_CNT_BASE + 4 * 8, None, low, high)
+            self.apb_write(REG_CNT_BASE + 4 * 8, 0)
+            self.ecc_after_flush = (0, 0)
+        else:
+            self.apb_read(REG_CNT_BASE + 4 * 8, 0)
+        for index in (14, 15):
             self.apb_read(REG_CNT_BASE + 4 * index, 0)
 
     def apb_range(self, addr, second, low, high, label="-"):
@@ -839,6 +999,10 @@ class RefModel:
         self.fault_specs = []
         self.touched = set()
         self.changed = set()
+        self.wb_error_tiles = {}
+        self.wb_dirty = set()
+        self.wb_first_dirty = set()
+        self.segment_tiles = set()
         self.expect.append("S")
         # after reset the memory image is loaded again and the tables are empty
         self.zbuffers = {}
@@ -899,6 +1063,15 @@ class RefModel:
                 # the fill may still read the block before it is rejected
                 self.fault_specs.append((cause, "blockoptional", key, block["low"], block["high"]))
             return
+        if item.obj == "ttab":
+            # one failing write of the 32-byte beat that holds the tile's state line
+            if item.direction != "write":
+                raise SceneError("a tile-table error range is a line write-back error")
+            low = (surface.tstate_base + (index // wz_inject.TSTATE_LINE_TILES) * 16) & ~31
+            high = low + 31
+            self.error_ranges.append((item.response, "write", low, high, 1))
+            self.fault_specs.append((cause, "ttabwrite", key, low, high))
+            return
         if key not in self.preload_image and not (item.obj == "hiz" and item.direction == "write"):
             raise SceneError("an error range needs a preloaded raw tile")
         if item.obj == "hiz":
@@ -926,6 +1099,8 @@ class RefModel:
         self.fault_specs.append((cause, item.direction, key, low, high))
         if item.direction == "read":
             self.poisoned_tiles.add(key)
+        else:
+            self.wb_error_tiles[key] = "clean"
 
     def item_abort(self, item):
         """Abort in mid-traffic, or on an idle block.

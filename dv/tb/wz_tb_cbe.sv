@@ -22,6 +22,7 @@ module wz_tb_cbe
     logic [QUAD_COV_W-1:0]   issued_coverage;
     logic [QUAD_COV_W-1:0]   final_coverage;
     bit                      poisoned;
+    bit                      poisoned_free;
     bit                      aborted;
     int unsigned             group;
   } expect_t;
@@ -84,8 +85,10 @@ module wz_tb_cbe
         tb_error("cbe", $sformatf("unparsed line in %s", path));
         break;
       end
-      e.poisoned = poisoned[0];
-      e.aborted  = aborted[0];
+      // 2 leaves the flag free, for a tile whose poisoning depends on eviction timing
+      e.poisoned      = poisoned[0];
+      e.poisoned_free = (poisoned == 2);
+      e.aborted       = aborted[0];
       e.group    = group;
       expected.push_back(e);
     end
@@ -260,7 +263,8 @@ module wz_tb_cbe
                ));
       mismatches++;
     end
-    if (seen.coverage != e.final_coverage || seen.poisoned != e.poisoned || seen.aborted != e.aborted) begin
+    if (seen.coverage != e.final_coverage || (seen.poisoned != e.poisoned && !e.poisoned_free)
+        || seen.aborted != e.aborted) begin
       tb_error("cbe", $sformatf(
                "%s: final coverage expected %08x p%0d a%0d seen %08x p%0d a%0d%s",
                where,

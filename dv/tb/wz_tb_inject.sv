@@ -19,7 +19,11 @@ module wz_tb_inject
     ArraySlotReturn,
     ArrayHazard,
     ArrayStore,
-    ArrayHiz
+    ArrayHiz,
+    ArrayMapFree,
+    ArrayMissQueue,
+    ArrayFillBuffer,
+    ArrayWriteBuffer
   } array_e;
 
   typedef struct {
@@ -30,6 +34,8 @@ module wz_tb_inject
     int unsigned     cause;
     int unsigned     surface;
     int unsigned     draw_idx;
+    int unsigned     tile_x;
+    int unsigned     tile_y;
   } inject_spec_t;
 
   inject_spec_t specs[$];
@@ -43,16 +49,18 @@ module wz_tb_inject
     int    count;
     count = $sscanf(
         line,
-        "%d %s %d %d %d %d %d",
+        "%d %s %d %d %d %d %d %d %d",
         spec.arm_packets,
         name,
         spec.bit_low,
         spec.bit_high,
         spec.cause,
         spec.surface,
-        spec.draw_idx
+        spec.draw_idx,
+        spec.tile_x,
+        spec.tile_y
     );
-    if (count != 7) return 1'b0;
+    if (count != 9) return 1'b0;
     case (name)
       "dc_bank":     spec.target = ArrayDcBank;
       "ttab":        spec.target = ArrayTileTable;
@@ -61,6 +69,10 @@ module wz_tb_inject
       "hazard":      spec.target = ArrayHazard;
       "store":       spec.target = ArrayStore;
       "hiz":         spec.target = ArrayHiz;
+      "map_free":    spec.target = ArrayMapFree;
+      "dc_queue":    spec.target = ArrayMissQueue;
+      "fill_buf":    spec.target = ArrayFillBuffer;
+      "wbuf":        spec.target = ArrayWriteBuffer;
       default:       return 1'b0;
     endcase
     return 1'b1;
@@ -149,6 +161,37 @@ module wz_tb_inject
   assign store_waddr = 32'(wz_tb_top.u_dut.u_tile_front.u_packet_store.u_ram.ram_waddr);
   assign store_raddr = 32'(wz_tb_top.u_dut.u_tile_front.u_packet_store.u_ram.ram_raddr);
 
+  logic                                  map_free_read;
+  int unsigned                           map_free_addr;
+  logic                                  missq_valid;
+  logic                                  missq_pop;
+  logic        [         1:0]            fill_write;
+  logic        [         1:0]            fill_read;
+  int unsigned                           fill_waddr     [       2];
+  int unsigned                           fill_raddr     [       2];
+
+  // Depth-cache write IDs, the only requests whose beats are flipped
+  localparam int unsigned DepthIds = 32;
+
+  logic                                  wbuf_valid;
+  logic                                  wbuf_pop;
+  int unsigned                           wbuf_id;
+
+  assign wbuf_valid    = wz_tb_top.u_dut.u_mem_if.u_wr.u_w_fifo.fifo_out_valid;
+  assign wbuf_pop      = wz_tb_top.u_dut.u_mem_if.u_wr.w_coded_pop;
+  assign wbuf_id       = 32'(wz_tb_top.u_dut.u_mem_if.u_wr.w_coded_out.ctl[6:1]);
+  assign map_free_read = wz_tb_top.u_dut.u_depth_cache.u_units.u_map_free.ram_read;
+  assign map_free_addr = 32'(wz_tb_top.u_dut.u_depth_cache.u_units.u_map_free.ram_raddr);
+  assign missq_valid   = wz_tb_top.u_dut.u_depth_cache.u_queues.u_miss_queue.fifo_out_valid;
+  assign missq_pop     = missq_valid && wz_tb_top.u_dut.u_depth_cache.u_queues.u_miss_queue.fifo_out_ready;
+
+  for (genvar h = 0; h < 2; h++) begin : g_fill_tap
+    assign fill_write[h] = wz_tb_top.u_dut.u_depth_cache.u_miss.g_fb[h].u_fb.ram_write;
+    assign fill_read[h]  = wz_tb_top.u_dut.u_depth_cache.u_miss.g_fb[h].u_fb.ram_read;
+    assign fill_waddr[h] = 32'(wz_tb_top.u_dut.u_depth_cache.u_miss.g_fb[h].u_fb.ram_waddr);
+    assign fill_raddr[h] = 32'(wz_tb_top.u_dut.u_depth_cache.u_miss.g_fb[h].u_fb.ram_raddr);
+  end
+
   for (genvar l = 0; l < LANES; l++) begin : g_hazard_tap
     assign hazard_checked[l] = wz_tb_top.u_dut.u_order_tracker.u_hazard.req_checked[l];
     assign hazard_idx[l]     = 32'(wz_tb_top.u_dut.u_order_tracker.u_hazard.req_idx[l]);
@@ -205,6 +248,11 @@ module wz_tb_inject
       6: wz_tb_top.u_dut.u_hiz.u_pipe.g_array[6].u_records.inject_error(addr, mask);
       default: wz_tb_top.u_dut.u_hiz.u_pipe.g_array[7].u_records.inject_error(addr, mask);
     endcase
+  endtask
+
+  task automatic flip_fill(input int unsigned half, input int unsigned addr, input logic [MaskW-1:0] mask);
+    if (half == 0) wz_tb_top.u_dut.u_depth_cache.u_miss.g_fb[0].u_fb.inject_error(addr, mask);
+    else wz_tb_top.u_dut.u_depth_cache.u_miss.g_fb[1].u_fb.inject_error(addr, mask);
   endtask
 
   // ===========================================================================
@@ -296,6 +344,48 @@ module wz_tb_inject
             wz_tb_top.u_dut.u_tile_front.u_packet_store.u_ram.inject_error(addr, mask);
             tb_note("inject", $sformatf("packet-store entry %0d flipped after write", addr));
             while (!(store_read && store_raddr == addr)) @(negedge clk);
+          end
+        end
+        ArrayMapFree: begin
+          if (map_free_read) begin
+            wz_tb_top.u_dut.u_depth_cache.u_units.u_map_free.inject_error(0, map_free_addr, mask);
+            tb_note("inject", $sformatf("free-path unit map copy 0 entry %0d flipped on read", map_free_addr));
+            done = 1'b1;
+          end
+        end
+        ArrayMissQueue: begin
+          if (missq_valid) begin
+            wz_tb_top.u_dut.u_depth_cache.u_queues.u_miss_queue.inject_error(mask);
+            tb_note("inject", "miss-queue head word flipped");
+            done = 1'b1;
+
+            // Detection is the pop of the corrupted head
+            while (!missq_pop) @(negedge clk);
+          end
+        end
+        ArrayFillBuffer: begin
+          for (int h = 0; h < 2 && !done; h++) begin
+            if (fill_write[h]) begin
+              bank = h;
+              addr = fill_waddr[h];
+              done = 1'b1;
+            end
+          end
+          if (done) begin
+            @(negedge clk);
+            flip_fill(bank, addr, mask);
+            tb_note("inject", $sformatf("fill-buffer half %0d line %0d flipped after write", bank, addr));
+            while (!(fill_read[bank] && fill_raddr[bank] == addr)) @(negedge clk);
+          end
+        end
+        ArrayWriteBuffer: begin
+          if (wbuf_valid && wbuf_id < DepthIds) begin
+            wz_tb_top.u_dut.u_mem_if.u_wr.u_w_fifo.inject_error(mask);
+            tb_note("inject", $sformatf("write-buffer head beat of ID %0d flipped", wbuf_id));
+            done = 1'b1;
+
+            // Detection is the decode of the corrupted beat as it leaves
+            while (!wbuf_pop) @(negedge clk);
           end
         end
         default: begin
