@@ -474,8 +474,9 @@ section 3. The depth-cache findings are listed in the following table.
        tag stage, where an allocation is forwarded to the packet compared
        behind it. The early lookup from the tile coordinates is not built.
      - ``hiz_forward_gap1.scn``, ``hiz_forward_gap2.scn``,
-       ``hiz_forward_gap3.scn``, ``hiz_same_tile_gaps.scn``, ``unit-hiz``,
-       ``unit-cache`` random runs
+       ``hiz_forward_gap3.scn``, ``hiz_same_tile_gaps.scn``,
+       ``dc_same_tile_gap1.scn`` to ``dc_same_tile_gap3.scn`` (one fill per
+       cold tile on TILES_FILLED), ``unit-hiz``, ``unit-cache`` random runs
      - HiZ part passes; open for the early depth-cache lookup
    * - H2
      - A packet for an evicting tile waits in the miss queue while a younger
@@ -495,9 +496,10 @@ section 3. The depth-cache findings are listed in the following table.
      - Critical
      - A failed write-back makes the waiting entry resident and poisoned with
        no fill, which releases its packets with the poisoned flag.
-     - ``wb_error_queued_packet.scn``
-     - built; the scene fails because the reference model does not yet
-       poison the queued quads (known issue)
+     - ``wb_error_queued_packet.scn``, ``hiz_axi_write_error.scn``,
+       ``ttab_axi_write_error.scn``
+     - passes; the model leaves the poisoned flag of quads after a possible
+       eviction free and requires that some quad is poisoned
    * - H4
      - Quad 1 of a packet passes its refused quad 0 and, as the last quad,
        releases the tile's pin, so the tile is evicted before quad 0 writes.
