@@ -119,7 +119,7 @@ each row, on 2026-12-21. Targets are the requirement statement's.
 | Compressed over uncompressed depth and stencil traffic, planar scenes | at most 55% | 100.0% on `planar_traffic_d24s8_4x` and `perf_frame_planar_d32fs8`, because the codec is not placed (26.1% on both when it was joined in a trial build of this release, which failed three depth-cache unit runs, known issue 5) | `make test` |
 | Compressed over uncompressed bytes, codec unit test's planar tiles | at most 55% | 55.1% (2x), 57.7% (8x) | `make unit-codec` |
 | Early-test hit latency (`perf_latency`) | at most 14 cycles | 22 cycles | `make test` |
-| Top-level scenes and verdicts in the default build | all pass | 72 of 96 pass; the 24 others are in `dv/known_issues.tsv` | `make test` |
+| Top-level scenes and verdicts in the default build | all pass | 80 of 104 pass; the 24 others are in `dv/known_issues.tsv` | `make test` |
 | Planted faults killed, of the rows that have joined CI | all | 24 of 24 | `make ci` |
 | Murphi models, 7 configurations | no violation, no deadlock | all pass (not rerun in this release) | `make model` |
 | Hazard-table order and release-bound proof, k-induction depth 6 | proved | proved (not rerun in this release) | `make formal` |
