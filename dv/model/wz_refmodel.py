@@ -1036,6 +1036,10 @@ class RefModel:
             self.staging(("surface", index), REG_SURF_BASE + ENTRY_STRIDE * index, surface_words(surface))
             self.event(EVT_SURF_COMMIT, index)
             self.commit_surface(index, surface)
+            # the reloaded image leaves its tiles cleared, and they read as the clear value staged again
+            zbuffer = self.zbuffers[surface.depth_base]
+            zbuffer.depth[zbuffer.cleared] = surface.clear_value()
+            zbuffer.stencil[zbuffer.cleared] = surface.clear_stencil
         for index, state in sorted(states.items()):
             self.staging(("state", index), REG_DRAW_BASE + ENTRY_STRIDE * index, draw_state_words(state))
             self.event(EVT_DRAW_COMMIT, index)
