@@ -903,7 +903,9 @@ class RefModel:
             depth[stale] = self.current_clear(key, surface)[0]
             stencil[stale] = self.current_clear(key, surface)[1]
             self.tstate_memory[key] = np.where(kept, memory, zbuffer.cleared)
-            regions.append({"surface": surface, "depth": depth, "stencil": stencil,
+            bad_blocks = {(tile[1], tile[2]) for tile, block in self.block_tiles.items()
+                          if tile[0] == key and block["bad"] and block["touches"] == 0}
+            regions.append({"surface": surface, "depth": depth, "stencil": stencil, "bad_blocks": bad_blocks,
                             "clear_depth": self.current_clear(key, surface)[0],
                             "clear_stencil": self.current_clear(key, surface)[1]})
         self.checkpoints.append({"segment": self.segment, "regions": regions})

@@ -201,6 +201,13 @@ def check_surfaces(model, directory, name):
             surface = region["surface"]
             depth, stencil, states, problems = decode_region(dump, surface, region["clear_depth"],
                                                              region["clear_stencil"])
+            # an ill-formed preloaded block that no packet has reached yet is still in memory as written
+            kept = region.get("bad_blocks", set())
+            for tx, ty, text in [problem for problem in problems if (problem[0], problem[1]) in kept]:
+                if "block rejected" in text:
+                    problems.remove((tx, ty, text))
+                    depth[ty, tx] = region["depth"][ty, tx]
+                    stencil[ty, tx] = region["stencil"][ty, tx]
             label = "%s flush %d surface at %010x" % (name, index, surface.depth_base)
             lines += compare_region(label, region["depth"], region["stencil"], depth, stencil, states, problems,
                                     surface)
