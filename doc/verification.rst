@@ -595,7 +595,9 @@ abort_hiz_unreliable       Discarding and invalidating aborts on an idle block, 
                            culling nor accepting until a whole-surface fast clear
 faults_together            Every fault source with an injection hook, AXI read and write
                            errors, a HiZ line fill error, a rejected block, a bad return
-                           and the watchdog in one segment, every record timed
+                           and the watchdog in one segment, every record timed. The array
+                           records are read at a flush of their own, because with the
+                           watchdog records they could overfill the 16-entry fault FIFO
 dc_same_tile_gap1 to 3     Packets for one cold depth tile one, two and three cycles apart at
                            the tag stage with its HiZ line resident, one fill per tile
                            checked on TILES_FILLED
@@ -856,6 +858,36 @@ faults_together            fail    12 records within the bound (at most 19 cycle
 With ``fault_watch`` on in every injection scene, inj_slot_result,
 inj_slot_return and inj_ttab_double log their records within 7, 10 and 22
 cycles of the corrupted read.
+
+The injection and write-error scenes added since were run with ``make
+test-top`` against the RTL of this release. Their results are listed in the
+following table.
+
+=========================  ======  ==================================================
+Scene                      Result  Reason
+=========================  ======  ==================================================
+inj_wbuf_single            pass    COUNTER 8 reads 1 after the flush
+inj_wbuf_double            fail    Record in 7 cycles with the tile's address, but
+                                   only the failing 64-bit word loses its strobes
+inj_map_free_single        pass    COUNTER 8 reads 1, no output change
+inj_dc_queue_single        fail    Record in 7 cycles, but the packet's quads are
+                                   tested normally and reported unpoisoned
+inj_fill_buf_double        fail    Two flips in one 64-bit word pass the word's
+                                   parity, no record, the tile is used as read
+inj_fill_buf_two_words     pass    Record in 29 cycles, quads poisoned
+inj_store_double           fail    The next packet's quads on the poisoned tile are
+                                   reported unpoisoned
+inj_dc_tag_single,         fail    No injection hook in this release
+inj_draw_state_single
+inj_codec_* (3 scenes)     fail    The codec is not placed
+wb_error_queued_packet     pass    150 quads reported poisoned, surface exact
+ttab_axi_write_error       pass    Old states in memory after the failed line write,
+                                   exact after the next flush
+dc_same_tile_gap1 to 3     pass    One fill per tile on TILES_FILLED
+faults_together            fail    Every record within 18 cycles, except the
+                                   rejected-block record, which is logged before any
+                                   read beat of the block is seen
+=========================  ======  ==================================================
 
 ==============================================================================
 10 Performance Scenes and Probes
