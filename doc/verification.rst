@@ -859,9 +859,9 @@ With ``fault_watch`` on in every injection scene, inj_slot_result,
 inj_slot_return and inj_ttab_double log their records within 7, 10 and 22
 cycles of the corrupted read.
 
-The injection and write-error scenes added since were run with ``make
-test-top`` against the RTL of this release. Their results are listed in the
-following table.
+The injection and write-error scenes added since were run by the runner of
+``make test-top`` on the testbench that ``make tb-build`` built from the RTL of
+this release. Their results are listed in the following table.
 
 =========================  ======  ==================================================
 Scene                      Result  Reason
