@@ -177,6 +177,15 @@ module wz_tb_inject
   logic                                  wbuf_pop;
   int unsigned                           wbuf_id;
 
+  // A head offered and refused must not change, so a flip lands only in a head's first cycle
+  logic wbuf_held;
+  logic missq_held;
+
+  always @(posedge clk) begin
+    wbuf_held  <= wbuf_valid && !wz_tb_top.u_dut.u_mem_if.u_wr.u_w_fifo.fifo_out_ready;
+    missq_held <= missq_valid && !wz_tb_top.u_dut.u_depth_cache.u_queues.u_miss_queue.fifo_out_ready;
+  end
+
   assign wbuf_valid    = wz_tb_top.u_dut.u_mem_if.u_wr.u_w_fifo.fifo_out_valid;
   assign wbuf_pop      = wz_tb_top.u_dut.u_mem_if.u_wr.w_coded_pop;
   assign wbuf_id       = 32'(wz_tb_top.u_dut.u_mem_if.u_wr.w_coded_out.ctl[6:1]);
@@ -354,7 +363,7 @@ module wz_tb_inject
           end
         end
         ArrayMissQueue: begin
-          if (missq_valid) begin
+          if (missq_valid && !missq_held) begin
             wz_tb_top.u_dut.u_depth_cache.u_queues.u_miss_queue.inject_error(mask);
             tb_note("inject", "miss-queue head word flipped");
             done = 1'b1;
@@ -379,7 +388,7 @@ module wz_tb_inject
           end
         end
         ArrayWriteBuffer: begin
-          if (wbuf_valid && wbuf_id < DepthIds) begin
+          if (wbuf_valid && !wbuf_held && wbuf_id < DepthIds) begin
             wz_tb_top.u_dut.u_mem_if.u_wr.u_w_fifo.inject_error(mask);
             tb_note("inject", $sformatf("write-buffer head beat of ID %0d flipped", wbuf_id));
             done = 1'b1;
