@@ -155,7 +155,7 @@ each row, on 2026-12-21. Targets are the requirement statement's.
 | Compressed over uncompressed depth and stencil traffic, planar scenes | at most 55% | 26.1% on `planar_traffic_d24s8_4x` and on `perf_frame_planar_d32fs8` | `make test` |
 | Compressed over uncompressed bytes, codec unit test's planar tiles | at most 55% | 59.7% (2x, seed 3), 56.5% (8x, seed 1) | `make unit-codec` |
 | Early-test hit latency (`perf_latency`) | at most 14 cycles | 22 cycles | `make test` |
-| Top-level scenes and verdicts in the default build | all pass | 75 of 96 pass; the 21 others are in `dv/known_issues.tsv` | `make test` |
+| Top-level scenes and verdicts in the default build | all pass | 80 of 104 pass; the 24 others are in `dv/known_issues.tsv` | `make test` |
 | Planted faults killed, of the rows that have joined CI | all | 24 of 24 in the last whole run; 33 rows have joined since, and each was killed by its own test when it was run alone (`make mutant-<id>` or `scripts/mutants.py pick`) | `make ci` |
 | Murphi models, 7 configurations | no violation, no deadlock | all pass (not rerun in this release) | `make model` |
 | Hazard-table order and release-bound proof, k-induction depth 6 | proved | proved (not rerun in this release) | `make formal` |
@@ -178,8 +178,8 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 5. Codec: a block that the decoder rejects is logged 74 to 90 cycles after the last beat of its read, against 64 (`codec_reject`), because the block is fed to the decoder only after its fill is complete and the verdict follows the decoder's setup and the expansion up to the failing beat. A bad block found before its last beat now ends its fill at once. Tiles of 1x and 2x (under 16 beats) pass the encoder at less than one beat per clock, because a plane set is held for the 13-cycle fit and the residual pass. The codec buffers have no top-level injection scene yet. The depth-cache unit test `ecc` seed 12 (outside the CI seeds, which pass) reports an exact range that differs from the tile: the tile was filled as cleared, and 15 of its 16 depth lines are read back on write-back as the clear value while the testbench holds written data in them. The same seed passes without the codec in the path, so the write-back engine that feeds the encoder is implicated. It has not been isolated, and it is a HiZ correctness risk, because a range report that misses written depth can let HiZ cull visible samples.
 6. Abort: HiZ and tile-table line write-backs have 12 write IDs each and the memory interface keeps one write per ID, so a walk over many dirty lines takes one write round trip per 12 lines (about 2,200 cycles for 87 HiZ lines at a 272-cycle write latency in `abort_outstanding_discard_invalidate`, `make test-top`). The idle bound of the interface specification, section 13.2, counts these rounds, and an abort that writes the depth cache back flushes HiZ beside it. `abort_outstanding_discard`, `abort_outstanding_discard_invalidate` and `abort_outstanding_drain_invalidate` meet the bound but fail the surface check after the reset that follows the abort, because the reference model re-stages a fast-cleared surface with its new clear value while it expects the initial image. Tile-table line writes wait up to 8 cycles for a partner line to merge with in the memory interface (found by reading). A reset in the middle of an abort is not tested.
 7. Containment: the hit and miss queue words, the line-access copies of the unit map, the fill buffer and the depth cache's own write buffer are parity only, so a single-bit error there poisons a tile instead of being corrected (the interface specification gives the reason), and two flipped bits in one 64-bit word of either buffer are not detected. The miss tracker, the order ring's per-slot flags, the memory request queues, the HiZ queue and the HiZ and tile-table tags have no code. A single-bit error in the cache-entry field of a queued hit or miss word is detected, but the packet's miss-queue residency check, pop and unpins then use the flipped entry, so another entry's counts go wrong (found by reading, not tested). A double-bit error in the write buffer's ID and last-flag code is logged with the tile fields at 0. The draw-state and surface tables are held three times and voted, and the same bit flipped in two copies is not detected. Review finding R6 stays open.
-8. Seven injection scenes (`inj_wbuf_single`, `inj_wbuf_double`, `inj_map_free_single`, `inj_dc_tag_single`, `inj_dc_queue_single`, `inj_fill_buf_double`, `inj_draw_state_single`) fail with a scene error, because the testbench injector and the reference model do not know these arrays yet. The RTL hooks they need are in place (the write buffer's decode is also checked by `make unit-mem`, and the voted register of the draw-state and surface tables by `make unit-common`). `faults_together` fails because the fill of the preloaded 4:1 block ends from its tile state without a memory read, so its rejected-block record has no detection at the ports. With the codec placed (a trial build) the same scene's rejected-block record arrives 74 to 76 cycles after the block's last beat, because the decoder takes the block only after eight raw fills queued ahead of it, and a write-error record at the flush is dropped at a full fault FIFO, which the scene's seven watchdog records fill.
-9. `wb_error_queued_packet` fails because the reference model does not poison the quads of a packet queued behind a failed depth-tile write-back, which the RTL does as the specification requires.
+8. Injection: `inj_wbuf_double` fails because a double-bit write-buffer error withholds the strobes of its 64-bit word only, not of the whole beat. `inj_dc_queue_single` fails because a miss-queue parity error is logged but the packet's quads are not poisoned. `inj_fill_buf_double` fails because two flipped bits in one 64-bit word of the fill buffer pass its parity unseen (`inj_fill_buf_two_words` passes). `inj_store_double` fails because the quads of the next packet on the poisoned tile are reported without the poisoned flag. `inj_dc_tag_single` and `inj_draw_state_single` have no injection hook in this release, and the codec buffer scenes (`inj_codec_enc_single`, `inj_codec_enc_double`, `inj_codec_dec_double`) wait for the codec to be placed. `faults_together` fails because the rejected-block record of this release is logged before any read beat of the block is seen, so it cannot be timed.
+9. A depth tile whose write-back fails is predicted exactly only until it can be evicted. After that the model takes only depth ALWAYS draws on it and leaves their poisoned flag free, so `wb_error_queued_packet` shows that the poisoned path is taken (cover point `cbe_poisoned`) but not which packets took it.
 10. HiZ: a miss in a set whose lines are all dirty waits for a write response. A line kept after a failed write-back during a surface commit stays with the new entry, which is wrong if the commit moves the surface. Tiles written as raw tiles by a fast clear with a new value get a full-range HiZ record, so HiZ does not cull them until the record narrows again. When one tile-table write-back finds several uncorrectable states, only the first is logged.
 11. The last whole CI run took 31.9 minutes on 8 cores against the aim of 20. After the changes of this release it is estimated at about 21.5 minutes (not measured), because the top-level scenes (about 2,400 s of CPU time), the five top-level testbench builds and the elaboration runs (about 1,500 s, half of it in Yosys `check`) are unchanged. Synthesis: `make synth` on the whole default build has not finished in two attempts (stopped after 2 h 30 min in the previous release, and stopped for memory in this one), and `make pnr` has not been run. Unit results and the units that did not finish are in the sign-off document, section 4.1.
 12. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written.
