@@ -23,7 +23,11 @@ module wz_tb_inject
     ArrayMapFree,
     ArrayMissQueue,
     ArrayFillBuffer,
-    ArrayWriteBuffer
+    ArrayWriteBuffer,
+    ArrayEncoder,
+    ArrayDecoder,
+    ArrayTagKey,
+    ArrayDrawState
   } array_e;
 
   typedef struct {
@@ -73,6 +77,10 @@ module wz_tb_inject
       "dc_queue":    spec.target = ArrayMissQueue;
       "fill_buf":    spec.target = ArrayFillBuffer;
       "wbuf":        spec.target = ArrayWriteBuffer;
+      "codec_enc":   spec.target = ArrayEncoder;
+      "codec_dec":   spec.target = ArrayDecoder;
+      "dc_tag":      spec.target = ArrayTagKey;
+      "draw_state":  spec.target = ArrayDrawState;
       default:       return 1'b0;
     endcase
     return 1'b1;
@@ -201,6 +209,35 @@ module wz_tb_inject
     assign fill_raddr[h] = 32'(wz_tb_top.u_dut.u_depth_cache.u_miss.g_fb[h].u_fb.ram_raddr);
   end
 
+  localparam int unsigned EncSlots = wz_codec_pkg::ENC_SLOTS;
+
+  logic [EncSlots-1:0] enc_full;
+  logic [EncSlots-1:0] enc_full_seen;
+  logic [EncSlots-1:0] enc_read;
+  int unsigned         enc_raddr   [EncSlots];
+  logic                dec_write;
+  logic                dec_read;
+  int unsigned         dec_waddr;
+  int unsigned         dec_raddr;
+
+  for (genvar k = 0; k < EncSlots; k++) begin : g_enc_tap
+    assign enc_full[k]  = wz_tb_top.u_dut.u_depth_cache.u_codec.u_enc.u_in.slot_full_q[k];
+    assign enc_read[k]  = wz_tb_top.u_dut.u_depth_cache.u_codec.u_enc.g_slot[k].u_buf.u_ram.ram_read;
+    assign enc_raddr[k] = 32'(wz_tb_top.u_dut.u_depth_cache.u_codec.u_enc.g_slot[k].u_buf.u_ram.ram_raddr);
+  end
+  assign dec_write = wz_tb_top.u_dut.u_depth_cache.u_codec.u_dec.u_buf.u_ram.ram_write;
+  assign dec_read  = wz_tb_top.u_dut.u_depth_cache.u_codec.u_dec.u_buf.u_ram.ram_read;
+  assign dec_waddr = 32'(wz_tb_top.u_dut.u_depth_cache.u_codec.u_dec.u_buf.u_ram.ram_waddr);
+  assign dec_raddr = 32'(wz_tb_top.u_dut.u_depth_cache.u_codec.u_dec.u_buf.u_ram.ram_raddr);
+
+  task automatic flip_encoder(input int unsigned slot, input int unsigned row, input logic [MaskW-1:0] mask);
+    case (slot)
+      0: wz_tb_top.u_dut.u_depth_cache.u_codec.u_enc.g_slot[0].u_buf.u_ram.inject_error(row, mask);
+      1: wz_tb_top.u_dut.u_depth_cache.u_codec.u_enc.g_slot[1].u_buf.u_ram.inject_error(row, mask);
+      default: wz_tb_top.u_dut.u_depth_cache.u_codec.u_enc.g_slot[2].u_buf.u_ram.inject_error(row, mask);
+    endcase
+  endtask
+
   for (genvar l = 0; l < LANES; l++) begin : g_hazard_tap
     assign hazard_checked[l] = wz_tb_top.u_dut.u_order_tracker.u_hazard.req_checked[l];
     assign hazard_idx[l]     = 32'(wz_tb_top.u_dut.u_order_tracker.u_hazard.req_idx[l]);
@@ -263,6 +300,39 @@ module wz_tb_inject
     if (half == 0) wz_tb_top.u_dut.u_depth_cache.u_miss.g_fb[0].u_fb.inject_error(addr, mask);
     else wz_tb_top.u_dut.u_depth_cache.u_miss.g_fb[1].u_fb.inject_error(addr, mask);
   endtask
+
+  // Copy 0 of a voted draw-state entry; generate scopes cannot be indexed by a variable
+  task automatic flip_draw_state(input int unsigned draw, input logic [$bits(wz_draw_state_t)-1:0] mask);
+    case (draw)
+      0:       wz_tb_top.u_dut.u_tile_front.g_draw_table[0].u_entry.inject_error(0, mask);
+      1:       wz_tb_top.u_dut.u_tile_front.g_draw_table[1].u_entry.inject_error(0, mask);
+      2:       wz_tb_top.u_dut.u_tile_front.g_draw_table[2].u_entry.inject_error(0, mask);
+      3:       wz_tb_top.u_dut.u_tile_front.g_draw_table[3].u_entry.inject_error(0, mask);
+      4:       wz_tb_top.u_dut.u_tile_front.g_draw_table[4].u_entry.inject_error(0, mask);
+      5:       wz_tb_top.u_dut.u_tile_front.g_draw_table[5].u_entry.inject_error(0, mask);
+      6:       wz_tb_top.u_dut.u_tile_front.g_draw_table[6].u_entry.inject_error(0, mask);
+      7:       wz_tb_top.u_dut.u_tile_front.g_draw_table[7].u_entry.inject_error(0, mask);
+      8:       wz_tb_top.u_dut.u_tile_front.g_draw_table[8].u_entry.inject_error(0, mask);
+      9:       wz_tb_top.u_dut.u_tile_front.g_draw_table[9].u_entry.inject_error(0, mask);
+      10:      wz_tb_top.u_dut.u_tile_front.g_draw_table[10].u_entry.inject_error(0, mask);
+      11:      wz_tb_top.u_dut.u_tile_front.g_draw_table[11].u_entry.inject_error(0, mask);
+      12:      wz_tb_top.u_dut.u_tile_front.g_draw_table[12].u_entry.inject_error(0, mask);
+      13:      wz_tb_top.u_dut.u_tile_front.g_draw_table[13].u_entry.inject_error(0, mask);
+      14:      wz_tb_top.u_dut.u_tile_front.g_draw_table[14].u_entry.inject_error(0, mask);
+      default: wz_tb_top.u_dut.u_tile_front.g_draw_table[15].u_entry.inject_error(0, mask);
+    endcase
+  endtask
+
+  // The compare-function bits of a draw-state entry, whatever the layout of the struct
+  function automatic logic [$bits(wz_draw_state_t)-1:0] draw_func_mask(input inject_spec_t spec);
+    wz_draw_state_t mask;
+    logic [2:0]     func;
+    func = 3'(1 << (spec.bit_low % 3));
+    if (spec.bit_high >= 0) func = func | 3'(1 << (spec.bit_high % 3));
+    mask = '0;
+    mask.depth_func = wz_cmp_e'(func);
+    return mask;
+  endfunction
 
   // ===========================================================================
   // Injection sequence
@@ -387,6 +457,45 @@ module wz_tb_inject
             while (!(fill_read[bank] && fill_raddr[bank] == addr)) @(negedge clk);
           end
         end
+        ArrayTagKey: begin
+          int entry;
+          entry = wz_tb_top.u_dut.u_depth_cache.u_tags.entry_of_key(
+              {2'(spec.surface), 12'(spec.tile_x), 12'(spec.tile_y)});
+          if (entry < 0) tb_error("inject", "the tag-key victim tile is not resident at the injection");
+          else wz_tb_top.u_dut.u_depth_cache.u_tags.inject_key_error(0, entry, 26'(mask));
+          tb_note("inject", $sformatf("tag entry %0d key copy 0 flipped", entry));
+          done = 1'b1;
+        end
+        ArrayDrawState: begin
+          flip_draw_state(spec.draw_idx, draw_func_mask(spec));
+          tb_note("inject", $sformatf("draw-state entry %0d copy 0 compare function flipped", spec.draw_idx));
+          done = 1'b1;
+        end
+        ArrayEncoder: begin
+          // A single error lands in the first beat, a double in every beat, of the first slot that fills
+          for (int k = 0; k < EncSlots && !done; k++) begin
+            if (enc_full[k] && !enc_full_seen[k]) begin
+              bank = k;
+              done = 1'b1;
+            end
+          end
+          enc_full_seen = enc_full;
+          if (done) begin
+            for (int row = 0; row < (spec.bit_high >= 0 ? 10 * wz_tb_top.MSAA_MAX : 1); row++) flip_encoder(bank, row, mask);
+            tb_note("inject", $sformatf("encoder slot %0d flipped after its last input beat", bank));
+            while (!enc_read[bank]) @(negedge clk);
+          end
+        end
+        ArrayDecoder: begin
+          if (dec_write) begin
+            addr = dec_waddr;
+            done = 1'b1;
+            @(negedge clk);
+            wz_tb_top.u_dut.u_depth_cache.u_codec.u_dec.u_buf.u_ram.inject_error(addr, mask);
+            tb_note("inject", $sformatf("decoder block buffer row %0d flipped after write", addr));
+            while (!(dec_read && dec_raddr == addr)) @(negedge clk);
+          end
+        end
         ArrayWriteBuffer: begin
           if (wbuf_valid && !wbuf_held && wbuf_id < DepthIds) begin
             wz_tb_top.u_dut.u_mem_if.u_wr.u_w_fifo.inject_error(mask);
@@ -421,6 +530,7 @@ module wz_tb_inject
   initial begin
     detect_pending = 1'b0;
     active_valid   = 1'b0;
+    enc_full_seen  = '1;
     @(posedge clk);
     load_specs();
     foreach (specs[i]) run_spec(specs[i]);

@@ -453,7 +453,6 @@ module wz_tile_front
   );
 
   assign front_split_store_rd_poisoned = store_rd_double;
-  assign front_ctrl_ecc_corrected      = store_rd_single || (|draw_fixed) || (|surface_fixed);
 
   // ===========================================================================
   // Conservative range pipeline
@@ -841,6 +840,8 @@ module wz_tile_front
   logic        [DRAW_STATES-1:0] draw_fixed;
   logic        [   SURFACES-1:0] surface_fixed;
   wz_surface_t [   SURFACES-1:0] surface_next;
+
+  assign front_ctrl_ecc_corrected = store_rd_single || (|draw_fixed) || (|surface_fixed);
 
   for (genvar draw = 0; draw < DRAW_STATES; draw++) begin : g_draw_table
     wz_vote_reg #(
