@@ -276,10 +276,11 @@ paragraph and the depth-cache eviction rule of the architecture.
      - Critical
      - The hit queue's store entries are read ahead so that packets split
        without a gap, and written lines stay held so that back-to-back quads
-       on one line share them.
+       on one line share them. Each write port of the held lines takes a new
+       line in the cycle its last write is accepted, and groups of other
+       tiles pass a group whose read was refused.
      - ``unit-pix`` rate and resident_stream runs, ``perf_resident_4x.scn``
-     - unit tests pass (2.00 quads per cycle at 4x); the scene reaches 13.97
-       samples per cycle against 32
+     - the scene reaches 18.21 samples per cycle against 32
    * - M1
      - Early, discard and shader-depth draws interleaved. The ring head moves
        into a partly split packet, whose first tag then looks youngest, and
@@ -514,7 +515,9 @@ section 3. The depth-cache findings are listed in the following table.
        the depth line and waits for the stencil line.
      - Critical
      - None yet. The early and late tests still take a quad's locks one read
-       at a time, and a refused read parks its whole group.
+       at a time, and a refused read parks its whole group. In the early test
+       younger groups of other tiles pass a parked group, which does not
+       change the case.
      - ``lock_pairs_d32fs8_2x.scn``
      - open; the scene passes but does not show that the deadlock cannot
        occur

@@ -614,8 +614,18 @@ Locked entries                     more than 26 (two read ports with 16
 Quads that shared the line         63
 =================================  ===========================================
 
-A read that the depth cache refuses parks its group, and no later group enters
-until every read of the parked group is accepted.
+A group whose reads are not all accepted parks in one of two park slots of the
+early test (one in the late test), and younger groups keep entering while a
+slot is free. A younger group leaves before a parked one when it shares no
+tile with any older parked group, so only the quads of the refused line's tile
+wait, and quads of one tile still reach the shader in primitive order. A group
+that shares a tile with an older parked group neither reads nor leaves before
+it, which also keeps two reads of one line out of one cycle. Each read port
+shows the request of the oldest group with a read pending on that port, so a
+refused request stays on its port until it is accepted. A parked group holds a
+result credit like a group in the stages. Each write port of the held-line
+table takes a new line in the cycle its previous write is accepted, so the two
+ports write back two lines per cycle.
 
 3.7 Ordering tracker
 --------------------

@@ -7,7 +7,8 @@ module wz_ds_pipe
 #(
     parameter int unsigned LINE_ENTRIES = 16,
     parameter int unsigned TEST_LAT     = 5,
-    parameter int unsigned FREE_W       = 4
+    parameter int unsigned FREE_W       = 4,
+    parameter int unsigned PARKS        = 1
 ) (
     input logic                             clk,
     input logic                             rst_n,
@@ -57,6 +58,8 @@ module wz_ds_pipe
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned EntryW = $clog2(LINE_ENTRIES);
   localparam int unsigned ExtractStage = TEST_LAT - 1;
+  localparam int unsigned KeyW = SURF_IDX_W + 2 * TILE_COORD_W;
+  localparam int unsigned ParkW = $clog2(PARKS + 1);
 
   localparam logic [1:0] UnpinNever = 2'd0;
   localparam logic [1:0] UnpinAlways = 2'd1;
@@ -137,11 +140,13 @@ module wz_ds_pipe
   logic                                   credit_ok;
   logic                                   hold_start_ready;
   logic                                   hold_leave;
-  logic                                   hold_busy;
   logic          [ Slots-1:0][EntryW-1:0] hold_leave_entry;
+  logic          [$bits(group_t)-1:0]     hold_leave_payload;
+  logic          [ ParkW-1:0]             hold_parked;
+  logic          [ LANES-1:0]             fresh_key_valid;
+  logic          [ LANES-1:0][  KeyW-1:0] fresh_key;
   logic          [TEST_LAT:1]             stage_valid_q;
   group_t        [TEST_LAT:1]             stage_q;
-  group_t                                 parked_group_q;
   logic          [       3:0]             in_flight;
 
   always_comb begin
@@ -193,33 +198,36 @@ module wz_ds_pipe
     end
   end
 
+  // Tile of each quad, which orders a group behind a parked group of the same tile
   always_comb begin
-    in_flight = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      fresh_key_valid[lane] = pipe_in_lane_valid[lane];
+      fresh_key[lane]       = {pipe_in_quad[lane].surface, pipe_in_quad[lane].tile_x, pipe_in_quad[lane].tile_y};
+    end
+  end
+
+  // Parked groups hold a result entry each, like the groups in the stages
+  always_comb begin
+    in_flight = 4'(hold_parked);
     for (int stage = 1; stage <= TEST_LAT; stage++) begin
       in_flight = in_flight + {3'd0, stage_valid_q[stage]};
     end
   end
 
   assign credit_ok     = ({{(FREE_W > 4 ? FREE_W - 4 : 0) {1'b0}}, in_flight} < pipe_out_free);
-  assign pipe_in_ready = credit_ok && hold_start_ready && !hold_busy;
+  assign pipe_in_ready = credit_ok && hold_start_ready;
 
   // Issue stage output
   group_t issue_group;
 
   always_comb begin
-    issue_group            = hold_busy ? parked_group_q : fresh_group;
+    issue_group            = group_t'(hold_leave_payload);
     issue_group.slot_entry = hold_leave_entry;
   end
 
   assign pipe_issue_valid      = hold_leave;
   assign pipe_issue_lane_valid = hold_leave ? issue_group.lane_valid : '0;
   assign pipe_issue_quad       = issue_group.quad;
-
-  always_ff @(posedge clk) begin
-    if (pipe_in_valid && pipe_in_ready) begin
-      parked_group_q <= fresh_group;
-    end
-  end
 
   // ===========================================================================
   // Held lines
@@ -239,7 +247,10 @@ module wz_ds_pipe
 
   wz_line_hold #(
       .LINE_ENTRIES(LINE_ENTRIES),
-      .SLOTS       (Slots)
+      .SLOTS       (Slots),
+      .PARKS       (PARKS),
+      .KEY_W       (KeyW),
+      .PAYLOAD_W   ($bits(group_t))
   ) u_line_hold (
       .clk                    (clk),
       .rst_n                  (rst_n),
@@ -250,9 +261,13 @@ module wz_ds_pipe
       .hold_slot_alias        (fresh_group.slot_alias),
       .hold_slot_addr         (fresh_addr),
       .hold_slot_lock         (fresh_lock),
+      .hold_key_valid         (fresh_key_valid),
+      .hold_key               (fresh_key),
+      .hold_payload           (fresh_group),
       .hold_leave             (hold_leave),
       .hold_leave_entry       (hold_leave_entry),
-      .hold_busy              (hold_busy),
+      .hold_leave_payload     (hold_leave_payload),
+      .hold_parked            (hold_parked),
       .hold_read_entry        (read_entry),
       .hold_read_data         (read_data),
       .hold_read_poisoned     (read_poisoned),

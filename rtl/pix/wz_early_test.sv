@@ -120,7 +120,8 @@ module wz_early_test
   wz_ds_pipe #(
       .LINE_ENTRIES(EarlyLines),
       .TEST_LAT    (INTERP_LAT),
-      .FREE_W      (CountW)
+      .FREE_W      (CountW),
+      .PARKS       (2)
   ) u_ds_pipe (
       .clk                    (clk),
       .rst_n                  (rst_n),

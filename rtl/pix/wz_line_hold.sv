@@ -9,22 +9,29 @@ module wz_line_hold
     parameter int unsigned SLOTS        = 6,
     parameter int unsigned SHARE_CAP    = 63,
     parameter int unsigned HOLD_CYCLES  = 2,
-    parameter int unsigned PORT_LOCKS   = DC_PORT_LOCKS
+    parameter int unsigned PORT_LOCKS   = DC_PORT_LOCKS,
+    parameter int unsigned PARKS        = 2,
+    parameter int unsigned KEY_W        = 1,
+    parameter int unsigned PAYLOAD_W    = 1
 ) (
     input logic clk,
     input logic rst_n,
 
     // Group entering the issue stage
-    input  logic                                                hold_start_valid,
-    output logic                                                hold_start_ready,
-    input  logic          [SLOTS-1:0]                           hold_slot_used,
-    input  logic          [SLOTS-1:0]                           hold_slot_primary,
-    input  logic          [SLOTS-1:0][       $clog2(SLOTS)-1:0] hold_slot_alias,
-    input  wz_line_addr_t [SLOTS-1:0]                           hold_slot_addr,
-    input  logic          [SLOTS-1:0]                           hold_slot_lock,
-    output logic                                                hold_leave,
-    output logic          [SLOTS-1:0][$clog2(LINE_ENTRIES)-1:0] hold_leave_entry,
-    output logic                                                hold_busy,
+    input  logic                                                          hold_start_valid,
+    output logic                                                          hold_start_ready,
+    input  logic          [          SLOTS-1:0]                           hold_slot_used,
+    input  logic          [          SLOTS-1:0]                           hold_slot_primary,
+    input  logic          [          SLOTS-1:0][       $clog2(SLOTS)-1:0] hold_slot_alias,
+    input  wz_line_addr_t [          SLOTS-1:0]                           hold_slot_addr,
+    input  logic          [          SLOTS-1:0]                           hold_slot_lock,
+    input  logic          [          LANES-1:0]                           hold_key_valid,
+    input  logic          [          LANES-1:0][               KEY_W-1:0] hold_key,
+    input  logic          [      PAYLOAD_W-1:0]                           hold_payload,
+    output logic                                                          hold_leave,
+    output logic          [          SLOTS-1:0][$clog2(LINE_ENTRIES)-1:0] hold_leave_entry,
+    output logic          [      PAYLOAD_W-1:0]                           hold_leave_payload,
+    output logic          [$clog2(PARKS+1)-1:0]                           hold_parked,
 
     // Stored lines for the extraction stage
     input  logic [SLOTS-1:0][$clog2(LINE_ENTRIES)-1:0] hold_read_entry,
@@ -95,6 +102,7 @@ module wz_line_hold
   logic          [       SLOTS-1:0]                   fresh_port;
   logic                                               fresh_enough;
   logic                                               fresh_start;
+  logic                                               fresh_first_port;
   logic          [LINE_ENTRIES-1:0]                   matched_now;
   logic          [LINE_ENTRIES-1:0]                   allocated_now;
 
@@ -102,7 +110,7 @@ module wz_line_hold
     logic [LINE_ENTRIES-1:0] available;
     logic                    next_port;
     available    = ~entry_valid_q;
-    next_port    = 1'b0;
+    next_port    = fresh_first_port;
     fresh_enough = 1'b1;
     for (int slot = 0; slot < SLOTS; slot++) begin
       slot_share_entry[slot] = '0;
@@ -144,95 +152,210 @@ module wz_line_hold
   end
 
   // ===========================================================================
-  // Read ports of the group in the issue stage
+  // Issue stage: fresh group and parked groups
   // ===========================================================================
 
-  logic                                 parked_q;
-  logic          [SLOTS-1:0]            parked_pending_q;
-  logic          [SLOTS-1:0]            parked_port_q;
-  entry_idx_t    [SLOTS-1:0]            parked_entry_q;
-  wz_line_addr_t [SLOTS-1:0]            parked_addr_q;
-  logic          [SLOTS-1:0]            parked_lock_q;
+  // A group whose reads are not all accepted parks, and a younger group of other tiles can
+  // pass it. A port shows the request of the oldest group with a read pending on it, so a
+  // refused request stays until it is taken. A group that shares a tile with an older parked
+  // group neither reads nor leaves before it, which keeps the quads of one tile in order
+  // and keeps two reads of one line out of the same cycle.
+  localparam int unsigned Cands = PARKS + 1;
+  localparam int unsigned FRESH = PARKS;
 
-  logic                                 issue_active;
-  logic          [SLOTS-1:0]            issue_pending;
-  logic          [SLOTS-1:0]            issue_port;
-  entry_idx_t    [SLOTS-1:0]            issue_entry;
-  wz_line_addr_t [SLOTS-1:0]            issue_addr;
-  logic          [SLOTS-1:0]            issue_lock;
-  logic          [LANES-1:0][SlotW-1:0] port_slot;
-  logic          [LANES-1:0]            port_accept;
-  logic          [SLOTS-1:0]            issue_pending_next;
+  logic          [          PARKS-1:0]                               park_valid_q;
+  logic          [          PARKS-1:0][        SLOTS-1:0]            park_pending_q;
+  logic          [          PARKS-1:0][        SLOTS-1:0]            park_port_q;
+  entry_idx_t    [          PARKS-1:0][        SLOTS-1:0]            park_entry_q;
+  wz_line_addr_t [          PARKS-1:0][        SLOTS-1:0]            park_addr_q;
+  logic          [          PARKS-1:0][        SLOTS-1:0]            park_lock_q;
+  logic          [          PARKS-1:0][        LANES-1:0]            park_key_valid_q;
+  logic          [          PARKS-1:0][        LANES-1:0][KEY_W-1:0] park_key_q;
+  logic          [          PARKS-1:0][    PAYLOAD_W-1:0]            park_payload_q;
 
-  assign hold_start_ready = !parked_q && fresh_enough;
-  assign fresh_start      = hold_start_valid && hold_start_ready;
-  assign issue_active     = parked_q || fresh_start;
-  assign hold_busy        = parked_q;
+  logic          [          Cands-1:0]                               cand_valid;
+  logic          [          Cands-1:0][        SLOTS-1:0]            cand_pending;
+  logic          [          Cands-1:0][        SLOTS-1:0]            cand_port;
+  entry_idx_t    [          Cands-1:0][        SLOTS-1:0]            cand_entry;
+  wz_line_addr_t [          Cands-1:0][        SLOTS-1:0]            cand_addr;
+  logic          [          Cands-1:0][        SLOTS-1:0]            cand_lock;
+  logic          [          Cands-1:0][        LANES-1:0]            cand_key_valid;
+  logic          [          Cands-1:0][        LANES-1:0][KEY_W-1:0] cand_key;
+  logic          [          Cands-1:0][    PAYLOAD_W-1:0]            cand_payload;
+  logic          [          Cands-1:0]                               cand_blocked;
+  logic          [          Cands-1:0][        SLOTS-1:0]            cand_pending_next;
+  logic          [          Cands-1:0]                               cand_leave;
+
+  logic          [          LANES-1:0]                               port_used;
+  logic          [          LANES-1:0][$clog2(Cands)-1:0]            port_cand;
+  logic          [          LANES-1:0][        SlotW-1:0]            port_slot;
+  logic          [          LANES-1:0]                               port_accept;
+  logic          [$clog2(PARKS+1)-1:0]                               park_count;
 
   always_comb begin
-    if (parked_q) begin
-      issue_pending = parked_pending_q;
-      issue_port    = parked_port_q;
-      issue_entry   = parked_entry_q;
-      issue_addr    = parked_addr_q;
-      issue_lock    = parked_lock_q;
-    end else begin
-      issue_pending = slot_new;
-      issue_port    = fresh_port;
-      issue_entry   = fresh_entry;
-      issue_addr    = hold_slot_addr;
-      issue_lock    = hold_slot_lock;
+    park_count = '0;
+    for (int park = 0; park < PARKS; park++) begin
+      park_count = park_count + {{($bits(park_count) - 1) {1'b0}}, park_valid_q[park]};
+    end
+  end
+
+  // The first read of a fresh group goes to a port that no parked group waits on
+  always_comb begin
+    logic [LANES-1:0] waited;
+    waited = '0;
+    for (int park = 0; park < PARKS; park++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (park_valid_q[park] && park_pending_q[park][slot]) begin
+          waited[park_port_q[park][slot]] = 1'b1;
+        end
+      end
+    end
+    fresh_first_port = waited[0] && !waited[1];
+  end
+
+  assign hold_start_ready = (park_count < ($bits(park_count))'(PARKS)) && fresh_enough;
+  assign fresh_start      = hold_start_valid && hold_start_ready;
+  assign hold_parked      = park_count;
+
+  always_comb begin
+    for (int park = 0; park < PARKS; park++) begin
+      cand_valid[park]     = park_valid_q[park];
+      cand_pending[park]   = park_pending_q[park];
+      cand_port[park]      = park_port_q[park];
+      cand_entry[park]     = park_entry_q[park];
+      cand_addr[park]      = park_addr_q[park];
+      cand_lock[park]      = park_lock_q[park];
+      cand_key_valid[park] = park_key_valid_q[park];
+      cand_key[park]       = park_key_q[park];
+      cand_payload[park]   = park_payload_q[park];
+    end
+    cand_valid[FRESH]     = fresh_start;
+    cand_pending[FRESH]   = slot_new;
+    cand_port[FRESH]      = fresh_port;
+    cand_entry[FRESH]     = fresh_entry;
+    cand_addr[FRESH]      = hold_slot_addr;
+    cand_lock[FRESH]      = hold_slot_lock;
+    cand_key_valid[FRESH] = hold_key_valid;
+    cand_key[FRESH]       = hold_key;
+    cand_payload[FRESH]   = hold_payload;
+  end
+
+  // Tile overlap with an older group still parked
+  always_comb begin
+    for (int cand = 0; cand < Cands; cand++) begin
+      cand_blocked[cand] = 1'b0;
+      for (int older = 0; older < cand; older++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          for (int other = 0; other < LANES; other++) begin
+            if (cand_valid[older] && cand_key_valid[older][other] && cand_key_valid[cand][lane]
+                && cand_key[older][other] == cand_key[cand][lane]) begin
+              cand_blocked[cand] = 1'b1;
+            end
+          end
+        end
+      end
     end
   end
 
   always_comb begin
     hold_cache_rd_valid = '0;
     hold_cache_rd_req   = '0;
+    port_used           = '0;
+    port_cand           = '0;
     port_slot           = '0;
     for (int port = 0; port < LANES; port++) begin
-      for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-        if (issue_active && issue_pending[slot] && issue_port[slot] == port[0]) begin
-          port_slot[port]              = SlotW'(slot);
-          hold_cache_rd_valid[port]    = 1'b1;
-          hold_cache_rd_req[port].addr = issue_addr[slot];
-          hold_cache_rd_req[port].lock = issue_lock[slot];
+      for (int cand = Cands - 1; cand >= 0; cand--) begin
+        for (int slot = SLOTS - 1; slot >= 0; slot--) begin
+          if (cand_valid[cand] && cand_pending[cand][slot] && cand_port[cand][slot] == port[0]) begin
+            port_used[port] = 1'b1;
+            port_cand[port] = ($clog2(Cands))'(cand);
+            port_slot[port] = SlotW'(slot);
+          end
         end
+      end
+      if (port_used[port] && !cand_blocked[port_cand[port]]) begin
+        hold_cache_rd_valid[port]    = 1'b1;
+        hold_cache_rd_req[port].addr = cand_addr[port_cand[port]][port_slot[port]];
+        hold_cache_rd_req[port].lock = cand_lock[port_cand[port]][port_slot[port]];
       end
     end
   end
 
   // Acceptance in its own block, so that the request does not look like it depends on the ready
   always_comb begin
+    logic taken;
     for (int port = 0; port < LANES; port++) begin
       port_accept[port] = hold_cache_rd_valid[port] && cache_hold_rd_ready[port];
     end
-    issue_pending_next = issue_pending;
+    cand_pending_next = cand_pending;
     for (int port = 0; port < LANES; port++) begin
       if (port_accept[port]) begin
-        issue_pending_next[port_slot[port]] = 1'b0;
+        cand_pending_next[port_cand[port]][port_slot[port]] = 1'b0;
+      end
+    end
+    cand_leave = '0;
+    taken      = 1'b0;
+    for (int cand = 0; cand < Cands; cand++) begin
+      if (!taken && cand_valid[cand] && !cand_blocked[cand] && cand_pending_next[cand] == '0) begin
+        cand_leave[cand] = 1'b1;
+        taken            = 1'b1;
       end
     end
   end
 
-  assign hold_leave       = issue_active && (issue_pending_next == '0);
-  assign hold_leave_entry = issue_entry;
+  always_comb begin
+    hold_leave         = |cand_leave;
+    hold_leave_entry   = '0;
+    hold_leave_payload = '0;
+    for (int cand = 0; cand < Cands; cand++) begin
+      if (cand_leave[cand]) begin
+        hold_leave_entry   = cand_entry[cand];
+        hold_leave_payload = cand_payload[cand];
+      end
+    end
+  end
+
+  // Groups that stay, oldest first
+  logic [PARKS-1:0]                    park_valid_next;
+  logic [PARKS-1:0][$clog2(Cands)-1:0] park_source;
+
+  always_comb begin
+    int next;
+    park_valid_next = '0;
+    park_source     = '0;
+    next            = 0;
+    for (int cand = 0; cand < Cands; cand++) begin
+      if (cand_valid[cand] && !cand_leave[cand] && next < PARKS) begin
+        park_valid_next[next] = 1'b1;
+        park_source[next]     = ($clog2(Cands))'(cand);
+        next++;
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      parked_q         <= 1'b0;
-      parked_pending_q <= '0;
+      park_valid_q   <= '0;
+      park_pending_q <= '0;
     end else begin
-      parked_q         <= issue_active && !hold_leave;
-      parked_pending_q <= issue_pending_next;
+      park_valid_q <= park_valid_next;
+      for (int park = 0; park < PARKS; park++) begin
+        park_pending_q[park] <= park_valid_next[park] ? cand_pending_next[park_source[park]] : '0;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fresh_start) begin
-      parked_port_q  <= fresh_port;
-      parked_entry_q <= fresh_entry;
-      parked_addr_q  <= hold_slot_addr;
-      parked_lock_q  <= hold_slot_lock;
+    for (int park = 0; park < PARKS; park++) begin
+      if (park_valid_next[park]) begin
+        park_port_q[park]      <= cand_port[park_source[park]];
+        park_entry_q[park]     <= cand_entry[park_source[park]];
+        park_addr_q[park]      <= cand_addr[park_source[park]];
+        park_lock_q[park]      <= cand_lock[park_source[park]];
+        park_key_valid_q[park] <= cand_key_valid[park_source[park]];
+        park_key_q[park]       <= cand_key[park_source[park]];
+        park_payload_q[park]   <= cand_payload[park_source[park]];
+      end
     end
   end
 
@@ -252,7 +375,9 @@ module wz_line_hold
 
   always_ff @(posedge clk) begin
     for (int port = 0; port < LANES; port++) begin
-      track_entry_q[port] <= {track_entry_q[port][DC_RD_LAT-1:1], issue_entry[port_slot[port]]};
+      track_entry_q[port] <= {
+        track_entry_q[port][DC_RD_LAT-1:1], cand_entry[port_cand[port]][port_slot[port]]
+      };
     end
   end
 
@@ -286,7 +411,8 @@ module wz_line_hold
           {{($bits(locked_entries) - 1) {1'b0}}, entry_valid_q[entry] && entry_locked_q[entry]};
     end
     short_of_entries = free_entries < ($bits(free_entries))'(SLOTS);
-    short_of_locks   = locked_entries + ($bits(locked_entries))'(SLOTS) > ($bits(locked_entries))'(LANES * PORT_LOCKS);
+    short_of_locks = locked_entries + ($bits(locked_entries))'(SLOTS) >
+        ($bits(locked_entries))'(LANES * PORT_LOCKS);
   end
 
   always_comb begin
@@ -301,7 +427,7 @@ module wz_line_hold
       write_select[port]       = 1'b0;
       write_select_entry[port] = '0;
       write_accept[port]       = write_valid_q[port] && cache_hold_wr_ready[port];
-      if (!write_valid_q[port]) begin
+      if (!write_valid_q[port] || write_accept[port]) begin
         for (int entry = LINE_ENTRIES - 1; entry >= 0; entry--) begin
           if (candidate[entry]) begin
             write_select[port]       = 1'b1;
@@ -571,7 +697,7 @@ module wz_line_hold
     end
   end
 
-  assign hold_idle = !parked_q && (entry_valid_q == '0) && (unpin_valid_q == '0) && (track_valid_q == '0);
+  assign hold_idle = (park_valid_q == '0) && (entry_valid_q == '0) && (unpin_valid_q == '0) && (track_valid_q == '0);
 
   // Response valids are implied by the tracking shift register
   logic unused_rsp_valid;

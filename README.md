@@ -111,11 +111,11 @@ each row, on 2026-12-21. Targets are the requirement statement's.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Samples per clock, 4x MSAA, 200-cycle memory, averaged over the six frame scenes | at least 24 | 8.38 | `make test` |
-| Samples per clock, `perf_frame_layers_d24s8`, `perf_frame_mesh_d24s8`, `perf_frame_occluders_d32fs8`, `perf_frame_planar_d32fs8` | at least 24 | 2.07, 11.86, 13.01, 5.92 | `make test` |
+| Samples per clock, 4x MSAA, 200-cycle memory, averaged over the six frame scenes | at least 24 | 8.43 | `make test` |
+| Samples per clock, `perf_frame_layers_d24s8`, `perf_frame_mesh_d24s8`, `perf_frame_occluders_d32fs8`, `perf_frame_planar_d32fs8` | at least 24 | 2.28, 11.96, 13.02, 5.92 | `make test` |
 | Samples per clock, `perf_throughput_4x` and `perf_occluded_4x` | at least 24 | 7.36 and 10.03 | `make test` |
-| Samples per clock, resident tiles (`perf_resident_4x`) | 32 | 14.54 | `make test` |
-| HiZ culled tiles over exactly culled tiles, occluder-heavy scenes | at least 90% on each | 89.9% over three scenes (1,153 of 1,283): 99.6% on `perf_occluded_4x`, 85.5% on `hiz_occluders_order_4x`, 80.4% on `occluders_d32fs8_4x` | `make test` |
+| Samples per clock, resident tiles (`perf_resident_4x`) | 32 | 18.21 | `make test` |
+| HiZ culled tiles over exactly culled tiles, occluder-heavy scenes | at least 90% on each | 90.2% over three scenes (1,157 of 1,283): 99.6% on `perf_occluded_4x`, 85.5% on `hiz_occluders_order_4x`, 81.7% on `occluders_d32fs8_4x` | `make test` |
 | Compressed over uncompressed depth and stencil traffic, planar scenes | at most 55% | 100.0% on `planar_traffic_d24s8_4x` and `perf_frame_planar_d32fs8`, because the codec is not placed (26.1% on both when it was joined in a trial build of this release, which failed three depth-cache unit runs, known issue 5) | `make test` |
 | Compressed over uncompressed bytes, codec unit test's planar tiles | at most 55% | 55.1% (2x), 57.7% (8x) | `make unit-codec` |
 | Early-test hit latency (`perf_latency`) | at most 14 cycles | 22 cycles | `make test` |
@@ -135,10 +135,10 @@ Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by review, a test or reasoning. Failing tests are also listed in
 `dv/known_issues.tsv`, which lets CI pass while they fail.
 
-1. Throughput misses its targets: 8.38 samples per clock averaged over the six frame scenes against 24 (7.86 in the previous release), and 14.54 on resident tiles against 32 (13.97 then). `perf_frame_layers_d24s8` runs at 2.07. Where the cycles go after the bank write queues were joined has not been profiled. Known causes: a refused line read still parks the whole early group, the early test's held-line table runs short, and the miss queue leaves about 3 idle cycles per packet.
+1. Throughput misses its targets: 8.43 samples per clock averaged over the six frame scenes against 24, and 18.21 on resident tiles against 32. `perf_frame_layers_d24s8` runs at 2.28. On `perf_resident_4x` the early test now takes every group it is offered (each held-line write port wrote one line every two cycles before, which held the early pipeline back 42% of the time), and the split is refused by the tracker's hazard and slot grant in 19.8% of the measured cycles and offers no quad in another 19.6%. The miss queue leaves about 3 idle cycles per packet. A refused line read now parks its group in one of two park slots while younger groups of other tiles pass it, but groups of the same tile still wait behind it, because quads of one tile reach the shader in primitive order.
 2. The early-test hit latency is 22 cycles against 14. The HiZ lookup starts beside the range computation, but the depth-cache tag lookup does not start from the tile coordinates, the packet-store entry is read back rather than forwarded (2 cycles), interpolation takes 6 cycles against 3 in the budget, and the tracker takes 2 cycles to issue against 1. The microarchitecture specification, section 2.2, lists every cycle.
-3. The cull target is missed on `hiz_occluders_order_4x` (85.5%) and `occluders_d32fs8_4x` (80.4%, which was 92.0% in the previous release; the cause of the drop is not yet found). A HiZ descriptor that writes no depth carries the writer count, not its record's writer number: the record's number let the depth cache's reference number run backward and broke its age check, so that part of the range-report change (review Z5) was taken out when the units were joined.
-4. Not built: the depth-cache tag lookup from the tile coordinates with forwarding of allocations to younger packets (review H1, cold depth tile), the forwarding of the packet-store entry to the split, and a refused line read that stalls only the quads of its line. A quad's line locks are still taken one read at a time, so the lock deadlock of review H5 (2x D32F S8) is not excluded; `lock_pairs_d32fs8_2x` passes but does not show that.
+3. The cull target is missed on `hiz_occluders_order_4x` (85.5%) and `occluders_d32fs8_4x` (81.7%). The 92.0% of the previous release was not a figure of `occluders_d32fs8_4x` alone, which measured 79.2% (247 of 312) at the commit that recorded it, so no drop took place. On `occluders_d32fs8_4x` a record that held each tile's exact minimum and maximum before every packet would cull 273 of the 312 tiles (87.5%, counted with the reference model's z-buffer outside the test suite), so per-tile ranges cannot reach the target on that scene. On `hiz_occluders_order_4x` the diagonal tiles of each screen rectangle are drawn by two triangles, so no packet replaces the record, and the first running range report of such a tile still holds the clear value that the first triangle's whole-line writes carried and the second overwrote (tile 0,0 reports [333c, ffff] in 16-bit codes), so the next two layers pass HiZ there. An exact record would cull all 461 tiles. A HiZ descriptor that writes no depth carries the writer count, not its record's writer number: the record's number let the depth cache's reference number run backward and broke its age check, so that part of the range-report change (review Z5) was taken out when the units were joined.
+4. Not built: the depth-cache tag lookup from the tile coordinates with forwarding of allocations to younger packets (review H1, cold depth tile), the forwarding of the packet-store entry to the split, and a refused line read that stalls only the quads of its own line rather than of its tile. A quad's line locks are still taken one read at a time, so the lock deadlock of review H5 (2x D32F S8) is not excluded; `lock_pairs_d32fs8_2x` passes but does not show that.
 5. The codec is built and unit-tested but not placed in the depth cache's fill and write-back path, so tiles are written raw and a fill of a 4:1 or 2:1 tile is a rejected block. It was joined in a trial build of this release, where every top-level scene that passes here also passed and the planar traffic was 26.1% of uncompressed, but three depth-cache unit runs failed: an exact range report under corrected bank errors was narrower than the tile (`ecc` seed 1), a compressed tile was used without a fault record (`poison` seed 1), and fewer than 12 write-backs were outstanding because raw tiles pass the encoder at half a beat per clock (`wbdepth` seed 1). The codec was taken out again until these are fixed. Beside that, a block that the decode checker must reject does not poison its tile (`codec_reject`), an SLVERR or DECERR on a compressed fill logs no cause-6 record (`codec_axi_error`), the codec buffers have no top-level injection scene, and the slope-table adds of `wz_codec_plane_tab` are 36 and 44 bits in one stage.
 6. Abort with line fills, write-backs and shader returns outstanding reaches idle beyond the specified bound in every mode (`abort_outstanding_*`, for example 7,247 cycles against 6,191 in drain mode), because the HiZ and tile-table line write-backs finish about 2,200 cycles after the last depth write response. Tile-table line writes wait up to 8 cycles for a partner line to merge with in the memory interface (found by reading). A reset in the middle of an abort is not tested.
 7. Containment: the hit and miss queue words, the line-access copies of the unit map and the fill buffer are parity only, so a single-bit error there poisons a tile instead of being corrected (the interface specification gives the reason). The miss tracker, the order ring's per-slot flags, the draw-state and surface tables, the memory request queues and the HiZ queue have no code. A double-bit error in the write buffer's ID and last-flag code is logged with the tile fields at 0. Review finding R6 stays open.
