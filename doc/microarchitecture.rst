@@ -227,7 +227,10 @@ ready. The tile front reports idle when it holds no packet, no commit or
 clear is pending and no fault record waits.
 
 The data stage reads a store entry by index, and the data arrives exactly two
-cycles later (``STORE_RD_LAT``). The read frees the entry. A HiZ cull frees
+cycles later (``STORE_RD_LAT``). The read frees the entry. The store and the
+two side RAMs below are written one cycle after the entry is allocated, so that
+the new index reaches the descriptor without driving the address pins of every
+RAM macro. No entry is read that early. A HiZ cull frees
 the entry through a second free list, because a cull and a read can free two
 entries in one cycle. The quad count of each entry is kept in a small RAM
 beside the store for the cull. The surface, tile and draw index of each entry

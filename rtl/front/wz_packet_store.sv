@@ -145,14 +145,36 @@ module wz_packet_store
     );
   end
 
+  // The entry is written a cycle after its allocation, so that the index reaches the
+  // descriptor without driving the address pins of every macro. It is read no earlier
+  // than the data stage, many cycles later.
+  logic              ram_write_q;
+  logic [  IdxW-1:0] ram_waddr_q;
+  store_word_t       ram_wdata_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ram_write_q <= 1'b0;
+    end else begin
+      ram_write_q <= store_alloc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store_alloc_valid) begin
+      ram_waddr_q <= alloc_idx;
+      ram_wdata_q <= write_word;
+    end
+  end
+
   wz_ram_1r1w #(
       .DEPTH(Entries),
       .WIDTH(RamW)
   ) u_ram (
       .clk      (clk),
-      .ram_write(store_alloc_valid),
-      .ram_waddr(alloc_idx),
-      .ram_wdata(write_word),
+      .ram_write(ram_write_q),
+      .ram_waddr(ram_waddr_q),
+      .ram_wdata(ram_wdata_q),
       .ram_read (store_rd_valid),
       .ram_raddr(store_rd_idx[IdxW-1:0]),
       .ram_rdata(read_raw)

@@ -402,14 +402,37 @@ module wz_tile_front
   assign owner_s1.tile_y   = pkt_s1.tile.tile_y;
   assign owner_s1.draw_idx = pkt_s1.tile.draw_idx;
 
+  // Side RAMs are written a cycle after the store allocation, like the store itself, so
+  // the new index drives no macro address pins on its way to the descriptor
+  logic                    side_write_q;
+  logic [ OwnerAddrW-1:0]  side_waddr_q;
+  store_owner_t            side_owner_q;
+  logic [QUAD_COUNT_W-1:0] side_quad_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_write_q <= 1'b0;
+    end else begin
+      side_write_q <= store_write_s1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store_write_s1) begin
+      side_waddr_q      <= store_idx_s1[OwnerAddrW-1:0];
+      side_owner_q      <= owner_s1;
+      side_quad_count_q <= side_s1.quad_count;
+    end
+  end
+
   wz_ram_1r1w #(
       .DEPTH(QUADS_IN_FLIGHT),
       .WIDTH($bits(store_owner_t))
   ) u_owner_ram (
       .clk      (clk),
-      .ram_write(store_write_s1),
-      .ram_waddr(store_idx_s1[OwnerAddrW-1:0]),
-      .ram_wdata(owner_s1),
+      .ram_write(side_write_q),
+      .ram_waddr(side_waddr_q),
+      .ram_wdata(side_owner_q),
       .ram_read (split_front_store_rd_valid),
       .ram_raddr(split_front_store_rd_idx[OwnerAddrW-1:0]),
       .ram_rdata(owner_rdata)
@@ -609,9 +632,9 @@ module wz_tile_front
       .WIDTH(QUAD_COUNT_W)
   ) u_quad_count_ram (
       .clk      (clk),
-      .ram_write(store_write_s1),
-      .ram_waddr(store_idx_s1[StoreAddrW-1:0]),
-      .ram_wdata(side_s1.quad_count),
+      .ram_write(side_write_q),
+      .ram_waddr(side_waddr_q[StoreAddrW-1:0]),
+      .ram_wdata(side_quad_count_q),
       .ram_read (hiz_front_cull_valid),
       .ram_raddr(hiz_front_cull_store_idx[StoreAddrW-1:0]),
       .ram_rdata(cull_quads)

@@ -362,7 +362,7 @@ module wz_early_test_tb;
   // Result, release and counter checks
   // ===========================================================================
 
-  // The model takes each group at its handshake, in order
+  // The model takes each group at its handshake. Results of one tile leave in that order
   always @(posedge clk) begin
     if (rst_n && split_early_valid && early_split_ready) begin
       for (int lane = 0; lane < LANES; lane++) begin
@@ -385,7 +385,28 @@ module wz_early_test_tb;
               $error("unexpected result tag %0d", result[lane].tag);
               errors++;
             end else begin
-              want = expect_q.pop_front();
+              // A group can pass a parked group of another tile, never one of its own tile
+              int found;
+              found = -1;
+              for (int index = 0; index < expect_q.size() && found < 0; index++) begin
+                if (expect_q[index].tag == result[lane].tag) begin
+                  found = index;
+                end else if (expect_q[index].surface == result[lane].surface
+                             && expect_q[index].tile_x == result[lane].tile_x
+                             && expect_q[index].tile_y == result[lane].tile_y) begin
+                  $error("tag %0d left before the older tag %0d of its tile", result[lane].tag,
+                         expect_q[index].tag);
+                  errors++;
+                  found = index;
+                end
+              end
+              if (found < 0) begin
+                $error("tag %0d was not expected", result[lane].tag);
+                errors++;
+                found = 0;
+              end
+              want = expect_q[found];
+              expect_q.delete(found);
               results_checked++;
               if (result[lane] !== want) begin
                 $error("tag %0d: result differs: killed %b/%b late %b/%b cov %h/%h poisoned %b/%b", want.tag,
