@@ -280,7 +280,8 @@ paragraph and the depth-cache eviction rule of the architecture.
        line in the cycle its last write is accepted, and groups of other
        tiles pass a group whose read was refused.
      - ``unit-pix`` rate and resident_stream runs, ``perf_resident_4x.scn``
-     - the scene reaches 18.21 samples per cycle against 32
+     - unit tests pass (400 groups in 408 cycles in resident_stream); the
+       scene reaches 18.21 samples per cycle against 32
    * - M1
      - Early, discard and shader-depth draws interleaved. The ring head moves
        into a partly split packet, whose first tag then looks youngest, and
