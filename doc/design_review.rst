@@ -281,10 +281,12 @@ paragraph and the depth-cache eviction rule of the architecture.
      - Critical
      - The hit queue's store entries are read ahead so that packets split
        without a gap, and written lines stay held so that back-to-back quads
-       on one line share them.
+       on one line share them. Each write port of the held lines takes a new
+       line in the cycle its last write is accepted, and groups of other
+       tiles pass a group whose read was refused.
      - ``unit-pix`` rate and resident_stream runs, ``perf_resident_4x.scn``
-     - unit tests pass (2.00 quads per cycle at 4x); the scene reaches 13.97
-       samples per cycle against 32
+     - unit tests pass (400 groups in 408 cycles in resident_stream); the
+       scene reaches 18.21 samples per cycle against 32
    * - M1
      - Early, discard and shader-depth draws interleaved. The ring head moves
        into a partly split packet, whose first tag then looks youngest, and
@@ -529,7 +531,8 @@ section 3. The depth-cache findings are listed in the following table.
        in one grant and keeps the partner reserved for the quad's own read,
        and the depth-cache checker asserts that a pair is never taken in
        part. The early and late tests do not yet mark their reads as pairs,
-       and a refused read still parks its whole group.
+       and a refused read parks its group (younger groups of other tiles pass it
+       in the early test).
      - ``lock_pairs_d32fs8_2x.scn``, ``unit-cache`` random and eviction runs
        (paired reads from the line agents)
      - open; depth-cache side built and unit-tested, the test pipelines do

@@ -237,7 +237,10 @@ is not ready. The tile front reports idle when it holds no packet, no commit or
 clear is pending and no fault record waits.
 
 The data stage reads a store entry by index, and the data arrives exactly two
-cycles later (``STORE_RD_LAT``). The read frees the entry. A HiZ cull frees
+cycles later (``STORE_RD_LAT``). The read frees the entry. The store and the
+two side RAMs below are written one cycle after the entry is allocated, so that
+the new index reaches the descriptor without driving the address pins of every
+RAM macro. No entry is read that early. A HiZ cull frees
 the entry through a second free list, because a cull and a read can free two
 entries in one cycle. The quad count of each entry is kept in a small RAM
 beside the store for the cull. The surface, tile and draw index of each entry
@@ -688,8 +691,18 @@ Locked entries                     more than 26 (two read ports with 16
 Quads that shared the line         63
 =================================  ===========================================
 
-A read that the depth cache refuses parks its group, and no later group enters
-until every read of the parked group is accepted.
+A group whose reads are not all accepted parks in one of two park slots of the
+early test (one in the late test), and younger groups keep entering while a
+slot is free. A younger group leaves before a parked one when it shares no
+tile with any older parked group, so only the quads of the refused line's tile
+wait, and quads of one tile still reach the shader in primitive order. A group
+that shares a tile with an older parked group neither reads nor leaves before
+it, which also keeps two reads of one line out of one cycle. Each read port
+shows the request of the oldest group with a read pending on that port, so a
+refused request stays on its port until it is accepted. A parked group holds a
+result credit like a group in the stages. Each write port of the held-line
+table takes a new line in the cycle its previous write is accepted, so the two
+ports write back two lines per cycle.
 
 3.7 Ordering tracker
 --------------------

@@ -171,10 +171,10 @@ Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by review, a test or reasoning. Failing tests are also listed in
 `dv/known_issues.tsv`, which lets CI pass while they fail.
 
-1. Throughput misses its targets: 7.36 samples per clock averaged over the six frame scenes against 24 (8.38 before the codec was placed in the fill and write-back path, so placing it cost about 12%, which has not been profiled), and 14.54 on resident tiles against 32. `perf_frame_layers_d24s8` runs at 1.89. Where the cycles go after the bank write queues were joined has not been profiled. Known causes: a refused line read still parks the whole early group, the early test's held-line table runs short, and the miss queue leaves about 3 idle cycles per packet.
+1. Throughput misses its targets: 8.43 samples per clock averaged over the six frame scenes against 24, and 18.21 on resident tiles against 32. `perf_frame_layers_d24s8` runs at 2.28. On `perf_resident_4x` the early test now takes every group it is offered (each held-line write port wrote one line every two cycles before, which held the early pipeline back 42% of the time), and the split is refused by the tracker's hazard and slot grant in 19.8% of the measured cycles and offers no quad in another 19.6%. The miss queue leaves about 3 idle cycles per packet. A refused line read now parks its group in one of two park slots while younger groups of other tiles pass it, but groups of the same tile still wait behind it, because quads of one tile reach the shader in primitive order.
 2. The early-test hit latency is 22 cycles against 14. The HiZ lookup starts beside the range computation, but the depth-cache tag lookup does not start from the tile coordinates, the packet-store entry is read back rather than forwarded (2 cycles), interpolation takes 6 cycles against 3 in the budget, and the tracker takes 2 cycles to issue against 1. The microarchitecture specification, section 2.2, lists every cycle.
-3. The cull target is missed on `hiz_occluders_order_4x` (85.9%) and `occluders_d32fs8_4x` (78.5%, which was 92.0% in the previous release; the cause of the drop is not yet found). A HiZ descriptor that writes no depth carries the writer count, not its record's writer number: the record's number let the depth cache's reference number run backward and broke its age check, so that part of the range-report change (review Z5) was taken out when the units were joined.
-4. Not built: the depth-cache tag lookup from the tile coordinates with forwarding of allocations to younger packets (review H1, cold depth tile), the forwarding of the packet-store entry to the split, and a refused line read that stalls only the quads of its line. The depth cache can grant a quad's depth and stencil locks together (a paired read), but the early and late tests do not issue paired reads yet and still take a quad's locks one read at a time, so the lock deadlock of review H5 (2x D32F S8) is not excluded; `lock_pairs_d32fs8_2x` passes but does not show that.
+3. The cull target is missed on `hiz_occluders_order_4x` (85.5%) and `occluders_d32fs8_4x` (81.7%). The 92.0% of the previous release was not a figure of `occluders_d32fs8_4x` alone, which measured 79.2% (247 of 312) at the commit that recorded it, so no drop took place. On `occluders_d32fs8_4x` a record that held each tile's exact minimum and maximum before every packet would cull 273 of the 312 tiles (87.5%, counted with the reference model's z-buffer outside the test suite), so per-tile ranges cannot reach the target on that scene. On `hiz_occluders_order_4x` the diagonal tiles of each screen rectangle are drawn by two triangles, so no packet replaces the record, and the first running range report of such a tile still holds the clear value that the first triangle's whole-line writes carried and the second overwrote (tile 0,0 reports [333c, ffff] in 16-bit codes), so the next two layers pass HiZ there. An exact record would cull all 461 tiles. A HiZ descriptor that writes no depth carries the writer count, not its record's writer number: the record's number let the depth cache's reference number run backward and broke its age check, so that part of the range-report change (review Z5) was taken out when the units were joined.
+4. Not built: the depth-cache tag lookup from the tile coordinates with forwarding of allocations to younger packets (review H1, cold depth tile), the forwarding of the packet-store entry to the split, and a refused line read that stalls only the quads of its own line rather than of its tile. A quad's line locks are still taken one read at a time, so the lock deadlock of review H5 (2x D32F S8) is not excluded; `lock_pairs_d32fs8_2x` passes but does not show that.
 5. Codec: a block that the decoder rejects is logged 74 to 90 cycles after the last beat of its read, against 64 (`codec_reject`), because the block is fed to the decoder only after its fill is complete and the verdict follows the decoder's setup and the expansion up to the failing beat. A bad block found before its last beat now ends its fill at once. Tiles of 1x and 2x (under 16 beats) pass the encoder at less than one beat per clock, because a plane set is held for the 13-cycle fit and the residual pass. The codec buffers have no top-level injection scene yet. The depth-cache unit test `ecc` seed 12 (outside the CI seeds, which pass) reports an exact range that differs from the tile: the tile was filled as cleared, and 15 of its 16 depth lines are read back on write-back as the clear value while the testbench holds written data in them. The same seed passes without the codec in the path, so the write-back engine that feeds the encoder is implicated. It has not been isolated, and it is a HiZ correctness risk, because a range report that misses written depth can let HiZ cull visible samples.
 6. Abort: HiZ and tile-table line write-backs have 12 write IDs each and the memory interface keeps one write per ID, so a walk over many dirty lines takes one write round trip per 12 lines (about 2,200 cycles for 87 HiZ lines at a 272-cycle write latency in `abort_outstanding_discard_invalidate`, `make test-top`). The idle bound of the interface specification, section 13.2, counts these rounds, and an abort that writes the depth cache back flushes HiZ beside it. `abort_outstanding_discard`, `abort_outstanding_discard_invalidate` and `abort_outstanding_drain_invalidate` meet the bound but fail the surface check after the reset that follows the abort, because the reference model re-stages a fast-cleared surface with its new clear value while it expects the initial image. Tile-table line writes wait up to 8 cycles for a partner line to merge with in the memory interface (found by reading). A reset in the middle of an abort is not tested.
 7. Containment: the hit and miss queue words, the line-access copies of the unit map, the fill buffer and the depth cache's own write buffer are parity only, so a single-bit error there poisons a tile instead of being corrected (the interface specification gives the reason), and two flipped bits in one 64-bit word of either buffer are not detected. The miss tracker, the order ring's per-slot flags, the memory request queues, the HiZ queue and the HiZ and tile-table tags have no code. A single-bit error in the cache-entry field of a queued hit or miss word is detected, but the packet's miss-queue residency check, pop and unpins then use the flipped entry, so another entry's counts go wrong (found by reading, not tested). A double-bit error in the write buffer's ID and last-flag code is logged with the tile fields at 0. The draw-state and surface tables are held three times and voted, and the same bit flipped in two copies is not detected. Review finding R6 stays open.
