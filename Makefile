@@ -100,8 +100,9 @@ ELAB_TARGETS := $(addprefix elab-,$(ELAB_WHOLE)) \
 # RAM models out of the check, which did not finish on them in CI time. It is
 # sound because each macro registers its read data, so no combinational path
 # runs through one, and the wrappers' own logic is still checked. The macros'
-# pins are declared in the stubs, so their outputs count as drivers.
-ELAB_READ  = read_slang -D WZ_ASAP7_MACROS $(ELAB_STUBS) -f $(TOP_F) --top $(TOP)
+# pins are declared in the stubs, so their outputs count as drivers. The loop
+# unroll limit is the one the synthesis flow passes to the same reader.
+ELAB_READ  = read_slang --unroll-limit=100000 -D WZ_ASAP7_MACROS $(ELAB_STUBS) -f $(TOP_F) --top $(TOP)
 ELAB_CHECK = hierarchy -check -top $(TOP); proc; opt_clean; \
              select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr; scc -expect 0; check -assert
 
