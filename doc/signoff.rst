@@ -118,98 +118,13 @@ configuration.
 
 Each unit was synthesized alone at its default parameters, which are those of
 the full-size build, with ``make -C syn unit-<module>`` on a copy of the
-repository on 2026-12-20. The runs shared the 8-core host with other builds
-and with each other, each limited to 75 minutes and 7 GB of virtual memory,
-so their wall times are long against their CPU times. The results are given
-in the following table. WNS is the worst setup slack at WC at 450 MHz, flops
-are the cells of the synthesis statistics (``synth_stat.txt``) whose names
-begin with ``DFF``, and the CPU time is that of the Yosys step.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 10 10 10 8 10 8 26
-
-   * - Unit
-     - Wall time
-     - CPU time
-     - Cells
-     - Flops
-     - Area (um2)
-     - WNS (ps)
-     - Result
-   * - ``wz_codec_dec``
-     - 29.5 min
-     - 510 s
-     - 93,513
-     - 7,307
-     - 12,576
-     - +612.0
-     - setup met, 5 macros
-   * - ``wz_hiz``
-     - 47 s
-     - 40 s
-     -
-     -
-     -
-     -
-     - refused: an inferred array of 16 rows by 270 bits (4,320 bits) is
-       outside the RAM wrappers
-   * - ``wz_codec_enc``
-     - 9.0 min
-     - 53 s
-     -
-     -
-     -
-     -
-     - refused: inferred arrays of 5,632 and 4,992 bits are outside the RAM
-       wrappers
-   * - ``wz_depth_cache``
-     - 25.1 min
-     - 379 s
-     -
-     -
-     -
-     -
-     - stopped by the host's out-of-memory killer in ``techmap`` at 2.6 GB
-   * - ``wz_early_test``
-     - 27.0 min
-     - 321 s
-     -
-     -
-     -
-     -
-     - stopped by the host's out-of-memory killer in coarse optimization
-       after ``flatten``, at 1.8 GB
-   * - ``wz_late_test``
-     - 57.5 min
-     - 691 s
-     -
-     -
-     -
-     -
-     - stopped by the host's out-of-memory killer in coarse optimization, at
-       2.5 GB
-   * - ``wz_order_tracker``
-     - 75 min
-     - 244 s before ABC
-     -
-     -
-     -
-     -
-     - stopped at the 75-minute limit in ABC technology mapping
-
-The refused arrays are pipeline and buffer registers declared as unpacked
-arrays, which Yosys infers as memories and the flow refuses above 4,096 bits.
-The out-of-memory stops were made by the host, which was short of memory for
-all its builds at the time, not by the 7 GB limit of the runs. The other units
-were queued behind these runs and have no result from this release.
-
-A second round ran on the joined tree on 2026-12-21, with three units at a
-time and no other builds beside them for most of its length. It used the same
-target and limits. The units that finished are given in the following table.
-The units of this round were not changed after it, except the tile front,
-which failed at once because its file list lacked the depth converter (fixed
-since, not rerun).
+repository as it stood at the start of this release's work, on 2026-12-21.
+Three units ran at a time beside the other builds of the host, each limited to
+50 minutes and 7 GB of virtual memory and given 2 cores, so wall times are long
+against CPU times. The results are given in the following table. WNS is the
+worst setup slack at WC at 450 MHz, flops are the cells of the synthesis
+statistics (``synth_stat.txt``) whose names begin with ``DFF``, and the CPU
+time is that of the Yosys step.
 
 .. list-table::
    :header-rows: 1
@@ -224,53 +139,123 @@ since, not rerun).
      - WNS (ps)
      - Result
    * - ``wz_control``
-     - 1.9 min
-     - 85 s
+     - 3.4 min
+     - 117 s
      - 35,810
      - 5,574
      - 4,878
      - +204.5
      - setup met, 2 macros
    * - ``wz_mem_if``
-     - 3.9 min
-     - 157 s
+     - 7.3 min
+     - 184 s
      - 48,992
      - 8,415
      - 8,437
      - +373.5
      - setup met, 6 macros
-   * - ``wz_sample_interp``
-     - 7.2 min
-     - 398 s
-     - 83,184
-     - 8,100
-     - 10,792
-     - +434.1
-     - setup met
    * - ``wz_quad_split``
-     - 1.6 min
-     - 60 s
+     - 2.8 min
+     - 57 s
      - 24,062
      - 4,054
      - 3,302
      - +12.3
      - setup met
+   * - ``wz_sample_interp``
+     - 21.4 min
+     - 549 s
+     - 83,184
+     - 8,100
+     - 10,792
+     - +434.1
+     - setup met
+   * - ``wz_tile_front``
+     - 11.3 min
+     - 284 s
+     - 64,376
+     - 9,767
+     - 25,925
+     - -829.1
+     - setup failed at 36 endpoints, 64 macros
+   * - ``wz_tile_table``
+     - 34.1 min
+     - 1,409 s
+     - 94,871
+     - 10,270
+     - 13,368
+     - -8.2
+     - setup failed at 6 endpoints, 6 macros
+   * - ``wz_depth_cache``
+     - 50 min
+     -
+     -
+     -
+     -
+     -
+     - stopped at the limit in ABC
+   * - ``wz_hiz``
+     - 50 min
+     -
+     -
+     -
+     -
+     -
+     - stopped at the limit in ABC
+   * - ``wz_order_tracker``
+     - 50 min
+     -
+     -
+     -
+     -
+     -
+     - stopped at the limit in ABC
+   * - ``wz_early_test``
+     - 50 min
+     -
+     -
+     -
+     -
+     -
+     - stopped at the limit in coarse optimization
+   * - ``wz_late_test``
+     - 50 min
+     -
+     -
+     -
+     -
+     -
+     - stopped at the limit in coarse optimization
 
-Several units have no result from this round. ``wz_hiz`` now passes the
-memory-size check that refused it in the first round, because its queue sits
-in a RAM-backed FIFO, but it was held while the CI runs used the machine and
-stopped at the 90-minute limit in ABC. ``wz_tile_table``, ``wz_late_test`` and
-``wz_early_test`` were still running when this release was made, and
-``wz_depth_cache``, ``wz_order_tracker`` and ``wz_codec_dec`` did not start.
-The encoder of a trial build that placed the codec in the depth cache, whose
-arrays are packed so that none is inferred as a memory, synthesized in 78
-minutes to 327,055 cells, 38,306 flops, 20 macros and 49,588 um2 with a WNS of
-+581.7 ps. That is several times what its function needs. The encoder of this
-release, with four tile slots behind the RAM wrapper, lane offsets summed once
-per tile in place of per-lane table lookups, and every add above 22 bits split
-into halves, passed the memory-size check and was stopped by the 45-minute
-limit (6 GB of virtual memory, 2 cores, a shared host at a load of about 15)
-in ABC on 2026-12-21, so its cells, flops and slack are not known.
+The two setup failures were fixed in the RTL after these runs and have not
+been synthesized again. In the tile front the packet-store index drove the
+address pins of 52 RAM macros on its way to the ``front_hiz_desc`` port
+(an inverter and an OAI21 with a fanout of 53 took 1,674 ps), and the store
+RAM and the tile front's owner and quad-count RAMs are now written one cycle
+after allocation. In the tile table the surface-table entry fed the raw-tile
+address arithmetic and the ``ttab_mem_wr_req`` tile fields with no flop
+between them, and the entry is now registered when a job is taken.
+
+A coarse (pre-ABC) statistic of the depth cache, taken with Yosys on the same
+netlist without flattening, gives 77,026 coarse cells, of which ``wz_dc_tags``
+holds 37,836 (12,710 multiplexers and 5,600 equality compares),
+``wz_dc_report`` 12,788, ``wz_dc_tag_victim`` 6,571 and ``wz_dc_bank_arb``
+5,468. The codec was not synthesized in this round, because it was being
+replaced. Its encoder as placed in the depth cache passed the memory-size
+check and was stopped by a 45-minute limit in ABC (6 GB of virtual memory, 2
+cores, a shared host at a load of about 15), so its cells, flops and slack are
+not known. In the previous release a trial encoder with its arrays packed
+synthesized in 78 minutes to 327,055 cells and 38,306 flops, several times
+what its function needs, and the decoder met setup by +612.0 ps with 93,513
+cells and 7,307 flops.
+
+A second round started on the joined tree of this release after the
+structure fixes listed in the table below, two units at a time with a
+60-minute limit. In it both ``wz_hiz`` and ``wz_late_test`` were stopped at the
+60-minute limit in ABC, the late test having passed coarse optimization, where
+it stopped in the first round. The other units of the round were not started
+before this release was made. No unit whose structure was changed in this
+release has a synthesis result.
 
 The units whose synthesis takes long, or whose size is well above what their
 function needs, hold the structures listed in the following table. Each is a

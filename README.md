@@ -147,23 +147,24 @@ each row, on 2026-12-21. Targets are the requirement statement's.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Samples per clock, 4x MSAA, 200-cycle memory, averaged over the six frame scenes | at least 24 | 7.36 | `make test` |
-| Samples per clock, `perf_frame_layers_d24s8`, `perf_frame_mesh_d24s8`, `perf_frame_occluders_d32fs8`, `perf_frame_planar_d32fs8` | at least 24 | 1.89, 12.00, 10.66, 5.40 | `make test` |
-| Samples per clock, `perf_throughput_4x` and `perf_occluded_4x` | at least 24 | 6.37 and 7.85 | `make test` |
-| Samples per clock, resident tiles (`perf_resident_4x`) | 32 | 14.54 | `make test` |
-| HiZ culled tiles over exactly culled tiles, occluder-heavy scenes | at least 90% on each | 89.6% over three scenes (1,149 of 1,283): 99.6% on `perf_occluded_4x`, 85.9% on `hiz_occluders_order_4x`, 78.5% on `occluders_d32fs8_4x` | `make test` |
+| Samples per clock, 4x MSAA, 200-cycle memory, averaged over the six frame scenes | at least 24 | 7.39 | `make test` |
+| Samples per clock, `perf_frame_layers_d24s8`, `perf_frame_mesh_d24s8`, `perf_frame_occluders_d32fs8`, `perf_frame_planar_d32fs8` | at least 24 | 1.95, 12.08, 10.66, 5.41 | `make test` |
+| Samples per clock, `perf_throughput_4x` and `perf_occluded_4x` | at least 24 | 6.37 and 7.86 | `make test` |
+| Samples per clock, resident tiles (`perf_resident_4x`) | 32 | 18.21 | `make test` |
+| HiZ culled tiles over exactly culled tiles, occluder-heavy scenes | at least 90% on each | 89.9% over three scenes (1,154 of 1,283): 99.6% on `perf_occluded_4x`, 85.5% on `hiz_occluders_order_4x`, 80.8% on `occluders_d32fs8_4x` | `make test` |
 | Compressed over uncompressed depth and stencil traffic, planar scenes | at most 55% | 26.1% on `planar_traffic_d24s8_4x` and on `perf_frame_planar_d32fs8` | `make test` |
 | Compressed over uncompressed bytes, codec unit test's planar tiles | at most 55% | 59.7% (2x, seed 3), 56.5% (8x, seed 1) | `make unit-codec` |
 | Early-test hit latency (`perf_latency`) | at most 14 cycles | 22 cycles | `make test` |
-| Top-level scenes and verdicts in the default build | all pass | 80 of 104 pass; the 24 others are in `dv/known_issues.tsv` | `make test` |
+| Top-level scenes and verdicts in the default build | all pass | 95 of 105 pass; the 10 others are in `dv/known_issues.tsv` | `make test` |
 | Planted faults killed, of the rows that have joined CI | all | 24 of 24 in the last whole run; 33 rows have joined since, and each was killed by its own test when it was run alone (`make mutant-<id>` or `scripts/mutants.py pick`) | `make ci` |
 | Murphi models, 7 configurations | no violation, no deadlock | all pass (not rerun in this release) | `make model` |
 | Hazard-table order and release-bound proof, k-induction depth 6 | proved | proved (not rerun in this release) | `make formal` |
 
 Units synthesized alone at full size (`make -C syn unit-<module>`, ASAP7 slow
 corner, 450 MHz) are listed in the sign-off document, section 4.1, with the
-runs that did not finish. The whole default build (`make synth`) has not
-finished in this release, and `make pnr` has not been run.
+runs that did not finish. The whole default build (`make synth`) was not run
+in this release, because five units alone did not finish within their limits,
+and `make pnr` has not been run.
 
 ## Known issues
 
@@ -171,17 +172,17 @@ Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by review, a test or reasoning. Failing tests are also listed in
 `dv/known_issues.tsv`, which lets CI pass while they fail.
 
-1. Throughput misses its targets: 8.43 samples per clock averaged over the six frame scenes against 24, and 18.21 on resident tiles against 32. `perf_frame_layers_d24s8` runs at 2.28. On `perf_resident_4x` the early test now takes every group it is offered (each held-line write port wrote one line every two cycles before, which held the early pipeline back 42% of the time), and the split is refused by the tracker's hazard and slot grant in 19.8% of the measured cycles and offers no quad in another 19.6%. The miss queue leaves about 3 idle cycles per packet. A refused line read now parks its group in one of two park slots while younger groups of other tiles pass it, but groups of the same tile still wait behind it, because quads of one tile reach the shader in primitive order.
+1. Throughput misses its targets: 7.39 samples per clock averaged over the six frame scenes against 24, and 18.21 on resident tiles against 32 (`make test`). The frame average was 8.43 on the same RTL without the codec in the fill and write-back path, so placing it cost about 12%, which has not been profiled. `perf_frame_layers_d24s8` runs at 1.95. On `perf_resident_4x` the early test takes every group it is offered, and the split is refused by the tracker's hazard and slot grant in 19.8% of the measured cycles and offers no quad in another 19.6%. The miss queue leaves about 3 idle cycles per packet. A refused line read parks its group in one of two park slots while younger groups of other tiles pass it, but groups of the same tile still wait behind it, because quads of one tile reach the shader in primitive order.
 2. The early-test hit latency is 22 cycles against 14. The HiZ lookup starts beside the range computation, but the depth-cache tag lookup does not start from the tile coordinates, the packet-store entry is read back rather than forwarded (2 cycles), interpolation takes 6 cycles against 3 in the budget, and the tracker takes 2 cycles to issue against 1. The microarchitecture specification, section 2.2, lists every cycle.
-3. The cull target is missed on `hiz_occluders_order_4x` (85.5%) and `occluders_d32fs8_4x` (81.7%). The 92.0% of the previous release was not a figure of `occluders_d32fs8_4x` alone, which measured 79.2% (247 of 312) at the commit that recorded it, so no drop took place. On `occluders_d32fs8_4x` a record that held each tile's exact minimum and maximum before every packet would cull 273 of the 312 tiles (87.5%, counted with the reference model's z-buffer outside the test suite), so per-tile ranges cannot reach the target on that scene. On `hiz_occluders_order_4x` the diagonal tiles of each screen rectangle are drawn by two triangles, so no packet replaces the record, and the first running range report of such a tile still holds the clear value that the first triangle's whole-line writes carried and the second overwrote (tile 0,0 reports [333c, ffff] in 16-bit codes), so the next two layers pass HiZ there. An exact record would cull all 461 tiles. A HiZ descriptor that writes no depth carries the writer count, not its record's writer number: the record's number let the depth cache's reference number run backward and broke its age check, so that part of the range-report change (review Z5) was taken out when the units were joined.
+3. The cull target is missed on `hiz_occluders_order_4x` (85.5%) and `occluders_d32fs8_4x` (80.8%). The 92.0% of an earlier release was not a figure of `occluders_d32fs8_4x` alone, which measured 79.2% (247 of 312) at the commit that recorded it. On `occluders_d32fs8_4x` a record that held each tile's exact minimum and maximum before every packet would cull 273 of the 312 tiles (87.5%, counted with the reference model's z-buffer outside the test suite), so per-tile ranges cannot reach the target on that scene. On `hiz_occluders_order_4x` the diagonal tiles of each screen rectangle are drawn by two triangles, and the first running range report of such a tile still holds the clear value that the first triangle's whole-line writes carried and the second overwrote (tile 0,0 reports [333c, ffff] in 16-bit codes), so the next two layers pass HiZ there. The fix belongs in the depth cache's range report and is not made. A HiZ descriptor that writes no depth carries the writer count, not its record's writer number, because the record's number let the depth cache's reference number run backward (review Z5).
 4. Not built: the depth-cache tag lookup from the tile coordinates with forwarding of allocations to younger packets (review H1, cold depth tile), the forwarding of the packet-store entry to the split, and a refused line read that stalls only the quads of its own line rather than of its tile. A quad's line locks are still taken one read at a time, so the lock deadlock of review H5 (2x D32F S8) is not excluded; `lock_pairs_d32fs8_2x` passes but does not show that.
 5. Codec: a block that the decoder rejects is logged 74 to 90 cycles after the last beat of its read, against 64 (`codec_reject`), because the block is fed to the decoder only after its fill is complete and the verdict follows the decoder's setup and the expansion up to the failing beat. A bad block found before its last beat now ends its fill at once. Tiles of 1x and 2x (under 16 beats) pass the encoder at less than one beat per clock, because a plane set is held for the 13-cycle fit and the residual pass. The codec buffers have no top-level injection scene yet. The depth-cache unit test `ecc` seed 12 (outside the CI seeds, which pass) reports an exact range that differs from the tile: the tile was filled as cleared, and 15 of its 16 depth lines are read back on write-back as the clear value while the testbench holds written data in them. The same seed passes without the codec in the path, so the write-back engine that feeds the encoder is implicated. It has not been isolated, and it is a HiZ correctness risk, because a range report that misses written depth can let HiZ cull visible samples.
-6. Abort: HiZ and tile-table line write-backs have 12 write IDs each and the memory interface keeps one write per ID, so a walk over many dirty lines takes one write round trip per 12 lines (about 2,200 cycles for 87 HiZ lines at a 272-cycle write latency in `abort_outstanding_discard_invalidate`, `make test-top`). The idle bound of the interface specification, section 13.2, counts these rounds, and an abort that writes the depth cache back flushes HiZ beside it. `abort_outstanding_discard`, `abort_outstanding_discard_invalidate` and `abort_outstanding_drain_invalidate` meet the bound but fail the surface check after the reset that follows the abort, because the reference model re-stages a fast-cleared surface with its new clear value while it expects the initial image. Tile-table line writes wait up to 8 cycles for a partner line to merge with in the memory interface (found by reading). A reset in the middle of an abort is not tested.
+6. Abort: HiZ and tile-table line write-backs have 12 write IDs each and the memory interface keeps one write per ID, so a walk over many dirty lines takes one write round trip per 12 lines. The idle bound of the interface specification, section 13.2, counts these rounds (its earlier form charged one cycle per line, which was derived wrongly), and an abort that writes the depth cache back flushes HiZ beside it. Every abort scene meets the bound (`make test`). Tile-table line writes wait up to 8 cycles for a partner line to merge with in the memory interface (found by reading). A reset in the middle of an abort, and a transfer in the first cycle after an abort reports done, are not tested.
 7. Containment: the hit and miss queue words, the line-access copies of the unit map, the fill buffer and the depth cache's own write buffer are parity only, so a single-bit error there poisons a tile instead of being corrected (the interface specification gives the reason), and two flipped bits in one 64-bit word of either buffer are not detected. The miss tracker, the order ring's per-slot flags, the memory request queues, the HiZ queue and the HiZ and tile-table tags have no code. A single-bit error in the cache-entry field of a queued hit or miss word is detected, but the packet's miss-queue residency check, pop and unpins then use the flipped entry, so another entry's counts go wrong (found by reading, not tested). A double-bit error in the write buffer's ID and last-flag code is logged with the tile fields at 0. The draw-state and surface tables are held three times and voted, and the same bit flipped in two copies is not detected. Review finding R6 stays open.
-8. Injection: `inj_wbuf_double` fails because a double-bit write-buffer error withholds the strobes of its 64-bit word only, not of the whole beat. `inj_dc_queue_single` fails because a miss-queue parity error is logged but the packet's quads are not poisoned. `inj_fill_buf_double` fails because two flipped bits in one 64-bit word of the fill buffer pass its parity unseen (`inj_fill_buf_two_words` passes). `inj_store_double` fails because the quads of the next packet on the poisoned tile are reported without the poisoned flag. `inj_dc_tag_single` and `inj_draw_state_single` have no injection hook in this release, and the codec buffer scenes (`inj_codec_enc_single`, `inj_codec_enc_double`, `inj_codec_dec_double`) wait for the codec to be placed. `faults_together` fails because the rejected-block record of this release is logged before any read beat of the block is seen, so it cannot be timed.
+8. Injection: `inj_fill_buf_double` fails because two flipped bits in one 64-bit word of the fill buffer pass its parity unseen (`inj_fill_buf_two_words` passes). `inj_codec_enc_double` fails: a double-bit error in the encoder buffer reaches memory as a beat with strobes (the memory interface checker `a_w_strobe` fires) and its cause-13 record arrives 111 to 113 cycles after detection, against 64. The other injection scenes pass, including the write buffer, the free-path unit map, the tag keys, the miss queue, the draw-state table and the codec decoder.
 9. A depth tile whose write-back fails is predicted exactly only until it can be evicted. After that the model takes only depth ALWAYS draws on it and leaves their poisoned flag free, so `wb_error_queued_packet` shows that the poisoned path is taken (cover point `cbe_poisoned`) but not which packets took it.
 10. HiZ: a miss in a set whose lines are all dirty waits for a write response. A line kept after a failed write-back during a surface commit stays with the new entry, which is wrong if the commit moves the surface. Tiles written as raw tiles by a fast clear with a new value get a full-range HiZ record, so HiZ does not cull them until the record narrows again. When one tile-table write-back finds several uncorrectable states, only the first is logged.
 11. The last whole CI run took 31.9 minutes on 8 cores against the aim of 20. After the changes of this release it is estimated at about 21.5 minutes (not measured), because the top-level scenes (about 2,400 s of CPU time), the five top-level testbench builds and the elaboration runs (about 1,500 s, half of it in Yosys `check`) are unchanged. Synthesis: `make synth` on the whole default build has not finished in two attempts (stopped after 2 h 30 min in the previous release, and stopped for memory in this one), and `make pnr` has not been run. Unit results and the units that did not finish are in the sign-off document, section 4.1.
 12. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written.
-13. Planted faults: two rows survive their unit's tests and have not joined CI. Row 29 (depth-cache lock pool always free) survives every single 64 KB run of the depth-cache unit test, and row 45 (codec plane usable on a base out of range) survives every codec unit run. Each needs a new test. Row 39 was removed because its line is gone, and row 47 because it does not build. Codec rows 48 to 51 were drawn in this release: 48, 50 and 51 are killed by `make unit-codec` (run 8:1), and 49 survives and is waived as equivalent by reasoning, not by eqy (the input-stage registers it changes are read only in the cycle after a take).
+13. Planted faults: row 29 (depth-cache lock pool always free) survives every single 64 KB run of the depth-cache unit test it was tried with and has not joined CI; it needs a new test. Rows 39, 43 and 45 were removed because their lines are gone, and row 47 because it does not build. Codec rows 48 to 51 were drawn in this release: 48, 50 and 51 are killed by `make unit-codec` (run 8:1) and joined, and 49 survives and is waived as equivalent by reasoning, not by eqy (the input-stage registers it changes are read only in the cycle after a take).
 14. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
