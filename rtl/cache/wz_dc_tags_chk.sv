@@ -20,11 +20,15 @@ module wz_dc_tags_chk
     input logic     [        dc_units(DCACHE_KB)-1:0]                                ent_parity_bad,
     input logic     [        dc_units(DCACHE_KB)-1:0][SURF_IDX_W+2*TILE_COORD_W-1:0] ent_name,
     input logic                                                                      go_alloc,
-    input logic     [        dc_units(DCACHE_KB)-1:0]                                supersede_onehot
+    input logic     [        dc_units(DCACHE_KB)-1:0]                                supersede_onehot,
+    input logic     [                    2*LANES-1:0]                                arb_tags_dirty_valid,
+    input logic     [                    2*LANES-1:0][            CACHE_ENTRY_W-1:0] arb_tags_dirty_entry,
+    input logic     [        dc_units(DCACHE_KB)-1:0][                          1:0] ent_state_q
 );
 
   localparam int unsigned Entries = dc_units(DCACHE_KB);
   localparam int unsigned KeyW = SURF_IDX_W + 2 * TILE_COORD_W;
+  localparam int unsigned EntryW = $clog2(Entries);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -64,6 +68,17 @@ module wz_dc_tags_chk
   // An allocation leaves no other entry of its tile matching
   a_alloc_alone :
   assert property (go_alloc |-> (shadow_match & ~supersede_onehot) == '0);
+
+  // ===========================================================================
+  // Lane writes
+  // ===========================================================================
+
+  // A lane write into an entry that was dropped or is filling is lost from the exact range
+  for (genvar w = 0; w < 2 * LANES; w++) begin : g_lane_write
+    a_write_resident :
+    assert property (arb_tags_dirty_valid[w] |-> ent_state_q[arb_tags_dirty_entry[w][EntryW-1:0]] == 2'd2)
+    else $error("lane write %0d granted into entry %0d, which is not resident", w, arb_tags_dirty_entry[w]);
+  end
 
 endmodule
 
