@@ -24,21 +24,25 @@ CACHE_SRC := rtl/wz_lint.vlt rtl/wz_pkg.sv rtl/common/wz_ram_pkg.sv rtl/common/w
 CACHE_VFLAGS := --binary --timing --assert --top-module wz_dc_tb -Wno-fatal -Wno-lint -Wno-style \
                 --x-initial unique --x-assign unique --build-jobs 2 -O2 --timescale 1ns/100ps
 
-# Run one test of one build and require the pass line: build directory, test, seed
+# Run one test of one build and require the pass line: build directory, test, seed.
+# A failing run marks the target failed and the later runs still go, so that a run
+# listed as a known issue hides no other run.
 define cache_run
 	@echo "unit-cache: $(1) $(2) seed $(3)"
 	@$(CACHE_DIR)/$(1)/Vwz_dc_tb +verilator+rand+reset+2 +verilator+seed+$(3) +test=$(2) +seed=$(3) \
 	  > $(CACHE_DIR)/$(1)/$(2)_$(3).log 2>&1 || true
-	@grep -q "wz_dc_tb: PASSED" $(CACHE_DIR)/$(1)/$(2)_$(3).log || \
-	  { tail -40 $(CACHE_DIR)/$(1)/$(2)_$(3).log; echo "RESULT FAIL cache.$(1).$(2).$(3)"; exit 1; }
-	@echo "RESULT PASS cache.$(1).$(2).$(3)"
+	@if grep -q "wz_dc_tb: PASSED" $(CACHE_DIR)/$(1)/$(2)_$(3).log; then \
+	  echo "RESULT PASS cache.$(1).$(2).$(3)"; else tail -40 $(CACHE_DIR)/$(1)/$(2)_$(3).log; \
+	  echo "RESULT FAIL cache.$(1).$(2).$(3)"; touch $(CACHE_DIR)/failed; fi
 
 endef
 
 .PHONY: unit-cache
 unit-cache: $(foreach k,$(CACHE_BUILDS),$(CACHE_DIR)/kb$(k)/Vwz_dc_tb)
+	@rm -f $(CACHE_DIR)/failed
 	$(if $(filter 64,$(CACHE_BUILDS)),$(foreach r,$(CACHE_RUNS),$(call cache_run,kb64,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))))))
 	$(foreach k,$(addprefix kb,$(filter-out 64,$(CACHE_BUILDS))),$(foreach r,$(CACHE_SMALL),$(call cache_run,$(k),$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))))))
+	@if [ -e $(CACHE_DIR)/failed ]; then echo "unit-cache: FAIL"; exit 1; fi
 	@echo "unit-cache: PASS"
 
 $(CACHE_DIR)/kb%/Vwz_dc_tb: $(CACHE_SRC) dv/unit/cache/unit.mk

@@ -295,6 +295,26 @@ module wz_dc_tb_stage
     return 1'b0;
   endfunction
 
+  function automatic bit entry_held(input logic [CACHE_ENTRY_W-1:0] entry);
+    foreach (held[i]) begin
+      if (held[i].op.entry == entry) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // An item whose lines are still held unpins only after the held writes, because
+  // a clean unpinned entry can be dropped before they land
+  function automatic agent_state_e next_after_op(input int a);
+    if (ag_item[a].ops.size() != 0) return AG_READ;
+    if (a == 0 && entry_held(ag_item[a].entry)) begin
+      held_unpins.push_back(ag_item[a].entry);
+      return AG_IDLE;
+    end
+    return AG_UNPIN;
+  endfunction
+
   // ===========================================================================
   // Per-cycle models
   // ===========================================================================
@@ -570,7 +590,7 @@ module wz_dc_tb_stage
                 ag_state[a] = AG_WRITE;
               end else begin
                 void'(ag_item[a].ops.pop_front());
-                ag_state[a] = (ag_item[a].ops.size() == 0) ? AG_UNPIN : AG_READ;
+                ag_state[a] = next_after_op(a);
               end
             end
           end
@@ -581,7 +601,7 @@ module wz_dc_tb_stage
                 golden[line_key(ag_op[a].tile, ag_op[a].plane, ag_op[a].line)] = ag_wr_req[a].data;
               end
               void'(ag_item[a].ops.pop_front());
-              ag_state[a]   = (ag_item[a].ops.size() == 0) ? AG_UNPIN : AG_READ;
+              ag_state[a]   = next_after_op(a);
               last_progress = cycle;
             end
           end
