@@ -186,4 +186,4 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 12. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written.
 13. Planted faults: row 29 (depth-cache lock pool always free) survives every single 64 KB run of the depth-cache unit test it was tried with and has not joined CI; it needs a new test. Rows 39, 43 and 45 were removed because their lines are gone, and row 47 because it does not build. Codec rows 48 to 51 were drawn in this release: 48, 50 and 51 are killed by `make unit-codec` (run 8:1) and joined, and 49 survives and is waived as equivalent by reasoning, not by eqy (the input-stage registers it changes are read only in the cycle after a take).
 14. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
-15. Depth correctness in the layout build: `evict_refetch_shader_depth` fails in the 16 KB, 64-quad layout build (`make test-range-layout`). Late in the scene, quads of tiles 1,0 and 2,0 pass a LESS test that the reference model fails, so the depth held for those tiles is farther than the depth written before. The scene passes in the default build, and it passes in the layout build on each branch of this release built alone and on the codec joined with the synthesis-structure or the containment changes; the combination that fails has not been found, and the tag checker's assertion that every lane write lands in a resident entry does not fire. Until it is found, a lost or stale depth line after an eviction is possible in small builds.
+15. Depth correctness in the layout build: `evict_refetch_shader_depth` fails in the 16 KB, 64-quad layout build (`make test-range-layout`). Late in the scene, quads of tiles 1,0 and 2,0 pass a LESS test that the reference model fails, so the depth held for those tiles is farther than the depth written before. The scene passes in the default build, and it passes in the layout build on each branch of this release built alone and on the codec joined with the synthesis-structure or the containment changes, but it fails with the codec placement and the early-pipeline changes of this release (park slots for refused reads, held-line write ports that take a new line in the cycle of their last write) joined alone. The fault between them has not been found, and the tag checker's assertion that every lane write lands in a resident entry does not fire. Until it is found, a lost or stale depth line after an eviction is possible in small builds.
