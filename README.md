@@ -156,7 +156,7 @@ each row, on 2026-12-21. Targets are the requirement statement's.
 | Compressed over uncompressed bytes, codec unit test's planar tiles | at most 55% | 59.7% (2x, seed 3), 56.5% (8x, seed 1) | `make unit-codec` |
 | Early-test hit latency (`perf_latency`) | at most 14 cycles | 22 cycles | `make test` |
 | Top-level scenes and verdicts in the default build | all pass | 95 of 105 pass; the 10 others are in `dv/known_issues.tsv` | `make test` |
-| Planted faults killed, of the rows that have joined CI | all | 24 of 24 in the last whole run; 33 rows have joined since, and each was killed by its own test when it was run alone (`make mutant-<id>` or `scripts/mutants.py pick`) | `make ci` |
+| Planted faults killed, of the rows that have joined CI | all | 35 of 35 | `make ci` |
 | Murphi models, 7 configurations | no violation, no deadlock | all pass (not rerun in this release) | `make model` |
 | Hazard-table order and release-bound proof, k-induction depth 6 | proved | proved (not rerun in this release) | `make formal` |
 
@@ -182,7 +182,7 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 8. Injection: `inj_fill_buf_double` fails because two flipped bits in one 64-bit word of the fill buffer pass its parity unseen (`inj_fill_buf_two_words` passes). `inj_codec_enc_double` fails: a double-bit error in the encoder buffer reaches memory as a beat with strobes (the memory interface checker `a_w_strobe` fires) and its cause-13 record arrives 111 to 113 cycles after detection, against 64. The other injection scenes pass, including the write buffer, the free-path unit map, the tag keys, the miss queue, the draw-state table and the codec decoder.
 9. A depth tile whose write-back fails is predicted exactly only until it can be evicted. After that the model takes only depth ALWAYS draws on it and leaves their poisoned flag free, so `wb_error_queued_packet` shows that the poisoned path is taken (cover point `cbe_poisoned`) but not which packets took it.
 10. HiZ: a miss in a set whose lines are all dirty waits for a write response. A line kept after a failed write-back during a surface commit stays with the new entry, which is wrong if the commit moves the surface. Tiles written as raw tiles by a fast clear with a new value get a full-range HiZ record, so HiZ does not cull them until the record narrows again. When one tile-table write-back finds several uncorrectable states, only the first is logged.
-11. The last whole CI run took 31.9 minutes on 8 cores against the aim of 20. After the changes of this release it is estimated at about 21.5 minutes (not measured), because the top-level scenes (about 2,400 s of CPU time), the five top-level testbench builds and the elaboration runs (about 1,500 s, half of it in Yosys `check`) are unchanged. Synthesis: `make synth` on the whole default build has not finished in two attempts (stopped after 2 h 30 min in the previous release, and stopped for memory in this one), and `make pnr` has not been run. Unit results and the units that did not finish are in the sign-off document, section 4.1.
+11. CI time misses the aim of 20 minutes on 8 cores after two attempts. `.ci/run` on a clean clone with an empty HOME took 42.7 minutes on 8 cores on 2026-12-21 while two other testbench builds shared the host, with 15,055 CPU-seconds in all (stage wall times: lint 149 s, elaboration 2,212 s, planted faults 1,619 s, tests 2,555 s, overlapping), so an idle 8-core host needs about 31 minutes and a 2-core host about 2 hours. The top-level scenes and the five top-level testbench builds are the bulk. Synthesis: `make synth` on the whole default build has not finished (two attempts in earlier releases, not run in this one), and `make pnr` has not been run. Unit results and the units that did not finish are in the sign-off document, section 4.1.
 12. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written.
 13. Planted faults: row 29 (depth-cache lock pool always free) survives every single 64 KB run of the depth-cache unit test it was tried with and has not joined CI; it needs a new test. Rows 39, 43 and 45 were removed because their lines are gone, and row 47 because it does not build. Codec rows 48 to 51 were drawn in this release: 48, 50 and 51 are killed by `make unit-codec` (run 8:1) and joined, and 49 survives and is waived as equivalent by reasoning, not by eqy (the input-stage registers it changes are read only in the cycle after a take).
 14. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
