@@ -98,47 +98,19 @@ uses it. A planted fault is applied to its own copy of the repository, and only
 the testbench of its test is built there, from the objects that its unit's own
 tests left in the compiler cache.
 
-The last whole `make ci` run on the 8-core machine (`JOBS=8`), made before
-the CI changes of this release, took 31.9 minutes. Its stage times are given
-in the following table. A stage's wall time runs from its first target's start
-to its last target's end, and stages overlap.
+`.ci/run` was run on a clean clone with an empty HOME on the 8-core machine
+on 2026-12-21, while two other testbench builds shared the host. It took 42.7
+minutes. Its stage times are given in the following table. A stage's wall time
+runs from its first target's start to its last target's end, and stages
+overlap.
 
 | Stage | Targets | Wall (s) | CPU (s) |
 |---|---|---|---|
-| lint | 7 | 88 | 289 |
-| elab | 25 | 1,833 | 1,514 |
-| mutants | 24 | 1,124 | 4,812 |
-| test | 15 | 1,914 | 6,024 |
-| total | 71 | 1,914 | 12,639 |
-
-A whole run has not been made since the changes. The targets in the following
-table were run through the runner (`make ci CI_SELECT=... JOBS=2`) on a host
-shared with other builds, so the wall times are long and the CPU times are the
-better guide. The planted faults ran after their unit's tests, with the
-compiler cache filled by those tests.
-
-| Target | Wall (s) | CPU (s) |
-|---|---|---|
-| `unit-order` | 230 | 303 |
-| `unit-pix` | 253 | 306 |
-| `unit-hiz` | 38 | 66 |
-| `lint-min` | 48 | 47 |
-| `mutant-1`, `-3`, `-4`, `-5` (ordering tracker) | 107 to 203 | 107 to 266, 742 in all |
-| `mutant-13` to `-18` (pixel path, all five testbenches) | 92 to 153 | 97 to 183, 691 in all |
-| `mutant-13` to `-18` (pixel path, the one testbench that kills each) | 14 to 67 | 13 to 77, 274 in all |
-| `mutant-34`, `mutant-35` (HiZ) | 16 and 27 | 18 and 28 |
-| `mutant-35` without the compiler cache | 53 | 75 |
-| `elab-min` (Yosys' own count, through `make elab-min`) | not timed | 362 |
-
-The whole run is estimated from these figures, not measured. The lint,
-elaboration and test targets keep the CPU times of the last whole run (7,827 s
-in all), and the 33 joined planted faults are estimated at 2,500 s (the 12
-measured above with one testbench each for the pixel path, and the others at
-0.6 of their time in the last whole run or, for a new row, of its time when it
-was run alone). The sum, about 10,300 s of CPU time, gives about 21.5 minutes
-on 8 cores, above the aim of 20 minutes, and about 86 minutes on 2 cores. The
-longest chain, the testbench build and its scenes on 6 cores, is about 10
-minutes.
+| lint | 7 | 149 | 491 |
+| elab | 25 | 2,212 | 1,679 |
+| mutants | 35 | 1,619 | 3,124 |
+| test | 16 | 2,555 | 9,761 |
+| total | 83 | 2,555 | 15,055 |
 
 ## Measured results
 
