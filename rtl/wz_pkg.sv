@@ -768,6 +768,13 @@ package wz_pkg;
   // Small helpers
   // ===========================================================================
 
+  // A packet that reads or writes its depth tile
+  /* verilator lint_off UNUSEDSIGNAL */  // three flags of the descriptor are read
+  function automatic logic desc_uses_tile(input wz_desc_t desc);
+    return desc.needs_tile || desc.writes_depth || desc.writes_stencil;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Morton pixel index of a pixel inside its tile
   function automatic logic [5:0] pixel_morton(input logic [2:0] px, input logic [2:0] py);
     return {py[2], px[2], py[1], px[1], py[0], px[0]};

@@ -118,7 +118,7 @@ module wz_dc_queues
     assign grant         = out_word[q][GrantW-1:0];
     assign tile_bad[q]   = out_valid[q] && (tile_parity(grant) != out_word[q][GrantW+1]);
     assign parity_bad[q] = tile_bad[q] || (out_valid[q] && ((^out_word[q][GrantW:0]) != 1'b0));
-    assign has_tile[q]   = grant.desc.needs_tile || grant.desc.writes_depth || grant.desc.writes_stencil;
+    assign has_tile[q]   = desc_uses_tile(grant.desc);
 
     // The tag entry shows a queue poison two cycles after the pop, so the head read in
     // between takes it from the poison request itself

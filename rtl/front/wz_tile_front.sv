@@ -880,11 +880,15 @@ module wz_tile_front
   end
 
   for (genvar surface = 0; surface < SURFACES; surface++) begin : g_surface_table
+    logic surface_commit;
     logic surface_write;
+
+    assign surface_commit = surface_copy && commit_idx_q[SURF_IDX_W-1:0] == SURF_IDX_W'(surface);
+    assign surface_write  = surface_commit || (clear_copy && clear_cmd_q.surface == SURF_IDX_W'(surface));
 
     always_comb begin
       surface_next[surface] = front_all_surface[surface];
-      if (surface_copy && commit_idx_q[SURF_IDX_W-1:0] == SURF_IDX_W'(surface)) begin
+      if (surface_commit) begin
         surface_next[surface] = ctrl_front_surf_staging[surface];
       end else begin
         surface_next[surface].clear_depth   = clear_cmd_q.clear_depth;
@@ -895,9 +899,6 @@ module wz_tile_front
         surface_next[surface].clear_y1      = clear_cmd_q.y1;
       end
     end
-
-    assign surface_write = (surface_copy && commit_idx_q[SURF_IDX_W-1:0] == SURF_IDX_W'(surface)) ||
-        (clear_copy && clear_cmd_q.surface == SURF_IDX_W'(surface));
 
     wz_vote_reg #(
         .WIDTH($bits(wz_surface_t))

@@ -440,8 +440,7 @@ module wz_quad_split
     for (int queue = 0; queue < Queues; queue++) begin
       for (int ctx = 0; ctx < Contexts; ctx++) begin
         if (store_poison_now && ctx_valid_q[queue][ctx] && ctx_grant_q[queue][ctx].cache_entry == store_poison_entry_now
-            && (ctx_grant_q[queue][ctx].desc.needs_tile || ctx_grant_q[queue][ctx].desc.writes_depth
-            || ctx_grant_q[queue][ctx].desc.writes_stencil)) begin
+            && desc_uses_tile(ctx_grant_q[queue][ctx].desc)) begin
           ctx_grant_q[queue][ctx].tile_poisoned <= 1'b1;
         end
       end
@@ -450,8 +449,7 @@ module wz_quad_split
         if ((store_poison_now && cache_split_head[queue].cache_entry == store_poison_entry_now) ||
             (split_cache_poison_valid && cache_split_head[queue].cache_entry == split_cache_poison_entry)) begin
           ctx_grant_q[queue][ctx_back_q[queue]].tile_poisoned <= cache_split_head[queue].tile_poisoned ||
-              cache_split_head[queue].desc.needs_tile || cache_split_head[queue].desc.writes_depth ||
-              cache_split_head[queue].desc.writes_stencil;
+              desc_uses_tile(cache_split_head[queue].desc);
         end
         ctx_mask_q[queue][ctx_back_q[queue]]     <= cache_split_head[queue].desc.quad_mask;
         ctx_tag_q[queue][ctx_back_q[queue]]      <= cache_split_head[queue].first_tag;
@@ -484,8 +482,7 @@ module wz_quad_split
   logic      arriving_has_tile;
 
   assign arriving_grant    = ctx_grant_q[read_queue_q[STORE_RD_LAT]][read_ctx_q[STORE_RD_LAT]];
-  assign arriving_has_tile = arriving_grant.desc.needs_tile || arriving_grant.desc.writes_depth ||
-      arriving_grant.desc.writes_stencil;
+  assign arriving_has_tile = desc_uses_tile(arriving_grant.desc);
 
   assign store_poison_now = read_valid_q[STORE_RD_LAT] && front_split_store_rd_poisoned && arriving_has_tile;
   assign store_poison_entry_now = arriving_grant.cache_entry;
