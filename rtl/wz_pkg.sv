@@ -784,6 +784,61 @@ package wz_pkg;
     return (format == FMT_D16) ? 2'd1 : 2'd2;
   endfunction
 
+  // Standard sample positions in 1/16 pixel
+  function automatic logic [3:0] sample_pos_x(input logic [1:0] samples_log2, input logic [2:0] s);
+    case (samples_log2)
+      2'd0: return 4'd8;
+      2'd1: return s[0] ? 4'd4 : 4'd12;
+      2'd2: begin
+        case (s[1:0])
+          2'd0: return 4'd6;
+          2'd1: return 4'd14;
+          2'd2: return 4'd2;
+          default: return 4'd10;
+        endcase
+      end
+      default: begin
+        case (s)
+          3'd0: return 4'd9;
+          3'd1: return 4'd7;
+          3'd2: return 4'd13;
+          3'd3: return 4'd5;
+          3'd4: return 4'd3;
+          3'd5: return 4'd1;
+          3'd6: return 4'd11;
+          default: return 4'd15;
+        endcase
+      end
+    endcase
+  endfunction
+
+  function automatic logic [3:0] sample_pos_y(input logic [1:0] samples_log2, input logic [2:0] s);
+    case (samples_log2)
+      2'd0: return 4'd8;
+      2'd1: return s[0] ? 4'd4 : 4'd12;
+      2'd2: begin
+        case (s[1:0])
+          2'd0: return 4'd2;
+          2'd1: return 4'd6;
+          2'd2: return 4'd10;
+          default: return 4'd14;
+        endcase
+      end
+      default: begin
+        case (s)
+          3'd0: return 4'd5;
+          3'd1: return 4'd11;
+          3'd2: return 4'd9;
+          3'd3: return 4'd3;
+          3'd4: return 4'd13;
+          3'd5: return 4'd7;
+          3'd6: return 4'd15;
+          default: return 4'd1;
+        endcase
+      end
+    endcase
+  endfunction
+
   // HiZ code rounded outward: the floor code for a lower bound, the ceiling code for an upper one
   function automatic logic [HIZ_CODE_W-1:0] hiz_code_round(input logic [HIZ_CODE_W-1:0] code,
                                                            input logic low_bits_set, input logic upper);
@@ -791,6 +846,43 @@ package wz_pkg;
       return (code > HIZ_FLOOR_MAX) ? HIZ_FLOOR_MAX : code;
     end
     return (low_bits_set && code != HIZ_CEIL_MAX) ? code + 1'b1 : code;
+  endfunction
+
+  // A key orders depth of every format, with the HiZ code in its upper bits
+  localparam int unsigned DEPTH_KEY_W = 32;
+
+  // Key of a sample word as a line holds it; a D16 word holds two samples
+  function automatic logic [DEPTH_KEY_W-1:0] depth_key(input wz_format_e format, input logic [SAMPLE_WORD_W-1:0] word,
+                                                       input logic high_half);
+    case (format)
+      FMT_D16:   return high_half ? {word[31:16], 16'h0} : {word[15:0], 16'h0};
+      FMT_D24S8: return {word[31:8], 8'h0};
+      default:   return {word[29:0], 2'b00};
+    endcase
+  endfunction
+
+  // Key of a depth value held in its low bits (clear value, bounds, encoder range)
+  /* verilator lint_off UNUSEDSIGNAL */  // each format reads its own bits of the value
+  function automatic logic [DEPTH_KEY_W-1:0] depth_value_key(input wz_format_e format,
+                                                             input logic [SAMPLE_WORD_W-1:0] value);
+    case (format)
+      FMT_D16:   return {value[15:0], 16'h0};
+      FMT_D24S8: return {value[23:0], 8'h0};
+      default:   return {value[29:0], 2'b00};
+    endcase
+  endfunction
+
+  function automatic logic [HIZ_CODE_W-1:0] hiz_key_code(input logic [DEPTH_KEY_W-1:0] key);
+    return key[DEPTH_KEY_W-1-:HIZ_CODE_W];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [HIZ_CODE_W-1:0] hiz_floor_code(input logic [DEPTH_KEY_W-1:0] key);
+    return hiz_code_round(hiz_key_code(key), 1'b0, 1'b0);
+  endfunction
+
+  function automatic logic [HIZ_CODE_W-1:0] hiz_ceil_code(input logic [DEPTH_KEY_W-1:0] key);
+    return hiz_code_round(hiz_key_code(key), key[DEPTH_KEY_W-HIZ_CODE_W-1:0] != '0, 1'b1);
   endfunction
 
   // Interleaved tile index, with the longer dimension's extra high bits above the interleave

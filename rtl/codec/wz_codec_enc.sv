@@ -706,7 +706,7 @@ module wz_codec_enc
   wz_tile_state_e                      decide_state;
   logic                                decide_pair_b;
   logic               [HIZ_CODE_W-1:0] min_code;
-  logic               [  HIZ_CODE_W:0] max_code;
+  logic               [HIZ_CODE_W-1:0] max_code;
   wz_codec_plane_t                     plane_param   [PLANES];
   logic                                job_valid;
   logic                                job_ready;
@@ -740,14 +740,14 @@ module wz_codec_enc
     end
   end
 
-  assign min_code = HIZ_CODE_W'(hiz_code(decide_tile.format, slot_min[decide_slot_q]) >> 1);
-  assign max_code = hiz_code(decide_tile.format, slot_max[decide_slot_q]);
+  assign min_code = hiz_floor_code(depth_value_key(decide_tile.format, slot_min[decide_slot_q]));
+  assign max_code = hiz_ceil_code(depth_value_key(decide_tile.format, slot_max[decide_slot_q]));
 
   always_comb begin
     job.info.state = decide_state;
     job.info.beats = block_beats(decide_tile.format, decide_tile.samples_log2, decide_state);
-    job.info.range_lo = hiz_code_round(min_code, 1'b0, 1'b0);
-    job.info.range_hi = hiz_code_round(max_code[HIZ_CODE_W:1], max_code[0], 1'b1);
+    job.info.range_lo = min_code;
+    job.info.range_hi = max_code;
     job.format = decide_tile.format;
     job.samples_log2 = decide_tile.samples_log2;
     job.pair_b = decide_pair_b;

@@ -133,61 +133,6 @@ package wz_codec_pkg;
     endcase
   endfunction
 
-  // Standard sample positions in 1/16 pixel
-  function automatic logic [3:0] sample_x(input logic [1:0] samples_log2, input logic [2:0] s);
-    case (samples_log2)
-      2'd0: return 4'd8;
-      2'd1: return s[0] ? 4'd4 : 4'd12;
-      2'd2: begin
-        case (s[1:0])
-          2'd0: return 4'd6;
-          2'd1: return 4'd14;
-          2'd2: return 4'd2;
-          default: return 4'd10;
-        endcase
-      end
-      default: begin
-        case (s)
-          3'd0: return 4'd9;
-          3'd1: return 4'd7;
-          3'd2: return 4'd13;
-          3'd3: return 4'd5;
-          3'd4: return 4'd3;
-          3'd5: return 4'd1;
-          3'd6: return 4'd11;
-          default: return 4'd15;
-        endcase
-      end
-    endcase
-  endfunction
-
-  function automatic logic [3:0] sample_y(input logic [1:0] samples_log2, input logic [2:0] s);
-    case (samples_log2)
-      2'd0: return 4'd8;
-      2'd1: return s[0] ? 4'd4 : 4'd12;
-      2'd2: begin
-        case (s[1:0])
-          2'd0: return 4'd2;
-          2'd1: return 4'd6;
-          2'd2: return 4'd10;
-          default: return 4'd14;
-        endcase
-      end
-      default: begin
-        case (s)
-          3'd0: return 4'd5;
-          3'd1: return 4'd11;
-          3'd2: return 4'd9;
-          3'd3: return 4'd3;
-          3'd4: return 4'd13;
-          3'd5: return 4'd7;
-          3'd6: return 4'd15;
-          default: return 4'd1;
-        endcase
-      end
-    endcase
-  endfunction
-
   // Sample index of a lane within a beat
   function automatic logic [SAMPLE_IDX_W-1:0] lane_sample(
       input wz_format_e format, input logic [CODEC_BEATS_W-1:0] beat, input logic [3:0] lane);
@@ -343,17 +288,5 @@ package wz_codec_pkg;
       default:   return data[32*lane[2:0]+:32];
     endcase
   endfunction
-
-  // HiZ code and nonzero low bits of a depth value; D32F values in [0, 1] have bits 31:30 clear
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [HIZ_CODE_W:0] hiz_code(input wz_format_e format,
-                                                   input logic [31:0] value);
-    case (format)
-      FMT_D16:   return {value[15:0], 1'b0};
-      FMT_D24S8: return {value[23:8], |value[7:0]};
-      default:   return {value[29:14], |value[13:0]};
-    endcase
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

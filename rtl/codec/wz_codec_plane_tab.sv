@@ -160,8 +160,8 @@ module wz_codec_plane_tab
       for (int unsigned s = 0; s < TAB_ENTRIES; s++) begin
         logic [3:0] sx;
         logic [3:0] sy;
-        sx = sample_x(samples_log2_q, 3'(s));
-        sy = sample_y(samples_log2_q, 3'(s));
+        sx = sample_pos_x(samples_log2_q, 3'(s));
+        sy = sample_pos_y(samples_log2_q, 3'(s));
         sx_split_q[s] <= split_low(EVAL_W'(gx_mult_q[sx[2:0]]), sx[3] ? (EVAL_W'(gx_q) <<< 3) : '0);
         sy_split_q[s] <= split_low(EVAL_W'(gy_mult_q[sy[2:0]]), sy[3] ? (EVAL_W'(gy_q) <<< 3) : '0);
       end

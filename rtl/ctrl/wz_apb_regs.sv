@@ -277,39 +277,37 @@ module wz_apb_regs
   end
 
   // Staging tables
-  for (genvar draw = 0; draw < DRAW_STATES; draw++) begin : g_draw
-    for (genvar word = 0; word < DRAW_WORDS; word++) begin : g_word
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          draw_words_q[draw][word] <= '0;
-        end else if (write_fire && in_draw && draw_idx == DRAW_IDX_W'(draw) &&
-                     word_idx == WordIdxW'(word)) begin
-          draw_words_q[draw][word] <=
-              merge(draw_words_q[draw][word], apb_pwdata, byte_mask & DrawMask[word]);
-        end
-      end
-    end
-    for (genvar word = DRAW_WORDS; word < StagingWords; word++) begin : g_unused
-      assign draw_words_q[draw][word] = '0;
-    end
-  end
+  wz_apb_staging #(
+      .ENTRIES(DRAW_STATES),
+      .WORDS  (DRAW_WORDS),
+      .SLOTS  (StagingWords),
+      .MASK   (DrawMask)
+  ) u_draw_staging (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .staging_write    (write_fire && in_draw),
+      .staging_entry    (draw_idx),
+      .staging_word     (word_idx),
+      .staging_wdata    (apb_pwdata),
+      .staging_byte_mask(byte_mask),
+      .staging_words    (draw_words_q)
+  );
 
-  for (genvar surf = 0; surf < SURFACES; surf++) begin : g_surf
-    for (genvar word = 0; word < SURF_WORDS; word++) begin : g_word
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          surf_words_q[surf][word] <= '0;
-        end else if (write_fire && in_surf && surf_idx == SURF_IDX_W'(surf) &&
-                     word_idx == WordIdxW'(word)) begin
-          surf_words_q[surf][word] <=
-              merge(surf_words_q[surf][word], apb_pwdata, byte_mask & SurfMask[word]);
-        end
-      end
-    end
-    for (genvar word = SURF_WORDS; word < StagingWords; word++) begin : g_unused
-      assign surf_words_q[surf][word] = '0;
-    end
-  end
+  wz_apb_staging #(
+      .ENTRIES(SURFACES),
+      .WORDS  (SURF_WORDS),
+      .SLOTS  (StagingWords),
+      .MASK   (SurfMask)
+  ) u_surf_staging (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .staging_write    (write_fire && in_surf),
+      .staging_entry    (surf_idx),
+      .staging_word     (word_idx),
+      .staging_wdata    (apb_pwdata),
+      .staging_byte_mask(byte_mask),
+      .staging_words    (surf_words_q)
+  );
 
   // ===========================================================================
   // Staging words to table entries

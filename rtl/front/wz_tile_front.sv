@@ -1,5 +1,5 @@
 // =============================================================================
-// wz_tile_front.sv : Tile front, tables, commits and descriptors
+// wz_tile_front.sv : Tile front, packet store, range and descriptors
 // =============================================================================
 
 module wz_tile_front
@@ -76,7 +76,6 @@ module wz_tile_front
   localparam int unsigned ReleasePorts = 2 * LANES;
   localparam int unsigned PixelSamples = MAX_SAMPLES;
   localparam int unsigned SampleCounts = 4;
-  localparam int unsigned CommitArgW = 4;
 
   if (!(MSAA_MAX == 1 || MSAA_MAX == 2 || MSAA_MAX == 4 || MSAA_MAX == 8)) begin : g_bad_msaa
     $error("wz_tile_front: MSAA_MAX %0d not supported", MSAA_MAX);
@@ -117,23 +116,6 @@ module wz_tile_front
     logic [TILE_SAMPLE_CNT_W-1:0] sample_count;
   } range_side_t;
 
-  typedef enum logic [3:0] {
-    COMMIT_IDLE,
-    COMMIT_DRAIN,
-    COMMIT_CACHE_REQ,
-    COMMIT_CACHE_WAIT,
-    COMMIT_TTAB_REQ,
-    COMMIT_TTAB_WAIT,
-    COMMIT_HIZ_REQ,
-    COMMIT_HIZ_WAIT,
-    CLEAR_CACHE_REQ,
-    CLEAR_CACHE_WAIT,
-    CLEAR_HIZ_REQ,
-    CLEAR_HIZ_WAIT,
-    CLEAR_TTAB_REQ,
-    CLEAR_TTAB_WAIT
-  } commit_state_e;
-
   // ===========================================================================
   // Input port
   // ===========================================================================
@@ -150,8 +132,7 @@ module wz_tile_front
   logic          [StoreCountW-1:0] store_credit_next;
   logic          [RangeCountW-1:0] range_credit_q;
   logic          [RangeCountW-1:0] range_credit_next;
-  commit_state_e                   commit_state_q;
-  commit_state_e                   commit_state_next;
+  logic                            commit_busy_next;
   logic                            out_pop;
   logic                            drop_s1;
   logic                            drop_tile_s1;
@@ -215,7 +196,7 @@ module wz_tile_front
       range_credit_q <= RangeCountW'(RangeDepth);
     end else begin
       accept_stall_q <= (out_credit_next == '0) || (store_credit_next == '0) || (range_credit_next == '0) ||
-          accept_commit || accept_clear || (commit_state_next != COMMIT_IDLE);
+          accept_commit || accept_clear || commit_busy_next;
       out_credit_q <= out_credit_next;
       store_credit_q <= store_credit_next;
       range_credit_q <= range_credit_next;
@@ -695,228 +676,71 @@ module wz_tile_front
   end
 
   // ===========================================================================
-  // Commit sequencing
+  // Commits, fast clears and active tables
   // ===========================================================================
 
-  logic                           commit_surface_q;
-  logic                           commit_fast_clear_q;
-  logic          [CommitArgW-1:0] commit_idx_q;
-  logic                           pipe_empty;
-  logic                           all_retired;
-  logic                           commit_clear;
-  logic                           draw_copy;
-  logic                           surface_copy;
-  logic                           clear_copy;
-  wz_clear_cmd_t                  clear_cmd_q;
+  logic                   pipe_empty;
+  logic                   all_retired;
+  logic [DRAW_STATES-1:0] draw_busy;
+  logic                   commit_idle;
+  logic                   commit_table_fixed;
 
   assign pipe_empty  = !valid_s1 && !range_busy;
   assign all_retired = pipe_empty && (draw_count_q == '0) && !cull_valid_q;
 
-  // A fast clear waits for every earlier packet, a commit for those of its own entry
   always_comb begin
-    if (commit_fast_clear_q) begin
-      commit_clear = all_retired;
-    end else if (commit_surface_q) begin
-      commit_clear = pipe_empty && !surface_busy[commit_idx_q[SURF_IDX_W-1:0]];
-    end else begin
-      commit_clear = pipe_empty && (draw_count_q[commit_idx_q] == '0);
+    for (int draw = 0; draw < DRAW_STATES; draw++) begin
+      draw_busy[draw] = (draw_count_q[draw] != '0);
     end
   end
 
-  always_comb begin
-    commit_state_next = commit_state_q;
-    draw_copy         = 1'b0;
-    surface_copy      = 1'b0;
-    clear_copy        = 1'b0;
-    unique case (commit_state_q)
-      COMMIT_IDLE: begin
-        if (accept_commit || accept_clear) begin
-          commit_state_next = COMMIT_DRAIN;
-        end
-      end
-      COMMIT_DRAIN: begin
-        if (commit_clear) begin
-          if (commit_fast_clear_q) begin
-            commit_state_next = CLEAR_CACHE_REQ;
-          end else if (commit_surface_q) begin
-            commit_state_next = COMMIT_CACHE_REQ;
-          end else begin
-            draw_copy         = 1'b1;
-            commit_state_next = COMMIT_IDLE;
-          end
-        end
-      end
-      COMMIT_CACHE_REQ: begin
-        commit_state_next = COMMIT_CACHE_WAIT;
-      end
-      COMMIT_CACHE_WAIT: begin
-        if (cache_front_surf_inval_done) begin
-          commit_state_next = COMMIT_TTAB_REQ;
-        end
-      end
-      COMMIT_TTAB_REQ: begin
-        commit_state_next = COMMIT_TTAB_WAIT;
-      end
-      COMMIT_TTAB_WAIT: begin
-        if (ttab_front_surf_inval_done) begin
-          commit_state_next = COMMIT_HIZ_REQ;
-        end
-      end
-      COMMIT_HIZ_REQ: begin
-        commit_state_next = COMMIT_HIZ_WAIT;
-      end
-      COMMIT_HIZ_WAIT: begin
-        if (hiz_front_surf_inval_done) begin
-          surface_copy      = 1'b1;
-          commit_state_next = COMMIT_IDLE;
-        end
-      end
+  assign front_ctrl_ecc_corrected = store_rd_single || commit_table_fixed;
 
-      // Fast clear: depth cache, then HiZ, then the tile states
-      CLEAR_CACHE_REQ: begin
-        if (cache_front_clear_ready) begin
-          commit_state_next = CLEAR_CACHE_WAIT;
-        end
-      end
-      CLEAR_CACHE_WAIT: begin
-        if (cache_front_clear_done) begin
-          commit_state_next = CLEAR_HIZ_REQ;
-        end
-      end
-      CLEAR_HIZ_REQ: begin
-        if (hiz_front_clear_ready) begin
-          commit_state_next = CLEAR_HIZ_WAIT;
-        end
-      end
-      CLEAR_HIZ_WAIT: begin
-        if (hiz_front_clear_done) begin
-          commit_state_next = CLEAR_TTAB_REQ;
-        end
-      end
-      CLEAR_TTAB_REQ: begin
-        if (ttab_front_clear_ready) begin
-          commit_state_next = CLEAR_TTAB_WAIT;
-        end
-      end
-      CLEAR_TTAB_WAIT: begin
-        if (ttab_front_clear_done) begin
-          clear_copy        = 1'b1;
-          commit_state_next = COMMIT_IDLE;
-        end
-      end
-      default: begin
-        commit_state_next = COMMIT_IDLE;
-      end
-    endcase
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      commit_state_q      <= COMMIT_IDLE;
-      commit_surface_q    <= 1'b0;
-      commit_fast_clear_q <= 1'b0;
-      commit_idx_q        <= '0;
-    end else begin
-      commit_state_q <= commit_state_next;
-      if (accept_commit || accept_clear) begin
-        commit_surface_q <= (rast_pkt.event_pkt.code == EVT_SURF_COMMIT);
-        commit_fast_clear_q <= accept_clear;
-        commit_idx_q        <= (rast_pkt.event_pkt.code == EVT_DRAW_COMMIT) ?
-            rast_pkt.event_pkt.arg[CommitArgW-1:0] : CommitArgW'(rast_pkt.event_pkt.arg[SURF_IDX_W-1:0]);
-      end
-    end
-  end
-
-  // Clear command, taken from the staging entry when the clear takes effect
-  always_ff @(posedge clk) begin
-    if (commit_state_q == COMMIT_DRAIN && commit_clear && commit_fast_clear_q) begin
-      clear_cmd_q.surface <= commit_idx_q[SURF_IDX_W-1:0];
-      clear_cmd_q.x0 <= ctrl_front_surf_staging[commit_idx_q[SURF_IDX_W-1:0]].clear_x0;
-      clear_cmd_q.y0 <= ctrl_front_surf_staging[commit_idx_q[SURF_IDX_W-1:0]].clear_y0;
-      clear_cmd_q.x1 <= ctrl_front_surf_staging[commit_idx_q[SURF_IDX_W-1:0]].clear_x1;
-      clear_cmd_q.y1 <= ctrl_front_surf_staging[commit_idx_q[SURF_IDX_W-1:0]].clear_y1;
-      clear_cmd_q.clear_depth <= ctrl_front_surf_staging[commit_idx_q[SURF_IDX_W-1:0]].clear_depth;
-      clear_cmd_q.clear_stencil <= ctrl_front_surf_staging[commit_idx_q[SURF_IDX_W-1:0]].clear_stencil;
-    end
-  end
-
-  assign front_cache_clear_valid      = (commit_state_q == CLEAR_CACHE_REQ);
-  assign front_cache_clear            = clear_cmd_q;
-  assign front_hiz_clear_valid        = (commit_state_q == CLEAR_HIZ_REQ);
-  assign front_hiz_clear              = clear_cmd_q;
-  assign front_ttab_clear_valid       = (commit_state_q == CLEAR_TTAB_REQ);
-  assign front_ttab_clear             = clear_cmd_q;
-
-  assign front_cache_surf_inval_valid = (commit_state_q == COMMIT_CACHE_REQ);
-  assign front_cache_surf_inval_idx   = commit_idx_q[SURF_IDX_W-1:0];
-  assign front_ttab_surf_inval_valid  = (commit_state_q == COMMIT_TTAB_REQ);
-  assign front_ttab_surf_inval_idx    = commit_idx_q[SURF_IDX_W-1:0];
-  assign front_hiz_surf_inval_valid   = (commit_state_q == COMMIT_HIZ_REQ);
-  assign front_hiz_surf_inval_idx     = commit_idx_q[SURF_IDX_W-1:0];
-
-  // ===========================================================================
-  // Active tables
-  // ===========================================================================
-
-  // Both tables are read by every unit in the cycle they are needed, so each entry is
-  // held three times and voted rather than decoded
-  logic        [DRAW_STATES-1:0] draw_fixed;
-  logic        [   SURFACES-1:0] surface_fixed;
-  wz_surface_t [   SURFACES-1:0] surface_next;
-
-  assign front_ctrl_ecc_corrected = store_rd_single || (|draw_fixed) || (|surface_fixed);
-
-  for (genvar draw = 0; draw < DRAW_STATES; draw++) begin : g_draw_table
-    wz_vote_reg #(
-        .WIDTH($bits(wz_draw_state_t))
-    ) u_entry (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .vote_write(draw_copy && commit_idx_q == DRAW_IDX_W'(draw)),
-        .vote_wdata(ctrl_front_draw_staging[draw]),
-        .vote_rdata(front_all_draw_state[draw]),
-        .vote_fixed(draw_fixed[draw])
-    );
-  end
-
-  for (genvar surface = 0; surface < SURFACES; surface++) begin : g_surface_table
-    logic surface_commit;
-    logic surface_write;
-
-    assign surface_commit = surface_copy && commit_idx_q[SURF_IDX_W-1:0] == SURF_IDX_W'(surface);
-    assign surface_write  = surface_commit || (clear_copy && clear_cmd_q.surface == SURF_IDX_W'(surface));
-
-    always_comb begin
-      surface_next[surface] = front_all_surface[surface];
-      if (surface_commit) begin
-        surface_next[surface] = ctrl_front_surf_staging[surface];
-      end else begin
-        surface_next[surface].clear_depth   = clear_cmd_q.clear_depth;
-        surface_next[surface].clear_stencil = clear_cmd_q.clear_stencil;
-        surface_next[surface].clear_x0      = clear_cmd_q.x0;
-        surface_next[surface].clear_y0      = clear_cmd_q.y0;
-        surface_next[surface].clear_x1      = clear_cmd_q.x1;
-        surface_next[surface].clear_y1      = clear_cmd_q.y1;
-      end
-    end
-
-    wz_vote_reg #(
-        .WIDTH($bits(wz_surface_t))
-    ) u_entry (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .vote_write(surface_write),
-        .vote_wdata(surface_next[surface]),
-        .vote_rdata(front_all_surface[surface]),
-        .vote_fixed(surface_fixed[surface])
-    );
-  end
+  wz_front_commit u_commit (
+      .clk                         (clk),
+      .rst_n                       (rst_n),
+      .commit_start_valid          (accept_commit || accept_clear),
+      .commit_start_code           (rast_pkt.event_pkt.code),
+      .commit_start_arg            (rast_pkt.event_pkt.arg[DRAW_IDX_W-1:0]),
+      .commit_pipe_empty           (pipe_empty),
+      .commit_all_retired          (all_retired),
+      .commit_draw_busy            (draw_busy),
+      .commit_surface_busy         (surface_busy),
+      .commit_busy_next            (commit_busy_next),
+      .commit_idle                 (commit_idle),
+      .commit_table_fixed          (commit_table_fixed),
+      .ctrl_front_draw_staging     (ctrl_front_draw_staging),
+      .ctrl_front_surf_staging     (ctrl_front_surf_staging),
+      .front_all_draw_state        (front_all_draw_state),
+      .front_all_surface           (front_all_surface),
+      .front_cache_surf_inval_valid(front_cache_surf_inval_valid),
+      .front_cache_surf_inval_idx  (front_cache_surf_inval_idx),
+      .cache_front_surf_inval_done (cache_front_surf_inval_done),
+      .front_ttab_surf_inval_valid (front_ttab_surf_inval_valid),
+      .front_ttab_surf_inval_idx   (front_ttab_surf_inval_idx),
+      .ttab_front_surf_inval_done  (ttab_front_surf_inval_done),
+      .front_hiz_surf_inval_valid  (front_hiz_surf_inval_valid),
+      .front_hiz_surf_inval_idx    (front_hiz_surf_inval_idx),
+      .hiz_front_surf_inval_done   (hiz_front_surf_inval_done),
+      .front_cache_clear_valid     (front_cache_clear_valid),
+      .cache_front_clear_ready     (cache_front_clear_ready),
+      .front_cache_clear           (front_cache_clear),
+      .cache_front_clear_done      (cache_front_clear_done),
+      .front_hiz_clear_valid       (front_hiz_clear_valid),
+      .hiz_front_clear_ready       (hiz_front_clear_ready),
+      .front_hiz_clear             (front_hiz_clear),
+      .hiz_front_clear_done        (hiz_front_clear_done),
+      .front_ttab_clear_valid      (front_ttab_clear_valid),
+      .ttab_front_clear_ready      (ttab_front_clear_ready),
+      .front_ttab_clear            (front_ttab_clear),
+      .ttab_front_clear_done       (ttab_front_clear_done)
+  );
 
   // ===========================================================================
   // Idle
   // ===========================================================================
 
   assign front_ctrl_idle = pipe_empty && (out_count == '0) && (range_count == '0) &&
-      (commit_state_q == COMMIT_IDLE) && !cull_valid_q && (store_fault_count == '0);
+      commit_idle && !cull_valid_q && (store_fault_count == '0);
 
 endmodule

@@ -30,8 +30,6 @@ module wz_tile_range
   localparam int unsigned EvalLat = 2;
   localparam int unsigned ConvLat = 2;
   localparam int unsigned RangeLat = EvalLat + ConvLat + 1;
-  localparam int unsigned D16W = 16;
-  localparam int unsigned FloatCodeLsb = 14;
 
   typedef logic signed [ZW-1:0] zwide_t;
 
@@ -70,12 +68,12 @@ module wz_tile_range
 
   // The corners are A, A + 128B, A + 128C and A + 128B + 128C, so the plane minimum
   // takes each step only when it is negative and the maximum only when it is positive.
-  // The first add is taken from the packet at the port, beside the tile front's own first
-  // stage, and the second follows once the packet is known to need a range.
+  // The plane is registered at the port with no add, because an add behind the port's
+  // input delay does not fit the cycle, and the three terms are summed in the next stage.
   zwide_t step_b;
   zwide_t step_c;
-  zwide_t partial_min_e1;
-  zwide_t partial_max_e1;
+  zwide_t plane_a_e1;
+  zwide_t step_b_e1;
   zwide_t step_c_e1;
 
   assign step_b = ZW'(range_plane_b_in) <<< CornerShift;
@@ -83,9 +81,9 @@ module wz_tile_range
 
   always_ff @(posedge clk) begin
     if (range_load_in) begin
-      partial_min_e1 <= ZW'(range_plane_a_in) + (step_b[ZW-1] ? step_b : '0);
-      partial_max_e1 <= ZW'(range_plane_a_in) + (step_b[ZW-1] ? '0 : step_b);
-      step_c_e1      <= step_c;
+      plane_a_e1 <= ZW'(range_plane_a_in);
+      step_b_e1  <= step_b;
+      step_c_e1  <= step_c;
     end
   end
 
@@ -98,8 +96,8 @@ module wz_tile_range
 
   always_ff @(posedge clk) begin
     if (range_valid_in) begin
-      plane_min_e2  <= partial_min_e1 + (step_c_e1[ZW-1] ? step_c_e1 : '0);
-      plane_max_e2  <= partial_max_e1 + (step_c_e1[ZW-1] ? '0 : step_c_e1);
+      plane_min_e2  <= plane_a_e1 + (step_b_e1[ZW-1] ? step_b_e1 : '0) + (step_c_e1[ZW-1] ? step_c_e1 : '0);
+      plane_max_e2  <= plane_a_e1 + (step_b_e1[ZW-1] ? '0 : step_b_e1) + (step_c_e1[ZW-1] ? '0 : step_c_e1);
       vertex_min_e2 <= range_vertex_min_in;
       vertex_max_e2 <= range_vertex_max_in;
       format_e2     <= range_format_in;
@@ -193,43 +191,16 @@ module wz_tile_range
   // HiZ codes, floor for the minimum and ceiling for the maximum
   // ===========================================================================
 
-  typedef struct packed {
-    logic [HIZ_CODE_W-1:0] code;
-    logic                  inexact;
-  } hiz_map_t;
+  logic [DEPTH_KEY_W-1:0] lo_key;
+  logic [DEPTH_KEY_W-1:0] hi_key;
 
-  function automatic hiz_map_t hiz_map(input logic [SAMPLE_WORD_W-1:0] word,
-                                       input wz_format_e format);
-    hiz_map_t mapped;
-    unique case (format)
-      FMT_D16: begin
-        mapped.code    = word[D16W-1:0];
-        mapped.inexact = 1'b0;
-      end
-      FMT_D24S8: begin
-        mapped.code    = word[SAMPLE_WORD_W-1:SAMPLE_WORD_W-HIZ_CODE_W];
-        mapped.inexact = |word[SAMPLE_WORD_W-HIZ_CODE_W-1:STENCIL_W];
-      end
-      default: begin
-        mapped.code    = word[FloatCodeLsb+HIZ_CODE_W-1:FloatCodeLsb];
-        mapped.inexact = |word[FloatCodeLsb-1:0];
-      end
-    endcase
-    return mapped;
-  endfunction
-
-  /* verilator lint_off UNUSEDSIGNAL */  // a floor code ignores the low bits
-  hiz_map_t lo_map;
-  /* verilator lint_on UNUSEDSIGNAL */
-  hiz_map_t hi_map;
-
-  assign lo_map = hiz_map(conv_lo_word, conv_format_q[ConvLat-1]);
-  assign hi_map = hiz_map(conv_hi_word, conv_format_q[ConvLat-1]);
+  assign lo_key = depth_key(conv_format_q[ConvLat-1], conv_lo_word, 1'b0);
+  assign hi_key = depth_key(conv_format_q[ConvLat-1], conv_hi_word, 1'b0);
 
   always_ff @(posedge clk) begin
     if (conv_due) begin
-      range_lo_out <= hiz_code_round(lo_map.code, 1'b0, 1'b0);
-      range_hi_out <= hiz_code_round(hi_map.code, hi_map.inexact, 1'b1);
+      range_lo_out <= hiz_floor_code(lo_key);
+      range_hi_out <= hiz_ceil_code(hi_key);
     end
   end
 

@@ -170,5 +170,5 @@ bind wz_mem_if wz_mem_if_chk u_mem_if_chk (
     .mem_ctrl_fault_valid (mem_ctrl_fault_valid),
     .ctrl_mem_fault_ready (ctrl_mem_fault_ready),
     .mem_ctrl_fault       (mem_ctrl_fault),
-    .wr_w_failed          (u_wr.w_out_failed)
+    .wr_w_failed          (u_wr.u_wbuf.w_out_failed)
 );

@@ -292,9 +292,7 @@ module wz_order_tracker
   wz_shader_return_t [LANES-1:0] return_q;
   logic              [LANES-1:0] return_bad;
 
-  // Follows the synchronized reset directly so that the port is ready in the first cycle out of
-  // reset and stays low in reset even before the first clock edge
-  assign shd_return_ready = rst_n;
+  assign shd_return_ready = reset_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

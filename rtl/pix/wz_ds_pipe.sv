@@ -87,46 +87,19 @@ module wz_ds_pipe
   // ===========================================================================
 
   // log2 of the bytes of one quad in the depth plane
-  function automatic logic [2:0] quad_bytes_log2(input wz_format_e format, input logic [1:0] samples_log2);
+  function automatic logic [2:0] quad_bytes_log2(input wz_format_e format,
+                                                 input logic [1:0] samples_log2);
     return 3'd2 + {1'b0, samples_log2} + ((format == FMT_D16) ? 3'd1 : 3'd2);
   endfunction
 
-  // Byte of a sample in the depth plane, counted from the start of the tile
-  function automatic logic [10:0] depth_byte(input wz_format_e format, input logic [1:0] samples_log2,
-                                             input logic [QUAD_IDX_W-1:0] quad_idx, input int pixel,
-                                             input int sample);
-    logic [10:0] index;
-    index = (11'(pixel) << samples_log2) + 11'(sample);
-    index = index << ((format == FMT_D16) ? 1 : 2);
-    return (11'(quad_idx) << quad_bytes_log2(format, samples_log2)) + index;
-  endfunction
-
   function automatic logic [8:0] stencil_byte(input logic [1:0] samples_log2,
-                                              input logic [QUAD_IDX_W-1:0] quad_idx, input int pixel,
-                                              input int sample);
+                                              input logic [QUAD_IDX_W-1:0] quad_idx,
+                                              input int pixel, input int sample);
     return (9'(quad_idx) << (2 + samples_log2)) + (9'(pixel) << samples_log2) + 9'(sample);
   endfunction
 
-  localparam int unsigned LINE_WORDS = LINE_BYTES / 4;
-  localparam int unsigned LINE_HALVES = LINE_BYTES / 2;
-
-  // Unit index (word, half word or stencil byte) of a sample within its line
-  function automatic logic [5:0] sample_index(input wz_quad_t quad, input int pixel, input int sample);
-    logic [5:0] first;
-    first = 6'({quad.quad_idx, 6'd0} >> (4 - quad.samples_log2));
-    return first + (6'(pixel) << quad.samples_log2) + 6'(sample);
-  endfunction
-
-  // Sample slot [pixel*8 + sample] of a unit offset inside the quad
-  function automatic logic [4:0] sample_of(input logic [5:0] offset, input logic [1:0] samples_log2);
-    logic [5:0] pixel;
-    logic [5:0] sample;
-    pixel  = offset >> samples_log2;
-    sample = offset & ((6'd1 << samples_log2) - 1'b1);
-    return {pixel[1:0], sample[2:0]};
-  endfunction
-
-  function automatic logic stencil_plane_used(input wz_draw_state_t state, input wz_format_e format);
+  function automatic logic stencil_plane_used(input wz_draw_state_t state,
+                                              input wz_format_e format);
     return state.stencil_en && (format == FMT_D32FS8);
   endfunction
 
@@ -134,20 +107,20 @@ module wz_ds_pipe
   // Issue stage: line slots of the incoming group
   // ===========================================================================
 
-  group_t                                 fresh_group;
-  wz_line_addr_t [ Slots-1:0]             fresh_addr;
-  logic          [ Slots-1:0]             fresh_lock;
-  logic                                   credit_ok;
-  logic                                   hold_start_ready;
-  logic                                   hold_leave;
-  logic          [ Slots-1:0][EntryW-1:0] hold_leave_entry;
-  logic          [$bits(group_t)-1:0]     hold_leave_payload;
-  logic          [ ParkW-1:0]             hold_parked;
-  logic          [ LANES-1:0]             fresh_key_valid;
-  logic          [ LANES-1:0][  KeyW-1:0] fresh_key;
-  logic          [TEST_LAT:1]             stage_valid_q;
-  group_t        [TEST_LAT:1]             stage_q;
-  logic          [       3:0]             in_flight;
+  group_t                                         fresh_group;
+  wz_line_addr_t [         Slots-1:0]             fresh_addr;
+  logic          [         Slots-1:0]             fresh_lock;
+  logic                                           credit_ok;
+  logic                                           hold_start_ready;
+  logic                                           hold_leave;
+  logic          [         Slots-1:0][EntryW-1:0] hold_leave_entry;
+  logic          [$bits(group_t)-1:0]             hold_leave_payload;
+  logic          [         ParkW-1:0]             hold_parked;
+  logic          [         LANES-1:0]             fresh_key_valid;
+  logic          [         LANES-1:0][  KeyW-1:0] fresh_key;
+  logic          [        TEST_LAT:1]             stage_valid_q;
+  group_t        [        TEST_LAT:1]             stage_q;
+  logic          [               3:0]             in_flight;
 
   always_comb begin
     fresh_group            = '0;
@@ -164,12 +137,13 @@ module wz_ds_pipe
       wz_draw_state_t        state;
       logic           [10:0] first_byte;
       logic                  use_lines;
-      quad                            = pipe_in_quad[lane];
-      state                           = front_all_draw_state[quad.draw_idx];
-      first_byte                      = 11'(quad.quad_idx) << quad_bytes_log2(quad.format, quad.samples_log2);
-      use_lines                       = pipe_in_lane_valid[lane] && pipe_in_lines[lane];
-      fresh_group.slot_used[3*lane]   = use_lines;
-      fresh_group.slot_used[3*lane+1] = use_lines && quad_bytes_log2(quad.format, quad.samples_log2) == 3'd7;
+      quad = pipe_in_quad[lane];
+      state = front_all_draw_state[quad.draw_idx];
+      first_byte = 11'(quad.quad_idx) << quad_bytes_log2(quad.format, quad.samples_log2);
+      use_lines = pipe_in_lane_valid[lane] && pipe_in_lines[lane];
+      fresh_group.slot_used[3*lane] = use_lines;
+      fresh_group.slot_used[3*lane+1] = use_lines &&
+          quad_bytes_log2(quad.format, quad.samples_log2) == 3'd7;
       fresh_group.slot_used[3*lane+2] = use_lines && stencil_plane_used(state, quad.format);
       for (int part = 0; part < 3; part++) begin
         fresh_addr[3*lane+part].cache_entry = quad.cache_entry;
@@ -178,7 +152,8 @@ module wz_ds_pipe
       fresh_addr[3*lane].line = first_byte[10:6];
       fresh_addr[3*lane+1].line = first_byte[10:6] + 1'b1;
       fresh_addr[3*lane+2].stencil_plane = 1'b1;
-      fresh_addr[3*lane+2].line = LINE_IN_TILE_W'(stencil_byte(quad.samples_log2, quad.quad_idx, 0, 0) >> 6);
+      fresh_addr[3*lane+2].line =
+          LINE_IN_TILE_W'(stencil_byte(quad.samples_log2, quad.quad_idx, 0, 0) >> 6);
     end
 
     // Lane 1 shares a line with lane 0 when both quads sit in it
@@ -202,7 +177,9 @@ module wz_ds_pipe
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       fresh_key_valid[lane] = pipe_in_lane_valid[lane];
-      fresh_key[lane]       = {pipe_in_quad[lane].surface, pipe_in_quad[lane].tile_x, pipe_in_quad[lane].tile_y};
+      fresh_key[lane] = {
+        pipe_in_quad[lane].surface, pipe_in_quad[lane].tile_x, pipe_in_quad[lane].tile_y
+      };
     end
   end
 
@@ -331,42 +308,20 @@ module wz_ds_pipe
     end
   end
 
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      wz_quad_t                           quad;
-      logic [2*LINE_WORDS-1:0][31:0]      depth_words;
-      logic [LINE_HALVES-1:0][15:0]       depth_halves;
-      logic [LINE_BYTES-1:0][STENCIL_W-1:0] stencil_bytes;
-      logic                               wide;
-      quad          = extract_group.quad[lane];
-      depth_words   = {read_data[3*lane+1], read_data[3*lane]};
-      depth_halves  = read_data[3*lane];
-      stencil_bytes = read_data[3*lane+2];
-      wide          = quad_bytes_log2(quad.format, quad.samples_log2) == 3'd7;
-      extract_poisoned[lane] = (read_poisoned[3*lane] && extract_group.slot_used[3*lane])
-                            || (read_poisoned[3*lane+1] && extract_group.slot_used[3*lane+1])
-                            || (read_poisoned[3*lane+2] && extract_group.slot_used[3*lane+2]);
-      for (int pixel = 0; pixel < QUAD_PIXELS; pixel++) begin
-        for (int sample = 0; sample < MAX_SAMPLES; sample++) begin
-          logic [5:0]               index;
-          logic [SAMPLE_WORD_W-1:0] word;
-          index = sample_index(quad, pixel, sample);
-          if (wide) begin
-            word = depth_words[{pixel[1:0], sample[2:0]}];
-          end else if (quad.format == FMT_D16) begin
-            word = {16'd0, depth_halves[index[4:0]]};
-          end else begin
-            word = depth_words[{1'b0, index[3:0]}];
-          end
-          extract_depth[lane][pixel*MAX_SAMPLES+sample] = word;
-          unique case (quad.format)
-            FMT_D24S8:  extract_stencil[lane][pixel*MAX_SAMPLES+sample] = word[STENCIL_W-1:0];
-            FMT_D32FS8: extract_stencil[lane][pixel*MAX_SAMPLES+sample] = stencil_bytes[index];
-            default:    extract_stencil[lane][pixel*MAX_SAMPLES+sample] = '0;
-          endcase
-        end
-      end
-    end
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_extract
+    assign extract_poisoned[lane] = (read_poisoned[3*lane] && extract_group.slot_used[3*lane])
+                                 || (read_poisoned[3*lane+1] && extract_group.slot_used[3*lane+1])
+                                 || (read_poisoned[3*lane+2] && extract_group.slot_used[3*lane+2]);
+
+    wz_sample_unpack u_unpack (
+        .unpack_format      (extract_group.quad[lane].format),
+        .unpack_samples_log2(extract_group.quad[lane].samples_log2),
+        .unpack_quad_idx    (extract_group.quad[lane].quad_idx),
+        .unpack_depth_lines ({read_data[3*lane+1], read_data[3*lane]}),
+        .unpack_stencil_line(read_data[3*lane+2]),
+        .unpack_depth       (extract_depth[lane]),
+        .unpack_stencil     (extract_stencil[lane])
+    );
   end
 
   words_t    [LANES-1:0] test_stored_depth_q;
@@ -499,68 +454,22 @@ module wz_ds_pipe
   // ===========================================================================
 
   logic [Slots-1:0][LINE_BYTES-1:0] slot_byte_en;
-  logic [Slots-1:0][LINE_W-1:0]     slot_data;
+  logic [Slots-1:0][    LINE_W-1:0] slot_data;
 
-  // Each unit of a line takes the sample that maps onto it, if any
-  always_comb begin
-    slot_byte_en = '0;
-    slot_data    = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      wz_quad_t   quad;
-      logic       wide;
-      logic [5:0] base;
-      logic [5:0] count;
-      quad  = test_group.quad[lane];
-      wide  = quad_bytes_log2(quad.format, quad.samples_log2) == 3'd7;
-      count = 6'd4 << quad.samples_log2;
-
-      // 32-bit depth words, two lines at 8x
-      base = wide ? 6'd0 : 6'({quad.quad_idx, 4'd0} >> (2 - quad.samples_log2)) & 6'd15;
-      for (int part = 0; part < 2; part++) begin
-        for (int word = 0; word < LINE_WORDS; word++) begin
-          logic [5:0] offset;
-          logic [4:0] sample;
-          offset = 6'(part * LINE_WORDS + word) - base;
-          sample = sample_of(offset, quad.samples_log2);
-          if (quad.format != FMT_D16 && offset < count && (part == 0 || wide)) begin
-            slot_data[3*lane+part][word*32+:32] = test_post_depth[lane][sample];
-            if (test_depth_write[lane][sample]) begin
-              slot_byte_en[3*lane+part][word*4+1+:3] = 3'b111;
-              if (quad.format == FMT_D32FS8) slot_byte_en[3*lane+part][word*4] = 1'b1;
-            end
-            if (quad.format == FMT_D24S8 && test_stencil_write[lane][sample]) begin
-              slot_byte_en[3*lane+part][word*4] = 1'b1;
-            end
-          end
-        end
-      end
-
-      // 16-bit depth
-      base = 6'({quad.quad_idx, 5'd0} >> (3 - quad.samples_log2)) & 6'd31;
-      for (int half = 0; half < LINE_HALVES; half++) begin
-        logic [5:0] offset;
-        logic [4:0] sample;
-        offset = 6'(half) - base;
-        sample = sample_of(offset, quad.samples_log2);
-        if (quad.format == FMT_D16 && offset < count) begin
-          slot_data[3*lane][half*16+:16] = test_post_depth[lane][sample][15:0];
-          if (test_depth_write[lane][sample]) slot_byte_en[3*lane][half*2+:2] = 2'b11;
-        end
-      end
-
-      // Stencil plane
-      base = 6'({quad.quad_idx, 6'd0} >> (4 - quad.samples_log2));
-      for (int stencil = 0; stencil < LINE_BYTES; stencil++) begin
-        logic [5:0] offset;
-        logic [4:0] sample;
-        offset = 6'(stencil) - base;
-        sample = sample_of(offset, quad.samples_log2);
-        if (quad.format == FMT_D32FS8 && offset < count) begin
-          slot_data[3*lane+2][stencil*8+:8] = test_post_stencil[lane][sample];
-          slot_byte_en[3*lane+2][stencil]   = test_stencil_write[lane][sample];
-        end
-      end
-    end
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_pack
+    wz_sample_pack u_pack (
+        .pack_format         (test_group.quad[lane].format),
+        .pack_samples_log2   (test_group.quad[lane].samples_log2),
+        .pack_quad_idx       (test_group.quad[lane].quad_idx),
+        .pack_depth          (test_post_depth[lane]),
+        .pack_stencil        (test_post_stencil[lane]),
+        .pack_depth_write    (test_depth_write[lane]),
+        .pack_stencil_write  (test_stencil_write[lane]),
+        .pack_depth_data     (slot_data[3*lane+1:3*lane]),
+        .pack_depth_byte_en  (slot_byte_en[3*lane+1:3*lane]),
+        .pack_stencil_data   (slot_data[3*lane+2]),
+        .pack_stencil_byte_en(slot_byte_en[3*lane+2])
+    );
   end
 
   // Lane 1 writes into the slot of the lane 0 line it shares

@@ -28,20 +28,6 @@ module wz_plane_eval
   typedef logic signed [SumW-1:0] sum_t;
   typedef logic signed [SampleW-1:0] sample_sum_t;
 
-  // Standard positions, [samples_log2][sample], in 1/16 pixel
-  localparam logic [3:0][MAX_SAMPLES-1:0][OffsetW-1:0] SampleX = '{
-      '{4'd15, 4'd11, 4'd1, 4'd3, 4'd5, 4'd13, 4'd7, 4'd9},
-      '{4'd0, 4'd0, 4'd0, 4'd0, 4'd10, 4'd2, 4'd14, 4'd6},
-      '{4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd4, 4'd12},
-      '{4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd8}
-  };
-  localparam logic [3:0][MAX_SAMPLES-1:0][OffsetW-1:0] SampleY = '{
-      '{4'd1, 4'd15, 4'd7, 4'd13, 4'd3, 4'd9, 4'd11, 4'd5},
-      '{4'd0, 4'd0, 4'd0, 4'd0, 4'd14, 4'd10, 4'd6, 4'd2},
-      '{4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd4, 4'd12},
-      '{4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd0, 4'd8}
-  };
-
   // Slope times a two-bit position field at a given weight, one add
   function automatic sample_sum_t pair(input logic signed [PLANE_BC_W-1:0] slope, input logic [1:0] field,
                                        input int unsigned shift);
@@ -64,6 +50,21 @@ module wz_plane_eval
 
   assign quad_x = {eval_quad_idx[2], eval_quad_idx[0]};
   assign quad_y = {eval_quad_idx[3], eval_quad_idx[1]};
+
+  logic [MAX_SAMPLES-1:0][OffsetW-1:0] position_x;
+  logic [MAX_SAMPLES-1:0][OffsetW-1:0] position_y;
+
+  // Positions past the sample count are zero
+  always_comb begin
+    for (int sample = 0; sample < MAX_SAMPLES; sample ++) begin
+      position_x[sample] = '0;
+      position_y[sample] = '0;
+      if (sample < (1 << eval_samples_log2)) begin
+        position_x[sample] = sample_pos_x(eval_samples_log2, 3'(sample));
+        position_y[sample] = sample_pos_y(eval_samples_log2, 3'(sample));
+      end
+    end
+  end
 
   logic                               stage1_valid_q;
   sum_t                               stage1_a_column_q;
@@ -93,12 +94,8 @@ module wz_plane_eval
       stage1_pixel_offset_q[3] <= (sum_t'(eval_plane_b) <<< 4) + (sum_t'(eval_plane_c) <<< 4);
       for (int sample = 0; sample < MAX_SAMPLES; sample ++) begin
         for (int half = 0; half < 2; half++) begin
-          stage1_sample_x_q[sample][half] <= pair(
-              eval_plane_b, SampleX[eval_samples_log2][sample][2*half+:2], 2 * half
-          );
-          stage1_sample_y_q[sample][half] <= pair(
-              eval_plane_c, SampleY[eval_samples_log2][sample][2*half+:2], 2 * half
-          );
+          stage1_sample_x_q[sample][half] <= pair(eval_plane_b, position_x[sample][2*half+:2], 2 * half);
+          stage1_sample_y_q[sample][half] <= pair(eval_plane_c, position_y[sample][2*half+:2], 2 * half);
         end
       end
     end
