@@ -351,14 +351,18 @@ module wz_dc_banks
   // Responses
   // ===========================================================================
 
+  // Compare each bank's requester code instead of indexing by it. Before the first reset
+  // edge a stage can hold a code past the last requester, which must write nothing.
   always_comb begin
     banks_req_rsp_valid = '0;
     banks_req_rsp       = '0;
-    for (int unsigned b = 0; b < DC_BANKS; b++) begin
-      if (valid_d_q[b]) begin
-        banks_req_rsp_valid[info_d_q[b].requester]    = 1'b1;
-        banks_req_rsp[info_d_q[b].requester].data     = data_d_q[b];
-        banks_req_rsp[info_d_q[b].requester].poisoned = info_d_q[b].map_bad || double_d_q[b];
+    for (int unsigned r = 0; r < REQUESTERS; r++) begin
+      for (int unsigned b = 0; b < DC_BANKS; b++) begin
+        if (valid_d_q[b] && info_d_q[b].requester == REQ_W'(r)) begin
+          banks_req_rsp_valid[r]    = 1'b1;
+          banks_req_rsp[r].data     = data_d_q[b];
+          banks_req_rsp[r].poisoned = info_d_q[b].map_bad || double_d_q[b];
+        end
       end
     end
   end

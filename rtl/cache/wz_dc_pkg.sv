@@ -125,20 +125,8 @@ package wz_dc_pkg;
   endfunction
 
   // ===========================================================================
-  // Depth keys and HiZ codes
+  // Depth keys
   // ===========================================================================
-
-  // A key orders samples of every format, with the HiZ code in its upper 16 bits
-  localparam int unsigned DEPTH_KEY_W = 32;
-
-  function automatic logic [DEPTH_KEY_W-1:0] depth_key(input wz_format_e format, input logic [SAMPLE_WORD_W-1:0] word,
-                                                       input logic high_half);
-    case (format)
-      FMT_D16:   return high_half ? {word[31:16], 16'h0} : {word[15:0], 16'h0};
-      FMT_D24S8: return {word[31:8], 8'h0};
-      default:   return {word[29:0], 2'b00};
-    endcase
-  endfunction
 
   function automatic logic [DEPTH_KEY_W-1:0] key_min(input logic [DEPTH_KEY_W-1:0] a, input logic [DEPTH_KEY_W-1:0] b);
     return (b < a) ? b : a;
@@ -146,16 +134,6 @@ package wz_dc_pkg;
 
   function automatic logic [DEPTH_KEY_W-1:0] key_max(input logic [DEPTH_KEY_W-1:0] a, input logic [DEPTH_KEY_W-1:0] b);
     return (b > a) ? b : a;
-  endfunction
-
-  /* verilator lint_off UNUSEDSIGNAL */  // a floor code ignores the low bits
-  function automatic logic [HIZ_CODE_W-1:0] floor_code(input logic [DEPTH_KEY_W-1:0] key);
-    return hiz_code_round(key[DEPTH_KEY_W-1-:HIZ_CODE_W], 1'b0, 1'b0);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic [HIZ_CODE_W-1:0] ceil_code(input logic [DEPTH_KEY_W-1:0] key);
-    return hiz_code_round(key[DEPTH_KEY_W-1-:HIZ_CODE_W], key[DEPTH_KEY_W-HIZ_CODE_W-1:0] != '0, 1'b1);
   endfunction
 
   // ===========================================================================

@@ -3,8 +3,9 @@
 // =============================================================================
 
 // Both queues are RAM FIFOs whose empty path skips the RAM, so a grant pushed in one
-// cycle is a head in the next. Each stored grant carries an even parity bit, and a head
-// that fails it is offered with tile_poisoned set and reported when popped.
+// cycle is a head in the next. Each stored grant carries a SECDED code over the whole grant
+// and a second one over its tile fields and cache entry. A head with a non-zero syndrome is
+// held back for one cycle while its decoded copy is registered, and the copy is offered.
 module wz_dc_queues
   import wz_pkg::*;
   import wz_dc_pkg::*;
@@ -32,7 +33,8 @@ module wz_dc_queues
     output wz_grant_t [LANES-1:0] cache_split_head,
     input  logic      [LANES-1:0] split_cache_head_pop,
 
-    // Parity fault on a popped head, and the tile it poisons
+    // Uncorrectable head when popped, and the tile it poisons
+    output logic                              queue_corrected,
     output logic                              queue_fault_valid,
     output wz_fault_rec_t                     queue_fault,
     output logic                              queue_tags_poison_valid,
@@ -45,26 +47,77 @@ module wz_dc_queues
   localparam int unsigned EntryW = $clog2(Entries);
   localparam int unsigned GrantW = $bits(wz_grant_t);
 
-  localparam int unsigned WordW = GrantW + 2;
+  // Tile fields and cache entry, which the residency check, the pop and the unpins act on
+  typedef struct packed {
+    logic [SURF_IDX_W-1:0]    surface;
+    logic [TILE_COORD_W-1:0]  tile_x;
+    logic [TILE_COORD_W-1:0]  tile_y;
+    logic                     needs_tile;
+    logic                     writes_depth;
+    logic                     writes_stencil;
+    logic [CACHE_ENTRY_W-1:0] cache_entry;
+  } tile_word_t;
 
-  // The tile fields carry their own parity bit, so a bad word can still name its tile
-  /* verilator lint_off UNUSEDSIGNAL */  // only the tile fields are covered
-  function automatic logic tile_parity(input wz_grant_t grant);
-    return ^{grant.desc.surface, grant.desc.tile_x, grant.desc.tile_y, grant.desc.needs_tile,
-             grant.desc.writes_depth, grant.desc.writes_stencil, grant.cache_entry};
+  localparam int unsigned TileW = $bits(tile_word_t);
+  localparam int unsigned TileChkW = secded_check_w(TileW);
+  localparam int unsigned GrantChkW = secded_check_w(GrantW);
+  localparam int unsigned WordW = GrantW + TileChkW + GrantChkW;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // only the tile fields and the entry are taken
+  function automatic tile_word_t tile_word_of(input wz_grant_t grant);
+    tile_word_t word;
+    word.surface        = grant.desc.surface;
+    word.tile_x         = grant.desc.tile_x;
+    word.tile_y         = grant.desc.tile_y;
+    word.needs_tile     = grant.desc.needs_tile;
+    word.writes_depth   = grant.desc.writes_depth;
+    word.writes_stencil = grant.desc.writes_stencil;
+    word.cache_entry    = grant.cache_entry;
+    return word;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic [WordW-1:0]            push_word;
-  logic [LANES-1:0]            push;
-  logic [LANES-1:0]            room;
-  logic [LANES-1:0]            out_valid;
-  logic [LANES-1:0][WordW-1:0] out_word;
-  logic [LANES-1:0]            parity_bad;
-  logic [LANES-1:0]            tile_bad;
-  logic [LANES-1:0]            has_tile;
+  function automatic wz_grant_t with_tile_word(input wz_grant_t grant, input tile_word_t word);
+    wz_grant_t result;
+    result                     = grant;
+    result.desc.surface        = word.surface;
+    result.desc.tile_x         = word.tile_x;
+    result.desc.tile_y         = word.tile_y;
+    result.desc.needs_tile     = word.needs_tile;
+    result.desc.writes_depth   = word.writes_depth;
+    result.desc.writes_stencil = word.writes_stencil;
+    result.cache_entry         = word.cache_entry;
+    return result;
+  endfunction
 
-  assign push_word = {tile_parity(tags_queue_grant), ^tags_queue_grant, tags_queue_grant};
+  logic [    WordW-1:0]            push_word;
+  logic [ TileChkW-1:0]            push_tile_check;
+  logic [GrantChkW-1:0]            push_grant_check;
+  logic [    LANES-1:0]            push;
+  logic [    LANES-1:0]            room;
+  logic [    LANES-1:0]            out_valid;
+  logic [    LANES-1:0][WordW-1:0] out_word;
+  logic [    LANES-1:0]            head_bad;
+  logic [    LANES-1:0]            tile_lost;
+  logic [    LANES-1:0]            has_tile;
+  logic [    LANES-1:0]            fix_load;
+  logic [    LANES-1:0]            fix_corrected;
+
+  wz_secded_enc #(
+      .DATA_W(TileW)
+  ) u_tile_enc (
+      .enc_data (tile_word_of(tags_queue_grant)),
+      .enc_check(push_tile_check)
+  );
+
+  wz_secded_enc #(
+      .DATA_W(GrantW)
+  ) u_grant_enc (
+      .enc_data (tags_queue_grant),
+      .enc_check(push_grant_check)
+  );
+
+  assign push_word = {push_grant_check, push_tile_check, tags_queue_grant};
   assign push[0]   = tags_queue_hit_push;
   assign push[1]   = tags_queue_miss_push;
 
@@ -113,42 +166,108 @@ module wz_dc_queues
   // ===========================================================================
 
   for (genvar q = 0; q < LANES; q++) begin : g_head
-    wz_grant_t grant;
+    wz_grant_t  raw_grant;
+    wz_grant_t  grant_fixed;
+    tile_word_t tile_fixed;
+    logic       grant_single;
+    logic       grant_double;
+    logic       tile_single;
+    logic       tile_double;
+    logic       word_clean;
+    logic       fix_valid_q;
+    logic       fix_grant_lost_q;
+    logic       fix_tile_lost_q;
+    wz_grant_t  fix_grant_q;
+    wz_grant_t  grant;
 
-    assign grant         = out_word[q][GrantW-1:0];
-    assign tile_bad[q]   = out_valid[q] && (tile_parity(grant) != out_word[q][GrantW+1]);
-    assign parity_bad[q] = tile_bad[q] || (out_valid[q] && ((^out_word[q][GrantW:0]) != 1'b0));
-    assign has_tile[q]   = desc_uses_tile(grant.desc);
+    assign raw_grant = out_word[q][GrantW-1:0];
 
-    // The tag entry shows a queue poison two cycles after the pop, so the head read in
-    // between takes it from the poison request itself
+    wz_secded_dec #(
+        .DATA_W(GrantW)
+    ) u_grant_dec (
+        .dec_data      (raw_grant),
+        .dec_check     (out_word[q][GrantW+TileChkW+:GrantChkW]),
+        .dec_data_fixed(grant_fixed),
+        .dec_single    (grant_single),
+        .dec_double    (grant_double)
+    );
+
+    wz_secded_dec #(
+        .DATA_W(TileW)
+    ) u_tile_dec (
+        .dec_data      (tile_word_of(raw_grant)),
+        .dec_check     (out_word[q][GrantW+:TileChkW]),
+        .dec_data_fixed(tile_fixed),
+        .dec_single    (tile_single),
+        .dec_double    (tile_double)
+    );
+
+    // Only the syndrome test sits in the head path. A word that fails it waits one cycle
+    // while its decoded copy is registered, and the copy stays the head until the pop.
+    assign word_clean = !grant_single && !grant_double && !tile_single && !tile_double;
+    assign fix_load[q] = out_valid[q] && !fix_valid_q && !word_clean;
+    assign fix_corrected[q] = fix_load[q] && !grant_double;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        fix_valid_q <= 1'b0;
+      end else if (split_cache_head_pop[q]) begin
+        fix_valid_q <= 1'b0;
+      end else if (fix_load[q]) begin
+        fix_valid_q <= 1'b1;
+      end
+    end
+
+    // Beside an uncorrectable grant, the tile code still names the tile unless it failed too
+    always_ff @(posedge clk) begin
+      if (fix_load[q]) begin
+        fix_grant_q      <= grant_double ? with_tile_word(raw_grant, tile_fixed) : grant_fixed;
+        fix_grant_lost_q <= grant_double;
+        fix_tile_lost_q  <= grant_double && tile_double;
+      end
+    end
+
+    assign grant        = fix_valid_q ? fix_grant_q : raw_grant;
+    assign head_bad[q]  = fix_valid_q && fix_grant_lost_q;
+    assign tile_lost[q] = fix_valid_q && fix_tile_lost_q;
+    assign has_tile[q]  = desc_uses_tile(grant.desc) && !tile_lost[q];
+
+    // A head whose tile code failed refers to no tile, so its quads unpin no entry. The tag
+    // entry shows a queue poison two cycles after the pop, so the head read in between
+    // takes it from the poison request itself.
     always_comb begin
       cache_split_head[q] = grant;
-      cache_split_head[q].tile_poisoned = parity_bad[q] ||
+      if (tile_lost[q]) begin
+        cache_split_head[q].desc.needs_tile     = 1'b0;
+        cache_split_head[q].desc.writes_depth   = 1'b0;
+        cache_split_head[q].desc.writes_stencil = 1'b0;
+      end
+      cache_split_head[q].tile_poisoned = head_bad[q] ||
           (has_tile[q] && (tags_all_poisoned[grant.cache_entry[EntryW-1:0]] ||
           (queue_tags_poison_valid && queue_tags_poison_entry == grant.cache_entry)));
     end
+
+    assign cache_split_head_valid[q] = out_valid[q] && (fix_valid_q || word_clean) &&
+        (q == 0 || tile_lost[q] || tags_all_resident[grant.cache_entry[EntryW-1:0]]);
   end
 
-  assign cache_split_head_valid[0] = out_valid[0];
-  assign cache_split_head_valid[1] = out_valid[1] && tags_all_resident[cache_split_head[1].cache_entry[EntryW-1:0]];
-
-  assign queue_tags_miss_pop = split_cache_head_pop[1] && out_valid[1];
+  assign queue_tags_miss_pop = split_cache_head_pop[1] && out_valid[1] && !tile_lost[1];
   assign queue_tags_miss_pop_entry = cache_split_head[1].cache_entry;
+  assign queue_corrected = |fix_corrected;
 
   // ===========================================================================
-  // Parity fault
+  // Uncorrectable heads
   // ===========================================================================
 
   // The packet's quads complete with the poisoned flag, so the writes they drop poison
-  // the tile too. A word whose tile fields fail names no tile and poisons none.
+  // the tile too. A word whose tile code failed names no tile and poisons none.
   logic pop_bad;
   logic pop_bad_lane;
   logic pop_tile_ok;
 
-  assign pop_bad      = |(parity_bad & split_cache_head_pop);
-  assign pop_bad_lane = !(parity_bad[0] && split_cache_head_pop[0]);
-  assign pop_tile_ok  = !tile_bad[pop_bad_lane] && has_tile[pop_bad_lane];
+  assign pop_bad      = |(head_bad & split_cache_head_pop);
+  assign pop_bad_lane = !(head_bad[0] && split_cache_head_pop[0]);
+  assign pop_tile_ok  = has_tile[pop_bad_lane];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -162,12 +281,12 @@ module wz_dc_queues
 
   always_ff @(posedge clk) begin
     if (pop_bad) begin
-      queue_fault.cause       <= FAULT_ECC_STORE;
-      queue_fault.addr        <= '0;
-      queue_fault.surface     <= tile_bad[pop_bad_lane] ? '0 : cache_split_head[pop_bad_lane].desc.surface;
-      queue_fault.tile_x      <= tile_bad[pop_bad_lane] ? '0 : cache_split_head[pop_bad_lane].desc.tile_x;
-      queue_fault.tile_y      <= tile_bad[pop_bad_lane] ? '0 : cache_split_head[pop_bad_lane].desc.tile_y;
-      queue_fault.draw_idx    <= cache_split_head[pop_bad_lane].desc.draw_idx;
+      queue_fault.cause <= FAULT_ECC_STORE;
+      queue_fault.addr <= '0;
+      queue_fault.surface     <= tile_lost[pop_bad_lane] ? '0 : cache_split_head[pop_bad_lane].desc.surface;
+      queue_fault.tile_x      <= tile_lost[pop_bad_lane] ? '0 : cache_split_head[pop_bad_lane].desc.tile_x;
+      queue_fault.tile_y      <= tile_lost[pop_bad_lane] ? '0 : cache_split_head[pop_bad_lane].desc.tile_y;
+      queue_fault.draw_idx <= cache_split_head[pop_bad_lane].desc.draw_idx;
       queue_tags_poison_entry <= cache_split_head[pop_bad_lane].cache_entry;
     end
   end

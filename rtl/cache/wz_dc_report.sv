@@ -47,6 +47,10 @@ module wz_dc_report
     output wz_hiz_report_t cache_hiz_report,
 
     output logic [dc_units(DCACHE_KB)-1:0] report_tags_hold,
+    input  logic                           tags_report_release_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // entry field is wider than a small build needs
+    input  logic [      CACHE_ENTRY_W-1:0] tags_report_release_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic [dc_units(DCACHE_KB)-1:0] report_chk_seq_valid,
     output logic [dc_units(DCACHE_KB)-1:0][HIZ_SEQ_W-1:0] report_chk_seq_age,
@@ -153,13 +157,13 @@ module wz_dc_report
       logic [HIZ_CODE_W-1:0] lo;
       logic [HIZ_CODE_W-1:0] hi;
       logic [  MaxLines-1:0] lines;
-      lo    = floor_code(tree_out_min[l]);
-      hi    = ceil_code(tree_out_max[l]);
+      lo    = hiz_floor_code(tree_out_min[l]);
+      hi    = hiz_ceil_code(tree_out_max[l]);
       lines = MaxLines'(1) << tree_out_tag[l].line;
       for (int unsigned k = 0; k < Lanes; k++) begin
         if (k != l && tree_out_valid[k] && tree_out_tag[k].entry == tree_out_tag[l].entry) begin
-          lo    = (floor_code(tree_out_min[k]) < lo) ? floor_code(tree_out_min[k]) : lo;
-          hi    = (ceil_code(tree_out_max[k]) > hi) ? ceil_code(tree_out_max[k]) : hi;
+          lo    = (hiz_floor_code(tree_out_min[k]) < lo) ? hiz_floor_code(tree_out_min[k]) : lo;
+          hi    = (hiz_ceil_code(tree_out_max[k]) > hi) ? hiz_ceil_code(tree_out_max[k]) : hi;
           lines = lines | (MaxLines'(1) << tree_out_tag[k].line);
         end
       end
@@ -265,7 +269,8 @@ module wz_dc_report
       for (int unsigned e = 0; e < Entries; e++) begin
         if (exact_capture && exact_entry == EntryW'(e)) begin
           exact_pending_q[e] <= 1'b1;
-        end else if (exact_take && exact_pick == EntryW'(e)) begin
+        end else if ((exact_take && exact_pick == EntryW'(e)) ||
+                     (tags_report_release_valid && tags_report_release_entry[EntryW-1:0] == EntryW'(e))) begin
           exact_pending_q[e] <= 1'b0;
         end
       end
@@ -274,8 +279,8 @@ module wz_dc_report
 
   always_ff @(posedge clk) begin
     if (exact_capture) begin
-      exact_lo_q[exact_entry]  <= floor_code(evict_report_min);
-      exact_hi_q[exact_entry]  <= ceil_code(evict_report_max);
+      exact_lo_q[exact_entry]  <= hiz_floor_code(evict_report_min);
+      exact_hi_q[exact_entry]  <= hiz_ceil_code(evict_report_max);
       exact_seq_q[exact_entry] <= ent_seq_q[exact_entry];
     end
   end

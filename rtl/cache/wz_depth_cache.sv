@@ -143,6 +143,7 @@ module wz_depth_cache
   logic [CACHE_ENTRY_W-1:0] queue_tags_miss_pop_entry;
   logic [Units-1:0] tags_all_resident;
   logic [Units-1:0] tags_all_poisoned;
+  logic queue_corrected;
   logic queue_fault_valid;
   logic queue_tags_poison_valid;
   logic [CACHE_ENTRY_W-1:0] queue_tags_poison_entry;
@@ -211,6 +212,8 @@ module wz_depth_cache
   logic [HIZ_SEQ_W-1:0] tags_report_seq;
   logic [Units-1:0] tags_all_reportable;
   logic [Units-1:0] report_tags_hold;
+  logic                     tags_report_release_valid;
+  logic [CACHE_ENTRY_W-1:0] tags_report_release_entry;
   wz_tile_ref_t [Units-1:0] tags_all_tile;
 
   logic tags_fault_valid;
@@ -376,6 +379,8 @@ module wz_depth_cache
       .tags_all_reportable           (tags_all_reportable),
       .tags_all_tile                 (tags_all_tile),
       .report_tags_hold              (report_tags_hold),
+      .tags_report_release_valid     (tags_report_release_valid),
+      .tags_report_release_entry     (tags_report_release_entry),
       .tags_pin_underflow            (tags_pin_underflow),
       .tags_chk_clear_pinned         (tags_chk_clear_pinned),
       .tags_chk_leave_pinned         (tags_chk_leave_pinned),
@@ -406,6 +411,7 @@ module wz_depth_cache
       .cache_split_head_valid   (cache_split_head_valid),
       .cache_split_head         (cache_split_head),
       .split_cache_head_pop     (split_cache_head_pop),
+      .queue_corrected          (queue_corrected),
       .queue_fault_valid        (queue_fault_valid),
       .queue_fault              (queue_fault),
       .queue_tags_poison_valid  (queue_tags_poison_valid),
@@ -605,7 +611,7 @@ module wz_depth_cache
   );
 
   // A codec correction in the same cycle as a bank correction is counted once
-  assign cache_ctrl_ecc_corrected = banks_ecc_corrected || (codec_corrected != '0);
+  assign cache_ctrl_ecc_corrected = banks_ecc_corrected || (codec_corrected != '0) || queue_corrected;
 
   // ===========================================================================
   // Miss tracker and fills
@@ -700,6 +706,8 @@ module wz_depth_cache
       .hiz_cache_report_ready        (hiz_cache_report_ready),
       .cache_hiz_report              (cache_hiz_report),
       .report_tags_hold              (report_tags_hold),
+      .tags_report_release_valid     (tags_report_release_valid),
+      .tags_report_release_entry     (tags_report_release_entry),
       .report_chk_seq_valid          (report_chk_seq_valid),
       .report_chk_seq_age            (report_chk_seq_age),
       .report_idle                   (report_idle)

@@ -28,6 +28,12 @@ module wz_depth_cache_chk
     input logic [LANES-1:0] cache_early_wr_ready,
     input logic [LANES-1:0] cache_late_wr_ready,
 
+    // Lane writes
+    input logic            [LANES-1:0] early_cache_wr_valid,
+    input wz_line_wr_req_t [LANES-1:0] early_cache_wr_req,
+    input logic            [LANES-1:0] late_cache_wr_valid,
+    input wz_line_wr_req_t [LANES-1:0] late_cache_wr_req,
+
     input logic            cache_ttab_lookup_valid,
     input logic            ttab_cache_lookup_ready,
     input wz_ttab_lookup_t cache_ttab_lookup,
@@ -165,6 +171,29 @@ module wz_depth_cache_chk
     assert property (banks_arb_queue_count[b] <= WQ_COUNT_W'(DC_WRITE_QUEUE));
     a_full_no_lock :
     assert property (arb_chk_queue_full[b] |=> !(arb_banks_rd_valid[b] && arb_banks_rd[b].lock));
+  end
+
+  // Bank commands name a requester, and lane writes reach the arbiter unchanged. A write
+  // past the end of a packed array in the simulation model can alter a neighbouring request.
+  for (genvar b = 0; b < DC_BANKS; b++) begin : g_bank_requester
+    a_bank_requester :
+    assert property (arb_banks_rd_valid[b] |-> arb_banks_rd[b].requester < REQ_W'(REQUESTERS))
+    else $error("bank %0d read names requester %0d", b, arb_banks_rd[b].requester);
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_write
+    a_early_write_intact :
+    assert property (early_cache_wr_valid[l] |-> req_arb_req[REQ_EARLY_WR0+l].write
+                     && req_arb_req[REQ_EARLY_WR0+l].addr == early_cache_wr_req[l].addr
+                     && req_arb_req[REQ_EARLY_WR0+l].unlock == early_cache_wr_req[l].unlock
+                     && req_arb_req[REQ_EARLY_WR0+l].data == early_cache_wr_req[l].data)
+    else $error("early lane %0d write to line %h reaches the arbiter altered", l, early_cache_wr_req[l].addr);
+    a_late_write_intact :
+    assert property (late_cache_wr_valid[l] |-> req_arb_req[REQ_LATE_WR0+l].write
+                     && req_arb_req[REQ_LATE_WR0+l].addr == late_cache_wr_req[l].addr
+                     && req_arb_req[REQ_LATE_WR0+l].unlock == late_cache_wr_req[l].unlock
+                     && req_arb_req[REQ_LATE_WR0+l].data == late_cache_wr_req[l].data)
+    else $error("late lane %0d write to line %h reaches the arbiter altered", l, late_cache_wr_req[l].addr);
   end
 
   always_ff @(posedge clk) begin
