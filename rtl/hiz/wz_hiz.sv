@@ -430,6 +430,9 @@ module wz_hiz
       .wb_busy                   (wb_busy),
       .wb_queue_count            (wb_queue_count),
       .wb_alloc_id               (wb_alloc_id),
+      .wb_done_valid             (wb_done_valid),
+      .wb_done_kind              (wb_done_kind),
+      .wb_done_error             (wb_done_error),
       .walk_active               (walk_active),
       .walk_issue_valid          (walk_issue_valid),
       .walk_op                   (walk_op),
@@ -741,6 +744,7 @@ module wz_hiz
       end
       if (walk_inval_now) begin
         meta_valid_q[walk_line_q] <= 1'b0;
+        meta_held_q[walk_line_q]  <= 1'b0;
       end
 
       // Pins, one line up and one down, which cancel on the same line
@@ -765,11 +769,11 @@ module wz_hiz
       end
 
       // Write responses: a line written again or pinned since its read stays. An error keeps
-      // the line, also during a surface invalidate, because memory holds an older record.
+      // the line, because memory holds an older record, and a surface invalidate writes it again.
       if (wb_done_valid) begin
         meta_evicting_q[wb_done_line[LineW-1:0]] <= 1'b0;
+        meta_held_q[wb_done_line[LineW-1:0]] <= wb_done_error;
         if (wb_done_error) begin
-          meta_held_q[wb_done_line[LineW-1:0]]  <= 1'b1;
           meta_dirty_q[wb_done_line[LineW-1:0]] <= 1'b1;
         end else if (wb_done_kind == WB_INVAL || (wb_done_kind == WB_EVICT &&
                      !meta_dirty_q[wb_done_line[LineW-1:0]] && meta_pins_q[wb_done_line[LineW-1:0]] == '0 &&

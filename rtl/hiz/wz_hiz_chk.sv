@@ -6,7 +6,8 @@ module wz_hiz_chk
   import wz_pkg::*;
   import wz_hiz_pkg::*;
 #(
-    parameter int unsigned LINES = 512
+    parameter int unsigned LINES = 512,
+    parameter int unsigned LINE_TAG_W = 20
 ) (
     input logic                                                       clk,
     input logic                                                       rst_n,
@@ -65,6 +66,9 @@ module wz_hiz_chk
     input logic                [         LINES-1:0]                   meta_valid_q,
     input logic                [         LINES-1:0]                   meta_filling_q,
     input logic                [         LINES-1:0]                   meta_held_q,
+    input logic                [         LINES-1:0][  LINE_TAG_W-1:0] meta_tag_q,
+    input logic                                                       front_hiz_surf_inval_valid,
+    input logic                [    SURF_IDX_W-1:0]                   front_hiz_surf_inval_idx,
     input logic                                                       l2_alloc,
     input logic                [HIZ_LINE_MAX_W-1:0]                   alloc_line,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -299,6 +303,33 @@ module wz_hiz_chk
   assert property (@(posedge clk) disable iff (!rst_n) out_releases_pin |-> meta_valid_q[out_line[LineW-1:0]])
   else $error("%m: pinned line left the cache");
 
+  // Surface invalidate leaves no line of the surface, kept or not
+  logic [SURF_IDX_W-1:0] inval_surface_q;
+  logic                  inval_surface_resident;
+
+  always_ff @(posedge clk) begin
+    if (front_hiz_surf_inval_valid) begin
+      inval_surface_q <= front_hiz_surf_inval_idx;
+    end
+  end
+
+  always_comb begin
+    inval_surface_resident = 1'b0;
+    for (int l = 0; l < LINES; l++) begin
+      if (meta_valid_q[l] && meta_tag_q[l][LINE_TAG_W-1-:SURF_IDX_W] == inval_surface_q) begin
+        inval_surface_resident = 1'b1;
+      end
+    end
+  end
+
+  a_inval_leaves_none :
+  assert property (@(posedge clk) disable iff (!rst_n) hiz_front_surf_inval_done |-> !inval_surface_resident)
+  else $error("%m: line of the invalidated surface resident when the invalidate is done");
+
+  a_held_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) meta_held_q == (meta_held_q & meta_valid_q))
+  else $error("%m: line held after it left the cache");
+
   a_done_pulses :
   assert property (@(posedge clk) disable iff (!rst_n) (hiz_ctrl_flush_done || hiz_front_surf_inval_done ||
                                                          hiz_front_clear_done) |=>
@@ -310,63 +341,67 @@ module wz_hiz_chk
 endmodule
 
 bind wz_hiz wz_hiz_chk #(
-    .LINES(Lines)
+    .LINES(Lines),
+    .LINE_TAG_W(TagW)
 ) u_hiz_chk (
-    .clk                      (clk),
-    .rst_n                    (rst_n),
-    .front_all_surface        (front_all_surface),
-    .front_hiz_desc_valid     (front_hiz_desc_valid),
-    .hiz_front_desc_ready     (hiz_front_desc_ready),
-    .front_hiz_desc           (front_hiz_desc),
-    .front_hiz_range_valid    (front_hiz_range_valid),
-    .hiz_front_range_pop      (hiz_front_range_pop),
-    .hiz_cache_desc_valid     (hiz_cache_desc_valid),
-    .cache_hiz_desc_ready     (cache_hiz_desc_ready),
-    .hiz_cache_desc           (hiz_cache_desc),
-    .hiz_front_cull_valid     (hiz_front_cull_valid),
-    .out_valid                (out_valid),
-    .desc_push                (out_desc_push),
-    .desc_in_ready            (desc_in_ready),
-    .fault_push               (fault_push),
-    .fault_in_ready           (fault_in_ready),
-    .update_push              (update_push),
-    .update_in_ready          (update_in_ready),
-    .out_op                   (out_op),
-    .hiz_front_cull_store_idx (hiz_front_cull_store_idx),
-    .hiz_ttab_lookup_valid    (hiz_ttab_lookup_valid),
-    .ttab_hiz_lookup_ready    (ttab_hiz_lookup_ready),
-    .hiz_ttab_lookup          (hiz_ttab_lookup),
-    .hiz_ttab_update_valid    (hiz_ttab_update_valid),
-    .ttab_hiz_update_ready    (ttab_hiz_update_ready),
-    .hiz_ttab_update          (hiz_ttab_update),
-    .hiz_ctrl_fault_valid     (hiz_ctrl_fault_valid),
-    .ctrl_hiz_fault_ready     (ctrl_hiz_fault_ready),
-    .hiz_ctrl_fault           (hiz_ctrl_fault),
-    .hiz_mem_rd_valid         (hiz_mem_rd_valid),
-    .mem_hiz_rd_ready         (mem_hiz_rd_ready),
-    .hiz_mem_rd_req           (hiz_mem_rd_req),
-    .mem_hiz_rdata_valid      (mem_hiz_rdata_valid),
-    .hiz_mem_wr_valid         (hiz_mem_wr_valid),
-    .mem_hiz_wr_ready         (mem_hiz_wr_ready),
-    .hiz_mem_wr_req           (hiz_mem_wr_req),
-    .hiz_mem_wdata_valid      (hiz_mem_wdata_valid),
-    .mem_hiz_wdata_ready      (mem_hiz_wdata_ready),
-    .hiz_mem_wdata            (hiz_mem_wdata),
-    .mem_hiz_wresp_valid      (mem_hiz_wresp_valid),
-    .wb_busy                  (wb_busy),
-    .wb_surface               (wb_surface),
-    .wb_line_index            (wb_line_index),
-    .fill_alloc_valid         (fill_alloc_valid),
-    .fill_alloc_ready         (fill_alloc_ready),
-    .out_releases_pin         (out_releases_pin),
-    .out_line                 (out_op.line),
-    .meta_pins_q              (meta_pins_q),
-    .meta_valid_q             (meta_valid_q),
-    .meta_filling_q           (meta_filling_q),
-    .meta_held_q              (meta_held_q),
-    .l2_alloc                 (l2_alloc),
-    .alloc_line               (alloc_line),
-    .hiz_ctrl_flush_done      (hiz_ctrl_flush_done),
-    .hiz_front_surf_inval_done(hiz_front_surf_inval_done),
-    .hiz_front_clear_done     (hiz_front_clear_done)
+    .clk                       (clk),
+    .rst_n                     (rst_n),
+    .front_all_surface         (front_all_surface),
+    .front_hiz_desc_valid      (front_hiz_desc_valid),
+    .hiz_front_desc_ready      (hiz_front_desc_ready),
+    .front_hiz_desc            (front_hiz_desc),
+    .front_hiz_range_valid     (front_hiz_range_valid),
+    .hiz_front_range_pop       (hiz_front_range_pop),
+    .hiz_cache_desc_valid      (hiz_cache_desc_valid),
+    .cache_hiz_desc_ready      (cache_hiz_desc_ready),
+    .hiz_cache_desc            (hiz_cache_desc),
+    .hiz_front_cull_valid      (hiz_front_cull_valid),
+    .out_valid                 (out_valid),
+    .desc_push                 (out_desc_push),
+    .desc_in_ready             (desc_in_ready),
+    .fault_push                (fault_push),
+    .fault_in_ready            (fault_in_ready),
+    .update_push               (update_push),
+    .update_in_ready           (update_in_ready),
+    .out_op                    (out_op),
+    .hiz_front_cull_store_idx  (hiz_front_cull_store_idx),
+    .hiz_ttab_lookup_valid     (hiz_ttab_lookup_valid),
+    .ttab_hiz_lookup_ready     (ttab_hiz_lookup_ready),
+    .hiz_ttab_lookup           (hiz_ttab_lookup),
+    .hiz_ttab_update_valid     (hiz_ttab_update_valid),
+    .ttab_hiz_update_ready     (ttab_hiz_update_ready),
+    .hiz_ttab_update           (hiz_ttab_update),
+    .hiz_ctrl_fault_valid      (hiz_ctrl_fault_valid),
+    .ctrl_hiz_fault_ready      (ctrl_hiz_fault_ready),
+    .hiz_ctrl_fault            (hiz_ctrl_fault),
+    .hiz_mem_rd_valid          (hiz_mem_rd_valid),
+    .mem_hiz_rd_ready          (mem_hiz_rd_ready),
+    .hiz_mem_rd_req            (hiz_mem_rd_req),
+    .mem_hiz_rdata_valid       (mem_hiz_rdata_valid),
+    .hiz_mem_wr_valid          (hiz_mem_wr_valid),
+    .mem_hiz_wr_ready          (mem_hiz_wr_ready),
+    .hiz_mem_wr_req            (hiz_mem_wr_req),
+    .hiz_mem_wdata_valid       (hiz_mem_wdata_valid),
+    .mem_hiz_wdata_ready       (mem_hiz_wdata_ready),
+    .hiz_mem_wdata             (hiz_mem_wdata),
+    .mem_hiz_wresp_valid       (mem_hiz_wresp_valid),
+    .wb_busy                   (wb_busy),
+    .wb_surface                (wb_surface),
+    .wb_line_index             (wb_line_index),
+    .fill_alloc_valid          (fill_alloc_valid),
+    .fill_alloc_ready          (fill_alloc_ready),
+    .out_releases_pin          (out_releases_pin),
+    .out_line                  (out_op.line),
+    .meta_pins_q               (meta_pins_q),
+    .meta_valid_q              (meta_valid_q),
+    .meta_filling_q            (meta_filling_q),
+    .meta_held_q               (meta_held_q),
+    .meta_tag_q                (meta_tag_q),
+    .front_hiz_surf_inval_valid(front_hiz_surf_inval_valid),
+    .front_hiz_surf_inval_idx  (front_hiz_surf_inval_idx),
+    .l2_alloc                  (l2_alloc),
+    .alloc_line                (alloc_line),
+    .hiz_ctrl_flush_done       (hiz_ctrl_flush_done),
+    .hiz_front_surf_inval_done (hiz_front_surf_inval_done),
+    .hiz_front_clear_done      (hiz_front_clear_done)
 );

@@ -121,17 +121,17 @@ module wz_hiz_pipe
     if (s1_valid_q) begin
       s2_op_q <= s1_op_q;
       s2_read_q <= s1_read;
-      s2_viewport_q.lo <= floor_code(
-          viewport_value(s1_draw.viewport_min, s1_format, 1'b0), s1_format
+      s2_viewport_q.lo <= hiz_floor_code(
+          depth_value_key(s1_format, viewport_value(s1_draw.viewport_min, s1_format, 1'b0))
       );
-      s2_viewport_q.hi <= ceil_code(
-          viewport_value(s1_draw.viewport_max, s1_format, 1'b1), s1_format
+      s2_viewport_q.hi <= hiz_ceil_code(
+          depth_value_key(s1_format, viewport_value(s1_draw.viewport_max, s1_format, 1'b1))
       );
-      s2_bounds_min_ceil_q <= ceil_code(s1_draw.bounds_min, s1_format);
-      s2_bounds_max_code_q <= code_of(s1_draw.bounds_max, s1_format);
-      s2_bounds_max_floor_q <= floor_code(s1_draw.bounds_max, s1_format);
-      s2_clear_q.lo <= floor_code(s1_surface.clear_depth, s1_format);
-      s2_clear_q.hi <= ceil_code(s1_surface.clear_depth, s1_format);
+      s2_bounds_min_ceil_q <= hiz_ceil_code(depth_value_key(s1_format, s1_draw.bounds_min));
+      s2_bounds_max_code_q <= hiz_key_code(depth_value_key(s1_format, s1_draw.bounds_max));
+      s2_bounds_max_floor_q <= hiz_floor_code(depth_value_key(s1_format, s1_draw.bounds_max));
+      s2_clear_q.lo <= hiz_floor_code(depth_value_key(s1_format, s1_surface.clear_depth));
+      s2_clear_q.hi <= hiz_ceil_code(depth_value_key(s1_format, s1_surface.clear_depth));
     end
   end
 

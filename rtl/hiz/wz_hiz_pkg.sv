@@ -27,6 +27,8 @@ package wz_hiz_pkg;
   localparam int unsigned HIZ_WB_W = 4;
   localparam int unsigned HIZ_FILL_ID_BASE = 48;
   localparam int unsigned HIZ_WB_ID_BASE = 52;
+  localparam int unsigned HIZ_INVAL_TRIES = 4;
+  localparam int unsigned HIZ_TRIES_W = 2;
 
   localparam logic [HIZ_CODE_W-1:0] HIZ_POISON_LO = 16'hFFFF;
   localparam logic [HIZ_CODE_W-1:0] HIZ_POISON_HI = 16'h0000;
@@ -80,41 +82,6 @@ package wz_hiz_pkg;
     logic [HIZ_LINE_TILES-1:0] clear_mask;
     hiz_range_t                clear_range;
   } hiz_op_t;
-
-  // ===========================================================================
-  // Format codes
-  // ===========================================================================
-
-  /* verilator lint_off UNUSEDSIGNAL */  // each format reads its own bits of the word
-  function automatic logic [HIZ_CODE_W-1:0] code_of(input logic [SAMPLE_WORD_W-1:0] value,
-                                                    input wz_format_e format);
-    case (format)
-      FMT_D16:   return value[15:0];
-      FMT_D24S8: return value[23:8];
-      default:   return value[29:14];
-    endcase
-  endfunction
-
-  function automatic logic low_bits_set(input logic [SAMPLE_WORD_W-1:0] value,
-                                        input wz_format_e format);
-    case (format)
-      FMT_D16:   return 1'b0;
-      FMT_D24S8: return value[7:0] != '0;
-      default:   return value[13:0] != '0;
-    endcase
-  endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic [HIZ_CODE_W-1:0] floor_code(input logic [SAMPLE_WORD_W-1:0] value,
-                                                       input wz_format_e format);
-    return hiz_code_round(code_of(value, format), 1'b0, 1'b0);
-  endfunction
-
-  function automatic logic [HIZ_CODE_W-1:0] ceil_code(input logic [SAMPLE_WORD_W-1:0] value,
-                                                      input wz_format_e format);
-    return hiz_code_round(code_of(value, format), low_bits_set(value, format), 1'b1);
-  endfunction
 
   // floor(f * 2^24) of a float32 in [0, 1]
   function automatic logic [24:0] float_fixed24(input logic [FLOAT_W-1:0] value);

@@ -27,11 +27,14 @@ module wz_hiz_walk
     input logic [LINES-1:0]                     meta_evicting_q,
 
     // Progress of the rest of the unit
-    input logic                pipeline_empty,
-    input logic [         3:0] pipe_count,
-    input logic [ HIZ_WBS-1:0] wb_busy,
-    input logic [         2:0] wb_queue_count,
-    input logic [HIZ_WB_W-1:0] wb_alloc_id,
+    input logic                        pipeline_empty,
+    input logic         [         3:0] pipe_count,
+    input logic         [ HIZ_WBS-1:0] wb_busy,
+    input logic         [         2:0] wb_queue_count,
+    input logic         [HIZ_WB_W-1:0] wb_alloc_id,
+    input logic                        wb_done_valid,
+    input hiz_wb_kind_e                wb_done_kind,
+    input logic                        wb_done_error,
 
     // Operations and results
     output logic                        walk_active,
@@ -92,6 +95,14 @@ module wz_hiz_walk
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic          [       LineW-1:0] walk_line_q;
+  logic                             retry_q;
+  logic                             drop_q;
+  logic          [ HIZ_TRIES_W-1:0] tries_q;
+  logic                             wb_settled;
+
+  if (HIZ_INVAL_TRIES < 2 || HIZ_INVAL_TRIES > (1 << HIZ_TRIES_W)) begin : g_bad_tries
+    $error("wz_hiz_walk: HIZ_INVAL_TRIES does not fit its counter");
+  end
 
   // ===========================================================================
   // Line scan
@@ -198,10 +209,10 @@ module wz_hiz_walk
           walk_issue_valid = meta_dirty_q[walk_line_q];
         end
         JOB_INVAL: begin
-          walk_op.kind     = OP_WB;
-          walk_op.wb_kind  = WB_INVAL;
-          walk_issue_valid = (walk_surface == inval_surface_q) && meta_dirty_q[walk_line_q];
-          walk_inval_now   = (walk_surface == inval_surface_q) && !meta_dirty_q[walk_line_q];
+          walk_op.kind = OP_WB;
+          walk_op.wb_kind = WB_INVAL;
+          walk_issue_valid = (walk_surface == inval_surface_q) && meta_dirty_q[walk_line_q] && !drop_q;
+          walk_inval_now   = (walk_surface == inval_surface_q) && (!meta_dirty_q[walk_line_q] || drop_q);
         end
         default: begin
           walk_op.kind     = OP_CLEAR;
@@ -211,7 +222,8 @@ module wz_hiz_walk
     end
   end
 
-  assign walk_skip = (walk_state_q == WALK_LINES) && (!walk_issue_valid || walk_take);
+  assign walk_skip  = (walk_state_q == WALK_LINES) && (!walk_issue_valid || walk_take);
+  assign wb_settled = (wb_busy == '0) && (wb_queue_count == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -220,6 +232,9 @@ module wz_hiz_walk
       walk_line_q     <= '0;
       flush_pending_q <= 1'b0;
       inval_pending_q <= 1'b0;
+      retry_q         <= 1'b0;
+      drop_q          <= 1'b0;
+      tries_q         <= '0;
     end else begin
       if (ctrl_hiz_flush_req) begin
         flush_pending_q <= 1'b1;
@@ -227,11 +242,17 @@ module wz_hiz_walk
       if (front_hiz_surf_inval_valid) begin
         inval_pending_q <= 1'b1;
       end
+      if (wb_done_valid && wb_done_error && wb_done_kind == WB_INVAL) begin
+        retry_q <= 1'b1;
+      end
       case (walk_state_q)
         WALK_IDLE: begin
           if (walk_start) begin
             walk_state_q <= WALK_DRAIN;
             walk_line_q  <= '0;
+            retry_q      <= 1'b0;
+            drop_q       <= 1'b0;
+            tries_q      <= '0;
             if (inval_pending_q) begin
               walk_job_q      <= JOB_INVAL;
               inval_pending_q <= front_hiz_surf_inval_valid;
@@ -244,8 +265,9 @@ module wz_hiz_walk
           end
         end
         WALK_DRAIN: begin
-          // A fast clear also waits for its own write-backs
-          if (pipeline_empty && (walk_job_q != JOB_CLEAR || ((wb_busy == '0) && (wb_queue_count == '0)))) begin
+          // A fast clear and a surface invalidate also wait for earlier write-backs, so a failed
+          // eviction of the surface is seen by the invalidate's own passes
+          if (pipeline_empty && (walk_job_q == JOB_FLUSH || wb_settled)) begin
             walk_state_q <= WALK_LINES;
           end
         end
@@ -260,8 +282,22 @@ module wz_hiz_walk
           end
         end
         WALK_WAIT: begin
-          if ((pipe_count == '0) && (wb_busy == '0) && (wb_queue_count == '0)) begin
-            walk_state_q <= WALK_DONE;
+          // A line of the invalidated surface whose write-back failed is written again to its
+          // old address, because the commit copies the new entry only after this walk. After
+          // the last try the line is dropped, so it never serves the new entry.
+          if ((pipe_count == '0) && wb_settled) begin
+            if (walk_job_q == JOB_INVAL && retry_q) begin
+              walk_state_q <= WALK_LINES;
+              walk_line_q  <= '0;
+              retry_q      <= 1'b0;
+              if (tries_q == HIZ_TRIES_W'(HIZ_INVAL_TRIES - 1)) begin
+                drop_q <= 1'b1;
+              end else begin
+                tries_q <= tries_q + 1'b1;
+              end
+            end else begin
+              walk_state_q <= WALK_DONE;
+            end
           end
         end
         default: walk_state_q <= WALK_IDLE;
@@ -275,8 +311,8 @@ module wz_hiz_walk
     end
     if (clear_take) begin
       clear_q <= front_hiz_clear;
-      clear_range_q.lo <= floor_code(front_hiz_clear.clear_depth, clear_surface_entry.format);
-      clear_range_q.hi <= ceil_code(front_hiz_clear.clear_depth, clear_surface_entry.format);
+      clear_range_q.lo <= hiz_floor_code(depth_value_key(clear_surface_entry.format, front_hiz_clear.clear_depth));
+      clear_range_q.hi <= hiz_ceil_code(depth_value_key(clear_surface_entry.format, front_hiz_clear.clear_depth));
       clear_whole_q    <= (front_hiz_clear.x0 == '0) && (front_hiz_clear.y0 == '0) &&
           ({1'b0, front_hiz_clear.x1} >= ((TILE_COORD_W + 1)'(1) << clear_surface_entry.tiles_x_log2) - 1'b1) &&
           ({1'b0, front_hiz_clear.y1} >= ((TILE_COORD_W + 1)'(1) << clear_surface_entry.tiles_y_log2) - 1'b1);
