@@ -205,8 +205,6 @@ module wz_tile_table
   logic          [    TTAB_LINE_W-1:0]                   wb_done_line;
   logic                                                  wb_done_evict;
   logic                                                  wb_done_error;
-  logic                                                  wb_idle;
-
   logic                                                  walk_hold;
   logic                                                  freeze;
   logic                                                  walk_job;
@@ -214,14 +212,7 @@ module wz_tile_table
   logic          [    TTAB_LINE_W-1:0]                   walk_line_q;
   logic                                                  partner_job;
   logic          [    TTAB_LINE_W-1:0]                   partner_line_q;
-  logic                                                  walk_idle;
   logic                                                  job_ready;
-  logic                                                  job_valid;
-  logic          [                2:0]                   job_count;
-  logic                                                  job_out_valid;
-  logic                                                  job_out_ready;
-  ttab_job_t                                             job_out;
-
   wz_ttab_tags #(
       .CACHE_IN_ORDER(CACHE_IN_ORDER)
   ) u_tags (
@@ -498,16 +489,18 @@ module wz_tile_table
   );
 
   // ===========================================================================
-  // Write-backs, flush and invalidate walk
+  // Write-backs, flush walk, fast clear and faults
   // ===========================================================================
 
   logic pipe_drained;
-
+  logic write_idle;
+  logic wb_corrected;
   assign pipe_drained = !s2_valid_q && !s3_valid_q && !park_head_valid && (miss_active == '0);
 
-  wz_ttab_walk u_walk (
+  wz_ttab_write u_write (
       .clk                        (clk),
       .rst_n                      (rst_n),
+      .front_all_surface          (front_all_surface),
       .line_state_q               (line_state_q),
       .line_surface_q             (line_surface_q),
       .line_block_q               (line_block_q),
@@ -520,13 +513,7 @@ module wz_tile_table
       .start_evict                (start_evict),
       .victim_line                (victim_line),
       .pipe_drained               (pipe_drained),
-      .wb_idle                    (wb_idle),
       .job_ready                  (job_ready),
-      .job_valid                  (job_valid),
-      .job_count                  (job_count),
-      .job_out_valid              (job_out_valid),
-      .job_out_ready              (job_out_ready),
-      .job_out                    (job_out),
       .walk_hold                  (walk_hold),
       .freeze                     (freeze),
       .walk_job                   (walk_job),
@@ -534,265 +521,46 @@ module wz_tile_table
       .walk_line_q                (walk_line_q),
       .partner_job                (partner_job),
       .partner_line_q             (partner_line_q),
-      .walk_idle                  (walk_idle)
+      .wb_ram_read                (wb_ram_read),
+      .wb_ram_addr                (wb_ram_addr),
+      .ram_rdata                  (ram_rdata),
+      .wb_done_valid              (wb_done_valid),
+      .wb_done_line               (wb_done_line),
+      .wb_done_evict              (wb_done_evict),
+      .wb_done_error              (wb_done_error),
+      .wb_corrected               (wb_corrected),
+      .miss_evicting              (miss_evicting),
+      .front_ttab_clear_valid     (front_ttab_clear_valid),
+      .ttab_front_clear_ready     (ttab_front_clear_ready),
+      .front_ttab_clear           (front_ttab_clear),
+      .ttab_front_clear_done      (ttab_front_clear_done),
+      .clear_req_valid            (clear_req_valid),
+      .clear_req_ready            (clear_req_ready),
+      .clear_req                  (clear_req),
+      .clear_written              (s3_valid_q && s3_request_q.is_clear),
+      .raw_job_valid              (raw_job_valid),
+      .raw_job_ready              (raw_job_ready),
+      .raw_job                    (raw_job),
+      .raw_count                  (raw_count),
+      .ttab_mem_wr_valid          (ttab_mem_wr_valid),
+      .mem_ttab_wr_ready          (mem_ttab_wr_ready),
+      .ttab_mem_wr_req            (ttab_mem_wr_req),
+      .ttab_mem_wdata_valid       (ttab_mem_wdata_valid),
+      .mem_ttab_wdata_ready       (mem_ttab_wdata_ready),
+      .ttab_mem_wdata             (ttab_mem_wdata),
+      .mem_ttab_wresp_valid       (mem_ttab_wresp_valid),
+      .mem_ttab_wresp             (mem_ttab_wresp),
+      .access_fault_valid         (access_fault_valid),
+      .access_fault_ready         (access_fault_ready),
+      .access_fault               (access_fault),
+      .ttab_ctrl_fault_valid      (ttab_ctrl_fault_valid),
+      .ctrl_ttab_fault_ready      (ctrl_ttab_fault_ready),
+      .ttab_ctrl_fault            (ttab_ctrl_fault),
+      .ttab_hiz_poison_valid      (ttab_hiz_poison_valid),
+      .hiz_ttab_poison_ready      (hiz_ttab_poison_ready),
+      .ttab_hiz_poison            (ttab_hiz_poison),
+      .write_idle                 (write_idle)
   );
-
-  logic          wb_mem_wr_valid;
-  logic          wb_mem_wr_ready;
-  wz_mem_req_t   wb_mem_wr_req;
-  logic          wb_mem_wdata_valid;
-  logic          wb_mem_wdata_ready;
-  wz_mem_wdata_t wb_mem_wdata;
-  logic          wb_fault_valid;
-  logic          wb_fault_ready;
-  wz_fault_rec_t wb_fault;
-  logic          wb_corrected;
-  logic          resp_raw;
-  /* verilator lint_off UNUSEDSIGNAL */  // an error response keeps the line whatever the job
-  logic          wb_done_force;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign resp_raw = (mem_ttab_wresp.id >= AXI_ID_W'(TTAB_RAW_ID_BASE));
-
-  wz_ttab_wb #(
-      .LINES    (TTAB_LINES),
-      .LINE_BITS(TTAB_LINE_BITS)
-  ) u_wb (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .front_all_surface   (front_all_surface),
-      .wb_job_valid        (job_out_valid),
-      .wb_job_ready        (job_out_ready),
-      .wb_job_way          (job_out.line),
-      .wb_job_evict        (job_out.evict),
-      .wb_job_force        (job_out.force_drop),
-      .wb_job_surface      (job_out.surface),
-      .wb_job_block        (job_out.block),
-      .wb_ram_read         (wb_ram_read),
-      .wb_ram_addr         (wb_ram_addr),
-      .wb_ram_rdata        (ram_rdata),
-      .ttab_mem_wr_valid   (wb_mem_wr_valid),
-      .mem_ttab_wr_ready   (wb_mem_wr_ready),
-      .ttab_mem_wr_req     (wb_mem_wr_req),
-      .ttab_mem_wdata_valid(wb_mem_wdata_valid),
-      .mem_ttab_wdata_ready(wb_mem_wdata_ready),
-      .ttab_mem_wdata      (wb_mem_wdata),
-      .mem_ttab_wresp_valid(mem_ttab_wresp_valid && !resp_raw),
-      .mem_ttab_wresp      (mem_ttab_wresp),
-      .wb_done_valid       (wb_done_valid),
-      .wb_done_way         (wb_done_line),
-      .wb_done_evict       (wb_done_evict),
-      .wb_done_force       (wb_done_force),
-      .wb_done_error       (wb_done_error),
-      .wb_fault_valid      (wb_fault_valid),
-      .wb_fault_ready      (wb_fault_ready),
-      .wb_fault            (wb_fault),
-      .wb_corrected        (wb_corrected),
-      .wb_idle             (wb_idle)
-  );
-
-  // ===========================================================================
-  // Fast clear and raw tiles of the old clear value
-  // ===========================================================================
-
-  logic                 clear_quiet;
-  logic                 clear_settled;
-  logic                 clear_busy;
-  logic           [4:0] clear_open_q;
-  logic                 raw_idle;
-  logic                 raw_mem_wr_valid;
-  logic                 raw_mem_wr_ready;
-  wz_mem_req_t          raw_mem_wr_req;
-  logic                 raw_mem_wdata_valid;
-  logic                 raw_mem_wdata_ready;
-  wz_mem_wdata_t        raw_mem_wdata;
-  logic                 raw_poison_valid;
-  logic                 raw_poison_ready;
-  wz_hiz_poison_t       raw_poison;
-
-  // Lines handed to the pipeline and not yet written
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      clear_open_q <= '0;
-    end else begin
-      clear_open_q <= clear_open_q + 5'(clear_req_valid && clear_req_ready) - 5'(s3_valid_q && s3_request_q.is_clear);
-    end
-  end
-
-  assign clear_settled = (clear_open_q == '0) && (raw_count == '0);
-  assign clear_quiet   = (job_count == '0) && !job_valid && wb_idle && (miss_evicting == '0);
-
-  wz_ttab_clear u_clear (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .front_all_surface     (front_all_surface),
-      .front_ttab_clear_valid(front_ttab_clear_valid),
-      .ttab_front_clear_ready(ttab_front_clear_ready),
-      .front_ttab_clear      (front_ttab_clear),
-      .ttab_front_clear_done (ttab_front_clear_done),
-      .clear_quiet           (clear_quiet),
-      .clear_settled         (clear_settled),
-      .raw_idle              (raw_idle),
-      .clear_busy            (clear_busy),
-      .clear_req_valid       (clear_req_valid),
-      .clear_req_ready       (clear_req_ready),
-      .clear_req             (clear_req)
-  );
-
-  wz_ttab_raw u_raw (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .front_all_surface  (front_all_surface),
-      .raw_job_valid      (raw_job_valid),
-      .raw_job_ready      (raw_job_ready),
-      .raw_job            (raw_job),
-      .raw_mem_wr_valid   (raw_mem_wr_valid),
-      .mem_raw_wr_ready   (raw_mem_wr_ready),
-      .raw_mem_wr_req     (raw_mem_wr_req),
-      .raw_mem_wdata_valid(raw_mem_wdata_valid),
-      .mem_raw_wdata_ready(raw_mem_wdata_ready),
-      .raw_mem_wdata      (raw_mem_wdata),
-      .mem_raw_wresp_valid(mem_ttab_wresp_valid && resp_raw),
-      .mem_raw_wresp      (mem_ttab_wresp),
-      .raw_poison_valid   (raw_poison_valid),
-      .raw_poison_ready   (raw_poison_ready),
-      .raw_poison         (raw_poison),
-      .raw_idle           (raw_idle)
-  );
-
-  // ===========================================================================
-  // Memory write port, shared by line write-backs and raw tiles
-  // ===========================================================================
-
-  // Data follows the order of the requests taken, so the owner of each request is queued.
-  // A raw request that was offered and not taken keeps the port until it is taken.
-  localparam int unsigned OwnerDepth = 16;
-
-  logic                            take_raw;
-  logic                            raw_locked_q;
-  logic                            owner_room;
-  logic                            owner_valid;
-  logic                            owner_raw;
-  logic                            owner_in_ready;
-  logic [$clog2(OwnerDepth+1)-1:0] owner_count;
-
-  assign take_raw = raw_mem_wr_valid && (!wb_mem_wr_valid || raw_locked_q);
-  assign owner_room = (owner_count < ($clog2(OwnerDepth + 1))'(OwnerDepth));
-
-  assign ttab_mem_wr_valid = (wb_mem_wr_valid || raw_mem_wr_valid) && owner_room;
-  assign ttab_mem_wr_req = take_raw ? raw_mem_wr_req : wb_mem_wr_req;
-  assign wb_mem_wr_ready = mem_ttab_wr_ready && owner_room && !take_raw;
-  assign raw_mem_wr_ready = mem_ttab_wr_ready && owner_room && take_raw;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      raw_locked_q <= 1'b0;
-    end else begin
-      raw_locked_q <= take_raw && ttab_mem_wr_valid && !mem_ttab_wr_ready;
-    end
-  end
-
-  wz_fifo #(
-      .WIDTH(1),
-      .DEPTH(OwnerDepth)
-  ) u_owner_fifo (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (ttab_mem_wr_valid && mem_ttab_wr_ready),
-      .fifo_in_ready (owner_in_ready),
-      .fifo_in_data  (take_raw),
-      .fifo_out_valid(owner_valid),
-      .fifo_out_ready(ttab_mem_wdata_valid && mem_ttab_wdata_ready && ttab_mem_wdata.last),
-      .fifo_out_data (owner_raw),
-      .fifo_count    (owner_count)
-  );
-
-  assign ttab_mem_wdata_valid = owner_valid && (owner_raw ? raw_mem_wdata_valid : wb_mem_wdata_valid);
-  assign ttab_mem_wdata = owner_raw ? raw_mem_wdata : wb_mem_wdata;
-  assign wb_mem_wdata_ready = owner_valid && !owner_raw && mem_ttab_wdata_ready;
-  assign raw_mem_wdata_ready = owner_valid && owner_raw && mem_ttab_wdata_ready;
-
-  // ===========================================================================
-  // Fault records and poison requests to HiZ
-  // ===========================================================================
-
-  // A record of an uncorrectable state also poisons the tile in HiZ, and a failed raw-tile
-  // write poisons its tile without a record of its own. Both leave together or not at all.
-  localparam int unsigned PoisonDepth = 4;
-
-  logic                                       fault_valid_q;
-  wz_fault_rec_t                              fault_q;
-  logic                                       fault_last_wb_q;
-  logic                                       fault_load;
-  logic                                       pick_wb;
-  logic                                       pick_access;
-  logic                                       pick_raw;
-  logic                                       poison_push;
-  logic                                       poison_in_ready;
-  wz_hiz_poison_t                             poison_in;
-  logic           [$clog2(PoisonDepth+1)-1:0] poison_count;
-
-  assign fault_load = !fault_valid_q || ctrl_ttab_fault_ready;
-  assign pick_wb = wb_fault_valid && (!access_fault_valid || !fault_last_wb_q);
-  assign pick_access = access_fault_valid && !pick_wb;
-  assign pick_raw = raw_poison_valid && !wb_fault_valid && !access_fault_valid;
-
-  assign wb_fault_ready = pick_wb && fault_load && poison_in_ready;
-  assign access_fault_ready = pick_access && fault_load && (!access_fault.poison || poison_in_ready);
-  assign raw_poison_ready = pick_raw && poison_in_ready;
-
-  always_comb begin
-    poison_in = raw_poison;
-    if (pick_wb) begin
-      poison_in.tile.surface = wb_fault.surface;
-      poison_in.tile.tile_x  = wb_fault.tile_x;
-      poison_in.tile.tile_y  = wb_fault.tile_y;
-      poison_in.draw_idx     = '0;
-    end else if (pick_access) begin
-      poison_in.tile.surface = access_fault.rec.surface;
-      poison_in.tile.tile_x  = access_fault.rec.tile_x;
-      poison_in.tile.tile_y  = access_fault.rec.tile_y;
-      poison_in.draw_idx     = '0;
-    end
-  end
-
-  assign poison_push = wb_fault_ready || (access_fault_ready && access_fault.poison) || raw_poison_ready;
-
-  wz_fifo #(
-      .WIDTH($bits(wz_hiz_poison_t)),
-      .DEPTH(PoisonDepth)
-  ) u_poison_fifo (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (poison_push),
-      .fifo_in_ready (poison_in_ready),
-      .fifo_in_data  (poison_in),
-      .fifo_out_valid(ttab_hiz_poison_valid),
-      .fifo_out_ready(hiz_ttab_poison_ready),
-      .fifo_out_data (ttab_hiz_poison),
-      .fifo_count    (poison_count)
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fault_valid_q   <= 1'b0;
-      fault_last_wb_q <= 1'b0;
-    end else if (fault_load) begin
-      fault_valid_q <= wb_fault_ready || (access_fault_ready && access_fault.log);
-      if (wb_fault_ready || access_fault_ready) begin
-        fault_last_wb_q <= wb_fault_ready;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fault_load) begin
-      fault_q <= pick_wb ? wb_fault : access_fault.rec;
-    end
-  end
-
-  assign ttab_ctrl_fault_valid = fault_valid_q;
-  assign ttab_ctrl_fault       = fault_q;
 
   // ===========================================================================
   // Corrections and idle
@@ -817,17 +585,11 @@ module wz_tile_table
       idle_q <= 1'b0;
     end else begin
       idle_q <= input_idle && !s2_valid_q && !s3_valid_q && !answer_busy && (park_count == '0) &&
-          (miss_active == '0) && !clear_busy && walk_idle && (job_count == '0) && wb_idle && raw_idle &&
-          (raw_count == '0) && (fault_count == '0) && !fault_valid_q && (poison_count == '0) &&
-          (owner_count == '0) && (corrected_pending_q == '0);
+          (miss_active == '0) && write_idle && (raw_count == '0) && (fault_count == '0) &&
+          (corrected_pending_q == '0);
     end
   end
 
   assign ttab_ctrl_idle = idle_q;
-
-  /* verilator lint_off UNUSEDSIGNAL */  // room is checked before each push
-  logic unused_ready;
-  assign unused_ready = owner_in_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -4,6 +4,7 @@
 
 module wz_tile_table_chk
   import wz_pkg::*;
+  import wz_ttab_pkg::*;
 (
     input logic                 clk,
     input logic                 rst_n,
@@ -33,6 +34,7 @@ module wz_tile_table_chk
     input logic                 ttab_front_surf_inval_done,
     input logic                 front_ttab_clear_valid,
     input logic                 ttab_front_clear_ready,
+    input wz_clear_cmd_t        front_ttab_clear,
     input logic                 ttab_front_clear_done,
     input logic                 ttab_hiz_poison_valid,
     input logic                 hiz_ttab_poison_ready,
@@ -41,7 +43,13 @@ module wz_tile_table_chk
     input logic                 owner_raw,
     input logic                 park_push,
     input logic                 park_room,
-    input logic           [3:0] miss_active
+    input logic           [3:0] miss_active,
+    input logic                 s3_valid_q,
+    input ttab_op_e             s3_op_q,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the clear fields and the tile are checked
+    input ttab_request_t        s3_request_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic           [5:0] s3_tile_q
 );
 
   localparam int unsigned MaxLookups = 16;
@@ -146,6 +154,33 @@ module wz_tile_table_chk
   assert property (@(posedge clk) disable iff (!rst_n) ttab_front_clear_done |=> !ttab_front_clear_done)
   else $error("%m: fast-clear done longer than a cycle");
 
+  // Unreadable line of a fast clear: the record names a tile of the rectangle, one that the
+  // request clears, or one that it leaves when it writes raw tiles. A raw-tile request whose
+  // line holds no tile of the rectangle names the line's first tile and is not checked.
+  /* verilator lint_off UNUSEDSIGNAL */  // the clear value is not checked here
+  wz_clear_cmd_t clear_cmd_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          clear_lost;
+  logic          lost_checked;
+  logic          lost_in_rect;
+
+  always_ff @(posedge clk) begin
+    if (front_ttab_clear_valid && ttab_front_clear_ready) begin
+      clear_cmd_q <= front_ttab_clear;
+    end
+  end
+
+  assign clear_lost = s3_valid_q && (s3_op_q == OP_FILL_FAILED) && s3_request_q.is_clear;
+  assign lost_checked = !s3_request_q.materialize || (!s3_request_q.clear_single && (s3_request_q.clear_mask != '1));
+  assign lost_in_rect = (s3_request_q.tile.surface == clear_cmd_q.surface) &&
+      (s3_request_q.tile.tile_x >= clear_cmd_q.x0) && (s3_request_q.tile.tile_x <= clear_cmd_q.x1) &&
+      (s3_request_q.tile.tile_y >= clear_cmd_q.y0) && (s3_request_q.tile.tile_y <= clear_cmd_q.y1) &&
+      (s3_request_q.clear_mask[s3_tile_q] == !s3_request_q.materialize);
+
+  a_clear_lost_tile :
+  assert property (@(posedge clk) disable iff (!rst_n) clear_lost && lost_checked |-> clear_running_q && lost_in_rect)
+  else $error("%m: unreadable fast-clear line reported for a tile outside the rectangle");
+
   // Line writes use IDs 32 to 43, raw tiles of a fast clear 44 to 47
   a_write_shape :
   assert property (@(posedge clk) disable iff (!rst_n) ttab_mem_wr_valid |->
@@ -241,13 +276,18 @@ bind wz_tile_table wz_tile_table_chk u_tile_table_chk (
     .ttab_front_surf_inval_done(ttab_front_surf_inval_done),
     .front_ttab_clear_valid    (front_ttab_clear_valid),
     .ttab_front_clear_ready    (ttab_front_clear_ready),
+    .front_ttab_clear          (front_ttab_clear),
     .ttab_front_clear_done     (ttab_front_clear_done),
     .ttab_hiz_poison_valid     (ttab_hiz_poison_valid),
     .hiz_ttab_poison_ready     (hiz_ttab_poison_ready),
     .ttab_hiz_poison           (ttab_hiz_poison),
-    .owner_valid               (owner_valid),
-    .owner_raw                 (owner_raw),
+    .owner_valid               (u_write.u_wr_port.owner_valid),
+    .owner_raw                 (u_write.u_wr_port.owner_raw),
     .park_push                 (park_push),
     .park_room                 (park_room),
-    .miss_active               (miss_active)
+    .miss_active               (miss_active),
+    .s3_valid_q                (s3_valid_q),
+    .s3_op_q                   (s3_op_q),
+    .s3_request_q              (s3_request_q),
+    .s3_tile_q                 (s3_tile_q)
 );

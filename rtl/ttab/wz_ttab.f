@@ -9,4 +9,7 @@ rtl/ttab/wz_ttab_tags.sv
 rtl/ttab/wz_ttab_lines.sv
 rtl/ttab/wz_ttab_access.sv
 rtl/ttab/wz_ttab_walk.sv
+rtl/ttab/wz_ttab_wr_port.sv
+rtl/ttab/wz_ttab_fault.sv
+rtl/ttab/wz_ttab_write.sv
 rtl/ttab/wz_tile_table.sv

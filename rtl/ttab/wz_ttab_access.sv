@@ -312,11 +312,7 @@ module wz_ttab_access
     fault_in.rec.draw_idx = '0;
     fault_in.log          = 1'b1;
     fault_in.poison       = ecc_fault;
-    if (ecc_fault) begin
-      fault_in.rec.addr = s3_surface.tstate_base + ADDR_W'({s3_block_q, s3_tile_q[5:2]});
-    end else begin
-      fault_in.rec.addr = s3_surface.tstate_base + ADDR_W'({s3_block_q, 4'd0});
-    end
+    fault_in.rec.addr     = s3_surface.tstate_base + ADDR_W'({s3_block_q, s3_tile_q[5:2]});
   end
 
   // Room is checked before a request enters this stage

@@ -180,10 +180,13 @@ module wz_ttab_clear
   // Line request with its tile mask
   // ===========================================================================
 
-  logic [ 7:0] column_in;
-  logic [ 7:0] row_in;
-  logic [63:0] block_mask;
-  logic        send;
+  logic [             7:0] column_in;
+  logic [             7:0] row_in;
+  logic [            63:0] block_mask;
+  logic                    send;
+  logic                    line_in_rect;
+  logic [TILE_COORD_W-1:0] name_x;
+  logic [TILE_COORD_W-1:0] name_y;
 
   for (genvar i = 0; i < 8; i++) begin : g_edges
     logic [TILE_COORD_W:0] column;
@@ -198,6 +201,14 @@ module wz_ttab_clear
   for (genvar t = 0; t < 64; t++) begin : g_mask
     assign block_mask[t] = column_in[{t[4], t[2], t[0]}] && row_in[{t[5], t[3], t[1]}];
   end
+
+  // A line request names the first tile of the rectangle in its line, because a record of an
+  // unreadable line carries that tile's state address. Tile order rises with x and with y, so
+  // it is the smallest x and y of the rectangle within the line. A line outside the rectangle
+  // names its own first tile.
+  assign line_in_rect = (column_in != '0) && (row_in != '0);
+  assign name_x = (block_mode_q && line_in_rect && (cmd_q.x0 > x_q)) ? cmd_q.x0 : x_q;
+  assign name_y = (block_mode_q && line_in_rect && (cmd_q.y0 > y_q)) ? cmd_q.y0 : y_q;
 
   // The surface walk skips lines and tiles that lie wholly inside the rectangle
   assign send = !raw_phase || (block_mode_q ? (block_mask != '1) : !(column_in[0] && row_in[0]));
@@ -218,8 +229,8 @@ module wz_ttab_clear
       clear_req.clear_single <= !block_mode_q;
       clear_req.clear_mask   <= raw_phase ? ~block_mask : block_mask;
       clear_req.tile.surface <= cmd_q.surface;
-      clear_req.tile.tile_x  <= x_q;
-      clear_req.tile.tile_y  <= y_q;
+      clear_req.tile.tile_x  <= name_x;
+      clear_req.tile.tile_y  <= name_y;
     end
   end
 

@@ -128,30 +128,14 @@ module wz_ttab_input
   // ===========================================================================
 
   /* verilator lint_off UNUSEDSIGNAL */  // only the tile counts are used here
-  wz_surface_t                    head_surface;
+  wz_surface_t              head_surface;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [             3:0] head_log2_x;
-  logic        [             3:0] head_log2_y;
-  logic        [             3:0] head_common;
-  logic        [      IndexW-1:0] head_interleaved;
-  logic        [TILE_COORD_W-1:0] head_longer;
-  logic        [      IndexW-1:0] head_index;
+  logic        [IndexW-1:0] head_index;
 
   assign head_surface = front_all_surface[head_request.tile.surface];
-  assign head_log2_x  = (head_surface.tiles_x_log2 > 4'(TILE_COORD_W)) ? 4'(TILE_COORD_W) : head_surface.tiles_x_log2;
-  assign head_log2_y  = (head_surface.tiles_y_log2 > 4'(TILE_COORD_W)) ? 4'(TILE_COORD_W) : head_surface.tiles_y_log2;
-  assign head_common = (head_log2_x < head_log2_y) ? head_log2_x : head_log2_y;
-  assign head_longer  = (head_log2_x > head_log2_y) ? head_request.tile.tile_x : head_request.tile.tile_y;
-
-  always_comb begin
-    for (int i = 0; i < TILE_COORD_W; i++) begin
-      head_interleaved[2*i]   = head_request.tile.tile_x[i];
-      head_interleaved[2*i+1] = head_request.tile.tile_y[i];
-    end
-  end
-
-  assign head_index = (head_interleaved & ~({IndexW{1'b1}} << {head_common, 1'b0})) |
-      ((IndexW'(head_longer) >> head_common) << {head_common, 1'b0});
+  assign head_index = tile_index(
+      head_request.tile.tile_x, head_request.tile.tile_y, head_surface.tiles_x_log2, head_surface.tiles_y_log2
+  );
 
   assign head_ready = s1_ready;
 

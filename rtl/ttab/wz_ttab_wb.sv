@@ -77,8 +77,12 @@ module wz_ttab_wb
   /* verilator lint_on UNUSEDSIGNAL */
   wz_tile_ref_t                    job_ref;
 
-  // A job enters only with room for its record, its data and a fault record
-  assign wb_job_ready = active_q && id_free && !e2_valid_q && (fault_count != 2'd2) && (queue_count < 3'(QueueDepth));
+  logic                            bad_pending;
+
+  // A job enters only with room for its record, its data and a fault record, and after the
+  // records of the previous line have all been taken
+  assign wb_job_ready = active_q && id_free && !e2_valid_q && !bad_pending && (fault_count != 2'd2) &&
+      (queue_count < 3'(QueueDepth));
   assign wb_ram_read = wb_job_valid && wb_job_ready;
   assign wb_ram_addr = wb_job_way;
 
@@ -116,8 +120,6 @@ module wz_ttab_wb
   logic [Tiles-1:0]      tile_single;
   logic [Tiles-1:0]      tile_double;
   logic [    127:0]      line_payload;
-  logic                  bad_found;
-  logic [      5:0]      bad_tile;
 
   for (genvar t = 0; t < Tiles; t++) begin : g_decode
     wz_secded_dec #(
@@ -134,16 +136,6 @@ module wz_ttab_wb
     assign line_payload[2*t+:2] = tile_double[t] ? 2'(TSTATE_RAW) : tile_state[t];
   end
 
-  always_comb begin
-    bad_found = 1'b0;
-    bad_tile  = '0;
-    for (int t = Tiles - 1; t >= 0; t--) begin
-      if (tile_double[t]) begin
-        bad_found = 1'b1;
-        bad_tile  = 6'(t);
-      end
-    end
-  end
 
   // ===========================================================================
   // Requests, data and responses
@@ -206,27 +198,64 @@ module wz_ttab_wb
   // Errors found while reading the line out
   // ===========================================================================
 
-  logic          fault_in_valid;
-  wz_fault_rec_t fault_in;
-  logic          fault_in_ready;
-  wz_tile_ref_t  bad_ref;
+  // Every uncorrectable state of the line gives its own record, lowest tile first, one per
+  // cycle, and the next job waits until the last one is taken
+  logic                             fault_in_valid;
+  wz_fault_rec_t                    fault_in;
+  logic                             fault_in_ready;
+  logic          [       Tiles-1:0] bad_mask_q;
+  logic          [  SURF_IDX_W-1:0] bad_surface_q;
+  logic          [TTAB_BLOCK_W-1:0] bad_block_q;
+  logic          [             5:0] bad_tile;
+  logic          [       Tiles-1:0] bad_taken;
+  wz_tile_ref_t                     bad_ref;
   /* verilator lint_off UNUSEDSIGNAL */  // only the tile-count fields and base are used
-  wz_surface_t   e2_surface_entry;
+  wz_surface_t                      bad_surface_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign e2_surface_entry = front_all_surface[e2_surface_q];
+  assign bad_pending = (bad_mask_q != '0);
+
+  always_comb begin
+    bad_tile = '0;
+    for (int t = Tiles - 1; t >= 0; t--) begin
+      if (bad_mask_q[t]) begin
+        bad_tile = 6'(t);
+      end
+    end
+  end
+
+  assign bad_taken = (fault_in_valid && fault_in_ready) ? (Tiles'(1) << bad_tile) : '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bad_mask_q <= '0;
+    end else if (e2_valid_q) begin
+      bad_mask_q <= tile_double;
+    end else begin
+      bad_mask_q <= bad_mask_q & ~bad_taken;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (e2_valid_q) begin
+      bad_surface_q <= e2_surface_q;
+      bad_block_q   <= e2_block_q;
+    end
+  end
+
+  assign bad_surface_entry = front_all_surface[bad_surface_q];
   assign bad_ref = tile_of_index(
-      e2_surface_q,
+      bad_surface_q,
       {
-        e2_block_q, bad_tile
+        bad_block_q, bad_tile
       },
-      e2_surface_entry.tiles_x_log2,
-      e2_surface_entry.tiles_y_log2
+      bad_surface_entry.tiles_x_log2,
+      bad_surface_entry.tiles_y_log2
   );
 
-  assign fault_in_valid = e2_valid_q && bad_found;
+  assign fault_in_valid = bad_pending;
   assign fault_in.cause = FAULT_ECC_TTAB;
-  assign fault_in.addr = e2_surface_entry.tstate_base + ADDR_W'({e2_block_q, bad_tile[5:2]});
+  assign fault_in.addr = bad_surface_entry.tstate_base + ADDR_W'({bad_block_q, bad_tile[5:2]});
   assign fault_in.surface = bad_ref.surface;
   assign fault_in.tile_x = bad_ref.tile_x;
   assign fault_in.tile_y = bad_ref.tile_y;
@@ -259,7 +288,7 @@ module wz_ttab_wb
   end
 
   assign wb_corrected = corrected_q;
-  assign wb_idle = records_idle && !e2_valid_q && (fault_count == '0);
+  assign wb_idle = records_idle && !e2_valid_q && !bad_pending && (fault_count == '0);
 
   /* verilator lint_off UNUSEDSIGNAL */  // room is checked before a job is taken
   logic unused_ready;
