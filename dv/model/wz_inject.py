@@ -40,7 +40,8 @@ ARRAYS = {
     "codec_enc":   ("secded", FAULT_WB_ERROR),
     "codec_dec":   ("secded", FAULT_ECC_DCACHE),
     "draw_state":  ("secded", FAULT_ECC_TAG),
-    "dc_queue":    ("tile parity", FAULT_ECC_STORE),
+    "dc_queue":    ("secded", FAULT_ECC_STORE),
+    "dc_queue_entry": ("secded", FAULT_ECC_STORE),
     "fill_buf":    ("tile parity", FAULT_ECC_DCACHE),
     "dc_bank":     ("secded", FAULT_ECC_DCACHE),
     "ttab":        ("secded", FAULT_ECC_TTAB),
@@ -116,7 +117,7 @@ def arm(model, item):
     spec["before"] = model.zbuffers[surface.depth_base].snapshot_tile(spec["tile_x"], spec["tile_y"])
     spec["settled"] = False
     kind, cause = ARRAYS[spec["array"]]
-    spec["cause"] = cause if (spec["double"] or kind in ("parity", "tile parity")) else 0
+    spec["cause"] = cause if (spec["double"] or kind in ("parity", "tile parity", "entry parity")) else 0
 
     # expected record address: the tile, its tile-state byte, or none for the hazard table
     low, high = tile_range(surface, spec["tile_x"], spec["tile_y"])
@@ -147,6 +148,14 @@ def arm(model, item):
     elif spec["array"] == "dc_queue":
         # a descriptor-queue record has address 0 and names the packet's tile
         low, high = 0, 0
+    elif spec["array"] == "dc_queue_entry":
+        # a corrected word changes nothing; an uncorrectable one poisons its own packet and, with its tile
+        # code failing too, names no tile
+        if spec["surface"] != 0:
+            raise SceneError("a cache-entry victim is on surface 0, which a record that names no tile reads")
+        low, high = 0, 0
+        if spec["cause"]:
+            model.queue_entry_victim = spec["key"]
     elif spec["array"] == "store" and spec["cause"]:
         # the record's address is 0, and the testbench takes a zero range as any address
         low, high = 0, 0
@@ -155,7 +164,8 @@ def arm(model, item):
             raise SceneError("a packet-store victim tile must hold raw data written no later than the last flush,"
                              " because its dirty data is dropped and its state becomes RAW")
         model.store_victim = spec["key"]
-    spec["fault"] = (spec["cause"], "read", spec["key"], low, high)
+    spec["fault"] = (spec["cause"], "queue_entry" if spec["array"] == "dc_queue_entry" else "read", spec["key"],
+                     low, high)
 
     if spec["cause"]:
         # the interrupt must be low before the injection, so that the check of its rise means something

@@ -22,6 +22,7 @@ REG_FENCE = 0x018
 REG_FAULT_COUNT = 0x020
 FAULT_BAD_RETURN = 10
 FAULT_WATCHDOG = 9
+FAULT_ECC_TTAB = 3
 FAULT_FIFO_DEPTH = 16
 REG_QUERY_STATUS = 0x03C
 REG_CNT_BASE = 0x040
@@ -136,6 +137,13 @@ class MemoryImage:
             yield "%010x %s" % (beat, bytes(reversed(self.beats[beat])).hex())
 
 
+def spec_lines(beat, surface):
+    """Tile-state lines of a surface held in the 32-byte beat at the given address."""
+    first = (beat - surface.tstate_base) // 16
+    count = -(-surface.tiles_w * surface.tiles_h // wz_inject.TSTATE_LINE_TILES)
+    return [line for line in (first, first + 1) if 0 <= line < count]
+
+
 def hiz_record(low, high, fmt):
     return (fm.hiz_ceil(high, fmt) << 16) | fm.hiz_floor(low, fmt)
 
@@ -201,6 +209,9 @@ class RefModel:
         self.optional_groups = 0
         self.abort_unpredicted = False
         self.hiz_error_lines = {}
+        # tile-state lines that no read can reach, and whether one was read in this segment
+        self.ttab_failed_lines = set()
+        self.ttab_failed_read = set()
         self.tstate_memory = {}
         self.hiz_poisoned_tiles = set()
         self.hiz_touched_lines = set()
@@ -320,7 +331,10 @@ class RefModel:
         x0, y0, x1, y1 = item.rect
         inside = np.zeros(zbuffer.cleared.shape, dtype=bool)
         inside[y0:y1 + 1, x0:x1 + 1] = True
-        if (staged.clear_value(), staged.clear_stencil) != (active.clear_value(), active.clear_stencil):
+        changes_value = (staged.clear_value(), staged.clear_stencil) != (active.clear_value(), active.clear_stencil)
+        unreadable = self.clear_unreadable_lines(active, inside, changes_value)
+        inside &= ~unreadable
+        if changes_value:
             zbuffer.cleared &= inside
         zbuffer.depth[inside] = staged.clear_value()
         zbuffer.stencil[inside] = staged.clear_stencil
@@ -334,6 +348,31 @@ class RefModel:
                 hiz.records[(tx, ty)] = None
         if (x0, y0, x1, y1) == (0, 0, active.tiles_w - 1, active.tiles_h - 1):
             self.hiz_unreliable.discard(active.depth_base)
+
+    def clear_unreadable_lines(self, surface, inside, changes_value):
+        """Tiles of the rectangle whose state line cannot be read, each such line reported once.
+
+        The line is left as it was and the tile table logs cause 3 at the tile-state address of the
+        first tile of the rectangle in the line.
+        """
+        unreadable = np.zeros(inside.shape, dtype=bool)
+        failed = sorted(line for base, line in self.ttab_failed_lines if base == surface.depth_base)
+        if failed and changes_value:
+            raise SceneError("a clear with a new value over an unreadable tile-state line is not modeled")
+        if failed and (surface.tiles_w < 8 or surface.tiles_h < 8):
+            raise SceneError("an unreadable tile-state line is modeled on surfaces of 8x8 tiles or more")
+        for line in failed:
+            mask = self.tstate_line_mask(surface, line) & inside
+            if not mask.any():
+                continue
+            unreadable |= mask
+            self.ttab_failed_read.add((surface.depth_base, line))
+            index, tx, ty = min((fm.tile_index(tx, ty, surface.log2_w, surface.log2_h), tx, ty)
+                                for ty, tx in zip(*np.nonzero(mask)))
+            address = surface.tstate_base + index // 4
+            self.fault_specs.append((FAULT_ECC_TTAB, "ttabclear", (surface.depth_base, int(tx), int(ty)),
+                                     address, address))
+        return unreadable
 
     def item_preload(self, item):
         if self.packets_sent:
@@ -579,7 +618,15 @@ class RefModel:
         if self.wb_error_tiles.get(tile_key) == "failed" and coverage.any():
             self.wb_error_packet(packet, state, surface, zbuffer, coverage, interpolated, face, mode, tile_key)
             return
+        if coverage.any() and self.ttab_failed_lines:
+            line = self.tstate_line(tile_key)
+            if line in self.ttab_failed_lines:
+                self.ttab_failed_read.add(line)
         poisoned = tile_key in self.poisoned_tiles
+        # a queue word whose cache entry fails parity poisons its own packet's quads and no tile
+        word_failed = getattr(self, "queue_entry_victim", None) == tile_key and bool(coverage.any())
+        if word_failed:
+            self.queue_entry_victim = None
         before = zbuffer.snapshot_tile(tx, ty)
         delta = dict.fromkeys(COUNTERS, 0)
 
@@ -587,7 +634,7 @@ class RefModel:
         _, legal_cull, _ = self.hiz_packet(packet, state, surface, zbuffer, coverage,
                                           interpolated, face, mode, poisoned)
 
-        if poisoned:
+        if poisoned or word_failed:
             # a poisoned quad passes every test and writes nothing
             if mode != fm.MODE_EARLY:
                 raise SceneError("the model covers poisoned tiles in EARLY mode only")
@@ -660,7 +707,7 @@ class RefModel:
                 continue
             final_bits = quad_bits(full_final, quad)
             self.expect.append("Q %03x %03x %x %x %08x %08x %d 0 %d" % (
-                tx, ty, quad, packet.draw_idx, issued_bits, final_bits, int(poisoned), group))
+                tx, ty, quad, packet.draw_idx, issued_bits, final_bits, int(poisoned or word_failed), group))
             self.entry_items.append((item_index, offset - 1))
             self.segment_quads += 1
             self.expect_surface.append((self.segment, surface.depth_base, tx, ty))
@@ -835,6 +882,19 @@ class RefModel:
                 required = direction == "block" and key in self.touched
                 expected_faults.append((cause, key, low, high, "" if required else " optional"))
                 continue
+            if direction == "ttabclear":
+                expected_faults.append((cause, key, low, high, ""))
+                continue
+            if direction == "ttabread":
+                # one record per failing burst, whichever tile's request it served
+                lines = {(key[0], line) for line in spec_lines(low, self.regions[key[0]])}
+                if lines & self.ttab_failed_read:
+                    expected_faults.append((cause, (key[0], 0xFFF, 0xFFF), low, high, ""))
+                remaining.append(spec)
+                continue
+            if direction == "queue_entry" and key in self.touched:
+                expected_faults.append((cause, (key[0], 0, 0), low, high, ""))
+                continue
             if direction == "hizread" and line in self.hiz_touched_lines:
                 expected_faults.append((cause, key, low, high, ""))
                 continue
@@ -856,6 +916,7 @@ class RefModel:
         self.wb_first_dirty = set()
         self.segment_tiles = set()
         self.hiz_written_lines = set()
+        self.ttab_failed_read = set()
         for cause, key, low, high, optional in expected_faults:
             self.emit("K %d %03x %03x %010x %010x%s" % (cause, key[1], key[2], low, high, optional))
         overflow = self.bad_returns > FAULT_FIFO_DEPTH and not expected_faults and not self.watchdog
@@ -1068,6 +1129,20 @@ class RefModel:
             else:
                 # the fill may still read the block before it is rejected
                 self.fault_specs.append((cause, "blockoptional", key, block["low"], block["high"]))
+            return
+        if item.obj == "ttab" and item.direction == "read":
+            # every read of the beat fails, so both state lines in it stay unreadable and every tile of
+            # theirs that is drawn is installed poisoned
+            low = (surface.tstate_base + (index // wz_inject.TSTATE_LINE_TILES) * 16) & ~31
+            high = low + 31
+            self.error_ranges.append((item.response, "read", low, high, 0))
+            for line in spec_lines(low, surface):
+                self.ttab_failed_lines.add((surface.depth_base, line))
+                mask = self.tstate_line_mask(surface, line)
+                for ty, tx in zip(*np.nonzero(mask)):
+                    self.poisoned_tiles.add((surface.depth_base, int(tx), int(ty)))
+                    self.hiz_poisoned_tiles.add((surface.depth_base, int(tx), int(ty)))
+            self.fault_specs.append((cause, "ttabread", key, low, high))
             return
         if item.obj == "ttab":
             # one failing write of the 32-byte beat that holds the tile's state line

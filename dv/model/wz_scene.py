@@ -300,16 +300,19 @@ def split_pairs(words):
 class Scene:
     """A parsed scene: ordered items plus the per-scene shader programs."""
 
-    def __init__(self, name, seed=1):
+    def __init__(self, name, seed=1, seed_override=None, sample_ceiling=None):
         self.name = name
-        self.seed = seed
+        self.seed = seed if seed_override is None else seed_override
+        self.seed_override = seed_override
+        self.sample_ceiling = sample_ceiling
+        self.clamped = []
         self.items = []
         self.programs = {}
         self.options = {}
         self.surfaces = {}
         self.states = {}
         self.prim = 0
-        self.rng = np.random.default_rng(seed)
+        self.rng = np.random.default_rng(self.seed)
 
     # -------------------------------------------------------------------------
     # Table definitions
@@ -323,6 +326,9 @@ class Scene:
             setattr(surface, key, SURFACE_KEYS[key](value))
         if surface.samples not in fm.SAMPLE_POSITIONS:
             raise SceneError("sample count %d" % surface.samples)
+        if self.sample_ceiling is not None and surface.samples > self.sample_ceiling:
+            self.clamped.append((index, surface.samples))
+            surface.samples = self.sample_ceiling
         self.surfaces[index] = surface
         self.items.append(Item("surface", index=index, entry=copy.deepcopy(surface)))
 
@@ -440,7 +446,7 @@ class Scene:
         op = words[0]
         args = words[1:]
         if op == "seed":
-            self.seed = parse_int(args[0])
+            self.seed = parse_int(args[0]) if self.seed_override is None else self.seed_override
             self.rng = np.random.default_rng(self.seed)
         elif op == "rng":
             self.rng = np.random.default_rng(parse_int(args[0]))
@@ -550,8 +556,9 @@ class Scene:
             raise SceneError("unknown scene command %r" % op)
 
 
-def load_scene(path, name=None):
-    scene = Scene(name or path)
+def load_scene(path, name=None, seed=None, sample_ceiling=None):
+    """A scene file, optionally with its seed replaced and its sample counts clamped to a ceiling."""
+    scene = Scene(name or path, seed_override=seed, sample_ceiling=sample_ceiling)
     with open(path) as handle:
         for number, line in enumerate(handle, 1):
             text = line.split("#", 1)[0].strip()

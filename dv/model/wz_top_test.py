@@ -230,9 +230,9 @@ def traffic_bytes(text):
     return int(match.group(1)) + int(match.group(2)) if match else None
 
 
-def run_traffic(path, sim, build, extra_args, max_samples, result):
+def run_traffic(path, sim, build, extra_args, max_samples, result, seed=None, clamp=False):
     """The same scene with compression off on every surface; the ratio is judged over all such scenes."""
-    other = run_case(path, sim, build, extra_args, max_samples, compress_off=True)
+    other = run_case(path, sim, build, extra_args, max_samples, compress_off=True, seed=seed, clamp=clamp)
     result["lines"] += ["uncompressed run: " + line for line in other["lines"]]
     compressed = result.get("traffic")
     plain = other.get("traffic")
@@ -247,13 +247,17 @@ def run_traffic(path, sim, build, extra_args, max_samples, result):
     return other["passed"]
 
 
-def run_case(path, sim, build, extra_args, max_samples=8, compress_off=False):
+def run_case(path, sim, build, extra_args, max_samples=8, compress_off=False, seed=None, clamp=False):
     name = os.path.splitext(os.path.basename(path))[0]
-    directory = os.path.join(build, "run", name + ("_uncompressed" if compress_off else ""))
+    folder = name + ("" if seed is None else "_seed%d" % seed) + ("_uncompressed" if compress_off else "")
+    directory = os.path.join(build, "run", folder)
     started = time.time()
-    result = {"name": name, "passed": False, "lines": [], "measures": [], "probes": []}
+    result = {"name": name, "passed": False, "lines": [], "measures": [], "probes": [], "seed": seed,
+              "clamped": []}
     try:
-        scene = load_scene(path, name)
+        scene = load_scene(path, name, seed=seed, sample_ceiling=max_samples if clamp else None)
+        result["seed"] = scene.seed
+        result["clamped"] = scene.clamped
         if scene.options.get("measure_traffic") == "1":
             result["traffic_target"] = TARGET_TRAFFIC
             if not any(item.entry.compress for item in scene.items if item.kind == "surface"):
@@ -388,7 +392,8 @@ def run_case(path, sim, build, extra_args, max_samples=8, compress_off=False):
     result["traffic"] = traffic_bytes(text)
     result["passed"] = sim_ok and not surface_lines and measure_ok
     if "traffic_target" in result and not compress_off:
-        result["passed"] = run_traffic(path, sim, build, extra_args, max_samples, result) and result["passed"]
+        result["passed"] = run_traffic(path, sim, build, extra_args, max_samples, result, seed, clamp) and \
+            result["passed"]
     result["seconds"] = time.time() - started
     result["quads"] = sum(1 for line in model.expect if line.startswith("Q"))
     return result
@@ -472,6 +477,11 @@ def main():
     parser.add_argument("--random-seed", type=int, default=1)
     parser.add_argument("--max-samples", type=int, default=8, help="MSAA ceiling of the build; scenes above it fail")
     parser.add_argument("--require-cover", default="", help="cover points the whole run must reach")
+    parser.add_argument("--seed", type=int, action="append", default=[],
+                        help="replace the seed line of every scene; repeat to run each scene once per seed")
+    parser.add_argument("--clamp-samples", action="store_true",
+                        help="run surfaces above --max-samples at the ceiling instead of failing the scene")
+    parser.add_argument("--label", default="", help="build name printed in the per-run SWEEP lines")
     parser.add_argument("cases", nargs="*", help="scene files")
     args = parser.parse_args()
 
@@ -495,8 +505,21 @@ def main():
         print("no test selected")
         print("0 passed, 1 failed")
         return 1
+    # a seeded run prints its verdict line as soon as it ends, so that a long sweep can be followed
+    def run_one(run):
+        result = run_case(run[0], args.sim, args.build, args.plusarg, args.max_samples, seed=run[1],
+                          clamp=args.clamp_samples)
+        if args.seed:
+            clamped = ",".join("surface%d:%dx" % item for item in result["clamped"])
+            print("SWEEP %-7s %-28s %6s %s%s" % (args.label or "-", result["name"], result["seed"],
+                                                 "PASS" if result["passed"] else "FAIL",
+                                                 " samples clamped to %dx from %s" % (args.max_samples, clamped)
+                                                 if clamped else ""), flush=True)
+        return result
+
+    runs = [(case, seed) for case in cases for seed in (args.seed or [None])]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda c: run_case(c, args.sim, args.build, args.plusarg, args.max_samples), cases))
+        results = list(pool.map(run_one, runs))
 
     passed = 0
     for result in results:
@@ -504,6 +527,11 @@ def main():
         passed += result["passed"]
         print("RESULT %s %s (%d quads, %.0f s)" % (status, result["name"], result.get("quads", 0),
                                                   result.get("seconds", 0.0)))
+        if args.seed:
+            print("    seed %s" % result["seed"])
+        if result["clamped"]:
+            print("    samples clamped to %dx from %s" % (args.max_samples, ", ".join(
+                "%dx on surface %d" % (samples, index) for index, samples in result["clamped"])))
         for measure in result["measures"]:
             print("    measured %s" % measure)
         if result["name"].startswith("perf_"):

@@ -60,12 +60,15 @@ test-top: $(TB_SIM)
 # subset of scenes. Every build must reach the common cover points, and the
 # smallest must also fill its late slots and its order ring.
 RANGE_BUILDS       := min layout msaa2 msaa4
-RANGE_CASES_min    := range_1x
+RANGE_CASES_min    := range_1x evict_refetch_shader_depth
 RANGE_CASES_layout := range_1x stencil_d32fs8_8x evict_refetch_shader_depth
-RANGE_CASES_msaa2  := range_1x commits_backpressure
+RANGE_CASES_msaa2  := range_1x commits_backpressure evict_refetch_shader_depth
 RANGE_CASES_msaa4  := range_1x shader_depth
 RANGE_COVER        := dc_miss,dc_evict,late_quad,raster_stall,issue_stall,cbe_stall
 RANGE_COVER_min    := $(RANGE_COVER),ring_full,late_slots_full
+# Scenes above a build's MSAA ceiling run at the ceiling, so that one-unit tiles fill the
+# small caches (the 4x eviction scene at 1x and 2x)
+RANGE_CLAMP        := --clamp-samples
 RANGE_TARGETS      := $(addprefix test-range-,$(RANGE_BUILDS))
 
 .PHONY: $(RANGE_TARGETS)
@@ -77,10 +80,41 @@ $(BUILD_DIR)/tb-%/obj/Vwz_tb_top: $(TB_SOURCES) $(TB_RTL) dv/tb/top.mk
 
 $(RANGE_TARGETS): test-range-%: $(BUILD_DIR)/tb-%/obj/Vwz_tb_top
 	$(PYTHON) dv/model/wz_top_test.py --sim $< --build $(BUILD_DIR)/tb-$* --jobs $(RANGE_JOBS) \
-	  --max-samples $(word 1,$(BUILD_$*)) --require-cover '$(or $(RANGE_COVER_$*),$(RANGE_COVER))' \
+	  --max-samples $(word 1,$(BUILD_$*)) $(RANGE_CLAMP) --require-cover '$(or $(RANGE_COVER_$*),$(RANGE_COVER))' \
 	  $(addprefix --plusarg=,$(TB_PLUSARGS)) $(patsubst %,dv/tests/cases/%.scn,$(RANGE_CASES_$*))
 
 # Longer random runs, outside CI
 test-top-random: $(TB_SIM)
 	$(PYTHON) dv/model/wz_top_test.py --sim $(TB_SIM) --build $(TB_DIR) --jobs $(TB_JOBS) \
 	  --random $(TB_RANDOM) --random-seed $(TB_RANDOM_SEED)
+
+# =============================================================================
+# Seed sweep, outside CI
+# =============================================================================
+
+# Random and eviction-heavy scenes on new seeds in every shipped build. Surfaces
+# above a build's MSAA ceiling run at the ceiling, and each such run says so.
+# The three mixed random scenes differ only in their seed line, so under a seed
+# override they are one scene and only the first is run.
+SWEEP_SEEDS  ?= $(shell seq 9001 9020)
+SWEEP_BUILDS ?= default min layout msaa2 msaa4
+SWEEP_SCENES ?= mixed_random_2721 cache_eviction evict_refetch_shader_depth shader_depth fast_clear \
+                fast_clear_evict fast_clear_evicting fast_clear_resident write_queue_full_evict
+SWEEP_JOBS   ?= 2
+SWEEP_DIR    := $(BUILD_DIR)/sweep
+
+sweep_sim = $(if $(filter default,$(1)),$(TB_SIM),$(BUILD_DIR)/tb-$(1)/obj/Vwz_tb_top)
+
+.PHONY: sweep
+
+sweep: $(foreach build,$(SWEEP_BUILDS),$(call sweep_sim,$(build)))
+	@mkdir -p $(SWEEP_DIR)
+	@status=0; \
+	$(foreach build,$(SWEEP_BUILDS),$(PYTHON) dv/model/wz_top_test.py --sim $(call sweep_sim,$(build)) \
+	  --build $(SWEEP_DIR)/$(build) --jobs $(SWEEP_JOBS) --max-samples $(word 1,$(BUILD_$(build))) \
+	  --clamp-samples --label $(build) $(addprefix --seed ,$(SWEEP_SEEDS)) \
+	  $(patsubst %,dv/tests/cases/%.scn,$(SWEEP_SCENES)) > $(SWEEP_DIR)/$(build).log 2>&1 || status=1;) \
+	grep -h '^SWEEP' $(addprefix $(SWEEP_DIR)/,$(addsuffix .log,$(SWEEP_BUILDS))) > $(SWEEP_DIR)/sweep.txt; \
+	cat $(SWEEP_DIR)/sweep.txt; \
+	echo "sweep: $$(grep -c ' PASS' $(SWEEP_DIR)/sweep.txt) passed, $$(grep -c ' FAIL' $(SWEEP_DIR)/sweep.txt) failed"; \
+	exit $$status

@@ -22,6 +22,7 @@ module wz_tb_inject
     ArrayHiz,
     ArrayMapFree,
     ArrayMissQueue,
+    ArrayMissQueueEntry,
     ArrayFillBuffer,
     ArrayWriteBuffer,
     ArrayEncoder,
@@ -66,22 +67,23 @@ module wz_tb_inject
     );
     if (count != 9) return 1'b0;
     case (name)
-      "dc_bank":     spec.target = ArrayDcBank;
-      "ttab":        spec.target = ArrayTileTable;
-      "slot_result": spec.target = ArraySlotResult;
-      "slot_return": spec.target = ArraySlotReturn;
-      "hazard":      spec.target = ArrayHazard;
-      "store":       spec.target = ArrayStore;
-      "hiz":         spec.target = ArrayHiz;
-      "map_free":    spec.target = ArrayMapFree;
-      "dc_queue":    spec.target = ArrayMissQueue;
-      "fill_buf":    spec.target = ArrayFillBuffer;
-      "wbuf":        spec.target = ArrayWriteBuffer;
-      "codec_enc":   spec.target = ArrayEncoder;
-      "codec_dec":   spec.target = ArrayDecoder;
-      "dc_tag":      spec.target = ArrayTagKey;
-      "draw_state":  spec.target = ArrayDrawState;
-      default:       return 1'b0;
+      "dc_bank":        spec.target = ArrayDcBank;
+      "ttab":           spec.target = ArrayTileTable;
+      "slot_result":    spec.target = ArraySlotResult;
+      "slot_return":    spec.target = ArraySlotReturn;
+      "hazard":         spec.target = ArrayHazard;
+      "store":          spec.target = ArrayStore;
+      "hiz":            spec.target = ArrayHiz;
+      "map_free":       spec.target = ArrayMapFree;
+      "dc_queue":       spec.target = ArrayMissQueue;
+      "dc_queue_entry": spec.target = ArrayMissQueueEntry;
+      "fill_buf":       spec.target = ArrayFillBuffer;
+      "wbuf":           spec.target = ArrayWriteBuffer;
+      "codec_enc":      spec.target = ArrayEncoder;
+      "codec_dec":      spec.target = ArrayDecoder;
+      "dc_tag":         spec.target = ArrayTagKey;
+      "draw_state":     spec.target = ArrayDrawState;
+      default:          return 1'b0;
     endcase
     return 1'b1;
   endfunction
@@ -190,13 +192,13 @@ module wz_tb_inject
   logic missq_held;
 
   always @(posedge clk) begin
-    wbuf_held  <= wbuf_valid && !wz_tb_top.u_dut.u_mem_if.u_wr.u_w_fifo.fifo_out_ready;
+    wbuf_held  <= wbuf_valid && !wz_tb_top.u_dut.u_mem_if.u_wr.u_wbuf.u_w_fifo.fifo_out_ready;
     missq_held <= missq_valid && !wz_tb_top.u_dut.u_depth_cache.u_queues.u_miss_queue.fifo_out_ready;
   end
 
-  assign wbuf_valid    = wz_tb_top.u_dut.u_mem_if.u_wr.u_w_fifo.fifo_out_valid;
-  assign wbuf_pop      = wz_tb_top.u_dut.u_mem_if.u_wr.w_coded_pop;
-  assign wbuf_id       = 32'(wz_tb_top.u_dut.u_mem_if.u_wr.w_coded_out.ctl[6:1]);
+  assign wbuf_valid    = wz_tb_top.u_dut.u_mem_if.u_wr.u_wbuf.u_w_fifo.fifo_out_valid;
+  assign wbuf_pop      = wz_tb_top.u_dut.u_mem_if.u_wr.u_wbuf.w_coded_pop;
+  assign wbuf_id       = 32'(wz_tb_top.u_dut.u_mem_if.u_wr.u_wbuf.w_coded_out.ctl[6:1]);
   assign map_free_read = wz_tb_top.u_dut.u_depth_cache.u_units.u_map_free.ram_read;
   assign map_free_addr = 32'(wz_tb_top.u_dut.u_depth_cache.u_units.u_map_free.ram_raddr);
   assign missq_valid   = wz_tb_top.u_dut.u_depth_cache.u_queues.u_miss_queue.fifo_out_valid;
@@ -304,22 +306,22 @@ module wz_tb_inject
   // Copy 0 of a voted draw-state entry; generate scopes cannot be indexed by a variable
   task automatic flip_draw_state(input int unsigned draw, input logic [$bits(wz_draw_state_t)-1:0] mask);
     case (draw)
-      0:       wz_tb_top.u_dut.u_tile_front.g_draw_table[0].u_entry.inject_error(0, mask);
-      1:       wz_tb_top.u_dut.u_tile_front.g_draw_table[1].u_entry.inject_error(0, mask);
-      2:       wz_tb_top.u_dut.u_tile_front.g_draw_table[2].u_entry.inject_error(0, mask);
-      3:       wz_tb_top.u_dut.u_tile_front.g_draw_table[3].u_entry.inject_error(0, mask);
-      4:       wz_tb_top.u_dut.u_tile_front.g_draw_table[4].u_entry.inject_error(0, mask);
-      5:       wz_tb_top.u_dut.u_tile_front.g_draw_table[5].u_entry.inject_error(0, mask);
-      6:       wz_tb_top.u_dut.u_tile_front.g_draw_table[6].u_entry.inject_error(0, mask);
-      7:       wz_tb_top.u_dut.u_tile_front.g_draw_table[7].u_entry.inject_error(0, mask);
-      8:       wz_tb_top.u_dut.u_tile_front.g_draw_table[8].u_entry.inject_error(0, mask);
-      9:       wz_tb_top.u_dut.u_tile_front.g_draw_table[9].u_entry.inject_error(0, mask);
-      10:      wz_tb_top.u_dut.u_tile_front.g_draw_table[10].u_entry.inject_error(0, mask);
-      11:      wz_tb_top.u_dut.u_tile_front.g_draw_table[11].u_entry.inject_error(0, mask);
-      12:      wz_tb_top.u_dut.u_tile_front.g_draw_table[12].u_entry.inject_error(0, mask);
-      13:      wz_tb_top.u_dut.u_tile_front.g_draw_table[13].u_entry.inject_error(0, mask);
-      14:      wz_tb_top.u_dut.u_tile_front.g_draw_table[14].u_entry.inject_error(0, mask);
-      default: wz_tb_top.u_dut.u_tile_front.g_draw_table[15].u_entry.inject_error(0, mask);
+      0:       wz_tb_top.u_dut.u_tile_front.u_commit.g_draw_table[0].u_entry.inject_error(0, mask);
+      1:       wz_tb_top.u_dut.u_tile_front.u_commit.g_draw_table[1].u_entry.inject_error(0, mask);
+      2:       wz_tb_top.u_dut.u_tile_front.u_commit.g_draw_table[2].u_entry.inject_error(0, mask);
+      3:       wz_tb_top.u_dut.u_tile_front.u_commit.g_draw_table[3].u_entry.inject_error(0, mask);
+      4:       wz_tb_top.u_dut.u_tile_front.u_commit.g_draw_table[4].u_entry.inject_error(0, mask);
+      5:       wz_tb_top.u_dut.u_tile_front.u_commit.g_draw_table[5].u_entry.inject_error(0, mask);
+      6:       wz_tb_top.u_dut.u_tile_front.u_commit.g_draw_table[6].u_entry.inject_error(0, mask);
+      7:       wz_tb_top.u_dut.u_tile_front.u_commit.g_draw_table[7].u_entry.inject_error(0, mask);
+      8:       wz_tb_top.u_dut.u_tile_front.u_commit.g_draw_table[8].u_entry.inject_error(0, mask);
+      9:       wz_tb_top.u_dut.u_tile_front.u_commit.g_draw_table[9].u_entry.inject_error(0, mask);
+      10:      wz_tb_top.u_dut.u_tile_front.u_commit.g_draw_table[10].u_entry.inject_error(0, mask);
+      11:      wz_tb_top.u_dut.u_tile_front.u_commit.g_draw_table[11].u_entry.inject_error(0, mask);
+      12:      wz_tb_top.u_dut.u_tile_front.u_commit.g_draw_table[12].u_entry.inject_error(0, mask);
+      13:      wz_tb_top.u_dut.u_tile_front.u_commit.g_draw_table[13].u_entry.inject_error(0, mask);
+      14:      wz_tb_top.u_dut.u_tile_front.u_commit.g_draw_table[14].u_entry.inject_error(0, mask);
+      default: wz_tb_top.u_dut.u_tile_front.u_commit.g_draw_table[15].u_entry.inject_error(0, mask);
     endcase
   endtask
 
@@ -332,6 +334,15 @@ module wz_tb_inject
     mask = '0;
     mask.depth_func = wz_cmp_e'(func);
     return mask;
+  endfunction
+
+  // The cache-entry bits of a miss-queue word, which holds a grant in its low bits
+  function automatic logic [MaskW-1:0] queue_entry_mask(input inject_spec_t spec);
+    wz_grant_t word;
+    word = '0;
+    word.cache_entry[spec.bit_low%CACHE_ENTRY_W] = 1'b1;
+    if (spec.bit_high >= 0) word.cache_entry[spec.bit_high%CACHE_ENTRY_W] = 1'b1;
+    return MaskW'(word);
   endfunction
 
   // ===========================================================================
@@ -350,6 +361,7 @@ module wz_tb_inject
     int unsigned             bank;
     int unsigned             lane;
     int unsigned             addr;
+    wz_grant_t               head;
     mask = flip_mask(spec);
     wait (wz_tb_top.u_raster.accepted >= spec.arm_packets);
     done = 1'b0;
@@ -432,10 +444,27 @@ module wz_tb_inject
             done = 1'b1;
           end
         end
-        ArrayMissQueue: begin
+        ArrayMissQueue, ArrayMissQueueEntry: begin
           if (missq_valid && !missq_held) begin
+            if (spec.target == ArrayMissQueueEntry) begin
+              head =
+                  wz_grant_t'(wz_tb_top.u_dut.u_depth_cache.u_queues.u_miss_queue.fifo_out_data[$bits(wz_grant_t)-1:0]);
+              mask = queue_entry_mask(spec);
+
+              // The mask assumes the grant layout, so the head must read back as the victim's word
+              if (32'(head.desc.tile_x) != spec.tile_x || 32'(head.desc.tile_y) != spec.tile_y
+                  || 32'(head.desc.surface) != spec.surface) begin
+                tb_error("inject", $sformatf(
+                         "miss-queue head reads as tile %0d,%0d of surface %0d, not the victim",
+                         head.desc.tile_x,
+                         head.desc.tile_y,
+                         head.desc.surface
+                         ));
+              end
+            end
             wz_tb_top.u_dut.u_depth_cache.u_queues.u_miss_queue.inject_error(mask);
-            tb_note("inject", "miss-queue head word flipped");
+            tb_note("inject", $sformatf(
+                    "miss-queue head word flipped, cache entry %0d, mask %0h", head.cache_entry, mask));
             done = 1'b1;
 
             // Detection is the pop of the corrupted head
@@ -498,7 +527,7 @@ module wz_tb_inject
         end
         ArrayWriteBuffer: begin
           if (wbuf_valid && !wbuf_held && wbuf_id < DepthIds) begin
-            wz_tb_top.u_dut.u_mem_if.u_wr.u_w_fifo.inject_error(mask);
+            wz_tb_top.u_dut.u_mem_if.u_wr.u_wbuf.u_w_fifo.inject_error(mask);
             tb_note("inject", $sformatf("write-buffer head beat of ID %0d flipped", wbuf_id));
             done = 1'b1;
 

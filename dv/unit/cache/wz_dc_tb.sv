@@ -163,6 +163,10 @@ module wz_dc_tb;
       .cache_hiz_poison_valid      (cache_hiz_poison_valid),
       .hiz_cache_poison_ready      (hiz_cache_poison_ready),
       .cache_hiz_poison            (cache_hiz_poison),
+      // The data stage model has no packet store, so the split never sends a poison event.
+      // An open port would leave reset as a random constant that poisons one entry.
+      .split_cache_poison_valid    (1'b0),
+      .split_cache_poison_entry    ('0),
       .ctrl_cache_flush_req        (ctrl_cache_flush_req),
       .ctrl_cache_flush_inval      (ctrl_cache_flush_inval),
       .cache_ctrl_flush_done       (cache_ctrl_flush_done),
@@ -206,6 +210,7 @@ module wz_dc_tb;
   bit          do_abort;
   bit          do_seqwrap;
   bit          do_protect;
+  bit          do_queue_flip;
   int unsigned clear_tiles            [longint];
   bit          expect_faults;
   bit          expect_evictions;
@@ -781,7 +786,13 @@ module wz_dc_tb;
 
   localparam int unsigned Entries = DCACHE_KB * 1024 / 512;
 
+  // Queue word: grant, tile-field code, grant code
+  localparam int unsigned QueueTileW = SURF_IDX_W + 2 * TILE_COORD_W + 3 + CACHE_ENTRY_W;
+  localparam int unsigned QueueGrantChkLow = $bits(wz_grant_t) + secded_check_w(QueueTileW);
+  localparam int unsigned QueueWordW = QueueGrantChkLow + secded_check_w($bits(wz_grant_t));
+
   int unsigned protect_kind;
+  int          queue_flip_ptr[2] = '{-1, -1};
   int unsigned protect_done [4];
   int unsigned protect_tiles[longint];
   int unsigned queue_tiles  [longint];
@@ -814,13 +825,20 @@ module wz_dc_tb;
         end
       end
       1: begin
-        if (u_dut.u_queues.u_miss_queue.ram_count_q >= 2) begin
+        if (u_dut.u_queues.u_miss_queue.ram_count_q >= 2 &&
+            int'(u_dut.u_queues.u_miss_queue.ram_write_ptr_q) != queue_flip_ptr[1]) begin
           wz_grant_t g;
+          wz_grant_t flip;
+          queue_flip_ptr[1] = int'(u_dut.u_queues.u_miss_queue.ram_write_ptr_q);
           row = (int'(u_dut.u_queues.u_miss_queue.ram_write_ptr_q) + 127) % 128;
           g = wz_grant_t'(u_dut.u_queues.u_miss_queue.u_ram.peek(row));
           queue_tiles[tkey({g.desc.surface, g.desc.tile_x, g.desc.tile_y})] = 1;
-          // Bit 0 is outside the tile fields, so the word still names its tile
-          u_dut.u_queues.u_miss_queue.u_ram.inject_error(row, 1);
+          // The poisoned bit and the first check bit of the grant code: uncorrectable, but the
+          // tile code still names the tile and the descriptor is intact
+          flip = '0;
+          flip.tile_poisoned = 1'b1;
+          u_dut.u_queues.u_miss_queue.u_ram.inject_error(
+              row, QueueWordW'(flip) | (QueueWordW'(1) << QueueGrantChkLow));
           protect_done[1]++;
         end
       end
@@ -843,6 +861,46 @@ module wz_dc_tb;
       end
     endcase
     protect_kind++;
+  endtask
+
+  // One flipped bit in the cache-entry field of a queued hit or miss word, which must be
+  // corrected: no record, no poisoned quad and no pin count of another entry touched
+  int unsigned queue_flips;
+  int unsigned queue_flip_lane;
+
+  task automatic inject_queue_flip();
+    wz_grant_t flip;
+    int unsigned row;
+    flip = '0;
+    flip.cache_entry = CACHE_ENTRY_W'(1) << (rand32() % $clog2(Entries));
+    // A word is flipped once, so that every flip stays a single-bit error
+    if (queue_flip_lane % 2 == 0) begin
+      if (u_dut.u_queues.u_miss_queue.ram_count_q >= 2 &&
+          int'(u_dut.u_queues.u_miss_queue.ram_write_ptr_q) != queue_flip_ptr[1]) begin
+        queue_flip_ptr[1] = int'(u_dut.u_queues.u_miss_queue.ram_write_ptr_q);
+        row = (int'(u_dut.u_queues.u_miss_queue.ram_write_ptr_q) + 127) % 128;
+        u_dut.u_queues.u_miss_queue.u_ram.inject_error(row, $bits(flip)'(flip));
+        queue_flips++;
+      end
+    end else begin
+      if (u_dut.u_queues.u_hit_queue.ram_count_q >= 2 &&
+          int'(u_dut.u_queues.u_hit_queue.ram_write_ptr_q) != queue_flip_ptr[0]) begin
+        queue_flip_ptr[0] = int'(u_dut.u_queues.u_hit_queue.ram_write_ptr_q);
+        row = (int'(u_dut.u_queues.u_hit_queue.ram_write_ptr_q) + 31) % 32;
+        u_dut.u_queues.u_hit_queue.u_ram.inject_error(row, $bits(flip)'(flip));
+        queue_flips++;
+      end
+    end
+    queue_flip_lane++;
+  endtask
+
+  task automatic check_pins_released(input string when);
+    for (int e = 0; e < Entries; e++) begin
+      if (u_dut.u_tags.ent_pins_q[e] != '0 || u_dut.u_tags.ent_queued_q[e] != '0) begin
+        fail($sformatf("%s: entry %0d holds %0d pins and %0d queued packets", when, e, u_dut.u_tags.ent_pins_q[e],
+                       u_dut.u_tags.ent_queued_q[e]));
+      end
+    end
   endtask
 
   // Every unit is free, in the ready list or named by the map word of a live entry, so a
@@ -1158,6 +1216,9 @@ module wz_dc_tb;
     do_abort               = 1'b0;
     do_seqwrap             = 1'b0;
     do_protect             = 1'b0;
+    do_queue_flip          = 1'b0;
+    queue_flips            = 0;
+    queue_flip_lane        = 0;
     wresp_latency          = 0;
     wresp_error_pct        = 0;
     writes_outstanding_min = 0;
@@ -1206,6 +1267,13 @@ module wz_dc_tb;
         do_protect        = 1'b1;
         expect_faults     = 1'b1;
       end
+      "queueflip": begin
+        // Small cache and slow fills keep both queues deep, so that words wait in the RAM
+        tiles_per_surface = 120;
+        cycles            = 20000;
+        latency_max       = 120;
+        do_queue_flip     = 1'b1;
+      end
       "wberror": begin
         tiles_per_surface = 120;
         wresp_error_pct   = 5;
@@ -1248,6 +1316,8 @@ module wz_dc_tb;
     void'($value$plusargs("cycles=%d", cycles));
   endtask
 
+  localparam int unsigned GoodBlocksPerSurface = 2;
+
   task automatic build_surfaces();
     wz_format_e formats[SURFACES] = '{FMT_D24S8, FMT_D16, FMT_D32FS8, FMT_D32FS8};
     logic [1:0] log2s[SURFACES] = '{2'd2, 2'd1, 2'd2, 2'd3};
@@ -1275,12 +1345,13 @@ module wz_dc_tb;
         end
         if (!dup) begin
           pool.push_back(t);
-          if (codec_pct != 0 && chance(codec_pct)) begin
+          // The first tiles of a surface hold well-formed blocks, so every seed takes one
+          if (codec_pct != 0 && (made < GoodBlocksPerSurface || chance(codec_pct))) begin
             // Well-formed blocks, blocks with one reserved residual, and plain random data
             wz_tile_state_e state;
             int unsigned kind;
             state = chance(50) ? TSTATE_C41 : TSTATE_C21;
-            kind  = rand32() % 3;
+            kind  = (made < GoodBlocksPerSurface) ? 0 : rand32() % 3;
             u_ttab.set_state(t.surface, t.tile_x, t.tile_y, state);
             if (kind < 2) write_block(t, state, kind == 1);
             if (block_well_formed(t, state)) good_blocks[tkey(t)] = 1;
@@ -1340,6 +1411,10 @@ module wz_dc_tb;
         @(negedge clk);
         inject_protect();
       end
+      if (do_queue_flip && c % 53 == 0) begin
+        @(negedge clk);
+        inject_queue_flip();
+      end
       if (do_clear && c == cycles / 2) begin
         clear_rectangle();
       end
@@ -1392,6 +1467,20 @@ module wz_dc_tb;
       if (rechecked == 0) begin
         fail("no dropped tile was used again");
       end
+    end
+    if (do_queue_flip) begin
+      wait_idle();
+      check_pins_released("after the queue flips");
+      if (queue_flips < 20) begin
+        fail($sformatf("only %0d queue words were flipped", queue_flips));
+      end
+      if (corrected_seen < queue_flips) begin
+        fail($sformatf("%0d corrections counted for %0d flipped queue words", corrected_seen, queue_flips));
+      end
+      if (faults_seen != 0 || lost.size() != 0) begin
+        fail($sformatf("%0d fault records and %0d lost tiles after single-bit queue flips", faults_seen, lost.size()));
+      end
+      $display("wz_dc_tb: %0d queue words flipped in the cache-entry field", queue_flips);
     end
     flush();
     wait_cycles(20);

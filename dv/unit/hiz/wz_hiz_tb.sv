@@ -21,6 +21,10 @@ module wz_hiz_tb;
   localparam int unsigned SeqW = 4;
   localparam logic [ADDR_W-1:0] HizBase0 = 40'h00_0001_0000;
   localparam logic [ADDR_W-1:0] HizBase1 = 40'h00_0002_0000;
+  localparam logic [ADDR_W-1:0] HizBase2 = 40'h00_0003_0000;
+  localparam logic [ADDR_W-1:0] HizBase3 = 40'h00_0004_0000;
+  localparam int unsigned HizTagW = SURF_IDX_W + wz_hiz_pkg::LINE_INDEX_W - $clog2(Entries / 64);
+  localparam int unsigned InvalTries = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -201,6 +205,18 @@ module wz_hiz_tb;
     return index;
   endfunction
 
+  // Depth ALWAYS writer over the whole viewport
+  function automatic wz_draw_state_t always_writer(input logic [SURF_IDX_W-1:0] surface);
+    wz_draw_state_t state;
+    state                = '0;
+    state.surface        = surface;
+    state.depth_test_en  = 1'b1;
+    state.depth_write_en = 1'b1;
+    state.depth_func     = CMP_ALWAYS;
+    state.viewport_max   = 32'h3F80_0000;
+    return state;
+  endfunction
+
   function automatic int unsigned tile_key(input int unsigned surface, input int unsigned index);
     return (surface << 24) | index;
   endfunction
@@ -212,6 +228,8 @@ module wz_hiz_tb;
   logic [AXI_DATA_W-1:0] memory[longint unsigned];
   bit read_error_armed[longint unsigned];
   bit write_error_armed[longint unsigned];
+  bit write_error_sticky[longint unsigned];
+  int unsigned write_errors_at[longint unsigned];
   int unsigned max_latency = 40;
   int unsigned fills_seen = 0;
   int unsigned writes_seen = 0;
@@ -276,8 +294,11 @@ module wz_hiz_tb;
         p.addr = beat_address(req);
         check(wdata.last, "single-beat write carries last");
         if (!memory.exists(p.addr)) memory[p.addr] = '0;
-        for (int b = 0; b < AXI_STRB_W; b++) begin
-          if (wdata.strb[b]) memory[p.addr][8*b+:8] = wdata.data[8*b+:8];
+        // A write that will be answered with an error leaves memory unchanged
+        if (!write_error_armed.exists(p.addr) && !write_error_sticky.exists(p.addr)) begin
+          for (int b = 0; b < AXI_STRB_W; b++) begin
+            if (wdata.strb[b]) memory[p.addr][8*b+:8] = wdata.data[8*b+:8];
+          end
         end
         p.due = cycle + $urandom_range(1, max_latency);
         p.id  = req.id;
@@ -313,7 +334,12 @@ module wz_hiz_tb;
       if (pick >= 0) begin
         wresp_valid <= 1'b1;
         wresp.id <= writes[pick].id;
-        wresp.error <= write_error_armed.exists(writes[pick].addr);
+        wresp.error <= write_error_armed.exists(writes[pick].addr) ||
+            write_error_sticky.exists(writes[pick].addr);
+        if (write_error_armed.exists(writes[pick].addr) || write_error_sticky.exists(writes[pick].addr)) begin
+          if (!write_errors_at.exists(writes[pick].addr)) write_errors_at[writes[pick].addr] = 0;
+          write_errors_at[writes[pick].addr]++;
+        end
         if (write_error_armed.exists(writes[pick].addr))
           write_error_armed.delete(writes[pick].addr);
         foreach (open_write_addr[i]) begin
@@ -1293,10 +1319,139 @@ module wz_hiz_tb;
       check_memory("after poison, clear and abort");
     end
 
+    // Phase 7: a surface commit that moves the surface while a dirty line's write-back fails.
+    // The line is written again to its old address before the commit takes effect, and after
+    // the last allowed try it is dropped; it never serves or reaches the new surface.
+    commit_with_write_error(HizBase2, 0);
+    commit_with_write_error(HizBase3, 1);
+
+    // Phase 8: two uncorrectable records found by one line write-back are both logged and
+    // both set RAW, and memory gets the poison code for each
+    begin
+      int unsigned line;
+      int unsigned faults_before;
+      int unsigned updates_before;
+      bit seen[2];
+      draw_states[13] = always_writer(2'd1);
+      send_desc(1, 0, 0, 13, 16'h0002, 16'h0);
+      send_desc(1, 1, 0, 13, 16'hFFF8, 16'h0);
+      drain(3000);
+      line = find_line_of(1, 0, 0);
+      check(line != 32'hFFFF_FFFF && u_dut.meta_dirty_q[line], "line of tile (0,0) of surface 1 resident and dirty");
+      if (line != 32'hFFFF_FFFF) begin
+        faults_before  = faults_seen.size();
+        updates_before = updates_seen.size();
+        inject(line, spec_index(0, 0, 5, 3) % 8, 39'h3);
+        inject(line, spec_index(1, 0, 5, 3) % 8, 39'h6);
+        for (int t = 0; t < 2; t++) begin
+          model[tile_key(1, spec_index(t, 0, 5, 3))].lo = 16'hFFFF;
+          model[tile_key(1, spec_index(t, 0, 5, 3))].hi = 16'h0000;
+          model[tile_key(1, spec_index(t, 0, 5, 3))].seq_valid = 0;
+        end
+        flush();
+        drain(3000);
+        check(faults_seen.size() == faults_before + 2, $sformatf(
+              "two uncorrectable records in one write-back give %0d fault records", faults_seen.size() - faults_before));
+        check(updates_seen.size() == updates_before + 2, $sformatf(
+              "two uncorrectable records in one write-back give %0d tile-state updates",
+              updates_seen.size() - updates_before));
+        seen = '{0, 0};
+        for (int i = faults_before; i < faults_seen.size(); i++) begin
+          if (faults_seen[i].cause == FAULT_ECC_HIZ && faults_seen[i].surface == 1 && faults_seen[i].tile_y == 0 &&
+              faults_seen[i].tile_x < 2) begin
+            seen[faults_seen[i].tile_x] = 1;
+          end
+        end
+        check(seen[0] && seen[1], "both tiles named by a HiZ fault record");
+        seen = '{0, 0};
+        for (int i = updates_before; i < updates_seen.size(); i++) begin
+          if (updates_seen[i].state == TSTATE_RAW && updates_seen[i].surface == 1 && updates_seen[i].tile_y == 0 &&
+              updates_seen[i].tile_x < 2) begin
+            seen[updates_seen[i].tile_x] = 1;
+          end
+        end
+        check(seen[0] && seen[1], "both tiles set RAW");
+        check_memory("after two uncorrectable records in one write-back");
+      end
+    end
+
     $display("hit latency %0d cycles from descriptor taken to descriptor out", min_latency);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
+
+  // ===========================================================================
+  // Surface commit with a failing line write-back
+  // ===========================================================================
+
+  task automatic commit_with_write_error(input logic [ADDR_W-1:0] new_base, input bit sticky);
+    longint unsigned old_addr;
+    int unsigned line;
+    int unsigned errors_before;
+    int unsigned waited;
+    old_addr = longint'(surfaces[0].hiz_base);
+
+    // Dirty the line of tiles 0 to 7 with a writer whose range lies outside the records
+    draw_states[12] = always_writer(2'd0);
+    send_desc(0, 0, 0, 12, 16'h0004, 16'h0);
+    send_desc(0, 1, 0, 12, 16'hFFF0, 16'h0);
+    drain(3000);
+    line = find_line(0, 0);
+    check(line != 32'hFFFF_FFFF && u_dut.meta_dirty_q[line], "line of tile (0,0) resident and dirty before the commit");
+
+    // Commit: the old entry stays in force until the invalidate is done
+    if (sticky) write_error_sticky[old_addr] = 1;
+    else write_error_armed[old_addr] = 1;
+    errors_before = write_errors_at.exists(old_addr) ? write_errors_at[old_addr] : 0;
+    inval_idx   <= 2'd0;
+    inval_valid <= 1'b1;
+    @(posedge clk);
+    inval_valid <= 1'b0;
+    waited = 0;
+    while (!inval_done && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(inval_done, "surface invalidate with a failing write-back completes");
+    write_error_sticky.delete(old_addr);
+    if (sticky) begin
+      check(write_errors_at[old_addr] - errors_before == InvalTries, $sformatf(
+            "line written %0d times to its old address with every try failing",
+            write_errors_at[old_addr] - errors_before));
+    end else begin
+      check(write_errors_at[old_addr] - errors_before == 1, "one failed write before the retry");
+      check_memory("old surface after a commit whose write-back was retried");
+    end
+    for (int l = 0; l < Entries / 8; l++) begin
+      if (u_dut.meta_valid_q[l] && (u_dut.meta_tag_q[l] >> (HizTagW - SURF_IDX_W)) == 0) begin
+        check(0, $sformatf("line %0d of the committed surface still resident", l));
+      end
+    end
+
+    // New entry: other records and tile states at another base
+    surfaces[0].hiz_base = new_base;
+    foreach (model[k]) if ((k >> 24) == 0) model[k].present = 0;
+    for (int i = 0; i < 256; i++) begin
+      longint unsigned addr;
+      logic [15:0] lo;
+      addr = longint'(new_base) + longint'(i / 8) * 32;
+      if (!memory.exists(addr)) memory[addr] = '0;
+      lo = 16'($urandom_range(0, 16'hC000));
+      memory[addr][32*(i%8)+:32] = {lo + 16'($urandom_range(0, 16'h3000)), lo};
+      tile_state[tile_key(0, i)] = $urandom_range(0, 2) ? TSTATE_RAW : TSTATE_CLEARED;
+    end
+    for (int n = 0; n < 8; n++) begin
+      send_desc(0, n % 4, n / 4, 2 * $urandom_range(0, 7), $urandom_range(0, 16'hE000), 16'h1000);
+    end
+    for (int n = 0; n < 100; n++) begin
+      send_desc(0, $urandom_range(0, 15), $urandom_range(0, 15), 2 * $urandom_range(0, 7),
+                $urandom_range(0, 16'hE000), 16'h1000);
+    end
+    drain(5000);
+    flush();
+    drain(3000);
+    check_memory(sticky ? "new surface after a dropped line" : "new surface after a retried line");
+  endtask
 
   // ===========================================================================
   // Array access for error injection
@@ -1319,10 +1474,34 @@ module wz_hiz_tb;
     return 32'hFFFF_FFFF;
   endfunction
 
+  function automatic int unsigned find_line_of(input int unsigned surface, input int unsigned x,
+                                               input int unsigned y);
+    int unsigned index;
+    int unsigned set;
+    index = spec_index(x, y, surfaces[surface].tiles_x_log2, surfaces[surface].tiles_y_log2);
+    set   = (index >> 3) % (Entries / 64);
+    for (int w = 0; w < 8; w++) begin
+      int unsigned l;
+      l = w * (Entries / 64) + set;
+      if (u_dut.meta_valid_q[l] && u_dut.meta_tag_q[l] == HizTagW'({surface, 21'(index >> 3)} >> $clog2(
+              Entries / 64
+          ))) begin
+        return l;
+      end
+    end
+    return 32'hFFFF_FFFF;
+  endfunction
+
   task automatic inject(input int unsigned line, input int unsigned slot, input logic [38:0] flip);
     case (slot)
       0: u_dut.u_pipe.g_array[0].u_records.inject_error(line, 58'(flip));
-      default: $error("inject slot %0d not wired", slot);
+      1: u_dut.u_pipe.g_array[1].u_records.inject_error(line, 58'(flip));
+      2: u_dut.u_pipe.g_array[2].u_records.inject_error(line, 58'(flip));
+      3: u_dut.u_pipe.g_array[3].u_records.inject_error(line, 58'(flip));
+      4: u_dut.u_pipe.g_array[4].u_records.inject_error(line, 58'(flip));
+      5: u_dut.u_pipe.g_array[5].u_records.inject_error(line, 58'(flip));
+      6: u_dut.u_pipe.g_array[6].u_records.inject_error(line, 58'(flip));
+      default: u_dut.u_pipe.g_array[7].u_records.inject_error(line, 58'(flip));
     endcase
   endtask
 

@@ -918,17 +918,17 @@ module wz_mem_if_tb;
   bit w_head_held;
 
   always @(posedge clk) begin
-    w_head_held <= u_dut.u_wr.u_w_fifo.fifo_out_valid && !u_dut.u_wr.u_w_fifo.fifo_out_ready;
+    w_head_held <= u_dut.u_wr.u_wbuf.u_w_fifo.fifo_out_valid && !u_dut.u_wr.u_wbuf.u_w_fifo.fifo_out_ready;
   end
 
   always @(negedge clk) begin
-    if (rst_n && inject_on && !inject_wait_pop && u_dut.u_wr.u_w_fifo.fifo_out_valid && !w_head_held &&
+    if (rst_n && inject_on && !inject_wait_pop && u_dut.u_wr.u_wbuf.u_w_fifo.fifo_out_valid && !w_head_held &&
         $urandom_range(99) < 3) begin
       int unsigned id;
       int unsigned word;
       int unsigned position;
       logic [WbufCodedW-1:0] mask;
-      id = int'(u_dut.u_wr.w_coded_out.ctl[WbufCtlW-1:1]);
+      id = int'(u_dut.u_wr.u_wbuf.w_coded_out.ctl[WbufCtlW-1:1]);
       if (id < 32 || id >= 48) begin
         word = $urandom_range(AXI_DATA_W / 64 - 1);
         position = WbufCtlW + WbufWordW * word + $urandom_range(62);
@@ -950,14 +950,14 @@ module wz_mem_if_tb;
         end else begin
           inject_single_count++;
         end
-        u_dut.u_wr.u_w_fifo.inject_error(mask);
+        u_dut.u_wr.u_wbuf.u_w_fifo.inject_error(mask);
         inject_wait_pop = 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (u_dut.u_wr.w_coded_pop) begin
+    if (u_dut.u_wr.u_wbuf.w_coded_pop) begin
       inject_wait_pop <= 1'b0;
     end
     if (rst_n && ecc_corrected) begin

@@ -214,6 +214,7 @@ module wz_tile_table_tb #(
   bit                raw_expected  [addr_t];
   bit                fail_line     [addr_t];
   int unsigned       clear_lost_seen;
+  int unsigned       clear_rect          [4];
   int unsigned       write_error_percent;
   bit                generate_on;
   bit                updates_on;
@@ -645,7 +646,12 @@ module wz_tile_table_tb #(
               fault.surface, index_of(fault.surface, fault.tile_x, fault.tile_y)) + (index_of(
               fault.surface, fault.tile_x, fault.tile_y) % 64) / 4), "fault address");
         check(poison_allowed.exists(key), $sformatf("fault for tile %h without an injected error", key));
-        if (fail_line.exists(key / 64)) clear_lost_seen++;
+        if (fail_line.exists(key / 64)) begin
+          clear_lost_seen++;
+          check(fault.tile_x >= TILE_COORD_W'(clear_rect[0]) && fault.tile_y >= TILE_COORD_W'(clear_rect[1]) &&
+                fault.tile_x <= TILE_COORD_W'(clear_rect[2]) && fault.tile_y <= TILE_COORD_W'(clear_rect[3]),
+                $sformatf("unreadable line reported for tile %0d,%0d", fault.tile_x, fault.tile_y));
+        end
         faults_ecc++;
       end
     end
@@ -763,6 +769,7 @@ module wz_tile_table_tb #(
     int unsigned raw_min;
     int unsigned raw_allowed;
     wait_quiet();
+    clear_rect = '{x0, y0, x1, y1};
     // With a new value every cleared tile outside the rectangle becomes a raw tile
     raw_expected.delete();
     raw_min          = 0;
@@ -1098,6 +1105,17 @@ module wz_tile_table_tb #(
     generate_on = 1'b1;
     repeat (PhaseCycles / 2) @(posedge clk);
     flush_and_compare(1'b1);
+
+    // One tile at a time, each tile of an unreadable line is its own record
+    invalidate(3);
+    fail_line[line_addr(3, index_of(3, 1, 10))] = 1'b1;
+    clear_lost_seen = 0;
+    fast_clear(3, 1, 10, 2, 11, 1'b0, 1'b1);
+    check(clear_lost_seen == 4, $sformatf("%0d records for a one-tile clear of an unreadable line", clear_lost_seen));
+    fail_line.delete();
+    generate_on = 1'b1;
+    repeat (PhaseCycles / 2) @(posedge clk);
+    flush_and_compare(1'b1);
     hiz_percent = 10;
 
     // Reset in mid-traffic; the block then knows only memory
@@ -1123,6 +1141,48 @@ module wz_tile_table_tb #(
     rst_n = 1'b1;
     repeat (PhaseCycles) @(posedge clk);
     flush_and_compare(1'b1);
+
+    // Two uncorrectable states in one line, found by its write-back: a record and a poison
+    // request for each tile, and both written as RAW. It runs last so that the traffic of the
+    // phases above stays as it was.
+    begin
+      int unsigned faults_before;
+      int unsigned poisons_before;
+      bit line_found;
+      generate_on = 1'b1;
+      repeat (300) @(posedge clk);
+      wait_quiet();
+      line_found = 1'b0;
+      for (int l = 0; l < 128 && !line_found; l++) begin
+        if (u_dut.line_state_q[l] == 2 && u_dut.line_dirty_q[l]) begin
+          logic [383:0] mask;
+          int unsigned surface;
+          int unsigned tiles[2];
+          surface = u_dut.line_surface_q[l];
+          tiles = '{3, 40};
+          mask = '0;
+          foreach (tiles[i]) begin
+            addr_t key;
+            key = tile_key(surface, u_dut.line_block_q[l] * 64 + tiles[i]);
+            mask[tiles[i]*6]   = 1'b1;
+            mask[tiles[i]*6+3] = 1'b1;
+            poison_allowed[key] = 1'b1;
+            reference[key] = TSTATE_RAW;
+          end
+          u_dut.u_line_ram.inject_error(l, mask);
+          line_found = 1'b1;
+        end
+      end
+      check(line_found, "no dirty line for the two-tile write-back error");
+      faults_before  = faults_ecc;
+      poisons_before = poison_requests;
+      flush_and_compare(1'b1);
+      wait_quiet();
+      check(faults_ecc - faults_before == 2, $sformatf(
+            "two uncorrectable states in one write-back gave %0d records", faults_ecc - faults_before));
+      check(poison_requests - poisons_before == 2, $sformatf(
+            "two uncorrectable states in one write-back gave %0d poison requests", poison_requests - poisons_before));
+    end
 
     if (!CacheInOrder) begin
       $display("%0d depth-cache answers passed an older lookup", answers_passed);
