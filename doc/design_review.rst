@@ -368,7 +368,8 @@ paragraph and the depth-cache eviction rule of the architecture.
      - A fast clear meets a tile-table line whose fill and refill both fail,
        and the tiles of that line stay uncleared with no record.
      - Major
-     - The clear request logs a record of cause 3 for the line.
+     - The clear request logs a record of cause 3 at the state address of the
+       first tile of the rectangle in the line.
      - ``unit-ttab`` unreadable-line clear
      - fixed
    * - T1
@@ -447,6 +448,86 @@ paragraph and the depth-cache eviction rule of the architecture.
      - None yet.
      - ``inj_hazard.scn``
      - open
+   * - E3
+     - A dirty HiZ line of surface 0 fails its write-back while a surface
+       commit moves surface 0 to a new base. The line stays resident with its
+       old tag, so the new surface's tiles of that line are tested against the
+       old surface's records, and the next flush writes them under the new
+       base, while the old surface's memory keeps an older copy.
+     - Critical
+     - The commit's HiZ walk writes a failed line again to its own address
+       before the new entry is copied, at most four writes in all, and then
+       drops it. A successful write ends the line's exclusion from
+       replacement. The HiZ checker asserts that no line of the surface is
+       resident when the invalidate is done.
+     - ``unit-hiz`` phase 7 (one failed write, then four), HiZ checker
+     - fixed; phase 7 fails on the earlier RTL and ``unit-hiz`` passes seeds
+       1 to 3; ``hiz_surface_commit``, ``surface_commit`` and
+       ``hiz_axi_write_error`` pass
+   * - E4
+     - A single-bit error in the cache-entry field of a queued miss word is
+       detected by parity, but the residency check, the miss pop and the
+       unpins of the packet's quads use the flipped entry, so another tile's
+       pin and queue counts go wrong.
+     - Critical
+     - Queue words carry SECDED over the grant and over the tile fields and
+       entry. A head with a non-zero syndrome waits one cycle for its decoded
+       copy, which the head then uses. The tags checker asserts that every
+       unpin finds a pinned entry.
+     - ``unit-cache`` queueflip, ``inj_dc_queue_single.scn``, tags checker
+     - fixed; queueflip fails on the earlier RTL (pin underflow, then a
+       deadlock); queueflip seeds 1 and 2, protect seeds 1 and 2 and
+       ``inj_dc_queue_single`` pass
+   * - E5
+     - One tile-table write-back finds two uncorrectable states, and only the
+       lowest tile is logged and sent to HiZ as poisoned.
+     - Major
+     - The write-back keeps a mask of the uncorrectable tiles and gives one
+       record and one poison request per tile before the next job.
+     - ``unit-ttab`` two-tile write-back error; ``unit-hiz`` phase 8 for the
+       same case in a HiZ line
+     - fixed; the tile-table case fails on the earlier RTL (one record) and
+       ``unit-ttab`` passes; the HiZ case passes on both
+   * - E6
+     - A HiZ line kept after a failed write-back is later written back
+       without error and invalidated, but stays excluded from replacement,
+       so its way is lost until reset.
+     - Major
+     - Every write response sets or clears the exclusion, and dropping a line
+       clears it. The HiZ checker asserts that only valid lines are excluded.
+     - ``unit-hiz`` phase 7, HiZ checker
+     - fixed
+   * - E7
+     - In the 16 KB builds at 1x and 2x, a D24S8 tile is one unit, so a full
+       cache frees an entry and a unit together. Every free entry held an
+       unsent exact range report while units were free, so no eviction was
+       asked for, and HiZ could take the reports only through the lookup
+       stage that the waiting packet held. The block stopped accepting
+       packets after about 120 with nothing outstanding.
+     - Critical
+     - After a 16-cycle wait for an entry that only held reports block, the
+       tag stage gives up the lowest held report and reuses its entry. The
+       HiZ record keeps its wider range, which is conservative. The tag
+       checker asserts that no such wait lasts 24 cycles.
+     - ``evict_refetch_shader_depth.scn`` at the ceiling of the minimum and
+       2x builds (``make test``), ``make sweep``
+     - fixed; found by ``make sweep`` on every seed, and the scene hangs on
+       the earlier RTL at 1x and 2x
+   * - E8
+     - Each bank's response stage routed its read data by writing into the
+       array of requester outputs at an index taken from its requester code,
+       which holds a random value before the first reset edge. The simulator
+       carried out a write past the array into the scrub request, and every
+       early port-0 line write of the 16 KB build then had 16 bits ORed in.
+     - Critical
+     - Each requester compares every bank's requester code, so no write
+       leaves its array. The depth-cache checker asserts that every bank read
+       names an existing requester and that every lane write reaches the
+       arbiter exactly as the lane sent it.
+     - ``evict_refetch_shader_depth.scn`` in the layout build
+       (``make test``)
+     - fixed; traced in the failing run, and the new assertions were not run
+       on the earlier RTL
 
 ==============================================================================
 4 Review of the Hit-Path Amendment

@@ -371,7 +371,9 @@ Software writes a staging copy of a draw state or surface over APB (section
   surface ``i``, the dirty tile-table lines and the dirty HiZ lines of that
   surface, and invalidates all of them. The write-back
   uses the old entry's addresses and format. Only then is the staging entry
-  copied.
+  copied. A line whose write-back fails is written again to its own address
+  before the copy (section 12.3), and no line of the old entry serves the new
+  one.
 
 The commit copies what the staging entry holds in the cycle the copy takes
 effect. The copy takes effect after the wait, and an APB write to the staging
@@ -985,8 +987,9 @@ because its fill and the refill both fail (section 12.3), is left unchanged.
 The tile table then logs a record of cause 3 with the address of the tile
 state of the tile that the line request names: the first tile of the
 rectangle in that line, or the tile itself when tiles are cleared one at a
-time. Software that sees such a record after a fast clear must repeat the
-clear.
+time. A line of step 2 that holds no tile of the rectangle names its own
+first tile. Software that sees such a record after a fast clear must repeat
+the clear.
 
 9.9 Compressed tile formats
 ---------------------------
@@ -1508,9 +1511,22 @@ Raw tile of a fast clear    The tile is poisoned (section 9.8).
 ==========================  ==================================================
 
 A HiZ line fill names the requesting tile in its request, so its record names
-that tile and carries the address of the line. A tile-table or HiZ line whose
-write-back for a surface commit fails stays resident as well, and belongs to
-the new entry after the commit, because memory holds only an older copy.
+that tile and carries the address of the line.
+
+A surface commit writes back and invalidates the lines of the old entry before
+it copies the new one (section 4.4), so the old entry's addresses are still in
+force while its write-backs complete. A HiZ or tile-table line whose
+write-back fails during the commit is therefore written again to the same
+address, up to four writes of the line in all, and is invalidated as soon as
+one succeeds. When the fourth write fails too, the line is dropped, and memory
+keeps an older copy of its tiles at the old entry's address. A kept line never
+serves or reaches the new entry. Every failed write is logged with the line's
+address as in the table above, so software can tell which tiles of the old
+surface hold an older copy. Those tiles must be fast-cleared before the
+surface is committed again, because HiZ would otherwise test against older
+records. A line kept after a failed flush or eviction write-back belongs to
+the same surface, so a later commit of that surface writes it again in the
+same way.
 
 A fill of a C41 or C21 tile reads only its block, so an error response on
 a compressed fill poisons the tile in the same way as on a raw one.
@@ -1619,12 +1635,17 @@ cache's fill and write-back path.
      - built
      - ``inj_store_single``
    * - Hit and miss queues of the depth cache
-     - Parity over the tile fields and parity over the rest of each word
-     - Tile field of the descriptor, or no tile when the tile fields fail
-     - The packet's quads complete with the poisoned flag, tile poisoned
+     - SECDED over the whole word, and SECDED over its tile fields and cache
+       entry, checked at the queue head
+     - Tile fields of the descriptor, decoded by their own code, or no tile
+       when that code fails too
+     - The packet's quads complete with the poisoned flag and the tile is
+       poisoned. When the tile code fails too, the quads refer to no tile and
+       unpin no entry, the record has the tile fields at 0, and no tile is
+       poisoned.
      - 12
-     - parity only
-     - none
+     - built
+     - ``inj_dc_queue_single``
    * - HiZ queue
      - SECDED (72,64) per word, tile fields in a word of their own
      - Tile field of the descriptor
@@ -1736,22 +1757,27 @@ cache's fill and write-back path.
      - built
      - none
 
-Four arrays are parity only in this release, so a single-bit error in them
+Three arrays are parity only in this release, so a single-bit error in them
 poisons a tile instead of being corrected, and the tile's quads are reported
-with the poisoned flag. The hit and miss queue heads are read by the data
-stage's arbitration in the cycle they are offered, and the line-access copies
-of the unit map by the bank arbiter in the cycle after the grant. A SECDED
-decode or a copy select on either path would add a stage to the hit path,
-which the hit-latency budget does not hold. The depth-cache write buffer and
-the fill buffer carry a parity bit per 64-bit word, because their SECDED is
-not yet built. Two flipped bits in one 64-bit word of either buffer pass the
-parity check and are not detected.
+with the poisoned flag. The line-access copies of the unit map are read by the
+bank arbiter in the cycle after the grant, and a copy select on that path
+would add a stage to the hit path, which the hit-latency budget does not hold.
+The depth-cache write buffer and the fill buffer carry a parity bit per 64-bit
+word, because their SECDED is not yet built. Two flipped bits in one 64-bit
+word of either buffer pass the parity check and are not detected.
 
-A hit or miss queue word is checked when the data stage reads its packet and
-again when it is popped, which for the miss queue is after the packet's last
-quad. A word that fails only at the pop has already been used intact, so its
-packet's quads are not poisoned, but the record is logged and the tile is
-poisoned as for any queue error.
+A hit or miss queue word is checked when it becomes the head of its queue.
+Only the test for a zero syndrome lies in the path to the data stage. A head
+whose syndrome is not zero is withheld for one cycle while its decoded copy is
+registered, and that copy is the head until the pop. A single-bit error is
+therefore corrected and counted in COUNTER 8. It delays the packet by one
+cycle and changes no result. An uncorrectable word is logged (cause 12) when
+it is popped. The residency check of the miss queue, the pop and the unpins of
+the packet's quads use the decoded cache entry, so an error in a queue word
+never changes the pin count of another entry. When the tile code fails as
+well, the packet's own entry keeps the pins and the miss-queue count that the
+packet took. That entry then stays pinned until reset, and a flush, surface
+commit or fast clear that must write it back or drop it does not complete.
 
 An error in both copies of a tag identity, in both the early result and the
 identity copy of one late slot, or in the ID and last-flag code of a

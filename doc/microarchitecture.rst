@@ -51,6 +51,28 @@ table's raw tiles) share ``wz_id_pool``, which sets a busy bit and keeps a
 record when an ID is taken and clears the bit when its response returns. Each unit
 has a checker module bound to it that holds its assertions.
 
+A module is split once it holds more than about 600 lines of logic. Port and
+signal declarations, instance port connections, comments and lone ``begin``
+and ``end`` lines are not counted as logic. The largest files are listed in the
+following table with the reason each is kept whole.
+
+======================  =====  =====  ==================================================
+File                    Lines  Logic  Reason kept whole
+======================  =====  =====  ==================================================
+wz_top.sv                1105     67  Top level, instances and their connections
+wz_dc_miss.sv            1036    431  Miss entries, fill-buffer ring, fill writer and
+                                      decoder feed share the fill-slot state
+wz_dc_tags.sv             955    361  One tag pipeline: lookup, decision, queue push
+                                      and entry updates (victim and notify are split)
+wz_codec_enc.sv           859    352  Encoder slots and fit pipeline around one tile
+                                      buffer
+wz_hiz.sv                 833    197  Unit top, mostly submodule connections
+wz_depth_cache.sv         829     93  Unit top, mostly submodule connections
+wz_mem_wr.sv              762    257  Write queues and merging (data buffer is split)
+wz_tile_front.sv          746    230  Input pipeline (commit sequencing is split)
+wz_line_hold.sv           701    325  One held-line table with its read and write ports
+======================  =====  =====  ==================================================
+
 ==============================================================================
 2 Pipeline
 ==============================================================================
@@ -95,11 +117,11 @@ following table, which ``perf_latency.scn`` measures as 22 cycles
 =====  ====================================  ==================================  ==================================
 Cycle  Tile front and HiZ                    Depth cache and data stage          Pixel path
 =====  ====================================  ==================================  ==================================
-0      Packet accepted, first corner add
+0      Packet accepted, plane registered
 1      Input register, store write, draw
        state, test mode, quad mask.
        Descriptor to HiZ L0, tile index.
-       Second corner add
+       Corner terms summed
 2      HiZ L1 tag compare. Clamp and
        vertex range
 3      HiZ L2 hit, queue bypass. Format
@@ -165,7 +187,11 @@ Every unit follows the same stream rules. A payload is held stable while valid
 is high and ready is low, and a transfer is a cycle with both high. In a
 two-lane stream lane 0 is the older quad, lane 1 is never valid without lane 0
 (the shader return port excepted), and both valid lanes move together under a
-single ready. No unit raises a valid or a ready while it is in reset. A unit
+single ready. No unit raises a valid or a ready while it is in reset. A ready
+that must be high in every cycle outside reset (``shd_return_ready``) and
+every port enable of the tile front, tracker and memory interface come from
+``reset_done``, the out-of-reset flag that the reset synchronizer keeps in a
+flop beside its last stage, so the reset net is never used as logic. A unit
 drives exactly the signals whose names begin with its own prefix.
 
 3.1 Tile front
@@ -197,10 +223,10 @@ following table. The figures hold with empty queues and are measured by
 =====  ======================================================================
 Cycle  Work
 =====  ======================================================================
-0      Packet accepted. First corner add (A and the B step) from the port
+0      Packet accepted. Plane A and the B and C steps registered at the port
 1      Input register, store write, draw state, test mode, quad mask.
-       Descriptor valid through the queue bypass. Second corner add (the C
-       step)
+       Descriptor valid through the queue bypass. A and the steps of the
+       corner minimum and maximum summed
 2      Clamp to [0, 1] and intersection with the vertex range
 3      Format conversion, first stage
 4      Format conversion, second stage
@@ -209,7 +235,9 @@ Cycle  Work
 =====  ======================================================================
 
 The corner minimum and maximum are taken from the signs of B and C, so each
-needs two adds and no compare. The clamp is a select on the sum's top bits
+is a sum of three terms with no compare. The sum is taken in the stage after
+the port, because an add behind the port's input delay does not fit the
+cycle (section 5 of the sign-off document). The clamp is a select on the sum's top bits
 and shares its stage with the vertex-range compare. The two conversion
 stages belong to ``wz_depth_convert``, which the early and late tests share.
 
@@ -234,7 +262,10 @@ vote, which costs one gate level on the broadcast where a SECDED decode would
 cost a stage. A copy that disagrees with the vote is rewritten from it in the
 next cycle and counted in COUNTER 8. While control holds the input, the port
 is not ready. The tile front reports idle when it holds no packet, no commit or
-clear is pending and no fault record waits.
+clear is pending and no fault record waits. The commit and fast-clear sequence
+and the two active tables form the module ``wz_front_commit``, which takes the
+event from the port with the pipeline-empty and quad-count conditions and
+drives the invalidate and clear handshakes and the table broadcast.
 
 The data stage reads a store entry by index, and the data arrives exactly two
 cycles later (``STORE_RD_LAT``). The read frees the entry. The store and the
@@ -332,14 +363,26 @@ response, so its data stays in the RAM beside the record, a later miss on it
 cannot occur and no read overtakes a write of the same address. After an
 eviction response the line is dropped unless it was pinned or written again
 meanwhile. An error response keeps the line dirty and excluded from
-replacement, including the write-back of a surface invalidate, so the next
-request never reads the older record from memory.
+replacement (``meta_held_q``), so the next request never reads the older
+record from memory. A later write response without error ends the exclusion.
 
 Flush, surface invalidate and fast clear are walks over all lines, after the
 lookup stages, the queue, the pipeline and the fills have drained. The walk
 looks at eight lines at a time and moves straight to the next line that needs
 work, so it takes one cycle per group of eight lines (64 cycles at 4,096
-entries) and one cycle per line it acts on. A fast clear also waits for its own write-backs. It rewrites
+entries) and one cycle per line it acts on. A fast clear and a surface
+invalidate also wait for earlier write-backs to be answered.
+
+A surface invalidate writes back the dirty lines of its surface and drops the
+clean ones. The tile front copies the new surface entry only after the walk
+reports done, so every write-back of the walk still goes to the old entry's
+address. When a write response of the walk carries an error, the walk makes
+another pass over all lines once every response is in, and that pass writes
+the kept lines of the surface again. After ``HIZ_INVAL_TRIES`` (4) passes with
+a failure, a last pass drops the surface's remaining lines without writing
+them, so the walk always ends and no line of the old entry is left for the
+new one. Each pass costs one cycle per group of eight lines plus a write round
+trip. A fast clear also waits for its own write-backs. It rewrites
 the resident records of the rectangle to the clear value's range without a
 writer number, and a clear of the whole surface ends the surface's
 HiZ-unreliable state. An uncorrectable record found by any operation becomes
@@ -379,8 +422,10 @@ a superseded entry in the decision cycle is forwarded into the matches of
 both stages, so a packet compared one cycle behind another packet of the same
 tile sees the entry that the first one allocated. The tags checker compares
 the match used by every decision with a lookup made in that cycle, and
-asserts that no tile matches two entries. The lookup does not yet start
-from the tile coordinates in the tile front, which section 2.2 counts.
+asserts that no tile matches two entries, that every lane write lands in a
+resident entry and that every poison event of the split names one. The
+lookup does not yet start from the tile coordinates in the tile front,
+which section 2.2 counts.
 
 A miss reserves the tile's data units at the tag stage, in packet order. If
 no unit can be freed, the tag stage waits, and every later packet waits behind
@@ -567,10 +612,20 @@ number sends no report. A poisoned tile sends no report.
 
 An exact report is kept in its entry (range codes and reference number) until
 the report register takes it, and exact reports go ahead of running ones. The
-entry is not reused while its exact report waits, so every report is sent
-and eviction never waits for HiZ. This breaks the cycle in which an eviction
-waits for HiZ, HiZ waits for the tag stage and the tag stage waits for the
-units that the eviction frees.
+entry is not reused while its exact report waits, and eviction never waits for
+HiZ. This breaks the cycle in which an eviction waits for HiZ, HiZ waits for
+the tag stage and the tag stage waits for the units that the eviction frees.
+
+The held entries can form a second cycle. HiZ takes a report through its
+lookup stage, which a packet stalled at the tag stage holds. A tile of one unit
+(1x, and 2x with 32-bit samples) frees one entry and one unit, so in a full
+cache every free entry can hold an unsent report while units are free. No
+eviction is then asked for, and the packet waits for an entry that HiZ will
+never release. When a packet has waited 16 cycles for an entry and every free
+entry holds an exact report, the tag stage gives up the report of the lowest
+such entry and reuses it. The tile's HiZ record keeps the wider range it holds,
+which is conservative, so only culling is lost. The tag checker asserts that
+no such wait lasts 24 cycles.
 
 Every poisoned tile is sent once to HiZ (``cache_hiz_poison``) and once to the
 tile table as a RAW update. A poisoned entry is dropped without write-back as
@@ -586,12 +641,22 @@ The tag key is held twice, each copy with its own parity bit, and the second
 copy is stored inverted so that synthesis cannot merge the two. The compare
 uses the copy that passes, and a copy that fails is rewritten from the other in
 the next cycle and counted in COUNTER 8. An entry whose copies both fail, or
-both pass and disagree, stops matching and is poisoned. The hit
-and miss queue words carry one parity bit over the tile fields (surface, tile,
-cache entry and the three flags that say whether the packet uses the tile) and
-one over the rest. A popped word that fails either check is logged with cause
-12, and its quads complete with the poisoned flag. When the tile fields pass,
-the tile is poisoned as well, because the packet's writes are lost. Every copy
+both pass and disagree, stops matching and is poisoned. A hit or
+miss queue word carries two SECDED codes: one over the whole grant and one
+over its tile fields (surface, tile, cache entry and the three flags that say
+whether the packet uses the tile). The two codes overlap, so a single-bit
+error in the tile fields is corrected by either. At the queue head only the
+zero-syndrome test gates the head's valid. A head that fails it is held back
+for one cycle while ``wz_dc_queues`` registers the decoded grant, and the
+registered copy is the head until its pop, so the residency check, the miss
+pop and the unpins of the packet's quads all use the corrected cache entry.
+An uncorrectable grant is offered with its tile fields taken from the tile
+code, logged with cause 12 at the pop, and its quads complete with the
+poisoned flag. When the tile fields decode, the tile is poisoned as well,
+because the packet's writes are lost. When they do not, the head is offered
+with no tile reference (``needs_tile``, ``writes_depth`` and
+``writes_stencil`` cleared), so its quads touch no line and unpin no entry,
+and the miss pop names no entry. Every copy
 of the unit map carries a parity bit. A bad word on a line access poisons the
 entry (cause 11). The free path reads a copy of its own that is held twice
 (``wz_ram_dup``), so a word that fails in one copy is taken from the other and
@@ -704,6 +769,23 @@ result credit like a group in the stages. Each write port of the held-line
 table takes a new line in the cycle its previous write is accepted, so the two
 ports write back two lines per cycle.
 
+The early and late tests share the line pipeline ``wz_ds_pipe``. In it
+``wz_sample_unpack`` takes the stored samples of a quad out of its lines before
+the test, and ``wz_sample_pack`` places the updated samples back into line
+words with byte enables after it. A quad's samples are contiguous in its
+plane, so for each format and sample count the mapping from samples to line
+units is fixed wiring (at 4x with 32-bit samples, sample i is word i of the
+line), and the low quad-index bits only choose the quad's place among those
+that share a line. The places per line are listed in the following table.
+
+===========================  ======  ======  ======  =================
+Plane                        1x      2x      4x      8x
+===========================  ======  ======  ======  =================
+Depth, 32-bit (16 words)     4       2       1       one quad, 2 lines
+Depth, D16 (32 half words)   8       4       2       1
+Stencil, D32F S8 (64 bytes)  16      8       4       2
+===========================  ======  ======  ======  =================
+
 3.7 Ordering tracker
 --------------------
 
@@ -779,8 +861,7 @@ The modules of the unit are listed in the following table.
 =================  ==============================================================
 Module             Work
 =================  ==============================================================
-wz_tile_table      Line RAM, write port shared by write-backs and raw tiles,
-                   fault records and poison requests, idle
+wz_tile_table      Line RAM, corrected-error count, idle
 wz_ttab_input      Choice among the request ports, input queue, tile index
 wz_ttab_tags       Tag compare, victim choice, miss start and the request's fate
 wz_ttab_park       Parked requests, their lines and the replay of the head
@@ -791,6 +872,10 @@ wz_ttab_walk       Flush and invalidate walk, write-back jobs
 wz_ttab_wb         Line read and decode for write-back, on ``wz_line_wb``
 wz_ttab_clear      Fast-clear line requests
 wz_ttab_raw        Raw tiles of the old clear value
+wz_ttab_write      Write side: walk, write-back, fast clear, raw tiles, write
+                   port and faults
+wz_ttab_wr_port    Memory write port shared by write-backs and raw tiles
+wz_ttab_fault      Fault records and poison requests to HiZ
 =================  ==============================================================
 
 A request whose line is missing starts a line read in one of 4 miss entries
@@ -812,14 +897,20 @@ A dirty victim is written back first, and its line is handed to the waiting
 miss when the write response arrives. An evicting line stays until its write
 response, and a request to it parks and retries, so the line data stays in
 the RAM for as long as its pending-write record waits. Write-backs use IDs 32
-to 43. An error response keeps the line dirty and excluded from replacement,
-also for the write-back of a surface invalidate. A read error installs only
+to 43. An error response keeps the line dirty and excluded from replacement.
+The interface specification requires a surface invalidate to write such a line
+again to the old address and drop it after the fourth failed write, as the HiZ
+walk does. In this release the tile table's walk still keeps the line for the
+new entry (listed among the README's known issues). A read error installs only
 the requesting tile, as poisoned with state RAW, and the miss reads the line
 once more to fill the other tiles. If that read fails too, the rest of the
 line stays invalid.
 
 An uncorrectable state found by a request or by a write-back gives a fault
-record and a poison request to HiZ for the tile. Both leave one merge point
+record and a poison request to HiZ for the tile. A write-back decodes the 64
+states of its line at once and keeps a mask of the uncorrectable ones. The mask
+gives one record per tile, lowest tile first and one per cycle, and the next
+write-back job waits until the mask is empty. Both leave one merge point
 together, so a full poison queue holds the record, and the record queue holds
 the requests behind it.
 
@@ -839,8 +930,11 @@ carries a mask of the tiles inside it. A resident line takes the mask in a
 read-modify-write. A block wholly inside the rectangle that is not resident
 takes a clean way and is written as cleared without a fill. An edge block
 that is not resident is filled first. On surfaces narrower or shorter than 8
-tiles the requests go one tile at a time. A clear or materialize request
-whose line refill failed writes nothing and logs a record of cause 3 instead.
+tiles the requests go one tile at a time. A block request names the first
+tile of the rectangle in its block, or the block's first tile when the block
+holds none, because a clear or materialize request whose line refill failed
+writes nothing and logs a record of cause 3 at the state address of the tile
+it names.
 Lines are written back on eviction, flush and surface invalidate.
 
 3.10 Memory interface
@@ -853,14 +947,15 @@ that do not cross 4 KB, steers read data by ID, merges partial writes of one
 beat, and captures every error response into a fault record while flagging the
 requester. The write buffer holds each beat with a SECDED code per 64-bit word
 and its strobes, and the request ID and last flag under a code of their own.
-The decode has its own stage before the AXI register. A beat whose data cannot
+The decode has its own stage before the AXI register, and the buffer with its
+codes is the module ``wz_mem_wbuf``. A beat whose data cannot
 be corrected is written with no strobe set, its request is answered with a
 write error, and a FAULT_WB_ERROR record is read from a copy of the request
 address table. AXI valid and ready signals are enabled by ``reset_done``, a
-flag that the reset synchronizer sets one edge after the internal reset ends
+flag that the reset synchronizer sets at the edge that ends internal reset
 and that the input reset clears at once. Read data has no ready, and it therefore issues a read only when the
 client has reserved room for it. It never drops a transaction. A tile-state
-request names the first tile of its 64-tile block and moves 16 bytes, which the
+request may name any tile of its 64-tile block and moves 16 bytes, which the
 memory interface places in the right half of a beat with strobes.
 
 3.11 Control
@@ -1073,36 +1168,52 @@ Decoder block buffer        2 x 4 x MSAA_MAX beats       64 x 288 bits     64 x 
 A tile takes as many 512-byte units as its raw footprint, for example two at
 4x D24S8 and three at 4x D32F S8 (two for depth, one for stencil).
 
-Some tables stay in flops rather than behind a RAM wrapper. Each is read or
-updated in ways that no single-port or 1R1W macro supports, as the following
-table gives. Their synthesized size is reported by ``make -C syn unit-<module>``.
+Some tables stay in flops rather than behind a RAM wrapper. The ASAP7 macros
+have one read-write port (fakeram) or one read and one write port
+(fakeregfile), and the register files are at least 32 words deep, so a table
+stays in flops when it is read or written at more than one index per cycle,
+when every entry is evaluated in every cycle, or when it is too small for a
+macro. The tables are listed in the following table with their size in the
+default build (entries x bits per entry). Their synthesized size is reported
+by ``make -C syn unit-<module>``.
 
-==============================  ==============================================
-Table                           Reason it is held in flops
-==============================  ==============================================
-Early and late held lines       Addresses are compared against every slot each
-                                cycle, and the line data is read by up to 8
-                                ports, which no ASAP7 macro offers.
-Hazard table counts             Every entry can take up to 8 updates in one
-                                cycle.
-Depth-cache tags and report     Read and updated per entry in parallel, as a
-state                           content-addressable memory.
-HiZ tags                        Compared per way in the lookup cycle, as a
-                                content-addressable memory.
-Split contexts                  2 x 4 entries, below any macro size.
-Order-ring per-slot flags       Single bits set by return and cleared by
-                                retirement in the same cycle.
-Order-ring hazard index,        Written by both grant lanes and read by the
-counted and lap bits            result, scan and return ports in the cycle of
-                                the request.
-HiZ line state (valid, dirty,   Read for the 8 ways of a set in the lookup
-tile-valid, filling,            cycle and for 8 lines in the walk, and written
-evicting, held, pins)           by up to five sources per cycle.
-Tile-table line state           128 lines, read per way in the tag stage and
-                                written by fills, responses and the walk in
-                                one cycle.
-ID pool records                 At most 12 entries, below any macro size.
-==============================  ==============================================
+==========================  ==================  ==================================================
+Table                       Size                Reason
+==========================  ==================  ==================================================
+Early held lines            32 x 549            Every entry's address is compared against the 6
+                                                slots in each cycle, and in one cycle the line
+                                                data is read by 6 slots, merged by 6 finishing
+                                                slots and filled by 2 read responses.
+Late held lines             16 x 549            As the early held lines.
+Split contexts              2 queues x 4 x 834  8 entries, a quarter of the smallest macro depth,
+                                                and the front entry is read in the cycle that
+                                                the packet store's data arrives.
+HiZ tags                    512 x 17            Should move behind a RAM wrapper, one 64x21
+                                                macro per way read at the set index in the
+                                                first lookup stage. The walk and write-back
+                                                read the tags today and would take their tag
+                                                from that read or wait for a free cycle.
+HiZ line state (valid,      512 x 18            Read for the 8 ways of a set and for 8 lines of
+dirty, tile-valid,                              the walk in one cycle, and written by up to five
+filling, evicting, held,                        sources per cycle.
+pins)
+Depth-cache report state    128 x 157           Every entry's readiness (written lines covering
+                                                the needed lines) and sequence age are evaluated
+                                                in every cycle to pick the next report and to
+                                                drop stale sequence numbers.
+Depth-cache tag entries     128 entries         Read and updated per entry in parallel, as a
+                                                content-addressable memory.
+Order-ring per-slot flags   512 x 8             Written at up to 10 indices per cycle (grant,
+                                                result, issue, return and retirement on both
+                                                lanes) and read by the scan and result lanes.
+Order-ring hazard index     512 x 9             Written by both grant lanes and read by both
+                                                result lanes and both scan lanes in one cycle.
+Hazard table counts         512 x 11            Every entry can take up to 8 updates in one
+                                                cycle.
+Tile-table line state       128 x 34            Read per way in the tag stage and written by
+                                                fills, responses and the walk in one cycle.
+ID pool records             at most 12 entries  Below any macro size.
+==========================  ==================  ==================================================
 
 ==============================================================================
 5 Budgets

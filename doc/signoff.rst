@@ -117,18 +117,22 @@ configuration.
 ------------------------------------------------------------------------------
 
 Each unit was synthesized alone at its default parameters, which are those of
-the full-size build, with ``make -C syn unit-<module>`` on a copy of the
-repository as it stood at the start of this release's work, on 2026-12-21.
-Three units ran at a time beside the other builds of the host, each limited to
-50 minutes and 7 GB of virtual memory and given 2 cores, so wall times are long
-against CPU times. The results are given in the following table. WNS is the
-worst setup slack at WC at 450 MHz, flops are the cells of the synthesis
-statistics (``synth_stat.txt``) whose names begin with ``DFF``, and the CPU
-time is that of the Yosys step.
+the full-size build, with ``make -C syn unit-<module>`` on 2026-12-21. The
+units ran one at a time under the host's single synthesis slot, which other
+synthesis runs also used, each limited to 45 minutes and given 2 cores
+(``NUM_CORES=2``), from a copy of the repository as it stood at the start of
+this release's work. A unit that failed setup was fixed in the RTL and
+synthesized again from a copy of the fixed tree, in the row marked fixed. The
+results are given in the following table. The wall time runs from the first
+step of the flow to the written summary and leaves out the time spent waiting
+for the slot, and the CPU time is that of the Yosys step. WNS is the worst
+setup slack at WC at 450 MHz, cells and area are those of the summary, and
+flops are the cells of the synthesis statistics (``synth_stat.txt``) whose
+names begin with ``DFF``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 10 10 10 8 10 8 26
+   :widths: 18 9 9 10 8 9 8 29
 
    * - Unit
      - Wall time
@@ -138,124 +142,121 @@ time is that of the Yosys step.
      - Area (um2)
      - WNS (ps)
      - Result
+   * - ``wz_tile_front``
+     - 7.4 min
+     - 284 s
+     - 66,579
+     - 10,503
+     - 26,328
+     - -20.0
+     - setup failed at 1 endpoint (case T4 of section 5), 64 macros
+   * - ``wz_tile_front``, fixed
+     - 6.6 min
+     - 284 s
+     - 65,488
+     - 10,429
+     - 26,190
+     - +225.8
+     - setup met, 64 macros
+   * - ``wz_tile_table``
+     - 33.1 min
+     - 1,614 s
+     - 89,803
+     - 10,322
+     - 12,977
+     - +468.5
+     - setup met, 6 macros
    * - ``wz_control``
-     - 3.4 min
-     - 117 s
-     - 35,810
-     - 5,574
-     - 4,878
-     - +204.5
+     - 2.8 min
+     - 124 s
+     - 35,457
+     - 5,576
+     - 4,865
+     - +179.1
      - setup met, 2 macros
    * - ``wz_mem_if``
-     - 7.3 min
-     - 184 s
-     - 48,992
+     - 5.0 min
+     - 201 s
+     - 49,077
      - 8,415
-     - 8,437
-     - +373.5
+     - 8,469
+     - +373.4
      - setup met, 6 macros
    * - ``wz_quad_split``
-     - 2.8 min
-     - 57 s
-     - 24,062
+     - 1.8 min
+     - 72 s
+     - 24,624
      - 4,054
-     - 3,302
-     - +12.3
+     - 3,333
+     - +21.5
      - setup met
+   * - ``wz_codec_dec``
+     - 12.5 min
+     - 657 s
+     - 140,254
+     - 18,104
+     - 20,112
+     - +688.1
+     - setup met, 5 macros
    * - ``wz_sample_interp``
-     - 21.4 min
-     - 549 s
+     - 9.8 min
+     - 492 s
      - 83,184
      - 8,100
      - 10,792
      - +434.1
      - setup met
-   * - ``wz_tile_front``
-     - 11.3 min
-     - 284 s
-     - 64,376
-     - 9,767
-     - 25,925
-     - -829.1
-     - setup failed at 36 endpoints, 64 macros
-   * - ``wz_tile_table``
-     - 34.1 min
-     - 1,409 s
-     - 94,871
-     - 10,270
-     - 13,368
-     - -8.2
-     - setup failed at 6 endpoints, 6 macros
-   * - ``wz_depth_cache``
-     - 50 min
+   * - ``wz_codec_enc``
      -
      -
      -
      -
      -
-     - stopped at the limit in ABC
-   * - ``wz_hiz``
-     - 50 min
      -
-     -
-     -
-     -
-     -
-     - stopped at the limit in ABC
+     - stopped at the 45-minute limit in coarse optimization
    * - ``wz_order_tracker``
-     - 50 min
      -
      -
      -
      -
      -
-     - stopped at the limit in ABC
-   * - ``wz_early_test``
-     - 50 min
      -
-     -
-     -
-     -
-     -
-     - stopped at the limit in coarse optimization
-   * - ``wz_late_test``
-     - 50 min
-     -
-     -
-     -
-     -
-     -
-     - stopped at the limit in coarse optimization
+     - not started before this release was made
 
-The two setup failures were fixed in the RTL after these runs and have not
-been synthesized again. In the tile front the packet-store index drove the
-address pins of 52 RAM macros on its way to the ``front_hiz_desc`` port
-(an inverter and an OAI21 with a fanout of 53 took 1,674 ps), and the store
-RAM and the tile front's owner and quad-count RAMs are now written one cycle
-after allocation. In the tile table the surface-table entry fed the raw-tile
-address arithmetic and the ``ttab_mem_wr_req`` tile fields with no flop
-between them, and the entry is now registered when a job is taken.
+Two units were not run in this round, because ``wz_depth_cache`` and
+``wz_hiz`` were being changed. The early and late tests were run after their
+line packing was rebuilt, as described below. In the previous round the depth
+cache, HiZ and the ordering tracker were stopped at a 50-minute limit in ABC
+and the early and late tests in coarse optimization. In this round the codec
+encoder was stopped at its 45-minute limit in coarse optimization (Yosys
+``opt`` passes), and the ordering tracker was not started.
 
-A coarse (pre-ABC) statistic of the depth cache, taken with Yosys on the same
-netlist without flattening, gives 77,026 coarse cells, of which ``wz_dc_tags``
-holds 37,836 (12,710 multiplexers and 5,600 equality compares),
+In the first run the tile front failed setup by 20.0 ps at WC at one
+endpoint. The path and its fix are case T4 of section 5, and after the fix
+the unit meets setup by 225.8 ps. The two failures of the previous round, in
+the tile front (-829.1 ps) and the tile table (-8.2 ps), are gone. The tile
+front's worst path no longer runs through the packet-store index, and the
+tile table meets setup by 468.5 ps.
+
+A coarse (pre-ABC) statistic of the depth cache from an earlier round, taken
+with Yosys without flattening, gives 77,026 coarse cells, of which
+``wz_dc_tags`` holds 37,836 (12,710 multiplexers and 5,600 equality compares),
 ``wz_dc_report`` 12,788, ``wz_dc_tag_victim`` 6,571 and ``wz_dc_bank_arb``
-5,468. The codec was not synthesized in this round, because it was being
-replaced. Its encoder as placed in the depth cache passed the memory-size
-check and was stopped by a 45-minute limit in ABC (6 GB of virtual memory, 2
-cores, a shared host at a load of about 15), so its cells, flops and slack are
-not known. In the previous release a trial encoder with its arrays packed
-synthesized in 78 minutes to 327,055 cells and 38,306 flops, several times
-what its function needs, and the decoder met setup by +612.0 ps with 93,513
-cells and 7,307 flops.
+5,468.
 
-A second round started on the joined tree of this release after the
-structure fixes listed in the table below, two units at a time with a
-60-minute limit. In it both ``wz_hiz`` and ``wz_late_test`` were stopped at the
-60-minute limit in ABC, the late test having passed coarse optimization, where
-it stopped in the first round. The other units of the round were not started
-before this release was made. No unit whose structure was changed in this
-release has a synthesis result.
+After the sample steering of ``wz_ds_pipe`` was rewritten as fixed wiring per
+format and sample count (``wz_sample_unpack`` and ``wz_sample_pack``), the early
+and late tests were synthesized again with ``make -C syn unit-wz_early_test``
+and ``make -C syn unit-wz_late_test``, one after the other with a 45-minute
+limit and 2 cores on the shared host, on 2026-12-21. Both passed coarse
+optimization, where the first round had stopped, and entered ABC 14 minutes
+(early) and 15 minutes (late) after the synthesis step started, with about
+563,000 and 564,000 generic gates. The early test was stopped by the limit after 28
+minutes in ABC and the late test after 29 minutes there, so neither unit
+has a cell count, flop count or slack. Synthesized alone with a plain Yosys
+``synth`` outside the flow, the extraction of one lane maps to 18,705 generic
+gates in 12 s against 31,186 gates in 99 s for the loops it replaced, and the
+packing of one lane to 6,671 gates in 29 s against 7,174 gates in 108 s.
 
 The units whose synthesis takes long, or whose size is well above what their
 function needs, hold the structures listed in the following table. Each is a
@@ -282,7 +283,7 @@ ports.
        grant, result, issue, return and retirement and read by six ports
    * - ``wz_early_test``, ``wz_late_test``
      - ``wz_line_hold``
-     - 24 (early) and 16 (late) held lines of 512 data bits in flops, read at
+     - 32 (early) and 16 (late) held lines of 512 data bits in flops, read at
        a computed entry by six slots and two write ports, written per entry on
        every merge, and each entry's address compared against six slots (the
        merge is now one 2:1 mux per byte and slot)
@@ -291,7 +292,9 @@ ports.
      - the bytes of a shared line were written into the slot named by a
        computed alias, which built a write decoder over all six slots for
        every byte (now a loop over constant target slots), and the sample to
-       line position steering is a 32-input mux per word
+       line position steering was a 32-input mux per word (now fixed wiring
+       per format and sample count in ``wz_sample_unpack`` and
+       ``wz_sample_pack``)
    * - ``wz_hiz``
      - ``wz_hiz_lookup``
      - the 8 ways of a set were read with a 32-bit computed line number, so
@@ -310,7 +313,8 @@ ports.
        lane ports
    * - ``wz_codec_dec``
      - ``wz_codec_dec``
-     - 7,307 flops for a tile decoder, close to the 30-minute mark
+     - 18,104 flops and 140,254 cells in this round for a tile decoder,
+       against 7,307 flops and 93,513 cells in an earlier release
 
 In an earlier release the control unit met setup by +569.1 ps, the tile front
 by +198.3 ps and the tile table by +16.9 ps, and the memory interface
@@ -339,9 +343,10 @@ lays out the whole top.
 5 Timing failures
 ==============================================================================
 
-The paths that failed at WC in the earlier release are listed in the
-following table, with the RTL change that removes them. Slack is at WC against the 2,222 ps period, and
-depth counts the cells on the path.
+The paths that failed at WC in the earlier release (T1 to T3) and in this
+round (T4) are listed in the following table, with the RTL change that
+removes them. Slack is at WC against the 2,222 ps period, and depth counts
+the cells on the path.
 
 .. list-table::
    :header-rows: 1
@@ -389,6 +394,18 @@ depth counts the cells on the path.
        both heads stay and the ring head only moves forward, and keep the
        next quad tag of each head in a register updated on grant, so that
        the request is a mux of flops.
+   * - T4
+     - ``wz_tile_front``
+     - Plane fields of ``rast_pkt`` to ``u_tile_range.partial_min_e1``,
+       depth 37, 1 endpoint
+     - -20.0
+     - The first corner add (A plus the B step when its sign selects it)
+       was taken from the port, behind the 666.6 ps input delay, and
+       mapped to a 44-bit chain of majority cells. The plane and its two
+       steps are now registered at the port with no add, and the next
+       stage, which had 331.7 ps of slack into ``plane_min_e2`` and
+       ``plane_max_e2``, sums A with both steps. The range latency is
+       unchanged.
 
 The tile table met timing by 16.9 ps only in an earlier release, and on the
 release before this change ``make -C syn unit-wz_tile_table`` (2026-12-21,
@@ -397,14 +414,14 @@ of -8.2 ps on 6 endpoints. The path runs from the surface table
 (``front_all_surface``) through the raw-tile address arithmetic of
 ``wz_ttab_raw`` straight to the ``ttab_mem_wr_req`` tile fields, 22 cells
 without a flop. The raw-tile engine now takes the surface entry into a
-register with each job, so that the request starts from flops. The unit has
-not been synthesized again since that change.
+register with each job, so that the request starts from flops, and in this
+round the unit meets setup by 468.5 ps.
 
-The tile front meets timing by 198.3 ps, but its worst path ends in a net of
-fanout 45 that synthesis left unbuffered: the free-list head of the packet
-store (``u_packet_store.u_free_list.buffer_head_q``) decides the stage enable
-of ``u_tile_range``, and one AOI21 gate spends 1.4 ns driving it. The margin
-after placement depends on how that net is buffered.
+In an earlier release the tile front met timing by 198.3 ps, and its worst
+path ended in a net of fanout 45 that synthesis left unbuffered: the free-list
+head of the packet store (``u_packet_store.u_free_list.buffer_head_q``)
+decided the stage enable of ``u_tile_range``, and one AOI21 gate spent 1.4 ns
+driving it. The margin after placement depends on how such nets are buffered.
 
 ==============================================================================
 6 Elaboration Check

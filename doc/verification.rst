@@ -333,6 +333,18 @@ surface check reads every tile of the line through them (a tile still cleared
 in memory reads as the clear value). The next flush writes the line, and the
 surface is exact again. The record names no tile.
 
+A ``ttab`` read range fails every read of the 32-byte beat that holds the
+tile's state line, so both state lines in that beat stay unreadable. Every
+tile of those lines that a packet reaches is installed poisoned, so all its
+quads are predicted poisoned and it keeps its memory image, and every failing
+burst is expected as a cause 4 or 5 record with the beat's address and any
+tile. A fast clear that must rewrite such a line leaves it unchanged, so the
+model keeps the old depth and state of the rectangle's tiles in that line,
+and expects one record of cause 3 at the tile-state byte of the first tile of
+the rectangle in the line (the tile with the lowest index). A clear that
+changes the clear value over such a line, and surfaces under 8 tiles in
+either direction, are not modeled.
+
 2.10 Abort idle bound
 ---------------------
 
@@ -382,8 +394,11 @@ slot_return            late update, cause 7 with the sequence tag
 hazard                 No output changes, cause 8 with the quad index, draw index 0
 store double           The packet's quads are not issued, its tile is poisoned (HiZ poison
                        code, later quads poisoned), cause 12 with address 0
-dc_queue single        Parity only: the packet's quads and the later quads of its tile
-                       poisoned, cause 12 with address 0 and the packet's tile
+dc_queue double        The packet's quads and the later quads of its tile poisoned, cause
+                       12 with address 0 and the packet's tile
+dc_queue single        SECDED: corrected at the queue head, no output changes
+dc_queue_entry single  SECDED, on the cache-entry field: corrected at the queue head, no
+                       output changes, every tile exact and evicted normally
 fill_buf double        Quads of the tile poisoned, the tile keeps its last flushed image,
                        cause 1 with the tile's byte address
 wbuf double            The first write-back beat of the tile keeps the bytes memory held and
@@ -394,7 +409,10 @@ wbuf double            The first write-back beat of the tile keeps the bytes mem
 The ``map_free`` flip lands in one copy of the free-path unit map word that is
 read first, which a fast clear or an eviction reads when it drops a tile. The
 ``dc_queue`` flip lands in the head word of the miss queue, and its detection
-is the pop of that word. The ``fill_buf`` flip lands in a fill-buffer row
+is the pop of that word. The ``dc_queue_entry`` flip lands in the cache-entry
+field of the same head word, located through the grant type of the package
+(bit B of the field with ``bits=B``), and the testbench fails the scene when
+that head does not read back as the victim's tile. The ``fill_buf`` flip lands in a fill-buffer row
 after it is written, and ``bits=`` places the two bits of a double error in
 two 64-bit words. The ``wbuf`` flip lands in the head beat of the memory
 write buffer that carries a depth-cache ID, on data bits 0 and 1 of its first
@@ -441,7 +459,8 @@ Command                                       Effect
                                               ill-formed one and ``z=`` for its depth
 ``error read|write SLVERR|DECERR S x y``      AXI error range over one tile's depth or stencil, or with
                                               ``hiz`` one failing burst on the tile's HiZ line, or with
-                                              ``ttab`` one failing write of the tile's state line
+                                              ``ttab`` one failing write of the tile's state line or
+                                              every read of the beat that holds it
 ``clear S [x0 y0 x1 y1]``                     Fast-clear event
 ``fence V [irq]``                             Fence event
 ``query_begin S``, ``query_end S``            Query events
@@ -582,9 +601,10 @@ fault_overflow             Twenty bad returns against a sixteen-record fault FIF
 busy_cycles                BUSY_CYCLES over a window of traffic and while idle
 mixed_random_2721 to 2723  Early, early-reject, late, discard and shader depth with stencil on
                            and off, random geometry on three seeds
-inj_* (24 scenes)          Single and double errors in the depth-cache banks, the tile table,
+inj_* (25 scenes)          Single and double errors in the depth-cache banks, the tile table,
                            the HiZ records, the packet store, the memory write buffer, the
-                           fill buffer, the free-path unit map, the miss queue, the tag keys,
+                           fill buffer, the free-path unit map, the miss queue and its
+                           cache-entry field, the tag keys,
                            the draw-state table and the codec buffers, late-slot result and
                            return parity and hazard parity, each on one victim tile
 planar_traffic_d24s8_4x    Planar frame at 4x D24S8 with compression on, traffic figure
@@ -608,7 +628,32 @@ inj_fill_buf_two_words     One flipped bit in each of two 64-bit words of a fill
 hiz_same_tile_gaps         Same-tile packets back to back and one or two offers apart
                            (another tile's packet or an idle cycle between them), on
                            resident HiZ records and on cold depth tiles
+fast_clear_ttab_error      A partial fast clear whose edge block's tile-state line fails
+                           its fill and every refill: cause 3 for the line, the line left
+                           unchanged, and every later draw on its tiles poisoned
+hiz_move_write_error       SLVERR on the HiZ line write-back of a surface commit that
+                           moves the surface: the same tiles of the new surface are neither
+                           culled nor accepted by the kept line's records
+inj_dc_queue_entry         A single-bit error in the cache-entry field of a miss-queue word
+                           while 32 other tiles hold pins: only the packet's quads poisoned,
+                           every other tile exact and evicted, the scene ends idle
 =========================  ================================================================
+
+5.1 Depth-cache unit testbench
+------------------------------
+
+``make unit-cache`` runs the test and seed pairs of ``CACHE_RUNS`` on the
+64 KB build and a shorter list on the 32 KB and 16 KB builds. Seed 12 of
+``ecc`` was added because in an earlier release it showed that the testbench
+left the split's poison input open, so that under random initial state one
+entry was poisoned whenever it was allocated. The tags checker now asserts
+that a split poison event names a resident entry, and with the port left open
+that assertion fails on ``ecc`` seed 12 in the first cycles after reset. The
+tests ``ecc``, ``random``, ``evict``,
+``clear`` and ``wbdepth`` were then run on seeds 3 to 20 of the 64 KB and
+16 KB builds outside CI, and all 180 runs passed. Every seed of ``poison``
+holds well-formed blocks on the first two tiles of each surface, so every
+seed takes one.
 
 ==============================================================================
 6 Cover Points
@@ -700,7 +745,18 @@ TB_JOBS             Scenes run at once (2)
 TB_PLUSARGS         Extra simulator plusargs, for example ``+trace``
 TB_RANDOM           Number of random scenes for ``make test-top-random``
 TB_RANDOM_SEED      First seed of the random scenes (1)
+SWEEP_SEEDS         Seeds of ``make sweep`` (9001 to 9020)
+SWEEP_BUILDS        Builds of ``make sweep`` (default min layout msaa2 msaa4)
+SWEEP_SCENES        Scenes of ``make sweep`` (section 11)
+SWEEP_JOBS          Scenes run at once by ``make sweep`` (2)
 ==================  ==========================================================
+
+The runner takes ``--seed N``, which replaces the ``seed`` line of every
+scene and can be repeated to run each scene once per seed, and
+``--clamp-samples``, which runs every surface above ``--max-samples`` at that
+ceiling instead of failing the scene. A seeded run prints one line
+``SWEEP build scene seed verdict`` as soon as it ends, and a clamped run adds
+the surfaces and the sample counts it clamped.
 
 The scene options that become simulator plusargs are listed in the following
 table.
@@ -992,10 +1048,33 @@ every build.
 Build       MSAA    Quads   Cache     HiZ      Scenes
 ==========  ======  ======  ========  =======  ================================
 min         1x      64      16 KB     1,024    range_1x
-layout      8x      64      16 KB     1,024    range_1x, stencil_d32fs8_8x
+layout      8x      64      16 KB     1,024    range_1x, stencil_d32fs8_8x,
+                                               evict_refetch_shader_depth
 msaa2       2x      128     32 KB     2,048    range_1x, commits_backpressure
 msaa4       4x      256     64 KB     4,096    range_1x, shader_depth
 ==========  ======  ======  ========  =======  ================================
+
+In the layout build, evict_refetch_shader_depth found a fault of the
+simulation model that the RTL made possible. Before the first reset edge the
+response stage of each depth-cache bank holds a random valid bit and a random
+4-bit requester code, and the bank responses were demultiplexed by using that
+code as an index into the 11 requester outputs. Verilator compiles that write
+without a range check, so a code above 10 wrote past the response array into
+the storage of the scrub request, which is never reset, and left bits set
+above its top bit. The arbiter's request array then took those bits into
+bits 15:0 of every early lane-0 line write, which made stored depth slightly
+farther (by a constant OR of 0x5EE1 in the failing run). Whether the stray
+write lands there depends on the random initial values and on the simulator's
+storage layout, so the failure came and went with unrelated changes. The
+banks now compare each requester with each bank's code, so no code addresses
+anything outside the array. A pattern search of the other RTL for writes
+indexed by a register field found only indices that cannot leave their
+array. The depth-cache checker asserts that every bank read names an existing
+requester (``a_bank_requester``) and that every early and late lane write
+reaches the arbiter as the lane sent it (``a_early_write_intact``,
+``a_late_write_intact``). In a trace of the unfixed RTL on this scene, 2,958 of
+the 3,168 early lane-0 writes reached the arbiter altered this way, and the
+others already had the stray bits set.
 
 10.4 Results
 ------------
@@ -1048,3 +1127,106 @@ read data channel 64.9%, with 9.3 reads and 12.5 write responses outstanding
 on average, so the cold scenes are bound by raw tile traffic. The codec, which
 is not yet placed in the fill and eviction path, is what the budget relies on
 to lift this limit.
+
+==============================================================================
+11 Seed Sweep
+==============================================================================
+
+``make sweep`` runs the random and eviction-heavy scenes on seeds that no CI
+scene uses, in every shipped build, outside ``make test`` and ``make ci``. It
+takes the scenes mixed_random_2721, cache_eviction, evict_refetch_shader_depth,
+shader_depth, fast_clear, fast_clear_evict, fast_clear_evicting,
+fast_clear_resident and write_queue_full_evict, and seeds 9001 to 9020. The
+seed replaces the scene's ``seed`` line, so it changes the random geometry, the
+shader's depth and discard hash and the testbench's latencies and
+backpressure. mixed_random_2722 and 2723 differ from 2721 only in their seed
+line, so under the override they are the same scene and are left out.
+
+Scenes whose surfaces exceed a build's MSAA ceiling are run with those
+surfaces clamped to the ceiling (``--clamp-samples``), rather than kept as 1x
+and 2x copies, so that one scene file serves every build. A clamped run keeps
+the scene's geometry, formats and draw states and covers fewer samples per
+pixel, and its verdict line names the surfaces it clamped. In the min build
+every scene runs at 1x, in msaa2 at 2x or less, and in msaa4 cache_eviction,
+fast_clear_evict and fast_clear_evicting run at 4x.
+
+11.1 Runs
+---------
+
+The planned sweep is 900 runs (20 seeds, nine scenes, five builds), about
+17 CPU-hours on this host, and it has not been run in full. The run recorded
+here covered the five scenes most likely to expose a depth fault
+(mixed_random_2721, evict_refetch_shader_depth, cache_eviction,
+write_queue_full_evict and fast_clear_evict) in the min and msaa2 builds, on
+seeds 9001 to 9008, with the options that ``make sweep`` passes, one seed per
+runner call and three runs in parallel per build. New seeds were not started
+after a fixed stop time. The layout and msaa4 builds, the default build,
+seeds 9009 to 9020 and the scenes shader_depth, fast_clear,
+fast_clear_evicting and fast_clear_resident did not run. The 80 runs and their
+verdicts are listed in the following table.
+
+=======  ==========================  ====  =========  ==========================
+Build    Scene                       Runs  Seeds      Failing seeds
+=======  ==========================  ====  =========  ==========================
+min      cache_eviction              8     9001-9008  none
+min      evict_refetch_shader_depth  8     9001-9008  9001-9008
+min      fast_clear_evict            8     9001-9008  none
+min      mixed_random_2721           8     9001-9008  9001, 9003, 9005, 9006, 9008
+min      write_queue_full_evict      8     9001-9008  9001-9008
+msaa2    cache_eviction              8     9001-9008  none
+msaa2    evict_refetch_shader_depth  8     9001-9008  9002-9008
+msaa2    fast_clear_evict            8     9001-9008  none
+msaa2    mixed_random_2721           8     9001-9008  none
+msaa2    write_queue_full_evict      8     9001-9008  9001-9008
+=======  ==========================  ====  =========  ==========================
+
+11.2 Failures
+-------------
+
+Every failing run fails on one assertion of the depth-cache tag checker,
+``a_held_entry_wait``, which requires that no packet wait 24 cycles for an
+entry that only exact range reports hold. The specification bounds that wait
+by giving up a held report after 16 cycles. In the failing runs the wait
+reached 24 cycles 1 to 29 times per run and lasted up to 871 cycles. Packets
+kept moving after each such wait, and no run stopped on the testbench's
+no-progress watchdog.
+
+* In msaa2 every failing run ends with a passing simulator verdict and exact
+  surfaces, with clean order and cull checks, so the wait bound is the only
+  fault shown.
+* In min, write_queue_full_evict and evict_refetch_shader_depth reach the
+  runner's limit of 1,000 assertion failures, which stops the simulator, so
+  those runs have no verdict and no surface check. With the limit raised
+  (``--plusarg=+verilator+error+limit+1000000``), write_queue_full_evict on
+  seed 9001 ran to the end with a passing verdict and clean surface, order
+  and cull checks, and 156 waits, the longest 339 cycles. The failing
+  mixed_random_2721 runs end with a passing verdict.
+
+The D32F S8 scenes (cache_eviction and fast_clear_evict) passed on every seed
+in both builds. No run showed a wrong depth or a wrong quad result.
+
+The check itself was too broad. It also counted waits that a held report
+cannot end: for the packet's sequence tags, with a free entry already
+registered for the packet, and for entries kept by a fault record, a poison
+request or a successor as well as by a report. The tag stage's release waits
+only on the narrower condition. After the check was narrowed to that
+condition, the min build ran mixed_random_2721, evict_refetch_shader_depth
+and write_queue_full_evict on seeds 9001 and 9008, and all six runs passed
+with no assertion. The other failing runs of the table, and the msaa2 build,
+were not run again.
+
+11.3 Earlier run
+----------------
+
+An earlier run of the same five scenes, before the tag stage gave up held
+reports, covered 124 runs (min seeds 9001 to 9006, layout 9001 to 9009,
+msaa2, msaa4 and default 9001 to 9003, and the other four scenes on default
+seed 9001). Every D24S8 scene at 1x in the min and layout builds, and
+evict_refetch_shader_depth and write_queue_full_evict at 2x in msaa2, hung
+after 100 to 180 packets with nothing outstanding on any port. The hang was
+found and fixed: every free tag entry held an unsent exact range report while
+HiZ could take reports only through the lookup stage that the waiting packet
+held. That run also found that cache_eviction in the layout build misses its
+required cover point ``axi_read_reorder`` on seeds 9004 and 9009 with clean
+data checks, and layout seeds were not run again here. No run in the layout,
+msaa4 or default build showed a wrong depth or a wrong quad result.
