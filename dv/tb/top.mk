@@ -31,12 +31,17 @@ TB_LONG_CASES := $(foreach name,$(TB_LONG),$(filter dv/tests/cases/$(name).scn,$
 TB_CASES      ?= $(TB_LONG_CASES) $(filter-out $(TB_LONG_CASES),$(TB_ALL_CASES))
 
 # Random initial state and assertions on
-TB_COPT       ?= -O1
-RANGE_COPT    ?= -O1
 TB_VBASE      := --binary --timing --assert --top-module wz_tb_top --timescale 1ns/1ps \
                  --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style
-TB_VFLAGS     := $(TB_VBASE) -CFLAGS $(TB_COPT) --build-jobs $(TB_BUILD_JOBS) -j $(TB_BUILD_JOBS)
-RANGE_VFLAGS  := $(TB_VBASE) -CFLAGS $(RANGE_COPT) --build-jobs 2 -j 2
+
+# Per-cycle code at TB_COPT. Verilator's slow files (constructors, static and
+# initial settling) run only at the start and the end, so they stay at -O0 to
+# save compile time.
+TB_COPT       ?= -O1
+RANGE_COPT    ?= -O1
+tb_copt        = -MAKEFLAGS "OPT_FAST=$(1) OPT_GLOBAL=$(1) OPT_SLOW=-O0"
+TB_VFLAGS     := $(TB_VBASE) $(call tb_copt,$(TB_COPT)) --build-jobs $(TB_BUILD_JOBS) -j $(TB_BUILD_JOBS)
+RANGE_VFLAGS  := $(TB_VBASE) $(call tb_copt,$(RANGE_COPT)) --build-jobs 2 -j 2
 
 .PHONY: test-top tb-build test-top-random
 
