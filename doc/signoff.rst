@@ -474,3 +474,90 @@ take the rest. The time therefore goes into checking the flattened netlist,
 not into reading it, and one read per build shared by the unit runs would save
 only the few seconds that ``elab-<build>-top`` takes. The elaboration runs are
 kept as they are, and every check is still made.
+
+==============================================================================
+7 Continuous Integration
+==============================================================================
+
+``.ci/run`` installs the tools that CI uses and fails when one is still
+missing, then runs ``make ci`` with ``JOBS`` set to the host's core count. The
+runner (``scripts/run_tests.py``) starts the lint, elaboration, test and
+planted-fault targets from one pool of ``JOBS`` cores, longest first, and a
+target claims the cores that it keeps busy. The top-level testbench build
+(``tb-build``) and its scenes (``test-top``) each claim three quarters of the
+pool, or the whole pool on a host of one or two cores, and the scenes start
+when the build has ended. A planted fault starts after its unit's own tests,
+so that its copy of the repository compiles only the files that its line
+changes and takes the rest from ccache. The run closes with one line
+``N passed, N failed`` and exits non-zero on any failure that is not listed in
+``dv/known_issues.tsv``. A crash, a time-out or a target with no verdict
+counts as a failure.
+
+7.1 Simulator builds
+------------------------------------------------------------------------------
+
+Each simulator is built once per run and shared by every scene or seed that
+uses it. The five top-level testbench builds (the default build for
+``test-top`` and one per reduced build for ``test-range-<build>``) pass the
+C++ optimization to Verilator's own makefile, as listed in the following
+table. Verilator puts the code that runs once (constructors, static and
+initial settling) into its slow files, which are about 30% of the generated
+C++ of the testbench, and every process that runs each cycle, including the
+testbench's timed tasks, into the fast files.
+
+==================  ==========  =========  ==================================
+Code                Variable    Option     Reason
+==================  ==========  =========  ==================================
+Fast files          OPT_FAST    ``-O1``    Run time of the scenes
+Verilator runtime   OPT_GLOBAL  ``-O1``    Run time of the scenes
+Slow files          OPT_SLOW    ``-O0``    Runs once, so compile time only
+==================  ==========  =========  ==================================
+
+``TB_COPT`` and ``RANGE_COPT`` set the fast-file level. The unit testbenches
+keep the options in their own ``unit.mk``. ``-march=native`` is never used,
+because GCC 12 miscompiles under it on some hosts.
+
+7.2 Planted faults
+------------------------------------------------------------------------------
+
+Each planted fault runs the one test named in its row of
+``dv/mutants/mutants.tsv``, which builds only the testbench that kills it.
+The ordering-tracker rows build only the 64-quad bench
+(``ORDER_SIZES=64``), the tile-table rows only the in-order bench
+(``UNIT_TTAB_ANY=0``) and the tile-front rows only the front bench
+(``FRONT_BENCHES=front``). Every one of these eleven rows was run with its
+narrowed test and killed.
+
+7.3 Measured times
+------------------------------------------------------------------------------
+
+A whole cold CI run was not made after these changes, because the host was
+shared with several other builds and ran out of memory during the last
+attempt, whose times were discarded. The targets in the following table were
+measured one at a time on the shared 8-core host, each in a fresh build
+folder with an empty or disabled compiler cache. The host's load average was
+between 11 and 19 throughout, so the wall times are long and the CPU times are
+the better guide.
+
+=====================================  =========  ========  =====================
+Run                                    Wall (s)   CPU (s)   Command
+=====================================  =========  ========  =====================
+``tb-build``, 2 jobs, no ccache        539        536       ``make tb-build``
+of which Verilator itself              n/a        88        ``make tb-build``
+``lint-min``                           55         53        ``make ci CI_SELECT``
+``elab-default-top``                   7          7         ``make ci CI_SELECT``
+``elab-default-wz_hiz``                13         12        ``make ci CI_SELECT``
+``unit-hiz``, empty ccache             49         50        ``make ci CI_SELECT``
+``mutant-34``, ``-35``, ``-40``        13 to 18   13 to 15  ``make ci CI_SELECT``
+=====================================  =========  ========  =====================
+
+The three planted faults ran after ``unit-hiz`` in the same run, so their
+objects came from the cache that the unit filled, as in CI.
+
+The scenes ``cache_eviction``, ``fast_clear_evict`` and
+``abort_outstanding_drain`` took 64.4, 41.6 and 25.8 s of CPU time on the
+testbench built with the slow files at ``-O0``, and 58.6, 39.2 and 28.6 s on
+the testbench built at ``-O1`` throughout, each pair run back to back. The
+difference goes both ways and is within the host's noise. This is expected,
+because the slow files hold only the code that runs at the start and the end
+of a simulation.
