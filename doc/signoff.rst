@@ -554,6 +554,24 @@ of which Verilator itself              n/a        88        ``make tb-build``
 The three planted faults ran after ``unit-hiz`` in the same run, so their
 objects came from the cache that the unit filled, as in CI.
 
+The old and new testbench builds were not both timed whole under the same
+load. Instead one fast and one slow compile group of the default testbench
+(Verilator's ``vm_classes`` files, 20.0 MB and 8.2 MB of C++) were compiled
+alone at both levels, with the results in the following table. The ``-O0``
+runs parsed the header instead of the precompiled one, so they are, if
+anything, too slow.
+
+==========================  ==========  ==========
+Group                       -O1 (s)     -O0 (s)
+==========================  ==========  ==========
+Fast group 0, 20.0 MB       59.5        21.6
+Slow group 0, 8.2 MB        21.0        8.9
+==========================  ==========  ==========
+
+At 1.5 s of CPU time saved per MB of slow files, the 46.4 MB of slow files
+save about 70 s in each testbench build, or about 11% of the 605 s that the
+build would take with every file at ``-O1``.
+
 The scenes ``cache_eviction``, ``fast_clear_evict`` and
 ``abort_outstanding_drain`` took 64.4, 41.6 and 25.8 s of CPU time on the
 testbench built with the slow files at ``-O0``, and 58.6, 39.2 and 28.6 s on
@@ -568,7 +586,7 @@ of a simulation.
 The last whole cold run that finished, on the previous release, used 16,756 s
 of CPU time (lint 697 s, elaboration 1,721 s, planted faults 3,849 s, tests
 10,488 s) and took 41.2 minutes on 8 cores. The changes above remove an
-estimated 250 to 300 s from the five testbench builds and about 100 s from
+estimated 350 s from the five testbench builds and about 100 s from
 the planted faults (about 10 s for each of the eleven benches no longer built,
 since a whole HiZ fault run took 13 to 15 s with a warm cache), which leaves
 about 16,300 s. On 8 cores at full use that
