@@ -583,15 +583,16 @@ of a simulation.
 7.4 Expected CI time
 ------------------------------------------------------------------------------
 
-The last whole cold run that finished, on the previous release, used 16,756 s
-of CPU time (lint 697 s, elaboration 1,721 s, planted faults 3,849 s, tests
-10,488 s) and took 41.2 minutes on 8 cores. The changes above remove an
-estimated 350 s from the five testbench builds and about 100 s from
-the planted faults (about 10 s for each of the eleven benches no longer built,
-since a whole HiZ fault run took 13 to 15 s with a warm cache), which leaves
-about 16,300 s. On 8 cores at full use that
-is at least 34 minutes, and on 2 cores at least 136 minutes. The longest
-chain, ``tb-build`` and then ``test-top`` on 6 cores, is about 6 minutes, so
-the CPU sum and not the chain sets the run time. Both the 20-minute aim on 8
-cores and the two-hour limit on 2 cores are therefore still missed. The
-estimate has not been checked by a whole run.
+The last whole run that finished, on the previous release, used 16,756 s of
+CPU time (lint 697 s, elaboration 1,721 s, planted faults 3,849 s, tests
+10,488 s) and took 41.2 minutes on 8 cores, possibly with a warm compiler
+cache, so a cold run uses more. The changes above remove an estimated 350 s
+from the five testbench builds and about 100 s from the planted faults (about
+10 s for each of the eleven benches no longer built, since a whole HiZ fault
+run took 13 to 15 s with a warm cache), which leaves about 16,300 s. On 8
+cores at full use that is at least 34 minutes, and on 2 cores at least 136
+minutes. The longest chain, ``tb-build`` and then ``test-top`` on 6 cores, is
+about 6 minutes (143 s for the build and 1,063 s of scenes in the early part
+of the discarded run), so the CPU sum and not the chain sets the run time.
+Both the 20-minute aim on 8 cores and the two-hour limit on 2 cores are
+therefore still missed. The estimate has not been checked by a whole run.
