@@ -1,2 +1,3 @@
 rtl/cache/wz_depth_cache_chk.sv
 rtl/cache/wz_dc_tags_chk.sv
+rtl/cache/wz_dc_report_chk.sv

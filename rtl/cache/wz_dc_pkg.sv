@@ -34,6 +34,11 @@ package wz_dc_pkg;
   localparam int unsigned DC_WRITE_QUEUE = 4;
   localparam int unsigned WQ_COUNT_W = $clog2(DC_WRITE_QUEUE + 1);
 
+  // Descriptors that can sit between HiZ's request choice and the tag stage's allocation:
+  // HiZ lookup (2), in-order queue (16), record pipeline and output queue (8), tag stage (2),
+  // and two taken while the first exact report of a run is on its way to the port
+  localparam int unsigned REPORT_BACKLOG = 30;
+
   localparam int unsigned LINE_WORDS = LINE_W / 64;
   localparam int unsigned LINE_CHECK_W = LINE_WORDS * 8;
   localparam int unsigned BANK_WORD_W = LINE_W + LINE_CHECK_W;

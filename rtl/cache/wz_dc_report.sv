@@ -46,11 +46,6 @@ module wz_dc_report
     input  logic           hiz_cache_report_ready,
     output wz_hiz_report_t cache_hiz_report,
 
-    output logic [dc_units(DCACHE_KB)-1:0] report_tags_hold,
-    input  logic                           tags_report_release_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // entry field is wider than a small build needs
-    input  logic [      CACHE_ENTRY_W-1:0] tags_report_release_entry,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic [dc_units(DCACHE_KB)-1:0] report_chk_seq_valid,
     output logic [dc_units(DCACHE_KB)-1:0][HIZ_SEQ_W-1:0] report_chk_seq_age,
@@ -197,8 +192,6 @@ module wz_dc_report
   logic [ EntryW-1:0] pick_q;
   logic               pick_ok;
   logic               running_take;
-  logic               exact_take;
-  logic               out_load;
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
@@ -224,94 +217,104 @@ module wz_dc_report
   end
 
   // The registered choice is checked again against the entry as it is now
-  assign pick_ok  = pick_valid_q && ent_ready[pick_q];
-  assign out_load = !cache_hiz_report_valid || hiz_cache_report_ready;
+  assign pick_ok = pick_valid_q && ent_ready[pick_q];
 
   // ===========================================================================
-  // Exact reports
+  // Exact report queue
   // ===========================================================================
 
-  // An exact report waits in its entry, and the entry is not reused until it has been
-  // sent. Eviction therefore never waits for HiZ, which can be waiting for the tag
-  // stage, and no report is lost.
-  logic [Entries-1:0]                 exact_pending_q;
-  logic [Entries-1:0][HIZ_CODE_W-1:0] exact_lo_q;
-  logic [Entries-1:0][HIZ_CODE_W-1:0] exact_hi_q;
-  logic [Entries-1:0][ HIZ_SEQ_W-1:0] exact_seq_q;
-  logic                               exact_valid;
-  logic [ EntryW-1:0]                 exact_pick;
-  logic [ EntryW-1:0]                 exact_entry;
-  logic                               exact_sendable;
-  logic                               exact_capture;
+  // Every exact report is queued with its tile and reference number, so its entry can be
+  // reused at once. The queue cannot fill. While it holds a report, HiZ takes no new
+  // descriptor, so only the descriptors already between HiZ and the tag stage can take
+  // entries, and each eviction empties an entry that was resident or taken since.
+  localparam int unsigned ReportDepth = Entries + REPORT_BACKLOG;
 
-  assign exact_entry    = evict_report_entry[EntryW-1:0];
-  assign exact_sendable = ent_seq_valid_q[exact_entry] && !tags_all_poisoned[exact_entry];
-  assign exact_capture  = evict_report_valid && exact_sendable;
+  typedef struct packed {
+    wz_tile_ref_t          tile;
+    logic [HIZ_CODE_W-1:0] range_lo;
+    logic [HIZ_CODE_W-1:0] range_hi;
+    logic [HIZ_SEQ_W-1:0]  seq;
+  } exact_word_t;
+
+  logic                                    exact_capture;
+  logic                                    exact_sendable;
+  logic        [               EntryW-1:0] exact_entry;
+  exact_word_t                             exact_in;
+  /* verilator lint_off UNUSEDSIGNAL */  // the queue is deep enough never to refuse, which the checker asserts
+  logic                                    exact_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                    exact_valid;
+  exact_word_t                             exact_head;
+  logic                                    exact_take;
+  logic        [$clog2(ReportDepth+1)-1:0] exact_count;
+
+  assign exact_entry       = evict_report_entry[EntryW-1:0];
+  assign exact_sendable    = ent_seq_valid_q[exact_entry] && !tags_all_poisoned[exact_entry];
+  assign exact_capture     = evict_report_valid && exact_sendable;
+
+  assign exact_in.tile     = tags_all_tile[exact_entry];
+  assign exact_in.range_lo = hiz_floor_code(evict_report_min);
+  assign exact_in.range_hi = hiz_ceil_code(evict_report_max);
+  assign exact_in.seq      = ent_seq_q[exact_entry];
+
+  wz_fifo_ram #(
+      .WIDTH($bits(exact_word_t)),
+      .DEPTH(ReportDepth)
+  ) u_exact_queue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (exact_capture),
+      .fifo_in_ready (exact_room),
+      .fifo_in_data  (exact_in),
+      .fifo_out_valid(exact_valid),
+      .fifo_out_ready(exact_take),
+      .fifo_out_data (exact_head),
+      .fifo_count    (exact_count)
+  );
+
+  // ===========================================================================
+  // Report port
+  // ===========================================================================
+
+  // A running report that is offered stays until taken, and exact reports go first
+  // otherwise. A running report is only a tighter copy, so it can wait.
+  logic           running_valid_q;
+  wz_hiz_report_t running_q;
+
+  assign running_take = pick_ok && !exact_valid && (!running_valid_q || hiz_cache_report_ready);
+  assign exact_take   = exact_valid && !running_valid_q && hiz_cache_report_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running_valid_q <= 1'b0;
+    end else if (running_take) begin
+      running_valid_q <= 1'b1;
+    end else if (hiz_cache_report_ready) begin
+      running_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (running_take) begin
+      running_q.tile     <= tags_all_tile[pick_q];
+      running_q.range_lo <= ent_lo_q[pick_q];
+      running_q.range_hi <= ent_hi_q[pick_q];
+      running_q.seq      <= ent_seq_q[pick_q];
+      running_q.exact    <= 1'b0;
+    end
+  end
+
+  assign cache_hiz_report_valid = running_valid_q || exact_valid;
 
   always_comb begin
-    exact_valid = 1'b0;
-    exact_pick  = '0;
-    for (int e = Entries - 1; e >= 0; e--) begin
-      if (exact_pending_q[e]) begin
-        exact_valid = 1'b1;
-        exact_pick  = EntryW'(e);
-      end
-    end
-  end
-
-  assign exact_take   = exact_valid && out_load;
-  assign running_take = pick_ok && out_load && !exact_valid;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      exact_pending_q <= '0;
+    if (running_valid_q) begin
+      cache_hiz_report = running_q;
     end else begin
-      for (int unsigned e = 0; e < Entries; e++) begin
-        if (exact_capture && exact_entry == EntryW'(e)) begin
-          exact_pending_q[e] <= 1'b1;
-        end else if ((exact_take && exact_pick == EntryW'(e)) ||
-                     (tags_report_release_valid && tags_report_release_entry[EntryW-1:0] == EntryW'(e))) begin
-          exact_pending_q[e] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (exact_capture) begin
-      exact_lo_q[exact_entry]  <= hiz_floor_code(evict_report_min);
-      exact_hi_q[exact_entry]  <= hiz_ceil_code(evict_report_max);
-      exact_seq_q[exact_entry] <= ent_seq_q[exact_entry];
-    end
-  end
-
-  assign report_tags_hold = exact_pending_q;
-
-  // ===========================================================================
-  // Report register
-  // ===========================================================================
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cache_hiz_report_valid <= 1'b0;
-    end else if (out_load) begin
-      cache_hiz_report_valid <= exact_take || running_take;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (exact_take) begin
-      cache_hiz_report.tile     <= tags_all_tile[exact_pick];
-      cache_hiz_report.range_lo <= exact_lo_q[exact_pick];
-      cache_hiz_report.range_hi <= exact_hi_q[exact_pick];
-      cache_hiz_report.seq      <= exact_seq_q[exact_pick];
-      cache_hiz_report.exact    <= 1'b1;
-    end else if (running_take) begin
-      cache_hiz_report.tile     <= tags_all_tile[pick_q];
-      cache_hiz_report.range_lo <= ent_lo_q[pick_q];
-      cache_hiz_report.range_hi <= ent_hi_q[pick_q];
-      cache_hiz_report.seq      <= ent_seq_q[pick_q];
-      cache_hiz_report.exact    <= 1'b0;
+      cache_hiz_report.tile     = exact_head.tile;
+      cache_hiz_report.range_lo = exact_head.range_lo;
+      cache_hiz_report.range_hi = exact_head.range_hi;
+      cache_hiz_report.seq      = exact_head.seq;
+      cache_hiz_report.exact    = 1'b1;
     end
   end
 
@@ -395,6 +398,6 @@ module wz_dc_report
     assign report_chk_seq_age[e]   = seq_now_q - ent_seq_q[e];
   end
 
-  assign report_idle = !cache_hiz_report_valid && !evict_report_valid && !(|exact_pending_q);
+  assign report_idle = !cache_hiz_report_valid && !evict_report_valid && (exact_count == '0);
 
 endmodule

@@ -143,9 +143,6 @@ module wz_dc_tags
     output logic         [          HIZ_SEQ_W-1:0] tags_report_seq,
     output logic         [dc_units(DCACHE_KB)-1:0] tags_all_reportable,
     output wz_tile_ref_t [dc_units(DCACHE_KB)-1:0] tags_all_tile,
-    input  logic         [dc_units(DCACHE_KB)-1:0] report_tags_hold,
-    output logic                                   tags_report_release_valid,
-    output logic         [      CACHE_ENTRY_W-1:0] tags_report_release_entry,
 
     // Checker view
     output logic tags_pin_underflow,
@@ -484,9 +481,9 @@ module wz_dc_tags
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
-      // A dropped entry is reused only once its fault record, poison requests and exact report are out
+      // A dropped entry is reused only once its fault record and poison requests are out
       free_vec[e] = (ent_state_q[e] == ENT_FREE) && !(alloc_now && (free_entry_q == EntryW'(e))) &&
-          !ent_notify_pending[e] && !report_tags_hold[e] && !ent_has_successor_q[e];
+          !ent_notify_pending[e] && !ent_has_successor_q[e];
     end
   end
 
@@ -501,51 +498,6 @@ module wz_dc_tags
         if (free_vec[e]) begin
           free_entry_q <= EntryW'(e);
         end
-      end
-    end
-  end
-
-  // Held exact report release
-  //
-  // An exact report keeps its free entry until HiZ takes it, but HiZ takes reports through its
-  // lookup stage, which a stalled tag stage holds. When a packet has waited ReleaseWait cycles for
-  // an entry and every free entry holds a report, the lowest such report is given up so that its
-  // entry can be reused. The HiZ record then keeps its wider range, which is conservative. Only
-  // tiles of one unit (1x and 2x) can fill every entry while units are free.
-  localparam int unsigned ReleaseWait = 16;
-  localparam int unsigned ReleaseW = $clog2(ReleaseWait + 1);
-
-  logic                wait_entry;
-  logic [ReleaseW-1:0] wait_entry_count_q;
-  logic                release_ready;
-  logic [ Entries-1:0] held_vec;
-
-  assign wait_entry = s2_valid_q && tag_ok && !desc_s2_q.is_marker && wants_alloc && !free_entry_valid_q &&
-      !(|free_vec);
-  assign release_ready = wait_entry && (wait_entry_count_q == ReleaseW'(ReleaseWait));
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_entry_count_q <= '0;
-    end else if (!wait_entry || tags_report_release_valid) begin
-      wait_entry_count_q <= '0;
-    end else if (!release_ready) begin
-      wait_entry_count_q <= wait_entry_count_q + ReleaseW'(1);
-    end
-  end
-
-  for (genvar e = 0; e < Entries; e++) begin : g_held
-    assign held_vec[e] = (ent_state_q[e] == ENT_FREE) && report_tags_hold[e] && !ent_notify_pending[e] &&
-        !ent_has_successor_q[e];
-  end
-
-  always_comb begin
-    tags_report_release_valid = 1'b0;
-    tags_report_release_entry = '0;
-    for (int e = Entries - 1; e >= 0; e--) begin
-      if (release_ready && held_vec[e]) begin
-        tags_report_release_valid = 1'b1;
-        tags_report_release_entry = CACHE_ENTRY_W'(e);
       end
     end
   end

@@ -30,15 +30,7 @@ module wz_dc_tags_chk
     input logic     [                      LANES-1:0][            CACHE_ENTRY_W-1:0] early_cache_unpin_entry,
     input logic     [                      LANES-1:0]                                late_cache_unpin_valid,
     input logic     [                      LANES-1:0][            CACHE_ENTRY_W-1:0] late_cache_unpin_entry,
-    input logic     [        dc_units(DCACHE_KB)-1:0][                      TAG_W:0] ent_pins_q,
-    input logic                                                                      s2_advance,
-    input logic                                                                      tag_ok,
-    input logic                                                                      wants_alloc,
-    input logic                                                                      free_entry_valid_q,
-    input logic     [        dc_units(DCACHE_KB)-1:0]                                ent_notify_pending,
-    input logic     [        dc_units(DCACHE_KB)-1:0]                                ent_has_successor_q,
-    input logic     [        dc_units(DCACHE_KB)-1:0]                                free_vec,
-    input logic     [        dc_units(DCACHE_KB)-1:0]                                report_tags_hold
+    input logic     [        dc_units(DCACHE_KB)-1:0][                      TAG_W:0] ent_pins_q
 );
 
   localparam int unsigned Entries = dc_units(DCACHE_KB);
@@ -120,41 +112,6 @@ module wz_dc_tags_chk
     assert property (late_cache_unpin_valid[l] |-> ent_pins_q[late_cache_unpin_entry[l][EntryW-1:0]] != '0)
     else $error("late lane %0d unpins entry %0d, which holds no pin", l, late_cache_unpin_entry[l]);
   end
-
-  // ===========================================================================
-  // Entry waits
-  // ===========================================================================
-
-  // A packet that waits for an entry, with its sequence tags taken, while a free entry is kept
-  // only by an exact report, must get that entry back soon, because HiZ takes reports only
-  // through the lookup stage that the waiting packet holds. HeldWaitMax covers the release wait
-  // of the tag stage and its two registers. Waits for tags, units or queue room are not counted.
-  localparam int unsigned HeldWaitMax = 24;
-
-  logic [                Entries-1:0] held_free;
-  logic [$clog2(HeldWaitMax + 1)-1:0] held_wait_q;
-
-  for (genvar e = 0; e < Entries; e++) begin : g_held_free
-    assign held_free[e] = (ent_state_q[e] == 2'd0) && report_tags_hold[e] && !ent_notify_pending[e] &&
-        !ent_has_successor_q[e];
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_wait_q <= '0;
-    end else if (s2_valid_q && tag_ok && !s2_advance && wants_alloc && !free_entry_valid_q && !(|free_vec) &&
-                 (|held_free)) begin
-      if (held_wait_q != HeldWaitMax[$bits(held_wait_q)-1:0]) begin
-        held_wait_q <= held_wait_q + 1'b1;
-      end
-    end else begin
-      held_wait_q <= '0;
-    end
-  end
-
-  a_held_entry_wait :
-  assert property (held_wait_q != HeldWaitMax[$bits(held_wait_q)-1:0])
-  else $error("a packet waited %0d cycles for an entry that only exact reports hold", HeldWaitMax);
 
 endmodule
 

@@ -211,9 +211,6 @@ module wz_depth_cache
   logic tags_report_seq_valid;
   logic [HIZ_SEQ_W-1:0] tags_report_seq;
   logic [Units-1:0] tags_all_reportable;
-  logic [Units-1:0] report_tags_hold;
-  logic                     tags_report_release_valid;
-  logic [CACHE_ENTRY_W-1:0] tags_report_release_entry;
   wz_tile_ref_t [Units-1:0] tags_all_tile;
 
   logic tags_fault_valid;
@@ -378,9 +375,6 @@ module wz_depth_cache
       .tags_report_seq               (tags_report_seq),
       .tags_all_reportable           (tags_all_reportable),
       .tags_all_tile                 (tags_all_tile),
-      .report_tags_hold              (report_tags_hold),
-      .tags_report_release_valid     (tags_report_release_valid),
-      .tags_report_release_entry     (tags_report_release_entry),
       .tags_pin_underflow            (tags_pin_underflow),
       .tags_chk_clear_pinned         (tags_chk_clear_pinned),
       .tags_chk_leave_pinned         (tags_chk_leave_pinned),
@@ -705,9 +699,6 @@ module wz_depth_cache
       .cache_hiz_report_valid        (cache_hiz_report_valid),
       .hiz_cache_report_ready        (hiz_cache_report_ready),
       .cache_hiz_report              (cache_hiz_report),
-      .report_tags_hold              (report_tags_hold),
-      .tags_report_release_valid     (tags_report_release_valid),
-      .tags_report_release_entry     (tags_report_release_entry),
       .report_chk_seq_valid          (report_chk_seq_valid),
       .report_chk_seq_age            (report_chk_seq_age),
       .report_idle                   (report_idle)
