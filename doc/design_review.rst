@@ -505,12 +505,14 @@ paragraph and the depth-cache eviction rule of the architecture.
        stage that the waiting packet held. The block stopped accepting
        packets after about 120 with nothing outstanding.
      - Critical
-     - After a 16-cycle wait for an entry that only held reports block, the
-       tag stage gives up the lowest held report and reuses its entry. The
-       HiZ record keeps its wider range, which is conservative. The tag
-       checker asserts that no such wait lasts 24 cycles.
-     - ``evict_refetch_shader_depth.scn`` at the ceiling of the minimum and
-       2x builds (``make test``), ``make sweep``
+     - Exact reports leave their entries for a report queue with one place
+       per tag entry plus 30, which drains to HiZ independently of the tag
+       stage, so no entry waits for HiZ and no report is given up. The
+       report checker asserts that the queue never refuses a report. (An
+       earlier fix gave up a held report after a 16-cycle wait, which lost
+       culling.)
+     - ``report_queue_1x.scn`` and ``evict_refetch_shader_depth.scn`` in the
+       minimum build (``make test``), ``make sweep``
      - fixed; found by ``make sweep`` on every seed, and the scene hangs on
        the earlier RTL at 1x and 2x
    * - E8

@@ -900,7 +900,9 @@ last writer that passed the record, when the record holds one. A report is appli
 the record is not poisoned, holds a writer number, and that number equals the
 report's ``seq``. Equality is the whole test, so the depth cache must drop a
 number once the writer count has advanced by half its range. A report for a
-tile whose line is not resident is dropped.
+tile whose line is not resident is dropped. Every tile written back or dropped
+by eviction or flush, while it holds a reference number and is not poisoned,
+sends exactly one exact report, and the depth cache never gives one up.
 
 A tile whose state is cleared has the range of its surface's clear value. A
 HiZ fill of a cleared tile installs the union of the memory record and the

@@ -610,22 +610,26 @@ The reference number is dropped once the writer count seen at the tag stage is
 half the sequence space (2,048) ahead of it, and a tile without a reference
 number sends no report. A poisoned tile sends no report.
 
-An exact report is kept in its entry (range codes and reference number) until
-the report register takes it, and exact reports go ahead of running ones. The
-entry is not reused while its exact report waits, and eviction never waits for
-HiZ. This breaks the cycle in which an eviction waits for HiZ, HiZ waits for
-the tag stage and the tag stage waits for the units that the eviction frees.
+An exact report is written into the exact report queue (tile, range codes and
+reference number) in the cycle the write-back's range tree finishes, so its
+entry can be reused at once and eviction never waits for HiZ. The queue drains
+to the report port independently of the tag stage, and exact reports go ahead
+of running ones. A running report that is already offered stays on the port
+until HiZ takes it. This breaks the cycle in which an eviction waits for HiZ,
+HiZ waits for the tag stage and the tag stage waits for the units or the entry
+that the eviction frees.
 
-The held entries can form a second cycle. HiZ takes a report through its
-lookup stage, which a packet stalled at the tag stage holds. A tile of one unit
-(1x, and 2x with 32-bit samples) frees one entry and one unit, so in a full
-cache every free entry can hold an unsent report while units are free. No
-eviction is then asked for, and the packet waits for an entry that HiZ will
-never release. When a packet has waited 16 cycles for an entry and every free
-entry holds an exact report, the tag stage gives up the report of the lowest
-such entry and reuses it. The tile's HiZ record keeps the wider range it holds,
-which is conservative, so only culling is lost. The tag checker asserts that
-no such wait lasts 24 cycles.
+The queue holds one report per tag entry plus 30 (62 in the 16 KB build, 158
+in the 64 KB build) and never refuses one. HiZ gives a waiting report priority over
+descriptors, so while the queue holds a report no new descriptor passes HiZ's
+request choice. Only the descriptors already between that point and the tag
+stage's allocation can then take entries, at most 28 of them (HiZ lookup 2,
+in-order queue 16, record pipeline and output queue 8, tag stage 2), plus two
+taken while the first report of a run is on its way to the port. Each exact
+report empties an entry that was resident when the run started or was taken
+since, so a run of queued reports never exceeds that depth. The report
+checker asserts that a report always finds room and that a queued report is
+always offered. The queue is a ``wz_fifo_ram``.
 
 Every poisoned tile is sent once to HiZ (``cache_hiz_poison``) and once to the
 tile table as a RAW update. A poisoned entry is dropped without write-back as

@@ -1042,12 +1042,18 @@ raster_stall, issue_stall and cbe_stall over its subset, and the smallest build
 must also reach ring_full and late_slots_full. The subsets are listed in the
 following table. The scene range_1x draws at 1x on a surface larger than the
 16 KB cache with shader-depth draws and backpressure on every port, so it fits
-every build.
+every build. The scene report_queue_1x draws D24S8 at 1x, where a tile is one
+data unit, so a full cache frees an entry and a unit with every eviction and
+exact range reports queue up behind a tag stage that waits for an entry. It is
+the write_queue_full_evict scene at 1x on seed 9001, on which the minimum
+build hung before exact reports had a queue of their own.
 
 ==========  ======  ======  ========  =======  ================================
 Build       MSAA    Quads   Cache     HiZ      Scenes
 ==========  ======  ======  ========  =======  ================================
-min         1x      64      16 KB     1,024    range_1x
+min         1x      64      16 KB     1,024    range_1x,
+                                               evict_refetch_shader_depth,
+                                               report_queue_1x
 layout      8x      64      16 KB     1,024    range_1x, stencil_d32fs8_8x,
                                                evict_refetch_shader_depth
 msaa2       2x      128     32 KB     2,048    range_1x, commits_backpressure
