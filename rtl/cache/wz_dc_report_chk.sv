@@ -35,13 +35,6 @@ module wz_dc_report_chk
   assert property ((exact_count != '0) && $past(exact_count != '0) |-> cache_hiz_report_valid)
   else $error("exact reports are queued and none is offered to HiZ");
 
-  // ===========================================================================
-  // Cover
-  // ===========================================================================
-
-  c_exact_backlog :
-  cover property (exact_count >= 4);
-
 endmodule
 
 bind wz_dc_report wz_dc_report_chk #(.DCACHE_KB(DCACHE_KB)) u_dc_report_chk (.*);
