@@ -631,6 +631,14 @@ since, so a run of queued reports never exceeds that depth. The report
 checker asserts that a report always finds room and that a queued report is
 always offered. The queue is a ``wz_fifo_ram``.
 
+The argument has one gap. When a report is pushed while the queue's RAM is
+returning its last word, the word goes into the RAM and the output buffer is
+empty for one cycle, so the port drops valid and HiZ can take one descriptor.
+Each such cycle follows a push, so the count above is not strictly closed.
+The check ``a_exact_offered`` reports it (``cache_eviction`` in the minimum
+build). The fix is a level signal from the queue into HiZ's request choice,
+which is not made.
+
 Every poisoned tile is sent once to HiZ (``cache_hiz_poison``) and once to the
 tile table as a RAW update. A poisoned entry is dropped without write-back as
 soon as it has no pins, no queued packet and both requests have been taken,

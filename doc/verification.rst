@@ -1221,7 +1221,48 @@ and write_queue_full_evict on seeds 9001 and 9008, and all six runs passed
 with no assertion. The other failing runs of the table, and the msaa2 build,
 were not run again.
 
-11.3 Earlier run
+After the tag stage's held reports were replaced by the exact report queue,
+the tag checker's ``a_held_entry_wait`` was removed with the condition it
+watched, and the report checker took its place. The min build then ran
+write_queue_full_evict, evict_refetch_shader_depth and mixed_random_2721 on
+seeds 9001 and 9002 with the options of ``make sweep``, and all six runs
+passed with no assertion. The rest of the planned sweep was not run.
+
+11.3 Exact report queue
+-----------------------
+
+The exact report queue was run in the min build on range_1x,
+evict_refetch_shader_depth, report_queue_1x and hiz_conservative_depth,
+which passed, and on cache_eviction, which ended with a passing verdict and
+clean checks but one failure of the report checker's ``a_exact_offered`` at
+cycle 2,193. The queue's output buffer was empty for one cycle while a
+report waited in its RAM (the microarchitecture specification,
+section 3.3, names the case), so the port dropped valid for that cycle.
+No report was lost, and ``a_exact_queued`` did not fire in any run.
+
+In the default build the HiZ scenes, the occluder scenes, range_1x,
+report_queue_1x, perf_latency, cache_eviction, evict_refetch_shader_depth,
+write_queue_full_evict and the fast-clear eviction scenes ran with the queue
+(``make test-top`` with those scenes), and no report checker assertion fired.
+The cull ratios of the occluder-heavy scenes before and after the queue are
+listed in the following table. The earlier figures are those of the release
+before the change, measured by ``make test``.
+
+=======================  ===============  ===============
+Scene                    Before           After
+=======================  ===============  ===============
+perf_occluded_4x         508 of 510       508 of 510
+hiz_occluders_order_4x   394 of 461       394 of 461
+occluders_d32fs8_4x      252 of 312       256 of 312
+All three                1,154 of 1,283   1,158 of 1,283
+                         (89.9%)          (90.3%)
+=======================  ===============  ===============
+
+The lower bound of the reference model held in every run above.
+hiz_conservative_depth and range_1x were run in the default and min builds
+only.
+
+11.4 Earlier run
 ----------------
 
 An earlier run of the same five scenes, before the tag stage gave up held
