@@ -514,7 +514,9 @@ paragraph and the depth-cache eviction rule of the architecture.
      - ``report_queue_1x.scn`` and ``evict_refetch_shader_depth.scn`` in the
        minimum build (``make test``), ``make sweep``
      - fixed; found by ``make sweep`` on every seed, and the scene hangs on
-       the earlier RTL at 1x and 2x
+       the earlier RTL at 1x and 2x. ``report_queue_1x`` passes in the
+       minimum and default builds. The queue's one-cycle output gap is open
+       (microarchitecture specification, section 3.3)
    * - E8
      - Each bank's response stage routed its read data by writing into the
        array of requester outputs at an index taken from its requester code,

@@ -46,7 +46,6 @@ module wz_dc_report
     input  logic           hiz_cache_report_ready,
     output wz_hiz_report_t cache_hiz_report,
 
-
     output logic [dc_units(DCACHE_KB)-1:0] report_chk_seq_valid,
     output logic [dc_units(DCACHE_KB)-1:0][HIZ_SEQ_W-1:0] report_chk_seq_age,
     output logic report_idle
@@ -224,9 +223,9 @@ module wz_dc_report
   // ===========================================================================
 
   // Every exact report is queued with its tile and reference number, so its entry can be
-  // reused at once. The queue cannot fill. While it holds a report, HiZ takes no new
-  // descriptor, so only the descriptors already between HiZ and the tag stage can take
-  // entries, and each eviction empties an entry that was resident or taken since.
+  // reused at once. The queue is sized so that it cannot fill. While it holds a report, HiZ
+  // takes no new descriptor, so only the descriptors already between HiZ and the tag stage
+  // can take entries, and each eviction empties an entry that was resident or taken since.
   localparam int unsigned ReportDepth = Entries + REPORT_BACKLOG;
 
   typedef struct packed {
@@ -277,7 +276,7 @@ module wz_dc_report
   // ===========================================================================
 
   // A running report that is offered stays until taken, and exact reports go first
-  // otherwise. A running report is only a tighter copy, so it can wait.
+  // otherwise. Running reports are optional, so they wait behind exact ones.
   logic           running_valid_q;
   wz_hiz_report_t running_q;
 
