@@ -57,6 +57,12 @@ module wz_fifo_chk #(
   )))
   else $error("%m: FIFO count does not follow push and pop");
 
+  // A word held for a second cycle is offered
+  a_out_no_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (fifo_count != '0) && $past(fifo_count != '0) |-> fifo_out_valid)
+  else $error("%m: FIFO holds a word and offers none");
+
   // Output held until taken
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n)

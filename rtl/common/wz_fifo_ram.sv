@@ -2,8 +2,10 @@
 // wz_fifo_ram.sv : First-word fall-through FIFO in RAM
 // =============================================================================
 
-// Words go through a two-entry output buffer. A push into an otherwise empty path
-// skips the RAM, so the first word is visible the cycle after it is pushed.
+// Words go through a two-entry output buffer. A push that finds the RAM empty
+// skips it, even beside a RAM word still in flight, so a word is visible the
+// cycle after it is pushed whenever the RAM holds nothing older. The output is
+// then never empty while the FIFO holds a word for more than one cycle.
 // Ready means not full, as in wz_fifo.
 module wz_fifo_ram #(
     parameter int unsigned WIDTH = 64,
@@ -37,9 +39,8 @@ module wz_fifo_ram #(
   logic [       1:0][WIDTH-1:0] buffer_q;
   logic                         buffer_head_q;
   logic [       1:0]            buffer_count_q;
-  logic                         buffer_fill;
   logic                         buffer_fill_slot;
-  logic [ WIDTH-1:0]            buffer_fill_data;
+  logic                         buffer_bypass_slot;
   logic [       2:0]            buffer_claimed;
   logic [CountW-1:0]            count_q;
   logic [CountW-1:0]            count_next;
@@ -55,7 +56,7 @@ module wz_fifo_ram #(
   assign buffer_claimed = 3'(buffer_count_q) + 3'(ram_read_pending_q) - 3'(pop);
 
   // Route the push and schedule the prefetch
-  assign bypass    = push && (ram_count_q == '0) && !ram_read_pending_q && (buffer_claimed < 3'd2);
+  assign bypass    = push && (ram_count_q == '0) && (buffer_claimed < 3'd2);
   assign ram_write = push && !bypass;
   assign ram_read  = (ram_count_q != '0) && (buffer_claimed < 3'd2);
 
@@ -95,10 +96,9 @@ module wz_fifo_ram #(
     end
   end
 
-  // Output buffer
-  assign buffer_fill      = ram_read_pending_q || bypass;
-  assign buffer_fill_data = ram_read_pending_q ? ram_rdata : fifo_in_data;
-  assign buffer_fill_slot = buffer_head_q ^ buffer_count_q[0];
+  // Output buffer, the RAM word ahead of a bypassed word in the same cycle
+  assign buffer_fill_slot   = buffer_head_q ^ buffer_count_q[0];
+  assign buffer_bypass_slot = buffer_fill_slot ^ ram_read_pending_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,13 +106,16 @@ module wz_fifo_ram #(
       buffer_count_q <= '0;
     end else begin
       buffer_head_q  <= buffer_head_q ^ pop;
-      buffer_count_q <= buffer_count_q + 2'(buffer_fill) - 2'(pop);
+      buffer_count_q <= buffer_count_q + 2'(ram_read_pending_q) + 2'(bypass) - 2'(pop);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (buffer_fill) begin
-      buffer_q[buffer_fill_slot] <= buffer_fill_data;
+    if (ram_read_pending_q) begin
+      buffer_q[buffer_fill_slot] <= ram_rdata;
+    end
+    if (bypass) begin
+      buffer_q[buffer_bypass_slot] <= fifo_in_data;
     end
   end
 
