@@ -30,6 +30,9 @@ TSTATE_CODE_BITS = 6
 HIZ_LINE_TILES = 8
 HIZ_SLOT_BITS = 64
 
+# Bits of one SECDED code word, where two flips in different words are two corrected errors
+CODE_WORD_BITS = {"fill_buf": 72}
+
 # Array name, its code and the cause of an uncorrectable error. A "dup" array holds each word twice
 # with a parity bit per copy, so one failing copy is corrected. A "tile parity" array has parity only,
 # so any detected error poisons the tile that the word names.
@@ -38,11 +41,12 @@ ARRAYS = {
     "dc_tag":      ("dup", FAULT_ECC_TAG),
     "wbuf":        ("secded", FAULT_WB_ERROR),
     "codec_enc":   ("secded", FAULT_WB_ERROR),
+    "codec_field": ("secded", FAULT_WB_ERROR),
     "codec_dec":   ("secded", FAULT_ECC_DCACHE),
     "draw_state":  ("secded", FAULT_ECC_TAG),
     "dc_queue":    ("secded", FAULT_ECC_STORE),
     "dc_queue_entry": ("secded", FAULT_ECC_STORE),
-    "fill_buf":    ("tile parity", FAULT_ECC_DCACHE),
+    "fill_buf":    ("secded", FAULT_ECC_DCACHE),
     "dc_bank":     ("secded", FAULT_ECC_DCACHE),
     "ttab":        ("secded", FAULT_ECC_TTAB),
     "hiz":         ("secded", FAULT_ECC_HIZ),
@@ -118,6 +122,9 @@ def arm(model, item):
     spec["settled"] = False
     kind, cause = ARRAYS[spec["array"]]
     spec["cause"] = cause if (spec["double"] or kind in ("parity", "tile parity", "entry parity")) else 0
+    word_bits = CODE_WORD_BITS.get(spec["array"])
+    if spec["double"] and spec["bits"] and word_bits and spec["bits"][0] // word_bits != spec["bits"][1] // word_bits:
+        spec["cause"] = 0
 
     # expected record address: the tile, its tile-state byte, or none for the hazard table
     low, high = tile_range(surface, spec["tile_x"], spec["tile_y"])
@@ -137,7 +144,7 @@ def arm(model, item):
     elif spec["array"] == "codec_dec":
         if spec["key"] not in model.block_tiles or model.block_tiles[spec["key"]]["bad"]:
             raise SceneError("a decoder-buffer victim must be a well-formed preloaded block")
-    elif spec["array"] in ("wbuf", "codec_enc"):
+    elif spec["array"] in ("wbuf", "codec_enc", "codec_field"):
         # the record carries the first byte address of the write request, which is the tile's
         low = high = low
         if spec["cause"]:
@@ -224,7 +231,7 @@ def settle(model):
 
         if spec["array"] == "wbuf" and spec["cause"]:
             lose_first_beat(model, spec, surface)
-        elif spec["array"] == "codec_enc" and spec["cause"]:
+        elif spec["array"] in ("codec_enc", "codec_field") and spec["cause"]:
             lose_first_beat(model, spec, surface, whole=True)
         elif spec["array"] == "codec_dec" and spec["cause"]:
             # memory keeps the block and the poisoned tile's state becomes RAW
@@ -233,9 +240,9 @@ def settle(model):
             zbuffer.depth[spec["tile_y"], spec["tile_x"]] = raw_depth
             zbuffer.stencil[spec["tile_y"], spec["tile_x"]] = raw_stencil
 
-        if spec["cause"] == 0 and spec["array"] in ("wbuf", "codec_enc"):
+        if spec["cause"] == 0 and spec["array"] in ("wbuf", "codec_enc", "codec_field"):
             # write-back data is read during the flush, and the encoder reads a raw tile's beat twice
-            model.ecc_after_flush = (1, 1 if spec["array"] == "wbuf" else 2)
+            model.ecc_after_flush = (1, 2 if spec["array"] == "codec_enc" else 1)
             continue
         if spec["cause"] == 0 and spec["array"] == "codec_dec":
             model.emit("I %d" % model.segment_quads)

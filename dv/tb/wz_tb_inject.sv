@@ -26,6 +26,7 @@ module wz_tb_inject
     ArrayFillBuffer,
     ArrayWriteBuffer,
     ArrayEncoder,
+    ArrayEncoderField,
     ArrayDecoder,
     ArrayTagKey,
     ArrayDrawState
@@ -80,6 +81,7 @@ module wz_tb_inject
       "fill_buf":       spec.target = ArrayFillBuffer;
       "wbuf":           spec.target = ArrayWriteBuffer;
       "codec_enc":      spec.target = ArrayEncoder;
+      "codec_field":    spec.target = ArrayEncoderField;
       "codec_dec":      spec.target = ArrayDecoder;
       "dc_tag":         spec.target = ArrayTagKey;
       "draw_state":     spec.target = ArrayDrawState;
@@ -221,6 +223,10 @@ module wz_tb_inject
   logic                dec_read;
   int unsigned         dec_waddr;
   int unsigned         dec_raddr;
+  logic                field_write;
+  logic                field_read;
+  int unsigned         field_waddr;
+  int unsigned         field_raddr;
 
   for (genvar k = 0; k < EncSlots; k++) begin : g_enc_tap
     assign enc_full[k]  = wz_tb_top.u_dut.u_depth_cache.u_codec.u_enc.u_in.slot_full_q[k];
@@ -231,6 +237,10 @@ module wz_tb_inject
   assign dec_read  = wz_tb_top.u_dut.u_depth_cache.u_codec.u_dec.u_buf.u_ram.ram_read;
   assign dec_waddr = 32'(wz_tb_top.u_dut.u_depth_cache.u_codec.u_dec.u_buf.u_ram.ram_waddr);
   assign dec_raddr = 32'(wz_tb_top.u_dut.u_depth_cache.u_codec.u_dec.u_buf.u_ram.ram_raddr);
+  assign field_write = wz_tb_top.u_dut.u_depth_cache.u_codec.u_enc.u_out.u_side.u_ram.ram_write;
+  assign field_read = wz_tb_top.u_dut.u_depth_cache.u_codec.u_enc.u_out.u_side.u_ram.ram_read;
+  assign field_waddr = 32'(wz_tb_top.u_dut.u_depth_cache.u_codec.u_enc.u_out.u_side.u_ram.ram_waddr);
+  assign field_raddr = 32'(wz_tb_top.u_dut.u_depth_cache.u_codec.u_enc.u_out.u_side.u_ram.ram_raddr);
 
   task automatic flip_encoder(input int unsigned slot, input int unsigned row, input logic [MaskW-1:0] mask);
     case (slot)
@@ -513,6 +523,16 @@ module wz_tb_inject
             for (int row = 0; row < (spec.bit_high >= 0 ? 10 * wz_tb_top.MSAA_MAX : 1); row++) flip_encoder(bank, row, mask);
             tb_note("inject", $sformatf("encoder slot %0d flipped after its last input beat", bank));
             while (!enc_read[bank]) @(negedge clk);
+          end
+        end
+        ArrayEncoderField: begin
+          if (field_write) begin
+            addr = field_waddr;
+            done = 1'b1;
+            @(negedge clk);
+            wz_tb_top.u_dut.u_depth_cache.u_codec.u_enc.u_out.u_side.u_ram.inject_error(addr, mask);
+            tb_note("inject", $sformatf("encoder field buffer row %0d flipped after write", addr));
+            while (!(field_read && field_raddr == addr)) @(negedge clk);
           end
         end
         ArrayDecoder: begin

@@ -651,11 +651,32 @@ module wz_dc_evict
       rec_parity_bad_q, update_record
   );
 
-  assign evict_tags_poison_valid = poison_pick_valid;
-  assign evict_tags_poison_entry = rec_job_q[poison_pick].tile.entry;
+  // An encoder buffer error poisons the tile at its first failing beat, so that the record
+  // does not wait for the write responses. The later poison of its record then logs nothing.
+  logic early_poison;
+  logic early_sent_q;
+  logic poison_take;
+
+  assign early_poison = codec_evict_enc_valid && codec_evict_enc_beat.error && tile_valid && !early_sent_q;
+  assign poison_take  = poison_pick_valid && !early_poison;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_sent_q <= 1'b0;
+    end else if (tile_pop) begin
+      early_sent_q <= 1'b0;
+    end else if (early_poison) begin
+      early_sent_q <= 1'b1;
+    end
+  end
+
+  assign evict_tags_poison_valid = early_poison || poison_pick_valid;
+  assign evict_tags_poison_entry = early_poison ? tile_job.tile.entry : rec_job_q[poison_pick].tile.entry;
   // A failed write response poisons without a record because the memory interface has logged it
   always_comb begin
-    if (tile_flag(rec_line_bad_q, poison_pick)) begin
+    if (early_poison) begin
+      evict_tags_poison_cause = FAULT_WB_ERROR;
+    end else if (tile_flag(rec_line_bad_q, poison_pick)) begin
       evict_tags_poison_cause = FAULT_ECC_DCACHE;
     end else if (tile_flag(rec_parity_bad_q, poison_pick)) begin
       evict_tags_poison_cause = FAULT_WB_ERROR;
@@ -715,7 +736,7 @@ module wz_dc_evict
         rec_state_q[update_record] <= update_error ? REC_POISON : REC_DONE;
         cache_ctrl_tile_written <= 1'b1;
       end
-      if (poison_pick_valid) begin
+      if (poison_take) begin
         rec_state_q[poison_pick] <= REC_DONE;
       end
       if (evict_tags_done_valid && tags_evict_done_ready) begin

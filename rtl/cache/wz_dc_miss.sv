@@ -5,9 +5,10 @@
 // The fill buffer is a ring of lines shared by every miss entry. Space is reserved
 // when a plane's read is requested and given back in request order, so a plane that
 // completes early keeps its lines until the older ones drain. Each 64-bit word of the
-// buffer carries a parity bit, and a failing line poisons the tile. A compressed block
+// buffer carries SECDED, and an uncorrectable word poisons the tile. A compressed block
 // leaves the buffer one beat per clock through the decoder, whose raw beats are paired
-// into lines beside the lines of raw and cleared tiles.
+// into lines beside the lines of raw and cleared tiles. A block that breaks a rule seen
+// on one beat is rejected as it arrives and never reaches the decoder.
 module wz_dc_miss
   import wz_pkg::*;
   import wz_dc_pkg::*;
@@ -60,12 +61,16 @@ module wz_dc_miss
     input  wz_codec_dec_beat_t codec_miss_dec_beat,
     input  logic               codec_miss_dec_idle,
 
+    // Fill buffer correction
+    output logic miss_ctrl_ecc_corrected,
+
     // Checker view
     output logic [dc_miss_entries(DCACHE_KB)-1:0]      miss_chk_active,
     output logic [dc_miss_entries(DCACHE_KB)-1:0][6:0] miss_chk_beats_expected,
     output logic [dc_miss_entries(DCACHE_KB)-1:0][6:0] miss_chk_beats_received,
     output logic                                       miss_chk_state_unexpected,
     output logic                                       miss_chk_overflow,
+    output logic [dc_miss_entries(DCACHE_KB)-1:0]      miss_chk_early_free,
 
     output logic miss_idle
 );
@@ -76,7 +81,10 @@ module wz_dc_miss
   localparam int unsigned FbW = $clog2(FbLines);
   localparam int unsigned FbSlots = 1 << $clog2(2 * Misses);
   localparam int unsigned FbSlotW = $clog2(FbSlots);
-  localparam int unsigned HalfW = AXI_DATA_W + AXI_DATA_W / 64;
+  localparam int unsigned FbWords = AXI_DATA_W / 64;
+  localparam int unsigned FbCheckW = secded_check_w(64);
+  localparam int unsigned FbCodeW = 64 + FbCheckW;
+  localparam int unsigned HalfW = FbWords * FbCodeW;
 
   // Beats of a compressed block, a quarter or a half of the depth plane
   function automatic logic [6:0] block_beats(
@@ -113,6 +121,8 @@ module wz_dc_miss
   wz_fault_cause_e [Misses-1:0]              m_cause_q;
   logic            [Misses-1:0]              m_done_q;
   logic            [Misses-1:0]              m_comp_q;
+  logic            [Misses-1:0]              m_one_plane_q;
+  logic            [Misses-1:0]              m_reject_q;
   wz_tile_state_e  [Misses-1:0]              m_tstate_q;
 
   logic                                      free_valid_q;
@@ -271,6 +281,8 @@ module wz_dc_miss
   logic     [FbSlotW-1:0]      slot_finish_idx;
   logic                        feed_finish;
   logic     [FbSlotW-1:0]      feed_finish_idx;
+  logic                        skip_finish;
+  logic     [FbSlotW-1:0]      skip_finish_idx;
 
   // Request register
   logic                        rd_req_valid_q;
@@ -349,6 +361,9 @@ module wz_dc_miss
       if (feed_finish) begin
         slot_done_q[feed_finish_idx] <= 1'b1;
       end
+      if (skip_finish) begin
+        slot_done_q[skip_finish_idx] <= 1'b1;
+      end
       if (slot_release) begin
         slot_head_q <= slot_head_q + 1'b1;
       end
@@ -401,23 +416,67 @@ module wz_dc_miss
   assign beat_line = fb_add(
       beat_stencil ? m_stencil_base_q[beat_miss] : m_base_q[beat_miss], 7'(beat_in_plane[6:1])
   );
+  // Arrival check of compressed beats
+  logic beat_one_plane;
+  logic beat_rule_bad;
+  logic beat_reject;
+  logic beat_skip;
+
+  wz_codec_arrival u_arrival (
+      .arrival_format        (m_tile_q[beat_miss].format),
+      .arrival_state         (m_tstate_q[beat_miss]),
+      .arrival_beat          (beat_count),
+      .arrival_data          (beat_q.data),
+      .arrival_one_plane_held(m_one_plane_q[beat_miss]),
+      .arrival_one_plane     (beat_one_plane),
+      .arrival_bad           (beat_rule_bad)
+  );
+
+  // A rejected block's last beat ends its fill, so its lines are never drained
+  assign beat_reject = m_comp_q[beat_miss] && !beat_q.error && (beat_rule_bad || m_reject_q[beat_miss]);
+  assign beat_skip = beat_valid_q && beat_plane_end && beat_reject;
+  assign skip_finish = beat_skip;
+  assign skip_finish_idx = m_slot_q[beat_miss];
+
   assign beat_plane_end = beat_stencil ? (beat_in_plane == 7'({plane_lines(
       m_tile_q[beat_miss].format, m_tile_q[beat_miss].samples_log2, 1'b1
   ), 1'b0} - 7'd1)) : (beat_in_plane == beat_depth_total - 7'd1);
 
-  always_comb begin
-    beat_word[AXI_DATA_W-1:0] = beat_q.data;
-    for (int unsigned w = 0; w < AXI_DATA_W / 64; w++) begin
-      beat_word[AXI_DATA_W+w] = ^beat_q.data[w*64+:64];
-    end
+  // Check bits per 64-bit word
+  for (genvar w = 0; w < FbWords; w++) begin : g_fb_enc
+    logic [FbCheckW-1:0] check;
+
+    wz_secded_enc #(
+        .DATA_W(64)
+    ) u_enc (
+        .enc_data (beat_q.data[w*64+:64]),
+        .enc_check(check)
+    );
+
+    assign beat_word[w*FbCodeW+:FbCodeW] = {check, beat_q.data[w*64+:64]};
   end
 
   // Even and odd halves of a line in separate RAMs
-  logic [    1:0]            fb_read;
-  logic [FbW-1:0]            fb_raddr;
-  logic [    1:0][HalfW-1:0] fb_rdata;
+  logic [    1:0]                      fb_read;
+  logic [FbW-1:0]                      fb_raddr;
+  logic [    1:0][     HalfW-1:0]      fb_rdata;
+  logic [    1:0][AXI_DATA_W-1:0]      fb_fixed;
+  logic [    1:0][   FbWords-1:0]      fb_single;
+  logic [    1:0][   FbWords-1:0]      fb_double;
 
   for (genvar h = 0; h < 2; h++) begin : g_fb
+    for (genvar w = 0; w < FbWords; w++) begin : g_dec
+      wz_secded_dec #(
+          .DATA_W(64)
+      ) u_dec (
+          .dec_data      (fb_rdata[h][w*FbCodeW+:64]),
+          .dec_check     (fb_rdata[h][w*FbCodeW+64+:FbCheckW]),
+          .dec_data_fixed(fb_fixed[h][w*64+:64]),
+          .dec_single    (fb_single[h][w]),
+          .dec_double    (fb_double[h][w])
+      );
+    end
+
     wz_ram_1r1w #(
         .DEPTH(FbLines),
         .WIDTH(HalfW)
@@ -447,7 +506,7 @@ module wz_dc_miss
   ) u_drain_fifo (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (beat_valid_q && beat_plane_end),
+      .fifo_in_valid (beat_valid_q && beat_plane_end && !beat_skip),
       .fifo_in_ready (drain_room),
       .fifo_in_data  ({beat_stencil, beat_miss}),
       .fifo_out_valid(drain_valid),
@@ -589,14 +648,10 @@ module wz_dc_miss
   end
 
   always_comb begin
-    logic [    LINE_W-1:0] fb_line;
-    logic [LINE_WORDS-1:0] fb_parity;
-    fb_line    = {fb_rdata[1][AXI_DATA_W-1:0], fb_rdata[0][AXI_DATA_W-1:0]};
-    fb_parity  = {fb_rdata[1][HalfW-1-:AXI_DATA_W/64], fb_rdata[0][HalfW-1-:AXI_DATA_W/64]};
     stage_line = stage_q;
     if (stage_fb_q) begin
-      stage_line.data = fb_line;
-      stage_line.bad  = (line_parity(fb_line) != fb_parity);
+      stage_line.data = {fb_fixed[1], fb_fixed[0]};
+      stage_line.bad  = |fb_double;
     end
   end
 
@@ -661,17 +716,10 @@ module wz_dc_miss
     end
   end
 
-  always_comb begin
-    logic [HalfW-1:0] half;
-    half         = fb_rdata[feed_stage_high_q];
-    feed_in.data = half[AXI_DATA_W-1:0];
-    feed_in.last = feed_stage_last_q;
-    feed_in.miss = feed_stage_miss_q;
-    feed_bad     = 1'b0;
-    for (int unsigned w = 0; w < AXI_DATA_W / 64; w++) begin
-      feed_bad |= (^half[w*64+:64]) != half[AXI_DATA_W+w];
-    end
-  end
+  assign feed_in.data = fb_fixed[feed_stage_high_q];
+  assign feed_in.last = feed_stage_last_q;
+  assign feed_in.miss = feed_stage_miss_q;
+  assign feed_bad     = |fb_double[feed_stage_high_q];
 
   wz_fifo #(
       .WIDTH($bits(feed_beat_t)),
@@ -711,6 +759,16 @@ module wz_dc_miss
       .fifo_out_data (order_miss),
       .fifo_count    (order_count)
   );
+
+  // A drain reads both halves and a feed one, and the two never share a cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      miss_ctrl_ecc_corrected <= 1'b0;
+    end else begin
+      miss_ctrl_ecc_corrected <= (stage_valid_q && stage_fb_q && (|fb_single) && !(|fb_double)) ||
+          (feed_stage_valid_q && (|fb_single[feed_stage_high_q]) && !(|fb_double[feed_stage_high_q]));
+    end
+  end
 
   // ===========================================================================
   // Decoded beats paired into lines
@@ -891,6 +949,8 @@ module wz_dc_miss
       m_cause_q        <= '{default: FAULT_NONE};
       m_done_q         <= '0;
       m_comp_q         <= '0;
+      m_one_plane_q    <= '0;
+      m_reject_q       <= '0;
       m_tstate_q       <= '{default: TSTATE_RAW};
       m_early_q        <= '0;
       m_early_sent_q   <= '0;
@@ -904,6 +964,7 @@ module wz_dc_miss
         m_cause_q[free_miss_q]       <= FAULT_NONE;
         m_done_q[free_miss_q]        <= 1'b0;
         m_comp_q[free_miss_q]        <= 1'b0;
+        m_reject_q[free_miss_q]      <= 1'b0;
         m_planes_left_q[free_miss_q] <= 2'd1 + 2'(has_stencil_plane(tags_miss_alloc.format));
       end
 
@@ -940,6 +1001,17 @@ module wz_dc_miss
         if (beat_q.error && !m_error_q[beat_miss]) begin
           m_error_q[beat_miss] <= 1'b1;
           m_cause_q[beat_miss] <= FAULT_NONE;
+        end
+        m_one_plane_q[beat_miss] <= beat_one_plane;
+        if (beat_reject) begin
+          m_reject_q[beat_miss] <= 1'b1;
+        end
+        if (beat_skip) begin
+          m_done_q[beat_miss] <= 1'b1;
+          if (!m_error_q[beat_miss]) begin
+            m_error_q[beat_miss] <= 1'b1;
+            m_cause_q[beat_miss] <= FAULT_CODEC_REJECT;
+          end
         end
       end
 
@@ -1023,9 +1095,17 @@ module wz_dc_miss
 
   assign miss_chk_overflow = (tags_miss_alloc_valid && !lookup_room) ||
       (lookup_valid && ttab_cache_lookup_ready && !pending_room) || (state_read && !read_room) ||
-      (state_clear && !clear_room) || (beat_valid_q && beat_plane_end && !drain_room) ||
+      (state_clear && !clear_room) || (beat_valid_q && beat_plane_end && !beat_skip && !drain_room) ||
       (stage_valid_q && !out_room) || (feed_stage_valid_q && !feed_room);
   assign miss_chk_active = m_valid_q;
+
+  // An early-ended entry whose record and last decoder beat have both passed is freed
+  always_comb begin
+    for (int unsigned m = 0; m < Misses; m++) begin
+      miss_chk_early_free[m] = m_valid_q[m] && m_early_sent_q[m] && !m_done_q[m] &&
+          !(order_valid && order_miss == MissW'(m));
+    end
+  end
   assign miss_chk_beats_expected = m_expect_q;
   assign miss_chk_beats_received = m_recv_q;
 

@@ -258,6 +258,7 @@ module wz_depth_cache
   logic evict_chk_wresp_unexpected;
   logic evict_chk_overflow;
   logic miss_chk_overflow;
+  logic [dc_miss_entries(DCACHE_KB)-1:0] miss_chk_early_free;
   logic tags_chk_clear_pinned;
   logic tags_chk_leave_pinned;
   logic tags_chk_unpin_free;
@@ -584,6 +585,7 @@ module wz_depth_cache
   wz_codec_enc_beat_t       codec_evict_enc_beat;
   logic                     codec_evict_enc_idle;
   logic               [1:0] codec_corrected;
+  logic                     miss_ecc_corrected;
 
   wz_codec #(
       .MSAA_MAX(MSAA_MAX)
@@ -611,7 +613,8 @@ module wz_depth_cache
   );
 
   // A codec correction in the same cycle as a bank correction is counted once
-  assign cache_ctrl_ecc_corrected = banks_ecc_corrected || (codec_corrected != '0) || queue_corrected;
+  assign cache_ctrl_ecc_corrected = banks_ecc_corrected || (codec_corrected != '0) || queue_corrected ||
+      miss_ecc_corrected;
 
   // ===========================================================================
   // Miss tracker and fills
@@ -652,11 +655,13 @@ module wz_depth_cache
       .miss_codec_dec_ready        (miss_codec_dec_ready),
       .codec_miss_dec_beat         (codec_miss_dec_beat),
       .codec_miss_dec_idle         (codec_miss_dec_idle),
+      .miss_ctrl_ecc_corrected     (miss_ecc_corrected),
       .miss_chk_active             (miss_chk_active),
       .miss_chk_beats_expected     (miss_chk_beats_expected),
       .miss_chk_beats_received     (miss_chk_beats_received),
       .miss_chk_state_unexpected   (miss_chk_state_unexpected),
       .miss_chk_overflow           (miss_chk_overflow),
+      .miss_chk_early_free         (miss_chk_early_free),
       .miss_idle                   (miss_idle)
   );
 

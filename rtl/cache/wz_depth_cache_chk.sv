@@ -84,6 +84,7 @@ module wz_depth_cache_chk
     input logic [dc_miss_entries(DCACHE_KB)-1:0][6:0] miss_chk_beats_received,
     input logic miss_chk_state_unexpected,
     input logic miss_chk_overflow,
+    input logic [dc_miss_entries(DCACHE_KB)-1:0] miss_chk_early_free,
     input logic evict_chk_wresp_unexpected,
     input logic evict_chk_overflow,
     input logic tags_chk_clear_pinned,
@@ -381,6 +382,11 @@ module wz_depth_cache_chk
     a_fill_complete :
     assert property ($fell(miss_chk_active[m]) |-> $past(miss_chk_beats_received[m] == miss_chk_beats_expected[m]));
   end
+
+  // A fill that ended early frees its entry once its record and its last decoder beat
+  // have both passed, in either order
+  a_early_freed :
+  assert property (|miss_chk_early_free |=> ($past(miss_chk_early_free) & miss_chk_active) == '0);
 
   a_state_expected :
   assert property (!miss_chk_state_unexpected);

@@ -107,10 +107,11 @@ module wz_mem_if_chk
                    ({1'b0, m_axi_awaddr[11:5]} + {1'b0, m_axi_awlen[6:0]}) < 8'd128)
   else $error("%m: AW burst too long, unaligned or across 4 KB");
 
-  // A beat that failed its write-buffer check leaves with every strobe cleared
+  // A beat that failed its write-buffer check leaves with every strobe cleared. A beat
+  // without strobes can also come from the depth cache, which clears them on a failed tile.
   a_w_strobe :
-  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid |-> (m_axi_wstrb != '0) != wr_w_failed)
-  else $error("%m: W beat without strobes, or a failed beat with strobes");
+  assert property (@(posedge clk) disable iff (!rst_n) m_axi_wvalid && wr_w_failed |-> m_axi_wstrb == '0)
+  else $error("%m: failed W beat with strobes");
 
   // One read data beat per cycle, to one client
   a_rdata_one :

@@ -766,14 +766,19 @@ module wz_dc_tb;
     inject(bank, row, mask);
   endtask
 
-  // Fill buffer halves and one requester's unit map copy carry parity
+  // Fill buffer halves take two flips in one 72-bit code word, which SECDED detects and
+  // cannot correct, and one requester's unit map copy carries parity
+  localparam int unsigned FbHalfW = LINE_W / 2 / 64 * 72;
+
   task automatic inject_side_arrays();
     int unsigned row;
+    int unsigned low;
     row = rand32() % dc_fill_lines(DCACHE_KB);
+    low = (rand32() % (LINE_W / 2 / 64)) * 72 + rand32() % 71;
     if (chance(50)) begin
-      u_dut.u_miss.g_fb[0].u_fb.inject_error(row, 260'(1) << (rand32() % 256));
+      u_dut.u_miss.g_fb[0].u_fb.inject_error(row, FbHalfW'(3) << low);
     end else begin
-      u_dut.u_miss.g_fb[1].u_fb.inject_error(row, 260'(1) << (rand32() % 256));
+      u_dut.u_miss.g_fb[1].u_fb.inject_error(row, FbHalfW'(3) << low);
     end
     if (chance(30)) begin
       u_dut.u_units.g_copy[7].u_map.inject_error(rand32() % BankRows, 1);
