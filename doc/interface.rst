@@ -1067,6 +1067,12 @@ of the following holds.
 6. A decoded value is below 0 or above the format's largest value (0xFFFF,
    0xFFFFFF, or 0x3F800000 for D32F).
 
+Rules 2, 4 and 5, and the header bits of rule 3 that lie outside the fields,
+are checked on each beat as it arrives from memory, and a block that breaks
+one of them is rejected at its last beat without being decoded. The other
+rules are checked by the decoder. In either case the record is logged within
+64 cycles of the block's last read beat.
+
 The encoder writes a tile in the smallest format that holds it exactly, from
 planes fitted to sample 0 of fixed pixels. The fitted planes are listed in
 the following table, with pixels given as ``(column, row)``.
@@ -1694,33 +1700,35 @@ cache's fill and write-back path.
      - not built
      - none
    * - Fill buffer
-     - Parity per 64-bit word (SECDED not built)
+     - SECDED (72,64) per 64-bit word
      - Miss entry that owns the line
      - Tile installed poisoned
      - 1
-     - parity only
-     - none
+     - built
+     - ``inj_fill_buf_single``, ``inj_fill_buf_two_words``,
+       ``inj_fill_buf_double``
    * - Encoder buffer
      - SECDED (72,64) per 64-bit word
      - Tag entry being written back
-     - Beat written with no strobe set, tile poisoned
+     - Every beat of the tile from the failing one on written with no strobe
+       set. The tile is poisoned and its record logged at the first such beat.
      - 13
      - built
-     - none
+     - ``inj_codec_enc_single``, ``inj_codec_enc_double``
    * - Encoder field buffer
      - SECDED (72,64) per 64-bit word
      - Tag entry being written back
-     - Beat written with no strobe set, tile poisoned
+     - As for the encoder buffer
      - 13
      - built
-     - none
+     - ``inj_codec_field_single``, ``inj_codec_field_double``
    * - Decoder block buffer
      - SECDED (72,64) per 64-bit word
      - Miss entry that owns the fill
      - Tile installed poisoned
      - 1
      - built
-     - none
+     - ``inj_codec_dec_single``, ``inj_codec_dec_double``
    * - Memory write buffer
      - SECDED per 64-bit word together with its 8 strobes, and the request ID
        and last flag under a code of their own
@@ -1757,14 +1765,14 @@ cache's fill and write-back path.
      - built
      - none
 
-Three arrays are parity only in this release, so a single-bit error in them
+Two arrays are parity only in this release, so a single-bit error in them
 poisons a tile instead of being corrected, and the tile's quads are reported
 with the poisoned flag. The line-access copies of the unit map are read by the
 bank arbiter in the cycle after the grant, and a copy select on that path
 would add a stage to the hit path, which the hit-latency budget does not hold.
-The depth-cache write buffer and the fill buffer carry a parity bit per 64-bit
-word, because their SECDED is not yet built. Two flipped bits in one 64-bit
-word of either buffer pass the parity check and are not detected.
+The depth-cache write buffer carries a parity bit per 64-bit word, because its
+SECDED is not yet built. Two flipped bits in one 64-bit word of that buffer
+pass the parity check and are not detected.
 
 A hit or miss queue word is checked when it becomes the head of its queue.
 Only the test for a zero syndrome lies in the path to the data stage. A head

@@ -557,8 +557,13 @@ per beat with no ready, and a miss therefore requests only what the fill buffer
 can take. Raw lines go from the fill buffer to the banks directly. A block is
 read from the fill buffer one beat per cycle into the decoder, whose raw beats
 are paired into lines and written beside the direct lines, the two sources
-taking turns at the bank port. A read error response, a fill-buffer parity
-error, an uncorrectable decoder buffer error and a rejected block (cause 6)
+taking turns at the bank port. Each 64-bit word of the fill buffer carries
+SECDED, corrected at the buffer read and counted in COUNTER 8. Each beat of
+a block is checked as it arrives against the block rules that one beat
+decides (``wz_codec_arrival``), and a block that fails is not sent to the
+decoder. Its fill ends at its last beat and the buffer lines are released.
+A read error response, an uncorrectable fill-buffer word, an uncorrectable
+decoder buffer error and a rejected block (cause 6)
 all leave the tag entry resident and poisoned, which releases the packets
 queued behind it. A block that the decoder flags before its last beat is
 not expanded into the banks any further. Its fill ends as soon as the lines

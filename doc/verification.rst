@@ -400,7 +400,10 @@ dc_queue single        SECDED: corrected at the queue head, no output changes
 dc_queue_entry single  SECDED, on the cache-entry field: corrected at the queue head, no
                        output changes, every tile exact and evicted normally
 fill_buf double        Quads of the tile poisoned, the tile keeps its last flushed image,
-                       cause 1 with the tile's byte address
+                       cause 1 with the tile's byte address. Two bits in different 72-bit
+                       code words (``bits=``) are two corrected errors, read as one.
+codec_enc double,      Every beat of the tile's write-back keeps the bytes memory held, the
+codec_field double     tile is poisoned, cause 13 with the tile's first byte address
 wbuf double            The first write-back beat of the tile keeps the bytes memory held and
                        the rest of the tile is written, cause 13 with the tile's first byte
                        address and draw index 0
@@ -413,8 +416,10 @@ is the pop of that word. The ``dc_queue_entry`` flip lands in the cache-entry
 field of the same head word, located through the grant type of the package
 (bit B of the field with ``bits=B``), and the testbench fails the scene when
 that head does not read back as the victim's tile. The ``fill_buf`` flip lands in a fill-buffer row
-after it is written, and ``bits=`` places the two bits of a double error in
-two 64-bit words. The ``wbuf`` flip lands in the head beat of the memory
+after it is written, and ``bits=`` can place the two bits of a double error in
+two 72-bit code words. The ``codec_field`` flip lands in the encoder field
+buffer row written first after arming, which holds the fields of the tile's
+first beat, so its victim must compress and be the only tile written back. The ``wbuf`` flip lands in the head beat of the memory
 write buffer that carries a depth-cache ID, on data bits 0 and 1 of its first
 64-bit word, and its detection is the decode of that beat. A ``wbuf`` victim
 must be the only tile drawn between the flushes around the injection, so that

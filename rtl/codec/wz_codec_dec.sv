@@ -390,6 +390,15 @@ module wz_codec_dec
   assign read_tag.last = read_last;
   assign read_tag.beat = out_count_q;
 
+  // A block beat is read once for each raw beat it expands to, so its correction is
+  // counted at its first read only
+  wz_codec_dec_tile_t p1_tile;
+  logic               p1_first_read;
+
+  assign p1_tile = tile_q[pipe_tag_q[1].slot];
+  assign p1_first_read = (pipe_tag_q[1].beat < depth_beats(p1_tile.format, p1_tile.samples_log2)) &&
+      ((p1_tile.state == TSTATE_C41) ? (pipe_tag_q[1].beat[1:0] == 2'd0) : !pipe_tag_q[1].beat[0]);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pipe_valid_q              <= '0;
@@ -398,7 +407,7 @@ module wz_codec_dec
       codec_cache_dec_corrected <= 1'b0;
       if (advance) begin
         pipe_valid_q              <= {pipe_valid_q[4:1], buf_read};
-        codec_cache_dec_corrected <= pipe_valid_q[1] && buf_single;
+        codec_cache_dec_corrected <= pipe_valid_q[1] && buf_single && p1_first_read;
       end
     end
   end
