@@ -528,6 +528,50 @@ paragraph and the depth-cache eviction rule of the architecture.
        (``make test``)
      - fixed; traced in the failing run, and the new assertions were not run
        on the earlier RTL
+   * - E9
+     - Two bits flip in one 64-bit word of a fill-buffer line of a raw tile.
+       The word's parity passes, and the tile is installed with wrong data,
+       unpoisoned and with no record.
+     - Critical
+     - Each 64-bit word of the fill buffer carries SECDED (72,64). A single
+       error is corrected at the buffer read and counted, and an
+       uncorrectable word poisons the tile.
+     - ``inj_fill_buf_double.scn``, ``inj_fill_buf_single.scn``,
+       ``inj_fill_buf_two_words.scn``, ``unit-cache`` poison
+     - fixed; ``inj_fill_buf_double`` fails on the earlier RTL and passes
+       (record in 30 cycles), the single and two-word scenes and
+       ``unit-cache`` (every CI run) pass
+   * - E10
+     - A double-bit error in the encoder buffer of the only tile written back.
+       Its beats leave with no strobe, but the memory interface checker
+       requires every beat without strobes to have failed the write buffer's
+       own check, and the cause-13 record is logged only when the last write
+       response returns, 111 to 117 cycles after the corrupted read.
+     - Major
+     - The write-back engine poisons the tile at its first failing encoder
+       beat, and the poison of its pending-write record then logs nothing
+       more. The checker requires only that a failed write-buffer beat leaves
+       with no strobe, because the depth cache sends beats without strobes by
+       design.
+     - ``inj_codec_enc_double.scn``, ``inj_codec_field_double.scn``
+     - fixed; ``inj_codec_enc_double`` fails on the earlier RTL (checker, and
+       the record 114 to 117 cycles late) and passes with the record in 15
+       cycles; ``inj_codec_field_double`` logs its record in 17 cycles
+   * - E11
+     - A block that breaks a block rule is read from memory, and its record is
+       logged 74 to 92 cycles after the block's last read beat, because the
+       block reaches the decoder only after its fill is complete.
+     - Major
+     - Every beat of a block is checked as it arrives against the rules that
+       one beat decides (plane code, header bits, reserved residuals and
+       selectors). A block that fails ends its fill at its last beat without
+       being decoded. The range rule still needs the decoder. The depth-cache
+       checker asserts that a fill ended early frees its miss entry once its
+       record and its last decoder beat have both passed.
+     - ``codec_reject.scn``, depth-cache checker
+     - open; the code, header and residual blocks of ``codec_reject`` are
+       logged within 17 cycles, but the range block still takes 85 to 88
+       cycles (README). The new assertion was not run on the earlier RTL.
 
 ==============================================================================
 4 Review of the Hit-Path Amendment

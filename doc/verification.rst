@@ -606,7 +606,7 @@ fault_overflow             Twenty bad returns against a sixteen-record fault FIF
 busy_cycles                BUSY_CYCLES over a window of traffic and while idle
 mixed_random_2721 to 2723  Early, early-reject, late, discard and shader depth with stencil on
                            and off, random geometry on three seeds
-inj_* (25 scenes)          Single and double errors in the depth-cache banks, the tile table,
+inj_* (29 scenes)          Single and double errors in the depth-cache banks, the tile table,
                            the HiZ records, the packet store, the memory write buffer, the
                            fill buffer, the free-path unit map, the miss queue and its
                            cache-entry field, the tag keys,
@@ -629,7 +629,8 @@ faults_together            Every fault source with an injection hook, AXI read a
 dc_same_tile_gap1 to 3     Packets for one cold depth tile one, two and three cycles apart at
                            the tag stage with its HiZ line resident, one fill per tile
                            checked on TILES_FILLED
-inj_fill_buf_two_words     One flipped bit in each of two 64-bit words of a fill-buffer line
+inj_fill_buf_two_words     One flipped bit in each of two 64-bit words of a fill-buffer line,
+                           both corrected
 hiz_same_tile_gaps         Same-tile packets back to back and one or two offers apart
                            (another tile's packet or an idle cycle between them), on
                            resident HiZ records and on cold depth tiles
@@ -952,6 +953,49 @@ faults_together            fail    Every record within 18 cycles, except the
                                    rejected-block record, which is logged before any
                                    read beat of the block is seen
 =========================  ======  ==================================================
+
+9.3 Codec and fill-path error scenes
+------------------------------------
+
+The fill buffer's SECDED, the write-back poison at the first failing encoder
+beat and the arrival check of block beats were run by the runner of
+``make test-top`` on a testbench that ``make tb-build`` built from the RTL of
+this release. The earlier figures come from the same scenes on the RTL
+before the change. The results are listed in the following table.
+
+=========================  ======  ==================================================
+Scene                      Result  Reason
+=========================  ======  ==================================================
+inj_fill_buf_double        pass    Record in 30 cycles, the tile poisoned. Failed
+                                   before the change, with no record and the tile
+                                   used as read
+inj_fill_buf_single        pass    COUNTER 8 reads 1, no output change
+inj_fill_buf_two_words     pass    Both words corrected, COUNTER 8 reads 1
+inj_codec_enc_double       pass    Record in 15 cycles, every beat of the tile without
+                                   strobes. Failed before the change (memory
+                                   interface checker, record 114 to 117 cycles late)
+inj_codec_enc_single       pass
+inj_codec_field_double     fail    Record in 17 cycles and exact surfaces, but the
+                                   scene asked for the ``cbe_poisoned`` cover point,
+                                   which no quad reaches because the tile is not
+                                   drawn after the write-back. The request was
+                                   removed and the scene was not run again.
+inj_codec_field_single     pass    COUNTER 8 reads 1 after the flush
+inj_codec_dec_single       pass    COUNTER 8 reads 1, no output change
+inj_codec_dec_double       pass    Record in 19 cycles
+codec_reject               fail    Code, header and residual blocks logged within 17
+                                   cycles of their last read beat. The range block
+                                   is logged after 85 to 88 cycles against 64
+                                   (before the change, 74 to 77 and 90 to 92 cycles
+                                   for two blocks)
+codec_axi_error            pass
+=========================  ======  ==================================================
+
+Every other inj_* scene and faults_together passed on the same testbench. The
+frame figures were unchanged by the change: perf_frame_layers_d24s8 ran at
+1.94 samples per clock and perf_frame_planar_d32fs8 at 5.40 before and after,
+and planar_traffic_d24s8_4x and perf_frame_planar_d32fs8 both measured 26.1%
+compressed traffic before and after.
 
 ==============================================================================
 10 Performance Scenes and Probes
