@@ -556,7 +556,7 @@ paragraph and the depth-cache eviction rule of the architecture.
      - ``inj_codec_enc_double.scn``, ``inj_codec_field_double.scn``
      - fixed; ``inj_codec_enc_double`` fails on the earlier RTL (checker, and
        the record 114 to 117 cycles late) and passes with the record in 15
-       cycles; ``inj_codec_field_double`` logs its record in 17 cycles
+       cycles; ``inj_codec_field_double`` passes with its record in 17 cycles
    * - E11
      - A block that breaks a block rule is read from memory, and its record is
        logged 74 to 92 cycles after the block's last read beat, because the

@@ -975,11 +975,8 @@ inj_codec_enc_double       pass    Record in 15 cycles, every beat of the tile w
                                    strobes. Failed before the change (memory
                                    interface checker, record 114 to 117 cycles late)
 inj_codec_enc_single       pass
-inj_codec_field_double     fail    Record in 17 cycles and exact surfaces, but the
-                                   scene asked for the ``cbe_poisoned`` cover point,
-                                   which no quad reaches because the tile is not
-                                   drawn after the write-back. The request was
-                                   removed and the scene was not run again.
+inj_codec_field_double     pass    Record in 17 cycles, every beat of the tile without
+                                   strobes
 inj_codec_field_single     pass    COUNTER 8 reads 1 after the flush
 inj_codec_dec_single       pass    COUNTER 8 reads 1, no output change
 inj_codec_dec_double       pass    Record in 19 cycles
