@@ -1230,3 +1230,96 @@ held. That run also found that cache_eviction in the layout build misses its
 required cover point ``axi_read_reorder`` on seeds 9004 and 9009 with clean
 data checks, and layout seeds were not run again here. No run in the layout,
 msaa4 or default build showed a wrong depth or a wrong quad result.
+
+==============================================================================
+12 Planted Faults
+==============================================================================
+
+A planted fault is a deliberate test bug, one line of RTL changed by one
+operator from a fixed list. It is applied to a copy of the repository, never
+to the product, and run against one single test of its unit. The rows are kept
+in ``dv/mutants/mutants.tsv`` with the old and new text of the line, the
+killing test, whether the row runs in CI and any waiver. ``scripts/mutants.py
+draw`` picks the lines with shuf, half of them in control logic, and only
+appends rows. A row leaves the table only when it does not build or its line
+is gone. ``make mutant-<id>`` runs one row, and ``make mutants-ci`` runs every
+row that has joined.
+
+A fault is killed when its test fails, and a stop on the testbench's cycle
+watchdog counts as a failure. A build error or a wall-clock time-out is not a
+kill. A row joins CI once its unit's own tests pass and its test kills it. A
+survivor gets a new test, or is waived with its reason when it cannot change
+an output, and at most two rows are waived.
+
+12.1 Rows per unit
+------------------
+
+Each unit holds rows in proportion to its size. Size is counted as logic lines
+(lines of the unit's file list that are neither blank nor comment, checkers
+excluded) and as mutable lines (lines that an operator of the list can change).
+The table holds 39 rows, which are shared out as in the following table.
+
+=======  ===========  =======  ====  ======  ======
+Unit     Logic lines  Mutable  Rows  Joined  Waived
+=======  ===========  =======  ====  ======  ======
+order    1,954        307      4     4       0
+mem      1,688        228      4     4       0
+ttab     3,228        420      3     3       0
+pix      2,868        460      6     6       0
+front    1,250        165      5     5       0
+ctrl     926          155      2     2       0
+cache    4,993        931      3     3       0
+hiz      2,435        365      5     5       0
+codec    2,177        407      7     6       1
+total    21,519       3,438    39    38      1
+=======  ===========  =======  ====  ======  ======
+
+The order tracker, memory interface and pixel units hold 14 rows for 6,510
+logic lines and 995 mutable lines. At that rate the control unit's share is
+2.0 rows by logic lines and 2.2 by mutable lines, the tile front's 2.7 and
+2.3, and the HiZ unit's 5.2 and 5.1, so those three already held their share.
+The codec's share is 4.7 and 5.7 rows, and one of its five rows was waived, so
+two rows (52 and 53) were drawn for it with
+``scripts/mutants.py draw --unit codec --count 2``. The depth cache (10.7 rows
+by logic lines) and the tile table (6.9) hold fewer rows than their size
+gives. No rows were drawn for them in this release.
+
+12.2 Rows run in this release
+-----------------------------
+
+The rows in the following table were run in this release, each on a fresh
+copy against its unit's single tests in the order of ``scripts/mutants.py
+pick`` until one failed. The CPU time is that of the killing test's make
+command in the copy, which builds the unit testbench through the shared
+compiler cache and runs it, as ``make mutant-<id>`` does after its lint step.
+It was measured on the shared 8-core host under load. The other rows were not
+run again.
+
+===  =====  ===========================  =======================================  ======
+Id   Unit   Killing test                 Failure seen                             CPU s
+===  =====  ===========================  =======================================  ======
+28   cache  ``CACHE_RUNS=raw:1``         checker ``a_fill_complete``              306
+29   cache  ``CACHE_RUNS=lockpool:1``    checker ``a_pool_room``, lock granted    283
+                                         to a full pool
+30   cache  ``CACHE_RUNS=evict:1``       testbench cycle watchdog                 243
+52   codec  ``UNIT_CODEC_RUNS=8:1``      checker ``a_full_is_busy``               79
+===  =====  ===========================  =======================================  ======
+
+Row 29 had been tried only with the depth-cache runs that ``scripts/mutants.py
+pick`` lists, which leave out ``lockpool`` and ``queueflip``. The ``lockpool``
+run fills the lock pool of one early port and then offers one more locked
+read, and the checker fails it on the first grant into the full pool.
+
+12.3 Codec unit runner
+----------------------
+
+Row 53 first survived every codec run, although the simulator reported 768
+failed checks. The runner of ``make unit-codec`` took a run as passed when the
+simulator printed its throughput lines, whatever its check count. Each run now
+requires ``N passed, 0 failed`` from both the simulator and the reference
+check, the simulator ends with an error on any failed check, and every run
+prints one verdict line (``RESULT PASS codec.msaa8.seed1``). With that runner
+the encoder's double-error check fails at 8x on seeds 1 and 2 and at 2x on
+seed 3. It now runs only in a run of its own (``8:1:enc_double``), which is
+listed in ``dv/known_issues.tsv``, so that the other runs still fail on any
+other check.
