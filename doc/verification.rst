@@ -1303,7 +1303,17 @@ Id   Unit   Killing test                 Failure seen                           
                                          to a full pool
 30   cache  ``CACHE_RUNS=evict:1``       testbench cycle watchdog                 243
 52   codec  ``UNIT_CODEC_RUNS=8:1``      checker ``a_full_is_busy``               79
+53   codec  ``UNIT_CODEC_RUNS=8:1``      round trips of 4:1 and 2:1 tiles         72
+                                         rejected by the decoder
 ===  =====  ===========================  =======================================  ======
+
+Row 49 (the decoder's input-stage load enable widened from a take to any cycle
+without a raw block) survived ``UNIT_CODEC_RUNS=8:1``, ``2:3`` and ``8:2``
+again with the runner of section 12.3, and keeps its waiver. It is equivalent
+by reasoning, not proved with eqy, because the input-stage registers are read
+only in the cycle after a take. Rows 44, 48, 50 and 51 were killed under the
+earlier codec runner through a checker assertion or the reference check, which
+the present runner also reports, and were not run again.
 
 Row 29 had been tried only with the depth-cache runs that ``scripts/mutants.py
 pick`` lists, which leave out ``lockpool`` and ``queueflip``. The ``lockpool``
