@@ -1312,8 +1312,9 @@ without a raw block) survived ``UNIT_CODEC_RUNS=8:1``, ``2:3`` and ``8:2``
 again with the runner of section 12.3, and keeps its waiver. It is equivalent
 by reasoning, not proved with eqy, because the input-stage registers are read
 only in the cycle after a take. Rows 44, 48, 50 and 51 were killed under the
-earlier codec runner through a checker assertion or the reference check, which
-the present runner also reports, and were not run again.
+earlier codec runner, which failed a run only on a simulator error exit, a
+missing throughput line or a failed reference check. The present runner fails
+a run in each of those cases, so they were not run again.
 
 Row 29 had been tried only with the depth-cache runs that ``scripts/mutants.py
 pick`` lists, which leave out ``lockpool`` and ``queueflip``. The ``lockpool``
