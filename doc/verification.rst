@@ -1288,8 +1288,9 @@ gives. No rows were drawn for them in this release.
 -----------------------------
 
 The rows in the following table were run in this release, each on a fresh
-copy against its unit's single tests in the order of ``scripts/mutants.py
-pick`` until one failed. The CPU time is that of the killing test's make
+copy. Rows 28 to 30 were run against the one test in the table, and the codec
+rows against the runs 8:1, 2:3 and 8:2 in that order until one failed. The CPU
+time is that of the killing test's make
 command in the copy, which builds the unit testbench through the shared
 compiler cache and runs it, as ``make mutant-<id>`` does after its lint step.
 It was measured on the shared 8-core host under load. The other rows were not
@@ -1316,9 +1317,9 @@ earlier codec runner, which failed a run only on a simulator error exit, a
 missing throughput line or a failed reference check. The present runner fails
 a run in each of those cases, so they were not run again.
 
-Row 29 had been tried only with the depth-cache runs that ``scripts/mutants.py
-pick`` lists, which leave out ``lockpool`` and ``queueflip``. The ``lockpool``
-run fills the lock pool of one early port and then offers one more locked
+The depth-cache runs that ``scripts/mutants.py pick`` tries leave out
+``lockpool`` and ``queueflip``, so ``pick`` cannot find the killing run of
+row 29. The ``lockpool`` run fills the lock pool of one early port and then offers one more locked
 read, and the checker fails it on the first grant into the full pool.
 
 12.3 Codec unit runner
