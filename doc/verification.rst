@@ -1294,7 +1294,9 @@ time is that of the killing test's make
 command in the copy, which builds the unit testbench through the shared
 compiler cache and runs it, as ``make mutant-<id>`` does after its lint step.
 It was measured on the shared 8-core host under load. The other rows were not
-run again.
+run again. On the unchanged RTL the same runs pass: ``make unit-cache
+CACHE_BUILDS=64 CACHE_SMALL= CACHE_RUNS='lockpool:1 raw:1 evict:1'`` and
+``make unit-codec`` (runs 8:1, 8:2 and 2:3).
 
 ===  =====  ===========================  =======================================  ======
 Id   Unit   Killing test                 Failure seen                             CPU s
