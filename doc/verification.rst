@@ -1296,7 +1296,10 @@ compiler cache and runs it, as ``make mutant-<id>`` does after its lint step.
 It was measured on the shared 8-core host under load. The other rows were not
 run again. On the unchanged RTL the same runs pass: ``make unit-cache
 CACHE_BUILDS=64 CACHE_SMALL= CACHE_RUNS='lockpool:1 raw:1 evict:1'`` and
-``make unit-codec`` (runs 8:1, 8:2 and 2:3).
+``make unit-codec`` (runs 8:1, 8:2 and 2:3). ``make mutant-53`` and ``make
+mutant-29`` then passed (fault killed) in 17 and 45 CPU seconds, with the
+compiler cache already holding the mutated objects, so the table's figures are
+the cost of a first run.
 
 ===  =====  ===========================  =======================================  ======
 Id   Unit   Killing test                 Failure seen                             CPU s
