@@ -145,17 +145,10 @@ def arm(model, item):
             if spec["key"] in model.changed or zbuffer.cleared[spec["tile_y"], spec["tile_x"]]:
                 raise SceneError("a write-buffer victim tile must hold raw data written no later than the last"
                                  " flush, because the failing beat keeps what memory holds")
-    elif spec["array"] == "dc_queue":
-        # a descriptor-queue record has address 0 and names the packet's tile
+    elif spec["array"] in ("dc_queue", "dc_queue_entry"):
+        # a descriptor-queue record has address 0 and names the packet's tile, which the tile code gives, or
+        # the word's copy of the tile fields when two flips in the cache entry defeat that code as well
         low, high = 0, 0
-    elif spec["array"] == "dc_queue_entry":
-        # a corrected word changes nothing; an uncorrectable one poisons its own packet and, with its tile
-        # code failing too, names no tile
-        if spec["surface"] != 0:
-            raise SceneError("a cache-entry victim is on surface 0, which a record that names no tile reads")
-        low, high = 0, 0
-        if spec["cause"]:
-            model.queue_entry_victim = spec["key"]
     elif spec["array"] == "store" and spec["cause"]:
         # the record's address is 0, and the testbench takes a zero range as any address
         low, high = 0, 0
@@ -164,8 +157,7 @@ def arm(model, item):
             raise SceneError("a packet-store victim tile must hold raw data written no later than the last flush,"
                              " because its dirty data is dropped and its state becomes RAW")
         model.store_victim = spec["key"]
-    spec["fault"] = (spec["cause"], "queue_entry" if spec["array"] == "dc_queue_entry" else "read", spec["key"],
-                     low, high)
+    spec["fault"] = (spec["cause"], "read", spec["key"], low, high)
 
     if spec["cause"]:
         # the interrupt must be low before the injection, so that the check of its rise means something
@@ -174,7 +166,7 @@ def arm(model, item):
         model.apb_write(REG_IRQ_ENABLE, IRQ_FAULT)
         model.fault_specs.append(spec["fault"])
     if spec["cause"] in (FAULT_ECC_DCACHE, FAULT_ECC_TTAB, FAULT_ECC_HIZ) or (
-            spec["cause"] and spec["array"] == "dc_queue"):
+            spec["cause"] and spec["array"] in ("dc_queue", "dc_queue_entry")):
         model.poisoned_tiles.add(spec["key"])
     if spec["cause"] == FAULT_ECC_HIZ:
         if not model.hiz_built:

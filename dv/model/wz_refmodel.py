@@ -623,10 +623,6 @@ class RefModel:
             if line in self.ttab_failed_lines:
                 self.ttab_failed_read.add(line)
         poisoned = tile_key in self.poisoned_tiles
-        # a queue word whose cache entry fails parity poisons its own packet's quads and no tile
-        word_failed = getattr(self, "queue_entry_victim", None) == tile_key and bool(coverage.any())
-        if word_failed:
-            self.queue_entry_victim = None
         before = zbuffer.snapshot_tile(tx, ty)
         delta = dict.fromkeys(COUNTERS, 0)
 
@@ -634,7 +630,7 @@ class RefModel:
         _, legal_cull, _ = self.hiz_packet(packet, state, surface, zbuffer, coverage,
                                           interpolated, face, mode, poisoned)
 
-        if poisoned or word_failed:
+        if poisoned:
             # a poisoned quad passes every test and writes nothing
             if mode != fm.MODE_EARLY:
                 raise SceneError("the model covers poisoned tiles in EARLY mode only")
@@ -707,7 +703,7 @@ class RefModel:
                 continue
             final_bits = quad_bits(full_final, quad)
             self.expect.append("Q %03x %03x %x %x %08x %08x %d 0 %d" % (
-                tx, ty, quad, packet.draw_idx, issued_bits, final_bits, int(poisoned or word_failed), group))
+                tx, ty, quad, packet.draw_idx, issued_bits, final_bits, int(poisoned), group))
             self.entry_items.append((item_index, offset - 1))
             self.segment_quads += 1
             self.expect_surface.append((self.segment, surface.depth_base, tx, ty))
@@ -892,9 +888,6 @@ class RefModel:
                     expected_faults.append((cause, (key[0], 0xFFF, 0xFFF), low, high, ""))
                 remaining.append(spec)
                 continue
-            if direction == "queue_entry" and key in self.touched:
-                expected_faults.append((cause, (key[0], 0, 0), low, high, ""))
-                continue
             if direction == "hizread" and line in self.hiz_touched_lines:
                 expected_faults.append((cause, key, low, high, ""))
                 continue
@@ -1053,6 +1046,9 @@ class RefModel:
         if self.block_tiles:
             raise SceneError("a scene with preloaded blocks takes no reset")
         self.emit("X %d %08x" % (item.delay, RESET_FENCE + self.segment))
+        self.reset_segment()
+
+    def reset_segment(self):
         self.abort_unpredicted = False
         self.segment += 1
         self.segment_quads = 0
@@ -1191,7 +1187,15 @@ class RefModel:
         On a block left idle by a flush nothing is dropped, and the same holds for a discard after an
         idle point, so the scene goes on.
         """
-        self.emit("Q %d %d %d" % (item.discard, item.invalidate, item.delay))
+        if item.reset:
+            # a reset that lands while the abort runs ends it, and the segment starts again from memory
+            if self.block_tiles:
+                raise SceneError("a scene with preloaded blocks takes no reset")
+            self.emit("Q %d %d %d %d %08x %d" % (item.discard, item.invalidate, item.delay, item.reset,
+                                                RESET_FENCE + self.segment, item.access))
+            self.reset_segment()
+            return
+        self.emit("Q %d %d %d 0 0 %d" % (item.discard, item.invalidate, item.delay, item.access))
         if not (item.discard or item.invalidate):
             return
         quiet = self.previous_kind == "flush" or (self.previous_kind == "idle" and not item.invalidate)

@@ -542,7 +542,9 @@ class Scene:
             pairs = dict(split_pairs(args))
             self.items.append(Item("abort", discard=parse_int(pairs.get("discard", "0")),
                                    invalidate=parse_int(pairs.get("invalidate", "0")),
-                                   delay=parse_int(pairs.get("delay", "0"))))
+                                   delay=parse_int(pairs.get("delay", "0")),
+                                   reset=parse_int(pairs.get("reset", "0")),
+                                   access=parse_int(pairs.get("access", "0"))))
         elif op == "busy":
             self.items.append(Item("busy", what=args[0]))
         elif op == "inject":

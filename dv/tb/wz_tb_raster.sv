@@ -43,6 +43,22 @@ module wz_tb_raster
     queue.push_back('{pkt: '0, gap: cycles, probe: 0});
   endfunction
 
+  // Sets the waiting packets aside and offers one packet alone, then puts them back in front
+  entry_t held[$];
+
+  function automatic void offer_alone(input wz_raster_pkt_t packet);
+    held = queue;
+    queue.delete();
+    queue.push_back('{pkt: packet, gap: 0, probe: 0});
+    paused = 1'b0;
+  endfunction
+
+  function automatic void restore_held();
+    paused = 1'b1;
+    for (int i = held.size() - 1; i >= 0; i--) queue.push_front(held[i]);
+    held.delete();
+  endfunction
+
   function automatic bit empty();
     return queue.size() == 0 && !valid;
   endfunction

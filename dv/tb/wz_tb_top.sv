@@ -932,9 +932,32 @@ module wz_tb_top
     if (fault_watch) resume_polling();
   endtask
 
+  // Packet accepted in the first cycle in which the abort reports done
+  bit              abort_access_armed;
+  longint unsigned abort_access_irq_cycle;
+  longint unsigned abort_access_accept_cycle;
+  bit              abort_access_irq_seen;
+  bit              abort_access_accepted;
+
+  always @(posedge clk) begin
+    if (abort_access_armed) begin
+      if (irq && !abort_access_irq_seen) begin
+        abort_access_irq_seen  <= 1'b1;
+        abort_access_irq_cycle <= cycle;
+      end
+      if (rast_pkt_valid && rast_pkt_ready && !abort_access_accepted) begin
+        abort_access_accepted     <= 1'b1;
+        abort_access_accept_cycle <= cycle;
+      end
+    end
+  end
+
   // Abort in mid-traffic: the idle bound of the specification, the ports in the first cycle after
-  // idle, and no AXI transaction left open or started before the next packet is accepted
-  task automatic do_abort(input bit discard, input bit invalidate, input int unsigned delay);
+  // idle, and no AXI transaction left open or started before the next packet is accepted. With a
+  // reset delay the block is reset while the abort runs. With access set, a packet with no covered
+  // sample waits at the held port and must be taken in the first cycle that reports the abort done.
+  task automatic do_abort(input bit discard, input bit invalidate, input int unsigned delay,
+                          input int unsigned reset_after, input logic [31:0] fence_value, input bit access);
     logic            [31:0] enable;
     logic            [31:0] status;
     longint unsigned        start;
@@ -972,6 +995,30 @@ module wz_tb_top
 
     // packets not yet offered are dropped in discard mode, and held at the port in drain mode
     if (discard) u_raster.flush();
+
+    if (reset_after != 0) begin
+      wait_cycles(reset_after);
+      if (irq) tb_error("tb", $sformatf("abort done within %0d cycles, before the reset", reset_after));
+      abort_tracking = 1'b0;
+      u_cbe.abort_window = 1'b0;
+      u_raster.paused = 1'b0;
+      do_reset(0, fence_value);
+      u_apb.check(REG_CTRL, 32'h0, 32'hF);
+      u_apb.check(REG_IRQ_STATUS, 32'h0, 32'h8);
+      return;
+    end
+
+    if (access) begin
+      wz_raster_pkt_t empty;
+      while (rast_pkt_ready && !irq) @(posedge clk);
+      empty = '0;
+      abort_access_irq_seen = 1'b0;
+      abort_access_accepted = 1'b0;
+      abort_access_armed = 1'b1;
+      u_raster.offer_alone(empty);
+      accepted_before++;
+    end
+
     while (!irq && cycle - start < longint'(4 * stall_limit)) @(posedge clk);
     done = cycle;
     abort_quiet_accepted = accepted_before;
@@ -987,6 +1034,19 @@ module wz_tb_top
                                rast_pkt_ready, shd_return_ready));
     end
     abort_tracking = 1'b0;
+    if (access) begin
+      wait_cycles(2);
+      abort_access_armed = 1'b0;
+      u_raster.restore_held();
+      if (!abort_access_accepted || !abort_access_irq_seen) begin
+        tb_error("tb", "the packet held at the port during the abort was not taken");
+      end else if (abort_access_accept_cycle != abort_access_irq_cycle) begin
+        tb_error("tb", $sformatf("packet held during the abort taken at cycle %0d, done reported at cycle %0d",
+                                 abort_access_accept_cycle, abort_access_irq_cycle));
+      end else begin
+        tb_note("tb", "packet held during the abort taken in the first cycle that reports done");
+      end
+    end
     if (!irq) begin
       tb_error("tb", $sformatf("abort not done after %0d cycles: %s", done - start, state_summary()));
       u_raster.paused = 1'b0;
@@ -1270,8 +1330,11 @@ module wz_tb_top
         end
         "W": do_busy(line.substr(2, 5) == "stop");
         "Q": begin
-          void'($sscanf(line, "Q %d %d %d", a, b, c));
-          do_abort(a[0], b[0], c);
+          int unsigned reset_after;
+          int unsigned access;
+          logic [31:0] fence_value;
+          void'($sscanf(line, "Q %d %d %d %d %h %d", a, b, c, reset_after, fence_value, access));
+          do_abort(a[0], b[0], c, reset_after, fence_value, access[0]);
         end
         "N": begin
           logic  [31:0] low;

@@ -4,8 +4,9 @@
 
 // Both queues are RAM FIFOs whose empty path skips the RAM, so a grant pushed in one
 // cycle is a head in the next. Each stored grant carries a SECDED code over the whole grant
-// and a second one over its tile fields and cache entry. A head with a non-zero syndrome is
-// held back for one cycle while its decoded copy is registered, and the copy is offered.
+// and a second one over its tile fields and cache entry, and a separate copy of those fields
+// under a third code. A head with a non-zero syndrome is held back for one cycle while its
+// decoded copy is registered, and the copy is offered.
 module wz_dc_queues
   import wz_pkg::*;
   import wz_dc_pkg::*;
@@ -61,7 +62,7 @@ module wz_dc_queues
   localparam int unsigned TileW = $bits(tile_word_t);
   localparam int unsigned TileChkW = secded_check_w(TileW);
   localparam int unsigned GrantChkW = secded_check_w(GrantW);
-  localparam int unsigned WordW = GrantW + TileChkW + GrantChkW;
+  localparam int unsigned WordW = GrantW + TileChkW + GrantChkW + TileW + TileChkW;
 
   /* verilator lint_off UNUSEDSIGNAL */  // only the tile fields and the entry are taken
   function automatic tile_word_t tile_word_of(input wz_grant_t grant);
@@ -117,7 +118,12 @@ module wz_dc_queues
       .enc_check(push_grant_check)
   );
 
-  assign push_word = {push_grant_check, push_tile_check, tags_queue_grant};
+  // The copy keeps the tile and its pins traceable when two flipped bits defeat both the
+  // grant code and the tile code, so no entry is left pinned by a word that named no tile
+  tile_word_t push_tile_copy;
+
+  assign push_tile_copy = tile_word_of(tags_queue_grant);
+  assign push_word = {push_tile_check, push_tile_copy, push_grant_check, push_tile_check, tags_queue_grant};
   assign push[0]   = tags_queue_hit_push;
   assign push[1]   = tags_queue_miss_push;
 
@@ -169,10 +175,13 @@ module wz_dc_queues
     wz_grant_t  raw_grant;
     wz_grant_t  grant_fixed;
     tile_word_t tile_fixed;
+    tile_word_t copy_fixed;
     logic       grant_single;
     logic       grant_double;
     logic       tile_single;
     logic       tile_double;
+    logic       copy_single;
+    logic       copy_double;
     logic       word_clean;
     logic       fix_valid_q;
     logic       fix_grant_lost_q;
@@ -202,9 +211,20 @@ module wz_dc_queues
         .dec_double    (tile_double)
     );
 
+    wz_secded_dec #(
+        .DATA_W(TileW)
+    ) u_copy_dec (
+        .dec_data      (out_word[q][GrantW+TileChkW+GrantChkW+:TileW]),
+        .dec_check     (out_word[q][GrantW+TileChkW+GrantChkW+TileW+:TileChkW]),
+        .dec_data_fixed(copy_fixed),
+        .dec_single    (copy_single),
+        .dec_double    (copy_double)
+    );
+
     // Only the syndrome test sits in the head path. A word that fails it waits one cycle
     // while its decoded copy is registered, and the copy stays the head until the pop.
-    assign word_clean = !grant_single && !grant_double && !tile_single && !tile_double;
+    assign word_clean = !grant_single && !grant_double && !tile_single && !tile_double &&
+        !copy_single && !copy_double;
     assign fix_load[q] = out_valid[q] && !fix_valid_q && !word_clean;
     assign fix_corrected[q] = fix_load[q] && !grant_double;
 
@@ -218,12 +238,14 @@ module wz_dc_queues
       end
     end
 
-    // Beside an uncorrectable grant, the tile code still names the tile unless it failed too
+    // Beside an uncorrectable grant, the tile code names the tile, or the copy when it failed
+    // too. Only an error in all three is lost, which lies outside the fault model.
     always_ff @(posedge clk) begin
       if (fix_load[q]) begin
-        fix_grant_q      <= grant_double ? with_tile_word(raw_grant, tile_fixed) : grant_fixed;
+        fix_grant_q      <= grant_double ? with_tile_word(raw_grant, tile_double ? copy_fixed : tile_fixed) :
+            grant_fixed;
         fix_grant_lost_q <= grant_double;
-        fix_tile_lost_q  <= grant_double && tile_double;
+        fix_tile_lost_q  <= grant_double && tile_double && copy_double;
       end
     end
 
