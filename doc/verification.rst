@@ -469,7 +469,11 @@ Command                                       Effect
 ``reset N``                                   Reset N cycles after this point, with traffic
 ``inject A single|double S x y [bits=B,B]``   Bit error in array A on the next read (section 2.11)
 ``abort discard= invalidate= delay=``         Abort in the given mode, delay cycles after the packets
-                                              before it were queued
+                                              before it were queued. With ``reset=N`` a reset is made N
+                                              cycles after the CTRL write, before the abort ends. With
+                                              ``access=1`` a packet with no covered sample waits at the
+                                              held port and must be taken in the first cycle that reads
+                                              ABORT_DONE
 ``busy start|stop``                           BUSY_CYCLES window between two idle points
 ``watchdog W``, ``bad_return``                Watchdog bound, a return of an unused tag
 ``measure start|stop``, ``latency``           Throughput window, latency probe
@@ -531,7 +535,9 @@ Abort                          The idle bound of the specification from the CTRL
                                seen, rasterizer and shader return ready in the first cycle
                                after idle, no AXI transaction open at idle and none started
                                before the next packet is accepted, aborted reports with empty
-                               coverage
+                               coverage. With ``access=1`` the held packet is taken in the
+                               first cycle that reads ABORT_DONE. After a reset during an
+                               abort, CTRL reads 0 and ABORT_DONE stays clear
 Progress                       A handshake on some port within ``stall_limit`` cycles while
                                quads are still expected, and the whole test within
                                ``timeout`` cycles
@@ -635,8 +641,19 @@ hiz_move_write_error       SLVERR on the HiZ line write-back of a surface commit
                            moves the surface: the same tiles of the new surface are neither
                            culled nor accepted by the kept line's records
 inj_dc_queue_entry         A single-bit error in the cache-entry field of a miss-queue word
-                           while 32 other tiles hold pins: only the packet's quads poisoned,
-                           every other tile exact and evicted, the scene ends idle
+                           while 32 other tiles hold pins: the word is corrected, every tile
+                           exact and evicted, the scene ends idle
+inj_dc_queue_entry_double  A double-bit error in the cache-entry field of a miss-queue word,
+                           which defeats the grant code and the tile code: the word's copy of
+                           the tile fields names the tile, the tile is poisoned and its pins
+                           released, and the flush after it completes
+abort_access_drain         A drain abort in mid-traffic with a packet held at the port, taken
+                           in the first cycle that reads ABORT_DONE
+abort_access_discard       The same for a discarding abort, followed by a reset
+abort_reset_drain          A reset 200 cycles into a drain abort with fills, write-backs and
+                           returns outstanding: no ABORT_DONE follows, CTRL reads 0, and
+                           the next segment is exact
+abort_reset_discard        The same 100 cycles into a discarding abort
 =========================  ================================================================
 
 5.1 Depth-cache unit testbench

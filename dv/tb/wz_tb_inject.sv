@@ -28,7 +28,8 @@ module wz_tb_inject
     ArrayEncoder,
     ArrayDecoder,
     ArrayTagKey,
-    ArrayDrawState
+    ArrayDrawState,
+    ArrayMissTracker
   } array_e;
 
   typedef struct {
@@ -83,6 +84,7 @@ module wz_tb_inject
       "codec_dec":      spec.target = ArrayDecoder;
       "dc_tag":         spec.target = ArrayTagKey;
       "draw_state":     spec.target = ArrayDrawState;
+      "miss":           spec.target = ArrayMissTracker;
       default:          return 1'b0;
     endcase
     return 1'b1;
@@ -494,6 +496,26 @@ module wz_tb_inject
           else wz_tb_top.u_dut.u_depth_cache.u_tags.inject_key_error(0, entry, 26'(mask));
           tb_note("inject", $sformatf("tag entry %0d key copy 0 flipped", entry));
           done = 1'b1;
+        end
+        ArrayMissTracker: begin
+          // The victim's entry is flipped once its first beat is in, so its read has been issued
+          for (int m = 0; m < $bits(wz_tb_top.u_dut.u_depth_cache.u_miss.m_valid_q) && !done; m++) begin
+            wz_dc_pkg::dc_tile_t tile;
+            wz_dc_pkg::dc_tile_t flip;
+            tile = wz_tb_top.u_dut.u_depth_cache.u_miss.m_tile_q[m];
+            if (wz_tb_top.u_dut.u_depth_cache.u_miss.m_valid_q[m] &&
+                wz_tb_top.u_dut.u_depth_cache.u_miss.m_recv_q[m] != '0 && 32'(tile.surface) == spec.surface &&
+                32'(tile.tile_x) == spec.tile_x && 32'(tile.tile_y) == spec.tile_y) begin
+              flip = '0;
+              flip.tile_x[spec.bit_low%TILE_COORD_W] = 1'b1;
+              wz_tb_top.u_dut.u_depth_cache.u_miss.inject_tile_error(m, flip);
+              tb_note("inject", $sformatf("miss-tracker entry %0d tile field flipped during its fill", m));
+              done = 1'b1;
+            end
+          end
+
+          // Detection is the completion of the fill
+          if (done) while (!wz_tb_top.u_dut.u_depth_cache.u_miss.miss_tags_fill_done_valid) @(negedge clk);
         end
         ArrayDrawState: begin
           flip_draw_state(spec.draw_idx, draw_func_mask(spec));

@@ -1001,6 +1001,29 @@ module wz_dc_miss
     end
   end
 
+  // ===========================================================================
+  // Entry parity
+  // ===========================================================================
+
+  // Each entry's tile record carries a parity bit, and its cache entry is held again under a
+  // parity bit of its own. A record that fails at completion poisons the tile, which the copy
+  // names.
+  logic [Misses-1:0]                    m_parity_q;
+  logic [Misses-1:0][CACHE_ENTRY_W-1:0] m_entry_copy_q;
+  logic                                 done_tile_bad;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      m_parity_q     <= '0;
+      m_entry_copy_q <= '0;
+    end else if (tags_miss_alloc_valid) begin
+      m_parity_q[free_miss_q]     <= ^tags_miss_alloc;
+      m_entry_copy_q[free_miss_q] <= tags_miss_alloc.entry;
+    end
+  end
+
+  assign done_tile_bad = ^{m_tile_q[done_miss], m_parity_q[done_miss]};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       miss_tags_fill_done_valid    <= 1'b0;
@@ -1010,10 +1033,10 @@ module wz_dc_miss
       cache_ctrl_tile_filled       <= 1'b0;
     end else begin
       miss_tags_fill_done_valid    <= done_valid;
-      miss_tags_fill_done_entry    <= m_tile_q[done_miss].entry;
-      miss_tags_fill_done_poisoned <= m_error_q[done_miss];
-      miss_tags_fill_done_cause    <= m_cause_q[done_miss];
-      cache_ctrl_tile_filled       <= done_valid && !m_error_q[done_miss];
+      miss_tags_fill_done_entry    <= done_tile_bad ? m_entry_copy_q[done_miss] : m_tile_q[done_miss].entry;
+      miss_tags_fill_done_poisoned <= m_error_q[done_miss] || done_tile_bad;
+      miss_tags_fill_done_cause    <= done_tile_bad ? FAULT_ECC_TAG : m_cause_q[done_miss];
+      cache_ctrl_tile_filled       <= done_valid && !m_error_q[done_miss] && !done_tile_bad;
     end
   end
 
@@ -1032,5 +1055,18 @@ module wz_dc_miss
   assign miss_idle = !(|m_valid_q) && !rd_req_valid_q && !beat_valid_q && !job_active_q && !stage_valid_q &&
       !out_valid && (slot_count_q == '0) && !feed_stage_valid_q && !feed_valid && !order_valid &&
       !dec_hold_valid_q && !dline_valid && codec_miss_dec_idle;
+
+`ifndef SYNTHESIS
+
+  // Testbench access by hierarchical call
+  function automatic void inject_tile_error(input int unsigned miss, input dc_tile_t flip_mask);
+    if (miss >= Misses) begin
+      $error("%m: inject_tile_error entry %0d outside %0d entries", miss, Misses);
+    end else begin
+      m_tile_q[miss] = m_tile_q[miss] ^ flip_mask;
+    end
+  endfunction
+
+`endif
 
 endmodule
