@@ -1635,17 +1635,17 @@ cache's fill and write-back path.
      - built
      - ``inj_store_single``
    * - Hit and miss queues of the depth cache
-     - SECDED over the whole word, and SECDED over its tile fields and cache
-       entry, checked at the queue head
-     - Tile fields of the descriptor, decoded by their own code, or no tile
-       when that code fails too
-     - The packet's quads complete with the poisoned flag and the tile is
-       poisoned. When the tile code fails too, the quads refer to no tile and
-       unpin no entry, the record has the tile fields at 0, and no tile is
-       poisoned.
+     - SECDED over the whole word, SECDED over its tile fields and cache
+       entry, and a copy of those fields under a code of its own, checked at
+       the queue head
+     - Tile fields of the descriptor, decoded by their own code, or by the
+       copy when that code fails too
+     - The packet's quads complete with the poisoned flag, the tile is
+       poisoned, and the pins that the packet took are released
      - 12
      - built
-     - ``inj_dc_queue_single``
+     - ``inj_dc_queue_single``, ``inj_dc_queue_entry``,
+       ``inj_dc_queue_entry_double``
    * - HiZ queue
      - SECDED (72,64) per word, tile fields in a word of their own
      - Tile field of the descriptor
@@ -1661,7 +1661,7 @@ cache's fill and write-back path.
        the tile, and the entry is dropped without write-back.
      - 11
      - built
-     - none
+     - ``inj_dc_tag_single``
    * - Depth-cache unit map, line access
      - Parity per word, in every requester's copy
      - Tag entry that owns the map word
@@ -1678,7 +1678,7 @@ cache's fill and write-back path.
        unit is lost until reset.
      - 11
      - built
-     - none
+     - ``inj_map_free_single``
    * - HiZ and tile-table tags
      - SECDED per entry, line identity held twice under separate codes
      - The copy of the identity that decodes
@@ -1687,12 +1687,13 @@ cache's fill and write-back path.
      - not built
      - none
    * - Miss tracker
-     - SECDED per entry
-     - The tag entry that the miss entry serves
-     - Remaining beats received and discarded, tile installed poisoned
+     - Parity per entry over the tile record, and the cache entry held again
+       under a parity bit of its own, checked when the fill completes
+     - The copy of the cache entry when the record fails
+     - Tile installed poisoned
      - 11
-     - not built
-     - none
+     - parity only
+     - ``inj_miss_tracker``
    * - Fill buffer
      - Parity per 64-bit word (SECDED not built)
      - Miss entry that owns the line
@@ -1729,7 +1730,7 @@ cache's fill and write-back path.
        (section 12.3), one record with the request's tile and address
      - 13
      - built
-     - none
+     - ``inj_wbuf_single``, ``inj_wbuf_double``
    * - Memory request queues
      - SECDED (72,64) per word, request identity under its own code
      - The request (requester, object, tile)
@@ -1746,7 +1747,7 @@ cache's fill and write-back path.
        outvoted
      - None
      - built
-     - none
+     - ``inj_draw_state_single``
    * - Surface table
      - Each entry held three times and voted bit by bit, as for the draw-state
        table
@@ -1757,7 +1758,7 @@ cache's fill and write-back path.
      - built
      - none
 
-Three arrays are parity only in this release, so a single-bit error in them
+Four arrays are parity only in this release, so a single-bit error in them
 poisons a tile instead of being corrected, and the tile's quads are reported
 with the poisoned flag. The line-access copies of the unit map are read by the
 bank arbiter in the cycle after the grant, and a copy select on that path
@@ -1765,6 +1766,14 @@ would add a stage to the hit path, which the hit-latency budget does not hold.
 The depth-cache write buffer and the fill buffer carry a parity bit per 64-bit
 word, because their SECDED is not yet built. Two flipped bits in one 64-bit
 word of either buffer pass the parity check and are not detected.
+The miss tracker's entries are flops that the tile-state lookup, the read
+request, the fill writer, the decoder feed and the completion all read in the
+cycle they select an entry, and a correcting decoder on each of those paths
+would add a stage to the fill. Its record is therefore checked once, when the
+fill completes, and a failing record poisons the tile that the entry's copy of
+the cache entry names. A flip in the cache-entry field while lines are still
+being written places those lines in the units of another entry before it is
+found, so such a flip is detected but not confined to one tile.
 
 A hit or miss queue word is checked when it becomes the head of its queue.
 Only the test for a zero syndrome lies in the path to the data stage. A head
@@ -1774,17 +1783,19 @@ therefore corrected and counted in COUNTER 8. It delays the packet by one
 cycle and changes no result. An uncorrectable word is logged (cause 12) when
 it is popped. The residency check of the miss queue, the pop and the unpins of
 the packet's quads use the decoded cache entry, so an error in a queue word
-never changes the pin count of another entry. When the tile code fails as
-well, the packet's own entry keeps the pins and the miss-queue count that the
-packet took. That entry then stays pinned until reset, and a flush, surface
-commit or fast clear that must write it back or drop it does not complete.
+never changes the pin count of another entry. Two flipped bits in the tile
+fields or the cache entry defeat both the grant code and the tile code, so the
+word also holds a copy of those fields under a code of its own. The copy then
+names the tile and the entry, the quads release the pins that the packet took,
+and the tile is poisoned.
 
 An error in both copies of a tag identity, in both the early result and the
-identity copy of one late slot, or in the ID and last-flag code of a
-write-buffer beat, is outside the fault model. The block then logs the fault
-with the tile fields at 0. The same bit flipped in two copies of a draw-state
-or surface entry is outside the fault model as well, and it is neither
-corrected nor detected.
+identity copy of one late slot, in the ID and last-flag code of a
+write-buffer beat, or in all three codes of a queue word, is outside the fault
+model. The block then logs the fault with the tile fields at 0, and a queue
+word that fails all three leaves its entry pinned until reset. The same bit
+flipped in two copies of a draw-state or surface entry is outside the fault
+model as well, and it is neither corrected nor detected.
 
 12.5 Bad shader returns
 -----------------------
