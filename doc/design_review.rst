@@ -223,13 +223,13 @@ status column gives the state of the covering test or run.
        ``unit-order`` parity cases, ``unit-mem`` write-buffer injection,
        ``unit-common`` voted register and duplicated RAM
      - open: the HiZ queue, the order ring's per-slot flags, the HiZ and
-       tile-table tags, the miss tracker and the memory request queues have
-       no code. The hit and miss queues, the line-access unit map, the fill
-       buffer and the depth cache's write buffer are parity only. The
-       depth-cache tags, the free-path unit map, the memory write buffer
-       (``unit-mem`` injects it), the draw-state and surface tables
-       (``unit-common`` tests the voted register), the late-slot identity
-       copy and the codec buffers have no passing top-level scene.
+       tile-table tags and the memory request queues have no code and no
+       injection hook. The line-access unit map, the fill buffer, the depth
+       cache's write buffer and the miss tracker are parity only. The
+       line-access unit map, the depth cache's write buffer, the surface
+       table, the late-slot identity copy and the encoder field buffer have
+       no top-level scene, and ``inj_fill_buf_double`` and
+       ``inj_codec_enc_double`` fail.
 
 The budget review also found that the 14-cycle hit latency holds only if the
 empty HiZ and hit queues are bypassed. The hit-queue bypass is built and the

@@ -607,10 +607,10 @@ fault_overflow             Twenty bad returns against a sixteen-record fault FIF
 busy_cycles                BUSY_CYCLES over a window of traffic and while idle
 mixed_random_2721 to 2723  Early, early-reject, late, discard and shader depth with stencil on
                            and off, random geometry on three seeds
-inj_* (25 scenes)          Single and double errors in the depth-cache banks, the tile table,
+inj_* (27 scenes)          Single and double errors in the depth-cache banks, the tile table,
                            the HiZ records, the packet store, the memory write buffer, the
                            fill buffer, the free-path unit map, the miss queue and its
-                           cache-entry field, the tag keys,
+                           cache-entry field, the miss tracker, the tag keys,
                            the draw-state table and the codec buffers, late-slot result and
                            return parity and hazard parity, each on one victim tile
 planar_traffic_d24s8_4x    Planar frame at 4x D24S8 with compression on, traffic figure
