@@ -647,6 +647,10 @@ inj_dc_queue_entry_double  A double-bit error in the cache-entry field of a miss
                            which defeats the grant code and the tile code: the word's copy of
                            the tile fields names the tile, the tile is poisoned and its pins
                            released, and the flush after it completes
+inj_miss_tracker           A flipped bit in the tile record of the miss-tracker entry of a
+                           preloaded tile during its fill: the record fails its parity check
+                           at completion, the tile is installed poisoned and a cause-11
+                           record names it
 abort_access_drain         A drain abort in mid-traffic with a packet held at the port, taken
                            in the first cycle that reads ABORT_DONE
 abort_access_discard       The same for a discarding abort, followed by a reset
