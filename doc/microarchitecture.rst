@@ -645,18 +645,22 @@ both pass and disagree, stops matching and is poisoned. A hit or
 miss queue word carries two SECDED codes: one over the whole grant and one
 over its tile fields (surface, tile, cache entry and the three flags that say
 whether the packet uses the tile). The two codes overlap, so a single-bit
-error in the tile fields is corrected by either. At the queue head only the
+error in the tile fields is corrected by either. Two flipped bits in the tile
+fields defeat both, so the word also holds a copy of the tile fields under a
+third code, stored in bits of its own. At the queue head only the
 zero-syndrome test gates the head's valid. A head that fails it is held back
 for one cycle while ``wz_dc_queues`` registers the decoded grant, and the
 registered copy is the head until its pop, so the residency check, the miss
 pop and the unpins of the packet's quads all use the corrected cache entry.
 An uncorrectable grant is offered with its tile fields taken from the tile
-code, logged with cause 12 at the pop, and its quads complete with the
-poisoned flag. When the tile fields decode, the tile is poisoned as well,
-because the packet's writes are lost. When they do not, the head is offered
-with no tile reference (``needs_tile``, ``writes_depth`` and
-``writes_stencil`` cleared), so its quads touch no line and unpin no entry,
-and the miss pop names no entry. Every copy
+code, or from the copy when the tile code fails too, logged with cause 12 at
+the pop, and its quads complete with the poisoned flag. The tile is poisoned
+as well, because the packet's writes are lost, and the quads release the pins
+that the packet took. Only when all three codes fail, which is outside the
+fault model, is the head offered with no tile reference (``needs_tile``,
+``writes_depth`` and ``writes_stencil`` cleared). Its quads then touch no line
+and unpin no entry, the miss pop names no entry, and the entry stays pinned
+until reset. Every copy
 of the unit map carries a parity bit. A bad word on a line access poisons the
 entry (cause 11). The free path reads a copy of its own that is held twice
 (``wz_ram_dup``), so a word that fails in one copy is taken from the other and
@@ -1245,6 +1249,13 @@ is about 492 cycles. At two quads per cycle that is 984 entries, within the
 
 5.3 Miss tracker and fill buffer
 --------------------------------
+
+Each miss entry's tile record (cache entry, surface, tile, format, samples and
+draw index) carries a parity bit written at allocation, and the cache entry is
+held a second time under a parity bit of its own. The record is checked when
+the fill completes. A record that fails completes the fill as poisoned with
+cause 11, at the cache entry of the copy, so the tag stage logs the tile and
+poisons it (``inj_miss_tracker``).
 
 Covering 200 cycles of memory latency at 32 bytes per cycle needs 6,400 bytes
 in flight, which is 100 lines. The default fill buffer has 128 lines. The
