@@ -1687,8 +1687,8 @@ cache's fill and write-back path.
      - not built
      - none
    * - Miss tracker
-     - Parity per entry over the tile record, and the cache entry held again
-       under a parity bit of its own, checked when the fill completes
+     - Parity per entry over the tile record, and the cache entry held a
+       second time, checked when the fill completes
      - The copy of the cache entry when the record fails
      - Tile installed poisoned
      - 11

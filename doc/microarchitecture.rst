@@ -1252,7 +1252,7 @@ is about 492 cycles. At two quads per cycle that is 984 entries, within the
 
 Each miss entry's tile record (cache entry, surface, tile, format, samples and
 draw index) carries a parity bit written at allocation, and the cache entry is
-held a second time under a parity bit of its own. The record is checked when
+held a second time. The record is checked when
 the fill completes. A record that fails completes the fill as poisoned with
 cause 11, at the cache entry of the copy, so the tag stage logs the tile and
 poisons it (``inj_miss_tracker``).

@@ -1005,9 +1005,9 @@ module wz_dc_miss
   // Entry parity
   // ===========================================================================
 
-  // Each entry's tile record carries a parity bit, and its cache entry is held again under a
-  // parity bit of its own. A record that fails at completion poisons the tile, which the copy
-  // names.
+  // Each entry's tile record carries a parity bit, and its cache entry is held a second time.
+  // A record that fails at completion poisons the tile that the copy names, because a single
+  // flip in the record leaves the copy intact.
   logic [Misses-1:0]                    m_parity_q;
   logic [Misses-1:0][CACHE_ENTRY_W-1:0] m_entry_copy_q;
   logic                                 done_tile_bad;
