@@ -1188,11 +1188,10 @@ Late held lines             16 x 549            As the early held lines.
 Split contexts              2 queues x 4 x 834  8 entries, a quarter of the smallest macro depth,
                                                 and the front entry is read in the cycle that
                                                 the packet store's data arrives.
-HiZ tags                    512 x 17            Should move behind a RAM wrapper, one 64x21
-                                                macro per way read at the set index in the
-                                                first lookup stage. The walk and write-back
-                                                read the tags today and would take their tag
-                                                from that read or wait for a free cycle.
+HiZ tags                    512 x 17            Read in one cycle for all 8 ways of the first
+                                                lookup stage's set, for one way of the second
+                                                stage's set and at the write-back line, and
+                                                by the walk at a group of 8 lines.
 HiZ line state (valid,      512 x 18            Read for the 8 ways of a set and for 8 lines of
 dirty, tile-valid,                              the walk in one cycle, and written by up to five
 filling, evicting, held,                        sources per cycle.
