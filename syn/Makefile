@@ -36,6 +36,19 @@ UNIT_FILES_wz_codec_dec      = rtl/codec/wz_codec.f
 
 .PHONY: synth pnr pnr-units
 
+# Generic gates and flops per module of one unit, hierarchy kept, before technology mapping
+YOSYS      ?= yosys
+STAT_STUBS  = dv/unit/common/wz_asap7_macro_stubs.sv
+STAT_SCRIPT = setattr -unset init; hierarchy -top $*; proc; opt_clean; techmap; opt -fast
+
+stat-%:
+	@mkdir -p $(BUILD_DIR)
+	cd $(WZ_ROOT) && syn/flatten_filelist.sh $(UNIT_LISTS) > $(BUILD_DIR)/stat_$*.f
+	cd $(WZ_ROOT) && $(YOSYS) -q -l $(BUILD_DIR)/stat_$*.log -p "read_slang --keep-hierarchy --unroll-limit=100000 \
+	  -D WZ_ASAP7_MACROS $(STAT_STUBS) -f $(BUILD_DIR)/stat_$*.f --top $*; $(STAT_SCRIPT); \
+	  tee -q -o $(BUILD_DIR)/stat_$*.txt stat"
+	@grep -q "design hierarchy" $(BUILD_DIR)/stat_$*.txt
+
 # Full size: synthesis, then setup at WC and hold at BC on the netlist
 synth:
 	$(FLOW) WZ_BUILD=default synth
