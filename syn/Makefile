@@ -23,7 +23,7 @@ UNIT_LISTS = rtl/wz_pkg.sv rtl/common/wz_common.f $(UNIT_FILES_$*)
 UNIT_FILES_wz_control        = rtl/ctrl/wz_ctrl.f
 UNIT_FILES_wz_tile_front     = rtl/front/wz_front.f rtl/pix/wz_depth_convert.sv
 UNIT_FILES_wz_hiz            = rtl/hiz/wz_hiz.f
-UNIT_FILES_wz_depth_cache    = rtl/cache/wz_cache.f
+UNIT_FILES_wz_depth_cache    = rtl/codec/wz_codec.f rtl/cache/wz_cache.f
 UNIT_FILES_wz_order_tracker  = rtl/order/wz_order.f
 UNIT_FILES_wz_quad_split     = rtl/pix/wz_pix.f
 UNIT_FILES_wz_sample_interp  = rtl/pix/wz_pix.f
