@@ -258,6 +258,179 @@ has a cell count, flop count or slack. Synthesized alone with a plain Yosys
 gates in 12 s against 31,186 gates in 99 s for the loops it replaced, and the
 packing of one lane to 6,671 gates in 29 s against 7,174 gates in 108 s.
 
+A second round ran later on 2026-12-21 from the tree of this release, for the
+units without a result, again with ``make -C syn unit-<module>``, a 45-minute
+limit and 2 cores. Two units ran at a time, one in each of the host's two
+synthesis slots (9 GB of memory each), while simulation jobs kept every core
+of the host busy. The results are given in the following table. The generic
+gates are those of the netlist that the flow hands to ABC, and the times are
+measured from the start of the flow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 14 12 46
+
+   * - Unit
+     - Wall time
+     - ABC entered
+     - Generic gates
+     - Result
+   * - ``wz_order_tracker``
+     - 45.3 min
+     - 2.2 min
+     - 230,838
+     - stopped at the limit after 43 minutes in ABC
+   * - ``wz_late_test``
+     - 45.3 min
+     - 39.9 min
+     - 594,418
+     - stopped at the limit in ABC, after about 24 rounds of ``opt -full``
+       following ``memory_map`` that took 37 minutes
+   * - ``wz_early_test``
+     - 45.2 min
+     - 11.1 min
+     - 562,798
+     - stopped at the limit after 34 minutes in ABC
+   * - ``wz_hiz``
+     - 45.2 min
+     - 1.7 min
+     - 192,098
+     - stopped at the limit after 43 minutes in ABC
+   * - ``wz_codec_dec``
+     - 
+     - 
+     - 
+     - started at the end of the round, no result recorded
+   * - ``wz_depth_cache``
+     - 
+     - 
+     - 
+     - started at the end of the round, no result recorded
+
+The depth cache ran ahead of the codec encoder, which has a result from the
+first round, and the encoder was not started before the end of the round. No
+unit of this round has a cell count, flop count or slack, so none of them is
+timed. The size of each module before technology mapping was counted with
+``make -C syn stat-<module>``, which reads the unit with its hierarchy kept
+and its RAM macros as black boxes and maps it to generic gates with no
+optimization beyond ``opt -fast``. The counts of 2026-12-21 are given in the
+following table for the modules that hold most of each unit. The count of the
+depth cache stopped in ``techmap`` at a 6 GB memory limit, so it has no row.
+Before this round the file list of ``unit-wz_depth_cache`` lacked the codec
+that the depth cache instantiates, so that target could not elaborate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 26 14 10 30
+
+   * - Unit
+     - Module
+     - Generic gates
+     - Flops
+     - Largest gate kinds
+   * - ``wz_order_tracker``
+     - whole unit
+     - 222,914
+     - 18,421
+     - 109,994 multiplexers
+   * -
+     - ``wz_hazard_table``
+     - 109,146
+     - 5,755
+     - 33,301 multiplexers, 26,847 XOR
+   * -
+     - ``wz_order_ring``
+     - 96,268
+     - 8,726
+     - 68,547 multiplexers
+   * - ``wz_early_test``
+     - whole unit
+     - 699,777
+     - 28,152
+     - 569,704 multiplexers
+   * -
+     - ``wz_line_hold``
+     - 520,168
+     - 18,946
+     - 475,815 multiplexers
+   * -
+     - ``wz_ds_pipe`` (own logic)
+     - 56,554
+     - 7,975
+     - 48,011 multiplexers
+   * -
+     - ``wz_ds_test`` (each of 2)
+     - 41,639
+     - 0
+     - 5,646 multiplexers
+   * - ``wz_late_test``
+     - whole unit
+     - 610,992
+     - 34,351
+     - 379,432 multiplexers
+   * -
+     - ``wz_line_hold``
+     - 254,804
+     - 9,485
+     - 233,744 multiplexers
+   * -
+     - ``wz_plane_eval`` (each of 2)
+     - 36,679
+     - 3,735
+     - 7,308 XOR
+   * - ``wz_hiz``
+     - whole unit
+     - 209,493
+     - 25,379
+     - 145,875 multiplexers
+   * -
+     - ``wz_hiz`` (own logic)
+     - 114,775
+     - 17,929
+     - 77,703 multiplexers
+   * -
+     - ``wz_hiz_lookup``
+     - 30,039
+     - 737
+     - 28,515 multiplexers
+   * -
+     - ``wz_hiz_pipe``
+     - 24,675
+     - 3,079
+     - 13,704 multiplexers
+   * -
+     - ``wz_hiz_walk``
+     - 20,727
+     - 106
+     - 17,520 multiplexers
+   * - ``wz_codec_enc``
+     - whole unit
+     - 386,416
+     - 61,395
+     - 78,566 XOR
+   * -
+     - ``wz_codec_enc`` (own logic)
+     - 182,902
+     - 18,777
+     - 67,641 AND, 34,211 XOR
+   * -
+     - ``wz_codec_plane_tab`` (each of 10)
+     - 16,671
+     - 3,596
+     - 3,524 XOR
+
+The counts name the structures of the table below. The held-line table is
+three quarters of the early test and two fifths of the late test, and in the
+early test its multiplexers are the line data of 32 entries of 512 bits, read
+by 6 slots and 2 write ports and written per byte by 6 finishing slots and 2
+read responses in every cycle. The hazard table's 512 counts each carry a
+12-bit adder, a clamp and two 10-bit parity trees, and each entry is selected
+by 8 decoded ports. The order ring's multiplexers are its per-slot flags and
+hazard index, read at computed slots by 8 ports and written at computed slots
+by up to 10. The HiZ unit's own logic is its line state and tags of 512 lines
+in flops (17,929 flops), read at the lookup set, the walk group, the queue
+head and the write-back line.
+
 The units whose synthesis takes long, or whose size is well above what their
 function needs, hold the structures listed in the following table. Each is a
 table of entries in flops that is read or written at a computed index, or
@@ -315,6 +488,16 @@ ports.
      - ``wz_codec_dec``
      - 18,104 flops and 140,254 cells in this round for a tile decoder,
        against 7,307 flops and 93,513 cells in an earlier release
+
+None of these structures was rebuilt in the second round, so the units that
+hold them remain untimed. The order ring's hazard index and late-update flag
+are written only at the grant and read at the result and at the scan. A
+possible fix carries them with the quad in the early result and keeps them in
+the late-slot result banks, which are already RAMs, while the flags stay in
+flops. It was neither built nor checked. The hazard table and the held-line
+table take up to 8 updates per entry in each cycle, which no macro serves.
+Each needs a banked organization with a bound on the updates per bank and
+cycle before its storage can move behind a RAM wrapper.
 
 In an earlier release the control unit met setup by +569.1 ps, the tile front
 by +198.3 ps and the tile table by +16.9 ps, and the memory interface
