@@ -297,27 +297,35 @@ measured from the start of the flow.
      - 192,098
      - stopped at the limit after 43 minutes in ABC
    * - ``wz_codec_dec``
+     - 7.2 min
+     - 1.7 min
      - 
-     - 
-     - 
-     - started at the end of the round, no result recorded
+     - finished with 140,254 cells, 18,104 flops, 20,112 um2 and a WNS of
+       +688.1 ps, the figures of the first round
+   * - ``wz_codec_enc``
+     - 16.9 min
+     - 6.0 min
+     - 452,406
+     - finished with 389,601 cells, 65,752 flops, 63,933 um2 and a WNS of
+       +931.3 ps, setup met, 25 macros
    * - ``wz_depth_cache``
-     - 
-     - 
-     - 
-     - started at the end of the round, no result recorded
+     - 27.7 min
+     - 24.3 min
+     - 1,406,737
+     - stopped in ABC at the end of the round, 3 minutes after it entered
 
 The depth cache ran ahead of the codec encoder, which has a result from the
-first round, and the encoder was not started before the end of the round. No
-unit of this round has a cell count, flop count or slack, so none of them is
-timed. The size of each module before technology mapping was counted with
-``make -C syn stat-<module>``, which reads the unit with its hierarchy kept
-and its RAM macros as black boxes and maps it to generic gates with no
-optimization beyond ``opt -fast``. The counts of 2026-12-21 are given in the
-following table for the modules that hold most of each unit. The count of the
-depth cache stopped in ``techmap`` at a 6 GB memory limit, so it has no row.
-Before this round the file list of ``unit-wz_depth_cache`` lacked the codec
-that the depth cache instantiates, so that target could not elaborate.
+first round. The encoder finished, and the depth cache was stopped at the end
+of the round. Apart from the two codec units, no unit of this round has a cell
+count, flop count or slack, so none of them is timed. The size of each module
+before technology mapping was counted with ``make -C syn stat-<module>``,
+which reads the unit with its hierarchy kept and its RAM macros as black boxes
+and maps it to generic gates with no optimization beyond ``opt -fast``. The
+counts of 2026-12-21 are given in the following table for the modules that
+hold most of each unit. The count of the depth cache stopped in ``techmap`` at
+a 6 GB memory limit, so it has no row. Before this round the file list of
+``unit-wz_depth_cache`` lacked the codec that the depth cache instantiates, so
+that target could not elaborate.
 
 .. list-table::
    :header-rows: 1
@@ -429,7 +437,8 @@ by 8 decoded ports. The order ring's multiplexers are its per-slot flags and
 hazard index, read at computed slots by 8 ports and written at computed slots
 by up to 10. The HiZ unit's own logic is its line state and tags of 512 lines
 in flops (17,929 flops), read at the lookup set, the walk group, the queue
-head and the write-back line.
+head and the write-back line. The codec encoder keeps 35,960 of its 61,395
+generic flops in its ten plane tables.
 
 The units whose synthesis takes long, or whose size is well above what their
 function needs, hold the structures listed in the following table. Each is a
