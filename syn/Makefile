@@ -23,7 +23,7 @@ UNIT_LISTS = rtl/wz_pkg.sv rtl/common/wz_common.f $(UNIT_FILES_$*)
 UNIT_FILES_wz_control        = rtl/ctrl/wz_ctrl.f
 UNIT_FILES_wz_tile_front     = rtl/front/wz_front.f rtl/pix/wz_depth_convert.sv
 UNIT_FILES_wz_hiz            = rtl/hiz/wz_hiz.f
-UNIT_FILES_wz_depth_cache    = rtl/cache/wz_cache.f
+UNIT_FILES_wz_depth_cache    = rtl/codec/wz_codec.f rtl/cache/wz_cache.f
 UNIT_FILES_wz_order_tracker  = rtl/order/wz_order.f
 UNIT_FILES_wz_quad_split     = rtl/pix/wz_pix.f
 UNIT_FILES_wz_sample_interp  = rtl/pix/wz_pix.f
@@ -35,6 +35,19 @@ UNIT_FILES_wz_codec_enc      = rtl/codec/wz_codec.f
 UNIT_FILES_wz_codec_dec      = rtl/codec/wz_codec.f
 
 .PHONY: synth pnr pnr-units
+
+# Generic gates and flops per module of one unit, hierarchy kept, before technology mapping
+YOSYS      ?= yosys
+STAT_STUBS  = dv/unit/common/wz_asap7_macro_stubs.sv
+STAT_SCRIPT = setattr -unset init; hierarchy -top $*; proc; opt_clean; techmap; opt -fast
+
+stat-%:
+	@mkdir -p $(BUILD_DIR)
+	cd $(WZ_ROOT) && syn/flatten_filelist.sh $(UNIT_LISTS) > $(BUILD_DIR)/stat_$*.f
+	cd $(WZ_ROOT) && $(YOSYS) -q -l $(BUILD_DIR)/stat_$*.log -p "read_slang --keep-hierarchy --unroll-limit=100000 \
+	  -D WZ_ASAP7_MACROS $(STAT_STUBS) -f $(BUILD_DIR)/stat_$*.f --top $*; $(STAT_SCRIPT); \
+	  tee -q -o $(BUILD_DIR)/stat_$*.txt stat"
+	@grep -q "design hierarchy" $(BUILD_DIR)/stat_$*.txt
 
 # Full size: synthesis, then setup at WC and hold at BC on the netlist
 synth:
