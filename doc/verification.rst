@@ -745,7 +745,7 @@ TB_JOBS             Scenes run at once (2)
 TB_PLUSARGS         Extra simulator plusargs, for example ``+trace``
 TB_RANDOM           Number of random scenes for ``make test-top-random``
 TB_RANDOM_SEED      First seed of the random scenes (1)
-SWEEP_SEEDS         Seeds of ``make sweep`` (9001 to 9020)
+SWEEP_SEEDS         Seeds of ``make sweep`` (9101 to 9120)
 SWEEP_BUILDS        Builds of ``make sweep`` (default min layout msaa2 msaa4)
 SWEEP_SCENES        Scenes of ``make sweep`` (section 11)
 SWEEP_JOBS          Scenes run at once by ``make sweep`` (2)

@@ -96,7 +96,7 @@ test-top-random: $(TB_SIM)
 # above a build's MSAA ceiling run at the ceiling, and each such run says so.
 # The three mixed random scenes differ only in their seed line, so under a seed
 # override they are one scene and only the first is run.
-SWEEP_SEEDS  ?= $(shell seq 9001 9020)
+SWEEP_SEEDS  ?= $(shell seq 9101 9120)
 SWEEP_BUILDS ?= default min layout msaa2 msaa4
 SWEEP_SCENES ?= mixed_random_2721 cache_eviction evict_refetch_shader_depth shader_depth fast_clear \
                 fast_clear_evict fast_clear_evicting fast_clear_resident write_queue_full_evict
