@@ -565,7 +565,8 @@ commits_backpressure       Draw-state commits between draws under input backpres
 queries_fences             Query slots and fences, fence interrupt
 registers                  Access rules, reserved bits and strobes of the register map
 preload_raw                Fills of raw tiles in every format
-cache_eviction             A surface far larger than the depth cache
+cache_eviction             A surface far larger than the depth cache, then 4:1 tiles of a
+                           second surface refilled several at a time
 surface_commit             Surface commits with resident tiles, a new region
 tile_index_shapes          Non-square surfaces and the tile index
 axi_read_error             SLVERR and DECERR on fills, poisoned quads, fault records
