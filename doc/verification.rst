@@ -1137,7 +1137,7 @@ to lift this limit.
 scene uses, in every shipped build, outside ``make test`` and ``make ci``. It
 takes the scenes mixed_random_2721, cache_eviction, evict_refetch_shader_depth,
 shader_depth, fast_clear, fast_clear_evict, fast_clear_evicting,
-fast_clear_resident and write_queue_full_evict, and seeds 9001 to 9020. The
+fast_clear_resident and write_queue_full_evict, and seeds 9101 to 9120. The
 seed replaces the scene's ``seed`` line, so it changes the random geometry, the
 shader's depth and discard hash and the testbench's latencies and
 backpressure. mixed_random_2722 and 2723 differ from 2721 only in their seed
@@ -1154,80 +1154,87 @@ fast_clear_evict and fast_clear_evicting run at 4x.
 11.1 Runs
 ---------
 
-The planned sweep is 900 runs (20 seeds, nine scenes, five builds), about
-17 CPU-hours on this host, and it has not been run in full. The run recorded
-here covered the five scenes most likely to expose a depth fault
-(mixed_random_2721, evict_refetch_shader_depth, cache_eviction,
-write_queue_full_evict and fast_clear_evict) in the min and msaa2 builds, on
-seeds 9001 to 9008, with the options that ``make sweep`` passes, one seed per
-runner call and three runs in parallel per build. New seeds were not started
-after a fixed stop time. The layout and msaa4 builds, the default build,
-seeds 9009 to 9020 and the scenes shader_depth, fast_clear,
-fast_clear_evicting and fast_clear_resident did not run. The 80 runs and their
-verdicts are listed in the following table.
+The planned sweep is 900 runs (20 seeds, nine scenes, five builds). The run
+recorded here used seeds 9101 to 9120, which no earlier run used, with the
+options that ``make sweep`` passes. Each runner call took two seeds and all
+nine scenes, two runs at a time, and no new call was started after a fixed
+stop time, so the sweep was not completed. The seeds that ran in each build,
+with their verdicts, are listed in the following table.
 
-=======  ==========================  ====  =========  ==========================
-Build    Scene                       Runs  Seeds      Failing seeds
-=======  ==========================  ====  =========  ==========================
-min      cache_eviction              8     9001-9008  none
-min      evict_refetch_shader_depth  8     9001-9008  9001-9008
-min      fast_clear_evict            8     9001-9008  none
-min      mixed_random_2721           8     9001-9008  9001, 9003, 9005, 9006, 9008
-min      write_queue_full_evict      8     9001-9008  9001-9008
-msaa2    cache_eviction              8     9001-9008  none
-msaa2    evict_refetch_shader_depth  8     9001-9008  9002-9008
-msaa2    fast_clear_evict            8     9001-9008  none
-msaa2    mixed_random_2721           8     9001-9008  none
-msaa2    write_queue_full_evict      8     9001-9008  9001-9008
-=======  ==========================  ====  =========  ==========================
+=======  ========  ==========  ====  ========  =====  =====
+Build    Scenes    Seeds       Runs  Failures  Cause  Fix
+=======  ========  ==========  ====  ========  =====  =====
+min      all nine  9101-9104   36    0         none   none
+layout   all nine  9101-9106   54    0         none   none
+msaa2    all nine  9101-9104   36    0         none   none
+msaa4    none      none        0     not run   none   none
+default  all nine  9101-9108   72    0         none   none
+=======  ========  ==========  ====  ========  =====  =====
 
-11.2 Failures
--------------
+The 198 runs took 68 minutes of job-slot time, two runs at a time. The msaa4
+build, seeds 9105 to 9120 in min and msaa2, 9107 to 9120 in layout and 9109
+to 9120 in default did not run. A run passes only with a passing simulator
+verdict, no assertion failure, exact depth and stencil surfaces, a clean
+issue order and cull check and the scene's required cover points, so no run
+showed a wrong depth, a wrong quad result or a checker assertion. No seed exposed a fault,
+so none was added to ``make test``.
 
-Every failing run fails on one assertion of the depth-cache tag checker,
-``a_held_entry_wait``, which requires that no packet wait 24 cycles for an
-entry that only exact range reports hold. The specification bounds that wait
-by giving up a held report after 16 cycles. In the failing runs the wait
-reached 24 cycles 1 to 29 times per run and lasted up to 871 cycles. Packets
-kept moving after each such wait, and no run stopped on the testbench's
-no-progress watchdog.
+In the min build on seeds 9101 and 9102, and in the layout build on seeds
+9101 to 9106, cache_eviction ran in its earlier form, without the second
+surface of section 11.2.
 
-* In msaa2 every failing run ends with a passing simulator verdict and exact
-  surfaces, with clean order and cull checks, so the wait bound is the only
-  fault shown.
-* In min, write_queue_full_evict and evict_refetch_shader_depth reach the
-  runner's limit of 1,000 assertion failures, which stops the simulator, so
-  those runs have no verdict and no surface check. With the limit raised
-  (``--plusarg=+verilator+error+limit+1000000``), write_queue_full_evict on
-  seed 9001 ran to the end with a passing verdict and clean surface, order
-  and cull checks, and 156 waits, the longest 339 cycles. The failing
-  mixed_random_2721 runs end with a passing verdict.
+11.2 Read reordering in cache_eviction
+--------------------------------------
 
-The D32F S8 scenes (cache_eviction and fast_clear_evict) passed on every seed
-in both builds. No run showed a wrong depth or a wrong quad result.
+cache_eviction must reach the cover point ``axi_read_reorder``, which counts
+cycles in which read data of more than one ID is ready. In its earlier form
+the scene drew only raw 8x D32F S8 tiles. A 16 KB build has a fill buffer of
+40 lines, which is exactly one such tile, so two of its depth fills cannot be
+in flight together and reordering needs another read, such as a tile-state
+line read, to meet a depth fill. In the layout build the count was 2 to 11 on
+seeds 9101 to 9106, and the earlier sweep of section 11.3 found it at 0 on
+seeds 9004 and 9009, where the scene failed.
 
-The check itself was too broad. It also counted waits that a held report
-cannot end: for the packet's sequence tags, with a free entry already
-registered for the packet, and for entries kept by a fault record, a poison
-request or a successor as well as by a report. The tag stage's release waits
-only on the narrower condition. After the check was narrowed to that
-condition, the min build ran mixed_random_2721, evict_refetch_shader_depth
-and write_queue_full_evict on seeds 9001 and 9008, and all six runs passed
-with no assertion. The other failing runs of the table, and the msaa2 build,
-were not run again.
+The scene now ends with a second surface at 8x D32F S8 with compression on,
+drawn twice with a constant-depth rectangle of 8 by 8 tiles. The first pass
+leaves compressed tiles, and the second refills them with short reads, so
+several fills of different IDs can be in flight at once. The counts measured
+with the new form are listed in the following table. It was not traced which
+reads make up each count.
 
-11.3 Earlier run
-----------------
+=======  ======================  ====================
+Build    Seeds                   ``axi_read_reorder``
+=======  ======================  ====================
+layout   9004, 9009, 9101, 9102  34, 36, 43, 28
+min      9103, 9104              486, 471
+msaa2    9101 to 9104            608 to 986
+default  2001 (``make test``)    1290
+default  9101 to 9108            604 to 1524
+=======  ======================  ====================
 
-An earlier run of the same five scenes, before the tag stage gave up held
-reports, covered 124 runs (min seeds 9001 to 9006, layout 9001 to 9009,
-msaa2, msaa4 and default 9001 to 9003, and the other four scenes on default
-seed 9001). Every D24S8 scene at 1x in the min and layout builds, and
-evict_refetch_shader_depth and write_queue_full_evict at 2x in msaa2, hung
-after 100 to 180 packets with nothing outstanding on any port. The hang was
-found and fixed: every free tag entry held an unsent exact range report while
-HiZ could take reports only through the lookup stage that the waiting packet
-held. That run also found that cache_eviction in the layout build misses its
-required cover point ``axi_read_reorder`` on seeds 9004 and 9009 with clean
-data checks, and layout seeds were not run again here. No run in the layout,
-msaa4 or default build showed a wrong depth or a wrong quad result.
+11.3 Earlier runs
+-----------------
+
+An earlier sweep of five scenes (mixed_random_2721,
+evict_refetch_shader_depth, cache_eviction, write_queue_full_evict and
+fast_clear_evict) ran in the min and msaa2 builds on seeds 9001 to 9008
+(80 runs). 36 runs failed, every one on the depth-cache tag checker's
+``a_held_entry_wait``, which required that no packet wait 24 cycles for an
+entry that only exact range reports hold. No run showed a wrong depth or a
+wrong quad result. The check also counted waits that a held report cannot
+end (for the packet's sequence tags, with a free entry already registered
+for the packet, and for entries kept by a fault record, a poison request or a
+successor), and it was narrowed to the condition that the tag stage's release
+waits on. After that, min ran mixed_random_2721, evict_refetch_shader_depth
+and write_queue_full_evict on seeds 9001 and 9008 and all six runs passed.
+The other failing runs were not run again.
+
+A sweep before that, with the same five scenes, covered 124 runs (min seeds
+9001 to 9006, layout 9001 to 9009, msaa2, msaa4 and default 9001 to 9003, and
+the other four scenes on default seed 9001). Every D24S8 scene at 1x in the
+min and layout builds, and evict_refetch_shader_depth and
+write_queue_full_evict at 2x in msaa2, hung after 100 to 180 packets with
+nothing outstanding on any port, because every free tag entry held an unsent
+exact range report while HiZ could take reports only through the lookup stage
+that the waiting packet held. The tag stage now gives up a held report after
+16 cycles. The same run found the cache_eviction cover miss of section 11.2.
