@@ -1167,17 +1167,17 @@ Build    Scenes    Seeds       Runs  Failures  Cause  Fix
 min      all nine  9101-9104   36    0         none   none
 layout   all nine  9101-9106   54    0         none   none
 msaa2    all nine  9101-9104   36    0         none   none
-msaa4    none      none        0     not run   none   none
+msaa4    all nine  9101-9102   18    0         none   none
 default  all nine  9101-9108   72    0         none   none
 =======  ========  ==========  ====  ========  =====  =====
 
-The 198 runs took 68 minutes of job-slot time, two runs at a time. The msaa4
-build, seeds 9105 to 9120 in min and msaa2, 9107 to 9120 in layout and 9109
-to 9120 in default did not run. A run passes only with a passing simulator
-verdict, no assertion failure, exact depth and stencil surfaces, a clean
-issue order and cull check and the scene's required cover points, so no run
-showed a wrong depth, a wrong quad result or a checker assertion. No seed exposed a fault,
-so none was added to ``make test``.
+The 216 runs took 71 minutes of job-slot time, two runs at a time. Seeds 9103
+to 9120 in msaa4, 9105 to 9120 in min and msaa2, 9107 to 9120 in layout and
+9109 to 9120 in default did not run. A run passes only with a passing
+simulator verdict, no assertion failure, exact depth and stencil surfaces, a
+clean issue order and cull check and the scene's required cover points, so no
+run showed a wrong depth, a wrong quad result or a checker assertion. No seed
+exposed a fault, so none was added to ``make test``.
 
 In the min build on seeds 9101 and 9102, and in the layout build on seeds
 9101 to 9106, cache_eviction ran in its earlier form, without the second
@@ -1208,7 +1208,8 @@ Build    Seeds                   ``axi_read_reorder``
 layout   9004, 9009, 9101, 9102  34, 36, 43, 28
 min      9103, 9104              486, 471
 msaa2    9101 to 9104            608 to 986
-default  2001 (``make test``)    1290
+msaa4    9101, 9102              1252, 1487
+default  2001 (scene seed)      1290
 default  9101 to 9108            604 to 1524
 =======  ======================  ====================
 
