@@ -1295,7 +1295,8 @@ the tag checker's ``a_held_entry_wait`` was removed with the condition it
 watched, and the report checker took its place. The min build then ran
 write_queue_full_evict, evict_refetch_shader_depth and mixed_random_2721 on
 seeds 9001 and 9002 with the options of ``make sweep``, and all six runs
-passed with no assertion. The rest of the planned sweep was not run.
+passed with no assertion. The runs of section 11.1 were made on the tag stage
+that still gave up held reports, before the queue was joined.
 
 The exact report queue was run in the min build on range_1x,
 evict_refetch_shader_depth, report_queue_1x and hiz_conservative_depth,
