@@ -137,15 +137,19 @@ Units synthesized alone at full size with `make -C syn unit-<module>` on
 section 4.1. Setup is met by the tile table (+468.5 ps, 89,803 cells), the
 control unit (+179.1 ps, 35,457 cells), the memory interface (+373.4 ps,
 49,077 cells), the split (+21.5 ps, 24,624 cells), the codec decoder (+688.1
-ps, 140,254 cells) and the sample interpolator (+434.1 ps, 83,184 cells). The
-tile front failed setup by 20.0 ps in its first run (66,579 cells) and met it
-by 225.8 ps after a fix in the RTL (65,488 cells). `wz_early_test` and
-`wz_late_test` passed coarse optimization and were stopped at the 45-minute
-limit in ABC, `wz_codec_enc` was stopped at the same limit in coarse
-optimization, and `wz_depth_cache`, `wz_hiz` and `wz_order_tracker` were not
-run. The whole
-default build (`make synth`) was not run in this release, and `make pnr` has
-not been run.
+ps, 140,254 cells), the codec encoder (+931.3 ps, 389,601 cells) and the
+sample interpolator (+434.1 ps, 83,184 cells). The tile front failed setup by
+20.0 ps in its first run (66,579 cells) and met it by 225.8 ps after a fix in
+the RTL (65,488 cells). `wz_order_tracker`, `wz_late_test`, `wz_early_test`
+and `wz_hiz` were stopped at the 45-minute limit in ABC, with 230,838,
+594,418, 562,798 and 192,098 generic gates, and `wz_depth_cache` was stopped
+after 27.7 minutes, 3 minutes into ABC with 1,406,737 generic gates, so none
+of these has a slack. `make -C syn stat-<module>` shows that the held-line
+table is 520,168 of the early test's 699,777 generic gates and 254,804 of the
+late test's 610,992, and that the hazard table (109,146) and order ring
+(96,268) are nearly all of the ordering tracker's 222,914. The whole default
+build (`make synth`) was not run in this release, and `make pnr` has not been
+run.
 
 ## Known issues
 
@@ -155,16 +159,16 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 
 1. Throughput misses its targets: 7.38 samples per clock averaged over the six frame scenes against 24, and 19.41 on resident tiles against 32 (`make test`); the resident figure was 18.21 in the previous release, and the change has not been profiled. The frame average was 8.43 on the same RTL without the codec in the fill and write-back path, so placing it cost about 12%, which has not been profiled. `perf_frame_layers_d24s8` runs at 1.94. On `perf_resident_4x` in the previous release the early test took every group it was offered, and the split was refused by the tracker's hazard and slot grant in 19.8% of the measured cycles and offered no quad in another 19.6%. The miss queue leaves about 3 idle cycles per packet. A refused line read parks its group in one of two park slots while younger groups of other tiles pass it, but groups of the same tile still wait behind it, because quads of one tile reach the shader in primitive order.
 2. The early-test hit latency is 22 cycles against 14. The HiZ lookup starts beside the range computation, but the depth-cache tag lookup does not start from the tile coordinates, the packet-store entry is read back rather than forwarded (2 cycles), interpolation takes 6 cycles against 3 in the budget, and the tracker takes 2 cycles to issue against 1. The microarchitecture specification, section 2.2, lists every cycle.
-3. The cull target is missed on `hiz_occluders_order_4x` (85.5%) and `occluders_d32fs8_4x` (80.8%). The 92.0% of an earlier release was not a figure of `occluders_d32fs8_4x` alone, which measured 79.2% (247 of 312) at the commit that recorded it. On `occluders_d32fs8_4x` a record that held each tile's exact minimum and maximum before every packet would cull 273 of the 312 tiles (87.5%, counted with the reference model's z-buffer outside the test suite), so per-tile ranges cannot reach the target on that scene. On `hiz_occluders_order_4x` the diagonal tiles of each screen rectangle are drawn by two triangles, and the first running range report of such a tile still holds the clear value that the first triangle's whole-line writes carried and the second overwrote (tile 0,0 reports [333c, ffff] in 16-bit codes), so the next two layers pass HiZ there. The fix belongs in the depth cache's range report and is not made. A HiZ descriptor that writes no depth carries the writer count, not its record's writer number, because the record's number let the depth cache's reference number run backward (review Z5).
+3. The cull target is missed on `hiz_occluders_order_4x` (85.5%) and `occluders_d32fs8_4x` (82.1%, 256 of 312, with the exact report queue). The 92.0% of an earlier release was not a figure of `occluders_d32fs8_4x` alone, which measured 79.2% (247 of 312) at the commit that recorded it. On `occluders_d32fs8_4x` a record that held each tile's exact minimum and maximum before every packet would cull 273 of the 312 tiles (87.5%, counted with the reference model's z-buffer outside the test suite), so per-tile ranges cannot reach the target on that scene. On `hiz_occluders_order_4x` the diagonal tiles of each screen rectangle are drawn by two triangles, and the first running range report of such a tile still holds the clear value that the first triangle's whole-line writes carried and the second overwrote (tile 0,0 reports [333c, ffff] in 16-bit codes), so the next two layers pass HiZ there. The fix belongs in the depth cache's range report and is not made. A HiZ descriptor that writes no depth carries the writer count, not its record's writer number, because the record's number let the depth cache's reference number run backward (review Z5).
 4. Not built: the depth-cache tag lookup from the tile coordinates with forwarding of allocations to younger packets (review H1, cold depth tile), the forwarding of the packet-store entry to the split, and a refused line read that stalls only the quads of its own line rather than of its tile. A quad's line locks are still taken one read at a time, so the lock deadlock of review H5 (2x D32F S8) is not excluded; `lock_pairs_d32fs8_2x` passes but does not show that.
-5. Codec: a block that the decoder rejects is logged 74 to 90 cycles after the last beat of its read, against 64 (`codec_reject`), because the block is fed to the decoder only after its fill is complete and the verdict follows the decoder's setup and the expansion up to the failing beat. A bad block found before its last beat now ends its fill at once. Tiles of 1x and 2x (under 16 beats) pass the encoder at less than one beat per clock, because a plane set is held for the 13-cycle fit and the residual pass. The codec buffers have no top-level injection scene yet.
-6. Abort: HiZ and tile-table line write-backs have 12 write IDs each and the memory interface keeps one write per ID, so a walk over many dirty lines takes one write round trip per 12 lines. The idle bound of the interface specification, section 13.2, counts these rounds (its earlier form charged one cycle per line, which was derived wrongly), and an abort that writes the depth cache back flushes HiZ beside it. Every abort scene meets the bound (`make test`). Tile-table line writes wait up to 8 cycles for a partner line to merge with in the memory interface (found by reading). A reset in the middle of an abort, and a transfer in the first cycle after an abort reports done, are not tested.
-7. Containment: the line-access copies of the unit map, the fill buffer and the depth cache's own write buffer are parity only, so a single-bit error there poisons a tile instead of being corrected (the interface specification gives the reason), and two flipped bits in one 64-bit word of either buffer are not detected. The miss tracker, the order ring's per-slot flags, the memory request queues, the HiZ queue and the HiZ and tile-table tags have no code. The hit and miss queue words carry SECDED over the whole grant and over its tile fields and cache entry, so a single-bit error is corrected at the queue head (the `queueflip` run of `make unit-cache`). When a double-bit error defeats the tile code as well, the packet refers to no tile and its own entry keeps the pins it took, so a later flush, surface commit or fast clear that needs that entry does not complete until reset (found by reasoning, not tested). A flip in a queue head after it has been offered and before its pop withholds the head for a cycle, which the depth-cache checker's head-stability assertion reports (not tested). A double-bit error in the write buffer's ID and last-flag code is logged with the tile fields at 0. A tile whose waiting entry is poisoned (both tag key copies failing) while its older entry is still being written back gets the poison's raw tile-table update first and the write-back's chosen format after it, so its state does not end raw (found by reading, not tested). The draw-state and surface tables are held three times and voted, and the same bit flipped in two copies is not detected. Review finding R6 stays open.
-8. Injection: `inj_fill_buf_double` fails because two flipped bits in one 64-bit word of the fill buffer pass its parity unseen (`inj_fill_buf_two_words` passes). `inj_codec_enc_double` fails: a double-bit error in the encoder buffer reaches memory as a beat with strobes (the memory interface checker `a_w_strobe` fires) and its cause-13 record arrives 111 to 113 cycles after detection, against 64. The other injection scenes pass, including the write buffer, the free-path unit map, the tag keys, the miss queue, the draw-state table and the codec decoder.
+5. Codec: a block that the decoder rejects for the range rule is logged 85 to 88 cycles after the last beat of its read, against 64 (`codec_reject`), because it reaches the decoder only after its fill is complete. Blocks that break a rule seen on one beat (plane code, header bits, reserved residuals and selectors) are rejected as they arrive and logged within 17 cycles. Every codec buffer has a top-level injection scene. Tiles of 1x and 2x (under 16 beats) pass the encoder at less than one beat per clock, because a plane set is held for the 13-cycle fit and the residual pass. A cause-13 record from the write-back path carries the tag entry's draw index, while the model expects write-back records to name draw 0; the scenes draw with draw 0, so they cannot show it (found by reading, not tested).
+6. Abort: HiZ and tile-table line write-backs have 12 write IDs each and the memory interface keeps one write per ID, so a walk over many dirty lines takes one write round trip per 12 lines. The idle bound of the interface specification, section 13.2, counts these rounds (its earlier form charged one cycle per line, which was derived wrongly), and an abort that writes the depth cache back flushes HiZ beside it. Every abort scene meets the bound (`make test`). Tile-table line writes wait up to 8 cycles for a partner line to merge with in the memory interface (found by reading). A reset in the middle of a drain and of a discarding abort (`abort_reset_drain`, `abort_reset_discard`) and a packet taken in the first cycle that reports the abort done (`abort_access_drain`, `abort_access_discard`) pass. No shader return is offered in that cycle, because no tag is outstanding after the abort.
+7. Containment: the line-access copies of the unit map, the depth cache's own write buffer and the miss tracker are parity only, so a single-bit error there poisons a tile instead of being corrected (the interface specification gives the reason), and two flipped bits in one 64-bit word of the write buffer are not detected. The fill buffer carries SECDED per 64-bit word. The miss tracker's record is checked only when its fill completes, so a flip in its cache-entry field while lines are still being written places those lines in another entry's units before it is found (found by reasoning, not tested). The order ring's per-slot flags, the memory request queues, the HiZ queue and the HiZ and tile-table tags have no code. The hit and miss queue words carry SECDED over the whole grant, SECDED over its tile fields and cache entry, and a copy of those fields under a third code. A single-bit error is corrected at the queue head (the `queueflip` run of `make unit-cache`). A double-bit error that defeats the grant and tile codes poisons the tile and releases the packet's pins (`inj_dc_queue_entry_double`, which hung at the flush before the copy was added). A word that fails all three codes is outside the fault model and still leaves its entry pinned until reset. A flip in a queue head after it has been offered and before its pop withholds the head for a cycle, which the depth-cache checker's head-stability assertion reports (not tested). A double-bit error in the write buffer's ID and last-flag code is logged with the tile fields at 0. A tile whose waiting entry is poisoned (both tag key copies failing) while its older entry is still being written back gets the poison's raw tile-table update first and the write-back's chosen format after it, so its state does not end raw (found by reading, not tested). The draw-state and surface tables are held three times and voted, and the same bit flipped in two copies is not detected. Review finding R6 stays open.
+8. Injection: every injection scene of the default build passes, including the fill buffer (SECDED, `inj_fill_buf_double` record in 30 cycles), the encoder buffer (`inj_codec_enc_double`, record in 15 cycles, the beat leaves with no strobe), the encoder field buffer, the codec decoder, the miss tracker, the write buffer, the free-path unit map, the tag keys, the miss queue and the draw-state table. The line-access unit map, the depth cache's write buffer, the surface table and the late slots' tile identity copy have no top-level scene. `make unit-codec` run `8:1:enc_double` fails: two flipped bits in word 1 of the encoder buffer slot of the random D32F S8 tile are not flagged on any of its output beats (seeds 1 and 2 at 8x, seed 3 at 2x). Earlier releases passed that run only because the codec runner took its throughput lines for a pass.
 9. A depth tile whose write-back fails is predicted exactly only until it can be evicted. After that the model takes only depth ALWAYS draws on it and leaves their poisoned flag free, so `wb_error_queued_packet` shows that the poisoned path is taken (cover point `cbe_poisoned`) but not which packets took it.
 10. HiZ: a miss in a set whose lines are all dirty waits for a write response. Tiles written as raw tiles by a fast clear with a new value get a full-range HiZ record, so HiZ does not cull them until the record narrows again. A tile-table line kept after a failed write-back during a surface commit still stays with the new entry, which is wrong if the commit moves the surface. The interface specification (section 12.3) requires the line to be written again to its old address and dropped after the fourth failed write, which HiZ does and the tile table does not yet. With the two-tile write-back check placed after the uncorrectable-state phase of the tile-table unit test, seed 2 failed in the later read-error and write-error phases: tile 0x1a4c0028 (not one of the injected tiles) answered CLEARED where the model held 2:1, right after the model had accepted it from memory following a poisoned answer. The check was moved to the end of the test so that the earlier phases keep their traffic. The cause (model or RTL) has not been found.
 11. CI time misses the aim of 20 minutes on 8 cores after two attempts. `.ci/run` on a clean clone with an empty HOME took 41.2 minutes on 8 cores on 2026-12-21 with no other build on the host, with 16,756 CPU-seconds in all (stage wall times: lint 158 s, elaboration 2,335 s, planted faults 1,574 s, tests 2,345 s, overlapping), so a 2-core host needs about 2.3 hours, above the two-hour limit of a CI run. No change to the CI time was attempted in this release. The top-level scenes and the five top-level testbench builds are the bulk. Synthesis: `make synth` on the whole default build has not finished (two attempts in earlier releases, not run in this one), and `make pnr` has not been run. Unit results and the units that did not finish are in the sign-off document, section 4.1.
 12. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written.
-13. Planted faults: row 29 (depth-cache lock pool always free) survives every single 64 KB run of the depth-cache unit test it was tried with and has not joined CI; it needs a new test. Rows 39, 43 and 45 were removed because their lines are gone, and row 47 because it does not build. Codec rows 48 to 51 were drawn in this release: 48, 50 and 51 are killed by `make unit-codec` (run 8:1) and joined, and 49 survives and is waived as equivalent by reasoning, not by eqy (the input-stage registers it changes are read only in the cycle after a take).
+13. Planted faults: 39 rows, 38 joined and row 49 waived as equivalent by reasoning, not by eqy (the decoder's input-stage registers it changes are read only in the cycle after a take). Row 29 (depth-cache lock pool always free) is killed by the `lockpool` run of `make unit-cache` (checker `a_pool_room`) and has joined. Codec rows 52 and 53 were drawn in this release and are killed by `make unit-codec` run 8:1. The depth cache (3 rows for 4,993 logic lines) and the tile table (3 for 3,228) hold fewer rows than their size gives. `scripts/mutants.py pick` does not try the `lockpool` and `queueflip` runs of the depth-cache unit test.
 14. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
-15. Seed sweep (`make sweep`, outside CI): the planned run of 20 seeds of every scene it names in every build has not been completed; the Top-Level Verification, section 11, gives the part that ran. The hang it found in the 16 KB builds at 1x and 2x (every free tag entry holding an unsent exact range report) is fixed by giving up a held report after a 16-cycle wait for an entry, so in that case a tile's HiZ record keeps its wider range and culling is lost, not correctness. The first sweep after that fix fired the tag checker's held-entry wait check in 36 of 80 runs of the min and msaa2 builds with every surface exact; the check counted waits that a held report cannot end and was narrowed, after which six of the failing min runs pass and the others were not run again. The layout build's `cache_eviction` misses its required cover point `axi_read_reorder` on seeds 9004 and 9009 (the data checks pass), so that scene's cover requirement depends on the seed in the 16 KB build.
+15. Seed sweep (`make sweep`, outside CI, seeds 9101 to 9120): the planned 900 runs have not been completed. In this release it ran all nine scenes on seeds 9101 to 9104 in min and msaa2, 9101 to 9106 in layout, 9101 to 9102 in msaa4 and 9101 to 9108 in default (216 runs), and every run passed. These runs were made before the exact report queue replaced the tag stage's held reports. The seeds that did not run are listed in the Top-Level Verification, section 11. The hang found by an earlier sweep in the 16 KB builds at 1x and 2x (every free tag entry holding an unsent exact range report) is fixed by a queue of exact reports with one place per tag entry plus 30, so no report is given up (`report_queue_1x`). The layout build's `cache_eviction` now reaches its cover point `axi_read_reorder` on every seed tried, through a compressed second surface whose refills overlap.
