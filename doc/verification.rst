@@ -634,6 +634,9 @@ fast_clear_ttab_error      A partial fast clear whose edge block's tile-state li
 hiz_move_write_error       SLVERR on the HiZ line write-back of a surface commit that
                            moves the surface: the same tiles of the new surface are neither
                            culled nor accepted by the kept line's records
+ttab_move_write_error      SLVERR on the tile-table line write-back of a surface commit that
+                           moves the surface: the line is written again to its old address,
+                           and the tiles of the new surface read their own states
 inj_dc_queue_entry         A single-bit error in the cache-entry field of a miss-queue word
                            while 32 other tiles hold pins: only the packet's quads poisoned,
                            every other tile exact and evicted, the scene ends idle

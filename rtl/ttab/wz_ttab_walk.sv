@@ -29,6 +29,9 @@ module wz_ttab_walk
     // Progress of the rest of the table
     input logic pipe_drained,
     input logic wb_idle,
+    input logic wb_done_valid,
+    input logic wb_done_force,
+    input logic wb_done_error,
 
     // Jobs to the write-back engine
     output logic            job_ready,
@@ -62,21 +65,28 @@ module wz_ttab_walk
     WALK_WAIT
   } walk_state_e;
 
-  ttab_job_t                    job_in;
-  walk_state_e                  walk_state_q;
-  logic                         walk_flush_q;
-  logic        [SURF_IDX_W-1:0] walk_surface_q;
-  logic                         flush_pending_q;
-  logic                         inval_pending_q;
-  logic        [SURF_IDX_W-1:0] inval_surface_q;
-  logic                         walk_match;
-  logic                         partner_pending_q;
-  logic                         partner_found;
-  logic        [     LineW-1:0] partner_line;
-  logic                         partner_settled;
-  logic                         walk_step;
-  logic                         flush_done_q;
-  logic                         inval_done_q;
+  ttab_job_t                      job_in;
+  walk_state_e                    walk_state_q;
+  logic                           walk_flush_q;
+  logic        [  SURF_IDX_W-1:0] walk_surface_q;
+  logic                           flush_pending_q;
+  logic                           inval_pending_q;
+  logic        [  SURF_IDX_W-1:0] inval_surface_q;
+  logic                           walk_match;
+  logic                           partner_pending_q;
+  logic                           partner_found;
+  logic        [       LineW-1:0] partner_line;
+  logic                           partner_settled;
+  logic                           walk_step;
+  logic                           flush_done_q;
+  logic                           inval_done_q;
+  logic                           retry_q;
+  logic                           drop_q;
+  logic        [TTAB_TRIES_W-1:0] tries_q;
+
+  if (TTAB_INVAL_TRIES < 2 || TTAB_INVAL_TRIES > (1 << TTAB_TRIES_W)) begin : g_bad_tries
+    $error("wz_ttab_walk: TTAB_INVAL_TRIES does not fit its counter");
+  end
 
   // ===========================================================================
   // Job queue
@@ -158,7 +168,7 @@ module wz_ttab_walk
     if (walk_state_q == WALK_RUN && !partner_pending_q) begin
       case (line_state_q[walk_line_q])
         LINE_VALID: begin
-          if (walk_match && line_dirty_q[walk_line_q]) begin
+          if (walk_match && line_dirty_q[walk_line_q] && !drop_q) begin
             walk_job  = job_ready;
             walk_step = job_ready;
           end else begin
@@ -194,9 +204,15 @@ module wz_ttab_walk
       inval_done_q      <= 1'b0;
       partner_pending_q <= 1'b0;
       partner_line_q    <= '0;
+      retry_q           <= 1'b0;
+      drop_q            <= 1'b0;
+      tries_q           <= '0;
     end else begin
       flush_done_q <= 1'b0;
       inval_done_q <= 1'b0;
+      if (wb_done_valid && wb_done_error && wb_done_force) begin
+        retry_q <= 1'b1;
+      end
       if (walk_job && partner_found) begin
         partner_pending_q <= 1'b1;
         partner_line_q    <= partner_line;
@@ -217,6 +233,9 @@ module wz_ttab_walk
             walk_flush_q   <= flush_pending_q;
             walk_surface_q <= inval_surface_q;
             walk_line_q    <= '0;
+            retry_q        <= 1'b0;
+            drop_q         <= 1'b0;
+            tries_q        <= '0;
             if (flush_pending_q) begin
               flush_pending_q <= ctrl_ttab_flush_req;
             end else begin
@@ -238,10 +257,24 @@ module wz_ttab_walk
           end
         end
         default: begin
+          // Another pass writes a line of the invalidated surface again after an error response,
+          // still to its old address because the new entry is copied only after the walk. The
+          // last pass drops the line, so it can never serve the new entry.
           if (job_count == '0 && !job_valid && wb_idle) begin
-            walk_state_q <= WALK_IDLE;
-            flush_done_q <= walk_flush_q;
-            inval_done_q <= !walk_flush_q;
+            if (!walk_flush_q && retry_q) begin
+              walk_state_q <= WALK_RUN;
+              walk_line_q  <= '0;
+              retry_q      <= 1'b0;
+              if (tries_q == TTAB_TRIES_W'(TTAB_INVAL_TRIES - 1)) begin
+                drop_q <= 1'b1;
+              end else begin
+                tries_q <= tries_q + 1'b1;
+              end
+            end else begin
+              walk_state_q <= WALK_IDLE;
+              flush_done_q <= walk_flush_q;
+              inval_done_q <= !walk_flush_q;
+            end
           end
         end
       endcase

@@ -77,6 +77,7 @@ module wz_ttab_write
   ttab_job_t       job_out;
   logic            walk_idle;
   logic            wb_idle;
+  logic            wb_done_force;
 
   // ===========================================================================
   // Write-backs, flush and invalidate walk
@@ -98,6 +99,9 @@ module wz_ttab_write
       .victim_line                (victim_line),
       .pipe_drained               (pipe_drained),
       .wb_idle                    (wb_idle),
+      .wb_done_valid              (wb_done_valid),
+      .wb_done_force              (wb_done_force),
+      .wb_done_error              (wb_done_error),
       .job_ready                  (job_ready),
       .job_valid                  (job_valid),
       .job_count                  (job_count),
@@ -124,9 +128,6 @@ module wz_ttab_write
   logic          wb_fault_ready;
   wz_fault_rec_t wb_fault;
   logic          resp_raw;
-  /* verilator lint_off UNUSEDSIGNAL */  // an error response keeps the line whatever the job
-  logic          wb_done_force;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign resp_raw = (mem_ttab_wresp.id >= AXI_ID_W'(TTAB_RAW_ID_BASE));
 

@@ -220,6 +220,9 @@ module wz_tile_table_tb #(
   bit                updates_on;
   int unsigned       block_span;
   addr_t             expected_fault_keys [ $];
+  int unsigned       fail_writes         [addr_t];
+  int unsigned       line_writes         [addr_t];
+  int unsigned       line_write_errors   [addr_t];
 
   function automatic void check(input bit ok, input string what);
     if (ok) begin
@@ -623,6 +626,12 @@ module wz_tile_table_tb #(
           a = line_addr(w.surface, index_of(w.surface, w.tile_x, w.tile_y));
           check(wdata.strb == 32'h0000_FFFF && wdata.last, "write data strobes");
           error = ($urandom_range(99) < write_error_percent);
+          if (fail_writes.exists(a) && fail_writes[a] != 0) begin
+            error = 1'b1;
+            fail_writes[a]--;
+          end
+          line_writes[a]++;
+          if (error) line_write_errors[a]++;
           if (!error) memory[a] = wdata.data[127:0];
           wresp_due.push_back(cycle + $urandom_range(2, 30));
           wresp_id.push_back(w.id);
@@ -840,6 +849,119 @@ module wz_tile_table_tb #(
     wait_quiet();
   endtask
 
+  // Surface commit that moves a surface while the write-back of one of its dirty lines fails.
+  // The line is written again to its old address, up to four writes, and is dropped after the
+  // fourth failure. The moved surface then reads only its own memory.
+  task automatic moving_commit(input int unsigned s, input int unsigned failures);
+    int unsigned x;
+    int unsigned y;
+    int unsigned waited;
+    int unsigned taken;
+    int unsigned writes_expected;
+    int unsigned writes_after;
+    addr_t index;
+    addr_t old_addr;
+    line_t old_line;
+    wz_ttab_update_t u;
+    bit found;
+
+    x = $urandom_range((1 << surf[s].tiles_x_log2) - 1);
+    y = $urandom_range((1 << surf[s].tiles_y_log2) - 1);
+    index     = index_of(s, x, y);
+    u.surface = SURF_IDX_W'(s);
+    u.tile_x  = TILE_COORD_W'(x);
+    u.tile_y  = TILE_COORD_W'(y);
+    u.state   = wz_tile_state_e'(reference_state(tile_key(s, index)) ^ 2'd1);
+    taken     = updates_taken;
+    for (int tries = 0; tries < 4 && updates_taken == taken; tries++) begin
+      directed_update.push_back(u);
+      wait_quiet();
+      repeat (10) @(posedge clk);
+      wait_quiet();
+    end
+    check(updates_taken == taken + 1, "directed update not taken");
+    found = 1'b0;
+    for (int l = 0; l < 128; l++) begin
+      if (u_dut.line_state_q[l] == 2 && u_dut.line_dirty_q[l] && u_dut.line_surface_q[l] == s &&
+          u_dut.line_block_q[l] == index / 64) begin
+        found = 1'b1;
+      end
+    end
+    check(found, "updated tile not in a dirty line");
+
+    // Invalidate with the line's first writes failing
+    old_addr = line_addr(s, index);
+    old_line = memory_line(old_addr);
+    fail_writes[old_addr] = failures;
+    line_writes[old_addr] = 0;
+    line_write_errors[old_addr] = 0;
+    writes_expected = (failures < 4) ? failures + 1 : 4;
+    @(negedge clk);
+    inval_valid = 1'b1;
+    inval_idx   = 2'(s);
+    @(negedge clk);
+    inval_valid = 1'b0;
+    waited = 0;
+    while (!inval_done && waited < 50000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(inval_done, "surface invalidate did not finish");
+    fail_writes.delete(old_addr);
+    $display("moving commit of surface %0d: line %h written %0d times, %0d failed", s, old_addr,
+             line_writes[old_addr], line_write_errors[old_addr]);
+    check(line_writes[old_addr] == writes_expected && line_write_errors[old_addr] == writes_expected - (failures < 4),
+          $sformatf("line %h written %0d times with %0d errors after %0d forced failures, expected %0d writes",
+                    old_addr, line_writes[old_addr], line_write_errors[old_addr], failures, writes_expected));
+    if (failures >= 4) begin
+      check(memory_line(old_addr) == old_line, $sformatf("dropped line %h changed memory", old_addr));
+    end
+    foreach (reference[key]) begin
+      line_t m;
+      m = memory_line(key / 64);
+      if ((key / 64) >> 24 == s) begin
+        if (failures >= 4 && key / 64 == old_addr) begin
+          // The old surface keeps the older copy of the dropped line
+          reference.delete(key);
+        end else if (!poison_allowed.exists(key)) begin
+          check(m[2*(key%64)+:2] == reference[key], $sformatf("memory tile %h after invalidate", key));
+        end
+      end
+    end
+    for (int l = 0; l < 128; l++) begin
+      check(!(u_dut.line_state_q[l] != 0 && u_dut.line_surface_q[l] == s), $sformatf(
+            "line %0d of the invalidated surface still resident", l));
+    end
+
+    // Move the surface and read every tile of the same block from its new place
+    surf[s].tstate_base = ADDR_W'({2'(s), 12'(surf[s].tstate_base[23:12] ^ 12'h5A5), 12'h000});
+    writes_after = line_writes[old_addr];
+    for (int t = 0; t < 64; t++) begin
+      addr_t i;
+      int unsigned tx;
+      int unsigned ty;
+      int unsigned n;
+      i  = (index / 64) * 64 + t;
+      n  = (surf[s].tiles_x_log2 < surf[s].tiles_y_log2) ? surf[s].tiles_x_log2 : surf[s].tiles_y_log2;
+      tx = 0;
+      ty = 0;
+      for (int unsigned b = 0; b < n; b++) begin
+        tx |= ((i >> (2 * b)) & 1) << b;
+        ty |= ((i >> (2 * b + 1)) & 1) << b;
+      end
+      if (surf[s].tiles_x_log2 > surf[s].tiles_y_log2) tx |= (i >> (2 * n)) << n;
+      else ty |= (i >> (2 * n)) << n;
+      if (i < (addr_t'(1) << (surf[s].tiles_x_log2 + surf[s].tiles_y_log2))) begin
+        directed.push_back('{cache_entry: CACHE_ENTRY_W'(0), surface: SURF_IDX_W'(s), tile_x: TILE_COORD_W'(tx),
+                             tile_y: TILE_COORD_W'(ty)});
+      end
+    end
+    wait_quiet();
+    flush_and_compare(1'b1);
+    check(line_writes[old_addr] == writes_after, $sformatf("line %h of the old surface written after the commit",
+                                                           old_addr));
+  endtask
+
   // Single-bit errors in distinct tiles are always corrected
   bit single_done[int unsigned];
 
@@ -1033,6 +1155,47 @@ module wz_tile_table_tb #(
           "%0d uncorrectable errors, %0d records", doubles, faults_ecc));
     flush_and_compare(1'b1);
 
+    // Two uncorrectable states in one line, found by its write-back: a record and a poison
+    // request for each tile, and both written as RAW
+    begin
+      int unsigned faults_before;
+      int unsigned poisons_before;
+      bit line_found;
+      generate_on = 1'b1;
+      repeat (300) @(posedge clk);
+      wait_quiet();
+      line_found = 1'b0;
+      for (int l = 0; l < 128 && !line_found; l++) begin
+        if (u_dut.line_state_q[l] == 2 && u_dut.line_dirty_q[l]) begin
+          logic [383:0] mask;
+          int unsigned surface;
+          int unsigned tiles[2];
+          surface = u_dut.line_surface_q[l];
+          tiles = '{3, 40};
+          mask = '0;
+          foreach (tiles[i]) begin
+            addr_t key;
+            key = tile_key(surface, u_dut.line_block_q[l] * 64 + tiles[i]);
+            mask[tiles[i]*6]   = 1'b1;
+            mask[tiles[i]*6+3] = 1'b1;
+            poison_allowed[key] = 1'b1;
+            reference[key] = TSTATE_RAW;
+          end
+          u_dut.u_line_ram.inject_error(l, mask);
+          line_found = 1'b1;
+        end
+      end
+      check(line_found, "no dirty line for the two-tile write-back error");
+      faults_before  = faults_ecc;
+      poisons_before = poison_requests;
+      flush_and_compare(1'b1);
+      wait_quiet();
+      check(faults_ecc - faults_before == 2, $sformatf(
+            "two uncorrectable states in one write-back gave %0d records", faults_ecc - faults_before));
+      check(poison_requests - poisons_before == 2, $sformatf(
+            "two uncorrectable states in one write-back gave %0d poison requests", poison_requests - poisons_before));
+    end
+
     // Read errors on fills, lookups only
     updates_on = 1'b0;
     read_error_percent = 10;
@@ -1142,47 +1305,12 @@ module wz_tile_table_tb #(
     repeat (PhaseCycles) @(posedge clk);
     flush_and_compare(1'b1);
 
-    // Two uncorrectable states in one line, found by its write-back: a record and a poison
-    // request for each tile, and both written as RAW. It runs last so that the traffic of the
-    // phases above stays as it was.
-    begin
-      int unsigned faults_before;
-      int unsigned poisons_before;
-      bit line_found;
-      generate_on = 1'b1;
-      repeat (300) @(posedge clk);
-      wait_quiet();
-      line_found = 1'b0;
-      for (int l = 0; l < 128 && !line_found; l++) begin
-        if (u_dut.line_state_q[l] == 2 && u_dut.line_dirty_q[l]) begin
-          logic [383:0] mask;
-          int unsigned surface;
-          int unsigned tiles[2];
-          surface = u_dut.line_surface_q[l];
-          tiles = '{3, 40};
-          mask = '0;
-          foreach (tiles[i]) begin
-            addr_t key;
-            key = tile_key(surface, u_dut.line_block_q[l] * 64 + tiles[i]);
-            mask[tiles[i]*6]   = 1'b1;
-            mask[tiles[i]*6+3] = 1'b1;
-            poison_allowed[key] = 1'b1;
-            reference[key] = TSTATE_RAW;
-          end
-          u_dut.u_line_ram.inject_error(l, mask);
-          line_found = 1'b1;
-        end
-      end
-      check(line_found, "no dirty line for the two-tile write-back error");
-      faults_before  = faults_ecc;
-      poisons_before = poison_requests;
-      flush_and_compare(1'b1);
-      wait_quiet();
-      check(faults_ecc - faults_before == 2, $sformatf(
-            "two uncorrectable states in one write-back gave %0d records", faults_ecc - faults_before));
-      check(poison_requests - poisons_before == 2, $sformatf(
-            "two uncorrectable states in one write-back gave %0d poison requests", poison_requests - poisons_before));
-    end
+    // Surface commits that move the surface while a line write-back fails: a retry that
+    // succeeds, and a line dropped after four failed writes
+    hiz_percent = 0;
+    moving_commit(1, 2);
+    moving_commit(1, 6);
+    moving_commit(0, 4);
 
     if (!CacheInOrder) begin
       $display("%0d depth-cache answers passed an older lookup", answers_passed);
