@@ -196,6 +196,7 @@ module wz_dc_tags
   logic            [Entries-1:0]                 ent_has_successor_q;
   logic            [Entries-1:0][    EntryW-1:0] ent_successor_q;
   logic            [Entries-1:0]                 ent_refill_q;
+  logic            [Entries-1:0]                 ent_waiting_q;
 
   logic            [Entries-1:0]                 ent_parity_bad;
   logic            [Entries-1:0]                 ent_matchable;
@@ -691,6 +692,7 @@ module wz_dc_tags
       ent_has_successor_q <= '0;
       ent_successor_q     <= '0;
       ent_refill_q        <= '0;
+      ent_waiting_q       <= '0;
     end else begin
       for (int unsigned e = 0; e < Entries; e++) begin
         logic            poison;
@@ -758,6 +760,7 @@ module wz_dc_tags
 
         // A failed write-back leaves the waiting entry resident and poisoned, with no fill
         if (succ_release && succ_entry == EntryW'(e)) begin
+          ent_waiting_q[e] <= 1'b0;
           if (succ_poison) begin
             ent_state_q[e] <= ENT_RES;
             poison = 1'b1;
@@ -838,6 +841,7 @@ module wz_dc_tags
           ent_ttab_pending_q[e] <= 1'b0;
           ent_superseded_q[e]   <= 1'b0;
           ent_refill_q[e]       <= 1'b0;
+          ent_waiting_q[e]      <= alloc_defer;
         end
       end
     end
@@ -860,6 +864,12 @@ module wz_dc_tags
 
   logic notify_idle;
 
+  // A waiting entry sends its raw tile state only after the older entry's write-back has sent
+  // its own, so a poisoned tile ends raw
+  logic [Entries-1:0] ent_ttab_ready;
+
+  assign ent_ttab_ready = ent_ttab_pending_q & ~ent_waiting_q;
+
   wz_dc_tag_notify #(
       .ENTRIES(Entries)
   ) u_notify (
@@ -868,7 +878,7 @@ module wz_dc_tags
       .ent_fault               (ent_fault_q),
       .ent_cause               (ent_cause_q),
       .ent_hiz_pending         (ent_hiz_pending_q),
-      .ent_ttab_pending        (ent_ttab_pending_q),
+      .ent_ttab_pending        (ent_ttab_ready),
       .ent_tile                (tags_all_tile),
       .ent_draw                (ent_draw_q),
       .units_map_error_valid   (units_tags_map_error_valid),

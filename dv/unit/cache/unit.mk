@@ -10,6 +10,7 @@ CACHE_RUNS  ?= smoke:1 raw:1 evict:1 evict:2 random:1 random:2 random:3 ecc:1 ec
                inval:1 wbdepth:1 wberror:1 wberror:2 clear:1 clear:2 abortinv:1 abortinv:2 seqwrap:1 \
                protect:1 protect:2 lockpool:1 lockpool:2
 CACHE_RUNS  += queueflip:1 queueflip:2
+CACHE_RUNS  += waitpoison:1 waitpoison:2
 CACHE_SMALL ?= random:4 evict:3 reset:3 poison:3 wbdepth:2 clear:3
 CACHE_BUILDS ?= 64 32 16
 

@@ -211,6 +211,7 @@ module wz_dc_tb;
   bit          do_seqwrap;
   bit          do_protect;
   bit          do_queue_flip;
+  bit          do_wait_poison;
   int unsigned clear_tiles            [longint];
   bit          expect_faults;
   bit          expect_evictions;
@@ -863,6 +864,47 @@ module wz_dc_tb;
     protect_kind++;
   endtask
 
+  // Two flips in the key copy of an entry that waits for its tile's write-back. The copy passes
+  // its parity and disagrees, so the entry is poisoned while the older entry is still leaving.
+  localparam int unsigned WbRecords = 32;
+
+  int unsigned wait_poisons;
+  int unsigned wait_poison_next;
+  int unsigned wait_tiles[longint];
+
+  function automatic bit inject_wait_poison();
+    for (int unsigned p = 0; p < Entries; p++) begin
+      int unsigned e;
+      e = int'(u_dut.u_tags.ent_successor_q[p]);
+      if (u_dut.u_tags.ent_has_successor_q[p] && u_dut.u_tags.ent_state_q[e] != 2'd0 &&
+          !u_dut.u_tags.ent_poisoned_q[e] && !u_dut.u_tags.ent_parity_bad[e]) begin
+        u_dut.u_tags.ent_key_copy_q[e][0] = !u_dut.u_tags.ent_key_copy_q[e][0];
+        u_dut.u_tags.ent_key_copy_q[e][1] = !u_dut.u_tags.ent_key_copy_q[e][1];
+        wait_tiles[tkey(key_tile(u_dut.u_tags.ent_key_q[e]))] = 1;
+        wait_poisons++;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // The raw state of a poisoned tile must be its last tile-table update, so none may be sent
+  // while a write-back of the same tile has yet to send its own. Only the tail record of a
+  // tile sends the update.
+  always @(posedge clk) begin
+    if (rst_n && cache_ttab_update_valid && ttab_cache_update_ready && u_dut.poison_owns) begin
+      for (int unsigned r = 0; r < WbRecords; r++) begin
+        if (u_dut.u_evict.rec_tail_q[r] && u_dut.u_evict.rec_state_q[r] inside {3'd1, 3'd3} &&
+            u_dut.u_evict.rec_job_q[r].tile.surface == cache_ttab_update.surface &&
+            u_dut.u_evict.rec_job_q[r].tile.tile_x == cache_ttab_update.tile_x &&
+            u_dut.u_evict.rec_job_q[r].tile.tile_y == cache_ttab_update.tile_y) begin
+          fail($sformatf("raw state of poisoned tile (%0d,%0d,%0d) sent ahead of its write-back's update",
+                         cache_ttab_update.surface, cache_ttab_update.tile_x, cache_ttab_update.tile_y));
+        end
+      end
+    end
+  end
+
   // One flipped bit in the cache-entry field of a queued hit or miss word, which must be
   // corrected: no record, no poisoned quad and no pin count of another entry touched
   int unsigned queue_flips;
@@ -1216,8 +1258,11 @@ module wz_dc_tb;
     do_abort               = 1'b0;
     do_seqwrap             = 1'b0;
     do_protect             = 1'b0;
+    do_wait_poison         = 1'b0;
     do_queue_flip          = 1'b0;
     queue_flips            = 0;
+    wait_poisons           = 0;
+    wait_poison_next       = 0;
     queue_flip_lane        = 0;
     wresp_latency          = 0;
     wresp_error_pct        = 0;
@@ -1265,6 +1310,13 @@ module wz_dc_tb;
         tiles_per_surface = 120;
         cycles            = 30000;
         do_protect        = 1'b1;
+        expect_faults     = 1'b1;
+      end
+      "waitpoison": begin
+        // Slow write responses keep evicted tiles leaving while packets for them wait in a new entry
+        tiles_per_surface = 120;
+        wresp_latency     = 150;
+        do_wait_poison    = 1'b1;
         expect_faults     = 1'b1;
       end
       "queueflip": begin
@@ -1410,6 +1462,10 @@ module wz_dc_tb;
       if (do_protect && c % 97 == 0) begin
         @(negedge clk);
         inject_protect();
+      end
+      if (do_wait_poison && c >= wait_poison_next) begin
+        @(negedge clk);
+        if (inject_wait_poison()) wait_poison_next = c + 300;
       end
       if (do_queue_flip && c % 53 == 0) begin
         @(negedge clk);
@@ -1585,6 +1641,19 @@ module wz_dc_tb;
       end
       $display("wz_dc_tb: injected tag %0d, queue %0d, map %0d, write buffer %0d", protect_done[0], protect_done[1],
                protect_done[2], protect_done[3]);
+      check_unit_count();
+    end
+    if (do_wait_poison) begin
+      $display("wz_dc_tb: %0d waiting entries poisoned", wait_poisons);
+      if (wait_poisons == 0) fail("no waiting entry was poisoned");
+      foreach (wait_tiles[key]) begin
+        tile_id_t t;
+        t = key_tile(26'(key));
+        if (!lost.exists(key) || !hiz_poisoned.exists(key) || u_ttab.get_state(t.surface, t.tile_x, t.tile_y) != TSTATE_RAW) begin
+          fail($sformatf("waiting tile key %h: logged %0d, HiZ poisoned %0d, state %0d", key, lost.exists(key),
+                         hiz_poisoned.exists(key), u_ttab.get_state(t.surface, t.tile_x, t.tile_y)));
+        end
+      end
       check_unit_count();
     end
     if (writes_outstanding_max < writes_outstanding_min) begin
