@@ -299,7 +299,25 @@ class RefModel:
         self.region_init(surface)
         self.surfaces[index] = copy.deepcopy(surface)
 
+    def commit_tstate_writes(self, surface):
+        """A commit writes each dirty state line of the old entry until one write succeeds.
+
+        An error range fails one write, so the line reaches memory at the commit and its record is
+        expected at the next checkpoint.
+        """
+        specs = []
+        for spec in self.fault_specs:
+            cause, direction, key, low, high = spec
+            if direction == "ttabwrite" and key[0] == surface.depth_base and self.tstate_line_dirty(key):
+                mask = self.tstate_line_mask(self.regions[key[0]], self.tstate_line(key)[1])
+                self.tstate_memory[key[0]][mask] = self.zbuffers[key[0]].cleared[mask]
+                spec = (cause, "ttabcommit", key, low, high)
+            specs.append(spec)
+        self.fault_specs = specs
+
     def item_surface(self, item):
+        if item.index in self.surfaces:
+            self.commit_tstate_writes(self.surfaces[item.index])
         self.staging(("surface", item.index), REG_SURF_BASE + ENTRY_STRIDE * item.index, surface_words(item.entry))
         self.event(EVT_SURF_COMMIT, item.index)
         self.commit_surface(item.index, item.entry)
@@ -902,6 +920,9 @@ class RefModel:
                 # the line stays resident and dirty, so memory keeps the old states until the next flush
                 expected_faults.append((cause, (key[0], 0xFFF, 0xFFF), low, high, ""))
                 failed_lines.add(self.tstate_line(key))
+                continue
+            if direction == "ttabcommit":
+                expected_faults.append((cause, (key[0], 0xFFF, 0xFFF), low, high, ""))
                 continue
             if direction == "hizwrite" and line in self.hiz_written_lines:
                 # a line write-back names no single tile
