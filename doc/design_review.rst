@@ -528,6 +528,37 @@ paragraph and the depth-cache eviction rule of the architecture.
        (``make test``)
      - fixed; traced in the failing run, and the new assertions were not run
        on the earlier RTL
+   * - E9
+     - A dirty tile-table line of surface 0 fails its write-back while a
+       surface commit moves surface 0 to a new base. The line stays resident
+       with its old surface index and block, so the new surface's tiles of
+       that block read the old surface's states, and the next flush writes
+       them under the new base.
+     - Critical
+     - The invalidate walk notes every failed write of its own jobs and,
+       once they are all answered, walks again and writes the kept lines to
+       their old addresses, at most four writes in all. The fourth pass drops
+       the lines that are still kept.
+     - ``unit-ttab`` moving commits (two failures, six failures on two
+       surfaces), ``ttab_move_write_error.scn``
+     - fixed; the moving commits fail on the earlier RTL (one write, the
+       line still resident, the new surface's tiles answered with the old
+       states) and pass on seeds 1 and 2, and the scene fails on the earlier
+       RTL with the new surface tested against the old states
+   * - E10
+     - A packet for a tile that is being evicted waits in a new tag entry,
+       whose key copies then disagree. The new entry's RAW tile-state update
+       reaches the tile table while the old entry's write-back is still out,
+       and the write-back's update with its chosen format follows, so the
+       poisoned tile does not end RAW.
+     - Major
+     - A waiting entry offers its tile-state update only after the old entry
+       has been released, which follows the old entry's own update.
+     - ``unit-cache`` waitpoison runs, and a testbench check in every
+       ``unit-cache`` run that no RAW update of a poisoned tile passes a
+       pending write-back update of the same tile
+     - fixed; the waitpoison runs fail on the earlier RTL and pass on seeds
+       1 and 2 with the protect and wberror runs (64 KB build only)
 
 ==============================================================================
 4 Review of the Hit-Path Amendment

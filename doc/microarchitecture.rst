@@ -443,7 +443,10 @@ records the new one, and the fill is requested when the old entry's last
 write response has been taken. Such a fill has priority over new misses at
 the miss tracker. When the write-back fails (SLVERR or DECERR, or a bad line
 read on the way out), the new entry becomes resident and poisoned without a
-fill, which releases its queued packets. The tag stage therefore never waits
+fill, which releases its queued packets. A new entry that is poisoned while it
+waits (its key copies failing) sends its RAW tile-state update only after the
+old entry has been released, because the old entry's write-back sets the tile
+state to its chosen format first. The tag stage therefore never waits
 for a memory round trip, except behind a flush, which control starts only
 when the pipeline is idle.
 
@@ -898,10 +901,12 @@ miss when the write response arrives. An evicting line stays until its write
 response, and a request to it parks and retries, so the line data stays in
 the RAM for as long as its pending-write record waits. Write-backs use IDs 32
 to 43. An error response keeps the line dirty and excluded from replacement.
-The interface specification requires a surface invalidate to write such a line
-again to the old address and drop it after the fourth failed write, as the HiZ
-walk does. In this release the tile table's walk still keeps the line for the
-new entry (listed among the README's known issues). A read error installs only
+During a surface invalidate the walk notes every failed write of its own jobs.
+When its jobs have all been answered and a write failed, it walks the lines
+again and writes the kept lines of the surface to their old addresses, because
+the new entry is copied only after the walk. The fourth pass drops the lines
+that are still kept instead of writing them, so a line is written at most four
+times and never serves the new entry. A read error installs only
 the requesting tile, as poisoned with state RAW, and the miss reads the line
 once more to fill the other tiles. If that read fails too, the rest of the
 line stays invalid.
