@@ -147,6 +147,7 @@ module wz_tile_table_tb #(
     addr_t       key;
     bit [1:0]    expected;
     int unsigned surface;
+    int unsigned cycle;
   } lookup_t;
 
   lookup_t         lookups_expected[$];
@@ -288,6 +289,12 @@ module wz_tile_table_tb #(
     if (reference.exists(key)) return reference[key];
     value = memory_line(key / 64);
     return value[2*(key%64)+:2];
+  endfunction
+
+  // An answer gives the tile's state only if no update of the tile was taken after its lookup,
+  // because the update is applied behind the lookup
+  function automatic bit updated_since(input addr_t key, input int unsigned since);
+    return write_log.exists(key) && write_log[key].size() != 0 && write_log[key][$].cycle >= since;
   endfunction
 
   // After a reset the block knows only what memory holds
@@ -499,6 +506,7 @@ module wz_tile_table_tb #(
         l.surface = lookup.surface;
         l.key = tile_key(lookup.surface, index_of(lookup.surface, lookup.tile_x, lookup.tile_y));
         l.expected = reference_state(l.key);
+        l.cycle = cycle;
         lookups_expected.push_back(l);
         entry_busy[lookup.cache_entry] = 1'b1;
       end
@@ -528,14 +536,14 @@ module wz_tile_table_tb #(
             check(state.state == TSTATE_RAW || reference.exists(l.key), $sformatf(
                   "poisoned tile %h state %0d", l.key, state.state));
             poisoned_seen++;
-            reference[l.key] = state.state;
+            if (!updated_since(l.key, l.cycle)) reference[l.key] = state.state;
           end else if (poison_allowed.exists(l.key)) begin
             // The poisoned line was dropped, memory speaks again
             line_t m;
             m = memory_line(l.key / 64);
             check(state.state == l.expected || state.state == m[2*(l.key%64)+:2], $sformatf(
                   "tile %h state %0d after poison", l.key, state.state));
-            reference[l.key] = state.state;
+            if (!updated_since(l.key, l.cycle)) reference[l.key] = state.state;
             poison_allowed.delete(l.key);
           end else begin
             check(state.state == l.expected, $sformatf(
