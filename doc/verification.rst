@@ -331,7 +331,10 @@ A ``ttab`` range fails the first write of the tile's state line. The line
 stays resident and dirty, so at that flush memory holds the old states and the
 surface check reads every tile of the line through them (a tile still cleared
 in memory reads as the clear value). The next flush writes the line, and the
-surface is exact again. The record names no tile.
+surface is exact again. The record names no tile. When the failing write
+belongs to a surface commit of the line's surface, the commit writes the line
+again before the new entry is copied, so memory takes the states at the
+commit and only the record is expected.
 
 A ``ttab`` read range fails every read of the 32-byte beat that holds the
 tile's state line, so both state lines in that beat stay unreadable. Every
@@ -657,6 +660,14 @@ tests ``ecc``, ``random``, ``evict``,
 16 KB builds outside CI, and all 180 runs passed. Every seed of ``poison``
 holds well-formed blocks on the first two tiles of each surface, so every
 seed takes one.
+
+Every run checks that no RAW tile-state update of a poisoned entry is taken
+while the tail write-back record of the same tile has not yet sent its own
+update. The ``waitpoison`` test makes that case happen. Write responses take
+150 cycles, and whenever an entry waits for its tile's write-back, two bits of
+its key copy are flipped (at most once in 300 cycles), so the copy passes its
+parity and disagrees with the key. Each such tile must be logged, poisoned at
+HiZ and end RAW in the testbench's tile table.
 
 ==============================================================================
 6 Cover Points
