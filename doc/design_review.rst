@@ -543,8 +543,9 @@ paragraph and the depth-cache eviction rule of the architecture.
        surfaces), ``ttab_move_write_error.scn``
      - fixed; the moving commits fail on the earlier RTL (one write, the
        line still resident, the new surface's tiles answered with the old
-       states) and pass on seeds 1 and 2, and the scene fails on the earlier
-       RTL with the new surface tested against the old states
+       states) and pass on seeds 1 to 3 and in the any-order build, and the
+       scene fails on the earlier RTL with the new surface tested against
+       the old states and passes on this one
    * - E10
      - A packet for a tile that is being evicted waits in a new tag entry,
        whose key copies then disagree. The new entry's RAW tile-state update
