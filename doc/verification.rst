@@ -1428,8 +1428,15 @@ failed checks. The runner of ``make unit-codec`` took a run as passed when the
 simulator printed its throughput lines, whatever its check count. Each run now
 requires ``N passed, 0 failed`` from both the simulator and the reference
 check, the simulator ends with an error on any failed check, and every run
-prints one verdict line (``RESULT PASS codec.msaa8.seed1``). With that runner
-the encoder's double-error check fails at 8x on seeds 1 and 2 and at 2x on
-seed 3. It now runs only in a run of its own (``8:1:enc_double``), which is
-listed in ``dv/known_issues.tsv``, so that the other runs still fail on any
-other check.
+prints one verdict line (``RESULT PASS codec.msaa8.seed1``).
+
+With that runner the encoder's double-error check failed at 8x on seeds 1 and
+2 and at 2x on seed 3. The fault was in the testbench. The encoder has four
+buffer slots, but the injection chose among three branches, so a tile taken
+into slot 3 had its word flipped in slot 2, away from the tile under test.
+With the flip in the right slot the RTL flags the tile. Every slot now has
+its own branch, and a slot without one stops the simulation. The check
+requires the error flag on every output beat from the flipped one on, and it
+counts the buffer reads of the flipped word after the flip and fails when
+there are none, so a flip that the encoder never reads back cannot pass. The top-level injection task had the same three branches and was fixed
+in the same way. The double-error check runs in every default run.

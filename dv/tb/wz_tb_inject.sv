@@ -246,7 +246,9 @@ module wz_tb_inject
     case (slot)
       0: wz_tb_top.u_dut.u_depth_cache.u_codec.u_enc.g_slot[0].u_buf.u_ram.inject_error(row, mask);
       1: wz_tb_top.u_dut.u_depth_cache.u_codec.u_enc.g_slot[1].u_buf.u_ram.inject_error(row, mask);
-      default: wz_tb_top.u_dut.u_depth_cache.u_codec.u_enc.g_slot[2].u_buf.u_ram.inject_error(row, mask);
+      2: wz_tb_top.u_dut.u_depth_cache.u_codec.u_enc.g_slot[2].u_buf.u_ram.inject_error(row, mask);
+      3: wz_tb_top.u_dut.u_depth_cache.u_codec.u_enc.g_slot[3].u_buf.u_ram.inject_error(row, mask);
+      default: tb_error("inject", $sformatf("encoder slot %0d has no injection branch", slot));
     endcase
   endtask
 

@@ -11,18 +11,18 @@ UNIT_CODEC_SRC    := rtl/wz_lint.vlt rtl/wz_pkg.sv -f rtl/common/wz_common.f -f 
                      -f rtl/codec/wz_codec_chk.f dv/unit/codec/wz_codec_tb.sv
 UNIT_CODEC_MODEL  := dv/unit/codec/wz_codec_model.py
 
-# msaa:seed, or msaa:seed:part to add a check that runs only in its own run (enc_double)
-UNIT_CODEC_RUNS   ?= 8:1 8:2 2:3 8:1:enc_double
+# Sample ceiling and seed of each run (msaa:seed)
+UNIT_CODEC_RUNS   ?= 8:1 8:2 2:3
 UNIT_CODEC_DEPS   := rtl/wz_lint.vlt rtl/wz_pkg.sv $(shell cat rtl/common/wz_common.f rtl/codec/wz_codec.f \
                      rtl/codec/wz_codec_chk.f) dv/unit/codec/wz_codec_tb.sv dv/unit/codec/unit.mk
 
-# Per run of sample ceiling, seed and part: vectors, simulation, reference check, one verdict line.
+# Per run of sample ceiling and seed: vectors, simulation, reference check, one verdict line.
 # A failing run marks the target failed and the later runs still go.
 define unit_codec_run
-	@run=$(UNIT_CODEC_DIR)/msaa$(1)_seed$(2)$(if $(3),_$(3)); name=codec.msaa$(1).seed$(2)$(if $(3),.$(3)); \
+	@run=$(UNIT_CODEC_DIR)/msaa$(1)_seed$(2); name=codec.msaa$(1).seed$(2); \
 	status=0; \
 	python3 $(UNIT_CODEC_MODEL) gen $$run.vectors $(2) $(1) || status=1; \
-	$(UNIT_CODEC_DIR)/msaa$(1)/Vwz_codec_tb +verilator+rand+reset+2 +seed=$(2) $(if $(3),+$(3)) \
+	$(UNIT_CODEC_DIR)/msaa$(1)/Vwz_codec_tb +verilator+rand+reset+2 +seed=$(2) \
 	  +vectors=$$run.vectors +results=$$run.results > $$run.sim.log 2>&1 || status=1; \
 	grep -H -E "^encoder|^decoder" $$run.sim.log; \
 	grep -E "^FAIL|%Error|^[0-9]+ passed, [0-9]+ failed" $$run.sim.log | head -40; \
@@ -39,7 +39,7 @@ endef
 .PHONY: unit-codec lint-codec
 unit-codec: $(sort $(foreach r,$(UNIT_CODEC_RUNS),$(UNIT_CODEC_DIR)/msaa$(word 1,$(subst :, ,$(r)))/Vwz_codec_tb))
 	@rm -f $(UNIT_CODEC_DIR)/failed
-	$(foreach r,$(UNIT_CODEC_RUNS),$(call unit_codec_run,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r))),$(word 3,$(subst :, ,$(r)))))
+	$(foreach r,$(UNIT_CODEC_RUNS),$(call unit_codec_run,$(word 1,$(subst :, ,$(r))),$(word 2,$(subst :, ,$(r)))))
 	@if [ -e $(UNIT_CODEC_DIR)/failed ]; then echo "unit-codec: FAIL"; exit 1; fi
 	@echo "unit-codec: all passed"
 

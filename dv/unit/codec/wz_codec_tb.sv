@@ -43,6 +43,7 @@ module wz_codec_tb #(
     int    error;
     beat_t beats[$];
     logic  stencil[$];
+    logic  beat_error[$];
   } enc_result_t;
 
   typedef struct {
@@ -227,9 +228,10 @@ module wz_codec_tb #(
   endtask
 
   task automatic collect_enc(output enc_result_t result);
-    result.beats   = {};
-    result.stencil = {};
-    result.error   = 0;
+    result.beats      = {};
+    result.stencil    = {};
+    result.beat_error = {};
+    result.error      = 0;
     forever begin
       bit done;
       done = 0;
@@ -242,6 +244,7 @@ module wz_codec_tb #(
         result.error |= int'(enc_out_beat.error);
         result.beats.push_back(enc_out_beat.data);
         result.stencil.push_back(enc_out_beat.stencil_plane);
+        result.beat_error.push_back(enc_out_beat.error);
         done = enc_out_beat.last;
       end
       @(posedge clk);
@@ -493,26 +496,56 @@ module wz_codec_tb #(
     return -1;
   endfunction
 
+  // Reads of the flipped word, so that a flip the encoder never reads back cannot pass
+  localparam int unsigned EncSlots = wz_codec_pkg::ENC_SLOTS;
+  localparam int unsigned FlipBeat = 1;
+
+  logic        [EncSlots-1:0] enc_buf_read;
+  int unsigned                enc_buf_raddr [EncSlots];
+  int                         flip_slot;
+  int unsigned                flip_reads;
+
+  for (genvar k = 0; k < EncSlots; k++) begin : g_enc_tap
+    assign enc_buf_read[k]  = u_dut.u_enc.g_slot[k].u_buf.u_ram.ram_read;
+    assign enc_buf_raddr[k] = 32'(u_dut.u_enc.g_slot[k].u_buf.u_ram.ram_raddr);
+  end
+
+  always @(posedge clk) begin
+    if (flip_slot >= 0 && enc_buf_read[flip_slot] && enc_buf_raddr[flip_slot] == FlipBeat) begin
+      flip_reads <= flip_reads + 1;
+    end
+  end
+
   task automatic inject_encoder(input int index, input bit double_error);
     enc_result_t r;
     int slot;
+    int unsigned reads_before;
     logic [287:0] mask;
     mask = double_error ? 288'h3 << 8 : 288'h1 << 17;
     slot = int'(u_dut.u_enc.u_in.fill_slot_q);
+    reads_before = flip_reads;
     fork
       begin
         drive_enc(enc_cases[index]);
         enc_in_valid <= 1'b0;
         case (slot)
-          0: u_dut.u_enc.g_slot[0].u_buf.u_ram.inject_error(1, mask);
-          1: u_dut.u_enc.g_slot[1].u_buf.u_ram.inject_error(1, mask);
-          default: u_dut.u_enc.g_slot[2].u_buf.u_ram.inject_error(1, mask);
+          0: u_dut.u_enc.g_slot[0].u_buf.u_ram.inject_error(FlipBeat, mask);
+          1: u_dut.u_enc.g_slot[1].u_buf.u_ram.inject_error(FlipBeat, mask);
+          2: u_dut.u_enc.g_slot[2].u_buf.u_ram.inject_error(FlipBeat, mask);
+          3: u_dut.u_enc.g_slot[3].u_buf.u_ram.inject_error(FlipBeat, mask);
+          default: $fatal(1, "encoder slot %0d has no injection branch", slot);
         endcase
+        flip_slot = slot;
       end
       collect_enc(r);
     join
+    flip_slot = -1;
+    check(flip_reads > reads_before, {"flipped encoder word read back: ", enc_cases[index].name});
     if (double_error) begin
-      check(r.error == 1, {"encoder flags a double error: ", enc_cases[index].name});
+      bit flagged;
+      flagged = r.beat_error.size() > FlipBeat;
+      foreach (r.beat_error[j]) if (j >= FlipBeat && !r.beat_error[j]) flagged = 0;
+      check(flagged, {"encoder flags every beat from the double error on: ", enc_cases[index].name});
     end else begin
       check(r.error == 0, {"encoder corrects a single error: ", enc_cases[index].name});
       if (results_fd != 0) begin
@@ -564,6 +597,8 @@ module wz_codec_tb #(
     results_fd = $fopen(results, "w");
 
     cycle = 0;
+    flip_slot = -1;
+    flip_reads = 0;
     stall_percent = 0;
     rst_n = 1'b0;
     enc_in_valid = 1'b0;
@@ -599,9 +634,7 @@ module wz_codec_tb #(
     corrected_before = corrected_count;
     inject_encoder(first_case(1, $clog2(MSAA_MAX), "planar1"), 1'b0);
     check(corrected_count > corrected_before, "encoder buffer correction counted");
-    // The encoder double-error check fails in this release. It runs only with +enc_double, in a
-    // run of its own, so that the other runs still fail on any other check.
-    if ($test$plusargs("enc_double")) inject_encoder(first_case(2, $clog2(MSAA_MAX), "random"), 1'b1);
+    inject_encoder(first_case(2, $clog2(MSAA_MAX), "random"), 1'b1);
     dec_index = -1;
     foreach (dec_cases[i])
     if (dec_cases[i].name == $sformatf("dec_c21_f1s%0d", MSAA_MAX)) dec_index = i;
