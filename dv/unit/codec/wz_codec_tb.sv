@@ -496,7 +496,7 @@ module wz_codec_tb #(
     return -1;
   endfunction
 
-  // Reads of the flipped word, so that a flip the encoder never reads back cannot pass
+  // Reads of the flipped word in its slot, so that a flip after the last read cannot pass
   localparam int unsigned EncSlots = wz_codec_pkg::ENC_SLOTS;
   localparam int unsigned FlipBeat = 1;
 
