@@ -163,10 +163,10 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 4. Not built: the depth-cache tag lookup from the tile coordinates with forwarding of allocations to younger packets (review H1, cold depth tile), the forwarding of the packet-store entry to the split, and a refused line read that stalls only the quads of its own line rather than of its tile. A quad's line locks are still taken one read at a time, so the lock deadlock of review H5 (2x D32F S8) is not excluded; `lock_pairs_d32fs8_2x` passes but does not show that.
 5. Codec: a block that the decoder rejects for the range rule is logged 85 to 88 cycles after the last beat of its read, against 64 (`codec_reject`), because it reaches the decoder only after its fill is complete. Blocks that break a rule seen on one beat (plane code, header bits, reserved residuals and selectors) are rejected as they arrive and logged within 17 cycles. Every codec buffer has a top-level injection scene. Tiles of 1x and 2x (under 16 beats) pass the encoder at less than one beat per clock, because a plane set is held for the 13-cycle fit and the residual pass. A cause-13 record from the write-back path carries the tag entry's draw index, while the model expects write-back records to name draw 0; the scenes draw with draw 0, so they cannot show it (found by reading, not tested).
 6. Abort: HiZ and tile-table line write-backs have 12 write IDs each and the memory interface keeps one write per ID, so a walk over many dirty lines takes one write round trip per 12 lines. The idle bound of the interface specification, section 13.2, counts these rounds (its earlier form charged one cycle per line, which was derived wrongly), and an abort that writes the depth cache back flushes HiZ beside it. Every abort scene meets the bound (`make test`). Tile-table line writes wait up to 8 cycles for a partner line to merge with in the memory interface (found by reading). A reset in the middle of a drain and of a discarding abort (`abort_reset_drain`, `abort_reset_discard`) and a packet taken in the first cycle that reports the abort done (`abort_access_drain`, `abort_access_discard`) pass. No shader return is offered in that cycle, because no tag is outstanding after the abort.
-7. Containment: the line-access copies of the unit map, the depth cache's own write buffer and the miss tracker are parity only, so a single-bit error there poisons a tile instead of being corrected (the interface specification gives the reason), and two flipped bits in one 64-bit word of the write buffer are not detected. The fill buffer carries SECDED per 64-bit word. The miss tracker's record is checked only when its fill completes, so a flip in its cache-entry field while lines are still being written places those lines in another entry's units before it is found (found by reasoning, not tested). The order ring's per-slot flags, the memory request queues, the HiZ queue and the HiZ and tile-table tags have no code. The hit and miss queue words carry SECDED over the whole grant, SECDED over its tile fields and cache entry, and a copy of those fields under a third code. A single-bit error is corrected at the queue head (the `queueflip` run of `make unit-cache`). A double-bit error that defeats the grant and tile codes poisons the tile and releases the packet's pins (`inj_dc_queue_entry_double`, which hung at the flush before the copy was added). A word that fails all three codes is outside the fault model and still leaves its entry pinned until reset. A flip in a queue head after it has been offered and before its pop withholds the head for a cycle, which the depth-cache checker's head-stability assertion reports (not tested). A double-bit error in the write buffer's ID and last-flag code is logged with the tile fields at 0. A tile whose waiting entry is poisoned (both tag key copies failing) while its older entry is still being written back gets the poison's raw tile-table update first and the write-back's chosen format after it, so its state does not end raw (found by reading, not tested). The draw-state and surface tables are held three times and voted, and the same bit flipped in two copies is not detected. Review finding R6 stays open.
-8. Injection: every injection scene of the default build passes, including the fill buffer (SECDED, `inj_fill_buf_double` record in 30 cycles), the encoder buffer (`inj_codec_enc_double`, record in 15 cycles, the beat leaves with no strobe), the encoder field buffer, the codec decoder, the miss tracker, the write buffer, the free-path unit map, the tag keys, the miss queue and the draw-state table. The line-access unit map, the depth cache's write buffer, the surface table and the late slots' tile identity copy have no top-level scene. `make unit-codec` run `8:1:enc_double` fails: two flipped bits in word 1 of the encoder buffer slot of the random D32F S8 tile are not flagged on any of its output beats (seeds 1 and 2 at 8x, seed 3 at 2x). Earlier releases passed that run only because the codec runner took its throughput lines for a pass.
+7. Containment: the line-access copies of the unit map, the depth cache's own write buffer and the miss tracker are parity only, so a single-bit error there poisons a tile instead of being corrected (the interface specification gives the reason), and two flipped bits in one 64-bit word of the write buffer are not detected. The fill buffer carries SECDED per 64-bit word. The miss tracker's record is checked only when its fill completes, so a flip in its cache-entry field while lines are still being written places those lines in another entry's units before it is found (found by reasoning, not tested). The order ring's per-slot flags, the memory request queues, the HiZ queue and the HiZ and tile-table tags have no code. The hit and miss queue words carry SECDED over the whole grant, SECDED over its tile fields and cache entry, and a copy of those fields under a third code. A single-bit error is corrected at the queue head (the `queueflip` run of `make unit-cache`). A double-bit error that defeats the grant and tile codes poisons the tile and releases the packet's pins (`inj_dc_queue_entry_double`, which hung at the flush before the copy was added). A word that fails all three codes is outside the fault model and still leaves its entry pinned until reset. A flip in a queue head after it has been offered and before its pop withholds the head for a cycle, which the depth-cache checker's head-stability assertion reports (not tested). A double-bit error in the write buffer's ID and last-flag code is logged with the tile fields at 0. A poisoned entry's HiZ poison request is sent beside its tile-state update, not after the tile table has taken the RAW state as the protocol-models document, decision 9, describes (found by reading, not tested). The draw-state and surface tables are held three times and voted, and the same bit flipped in two copies is not detected. Review finding R6 stays open.
+8. Injection: every injection scene of the default build passes, including the fill buffer (SECDED, `inj_fill_buf_double` record in 30 cycles), the encoder buffer (`inj_codec_enc_double`, record in 15 cycles, the beat leaves with no strobe), the encoder field buffer, the codec decoder, the miss tracker, the write buffer, the free-path unit map, the tag keys, the miss queue and the draw-state table. The line-access unit map, the depth cache's write buffer, the surface table and the late slots' tile identity copy have no top-level scene. The codec unit test's double-error check had never run, because its runner took the throughput lines for a pass, and once it ran it failed because its injector reached only three of the encoder's four buffer slots. Both are fixed, and the check now requires the flag on every beat from the corrupted one on.
 9. A depth tile whose write-back fails is predicted exactly only until it can be evicted. After that the model takes only depth ALWAYS draws on it and leaves their poisoned flag free, so `wb_error_queued_packet` shows that the poisoned path is taken (cover point `cbe_poisoned`) but not which packets took it.
-10. HiZ: a miss in a set whose lines are all dirty waits for a write response. Tiles written as raw tiles by a fast clear with a new value get a full-range HiZ record, so HiZ does not cull them until the record narrows again. A tile-table line kept after a failed write-back during a surface commit still stays with the new entry, which is wrong if the commit moves the surface. The interface specification (section 12.3) requires the line to be written again to its old address and dropped after the fourth failed write, which HiZ does and the tile table does not yet. With the two-tile write-back check placed after the uncorrectable-state phase of the tile-table unit test, seed 2 failed in the later read-error and write-error phases: tile 0x1a4c0028 (not one of the injected tiles) answered CLEARED where the model held 2:1, right after the model had accepted it from memory following a poisoned answer. The check was moved to the end of the test so that the earlier phases keep their traffic. The cause (model or RTL) has not been found.
+10. HiZ: a miss in a set whose lines are all dirty waits for a write response. Tiles written as raw tiles by a fast clear with a new value get a full-range HiZ record, so HiZ does not cull them until the record narrows again. The tile table's write-back retry during a surface commit is checked by its unit test and `ttab_move_write_error`, not by an assertion in its checker as HiZ's is.
 11. CI time misses the aim of 20 minutes on 8 cores after two attempts. `.ci/run` on a clean clone with an empty HOME took 41.2 minutes on 8 cores on 2026-12-21 with no other build on the host, with 16,756 CPU-seconds in all (stage wall times: lint 158 s, elaboration 2,335 s, planted faults 1,574 s, tests 2,345 s, overlapping), so a 2-core host needs about 2.3 hours, above the two-hour limit of a CI run. No change to the CI time was attempted in this release. The top-level scenes and the five top-level testbench builds are the bulk. Synthesis: `make synth` on the whole default build has not finished (two attempts in earlier releases, not run in this one), and `make pnr` has not been run. Unit results and the units that did not finish are in the sign-off document, section 4.1.
 12. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written.
 13. Planted faults: 39 rows, 38 joined and row 49 waived as equivalent by reasoning, not by eqy (the decoder's input-stage registers it changes are read only in the cycle after a take). Row 29 (depth-cache lock pool always free) is killed by the `lockpool` run of `make unit-cache` (checker `a_pool_room`) and has joined. Codec rows 52 and 53 were drawn in this release and are killed by `make unit-codec` run 8:1. The depth cache (3 rows for 4,993 logic lines) and the tile table (3 for 3,228) hold fewer rows than their size gives. `scripts/mutants.py pick` does not try the `lockpool` and `queueflip` runs of the depth-cache unit test.
