@@ -723,13 +723,49 @@ narrowed test and killed.
 7.3 Measured times
 ------------------------------------------------------------------------------
 
-A whole cold CI run was not made after these changes, because the host was
-shared with several other builds and ran out of memory during the last
-attempt, whose times were discarded. The targets in the following table were
-measured one at a time on the shared 8-core host, each in a fresh build
-folder with an empty or disabled compiler cache. The host's load average was
-between 11 and 19 throughout, so the wall times are long and the CPU times are
-the better guide.
+``.ci/run`` was run on a clean clone of this release with an empty HOME and an
+empty compiler cache on the 8-core host on 2026-12-21, with no other build
+running. It passed (285 passed, 0 failed, with the 8 known issues failing as
+listed) in 1,225 s (20.4 minutes) and used 8,645 s of CPU time. Its stage
+times are given in the following table. A stage's wall time runs from its
+first target's start to its last target's end, and the stages overlap.
+
+========  =======  ========  ========
+Stage     Targets  Wall (s)  CPU (s)
+========  =======  ========  ========
+lint      7        102       471
+elab      25       1,104     742
+mutants   38       855       2,234
+test      16       1,056     5,197
+total     86       1,224     8,645
+========  =======  ========  ========
+
+The largest targets of that run are listed in the following table.
+
+=======================  ========  ========
+Target                   Wall (s)  CPU (s)
+=======================  ========  ========
+``tb-build``             149       436
+``test-top``, 120 runs   238       1,136
+``test-range-<build>``   287-382   430-493
+``unit-cache``           547       801
+``elab-min``             168       181
+``mutant-29``, ``-30``   208-233   267-293
+=======================  ========  ========
+
+The 8,645 s at full use of 8 cores take 18 minutes, so the run is close to
+what its CPU sum allows, and the 20-minute aim is missed by 0.4 minutes. On a
+2-core host the same sum takes at least 72 minutes, inside the two-hour limit
+of a CI run; no run was made on 2 cores. The run of the previous release took
+41.2 minutes with 16,756 s of CPU time. The host load during that run was not
+recorded, and the cause of the difference was not measured.
+
+7.4 Slow-file option
+------------------------------------------------------------------------------
+
+The targets in the following table were measured one at a time on the shared
+8-core host, each in a fresh build folder with an empty or disabled compiler
+cache, while the host's load average was between 11 and 19.
 
 =====================================  =========  ========  =====================
 Run                                    Wall (s)   CPU (s)   Command
@@ -742,9 +778,6 @@ of which Verilator itself              n/a        88        ``make tb-build``
 ``unit-hiz``, empty ccache             49         50        ``make ci CI_SELECT``
 ``mutant-34``, ``-35``, ``-40``        13 to 18   13 to 15  ``make ci CI_SELECT``
 =====================================  =========  ========  =====================
-
-The three planted faults ran after ``unit-hiz`` in the same run, so their
-objects came from the cache that the unit filled, as in CI.
 
 The old and new testbench builds were not both timed whole under the same
 load. Instead one fast and one slow compile group of the default testbench
@@ -772,19 +805,3 @@ difference goes both ways and is within the host's noise. This is expected,
 because the slow files hold only the code that runs at the start and the end
 of a simulation.
 
-7.4 Expected CI time
-------------------------------------------------------------------------------
-
-The last whole run that finished, on the previous release, used 16,756 s of
-CPU time (lint 697 s, elaboration 1,721 s, planted faults 3,849 s, tests
-10,488 s) and took 41.2 minutes on 8 cores, possibly with a warm compiler
-cache, so a cold run uses more. The changes above remove an estimated 350 s
-from the five testbench builds and about 100 s from the planted faults (about
-10 s for each of the eleven benches no longer built, since a whole HiZ fault
-run took 13 to 15 s with a warm cache), which leaves about 16,300 s. On 8
-cores at full use that is at least 34 minutes, and on 2 cores at least 136
-minutes. The longest chain, ``tb-build`` and then ``test-top`` on 6 cores, is
-about 6 minutes (143 s for the build and 1,063 s of scenes in the early part
-of the discarded run), so the CPU sum and not the chain sets the run time.
-Both the 20-minute aim on 8 cores and the two-hour limit on 2 cores are
-therefore still missed. The estimate has not been checked by a whole run.

@@ -77,7 +77,9 @@ target (`tb-build`, three quarters of the pool), and its scenes (`test-top`)
 start on the same cores when the build has ended, longest scene first. A
 planted fault starts after its unit's own tests have ended. Verilator's C++
 objects go through ccache (in `build/ccache`), so the copy of a planted fault
-recompiles only the files that its line changes. A target that crashes, times
+recompiles only the files that its line changes. The testbenches compile
+Verilator's slow files (code that runs once) at `-O0` and the per-cycle code at
+`-O1`. A target that crashes, times
 out or prints no verdict counts as failed. Before the closing line the runner
 prints the wall and CPU time of every target and of each stage (`lint`,
 `elab`, `mutants`, `test`). `CI_SELECT` runs a subset of the targets, for
@@ -98,19 +100,20 @@ uses it. A planted fault is applied to its own copy of the repository, and only
 the testbench of its test is built there, from the objects that its unit's own
 tests left in the compiler cache.
 
-`.ci/run` was run on a clean clone with an empty HOME on the 8-core machine
-on 2026-12-21, with no other build on the host, and passed (265 passed, 0
-failed, with the 10 known issues failing as listed). It took 41.2 minutes. Its stage times are given in the following table. A stage's wall time
-runs from its first target's start to its last target's end, and stages
-overlap.
+`.ci/run` was run on a clean clone of this release with an empty HOME and an
+empty compiler cache on the 8-core machine on 2026-12-21, with no other build
+on the host, and passed (285 passed, 0 failed, with the 8 known issues failing
+as listed). It took 20.4 minutes and 8,645 CPU-seconds. Its stage times are
+given in the following table. A stage's wall time runs from its first target's
+start to its last target's end, and stages overlap.
 
 | Stage | Targets | Wall (s) | CPU (s) |
 |---|---|---|---|
-| lint | 7 | 158 | 697 |
-| elab | 25 | 2,335 | 1,721 |
-| mutants | 35 | 1,574 | 3,849 |
-| test | 16 | 2,345 | 10,488 |
-| total | 83 | 2,474 | 16,756 |
+| lint | 7 | 102 | 471 |
+| elab | 25 | 1,104 | 742 |
+| mutants | 38 | 855 | 2,234 |
+| test | 16 | 1,056 | 5,197 |
+| total | 86 | 1,224 | 8,645 |
 
 ## Measured results
 
@@ -119,16 +122,16 @@ each row, on 2026-12-21. Targets are the requirement statement's.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Samples per clock, 4x MSAA, 200-cycle memory, averaged over the six frame scenes | at least 24 | 7.38 | `make test` |
-| Samples per clock, `perf_frame_layers_d24s8`, `perf_frame_mesh_d24s8`, `perf_frame_occluders_d32fs8`, `perf_frame_planar_d32fs8` | at least 24 | 1.94, 12.08, 10.65, 5.40 | `make test` |
+| Samples per clock, 4x MSAA, 200-cycle memory, averaged over the six frame scenes | at least 24 | 7.39 | `make test` |
+| Samples per clock, `perf_frame_layers_d24s8`, `perf_frame_mesh_d24s8`, `perf_frame_occluders_d32fs8`, `perf_frame_planar_d32fs8` | at least 24 | 1.93, 12.08, 10.68, 5.41 | `make test` |
 | Samples per clock, `perf_throughput_4x` and `perf_occluded_4x` | at least 24 | 6.37 and 7.85 | `make test` |
 | Samples per clock, resident tiles (`perf_resident_4x`) | 32 | 19.41 | `make test` |
-| HiZ culled tiles over exactly culled tiles, occluder-heavy scenes | at least 90% on each | 89.9% over three scenes (1,154 of 1,283): 99.6% on `perf_occluded_4x`, 85.5% on `hiz_occluders_order_4x`, 80.8% on `occluders_d32fs8_4x` | `make test` |
+| HiZ culled tiles over exactly culled tiles, occluder-heavy scenes | at least 90% on each | 90.3% over three scenes (1,158 of 1,283): 99.6% on `perf_occluded_4x`, 85.5% on `hiz_occluders_order_4x`, 82.1% on `occluders_d32fs8_4x` | `make test` |
 | Compressed over uncompressed depth and stencil traffic, planar scenes | at most 55% | 26.1% on `planar_traffic_d24s8_4x` and on `perf_frame_planar_d32fs8` | `make test` |
 | Compressed over uncompressed bytes, codec unit test's planar tiles | at most 55% | 59.7% (2x, seed 3), 56.5% (8x, seed 1) | `make unit-codec` |
 | Early-test hit latency (`perf_latency`) | at most 14 cycles | 22 cycles | `make test` |
-| Top-level scenes and verdicts in the default build | all pass | 98 of 108 pass; the 10 others are in `dv/known_issues.tsv` | `make test` |
-| Planted faults killed, of the rows that have joined CI | all | 35 of 35 | `make ci` |
+| Top-level scenes and verdicts in the default build | all pass | 112 of 120 pass; the 8 others are in `dv/known_issues.tsv` | `make test` |
+| Planted faults killed, of the rows that have joined CI | all | 38 of 38 | `make ci` |
 | Murphi models, 7 configurations | no violation, no deadlock | all pass (not rerun in this release) | `make model` |
 | Hazard-table order and release-bound proof, k-induction depth 6 | proved | proved (not rerun in this release) | `make formal` |
 
@@ -157,7 +160,7 @@ Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by review, a test or reasoning. Failing tests are also listed in
 `dv/known_issues.tsv`, which lets CI pass while they fail.
 
-1. Throughput misses its targets: 7.38 samples per clock averaged over the six frame scenes against 24, and 19.41 on resident tiles against 32 (`make test`); the resident figure was 18.21 in the previous release, and the change has not been profiled. The frame average was 8.43 on the same RTL without the codec in the fill and write-back path, so placing it cost about 12%, which has not been profiled. `perf_frame_layers_d24s8` runs at 1.94. On `perf_resident_4x` in the previous release the early test took every group it was offered, and the split was refused by the tracker's hazard and slot grant in 19.8% of the measured cycles and offered no quad in another 19.6%. The miss queue leaves about 3 idle cycles per packet. A refused line read parks its group in one of two park slots while younger groups of other tiles pass it, but groups of the same tile still wait behind it, because quads of one tile reach the shader in primitive order.
+1. Throughput misses its targets: 7.39 samples per clock averaged over the six frame scenes against 24, and 19.41 on resident tiles against 32 (`make test`); the resident figure was 18.21 in the previous release, and the change has not been profiled. The frame average was 8.43 on the same RTL without the codec in the fill and write-back path, so placing it cost about 12%, which has not been profiled. `perf_frame_layers_d24s8` runs at 1.93. On `perf_resident_4x` in the previous release the early test took every group it was offered, and the split was refused by the tracker's hazard and slot grant in 19.8% of the measured cycles and offered no quad in another 19.6%. The miss queue leaves about 3 idle cycles per packet. A refused line read parks its group in one of two park slots while younger groups of other tiles pass it, but groups of the same tile still wait behind it, because quads of one tile reach the shader in primitive order.
 2. The early-test hit latency is 22 cycles against 14. The HiZ lookup starts beside the range computation, but the depth-cache tag lookup does not start from the tile coordinates, the packet-store entry is read back rather than forwarded (2 cycles), interpolation takes 6 cycles against 3 in the budget, and the tracker takes 2 cycles to issue against 1. The microarchitecture specification, section 2.2, lists every cycle.
 3. The cull target is missed on `hiz_occluders_order_4x` (85.5%) and `occluders_d32fs8_4x` (82.1%, 256 of 312, with the exact report queue). The 92.0% of an earlier release was not a figure of `occluders_d32fs8_4x` alone, which measured 79.2% (247 of 312) at the commit that recorded it. On `occluders_d32fs8_4x` a record that held each tile's exact minimum and maximum before every packet would cull 273 of the 312 tiles (87.5%, counted with the reference model's z-buffer outside the test suite), so per-tile ranges cannot reach the target on that scene. On `hiz_occluders_order_4x` the diagonal tiles of each screen rectangle are drawn by two triangles, and the first running range report of such a tile still holds the clear value that the first triangle's whole-line writes carried and the second overwrote (tile 0,0 reports [333c, ffff] in 16-bit codes), so the next two layers pass HiZ there. The fix belongs in the depth cache's range report and is not made. A HiZ descriptor that writes no depth carries the writer count, not its record's writer number, because the record's number let the depth cache's reference number run backward (review Z5).
 4. Not built: the depth-cache tag lookup from the tile coordinates with forwarding of allocations to younger packets (review H1, cold depth tile), the forwarding of the packet-store entry to the split, and a refused line read that stalls only the quads of its own line rather than of its tile. A quad's line locks are still taken one read at a time, so the lock deadlock of review H5 (2x D32F S8) is not excluded; `lock_pairs_d32fs8_2x` passes but does not show that.
@@ -167,7 +170,7 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 8. Injection: every injection scene of the default build passes, including the fill buffer (SECDED, `inj_fill_buf_double` record in 30 cycles), the encoder buffer (`inj_codec_enc_double`, record in 15 cycles, the beat leaves with no strobe), the encoder field buffer, the codec decoder, the miss tracker, the write buffer, the free-path unit map, the tag keys, the miss queue and the draw-state table. The line-access unit map, the depth cache's write buffer, the surface table and the late slots' tile identity copy have no top-level scene. The codec unit test's double-error check had never run, because its runner took the throughput lines for a pass, and once it ran it failed because its injector reached only three of the encoder's four buffer slots. Both are fixed, and the check now requires the flag on every beat from the corrupted one on.
 9. A depth tile whose write-back fails is predicted exactly only until it can be evicted. After that the model takes only depth ALWAYS draws on it and leaves their poisoned flag free, so `wb_error_queued_packet` shows that the poisoned path is taken (cover point `cbe_poisoned`) but not which packets took it.
 10. HiZ: a miss in a set whose lines are all dirty waits for a write response. Tiles written as raw tiles by a fast clear with a new value get a full-range HiZ record, so HiZ does not cull them until the record narrows again. The tile table's write-back retry during a surface commit is checked by its unit test and `ttab_move_write_error`, not by an assertion in its checker as HiZ's is.
-11. CI time misses the aim of 20 minutes on 8 cores after two attempts. `.ci/run` on a clean clone with an empty HOME took 41.2 minutes on 8 cores on 2026-12-21 with no other build on the host, with 16,756 CPU-seconds in all (stage wall times: lint 158 s, elaboration 2,335 s, planted faults 1,574 s, tests 2,345 s, overlapping), so a 2-core host needs about 2.3 hours, above the two-hour limit of a CI run. No change to the CI time was attempted in this release. The top-level scenes and the five top-level testbench builds are the bulk. Synthesis: `make synth` on the whole default build has not finished (two attempts in earlier releases, not run in this one), and `make pnr` has not been run. Unit results and the units that did not finish are in the sign-off document, section 4.1.
+11. CI time misses the aim of 20 minutes on 8 cores by 0.4 minutes: `.ci/run` on a clean clone with an empty compiler cache took 20.4 minutes and 8,645 CPU-seconds on 8 cores (the sign-off document, section 7.3, gives the stages and the largest targets). At full use of 2 cores the same CPU sum takes at least 72 minutes, inside the two-hour limit of a CI run, but no run was made on 2 cores. Synthesis: `make synth` on the whole default build has not finished (two attempts in earlier releases, not run in this one). The early test, late test, ordering tracker, HiZ and depth cache do not finish synthesis alone, because their flop tables are read and written at computed indices by many ports (the sign-off document, section 4.1). `make pnr` has not been run.
 12. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written.
 13. Planted faults: 39 rows, 38 joined and row 49 waived as equivalent by reasoning, not by eqy (the decoder's input-stage registers it changes are read only in the cycle after a take). Row 29 (depth-cache lock pool always free) is killed by the `lockpool` run of `make unit-cache` (checker `a_pool_room`) and has joined. Codec rows 52 and 53 were drawn in this release and are killed by `make unit-codec` run 8:1. The depth cache (3 rows for 4,993 logic lines) and the tile table (3 for 3,228) hold fewer rows than their size gives. `scripts/mutants.py pick` does not try the `lockpool` and `queueflip` runs of the depth-cache unit test.
 14. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
