@@ -60,14 +60,14 @@ following table with the reason each is kept whole.
 File                    Lines  Logic  Reason kept whole
 ======================  =====  =====  ==================================================
 wz_top.sv                1105     67  Top level, instances and their connections
-wz_dc_miss.sv            1036    431  Miss entries, fill-buffer ring, fill writer and
+wz_dc_miss.sv            1152    467  Miss entries, fill-buffer ring, fill writer and
                                       decoder feed share the fill-slot state
-wz_dc_tags.sv             955    361  One tag pipeline: lookup, decision, queue push
+wz_dc_tags.sv             917    345  One tag pipeline: lookup, decision, queue push
                                       and entry updates (victim and notify are split)
 wz_codec_enc.sv           859    352  Encoder slots and fit pipeline around one tile
                                       buffer
 wz_hiz.sv                 833    197  Unit top, mostly submodule connections
-wz_depth_cache.sv         829     93  Unit top, mostly submodule connections
+wz_depth_cache.sv         825     94  Unit top, mostly submodule connections
 wz_mem_wr.sv              762    257  Write queues and merging (data buffer is split)
 wz_tile_front.sv          746    230  Input pipeline (commit sequencing is split)
 wz_line_hold.sv           701    325  One held-line table with its read and write ports
