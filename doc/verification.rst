@@ -1241,30 +1241,35 @@ fast_clear_evict and fast_clear_evicting run at 4x.
 11.1 Runs
 ---------
 
-The planned sweep is 900 runs (20 seeds, nine scenes, five builds). The run
-recorded here used seeds 9101 to 9120, which no earlier run used, with the
-options that ``make sweep`` passes. Each runner call took two seeds and all
-nine scenes, two runs at a time, and no new call was started after a fixed
-stop time, so the sweep was not completed. The seeds that ran in each build,
-with their verdicts, are listed in the following table.
+The planned sweep is 900 runs (20 seeds, nine scenes, five builds), with
+seeds 9101 to 9120, which no earlier run used, and the options that
+``make sweep`` passes. It ran in two parts, both listed in the following
+table. The first part ran on the design before the exact report queue, the
+tile-table commit retry, the fill-buffer SECDED and the queue-word copy were
+joined. The second part ran the remaining seeds on the design of this release,
+with the five testbenches that its CI run had built.
 
-=======  ========  ==========  ====  ========  =====  =====
-Build    Scenes    Seeds       Runs  Failures  Cause  Fix
-=======  ========  ==========  ====  ========  =====  =====
-min      all nine  9101-9104   36    0         none   none
-layout   all nine  9101-9106   54    0         none   none
-msaa2    all nine  9101-9104   36    0         none   none
-msaa4    all nine  9101-9102   18    0         none   none
-default  all nine  9101-9108   72    0         none   none
-=======  ========  ==========  ====  ========  =====  =====
+=======  ===========  ========  ==========  ====  ========  =====  =====
+Part     Build        Scenes    Seeds       Runs  Failures  Cause  Fix
+=======  ===========  ========  ==========  ====  ========  =====  =====
+first    min          all nine  9101-9104   36    0         none   none
+first    layout       all nine  9101-9106   54    0         none   none
+first    msaa2        all nine  9101-9104   36    0         none   none
+first    msaa4        all nine  9101-9102   18    0         none   none
+first    default      all nine  9101-9108   72    0         none   none
+second   min          all nine  9105-9120   144   0         none   none
+second   layout       all nine  9107-9120   126   0         none   none
+second   msaa2        all nine  9105-9120   144   0         none   none
+second   msaa4        all nine  9103-9120   162   0         none   none
+second   default      all nine  9109-9120   108   0         none   none
+=======  ===========  ========  ==========  ====  ========  =====  =====
 
-The 216 runs took 71 minutes of job-slot time, two runs at a time. Seeds 9103
-to 9120 in msaa4, 9105 to 9120 in min and msaa2, 9107 to 9120 in layout and
-9109 to 9120 in default did not run. A run passes only with a passing
-simulator verdict, no assertion failure, exact depth and stencil surfaces, a
-clean issue order and cull check and the scene's required cover points, so no
-run showed a wrong depth, a wrong quad result or a checker assertion. No seed
-exposed a fault, so none was added to ``make test``.
+All 900 runs passed. The second part took 48 minutes on the otherwise idle
+8-core host, with two or three runs at a time per build. A run passes only
+with a passing simulator verdict, no assertion failure, exact depth and
+stencil surfaces, a clean issue order and cull check and the scene's required
+cover points, so no run showed a wrong depth, a wrong quad result or a checker
+assertion. No seed exposed a fault, so none was added to ``make test``.
 
 In the min build on seeds 9101 and 9102, and in the layout build on seeds
 9101 to 9106, cache_eviction ran in its earlier form, without the second

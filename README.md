@@ -174,4 +174,4 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 12. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written.
 13. Planted faults: 39 rows, 38 joined and row 49 waived as equivalent by reasoning, not by eqy (the decoder's input-stage registers it changes are read only in the cycle after a take). Row 29 (depth-cache lock pool always free) is killed by the `lockpool` run of `make unit-cache` (checker `a_pool_room`) and has joined. Codec rows 52 and 53 were drawn in this release and are killed by `make unit-codec` run 8:1. The depth cache (3 rows for 4,993 logic lines) and the tile table (3 for 3,228) hold fewer rows than their size gives. `scripts/mutants.py pick` does not try the `lockpool` and `queueflip` runs of the depth-cache unit test.
 14. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
-15. Seed sweep (`make sweep`, outside CI, seeds 9101 to 9120): the planned 900 runs have not been completed. In this release it ran all nine scenes on seeds 9101 to 9104 in min and msaa2, 9101 to 9106 in layout, 9101 to 9102 in msaa4 and 9101 to 9108 in default (216 runs), and every run passed. These runs were made before the exact report queue replaced the tag stage's held reports. The seeds that did not run are listed in the Top-Level Verification, section 11. The hang found by an earlier sweep in the 16 KB builds at 1x and 2x (every free tag entry holding an unsent exact range report) is fixed by a queue of exact reports with one place per tag entry plus 30, so no report is given up (`report_queue_1x`). The layout build's `cache_eviction` now reaches its cover point `axi_read_reorder` on every seed tried, through a compressed second surface whose refills overlap.
+15. Seed sweep (`make sweep`, outside CI, seeds 9101 to 9120): all 900 runs (nine scenes, 20 seeds, five builds) passed. 216 of them ran on the design before the exact report queue, the tile-table commit retry, the fill-buffer SECDED and the queue-word copy were joined, and the other 684 on this release (the Top-Level Verification, section 11). The hang found by an earlier sweep in the 16 KB builds at 1x and 2x (every free tag entry holding an unsent exact range report) is fixed by a queue of exact reports with one place per tag entry plus 30, so no report is given up (`report_queue_1x`). The layout build's `cache_eviction` now reaches its cover point `axi_read_reorder` on every seed tried, through a compressed second surface whose refills overlap.
