@@ -753,9 +753,8 @@ module wz_tile_table_tb #(
     end
   endtask
 
-  task automatic invalidate(input int unsigned s);
+  task automatic request_invalidate(input int unsigned s);
     int unsigned waited;
-    wait_quiet();
     @(negedge clk);
     inval_valid = 1'b1;
     inval_idx   = 2'(s);
@@ -767,6 +766,11 @@ module wz_tile_table_tb #(
       waited++;
     end
     check(inval_done, "surface invalidate did not finish");
+  endtask
+
+  task automatic invalidate(input int unsigned s);
+    wait_quiet();
+    request_invalidate(s);
     foreach (reference[key]) begin
       line_t m;
       m = memory_line(key / 64);
@@ -863,7 +867,6 @@ module wz_tile_table_tb #(
   task automatic moving_commit(input int unsigned s, input int unsigned failures);
     int unsigned x;
     int unsigned y;
-    int unsigned waited;
     int unsigned taken;
     int unsigned writes_expected;
     int unsigned writes_after;
@@ -904,17 +907,7 @@ module wz_tile_table_tb #(
     line_writes[old_addr] = 0;
     line_write_errors[old_addr] = 0;
     writes_expected = (failures < 4) ? failures + 1 : 4;
-    @(negedge clk);
-    inval_valid = 1'b1;
-    inval_idx   = 2'(s);
-    @(negedge clk);
-    inval_valid = 1'b0;
-    waited = 0;
-    while (!inval_done && waited < 50000) begin
-      @(posedge clk);
-      waited++;
-    end
-    check(inval_done, "surface invalidate did not finish");
+    request_invalidate(s);
     fail_writes.delete(old_addr);
     $display("moving commit of surface %0d: line %h written %0d times, %0d failed", s, old_addr,
              line_writes[old_addr], line_write_errors[old_addr]);
