@@ -101,7 +101,7 @@ def read_table():
 def table_notes():
     if not TABLE.exists():
         return []
-    return [line for line in TABLE.read_text().splitlines() if line.startswith(("# Removed", "# Rows"))]
+    return [line for line in TABLE.read_text().splitlines() if line.startswith(("# Removed", "# Row"))]
 
 
 def write_table(rows, notes=()):
@@ -124,9 +124,15 @@ def write_table(rows, notes=()):
 def candidate_lines(files):
     control, data = [], []
     for path in files:
+        simulation_only = False
         for number, text in enumerate((ROOT / path).read_text().splitlines(), 1):
             code = text.split("//")[0]
-            if not code.strip() or SKIP.match(code):
+            # Injection hooks and checks outside synthesis are not product logic
+            if re.match(r"\s*`ifndef\s+SYNTHESIS", code):
+                simulation_only = True
+            elif simulation_only and re.match(r"\s*`(endif|else)", code):
+                simulation_only = False
+            if simulation_only or not code.strip() or SKIP.match(code):
                 continue
             if not any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
                 continue
