@@ -40,6 +40,7 @@ ARRAYS = {
     "map_free":    ("dup", FAULT_ECC_TAG),
     "dc_tag":      ("dup", FAULT_ECC_TAG),
     "miss":        ("tile parity", FAULT_ECC_TAG),
+    "miss_entry":  ("tile parity", FAULT_ECC_TAG),
     "wbuf":        ("secded", FAULT_WB_ERROR),
     "codec_enc":   ("secded", FAULT_WB_ERROR),
     "codec_field": ("secded", FAULT_WB_ERROR),
@@ -174,7 +175,7 @@ def arm(model, item):
         model.apb_write(REG_IRQ_ENABLE, IRQ_FAULT)
         model.fault_specs.append(spec["fault"])
     if spec["cause"] in (FAULT_ECC_DCACHE, FAULT_ECC_TTAB, FAULT_ECC_HIZ) or (
-            spec["cause"] and spec["array"] in ("dc_queue", "dc_queue_entry", "miss")):
+            spec["cause"] and spec["array"] in ("dc_queue", "dc_queue_entry", "miss", "miss_entry")):
         model.poisoned_tiles.add(spec["key"])
     if spec["cause"] == FAULT_ECC_HIZ:
         if not model.hiz_built:

@@ -30,7 +30,8 @@ module wz_tb_inject
     ArrayDecoder,
     ArrayTagKey,
     ArrayDrawState,
-    ArrayMissTracker
+    ArrayMissTracker,
+    ArrayMissEntry
   } array_e;
 
   typedef struct {
@@ -87,6 +88,7 @@ module wz_tb_inject
       "dc_tag":         spec.target = ArrayTagKey;
       "draw_state":     spec.target = ArrayDrawState;
       "miss":           spec.target = ArrayMissTracker;
+      "miss_entry":     spec.target = ArrayMissEntry;
       default:          return 1'b0;
     endcase
     return 1'b1;
@@ -527,6 +529,35 @@ module wz_tb_inject
           end
 
           // Detection is the completion of the fill
+          if (done) while (!wz_tb_top.u_dut.u_depth_cache.u_miss.miss_tags_fill_done_valid) @(negedge clk);
+        end
+        ArrayMissEntry: begin
+          // The cache-entry field is flipped once the first beat is in, so every line of the fill is
+          // written after the flip. The bit is chosen so that the field then names a resident entry.
+          for (int m = 0; m < $bits(wz_tb_top.u_dut.u_depth_cache.u_miss.m_valid_q) && !done; m++) begin
+            wz_dc_pkg::dc_tile_t tile;
+            wz_dc_pkg::dc_tile_t flip;
+            tile = wz_tb_top.u_dut.u_depth_cache.u_miss.m_tile_q[m];
+            if (wz_tb_top.u_dut.u_depth_cache.u_miss.m_valid_q[m] &&
+                wz_tb_top.u_dut.u_depth_cache.u_miss.m_recv_q[m] != '0 && 32'(tile.surface) == spec.surface &&
+                32'(tile.tile_x) == spec.tile_x && 32'(tile.tile_y) == spec.tile_y) begin
+              flip = '0;
+              for (int b = 0; b < CACHE_ENTRY_W && flip == '0; b++) begin
+                int unsigned other;
+                other = 32'(tile.entry) ^ (32'd1 << b);
+                if (other < $bits(wz_tb_top.u_dut.u_depth_cache.u_tags.ent_state_q) / 2 &&
+                    wz_tb_top.u_dut.u_depth_cache.u_tags.ent_state_q[other] ==
+                    2'd2) begin
+                  flip.entry[b] = 1'b1;
+                end
+              end
+              if (flip == '0) tb_error("inject", "no resident entry differs from the victim's entry in one bit");
+              wz_tb_top.u_dut.u_depth_cache.u_miss.inject_tile_error(m, flip);
+              tb_note("inject", $sformatf("miss-tracker entry %0d cache entry %0d flipped to %0d during its fill", m,
+                                          tile.entry, tile.entry ^ flip.entry));
+              done = 1'b1;
+            end
+          end
           if (done) while (!wz_tb_top.u_dut.u_depth_cache.u_miss.miss_tags_fill_done_valid) @(negedge clk);
         end
         ArrayDrawState: begin

@@ -124,6 +124,10 @@ module wz_dc_miss
   logic            [Misses-1:0]              m_one_plane_q;
   logic            [Misses-1:0]              m_reject_q;
   wz_tile_state_e  [Misses-1:0]              m_tstate_q;
+  logic            [Misses-1:0]                    m_parity_q;
+  logic            [Misses-1:0][CACHE_ENTRY_W-1:0] m_entry_copy_q;
+  logic            [Misses-1:0]                    m_record_bad;
+  logic            [Misses-1:0][CACHE_ENTRY_W-1:0] m_write_entry;
 
   logic                                      free_valid_q;
   logic            [ MissW-1:0]              free_miss_q;
@@ -151,6 +155,15 @@ module wz_dc_miss
   end
 
   assign miss_tags_alloc_avail = free_valid_q;
+
+  // Line writes take the entry from the copy once the record fails its parity, so a flip
+  // in the record's cache-entry field never writes into units that another entry owns
+  always_comb begin
+    for (int unsigned m = 0; m < Misses; m++) begin
+      m_record_bad[m]  = ^{m_tile_q[m], m_parity_q[m]};
+      m_write_entry[m] = m_record_bad[m] ? m_entry_copy_q[m] : m_tile_q[m].entry;
+    end
+  end
 
   // ===========================================================================
   // Tile state lookup
@@ -630,7 +643,7 @@ module wz_dc_miss
 
   always_ff @(posedge clk) begin
     if (job_step) begin
-      stage_q.addr.cache_entry <= job_tile.entry;
+      stage_q.addr.cache_entry <= m_write_entry[job_miss_q];
       stage_q.addr.stencil_plane <= job_stencil_q;
       stage_q.addr.line <= LINE_IN_TILE_W'(job_line_q);
       stage_q.data <= clear_line(
@@ -834,7 +847,7 @@ module wz_dc_miss
     early_done_valid = early_done_valid && !dline_valid;
   end
 
-  assign dec_in.addr.cache_entry = m_tile_q[order_miss].entry;
+  assign dec_in.addr.cache_entry = m_write_entry[order_miss];
   assign dec_in.addr.stencil_plane = codec_miss_dec_beat.stencil_plane;
   assign dec_in.addr.line = LINE_IN_TILE_W'(dec_in_plane[6:1]);
   assign dec_in.data = {codec_miss_dec_beat.data, dec_hold_q};
@@ -1080,9 +1093,7 @@ module wz_dc_miss
   // Each entry's tile record carries a parity bit, and its cache entry is held a second time.
   // A record that fails at completion poisons the tile that the copy names, because a single
   // flip in the record leaves the copy intact.
-  logic [Misses-1:0]                    m_parity_q;
-  logic [Misses-1:0][CACHE_ENTRY_W-1:0] m_entry_copy_q;
-  logic                                 done_tile_bad;
+  logic done_tile_bad;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1094,7 +1105,7 @@ module wz_dc_miss
     end
   end
 
-  assign done_tile_bad = ^{m_tile_q[done_miss], m_parity_q[done_miss]};
+  assign done_tile_bad = m_record_bad[done_miss];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -104,6 +104,7 @@ module wz_dc_tag_notify
     end
   end
 
+  // A write-back error is found by no packet, so its record names draw 0
   always_ff @(posedge clk) begin
     if (map_fault_load) begin
       tags_fault.cause    <= FAULT_ECC_TAG;
@@ -118,7 +119,7 @@ module wz_dc_tag_notify
       tags_fault.surface  <= ent_tile[fault_pick].surface;
       tags_fault.tile_x   <= ent_tile[fault_pick].tile_x;
       tags_fault.tile_y   <= ent_tile[fault_pick].tile_y;
-      tags_fault.draw_idx <= ent_draw[fault_pick];
+      tags_fault.draw_idx <= (ent_cause[fault_pick] == FAULT_WB_ERROR) ? '0 : ent_draw[fault_pick];
     end
   end
 

@@ -822,6 +822,12 @@ module wz_dc_tags
 
   assign ent_ttab_ready = ent_ttab_pending_q & ~ent_waiting_q;
 
+  // The HiZ poison code follows the tile table's take of the RAW state, so a HiZ line fill
+  // that reads the tile state in between cannot install the tile unpoisoned over the code
+  logic [Entries-1:0] ent_hiz_ready;
+
+  assign ent_hiz_ready = ent_hiz_pending_q & ~ent_ttab_pending_q;
+
   wz_dc_tag_notify #(
       .ENTRIES(Entries)
   ) u_notify (
@@ -829,7 +835,7 @@ module wz_dc_tags
       .rst_n                   (rst_n),
       .ent_fault               (ent_fault_q),
       .ent_cause               (ent_cause_q),
-      .ent_hiz_pending         (ent_hiz_pending_q),
+      .ent_hiz_pending         (ent_hiz_ready),
       .ent_ttab_pending        (ent_ttab_ready),
       .ent_tile                (tags_all_tile),
       .ent_draw                (ent_draw_q),

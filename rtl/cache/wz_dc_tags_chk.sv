@@ -30,7 +30,10 @@ module wz_dc_tags_chk
     input logic     [                      LANES-1:0][            CACHE_ENTRY_W-1:0] early_cache_unpin_entry,
     input logic     [                      LANES-1:0]                                late_cache_unpin_valid,
     input logic     [                      LANES-1:0][            CACHE_ENTRY_W-1:0] late_cache_unpin_entry,
-    input logic     [        dc_units(DCACHE_KB)-1:0][                      TAG_W:0] ent_pins_q
+    input logic     [        dc_units(DCACHE_KB)-1:0][                      TAG_W:0] ent_pins_q,
+    input logic                                                                      cache_hiz_poison_valid,
+    input logic     [        dc_units(DCACHE_KB)-1:0]                                ent_ttab_pending_q,
+    input logic     [$clog2(dc_units(DCACHE_KB))-1:0]                                hiz_entry_q
 );
 
   localparam int unsigned Entries = dc_units(DCACHE_KB);
@@ -97,6 +100,11 @@ module wz_dc_tags_chk
   a_split_poison_resident :
   assert property (split_tags_poison_valid |-> ent_state_q[split_tags_poison_entry[EntryW-1:0]] == 2'd2)
   else $error("split poison names entry %0d, which is not resident", split_tags_poison_entry);
+
+  // A HiZ poison request waits until the tile table has taken the entry's RAW state
+  a_hiz_poison_after_ttab :
+  assert property (cache_hiz_poison_valid |-> !ent_ttab_pending_q[hiz_entry_q])
+  else $error("HiZ poison request for entry %0d before its tile-state update was taken", hiz_entry_q);
 
   // ===========================================================================
   // Pins
