@@ -31,7 +31,8 @@ module wz_tb_inject
     ArrayTagKey,
     ArrayDrawState,
     ArrayMissTracker,
-    ArrayMissEntry
+    ArrayMissEntry,
+    ArrayDcWriteBuffer
   } array_e;
 
   typedef struct {
@@ -89,6 +90,7 @@ module wz_tb_inject
       "draw_state":     spec.target = ArrayDrawState;
       "miss":           spec.target = ArrayMissTracker;
       "miss_entry":     spec.target = ArrayMissEntry;
+      "dc_wbuf":        spec.target = ArrayDcWriteBuffer;
       default:          return 1'b0;
     endcase
     return 1'b1;
@@ -559,6 +561,24 @@ module wz_tb_inject
             end
           end
           if (done) while (!wz_tb_top.u_dut.u_depth_cache.u_miss.miss_tags_fill_done_valid) @(negedge clk);
+        end
+        ArrayDcWriteBuffer: begin
+          // The victim's first line at the head of the depth cache's write buffer, before its
+          // first beat is read. The flipped bits count from the line's data field.
+          int entry;
+          entry = wz_tb_top.u_dut.u_depth_cache.u_tags.entry_of_key(
+              {2'(spec.surface), 12'(spec.tile_x), 12'(spec.tile_y)});
+          if (entry >= 0 && wz_tb_top.u_dut.u_depth_cache.u_evict.line_out_valid &&
+              !wz_tb_top.u_dut.u_depth_cache.u_evict.beat_high_q &&
+              32'(wz_tb_top.u_dut.u_depth_cache.u_evict.line_out.entry) == entry) begin
+            wz_tb_top.u_dut.u_depth_cache.u_evict.u_line_fifo.inject_error(
+                mask << ($bits(wz_tb_top.u_dut.u_depth_cache.u_evict.line_out) - LINE_W));
+            tb_note("inject", $sformatf("depth-cache write-buffer head line of entry %0d flipped", entry));
+            done = 1'b1;
+            while (!(wz_tb_top.u_dut.u_depth_cache.u_evict.evict_codec_enc_valid &&
+                     wz_tb_top.u_dut.u_depth_cache.u_evict.codec_evict_enc_ready))
+            @(negedge clk);
+          end
         end
         ArrayDrawState: begin
           flip_draw_state(spec.draw_idx, draw_func_mask(spec));

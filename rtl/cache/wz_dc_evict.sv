@@ -78,6 +78,7 @@ module wz_dc_evict
     output logic                                evict_tags_poison_valid,
     output logic            [CACHE_ENTRY_W-1:0] evict_tags_poison_entry,
     output wz_fault_cause_e                     evict_tags_poison_cause,
+    output logic                                evict_ctrl_ecc_corrected,
     output logic                                cache_ctrl_tile_written,
 
     output logic evict_chk_wresp_unexpected,
@@ -109,17 +110,18 @@ module wz_dc_evict
   } write_state_e;
 
   typedef struct packed {
-    logic [LINE_W-1:0]     data;
-    logic [LINE_WORDS-1:0] parity;
-    logic                  bad;
-    logic                  last;
-    wz_codec_enc_tile_t    tile;
+    logic [LINE_W-1:0]        data;
+    logic [LINE_CHECK_W-1:0]  check;
+    logic                     bad;
+    logic                     last;
+    logic [CACHE_ENTRY_W-1:0] entry;
+    wz_codec_enc_tile_t       tile;
   } wb_line_t;
 
   // Line errors of one tile, known before its first encoded beat
   typedef struct packed {
     logic line_bad;
-    logic parity_bad;
+    logic word_bad;
   } tile_flags_t;
 
   // ===========================================================================
@@ -389,7 +391,10 @@ module wz_dc_evict
   wb_line_t                               line_out;
   logic                                   line_out_valid;
   logic                                   beat_high_q;
-  logic                                   line_parity_bad;
+  logic        [              LINE_W-1:0] line_fixed;
+  logic        [          LINE_WORDS-1:0] line_single;
+  logic        [          LINE_WORDS-1:0] line_double;
+  logic                                   line_word_bad;
   tile_flags_t                            feed_flags_q;
   tile_flags_t                            feed_flags;
   logic                                   flags_room;
@@ -398,11 +403,19 @@ module wz_dc_evict
   logic                                   flags_pop;
   logic        [$clog2(TILE_DEPTH+1)-1:0] flags_count;
 
-  assign line_in.data   = banks_evict_rsp.data;
-  assign line_in.parity = line_parity(banks_evict_rsp.data);
-  assign line_in.bad    = banks_evict_rsp.poisoned;
-  assign line_in.last   = pipe_out.tile_last;
-  assign line_in.tile   = pipe_out.tile;
+  assign line_in.data  = banks_evict_rsp.data;
+  assign line_in.bad   = banks_evict_rsp.poisoned;
+  assign line_in.last  = pipe_out.tile_last;
+  assign line_in.entry = pipe_out.entry;
+  assign line_in.tile  = pipe_out.tile;
+
+  wz_secded_words_enc #(
+      .WORDS (LINE_WORDS),
+      .WORD_W(64)
+  ) u_line_enc (
+      .enc_data (banks_evict_rsp.data),
+      .enc_check(line_in.check)
+  );
 
   wz_fifo_ram #(
       .WIDTH($bits(wb_line_t)),
@@ -419,17 +432,28 @@ module wz_dc_evict
       .fifo_count    (line_count)
   );
 
-  assign line_parity_bad           = line_parity(line_out.data) != line_out.parity;
+  wz_secded_words_dec #(
+      .WORDS (LINE_WORDS),
+      .WORD_W(64)
+  ) u_line_dec (
+      .dec_data      (line_out.data),
+      .dec_check     (line_out.check),
+      .dec_data_fixed(line_fixed),
+      .dec_single    (line_single),
+      .dec_double    (line_double)
+  );
+
+  assign line_word_bad             = |line_double;
 
   assign evict_codec_enc_valid     = line_out_valid;
   assign evict_codec_enc_tile      = line_out.tile;
-  assign evict_codec_enc_beat.data = beat_high_q ? line_out.data[LINE_W-1-:AXI_DATA_W] : line_out.data[AXI_DATA_W-1:0];
+  assign evict_codec_enc_beat.data = beat_high_q ? line_fixed[LINE_W-1-:AXI_DATA_W] : line_fixed[AXI_DATA_W-1:0];
   assign evict_codec_enc_beat.last = beat_high_q && line_out.last;
   assign line_pop                  = line_out_valid && codec_evict_enc_ready && beat_high_q;
 
   // A bad line still goes through the encoder, and the tile's beats then carry no strobe
   assign feed_flags.line_bad       = feed_flags_q.line_bad || line_out.bad;
-  assign feed_flags.parity_bad     = feed_flags_q.parity_bad || line_parity_bad;
+  assign feed_flags.word_bad       = feed_flags_q.word_bad || line_word_bad;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -442,6 +466,15 @@ module wz_dc_evict
       if (line_pop) begin
         feed_flags_q <= line_out.last ? '0 : feed_flags;
       end
+    end
+  end
+
+  // Corrected lines, counted once as they leave
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evict_ctrl_ecc_corrected <= 1'b0;
+    end else begin
+      evict_ctrl_ecc_corrected <= line_pop && (|line_single) && !line_word_bad;
     end
   end
 
@@ -514,7 +547,7 @@ module wz_dc_evict
             wr_req_valid_q    <= 1'b1;
             wr_stencil_q      <= 1'b0;
             wr_split_q        <= wr_split;
-            wr_bad_q          <= flags.line_bad || flags.parity_bad;
+            wr_bad_q          <= flags.line_bad || flags.word_bad;
             wr_record_q       <= rec_free;
             wr_depth_record_q <= rec_free;
             wr_beats_q        <= wr_split ? wr_depth_beats : codec_evict_enc_info.beats;
@@ -658,7 +691,27 @@ module wz_dc_evict
   logic poison_take;
 
   assign early_poison = codec_evict_enc_valid && codec_evict_enc_beat.error && tile_valid && !early_sent_q;
-  assign poison_take  = poison_pick_valid && !early_poison;
+
+  // A line word that fails its code poisons its tile as the line leaves the buffer, ahead of
+  // the rest of the tile and of its write responses, so the record is not held back by them
+  logic                     line_poison_q;
+  logic [CACHE_ENTRY_W-1:0] line_poison_entry_q;
+  logic                     line_poison_send;
+
+  assign line_poison_send = line_poison_q && !early_poison;
+  assign poison_take      = poison_pick_valid && !early_poison && !line_poison_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_poison_q       <= 1'b0;
+      line_poison_entry_q <= '0;
+    end else if (line_pop && line_word_bad && !feed_flags_q.word_bad) begin
+      line_poison_q       <= 1'b1;
+      line_poison_entry_q <= line_out.entry;
+    end else if (line_poison_send) begin
+      line_poison_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -670,11 +723,12 @@ module wz_dc_evict
     end
   end
 
-  assign evict_tags_poison_valid = early_poison || poison_pick_valid;
-  assign evict_tags_poison_entry = early_poison ? tile_job.tile.entry : rec_job_q[poison_pick].tile.entry;
+  assign evict_tags_poison_valid = early_poison || line_poison_q || poison_pick_valid;
+  assign evict_tags_poison_entry = early_poison ? tile_job.tile.entry :
+      line_poison_q ? line_poison_entry_q : rec_job_q[poison_pick].tile.entry;
   // A failed write response poisons without a record because the memory interface has logged it
   always_comb begin
-    if (early_poison) begin
+    if (early_poison || line_poison_q) begin
       evict_tags_poison_cause = FAULT_WB_ERROR;
     end else if (tile_flag(rec_line_bad_q, poison_pick)) begin
       evict_tags_poison_cause = FAULT_ECC_DCACHE;
@@ -758,7 +812,7 @@ module wz_dc_evict
         rec_resp_q[rec_free]       <= 1'b0;
         rec_wb_error_q[rec_free]   <= 1'b0;
         rec_line_bad_q[rec_free]   <= wr_start ? flags.line_bad : 1'b0;
-        rec_parity_bad_q[rec_free] <= wr_start ? flags.parity_bad : 1'b0;
+        rec_parity_bad_q[rec_free] <= wr_start ? flags.word_bad : 1'b0;
       end
     end
   end

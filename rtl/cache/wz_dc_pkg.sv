@@ -120,15 +120,6 @@ package wz_dc_pkg;
     return line;
   endfunction
 
-  // Parity per 64-bit word, used by the fill and write-back buffers
-  function automatic logic [LINE_WORDS-1:0] line_parity(input logic [LINE_W-1:0] line);
-    logic [LINE_WORDS-1:0] parity;
-    for (int unsigned i = 0; i < LINE_WORDS; i++) begin
-      parity[i] = ^line[i*64+:64];
-    end
-    return parity;
-  endfunction
-
   // ===========================================================================
   // Depth keys
   // ===========================================================================

@@ -580,6 +580,7 @@ module wz_depth_cache
   logic                     codec_evict_enc_idle;
   logic               [1:0] codec_corrected;
   logic                     miss_ecc_corrected;
+  logic                     evict_ecc_corrected;
 
   wz_codec #(
       .MSAA_MAX(MSAA_MAX)
@@ -608,7 +609,7 @@ module wz_depth_cache
 
   // A codec correction in the same cycle as a bank correction is counted once
   assign cache_ctrl_ecc_corrected = banks_ecc_corrected || (codec_corrected != '0) || queue_corrected ||
-      miss_ecc_corrected;
+      miss_ecc_corrected || evict_ecc_corrected;
 
   // ===========================================================================
   // Miss tracker and fills
@@ -778,6 +779,7 @@ module wz_depth_cache
       .evict_tags_poison_valid    (evict_tags_poison_valid),
       .evict_tags_poison_entry    (evict_tags_poison_entry),
       .evict_tags_poison_cause    (evict_tags_poison_cause),
+      .evict_ctrl_ecc_corrected   (evict_ecc_corrected),
       .cache_ctrl_tile_written    (cache_ctrl_tile_written),
       .evict_chk_wresp_unexpected (evict_chk_wresp_unexpected),
       .evict_chk_overflow         (evict_chk_overflow),

@@ -3,6 +3,8 @@ rtl/common/wz_secded_pkg.sv
 rtl/common/wz_parity.sv
 rtl/common/wz_secded_enc.sv
 rtl/common/wz_secded_dec.sv
+rtl/common/wz_secded_words_enc.sv
+rtl/common/wz_secded_words_dec.sv
 rtl/common/wz_ram_sp.sv
 rtl/common/wz_ram_1r1w.sv
 rtl/common/wz_ram_dup.sv

@@ -15,7 +15,8 @@ CACHE_SMALL ?= random:4 evict:3 reset:3 poison:3 wbdepth:2 clear:3
 CACHE_BUILDS ?= 64 32 16
 
 CACHE_SRC := rtl/wz_lint.vlt rtl/wz_pkg.sv rtl/common/wz_ram_pkg.sv rtl/common/wz_secded_pkg.sv rtl/common/wz_parity.sv \
-             rtl/common/wz_secded_enc.sv rtl/common/wz_secded_dec.sv rtl/common/wz_ram_sp.sv \
+             rtl/common/wz_secded_enc.sv rtl/common/wz_secded_dec.sv rtl/common/wz_secded_words_enc.sv \
+             rtl/common/wz_secded_words_dec.sv rtl/common/wz_ram_sp.sv \
              rtl/common/wz_ram_1r1w.sv rtl/common/wz_ram_dup.sv rtl/common/wz_fifo.sv rtl/common/wz_fifo_ram.sv \
              rtl/common/wz_fifo_chk.sv \
              $(shell cat rtl/codec/wz_codec.f rtl/codec/wz_codec_chk.f) \

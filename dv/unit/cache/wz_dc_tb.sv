@@ -816,6 +816,7 @@ module wz_dc_tb;
     int unsigned e;
     int unsigned row;
     logic [599:0] line_mask;
+    int unsigned  row_bit;
     e = rand32() % Entries;
     case (protect_kind % 4)
       0: begin
@@ -859,8 +860,11 @@ module wz_dc_tb;
       default: begin
         if (u_dut.u_evict.u_line_fifo.ram_count_q >= 2) begin
           row = (int'(u_dut.u_evict.u_line_fifo.ram_write_ptr_q) + 7) % 8;
+          // Two bits of one data word, which its SECDED code detects and cannot correct
+          row_bit = $bits(u_dut.u_evict.line_out) - 512 + 64 * (rand32() % 8) + rand32() % 63;
           line_mask = '0;
-          line_mask[8+rand32()%200] = 1'b1;
+          line_mask[row_bit] = 1'b1;
+          line_mask[row_bit+1] = 1'b1;
           u_dut.u_evict.u_line_fifo.u_ram.inject_error(row, line_mask);
           protect_done[3]++;
         end
