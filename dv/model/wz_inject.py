@@ -41,6 +41,8 @@ ARRAYS = {
     "dc_tag":      ("dup", FAULT_ECC_TAG),
     "miss":        ("tile parity", FAULT_ECC_TAG),
     "miss_entry":  ("tile parity", FAULT_ECC_TAG),
+    "map_line":    ("tile parity", FAULT_ECC_TAG),
+    "surface":     ("secded", FAULT_ECC_TAG),
     "wbuf":        ("secded", FAULT_WB_ERROR),
     "codec_enc":   ("secded", FAULT_WB_ERROR),
     "dc_wbuf":     ("secded", FAULT_WB_ERROR),
@@ -176,7 +178,7 @@ def arm(model, item):
         model.apb_write(REG_IRQ_ENABLE, IRQ_FAULT)
         model.fault_specs.append(spec["fault"])
     if spec["cause"] in (FAULT_ECC_DCACHE, FAULT_ECC_TTAB, FAULT_ECC_HIZ) or (
-            spec["cause"] and spec["array"] in ("dc_queue", "dc_queue_entry", "miss", "miss_entry")):
+            spec["cause"] and spec["array"] in ("dc_queue", "dc_queue_entry", "miss", "miss_entry", "map_line")):
         model.poisoned_tiles.add(spec["key"])
     if spec["cause"] == FAULT_ECC_HIZ:
         if not model.hiz_built:

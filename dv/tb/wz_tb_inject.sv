@@ -32,7 +32,9 @@ module wz_tb_inject
     ArrayDrawState,
     ArrayMissTracker,
     ArrayMissEntry,
-    ArrayDcWriteBuffer
+    ArrayDcWriteBuffer,
+    ArrayMapLine,
+    ArraySurface
   } array_e;
 
   typedef struct {
@@ -91,6 +93,8 @@ module wz_tb_inject
       "miss":           spec.target = ArrayMissTracker;
       "miss_entry":     spec.target = ArrayMissEntry;
       "dc_wbuf":        spec.target = ArrayDcWriteBuffer;
+      "map_line":       spec.target = ArrayMapLine;
+      "surface":        spec.target = ArraySurface;
       default:          return 1'b0;
     endcase
     return 1'b1;
@@ -343,6 +347,40 @@ module wz_tb_inject
     endcase
   endtask
 
+  // Copy 0 of a voted surface entry
+  task automatic flip_surface(input int unsigned surface, input logic [$bits(wz_surface_t)-1:0] mask);
+    case (surface)
+      0:       wz_tb_top.u_dut.u_tile_front.u_commit.g_surface_table[0].u_entry.inject_error(0, mask);
+      1:       wz_tb_top.u_dut.u_tile_front.u_commit.g_surface_table[1].u_entry.inject_error(0, mask);
+      2:       wz_tb_top.u_dut.u_tile_front.u_commit.g_surface_table[2].u_entry.inject_error(0, mask);
+      default: wz_tb_top.u_dut.u_tile_front.u_commit.g_surface_table[3].u_entry.inject_error(0, mask);
+    endcase
+  endtask
+
+  // One bit of the depth base address of a surface entry
+  function automatic logic [$bits(wz_surface_t)-1:0] surface_base_mask(input inject_spec_t spec);
+    wz_surface_t mask;
+    mask = '0;
+    mask.depth_base[spec.bit_low%ADDR_W] = 1'b1;
+    return mask;
+  endfunction
+
+  // The same map word in every requester's line-access copy, so whichever requester reads it
+  // first finds one flipped bit
+  task automatic flip_map_line(input int unsigned entry, input logic [MaskW-1:0] mask);
+    wz_tb_top.u_dut.u_depth_cache.u_units.g_copy[0].u_map.inject_error(entry, mask);
+    wz_tb_top.u_dut.u_depth_cache.u_units.g_copy[1].u_map.inject_error(entry, mask);
+    wz_tb_top.u_dut.u_depth_cache.u_units.g_copy[2].u_map.inject_error(entry, mask);
+    wz_tb_top.u_dut.u_depth_cache.u_units.g_copy[3].u_map.inject_error(entry, mask);
+    wz_tb_top.u_dut.u_depth_cache.u_units.g_copy[4].u_map.inject_error(entry, mask);
+    wz_tb_top.u_dut.u_depth_cache.u_units.g_copy[5].u_map.inject_error(entry, mask);
+    wz_tb_top.u_dut.u_depth_cache.u_units.g_copy[6].u_map.inject_error(entry, mask);
+    wz_tb_top.u_dut.u_depth_cache.u_units.g_copy[7].u_map.inject_error(entry, mask);
+    wz_tb_top.u_dut.u_depth_cache.u_units.g_copy[8].u_map.inject_error(entry, mask);
+    wz_tb_top.u_dut.u_depth_cache.u_units.g_copy[9].u_map.inject_error(entry, mask);
+    wz_tb_top.u_dut.u_depth_cache.u_units.g_copy[10].u_map.inject_error(entry, mask);
+  endtask
+
   // The compare-function bits of a draw-state entry, whatever the layout of the struct
   function automatic logic [$bits(wz_draw_state_t)-1:0] draw_func_mask(input inject_spec_t spec);
     wz_draw_state_t mask;
@@ -361,6 +399,18 @@ module wz_tb_inject
     word.cache_entry[spec.bit_low%CACHE_ENTRY_W] = 1'b1;
     if (spec.bit_high >= 0) word.cache_entry[spec.bit_high%CACHE_ENTRY_W] = 1'b1;
     return MaskW'(word);
+  endfunction
+
+  // A bank read or write that names the entry this cycle
+  function automatic bit map_access(input int unsigned entry);
+    for (int b = 0; b < DC_BANKS; b++) begin
+      if ((wz_tb_top.u_dut.u_depth_cache.u_banks.arb_banks_rd_valid[b] &&
+           32'(wz_tb_top.u_dut.u_depth_cache.u_banks.arb_banks_rd[b].addr.cache_entry) == entry) ||
+          (wz_tb_top.u_dut.u_depth_cache.u_banks.arb_banks_wr_valid[b] &&
+           32'(wz_tb_top.u_dut.u_depth_cache.u_banks.arb_banks_wr[b].addr.cache_entry) == entry))
+        return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // ===========================================================================
@@ -579,6 +629,27 @@ module wz_tb_inject
                      wz_tb_top.u_dut.u_depth_cache.u_evict.codec_evict_enc_ready))
             @(negedge clk);
           end
+        end
+        ArrayMapLine: begin
+          // The victim's map word is flipped once the allocation has written it, and detection is
+          // the first bank access that names the entry
+          int entry;
+          entry = wz_tb_top.u_dut.u_depth_cache.u_tags.entry_of_key(
+              {2'(spec.surface), 12'(spec.tile_x), 12'(spec.tile_y)});
+          if (entry >= 0) begin
+            while (wz_tb_top.u_dut.u_depth_cache.u_units.map_write_q &&
+                   32'(wz_tb_top.u_dut.u_depth_cache.u_units.map_waddr_q) == entry)
+            @(negedge clk);
+            flip_map_line(entry, mask);
+            tb_note("inject", $sformatf("line-access unit map word of entry %0d flipped in every copy", entry));
+            done = 1'b1;
+            while (!map_access(entry)) @(negedge clk);
+          end
+        end
+        ArraySurface: begin
+          flip_surface(spec.surface, surface_base_mask(spec));
+          tb_note("inject", $sformatf("surface entry %0d copy 0 depth base flipped", spec.surface));
+          done = 1'b1;
         end
         ArrayDrawState: begin
           flip_draw_state(spec.draw_idx, draw_func_mask(spec));
