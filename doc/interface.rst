@@ -1452,7 +1452,8 @@ Code  Name                 Cause
 Codes 0, 14 and 15 are never logged. The record's address is the byte address
 of the affected memory object (the burst address for an AXI error), and its
 tile, surface and draw index name the affected tile and the packet or quad
-that found the fault. Causes 7 to 10 have no memory object, and their
+that found the fault. A write-back error (cause 13) is found by no packet, so
+its draw index reads 0. Causes 7 to 10 have no memory object, and their
 address field holds the quad index (cause 8) or the sequence tag (causes 7, 9
 and 10) instead. A record of the packet store or a descriptor queue (cause 12)
 has address 0 and names the packet's tile. A record is in the
@@ -1481,11 +1482,9 @@ A poisoned tile is confined. The following effects are visible at the ports.
 
 The tile table sends a poison request to HiZ for every tile whose state it
 finds uncorrectable and for every tile whose raw write of a fast clear fails
-(section 9.8). In this release the depth cache sends no poison request to
-HiZ, so a tile poisoned by the depth cache keeps its flag only in the tag entry and in a tile-table entry
-installed after a read error. After the depth-cache entry has been dropped, a
-later miss fills the tile from memory again as a RAW tile, and its quads are
-no longer marked poisoned.
+(section 9.8). The depth cache sends one for every tile that it poisons, and
+only after the tile table has taken the tile's RAW state, so HiZ never holds
+the poison code of a tile whose state is not yet RAW.
 
 12.3 Memory errors
 ------------------
@@ -1571,12 +1570,13 @@ cache's fill and write-back path.
      - built
      - ``inj_dcache_single``, ``inj_dcache_double``
    * - Depth-cache write buffer
-     - Parity per 64-bit word
+     - SECDED (72,64) per 64-bit word, corrected as the line leaves
      - Tag entry being written back
-     - Beat written with no strobe set, tile poisoned
+     - Every beat of the tile written with no strobe set. The tile is
+       poisoned and its record logged as the failing line leaves the buffer.
      - 13
-     - parity only
-     - none
+     - built
+     - ``inj_dc_wbuf_single``, ``inj_dc_wbuf_double``
    * - Tile table
      - SECDED (6,2) per tile state, scrub on read
      - Position of the state in the line
@@ -1676,7 +1676,7 @@ cache's fill and write-back path.
      - Tile poisoned
      - 11
      - parity only
-     - none
+     - ``inj_map_line``
    * - Depth-cache unit map, free path
      - Word held twice, each copy with its own parity bit
      - Tag entry being freed
@@ -1696,12 +1696,13 @@ cache's fill and write-back path.
      - none
    * - Miss tracker
      - Parity per entry over the tile record, and the cache entry held a
-       second time, checked when the fill completes
+       second time. Every line write and the fill's completion check the
+       record.
      - The copy of the cache entry when the record fails
      - Tile installed poisoned
      - 11
      - parity only
-     - ``inj_miss_tracker``
+     - ``inj_miss_tracker``, ``inj_miss_entry``
    * - Fill buffer
      - SECDED (72,64) per 64-bit word
      - Miss entry that owns the line
@@ -1766,24 +1767,27 @@ cache's fill and write-back path.
        outvoted
      - None
      - built
-     - none
+     - ``inj_surface_single``
 
-Three arrays are parity only in this release, so a single-bit error in them
+Two arrays are parity only in this release, so a single-bit error in them
 poisons a tile instead of being corrected, and the tile's quads are reported
 with the poisoned flag. The line-access copies of the unit map are read by the
 bank arbiter in the cycle after the grant, and a copy select on that path
 would add a stage to the hit path, which the hit-latency budget does not hold.
-The depth-cache write buffer carries a parity bit per 64-bit word, because its
-SECDED is not yet built. Two flipped bits in one 64-bit word of that buffer
-pass the parity check and are not detected.
 The miss tracker's entries are flops that the tile-state lookup, the read
 request, the fill writer, the decoder feed and the completion all read in the
 cycle they select an entry, and a correcting decoder on each of those paths
-would add a stage to the fill. Its record is therefore checked once, when the
-fill completes, and a failing record poisons the tile that the entry's copy of
-the cache entry names. A flip in the cache-entry field while lines are still
-being written places those lines in the units of another entry before it is
-found, so such a flip is detected but not confined to one tile.
+would add a stage to the fill. Only the cache entry that a line is written to
+is protected on the way. Each line write, from the buffer and from the
+decoder, checks the entry's record and takes the cache entry from the copy
+when the record fails, so a flip in the record never places a line in the
+units of another entry. The record is checked again when the fill completes,
+and a failing record poisons the tile that the copy names.
+
+A failing word of the depth-cache write buffer withholds the strobes of the
+whole tile, because the tile's line flags are gathered before its first
+encoded beat is written. The record (cause 13) is logged as the first failing
+line of the tile leaves the buffer, not after the tile's write responses.
 
 A hit or miss queue word is checked when it becomes the head of its queue.
 Only the test for a zero syndrome lies in the path to the data stage. A head

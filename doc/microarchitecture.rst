@@ -578,8 +578,12 @@ reads the tile's lines through the bank arbiter into an 8-line buffer, which
 feeds the encoder one beat per cycle. The write side takes each encoded tile in
 order and sends one write request per plane, sized by the chosen format: one
 block for 4:1 and 2:1, and the depth and stencil planes for a raw D32F S8 tile.
-A tile with a bad line (uncorrectable bank error or buffer parity) is still
-encoded, its beats go out with no strobe set and it is poisoned. Each request takes one of 32
+The buffer holds each 64-bit word under SECDED (``wz_secded_words_enc`` and
+``wz_secded_words_dec``), and a single-bit error is corrected as the line
+leaves and counted in COUNTER 8. A tile with a bad line (uncorrectable bank
+error or an uncorrectable buffer word) is still encoded, its beats go out with
+no strobe set and it is poisoned. A buffer word poisons the tile as its line
+leaves, so the record does not wait for the write responses. Each request takes one of 32
 pending-write records, and the record index is its AXI ID. The engine starts
 the next tile as soon as the last line of the current one has been read, so
 write-backs overlap their responses. When an evicted tile's last line has left
@@ -648,12 +652,13 @@ build). The fix is a level signal from the queue into HiZ's request choice,
 which is not made.
 
 Every poisoned tile is sent once to HiZ (``cache_hiz_poison``) and once to the
-tile table as a RAW update. A poisoned entry is dropped without write-back as
+tile table as a RAW update. The HiZ request waits until the tile table has
+taken the update (checker ``a_hiz_poison_after_ttab``). A poisoned entry is dropped without write-back as
 soon as it has no pins, no queued packet and both requests have been taken,
 and a free entry is not reused while its fault record or a poison request is
 still waiting. A
-write-back whose data fails a check (a double-bit bank error, or a parity
-error in the write buffer) writes the affected beats with no strobe set and
+write-back whose data fails a check (a double-bit bank error, or an
+uncorrectable word in the write buffer) writes the affected beats with no strobe set and
 poisons the tile with cause 1 or 13. A failed write response poisons the tile
 without a record of its own, because the memory interface logs it.
 
@@ -1273,10 +1278,13 @@ is about 492 cycles. At two quads per cycle that is 984 entries, within the
 
 Each miss entry's tile record (cache entry, surface, tile, format, samples and
 draw index) carries a parity bit written at allocation, and the cache entry is
-held a second time. The record is checked when
-the fill completes. A record that fails completes the fill as poisoned with
-cause 11, at the cache entry of the copy, so the tag stage logs the tile and
-poisons it (``inj_miss_tracker``).
+held a second time. Every line that the fill writes, from the buffer or from
+the decoder, takes its cache entry from the record, or from the copy when the
+record fails its parity, so a flip in the record never writes into another
+entry's units (``inj_miss_entry``). The record is checked again when the fill
+completes. A record that fails completes the fill as poisoned with cause 11,
+at the cache entry of the copy, so the tag stage logs the tile and poisons it
+(``inj_miss_tracker``).
 
 Covering 200 cycles of memory latency at 32 bytes per cycle needs 6,400 bytes
 in flight, which is 100 lines. The default fill buffer has 128 lines. The

@@ -410,6 +410,9 @@ codec_field double     tile is poisoned, cause 13 with the tile's first byte add
 wbuf double            The first write-back beat of the tile keeps the bytes memory held and
                        the rest of the tile is written, cause 13 with the tile's first byte
                        address and draw index 0
+dc_wbuf double         As for codec_enc double, with draw index 0
+miss, miss_entry,      Parity only, so a single-bit error poisons the tile as dc_bank double
+map_line               does, cause 11
 =====================  =====================================================================
 
 The ``map_free`` flip lands in one copy of the free-path unit map word that is
@@ -426,8 +429,17 @@ first beat, so its victim must compress and be the only tile written back. The `
 write buffer that carries a depth-cache ID, on data bits 0 and 1 of its first
 64-bit word, and its detection is the decode of that beat. A ``wbuf`` victim
 must be the only tile drawn between the flushes around the injection, so that
-its write-back is the first one after it. The testbench has no target yet for
-``dc_tag`` and ``draw_state``, whose hooks are not in this release.
+its write-back is the first one after it. The ``dc_wbuf`` flip lands in the victim's
+first line at the head of the depth cache's write buffer, before its first beat
+is read, counting its bits from the line's data field, and its detection is
+that read. The ``miss_entry`` flip lands in the cache-entry field of the
+victim's miss-tracker entry after its first read beat, on the lowest bit that
+makes the field name another resident entry, so every line of the fill is
+written after the flip. The ``map_line`` flip lands in the victim's unit map
+word in every requester's line-access copy once its allocation has written
+it, and its detection is the first bank access that names the entry. The
+``surface`` flip lands in bit B (``bits=B``) of the depth base address in copy
+0 of the named surface entry.
 
 A store victim must hold raw data written no later than the last flush and
 must not be cullable, because its dirty data is dropped and an entry that HiZ
