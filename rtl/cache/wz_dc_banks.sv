@@ -233,14 +233,13 @@ module wz_dc_banks
     assign banks_chk_ram_read[b]  = rd_go;
     assign banks_chk_ram_write[b] = drain || direct;
 
-    for (genvar w = 0; w < LINE_WORDS; w++) begin : g_enc
-      wz_secded_enc #(
-          .DATA_W(64)
-      ) u_enc (
-          .enc_data (ram_line[w*64+:64]),
-          .enc_check(check[w*8+:8])
-      );
-    end
+    wz_secded_words_enc #(
+        .WORDS (LINE_WORDS),
+        .WORD_W(64)
+    ) u_enc (
+        .enc_data (ram_line),
+        .enc_check(check)
+    );
 
     wz_ram_sp #(
         .DEPTH(Units),
@@ -297,17 +296,16 @@ module wz_dc_banks
     logic [LINE_WORDS-1:0] single;
     logic [LINE_WORDS-1:0] double;
 
-    for (genvar w = 0; w < LINE_WORDS; w++) begin : g_dec
-      wz_secded_dec #(
-          .DATA_W(64)
-      ) u_dec (
-          .dec_data      (ram_rdata[w*64+:64]),
-          .dec_check     (ram_rdata[LINE_W+w*8+:8]),
-          .dec_data_fixed(fixed[w*64+:64]),
-          .dec_single    (single[w]),
-          .dec_double    (double[w])
-      );
-    end
+    wz_secded_words_dec #(
+        .WORDS (LINE_WORDS),
+        .WORD_W(64)
+    ) u_dec (
+        .dec_data      (ram_rdata[LINE_W-1:0]),
+        .dec_check     (ram_rdata[LINE_W+:LINE_CHECK_W]),
+        .dec_data_fixed(fixed),
+        .dec_single    (single),
+        .dec_double    (double)
+    );
 
     logic ram_word;
 
