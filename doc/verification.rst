@@ -676,6 +676,18 @@ inj_miss_tracker           A flipped bit in the tile record of the miss-tracker 
                            preloaded tile during its fill: the record fails its parity check
                            at completion, the tile is installed poisoned and a cause-11
                            record names it
+inj_miss_entry             A flipped bit in the cache-entry field of the same entry after its
+                           first read beat, so that the field names another resident, dirty
+                           entry: every line still reaches the victim's units, and the other
+                           tiles are written back exact
+inj_dc_wbuf_single,        A single-bit and a double-bit error in the first line of the only
+inj_dc_wbuf_double         tile written back, at the head of the depth cache's write buffer
+inj_map_line               A flipped bit in the line-access unit map word of a preloaded tile
+                           in every requester's copy: the tile is poisoned (cause 11)
+inj_surface_single         A flipped depth-base bit in one copy of an active surface entry:
+                           outvoted, counted once, no output change
+inj_codec_enc_double_draw  inj_codec_enc_double drawn under draw state 5: the cause-13
+                           record names draw 0
 abort_access_drain         A drain abort in mid-traffic with a packet held at the port, taken
                            in the first cycle that reads ABORT_DONE
 abort_access_discard       The same for a discarding abort, followed by a reset
@@ -1041,6 +1053,33 @@ frame figures were unchanged by the change: perf_frame_layers_d24s8 ran at
 1.94 samples per clock and perf_frame_planar_d32fs8 at 5.40 before and after,
 and planar_traffic_d24s8_4x and perf_frame_planar_d32fs8 both measured 26.1%
 compressed traffic before and after.
+
+9.4 Depth-cache containment scenes
+----------------------------------
+
+The checked line writes of the miss tracker, the write buffer's SECDED, the
+ordered HiZ poison request and the write-back record's draw index were run by
+the runner of ``make test-top`` on a testbench that ``make tb-build`` built
+from the RTL of this release. The record delay is counted from the corrupted
+read to the rise of ``IRQ_STATUS.FAULT``. The results are listed in the
+following table.
+
+==========================  ======  ==================================================
+Scene                       Result  Reason
+==========================  ======  ==================================================
+inj_miss_entry              pass    Entry 8 flipped to 0, a resident dirty entry.
+                                    Record in 8 cycles, the other tiles exact
+inj_miss_tracker            pass    Record in 8 cycles
+inj_dc_wbuf_single          pass    COUNTER 8 reads 1 after the flush
+inj_dc_wbuf_double          pass    Record in 10 cycles, the tile keeps its preloaded
+                                    image
+inj_map_line                pass    Record in 10 cycles, the tile poisoned
+inj_surface_single          pass    COUNTER 8 reads 1, no output change
+inj_codec_enc_double_draw   pass    Record in 11 cycles with draw index 0
+==========================  ======  ==================================================
+
+Every other inj_*, abort_* and faults_together scene passed on the same
+testbench (52 scenes), with every record of faults_together within 18 cycles.
 
 ==============================================================================
 10 Performance Scenes and Probes
