@@ -1777,11 +1777,10 @@ would add a stage to the hit path, which the hit-latency budget does not hold.
 The miss tracker's entries are flops that the tile-state lookup, the read
 request, the fill writer, the decoder feed and the completion all read in the
 cycle they select an entry, and a correcting decoder on each of those paths
-would add a stage to the fill. Only the cache entry that a line is written to
-is protected on the way. Each line write, from the buffer and from the
-decoder, checks the entry's record and takes the cache entry from the copy
-when the record fails, so a flip in the record never places a line in the
-units of another entry. The record is checked again when the fill completes,
+would add a stage to the fill, so the record is not corrected. Each line
+write, from the buffer and from the decoder, checks the entry's record and
+takes the cache entry from the copy when the record fails, so a flip in the
+record never places a line in the units of another entry. The record is checked again when the fill completes,
 and a failing record poisons the tile that the copy names.
 
 A failing word of the depth-cache write buffer withholds the strobes of the
