@@ -40,8 +40,12 @@ ARRAYS = {
     "map_free":    ("dup", FAULT_ECC_TAG),
     "dc_tag":      ("dup", FAULT_ECC_TAG),
     "miss":        ("tile parity", FAULT_ECC_TAG),
+    "miss_entry":  ("tile parity", FAULT_ECC_TAG),
+    "map_line":    ("tile parity", FAULT_ECC_TAG),
+    "surface":     ("secded", FAULT_ECC_TAG),
     "wbuf":        ("secded", FAULT_WB_ERROR),
     "codec_enc":   ("secded", FAULT_WB_ERROR),
+    "dc_wbuf":     ("secded", FAULT_WB_ERROR),
     "codec_field": ("secded", FAULT_WB_ERROR),
     "codec_dec":   ("secded", FAULT_ECC_DCACHE),
     "draw_state":  ("secded", FAULT_ECC_TAG),
@@ -145,7 +149,7 @@ def arm(model, item):
     elif spec["array"] == "codec_dec":
         if spec["key"] not in model.block_tiles or model.block_tiles[spec["key"]]["bad"]:
             raise SceneError("a decoder-buffer victim must be a well-formed preloaded block")
-    elif spec["array"] in ("wbuf", "codec_enc", "codec_field"):
+    elif spec["array"] in ("wbuf", "codec_enc", "codec_field", "dc_wbuf"):
         # the record carries the first byte address of the write request, which is the tile's
         low = high = low
         if spec["cause"]:
@@ -174,7 +178,7 @@ def arm(model, item):
         model.apb_write(REG_IRQ_ENABLE, IRQ_FAULT)
         model.fault_specs.append(spec["fault"])
     if spec["cause"] in (FAULT_ECC_DCACHE, FAULT_ECC_TTAB, FAULT_ECC_HIZ) or (
-            spec["cause"] and spec["array"] in ("dc_queue", "dc_queue_entry", "miss")):
+            spec["cause"] and spec["array"] in ("dc_queue", "dc_queue_entry", "miss", "miss_entry", "map_line")):
         model.poisoned_tiles.add(spec["key"])
     if spec["cause"] == FAULT_ECC_HIZ:
         if not model.hiz_built:
@@ -224,7 +228,7 @@ def settle(model):
 
         if spec["array"] == "wbuf" and spec["cause"]:
             lose_first_beat(model, spec, surface)
-        elif spec["array"] in ("codec_enc", "codec_field") and spec["cause"]:
+        elif spec["array"] in ("codec_enc", "codec_field", "dc_wbuf") and spec["cause"]:
             lose_first_beat(model, spec, surface, whole=True)
         elif spec["array"] == "codec_dec" and spec["cause"]:
             # memory keeps the block and the poisoned tile's state becomes RAW
@@ -233,7 +237,7 @@ def settle(model):
             zbuffer.depth[spec["tile_y"], spec["tile_x"]] = raw_depth
             zbuffer.stencil[spec["tile_y"], spec["tile_x"]] = raw_stencil
 
-        if spec["cause"] == 0 and spec["array"] in ("wbuf", "codec_enc", "codec_field"):
+        if spec["cause"] == 0 and spec["array"] in ("wbuf", "codec_enc", "codec_field", "dc_wbuf"):
             # write-back data is read during the flush, and the encoder reads a raw tile's beat twice
             model.ecc_after_flush = (1, 2 if spec["array"] == "codec_enc" else 1)
             continue
