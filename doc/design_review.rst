@@ -639,15 +639,17 @@ section 3. The depth-cache findings are listed in the following table.
      - Critical
      - Every HiZ update is forwarded by tile to each packet whose record read
        it follows, up to that packet's test, and the HiZ checker keeps a copy
-       of every record write. The depth-cache tag lookup still starts at the
-       tag stage, where an allocation is forwarded to the packet compared
-       behind it, and the tags checker compares every decision's match with
-       a fresh lookup and asserts one entry per tile. The early lookup from
-       the tile coordinates is not built.
+       of every record write. The depth-cache tag compare runs on the
+       descriptor in the cycle HiZ offers it, and every allocation, drop and
+       superseded entry is folded into the match of each descriptor compared
+       before it. The tags checker compares every decision's match with a
+       fresh lookup and asserts one entry per tile. The compare does not yet
+       start from the tile coordinates in the tile front's first cycle.
      - ``hiz_forward_gap1.scn``, ``hiz_forward_gap2.scn``,
        ``hiz_forward_gap3.scn``, ``hiz_same_tile_gaps.scn``,
-       ``dc_same_tile_gap1.scn`` to ``dc_same_tile_gap3.scn`` (one fill per
-       cold tile on TILES_FILLED), ``unit-hiz``, ``unit-cache`` random runs,
+       ``dc_same_tile_gap1.scn`` to ``dc_same_tile_gap3.scn`` and
+       ``dc_same_tile_run.scn`` (one fill per cold tile on TILES_FILLED),
+       ``unit-hiz``, ``unit-cache`` random runs,
        depth-cache tags checker
      - HiZ part passes; open for the early depth-cache lookup
    * - H2

@@ -268,7 +268,15 @@ event from the port with the pipeline-empty and quad-count conditions and
 drives the invalidate and clear handshakes and the table broadcast.
 
 The data stage reads a store entry by index, and the data arrives exactly two
-cycles later (``STORE_RD_LAT``). The read frees the entry. The store and the
+cycles later (``STORE_RD_LAT``). The read frees the entry. The four newest
+entries are also held in a forward window of flops beside the RAM. A read that
+finds its index there is answered one cycle after the read on
+``front_split_store_fwd_valid`` and ``front_split_store_fwd_data``, and its RAM
+copy is dropped unchecked, so a packet that reaches an empty hit queue soon
+after it was written skips the RAM round trip. The newest match wins, because
+an index that was freed and allocated again can still sit in an older place.
+The window has no code. An error in the RAM copy of a forwarded entry is
+neither used nor reported. The store and the
 two side RAMs below are written one cycle after the entry is allocated, so that
 the new index reaches the descriptor without driving the address pins of every
 RAM macro. No entry is read that early. A HiZ cull frees
@@ -400,6 +408,13 @@ it, measured by ``make unit-hiz``, and 7 cycles after its packet is accepted.
 The tag stage takes one descriptor per cycle. A marker gets one ring entry and
 nothing else. A tile packet gets as many consecutive ring entries as it has
 quads, starting at the tag the tracker offers, and its tile is looked up. The
+tag compare runs on the descriptor in the cycle HiZ offers it, from HiZ's last
+stage or its output queue, and the match is registered with the descriptor.
+The decision, the ring allocation and the queue push follow in the next
+cycle. An allocation, a drop or a superseded entry of the deciding cycle is
+folded into the match being registered, and a drop, a superseded entry or a
+key parity failure into the match that waits for the decision, so the match
+always equals a fresh lookup, which the tags checker asserts. The
 outcomes are listed in the following table.
 
 ===================================================  ============================
@@ -631,9 +646,10 @@ The queue holds one report per tag entry plus 30 (62 in the 16 KB build, 158
 in the 64 KB build) and never refuses one. HiZ gives a waiting report priority over
 descriptors, so while the queue holds a report no new descriptor passes HiZ's
 request choice. Only the descriptors already between that point and the tag
-stage's allocation can then take entries, at most 28 of them (HiZ lookup 2,
-in-order queue 16, record pipeline and output queue 8, tag stage 2), plus two
-taken while the first report of a run is on its way to the port. Each exact
+stage's allocation can then take entries, at most 27 of them (HiZ lookup 2,
+in-order queue 16, record pipeline and output queue 8, tag stage 1), plus two
+taken while the first report of a run is on its way to the port, and one
+place is spare. Each exact
 report empties an entry that was resident when the run started or was taken
 since, so a run of queued reports never exceeds that depth. The report
 checker asserts that a report always finds room and that a queued report is
@@ -707,14 +723,14 @@ way and for fills in flight, and signals done once the tag array is empty.
 The data stage reads the packet store once per packet and splits the quad
 mask in ascending quad index, two quads per cycle up to 4x and one at 8x. The
 tag of a quad is the first tag plus the rank of the quad in the mask. Each
-queue has its own packet contexts. The hit queue is popped when its store
-entry is read, and up to four of its packets are held, so the next entry is
-read while the current packet is split and packets follow each other with no
-gap. The miss queue has one context and keeps its head until the last quad
-of the packet is granted, because the tag stage sends a later packet of the
-same tile to the hit queue as soon as the miss queue holds none. The single
-store read port goes to the miss queue when the hit queue still has a packet
-to split, and otherwise to the older head.
+queue has its own four packet contexts. Each queue is popped when its store
+entry is read, so the next entry is read while the current packet is split
+and packets of either queue follow each other with no gap once their tiles
+are resident. A miss-queue packet is reported to the tag stage
+(``split_cache_miss_done_valid`` with its cache entry) only when its last quad
+is granted, and the tag entry counts it as queued until then, because the tag
+stage sends a later packet of the same tile to the hit queue as soon as none
+is queued. The single store read port goes to the older head.
 
 Each quad is offered to the tracker for a hazard check and a late slot. The
 tracker answers in the same cycle. A granted lane moves on, a refused lane

@@ -639,6 +639,8 @@ faults_together            Every fault source with an injection hook, AXI read a
 dc_same_tile_gap1 to 3     Packets for one cold depth tile one, two and three cycles apart at
                            the tag stage with its HiZ line resident, one fill per tile
                            checked on TILES_FILLED
+dc_same_tile_run           Three packets for one cold depth tile back to back, then two cold
+                           tiles alternating five times, one fill per tile checked
 inj_fill_buf_two_words     One flipped bit in each of two 64-bit words of a fill-buffer line,
                            both corrected
 hiz_same_tile_gaps         Same-tile packets back to back and one or two offers apart
@@ -1099,6 +1101,17 @@ late_cache_rd           Depth-cache bank accepts a late line read
 cbe                     Color back end accepts a report
 cache_mem_rd            Memory interface accepts a depth-cache fill request
 ======================  =======================================================
+
+The latency probe of a ``latency`` item also prints ``MEASURE latency_stages``,
+the cycle after the accept at which each of the following first happens:
+the descriptor leaves the tile front (``front_hiz_desc``), the tag stage takes
+it (``hiz_cache_desc``), a queue head is offered (``cache_split_head``), the
+split reads the packet store (``split_store_read``), the early test takes a
+quad (``split_early``), the tracker takes its result (``early_order_result``)
+and ``shd_issue_valid`` rises. The queues are empty, so each figure belongs to
+the probed packet. A probe bound into the split prints ``PROBE miss_queue``,
+the miss-queue packets completed and the cycles in which a miss packet with a
+resident tile waited at the split while the split offered no quad.
 
 The internal cover points added by the probes are listed in the following
 table. Each prints a ``COVER`` line like the testbench's own.

@@ -202,6 +202,8 @@ module wz_top
   logic [STORE_IDX_W-1:0]           split_front_store_rd_idx;
   wz_store_entry_t                  front_split_store_rd_data;
   logic                             front_split_store_rd_poisoned;
+  logic                             front_split_store_fwd_valid;
+  wz_store_entry_t                  front_split_store_fwd_data;
   logic                             split_cache_poison_valid;
   logic                             cache_fault_valid;
   logic                             cache_fault_ready;
@@ -267,6 +269,8 @@ module wz_top
   logic [LANES-1:0]                 cache_split_head_valid;
   wz_grant_t [LANES-1:0]            cache_split_head;
   logic [LANES-1:0]                 split_cache_head_pop;
+  logic                             split_cache_miss_done_valid;
+  logic [CACHE_ENTRY_W-1:0]         split_cache_miss_done_entry;
 
   logic [LANES-1:0]                 split_order_hz_valid;
   wz_hazard_req_t [LANES-1:0]       split_order_hz_req;
@@ -487,6 +491,8 @@ module wz_top
       .split_front_store_rd_valid  (split_front_store_rd_valid),
       .split_front_store_rd_idx    (split_front_store_rd_idx),
       .front_split_store_rd_data   (front_split_store_rd_data),
+      .front_split_store_fwd_valid (front_split_store_fwd_valid),
+      .front_split_store_fwd_data  (front_split_store_fwd_data),
       .front_split_store_rd_poisoned(front_split_store_rd_poisoned),
       .early_front_release_valid   (early_front_release_valid),
       .early_front_release_draw    (early_front_release_draw),
@@ -631,6 +637,8 @@ module wz_top
       .cache_split_head_valid      (cache_split_head_valid),
       .cache_split_head            (cache_split_head),
       .split_cache_head_pop        (split_cache_head_pop),
+      .split_cache_miss_done_valid (split_cache_miss_done_valid),
+      .split_cache_miss_done_entry (split_cache_miss_done_entry),
       .early_cache_rd_valid        (early_cache_rd_valid),
       .early_cache_rd_req          (early_cache_rd_req),
       .cache_early_rd_ready        (cache_early_rd_ready),
@@ -764,10 +772,14 @@ module wz_top
       .cache_split_head_valid    (cache_split_head_valid),
       .cache_split_head          (cache_split_head),
       .split_cache_head_pop      (split_cache_head_pop),
+      .split_cache_miss_done_valid(split_cache_miss_done_valid),
+      .split_cache_miss_done_entry(split_cache_miss_done_entry),
       .order_all_ring_head       (order_all_ring_head),
       .split_front_store_rd_valid(split_front_store_rd_valid),
       .split_front_store_rd_idx  (split_front_store_rd_idx),
       .front_split_store_rd_data (front_split_store_rd_data),
+      .front_split_store_fwd_valid(front_split_store_fwd_valid),
+      .front_split_store_fwd_data(front_split_store_fwd_data),
       .front_split_store_rd_poisoned(front_split_store_rd_poisoned),
       .split_cache_poison_valid  (split_cache_poison_valid),
       .split_cache_poison_entry  (split_cache_poison_entry),

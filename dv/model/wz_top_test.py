@@ -561,6 +561,9 @@ def main():
         if latencies:
             print("early-test hit latency %-23s %d cycles (target %d)" % (result["name"], max(latencies),
                                                                          TARGET_LATENCY))
+            for measure in result["measures"]:
+                if measure.startswith("latency_stages "):
+                    print("    first cycle of each stage after the accept:%s" % measure[len("latency_stages"):])
     for result in results:
         if result.get("spc_target", 0) > TARGET_SAMPLES_PER_CLOCK:
             figures = re.findall(r"samples_per_clock ([0-9.]+)", " ".join(result["measures"]))

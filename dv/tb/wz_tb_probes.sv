@@ -11,6 +11,9 @@ module wz_tb_probes
     input logic             rst_n,
     input logic             rast_pkt_valid,
     input logic             rast_pkt_ready,
+    input logic             front_hiz_desc_valid,
+    input logic             hiz_front_desc_ready,
+    input logic             split_front_store_rd_valid,
     input logic             hiz_cache_desc_valid,
     input logic             cache_hiz_desc_ready,
     input logic             cache_order_alloc_valid,
@@ -190,6 +193,64 @@ module wz_tb_probes
   end
 
   // ===========================================================================
+  // Latency probe stages
+  // ===========================================================================
+
+  // Cycle of the first event of each stage after the probed packet was accepted, with
+  // empty queues, so that the latency figure can be split by stage
+  localparam int Stamps = 7;
+
+  string             stamp_name [Stamps];
+  int                stamp_cycle[Stamps];
+  bit                stamp_seen [Stamps];
+  logic [Stamps-1:0] stamp_event;
+
+  initial begin
+    stamp_name = '{
+        "front_hiz_desc",
+        "hiz_cache_desc",
+        "cache_split_head",
+        "split_store_read",
+        "split_early",
+        "early_order_result",
+        "shd_issue"
+    };
+    stamp_seen = '{default: 0};
+  end
+
+  assign stamp_event = {
+    shd_issue_valid,
+    |early_order_result_valid && order_early_result_ready,
+    split_early_valid && early_split_ready,
+    split_front_store_rd_valid,
+    |cache_split_head_valid,
+    hiz_cache_desc_valid && cache_hiz_desc_ready,
+    front_hiz_desc_valid && hiz_front_desc_ready
+  };
+
+  always @(posedge clk) begin
+    if (!wz_tb_pkg::probe_armed || !wz_tb_pkg::probe_accepted) begin
+      stamp_seen = '{default: 0};
+    end else begin
+      for (int s = 0; s < Stamps; s++) begin
+        if (stamp_event[s] && !stamp_seen[s]) begin
+          stamp_seen[s]  = 1'b1;
+          stamp_cycle[s] = int'(wz_tb_pkg::cycle - wz_tb_pkg::probe_accept_cycle);
+        end
+      end
+    end
+  end
+
+  function automatic string stamp_report();
+    string text;
+    text = "";
+    for (int s = 0; s < Stamps; s++) begin
+      text = {text, $sformatf(" %s %0s", stamp_name[s], stamp_seen[s] ? $sformatf("%0d", stamp_cycle[s]) : "-")};
+    end
+    return text;
+  endfunction
+
+  // ===========================================================================
   // Report
   // ===========================================================================
 
@@ -285,6 +346,56 @@ module wz_tb_bank_probe
 endmodule
 
 bind wz_depth_cache wz_tb_bank_probe u_bank_probe (.*);
+
+// =============================================================================
+// Miss-queue gaps
+// =============================================================================
+
+// Cycles in which a miss-queue packet whose tile is resident waits at the split and
+// the split offers no quad at all, over the same window
+module wz_tb_miss_probe (
+    input logic clk,
+    input logic rst_n,
+    input logic miss_waiting,
+    input logic split_offering,
+    input logic miss_done
+);
+
+  longint unsigned idle   [2];
+  longint unsigned packets[2];
+
+  initial begin
+    idle    = '{default: 0};
+    packets = '{default: 0};
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int w = 0; w < 2; w++) begin
+        if (w == 0 || (wz_tb_pkg::measuring && wz_tb_pkg::measure_started)) begin
+          idle[w] += longint'(miss_waiting && !split_offering);
+          packets[w] += longint'(miss_done);
+        end
+      end
+    end
+  end
+
+  final begin
+    int w;
+    w = (packets[1] != 0) ? 1 : 0;
+    $display("PROBE miss_queue packets %0d idle_cycles %0d per_packet %0.2f", packets[w], idle[w],
+             (packets[w] == 0) ? 0.0 : real'(idle[w]) / real'(packets[w]));
+  end
+
+endmodule
+
+bind wz_quad_split wz_tb_miss_probe u_miss_probe (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .miss_waiting  (cache_split_head_valid[1] || front_valid[1]),
+    .split_offering(select_valid),
+    .miss_done     (advance[1])
+);
 
 // =============================================================================
 // Internal cover points

@@ -681,6 +681,7 @@ module wz_tb_top
   task automatic report_probe();
     if (probe_armed && u_shader.probe_done) begin
       $display("MEASURE latency %0d cycles", u_shader.probe_latency);
+      $display("MEASURE latency_stages%s", u_dut.u_probes.stamp_report());
       probe_armed = 1'b0;
       u_shader.force_ready = 1'b0;
     end else if (probe_armed && probe_accepted) begin

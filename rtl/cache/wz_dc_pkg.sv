@@ -35,8 +35,8 @@ package wz_dc_pkg;
   localparam int unsigned WQ_COUNT_W = $clog2(DC_WRITE_QUEUE + 1);
 
   // Descriptors that can sit between HiZ's request choice and the tag stage's allocation:
-  // HiZ lookup (2), in-order queue (16), record pipeline and output queue (8), tag stage (2),
-  // and two taken while the first exact report of a run is on its way to the port
+  // HiZ lookup (2), in-order queue (16), record pipeline and output queue (8), tag stage (1),
+  // two taken while the first exact report of a run is on its way to the port, and one spare
   localparam int unsigned REPORT_BACKLOG = 30;
 
   localparam int unsigned LINE_WORDS = LINE_W / 64;

@@ -33,6 +33,8 @@ module wz_dc_queues
     output logic      [LANES-1:0] cache_split_head_valid,
     output wz_grant_t [LANES-1:0] cache_split_head,
     input  logic      [LANES-1:0] split_cache_head_pop,
+    input  logic                     split_cache_miss_done_valid,
+    input  logic [CACHE_ENTRY_W-1:0] split_cache_miss_done_entry,
 
     // Uncorrectable head when popped, and the tile it poisons
     output logic                              queue_corrected,
@@ -273,8 +275,10 @@ module wz_dc_queues
         (q == 0 || tile_lost[q] || tags_all_resident[grant.cache_entry[EntryW-1:0]]);
   end
 
-  assign queue_tags_miss_pop = split_cache_head_pop[1] && out_valid[1] && !tile_lost[1];
-  assign queue_tags_miss_pop_entry = cache_split_head[1].cache_entry;
+  // A miss packet stays counted at its tag entry until the data stage has granted its
+  // last quad, not only until it leaves the queue
+  assign queue_tags_miss_pop = split_cache_miss_done_valid;
+  assign queue_tags_miss_pop_entry = split_cache_miss_done_entry;
   assign queue_corrected = |fix_corrected;
 
   // ===========================================================================

@@ -232,11 +232,13 @@ module wz_dc_tags
   end
 
   // ===========================================================================
-  // Stage 1: descriptor register and tag compare
+  // Stage 1: tag compare on the arriving descriptor
   // ===========================================================================
 
-  logic                   s1_valid_q;
-  wz_desc_t               desc_s1_q;
+  // The compare runs in the cycle HiZ offers the descriptor from its last stage, so the tag
+  // stage adds one cycle after HiZ. An allocation or drop in that cycle is folded in below.
+  logic                   s1_valid;
+  wz_desc_t               desc_s1;
   logic                   s1_advance;
   logic     [   KeyW-1:0] key_s1;
   logic     [Entries-1:0] cam_match_s1;
@@ -256,24 +258,12 @@ module wz_dc_tags
   logic     [Entries-1:0] leave_onehot;
   logic     [Entries-1:0] supersede_onehot;
 
-  assign cache_front_desc_ready = out_of_reset_q && (!s1_valid_q || s1_advance);
-  assign s1_advance = s1_valid_q && (!s2_valid_q || s2_advance);
+  assign s1_valid = front_cache_desc_valid;
+  assign desc_s1 = front_cache_desc;
+  assign cache_front_desc_ready = out_of_reset_q && (!s2_valid_q || s2_advance);
+  assign s1_advance = s1_valid && cache_front_desc_ready;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      s1_valid_q <= 1'b0;
-    end else if (cache_front_desc_ready) begin
-      s1_valid_q <= front_cache_desc_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cache_front_desc_ready && front_cache_desc_valid) begin
-      desc_s1_q <= front_cache_desc;
-    end
-  end
-
-  assign key_s1 = {desc_s1_q.surface, desc_s1_q.tile_x, desc_s1_q.tile_y};
+  assign key_s1 = {desc_s1.surface, desc_s1.tile_x, desc_s1.tile_y};
   assign key_s2 = {desc_s2_q.surface, desc_s2_q.tile_x, desc_s2_q.tile_y};
 
   always_comb begin
@@ -332,7 +322,7 @@ module wz_dc_tags
 
   always_ff @(posedge clk) begin
     if (s1_advance) begin
-      desc_s2_q  <= desc_s1_q;
+      desc_s2_q  <= desc_s1;
       index_s2_q <= (alloc_now && alloc_key_match) ? alloc_entry : cam_index_s1;
     end
     if (cache_order_alloc_valid && order_cache_alloc_ready) begin
@@ -887,7 +877,7 @@ module wz_dc_tags
     end
   end
 
-  assign tags_idle = !s1_valid_q && !s2_valid_q && victim_idle && notify_idle && !(|ent_refill_q) &&
+  assign tags_idle = !s1_valid && !s2_valid_q && victim_idle && notify_idle && !(|ent_refill_q) &&
       !(|ent_has_successor_q);
 
 `ifndef SYNTHESIS

@@ -29,6 +29,8 @@ module wz_depth_cache
     output logic      [LANES-1:0] cache_split_head_valid,
     output wz_grant_t [LANES-1:0] cache_split_head,
     input  logic      [LANES-1:0] split_cache_head_pop,
+    input  logic                     split_cache_miss_done_valid,
+    input  logic [CACHE_ENTRY_W-1:0] split_cache_miss_done_entry,
 
     // Early lanes
     input  logic            [LANES-1:0] early_cache_rd_valid,
@@ -406,6 +408,8 @@ module wz_depth_cache
       .cache_split_head_valid   (cache_split_head_valid),
       .cache_split_head         (cache_split_head),
       .split_cache_head_pop     (split_cache_head_pop),
+      .split_cache_miss_done_valid(split_cache_miss_done_valid),
+      .split_cache_miss_done_entry(split_cache_miss_done_entry),
       .queue_corrected          (queue_corrected),
       .queue_fault_valid        (queue_fault_valid),
       .queue_fault              (queue_fault),

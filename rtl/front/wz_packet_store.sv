@@ -22,6 +22,8 @@ module wz_packet_store
     output wz_store_entry_t                   store_rd_data,
     output logic                              store_rd_single,
     output logic                              store_rd_double,
+    output logic                              store_fwd_valid,
+    output wz_store_entry_t                   store_fwd_data,
     input  logic                              store_free_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // high index bits are zero below 512 entries
     input  logic            [STORE_IDX_W-1:0] store_free_idx
@@ -183,6 +185,62 @@ module wz_packet_store
   assign read_word = read_raw;
 
   // ===========================================================================
+  // Forward window
+  // ===========================================================================
+
+  // The newest entries are also held in flops, so a read of one of them returns its data
+  // a cycle early on store_fwd_data. The newest match wins, because an index that was
+  // freed and allocated again can still sit in an older place. The window has no code,
+  // and the RAM copy of a forwarded read is neither used nor checked.
+  localparam int unsigned FwdDepth = 4;
+
+  logic            [FwdDepth-1:0]           fwd_valid_q;
+  logic            [FwdDepth-1:0][IdxW-1:0] fwd_idx_q;
+  wz_store_entry_t [FwdDepth-1:0]           fwd_data_q;
+  logic                                     fwd_hit;
+  wz_store_entry_t                          fwd_pick;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fwd_valid_q <= '0;
+    end else if (store_alloc_valid) begin
+      fwd_valid_q <= {fwd_valid_q[FwdDepth-2:0], 1'b1};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store_alloc_valid) begin
+      fwd_idx_q  <= {fwd_idx_q[FwdDepth-2:0], alloc_idx};
+      fwd_data_q <= {fwd_data_q[FwdDepth-2:0], store_alloc_data};
+    end
+  end
+
+  always_comb begin
+    fwd_hit  = 1'b0;
+    fwd_pick = fwd_data_q[0];
+    for (int place = FwdDepth - 1; place >= 0; place--) begin
+      if (fwd_valid_q[place] && fwd_idx_q[place] == store_rd_idx[IdxW-1:0]) begin
+        fwd_hit  = 1'b1;
+        fwd_pick = fwd_data_q[place];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_fwd_valid <= 1'b0;
+    end else begin
+      store_fwd_valid <= store_rd_valid && fwd_hit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (store_rd_valid && fwd_hit) begin
+      store_fwd_data <= fwd_pick;
+    end
+  end
+
+  // ===========================================================================
   // Decode stage
   // ===========================================================================
 
@@ -227,8 +285,8 @@ module wz_packet_store
       store_rd_single <= 1'b0;
       store_rd_double <= 1'b0;
     end else begin
-      store_rd_single <= read_valid_q && (|word_single);
-      store_rd_double <= read_valid_q && (|word_double);
+      store_rd_single <= read_valid_q && !store_fwd_valid && (|word_single);
+      store_rd_double <= read_valid_q && !store_fwd_valid && (|word_double);
     end
   end
 

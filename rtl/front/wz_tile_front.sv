@@ -32,6 +32,8 @@ module wz_tile_front
     input  logic            [STORE_IDX_W-1:0]                 split_front_store_rd_idx,
     output wz_store_entry_t                                   front_split_store_rd_data,
     output logic                                              front_split_store_rd_poisoned,
+    output logic                                              front_split_store_fwd_valid,
+    output wz_store_entry_t                                   front_split_store_fwd_data,
     input  logic            [      LANES-1:0]                 early_front_release_valid,
     input  logic            [      LANES-1:0][DRAW_IDX_W-1:0] early_front_release_draw,
     input  logic            [      LANES-1:0]                 order_front_release_valid,
@@ -309,6 +311,8 @@ module wz_tile_front
       .store_rd_data    (front_split_store_rd_data),
       .store_rd_single  (store_rd_single),
       .store_rd_double  (store_rd_double),
+      .store_fwd_valid  (front_split_store_fwd_valid),
+      .store_fwd_data   (front_split_store_fwd_data),
       .store_free_valid (hiz_front_cull_valid),
       .store_free_idx   (hiz_front_cull_store_idx)
   );

@@ -17,11 +17,17 @@ module wz_quad_split
     output logic      [LANES-1:0] split_cache_head_pop,
     input  logic      [TAG_W-1:0] order_all_ring_head,
 
+    // Miss-queue packet fully granted
+    output logic                     split_cache_miss_done_valid,
+    output logic [CACHE_ENTRY_W-1:0] split_cache_miss_done_entry,
+
     // Packet store
     output logic                              split_front_store_rd_valid,
     output logic            [STORE_IDX_W-1:0] split_front_store_rd_idx,
     input  wz_store_entry_t                   front_split_store_rd_data,
     input  logic                              front_split_store_rd_poisoned,
+    input  logic                              front_split_store_fwd_valid,
+    input  wz_store_entry_t                   front_split_store_fwd_data,
 
     // Tile poisoned by a packet-store error
     output logic                     split_cache_poison_valid,
@@ -72,12 +78,12 @@ module wz_quad_split
   // Packet contexts
   // ===========================================================================
 
-  // The hit queue is popped when its store entry is read, so up to four packets are
-  // read ahead and the next one is loaded before the current one is split. The miss
-  // queue keeps its head until the last quad is granted, because the tag stage sends
-  // later packets of that tile to the hit queue once the miss queue has none.
-  function automatic logic [CtxW-1:0] ctx_next(input int queue, input logic [CtxW-1:0] index);
-    if (queue == MISS || index == CtxW'(Contexts - 1)) return '0;
+  // Each queue is popped when its store entry is read, so up to four packets per queue
+  // are read ahead and the next one is loaded before the current one is split. A miss
+  // packet is reported done only when its last quad is granted, because the tag stage
+  // sends later packets of that tile to the hit queue once it has none queued.
+  function automatic logic [CtxW-1:0] ctx_next(input logic [CtxW-1:0] index);
+    if (index == CtxW'(Contexts - 1)) return '0;
     return index + 1'b1;
   endfunction
 
@@ -93,8 +99,12 @@ module wz_quad_split
   logic            [    Queues-1:0][      CtxW-1:0]                 ctx_back_q;
   logic            [    Queues-1:0]                                 ctx_refused_q;
 
-  // Store reads in flight
+  // Store reads in flight. A read served from the store's forward window arrives one
+  // cycle early, and its RAM copy is dropped.
   logic            [STORE_RD_LAT:1]                                 read_valid_q;
+  logic                                                             read_fast_q;
+  logic                                                             fast_arrive;
+  logic                                                             slow_arrive;
   logic            [STORE_RD_LAT:1]                                 read_queue_q;
   logic            [STORE_RD_LAT:1][      CtxW-1:0]                 read_ctx_q;
 
@@ -108,23 +118,35 @@ module wz_quad_split
   wz_store_entry_t [    Queues-1:0]                                 front_data;
   logic            [    Queues-1:0]                                 front_data_bad;
 
+  assign fast_arrive = read_valid_q[1] && front_split_store_fwd_valid;
+  assign slow_arrive = read_valid_q[STORE_RD_LAT] && !read_fast_q;
+
   always_comb begin
     for (int queue = 0; queue < Queues; queue++) begin
       logic [CtxW-1:0] front;
+      logic            front_fast;
+      logic            front_slow;
       front = ctx_front_q[queue];
+      front_fast = fast_arrive && read_queue_q[1] == queue[0] && read_ctx_q[1] == front;
+      front_slow = slow_arrive && read_queue_q[STORE_RD_LAT] == queue[0] && read_ctx_q[STORE_RD_LAT] == front;
       front_valid[queue] = ctx_valid_q[queue][front];
-      front_arriving[queue] = read_valid_q[STORE_RD_LAT] && read_queue_q[STORE_RD_LAT] == queue[0]
-                           && read_ctx_q[STORE_RD_LAT] == front;
+      front_arriving[queue] = front_fast || front_slow;
       front_ready[queue] = front_valid[queue] && (ctx_loaded_q[queue][front] || front_arriving[queue]);
       front_grant[queue] = ctx_grant_q[queue][front];
       front_mask[queue] = ctx_mask_q[queue][front];
       front_tag[queue] = ctx_tag_q[queue][front];
       front_tag_next[queue] = ctx_tag_next_q[queue][front];
-      front_data[queue] = front_arriving[queue] ? front_split_store_rd_data : ctx_data_q[queue][front];
-      front_data_bad[queue] = front_arriving[queue] ? front_split_store_rd_poisoned : ctx_data_bad_q[queue][front];
+      if (front_fast) begin
+        front_data[queue]     = front_split_store_fwd_data;
+        front_data_bad[queue] = 1'b0;
+      end else if (front_slow) begin
+        front_data[queue]     = front_split_store_rd_data;
+        front_data_bad[queue] = front_split_store_rd_poisoned;
+      end else begin
+        front_data[queue]     = ctx_data_q[queue][front];
+        front_data_bad[queue] = ctx_data_bad_q[queue][front];
+      end
     end
-    // the miss head stays offered until it is popped
-    front_ready[MISS] = front_ready[MISS] && cache_split_head_valid[MISS];
   end
 
   // ===========================================================================
@@ -142,9 +164,8 @@ module wz_quad_split
       read_want[queue] = cache_split_head_valid[queue] && !ctx_valid_q[queue][ctx_back_q[queue]];
     end
 
-    // The miss queue reads only with nothing left to split, so it goes first whenever
-    // the hit queue still has a packet, and otherwise the older head goes first
-    miss_first = front_valid[HIT] || (head_age[MISS] < head_age[HIT]);
+    // older head first
+    miss_first = head_age[MISS] < head_age[HIT];
     read_take  = '0;
     if (read_want[MISS] && (miss_first || !read_want[HIT])) begin
       read_take[MISS] = 1'b1;
@@ -160,8 +181,10 @@ module wz_quad_split
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_valid_q <= '0;
+      read_fast_q  <= 1'b0;
     end else begin
       read_valid_q <= {read_valid_q[STORE_RD_LAT-1:1], |read_take};
+      read_fast_q  <= fast_arrive;
     end
   end
 
@@ -396,8 +419,10 @@ module wz_quad_split
     end
   end
 
-  assign split_cache_head_pop[HIT]  = read_take[HIT];
-  assign split_cache_head_pop[MISS] = advance[MISS];
+  assign split_cache_head_pop = read_take;
+
+  assign split_cache_miss_done_valid = advance[MISS] && desc_uses_tile(front_grant[MISS].desc);
+  assign split_cache_miss_done_entry = front_grant[MISS].cache_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -411,14 +436,17 @@ module wz_quad_split
         if (read_take[queue]) begin
           ctx_valid_q[queue][ctx_back_q[queue]]  <= 1'b1;
           ctx_loaded_q[queue][ctx_back_q[queue]] <= 1'b0;
-          ctx_back_q[queue]                      <= ctx_next(queue, ctx_back_q[queue]);
+          ctx_back_q[queue]                      <= ctx_next(ctx_back_q[queue]);
         end
-        if (read_valid_q[STORE_RD_LAT] && read_queue_q[STORE_RD_LAT] == queue[0]) begin
+        if (slow_arrive && read_queue_q[STORE_RD_LAT] == queue[0]) begin
           ctx_loaded_q[queue][read_ctx_q[STORE_RD_LAT]] <= 1'b1;
+        end
+        if (fast_arrive && read_queue_q[1] == queue[0]) begin
+          ctx_loaded_q[queue][read_ctx_q[1]] <= 1'b1;
         end
         if (advance[queue]) begin
           ctx_valid_q[queue][ctx_front_q[queue]] <= 1'b0;
-          ctx_front_q[queue]                     <= ctx_next(queue, ctx_front_q[queue]);
+          ctx_front_q[queue]                     <= ctx_next(ctx_front_q[queue]);
         end
 
         // A context that reaches the ring head is tried again even if it was refused
@@ -465,9 +493,13 @@ module wz_quad_split
           ctx_tag_next_q[queue][ctx_front_q[queue]] <= ring_step(front_tag_next[queue], 2'd1);
         end
       end
-      if (read_valid_q[STORE_RD_LAT] && read_queue_q[STORE_RD_LAT] == queue[0]) begin
+      if (slow_arrive && read_queue_q[STORE_RD_LAT] == queue[0]) begin
         ctx_data_q[queue][read_ctx_q[STORE_RD_LAT]]     <= front_split_store_rd_data;
         ctx_data_bad_q[queue][read_ctx_q[STORE_RD_LAT]] <= front_split_store_rd_poisoned;
+      end
+      if (fast_arrive && read_queue_q[1] == queue[0]) begin
+        ctx_data_q[queue][read_ctx_q[1]]     <= front_split_store_fwd_data;
+        ctx_data_bad_q[queue][read_ctx_q[1]] <= 1'b0;
       end
     end
   end
@@ -484,7 +516,7 @@ module wz_quad_split
   assign arriving_grant    = ctx_grant_q[read_queue_q[STORE_RD_LAT]][read_ctx_q[STORE_RD_LAT]];
   assign arriving_has_tile = desc_uses_tile(arriving_grant.desc);
 
-  assign store_poison_now = read_valid_q[STORE_RD_LAT] && front_split_store_rd_poisoned && arriving_has_tile;
+  assign store_poison_now = slow_arrive && front_split_store_rd_poisoned && arriving_has_tile;
   assign store_poison_entry_now = arriving_grant.cache_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin

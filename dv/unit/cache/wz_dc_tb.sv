@@ -33,6 +33,9 @@ module wz_dc_tb;
   logic            [     LANES-1:0]                    cache_split_head_valid;
   wz_grant_t       [     LANES-1:0]                    cache_split_head;
   logic            [     LANES-1:0]                    split_cache_head_pop;
+  logic                                                split_cache_miss_done_valid;
+  logic            [CACHE_ENTRY_W-1:0]                 split_cache_miss_done_entry;
+
   logic            [     LANES-1:0]                    early_cache_rd_valid;
   wz_line_rd_req_t [     LANES-1:0]                    early_cache_rd_req;
   logic            [     LANES-1:0]                    cache_early_rd_ready;
@@ -98,6 +101,10 @@ module wz_dc_tb;
   logic                                                cache_ctrl_tile_written;
   logic                                                cache_ctrl_idle;
 
+  // The stage model takes a packet whole, so a miss packet is done when it is popped
+  assign split_cache_miss_done_valid = split_cache_head_pop[1] && desc_uses_tile(cache_split_head[1].desc);
+  assign split_cache_miss_done_entry = cache_split_head[1].cache_entry;
+
   wz_depth_cache #(
       .MSAA_MAX       (MSAA_MAX),
       .QUADS_IN_FLIGHT(QUADS_IN_FLIGHT),
@@ -116,6 +123,8 @@ module wz_dc_tb;
       .cache_split_head_valid      (cache_split_head_valid),
       .cache_split_head            (cache_split_head),
       .split_cache_head_pop        (split_cache_head_pop),
+      .split_cache_miss_done_valid (split_cache_miss_done_valid),
+      .split_cache_miss_done_entry (split_cache_miss_done_entry),
       .early_cache_rd_valid        (early_cache_rd_valid),
       .early_cache_rd_req          (early_cache_rd_req),
       .cache_early_rd_ready        (cache_early_rd_ready),

@@ -60,6 +60,8 @@ module wz_tile_front_tb;
   logic            [ DRAW_IDX_W-1:0]                 cull_draw;
   logic                                              front_idle;
   logic                                              rd_poisoned;
+  logic                                              fwd_valid;
+  wz_store_entry_t                                   fwd_data;
   logic                                              fault_valid;
   logic                                              fault_ready;
   wz_fault_rec_t                                     fault;
@@ -96,6 +98,8 @@ module wz_tile_front_tb;
       .split_front_store_rd_idx    (rd_idx),
       .front_split_store_rd_data   (rd_data),
       .front_split_store_rd_poisoned(rd_poisoned),
+      .front_split_store_fwd_valid (fwd_valid),
+      .front_split_store_fwd_data  (fwd_data),
       .early_front_release_valid   (early_release_valid),
       .early_front_release_draw    (early_release_draw),
       .order_front_release_valid   (order_release_valid),
@@ -564,6 +568,11 @@ module wz_tile_front_tb;
   bit                    snap_single;
   bit                    snap_double;
   int                    read_pipe_flips    [StoreRdLat+1];
+  bit                    read_pipe_fwd      [StoreRdLat+1];
+  bit                    snap_fwd_valid;
+  wz_store_entry_t       snap_fwd_data;
+  int                    newest_idx[$];
+  int unsigned           forwarded_reads = 0;
   wz_fault_rec_t         read_pipe_owner    [StoreRdLat+1];
   wz_fault_rec_t         faults_expected    [           $];
   bit                    snap_poisoned;
@@ -592,6 +601,7 @@ module wz_tile_front_tb;
     release_q.delete();
     store_model.delete();
     for (int i = 0; i <= StoreRdLat; i++) read_pipe_valid[i] = 0;
+    newest_idx.delete();
     faults_expected.delete();
     cache_done_armed = 0;
     ttab_done_armed = 0;
@@ -766,6 +776,8 @@ module wz_tile_front_tb;
     snap_clear_take  = clear_valid & clear_ready;
     snap_clear_cmd   = clear_cmd;
     snap_rd_data     = rd_data;
+    snap_fwd_valid   = fwd_valid;
+    snap_fwd_data    = fwd_data;
     snap_idle        = front_idle;
     snap_single      = u_dut.store_rd_single;
     snap_double      = u_dut.store_rd_double;
@@ -781,8 +793,24 @@ module wz_tile_front_tb;
     wz_desc_t got;
     expect_t e;
     int unsigned releases;
-    // Store read data of the read issued two cycles ago
-    if (read_pipe_valid[StoreRdLat]) begin
+    // A read of one of the four newest entries may come back a cycle early from the
+    // forward window, and its RAM copy is then neither checked nor flagged
+    check(!snap_fwd_valid || read_pipe_valid[1], "forwarded store data with no read");
+    if (read_pipe_valid[1] && snap_fwd_valid) begin
+      read_pipe_fwd[1] = 1;
+      forwarded_reads++;
+      check(snap_fwd_data == store_model[read_pipe_idx[1]], $sformatf(
+            "store entry %0d forwarded wrong", read_pipe_idx[1]));
+      check(read_pipe_idx[1] inside {newest_idx}, $sformatf(
+            "store entry %0d forwarded, but it is not among the four newest", read_pipe_idx[1]));
+    end
+    if (read_pipe_valid[StoreRdLat] && read_pipe_fwd[StoreRdLat]) begin
+      check(!snap_single && !snap_double && !snap_poisoned, "forwarded read flagged a RAM error");
+      if (read_pipe_flips[StoreRdLat] == 1) injected_single--;
+      if (read_pipe_flips[StoreRdLat] == 2) injected_double--;
+      store_model.delete(read_pipe_idx[StoreRdLat]);
+    end else if (read_pipe_valid[StoreRdLat]) begin
+      // Store read data of the read issued two cycles ago
       // A single flipped bit is corrected, two in one word are only flagged
       if (read_pipe_flips[StoreRdLat] != 2) begin
         check(snap_rd_data == store_model[read_pipe_idx[StoreRdLat]], $sformatf(
@@ -833,6 +861,8 @@ module wz_tile_front_tb;
         if (!got.is_marker) begin
           check(!store_model.exists(int'(got.store_idx)), "store index handed out twice");
           store_model[int'(got.store_idx)] = e.entry;
+          newest_idx.push_back(int'(got.store_idx));
+          if (newest_idx.size() > 4) void'(newest_idx.pop_front());
           e.desc.store_idx = got.store_idx;
           expect_pending[e.desc.draw_idx]--;
           inflight[e.desc.draw_idx] += got.quad_count;
@@ -996,8 +1026,10 @@ module wz_tile_front_tb;
       read_pipe_idx[i]   = read_pipe_idx[i-1];
       read_pipe_flips[i] = read_pipe_flips[i-1];
       read_pipe_owner[i] = read_pipe_owner[i-1];
+      read_pipe_fwd[i]   = read_pipe_fwd[i-1];
     end
     read_pipe_valid[0] = 0;
+    read_pipe_fwd[0]   = 0;
     rd_valid = 1'b0;
     rd_idx = STORE_IDX_W'($urandom());
     pick = -1;
@@ -1370,6 +1402,8 @@ module wz_tile_front_tb;
              injected_double, seen_single, seen_double);
     check(injected_single > 20 && injected_double > 5, "too few store errors injected");
     check(seen_single == injected_single && seen_double == injected_double, "store error flags miscounted");
+    $display("info: %0d store reads forwarded", forwarded_reads);
+    check(forwarded_reads > 0, "no store read was forwarded");
     $display("info: %0d fault records taken", faults_seen);
     check(faults_seen == injected_double, "fault records miscounted");
     finish_test("front_store_ecc", start_errors);

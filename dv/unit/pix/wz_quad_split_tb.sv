@@ -16,6 +16,8 @@ module wz_quad_split_tb;
   logic            [      LANES-1:0]             head_valid;
   wz_grant_t       [      LANES-1:0]             head;
   logic            [      LANES-1:0]             head_pop;
+  logic                                          miss_done_valid;
+  logic            [  CACHE_ENTRY_W-1:0]         miss_done_entry;
   logic            [      TAG_W-1:0]             ring_head;
   logic                                          store_rd_valid;
   logic            [STORE_IDX_W-1:0]             store_rd_idx;
@@ -40,6 +42,8 @@ module wz_quad_split_tb;
       .cache_split_head_valid    (head_valid),
       .cache_split_head          (head),
       .split_cache_head_pop      (head_pop),
+      .split_cache_miss_done_valid(miss_done_valid),
+      .split_cache_miss_done_entry(miss_done_entry),
       .order_all_ring_head       (ring_head),
       .split_front_store_rd_valid(store_rd_valid),
       .split_front_store_rd_idx  (store_rd_idx),
@@ -75,6 +79,9 @@ module wz_quad_split_tb;
     wz_store_entry_t data;
     int              queue;
   } packet_t;
+
+  // Miss packets popped and not yet reported done
+  packet_t miss_open[$];
 
   packet_t                      queue_q             [           2]               [$];
   logic            [ TAG_W-1:0] granted_last        [           2];
@@ -294,13 +301,24 @@ module wz_quad_split_tb;
         if (head_pop[queue]) begin
           packet_t packet;
           packet = queue_q[queue].pop_front();
-          if (queue == 0 && !(store_rd_valid && store_rd_idx == packet.grant.desc.store_idx)) begin
-            $error("hit queue popped without its store read");
+          if (!(store_rd_valid && store_rd_idx == packet.grant.desc.store_idx)) begin
+            $error("queue %0d popped without its store read", queue);
             errors++;
           end
-          if (queue == 1
-              && granted_last[queue] != TAG_W'(RingW'(packet.grant.first_tag + TAG_W'(packet.grant.desc.quad_count) - 1'b1))) begin
-            $error("queue %0d popped before its last quad left", queue);
+          if (queue == 1 && desc_uses_tile(packet.grant.desc)) miss_open.push_back(packet);
+        end
+      end
+      // a miss packet is done only after its last quad
+      if (miss_done_valid) begin
+        if (miss_open.size() == 0) begin
+          $error("miss packet done with none open");
+          errors++;
+        end else begin
+          packet_t packet;
+          packet = miss_open.pop_front();
+          if (granted_last[1] != TAG_W'(RingW'(packet.grant.first_tag + TAG_W'(packet.grant.desc.quad_count) - 1'b1))
+              || miss_done_entry != packet.grant.cache_entry) begin
+            $error("miss packet at tag %0d done before its last quad left", packet.grant.first_tag);
             errors++;
           end
         end
@@ -387,6 +405,10 @@ module wz_quad_split_tb;
       $error("%s: %0d quads never came out", name, expect_quad.size());
       errors++;
     end
+    if (miss_open.size() != 0) begin
+      $error("%s: %0d miss packets never reported done", name, miss_open.size());
+      errors++;
+    end
     $display("%s: %0d quads out in %0d cycles, %0d refusals", name, quads_out, cycles, refusals);
     @(negedge clk);
   endtask
@@ -417,6 +439,7 @@ module wz_quad_split_tb;
     queue_q[1].delete();
     pending_tags[0].delete();
     pending_tags[1].delete();
+    miss_open.delete();
     expect_quad.delete();
     expect_queue.delete();
     granted_slot.delete();
