@@ -22,6 +22,9 @@ module wz_quad_split_tb;
   logic                                          store_rd_valid;
   logic            [STORE_IDX_W-1:0]             store_rd_idx;
   wz_store_entry_t                               store_rd_data;
+  logic                                          store_fwd_valid;
+  wz_store_entry_t                               store_fwd_data;
+  logic                                          fwd_roll;
   logic            [      LANES-1:0]             hz_valid;
   wz_hazard_req_t  [      LANES-1:0]             hz_req;
   logic            [      LANES-1:0]             hz_grant;
@@ -48,6 +51,8 @@ module wz_quad_split_tb;
       .split_front_store_rd_valid(store_rd_valid),
       .split_front_store_rd_idx  (store_rd_idx),
       .front_split_store_rd_data (store_rd_data),
+      .front_split_store_fwd_valid(store_fwd_valid),
+      .front_split_store_fwd_data(store_fwd_data),
       .front_split_store_rd_poisoned(1'b0),
       /* verilator lint_off PINCONNECTEMPTY */
       .split_cache_poison_valid  (),
@@ -225,8 +230,13 @@ module wz_quad_split_tb;
 
   // Store read latency
   logic [StoreRdLat:1]                  store_pipe_valid;
+  logic                                 store_pipe_fwd_q;
   logic [StoreRdLat:1][STORE_IDX_W-1:0] store_pipe_idx;
-  assign store_rd_data = store_pipe_valid[StoreRdLat] ? store[store_pipe_idx[StoreRdLat]]
+  // About half the reads are answered a cycle early from the store's forward window, and
+  // their RAM data two cycles after the read is then garbage that the split must drop
+  assign store_fwd_valid = store_pipe_valid[1] && fwd_roll;
+  assign store_fwd_data  = store_fwd_valid ? store[store_pipe_idx[1]] : wz_store_entry_t'({$urandom(), $urandom()});
+  assign store_rd_data = (store_pipe_valid[StoreRdLat] && !store_pipe_fwd_q) ? store[store_pipe_idx[StoreRdLat]]
                                                       : wz_store_entry_t'({$urandom(), $urandom()});
 
   // Tracker model: grants in the same cycle, lane 1 only with lane 0
@@ -252,6 +262,8 @@ module wz_quad_split_tb;
     grant_roll    <= {($urandom_range(0, 99) < grant_percent), ($urandom_range(0, 99) < grant_percent)};
     out_ready     <= ($urandom_range(0, 99) < ready_percent);
     resident_q[1] <= ($urandom_range(0, 99) < resident_percent);
+    fwd_roll      <= ($urandom_range(0, 1) == 0);
+    store_pipe_fwd_q <= store_fwd_valid;
     resident_q[0] <= 1'b1;
     if (!rst_n) begin
       store_pipe_valid <= '0;
