@@ -111,8 +111,10 @@ a packet is accepted to the cycle its first quad is valid at the shader port,
 with HiZ and depth-cache hits and empty queues. Each stage holds at most one
 32-bit add with its muxing, and a RAM read, an ECC decode and a tag compare
 each take a stage of their own. The cycles of the built path are listed in the
-following table, which ``perf_latency.scn`` measures as 22 cycles
-(``make test``). Work in one row runs in parallel.
+following table, which ``perf_latency.scn`` measures as 20 cycles
+(``make test``). The scene also prints the first cycle of each stage after the
+accept (``MEASURE latency_stages``), and the table agrees with it. Work in one
+row runs in parallel.
 
 =====  ====================================  ==================================  ==================================
 Cycle  Tile front and HiZ                    Depth cache and data stage          Pixel path
@@ -132,32 +134,28 @@ Cycle  Tile front and HiZ                    Depth cache and data stage         
        ceiling codes
 6      HiZ S3 range joins, forwarding,
        test and update decision
-7      HiZ S4 record write, descriptor to    Tag stage input register takes
-       the depth cache (queue bypass)        the descriptor
-8                                            Tag stage 1, key compare with
-                                             every entry
-9                                            Tag stage 2, forwarding, ring
-                                             allocation, hit decision, hit
-                                             queue push
-10                                           Hit head at the split, store read
-                                             issued
-11                                           Packet store RAM read
-12                                           Store data, quad selected, hazard
-                                             and slot grant
-13                                                                               Split output register. Line read
+7      HiZ S4 record write, descriptor to    Tag compare with every entry on
+       the depth cache (queue bypass)        the offered descriptor
+8                                            Tag decision, forwarding, ring
+                                             allocation, hit queue push
+9                                            Hit head at the split, store read
+                                             issued, forward-window compare
+10                                           Forwarded entry, quad selected,
+                                             hazard and slot grant
+11                                                                               Split output register. Line read
                                                                                  issued, plane evaluation starts
-14                                                                               Plane evaluation. Line read
+12                                                                               Plane evaluation. Line read
                                                                                  accepted
-15                                                                               Plane evaluation. Bank RAM read
-16                                                                               Plane evaluation and clamp. Line
+13                                                                               Plane evaluation. Bank RAM read
+14                                                                               Plane evaluation and clamp. Line
                                                                                  response
-17                                                                               Format conversion, first stage
-18                                                                               Format conversion, second stage.
+15                                                                               Format conversion, first stage
+16                                                                               Format conversion, second stage.
                                                                                  Stored samples extracted
-19                                                                               Bounds, stencil and depth test
-20                                                                               Early result to the tracker
-21                                                                               Tracker issue stage
-22                                                                               ``shd_issue_valid``
+17                                                                               Bounds, stencil and depth test
+18                                                                               Early result to the tracker
+19                                                                               Tracker issue stage
+20                                                                               ``shd_issue_valid``
 =====  ====================================  ==================================  ==================================
 
 The 14-cycle budget depends on four overlaps. Their state in this release is
@@ -166,18 +164,24 @@ listed below.
 * The HiZ tag and record read start from the tile coordinates in cycle 1,
   beside the range computation, so only the HiZ test (cycle 6) follows the
   range. This is built (section 3.2).
-* The depth-cache tag lookup also starts from the tile coordinates. This is
-  not built, so the tag stage adds cycles 7 to 9 after HiZ.
-* The packet store entry is forwarded from the tile front when the hit queue
-  is empty. This is not built, so the store read adds cycles 10 to 12.
+* The depth-cache tag compare runs on the descriptor in the cycle HiZ offers
+  it (cycle 7), so only the decision (cycle 8) follows HiZ (section 3.3). A
+  compare from the tile coordinates in cycle 1 is not built. It would need the
+  match of every descriptor between HiZ's request choice and the tag stage to
+  be kept and forwarded.
+* The packet-store entry of a packet written in the last four allocations is
+  answered from the store's forward window one cycle after the read (cycle
+  10), not two (section 3.1). The read itself is still issued from the
+  hit-queue head, because the split opens a packet context only for a head.
 * The line read of the early test is issued in the cycle the quad leaves the
-  split, in parallel with interpolation. This is built (cycle 13).
+  split, in parallel with interpolation. This is built (cycle 11).
 
-Against the budget, the path loses 2 cycles in the depth-cache tag stage, 2 in
-the store read, 3 in interpolation (four plane-evaluation stages and two
+Against the budget, the path loses 1 cycle in the depth-cache tag decision, 1
+in the store read, 3 in interpolation (four plane-evaluation stages and two
 conversion stages, against three stages in the budget) and 1 in the tracker,
-which takes two cycles from the early result to ``shd_issue_valid``. The early overlap of the HiZ lookup
-removed 7 cycles from the 29 of the previous release.
+which takes two cycles from the early result to ``shd_issue_valid``. The tag
+compare on the offered descriptor and the forward window removed 2 cycles
+from the 22 of the previous release.
 
 ==============================================================================
 3 Units

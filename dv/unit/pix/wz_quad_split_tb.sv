@@ -568,6 +568,13 @@ module wz_quad_split_tb;
     rate_check("rate_4x_full_tiles", 12, 0, 1.9);
     force_quads = 3;
     rate_check("rate_4x_three_quads", 40, 0, 1.4);
+    // The same from the miss queue with every tile resident, so miss packets follow
+    // each other with no idle cycle
+    resident_percent = 100;
+    force_quads = 2;
+    rate_check("rate_4x_miss_two_quads", 60, 1, 1.9);
+    force_quads = 16;
+    rate_check("rate_4x_miss_full_tiles", 12, 1, 1.9);
     force_samples = 3;
     force_quads   = 4;
     rate_check("rate_8x", 30, 0, 0.95);
