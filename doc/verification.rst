@@ -1109,9 +1109,12 @@ it (``hiz_cache_desc``), a queue head is offered (``cache_split_head``), the
 split reads the packet store (``split_store_read``), the early test takes a
 quad (``split_early``), the tracker takes its result (``early_order_result``)
 and ``shd_issue_valid`` rises. The queues are empty, so each figure belongs to
-the probed packet. A probe bound into the split prints ``PROBE miss_queue``,
-the miss-queue packets completed and the cycles in which a miss packet with a
-resident tile waited at the split while the split offered no quad.
+the probed packet. A probe bound into the split prints ``PROBE miss_queue``:
+the miss-queue packets completed, the cycles in which a miss packet with a
+resident tile waited while the split offered no quad (``idle_cycles``), the
+packets that finished while the next miss packet's tile was already resident
+(``back_to_back``), and the cycles in which the split offered no quad between
+such a packet and the first quad of the next one (``gap_cycles``).
 
 The internal cover points added by the probes are listed in the following
 table. Each prints a ``COVER`` line like the testbench's own.

@@ -351,31 +351,50 @@ bind wz_depth_cache wz_tb_bank_probe u_bank_probe (.*);
 // Miss-queue gaps
 // =============================================================================
 
-// Cycles in which a miss-queue packet whose tile is resident waits at the split and
-// the split offers no quad at all, over the same window
+// A miss packet that finishes while the next miss packet already has its tile resident
+// starts a back-to-back pair. Each cycle until that packet gives its first quad in which
+// the split offers no quad at all is a gap cycle. Cycles in which any resident miss
+// packet waits and the split offers nothing are counted as well, over the same window.
 module wz_tb_miss_probe (
     input logic clk,
     input logic rst_n,
     input logic miss_waiting,
+    input logic miss_next_ready,
     input logic split_offering,
+    input logic miss_offering,
     input logic miss_done
 );
 
-  longint unsigned idle   [2];
-  longint unsigned packets[2];
+  longint unsigned idle        [2];
+  longint unsigned packets     [2];
+  longint unsigned back_to_back[2];
+  longint unsigned gaps        [2];
+  bit              pair_open;
 
   initial begin
-    idle    = '{default: 0};
-    packets = '{default: 0};
+    idle         = '{default: 0};
+    packets      = '{default: 0};
+    back_to_back = '{default: 0};
+    gaps         = '{default: 0};
+    pair_open    = 1'b0;
   end
 
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (!rst_n) begin
+      pair_open = 1'b0;
+    end else begin
       for (int w = 0; w < 2; w++) begin
         if (w == 0 || (wz_tb_pkg::measuring && wz_tb_pkg::measure_started)) begin
           idle[w] += longint'(miss_waiting && !split_offering);
           packets[w] += longint'(miss_done);
+          gaps[w] += longint'(pair_open && !miss_done && !split_offering);
+          back_to_back[w] += longint'(miss_done && miss_next_ready);
         end
+      end
+      if (miss_done) begin
+        pair_open = miss_next_ready;
+      end else if (miss_offering) begin
+        pair_open = 1'b0;
       end
     end
   end
@@ -383,18 +402,20 @@ module wz_tb_miss_probe (
   final begin
     int w;
     w = (packets[1] != 0) ? 1 : 0;
-    $display("PROBE miss_queue packets %0d idle_cycles %0d per_packet %0.2f", packets[w], idle[w],
-             (packets[w] == 0) ? 0.0 : real'(idle[w]) / real'(packets[w]));
+    $display("PROBE miss_queue packets %0d idle_cycles %0d back_to_back %0d gap_cycles %0d", packets[w], idle[w],
+             back_to_back[w], gaps[w]);
   end
 
 endmodule
 
 bind wz_quad_split wz_tb_miss_probe u_miss_probe (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .miss_waiting  (cache_split_head_valid[1] || front_valid[1]),
-    .split_offering(select_valid),
-    .miss_done     (advance[1])
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .miss_waiting   (cache_split_head_valid[1] || front_valid[1]),
+    .miss_next_ready(cache_split_head_valid[1] || ctx_valid_q[1][2'(ctx_front_q[1]+1'b1)]),
+    .split_offering (select_valid),
+    .miss_offering  (select_valid && select_queue),
+    .miss_done      (advance[1])
 );
 
 // =============================================================================
