@@ -546,23 +546,23 @@ The accesses each client makes at two quads per clock, 4x MSAA and 32-bit
 samples are budgeted in the following table, beside what
 ``perf_resident_4x`` measured (``make test``, the probe lines ``PROBE bank``
 of the scene log) with the write queues, the 16-lock pools, paired locks and
-the early test's 32-entry held-line table. The scene ran at 14.54 samples
-per clock, so the early lanes used less than half of their budget. A late
+the early test's 32-entry held-line table. The scene ran at 18.63 samples
+per clock, so the early lanes used less than two thirds of their budget. A late
 client is busy only while quads of a shader-depth or discard draw retire,
 and fill and eviction only while tiles move.
 
 ===================  ====================  ====================
 Client               Budget, lines/clock   Measured, lines/clock
 ===================  ====================  ====================
-Early reads          2.0                   0.91
-Early writes         2.0                   0.91
+Early reads          2.0                   1.24
+Early writes         2.0                   1.24
 Late reads           2.0                   0
 Late writes          2.0                   0
 Fill                 0.5                   0
 Eviction             0.5                   0
 Scrub                0 (corrected errors)  0
-Bank occupancy       62.5% (early draw),   11.4% reads,
-                     112% (both lanes)     11.4% writes
+Bank occupancy       62.5% (early draw),   15.5% reads,
+                     112% (both lanes)     15.5% writes
 ===================  ====================  ====================
 
 The early lanes alone with fills and eviction take 5 of the 8 bank cycles per
