@@ -111,8 +111,10 @@ a packet is accepted to the cycle its first quad is valid at the shader port,
 with HiZ and depth-cache hits and empty queues. Each stage holds at most one
 32-bit add with its muxing, and a RAM read, an ECC decode and a tag compare
 each take a stage of their own. The cycles of the built path are listed in the
-following table, which ``perf_latency.scn`` measures as 22 cycles
-(``make test``). Work in one row runs in parallel.
+following table, which ``perf_latency.scn`` measures as 20 cycles
+(``make test``). The scene also prints the first cycle of each stage after the
+accept (``MEASURE latency_stages``), and the table agrees with it. Work in one
+row runs in parallel.
 
 =====  ====================================  ==================================  ==================================
 Cycle  Tile front and HiZ                    Depth cache and data stage          Pixel path
@@ -132,32 +134,28 @@ Cycle  Tile front and HiZ                    Depth cache and data stage         
        ceiling codes
 6      HiZ S3 range joins, forwarding,
        test and update decision
-7      HiZ S4 record write, descriptor to    Tag stage input register takes
-       the depth cache (queue bypass)        the descriptor
-8                                            Tag stage 1, key compare with
-                                             every entry
-9                                            Tag stage 2, forwarding, ring
-                                             allocation, hit decision, hit
-                                             queue push
-10                                           Hit head at the split, store read
-                                             issued
-11                                           Packet store RAM read
-12                                           Store data, quad selected, hazard
-                                             and slot grant
-13                                                                               Split output register. Line read
+7      HiZ S4 record write, descriptor to    Tag compare with every entry on
+       the depth cache (queue bypass)        the offered descriptor
+8                                            Tag decision, forwarding, ring
+                                             allocation, hit queue push
+9                                            Hit head at the split, store read
+                                             issued, forward-window compare
+10                                           Forwarded entry, quad selected,
+                                             hazard and slot grant
+11                                                                               Split output register. Line read
                                                                                  issued, plane evaluation starts
-14                                                                               Plane evaluation. Line read
+12                                                                               Plane evaluation. Line read
                                                                                  accepted
-15                                                                               Plane evaluation. Bank RAM read
-16                                                                               Plane evaluation and clamp. Line
+13                                                                               Plane evaluation. Bank RAM read
+14                                                                               Plane evaluation and clamp. Line
                                                                                  response
-17                                                                               Format conversion, first stage
-18                                                                               Format conversion, second stage.
+15                                                                               Format conversion, first stage
+16                                                                               Format conversion, second stage.
                                                                                  Stored samples extracted
-19                                                                               Bounds, stencil and depth test
-20                                                                               Early result to the tracker
-21                                                                               Tracker issue stage
-22                                                                               ``shd_issue_valid``
+17                                                                               Bounds, stencil and depth test
+18                                                                               Early result to the tracker
+19                                                                               Tracker issue stage
+20                                                                               ``shd_issue_valid``
 =====  ====================================  ==================================  ==================================
 
 The 14-cycle budget depends on four overlaps. Their state in this release is
@@ -166,18 +164,24 @@ listed below.
 * The HiZ tag and record read start from the tile coordinates in cycle 1,
   beside the range computation, so only the HiZ test (cycle 6) follows the
   range. This is built (section 3.2).
-* The depth-cache tag lookup also starts from the tile coordinates. This is
-  not built, so the tag stage adds cycles 7 to 9 after HiZ.
-* The packet store entry is forwarded from the tile front when the hit queue
-  is empty. This is not built, so the store read adds cycles 10 to 12.
+* The depth-cache tag compare runs on the descriptor in the cycle HiZ offers
+  it (cycle 7), so only the decision (cycle 8) follows HiZ (section 3.3). A
+  compare from the tile coordinates in cycle 1 is not built. It would need the
+  match of every descriptor between HiZ's request choice and the tag stage to
+  be kept and forwarded.
+* The packet-store entry of a packet written in the last four allocations is
+  answered from the store's forward window one cycle after the read (cycle
+  10), not two (section 3.1). The read itself is still issued from the
+  hit-queue head, because the split opens a packet context only for a head.
 * The line read of the early test is issued in the cycle the quad leaves the
-  split, in parallel with interpolation. This is built (cycle 13).
+  split, in parallel with interpolation. This is built (cycle 11).
 
-Against the budget, the path loses 2 cycles in the depth-cache tag stage, 2 in
-the store read, 3 in interpolation (four plane-evaluation stages and two
+Against the budget, the path loses 1 cycle in the depth-cache tag decision, 1
+in the store read, 3 in interpolation (four plane-evaluation stages and two
 conversion stages, against three stages in the budget) and 1 in the tracker,
-which takes two cycles from the early result to ``shd_issue_valid``. The early overlap of the HiZ lookup
-removed 7 cycles from the 29 of the previous release.
+which takes two cycles from the early result to ``shd_issue_valid``. The tag
+compare on the offered descriptor and the forward window removed 2 cycles
+from the 22 of the previous release.
 
 ==============================================================================
 3 Units
@@ -268,7 +272,15 @@ event from the port with the pipeline-empty and quad-count conditions and
 drives the invalidate and clear handshakes and the table broadcast.
 
 The data stage reads a store entry by index, and the data arrives exactly two
-cycles later (``STORE_RD_LAT``). The read frees the entry. The store and the
+cycles later (``STORE_RD_LAT``). The read frees the entry. The four newest
+entries are also held in a forward window of flops beside the RAM. A read that
+finds its index there is answered one cycle after the read on
+``front_split_store_fwd_valid`` and ``front_split_store_fwd_data``, and its RAM
+copy is dropped unchecked, so a packet that reaches an empty hit queue soon
+after it was written skips the RAM round trip. The newest match wins, because
+an index that was freed and allocated again can still sit in an older place.
+The window has no code. An error in the RAM copy of a forwarded entry is
+neither used nor reported. The store and the
 two side RAMs below are written one cycle after the entry is allocated, so that
 the new index reaches the descriptor without driving the address pins of every
 RAM macro. No entry is read that early. A HiZ cull frees
@@ -400,6 +412,13 @@ it, measured by ``make unit-hiz``, and 7 cycles after its packet is accepted.
 The tag stage takes one descriptor per cycle. A marker gets one ring entry and
 nothing else. A tile packet gets as many consecutive ring entries as it has
 quads, starting at the tag the tracker offers, and its tile is looked up. The
+tag compare runs on the descriptor in the cycle HiZ offers it, from HiZ's last
+stage or its output queue, and the match is registered with the descriptor.
+The decision, the ring allocation and the queue push follow in the next
+cycle. An allocation, a drop or a superseded entry of the deciding cycle is
+folded into the match being registered, and a drop, a superseded entry or a
+key parity failure into the match that waits for the decision, so the match
+always equals a fresh lookup, which the tags checker asserts. The
 outcomes are listed in the following table.
 
 ===================================================  ============================
@@ -527,23 +546,23 @@ The accesses each client makes at two quads per clock, 4x MSAA and 32-bit
 samples are budgeted in the following table, beside what
 ``perf_resident_4x`` measured (``make test``, the probe lines ``PROBE bank``
 of the scene log) with the write queues, the 16-lock pools, paired locks and
-the early test's 32-entry held-line table. The scene ran at 14.54 samples
-per clock, so the early lanes used less than half of their budget. A late
+the early test's 32-entry held-line table. The scene ran at 18.63 samples
+per clock, so the early lanes used less than two thirds of their budget. A late
 client is busy only while quads of a shader-depth or discard draw retire,
 and fill and eviction only while tiles move.
 
 ===================  ====================  ====================
 Client               Budget, lines/clock   Measured, lines/clock
 ===================  ====================  ====================
-Early reads          2.0                   0.91
-Early writes         2.0                   0.91
+Early reads          2.0                   1.24
+Early writes         2.0                   1.24
 Late reads           2.0                   0
 Late writes          2.0                   0
 Fill                 0.5                   0
 Eviction             0.5                   0
 Scrub                0 (corrected errors)  0
-Bank occupancy       62.5% (early draw),   11.4% reads,
-                     112% (both lanes)     11.4% writes
+Bank occupancy       62.5% (early draw),   15.5% reads,
+                     112% (both lanes)     15.5% writes
 ===================  ====================  ====================
 
 The early lanes alone with fills and eviction take 5 of the 8 bank cycles per
@@ -635,9 +654,10 @@ The queue holds one report per tag entry plus 30 (62 in the 16 KB build, 158
 in the 64 KB build) and never refuses one. HiZ gives a waiting report priority over
 descriptors, so while the queue holds a report no new descriptor passes HiZ's
 request choice. Only the descriptors already between that point and the tag
-stage's allocation can then take entries, at most 28 of them (HiZ lookup 2,
-in-order queue 16, record pipeline and output queue 8, tag stage 2), plus two
-taken while the first report of a run is on its way to the port. Each exact
+stage's allocation can then take entries, at most 27 of them (HiZ lookup 2,
+in-order queue 16, record pipeline and output queue 8, tag stage 1), plus two
+taken while the first report of a run is on its way to the port, and one
+place is spare. Each exact
 report empties an entry that was resident when the run started or was taken
 since, so a run of queued reports never exceeds that depth. The report
 checker asserts that a report always finds room and that a queued report is
@@ -712,14 +732,14 @@ way and for fills in flight, and signals done once the tag array is empty.
 The data stage reads the packet store once per packet and splits the quad
 mask in ascending quad index, two quads per cycle up to 4x and one at 8x. The
 tag of a quad is the first tag plus the rank of the quad in the mask. Each
-queue has its own packet contexts. The hit queue is popped when its store
-entry is read, and up to four of its packets are held, so the next entry is
-read while the current packet is split and packets follow each other with no
-gap. The miss queue has one context and keeps its head until the last quad
-of the packet is granted, because the tag stage sends a later packet of the
-same tile to the hit queue as soon as the miss queue holds none. The single
-store read port goes to the miss queue when the hit queue still has a packet
-to split, and otherwise to the older head.
+queue has its own four packet contexts. Each queue is popped when its store
+entry is read, so the next entry is read while the current packet is split
+and packets of either queue follow each other with no gap once their tiles
+are resident. A miss-queue packet is reported to the tag stage
+(``split_cache_miss_done_valid`` with its cache entry) only when its last quad
+is granted, and the tag entry counts it as queued until then, because the tag
+stage sends a later packet of the same tile to the hit queue as soon as none
+is queued. The single store read port goes to the older head.
 
 Each quad is offered to the tracker for a hazard check and a late slot. The
 tracker answers in the same cycle. A granted lane moves on, a refused lane

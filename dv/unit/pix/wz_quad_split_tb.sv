@@ -16,10 +16,15 @@ module wz_quad_split_tb;
   logic            [      LANES-1:0]             head_valid;
   wz_grant_t       [      LANES-1:0]             head;
   logic            [      LANES-1:0]             head_pop;
+  logic                                          miss_done_valid;
+  logic            [  CACHE_ENTRY_W-1:0]         miss_done_entry;
   logic            [      TAG_W-1:0]             ring_head;
   logic                                          store_rd_valid;
   logic            [STORE_IDX_W-1:0]             store_rd_idx;
   wz_store_entry_t                               store_rd_data;
+  logic                                          store_fwd_valid;
+  wz_store_entry_t                               store_fwd_data;
+  logic                                          fwd_roll;
   logic            [      LANES-1:0]             hz_valid;
   wz_hazard_req_t  [      LANES-1:0]             hz_req;
   logic            [      LANES-1:0]             hz_grant;
@@ -40,10 +45,14 @@ module wz_quad_split_tb;
       .cache_split_head_valid    (head_valid),
       .cache_split_head          (head),
       .split_cache_head_pop      (head_pop),
+      .split_cache_miss_done_valid(miss_done_valid),
+      .split_cache_miss_done_entry(miss_done_entry),
       .order_all_ring_head       (ring_head),
       .split_front_store_rd_valid(store_rd_valid),
       .split_front_store_rd_idx  (store_rd_idx),
       .front_split_store_rd_data (store_rd_data),
+      .front_split_store_fwd_valid(store_fwd_valid),
+      .front_split_store_fwd_data(store_fwd_data),
       .front_split_store_rd_poisoned(1'b0),
       /* verilator lint_off PINCONNECTEMPTY */
       .split_cache_poison_valid  (),
@@ -75,6 +84,9 @@ module wz_quad_split_tb;
     wz_store_entry_t data;
     int              queue;
   } packet_t;
+
+  // Miss packets popped and not yet reported done
+  packet_t miss_open[$];
 
   packet_t                      queue_q             [           2]               [$];
   logic            [ TAG_W-1:0] granted_last        [           2];
@@ -218,8 +230,13 @@ module wz_quad_split_tb;
 
   // Store read latency
   logic [StoreRdLat:1]                  store_pipe_valid;
+  logic                                 store_pipe_fwd_q;
   logic [StoreRdLat:1][STORE_IDX_W-1:0] store_pipe_idx;
-  assign store_rd_data = store_pipe_valid[StoreRdLat] ? store[store_pipe_idx[StoreRdLat]]
+  // About half the reads are answered a cycle early from the store's forward window, and
+  // their RAM data two cycles after the read is then garbage that the split must drop
+  assign store_fwd_valid = store_pipe_valid[1] && fwd_roll;
+  assign store_fwd_data  = store_fwd_valid ? store[store_pipe_idx[1]] : wz_store_entry_t'({$urandom(), $urandom()});
+  assign store_rd_data = (store_pipe_valid[StoreRdLat] && !store_pipe_fwd_q) ? store[store_pipe_idx[StoreRdLat]]
                                                       : wz_store_entry_t'({$urandom(), $urandom()});
 
   // Tracker model: grants in the same cycle, lane 1 only with lane 0
@@ -245,6 +262,8 @@ module wz_quad_split_tb;
     grant_roll    <= {($urandom_range(0, 99) < grant_percent), ($urandom_range(0, 99) < grant_percent)};
     out_ready     <= ($urandom_range(0, 99) < ready_percent);
     resident_q[1] <= ($urandom_range(0, 99) < resident_percent);
+    fwd_roll      <= ($urandom_range(0, 1) == 0);
+    store_pipe_fwd_q <= store_fwd_valid;
     resident_q[0] <= 1'b1;
     if (!rst_n) begin
       store_pipe_valid <= '0;
@@ -294,13 +313,24 @@ module wz_quad_split_tb;
         if (head_pop[queue]) begin
           packet_t packet;
           packet = queue_q[queue].pop_front();
-          if (queue == 0 && !(store_rd_valid && store_rd_idx == packet.grant.desc.store_idx)) begin
-            $error("hit queue popped without its store read");
+          if (!(store_rd_valid && store_rd_idx == packet.grant.desc.store_idx)) begin
+            $error("queue %0d popped without its store read", queue);
             errors++;
           end
-          if (queue == 1
-              && granted_last[queue] != TAG_W'(RingW'(packet.grant.first_tag + TAG_W'(packet.grant.desc.quad_count) - 1'b1))) begin
-            $error("queue %0d popped before its last quad left", queue);
+          if (queue == 1 && desc_uses_tile(packet.grant.desc)) miss_open.push_back(packet);
+        end
+      end
+      // a miss packet is done only after its last quad
+      if (miss_done_valid) begin
+        if (miss_open.size() == 0) begin
+          $error("miss packet done with none open");
+          errors++;
+        end else begin
+          packet_t packet;
+          packet = miss_open.pop_front();
+          if (granted_last[1] != TAG_W'(RingW'(packet.grant.first_tag + TAG_W'(packet.grant.desc.quad_count) - 1'b1))
+              || miss_done_entry != packet.grant.cache_entry) begin
+            $error("miss packet at tag %0d done before its last quad left", packet.grant.first_tag);
             errors++;
           end
         end
@@ -387,6 +417,10 @@ module wz_quad_split_tb;
       $error("%s: %0d quads never came out", name, expect_quad.size());
       errors++;
     end
+    if (miss_open.size() != 0) begin
+      $error("%s: %0d miss packets never reported done", name, miss_open.size());
+      errors++;
+    end
     $display("%s: %0d quads out in %0d cycles, %0d refusals", name, quads_out, cycles, refusals);
     @(negedge clk);
   endtask
@@ -417,6 +451,7 @@ module wz_quad_split_tb;
     queue_q[1].delete();
     pending_tags[0].delete();
     pending_tags[1].delete();
+    miss_open.delete();
     expect_quad.delete();
     expect_queue.delete();
     granted_slot.delete();
@@ -533,6 +568,13 @@ module wz_quad_split_tb;
     rate_check("rate_4x_full_tiles", 12, 0, 1.9);
     force_quads = 3;
     rate_check("rate_4x_three_quads", 40, 0, 1.4);
+    // The same from the miss queue with every tile resident, so miss packets follow
+    // each other with no idle cycle
+    resident_percent = 100;
+    force_quads = 2;
+    rate_check("rate_4x_miss_two_quads", 60, 1, 1.9);
+    force_quads = 16;
+    rate_check("rate_4x_miss_full_tiles", 12, 1, 1.9);
     force_samples = 3;
     force_quads   = 4;
     rate_check("rate_8x", 30, 0, 0.95);
