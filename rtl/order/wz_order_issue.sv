@@ -160,7 +160,18 @@ module wz_order_issue
     end
   end
 
-  assign issue_push = result_write != '0;
+  // An empty queue passes the survivors straight to the port, and they enter the
+  // queue only when the shader does not take them in that cycle
+  logic         queue_valid;
+  issue_entry_t queue_out;
+  logic         queue_pop;
+  logic         issue_bypass;
+
+  assign issue_bypass    = !queue_valid && (result_write != '0);
+  assign issue_out_valid = queue_valid || issue_bypass;
+  assign issue_out       = queue_valid ? queue_out : issue_in;
+  assign queue_pop       = queue_valid && issue_pop;
+  assign issue_push      = (result_write != '0) && !(issue_bypass && issue_pop);
 
   wz_fifo #(
       .WIDTH($bits(issue_entry_t)),
@@ -171,9 +182,9 @@ module wz_order_issue
       .fifo_in_valid (issue_push),
       .fifo_in_ready (issue_in_ready),
       .fifo_in_data  (issue_in),
-      .fifo_out_valid(issue_out_valid),
-      .fifo_out_ready(issue_pop),
-      .fifo_out_data (issue_out),
+      .fifo_out_valid(queue_valid),
+      .fifo_out_ready(queue_pop),
+      .fifo_out_data (queue_out),
       /* verilator lint_off PINCONNECTEMPTY */  // occupancy not needed
       .fifo_count    ()
       /* verilator lint_on PINCONNECTEMPTY */

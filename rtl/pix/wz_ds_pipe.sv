@@ -116,6 +116,9 @@ module wz_ds_pipe
   logic          [         Slots-1:0][EntryW-1:0] hold_leave_entry;
   logic          [$bits(group_t)-1:0]             hold_leave_payload;
   logic          [         ParkW-1:0]             hold_parked;
+  logic          [         LANES-1:0]             fresh_pair_valid;
+  logic          [         LANES-1:0][ SlotW-1:0] fresh_pair_first;
+  logic          [         LANES-1:0][ SlotW-1:0] fresh_pair_second;
   logic          [         LANES-1:0]             fresh_key_valid;
   logic          [         LANES-1:0][  KeyW-1:0] fresh_key;
   logic          [        TEST_LAT:1]             stage_valid_q;
@@ -170,6 +173,19 @@ module wz_ds_pipe
           fresh_lock[older]              = fresh_lock[older] || fresh_lock[slot];
         end
       end
+    end
+  end
+
+  // Lock pairs: a locked quad whose depth line also holds other quad positions (1x and 2x
+  // with the separate stencil plane). At 4x and 8x a depth line belongs to one quad position,
+  // and the hazard table keeps two quads of one position apart, so no pair is needed.
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      fresh_pair_valid[lane] = fresh_group.slot_used[3*lane] && fresh_group.slot_used[3*lane+2]
+                            && pipe_in_lock[lane]
+                            && quad_bytes_log2(pipe_in_quad[lane].format, pipe_in_quad[lane].samples_log2) < 3'd6;
+      fresh_pair_first[lane] = fresh_group.slot_alias[3*lane];
+      fresh_pair_second[lane] = fresh_group.slot_alias[3*lane+2];
     end
   end
 
@@ -238,6 +254,9 @@ module wz_ds_pipe
       .hold_slot_alias        (fresh_group.slot_alias),
       .hold_slot_addr         (fresh_addr),
       .hold_slot_lock         (fresh_lock),
+      .hold_pair_valid        (fresh_pair_valid),
+      .hold_pair_first        (fresh_pair_first),
+      .hold_pair_second       (fresh_pair_second),
       .hold_key_valid         (fresh_key_valid),
       .hold_key               (fresh_key),
       .hold_payload           (fresh_group),

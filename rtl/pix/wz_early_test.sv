@@ -49,7 +49,7 @@ module wz_early_test
     output logic                             early_ctrl_idle
 );
 
-  localparam int unsigned INTERP_LAT = 6;
+  localparam int unsigned INTERP_LAT = 5;
   localparam int unsigned ResultDepth = 8;
   localparam int unsigned EarlyLines = 32;
   localparam int unsigned CountW = $clog2(ResultDepth + 1);

@@ -40,8 +40,8 @@ module wz_late_test
     output logic       late_ctrl_idle
 );
 
-  localparam int unsigned TestLat = 6;
-  localparam int unsigned EvalLat = 4;
+  localparam int unsigned TestLat = 5;
+  localparam int unsigned EvalLat = 3;
   localparam int unsigned ShaderLat = 4;
   localparam int unsigned FreeW = 4;
 

@@ -25,6 +25,9 @@ module wz_line_hold
     input  logic          [          SLOTS-1:0][       $clog2(SLOTS)-1:0] hold_slot_alias,
     input  wz_line_addr_t [          SLOTS-1:0]                           hold_slot_addr,
     input  logic          [          SLOTS-1:0]                           hold_slot_lock,
+    input  logic          [          LANES-1:0]                           hold_pair_valid,
+    input  logic          [          LANES-1:0][       $clog2(SLOTS)-1:0] hold_pair_first,
+    input  logic          [          LANES-1:0][       $clog2(SLOTS)-1:0] hold_pair_second,
     input  logic          [          LANES-1:0]                           hold_key_valid,
     input  logic          [          LANES-1:0][               KEY_W-1:0] hold_key,
     input  logic          [      PAYLOAD_W-1:0]                           hold_payload,
@@ -152,6 +155,65 @@ module wz_line_hold
   end
 
   // ===========================================================================
+  // Issue stage: lock pairs of the fresh group
+  // ===========================================================================
+
+  // A quad whose depth line also holds other quad positions takes its depth and stencil
+  // locks in one paired read, so that two quads can never each hold a line the other
+  // waits for. The lead read locks both lines and the partner read follows it. A quad
+  // that would hold one of its lines through a held entry and read the other waits at
+  // the input until the held entry is written back.
+  logic [SLOTS-1:0]            fresh_lead;
+  logic [SLOTS-1:0][SlotW-1:0] fresh_partner;
+  logic [SLOTS-1:0]            fresh_wait;
+  logic [SLOTS-1:0][SlotW-1:0] fresh_wait_slot;
+  logic                        fresh_mixed;
+
+  always_comb begin
+    logic [SLOTS-1:0]            covered;
+    logic [SLOTS-1:0][SlotW-1:0] covered_by;
+    fresh_lead      = '0;
+    fresh_partner   = '0;
+    fresh_wait      = '0;
+    fresh_wait_slot = '0;
+    fresh_mixed     = 1'b0;
+    covered         = '0;
+    covered_by      = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [SlotW-1:0] first;
+      logic [SlotW-1:0] second;
+      first  = hold_pair_first[lane];
+      second = hold_pair_second[lane];
+      if (hold_pair_valid[lane]) begin
+        if (slot_new[first] != slot_new[second]) begin
+          fresh_mixed = 1'b1;
+        end else if (slot_new[first]) begin
+          if (covered[first] && !covered[second]) begin
+            fresh_wait[second]      = 1'b1;
+            fresh_wait_slot[second] = covered_by[first];
+            covered[second]         = 1'b1;
+            covered_by[second]      = covered_by[first];
+          end else if (covered[second] && !covered[first]) begin
+            fresh_wait[first]      = 1'b1;
+            fresh_wait_slot[first] = covered_by[second];
+            covered[first]         = 1'b1;
+            covered_by[first]      = covered_by[second];
+          end else if (!covered[first] && !covered[second]) begin
+            fresh_lead[first]       = 1'b1;
+            fresh_partner[first]    = second;
+            fresh_wait[second]      = 1'b1;
+            fresh_wait_slot[second] = first;
+            covered[first]          = 1'b1;
+            covered[second]         = 1'b1;
+            covered_by[first]       = first;
+            covered_by[second]      = first;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Issue stage: fresh group and parked groups
   // ===========================================================================
 
@@ -169,6 +231,10 @@ module wz_line_hold
   entry_idx_t    [          PARKS-1:0][        SLOTS-1:0]            park_entry_q;
   wz_line_addr_t [          PARKS-1:0][        SLOTS-1:0]            park_addr_q;
   logic          [          PARKS-1:0][        SLOTS-1:0]            park_lock_q;
+  logic          [          PARKS-1:0][        SLOTS-1:0]            park_lead_q;
+  logic          [          PARKS-1:0][        SLOTS-1:0][SlotW-1:0] park_partner_q;
+  logic          [          PARKS-1:0][        SLOTS-1:0]            park_wait_q;
+  logic          [          PARKS-1:0][        SLOTS-1:0][SlotW-1:0] park_wait_slot_q;
   logic          [          PARKS-1:0][        LANES-1:0]            park_key_valid_q;
   logic          [          PARKS-1:0][        LANES-1:0][KEY_W-1:0] park_key_q;
   logic          [          PARKS-1:0][    PAYLOAD_W-1:0]            park_payload_q;
@@ -179,6 +245,11 @@ module wz_line_hold
   entry_idx_t    [          Cands-1:0][        SLOTS-1:0]            cand_entry;
   wz_line_addr_t [          Cands-1:0][        SLOTS-1:0]            cand_addr;
   logic          [          Cands-1:0][        SLOTS-1:0]            cand_lock;
+  logic          [          Cands-1:0][        SLOTS-1:0]            cand_lead;
+  logic          [          Cands-1:0][        SLOTS-1:0][SlotW-1:0] cand_partner;
+  logic          [          Cands-1:0][        SLOTS-1:0]            cand_wait;
+  logic          [          Cands-1:0][        SLOTS-1:0][SlotW-1:0] cand_wait_slot;
+  logic          [          Cands-1:0][        SLOTS-1:0]            cand_ready;
   logic          [          Cands-1:0][        LANES-1:0]            cand_key_valid;
   logic          [          Cands-1:0][        LANES-1:0][KEY_W-1:0] cand_key;
   logic          [          Cands-1:0][    PAYLOAD_W-1:0]            cand_payload;
@@ -213,7 +284,7 @@ module wz_line_hold
     fresh_first_port = waited[0] && !waited[1];
   end
 
-  assign hold_start_ready = (park_count < ($bits(park_count))'(PARKS)) && fresh_enough;
+  assign hold_start_ready = (park_count < ($bits(park_count))'(PARKS)) && fresh_enough && !fresh_mixed;
   assign fresh_start      = hold_start_valid && hold_start_ready;
   assign hold_parked      = park_count;
 
@@ -225,6 +296,10 @@ module wz_line_hold
       cand_entry[park]     = park_entry_q[park];
       cand_addr[park]      = park_addr_q[park];
       cand_lock[park]      = park_lock_q[park];
+      cand_lead[park]      = park_lead_q[park];
+      cand_partner[park]   = park_partner_q[park];
+      cand_wait[park]      = park_wait_q[park];
+      cand_wait_slot[park] = park_wait_slot_q[park];
       cand_key_valid[park] = park_key_valid_q[park];
       cand_key[park]       = park_key_q[park];
       cand_payload[park]   = park_payload_q[park];
@@ -235,6 +310,10 @@ module wz_line_hold
     cand_entry[FRESH]     = fresh_entry;
     cand_addr[FRESH]      = hold_slot_addr;
     cand_lock[FRESH]      = hold_slot_lock;
+    cand_lead[FRESH]      = fresh_lead;
+    cand_partner[FRESH]   = fresh_partner;
+    cand_wait[FRESH]      = fresh_wait;
+    cand_wait_slot[FRESH] = fresh_wait_slot;
     cand_key_valid[FRESH] = hold_key_valid;
     cand_key[FRESH]       = hold_key;
     cand_payload[FRESH]   = hold_payload;
@@ -257,6 +336,16 @@ module wz_line_hold
     end
   end
 
+  // A partner read waits until its lead read has been accepted
+  always_comb begin
+    for (int cand = 0; cand < Cands; cand++) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        cand_ready[cand][slot] = cand_pending[cand][slot]
+                              && !(cand_wait[cand][slot] && cand_pending[cand][cand_wait_slot[cand][slot]]);
+      end
+    end
+  end
+
   always_comb begin
     hold_cache_rd_valid = '0;
     hold_cache_rd_req   = '0;
@@ -266,7 +355,7 @@ module wz_line_hold
     for (int port = 0; port < LANES; port++) begin
       for (int cand = Cands - 1; cand >= 0; cand--) begin
         for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-          if (cand_valid[cand] && cand_pending[cand][slot] && cand_port[cand][slot] == port[0]) begin
+          if (cand_valid[cand] && cand_ready[cand][slot] && cand_port[cand][slot] == port[0]) begin
             port_used[port] = 1'b1;
             port_cand[port] = ($clog2(Cands))'(cand);
             port_slot[port] = SlotW'(slot);
@@ -277,6 +366,11 @@ module wz_line_hold
         hold_cache_rd_valid[port]    = 1'b1;
         hold_cache_rd_req[port].addr = cand_addr[port_cand[port]][port_slot[port]];
         hold_cache_rd_req[port].lock = cand_lock[port_cand[port]][port_slot[port]];
+        if (cand_lead[port_cand[port]][port_slot[port]]) begin
+          hold_cache_rd_req[port].pair      = 1'b1;
+          hold_cache_rd_req[port].pair_addr =
+              cand_addr[port_cand[port]][cand_partner[port_cand[port]][port_slot[port]]];
+        end
       end
     end
   end
@@ -352,6 +446,10 @@ module wz_line_hold
         park_entry_q[park]     <= cand_entry[park_source[park]];
         park_addr_q[park]      <= cand_addr[park_source[park]];
         park_lock_q[park]      <= cand_lock[park_source[park]];
+        park_lead_q[park]      <= cand_lead[park_source[park]];
+        park_partner_q[park]   <= cand_partner[park_source[park]];
+        park_wait_q[park]      <= cand_wait[park_source[park]];
+        park_wait_slot_q[park] <= cand_wait_slot[park_source[park]];
         park_key_valid_q[park] <= cand_key_valid[park_source[park]];
         park_key_q[park]       <= cand_key[park_source[park]];
         park_payload_q[park]   <= cand_payload[park_source[park]];

@@ -18,7 +18,7 @@ module wz_plane_eval
 );
 
   /* verilator lint_off UNUSEDPARAM */  // published for the units that pipeline around it
-  localparam int unsigned PLANE_EVAL_LAT = 4;
+  localparam int unsigned PLANE_EVAL_LAT = 3;
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int unsigned SumW = 44;
@@ -38,8 +38,8 @@ module wz_plane_eval
     return low + high;
   endfunction
 
-  // The 15 terms of a sample value are summed as a tree of two-input adds, one
-  // level per stage, to keep each stage to one 44-bit add.
+  // The 15 terms of a sample value are summed in three stages of one 44-bit
+  // carry-propagate add each.
 
   // ===========================================================================
   // Stage 1: pairs of shifted slopes
@@ -102,14 +102,39 @@ module wz_plane_eval
   end
 
   // ===========================================================================
-  // Stage 2: partial pixel values and sample offsets per axis
+  // Stage 2: pixel base values and sample offsets
   // ===========================================================================
 
+  // Each value is the sum of four terms, reduced by two carry-save layers ahead of
+  // one carry-propagate add, so the stage still holds a single add.
+  function automatic sum_t sum4(input sum_t first, input sum_t second, input sum_t third, input sum_t fourth);
+    sum_t partial;
+    sum_t carry;
+    sum_t total;
+    sum_t total_carry;
+    partial     = first ^ second ^ third;
+    carry       = ((first & second) | (first & third) | (second & third)) <<< 1;
+    total       = partial ^ carry ^ fourth;
+    total_carry = ((partial & carry) | (partial & fourth) | (carry & fourth)) <<< 1;
+    return total + total_carry;
+  endfunction
+
+  function automatic sample_sum_t sample_sum4(input sample_sum_t first, input sample_sum_t second,
+                                              input sample_sum_t third, input sample_sum_t fourth);
+    sample_sum_t partial;
+    sample_sum_t carry;
+    sample_sum_t total;
+    sample_sum_t total_carry;
+    partial     = first ^ second ^ third;
+    carry       = ((first & second) | (first & third) | (second & third)) <<< 1;
+    total       = partial ^ carry ^ fourth;
+    total_carry = ((partial & carry) | (partial & fourth) | (carry & fourth)) <<< 1;
+    return total + total_carry;
+  endfunction
+
   logic                          stage2_valid_q;
-  sum_t                          stage2_base_q;
-  sum_t        [QUAD_PIXELS-1:0] stage2_pixel_offset_q;
-  sample_sum_t [MAX_SAMPLES-1:0] stage2_sample_x_q;
-  sample_sum_t [MAX_SAMPLES-1:0] stage2_sample_y_q;
+  sum_t        [QUAD_PIXELS-1:0] stage2_pixel_q;
+  sample_sum_t [MAX_SAMPLES-1:0] stage2_sample_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -121,25 +146,45 @@ module wz_plane_eval
 
   always_ff @(posedge clk) begin
     if (stage1_valid_q) begin
-      stage2_base_q <= stage1_a_column_q + stage1_column_row_q;
-      stage2_pixel_offset_q[0] <= stage1_row_q;
+      stage2_pixel_q[0] <= sum4(stage1_a_column_q, stage1_column_row_q, stage1_row_q, '0);
       for (int pixel = 1; pixel < QUAD_PIXELS; pixel++) begin
-        stage2_pixel_offset_q[pixel] <= stage1_row_q + stage1_pixel_offset_q[pixel];
+        stage2_pixel_q[pixel] <=
+            sum4(stage1_a_column_q, stage1_column_row_q, stage1_row_q, stage1_pixel_offset_q[pixel]);
       end
       for (int sample = 0; sample < MAX_SAMPLES; sample ++) begin
-        stage2_sample_x_q[sample] <= stage1_sample_x_q[sample][0] + stage1_sample_x_q[sample][1];
-        stage2_sample_y_q[sample] <= stage1_sample_y_q[sample][0] + stage1_sample_y_q[sample][1];
+        stage2_sample_q[sample] <= sample_sum4(
+            stage1_sample_x_q[sample][0],
+            stage1_sample_x_q[sample][1],
+            stage1_sample_y_q[sample][0],
+            stage1_sample_y_q[sample][1]
+        );
       end
     end
   end
 
   // ===========================================================================
-  // Stage 3: pixel base values and sample offsets
+  // Stage 3: sample values, clamped to [0, 1]
   // ===========================================================================
 
-  logic                          stage3_valid_q;
-  sum_t        [QUAD_PIXELS-1:0] stage3_pixel_q;
-  sample_sum_t [MAX_SAMPLES-1:0] stage3_sample_q;
+  logic                              stage3_valid_q;
+  logic [QUAD_COV_W-1:0][ZFIX_W-1:0] stage3_zfix_q;
+  logic [QUAD_COV_W-1:0][ZFIX_W-1:0] stage3_zfix_next;
+
+  always_comb begin
+    for (int pixel = 0; pixel < QUAD_PIXELS; pixel++) begin
+      for (int sample = 0; sample < MAX_SAMPLES; sample ++) begin
+        sum_t value;
+        value = stage2_pixel_q[pixel] + sum_t'(stage2_sample_q[sample]);
+        if (value[SumW-1]) begin
+          stage3_zfix_next[pixel*MAX_SAMPLES+sample] = '0;
+        end else if ((|value[SumW-2:ZFIX_W-1]) && (|value[ZFIX_W-2:0] || |value[SumW-2:ZFIX_W])) begin
+          stage3_zfix_next[pixel*MAX_SAMPLES+sample] = ZFIX_ONE;
+        end else begin
+          stage3_zfix_next[pixel*MAX_SAMPLES+sample] = value[ZFIX_W-1:0];
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -151,54 +196,11 @@ module wz_plane_eval
 
   always_ff @(posedge clk) begin
     if (stage2_valid_q) begin
-      for (int pixel = 0; pixel < QUAD_PIXELS; pixel++) begin
-        stage3_pixel_q[pixel] <= stage2_base_q + stage2_pixel_offset_q[pixel];
-      end
-      for (int sample = 0; sample < MAX_SAMPLES; sample ++) begin
-        stage3_sample_q[sample] <= stage2_sample_x_q[sample] + stage2_sample_y_q[sample];
-      end
+      stage3_zfix_q <= stage3_zfix_next;
     end
   end
 
-  // ===========================================================================
-  // Stage 4: sample values, clamped to [0, 1]
-  // ===========================================================================
-
-  logic                              stage4_valid_q;
-  logic [QUAD_COV_W-1:0][ZFIX_W-1:0] stage4_zfix_q;
-  logic [QUAD_COV_W-1:0][ZFIX_W-1:0] stage4_zfix_next;
-
-  always_comb begin
-    for (int pixel = 0; pixel < QUAD_PIXELS; pixel++) begin
-      for (int sample = 0; sample < MAX_SAMPLES; sample ++) begin
-        sum_t value;
-        value = stage3_pixel_q[pixel] + sum_t'(stage3_sample_q[sample]);
-        if (value[SumW-1]) begin
-          stage4_zfix_next[pixel*MAX_SAMPLES+sample] = '0;
-        end else if ((|value[SumW-2:ZFIX_W-1]) && (|value[ZFIX_W-2:0] || |value[SumW-2:ZFIX_W])) begin
-          stage4_zfix_next[pixel*MAX_SAMPLES+sample] = ZFIX_ONE;
-        end else begin
-          stage4_zfix_next[pixel*MAX_SAMPLES+sample] = value[ZFIX_W-1:0];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stage4_valid_q <= 1'b0;
-    end else begin
-      stage4_valid_q <= stage3_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (stage3_valid_q) begin
-      stage4_zfix_q <= stage4_zfix_next;
-    end
-  end
-
-  assign eval_valid_out = stage4_valid_q;
-  assign eval_zfix_out  = stage4_zfix_q;
+  assign eval_valid_out = stage3_valid_q;
+  assign eval_zfix_out  = stage3_zfix_q;
 
 endmodule

@@ -18,10 +18,10 @@ module wz_sample_interp
 );
 
   /* verilator lint_off UNUSEDPARAM */  // published for the early test pipeline
-  localparam int unsigned INTERP_LAT = 6;
+  localparam int unsigned INTERP_LAT = 5;
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam int unsigned EvalLat = 4;
+  localparam int unsigned EvalLat = 3;
   localparam int unsigned ConvLat = 2;
   localparam int unsigned Converters = SAMPLES_PER_CLK;
   localparam int unsigned HalfConverters = Converters / 2;

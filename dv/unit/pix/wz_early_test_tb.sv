@@ -8,7 +8,7 @@ module wz_early_test_tb;
 
   localparam int unsigned Entries = 4;
   // Split handshake to result: the interpolator latency plus the result register
-  localparam int unsigned HitLatency = 7;
+  localparam int unsigned HitLatency = 6;
 
   logic                                                                     clk;
   logic                                                                     rst_n;

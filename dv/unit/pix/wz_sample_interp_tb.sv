@@ -5,7 +5,7 @@
 module wz_sample_interp_tb;
   import wz_pkg::*;
 
-  localparam int unsigned InterpLat = 6;
+  localparam int unsigned InterpLat = 5;
   localparam int unsigned EvalLat = 4;
   localparam int unsigned MaxVectors = 4000;
 
