@@ -691,10 +691,11 @@ section 3. The depth-cache findings are listed in the following table.
        Its first read names the partner line, the depth cache takes both locks
        in one grant and keeps the partner reserved for the quad's own read,
        and the depth-cache checker asserts that a pair is never taken in
-       part. The early and late tests do not yet mark their reads as pairs,
-       and a refused read parks its group (younger groups of other tiles pass it
-       in the early test).
-     - ``lock_pairs_d32fs8_2x.scn``, ``unit-cache`` random and eviction runs
-       (paired reads from the line agents)
-     - open; depth-cache side built and unit-tested, the test pipelines do
-       not use it yet
+       part. The early and late tests send a paired read for every quad whose
+       depth line holds other quad positions (1x and 2x), follow it with the
+       partner read, and hold a quad at their input while one of its lines is
+       held and the other is not. The held-line checker asserts each of these.
+     - ``lock_pairs_d32fs8_2x.scn`` (cover points ``early_lock_pair`` and
+       ``late_lock_pair``), ``unit-cache`` random and eviction runs (paired
+       reads from the line agents)
+     - fixed

@@ -111,7 +111,7 @@ a packet is accepted to the cycle its first quad is valid at the shader port,
 with HiZ and depth-cache hits and empty queues. Each stage holds at most one
 32-bit add with its muxing, and a RAM read, an ECC decode and a tag compare
 each take a stage of their own. The cycles of the built path are listed in the
-following table, which ``perf_latency.scn`` measures as 22 cycles
+following table, which ``perf_latency.scn`` measures as 20 cycles
 (``make test``). Work in one row runs in parallel.
 
 =====  ====================================  ==================================  ==================================
@@ -146,18 +146,18 @@ Cycle  Tile front and HiZ                    Depth cache and data stage         
                                              and slot grant
 13                                                                               Split output register. Line read
                                                                                  issued, plane evaluation starts
-14                                                                               Plane evaluation. Line read
-                                                                                 accepted
-15                                                                               Plane evaluation. Bank RAM read
-16                                                                               Plane evaluation and clamp. Line
-                                                                                 response
-17                                                                               Format conversion, first stage
-18                                                                               Format conversion, second stage.
+14                                                                               Plane evaluation, pixel bases and
+                                                                                 sample offsets. Line read accepted
+15                                                                               Plane evaluation and clamp. Bank
+                                                                                 RAM read
+16                                                                               Format conversion, first stage.
+                                                                                 Line response
+17                                                                               Format conversion, second stage.
                                                                                  Stored samples extracted
-19                                                                               Bounds, stencil and depth test
-20                                                                               Early result to the tracker
-21                                                                               Tracker issue stage
-22                                                                               ``shd_issue_valid``
+18                                                                               Bounds, stencil and depth test
+19                                                                               Early result to the tracker
+20                                                                               Tracker input register,
+                                                                                 ``shd_issue_valid``
 =====  ====================================  ==================================  ==================================
 
 The 14-cycle budget depends on four overlaps. Their state in this release is
@@ -174,10 +174,20 @@ listed below.
   split, in parallel with interpolation. This is built (cycle 13).
 
 Against the budget, the path loses 2 cycles in the depth-cache tag stage, 2 in
-the store read, 3 in interpolation (four plane-evaluation stages and two
-conversion stages, against three stages in the budget) and 1 in the tracker,
-which takes two cycles from the early result to ``shd_issue_valid``. The early overlap of the HiZ lookup
-removed 7 cycles from the 29 of the previous release.
+the store read and 2 in interpolation (three plane-evaluation stages and two
+conversion stages, against three stages in the budget). The early overlap of
+the HiZ lookup removed 7 cycles from the 29 of an earlier release. Evaluating
+the plane in three stages and passing the tracker's issue queue when it is
+empty removed 2 more.
+
+The interpolator cannot shorten further without a change to the line path.
+The stored samples are extracted in the cycle after the line response, four
+cycles after the read is accepted, so the test cannot come earlier than the
+fifth cycle after the quad leaves the split, whatever the interpolator does.
+A shorter interpolator therefore needs the line read issued earlier, or the
+response forwarded into the extraction in its own cycle. The conversion
+stages cannot be merged into the evaluation, because the leading-one search
+and the unorm rounding each need the resolved sum, and each adds to it.
 
 ==============================================================================
 3 Units
@@ -519,9 +529,8 @@ that both are held by its pool in the next cycle, that a reserved line is
 read before any write releases it, and that a new lock goes only into a pool
 with room. The ``lockpool`` run of ``unit-cache`` keeps the locks of one early
 port until its pool is full and then offers one more locked read, which must
-wait. The early and late tests do not yet mark
-their reads as pairs, so the deadlock of review finding H5 is excluded by the
-depth cache only for requesters that do.
+wait. The early and late tests mark the reads of a quad whose depth line holds
+other quad positions as pairs (section 3.6).
 
 The accesses each client makes at two quads per clock, 4x MSAA and 32-bit
 samples are budgeted in the following table, beside what
@@ -749,6 +758,15 @@ stencil, D32F float bits). Its evaluation and conversion core is a separate
 module, and the late test uses a second instance of it, so that early and
 late interpolation agree bit for bit.
 
+A sample value is the sum of 15 terms: the plane constant, the slope
+multiples of the quad's place in the tile, of the pixel in the quad and of
+the sample position. Evaluation takes three stages of one 44-bit add each.
+The first stage adds pairs of shifted slopes. The second reduces the four
+terms of each pixel base and of each sample offset with two carry-save
+layers ahead of its add. The third adds base and offset and clamps the sum to
+[0, 1]. Conversion to the surface format takes two more stages, so a quad's
+depth is ready five cycles after it leaves the split.
+
 3.6 Early test
 --------------
 
@@ -786,7 +804,34 @@ slot is free. A younger group leaves before a parked one when it shares no
 tile with any older parked group, so only the quads of the refused line's tile
 wait, and quads of one tile still reach the shader in primitive order. A group
 that shares a tile with an older parked group neither reads nor leaves before
-it, which also keeps two reads of one line out of one cycle. Each read port
+it, which also keeps two reads of one line out of one cycle.
+
+Groups of one tile are never reordered in the early test, even when their
+lines differ. The interface specification (section 8.1) requires quads of one
+tile to reach the shader in primitive order, and the tracker issues quads in
+the order they leave the early test, so a quad that passed an older quad of
+its tile would reach the shader ahead of it. A refused read therefore stalls
+the younger groups of its tile, while groups of other tiles pass it as above.
+Letting the younger groups of the tile issue their reads while they wait,
+which would hide part of the stall, is not built.
+
+A quad whose depth line also holds other quad positions (1x and 2x on a D32F
+surface with its stencil plane) takes its depth and stencil locks together.
+Its lead read carries the partner line as a pair, the depth cache takes both
+locks in one grant, and the partner read follows in a later cycle and claims
+the reserved lock. A quad whose lines are both held in the table shares them,
+and a quad that would find one line held and the other not waits at the input
+until the held line has been written back. No quad therefore holds one of the
+two lines while it waits for the other, which excludes the deadlock of review
+finding H5 between the early and late tests. At 4x and 8x every depth line
+belongs to one quad position, and the hazard table keeps two quads of one
+position from taking their locks at the same time, so those quads read their
+lines one at a time. The checker of the held-line table asserts that a lead
+read carries its partner, that a partner read is never accepted before its
+lead, and that a quad never enters with one line held and one to read. The
+paired reads cost a cycle for each quad that needs them.
+
+Each read port
 shows the request of the oldest group with a read pending on that port, so a
 refused request stays on its port until it is accepted. A parked group holds a
 result credit like a group in the stages. Each write port of the held-line

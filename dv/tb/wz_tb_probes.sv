@@ -329,3 +329,21 @@ bind wz_top wz_tb_cover #(
     .rst_n(rst_n),
     .hit  (|order_late_req_valid && late_order_req_ready)
 );
+
+bind wz_top wz_tb_cover #(
+    .NAME("early_lock_pair")
+) u_cover_early_lock_pair (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .hit  ((early_cache_rd_valid[0] && cache_early_rd_ready[0] && early_cache_rd_req[0].pair)
+           || (early_cache_rd_valid[1] && cache_early_rd_ready[1] && early_cache_rd_req[1].pair))
+);
+
+bind wz_top wz_tb_cover #(
+    .NAME("late_lock_pair")
+) u_cover_late_lock_pair (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .hit  ((late_cache_rd_valid[0] && cache_late_rd_ready[0] && late_cache_rd_req[0].pair)
+           || (late_cache_rd_valid[1] && cache_late_rd_ready[1] && late_cache_rd_req[1].pair))
+);

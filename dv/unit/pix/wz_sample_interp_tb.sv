@@ -6,7 +6,7 @@ module wz_sample_interp_tb;
   import wz_pkg::*;
 
   localparam int unsigned InterpLat = 5;
-  localparam int unsigned EvalLat = 4;
+  localparam int unsigned EvalLat = 3;
   localparam int unsigned MaxVectors = 4000;
 
   typedef logic [QUAD_COV_W-1:0][ZFIX_W-1:0] zfix_quad_t;
