@@ -4,7 +4,9 @@
 
 module wz_early_test_chk
   import wz_pkg::*;
-(
+#(
+    parameter int unsigned INTERP_LAT = 5
+) (
     input logic                         clk,
     input logic                         rst_n,
     input logic                         split_early_valid,
@@ -22,8 +24,6 @@ module wz_early_test_chk
     input logic                         result_in_ready
 );
 
-  localparam int unsigned InterpLat = 6;
-
   /* verilator lint_off SYNCASYNCNET */  // the reset only disables the assertions here
   default clocking cb @(posedge clk);
   endclocking
@@ -31,11 +31,11 @@ module wz_early_test_chk
 
   // The interpolated depth arrives exactly when the group reaches the test stage
   a_interp_time :
-  assert property (early_interp_valid |-> ##InterpLat interp_early_valid && interp_early_lane_valid == $past(
-      early_interp_lane_valid, InterpLat
+  assert property (early_interp_valid |-> ##INTERP_LAT interp_early_valid && interp_early_lane_valid == $past(
+      early_interp_lane_valid, INTERP_LAT
   ));
   a_interp_expected :
-  assert property (interp_early_valid |-> $past(early_interp_valid, InterpLat));
+  assert property (interp_early_valid |-> $past(early_interp_valid, INTERP_LAT));
 
   // Results
   a_result_lane_order :
@@ -70,7 +70,9 @@ module wz_early_test_chk
 
 endmodule
 
-bind wz_early_test wz_early_test_chk u_wz_early_test_chk (
+bind wz_early_test wz_early_test_chk #(
+    .INTERP_LAT(INTERP_LAT)
+) u_wz_early_test_chk (
     .clk                      (clk),
     .rst_n                    (rst_n),
     .split_early_valid        (split_early_valid),
