@@ -336,7 +336,8 @@ module wz_line_hold
     end
   end
 
-  // A partner read waits until its lead read has been accepted
+  // A partner read waits until its lead read has been accepted. It keeps its port while
+  // it waits, so that a younger group's request shown on the port is never withdrawn.
   always_comb begin
     for (int cand = 0; cand < Cands; cand++) begin
       for (int slot = 0; slot < SLOTS; slot++) begin
@@ -355,14 +356,14 @@ module wz_line_hold
     for (int port = 0; port < LANES; port++) begin
       for (int cand = Cands - 1; cand >= 0; cand--) begin
         for (int slot = SLOTS - 1; slot >= 0; slot--) begin
-          if (cand_valid[cand] && cand_ready[cand][slot] && cand_port[cand][slot] == port[0]) begin
+          if (cand_valid[cand] && cand_pending[cand][slot] && cand_port[cand][slot] == port[0]) begin
             port_used[port] = 1'b1;
             port_cand[port] = ($clog2(Cands))'(cand);
             port_slot[port] = SlotW'(slot);
           end
         end
       end
-      if (port_used[port] && !cand_blocked[port_cand[port]]) begin
+      if (port_used[port] && !cand_blocked[port_cand[port]] && cand_ready[port_cand[port]][port_slot[port]]) begin
         hold_cache_rd_valid[port]    = 1'b1;
         hold_cache_rd_req[port].addr = cand_addr[port_cand[port]][port_slot[port]];
         hold_cache_rd_req[port].lock = cand_lock[port_cand[port]][port_slot[port]];
