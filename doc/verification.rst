@@ -372,6 +372,39 @@ L_w        Longest delay from a last write beat to its response in the window
 R          ``ceil(N_hiz/12) + ceil(N_ttab/12) + 1`` from the two counts above
 =========  ===================================================================
 
+With ``option abort_dirty_bound=1`` the term ``N_depth`` is not measured.
+The model counts every tile with a written sample since the last flush at its
+raw footprint, 16 lines for a 4x D24S8 tile, and the testbench prints that
+count beside the written lines. This follows the architecture's rule that the
+bound counts dirty tiles at their raw size through the encoder and in AXI
+beats, which is an upper estimate of any write-back that sends each dirty tile
+once. The check fails when section 13.2 of the Interface Specification states
+the bound in dirty lines and the block writes whole tiles.
+
+2.12 Write-back check
+---------------------
+
+With ``option dirty_check=1`` the testbench logs every AXI read and write
+burst of IDs 0 to 31 and the end of every flush and abort, and the runner
+checks the depth write-backs against what the model says each packet wrote.
+A written sample is a sample that passes with depth writes on, or any tested
+sample of a draw whose stencil operations write. The following rules are
+checked.
+
+1. A tile is written back at most once for each packet that wrote a sample of
+   it. A tile with no written sample since its fill, or since the flush that
+   left it clean, must not be written, so every write-back needs a packet of
+   its own.
+2. A tile preloaded raw, whose contents do not compress, writes only the
+   64-byte lines that hold a written sample.
+
+The bursts of one tile count as one write-back until the tile is read again,
+a flush or abort ends, or a burst repeats a beat. This can join two
+write-backs but never split one, so the count is a lower estimate and the
+check never fails a block that follows the rules. The scenes that turn the
+check on take no reset, preload only raw tiles that cannot compress and write
+no stencil.
+
 2.11 Array errors
 -----------------
 
@@ -538,6 +571,9 @@ Fault delay                    With ``fault_irq=N``, the interrupt within N cycl
 Fault timing                   With ``fault_watch=1``, and in every scene with an injection,
                                each record arrives within 64 cycles of a detection of its cause
                                (section 2.8), and the interrupt is low before each injection
+Write-back                     With ``dirty_check=1``, no write-back of a tile without a
+                               written sample, and raw tiles writing only written lines
+                               (section 2.12)
 Abort                          The idle bound of the specification from the CTRL write
                                (section 2.10), STATUS reading IDLE alone when ABORT_DONE is
                                seen, rasterizer and shader return ready in the first cycle
@@ -671,6 +707,25 @@ abort_reset_drain          A reset 200 cycles into a drain abort with fills, wri
                            returns outstanding: no ABORT_DONE follows, CTRL reads 0, and
                            the next segment is exact
 abort_reset_discard        The same 100 cycles into a discarding abort
+miss_units_cleared_16k     One raw miss with a 400-cycle fill, followed back to back by
+                           misses on 127 cleared tiles, more than any cache holds. It
+                           is also run on the 16 KB layout build, where the cleared
+                           misses would take every unit ahead of the raw one
+evict_partial_responses    Raw tiles with two quad rows written in each tile row, so a
+                           write-back of only the written lines is several bursts, whose
+                           responses come back up to 800 cycles apart, while packets
+                           for the tile row four rows back follow closely
+hiz_clean_evict_range      A wall, then a shader-depth draw behind it that widens every
+                           HiZ record to the viewport range and writes nothing, then a
+                           larger surface that evicts the clean tiles, then hidden
+                           draws with the 90% cull-ratio target
+abort_dirty_line_per_tile  A full 64 KB cache of clean tiles, one written line in each,
+                           then a drain abort against the bound with every dirty tile at
+                           its raw footprint (``abort_dirty_bound=1``)
+dirty_clean_evict          Tiles filled, passed by draws that write nothing, evicted and
+                           flushed, with the write-back check (section 2.12)
+dirty_raw_lines            Raw tiles of two formats with a few quad rows written, written
+                           back by eviction and flush, with the write-back check
 =========================  ================================================================
 
 5.1 Depth-cache unit testbench
@@ -812,6 +867,14 @@ mem_wr_lat           30        Write response latency after the last beat
 mem_wr_jitter        20        Extra random write latency
 mem_ready            70        Percent of cycles with AXI ready or response valid
 mem_interleave       30        Percent chance to switch ID inside a read burst
+mem_wr_spread        0         Extra random delay, up to this many cycles, for the
+                               response of each depth write burst (IDs 0 to 31), so
+                               that the bursts of one write-back are answered far
+                               apart and, on different IDs, in any order
+dirty_check          0         At 1, the depth write-backs are checked against the
+                               samples the scene wrote (section 2.12)
+abort_dirty_bound    0         At 1, ``N_depth`` of the abort bound is taken from the
+                               model (section 2.10)
 fault_watch          0         At 1, every fault record is timed (section 2.8). It is
                                on in every scene with an injection.
 check_fills          0         At 1, TILES_FILLED is checked at every flush against

@@ -222,6 +222,11 @@ class RefModel:
         # tag-taking items and the item of every expected quad, one list per reset segment
         self.segment_tag_items = [[]]
         self.segment_entry_items = [[]]
+        # written samples per tile for the write-back checks: packets, lines, tiles since the last flush
+        self.write_packets = {}
+        self.written_lines = {}
+        self.written_since_flush = set()
+        self.preloaded_raw = set()
 
     @property
     def tag_items(self):
@@ -414,6 +419,7 @@ class RefModel:
                 zbuffer.stencil[ty, tx] = stencil
                 zbuffer.cleared[ty, tx] = False
                 self.preload_image[(surface.depth_base, tx, ty)] = (depth.copy(), stencil.copy())
+                self.preloaded_raw.add((surface.depth_base, tx, ty))
                 self.write_raw_tile(surface, tx, ty, depth, stencil)
                 self.tstate_memory[surface.depth_base][ty, tx] = False
         self.preloads.append(item)
@@ -654,9 +660,11 @@ class RefModel:
                 raise SceneError("the model covers poisoned tiles in EARLY mode only")
             issued = coverage.copy()
             final = issued
+            active = np.zeros_like(coverage)
         elif mode == fm.MODE_EARLY:
             issued = zbuffer.test(tx, ty, coverage, interpolated, state, face, update=True)
             final = issued
+            active = coverage
         else:
             issued = coverage.copy()
             safe = state.safe_reject(face) or not fm.has_stencil(surface.format)
@@ -683,6 +691,7 @@ class RefModel:
             else:
                 incoming = interpolated
             final = zbuffer.test(tx, ty, alive, incoming, state, face, update=True)
+            active = alive
 
         # a packet that may be culled and still issues quads has them only when HiZ lets it through
         optional = legal_cull and bool(issued.any())
@@ -697,6 +706,7 @@ class RefModel:
 
         if not zbuffer.same_tile(tx, ty, before):
             self.changed.add(tile_key)
+        self.record_written(surface, state, face, tile_key, active, final, poisoned)
         if self.wb_error_tiles.get(tile_key) == "clean" and final.any() and (state.depth_write or state.stencil):
             self.wb_error_tiles[tile_key] = "dirty"
             self.wb_dirty.add(tile_key)
@@ -745,6 +755,54 @@ class RefModel:
             packet.tile_x, packet.tile_y, packet.draw_idx, packet.back, packet.coverage_int(),
             packet.plane_a & ((1 << 36) - 1), packet.plane_b & 0xFFFFFFFF, packet.plane_c & 0xFFFFFFFF,
             packet.z_min, packet.z_max, self.segment_quads))
+
+    def record_written(self, surface, state, face, tile_key, active, final, poisoned):
+        """Samples that the packet may write: passing samples under a depth write and, with stencil
+        writes, every tested sample. Lines are 64-byte offsets in the raw tile, plane 1 being the
+        separate stencil plane."""
+        if poisoned:
+            return
+        samples = surface.samples
+        depth_written = final if (state.depth_test and state.depth_write) else np.zeros_like(final)
+        stencil_on = bool(state.stencil) and fm.has_stencil(surface.format) and state.stencil_writes(face)
+        stencil_written = active if stencil_on else np.zeros_like(final)
+        if not (depth_written.any() or stencil_written.any()):
+            return
+        self.write_packets[tile_key] = self.write_packets.get(tile_key, 0) + 1
+        self.written_since_flush.add(tile_key)
+        lines = self.written_lines.setdefault(tile_key, set())
+        size = fm.bytes_per_sample(surface.format)
+        separate = surface.format == fm.FMT_D32FS8
+        for pixel, sample in zip(*np.nonzero(depth_written | (stencil_written if not separate else False))):
+            lines.add((0, ((int(pixel) * samples + int(sample)) * size) // 64))
+        if separate:
+            for pixel, sample in zip(*np.nonzero(stencil_written)):
+                lines.add((1, (int(pixel) * samples + int(sample)) // 64))
+
+    def raw_tile_lines(self, surface):
+        """64-byte lines of one raw tile, with its stencil plane."""
+        lines = fm.raw_tile_bytes(surface.format, surface.samples) // 64
+        if surface.format == fm.FMT_D32FS8:
+            lines += surface.samples
+        return lines
+
+    def write_dirty_file(self, path):
+        """Tile addresses and what the scene wrote in each, for the write-back checks."""
+        with open(path, "w") as handle:
+            for surface in self.scene_regions.values():
+                for ty in range(surface.tiles_h):
+                    for tx in range(surface.tiles_w):
+                        key = (surface.depth_base, tx, ty)
+                        index = fm.tile_index(tx, ty, surface.log2_w, surface.log2_h)
+                        depth_bytes = fm.raw_tile_bytes(surface.format, surface.samples)
+                        stencil = surface.stencil_base + index * 64 * surface.samples \
+                            if surface.format == fm.FMT_D32FS8 else 0
+                        lines = sorted(self.written_lines.get(key, set()))
+                        handle.write("%d %d %010x %010x %d %d %d %d %s\n" % (
+                            tx, ty, surface.depth_base + index * depth_bytes, stencil, depth_bytes,
+                            64 * surface.samples if stencil else 0, self.write_packets.get(key, 0),
+                            int(key in self.preloaded_raw),
+                            ",".join("%d:%d" % line for line in lines) or "-"))
 
     # -------------------------------------------------------------------------
     # HiZ
@@ -870,6 +928,7 @@ class RefModel:
     def item_flush(self, _item):
         wz_inject.settle(self)
         self.emit("F %d %d" % (len(self.checkpoints), self.segment_quads))
+        self.written_since_flush = set()
         # a failed write-back leaves memory as it was, and every failing fill or write-back is logged
         expected_faults = []
         failed_lines = set()
@@ -1071,6 +1130,7 @@ class RefModel:
 
     def reset_segment(self):
         self.abort_unpredicted = False
+        self.written_since_flush = set()
         self.segment += 1
         self.segment_quads = 0
         self.expect_surface = []
@@ -1216,7 +1276,12 @@ class RefModel:
                                                 RESET_FENCE + self.segment, item.access))
             self.reset_segment()
             return
-        self.emit("Q %d %d %d 0 0 %d" % (item.discard, item.invalidate, item.delay, item.access))
+        line = "Q %d %d %d 0 0 %d" % (item.discard, item.invalidate, item.delay, item.access)
+        if self.scene.options.get("abort_dirty_bound") == "1":
+            # every tile written since the last flush counts at its raw footprint
+            line += " %d" % sum(self.raw_tile_lines(self.scene_regions[key[0]]) for key in self.written_since_flush)
+        self.emit(line)
+        self.written_since_flush = set()
         if not (item.discard or item.invalidate):
             return
         quiet = self.previous_kind == "flush" or (self.previous_kind == "idle" and not item.invalidate)

@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import bisect
 import concurrent.futures
 import os
 import re
@@ -21,12 +22,14 @@ from wz_surface import Dump, block_self_check, compare_region, decode_region, en
 
 PLUSARG_OPTIONS = ("mem_rd_lat", "mem_rd_jitter", "mem_wr_lat", "mem_wr_jitter", "mem_ready", "mem_interleave",
                    "shd_ready", "shd_lat_min", "shd_lat_max", "cbe_ready", "rast_gap", "timeout", "stall_limit",
-                   "fault_irq")
+                   "fault_irq", "mem_wr_spread")
 TARGET_SAMPLES_PER_CLOCK = 24.0
 TARGET_LATENCY = 14
 TARGET_CULL_RATIO = 0.9
 TARGET_TRAFFIC = 0.55
 OCCLUDER_SCENES = ("perf_occluded_4x", "occluders_d32fs8_4x", "hiz_occluders_order_4x")
+# a scene within this share of what its busier AXI channel allows is limited by the memory
+MEMORY_LIMITED_SHARE = 0.8
 
 
 # =============================================================================
@@ -214,6 +217,107 @@ def check_surfaces(model, directory, name):
     return lines
 
 
+def check_write_backs(directory, name):
+    """Depth write-backs against the samples the scene wrote.
+
+    A tile is written back at most once per packet that wrote a sample of it, because a tile with
+    no written sample since its fill or its last flush is never written. Bursts of one tile belong
+    to one write-back until the tile is read again, a flush or abort ends, or a burst repeats a beat,
+    which can only merge two write-backs and never split one. A tile preloaded raw writes only the
+    lines that some packet wrote.
+    """
+    problems = []
+    tiles = []
+    spans = []
+    try:
+        with open(os.path.join(directory, "dirty.txt")) as handle:
+            for line in handle:
+                words = line.split()
+                tx, ty = int(words[0]), int(words[1])
+                depth, stencil = int(words[2], 16), int(words[3], 16)
+                lines = set() if words[8] == "-" else {tuple(int(v) for v in w.split(":"))
+                                                        for w in words[8].split(",")}
+                tiles.append({"tile": (tx, ty), "packets": int(words[6]), "raw": words[7] == "1", "lines": lines,
+                              "written": 0, "bad_lines": set()})
+                spans.append((depth, depth + int(words[4]), len(tiles) - 1, 0))
+                if stencil:
+                    spans.append((stencil, stencil + int(words[5]), len(tiles) - 1, 1))
+        with open(os.path.join(directory, "axi.txt")) as handle:
+            events = [line.split() for line in handle if line.strip()]
+    except OSError as error:
+        return ["%s: write-back check cannot run: %s" % (name, error)]
+    spans.sort()
+    starts = [span[0] for span in spans]
+
+    def find(addr):
+        position = bisect.bisect_right(starts, addr) - 1
+        if position >= 0 and addr < spans[position][1]:
+            return spans[position]
+        return None
+
+    open_beats = {}
+    for words in events:
+        kind = words[0]
+        if kind in ("F", "A"):
+            open_beats = {}
+            continue
+        if kind == "S":
+            return ["%s: the write-back check takes no reset" % name]
+        addr, beats = int(words[2], 16), int(words[3])
+        span = find(addr)
+        if span is None:
+            continue
+        index, plane = span[2], span[3]
+        if kind == "R":
+            open_beats.pop(index, None)
+            continue
+        offsets = {(plane, (addr - span[0]) // 32 + beat) for beat in range(beats)}
+        current = open_beats.get(index)
+        if current is None or current & offsets:
+            tiles[index]["written"] += 1
+            current = set()
+            open_beats[index] = current
+        current |= offsets
+        if tiles[index]["raw"]:
+            tiles[index]["bad_lines"] |= {(p, beat // 2) for p, beat in offsets} - tiles[index]["lines"]
+    for tile in tiles:
+        if tile["written"] > tile["packets"]:
+            problems.append("%s: tile %d,%d written back %d times, but only %d packets wrote a sample of it" % (
+                name, tile["tile"][0], tile["tile"][1], tile["written"], tile["packets"]))
+        if tile["bad_lines"]:
+            problems.append("%s: raw tile %d,%d wrote unwritten lines %s" % (
+                name, tile["tile"][0], tile["tile"][1], ",".join("%d:%d" % line for line in sorted(tile["bad_lines"])[:8])))
+    if len(problems) > 10:
+        problems = problems[:10] + ["%s: %d more write-back problems" % (name, len(problems) - 10)]
+    return problems
+
+
+def bound_figures(text):
+    """The memory bound of a measured scene beside its figure, from the MEASURE and PROBE lines."""
+    measure = re.search(r"^MEASURE samples (\d+) cycles (\d+) samples_per_clock ([0-9.]+)", text, re.M)
+    beats = re.search(r"^PROBE axi beats r (\d+) w (\d+)$", text, re.M)
+    busy = re.search(r"^PROBE axi busy (.*)$", text, re.M)
+    banks = re.search(r"^PROBE bank occupancy reads ([0-9.]+)% writes ([0-9.]+)%", text, re.M)
+    codec = dict(re.findall(r"^PROBE codec (\w+) busy ([0-9.]+)%", text, re.M))
+    if not (measure and beats and busy and banks) or "decoder" not in codec or "encoder" not in codec:
+        return None
+    samples = int(measure.group(1))
+    figure = float(measure.group(3))
+    read_beats, write_beats = int(beats.group(1)), int(beats.group(2))
+    if samples == 0:
+        return None
+    read_bytes = 32.0 * read_beats / samples
+    write_bytes = 32.0 * write_beats / samples
+    busier = max(read_beats, write_beats)
+    allowed = samples / busier if busier else float("inf")
+    limit = "memory" if figure >= MEMORY_LIMITED_SHARE * allowed else "block"
+    return ("bound: %.2f samples per clock, AXI read %.2f and write %.2f bytes per sample, busy %s, bank reads "
+            "%s%% writes %s%%, decoder busy %s%% encoder busy %s%%, the busier AXI channel allows %s samples per "
+            "clock at 32 bytes per clock, limited by the %s" % (
+                figure, read_bytes, write_bytes, busy.group(1).strip(), banks.group(1), banks.group(2),
+                codec["decoder"], codec["encoder"], "%.2f" % allowed if busier else "any number of", limit))
+
+
 # =============================================================================
 # One test
 # =============================================================================
@@ -275,6 +379,9 @@ def run_case(path, sim, build, extra_args, max_samples=8, compress_off=False, se
         result["lines"].append("scene uses %dx surfaces, above the build's ceiling of %dx" % (samples, max_samples))
         return result
     write_inputs(model, directory)
+    dirty_check = scene.options.get("dirty_check") == "1"
+    if dirty_check:
+        model.write_dirty_file(os.path.join(directory, "dirty.txt"))
 
     # assertion failures are counted below instead of stopping the run at the first one
     args = [sim, "+verilator+rand+reset+2", "+verilator+error+limit+1000",
@@ -289,6 +396,8 @@ def run_case(path, sim, build, extra_args, max_samples=8, compress_off=False, se
         args.append("+timeout=%d" % (40000 + 60 * len(model.expect) + 40 * packets + 20000 * len(model.checkpoints)))
     if model.hiz_built:
         args.append("+hiz_built")
+    if dirty_check:
+        args.append("+axi_log")
     if scene.options.get("fault_watch") == "1" or any(item.kind == "inject" for item in scene.items):
         args.append("+fault_watch")
     args += extra_args
@@ -329,6 +438,9 @@ def run_case(path, sim, build, extra_args, max_samples=8, compress_off=False, se
     if verdict is not None and " ERROR cbe:" not in text:
         surface_lines += check_issue_order(model, directory, name)
         surface_lines += check_cull_invariant(model, directory, name, ring_size(text))
+    if dirty_check:
+        surface_lines += check_write_backs(directory, name) if verdict is not None else [
+            "%s: write-back check not run, the simulation gave no verdict" % name]
     result["lines"] += surface_lines
 
     # measured figures and their targets
@@ -337,6 +449,13 @@ def run_case(path, sim, build, extra_args, max_samples=8, compress_off=False, se
         if not match.group(1).startswith("hiz_culled_tiles"):
             result["measures"].append(match.group(1))
     result["probes"] = re.findall(r"^PROBE (.*)$", text, re.M)
+    if "target_samples_per_clock" in scene.options or "average_samples_per_clock" in scene.options:
+        bound = bound_figures(text)
+        if bound is None:
+            measure_ok = False
+            result["lines"].append("no bound figures: a MEASURE samples line or a PROBE line is missing")
+        else:
+            result["measures"].append(bound)
     result["average_target"] = scene.options.get("average_samples_per_clock")
     if "target_samples_per_clock" in scene.options:
         result["spc_target"] = float(scene.options["target_samples_per_clock"])

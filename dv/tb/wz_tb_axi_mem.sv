@@ -106,6 +106,8 @@ module wz_tb_axi_mem
   int unsigned                      wr_jitter = 20;
   int unsigned                      ready_percent = 70;
   int unsigned                      interleave_percent = 30;
+  int unsigned                      wr_spread = 0;
+  int                               axi_log = 0;
 
   // ===========================================================================
   // State
@@ -147,6 +149,7 @@ module wz_tb_axi_mem
     void'($value$plusargs("mem_wr_jitter=%d", wr_jitter));
     void'($value$plusargs("mem_ready=%d", ready_percent));
     void'($value$plusargs("mem_interleave=%d", interleave_percent));
+    void'($value$plusargs("mem_wr_spread=%d", wr_spread));
     hiz_ids_allowed = $test$plusargs("hiz_built");
     r_current = -1;
   end
@@ -403,6 +406,7 @@ module wz_tb_axi_mem
         check_read_overlap(arid, araddr, arlen);
         if ($test$plusargs("trace_axi"))
           tb_note("mem", $sformatf("AR id %0d addr %010x len %0d", arid, araddr, arlen));
+        if (axi_log != 0 && 32'(arid) < 32) $fdisplay(axi_log, "R %0d %010x %0d", cycle, araddr, arlen + 1);
         reads[arid].push_back('{addr: araddr, beats: 32'(arlen) + 1, sent: 0,
                               ready_cycle: cycle + 64'(rd_latency) + 64'($urandom_range(rd_jitter, 0))});
         reads_outstanding++;
@@ -507,6 +511,9 @@ module wz_tb_axi_mem
       spend_errors(head.addr, head.beats, 1'b0);
       response.resp = resp;
       response.ready_cycle = cycle + 64'(wr_latency) + 64'($urandom_range(wr_jitter, 0));
+      // Depth write-backs get a wide extra delay per burst, so that the responses of one tile's
+      // bursts on different IDs come back far apart and in any order
+      if (32'(head.id) < 32 && wr_spread != 0) response.ready_cycle += 64'($urandom_range(wr_spread, 0));
       b_queue[head.id].push_back(response);
       void'(aw_queue.pop_front());
     end
@@ -529,6 +536,7 @@ module wz_tb_axi_mem
       if (awvalid && awready) begin
         check_burst("write", awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos);
         aw_queue.push_back('{id: awid, addr: awaddr, beats: 32'(awlen) + 1});
+        if (axi_log != 0 && 32'(awid) < 32) $fdisplay(axi_log, "W %0d %010x %0d", cycle, awaddr, awlen + 1);
         writes_outstanding++;
         write_bursts++;
       end

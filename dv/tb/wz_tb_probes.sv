@@ -212,6 +212,7 @@ module wz_tb_probes
              channel_busy[w][0], cycles[w]), percent(channel_busy[w][1], cycles[w]), percent(
              channel_busy[w][2], cycles[w]), percent(channel_busy[w][3], cycles[w]), percent(
              channel_busy[w][4], cycles[w]));
+    $display("PROBE axi beats r %0d w %0d", channel_busy[w][1], channel_busy[w][3]);
   end
 
 endmodule
@@ -285,6 +286,80 @@ module wz_tb_bank_probe
 endmodule
 
 bind wz_depth_cache wz_tb_bank_probe u_bank_probe (.*);
+
+// =============================================================================
+// Codec occupancy
+// =============================================================================
+
+// Busy share of one codec direction and its beats per clock in and out, over the same window
+module wz_tb_codec_probe #(
+    parameter string NAME = "codec"
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic in_fire,
+    input logic out_fire,
+    input logic idle
+);
+
+  // Index 0 counts every cycle out of reset, index 1 the measured window
+  longint unsigned cycles     [2];
+  longint unsigned busy_cycles[2];
+  longint unsigned beats_in   [2];
+  longint unsigned beats_out  [2];
+
+  initial begin
+    cycles      = '{default: 0};
+    busy_cycles = '{default: 0};
+    beats_in    = '{default: 0};
+    beats_out   = '{default: 0};
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int w = 0; w < 2; w++) begin
+        if (w == 0 || (wz_tb_pkg::measuring && wz_tb_pkg::measure_started)) begin
+          cycles[w]++;
+          busy_cycles[w] += longint'(!idle);
+          beats_in[w] += longint'(in_fire);
+          beats_out[w] += longint'(out_fire);
+        end
+      end
+    end
+  end
+
+  function automatic real per(input longint unsigned part, input longint unsigned whole);
+    return (whole == 0) ? 0.0 : real'(part) / real'(whole);
+  endfunction
+
+  final begin
+    int w;
+    w = (cycles[1] != 0) ? 1 : 0;
+    $display("PROBE codec %s busy %0.2f%% in %0.3f out %0.3f per clock", NAME, 100.0 * per(busy_cycles[w], cycles[w]),
+             per(beats_in[w], cycles[w]), per(beats_out[w], cycles[w]));
+  end
+
+endmodule
+
+bind wz_codec_dec wz_tb_codec_probe #(
+    .NAME("decoder")
+) u_codec_probe (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .in_fire (cache_codec_dec_valid && cache_codec_dec_ready),
+    .out_fire(codec_cache_dec_valid && codec_cache_dec_ready),
+    .idle    (codec_dec_idle)
+);
+
+bind wz_codec_enc wz_tb_codec_probe #(
+    .NAME("encoder")
+) u_codec_probe (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .in_fire (cache_codec_enc_valid && cache_codec_enc_ready),
+    .out_fire(codec_cache_enc_valid && codec_cache_enc_ready),
+    .idle    (codec_enc_idle)
+);
 
 // =============================================================================
 // Internal cover points

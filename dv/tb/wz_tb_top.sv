@@ -723,6 +723,7 @@ module wz_tb_top
     u_apb.write(REG_IRQ_STATUS, 32'h4);
     u_apb.check(REG_IRQ_STATUS, 32'h0, 32'h4);
     if (!u_mem.idle()) tb_error("tb", $sformatf("flush %0d done with AXI transactions outstanding", index));
+    if (u_mem.axi_log != 0) $fdisplay(u_mem.axi_log, "F %0d", cycle);
     u_mem.dump($sformatf("%s/dump_%0d.txt", test_dir, index));
     report_probe();
     u_apb.read(REG_STATUS, data);
@@ -897,6 +898,7 @@ module wz_tb_top
     issued.delete();
     u_cbe.next_segment();
     log_order("S", 0);
+    if (u_mem.axi_log != 0) $fdisplay(u_mem.axi_log, "S %0d", cycle);
     u_mem.load(mem_path);
     fence = '0;
     fence.is_event = 1'b1;
@@ -932,6 +934,14 @@ module wz_tb_top
     if (fault_watch) resume_polling();
   endtask
 
+  // Reads outstanding on an ID range (depth 0 to 31, tile table 32 to 47, HiZ 48 to 63)
+  function automatic bit reads_open(input int low, input int high);
+    for (int id = low; id <= high; id++) begin
+      if (u_mem.reads[id].size() != 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Packet accepted in the first cycle in which the abort reports done
   bit              abort_access_armed;
   longint unsigned abort_access_irq_cycle;
@@ -957,7 +967,8 @@ module wz_tb_top
   // reset delay the block is reset while the abort runs. With access set, a packet with no covered
   // sample waits at the held port and must be taken in the first cycle that reports the abort done.
   task automatic do_abort(input bit discard, input bit invalidate, input int unsigned delay,
-                          input int unsigned reset_after, input logic [31:0] fence_value, input bit access);
+                          input int unsigned reset_after, input logic [31:0] fence_value, input bit access,
+                          input int dirty_lines);
     logic            [31:0] enable;
     logic            [31:0] status;
     longint unsigned        start;
@@ -992,6 +1003,8 @@ module wz_tb_top
     accepted_before = u_raster.accepted;
     $display("COVER abort_with_reads %0d abort_with_writes %0d abort_with_returns %0d",
              u_mem.reads_outstanding != 0, u_mem.writes_outstanding != 0, issued_not_returned() != 0);
+    $display("COVER abort_with_depth_fill %0d abort_with_ttab_fill %0d abort_with_hiz_fill %0d",
+             reads_open(0, 31), reads_open(32, 47), reads_open(48, 63));
 
     // packets not yet offered are dropped in discard mode, and held at the port in drain mode
     if (discard) u_raster.flush();
@@ -1053,6 +1066,7 @@ module wz_tb_top
       return;
     end
     if (!u_mem.idle()) tb_error("tb", "abort done with AXI transactions outstanding");
+    if (u_mem.axi_log != 0) $fdisplay(u_mem.axi_log, "A %0d", cycle);
     u_apb.read(REG_STATUS, status);
     if (u_raster.accepted == accepted_before && status[2:0] != 3'b001) begin
       tb_error("tb", $sformatf("STATUS %08x after the abort, expected IDLE alone", status));
@@ -1068,7 +1082,12 @@ module wz_tb_top
     // 64-byte depth line is two beats, a HiZ line one beat, a tile-table line one strobe half).
     last_event = abort_last_return > abort_last_fill ? abort_last_return : abort_last_fill;
     last_event = last_event > start ? last_event - start : 0;
-    depth_lines = invalidate ? 0 : (abort_depth_beats + 1) / 2;
+    // The model's count of dirty lines replaces the written beats when the scene supplies it
+    depth_lines = invalidate ? 0 : (dirty_lines >= 0) ? dirty_lines : (abort_depth_beats + 1) / 2;
+    if (dirty_lines >= 0) begin
+      $display("MEASURE abort_depth_lines %0d from the model, %0d written", depth_lines,
+               (abort_depth_beats + 1) / 2);
+    end
     ttab_lines = u_mem.ttab_lines_written - ttab_lines_before;
     rounds = (longint'(abort_hiz_beats) + 11) / 12 + (ttab_lines + 11) / 12 + 1;
     bound = last_event + (abort_ring + 1) / 2 + 2 * longint'(depth_lines) + TTAB_LINES
@@ -1332,9 +1351,11 @@ module wz_tb_top
         "Q": begin
           int unsigned reset_after;
           int unsigned access;
+          int          dirty_lines;
           logic [31:0] fence_value;
-          void'($sscanf(line, "Q %d %d %d %d %h %d", a, b, c, reset_after, fence_value, access));
-          do_abort(a[0], b[0], c, reset_after, fence_value, access[0]);
+          dirty_lines = -1;
+          void'($sscanf(line, "Q %d %d %d %d %h %d %d", a, b, c, reset_after, fence_value, access, dirty_lines));
+          do_abort(a[0], b[0], c, reset_after, fence_value, access[0], dirty_lines);
         end
         "N": begin
           logic  [31:0] low;
@@ -1386,6 +1407,7 @@ module wz_tb_top
     mem_path = {test_dir, "/mem_init.txt"};
     load_programs({test_dir, "/programs.txt"});
     order_log = $fopen({test_dir, "/order.txt"}, "w");
+    if ($test$plusargs("axi_log")) u_mem.axi_log = $fopen({test_dir, "/axi.txt"}, "w");
     u_cbe.load({test_dir, "/expect.txt"});
     u_mem.load(mem_path);
     u_mem.load_errors({test_dir, "/errors.txt"});
@@ -1423,6 +1445,7 @@ module wz_tb_top
         u_mem.read_errors_sent, u_mem.write_errors_sent);
     $fclose(order_log);
     order_log = 0;
+    if (u_mem.axi_log != 0) $fclose(u_mem.axi_log);
     if (error_count == 0) $display("TEST %s PASS", test_name);
     else $display("TEST %s FAIL (%0d errors)", test_name, error_count);
     $finish;
