@@ -1140,7 +1140,10 @@ lane is valid when any lane is, and stalled when a valid lane is not taken. It
 also averages the AXI read bursts and write responses outstanding and counts
 the transfer cycles of each AXI channel. The counts cover the measured window
 when the scene has one, and every cycle out of reset otherwise. The runner
-prints them for every ``perf_`` scene.
+prints them for every ``perf_`` scene. ``wz_tb_bank_probe`` counts the bank
+reads and writes, and ``wz_tb_codec_probe``, bound to the decoder and the
+encoder, counts the cycles in which each is not idle (``codec_dec_idle`` and
+``codec_enc_idle`` at 0) and the beats it takes and gives per clock.
 
 The boundaries are listed in the following table, in stream order.
 
@@ -1278,6 +1281,55 @@ read data channel 64.9%, with 9.3 reads and 12.5 write responses outstanding
 on average, so the cold scenes are bound by raw tile traffic. The codec, which
 is not yet placed in the fill and eviction path, is what the budget relies on
 to lift this limit.
+
+10.5 Bounds of the frame scenes
+-------------------------------
+
+For every scene with a samples-per-clock target the runner prints its memory
+bound beside its figure, over the measured window. The bytes per sample are
+the AXI read and write data beats of all IDs times 32 bytes over the samples
+of the window. The busy share of a channel is its share of window cycles with
+a transfer. The bank occupancy is the share of bank cycles with a RAM read or
+write, over the eight banks. The decoder and encoder occupancy is the share of
+cycles in which the unit is not idle, which includes cycles in which it waits
+for its output. The bound is the samples per clock that the busier AXI data
+channel allows at one 32-byte beat per clock, that is the window's samples
+over the beats of the busier channel. A scene that reaches at least 80% of its
+bound is limited by the memory, and any other scene by the block.
+
+The figures of ``perf_frame_*``, perf_throughput_4x, perf_occluded_4x and
+perf_resident_4x, run on the default testbench with the runner of
+``make test-top``, are listed in the following table (read and write in bytes
+per sample, busy shares of the R and W channels, bank reads and writes, and
+encoder occupancy, and ``none`` where the window has no AXI traffic). The
+decoder was idle on every scene but perf_frame_planar_d32fs8, where it was
+busy for 43% of the window.
+
+===========================  =========  ============  ============  ============  =======  =====  =====  =========
+Scene                        Samples    Read,         R, W busy     Bank reads,   Encoder  AXI    Limit  Limiting
+                             per clock  write                       writes        busy     bound         unit
+===========================  =========  ============  ============  ============  =======  =====  =====  =========
+perf_frame_layers_d24s8      1.93       11.66, 12.88  70.3%, 77.7%  7.2%, 7.4%    97.8%    2.48   block  encoder
+perf_frame_planar_d32fs8     5.41       0.64, 1.24    10.8%, 20.9%  9.5%, 10.0%   95.8%    25.90  block  encoder
+perf_throughput_4x           6.37       2.84, 3.83    56.5%, 76.3%  10.3%, 10.7%  95.5%    8.35   block  encoder
+perf_frame_mesh_d24s8        12.08      0.02, 1.01    0.6%, 38.1%   8.4%, 9.2%    52.2%    31.67  block  tag stage
+perf_frame_occluders_d32fs8  10.68      0.24, 1.83    7.9%, 61.0%   7.8%, 8.4%    85.1%    17.52  block  encoder
+perf_occluded_4x             7.85       0.21, 2.73    5.2%, 67.0%   8.0%, 8.7%    92.5%    11.72  block  encoder
+perf_resident_4x             19.41      0, 0          0%, 0%        16.1%, 16.1%  0%       none   block  split
+===========================  =========  ============  ============  ============  =======  =====  =====  =========
+
+No scene is limited by the memory. On every cold frame except the mesh the
+encoder is busy for 85% to 98% of the window while the busier AXI channel
+runs at 21% to 78% of one beat per clock, so the write-back path through the
+encoder sets the pace. The frames write 1.0 to 12.9 bytes per sample.
+perf_frame_layers_d24s8 comes closest to its bound (78%), because its tiles
+take 24.5 bytes per sample on the two channels together. On perf_frame_mesh_d24s8 and perf_resident_4x neither the
+memory nor the encoder is the limit. On the mesh frame the depth-cache tag
+stage refuses descriptors (``hiz_cache_desc`` stalled for 33.9% of the
+window), and the last 4,700 of its 16,277 cycles come after the last report,
+while the flush writes the tiles back. On the resident scene the queue heads
+wait for the split (``cache_split_head`` stalled for 66.5%), as its known
+issue says.
 
 ==============================================================================
 11 Seed Sweep

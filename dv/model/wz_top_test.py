@@ -285,8 +285,9 @@ def check_write_backs(directory, name):
             problems.append("%s: tile %d,%d written back %d times, but only %d packets wrote a sample of it" % (
                 name, tile["tile"][0], tile["tile"][1], tile["written"], tile["packets"]))
         if tile["bad_lines"]:
-            problems.append("%s: raw tile %d,%d wrote unwritten lines %s" % (
-                name, tile["tile"][0], tile["tile"][1], ",".join("%d:%d" % line for line in sorted(tile["bad_lines"])[:8])))
+            lines = ",".join("%d:%d" % line for line in sorted(tile["bad_lines"])[:8])
+            problems.append("%s: raw tile %d,%d wrote unwritten lines %s (plane:line)" % (
+                name, tile["tile"][0], tile["tile"][1], lines))
     if len(problems) > 10:
         problems = problems[:10] + ["%s: %d more write-back problems" % (name, len(problems) - 10)]
     return problems
@@ -692,7 +693,13 @@ def main():
         for result in frame:
             figures = [float(m.group(1)) for m in
                        (re.search(r"samples_per_clock ([0-9.]+)", x) for x in result["measures"]) if m]
-            print("samples per clock %-28s %s" % (result["name"], "%.2f" % figures[0] if figures else "not measured"))
+            bound = [re.search(r"allows (.+?) samples per clock at .*limited by the (\w+)", measure)
+                     for measure in result["measures"]]
+            bound = [match for match in bound if match]
+            print("samples per clock %-28s %s%s" % (
+                result["name"], "%.2f" % figures[0] if figures else "not measured",
+                " (the busier AXI channel allows %s, limited by the %s)" % bound[0].groups() if bound else
+                " (no bound figures)"))
             values += figures[:1]
         average = sum(values) / len(values) if len(values) == len(frame) else None
         met = average is not None and average >= TARGET_SAMPLES_PER_CLOCK
