@@ -384,8 +384,9 @@ the bound in dirty lines and the block writes whole tiles.
 2.12 Write-back check
 ---------------------
 
-With ``option dirty_check=1`` the testbench logs every AXI read and write
-burst of IDs 0 to 31 and the end of every flush and abort, and the runner
+With ``option dirty_check=1`` the testbench logs every AXI read burst, write
+burst and write response of IDs 0 to 31 with its ID and cycle, and the end of
+every flush and abort, in ``axi.txt`` of the test folder, and the runner
 checks the depth write-backs against what the model says each packet wrote.
 A written sample is a sample that passes with depth writes on, or any tested
 sample of a draw whose stencil operations write. The following rules are
@@ -703,6 +704,9 @@ inj_miss_tracker           A flipped bit in the tile record of the miss-tracker 
 abort_access_drain         A drain abort in mid-traffic with a packet held at the port, taken
                            in the first cycle that reads ABORT_DONE
 abort_access_discard       The same for a discarding abort, followed by a reset
+abort_access_*_invalidate  The same two with the depth cache invalidated
+                           (abort_access_drain_invalidate and
+                           abort_access_discard_invalidate), each followed by a reset
 abort_reset_drain          A reset 200 cycles into a drain abort with fills, write-backs and
                            returns outstanding: no ABORT_DONE follows, CTRL reads 0, and
                            the next segment is exact
@@ -962,7 +966,7 @@ are not built, including the fix of the mixed-mode hang. All 50 scenes gave
 the HiZ range checks and the tag-gap check in place. The results of the new
 scenes are listed in the following table.
 
-==========================  ======  ==============================================
+==========================  ======  =====================================================
 Scene                       Result  Reason
 ==========================  ======  =====================================================
 fault_overflow              pass
@@ -1203,7 +1207,8 @@ min         1x      64      16 KB     1,024    range_1x,
                                                evict_refetch_shader_depth,
                                                report_queue_1x
 layout      8x      64      16 KB     1,024    range_1x, stencil_d32fs8_8x,
-                                               evict_refetch_shader_depth
+                                               evict_refetch_shader_depth,
+                                               miss_units_cleared_16k
 msaa2       2x      128     32 KB     2,048    range_1x, commits_backpressure
 msaa4       4x      256     64 KB     4,096    range_1x, shader_depth
 ==========  ======  ======  ========  =======  ================================
@@ -1416,7 +1421,7 @@ layout   9004, 9009, 9101, 9102  34, 36, 43, 28
 min      9103, 9104              486, 471
 msaa2    9101 to 9104            608 to 986
 msaa4    9101, 9102              1252, 1487
-default  2001 (scene seed)      1290
+default  2001 (scene seed)       1290
 default  9101 to 9108            604 to 1524
 =======  ======================  ====================
 

@@ -263,6 +263,8 @@ def check_write_backs(directory, name):
             continue
         if kind == "S":
             return ["%s: the write-back check takes no reset" % name]
+        if kind == "B":
+            continue
         addr, beats = int(words[2], 16), int(words[3])
         span = find(addr)
         if span is None:

@@ -406,7 +406,7 @@ module wz_tb_axi_mem
         check_read_overlap(arid, araddr, arlen);
         if ($test$plusargs("trace_axi"))
           tb_note("mem", $sformatf("AR id %0d addr %010x len %0d", arid, araddr, arlen));
-        if (axi_log != 0 && 32'(arid) < 32) $fdisplay(axi_log, "R %0d %010x %0d", cycle, araddr, arlen + 1);
+        if (axi_log != 0 && 32'(arid) < 32) $fdisplay(axi_log, "R %0d %010x %0d %0d", cycle, araddr, arlen + 1, arid);
         reads[arid].push_back('{addr: araddr, beats: 32'(arlen) + 1, sent: 0,
                               ready_cycle: cycle + 64'(rd_latency) + 64'($urandom_range(rd_jitter, 0))});
         reads_outstanding++;
@@ -536,7 +536,7 @@ module wz_tb_axi_mem
       if (awvalid && awready) begin
         check_burst("write", awaddr, awlen, awsize, awburst, awlock, awcache, awprot, awqos);
         aw_queue.push_back('{id: awid, addr: awaddr, beats: 32'(awlen) + 1});
-        if (axi_log != 0 && 32'(awid) < 32) $fdisplay(axi_log, "W %0d %010x %0d", cycle, awaddr, awlen + 1);
+        if (axi_log != 0 && 32'(awid) < 32) $fdisplay(axi_log, "W %0d %010x %0d %0d", cycle, awaddr, awlen + 1, awid);
         writes_outstanding++;
         write_bursts++;
       end
@@ -567,6 +567,8 @@ module wz_tb_axi_mem
           pick      = candidates[$urandom_range(candidates.size()-1, 0)];
           response  = b_queue[pick].pop_front();
           b_current = response;
+          if (axi_log != 0 && pick < 32) $fdisplay(axi_log, "B %0d %010x %0d %0d", cycle, {response.first, 5'd0},
+                                                    response.beats, pick);
           bvalid <= 1'b1;
           bid <= AXI_ID_W'(pick);
           bresp <= response.resp;
