@@ -372,14 +372,14 @@ L_w        Longest delay from a last write beat to its response in the window
 R          ``ceil(N_hiz/12) + ceil(N_ttab/12) + 1`` from the two counts above
 =========  ===================================================================
 
-With ``option abort_dirty_bound=1`` the term ``N_depth`` is not measured.
-The model counts every tile with a written sample since the last flush at its
-raw footprint, 16 lines for a 4x D24S8 tile, and the testbench prints that
-count beside the written lines. This follows the architecture's rule that the
-bound counts dirty tiles at their raw size through the encoder and in AXI
-beats, which is an upper estimate of any write-back that sends each dirty tile
-once. The check fails when section 13.2 of the Interface Specification states
-the bound in dirty lines and the block writes whole tiles.
+With ``option abort_dirty_bound=1`` the depth term is not measured. The
+model counts every tile with a written sample since the last flush at its raw
+footprint, 16 lines for a 4x D24S8 tile, and the testbench prints that count
+``N_depth`` beside the lines written. The term ``2*N_depth`` then becomes
+``N_depth/2 + 2*N_depth``: each dirty tile passes the encoder at two lines
+per clock and is sent at its raw size in AXI beats, as the architecture
+states the bound. This is an upper estimate of any write-back that sends each
+dirty tile once, whatever format it chooses.
 
 2.12 Write-back check
 ---------------------

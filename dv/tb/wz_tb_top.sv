@@ -977,6 +977,7 @@ module wz_tb_top
     longint unsigned        last_event;
     longint unsigned        accepted_before;
     int unsigned            depth_lines;
+    longint unsigned        depth_cycles;
     longint unsigned        ttab_lines_before;
     longint unsigned        ttab_lines;
     longint unsigned        rounds;
@@ -1082,15 +1083,18 @@ module wz_tb_top
     // 64-byte depth line is two beats, a HiZ line one beat, a tile-table line one strobe half).
     last_event = abort_last_return > abort_last_fill ? abort_last_return : abort_last_fill;
     last_event = last_event > start ? last_event - start : 0;
-    // The model's count of dirty lines replaces the written beats when the scene supplies it
+    // The model's count of dirty tiles at their raw footprint replaces the written beats when the
+    // scene supplies it, and each of those lines also passes the encoder at two lines per clock
     depth_lines = invalidate ? 0 : (dirty_lines >= 0) ? dirty_lines : (abort_depth_beats + 1) / 2;
+    depth_cycles = 2 * longint'(depth_lines);
     if (dirty_lines >= 0) begin
+      depth_cycles += (longint'(depth_lines) + 1) / 2;
       $display("MEASURE abort_depth_lines %0d from the model, %0d written", depth_lines,
                (abort_depth_beats + 1) / 2);
     end
     ttab_lines = u_mem.ttab_lines_written - ttab_lines_before;
     rounds = (longint'(abort_hiz_beats) + 11) / 12 + (ttab_lines + 11) / 12 + 1;
-    bound = last_event + (abort_ring + 1) / 2 + 2 * longint'(depth_lines) + TTAB_LINES
+    bound = last_event + (abort_ring + 1) / 2 + depth_cycles + TTAB_LINES
         + longint'(abort_hiz_beats) + ttab_lines + write_latency_max + rounds * (write_latency_max + 32) + 64;
     $display("MEASURE abort_idle %0d cycles, bound %0d (last return or fill %0d, ring entries %0d, depth lines %0d, HiZ %0d, tile table %0d, write latency %0d)",
              done - start, bound, last_event, abort_ring, depth_lines, abort_hiz_beats, ttab_lines,
