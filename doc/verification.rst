@@ -372,6 +372,40 @@ L_w        Longest delay from a last write beat to its response in the window
 R          ``ceil(N_hiz/12) + ceil(N_ttab/12) + 1`` from the two counts above
 =========  ===================================================================
 
+With ``option abort_dirty_bound=1`` the depth term is not measured. The
+model counts every tile with a written sample since the last flush at its raw
+footprint, 16 lines for a 4x D24S8 tile, and the testbench prints that count
+``N_depth`` beside the lines written. The term ``2*N_depth`` then becomes
+``N_depth/2 + 2*N_depth``: each dirty tile passes the encoder at two lines
+per clock and is sent at its raw size in AXI beats, as the architecture
+states the bound. This is an upper estimate of any write-back that sends each
+dirty tile once, whatever format it chooses.
+
+2.12 Write-back check
+---------------------
+
+With ``option dirty_check=1`` the testbench logs every AXI read burst, write
+burst and write response of IDs 0 to 31 with its ID and cycle, and the end of
+every flush and abort, in ``axi.txt`` of the test folder, and the runner
+checks the depth write-backs against what the model says each packet wrote.
+A written sample is a sample that passes with depth writes on, or any tested
+sample of a draw whose stencil operations write. The following rules are
+checked.
+
+1. A tile is written back at most once for each packet that wrote a sample of
+   it. A tile with no written sample since its fill, or since the flush that
+   left it clean, must not be written, so every write-back needs a packet of
+   its own.
+2. A tile preloaded raw, whose contents do not compress, writes only the
+   64-byte lines that hold a written sample.
+
+The bursts of one tile count as one write-back until the tile is read again,
+a flush or abort ends, or a burst repeats a beat. This can join two
+write-backs but never split one, so the count is a lower estimate and the
+check never fails a block that follows the rules. The scenes that turn the
+check on take no reset, preload only raw tiles that cannot compress and write
+no stencil.
+
 2.11 Array errors
 -----------------
 
@@ -550,6 +584,9 @@ Fault delay                    With ``fault_irq=N``, the interrupt within N cycl
 Fault timing                   With ``fault_watch=1``, and in every scene with an injection,
                                each record arrives within 64 cycles of a detection of its cause
                                (section 2.8), and the interrupt is low before each injection
+Write-back                     With ``dirty_check=1``, no write-back of a tile without a
+                               written sample, and raw tiles writing only written lines
+                               (section 2.12)
 Abort                          The idle bound of the specification from the CTRL write
                                (section 2.10), STATUS reading IDLE alone when ABORT_DONE is
                                seen, rasterizer and shader return ready in the first cycle
@@ -693,10 +730,32 @@ inj_codec_enc_double_draw  inj_codec_enc_double drawn under draw state 5: the ca
 abort_access_drain         A drain abort in mid-traffic with a packet held at the port, taken
                            in the first cycle that reads ABORT_DONE
 abort_access_discard       The same for a discarding abort, followed by a reset
+abort_access_*_invalidate  The same two with the depth cache invalidated
+                           (abort_access_drain_invalidate and
+                           abort_access_discard_invalidate), each followed by a reset
 abort_reset_drain          A reset 200 cycles into a drain abort with fills, write-backs and
                            returns outstanding: no ABORT_DONE follows, CTRL reads 0, and
                            the next segment is exact
 abort_reset_discard        The same 100 cycles into a discarding abort
+miss_units_cleared_16k     One raw miss with a 400-cycle fill, followed back to back by
+                           misses on 127 cleared tiles, more than any cache holds. It
+                           is also run on the 16 KB layout build, where the cleared
+                           misses would take every unit ahead of the raw one
+evict_partial_responses    Raw tiles with two quad rows written in each tile row, so a
+                           write-back of only the written lines is several bursts, whose
+                           responses come back up to 800 cycles apart, while packets
+                           for the tile row four rows back follow closely
+hiz_clean_evict_range      A wall, then a shader-depth draw behind it that widens every
+                           HiZ record to the viewport range and writes nothing, then a
+                           larger surface that evicts the clean tiles, then hidden
+                           draws with the 90% cull-ratio target
+abort_dirty_line_per_tile  A full 64 KB cache of clean tiles, one written line in each,
+                           then a drain abort against the bound with every dirty tile at
+                           its raw footprint (``abort_dirty_bound=1``)
+dirty_clean_evict          Tiles filled, passed by draws that write nothing, evicted and
+                           flushed, with the write-back check (section 2.12)
+dirty_raw_lines            Raw tiles of two formats with a few quad rows written, written
+                           back by eviction and flush, with the write-back check
 =========================  ================================================================
 
 5.1 Depth-cache unit testbench
@@ -838,6 +897,14 @@ mem_wr_lat           30        Write response latency after the last beat
 mem_wr_jitter        20        Extra random write latency
 mem_ready            70        Percent of cycles with AXI ready or response valid
 mem_interleave       30        Percent chance to switch ID inside a read burst
+mem_wr_spread        0         Extra random delay, up to this many cycles, for the
+                               response of each depth write burst (IDs 0 to 31), so
+                               that the bursts of one write-back are answered far
+                               apart and, on different IDs, in any order
+dirty_check          0         At 1, the depth write-backs are checked against the
+                               samples the scene wrote (section 2.12)
+abort_dirty_bound    0         At 1, ``N_depth`` of the abort bound is taken from the
+                               model (section 2.10)
 fault_watch          0         At 1, every fault record is timed (section 2.8). It is
                                on in every scene with an injection.
 check_fills          0         At 1, TILES_FILLED is checked at every flush against
@@ -925,7 +992,7 @@ are not built, including the fix of the mixed-mode hang. All 50 scenes gave
 the HiZ range checks and the tag-gap check in place. The results of the new
 scenes are listed in the following table.
 
-==========================  ======  ==============================================
+==========================  ======  =====================================================
 Scene                       Result  Reason
 ==========================  ======  =====================================================
 fault_overflow              pass
@@ -1130,7 +1197,10 @@ lane is valid when any lane is, and stalled when a valid lane is not taken. It
 also averages the AXI read bursts and write responses outstanding and counts
 the transfer cycles of each AXI channel. The counts cover the measured window
 when the scene has one, and every cycle out of reset otherwise. The runner
-prints them for every ``perf_`` scene.
+prints them for every ``perf_`` scene. ``wz_tb_bank_probe`` counts the bank
+reads and writes, and ``wz_tb_codec_probe``, bound to the decoder and the
+encoder, counts the cycles in which each is not idle (``codec_dec_idle`` and
+``codec_enc_idle`` at 0) and the beats it takes and gives per clock.
 
 The boundaries are listed in the following table, in stream order.
 
@@ -1204,7 +1274,8 @@ min         1x      64      16 KB     1,024    range_1x,
                                                evict_refetch_shader_depth,
                                                report_queue_1x
 layout      8x      64      16 KB     1,024    range_1x, stencil_d32fs8_8x,
-                                               evict_refetch_shader_depth
+                                               evict_refetch_shader_depth,
+                                               miss_units_cleared_16k
 msaa2       2x      128     32 KB     2,048    range_1x, commits_backpressure
 msaa4       4x      256     64 KB     4,096    range_1x, shader_depth
 ==========  ======  ======  ========  =======  ================================
@@ -1282,6 +1353,55 @@ read data channel 64.9%, with 9.3 reads and 12.5 write responses outstanding
 on average, so the cold scenes are bound by raw tile traffic. The codec, which
 is not yet placed in the fill and eviction path, is what the budget relies on
 to lift this limit.
+
+10.5 Bounds of the frame scenes
+-------------------------------
+
+For every scene with a samples-per-clock target the runner prints its memory
+bound beside its figure, over the measured window. The bytes per sample are
+the AXI read and write data beats of all IDs times 32 bytes over the samples
+of the window. The busy share of a channel is its share of window cycles with
+a transfer. The bank occupancy is the share of bank cycles with a RAM read or
+write, over the eight banks. The decoder and encoder occupancy is the share of
+cycles in which the unit is not idle, which includes cycles in which it waits
+for its output. The bound is the samples per clock that the busier AXI data
+channel allows at one 32-byte beat per clock, that is the window's samples
+over the beats of the busier channel. A scene that reaches at least 80% of its
+bound is limited by the memory, and any other scene by the block.
+
+The figures of ``perf_frame_*``, perf_throughput_4x, perf_occluded_4x and
+perf_resident_4x, run on the default testbench with the runner of
+``make test-top``, are listed in the following table (read and write in bytes
+per sample, busy shares of the R and W channels, bank reads and writes, and
+encoder occupancy, and ``none`` where the window has no AXI traffic). The
+decoder was idle on every scene but perf_frame_planar_d32fs8, where it was
+busy for 43% of the window.
+
+===========================  =========  ============  ============  ============  =======  =====  =====  =========
+Scene                        Samples    Read,         R, W busy     Bank reads,   Encoder  AXI    Limit  Limiting
+                             per clock  write                       writes        busy     bound         unit
+===========================  =========  ============  ============  ============  =======  =====  =====  =========
+perf_frame_layers_d24s8      1.93       11.66, 12.88  70.3%, 77.7%  7.2%, 7.4%    97.8%    2.48   block  encoder
+perf_frame_planar_d32fs8     5.41       0.64, 1.24    10.8%, 20.9%  9.5%, 10.0%   95.8%    25.90  block  encoder
+perf_throughput_4x           6.37       2.84, 3.83    56.5%, 76.3%  10.3%, 10.7%  95.5%    8.35   block  encoder
+perf_frame_mesh_d24s8        12.08      0.02, 1.01    0.6%, 38.1%   8.4%, 9.2%    52.2%    31.67  block  tag stage
+perf_frame_occluders_d32fs8  10.68      0.24, 1.83    7.9%, 61.0%   7.8%, 8.4%    85.1%    17.52  block  encoder
+perf_occluded_4x             7.85       0.21, 2.73    5.2%, 67.0%   8.0%, 8.7%    92.5%    11.72  block  encoder
+perf_resident_4x             19.41      0, 0          0%, 0%        16.1%, 16.1%  0%       none   block  split
+===========================  =========  ============  ============  ============  =======  =====  =====  =========
+
+No scene is limited by the memory. On every cold frame except the mesh the
+encoder is busy for 85% to 98% of the window while the busier AXI channel
+runs at 21% to 78% of one beat per clock, so the write-back path through the
+encoder sets the pace. The frames write 1.0 to 12.9 bytes per sample.
+perf_frame_layers_d24s8 comes closest to its bound (78%), because its tiles
+take 24.5 bytes per sample on the two channels together. On perf_frame_mesh_d24s8 and perf_resident_4x neither the
+memory nor the encoder is the limit. On the mesh frame the depth-cache tag
+stage refuses descriptors (``hiz_cache_desc`` stalled for 33.9% of the
+window), and the last 4,700 of its 16,277 cycles come after the last report,
+while the flush writes the tiles back. On the resident scene the queue heads
+wait for the split (``cache_split_head`` stalled for 66.5%), as its known
+issue says.
 
 ==============================================================================
 11 Seed Sweep
@@ -1368,7 +1488,7 @@ layout   9004, 9009, 9101, 9102  34, 36, 43, 28
 min      9103, 9104              486, 471
 msaa2    9101 to 9104            608 to 986
 msaa4    9101, 9102              1252, 1487
-default  2001 (scene seed)      1290
+default  2001 (scene seed)       1290
 default  9101 to 9108            604 to 1524
 =======  ======================  ====================
 
