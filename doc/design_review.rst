@@ -698,3 +698,76 @@ section 3. The depth-cache findings are listed in the following table.
        (paired reads from the line agents)
      - open; depth-cache side built and unit-tested, the test pipelines do
        not use it yet
+
+==============================================================================
+5 Review of the Codec-Rate Amendment
+==============================================================================
+
+The codec-rate amendment (a decoder that writes up to two lines per clock, a
+write-back engine that reads through the encoder at two lines per clock, a
+dirty bit per line, and raw tiles that write only their dirty lines) was
+reviewed from the plan alone. The findings are listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 16 8
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Status
+   * - C1
+     - In the 16 KB build a raw miss P0 is followed by sixteen misses on
+       cleared tiles. Units taken when decoding starts go to the cleared
+       tiles, which pin them behind P0 in the in-order miss queue, so P0's
+       fill finds no unit.
+     - Critical
+     - A miss reserves its units at the tag stage in packet order, and the
+       tag stage waits while none can be freed. The depth cache already
+       reserved units there, so no RTL change was needed.
+     - ``miss_units_cleared_16k.scn``
+     - fixed in the plan; scene written by the verification work
+   * - C2
+     - A raw tile with lines 0 and 10 dirty goes out as two bursts, the
+       first response ends the evicting state, and the waiting fill reads
+       the old line 10.
+     - Critical
+     - The tile's pending-write record counts its unanswered requests, and
+       only the response that brings the count to zero after the last
+       request moves the tile on. Each later request takes a record of its
+       own for its AXI ID.
+     - ``evict_partial_responses.scn``, ``unit-cache`` runs (responses in
+       random order)
+     - fixed
+   * - C3
+     - A triangle behind a wall widens the tile's HiZ range and writes
+       nothing. The clean tile is dropped without a range report, so the
+       wide range stays and later hidden triangles are not culled.
+     - Major
+     - An eviction for a miss takes a clean tile through the encoder too, so
+       its exact range is reported, and only the write is skipped.
+     - ``hiz_clean_evict_range.scn``, ``dirty_clean_evict.scn``
+     - fixed
+   * - C4
+     - With one dirty line in each of 64 resident tiles, each tile is read
+       and written whole, 512 clocks and up to 2,048 beats, against a bound
+       that counted 64 lines.
+     - Major
+     - The abort bound counts every tile the write-back engine takes at its
+       raw footprint, 4 cycles per raw line, plus one cycle per tile and the
+       encoder's hold of the largest tile. The derivation is in the
+       specification's abort section.
+     - ``abort_dirty_line_per_tile.scn``, the abort scenes
+     - fixed
+   * - C5
+     - A flipped dirty bit on the only dirty line of a raw tile drops the
+       tile without a write, and no check fires.
+     - Major
+     - The dirty bits of a tag entry carry one parity bit, updated for each
+       bit that changes. A parity error sets every dirty bit of the
+       write-back job, so the tile is written whole, and is counted in
+       COUNTER 14.
+     - ``inj_dc_dirty_single.scn``
+     - fixed

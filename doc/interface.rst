@@ -928,7 +928,13 @@ Code   State     Meaning
 
 A tile written back takes the state of the format that the encoder chose
 for it (section 9.9). A tile whose write-back fails is poisoned and takes
-RAW. A cleared tile is filled from the clear value of the active surface
+RAW. A tile in which no line has been written since its fill is not written
+back and keeps its state. A tile that memory holds as RAW and that the encoder
+chooses as RAW again is written back in its written lines only, each run of
+consecutive written lines as one write request (section 10.1). Every other
+tile with a written line is written whole. A line counts as written when the
+early or late test has written it back to the cache, whether or not its
+value changed. A cleared tile is filled from the clear value of the active surface
 entry without a memory read. Each D24S8 sample word of a cleared tile is
 ``{clear_depth[23:0], clear_stencil}``, and each stencil-plane byte of a
 cleared D32F S8 tile is ``clear_stencil``.
@@ -1124,7 +1130,9 @@ held only by a plane pair or stays raw.
 All bursts are INCR with 32-byte beats, at most 16 beats, and never crosses a
 4 KB boundary. Depth, stencil and HiZ transfers start on a 32-byte boundary
 and move whole beats. A raw tile larger than 512 bytes is moved as several
-bursts. A tile-state line read is a single-beat read of the 32-byte-aligned
+bursts. A write-back of only the written lines of a raw tile (section 9.7)
+moves each run of written 64-byte lines as its own bursts, starting at the
+run's first line. A tile-state line read is a single-beat read of the 32-byte-aligned
 beat that holds it. The memory may return read data of different IDs in any
 order and must keep AXI order within an ID.
 
@@ -1139,8 +1147,8 @@ most one write at a time.
 IDs      Requester             Use
 =======  ====================  =============================================
 0-31     Depth cache           Tile fills (one ID per miss entry) and tile
-                               write-backs (one ID per plane write awaiting
-                               its response)
+                               write-backs (one ID per write request
+                               awaiting its response)
 32-47    Tile table            Tile-state line fills (32 to 35, one per
                                line miss), line write-backs (32 to 43) and
                                the raw tiles of a fast clear (44 to 47,
@@ -1341,7 +1349,8 @@ n    Name                 Counts
 11   TILES_WRITTEN        Depth tiles written back
 12   BYTES_READ           Bytes of AXI read data
 13   BYTES_WRITTEN        Bytes of AXI write data with a strobe set
-14   reserved             Reads 0
+14   DIRTY_PARITY         Depth tiles written whole because their line dirty
+                          bits failed parity (section 12.4)
 15   reserved             Reads 0
 ===  ===================  ===========================================================
 
@@ -1670,6 +1679,14 @@ cache's fill and write-back path.
      - 11
      - built
      - ``inj_dc_tag_single``
+   * - Depth-cache line dirty bits
+     - One parity bit over the dirty bits of a tag entry
+     - Tag entry being written back
+     - Every line counted as written, so the tile is written whole. Counted in
+       COUNTER 14, no fault record and no poison.
+     - None
+     - built
+     - ``inj_dc_dirty_single``
    * - Depth-cache unit map, line access
      - Parity per word, in every requester's copy
      - Tag entry that owns the map word
@@ -1893,7 +1910,8 @@ of the CTRL write:
 
 ::
 
-   T_idle <= max(T_R, T_F) + N_q/2 + 2*N_depth + W_t + N_hiz + N_ttab + L_w + R*(L_w + 32) + 64
+   T_idle <= max(T_R, T_F) + N_q/2 + 4*N_depth + N_t + 2*L_t + W_t + N_hiz + N_ttab + L_w
+             + R*(L_w + 32) + 64
 
    R = ceil(N_hiz/12) + ceil(N_ttab/12) + 1
 
@@ -1901,11 +1919,29 @@ of the CTRL write:
 abort ends, and ``T_F`` the cycle of the last read response of a fill issued
 before the abort ends. ``N_q`` is the number of order-ring entries at
 ``max(T_R, T_F)``, at most ``2 * QUADS_IN_FLIGHT``, which retire at two per
-cycle. ``N_depth`` is the number of dirty 64-byte depth and stencil lines (0
-with bit 3 set), ``N_hiz`` and ``N_ttab`` the number of HiZ and tile-table
-line writes made by the abort, ``W_t`` the number of tile-table lines (128),
-which the tile-table flush visits at one per cycle, and ``L_w`` the memory's
-longest latency from the last write beat to its response.
+cycle. ``N_t`` is the number of depth tiles that the write-back engine takes
+after the CTRL write. These are the dirty tiles (none with bit 3 set) and the
+tiles evicted for misses of in-flight packets. ``N_depth`` is the sum of their
+raw footprints in 64-byte lines, depth and stencil planes together, whatever
+number of their lines is dirty. ``L_t`` is the raw footprint of the largest
+tile of the build (``5 * MSAA_MAX`` lines, D32F with S8). ``N_hiz`` and
+``N_ttab`` are the number of HiZ and tile-table line writes made by the
+abort, ``W_t`` the number of tile-table lines (128), which the tile-table
+flush visits at one per cycle, and ``L_w`` the memory's longest latency from
+the last write beat to its response.
+
+Every tile that the write-back engine takes passes through the encoder whole,
+because its exact range is reported and its format is chosen from all its
+samples, even when a single line is dirty. The encoder takes one 32-byte beat
+per cycle, so a tile occupies it for 2 cycles per raw line. A tile written
+whole sends its raw size or less, at most 2 beats per raw line, and a tile
+written in its dirty lines only sends fewer. The write side takes the
+encoder's beats as they come, so both passes share those 2 cycles per line.
+The write side spends at most 2 more cycles on each run of lines (choosing the
+run and issuing its request), and a tile has at most one run per line, which
+gives at most 4 cycles per raw line, plus one cycle per tile to start it
+(``4*N_depth + N_t``). The encoder holds one whole tile before its first
+output beat, so the last tile adds its own input time (``2*L_t``).
 
 The first ``L_w`` is the last depth write response, after which the HiZ
 records and tile states are final. ``R`` counts the write rounds of the HiZ
@@ -1915,7 +1951,7 @@ line write that finds every ID in use waits for a response. A round is one
 write latency plus at most 32 cycles from the response to the next write on
 the freed ID (the pending-write record, the line read and the memory
 interface). Depth write beats that hold up a round are already counted in
-``2*N_depth``. The HiZ write-back beside the depth tiles and the one after them
+``4*N_depth``. The HiZ write-back beside the depth tiles and the one after them
 can each end part-way through a round, which the final 1 covers. The rounds
 of HiZ and of the tile table are added, although the two run side by side.
 

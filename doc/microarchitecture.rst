@@ -573,24 +573,63 @@ not expanded into the banks any further. Its fill ends as soon as the lines
 already paired have been written, and the miss entry stays allocated, taking
 and dropping the decoder's remaining beats, until the block's last beat.
 
-Eviction and flush write a tile through the encoder. The write-back engine
-reads the tile's lines through the bank arbiter into an 8-line buffer, which
-feeds the encoder one beat per cycle. The write side takes each encoded tile in
-order and sends one write request per plane, sized by the chosen format: one
-block for 4:1 and 2:1, and the depth and stencil planes for a raw D32F S8 tile.
+Every tag entry holds a dirty bit per line and one parity bit over them. A
+lane write granted by the bank arbiter sets the bit of its line, and the
+parity bit is toggled for each bit that changes from clear to set, so a bit
+flipped by an upset stays visible after later writes. The bits are cleared
+when the tile is allocated and when its write-back starts. The entry also
+records whether memory holds the tile raw, which is the tile state of its fill
+and, after a flush, the format that the flush wrote. The fields are listed in
+the following table.
+
+=======================  =====================================================
+Field                    Meaning
+=======================  =====================================================
+Line dirty bits          40 bits: depth-plane lines 0 to 31, then stencil-plane
+                         lines 0 to 7
+Dirty parity             Even parity over the line dirty bits
+Raw in memory            Memory holds the tile in the RAW format
+=======================  =====================================================
+
+A tile is dirty when a dirty bit is set or the parity fails. A flush writes
+back the dirty tiles only. An eviction for a miss takes every idle tile,
+clean or dirty, through the write-back engine, so the exact range of every
+evicted tile reaches HiZ. Poisoned tiles, and the tiles that a fast clear, an
+invalidating flush or a surface invalidate drops, leave without the engine. A
+parity failure is counted in COUNTER 14 when the write-back starts, and the
+job then carries every dirty bit set, so the tile is written whole.
+
+The write-back engine reads the tile's lines through the bank arbiter into an
+8-line buffer, which feeds the encoder one beat per cycle. The encoder does
+not yet take two lines per clock, so the engine keeps to one beat per cycle
+and its rate is half a line per clock. The write side takes each encoded tile
+in order and walks it in segments. A tile that memory holds raw and that
+encodes raw again is walked line by line, each run of dirty lines is one
+write request, and the beats of clean lines are taken from the encoder and
+dropped. Any other dirty tile is written whole, as one block for 4:1 and 2:1
+and as one request per plane for a raw tile. A tile with no dirty line is
+encoded for its range and not written, and its tile state is left as it is.
 A tile with a bad line (uncorrectable bank error or buffer parity) is still
-encoded, its beats go out with no strobe set and it is poisoned. Each request takes one of 32
-pending-write records, and the record index is its AXI ID. The engine starts
-the next tile as soon as the last line of the current one has been read, so
-write-backs overlap their responses. When an evicted tile's last line has left
-the banks, its units return to the free pool, and only the record and the tag
-entry (state evicting) wait for the responses. Once every record of the tile
-has its response, the tile state is set to the chosen format (RAW for a
-poisoned tile) and the entry is dropped, or
-for a flush returns to resident and clean. A flush is requested by control
-only when the pipeline is idle, and it signals done after the last write
-response. A surface invalidate writes back and drops every tile of that
-surface index. Every corrected bank error is scrubbed and counted.
+encoded, its beats go out with no strobe set and it is poisoned.
+
+Each tile takes one of 32 pending-write records, and the record index is the
+AXI ID of its first request. The memory interface takes one request per ID
+at a time, so every later request of the tile takes a record of its own,
+which names the tile's record and is freed by its response. The tile's record
+counts the requests of the tile still unanswered, and only when the count is
+zero after the last request has been sent does the tile move on, so a
+response that arrives early, late or out of order never ends the evicting
+state before the last write has landed. An error response on any request of
+the tile marks its record. The engine starts the next tile as soon as the
+last line of the current one has been read, so write-backs overlap their
+responses. When an evicted tile's last line has left the banks, its units
+return to the free pool, and only the records and the tag entry (state
+evicting) wait for the responses. A written tile then sets its tile state to
+the chosen format (RAW for a poisoned tile), and the entry is dropped or, for
+a flush, returns to resident and clean. A flush is requested by control only
+when the pipeline is idle, and it signals done after the last write response.
+A surface invalidate writes back and drops every tile of that surface index.
+Every corrected bank error is scrubbed and counted.
 
 The depth cache keeps the following state per tag entry for the HiZ range
 reports.

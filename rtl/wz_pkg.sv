@@ -747,6 +747,7 @@ package wz_pkg;
   localparam int unsigned CNT_TILES_WRITTEN   = 11;
   localparam int unsigned CNT_BYTES_READ      = 12;
   localparam int unsigned CNT_BYTES_WRITTEN   = 13;
+  localparam int unsigned CNT_DIRTY_PARITY    = 14;
   localparam int unsigned COUNTERS            = 16;
 
   // Increment per counter per cycle, wide enough for a culled tile of 512 samples

@@ -179,6 +179,7 @@ module wz_top
   logic                             ttab_ctrl_ecc_corrected;
   logic                             cache_ctrl_tile_filled;
   logic                             cache_ctrl_tile_written;
+  logic                             cache_ctrl_dirty_parity;
 
   // ===========================================================================
   // Descriptor path
@@ -697,6 +698,7 @@ module wz_top
       .cache_ctrl_copy_corrected   (cache_ctrl_copy_corrected),
       .cache_ctrl_tile_filled      (cache_ctrl_tile_filled),
       .cache_ctrl_tile_written     (cache_ctrl_tile_written),
+      .cache_ctrl_dirty_parity     (cache_ctrl_dirty_parity),
       .cache_ctrl_idle             (cache_unit_idle)
   );
 
@@ -1099,7 +1101,7 @@ module wz_top
       {7'd0, mem_ctrl_ecc_corrected};
   assign unit_ctrl_count_inc[CNT_TILES_FILLED]   = {7'd0, cache_ctrl_tile_filled};
   assign unit_ctrl_count_inc[CNT_TILES_WRITTEN]  = {7'd0, cache_ctrl_tile_written};
-  assign unit_ctrl_count_inc[14]                 = '0;
+  assign unit_ctrl_count_inc[CNT_DIRTY_PARITY]   = {7'd0, cache_ctrl_dirty_parity};
   assign unit_ctrl_count_inc[15]                 = '0;
 
 endmodule

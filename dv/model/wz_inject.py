@@ -39,6 +39,7 @@ CODE_WORD_BITS = {"fill_buf": 72}
 ARRAYS = {
     "map_free":    ("dup", FAULT_ECC_TAG),
     "dc_tag":      ("dup", FAULT_ECC_TAG),
+    "dc_dirty":    ("dirty parity", 0),
     "miss":        ("tile parity", FAULT_ECC_TAG),
     "wbuf":        ("secded", FAULT_WB_ERROR),
     "codec_enc":   ("secded", FAULT_WB_ERROR),
@@ -73,7 +74,7 @@ def parse(args):
     if len(args) != 5 or args[0] not in ARRAYS or args[1] not in ("single", "double"):
         raise SceneError("inject takes an array (%s), single or double, a surface and a tile" %
                          ", ".join(sorted(ARRAYS)))
-    if ARRAYS[args[0]][0] == "parity" and args[1] != "single":
+    if ARRAYS[args[0]][0] in ("parity", "dirty parity") and args[1] != "single":
         raise SceneError("a parity array takes a single-bit error only")
     return {"array": args[0], "double": args[1] == "double", "surface": int(args[2], 0),
             "tile_x": int(args[3], 0), "tile_y": int(args[4], 0), "bits": bits}
@@ -233,6 +234,10 @@ def settle(model):
             zbuffer.depth[spec["tile_y"], spec["tile_x"]] = raw_depth
             zbuffer.stencil[spec["tile_y"], spec["tile_x"]] = raw_stencil
 
+        if spec["array"] == "dc_dirty":
+            # the tile is written whole at the flush, and the parity error is counted there
+            model.dirty_parity_after_flush = 1
+            continue
         if spec["cause"] == 0 and spec["array"] in ("wbuf", "codec_enc", "codec_field"):
             # write-back data is read during the flush, and the encoder reads a raw tile's beat twice
             model.ecc_after_flush = (1, 2 if spec["array"] == "codec_enc" else 1)

@@ -48,6 +48,7 @@ CNT_CULLED_TILES = 0
 CNT_CULLED_SAMPLES = 1
 CNT_ACCEPTED_TILES = 2
 CNT_TILES_FILLED = 10
+CNT_DIRTY_PARITY = 14
 COUNTERS = ("issued", "passed", "killed", "clamped", "nan")
 HIZ_COUNTERS = ("culled", "culled_samples", "accepted")
 
@@ -1049,8 +1050,12 @@ class RefModel:
             self.ecc_after_flush = (0, 0)
         else:
             self.apb_read(REG_CNT_BASE + 4 * 8, 0)
-        for index in (14, 15):
-            self.apb_read(REG_CNT_BASE + 4 * index, 0)
+        parity = getattr(self, "dirty_parity_after_flush", 0)
+        self.apb_read(REG_CNT_BASE + 4 * CNT_DIRTY_PARITY, parity)
+        if parity:
+            self.apb_write(REG_CNT_BASE + 4 * CNT_DIRTY_PARITY, 0)
+            self.dirty_parity_after_flush = 0
+        self.apb_read(REG_CNT_BASE + 4 * 15, 0)
 
     def apb_range(self, addr, second, low, high, label="-"):
         """Register value, or the sum of two registers, within [low, high]."""

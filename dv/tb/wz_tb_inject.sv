@@ -29,6 +29,7 @@ module wz_tb_inject
     ArrayEncoderField,
     ArrayDecoder,
     ArrayTagKey,
+    ArrayDirtyBits,
     ArrayDrawState,
     ArrayMissTracker
   } array_e;
@@ -85,6 +86,7 @@ module wz_tb_inject
       "codec_field":    spec.target = ArrayEncoderField;
       "codec_dec":      spec.target = ArrayDecoder;
       "dc_tag":         spec.target = ArrayTagKey;
+      "dc_dirty":       spec.target = ArrayDirtyBits;
       "draw_state":     spec.target = ArrayDrawState;
       "miss":           spec.target = ArrayMissTracker;
       default:          return 1'b0;
@@ -508,6 +510,25 @@ module wz_tb_inject
           else wz_tb_top.u_dut.u_depth_cache.u_tags.inject_key_error(0, entry, 26'(mask));
           tb_note("inject", $sformatf("tag entry %0d key copy 0 flipped", entry));
           done = 1'b1;
+        end
+        ArrayDirtyBits: begin
+          // The lowest dirty bit of the victim is cleared once its packet has finished
+          int entry;
+          logic [wz_dc_pkg::DIRTY_W-1:0] lines;
+          entry = wz_tb_top.u_dut.u_depth_cache.u_tags.entry_of_key(
+              {2'(spec.surface), 12'(spec.tile_x), 12'(spec.tile_y)});
+          if (entry >= 0) begin
+            lines = wz_tb_top.u_dut.u_depth_cache.u_tags.dirty_lines_of(entry);
+            if (lines != '0 && wz_tb_top.u_dut.u_depth_cache.u_tags.ent_pins_q[entry] == '0) begin
+              for (int l = 0; l < wz_dc_pkg::DIRTY_W && !done; l++) begin
+                if (lines[l]) begin
+                  wz_tb_top.u_dut.u_depth_cache.u_tags.inject_dirty_error(entry, l);
+                  tb_note("inject", $sformatf("tag entry %0d dirty bit of line %0d cleared", entry, l));
+                  done = 1'b1;
+                end
+              end
+            end
+          end
         end
         ArrayMissTracker: begin
           // The victim's entry is flipped once its first beat is in, so its read has been issued

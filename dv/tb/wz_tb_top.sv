@@ -564,6 +564,8 @@ module wz_tb_top
   longint unsigned abort_last_return;
   longint unsigned abort_last_fill;
   int unsigned     abort_depth_beats;
+  int unsigned     abort_encoded_lines;
+  int unsigned     abort_encoded_tiles;
   int unsigned     abort_hiz_beats;
   int unsigned     abort_ttab_beats;
   longint unsigned abort_ring;
@@ -597,6 +599,19 @@ module wz_tb_top
         if (m_axi_rvalid && m_axi_rready) begin
           abort_last_fill = cycle;
           abort_ring = ring_entries();
+        end
+        if (u_dut.u_depth_cache.tags_evict_push) begin
+          abort_encoded_lines += int'(wz_dc_pkg::plane_lines(
+              u_dut.u_depth_cache.tags_evict_job.tile.format, u_dut.u_depth_cache.tags_evict_job.tile.samples_log2, 1'b0
+          ));
+          if (wz_dc_pkg::has_stencil_plane(u_dut.u_depth_cache.tags_evict_job.tile.format)) begin
+            abort_encoded_lines += int'(wz_dc_pkg::plane_lines(
+                u_dut.u_depth_cache.tags_evict_job.tile.format,
+                u_dut.u_depth_cache.tags_evict_job.tile.samples_log2,
+                1'b1
+            ));
+          end
+          abort_encoded_tiles++;
         end
         if (m_axi_awvalid && m_axi_awready) begin
           if (m_axi_awid < 32) abort_depth_beats += int'(m_axi_awlen) + 1;
@@ -976,6 +991,8 @@ module wz_tb_top
     abort_last_return = 0;
     abort_last_fill   = 0;
     abort_depth_beats = 0;
+    abort_encoded_lines = 0;
+    abort_encoded_tiles = 0;
     abort_hiz_beats   = 0;
     abort_ttab_beats  = 0;
     abort_ring        = ring_entries();
@@ -1062,20 +1079,24 @@ module wz_tb_top
     u_apb.check(REG_CTRL, {28'd0, invalidate, discard, 2'b00}, 32'hF);
     u_apb.check(REG_IRQ_STATUS, 32'h8, 32'h8);
 
-    // T_idle <= max(T_R, T_F) + N_q/2 + 2*N_depth + W_t + N_hiz + N_ttab + L_w + R*(L_w + 32) + 64,
+    // T_idle <= max(T_R, T_F) + N_q/2 + 4*N_depth + N_t + 2*L_t + W_t + N_hiz + N_ttab + L_w
+    //           + R*(L_w + 32) + 64,
     // R = ceil(N_hiz/12) + ceil(N_ttab/12) + 1, from the CTRL write. N_q is the ring bound at the
-    // last return or fill, and the line counts are the lines written back after the CTRL write (a
-    // 64-byte depth line is two beats, a HiZ line one beat, a tile-table line one strobe half).
+    // last return or fill. N_depth and N_t are the raw lines and the count of the depth tiles that the
+    // write-back engine took after the CTRL write, L_t the raw lines of the largest tile, and the
+    // HiZ and tile-table counts are the lines written back (a HiZ line one beat, a tile-table line
+    // one strobe half).
     last_event = abort_last_return > abort_last_fill ? abort_last_return : abort_last_fill;
     last_event = last_event > start ? last_event - start : 0;
-    depth_lines = invalidate ? 0 : (abort_depth_beats + 1) / 2;
+    depth_lines = abort_encoded_lines;
     ttab_lines = u_mem.ttab_lines_written - ttab_lines_before;
     rounds = (longint'(abort_hiz_beats) + 11) / 12 + (ttab_lines + 11) / 12 + 1;
-    bound = last_event + (abort_ring + 1) / 2 + 2 * longint'(depth_lines) + TTAB_LINES
+    bound = last_event + (abort_ring + 1) / 2 + 4 * longint'(depth_lines) + longint'(abort_encoded_tiles) +
+        2 * 5 * longint'(MSAA_MAX) + TTAB_LINES
         + longint'(abort_hiz_beats) + ttab_lines + write_latency_max + rounds * (write_latency_max + 32) + 64;
-    $display("MEASURE abort_idle %0d cycles, bound %0d (last return or fill %0d, ring entries %0d, depth lines %0d, HiZ %0d, tile table %0d, write latency %0d)",
-             done - start, bound, last_event, abort_ring, depth_lines, abort_hiz_beats, ttab_lines,
-             write_latency_max);
+    $display("MEASURE abort_idle %0d cycles, bound %0d (last return or fill %0d, ring entries %0d, depth tiles %0d of %0d lines, depth beats written %0d, HiZ %0d, tile table %0d, write latency %0d)",
+             done - start, bound, last_event, abort_ring, abort_encoded_tiles, depth_lines, abort_depth_beats,
+             abort_hiz_beats, ttab_lines, write_latency_max);
     if (done - start > bound) begin
       tb_error("tb", $sformatf("abort reached idle after %0d cycles, beyond the bound %0d", done - start, bound));
     end

@@ -34,9 +34,10 @@ module wz_dc_bank_arb
     output logic         [DC_BANKS-1:0] arb_banks_wr_valid,
     output dc_bank_cmd_t [DC_BANKS-1:0] arb_banks_wr,
 
-    // Lane writes mark the tile dirty
-    output logic [2*LANES-1:0]                    arb_tags_dirty_valid,
-    output logic [2*LANES-1:0][CACHE_ENTRY_W-1:0] arb_tags_dirty_entry,
+    // Lane writes mark their line dirty
+    output logic          [2*LANES-1:0]                    arb_tags_dirty_valid,
+    output logic          [2*LANES-1:0][CACHE_ENTRY_W-1:0] arb_tags_dirty_entry,
+    output wz_line_addr_t [2*LANES-1:0]                    arb_tags_dirty_addr,
 
     // Interlock view for the checker and the occupancy probe
     output logic          [LOCK_POOLS*LOCKS_PER_POOL-1:0] arb_lock_valid,
@@ -356,6 +357,7 @@ module wz_dc_bank_arb
   for (genvar w = 0; w < 2 * LANES; w++) begin : g_dirty
     assign arb_tags_dirty_valid[w] = arb_req_grant[WriteReq[w]] && req_arb_req[WriteReq[w]].write;
     assign arb_tags_dirty_entry[w] = req_arb_req[WriteReq[w]].addr.cache_entry;
+    assign arb_tags_dirty_addr[w]  = req_arb_req[WriteReq[w]].addr;
   end
 
   assign arb_idle = !(|arb_banks_rd_valid) && !(|arb_banks_wr_valid) && !(|lock_valid_q);

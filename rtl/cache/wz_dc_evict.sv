@@ -4,8 +4,7 @@
 
 // The read engine streams a tile's lines through the encoder and moves on, and a
 // dropped tile returns its units once its last line has left the banks. The write side
-// takes each encoded tile in order, and every plane it writes is one request under the
-// AXI ID of its pending-write record. The tag entry stays evicting until every record of
+// takes each encoded tile in order. The tag entry stays evicting until every request of
 // the tile has its response and the tile table has taken the chosen state, so a miss on
 // the tile cannot read memory before the write.
 module wz_dc_evict
@@ -75,6 +74,7 @@ module wz_dc_evict
     input  logic                                tags_evict_done_ready,
     output logic            [CACHE_ENTRY_W-1:0] evict_tags_done_entry,
     output logic                                evict_tags_done_drop,
+    output logic                                evict_tags_done_raw,
     output logic                                evict_tags_poison_valid,
     output logic            [CACHE_ENTRY_W-1:0] evict_tags_poison_entry,
     output wz_fault_cause_e                     evict_tags_poison_cause,
@@ -87,6 +87,7 @@ module wz_dc_evict
 );
 
   localparam int unsigned RecW = $clog2(WB_RECORDS);
+  localparam int unsigned PendW = $clog2(DIRTY_W / 2 + 2);
 
   if (WB_RECORDS > (1 << AXI_ID_W) / 2) begin : g_record_error
     $error("wz_dc_evict: %0d records exceed the depth cache id range", WB_RECORDS);
@@ -95,17 +96,18 @@ module wz_dc_evict
   typedef enum logic [2:0] {
     REC_FREE   = 3'd0,
     REC_WRITE  = 3'd1,
-    REC_HELD   = 3'd2,
+    REC_BURST  = 3'd2,
     REC_UPDATE = 3'd3,
     REC_POISON = 3'd4,
     REC_DONE   = 3'd5
   } record_state_e;
 
-  typedef enum logic [1:0] {
-    WR_IDLE  = 2'd0,
-    WR_ALLOC = 2'd1,
-    WR_REQ   = 2'd2,
-    WR_DATA  = 2'd3
+  typedef enum logic [2:0] {
+    WR_IDLE = 3'd0,
+    WR_NEXT = 3'd1,
+    WR_REQ  = 3'd2,
+    WR_DATA = 3'd3,
+    WR_SKIP = 3'd4
   } write_state_e;
 
   typedef struct packed {
@@ -172,19 +174,18 @@ module wz_dc_evict
   // Pending-write records
   // ===========================================================================
 
-  record_state_e  [WB_RECORDS-1:0]           rec_state_q;
-  dc_evict_job_t  [WB_RECORDS-1:0]           rec_job_q;
-  wz_tile_state_e [WB_RECORDS-1:0]           rec_tstate_q;
-  logic           [WB_RECORDS-1:0]           rec_tail_q;
-  logic           [WB_RECORDS-1:0]           rec_paired_q;
-  logic           [WB_RECORDS-1:0][RecW-1:0] rec_partner_q;
-  logic           [WB_RECORDS-1:0]           rec_read_q;
-  logic           [WB_RECORDS-1:0]           rec_resp_q;
-  logic           [WB_RECORDS-1:0]           rec_wb_error_q;
-  logic           [WB_RECORDS-1:0]           rec_line_bad_q;
-  logic           [WB_RECORDS-1:0]           rec_parity_bad_q;
-  logic                                      rec_free_valid;
-  logic           [      RecW-1:0]           rec_free;
+  record_state_e  [WB_RECORDS-1:0]            rec_state_q;
+  dc_evict_job_t  [WB_RECORDS-1:0]            rec_job_q;
+  wz_tile_state_e [WB_RECORDS-1:0]            rec_tstate_q;
+  logic           [WB_RECORDS-1:0][ RecW-1:0] rec_owner_q;
+  logic           [WB_RECORDS-1:0][PendW-1:0] rec_pending_q;
+  logic           [WB_RECORDS-1:0]            rec_read_q;
+  logic           [WB_RECORDS-1:0]            rec_written_q;
+  logic           [WB_RECORDS-1:0]            rec_wb_error_q;
+  logic           [WB_RECORDS-1:0]            rec_line_bad_q;
+  logic           [WB_RECORDS-1:0]            rec_parity_bad_q;
+  logic                                       rec_free_valid;
+  logic           [      RecW-1:0]            rec_free;
 
   always_comb begin
     rec_free_valid = 1'b0;
@@ -202,7 +203,9 @@ module wz_dc_evict
   // ===========================================================================
 
   logic                                     eng_active_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the write side takes the dirty bits from its own queue
   dc_evict_job_t                            eng_job_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                     eng_stencil_q;
   logic          [                     5:0] eng_line_q;
   logic          [                     5:0] eng_lines;
@@ -466,22 +469,42 @@ module wz_dc_evict
   // Write side
   // ===========================================================================
 
-  write_state_e                     wr_state_q;
-  logic                             wr_req_valid_q;
-  logic                             wr_stencil_q;
-  logic                             wr_split_q;
-  logic                             wr_bad_q;
-  logic         [         RecW-1:0] wr_record_q;
-  logic         [         RecW-1:0] wr_depth_record_q;
-  logic         [CODEC_BEATS_W-1:0] wr_beats_q;
-  logic         [CODEC_BEATS_W-1:0] wr_count_q;
-  logic                             wr_start;
-  logic                             wr_split;
-  logic                             wr_alloc;
-  logic                             wr_fire;
-  logic                             wr_plane_last;
-  logic         [CODEC_BEATS_W-1:0] wr_depth_beats;
-  logic         [CODEC_BEATS_W-1:0] wr_stencil_beats;
+  // A tile is written in segments. A compressed tile, or one that memory does not hold raw,
+  // is one burst of its whole block. A tile that memory holds raw and that encodes raw again
+  // is walked line by line, and each run of dirty lines is one burst while the beats of
+  // clean lines are taken from the encoder and dropped. A tile with no dirty line is read
+  // for its range and never written.
+  write_state_e                           wr_state_q;
+  logic                                   wr_req_valid_q;
+  logic                                   wr_stencil_q;
+  logic                                   wr_split_q;
+  logic                                   wr_bad_q;
+  logic                                   wr_line_mode_q;
+  logic                                   wr_whole_q;
+  logic                                   wr_owner_used_q;
+  logic         [               RecW-1:0] wr_owner_q;
+  logic         [               RecW-1:0] wr_record_q;
+  logic         [  DIRTY_DEPTH_LINES-1:0] wr_mask_q;
+  logic         [DIRTY_STENCIL_LINES-1:0] wr_stencil_mask_q;
+  logic         [      CODEC_BEATS_W-1:0] wr_left_q;
+  logic         [     MEM_BEAT_IDX_W-1:0] wr_pos_q;
+  logic         [      CODEC_BEATS_W-1:0] wr_beats_q;
+  logic         [      CODEC_BEATS_W-1:0] wr_count_q;
+  logic                                   wr_start;
+  logic                                   wr_split;
+  logic                                   wr_fire;
+  logic                                   wr_skip;
+  logic                                   wr_take;
+  logic                                   wr_seg_last;
+  logic                                   wr_plane_end;
+  logic                                   wr_tile_end;
+  logic                                   wr_seg_write;
+  logic         [      CODEC_BEATS_W-1:0] wr_seg_beats;
+  logic                                   wr_seg_go;
+  logic                                   wr_burst_alloc;
+  logic         [      CODEC_BEATS_W-1:0] wr_depth_beats;
+  logic         [      CODEC_BEATS_W-1:0] wr_stencil_beats;
+  logic         [                    5:0] wr_run_lines;
 
   assign wr_depth_beats = CODEC_BEATS_W'({plane_lines(tile_job.tile.format, tile_job.tile.samples_log2, 1'b0), 1'b0});
   assign wr_stencil_beats = CODEC_BEATS_W'({plane_lines(tile_job.tile.format, tile_job.tile.samples_log2, 1'b1), 1'b0});
@@ -489,10 +512,46 @@ module wz_dc_evict
   // A raw D32F S8 tile is written as two planes, a compressed one as one block
   assign wr_split = (codec_evict_enc_info.state == TSTATE_RAW) && has_stencil_plane(tile_job.tile.format);
   assign wr_start = (wr_state_q == WR_IDLE) && codec_evict_enc_valid && tile_valid && flags_valid && rec_free_valid;
-  assign wr_alloc = wr_start || ((wr_state_q == WR_ALLOC) && rec_free_valid);
+
+  // Length of the run of lines that share the dirty state of the first one
+  always_comb begin
+    logic run_open;
+    wr_run_lines = '0;
+    run_open     = 1'b1;
+    for (int unsigned l = 0; l < DIRTY_DEPTH_LINES; l++) begin
+      if (run_open && (wr_mask_q[l] == wr_mask_q[0])) begin
+        wr_run_lines = wr_run_lines + 1'b1;
+      end else begin
+        run_open = 1'b0;
+      end
+    end
+  end
+
+  // Next segment of the plane
+  always_comb begin
+    if (wr_line_mode_q) begin
+      wr_seg_write = wr_mask_q[0];
+      wr_seg_beats = CODEC_BEATS_W'({wr_run_lines, 1'b0});
+      if (wr_seg_beats > wr_left_q) begin
+        wr_seg_beats = wr_left_q;
+      end
+    end else begin
+      wr_seg_write = wr_whole_q;
+      wr_seg_beats = wr_left_q;
+    end
+  end
+
+  // The first burst of a tile goes out under its own record, and each later one takes another
+  assign wr_burst_alloc = (wr_state_q == WR_NEXT) && (wr_left_q != '0) && wr_seg_write && wr_owner_used_q;
+  assign wr_seg_go = (wr_state_q == WR_NEXT) && (wr_left_q != '0) && (!wr_burst_alloc || rec_free_valid);
+
   assign wr_fire = (wr_state_q == WR_DATA) && codec_evict_enc_valid && mem_cache_wdata_ready;
-  assign wr_plane_last = wr_count_q == wr_beats_q - 1'b1;
-  assign tile_pop = wr_fire && wr_plane_last && !(wr_split_q && !wr_stencil_q);
+  assign wr_skip = (wr_state_q == WR_SKIP) && codec_evict_enc_valid;
+  assign wr_take = wr_fire || wr_skip;
+  assign wr_seg_last = wr_count_q == wr_beats_q - 1'b1;
+  assign wr_plane_end = wr_take && (wr_left_q == CODEC_BEATS_W'(1));
+  assign wr_tile_end = wr_plane_end && !(wr_split_q && !wr_stencil_q);
+  assign tile_pop = wr_tile_end;
   assign flags_pop = tile_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -502,33 +561,47 @@ module wz_dc_evict
       wr_stencil_q      <= 1'b0;
       wr_split_q        <= 1'b0;
       wr_bad_q          <= 1'b0;
+      wr_line_mode_q    <= 1'b0;
+      wr_whole_q        <= 1'b0;
+      wr_owner_used_q   <= 1'b0;
+      wr_owner_q        <= '0;
       wr_record_q       <= '0;
-      wr_depth_record_q <= '0;
+      wr_mask_q         <= '0;
+      wr_stencil_mask_q <= '0;
+      wr_left_q         <= '0;
+      wr_pos_q          <= '0;
       wr_beats_q        <= '0;
       wr_count_q        <= '0;
     end else begin
       case (wr_state_q)
         WR_IDLE: begin
           if (wr_start) begin
-            wr_state_q        <= WR_REQ;
-            wr_req_valid_q    <= 1'b1;
+            wr_state_q        <= WR_NEXT;
             wr_stencil_q      <= 1'b0;
             wr_split_q        <= wr_split;
             wr_bad_q          <= flags.line_bad || flags.parity_bad;
-            wr_record_q       <= rec_free;
-            wr_depth_record_q <= rec_free;
-            wr_beats_q        <= wr_split ? wr_depth_beats : codec_evict_enc_info.beats;
-            wr_count_q        <= '0;
+            wr_line_mode_q    <= tile_job.raw_in_memory && (codec_evict_enc_info.state == TSTATE_RAW);
+            wr_whole_q        <= tile_job.dirty != '0;
+            wr_owner_used_q   <= 1'b0;
+            wr_owner_q        <= rec_free;
+            wr_mask_q         <= tile_job.dirty[DIRTY_DEPTH_LINES-1:0];
+            wr_stencil_mask_q <= tile_job.dirty[DIRTY_W-1-:DIRTY_STENCIL_LINES];
+            wr_left_q         <= wr_split ? wr_depth_beats : codec_evict_enc_info.beats;
+            wr_pos_q          <= '0;
           end
         end
-        WR_ALLOC: begin
-          if (wr_alloc) begin
-            wr_state_q     <= WR_REQ;
-            wr_req_valid_q <= 1'b1;
-            wr_stencil_q   <= 1'b1;
-            wr_record_q    <= rec_free;
-            wr_beats_q     <= wr_stencil_beats;
-            wr_count_q     <= '0;
+        WR_NEXT: begin
+          if (wr_seg_go) begin
+            wr_beats_q <= wr_seg_beats;
+            wr_count_q <= '0;
+            if (wr_seg_write) begin
+              wr_state_q      <= WR_REQ;
+              wr_req_valid_q  <= 1'b1;
+              wr_owner_used_q <= 1'b1;
+              wr_record_q     <= wr_owner_used_q ? rec_free : wr_owner_q;
+            end else begin
+              wr_state_q <= WR_SKIP;
+            end
           end
         end
         WR_REQ: begin
@@ -538,10 +611,23 @@ module wz_dc_evict
           end
         end
         default: begin
-          if (wr_fire) begin
+          if (wr_take) begin
             wr_count_q <= wr_count_q + 1'b1;
-            if (wr_plane_last) begin
-              wr_state_q <= (wr_split_q && !wr_stencil_q) ? WR_ALLOC : WR_IDLE;
+            wr_left_q  <= wr_left_q - 1'b1;
+            wr_pos_q   <= wr_pos_q + 1'b1;
+            if (wr_pos_q[0]) begin
+              wr_mask_q <= wr_mask_q >> 1;
+            end
+            if (wr_tile_end) begin
+              wr_state_q <= WR_IDLE;
+            end else if (wr_plane_end) begin
+              wr_state_q   <= WR_NEXT;
+              wr_stencil_q <= 1'b1;
+              wr_left_q    <= wr_stencil_beats;
+              wr_pos_q     <= '0;
+              wr_mask_q    <= DIRTY_DEPTH_LINES'(wr_stencil_mask_q);
+            end else if (wr_seg_last) begin
+              wr_state_q <= WR_NEXT;
             end
           end
         end
@@ -555,21 +641,26 @@ module wz_dc_evict
   assign cache_mem_wr_req.surface    = tile_job.tile.surface;
   assign cache_mem_wr_req.tile_x     = tile_job.tile.tile_x;
   assign cache_mem_wr_req.tile_y     = tile_job.tile.tile_y;
-  assign cache_mem_wr_req.first_beat = '0;
+  assign cache_mem_wr_req.first_beat = wr_pos_q;
   assign cache_mem_wr_req.beats      = (MEM_BEAT_IDX_W + 1)'(wr_beats_q);
 
   // A beat that failed a check goes out with no strobe set, so memory keeps its old image
-  assign evict_codec_enc_ready       = (wr_state_q == WR_DATA) && mem_cache_wdata_ready;
+  assign evict_codec_enc_ready       = ((wr_state_q == WR_DATA) && mem_cache_wdata_ready) || (wr_state_q == WR_SKIP);
   assign cache_mem_wdata_valid       = (wr_state_q == WR_DATA) && codec_evict_enc_valid;
   assign cache_mem_wdata.data        = codec_evict_enc_beat.data;
   assign cache_mem_wdata.strb        = (wr_bad_q || codec_evict_enc_beat.error) ? '0 : '1;
-  assign cache_mem_wdata.last        = wr_plane_last;
+  assign cache_mem_wdata.last        = wr_seg_last;
 
   // ===========================================================================
   // Record progress
   // ===========================================================================
 
+  // The tile's own record counts the bursts of the tile still unanswered, and only the last
+  // response moves it on. A burst after the first holds a record of its own for its AXI ID,
+  // because the memory interface takes one request per ID at a time.
   logic [      RecW-1:0] resp_record;
+  logic [      RecW-1:0] resp_owner;
+  logic                  resp_known;
   logic                  update_valid;
   logic [      RecW-1:0] update_record;
   logic                  update_hold_q;
@@ -582,14 +673,15 @@ module wz_dc_evict
   logic                  update_error;
 
   assign resp_record = mem_cache_wresp.id[RecW-1:0];
-  assign evict_chk_wresp_unexpected = mem_cache_wresp_valid &&
-      ((32'(mem_cache_wresp.id) >= WB_RECORDS) || rec_state_q[resp_record] != REC_WRITE || rec_resp_q[resp_record]);
+  assign resp_known = mem_cache_wresp_valid && (32'(mem_cache_wresp.id) < WB_RECORDS);
+  assign resp_owner = (rec_state_q[resp_record] == REC_BURST) ? rec_owner_q[resp_record] : resp_record;
+  assign evict_chk_wresp_unexpected = mem_cache_wresp_valid && ((32'(mem_cache_wresp.id) >= WB_RECORDS) ||
+      !(rec_state_q[resp_record] inside {REC_WRITE, REC_BURST}) || rec_state_q[resp_owner] != REC_WRITE ||
+      rec_pending_q[resp_owner] == '0);
 
-  // The tail record of a tile moves on once every record of the tile has its response
   always_comb begin
     for (int unsigned r = 0; r < WB_RECORDS; r++) begin
-      rec_ready_to_update[r] = (rec_state_q[r] == REC_WRITE) && rec_tail_q[r] && rec_resp_q[r] &&
-          rec_read_q[r] && (!rec_paired_q[r] || rec_state_q[rec_partner_q[r]] == REC_HELD);
+      rec_ready_to_update[r] = (rec_state_q[r] == REC_WRITE) && rec_read_q[r] && (rec_pending_q[r] == '0);
     end
   end
 
@@ -637,19 +729,12 @@ module wz_dc_evict
   assign evict_ttab_update.tile_y  = rec_job_q[update_record].tile.tile_y;
   assign evict_ttab_update.state   = update_error ? TSTATE_RAW : rec_tstate_q[update_record];
 
-  // Errors of a tile, gathered from both of its records
-  function automatic logic tile_flag(input logic [WB_RECORDS-1:0] flag_vec, input logic [RecW-1:0] record);
-    return flag_vec[record] || (rec_paired_q[record] && flag_vec[rec_partner_q[record]]);
+  function automatic logic record_error(input logic [RecW-1:0] record);
+    return rec_wb_error_q[record] || rec_line_bad_q[record] || rec_parity_bad_q[record];
   endfunction
 
   // A tile that is about to be poisoned is recorded as raw
-  assign update_error = tile_flag(
-      rec_wb_error_q, update_record
-  ) || tile_flag(
-      rec_line_bad_q, update_record
-  ) || tile_flag(
-      rec_parity_bad_q, update_record
-  );
+  assign update_error = record_error(update_record);
 
   // An encoder buffer error poisons the tile at its first failing beat, so that the record
   // does not wait for the write responses. The later poison of its record then logs nothing.
@@ -676,30 +761,32 @@ module wz_dc_evict
   always_comb begin
     if (early_poison) begin
       evict_tags_poison_cause = FAULT_WB_ERROR;
-    end else if (tile_flag(rec_line_bad_q, poison_pick)) begin
+    end else if (rec_line_bad_q[poison_pick]) begin
       evict_tags_poison_cause = FAULT_ECC_DCACHE;
-    end else if (tile_flag(rec_parity_bad_q, poison_pick)) begin
+    end else if (rec_parity_bad_q[poison_pick]) begin
       evict_tags_poison_cause = FAULT_WB_ERROR;
     end else begin
       evict_tags_poison_cause = FAULT_NONE;
     end
   end
 
-  // An entry leaves only after its exact range has been taken, so the report names the right tile
+  // An entry leaves only after its exact range has been taken, so the report names the right tile.
+  // A tile that was not written keeps the memory format it was filled from.
   assign evict_tags_done_valid = done_pick_valid && !range_last_inflight_q && !evict_report_valid;
   assign evict_tags_done_entry = rec_job_q[done_pick].tile.entry;
-  assign evict_tags_done_drop  = rec_job_q[done_pick].drop;
+  assign evict_tags_done_drop = rec_job_q[done_pick].drop;
+  assign evict_tags_done_raw   = rec_written_q[done_pick] ? (rec_tstate_q[done_pick] == TSTATE_RAW) :
+      rec_job_q[done_pick].raw_in_memory;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_state_q             <= '{default: REC_FREE};
       rec_job_q               <= '0;
       rec_tstate_q            <= '{default: TSTATE_RAW};
-      rec_tail_q              <= '0;
-      rec_paired_q            <= '0;
-      rec_partner_q           <= '0;
+      rec_owner_q             <= '0;
+      rec_pending_q           <= '0;
       rec_read_q              <= '0;
-      rec_resp_q              <= '0;
+      rec_written_q           <= '0;
       rec_wb_error_q          <= '0;
       rec_line_bad_q          <= '0;
       rec_parity_bad_q        <= '0;
@@ -709,26 +796,35 @@ module wz_dc_evict
 
       // Beats leaving for memory
       if (wr_fire && codec_evict_enc_beat.error) begin
-        rec_parity_bad_q[wr_record_q] <= 1'b1;
+        rec_parity_bad_q[wr_owner_q] <= 1'b1;
       end
 
-      // Last beat sent and write responses
-      if (wr_fire && wr_plane_last) begin
-        rec_read_q[wr_record_q] <= 1'b1;
-      end
-      if (mem_cache_wresp_valid && 32'(mem_cache_wresp.id) < WB_RECORDS) begin
-        rec_resp_q[resp_record] <= 1'b1;
-        if (mem_cache_wresp.error) begin
-          rec_wb_error_q[resp_record] <= 1'b1;
-        end
-      end
-
+      // Bursts started and answered
       for (int unsigned r = 0; r < WB_RECORDS; r++) begin
-        if (rec_state_q[r] == REC_WRITE && !rec_tail_q[r] && rec_resp_q[r] && rec_read_q[r]) begin
-          rec_state_q[r] <= REC_HELD;
+        if (RecW'(r) == wr_owner_q || (resp_known && RecW'(r) == resp_owner)) begin
+          rec_pending_q[r] <= rec_pending_q[r] + PendW'(wr_seg_go && wr_seg_write && RecW'(r) == wr_owner_q) -
+              PendW'(resp_known && RecW'(r) == resp_owner);
         end
+      end
+      if (wr_seg_go && wr_seg_write) begin
+        rec_written_q[wr_owner_q] <= 1'b1;
+      end
+      if (wr_tile_end) begin
+        rec_read_q[wr_owner_q] <= 1'b1;
+      end
+      if (resp_known) begin
+        if (mem_cache_wresp.error) begin
+          rec_wb_error_q[resp_owner] <= 1'b1;
+        end
+        if (rec_state_q[resp_record] == REC_BURST) begin
+          rec_state_q[resp_record] <= REC_FREE;
+        end
+      end
+
+      // A tile that was not written and saw no error needs no tile-table update
+      for (int unsigned r = 0; r < WB_RECORDS; r++) begin
         if (rec_ready_to_update[r]) begin
-          rec_state_q[r] <= REC_UPDATE;
+          rec_state_q[r] <= (rec_written_q[r] || record_error(RecW'(r))) ? REC_UPDATE : REC_DONE;
         end
       end
 
@@ -741,24 +837,22 @@ module wz_dc_evict
       end
       if (evict_tags_done_valid && tags_evict_done_ready) begin
         rec_state_q[done_pick] <= REC_FREE;
-        if (rec_paired_q[done_pick]) begin
-          rec_state_q[rec_partner_q[done_pick]] <= REC_FREE;
-        end
       end
 
       // A record is taken after the updates above, since only a free record is taken
-      if (wr_alloc) begin
+      if (wr_start) begin
         rec_state_q[rec_free]      <= REC_WRITE;
         rec_job_q[rec_free]        <= tile_job;
-        rec_tstate_q[rec_free]     <= wr_start ? codec_evict_enc_info.state : TSTATE_RAW;
-        rec_tail_q[rec_free]       <= wr_start ? !wr_split : 1'b1;
-        rec_paired_q[rec_free]     <= !wr_start;
-        rec_partner_q[rec_free]    <= wr_depth_record_q;
+        rec_tstate_q[rec_free]     <= codec_evict_enc_info.state;
         rec_read_q[rec_free]       <= 1'b0;
-        rec_resp_q[rec_free]       <= 1'b0;
+        rec_written_q[rec_free]    <= 1'b0;
         rec_wb_error_q[rec_free]   <= 1'b0;
-        rec_line_bad_q[rec_free]   <= wr_start ? flags.line_bad : 1'b0;
-        rec_parity_bad_q[rec_free] <= wr_start ? flags.parity_bad : 1'b0;
+        rec_line_bad_q[rec_free]   <= flags.line_bad;
+        rec_parity_bad_q[rec_free] <= flags.parity_bad;
+      end
+      if (wr_burst_alloc && rec_free_valid) begin
+        rec_state_q[rec_free] <= REC_BURST;
+        rec_owner_q[rec_free] <= wr_owner_q;
       end
     end
   end

@@ -30,6 +30,7 @@ module wz_dc_miss
     output logic            [CACHE_ENTRY_W-1:0] miss_tags_fill_done_entry,
     output logic                                miss_tags_fill_done_poisoned,
     output wz_fault_cause_e                     miss_tags_fill_done_cause,
+    output logic                                miss_tags_fill_done_raw,
     output logic                                cache_ctrl_tile_filled,
 
     // Tile table
@@ -1102,12 +1103,14 @@ module wz_dc_miss
       miss_tags_fill_done_entry    <= '0;
       miss_tags_fill_done_poisoned <= 1'b0;
       miss_tags_fill_done_cause    <= FAULT_NONE;
+      miss_tags_fill_done_raw      <= 1'b0;
       cache_ctrl_tile_filled       <= 1'b0;
     end else begin
       miss_tags_fill_done_valid    <= done_valid;
       miss_tags_fill_done_entry    <= done_tile_bad ? m_entry_copy_q[done_miss] : m_tile_q[done_miss].entry;
       miss_tags_fill_done_poisoned <= m_error_q[done_miss] || done_tile_bad;
       miss_tags_fill_done_cause    <= done_tile_bad ? FAULT_ECC_TAG : m_cause_q[done_miss];
+      miss_tags_fill_done_raw      <= m_tstate_q[done_miss] == TSTATE_RAW;
       cache_ctrl_tile_filled       <= done_valid && !m_error_q[done_miss] && !done_tile_bad;
     end
   end

@@ -39,6 +39,11 @@ package wz_dc_pkg;
   // and two taken while the first exact report of a run is on its way to the port
   localparam int unsigned REPORT_BACKLOG = 30;
 
+  // Line dirty bits of a tag entry: the depth plane from bit 0, the stencil plane above it
+  localparam int unsigned DIRTY_DEPTH_LINES = 32;
+  localparam int unsigned DIRTY_STENCIL_LINES = 8;
+  localparam int unsigned DIRTY_W = DIRTY_DEPTH_LINES + DIRTY_STENCIL_LINES;
+
   localparam int unsigned LINE_WORDS = LINE_W / 64;
   localparam int unsigned LINE_CHECK_W = LINE_WORDS * 8;
   localparam int unsigned BANK_WORD_W = LINE_W + LINE_CHECK_W;
@@ -155,9 +160,16 @@ package wz_dc_pkg;
     logic [DRAW_IDX_W-1:0]    draw_idx;
   } dc_tile_t;
 
+  // A job with no dirty line is read for its range and not written
   typedef struct packed {
-    dc_tile_t tile;
-    logic     drop;
+    dc_tile_t           tile;
+    logic               drop;
+    logic [DIRTY_W-1:0] dirty;
+    logic               raw_in_memory;
   } dc_evict_job_t;
+
+  function automatic int unsigned dirty_index(input logic stencil_plane, input logic [LINE_IN_TILE_W-1:0] line);
+    return stencil_plane ? DIRTY_DEPTH_LINES + 32'(line) : 32'(line);
+  endfunction
 
 endpackage

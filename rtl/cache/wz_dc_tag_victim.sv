@@ -21,6 +21,8 @@ module wz_dc_tag_victim
     input logic       [ENTRIES-1:0]                 ent_busy,
     input logic       [ENTRIES-1:0]                 ent_poisoned,
     input logic       [ENTRIES-1:0]                 ent_dirty,
+    input logic       [ENTRIES-1:0][   DIRTY_W-1:0] ent_dirty_lines,
+    input logic       [ENTRIES-1:0]                 ent_raw_in_memory,
     input logic       [ENTRIES-1:0]                 ent_notify_pending,
     input logic       [ENTRIES-1:0][     KEY_W-1:0] ent_name,
     input wz_format_e [ENTRIES-1:0]                 ent_format,
@@ -219,9 +221,10 @@ module wz_dc_tag_victim
       pick_wb   = 1'b0;
       pick_drop = pick_ok && !evict_tags_units_free_valid;
     end else begin
-      pick_wb = pick_ok && ent_dirty[pick] && !ent_poisoned[pick] && evict_tags_room;
-      pick_drop = pick_ok && !(ent_dirty[pick] && !ent_poisoned[pick]) && (mode != PICK_FLUSH) &&
-          !evict_tags_units_free_valid;
+      // A clean tile is evicted through the encoder too, so that its exact range is reported
+      pick_wb = pick_ok && (ent_dirty[pick] || mode == PICK_EVICT) && !ent_poisoned[pick] && evict_tags_room;
+      pick_drop = pick_ok && (ent_poisoned[pick] || (!ent_dirty[pick] && mode != PICK_EVICT)) &&
+          (mode != PICK_FLUSH) && !evict_tags_units_free_valid;
     end
   end
 
@@ -263,6 +266,8 @@ module wz_dc_tag_victim
   assign tags_evict_job.tile.samples_log2 = ent_samples[pick];
   assign tags_evict_job.tile.draw_idx     = ent_draw[pick];
   assign tags_evict_job.drop              = (mode != PICK_FLUSH);
+  assign tags_evict_job.dirty             = ent_dirty_lines[pick];
+  assign tags_evict_job.raw_in_memory     = ent_raw_in_memory[pick];
 
   // A poisoned tile finishes only once its fault record and poison requests are out
   assign tags_evict_done_ready            = !ent_notify_pending[evict_tags_done_entry[EntryW-1:0]];

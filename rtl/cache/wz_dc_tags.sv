@@ -52,6 +52,7 @@ module wz_dc_tags
     input  logic            [CACHE_ENTRY_W-1:0] miss_tags_fill_done_entry,
     input  logic                                miss_tags_fill_done_poisoned,
     input  wz_fault_cause_e                     miss_tags_fill_done_cause,
+    input  logic                                miss_tags_fill_done_raw,
 
     // Data units
     output logic                     tags_units_take_valid,
@@ -79,6 +80,7 @@ module wz_dc_tags
     // Line writes and poison events
     input logic            [      2*LANES-1:0]                    arb_tags_dirty_valid,
     input logic            [      2*LANES-1:0][CACHE_ENTRY_W-1:0] arb_tags_dirty_entry,
+    input wz_line_addr_t   [      2*LANES-1:0]                    arb_tags_dirty_addr,
     input logic            [     DC_BANKS-1:0]                    banks_tags_poison_valid,
     input logic            [     DC_BANKS-1:0][CACHE_ENTRY_W-1:0] banks_tags_poison_entry,
     input wz_fault_cause_e [     DC_BANKS-1:0]                    banks_tags_poison_cause,
@@ -102,6 +104,7 @@ module wz_dc_tags
     output logic                              tags_evict_done_ready,
     input  logic          [CACHE_ENTRY_W-1:0] evict_tags_done_entry,
     input  logic                              evict_tags_done_drop,
+    input  logic                              evict_tags_done_raw,
     input  logic                              evict_tags_idle,
 
     // Flush, fast clear and surface invalidate
@@ -120,6 +123,7 @@ module wz_dc_tags
 
     // Fault records
     output logic          tags_ctrl_key_corrected,
+    output logic          tags_ctrl_dirty_parity,
     output logic          tags_fault_valid,
     input  logic          fault_tags_ready,
     output wz_fault_rec_t tags_fault,
@@ -179,7 +183,9 @@ module wz_dc_tags
   logic            [Entries-1:0][           1:0] ent_samples_q;
   logic            [Entries-1:0][DRAW_IDX_W-1:0] ent_draw_q;
   logic            [Entries-1:0]                 ent_poisoned_q;
-  logic            [Entries-1:0]                 ent_dirty_q;
+  logic            [Entries-1:0][   DIRTY_W-1:0] ent_lines_dirty_q;
+  logic            [Entries-1:0]                 ent_dirty_parity_q;
+  logic            [Entries-1:0]                 ent_raw_in_memory_q;
   logic            [Entries-1:0][      PinW-1:0] ent_pins_q;
   logic            [Entries-1:0][   QueuedW-1:0] ent_queued_q;
   logic            [Entries-1:0]                 ent_fault_q;
@@ -219,6 +225,30 @@ module wz_dc_tags
 
     // A key that fails both checks is outside the fault model and names tile 0
     assign ent_name[e] = key_ok ? ent_key_q[e] : (copy_ok ? ~ent_key_copy_q[e] : '0);
+  end
+
+  // Line dirty bits under one parity bit. A bad parity marks every line dirty, so the tile
+  // is written whole.
+  logic [Entries-1:0]              ent_dirty_parity_bad;
+  logic [Entries-1:0]              view_dirty;
+  logic [Entries-1:0][DIRTY_W-1:0] view_dirty_lines;
+  logic [Entries-1:0][DIRTY_W-1:0] dirty_set;
+
+  for (genvar e = 0; e < Entries; e++) begin : g_dirty_view
+    assign ent_dirty_parity_bad[e] = (^ent_lines_dirty_q[e]) != ent_dirty_parity_q[e];
+    assign view_dirty[e]           = (|ent_lines_dirty_q[e]) || ent_dirty_parity_bad[e];
+    assign view_dirty_lines[e]     = ent_dirty_parity_bad[e] ? '1 : ent_lines_dirty_q[e];
+  end
+
+  always_comb begin
+    dirty_set = '0;
+    for (int unsigned w = 0; w < 2 * LANES; w++) begin
+      if (arb_tags_dirty_valid[w]) begin
+        dirty_set[arb_tags_dirty_entry[w][EntryW-1:0]][dirty_index(
+            arb_tags_dirty_addr[w].stencil_plane, arb_tags_dirty_addr[w].line
+        )] = 1'b1;
+      end
+    end
   end
 
   logic out_of_reset_q;
@@ -541,7 +571,9 @@ module wz_dc_tags
       .ent_idle(view_idle),
       .ent_busy(view_busy),
       .ent_poisoned(ent_poisoned_q),
-      .ent_dirty(ent_dirty_q),
+      .ent_dirty(view_dirty),
+      .ent_dirty_lines(view_dirty_lines),
+      .ent_raw_in_memory(ent_raw_in_memory_q),
       .ent_notify_pending(ent_notify_pending),
       .ent_name(ent_name),
       .ent_format(ent_format_q),
@@ -625,7 +657,9 @@ module wz_dc_tags
     if (!rst_n) begin
       ent_state_q         <= '{default: ENT_FREE};
       ent_poisoned_q      <= '0;
-      ent_dirty_q         <= '0;
+      ent_lines_dirty_q   <= '0;
+      ent_dirty_parity_q  <= '0;
+      ent_raw_in_memory_q <= '0;
       ent_pins_q          <= '0;
       ent_queued_q        <= '0;
       ent_fault_q         <= '0;
@@ -667,12 +701,9 @@ module wz_dc_tags
           ent_queued_q[e] <= ent_queued_q[e] - 1'b1;
         end
 
-        // Dirty on any lane write
-        for (int unsigned w = 0; w < 2 * LANES; w++) begin
-          if (arb_tags_dirty_valid[w] && arb_tags_dirty_entry[w] == CACHE_ENTRY_W'(e)) begin
-            ent_dirty_q[e] <= 1'b1;
-          end
-        end
+        // Parity follows the bits that change, so an upset bit stays visible after later writes
+        ent_lines_dirty_q[e]  <= ent_lines_dirty_q[e] | dirty_set[e];
+        ent_dirty_parity_q[e] <= ent_dirty_parity_q[e] ^ (^(dirty_set[e] & ~ent_lines_dirty_q[e]));
 
         // Poison events
         poison = 1'b0;
@@ -703,7 +734,8 @@ module wz_dc_tags
           cause  = FAULT_ECC_TAG;
         end
         if (miss_tags_fill_done_valid && miss_tags_fill_done_entry == CACHE_ENTRY_W'(e)) begin
-          ent_state_q[e] <= ENT_RES;
+          ent_state_q[e]         <= ENT_RES;
+          ent_raw_in_memory_q[e] <= miss_tags_fill_done_raw;
           if (miss_tags_fill_done_poisoned) begin
             poison = 1'b1;
             cause  = miss_tags_fill_done_cause;
@@ -757,12 +789,14 @@ module wz_dc_tags
 
         // Write-back start and end
         if (victim_wb && victim_entry == EntryW'(e)) begin
-          ent_state_q[e]   <= ENT_WB;
-          ent_dirty_q[e]   <= 1'b0;
-          ent_wb_drop_q[e] <= tags_evict_job.drop;
+          ent_state_q[e]        <= ENT_WB;
+          ent_lines_dirty_q[e]  <= '0;
+          ent_dirty_parity_q[e] <= 1'b0;
+          ent_wb_drop_q[e]      <= tags_evict_job.drop;
         end
         if (done_accept && done_entry == EntryW'(e)) begin
           ent_state_q[e]         <= evict_tags_done_drop ? ENT_FREE : ENT_RES;
+          ent_raw_in_memory_q[e] <= evict_tags_done_raw;
           ent_has_successor_q[e] <= 1'b0;
         end
         if (victim_drop && victim_entry == EntryW'(e)) begin
@@ -787,7 +821,9 @@ module wz_dc_tags
           ent_samples_q[e]      <= desc_s2_q.samples_log2;
           ent_draw_q[e]         <= desc_s2_q.draw_idx;
           ent_poisoned_q[e]     <= 1'b0;
-          ent_dirty_q[e]        <= 1'b0;
+          ent_lines_dirty_q[e]  <= '0;
+          ent_dirty_parity_q[e] <= 1'b0;
+          ent_raw_in_memory_q[e] <= 1'b0;
           ent_fault_q[e]        <= 1'b0;
           ent_hiz_pending_q[e]  <= 1'b0;
           ent_ttab_pending_q[e] <= 1'b0;
@@ -800,6 +836,15 @@ module wz_dc_tags
   end
 
   assign tags_ctrl_key_corrected = |(ent_key_fix | ent_copy_fix);
+
+  // Dirty-bit parity errors, counted as each tile leaves for write-back
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tags_ctrl_dirty_parity <= 1'b0;
+    end else begin
+      tags_ctrl_dirty_parity <= victim_wb && ent_dirty_parity_bad[victim_entry];
+    end
+  end
 
   for (genvar e = 0; e < Entries; e++) begin : g_status
     assign tags_all_resident[e]     = (ent_state_q[e] == ENT_RES) || (ent_state_q[e] == ENT_WB);
@@ -902,6 +947,18 @@ module wz_dc_tags
     end else begin
       ent_key_copy_q[entry] = ent_key_copy_q[entry] ^ flip_mask;
     end
+  endfunction
+
+  function automatic void inject_dirty_error(input int unsigned entry, input int unsigned line);
+    if (entry >= Entries || line >= DIRTY_W) begin
+      $error("%m: inject_dirty_error entry %0d line %0d outside the dirty bits", entry, line);
+    end else begin
+      ent_lines_dirty_q[entry][line] = !ent_lines_dirty_q[entry][line];
+    end
+  endfunction
+
+  function automatic logic [DIRTY_W-1:0] dirty_lines_of(input int unsigned entry);
+    return (entry < Entries) ? ent_lines_dirty_q[entry] : '0;
   endfunction
 
   // Entry that holds a tile key, or -1

@@ -111,6 +111,7 @@ module wz_depth_cache
     output logic [1:0]    cache_ctrl_copy_corrected,
     output logic          cache_ctrl_tile_filled,
     output logic          cache_ctrl_tile_written,
+    output logic          cache_ctrl_dirty_parity,
     output logic          cache_ctrl_idle
 );
 
@@ -156,6 +157,7 @@ module wz_depth_cache
   logic [CACHE_ENTRY_W-1:0] miss_tags_fill_done_entry;
   logic miss_tags_fill_done_poisoned;
   wz_fault_cause_e miss_tags_fill_done_cause;
+  logic miss_tags_fill_done_raw;
 
   logic tags_units_take_valid;
   logic [CACHE_ENTRY_W-1:0] tags_units_take_entry;
@@ -173,6 +175,7 @@ module wz_depth_cache
 
   logic [2*LANES-1:0] arb_tags_dirty_valid;
   logic [2*LANES-1:0][CACHE_ENTRY_W-1:0] arb_tags_dirty_entry;
+  wz_line_addr_t [2*LANES-1:0] arb_tags_dirty_addr;
   logic [DC_BANKS-1:0] banks_tags_poison_valid;
   logic [DC_BANKS-1:0][CACHE_ENTRY_W-1:0] banks_tags_poison_entry;
   wz_fault_cause_e [DC_BANKS-1:0] banks_tags_poison_cause;
@@ -184,6 +187,7 @@ module wz_depth_cache
   logic tags_evict_done_ready;
   logic [CACHE_ENTRY_W-1:0] evict_tags_done_entry;
   logic evict_tags_done_drop;
+  logic evict_tags_done_raw;
   logic evict_tags_poison_valid;
   logic [CACHE_ENTRY_W-1:0] evict_tags_poison_entry;
   wz_fault_cause_e evict_tags_poison_cause;
@@ -303,6 +307,7 @@ module wz_depth_cache
       .miss_tags_fill_done_entry     (miss_tags_fill_done_entry),
       .miss_tags_fill_done_poisoned  (miss_tags_fill_done_poisoned),
       .miss_tags_fill_done_cause     (miss_tags_fill_done_cause),
+      .miss_tags_fill_done_raw       (miss_tags_fill_done_raw),
       .tags_units_take_valid         (tags_units_take_valid),
       .tags_units_take_entry         (tags_units_take_entry),
       .tags_units_take_depth         (tags_units_take_depth),
@@ -322,6 +327,7 @@ module wz_depth_cache
       .late_cache_unpin_entry        (late_cache_unpin_entry),
       .arb_tags_dirty_valid          (arb_tags_dirty_valid),
       .arb_tags_dirty_entry          (arb_tags_dirty_entry),
+      .arb_tags_dirty_addr           (arb_tags_dirty_addr),
       .banks_tags_poison_valid       (banks_tags_poison_valid),
       .banks_tags_poison_entry       (banks_tags_poison_entry),
       .banks_tags_poison_cause       (banks_tags_poison_cause),
@@ -343,6 +349,7 @@ module wz_depth_cache
       .tags_evict_done_ready         (tags_evict_done_ready),
       .evict_tags_done_entry         (evict_tags_done_entry),
       .evict_tags_done_drop          (evict_tags_done_drop),
+      .evict_tags_done_raw           (evict_tags_done_raw),
       .evict_tags_idle               (evict_tags_idle),
       .ctrl_cache_flush_req          (ctrl_cache_flush_req),
       .ctrl_cache_flush_inval        (ctrl_cache_flush_inval),
@@ -357,6 +364,7 @@ module wz_depth_cache
       .front_cache_surf_inval_idx    (front_cache_surf_inval_idx),
       .cache_front_surf_inval_done   (cache_front_surf_inval_done),
       .tags_ctrl_key_corrected       (cache_ctrl_copy_corrected[1]),
+      .tags_ctrl_dirty_parity        (cache_ctrl_dirty_parity),
       .tags_fault_valid              (tags_fault_valid),
       .fault_tags_ready              (fault_tags_ready),
       .tags_fault                    (tags_fault),
@@ -519,6 +527,7 @@ module wz_depth_cache
       .arb_banks_wr         (arb_banks_wr),
       .arb_tags_dirty_valid (arb_tags_dirty_valid),
       .arb_tags_dirty_entry (arb_tags_dirty_entry),
+      .arb_tags_dirty_addr  (arb_tags_dirty_addr),
       .arb_lock_valid       (arb_lock_valid),
       .arb_lock_addr        (arb_lock_addr),
       .arb_lock_reserved    (arb_lock_reserved),
@@ -627,6 +636,7 @@ module wz_depth_cache
       .miss_tags_fill_done_entry   (miss_tags_fill_done_entry),
       .miss_tags_fill_done_poisoned(miss_tags_fill_done_poisoned),
       .miss_tags_fill_done_cause   (miss_tags_fill_done_cause),
+      .miss_tags_fill_done_raw     (miss_tags_fill_done_raw),
       .cache_ctrl_tile_filled      (cache_ctrl_tile_filled),
       .cache_ttab_lookup_valid     (cache_ttab_lookup_valid),
       .ttab_cache_lookup_ready     (ttab_cache_lookup_ready),
@@ -775,6 +785,7 @@ module wz_depth_cache
       .tags_evict_done_ready      (tags_evict_done_ready),
       .evict_tags_done_entry      (evict_tags_done_entry),
       .evict_tags_done_drop       (evict_tags_done_drop),
+      .evict_tags_done_raw        (evict_tags_done_raw),
       .evict_tags_poison_valid    (evict_tags_poison_valid),
       .evict_tags_poison_entry    (evict_tags_poison_entry),
       .evict_tags_poison_cause    (evict_tags_poison_cause),

@@ -96,6 +96,7 @@ module wz_dc_tb;
   logic                                                cache_ctrl_ecc_corrected;
   logic                                                cache_ctrl_tile_filled;
   logic                                                cache_ctrl_tile_written;
+  logic                                                cache_ctrl_dirty_parity;
   logic                                                cache_ctrl_idle;
 
   wz_depth_cache #(
@@ -183,6 +184,7 @@ module wz_dc_tb;
       .cache_ctrl_ecc_corrected    (cache_ctrl_ecc_corrected),
       .cache_ctrl_tile_filled      (cache_ctrl_tile_filled),
       .cache_ctrl_tile_written     (cache_ctrl_tile_written),
+      .cache_ctrl_dirty_parity     (cache_ctrl_dirty_parity),
       .cache_ctrl_idle             (cache_ctrl_idle)
   );
 
@@ -212,6 +214,7 @@ module wz_dc_tb;
   bit          do_protect;
   bit          do_queue_flip;
   bit          do_wait_poison;
+  bit          do_dirty_flip;
   int unsigned clear_tiles            [longint];
   bit          expect_faults;
   bit          expect_evictions;
@@ -894,12 +897,12 @@ module wz_dc_tb;
   endfunction
 
   // The raw state of a poisoned tile must be its last tile-table update, so none may be sent
-  // while a write-back of the same tile has yet to send its own. Only the tail record of a
-  // tile sends the update.
+  // while a write-back of the same tile has yet to send its own. Only the tile's own record
+  // sends the update, never the record of a later burst.
   always @(posedge clk) begin
     if (rst_n && cache_ttab_update_valid && ttab_cache_update_ready && u_dut.poison_owns) begin
       for (int unsigned r = 0; r < WbRecords; r++) begin
-        if (u_dut.u_evict.rec_tail_q[r] && u_dut.u_evict.rec_state_q[r] inside {3'd1, 3'd3} &&
+        if (u_dut.u_evict.rec_state_q[r] inside {3'd1, 3'd3} &&
             u_dut.u_evict.rec_job_q[r].tile.surface == cache_ttab_update.surface &&
             u_dut.u_evict.rec_job_q[r].tile.tile_x == cache_ttab_update.tile_x &&
             u_dut.u_evict.rec_job_q[r].tile.tile_y == cache_ttab_update.tile_y) begin
@@ -909,6 +912,88 @@ module wz_dc_tb;
       end
     end
   end
+
+  // ===========================================================================
+  // Written lines and write-back requests
+  // ===========================================================================
+
+  // The lines each tile has had written by a lane since its fill or its last write-back, kept
+  // from the bank arbiter's grants. A write-back request must name a tile with such a line, and
+  // a request that starts inside a plane writes only such lines.
+  logic [wz_dc_pkg::DIRTY_W-1:0] lines_written[longint];
+  logic [wz_dc_pkg::DIRTY_W-1:0] job_lines[longint];
+  int unsigned                   partial_requests;
+  int unsigned                   clean_evictions;
+  int unsigned                   dirty_flips;
+  int unsigned                   dirty_parity_seen;
+
+  function automatic longint entry_key(input int unsigned entry);
+    return tkey(key_tile(u_dut.u_tags.ent_name[entry]));
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lines_written.delete();
+      job_lines.delete();
+    end else begin
+      for (int unsigned w = 0; w < 2 * LANES; w++) begin
+        if (u_dut.arb_tags_dirty_valid[w]) begin
+          longint key;
+          key = entry_key(int'(u_dut.arb_tags_dirty_entry[w]));
+          if (!lines_written.exists(key)) lines_written[key] = '0;
+          lines_written[key][wz_dc_pkg::dirty_index(
+              u_dut.arb_tags_dirty_addr[w].stencil_plane, u_dut.arb_tags_dirty_addr[w].line
+          )] = 1'b1;
+        end
+      end
+      if (u_dut.miss_tags_fill_done_valid) begin
+        lines_written.delete(entry_key(int'(u_dut.miss_tags_fill_done_entry)));
+      end
+      if (u_dut.tags_evict_push) begin
+        longint key;
+        key = tkey({u_dut.tags_evict_job.tile.surface, u_dut.tags_evict_job.tile.tile_x,
+                    u_dut.tags_evict_job.tile.tile_y});
+        job_lines[key] = lines_written.exists(key) ? lines_written[key] : '0;
+        if (job_lines[key] == '0) clean_evictions++;
+        lines_written.delete(key);
+      end
+      if (cache_ctrl_dirty_parity) dirty_parity_seen++;
+      if (cache_mem_wr_valid && mem_cache_wr_ready && cache_mem_wr_req.obj inside {OBJ_DEPTH, OBJ_STENCIL}) begin
+        longint key;
+        logic   stencil;
+        key = tkey({cache_mem_wr_req.surface, cache_mem_wr_req.tile_x, cache_mem_wr_req.tile_y});
+        stencil = cache_mem_wr_req.obj == OBJ_STENCIL;
+        if (!job_lines.exists(key) || job_lines[key] == '0) begin
+          fail($sformatf("tile key %h written back with no line written since its fill", key));
+        end else if (cache_mem_wr_req.first_beat != '0) begin
+          partial_requests++;
+          for (int unsigned b = 32'(cache_mem_wr_req.first_beat); b < 32'(cache_mem_wr_req.first_beat) +
+               32'(cache_mem_wr_req.beats); b += 2) begin
+            if (!job_lines[key][wz_dc_pkg::dirty_index(stencil, 5'(b / 2))]) begin
+              fail($sformatf("tile key %h plane %0d line %0d written back but never written", key, stencil, b / 2));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Clears the lowest dirty bit of a resident tile, which must then be written whole
+  task automatic inject_dirty_flip();
+    for (int unsigned e = 0; e < Entries; e++) begin
+      logic [wz_dc_pkg::DIRTY_W-1:0] lines;
+      lines = u_dut.u_tags.dirty_lines_of(e);
+      if (u_dut.u_tags.ent_state_q[e] == 2'd2 && lines != '0 && !u_dut.u_tags.ent_dirty_parity_bad[e]) begin
+        for (int unsigned l = 0; l < wz_dc_pkg::DIRTY_W; l++) begin
+          if (lines[l]) begin
+            u_dut.u_tags.inject_dirty_error(e, l);
+            dirty_flips++;
+            return;
+          end
+        end
+      end
+    end
+  endtask
 
   // One flipped bit in the cache-entry field of a queued hit or miss word, which must be
   // corrected: no record, no poisoned quad and no pin count of another entry touched
@@ -1265,6 +1350,7 @@ module wz_dc_tb;
     do_protect             = 1'b0;
     do_wait_poison         = 1'b0;
     do_queue_flip          = 1'b0;
+    do_dirty_flip          = 1'b0;
     queue_flips            = 0;
     wait_poisons           = 0;
     wait_poison_next       = 0;
@@ -1330,6 +1416,12 @@ module wz_dc_tb;
         cycles            = 20000;
         latency_max       = 120;
         do_queue_flip     = 1'b1;
+      end
+      "dirtyflip": begin
+        // Raw tiles written line by line, with dirty bits upset while they are resident
+        tiles_per_surface = 120;
+        cleared_pct       = 0;
+        do_dirty_flip     = 1'b1;
       end
       "wberror": begin
         tiles_per_surface = 120;
@@ -1475,6 +1567,10 @@ module wz_dc_tb;
       if (do_queue_flip && c % 53 == 0) begin
         @(negedge clk);
         inject_queue_flip();
+      end
+      if (do_dirty_flip && c % 211 == 0) begin
+        @(negedge clk);
+        inject_dirty_flip();
       end
       if (do_clear && c == cycles / 2) begin
         clear_rectangle();
@@ -1661,6 +1757,15 @@ module wz_dc_tb;
       end
       check_unit_count();
     end
+    if (do_dirty_flip && (dirty_flips < 10 || dirty_parity_seen == 0)) begin
+      fail($sformatf("%0d dirty bits upset, %0d parity errors counted", dirty_flips, dirty_parity_seen));
+    end
+    if (dirty_parity_seen > dirty_flips) begin
+      fail($sformatf("%0d dirty-bit parity errors counted for %0d upsets", dirty_parity_seen, dirty_flips));
+    end
+    if (do_dirty_flip && partial_requests == 0) begin
+      fail("no raw tile was written in its dirty lines only");
+    end
     if (writes_outstanding_max < writes_outstanding_min) begin
       fail($sformatf("at most %0d writes were outstanding, below %0d", writes_outstanding_max, writes_outstanding_min));
     end
@@ -1695,6 +1800,8 @@ module wz_dc_tb;
     $display("wz_dc_tb: range reports exact %0d running %0d unchecked %0d, poison requests %0d", reports_exact,
              reports_running, reports_unchecked, poison_requests);
     $display("wz_dc_tb: paired lock grants %0d, refusals with a full pool %0d", pair_grants, pool_full_waits);
+    $display("wz_dc_tb: clean evictions %0d, partial write requests %0d, dirty bits upset %0d, parity errors %0d",
+             clean_evictions, partial_requests, dirty_flips, dirty_parity_seen);
     $display("wz_dc_tb: shortest hit path %0d cycles from descriptor to head", u_stage.min_hit_latency);
     $display("wz_dc_tb: memory reads %0d writes %0d corrected %0d poisoned %0d faults %0d lost tiles %0d", mem_reads,
              mem_writes, corrected_seen, poisoned_rsp, faults_seen, lost.size());
