@@ -2033,7 +2033,8 @@ The cases on one depth tile are listed in the following table.
      - Only a tile with no pinned quad is evicted. A tile is pinned from its
        packet's tag stage until the last quad has finished its update.
    * - Miss on a tile being written back
-     - Waits for the last write response, then fills from memory.
+     - Waits for the response of every write request of the tile, in
+       whatever order they arrive, then fills from memory.
    * - Write-back error with a packet waiting for the tile
      - The tile becomes resident and poisoned without a fill, and the waiting
        packets proceed with the poisoned flag.
