@@ -933,8 +933,9 @@ back and keeps its state. A tile that memory holds as RAW and that the encoder
 chooses as RAW again is written back in its written lines only, each run of
 consecutive written lines as one write request (section 10.1). Every other
 tile with a written line is written whole. A line counts as written when the
-early or late test has written it back to the cache, whether or not its
-value changed. A cleared tile is filled from the clear value of the active surface
+early or late test has written a sample of it (section 7.2), even with the
+value it held. A line that a test read for update and left unwritten does not
+count. A cleared tile is filled from the clear value of the active surface
 entry without a memory read. Each D24S8 sample word of a cleared tile is
 ``{clear_depth[23:0], clear_stencil}``, and each stencil-plane byte of a
 cleared D32F S8 tile is ``clear_stencil``.

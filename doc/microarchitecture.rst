@@ -574,7 +574,10 @@ already paired have been written, and the miss entry stays allocated, taking
 and dropping the decoder's remaining beats, until the block's last beat.
 
 Every tag entry holds a dirty bit per line and one parity bit over them. A
-lane write granted by the bank arbiter sets the bit of its line, and the
+lane write carries a ``modified`` flag, set by the table of held lines when a
+test wrote a byte of the line since it was read, so a write that only
+releases the lock leaves the line clean. A modified lane write granted by the
+bank arbiter sets the bit of its line, and the
 parity bit is toggled for each bit that changes from clear to set, so a bit
 flipped by an upset stays visible after later writes. The bits are cleared
 when the tile is allocated and when its write-back starts. The entry also

@@ -505,6 +505,7 @@ package wz_pkg;
     wz_line_addr_t                 addr;
     logic [LINE_W-1:0]             data;
     logic                          unlock;
+    logic                          modified;
   } wz_line_wr_req_t;
 
   typedef struct packed {

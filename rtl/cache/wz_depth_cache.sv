@@ -174,6 +174,7 @@ module wz_depth_cache
   logic [2:0] units_tags_returned_count;
 
   logic [2*LANES-1:0] arb_tags_dirty_valid;
+  logic [2*LANES-1:0] lane_tags_dirty_valid;
   logic [2*LANES-1:0][CACHE_ENTRY_W-1:0] arb_tags_dirty_entry;
   wz_line_addr_t [2*LANES-1:0] arb_tags_dirty_addr;
   logic [DC_BANKS-1:0] banks_tags_poison_valid;
@@ -325,7 +326,7 @@ module wz_depth_cache
       .early_cache_unpin_entry       (early_cache_unpin_entry),
       .late_cache_unpin_valid        (late_cache_unpin_valid),
       .late_cache_unpin_entry        (late_cache_unpin_entry),
-      .arb_tags_dirty_valid          (arb_tags_dirty_valid),
+      .arb_tags_dirty_valid          (lane_tags_dirty_valid),
       .arb_tags_dirty_entry          (arb_tags_dirty_entry),
       .arb_tags_dirty_addr           (arb_tags_dirty_addr),
       .banks_tags_poison_valid       (banks_tags_poison_valid),
@@ -534,6 +535,12 @@ module wz_depth_cache
       .arb_chk_queue_full   (arb_chk_queue_full),
       .arb_idle             (arb_idle)
   );
+
+  // A write that only releases its lock leaves the line clean
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_dirty
+    assign lane_tags_dirty_valid[l]       = arb_tags_dirty_valid[l] && early_cache_wr_req[l].modified;
+    assign lane_tags_dirty_valid[LANES+l] = arb_tags_dirty_valid[LANES+l] && late_cache_wr_req[l].modified;
+  end
 
   logic banks_ecc_corrected;
 

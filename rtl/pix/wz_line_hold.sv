@@ -87,6 +87,7 @@ module wz_line_hold
   logic          [LINE_ENTRIES-1:0][       IdleW-1:0] entry_idle_q;
   logic          [LINE_ENTRIES-1:0][      UnpinW-1:0] entry_unpins_q;
   logic          [LINE_ENTRIES-1:0][      LINE_W-1:0] entry_data_q;
+  logic          [LINE_ENTRIES-1:0]                   entry_modified_q;
 
   // ===========================================================================
   // Issue stage: share held lines, allocate the rest
@@ -469,6 +470,7 @@ module wz_line_hold
       hold_cache_wr_req[port].addr   = entry_addr_q[write_entry_q[port]];
       hold_cache_wr_req[port].data   = entry_data_q[write_entry_q[port]];
       hold_cache_wr_req[port].unlock = 1'b1;
+      hold_cache_wr_req[port].modified = entry_modified_q[write_entry_q[port]];
     end
   end
 
@@ -646,18 +648,21 @@ module wz_line_hold
 
   // Addresses, data and the poisoned flag
   logic          [LINE_ENTRIES-1:0][LINE_W-1:0] entry_data_next;
+  logic          [LINE_ENTRIES-1:0]             entry_modified_next;
   logic          [LINE_ENTRIES-1:0]             entry_poisoned_next;
   wz_line_addr_t [LINE_ENTRIES-1:0]             entry_addr_next;
 
   always_comb begin
     for (int entry = 0; entry < LINE_ENTRIES; entry++) begin
       entry_data_next[entry]     = entry_data_q[entry];
+      entry_modified_next[entry] = entry_modified_q[entry];
       entry_poisoned_next[entry] = entry_poisoned_q[entry];
       entry_addr_next[entry]     = entry_addr_q[entry];
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (fresh_start && slot_new[slot] && slot_alloc_entry[slot] == EntryW'(entry)) begin
           entry_addr_next[entry]     = hold_slot_addr[slot];
           entry_poisoned_next[entry] = 1'b0;
+          entry_modified_next[entry] = 1'b0;
         end
       end
       for (int port = 0; port < LANES; port++) begin
@@ -669,6 +674,10 @@ module wz_line_hold
       // Byte merges as 2:1 muxes, one per slot in slot order
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (hold_done_valid[slot] && hold_done_entry[slot] == EntryW'(entry)) begin
+          // A line no sample was written to goes back only to release its lock, and is not dirty
+          if (hold_done_byte_en[slot] != '0) begin
+            entry_modified_next[entry] = 1'b1;
+          end
           for (int byte_idx = 0; byte_idx < LINE_BYTES; byte_idx++) begin
             if (hold_done_byte_en[slot][byte_idx]) begin
               entry_data_next[entry][byte_idx*8+:8] = hold_done_data[slot][byte_idx*8+:8];
@@ -683,6 +692,14 @@ module wz_line_hold
     entry_data_q     <= entry_data_next;
     entry_poisoned_q <= entry_poisoned_next;
     entry_addr_q     <= entry_addr_next;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_modified_q <= '0;
+    end else begin
+      entry_modified_q <= entry_modified_next;
+    end
   end
 
   always_comb begin

@@ -937,7 +937,8 @@ module wz_dc_tb;
       job_lines.delete();
     end else begin
       for (int unsigned w = 0; w < 2 * LANES; w++) begin
-        if (u_dut.arb_tags_dirty_valid[w]) begin
+        if (u_dut.arb_tags_dirty_valid[w] &&
+            (w < LANES ? early_cache_wr_req[w].modified : late_cache_wr_req[w-LANES].modified)) begin
           longint key;
           key = entry_key(int'(u_dut.arb_tags_dirty_entry[w]));
           if (!lines_written.exists(key)) lines_written[key] = '0;

@@ -587,6 +587,7 @@ module wz_dc_tb_stage
                 ag_wr_req[a].unlock <= 1'b1;
                 // A tainted tile gets its own data back, which only releases the lock
                 ag_wr_req[a].data <= tainted.exists(tkey(ag_op[a].tile)) ? rsp[a].data : random_line();
+                ag_wr_req[a].modified <= !tainted.exists(tkey(ag_op[a].tile));
                 ag_state[a] = AG_WRITE;
               end else begin
                 void'(ag_item[a].ops.pop_front());
@@ -621,6 +622,7 @@ module wz_dc_tb_stage
               ag_wr_req[a].addr.line <= LINE_IN_TILE_W'(held[0].op.line);
               ag_wr_req[a].unlock <= 1'b1;
               ag_wr_req[a].data <= held[0].data;
+              ag_wr_req[a].modified <= 1'b1;
             end else if (!ag_wr_valid[a] && held_unpins.size() != 0) begin
               ag_unpin_valid[a] <= 1'b1;
               ag_unpin_entry[a] <= held_unpins.pop_front();
