@@ -747,7 +747,9 @@ reviewed from the plan alone. The findings are listed in the following table.
        wide range stays and later hidden triangles are not culled.
      - Major
      - An eviction for a miss takes a clean tile through the encoder too, so
-       its exact range is reported, and only the write is skipped.
+       its exact range is reported, and only the write is skipped. A clean
+       tile with no reference number, whose report HiZ could not apply, is
+       dropped at once.
      - ``hiz_clean_evict_range.scn``, ``dirty_clean_evict.scn``
      - fixed
    * - C4

@@ -597,7 +597,9 @@ Raw in memory            Memory holds the tile in the RAW format
 A tile is dirty when a dirty bit is set or the parity fails. A flush writes
 back the dirty tiles only. An eviction for a miss takes every idle tile,
 clean or dirty, through the write-back engine, so the exact range of every
-evicted tile reaches HiZ. Poisoned tiles, and the tiles that a fast clear, an
+evicted tile reaches HiZ. The exception is a clean tile that holds no
+reference number, which would send no report and is dropped at once. Poisoned
+tiles, and the tiles that a fast clear, an
 invalidating flush or a surface invalidate drops, leave without the engine. A
 parity failure is counted in COUNTER 14 when the write-back starts, and the
 job then carries every dirty bit set, so the tile is written whole.

@@ -46,6 +46,8 @@ module wz_dc_report
     input  logic           hiz_cache_report_ready,
     output wz_hiz_report_t cache_hiz_report,
 
+    // Entries that hold a reference number, so that an eviction would send a report
+    output logic [dc_units(DCACHE_KB)-1:0] report_tags_seq_valid,
     output logic [dc_units(DCACHE_KB)-1:0] report_chk_seq_valid,
     output logic [dc_units(DCACHE_KB)-1:0][HIZ_SEQ_W-1:0] report_chk_seq_age,
     output logic report_idle
@@ -394,6 +396,7 @@ module wz_dc_report
 
   for (genvar e = 0; e < Entries; e++) begin : g_chk
     assign report_chk_seq_valid[e] = ent_seq_valid_q[e];
+    assign report_tags_seq_valid[e] = ent_seq_valid_q[e];
     assign report_chk_seq_age[e]   = seq_now_q - ent_seq_q[e];
   end
 

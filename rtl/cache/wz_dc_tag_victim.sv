@@ -23,6 +23,7 @@ module wz_dc_tag_victim
     input logic       [ENTRIES-1:0]                 ent_dirty,
     input logic       [ENTRIES-1:0][   DIRTY_W-1:0] ent_dirty_lines,
     input logic       [ENTRIES-1:0]                 ent_raw_in_memory,
+    input logic       [ENTRIES-1:0]                 ent_has_seq,
     input logic       [ENTRIES-1:0]                 ent_notify_pending,
     input logic       [ENTRIES-1:0][     KEY_W-1:0] ent_name,
     input wz_format_e [ENTRIES-1:0]                 ent_format,
@@ -221,10 +222,12 @@ module wz_dc_tag_victim
       pick_wb   = 1'b0;
       pick_drop = pick_ok && !evict_tags_units_free_valid;
     end else begin
-      // A clean tile is evicted through the encoder too, so that its exact range is reported
-      pick_wb = pick_ok && (ent_dirty[pick] || mode == PICK_EVICT) && !ent_poisoned[pick] && evict_tags_room;
-      pick_drop = pick_ok && (ent_poisoned[pick] || (!ent_dirty[pick] && mode != PICK_EVICT)) &&
-          (mode != PICK_FLUSH) && !evict_tags_units_free_valid;
+      // A clean tile is evicted through the encoder too, so that its exact range is reported. One
+      // without a reference number would send no report, so it is dropped at once.
+      pick_wb = pick_ok && (ent_dirty[pick] || (mode == PICK_EVICT && ent_has_seq[pick])) && !ent_poisoned[pick] &&
+          evict_tags_room;
+      pick_drop = pick_ok && (ent_poisoned[pick] || (!ent_dirty[pick] && !(mode == PICK_EVICT && ent_has_seq[pick])))
+          && (mode != PICK_FLUSH) && !evict_tags_units_free_valid;
     end
   end
 

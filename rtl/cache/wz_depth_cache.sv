@@ -265,6 +265,7 @@ module wz_depth_cache
   logic tags_chk_leave_pinned;
   logic tags_chk_unpin_free;
   logic [Units-1:0] report_chk_seq_valid;
+  logic [Units-1:0] report_tags_seq_valid;
   logic [Units-1:0][HIZ_SEQ_W-1:0] report_chk_seq_age;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -329,6 +330,7 @@ module wz_depth_cache
       .arb_tags_dirty_valid          (lane_tags_dirty_valid),
       .arb_tags_dirty_entry          (arb_tags_dirty_entry),
       .arb_tags_dirty_addr           (arb_tags_dirty_addr),
+      .report_tags_seq_valid         (report_tags_seq_valid),
       .banks_tags_poison_valid       (banks_tags_poison_valid),
       .banks_tags_poison_entry       (banks_tags_poison_entry),
       .banks_tags_poison_cause       (banks_tags_poison_cause),
@@ -721,6 +723,7 @@ module wz_depth_cache
       .cache_hiz_report_valid        (cache_hiz_report_valid),
       .hiz_cache_report_ready        (hiz_cache_report_ready),
       .cache_hiz_report              (cache_hiz_report),
+      .report_tags_seq_valid         (report_tags_seq_valid),
       .report_chk_seq_valid          (report_chk_seq_valid),
       .report_chk_seq_age            (report_chk_seq_age),
       .report_idle                   (report_idle)
