@@ -746,8 +746,10 @@ reviewed from the plan alone. The findings are listed in the following table.
        nothing. The clean tile is dropped without a range report, so the
        wide range stays and later hidden triangles are not culled.
      - Major
-     - An eviction for a miss takes a clean tile through the encoder too, so
-       its exact range is reported, and only the write is skipped. A clean
+     - An eviction for a miss takes a clean tile through the write-back
+       engine too, which reads its depth plane through the range tree (not
+       the encoder), so its exact range is reported and no write is made. A
+       clean
        tile with no reference number, whose report HiZ could not apply, is
        dropped at once.
      - ``hiz_clean_evict_range.scn``, ``dirty_clean_evict.scn``

@@ -1931,9 +1931,10 @@ abort, ``W_t`` the number of tile-table lines (128), which the tile-table
 flush visits at one per cycle, and ``L_w`` the memory's longest latency from
 the last write beat to its response.
 
-Every tile that the write-back engine takes passes through the encoder whole,
-because its exact range is reported and its format is chosen from all its
-samples, even when a single line is dirty. The encoder takes one 32-byte beat
+Every dirty tile that the write-back engine takes passes through the encoder
+whole, because its format is chosen from all its samples, even when a single
+line is dirty. A clean tile is only read for its range, at one line per
+cycle, which the terms below cover with room to spare. The encoder takes one 32-byte beat
 per cycle, so a tile occupies it for 2 cycles per raw line. A tile written
 whole sends its raw size or less, at most 2 beats per raw line, and a tile
 written in its dirty lines only sends fewer. The write side takes the

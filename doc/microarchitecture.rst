@@ -597,7 +597,9 @@ Raw in memory            Memory holds the tile in the RAW format
 A tile is dirty when a dirty bit is set or the parity fails. A flush writes
 back the dirty tiles only. An eviction for a miss takes every idle tile,
 clean or dirty, through the write-back engine, so the exact range of every
-evicted tile reaches HiZ. The exception is a clean tile that holds no
+evicted tile reaches HiZ. The engine reads a clean tile's depth plane through
+the range tree at one line per cycle and sends nothing to the encoder, and the
+tile leaves once its range is out. The exception is a clean tile that holds no
 reference number, which would send no report and is dropped at once. Poisoned
 tiles, and the tiles that a fast clear, an
 invalidating flush or a surface invalidate drops, leave without the engine. A
@@ -612,8 +614,8 @@ in order and walks it in segments. A tile that memory holds raw and that
 encodes raw again is walked line by line, each run of dirty lines is one
 write request, and the beats of clean lines are taken from the encoder and
 dropped. Any other dirty tile is written whole, as one block for 4:1 and 2:1
-and as one request per plane for a raw tile. A tile with no dirty line is
-encoded for its range and not written, and its tile state is left as it is.
+and as one request per plane for a raw tile. A clean tile keeps its tile
+state.
 A tile with a bad line (uncorrectable bank error or buffer parity) is still
 encoded, its beats go out with no strobe set and it is poisoned.
 

@@ -131,6 +131,7 @@ module wz_dc_evict
   logic                                    job_valid;
   dc_evict_job_t                           job;
   logic                                    job_pop;
+  logic                                    job_clean;
   logic          [$clog2(JOB_DEPTH+1)-1:0] job_count;
 
   wz_fifo #(
@@ -161,7 +162,7 @@ module wz_dc_evict
   ) u_tile_fifo (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (job_pop),
+      .fifo_in_valid (job_pop && !job_clean),
       .fifo_in_ready (tile_room),
       .fifo_in_data  (job),
       .fifo_out_valid(tile_valid),
@@ -180,7 +181,6 @@ module wz_dc_evict
   logic           [WB_RECORDS-1:0][ RecW-1:0] rec_owner_q;
   logic           [WB_RECORDS-1:0][PendW-1:0] rec_pending_q;
   logic           [WB_RECORDS-1:0]            rec_read_q;
-  logic           [WB_RECORDS-1:0]            rec_written_q;
   logic           [WB_RECORDS-1:0]            rec_wb_error_q;
   logic           [WB_RECORDS-1:0]            rec_line_bad_q;
   logic           [WB_RECORDS-1:0]            rec_parity_bad_q;
@@ -210,6 +210,12 @@ module wz_dc_evict
   logic          [                     5:0] eng_line_q;
   logic          [                     5:0] eng_lines;
   logic                                     eng_tile_has_stencil;
+  logic                                     eng_clean;
+  logic                                     clean_pending_q;
+  logic                                     clean_drop_q;
+  logic                                     clean_raw_q;
+  logic          [       CACHE_ENTRY_W-1:0] clean_entry_q;
+  logic                                     clean_done_offer;
   logic          [                     2:0] inflight_q;
   logic          [$clog2(LINE_DEPTH+1)-1:0] line_count;
   logic                                     line_room;
@@ -220,14 +226,17 @@ module wz_dc_evict
   logic                                     report_hold;
   logic                                     range_last_inflight_q;
 
-  assign eng_tile_has_stencil = has_stencil_plane(eng_job_q.tile.format);
+  // A clean tile is read for its depth range only, and never enters the encoder
+  assign eng_clean = eng_job_q.dirty == '0;
+  assign eng_tile_has_stencil = has_stencil_plane(eng_job_q.tile.format) && !eng_clean;
   assign eng_lines = plane_lines(eng_job_q.tile.format, eng_job_q.tile.samples_log2, eng_stencil_q);
   assign job_pop = !eng_active_q && job_valid && tile_room;
+  assign job_clean = job.dirty == '0;
 
   // Reads are issued only with room for every line in flight. The last depth line of a
   // tile also waits for the range register, so one finished range is held at most.
   assign read_last = (eng_line_q == eng_lines - 6'd1);
-  assign report_hold = read_last && !eng_stencil_q && (range_last_inflight_q || evict_report_valid);
+  assign report_hold = read_last && !eng_stencil_q && (range_last_inflight_q || evict_report_valid || clean_pending_q);
   assign read_ok = eng_active_q && ((32'(line_count) + 32'(inflight_q)) < (LINE_DEPTH - 1)) && !report_hold;
   assign read_grant = read_ok && arb_evict_grant;
 
@@ -273,6 +282,8 @@ module wz_dc_evict
     logic                     plane_last;
     logic                     tile_last;
     logic                     stencil;
+    logic                     clean;
+    logic                     raw_in_memory;
     logic                     drop;
     logic [CACHE_ENTRY_W-1:0] entry;
     wz_codec_enc_tile_t       tile;
@@ -285,6 +296,8 @@ module wz_dc_evict
   assign pipe_in.plane_last        = read_last;
   assign pipe_in.tile_last         = read_last && (eng_stencil_q || !eng_tile_has_stencil);
   assign pipe_in.stencil           = eng_stencil_q;
+  assign pipe_in.clean             = eng_clean;
+  assign pipe_in.raw_in_memory     = eng_job_q.raw_in_memory;
   assign pipe_in.drop              = eng_job_q.drop;
   assign pipe_in.entry             = eng_job_q.tile.entry;
   assign pipe_in.tile.format       = eng_job_q.tile.format;
@@ -313,6 +326,9 @@ module wz_dc_evict
   typedef struct packed {
     logic                     plane_last;
     logic                     bad;
+    logic                     clean;
+    logic                     raw_in_memory;
+    logic                     drop;
     logic [CACHE_ENTRY_W-1:0] entry;
   } range_tag_t;
 
@@ -327,9 +343,12 @@ module wz_dc_evict
   logic                         acc_bad_q;
   logic       [            2:0] tree_busy_q;
 
-  assign tree_in_tag.plane_last = pipe_out.plane_last;
-  assign tree_in_tag.bad        = banks_evict_rsp.poisoned;
-  assign tree_in_tag.entry      = pipe_out.entry;
+  assign tree_in_tag.plane_last    = pipe_out.plane_last;
+  assign tree_in_tag.bad           = banks_evict_rsp.poisoned;
+  assign tree_in_tag.entry         = pipe_out.entry;
+  assign tree_in_tag.clean         = pipe_out.clean;
+  assign tree_in_tag.drop          = pipe_out.drop;
+  assign tree_in_tag.raw_in_memory = pipe_out.raw_in_memory;
 
   wz_dc_range_tree #(
       .PAYLOAD_W($bits(range_tag_t))
@@ -413,7 +432,7 @@ module wz_dc_evict
   ) u_line_fifo (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (banks_evict_rsp_valid),
+      .fifo_in_valid (banks_evict_rsp_valid && !pipe_out.clean),
       .fifo_in_ready (line_room),
       .fifo_in_data  (line_in),
       .fifo_out_valid(line_out_valid),
@@ -463,7 +482,7 @@ module wz_dc_evict
       .fifo_count    (flags_count)
   );
 
-  assign evict_chk_overflow = (banks_evict_rsp_valid && !line_room) || (line_pop && line_out.last && !flags_room);
+  assign evict_chk_overflow = (banks_evict_rsp_valid && !pipe_out.clean && !line_room) || (line_pop && line_out.last && !flags_room);
 
   // ===========================================================================
   // Write side
@@ -472,15 +491,13 @@ module wz_dc_evict
   // A tile is written in segments. A compressed tile, or one that memory does not hold raw,
   // is one burst of its whole block. A tile that memory holds raw and that encodes raw again
   // is walked line by line, and each run of dirty lines is one burst while the beats of
-  // clean lines are taken from the encoder and dropped. A tile with no dirty line is read
-  // for its range and never written.
+  // clean lines are taken from the encoder and dropped.
   write_state_e                           wr_state_q;
   logic                                   wr_req_valid_q;
   logic                                   wr_stencil_q;
   logic                                   wr_split_q;
   logic                                   wr_bad_q;
   logic                                   wr_line_mode_q;
-  logic                                   wr_whole_q;
   logic                                   wr_owner_used_q;
   logic         [               RecW-1:0] wr_owner_q;
   logic         [               RecW-1:0] wr_record_q;
@@ -536,7 +553,7 @@ module wz_dc_evict
         wr_seg_beats = wr_left_q;
       end
     end else begin
-      wr_seg_write = wr_whole_q;
+      wr_seg_write = 1'b1;
       wr_seg_beats = wr_left_q;
     end
   end
@@ -562,7 +579,6 @@ module wz_dc_evict
       wr_split_q        <= 1'b0;
       wr_bad_q          <= 1'b0;
       wr_line_mode_q    <= 1'b0;
-      wr_whole_q        <= 1'b0;
       wr_owner_used_q   <= 1'b0;
       wr_owner_q        <= '0;
       wr_record_q       <= '0;
@@ -581,7 +597,6 @@ module wz_dc_evict
             wr_split_q        <= wr_split;
             wr_bad_q          <= flags.line_bad || flags.parity_bad;
             wr_line_mode_q    <= tile_job.raw_in_memory && (codec_evict_enc_info.state == TSTATE_RAW);
-            wr_whole_q        <= tile_job.dirty != '0;
             wr_owner_used_q   <= 1'b0;
             wr_owner_q        <= rec_free;
             wr_mask_q         <= tile_job.dirty[DIRTY_DEPTH_LINES-1:0];
@@ -771,12 +786,29 @@ module wz_dc_evict
   end
 
   // An entry leaves only after its exact range has been taken, so the report names the right tile.
-  // A tile that was not written keeps the memory format it was filled from.
-  assign evict_tags_done_valid = done_pick_valid && !range_last_inflight_q && !evict_report_valid;
-  assign evict_tags_done_entry = rec_job_q[done_pick].tile.entry;
-  assign evict_tags_done_drop = rec_job_q[done_pick].drop;
-  assign evict_tags_done_raw   = rec_written_q[done_pick] ? (rec_tstate_q[done_pick] == TSTATE_RAW) :
-      rec_job_q[done_pick].raw_in_memory;
+  // A clean tile finishes once its range is out, and keeps the memory format it was filled from.
+  assign clean_done_offer = clean_pending_q && !evict_report_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clean_pending_q <= 1'b0;
+      clean_drop_q    <= 1'b0;
+      clean_raw_q     <= 1'b0;
+      clean_entry_q   <= '0;
+    end else if (tree_out_valid && tree_out_tag.plane_last && tree_out_tag.clean) begin
+      clean_pending_q <= 1'b1;
+      clean_drop_q    <= tree_out_tag.drop;
+      clean_raw_q     <= tree_out_tag.raw_in_memory;
+      clean_entry_q   <= tree_out_tag.entry;
+    end else if (clean_done_offer && tags_evict_done_ready) begin
+      clean_pending_q <= 1'b0;
+    end
+  end
+
+  assign evict_tags_done_valid = clean_done_offer || (done_pick_valid && !range_last_inflight_q && !evict_report_valid);
+  assign evict_tags_done_entry = clean_done_offer ? clean_entry_q : rec_job_q[done_pick].tile.entry;
+  assign evict_tags_done_drop = clean_done_offer ? clean_drop_q : rec_job_q[done_pick].drop;
+  assign evict_tags_done_raw = clean_done_offer ? clean_raw_q : (rec_tstate_q[done_pick] == TSTATE_RAW);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -786,7 +818,6 @@ module wz_dc_evict
       rec_owner_q             <= '0;
       rec_pending_q           <= '0;
       rec_read_q              <= '0;
-      rec_written_q           <= '0;
       rec_wb_error_q          <= '0;
       rec_line_bad_q          <= '0;
       rec_parity_bad_q        <= '0;
@@ -806,9 +837,6 @@ module wz_dc_evict
               PendW'(resp_known && RecW'(r) == resp_owner);
         end
       end
-      if (wr_seg_go && wr_seg_write) begin
-        rec_written_q[wr_owner_q] <= 1'b1;
-      end
       if (wr_tile_end) begin
         rec_read_q[wr_owner_q] <= 1'b1;
       end
@@ -821,10 +849,9 @@ module wz_dc_evict
         end
       end
 
-      // A tile that was not written and saw no error needs no tile-table update
       for (int unsigned r = 0; r < WB_RECORDS; r++) begin
         if (rec_ready_to_update[r]) begin
-          rec_state_q[r] <= (rec_written_q[r] || record_error(RecW'(r))) ? REC_UPDATE : REC_DONE;
+          rec_state_q[r] <= REC_UPDATE;
         end
       end
 
@@ -835,7 +862,7 @@ module wz_dc_evict
       if (poison_take) begin
         rec_state_q[poison_pick] <= REC_DONE;
       end
-      if (evict_tags_done_valid && tags_evict_done_ready) begin
+      if (evict_tags_done_valid && tags_evict_done_ready && !clean_done_offer) begin
         rec_state_q[done_pick] <= REC_FREE;
       end
 
@@ -845,7 +872,6 @@ module wz_dc_evict
         rec_job_q[rec_free]        <= tile_job;
         rec_tstate_q[rec_free]     <= codec_evict_enc_info.state;
         rec_read_q[rec_free]       <= 1'b0;
-        rec_written_q[rec_free]    <= 1'b0;
         rec_wb_error_q[rec_free]   <= 1'b0;
         rec_line_bad_q[rec_free]   <= flags.line_bad;
         rec_parity_bad_q[rec_free] <= flags.parity_bad;
@@ -859,10 +885,11 @@ module wz_dc_evict
 
   // Tiles still being read or written, which a fast clear waits for
   assign evict_writing = (job_count != '0) || eng_active_q || (tile_count != '0) || (wr_state_q != WR_IDLE) ||
-      (|rec_state_q);
+      (|rec_state_q) || clean_pending_q;
 
   assign evict_tags_idle = (job_count == '0) && !eng_active_q && (inflight_q == '0) && !line_out_valid &&
       (line_count == '0) && (tile_count == '0) && (flags_count == '0) && (wr_state_q == WR_IDLE) &&
-      codec_evict_enc_idle && !(|rec_state_q) && (tree_busy_q == '0) && !evict_report_valid;
+      codec_evict_enc_idle && !(|rec_state_q) && (tree_busy_q == '0) && !evict_report_valid &&
+      !clean_pending_q;
 
 endmodule
