@@ -690,12 +690,22 @@ holds well-formed blocks on the first two tiles of each surface, so every
 seed takes one.
 
 Every run checks that no RAW tile-state update of a poisoned entry is taken
-while the tail write-back record of the same tile has not yet sent its own
+while the write-back record of the same tile has not yet sent its own
 update. The ``waitpoison`` test makes that case happen. Write responses take
 150 cycles, and whenever an entry waits for its tile's write-back, two bits of
 its key copy are flipped (at most once in 300 cycles), so the copy passes its
 parity and disagrees with the key. Each such tile must be logged, poisoned at
 HiZ and end RAW in the testbench's tile table.
+
+Every run also keeps its own record of the lines each tile has had written
+since its fill or its last write-back, from the lane writes that the bank
+arbiter grants with the ``modified`` flag. A write-back request for a tile
+with no such line fails the run, and so does a request that starts inside a
+plane and covers a line that was not written. The ``dirtyflip`` test fills
+raw tiles and clears one set dirty bit of a resident tile every 211 cycles.
+It requires at least 10 upsets, at least one parity error counted and no more
+counted than upsets, at least one request that writes only part of a plane,
+and the memory image after the final flush.
 
 ==============================================================================
 6 Cover Points
