@@ -727,8 +727,8 @@ reviewed from the plan alone. The findings are listed in the following table.
      - A miss reserves its units at the tag stage in packet order, and the
        tag stage waits while none can be freed. The depth cache already
        reserved units there, so no RTL change was needed.
-     - ``miss_units_cleared_16k.scn``
-     - fixed in the plan; scene written by the verification work
+     - ``miss_units_cleared_16k.scn`` in the layout build
+     - fixed; the scene was not run with the dirty-line write-back
    * - C2
      - A raw tile with lines 0 and 10 dirty goes out as two bursts, the
        first response ends the evicting state, and the waiting fill reads
@@ -740,7 +740,7 @@ reviewed from the plan alone. The findings are listed in the following table.
        own for its AXI ID.
      - ``evict_partial_responses.scn``, ``unit-cache`` runs (responses in
        random order)
-     - fixed
+     - passes
    * - C3
      - A triangle behind a wall widens the tile's HiZ range and writes
        nothing. The clean tile is dropped without a range report, so the
@@ -753,7 +753,7 @@ reviewed from the plan alone. The findings are listed in the following table.
        tile with no reference number, whose report HiZ could not apply, is
        dropped at once.
      - ``hiz_clean_evict_range.scn``, ``dirty_clean_evict.scn``
-     - fixed
+     - passes
    * - C4
      - With one dirty line in each of 64 resident tiles, each tile is read
        and written whole, 512 clocks and up to 2,048 beats, against a bound
@@ -764,7 +764,9 @@ reviewed from the plan alone. The findings are listed in the following table.
        encoder's hold of the largest tile. The derivation is in the
        specification's abort section.
      - ``abort_dirty_line_per_tile.scn``, the abort scenes
-     - fixed
+     - passes; the scene's abort follows its draws at once, so in drain mode
+       most packets wait at the port and only 5 tiles are dirty when it
+       starts
    * - C5
      - A flipped dirty bit on the only dirty line of a raw tile drops the
        tile without a write, and no check fires.
@@ -773,5 +775,5 @@ reviewed from the plan alone. The findings are listed in the following table.
        bit that changes. A parity error sets every dirty bit of the
        write-back job, so the tile is written whole, and is counted in
        COUNTER 14.
-     - ``inj_dc_dirty_single.scn``
-     - fixed
+     - ``inj_dc_dirty_single.scn``, ``unit-cache`` run ``dirtyflip``
+     - passes
