@@ -4,8 +4,7 @@
 
 // The read engine streams a tile's lines through the encoder and moves on, and a
 // dropped tile returns its units once its last line has left the banks. The write side
-// takes each encoded tile in order, and every plane it writes is one request under the
-// AXI ID of its pending-write record. The tag entry stays evicting until every record of
+// takes each encoded tile in order. The tag entry stays evicting until every request of
 // the tile has its response and the tile table has taken the chosen state, so a miss on
 // the tile cannot read memory before the write.
 module wz_dc_evict
@@ -75,6 +74,7 @@ module wz_dc_evict
     input  logic                                tags_evict_done_ready,
     output logic            [CACHE_ENTRY_W-1:0] evict_tags_done_entry,
     output logic                                evict_tags_done_drop,
+    output logic                                evict_tags_done_raw,
     output logic                                evict_tags_poison_valid,
     output logic            [CACHE_ENTRY_W-1:0] evict_tags_poison_entry,
     output wz_fault_cause_e                     evict_tags_poison_cause,
@@ -88,6 +88,7 @@ module wz_dc_evict
 );
 
   localparam int unsigned RecW = $clog2(WB_RECORDS);
+  localparam int unsigned PendW = $clog2(DIRTY_W / 2 + 2);
 
   if (WB_RECORDS > (1 << AXI_ID_W) / 2) begin : g_record_error
     $error("wz_dc_evict: %0d records exceed the depth cache id range", WB_RECORDS);
@@ -96,17 +97,18 @@ module wz_dc_evict
   typedef enum logic [2:0] {
     REC_FREE   = 3'd0,
     REC_WRITE  = 3'd1,
-    REC_HELD   = 3'd2,
+    REC_BURST  = 3'd2,
     REC_UPDATE = 3'd3,
     REC_POISON = 3'd4,
     REC_DONE   = 3'd5
   } record_state_e;
 
-  typedef enum logic [1:0] {
-    WR_IDLE  = 2'd0,
-    WR_ALLOC = 2'd1,
-    WR_REQ   = 2'd2,
-    WR_DATA  = 2'd3
+  typedef enum logic [2:0] {
+    WR_IDLE = 3'd0,
+    WR_NEXT = 3'd1,
+    WR_REQ  = 3'd2,
+    WR_DATA = 3'd3,
+    WR_SKIP = 3'd4
   } write_state_e;
 
   typedef struct packed {
@@ -131,6 +133,7 @@ module wz_dc_evict
   logic                                    job_valid;
   dc_evict_job_t                           job;
   logic                                    job_pop;
+  logic                                    job_clean;
   logic          [$clog2(JOB_DEPTH+1)-1:0] job_count;
 
   wz_fifo #(
@@ -161,7 +164,7 @@ module wz_dc_evict
   ) u_tile_fifo (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (job_pop),
+      .fifo_in_valid (job_pop && !job_clean),
       .fifo_in_ready (tile_room),
       .fifo_in_data  (job),
       .fifo_out_valid(tile_valid),
@@ -174,19 +177,17 @@ module wz_dc_evict
   // Pending-write records
   // ===========================================================================
 
-  record_state_e  [WB_RECORDS-1:0]           rec_state_q;
-  dc_evict_job_t  [WB_RECORDS-1:0]           rec_job_q;
-  wz_tile_state_e [WB_RECORDS-1:0]           rec_tstate_q;
-  logic           [WB_RECORDS-1:0]           rec_tail_q;
-  logic           [WB_RECORDS-1:0]           rec_paired_q;
-  logic           [WB_RECORDS-1:0][RecW-1:0] rec_partner_q;
-  logic           [WB_RECORDS-1:0]           rec_read_q;
-  logic           [WB_RECORDS-1:0]           rec_resp_q;
-  logic           [WB_RECORDS-1:0]           rec_wb_error_q;
-  logic           [WB_RECORDS-1:0]           rec_line_bad_q;
-  logic           [WB_RECORDS-1:0]           rec_parity_bad_q;
-  logic                                      rec_free_valid;
-  logic           [      RecW-1:0]           rec_free;
+  record_state_e  [WB_RECORDS-1:0]            rec_state_q;
+  dc_evict_job_t  [WB_RECORDS-1:0]            rec_job_q;
+  wz_tile_state_e [WB_RECORDS-1:0]            rec_tstate_q;
+  logic           [WB_RECORDS-1:0][ RecW-1:0] rec_owner_q;
+  logic           [WB_RECORDS-1:0][PendW-1:0] rec_pending_q;
+  logic           [WB_RECORDS-1:0]            rec_read_q;
+  logic           [WB_RECORDS-1:0]            rec_wb_error_q;
+  logic           [WB_RECORDS-1:0]            rec_line_bad_q;
+  logic           [WB_RECORDS-1:0]            rec_parity_bad_q;
+  logic                                       rec_free_valid;
+  logic           [      RecW-1:0]            rec_free;
 
   always_comb begin
     rec_free_valid = 1'b0;
@@ -204,11 +205,19 @@ module wz_dc_evict
   // ===========================================================================
 
   logic                                     eng_active_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the write side takes the dirty bits from its own queue
   dc_evict_job_t                            eng_job_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                     eng_stencil_q;
   logic          [                     5:0] eng_line_q;
   logic          [                     5:0] eng_lines;
   logic                                     eng_tile_has_stencil;
+  logic                                     eng_clean;
+  logic                                     clean_pending_q;
+  logic                                     clean_drop_q;
+  logic                                     clean_raw_q;
+  logic          [       CACHE_ENTRY_W-1:0] clean_entry_q;
+  logic                                     clean_done_offer;
   logic          [                     2:0] inflight_q;
   logic          [$clog2(LINE_DEPTH+1)-1:0] line_count;
   logic                                     line_room;
@@ -219,14 +228,17 @@ module wz_dc_evict
   logic                                     report_hold;
   logic                                     range_last_inflight_q;
 
-  assign eng_tile_has_stencil = has_stencil_plane(eng_job_q.tile.format);
+  // A clean tile is read for its depth range only, and never enters the encoder
+  assign eng_clean = eng_job_q.dirty == '0;
+  assign eng_tile_has_stencil = has_stencil_plane(eng_job_q.tile.format) && !eng_clean;
   assign eng_lines = plane_lines(eng_job_q.tile.format, eng_job_q.tile.samples_log2, eng_stencil_q);
   assign job_pop = !eng_active_q && job_valid && tile_room;
+  assign job_clean = job.dirty == '0;
 
   // Reads are issued only with room for every line in flight. The last depth line of a
   // tile also waits for the range register, so one finished range is held at most.
   assign read_last = (eng_line_q == eng_lines - 6'd1);
-  assign report_hold = read_last && !eng_stencil_q && (range_last_inflight_q || evict_report_valid);
+  assign report_hold = read_last && !eng_stencil_q && (range_last_inflight_q || evict_report_valid || clean_pending_q);
   assign read_ok = eng_active_q && ((32'(line_count) + 32'(inflight_q)) < (LINE_DEPTH - 1)) && !report_hold;
   assign read_grant = read_ok && arb_evict_grant;
 
@@ -272,6 +284,8 @@ module wz_dc_evict
     logic                     plane_last;
     logic                     tile_last;
     logic                     stencil;
+    logic                     clean;
+    logic                     raw_in_memory;
     logic                     drop;
     logic [CACHE_ENTRY_W-1:0] entry;
     wz_codec_enc_tile_t       tile;
@@ -284,6 +298,8 @@ module wz_dc_evict
   assign pipe_in.plane_last        = read_last;
   assign pipe_in.tile_last         = read_last && (eng_stencil_q || !eng_tile_has_stencil);
   assign pipe_in.stencil           = eng_stencil_q;
+  assign pipe_in.clean             = eng_clean;
+  assign pipe_in.raw_in_memory     = eng_job_q.raw_in_memory;
   assign pipe_in.drop              = eng_job_q.drop;
   assign pipe_in.entry             = eng_job_q.tile.entry;
   assign pipe_in.tile.format       = eng_job_q.tile.format;
@@ -312,6 +328,9 @@ module wz_dc_evict
   typedef struct packed {
     logic                     plane_last;
     logic                     bad;
+    logic                     clean;
+    logic                     raw_in_memory;
+    logic                     drop;
     logic [CACHE_ENTRY_W-1:0] entry;
   } range_tag_t;
 
@@ -326,9 +345,12 @@ module wz_dc_evict
   logic                         acc_bad_q;
   logic       [            2:0] tree_busy_q;
 
-  assign tree_in_tag.plane_last = pipe_out.plane_last;
-  assign tree_in_tag.bad        = banks_evict_rsp.poisoned;
-  assign tree_in_tag.entry      = pipe_out.entry;
+  assign tree_in_tag.plane_last    = pipe_out.plane_last;
+  assign tree_in_tag.bad           = banks_evict_rsp.poisoned;
+  assign tree_in_tag.entry         = pipe_out.entry;
+  assign tree_in_tag.clean         = pipe_out.clean;
+  assign tree_in_tag.drop          = pipe_out.drop;
+  assign tree_in_tag.raw_in_memory = pipe_out.raw_in_memory;
 
   wz_dc_range_tree #(
       .PAYLOAD_W($bits(range_tag_t))
@@ -423,7 +445,7 @@ module wz_dc_evict
   ) u_line_fifo (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (banks_evict_rsp_valid),
+      .fifo_in_valid (banks_evict_rsp_valid && !pipe_out.clean),
       .fifo_in_ready (line_room),
       .fifo_in_data  (line_in),
       .fifo_out_valid(line_out_valid),
@@ -493,28 +515,46 @@ module wz_dc_evict
       .fifo_count    (flags_count)
   );
 
-  assign evict_chk_overflow = (banks_evict_rsp_valid && !line_room) || (line_pop && line_out.last && !flags_room);
+  assign evict_chk_overflow = (banks_evict_rsp_valid && !pipe_out.clean && !line_room) || (line_pop && line_out.last && !flags_room);
 
   // ===========================================================================
   // Write side
   // ===========================================================================
 
-  write_state_e                     wr_state_q;
-  logic                             wr_req_valid_q;
-  logic                             wr_stencil_q;
-  logic                             wr_split_q;
-  logic                             wr_bad_q;
-  logic         [         RecW-1:0] wr_record_q;
-  logic         [         RecW-1:0] wr_depth_record_q;
-  logic         [CODEC_BEATS_W-1:0] wr_beats_q;
-  logic         [CODEC_BEATS_W-1:0] wr_count_q;
-  logic                             wr_start;
-  logic                             wr_split;
-  logic                             wr_alloc;
-  logic                             wr_fire;
-  logic                             wr_plane_last;
-  logic         [CODEC_BEATS_W-1:0] wr_depth_beats;
-  logic         [CODEC_BEATS_W-1:0] wr_stencil_beats;
+  // A tile is written in segments. A compressed tile, or one that memory does not hold raw,
+  // is one burst of its whole block. A tile that memory holds raw and that encodes raw again
+  // is walked line by line, and each run of dirty lines is one burst while the beats of
+  // clean lines are taken from the encoder and dropped.
+  write_state_e                           wr_state_q;
+  logic                                   wr_req_valid_q;
+  logic                                   wr_stencil_q;
+  logic                                   wr_split_q;
+  logic                                   wr_bad_q;
+  logic                                   wr_line_mode_q;
+  logic                                   wr_owner_used_q;
+  logic         [               RecW-1:0] wr_owner_q;
+  logic         [               RecW-1:0] wr_record_q;
+  logic         [  DIRTY_DEPTH_LINES-1:0] wr_mask_q;
+  logic         [DIRTY_STENCIL_LINES-1:0] wr_stencil_mask_q;
+  logic         [      CODEC_BEATS_W-1:0] wr_left_q;
+  logic         [     MEM_BEAT_IDX_W-1:0] wr_pos_q;
+  logic         [      CODEC_BEATS_W-1:0] wr_beats_q;
+  logic         [      CODEC_BEATS_W-1:0] wr_count_q;
+  logic                                   wr_start;
+  logic                                   wr_split;
+  logic                                   wr_fire;
+  logic                                   wr_skip;
+  logic                                   wr_take;
+  logic                                   wr_seg_last;
+  logic                                   wr_plane_end;
+  logic                                   wr_tile_end;
+  logic                                   wr_seg_write;
+  logic         [      CODEC_BEATS_W-1:0] wr_seg_beats;
+  logic                                   wr_seg_go;
+  logic                                   wr_burst_alloc;
+  logic         [      CODEC_BEATS_W-1:0] wr_depth_beats;
+  logic         [      CODEC_BEATS_W-1:0] wr_stencil_beats;
+  logic         [                    5:0] wr_run_lines;
 
   assign wr_depth_beats = CODEC_BEATS_W'({plane_lines(tile_job.tile.format, tile_job.tile.samples_log2, 1'b0), 1'b0});
   assign wr_stencil_beats = CODEC_BEATS_W'({plane_lines(tile_job.tile.format, tile_job.tile.samples_log2, 1'b1), 1'b0});
@@ -522,10 +562,46 @@ module wz_dc_evict
   // A raw D32F S8 tile is written as two planes, a compressed one as one block
   assign wr_split = (codec_evict_enc_info.state == TSTATE_RAW) && has_stencil_plane(tile_job.tile.format);
   assign wr_start = (wr_state_q == WR_IDLE) && codec_evict_enc_valid && tile_valid && flags_valid && rec_free_valid;
-  assign wr_alloc = wr_start || ((wr_state_q == WR_ALLOC) && rec_free_valid);
+
+  // Length of the run of lines that share the dirty state of the first one
+  always_comb begin
+    logic run_open;
+    wr_run_lines = '0;
+    run_open     = 1'b1;
+    for (int unsigned l = 0; l < DIRTY_DEPTH_LINES; l++) begin
+      if (run_open && (wr_mask_q[l] == wr_mask_q[0])) begin
+        wr_run_lines = wr_run_lines + 1'b1;
+      end else begin
+        run_open = 1'b0;
+      end
+    end
+  end
+
+  // Next segment of the plane
+  always_comb begin
+    if (wr_line_mode_q) begin
+      wr_seg_write = wr_mask_q[0];
+      wr_seg_beats = CODEC_BEATS_W'({wr_run_lines, 1'b0});
+      if (wr_seg_beats > wr_left_q) begin
+        wr_seg_beats = wr_left_q;
+      end
+    end else begin
+      wr_seg_write = 1'b1;
+      wr_seg_beats = wr_left_q;
+    end
+  end
+
+  // The first burst of a tile goes out under its own record, and each later one takes another
+  assign wr_burst_alloc = (wr_state_q == WR_NEXT) && (wr_left_q != '0) && wr_seg_write && wr_owner_used_q;
+  assign wr_seg_go = (wr_state_q == WR_NEXT) && (wr_left_q != '0) && (!wr_burst_alloc || rec_free_valid);
+
   assign wr_fire = (wr_state_q == WR_DATA) && codec_evict_enc_valid && mem_cache_wdata_ready;
-  assign wr_plane_last = wr_count_q == wr_beats_q - 1'b1;
-  assign tile_pop = wr_fire && wr_plane_last && !(wr_split_q && !wr_stencil_q);
+  assign wr_skip = (wr_state_q == WR_SKIP) && codec_evict_enc_valid;
+  assign wr_take = wr_fire || wr_skip;
+  assign wr_seg_last = wr_count_q == wr_beats_q - 1'b1;
+  assign wr_plane_end = wr_take && (wr_left_q == CODEC_BEATS_W'(1));
+  assign wr_tile_end = wr_plane_end && !(wr_split_q && !wr_stencil_q);
+  assign tile_pop = wr_tile_end;
   assign flags_pop = tile_pop;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -535,33 +611,45 @@ module wz_dc_evict
       wr_stencil_q      <= 1'b0;
       wr_split_q        <= 1'b0;
       wr_bad_q          <= 1'b0;
+      wr_line_mode_q    <= 1'b0;
+      wr_owner_used_q   <= 1'b0;
+      wr_owner_q        <= '0;
       wr_record_q       <= '0;
-      wr_depth_record_q <= '0;
+      wr_mask_q         <= '0;
+      wr_stencil_mask_q <= '0;
+      wr_left_q         <= '0;
+      wr_pos_q          <= '0;
       wr_beats_q        <= '0;
       wr_count_q        <= '0;
     end else begin
       case (wr_state_q)
         WR_IDLE: begin
           if (wr_start) begin
-            wr_state_q        <= WR_REQ;
-            wr_req_valid_q    <= 1'b1;
+            wr_state_q        <= WR_NEXT;
             wr_stencil_q      <= 1'b0;
             wr_split_q        <= wr_split;
             wr_bad_q          <= flags.line_bad || flags.word_bad;
-            wr_record_q       <= rec_free;
-            wr_depth_record_q <= rec_free;
-            wr_beats_q        <= wr_split ? wr_depth_beats : codec_evict_enc_info.beats;
-            wr_count_q        <= '0;
+            wr_line_mode_q    <= tile_job.raw_in_memory && (codec_evict_enc_info.state == TSTATE_RAW);
+            wr_owner_used_q   <= 1'b0;
+            wr_owner_q        <= rec_free;
+            wr_mask_q         <= tile_job.dirty[DIRTY_DEPTH_LINES-1:0];
+            wr_stencil_mask_q <= tile_job.dirty[DIRTY_W-1-:DIRTY_STENCIL_LINES];
+            wr_left_q         <= wr_split ? wr_depth_beats : codec_evict_enc_info.beats;
+            wr_pos_q          <= '0;
           end
         end
-        WR_ALLOC: begin
-          if (wr_alloc) begin
-            wr_state_q     <= WR_REQ;
-            wr_req_valid_q <= 1'b1;
-            wr_stencil_q   <= 1'b1;
-            wr_record_q    <= rec_free;
-            wr_beats_q     <= wr_stencil_beats;
-            wr_count_q     <= '0;
+        WR_NEXT: begin
+          if (wr_seg_go) begin
+            wr_beats_q <= wr_seg_beats;
+            wr_count_q <= '0;
+            if (wr_seg_write) begin
+              wr_state_q      <= WR_REQ;
+              wr_req_valid_q  <= 1'b1;
+              wr_owner_used_q <= 1'b1;
+              wr_record_q     <= wr_owner_used_q ? rec_free : wr_owner_q;
+            end else begin
+              wr_state_q <= WR_SKIP;
+            end
           end
         end
         WR_REQ: begin
@@ -571,10 +659,23 @@ module wz_dc_evict
           end
         end
         default: begin
-          if (wr_fire) begin
+          if (wr_take) begin
             wr_count_q <= wr_count_q + 1'b1;
-            if (wr_plane_last) begin
-              wr_state_q <= (wr_split_q && !wr_stencil_q) ? WR_ALLOC : WR_IDLE;
+            wr_left_q  <= wr_left_q - 1'b1;
+            wr_pos_q   <= wr_pos_q + 1'b1;
+            if (wr_pos_q[0]) begin
+              wr_mask_q <= wr_mask_q >> 1;
+            end
+            if (wr_tile_end) begin
+              wr_state_q <= WR_IDLE;
+            end else if (wr_plane_end) begin
+              wr_state_q   <= WR_NEXT;
+              wr_stencil_q <= 1'b1;
+              wr_left_q    <= wr_stencil_beats;
+              wr_pos_q     <= '0;
+              wr_mask_q    <= DIRTY_DEPTH_LINES'(wr_stencil_mask_q);
+            end else if (wr_seg_last) begin
+              wr_state_q <= WR_NEXT;
             end
           end
         end
@@ -588,21 +689,26 @@ module wz_dc_evict
   assign cache_mem_wr_req.surface    = tile_job.tile.surface;
   assign cache_mem_wr_req.tile_x     = tile_job.tile.tile_x;
   assign cache_mem_wr_req.tile_y     = tile_job.tile.tile_y;
-  assign cache_mem_wr_req.first_beat = '0;
+  assign cache_mem_wr_req.first_beat = wr_pos_q;
   assign cache_mem_wr_req.beats      = (MEM_BEAT_IDX_W + 1)'(wr_beats_q);
 
   // A beat that failed a check goes out with no strobe set, so memory keeps its old image
-  assign evict_codec_enc_ready       = (wr_state_q == WR_DATA) && mem_cache_wdata_ready;
+  assign evict_codec_enc_ready       = ((wr_state_q == WR_DATA) && mem_cache_wdata_ready) || (wr_state_q == WR_SKIP);
   assign cache_mem_wdata_valid       = (wr_state_q == WR_DATA) && codec_evict_enc_valid;
   assign cache_mem_wdata.data        = codec_evict_enc_beat.data;
   assign cache_mem_wdata.strb        = (wr_bad_q || codec_evict_enc_beat.error) ? '0 : '1;
-  assign cache_mem_wdata.last        = wr_plane_last;
+  assign cache_mem_wdata.last        = wr_seg_last;
 
   // ===========================================================================
   // Record progress
   // ===========================================================================
 
+  // The tile's own record counts the bursts of the tile still unanswered, and only the last
+  // response moves it on. A burst after the first holds a record of its own for its AXI ID,
+  // because the memory interface takes one request per ID at a time.
   logic [      RecW-1:0] resp_record;
+  logic [      RecW-1:0] resp_owner;
+  logic                  resp_known;
   logic                  update_valid;
   logic [      RecW-1:0] update_record;
   logic                  update_hold_q;
@@ -615,14 +721,15 @@ module wz_dc_evict
   logic                  update_error;
 
   assign resp_record = mem_cache_wresp.id[RecW-1:0];
-  assign evict_chk_wresp_unexpected = mem_cache_wresp_valid &&
-      ((32'(mem_cache_wresp.id) >= WB_RECORDS) || rec_state_q[resp_record] != REC_WRITE || rec_resp_q[resp_record]);
+  assign resp_known = mem_cache_wresp_valid && (32'(mem_cache_wresp.id) < WB_RECORDS);
+  assign resp_owner = (rec_state_q[resp_record] == REC_BURST) ? rec_owner_q[resp_record] : resp_record;
+  assign evict_chk_wresp_unexpected = mem_cache_wresp_valid && ((32'(mem_cache_wresp.id) >= WB_RECORDS) ||
+      !(rec_state_q[resp_record] inside {REC_WRITE, REC_BURST}) || rec_state_q[resp_owner] != REC_WRITE ||
+      rec_pending_q[resp_owner] == '0);
 
-  // The tail record of a tile moves on once every record of the tile has its response
   always_comb begin
     for (int unsigned r = 0; r < WB_RECORDS; r++) begin
-      rec_ready_to_update[r] = (rec_state_q[r] == REC_WRITE) && rec_tail_q[r] && rec_resp_q[r] &&
-          rec_read_q[r] && (!rec_paired_q[r] || rec_state_q[rec_partner_q[r]] == REC_HELD);
+      rec_ready_to_update[r] = (rec_state_q[r] == REC_WRITE) && rec_read_q[r] && (rec_pending_q[r] == '0);
     end
   end
 
@@ -670,19 +777,12 @@ module wz_dc_evict
   assign evict_ttab_update.tile_y  = rec_job_q[update_record].tile.tile_y;
   assign evict_ttab_update.state   = update_error ? TSTATE_RAW : rec_tstate_q[update_record];
 
-  // Errors of a tile, gathered from both of its records
-  function automatic logic tile_flag(input logic [WB_RECORDS-1:0] flag_vec, input logic [RecW-1:0] record);
-    return flag_vec[record] || (rec_paired_q[record] && flag_vec[rec_partner_q[record]]);
+  function automatic logic record_error(input logic [RecW-1:0] record);
+    return rec_wb_error_q[record] || rec_line_bad_q[record] || rec_parity_bad_q[record];
   endfunction
 
   // A tile that is about to be poisoned is recorded as raw
-  assign update_error = tile_flag(
-      rec_wb_error_q, update_record
-  ) || tile_flag(
-      rec_line_bad_q, update_record
-  ) || tile_flag(
-      rec_parity_bad_q, update_record
-  );
+  assign update_error = record_error(update_record);
 
   // An encoder buffer error poisons the tile at its first failing beat, so that the record
   // does not wait for the write responses. The later poison of its record then logs nothing.
@@ -730,30 +830,48 @@ module wz_dc_evict
   always_comb begin
     if (early_poison || line_poison_q) begin
       evict_tags_poison_cause = FAULT_WB_ERROR;
-    end else if (tile_flag(rec_line_bad_q, poison_pick)) begin
+    end else if (rec_line_bad_q[poison_pick]) begin
       evict_tags_poison_cause = FAULT_ECC_DCACHE;
-    end else if (tile_flag(rec_parity_bad_q, poison_pick)) begin
+    end else if (rec_parity_bad_q[poison_pick]) begin
       evict_tags_poison_cause = FAULT_WB_ERROR;
     end else begin
       evict_tags_poison_cause = FAULT_NONE;
     end
   end
 
-  // An entry leaves only after its exact range has been taken, so the report names the right tile
-  assign evict_tags_done_valid = done_pick_valid && !range_last_inflight_q && !evict_report_valid;
-  assign evict_tags_done_entry = rec_job_q[done_pick].tile.entry;
-  assign evict_tags_done_drop  = rec_job_q[done_pick].drop;
+  // An entry leaves only after its exact range has been taken, so the report names the right tile.
+  // A clean tile finishes once its range is out, and keeps the memory format it was filled from.
+  assign clean_done_offer = clean_pending_q && !evict_report_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clean_pending_q <= 1'b0;
+      clean_drop_q    <= 1'b0;
+      clean_raw_q     <= 1'b0;
+      clean_entry_q   <= '0;
+    end else if (tree_out_valid && tree_out_tag.plane_last && tree_out_tag.clean) begin
+      clean_pending_q <= 1'b1;
+      clean_drop_q    <= tree_out_tag.drop;
+      clean_raw_q     <= tree_out_tag.raw_in_memory;
+      clean_entry_q   <= tree_out_tag.entry;
+    end else if (clean_done_offer && tags_evict_done_ready) begin
+      clean_pending_q <= 1'b0;
+    end
+  end
+
+  assign evict_tags_done_valid = clean_done_offer || (done_pick_valid && !range_last_inflight_q && !evict_report_valid);
+  assign evict_tags_done_entry = clean_done_offer ? clean_entry_q : rec_job_q[done_pick].tile.entry;
+  assign evict_tags_done_drop = clean_done_offer ? clean_drop_q : rec_job_q[done_pick].drop;
+  assign evict_tags_done_raw = clean_done_offer ? clean_raw_q : (rec_tstate_q[done_pick] == TSTATE_RAW);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rec_state_q             <= '{default: REC_FREE};
       rec_job_q               <= '0;
       rec_tstate_q            <= '{default: TSTATE_RAW};
-      rec_tail_q              <= '0;
-      rec_paired_q            <= '0;
-      rec_partner_q           <= '0;
+      rec_owner_q             <= '0;
+      rec_pending_q           <= '0;
       rec_read_q              <= '0;
-      rec_resp_q              <= '0;
       rec_wb_error_q          <= '0;
       rec_line_bad_q          <= '0;
       rec_parity_bad_q        <= '0;
@@ -763,24 +881,29 @@ module wz_dc_evict
 
       // Beats leaving for memory
       if (wr_fire && codec_evict_enc_beat.error) begin
-        rec_parity_bad_q[wr_record_q] <= 1'b1;
+        rec_parity_bad_q[wr_owner_q] <= 1'b1;
       end
 
-      // Last beat sent and write responses
-      if (wr_fire && wr_plane_last) begin
-        rec_read_q[wr_record_q] <= 1'b1;
+      // Bursts started and answered
+      for (int unsigned r = 0; r < WB_RECORDS; r++) begin
+        if (RecW'(r) == wr_owner_q || (resp_known && RecW'(r) == resp_owner)) begin
+          rec_pending_q[r] <= rec_pending_q[r] + PendW'(wr_seg_go && wr_seg_write && RecW'(r) == wr_owner_q) -
+              PendW'(resp_known && RecW'(r) == resp_owner);
+        end
       end
-      if (mem_cache_wresp_valid && 32'(mem_cache_wresp.id) < WB_RECORDS) begin
-        rec_resp_q[resp_record] <= 1'b1;
+      if (wr_tile_end) begin
+        rec_read_q[wr_owner_q] <= 1'b1;
+      end
+      if (resp_known) begin
         if (mem_cache_wresp.error) begin
-          rec_wb_error_q[resp_record] <= 1'b1;
+          rec_wb_error_q[resp_owner] <= 1'b1;
+        end
+        if (rec_state_q[resp_record] == REC_BURST) begin
+          rec_state_q[resp_record] <= REC_FREE;
         end
       end
 
       for (int unsigned r = 0; r < WB_RECORDS; r++) begin
-        if (rec_state_q[r] == REC_WRITE && !rec_tail_q[r] && rec_resp_q[r] && rec_read_q[r]) begin
-          rec_state_q[r] <= REC_HELD;
-        end
         if (rec_ready_to_update[r]) begin
           rec_state_q[r] <= REC_UPDATE;
         end
@@ -793,36 +916,34 @@ module wz_dc_evict
       if (poison_take) begin
         rec_state_q[poison_pick] <= REC_DONE;
       end
-      if (evict_tags_done_valid && tags_evict_done_ready) begin
+      if (evict_tags_done_valid && tags_evict_done_ready && !clean_done_offer) begin
         rec_state_q[done_pick] <= REC_FREE;
-        if (rec_paired_q[done_pick]) begin
-          rec_state_q[rec_partner_q[done_pick]] <= REC_FREE;
-        end
       end
 
       // A record is taken after the updates above, since only a free record is taken
-      if (wr_alloc) begin
+      if (wr_start) begin
         rec_state_q[rec_free]      <= REC_WRITE;
         rec_job_q[rec_free]        <= tile_job;
-        rec_tstate_q[rec_free]     <= wr_start ? codec_evict_enc_info.state : TSTATE_RAW;
-        rec_tail_q[rec_free]       <= wr_start ? !wr_split : 1'b1;
-        rec_paired_q[rec_free]     <= !wr_start;
-        rec_partner_q[rec_free]    <= wr_depth_record_q;
+        rec_tstate_q[rec_free]     <= codec_evict_enc_info.state;
         rec_read_q[rec_free]       <= 1'b0;
-        rec_resp_q[rec_free]       <= 1'b0;
         rec_wb_error_q[rec_free]   <= 1'b0;
-        rec_line_bad_q[rec_free]   <= wr_start ? flags.line_bad : 1'b0;
-        rec_parity_bad_q[rec_free] <= wr_start ? flags.word_bad : 1'b0;
+        rec_line_bad_q[rec_free]   <= flags.line_bad;
+        rec_parity_bad_q[rec_free] <= flags.word_bad;
+      end
+      if (wr_burst_alloc && rec_free_valid) begin
+        rec_state_q[rec_free] <= REC_BURST;
+        rec_owner_q[rec_free] <= wr_owner_q;
       end
     end
   end
 
   // Tiles still being read or written, which a fast clear waits for
   assign evict_writing = (job_count != '0) || eng_active_q || (tile_count != '0) || (wr_state_q != WR_IDLE) ||
-      (|rec_state_q);
+      (|rec_state_q) || clean_pending_q;
 
   assign evict_tags_idle = (job_count == '0) && !eng_active_q && (inflight_q == '0) && !line_out_valid &&
       (line_count == '0) && (tile_count == '0) && (flags_count == '0) && (wr_state_q == WR_IDLE) &&
-      codec_evict_enc_idle && !(|rec_state_q) && (tree_busy_q == '0) && !evict_report_valid;
+      codec_evict_enc_idle && !(|rec_state_q) && (tree_busy_q == '0) && !evict_report_valid &&
+      !clean_pending_q;
 
 endmodule

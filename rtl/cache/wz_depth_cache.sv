@@ -113,6 +113,7 @@ module wz_depth_cache
     output logic [1:0]    cache_ctrl_copy_corrected,
     output logic          cache_ctrl_tile_filled,
     output logic          cache_ctrl_tile_written,
+    output logic          cache_ctrl_dirty_parity,
     output logic          cache_ctrl_idle
 );
 
@@ -158,6 +159,7 @@ module wz_depth_cache
   logic [CACHE_ENTRY_W-1:0] miss_tags_fill_done_entry;
   logic miss_tags_fill_done_poisoned;
   wz_fault_cause_e miss_tags_fill_done_cause;
+  logic miss_tags_fill_done_raw;
 
   logic tags_units_take_valid;
   logic [CACHE_ENTRY_W-1:0] tags_units_take_entry;
@@ -174,7 +176,9 @@ module wz_depth_cache
   logic [2:0] units_tags_returned_count;
 
   logic [2*LANES-1:0] arb_tags_dirty_valid;
+  logic [2*LANES-1:0] lane_tags_dirty_valid;
   logic [2*LANES-1:0][CACHE_ENTRY_W-1:0] arb_tags_dirty_entry;
+  wz_line_addr_t [2*LANES-1:0] arb_tags_dirty_addr;
   logic [DC_BANKS-1:0] banks_tags_poison_valid;
   logic [DC_BANKS-1:0][CACHE_ENTRY_W-1:0] banks_tags_poison_entry;
   wz_fault_cause_e [DC_BANKS-1:0] banks_tags_poison_cause;
@@ -186,6 +190,7 @@ module wz_depth_cache
   logic tags_evict_done_ready;
   logic [CACHE_ENTRY_W-1:0] evict_tags_done_entry;
   logic evict_tags_done_drop;
+  logic evict_tags_done_raw;
   logic evict_tags_poison_valid;
   logic [CACHE_ENTRY_W-1:0] evict_tags_poison_entry;
   wz_fault_cause_e evict_tags_poison_cause;
@@ -262,6 +267,7 @@ module wz_depth_cache
   logic tags_chk_leave_pinned;
   logic tags_chk_unpin_free;
   logic [Units-1:0] report_chk_seq_valid;
+  logic [Units-1:0] report_tags_seq_valid;
   logic [Units-1:0][HIZ_SEQ_W-1:0] report_chk_seq_age;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -305,6 +311,7 @@ module wz_depth_cache
       .miss_tags_fill_done_entry     (miss_tags_fill_done_entry),
       .miss_tags_fill_done_poisoned  (miss_tags_fill_done_poisoned),
       .miss_tags_fill_done_cause     (miss_tags_fill_done_cause),
+      .miss_tags_fill_done_raw       (miss_tags_fill_done_raw),
       .tags_units_take_valid         (tags_units_take_valid),
       .tags_units_take_entry         (tags_units_take_entry),
       .tags_units_take_depth         (tags_units_take_depth),
@@ -322,8 +329,10 @@ module wz_depth_cache
       .early_cache_unpin_entry       (early_cache_unpin_entry),
       .late_cache_unpin_valid        (late_cache_unpin_valid),
       .late_cache_unpin_entry        (late_cache_unpin_entry),
-      .arb_tags_dirty_valid          (arb_tags_dirty_valid),
+      .arb_tags_dirty_valid          (lane_tags_dirty_valid),
       .arb_tags_dirty_entry          (arb_tags_dirty_entry),
+      .arb_tags_dirty_addr           (arb_tags_dirty_addr),
+      .report_tags_seq_valid         (report_tags_seq_valid),
       .banks_tags_poison_valid       (banks_tags_poison_valid),
       .banks_tags_poison_entry       (banks_tags_poison_entry),
       .banks_tags_poison_cause       (banks_tags_poison_cause),
@@ -345,6 +354,7 @@ module wz_depth_cache
       .tags_evict_done_ready         (tags_evict_done_ready),
       .evict_tags_done_entry         (evict_tags_done_entry),
       .evict_tags_done_drop          (evict_tags_done_drop),
+      .evict_tags_done_raw           (evict_tags_done_raw),
       .evict_tags_idle               (evict_tags_idle),
       .ctrl_cache_flush_req          (ctrl_cache_flush_req),
       .ctrl_cache_flush_inval        (ctrl_cache_flush_inval),
@@ -359,6 +369,7 @@ module wz_depth_cache
       .front_cache_surf_inval_idx    (front_cache_surf_inval_idx),
       .cache_front_surf_inval_done   (cache_front_surf_inval_done),
       .tags_ctrl_key_corrected       (cache_ctrl_copy_corrected[1]),
+      .tags_ctrl_dirty_parity        (cache_ctrl_dirty_parity),
       .tags_fault_valid              (tags_fault_valid),
       .fault_tags_ready              (fault_tags_ready),
       .tags_fault                    (tags_fault),
@@ -523,12 +534,19 @@ module wz_depth_cache
       .arb_banks_wr         (arb_banks_wr),
       .arb_tags_dirty_valid (arb_tags_dirty_valid),
       .arb_tags_dirty_entry (arb_tags_dirty_entry),
+      .arb_tags_dirty_addr  (arb_tags_dirty_addr),
       .arb_lock_valid       (arb_lock_valid),
       .arb_lock_addr        (arb_lock_addr),
       .arb_lock_reserved    (arb_lock_reserved),
       .arb_chk_queue_full   (arb_chk_queue_full),
       .arb_idle             (arb_idle)
   );
+
+  // A write that only releases its lock leaves the line clean
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_dirty
+    assign lane_tags_dirty_valid[l]       = arb_tags_dirty_valid[l] && early_cache_wr_req[l].modified;
+    assign lane_tags_dirty_valid[LANES+l] = arb_tags_dirty_valid[LANES+l] && late_cache_wr_req[l].modified;
+  end
 
   logic banks_ecc_corrected;
 
@@ -632,6 +650,7 @@ module wz_depth_cache
       .miss_tags_fill_done_entry   (miss_tags_fill_done_entry),
       .miss_tags_fill_done_poisoned(miss_tags_fill_done_poisoned),
       .miss_tags_fill_done_cause   (miss_tags_fill_done_cause),
+      .miss_tags_fill_done_raw     (miss_tags_fill_done_raw),
       .cache_ctrl_tile_filled      (cache_ctrl_tile_filled),
       .cache_ttab_lookup_valid     (cache_ttab_lookup_valid),
       .ttab_cache_lookup_ready     (ttab_cache_lookup_ready),
@@ -709,6 +728,7 @@ module wz_depth_cache
       .cache_hiz_report_valid        (cache_hiz_report_valid),
       .hiz_cache_report_ready        (hiz_cache_report_ready),
       .cache_hiz_report              (cache_hiz_report),
+      .report_tags_seq_valid         (report_tags_seq_valid),
       .report_chk_seq_valid          (report_chk_seq_valid),
       .report_chk_seq_age            (report_chk_seq_age),
       .report_idle                   (report_idle)
@@ -780,6 +800,7 @@ module wz_depth_cache
       .tags_evict_done_ready      (tags_evict_done_ready),
       .evict_tags_done_entry      (evict_tags_done_entry),
       .evict_tags_done_drop       (evict_tags_done_drop),
+      .evict_tags_done_raw        (evict_tags_done_raw),
       .evict_tags_poison_valid    (evict_tags_poison_valid),
       .evict_tags_poison_entry    (evict_tags_poison_entry),
       .evict_tags_poison_cause    (evict_tags_poison_cause),
