@@ -530,26 +530,34 @@ of the scene log) with the write queues, the 16-lock pools, paired locks and
 the early test's 32-entry held-line table. The scene ran at 14.54 samples
 per clock, so the early lanes used less than half of their budget. A late
 client is busy only while quads of a shader-depth or discard draw retire,
-and fill and eviction only while tiles move.
+and fill and eviction only while tiles move. The last column is the case of
+the frame target with every tile visit a miss (4x D24S8, 24 samples per
+clock, 256 samples per visit), in which the early lanes and both tile movers
+run at three quarters of their rate.
 
-===================  ====================  ====================
-Client               Budget, lines/clock   Measured, lines/clock
-===================  ====================  ====================
-Early reads          2.0                   0.91
-Early writes         2.0                   0.91
-Late reads           2.0                   0
-Late writes          2.0                   0
-Fill                 0.5                   0
-Eviction             0.5                   0
-Scrub                0 (corrected errors)  0
-Bank occupancy       62.5% (early draw),   11.4% reads,
-                     112% (both lanes)     11.4% writes
-===================  ====================  ====================
+===================  ====================  ====================  ======================
+Client               Budget, lines/clock   Measured, lines/clock  Frame target, all miss
+===================  ====================  ====================  ======================
+Early reads          2.0                   0.91                  1.5
+Early writes         2.0                   0.91                  1.5
+Late reads           2.0                   0                     0
+Late writes          2.0                   0                     0
+Fill (two ports)     2.0                   0                     1.5
+Eviction             2.0                   0                     1.5
+Scrub                0 (corrected errors)  0                     0
+Bank occupancy       100% (early draw),    11.4% reads,          75% (6 of 8)
+                     150% (both lanes)     11.4% writes
+===================  ====================  ====================  ======================
 
-The early lanes alone with fills and eviction take 5 of the 8 bank cycles per
-clock. When an early draw overlaps the late tests of an earlier shader-depth
-draw, the demand is 9 accesses per clock and the early lanes slow down, which
-the age limit keeps fair.
+The fill client has two write ports, ``fill`` and ``fill1``, which carry the
+two lines of one decoder transfer. A raw fill uses ``fill`` alone at one line
+per clock. Writes go to the bank write queues and reads win the bank, so the
+fill ports take bank cycles only in the cycles the early and late lanes leave.
+The early lanes alone with fills and eviction at full rate take all 8 bank
+cycles per clock. When an early draw overlaps the late tests of an earlier
+shader-depth draw, or tiles move while both lanes run, the demand exceeds 8
+accesses per clock and the early lanes slow down, which the age limit keeps
+fair.
 
 A miss asks the tile table for the tile's state, and the states come back in
 request order with any latency. Fills are sized by the tile state. A cleared
@@ -557,10 +565,11 @@ tile is built from the clear value with no memory read. A raw tile is read
 through the memory interface with the miss entry's ID, and a 4:1 or 2:1 tile
 reads only its block, a quarter or a half of the depth plane. Read data arrives
 per beat with no ready, and a miss therefore requests only what the fill buffer
-can take. Raw lines go from the fill buffer to the banks directly. A block is
-read from the fill buffer one beat per cycle into the decoder, whose raw beats
-are paired into lines and written beside the direct lines, the two sources
-taking turns at the bank port. Each 64-bit word of the fill buffer carries
+can take. Raw lines go from the fill buffer to the banks directly, one line
+per cycle. A block is read from the fill buffer one beat per cycle into the
+decoder, which returns up to two lines per transfer. The first line of a
+transfer and the direct lines take turns at the ``fill`` port, and the second
+line goes to the ``fill1`` port, so a 4:1 block fills at two lines per cycle. Each 64-bit word of the fill buffer carries
 SECDED, corrected at the buffer read and counted in COUNTER 8. Each beat of
 a block is checked as it arrives against the block rules that one beat
 decides (``wz_codec_arrival``), and a block that fails is not sent to the
@@ -1032,8 +1041,9 @@ release.
 ----------
 
 The codec (``wz_codec``) holds an encoder and a decoder that work
-independently. Both take and give one 32-byte beat per transfer on
-valid/ready streams. It is instantiated in ``wz_depth_cache``, with the
+independently on valid/ready streams. Raw tiles cross its ports at up to two
+64-byte lines per transfer, and memory blocks at one 32-byte beat per
+transfer. It is instantiated in ``wz_depth_cache``, with the
 encoder between the write-back engine's bank reads and its memory writes and
 the decoder between the fill buffer and the banks. Its ports are listed in the
 following table.
@@ -1041,10 +1051,11 @@ following table.
 ==========================  ======  =====================  ====================================
 Port                        Dir     Type                   Content
 ==========================  ======  =====================  ====================================
-cache_codec_enc_valid       in      logic                  Raw beat offered
-cache_codec_enc_ready       out     logic                  Raw beat taken
+cache_codec_enc_valid       in      logic                  Raw lines offered
+cache_codec_enc_ready       out     logic                  Raw lines taken
 cache_codec_enc_tile        in      wz_codec_enc_tile_t    Format, samples, compression enable
-cache_codec_enc_beat        in      wz_codec_beat_t        Raw beat, last beat of the tile
+cache_codec_enc_lines       in      wz_codec_lines_t       Two lines (one unless ``pair``),
+                                                           last transfer of the tile
 codec_cache_enc_valid       out     logic                  Written beat offered
 codec_cache_enc_ready       in      logic                  Written beat taken
 codec_cache_enc_info        out     wz_codec_enc_info_t    State, beat count, range codes
@@ -1053,17 +1064,22 @@ cache_codec_dec_valid       in      logic                  Memory beat offered
 cache_codec_dec_ready       out     logic                  Memory beat taken
 cache_codec_dec_tile        in      wz_codec_dec_tile_t    Format, samples, tile state of the fill
 cache_codec_dec_beat        in      wz_codec_beat_t        Memory beat, last beat of the fill
-codec_cache_dec_valid       out     logic                  Raw beat offered
-codec_cache_dec_ready       in      logic                  Raw beat taken
-codec_cache_dec_beat        out     wz_codec_dec_beat_t    Beat, stencil-plane flag, last,
-                                                           reject, error
+codec_cache_dec_valid       out     logic                  Raw lines offered
+codec_cache_dec_ready       in      logic                  Raw lines taken
+codec_cache_dec_lines       out     wz_codec_dec_lines_t   Two lines (one unless ``pair``),
+                                                           stencil-plane flag, last, reject,
+                                                           error
 codec_cache_corrected       out     logic [1:0]            Corrected buffer errors this cycle
 codec_cache_enc_idle        out     logic                  Encoder holds no tile
 codec_cache_dec_idle        out     logic                  Decoder holds no block
 ==========================  ======  =====================  ====================================
 
 The encoder takes the raw tile in memory order, the depth plane and then,
-for D32F S8, the stencil plane, with ``last`` on the final beat. It writes the
+for D32F S8, the stencil plane, with ``last`` on the final transfer. A
+transfer holds two lines, or one for the last line of a plane with an odd
+line count (the stencil plane of a 1x tile). The input register passes a
+transfer on one beat per cycle, so the encoder takes two lines only every
+four cycles. It writes the
 tile into one of four slots, each its own buffer of ``10 * MSAA_MAX`` beats
 behind the RAM wrapper with SECDED per 64-bit word, and on the way captures
 the 15 plane points, checks that the stencil is uniform and reduces the exact
@@ -1096,13 +1112,22 @@ lane offset register. The beat part (base and the table terms of the beat's
 first pixel) is summed once per beat and plane. Each lane then adds its
 offset and the negated stored value without any table lookup.
 
-The decoder writes a C41 or C21 block into one of two slots of its buffer
-(``4 * MSAA_MAX`` beats each, SECDED per 64-bit word) and captures the header
-chunks. Each slot has its own header checks and plane tables, which are set
-up while the other slot is expanded, so consecutive blocks leave at one raw
-beat per cycle, depth plane first. The reject flag is set on the beat at which
-a rule first fails and on every later beat of the block. A RAW fill passes
-straight through once every earlier block has left. The depth cache sends only
+The decoder writes a C41 or C21 block into one of two slots of its buffer and
+captures the header chunks. A buffer row holds the fields of two block beats
+(``2 * MSAA_MAX`` rows per slot, SECDED per 64-bit word), so a C21 transfer
+reads one row. Each slot has its own header checks and plane tables, which
+are set up once the slot's four header chunks are in. Expansion then follows
+the block in. A transfer of four raw beats (two lines) is read once its row
+is written, and the last transfer waits for the whole block, because the
+block length decides the verdict. A C41 block therefore leaves at two lines
+per cycle and a C21 block at one line per cycle, the rate at which its beats
+arrive, depth plane first. A slot is freed at its last row read, and each
+transfer carries its tile record and header verdicts down the read pipeline,
+so the next block can enter the slot at once. Its plane tables are rewritten
+only after the last transfer of the old block has passed the table lookup.
+The reject flag is set on the transfer at which a rule first fails and on
+every later transfer of the block. A RAW fill passes through once every
+earlier block has left, four beats to a transfer. The depth cache sends only
 compressed blocks through the decoder.
 
 Every evaluation sum is reduced by carry-save levels to two 44-bit words, and
@@ -1121,7 +1146,7 @@ Stage  Encoder residual pass                       Encoder output side     Decod
                                                    RAM read
 2      SECDED correction                           SECDED correction       SECDED correction
 3      Carry-save sums with the lane offset        Packing, output         Field extraction, table lookup,
-                                                   register                carry-save sums
+                                                   register                carry-save sums on 64 lanes
 4      Low half of the add                                                 Low half of the add
 5      High half, floor, residual                                          High half, floor, value
 6      Residual limits, selectors, fields                                  Range and field checks, word format,

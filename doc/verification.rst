@@ -1486,6 +1486,18 @@ requires ``N passed, 0 failed`` from both the simulator and the reference
 check, the simulator ends with an error on any failed check, and every run
 prints one verdict line (``RESULT PASS codec.msaa8.seed1``).
 
+Each run prints a second verdict for the rates (``codec_rate.msaa8.seed1``),
+so that a missed rate cannot hide a wrong result or the reverse. The one-plane
+and raw rate runs stream tiles at the sample ceiling back to back with no
+backpressure. The encoder's rate is the raw lines it took over the cycles from
+its first to its last input transfer, against two lines per clock. The
+decoder's rate is the raw lines it wrote over the cycles from its first to its
+last output transfer, against two lines per clock or, where lower, the rate at
+which its block beats arrive at one per clock (a tile needs the larger of its
+block beats and half its lines in cycles). The verdict fails when either rate
+is below its bound, and the simulator prints ``RATE MISSED`` with the run's
+name.
+
 With that runner the encoder's double-error check failed at 8x on seeds 1 and
 2 and at 2x on seed 3. The fault was in the testbench. The encoder has four
 buffer slots, but the injection chose among three branches, so a tile taken

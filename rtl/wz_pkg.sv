@@ -586,6 +586,15 @@ package wz_pkg;
     logic                          last;
   } wz_codec_beat_t;
 
+  // Raw lines into the encoder, two per transfer; a lone line travels in line 0
+  localparam int unsigned CODEC_LINES = 2;
+
+  typedef struct packed {
+    logic [CODEC_LINES-1:0][LINE_W-1:0] data;
+    logic                          pair;
+    logic                          last;
+  } wz_codec_lines_t;
+
   // Encoder result, stable with every beat of the tile
   typedef struct packed {
     wz_tile_state_e                state;
@@ -608,14 +617,16 @@ package wz_pkg;
     wz_tile_state_e                state;
   } wz_codec_dec_tile_t;
 
-  // Raw tile out of the decoder; reject and error are valid with last
+  // Raw tile out of the decoder, two lines per transfer except the one-line stencil plane
+  // of a 1x tile; reject and error are valid with last
   typedef struct packed {
-    logic [AXI_DATA_W-1:0]         data;
+    logic [CODEC_LINES-1:0][LINE_W-1:0] data;
+    logic                          pair;
     logic                          stencil_plane;
     logic                          last;
     logic                          reject;
     logic                          error;
-  } wz_codec_dec_beat_t;
+  } wz_codec_dec_lines_t;
 
   // ===========================================================================
   // HiZ updates, poisoning and fast clear between units

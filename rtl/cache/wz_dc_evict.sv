@@ -38,7 +38,7 @@ module wz_dc_evict
     output logic               evict_codec_enc_valid,
     input  logic               codec_evict_enc_ready,
     output wz_codec_enc_tile_t evict_codec_enc_tile,
-    output wz_codec_beat_t     evict_codec_enc_beat,
+    output wz_codec_lines_t    evict_codec_enc_lines,
     input  logic               codec_evict_enc_valid,
     output logic               evict_codec_enc_ready,
     /* verilator lint_off UNUSEDSIGNAL */  // range codes and beat framing are checked, not used
@@ -388,7 +388,6 @@ module wz_dc_evict
   wb_line_t                               line_in;
   wb_line_t                               line_out;
   logic                                   line_out_valid;
-  logic                                   beat_high_q;
   logic                                   line_parity_bad;
   tile_flags_t                            feed_flags_q;
   tile_flags_t                            feed_flags;
@@ -423,9 +422,10 @@ module wz_dc_evict
 
   assign evict_codec_enc_valid     = line_out_valid;
   assign evict_codec_enc_tile      = line_out.tile;
-  assign evict_codec_enc_beat.data = beat_high_q ? line_out.data[LINE_W-1-:AXI_DATA_W] : line_out.data[AXI_DATA_W-1:0];
-  assign evict_codec_enc_beat.last = beat_high_q && line_out.last;
-  assign line_pop                  = line_out_valid && codec_evict_enc_ready && beat_high_q;
+  assign evict_codec_enc_lines.data = {LINE_W'(0), line_out.data};
+  assign evict_codec_enc_lines.pair = 1'b0;
+  assign evict_codec_enc_lines.last = line_out.last;
+  assign line_pop                   = line_out_valid && codec_evict_enc_ready;
 
   // A bad line still goes through the encoder, and the tile's beats then carry no strobe
   assign feed_flags.line_bad       = feed_flags_q.line_bad || line_out.bad;
@@ -433,12 +433,8 @@ module wz_dc_evict
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      beat_high_q  <= 1'b0;
       feed_flags_q <= '0;
     end else begin
-      if (line_out_valid && codec_evict_enc_ready) begin
-        beat_high_q <= !beat_high_q;
-      end
       if (line_pop) begin
         feed_flags_q <= line_out.last ? '0 : feed_flags;
       end

@@ -47,9 +47,9 @@ module wz_dc_miss
     input  wz_mem_rdata_t mem_cache_rdata,
 
     // Fill writes into the banks
-    output logic         miss_arb_valid,
-    output dc_bank_req_t miss_arb_req,
-    input  logic         arb_miss_grant,
+    output logic         [CODEC_LINES-1:0] miss_arb_valid,
+    output dc_bank_req_t [CODEC_LINES-1:0] miss_arb_req,
+    input  logic         [CODEC_LINES-1:0] arb_miss_grant,
 
     // Decoder
     output logic               miss_codec_dec_valid,
@@ -58,7 +58,7 @@ module wz_dc_miss
     output wz_codec_beat_t     miss_codec_dec_beat,
     input  logic               codec_miss_dec_valid,
     output logic               miss_codec_dec_ready,
-    input  wz_codec_dec_beat_t codec_miss_dec_beat,
+    input  wz_codec_dec_lines_t codec_miss_dec_lines,
     input  logic               codec_miss_dec_idle,
 
     // Fill buffer correction
@@ -771,43 +771,39 @@ module wz_dc_miss
   end
 
   // ===========================================================================
-  // Decoded beats paired into lines
+  // Decoded lines, two per transfer
   // ===========================================================================
 
   typedef struct packed {
-    wz_line_addr_t     addr;
-    logic [LINE_W-1:0] data;
-    logic              last;
-    logic              reject;
-    logic              error;
-    logic [MissW-1:0]  miss;
+    wz_line_addr_t                      addr;
+    logic [CODEC_LINES-1:0][LINE_W-1:0] data;
+    logic                               pair;
+    logic                               last;
+    logic                               reject;
+    logic                               error;
+    logic [MissW-1:0]                   miss;
   } dec_line_t;
 
-  logic                       dec_hold_valid_q;
-  logic      [AXI_DATA_W-1:0] dec_hold_q;
-  logic      [           6:0] dec_count_q;
-  logic      [           6:0] dec_depth_beats;
-  /* verilator lint_off UNUSEDSIGNAL */  // the beat within a line is the hold register
-  logic      [           6:0] dec_in_plane;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                       dec_accept;
-  logic                       dec_push;
-  dec_line_t                  dec_in;
-  dec_line_t                  dline;
-  logic                       dline_valid;
-  logic                       dline_room;
-  logic                       dline_grant;
+  logic      [5:0] dec_count_q;
+  logic      [5:0] dec_depth_lines;
+  logic      [LINE_IN_TILE_W-1:0] dec_in_plane;
+  logic            dec_accept;
+  logic            dec_push;
+  dec_line_t       dec_in;
+  dec_line_t       dline;
+  logic            dline_valid;
+  logic            dline_room;
+  logic            dline_grant;
   /* verilator lint_off UNUSEDSIGNAL */  // occupancy not needed, the grant drains it
-  logic      [           1:0] dline_count;
+  logic      [1:0] dline_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign dec_depth_beats = 7'({
-    plane_lines(m_tile_q[order_miss].format, m_tile_q[order_miss].samples_log2, 1'b0), 1'b0
-  });
-  assign dec_in_plane = codec_miss_dec_beat.stencil_plane ? dec_count_q - dec_depth_beats : dec_count_q;
-  // A block found bad before its last beat is dropped from that beat on, and its fill ends
-  // once the lines already paired have left, so the fault record does not wait for the
-  // rest of the expansion
+  assign dec_depth_lines = plane_lines(m_tile_q[order_miss].format, m_tile_q[order_miss].samples_log2, 1'b0);
+  assign dec_in_plane = LINE_IN_TILE_W'(codec_miss_dec_lines.stencil_plane ? dec_count_q - dec_depth_lines :
+                                                                            dec_count_q);
+  // A block found bad before its last transfer is dropped from that transfer on, and its
+  // fill ends once the lines already queued have left, so the fault record does not wait
+  // for the rest of the expansion
   logic [Misses-1:0] m_early_q;
   logic [Misses-1:0] m_early_sent_q;
   logic              dec_bad;
@@ -815,12 +811,12 @@ module wz_dc_miss
   logic              early_done_valid;
   logic [ MissW-1:0] early_done_miss;
 
-  assign dec_bad = codec_miss_dec_beat.reject || codec_miss_dec_beat.error;
-  assign miss_codec_dec_ready = order_valid && (!dec_hold_valid_q || dline_room);
+  assign dec_bad = codec_miss_dec_lines.reject || codec_miss_dec_lines.error;
+  assign miss_codec_dec_ready = order_valid && dline_room;
   assign dec_accept = codec_miss_dec_valid && miss_codec_dec_ready;
-  assign early_start = dec_accept && dec_bad && !codec_miss_dec_beat.last && !m_early_q[order_miss];
-  assign dec_push = dec_accept && dec_hold_valid_q && !m_early_q[order_miss] && !early_start;
-  assign order_pop = dec_accept && codec_miss_dec_beat.last;
+  assign early_start = dec_accept && dec_bad && !codec_miss_dec_lines.last && !m_early_q[order_miss];
+  assign dec_push = dec_accept && !m_early_q[order_miss] && !early_start;
+  assign order_pop = dec_accept && codec_miss_dec_lines.last;
 
   always_comb begin
     early_done_valid = 1'b0;
@@ -835,27 +831,20 @@ module wz_dc_miss
   end
 
   assign dec_in.addr.cache_entry = m_tile_q[order_miss].entry;
-  assign dec_in.addr.stencil_plane = codec_miss_dec_beat.stencil_plane;
-  assign dec_in.addr.line = LINE_IN_TILE_W'(dec_in_plane[6:1]);
-  assign dec_in.data = {codec_miss_dec_beat.data, dec_hold_q};
-  assign dec_in.last = codec_miss_dec_beat.last;
-  assign dec_in.reject = codec_miss_dec_beat.reject;
-  assign dec_in.error = codec_miss_dec_beat.error;
+  assign dec_in.addr.stencil_plane = codec_miss_dec_lines.stencil_plane;
+  assign dec_in.addr.line = dec_in_plane;
+  assign dec_in.data = codec_miss_dec_lines.data;
+  assign dec_in.pair = codec_miss_dec_lines.pair;
+  assign dec_in.last = codec_miss_dec_lines.last;
+  assign dec_in.reject = codec_miss_dec_lines.reject;
+  assign dec_in.error = codec_miss_dec_lines.error;
   assign dec_in.miss = order_miss;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dec_hold_valid_q <= 1'b0;
-      dec_count_q      <= '0;
+      dec_count_q <= '0;
     end else if (dec_accept) begin
-      dec_hold_valid_q <= !dec_hold_valid_q;
-      dec_count_q      <= codec_miss_dec_beat.last ? '0 : dec_count_q + 7'd1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (dec_accept && !dec_hold_valid_q) begin
-      dec_hold_q <= codec_miss_dec_beat.data;
+      dec_count_q <= codec_miss_dec_lines.last ? '0 : dec_count_q + (codec_miss_dec_lines.pair ? 6'd2 : 6'd1);
     end
   end
 
@@ -875,31 +864,56 @@ module wz_dc_miss
   );
 
   // ===========================================================================
-  // Bank write port
+  // Bank write ports
   // ===========================================================================
 
-  // Decoded and direct lines take turns when both wait
+  // The first port carries decoded line 0 and direct lines, which take turns when both
+  // wait. The second carries decoded line 1. The two lines of a transfer are granted
+  // apart, and the transfer leaves once both are in.
   logic prefer_dec_q;
   logic sel_dec;
+  logic dline_sent_q   [CODEC_LINES];
+  logic dline_want     [CODEC_LINES];
+  logic dline_line_in  [CODEC_LINES];
 
-  assign sel_dec = dline_valid && (!out_valid || prefer_dec_q);
-  assign out_grant = arb_miss_grant && !sel_dec;
-  assign dline_grant = arb_miss_grant && sel_dec;
+  assign dline_want[0]    = dline_valid && !dline_sent_q[0];
+  assign dline_want[1]    = dline_valid && dline.pair && !dline_sent_q[1];
+  assign sel_dec          = dline_want[0] && (!out_valid || prefer_dec_q);
+  assign out_grant        = arb_miss_grant[0] && !sel_dec;
+  assign dline_line_in[0] = dline_sent_q[0] || (arb_miss_grant[0] && sel_dec);
+  assign dline_line_in[1] = !dline.pair || dline_sent_q[1] || arb_miss_grant[1];
+  assign dline_grant      = dline_valid && dline_line_in[0] && dline_line_in[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prefer_dec_q <= 1'b0;
-    end else if (arb_miss_grant) begin
-      prefer_dec_q <= !sel_dec;
+      prefer_dec_q    <= 1'b0;
+      dline_sent_q[0] <= 1'b0;
+      dline_sent_q[1] <= 1'b0;
+    end else begin
+      if (arb_miss_grant[0]) begin
+        prefer_dec_q <= !sel_dec;
+      end
+      for (int unsigned line = 0; line < CODEC_LINES; line++) begin
+        dline_sent_q[line] <= dline_valid && !dline_grant && dline_line_in[line];
+      end
     end
   end
 
-  assign miss_arb_valid      = out_valid || dline_valid;
-  assign miss_arb_req.write  = 1'b1;
-  assign miss_arb_req.addr   = sel_dec ? dline.addr : out_line.addr;
-  assign miss_arb_req.lock   = 1'b0;
-  assign miss_arb_req.unlock = 1'b0;
-  assign miss_arb_req.data   = sel_dec ? dline.data : out_line.data;
+  always_comb begin
+    miss_arb_valid[0]       = out_valid || dline_want[0];
+    miss_arb_req[0].write   = 1'b1;
+    miss_arb_req[0].addr    = sel_dec ? dline.addr : out_line.addr;
+    miss_arb_req[0].lock    = 1'b0;
+    miss_arb_req[0].unlock  = 1'b0;
+    miss_arb_req[0].data    = sel_dec ? dline.data[0] : out_line.data;
+    miss_arb_valid[1]       = dline_want[1];
+    miss_arb_req[1].write   = 1'b1;
+    miss_arb_req[1].addr    = dline.addr;
+    miss_arb_req[1].addr.line = dline.addr.line + 1'b1;
+    miss_arb_req[1].lock    = 1'b0;
+    miss_arb_req[1].unlock  = 1'b0;
+    miss_arb_req[1].data    = dline.data[1];
+  end
 
   // Plane and job completion at the grant of their last line
   logic             line_done;
@@ -1049,7 +1063,7 @@ module wz_dc_miss
         m_early_q[order_miss] <= 1'b1;
         if (!m_error_q[order_miss]) begin
           m_error_q[order_miss] <= 1'b1;
-          m_cause_q[order_miss] <= codec_miss_dec_beat.error ? FAULT_ECC_DCACHE : FAULT_CODEC_REJECT;
+          m_cause_q[order_miss] <= codec_miss_dec_lines.error ? FAULT_ECC_DCACHE : FAULT_CODEC_REJECT;
         end
       end
       if (early_done_valid) begin
@@ -1134,7 +1148,7 @@ module wz_dc_miss
 
   assign miss_idle = !(|m_valid_q) && !rd_req_valid_q && !beat_valid_q && !job_active_q && !stage_valid_q &&
       !out_valid && (slot_count_q == '0) && !feed_stage_valid_q && !feed_valid && !order_valid &&
-      !dec_hold_valid_q && !dline_valid && codec_miss_dec_idle;
+      !dline_valid && codec_miss_dec_idle;
 
 `ifndef SYNTHESIS
 

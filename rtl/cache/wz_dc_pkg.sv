@@ -23,7 +23,8 @@ package wz_dc_pkg;
   localparam int unsigned REQ_EARLY_RD1 = 8;
   localparam int unsigned REQ_FILL = 9;
   localparam int unsigned REQ_EVICT = 10;
-  localparam int unsigned REQUESTERS = 11;
+  localparam int unsigned REQ_FILL1 = 11;
+  localparam int unsigned REQUESTERS = 12;
   localparam int unsigned REQ_W = 4;
 
   // Line reads that may take the interlock, in lock pool order

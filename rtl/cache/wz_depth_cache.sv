@@ -235,8 +235,8 @@ module wz_depth_cache
   wz_line_rd_rsp_t [REQUESTERS-1:0] banks_req_rsp;
   logic banks_scrub_valid;
   dc_bank_req_t banks_scrub_req;
-  logic miss_arb_valid;
-  dc_bank_req_t miss_arb_req;
+  logic [CODEC_LINES-1:0] miss_arb_valid;
+  dc_bank_req_t [CODEC_LINES-1:0] miss_arb_req;
   logic evict_arb_valid;
   dc_bank_req_t evict_arb_req;
 
@@ -480,8 +480,10 @@ module wz_depth_cache
     end
     req_arb_valid[REQ_SCRUB] = banks_scrub_valid;
     req_arb_req[REQ_SCRUB]   = banks_scrub_req;
-    req_arb_valid[REQ_FILL]  = miss_arb_valid;
-    req_arb_req[REQ_FILL]    = miss_arb_req;
+    req_arb_valid[REQ_FILL]  = miss_arb_valid[0];
+    req_arb_req[REQ_FILL]    = miss_arb_req[0];
+    req_arb_valid[REQ_FILL1] = miss_arb_valid[1];
+    req_arb_req[REQ_FILL1]   = miss_arb_req[1];
     req_arb_valid[REQ_EVICT] = evict_arb_valid;
     req_arb_req[REQ_EVICT]   = evict_arb_req;
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
@@ -567,12 +569,12 @@ module wz_depth_cache
   wz_codec_beat_t           miss_codec_dec_beat;
   logic                     codec_miss_dec_valid;
   logic                     miss_codec_dec_ready;
-  wz_codec_dec_beat_t       codec_miss_dec_beat;
+  wz_codec_dec_lines_t      codec_miss_dec_lines;
   logic                     codec_miss_dec_idle;
   logic                     evict_codec_enc_valid;
   logic                     codec_evict_enc_ready;
   wz_codec_enc_tile_t       evict_codec_enc_tile;
-  wz_codec_beat_t           evict_codec_enc_beat;
+  wz_codec_lines_t          evict_codec_enc_lines;
   logic                     codec_evict_enc_valid;
   logic                     evict_codec_enc_ready;
   wz_codec_enc_info_t       codec_evict_enc_info;
@@ -589,7 +591,7 @@ module wz_depth_cache
       .cache_codec_enc_valid(evict_codec_enc_valid),
       .cache_codec_enc_ready(codec_evict_enc_ready),
       .cache_codec_enc_tile (evict_codec_enc_tile),
-      .cache_codec_enc_beat (evict_codec_enc_beat),
+      .cache_codec_enc_lines(evict_codec_enc_lines),
       .codec_cache_enc_valid(codec_evict_enc_valid),
       .codec_cache_enc_ready(evict_codec_enc_ready),
       .codec_cache_enc_info (codec_evict_enc_info),
@@ -600,7 +602,7 @@ module wz_depth_cache
       .cache_codec_dec_beat (miss_codec_dec_beat),
       .codec_cache_dec_valid(codec_miss_dec_valid),
       .codec_cache_dec_ready(miss_codec_dec_ready),
-      .codec_cache_dec_beat (codec_miss_dec_beat),
+      .codec_cache_dec_lines(codec_miss_dec_lines),
       .codec_cache_corrected(codec_corrected),
       .codec_cache_enc_idle (codec_evict_enc_idle),
       .codec_cache_dec_idle (codec_miss_dec_idle)
@@ -640,14 +642,14 @@ module wz_depth_cache
       .mem_cache_rdata             (mem_cache_rdata),
       .miss_arb_valid              (miss_arb_valid),
       .miss_arb_req                (miss_arb_req),
-      .arb_miss_grant              (arb_req_grant[REQ_FILL]),
+      .arb_miss_grant              ({arb_req_grant[REQ_FILL1], arb_req_grant[REQ_FILL]}),
       .miss_codec_dec_valid        (miss_codec_dec_valid),
       .codec_miss_dec_ready        (codec_miss_dec_ready),
       .miss_codec_dec_tile         (miss_codec_dec_tile),
       .miss_codec_dec_beat         (miss_codec_dec_beat),
       .codec_miss_dec_valid        (codec_miss_dec_valid),
       .miss_codec_dec_ready        (miss_codec_dec_ready),
-      .codec_miss_dec_beat         (codec_miss_dec_beat),
+      .codec_miss_dec_lines        (codec_miss_dec_lines),
       .codec_miss_dec_idle         (codec_miss_dec_idle),
       .miss_ctrl_ecc_corrected     (miss_ecc_corrected),
       .miss_chk_active             (miss_chk_active),
@@ -748,7 +750,7 @@ module wz_depth_cache
       .evict_codec_enc_valid      (evict_codec_enc_valid),
       .codec_evict_enc_ready      (codec_evict_enc_ready),
       .evict_codec_enc_tile       (evict_codec_enc_tile),
-      .evict_codec_enc_beat       (evict_codec_enc_beat),
+      .evict_codec_enc_lines      (evict_codec_enc_lines),
       .codec_evict_enc_valid      (codec_evict_enc_valid),
       .evict_codec_enc_ready      (evict_codec_enc_ready),
       .codec_evict_enc_info       (codec_evict_enc_info),

@@ -12,7 +12,7 @@ module wz_codec
     input  logic                     cache_codec_enc_valid,
     output logic                     cache_codec_enc_ready,
     input  wz_codec_enc_tile_t       cache_codec_enc_tile,
-    input  wz_codec_beat_t           cache_codec_enc_beat,
+    input  wz_codec_lines_t          cache_codec_enc_lines,
     output logic                     codec_cache_enc_valid,
     input  logic                     codec_cache_enc_ready,
     output wz_codec_enc_info_t       codec_cache_enc_info,
@@ -23,7 +23,7 @@ module wz_codec
     input  wz_codec_beat_t           cache_codec_dec_beat,
     output logic                     codec_cache_dec_valid,
     input  logic                     codec_cache_dec_ready,
-    output wz_codec_dec_beat_t       codec_cache_dec_beat,
+    output wz_codec_dec_lines_t      codec_cache_dec_lines,
     output logic               [1:0] codec_cache_corrected,
     output logic                     codec_cache_enc_idle,
     output logic                     codec_cache_dec_idle
@@ -42,7 +42,7 @@ module wz_codec
       .cache_codec_enc_valid    (cache_codec_enc_valid),
       .cache_codec_enc_ready    (cache_codec_enc_ready),
       .cache_codec_enc_tile     (cache_codec_enc_tile),
-      .cache_codec_enc_beat     (cache_codec_enc_beat),
+      .cache_codec_enc_lines    (cache_codec_enc_lines),
       .codec_cache_enc_valid    (codec_cache_enc_valid),
       .codec_cache_enc_ready    (codec_cache_enc_ready),
       .codec_cache_enc_info     (codec_cache_enc_info),
@@ -62,7 +62,7 @@ module wz_codec
       .cache_codec_dec_beat     (cache_codec_dec_beat),
       .codec_cache_dec_valid    (codec_cache_dec_valid),
       .codec_cache_dec_ready    (codec_cache_dec_ready),
-      .codec_cache_dec_beat     (codec_cache_dec_beat),
+      .codec_cache_dec_lines    (codec_cache_dec_lines),
       .codec_cache_dec_corrected(dec_corrected),
       .codec_dec_idle           (dec_idle)
   );

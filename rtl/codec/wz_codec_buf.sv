@@ -5,21 +5,22 @@
 module wz_codec_buf
   import wz_pkg::*;
 #(
-    parameter int unsigned DEPTH = 32
+    parameter int unsigned DEPTH = 32,
+    parameter int unsigned WIDTH = AXI_DATA_W
 ) (
     input  logic                     clk,
     input  logic                     buf_write,
     input  logic [$clog2(DEPTH)-1:0] buf_waddr,
-    input  logic [   AXI_DATA_W-1:0] buf_wdata,
+    input  logic [        WIDTH-1:0] buf_wdata,
     input  logic                     buf_read,
     input  logic [$clog2(DEPTH)-1:0] buf_raddr,
-    output logic [   AXI_DATA_W-1:0] buf_rdata,
+    output logic [        WIDTH-1:0] buf_rdata,
     output logic                     buf_single,
     output logic                     buf_double
 );
 
   localparam int unsigned WordW = 64;
-  localparam int unsigned Words = AXI_DATA_W / WordW;
+  localparam int unsigned Words = WIDTH / WordW;
   localparam int unsigned CheckW = secded_check_w(WordW);
   localparam int unsigned CodeW = WordW + CheckW;
 

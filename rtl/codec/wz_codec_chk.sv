@@ -13,7 +13,7 @@ module wz_codec_chk
     input logic               cache_codec_enc_valid,
     input logic               cache_codec_enc_ready,
     input wz_codec_enc_tile_t cache_codec_enc_tile,
-    input wz_codec_beat_t     cache_codec_enc_beat,
+    input wz_codec_lines_t    cache_codec_enc_lines,
     input logic               codec_cache_enc_valid,
     input logic               codec_cache_enc_ready,
     input wz_codec_enc_info_t codec_cache_enc_info,
@@ -24,7 +24,7 @@ module wz_codec_chk
     input wz_codec_beat_t     cache_codec_dec_beat,
     input logic               codec_cache_dec_valid,
     input logic               codec_cache_dec_ready,
-    input wz_codec_dec_beat_t codec_cache_dec_beat
+    input wz_codec_dec_lines_t codec_cache_dec_lines
 );
 
   localparam int unsigned Pending = 4;
@@ -34,9 +34,11 @@ module wz_codec_chk
   logic                                          dec_in_fire;
   logic                                          dec_out_fire;
   logic [  CODEC_BEATS_W-1:0]                    enc_in_count_q;
+  logic [  CODEC_BEATS_W-1:0]                    enc_in_beats;
   logic [  CODEC_BEATS_W-1:0]                    enc_out_count_q;
   logic [  CODEC_BEATS_W-1:0]                    dec_in_count_q;
   logic [  CODEC_BEATS_W-1:0]                    dec_out_count_q;
+  logic [  CODEC_BEATS_W-1:0]                    dec_out_beats;
   logic [        Pending-1:0][CODEC_BEATS_W-1:0] dec_expect_q;
   logic [  $clog2(Pending):0]                    dec_expect_count_q;
   logic [  CODEC_BEATS_W-1:0]                    dec_expect_head;
@@ -46,11 +48,15 @@ module wz_codec_chk
   logic                                          dec_pop;
 
   assign enc_in_fire  = cache_codec_enc_valid && cache_codec_enc_ready;
+  assign enc_in_beats = cache_codec_enc_lines.pair ? CODEC_BEATS_W'(2 * BEATS_PER_LINE) :
+      CODEC_BEATS_W'(BEATS_PER_LINE);
   assign enc_out_fire = codec_cache_enc_valid && codec_cache_enc_ready;
   assign dec_in_fire  = cache_codec_dec_valid && cache_codec_dec_ready;
   assign dec_out_fire = codec_cache_dec_valid && codec_cache_dec_ready;
   assign dec_push     = dec_in_fire && dec_in_count_q == '0;
-  assign dec_pop      = dec_out_fire && codec_cache_dec_beat.last;
+  assign dec_pop      = dec_out_fire && codec_cache_dec_lines.last;
+  assign dec_out_beats = codec_cache_dec_lines.pair ? CODEC_BEATS_W'(2 * BEATS_PER_LINE) :
+      CODEC_BEATS_W'(BEATS_PER_LINE);
 
   // ===========================================================================
   // Beat counts per tile, and the raw lengths the decoder owes
@@ -68,7 +74,7 @@ module wz_codec_chk
       dec_read_q         <= '0;
     end else begin
       if (enc_in_fire) begin
-        enc_in_count_q <= cache_codec_enc_beat.last ? '0 : enc_in_count_q + 1'b1;
+        enc_in_count_q <= cache_codec_enc_lines.last ? '0 : enc_in_count_q + enc_in_beats;
       end
       if (enc_out_fire) begin
         enc_out_count_q <= codec_cache_enc_beat.last ? '0 : enc_out_count_q + 1'b1;
@@ -77,7 +83,7 @@ module wz_codec_chk
         dec_in_count_q <= cache_codec_dec_beat.last ? '0 : dec_in_count_q + 1'b1;
       end
       if (dec_out_fire) begin
-        dec_out_count_q <= codec_cache_dec_beat.last ? '0 : dec_out_count_q + 1'b1;
+        dec_out_count_q <= codec_cache_dec_lines.last ? '0 : dec_out_count_q + dec_out_beats;
       end
       if (dec_push) begin
         dec_expect_q[dec_write_q] <= block_beats(
@@ -114,7 +120,7 @@ module wz_codec_chk
   a_enc_in_stable :
   assert property (@(posedge clk) disable iff (!rst_n) cache_codec_enc_valid && !cache_codec_enc_ready |=>
                    cache_codec_enc_valid && $stable(
-      cache_codec_enc_beat
+      cache_codec_enc_lines
   ) && $stable(
       cache_codec_enc_tile
   ))
@@ -141,7 +147,7 @@ module wz_codec_chk
   a_dec_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n) codec_cache_dec_valid && !codec_cache_dec_ready |=>
                    codec_cache_dec_valid && $stable(
-      codec_cache_dec_beat
+      codec_cache_dec_lines
   ))
   else $error("%m: decoder output changed while stalled");
 
@@ -154,7 +160,7 @@ module wz_codec_chk
   assert property (@(posedge clk) disable iff (!rst_n) enc_in_fire |->
                    cache_codec_enc_tile.format != FMT_RSVD &&
                    (4'd1 << cache_codec_enc_tile.samples_log2) <= 4'(MSAA_MAX) &&
-                   cache_codec_enc_beat.last == (enc_in_count_q + 1'b1 ==
+                   cache_codec_enc_lines.last == (enc_in_count_q + enc_in_beats ==
                    block_beats(
       cache_codec_enc_tile.format, cache_codec_enc_tile.samples_log2, TSTATE_RAW
   )))
@@ -174,7 +180,7 @@ module wz_codec_chk
 
   a_dec_out_length :
   assert property (@(posedge clk) disable iff (!rst_n) dec_out_fire |->
-                   dec_expect_count_q != '0 && codec_cache_dec_beat.last == (dec_out_count_q + 1'b1 == dec_expect_head))
+                   dec_expect_count_q != '0 && codec_cache_dec_lines.last == (dec_out_count_q + dec_out_beats == dec_expect_head))
   else $error("%m: decoder output length differs from the raw tile");
 
   a_dec_pending :

@@ -11,7 +11,7 @@ module wz_codec_enc_in
     input  logic                                         cache_codec_enc_valid,
     output logic                                         cache_codec_enc_ready,
     input  wz_codec_enc_tile_t                           cache_codec_enc_tile,
-    input  wz_codec_beat_t                               cache_codec_enc_beat,
+    input  wz_codec_lines_t                              cache_codec_enc_lines,
     input  logic               [    ENC_SLOTS-1:0]       enc_slot_release,
     output logic                                         enc_write,
     output logic               [   ENC_SLOT_W-1:0]       enc_write_slot,
@@ -65,8 +65,59 @@ module wz_codec_enc_in
     end
   end
 
-  assign cache_codec_enc_ready = running_q && (!slot_busy_q[fill_slot_q]);
-  assign in_fire = cache_codec_enc_valid && cache_codec_enc_ready;
+  // ===========================================================================
+  // Line transfers split into beats
+  // ===========================================================================
+
+  // A transfer is held whole and passed on one beat per clock, so the port takes
+  // two lines per clock only as fast as the capture below takes beats
+  localparam int unsigned HoldBeats = CODEC_LINES * BEATS_PER_LINE;
+  localparam int unsigned HoldW = $clog2(HoldBeats + 1);
+
+  logic               [HoldBeats-1:0][AXI_DATA_W-1:0] hold_data_q;
+  logic               [    HoldW-1:0]                 hold_left_q;
+  logic               [    HoldW-1:0]                 hold_index_q;
+  logic                                               hold_last_q;
+  wz_codec_enc_tile_t                                 hold_tile_q;
+  logic                                               hold_take;
+  logic                                               beat_valid;
+  wz_codec_beat_t                                     beat;
+  wz_codec_enc_tile_t                                 beat_tile;
+
+  assign beat_valid = hold_left_q != '0;
+  assign beat.data  = hold_data_q[hold_index_q[$clog2(HoldBeats)-1:0]];
+  assign beat.last  = hold_last_q && hold_left_q == HoldW'(1);
+  assign beat_tile  = hold_tile_q;
+  assign in_fire    = beat_valid && !slot_busy_q[fill_slot_q];
+
+  assign cache_codec_enc_ready = running_q && (!beat_valid || (in_fire && hold_left_q == HoldW'(1)));
+  assign hold_take = cache_codec_enc_valid && cache_codec_enc_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_left_q  <= '0;
+      hold_index_q <= '0;
+    end else if (hold_take) begin
+      hold_left_q  <= cache_codec_enc_lines.pair ? HoldW'(HoldBeats) : HoldW'(BEATS_PER_LINE);
+      hold_index_q <= '0;
+    end else if (in_fire) begin
+      hold_left_q  <= hold_left_q - 1'b1;
+      hold_index_q <= hold_index_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold_take) begin
+      hold_data_q <= cache_codec_enc_lines.data;
+      hold_last_q <= cache_codec_enc_lines.last;
+      hold_tile_q <= cache_codec_enc_tile;
+    end
+  end
+
+  // ===========================================================================
+  // Beat capture
+  // ===========================================================================
+
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -76,8 +127,8 @@ module wz_codec_enc_in
     end else begin
       i1_valid_q <= in_fire;
       if (in_fire) begin
-        in_count_q <= cache_codec_enc_beat.last ? '0 : in_count_q + 1'b1;
-        if (cache_codec_enc_beat.last) begin
+        in_count_q <= beat.last ? '0 : in_count_q + 1'b1;
+        if (beat.last) begin
           fill_slot_q <= next_enc_slot(fill_slot_q);
         end
       end
@@ -87,10 +138,10 @@ module wz_codec_enc_in
   always_ff @(posedge clk) begin
     if (in_fire) begin
       i1_slot_q <= fill_slot_q;
-      i1_last_q <= cache_codec_enc_beat.last;
+      i1_last_q <= beat.last;
       i1_beat_q <= in_count_q;
-      i1_tile_q <= cache_codec_enc_tile;
-      i1_data_q <= cache_codec_enc_beat.data;
+      i1_tile_q <= beat_tile;
+      i1_data_q <= beat.data;
     end
   end
 
@@ -222,7 +273,7 @@ module wz_codec_enc_in
       slot_full_q <= '0;
     end else begin
       for (int unsigned slot = 0; slot < ENC_SLOTS; slot++) begin
-        if (in_fire && cache_codec_enc_beat.last && fill_slot_q == ENC_SLOT_W'(slot)) begin
+        if (in_fire && beat.last && fill_slot_q == ENC_SLOT_W'(slot)) begin
           slot_busy_q[slot] <= 1'b1;
         end else if (enc_slot_release[slot]) begin
           slot_busy_q[slot] <= 1'b0;
@@ -252,6 +303,6 @@ module wz_codec_enc_in
   assign enc_slot_uniform = uniform_q;
   assign enc_slot_min = min_q;
   assign enc_slot_max = max_q;
-  assign enc_in_idle = (slot_busy_q == '0) && (in_count_q == '0) && !i1_valid_q && (range_valid_q == '0);
+  assign enc_in_idle = !beat_valid && (slot_busy_q == '0) && (in_count_q == '0) && !i1_valid_q && (range_valid_q == '0);
 
 endmodule

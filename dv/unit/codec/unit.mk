@@ -16,10 +16,11 @@ UNIT_CODEC_RUNS   ?= 8:1 8:2 2:3
 UNIT_CODEC_DEPS   := rtl/wz_lint.vlt rtl/wz_pkg.sv $(shell cat rtl/common/wz_common.f rtl/codec/wz_codec.f \
                      rtl/codec/wz_codec_chk.f) dv/unit/codec/wz_codec_tb.sv dv/unit/codec/unit.mk
 
-# Per run of sample ceiling and seed: vectors, simulation, reference check, one verdict line.
-# A failing run marks the target failed and the later runs still go.
+# Per run of sample ceiling and seed: vectors, simulation, reference check, and two verdict
+# lines, one for the results and one for the rates against two lines per clock. A failing
+# run marks the target failed and the later runs still go.
 define unit_codec_run
-	@run=$(UNIT_CODEC_DIR)/msaa$(1)_seed$(2); name=codec.msaa$(1).seed$(2); \
+	@run=$(UNIT_CODEC_DIR)/msaa$(1)_seed$(2); name=codec.msaa$(1).seed$(2); rate=codec_rate.msaa$(1).seed$(2); \
 	status=0; \
 	python3 $(UNIT_CODEC_MODEL) gen $$run.vectors $(2) $(1) || status=1; \
 	$(UNIT_CODEC_DIR)/msaa$(1)/Vwz_codec_tb +verilator+rand+reset+2 +seed=$(2) \
@@ -32,7 +33,10 @@ define unit_codec_run
 	grep -E "FAIL|^[0-9]+ passed, [0-9]+ failed" $$run.model.log | head -40; \
 	grep -q -E "^[0-9]+ passed, 0 failed" $$run.model.log || status=1; \
 	if [ $$status -eq 0 ]; then echo "RESULT PASS $$name"; \
-	else echo "RESULT FAIL $$name"; touch $(UNIT_CODEC_DIR)/failed; fi
+	else echo "RESULT FAIL $$name"; touch $(UNIT_CODEC_DIR)/failed; fi; \
+	grep -E "^RATE MISSED|^rates:" $$run.sim.log; \
+	if grep -q -E "^rates: [1-9][0-9]* met, 0 missed" $$run.sim.log; then echo "RESULT PASS $$rate"; \
+	else echo "RESULT FAIL $$rate"; touch $(UNIT_CODEC_DIR)/failed; fi
 
 endef
 

@@ -52,6 +52,7 @@ module wz_codec_tb #(
     beat_t beats[$];
     logic  stencil[$];
     int    gaps;
+    int    transfers;
   } dec_result_t;
 
   logic                     clk;
@@ -59,7 +60,7 @@ module wz_codec_tb #(
   logic                     enc_in_valid;
   logic                     enc_in_ready;
   wz_codec_enc_tile_t       enc_in_tile;
-  wz_codec_beat_t           enc_in_beat;
+  wz_codec_lines_t          enc_in_lines;
   logic                     enc_out_valid;
   logic                     enc_out_ready;
   wz_codec_enc_info_t       enc_out_info;
@@ -70,7 +71,7 @@ module wz_codec_tb #(
   wz_codec_beat_t           dec_in_beat;
   logic                     dec_out_valid;
   logic                     dec_out_ready;
-  wz_codec_dec_beat_t       dec_out_beat;
+  wz_codec_dec_lines_t      dec_out_lines;
   logic               [1:0] corrected;
   logic                     idle;
   logic                     enc_idle;
@@ -84,7 +85,7 @@ module wz_codec_tb #(
       .cache_codec_enc_valid(enc_in_valid),
       .cache_codec_enc_ready(enc_in_ready),
       .cache_codec_enc_tile (enc_in_tile),
-      .cache_codec_enc_beat (enc_in_beat),
+      .cache_codec_enc_lines(enc_in_lines),
       .codec_cache_enc_valid(enc_out_valid),
       .codec_cache_enc_ready(enc_out_ready),
       .codec_cache_enc_info (enc_out_info),
@@ -95,7 +96,7 @@ module wz_codec_tb #(
       .cache_codec_dec_beat (dec_in_beat),
       .codec_cache_dec_valid(dec_out_valid),
       .codec_cache_dec_ready(dec_out_ready),
-      .codec_cache_dec_beat (dec_out_beat),
+      .codec_cache_dec_lines(dec_out_lines),
       .codec_cache_corrected(corrected),
       .codec_cache_enc_idle (enc_idle),
       .codec_cache_dec_idle (dec_idle)
@@ -132,6 +133,40 @@ module wz_codec_tb #(
       $fatal(1, "codec unit test stopped by its cycle watchdog");
     end
   end
+
+  // Transfer windows of the rate runs: first and last cycle with a transfer taken
+  int unsigned enc_in_taken;
+  int unsigned enc_in_first;
+  int unsigned enc_in_last;
+  int unsigned dec_out_taken;
+  int unsigned dec_out_first;
+  int unsigned dec_out_last;
+
+  always @(posedge clk) begin
+    if (enc_in_valid && enc_in_ready) begin
+      if (enc_in_taken == 0) enc_in_first <= cycle;
+      enc_in_last  <= cycle;
+      enc_in_taken <= enc_in_taken + 1;
+    end
+    if (dec_out_valid && dec_out_ready) begin
+      if (dec_out_taken == 0) dec_out_first <= cycle;
+      dec_out_last  <= cycle;
+      dec_out_taken <= dec_out_taken + 1;
+    end
+  end
+
+  // Rates get a verdict of their own, so that a missed rate does not hide a wrong result
+  int unsigned rates_met;
+  int unsigned rates_missed;
+
+  task automatic rate_check(input bit condition, input string what);
+    if (condition) begin
+      rates_met++;
+    end else begin
+      rates_missed++;
+      $display("RATE MISSED %s", what);
+    end
+  endtask
 
   task automatic check(input bit condition, input string what);
     if (condition) begin
@@ -209,8 +244,11 @@ module wz_codec_tb #(
     return ($urandom % 100) < stall_percent;
   endfunction
 
+  // Two lines (four beats) per transfer, and a lone last line in line 0
   task automatic drive_enc(input enc_case_t ec);
-    for (int i = 0; i < ec.beats.size(); i++) begin
+    for (int i = 0; i < ec.beats.size(); i += 4) begin
+      bit pair;
+      pair = i + 4 <= ec.beats.size();
       while (stall()) begin
         enc_in_valid <= 1'b0;
         @(posedge clk);
@@ -219,8 +257,11 @@ module wz_codec_tb #(
       enc_in_tile.format <= wz_format_e'(ec.format);
       enc_in_tile.samples_log2 <= 2'(ec.samples_log2);
       enc_in_tile.compress_en <= 1'(ec.compress_en);
-      enc_in_beat.data <= ec.beats[i];
-      enc_in_beat.last <= i == ec.beats.size() - 1;
+      enc_in_lines.data <= {
+        pair ? ec.beats[i+3] : '0, pair ? ec.beats[i+2] : '0, ec.beats[i+1], ec.beats[i]
+      };
+      enc_in_lines.pair <= pair;
+      enc_in_lines.last <= i + (pair ? 4 : 2) >= ec.beats.size();
       @(negedge clk);
       while (!enc_in_ready) @(negedge clk);
       @(posedge clk);
@@ -280,6 +321,7 @@ module wz_codec_tb #(
     result.reject = 0;
     result.error = 0;
     result.gaps = 0;
+    result.transfers = 0;
     started = 0;
     forever begin
       bit done;
@@ -288,11 +330,14 @@ module wz_codec_tb #(
       @(negedge clk);
       if (dec_out_valid && dec_out_ready) begin
         started = 1;
-        result.beats.push_back(dec_out_beat.data);
-        result.stencil.push_back(dec_out_beat.stencil_plane);
-        if (dec_out_beat.last) begin
-          result.reject = int'(dec_out_beat.reject);
-          result.error = int'(dec_out_beat.error);
+        result.transfers++;
+        for (int part = 0; part < (dec_out_lines.pair ? 4 : 2); part++) begin
+          result.beats.push_back(dec_out_lines.data[part/2][AXI_DATA_W*(part%2)+:AXI_DATA_W]);
+          result.stencil.push_back(dec_out_lines.stencil_plane);
+        end
+        if (dec_out_lines.last) begin
+          result.reject = int'(dec_out_lines.reject);
+          result.error = int'(dec_out_lines.error);
           done = 1;
         end
       end else if (started && dec_out_ready) begin
@@ -302,6 +347,14 @@ module wz_codec_tb #(
       if (done) break;
     end
   endtask
+
+  // A decoded block leaves at one transfer (two lines) per clock once it starts, unless its
+  // block beats, which arrive at one per clock, outnumber its transfers. A raw tile passes
+  // at the input rate, one transfer per four beats.
+  function automatic bit rate_ok(input int state, input int block_beats, input dec_result_t d);
+    if (state == 3) return d.gaps <= 3 * d.transfers;
+    return d.gaps <= ((block_beats > d.transfers) ? block_beats - d.transfers : 0);
+  endfunction
 
   function automatic int raw_depth_beats(input int format, input int samples_log2);
     return (format == 0 ? 4 : 8) << samples_log2;
@@ -378,7 +431,8 @@ module wz_codec_tb #(
           check(stencil_flags_ok(d.stencil, enc_cases[i].format, enc_cases[i].samples_log2, 1'b1), {
                 "round trip stencil flags: ", enc_cases[i].name});
           if (stall_percent == 0)
-            check(d.gaps == 0, {"round trip one beat per clock: ", enc_cases[i].name});
+            check(rate_ok(results[i].state, results[i].beats.size(), d), {
+                  "round trip output rate: ", enc_cases[i].name});
         end
       end
     join
@@ -396,6 +450,10 @@ module wz_codec_tb #(
     int unsigned enc_stalls;
     int unsigned dec_stalls;
     int unsigned out_beats;
+    int unsigned dec_bound;
+    real enc_rate;
+    real dec_rate;
+    real dec_need;
     picked = {};
     foreach (enc_cases[i]) begin
       if (enc_cases[i].samples_log2 == $clog2(
@@ -409,6 +467,7 @@ module wz_codec_tb #(
     beats = 0;
     foreach (picked[i]) beats += picked[i].beats.size();
     enc_stalls = enc_in_stalls;
+    enc_in_taken = 0;
     start = cycle;
     fork
       begin
@@ -428,6 +487,7 @@ module wz_codec_tb #(
     out_beats  = 0;
     foreach (results[i]) out_beats += results[i].beats.size();
     dec_stalls = dec_in_stalls;
+    dec_out_taken = 0;
     start = cycle;
     fork
       begin
@@ -451,6 +511,24 @@ module wz_codec_tb #(
              enc_span, enc_stalls);
     $display("decoder %s: %0d raw beats in %0d cycles, %0d input stall cycles for %0d block beats",
              label, beats, dec_span, dec_stalls, out_beats);
+
+    // Rates over the transfer windows against two lines per clock. The decoder's bound per
+    // tile is also its input, one block beat per clock.
+    enc_rate = real'(beats / 2) / real'(enc_in_last - enc_in_first + 1);
+    dec_bound = 0;
+    foreach (picked[i]) begin
+      int unsigned lines;
+      lines = picked[i].beats.size() / 2;
+      dec_bound += (results[i].beats.size() > lines / 2) ? results[i].beats.size() : lines / 2;
+    end
+    dec_rate = real'(beats / 2) / real'(dec_out_last - dec_out_first + 1);
+    dec_need = real'(beats / 2) / real'(dec_bound);
+    $display("encoder %s rate: %0d raw lines in %0d cycles, %0.2f lines per clock against 2.00", label,
+             beats / 2, enc_in_last - enc_in_first + 1, enc_rate);
+    $display("decoder %s rate: %0d raw lines in %0d cycles, %0.2f lines per clock against %0.2f", label,
+             beats / 2, dec_out_last - dec_out_first + 1, dec_rate, dec_need);
+    rate_check(enc_rate >= 2.0, {"encoder takes two lines per clock: ", label});
+    rate_check(dec_rate >= dec_need, {"decoder writes two lines per clock or its input bound: ", label});
   endtask
 
   // Decoder vectors: reference-model blocks, valid and malformed
@@ -474,7 +552,8 @@ module wz_codec_tb #(
           end
           check(d.error == 0, {"decoder buffer error: ", dec_cases[i].name});
           if (stall_percent == 0 && !dec_cases[i].reject) begin
-            check(d.gaps == 0, {"decoder one beat per clock: ", dec_cases[i].name});
+            check(rate_ok(dec_cases[i].state, dec_cases[i].beats.size(), d), {
+                  "decoder output rate: ", dec_cases[i].name});
           end
         end
       end
@@ -562,12 +641,23 @@ module wz_codec_tb #(
     logic [287:0] mask;
     mask = double_error ? 288'h5 << 3 : 288'h1 << 3;
     slot = int'(u_dut.u_dec.fill_slot_q);
+    // The flip follows the write of the slot's first row, because expansion starts before
+    // the block is complete
     fork
       begin
         drive_dec(dec_cases[index].format, dec_cases[index].samples_log2, dec_cases[index].state,
                   dec_cases[index].beats);
         dec_in_valid <= 1'b0;
-        u_dut.u_dec.u_buf.u_ram.inject_error(slot * DecSlotBeats, mask);
+      end
+      begin
+        forever begin
+          @(negedge clk);
+          if (u_dut.u_dec.u_buf.u_ram.ram_write &&
+              int'(u_dut.u_dec.u_buf.u_ram.ram_waddr) == slot * DecSlotBeats / 2)
+            break;
+        end
+        @(negedge clk);
+        u_dut.u_dec.u_buf.u_ram.inject_error(slot * DecSlotBeats / 2, mask);
       end
       collect_dec(d);
     join
@@ -597,6 +687,10 @@ module wz_codec_tb #(
     results_fd = $fopen(results, "w");
 
     cycle = 0;
+    rates_met = 0;
+    rates_missed = 0;
+    enc_in_taken = 0;
+    dec_out_taken = 0;
     flip_slot = -1;
     flip_reads = 0;
     stall_percent = 0;
@@ -606,7 +700,7 @@ module wz_codec_tb #(
     dec_in_valid = 1'b0;
     dec_out_ready = 1'b0;
     enc_in_tile = '0;
-    enc_in_beat = '0;
+    enc_in_lines = '0;
     dec_in_tile = '0;
     dec_in_beat = '0;
 
@@ -700,6 +794,7 @@ module wz_codec_tb #(
     check(idle == 1'b1, "codec idle at the end");
 
     $fclose(results_fd);
+    $display("rates: %0d met, %0d missed", rates_met, rates_missed);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "%0d codec unit checks failed", failed);
     $finish;
