@@ -342,8 +342,10 @@ module wz_codec_dec
         out_count_q   <= '0;
       end else if (buf_read) begin
         out_count_q <= out_count_q + 1'b1;
+        // The next slot follows without a gap when its setup is already done
         if (read_last) begin
-          emit_active_q <= 1'b0;
+          emit_active_q <= setup_done_q[!read_slot_q];
+          out_count_q   <= '0;
           read_slot_q   <= !read_slot_q;
         end
       end
