@@ -1158,25 +1158,39 @@ The figures measured by ``make unit-codec`` at MSAA_MAX 8, seed 1, are listed
 in the following table. Each rate run streams the one-plane (or the random,
 raw) D16 and D24S8 tiles at 8x back to back with no backpressure, and its
 cycles include the first tile's input and the last tile's write-out. Input
-stalls are the cycles in which a beat was offered and not taken. Every
-output gap inside a tile with ready held fails the test, as does a fast-cleared
-tile covered beyond its anti-diagonal that is not written 2:1.
+stalls are the cycles in which a transfer was offered and not taken. The rates
+are taken over the windows of section 12.3 of the verification plan, against
+two lines per clock, or for the decoder against the rate at which its block
+beats arrive where that is lower. A missed rate fails the run's rate verdict.
+Every output gap inside a tile with ready held beyond the arrival of its
+block beats fails the test, as does a fast-cleared tile covered beyond its
+anti-diagonal that is not written 2:1.
 
-=================================================  ================
-Figure                                             Seed 1
-=================================================  ================
-Encoder, all tiles, raw beats over cycles          6,540 / 8,349
-Encoder, one-plane run, raw beats over cycles      288 / 469
-Encoder, one-plane run, input stall cycles         0
-Encoder, raw run, raw beats over cycles            96 / 192
-Encoder, raw run, input stall cycles               0
-Decoder, one-plane run, raw beats over cycles      288 / 319
+=================================================  ================  ==========
+Figure                                             Seed 1            Bound
+=================================================  ================  ==========
+Encoder, all tiles, raw beats over cycles          6,550 / 8,379
+Encoder, one-plane run, raw beats over cycles      288 / 470
+Encoder, one-plane run, input stall cycles         213
+Encoder, one-plane run, lines per clock            0.51              2.00
+Encoder, raw run, lines per clock                  0.52              2.00
+Decoder, one-plane run, raw beats over cycles      288 / 102
+Decoder, one-plane run, lines per clock            1.82              2.00
+Decoder, raw run, lines per clock                  0.53              0.50
 Compressed over raw bytes, one-plane tiles         37.0%
 Compressed over raw bytes, two-plane tiles         71.4%
 Compressed over raw bytes, clear beside a plane    55.8%
 Compressed over raw bytes, all planar tiles        56.5%
-Decoder output gaps inside a tile, ready held      0
-=================================================  ================
+=================================================  ================  ==========
+
+The decoder misses two lines per clock between tiles. A slot's setup starts
+when its header chunks are in and takes about 9 cycles, and the two slots let
+only one block wait behind the one being expanded, so a block shorter than
+about 14 beats (the 1x and 2x tiles, and the 4:1 D16 tiles at 4x) is expanded
+at less than its arrival rate. At MSAA_MAX 2 (seed 3) the one-plane run
+reached 0.84 lines per clock. The encoder takes a two-line transfer every four
+cycles, because its capture, residual pass and output side handle one beat
+per cycle.
 
 The fit takes 13 cycles and a plane set is held from the fit to the choice,
 so a tile shorter than about 16 beats (1x and 2x tiles) is encoded at less

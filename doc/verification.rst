@@ -1030,6 +1030,40 @@ frame figures were unchanged by the change: perf_frame_layers_d24s8 ran at
 and planar_traffic_d24s8_4x and perf_frame_planar_d32fs8 both measured 26.1%
 compressed traffic before and after.
 
+9.4 Two-line codec transfers
+----------------------------
+
+The decoder's two-line output, its expansion as the block arrives and the
+second fill port were run with the runner of ``make test-top`` on a testbench
+built from that RTL, before the decoder's gap-free change of slot. The
+results are listed in the following table. The fill client wrote 0.45 lines
+per clock on perf_frame_planar_d32fs8 (0.362 on ``fill`` and 0.088 on
+``fill1``), the same total as with one beat per clock, because the tag stage
+waits for units that the write-back frees at 0.41 lines per clock through an
+encoder that takes one beat per cycle (``evict`` in the bank probe, the tag
+stage stalled 92.9% of the window, the AXI read channel 10.8% busy).
+
+=========================  ======  ==================================================
+Scene                      Result  Reason
+=========================  ======  ==================================================
+codec_reject               pass    The four records at most 60 cycles after their
+                                   detection, against 64 (85 to 88 cycles for the
+                                   range block before)
+codec_axi_error            pass
+inj_codec_dec_double       pass    Record in 20 cycles
+inj_codec_dec_single       pass
+inj_codec_enc_double       pass    Record in 14 cycles
+inj_codec_enc_single       pass
+inj_codec_field_double     pass    Record in 16 cycles
+inj_codec_field_single     pass
+inj_fill_buf_double        pass    Record in 30 cycles
+inj_fill_buf_single        pass
+inj_fill_buf_two_words     pass
+planar_traffic_d24s8_4x    pass    26.1% compressed traffic with the scene below
+perf_frame_planar_d32fs8   pass    5.41 samples per clock, as before
+cache_eviction             pass
+=========================  ======  ==================================================
+
 ==============================================================================
 10 Performance Scenes and Probes
 ==============================================================================
