@@ -1530,7 +1530,11 @@ last output transfer, against two lines per clock or, where lower, the rate at
 which its block beats arrive at one per clock (a tile needs the larger of its
 block beats and half its lines in cycles). The verdict fails when either rate
 is below its bound, and the simulator prints ``RATE MISSED`` with the run's
-name.
+name. Because the rate verdicts are known issues, ``scripts/mutants.py`` takes
+a run whose only failing verdicts are listed in ``dv/known_issues.tsv`` as a
+survivor, as the test runner does, so that a planted fault is killed only by
+a verdict that passes without it. Row 65 was killed by
+``codec.msaa8.seed1`` (``make mutant-65``, 60 s).
 
 With that runner the encoder's double-error check failed at 8x on seeds 1 and
 2 and at 2x on seed 3. The fault was in the testbench. The encoder has four

@@ -304,9 +304,26 @@ def run_test(test, workdir, timeout):
     if re.search(r"Exiting due to|^\S+:\d+:\d+: error:|Killed signal terminated|\*\*\* \[[^]]*/V\w+\] Error",
                  output, re.MULTILINE):
         return "BUILD-ERROR", seconds
-    if code != 0 or re.search(r"^\s*FAIL[:\s]", output, re.MULTILINE):
+    if re.search(r"^\s*FAIL[:\s]", output, re.MULTILINE):
         return "KILLED", seconds
+    # A target that fails only by verdicts listed as known issues fails as it does without the fault
+    if code != 0:
+        named = re.findall(r"^RESULT FAIL (\S+)", output, re.MULTILINE)
+        known = known_issues(workdir / "dv" / "known_issues.tsv")
+        target = shlex.split(test)[0]
+        if not named or any(f"{target}/{name}" not in known for name in named):
+            return "KILLED", seconds
     return "SURVIVED", seconds
+
+
+def known_issues(path):
+    """Test names of the known-issues list, as the test runner keys them (target/verdict)."""
+    names = set()
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                names.add(line.split("\t", 1)[0].strip())
+    return names
 
 
 def first_failure(workdir):
