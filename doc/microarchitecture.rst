@@ -535,19 +535,19 @@ the frame target with every tile visit a miss (4x D24S8, 24 samples per
 clock, 256 samples per visit), in which the early lanes and both tile movers
 run at three quarters of their rate.
 
-===================  ====================  ====================  ======================
+===================  ====================  =====================  ======================
 Client               Budget, lines/clock   Measured, lines/clock  Frame target, all miss
-===================  ====================  ====================  ======================
-Early reads          2.0                   0.91                  1.5
-Early writes         2.0                   0.91                  1.5
-Late reads           2.0                   0                     0
-Late writes          2.0                   0                     0
-Fill (two ports)     2.0                   0                     1.5
-Eviction             2.0                   0                     1.5
-Scrub                0 (corrected errors)  0                     0
-Bank occupancy       100% (early draw),    11.4% reads,          75% (6 of 8)
+===================  ====================  =====================  ======================
+Early reads          2.0                   0.91                   1.5
+Early writes         2.0                   0.91                   1.5
+Late reads           2.0                   0                      0
+Late writes          2.0                   0                      0
+Fill (two ports)     2.0                   0                      1.5
+Eviction             2.0                   0                      1.5
+Scrub                0 (corrected errors)  0                      0
+Bank occupancy       100% (early draw),    11.4% reads,           75% (6 of 8)
                      150% (both lanes)     11.4% writes
-===================  ====================  ====================  ======================
+===================  ====================  =====================  ======================
 
 The fill client has two write ports, ``fill`` and ``fill1``, which carry the
 two lines of one decoder transfer. A raw fill uses ``fill`` alone at one line
