@@ -1035,8 +1035,9 @@ compressed traffic before and after.
 
 The decoder's two-line output, its expansion as the block arrives and the
 second fill port were run with the runner of ``make test-top`` on a testbench
-built from that RTL, before the decoder's gap-free change of slot. The
-results are listed in the following table. The fill client wrote 0.45 lines
+built from the RTL of this release. The results are listed in the following
+table, and the figures were the same on the RTL before the decoder's gap-free
+change of slot. The fill client wrote 0.45 lines
 per clock on perf_frame_planar_d32fs8 (0.362 on ``fill`` and 0.088 on
 ``fill1``), the same total as with one beat per clock, because the tag stage
 waits for units that the write-back frees at 0.41 lines per clock through an
@@ -1063,6 +1064,18 @@ planar_traffic_d24s8_4x    pass    26.1% compressed traffic with the scene below
 perf_frame_planar_d32fs8   pass    5.41 samples per clock, as before
 cache_eviction             pass
 =========================  ======  ==================================================
+
+On the same testbench perf_frame_layers_d24s8, range_1x,
+evict_refetch_shader_depth, fast_clear_evict, abort_drain, stencil_d32fs8_8x,
+report_queue_1x, shader_depth, equal_prepass, mesh_d32fs8, preload_raw and
+faults_together passed. perf_throughput_4x (6.37 samples per clock) and
+occluders_d32fs8_4x failed as known issues. occluders_d32fs8_4x culled 252 of
+312 tiles (80.8%), against the 256 of 312 recorded for the known issue. The
+base RTL was not run in the same session, so whether the fill timing moved the
+figure is not known. On the raw frames the fill client wrote about 0.4 lines
+per clock with the AXI write channel 76 to 77% busy (perf_frame_layers_d24s8,
+perf_throughput_4x), so those scenes are bound by the write-back of every
+filled line.
 
 ==============================================================================
 10 Performance Scenes and Probes
