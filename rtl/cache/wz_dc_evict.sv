@@ -418,18 +418,18 @@ module wz_dc_evict
       .fifo_count    (line_count)
   );
 
-  assign line_parity_bad           = line_parity(line_out.data) != line_out.parity;
+  assign line_parity_bad            = line_parity(line_out.data) != line_out.parity;
 
-  assign evict_codec_enc_valid     = line_out_valid;
-  assign evict_codec_enc_tile      = line_out.tile;
+  assign evict_codec_enc_valid      = line_out_valid;
+  assign evict_codec_enc_tile       = line_out.tile;
   assign evict_codec_enc_lines.data = {LINE_W'(0), line_out.data};
   assign evict_codec_enc_lines.pair = 1'b0;
   assign evict_codec_enc_lines.last = line_out.last;
   assign line_pop                   = line_out_valid && codec_evict_enc_ready;
 
   // A bad line still goes through the encoder, and the tile's beats then carry no strobe
-  assign feed_flags.line_bad       = feed_flags_q.line_bad || line_out.bad;
-  assign feed_flags.parity_bad     = feed_flags_q.parity_bad || line_parity_bad;
+  assign feed_flags.line_bad        = feed_flags_q.line_bad || line_out.bad;
+  assign feed_flags.parity_bad      = feed_flags_q.parity_bad || line_parity_bad;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -7,26 +7,26 @@ module wz_codec
 #(
     parameter int unsigned MSAA_MAX = MSAA_MAX_DEFAULT
 ) (
-    input  logic                     clk,
-    input  logic                     rst_n,
-    input  logic                     cache_codec_enc_valid,
-    output logic                     cache_codec_enc_ready,
-    input  wz_codec_enc_tile_t       cache_codec_enc_tile,
-    input  wz_codec_lines_t          cache_codec_enc_lines,
-    output logic                     codec_cache_enc_valid,
-    input  logic                     codec_cache_enc_ready,
-    output wz_codec_enc_info_t       codec_cache_enc_info,
-    output wz_codec_enc_beat_t       codec_cache_enc_beat,
-    input  logic                     cache_codec_dec_valid,
-    output logic                     cache_codec_dec_ready,
-    input  wz_codec_dec_tile_t       cache_codec_dec_tile,
-    input  wz_codec_beat_t           cache_codec_dec_beat,
-    output logic                     codec_cache_dec_valid,
-    input  logic                     codec_cache_dec_ready,
-    output wz_codec_dec_lines_t      codec_cache_dec_lines,
-    output logic               [1:0] codec_cache_corrected,
-    output logic                     codec_cache_enc_idle,
-    output logic                     codec_cache_dec_idle
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      cache_codec_enc_valid,
+    output logic                      cache_codec_enc_ready,
+    input  wz_codec_enc_tile_t        cache_codec_enc_tile,
+    input  wz_codec_lines_t           cache_codec_enc_lines,
+    output logic                      codec_cache_enc_valid,
+    input  logic                      codec_cache_enc_ready,
+    output wz_codec_enc_info_t        codec_cache_enc_info,
+    output wz_codec_enc_beat_t        codec_cache_enc_beat,
+    input  logic                      cache_codec_dec_valid,
+    output logic                      cache_codec_dec_ready,
+    input  wz_codec_dec_tile_t        cache_codec_dec_tile,
+    input  wz_codec_beat_t            cache_codec_dec_beat,
+    output logic                      codec_cache_dec_valid,
+    input  logic                      codec_cache_dec_ready,
+    output wz_codec_dec_lines_t       codec_cache_dec_lines,
+    output logic                [1:0] codec_cache_corrected,
+    output logic                      codec_cache_enc_idle,
+    output logic                      codec_cache_dec_idle
 );
 
   logic [1:0] enc_corrected;
