@@ -557,26 +557,34 @@ of the scene log) with the write queues, the 16-lock pools, paired locks and
 the early test's 32-entry held-line table. The scene ran at 18.63 samples
 per clock, so the early lanes used less than two thirds of their budget. A late
 client is busy only while quads of a shader-depth or discard draw retire,
-and fill and eviction only while tiles move.
+and fill and eviction only while tiles move. The last column is the case of
+the frame target with every tile visit a miss (4x D24S8, 24 samples per
+clock, 256 samples per visit), in which the early lanes and both tile movers
+run at three quarters of their rate.
 
-===================  ====================  ====================
-Client               Budget, lines/clock   Measured, lines/clock
-===================  ====================  ====================
-Early reads          2.0                   1.24
-Early writes         2.0                   1.24
-Late reads           2.0                   0
-Late writes          2.0                   0
-Fill                 0.5                   0
-Eviction             0.5                   0
-Scrub                0 (corrected errors)  0
-Bank occupancy       62.5% (early draw),   15.5% reads,
-                     112% (both lanes)     15.5% writes
-===================  ====================  ====================
+===================  ====================  =====================  ======================
+Client               Budget, lines/clock   Measured, lines/clock  Frame target, all miss
+===================  ====================  =====================  ======================
+Early reads          2.0                   1.24                   1.5
+Early writes         2.0                   1.24                   1.5
+Late reads           2.0                   0                      0
+Late writes          2.0                   0                      0
+Fill (two ports)     2.0                   0                      1.5
+Eviction             2.0                   0                      1.5
+Scrub                0 (corrected errors)  0                      0
+Bank occupancy       100% (early draw),    15.5% reads,           75% (6 of 8)
+                     150% (both lanes)     15.5% writes
+===================  ====================  =====================  ======================
 
-The early lanes alone with fills and eviction take 5 of the 8 bank cycles per
-clock. When an early draw overlaps the late tests of an earlier shader-depth
-draw, the demand is 9 accesses per clock and the early lanes slow down, which
-the age limit keeps fair.
+The fill client has two write ports, ``fill`` and ``fill1``, which carry the
+two lines of one decoder transfer. A raw fill uses ``fill`` alone at one line
+per clock. Writes go to the bank write queues and reads win the bank, so the
+fill ports take bank cycles only in the cycles the early and late lanes leave.
+The early lanes alone with fills and eviction at full rate take all 8 bank
+cycles per clock. When an early draw overlaps the late tests of an earlier
+shader-depth draw, or tiles move while both lanes run, the demand exceeds 8
+accesses per clock and the early lanes slow down, which the age limit keeps
+fair.
 
 A miss asks the tile table for the tile's state, and the states come back in
 request order with any latency. Fills are sized by the tile state. A cleared
@@ -584,10 +592,11 @@ tile is built from the clear value with no memory read. A raw tile is read
 through the memory interface with the miss entry's ID, and a 4:1 or 2:1 tile
 reads only its block, a quarter or a half of the depth plane. Read data arrives
 per beat with no ready, and a miss therefore requests only what the fill buffer
-can take. Raw lines go from the fill buffer to the banks directly. A block is
-read from the fill buffer one beat per cycle into the decoder, whose raw beats
-are paired into lines and written beside the direct lines, the two sources
-taking turns at the bank port. Each 64-bit word of the fill buffer carries
+can take. Raw lines go from the fill buffer to the banks directly, one line
+per cycle. A block is read from the fill buffer one beat per cycle into the
+decoder, which returns up to two lines per transfer. The first line of a
+transfer and the direct lines take turns at the ``fill`` port, and the second
+line goes to the ``fill1`` port, so a 4:1 block fills at two lines per cycle. Each 64-bit word of the fill buffer carries
 SECDED, corrected at the buffer read and counted in COUNTER 8. Each beat of
 a block is checked as it arrives against the block rules that one beat
 decides (``wz_codec_arrival``), and a block that fails is not sent to the
@@ -1147,8 +1156,9 @@ release.
 ----------
 
 The codec (``wz_codec``) holds an encoder and a decoder that work
-independently. Both take and give one 32-byte beat per transfer on
-valid/ready streams. It is instantiated in ``wz_depth_cache``, with the
+independently on valid/ready streams. Raw tiles cross its ports at up to two
+64-byte lines per transfer, and memory blocks at one 32-byte beat per
+transfer. It is instantiated in ``wz_depth_cache``, with the
 encoder between the write-back engine's bank reads and its memory writes and
 the decoder between the fill buffer and the banks. Its ports are listed in the
 following table.
@@ -1156,10 +1166,11 @@ following table.
 ==========================  ======  =====================  ====================================
 Port                        Dir     Type                   Content
 ==========================  ======  =====================  ====================================
-cache_codec_enc_valid       in      logic                  Raw beat offered
-cache_codec_enc_ready       out     logic                  Raw beat taken
+cache_codec_enc_valid       in      logic                  Raw lines offered
+cache_codec_enc_ready       out     logic                  Raw lines taken
 cache_codec_enc_tile        in      wz_codec_enc_tile_t    Format, samples, compression enable
-cache_codec_enc_beat        in      wz_codec_beat_t        Raw beat, last beat of the tile
+cache_codec_enc_lines       in      wz_codec_lines_t       Two lines (one unless ``pair``),
+                                                           last transfer of the tile
 codec_cache_enc_valid       out     logic                  Written beat offered
 codec_cache_enc_ready       in      logic                  Written beat taken
 codec_cache_enc_info        out     wz_codec_enc_info_t    State, beat count, range codes
@@ -1168,17 +1179,22 @@ cache_codec_dec_valid       in      logic                  Memory beat offered
 cache_codec_dec_ready       out     logic                  Memory beat taken
 cache_codec_dec_tile        in      wz_codec_dec_tile_t    Format, samples, tile state of the fill
 cache_codec_dec_beat        in      wz_codec_beat_t        Memory beat, last beat of the fill
-codec_cache_dec_valid       out     logic                  Raw beat offered
-codec_cache_dec_ready       in      logic                  Raw beat taken
-codec_cache_dec_beat        out     wz_codec_dec_beat_t    Beat, stencil-plane flag, last,
-                                                           reject, error
+codec_cache_dec_valid       out     logic                  Raw lines offered
+codec_cache_dec_ready       in      logic                  Raw lines taken
+codec_cache_dec_lines       out     wz_codec_dec_lines_t   Two lines (one unless ``pair``),
+                                                           stencil-plane flag, last, reject,
+                                                           error
 codec_cache_corrected       out     logic [1:0]            Corrected buffer errors this cycle
 codec_cache_enc_idle        out     logic                  Encoder holds no tile
 codec_cache_dec_idle        out     logic                  Decoder holds no block
 ==========================  ======  =====================  ====================================
 
 The encoder takes the raw tile in memory order, the depth plane and then,
-for D32F S8, the stencil plane, with ``last`` on the final beat. It writes the
+for D32F S8, the stencil plane, with ``last`` on the final transfer. A
+transfer holds two lines, or one for the last line of a plane with an odd
+line count (the stencil plane of a 1x tile). The input register passes a
+transfer on one beat per cycle, so the encoder takes two lines only every
+four cycles. It writes the
 tile into one of four slots, each its own buffer of ``10 * MSAA_MAX`` beats
 behind the RAM wrapper with SECDED per 64-bit word, and on the way captures
 the 15 plane points, checks that the stencil is uniform and reduces the exact
@@ -1211,13 +1227,22 @@ lane offset register. The beat part (base and the table terms of the beat's
 first pixel) is summed once per beat and plane. Each lane then adds its
 offset and the negated stored value without any table lookup.
 
-The decoder writes a C41 or C21 block into one of two slots of its buffer
-(``4 * MSAA_MAX`` beats each, SECDED per 64-bit word) and captures the header
-chunks. Each slot has its own header checks and plane tables, which are set
-up while the other slot is expanded, so consecutive blocks leave at one raw
-beat per cycle, depth plane first. The reject flag is set on the beat at which
-a rule first fails and on every later beat of the block. A RAW fill passes
-straight through once every earlier block has left. The depth cache sends only
+The decoder writes a C41 or C21 block into one of two slots of its buffer and
+captures the header chunks. A buffer row holds the fields of two block beats
+(``2 * MSAA_MAX`` rows per slot, SECDED per 64-bit word), so a C21 transfer
+reads one row. Each slot has its own header checks and plane tables, which
+are set up once the slot's four header chunks are in. Expansion then follows
+the block in. A transfer of four raw beats (two lines) is read once its row
+is written, and the last transfer waits for the whole block, because the
+block length decides the verdict. A C41 block therefore leaves at two lines
+per cycle and a C21 block at one line per cycle, the rate at which its beats
+arrive, depth plane first. A slot is freed at its last row read, and each
+transfer carries its tile record and header verdicts down the read pipeline,
+so the next block can enter the slot at once. Its plane tables are rewritten
+only after the last transfer of the old block has passed the table lookup.
+The reject flag is set on the transfer at which a rule first fails and on
+every later transfer of the block. A RAW fill passes through once every
+earlier block has left, four beats to a transfer. The depth cache sends only
 compressed blocks through the decoder.
 
 Every evaluation sum is reduced by carry-save levels to two 44-bit words, and
@@ -1236,7 +1261,7 @@ Stage  Encoder residual pass                       Encoder output side     Decod
                                                    RAM read
 2      SECDED correction                           SECDED correction       SECDED correction
 3      Carry-save sums with the lane offset        Packing, output         Field extraction, table lookup,
-                                                   register                carry-save sums
+                                                   register                carry-save sums on 64 lanes
 4      Low half of the add                                                 Low half of the add
 5      High half, floor, residual                                          High half, floor, value
 6      Residual limits, selectors, fields                                  Range and field checks, word format,
@@ -1248,25 +1273,39 @@ The figures measured by ``make unit-codec`` at MSAA_MAX 8, seed 1, are listed
 in the following table. Each rate run streams the one-plane (or the random,
 raw) D16 and D24S8 tiles at 8x back to back with no backpressure, and its
 cycles include the first tile's input and the last tile's write-out. Input
-stalls are the cycles in which a beat was offered and not taken. Every
-output gap inside a tile with ready held fails the test, as does a fast-cleared
-tile covered beyond its anti-diagonal that is not written 2:1.
+stalls are the cycles in which a transfer was offered and not taken. The rates
+are taken over the windows of section 12.3 of the verification plan, against
+two lines per clock, or for the decoder against the rate at which its block
+beats arrive where that is lower. A missed rate fails the run's rate verdict.
+Every output gap inside a tile with ready held beyond the arrival of its
+block beats fails the test, as does a fast-cleared tile covered beyond its
+anti-diagonal that is not written 2:1.
 
-=================================================  ================
-Figure                                             Seed 1
-=================================================  ================
-Encoder, all tiles, raw beats over cycles          6,540 / 8,349
-Encoder, one-plane run, raw beats over cycles      288 / 469
-Encoder, one-plane run, input stall cycles         0
-Encoder, raw run, raw beats over cycles            96 / 192
-Encoder, raw run, input stall cycles               0
-Decoder, one-plane run, raw beats over cycles      288 / 319
+=================================================  ================  ==========
+Figure                                             Seed 1            Bound
+=================================================  ================  ==========
+Encoder, all tiles, raw beats over cycles          6,550 / 8,379
+Encoder, one-plane run, raw beats over cycles      288 / 470
+Encoder, one-plane run, input stall cycles         213
+Encoder, one-plane run, lines per clock            0.51              2.00
+Encoder, raw run, lines per clock                  0.52              2.00
+Decoder, one-plane run, raw beats over cycles      288 / 102
+Decoder, one-plane run, lines per clock            1.82              2.00
+Decoder, raw run, lines per clock                  0.53              0.50
 Compressed over raw bytes, one-plane tiles         37.0%
 Compressed over raw bytes, two-plane tiles         71.4%
 Compressed over raw bytes, clear beside a plane    55.8%
 Compressed over raw bytes, all planar tiles        56.5%
-Decoder output gaps inside a tile, ready held      0
-=================================================  ================
+=================================================  ================  ==========
+
+The decoder misses two lines per clock between tiles. A slot's setup starts
+when its header chunks are in and takes about 9 cycles, and the two slots let
+only one block wait behind the one being expanded, so a block shorter than
+about 14 beats (the 1x and 2x tiles, and the 4:1 D16 tiles at 4x) is expanded
+at less than its arrival rate. At MSAA_MAX 2 (seed 3) the one-plane run
+reached 0.84 lines per clock. The encoder takes a two-line transfer every four
+cycles, because its capture, residual pass and output side handle one beat
+per cycle.
 
 The fit takes 13 cycles and a plane set is held from the fit to the choice,
 so a tile shorter than about 16 beats (1x and 2x tiles) is encoded at less

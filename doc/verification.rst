@@ -1160,6 +1160,53 @@ inj_codec_enc_double_draw   pass    Record in 11 cycles with draw index 0
 Every other inj_*, abort_* and faults_together scene passed on the same
 testbench (52 scenes), with every record of faults_together within 18 cycles.
 
+9.5 Two-line codec transfers
+----------------------------
+
+The decoder's two-line output, its expansion as the block arrives and the
+second fill port were run with the runner of ``make test-top`` on a testbench
+built from the RTL of this release. The results are listed in the following
+table, and the figures were the same on the RTL before the decoder's gap-free
+change of slot. The fill client wrote 0.45 lines
+per clock on perf_frame_planar_d32fs8 (0.362 on ``fill`` and 0.088 on
+``fill1``), the same total as with one beat per clock, because the tag stage
+waits for units that the write-back frees at 0.41 lines per clock through an
+encoder that takes one beat per cycle (``evict`` in the bank probe, the tag
+stage stalled 92.9% of the window, the AXI read channel 10.8% busy).
+
+=========================  ======  ==================================================
+Scene                      Result  Reason
+=========================  ======  ==================================================
+codec_reject               pass    The four records at most 60 cycles after their
+                                   detection, against 64 (85 to 88 cycles for the
+                                   range block before)
+codec_axi_error            pass
+inj_codec_dec_double       pass    Record in 20 cycles
+inj_codec_dec_single       pass
+inj_codec_enc_double       pass    Record in 14 cycles
+inj_codec_enc_single       pass
+inj_codec_field_double     pass    Record in 16 cycles
+inj_codec_field_single     pass
+inj_fill_buf_double        pass    Record in 30 cycles
+inj_fill_buf_single        pass
+inj_fill_buf_two_words     pass
+planar_traffic_d24s8_4x    pass    26.1% compressed traffic with the scene below
+perf_frame_planar_d32fs8   pass    5.41 samples per clock, as before
+cache_eviction             pass
+=========================  ======  ==================================================
+
+On the same testbench perf_frame_layers_d24s8, range_1x,
+evict_refetch_shader_depth, fast_clear_evict, abort_drain, stencil_d32fs8_8x,
+report_queue_1x, shader_depth, equal_prepass, mesh_d32fs8, preload_raw and
+faults_together passed. perf_throughput_4x (6.37 samples per clock) and
+occluders_d32fs8_4x failed as known issues. occluders_d32fs8_4x culled 252 of
+312 tiles (80.8%), against the 256 of 312 recorded for the known issue. The
+base RTL was not run in the same session, so whether the fill timing moved the
+figure is not known. On the raw frames the fill client wrote about 0.4 lines
+per clock with the AXI write channel 76 to 77% busy (perf_frame_layers_d24s8,
+perf_throughput_4x), so those scenes are bound by the write-back of every
+filled line.
+
 ==============================================================================
 10 Performance Scenes and Probes
 ==============================================================================
@@ -1682,6 +1729,22 @@ simulator printed its throughput lines, whatever its check count. Each run now
 requires ``N passed, 0 failed`` from both the simulator and the reference
 check, the simulator ends with an error on any failed check, and every run
 prints one verdict line (``RESULT PASS codec.msaa8.seed1``).
+
+Each run prints a second verdict for the rates (``codec_rate.msaa8.seed1``),
+so that a missed rate cannot hide a wrong result or the reverse. The one-plane
+and raw rate runs stream tiles at the sample ceiling back to back with no
+backpressure. The encoder's rate is the raw lines it took over the cycles from
+its first to its last input transfer, against two lines per clock. The
+decoder's rate is the raw lines it wrote over the cycles from its first to its
+last output transfer, against two lines per clock or, where lower, the rate at
+which its block beats arrive at one per clock (a tile needs the larger of its
+block beats and half its lines in cycles). The verdict fails when either rate
+is below its bound, and the simulator prints ``RATE MISSED`` with the run's
+name. Because the rate verdicts are known issues, ``scripts/mutants.py`` takes
+a run whose only failing verdicts are listed in ``dv/known_issues.tsv`` as a
+survivor, as the test runner does, so that a planted fault is killed only by
+a verdict that passes without it. Row 65 was killed by
+``codec.msaa8.seed1`` (``make mutant-65``, 60 s).
 
 With that runner the encoder's double-error check failed at 8x on seeds 1 and
 2 and at 2x on seed 3. The fault was in the testbench. The encoder has four
