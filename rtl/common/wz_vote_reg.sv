@@ -24,7 +24,9 @@ module wz_vote_reg #(
   assign vote_rdata = (copy_q[0] & copy_q[1]) | (copy_q[0] & copy_q[2]) | (copy_q[1] & copy_q[2]);
   assign vote_fixed = (copy_q[0] != copy_q[1]) || (copy_q[1] != copy_q[2]);
 
+  // The copies have the same inputs, so synthesis would merge them into one without keep
   for (genvar c = 0; c < Copies; c++) begin : g_copy
+    (* keep *)
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         copy_q[c] <= '0;
