@@ -1112,10 +1112,18 @@ module wz_dc_miss
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      m_parity_q     <= '0;
+      m_parity_q <= '0;
+    end else if (tags_miss_alloc_valid) begin
+      m_parity_q[free_miss_q] <= ^tags_miss_alloc;
+    end
+  end
+
+  // The copy has the record's own inputs, so synthesis would merge the two without keep
+  (* keep *)
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       m_entry_copy_q <= '0;
     end else if (tags_miss_alloc_valid) begin
-      m_parity_q[free_miss_q]     <= ^tags_miss_alloc;
       m_entry_copy_q[free_miss_q] <= tags_miss_alloc.entry;
     end
   end
