@@ -146,6 +146,7 @@
 #define WZ_CNT_TILES_WRITTEN            11u
 #define WZ_CNT_BYTES_READ               12u
 #define WZ_CNT_BYTES_WRITTEN            13u
+#define WZ_CNT_DIRTY_PARITY             14u
 
 // =============================================================================
 // Draw-state staging words
