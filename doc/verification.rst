@@ -704,6 +704,13 @@ inj_miss_tracker           A flipped bit in the tile record of the miss-tracker 
 abort_access_drain         A drain abort in mid-traffic with a packet held at the port, taken
                            in the first cycle that reads ABORT_DONE
 abort_access_discard       The same for a discarding abort, followed by a reset
+abort_outstanding_*        An abort in each of the four modes while depth, HiZ and
+                           tile-table line fills, write-backs and shader returns are
+                           outstanding, with packets waiting at the port. The CTRL
+                           write waits for a tile-table line fill of a new surface
+                           (``abort_on_fill=1``), and each scene requires the six
+                           ``abort_with_*`` cover points. A fast clear runs shortly
+                           before, but no cover point shows it outstanding
 abort_access_*_invalidate  The same two with the depth cache invalidated
                            (abort_access_drain_invalidate and
                            abort_access_discard_invalidate), each followed by a reset
@@ -782,6 +789,9 @@ axi_write_error        Write response with SLVERR or DECERR                    a
 abort_with_reads       AXI reads outstanding at the abort write                abort_* (4 scenes)
 abort_with_writes      AXI writes outstanding at the abort write               abort_* (4 scenes)
 abort_with_returns     Issued quads not yet returned at the abort write        abort_* (4 scenes)
+abort_with_depth_fill  Read of IDs 0 to 31 outstanding at the abort write      abort_outstanding_*
+abort_with_ttab_fill   Read of IDs 32 to 47 outstanding at the abort write     abort_outstanding_*
+abort_with_hiz_fill    Read of IDs 48 to 63 outstanding at the abort write     abort_outstanding_*
 =====================  ======================================================  ======================
 
 ==============================================================================
@@ -879,6 +889,9 @@ dirty_check          0         At 1, the depth write-backs are checked against t
                                samples the scene wrote (section 2.12)
 abort_dirty_bound    0         At 1, ``N_depth`` of the abort bound is taken from the
                                model (section 2.10)
+abort_on_fill        0         At 1, each abort is written after its delay only once a
+                               tile-table line fill (IDs 32 to 47) is outstanding, and
+                               the scene fails when none comes within ``stall_limit``
 fault_watch          0         At 1, every fault record is timed (section 2.8). It is
                                on in every scene with an injection.
 check_fills          0         At 1, TILES_FILLED is checked at every flush against

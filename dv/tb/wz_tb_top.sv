@@ -934,6 +934,8 @@ module wz_tb_top
     if (fault_watch) resume_polling();
   endtask
 
+  int unsigned abort_on_fill = 0;
+
   // Reads outstanding on an ID range (depth 0 to 31, tile table 32 to 47, HiZ 48 to 63)
   function automatic bit reads_open(input int low, input int high);
     for (int id = low; id <= high; id++) begin
@@ -982,6 +984,18 @@ module wz_tb_top
     longint unsigned        ttab_lines;
     longint unsigned        rounds;
     wait_cycles(delay);
+
+    // With abort_on_fill the CTRL write waits for a tile-table line fill, so that one is outstanding
+    if (abort_on_fill != 0) begin
+      longint unsigned waited;
+      waited = 0;
+      while (!reads_open(32, 47) && waited < longint'(stall_limit)) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!reads_open(32, 47)) tb_error("tb", "no tile-table line fill outstanding before the abort");
+    end
+
     u_apb.read(REG_IRQ_ENABLE, enable);
     u_apb.write(REG_IRQ_ENABLE, 32'h8);
     u_apb.check(REG_IRQ_STATUS, 32'h0, 32'h8);
@@ -1404,6 +1418,7 @@ module wz_tb_top
     void'($value$plusargs("trace_ports=%d", trace_ports));
     void'($value$plusargs("seed=%d", scene_seed));
     void'($value$plusargs("fault_irq=%d", fault_irq_limit));
+    void'($value$plusargs("abort_on_fill=%d", abort_on_fill));
     quads_in_flight = QUADS_IN_FLIGHT;
     ring_size = 2 * QUADS_IN_FLIGHT;
     $display("RING %0d", ring_size);
