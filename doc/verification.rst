@@ -1110,6 +1110,39 @@ frame figures were unchanged by the change: perf_frame_layers_d24s8 ran at
 and planar_traffic_d24s8_4x and perf_frame_planar_d32fs8 both measured 26.1%
 compressed traffic before and after.
 
+9.4 Scenes for the codec-rate findings
+--------------------------------------
+
+The scenes written for the findings of the review of the codec-rate
+amendment, the write-back check and the abort scenes were run on the default
+testbench with the runner of ``make test-top``, and miss_units_cleared_16k
+also on the layout build (16 KB cache) with the runner of
+``make test-range-layout``. The results are listed in the following table.
+
+==================================  ======  ==============================================
+Scene                               Result  Note
+==================================  ======  ==============================================
+miss_units_cleared_16k              pass    Default and layout builds
+evict_partial_responses             pass    Each raw tile is written whole as two bursts
+                                            on one ID, so the responses of one write-back
+                                            come back in order, up to 740 cycles apart
+hiz_clean_evict_range               pass    223 of 223 exactly culled tiles culled
+abort_dirty_line_per_tile           pass    2,789 cycles against a bound of 3,061, with
+                                            1,024 lines written. With ``2*N_depth`` alone
+                                            the bound would be 2,549
+dirty_clean_evict                   fail    Each of the 64 tiles of surface 0 written
+                                            back three times against one or two writing
+                                            packets (known issue)
+dirty_raw_lines                     fail    Raw tiles write every line (known issue)
+abort_outstanding_* (4 scenes)      pass    Every ``abort_with_*`` cover point reached
+abort_access_*_invalidate           pass
+==================================  ======  ==============================================
+
+Before the CTRL write waited for a tile-table line fill, none of the four
+abort_outstanding scenes had a tile-table line fill or a depth fill
+outstanding at the abort write, although their titles said so. Only HiZ line
+fills were in flight.
+
 ==============================================================================
 10 Performance Scenes and Probes
 ==============================================================================
