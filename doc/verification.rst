@@ -730,6 +730,13 @@ inj_codec_enc_double_draw  inj_codec_enc_double drawn under draw state 5: the ca
 abort_access_drain         A drain abort in mid-traffic with a packet held at the port, taken
                            in the first cycle that reads ABORT_DONE
 abort_access_discard       The same for a discarding abort, followed by a reset
+abort_outstanding_*        An abort in each of the four modes while depth, HiZ and
+                           tile-table line fills, write-backs and shader returns are
+                           outstanding, with packets waiting at the port. The CTRL
+                           write waits for a tile-table line fill of a new surface
+                           (``abort_on_fill=1``), and each scene requires the six
+                           ``abort_with_*`` cover points. A fast clear runs shortly
+                           before, but no cover point shows it outstanding
 abort_access_*_invalidate  The same two with the depth cache invalidated
                            (abort_access_drain_invalidate and
                            abort_access_discard_invalidate), each followed by a reset
@@ -818,6 +825,9 @@ axi_write_error        Write response with SLVERR or DECERR                    a
 abort_with_reads       AXI reads outstanding at the abort write                abort_* (4 scenes)
 abort_with_writes      AXI writes outstanding at the abort write               abort_* (4 scenes)
 abort_with_returns     Issued quads not yet returned at the abort write        abort_* (4 scenes)
+abort_with_depth_fill  Read of IDs 0 to 31 outstanding at the abort write      abort_outstanding_*
+abort_with_ttab_fill   Read of IDs 32 to 47 outstanding at the abort write     abort_outstanding_*
+abort_with_hiz_fill    Read of IDs 48 to 63 outstanding at the abort write     abort_outstanding_*
 =====================  ======================================================  ======================
 
 ==============================================================================
@@ -915,6 +925,9 @@ dirty_check          0         At 1, the depth write-backs are checked against t
                                samples the scene wrote (section 2.12)
 abort_dirty_bound    0         At 1, ``N_depth`` of the abort bound is taken from the
                                model (section 2.10)
+abort_on_fill        0         At 1, each abort is written after its delay only once a
+                               tile-table line fill (IDs 32 to 47) is outstanding, and
+                               the scene fails when none comes within ``stall_limit``
 fault_watch          0         At 1, every fault record is timed (section 2.8). It is
                                on in every scene with an injection.
 check_fills          0         At 1, TILES_FILLED is checked at every flush against
@@ -1206,6 +1219,39 @@ figure is not known. On the raw frames the fill client wrote about 0.4 lines
 per clock with the AXI write channel 76 to 77% busy (perf_frame_layers_d24s8,
 perf_throughput_4x), so those scenes are bound by the write-back of every
 filled line.
+
+9.6 Scenes for the codec-rate findings
+--------------------------------------
+
+The scenes written for the findings of the review of the codec-rate
+amendment, the write-back check and the abort scenes were run on the default
+testbench with the runner of ``make test-top``, and miss_units_cleared_16k
+also on the layout build (16 KB cache) with the runner of
+``make test-range-layout``. The results are listed in the following table.
+
+==================================  ======  ==============================================
+Scene                               Result  Note
+==================================  ======  ==============================================
+miss_units_cleared_16k              pass    Default and layout builds
+evict_partial_responses             pass    Each raw tile is written whole as two bursts
+                                            on one ID, so the responses of one write-back
+                                            come back in order, up to 740 cycles apart
+hiz_clean_evict_range               pass    223 of 223 exactly culled tiles culled
+abort_dirty_line_per_tile           pass    2,789 cycles against a bound of 3,061, with
+                                            1,024 lines written. With ``2*N_depth`` alone
+                                            the bound would be 2,549
+dirty_clean_evict                   fail    Each of the 64 tiles of surface 0 written
+                                            back three times against one or two writing
+                                            packets (known issue)
+dirty_raw_lines                     fail    Raw tiles write every line (known issue)
+abort_outstanding_* (4 scenes)      pass    Every ``abort_with_*`` cover point reached
+abort_access_*_invalidate           pass
+==================================  ======  ==============================================
+
+Before the CTRL write waited for a tile-table line fill, none of the four
+abort_outstanding scenes had a tile-table line fill or a depth fill
+outstanding at the abort write, although their titles said so. Only HiZ line
+fills were in flight.
 
 ==============================================================================
 10 Performance Scenes and Probes
