@@ -222,13 +222,11 @@ status column gives the state of the covering test or run.
        specification, ``unit-front`` store ECC, ``unit-cache`` protect cases,
        ``unit-order`` parity cases, ``unit-mem`` write-buffer injection,
        ``unit-common`` voted register and duplicated RAM
-     - open: the HiZ queue, the order ring's per-slot flags, the HiZ and
-       tile-table tags and the memory request queues have no code and no
-       injection hook. The line-access unit map, the fill buffer, the depth
+     - open: the HiZ queue, the HiZ and tile-table tags and the memory
+       request queues have no code and no injection hook. The line-access unit map, the fill buffer, the depth
        cache's write buffer and the miss tracker are parity only. The
        line-access unit map, the depth cache's write buffer, the surface
-       table, the late-slot identity copy and the encoder field buffer have
-       no top-level scene, and ``inj_fill_buf_double`` and
+       table and the encoder field buffer have no top-level scene, and ``inj_fill_buf_double`` and
        ``inj_codec_enc_double`` fail.
 
 The budget review also found that the 14-cycle hit latency holds only if the

@@ -1594,12 +1594,15 @@ cache's fill and write-back path.
      - built
      - ``inj_hiz_single``, ``inj_hiz_double``
    * - Order ring
-     - None. The per-slot flags and hazard index are flops.
+     - Each slot word (state flags, lap bit, hazard flag and return lane) held
+       three times and voted bit by bit. A slot whose copies disagree is
+       rewritten from the vote in the next cycle and counted as corrected.
      - Not applicable
-     - Not applicable
+     - None within the fault model, because any error confined to one copy is
+       outvoted
      - None
-     - not built
-     - none
+     - built
+     - ``inj_order_ring_single``, ``inj_order_ring_double``
    * - Late slots, early result
      - Parity per entry
      - The slot's identity copy
@@ -1616,13 +1619,15 @@ cache's fill and write-back path.
      - 7
      - built
      - ``inj_slot_return``, ``inj_slot_return_pin``
-   * - Late slots, identity copy (tile, cache entry, draw index, late flag)
+   * - Late slots, identity copy (tile, quad index, cache entry, draw index,
+       late flag)
      - Parity per entry
      - Read only when the early result fails
-     - Both words failing is outside the fault model
+     - Both words failing is outside the fault model. A failing copy beside a
+       good early result is not used, counted or logged.
      - 7
      - built
-     - none
+     - ``inj_slot_ident``
    * - Hazard table
      - Parity per entry
      - No tile is affected. The record names the quad that read the entry:
@@ -1805,7 +1810,8 @@ write-buffer beat, or in all three codes of a queue word, is outside the fault
 model. The block then logs the fault with the tile fields at 0, and a queue
 word that fails all three leaves its entry pinned until reset. The same bit
 flipped in two copies of a draw-state or surface entry is outside the fault
-model as well, and it is neither corrected nor detected.
+model as well, and it is neither corrected nor detected. The same holds for
+the same bit flipped in two copies of an order-ring slot word.
 
 12.5 Bad shader returns
 -----------------------

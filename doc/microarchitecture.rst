@@ -842,16 +842,25 @@ record sources of the tracker (hazard table, slot parity, watchdog and bad
 returns) take turns at its fault port, so a burst from one of them cannot hold
 another past the fault deadline.
 
-Each late slot keeps a second copy of its tile identity (tile, cache entry,
-draw index and late flag) under its own parity bit. When the early result of
-a retiring quad fails parity, the copy names the tile in the record, and a
-quad with the late flag is still sent to the late test, poisoned, with no
-coverage and with its mode given as early. The late test then unpins the tile
-and writes nothing, and the ring's own copy of the hazard index releases the
-count. A failed shader-return word is handled the same way with the early
-result itself. The watchdog keeps the
-issue time of every shader transfer in issue order and checks only the oldest
-one against the programmed bound, so no search is needed.
+Each ring slot holds one word of state flags (granted, result, killed,
+issued, returned), the lap bit of its tag, the flag that the quad raised a
+hazard count, and the lane of its return. The word is held three times and
+read through a bitwise vote, and a slot whose copies disagree is rewritten
+from the vote in the next cycle. The ring keeps no hazard index. A killed
+quad releases its count at the position hashed from its early result, and a
+quad whose slot words fail at retirement releases it at the position of its
+identity copy.
+
+Each late slot keeps a second copy of its tile identity (tile, quad index,
+cache entry, draw index and late flag) under its own parity bit. When the
+early result of a retiring quad fails parity, the copy names the tile in the
+record, and a quad with the late flag is still sent to the late test,
+poisoned, with no coverage and with its mode given as early. The late test
+then unpins the tile and writes nothing, and the tracker releases the count
+at the position that the copy names. A failed shader-return word is handled
+the same way with the early result itself. The watchdog keeps the issue time
+of every shader transfer in issue order and checks only the oldest one
+against the programmed bound, so no search is needed.
 
 While control drives ``ctrl_all_abort_discard``, every quad that reaches the
 retirement read is reported with empty coverage and the aborted flag. A quad
@@ -1228,11 +1237,10 @@ Depth-cache report state    128 x 157           Every entry's readiness (written
                                                 drop stale sequence numbers.
 Depth-cache tag entries     128 entries         Read and updated per entry in parallel, as a
                                                 content-addressable memory.
-Order-ring per-slot flags   512 x 8             Written at up to 10 indices per cycle (grant,
-                                                result, issue, return and retirement on both
-                                                lanes) and read by the scan and result lanes.
-Order-ring hazard index     512 x 9             Written by both grant lanes and read by both
-                                                result lanes and both scan lanes in one cycle.
+Order-ring slot words       512 x 8, three      Written at up to 10 slots per cycle (grant,
+                            copies              result, issue, return and retirement on both
+                                                lanes) and read at 8 (scan, result, return and
+                                                watchdog lanes) in the cycle they are needed.
 Hazard table counts         512 x 11            Every entry can take up to 8 updates in one
                                                 cycle.
 Tile-table line state       128 x 34            Read per way in the tag stage and written by

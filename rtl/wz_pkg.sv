@@ -439,6 +439,7 @@ package wz_pkg;
     logic [TILE_COORD_W-1:0]       tile_x;
     logic [TILE_COORD_W-1:0]       tile_y;
     logic [DRAW_IDX_W-1:0]         draw_idx;
+    logic [QUAD_IDX_W-1:0]         quad_idx;
   } wz_slot_ident_t;
 
   // Late test request from the ordering tracker at retirement

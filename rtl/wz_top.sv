@@ -176,6 +176,7 @@ module wz_top
   logic                             cache_ctrl_ecc_corrected;
   logic [1:0]                       cache_ctrl_copy_corrected;
   logic                             mem_ctrl_ecc_corrected;
+  logic                             order_ctrl_ecc_corrected;
   logic                             ttab_ctrl_ecc_corrected;
   logic                             cache_ctrl_tile_filled;
   logic                             cache_ctrl_tile_written;
@@ -895,6 +896,7 @@ module wz_top
       .order_ctrl_fault         (src_ctrl_fault[3]),
       .order_ctrl_fault_lost    (order_ctrl_fault_lost),
       .order_ctrl_quads_issued  (unit_ctrl_count_inc[CNT_QUADS_ISSUED]),
+      .order_ctrl_ecc_corrected (order_ctrl_ecc_corrected),
       .order_ctrl_idle          (order_ctrl_idle)
   );
 
@@ -1096,7 +1098,7 @@ module wz_top
   assign unit_ctrl_count_inc[CNT_ECC_CORRECTED]  = {7'd0, cache_ctrl_ecc_corrected} + {7'd0, ttab_ctrl_ecc_corrected} +
       {7'd0, hiz_ctrl_ecc_corrected} + {7'd0, front_ctrl_ecc_corrected} + {7'd0, cache_ctrl_copy_corrected[0]} +
       {7'd0, cache_ctrl_copy_corrected[1]} +
-      {7'd0, mem_ctrl_ecc_corrected};
+      {7'd0, mem_ctrl_ecc_corrected} + {7'd0, order_ctrl_ecc_corrected};
   assign unit_ctrl_count_inc[CNT_TILES_FILLED]   = {7'd0, cache_ctrl_tile_filled};
   assign unit_ctrl_count_inc[CNT_TILES_WRITTEN]  = {7'd0, cache_ctrl_tile_written};
   assign unit_ctrl_count_inc[14]                 = '0;

@@ -35,7 +35,9 @@ CODE_WORD_BITS = {"fill_buf": 72}
 
 # Array name, its code and the cause of an uncorrectable error. A "dup" array holds each word twice
 # with a parity bit per copy, so one failing copy is corrected. A "tile parity" array has parity only,
-# so any detected error poisons the tile that the word names.
+# so any detected error poisons the tile that the word names. A "vote" array holds each word three
+# times, so any error in one copy is outvoted and counted as corrected. A "spare" array is a copy
+# that is read only when its primary word fails, so an error in it alone changes nothing.
 ARRAYS = {
     "map_free":    ("dup", FAULT_ECC_TAG),
     "dc_tag":      ("dup", FAULT_ECC_TAG),
@@ -55,6 +57,8 @@ ARRAYS = {
     "slot_return": ("parity", FAULT_PARITY_ORDER),
     "hazard":      ("parity", FAULT_PARITY_HAZARD),
     "store":       ("secded", FAULT_ECC_STORE),
+    "order_ring":  ("vote", FAULT_PARITY_ORDER),
+    "slot_ident":  ("spare", FAULT_PARITY_ORDER),
 }
 
 
@@ -73,7 +77,7 @@ def parse(args):
     if len(args) != 5 or args[0] not in ARRAYS or args[1] not in ("single", "double"):
         raise SceneError("inject takes an array (%s), single or double, a surface and a tile" %
                          ", ".join(sorted(ARRAYS)))
-    if ARRAYS[args[0]][0] == "parity" and args[1] != "single":
+    if ARRAYS[args[0]][0] in ("parity", "spare") and args[1] != "single":
         raise SceneError("a parity array takes a single-bit error only")
     return {"array": args[0], "double": args[1] == "double", "surface": int(args[2], 0),
             "tile_x": int(args[3], 0), "tile_y": int(args[4], 0), "bits": bits}
@@ -123,6 +127,8 @@ def arm(model, item):
     spec["settled"] = False
     kind, cause = ARRAYS[spec["array"]]
     spec["cause"] = cause if (spec["double"] or kind in ("parity", "tile parity", "entry parity")) else 0
+    if kind in ("vote", "spare"):
+        spec["cause"] = 0
     word_bits = CODE_WORD_BITS.get(spec["array"])
     if spec["double"] and spec["bits"] and word_bits and spec["bits"][0] // word_bits != spec["bits"][1] // word_bits:
         spec["cause"] = 0
@@ -241,6 +247,12 @@ def settle(model):
             model.emit("I %d" % model.segment_quads)
             model.apb_range(REG_ECC_CORRECTED, None, 1, 2)
             model.apb_write(REG_ECC_CORRECTED, 0)
+            continue
+
+        if ARRAYS[spec["array"]][0] == "spare":
+            # the primary word passes, so the copy is never used and nothing is counted or logged
+            model.emit("I %d" % model.segment_quads)
+            model.apb_read(REG_ECC_CORRECTED, 0)
             continue
 
         if spec["cause"] == 0:

@@ -30,7 +30,9 @@ module wz_tb_inject
     ArrayDecoder,
     ArrayTagKey,
     ArrayDrawState,
-    ArrayMissTracker
+    ArrayMissTracker,
+    ArrayOrderRing,
+    ArraySlotIdent
   } array_e;
 
   typedef struct {
@@ -87,6 +89,8 @@ module wz_tb_inject
       "dc_tag":         spec.target = ArrayTagKey;
       "draw_state":     spec.target = ArrayDrawState;
       "miss":           spec.target = ArrayMissTracker;
+      "order_ring":     spec.target = ArrayOrderRing;
+      "slot_ident":     spec.target = ArraySlotIdent;
       default:          return 1'b0;
     endcase
     return 1'b1;
@@ -145,6 +149,8 @@ module wz_tb_inject
   int unsigned                           hiz_addr;
   logic        [   LANES-1:0]            hazard_checked;
   int unsigned                           hazard_idx     [   LANES];
+  logic        [   LANES-1:0]            ring_grant;
+  int unsigned                           ring_grant_slot[   LANES];
 
   for (genvar b = 0; b < DC_BANKS; b++) begin : g_bank_tap
     assign bank_read[b] = wz_tb_top.u_dut.u_depth_cache.u_banks.g_bank[b].u_ram.ram_en &&
@@ -254,6 +260,11 @@ module wz_tb_inject
     endcase
   endtask
 
+  for (genvar l = 0; l < LANES; l++) begin : g_ring_tap
+    assign ring_grant[l]      = wz_tb_top.u_dut.u_order_tracker.u_ring.grant_valid[l];
+    assign ring_grant_slot[l] = 32'(wz_tb_top.u_dut.u_order_tracker.u_ring.grant_slot[l]);
+  end
+
   for (genvar l = 0; l < LANES; l++) begin : g_hazard_tap
     assign hazard_checked[l] = wz_tb_top.u_dut.u_order_tracker.u_hazard.req_checked[l];
     assign hazard_idx[l]     = 32'(wz_tb_top.u_dut.u_order_tracker.u_hazard.req_idx[l]);
@@ -280,6 +291,11 @@ module wz_tb_inject
   task automatic flip_result(input int unsigned bank, input int unsigned addr, input logic [MaskW-1:0] mask);
     if (bank == 0) wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[0].u_result_ram.inject_error(addr, mask);
     else wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[1].u_result_ram.inject_error(addr, mask);
+  endtask
+
+  task automatic flip_ident(input int unsigned bank, input int unsigned addr, input logic [MaskW-1:0] mask);
+    if (bank == 0) wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[0].u_ident_ram.inject_error(addr, mask);
+    else wz_tb_top.u_dut.u_order_tracker.u_slots.g_bank[1].u_ident_ram.inject_error(addr, mask);
   endtask
 
   task automatic flip_return(input int unsigned bank, input int unsigned lane, input int unsigned addr,
@@ -420,6 +436,35 @@ module wz_tb_inject
 
             // Detection is the first read of the corrupted entry
             while (!(result_read[bank] && result_raddr[bank] == addr)) @(negedge clk);
+          end
+        end
+        ArraySlotIdent: begin
+          for (int b = 0; b < 2 && !done; b++) begin
+            if (result_write[b]) begin
+              bank = b;
+              addr = result_waddr[b];
+              done = 1'b1;
+            end
+          end
+          if (done) begin
+            @(negedge clk);
+            flip_ident(bank, addr, mask);
+            tb_note("inject", $sformatf("late-slot identity copy bank %0d entry %0d flipped after write", bank, addr));
+            while (!(result_read[bank] && result_raddr[bank] == addr)) @(negedge clk);
+          end
+        end
+        ArrayOrderRing: begin
+          // Copy 0 of the first granted quad's slot word, once the grant has written it
+          for (int l = 0; l < LANES && !done; l++) begin
+            if (ring_grant[l]) begin
+              addr = ring_grant_slot[l];
+              done = 1'b1;
+            end
+          end
+          if (done) begin
+            @(negedge clk);
+            wz_tb_top.u_dut.u_order_tracker.u_ring.inject_error(0, addr, mask[7:0]);
+            tb_note("inject", $sformatf("order-ring slot %0d copy 0 flipped after its grant", addr));
           end
         end
         ArraySlotReturn: begin

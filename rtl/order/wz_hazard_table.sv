@@ -9,7 +9,8 @@ module wz_hazard_table
     localparam int unsigned RingEntries     = order_ring_entries(QUADS_IN_FLIGHT),
     localparam int unsigned RingW           = $clog2(RingEntries),
     localparam int unsigned HazardW         = $clog2(QUADS_IN_FLIGHT),
-    localparam int unsigned CountW          = HazardW + 1,
+    localparam int unsigned CountW          = 3,
+    localparam int unsigned PendingW        = HazardW + 1,
     localparam int unsigned DecPorts        = 3 * LANES
 ) (
     input logic             clk,
@@ -26,17 +27,16 @@ module wz_hazard_table
     output logic [LANES-1:0]              grant_valid,
     output logic [LANES-1:0][  RingW-1:0] grant_tag,
     output logic [LANES-1:0]              grant_counted,
-    output logic [LANES-1:0][HazardW-1:0] grant_hazard_idx,
 
     // Decrements: late updates, killed quads, parity-failed quads
-    input logic           [LANES-1:0]              late_order_hz_dec_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // the position alone selects the entry
-    input wz_hazard_req_t [LANES-1:0]              late_order_hz_dec,
+    input logic           [LANES-1:0] late_order_hz_dec_valid,
+    input wz_hazard_req_t [LANES-1:0] late_order_hz_dec,
+    input logic           [LANES-1:0] killed_dec_valid,
+    input wz_hazard_req_t [LANES-1:0] killed_dec,
+    input logic           [LANES-1:0] skip_dec_valid,
+    input wz_hazard_req_t [LANES-1:0] skip_dec,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic           [LANES-1:0]              killed_dec_valid,
-    input logic           [LANES-1:0][HazardW-1:0] killed_dec_idx,
-    input logic           [LANES-1:0]              skip_dec_valid,
-    input logic           [LANES-1:0][HazardW-1:0] skip_dec_idx,
 
     // Parity fault after recovery
     output logic          hazard_fault_valid,
@@ -130,11 +130,19 @@ module wz_hazard_table
         (inc_valid_q[1] && (inc_idx_q[1] == req_idx[l]));
   end
 
+  // A quad that raises a count waits like one that needs the tile. An entry then holds at
+  // most the count of one quad granted at zero and of ring heads, which keeps it within
+  // CountW bits.
+  logic [LANES-1:0] req_waits;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_waits
+    assign req_waits[l] = split_order_hz_req[l].needs_tile || split_order_hz_req[l].late_update;
+  end
+
   assign lane1_forward = grant_counted[0] && order_split_hz_grant[0] && (req_idx[0] == req_idx[1]);
-  assign req_busy[0]   = split_order_hz_req[0].needs_tile && ((req_count[0] != '0) || req_recent[0]) &&
-      !req_is_head[0];
-  assign req_busy[1]   = split_order_hz_req[1].needs_tile &&
-      ((req_count[1] != '0) || req_recent[1] || lane1_forward) && !req_is_head[1];
+  assign req_busy[0]   = req_waits[0] && ((req_count[0] != '0) || req_recent[0]) && !req_is_head[0];
+  assign req_busy[1]   = req_waits[1] && ((req_count[1] != '0) || req_recent[1] || lane1_forward) &&
+      !req_is_head[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -147,7 +155,7 @@ module wz_hazard_table
   end
 
   always_ff @(posedge clk) begin
-    inc_idx_q <= grant_hazard_idx;
+    inc_idx_q <= req_idx;
   end
 
   // During recovery only the ring head is granted, because younger counted quads
@@ -166,7 +174,6 @@ module wz_hazard_table
     assign grant_valid[l]      = order_split_hz_grant[l];
     assign grant_tag[l]        = req_tag[l];
     assign grant_counted[l]    = split_order_hz_req[l].late_update;
-    assign grant_hazard_idx[l] = req_idx[l];
   end
 
   // ===========================================================================
@@ -188,16 +195,17 @@ module wz_hazard_table
     end
   end
 
+  wz_hazard_req_t [DecPorts-1:0] dec_req;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_dec_req
+    assign dec_req[l]         = late_order_hz_dec[l];
+    assign dec_req[LANES+l]   = killed_dec[l];
+    assign dec_req[2*LANES+l] = skip_dec[l];
+  end
+
   always_ff @(posedge clk) begin
-    for (int l = 0; l < LANES; l++) begin
-      dec_idx_q[l] <= position_hash(
-          late_order_hz_dec[l].surface,
-          late_order_hz_dec[l].tile_x,
-          late_order_hz_dec[l].tile_y,
-          late_order_hz_dec[l].quad_idx
-      );
-      dec_idx_q[LANES+l] <= killed_dec_idx[l];
-      dec_idx_q[2*LANES+l] <= skip_dec_idx[l];
+    for (int p = 0; p < DecPorts; p++) begin
+      dec_idx_q[p] <= position_hash(dec_req[p].surface, dec_req[p].tile_x, dec_req[p].tile_y, dec_req[p].quad_idx);
     end
   end
 
@@ -299,7 +307,7 @@ module wz_hazard_table
   // Pending late updates and parity recovery
   // ===========================================================================
 
-  logic           [CountW-1:0] pending_q;
+  logic           [PendingW-1:0] pending_q;
   logic           [       2:0] pending_inc;
   logic           [       2:0] pending_dec;
   /* verilator lint_off UNUSEDSIGNAL */  // the record takes the position only
@@ -322,7 +330,7 @@ module wz_hazard_table
     if (!rst_n) begin
       pending_q <= '0;
     end else begin
-      pending_q <= pending_q + CountW'(pending_inc) - CountW'(pending_dec);
+      pending_q <= pending_q + PendingW'(pending_inc) - PendingW'(pending_dec);
     end
   end
 

@@ -114,6 +114,7 @@ module wz_late_slots
     assign ident_wdata.tile_x      = result_wdata.tile_x;
     assign ident_wdata.tile_y      = result_wdata.tile_y;
     assign ident_wdata.draw_idx    = result_wdata.draw_idx;
+    assign ident_wdata.quad_idx    = result_wdata.quad_idx;
 
     wz_parity #(
         .WIDTH(IdentW)

@@ -10,7 +10,6 @@ module wz_order_retire
     localparam int unsigned RingW           = $clog2(RingEntries),
     localparam int unsigned SlotW           = $clog2(QUADS_IN_FLIGHT),
     localparam int unsigned BankW           = SlotW - 1,
-    localparam int unsigned HazardW         = $clog2(QUADS_IN_FLIGHT),
     localparam int unsigned ReturnW         = QUAD_PIXELS * FLOAT_W + QUAD_PIXELS
 ) (
     input logic clk,
@@ -38,7 +37,6 @@ module wz_order_retire
     input  logic [LANES-1:0]              scan_returned,
     input  logic [LANES-1:0]              scan_return_lane,
     input  logic [LANES-1:0]              scan_counted,
-    input  logic [LANES-1:0][HazardW-1:0] scan_hazard_idx,
 
     // Slot storage reads
     output logic             [1:0]                         bank_read,
@@ -75,7 +73,7 @@ module wz_order_retire
 
     // Parity failures
     output logic          [LANES-1:0]              skip_dec_valid,
-    output logic          [LANES-1:0][HazardW-1:0] skip_dec_idx,
+    output wz_hazard_req_t [LANES-1:0]              skip_dec,
     output logic                                   parity_fault_valid,
     output wz_fault_rec_t                          parity_fault,
     input  logic                                   parity_fault_ready,
@@ -110,7 +108,6 @@ module wz_order_retire
     logic [RingW-1:0]   tag;
     logic               return_lane;
     logic               counted;
-    logic [HazardW-1:0] hazard_idx;
     wz_event_e          marker_code;
     logic               marker_flag;
     logic [31:0]        marker_arg;
@@ -177,7 +174,6 @@ module wz_order_retire
       scan_item[l].tag = scan_tag[l];
       scan_item[l].return_lane = scan_return_lane[l];
       scan_item[l].counted = scan_counted[l];
-      scan_item[l].hazard_idx = scan_hazard_idx[l];
       scan_item[l].marker_code = marker_code;
       scan_item[l].marker_flag = marker_flag;
       scan_item[l].marker_arg = marker_arg;
@@ -275,6 +271,7 @@ module wz_order_retire
         read_ident[l].tile_x      = read_result[l].tile_x;
         read_ident[l].tile_y      = read_result[l].tile_y;
         read_ident[l].draw_idx    = read_result[l].draw_idx;
+        read_ident[l].quad_idx    = read_result[l].quad_idx;
       end else begin
         read_ident[l] = bank_ident[bank];
       end
@@ -407,7 +404,13 @@ module wz_order_retire
     end
 
     assign skip_dec_valid[l] = read_move && read_bad[l] && read_item_q[l].counted;
-    assign skip_dec_idx[l]   = read_item_q[l].hazard_idx;
+    always_comb begin
+      skip_dec[l]          = '0;
+      skip_dec[l].surface  = read_ident[l].surface;
+      skip_dec[l].tile_x   = read_ident[l].tile_x;
+      skip_dec[l].tile_y   = read_ident[l].tile_y;
+      skip_dec[l].quad_idx = read_ident[l].quad_idx;
+    end
   end
 
   assign parity_fault_valid = fault_valid_q != '0;

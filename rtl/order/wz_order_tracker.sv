@@ -70,6 +70,7 @@ module wz_order_tracker
     output wz_fault_rec_t                             order_ctrl_fault,
     output logic          [      1:0]                 order_ctrl_fault_lost,
     output logic          [      7:0]                 order_ctrl_quads_issued,
+    output logic                                      order_ctrl_ecc_corrected,
     output logic                                      order_ctrl_idle
 );
 
@@ -77,7 +78,6 @@ module wz_order_tracker
   localparam int unsigned RingW = $clog2(RingEntries);
   localparam int unsigned SlotW = $clog2(QUADS_IN_FLIGHT);
   localparam int unsigned BankW = SlotW - 1;
-  localparam int unsigned HazardW = $clog2(QUADS_IN_FLIGHT);
   localparam int unsigned ReturnW = QUAD_PIXELS * FLOAT_W + QUAD_PIXELS;
 
   if ((QUADS_IN_FLIGHT & (QUADS_IN_FLIGHT - 1)) != 0 || QUADS_IN_FLIGHT < 8) begin : g_size_error
@@ -106,7 +106,6 @@ module wz_order_tracker
   logic             [LANES-1:0]                           grant_valid;
   logic             [LANES-1:0][  RingW-1:0]              grant_tag;
   logic             [LANES-1:0]                           grant_counted;
-  logic             [LANES-1:0][HazardW-1:0]              grant_hazard_idx;
 
   logic             [LANES-1:0]                           result_valid;
   logic             [LANES-1:0][  SlotW-1:0]              result_slot;
@@ -114,7 +113,6 @@ module wz_order_tracker
   wz_early_result_t [LANES-1:0]                           result_data;
   logic             [LANES-1:0]                           result_write;
   logic             [LANES-1:0]                           result_counted;
-  logic             [LANES-1:0][HazardW-1:0]              result_hazard_idx;
 
   logic             [LANES-1:0]                           issue_valid;
   logic             [LANES-1:0][  SlotW-1:0]              issue_slot;
@@ -131,7 +129,7 @@ module wz_order_tracker
   logic             [LANES-1:0]                           scan_returned;
   logic             [LANES-1:0]                           scan_return_lane;
   logic             [LANES-1:0]                           scan_counted;
-  logic             [LANES-1:0][HazardW-1:0]              scan_hazard_idx;
+  logic                                                   ring_fixed;
 
   logic             [LANES-1:0][  RingW-1:0]              watch_tag;
   logic             [LANES-1:0]                           watch_outstanding;
@@ -149,8 +147,9 @@ module wz_order_tracker
   logic             [      1:0][  LANES-1:0]              bank_return_ok;
 
   logic             [LANES-1:0]                           killed_dec_valid;
+  wz_hazard_req_t   [LANES-1:0]                           killed_dec;
   logic             [LANES-1:0]                           skip_dec_valid;
-  logic             [LANES-1:0][HazardW-1:0]              skip_dec_idx;
+  wz_hazard_req_t   [LANES-1:0]                           skip_dec;
   logic                                                   parity_fault_valid;
   wz_fault_rec_t                                          parity_fault;
   logic                                                   parity_fault_ready;
@@ -167,6 +166,14 @@ module wz_order_tracker
   for (genvar l = 0; l < LANES; l++) begin : g_slot_out
     assign order_split_slot[l] = SLOT_W'(split_order_hz_req[l].tag[SlotW-1:0]);
     assign killed_dec_valid[l] = result_valid[l] && result_killed[l] && result_counted[l];
+
+    always_comb begin
+      killed_dec[l]          = '0;
+      killed_dec[l].surface  = result_data[l].surface;
+      killed_dec[l].tile_x   = result_data[l].tile_x;
+      killed_dec[l].tile_y   = result_data[l].tile_y;
+      killed_dec[l].quad_idx = result_data[l].quad_idx;
+    end
   end
 
   // ===========================================================================
@@ -196,12 +203,10 @@ module wz_order_tracker
       .grant_valid            (grant_valid),
       .grant_tag              (grant_tag),
       .grant_counted          (grant_counted),
-      .grant_hazard_idx       (grant_hazard_idx),
       .result_valid           (result_valid),
       .result_slot            (result_slot),
       .result_killed          (result_killed),
       .result_counted         (result_counted),
-      .result_hazard_idx      (result_hazard_idx),
       .issue_valid            (issue_valid),
       .issue_slot             (issue_slot),
       .return_valid           (return_valid),
@@ -214,9 +219,9 @@ module wz_order_tracker
       .scan_returned          (scan_returned),
       .scan_return_lane       (scan_return_lane),
       .scan_counted           (scan_counted),
-      .scan_hazard_idx        (scan_hazard_idx),
       .watch_tag              (watch_tag),
-      .watch_outstanding      (watch_outstanding)
+      .watch_outstanding      (watch_outstanding),
+      .ring_fixed             (ring_fixed)
   );
 
   // ===========================================================================
@@ -236,13 +241,12 @@ module wz_order_tracker
       .grant_valid            (grant_valid),
       .grant_tag              (grant_tag),
       .grant_counted          (grant_counted),
-      .grant_hazard_idx       (grant_hazard_idx),
       .late_order_hz_dec_valid(late_order_hz_dec_valid),
       .late_order_hz_dec      (late_order_hz_dec),
       .killed_dec_valid       (killed_dec_valid),
-      .killed_dec_idx         (result_hazard_idx),
+      .killed_dec             (killed_dec),
       .skip_dec_valid         (skip_dec_valid),
-      .skip_dec_idx           (skip_dec_idx),
+      .skip_dec               (skip_dec),
       .hazard_fault_valid     (hazard_fault_valid),
       .hazard_fault           (hazard_fault),
       .hazard_fault_ready     (hazard_fault_ready),
@@ -374,7 +378,6 @@ module wz_order_tracker
       .scan_returned            (scan_returned),
       .scan_return_lane         (scan_return_lane),
       .scan_counted             (scan_counted),
-      .scan_hazard_idx          (scan_hazard_idx),
       .bank_read                (bank_read),
       .bank_addr                (bank_addr),
       .bank_result              (bank_result),
@@ -401,7 +404,7 @@ module wz_order_tracker
       .order_ctrl_passed_valid  (order_ctrl_passed_valid),
       .order_ctrl_passed_samples(order_ctrl_passed_samples),
       .skip_dec_valid           (skip_dec_valid),
-      .skip_dec_idx             (skip_dec_idx),
+      .skip_dec                 (skip_dec),
       .parity_fault_valid       (parity_fault_valid),
       .parity_fault             (parity_fault),
       .parity_fault_ready       (parity_fault_ready),
@@ -565,6 +568,8 @@ module wz_order_tracker
   end
 
   assign order_ctrl_fault_lost = lost_q;
+
+  assign order_ctrl_ecc_corrected = ring_fixed;
 
   // ===========================================================================
   // Idle

@@ -10,7 +10,8 @@ module wz_order_tracker_chk
     localparam int unsigned RingW           = $clog2(RingEntries),
     localparam int unsigned SlotW           = $clog2(QUADS_IN_FLIGHT),
     localparam int unsigned HazardW         = $clog2(QUADS_IN_FLIGHT),
-    localparam int unsigned CountW          = HazardW + 1,
+    localparam int unsigned CountW          = 3,
+    localparam int unsigned PendingW        = HazardW + 1,
     localparam int unsigned DecPorts        = 3 * LANES,
     localparam int unsigned HazardEntries   = QUADS_IN_FLIGHT
 ) (
@@ -53,7 +54,7 @@ module wz_order_tracker_chk
     input logic             [        LANES-1:0][HazardW-1:0] hazard_grant_idx,
     input logic             [     DecPorts-1:0]              hazard_dec_valid,
     input logic             [     DecPorts-1:0][HazardW-1:0] hazard_dec_idx,
-    input logic             [       CountW-1:0]              hazard_pending,
+    input logic             [     PendingW-1:0]              hazard_pending,
     input logic             [        LANES-1:0]              late_done,
     input logic             [        LANES-1:0]              late_kind,
     input logic             [        LANES-1:0][  RingW-1:0] late_entry_tag,
@@ -368,8 +369,26 @@ module wz_order_tracker_chk
   else $error("%m: hazard count decremented below zero");
 
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) hazard_pending <= CountW'(QUADS_IN_FLIGHT))
+  assert property (@(posedge clk) disable iff (!rst_n) hazard_pending <= PendingW'(QUADS_IN_FLIGHT))
   else $error("%m: more counted quads than slots");
+
+  // An entry's count never passes the largest value of its field
+  logic [HazardEntries-1:0] count_overflow;
+
+  always_comb begin
+    for (int e = 0; e < HazardEntries; e++) begin
+      int unsigned incs;
+      incs = 0;
+      for (int l = 0; l < LANES; l++) begin
+        incs += 32'(hazard_grant_valid[l] && hazard_grant_counted[l] && (32'(hazard_grant_idx[l]) == e));
+      end
+      count_overflow[e] = (32'(hazard_count[e]) + incs) > ((32'd1 << CountW) - 1);
+    end
+  end
+
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) count_overflow == '0)
+  else $error("%m: hazard count beyond its field");
 
 endmodule
 

@@ -74,6 +74,7 @@ module wz_order_tb
   wz_fault_rec_t                                 order_ctrl_fault;
   logic              [      1:0]                 order_ctrl_fault_lost;
   logic              [      7:0]                 order_ctrl_quads_issued;
+  logic                                          order_ctrl_ecc_corrected;
   logic                                          order_ctrl_idle;
 
   // Reset-done flag, as the top level's reset synchronizer gives it
@@ -139,6 +140,7 @@ module wz_order_tb
       .order_ctrl_fault         (order_ctrl_fault),
       .order_ctrl_fault_lost    (order_ctrl_fault_lost),
       .order_ctrl_quads_issued  (order_ctrl_quads_issued),
+      .order_ctrl_ecc_corrected (order_ctrl_ecc_corrected),
       .order_ctrl_idle          (order_ctrl_idle)
   );
 
@@ -880,6 +882,9 @@ module wz_order_tb
   } inject_t;
 
   inject_t     inject_list  [$];
+  int unsigned ring_flips;
+  int unsigned ring_fixed_seen;
+  bit          ring_flip_on;
   int unsigned payload_left;
   int unsigned return_left;
   bit          hazard_left;
@@ -910,6 +915,27 @@ module wz_order_tb
   endfunction
 
   task automatic inject_errors();
+    // One or two bits of one copy of a random slot word, in every copy and flag over a run.
+    // Each flip must be outvoted and rewritten, so it is counted once and changes nothing.
+    if (order_ctrl_ecc_corrected) ring_fixed_seen++;
+    if (ring_flip_on && chance(3)) begin
+      int unsigned       slot;
+      int unsigned       copy;
+      logic        [7:0] mask;
+      slot = $urandom % QUADS_IN_FLIGHT;
+      copy = $urandom % 3;
+      mask = 8'(1) << ($urandom % 8);
+      if (chance(50)) mask = mask | (8'(1) << ($urandom % 8));
+      // On the falling edge, so that no write of the same edge overwrites the flip
+      fork
+        begin
+          @(negedge clk);
+          dut.u_ring.inject_error(copy, slot, mask);
+        end
+      join_none
+      ring_flips++;
+    end
+
     // Early result words of quads still at the shader
     if (payload_left > 0 && shader_pending.size() > 0 && chance(2)) begin
       int unsigned seq;
@@ -1410,8 +1436,11 @@ module wz_order_tb
     bad_next_cycle = 0;
     late_last_result = 0;
     @(negedge clk);
-    rst_n   = 1'b1;
-    running = 1'b1;
+    rst_n           = 1'b1;
+    running         = 1'b1;
+    ring_flips      = 0;
+    ring_fixed_seen = 0;
+    ring_flip_on    = 1'b1;
   endtask
 
   task automatic run_test(input test_cfg_t test_cfg);
@@ -1456,6 +1485,7 @@ module wz_order_tb
         break;
       end
     end
+    ring_flip_on = 1'b0;
     repeat (50) @(posedge clk);
     ctrl_all_abort_discard <= 1'b0;
     @(posedge clk);
@@ -1477,6 +1507,9 @@ module wz_order_tb
     end
 
     // Drained: idle, counts balanced, table empty
+    if (ring_fixed_seen != ring_flips) begin
+      fail($sformatf("%0d order-ring slot flips, %0d corrections counted", ring_flips, ring_fixed_seen));
+    end
     if (!order_ctrl_idle) fail("tracker not idle after the last report");
     if (passed_seen != passed_expected) begin
       fail($sformatf("passed samples %0d, expected %0d", passed_seen, passed_expected));
