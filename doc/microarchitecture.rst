@@ -821,7 +821,10 @@ The hazard table keeps, per hashed quad position, the count of quads whose
 late update is still pending. A quad that will update in the late test raises
 its count when it is granted. A quad that needs the tile waits while its
 count is not zero, unless it is the oldest incomplete quad of the ring. The
-count falls when the late write holds the line interlock. Every granted quad
+count falls when the late write holds the line interlock. A quad that raises a
+count waits in the same way, so an entry holds at most the count of one quad
+granted at zero and those of ring heads, and a count of 3 bits is enough. The
+tracker's checker asserts that no count passes 7. Every granted quad
 takes a late slot, and one slot is always kept for the oldest unfinished
 quad.
 
@@ -1241,7 +1244,7 @@ Order-ring slot words       512 x 8, three      Written at up to 10 slots per cy
                             copies              result, issue, return and retirement on both
                                                 lanes) and read at 8 (scan, result, return and
                                                 watchdog lanes) in the cycle they are needed.
-Hazard table counts         512 x 11            Every entry can take up to 8 updates in one
+Hazard table counts         512 x 4             Every entry can take up to 8 updates in one
                                                 cycle.
 Tile-table line state       128 x 34            Read per way in the tag stage and written by
                                                 fills, responses and the walk in one cycle.
