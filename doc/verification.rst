@@ -1081,6 +1081,14 @@ inj_codec_enc_double_draw   pass    Record in 11 cycles with draw index 0
 Every other inj_*, abort_* and faults_together scene passed on the same
 testbench (52 scenes), with every record of faults_together within 18 cycles.
 
+The same runner was run on a testbench built with the miss tracker, the tag
+notification and the poison ordering of the previous release and the checker
+of this one. There inj_miss_entry failed with 256 samples of tile (0, 0)
+overwritten by the victim's lines, inj_codec_enc_double_draw failed with a
+record naming draw 5, and ``a_hiz_poison_after_ttab`` failed in each of the
+four scenes run (inj_miss_entry, inj_miss_tracker, inj_dcache_double and
+inj_codec_enc_double_draw).
+
 ==============================================================================
 10 Performance Scenes and Probes
 ==============================================================================
