@@ -679,13 +679,12 @@ module wz_tb_inject
           if (done) while (!wz_tb_top.u_dut.u_depth_cache.u_miss.miss_tags_fill_done_valid) @(negedge clk);
         end
         ArrayDcWriteBuffer: begin
-          // The victim's first line at the head of the depth cache's write buffer, before its
-          // first beat is read. The flipped bits count from the line's data field.
+          // The victim's first line at the head of the depth cache's write buffer, before it is
+          // read. The flipped bits count from the line's data field.
           int entry;
           entry = wz_tb_top.u_dut.u_depth_cache.u_tags.entry_of_key(
               {2'(spec.surface), 12'(spec.tile_x), 12'(spec.tile_y)});
           if (entry >= 0 && wz_tb_top.u_dut.u_depth_cache.u_evict.line_out_valid &&
-              !wz_tb_top.u_dut.u_depth_cache.u_evict.beat_high_q &&
               32'(wz_tb_top.u_dut.u_depth_cache.u_evict.line_out.entry) == entry) begin
             wz_tb_top.u_dut.u_depth_cache.u_evict.u_line_fifo.inject_error(
                 mask << ($bits(wz_tb_top.u_dut.u_depth_cache.u_evict.line_out) - LINE_W));
