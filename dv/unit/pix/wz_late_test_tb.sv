@@ -7,7 +7,7 @@ module wz_late_test_tb;
   import wz_pix_model_pkg::*;
 
   localparam int unsigned Entries = 4;
-  localparam int unsigned TestLat = 6;
+  localparam int unsigned TestLat = 5;
 
   logic                                                 clk;
   logic                                                 rst_n;
