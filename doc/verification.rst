@@ -595,6 +595,8 @@ perf_latency               Early-test hit latency
 hiz_occluders_order_4x     Occluder layers front to back and back to front, cull ratio target
 hiz_conservative_depth     Conservative depth in both directions, zmin culling off
 hiz_shader_then_early      Shader-depth quads followed by early quads on the same pixels
+lock_pairs_d32fs8_2x       Shader-depth and early draws with stencil writes on the same 2x
+                           D32F S8 tiles, paired lock reads required from both test pipelines
 hiz_compare_funcs          Every compare function with and without reverse-Z, record updates
 hiz_stencil_overlay        Accepted overlays masked by the stencil test
 hiz_surface_commit         Surface commits with HiZ lines resident
