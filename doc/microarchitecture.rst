@@ -1183,6 +1183,25 @@ Compressed over raw bytes, clear beside a plane    55.8%
 Compressed over raw bytes, all planar tiles        56.5%
 =================================================  ================  ==========
 
+The encoder and decoder were synthesized alone at full size (MSAA_MAX 8) with
+``make -C syn unit-wz_codec_enc`` and ``unit-wz_codec_dec``, with the results
+listed in the following table. Setup is timed at the slow corner at 450 MHz,
+before placement.
+
+=============  =======  ======  ======  ==========  ===========  ==========
+Unit           Cells    Flops   Macros  Area (um2)  Setup slack  Synthesis
+=============  =======  ======  ======  ==========  ===========  ==========
+wz_codec_enc   393,155  66,787  25      64,541      +939.9 ps    25 min
+wz_codec_dec   295,421  29,470  10      38,592      +687.8 ps    20 min
+=============  =======  ======  ======  ==========  ===========  ==========
+
+Both are far above their function, and neither count was broken down by
+module. The encoder was not restructured in this release. By reading the
+decoder's RTL, its largest part is the 64 lanes' own table lookups, each of
+which selects three 44-bit terms out of two slots, two planes and eight
+entries. The encoder's split of a sum into a beat part and a lane part would
+share one lookup per transfer.
+
 The decoder misses two lines per clock between tiles. A slot's setup starts
 when its header chunks are in and takes about 9 cycles, and the two slots let
 only one block wait behind the one being expanded, so a block shorter than
