@@ -530,8 +530,12 @@ module wz_order_retire
   // Nothing retires past a waiting transfer, so the ring can count the tags
   // still held by the color back end register
   assign done[0] = head_valid[0] && ((head_comp[0].kind != CompLate) || head_late_valid[0]) && cbe_free;
+
+  // A marker in lane 0 retires alone. Control adds the samples of a cycle to the
+  // queries before it applies that cycle's marker, so a quad behind the marker
+  // must wait for the next cycle.
   assign done[1] = done[0] && head_valid[1] && ((head_comp[1].kind != CompLate) || lane1_late_ok) &&
-      !((head_comp[0].kind == CompMarker) && (head_comp[1].kind == CompMarker));
+      (head_comp[0].kind != CompMarker);
 
   assign late_used = 2'(done[0] && (head_comp[0].kind == CompLate)) +
       2'(done[1] && (head_comp[1].kind == CompLate));
