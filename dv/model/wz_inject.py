@@ -51,6 +51,7 @@ ARRAYS = {
     "dc_bank":     ("secded", FAULT_ECC_DCACHE),
     "ttab":        ("secded", FAULT_ECC_TTAB),
     "hiz":         ("secded", FAULT_ECC_HIZ),
+    "hiz_queue":   ("secded", FAULT_ECC_STORE),
     "slot_result": ("parity", FAULT_PARITY_ORDER),
     "slot_return": ("parity", FAULT_PARITY_ORDER),
     "hazard":      ("parity", FAULT_PARITY_HAZARD),
@@ -133,7 +134,8 @@ def arm(model, item):
         index = fm.tile_index(spec["tile_x"], spec["tile_y"], surface.log2_w, surface.log2_h)
         low = surface.tstate_base + (index - index % TSTATE_LINE_TILES) // 4
         high = surface.tstate_base + index // 4
-    elif spec["array"] == "hiz":
+    elif spec["array"] in ("hiz", "hiz_queue"):
+        # a HiZ queue record names the tile's HiZ record as well
         index = fm.tile_index(spec["tile_x"], spec["tile_y"], surface.log2_w, surface.log2_h)
         low = high = surface.hiz_base + 4 * index
     elif spec["array"] == "hazard":
@@ -174,9 +176,9 @@ def arm(model, item):
         model.apb_write(REG_IRQ_ENABLE, IRQ_FAULT)
         model.fault_specs.append(spec["fault"])
     if spec["cause"] in (FAULT_ECC_DCACHE, FAULT_ECC_TTAB, FAULT_ECC_HIZ) or (
-            spec["cause"] and spec["array"] in ("dc_queue", "dc_queue_entry", "miss")):
+            spec["cause"] and spec["array"] in ("dc_queue", "dc_queue_entry", "miss", "hiz_queue")):
         model.poisoned_tiles.add(spec["key"])
-    if spec["cause"] == FAULT_ECC_HIZ:
+    if spec["cause"] == FAULT_ECC_HIZ or (spec["cause"] and spec["array"] == "hiz_queue"):
         if not model.hiz_built:
             raise SceneError("inject on the HiZ array needs option hiz=built")
         model.hiz_poisoned_tiles.add(spec["key"])

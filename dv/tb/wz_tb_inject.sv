@@ -30,7 +30,8 @@ module wz_tb_inject
     ArrayDecoder,
     ArrayTagKey,
     ArrayDrawState,
-    ArrayMissTracker
+    ArrayMissTracker,
+    ArrayHizQueue
   } array_e;
 
   typedef struct {
@@ -87,6 +88,7 @@ module wz_tb_inject
       "dc_tag":         spec.target = ArrayTagKey;
       "draw_state":     spec.target = ArrayDrawState;
       "miss":           spec.target = ArrayMissTracker;
+      "hiz_queue":      spec.target = ArrayHizQueue;
       default:          return 1'b0;
     endcase
     return 1'b1;
@@ -253,6 +255,15 @@ module wz_tb_inject
       default: tb_error("inject", $sformatf("encoder slot %0d has no injection branch", slot));
     endcase
   endtask
+
+  // HiZ queue head, raw until a failing word has been decoded
+  logic                       hizq_valid;
+  logic                       hizq_pop;
+  wz_hiz_pkg::hiz_queue_key_t hizq_key;
+
+  assign hizq_valid = wz_tb_top.u_dut.u_hiz.u_queue.coded_valid;
+  assign hizq_pop   = wz_tb_top.u_dut.u_hiz.u_queue.coded_pop;
+  assign hizq_key   = wz_tb_top.u_dut.u_hiz.u_queue.fifo_out_key;
 
   for (genvar l = 0; l < LANES; l++) begin : g_hazard_tap
     assign hazard_checked[l] = wz_tb_top.u_dut.u_order_tracker.u_hazard.req_checked[l];
@@ -528,6 +539,18 @@ module wz_tb_inject
 
           // Detection is the completion of the fill
           if (done) while (!wz_tb_top.u_dut.u_depth_cache.u_miss.miss_tags_fill_done_valid) @(negedge clk);
+        end
+        ArrayHizQueue: begin
+          // The victim's descriptor waits at the head for its line fill, and its body is flipped there
+          if (hizq_valid && hizq_key.kind == wz_hiz_pkg::OP_DESC && 32'(hizq_key.tile.surface) == spec.surface &&
+              32'(hizq_key.tile.tile_x) == spec.tile_x && 32'(hizq_key.tile.tile_y) == spec.tile_y) begin
+            wz_tb_top.u_dut.u_hiz.u_queue.inject_error(mask[383:0], '0);
+            tb_note("inject", $sformatf("HiZ queue head body flipped, mask %0h", mask[383:0]));
+            done = 1'b1;
+
+            // Detection is the pop of the corrupted head
+            while (!hizq_pop) @(negedge clk);
+          end
         end
         ArrayDrawState: begin
           flip_draw_state(spec.draw_idx, draw_func_mask(spec));

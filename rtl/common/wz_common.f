@@ -9,6 +9,7 @@ rtl/common/wz_ram_dup.sv
 rtl/common/wz_vote_reg.sv
 rtl/common/wz_fifo.sv
 rtl/common/wz_fifo_ram.sv
+rtl/common/wz_fifo_ram_ecc.sv
 rtl/common/wz_sync_reset.sv
 rtl/common/wz_clock_gate.sv
 rtl/common/wz_id_pool.sv

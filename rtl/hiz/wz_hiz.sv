@@ -247,20 +247,47 @@ module wz_hiz
   logic                               bypass_take;
   logic    [$clog2(QueueDepth+1)-1:0] queue_count;
 
-  wz_fifo_ram #(
+  hiz_op_t                            queue_word;
+  hiz_queue_key_t                     queue_key;
+  logic                               queue_word_fixed;
+  logic                               queue_body_lost;
+  logic                               queue_key_lost;
+
+  wz_fifo_ram_ecc #(
       .WIDTH($bits(hiz_op_t)),
+      .KEY_W($bits(hiz_queue_key_t)),
       .DEPTH(QueueDepth)
   ) u_queue (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .fifo_in_valid (queue_push && !bypass_take),
-      .fifo_in_ready (queue_in_ready),
-      .fifo_in_data  (queue_in),
-      .fifo_out_valid(queue_valid),
-      .fifo_out_ready(head_take && queue_valid),
-      .fifo_out_data (queue_head),
-      .fifo_count    (queue_count)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .fifo_in_valid     (queue_push && !bypass_take),
+      .fifo_in_ready     (queue_in_ready),
+      .fifo_in_data      (queue_in),
+      .fifo_in_key       (queue_key_of(queue_in)),
+      .fifo_out_valid    (queue_valid),
+      .fifo_out_ready    (head_take && queue_valid),
+      .fifo_out_data     (queue_word),
+      .fifo_out_key      (queue_key),
+      .fifo_out_fixed    (queue_word_fixed),
+      .fifo_out_body_lost(queue_body_lost),
+      .fifo_out_key_lost (queue_key_lost),
+      .fifo_count        (queue_count)
   );
+
+  // A lost body takes its tile, packet and marker fields from the key. A marker is then
+  // whole again, and any other operation poisons its tile in the pipeline.
+  always_comb begin
+    queue_head = queue_word;
+    queue_head.queue_fixed = queue_word_fixed || (queue_key_lost && !queue_body_lost);
+    queue_head.queue_bad = 1'b0;
+    if (queue_body_lost && !queue_key_lost) begin
+      queue_head = with_queue_key(queue_word, queue_key);
+      queue_head.queue_fixed = (queue_key.kind == OP_MARKER);
+      queue_head.queue_bad = (queue_key.kind != OP_MARKER);
+    end else if (queue_body_lost) begin
+      queue_head.queue_bad = 1'b1;
+    end
+  end
 
   // A hit in L2 issues at once when nothing waits ahead of it. An allocation or a refill
   // is never offered, because the tile-valid bits of its line are still the old line's.
@@ -460,6 +487,7 @@ module wz_hiz
   logic    [         HIZ_SLOT_W-1:0] out_fault_slot;
   logic    [              Tiles-1:0] out_fault_mask;
   logic                              out_corrected;
+  logic                              out_queue_fault;
   logic                              out_install_error;
   logic                              out_busy;
   logic                              desc_in_ready;
@@ -569,6 +597,7 @@ module wz_hiz
       .out_fault_slot        (out_fault_slot),
       .out_fault_mask        (out_fault_mask),
       .out_corrected         (out_corrected),
+      .out_queue_fault       (out_queue_fault),
       .out_install_error     (out_install_error),
       .out_busy              (out_busy)
   );
@@ -633,7 +662,9 @@ module wz_hiz
   logic         [TILE_INDEX_W-1:0] update_index;
   wz_surface_t                     update_surface;
   logic         [  DRAW_IDX_W-1:0] update_draw_idx;
+  logic                            update_queue;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                            fault_queue;
 
   assign fault_push  = out_valid && out_fault;
   assign update_push = out_valid && (out_fault || out_install_error);
@@ -650,16 +681,18 @@ module wz_hiz
       .note_in_line_index(out_op.line_index),
       .note_in_mask      (out_fault_mask),
       .note_in_draw_idx  ((out_op.kind == OP_DESC) ? out_op.desc.draw_idx : '0),
+      .note_in_queue     (out_queue_fault),
       .note_count        (fault_count),
       .note_out_valid    (hiz_ctrl_fault_valid),
       .note_out_ready    (ctrl_hiz_fault_ready),
       .note_out_index    (fault_index),
       .note_out_tile     (fault_tile),
       .note_out_surface  (fault_surface),
-      .note_out_draw_idx (hiz_ctrl_fault.draw_idx)
+      .note_out_draw_idx (hiz_ctrl_fault.draw_idx),
+      .note_out_queue    (fault_queue)
   );
 
-  assign hiz_ctrl_fault.cause   = FAULT_ECC_HIZ;
+  assign hiz_ctrl_fault.cause   = fault_queue ? FAULT_ECC_STORE : FAULT_ECC_HIZ;
   assign hiz_ctrl_fault.addr    = fault_surface.hiz_base + {14'd0, fault_index, 2'b00};
   assign hiz_ctrl_fault.surface = fault_tile.surface;
   assign hiz_ctrl_fault.tile_x  = fault_tile.tile_x;
@@ -677,13 +710,15 @@ module wz_hiz
       .note_in_line_index(out_op.line_index),
       .note_in_mask      (out_fault ? out_fault_mask : (Tiles'(1) << out_op.slot)),
       .note_in_draw_idx  ('0),
+      .note_in_queue     (1'b0),
       .note_count        (update_count),
       .note_out_valid    (hiz_ttab_update_valid),
       .note_out_ready    (ttab_hiz_update_ready),
       .note_out_index    (update_index),
       .note_out_tile     (update_tile),
       .note_out_surface  (update_surface),
-      .note_out_draw_idx (update_draw_idx)
+      .note_out_draw_idx (update_draw_idx),
+      .note_out_queue    (update_queue)
   );
 
   assign hiz_ttab_update.surface = update_tile.surface;

@@ -22,6 +22,7 @@ module wz_hiz_notes
     input  logic [  LINE_INDEX_W-1:0] note_in_line_index,
     input  logic [HIZ_LINE_TILES-1:0] note_in_mask,
     input  logic [    DRAW_IDX_W-1:0] note_in_draw_idx,
+    input  logic                      note_in_queue,
     output logic [        CountW-1:0] note_count,
 
     // Tiles out
@@ -30,7 +31,8 @@ module wz_hiz_notes
     output logic         [TILE_INDEX_W-1:0] note_out_index,
     output wz_tile_ref_t                    note_out_tile,
     output wz_surface_t                     note_out_surface,
-    output logic         [  DRAW_IDX_W-1:0] note_out_draw_idx
+    output logic         [  DRAW_IDX_W-1:0] note_out_draw_idx,
+    output logic                            note_out_queue
 );
 
   localparam int unsigned Tiles = HIZ_LINE_TILES;
@@ -40,6 +42,7 @@ module wz_hiz_notes
     logic [LINE_INDEX_W-1:0] line_index;
     logic [Tiles-1:0]        mask;
     logic [DRAW_IDX_W-1:0]   draw_idx;
+    logic                    from_queue;
   } note_t;
 
   function automatic logic [HIZ_SLOT_W-1:0] next_slot(input logic [Tiles-1:0] mask);
@@ -65,6 +68,7 @@ module wz_hiz_notes
   assign note_in.line_index = note_in_line_index;
   assign note_in.mask       = note_in_mask;
   assign note_in.draw_idx   = note_in_draw_idx;
+  assign note_in.from_queue = note_in_queue;
 
   wz_fifo #(
       .WIDTH($bits(note_t)),
@@ -106,5 +110,6 @@ module wz_hiz_notes
       head.surface, note_out_index, note_out_surface.tiles_x_log2, note_out_surface.tiles_y_log2
   );
   assign note_out_draw_idx = head.draw_idx;
+  assign note_out_queue = head.from_queue;
 
 endmodule

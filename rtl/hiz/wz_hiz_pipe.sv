@@ -49,6 +49,7 @@ module wz_hiz_pipe
     output logic    [    HIZ_SLOT_W-1:0] out_fault_slot,
     output logic    [HIZ_LINE_TILES-1:0] out_fault_mask,
     output logic                         out_corrected,
+    output logic                         out_queue_fault,
     output logic                         out_install_error,
     output logic                         out_busy
 );
@@ -244,8 +245,13 @@ module wz_hiz_pipe
   logic [Tiles-1:0] seq_double;
   logic [Tiles-1:0] own_slot;
 
+  // An operation whose queue word failed poisons its own tile as an uncorrectable record would
+  logic queue_poison;
+
+  assign queue_poison = s3_op_q.queue_bad &&
+      (s3_op_q.kind == OP_DESC || s3_op_q.kind == OP_REPORT || s3_op_q.kind == OP_POISON);
   assign live       = meta_pipe_tile_valid & ~forwarded;
-  assign rec_double = s3_rec_double_q & live;
+  assign rec_double = (s3_rec_double_q & live) | (own_slot & {Tiles{queue_poison}});
   assign rec_single = s3_rec_single_q & live & ~s3_rec_double_q;
   assign seq_double = s3_seq_double_q & live;
   assign seq_single = s3_seq_single_q & live & ~s3_seq_double_q;
@@ -443,6 +449,7 @@ module wz_hiz_pipe
       default: begin
       end
     endcase
+    corrected = corrected || s3_op_q.queue_fixed;
   end
 
   // ===========================================================================
@@ -460,6 +467,7 @@ module wz_hiz_pipe
   logic       [HIZ_SLOT_W-1:0] s4_fault_slot_q;
   logic       [     Tiles-1:0] s4_fault_mask_q;
   logic                        s4_corrected_q;
+  logic                        s4_queue_fault_q;
   logic                        s4_install_error_q;
   logic                        s4_culled_q;
   logic                        s4_accepted_q;
@@ -493,6 +501,7 @@ module wz_hiz_pipe
       s4_fault_slot_q <= fault_slot;
       s4_fault_mask_q <= (s3_op_q.kind == OP_WB) ? rec_double : (Tiles'(fault) << fault_slot);
       s4_corrected_q <= corrected;
+      s4_queue_fault_q <= queue_poison;
       s4_culled_q <= rules_culled;
       s4_accepted_q <= rules_accepted;
       s4_poisoned_q <= rules_poisoned || rec_double[s3_op_q.slot];
@@ -602,6 +611,7 @@ module wz_hiz_pipe
   assign out_fault_slot    = s4_fault_slot_q;
   assign out_fault_mask    = s4_fault_mask_q;
   assign out_corrected     = s4_corrected_q;
+  assign out_queue_fault   = s4_queue_fault_q;
   assign out_install_error = s4_install_error_q;
 
   // Tiles that are not resident keep their memory copy through the strobes

@@ -81,7 +81,70 @@ package wz_hiz_pkg;
     hiz_wb_kind_e              wb_kind;
     logic [HIZ_LINE_TILES-1:0] clear_mask;
     hiz_range_t                clear_range;
+    logic                      queue_fixed;
+    logic                      queue_bad;
   } hiz_op_t;
+
+  // Copy of the fields of a queued operation that name its tile, its packet and its marker
+  typedef struct packed {
+    hiz_op_e                   kind;
+    logic [HIZ_LINE_MAX_W-1:0] line;
+    logic [HIZ_SLOT_W-1:0]     slot;
+    wz_tile_ref_t              tile;
+    logic [LINE_INDEX_W-1:0]   line_index;
+    logic [STORE_IDX_W-1:0]    store_idx;
+    logic [DRAW_IDX_W-1:0]     draw_idx;
+    logic [TILE_QUADS-1:0]     quad_mask;
+    logic [QUAD_COUNT_W-1:0]   quad_count;
+    logic                      is_marker;
+    wz_event_e                 marker_code;
+    logic                      marker_flag;
+    logic [31:0]               marker_arg;
+  } hiz_queue_key_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the key is a copy of some fields only
+  function automatic hiz_queue_key_t queue_key_of(input hiz_op_t op);
+    hiz_queue_key_t key;
+    key.kind        = op.kind;
+    key.line        = op.line;
+    key.slot        = op.slot;
+    key.tile        = op.tile;
+    key.line_index  = op.line_index;
+    key.store_idx   = op.desc.store_idx;
+    key.draw_idx    = op.desc.draw_idx;
+    key.quad_mask   = op.desc.quad_mask;
+    key.quad_count  = op.desc.quad_count;
+    key.is_marker   = op.desc.is_marker;
+    key.marker_code = op.desc.marker_code;
+    key.marker_flag = op.desc.marker_flag;
+    key.marker_arg  = op.desc.marker_arg;
+    return key;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic hiz_op_t with_queue_key(input hiz_op_t op, input hiz_queue_key_t key);
+    hiz_op_t result;
+    result                  = op;
+    result.kind             = key.kind;
+    result.line             = key.line;
+    result.slot             = key.slot;
+    result.tile             = key.tile;
+    result.line_index       = key.line_index;
+    result.desc.store_idx   = key.store_idx;
+    result.desc.draw_idx    = key.draw_idx;
+    result.desc.quad_mask   = key.quad_mask;
+    result.desc.quad_count  = key.quad_count;
+    result.desc.is_marker   = key.is_marker;
+    result.desc.marker_code = key.marker_code;
+    result.desc.marker_flag = key.marker_flag;
+    result.desc.marker_arg  = key.marker_arg;
+    if (key.kind == OP_DESC) begin
+      result.desc.surface = key.tile.surface;
+      result.desc.tile_x  = key.tile.tile_x;
+      result.desc.tile_y  = key.tile.tile_y;
+    end
+    return result;
+  endfunction
 
   // floor(f * 2^24) of a float32 in [0, 1]
   function automatic logic [24:0] float_fixed24(input logic [FLOAT_W-1:0] value);

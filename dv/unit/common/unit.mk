@@ -35,6 +35,9 @@ UNIT_COMMON_SECDED := rtl/wz_lint.vlt $(WZ_PKG) rtl/common/wz_secded_pkg.sv rtl/
                       rtl/common/wz_secded_dec.sv rtl/common/wz_parity.sv $(UNIT_COMMON_TB)/wz_secded_tb.sv
 UNIT_COMMON_FIFO   := rtl/common/wz_ram_1r1w.sv rtl/common/wz_fifo.sv rtl/common/wz_fifo_ram.sv \
                       rtl/common/wz_fifo_chk.sv $(UNIT_COMMON_TB)/wz_fifo_tb.sv
+UNIT_COMMON_FIFO_ECC := rtl/wz_lint.vlt $(WZ_PKG) rtl/common/wz_secded_pkg.sv rtl/common/wz_secded_enc.sv \
+                        rtl/common/wz_secded_dec.sv rtl/common/wz_ram_1r1w.sv rtl/common/wz_fifo_ram.sv \
+                        rtl/common/wz_fifo_ram_ecc.sv $(UNIT_COMMON_TB)/wz_fifo_ecc_tb.sv
 
 .PHONY: unit-common
 unit-common:
@@ -50,6 +53,7 @@ unit-common:
 	$(call unit_common_sim,fifo_ram2,wz_fifo_tb,-GUSE_RAM=1 -GDEPTH=2,$(UNIT_COMMON_FIFO))
 	$(call unit_common_sim,fifo_ram3,wz_fifo_tb,-GUSE_RAM=1 -GDEPTH=3,$(UNIT_COMMON_FIFO))
 	$(call unit_common_sim,fifo_ram16,wz_fifo_tb,-GUSE_RAM=1 -GDEPTH=16,$(UNIT_COMMON_FIFO))
+	$(call unit_common_sim,fifo_ecc,wz_fifo_ecc_tb,-Wno-MULTIDRIVEN,$(UNIT_COMMON_FIFO_ECC))
 	$(call unit_common_sim,vote,wz_vote_tb,,rtl/common/wz_ram_1r1w.sv rtl/common/wz_ram_dup.sv \
 	  rtl/common/wz_vote_reg.sv $(UNIT_COMMON_TB)/wz_vote_tb.sv)
 	$(call unit_common_sim,clocking,wz_clocking_tb,,rtl/common/wz_sync_reset.sv rtl/common/wz_clock_gate.sv \
