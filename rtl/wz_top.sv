@@ -176,6 +176,7 @@ module wz_top
   logic                             cache_ctrl_ecc_corrected;
   logic [1:0]                       cache_ctrl_copy_corrected;
   logic                             mem_ctrl_ecc_corrected;
+  logic [                      1:0] mem_ctrl_req_corrected;
   logic                             ttab_ctrl_ecc_corrected;
   logic                             cache_ctrl_tile_filled;
   logic                             cache_ctrl_tile_written;
@@ -1081,6 +1082,7 @@ module wz_top
       .mem_ctrl_bytes_read  (unit_ctrl_count_inc[CNT_BYTES_READ]),
       .mem_ctrl_bytes_written(unit_ctrl_count_inc[CNT_BYTES_WRITTEN]),
       .mem_ctrl_ecc_corrected(mem_ctrl_ecc_corrected),
+      .mem_ctrl_req_corrected(mem_ctrl_req_corrected),
       .mem_ctrl_idle        (mem_ctrl_idle)
   );
 
@@ -1096,7 +1098,7 @@ module wz_top
   assign unit_ctrl_count_inc[CNT_ECC_CORRECTED]  = {7'd0, cache_ctrl_ecc_corrected} + {7'd0, ttab_ctrl_ecc_corrected} +
       {7'd0, hiz_ctrl_ecc_corrected} + {7'd0, front_ctrl_ecc_corrected} + {7'd0, cache_ctrl_copy_corrected[0]} +
       {7'd0, cache_ctrl_copy_corrected[1]} +
-      {7'd0, mem_ctrl_ecc_corrected};
+      {7'd0, mem_ctrl_ecc_corrected} + {7'd0, mem_ctrl_req_corrected[0]} + {7'd0, mem_ctrl_req_corrected[1]};
   assign unit_ctrl_count_inc[CNT_TILES_FILLED]   = {7'd0, cache_ctrl_tile_filled};
   assign unit_ctrl_count_inc[CNT_TILES_WRITTEN]  = {7'd0, cache_ctrl_tile_written};
   assign unit_ctrl_count_inc[14]                 = '0;

@@ -34,7 +34,8 @@ HIZ_SLOT_BITS = 64
 CODE_WORD_BITS = {"fill_buf": 72}
 
 # Array name, its code and the cause of an uncorrectable error. A "dup" array holds each word twice
-# with a parity bit per copy, so one failing copy is corrected. A "tile parity" array has parity only,
+# with a parity bit per copy, so one failing copy is corrected. A "dup secded" array holds each word
+# twice under SECDED, so a double-bit error in one copy is corrected as well. A "tile parity" array has parity only,
 # so any detected error poisons the tile that the word names.
 ARRAYS = {
     "map_free":    ("dup", FAULT_ECC_TAG),
@@ -52,6 +53,7 @@ ARRAYS = {
     "ttab":        ("secded", FAULT_ECC_TTAB),
     "hiz":         ("secded", FAULT_ECC_HIZ),
     "hiz_queue":   ("secded", FAULT_ECC_STORE),
+    "mem_req":     ("dup secded", FAULT_WB_ERROR),
     "slot_result": ("parity", FAULT_PARITY_ORDER),
     "slot_return": ("parity", FAULT_PARITY_ORDER),
     "hazard":      ("parity", FAULT_PARITY_HAZARD),
@@ -124,6 +126,8 @@ def arm(model, item):
     spec["settled"] = False
     kind, cause = ARRAYS[spec["array"]]
     spec["cause"] = cause if (spec["double"] or kind in ("parity", "tile parity", "entry parity")) else 0
+    if kind == "dup secded":
+        spec["cause"] = 0
     word_bits = CODE_WORD_BITS.get(spec["array"])
     if spec["double"] and spec["bits"] and word_bits and spec["bits"][0] // word_bits != spec["bits"][1] // word_bits:
         spec["cause"] = 0

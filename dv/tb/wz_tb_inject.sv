@@ -31,7 +31,8 @@ module wz_tb_inject
     ArrayTagKey,
     ArrayDrawState,
     ArrayMissTracker,
-    ArrayHizQueue
+    ArrayHizQueue,
+    ArrayMemRequest
   } array_e;
 
   typedef struct {
@@ -89,6 +90,7 @@ module wz_tb_inject
       "draw_state":     spec.target = ArrayDrawState;
       "miss":           spec.target = ArrayMissTracker;
       "hiz_queue":      spec.target = ArrayHizQueue;
+      "mem_req":        spec.target = ArrayMemRequest;
       default:          return 1'b0;
     endcase
     return 1'b1;
@@ -264,6 +266,16 @@ module wz_tb_inject
   assign hizq_valid = wz_tb_top.u_dut.u_hiz.u_queue.coded_valid;
   assign hizq_pop   = wz_tb_top.u_dut.u_hiz.u_queue.coded_pop;
   assign hizq_key   = wz_tb_top.u_dut.u_hiz.u_queue.fifo_out_key;
+
+  // Read request register of the depth cache, in its first cycle held
+  logic        memreq_valid;
+  logic        memreq_seen;
+  wz_mem_req_t memreq;
+
+  assign memreq_valid = wz_tb_top.u_dut.u_mem_if.u_rd.u_arb.held_valid_q[0];
+  assign memreq       = wz_tb_top.u_dut.u_mem_if.u_rd.u_arb.held_req_q[0];
+
+  always @(posedge clk) memreq_seen <= memreq_valid;
 
   for (genvar l = 0; l < LANES; l++) begin : g_hazard_tap
     assign hazard_checked[l] = wz_tb_top.u_dut.u_order_tracker.u_hazard.req_checked[l];
@@ -550,6 +562,15 @@ module wz_tb_inject
 
             // Detection is the pop of the corrupted head
             while (!hizq_pop) @(negedge clk);
+          end
+        end
+        ArrayMemRequest: begin
+          if (memreq_valid && !memreq_seen && 32'(memreq.surface) == spec.surface && 32'(memreq.tile_x) == spec.tile_x &&
+              32'(memreq.tile_y) == spec.tile_y) begin
+            wz_tb_top.u_dut.u_mem_if.u_rd.u_arb.inject_error(0, 0, mask[$bits(wz_mem_req_t)-1:0]);
+            tb_note("inject", $sformatf("depth-cache read request register flipped, mask %0h",
+                                        mask[$bits(wz_mem_req_t)-1:0]));
+            done = 1'b1;
           end
         end
         ArrayDrawState: begin

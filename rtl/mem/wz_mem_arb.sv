@@ -20,7 +20,8 @@ module wz_mem_arb
     input  logic        [CLIENTS-1:0] held_arb_eligible,
     output logic                      arb_out_valid,
     input  logic                      arb_out_ready,
-    output wz_mem_req_t               arb_out_req
+    output wz_mem_req_t               arb_out_req,
+    output logic                      arb_corrected
 );
 
   // ===========================================================================
@@ -29,10 +30,26 @@ module wz_mem_arb
 
   // The request is registered before arbitration, so the client ready comes
   // from a flop and not from the ID lookup and the grant.
-  logic        [CLIENTS-1:0] held_valid_q;
-  wz_mem_req_t [CLIENTS-1:0] held_req_q;
-  logic        [CLIENTS-1:0] held_load;
-  logic        [CLIENTS-1:0] held_take;
+  localparam int unsigned ReqW = $bits(wz_mem_req_t);
+  localparam int unsigned ReqChkW = secded_check_w(ReqW);
+
+  logic        [CLIENTS-1:0]              held_valid_q;
+  wz_mem_req_t [CLIENTS-1:0]              held_req_q;
+  logic        [CLIENTS-1:0]              held_load;
+  logic        [CLIENTS-1:0]              held_take;
+  wz_mem_req_t [CLIENTS-1:0]              held_copy_q;
+  logic        [CLIENTS-1:0][ReqChkW-1:0] held_check_q;
+  logic        [CLIENTS-1:0][ReqChkW-1:0] copy_check_q;
+  wz_mem_req_t [CLIENTS-1:0]              held_fixed;
+  wz_mem_req_t [CLIENTS-1:0]              copy_fixed;
+  logic        [CLIENTS-1:0]              held_single;
+  logic        [CLIENTS-1:0]              held_double;
+  logic        [CLIENTS-1:0]              copy_single;
+  logic        [CLIENTS-1:0]              copy_double;
+  logic        [CLIENTS-1:0]              held_clean;
+  logic        [CLIENTS-1:0]              held_scrub;
+  wz_mem_req_t [CLIENTS-1:0]              store_req;
+  logic        [CLIENTS-1:0][ReqChkW-1:0] store_check;
 
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
@@ -55,14 +72,66 @@ module wz_mem_arb
     end
   end
 
+  // The request is held twice, each copy under its own SECDED code. Only the
+  // zero-syndrome test lies in the grant path. A held request that fails it is
+  // not eligible for one cycle while both copies are rewritten from the copy
+  // that decodes, and the correction is counted.
+  for (genvar c = 0; c < CLIENTS; c++) begin : g_code
+    wz_secded_enc #(
+        .DATA_W(ReqW)
+    ) u_encode (
+        .enc_data (store_req[c]),
+        .enc_check(store_check[c])
+    );
+
+    wz_secded_dec #(
+        .DATA_W(ReqW)
+    ) u_held_decode (
+        .dec_data      (held_req_q[c]),
+        .dec_check     (held_check_q[c]),
+        .dec_data_fixed(held_fixed[c]),
+        .dec_single    (held_single[c]),
+        .dec_double    (held_double[c])
+    );
+
+    wz_secded_dec #(
+        .DATA_W(ReqW)
+    ) u_copy_decode (
+        .dec_data      (held_copy_q[c]),
+        .dec_check     (copy_check_q[c]),
+        .dec_data_fixed(copy_fixed[c]),
+        .dec_single    (copy_single[c]),
+        .dec_double    (copy_double[c])
+    );
+
+    assign held_clean[c] = !held_single[c] && !held_double[c] && !copy_single[c] && !copy_double[c];
+    assign held_scrub[c] = held_valid_q[c] && !held_clean[c];
+    assign store_req[c]  = held_load[c] ? client_arb_req[c] : (held_double[c] ? copy_fixed[c] : held_fixed[c]);
+  end
+
   always_ff @(posedge clk) begin
     for (int c = 0; c < CLIENTS; c++) begin
-      if (held_load[c]) begin
-        held_req_q[c] <= client_arb_req[c];
+      if (held_load[c] || held_scrub[c]) begin
+        held_req_q[c]   <= store_req[c];
+        held_copy_q[c]  <= store_req[c];
+        held_check_q[c] <= store_check[c];
+        copy_check_q[c] <= store_check[c];
       end
     end
   end
 
+  // Both copies failing lies outside the fault model and is not counted
+  logic corrected_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corrected_q <= 1'b0;
+    end else begin
+      corrected_q <= |(held_scrub & ~(held_double & copy_double));
+    end
+  end
+
+  assign arb_corrected  = corrected_q;
   assign arb_held_valid = held_valid_q;
   assign arb_held_req   = held_req_q;
 
@@ -76,7 +145,7 @@ module wz_mem_arb
   logic [ClientW-1:0] grant;
   logic               grant_take;
 
-  assign eligible = held_valid_q & held_arb_eligible;
+  assign eligible = held_valid_q & held_clean & held_arb_eligible;
 
   always_comb begin
     grant_valid = 1'b0;
@@ -111,5 +180,16 @@ module wz_mem_arb
 
   assign arb_out_valid = arb_active && grant_valid;
   assign arb_out_req   = held_req_q[grant];
+
+`ifndef SYNTHESIS
+
+  // Testbench access by hierarchical call: copy 0 is the request the grant reads
+  function automatic void inject_error(input int unsigned client, input int unsigned copy,
+                                       input logic [ReqW-1:0] flip_mask);
+    if (copy == 0) held_req_q[client] = held_req_q[client] ^ flip_mask;
+    else held_copy_q[client] = held_copy_q[client] ^ flip_mask;
+  endfunction
+
+`endif
 
 endmodule

@@ -101,6 +101,7 @@ module wz_mem_if
     output logic          [7:0] mem_ctrl_bytes_read,
     output logic          [7:0] mem_ctrl_bytes_written,
     output logic                mem_ctrl_ecc_corrected,
+    output logic          [1:0] mem_ctrl_req_corrected,
     output logic                mem_ctrl_idle
 );
 
@@ -214,6 +215,7 @@ module wz_mem_if
       .rd_fault_ready    (rd_fault_ready),
       .rd_fault          (rd_fault),
       .rd_beat_done      (rd_beat_done),
+      .rd_req_corrected  (mem_ctrl_req_corrected[0]),
       .rd_idle           (rd_idle)
   );
 
@@ -249,6 +251,7 @@ module wz_mem_if
       .wr_fault_ready    (wr_fault_ready),
       .wr_fault          (wr_fault),
       .wr_ecc_corrected  (mem_ctrl_ecc_corrected),
+      .wr_req_corrected  (mem_ctrl_req_corrected[1]),
       .wr_idle           (wr_idle)
   );
 

@@ -30,6 +30,7 @@ module wz_mem_rd
     input  logic                           rd_fault_ready,
     output wz_fault_rec_t                  rd_fault,
     output logic                           rd_beat_done,
+    output logic                           rd_req_corrected,
     output logic                           rd_idle
 );
 
@@ -179,7 +180,8 @@ module wz_mem_rd
       .held_arb_eligible(eligible),
       .arb_out_valid    (grant_valid),
       .arb_out_ready    (addr_in_ready),
-      .arb_out_req      (push_req)
+      .arb_out_req      (push_req),
+      .arb_corrected    (rd_req_corrected)
   );
 
   assign push_valid = grant_valid && addr_in_ready;

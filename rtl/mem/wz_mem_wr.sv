@@ -38,6 +38,7 @@ module wz_mem_wr
     input  logic                           wr_fault_ready,
     output wz_fault_rec_t                  wr_fault,
     output logic                           wr_ecc_corrected,
+    output logic                           wr_req_corrected,
     output logic                           wr_idle
 );
 
@@ -223,7 +224,8 @@ module wz_mem_wr
       .held_arb_eligible(eligible),
       .arb_out_valid    (grant_valid),
       .arb_out_ready    (addr_in_ready),
-      .arb_out_req      (push_req)
+      .arb_out_req      (push_req),
+      .arb_corrected    (wr_req_corrected)
   );
 
   assign push_valid = grant_valid && addr_in_ready;

@@ -90,6 +90,7 @@ module wz_mem_if_tb;
   logic          [           7:0] bytes_read;
   logic          [           7:0] bytes_written;
   logic                           ecc_corrected;
+  logic          [           1:0] req_corrected;
   logic                           idle;
 
   // Reset-done flag, as the top level's reset synchronizer gives it
@@ -190,6 +191,7 @@ module wz_mem_if_tb;
       .mem_ctrl_bytes_read   (bytes_read),
       .mem_ctrl_bytes_written(bytes_written),
       .mem_ctrl_ecc_corrected(ecc_corrected),
+      .mem_ctrl_req_corrected(req_corrected),
       .mem_ctrl_idle         (idle)
   );
 
@@ -966,6 +968,51 @@ module wz_mem_if_tb;
   end
 
   // ===========================================================================
+  // Request register injection
+  // ===========================================================================
+
+  // One or two bits of one copy of a held request, in its first cycle held, so that
+  // the grant never reads it before the check
+  localparam int unsigned ReqW = $bits(wz_mem_req_t);
+
+  logic        [1:0][Clients-1:0] req_held_seen;
+  int unsigned                    req_inject_count;
+  int unsigned                    req_corrected_seen;
+
+  function automatic logic [ReqW-1:0] req_flip();
+    logic [ReqW-1:0] mask;
+    int unsigned     position;
+    position = $urandom_range(ReqW - 2);
+    mask = '0;
+    mask[position] = 1'b1;
+    if ($urandom_range(1) == 1) mask[position+1] = 1'b1;
+    return mask;
+  endfunction
+
+  always @(posedge clk) begin
+    req_held_seen[0] <= u_dut.u_rd.u_arb.held_valid_q;
+    req_held_seen[1] <= u_dut.u_wr.u_arb.held_valid_q;
+    if (rst_n) begin
+      req_corrected_seen += int'(req_corrected[0]) + int'(req_corrected[1]);
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && inject_on) begin
+      for (int c = 0; c < Clients; c++) begin
+        if (u_dut.u_rd.u_arb.held_valid_q[c] && !req_held_seen[0][c] && $urandom_range(99) < 10) begin
+          u_dut.u_rd.u_arb.inject_error(c, $urandom_range(1), req_flip());
+          req_inject_count++;
+        end
+        if (u_dut.u_wr.u_arb.held_valid_q[c] && !req_held_seen[1][c] && $urandom_range(99) < 10) begin
+          u_dut.u_wr.u_arb.inject_error(c, $urandom_range(1), req_flip());
+          req_inject_count++;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
   // Stimulus
   // ===========================================================================
 
@@ -1050,6 +1097,8 @@ module wz_mem_if_tb;
     inject_double_count = 0;
     inject_double_seen = 0;
     corrected_seen = 0;
+    req_inject_count = 0;
+    req_corrected_seen = 0;
     foreach (inject_double_left[id]) inject_double_left[id] = 0;
     bytes_read_seen = 0;
     bytes_written_seen = 0;
@@ -1114,6 +1163,8 @@ module wz_mem_if_tb;
     check(inject_double_seen == inject_double_count, $sformatf(
           "beats written with no strobe %0d, double-bit errors injected %0d", inject_double_seen,
           inject_double_count));
+    check(req_inject_count != 0 && req_corrected_seen == req_inject_count, $sformatf(
+          "request registers: %0d flips, %0d corrections", req_inject_count, req_corrected_seen));
     check(bytes_read_dut == bytes_read_seen, $sformatf(
           "bytes read %0d expected %0d", bytes_read_dut, bytes_read_seen));
     check(bytes_written_dut == bytes_written_seen, $sformatf(
@@ -1122,6 +1173,8 @@ module wz_mem_if_tb;
              merged_beats, faults_seen);
     $display("write buffer: %0d single-bit errors corrected, %0d double-bit errors written with no strobe",
              corrected_seen, inject_double_seen);
+    $display("request registers: %0d one- or two-bit flips in one copy, %0d corrections", req_inject_count,
+             req_corrected_seen);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
       $fatal(1, "wz_mem_if_tb failed");
