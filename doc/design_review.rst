@@ -220,11 +220,12 @@ status column gives the state of the covering test or run.
        whether this release builds it.
      - The injection scenes named in the protection table of the interface
        specification, ``unit-front`` store ECC, ``unit-cache`` protect cases,
-       ``unit-order`` parity cases, ``unit-mem`` write-buffer injection,
-       ``unit-common`` voted register and duplicated RAM
-     - open: the HiZ queue, the order ring's per-slot flags, the HiZ and
-       tile-table tags and the memory request queues have no code and no
-       injection hook. The line-access unit map, the fill buffer, the depth
+       ``unit-order`` parity cases, ``unit-mem`` write-buffer and
+       request-register injection, ``unit-common`` voted register, duplicated
+       RAM and protected FIFO
+     - open: the order ring's per-slot flags and the HiZ and tile-table tags
+       have no code and no injection hook, and the address registers behind
+       the memory request registers have no code. The line-access unit map, the fill buffer, the depth
        cache's write buffer and the miss tracker are parity only. The
        line-access unit map, the depth cache's write buffer, the surface
        table, the late-slot identity copy and the encoder field buffer have

@@ -1655,12 +1655,16 @@ cache's fill and write-back path.
      - ``inj_dc_queue_single``, ``inj_dc_queue_entry``,
        ``inj_dc_queue_entry_double``
    * - HiZ queue
-     - SECDED (72,64) per word, tile fields in a word of their own
-     - Tile field of the descriptor
-     - As for the packet store
+     - SECDED (72,64) per 64-bit word, and the tile, packet and marker fields
+       held a second time under a code of their own
+     - The second copy of the tile fields
+     - The tile's HiZ record takes the poison code and its state is set to
+       RAW. A descriptor goes on poisoned, so its quads are reported with the
+       poisoned flag. A marker is rebuilt from the copy and counted as
+       corrected. The record address is ``hiz_base + 4 * index``.
      - 12
-     - not built
-     - none
+     - built
+     - ``inj_hiz_queue_single``, ``inj_hiz_queue_double``
    * - Depth-cache tags
      - Tile identity held twice, each copy with its own parity bit
      - The copy of the identity that passes its check
@@ -1741,13 +1745,14 @@ cache's fill and write-back path.
      - 13
      - built
      - ``inj_wbuf_single``, ``inj_wbuf_double``
-   * - Memory request queues
-     - SECDED (72,64) per word, request identity under its own code
-     - The request (requester, object, tile)
-     - As for the write buffer
-     - 13
-     - not built
-     - none
+   * - Memory request registers, one per requester and direction
+     - The request held twice, each copy under its own SECDED code
+     - Not applicable
+     - None within the fault model, because a copy that cannot be corrected
+       is rewritten from the other and counted as corrected
+     - None
+     - built
+     - ``inj_mem_req_single``, ``inj_mem_req_double``
    * - Draw-state table
      - Each entry held three times and voted bit by bit. A copy that
        disagrees with the vote is rewritten from it in the next cycle and
@@ -1799,10 +1804,34 @@ word also holds a copy of those fields under a code of its own. The copy then
 names the tile and the entry, the quads release the pins that the packet took,
 and the tile is poisoned.
 
-An error in both copies of a tag identity, in both the early result and the
-identity copy of one late slot, in the ID and last-flag code of a
-write-buffer beat, or in all three codes of a queue word, is outside the fault
-model. The block then logs the fault with the tile fields at 0, and a queue
+A HiZ queue word is checked in the same way when it becomes the head of the
+queue. A word whose body cannot be corrected takes its tile, packet and
+marker fields from the second copy. The operation then poisons its tile in
+the record pipeline as an uncorrectable record would, and its record carries
+cause 12. A descriptor goes on to the depth cache poisoned rather than
+dropped, because HiZ drops a packet only as a cull, which is counted and
+reported to the tile front. A HiZ queue word whose body and copy both fail
+lies outside the fault model.
+
+A memory request is held in its requester's register twice, each copy under
+its own SECDED code. A request that fails the zero-syndrome test is not
+granted for one cycle while both copies are rewritten from the copy that
+decodes, and the correction is counted in COUNTER 8. The response of the write
+buffer would need a path that answers a request that was never issued with
+error beats, and the request fits twice in fewer flops than that path would
+take. The address stage, the burst splitter and the AR and AW
+registers behind the request registers carry no code in this release, so an
+upset there sends a request to a wrong address undetected.
+
+The HiZ and tile-table tags carry no code in this release. They are flops
+read by several ports at computed indices, and a code on each of those reads
+would enlarge the HiZ unit, which does not yet finish synthesis, so the code
+is left for the move of the tags behind a RAM wrapper.
+
+An error in both copies of a tag identity or of a memory request, in both the
+early result and the identity copy of one late slot, in the ID and last-flag
+code of a write-buffer beat, or in all three codes of a queue word, is outside
+the fault model. The block then logs the fault with the tile fields at 0, and a queue
 word that fails all three leaves its entry pinned until reset. The same bit
 flipped in two copies of a draw-state or surface entry is outside the fault
 model as well, and it is neither corrected nor detected.

@@ -316,6 +316,14 @@ S3     wz_hiz_pipe       Range from the tile front, forwarding, test and update 
 S4     wz_hiz_pipe       SECDED encode, record write, descriptor, cull and counters
 =====  ================  ===========================================================
 
+The queue is a ``wz_fifo_ram_ecc``, the RAM FIFO whose words carry SECDED
+(72,64) and a second copy of the tile, packet and marker fields under a code
+of their own. Only the zero-syndrome test lies in the head path. A failing
+head is withheld for one cycle while its decoded copy is registered, so a
+bypassed hit never passes the check and its latency is unchanged. A corrected
+word is counted when its operation leaves S4, and an uncorrectable one poisons
+its tile at S3 as an uncorrectable record does.
+
 A descriptor enters L0 in the cycle after its packet is accepted and reaches S3
 no earlier than five cycles later, which is the cycle in which the tile front
 delivers its range. The range is therefore always waiting when the descriptor
@@ -971,7 +979,10 @@ to 47) and HiZ (48 to 63). It builds addresses from
 the active surface table, splits objects into INCR bursts of at most 16 beats
 that do not cross 4 KB, steers read data by ID, merges partial writes of one
 beat, and captures every error response into a fault record while flagging the
-requester. The write buffer holds each beat with a SECDED code per 64-bit word
+requester. Each requester's request register holds the request twice, each
+copy under its own SECDED code, and a request that fails the check is rewritten
+from the copy that decodes before it can be granted. The write buffer holds
+each beat with a SECDED code per 64-bit word
 and its strobes, and the request ID and last flag under a code of their own.
 The decode has its own stage before the AXI register, and the buffer with its
 codes is the module ``wz_mem_wbuf``. A beat whose data cannot

@@ -410,6 +410,9 @@ codec_field double     tile is poisoned, cause 13 with the tile's first byte add
 wbuf double            The first write-back beat of the tile keeps the bytes memory held and
                        the rest of the tile is written, cause 13 with the tile's first byte
                        address and draw index 0
+hiz_queue double       As for a HiZ record error: the packet's quads and the later quads of
+                       its tile poisoned, cause 12 with the tile's HiZ record address
+mem_req double         As for a single-bit error, because the other copy decodes
 =====================  =====================================================================
 
 The ``map_free`` flip lands in one copy of the free-path unit map word that is
@@ -428,6 +431,13 @@ write buffer that carries a depth-cache ID, on data bits 0 and 1 of its first
 must be the only tile drawn between the flushes around the injection, so that
 its write-back is the first one after it. The testbench has no target yet for
 ``dc_tag`` and ``draw_state``, whose hooks are not in this release.
+
+The ``hiz_queue`` flip lands on bits 0 and 1 of the body of the HiZ queue head
+that holds the victim's descriptor, while the descriptor waits there for its
+line fill, so the victim must miss in HiZ. Its detection is the pop of that
+head. The ``mem_req`` flip lands in the first copy of the depth cache's read
+request register, in the first cycle that the register holds a request for
+the victim tile, so the victim must be a raw tile that the depth cache fills.
 
 A store victim must hold raw data written no later than the last flush and
 must not be cullable, because its dirty data is dropped and an entry that HiZ

@@ -11,3 +11,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/wz_top.sv" -match "*unit_ctrl_count_inc*
 
 // The reset-done flag samples the synchronized reset one edge after it releases, by design
 lint_off -rule SYNCASYNCNET -file "*rtl/common/wz_sync_reset.sv" -match "*sync_stage2_q*"
+
+// The testbench flips the held request copies through the arbiter's own injection function
+lint_off -rule MULTIDRIVEN -file "*rtl/mem/wz_mem_arb.sv" -match "*held_*_q*"

@@ -34,10 +34,10 @@ module wz_fifo_ram_ecc #(
   localparam int unsigned KeyChkW = wz_pkg::secded_check_w(KEY_W);
 
   typedef struct packed {
-    logic [KeyChkW-1:0]              key_check;
-    logic [KEY_W-1:0]                key;
-    logic [Words-1:0][WordChkW-1:0]  word_check;
-    logic [Words-1:0][63:0]          word;
+    logic [KeyChkW-1:0]             key_check;
+    logic [KEY_W-1:0]               key;
+    logic [Words-1:0][WordChkW-1:0] word_check;
+    logic [Words-1:0][63:0]         word;
   } coded_t;
 
   // ===========================================================================

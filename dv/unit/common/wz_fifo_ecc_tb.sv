@@ -86,16 +86,16 @@ module wz_fifo_ecc_tb;
     FlipBothTwo
   } flip_e;
 
-  logic [Width-1:0] expect_data[$];
-  logic [ KeyW-1:0] expect_key [$];
-  int unsigned      sent;
-  int unsigned      received;
-  int unsigned      seen_fixed;
-  int unsigned      seen_body_lost;
-  int unsigned      seen_key_lost;
-  flip_e            head_flip;
-  bit               head_flipped;
-  int unsigned      held_cycles;
+  logic        [Width-1:0] expect_data    [$];
+  logic        [ KeyW-1:0] expect_key     [$];
+  int unsigned             sent;
+  int unsigned             received;
+  int unsigned             seen_fixed;
+  int unsigned             seen_body_lost;
+  int unsigned             seen_key_lost;
+  flip_e                   head_flip;
+  bit                      head_flipped;
+  int unsigned             held_cycles;
 
   function automatic logic [Width-1:0] random_data();
     logic [Width-1:0] value;
@@ -125,7 +125,7 @@ module wz_fifo_ecc_tb;
         body_mask[bit_a] = 1'b1;
         body_mask[bit_a+1] = 1'b1;
       end
-      FlipKeyOne: key_mask[$urandom_range(KeyW - 1)] = 1'b1;
+      FlipKeyOne:  key_mask[$urandom_range(KeyW-1)] = 1'b1;
       FlipKeyTwo: begin
         bit_a = $urandom_range(KeyW - 2);
         key_mask[bit_a] = 1'b1;
@@ -144,21 +144,21 @@ module wz_fifo_ecc_tb;
   endtask
 
   initial begin
-    rst_n     = 1'b0;
-    in_valid  = 1'b0;
-    out_ready = 1'b0;
-    in_data   = '0;
-    in_key    = '0;
-    passed    = 0;
-    failed    = 0;
-    sent      = 0;
-    received  = 0;
-    seen_fixed = 0;
+    rst_n          = 1'b0;
+    in_valid       = 1'b0;
+    out_ready      = 1'b0;
+    in_data        = '0;
+    in_key         = '0;
+    passed         = 0;
+    failed         = 0;
+    sent           = 0;
+    received       = 0;
+    seen_fixed     = 0;
     seen_body_lost = 0;
-    seen_key_lost = 0;
-    head_flipped = 1'b0;
-    head_flip = FlipNone;
-    held_cycles = 0;
+    seen_key_lost  = 0;
+    head_flipped   = 1'b0;
+    head_flip      = FlipNone;
+    held_cycles    = 0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     @(posedge clk);
@@ -183,8 +183,7 @@ module wz_fifo_ecc_tb;
       @(posedge clk);
       #1;
     end
-    $display("%0d words, %0d fixed, %0d body lost, %0d key lost", received, seen_fixed, seen_body_lost,
-             seen_key_lost);
+    $display("%0d words, %0d fixed, %0d body lost, %0d key lost", received, seen_fixed, seen_body_lost, seen_key_lost);
     check(seen_fixed > 0 && seen_body_lost > 0 && seen_key_lost > 0, "every outcome seen");
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
@@ -224,9 +223,9 @@ module wz_fifo_ecc_tb;
           check(out_body_lost && out_key_lost, "both losses not flagged");
         end
       endcase
-      seen_fixed     += int'(out_fixed);
+      seen_fixed += int'(out_fixed);
       seen_body_lost += int'(out_body_lost);
-      seen_key_lost  += int'(out_key_lost);
+      seen_key_lost += int'(out_key_lost);
       head_flipped = 1'b0;
       head_flip    = FlipNone;
     end

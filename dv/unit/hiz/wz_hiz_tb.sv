@@ -1079,10 +1079,15 @@ module wz_hiz_tb;
     surfaces[1].tiles_y_log2 = 4'd3;
     surfaces[1].hiz_base = HizBase1;
     surfaces[1].clear_depth = 32'h0000_8000;
+    surfaces[2].format = FMT_D24S8;
+    surfaces[2].tiles_x_log2 = 4'd2;
+    surfaces[2].tiles_y_log2 = 4'd2;
+    surfaces[2].hiz_base = HizBase2;
+    surfaces[2].clear_depth = 32'h00FF_FFFF;
     for (int d = 0; d < DRAW_STATES; d++) draw_states[d] = random_draw(d % 2);
 
     // Memory records and tile states: some raw with real ranges, some cleared
-    for (int s = 0; s < 2; s++) begin
+    for (int s = 0; s < 3; s++) begin
       int unsigned tiles;
       tiles = 1 << (surfaces[s].tiles_x_log2 + surfaces[s].tiles_y_log2);
       for (int i = 0; i < tiles; i++) begin
@@ -1216,6 +1221,48 @@ module wz_hiz_tb;
       end else begin
         check(0, "tile (0,0) resident for the error test");
       end
+    end
+
+    // Phase 4b: queue word errors on descriptors that wait at the queue head for their line fill
+    begin
+      int unsigned corrected_before;
+      int unsigned faults_before;
+      int unsigned updates_before;
+      int unsigned index;
+      corrected_before = corrected_count;
+      faults_before = faults_seen.size();
+      queue_flip(2, 0, 0, 2'b01);
+      send_desc(2, 0, 0, 0, 16'h4000, 16'h100);
+      drain(2000);
+      check(queue_flips == 1, "single-bit queue flip applied");
+      check(corrected_count == corrected_before + 1, "single-bit queue error corrected and counted");
+      check(faults_seen.size() == faults_before, "single-bit queue error logs no fault");
+
+      // The victim's line is installed in the model first, so that only its own record is poisoned
+      index = spec_index(2, 2, 2, 2);
+      model_touch(2, index, 1'b0);
+      model[tile_key(2, index)].lo = 16'hFFFF;
+      model[tile_key(2, index)].hi = 16'h0000;
+      model[tile_key(2, index)].seq_valid = 0;
+      updates_before = updates_seen.size();
+      queue_flip(2, 2, 2, 2'b11);
+      send_desc(2, 2, 2, 3, 16'h4000, 16'h100);
+      drain(2000);
+      check(queue_flips == 2, "double-bit queue flip applied");
+      check(faults_seen.size() == faults_before + 1, "double-bit queue error logs one fault record");
+      if (faults_seen.size() == faults_before + 1) begin
+        check(faults_seen[$].cause == FAULT_ECC_STORE && faults_seen[$].surface == 2 && faults_seen[$].tile_x == 2 &&
+                faults_seen[$].tile_y == 2 && faults_seen[$].draw_idx == 3 &&
+                faults_seen[$].addr == HizBase2 + ADDR_W'(4 * index),
+              $sformatf("queue fault record names the tile: cause %0d surface %0d tile %0d,%0d draw %0d addr %0h",
+                        faults_seen[$].cause, faults_seen[$].surface, faults_seen[$].tile_x,
+                        faults_seen[$].tile_y, faults_seen[$].draw_idx, faults_seen[$].addr));
+        check(fault_cycles[$] >= queue_flip_pop_cycle && fault_cycles[$] - queue_flip_pop_cycle <= 64, $sformatf(
+              "queue fault logged within 64 cycles of the pop (%0d)", fault_cycles[$] - queue_flip_pop_cycle));
+      end
+      check(updates_seen.size() == updates_before + 1 && updates_seen[$].state == TSTATE_RAW &&
+              updates_seen[$].surface == 2 && updates_seen[$].tile_x == 2 && updates_seen[$].tile_y == 2,
+            "tile of the failed queue word set to RAW");
     end
 
     // Phase 5: fill error poisons only the requesting tile, write-back error keeps the line
@@ -1491,6 +1538,43 @@ module wz_hiz_tb;
     end
     return 32'hFFFF_FFFF;
   endfunction
+
+  // A queue flip is armed for one tile and lands on the body of the head that holds its descriptor
+  bit          queue_flip_armed = 1'b0;
+  int unsigned queue_flip_surface;
+  int unsigned queue_flip_x;
+  int unsigned queue_flip_y;
+  logic [1:0]  queue_flip_mask;
+  int unsigned queue_flips = 0;
+  bit          queue_flip_wait = 1'b0;
+  longint unsigned queue_flip_pop_cycle;
+
+  task automatic queue_flip(input int unsigned surface, input int unsigned x, input int unsigned y,
+                            input logic [1:0] mask);
+    queue_flip_surface = surface;
+    queue_flip_x       = x;
+    queue_flip_y       = y;
+    queue_flip_mask    = mask;
+    queue_flip_armed   = 1'b1;
+  endtask
+
+  always @(negedge clk) begin
+    if (queue_flip_armed && u_dut.u_queue.coded_valid && u_dut.queue_key.kind == OP_DESC &&
+        32'(u_dut.queue_key.tile.surface) == queue_flip_surface && 32'(u_dut.queue_key.tile.tile_x) == queue_flip_x &&
+        32'(u_dut.queue_key.tile.tile_y) == queue_flip_y) begin
+      u_dut.u_queue.inject_error(384'(queue_flip_mask), '0);
+      queue_flip_armed = 1'b0;
+      queue_flip_wait  = 1'b1;
+      queue_flips++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (queue_flip_wait && u_dut.u_queue.coded_pop) begin
+      queue_flip_pop_cycle = cycle;
+      queue_flip_wait      = 1'b0;
+    end
+  end
 
   task automatic inject(input int unsigned line, input int unsigned slot, input logic [38:0] flip);
     case (slot)
