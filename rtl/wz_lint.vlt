@@ -14,3 +14,6 @@ lint_off -rule SYNCASYNCNET -file "*rtl/common/wz_sync_reset.sv" -match "*sync_s
 
 // The testbench flips the held request copies through the arbiter's own injection function
 lint_off -rule MULTIDRIVEN -file "*rtl/mem/wz_mem_arb.sv" -match "*held_*_q*"
+
+// The testbench flips the head word of a RAM FIFO through its injection function
+lint_off -rule MULTIDRIVEN -file "*rtl/common/wz_fifo_ram.sv" -match "*buffer_q*"

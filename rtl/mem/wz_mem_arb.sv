@@ -105,8 +105,18 @@ module wz_mem_arb
     );
 
     assign held_clean[c] = !held_single[c] && !held_double[c] && !copy_single[c] && !copy_double[c];
-    assign held_scrub[c] = held_valid_q[c] && !held_clean[c];
     assign store_req[c]  = held_load[c] ? client_arb_req[c] : (held_double[c] ? copy_fixed[c] : held_fixed[c]);
+  end
+
+  // One request is rewritten per cycle, so that each correction is counted
+  always_comb begin
+    held_scrub = '0;
+    for (int c = CLIENTS - 1; c >= 0; c--) begin
+      if (held_valid_q[c] && !held_clean[c]) begin
+        held_scrub    = '0;
+        held_scrub[c] = 1'b1;
+      end
+    end
   end
 
   always_ff @(posedge clk) begin

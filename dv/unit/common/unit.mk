@@ -53,7 +53,7 @@ unit-common:
 	$(call unit_common_sim,fifo_ram2,wz_fifo_tb,-GUSE_RAM=1 -GDEPTH=2,$(UNIT_COMMON_FIFO))
 	$(call unit_common_sim,fifo_ram3,wz_fifo_tb,-GUSE_RAM=1 -GDEPTH=3,$(UNIT_COMMON_FIFO))
 	$(call unit_common_sim,fifo_ram16,wz_fifo_tb,-GUSE_RAM=1 -GDEPTH=16,$(UNIT_COMMON_FIFO))
-	$(call unit_common_sim,fifo_ecc,wz_fifo_ecc_tb,-Wno-MULTIDRIVEN,$(UNIT_COMMON_FIFO_ECC))
+	$(call unit_common_sim,fifo_ecc,wz_fifo_ecc_tb,,$(UNIT_COMMON_FIFO_ECC))
 	$(call unit_common_sim,vote,wz_vote_tb,,rtl/common/wz_ram_1r1w.sv rtl/common/wz_ram_dup.sv \
 	  rtl/common/wz_vote_reg.sv $(UNIT_COMMON_TB)/wz_vote_tb.sv)
 	$(call unit_common_sim,clocking,wz_clocking_tb,,rtl/common/wz_sync_reset.sv rtl/common/wz_clock_gate.sv \

@@ -1559,7 +1559,7 @@ module wz_hiz_tb;
   endtask
 
   always @(negedge clk) begin
-    if (queue_flip_armed && u_dut.u_queue.coded_valid && u_dut.queue_key.kind == OP_DESC &&
+    if (queue_flip_armed && u_dut.u_queue.coded_valid && u_dut.queue_key.kind == wz_hiz_pkg::OP_DESC &&
         32'(u_dut.queue_key.tile.surface) == queue_flip_surface && 32'(u_dut.queue_key.tile.tile_x) == queue_flip_x &&
         32'(u_dut.queue_key.tile.tile_y) == queue_flip_y) begin
       u_dut.u_queue.inject_error(384'(queue_flip_mask), '0);
