@@ -1040,6 +1040,32 @@ frame figures were unchanged by the change: perf_frame_layers_d24s8 ran at
 and planar_traffic_d24s8_4x and perf_frame_planar_d32fs8 both measured 26.1%
 compressed traffic before and after.
 
+9.4 HiZ queue and memory request register scenes
+------------------------------------------------
+
+The HiZ queue and memory request register scenes were run by the runner of
+``make test-top`` on a testbench that ``make tb-build`` built from the RTL of
+this release, together with every hiz_* and ttab_* scene and the inj_hiz,
+inj_ttab and inj_wbuf scenes. The results are listed in the following table.
+
+=========================  ======  ==================================================
+Scene                      Result  Reason
+=========================  ======  ==================================================
+inj_hiz_queue_single       pass    COUNTER 8 reads 1, no output change
+inj_hiz_queue_double       pass    Record in 7 cycles of the pop of the failing head,
+                                   the tile's later quads poisoned
+inj_mem_req_single         pass    COUNTER 8 reads 1, no output change
+inj_mem_req_double         pass    Corrected from the second copy, COUNTER 8 reads 1,
+                                   no output change
+hiz_occluders_order_4x     fail    The cull target, as listed in the known issues
+=========================  ======  ==================================================
+
+Every other scene of the run passed. ``make unit-common`` checks the protected
+RAM FIFO alone with one- and two-bit flips in the body and the key of random
+heads, and ``make unit-mem`` flips one or two bits of one copy of random held
+requests of both directions and requires every one to be counted as
+corrected, with every address and data beat exact.
+
 ==============================================================================
 10 Performance Scenes and Probes
 ==============================================================================
