@@ -23,6 +23,7 @@ module wz_hiz_tb;
   localparam logic [ADDR_W-1:0] HizBase1 = 40'h00_0002_0000;
   localparam logic [ADDR_W-1:0] HizBase2 = 40'h00_0003_0000;
   localparam logic [ADDR_W-1:0] HizBase3 = 40'h00_0004_0000;
+  localparam logic [ADDR_W-1:0] HizBaseQueue = 40'h00_0005_0000;
   localparam int unsigned HizTagW = SURF_IDX_W + wz_hiz_pkg::LINE_INDEX_W - $clog2(Entries / 64);
   localparam int unsigned InvalTries = 4;
 
@@ -1082,7 +1083,7 @@ module wz_hiz_tb;
     surfaces[2].format = FMT_D24S8;
     surfaces[2].tiles_x_log2 = 4'd2;
     surfaces[2].tiles_y_log2 = 4'd2;
-    surfaces[2].hiz_base = HizBase2;
+    surfaces[2].hiz_base = HizBaseQueue;
     surfaces[2].clear_depth = 32'h00FF_FFFF;
     for (int d = 0; d < DRAW_STATES; d++) draw_states[d] = random_draw(d % 2);
 
@@ -1253,7 +1254,7 @@ module wz_hiz_tb;
       if (faults_seen.size() == faults_before + 1) begin
         check(faults_seen[$].cause == FAULT_ECC_STORE && faults_seen[$].surface == 2 && faults_seen[$].tile_x == 2 &&
                 faults_seen[$].tile_y == 2 && faults_seen[$].draw_idx == 3 &&
-                faults_seen[$].addr == HizBase2 + ADDR_W'(4 * index),
+                faults_seen[$].addr == HizBaseQueue + ADDR_W'(4 * index),
               $sformatf("queue fault record names the tile: cause %0d surface %0d tile %0d,%0d draw %0d addr %0h",
                         faults_seen[$].cause, faults_seen[$].surface, faults_seen[$].tile_x,
                         faults_seen[$].tile_y, faults_seen[$].draw_idx, faults_seen[$].addr));
