@@ -1064,7 +1064,11 @@ Every other scene of the run passed. ``make unit-common`` checks the protected
 RAM FIFO alone with one- and two-bit flips in the body and the key of random
 heads, and ``make unit-mem`` flips one or two bits of one copy of random held
 requests of both directions and requires every one to be counted as
-corrected, with every address and data beat exact.
+corrected, with every address and data beat exact. ``make unit-hiz`` flips
+one and then two bits of the queue head that holds a descriptor waiting for
+its line fill, and requires one count for the first and, for the second, a
+cause-12 record naming the tile, its draw index and its HiZ record address
+within 64 cycles of the pop, with the tile's state set to RAW.
 
 ==============================================================================
 10 Performance Scenes and Probes
