@@ -50,6 +50,7 @@ module wz_mem_arb
   logic        [CLIENTS-1:0]              held_scrub;
   wz_mem_req_t [CLIENTS-1:0]              store_req;
   logic        [CLIENTS-1:0][ReqChkW-1:0] store_check;
+  logic        [CLIENTS-1:0][ReqChkW-1:0] store_copy_check;
 
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
@@ -72,6 +73,9 @@ module wz_mem_arb
     end
   end
 
+  // The second copy is held complemented, so that synthesis cannot merge the two
+  // copies into one set of flops.
+  //
   // The request is held twice, each copy under its own SECDED code. Only the
   // zero-syndrome test lies in the grant path. A held request that fails it is
   // not eligible for one cycle while both copies are rewritten from the copy
@@ -82,6 +86,13 @@ module wz_mem_arb
     ) u_encode (
         .enc_data (store_req[c]),
         .enc_check(store_check[c])
+    );
+
+    wz_secded_enc #(
+        .DATA_W(ReqW)
+    ) u_copy_encode (
+        .enc_data (~store_req[c]),
+        .enc_check(store_copy_check[c])
     );
 
     wz_secded_dec #(
@@ -105,7 +116,7 @@ module wz_mem_arb
     );
 
     assign held_clean[c] = !held_single[c] && !held_double[c] && !copy_single[c] && !copy_double[c];
-    assign store_req[c]  = held_load[c] ? client_arb_req[c] : (held_double[c] ? copy_fixed[c] : held_fixed[c]);
+    assign store_req[c]  = held_load[c] ? client_arb_req[c] : (held_double[c] ? ~copy_fixed[c] : held_fixed[c]);
   end
 
   // One request is rewritten per cycle, so that each correction is counted
@@ -123,9 +134,9 @@ module wz_mem_arb
     for (int c = 0; c < CLIENTS; c++) begin
       if (held_load[c] || held_scrub[c]) begin
         held_req_q[c]   <= store_req[c];
-        held_copy_q[c]  <= store_req[c];
+        held_copy_q[c]  <= ~store_req[c];
         held_check_q[c] <= store_check[c];
-        copy_check_q[c] <= store_check[c];
+        copy_check_q[c] <= store_copy_check[c];
       end
     end
   end
