@@ -1746,7 +1746,8 @@ cache's fill and write-back path.
      - built
      - ``inj_wbuf_single``, ``inj_wbuf_double``
    * - Memory request registers, one per requester and direction
-     - The request held twice, each copy under its own SECDED code
+     - The request held twice, the second copy complemented, each copy under
+       its own SECDED code
      - Not applicable
      - None within the fault model, because a copy that cannot be corrected
        is rewritten from the other and counted as corrected
@@ -1814,7 +1815,8 @@ reported to the tile front. A HiZ queue word whose body and copy both fail
 lies outside the fault model.
 
 A memory request is held in its requester's register twice, each copy under
-its own SECDED code. A request that fails the zero-syndrome test is not
+its own SECDED code. The second copy is held complemented, because synthesis
+merges two flops that take the same data under the same enable. A request that fails the zero-syndrome test is not
 granted for one cycle while both copies are rewritten from the copy that
 decodes, and the correction is counted in COUNTER 8. The response of the write
 buffer would need a path that answers a request that was never issued with

@@ -979,8 +979,9 @@ to 47) and HiZ (48 to 63). It builds addresses from
 the active surface table, splits objects into INCR bursts of at most 16 beats
 that do not cross 4 KB, steers read data by ID, merges partial writes of one
 beat, and captures every error response into a fault record while flagging the
-requester. Each requester's request register holds the request twice, each
-copy under its own SECDED code, and a request that fails the check is rewritten
+requester. Each requester's request register holds the request twice, the
+second copy complemented so that synthesis keeps it, each copy under its own
+SECDED code, and a request that fails the check is rewritten
 from the copy that decodes before it can be granted. The write buffer holds
 each beat with a SECDED code per 64-bit word
 and its strobes, and the request ID and last flag under a code of their own.
