@@ -220,14 +220,14 @@ status column gives the state of the covering test or run.
        whether this release builds it.
      - The injection scenes named in the protection table of the interface
        specification, ``unit-front`` store ECC, ``unit-cache`` protect cases,
-       ``unit-order`` parity cases, ``unit-mem`` write-buffer injection,
-       ``unit-common`` voted register and duplicated RAM
-     - open: the HiZ queue, the HiZ and tile-table tags and the memory
-       request queues have no code and no injection hook. The line-access unit map, the fill buffer, the depth
-       cache's write buffer and the miss tracker are parity only. The
-       line-access unit map, the depth cache's write buffer, the surface
-       table and the encoder field buffer have no top-level scene, and ``inj_fill_buf_double`` and
-       ``inj_codec_enc_double`` fail.
+       ``unit-order`` parity and vote cases, ``unit-mem`` write-buffer and
+       request-register injection, ``unit-common`` voted register, duplicated
+       RAM and protected FIFO
+     - open: the HiZ and tile-table tags have no code and no injection hook,
+       and the address registers behind the memory request registers have no
+       code. The line-access unit map and the miss tracker are parity only,
+       with the reason in the protection table. Every other array has its code
+       and a passing top-level injection scene.
 
 The budget review also found that the 14-cycle hit latency holds only if the
 empty HiZ and hit queues are bypassed. The hit-queue bypass is built and the

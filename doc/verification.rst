@@ -447,6 +447,9 @@ wbuf double            The first write-back beat of the tile keeps the bytes mem
 dc_wbuf double         As for codec_enc double, with draw index 0
 miss, miss_entry,      Parity only, so a single-bit error poisons the tile as dc_bank double
 map_line               does, cause 11
+hiz_queue double       As for a HiZ record error: the packet's quads and the later quads of
+                       its tile poisoned, cause 12 with the tile's HiZ record address
+mem_req double         As for a single-bit error, because the other copy decodes
 =====================  =====================================================================
 
 The ``map_free`` flip lands in one copy of the free-path unit map word that is
@@ -474,6 +477,13 @@ word in every requester's line-access copy once its allocation has written
 it, and its detection is the first bank access that names the entry. The
 ``surface`` flip lands in bit B (``bits=B``) of the depth base address in copy
 0 of the named surface entry.
+
+The ``hiz_queue`` flip lands on bits 0 and 1 of the body of the HiZ queue head
+that holds the victim's descriptor, while the descriptor waits there for its
+line fill, so the victim must miss in HiZ. Its detection is the pop of that
+head. The ``mem_req`` flip lands in the first copy of the depth cache's read
+request register, in the first cycle that the register holds a request for
+the victim tile, so the victim must be a raw tile that the depth cache fills.
 
 A store victim must hold raw data written no later than the last flush and
 must not be cullable, because its dirty data is dropped and an entry that HiZ
@@ -1262,6 +1272,37 @@ Before the CTRL write waited for a tile-table line fill, none of the four
 abort_outstanding scenes had a tile-table line fill or a depth fill
 outstanding at the abort write, although their titles said so. Only HiZ line
 fills were in flight.
+
+
+9.7 HiZ queue and memory request register scenes
+------------------------------------------------
+
+The HiZ queue and memory request register scenes were run by the runner of
+``make test-top`` on a testbench that ``make tb-build`` built from the RTL of
+this release, together with every hiz_* and ttab_* scene and the inj_hiz,
+inj_ttab and inj_wbuf scenes. The results are listed in the following table.
+
+=========================  ======  ==================================================
+Scene                      Result  Reason
+=========================  ======  ==================================================
+inj_hiz_queue_single       pass    COUNTER 8 reads 1, no output change
+inj_hiz_queue_double       pass    Record in 7 cycles of the pop of the failing head,
+                                   the tile's later quads poisoned
+inj_mem_req_single         pass    COUNTER 8 reads 1, no output change
+inj_mem_req_double         pass    Corrected from the second copy, COUNTER 8 reads 1,
+                                   no output change
+hiz_occluders_order_4x     fail    The cull target, as listed in the known issues
+=========================  ======  ==================================================
+
+Every other scene of the run passed. ``make unit-common`` checks the protected
+RAM FIFO alone with one- and two-bit flips in the body and the key of random
+heads, and ``make unit-mem`` flips one or two bits of one copy of random held
+requests of both directions and requires every one to be counted as
+corrected, with every address and data beat exact. ``make unit-hiz`` flips
+one and then two bits of the queue head that holds a descriptor waiting for
+its line fill, and requires one count for the first and, for the second, a
+cause-12 record naming the tile, its draw index and its HiZ record address
+within 64 cycles of the pop, with the tile's state set to RAW.
 
 ==============================================================================
 10 Performance Scenes and Probes

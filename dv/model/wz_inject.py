@@ -34,10 +34,12 @@ HIZ_SLOT_BITS = 64
 CODE_WORD_BITS = {"fill_buf": 72}
 
 # Array name, its code and the cause of an uncorrectable error. A "dup" array holds each word twice
-# with a parity bit per copy, so one failing copy is corrected. A "tile parity" array has parity only,
-# so any detected error poisons the tile that the word names. A "vote" array holds each word three
-# times, so any error in one copy is outvoted and counted as corrected. A "spare" array is a copy
-# that is read only when its primary word fails, so an error in it alone changes nothing.
+# with a parity bit per copy, so one failing copy is corrected. A "dup secded" array holds each word
+# twice under SECDED, so a double-bit error in one copy is corrected as well. A "tile parity" array
+# has parity only, so any detected error poisons the tile that the word names. A "vote" array holds
+# each word three times, so any error in one copy is outvoted and counted as corrected. A "spare"
+# array is a copy that is read only when its primary word fails, so an error in it alone changes
+# nothing.
 ARRAYS = {
     "map_free":    ("dup", FAULT_ECC_TAG),
     "dc_tag":      ("dup", FAULT_ECC_TAG),
@@ -58,6 +60,8 @@ ARRAYS = {
     "dc_bank":     ("secded", FAULT_ECC_DCACHE),
     "ttab":        ("secded", FAULT_ECC_TTAB),
     "hiz":         ("secded", FAULT_ECC_HIZ),
+    "hiz_queue":   ("secded", FAULT_ECC_STORE),
+    "mem_req":     ("dup secded", FAULT_WB_ERROR),
     "slot_result": ("parity", FAULT_PARITY_ORDER),
     "slot_return": ("parity", FAULT_PARITY_ORDER),
     "hazard":      ("parity", FAULT_PARITY_HAZARD),
@@ -132,7 +136,7 @@ def arm(model, item):
     spec["settled"] = False
     kind, cause = ARRAYS[spec["array"]]
     spec["cause"] = cause if (spec["double"] or kind in ("parity", "tile parity", "entry parity")) else 0
-    if kind in ("vote", "spare"):
+    if kind in ("vote", "spare", "dup secded"):
         spec["cause"] = 0
     word_bits = CODE_WORD_BITS.get(spec["array"])
     if spec["double"] and spec["bits"] and word_bits and spec["bits"][0] // word_bits != spec["bits"][1] // word_bits:
@@ -144,7 +148,8 @@ def arm(model, item):
         index = fm.tile_index(spec["tile_x"], spec["tile_y"], surface.log2_w, surface.log2_h)
         low = surface.tstate_base + (index - index % TSTATE_LINE_TILES) // 4
         high = surface.tstate_base + index // 4
-    elif spec["array"] == "hiz":
+    elif spec["array"] in ("hiz", "hiz_queue"):
+        # a HiZ queue record names the tile's HiZ record as well
         index = fm.tile_index(spec["tile_x"], spec["tile_y"], surface.log2_w, surface.log2_h)
         low = high = surface.hiz_base + 4 * index
     elif spec["array"] == "hazard":
@@ -185,9 +190,9 @@ def arm(model, item):
         model.apb_write(REG_IRQ_ENABLE, IRQ_FAULT)
         model.fault_specs.append(spec["fault"])
     if spec["cause"] in (FAULT_ECC_DCACHE, FAULT_ECC_TTAB, FAULT_ECC_HIZ) or (
-            spec["cause"] and spec["array"] in ("dc_queue", "dc_queue_entry", "miss", "miss_entry", "map_line")):
+            spec["cause"] and spec["array"] in ("dc_queue", "dc_queue_entry", "miss", "miss_entry", "map_line", "hiz_queue")):
         model.poisoned_tiles.add(spec["key"])
-    if spec["cause"] == FAULT_ECC_HIZ:
+    if spec["cause"] == FAULT_ECC_HIZ or (spec["cause"] and spec["array"] == "hiz_queue"):
         if not model.hiz_built:
             raise SceneError("inject on the HiZ array needs option hiz=built")
         model.hiz_poisoned_tiles.add(spec["key"])

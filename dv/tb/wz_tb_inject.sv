@@ -37,7 +37,9 @@ module wz_tb_inject
     ArrayMapLine,
     ArraySurface,
     ArrayOrderRing,
-    ArraySlotIdent
+    ArraySlotIdent,
+    ArrayHizQueue,
+    ArrayMemRequest
   } array_e;
 
   typedef struct {
@@ -101,6 +103,8 @@ module wz_tb_inject
       "surface":        spec.target = ArraySurface;
       "order_ring":     spec.target = ArrayOrderRing;
       "slot_ident":     spec.target = ArraySlotIdent;
+      "hiz_queue":      spec.target = ArrayHizQueue;
+      "mem_req":        spec.target = ArrayMemRequest;
       default:          return 1'b0;
     endcase
     return 1'b1;
@@ -274,6 +278,25 @@ module wz_tb_inject
     assign ring_grant[l]      = wz_tb_top.u_dut.u_order_tracker.u_ring.grant_valid[l];
     assign ring_grant_slot[l] = 32'(wz_tb_top.u_dut.u_order_tracker.u_ring.grant_slot[l]);
   end
+
+  // HiZ queue head, raw until a failing word has been decoded
+  logic                       hizq_valid;
+  logic                       hizq_pop;
+  wz_hiz_pkg::hiz_queue_key_t hizq_key;
+
+  assign hizq_valid = wz_tb_top.u_dut.u_hiz.u_queue.coded_valid;
+  assign hizq_pop   = wz_tb_top.u_dut.u_hiz.u_queue.coded_pop;
+  assign hizq_key   = wz_tb_top.u_dut.u_hiz.u_queue.fifo_out_key;
+
+  // Read request register of the depth cache, in its first cycle held
+  logic        memreq_valid;
+  logic        memreq_seen;
+  wz_mem_req_t memreq;
+
+  assign memreq_valid = wz_tb_top.u_dut.u_mem_if.u_rd.u_arb.held_valid_q[0];
+  assign memreq       = wz_tb_top.u_dut.u_mem_if.u_rd.u_arb.held_req_q[0];
+
+  always @(posedge clk) memreq_seen <= memreq_valid;
 
   for (genvar l = 0; l < LANES; l++) begin : g_hazard_tap
     assign hazard_checked[l] = wz_tb_top.u_dut.u_order_tracker.u_hazard.req_checked[l];
@@ -715,6 +738,27 @@ module wz_tb_inject
           flip_surface(spec.surface, surface_base_mask(spec));
           tb_note("inject", $sformatf("surface entry %0d copy 0 depth base flipped", spec.surface));
           done = 1'b1;
+        end
+        ArrayHizQueue: begin
+          // The victim's descriptor waits at the head for its line fill, and its body is flipped there
+          if (hizq_valid && hizq_key.kind == wz_hiz_pkg::OP_DESC && 32'(hizq_key.tile.surface) == spec.surface &&
+              32'(hizq_key.tile.tile_x) == spec.tile_x && 32'(hizq_key.tile.tile_y) == spec.tile_y) begin
+            wz_tb_top.u_dut.u_hiz.u_queue.inject_error(mask[383:0], '0);
+            tb_note("inject", $sformatf("HiZ queue head body flipped, mask %0h", mask[383:0]));
+            done = 1'b1;
+
+            // Detection is the pop of the corrupted head
+            while (!hizq_pop) @(negedge clk);
+          end
+        end
+        ArrayMemRequest: begin
+          if (memreq_valid && !memreq_seen && 32'(memreq.surface) == spec.surface && 32'(memreq.tile_x) == spec.tile_x &&
+              32'(memreq.tile_y) == spec.tile_y) begin
+            wz_tb_top.u_dut.u_mem_if.u_rd.u_arb.inject_error(0, 0, mask[$bits(wz_mem_req_t)-1:0]);
+            tb_note("inject", $sformatf("depth-cache read request register flipped, mask %0h",
+                                        mask[$bits(wz_mem_req_t)-1:0]));
+            done = 1'b1;
+          end
         end
         ArrayDrawState: begin
           flip_draw_state(spec.draw_idx, draw_func_mask(spec));
