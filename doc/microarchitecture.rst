@@ -967,7 +967,10 @@ two quads per cycle. A returned quad with the late flag goes to the late test
 and completes with its late result. Any other returned quad completes with its
 issued coverage. Completed quads are reported to the color back end, markers
 go to control, and every retired quad sends a release pulse to the tile front
-and adds its final covered samples to the passed-sample count. A return whose
+and adds its final covered samples to the passed-sample count. Control adds a
+cycle's samples to the open queries before it applies that cycle's marker, so
+a marker at the ring head retires alone and the quad behind it waits a cycle.
+A return whose
 tag is not outstanding is logged as a bad return and dropped. Bad returns wait
 for the fault port in a queue of 8 transfers, and a transfer that finds it
 full is counted by control as dropped records. A hazard-table parity record

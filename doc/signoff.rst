@@ -508,6 +508,65 @@ table take up to 8 updates per entry in each cycle, which no macro serves.
 Each needs a banked organization with a bound on the updates per bank and
 cycle before its storage can move behind a RAM wrapper.
 
+A third round ran on 2026-12-21 on the units changed by this release, each from
+its own branch's tree, with ``make -C syn unit-<module>``, a 60-minute limit
+and the host's two synthesis slots. The results are given in the following
+table. The ordering tracker ran after its ring slots were held three times
+with a vote, its hazard index was taken from the quad position instead of the
+ring, and its hazard counts were narrowed to 3 bits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 9 10 8 9 8 38
+
+   * - Unit
+     - Wall time
+     - Cells
+     - Flops
+     - Area (um2)
+     - WNS (ps)
+     - Result
+   * - ``wz_order_tracker``
+     - 42.2 min
+     - 172,026
+     - 20,076
+     - 38,026
+     - -160.1
+     - setup failed at two endpoints (case T5 of section 5), 56 macros
+   * - ``wz_codec_enc``
+     - 24.8 min
+     - 393,155
+     - 66,787
+     -
+     - +939.9
+     - setup met, after the two-line input port
+   * - ``wz_codec_dec``
+     - 20.1 min
+     - 295,421
+     - 29,470
+     -
+     - +687.8
+     - setup met, after the two-line output (64 lanes)
+   * - ``wz_mem_if``
+     - 3.3 min
+     - 55,094
+     - 8,783
+     - 9,272
+     - +402.0
+     - setup met, after the request registers were held twice under SECDED
+   * - ``wz_hiz``
+     - 60.0 min
+     -
+     -
+     -
+     -
+     - stopped at the limit in ABC, run on the tree before the HiZ queue's
+       SECDED
+
+The HiZ run read the tree at the start of the round, so it does not include
+the protected HiZ queue. The final RTL of the depth cache, the early and late
+tests and the tile front was not synthesized in this round.
+
 In an earlier release the control unit met setup by +569.1 ps, the tile front
 by +198.3 ps and the tile table by +16.9 ps, and the memory interface
 (-76.1 ps), the sample interpolator (-177.1 ps) and the split (-211.8 ps)
@@ -535,8 +594,8 @@ lays out the whole top.
 5 Timing failures
 ==============================================================================
 
-The paths that failed at WC in the earlier release (T1 to T3) and in this
-round (T4) are listed in the following table, with the RTL change that
+The paths that failed at WC in the earlier release (T1 to T3) and in the
+rounds of this release (T4 and T5) are listed in the following table, with the RTL change that
 removes them. Slack is at WC against the 2,222 ps period, and depth counts
 the cells on the path.
 
@@ -598,6 +657,18 @@ the cells on the path.
        stage, which had 331.7 ps of slack into ``plane_min_e2`` and
        ``plane_max_e2``, sums A with both steps. The range latency is
        unchanged.
+   * - T5
+     - ``wz_order_tracker``
+     - ``split_order_hz_req`` to ``order_split_hz_grant[1]`` (and ``[0]``
+       at -42.2 ps), 2 endpoints
+     - -160.1
+     - The hazard grant is answered in the request's cycle. The quad
+       position is hashed, the 512-entry count is read, the busy and parity
+       checks are applied and lane 0's grant feeds lane 1's, all between the
+       unit's input and output delays. Not fixed in this release. Lane 1's
+       forward check can drop its term on lane 0's grant, and a full fix moves
+       the position hash into the split or keeps a registered bit per entry
+       for a count that is not zero.
 
 The tile table met timing by 16.9 ps only in an earlier release, and on the
 release before this change ``make -C syn unit-wz_tile_table`` (2026-12-21,
