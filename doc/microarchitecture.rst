@@ -111,7 +111,7 @@ a packet is accepted to the cycle its first quad is valid at the shader port,
 with HiZ and depth-cache hits and empty queues. Each stage holds at most one
 32-bit add with its muxing, and a RAM read, an ECC decode and a tag compare
 each take a stage of their own. The cycles of the built path are listed in the
-following table, which ``perf_latency.scn`` measures as 20 cycles
+following table, which ``perf_latency.scn`` measures as 18 cycles
 (``make test``). The scene also prints the first cycle of each stage after the
 accept (``MEASURE latency_stages``), and the table agrees with it. Work in one
 row runs in parallel.
