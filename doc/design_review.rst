@@ -729,7 +729,8 @@ reviewed from the plan alone. The findings are listed in the following table.
        tag stage waits while none can be freed. The depth cache already
        reserved units there, so no RTL change was needed.
      - ``miss_units_cleared_16k.scn`` in the layout build
-     - fixed; the scene was not run with the dirty-line write-back
+     - fixed; the scene passes on the joined RTL in the default build and is
+       run in the layout build by CI
    * - C2
      - A raw tile with lines 0 and 10 dirty goes out as two bursts, the
        first response ends the evicting state, and the waiting fill reads
@@ -765,9 +766,8 @@ reviewed from the plan alone. The findings are listed in the following table.
        encoder's hold of the largest tile. The derivation is in the
        specification's abort section.
      - ``abort_dirty_line_per_tile.scn``, the abort scenes
-     - passes; the scene's abort follows its draws at once, so in drain mode
-       most packets wait at the port and only 5 tiles are dirty when it
-       starts
+     - passes; the scene waits for its draws before the abort, so all 64
+       tiles are dirty when it starts (2,900 cycles against a bound of 4,741)
    * - C5
      - A flipped dirty bit on the only dirty line of a raw tile drops the
        tile without a write, and no check fires.

@@ -1245,7 +1245,9 @@ filled line.
 
 The scenes written for the findings of the review of the codec-rate
 amendment, the write-back check and the abort scenes were run on the default
-testbench with the runner of ``make test-top``, and miss_units_cleared_16k
+testbench with the runner of ``make test-top``, first on the RTL before the
+dirty-line write-back and then on the joined RTL of this release (the results
+below), and miss_units_cleared_16k
 also on the layout build (16 KB cache) with the runner of
 ``make test-range-layout``. The results are listed in the following table.
 
@@ -1253,17 +1255,21 @@ also on the layout build (16 KB cache) with the runner of
 Scene                               Result  Note
 ==================================  ======  ==============================================
 miss_units_cleared_16k              pass    Default and layout builds
-evict_partial_responses             pass    Each raw tile is written whole as two bursts
-                                            on one ID, so the responses of one write-back
-                                            come back in order, up to 740 cycles apart
+evict_partial_responses             pass    Before the dirty-line write-back each raw
+                                            tile went out as two bursts on one ID, with
+                                            responses up to 740 cycles apart. The spread
+                                            was not measured on the joined RTL
 hiz_clean_evict_range               pass    223 of 223 exactly culled tiles culled
-abort_dirty_line_per_tile           pass    2,789 cycles against a bound of 3,061, with
-                                            1,024 lines written. With ``2*N_depth`` alone
-                                            the bound would be 2,549
-dirty_clean_evict                   fail    Each of the 64 tiles of surface 0 written
-                                            back three times against one or two writing
-                                            packets (known issue)
-dirty_raw_lines                     fail    Raw tiles write every line (known issue)
+abort_dirty_line_per_tile           pass    2,900 cycles against a bound of 4,741, with
+                                            64 tiles of 1,024 raw lines taken by the
+                                            write-back engine and 128 beats written
+dirty_clean_evict                   pass    No tile written back without a written
+                                            sample since its fill or last flush. On the
+                                            RTL before the dirty-line write-back each of
+                                            the 64 tiles was written back three times
+dirty_raw_lines                     pass    Raw tiles write their written lines only.
+                                            Before the dirty-line write-back every line
+                                            was written
 abort_outstanding_* (4 scenes)      pass    Every ``abort_with_*`` cover point reached
 abort_access_*_invalidate           pass
 ==================================  ======  ==============================================
