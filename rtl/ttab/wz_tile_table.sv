@@ -369,6 +369,13 @@ module wz_tile_table
   logic          access_fault_valid;
   logic          access_fault_ready;
   ttab_fault_t   access_fault;
+  logic          tag_fault_valid;
+  logic          tag_fault_ready;
+  ttab_fault_t   tag_fault;
+  logic          fault_valid;
+  logic          fault_ready;
+  ttab_fault_t   fault;
+  logic          tag_corrected;
   logic          raw_job_valid;
   logic          raw_job_ready;
   ttab_raw_job_t raw_job;
@@ -485,8 +492,18 @@ module wz_tile_table
       .line_pinned_q      (line_pinned_q),
       .line_poison_q      (line_poison_q),
       .line_poison_tile_q (line_poison_tile_q),
-      .line_poison_state_q(line_poison_state_q)
+      .line_poison_state_q(line_poison_state_q),
+      .tag_corrected      (tag_corrected),
+      .tag_fault_valid    (tag_fault_valid),
+      .tag_fault_ready    (tag_fault_ready),
+      .tag_fault          (tag_fault)
   );
+
+  // Tag faults behind the access faults
+  assign fault_valid        = access_fault_valid || tag_fault_valid;
+  assign fault              = access_fault_valid ? access_fault : tag_fault;
+  assign access_fault_ready = fault_ready && access_fault_valid;
+  assign tag_fault_ready    = fault_ready && !access_fault_valid;
 
   // ===========================================================================
   // Write-backs, flush walk, fast clear and faults
@@ -550,9 +567,9 @@ module wz_tile_table
       .ttab_mem_wdata             (ttab_mem_wdata),
       .mem_ttab_wresp_valid       (mem_ttab_wresp_valid),
       .mem_ttab_wresp             (mem_ttab_wresp),
-      .access_fault_valid         (access_fault_valid),
-      .access_fault_ready         (access_fault_ready),
-      .access_fault               (access_fault),
+      .access_fault_valid         (fault_valid),
+      .access_fault_ready         (fault_ready),
+      .access_fault               (fault),
       .ttab_ctrl_fault_valid      (ttab_ctrl_fault_valid),
       .ctrl_ttab_fault_ready      (ctrl_ttab_fault_ready),
       .ttab_ctrl_fault            (ttab_ctrl_fault),
@@ -566,15 +583,16 @@ module wz_tile_table
   // Corrections and idle
   // ===========================================================================
 
-  logic [1:0] corrected_pending_q;
+  logic [2:0] corrected_pending_q;
   logic       idle_q;
 
-  // Corrections from both sources, one count per cycle
+  // Corrections from every source, one count per cycle
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       corrected_pending_q <= '0;
     end else begin
-      corrected_pending_q <= corrected_pending_q + 2'(s3_corrected) + 2'(wb_corrected) - 2'(corrected_pending_q != '0);
+      corrected_pending_q <= corrected_pending_q + 3'(s3_corrected) + 3'(wb_corrected) + 3'(tag_corrected) -
+          3'(corrected_pending_q != '0);
     end
   end
 
@@ -586,7 +604,7 @@ module wz_tile_table
     end else begin
       idle_q <= input_idle && !s2_valid_q && !s3_valid_q && !answer_busy && (park_count == '0) &&
           (miss_active == '0) && write_idle && (raw_count == '0) && (fault_count == '0) &&
-          (corrected_pending_q == '0);
+          (corrected_pending_q == '0) && !tag_fault_valid;
     end
   end
 

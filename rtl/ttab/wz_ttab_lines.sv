@@ -63,11 +63,80 @@ module wz_ttab_lines
     output logic             [TTAB_LINES-1:0]                   line_pinned_q,
     output logic             [TTAB_LINES-1:0]                   line_poison_q,
     output logic             [TTAB_LINES-1:0][             5:0] line_poison_tile_q,
-    output wz_tile_state_e   [TTAB_LINES-1:0]                   line_poison_state_q
+    output wz_tile_state_e   [TTAB_LINES-1:0]                   line_poison_state_q,
+
+    // Identity checks
+    output logic                                                tag_corrected,
+    output logic                                                tag_fault_valid,
+    input  logic                                                tag_fault_ready,
+    output ttab_fault_t                                         tag_fault
 );
 
   localparam int unsigned Misses = TTAB_MISSES;
   localparam int unsigned MissW = TTAB_MISS_W;
+  localparam int unsigned KeyW = SURF_IDX_W + TTAB_BLOCK_W;
+
+  // ===========================================================================
+  // Line identity
+  // ===========================================================================
+
+  // The identity is held twice, the second copy inverted so that synthesis keeps both, each
+  // with its own parity bit. Readers see the copy that passes. A line whose copies both fail,
+  // or pass and disagree, has no identity to write back under, so it is shown invalid at once,
+  // dropped in the next cycle and logged.
+  ttab_line_state_e [TTAB_LINES-1:0]           line_held_state_q;
+  logic             [TTAB_LINES-1:0][KeyW-1:0] line_key_q;
+  logic             [TTAB_LINES-1:0]           line_key_parity_q;
+  logic             [TTAB_LINES-1:0][KeyW-1:0] line_key_copy_q;
+  logic             [TTAB_LINES-1:0]           line_key_copy_parity_q;
+  logic             [TTAB_LINES-1:0]           line_key_fix;
+  logic             [TTAB_LINES-1:0]           line_copy_fix;
+  logic             [TTAB_LINES-1:0]           line_key_bad;
+  logic             [TTAB_LINES-1:0]           line_drop;
+  logic                                        tag_fault_q;
+
+  for (genvar l = 0; l < TTAB_LINES; l++) begin : g_identity
+    logic            key_ok;
+    logic            copy_ok;
+    logic            in_use;
+    logic            settled;
+    logic [KeyW-1:0] name;
+
+    assign key_ok = (^line_key_q[l]) == line_key_parity_q[l];
+    assign copy_ok = (^line_key_copy_q[l]) == line_key_copy_parity_q[l];
+    assign in_use = line_held_state_q[l] != LINE_INVALID;
+    assign settled = (line_held_state_q[l] == LINE_VALID) || (line_held_state_q[l] == LINE_PARTIAL);
+    assign line_key_fix[l] = in_use && !key_ok && copy_ok;
+    assign line_copy_fix[l] = in_use && key_ok && !copy_ok;
+    assign line_key_bad[l] = (!key_ok && !copy_ok) || (key_ok && copy_ok && (line_key_q[l] != ~line_key_copy_q[l]));
+    assign line_drop[l] = settled && line_key_bad[l];
+
+    assign name = key_ok ? line_key_q[l] : ~line_key_copy_q[l];
+    assign line_surface_q[l] = name[KeyW-1-:SURF_IDX_W];
+    assign line_block_q[l] = name[TTAB_BLOCK_W-1:0];
+    assign line_state_q[l] = line_drop[l] ? LINE_INVALID : line_held_state_q[l];
+  end
+
+  assign tag_corrected = |(line_key_fix | line_copy_fix);
+
+  // Dropped lines, logged without identity
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_fault_q <= 1'b0;
+    end else if (line_drop != '0) begin
+      tag_fault_q <= 1'b1;
+    end else if (tag_fault_ready) begin
+      tag_fault_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    tag_fault            = '0;
+    tag_fault.rec.cause  = FAULT_ECC_TAG;
+    tag_fault.log        = 1'b1;
+  end
+
+  assign tag_fault_valid = tag_fault_q;
 
   // A write-back that frees the victim of a miss hands the line straight to its fill. An
   // error response keeps the line, also during an invalidate, because its memory copy is
@@ -97,39 +166,45 @@ module wz_ttab_lines
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int l = 0; l < TTAB_LINES; l++) begin
-        line_state_q[l] <= LINE_INVALID;
+        line_held_state_q[l] <= LINE_INVALID;
       end
       line_dirty_q  <= '0;
       line_pinned_q <= '0;
       line_poison_q <= '0;
     end else begin
+      for (int l = 0; l < TTAB_LINES; l++) begin
+        if (line_drop[l]) begin
+          line_held_state_q[l] <= LINE_INVALID;
+        end
+      end
+
       // Fill finished. A failed first read stays filling for its refill.
       if (miss_fill_taken) begin
         if (!miss_fill_error) begin
-          line_state_q[miss_fill_line] <= LINE_VALID;
+          line_held_state_q[miss_fill_line] <= LINE_VALID;
           line_dirty_q[miss_fill_line] <= miss_fill_refill;
         end else if (!miss_fill_refill) begin
           line_poison_q[miss_fill_line] <= 1'b1;
         end else begin
-          line_state_q[miss_fill_line] <= LINE_PARTIAL;
+          line_held_state_q[miss_fill_line] <= LINE_PARTIAL;
         end
       end
 
       // Write-back answered
       if (wb_done_valid) begin
         if (wb_done_error) begin
-          line_state_q[wb_done_line]  <= LINE_VALID;
+          line_held_state_q[wb_done_line]  <= LINE_VALID;
           line_dirty_q[wb_done_line]  <= 1'b1;
           line_pinned_q[wb_done_line] <= 1'b1;
         end else if (evict_take) begin
-          line_state_q[wb_done_line]  <= LINE_FILLING;
+          line_held_state_q[wb_done_line]  <= LINE_FILLING;
           line_dirty_q[wb_done_line]  <= 1'b0;
           line_pinned_q[wb_done_line] <= 1'b0;
           line_poison_q[wb_done_line] <= 1'b0;
         end else if (wb_done_evict) begin
-          line_state_q[wb_done_line] <= LINE_INVALID;
+          line_held_state_q[wb_done_line] <= LINE_INVALID;
         end else begin
-          line_state_q[wb_done_line]  <= LINE_VALID;
+          line_held_state_q[wb_done_line]  <= LINE_VALID;
           line_dirty_q[wb_done_line]  <= 1'b0;
           line_pinned_q[wb_done_line] <= 1'b0;
         end
@@ -137,7 +212,7 @@ module wz_ttab_lines
 
       // Request stage allocates, evicts or claims a line
       if (start_fill) begin
-        line_state_q[miss_alloc_line] <= LINE_FILLING;
+        line_held_state_q[miss_alloc_line] <= LINE_FILLING;
         if (!start_refill) begin
           line_dirty_q[miss_alloc_line]  <= 1'b0;
           line_pinned_q[miss_alloc_line] <= 1'b0;
@@ -145,10 +220,10 @@ module wz_ttab_lines
         end
       end
       if (start_evict) begin
-        line_state_q[victim_line] <= LINE_WRITEBACK;
+        line_held_state_q[victim_line] <= LINE_WRITEBACK;
       end
       if (claim_line_valid) begin
-        line_state_q[claim_line]  <= LINE_VALID;
+        line_held_state_q[claim_line]  <= LINE_VALID;
         line_dirty_q[claim_line]  <= 1'b1;
         line_pinned_q[claim_line] <= 1'b0;
         line_poison_q[claim_line] <= 1'b0;
@@ -170,33 +245,51 @@ module wz_ttab_lines
 
       // Walk
       if (walk_job) begin
-        line_state_q[walk_line_q] <= LINE_WRITEBACK;
+        line_held_state_q[walk_line_q] <= LINE_WRITEBACK;
       end
       if (partner_job) begin
-        line_state_q[partner_line_q] <= LINE_WRITEBACK;
+        line_held_state_q[partner_line_q] <= LINE_WRITEBACK;
       end
       if (walk_drop) begin
-        line_state_q[walk_line_q] <= LINE_INVALID;
+        line_held_state_q[walk_line_q] <= LINE_INVALID;
       end
     end
   end
 
   always_ff @(posedge clk) begin
+    // Scrub from the copy that passes
+    for (int l = 0; l < TTAB_LINES; l++) begin
+      if (line_key_fix[l]) begin
+        line_key_q[l]        <= ~line_key_copy_q[l];
+        line_key_parity_q[l] <= ^(~line_key_copy_q[l]);
+      end
+      if (line_copy_fix[l]) begin
+        line_key_copy_q[l]        <= ~line_key_q[l];
+        line_key_copy_parity_q[l] <= ^(~line_key_q[l]);
+      end
+    end
+
     if (start_fill && !start_refill) begin
-      line_surface_q[miss_alloc_line]      <= s2_surface;
-      line_block_q[miss_alloc_line]        <= s2_block_q;
+      line_key_q[miss_alloc_line]             <= {s2_surface, s2_block_q};
+      line_key_parity_q[miss_alloc_line]      <= ^{s2_surface, s2_block_q};
+      line_key_copy_q[miss_alloc_line]        <= ~{s2_surface, s2_block_q};
+      line_key_copy_parity_q[miss_alloc_line] <= ^(~{s2_surface, s2_block_q});
       line_poison_tile_q[miss_alloc_line]  <= s2_tile_q;
       line_poison_state_q[miss_alloc_line] <= TSTATE_RAW;
     end
     if (evict_take) begin
-      line_surface_q[wb_done_line]      <= miss_surface[evict_miss];
-      line_block_q[wb_done_line]        <= miss_block[evict_miss];
+      line_key_q[wb_done_line]             <= {miss_surface[evict_miss], miss_block[evict_miss]};
+      line_key_parity_q[wb_done_line]      <= ^{miss_surface[evict_miss], miss_block[evict_miss]};
+      line_key_copy_q[wb_done_line]        <= ~{miss_surface[evict_miss], miss_block[evict_miss]};
+      line_key_copy_parity_q[wb_done_line] <= ^(~{miss_surface[evict_miss], miss_block[evict_miss]});
       line_poison_tile_q[wb_done_line]  <= miss_tile[evict_miss];
       line_poison_state_q[wb_done_line] <= TSTATE_RAW;
     end
     if (clear_claim && !hit) begin
-      line_surface_q[victim_line] <= s2_surface;
-      line_block_q[victim_line]   <= s2_block_q;
+      line_key_q[victim_line]             <= {s2_surface, s2_block_q};
+      line_key_parity_q[victim_line]      <= ^{s2_surface, s2_block_q};
+      line_key_copy_q[victim_line]        <= ~{s2_surface, s2_block_q};
+      line_key_copy_parity_q[victim_line] <= ^(~{s2_surface, s2_block_q});
     end
     if (s3_valid_q && s3_op_q == OP_POISON_SLOT && s3_request_q.is_update) begin
       line_poison_state_q[s3_line_q] <= s3_request_q.state;
@@ -205,5 +298,21 @@ module wz_ttab_lines
       line_poison_tile_q[s3_line_q] <= s3_tile_q;
     end
   end
+
+`ifndef SYNTHESIS
+
+  // Testbench access by hierarchical call. Copy 1 is stored inverted.
+  function automatic void inject_key_error(input int unsigned copy, input int unsigned line,
+                                           input logic [KeyW-1:0] flip_mask);
+    if (line >= TTAB_LINES) begin
+      $error("%m: inject_key_error line %0d outside %0d lines", line, TTAB_LINES);
+    end else if (copy == 0) begin
+      line_key_q[line] = line_key_q[line] ^ flip_mask;
+    end else begin
+      line_key_copy_q[line] = line_key_copy_q[line] ^ flip_mask;
+    end
+  endfunction
+
+`endif
 
 endmodule
