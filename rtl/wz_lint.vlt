@@ -17,3 +17,6 @@ lint_off -rule MULTIDRIVEN -file "*rtl/mem/wz_mem_arb.sv" -match "*held_*_q*"
 
 // The testbench flips the head word of a RAM FIFO through its injection function
 lint_off -rule MULTIDRIVEN -file "*rtl/common/wz_fifo_ram.sv" -match "*buffer_q*"
+
+// The testbench flips the tile-table line identity copies through the unit's injection function
+lint_off -rule MULTIDRIVEN -file "*rtl/ttab/wz_ttab_lines.sv" -match "*line_key*"

@@ -49,7 +49,8 @@ module wz_tile_table_chk
     /* verilator lint_off UNUSEDSIGNAL */  // only the clear fields and the tile are checked
     input ttab_request_t        s3_request_q,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic           [5:0] s3_tile_q
+    input logic           [5:0] s3_tile_q,
+    input logic           [2:0] corrected_pending_q
 );
 
   localparam int unsigned MaxLookups = 16;
@@ -243,6 +244,11 @@ module wz_tile_table_chk
   assert property (@(posedge clk) disable iff (!rst_n) ttab_front_surf_inval_done |=> !ttab_front_surf_inval_done)
   else $error("%m: invalidate done longer than a cycle");
 
+  // Up to three corrections arrive per cycle and one leaves, so a full count would wrap
+  a_corrected_room :
+  assert property (@(posedge clk) disable iff (!rst_n) corrected_pending_q <= 3'd4)
+  else $error("%m: corrected-error count about to wrap");
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -289,5 +295,6 @@ bind wz_tile_table wz_tile_table_chk u_tile_table_chk (
     .s3_valid_q                (s3_valid_q),
     .s3_op_q                   (s3_op_q),
     .s3_request_q              (s3_request_q),
-    .s3_tile_q                 (s3_tile_q)
+    .s3_tile_q                 (s3_tile_q),
+    .corrected_pending_q       (corrected_pending_q)
 );

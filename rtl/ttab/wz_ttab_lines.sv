@@ -66,10 +66,10 @@ module wz_ttab_lines
     output wz_tile_state_e   [TTAB_LINES-1:0]                   line_poison_state_q,
 
     // Identity checks
-    output logic                                                tag_corrected,
-    output logic                                                tag_fault_valid,
-    input  logic                                                tag_fault_ready,
-    output ttab_fault_t                                         tag_fault
+    output logic        tag_corrected,
+    output logic        tag_fault_valid,
+    input  logic        tag_fault_ready,
+    output ttab_fault_t tag_fault
 );
 
   localparam int unsigned Misses = TTAB_MISSES;
@@ -131,9 +131,9 @@ module wz_ttab_lines
   end
 
   always_comb begin
-    tag_fault            = '0;
-    tag_fault.rec.cause  = FAULT_ECC_TAG;
-    tag_fault.log        = 1'b1;
+    tag_fault           = '0;
+    tag_fault.rec.cause = FAULT_ECC_TAG;
+    tag_fault.log       = 1'b1;
   end
 
   assign tag_fault_valid = tag_fault_q;
@@ -193,19 +193,19 @@ module wz_ttab_lines
       // Write-back answered
       if (wb_done_valid) begin
         if (wb_done_error) begin
-          line_held_state_q[wb_done_line]  <= LINE_VALID;
-          line_dirty_q[wb_done_line]  <= 1'b1;
+          line_held_state_q[wb_done_line] <= LINE_VALID;
+          line_dirty_q[wb_done_line] <= 1'b1;
           line_pinned_q[wb_done_line] <= 1'b1;
         end else if (evict_take) begin
-          line_held_state_q[wb_done_line]  <= LINE_FILLING;
-          line_dirty_q[wb_done_line]  <= 1'b0;
+          line_held_state_q[wb_done_line] <= LINE_FILLING;
+          line_dirty_q[wb_done_line] <= 1'b0;
           line_pinned_q[wb_done_line] <= 1'b0;
           line_poison_q[wb_done_line] <= 1'b0;
         end else if (wb_done_evict) begin
           line_held_state_q[wb_done_line] <= LINE_INVALID;
         end else begin
-          line_held_state_q[wb_done_line]  <= LINE_VALID;
-          line_dirty_q[wb_done_line]  <= 1'b0;
+          line_held_state_q[wb_done_line] <= LINE_VALID;
+          line_dirty_q[wb_done_line] <= 1'b0;
           line_pinned_q[wb_done_line] <= 1'b0;
         end
       end
@@ -223,8 +223,8 @@ module wz_ttab_lines
         line_held_state_q[victim_line] <= LINE_WRITEBACK;
       end
       if (claim_line_valid) begin
-        line_held_state_q[claim_line]  <= LINE_VALID;
-        line_dirty_q[claim_line]  <= 1'b1;
+        line_held_state_q[claim_line] <= LINE_VALID;
+        line_dirty_q[claim_line] <= 1'b1;
         line_pinned_q[claim_line] <= 1'b0;
         line_poison_q[claim_line] <= 1'b0;
       end
@@ -274,16 +274,16 @@ module wz_ttab_lines
       line_key_parity_q[miss_alloc_line]      <= ^{s2_surface, s2_block_q};
       line_key_copy_q[miss_alloc_line]        <= ~{s2_surface, s2_block_q};
       line_key_copy_parity_q[miss_alloc_line] <= ^(~{s2_surface, s2_block_q});
-      line_poison_tile_q[miss_alloc_line]  <= s2_tile_q;
-      line_poison_state_q[miss_alloc_line] <= TSTATE_RAW;
+      line_poison_tile_q[miss_alloc_line]     <= s2_tile_q;
+      line_poison_state_q[miss_alloc_line]    <= TSTATE_RAW;
     end
     if (evict_take) begin
       line_key_q[wb_done_line]             <= {miss_surface[evict_miss], miss_block[evict_miss]};
       line_key_parity_q[wb_done_line]      <= ^{miss_surface[evict_miss], miss_block[evict_miss]};
       line_key_copy_q[wb_done_line]        <= ~{miss_surface[evict_miss], miss_block[evict_miss]};
       line_key_copy_parity_q[wb_done_line] <= ^(~{miss_surface[evict_miss], miss_block[evict_miss]});
-      line_poison_tile_q[wb_done_line]  <= miss_tile[evict_miss];
-      line_poison_state_q[wb_done_line] <= TSTATE_RAW;
+      line_poison_tile_q[wb_done_line]     <= miss_tile[evict_miss];
+      line_poison_state_q[wb_done_line]    <= TSTATE_RAW;
     end
     if (clear_claim && !hit) begin
       line_key_q[victim_line]             <= {s2_surface, s2_block_q};

@@ -182,6 +182,9 @@ module wz_tile_table_tb #(
   int unsigned     poisoned_seen;
   int unsigned     corrected_seen;
   int unsigned     faults_ecc;
+  int unsigned     tag_faults_allowed;
+  int unsigned     tag_faults_seen;
+  int unsigned     tag_corrected_seen;
   int unsigned     fills;
   int unsigned     writebacks;
   int unsigned     merges_possible;
@@ -655,7 +658,13 @@ module wz_tile_table_tb #(
       end
 
       if (corrected) corrected_seen++;
-      if (fault_valid && fault_ready) begin
+      if (u_dut.tag_corrected) tag_corrected_seen++;
+      if (fault_valid && fault_ready && fault.cause == FAULT_ECC_TAG) begin
+        check(tag_faults_seen < tag_faults_allowed, "tag fault without an injected tag error");
+        check(fault.addr == '0 && fault.surface == '0 && fault.tile_x == '0 && fault.tile_y == '0,
+              "tag fault names a tile");
+        tag_faults_seen++;
+      end else if (fault_valid && fault_ready) begin
         addr_t key;
         key = tile_key(fault.surface, index_of(fault.surface, fault.tile_x, fault.tile_y));
         check(fault.cause == FAULT_ECC_TTAB, $sformatf("fault cause %0d", fault.cause));
@@ -1025,6 +1034,36 @@ module wz_tile_table_tb #(
           "write-back met one single-bit error, %0d corrections counted", corrected_seen - corrected_before));
   endtask
 
+  // One flip in one identity copy of a random resident line
+  task automatic inject_tag_single(output bit done);
+    int unsigned line;
+    line = $urandom_range(127);
+    done = 1'b0;
+    if (u_dut.line_state_q[line] != 0) begin
+      logic [SURF_IDX_W+wz_ttab_pkg::TTAB_BLOCK_W-1:0] mask;
+      mask = '0;
+      mask[$urandom_range(SURF_IDX_W+wz_ttab_pkg::TTAB_BLOCK_W-1)] = 1'b1;
+      u_dut.u_lines.inject_key_error($urandom_range(1), line, mask);
+      done = 1'b1;
+    end
+  endtask
+
+  // The same bit of both identity copies of a clean valid line, so the line is dropped
+  task automatic inject_tag_double(output bit done);
+    done = 1'b0;
+    for (int l = 0; l < 128 && !done; l++) begin
+      if (u_dut.line_state_q[l] == 2 && !u_dut.line_dirty_q[l]) begin
+        logic [SURF_IDX_W+wz_ttab_pkg::TTAB_BLOCK_W-1:0] mask;
+        mask = '0;
+        mask[$urandom_range(SURF_IDX_W+wz_ttab_pkg::TTAB_BLOCK_W-1)] = 1'b1;
+        tag_faults_allowed++;
+        u_dut.u_lines.inject_key_error(0, l, mask);
+        u_dut.u_lines.inject_key_error(1, l, mask);
+        done = 1'b1;
+      end
+    end
+  endtask
+
   // Two flips in the codeword of one resident tile
   task automatic inject_double(output bit done);
     int unsigned s;
@@ -1082,6 +1121,9 @@ module wz_tile_table_tb #(
     poisoned_seen = 0;
     corrected_seen = 0;
     faults_ecc = 0;
+    tag_faults_allowed = 0;
+    tag_faults_seen = 0;
+    tag_corrected_seen = 0;
     fills = 0;
     writebacks = 0;
     merges_possible = 0;
@@ -1140,6 +1182,38 @@ module wz_tile_table_tb #(
     end
     flush_and_compare(1'b1);
     check(corrected_seen != 0, "no corrected error was counted");
+
+    // Line identity flips: single ones are corrected, a double drops a clean line and logs it
+    begin
+      int unsigned corrected_before;
+      int unsigned tag_singles;
+      corrected_before = corrected_seen;
+      tag_corrected_seen = 0;
+      tag_singles = 0;
+      generate_on = 1'b1;
+      for (int n = 0; n < PhaseCycles / 20; n++) begin
+        repeat (20) @(posedge clk);
+        @(negedge clk);
+        inject_tag_single(injected);
+        tag_singles += injected;
+      end
+      flush_and_compare(1'b1);
+      // Other corrections here come from state flips left in lines that the last phase never read
+      check(tag_singles != 0 && tag_corrected_seen == tag_singles &&
+                corrected_seen - corrected_before >= tag_singles, $sformatf(
+            "%0d identity flips, %0d identity corrections, %0d counted in all", tag_singles, tag_corrected_seen,
+            corrected_seen - corrected_before));
+      wait_quiet();
+      @(negedge clk);
+      inject_tag_double(injected);
+      check(injected, "no clean valid line for the identity double flip");
+      repeat (10) @(posedge clk);
+      wait_quiet();
+      check(tag_faults_seen == 1, $sformatf("identity double flip gave %0d tag records", tag_faults_seen));
+      generate_on = 1'b1;
+      repeat (200) @(posedge clk);
+      flush_and_compare(1'b1);
+    end
 
     // Uncorrectable states
     doubles = 0;
