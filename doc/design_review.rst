@@ -223,7 +223,7 @@ status column gives the state of the covering test or run.
        ``unit-order`` parity and vote cases, ``unit-mem`` write-buffer and
        request-register injection, ``unit-common`` voted register, duplicated
        RAM and protected FIFO
-     - open: the HiZ and tile-table tags have no code and no injection hook,
+     - open: the HiZ tags have no code and no injection hook,
        and the address registers behind the memory request registers have no
        code. The line-access unit map and the miss tracker are parity only,
        with the reason in the protection table. Every other array has its code

@@ -1714,13 +1714,25 @@ cache's fill and write-back path.
      - 11
      - built
      - ``inj_map_free_single``
-   * - HiZ and tile-table tags
+   * - HiZ tags
      - SECDED per entry, line identity held twice under separate codes
      - The copy of the identity that decodes
      - Line written back and invalidated, no tile poisoned
      - 11
      - not built
      - none
+   * - Tile-table tags
+     - Line identity (surface and block) held twice, the second copy
+       inverted, each copy with its own parity bit, as for the depth-cache
+       tags
+     - The copy of the identity that passes its check
+     - A copy that fails is rewritten from the other and counted as
+       corrected. Both copies failing, or both passing and disagreeing, drop a
+       resident line without write-back and log one record with address,
+       surface, tile and draw index 0. No tile is poisoned.
+     - 11
+     - built
+     - ``inj_ttab_tag_single``
    * - Miss tracker
      - Parity per entry over the tile record, and the cache entry held a
        second time. Every line write and the fill's completion check the
@@ -1851,10 +1863,20 @@ take. The address stage, the burst splitter and the AR and AW
 registers behind the request registers carry no code in this release, so an
 upset there sends a request to a wrong address undetected.
 
-The HiZ and tile-table tags carry no code in this release. They are flops
-read by several ports at computed indices, and a code on each of those reads
-would enlarge the HiZ unit, which does not yet finish synthesis, so the code
-is left for the move of the tags behind a RAM wrapper.
+The HiZ tags carry no code in this release. They are flops read by several
+ports at computed indices, and a code on each of those reads would enlarge the
+HiZ unit, which does not yet finish synthesis, so the code is left for the move
+of the tags behind a RAM wrapper.
+
+Every reader of a tile-table tag sees the copy of the line identity that
+passes its parity check, so a single flip changes no compare, victim choice or
+write-back address. A line whose two copies both fail, or pass and disagree,
+has no identity that its tile states could be written back under. It is shown
+as invalid in the cycle the error appears and dropped in the next, so its
+tile states since the last write-back are lost, and the record (cause 11)
+reports the loss. A line that is being filled or written back is dropped once
+it settles, because its miss or write-back job holds its own copy of the
+identity.
 
 An error in both copies of a tag identity or of a memory request, in both the
 early result and the identity copy of one late slot, in the ID and last-flag

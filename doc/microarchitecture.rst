@@ -1038,7 +1038,7 @@ wz_ttab_tags       Tag compare, victim choice, miss start and the request's fate
 wz_ttab_park       Parked requests, their lines and the replay of the head
 wz_ttab_miss       Four line misses in flight with their fills and refills
 wz_ttab_access     Tile decode, update and scrub, answers, fill encode
-wz_ttab_lines      Line tags and states
+wz_ttab_lines      Line tags, their two checked copies, and states
 wz_ttab_walk       Flush and invalidate walk, write-back jobs
 wz_ttab_wb         Line read and decode for write-back, on ``wz_line_wb``
 wz_ttab_clear      Fast-clear line requests
@@ -1109,6 +1109,15 @@ holds none, because a clear or materialize request whose line refill failed
 writes nothing and logs a record of cause 3 at the state address of the tile
 it names.
 Lines are written back on eviction, flush and surface invalidate.
+
+The identity of each line (surface and block) is held twice in
+``wz_ttab_lines``, the second copy inverted so that synthesis keeps both, each
+with a parity bit. The tag compare, the victim choice and the walk read the
+copy that passes, so the check adds a parity tree and a copy select to the
+tag stage and no cycle. A failing copy is rewritten from the other in the next cycle and
+counted with the state corrections. A resident line whose copies both fail or
+disagree is shown invalid at once, dropped in the next cycle, and its record
+waits behind the access faults at the fault merge point.
 
 3.10 Memory interface
 ---------------------
@@ -1434,7 +1443,7 @@ Order-ring slot words       512 x 8, three      Written at up to 10 slots per cy
                                                 watchdog lanes) in the cycle they are needed.
 Hazard table counts         512 x 4             Every entry can take up to 8 updates in one
                                                 cycle.
-Tile-table line state       128 x 34            Read per way in the tag stage and written by
+Tile-table line state       128 x 56            Read per way in the tag stage and written by
                                                 fills, responses and the walk in one cycle.
 ID pool records             at most 12 entries  Below any macro size.
 ==========================  ==================  ==================================================

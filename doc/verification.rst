@@ -484,6 +484,9 @@ line fill, so the victim must miss in HiZ. Its detection is the pop of that
 head. The ``mem_req`` flip lands in the first copy of the depth cache's read
 request register, in the first cycle that the register holds a request for
 the victim tile, so the victim must be a raw tile that the depth cache fills.
+The ``ttab_tag`` flip lands in bit 0 (or bit B with ``bits=B``) of the first
+copy of the line identity that the victim's tile-table lookup hits, in the
+cycle the lookup holds the tag stage, so the victim's line must be resident.
 
 A store victim must hold raw data written no later than the last flush and
 must not be cullable, because its dirty data is dropped and an entry that HiZ
@@ -1303,6 +1306,29 @@ one and then two bits of the queue head that holds a descriptor waiting for
 its line fill, and requires one count for the first and, for the second, a
 cause-12 record naming the tile, its draw index and its HiZ record address
 within 64 cycles of the pop, with the tile's state set to RAW.
+
+9.8 Tile-table tag scenes
+-------------------------
+
+The tile-table tag scene was run by the runner of ``make test-top`` on a
+testbench that ``make tb-build`` built from the RTL of this release, together
+with every ttab_*, inj_ttab_* and fast_clear* scene and faults_together. Every
+scene of the run passed. The result of the new scene is listed in the
+following table.
+
+=========================  ======  ==================================================
+Scene                      Result  Reason
+=========================  ======  ==================================================
+inj_ttab_tag_single        pass    COUNTER 8 reads 1, no output change
+=========================  ======  ==================================================
+
+``make unit-ttab`` flips one bit of a random identity copy of a random
+resident line every 20 cycles under traffic and requires one identity
+correction per flip and an exact flush. It then flips the same bit of both
+copies of a clean valid line and requires exactly one record of cause 11 with
+address, surface and tile 0, and an exact flush after more traffic. No
+top-level scene injects a double error in the tile-table tags, because the
+model does not predict the loss of a dirty line.
 
 ==============================================================================
 10 Performance Scenes and Probes

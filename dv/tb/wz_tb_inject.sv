@@ -39,7 +39,8 @@ module wz_tb_inject
     ArrayOrderRing,
     ArraySlotIdent,
     ArrayHizQueue,
-    ArrayMemRequest
+    ArrayMemRequest,
+    ArrayTileTableTag
   } array_e;
 
   typedef struct {
@@ -105,6 +106,7 @@ module wz_tb_inject
       "slot_ident":     spec.target = ArraySlotIdent;
       "hiz_queue":      spec.target = ArrayHizQueue;
       "mem_req":        spec.target = ArrayMemRequest;
+      "ttab_tag":       spec.target = ArrayTileTableTag;
       default:          return 1'b0;
     endcase
     return 1'b1;
@@ -622,6 +624,19 @@ module wz_tb_inject
             flip_fill(bank, addr, mask);
             tb_note("inject", $sformatf("fill-buffer half %0d line %0d flipped after write", bank, addr));
             while (!(fill_read[bank] && fill_raddr[bank] == addr)) @(negedge clk);
+          end
+        end
+        ArrayTileTableTag: begin
+          // Copy 0 of the line that the victim's lookup hits, flipped before its compare
+          if (wz_tb_top.u_dut.u_tile_table.s2_valid_q && wz_tb_top.u_dut.u_tile_table.u_tags.hit &&
+              32'(wz_tb_top.u_dut.u_tile_table.s2_request_q.tile.surface) == spec.surface &&
+              32'(wz_tb_top.u_dut.u_tile_table.s2_request_q.tile.tile_x) == spec.tile_x &&
+              32'(wz_tb_top.u_dut.u_tile_table.s2_request_q.tile.tile_y) == spec.tile_y) begin
+            addr = 32'(wz_tb_top.u_dut.u_tile_table.u_tags.hit_line);
+            wz_tb_top.u_dut.u_tile_table.u_lines.inject_key_error(
+                0, addr, mask[wz_ttab_pkg::TTAB_BLOCK_W+SURF_IDX_W-1:0]);
+            tb_note("inject", $sformatf("tile-table line %0d identity copy 0 flipped at its lookup", addr));
+            done = 1'b1;
           end
         end
         ArrayTagKey: begin
