@@ -17,3 +17,10 @@ lint_off -rule MULTIDRIVEN -file "*rtl/mem/wz_mem_arb.sv" -match "*held_*_q*"
 
 // The testbench flips the head word of a RAM FIFO through its injection function
 lint_off -rule MULTIDRIVEN -file "*rtl/common/wz_fifo_ram.sv" -match "*buffer_q*"
+
+// The HiZ tag injection function takes a 32-bit mask, wider than the tag of any build
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hiz/wz_hiz.sv" -match "*flip_mask*"
+
+// The testbench flips the HiZ tag copies through the unit's own injection function
+lint_off -rule MULTIDRIVEN -file "*rtl/hiz/wz_hiz.sv" -match "*meta_tag_*_q*"
+lint_off -rule MULTIDRIVEN -file "*rtl/hiz/wz_hiz.sv" -match "*meta_tag_q*"

@@ -123,6 +123,10 @@ module wz_hiz
 
   logic    [         Lines-1:0]            meta_valid_q;
   logic    [         Lines-1:0][ TagW-1:0] meta_tag_q;
+  logic    [         Lines-1:0]            meta_tag_parity_q;
+  logic    [         Lines-1:0][ TagW-1:0] meta_tag_copy_q;
+  logic    [         Lines-1:0]            meta_tag_copy_parity_q;
+  logic    [         Lines-1:0][ TagW-1:0] meta_tag_read;
   logic    [         Lines-1:0]            meta_dirty_q;
   logic    [         Lines-1:0][Tiles-1:0] meta_tile_valid_q;
   logic    [         Lines-1:0]            meta_filling_q;
@@ -184,7 +188,7 @@ module wz_hiz
       .ttab_hiz_poison       (ttab_hiz_poison),
       .walk_active           (walk_active),
       .meta_valid_q          (meta_valid_q),
-      .meta_tag_q            (meta_tag_q),
+      .meta_tag_q            (meta_tag_read),
       .meta_dirty_q          (meta_dirty_q),
       .meta_tile_valid_q     (meta_tile_valid_q),
       .meta_filling_q        (meta_filling_q),
@@ -448,7 +452,7 @@ module wz_hiz
       .hiz_front_clear_ready     (hiz_front_clear_ready),
       .front_hiz_clear           (front_hiz_clear),
       .meta_valid_q              (meta_valid_q),
-      .meta_tag_q                (meta_tag_q),
+      .meta_tag_q                (meta_tag_read),
       .meta_dirty_q              (meta_dirty_q),
       .meta_tile_valid_q         (meta_tile_valid_q),
       .meta_evicting_q           (meta_evicting_q),
@@ -522,9 +526,9 @@ module wz_hiz
   assign wb_alloc_take = evict_go || (walk_go && walk_op.kind == OP_WB);
   assign wb_alloc_line = evict_go ? evict_line : walk_op.line;
   assign wb_alloc_kind = evict_go ? WB_EVICT : walk_op.wb_kind;
-  assign wb_alloc_surface = meta_tag_q[wb_alloc_line[LineW-1:0]][TagW-1:TagW-SURF_IDX_W];
+  assign wb_alloc_surface = meta_tag_read[wb_alloc_line[LineW-1:0]][TagW-1:TagW-SURF_IDX_W];
   assign wb_alloc_line_index = {
-    meta_tag_q[wb_alloc_line[LineW-1:0]][TagW-SURF_IDX_W-1:0], wb_alloc_line[SetW-1:0]
+    meta_tag_read[wb_alloc_line[LineW-1:0]][TagW-SURF_IDX_W-1:0], wb_alloc_line[SetW-1:0]
   };
 
   always_comb begin
@@ -640,7 +644,6 @@ module wz_hiz
   assign hiz_ctrl_culled_tile     = out_valid && out_culled;
   assign hiz_ctrl_culled_samples  = (out_valid && out_culled) ? out_op.desc.sample_count : '0;
   assign hiz_ctrl_accepted_tile   = out_valid && out_accepted;
-  assign hiz_ctrl_ecc_corrected   = out_valid && out_corrected;
 
   // ===========================================================================
   // Fault records and tile states for poisoned tiles
@@ -819,10 +822,92 @@ module wz_hiz
     end
   end
 
+  // ===========================================================================
+  // Line tags
+  // ===========================================================================
+
+  // Every reader takes the first copy while its parity holds, else the second, inverted copy
+  logic [Lines-1:0] tag_main_ok;
+  logic [Lines-1:0] tag_copy_ok;
+
+  always_comb begin
+    for (int l = 0; l < Lines; l++) begin
+      tag_main_ok[l]   = (^meta_tag_q[l]) == meta_tag_parity_q[l];
+      tag_copy_ok[l]   = (^meta_tag_copy_q[l]) == meta_tag_copy_parity_q[l];
+      meta_tag_read[l] = tag_main_ok[l] ? meta_tag_q[l] : ~meta_tag_copy_q[l];
+    end
+  end
+
+  // Check of one line per cycle, the line just looked up or else the next line in turn
+  logic [LineW-1:0] tag_scrub_ptr_q;
+  logic [LineW-1:0] tag_check_line;
+  logic             tag_check_valid;
+  logic             tag_check_differ;
+  logic             tag_check_fixable;
+  logic             tag_check_lost;
+  logic             tag_fix_valid_q;
+  logic [LineW-1:0] tag_fix_line_q;
+  logic             tag_fix_main_q;
+  logic [ TagW-1:0] tag_fix_value_q;
+  logic             tag_fix_cancel;
+  logic             tag_fix_write;
+  logic             tag_lost_q;
+
+  assign tag_check_line = queue_push ? queue_in.line[LineW-1:0] : tag_scrub_ptr_q;
+  assign tag_check_valid = meta_valid_q[tag_check_line] && !(l2_alloc && alloc_line[LineW-1:0] == tag_check_line);
+  assign tag_check_differ = meta_tag_q[tag_check_line] != ~meta_tag_copy_q[tag_check_line];
+  assign tag_check_fixable = tag_check_valid && (tag_main_ok[tag_check_line] != tag_copy_ok[tag_check_line]);
+  assign tag_check_lost = tag_check_valid && ((!tag_main_ok[tag_check_line] && !tag_copy_ok[tag_check_line]) ||
+                                              (tag_main_ok[tag_check_line] && tag_copy_ok[tag_check_line] &&
+                                               tag_check_differ));
+
+  // A repair waits for a cycle with no corrected record, so that each is counted, and gives
+  // way to an allocation of its line, which writes both copies
+  assign tag_fix_cancel = l2_alloc && alloc_line[LineW-1:0] == tag_fix_line_q;
+  assign tag_fix_write = tag_fix_valid_q && !tag_fix_cancel && !(out_valid && out_corrected);
+  assign hiz_ctrl_ecc_corrected = (out_valid && out_corrected) || tag_fix_write;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_scrub_ptr_q <= '0;
+      tag_fix_valid_q <= 1'b0;
+      tag_fix_line_q  <= '0;
+      tag_fix_main_q  <= 1'b0;
+      tag_fix_value_q <= '0;
+      tag_lost_q      <= 1'b0;
+    end else begin
+      tag_lost_q <= tag_check_lost;
+      if (!queue_push) begin
+        tag_scrub_ptr_q <= tag_scrub_ptr_q + LineW'(1);
+      end
+      if (tag_fix_valid_q) begin
+        if (tag_fix_write || tag_fix_cancel) begin
+          tag_fix_valid_q <= 1'b0;
+        end
+      end else if (tag_check_fixable) begin
+        tag_fix_valid_q <= 1'b1;
+        tag_fix_line_q  <= tag_check_line;
+        tag_fix_main_q  <= !tag_main_ok[tag_check_line];
+        tag_fix_value_q <= meta_tag_read[tag_check_line];
+      end
+    end
+  end
+
   // Tags are read only where the line is valid
   always_ff @(posedge clk) begin
     if (l2_alloc) begin
-      meta_tag_q[alloc_line[LineW-1:0]] <= l2_tag_q;
+      meta_tag_q[alloc_line[LineW-1:0]]             <= l2_tag_q;
+      meta_tag_parity_q[alloc_line[LineW-1:0]]      <= ^l2_tag_q;
+      meta_tag_copy_q[alloc_line[LineW-1:0]]        <= ~l2_tag_q;
+      meta_tag_copy_parity_q[alloc_line[LineW-1:0]] <= ^(~l2_tag_q);
+    end
+    if (tag_fix_write && tag_fix_main_q) begin
+      meta_tag_q[tag_fix_line_q]        <= tag_fix_value_q;
+      meta_tag_parity_q[tag_fix_line_q] <= ^tag_fix_value_q;
+    end
+    if (tag_fix_write && !tag_fix_main_q) begin
+      meta_tag_copy_q[tag_fix_line_q]        <= ~tag_fix_value_q;
+      meta_tag_copy_parity_q[tag_fix_line_q] <= ^(~tag_fix_value_q);
     end
   end
 
@@ -833,7 +918,7 @@ module wz_hiz
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unreliable_q <= '0;
-    end else if (ctrl_hiz_abort_mark) begin
+    end else if (ctrl_hiz_abort_mark || tag_lost_q) begin
       unreliable_q <= '1;
     end else if (hiz_front_clear_done && clear_whole_q) begin
       unreliable_q[clear_surface] <= 1'b0;
@@ -864,5 +949,37 @@ module wz_hiz
       (evict_count != '0) || (out_write_mask != '0) || l2_drop || (wb_busy != '0) || (wb_surface != '0) ||
       (wb_line_index != '0) || (out_fault_slot != '0);
   /* verilator lint_on UNUSEDSIGNAL */
+
+`ifndef SYNTHESIS
+
+  // Testbench access by hierarchical call. Copy 1 is stored inverted.
+  function automatic void inject_tag_error(input int unsigned copy, input int unsigned line,
+                                           input logic [31:0] flip_mask);
+    if (line >= Lines) begin
+      $error("%m: inject_tag_error line %0d outside %0d lines", line, Lines);
+    end else if (copy == 0) begin
+      meta_tag_q[line] = meta_tag_q[line] ^ TagW'(flip_mask);
+    end else begin
+      meta_tag_copy_q[line] = meta_tag_copy_q[line] ^ TagW'(flip_mask);
+    end
+  endfunction
+
+  // Valid line that holds a tile's record, or -1
+  function automatic int line_of_tile(input int unsigned surface, input logic [TILE_COORD_W-1:0] tile_x,
+                                      input logic [TILE_COORD_W-1:0] tile_y);
+    logic [LINE_INDEX_W-1:0] line_index;
+    logic [TagW-1:0] tag;
+    int line;
+    line_index = LINE_INDEX_W'(tile_index(tile_x, tile_y, front_all_surface[surface].tiles_x_log2,
+                                          front_all_surface[surface].tiles_y_log2) >> HIZ_SLOT_W);
+    tag = {SURF_IDX_W'(surface), line_index[LINE_INDEX_W-1:SetW]};
+    for (int w = 0; w < HIZ_WAYS; w++) begin
+      line = int'(line_of(HIZ_WAY_W'(w), line_index[SetW-1:0]));
+      if (meta_valid_q[line] && meta_tag_read[line] == tag) return line;
+    end
+    return -1;
+  endfunction
+
+`endif
 
 endmodule

@@ -396,7 +396,7 @@ bind wz_hiz wz_hiz_chk #(
     .meta_valid_q              (meta_valid_q),
     .meta_filling_q            (meta_filling_q),
     .meta_held_q               (meta_held_q),
-    .meta_tag_q                (meta_tag_q),
+    .meta_tag_q                (meta_tag_read),
     .front_hiz_surf_inval_valid(front_hiz_surf_inval_valid),
     .front_hiz_surf_inval_idx  (front_hiz_surf_inval_idx),
     .l2_alloc                  (l2_alloc),

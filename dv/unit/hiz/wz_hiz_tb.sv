@@ -1423,6 +1423,35 @@ module wz_hiz_tb;
       end
     end
 
+    // Phase 9: a flipped tag bit in either copy of a resident line is rewritten from the other
+    // copy and counted once, and the line still serves its tiles and writes back to its address
+    begin
+      int unsigned line;
+      int unsigned corrected_before;
+      send_desc(1, 2, 0, 13, 16'h0004, 16'h0);
+      drain(3000);
+      line = find_line_of(1, 2, 0);
+      check(line != 32'hFFFF_FFFF, "line of tile (2,0) of surface 1 resident");
+      if (line != 32'hFFFF_FFFF) begin
+        for (int copy = 0; copy < 2; copy++) begin
+          corrected_before = corrected_count;
+          u_dut.inject_tag_error(copy, line, 32'h1 << copy);
+          repeat (Entries / 8 + 16) @(posedge clk);
+          check(corrected_count == corrected_before + 1, $sformatf(
+                "tag error in copy %0d counted %0d times", copy, corrected_count - corrected_before));
+          check(u_dut.meta_tag_q[line] == ~u_dut.meta_tag_copy_q[line], $sformatf(
+                "tag copy %0d rewritten from the other", copy));
+        end
+        u_dut.inject_tag_error(0, line, 32'h2);
+        send_desc(1, 2, 0, 13, 16'h0003, 16'h0);
+        send_desc(1, 0, 0, 13, 16'h0001, 16'h0);
+        drain(3000);
+        flush();
+        drain(3000);
+        check_memory("after tag errors in both copies");
+      end
+    end
+
     $display("hit latency %0d cycles from descriptor taken to descriptor out", min_latency);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
