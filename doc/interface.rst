@@ -1714,7 +1714,19 @@ cache's fill and write-back path.
      - 11
      - built
      - ``inj_map_free_single``
-   * - HiZ and tile-table tags
+   * - HiZ line tags
+     - Line identity held twice, the second copy inverted, each copy with its
+       own parity bit, as for the depth-cache tags
+     - The copy of the identity that passes its check
+     - A copy that fails is rewritten from the other and counted as
+       corrected. Both copies failing, or both passing and disagreeing, mark
+       every surface HiZ-unreliable. The line's tiles cannot be named, so no
+       record is logged and the line is neither written back nor invalidated
+       by the check.
+     - None
+     - built
+     - ``inj_hiz_tag_single``
+   * - Tile-table tags
      - SECDED per entry, line identity held twice under separate codes
      - The copy of the identity that decodes
      - Line written back and invalidated, no tile poisoned

@@ -420,6 +420,21 @@ in the same cycle. A write-back that finds several queues one note with a
 mask of their tiles, which then gives one record and one tile-state update
 per tile. A single-bit error is corrected and written back.
 
+Each line tag is held twice, the second copy inverted so that synthesis keeps
+both, and each copy has its own parity bit. Every reader (the L1 and L2
+compares, the walk and the write-back address) takes the first copy while its
+parity holds and the inverted second copy otherwise. The choice is made per
+line in front of the way multiplexers, so the lookup keeps its stages. One line
+per cycle is checked, the line that L2 has just queued a request for or else
+the next line of a running pointer, so a resident line is checked at least
+once every 512 cycles at 4,096 entries. A copy that fails is rewritten from
+the other one cycle later and counted as corrected. The rewrite waits for a
+cycle in which S4 counts no corrected record, and an allocation of the line
+cancels it because it writes both copies. When both copies fail, or both pass
+and disagree, the line's tiles cannot be named, so every surface is marked
+HiZ-unreliable and nothing is logged. The mark is set again at each check
+while the line stays resident.
+
 A descriptor that hits is offered to the depth cache 6 cycles after HiZ takes
 it, measured by ``make unit-hiz``, and 7 cycles after its packet is accepted.
 

@@ -43,6 +43,7 @@ CODE_WORD_BITS = {"fill_buf": 72}
 ARRAYS = {
     "map_free":    ("dup", FAULT_ECC_TAG),
     "dc_tag":      ("dup", FAULT_ECC_TAG),
+    "hiz_tag":     ("dup", FAULT_ECC_TAG),
     "dc_dirty":    ("dirty parity", 0),
     "miss":        ("tile parity", FAULT_ECC_TAG),
     "miss_entry":  ("tile parity", FAULT_ECC_TAG),

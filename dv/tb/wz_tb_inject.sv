@@ -39,7 +39,8 @@ module wz_tb_inject
     ArrayOrderRing,
     ArraySlotIdent,
     ArrayHizQueue,
-    ArrayMemRequest
+    ArrayMemRequest,
+    ArrayHizTag
   } array_e;
 
   typedef struct {
@@ -105,6 +106,7 @@ module wz_tb_inject
       "slot_ident":     spec.target = ArraySlotIdent;
       "hiz_queue":      spec.target = ArrayHizQueue;
       "mem_req":        spec.target = ArrayMemRequest;
+      "hiz_tag":        spec.target = ArrayHizTag;
       default:          return 1'b0;
     endcase
     return 1'b1;
@@ -631,6 +633,14 @@ module wz_tb_inject
           if (entry < 0) tb_error("inject", "the tag-key victim tile is not resident at the injection");
           else wz_tb_top.u_dut.u_depth_cache.u_tags.inject_key_error(0, entry, 26'(mask));
           tb_note("inject", $sformatf("tag entry %0d key copy 0 flipped", entry));
+          done = 1'b1;
+        end
+        ArrayHizTag: begin
+          int line;
+          line = wz_tb_top.u_dut.u_hiz.line_of_tile(spec.surface, 12'(spec.tile_x), 12'(spec.tile_y));
+          if (line < 0) tb_error("inject", "the HiZ-tag victim tile is not resident at the injection");
+          else wz_tb_top.u_dut.u_hiz.inject_tag_error(0, line, 32'(mask));
+          tb_note("inject", $sformatf("HiZ line %0d tag copy 0 flipped", line));
           done = 1'b1;
         end
         ArrayDirtyBits: begin
