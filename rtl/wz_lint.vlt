@@ -20,3 +20,10 @@ lint_off -rule MULTIDRIVEN -file "*rtl/common/wz_fifo_ram.sv" -match "*buffer_q*
 
 // The testbench flips the tile-table line identity copies through the unit's injection function
 lint_off -rule MULTIDRIVEN -file "*rtl/ttab/wz_ttab_lines.sv" -match "*line_key*"
+
+// The HiZ tag injection function takes a 32-bit mask, wider than the tag of any build
+lint_off -rule UNUSEDSIGNAL -file "*rtl/hiz/wz_hiz.sv" -match "*flip_mask*"
+
+// The testbench flips the HiZ tag copies through the unit's own injection function
+lint_off -rule MULTIDRIVEN -file "*rtl/hiz/wz_hiz.sv" -match "*meta_tag_*_q*"
+lint_off -rule MULTIDRIVEN -file "*rtl/hiz/wz_hiz.sv" -match "*meta_tag_q*"
