@@ -223,11 +223,16 @@ status column gives the state of the covering test or run.
        ``unit-order`` parity and vote cases, ``unit-mem`` write-buffer and
        request-register injection, ``unit-common`` voted register, duplicated
        RAM and protected FIFO
-     - open: the HiZ tags have no code and no injection hook,
-       and the address registers behind the memory request registers have no
-       code. The line-access unit map and the miss tracker are parity only,
-       with the reason in the protection table. Every other array has its code
-       and a passing top-level injection scene.
+     - open: every array of the protection table has its code and a passing
+       top-level injection scene, but the HiZ and tile-table tags carry parity
+       per copy where the architecture asks for SECDED per copy. An error in
+       both copies of a HiZ tag marks every surface HiZ-unreliable and logs no
+       record, and a tile-table line whose copies disagree is dropped, so its
+       tile states since the last write-back are lost (logged with cause 11, no
+       tile poisoned). Neither double case has a test. The address registers
+       behind the memory request registers have no code. The line-access unit
+       map and the miss tracker are parity only, with the reason in the
+       protection table.
 
 The budget review also found that the 14-cycle hit latency holds only if the
 empty HiZ and hit queues are bypassed. The hit-queue bypass is built and the
