@@ -200,7 +200,8 @@ clean:
 # and the short checks fill the gaps. CI_SELECT (make patterns) runs a subset.
 CI_HALF      := $(if $(filter 1 2,$(JOBS)),$(JOBS),$(shell echo $$(( $(JOBS) * 3 / 4 ))))
 CI_ELAB      := $(foreach u,wz_late_test wz_early_test wz_depth_cache,elab-default-$(u) elab-layout-$(u))
-CI_ALL       := tb-build elab-min test-top $(CI_ELAB) $(RANGE_TARGETS) $(MUTANT_TARGETS) $(UNIT_TARGETS) \
+CI_UNITS     := $(filter unit-cache unit-order,$(UNIT_TARGETS)) $(filter-out unit-cache unit-order,$(UNIT_TARGETS))
+CI_ALL       := tb-build elab-min test-top $(CI_ELAB) $(RANGE_TARGETS) $(MUTANT_TARGETS) $(CI_UNITS) \
                 $(filter-out elab-min $(CI_ELAB),$(ELAB_TARGETS)) $(LINT_TARGETS) lint-chk lint-codec
 CI_TARGETS   := $(if $(CI_SELECT),$(filter $(CI_SELECT),$(CI_ALL)),$(CI_ALL))
 CI_WEIGHTS   := tb-build=$(CI_HALF) test-top=$(CI_HALF) $(addsuffix =2,$(RANGE_TARGETS))
