@@ -794,21 +794,22 @@ narrowed test and killed.
 7.3 Measured times
 ------------------------------------------------------------------------------
 
-``.ci/run`` was run on a clean clone of this release with an empty HOME and an
-empty compiler cache on the 8-core host on 2026-12-21, with no other build
-running. It passed (285 passed, 0 failed, with the 8 known issues failing as
-listed) in 1,225 s (20.4 minutes) and used 8,645 s of CPU time. Its stage
-times are given in the following table. A stage's wall time runs from its
-first target's start to its last target's end, and the stages overlap.
+``.ci/run`` was run on a clean clone of this release's last tested commit with
+an empty HOME and an empty compiler cache on the 8-core host on 2026-12-21.
+Another CI run shared the host for its first 7 minutes. It passed (320
+passed, 0 failed, with the 10 known issues failing as listed) in 1,655 s
+(27.6 minutes) and used 9,542 s of CPU time. Its stage times are given in the
+following table. A stage's wall time runs from its first target's start to
+its last target's end, and the stages overlap.
 
 ========  =======  ========  ========
 Stage     Targets  Wall (s)  CPU (s)
 ========  =======  ========  ========
-lint      7        102       471
-elab      25       1,104     742
-mutants   38       855       2,234
-test      16       1,056     5,197
-total     86       1,224     8,645
+lint      7        136       364
+elab      25       1,139     654
+mutants   43       1,314     2,597
+test      16       1,609     5,926
+total     91       1,654     9,542
 ========  =======  ========  ========
 
 The largest targets of that run are listed in the following table.
@@ -816,20 +817,22 @@ The largest targets of that run are listed in the following table.
 =======================  ========  ========
 Target                   Wall (s)  CPU (s)
 =======================  ========  ========
-``tb-build``             149       436
-``test-top``, 120 runs   238       1,136
-``test-range-<build>``   287-382   430-493
-``unit-cache``           547       801
-``elab-min``             168       181
-``mutant-29``, ``-30``   208-233   267-293
+``unit-cache``           648       929
+``unit-order``           560       575
+``test-top``, 145 runs   331       1,543
+``test-range-<build>``   267-337   405-468
+``tb-build``             177       496
+``mutant-29``, ``-66``   200-203   229-236
 =======================  ========  ========
 
-The 8,645 s at full use of 8 cores take 18 minutes, so the run is close to
-what its CPU sum allows, and the 20-minute aim is missed by 0.4 minutes. On a
-2-core host the same sum takes at least 72 minutes, inside the two-hour limit
-of a CI run; no run was made on 2 cores. The run of the previous release took
-41.2 minutes with 16,756 s of CPU time. The host load during that run was not
-recorded, and the cause of the difference was not measured.
+The 9,542 s at full use of 8 cores take 20 minutes. The run took 27.6
+minutes because the ordering tracker's unit test, which grew from 203 s to
+575 s of CPU time with its random slot flips, started late and its planted
+faults ran after it. The depth-cache and ordering unit tests now start first,
+a change made after this run and not timed. On a 2-core host the same sum
+takes at least 80 minutes, inside the two-hour limit of a CI run; no run was
+made on 2 cores. The previous release's run took 20.4 minutes with 8,645 s of
+CPU time on an idle host.
 
 7.4 Slow-file option
 ------------------------------------------------------------------------------
