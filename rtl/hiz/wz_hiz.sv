@@ -97,6 +97,7 @@ module wz_hiz
   localparam int unsigned SetW = $clog2(Sets);
   localparam int unsigned LineW = $clog2(Lines);
   localparam int unsigned TagW = SURF_IDX_W + LINE_INDEX_W - SetW;
+  localparam int unsigned TagChkW = secded_check_w(TagW);
   localparam int unsigned Tiles = HIZ_LINE_TILES;
   localparam int unsigned PinW = 5;
   localparam int unsigned QueueDepth = 16;
@@ -123,10 +124,11 @@ module wz_hiz
 
   logic    [         Lines-1:0]            meta_valid_q;
   logic    [         Lines-1:0][ TagW-1:0] meta_tag_q;
-  logic    [         Lines-1:0]            meta_tag_parity_q;
+  logic    [         Lines-1:0][TagChkW-1:0] meta_tag_check_q;
   logic    [         Lines-1:0][ TagW-1:0] meta_tag_copy_q;
-  logic    [         Lines-1:0]            meta_tag_copy_parity_q;
+  logic    [         Lines-1:0][TagChkW-1:0] meta_tag_copy_check_q;
   logic    [         Lines-1:0][ TagW-1:0] meta_tag_read;
+  logic    [         Lines-1:0]            meta_tag_lost;
   logic    [         Lines-1:0]            meta_dirty_q;
   logic    [         Lines-1:0][Tiles-1:0] meta_tile_valid_q;
   logic    [         Lines-1:0]            meta_filling_q;
@@ -195,6 +197,7 @@ module wz_hiz
       .meta_evicting_q       (meta_evicting_q),
       .meta_held_q           (meta_held_q),
       .meta_pins_q           (meta_pins_q),
+      .meta_tag_lost         (meta_tag_lost),
       .queue_in_ready        (queue_in_ready),
       .queue_push            (queue_push),
       .queue_in              (queue_in),
@@ -220,6 +223,7 @@ module wz_hiz
   logic [      HIZ_LINE_MAX_W-1:0] evict_line;
   logic                            evict_take;
   logic [$clog2(EvictDepth+1)-1:0] evict_count;
+  logic                            evict_drop;
 
   wz_fifo #(
       .WIDTH(HIZ_LINE_MAX_W),
@@ -235,6 +239,10 @@ module wz_hiz
       .fifo_out_data (evict_line),
       .fifo_count    (evict_count)
   );
+
+  // A victim whose tag was lost after its choice leaves without a write-back, and the lookup
+  // then takes it as a clean line
+  assign evict_drop = evict_valid && meta_tag_lost[evict_line[LineW-1:0]];
 
   // ===========================================================================
   // In-order queue in front of the record pipeline
@@ -451,7 +459,7 @@ module wz_hiz
       .front_hiz_clear_valid     (front_hiz_clear_valid),
       .hiz_front_clear_ready     (hiz_front_clear_ready),
       .front_hiz_clear           (front_hiz_clear),
-      .meta_valid_q              (meta_valid_q),
+      .meta_valid_q              (meta_valid_q & ~meta_tag_lost),
       .meta_tag_q                (meta_tag_read),
       .meta_dirty_q              (meta_dirty_q),
       .meta_tile_valid_q         (meta_tile_valid_q),
@@ -513,14 +521,14 @@ module wz_hiz
   assign wb_room = wb_alloc_ready && (4'(wb_queue_count) + pipe_count_q < 4'd4);
 
   assign install_go = side_room && fill_install_valid;
-  assign evict_go = side_room && !install_go && evict_valid && wb_room;
+  assign evict_go = side_room && !install_go && evict_valid && !evict_drop && wb_room;
   assign walk_go    = side_room && !install_go && !evict_go && walk_issue_valid &&
       (walk_op.kind != OP_WB || wb_room);
   assign head_go    = side_room && !install_go && !evict_go && !walk_go && head_ready &&
       (4'(desc_count) + pipe_count_q < 4'(OutDepth));
 
   assign fill_install_take = install_go;
-  assign evict_take = evict_go;
+  assign evict_take = evict_go || evict_drop;
   assign walk_take = walk_go;
   assign head_take = head_go;
   assign wb_alloc_take = evict_go || (walk_go && walk_op.kind == OP_WB);
@@ -668,6 +676,12 @@ module wz_hiz
   logic                            update_queue;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                            fault_queue;
+  logic                            note_fault_valid;
+  logic                            note_fault_ready;
+  logic         [  DRAW_IDX_W-1:0] note_fault_draw_idx;
+  logic                            tag_fault_q;
+  logic                            tag_fault_sel;
+  logic                            tag_fault_take;
 
   assign fault_push  = out_valid && out_fault;
   assign update_push = out_valid && (out_fault || out_install_error);
@@ -686,20 +700,44 @@ module wz_hiz
       .note_in_draw_idx  ((out_op.kind == OP_DESC) ? out_op.desc.draw_idx : '0),
       .note_in_queue     (out_queue_fault),
       .note_count        (fault_count),
-      .note_out_valid    (hiz_ctrl_fault_valid),
-      .note_out_ready    (ctrl_hiz_fault_ready),
+      .note_out_valid    (note_fault_valid),
+      .note_out_ready    (note_fault_ready),
       .note_out_index    (fault_index),
       .note_out_tile     (fault_tile),
       .note_out_surface  (fault_surface),
-      .note_out_draw_idx (hiz_ctrl_fault.draw_idx),
+      .note_out_draw_idx (note_fault_draw_idx),
       .note_out_queue    (fault_queue)
   );
 
-  assign hiz_ctrl_fault.cause   = fault_queue ? FAULT_ECC_STORE : FAULT_ECC_HIZ;
-  assign hiz_ctrl_fault.addr    = fault_surface.hiz_base + {14'd0, fault_index, 2'b00};
-  assign hiz_ctrl_fault.surface = fault_tile.surface;
-  assign hiz_ctrl_fault.tile_x  = fault_tile.tile_x;
-  assign hiz_ctrl_fault.tile_y  = fault_tile.tile_y;
+  // A lost line tag names no tile, so its record goes out with every field at 0 once no tile
+  // record waits. A record on offer stays until taken.
+  logic tag_fault_offer_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_fault_offer_q <= 1'b0;
+    end else begin
+      tag_fault_offer_q <= tag_fault_sel && !ctrl_hiz_fault_ready;
+    end
+  end
+
+  assign tag_fault_sel = tag_fault_q && (!note_fault_valid || tag_fault_offer_q);
+  assign tag_fault_take = tag_fault_sel && ctrl_hiz_fault_ready;
+  assign note_fault_ready = ctrl_hiz_fault_ready && !tag_fault_sel;
+  assign hiz_ctrl_fault_valid = note_fault_valid || tag_fault_q;
+
+  always_comb begin
+    hiz_ctrl_fault          = '0;
+    hiz_ctrl_fault.cause    = FAULT_ECC_TAG;
+    if (!tag_fault_sel) begin
+      hiz_ctrl_fault.cause    = fault_queue ? FAULT_ECC_STORE : FAULT_ECC_HIZ;
+      hiz_ctrl_fault.addr     = fault_surface.hiz_base + {14'd0, fault_index, 2'b00};
+      hiz_ctrl_fault.surface  = fault_tile.surface;
+      hiz_ctrl_fault.tile_x   = fault_tile.tile_x;
+      hiz_ctrl_fault.tile_y   = fault_tile.tile_y;
+      hiz_ctrl_fault.draw_idx = note_fault_draw_idx;
+    end
+  end
 
   wz_hiz_notes #(
       .DEPTH(SideDepth)
@@ -784,6 +822,9 @@ module wz_hiz
         meta_valid_q[walk_line_q] <= 1'b0;
         meta_held_q[walk_line_q]  <= 1'b0;
       end
+      if (evict_drop) begin
+        meta_evicting_q[evict_line[LineW-1:0]] <= 1'b0;
+      end
 
       // Pins, one line up and one down, which cancel on the same line
       if (pin_up) begin
@@ -826,45 +867,64 @@ module wz_hiz
   // Line tags
   // ===========================================================================
 
-  // Every reader takes the first copy while its parity holds, else the second, inverted copy
-  logic [Lines-1:0] tag_main_ok;
-  logic [Lines-1:0] tag_copy_ok;
+  // Each copy carries its own SECDED code, and the second copy is held complemented so that
+  // synthesis keeps both. Readers take the first copy unless it is uncorrectable.
+  logic [Lines-1:0][TagW-1:0] tag_main_fixed;
+  logic [Lines-1:0][TagW-1:0] tag_copy_fixed;
+  logic [Lines-1:0]           tag_main_single;
+  logic [Lines-1:0]           tag_main_double;
+  logic [Lines-1:0]           tag_copy_single;
+  logic [Lines-1:0]           tag_copy_double;
+  logic [Lines-1:0]           tag_dirty;
 
-  always_comb begin
-    for (int l = 0; l < Lines; l++) begin
-      tag_main_ok[l]   = (^meta_tag_q[l]) == meta_tag_parity_q[l];
-      tag_copy_ok[l]   = (^meta_tag_copy_q[l]) == meta_tag_copy_parity_q[l];
-      meta_tag_read[l] = tag_main_ok[l] ? meta_tag_q[l] : ~meta_tag_copy_q[l];
-    end
+  for (genvar l = 0; l < Lines; l++) begin : g_tag_decode
+    wz_secded_dec #(
+        .DATA_W(TagW)
+    ) u_main_decode (
+        .dec_data      (meta_tag_q[l]),
+        .dec_check     (meta_tag_check_q[l]),
+        .dec_data_fixed(tag_main_fixed[l]),
+        .dec_single    (tag_main_single[l]),
+        .dec_double    (tag_main_double[l])
+    );
+
+    wz_secded_dec #(
+        .DATA_W(TagW)
+    ) u_copy_decode (
+        .dec_data      (meta_tag_copy_q[l]),
+        .dec_check     (meta_tag_copy_check_q[l]),
+        .dec_data_fixed(tag_copy_fixed[l]),
+        .dec_single    (tag_copy_single[l]),
+        .dec_double    (tag_copy_double[l])
+    );
+
+    assign meta_tag_read[l] = tag_main_double[l] ? ~tag_copy_fixed[l] : tag_main_fixed[l];
+    assign tag_dirty[l] = tag_main_single[l] || tag_main_double[l] || tag_copy_single[l] || tag_copy_double[l];
+
+    // No identity can be trusted when both copies fail, or when both decode and disagree
+    assign meta_tag_lost[l] = meta_valid_q[l] && ((tag_main_double[l] && tag_copy_double[l]) ||
+                                                  (!tag_main_double[l] && !tag_copy_double[l] &&
+                                                   tag_main_fixed[l] != ~tag_copy_fixed[l]));
   end
 
-  // Check of one line per cycle, the line just looked up or else the next line in turn
+  // Repair of one line per cycle, the line just looked up or else the next line in turn
   logic [LineW-1:0] tag_scrub_ptr_q;
   logic [LineW-1:0] tag_check_line;
-  logic             tag_check_valid;
-  logic             tag_check_differ;
   logic             tag_check_fixable;
-  logic             tag_check_lost;
   logic             tag_fix_valid_q;
   logic [LineW-1:0] tag_fix_line_q;
-  logic             tag_fix_main_q;
   logic [ TagW-1:0] tag_fix_value_q;
   logic             tag_fix_cancel;
   logic             tag_fix_write;
-  logic             tag_lost_q;
 
   assign tag_check_line = queue_push ? queue_in.line[LineW-1:0] : tag_scrub_ptr_q;
-  assign tag_check_valid = meta_valid_q[tag_check_line] && !(l2_alloc && alloc_line[LineW-1:0] == tag_check_line);
-  assign tag_check_differ = meta_tag_q[tag_check_line] != ~meta_tag_copy_q[tag_check_line];
-  assign tag_check_fixable = tag_check_valid && (tag_main_ok[tag_check_line] != tag_copy_ok[tag_check_line]);
-  assign tag_check_lost = tag_check_valid && ((!tag_main_ok[tag_check_line] && !tag_copy_ok[tag_check_line]) ||
-                                              (tag_main_ok[tag_check_line] && tag_copy_ok[tag_check_line] &&
-                                               tag_check_differ));
+  assign tag_check_fixable = meta_valid_q[tag_check_line] && tag_dirty[tag_check_line] &&
+      !meta_tag_lost[tag_check_line] && !(l2_alloc && alloc_line[LineW-1:0] == tag_check_line);
 
-  // A repair waits for a cycle with no corrected record, so that each is counted, and gives
-  // way to an allocation of its line, which writes both copies
+  // A repair rewrites both copies. It waits for a cycle with no corrected record, so that each
+  // is counted, and for a cycle with no allocation, which shares the encoders.
   assign tag_fix_cancel = l2_alloc && alloc_line[LineW-1:0] == tag_fix_line_q;
-  assign tag_fix_write = tag_fix_valid_q && !tag_fix_cancel && !(out_valid && out_corrected);
+  assign tag_fix_write = tag_fix_valid_q && !l2_alloc && !(out_valid && out_corrected);
   assign hiz_ctrl_ecc_corrected = (out_valid && out_corrected) || tag_fix_write;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -872,11 +932,8 @@ module wz_hiz
       tag_scrub_ptr_q <= '0;
       tag_fix_valid_q <= 1'b0;
       tag_fix_line_q  <= '0;
-      tag_fix_main_q  <= 1'b0;
       tag_fix_value_q <= '0;
-      tag_lost_q      <= 1'b0;
     end else begin
-      tag_lost_q <= tag_check_lost;
       if (!queue_push) begin
         tag_scrub_ptr_q <= tag_scrub_ptr_q + LineW'(1);
       end
@@ -887,27 +944,62 @@ module wz_hiz
       end else if (tag_check_fixable) begin
         tag_fix_valid_q <= 1'b1;
         tag_fix_line_q  <= tag_check_line;
-        tag_fix_main_q  <= !tag_main_ok[tag_check_line];
         tag_fix_value_q <= meta_tag_read[tag_check_line];
       end
     end
   end
 
+  // Lost lines: one record for each line found, and every surface marked HiZ-unreliable
+  logic [Lines-1:0] tag_lost_seen_q;
+  logic             tag_lost_new;
+
+  assign tag_lost_new = (meta_tag_lost & ~tag_lost_seen_q) != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tag_lost_seen_q <= '0;
+      tag_fault_q     <= 1'b0;
+    end else begin
+      tag_lost_seen_q <= meta_tag_lost;
+      if (tag_lost_new) begin
+        tag_fault_q <= 1'b1;
+      end else if (tag_fault_take) begin
+        tag_fault_q <= 1'b0;
+      end
+    end
+  end
+
+  // Tag writes, from an allocation or a repair
+  logic [   TagW-1:0] tag_store;
+  logic [LineW-1:0]   tag_store_line;
+  logic [TagChkW-1:0] tag_store_check;
+  logic [TagChkW-1:0] tag_store_copy_check;
+
+  assign tag_store = l2_alloc ? l2_tag_q : tag_fix_value_q;
+  assign tag_store_line = l2_alloc ? alloc_line[LineW-1:0] : tag_fix_line_q;
+
+  wz_secded_enc #(
+      .DATA_W(TagW)
+  ) u_tag_encode (
+      .enc_data (tag_store),
+      .enc_check(tag_store_check)
+  );
+
+  wz_secded_enc #(
+      .DATA_W(TagW)
+  ) u_tag_copy_encode (
+      .enc_data (~tag_store),
+      .enc_check(tag_store_copy_check)
+  );
+
   // Tags are read only where the line is valid
+  (* keep *)
   always_ff @(posedge clk) begin
-    if (l2_alloc) begin
-      meta_tag_q[alloc_line[LineW-1:0]]             <= l2_tag_q;
-      meta_tag_parity_q[alloc_line[LineW-1:0]]      <= ^l2_tag_q;
-      meta_tag_copy_q[alloc_line[LineW-1:0]]        <= ~l2_tag_q;
-      meta_tag_copy_parity_q[alloc_line[LineW-1:0]] <= ^(~l2_tag_q);
-    end
-    if (tag_fix_write && tag_fix_main_q) begin
-      meta_tag_q[tag_fix_line_q]        <= tag_fix_value_q;
-      meta_tag_parity_q[tag_fix_line_q] <= ^tag_fix_value_q;
-    end
-    if (tag_fix_write && !tag_fix_main_q) begin
-      meta_tag_copy_q[tag_fix_line_q]        <= ~tag_fix_value_q;
-      meta_tag_copy_parity_q[tag_fix_line_q] <= ^(~tag_fix_value_q);
+    if (l2_alloc || tag_fix_write) begin
+      meta_tag_q[tag_store_line]            <= tag_store;
+      meta_tag_check_q[tag_store_line]      <= tag_store_check;
+      meta_tag_copy_q[tag_store_line]       <= ~tag_store;
+      meta_tag_copy_check_q[tag_store_line] <= tag_store_copy_check;
     end
   end
 
@@ -918,7 +1010,7 @@ module wz_hiz
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unreliable_q <= '0;
-    end else if (ctrl_hiz_abort_mark || tag_lost_q) begin
+    end else if (ctrl_hiz_abort_mark || tag_lost_new) begin
       unreliable_q <= '1;
     end else if (hiz_front_clear_done && clear_whole_q) begin
       unreliable_q[clear_surface] <= 1'b0;
@@ -936,7 +1028,7 @@ module wz_hiz
       idle_q <= 1'b0;
     end else begin
       idle_q <= pipeline_empty && !out_busy && mem_idle && (desc_count == '0) && (fault_count == '0) &&
-          (update_count == '0) && walk_idle;
+          (update_count == '0) && walk_idle && !tag_fault_q;
     end
   end
 

@@ -67,6 +67,15 @@ module wz_hiz_chk
     input logic                [         LINES-1:0]                   meta_filling_q,
     input logic                [         LINES-1:0]                   meta_held_q,
     input logic                [         LINES-1:0][  LINE_TAG_W-1:0] meta_tag_q,
+    input logic                [         LINES-1:0]                   meta_tag_lost,
+    input logic                [         LINES-1:0][  LINE_TAG_W-1:0] tag_main_fixed,
+    input logic                [         LINES-1:0][  LINE_TAG_W-1:0] tag_copy_fixed,
+    input logic                [         LINES-1:0]                   tag_main_double,
+    input logic                [         LINES-1:0]                   tag_copy_double,
+    input logic                                                       wb_alloc_take,
+    input logic                [HIZ_LINE_MAX_W-1:0]                   wb_alloc_line,
+    input logic                [    SURF_IDX_W-1:0]                   wb_alloc_surface,
+    input logic                [  LINE_INDEX_W-1:0]                   wb_alloc_line_index,
     input logic                                                       front_hiz_surf_inval_valid,
     input logic                [    SURF_IDX_W-1:0]                   front_hiz_surf_inval_idx,
     input logic                                                       l2_alloc,
@@ -316,7 +325,7 @@ module wz_hiz_chk
   always_comb begin
     inval_surface_resident = 1'b0;
     for (int l = 0; l < LINES; l++) begin
-      if (meta_valid_q[l] && meta_tag_q[l][LINE_TAG_W-1-:SURF_IDX_W] == inval_surface_q) begin
+      if (meta_valid_q[l] && !meta_tag_lost[l] && meta_tag_q[l][LINE_TAG_W-1-:SURF_IDX_W] == inval_surface_q) begin
         inval_surface_resident = 1'b1;
       end
     end
@@ -325,6 +334,22 @@ module wz_hiz_chk
   a_inval_leaves_none :
   assert property (@(posedge clk) disable iff (!rst_n) hiz_front_surf_inval_done |-> !inval_surface_resident)
   else $error("%m: line of the invalidated surface resident when the invalidate is done");
+
+  // A write-back address comes from a tag copy that decodes, never from one that failed
+  logic [     LineW-1:0] wb_check_line;
+  logic [LINE_TAG_W-1:0] wb_check_tag;
+  logic                  wb_main_named;
+  logic                  wb_copy_named;
+
+  assign wb_check_line = wb_alloc_line[LineW-1:0];
+  assign wb_check_tag  = {wb_alloc_surface, wb_alloc_line_index[LINE_INDEX_W-1-:LINE_TAG_W-SURF_IDX_W]};
+  assign wb_main_named = !tag_main_double[wb_check_line] && tag_main_fixed[wb_check_line] == wb_check_tag;
+  assign wb_copy_named = !tag_copy_double[wb_check_line] && ~tag_copy_fixed[wb_check_line] == wb_check_tag;
+
+  a_wb_tag_checked :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_alloc_take |->
+                   !meta_tag_lost[wb_check_line] && (wb_main_named || wb_copy_named))
+  else $error("%m: line written back to an address from a tag copy that failed its check");
 
   a_held_valid :
   assert property (@(posedge clk) disable iff (!rst_n) meta_held_q == (meta_held_q & meta_valid_q))
@@ -397,6 +422,15 @@ bind wz_hiz wz_hiz_chk #(
     .meta_filling_q            (meta_filling_q),
     .meta_held_q               (meta_held_q),
     .meta_tag_q                (meta_tag_read),
+    .meta_tag_lost             (meta_tag_lost),
+    .tag_main_fixed            (tag_main_fixed),
+    .tag_copy_fixed            (tag_copy_fixed),
+    .tag_main_double           (tag_main_double),
+    .tag_copy_double           (tag_copy_double),
+    .wb_alloc_take             (wb_alloc_take),
+    .wb_alloc_line             (wb_alloc_line),
+    .wb_alloc_surface          (wb_alloc_surface),
+    .wb_alloc_line_index       (wb_alloc_line_index),
     .front_hiz_surf_inval_valid(front_hiz_surf_inval_valid),
     .front_hiz_surf_inval_idx  (front_hiz_surf_inval_idx),
     .l2_alloc                  (l2_alloc),

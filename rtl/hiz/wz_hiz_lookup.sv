@@ -40,6 +40,7 @@ module wz_hiz_lookup
     input logic [LINES-1:0]                     meta_evicting_q,
     input logic [LINES-1:0]                     meta_held_q,
     input logic [LINES-1:0][         PIN_W-1:0] meta_pins_q,
+    input logic [LINES-1:0]                     meta_tag_lost,
 
     // Queue entry, fills and evictions
     input  logic                         queue_in_ready,
@@ -209,6 +210,7 @@ module wz_hiz_lookup
   logic [          Ways-1:0] way_dirty;
   logic [          Ways-1:0] way_eligible;
   logic [          Ways-1:0] way_evicting;
+  logic [          Ways-1:0] way_lost;
   logic                      hit;
   logic [     HIZ_WAY_W-1:0] hit_way;
   logic [HIZ_LINE_MAX_W-1:0] hit_line;
@@ -222,7 +224,8 @@ module wz_hiz_lookup
     end
     for (int w = 0; w < Ways; w++) begin
       way_valid[w] = meta_valid_q[{HIZ_WAY_W'(w), l2_set_q}];
-      way_dirty[w] = meta_dirty_q[{HIZ_WAY_W'(w), l2_set_q}];
+      way_lost[w] = meta_tag_lost[{HIZ_WAY_W'(w), l2_set_q}];
+      way_dirty[w] = meta_dirty_q[{HIZ_WAY_W'(w), l2_set_q}] && !way_lost[w];
       way_evicting[w] = meta_evicting_q[{HIZ_WAY_W'(w), l2_set_q}];
       way_eligible[w] = (meta_pins_q[{HIZ_WAY_W'(w), l2_set_q}] == '0) && !meta_filling_q[{HIZ_WAY_W'(w), l2_set_q}] &&
           !way_evicting[w] && !meta_held_q[{HIZ_WAY_W'(w), l2_set_q}];
@@ -230,7 +233,7 @@ module wz_hiz_lookup
     hit     = 1'b0;
     hit_way = '0;
     for (int w = Ways - 1; w >= 0; w--) begin
-      if (match[w] && way_valid[w]) begin
+      if (match[w] && way_valid[w] && !way_lost[w]) begin
         hit     = 1'b1;
         hit_way = HIZ_WAY_W'(w);
       end

@@ -60,6 +60,7 @@ module wz_tile_table
     input  logic                                 ctrl_ttab_fault_ready,
     output wz_fault_rec_t                        ttab_ctrl_fault,
     output logic                                 ttab_ctrl_ecc_corrected,
+    output logic                                 ttab_hiz_unreliable_mark,
     output logic                                 ttab_ctrl_idle
 );
 
@@ -75,6 +76,7 @@ module wz_tile_table
   logic             [  TTAB_LINES-1:0]                   line_poison_q;
   logic             [  TTAB_LINES-1:0][             5:0] line_poison_tile_q;
   wz_tile_state_e   [  TTAB_LINES-1:0]                   line_poison_state_q;
+  logic             [    SURFACES-1:0]                   surface_lost_q;
 
   // ===========================================================================
   // Request choice and tile index
@@ -394,6 +396,7 @@ module wz_tile_table
       .line_poison_q         (line_poison_q),
       .line_poison_tile_q    (line_poison_tile_q),
       .line_poison_state_q   (line_poison_state_q),
+      .surface_lost_q        (surface_lost_q),
       .wb_ram_read           (wb_ram_read),
       .wb_ram_addr           (wb_ram_addr),
       .ram_read              (ram_read),
@@ -446,6 +449,32 @@ module wz_tile_table
       .ram_rdata(ram_rdata)
   );
 
+  // A fast clear of a whole surface, with every line of it read, makes its tile states known
+  // again
+  logic                         clear_whole_q;
+  logic        [SURF_IDX_W-1:0] clear_whole_surface_q;
+  logic                         clear_whole_done;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the surface size is read
+  wz_surface_t                  clear_entry;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign clear_entry = front_all_surface[front_ttab_clear.surface];
+  assign clear_whole_done = ttab_front_clear_done && clear_whole_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_whole_q         <= 1'b0;
+      clear_whole_surface_q <= '0;
+    end else if (front_ttab_clear_valid && ttab_front_clear_ready) begin
+      clear_whole_surface_q <= front_ttab_clear.surface;
+      clear_whole_q <= (front_ttab_clear.x0 == '0) && (front_ttab_clear.y0 == '0) &&
+          ({1'b0, front_ttab_clear.x1} >= ((TILE_COORD_W + 1)'(1) << clear_entry.tiles_x_log2) - 1'b1) &&
+          ({1'b0, front_ttab_clear.y1} >= ((TILE_COORD_W + 1)'(1) << clear_entry.tiles_y_log2) - 1'b1);
+    end else if (s3_valid_q && s3_op_q == OP_FILL_FAILED && s3_request_q.is_clear) begin
+      clear_whole_q <= 1'b0;
+    end
+  end
+
   wz_ttab_lines u_lines (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -496,7 +525,11 @@ module wz_tile_table
       .tag_corrected      (tag_corrected),
       .tag_fault_valid    (tag_fault_valid),
       .tag_fault_ready    (tag_fault_ready),
-      .tag_fault          (tag_fault)
+      .tag_fault          (tag_fault),
+      .clear_whole_done   (clear_whole_done),
+      .clear_whole_surface(clear_whole_surface_q),
+      .surface_lost_q     (surface_lost_q),
+      .tag_lost_mark      (ttab_hiz_unreliable_mark)
   );
 
   // Tag faults behind the access faults

@@ -23,6 +23,7 @@ module wz_ttab_access
     input logic           [TTAB_LINES-1:0]      line_poison_q,
     input logic           [TTAB_LINES-1:0][5:0] line_poison_tile_q,
     input wz_tile_state_e [TTAB_LINES-1:0]      line_poison_state_q,
+    input logic           [  SURFACES-1:0]      surface_lost_q,
 
     // Write-back reads and line fills
     input  logic                      wb_ram_read,
@@ -109,6 +110,8 @@ module wz_ttab_access
   wz_tile_state_e                    s3_answer;
   logic                              s3_line_poison;
   logic           [       Tiles-1:0] s3_raw_mask;
+  logic                              s3_lost;
+  logic                              s3_lost_poison;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -142,12 +145,18 @@ module wz_ttab_access
 
   assign s3_state_fixed = wz_tile_state_e'(s3_state_bits);
 
+  // A surface whose tile states were lost with a dirty line answers RAW. A depth-cache lookup
+  // also poisons its tile, with no record of its own.
+  assign s3_lost = s3_valid_q && (s3_op_q == OP_RAM) && !s3_request_q.is_update &&
+      surface_lost_q[s3_request_q.tile.surface];
+  assign s3_lost_poison = s3_lost && !s3_request_q.from_hiz;
+
   // The state written back: the update, the corrected state, or raw after a loss
   always_comb begin
     s3_new_state = s3_state_fixed;
     if (s3_request_q.is_update) begin
       s3_new_state = s3_request_q.state;
-    end else if (s3_double) begin
+    end else if (s3_double || s3_lost_poison) begin
       s3_new_state = TSTATE_RAW;
     end
   end
@@ -227,7 +236,8 @@ module wz_ttab_access
     endcase
   end
 
-  assign s3_ram_write = s3_valid_q && (((s3_op_q == OP_RAM) && (s3_request_q.is_update || s3_single || s3_double)) ||
+  assign s3_ram_write = s3_valid_q && (((s3_op_q == OP_RAM) && (s3_request_q.is_update || s3_single || s3_double ||
+                                                                s3_lost_poison)) ||
                                        s3_op_q == OP_CLEAR || s3_op_q == OP_CLEAR_FULL ||
                                        (s3_op_q == OP_MATERIAL && s3_raw_mask != '0));
   assign s3_corrected = s3_valid_q && (s3_op_q == OP_RAM) && s3_single;
@@ -241,8 +251,8 @@ module wz_ttab_access
     s3_poisoned = 1'b0;
     case (s3_op_q)
       OP_RAM: begin
-        s3_answer   = s3_double ? TSTATE_RAW : s3_state_fixed;
-        s3_poisoned = s3_double || s3_line_poison;
+        s3_answer   = (s3_double || s3_lost) ? TSTATE_RAW : s3_state_fixed;
+        s3_poisoned = s3_double || s3_line_poison || s3_lost;
       end
       OP_POISON_SLOT: begin
         s3_answer   = line_poison_state_q[s3_line_q];
@@ -301,7 +311,7 @@ module wz_ttab_access
   assign s3_surface = front_all_surface[s3_request_q.tile.surface];
   assign ecc_fault  = s3_valid_q && (s3_op_q == OP_RAM) && s3_double;
   assign clear_lost = s3_valid_q && (s3_op_q == OP_FILL_FAILED) && s3_request_q.is_clear;
-  assign fault_push = ecc_fault || clear_lost;
+  assign fault_push = ecc_fault || clear_lost || s3_lost_poison;
 
   always_comb begin
     fault_in              = '0;
@@ -310,8 +320,8 @@ module wz_ttab_access
     fault_in.rec.tile_x   = s3_request_q.tile.tile_x;
     fault_in.rec.tile_y   = s3_request_q.tile.tile_y;
     fault_in.rec.draw_idx = '0;
-    fault_in.log          = 1'b1;
-    fault_in.poison       = ecc_fault;
+    fault_in.log          = ecc_fault || clear_lost;
+    fault_in.poison       = ecc_fault || s3_lost_poison;
     fault_in.rec.addr     = s3_surface.tstate_base + ADDR_W'({s3_block_q, s3_tile_q[5:2]});
   end
 

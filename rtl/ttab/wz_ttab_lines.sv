@@ -69,64 +69,122 @@ module wz_ttab_lines
     output logic        tag_corrected,
     output logic        tag_fault_valid,
     input  logic        tag_fault_ready,
-    output ttab_fault_t tag_fault
+    output ttab_fault_t tag_fault,
+
+    // Surfaces whose tile states were lost
+    input  logic                  clear_whole_done,
+    input  logic [SURF_IDX_W-1:0] clear_whole_surface,
+    output logic [  SURFACES-1:0] surface_lost_q,
+    output logic                  tag_lost_mark
 );
 
   localparam int unsigned Misses = TTAB_MISSES;
   localparam int unsigned MissW = TTAB_MISS_W;
   localparam int unsigned KeyW = SURF_IDX_W + TTAB_BLOCK_W;
+  localparam int unsigned KeyChkW = secded_check_w(KeyW);
 
   // ===========================================================================
   // Line identity
   // ===========================================================================
 
-  // The identity is held twice, the second copy inverted so that synthesis keeps both, each
-  // with its own parity bit. Readers see the copy that passes. A line whose copies both fail,
-  // or pass and disagree, has no identity to write back under, so it is shown invalid at once,
-  // dropped in the next cycle and logged.
-  ttab_line_state_e [TTAB_LINES-1:0]           line_held_state_q;
-  logic             [TTAB_LINES-1:0][KeyW-1:0] line_key_q;
-  logic             [TTAB_LINES-1:0]           line_key_parity_q;
-  logic             [TTAB_LINES-1:0][KeyW-1:0] line_key_copy_q;
-  logic             [TTAB_LINES-1:0]           line_key_copy_parity_q;
-  logic             [TTAB_LINES-1:0]           line_key_fix;
-  logic             [TTAB_LINES-1:0]           line_copy_fix;
-  logic             [TTAB_LINES-1:0]           line_key_bad;
-  logic             [TTAB_LINES-1:0]           line_drop;
-  logic                                        tag_fault_q;
+  // The identity is held twice, the second copy complemented so that synthesis keeps both, each
+  // copy under its own SECDED code. Readers see the first copy unless it is uncorrectable. A
+  // line whose copies both fail, or decode and disagree, has no identity to write back under,
+  // so it is shown invalid at once, dropped in the next cycle and logged.
+  ttab_line_state_e [TTAB_LINES-1:0]              line_held_state_q;
+  logic             [TTAB_LINES-1:0][   KeyW-1:0] line_key_q;
+  logic             [TTAB_LINES-1:0][KeyChkW-1:0] line_key_check_q;
+  logic             [TTAB_LINES-1:0][   KeyW-1:0] line_key_copy_q;
+  logic             [TTAB_LINES-1:0][KeyChkW-1:0] line_key_copy_check_q;
+  logic             [TTAB_LINES-1:0][   KeyW-1:0] line_name;
+  logic             [TTAB_LINES-1:0]              line_key_fix;
+  logic             [TTAB_LINES-1:0]              line_key_bad;
+  logic             [TTAB_LINES-1:0]              line_drop;
+  logic                                           tag_fault_q;
 
   for (genvar l = 0; l < TTAB_LINES; l++) begin : g_identity
-    logic            key_ok;
-    logic            copy_ok;
+    logic [KeyW-1:0] key_fixed;
+    logic [KeyW-1:0] copy_fixed;
+    logic            key_single;
+    logic            key_double;
+    logic            copy_single;
+    logic            copy_double;
     logic            in_use;
     logic            settled;
-    logic [KeyW-1:0] name;
 
-    assign key_ok = (^line_key_q[l]) == line_key_parity_q[l];
-    assign copy_ok = (^line_key_copy_q[l]) == line_key_copy_parity_q[l];
+    wz_secded_dec #(
+        .DATA_W(KeyW)
+    ) u_key_decode (
+        .dec_data      (line_key_q[l]),
+        .dec_check     (line_key_check_q[l]),
+        .dec_data_fixed(key_fixed),
+        .dec_single    (key_single),
+        .dec_double    (key_double)
+    );
+
+    wz_secded_dec #(
+        .DATA_W(KeyW)
+    ) u_copy_decode (
+        .dec_data      (line_key_copy_q[l]),
+        .dec_check     (line_key_copy_check_q[l]),
+        .dec_data_fixed(copy_fixed),
+        .dec_single    (copy_single),
+        .dec_double    (copy_double)
+    );
+
     assign in_use = line_held_state_q[l] != LINE_INVALID;
     assign settled = (line_held_state_q[l] == LINE_VALID) || (line_held_state_q[l] == LINE_PARTIAL);
-    assign line_key_fix[l] = in_use && !key_ok && copy_ok;
-    assign line_copy_fix[l] = in_use && key_ok && !copy_ok;
-    assign line_key_bad[l] = (!key_ok && !copy_ok) || (key_ok && copy_ok && (line_key_q[l] != ~line_key_copy_q[l]));
+    assign line_key_bad[l] = (key_double && copy_double) || (!key_double && !copy_double && key_fixed != ~copy_fixed);
+    assign line_key_fix[l] = in_use && !line_key_bad[l] && (key_single || key_double || copy_single || copy_double);
     assign line_drop[l] = settled && line_key_bad[l];
 
-    assign name = key_ok ? line_key_q[l] : ~line_key_copy_q[l];
-    assign line_surface_q[l] = name[KeyW-1-:SURF_IDX_W];
-    assign line_block_q[l] = name[TTAB_BLOCK_W-1:0];
+    assign line_name[l] = key_double ? ~copy_fixed : key_fixed;
+    assign line_surface_q[l] = line_name[l][KeyW-1-:SURF_IDX_W];
+    assign line_block_q[l] = line_name[l][TTAB_BLOCK_W-1:0];
     assign line_state_q[l] = line_drop[l] ? LINE_INVALID : line_held_state_q[l];
   end
 
-  assign tag_corrected = |(line_key_fix | line_copy_fix);
+  // One line is repaired per cycle, both copies from the name that decodes, and counted
+  logic                   fix_valid;
+  logic [TTAB_LINE_W-1:0] fix_line;
 
-  // Dropped lines, logged without identity
+  always_comb begin
+    fix_valid = 1'b0;
+    fix_line  = '0;
+    for (int l = TTAB_LINES - 1; l >= 0; l--) begin
+      if (line_key_fix[l]) begin
+        fix_valid = 1'b1;
+        fix_line  = TTAB_LINE_W'(l);
+      end
+    end
+  end
+
+  assign tag_corrected = fix_valid;
+
+  // Dropped lines, logged without identity. The tile states of a dirty line since its last
+  // write-back are lost, and the line may have held any surface, so every surface answers
+  // RAW and poisons each tile it is asked for until a fast clear covers the whole surface.
+  logic lost_dirty;
+
+  assign lost_dirty = (line_drop & line_dirty_q) != '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tag_fault_q <= 1'b0;
-    end else if (line_drop != '0) begin
-      tag_fault_q <= 1'b1;
-    end else if (tag_fault_ready) begin
-      tag_fault_q <= 1'b0;
+      tag_fault_q    <= 1'b0;
+      surface_lost_q <= '0;
+      tag_lost_mark  <= 1'b0;
+    end else begin
+      tag_lost_mark <= lost_dirty;
+      if (line_drop != '0) begin
+        tag_fault_q <= 1'b1;
+      end else if (tag_fault_ready) begin
+        tag_fault_q <= 1'b0;
+      end
+      if (lost_dirty) begin
+        surface_lost_q <= '1;
+      end else if (clear_whole_done) begin
+        surface_lost_q[clear_whole_surface] <= 1'b0;
+      end
     end
   end
 
@@ -138,11 +196,66 @@ module wz_ttab_lines
 
   assign tag_fault_valid = tag_fault_q;
 
+  // Codes of the identities written
+  logic               evict_take;
+  logic [  MissW-1:0] evict_miss;
+  logic [   KeyW-1:0] s2_key;
+  logic [   KeyW-1:0] evict_key;
+  logic [KeyChkW-1:0] s2_key_check;
+  logic [KeyChkW-1:0] s2_key_copy_check;
+  logic [KeyChkW-1:0] evict_key_check;
+  logic [KeyChkW-1:0] evict_key_copy_check;
+  logic [KeyChkW-1:0] fix_key_check;
+  logic [KeyChkW-1:0] fix_key_copy_check;
+
+  assign s2_key = {s2_surface, s2_block_q};
+  assign evict_key = {miss_surface[evict_miss], miss_block[evict_miss]};
+
+  wz_secded_enc #(
+      .DATA_W(KeyW)
+  ) u_s2_encode (
+      .enc_data (s2_key),
+      .enc_check(s2_key_check)
+  );
+
+  wz_secded_enc #(
+      .DATA_W(KeyW)
+  ) u_s2_copy_encode (
+      .enc_data (~s2_key),
+      .enc_check(s2_key_copy_check)
+  );
+
+  wz_secded_enc #(
+      .DATA_W(KeyW)
+  ) u_evict_encode (
+      .enc_data (evict_key),
+      .enc_check(evict_key_check)
+  );
+
+  wz_secded_enc #(
+      .DATA_W(KeyW)
+  ) u_evict_copy_encode (
+      .enc_data (~evict_key),
+      .enc_check(evict_key_copy_check)
+  );
+
+  wz_secded_enc #(
+      .DATA_W(KeyW)
+  ) u_fix_encode (
+      .enc_data (line_name[fix_line]),
+      .enc_check(fix_key_check)
+  );
+
+  wz_secded_enc #(
+      .DATA_W(KeyW)
+  ) u_fix_copy_encode (
+      .enc_data (~line_name[fix_line]),
+      .enc_check(fix_key_copy_check)
+  );
+
   // A write-back that frees the victim of a miss hands the line straight to its fill. An
   // error response keeps the line, also during an invalidate, because its memory copy is
   // older than the line.
-  logic                   evict_take;
-  logic [      MissW-1:0] evict_miss;
   logic                   claim_line_valid;
   logic [TTAB_LINE_W-1:0] claim_line;
   logic                   s3_clears_poison;
@@ -256,40 +369,36 @@ module wz_ttab_lines
     end
   end
 
+  (* keep *)
   always_ff @(posedge clk) begin
-    // Scrub from the copy that passes
-    for (int l = 0; l < TTAB_LINES; l++) begin
-      if (line_key_fix[l]) begin
-        line_key_q[l]        <= ~line_key_copy_q[l];
-        line_key_parity_q[l] <= ^(~line_key_copy_q[l]);
-      end
-      if (line_copy_fix[l]) begin
-        line_key_copy_q[l]        <= ~line_key_q[l];
-        line_key_copy_parity_q[l] <= ^(~line_key_q[l]);
-      end
+    if (fix_valid) begin
+      line_key_q[fix_line]            <= line_name[fix_line];
+      line_key_check_q[fix_line]      <= fix_key_check;
+      line_key_copy_q[fix_line]       <= ~line_name[fix_line];
+      line_key_copy_check_q[fix_line] <= fix_key_copy_check;
     end
 
     if (start_fill && !start_refill) begin
-      line_key_q[miss_alloc_line]             <= {s2_surface, s2_block_q};
-      line_key_parity_q[miss_alloc_line]      <= ^{s2_surface, s2_block_q};
-      line_key_copy_q[miss_alloc_line]        <= ~{s2_surface, s2_block_q};
-      line_key_copy_parity_q[miss_alloc_line] <= ^(~{s2_surface, s2_block_q});
-      line_poison_tile_q[miss_alloc_line]     <= s2_tile_q;
-      line_poison_state_q[miss_alloc_line]    <= TSTATE_RAW;
+      line_key_q[miss_alloc_line]            <= s2_key;
+      line_key_check_q[miss_alloc_line]      <= s2_key_check;
+      line_key_copy_q[miss_alloc_line]       <= ~s2_key;
+      line_key_copy_check_q[miss_alloc_line] <= s2_key_copy_check;
+      line_poison_tile_q[miss_alloc_line]    <= s2_tile_q;
+      line_poison_state_q[miss_alloc_line]   <= TSTATE_RAW;
     end
     if (evict_take) begin
-      line_key_q[wb_done_line]             <= {miss_surface[evict_miss], miss_block[evict_miss]};
-      line_key_parity_q[wb_done_line]      <= ^{miss_surface[evict_miss], miss_block[evict_miss]};
-      line_key_copy_q[wb_done_line]        <= ~{miss_surface[evict_miss], miss_block[evict_miss]};
-      line_key_copy_parity_q[wb_done_line] <= ^(~{miss_surface[evict_miss], miss_block[evict_miss]});
-      line_poison_tile_q[wb_done_line]     <= miss_tile[evict_miss];
-      line_poison_state_q[wb_done_line]    <= TSTATE_RAW;
+      line_key_q[wb_done_line]            <= evict_key;
+      line_key_check_q[wb_done_line]      <= evict_key_check;
+      line_key_copy_q[wb_done_line]       <= ~evict_key;
+      line_key_copy_check_q[wb_done_line] <= evict_key_copy_check;
+      line_poison_tile_q[wb_done_line]    <= miss_tile[evict_miss];
+      line_poison_state_q[wb_done_line]   <= TSTATE_RAW;
     end
     if (clear_claim && !hit) begin
-      line_key_q[victim_line]             <= {s2_surface, s2_block_q};
-      line_key_parity_q[victim_line]      <= ^{s2_surface, s2_block_q};
-      line_key_copy_q[victim_line]        <= ~{s2_surface, s2_block_q};
-      line_key_copy_parity_q[victim_line] <= ^(~{s2_surface, s2_block_q});
+      line_key_q[victim_line]            <= s2_key;
+      line_key_check_q[victim_line]      <= s2_key_check;
+      line_key_copy_q[victim_line]       <= ~s2_key;
+      line_key_copy_check_q[victim_line] <= s2_key_copy_check;
     end
     if (s3_valid_q && s3_op_q == OP_POISON_SLOT && s3_request_q.is_update) begin
       line_poison_state_q[s3_line_q] <= s3_request_q.state;
