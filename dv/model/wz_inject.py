@@ -35,7 +35,8 @@ CODE_WORD_BITS = {"fill_buf": 72}
 
 # Array name, its code and the cause of an uncorrectable error. A "dup" array holds each word twice
 # with a parity bit per copy, so one failing copy is corrected. A "dup secded" array holds each word
-# twice under SECDED, so a double-bit error in one copy is corrected as well. A "tile parity" array
+# twice under SECDED, so a double-bit error in one copy is corrected as well. A "dup both" target
+# flips the same two bits in both copies of a "dup secded" line tag, so no identity is left. A "tile parity" array
 # has parity only, so any detected error poisons the tile that the word names. A "vote" array holds
 # each word three times, so any error in one copy is outvoted and counted as corrected. A "spare"
 # array is a copy that is read only when its primary word fails, so an error in it alone changes
@@ -43,8 +44,10 @@ CODE_WORD_BITS = {"fill_buf": 72}
 ARRAYS = {
     "map_free":    ("dup", FAULT_ECC_TAG),
     "dc_tag":      ("dup", FAULT_ECC_TAG),
-    "ttab_tag":    ("dup", FAULT_ECC_TAG),
-    "hiz_tag":     ("dup", FAULT_ECC_TAG),
+    "ttab_tag":    ("dup secded", FAULT_ECC_TAG),
+    "hiz_tag":     ("dup secded", FAULT_ECC_TAG),
+    "ttab_tag_both": ("dup both", FAULT_ECC_TAG),
+    "hiz_tag_both":  ("dup both", FAULT_ECC_TAG),
     "dc_dirty":    ("dirty parity", 0),
     "miss":        ("tile parity", FAULT_ECC_TAG),
     "miss_entry":  ("tile parity", FAULT_ECC_TAG),
@@ -90,6 +93,8 @@ def parse(args):
                          ", ".join(sorted(ARRAYS)))
     if ARRAYS[args[0]][0] in ("parity", "dirty parity", "spare") and args[1] != "single":
         raise SceneError("a parity array takes a single-bit error only")
+    if ARRAYS[args[0]][0] == "dup both" and args[1] != "double":
+        raise SceneError("a flip in both tag copies is a double-bit error in each")
     return {"array": args[0], "double": args[1] == "double", "surface": int(args[2], 0),
             "tile_x": int(args[3], 0), "tile_y": int(args[4], 0), "bits": bits}
 
@@ -184,6 +189,8 @@ def arm(model, item):
                              " because its dirty data is dropped and its state becomes RAW")
         model.store_victim = spec["key"]
     spec["fault"] = (spec["cause"], "read", spec["key"], low, high)
+    if kind == "dup both":
+        arm_tag_loss(model, spec, surface)
 
     if spec["cause"]:
         # the interrupt must be low before the injection, so that the check of its rise means something
@@ -202,6 +209,51 @@ def arm(model, item):
         model.injections = []
         model.inject_lines = []
     model.injections.append(spec)
+
+
+def arm_tag_loss(model, spec, surface):
+    """Both copies of a line tag fail, so the line has no identity and is never written back.
+
+    The record names nothing (cause 11, every field 0) and is expected at the next flush. A HiZ line
+    marks every surface HiZ-unreliable. A tile-table line that was clean matches memory and is only
+    dropped. A dirty one loses its tile states, so every surface answers RAW and poisons each tile
+    it is asked for until a fast clear covers the whole surface, and HiZ is marked as well.
+    """
+    spec["fault"] = (FAULT_ECC_TAG, "tagloss", (surface.depth_base, 0, 0), 0, 0)
+    bases = {entry.depth_base for entry in model.surfaces.values()}
+    if spec["array"] == "hiz_tag_both":
+        if not model.hiz_built:
+            raise SceneError("inject on the HiZ tags needs option hiz=built")
+        model.hiz_unreliable |= bases
+    elif model.tstate_line_dirty(spec["key"]):
+        model.ttab_lost = set(bases)
+        model.ttab_lost_tiles = set()
+        model.ttab_drawn_before_loss = set(getattr(model, "drawn_tiles", set()))
+        model.hiz_unreliable |= bases
+
+
+def tile_drawn(model, key):
+    """Called for every covered tile packet, before its poisoned flag is taken."""
+    if key[0] in getattr(model, "ttab_lost", set()) and key not in model.ttab_lost_tiles:
+        if key in model.ttab_drawn_before_loss:
+            raise SceneError("a tile drawn before its tile states were lost may still be in the depth cache,"
+                             " so whether its lookup is poisoned is not known")
+        model.ttab_lost_tiles.add(key)
+        model.poisoned_tiles.add(key)
+        model.hiz_poisoned_tiles.add(key)
+    if not hasattr(model, "drawn_tiles"):
+        model.drawn_tiles = set()
+    model.drawn_tiles.add(key)
+
+
+def surface_cleared(model, base):
+    """A fast clear of a whole surface makes its tile states known again."""
+    if base in getattr(model, "ttab_lost", set()):
+        model.ttab_lost.discard(base)
+        lifted = {key for key in model.ttab_lost_tiles if key[0] == base}
+        model.ttab_lost_tiles -= lifted
+        model.poisoned_tiles -= lifted
+        model.hiz_poisoned_tiles -= lifted
 
 
 def victim_packet(model, spec):
@@ -232,10 +284,15 @@ def settle(model):
             raise SceneError("the packet after inject is at tile %d,%d, not the named tile" % (tile_x, tile_y))
         surface = model.surfaces[spec["surface"]]
         low_bit, high_bit = flipped_bits(spec, surface)
-        # hazard-table and write-back records name no draw, so their draw index reads 0
+        # hazard-table, write-back and lost-tag records name no draw, so their draw index reads 0
         record_draw = 0 if spec["cause"] in (FAULT_PARITY_HAZARD, FAULT_WB_ERROR) else draw_idx
+        record_surface = spec["surface"]
+        if ARRAYS[spec["array"]][0] == "dup both":
+            record_draw, record_surface = 0, 0
+            if getattr(model, "ttab_lost", set()):
+                raise SceneError("a surface that lost tile states must be fast-cleared whole before the flush")
         model.inject_lines.append("%d %s %d %d %d %d %d %d %d" % (
-            accepted, spec["array"], low_bit, high_bit, spec["cause"], spec["surface"], record_draw,
+            accepted, spec["array"], low_bit, high_bit, spec["cause"], record_surface, record_draw,
             spec["tile_x"], spec["tile_y"]))
         if spec["array"] != "store":
             model.poisoned_tiles.discard(spec["key"])

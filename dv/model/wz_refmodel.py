@@ -372,6 +372,7 @@ class RefModel:
                 hiz.records[(tx, ty)] = None
         if (x0, y0, x1, y1) == (0, 0, active.tiles_w - 1, active.tiles_h - 1):
             self.hiz_unreliable.discard(active.depth_base)
+            wz_inject.surface_cleared(self, active.depth_base)
 
     def clear_unreadable_lines(self, surface, inside, changes_value):
         """Tiles of the rectangle whose state line cannot be read, each such line reported once.
@@ -647,6 +648,8 @@ class RefModel:
             line = self.tstate_line(tile_key)
             if line in self.ttab_failed_lines:
                 self.ttab_failed_read.add(line)
+        if coverage.any():
+            wz_inject.tile_drawn(self, tile_key)
         poisoned = tile_key in self.poisoned_tiles
         before = zbuffer.snapshot_tile(tx, ty)
         delta = dict.fromkeys(COUNTERS, 0)
@@ -956,7 +959,7 @@ class RefModel:
                 required = direction == "block" and key in self.touched
                 expected_faults.append((cause, key, low, high, "" if required else " optional"))
                 continue
-            if direction == "ttabclear":
+            if direction in ("ttabclear", "tagloss"):
                 expected_faults.append((cause, key, low, high, ""))
                 continue
             if direction == "ttabread":
@@ -1161,6 +1164,8 @@ class RefModel:
         self.hiz_lines = set()
         self.hiz_lost = False
         self.hiz_unreliable = set()
+        self.ttab_lost = set()
+        self.drawn_tiles = set()
         self.exact_culls = 0
         self.segment_tag_items.append([])
         self.segment_entry_items.append([])

@@ -41,7 +41,9 @@ module wz_tb_inject
     ArrayHizQueue,
     ArrayMemRequest,
     ArrayTileTableTag,
-    ArrayHizTag
+    ArrayHizTag,
+    ArrayTileTableTagBoth,
+    ArrayHizTagBoth
   } array_e;
 
   typedef struct {
@@ -109,6 +111,8 @@ module wz_tb_inject
       "mem_req":        spec.target = ArrayMemRequest;
       "ttab_tag":       spec.target = ArrayTileTableTag;
       "hiz_tag":        spec.target = ArrayHizTag;
+      "ttab_tag_both":  spec.target = ArrayTileTableTagBoth;
+      "hiz_tag_both":   spec.target = ArrayHizTagBoth;
       default:          return 1'b0;
     endcase
     return 1'b1;
@@ -628,8 +632,9 @@ module wz_tb_inject
             while (!(fill_read[bank] && fill_raddr[bank] == addr)) @(negedge clk);
           end
         end
-        ArrayTileTableTag: begin
-          // Copy 0 of the line that the victim's lookup hits, flipped before its compare
+        ArrayTileTableTag, ArrayTileTableTagBoth: begin
+          // Copy 0 of the line that the victim's lookup hits, flipped before its compare, and
+          // copy 1 as well for a flip in both
           if (wz_tb_top.u_dut.u_tile_table.s2_valid_q && wz_tb_top.u_dut.u_tile_table.u_tags.hit &&
               32'(wz_tb_top.u_dut.u_tile_table.s2_request_q.tile.surface) == spec.surface &&
               32'(wz_tb_top.u_dut.u_tile_table.s2_request_q.tile.tile_x) == spec.tile_x &&
@@ -637,7 +642,11 @@ module wz_tb_inject
             addr = 32'(wz_tb_top.u_dut.u_tile_table.u_tags.hit_line);
             wz_tb_top.u_dut.u_tile_table.u_lines.inject_key_error(
                 0, addr, mask[wz_ttab_pkg::TTAB_BLOCK_W+SURF_IDX_W-1:0]);
-            tb_note("inject", $sformatf("tile-table line %0d identity copy 0 flipped at its lookup", addr));
+            if (spec.target == ArrayTileTableTagBoth) begin
+              wz_tb_top.u_dut.u_tile_table.u_lines.inject_key_error(
+                  1, addr, mask[wz_ttab_pkg::TTAB_BLOCK_W+SURF_IDX_W-1:0]);
+            end
+            tb_note("inject", $sformatf("tile-table line %0d identity flipped at its lookup", addr));
             done = 1'b1;
           end
         end
@@ -650,12 +659,16 @@ module wz_tb_inject
           tb_note("inject", $sformatf("tag entry %0d key copy 0 flipped", entry));
           done = 1'b1;
         end
-        ArrayHizTag: begin
+        ArrayHizTag, ArrayHizTagBoth: begin
           int line;
           line = wz_tb_top.u_dut.u_hiz.line_of_tile(spec.surface, 12'(spec.tile_x), 12'(spec.tile_y));
-          if (line < 0) tb_error("inject", "the HiZ-tag victim tile is not resident at the injection");
-          else wz_tb_top.u_dut.u_hiz.inject_tag_error(0, line, 32'(mask));
-          tb_note("inject", $sformatf("HiZ line %0d tag copy 0 flipped", line));
+          if (line < 0) begin
+            tb_error("inject", "the HiZ-tag victim tile is not resident at the injection");
+          end else begin
+            wz_tb_top.u_dut.u_hiz.inject_tag_error(0, line, 32'(mask));
+            if (spec.target == ArrayHizTagBoth) wz_tb_top.u_dut.u_hiz.inject_tag_error(1, line, 32'(mask));
+          end
+          tb_note("inject", $sformatf("HiZ line %0d tag flipped", line));
           done = 1'b1;
         end
         ArrayDirtyBits: begin

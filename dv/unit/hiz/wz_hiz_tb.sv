@@ -1452,6 +1452,57 @@ module wz_hiz_tb;
       end
     end
 
+    // Phase 10: two flips in one tag copy are corrected from the other copy. Two flips in both
+    // copies of a dirty line leave no identity: one record with every field at 0, every surface
+    // HiZ-unreliable, and the line never written back.
+    begin
+      int unsigned line;
+      int unsigned corrected_before;
+      int unsigned faults_before;
+      int unsigned changed;
+      logic [AXI_DATA_W-1:0] memory_before[longint unsigned];
+      send_desc(1, 2, 0, 13, 16'h0004, 16'h0);
+      drain(3000);
+      line = find_line_of(1, 2, 0);
+      check(line != 32'hFFFF_FFFF, "line of tile (2,0) of surface 1 resident for the double flips");
+      if (line != 32'hFFFF_FFFF) begin
+        corrected_before = corrected_count;
+        u_dut.inject_tag_error(1, line, 32'h5);
+        repeat (Entries / 8 + 16) @(posedge clk);
+        check(corrected_count == corrected_before + 1, $sformatf(
+              "double flip in one tag copy counted %0d times", corrected_count - corrected_before));
+        check(u_dut.meta_tag_q[line] == ~u_dut.meta_tag_copy_q[line], "tag copy 1 rewritten after a double flip");
+        flush();
+        drain(3000);
+        check_memory("after a double flip in one tag copy");
+
+        send_desc(1, 2, 0, 13, 16'h0001, 16'h0);
+        drain(3000);
+        check(u_dut.meta_dirty_q[line], "line of tile (2,0) dirty before the flips in both copies");
+        memory_before = memory;
+        faults_before = faults_seen.size();
+        u_dut.inject_tag_error(0, line, 32'h3);
+        u_dut.inject_tag_error(1, line, 32'h3);
+        repeat (64) @(posedge clk);
+        check(faults_seen.size() == faults_before + 1, $sformatf(
+              "flips in both tag copies gave %0d records", faults_seen.size() - faults_before));
+        if (faults_seen.size() == faults_before + 1) begin
+          check(faults_seen[faults_before].cause == FAULT_ECC_TAG && faults_seen[faults_before].addr == '0 &&
+                faults_seen[faults_before].surface == '0 && faults_seen[faults_before].tile_x == '0 &&
+                faults_seen[faults_before].tile_y == '0 && faults_seen[faults_before].draw_idx == '0,
+                "record of a lost tag carries cause 11 and no other field");
+        end
+        check(u_dut.unreliable_q == '1, "every surface HiZ-unreliable after a lost tag");
+        flush();
+        drain(3000);
+        changed = 0;
+        foreach (memory[addr]) begin
+          if (!memory_before.exists(addr) || memory_before[addr] != memory[addr]) changed++;
+        end
+        check(changed == 0, $sformatf("%0d HiZ lines written after the tag was lost", changed));
+      end
+    end
+
     $display("hit latency %0d cycles from descriptor taken to descriptor out", min_latency);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;

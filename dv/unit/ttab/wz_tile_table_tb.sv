@@ -59,6 +59,7 @@ module wz_tile_table_tb #(
   wz_fault_rec_t                  fault;
   logic                           corrected;
   logic                           idle;
+  logic                           unreliable_mark;
 
   logic                hiz_lookup_valid;
   logic                hiz_lookup_ready;
@@ -126,6 +127,7 @@ module wz_tile_table_tb #(
       .ctrl_ttab_fault_ready      (fault_ready),
       .ttab_ctrl_fault            (fault),
       .ttab_ctrl_ecc_corrected    (corrected),
+      .ttab_hiz_unreliable_mark   (unreliable_mark),
       .ttab_ctrl_idle             (idle)
   );
 
@@ -183,6 +185,7 @@ module wz_tile_table_tb #(
   int unsigned     corrected_seen;
   int unsigned     faults_ecc;
   int unsigned     tag_faults_allowed;
+  int unsigned     unreliable_marks;
   int unsigned     tag_faults_seen;
   int unsigned     tag_corrected_seen;
   int unsigned     fills;
@@ -658,6 +661,7 @@ module wz_tile_table_tb #(
       end
 
       if (corrected) corrected_seen++;
+      if (unreliable_mark) unreliable_marks++;
       if (u_dut.tag_corrected) tag_corrected_seen++;
       if (fault_valid && fault_ready && fault.cause == FAULT_ECC_TAG) begin
         check(tag_faults_seen < tag_faults_allowed, "tag fault without an injected tag error");
@@ -1048,17 +1052,35 @@ module wz_tile_table_tb #(
     end
   endtask
 
-  // The same bit of both identity copies of a clean valid line, so the line is dropped
+  // Two bits of one identity copy of a random resident line, corrected from the other copy
+  task automatic inject_tag_one_copy(output bit done);
+    int unsigned line;
+    line = $urandom_range(127);
+    done = 1'b0;
+    if (u_dut.line_state_q[line] != 0) begin
+      u_dut.u_lines.inject_key_error($urandom_range(1), line, tag_double_mask());
+      done = 1'b1;
+    end
+  endtask
+
+  function automatic logic [SURF_IDX_W+wz_ttab_pkg::TTAB_BLOCK_W-1:0] tag_double_mask();
+    logic [SURF_IDX_W+wz_ttab_pkg::TTAB_BLOCK_W-1:0] mask;
+    int unsigned first;
+    first = $urandom_range(SURF_IDX_W + wz_ttab_pkg::TTAB_BLOCK_W - 1);
+    mask = '0;
+    mask[first] = 1'b1;
+    mask[(first+1+$urandom_range(SURF_IDX_W+wz_ttab_pkg::TTAB_BLOCK_W-2))%(SURF_IDX_W+wz_ttab_pkg::TTAB_BLOCK_W)] = 1'b1;
+    return mask;
+  endfunction
+
+  // Two bits of each identity copy of a clean valid line, so the line is dropped
   task automatic inject_tag_double(output bit done);
     done = 1'b0;
     for (int l = 0; l < 128 && !done; l++) begin
       if (u_dut.line_state_q[l] == 2 && !u_dut.line_dirty_q[l]) begin
-        logic [SURF_IDX_W+wz_ttab_pkg::TTAB_BLOCK_W-1:0] mask;
-        mask = '0;
-        mask[$urandom_range(SURF_IDX_W+wz_ttab_pkg::TTAB_BLOCK_W-1)] = 1'b1;
         tag_faults_allowed++;
-        u_dut.u_lines.inject_key_error(0, l, mask);
-        u_dut.u_lines.inject_key_error(1, l, mask);
+        u_dut.u_lines.inject_key_error(0, l, tag_double_mask());
+        u_dut.u_lines.inject_key_error(1, l, tag_double_mask());
         done = 1'b1;
       end
     end
@@ -1122,6 +1144,7 @@ module wz_tile_table_tb #(
     corrected_seen = 0;
     faults_ecc = 0;
     tag_faults_allowed = 0;
+    unreliable_marks = 0;
     tag_faults_seen = 0;
     tag_corrected_seen = 0;
     fills = 0;
@@ -1183,7 +1206,8 @@ module wz_tile_table_tb #(
     flush_and_compare(1'b1);
     check(corrected_seen != 0, "no corrected error was counted");
 
-    // Line identity flips: single ones are corrected, a double drops a clean line and logs it
+    // Line identity flips: one or two bits in one copy are corrected, two in both copies drop a
+    // clean line and log it
     begin
       int unsigned corrected_before;
       int unsigned tag_singles;
@@ -1194,7 +1218,8 @@ module wz_tile_table_tb #(
       for (int n = 0; n < PhaseCycles / 20; n++) begin
         repeat (20) @(posedge clk);
         @(negedge clk);
-        inject_tag_single(injected);
+        if (n % 2 == 0) inject_tag_single(injected);
+        else inject_tag_one_copy(injected);
         tag_singles += injected;
       end
       flush_and_compare(1'b1);
@@ -1210,6 +1235,7 @@ module wz_tile_table_tb #(
       repeat (10) @(posedge clk);
       wait_quiet();
       check(tag_faults_seen == 1, $sformatf("identity double flip gave %0d tag records", tag_faults_seen));
+      check(unreliable_marks == 0 && u_dut.surface_lost_q == '0, "a clean line lost its tile states");
       generate_on = 1'b1;
       repeat (200) @(posedge clk);
       flush_and_compare(1'b1);
