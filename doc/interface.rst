@@ -1452,8 +1452,8 @@ Code  Name                 Cause
 8     FAULT_PARITY_HAZARD  Parity error in the hazard table
 9     FAULT_WATCHDOG       Shader return overdue
 10    FAULT_BAD_RETURN     Shader return of a tag that is not outstanding
-11    FAULT_ECC_TAG        Uncorrectable error in a cache tag, the miss tracker or the
-                           unit map
+11    FAULT_ECC_TAG        Uncorrectable error in a cache tag, a HiZ or tile-table line
+                           tag, the miss tracker or the unit map
 12    FAULT_ECC_STORE      Uncorrectable error in the packet store or a descriptor queue
 13    FAULT_WB_ERROR       Uncorrectable error in write-back data (encoder or write
                            buffer), so the memory image is lost
@@ -1466,7 +1466,9 @@ that found the fault. A write-back error (cause 13) is found by no packet, so
 its draw index reads 0. Causes 7 to 10 have no memory object, and their
 address field holds the quad index (cause 8) or the sequence tag (causes 7, 9
 and 10) instead. A record of the packet store or a descriptor queue (cause 12)
-has address 0 and names the packet's tile. A record is in the
+has address 0 and names the packet's tile. A record of a HiZ or tile-table line
+whose tag is lost (cause 11) names nothing, and every field but the cause
+reads 0. A record is in the
 FIFO, and ``IRQ_STATUS.FAULT`` set,
 within 64 cycles of the detection. With the FIFO full the record is dropped,
 FAULT_OVERFLOW is incremented and ``IRQ_STATUS.FAULT`` and
@@ -1715,29 +1717,32 @@ cache's fill and write-back path.
      - built
      - ``inj_map_free_single``
    * - HiZ line tags
-     - Line identity held twice, the second copy inverted, each copy with its
-       own parity bit, as for the depth-cache tags
-     - The copy of the identity that passes its check
-     - A copy that fails is rewritten from the other and counted as
-       corrected. Both copies failing, or both passing and disagreeing, mark
-       every surface HiZ-unreliable. The line's tiles cannot be named, so no
-       record is logged and the line is neither written back nor invalidated
-       by the check.
-     - None
-     - built
-     - ``inj_hiz_tag_single``
-   * - Tile-table tags
-     - Line identity (surface and block) held twice, the second copy
-       inverted, each copy with its own parity bit, as for the depth-cache
-       tags
-     - The copy of the identity that passes its check
-     - A copy that fails is rewritten from the other and counted as
-       corrected. Both copies failing, or both passing and disagreeing, drop a
-       resident line without write-back and log one record with address,
-       surface, tile and draw index 0. No tile is poisoned.
+     - Line identity held twice, the second copy complemented, each copy
+       under its own SECDED code. A single or double error in one copy is
+       corrected from the copy that decodes, both copies are rewritten and the
+       correction is counted.
+     - None, because the line's tiles cannot be named
+     - Both copies uncorrectable, or both decoding and disagreeing: the line
+       never hits and is never written back, one record is logged with every
+       field but the cause at 0, and every surface is marked HiZ-unreliable
+       until a fast clear of the whole surface
      - 11
      - built
-     - ``inj_ttab_tag_single``
+     - ``inj_hiz_tag_single``, ``inj_hiz_tag_double``, ``inj_hiz_tag_both``
+   * - Tile-table tags
+     - Line identity (surface and block) held twice, the second copy
+       complemented, each copy under its own SECDED code, corrected as for the
+       HiZ line tags
+     - None, because the line's tiles cannot be named
+     - Both copies uncorrectable, or both decoding and disagreeing: the line
+       is dropped without write-back and one record is logged with every
+       field but the cause at 0. A dirty line also marks every surface as
+       having lost tile states and HiZ-unreliable. Every tile of a marked
+       surface that the depth cache looks up is then installed poisoned with
+       state RAW, until a fast clear of the whole surface.
+     - 11
+     - built
+     - ``inj_ttab_tag_single``, ``inj_ttab_tag_double``, ``inj_ttab_tag_both``
    * - Miss tracker
      - Parity per entry over the tile record, and the cache entry held a
        second time. Every line write and the fill's completion check the
@@ -1868,22 +1873,26 @@ take. The address stage, the burst splitter and the AR and AW
 registers behind the request registers carry no code in this release, so an
 upset there sends a request to a wrong address undetected.
 
-The HiZ tags carry no code in this release. They are flops read by several
-ports at computed indices, and a code on each of those reads would enlarge the
-HiZ unit, which does not yet finish synthesis, so the code is left for the move
-of the tags behind a RAM wrapper.
+Every reader of a HiZ or tile-table line tag sees the corrected copy of the
+line identity that decodes, so a single or double flip in one copy changes no
+compare, victim choice or write-back address. A line whose copies both fail,
+or decode and disagree, has no identity that it could be written back under,
+so it is never written back. A tile-table line that is being filled or
+written back is dropped once it settles, because its miss or write-back job
+holds its own copy of the identity. A HiZ line holds records that may be wider than
+the copies in memory, and a tile-table line holds tile states that may differ
+from memory, and either may belong to any surface. Every surface is therefore
+marked HiZ-unreliable, and after the loss of a dirty tile-table line every
+surface answers its depth-cache lookups RAW and poisoned as well, because a
+tile state older than the tile's data would decode the tile wrongly. A clean
+tile-table line matches memory, so its loss needs no mark. A fast clear of the
+whole surface rewrites every record and tile state of the surface and ends
+both marks. A tile that is resident in the depth cache when the mark is set
+keeps its data and writes its state at eviction, so it is exact. A poison
+code held only in a lost HiZ line is lost with it, which needs a further
+fault.
 
-Every reader of a tile-table tag sees the copy of the line identity that
-passes its parity check, so a single flip changes no compare, victim choice or
-write-back address. A line whose two copies both fail, or pass and disagree,
-has no identity that its tile states could be written back under. It is shown
-as invalid in the cycle the error appears and dropped in the next, so its
-tile states since the last write-back are lost, and the record (cause 11)
-reports the loss. A line that is being filled or written back is dropped once
-it settles, because its miss or write-back job holds its own copy of the
-identity.
-
-An error in both copies of a tag identity or of a memory request, in both the
+An error in both copies of a depth-cache tag identity or of a memory request, in both the
 early result and the identity copy of one late slot, in the ID and last-flag
 code of a write-buffer beat, or in all three codes of a queue word, is outside
 the fault model. The block then logs the fault with the tile fields at 0, and a queue

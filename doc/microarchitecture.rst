@@ -420,20 +420,32 @@ in the same cycle. A write-back that finds several queues one note with a
 mask of their tiles, which then gives one record and one tile-state update
 per tile. A single-bit error is corrected and written back.
 
-Each line tag is held twice, the second copy inverted so that synthesis keeps
-both, and each copy has its own parity bit. Every reader (the L1 and L2
-compares, the walk and the write-back address) takes the first copy while its
-parity holds and the inverted second copy otherwise. The choice is made per
-line in front of the way multiplexers, so the lookup keeps its stages. One line
-per cycle is checked, the line that L2 has just queued a request for or else
-the next line of a running pointer, so a resident line is checked at least
-once every 512 cycles at 4,096 entries. A copy that fails is rewritten from
-the other one cycle later and counted as corrected. The rewrite waits for a
-cycle in which S4 counts no corrected record, and an allocation of the line
-cancels it because it writes both copies. When both copies fail, or both pass
-and disagree, the line's tiles cannot be named, so every surface is marked
-HiZ-unreliable and nothing is logged. The mark is set again at each check
-while the line stays resident.
+Each line tag is held twice, the second copy complemented so that synthesis
+keeps both, and each copy has its own SECDED code (6 check bits over the 17
+tag bits at 4,096 entries). Both copies of every line are decoded in parallel,
+and every reader (the L1 and L2 compares, the walk and the write-back address)
+takes the corrected first copy unless it is uncorrectable, and the corrected
+second copy otherwise. The choice is made per line in front of the way
+multiplexers, so the lookup keeps its stages. The decoder lies in the L1
+compare path in place of the former parity tree, and its slack has not been
+measured, because the HiZ unit does not yet finish synthesis. One line per
+cycle is checked for repair, the line that L2 has just queued a request for or
+else the next line of a running pointer, so a resident line is checked at
+least once every 512 cycles at 4,096 entries. A line with an error in either
+copy has both copies rewritten from the decoded tag one cycle later, counted
+as corrected. The rewrite waits for a cycle in which S4 counts no corrected
+record and no line is allocated, and an allocation of the line cancels it.
+
+A line whose copies are both uncorrectable, or both decode and disagree, is
+lost. It is detected in the cycle the error appears, because every line is
+decoded. A lost line never hits, the walk skips it, and the victim choice
+treats it as clean, so it is never written back and is replaced once its pins
+are released. A victim already queued for eviction is dropped from the
+eviction queue without a write-back when its tag is lost. Its tiles cannot be
+named, so one record (cause 11, every other field 0) is queued behind the
+tile records and every surface is marked HiZ-unreliable. The records that the
+line held since its last write-back are lost, which the marking covers until
+a fast clear of the whole surface rewrites them.
 
 A descriptor that hits is offered to the depth cache 6 cycles after HiZ takes
 it, measured by ``make unit-hiz``, and 7 cycles after its packet is accepted.
@@ -1126,13 +1138,22 @@ it names.
 Lines are written back on eviction, flush and surface invalidate.
 
 The identity of each line (surface and block) is held twice in
-``wz_ttab_lines``, the second copy inverted so that synthesis keeps both, each
-with a parity bit. The tag compare, the victim choice and the walk read the
-copy that passes, so the check adds a parity tree and a copy select to the
-tag stage and no cycle. A failing copy is rewritten from the other in the next cycle and
-counted with the state corrections. A resident line whose copies both fail or
-disagree is shown invalid at once, dropped in the next cycle, and its record
-waits behind the access faults at the fault merge point.
+``wz_ttab_lines``, the second copy complemented so that synthesis keeps both,
+each copy under its own SECDED code. The tag compare, the victim choice and
+the walk read the corrected first copy unless it is uncorrectable, so the
+check adds a decoder and a copy select to the tag stage and no cycle. A line
+with an error in either copy has both copies rewritten from the decoded name
+in the next cycle, one line per cycle, counted with the state corrections. A
+resident line whose copies both fail, or decode and disagree, is shown
+invalid at once, dropped in the next cycle, and its record (cause 11, every
+other field 0) waits behind the access faults at the fault merge point. A
+clean line matches memory and loses nothing. A dirty line loses the tile
+states written since its last write-back, and it may have held any surface,
+so every surface is marked as having lost tile states, and HiZ marks every
+surface HiZ-unreliable. A depth-cache lookup on a marked surface is answered
+RAW and poisoned, its state is written RAW and a HiZ poison request is sent,
+with no record of its own. A HiZ lookup on a marked surface is answered RAW. A
+fast clear of the whole surface in which every line was read ends the mark.
 
 3.10 Memory interface
 ---------------------

@@ -487,6 +487,18 @@ the victim tile, so the victim must be a raw tile that the depth cache fills.
 The ``ttab_tag`` flip lands in bit 0 (or bit B with ``bits=B``) of the first
 copy of the line identity that the victim's tile-table lookup hits, in the
 cycle the lookup holds the tag stage, so the victim's line must be resident.
+A double error flips bits 0 and 1 of that copy. The ``hiz_tag`` flip lands in
+the first copy of the tag of the resident HiZ line that holds the victim tile,
+at the injection point. The ``ttab_tag_both`` and ``hiz_tag_both`` targets take
+a double error only and flip the same two bits in both copies at once, so the
+line keeps no identity. The record then names nothing and is expected at the
+next flush. After a HiZ tag is lost, the model marks every surface
+HiZ-unreliable. After the identity of a dirty tile-table line is lost, it also
+poisons every tile that is drawn later, until a fast clear of the whole
+surface. A tile drawn before the loss may still be in the depth cache, so a
+scene must not draw it again while the mark holds, and it must clear the whole
+surface before its next flush, because the tile states in memory are no longer
+known to the model.
 
 A store victim must hold raw data written no later than the last flush and
 must not be cullable, because its dirty data is dropped and an entry that HiZ
