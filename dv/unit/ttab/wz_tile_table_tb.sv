@@ -186,6 +186,7 @@ module wz_tile_table_tb #(
   int unsigned     faults_ecc;
   int unsigned     tag_faults_allowed;
   int unsigned     unreliable_marks;
+  bit              states_lost;
   int unsigned     tag_faults_seen;
   int unsigned     tag_corrected_seen;
   int unsigned     fills;
@@ -495,7 +496,7 @@ module wz_tile_table_tb #(
         check(hiz_id_busy[hiz_state.id], $sformatf("HiZ answer for id %0d with no lookup", hiz_state.id));
         h = hiz_open[hiz_state.id];
         hiz_id_busy[hiz_state.id] = 1'b0;
-        ok = (hiz_state.state == h.expected) || poison_allowed.exists(h.key);
+        ok = (hiz_state.state == h.expected) || poison_allowed.exists(h.key) || states_lost;
         if (write_log.exists(h.key)) begin
           foreach (write_log[h.key][i]) begin
             if (write_log[h.key][i].cycle + HizWindow >= h.cycle && write_log[h.key][i].value == hiz_state.state) begin
@@ -538,7 +539,7 @@ module wz_tile_table_tb #(
           end
           entry_busy[state.cache_entry] = 1'b0;
           if (state.poisoned) begin
-            check(poison_allowed.exists(l.key), $sformatf("tile %h poisoned without a cause", l.key));
+            check(poison_allowed.exists(l.key) || states_lost, $sformatf("tile %h poisoned without a cause", l.key));
             check(state.state == TSTATE_RAW || reference.exists(l.key), $sformatf(
                   "poisoned tile %h state %0d", l.key, state.state));
             poisoned_seen++;
@@ -1145,6 +1146,7 @@ module wz_tile_table_tb #(
     faults_ecc = 0;
     tag_faults_allowed = 0;
     unreliable_marks = 0;
+    states_lost = 1'b0;
     tag_faults_seen = 0;
     tag_corrected_seen = 0;
     fills = 0;
@@ -1412,6 +1414,68 @@ module wz_tile_table_tb #(
     moving_commit(1, 2);
     moving_commit(1, 6);
     moving_commit(0, 4);
+
+    // Two flips in both identity copies of a dirty line lose its tile states. Every surface then
+    // answers its lookups RAW and poisoned, with the one tag record only, until a fast clear of
+    // the whole surface.
+    begin
+      int unsigned poisons_before;
+      bit line_found;
+      generate_on = 1'b1;
+      repeat (300) @(posedge clk);
+      wait_quiet();
+      line_found = 1'b0;
+      for (int l = 0; l < 128 && !line_found; l++) begin
+        if (u_dut.line_state_q[l] == 2 && u_dut.line_dirty_q[l]) begin
+          states_lost = 1'b1;
+          tag_faults_allowed++;
+          @(negedge clk);
+          u_dut.u_lines.inject_key_error(0, l, tag_double_mask());
+          u_dut.u_lines.inject_key_error(1, l, tag_double_mask());
+          line_found = 1'b1;
+        end
+      end
+      check(line_found, "no dirty line for the identity loss");
+      repeat (10) @(posedge clk);
+      check(u_dut.surface_lost_q == '1 && unreliable_marks == 1, $sformatf(
+            "dirty line loss marked surfaces %b with %0d HiZ marks", u_dut.surface_lost_q, unreliable_marks));
+      poisons_before = poison_requests;
+      for (int n = 0; n < 16; n++) begin
+        int unsigned rs;
+        int unsigned rx;
+        int unsigned ry;
+        random_tile(rs, rx, ry);
+        directed.push_back('{CACHE_ENTRY_W'($urandom()), SURF_IDX_W'(rs), TILE_COORD_W'(rx), TILE_COORD_W'(ry)});
+      end
+      wait_quiet();
+      check(poison_requests - poisons_before == 16, $sformatf(
+            "16 lookups after the loss gave %0d poison requests", poison_requests - poisons_before));
+      check(tag_faults_seen == tag_faults_allowed, $sformatf(
+            "%0d tag records for %0d lost identities", tag_faults_seen, tag_faults_allowed));
+      for (int unsigned c = 0; c < SURFACES; c++) begin
+        fast_clear(c, 0, 0, (1 << surf[c].tiles_x_log2) - 1, (1 << surf[c].tiles_y_log2) - 1, 1'b0, 1'b1);
+        foreach (reference[key]) begin
+          // Keys of a surface span 16 bytes of tile states per 64 tiles, times 64
+          if (key >= tile_key(c, 0) && key < tile_key(c, 0) + 64 + 16 * (addr_t'(1) << (int'(surf[c].tiles_x_log2) +
+                                                                                       int'(surf[c].tiles_y_log2)))) begin
+            reference[key] = 2'd0;
+            poison_allowed.delete(key);
+          end
+        end
+      end
+      check(u_dut.surface_lost_q == '0, "a whole-surface clear of every surface ends the lost states");
+      states_lost = 1'b0;
+      for (int n = 0; n < 16; n++) begin
+        int unsigned rs;
+        int unsigned rx;
+        int unsigned ry;
+        random_tile(rs, rx, ry);
+        reference[tile_key(rs, index_of(rs, rx, ry))] = 2'd0;
+        directed.push_back('{CACHE_ENTRY_W'($urandom()), SURF_IDX_W'(rs), TILE_COORD_W'(rx), TILE_COORD_W'(ry)});
+      end
+      wait_quiet();
+      flush_and_compare(1'b1);
+    end
 
     if (!CacheInOrder) begin
       $display("%0d depth-cache answers passed an older lookup", answers_passed);
