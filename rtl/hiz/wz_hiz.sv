@@ -122,20 +122,20 @@ module wz_hiz
   // Line state
   // ===========================================================================
 
-  logic    [         Lines-1:0]            meta_valid_q;
-  logic    [         Lines-1:0][ TagW-1:0] meta_tag_q;
+  logic    [         Lines-1:0]              meta_valid_q;
+  logic    [         Lines-1:0][   TagW-1:0] meta_tag_q;
   logic    [         Lines-1:0][TagChkW-1:0] meta_tag_check_q;
-  logic    [         Lines-1:0][ TagW-1:0] meta_tag_copy_q;
+  logic    [         Lines-1:0][   TagW-1:0] meta_tag_copy_q;
   logic    [         Lines-1:0][TagChkW-1:0] meta_tag_copy_check_q;
-  logic    [         Lines-1:0][ TagW-1:0] meta_tag_read;
-  logic    [         Lines-1:0]            meta_tag_lost;
-  logic    [         Lines-1:0]            meta_dirty_q;
-  logic    [         Lines-1:0][Tiles-1:0] meta_tile_valid_q;
-  logic    [         Lines-1:0]            meta_filling_q;
-  logic    [         Lines-1:0]            meta_evicting_q;
-  logic    [         Lines-1:0]            meta_held_q;
-  logic    [         Lines-1:0][ PinW-1:0] meta_pins_q;
-  logic    [      SURFACES-1:0]            unreliable_q;
+  logic    [         Lines-1:0][   TagW-1:0] meta_tag_read;
+  logic    [         Lines-1:0]              meta_tag_lost;
+  logic    [         Lines-1:0]              meta_dirty_q;
+  logic    [         Lines-1:0][  Tiles-1:0] meta_tile_valid_q;
+  logic    [         Lines-1:0]              meta_filling_q;
+  logic    [         Lines-1:0]              meta_evicting_q;
+  logic    [         Lines-1:0]              meta_held_q;
+  logic    [         Lines-1:0][   PinW-1:0] meta_pins_q;
+  logic    [      SURFACES-1:0]              unreliable_q;
 
   // ===========================================================================
   // Lookup
@@ -875,7 +875,7 @@ module wz_hiz
   logic [Lines-1:0]           tag_main_double;
   logic [Lines-1:0]           tag_copy_single;
   logic [Lines-1:0]           tag_copy_double;
-  logic [Lines-1:0]           tag_dirty;
+  logic [Lines-1:0]           tag_error;
 
   for (genvar l = 0; l < Lines; l++) begin : g_tag_decode
     wz_secded_dec #(
@@ -899,7 +899,7 @@ module wz_hiz
     );
 
     assign meta_tag_read[l] = tag_main_double[l] ? ~tag_copy_fixed[l] : tag_main_fixed[l];
-    assign tag_dirty[l] = tag_main_single[l] || tag_main_double[l] || tag_copy_single[l] || tag_copy_double[l];
+    assign tag_error[l] = tag_main_single[l] || tag_main_double[l] || tag_copy_single[l] || tag_copy_double[l];
 
     // No identity can be trusted when both copies fail, or when both decode and disagree
     assign meta_tag_lost[l] = meta_valid_q[l] && ((tag_main_double[l] && tag_copy_double[l]) ||
@@ -918,7 +918,7 @@ module wz_hiz
   logic             tag_fix_write;
 
   assign tag_check_line = queue_push ? queue_in.line[LineW-1:0] : tag_scrub_ptr_q;
-  assign tag_check_fixable = meta_valid_q[tag_check_line] && tag_dirty[tag_check_line] &&
+  assign tag_check_fixable = meta_valid_q[tag_check_line] && tag_error[tag_check_line] &&
       !meta_tag_lost[tag_check_line] && !(l2_alloc && alloc_line[LineW-1:0] == tag_check_line);
 
   // A repair rewrites both copies. It waits for a cycle with no corrected record, so that each
@@ -971,7 +971,7 @@ module wz_hiz
 
   // Tag writes, from an allocation or a repair
   logic [   TagW-1:0] tag_store;
-  logic [LineW-1:0]   tag_store_line;
+  logic [  LineW-1:0] tag_store_line;
   logic [TagChkW-1:0] tag_store_check;
   logic [TagChkW-1:0] tag_store_copy_check;
 
