@@ -52,14 +52,13 @@ module wz_fifo_ram_ecc #(
   assign coded_in.word = BodyW'(fifo_in_data);
   assign coded_in.key  = fifo_in_key;
 
-  for (genvar w = 0; w < Words; w++) begin : g_encode
-    wz_secded_enc #(
-        .DATA_W(64)
-    ) u_encode (
-        .enc_data (coded_in.word[w]),
-        .enc_check(coded_in.word_check[w])
-    );
-  end
+  wz_secded_words_enc #(
+      .WORDS (Words),
+      .WORD_W(64)
+  ) u_encode (
+      .enc_data (coded_in.word),
+      .enc_check(coded_in.word_check)
+  );
 
   wz_secded_enc #(
       .DATA_W(KEY_W)
@@ -106,17 +105,16 @@ module wz_fifo_ram_ecc #(
   logic [BodyW-1:0]       fixed_body;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  for (genvar w = 0; w < Words; w++) begin : g_decode
-    wz_secded_dec #(
-        .DATA_W(64)
-    ) u_decode (
-        .dec_data      (coded_out.word[w]),
-        .dec_check     (coded_out.word_check[w]),
-        .dec_data_fixed(word_fixed[w]),
-        .dec_single    (word_single[w]),
-        .dec_double    (word_double[w])
-    );
-  end
+  wz_secded_words_dec #(
+      .WORDS (Words),
+      .WORD_W(64)
+  ) u_decode (
+      .dec_data      (coded_out.word),
+      .dec_check     (coded_out.word_check),
+      .dec_data_fixed(word_fixed),
+      .dec_single    (word_single),
+      .dec_double    (word_double)
+  );
 
   wz_secded_dec #(
       .DATA_W(KEY_W)

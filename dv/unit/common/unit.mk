@@ -36,7 +36,8 @@ UNIT_COMMON_SECDED := rtl/wz_lint.vlt $(WZ_PKG) rtl/common/wz_secded_pkg.sv rtl/
 UNIT_COMMON_FIFO   := rtl/common/wz_ram_1r1w.sv rtl/common/wz_fifo.sv rtl/common/wz_fifo_ram.sv \
                       rtl/common/wz_fifo_chk.sv $(UNIT_COMMON_TB)/wz_fifo_tb.sv
 UNIT_COMMON_FIFO_ECC := rtl/wz_lint.vlt $(WZ_PKG) rtl/common/wz_secded_pkg.sv rtl/common/wz_secded_enc.sv \
-                        rtl/common/wz_secded_dec.sv rtl/common/wz_ram_1r1w.sv rtl/common/wz_fifo_ram.sv \
+                        rtl/common/wz_secded_dec.sv rtl/common/wz_secded_words_enc.sv \
+                        rtl/common/wz_secded_words_dec.sv rtl/common/wz_ram_1r1w.sv rtl/common/wz_fifo_ram.sv \
                         rtl/common/wz_fifo_ram_ecc.sv $(UNIT_COMMON_TB)/wz_fifo_ecc_tb.sv
 
 .PHONY: unit-common
