@@ -416,6 +416,7 @@ module wz_dc_evict
   logic        [          LINE_WORDS-1:0] line_single;
   logic        [          LINE_WORDS-1:0] line_double;
   logic                                   line_word_bad;
+  logic                                   line_poison_room;
   tile_flags_t                            feed_flags_q;
   tile_flags_t                            feed_flags;
   logic                                   flags_room;
@@ -466,12 +467,12 @@ module wz_dc_evict
 
   assign line_word_bad              = |line_double;
 
-  assign evict_codec_enc_valid      = line_out_valid;
+  assign evict_codec_enc_valid      = line_out_valid && line_poison_room;
   assign evict_codec_enc_tile       = line_out.tile;
   assign evict_codec_enc_lines.data = {LINE_W'(0), line_fixed};
   assign evict_codec_enc_lines.pair = 1'b0;
   assign evict_codec_enc_lines.last = line_out.last;
-  assign line_pop                   = line_out_valid && codec_evict_enc_ready;
+  assign line_pop                   = evict_codec_enc_valid && codec_evict_enc_ready;
 
   // A bad line still goes through the encoder, and the tile's beats then carry no strobe
   assign feed_flags.line_bad        = feed_flags_q.line_bad || line_out.bad;
@@ -789,25 +790,33 @@ module wz_dc_evict
   assign early_poison = codec_evict_enc_valid && codec_evict_enc_beat.error && tile_valid && !early_sent_q;
 
   // A line word that fails its code poisons its tile as the line leaves the buffer, ahead of
-  // the rest of the tile and of its write responses, so the record is not held back by them
+  // the rest of the tile and of its write responses, so the record is not held back by them.
+  // Requests are queued because an early poison takes the port first, and the line buffer
+  // stops while the queue is full, so that a request of a second bad tile is never lost.
   logic                     line_poison_q;
   logic [CACHE_ENTRY_W-1:0] line_poison_entry_q;
   logic                     line_poison_send;
+  logic                     line_poison_push;
+  logic [              1:0] line_poison_count;
 
+  assign line_poison_push = line_pop && line_word_bad && !feed_flags_q.word_bad;
   assign line_poison_send = line_poison_q && !early_poison;
   assign poison_take      = poison_pick_valid && !early_poison && !line_poison_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      line_poison_q       <= 1'b0;
-      line_poison_entry_q <= '0;
-    end else if (line_pop && line_word_bad && !feed_flags_q.word_bad) begin
-      line_poison_q       <= 1'b1;
-      line_poison_entry_q <= line_out.entry;
-    end else if (line_poison_send) begin
-      line_poison_q <= 1'b0;
-    end
-  end
+  wz_fifo #(
+      .WIDTH(CACHE_ENTRY_W),
+      .DEPTH(2)
+  ) u_line_poison_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (line_poison_push),
+      .fifo_in_ready (line_poison_room),
+      .fifo_in_data  (line_out.entry),
+      .fifo_out_valid(line_poison_q),
+      .fifo_out_ready(line_poison_send),
+      .fifo_out_data (line_poison_entry_q),
+      .fifo_count    (line_poison_count)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -940,6 +949,6 @@ module wz_dc_evict
   assign evict_tags_idle = (job_count == '0) && !eng_active_q && (inflight_q == '0) && !line_out_valid &&
       (line_count == '0) && (tile_count == '0) && (flags_count == '0) && (wr_state_q == WR_IDLE) &&
       codec_evict_enc_idle && !(|rec_state_q) && (tree_busy_q == '0) && !evict_report_valid &&
-      !clean_pending_q;
+      !clean_pending_q && (line_poison_count == '0);
 
 endmodule

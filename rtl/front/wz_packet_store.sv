@@ -3,7 +3,8 @@
 // =============================================================================
 
 // Entries are protected by SECDED per 64-bit word: a single-bit error is corrected on
-// read, a double-bit error is flagged on store_rd_double.
+// read, a double-bit error is flagged on store_rd_double. The forward window holds the
+// same coded words as the RAM.
 module wz_packet_store
   import wz_pkg::*;
 #(
@@ -138,14 +139,13 @@ module wz_packet_store
   assign write_padded    = PadW'(store_alloc_data);
   assign write_word.data = store_alloc_data;
 
-  for (genvar word = 0; word < Words; word++) begin : g_encode
-    wz_secded_enc #(
-        .DATA_W(WordW)
-    ) u_encode (
-        .enc_data (write_padded[word*WordW+:WordW]),
-        .enc_check(write_word.check[word])
-    );
-  end
+  wz_secded_words_enc #(
+      .WORDS (Words),
+      .WORD_W(WordW)
+  ) u_encode (
+      .enc_data (write_padded),
+      .enc_check(write_word.check)
+  );
 
   // The entry is written a cycle after its allocation, so that the index reaches the
   // descriptor without driving the address pins of every macro. It is read no earlier
@@ -190,15 +190,27 @@ module wz_packet_store
 
   // The newest entries are also held in flops, so a read of one of them returns its data
   // a cycle early on store_fwd_data. The newest match wins, because an index that was
-  // freed and allocated again can still sit in an older place. The window has no code,
-  // and the RAM copy of a forwarded read is neither used nor checked.
+  // freed and allocated again can still sit in an older place. A window word with a
+  // single-bit error is corrected and counted. One that cannot be corrected is not
+  // forwarded, so the read completes from the RAM copy a cycle later, and the window's
+  // error is counted as corrected when that copy decodes. An error in the RAM copy of a
+  // forwarded read is counted as corrected, because the window's copy was used.
   localparam int unsigned FwdDepth = 4;
 
-  logic            [FwdDepth-1:0]           fwd_valid_q;
-  logic            [FwdDepth-1:0][IdxW-1:0] fwd_idx_q;
-  wz_store_entry_t [FwdDepth-1:0]           fwd_data_q;
-  logic                                     fwd_hit;
-  wz_store_entry_t                          fwd_pick;
+  logic        [FwdDepth-1:0]           fwd_valid_q;
+  logic        [FwdDepth-1:0][IdxW-1:0] fwd_idx_q;
+  store_word_t [FwdDepth-1:0]           fwd_word_q;
+  logic                                 fwd_hit;
+  store_word_t                          fwd_pick;
+  logic        [    PadW-1:0]           fwd_padded;
+  /* verilator lint_off UNUSEDSIGNAL */  // padding of the last word
+  logic        [    PadW-1:0]           fwd_fixed;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic        [   Words-1:0]           fwd_single;
+  logic        [   Words-1:0]           fwd_double;
+  logic                                 fwd_drop;
+  logic                                 fwd_single_q;
+  logic                                 fwd_drop_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -211,32 +223,51 @@ module wz_packet_store
   always_ff @(posedge clk) begin
     if (store_alloc_valid) begin
       fwd_idx_q  <= {fwd_idx_q[FwdDepth-2:0], alloc_idx};
-      fwd_data_q <= {fwd_data_q[FwdDepth-2:0], store_alloc_data};
+      fwd_word_q <= {fwd_word_q[FwdDepth-2:0], write_word};
     end
   end
 
   always_comb begin
     fwd_hit  = 1'b0;
-    fwd_pick = fwd_data_q[0];
+    fwd_pick = fwd_word_q[0];
     for (int place = FwdDepth - 1; place >= 0; place--) begin
       if (fwd_valid_q[place] && fwd_idx_q[place] == store_rd_idx[IdxW-1:0]) begin
         fwd_hit  = 1'b1;
-        fwd_pick = fwd_data_q[place];
+        fwd_pick = fwd_word_q[place];
       end
     end
   end
 
+  assign fwd_padded = PadW'(fwd_pick.data);
+
+  wz_secded_words_dec #(
+      .WORDS (Words),
+      .WORD_W(WordW)
+  ) u_fwd_decode (
+      .dec_data      (fwd_padded),
+      .dec_check     (fwd_pick.check),
+      .dec_data_fixed(fwd_fixed),
+      .dec_single    (fwd_single),
+      .dec_double    (fwd_double)
+  );
+
+  assign fwd_drop = fwd_hit && (|fwd_double);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       store_fwd_valid <= 1'b0;
+      fwd_single_q    <= 1'b0;
+      fwd_drop_q      <= 1'b0;
     end else begin
-      store_fwd_valid <= store_rd_valid && fwd_hit;
+      store_fwd_valid <= store_rd_valid && fwd_hit && !fwd_drop;
+      fwd_single_q    <= store_rd_valid && fwd_hit && !fwd_drop && (|fwd_single);
+      fwd_drop_q      <= store_rd_valid && fwd_drop;
     end
   end
 
   always_ff @(posedge clk) begin
     if (store_rd_valid && fwd_hit) begin
-      store_fwd_data <= fwd_pick;
+      store_fwd_data <= fwd_fixed[EntryW-1:0];
     end
   end
 
@@ -262,17 +293,16 @@ module wz_packet_store
 
   assign read_padded = PadW'(read_word.data);
 
-  for (genvar word = 0; word < Words; word++) begin : g_decode
-    wz_secded_dec #(
-        .DATA_W(WordW)
-    ) u_decode (
-        .dec_data      (read_padded[word*WordW+:WordW]),
-        .dec_check     (read_word.check[word]),
-        .dec_data_fixed(read_fixed[word*WordW+:WordW]),
-        .dec_single    (word_single[word]),
-        .dec_double    (word_double[word])
-    );
-  end
+  wz_secded_words_dec #(
+      .WORDS (Words),
+      .WORD_W(WordW)
+  ) u_decode (
+      .dec_data      (read_padded),
+      .dec_check     (read_word.check),
+      .dec_data_fixed(read_fixed),
+      .dec_single    (word_single),
+      .dec_double    (word_double)
+  );
 
   always_ff @(posedge clk) begin
     if (read_valid_q) begin
@@ -285,9 +315,24 @@ module wz_packet_store
       store_rd_single <= 1'b0;
       store_rd_double <= 1'b0;
     end else begin
-      store_rd_single <= read_valid_q && !store_fwd_valid && (|word_single);
+      store_rd_single <= read_valid_q && (store_fwd_valid ? (fwd_single_q || (|word_single) || (|word_double)) :
+          ((|word_single) || (fwd_drop_q && !(|word_double))));
       store_rd_double <= read_valid_q && !store_fwd_valid && (|word_double);
     end
   end
+
+`ifndef SYNTHESIS
+
+  // Testbench access by hierarchical call: bit k of the mask flips bit k of the coded word
+  // in window place 0, the newest entry
+  function automatic void inject_window_error(input logic [RamW-1:0] flip_mask);
+    fwd_word_q[0] = fwd_word_q[0] ^ flip_mask;
+  endfunction
+
+  function automatic logic window_hit();
+    return fwd_hit;
+  endfunction
+
+`endif
 
 endmodule

@@ -224,6 +224,7 @@ module wz_dc_tb;
   bit          do_queue_flip;
   bit          do_wait_poison;
   bit          do_dirty_flip;
+  bit          do_enc_first;
   int unsigned clear_tiles            [longint];
   bit          expect_faults;
   bit          expect_evictions;
@@ -992,6 +993,89 @@ module wz_dc_tb;
     end
   end
 
+  // ===========================================================================
+  // Encoder error on the first write-back after reset
+  // ===========================================================================
+
+  // Two bits of every beat of the first encoder slot that fills are flipped, so the tile
+  // leaves with failing beats. Its record must come from the early poison, within the
+  // fault bound of the first failing beat, and not from the write responses, which the
+  // test holds back for longer than the bound.
+  localparam int unsigned FaultBound = 64;
+
+  longint   enc_first_beat;
+  longint   enc_first_record;
+  longint   enc_first_poison;
+  tile_id_t enc_first_tile;
+  bit       enc_first_flipped;
+
+  task automatic flip_encoder_slot(input int unsigned slot);
+    for (int unsigned row = 0; row < 10 * MSAA_MAX; row++) begin
+      case (slot)
+        0: u_dut.u_codec.u_enc.g_slot[0].u_buf.u_ram.inject_error(row, 3);
+        1: u_dut.u_codec.u_enc.g_slot[1].u_buf.u_ram.inject_error(row, 3);
+        2: u_dut.u_codec.u_enc.g_slot[2].u_buf.u_ram.inject_error(row, 3);
+        default: u_dut.u_codec.u_enc.g_slot[3].u_buf.u_ram.inject_error(row, 3);
+      endcase
+    end
+  endtask
+
+  initial begin
+    enc_first_beat    = -1;
+    enc_first_record  = -1;
+    enc_first_poison  = -1;
+    enc_first_tile    = '0;
+    enc_first_flipped = 1'b0;
+    wait (rst_n === 1'b0);
+    wait (rst_n === 1'b1);
+    if (do_enc_first) begin
+      wait (u_dut.u_codec.u_enc.u_in.slot_full_q != '0);
+      @(negedge clk);
+      for (int unsigned k = 0; k < wz_codec_pkg::ENC_SLOTS; k++) begin
+        if (u_dut.u_codec.u_enc.u_in.slot_full_q[k] && !enc_first_flipped) begin
+          flip_encoder_slot(k);
+          enc_first_flipped = 1'b1;
+          $display("[%0d] encoder slot %0d flipped in every beat", cycle, k);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (do_enc_first && rst_n) begin
+      if (enc_first_beat < 0 && u_dut.u_evict.codec_evict_enc_valid && u_dut.u_evict.codec_evict_enc_beat.error) begin
+        enc_first_beat = cycle;
+        enc_first_tile.surface = u_dut.u_evict.tile_job.tile.surface;
+        enc_first_tile.tile_x  = u_dut.u_evict.tile_job.tile.tile_x;
+        enc_first_tile.tile_y  = u_dut.u_evict.tile_job.tile.tile_y;
+      end
+      if (enc_first_beat >= 0 && enc_first_record < 0 && cache_ctrl_fault_valid && ctrl_cache_fault_ready &&
+          cache_ctrl_fault.cause == FAULT_WB_ERROR && cache_ctrl_fault.surface == enc_first_tile.surface &&
+          cache_ctrl_fault.tile_x == enc_first_tile.tile_x && cache_ctrl_fault.tile_y == enc_first_tile.tile_y) begin
+        enc_first_record = cycle;
+      end
+      if (enc_first_beat >= 0 && enc_first_poison < 0 && cache_hiz_poison_valid && hiz_cache_poison_ready &&
+          cache_hiz_poison.tile.surface == enc_first_tile.surface &&
+          cache_hiz_poison.tile.tile_x == enc_first_tile.tile_x &&
+          cache_hiz_poison.tile.tile_y == enc_first_tile.tile_y) begin
+        enc_first_poison = cycle;
+      end
+    end
+  end
+
+  task automatic check_enc_first();
+    $display("wz_dc_tb: first failing encoder beat at %0d, record at %0d, HiZ poison at %0d, tile (%0d,%0d,%0d)",
+             enc_first_beat, enc_first_record, enc_first_poison, enc_first_tile.surface, enc_first_tile.tile_x,
+             enc_first_tile.tile_y);
+    if (!enc_first_flipped || enc_first_beat < 0) begin
+      fail("no failing encoder beat was seen after the flip");
+    end else if (enc_first_record < 0 || enc_first_record - enc_first_beat > FaultBound) begin
+      fail($sformatf("write-back record of the first failing tile not logged within %0d cycles", FaultBound));
+    end else if (enc_first_poison < 0 || enc_first_poison - enc_first_beat > FaultBound) begin
+      fail($sformatf("HiZ poison of the first failing tile not sent within %0d cycles", FaultBound));
+    end
+  endtask
+
   // Clears the lowest dirty bit of a resident tile, which must then be written whole
   task automatic inject_dirty_flip();
     for (int unsigned e = 0; e < Entries; e++) begin
@@ -1365,6 +1449,7 @@ module wz_dc_tb;
     do_wait_poison         = 1'b0;
     do_queue_flip          = 1'b0;
     do_dirty_flip          = 1'b0;
+    do_enc_first           = 1'b0;
     queue_flips            = 0;
     wait_poisons           = 0;
     wait_poison_next       = 0;
@@ -1436,6 +1521,15 @@ module wz_dc_tb;
         tiles_per_surface = 120;
         cleared_pct       = 0;
         do_dirty_flip     = 1'b1;
+      end
+      "encfirst": begin
+        // Write responses held back past the fault bound, and every fault record taken at once
+        tiles_per_surface = 120;
+        cycles            = 6000;
+        ready_pct         = 100;
+        wresp_latency     = 200;
+        do_enc_first      = 1'b1;
+        expect_faults     = 1'b1;
       end
       "wberror": begin
         tiles_per_surface = 120;
@@ -1770,6 +1864,9 @@ module wz_dc_tb;
         end
       end
       check_unit_count();
+    end
+    if (do_enc_first) begin
+      check_enc_first();
     end
     if (do_dirty_flip && (dirty_flips < 10 || dirty_parity_seen == 0)) begin
       fail($sformatf("%0d dirty bits upset, %0d parity errors counted", dirty_flips, dirty_parity_seen));
