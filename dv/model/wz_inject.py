@@ -37,7 +37,9 @@ CODE_WORD_BITS = {"fill_buf": 72}
 # with a parity bit per copy, so one failing copy is corrected. A "dup secded" array holds each word
 # twice under SECDED, so a double-bit error in one copy is corrected as well. A "tile parity" array
 # has parity only, so any detected error poisons the tile that the word names. A "vote" array holds
-# each word three times, so any error in one copy is outvoted and counted as corrected. A "spare"
+# each word three times, so any error in one copy is outvoted and counted as corrected. The packet
+# store's forward window and its RAM are two SECDED copies of the newest entries, and a HiZ queue
+# marker is rebuilt from the word's key copy, so these count as "dup secded" too. A "spare"
 # array is a copy that is read only when its primary word fails, so an error in it alone changes
 # nothing.
 ARRAYS = {
@@ -63,7 +65,13 @@ ARRAYS = {
     "ttab":        ("secded", FAULT_ECC_TTAB),
     "hiz":         ("secded", FAULT_ECC_HIZ),
     "hiz_queue":   ("secded", FAULT_ECC_STORE),
+    "hiz_queue_marker": ("dup secded", FAULT_ECC_STORE),
+    "hiz_queue_report": ("secded", FAULT_ECC_STORE),
+    "store_window": ("dup secded", FAULT_ECC_STORE),
+    "store_forwarded": ("dup secded", FAULT_ECC_STORE),
     "mem_req":     ("dup secded", FAULT_WB_ERROR),
+    "mem_addr":    ("vote", FAULT_WB_ERROR),
+    "mem_waddr":   ("vote", FAULT_WB_ERROR),
     "slot_result": ("parity", FAULT_PARITY_ORDER),
     "slot_return": ("parity", FAULT_PARITY_ORDER),
     "hazard":      ("parity", FAULT_PARITY_HAZARD),
@@ -150,7 +158,7 @@ def arm(model, item):
         index = fm.tile_index(spec["tile_x"], spec["tile_y"], surface.log2_w, surface.log2_h)
         low = surface.tstate_base + (index - index % TSTATE_LINE_TILES) // 4
         high = surface.tstate_base + index // 4
-    elif spec["array"] in ("hiz", "hiz_queue"):
+    elif spec["array"] in ("hiz", "hiz_queue", "hiz_queue_report"):
         # a HiZ queue record names the tile's HiZ record as well
         index = fm.tile_index(spec["tile_x"], spec["tile_y"], surface.log2_w, surface.log2_h)
         low = high = surface.hiz_base + 4 * index
@@ -192,9 +200,10 @@ def arm(model, item):
         model.apb_write(REG_IRQ_ENABLE, IRQ_FAULT)
         model.fault_specs.append(spec["fault"])
     if spec["cause"] in (FAULT_ECC_DCACHE, FAULT_ECC_TTAB, FAULT_ECC_HIZ) or (
-            spec["cause"] and spec["array"] in ("dc_queue", "dc_queue_entry", "miss", "miss_entry", "map_line", "hiz_queue")):
+            spec["cause"] and spec["array"] in ("dc_queue", "dc_queue_entry", "miss", "miss_entry", "map_line", "hiz_queue",
+                                                "hiz_queue_report")):
         model.poisoned_tiles.add(spec["key"])
-    if spec["cause"] == FAULT_ECC_HIZ or (spec["cause"] and spec["array"] == "hiz_queue"):
+    if spec["cause"] == FAULT_ECC_HIZ or (spec["cause"] and spec["array"] in ("hiz_queue", "hiz_queue_report")):
         if not model.hiz_built:
             raise SceneError("inject on the HiZ array needs option hiz=built")
         model.hiz_poisoned_tiles.add(spec["key"])
@@ -233,7 +242,9 @@ def settle(model):
         surface = model.surfaces[spec["surface"]]
         low_bit, high_bit = flipped_bits(spec, surface)
         # hazard-table and write-back records name no draw, so their draw index reads 0
-        record_draw = 0 if spec["cause"] in (FAULT_PARITY_HAZARD, FAULT_WB_ERROR) else draw_idx
+        # and a HiZ range report carries no draw either
+        record_draw = 0 if (spec["cause"] in (FAULT_PARITY_HAZARD, FAULT_WB_ERROR) or
+                            spec["array"] == "hiz_queue_report") else draw_idx
         model.inject_lines.append("%d %s %d %d %d %d %d %d %d" % (
             accepted, spec["array"], low_bit, high_bit, spec["cause"], spec["surface"], record_draw,
             spec["tile_x"], spec["tile_y"]))
@@ -255,7 +266,7 @@ def settle(model):
             # the tile is written whole at the flush, and the parity error is counted there
             model.dirty_parity_after_flush = 1
             continue
-        if spec["cause"] == 0 and spec["array"] in ("wbuf", "codec_enc", "codec_field", "dc_wbuf"):
+        if spec["cause"] == 0 and spec["array"] in ("wbuf", "codec_enc", "codec_field", "dc_wbuf", "mem_waddr"):
             # write-back data is read during the flush, and the encoder reads a raw tile's beat twice
             model.ecc_after_flush = (1, 2 if spec["array"] == "codec_enc" else 1)
             continue

@@ -41,7 +41,13 @@ module wz_tb_inject
     ArrayHizQueue,
     ArrayMemRequest,
     ArrayTileTableTag,
-    ArrayHizTag
+    ArrayHizTag,
+    ArrayStoreWindow,
+    ArrayStoreForwarded,
+    ArrayHizQueueMarker,
+    ArrayHizQueueReport,
+    ArrayMemAddr,
+    ArrayMemWaddr
   } array_e;
 
   typedef struct {
@@ -109,6 +115,12 @@ module wz_tb_inject
       "mem_req":        spec.target = ArrayMemRequest;
       "ttab_tag":       spec.target = ArrayTileTableTag;
       "hiz_tag":        spec.target = ArrayHizTag;
+      "store_window":   spec.target = ArrayStoreWindow;
+      "store_forwarded": spec.target = ArrayStoreForwarded;
+      "hiz_queue_marker": spec.target = ArrayHizQueueMarker;
+      "hiz_queue_report": spec.target = ArrayHizQueueReport;
+      "mem_addr":       spec.target = ArrayMemAddr;
+      "mem_waddr":      spec.target = ArrayMemWaddr;
       default:          return 1'b0;
     endcase
     return 1'b1;
@@ -569,7 +581,7 @@ module wz_tb_inject
             while (!(result_read[bank] && result_raddr[bank] == addr)) @(negedge clk);
           end
         end
-        ArrayStore: begin
+        ArrayStore, ArrayStoreForwarded: begin
           if (store_write) begin
             addr = store_waddr;
             done = 1'b1;
@@ -577,6 +589,25 @@ module wz_tb_inject
             wz_tb_top.u_dut.u_tile_front.u_packet_store.u_ram.inject_error(addr, mask);
             tb_note("inject", $sformatf("packet-store entry %0d flipped after write", addr));
             while (!(store_read && store_raddr == addr)) @(negedge clk);
+            if (spec.target == ArrayStoreForwarded && !wz_tb_top.u_dut.u_tile_front.u_packet_store.window_hit()) begin
+              tb_error("inject", $sformatf("packet-store entry %0d was not answered from the window", addr));
+            end
+          end
+        end
+        ArrayStoreWindow: begin
+          // Window place 0 holds the entry that is being written, and it must still be in the
+          // window when it is read
+          if (store_write) begin
+            addr = store_waddr;
+            done = 1'b1;
+            if (!wz_tb_top.u_dut.u_tile_front.u_packet_store.inject_window_error(addr, mask)) begin
+              tb_error("inject", $sformatf("packet-store entry %0d is not in the window as it is written", addr));
+            end
+            tb_note("inject", $sformatf("packet-store window copy of entry %0d flipped as it was written", addr));
+            while (!(store_read && store_raddr == addr)) @(negedge clk);
+            if (!wz_tb_top.u_dut.u_tile_front.u_packet_store.window_hit()) begin
+              tb_error("inject", $sformatf("packet-store entry %0d had left the window when it was read", addr));
+            end
           end
         end
         ArrayMapFree: begin
@@ -774,6 +805,50 @@ module wz_tb_inject
 
             // Detection is the pop of the corrupted head
             while (!hizq_pop) @(negedge clk);
+          end
+        end
+        ArrayHizQueueMarker: begin
+          // The first marker that waits in the queue is flipped at the head
+          if (hizq_valid && hizq_key.kind == wz_hiz_pkg::OP_MARKER) begin
+            wz_tb_top.u_dut.u_hiz.u_queue.inject_error(mask[383:0], '0);
+            tb_note("inject", $sformatf("HiZ queue head marker body flipped, mask %0h", mask[383:0]));
+            done = 1'b1;
+            while (!hizq_pop) @(negedge clk);
+          end
+        end
+        ArrayHizQueueReport: begin
+          // The victim's range report waits behind a line fill, and its body is flipped at the head
+          if (hizq_valid && hizq_key.kind == wz_hiz_pkg::OP_REPORT && 32'(hizq_key.tile.surface) == spec.surface &&
+              32'(hizq_key.tile.tile_x) == spec.tile_x && 32'(hizq_key.tile.tile_y) == spec.tile_y) begin
+            wz_tb_top.u_dut.u_hiz.u_queue.inject_error(mask[383:0], '0);
+            tb_note("inject", $sformatf("HiZ queue head report body flipped, mask %0h", mask[383:0]));
+            done = 1'b1;
+            while (!hizq_pop) @(negedge clk);
+          end
+        end
+        ArrayMemAddr: begin
+          // Copy 0 of the victim's depth read address in the last address stage, in its page bits
+          if (wz_tb_top.u_dut.u_mem_if.u_rd.u_addr.s3_valid &&
+              wz_tb_top.u_dut.u_mem_if.u_rd.u_addr.g_copy[0].s3_req_q.obj == OBJ_DEPTH &&
+              32'(wz_tb_top.u_dut.u_mem_if.u_rd.u_addr.g_copy[0].s3_req_q.surface) == spec.surface &&
+              32'(wz_tb_top.u_dut.u_mem_if.u_rd.u_addr.g_copy[0].s3_req_q.tile_x) == spec.tile_x &&
+              32'(wz_tb_top.u_dut.u_mem_if.u_rd.u_addr.g_copy[0].s3_req_q.tile_y) == spec.tile_y) begin
+            wz_tb_top.u_dut.u_mem_if.u_rd.u_addr.inject_error(0, mask[ADDR_W-1:0] << 12);
+            tb_note("inject", $sformatf("read address copy 0 flipped in the address stage, mask %0h",
+                                        mask[ADDR_W-1:0] << 12));
+            done = 1'b1;
+          end
+        end
+        ArrayMemWaddr: begin
+          if (wz_tb_top.u_dut.u_mem_if.u_wr.u_addr.s3_valid &&
+              wz_tb_top.u_dut.u_mem_if.u_wr.u_addr.g_copy[0].s3_req_q.obj == OBJ_DEPTH &&
+              32'(wz_tb_top.u_dut.u_mem_if.u_wr.u_addr.g_copy[0].s3_req_q.surface) == spec.surface &&
+              32'(wz_tb_top.u_dut.u_mem_if.u_wr.u_addr.g_copy[0].s3_req_q.tile_x) == spec.tile_x &&
+              32'(wz_tb_top.u_dut.u_mem_if.u_wr.u_addr.g_copy[0].s3_req_q.tile_y) == spec.tile_y) begin
+            wz_tb_top.u_dut.u_mem_if.u_wr.u_addr.inject_error(0, mask[ADDR_W-1:0] << 12);
+            tb_note("inject", $sformatf("write address copy 0 flipped in the address stage, mask %0h",
+                                        mask[ADDR_W-1:0] << 12));
+            done = 1'b1;
           end
         end
         ArrayMemRequest: begin

@@ -324,9 +324,15 @@ module wz_packet_store
 `ifndef SYNTHESIS
 
   // Testbench access by hierarchical call: bit k of the mask flips bit k of the coded word
-  // in window place 0, the newest entry
-  function automatic void inject_window_error(input logic [RamW-1:0] flip_mask);
-    fwd_word_q[0] = fwd_word_q[0] ^ flip_mask;
+  // in the newest window place that holds the entry. Returns 0 if no place holds it.
+  function automatic logic inject_window_error(input logic [IdxW-1:0] idx, input logic [RamW-1:0] flip_mask);
+    for (int place = 0; place < FwdDepth; place++) begin
+      if (fwd_valid_q[place] && fwd_idx_q[place] == idx) begin
+        fwd_word_q[place] = fwd_word_q[place] ^ flip_mask;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic logic window_hit();

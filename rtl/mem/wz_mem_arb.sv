@@ -21,6 +21,7 @@ module wz_mem_arb
     output logic                      arb_out_valid,
     input  logic                      arb_out_ready,
     output wz_mem_req_t               arb_out_req,
+    output wz_mem_req_t               arb_out_copy,
     output logic                      arb_corrected
 );
 
@@ -201,6 +202,7 @@ module wz_mem_arb
 
   assign arb_out_valid = arb_active && grant_valid;
   assign arb_out_req   = held_req_q[grant];
+  assign arb_out_copy  = ~held_copy_q[grant];
 
 `ifndef SYNTHESIS
 

@@ -43,6 +43,7 @@ module wz_mem_rd
   localparam int unsigned FaultCountW = $clog2(FaultDepth + 1);
   localparam int unsigned FaultHeadroom = 4;
   localparam int unsigned BurstBytesLog2 = 9;
+  localparam int unsigned Copies = 3;
 
   // Address table entry, one per outstanding request
   typedef struct packed {
@@ -88,6 +89,7 @@ module wz_mem_rd
   logic        [  AXI_ID_W-1:0]                       push_id;
   logic                                               push_slot;
   wz_mem_req_t                                        push_req;
+  wz_mem_req_t                                        push_copy;
 
   logic                                               r0_valid_q;
   logic        [  AXI_ID_W-1:0]                       r0_id_q;
@@ -158,6 +160,7 @@ module wz_mem_rd
   logic        [CLIENTS-1:0] eligible;
   logic                      grant_valid;
   logic                      addr_in_ready;
+  logic                      arb_corrected;
 
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
@@ -181,7 +184,8 @@ module wz_mem_rd
       .arb_out_valid    (grant_valid),
       .arb_out_ready    (addr_in_ready),
       .arb_out_req      (push_req),
-      .arb_corrected    (rd_req_corrected)
+      .arb_out_copy     (push_copy),
+      .arb_corrected    (arb_corrected)
   );
 
   assign push_valid = grant_valid && addr_in_ready;
@@ -192,26 +196,40 @@ module wz_mem_rd
   // Address generation
   // ===========================================================================
 
-  logic                     addr_out_valid;
-  logic                     addr_out_ready;
+  // The address is computed three times from the two copies of the granted request and
+  // voted at the AR port, so an upset in the address stage, the splitter or the AR
+  // register never sends a burst to a wrong address. Each splitter step starts from the
+  // voted copies, and a burst whose copies disagree is counted as corrected.
+  wz_mem_req_t [Copies-1:0]              addr_in_copies;
+  logic        [Copies-1:0]              addr_in_slots;
+  logic                                  addr_out_valid;
+  logic                                  addr_out_ready;
   /* verilator lint_off UNUSEDSIGNAL */  // object and first beat are used up by the address stage
-  wz_mem_req_t              addr_out_req;
+  wz_mem_req_t [Copies-1:0]              addr_out_req;
+  wz_mem_req_t                           addr_out_vote;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                     addr_out_slot;
-  logic        [ADDR_W-1:0] addr_out_addr;
-  logic                     addr_out_half;
-  logic                     addr_busy;
+  logic        [Copies-1:0]              addr_out_slot;
+  logic        [Copies-1:0][ADDR_W-1:0]  addr_out_addr;
+  logic        [Copies-1:0]              addr_out_half;
+  logic                                  addr_out_slot_vote;
+  logic        [  ADDR_W-1:0]            addr_out_addr_vote;
+  logic                                  addr_out_half_vote;
+  logic                                  addr_busy;
+
+  assign addr_in_copies = {push_req, push_copy, push_req};
+  assign addr_in_slots  = {Copies{push_slot}};
 
   wz_mem_addr #(
-      .TAG_BITS(1)
+      .TAG_BITS(1),
+      .COPIES  (Copies)
   ) u_addr (
       .clk              (clk),
       .rst_n            (rst_n),
       .front_all_surface(front_all_surface),
       .addr_in_valid    (push_valid),
       .addr_in_ready    (addr_in_ready),
-      .addr_in_req      (push_req),
-      .addr_in_tag      (push_slot),
+      .addr_in_req      (addr_in_copies),
+      .addr_in_tag      (addr_in_slots),
       .addr_out_valid   (addr_out_valid),
       .addr_out_ready   (addr_out_ready),
       .addr_out_req     (addr_out_req),
@@ -220,6 +238,15 @@ module wz_mem_rd
       .addr_out_half    (addr_out_half),
       .addr_busy        (addr_busy)
   );
+
+  assign addr_out_vote      = (addr_out_req[0] & addr_out_req[1]) | (addr_out_req[0] & addr_out_req[2]) |
+      (addr_out_req[1] & addr_out_req[2]);
+  assign addr_out_slot_vote = (addr_out_slot[0] & addr_out_slot[1]) | (addr_out_slot[0] & addr_out_slot[2]) |
+      (addr_out_slot[1] & addr_out_slot[2]);
+  assign addr_out_addr_vote = (addr_out_addr[0] & addr_out_addr[1]) | (addr_out_addr[0] & addr_out_addr[2]) |
+      (addr_out_addr[1] & addr_out_addr[2]);
+  assign addr_out_half_vote = (addr_out_half[0] & addr_out_half[1]) | (addr_out_half[0] & addr_out_half[2]) |
+      (addr_out_half[1] & addr_out_half[2]);
 
   // ===========================================================================
   // Request address table
@@ -230,11 +257,11 @@ module wz_mem_rd
   logic     info_write;
 
   assign info_write         = addr_out_valid && addr_out_ready;
-  assign info_wdata.addr    = addr_out_addr;
-  assign info_wdata.half    = addr_out_half;
-  assign info_wdata.surface = addr_out_req.surface;
-  assign info_wdata.tile_x  = addr_out_req.tile_x;
-  assign info_wdata.tile_y  = addr_out_req.tile_y;
+  assign info_wdata.addr    = addr_out_addr_vote;
+  assign info_wdata.half    = addr_out_half_vote;
+  assign info_wdata.surface = addr_out_vote.surface;
+  assign info_wdata.tile_x  = addr_out_vote.tile_x;
+  assign info_wdata.tile_y  = addr_out_vote.tile_y;
 
   wz_ram_1r1w #(
       .DEPTH(Ids * Slots),
@@ -242,7 +269,7 @@ module wz_mem_rd
   ) u_info_ram (
       .clk      (clk),
       .ram_write(info_write),
-      .ram_waddr({addr_out_req.id, addr_out_slot}),
+      .ram_waddr({addr_out_vote.id, addr_out_slot_vote}),
       .ram_wdata(info_wdata),
       .ram_read (r0_valid_q),
       .ram_raddr({r0_id_q, r0_head}),
@@ -253,21 +280,31 @@ module wz_mem_rd
   // Burst splitter
   // ===========================================================================
 
-  logic                split_valid_q;
-  logic [AXI_ID_W-1:0] split_id_q;
-  logic [  ADDR_W-1:0] split_addr_q;
-  logic [     BeatW:0] split_left_q;
-  logic [   BeatW+1:0] split_to_page;
-  logic [     BeatW:0] split_len;
-  logic                split_emit;
-  logic                split_done;
-  logic                ar_in_ready;
+  logic                                split_valid_q;
+  logic [Copies-1:0][AXI_ID_W-1:0]     split_id_q;
+  logic [Copies-1:0][  ADDR_W-1:0]     split_addr_q;
+  logic [Copies-1:0][     BeatW:0]     split_left_q;
+  logic [  AXI_ID_W-1:0]               split_id;
+  logic [    ADDR_W-1:0]               split_addr;
+  logic [       BeatW:0]               split_left;
+  logic [     BeatW+1:0]               split_to_page;
+  logic [       BeatW:0]               split_len;
+  logic                                split_emit;
+  logic                                split_done;
+  logic                                ar_in_ready;
+
+  assign split_id   = (split_id_q[0] & split_id_q[1]) | (split_id_q[0] & split_id_q[2]) |
+      (split_id_q[1] & split_id_q[2]);
+  assign split_addr = (split_addr_q[0] & split_addr_q[1]) | (split_addr_q[0] & split_addr_q[2]) |
+      (split_addr_q[1] & split_addr_q[2]);
+  assign split_left = (split_left_q[0] & split_left_q[1]) | (split_left_q[0] & split_left_q[2]) |
+      (split_left_q[1] & split_left_q[2]);
 
   // Beats up to the next 4 KB boundary
-  assign split_to_page = (BeatW + 2)'(128) - (BeatW + 2)'(split_addr_q[11:5]);
+  assign split_to_page = (BeatW + 2)'(128) - (BeatW + 2)'(split_addr[11:5]);
 
   always_comb begin
-    split_len = split_left_q;
+    split_len = split_left;
     if (split_len > (BeatW + 1)'(MaxBurst)) begin
       split_len = (BeatW + 1)'(MaxBurst);
     end
@@ -277,7 +314,7 @@ module wz_mem_rd
   end
 
   assign split_emit     = split_valid_q && ar_in_ready;
-  assign split_done     = split_emit && (split_len == split_left_q);
+  assign split_done     = split_emit && (split_len == split_left);
   assign addr_out_ready = !split_valid_q || split_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -288,34 +325,42 @@ module wz_mem_rd
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (addr_out_ready && addr_out_valid) begin
-      split_id_q   <= addr_out_req.id;
-      split_addr_q <= addr_out_addr;
-      split_left_q <= addr_out_req.beats;
-    end else if (split_emit) begin
-      split_addr_q <= split_addr_q + ADDR_W'({split_len, 5'b00000});
-      split_left_q <= split_left_q - split_len;
+  for (genvar c = 0; c < Copies; c++) begin : g_split
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (addr_out_ready && addr_out_valid) begin
+        split_id_q[c]   <= addr_out_req[c].id;
+        split_addr_q[c] <= addr_out_addr[c];
+        split_left_q[c] <= addr_out_req[c].beats;
+      end else if (split_emit) begin
+        split_id_q[c]   <= split_id;
+        split_addr_q[c] <= split_addr + ADDR_W'({split_len, 5'b00000});
+        split_left_q[c] <= split_left - split_len;
+      end
     end
   end
 
-  // AR channel register
+  // AR channel register, three copies voted at the port
   typedef struct packed {
     logic [AXI_ID_W-1:0]  id;
     logic [ADDR_W-1:0]    addr;
     logic [AXI_LEN_W-1:0] len;
   } ar_entry_t;
 
-  ar_entry_t ar_in;
-  ar_entry_t ar_out;
-  logic [1:0] ar_count;
+  ar_entry_t [Copies-1:0] ar_in;
+  ar_entry_t [Copies-1:0] ar_out;
+  ar_entry_t              ar_vote;
+  logic      [       1:0] ar_count;
+  logic                   ar_fixed_q;
 
-  assign ar_in.id   = split_id_q;
-  assign ar_in.addr = split_addr_q;
-  assign ar_in.len  = AXI_LEN_W'(split_len - 1'b1);
+  for (genvar c = 0; c < Copies; c++) begin : g_ar_in
+    assign ar_in[c].id   = split_id_q[c];
+    assign ar_in[c].addr = split_addr_q[c];
+    assign ar_in[c].len  = AXI_LEN_W'(split_len - 1'b1);
+  end
 
   wz_fifo #(
-      .WIDTH($bits(ar_entry_t)),
+      .WIDTH(Copies * $bits(ar_entry_t)),
       .DEPTH(2)
   ) u_ar_fifo (
       .clk           (clk),
@@ -329,9 +374,20 @@ module wz_mem_rd
       .fifo_count    (ar_count)
   );
 
-  assign m_axi_arid   = ar_out.id;
-  assign m_axi_araddr = ar_out.addr;
-  assign m_axi_arlen  = ar_out.len;
+  assign ar_vote      = (ar_out[0] & ar_out[1]) | (ar_out[0] & ar_out[2]) | (ar_out[1] & ar_out[2]);
+  assign m_axi_arid   = ar_vote.id;
+  assign m_axi_araddr = ar_vote.addr;
+  assign m_axi_arlen  = ar_vote.len;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_fixed_q <= 1'b0;
+    end else begin
+      ar_fixed_q <= m_axi_arvalid && m_axi_arready && ((ar_out[0] != ar_out[1]) || (ar_out[1] != ar_out[2]));
+    end
+  end
+
+  assign rd_req_corrected = arb_corrected || ar_fixed_q;
 
   // ===========================================================================
   // Read data

@@ -52,6 +52,7 @@ module wz_mem_wr
   localparam int unsigned BurstBytesLog2 = 9;
   localparam int unsigned HalfW = AXI_DATA_W / 2;
   localparam int unsigned HalfStrbW = AXI_STRB_W / 2;
+  localparam int unsigned Copies = 3;
 
   typedef struct packed {
     logic [ADDR_W-1:0]       addr;
@@ -103,6 +104,7 @@ module wz_mem_wr
 
   logic                                     push_valid;
   wz_mem_req_t                              push_req;
+  wz_mem_req_t                              push_copy;
 
   logic                                     emit_valid;
   logic        [AXI_ID_W-1:0]               emit_id;
@@ -201,6 +203,7 @@ module wz_mem_wr
   logic        [CLIENTS-1:0] eligible;
   logic                      grant_valid;
   logic                      addr_in_ready;
+  logic                      arb_corrected;
 
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
@@ -225,7 +228,8 @@ module wz_mem_wr
       .arb_out_valid    (grant_valid),
       .arb_out_ready    (addr_in_ready),
       .arb_out_req      (push_req),
-      .arb_corrected    (wr_req_corrected)
+      .arb_out_copy     (push_copy),
+      .arb_corrected    (arb_corrected)
   );
 
   assign push_valid = grant_valid && addr_in_ready;
@@ -234,26 +238,34 @@ module wz_mem_wr
   // Address generation
   // ===========================================================================
 
-  logic                     addr_out_valid;
-  logic                     addr_out_ready;
+  // Three address copies, voted at the AW port as on the read side
+  wz_mem_req_t [Copies-1:0]             addr_in_copies;
+  logic                                 addr_out_valid;
+  logic                                 addr_out_ready;
   /* verilator lint_off UNUSEDSIGNAL */  // first beat is used up by the address stage
-  wz_mem_req_t              addr_out_req;
-  logic                     addr_out_tag;
+  wz_mem_req_t [Copies-1:0]             addr_out_req;
+  wz_mem_req_t                          addr_out_vote;
+  logic        [Copies-1:0]             addr_out_tag;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [ADDR_W-1:0] addr_out_addr;
-  logic                     addr_out_half;
-  logic                     addr_busy;
+  logic        [Copies-1:0][ADDR_W-1:0] addr_out_addr;
+  logic        [Copies-1:0]             addr_out_half;
+  logic        [  ADDR_W-1:0]           addr_out_addr_vote;
+  logic                                 addr_out_half_vote;
+  logic                                 addr_busy;
+
+  assign addr_in_copies = {push_req, push_copy, push_req};
 
   wz_mem_addr #(
-      .TAG_BITS(1)
+      .TAG_BITS(1),
+      .COPIES  (Copies)
   ) u_addr (
       .clk              (clk),
       .rst_n            (rst_n),
       .front_all_surface(front_all_surface),
       .addr_in_valid    (push_valid),
       .addr_in_ready    (addr_in_ready),
-      .addr_in_req      (push_req),
-      .addr_in_tag      (1'b0),
+      .addr_in_req      (addr_in_copies),
+      .addr_in_tag      ('0),
       .addr_out_valid   (addr_out_valid),
       .addr_out_ready   (addr_out_ready),
       .addr_out_req     (addr_out_req),
@@ -262,6 +274,13 @@ module wz_mem_wr
       .addr_out_half    (addr_out_half),
       .addr_busy        (addr_busy)
   );
+
+  assign addr_out_vote      = (addr_out_req[0] & addr_out_req[1]) | (addr_out_req[0] & addr_out_req[2]) |
+      (addr_out_req[1] & addr_out_req[2]);
+  assign addr_out_addr_vote = (addr_out_addr[0] & addr_out_addr[1]) | (addr_out_addr[0] & addr_out_addr[2]) |
+      (addr_out_addr[1] & addr_out_addr[2]);
+  assign addr_out_half_vote = (addr_out_half[0] & addr_out_half[1]) | (addr_out_half[0] & addr_out_half[2]) |
+      (addr_out_half[1] & addr_out_half[2]);
 
   // ===========================================================================
   // Request address table
@@ -272,10 +291,10 @@ module wz_mem_wr
   logic                    info_read;
   logic     [AXI_ID_W-1:0] info_raddr;
 
-  assign info_wdata.addr    = addr_out_addr;
-  assign info_wdata.surface = addr_out_req.surface;
-  assign info_wdata.tile_x  = addr_out_req.tile_x;
-  assign info_wdata.tile_y  = addr_out_req.tile_y;
+  assign info_wdata.addr    = addr_out_addr_vote;
+  assign info_wdata.surface = addr_out_vote.surface;
+  assign info_wdata.tile_x  = addr_out_vote.tile_x;
+  assign info_wdata.tile_y  = addr_out_vote.tile_y;
 
   wz_ram_1r1w #(
       .DEPTH(Ids),
@@ -283,7 +302,7 @@ module wz_mem_wr
   ) u_info_ram (
       .clk      (clk),
       .ram_write(addr_out_valid && addr_out_ready),
-      .ram_waddr(addr_out_req.id),
+      .ram_waddr(addr_out_vote.id),
       .ram_wdata(info_wdata),
       .ram_read (info_read),
       .ram_raddr(info_raddr),
@@ -294,27 +313,37 @@ module wz_mem_wr
   // Burst splitter and merge
   // ===========================================================================
 
-  logic                split_valid_q;
-  logic [AXI_ID_W-1:0] split_id_q;
-  logic [  ADDR_W-1:0] split_addr_q;
-  logic [     BeatW:0] split_left_q;
-  logic                split_line_q;
-  logic                split_half_q;
-  logic                split_first_q;
-  logic [         3:0] split_wait_q;
-  logic [   BeatW+1:0] split_to_page;
-  logic [     BeatW:0] split_len;
-  logic                split_single_line;
-  logic                split_hold;
-  logic                split_done;
-  logic                aw_in_ready;
-  logic                order_in_ready;
-  logic                next_line;
+  logic                                split_valid_q;
+  logic [Copies-1:0][AXI_ID_W-1:0]     split_id_q;
+  logic [Copies-1:0][  ADDR_W-1:0]     split_addr_q;
+  logic [Copies-1:0][     BeatW:0]     split_left_q;
+  logic [  AXI_ID_W-1:0]               split_id;
+  logic [    ADDR_W-1:0]               split_addr;
+  logic [       BeatW:0]               split_left;
+  logic                                split_line_q;
+  logic                                split_half_q;
+  logic                                split_first_q;
+  logic [           3:0]               split_wait_q;
+  logic [     BeatW+1:0]               split_to_page;
+  logic [       BeatW:0]               split_len;
+  logic                                split_single_line;
+  logic                                split_hold;
+  logic                                split_done;
+  logic                                aw_in_ready;
+  logic                                order_in_ready;
+  logic                                next_line;
 
-  assign split_to_page = (BeatW + 2)'(128) - (BeatW + 2)'(split_addr_q[11:5]);
+  assign split_id   = (split_id_q[0] & split_id_q[1]) | (split_id_q[0] & split_id_q[2]) |
+      (split_id_q[1] & split_id_q[2]);
+  assign split_addr = (split_addr_q[0] & split_addr_q[1]) | (split_addr_q[0] & split_addr_q[2]) |
+      (split_addr_q[1] & split_addr_q[2]);
+  assign split_left = (split_left_q[0] & split_left_q[1]) | (split_left_q[0] & split_left_q[2]) |
+      (split_left_q[1] & split_left_q[2]);
+
+  assign split_to_page = (BeatW + 2)'(128) - (BeatW + 2)'(split_addr[11:5]);
 
   always_comb begin
-    split_len = split_left_q;
+    split_len = split_left;
     if (split_len > (BeatW + 1)'(MaxBurst)) begin
       split_len = (BeatW + 1)'(MaxBurst);
     end
@@ -325,17 +354,17 @@ module wz_mem_wr
 
   // The other line of the same beat, next in line
   assign split_single_line = split_valid_q && split_line_q && split_first_q;
-  assign next_line = addr_out_valid && (addr_out_req.obj == OBJ_TSTATE) && (addr_out_req.beats == 7'd1);
-  assign merge = split_single_line && next_line && (addr_out_addr == split_addr_q) &&
-      (addr_out_half != split_half_q);
-  assign merge_partner_id = addr_out_req.id;
+  assign next_line = addr_out_valid && (addr_out_vote.obj == OBJ_TSTATE) && (addr_out_vote.beats == 7'd1);
+  assign merge = split_single_line && next_line && (addr_out_addr_vote == split_addr) &&
+      (addr_out_half_vote != split_half_q);
+  assign merge_partner_id = addr_out_vote.id;
 
   // A lone line waits a few cycles for its neighbour
   assign split_hold = split_single_line && !addr_out_valid && (split_wait_q != 4'(MergeWait));
 
   assign emit_valid = split_valid_q && !split_hold && aw_in_ready && order_in_ready;
-  assign emit_id = split_id_q;
-  assign emit_last = merge || (split_len == split_left_q);
+  assign emit_id = split_id;
+  assign emit_last = merge || (split_len == split_left);
   assign split_done = emit_valid && emit_last;
   assign addr_out_ready = merge ? emit_valid : (!split_valid_q || split_done);
 
@@ -351,17 +380,12 @@ module wz_mem_wr
 
   always_ff @(posedge clk) begin
     if (addr_out_ready && addr_out_valid && !merge) begin
-      split_id_q    <= addr_out_req.id;
-      split_addr_q  <= addr_out_addr;
-      split_left_q  <= addr_out_req.beats;
-      split_line_q  <= (addr_out_req.obj == OBJ_TSTATE) && (addr_out_req.beats == 7'd1);
-      split_half_q  <= addr_out_half;
+      split_line_q  <= (addr_out_vote.obj == OBJ_TSTATE) && (addr_out_vote.beats == 7'd1);
+      split_half_q  <= addr_out_half_vote;
       split_first_q <= 1'b1;
       split_wait_q  <= '0;
     end else begin
       if (emit_valid) begin
-        split_addr_q  <= split_addr_q + ADDR_W'({split_len, 5'b00000});
-        split_left_q  <= split_left_q - split_len;
         split_first_q <= 1'b0;
       end
       if (split_hold) begin
@@ -370,23 +394,42 @@ module wz_mem_wr
     end
   end
 
-  // AW channel register
+  for (genvar c = 0; c < Copies; c++) begin : g_split
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (addr_out_ready && addr_out_valid && !merge) begin
+        split_id_q[c]   <= addr_out_req[c].id;
+        split_addr_q[c] <= addr_out_addr[c];
+        split_left_q[c] <= addr_out_req[c].beats;
+      end else if (emit_valid) begin
+        split_id_q[c]   <= split_id;
+        split_addr_q[c] <= split_addr + ADDR_W'({split_len, 5'b00000});
+        split_left_q[c] <= split_left - split_len;
+      end
+    end
+  end
+
+  // AW channel register, three copies voted at the port
   typedef struct packed {
     logic [AXI_ID_W-1:0]  id;
     logic [ADDR_W-1:0]    addr;
     logic [AXI_LEN_W-1:0] len;
   } aw_entry_t;
 
-  aw_entry_t aw_in;
-  aw_entry_t aw_out;
-  logic [1:0] aw_count;
+  aw_entry_t [Copies-1:0] aw_in;
+  aw_entry_t [Copies-1:0] aw_out;
+  aw_entry_t              aw_vote;
+  logic      [       1:0] aw_count;
+  logic                   aw_fixed_q;
 
-  assign aw_in.id   = split_id_q;
-  assign aw_in.addr = split_addr_q;
-  assign aw_in.len  = merge ? '0 : AXI_LEN_W'(split_len - 1'b1);
+  for (genvar c = 0; c < Copies; c++) begin : g_aw_in
+    assign aw_in[c].id   = split_id_q[c];
+    assign aw_in[c].addr = split_addr_q[c];
+    assign aw_in[c].len  = merge ? '0 : AXI_LEN_W'(split_len - 1'b1);
+  end
 
   wz_fifo #(
-      .WIDTH($bits(aw_entry_t)),
+      .WIDTH(Copies * $bits(aw_entry_t)),
       .DEPTH(2)
   ) u_aw_fifo (
       .clk           (clk),
@@ -400,9 +443,20 @@ module wz_mem_wr
       .fifo_count    (aw_count)
   );
 
-  assign m_axi_awid   = aw_out.id;
-  assign m_axi_awaddr = aw_out.addr;
-  assign m_axi_awlen  = aw_out.len;
+  assign aw_vote      = (aw_out[0] & aw_out[1]) | (aw_out[0] & aw_out[2]) | (aw_out[1] & aw_out[2]);
+  assign m_axi_awid   = aw_vote.id;
+  assign m_axi_awaddr = aw_vote.addr;
+  assign m_axi_awlen  = aw_vote.len;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aw_fixed_q <= 1'b0;
+    end else begin
+      aw_fixed_q <= m_axi_awvalid && m_axi_awready && ((aw_out[0] != aw_out[1]) || (aw_out[1] != aw_out[2]));
+    end
+  end
+
+  assign wr_req_corrected = arb_corrected || aw_fixed_q;
 
   w_order_t       order_in;
   w_order_t       order_out;
@@ -410,8 +464,8 @@ module wz_mem_wr
   logic           order_out_ready;
   logic     [2:0] order_count;
 
-  assign order_in.client     = client_of(split_id_q[AXI_ID_W-1-:2]);
-  assign order_in.id         = split_id_q;
+  assign order_in.client     = client_of(split_id[AXI_ID_W-1-:2]);
+  assign order_in.id         = split_id;
   assign order_in.len        = merge ? 5'd1 : 5'(split_len);
   assign order_in.merged     = merge;
   assign order_in.line_write = split_line_q;
@@ -550,7 +604,7 @@ module wz_mem_wr
   ) u_info_copy (
       .clk      (clk),
       .ram_write(addr_out_valid && addr_out_ready),
-      .ram_waddr(addr_out_req.id),
+      .ram_waddr(addr_out_vote.id),
       .ram_wdata(info_wdata),
       .ram_read (data_error_q1),
       .ram_raddr(data_error_id_q),

@@ -569,10 +569,14 @@ module wz_tile_front_tb;
   bit                    snap_double;
   int                    read_pipe_flips    [StoreRdLat+1];
   bit                    read_pipe_fwd      [StoreRdLat+1];
+  int                    read_pipe_wflips   [StoreRdLat+1];
   bit                    snap_fwd_valid;
   wz_store_entry_t       snap_fwd_data;
   int                    newest_idx[$];
   int unsigned           forwarded_reads = 0;
+  int unsigned           forwarded_fixed = 0;
+  int unsigned           window_flips = 0;
+  int unsigned           window_dropped = 0;
   wz_fault_rec_t         read_pipe_owner    [StoreRdLat+1];
   wz_fault_rec_t         faults_expected    [           $];
   bit                    snap_poisoned;
@@ -794,7 +798,8 @@ module wz_tile_front_tb;
     expect_t e;
     int unsigned releases;
     // A read of one of the four newest entries may come back a cycle early from the
-    // forward window, and its RAM copy is then neither checked nor flagged
+    // forward window. An error in either copy is then corrected and counted once, and a
+    // window copy that cannot be corrected is not forwarded, so the RAM copy answers.
     check(!snap_fwd_valid || read_pipe_valid[1], "forwarded store data with no read");
     if (read_pipe_valid[1] && snap_fwd_valid) begin
       read_pipe_fwd[1] = 1;
@@ -805,9 +810,24 @@ module wz_tile_front_tb;
             "store entry %0d forwarded, but it is not among the four newest", read_pipe_idx[1]));
     end
     if (read_pipe_valid[StoreRdLat] && read_pipe_fwd[StoreRdLat]) begin
-      check(!snap_single && !snap_double && !snap_poisoned, "forwarded read flagged a RAM error");
+      check(read_pipe_wflips[StoreRdLat] != 2, "window copy with two flips was forwarded");
+      check(snap_single == (read_pipe_flips[StoreRdLat] != 0 || read_pipe_wflips[StoreRdLat] != 0) && !snap_double &&
+            !snap_poisoned, "forwarded read flagged wrong");
       if (read_pipe_flips[StoreRdLat] == 1) injected_single--;
       if (read_pipe_flips[StoreRdLat] == 2) injected_double--;
+      if (snap_single) forwarded_fixed++;
+      store_model.delete(read_pipe_idx[StoreRdLat]);
+    end else if (read_pipe_valid[StoreRdLat] && read_pipe_wflips[StoreRdLat] == 2) begin
+      // The window's copy failed, so the RAM copy answers and a clean RAM copy counts as a correction
+      check(read_pipe_flips[StoreRdLat] == 2 || snap_rd_data == store_model[read_pipe_idx[StoreRdLat]], $sformatf(
+            "store entry %0d read back wrong after its window copy failed", read_pipe_idx[StoreRdLat]));
+      check(snap_single == (read_pipe_flips[StoreRdLat] != 2), "store single-bit flag wrong after a window failure");
+      check(snap_double == (read_pipe_flips[StoreRdLat] == 2), "store double-bit flag wrong after a window failure");
+      check(snap_poisoned == (read_pipe_flips[StoreRdLat] == 2), "store poisoned flag wrong after a window failure");
+      if (read_pipe_flips[StoreRdLat] == 2) faults_expected.push_back(read_pipe_owner[StoreRdLat]);
+      if (read_pipe_flips[StoreRdLat] == 1) injected_single--;
+      if (snap_double) seen_double++;
+      window_dropped++;
       store_model.delete(read_pipe_idx[StoreRdLat]);
     end else if (read_pipe_valid[StoreRdLat]) begin
       // Store read data of the read issued two cycles ago
@@ -1025,6 +1045,7 @@ module wz_tile_front_tb;
       read_pipe_valid[i] = read_pipe_valid[i-1];
       read_pipe_idx[i]   = read_pipe_idx[i-1];
       read_pipe_flips[i] = read_pipe_flips[i-1];
+      read_pipe_wflips[i] = read_pipe_wflips[i-1];
       read_pipe_owner[i] = read_pipe_owner[i-1];
       read_pipe_fwd[i]   = read_pipe_fwd[i-1];
     end
@@ -1043,6 +1064,7 @@ module wz_tile_front_tb;
       read_pipe_idx[0] = int'(read_q[pick].idx);
       read_pipe_owner[0] = read_q[pick].owner;
       read_pipe_flips[0] = 0;
+      read_pipe_wflips[0] = 0;
       if ($urandom_range(0, 99) < p_inject) begin
         logic [StoreRamW-1:0] flip;
         int word;
@@ -1062,6 +1084,26 @@ module wz_tile_front_tb;
           injected_single++;
         end
         u_dut.u_packet_store.u_ram.inject_error(int'(read_q[pick].idx), flip);
+      end
+
+      // The window copy takes flips of its own, one or two bits in one word
+      if ($urandom_range(0, 99) < p_inject) begin
+        logic [StoreRamW-1:0] flip;
+        int word;
+        int first;
+        int second;
+        flip = '0;
+        word = $urandom_range(0, StoreWords - 2);
+        first = word * 64 + $urandom_range(0, 63);
+        flip[first] = 1'b1;
+        if ($urandom_range(0, 1) == 0) begin
+          do second = word * 64 + $urandom_range(0, 63); while (second == first);
+          flip[second] = 1'b1;
+        end
+        if (u_dut.u_packet_store.inject_window_error(read_q[pick].idx[$clog2(Qif)-1:0], flip)) begin
+          read_pipe_wflips[0] = $countones(flip);
+          window_flips++;
+        end
       end
       for (int q = 0; q < read_q[pick].quads; q++) begin
         release_q.push_back('{cyc + 1 + $urandom_range(0, release_delay_max), read_q[pick].draw});
@@ -1404,6 +1446,9 @@ module wz_tile_front_tb;
     check(seen_single == injected_single && seen_double == injected_double, "store error flags miscounted");
     $display("info: %0d store reads forwarded", forwarded_reads);
     check(forwarded_reads > 0, "no store read was forwarded");
+    $display("info: %0d window copies flipped, %0d forwarded reads counted a correction, %0d answered from the RAM",
+             window_flips, forwarded_fixed, window_dropped);
+    check(window_flips > 5 && forwarded_fixed > 0 && window_dropped > 0, "too few window errors injected");
     $display("info: %0d fault records taken", faults_seen);
     check(faults_seen == injected_double, "fault records miscounted");
     finish_test("front_store_ecc", start_errors);
