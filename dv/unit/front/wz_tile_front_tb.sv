@@ -1086,8 +1086,9 @@ module wz_tile_front_tb;
         u_dut.u_packet_store.u_ram.inject_error(int'(read_q[pick].idx), flip);
       end
 
-      // The window copy takes flips of its own, one or two bits in one word
-      if ($urandom_range(0, 99) < p_inject) begin
+      // The window copy takes flips of its own, one or two bits in one word. The draw is
+      // skipped without injection, so that the other tests keep their random sequences.
+      if (p_inject != 0 && $urandom_range(0, 99) < p_inject) begin
         logic [StoreRamW-1:0] flip;
         int word;
         int first;
