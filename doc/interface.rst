@@ -1650,13 +1650,17 @@ cache's fill and write-back path.
      - built
      - ``inj_hazard``
    * - Packet store
-     - SECDED (72,64) per 64-bit word
+     - SECDED (72,64) per 64-bit word, in the RAM and in the four-entry
+       forward window
      - Descriptor that reads the entry
      - The packet's quads get empty coverage and retire without issue, so none
-       reaches the color back end, and the tile is poisoned
+       reaches the color back end, and the tile is poisoned. A window word that
+       cannot be corrected is answered from the RAM copy and counted as
+       corrected.
      - 12
      - built
-     - ``inj_store_single``
+     - ``inj_store_single``, ``inj_store_double``, ``inj_store_window``,
+       ``inj_store_window_double``, ``inj_store_forwarded``
    * - Hit and miss queues of the depth cache
      - SECDED over the whole word, SECDED over its tile fields and cache
        entry, and a copy of those fields under a code of its own, checked at
@@ -1679,7 +1683,8 @@ cache's fill and write-back path.
        corrected. The record address is ``hiz_base + 4 * index``.
      - 12
      - built
-     - ``inj_hiz_queue_single``, ``inj_hiz_queue_double``
+     - ``inj_hiz_queue_single``, ``inj_hiz_queue_double``,
+       ``inj_hiz_queue_marker``
    * - Depth-cache tags
      - Tile identity held twice, each copy with its own parity bit
      - The copy of the identity that passes its check
@@ -1795,6 +1800,17 @@ cache's fill and write-back path.
      - None
      - built
      - ``inj_mem_req_single``, ``inj_mem_req_double``
+   * - Memory address stage, burst splitter, AR and AW registers
+     - Request fields and address held three times, computed from the two
+       copies of the granted request, and voted bit by bit at the AR and AW
+       ports. Each splitter step starts from the vote.
+     - Not applicable
+     - None within the fault model, because any error confined to one copy is
+       outvoted
+     - None
+     - built
+     - ``inj_mem_addr_single``, ``inj_mem_addr_double``,
+       ``inj_mem_waddr_double``
    * - Draw-state table
      - Each entry held three times and voted bit by bit. A copy that
        disagrees with the vote is rewritten from it in the next cycle and
@@ -1864,9 +1880,18 @@ granted for one cycle while both copies are rewritten from the copy that
 decodes, and the correction is counted in COUNTER 8. The response of the write
 buffer would need a path that answers a request that was never issued with
 error beats, and the request fits twice in fewer flops than that path would
-take. The address stage, the burst splitter and the AR and AW
-registers behind the request registers carry no code in this release, so an
-upset there sends a request to a wrong address undetected.
+take. The address stage, the burst splitter and the AR and AW registers behind
+the request registers hold the request fields and the address three times,
+computed from the two copies of the granted request and voted bit by bit at
+the AR and AW ports, so a copy that was hit never sends a burst to a wrong
+address. A burst whose copies disagree is counted in COUNTER 8.
+
+The packet store's forward window holds the same SECDED words as the store's
+RAM. A window word with a single-bit error is corrected. A window word that
+cannot be corrected is not used, and the read is answered from the RAM copy
+one cycle later, so the error counts as corrected when that copy decodes. An
+error in the RAM copy of an entry that the window answered is counted as
+corrected, because the window's copy was used.
 
 The HiZ tags carry no code in this release. They are flops read by several
 ports at computed indices, and a code on each of those reads would enlarge the
@@ -1888,8 +1913,9 @@ early result and the identity copy of one late slot, in the ID and last-flag
 code of a write-buffer beat, or in all three codes of a queue word, is outside
 the fault model. The block then logs the fault with the tile fields at 0, and a queue
 word that fails all three leaves its entry pinned until reset. The same bit
-flipped in two copies of a draw-state or surface entry is outside the fault
-model as well, and it is neither corrected nor detected. The same holds for
+flipped in two copies of a draw-state or surface entry, or of a memory
+address behind the request registers, is outside the fault model as well,
+and it is neither corrected nor detected. The same holds for
 the same bit flipped in two copies of an order-ring slot word.
 
 12.5 Bad shader returns

@@ -284,12 +284,17 @@ The data stage reads a store entry by index, and the data arrives exactly two
 cycles later (``STORE_RD_LAT``). The read frees the entry. The four newest
 entries are also held in a forward window of flops beside the RAM. A read that
 finds its index there is answered one cycle after the read on
-``front_split_store_fwd_valid`` and ``front_split_store_fwd_data``, and its RAM
-copy is dropped unchecked, so a packet that reaches an empty hit queue soon
-after it was written skips the RAM round trip. The newest match wins, because
-an index that was freed and allocated again can still sit in an older place.
-The window has no code. An error in the RAM copy of a forwarded entry is
-neither used nor reported. The store and the
+``front_split_store_fwd_valid`` and ``front_split_store_fwd_data``, so a
+packet that reaches an empty hit queue soon after it was written skips the RAM
+round trip. The newest match wins, because an index that was freed and
+allocated again can still sit in an older place. The window holds the same
+SECDED words as the RAM and is decoded in the read cycle, after the index
+compare and before the forward register. A single-bit error in the window is
+corrected and counted. A window word that cannot be corrected is not
+forwarded, so the read completes from the RAM copy one cycle later, and the
+window's error is counted as corrected when that copy decodes. The RAM copy of
+a forwarded entry is still decoded, and an error in it is counted as
+corrected, because the window's copy was used. The store and the
 two side RAMs below are written one cycle after the entry is allocated, so that
 the new index reaches the descriptor without driving the address pins of every
 RAM macro. No entry is read that early. A HiZ cull frees
@@ -338,8 +343,9 @@ S4     wz_hiz_pipe       SECDED encode, record write, descriptor, cull and count
 =====  ================  ===========================================================
 
 The queue is a ``wz_fifo_ram_ecc``, the RAM FIFO whose words carry SECDED
-(72,64) and a second copy of the tile, packet and marker fields under a code
-of their own. Only the zero-syndrome test lies in the head path. A failing
+(72,64), encoded and decoded by ``wz_secded_words_enc`` and
+``wz_secded_words_dec``, and a second copy of the tile, packet and marker
+fields under a code of their own. Only the zero-syndrome test lies in the head path. A failing
 head is withheld for one cycle while its decoded copy is registered, so a
 bypassed hit never passes the check and its latency is unchanged. A corrected
 word is counted when its operation leaves S4, and an uncorrectable one poisons
@@ -765,7 +771,10 @@ and a free entry is not reused while its fault record or a poison request is
 still waiting. A
 write-back whose data fails a check (a double-bit bank error, or an
 uncorrectable word in the write buffer) writes the affected beats with no strobe set and
-poisons the tile with cause 1 or 13. A failed write response poisons the tile
+poisons the tile with cause 1 or 13. The write-buffer poison requests wait in
+a two-entry queue, because an encoder error of another tile takes the poison
+port first, and the write buffer stops while that queue is full, so a second
+failing tile right behind the first never overwrites its request. A failed write response poisons the tile
 without a record of its own, because the memory interface logs it.
 
 The tag key is held twice, each copy with its own parity bit, and the second
@@ -1145,7 +1154,17 @@ beat, and captures every error response into a fault record while flagging the
 requester. Each requester's request register holds the request twice, the
 second copy complemented so that synthesis keeps it, each copy under its own
 SECDED code, and a request that fails the check is rewritten
-from the copy that decodes before it can be granted. The write buffer holds
+from the copy that decodes before it can be granted. Behind the request
+register, the address stage, the burst splitter and the AR and AW registers
+hold the request fields and the address three times. The copies are taken from
+the two copies of the granted request, computed side by side, and voted bit by
+bit where the burst leaves for the AXI port, one gate level after the AR or AW
+register. Each splitter step and every control decision of the splitter start
+from the vote, so a copy that was hit is set right at the next step. The stage
+valid flags are held once per copy and voted as well, so the copies never fall
+out of step. A burst whose copies disagree at the port is counted in
+COUNTER 8. The same bit flipped in two copies is neither corrected nor
+detected. The write buffer holds
 each beat with a SECDED code per 64-bit word
 and its strobes, and the request ID and last flag under a code of their own.
 The decode has its own stage before the AXI register, and the buffer with its

@@ -778,6 +778,25 @@ dirty_clean_evict          Tiles filled, passed by draws that write nothing, evi
                            flushed, with the write-back check (section 2.12)
 dirty_raw_lines            Raw tiles of two formats with a few quad rows written, written
                            back by eviction and flush, with the write-back check
+inj_store_window,          A single-bit and a double-bit error in the forward-window copy
+inj_store_window_double    of one packet's store entry as it is written, which must still
+                           be in the window at its read: corrected in the window, or
+                           answered from the RAM copy, counted once, no output change
+inj_store_forwarded        A double-bit error in the RAM copy of a store entry that the
+                           window answers: counted once, nothing poisoned or logged
+inj_hiz_queue_marker       A double-bit error in the body of a fence marker's HiZ queue
+                           word while it waits behind a packet's line fill: rebuilt from
+                           the key copy, counted once, no output change
+inj_hiz_queue_report       A double-bit error in the body of a range report's HiZ queue
+                           word while it waits behind another tile's line fill: the
+                           tile's HiZ record is poisoned and a cause-12 record logged,
+                           the tile's depth and quads exact
+inj_mem_addr_single,       A single-bit and a double-bit error in the page bits of one of
+inj_mem_addr_double        the three copies of a depth read address in the memory
+                           interface's last address stage: outvoted at the AR port,
+                           counted once, no output change
+inj_mem_waddr_double       The same double-bit error on the write side, on a write-back
+                           address: outvoted at the AW port, counted once
 =========================  ================================================================
 
 5.1 Depth-cache unit testbench
@@ -803,6 +822,16 @@ update. The ``waitpoison`` test makes that case happen. Write responses take
 its key copy are flipped (at most once in 300 cycles), so the copy passes its
 parity and disagrees with the key. Each such tile must be logged, poisoned at
 HiZ and end RAW in the testbench's tile table.
+
+The ``encfirst`` test holds write responses back for 200 cycles and flips two
+bits in every beat of the first encoder slot that fills after reset, so the
+first write-back after reset leaves with failing beats. It requires the
+cause-13 record and the HiZ poison request of that tile within 64 cycles of its
+first failing beat, which only the early poison meets, because the record of
+the write-back waits for its responses. The early poison sends the tile's RAW
+state while its write-back record has yet to send its own update, so for a
+tile poisoned that way the check above instead requires the record's later
+update to carry RAW as well. Every other poison keeps the check as stated.
 
 Every run also keeps its own record of the lines each tile has had written
 since its fill or its last write-back, from the lane writes that the bank

@@ -66,7 +66,7 @@ PIX_BENCHES = ["wz_depth_convert_tb", "wz_quad_split_tb", "wz_sample_interp_tb",
 CACHE_TESTS = ["smoke:1", "raw:1", "evict:1", "ecc:1", "poison:1", "reset:1", "inval:1", "wbdepth:1", "wberror:1",
                "clear:1", "abortinv:1", "seqwrap:1", "protect:1", "random:1", "evict:2", "poison:2", "reset:2",
                "wberror:2", "clear:2", "abortinv:2", "protect:2", "lockpool:1", "queueflip:1", "waitpoison:1",
-               "random:2", "random:3", "lockpool:2", "queueflip:2", "waitpoison:2"]
+               "random:2", "random:3", "lockpool:2", "queueflip:2", "waitpoison:2", "encfirst:1"]
 SINGLE_TESTS = {
     "order": [f"unit-order ORDER_SIZES={q} ORDER_SEEDS={s}" for q in (64, 512) for s in (1, 2, 3)],
     "mem": [f"unit-mem UNIT_MEM_SEEDS={s}" for s in (1, 2, 3)],

@@ -200,8 +200,7 @@ def arm(model, item):
         model.apb_write(REG_IRQ_ENABLE, IRQ_FAULT)
         model.fault_specs.append(spec["fault"])
     if spec["cause"] in (FAULT_ECC_DCACHE, FAULT_ECC_TTAB, FAULT_ECC_HIZ) or (
-            spec["cause"] and spec["array"] in ("dc_queue", "dc_queue_entry", "miss", "miss_entry", "map_line", "hiz_queue",
-                                                "hiz_queue_report")):
+            spec["cause"] and spec["array"] in ("dc_queue", "dc_queue_entry", "miss", "miss_entry", "map_line", "hiz_queue")):
         model.poisoned_tiles.add(spec["key"])
     if spec["cause"] == FAULT_ECC_HIZ or (spec["cause"] and spec["array"] in ("hiz_queue", "hiz_queue_report")):
         if not model.hiz_built:

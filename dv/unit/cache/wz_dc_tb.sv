@@ -912,17 +912,46 @@ module wz_dc_tb;
 
   // The raw state of a poisoned tile must be its last tile-table update, so none may be sent
   // while a write-back of the same tile has yet to send its own. Only the tile's own record
-  // sends the update, never the record of a later burst.
+  // sends the update, never the record of a later burst. The early poison of an encoder error
+  // is sent while its own write-back is still under way, by design, so for such a tile the
+  // write-back's later update is required to carry RAW as well.
+  int unsigned early_tiles[longint];
+  int unsigned raw_ahead  [longint];
+
   always @(posedge clk) begin
-    if (rst_n && cache_ttab_update_valid && ttab_cache_update_ready && u_dut.poison_owns) begin
-      for (int unsigned r = 0; r < WbRecords; r++) begin
-        if (u_dut.u_evict.rec_state_q[r] inside {3'd1, 3'd3} &&
-            u_dut.u_evict.rec_job_q[r].tile.surface == cache_ttab_update.surface &&
-            u_dut.u_evict.rec_job_q[r].tile.tile_x == cache_ttab_update.tile_x &&
-            u_dut.u_evict.rec_job_q[r].tile.tile_y == cache_ttab_update.tile_y) begin
-          fail($sformatf("raw state of poisoned tile (%0d,%0d,%0d) sent ahead of its write-back's update",
-                         cache_ttab_update.surface, cache_ttab_update.tile_x, cache_ttab_update.tile_y));
+    if (rst_n && u_dut.u_evict.early_poison) begin
+      tile_id_t t;
+      t.surface = u_dut.u_evict.tile_job.tile.surface;
+      t.tile_x  = u_dut.u_evict.tile_job.tile.tile_x;
+      t.tile_y  = u_dut.u_evict.tile_job.tile.tile_y;
+      early_tiles[tkey(t)] = 1;
+    end
+    if (rst_n && cache_ttab_update_valid && ttab_cache_update_ready) begin
+      tile_id_t t;
+      t.surface = cache_ttab_update.surface;
+      t.tile_x  = cache_ttab_update.tile_x;
+      t.tile_y  = cache_ttab_update.tile_y;
+      if (u_dut.poison_owns) begin
+        for (int unsigned r = 0; r < WbRecords; r++) begin
+          if (u_dut.u_evict.rec_state_q[r] inside {3'd1, 3'd3} &&
+              u_dut.u_evict.rec_job_q[r].tile.surface == cache_ttab_update.surface &&
+              u_dut.u_evict.rec_job_q[r].tile.tile_x == cache_ttab_update.tile_x &&
+              u_dut.u_evict.rec_job_q[r].tile.tile_y == cache_ttab_update.tile_y) begin
+            if (early_tiles.exists(tkey(t))) begin
+              raw_ahead[tkey(t)] = 1;
+            end else begin
+              fail($sformatf("raw state of poisoned tile (%0d,%0d,%0d) sent ahead of its write-back's update",
+                             cache_ttab_update.surface, cache_ttab_update.tile_x, cache_ttab_update.tile_y));
+            end
+          end
         end
+      end else if (raw_ahead.exists(tkey(t))) begin
+        if (cache_ttab_update.state != TSTATE_RAW) begin
+          fail($sformatf("write-back update of early-poisoned tile (%0d,%0d,%0d) carries state %0d after its RAW",
+                         t.surface, t.tile_x, t.tile_y, cache_ttab_update.state));
+        end
+        raw_ahead.delete(tkey(t));
+        early_tiles.delete(tkey(t));
       end
     end
   end
