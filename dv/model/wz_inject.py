@@ -55,6 +55,7 @@ ARRAYS = {
     "wbuf":        ("secded", FAULT_WB_ERROR),
     "codec_enc":   ("secded", FAULT_WB_ERROR),
     "dc_wbuf":     ("secded", FAULT_WB_ERROR),
+    "dc_wbuf_last": ("secded", FAULT_WB_ERROR),
     "codec_field": ("secded", FAULT_WB_ERROR),
     "codec_dec":   ("secded", FAULT_ECC_DCACHE),
     "draw_state":  ("secded", FAULT_ECC_TAG),
@@ -171,7 +172,7 @@ def arm(model, item):
     elif spec["array"] == "codec_dec":
         if spec["key"] not in model.block_tiles or model.block_tiles[spec["key"]]["bad"]:
             raise SceneError("a decoder-buffer victim must be a well-formed preloaded block")
-    elif spec["array"] in ("wbuf", "codec_enc", "codec_field", "dc_wbuf"):
+    elif spec["array"] in ("wbuf", "codec_enc", "codec_field", "dc_wbuf", "dc_wbuf_last"):
         # the record carries the first byte address of the write request, which is the tile's
         low = high = low
         if spec["cause"]:
@@ -252,7 +253,7 @@ def settle(model):
 
         if spec["array"] == "wbuf" and spec["cause"]:
             lose_first_beat(model, spec, surface)
-        elif spec["array"] in ("codec_enc", "codec_field", "dc_wbuf") and spec["cause"]:
+        elif spec["array"] in ("codec_enc", "codec_field", "dc_wbuf", "dc_wbuf_last") and spec["cause"]:
             lose_first_beat(model, spec, surface, whole=True)
         elif spec["array"] == "codec_dec" and spec["cause"]:
             # memory keeps the block and the poisoned tile's state becomes RAW
@@ -265,7 +266,7 @@ def settle(model):
             # the tile is written whole at the flush, and the parity error is counted there
             model.dirty_parity_after_flush = 1
             continue
-        if spec["cause"] == 0 and spec["array"] in ("wbuf", "codec_enc", "codec_field", "dc_wbuf", "mem_waddr"):
+        if spec["cause"] == 0 and spec["array"] in ("wbuf", "codec_enc", "codec_field", "dc_wbuf", "dc_wbuf_last", "mem_waddr"):
             # write-back data is read during the flush, and the encoder reads a raw tile's beat twice
             model.ecc_after_flush = (1, 2 if spec["array"] == "codec_enc" else 1)
             continue
@@ -296,7 +297,11 @@ def lose_first_beat(model, spec, surface, whole=False):
     The encoder buffer's check withholds the strobes of every beat from the failing one on, and its
     flip lands in the first beat, so there the whole tile keeps what memory held.
     """
-    others = {key for key in model.touched | model.touched_maybe if key != spec["key"]}
+    # another whole-tile write-buffer victim of the same flush is allowed, because its strobes are
+    # withheld as well and the two tiles are predicted apart
+    victims = {other["key"] for other in getattr(model, "injections", [])
+               if other["array"] in ("dc_wbuf", "dc_wbuf_last") and other["cause"] and whole}
+    others = {key for key in model.touched | model.touched_maybe if key != spec["key"] and key not in victims}
     if others:
         raise SceneError("a write-buffer victim must be the only tile drawn between the flushes around it,"
                          " so that its write-back is the first one after the injection")

@@ -47,7 +47,8 @@ module wz_tb_inject
     ArrayHizQueueMarker,
     ArrayHizQueueReport,
     ArrayMemAddr,
-    ArrayMemWaddr
+    ArrayMemWaddr,
+    ArrayDcWriteBufferLast
   } array_e;
 
   typedef struct {
@@ -121,6 +122,7 @@ module wz_tb_inject
       "hiz_queue_report": spec.target = ArrayHizQueueReport;
       "mem_addr":       spec.target = ArrayMemAddr;
       "mem_waddr":      spec.target = ArrayMemWaddr;
+      "dc_wbuf_last":   spec.target = ArrayDcWriteBufferLast;
       default:          return 1'b0;
     endcase
     return 1'b1;
@@ -768,6 +770,24 @@ module wz_tb_inject
             wz_tb_top.u_dut.u_depth_cache.u_evict.u_line_fifo.inject_error(
                 mask << ($bits(wz_tb_top.u_dut.u_depth_cache.u_evict.line_out) - LINE_W));
             tb_note("inject", $sformatf("depth-cache write-buffer head line of entry %0d flipped", entry));
+            done = 1'b1;
+            while (!(wz_tb_top.u_dut.u_depth_cache.u_evict.evict_codec_enc_valid &&
+                     wz_tb_top.u_dut.u_depth_cache.u_evict.codec_evict_enc_ready))
+            @(negedge clk);
+          end
+        end
+        ArrayDcWriteBufferLast: begin
+          // The victim's last line at the head of the depth cache's write buffer, so that the next
+          // tile's first line follows it directly
+          int entry;
+          entry = wz_tb_top.u_dut.u_depth_cache.u_tags.entry_of_key(
+              {2'(spec.surface), 12'(spec.tile_x), 12'(spec.tile_y)});
+          if (entry >= 0 && wz_tb_top.u_dut.u_depth_cache.u_evict.line_out_valid &&
+              wz_tb_top.u_dut.u_depth_cache.u_evict.line_out.last &&
+              32'(wz_tb_top.u_dut.u_depth_cache.u_evict.line_out.entry) == entry) begin
+            wz_tb_top.u_dut.u_depth_cache.u_evict.u_line_fifo.inject_error(
+                mask << ($bits(wz_tb_top.u_dut.u_depth_cache.u_evict.line_out) - LINE_W));
+            tb_note("inject", $sformatf("depth-cache write-buffer last line of entry %0d flipped", entry));
             done = 1'b1;
             while (!(wz_tb_top.u_dut.u_depth_cache.u_evict.evict_codec_enc_valid &&
                      wz_tb_top.u_dut.u_depth_cache.u_evict.codec_evict_enc_ready))
