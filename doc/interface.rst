@@ -1586,7 +1586,8 @@ cache's fill and write-back path.
        poisoned and its record logged as the failing line leaves the buffer.
      - 13
      - built
-     - ``inj_dc_wbuf_single``, ``inj_dc_wbuf_double``
+     - ``inj_dc_wbuf_single``, ``inj_dc_wbuf_double``,
+       ``inj_dc_wbuf_two_lines``
    * - Tile table
      - SECDED (6,2) per tile state, scrub on read
      - Position of the state in the line
@@ -1684,7 +1685,7 @@ cache's fill and write-back path.
      - 12
      - built
      - ``inj_hiz_queue_single``, ``inj_hiz_queue_double``,
-       ``inj_hiz_queue_marker``
+       ``inj_hiz_queue_marker``, ``inj_hiz_queue_report``
    * - Depth-cache tags
      - Tile identity held twice, each copy with its own parity bit
      - The copy of the identity that passes its check

@@ -797,6 +797,10 @@ inj_mem_addr_double        the three copies of a depth read address in the memor
                            counted once, no output change
 inj_mem_waddr_double       The same double-bit error on the write side, on a write-back
                            address: outvoted at the AW port, counted once
+inj_dc_wbuf_two_lines      Double-bit errors in the last write-buffer line of one tile and
+                           the first line of the next tile written back, so the two lines
+                           leave the buffer back to back: both tiles poisoned, each with
+                           its own cause-13 record
 =========================  ================================================================
 
 5.1 Depth-cache unit testbench
@@ -1364,6 +1368,40 @@ copies of a clean valid line and requires exactly one record of cause 11 with
 address, surface and tile 0, and an exact flush after more traffic. No
 top-level scene injects a double error in the tile-table tags, because the
 model does not predict the loss of a dirty line.
+
+9.9 Address copies, store window and HiZ queue word scenes
+----------------------------------------------------------
+
+These scenes were run by the runner of ``make test-top`` on a testbench that
+``make tb-build`` built from the RTL of this release. Every other inj_* scene
+and faults_together were run on the same RTL, and all 48 passed. The results
+of the new scenes are listed in the following table.
+
+=========================  ======  ==================================================
+Scene                      Result  Reason
+=========================  ======  ==================================================
+inj_store_window           pass    COUNTER 8 reads 1, no output change
+inj_store_window_double    pass    Answered from the RAM copy, COUNTER 8 reads 1,
+                                   no output change
+inj_store_forwarded        pass    COUNTER 8 reads 1, no record, nothing poisoned
+inj_hiz_queue_marker       pass    Rebuilt from the key copy, COUNTER 8 reads 1
+inj_hiz_queue_report       pass    Record in 8 cycles of the flip, the tile's depth
+                                   and quads exact
+inj_mem_addr_single        pass    COUNTER 8 reads 1, no output change
+inj_mem_addr_double        pass    COUNTER 8 reads 1, no output change
+inj_mem_waddr_double       pass    COUNTER 8 reads 1 after the flush, memory exact
+inj_dc_wbuf_two_lines      pass    The two failing lines left the buffer two cycles
+                                   apart, and both records came within 14 cycles
+=========================  ======  ==================================================
+
+The back-to-back scene does not bring an encoder error of a third tile into the
+same cycles, which is the case in which the single poison register lost a
+request. The two-entry poison queue was checked for that case by reading the
+RTL only. ``make unit-front`` flips one or two bits of the window copy of
+random forwarded entries, beside the flips of their RAM copies, and requires
+one correction count per forwarded read with any flip, the RAM copy's answer
+when the window copy fails, and a record only for two flips in the RAM copy
+of an entry that the window did not answer.
 
 ==============================================================================
 10 Performance Scenes and Probes

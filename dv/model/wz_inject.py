@@ -203,7 +203,9 @@ def arm(model, item):
     if spec["cause"] in (FAULT_ECC_DCACHE, FAULT_ECC_TTAB, FAULT_ECC_HIZ) or (
             spec["cause"] and spec["array"] in ("dc_queue", "dc_queue_entry", "miss", "miss_entry", "map_line", "hiz_queue")):
         model.poisoned_tiles.add(spec["key"])
-    if spec["cause"] == FAULT_ECC_HIZ or (spec["cause"] and spec["array"] in ("hiz_queue", "hiz_queue_report")):
+    if spec["array"] == "hiz_queue_report" and not model.hiz_built:
+        raise SceneError("inject on the HiZ queue needs option hiz=built")
+    if spec["cause"] == FAULT_ECC_HIZ or (spec["cause"] and spec["array"] == "hiz_queue"):
         if not model.hiz_built:
             raise SceneError("inject on the HiZ array needs option hiz=built")
         model.hiz_poisoned_tiles.add(spec["key"])
@@ -250,6 +252,11 @@ def settle(model):
             spec["tile_x"], spec["tile_y"]))
         if spec["array"] != "store":
             model.poisoned_tiles.discard(spec["key"])
+        if spec["array"] == "hiz_queue_report" and spec["cause"]:
+            # the report is lost after the victim packet has passed HiZ, so only later packets see the
+            # poisoned record
+            model.hiz_poisoned_tiles.add(spec["key"])
+            model.hiz_surface(surface).poison((spec["tile_x"], spec["tile_y"]))
 
         if spec["array"] == "wbuf" and spec["cause"]:
             lose_first_beat(model, spec, surface)
