@@ -1385,8 +1385,8 @@ inj_store_window_double    pass    Answered from the RAM copy, COUNTER 8 reads 1
                                    no output change
 inj_store_forwarded        pass    COUNTER 8 reads 1, no record, nothing poisoned
 inj_hiz_queue_marker       pass    Rebuilt from the key copy, COUNTER 8 reads 1
-inj_hiz_queue_report       pass    Record in 8 cycles of the flip, the tile's depth
-                                   and quads exact
+inj_hiz_queue_report       pass    Interrupt 8 cycles after the flip, record within
+                                   11, the tile's depth and quads exact
 inj_mem_addr_single        pass    COUNTER 8 reads 1, no output change
 inj_mem_addr_double        pass    COUNTER 8 reads 1, no output change
 inj_mem_waddr_double       pass    COUNTER 8 reads 1 after the flush, memory exact
