@@ -38,7 +38,9 @@ CODE_WORD_BITS = {"fill_buf": 72}
 # twice under SECDED, so a double-bit error in one copy is corrected as well. A "dup both" target
 # flips the same two bits in both copies of a "dup secded" line tag, so no identity is left. A "tile parity" array
 # has parity only, so any detected error poisons the tile that the word names. A "vote" array holds
-# each word three times, so any error in one copy is outvoted and counted as corrected. A "spare"
+# each word three times, so any error in one copy is outvoted and counted as corrected. The packet
+# store's forward window and its RAM are two SECDED copies of the newest entries, and a HiZ queue
+# marker is rebuilt from the word's key copy, so these count as "dup secded" too. A "spare"
 # array is a copy that is read only when its primary word fails, so an error in it alone changes
 # nothing.
 ARRAYS = {
@@ -56,6 +58,7 @@ ARRAYS = {
     "wbuf":        ("secded", FAULT_WB_ERROR),
     "codec_enc":   ("secded", FAULT_WB_ERROR),
     "dc_wbuf":     ("secded", FAULT_WB_ERROR),
+    "dc_wbuf_last": ("secded", FAULT_WB_ERROR),
     "codec_field": ("secded", FAULT_WB_ERROR),
     "codec_dec":   ("secded", FAULT_ECC_DCACHE),
     "draw_state":  ("secded", FAULT_ECC_TAG),
@@ -66,7 +69,13 @@ ARRAYS = {
     "ttab":        ("secded", FAULT_ECC_TTAB),
     "hiz":         ("secded", FAULT_ECC_HIZ),
     "hiz_queue":   ("secded", FAULT_ECC_STORE),
+    "hiz_queue_marker": ("dup secded", FAULT_ECC_STORE),
+    "hiz_queue_report": ("secded", FAULT_ECC_STORE),
+    "store_window": ("dup secded", FAULT_ECC_STORE),
+    "store_forwarded": ("dup secded", FAULT_ECC_STORE),
     "mem_req":     ("dup secded", FAULT_WB_ERROR),
+    "mem_addr":    ("vote", FAULT_WB_ERROR),
+    "mem_waddr":   ("vote", FAULT_WB_ERROR),
     "slot_result": ("parity", FAULT_PARITY_ORDER),
     "slot_return": ("parity", FAULT_PARITY_ORDER),
     "hazard":      ("parity", FAULT_PARITY_HAZARD),
@@ -155,7 +164,7 @@ def arm(model, item):
         index = fm.tile_index(spec["tile_x"], spec["tile_y"], surface.log2_w, surface.log2_h)
         low = surface.tstate_base + (index - index % TSTATE_LINE_TILES) // 4
         high = surface.tstate_base + index // 4
-    elif spec["array"] in ("hiz", "hiz_queue"):
+    elif spec["array"] in ("hiz", "hiz_queue", "hiz_queue_report"):
         # a HiZ queue record names the tile's HiZ record as well
         index = fm.tile_index(spec["tile_x"], spec["tile_y"], surface.log2_w, surface.log2_h)
         low = high = surface.hiz_base + 4 * index
@@ -168,7 +177,7 @@ def arm(model, item):
     elif spec["array"] == "codec_dec":
         if spec["key"] not in model.block_tiles or model.block_tiles[spec["key"]]["bad"]:
             raise SceneError("a decoder-buffer victim must be a well-formed preloaded block")
-    elif spec["array"] in ("wbuf", "codec_enc", "codec_field", "dc_wbuf"):
+    elif spec["array"] in ("wbuf", "codec_enc", "codec_field", "dc_wbuf", "dc_wbuf_last"):
         # the record carries the first byte address of the write request, which is the tile's
         low = high = low
         if spec["cause"]:
@@ -201,6 +210,8 @@ def arm(model, item):
     if spec["cause"] in (FAULT_ECC_DCACHE, FAULT_ECC_TTAB, FAULT_ECC_HIZ) or (
             spec["cause"] and spec["array"] in ("dc_queue", "dc_queue_entry", "miss", "miss_entry", "map_line", "hiz_queue")):
         model.poisoned_tiles.add(spec["key"])
+    if spec["array"] == "hiz_queue_report" and not model.hiz_built:
+        raise SceneError("inject on the HiZ queue needs option hiz=built")
     if spec["cause"] == FAULT_ECC_HIZ or (spec["cause"] and spec["array"] == "hiz_queue"):
         if not model.hiz_built:
             raise SceneError("inject on the HiZ array needs option hiz=built")
@@ -284,8 +295,10 @@ def settle(model):
             raise SceneError("the packet after inject is at tile %d,%d, not the named tile" % (tile_x, tile_y))
         surface = model.surfaces[spec["surface"]]
         low_bit, high_bit = flipped_bits(spec, surface)
-        # hazard-table, write-back and lost-tag records name no draw, so their draw index reads 0
-        record_draw = 0 if spec["cause"] in (FAULT_PARITY_HAZARD, FAULT_WB_ERROR) else draw_idx
+        # hazard-table, write-back and lost-tag records name no draw, and a HiZ range report carries no
+        # draw either, so their draw index reads 0
+        record_draw = 0 if (spec["cause"] in (FAULT_PARITY_HAZARD, FAULT_WB_ERROR) or
+                            spec["array"] == "hiz_queue_report") else draw_idx
         record_surface = spec["surface"]
         if ARRAYS[spec["array"]][0] == "dup both":
             record_draw, record_surface = 0, 0
@@ -296,10 +309,15 @@ def settle(model):
             spec["tile_x"], spec["tile_y"]))
         if spec["array"] != "store":
             model.poisoned_tiles.discard(spec["key"])
+        if spec["array"] == "hiz_queue_report" and spec["cause"]:
+            # the report is lost after the victim packet has passed HiZ, so only later packets see the
+            # poisoned record
+            model.hiz_poisoned_tiles.add(spec["key"])
+            model.hiz_surface(surface).poison((spec["tile_x"], spec["tile_y"]))
 
         if spec["array"] == "wbuf" and spec["cause"]:
             lose_first_beat(model, spec, surface)
-        elif spec["array"] in ("codec_enc", "codec_field", "dc_wbuf") and spec["cause"]:
+        elif spec["array"] in ("codec_enc", "codec_field", "dc_wbuf", "dc_wbuf_last") and spec["cause"]:
             lose_first_beat(model, spec, surface, whole=True)
         elif spec["array"] == "codec_dec" and spec["cause"]:
             # memory keeps the block and the poisoned tile's state becomes RAW
@@ -312,7 +330,7 @@ def settle(model):
             # the tile is written whole at the flush, and the parity error is counted there
             model.dirty_parity_after_flush = 1
             continue
-        if spec["cause"] == 0 and spec["array"] in ("wbuf", "codec_enc", "codec_field", "dc_wbuf"):
+        if spec["cause"] == 0 and spec["array"] in ("wbuf", "codec_enc", "codec_field", "dc_wbuf", "dc_wbuf_last", "mem_waddr"):
             # write-back data is read during the flush, and the encoder reads a raw tile's beat twice
             model.ecc_after_flush = (1, 2 if spec["array"] == "codec_enc" else 1)
             continue
@@ -343,7 +361,11 @@ def lose_first_beat(model, spec, surface, whole=False):
     The encoder buffer's check withholds the strobes of every beat from the failing one on, and its
     flip lands in the first beat, so there the whole tile keeps what memory held.
     """
-    others = {key for key in model.touched | model.touched_maybe if key != spec["key"]}
+    # another whole-tile write-buffer victim of the same flush is allowed, because its strobes are
+    # withheld as well and the two tiles are predicted apart
+    victims = {other["key"] for other in getattr(model, "injections", [])
+               if other["array"] in ("dc_wbuf", "dc_wbuf_last") and other["cause"] and whole}
+    others = {key for key in model.touched | model.touched_maybe if key != spec["key"] and key not in victims}
     if others:
         raise SceneError("a write-buffer victim must be the only tile drawn between the flushes around it,"
                          " so that its write-back is the first one after the injection")
