@@ -84,6 +84,15 @@ module wz_hazard_table
   logic          [Entries-1:0]              parity_q;
   logic                                     clear_all;
 
+  // Entry flags ahead of the read
+  logic          [Entries-1:0]              entry_nonzero;
+  logic          [Entries-1:0]              entry_bad;
+
+  for (genvar e = 0; e < Entries; e++) begin : g_entry_flags
+    assign entry_nonzero[e] = (count_q[e] != '0);
+    assign entry_bad[e]     = (^count_q[e]) != parity_q[e];
+  end
+
   // ===========================================================================
   // Grant
   // ===========================================================================
@@ -92,7 +101,7 @@ module wz_hazard_table
   logic          [  LANES-1:0][  RingW-1:0] req_tag;
   logic          [  LANES-1:0][  RingW-1:0] req_age;
   logic          [  LANES-1:0][HazardW-1:0] req_idx;
-  logic          [  LANES-1:0][ CountW-1:0] req_count;
+  logic          [  LANES-1:0]              req_nonzero;
   logic          [  LANES-1:0]              req_in_window;
   logic          [  LANES-1:0]              req_is_head;
   logic          [  LANES-1:0]              req_checked;
@@ -113,10 +122,10 @@ module wz_hazard_table
         split_order_hz_req[l].tile_y,
         split_order_hz_req[l].quad_idx
     );
-    assign req_count[l] = count_q[req_idx[l]];
+    assign req_nonzero[l] = entry_nonzero[req_idx[l]];
     assign req_checked[l]   = split_order_hz_valid[l] &&
         (split_order_hz_req[l].needs_tile || split_order_hz_req[l].late_update);
-    assign req_parity_error[l] = req_checked[l] && ((^req_count[l]) != parity_q[req_idx[l]]);
+    assign req_parity_error[l] = req_checked[l] && entry_bad[req_idx[l]];
   end
 
   // Increments reach the table a cycle after the grant. Last cycle's increments
@@ -139,9 +148,10 @@ module wz_hazard_table
     assign req_waits[l] = split_order_hz_req[l].needs_tile || split_order_hz_req[l].late_update;
   end
 
-  assign lane1_forward = grant_counted[0] && order_split_hz_grant[0] && (req_idx[0] == req_idx[1]);
-  assign req_busy[0]   = req_waits[0] && ((req_count[0] != '0) || req_recent[0]) && !req_is_head[0];
-  assign req_busy[1]   = req_waits[1] && ((req_count[1] != '0) || req_recent[1] || lane1_forward) &&
+  // Lane 1 is granted only with lane 0, so its forward check leaves out lane 0's grant
+  assign lane1_forward = grant_counted[0] && (req_idx[0] == req_idx[1]);
+  assign req_busy[0]   = req_waits[0] && (req_nonzero[0] || req_recent[0]) && !req_is_head[0];
+  assign req_busy[1]   = req_waits[1] && (req_nonzero[1] || req_recent[1] || lane1_forward) &&
       !req_is_head[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -159,10 +169,12 @@ module wz_hazard_table
   end
 
   // During recovery only the ring head is granted, because younger counted quads
-  // retire behind it and the drain would never finish otherwise
+  // retire behind it and the drain would never finish otherwise. In the cycle of
+  // detection a lane is held by its own error only. Lane 0 is older and its entry read
+  // correctly, and its count joins the pending total that the drain waits for.
   assign any_parity_error = |req_parity_error;
   for (genvar l = 0; l < LANES; l++) begin : g_block
-    assign req_blocked[l] = ((state_q != HzNormal) || any_parity_error) && !req_is_head[l];
+    assign req_blocked[l] = ((state_q != HzNormal) || req_parity_error[l]) && !req_is_head[l];
   end
 
   assign order_split_hz_grant[0] = active && split_order_hz_valid[0] && req_in_window[0] &&

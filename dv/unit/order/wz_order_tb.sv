@@ -570,7 +570,7 @@ module wz_order_tb
         end
         if (entry[seq].counted) pending_counted[key].push_back(seq);
         if (dut.u_hazard.req_busy[l]) fail("grant of a lane the table holds");
-        if (entry[seq].needs_tile && dut.u_hazard.req_count[l] != 0) cover_head_pass++;
+        if (entry[seq].needs_tile && dut.u_hazard.req_nonzero[l]) cover_head_pass++;
         early_accept(seq);
         last_progress = cycle;
         pkt = queue_list[present_queue][0];
