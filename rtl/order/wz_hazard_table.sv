@@ -84,13 +84,16 @@ module wz_hazard_table
   logic          [Entries-1:0]              parity_q;
   logic                                     clear_all;
 
-  // Entry flags ahead of the read
+  // Entry flags ahead of the read. A failing entry holds its quad like a count, so the
+  // grant reads one bit per lane and the parity error only feeds the recovery.
   logic          [Entries-1:0]              entry_nonzero;
   logic          [Entries-1:0]              entry_bad;
+  logic          [Entries-1:0]              entry_hold;
 
   for (genvar e = 0; e < Entries; e++) begin : g_entry_flags
     assign entry_nonzero[e] = (count_q[e] != '0);
     assign entry_bad[e]     = (^count_q[e]) != parity_q[e];
+    assign entry_hold[e]    = entry_nonzero[e] || entry_bad[e];
   end
 
   // ===========================================================================
@@ -102,12 +105,15 @@ module wz_hazard_table
   logic          [  LANES-1:0][  RingW-1:0] req_age;
   logic          [  LANES-1:0][HazardW-1:0] req_idx;
   logic          [  LANES-1:0]              req_nonzero;
+  logic          [  LANES-1:0]              req_hold;
+  logic          [  LANES-1:0]              req_stop;
   logic          [  LANES-1:0]              req_in_window;
   logic          [  LANES-1:0]              req_is_head;
   logic          [  LANES-1:0]              req_checked;
   logic          [  LANES-1:0]              req_parity_error;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the unit testbench against the grant
   logic          [  LANES-1:0]              req_busy;
-  logic          [  LANES-1:0]              req_blocked;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                     lane1_forward;
   logic                                     any_parity_error;
 
@@ -123,6 +129,7 @@ module wz_hazard_table
         split_order_hz_req[l].quad_idx
     );
     assign req_nonzero[l] = entry_nonzero[req_idx[l]];
+    assign req_hold[l] = entry_hold[req_idx[l]];
     assign req_checked[l]   = split_order_hz_valid[l] &&
         (split_order_hz_req[l].needs_tile || split_order_hz_req[l].late_update);
     assign req_parity_error[l] = req_checked[l] && entry_bad[req_idx[l]];
@@ -168,19 +175,20 @@ module wz_hazard_table
     inc_idx_q <= req_idx;
   end
 
+  assign any_parity_error = |req_parity_error;
+
   // During recovery only the ring head is granted, because younger counted quads
   // retire behind it and the drain would never finish otherwise. In the cycle of
-  // detection a lane is held by its own error only. Lane 0 is older and its entry read
-  // correctly, and its count joins the pending total that the drain waits for.
-  assign any_parity_error = |req_parity_error;
-  for (genvar l = 0; l < LANES; l++) begin : g_block
-    assign req_blocked[l] = ((state_q != HzNormal) || req_parity_error[l]) && !req_is_head[l];
-  end
+  // detection a lane is held by its own entry only. Lane 0 is the older quad and its
+  // entry read correctly, and its count joins the pending total that the drain waits for.
+  assign req_stop[0] = ((state_q != HzNormal) ||
+      (req_waits[0] && (req_hold[0] || req_recent[0]))) && !req_is_head[0];
+  assign req_stop[1] = ((state_q != HzNormal) ||
+      (req_waits[1] && (req_hold[1] || req_recent[1] || lane1_forward))) && !req_is_head[1];
 
-  assign order_split_hz_grant[0] = active && split_order_hz_valid[0] && req_in_window[0] &&
-      !req_busy[0] && !req_blocked[0];
+  assign order_split_hz_grant[0] = active && split_order_hz_valid[0] && req_in_window[0] && !req_stop[0];
   assign order_split_hz_grant[1] = order_split_hz_grant[0] && split_order_hz_valid[1] &&
-      req_in_window[1] && !req_busy[1] && !req_blocked[1];
+      req_in_window[1] && !req_stop[1];
 
   for (genvar l = 0; l < LANES; l++) begin : g_grant
     assign grant_valid[l]      = order_split_hz_grant[l];
