@@ -975,6 +975,15 @@ tracker's checker asserts that no count passes 7. Every granted quad
 takes a late slot, and one slot is always kept for the oldest unfinished
 quad.
 
+The grant is answered in the cycle of the request. To keep the table read
+short, every entry forms a hold bit (count not zero, or parity failing) from
+its own flops, and each lane reads that one bit at its hashed position. Lane
+1 is granted only with lane 0, so its check against lane 0's increment leaves
+out lane 0's grant. Lane 1 is held by a parity error on either lane, and lane
+0 by its own only. When lane 1 alone finds a parity error, lane 0 is still
+granted in that cycle, because it is the older quad and its entry read
+correctly, and its count joins the late updates that the recovery waits for.
+
 Early results that are killed complete at once and free their slot (and their
 hazard count, if they raised one). Other quads are issued in arrival order,
 two per transfer. Returns are always accepted. Retirement runs in ring order,

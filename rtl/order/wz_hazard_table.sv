@@ -179,11 +179,11 @@ module wz_hazard_table
 
   // During recovery only the ring head is granted, because younger counted quads
   // retire behind it and the drain would never finish otherwise. In the cycle of
-  // detection a lane is held by its own entry only. Lane 0 is the older quad and its
-  // entry read correctly, and its count joins the pending total that the drain waits for.
+  // detection lane 0 is held by its own entry only. It is the older quad and its entry
+  // read correctly, and its count joins the pending total that the drain waits for.
   assign req_stop[0] = ((state_q != HzNormal) ||
       (req_waits[0] && (req_hold[0] || req_recent[0]))) && !req_is_head[0];
-  assign req_stop[1] = ((state_q != HzNormal) ||
+  assign req_stop[1] = ((state_q != HzNormal) || req_parity_error[0] ||
       (req_waits[1] && (req_hold[1] || req_recent[1] || lane1_forward))) && !req_is_head[1];
 
   assign order_split_hz_grant[0] = active && split_order_hz_valid[0] && req_in_window[0] && !req_stop[0];
