@@ -1442,7 +1442,13 @@ Table                       Size                Reason
 Early held lines            32 x 549            Every entry's address is compared against the 6
                                                 slots in each cycle, and in one cycle the line
                                                 data is read by 6 slots, merged by 6 finishing
-                                                slots and filled by 2 read responses.
+                                                slots and filled by 2 read responses. Not yet
+                                                rebuilt. Any entry can take 8 reads and 8
+                                                writes in one cycle, so a banked RAM form first
+                                                needs each entry tied to one slot position,
+                                                with sharing only within that position, and the
+                                                read moved one stage ahead of extraction with
+                                                the merges of two groups forwarded.
 Late held lines             16 x 549            As the early held lines.
 Split contexts              2 queues x 4 x 834  8 entries, a quarter of the smallest macro depth,
                                                 and the front entry is read in the cycle that
@@ -1453,14 +1459,24 @@ HiZ tags                    512 x 17            Read in one cycle for all 8 ways
                                                 by the walk at a group of 8 lines.
 HiZ line state (valid,      512 x 18            Read for the 8 ways of a set and for 8 lines of
 dirty, tile-valid,                              the walk in one cycle, and written by up to five
-filling, evicting, held,                        sources per cycle.
-pins)
+filling, evicting, held,                        sources per cycle. Not yet rebuilt. The planned
+pins)                                           form banks the state by way, so that each way's
+                                                64 lines take one read per stage, and gives
+                                                each writer a decoder per way in place of a
+                                                per-line compare.
 Depth-cache report state    128 x 157           Every entry's readiness (written lines covering
                                                 the needed lines) and sequence age are evaluated
                                                 in every cycle to pick the next report and to
-                                                drop stale sequence numbers.
+                                                drop stale sequence numbers, which no macro
+                                                serves. Not yet rebuilt. The per-entry compares
+                                                against the report lane ports are to become one
+                                                decoder per port, as in the hazard table.
 Depth-cache tag entries     128 entries         Read and updated per entry in parallel, as a
-                                                content-addressable memory.
+                                                content-addressable memory. Not yet rebuilt.
+                                                The pins, queue counts, dirty and poison bits
+                                                are compared per entry against 4 unpin, 4 dirty
+                                                and 8 bank-poison ports, and are to take one
+                                                decoder per port instead.
 Order-ring slot words       512 x 8, three      Written at up to 10 slots per cycle (grant,
                             copies              result, issue, return and retirement on both
                                                 lanes) and read at 8 (scan, result, return and

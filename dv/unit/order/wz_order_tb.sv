@@ -17,6 +17,9 @@ module wz_order_tb
   localparam int unsigned StallLimit = 20000;
   localparam int unsigned WatchdogBound = 1000;
   localparam int unsigned OverdueLatency = 3000;
+  // Three flips per thousand cycles reach every bit of every copy many times per run. The
+  // earlier rate of thirty spent most of the test's time in the votes that each flip wakes.
+  localparam int unsigned RingFlipPerMille = 3;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -885,6 +888,7 @@ module wz_order_tb
   int unsigned ring_flips;
   int unsigned ring_fixed_seen;
   bit          ring_flip_on;
+  bit [2:0][7:0] ring_flip_bits;
   int unsigned payload_left;
   int unsigned return_left;
   bit          hazard_left;
@@ -918,7 +922,7 @@ module wz_order_tb
     // One or two bits of one copy of a random slot word, in every copy and flag over a run.
     // Each flip must be outvoted and rewritten, so it is counted once and changes nothing.
     if (order_ctrl_ecc_corrected) ring_fixed_seen++;
-    if (ring_flip_on && chance(3)) begin
+    if (ring_flip_on && ($urandom % 1000) < RingFlipPerMille) begin
       int unsigned       slot;
       int unsigned       copy;
       logic        [7:0] mask;
@@ -934,6 +938,7 @@ module wz_order_tb
         end
       join_none
       ring_flips++;
+      ring_flip_bits[copy] = ring_flip_bits[copy] | mask;
     end
 
     // Early result words of quads still at the shader
@@ -1604,6 +1609,7 @@ module wz_order_tb
     void'($urandom(seed));
     $display("wz_order_tb: QUADS_IN_FLIGHT %0d seed %0d", QUADS_IN_FLIGHT, seed);
     errors  = 0;
+    ring_flip_bits = '0;
     cycle   = 0;
     running = 1'b0;
     rst_n   = 1'b1;
@@ -1696,6 +1702,11 @@ module wz_order_tb
     c = base_cfg("reset");
     c.reset_at = 700;
     if (only == "" || only == c.name) run_test(c);
+
+    // Every bit of every copy must have been flipped over the whole run
+    if (only == "" && ring_flip_bits != '1) begin
+      fail($sformatf("order-ring flips missed copy and bit pairs: %b", ~ring_flip_bits));
+    end
 
     if (errors == 0) begin
       $display("wz_order_tb: PASS");
