@@ -458,7 +458,9 @@ ports.
      - 512 counts with parity, each compared in every cycle against the
        indices of 2 increment and 6 decrement ports and summed, which is
        4,096 index compares and 512 adders (now one decoder per port and a
-       four-bit change per entry)
+       four-bit change per entry), and read by the grant at the hashed
+       position of each lane (now one hold bit per entry, case T5 of
+       section 5)
    * - ``wz_order_tracker``
      - ``wz_order_ring``
      - 512 slots of flags, hazard index and lap bit in flops, written by
@@ -468,7 +470,9 @@ ports.
      - 32 (early) and 16 (late) held lines of 512 data bits in flops, read at
        a computed entry by six slots and two write ports, written per entry on
        every merge, and each entry's address compared against six slots (the
-       merge is now one 2:1 mux per byte and slot)
+       merge is now one 2:1 mux per byte and slot). Not rebuilt, because any
+       entry can take 8 reads and 8 writes in a cycle (Willemite-HiZ
+       Microarchitecture, section 4)
    * - ``wz_early_test``, ``wz_late_test``
      - ``wz_ds_pipe``
      - the bytes of a shared line were written into the slot named by a
@@ -486,13 +490,13 @@ ports.
      - ``wz_hiz``
      - 512 lines of tag, valid, dirty, tile-valid, pin and state bits in flops,
        read per way, per walk group and per result, and written by up to five
-       sources per cycle
+       sources per cycle. The line state is not rebuilt.
    * - ``wz_depth_cache``
      - ``wz_dc_tags``, ``wz_dc_report``
      - per-entry state (pins, queue counts, dirty, poison, report ranges and
        written lines) updated in one loop over every unit entry per cycle, each
        entry compared against 4 unpin, 4 dirty, 8 bank-poison and the report
-       lane ports
+       lane ports. Not rebuilt.
    * - ``wz_codec_dec``
      - ``wz_codec_dec``
      - 18,104 flops and 140,254 cells in this round for a tile decoder,
@@ -567,6 +571,38 @@ The HiZ run read the tree at the start of the round, so it does not include
 the protected HiZ queue. The final RTL of the depth cache, the early and late
 tests and the tile front was not synthesized in this round.
 
+A fourth round ran on 2026-12-21 for the ordering tracker alone, after its
+hazard grant was rebuilt (case T5 of section 5), with
+``make -C syn unit-wz_order_tracker``, a 60-minute limit and 2 cores
+(``NUM_CORES=2``) in one of the host's two synthesis slots, from a copy of
+this release's tree. The result is given in the following table, with flops
+counted as in the first round.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 9 10 8 9 8 38
+
+   * - Unit
+     - Wall time
+     - Cells
+     - Flops
+     - Area (um2)
+     - WNS (ps)
+     - Result
+   * - ``wz_order_tracker``
+     - 30.3 min
+     - 170,655
+     - 20,076
+     - 37,918
+     - -132.0
+     - setup failed at 11 endpoints (case T6 of section 5), 56 macros
+
+The hazard grant is no longer among the failing paths. The failing
+endpoints are the read enables of the late-slot macros of bank 0, which the
+third round did not report. The early and late tests, the HiZ unit and the
+depth cache were not run in this round, because their tables in flops were
+not rebuilt.
+
 In an earlier release the control unit met setup by +569.1 ps, the tile front
 by +198.3 ps and the tile table by +16.9 ps, and the memory interface
 (-76.1 ps), the sample interpolator (-177.1 ps) and the split (-211.8 ps)
@@ -595,7 +631,7 @@ lays out the whole top.
 ==============================================================================
 
 The paths that failed at WC in the earlier release (T1 to T3) and in the
-rounds of this release (T4 and T5) are listed in the following table, with the RTL change that
+rounds of this release (T4 to T6) are listed in the following table, with the RTL change that
 removes them. Slack is at WC against the 2,222 ps period, and depth counts
 the cells on the path.
 
@@ -663,12 +699,29 @@ the cells on the path.
        at -42.2 ps), 2 endpoints
      - -160.1
      - The hazard grant is answered in the request's cycle. The quad
-       position is hashed, the 512-entry count is read, the busy and parity
-       checks are applied and lane 0's grant feeds lane 1's, all between the
-       unit's input and output delays. Not fixed in this release. Lane 1's
-       forward check can drop its term on lane 0's grant, and a full fix moves
-       the position hash into the split or keeps a registered bit per entry
-       for a count that is not zero.
+       position was hashed, the 512-entry count and parity were read and
+       checked, and lane 0's grant fed lane 1's, all between the unit's input
+       and output delays. Every entry now forms a hold bit (count not zero or
+       parity failing) from its own flops, so each lane reads one bit at its
+       hashed position. Lane 1's forward check no longer takes lane 0's grant,
+       and lane 0 is no longer held by lane 1's parity error. The grant and
+       its throughput are otherwise unchanged, and in the fourth round of
+       section 4.1 the grant is no longer among the failing paths.
+   * - T6
+     - ``wz_order_tracker``
+     - Late-slot result word (``u_slots.g_bank[1].u_result_ram`` read data)
+       through the read stage of ``wz_order_retire`` to the read enables of
+       the bank-0 row-0 macros of ``u_slots``, depth 26, 11 endpoints
+     - -132.0
+     - The scan's read enable (``bank_read``) waits for ``read_move``, whose
+       space checks (late credits, a free fault register) depend on the words
+       just read and their parity. The logic ends at 1,279 ps, and the last
+       two gates (an OAI22x1 and a NOR2x1 driving 13 and 11 macro pins, with
+       no buffer before placement) take 975 ps. Not fixed in this release. The
+       fix takes the space checks from the items alone (every quad item
+       counted as a late request, the fault register required empty), so that
+       the enable no longer depends on the RAM data, or registers the read
+       stage's data so that the enable comes from flops.
 
 The tile table met timing by 16.9 ps only in an earlier release, and on the
 release before this change ``make -C syn unit-wz_tile_table`` (2026-12-21,
