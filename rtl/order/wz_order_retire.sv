@@ -333,9 +333,18 @@ module wz_order_retire
     end
   end
 
+  // Room for one and for two late requests is worked out from flops, so that the words
+  // just read only select it. The scan's read enable waits on this check.
+  logic late_free;
+  logic late_room_one;
+  logic late_room_two;
+
+  assign late_free     = !(late_valid_q != '0) || late_order_req_ready;
+  assign late_room_one = late_free && ((credit_q + CreditW'(1)) <= CreditW'(LateCredits));
+  assign late_room_two = late_free && ((credit_q + CreditW'(2)) <= CreditW'(LateCredits));
+
   assign late_count = 2'(read_late[0]) + 2'(read_late[1]);
-  assign late_space  = (late_count == '0) || ((!(late_valid_q != '0) || late_order_req_ready) &&
-      ((credit_q + CreditW'(late_count)) <= CreditW'(LateCredits)));
+  assign late_space = late_count[1] ? late_room_two : (!late_count[0] || late_room_one);
   assign comp_space = comp_in_ready == '1;
   assign fault_space = (read_bad == '0) || (fault_valid_q == '0);
   assign read_move = read_valid_any && late_space && comp_space && fault_space;
