@@ -889,6 +889,7 @@ module wz_order_tb
   int unsigned ring_fixed_seen;
   bit          ring_flip_on;
   bit [2:0][7:0] ring_flip_bits;
+  int unsigned packet_pct;
   int unsigned payload_left;
   int unsigned return_left;
   bit          hazard_left;
@@ -1452,6 +1453,13 @@ module wz_order_tb
     longint unsigned start;
     cfg = test_cfg;
     test_errors_at_start = errors;
+
+    // Traffic runs are shortened by +packet_pct, to no fewer than 100 packets. Runs that
+    // abort or reset at a fixed cycle keep their length, so the event still meets traffic.
+    if (cfg.abort_at == 0 && cfg.reset_at == 0 && cfg.packets > 100) begin
+      cfg.packets = cfg.packets * packet_pct / 100;
+      if (cfg.packets < 100) cfg.packets = 100;
+    end
     if (cfg.alias_tiles) make_alias_tiles();
     ctrl_all_watchdog_bound = (cfg.overdue_quads == 0) ? 32'd0 :
         (cfg.watchdog_bound != 0) ? cfg.watchdog_bound : WatchdogBound;
@@ -1606,6 +1614,7 @@ module wz_order_tb
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", only)) only = "";
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 1'b0;
+    if (!$value$plusargs("packet_pct=%d", packet_pct)) packet_pct = 100;
     void'($urandom(seed));
     $display("wz_order_tb: QUADS_IN_FLIGHT %0d seed %0d", QUADS_IN_FLIGHT, seed);
     errors  = 0;
