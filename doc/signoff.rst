@@ -887,6 +887,18 @@ takes at least 80 minutes, inside the two-hour limit of a CI run; no run was
 made on 2 cores. The previous release's run took 20.4 minutes with 8,645 s of
 CPU time on an idle host.
 
+The ordering unit test was measured again on 2026-12-21 with
+``make unit-order`` (both builds and all six runs, in one heavy slot of the
+shared host). It took 637.6 s of CPU time (722 s wall) as it stood. With the
+slot flips cut from 30 to 3 per thousand cycles it took 613.1 s, so the flips
+are not what costs the time. A profile of the 512-quad build puts almost all
+of it in the tracker's own evaluation per cycle, which is about fourteen times
+that of the 64-quad build. The 512-quad runs now carry half the traffic
+(``ORDER_LARGE_PCT``), each test keeps its own checks and named cover
+points, and every bit of every copy of the ring word must still be flipped
+in each run. The test then took 487.4 s of CPU time (513 s wall), of which
+the two builds are about 250 s.
+
 7.4 Slow-file option
 ------------------------------------------------------------------------------
 
