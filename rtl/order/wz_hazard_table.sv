@@ -84,6 +84,18 @@ module wz_hazard_table
   logic          [Entries-1:0]              parity_q;
   logic                                     clear_all;
 
+  // Entry flags ahead of the read. A failing entry holds its quad like a count, so the
+  // grant reads one bit per lane and the parity error only feeds the recovery.
+  logic          [Entries-1:0]              entry_nonzero;
+  logic          [Entries-1:0]              entry_bad;
+  logic          [Entries-1:0]              entry_hold;
+
+  for (genvar e = 0; e < Entries; e++) begin : g_entry_flags
+    assign entry_nonzero[e] = (count_q[e] != '0);
+    assign entry_bad[e]     = (^count_q[e]) != parity_q[e];
+    assign entry_hold[e]    = entry_nonzero[e] || entry_bad[e];
+  end
+
   // ===========================================================================
   // Grant
   // ===========================================================================
@@ -92,13 +104,16 @@ module wz_hazard_table
   logic          [  LANES-1:0][  RingW-1:0] req_tag;
   logic          [  LANES-1:0][  RingW-1:0] req_age;
   logic          [  LANES-1:0][HazardW-1:0] req_idx;
-  logic          [  LANES-1:0][ CountW-1:0] req_count;
+  logic          [  LANES-1:0]              req_nonzero;
+  logic          [  LANES-1:0]              req_hold;
+  logic          [  LANES-1:0]              req_stop;
   logic          [  LANES-1:0]              req_in_window;
   logic          [  LANES-1:0]              req_is_head;
   logic          [  LANES-1:0]              req_checked;
   logic          [  LANES-1:0]              req_parity_error;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the unit testbench against the grant
   logic          [  LANES-1:0]              req_busy;
-  logic          [  LANES-1:0]              req_blocked;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                     lane1_forward;
   logic                                     any_parity_error;
 
@@ -113,10 +128,11 @@ module wz_hazard_table
         split_order_hz_req[l].tile_y,
         split_order_hz_req[l].quad_idx
     );
-    assign req_count[l] = count_q[req_idx[l]];
+    assign req_nonzero[l] = entry_nonzero[req_idx[l]];
+    assign req_hold[l] = entry_hold[req_idx[l]];
     assign req_checked[l]   = split_order_hz_valid[l] &&
         (split_order_hz_req[l].needs_tile || split_order_hz_req[l].late_update);
-    assign req_parity_error[l] = req_checked[l] && ((^req_count[l]) != parity_q[req_idx[l]]);
+    assign req_parity_error[l] = req_checked[l] && entry_bad[req_idx[l]];
   end
 
   // Increments reach the table a cycle after the grant. Last cycle's increments
@@ -139,9 +155,10 @@ module wz_hazard_table
     assign req_waits[l] = split_order_hz_req[l].needs_tile || split_order_hz_req[l].late_update;
   end
 
-  assign lane1_forward = grant_counted[0] && order_split_hz_grant[0] && (req_idx[0] == req_idx[1]);
-  assign req_busy[0]   = req_waits[0] && ((req_count[0] != '0) || req_recent[0]) && !req_is_head[0];
-  assign req_busy[1]   = req_waits[1] && ((req_count[1] != '0) || req_recent[1] || lane1_forward) &&
+  // Lane 1 is granted only with lane 0, so its forward check leaves out lane 0's grant
+  assign lane1_forward = grant_counted[0] && (req_idx[0] == req_idx[1]);
+  assign req_busy[0]   = req_waits[0] && (req_nonzero[0] || req_recent[0]) && !req_is_head[0];
+  assign req_busy[1]   = req_waits[1] && (req_nonzero[1] || req_recent[1] || lane1_forward) &&
       !req_is_head[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -158,17 +175,20 @@ module wz_hazard_table
     inc_idx_q <= req_idx;
   end
 
-  // During recovery only the ring head is granted, because younger counted quads
-  // retire behind it and the drain would never finish otherwise
   assign any_parity_error = |req_parity_error;
-  for (genvar l = 0; l < LANES; l++) begin : g_block
-    assign req_blocked[l] = ((state_q != HzNormal) || any_parity_error) && !req_is_head[l];
-  end
 
-  assign order_split_hz_grant[0] = active && split_order_hz_valid[0] && req_in_window[0] &&
-      !req_busy[0] && !req_blocked[0];
+  // During recovery only the ring head is granted, because younger counted quads
+  // retire behind it and the drain would never finish otherwise. In the cycle of
+  // detection lane 0 is held by its own entry only. It is the older quad and its entry
+  // read correctly, and its count joins the pending total that the drain waits for.
+  assign req_stop[0] = ((state_q != HzNormal) ||
+      (req_waits[0] && (req_hold[0] || req_recent[0]))) && !req_is_head[0];
+  assign req_stop[1] = ((state_q != HzNormal) || req_parity_error[0] ||
+      (req_waits[1] && (req_hold[1] || req_recent[1] || lane1_forward))) && !req_is_head[1];
+
+  assign order_split_hz_grant[0] = active && split_order_hz_valid[0] && req_in_window[0] && !req_stop[0];
   assign order_split_hz_grant[1] = order_split_hz_grant[0] && split_order_hz_valid[1] &&
-      req_in_window[1] && !req_busy[1] && !req_blocked[1];
+      req_in_window[1] && !req_stop[1];
 
   for (genvar l = 0; l < LANES; l++) begin : g_grant
     assign grant_valid[l]      = order_split_hz_grant[l];

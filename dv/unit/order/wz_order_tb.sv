@@ -17,6 +17,9 @@ module wz_order_tb
   localparam int unsigned StallLimit = 20000;
   localparam int unsigned WatchdogBound = 1000;
   localparam int unsigned OverdueLatency = 3000;
+  // Three flips per thousand cycles reach every bit of every copy many times per run. The
+  // earlier rate of thirty spent most of the test's time in the votes that each flip wakes.
+  localparam int unsigned RingFlipPerMille = 3;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -570,7 +573,7 @@ module wz_order_tb
         end
         if (entry[seq].counted) pending_counted[key].push_back(seq);
         if (dut.u_hazard.req_busy[l]) fail("grant of a lane the table holds");
-        if (entry[seq].needs_tile && dut.u_hazard.req_count[l] != 0) cover_head_pass++;
+        if (entry[seq].needs_tile && dut.u_hazard.req_nonzero[l]) cover_head_pass++;
         early_accept(seq);
         last_progress = cycle;
         pkt = queue_list[present_queue][0];
@@ -885,6 +888,8 @@ module wz_order_tb
   int unsigned ring_flips;
   int unsigned ring_fixed_seen;
   bit          ring_flip_on;
+  bit [2:0][7:0] ring_flip_bits;
+  int unsigned packet_pct;
   int unsigned payload_left;
   int unsigned return_left;
   bit          hazard_left;
@@ -918,7 +923,7 @@ module wz_order_tb
     // One or two bits of one copy of a random slot word, in every copy and flag over a run.
     // Each flip must be outvoted and rewritten, so it is counted once and changes nothing.
     if (order_ctrl_ecc_corrected) ring_fixed_seen++;
-    if (ring_flip_on && chance(3)) begin
+    if (ring_flip_on && ($urandom % 1000) < RingFlipPerMille) begin
       int unsigned       slot;
       int unsigned       copy;
       logic        [7:0] mask;
@@ -934,6 +939,7 @@ module wz_order_tb
         end
       join_none
       ring_flips++;
+      ring_flip_bits[copy] = ring_flip_bits[copy] | mask;
     end
 
     // Early result words of quads still at the shader
@@ -1447,6 +1453,13 @@ module wz_order_tb
     longint unsigned start;
     cfg = test_cfg;
     test_errors_at_start = errors;
+
+    // Traffic runs are shortened by +packet_pct, to no fewer than 100 packets. Runs that
+    // abort or reset at a fixed cycle keep their length, so the event still meets traffic.
+    if (cfg.abort_at == 0 && cfg.reset_at == 0 && cfg.packets > 100) begin
+      cfg.packets = cfg.packets * packet_pct / 100;
+      if (cfg.packets < 100) cfg.packets = 100;
+    end
     if (cfg.alias_tiles) make_alias_tiles();
     ctrl_all_watchdog_bound = (cfg.overdue_quads == 0) ? 32'd0 :
         (cfg.watchdog_bound != 0) ? cfg.watchdog_bound : WatchdogBound;
@@ -1601,9 +1614,11 @@ module wz_order_tb
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("test=%s", only)) only = "";
     if (!$value$plusargs("verbose=%d", verbose)) verbose = 1'b0;
+    if (!$value$plusargs("packet_pct=%d", packet_pct)) packet_pct = 100;
     void'($urandom(seed));
     $display("wz_order_tb: QUADS_IN_FLIGHT %0d seed %0d", QUADS_IN_FLIGHT, seed);
     errors  = 0;
+    ring_flip_bits = '0;
     cycle   = 0;
     running = 1'b0;
     rst_n   = 1'b1;
@@ -1696,6 +1711,11 @@ module wz_order_tb
     c = base_cfg("reset");
     c.reset_at = 700;
     if (only == "" || only == c.name) run_test(c);
+
+    // Every bit of every copy must have been flipped over the whole run
+    if (only == "" && ring_flip_bits != '1) begin
+      fail($sformatf("order-ring flips missed copy and bit pairs: %b", ~ring_flip_bits));
+    end
 
     if (errors == 0) begin
       $display("wz_order_tb: PASS");
