@@ -196,6 +196,9 @@ module wz_top
   logic                             hiz_cache_desc_valid;
   logic                             cache_hiz_desc_ready;
   wz_desc_t                         hiz_cache_desc;
+  logic                             hiz_cache_desc_direct;
+  logic                             hiz_cache_peek_valid;
+  wz_tile_ref_t                     hiz_cache_peek;
 
   logic                             hiz_front_cull_valid;
   logic [STORE_IDX_W-1:0]           hiz_front_cull_store_idx;
@@ -557,6 +560,9 @@ module wz_top
       .hiz_cache_desc_valid      (hiz_cache_desc_valid),
       .cache_hiz_desc_ready      (cache_hiz_desc_ready),
       .hiz_cache_desc            (hiz_cache_desc),
+      .hiz_cache_desc_direct     (hiz_cache_desc_direct),
+      .hiz_cache_peek_valid      (hiz_cache_peek_valid),
+      .hiz_cache_peek            (hiz_cache_peek),
       .hiz_front_cull_valid      (hiz_front_cull_valid),
       .hiz_front_cull_store_idx  (hiz_front_cull_store_idx),
       .hiz_front_cull_draw       (hiz_front_cull_draw),
@@ -632,6 +638,9 @@ module wz_top
       .front_cache_desc_valid      (hiz_cache_desc_valid),
       .cache_front_desc_ready      (cache_hiz_desc_ready),
       .front_cache_desc            (hiz_cache_desc),
+      .front_cache_desc_direct     (hiz_cache_desc_direct),
+      .front_cache_peek_valid      (hiz_cache_peek_valid),
+      .front_cache_peek            (hiz_cache_peek),
       .front_all_surface           (front_all_surface),
       .cache_order_alloc_valid     (cache_order_alloc_valid),
       .order_cache_alloc_ready     (order_cache_alloc_ready),

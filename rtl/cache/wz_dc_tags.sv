@@ -26,6 +26,11 @@ module wz_dc_tags
     input  logic     front_cache_desc_valid,
     output logic     cache_front_desc_ready,
     input  wz_desc_t front_cache_desc,
+    input  logic     front_cache_desc_direct,
+
+    // Tile key of the descriptor HiZ offers directly in the next cycle
+    input logic         front_cache_peek_valid,
+    input wz_tile_ref_t front_cache_peek,
 
     // Order ring
     output logic                 cache_order_alloc_valid,
@@ -263,17 +268,29 @@ module wz_dc_tags
   end
 
   // ===========================================================================
-  // Stage 1: tag compare on the arriving descriptor
+  // Stage 1: tag compare ahead of the decision
   // ===========================================================================
 
-  // The compare runs in the cycle HiZ offers the descriptor from its last stage, so the tag
-  // stage adds one cycle after HiZ. An allocation or drop in that cycle is folded in below.
+  // HiZ shows the tile key of its S3 descriptor one cycle before S4 offers it. The key is
+  // compared then, so a descriptor offered directly from S4 is decided in the cycle it
+  // arrives. A descriptor from HiZ's output queue, or one that finds the decision stage
+  // busy, is compared when it is offered and decided in the next cycle.
   logic                   s1_valid;
   wz_desc_t               desc_s1;
   logic                   s1_advance;
   logic     [   KeyW-1:0] key_s1;
   logic     [Entries-1:0] cam_match_s1;
   logic     [ EntryW-1:0] cam_index_s1;
+  logic     [   KeyW-1:0] key_peek;
+  logic     [Entries-1:0] cam_match_peek;
+  logic     [ EntryW-1:0] cam_index_peek;
+
+  logic                   peek_valid_q;
+  logic     [Entries-1:0] match_peek_q;
+  logic     [ EntryW-1:0] index_peek_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the checker compares it with the direct offer
+  logic     [   KeyW-1:0] key_peek_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic                   s2_valid_q;
   wz_desc_t               desc_s2_q;
@@ -282,7 +299,15 @@ module wz_dc_tags
   logic                   tag_done_s2_q;
   logic     [  TAG_W-1:0] first_tag_s2_q;
   logic                   s2_advance;
-  logic     [   KeyW-1:0] key_s2;
+
+  logic                   fast;
+  logic                   dec_valid;
+  wz_desc_t               dec_desc;
+  logic     [Entries-1:0] dec_match;
+  logic     [ EntryW-1:0] dec_index;
+  logic                   dec_tag_done;
+  logic     [  TAG_W-1:0] dec_first_tag;
+  logic     [   KeyW-1:0] key_dec;
 
   logic                   alloc_now;
   logic     [ EntryW-1:0] alloc_entry;
@@ -292,43 +317,83 @@ module wz_dc_tags
   assign s1_valid = front_cache_desc_valid;
   assign desc_s1 = front_cache_desc;
   assign cache_front_desc_ready = out_of_reset_q && (!s2_valid_q || s2_advance);
-  assign s1_advance = s1_valid && cache_front_desc_ready;
+  assign s1_advance = s1_valid && cache_front_desc_ready && !(fast && s2_advance);
 
   assign key_s1 = {desc_s1.surface, desc_s1.tile_x, desc_s1.tile_y};
-  assign key_s2 = {desc_s2_q.surface, desc_s2_q.tile_x, desc_s2_q.tile_y};
+  assign key_peek = {front_cache_peek.surface, front_cache_peek.tile_x, front_cache_peek.tile_y};
 
   always_comb begin
-    cam_index_s1 = '0;
+    cam_index_s1   = '0;
+    cam_index_peek = '0;
     for (int unsigned e = 0; e < Entries; e++) begin
-      cam_match_s1[e] = ent_matchable[e] && (ent_name[e] == key_s1);
+      cam_match_s1[e]   = ent_matchable[e] && (ent_name[e] == key_s1);
+      cam_match_peek[e] = ent_matchable[e] && (ent_name[e] == key_peek);
       if (cam_match_s1[e]) begin
         cam_index_s1 = cam_index_s1 | EntryW'(e);
       end
+      if (cam_match_peek[e]) begin
+        cam_index_peek = cam_index_peek | EntryW'(e);
+      end
     end
   end
+
+  // Decision inputs. A direct offer is decided at once when the stage is empty and its
+  // key was compared in the previous cycle.
+  assign fast = out_of_reset_q && !s2_valid_q && front_cache_desc_valid && front_cache_desc_direct && peek_valid_q;
+  assign dec_valid = s2_valid_q || fast;
+  assign dec_desc = s2_valid_q ? desc_s2_q : desc_s1;
+  assign dec_match = s2_valid_q ? match_s2_q : match_peek_q;
+  assign dec_index = s2_valid_q ? index_s2_q : index_peek_q;
+  assign dec_tag_done = s2_valid_q && tag_done_s2_q;
+  assign dec_first_tag = first_tag_s2_q;
+  assign key_dec = {dec_desc.surface, dec_desc.tile_x, dec_desc.tile_y};
 
   // ===========================================================================
   // Stage 2: decision, ring allocation and queue push
   // ===========================================================================
 
-  // An allocation, a drop or a superseded entry in this cycle is folded into the match of both stages
+  // An allocation, a drop or a superseded entry in this cycle is folded into every match
+  // that is registered, so a match always equals a lookup made in the cycle it is used
   logic [Entries-1:0] match_s1_fwd;
   logic [Entries-1:0] match_s2_fwd;
+  logic [Entries-1:0] match_peek_fwd;
   logic               alloc_key_match;
+  logic               alloc_peek_match;
 
-  assign alloc_key_match = (key_s1 == key_s2);
+  assign alloc_key_match  = (key_s1 == key_dec);
+  assign alloc_peek_match = (key_peek == key_dec);
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
       if (alloc_now && (alloc_entry == EntryW'(e))) begin
-        match_s1_fwd[e] = alloc_key_match;
+        match_s1_fwd[e]   = alloc_key_match;
+        match_peek_fwd[e] = alloc_peek_match;
       end else begin
-        match_s1_fwd[e] = cam_match_s1[e] && !leave_onehot[e] && !supersede_onehot[e] && !ent_parity_bad[e];
+        match_s1_fwd[e]   = cam_match_s1[e] && !leave_onehot[e] && !supersede_onehot[e] && !ent_parity_bad[e];
+        match_peek_fwd[e] = cam_match_peek[e] && !leave_onehot[e] && !supersede_onehot[e] && !ent_parity_bad[e];
       end
       match_s2_fwd[e] = match_s2_q[e] && !leave_onehot[e] && !supersede_onehot[e] && !ent_parity_bad[e];
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peek_valid_q <= 1'b0;
+      match_peek_q <= '0;
+    end else begin
+      peek_valid_q <= front_cache_peek_valid;
+      match_peek_q <= match_peek_fwd;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (front_cache_peek_valid) begin
+      key_peek_q   <= key_peek;
+      index_peek_q <= (alloc_now && alloc_peek_match) ? alloc_entry : cam_index_peek;
+    end
+  end
+
+  // A direct offer that cannot be decided at once is compared again as it enters the stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s2_valid_q    <= 1'b0;
@@ -337,7 +402,7 @@ module wz_dc_tags
     end else begin
       if (s1_advance) begin
         s2_valid_q    <= 1'b1;
-        tag_done_s2_q <= 1'b0;
+        tag_done_s2_q <= fast && cache_order_alloc_valid && order_cache_alloc_ready;
         match_s2_q    <= match_s1_fwd;
       end else begin
         if (s2_advance) begin
@@ -385,17 +450,17 @@ module wz_dc_tags
   logic         [EntryW-1:0] done_entry;
   logic                      refill_take;
 
-  assign hit_s2 = |match_s2_q;
-  assign hit_state = ent_state_q[index_s2_q];
-  assign hit_queued = (ent_queued_q[index_s2_q] != '0);
+  assign hit_s2 = |dec_match;
+  assign hit_state = ent_state_q[dec_index];
+  assign hit_queued = (ent_queued_q[dec_index] != '0);
   // A write-back that ends in this cycle frees the entry, and the packet then misses
-  assign hit_leaving = hit_s2 && (hit_state == ENT_WB) && ent_wb_drop_q[index_s2_q] &&
-      !(done_accept && done_entry == index_s2_q);
-  assign no_tile_s2 = !desc_s2_q.needs_tile && !desc_s2_q.writes_depth && !desc_s2_q.writes_stencil;
-  assign tag_ok = tag_done_s2_q || order_cache_alloc_ready;
+  assign hit_leaving = hit_s2 && (hit_state == ENT_WB) && ent_wb_drop_q[dec_index] &&
+      !(done_accept && done_entry == dec_index);
+  assign no_tile_s2 = !dec_desc.needs_tile && !dec_desc.writes_depth && !dec_desc.writes_stencil;
+  assign tag_ok = dec_tag_done || order_cache_alloc_ready;
 
-  assign need_depth_units = depth_units(desc_s2_q.format, desc_s2_q.samples_log2);
-  assign need_stencil_unit = has_stencil_plane(desc_s2_q.format);
+  assign need_depth_units = depth_units(dec_desc.format, dec_desc.samples_log2);
+  assign need_stencil_unit = has_stencil_plane(dec_desc.format);
   assign need_units = need_depth_units + 3'(need_stencil_unit);
   assign wants_alloc = !no_tile_s2 && (!hit_s2 || hit_leaving);
 
@@ -406,8 +471,8 @@ module wz_dc_tags
     go_missq    = 1'b0;
     go_alloc    = 1'b0;
     alloc_defer = 1'b0;
-    if (s2_valid_q && tag_ok) begin
-      if (desc_s2_q.is_marker) begin
+    if (dec_valid && tag_ok) begin
+      if (dec_desc.is_marker) begin
         go_marker = 1'b1;
       end else if (no_tile_s2) begin
         go_hit = queue_tags_hit_room;
@@ -434,19 +499,19 @@ module wz_dc_tags
   always_comb begin
     supersede_onehot = '0;
     if (go_alloc && alloc_defer) begin
-      supersede_onehot[index_s2_q] = 1'b1;
+      supersede_onehot[dec_index] = 1'b1;
     end
   end
 
-  assign cache_order_alloc_valid = s2_valid_q && !tag_done_s2_q;
-  assign cache_order_alloc_desc  = desc_s2_q;
+  assign cache_order_alloc_valid = dec_valid && !dec_tag_done;
+  assign cache_order_alloc_desc  = dec_desc;
 
   // Queue push
   always_comb begin
     tags_queue_grant = '0;
-    tags_queue_grant.desc = desc_s2_q;
-    tags_queue_grant.first_tag = tag_done_s2_q ? first_tag_s2_q : order_cache_alloc_tag;
-    tags_queue_grant.cache_entry   = no_tile_s2 ? '0 : CACHE_ENTRY_W'(go_alloc ? free_entry_q : index_s2_q);
+    tags_queue_grant.desc = dec_desc;
+    tags_queue_grant.first_tag = dec_tag_done ? dec_first_tag : order_cache_alloc_tag;
+    tags_queue_grant.cache_entry   = no_tile_s2 ? '0 : CACHE_ENTRY_W'(go_alloc ? free_entry_q : dec_index);
     tags_queue_grant.tile_poisoned = 1'b0;
   end
 
@@ -484,12 +549,12 @@ module wz_dc_tags
       tags_miss_alloc.draw_idx     = ent_draw_q[refill_entry];
     end else begin
       tags_miss_alloc.entry        = CACHE_ENTRY_W'(free_entry_q);
-      tags_miss_alloc.surface      = desc_s2_q.surface;
-      tags_miss_alloc.tile_x       = desc_s2_q.tile_x;
-      tags_miss_alloc.tile_y       = desc_s2_q.tile_y;
-      tags_miss_alloc.format       = desc_s2_q.format;
-      tags_miss_alloc.samples_log2 = desc_s2_q.samples_log2;
-      tags_miss_alloc.draw_idx     = desc_s2_q.draw_idx;
+      tags_miss_alloc.surface      = dec_desc.surface;
+      tags_miss_alloc.tile_x       = dec_desc.tile_x;
+      tags_miss_alloc.tile_y       = dec_desc.tile_y;
+      tags_miss_alloc.format       = dec_desc.format;
+      tags_miss_alloc.samples_log2 = dec_desc.samples_log2;
+      tags_miss_alloc.draw_idx     = dec_desc.draw_idx;
     end
   end
 
@@ -546,7 +611,7 @@ module wz_dc_tags
     assign view_filling[e]  = (ent_state_q[e] == ENT_FILL);
     assign view_writing[e]  = (ent_state_q[e] == ENT_WB);
     assign view_busy[e]     = (ent_pins_q[e] != '0) || (ent_queued_q[e] != '0);
-    assign view_idle[e]     = !view_busy[e] && !(s2_valid_q && match_s2_q[e]);
+    assign view_idle[e]     = !view_busy[e] && !(s2_valid_q && match_s2_q[e]) && !(peek_valid_q && match_peek_q[e]);
   end
 
   wz_dc_tag_victim #(
@@ -677,15 +742,15 @@ module wz_dc_tags
         wz_fault_cause_e cause;
 
         // Pins count unfinished quads, so the order in which quads finish does not matter
-        if ((go_hit && !no_tile_s2 || go_missq) && index_s2_q == EntryW'(e)) begin
-          ent_pins_q[e] <= ent_pins_q[e] + PinW'(desc_s2_q.quad_count) - PinW'(unpin_count[e]);
+        if ((go_hit && !no_tile_s2 || go_missq) && dec_index == EntryW'(e)) begin
+          ent_pins_q[e] <= ent_pins_q[e] + PinW'(dec_desc.quad_count) - PinW'(unpin_count[e]);
         end else if (go_alloc && free_entry_q == EntryW'(e)) begin
-          ent_pins_q[e] <= PinW'(desc_s2_q.quad_count) - PinW'(unpin_count[e]);
+          ent_pins_q[e] <= PinW'(dec_desc.quad_count) - PinW'(unpin_count[e]);
         end else begin
           ent_pins_q[e] <= ent_pins_q[e] - PinW'(unpin_count[e]);
         end
 
-        if ((go_missq && index_s2_q == EntryW'(e)) || (go_alloc && free_entry_q == EntryW'(e))) begin
+        if ((go_missq && dec_index == EntryW'(e)) || (go_alloc && free_entry_q == EntryW'(e))) begin
           if (!(queue_tags_miss_pop && queue_tags_miss_pop_entry == CACHE_ENTRY_W'(e))) begin
             ent_queued_q[e] <= ent_queued_q[e] + 1'b1;
           end
@@ -796,7 +861,7 @@ module wz_dc_tags
         end
 
         // A packet for a dropped write-back names this entry as the one that waits for it
-        if (go_alloc && alloc_defer && index_s2_q == EntryW'(e)) begin
+        if (go_alloc && alloc_defer && dec_index == EntryW'(e)) begin
           ent_superseded_q[e]    <= 1'b1;
           ent_has_successor_q[e] <= 1'b1;
           ent_successor_q[e]     <= free_entry_q;
@@ -805,13 +870,13 @@ module wz_dc_tags
         // Allocation
         if (go_alloc && free_entry_q == EntryW'(e)) begin
           ent_state_q[e]        <= ENT_FILL;
-          ent_key_q[e]          <= key_s2;
-          ent_parity_q[e]       <= ^key_s2;
-          ent_key_copy_q[e]     <= ~key_s2;
-          ent_parity_copy_q[e]  <= ^(~key_s2);
-          ent_format_q[e]       <= desc_s2_q.format;
-          ent_samples_q[e]      <= desc_s2_q.samples_log2;
-          ent_draw_q[e]         <= desc_s2_q.draw_idx;
+          ent_key_q[e]          <= key_dec;
+          ent_parity_q[e]       <= ^key_dec;
+          ent_key_copy_q[e]     <= ~key_dec;
+          ent_parity_copy_q[e]  <= ^(~key_dec);
+          ent_format_q[e]       <= dec_desc.format;
+          ent_samples_q[e]      <= dec_desc.samples_log2;
+          ent_draw_q[e]         <= dec_desc.draw_idx;
           ent_poisoned_q[e]     <= 1'b0;
           ent_lines_dirty_q[e]  <= '0;
           ent_dirty_parity_q[e] <= 1'b0;
@@ -902,12 +967,12 @@ module wz_dc_tags
 
   assign tags_report_touch_valid        = (go_hit && !no_tile_s2) || go_missq || go_alloc;
   assign tags_report_touch_alloc        = go_alloc;
-  assign tags_report_touch_entry        = CACHE_ENTRY_W'(go_alloc ? free_entry_q : index_s2_q);
-  assign tags_report_touch_format       = desc_s2_q.format;
-  assign tags_report_touch_samples_log2 = desc_s2_q.samples_log2;
-  assign tags_report_touch_seq          = desc_s2_q.hiz_seq;
-  assign tags_report_seq_valid          = s2_advance && !desc_s2_q.is_marker;
-  assign tags_report_seq                = desc_s2_q.hiz_seq;
+  assign tags_report_touch_entry        = CACHE_ENTRY_W'(go_alloc ? free_entry_q : dec_index);
+  assign tags_report_touch_format       = dec_desc.format;
+  assign tags_report_touch_samples_log2 = dec_desc.samples_log2;
+  assign tags_report_touch_seq          = dec_desc.hiz_seq;
+  assign tags_report_seq_valid          = s2_advance && !dec_desc.is_marker;
+  assign tags_report_seq                = dec_desc.hiz_seq;
 
   // ===========================================================================
   // Checker view and idle

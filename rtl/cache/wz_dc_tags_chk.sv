@@ -10,12 +10,18 @@ module wz_dc_tags_chk
 ) (
     input logic                                                                      clk,
     input logic                                                                      rst_n,
-    input logic                                                                      s2_valid_q,
+    input logic                                                                      dec_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // only the tile fields are compared
-    input wz_desc_t                                                                  desc_s2_q,
+    input wz_desc_t                                                                  dec_desc,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     [        dc_units(DCACHE_KB)-1:0]                                match_s2_q,
-    input logic     [$clog2(dc_units(DCACHE_KB))-1:0]                                index_s2_q,
+    input logic     [        dc_units(DCACHE_KB)-1:0]                                dec_match,
+    input logic     [$clog2(dc_units(DCACHE_KB))-1:0]                                dec_index,
+    input logic                                                                      fast,
+    input logic     [            SURF_IDX_W+2*TILE_COORD_W-1:0]                      key_peek_q,
+    input logic     [            SURF_IDX_W+2*TILE_COORD_W-1:0]                      key_dec,
+    input logic                                                                      front_cache_desc_valid,
+    input logic                                                                      front_cache_desc_direct,
+    input logic                                                                      peek_valid_q,
     input logic     [        dc_units(DCACHE_KB)-1:0]                                ent_matchable,
     input logic     [        dc_units(DCACHE_KB)-1:0]                                ent_parity_bad,
     input logic     [        dc_units(DCACHE_KB)-1:0][SURF_IDX_W+2*TILE_COORD_W-1:0] ent_name,
@@ -56,7 +62,7 @@ module wz_dc_tags_chk
   logic [KeyW-1:0]    key_now;
   logic [Entries-1:0] shadow_match;
 
-  assign key_now = {desc_s2_q.surface, desc_s2_q.tile_x, desc_s2_q.tile_y};
+  assign key_now = {dec_desc.surface, dec_desc.tile_x, dec_desc.tile_y};
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
@@ -65,15 +71,25 @@ module wz_dc_tags_chk
   end
 
   a_shadow_match :
-  assert property (s2_valid_q && !desc_s2_q.is_marker |-> (match_s2_q & ~ent_parity_bad) == shadow_match)
-  else $error("tag stage match %h differs from a fresh lookup %h", match_s2_q, shadow_match);
+  assert property (dec_valid && !dec_desc.is_marker |-> (dec_match & ~ent_parity_bad) == shadow_match)
+  else $error("tag stage match %h differs from a fresh lookup %h", dec_match, shadow_match);
 
   a_shadow_index :
-  assert property (s2_valid_q && !desc_s2_q.is_marker && shadow_match != '0 |-> shadow_match[index_s2_q]);
+  assert property (dec_valid && !dec_desc.is_marker && shadow_match != '0 |-> shadow_match[dec_index]);
 
   a_one_entry :
-  assert property (s2_valid_q && !desc_s2_q.is_marker |-> $onehot0(shadow_match))
+  assert property (dec_valid && !dec_desc.is_marker |-> $onehot0(shadow_match))
   else $error("tile key %h matches several entries", key_now);
+
+  // A direct offer is the descriptor whose key HiZ showed one cycle earlier. A key that
+  // differs means HiZ's S3 and S4 are out of step, and the early match names another tile.
+  a_direct_after_peek :
+  assert property (front_cache_desc_valid && front_cache_desc_direct |-> peek_valid_q)
+  else $error("direct descriptor offered with no key shown in the previous cycle");
+
+  a_direct_key :
+  assert property (fast |-> key_dec == key_peek_q)
+  else $error("direct descriptor key %h differs from the key compared early %h", key_dec, key_peek_q);
 
   // An allocation leaves no other entry of its tile matching
   a_alloc_alone :

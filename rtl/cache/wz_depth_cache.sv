@@ -17,6 +17,9 @@ module wz_depth_cache
     input  logic                       front_cache_desc_valid,
     output logic                       cache_front_desc_ready,
     input  wz_desc_t                   front_cache_desc,
+    input  logic                       front_cache_desc_direct,
+    input  logic                       front_cache_peek_valid,
+    input  wz_tile_ref_t               front_cache_peek,
     input  wz_surface_t [SURFACES-1:0] front_all_surface,
 
     // Order ring allocation
@@ -291,6 +294,9 @@ module wz_depth_cache
       .front_cache_desc_valid        (front_cache_desc_valid),
       .cache_front_desc_ready        (cache_front_desc_ready),
       .front_cache_desc              (front_cache_desc),
+      .front_cache_desc_direct       (front_cache_desc_direct),
+      .front_cache_peek_valid        (front_cache_peek_valid),
+      .front_cache_peek              (front_cache_peek),
       .cache_order_alloc_valid       (cache_order_alloc_valid),
       .order_cache_alloc_ready       (order_cache_alloc_ready),
       .cache_order_alloc_desc        (cache_order_alloc_desc),

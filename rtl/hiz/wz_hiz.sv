@@ -26,6 +26,9 @@ module wz_hiz
     output logic                             hiz_cache_desc_valid,
     input  logic                             cache_hiz_desc_ready,
     output wz_desc_t                         hiz_cache_desc,
+    output logic                             hiz_cache_desc_direct,
+    output logic                             hiz_cache_peek_valid,
+    output wz_tile_ref_t                     hiz_cache_peek,
     output logic                             hiz_front_cull_valid,
     output logic           [STORE_IDX_W-1:0] hiz_front_cull_store_idx,
     output logic           [ DRAW_IDX_W-1:0] hiz_front_cull_draw,
@@ -563,6 +566,9 @@ module wz_hiz
     end
   end
 
+  logic         pipe_peek_valid;
+  wz_tile_ref_t pipe_peek;
+
   /* verilator lint_off UNUSEDSIGNAL */  // line numbers are carried at the width of the largest build
   logic [HIZ_LINE_MAX_W-1:0] pipe_meta_line;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -603,7 +609,9 @@ module wz_hiz
       .out_corrected         (out_corrected),
       .out_queue_fault       (out_queue_fault),
       .out_install_error     (out_install_error),
-      .out_busy              (out_busy)
+      .out_busy              (out_busy),
+      .out_peek_valid        (pipe_peek_valid),
+      .out_peek              (pipe_peek)
   );
 
 
@@ -637,6 +645,11 @@ module wz_hiz
   assign desc_bypass              = out_desc_push && !desc_queue_valid;
   assign hiz_cache_desc_valid     = desc_queue_valid || desc_bypass;
   assign hiz_cache_desc           = desc_queue_valid ? desc_queued : out_op.desc;
+
+  // The depth cache compares the tile of S3 a cycle ahead, for the direct offer from S4
+  assign hiz_cache_desc_direct    = desc_bypass && (out_op.kind == OP_DESC);
+  assign hiz_cache_peek_valid     = pipe_peek_valid;
+  assign hiz_cache_peek           = pipe_peek;
 
   assign hiz_front_cull_valid     = out_valid && out_culled;
   assign hiz_front_cull_store_idx = out_op.desc.store_idx;

@@ -22,6 +22,9 @@ module wz_hiz_chk
     input logic                                                       hiz_cache_desc_valid,
     input logic                                                       cache_hiz_desc_ready,
     input wz_desc_t                                                   hiz_cache_desc,
+    input logic                                                       hiz_cache_desc_direct,
+    input logic                                                       hiz_cache_peek_valid,
+    input wz_tile_ref_t                                               hiz_cache_peek,
     input logic                                                       hiz_front_cull_valid,
     input logic                                                       out_valid,
     input logic                                                       desc_push,
@@ -336,6 +339,18 @@ module wz_hiz_chk
                    !(hiz_ctrl_flush_done || hiz_front_surf_inval_done || hiz_front_clear_done))
   else $error("%m: done held longer than a cycle");
 
+  // The depth cache decides a direct offer on the match of the key shown one cycle earlier
+  a_direct_peeked :
+  assert property (@(posedge clk) disable iff (!rst_n) hiz_cache_desc_direct |->
+                   $past(hiz_cache_peek_valid) && $past(hiz_cache_peek) ==
+                   {hiz_cache_desc.surface, hiz_cache_desc.tile_x, hiz_cache_desc.tile_y})
+  else $error("%m: direct descriptor without the key shown in the previous cycle");
+
+  a_direct_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) hiz_cache_desc_direct |-> hiz_cache_desc_valid &&
+                   !hiz_cache_desc.is_marker)
+  else $error("%m: direct flag without a tile descriptor");
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -355,6 +370,9 @@ bind wz_hiz wz_hiz_chk #(
     .hiz_cache_desc_valid      (hiz_cache_desc_valid),
     .cache_hiz_desc_ready      (cache_hiz_desc_ready),
     .hiz_cache_desc            (hiz_cache_desc),
+    .hiz_cache_desc_direct     (hiz_cache_desc_direct),
+    .hiz_cache_peek_valid      (hiz_cache_peek_valid),
+    .hiz_cache_peek            (hiz_cache_peek),
     .hiz_front_cull_valid      (hiz_front_cull_valid),
     .out_valid                 (out_valid),
     .desc_push                 (out_desc_push),

@@ -51,7 +51,9 @@ module wz_hiz_pipe
     output logic                         out_corrected,
     output logic                         out_queue_fault,
     output logic                         out_install_error,
-    output logic                         out_busy
+    output logic                         out_busy,
+    output logic                         out_peek_valid,
+    output wz_tile_ref_t                 out_peek
 );
 
   localparam int unsigned LineW = $clog2(LINES);
@@ -600,6 +602,11 @@ module wz_hiz_pipe
       out_op.desc.hiz_seq    = HIZ_SEQ_W'(s4_seq_q);
     end
   end
+
+  assign out_peek_valid    = s3_valid_q && (s3_op_q.kind == OP_DESC);
+  assign out_peek.surface  = s3_op_q.desc.surface;
+  assign out_peek.tile_x   = s3_op_q.desc.tile_x;
+  assign out_peek.tile_y   = s3_op_q.desc.tile_y;
 
   assign out_valid         = s4_valid_q;
   assign out_culled        = s4_culled_q && (s4_op_q.kind == OP_DESC);

@@ -25,6 +25,9 @@ module wz_dc_tb;
   logic                                                front_cache_desc_valid;
   logic                                                cache_front_desc_ready;
   wz_desc_t                                            front_cache_desc;
+  logic                                                front_cache_desc_direct;
+  logic                                                front_cache_peek_valid;
+  wz_tile_ref_t                                        front_cache_peek;
   wz_surface_t     [  SURFACES-1:0]                    front_all_surface;
   logic                                                cache_order_alloc_valid;
   logic                                                order_cache_alloc_ready;
@@ -116,6 +119,9 @@ module wz_dc_tb;
       .front_cache_desc_valid      (front_cache_desc_valid),
       .cache_front_desc_ready      (cache_front_desc_ready),
       .front_cache_desc            (front_cache_desc),
+      .front_cache_desc_direct     (front_cache_desc_direct),
+      .front_cache_peek_valid      (front_cache_peek_valid),
+      .front_cache_peek            (front_cache_peek),
       .front_all_surface           (front_all_surface),
       .cache_order_alloc_valid     (cache_order_alloc_valid),
       .order_cache_alloc_ready     (order_cache_alloc_ready),
@@ -570,6 +576,9 @@ module wz_dc_tb;
       .front_cache_desc_valid  (front_cache_desc_valid),
       .cache_front_desc_ready  (cache_front_desc_ready),
       .front_cache_desc        (front_cache_desc),
+      .front_cache_desc_direct (front_cache_desc_direct),
+      .front_cache_peek_valid  (front_cache_peek_valid),
+      .front_cache_peek        (front_cache_peek),
       .cache_order_alloc_valid (cache_order_alloc_valid),
       .order_cache_alloc_ready (order_cache_alloc_ready),
       .cache_order_alloc_desc  (cache_order_alloc_desc),
@@ -1096,7 +1105,7 @@ module wz_dc_tb;
     longint start;
     gen_enable = 1'b0;
     start = cycle;
-    while (front_cache_desc_valid || u_stage.sent.size() != 0 || u_stage.by_tag.size() != 0 || !u_stage.agents_idle() || u_stage.quads_out != 0) begin
+    while (front_cache_desc_valid || u_stage.peek_on || u_stage.backlog.size() != 0 || u_stage.sent.size() != 0 || u_stage.by_tag.size() != 0 || !u_stage.agents_idle() || u_stage.quads_out != 0) begin
       @(posedge clk);
       if (cycle - start > 200000) begin
         $fatal(1, "drain did not finish: %0d packets, %0d quads", u_stage.by_tag.size(), u_stage.quads_out);
@@ -1789,8 +1798,8 @@ module wz_dc_tb;
     if (single_inject != 0 && corrected_seen == 0) begin
       fail("no correction was counted");
     end
-    if (test_name == "smoke" && u_stage.min_hit_latency > 3) begin
-      fail($sformatf("hit latency through the tag stage is %0d cycles, above 3", u_stage.min_hit_latency));
+    if (test_name == "smoke" && u_stage.min_hit_latency > 2) begin
+      fail($sformatf("hit latency through the tag stage is %0d cycles, above 2", u_stage.min_hit_latency));
     end
     if (lines_checked == 0 || reads_checked == 0) begin
       fail("nothing was checked");

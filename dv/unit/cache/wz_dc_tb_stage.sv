@@ -18,6 +18,9 @@ module wz_dc_tb_stage
     output logic                                           front_cache_desc_valid,
     input  logic                                           cache_front_desc_ready,
     output wz_desc_t                                       front_cache_desc,
+    output logic                                           front_cache_desc_direct,
+    output logic                                           front_cache_peek_valid,
+    output wz_tile_ref_t                                   front_cache_peek,
     input  logic                                           cache_order_alloc_valid,
     output logic                                           order_cache_alloc_ready,
     input  wz_desc_t                                       cache_order_alloc_desc,
@@ -60,6 +63,7 @@ module wz_dc_tb_stage
 
   initial begin
     front_cache_desc = '0;
+    front_cache_peek = '0;
     ag_rd_req        = '0;
     ag_wr_req        = '0;
     ag_unpin_entry   = '0;
@@ -81,6 +85,9 @@ module wz_dc_tb_stage
 
   wz_desc_t    sent            [$];
   longint      sent_cycle      [$];
+  wz_desc_t    backlog         [$];
+  wz_desc_t    peek_desc;
+  bit          peek_on;
   longint      min_hit_latency;
   int          head_seen_tag;
   alloc_t      by_tag          [int unsigned];
@@ -329,6 +336,10 @@ module wz_dc_tb_stage
     cycle++;
     if (!rst_n) begin
       front_cache_desc_valid  <= 1'b0;
+      front_cache_desc_direct <= 1'b0;
+      front_cache_peek_valid  <= 1'b0;
+      peek_on = 1'b0;
+      backlog.delete();
       order_cache_alloc_ready <= 1'b0;
       pop_enable              <= '0;
       ag_rd_valid             <= '0;
@@ -363,10 +374,42 @@ module wz_dc_tb_stage
         front_cache_desc_valid <= 1'b0;
         last_progress = cycle;
       end
-      if ((!front_cache_desc_valid || cache_front_desc_ready) && gen_enable && chance(60)) begin
-        front_cache_desc_valid <= 1'b1;
-        front_cache_desc       <= make_desc();
-        packets_sent++;
+      // Descriptors as HiZ sends them: the key of each is shown a cycle ahead, and one
+      // that finds the port free is offered as direct. A shown key with no descriptor
+      // behind it stands for a culled packet.
+      front_cache_desc_direct <= 1'b0;
+      if (!front_cache_desc_valid || cache_front_desc_ready) begin
+        if (backlog.size() != 0) begin
+          front_cache_desc_valid <= 1'b1;
+          front_cache_desc       <= backlog.pop_front();
+          if (peek_on) begin
+            backlog.push_back(peek_desc);
+          end
+        end else if (peek_on) begin
+          front_cache_desc_valid  <= 1'b1;
+          front_cache_desc        <= peek_desc;
+          front_cache_desc_direct <= !peek_desc.is_marker;
+        end
+      end else if (peek_on) begin
+        backlog.push_back(peek_desc);
+      end
+      peek_on = 1'b0;
+      front_cache_peek_valid <= 1'b0;
+      if (gen_enable && chance(60)) begin
+        peek_desc = make_desc();
+        if (peek_desc.is_marker) begin
+          peek_on = 1'b1;
+        end else if (chance(5)) begin
+          front_cache_peek_valid <= 1'b1;
+          front_cache_peek       <= '{peek_desc.surface, peek_desc.tile_x, peek_desc.tile_y};
+        end else begin
+          peek_on = 1'b1;
+          front_cache_peek_valid <= 1'b1;
+          front_cache_peek       <= '{peek_desc.surface, peek_desc.tile_x, peek_desc.tile_y};
+        end
+        if (peek_on) begin
+          packets_sent++;
+        end
       end
 
       // -----------------------------------------------------------------------

@@ -117,6 +117,10 @@ module wz_hiz_tb;
   logic                                  wresp_valid;
   wz_mem_wresp_t                         wresp;
 
+  logic                                  out_direct;
+  logic                                  peek_valid;
+  wz_tile_ref_t                          peek;
+
   wz_hiz #(
       .HIZ_ENTRIES(Entries),
       .SEQ_W      (SeqW)
@@ -134,6 +138,9 @@ module wz_hiz_tb;
       .hiz_cache_desc_valid      (out_valid),
       .cache_hiz_desc_ready      (out_ready),
       .hiz_cache_desc            (out_desc),
+      .hiz_cache_desc_direct     (out_direct),
+      .hiz_cache_peek_valid      (peek_valid),
+      .hiz_cache_peek            (peek),
       .hiz_front_cull_valid      (cull_valid),
       .hiz_front_cull_store_idx  (cull_store),
       .hiz_front_cull_draw       (cull_draw),
