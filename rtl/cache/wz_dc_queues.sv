@@ -3,7 +3,8 @@
 // =============================================================================
 
 // Both queues are RAM FIFOs whose empty path skips the RAM, so a grant pushed in one
-// cycle is a head in the next. Each stored grant carries a SECDED code over the whole grant
+// cycle is a head in the next. A grant pushed into an empty hit queue is also offered as
+// the head in its push cycle, and is stored only if the data stage does not take it. Each stored grant carries a SECDED code over the whole grant
 // and a second one over its tile fields and cache entry, and a separate copy of those fields
 // under a third code. A head with a non-zero syndrome is held back for one cycle while its
 // decoded copy is registered, and the copy is offered.
@@ -105,6 +106,7 @@ module wz_dc_queues
   logic [    LANES-1:0]            has_tile;
   logic [    LANES-1:0]            fix_load;
   logic [    LANES-1:0]            fix_corrected;
+  logic                            hit_bypass;
 
   wz_secded_enc #(
       .DATA_W(TileW)
@@ -142,11 +144,11 @@ module wz_dc_queues
   ) u_hit_queue (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (push[0]),
+      .fifo_in_valid (push[0] && !(hit_bypass && split_cache_head_pop[0])),
       .fifo_in_ready (room[0]),
       .fifo_in_data  (push_word),
       .fifo_out_valid(out_valid[0]),
-      .fifo_out_ready(split_cache_head_pop[0]),
+      .fifo_out_ready(split_cache_head_pop[0] && !hit_bypass),
       .fifo_out_data (out_word[0]),
       .fifo_count    (hit_count)
   );
@@ -165,6 +167,9 @@ module wz_dc_queues
       .fifo_out_data (out_word[1]),
       .fifo_count    (miss_count)
   );
+
+  // Empty hit queue passed in the push cycle
+  assign hit_bypass = push[0] && (hit_count == '0);
 
   assign queue_tags_hit_room  = room[0];
   assign queue_tags_miss_room = room[1];
@@ -251,9 +256,13 @@ module wz_dc_queues
       end
     end
 
-    assign grant        = fix_valid_q ? fix_grant_q : raw_grant;
-    assign head_bad[q]  = fix_valid_q && fix_grant_lost_q;
-    assign tile_lost[q] = fix_valid_q && fix_tile_lost_q;
+    logic bypass;
+
+    // The pushed grant has not been through the RAM, so it needs no check
+    assign bypass       = (q == 0) && hit_bypass;
+    assign grant        = bypass ? tags_queue_grant : (fix_valid_q ? fix_grant_q : raw_grant);
+    assign head_bad[q]  = !bypass && fix_valid_q && fix_grant_lost_q;
+    assign tile_lost[q] = !bypass && fix_valid_q && fix_tile_lost_q;
     assign has_tile[q]  = desc_uses_tile(grant.desc) && !tile_lost[q];
 
     // A head whose tile code failed refers to no tile, so its quads unpin no entry. The tag
@@ -271,8 +280,8 @@ module wz_dc_queues
           (queue_tags_poison_valid && queue_tags_poison_entry == grant.cache_entry)));
     end
 
-    assign cache_split_head_valid[q] = out_valid[q] && (fix_valid_q || word_clean) &&
-        (q == 0 || tile_lost[q] || tags_all_resident[grant.cache_entry[EntryW-1:0]]);
+    assign cache_split_head_valid[q] = bypass || (out_valid[q] && (fix_valid_q || word_clean) &&
+        (q == 0 || tile_lost[q] || tags_all_resident[grant.cache_entry[EntryW-1:0]]));
   end
 
   // A miss packet stays counted at its tag entry until the data stage has granted its
