@@ -355,7 +355,7 @@ paragraph and the depth-cache eviction rule of the architecture.
      - The descriptor leaves the tile front in the packet's first cycle, and
        its range joins it at the HiZ test five cycles later.
      - ``perf_latency.scn``, ``unit-front`` and ``unit-hiz`` latency checks
-     - built; 22 cycles against 14, see the microarchitecture specification,
+     - built; 16 cycles against 14, see the microarchitecture specification,
        section 2.2
    * - Z5
      - A running range report, which spans every value written since the last
@@ -642,12 +642,13 @@ section 3. The depth-cache findings are listed in the following table.
      - Critical
      - Every HiZ update is forwarded by tile to each packet whose record read
        it follows, up to that packet's test, and the HiZ checker keeps a copy
-       of every record write. The depth-cache tag compare runs on the
-       descriptor in the cycle HiZ offers it, and every allocation, drop and
-       superseded entry is folded into the match of each descriptor compared
-       before it. The tags checker compares every decision's match with a
-       fresh lookup and asserts one entry per tile. The compare does not yet
-       start from the tile coordinates in the tile front's first cycle.
+       of every record write. The depth-cache tag compare runs on the key
+       HiZ shows from S3, one cycle before a direct offer, or on the offered
+       descriptor, and every allocation, drop and superseded entry is folded
+       into the match of each descriptor compared before it. The tags checker
+       compares every decision's match with a fresh lookup, asserts one entry
+       per tile and asserts that a direct offer carries the key compared one
+       cycle earlier.
      - ``hiz_forward_gap1.scn``, ``hiz_forward_gap2.scn``,
        ``hiz_forward_gap3.scn``, ``hiz_same_tile_gaps.scn``,
        ``dc_same_tile_gap1.scn`` to ``dc_same_tile_gap3.scn`` and

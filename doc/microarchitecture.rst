@@ -111,7 +111,7 @@ a packet is accepted to the cycle its first quad is valid at the shader port,
 with HiZ and depth-cache hits and empty queues. Each stage holds at most one
 32-bit add with its muxing, and a RAM read, an ECC decode and a tag compare
 each take a stage of their own. The cycles of the built path are listed in the
-following table, which ``perf_latency.scn`` measures as 18 cycles
+following table, which ``perf_latency.scn`` measures as 16 cycles
 (``make test``). The scene also prints the first cycle of each stage after the
 accept (``MEASURE latency_stages``), and the table agrees with it. Work in one
 row runs in parallel.
@@ -132,29 +132,27 @@ Cycle  Tile front and HiZ                    Depth cache and data stage         
        conversion, second stage
 5      HiZ S2 SECDED decode. Floor and
        ceiling codes
-6      HiZ S3 range joins, forwarding,
-       test and update decision
-7      HiZ S4 record write, descriptor to    Tag compare with every entry on
-       the depth cache (queue bypass)        the offered descriptor
-8                                            Tag decision, forwarding, ring
-                                             allocation, hit queue push
-9                                            Hit head at the split, store read
-                                             issued, forward-window compare
-10                                           Forwarded entry, quad selected,
+6      HiZ S3 range joins, forwarding,       Tag compare with every entry on
+       test and update decision              the key HiZ shows from S3
+7      HiZ S4 record write, descriptor to    Tag decision, ring allocation,
+       the depth cache (queue bypass)        hit-queue push and bypass to the
+                                             split, store read issued,
+                                             forward-window compare
+8                                            Forwarded entry, quad selected,
                                              hazard and slot grant
-11                                                                               Split output register. Line read
+9                                                                                Split output register. Line read
                                                                                  issued, plane evaluation starts
-12                                                                               Plane evaluation, pixel bases and
+10                                                                               Plane evaluation, pixel bases and
                                                                                  sample offsets. Line read accepted
-13                                                                               Plane evaluation and clamp. Bank
+11                                                                               Plane evaluation and clamp. Bank
                                                                                  RAM read
-14                                                                               Format conversion, first stage.
+12                                                                               Format conversion, first stage.
                                                                                  Line response
-15                                                                               Format conversion, second stage.
+13                                                                               Format conversion, second stage.
                                                                                  Stored samples extracted
-16                                                                               Bounds, stencil and depth test
-17                                                                               Early result to the tracker
-18                                                                               Tracker input register,
+14                                                                               Bounds, stencil and depth test
+15                                                                               Early result to the tracker
+16                                                                               Tracker input register,
                                                                                  ``shd_issue_valid``
 =====  ====================================  ==================================  ==================================
 
@@ -164,31 +162,31 @@ listed below.
 * The HiZ tag and record read start from the tile coordinates in cycle 1,
   beside the range computation, so only the HiZ test (cycle 6) follows the
   range. This is built (section 3.2).
-* The depth-cache tag compare runs on the descriptor in the cycle HiZ offers
-  it (cycle 7), so only the decision (cycle 8) follows HiZ (section 3.3). A
-  compare from the tile coordinates in cycle 1 is not built. It would need the
-  match of every descriptor between HiZ's request choice and the tag stage to
-  be kept and forwarded.
-* The packet-store entry of a packet written in the last four allocations is
-  answered from the store's forward window one cycle after the read (cycle
-  10), not two (section 3.1). The read itself is still issued from the
-  hit-queue head, because the split opens a packet context only for a head.
+* The depth-cache tag compare runs on the tile key that HiZ shows from S3
+  (cycle 6), so the decision, the ring allocation and the hit-queue push take
+  place in the cycle HiZ offers the descriptor (cycle 7). This is built
+  (section 3.3). The compare starts one cycle ahead of the offer rather than
+  in cycle 1, which gains the same cycle.
+* The hit queue offers a grant pushed into it while empty as the head in the
+  push cycle, so the store read is issued in cycle 7 and the entry arrives
+  from the store's forward window in cycle 8, when the quad is selected
+  (sections 3.1 and 3.3). This is built.
 * The line read of the early test is issued in the cycle the quad leaves the
-  split, in parallel with interpolation. This is built (cycle 11).
+  split, in parallel with interpolation (cycle 9). This is built, but the
+  line reaches the test no sooner than the interpolated depth.
 
-Against the budget, the path loses 1 cycle in the depth-cache tag decision, 1
-in the store read and 2 in interpolation (three plane-evaluation stages and two
-conversion stages, against three stages in the budget). The tag compare on the
-offered descriptor and the forward window removed 2 cycles from the 22 of the
-previous release, and evaluating the plane in three stages and passing the
-tracker's issue queue when it is empty removed 2 more.
+Against the budget, the path loses 2 cycles between the split output and the
+test, where interpolation takes five stages (three of plane evaluation and two
+of conversion) against three in the budget. The early tag compare and the
+hit-queue bypass removed 2 cycles from the 18 of the previous release.
 
-The interpolator cannot shorten further without a change to the line path.
-The stored samples are extracted in the cycle after the line response, four
-cycles after the read is accepted, so the test cannot come earlier than the
-fifth cycle after the quad leaves the split, whatever the interpolator does.
-A shorter interpolator therefore needs the line read issued earlier, or the
-response forwarded into the extraction in its own cycle. The conversion
+The 2 cycles cannot be removed in the interpolator alone. The stored samples
+are extracted in the cycle after the line response, four cycles after the read
+is accepted, and the read is accepted one cycle after the quad leaves the
+split, so the test cannot come earlier than the fifth cycle after the quad
+leaves the split, whatever the interpolator does. A shorter path needs the line
+read issued from the split's selection or from the queue head, with the quad's
+line address formed there, and an interpolator of three stages. The conversion
 stages cannot be merged into the evaluation, because the leading-one search
 and the unorm rounding each need the resolved sum, and each adds to it.
 
@@ -443,15 +441,19 @@ it, measured by ``make unit-hiz``, and 7 cycles after its packet is accepted.
 
 The tag stage takes one descriptor per cycle. A marker gets one ring entry and
 nothing else. A tile packet gets as many consecutive ring entries as it has
-quads, starting at the tag the tracker offers, and its tile is looked up. The
-tag compare runs on the descriptor in the cycle HiZ offers it, from HiZ's last
-stage or its output queue, and the match is registered with the descriptor.
-The decision, the ring allocation and the queue push follow in the next
-cycle. An allocation, a drop or a superseded entry of the deciding cycle is
-folded into the match being registered, and a drop, a superseded entry or a
-key parity failure into the match that waits for the decision, so the match
-always equals a fresh lookup, which the tags checker asserts. The
-outcomes are listed in the following table.
+quads, starting at the tag the tracker offers, and its tile is looked up.
+HiZ shows the tile key of the descriptor in its S3 stage
+(``hiz_cache_peek``), and the key is compared with every entry in that cycle.
+S3 always moves to S4, so when S4 offers the descriptor directly in the next
+cycle (``hiz_cache_desc_direct``) and the decision stage is empty, the
+decision, the ring allocation and the queue push take place in the cycle of
+the offer. A descriptor offered from HiZ's output queue, or one that finds the
+decision stage busy, is compared in the cycle of the offer, registered with
+its match and decided in the next cycle. An allocation, a drop or a superseded
+entry of the deciding cycle is folded into every match being registered, and
+a drop, a superseded entry or a key parity failure into the match that waits
+for the decision, so the match always equals a fresh lookup, which the tags
+checker asserts. The outcomes are listed in the following table.
 
 ===================================================  ============================
 Lookup                                               Outcome
@@ -467,16 +469,22 @@ Tile being written back by a flush                   Tag stage waits for the las
                                                      write response
 ===================================================  ============================
 
-The tile key is compared with every entry in the first of the two tag
-stages, and the outcome is decided in the second. An allocation, a drop or
-a superseded entry in the decision cycle is forwarded into the matches of
-both stages, so a packet compared one cycle behind another packet of the same
-tile sees the entry that the first one allocated. The tags checker compares
-the match used by every decision with a lookup made in that cycle, and
-asserts that no tile matches two entries, that every lane write lands in a
-resident entry and that every poison event of the split names one. The
-lookup does not yet start from the tile coordinates in the tile front,
-which section 2.2 counts.
+The tile key is compared with every entry one cycle before the decision,
+either on the key HiZ shows or on the offered descriptor. An allocation, a
+drop or a superseded entry in the decision cycle is forwarded into both
+registered matches, so a packet compared one cycle behind another packet of
+the same tile sees the entry that the first one allocated. The compare starts
+one cycle ahead of the offer rather than from the tile coordinates in the tile
+front. An earlier start gains no cycle, because the decision cannot come
+before HiZ's result, and it would need the match of every descriptor in HiZ's
+queues to be kept and forwarded. An entry matched by the shown key is not
+chosen as a victim in the next cycle, as for the descriptor that waits for its
+decision. The tags checker compares the match used by every decision with a
+lookup made in that cycle, and asserts that a direct descriptor carries the
+key compared one cycle earlier, that no tile matches two entries, that every
+lane write lands in a resident entry and that every poison event of the split
+names one. The HiZ checker asserts that a direct offer follows the key shown
+for it.
 
 A miss reserves the tile's data units at the tag stage, in packet order. If
 no unit can be freed, the tag stage waits, and every later packet waits behind
@@ -503,7 +511,11 @@ when the pipeline is idle.
 
 The two queue heads are offered to the data stage, the hit queue on lane 0 and
 the miss queue on lane 1. The miss head is offered only when its tile is
-resident, and a head stays stable until it is popped.
+resident, and a head stays stable until it is popped. A grant pushed into the
+empty hit queue is offered as the head in its push cycle, so the data stage
+issues its store read then, and it is stored only if the data stage does not
+take it. The grant has not passed the queue RAM, so the head check does not
+apply to it.
 
 Data is held in 8 single-port banks of 576-bit words (a 64-byte line and 8
 SECDED check bytes). Line ``l`` of a tile plane sits in bank ``l mod 8``.
