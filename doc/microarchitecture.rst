@@ -927,7 +927,10 @@ the order they leave the early test, so a quad that passed an older quad of
 its tile would reach the shader ahead of it. A refused read therefore stalls
 the younger groups of its tile, while groups of other tiles pass it as above.
 Letting the younger groups of the tile issue their reads while they wait,
-which would hide part of the stall, is not built.
+which would hide part of the stall, is not built. It would need a lock kept
+free for each parked group, because a younger group of the tile that takes
+the last locks of its pool cannot leave before the older group, which may be
+waiting for one of those locks.
 
 A quad whose depth line also holds other quad positions (1x and 2x on a D32F
 surface with its stencil plane) takes its depth and stencil locks together.
