@@ -393,22 +393,21 @@ module wz_dc_tb_stage
       end else if (peek_on) begin
         backlog.push_back(peek_desc);
       end
+      // Like HiZ's output queue, the backlog holds back the next descriptor while it is not empty
       peek_on = 1'b0;
       front_cache_peek_valid <= 1'b0;
-      if (gen_enable && chance(60)) begin
-        peek_desc = make_desc();
-        if (peek_desc.is_marker) begin
-          peek_on = 1'b1;
-        end else if (chance(5)) begin
+      if (gen_enable && backlog.size() == 0 && chance(60)) begin
+        if (chance(5)) begin
+          tile_id_t t;
+          t = pool[rand32()%pool.size()];
           front_cache_peek_valid <= 1'b1;
-          front_cache_peek       <= '{peek_desc.surface, peek_desc.tile_x, peek_desc.tile_y};
+          front_cache_peek       <= '{t.surface, t.tile_x, t.tile_y};
         end else begin
-          peek_on = 1'b1;
-          front_cache_peek_valid <= 1'b1;
-          front_cache_peek       <= '{peek_desc.surface, peek_desc.tile_x, peek_desc.tile_y};
-        end
-        if (peek_on) begin
+          peek_desc = make_desc();
+          peek_on   = 1'b1;
           packets_sent++;
+          front_cache_peek_valid <= !peek_desc.is_marker;
+          front_cache_peek       <= '{peek_desc.surface, peek_desc.tile_x, peek_desc.tile_y};
         end
       end
 
