@@ -1798,8 +1798,9 @@ module wz_dc_tb;
     if (single_inject != 0 && corrected_seen == 0) begin
       fail("no correction was counted");
     end
-    if (test_name == "smoke" && u_stage.min_hit_latency > 2) begin
-      fail($sformatf("hit latency through the tag stage is %0d cycles, above 2", u_stage.min_hit_latency));
+    // A direct offer is decided and offered as the head in the cycle it is accepted
+    if (test_name == "smoke" && u_stage.min_hit_latency > 0) begin
+      fail($sformatf("hit latency through the tag stage is %0d cycles, above 0", u_stage.min_hit_latency));
     end
     if (lines_checked == 0 || reads_checked == 0) begin
       fail("nothing was checked");
