@@ -200,21 +200,21 @@ module wz_mem_rd
   // voted at the AR port, so an upset in the address stage, the splitter or the AR
   // register never sends a burst to a wrong address. Each splitter step starts from the
   // voted copies, and a burst whose copies disagree is counted as corrected.
-  wz_mem_req_t [Copies-1:0]              addr_in_copies;
-  logic        [Copies-1:0]              addr_in_slots;
-  logic                                  addr_out_valid;
-  logic                                  addr_out_ready;
+  wz_mem_req_t [Copies-1:0]             addr_in_copies;
+  logic        [Copies-1:0]             addr_in_slots;
+  logic                                 addr_out_valid;
+  logic                                 addr_out_ready;
   /* verilator lint_off UNUSEDSIGNAL */  // object and first beat are used up by the address stage
-  wz_mem_req_t [Copies-1:0]              addr_out_req;
-  wz_mem_req_t                           addr_out_vote;
+  wz_mem_req_t [Copies-1:0]             addr_out_req;
+  wz_mem_req_t                          addr_out_vote;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [Copies-1:0]              addr_out_slot;
-  logic        [Copies-1:0][ADDR_W-1:0]  addr_out_addr;
-  logic        [Copies-1:0]              addr_out_half;
-  logic                                  addr_out_slot_vote;
-  logic        [  ADDR_W-1:0]            addr_out_addr_vote;
-  logic                                  addr_out_half_vote;
-  logic                                  addr_busy;
+  logic        [Copies-1:0]             addr_out_slot;
+  logic        [Copies-1:0][ADDR_W-1:0] addr_out_addr;
+  logic        [Copies-1:0]             addr_out_half;
+  logic                                 addr_out_slot_vote;
+  logic        [ADDR_W-1:0]             addr_out_addr_vote;
+  logic                                 addr_out_half_vote;
+  logic                                 addr_busy;
 
   assign addr_in_copies = {push_req, push_copy, push_req};
   assign addr_in_slots  = {Copies{push_slot}};
@@ -280,21 +280,20 @@ module wz_mem_rd
   // Burst splitter
   // ===========================================================================
 
-  logic                                split_valid_q;
-  logic [Copies-1:0][AXI_ID_W-1:0]     split_id_q;
-  logic [Copies-1:0][  ADDR_W-1:0]     split_addr_q;
-  logic [Copies-1:0][     BeatW:0]     split_left_q;
-  logic [  AXI_ID_W-1:0]               split_id;
-  logic [    ADDR_W-1:0]               split_addr;
-  logic [       BeatW:0]               split_left;
-  logic [     BeatW+1:0]               split_to_page;
-  logic [       BeatW:0]               split_len;
-  logic                                split_emit;
-  logic                                split_done;
-  logic                                ar_in_ready;
+  logic                              split_valid_q;
+  logic [  Copies-1:0][AXI_ID_W-1:0] split_id_q;
+  logic [  Copies-1:0][  ADDR_W-1:0] split_addr_q;
+  logic [  Copies-1:0][     BeatW:0] split_left_q;
+  logic [AXI_ID_W-1:0]               split_id;
+  logic [  ADDR_W-1:0]               split_addr;
+  logic [     BeatW:0]               split_left;
+  logic [   BeatW+1:0]               split_to_page;
+  logic [     BeatW:0]               split_len;
+  logic                              split_emit;
+  logic                              split_done;
+  logic                              ar_in_ready;
 
-  assign split_id   = (split_id_q[0] & split_id_q[1]) | (split_id_q[0] & split_id_q[2]) |
-      (split_id_q[1] & split_id_q[2]);
+  assign split_id = (split_id_q[0] & split_id_q[1]) | (split_id_q[0] & split_id_q[2]) | (split_id_q[1] & split_id_q[2]);
   assign split_addr = (split_addr_q[0] & split_addr_q[1]) | (split_addr_q[0] & split_addr_q[2]) |
       (split_addr_q[1] & split_addr_q[2]);
   assign split_left = (split_left_q[0] & split_left_q[1]) | (split_left_q[0] & split_left_q[2]) |
