@@ -844,8 +844,9 @@ module wz_tile_table_tb #(
     @(negedge clk);
     clear_valid = 1'b0;
     clear_cmd   = '0;
+    // The bound grows with the rectangle, because a whole large surface is cleared line by line
     waited = 0;
-    while (!clear_done && waited < 50000) begin
+    while (!clear_done && waited < 50000 + (x1 - x0 + 1) * (y1 - y0 + 1)) begin
       @(posedge clk);
       waited++;
     end
