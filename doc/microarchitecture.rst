@@ -517,6 +517,11 @@ and forward their own pending writes.
 Each cycle a bank accepts one read and one write. Reads and writes are
 arbitrated separately, each in fixed priority (late lanes, scrub, early
 lanes, fill, eviction) with an age limit of 15 cycles that bounds every wait.
+The fill and the write-back engine have two requesters each (``fill`` and
+``fill1``, ``evict`` and ``evict1``), which carry two consecutive lines and
+therefore always name two different banks. The second eviction read is
+granted only in a cycle that grants the first, so both lines return together
+and in order.
 A write enters the bank's write queue of 4 lines, and the lock is released
 when it enters. The queue is keyed by RAM word, so a second write to a
 queued word replaces the queued data, and a unit that changes owner while a
@@ -526,8 +531,12 @@ line directly when the queue is empty. A read of a word that waits in the
 queue, or that is written in the same cycle, returns the queued data with no
 ECC check, so it never starts a scrub. A write or a locked read of a line
 still cancels an older scrub of that line. A bank whose queue is full,
-counting the write in flight to it, takes no read and no write in that cycle,
-so the queue drains. The queue is part of the bank for the interlock, the
+counting the write in flight to it, refuses locked reads, because each of
+them leads to a write. It still takes reads without a lock and writes. A
+write to a full bank is granted only with no read beside it, so the bank
+drains a line in the cycle the write arrives and the write takes the drained
+slot. A read without a lock is taken in a cycle with no write waiting for
+that bank. The queue is part of the bank for the interlock, the
 scrub and the ECC, and the depth cache is idle only when every queue is
 empty.
 
@@ -600,8 +609,9 @@ Bank occupancy       100% (early draw),    15.5% reads,           75% (6 of 8)
 ===================  ====================  =====================  ======================
 
 The fill client has two write ports, ``fill`` and ``fill1``, which carry the
-two lines of one decoder transfer. A raw fill uses ``fill`` alone at one line
-per clock. Writes go to the bank write queues and reads win the bank, so the
+two lines of one decoder transfer or two lines of a raw or cleared plane. The
+write-back engine reads two lines per clock on ``evict`` and ``evict1``.
+Writes go to the bank write queues and reads win the bank, so the
 fill ports take bank cycles only in the cycles the early and late lanes leave.
 The early lanes alone with fills and eviction at full rate take all 8 bank
 cycles per clock. When an early draw overlaps the late tests of an earlier
@@ -615,11 +625,15 @@ tile is built from the clear value with no memory read. A raw tile is read
 through the memory interface with the miss entry's ID, and a 4:1 or 2:1 tile
 reads only its block, a quarter or a half of the depth plane. Read data arrives
 per beat with no ready, and a miss therefore requests only what the fill buffer
-can take. Raw lines go from the fill buffer to the banks directly, one line
-per cycle. A block is read from the fill buffer one beat per cycle into the
-decoder, which returns up to two lines per transfer. The first line of a
-transfer and the direct lines take turns at the ``fill`` port, and the second
-line goes to the ``fill1`` port, so a 4:1 block fills at two lines per cycle. Each 64-bit word of the fill buffer carries
+can take. The fill buffer is held in four RAMs, by the parity of the ring
+line and the half of the line, so two consecutive lines are read in one
+cycle, and the ring length is even. Raw and cleared lines go to the banks
+directly, two lines per cycle. A block is read from the fill buffer one beat
+per cycle into the decoder, which returns up to two lines per transfer. The
+two ports carry either the two lines of a decoder transfer or two direct
+lines, and the two sources take turns when both wait. A source whose first
+line has been granted keeps the ports until its second line is in. Each
+64-bit word of the fill buffer carries
 SECDED, corrected at the buffer read and counted in COUNTER 8. Each beat of
 a block is checked as it arrives against the block rules that one beat
 decides (``wz_codec_arrival``), and a block that fails is not sent to the
@@ -657,7 +671,7 @@ A tile is dirty when a dirty bit is set or the parity fails. A flush writes
 back the dirty tiles only. An eviction for a miss takes every idle tile,
 clean or dirty, through the write-back engine, so the exact range of every
 evicted tile reaches HiZ. The engine reads a clean tile's depth plane through
-the range tree at one line per cycle and sends nothing to the encoder, and the
+the range trees at two lines per cycle and sends nothing to the encoder, and the
 tile leaves once its range is out. The exception is a clean tile that holds no
 reference number, which would send no report and is dropped at once. Poisoned
 tiles, and the tiles that a fast clear, an
@@ -665,10 +679,18 @@ invalidating flush or a surface invalidate drops, leave without the engine. A
 parity failure is counted in COUNTER 14 when the write-back starts, and the
 job then carries every dirty bit set, so the tile is written whole.
 
-The write-back engine reads the tile's lines through the bank arbiter into an
-8-line buffer, which feeds the encoder one beat per cycle. The encoder does
-not yet take two lines per clock, so the engine keeps to one beat per cycle
-and its rate is half a line per clock. The write side takes each encoded tile
+The write-back engine reads two consecutive lines of a tile per cycle through
+the bank arbiter. The pair enters a buffer of 8 entries of two lines and
+leaves as one two-line transfer (``pair`` set) in every cycle the encoder is
+ready. An entry holds one line only when a plane has an odd line left or the
+arbiter granted the first read alone. Each line of a pair passes its own
+range tree, and the two results are joined in a stage of their own before
+the running minimum and maximum, so every stage holds one compare. The next
+tile is taken in the cycle the current one reads its last lines. The last two
+depth lines of a tile wait while the range of the tile before is still in the
+trees or not yet taken, so one finished range is held at most. Tiles of two
+or four depth lines are therefore paced by the range latency, about 8 cycles
+per tile, and not by the reads. The write side takes each encoded tile
 in order and walks it in segments. A tile that memory holds raw and that
 encodes raw again is walked line by line, each run of dirty lines is one
 write request, and the beats of clean lines are taken from the encoder and
@@ -676,7 +698,7 @@ dropped. Any other dirty tile is written whole, as one block for 4:1 and 2:1
 and as one request per plane for a raw tile. A clean tile keeps its tile
 state.
 The buffer holds each 64-bit word under SECDED (``wz_secded_words_enc`` and
-``wz_secded_words_dec``), and a single-bit error is corrected as the line
+``wz_secded_words_dec``), and a single-bit error is corrected as the entry
 leaves and counted in COUNTER 8. A tile with a bad line (uncorrectable bank
 error or an uncorrectable buffer word) is still encoded, its beats go out with
 no strobe set and it is poisoned. A buffer word poisons the tile as its line

@@ -203,10 +203,10 @@ module wz_tb_inject
   int unsigned                           map_free_addr;
   logic                                  missq_valid;
   logic                                  missq_pop;
-  logic        [         1:0]            fill_write;
-  logic        [         1:0]            fill_read;
-  int unsigned                           fill_waddr     [       2];
-  int unsigned                           fill_raddr     [       2];
+  logic        [         3:0]            fill_write;
+  logic        [         3:0]            fill_read;
+  int unsigned                           fill_waddr     [       4];
+  int unsigned                           fill_raddr     [       4];
 
   // Depth-cache write IDs, the only requests whose beats are flipped
   localparam int unsigned DepthIds = 32;
@@ -232,7 +232,8 @@ module wz_tb_inject
   assign missq_valid   = wz_tb_top.u_dut.u_depth_cache.u_queues.u_miss_queue.fifo_out_valid;
   assign missq_pop     = missq_valid && wz_tb_top.u_dut.u_depth_cache.u_queues.u_miss_queue.fifo_out_ready;
 
-  for (genvar h = 0; h < 2; h++) begin : g_fill_tap
+  // Fill-buffer RAM 2p+h holds half h of the ring lines of parity p
+  for (genvar h = 0; h < 4; h++) begin : g_fill_tap
     assign fill_write[h] = wz_tb_top.u_dut.u_depth_cache.u_miss.g_fb[h].u_fb.ram_write;
     assign fill_read[h]  = wz_tb_top.u_dut.u_depth_cache.u_miss.g_fb[h].u_fb.ram_read;
     assign fill_waddr[h] = 32'(wz_tb_top.u_dut.u_depth_cache.u_miss.g_fb[h].u_fb.ram_waddr);
@@ -366,8 +367,12 @@ module wz_tb_inject
   endtask
 
   task automatic flip_fill(input int unsigned half, input int unsigned addr, input logic [MaskW-1:0] mask);
-    if (half == 0) wz_tb_top.u_dut.u_depth_cache.u_miss.g_fb[0].u_fb.inject_error(addr, mask);
-    else wz_tb_top.u_dut.u_depth_cache.u_miss.g_fb[1].u_fb.inject_error(addr, mask);
+    case (half)
+      0: wz_tb_top.u_dut.u_depth_cache.u_miss.g_fb[0].u_fb.inject_error(addr, mask);
+      1: wz_tb_top.u_dut.u_depth_cache.u_miss.g_fb[1].u_fb.inject_error(addr, mask);
+      2: wz_tb_top.u_dut.u_depth_cache.u_miss.g_fb[2].u_fb.inject_error(addr, mask);
+      default: wz_tb_top.u_dut.u_depth_cache.u_miss.g_fb[3].u_fb.inject_error(addr, mask);
+    endcase
   endtask
 
   // Copy 0 of a voted draw-state entry; generate scopes cannot be indexed by a variable
@@ -614,7 +619,7 @@ module wz_tb_inject
           end
         end
         ArrayFillBuffer: begin
-          for (int h = 0; h < 2 && !done; h++) begin
+          for (int h = 0; h < 4 && !done; h++) begin
             if (fill_write[h]) begin
               bank = h;
               addr = fill_waddr[h];
@@ -624,7 +629,7 @@ module wz_tb_inject
           if (done) begin
             @(negedge clk);
             flip_fill(bank, addr, mask);
-            tb_note("inject", $sformatf("fill-buffer half %0d line %0d flipped after write", bank, addr));
+            tb_note("inject", $sformatf("fill-buffer RAM %0d row %0d flipped after write", bank, addr));
             while (!(fill_read[bank] && fill_raddr[bank] == addr)) @(negedge clk);
           end
         end

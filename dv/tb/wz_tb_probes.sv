@@ -305,7 +305,7 @@ module wz_tb_bank_probe
 
   initial begin
     client_name = '{"late_wr0", "late_wr1", "late_rd0", "late_rd1", "scrub", "early_wr0", "early_wr1",
-                    "early_rd0", "early_rd1", "fill", "evict", "fill1"};
+                    "early_rd0", "early_rd1", "fill", "evict", "fill1", "evict1"};
     grants      = '{default: '{default: 0}};
     cycles      = '{default: 0};
     ram_reads   = '{default: 0};

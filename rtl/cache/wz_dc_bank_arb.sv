@@ -7,7 +7,8 @@
 // priority, late lanes first, and one that has waited AGE_LIMIT cycles while eligible
 // outranks every one that has not. Two requests for one line always meet in the same
 // bank, so the interlock needs no same-cycle check, except for the second line of a
-// paired read, which is locked without being read.
+// paired read, which is locked without being read. The write-back engine's second read
+// is granted only beside its first, so its lines come back in order.
 module wz_dc_bank_arb
   import wz_pkg::*;
   import wz_dc_pkg::*;
@@ -190,12 +191,14 @@ module wz_dc_bank_arb
   logic [REQUESTERS-1:0]           urgent;
   logic [REQUESTERS-1:0][     2:0] bank_of;
 
-  // A bank whose queue is full takes no read, so that the queue drains in that cycle
+  // A bank whose queue is full refuses locked reads, since each of them leads to a write
   always_comb begin
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
       bank_of[r] = req_arb_req[r].addr.line[2:0];
-      urgent[r]  = (age_q[r] == AgeW'(AGE_LIMIT));
-      if (!out_of_reset_q || !req_arb_valid[r] || queue_full[bank_of[r]]) begin
+      urgent[r]  = (age_q[r] == AgeW'(AGE_LIMIT)) && (r != REQ_EVICT1);
+      if (!out_of_reset_q || !req_arb_valid[r]) begin
+        eligible[r] = 1'b0;
+      end else if (queue_full[bank_of[r]] && !req_arb_req[r].write && req_arb_req[r].lock) begin
         eligible[r] = 1'b0;
       end else if (req_arb_req[r].write) begin
         // Scrub writes never land on a line somebody holds
@@ -220,9 +223,13 @@ module wz_dc_bank_arb
   logic [DC_BANKS-1:0][REQ_W-1:0] rd_winner;
   logic [DC_BANKS-1:0]            wr_busy;
   logic [DC_BANKS-1:0][REQ_W-1:0] wr_winner;
+  logic [DC_BANKS-1:0]            rd_choice;
+  logic [DC_BANKS-1:0]            wr_choice;
+  logic                           evict_first_won;
 
+  // Per-bank choice. A full queue gives its bank to a waiting write, and the bank drains
+  // in the cycle that write arrives, because no read was granted beside it.
   always_comb begin
-    arb_req_grant = '0;
     for (int unsigned b = 0; b < DC_BANKS; b++) begin
       logic [REQUESTERS-1:0] rd_cand;
       logic [REQUESTERS-1:0] wr_cand;
@@ -234,8 +241,8 @@ module wz_dc_bank_arb
       end
       rd_urgent    = |(rd_cand & urgent);
       wr_urgent    = |(wr_cand & urgent);
-      rd_busy[b]   = |rd_cand;
-      wr_busy[b]   = |wr_cand;
+      wr_choice[b] = |wr_cand;
+      rd_choice[b] = (|rd_cand) && !(queue_full[b] && wr_choice[b]);
       rd_winner[b] = '0;
       wr_winner[b] = '0;
       for (int r = REQUESTERS - 1; r >= 0; r--) begin
@@ -246,6 +253,16 @@ module wz_dc_bank_arb
           wr_winner[b] = REQ_W'(r);
         end
       end
+    end
+  end
+
+  // The second write-back read goes only with the first
+  always_comb begin
+    evict_first_won = rd_choice[bank_of[REQ_EVICT]] && (rd_winner[bank_of[REQ_EVICT]] == REQ_W'(REQ_EVICT));
+    arb_req_grant   = '0;
+    for (int unsigned b = 0; b < DC_BANKS; b++) begin
+      rd_busy[b] = rd_choice[b] && ((rd_winner[b] != REQ_W'(REQ_EVICT1)) || evict_first_won);
+      wr_busy[b] = wr_choice[b];
       if (rd_busy[b]) begin
         arb_req_grant[rd_winner[b]] = 1'b1;
       end

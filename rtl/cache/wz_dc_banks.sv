@@ -174,6 +174,11 @@ module wz_dc_banks
         end
       end
 
+      // A full queue takes a write only when it drains, and the write takes the drained slot
+      if (&queue_valid_q) begin
+        free_index = drain_index;
+      end
+
       // The write arriving in this cycle is newer than anything queued
       if (wr_go && (wr_unit == rd_unit)) begin
         forward      = 1'b1;
@@ -378,7 +383,8 @@ module wz_dc_banks
     scrub_bank = '0;
     for (int b = DC_BANKS - 1; b >= 0; b--) begin
       scrub_cand[b] = valid_d_q[b] && single_d_q[b] && !double_d_q[b] && !info_d_q[b].lock &&
-          !info_d_q[b].cancel && !d_cut[b] && (info_d_q[b].requester != REQ_W'(REQ_EVICT));
+          !info_d_q[b].cancel && !d_cut[b] && (info_d_q[b].requester != REQ_W'(REQ_EVICT)) &&
+          (info_d_q[b].requester != REQ_W'(REQ_EVICT1));
       if (scrub_cand[b]) begin
         scrub_take = 1'b1;
         scrub_bank = 3'(b);

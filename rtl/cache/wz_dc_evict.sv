@@ -26,12 +26,12 @@ module wz_dc_evict
     input  dc_evict_job_t tags_evict_job,
     output logic          evict_tags_room,
 
-    // Line reads
-    output logic            evict_arb_valid,
-    output dc_bank_req_t    evict_arb_req,
-    input  logic            arb_evict_grant,
-    input  logic            banks_evict_rsp_valid,
-    input  wz_line_rd_rsp_t banks_evict_rsp,
+    // Line reads, two consecutive lines per cycle
+    output logic            [CODEC_LINES-1:0] evict_arb_valid,
+    output dc_bank_req_t    [CODEC_LINES-1:0] evict_arb_req,
+    input  logic            [CODEC_LINES-1:0] arb_evict_grant,
+    input  logic            [CODEC_LINES-1:0] banks_evict_rsp_valid,
+    input  wz_line_rd_rsp_t [CODEC_LINES-1:0] banks_evict_rsp,
 
     // Encoder
     output logic               evict_codec_enc_valid,
@@ -111,9 +111,13 @@ module wz_dc_evict
     WR_SKIP = 3'd4
   } write_state_e;
 
+  // Line 0 leads the entry, so its data sits in the top bits
   typedef struct packed {
     logic [LINE_W-1:0]        data;
     logic [LINE_CHECK_W-1:0]  check;
+    logic [LINE_W-1:0]        data1;
+    logic [LINE_CHECK_W-1:0]  check1;
+    logic                     pair;
     logic                     bad;
     logic                     last;
     logic [CACHE_ENTRY_W-1:0] entry;
@@ -204,6 +208,8 @@ module wz_dc_evict
   // Read engine
   // ===========================================================================
 
+  // Two consecutive lines are read per cycle, and they sit in different banks. The arbiter
+  // grants the second read only beside the first, so the pair returns in one cycle.
   logic                                     eng_active_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the write side takes the dirty bits from its own queue
   dc_evict_job_t                            eng_job_q;
@@ -222,8 +228,12 @@ module wz_dc_evict
   logic          [$clog2(LINE_DEPTH+1)-1:0] line_count;
   logic                                     line_room;
   logic                                     read_ok;
+  logic                                     read_two;
   logic                                     read_grant;
+  logic                                     read_pair;
+  logic                                     read_last_one;
   logic                                     read_last;
+  logic                                     read_tile_end;
   logic                                     line_pop;
   logic                                     report_hold;
   logic                                     range_last_inflight_q;
@@ -232,24 +242,33 @@ module wz_dc_evict
   assign eng_clean = eng_job_q.dirty == '0;
   assign eng_tile_has_stencil = has_stencil_plane(eng_job_q.tile.format) && !eng_clean;
   assign eng_lines = plane_lines(eng_job_q.tile.format, eng_job_q.tile.samples_log2, eng_stencil_q);
-  assign job_pop = !eng_active_q && job_valid && tile_room;
   assign job_clean = job.dirty == '0;
 
-  // Reads are issued only with room for every line in flight. The last depth line of a
-  // tile also waits for the range register, so one finished range is held at most.
-  assign read_last = (eng_line_q == eng_lines - 6'd1);
-  assign report_hold = read_last && !eng_stencil_q && (range_last_inflight_q || evict_report_valid || clean_pending_q);
+  // Reads are issued only with room for every entry in flight. The last two depth lines of
+  // a tile also wait for the range register, so one finished range is held at most.
+  assign read_last_one = (eng_line_q == eng_lines - 6'd1);
+  assign report_hold = !eng_stencil_q && (eng_line_q + 6'd2 >= eng_lines) &&
+      (range_last_inflight_q || evict_report_valid || clean_pending_q);
   assign read_ok = eng_active_q && ((32'(line_count) + 32'(inflight_q)) < (LINE_DEPTH - 1)) && !report_hold;
-  assign read_grant = read_ok && arb_evict_grant;
+  assign read_two = read_ok && !read_last_one;
+  assign read_grant = read_ok && arb_evict_grant[0];
+  assign read_pair = read_grant && read_two && arb_evict_grant[1];
+  assign read_last = read_grant && (read_pair ? (eng_line_q + 6'd2 == eng_lines) : read_last_one);
+  assign read_tile_end = read_last && (eng_stencil_q || !eng_tile_has_stencil);
 
-  assign evict_arb_valid = read_ok;
-  assign evict_arb_req.write = 1'b0;
-  assign evict_arb_req.addr.cache_entry = eng_job_q.tile.entry;
-  assign evict_arb_req.addr.stencil_plane = eng_stencil_q;
-  assign evict_arb_req.addr.line = LINE_IN_TILE_W'(eng_line_q);
-  assign evict_arb_req.lock = 1'b0;
-  assign evict_arb_req.unlock = 1'b0;
-  assign evict_arb_req.data = '0;
+  // The next tile is taken in the cycle the current one reads its last lines
+  assign job_pop = (!eng_active_q || read_tile_end) && job_valid && tile_room;
+
+  for (genvar k = 0; k < CODEC_LINES; k++) begin : g_read
+    assign evict_arb_valid[k] = (k == 0) ? read_ok : read_two;
+    assign evict_arb_req[k].write = 1'b0;
+    assign evict_arb_req[k].addr.cache_entry = eng_job_q.tile.entry;
+    assign evict_arb_req[k].addr.stencil_plane = eng_stencil_q;
+    assign evict_arb_req[k].addr.line = LINE_IN_TILE_W'(eng_line_q + 6'(k));
+    assign evict_arb_req[k].lock = 1'b0;
+    assign evict_arb_req[k].unlock = 1'b0;
+    assign evict_arb_req[k].data = '0;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -265,7 +284,7 @@ module wz_dc_evict
         eng_line_q    <= '0;
       end else if (read_grant) begin
         if (!read_last) begin
-          eng_line_q <= eng_line_q + 1'b1;
+          eng_line_q <= eng_line_q + (read_pair ? 6'd2 : 6'd1);
         end else if (!eng_stencil_q && eng_tile_has_stencil) begin
           eng_stencil_q <= 1'b1;
           eng_line_q    <= '0;
@@ -281,6 +300,7 @@ module wz_dc_evict
   // ===========================================================================
 
   typedef struct packed {
+    logic                     pair;
     logic                     plane_last;
     logic                     tile_last;
     logic                     stencil;
@@ -294,9 +314,13 @@ module wz_dc_evict
   line_tag_t [DC_RD_LAT-1:0] pipe_q;
   line_tag_t                 pipe_in;
   line_tag_t                 pipe_out;
+  logic                      rsp_valid;
+  logic                      rsp_pair;
+  logic                      rsp_bad;
 
+  assign pipe_in.pair              = read_pair;
   assign pipe_in.plane_last        = read_last;
-  assign pipe_in.tile_last         = read_last && (eng_stencil_q || !eng_tile_has_stencil);
+  assign pipe_in.tile_last         = read_tile_end;
   assign pipe_in.stencil           = eng_stencil_q;
   assign pipe_in.clean             = eng_clean;
   assign pipe_in.raw_in_memory     = eng_job_q.raw_in_memory;
@@ -307,18 +331,22 @@ module wz_dc_evict
   assign pipe_in.tile.compress_en  = front_all_surface[eng_job_q.tile.surface].compress_en;
   assign pipe_out                  = pipe_q[DC_RD_LAT-1];
 
+  assign rsp_valid                 = banks_evict_rsp_valid[0];
+  assign rsp_pair                  = rsp_valid && pipe_out.pair && banks_evict_rsp_valid[1];
+  assign rsp_bad                   = banks_evict_rsp[0].poisoned || (rsp_pair && banks_evict_rsp[1].poisoned);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inflight_q <= '0;
       pipe_q     <= '0;
     end else begin
-      inflight_q <= inflight_q + 3'(read_grant) - 3'(banks_evict_rsp_valid);
+      inflight_q <= inflight_q + 3'(read_grant) - 3'(rsp_valid);
       pipe_q     <= {pipe_q[DC_RD_LAT-2:0], pipe_in};
     end
   end
 
   // A dropped tile's units are free once its last line is out of the banks
-  assign evict_tags_units_free_valid = banks_evict_rsp_valid && pipe_out.tile_last && pipe_out.drop;
+  assign evict_tags_units_free_valid = rsp_valid && pipe_out.tile_last && pipe_out.drop;
   assign evict_tags_units_free_entry = pipe_out.entry;
 
   // ===========================================================================
@@ -334,42 +362,76 @@ module wz_dc_evict
     logic [CACHE_ENTRY_W-1:0] entry;
   } range_tag_t;
 
-  range_tag_t                   tree_in_tag;
-  range_tag_t                   tree_out_tag;
-  logic                         tree_out_valid;
-  logic       [DEPTH_KEY_W-1:0] tree_out_min;
-  logic       [DEPTH_KEY_W-1:0] tree_out_max;
-  logic       [DEPTH_KEY_W-1:0] acc_min_q;
-  logic       [DEPTH_KEY_W-1:0] acc_max_q;
-  logic                         acc_started_q;
-  logic                         acc_bad_q;
-  logic       [            2:0] tree_busy_q;
+  range_tag_t                                    tree_in_tag;
+  range_tag_t                                    tree_out_tag;
+  logic       [CODEC_LINES-1:0]                  tree_in_valid;
+  logic       [CODEC_LINES-1:0]                  tree_out_valid;
+  logic       [CODEC_LINES-1:0][DEPTH_KEY_W-1:0] tree_out_min;
+  logic       [CODEC_LINES-1:0][DEPTH_KEY_W-1:0] tree_out_max;
+  logic                                          join_valid_q;
+  range_tag_t                                    join_tag_q;
+  logic       [DEPTH_KEY_W-1:0]                  join_min_q;
+  logic       [DEPTH_KEY_W-1:0]                  join_max_q;
+  logic       [DEPTH_KEY_W-1:0]                  acc_min_q;
+  logic       [DEPTH_KEY_W-1:0]                  acc_max_q;
+  logic                                          acc_started_q;
+  logic                                          acc_bad_q;
+  logic       [            2:0]                  tree_busy_q;
 
   assign tree_in_tag.plane_last    = pipe_out.plane_last;
-  assign tree_in_tag.bad           = banks_evict_rsp.poisoned;
+  assign tree_in_tag.bad           = rsp_bad;
   assign tree_in_tag.entry         = pipe_out.entry;
   assign tree_in_tag.clean         = pipe_out.clean;
   assign tree_in_tag.drop          = pipe_out.drop;
   assign tree_in_tag.raw_in_memory = pipe_out.raw_in_memory;
+  assign tree_in_valid[0]          = rsp_valid && !pipe_out.stencil;
+  assign tree_in_valid[1]          = rsp_pair && !pipe_out.stencil;
 
-  wz_dc_range_tree #(
-      .PAYLOAD_W($bits(range_tag_t))
-  ) u_range_tree (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .tree_in_valid   (banks_evict_rsp_valid && !pipe_out.stencil),
-      .tree_in_format  (pipe_out.tile.format),
-      .tree_in_line    (banks_evict_rsp.data),
-      .tree_in_payload (tree_in_tag),
-      .tree_out_valid  (tree_out_valid),
-      .tree_out_min    (tree_out_min),
-      .tree_out_max    (tree_out_max),
-      .tree_out_payload(tree_out_tag)
-  );
+  for (genvar k = 0; k < CODEC_LINES; k++) begin : g_tree
+    /* verilator lint_off UNUSEDSIGNAL */  // the second tree's tag rides with the first
+    range_tag_t tag_out;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    wz_dc_range_tree #(
+        .PAYLOAD_W($bits(range_tag_t))
+    ) u_range_tree (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .tree_in_valid   (tree_in_valid[k]),
+        .tree_in_format  (pipe_out.tile.format),
+        .tree_in_line    (banks_evict_rsp[k].data),
+        .tree_in_payload (tree_in_tag),
+        .tree_out_valid  (tree_out_valid[k]),
+        .tree_out_min    (tree_out_min[k]),
+        .tree_out_max    (tree_out_max[k]),
+        .tree_out_payload(tag_out)
+    );
+
+    if (k == 0) begin : g_tag
+      assign tree_out_tag = tag_out;
+    end
+  end
+
+  // Both lines of a pair are joined in a stage of their own, ahead of the running range
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      join_valid_q <= 1'b0;
+    end else begin
+      join_valid_q <= tree_out_valid[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tree_out_valid[0]) begin
+      join_tag_q <= tree_out_tag;
+      join_min_q <= tree_out_valid[1] ? key_min(tree_out_min[0], tree_out_min[1]) : tree_out_min[0];
+      join_max_q <= tree_out_valid[1] ? key_max(tree_out_max[0], tree_out_max[1]) : tree_out_max[0];
+    end
+  end
 
   logic report_load;
 
-  assign report_load = tree_out_valid && tree_out_tag.plane_last && !acc_bad_q && !tree_out_tag.bad;
+  assign report_load = join_valid_q && join_tag_q.plane_last && !acc_bad_q && !join_tag_q.bad;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -379,29 +441,29 @@ module wz_dc_evict
       tree_busy_q           <= '0;
       range_last_inflight_q <= 1'b0;
     end else begin
-      if (read_grant && read_last && !eng_stencil_q) begin
+      if (read_last && !eng_stencil_q) begin
         range_last_inflight_q <= 1'b1;
-      end else if (tree_out_valid && tree_out_tag.plane_last) begin
+      end else if (join_valid_q && join_tag_q.plane_last) begin
         range_last_inflight_q <= 1'b0;
       end
-      tree_busy_q <= tree_busy_q + 3'(banks_evict_rsp_valid && !pipe_out.stencil) - 3'(tree_out_valid);
-      if (tree_out_valid) begin
-        acc_started_q <= !tree_out_tag.plane_last;
-        acc_bad_q     <= !tree_out_tag.plane_last && (acc_bad_q || tree_out_tag.bad);
+      tree_busy_q <= tree_busy_q + 3'(tree_in_valid[0]) - 3'(join_valid_q);
+      if (join_valid_q) begin
+        acc_started_q <= !join_tag_q.plane_last;
+        acc_bad_q     <= !join_tag_q.plane_last && (acc_bad_q || join_tag_q.bad);
       end
       evict_report_valid <= report_load;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (tree_out_valid) begin
-      acc_min_q <= acc_started_q ? key_min(acc_min_q, tree_out_min) : tree_out_min;
-      acc_max_q <= acc_started_q ? key_max(acc_max_q, tree_out_max) : tree_out_max;
+    if (join_valid_q) begin
+      acc_min_q <= acc_started_q ? key_min(acc_min_q, join_min_q) : join_min_q;
+      acc_max_q <= acc_started_q ? key_max(acc_max_q, join_max_q) : join_max_q;
     end
     if (report_load) begin
-      evict_report_entry <= tree_out_tag.entry;
-      evict_report_min   <= acc_started_q ? key_min(acc_min_q, tree_out_min) : tree_out_min;
-      evict_report_max   <= acc_started_q ? key_max(acc_max_q, tree_out_max) : tree_out_max;
+      evict_report_entry <= join_tag_q.entry;
+      evict_report_min   <= acc_started_q ? key_min(acc_min_q, join_min_q) : join_min_q;
+      evict_report_max   <= acc_started_q ? key_max(acc_max_q, join_max_q) : join_max_q;
     end
   end
 
@@ -409,23 +471,27 @@ module wz_dc_evict
   // Line buffer and encoder input
   // ===========================================================================
 
-  wb_line_t                               line_in;
-  wb_line_t                               line_out;
-  logic                                   line_out_valid;
-  logic        [              LINE_W-1:0] line_fixed;
-  logic        [          LINE_WORDS-1:0] line_single;
-  logic        [          LINE_WORDS-1:0] line_double;
-  logic                                   line_word_bad;
-  tile_flags_t                            feed_flags_q;
-  tile_flags_t                            feed_flags;
-  logic                                   flags_room;
-  logic                                   flags_valid;
-  tile_flags_t                            flags;
-  logic                                   flags_pop;
-  logic        [$clog2(TILE_DEPTH+1)-1:0] flags_count;
+  // One entry holds the lines of one read cycle, and leaves as one encoder transfer
+  wb_line_t                                               line_in;
+  wb_line_t                                               line_out;
+  logic                                                   line_out_valid;
+  logic        [         CODEC_LINES-1:0][    LINE_W-1:0] line_fixed;
+  logic        [         CODEC_LINES-1:0][LINE_WORDS-1:0] line_single;
+  logic        [         CODEC_LINES-1:0][LINE_WORDS-1:0] line_double;
+  logic                                                   line_word_bad;
+  logic                                                   line_corrected;
+  tile_flags_t                                            feed_flags_q;
+  tile_flags_t                                            feed_flags;
+  logic                                                   flags_room;
+  logic                                                   flags_valid;
+  tile_flags_t                                            flags;
+  logic                                                   flags_pop;
+  logic        [$clog2(TILE_DEPTH+1)-1:0]                 flags_count;
 
-  assign line_in.data  = banks_evict_rsp.data;
-  assign line_in.bad   = banks_evict_rsp.poisoned;
+  assign line_in.data  = banks_evict_rsp[0].data;
+  assign line_in.data1 = banks_evict_rsp[1].data;
+  assign line_in.pair  = rsp_pair;
+  assign line_in.bad   = rsp_bad;
   assign line_in.last  = pipe_out.tile_last;
   assign line_in.entry = pipe_out.entry;
   assign line_in.tile  = pipe_out.tile;
@@ -434,8 +500,16 @@ module wz_dc_evict
       .WORDS (LINE_WORDS),
       .WORD_W(64)
   ) u_line_enc (
-      .enc_data (banks_evict_rsp.data),
+      .enc_data (banks_evict_rsp[0].data),
       .enc_check(line_in.check)
+  );
+
+  wz_secded_words_enc #(
+      .WORDS (LINE_WORDS),
+      .WORD_W(64)
+  ) u_line_enc1 (
+      .enc_data (banks_evict_rsp[1].data),
+      .enc_check(line_in.check1)
   );
 
   wz_fifo_ram #(
@@ -444,7 +518,7 @@ module wz_dc_evict
   ) u_line_fifo (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (banks_evict_rsp_valid && !pipe_out.clean),
+      .fifo_in_valid (rsp_valid && !pipe_out.clean),
       .fifo_in_ready (line_room),
       .fifo_in_data  (line_in),
       .fifo_out_valid(line_out_valid),
@@ -459,17 +533,30 @@ module wz_dc_evict
   ) u_line_dec (
       .dec_data      (line_out.data),
       .dec_check     (line_out.check),
-      .dec_data_fixed(line_fixed),
-      .dec_single    (line_single),
-      .dec_double    (line_double)
+      .dec_data_fixed(line_fixed[0]),
+      .dec_single    (line_single[0]),
+      .dec_double    (line_double[0])
   );
 
-  assign line_word_bad              = |line_double;
+  wz_secded_words_dec #(
+      .WORDS (LINE_WORDS),
+      .WORD_W(64)
+  ) u_line_dec1 (
+      .dec_data      (line_out.data1),
+      .dec_check     (line_out.check1),
+      .dec_data_fixed(line_fixed[1]),
+      .dec_single    (line_single[1]),
+      .dec_double    (line_double[1])
+  );
+
+  // The second line's checks count only when the entry holds a pair
+  assign line_word_bad              = (|line_double[0]) || (line_out.pair && (|line_double[1]));
+  assign line_corrected             = (|line_single[0]) || (line_out.pair && (|line_single[1]));
 
   assign evict_codec_enc_valid      = line_out_valid;
   assign evict_codec_enc_tile       = line_out.tile;
-  assign evict_codec_enc_lines.data = {LINE_W'(0), line_fixed};
-  assign evict_codec_enc_lines.pair = 1'b0;
+  assign evict_codec_enc_lines.data = {line_out.pair ? line_fixed[1] : LINE_W'(0), line_fixed[0]};
+  assign evict_codec_enc_lines.pair = line_out.pair;
   assign evict_codec_enc_lines.last = line_out.last;
   assign line_pop                   = line_out_valid && codec_evict_enc_ready;
 
@@ -487,12 +574,12 @@ module wz_dc_evict
     end
   end
 
-  // Corrected lines, counted once as they leave
+  // Corrected entries, counted once as they leave
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evict_ctrl_ecc_corrected <= 1'b0;
     end else begin
-      evict_ctrl_ecc_corrected <= line_pop && (|line_single) && !line_word_bad;
+      evict_ctrl_ecc_corrected <= line_pop && line_corrected && !line_word_bad;
     end
   end
 
@@ -511,7 +598,7 @@ module wz_dc_evict
       .fifo_count    (flags_count)
   );
 
-  assign evict_chk_overflow = (banks_evict_rsp_valid && !pipe_out.clean && !line_room) || (line_pop && line_out.last && !flags_room);
+  assign evict_chk_overflow = (rsp_valid && !pipe_out.clean && !line_room) || (line_pop && line_out.last && !flags_room);
 
   // ===========================================================================
   // Write side
@@ -845,11 +932,11 @@ module wz_dc_evict
       clean_drop_q    <= 1'b0;
       clean_raw_q     <= 1'b0;
       clean_entry_q   <= '0;
-    end else if (tree_out_valid && tree_out_tag.plane_last && tree_out_tag.clean) begin
+    end else if (join_valid_q && join_tag_q.plane_last && join_tag_q.clean) begin
       clean_pending_q <= 1'b1;
-      clean_drop_q    <= tree_out_tag.drop;
-      clean_raw_q     <= tree_out_tag.raw_in_memory;
-      clean_entry_q   <= tree_out_tag.entry;
+      clean_drop_q    <= join_tag_q.drop;
+      clean_raw_q     <= join_tag_q.raw_in_memory;
+      clean_entry_q   <= join_tag_q.entry;
     end else if (clean_done_offer && tags_evict_done_ready) begin
       clean_pending_q <= 1'b0;
     end

@@ -470,38 +470,51 @@ module wz_dc_miss
     assign beat_word[w*FbCodeW+:FbCodeW] = {check, beat_q.data[w*64+:64]};
   end
 
-  // Even and odd halves of a line in separate RAMs
-  logic [    1:0]                      fb_read;
-  logic [FbW-1:0]                      fb_raddr;
-  logic [    1:0][     HalfW-1:0]      fb_rdata;
-  logic [    1:0][AXI_DATA_W-1:0]      fb_fixed;
-  logic [    1:0][   FbWords-1:0]      fb_single;
-  logic [    1:0][   FbWords-1:0]      fb_double;
+  // Four RAMs, by the parity of the ring line and the half of the line (RAM 2p+h), so
+  // that two consecutive lines are read in one cycle. The ring length is even.
+  localparam int unsigned FbRows = FbLines / 2;
+  localparam int unsigned FbRowW = $clog2(FbRows);
 
-  for (genvar h = 0; h < 2; h++) begin : g_fb
+  if (FbLines % 2 != 0) begin : g_fb_error
+    $error("wz_dc_miss: fill buffer of %0d lines is not even", FbLines);
+  end
+
+  logic [    3:0]                      fb_read;
+  logic [FbW-1:0]                      fb_raddr;
+  logic [FbW-1:0]                      fb_raddr_next;
+  logic [    3:0][     HalfW-1:0]      fb_rdata;
+  logic [    3:0][AXI_DATA_W-1:0]      fb_ram_fixed;
+  logic [    3:0][   FbWords-1:0]      fb_ram_single;
+  logic [    3:0][   FbWords-1:0]      fb_ram_double;
+
+  for (genvar k = 0; k < 4; k++) begin : g_fb
+    logic [FbRowW-1:0] raddr;
+
     for (genvar w = 0; w < FbWords; w++) begin : g_dec
       wz_secded_dec #(
           .DATA_W(64)
       ) u_dec (
-          .dec_data      (fb_rdata[h][w*FbCodeW+:64]),
-          .dec_check     (fb_rdata[h][w*FbCodeW+64+:FbCheckW]),
-          .dec_data_fixed(fb_fixed[h][w*64+:64]),
-          .dec_single    (fb_single[h][w]),
-          .dec_double    (fb_double[h][w])
+          .dec_data      (fb_rdata[k][w*FbCodeW+:64]),
+          .dec_check     (fb_rdata[k][w*FbCodeW+64+:FbCheckW]),
+          .dec_data_fixed(fb_ram_fixed[k][w*64+:64]),
+          .dec_single    (fb_ram_single[k][w]),
+          .dec_double    (fb_ram_double[k][w])
       );
     end
 
+    assign raddr = FbRowW'(((k / 2) == int'(fb_raddr[0])) ? (fb_raddr >> 1) : (fb_raddr_next >> 1));
+
     wz_ram_1r1w #(
-        .DEPTH(FbLines),
+        .DEPTH(FbRows),
         .WIDTH(HalfW)
     ) u_fb (
         .clk      (clk),
-        .ram_write(beat_valid_q && (beat_in_plane[0] == 1'(h))),
-        .ram_waddr(beat_line),
+        .ram_write(beat_valid_q && (beat_line[0] == 1'(k / 2)) && (beat_in_plane[0] == 1'(k % 2))),
+        .ram_waddr(FbRowW'(beat_line >> 1)),
         .ram_wdata(beat_word),
-        .ram_read (fb_read[h]),
-        .ram_raddr(fb_raddr),
-        .ram_rdata(fb_rdata[h])
+        .ram_read (fb_read[k]),
+        .ram_raddr(raddr),
+        .ram_rdata(fb_rdata[k])
     );
   end
 
@@ -533,9 +546,12 @@ module wz_dc_miss
   // Fill writer
   // ===========================================================================
 
+  // A raw or cleared plane moves two lines per entry, the second one line above the first
   typedef struct packed {
     wz_line_addr_t     addr;
     logic [LINE_W-1:0] data;
+    logic [LINE_W-1:0] data1;
+    logic              pair;
     logic              bad;
     logic              last;
     logic              drain;
@@ -552,6 +568,8 @@ module wz_dc_miss
   logic                   job_start_drain;
   logic                   job_start_clear;
   logic                   job_step;
+  logic                   job_two;
+  logic                   job_step_end;
   logic                   job_feed;
   logic                   job_plane_end;
   logic                   job_end;
@@ -568,6 +586,13 @@ module wz_dc_miss
   fill_line_t             stage_q;
   fill_line_t             stage_line;
   logic                   stage_fb_q;
+  logic                   stage_parity_q;
+  logic [1:0][AXI_DATA_W-1:0] fb_first;
+  logic [1:0][AXI_DATA_W-1:0] fb_second;
+  logic                   fb_first_bad;
+  logic                   fb_second_bad;
+  logic                   fb_first_single;
+  logic                   fb_second_single;
   logic       [      1:0] credit;
   logic       [      1:0] feed_credit;
   logic                   order_room;
@@ -588,7 +613,9 @@ module wz_dc_miss
   assign job_step = job_active_q && !job_comp_q && (credit < 2'd2);
   assign job_feed = job_active_q && job_comp_q && (feed_credit < 2'd2);
   assign job_plane_end = (job_line_q == job_lines - 6'd1);
-  assign job_end = (job_feed && job_plane_end) || (job_step && job_plane_end && (job_drain_q || job_stencil_q ||
+  assign job_two = !job_comp_q && !job_plane_end;
+  assign job_step_end = job_two ? (job_line_q + 6'd2 == job_lines) : job_plane_end;
+  assign job_end = (job_feed && job_plane_end) || (job_step && job_step_end && (job_drain_q || job_stencil_q ||
       !has_stencil_plane(
       job_tile.format
   )));
@@ -618,10 +645,12 @@ module wz_dc_miss
         job_line_q    <= '0;
       end else if (job_end) begin
         job_active_q <= 1'b0;
-      end else if (job_step && job_plane_end) begin
+      end else if (job_step && job_step_end) begin
         job_stencil_q <= 1'b1;
         job_line_q    <= '0;
-      end else if (job_step || job_feed) begin
+      end else if (job_step) begin
+        job_line_q <= job_line_q + (job_two ? 6'd2 : 6'd1);
+      end else if (job_feed) begin
         job_line_q <= job_line_q + 1'b1;
       end
     end
@@ -632,7 +661,16 @@ module wz_dc_miss
       job_stencil_q ? m_stencil_base_q[job_miss_q] : m_base_q[job_miss_q],
       job_comp_q ? 7'(job_line_q[5:1]) : 7'(job_line_q)
   );
-  assign fb_read = {2{(job_step && job_drain_q) || job_feed}};
+  assign fb_raddr_next = fb_add(
+      job_stencil_q ? m_stencil_base_q[job_miss_q] : m_base_q[job_miss_q], 7'(job_line_q) | 7'd1
+  );
+
+  // A drain reads both halves of its lines, and a feed both halves of one line
+  always_comb begin
+    for (int unsigned k = 0; k < 4; k++) begin
+      fb_read[k] = ((job_step && job_drain_q) || job_feed) && (((k / 2) == 32'(fb_raddr[0])) || (job_step && job_two));
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -653,19 +691,36 @@ module wz_dc_miss
           front_all_surface[job_tile.surface].clear_depth,
           front_all_surface[job_tile.surface].clear_stencil
       );
+      stage_q.data1 <= clear_line(
+          job_tile.format,
+          job_stencil_q,
+          front_all_surface[job_tile.surface].clear_depth,
+          front_all_surface[job_tile.surface].clear_stencil
+      );
+      stage_q.pair <= job_two;
       stage_q.bad <= 1'b0;
-      stage_q.last <= job_drain_q ? job_plane_end : job_end;
+      stage_q.last <= job_drain_q ? job_step_end : job_end;
       stage_q.drain <= job_drain_q;
       stage_q.miss <= job_miss_q;
       stage_fb_q <= job_drain_q;
+      stage_parity_q <= fb_raddr[0];
     end
   end
+
+  // Buffer lines in ring order: the first from the RAMs of its parity, the second from the others
+  assign fb_first         = stage_parity_q ? fb_ram_fixed[3:2] : fb_ram_fixed[1:0];
+  assign fb_second        = stage_parity_q ? fb_ram_fixed[1:0] : fb_ram_fixed[3:2];
+  assign fb_first_bad     = stage_parity_q ? |fb_ram_double[3:2] : |fb_ram_double[1:0];
+  assign fb_second_bad    = stage_parity_q ? |fb_ram_double[1:0] : |fb_ram_double[3:2];
+  assign fb_first_single  = stage_parity_q ? |fb_ram_single[3:2] : |fb_ram_single[1:0];
+  assign fb_second_single = stage_parity_q ? |fb_ram_single[1:0] : |fb_ram_single[3:2];
 
   always_comb begin
     stage_line = stage_q;
     if (stage_fb_q) begin
-      stage_line.data = {fb_fixed[1], fb_fixed[0]};
-      stage_line.bad  = |fb_double;
+      stage_line.data  = {fb_first[1], fb_first[0]};
+      stage_line.data1 = {fb_second[1], fb_second[0]};
+      stage_line.bad   = fb_first_bad || (stage_q.pair && fb_second_bad);
     end
   end
 
@@ -696,6 +751,7 @@ module wz_dc_miss
 
   logic                              feed_stage_valid_q;
   logic                              feed_stage_high_q;
+  logic                              feed_stage_parity_q;
   logic                              feed_stage_last_q;
   logic       [           MissW-1:0] feed_stage_miss_q;
   feed_beat_t                        feed_in;
@@ -725,15 +781,19 @@ module wz_dc_miss
   always_ff @(posedge clk) begin
     if (job_feed) begin
       feed_stage_high_q <= job_line_q[0];
+      feed_stage_parity_q <= fb_raddr[0];
       feed_stage_last_q <= job_plane_end;
       feed_stage_miss_q <= job_miss_q;
     end
   end
 
-  assign feed_in.data = fb_fixed[feed_stage_high_q];
+  logic [1:0] feed_ram;
+
+  assign feed_ram     = {feed_stage_parity_q, feed_stage_high_q};
+  assign feed_in.data = fb_ram_fixed[feed_ram];
   assign feed_in.last = feed_stage_last_q;
   assign feed_in.miss = feed_stage_miss_q;
-  assign feed_bad     = |fb_double[feed_stage_high_q];
+  assign feed_bad     = |fb_ram_double[feed_ram];
 
   wz_fifo #(
       .WIDTH($bits(feed_beat_t)),
@@ -779,8 +839,8 @@ module wz_dc_miss
     if (!rst_n) begin
       miss_ctrl_ecc_corrected <= 1'b0;
     end else begin
-      miss_ctrl_ecc_corrected <= (stage_valid_q && stage_fb_q && (|fb_single) && !(|fb_double)) ||
-          (feed_stage_valid_q && (|fb_single[feed_stage_high_q]) && !(|fb_double[feed_stage_high_q]));
+      miss_ctrl_ecc_corrected <= (stage_valid_q && stage_fb_q && (fb_first_single || (stage_q.pair && fb_second_single)) &&
+          !stage_line.bad) || (feed_stage_valid_q && (|fb_ram_single[feed_ram]) && !(|fb_ram_double[feed_ram]));
     end
   end
 
@@ -881,52 +941,66 @@ module wz_dc_miss
   // Bank write ports
   // ===========================================================================
 
-  // The first port carries decoded line 0 and direct lines, which take turns when both
-  // wait. The second carries decoded line 1. The two lines of a transfer are granted
-  // apart, and the transfer leaves once both are in.
+  // The two ports carry the two lines of either a decoder transfer or a direct entry, and
+  // the two sources take turns when both wait. The lines of one transfer are granted
+  // apart, and its source keeps the ports until both are in.
   logic prefer_dec_q;
   logic sel_dec;
-  logic dline_sent_q   [CODEC_LINES];
-  logic dline_want     [CODEC_LINES];
-  logic dline_line_in  [CODEC_LINES];
+  logic dline_sent_q [CODEC_LINES];
+  logic dline_want   [CODEC_LINES];
+  logic dline_line_in[CODEC_LINES];
+  logic out_sent_q   [CODEC_LINES];
+  logic out_want     [CODEC_LINES];
+  logic out_line_in  [CODEC_LINES];
+  logic out_started;
+  logic dline_started;
 
   assign dline_want[0]    = dline_valid && !dline_sent_q[0];
   assign dline_want[1]    = dline_valid && dline.pair && !dline_sent_q[1];
-  assign sel_dec          = dline_want[0] && (!out_valid || prefer_dec_q);
-  assign out_grant        = arb_miss_grant[0] && !sel_dec;
+  assign out_want[0]      = out_valid && !out_sent_q[0];
+  assign out_want[1]      = out_valid && out_line.pair && !out_sent_q[1];
+  assign out_started      = out_sent_q[0] || out_sent_q[1];
+  assign dline_started    = dline_sent_q[0] || dline_sent_q[1];
+  assign sel_dec          = dline_valid && !out_started && (!out_valid || prefer_dec_q || dline_started);
   assign dline_line_in[0] = dline_sent_q[0] || (arb_miss_grant[0] && sel_dec);
-  assign dline_line_in[1] = !dline.pair || dline_sent_q[1] || arb_miss_grant[1];
-  assign dline_grant      = dline_valid && dline_line_in[0] && dline_line_in[1];
+  assign dline_line_in[1] = !dline.pair || dline_sent_q[1] || (arb_miss_grant[1] && sel_dec);
+  assign dline_grant      = dline_valid && sel_dec && dline_line_in[0] && dline_line_in[1];
+  assign out_line_in[0]   = out_sent_q[0] || (arb_miss_grant[0] && !sel_dec);
+  assign out_line_in[1]   = !out_line.pair || out_sent_q[1] || (arb_miss_grant[1] && !sel_dec);
+  assign out_grant        = out_valid && !sel_dec && out_line_in[0] && out_line_in[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prefer_dec_q    <= 1'b0;
-      dline_sent_q[0] <= 1'b0;
-      dline_sent_q[1] <= 1'b0;
+      prefer_dec_q <= 1'b0;
+      for (int unsigned line = 0; line < CODEC_LINES; line++) begin
+        dline_sent_q[line] <= 1'b0;
+        out_sent_q[line]   <= 1'b0;
+      end
     end else begin
-      if (arb_miss_grant[0]) begin
+      if (dline_grant || out_grant) begin
         prefer_dec_q <= !sel_dec;
       end
       for (int unsigned line = 0; line < CODEC_LINES; line++) begin
         dline_sent_q[line] <= dline_valid && !dline_grant && dline_line_in[line];
+        out_sent_q[line]   <= out_valid && !out_grant && out_line_in[line];
       end
     end
   end
 
   always_comb begin
-    miss_arb_valid[0]       = out_valid || dline_want[0];
-    miss_arb_req[0].write   = 1'b1;
-    miss_arb_req[0].addr    = sel_dec ? dline.addr : out_line.addr;
-    miss_arb_req[0].lock    = 1'b0;
-    miss_arb_req[0].unlock  = 1'b0;
-    miss_arb_req[0].data    = sel_dec ? dline.data[0] : out_line.data;
-    miss_arb_valid[1]       = dline_want[1];
-    miss_arb_req[1].write   = 1'b1;
-    miss_arb_req[1].addr    = dline.addr;
-    miss_arb_req[1].addr.line = dline.addr.line + 1'b1;
-    miss_arb_req[1].lock    = 1'b0;
-    miss_arb_req[1].unlock  = 1'b0;
-    miss_arb_req[1].data    = dline.data[1];
+    miss_arb_valid[0]         = sel_dec ? dline_want[0] : out_want[0];
+    miss_arb_req[0].write     = 1'b1;
+    miss_arb_req[0].addr      = sel_dec ? dline.addr : out_line.addr;
+    miss_arb_req[0].lock      = 1'b0;
+    miss_arb_req[0].unlock    = 1'b0;
+    miss_arb_req[0].data      = sel_dec ? dline.data[0] : out_line.data;
+    miss_arb_valid[1]         = sel_dec ? dline_want[1] : out_want[1];
+    miss_arb_req[1].write     = 1'b1;
+    miss_arb_req[1].addr      = sel_dec ? dline.addr : out_line.addr;
+    miss_arb_req[1].addr.line = miss_arb_req[1].addr.line + 1'b1;
+    miss_arb_req[1].lock      = 1'b0;
+    miss_arb_req[1].unlock    = 1'b0;
+    miss_arb_req[1].data      = sel_dec ? dline.data[1] : out_line.data1;
   end
 
   // Plane and job completion at the grant of their last line

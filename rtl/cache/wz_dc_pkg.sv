@@ -24,7 +24,8 @@ package wz_dc_pkg;
   localparam int unsigned REQ_FILL = 9;
   localparam int unsigned REQ_EVICT = 10;
   localparam int unsigned REQ_FILL1 = 11;
-  localparam int unsigned REQUESTERS = 12;
+  localparam int unsigned REQ_EVICT1 = 12;
+  localparam int unsigned REQUESTERS = 13;
   localparam int unsigned REQ_W = 4;
 
   // Line reads that may take the interlock, in lock pool order

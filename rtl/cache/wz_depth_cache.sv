@@ -244,8 +244,8 @@ module wz_depth_cache
   dc_bank_req_t banks_scrub_req;
   logic [CODEC_LINES-1:0] miss_arb_valid;
   dc_bank_req_t [CODEC_LINES-1:0] miss_arb_req;
-  logic evict_arb_valid;
-  dc_bank_req_t evict_arb_req;
+  logic [CODEC_LINES-1:0] evict_arb_valid;
+  dc_bank_req_t [CODEC_LINES-1:0] evict_arb_req;
 
   /* verilator lint_off UNUSEDSIGNAL */  // read only by the bound checker
   logic [LOCK_POOLS*LOCKS_PER_POOL-1:0] arb_lock_valid;
@@ -499,8 +499,10 @@ module wz_depth_cache
     req_arb_req[REQ_FILL]    = miss_arb_req[0];
     req_arb_valid[REQ_FILL1] = miss_arb_valid[1];
     req_arb_req[REQ_FILL1]   = miss_arb_req[1];
-    req_arb_valid[REQ_EVICT] = evict_arb_valid;
-    req_arb_req[REQ_EVICT]   = evict_arb_req;
+    req_arb_valid[REQ_EVICT]  = evict_arb_valid[0];
+    req_arb_req[REQ_EVICT]    = evict_arb_req[0];
+    req_arb_valid[REQ_EVICT1] = evict_arb_valid[1];
+    req_arb_req[REQ_EVICT1]   = evict_arb_req[1];
     for (int unsigned r = 0; r < REQUESTERS; r++) begin
       req_units_map_entry[r] = req_arb_req[r].addr.cache_entry;
     end
@@ -769,9 +771,9 @@ module wz_depth_cache
       .evict_tags_room            (evict_tags_room),
       .evict_arb_valid            (evict_arb_valid),
       .evict_arb_req              (evict_arb_req),
-      .arb_evict_grant            (arb_req_grant[REQ_EVICT]),
-      .banks_evict_rsp_valid      (banks_req_rsp_valid[REQ_EVICT]),
-      .banks_evict_rsp            (banks_req_rsp[REQ_EVICT]),
+      .arb_evict_grant            ({arb_req_grant[REQ_EVICT1], arb_req_grant[REQ_EVICT]}),
+      .banks_evict_rsp_valid      ({banks_req_rsp_valid[REQ_EVICT1], banks_req_rsp_valid[REQ_EVICT]}),
+      .banks_evict_rsp            ({banks_req_rsp[REQ_EVICT1], banks_req_rsp[REQ_EVICT]}),
       .evict_codec_enc_valid      (evict_codec_enc_valid),
       .codec_evict_enc_ready      (codec_evict_enc_ready),
       .evict_codec_enc_tile       (evict_codec_enc_tile),

@@ -786,13 +786,14 @@ module wz_dc_tb;
   task automatic inject_side_arrays();
     int unsigned row;
     int unsigned low;
-    row = rand32() % dc_fill_lines(DCACHE_KB);
+    row = rand32() % (dc_fill_lines(DCACHE_KB) / 2);
     low = (rand32() % (LINE_W / 2 / 64)) * 72 + rand32() % 71;
-    if (chance(50)) begin
-      u_dut.u_miss.g_fb[0].u_fb.inject_error(row, FbHalfW'(3) << low);
-    end else begin
-      u_dut.u_miss.g_fb[1].u_fb.inject_error(row, FbHalfW'(3) << low);
-    end
+    case (rand32() % 4)
+      0: u_dut.u_miss.g_fb[0].u_fb.inject_error(row, FbHalfW'(3) << low);
+      1: u_dut.u_miss.g_fb[1].u_fb.inject_error(row, FbHalfW'(3) << low);
+      2: u_dut.u_miss.g_fb[2].u_fb.inject_error(row, FbHalfW'(3) << low);
+      default: u_dut.u_miss.g_fb[3].u_fb.inject_error(row, FbHalfW'(3) << low);
+    endcase
     if (chance(30)) begin
       u_dut.u_units.g_copy[7].u_map.inject_error(rand32() % BankRows, 1);
     end
@@ -939,6 +940,32 @@ module wz_dc_tb;
   int unsigned                   clean_evictions;
   int unsigned                   dirty_flips;
   int unsigned                   dirty_parity_seen;
+
+  // Write-back engine rates: lines read per clock while a clean tile is read (no encoder in
+  // the way), and lines per encoder transfer
+  longint unsigned               wb_clean_lines;
+  longint unsigned               wb_clean_cycles;
+  longint unsigned               wb_enc_lines;
+  longint unsigned               wb_enc_transfers;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wb_clean_lines   <= 0;
+      wb_clean_cycles  <= 0;
+      wb_enc_lines     <= 0;
+      wb_enc_transfers <= 0;
+    end else begin
+      if (u_dut.u_evict.eng_active_q && u_dut.u_evict.eng_clean) begin
+        wb_clean_cycles <= wb_clean_cycles + 1;
+        wb_clean_lines  <= wb_clean_lines + longint'(u_dut.u_evict.read_grant) +
+            longint'(u_dut.u_evict.read_pair);
+      end
+      if (u_dut.evict_codec_enc_valid && u_dut.codec_evict_enc_ready) begin
+        wb_enc_transfers <= wb_enc_transfers + 1;
+        wb_enc_lines     <= wb_enc_lines + 1 + longint'(u_dut.evict_codec_enc_lines.pair);
+      end
+    end
+  end
 
   function automatic longint entry_key(input int unsigned entry);
     return tkey(key_tile(u_dut.u_tags.ent_name[entry]));
@@ -1817,6 +1844,10 @@ module wz_dc_tb;
     $display("wz_dc_tb: clean evictions %0d, partial write requests %0d, dirty bits upset %0d, parity errors %0d",
              clean_evictions, partial_requests, dirty_flips, dirty_parity_seen);
     $display("wz_dc_tb: shortest hit path %0d cycles from descriptor to head", u_stage.min_hit_latency);
+    $display("wz_dc_tb: write-back engine clean-tile reads %0.2f lines per clock (%0d lines in %0d cycles), %0.2f lines per encoder transfer (%0d transfers)",
+             (wb_clean_cycles == 0) ? 0.0 : real'(wb_clean_lines) / real'(wb_clean_cycles), wb_clean_lines,
+             wb_clean_cycles, (wb_enc_transfers == 0) ? 0.0 : real'(wb_enc_lines) / real'(wb_enc_transfers),
+             wb_enc_transfers);
     $display("wz_dc_tb: memory reads %0d writes %0d corrected %0d poisoned %0d faults %0d lost tiles %0d", mem_reads,
              mem_writes, corrected_seen, poisoned_rsp, faults_seen, lost.size());
     if (errors != 0) begin
