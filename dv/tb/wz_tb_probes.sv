@@ -554,3 +554,28 @@ bind wz_top wz_tb_cover #(
     .hit  ((late_cache_rd_valid[0] && cache_late_rd_ready[0] && late_cache_rd_req[0].pair)
            || (late_cache_rd_valid[1] && cache_late_rd_ready[1] && late_cache_rd_req[1].pair))
 );
+
+// A full write queue still takes reads without a lock, and the two tile movers use both ports
+bind wz_dc_bank_arb wz_tb_cover #(
+    .NAME("queue_full_read")
+) u_cover_queue_full_read (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .hit  (|(queue_full & rd_busy))
+);
+
+bind wz_dc_bank_arb wz_tb_cover #(
+    .NAME("evict_read_pair")
+) u_cover_evict_read_pair (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .hit  (arb_req_grant[REQ_EVICT1])
+);
+
+bind wz_dc_miss wz_tb_cover #(
+    .NAME("fill_direct_pair")
+) u_cover_fill_direct_pair (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .hit  (out_grant && out_line.pair)
+);

@@ -71,6 +71,7 @@ module wz_depth_cache_chk
     input logic [DC_BANKS-1:0][WQ_COUNT_W-1:0] banks_arb_queue_count,
     input logic [DC_BANKS-1:0] arb_chk_queue_full,
     input logic [DC_BANKS-1:0] arb_banks_rd_valid,
+    input logic [DC_BANKS-1:0] arb_banks_wr_valid,
     input dc_bank_cmd_t [DC_BANKS-1:0] arb_banks_rd,
     input logic [LOCK_POOLS*LOCKS_PER_POOL-1:0] arb_lock_valid,
     input wz_line_addr_t [LOCK_POOLS*LOCKS_PER_POOL-1:0] arb_lock_addr,
@@ -172,7 +173,15 @@ module wz_depth_cache_chk
     assert property (banks_arb_queue_count[b] <= WQ_COUNT_W'(DC_WRITE_QUEUE));
     a_full_no_lock :
     assert property (arb_chk_queue_full[b] |=> !(arb_banks_rd_valid[b] && arb_banks_rd[b].lock));
+    a_full_write_alone :
+    assert property (arb_chk_queue_full[b] |=> !(arb_banks_rd_valid[b] && arb_banks_wr_valid[b]))
+    else $error("bank %0d with a full write queue took a read and a write together", b);
   end
+
+  // The write-back engine's second line is read only beside its first
+  a_evict_pair_order :
+  assert property (arb_req_grant[REQ_EVICT1] |-> arb_req_grant[REQ_EVICT])
+  else $error("second write-back read granted without the first");
 
   // Bank commands name a requester, and lane writes reach the arbiter unchanged. A write
   // past the end of a packed array in the simulation model can alter a neighbouring request.

@@ -945,6 +945,8 @@ module wz_dc_tb;
   // the way), and lines per encoder transfer
   longint unsigned               wb_clean_lines;
   longint unsigned               wb_clean_cycles;
+  longint unsigned               wb_large_lines;
+  longint unsigned               wb_large_cycles;
   longint unsigned               wb_enc_lines;
   longint unsigned               wb_enc_transfers;
 
@@ -952,6 +954,8 @@ module wz_dc_tb;
     if (!rst_n) begin
       wb_clean_lines   <= 0;
       wb_clean_cycles  <= 0;
+      wb_large_lines   <= 0;
+      wb_large_cycles  <= 0;
       wb_enc_lines     <= 0;
       wb_enc_transfers <= 0;
     end else begin
@@ -959,6 +963,11 @@ module wz_dc_tb;
         wb_clean_cycles <= wb_clean_cycles + 1;
         wb_clean_lines  <= wb_clean_lines + longint'(u_dut.u_evict.read_grant) +
             longint'(u_dut.u_evict.read_pair);
+        if (u_dut.u_evict.eng_lines >= 6'd16) begin
+          wb_large_cycles <= wb_large_cycles + 1;
+          wb_large_lines  <= wb_large_lines + longint'(u_dut.u_evict.read_grant) +
+              longint'(u_dut.u_evict.read_pair);
+        end
       end
       if (u_dut.evict_codec_enc_valid && u_dut.codec_evict_enc_ready) begin
         wb_enc_transfers <= wb_enc_transfers + 1;
@@ -1848,6 +1857,9 @@ module wz_dc_tb;
              (wb_clean_cycles == 0) ? 0.0 : real'(wb_clean_lines) / real'(wb_clean_cycles), wb_clean_lines,
              wb_clean_cycles, (wb_enc_transfers == 0) ? 0.0 : real'(wb_enc_lines) / real'(wb_enc_transfers),
              wb_enc_transfers);
+    $display("wz_dc_tb: write-back engine clean-tile reads of planes of 16 lines or more %0.2f lines per clock (%0d lines in %0d cycles)",
+             (wb_large_cycles == 0) ? 0.0 : real'(wb_large_lines) / real'(wb_large_cycles), wb_large_lines,
+             wb_large_cycles);
     $display("wz_dc_tb: memory reads %0d writes %0d corrected %0d poisoned %0d faults %0d lost tiles %0d", mem_reads,
              mem_writes, corrected_seen, poisoned_rsp, faults_seen, lost.size());
     if (errors != 0) begin
