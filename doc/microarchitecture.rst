@@ -532,7 +532,8 @@ queue, or that is written in the same cycle, returns the queued data with no
 ECC check, so it never starts a scrub. A write or a locked read of a line
 still cancels an older scrub of that line. A bank whose queue is full,
 counting the write in flight to it, refuses locked reads, because each of
-them leads to a write. It still takes reads without a lock and writes. A
+them leads to a write. The read that claims a reserved partner lock is
+refused as well. The bank still takes reads without a lock and writes. A
 write to a full bank is granted only with no read beside it, so the bank
 drains a line in the cycle the write arrives and the write takes the drained
 slot. A read without a lock is taken in a cycle with no write waiting for
@@ -583,30 +584,33 @@ wait. The early and late tests mark the reads of a quad whose depth line holds
 other quad positions as pairs (section 3.6).
 
 The accesses each client makes at two quads per clock, 4x MSAA and 32-bit
-samples are budgeted in the following table, beside what
-``perf_resident_4x`` measured (``make test``, the probe lines ``PROBE bank``
-of the scene log) with the write queues, the 16-lock pools, paired locks and
-the early test's 32-entry held-line table. The scene ran at 18.63 samples
-per clock, so the early lanes used less than two thirds of their budget. A late
-client is busy only while quads of a shader-depth or discard draw retire,
-and fill and eviction only while tiles move. The last column is the case of
-the frame target with every tile visit a miss (4x D24S8, 24 samples per
-clock, 256 samples per visit), in which the early lanes and both tile movers
-run at three quarters of their rate.
+samples are budgeted in the following table. Beside the budget are the rates
+that ``perf_resident_4x`` and the raw-tile frame scene
+``perf_frame_layers_d24s8`` measured (``make test-top``, the probe lines
+``PROBE bank`` of the scene log). The resident scene ran at 18.07 samples per
+clock, so the early lanes used less than two thirds of their budget. The frame
+scene ran at 1.73 samples per clock, limited by the encoder (97.9% busy),
+which takes a two-line transfer in four cycles. A late client is busy only
+while quads of a shader-depth or discard draw retire, and fill and eviction
+only while tiles move. The last column is the case of the frame target with
+every tile visit a miss (4x D24S8, 24 samples per clock, 256 samples per
+visit), in which the early lanes and both tile movers run at three quarters of
+their rate and take 6 of the 8 bank cycles per clock. Bank occupancy is the
+share of bank cycles with a RAM read or a RAM write.
 
-===================  ====================  =====================  ======================
-Client               Budget, lines/clock   Measured, lines/clock  Frame target, all miss
-===================  ====================  =====================  ======================
-Early reads          2.0                   1.24                   1.5
-Early writes         2.0                   1.24                   1.5
-Late reads           2.0                   0                      0
-Late writes          2.0                   0                      0
-Fill (two ports)     2.0                   0                      1.5
-Eviction             2.0                   0                      1.5
-Scrub                0 (corrected errors)  0                      0
-Bank occupancy       100% (early draw),    15.5% reads,           75% (6 of 8)
-                     150% (both lanes)     15.5% writes
-===================  ====================  =====================  ======================
+=====================  ====================  ==================  ==================  ======================
+Client                 Budget, lines/clock   perf_resident_4x    Frame scene, raw    Frame target, all miss
+=====================  ====================  ==================  ==================  ======================
+Early reads            2.0                   1.20                0.17                1.5
+Early writes           2.0                   1.20                0.17                1.5
+Late reads             2.0                   0                   0                   0
+Late writes            2.0                   0                   0                   0
+Fill (two ports)       2.0                   0                   0.36                1.5
+Eviction (two reads)   2.0                   0                   0.35                1.5
+Scrub                  0 (corrected errors)  0                   0                   0
+Bank occupancy         100% (early draw),    15.0% reads,        6.5% reads,         75% (6 of 8)
+                       150% (both lanes)     15.0% writes        6.6% writes
+=====================  ====================  ==================  ==================  ======================
 
 The fill client has two write ports, ``fill`` and ``fill1``, which carry the
 two lines of one decoder transfer or two lines of a raw or cleared plane. The

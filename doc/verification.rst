@@ -814,6 +814,13 @@ It requires at least 10 upsets, at least one parity error counted and no more
 counted than upsets, at least one request that writes only part of a plane,
 and the memory image after the final flush.
 
+Every run prints two rates of the write-back engine. The read rate counts
+the lines granted to ``evict`` and ``evict1`` over the cycles in which the
+engine reads a clean tile, which passes no encoder, once over all clean tiles
+and once over planes of 16 lines or more. The transfer size is the mean
+number of lines per transfer taken by the encoder. Neither figure is a pass
+condition, because the lane traffic of the random tests shares the banks.
+
 ==============================================================================
 6 Cover Points
 ==============================================================================
@@ -835,6 +842,9 @@ cbe_poisoned           Report with the poisoned flag                           a
 axi_read_reorder       Several IDs with read data ready at once                cache_eviction
 axi_read_interleave    Read data of another ID inside a burst                  cache_eviction
 axi_w_before_aw        Write data accepted before its address                  (counted)
+queue_full_read        Read granted to a bank whose write queue is full        (counted)
+evict_read_pair        Both write-back reads granted in one cycle              (counted)
+fill_direct_pair       Two raw or cleared fill lines written in one transfer   (counted)
 axi_read_error         Read beat with SLVERR or DECERR                         axi_read_error
 axi_write_error        Write response with SLVERR or DECERR                    axi_write_error
 abort_with_reads       AXI reads outstanding at the abort write                abort_* (4 scenes)
