@@ -244,12 +244,14 @@ module wz_dc_evict
   assign eng_lines = plane_lines(eng_job_q.tile.format, eng_job_q.tile.samples_log2, eng_stencil_q);
   assign job_clean = job.dirty == '0;
 
-  // Reads are issued only with room for every entry in flight. The last two depth lines of
-  // a tile also wait for the range register, so one finished range is held at most.
+  // Reads of a dirty tile are issued only with room for every entry in flight, and a clean
+  // tile's lines take no room. The last two depth lines of a tile also wait for the range
+  // register, so one finished range is held at most.
   assign read_last_one = (eng_line_q == eng_lines - 6'd1);
   assign report_hold = !eng_stencil_q && (eng_line_q + 6'd2 >= eng_lines) &&
       (range_last_inflight_q || evict_report_valid || clean_pending_q);
-  assign read_ok = eng_active_q && ((32'(line_count) + 32'(inflight_q)) < (LINE_DEPTH - 1)) && !report_hold;
+  assign read_ok = eng_active_q && (eng_clean || ((32'(line_count) + 32'(inflight_q)) < (LINE_DEPTH - 1))) &&
+      !report_hold;
   assign read_two = read_ok && !read_last_one;
   assign read_grant = read_ok && arb_evict_grant[0];
   assign read_pair = read_grant && read_two && arb_evict_grant[1];

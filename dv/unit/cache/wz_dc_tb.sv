@@ -949,16 +949,27 @@ module wz_dc_tb;
   longint unsigned               wb_large_cycles;
   longint unsigned               wb_enc_lines;
   longint unsigned               wb_enc_transfers;
+  longint unsigned               full_queue_cycles;
+  longint unsigned               full_queue_reads;
+  longint unsigned               full_queue_writes;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      wb_clean_lines   <= 0;
-      wb_clean_cycles  <= 0;
-      wb_large_lines   <= 0;
-      wb_large_cycles  <= 0;
-      wb_enc_lines     <= 0;
-      wb_enc_transfers <= 0;
+      wb_clean_lines    <= 0;
+      wb_clean_cycles   <= 0;
+      wb_large_lines    <= 0;
+      wb_large_cycles   <= 0;
+      wb_enc_lines      <= 0;
+      wb_enc_transfers  <= 0;
+      full_queue_cycles <= 0;
+      full_queue_reads  <= 0;
+      full_queue_writes <= 0;
     end else begin
+      full_queue_cycles <= full_queue_cycles + longint'($countones(u_dut.u_bank_arb.queue_full));
+      full_queue_reads  <= full_queue_reads + longint'($countones(u_dut.u_bank_arb.queue_full &
+                                                                   u_dut.u_bank_arb.rd_busy));
+      full_queue_writes <= full_queue_writes + longint'($countones(u_dut.u_bank_arb.queue_full &
+                                                                    u_dut.u_bank_arb.wr_busy));
       if (u_dut.u_evict.eng_active_q && u_dut.u_evict.eng_clean) begin
         wb_clean_cycles <= wb_clean_cycles + 1;
         wb_clean_lines  <= wb_clean_lines + longint'(u_dut.u_evict.read_grant) +
@@ -1857,6 +1868,8 @@ module wz_dc_tb;
              (wb_clean_cycles == 0) ? 0.0 : real'(wb_clean_lines) / real'(wb_clean_cycles), wb_clean_lines,
              wb_clean_cycles, (wb_enc_transfers == 0) ? 0.0 : real'(wb_enc_lines) / real'(wb_enc_transfers),
              wb_enc_transfers);
+    $display("wz_dc_tb: full write queues %0d bank cycles, reads without a lock granted in them %0d, writes %0d",
+             full_queue_cycles, full_queue_reads, full_queue_writes);
     $display("wz_dc_tb: write-back engine clean-tile reads of planes of 16 lines or more %0.2f lines per clock (%0d lines in %0d cycles)",
              (wb_large_cycles == 0) ? 0.0 : real'(wb_large_lines) / real'(wb_large_cycles), wb_large_lines,
              wb_large_cycles);
