@@ -690,7 +690,9 @@ ready. An entry holds one line only when a plane has an odd line left or the
 arbiter granted the first read alone. Each line of a pair passes its own
 range tree, and the two results are joined in a stage of their own before
 the running minimum and maximum, so every stage holds one compare. The next
-tile is taken in the cycle the current one reads its last lines. The last two
+tile is taken in the cycle the current one reads its last lines. A clean
+tile's lines take no buffer entry, so its reads go ahead while the buffer
+still holds the tile before it. The last two
 depth lines of a tile wait while the range of the tile before is still in the
 trees or not yet taken, so one finished range is held at most. Tiles of two
 or four depth lines are therefore paced by the range latency, about 8 cycles
