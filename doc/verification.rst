@@ -819,7 +819,15 @@ the lines granted to ``evict`` and ``evict1`` over the cycles in which the
 engine reads a clean tile, which passes no encoder, once over all clean tiles
 and once over planes of 16 lines or more. The transfer size is the mean
 number of lines per transfer taken by the encoder. Neither figure is a pass
-condition, because the lane traffic of the random tests shares the banks.
+condition, because the lane traffic of the random tests shares the banks. In
+the runs of ``make unit-cache`` the engine read clean tiles at 1.53 to 1.88
+lines per clock, and planes of 16 lines or more at 1.90 to 1.99, and the
+encoder took 1.96 to 2.00 lines per transfer. The rest of a run's write-back
+time is the encoder, which takes a two-line transfer in four cycles. Every run
+also prints the bank cycles in which a write queue was full. No run of this
+release reached a full queue, so the rule that a full queue still takes reads
+without a lock and writes is checked by the assertions of the depth-cache
+checker only when it occurs, and no test makes it occur.
 
 ==============================================================================
 6 Cover Points

@@ -828,7 +828,7 @@ module wz_dc_tb;
   task automatic inject_protect();
     int unsigned e;
     int unsigned row;
-    logic [599:0] line_mask;
+    logic [$bits(u_dut.u_evict.line_out)-1:0] line_mask;
     int unsigned  row_bit;
     e = rand32() % Entries;
     case (protect_kind % 4)
