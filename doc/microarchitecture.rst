@@ -589,7 +589,7 @@ that ``perf_resident_4x`` and the raw-tile frame scene
 ``perf_frame_layers_d24s8`` measured (``make test-top``, the probe lines
 ``PROBE bank`` of the scene log). The resident scene ran at 18.07 samples per
 clock, so the early lanes used less than two thirds of their budget. The frame
-scene ran at 1.73 samples per clock, limited by the encoder (97.9% busy),
+scene ran at 1.73 samples per clock, limited by the encoder (97.4% busy),
 which takes a two-line transfer in four cycles. A late client is busy only
 while quads of a shader-depth or discard draw retire, and fill and eviction
 only while tiles move. The last column is the case of the frame target with
@@ -605,10 +605,10 @@ Early reads            2.0                   1.20                0.17           
 Early writes           2.0                   1.20                0.17                1.5
 Late reads             2.0                   0                   0                   0
 Late writes            2.0                   0                   0                   0
-Fill (two ports)       2.0                   0                   0.36                1.5
-Eviction (two reads)   2.0                   0                   0.35                1.5
+Fill (two ports)       2.0                   0                   0.35                1.5
+Eviction (two reads)   2.0                   0                   0.34                1.5
 Scrub                  0 (corrected errors)  0                   0                   0
-Bank occupancy         100% (early draw),    15.0% reads,        6.5% reads,         75% (6 of 8)
+Bank occupancy         100% (early draw),    15.0% reads,        6.4% reads,         75% (6 of 8)
                        150% (both lanes)     15.0% writes        6.6% writes
 =====================  ====================  ==================  ==================  ======================
 
