@@ -824,10 +824,12 @@ the runs of ``make unit-cache`` the engine read clean tiles at 1.53 to 1.88
 lines per clock, and planes of 16 lines or more at 1.90 to 1.99, and the
 encoder took 1.96 to 2.00 lines per transfer. The rest of a run's write-back
 time is the encoder, which takes a two-line transfer in four cycles. Every run
-also prints the bank cycles in which a write queue was full. No run of this
-release reached a full queue, so the rule that a full queue still takes reads
-without a lock and writes is checked by the assertions of the depth-cache
-checker only when it occurs, and no test makes it occur.
+also prints the bank cycles in which a write queue was full. No unit run of
+this release reached a full queue. At the top level only inj_dc_queue_entry
+did, and a full queue granted a read without a lock once there (cover point
+``queue_full_read``). The rule that a full queue still takes such reads and
+writes is therefore checked by the assertions of the depth-cache checker only
+where it occurs, and no test is built to make it occur.
 
 ==============================================================================
 6 Cover Points
@@ -851,8 +853,8 @@ axi_read_reorder       Several IDs with read data ready at once                c
 axi_read_interleave    Read data of another ID inside a burst                  cache_eviction
 axi_w_before_aw        Write data accepted before its address                  (counted)
 queue_full_read        Read granted to a bank whose write queue is full        (counted)
-evict_read_pair        Both write-back reads granted in one cycle              (counted)
-fill_direct_pair       Two raw or cleared fill lines written in one transfer   (counted)
+evict_read_pair        Both write-back reads granted in one cycle              cache_eviction
+fill_direct_pair       Two raw or cleared fill lines written in one transfer   cache_eviction
 axi_read_error         Read beat with SLVERR or DECERR                         axi_read_error
 axi_write_error        Write response with SLVERR or DECERR                    axi_write_error
 abort_with_reads       AXI reads outstanding at the abort write                abort_* (4 scenes)
