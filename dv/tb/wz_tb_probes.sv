@@ -305,7 +305,7 @@ module wz_tb_bank_probe
 
   initial begin
     client_name = '{"late_wr0", "late_wr1", "late_rd0", "late_rd1", "scrub", "early_wr0", "early_wr1",
-                    "early_rd0", "early_rd1", "fill", "evict", "fill1"};
+                    "early_rd0", "early_rd1", "fill", "evict", "fill1", "evict1"};
     grants      = '{default: '{default: 0}};
     cycles      = '{default: 0};
     ram_reads   = '{default: 0};
@@ -553,4 +553,29 @@ bind wz_top wz_tb_cover #(
     .rst_n(rst_n),
     .hit  ((late_cache_rd_valid[0] && cache_late_rd_ready[0] && late_cache_rd_req[0].pair)
            || (late_cache_rd_valid[1] && cache_late_rd_ready[1] && late_cache_rd_req[1].pair))
+);
+
+// A full write queue still takes reads without a lock, and the two tile movers use both ports
+bind wz_dc_bank_arb wz_tb_cover #(
+    .NAME("queue_full_read")
+) u_cover_queue_full_read (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .hit  (|(queue_full & rd_busy))
+);
+
+bind wz_dc_bank_arb wz_tb_cover #(
+    .NAME("evict_read_pair")
+) u_cover_evict_read_pair (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .hit  (arb_req_grant[REQ_EVICT1])
+);
+
+bind wz_dc_miss wz_tb_cover #(
+    .NAME("fill_direct_pair")
+) u_cover_fill_direct_pair (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .hit  (out_grant && out_line.pair)
 );
