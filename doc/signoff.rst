@@ -571,12 +571,13 @@ The HiZ run read the tree at the start of the round, so it does not include
 the protected HiZ queue. The final RTL of the depth cache, the early and late
 tests and the tile front was not synthesized in this round.
 
-A fourth round ran on 2026-12-21 for the ordering tracker alone, after its
-hazard grant was rebuilt (case T5 of section 5), with
-``make -C syn unit-wz_order_tracker``, a 60-minute limit and 2 cores
-(``NUM_CORES=2``) in one of the host's two synthesis slots, from a copy of
-this release's tree. The result is given in the following table, with flops
-counted as in the first round.
+A fourth round ran on 2026-12-21 for the ordering tracker alone, with
+``make -C syn unit-wz_order_tracker``, a limit of 60 minutes (50 minutes for
+the second run) and 2 cores (``NUM_CORES=2``) in one of the host's two
+synthesis slots, each run from a copy of this release's tree. The first run
+followed the rebuilt hazard grant (case T5 of section 5), and the second also
+the retire stage's late-request room (case T6). The results are given in the
+following table, with flops counted as in the first round.
 
 .. list-table::
    :header-rows: 1
@@ -596,12 +597,25 @@ counted as in the first round.
      - 37,918
      - -132.0
      - setup failed at 11 endpoints (case T6 of section 5), 56 macros
+   * - ``wz_order_tracker``, fixed
+     - 27.6 min
+     - 171,070
+     - 20,076
+     - 37,925
+     - +8.9
+     - setup met, 56 macros
 
-The hazard grant is no longer among the failing paths. The failing
-endpoints are the read enables of the late-slot macros of bank 0, which the
-third round did not report. The early and late tests, the HiZ unit and the
-depth cache were not run in this round, because their tables in flops were
-not rebuilt.
+In the first run the hazard grant was no longer among the failing paths, and
+the failing endpoints were the read enables of the late-slot macros of bank
+0, which the third round did not report. After the fix of case T6 the worst
+path is the hazard grant of lane 1 (+8.9 ps), then that of lane 0 (+125.4
+ps) and the late-slot read enables (+128.6 ps). The lane 1 grant spends
+235 ps in the buffer tree that synthesis puts on a hashed index bit, which
+selects among the 512 entries, so its margin after placement depends on how
+that tree is built. Computing the position hash in the split, from its own
+flops, would take the hash off this path. The early and late tests, the HiZ
+unit and the depth cache were not run in this round, because their tables in
+flops were not rebuilt.
 
 In an earlier release the control unit met setup by +569.1 ps, the tile front
 by +198.3 ps and the tile table by +16.9 ps, and the memory interface
@@ -706,7 +720,8 @@ the cells on the path.
        hashed position. Lane 1's forward check no longer takes lane 0's grant,
        and lane 0 is no longer held by lane 1's parity error. The grant and
        its throughput are otherwise unchanged, and in the fourth round of
-       section 4.1 the grant is no longer among the failing paths.
+       section 4.1 the grant meets setup by 8.9 ps (lane 1) and 125.4 ps
+       (lane 0).
    * - T6
      - ``wz_order_tracker``
      - Late-slot result word (``u_slots.g_bank[1].u_result_ram`` read data)
@@ -717,11 +732,11 @@ the cells on the path.
        space checks (late credits, a free fault register) depend on the words
        just read and their parity. The logic ends at 1,279 ps, and the last
        two gates (an OAI22x1 and a NOR2x1 driving 13 and 11 macro pins, with
-       no buffer before placement) take 975 ps. Not fixed in this release. The
-       fix takes the space checks from the items alone (every quad item
-       counted as a late request, the fault register required empty), so that
-       the enable no longer depends on the RAM data, or registers the read
-       stage's data so that the enable comes from flops.
+       no buffer before placement) take 975 ps. The room for one and for two
+       late requests (late register free, credits) is now worked out from
+       flops, and the count of late requests in the words just read only
+       selects between them, which is the same function. The path meets
+       setup by 128.6 ps in the second run of the fourth round.
 
 The tile table met timing by 16.9 ps only in an earlier release, and on the
 release before this change ``make -C syn unit-wz_tile_table`` (2026-12-21,
