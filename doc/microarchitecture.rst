@@ -184,11 +184,29 @@ The 2 cycles cannot be removed in the interpolator alone. The stored samples
 are extracted in the cycle after the line response, four cycles after the read
 is accepted, and the read is accepted one cycle after the quad leaves the
 split, so the test cannot come earlier than the fifth cycle after the quad
-leaves the split, whatever the interpolator does. A shorter path needs the line
-read issued from the split's selection or from the queue head, with the quad's
-line address formed there, and an interpolator of three stages. The conversion
-stages cannot be merged into the evaluation, because the leading-one search
-and the unorm rounding each need the resolved sum, and each adds to it.
+leaves the split, whatever the interpolator does. Issuing the line read from
+the split's selection (cycle 8), with the quad's line address formed there,
+brings the extracted samples to cycle 12, but alone it gains nothing, because
+the interpolated depth is still ready only in cycle 14.
+
+The interpolator cannot be brought to three stages under the rule of one add
+per stage. The 15 terms of a sample can be reduced to two vectors by
+carry-save layers, and the 44-bit add that resolves them split over two
+stages, which gives two stages of evaluation. The conversion needs the
+resolved and clamped sum, because the leading-one search and the unorm
+rounding each work on it and each adds to it, so it keeps its two stages. The
+interpolator is therefore four stages at best, and whether the first of them
+(the sample-position select, six carry-save layers and the low half of the
+add) meets 2.22 ns has not been synthesized. The first stage of the present
+evaluation, with up to four 44-bit slope terms in series, failed setup in an
+earlier release (section 5 of the sign-off document).
+
+With the line read issued from the split's selection and a four-stage
+interpolator, the test would move to cycle 13 and the hit latency to 15
+cycles. Neither change is built in this release, because neither alone gains
+a cycle. The early read would also need the hazard grant of cycle 8 to cover
+it, so that a read issued for a quad the split then does not send leaves no
+lock and no bank request behind.
 
 ==============================================================================
 3 Units
