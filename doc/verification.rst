@@ -1589,6 +1589,15 @@ while the flush writes the tiles back. On the resident scene the queue heads
 wait for the split (``cache_split_head`` stalled for 66.5%), as its known
 issue says.
 
+The resident figure depends on the seed as much as on a change of one cycle in
+the hit path. The testbench draws the shader latency (40 to 200 cycles), the
+issue ready and the return choices from one random generator in every cycle,
+so a quad that is issued a cycle earlier or later can receive a different
+latency. Over the scene's own seed and seeds 1 to 7 (``--seed``), the previous
+release gave 18.24 to 19.55 samples per clock (mean 18.87) and this release
+gives 18.04 to 20.33 (mean 19.27). A difference of less than one sample per
+clock on a single seed is therefore not a measured change of the design.
+
 ==============================================================================
 11 Seed Sweep
 ==============================================================================
