@@ -415,9 +415,12 @@ the command have been accepted. The next tile packet of the scene must lie on
 the named tile. The model predicts the outcome as listed in the following
 table, and every other tile and quad must come out exactly as without the
 error. For every injection with a record, IRQ_STATUS.FAULT is cleared and read
-as 0 before the injection, the interrupt must rise within 64 cycles of the
-corrupted read, and the record's cause, tile, address, surface and draw index
-are checked.
+as 0 before the injection, unless an earlier injection of the segment may
+still be pending with no idle point between them. The interrupt must rise
+within 64 cycles of each corrupted read, and the record's cause, tile,
+address, surface and draw index are compared at the flush. The expectation of
+an injected record takes exactly one record, so a duplicate record fails the
+scene as a missing one does. The same holds for each bad return.
 
 =====================  =====================================================================
 Injection              Predicted outcome
@@ -491,6 +494,123 @@ cycle the lookup holds the tag stage, so the victim's line must be resident.
 A store victim must hold raw data written no later than the last flush and
 must not be cullable, because its dirty data is dropped and an entry that HiZ
 culls is never read.
+
+2.13 Injection scene audit
+--------------------------
+
+Every injection scene is held to the following checks, which the runner and
+the model apply to any scene with an ``inject`` command, so a new injection
+array gets them as soon as the model names its code and cause.
+
+1. Every tile of every surface is compared sample by sample with the model at
+   each flush, so tiles other than the victim must come out exact.
+2. Every quad report is compared with the model, coverage and poisoned flag
+   included, so exactly the victim's quads are poisoned.
+3. A single-bit error leaves every output as without it. COUNTER 8 is read
+   once per segment against the sum of the corrected errors that the model
+   predicts, and FAULT_COUNT must read 0 at the flush.
+4. A record must match its cause, tile, address range, surface and draw
+   index. Each expectation takes exactly one record, and a record that matches
+   none fails the scene. The packet store and the descriptor queues must give
+   address 0 exactly. Every other record is checked against its address range.
+5. With ``fault_watch`` on, which every injection scene sets, each record must
+   arrive within 64 cycles of the corrupted read (section 2.8).
+6. IRQ_STATUS.FAULT must rise within 64 cycles of each corrupted read and read
+   1 at the flush.
+7. A victim that is poisoned by a tile-poisoning array (depth-cache banks,
+   fill buffer, decoder buffer, tile table, HiZ records and queue, packet
+   store, hit and miss queues, unit map, miss tracker, tags and the
+   write-back buffers), and that no packet draws after the idle point behind
+   the victim, must read back with tile state RAW. Where a packet on the same
+   coordinates follows, the state is not checked.
+8. When more records are due than the 16-entry FIFO holds, FAULT_COUNT must
+   read 16, FAULT_OVERFLOW must account for every expected record that is
+   missing, and IRQ_STATUS.FAULT_OVERFLOW must be set. With nothing dropped,
+   FAULT_OVERFLOW must read 0 and IRQ_STATUS.FAULT_OVERFLOW must be clear.
+
+The address of a cause-7 record is the quad's sequence tag, which the model
+does not predict, so any tag passes. The hazard record is checked against the
+16 quad indices of the tile. The scenes and what each adds to the common
+checks are listed in the following table.
+
+=========================  =========================  ================================================
+Scene                      Injection                  Checked beyond the common checks
+=========================  =========================  ================================================
+inj_dcache_single          dc_bank single             COUNTER 8 reads 1
+inj_dcache_double          dc_bank double             Cause 1, the tile's byte range, the victim
+                                                      quad poisoned, state RAW
+inj_fill_buf_single        fill_buf single            COUNTER 8 reads 1
+inj_fill_buf_double        fill_buf double            Cause 1, the tile's byte range, 20 quads
+                                                      poisoned, state RAW
+inj_fill_buf_two_words     fill_buf, one bit in each  Two corrected words counted as 1, no record
+                           of two code words
+inj_codec_dec_single       codec_dec single           COUNTER 8 reads 1 or 2
+inj_codec_dec_double       codec_dec double           Cause 1, the block's byte range, 20 quads
+                                                      poisoned, state RAW
+inj_codec_enc_single       codec_enc single           COUNTER 8 reads 1 or 2 after the flush
+inj_codec_enc_double       codec_enc double           Cause 13, the tile's first byte, draw 0,
+                                                      memory keeps the tile, state RAW
+inj_codec_enc_double_draw  codec_enc double under     As inj_codec_enc_double, draw 0 although the
+                           draw state 5               tile was drawn under state 5
+inj_codec_field_single     codec_field single         COUNTER 8 reads 1 after the flush
+inj_codec_field_double     codec_field double         As inj_codec_enc_double
+inj_dc_wbuf_single         dc_wbuf single             COUNTER 8 reads 1 after the flush
+inj_dc_wbuf_double         dc_wbuf double             As inj_codec_enc_double
+inj_wbuf_single            wbuf single                COUNTER 8 reads 1 after the flush
+inj_wbuf_double            wbuf double                Cause 13, the tile's first byte, draw 0,
+                                                      the first beat keeps memory, state RAW
+inj_ttab_single            ttab single                COUNTER 8 reads 1
+inj_ttab_double            ttab double                Cause 3, the tile-state bytes, 20 quads
+                                                      poisoned, state RAW
+inj_hiz_single             hiz single                 COUNTER 8 reads 1
+inj_hiz_double             hiz double                 Cause 2, the HiZ record address, 20 quads
+                                                      poisoned, no cull or accept, state RAW
+inj_hiz_queue_single       hiz_queue single           COUNTER 8 reads 1
+inj_hiz_queue_double       hiz_queue double           Cause 12, the HiZ record address, 20 quads
+                                                      poisoned, state RAW
+inj_hiz_tag_single         hiz_tag single             COUNTER 8 reads 1
+inj_ttab_tag_single        ttab_tag single            COUNTER 8 reads 1
+inj_dc_tag_single          dc_tag single              COUNTER 8 reads 1
+inj_dc_dirty_single        dc_dirty single            COUNTER 14 reads 1, tile written whole, no
+                                                      record
+inj_dc_queue_single        dc_queue single            COUNTER 8 reads 1
+inj_dc_queue_entry         dc_queue_entry single      COUNTER 8 reads 1, every tile evicted exact
+inj_dc_queue_entry_double  dc_queue_entry double      Cause 12, address 0, 20 quads poisoned,
+                                                      state RAW
+inj_map_free_single        map_free single            COUNTER 8 reads 1
+inj_map_line               map_line single            Cause 11, the tile's byte range, the victim
+                                                      quad poisoned, state RAW
+inj_miss_tracker           miss single                As inj_map_line
+inj_miss_entry             miss_entry single          As inj_map_line, the other dirty tile exact
+inj_mem_req_single         mem_req single             COUNTER 8 reads 1
+inj_mem_req_double         mem_req double             COUNTER 8 reads 1, no record
+inj_order_ring_single      order_ring single          COUNTER 8 reads 1
+inj_order_ring_double      order_ring double          COUNTER 8 reads 1, no record
+inj_slot_result            slot_result single         Cause 7, draw 1, the quad reported poisoned
+                                                      with empty coverage
+inj_slot_result_pin        slot_result single on a    As inj_slot_result, and the tile unpinned so
+                           late-test quad             that the flush completes
+inj_slot_return            slot_return single         As inj_slot_result
+inj_slot_return_pin        slot_return single on a    As inj_slot_result_pin
+                           late-test quad
+inj_slot_ident             slot_ident single          COUNTER 8 reads 0, no record
+inj_hazard                 hazard single              Cause 8, the quad index, draw 0, no output
+                                                      change
+inj_store_single           store single               COUNTER 8 reads 1
+inj_store_double           store double               Cause 12, address 0, 10 quads poisoned,
+                                                      state RAW
+inj_surface_single         surface single             COUNTER 8 reads 1
+inj_draw_state_single      draw_state single          COUNTER 8 reads 1
+faults_together            every row of the           Fourteen records in the FIFO at once, eight
+                           protection table but       corrected errors summed in COUNTER 8, the
+                           three (section 5)          dirty-bit count, then the memory, codec,
+                                                      HiZ fill, watchdog and bad-return records
+=========================  =========================  ================================================
+
+The scenes that other branches add for the HiZ and tile-table tag doubles, the
+memory address stage, the packet-store window, the two-line depth-cache write
+buffer and the HiZ queue marker take the same checks through the model, as
+long as the model lists their array with its code and cause.
 
 ==============================================================================
 3 Scene Files
@@ -587,8 +707,10 @@ Counters                       Counters 0 to 9, 14 and 15 against the model, BYT
 Commands and interrupt         FLUSH clears, FLUSH_DONE is set, ``irq`` equals the OR of the
                                enabled status bits, IDLE after a flush, no AXI transaction
                                outstanding after a flush
-Faults                         Every record matches an expected cause, tile and address, and
-                               every expected fault appears
+Faults                         Every record matches an expected cause, tile and address (and
+                               surface and draw index for an injected record), every expected
+                               fault appears, one record per injection or bad return, and a
+                               full FIFO accounts for each missing record as dropped
 HiZ                            Culled and accepted tiles within the legal range, the cull
                                invariant from the tag gaps, tags allocated as the
                                specification gives
@@ -695,11 +817,14 @@ abort_hiz_unreliable       Discarding and invalidating aborts on an idle block, 
                            culling nor accepting until a whole-surface fast clear
 abort_fast_clear           A drain while a fast clear is under way in the depth cache, then
                            a discard that drops a partial clear waiting at the tile front
-faults_together            Every fault source with an injection hook, AXI read and write
-                           errors, a HiZ line fill error, a rejected block, a bad return
-                           and the watchdog in one segment, every record timed. The array
-                           records are read at a flush of their own, because with the
-                           watchdog records they could overfill the 16-entry fault FIFO
+faults_together            Every row of the storage protection table in one segment,
+                           except the memory write buffer and the encoder and encoder
+                           field buffers, whose hooks take the first write-back of any
+                           tile. Fourteen records wait in the FIFO together and each is
+                           timed. A second segment holds AXI read and write errors, a HiZ
+                           line fill error, a rejected block, a bad return and the
+                           watchdog, because with the watchdog records the two groups
+                           could overfill the 16-entry fault FIFO
 dc_same_tile_gap1 to 3     Packets for one cold depth tile one, two and three cycles apart at
                            the tag stage with its HiZ line resident, one fill per tile
                            checked on TILES_FILLED
@@ -746,12 +871,16 @@ abort_access_drain         A drain abort in mid-traffic with a packet held at th
                            in the first cycle that reads ABORT_DONE
 abort_access_discard       The same for a discarding abort, followed by a reset
 abort_outstanding_*        An abort in each of the four modes while depth, HiZ and
-                           tile-table line fills, write-backs and shader returns are
-                           outstanding, with packets waiting at the port. The CTRL
-                           write waits for a tile-table line fill of a new surface
-                           (``abort_on_fill=1``), and each scene requires the six
-                           ``abort_with_*`` cover points. A fast clear runs shortly
-                           before, but no cover point shows it outstanding
+                           tile-table line fills, write-backs, a fast clear and shader
+                           returns are outstanding, with packets waiting at the port.
+                           The CTRL write waits until a tile-table line fill is
+                           outstanding (``abort_on_fill=1``) and a fast clear that
+                           changes the clear value holds the port
+                           (``abort_on_clear=1``), and each scene requires the seven
+                           ``abort_with_*`` cover points. The clear holds the port when
+                           it was the last packet taken and the next packet waits,
+                           because no packet after a clear is accepted before its tile
+                           states are written
 abort_access_*_invalidate  The same two with the depth cache invalidated
                            (abort_access_drain_invalidate and
                            abort_access_discard_invalidate), each followed by a reset
@@ -943,6 +1072,11 @@ abort_dirty_bound    0         At 1, ``N_depth`` of the abort bound is taken fro
 abort_on_fill        0         At 1, each abort is written after its delay only once a
                                tile-table line fill (IDs 32 to 47) is outstanding, and
                                the scene fails when none comes within ``stall_limit``
+abort_on_clear       0         At 1, each abort is written after its delay only once a
+                               fast clear holds the rasterizer port (the clear was the
+                               last packet taken and the next one waits), together
+                               with ``abort_on_fill`` when both are set, and the scene
+                               fails when that does not happen within ``stall_limit``
 fault_watch          0         At 1, every fault record is timed (section 2.8). It is
                                on in every scene with an injection.
 check_fills          0         At 1, TILES_FILLED is checked at every flush against

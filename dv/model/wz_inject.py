@@ -186,10 +186,14 @@ def arm(model, item):
     spec["fault"] = (spec["cause"], "read", spec["key"], low, high)
 
     if spec["cause"]:
-        # the interrupt must be low before the injection, so that the check of its rise means something
-        model.apb_write(REG_IRQ_STATUS, IRQ_FAULT)
-        model.apb_read(REG_IRQ_STATUS, 0, IRQ_FAULT)
-        model.apb_write(REG_IRQ_ENABLE, IRQ_FAULT)
+        # The interrupt must be low before the injection, so that the check of its rise means
+        # something. An injection placed with no idle point after an earlier one of the segment may
+        # fire together with it, so it neither clears nor checks the interrupt.
+        pending = [other for other in getattr(model, "injections", []) if other["cause"] and not other["settled"]]
+        if not pending or model.previous_kind == "idle":
+            model.apb_write(REG_IRQ_STATUS, IRQ_FAULT)
+            model.apb_read(REG_IRQ_STATUS, 0, IRQ_FAULT)
+            model.apb_write(REG_IRQ_ENABLE, IRQ_FAULT)
         model.fault_specs.append(spec["fault"])
     if spec["cause"] in (FAULT_ECC_DCACHE, FAULT_ECC_TTAB, FAULT_ECC_HIZ) or (
             spec["cause"] and spec["array"] in ("dc_queue", "dc_queue_entry", "miss", "miss_entry", "map_line", "hiz_queue")):
@@ -217,7 +221,12 @@ def victim_packet(model, spec):
 
 
 def settle(model):
-    """Called at the start of every flush to fix the expected results of the segment."""
+    """Called at the start of every flush to fix the expected results of the segment.
+
+    The corrected errors of every injection settled here are checked once, as one sum.
+    """
+    corrected = [0, 0]
+    checked = False
     for spec in getattr(model, "injections", []):
         if spec["settled"]:
             # the record is expected once, at the flush that follows the injection
@@ -232,11 +241,14 @@ def settle(model):
             raise SceneError("the packet after inject is at tile %d,%d, not the named tile" % (tile_x, tile_y))
         surface = model.surfaces[spec["surface"]]
         low_bit, high_bit = flipped_bits(spec, surface)
-        # hazard-table and write-back records name no draw, so their draw index reads 0
-        record_draw = 0 if spec["cause"] in (FAULT_PARITY_HAZARD, FAULT_WB_ERROR) else draw_idx
+        # hazard-table, write-back and tile-table tag records name no draw, so their draw index reads 0
+        record_draw = 0 if spec["cause"] in (FAULT_PARITY_HAZARD, FAULT_WB_ERROR) or spec["array"] == "ttab_tag" \
+            else draw_idx
         model.inject_lines.append("%d %s %d %d %d %d %d %d %d" % (
             accepted, spec["array"], low_bit, high_bit, spec["cause"], spec["surface"], record_draw,
             spec["tile_x"], spec["tile_y"]))
+        if spec["cause"]:
+            record_fields(model, spec, record_draw)
         if spec["array"] != "store":
             model.poisoned_tiles.discard(spec["key"])
 
@@ -257,27 +269,66 @@ def settle(model):
             continue
         if spec["cause"] == 0 and spec["array"] in ("wbuf", "codec_enc", "codec_field", "dc_wbuf"):
             # write-back data is read during the flush, and the encoder reads a raw tile's beat twice
-            model.ecc_after_flush = (1, 2 if spec["array"] == "codec_enc" else 1)
+            low, high = getattr(model, "ecc_after_flush", (0, 0))
+            model.ecc_after_flush = (low + 1, high + (2 if spec["array"] == "codec_enc" else 1))
             continue
         if spec["cause"] == 0 and spec["array"] == "codec_dec":
-            model.emit("I %d" % model.segment_quads)
-            model.apb_range(REG_ECC_CORRECTED, None, 1, 2)
-            model.apb_write(REG_ECC_CORRECTED, 0)
+            checked = True
+            corrected[0] += 1
+            corrected[1] += 2
             continue
 
         if ARRAYS[spec["array"]][0] == "spare":
             # the primary word passes, so the copy is never used and nothing is counted or logged
-            model.emit("I %d" % model.segment_quads)
-            model.apb_read(REG_ECC_CORRECTED, 0)
+            checked = True
             continue
 
         if spec["cause"] == 0:
             # one corrected error, counted once and scrubbed
-            model.emit("I %d" % model.segment_quads)
-            model.apb_read(REG_ECC_CORRECTED, 1)
-            model.apb_write(REG_ECC_CORRECTED, 0)
+            checked = True
+            corrected[0] += 1
+            corrected[1] += 1
         elif spec["cause"] == FAULT_PARITY_ORDER:
             poison_quads(model, spec)
+
+    if checked:
+        model.emit("I %d" % model.segment_quads)
+        if corrected[0] == corrected[1]:
+            model.apb_read(REG_ECC_CORRECTED, corrected[0])
+        else:
+            model.apb_range(REG_ECC_CORRECTED, None, corrected[0], corrected[1])
+        if corrected[1]:
+            model.apb_write(REG_ECC_CORRECTED, 0)
+
+
+# Arrays whose uncorrectable error poisons the victim tile, which is dropped and left RAW in memory
+TILE_POISONING = ("dc_bank", "fill_buf", "codec_dec", "ttab", "hiz", "hiz_queue", "store", "dc_queue",
+                  "dc_queue_entry", "dc_tag", "map_line", "miss", "miss_entry", "dc_wbuf", "codec_enc",
+                  "codec_field", "wbuf")
+
+
+def record_fields(model, spec, record_draw):
+    """Surface and draw index of the injection's record, matched to exactly one logged record.
+
+    A packet-store or descriptor-queue record has address 0 exactly. A poisoned victim that no
+    packet draws after the idle point behind the victim must read back with state RAW.
+    """
+    fields = " surface=%d draw=%d once" % (spec["surface"], record_draw)
+    if spec["array"] in ("store", "dc_queue", "dc_queue_entry"):
+        fields += " zero"
+    model.record_fields[spec["fault"]] = fields
+    if spec["array"] in TILE_POISONING:
+        prefix = "T %03x %03x " % (spec["tile_x"], spec["tile_y"])
+        seen = False
+        settled = False
+        for line in model.commands[spec["command_pos"]:]:
+            if line.startswith(prefix):
+                if settled:
+                    return
+                seen = True
+            elif seen and line[0] in "IF":
+                settled = True
+        model.raw_tiles.add(spec["key"])
 
 
 def lose_first_beat(model, spec, surface, whole=False):
@@ -286,8 +337,9 @@ def lose_first_beat(model, spec, surface, whole=False):
     The encoder buffer's check withholds the strobes of every beat from the failing one on, and its
     flip lands in the first beat, so there the whole tile keeps what memory held.
     """
+    # the depth cache's write-buffer hook waits for the victim's own line, so other tiles may be drawn
     others = {key for key in model.touched | model.touched_maybe if key != spec["key"]}
-    if others:
+    if others and spec["array"] != "dc_wbuf":
         raise SceneError("a write-buffer victim must be the only tile drawn between the flushes around it,"
                          " so that its write-back is the first one after the injection")
     depth, stencil = spec["before"]

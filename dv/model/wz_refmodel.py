@@ -188,6 +188,8 @@ class RefModel:
         self.poisoned_tiles = set()
         self.preload_image = {}
         self.fault_specs = []
+        self.record_fields = {}
+        self.raw_tiles = set()
         self.touched = set()
         self.touched_maybe = set()
         self.changed = set()
@@ -937,11 +939,12 @@ class RefModel:
         for spec in self.fault_specs:
             cause, direction, key, low, high = spec
             line = (key[0], low)
+            fields = self.record_fields.get(spec, "")
             if direction == "read" and key in self.touched:
-                expected_faults.append((cause, key, low, high, ""))
+                expected_faults.append((cause, key, low, high, fields))
             elif direction == "read" and key in self.touched_maybe:
                 # every packet of the tile may have been culled, so the fill may never have been read
-                expected_faults.append((cause, key, low, high, " optional"))
+                expected_faults.append((cause, key, low, high, " optional" + fields))
             if direction == "write" and (key in self.changed or key in self.wb_dirty):
                 # a tile made dirty for the first time fails at least once, by eviction or by this flush,
                 # but a tile left poisoned by an earlier failure may have nothing left to write back
@@ -995,7 +998,7 @@ class RefModel:
             self.emit("K %d %03x %03x %010x %010x%s" % (cause, key[1], key[2], low, high, optional))
         overflow = self.bad_returns > FAULT_FIFO_DEPTH and not expected_faults and not self.watchdog
         for _ in range(0 if overflow else self.bad_returns):
-            self.emit("K %d fff fff 0 0" % FAULT_BAD_RETURN)
+            self.emit("K %d fff fff 0 0 once" % FAULT_BAD_RETURN)
         if overflow:
             self.emit("O %d %d" % (self.bad_returns, FAULT_BAD_RETURN))
         elif self.watchdog and (expected_faults or self.bad_returns):
@@ -1004,7 +1007,7 @@ class RefModel:
             self.emit("J watchdog")
         elif self.watchdog:
             self.emit("Y")
-        elif [fault for fault in expected_faults if not fault[4]] or self.bad_returns:
+        elif [fault for fault in expected_faults if "optional" not in fault[4]] or self.bad_returns:
             self.emit("J")
         elif expected_faults:
             self.emit("J optional")
@@ -1040,10 +1043,13 @@ class RefModel:
             self.tstate_memory[key] = np.where(kept, memory, zbuffer.cleared)
             bad_blocks = {(tile[1], tile[2]) for tile, block in self.block_tiles.items()
                           if tile[0] == key and block["bad"] and block["touches"] == 0}
+            raw_tiles = {(tile[1], tile[2]) for tile in self.raw_tiles if tile[0] == key}
             regions.append({"surface": surface, "depth": depth, "stencil": stencil, "bad_blocks": bad_blocks,
+                            "raw_tiles": raw_tiles,
                             "clear_depth": self.current_clear(key, surface)[0],
                             "clear_stencil": self.current_clear(key, surface)[1]})
         self.checkpoints.append({"segment": self.segment, "regions": regions})
+        self.raw_tiles = set()
 
     def tstate_line(self, key):
         surface = self.regions[key[0]]
@@ -1135,6 +1141,7 @@ class RefModel:
 
     def reset_segment(self):
         self.abort_unpredicted = False
+        self.raw_tiles = set()
         self.written_since_flush = set()
         self.segment += 1
         self.segment_quads = 0

@@ -18,11 +18,11 @@ import wz_formats as fm
 import wz_inject
 from wz_refmodel import RefModel
 from wz_scene import SceneError, load_scene
-from wz_surface import Dump, block_self_check, compare_region, decode_region, encoder_self_check
+from wz_surface import STATE_NAMES, Dump, block_self_check, compare_region, decode_region, encoder_self_check
 
 PLUSARG_OPTIONS = ("mem_rd_lat", "mem_rd_jitter", "mem_wr_lat", "mem_wr_jitter", "mem_ready", "mem_interleave",
                    "shd_ready", "shd_lat_min", "shd_lat_max", "cbe_ready", "rast_gap", "timeout", "stall_limit",
-                   "fault_irq", "mem_wr_spread", "abort_on_fill")
+                   "fault_irq", "mem_wr_spread", "abort_on_fill", "abort_on_clear")
 TARGET_SAMPLES_PER_CLOCK = 24.0
 TARGET_LATENCY = 14
 TARGET_CULL_RATIO = 0.9
@@ -212,6 +212,11 @@ def check_surfaces(model, directory, name):
                     depth[ty, tx] = region["depth"][ty, tx]
                     stencil[ty, tx] = region["stencil"][ty, tx]
             label = "%s flush %d surface at %010x" % (name, index, surface.depth_base)
+            # a tile poisoned by an injected error is dropped, and its state in memory reads RAW
+            for tx, ty in sorted(region.get("raw_tiles", ())):
+                if int(states[ty, tx]) != fm.TSTATE_RAW:
+                    lines.append("%s tile (%d, %d): poisoned by the injected error, but its state reads %s, not raw" % (
+                        label, tx, ty, STATE_NAMES.get(int(states[ty, tx]), "?")))
             lines += compare_region(label, region["depth"], region["stencil"], depth, stencil, states, problems,
                                     surface)
     return lines

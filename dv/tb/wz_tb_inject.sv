@@ -462,10 +462,8 @@ module wz_tb_inject
   // Injection sequence
   // ===========================================================================
 
-  longint unsigned detect_cycle;
-  bit              detect_pending;
-  inject_spec_t    active;
-  bit              active_valid;
+  longint unsigned detect_cycles[$];
+  bit              spec_done    [$];
 
   // Flips are applied on the falling edge, between the request and the RAM clock edge that serves it
   task automatic run_spec(input inject_spec_t spec);
@@ -847,58 +845,55 @@ module wz_tb_inject
       endcase
     end
     tb_note("inject", "corrupted word read or checked");
-    active       = spec;
-    active_valid = 1'b1;
     if (spec.cause != 0) begin
-      detect_cycle   = cycle;
-      detect_pending = 1'b1;
+      detect_cycles.push_back(cycle);
       fault_trigger(spec.cause, '0, 1'b1);
     end
   endtask
 
+  // Each injection waits for its own arming point, so that injections on different arrays can
+  // fire together. Injections on one array still run in scene order, because each takes the
+  // first access after its arming point.
+  task automatic run_in_order(input int index);
+    for (int k = 0; k < index; k++) begin
+      while (specs[k].target == specs[index].target && !spec_done[k]) @(posedge clk);
+    end
+    run_spec(specs[index]);
+    spec_done[index] = 1'b1;
+  endtask
+
+  // The index is passed by value into a task of its own, so each process keeps its own copy
+  task automatic launch(input int index);
+    fork
+      run_in_order(index);
+    join_none
+  endtask
+
   initial begin
-    detect_pending = 1'b0;
-    active_valid   = 1'b0;
-    enc_full_seen  = '1;
+    enc_full_seen = '1;
     @(posedge clk);
     load_specs();
-    foreach (specs[i]) run_spec(specs[i]);
+    foreach (specs[i]) spec_done.push_back(1'b0);
+    foreach (specs[i]) launch(i);
   end
 
   // ===========================================================================
-  // Fault timing and record fields
+  // Fault timing
   // ===========================================================================
 
-  // The count starts at the read that returns the bad word, which is no later than detection
+  // The count starts at the read that returns the bad word, which is no later than detection. Every
+  // detection has its own deadline. The surface, draw index, tile and address of each record are
+  // compared where the fault FIFO is read, in check_faults of the top level.
   always @(posedge clk) begin
-    if (detect_pending && wz_tb_top.irq) begin
-      tb_note("inject", $sformatf("interrupt %0d cycles after the corrupted read", cycle - detect_cycle));
-      detect_pending <= 1'b0;
-    end else if (detect_pending && cycle - detect_cycle > FaultDeadline) begin
-      tb_error("inject", $sformatf(
-               "no interrupt within %0d cycles of the corrupted read at cycle %0d", FaultDeadline, detect_cycle));
-      detect_pending <= 1'b0;
-    end
-  end
-
-  logic [31:0] info;
-
-  assign info = wz_tb_top.apb_prdata;
-
-  always @(posedge clk) begin
-    if (active_valid && wz_tb_top.apb_psel && wz_tb_top.apb_penable && wz_tb_top.apb_pready
-        && !wz_tb_top.apb_pwrite && wz_tb_top.apb_paddr == REG_FAULT_INFO && info[31]
-        && 32'(info[3:0]) == active.cause) begin
-      if (32'(info[5:4]) != active.surface || 32'(info[9:6]) != active.draw_idx) begin
-        tb_error("inject", $sformatf(
-                 "fault record %08x names surface %0d draw %0d, expected surface %0d draw %0d",
-                 info,
-                 info[5:4],
-                 info[9:6],
-                 active.surface,
-                 active.draw_idx
-                 ));
+    if (detect_cycles.size() != 0 && wz_tb_top.irq) begin
+      foreach (detect_cycles[k]) begin
+        tb_note("inject", $sformatf("interrupt %0d cycles after the corrupted read", cycle - detect_cycles[k]));
       end
+      detect_cycles.delete();
+    end else if (detect_cycles.size() != 0 && cycle - detect_cycles[0] > FaultDeadline) begin
+      tb_error("inject", $sformatf(
+               "no interrupt within %0d cycles of the corrupted read at cycle %0d", FaultDeadline, detect_cycles[0]));
+      void'(detect_cycles.pop_front());
     end
   end
 

@@ -754,12 +754,38 @@ module wz_tb_top
     logic [ADDR_W-1:0]       high;
     bit                      optional;
     bit                      matched;
+    bit                      once;
+    bit                      zero;
+    bit                      named;
+    int unsigned             surface;
+    int unsigned             draw_idx;
   } fault_expect_t;
 
   fault_expect_t fault_expect[$];
 
-  // Every logged record must match an expected fault, and every expected fault must appear
+  // A record matches an expectation by cause, tile and address range, and by surface and draw
+  // index where the expectation names them. A zero range takes any address unless zero is set.
+  function automatic bit fault_matches(input fault_expect_t expect_fault, input logic [31:0] info,
+                                       input logic [31:0] tile, input logic [ADDR_W-1:0] addr);
+    if (info[3:0] != expect_fault.cause[3:0]) return 1'b0;
+    if (expect_fault.tile_x != '1 && (tile[11:0] != expect_fault.tile_x || tile[27:16] != expect_fault.tile_y)) begin
+      return 1'b0;
+    end
+    if (expect_fault.zero && addr != '0) return 1'b0;
+    if (expect_fault.high != '0 && (addr < expect_fault.low || addr > expect_fault.high)) return 1'b0;
+    if (expect_fault.named && (32'(info[5:4]) != expect_fault.surface || 32'(info[9:6]) != expect_fault.draw_idx)) begin
+      return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Every logged record must match an expected fault, and every expected fault must appear. An
+  // expectation marked once takes exactly one record, so a duplicate record is an error too.
+  // Records beyond the 16 that the FIFO holds are dropped and counted, so with a drop the
+  // expectations left unmatched must account for the dropped count.
   task automatic check_faults(input bit all_optional, input bit with_watchdog);
+    int unsigned missing;
+    int unsigned missing_optional;
     int unsigned overdue;
     logic [31:0] dropped;
     logic [31:0] count;
@@ -784,12 +810,18 @@ module wz_tb_top
       time_record(i, 32'(info[3:0]), addr, tile);
       if (info[3:0] == FAULT_WATCHDOG) overdue++;
       foreach (fault_expect[k]) begin
-        if (info[3:0] == fault_expect[k].cause[3:0] && (fault_expect[k].tile_x == '1
-            || (tile[11:0] == fault_expect[k].tile_x && tile[27:16] == fault_expect[k].tile_y))
-            && (fault_expect[k].high == '0
-                || (addr >= fault_expect[k].low && addr <= fault_expect[k].high))) begin
+        if (!found && fault_expect[k].once && !fault_expect[k].matched
+            && fault_matches(fault_expect[k], info, tile, addr)) begin
           fault_expect[k].matched = 1'b1;
           found = 1'b1;
+        end
+      end
+      if (!found) begin
+        foreach (fault_expect[k]) begin
+          if (!fault_expect[k].once && fault_matches(fault_expect[k], info, tile, addr)) begin
+            fault_expect[k].matched = 1'b1;
+            found = 1'b1;
+          end
         end
       end
       if (!info[31] || !found) begin
@@ -797,19 +829,39 @@ module wz_tb_top
                  "unexpected fault record: info %08x tile %08x address %010x", info, tile, addr));
       end
     end
+    missing = 0;
+    missing_optional = 0;
     foreach (fault_expect[k]) begin
-      if (!fault_expect[k].matched && !fault_expect[k].optional) begin
-        tb_error("tb", $sformatf(
-                 "no fault record with cause %0d for tile %0d,%0d",
-                 fault_expect[k].cause,
-                 fault_expect[k].tile_x,
-                 fault_expect[k].tile_y
-                 ));
+      if (!fault_expect[k].matched && fault_expect[k].optional) missing_optional++;
+      else if (!fault_expect[k].matched) missing++;
+    end
+    u_apb.read(REG_FAULT_OVERFLOW, dropped);
+    if (!with_watchdog && dropped != 0) begin
+      u_apb.check(REG_IRQ_STATUS, 32'h21, 32'h21);
+      if (count != 16) tb_error("tb", $sformatf("%0d records dropped with %0d in the FIFO", dropped, count));
+      if (dropped < missing || dropped > missing + missing_optional) begin
+        tb_error("tb", $sformatf("%0d records dropped, but %0d expected records (and %0d optional) are missing",
+                                 dropped, missing, missing_optional));
+      end
+      $display("MEASURE fault_records_dropped %0d, FIFO full with %0d, expected records missing %0d", dropped,
+               count, missing);
+    end else begin
+      if (!with_watchdog) u_apb.check(REG_IRQ_STATUS, 32'h0, 32'h20);
+      foreach (fault_expect[k]) begin
+        if (!fault_expect[k].matched && !fault_expect[k].optional) begin
+          tb_error("tb", $sformatf(
+                   "no fault record with cause %0d for tile %0d,%0d%s",
+                   fault_expect[k].cause,
+                   fault_expect[k].tile_x,
+                   fault_expect[k].tile_y,
+                   fault_expect[k].named ? $sformatf(" surface %0d draw %0d", fault_expect[k].surface,
+                                                     fault_expect[k].draw_idx) : ""
+                   ));
+        end
       end
     end
     fault_expect.delete();
     if (with_watchdog) begin
-      u_apb.read(REG_FAULT_OVERFLOW, dropped);
       if (overdue + dropped < u_shader.overdue_min || overdue > u_shader.overdue_max) begin
         tb_error("tb", $sformatf("%0d watchdog records (%0d records dropped), expected %0d to %0d", overdue,
                                  dropped, u_shader.overdue_min, u_shader.overdue_max));
@@ -950,7 +1002,27 @@ module wz_tb_top
     if (fault_watch) resume_polling();
   endtask
 
+  // A fast clear holds every later packet at the port until its tile states are written, so a
+  // clear that was the last packet taken, with the next packet still waiting, is outstanding
+  bit last_taken_clear;
+
+  always @(posedge clk) begin
+    if (!rst_n) last_taken_clear <= 1'b0;
+    else if (rast_pkt_valid && rast_pkt_ready) begin
+      last_taken_clear <= rast_pkt.is_event && rast_pkt.event_pkt.code == EVT_FAST_CLEAR;
+    end
+  end
+
   int unsigned abort_on_fill = 0;
+  int unsigned abort_on_clear = 0;
+
+  function automatic bit clear_holds_port();
+    return last_taken_clear && rast_pkt_valid && !rast_pkt_ready;
+  endfunction
+
+  function automatic bit abort_ready_to_start();
+    return (abort_on_fill == 0 || reads_open(32, 47)) && (abort_on_clear == 0 || clear_holds_port());
+  endfunction
 
   // Reads outstanding on an ID range (depth 0 to 31, tile table 32 to 47, HiZ 48 to 63)
   function automatic bit reads_open(input int low, input int high);
@@ -1000,15 +1072,19 @@ module wz_tb_top
     longint unsigned        rounds;
     wait_cycles(delay);
 
-    // With abort_on_fill the CTRL write waits for a tile-table line fill, so that one is outstanding
-    if (abort_on_fill != 0) begin
+    // With abort_on_fill the CTRL write waits for a tile-table line fill, and with abort_on_clear
+    // for a fast clear that holds the port, so that each is outstanding at the write
+    if (abort_on_fill != 0 || abort_on_clear != 0) begin
       longint unsigned waited;
       waited = 0;
-      while (!reads_open(32, 47) && waited < longint'(stall_limit)) begin
+      while (!abort_ready_to_start() && waited < longint'(stall_limit)) begin
         @(posedge clk);
         waited++;
       end
-      if (!reads_open(32, 47)) tb_error("tb", "no tile-table line fill outstanding before the abort");
+      if (abort_on_fill != 0 && !reads_open(32, 47)) begin
+        tb_error("tb", "no tile-table line fill outstanding before the abort");
+      end
+      if (abort_on_clear != 0 && !clear_holds_port()) tb_error("tb", "no fast clear outstanding before the abort");
     end
 
     u_apb.read(REG_IRQ_ENABLE, enable);
@@ -1037,6 +1113,7 @@ module wz_tb_top
              u_mem.reads_outstanding != 0, u_mem.writes_outstanding != 0, issued_not_returned() != 0);
     $display("COVER abort_with_depth_fill %0d abort_with_ttab_fill %0d abort_with_hiz_fill %0d",
              reads_open(0, 31), reads_open(32, 47), reads_open(48, 63));
+    $display("COVER abort_with_clear %0d", clear_holds_port());
 
     // packets not yet offered are dropped in discard mode, and held at the port in drain mode
     if (discard) u_raster.flush();
@@ -1251,6 +1328,18 @@ module wz_tb_top
     return packet;
   endfunction
 
+  // The number after a key such as "surface=", or -1 where the line has no such key
+  function automatic int field_value(input string line, input string key);
+    int value;
+    for (int i = 0; i + key.len() <= line.len(); i++) begin
+      if (line.substr(i, i + key.len() - 1) == key) begin
+        if ($sscanf(line.substr(i + key.len(), line.len() - 1), "%d", value) == 1) return value;
+        return -1;
+      end
+    end
+    return -1;
+  endfunction
+
   function automatic bit line_has(input string line, input string word);
     for (int i = 0; i + word.len() <= line.len(); i++) begin
       if (line.substr(i, i + word.len() - 1) == word) return 1'b1;
@@ -1363,17 +1452,24 @@ module wz_tb_top
           fault_expect_t expect_fault;
           logic [39:0] low;
           logic [39:0] high;
-          string       optional;
-          optional = "";
-          void'($sscanf(line, "K %d %h %h %h %h %s", a, b, c, low, high, optional));
+          int          surface;
+          int          draw_idx;
+          void'($sscanf(line, "K %d %h %h %h %h", a, b, c, low, high));
+          surface  = field_value(line, "surface=");
+          draw_idx = field_value(line, "draw=");
           expect_fault = '{
               cause: a,
               tile_x: b[11:0],
               tile_y: c[11:0],
               low: low,
               high: high,
-              optional: optional == "optional",
-              matched: 1'b0
+              optional: line_has(line, " optional"),
+              matched: 1'b0,
+              once: line_has(line, " once"),
+              zero: line_has(line, " zero"),
+              named: surface >= 0 && draw_idx >= 0,
+              surface: surface,
+              draw_idx: draw_idx
           };
           fault_expect.push_back(expect_fault);
         end
@@ -1436,6 +1532,7 @@ module wz_tb_top
     void'($value$plusargs("seed=%d", scene_seed));
     void'($value$plusargs("fault_irq=%d", fault_irq_limit));
     void'($value$plusargs("abort_on_fill=%d", abort_on_fill));
+    void'($value$plusargs("abort_on_clear=%d", abort_on_clear));
     quads_in_flight = QUADS_IN_FLIGHT;
     ring_size = 2 * QUADS_IN_FLIGHT;
     $display("RING %0d", ring_size);
