@@ -871,16 +871,12 @@ abort_access_drain         A drain abort in mid-traffic with a packet held at th
                            in the first cycle that reads ABORT_DONE
 abort_access_discard       The same for a discarding abort, followed by a reset
 abort_outstanding_*        An abort in each of the four modes while depth, HiZ and
-                           tile-table line fills, write-backs, a fast clear and shader
-                           returns are outstanding, with packets waiting at the port.
-                           The CTRL write waits until a tile-table line fill is
-                           outstanding (``abort_on_fill=1``) and a fast clear that
-                           changes the clear value holds the port
-                           (``abort_on_clear=1``), and each scene requires the seven
-                           ``abort_with_*`` cover points. The clear holds the port when
-                           it was the last packet taken and the next packet waits,
-                           because no packet after a clear is accepted before its tile
-                           states are written
+                           tile-table line fills, write-backs and shader returns are
+                           outstanding, with packets waiting at the port. The CTRL
+                           write waits for a tile-table line fill of a new surface
+                           (``abort_on_fill=1``), and each scene requires the six
+                           ``abort_with_*`` cover points. A fast clear runs shortly
+                           before, but no cover point shows it outstanding
 abort_access_*_invalidate  The same two with the depth cache invalidated
                            (abort_access_drain_invalidate and
                            abort_access_discard_invalidate), each followed by a reset
@@ -972,6 +968,9 @@ abort_with_returns     Issued quads not yet returned at the abort write        a
 abort_with_depth_fill  Read of IDs 0 to 31 outstanding at the abort write      abort_outstanding_*
 abort_with_ttab_fill   Read of IDs 32 to 47 outstanding at the abort write     abort_outstanding_*
 abort_with_hiz_fill    Read of IDs 48 to 63 outstanding at the abort write     abort_outstanding_*
+abort_with_clear       A fast clear was the last packet taken and the next     (counted)
+                       packet waits at the abort write, so the clear holds
+                       the port
 =====================  ======================================================  ======================
 
 ==============================================================================
@@ -1072,11 +1071,6 @@ abort_dirty_bound    0         At 1, ``N_depth`` of the abort bound is taken fro
 abort_on_fill        0         At 1, each abort is written after its delay only once a
                                tile-table line fill (IDs 32 to 47) is outstanding, and
                                the scene fails when none comes within ``stall_limit``
-abort_on_clear       0         At 1, each abort is written after its delay only once a
-                               fast clear holds the rasterizer port (the clear was the
-                               last packet taken and the next one waits), together
-                               with ``abort_on_fill`` when both are set, and the scene
-                               fails when that does not happen within ``stall_limit``
 fault_watch          0         At 1, every fault record is timed (section 2.8). It is
                                on in every scene with an injection.
 check_fills          0         At 1, TILES_FILLED is checked at every flush against

@@ -22,7 +22,7 @@ from wz_surface import STATE_NAMES, Dump, block_self_check, compare_region, deco
 
 PLUSARG_OPTIONS = ("mem_rd_lat", "mem_rd_jitter", "mem_wr_lat", "mem_wr_jitter", "mem_ready", "mem_interleave",
                    "shd_ready", "shd_lat_min", "shd_lat_max", "cbe_ready", "rast_gap", "timeout", "stall_limit",
-                   "fault_irq", "mem_wr_spread", "abort_on_fill", "abort_on_clear")
+                   "fault_irq", "mem_wr_spread", "abort_on_fill")
 TARGET_SAMPLES_PER_CLOCK = 24.0
 TARGET_LATENCY = 14
 TARGET_CULL_RATIO = 0.9

@@ -862,19 +862,29 @@ module wz_tb_inject
     spec_done[index] = 1'b1;
   endtask
 
-  // The index is passed by value into a task of its own, so each process keeps its own copy
-  task automatic launch(input int index);
-    fork
-      run_in_order(index);
-    join_none
+  // Each process takes the next index from a shared count before it first waits. Verilator keeps
+  // an argument captured by a fork in one slot for every call, so an index handed to the fork by
+  // its caller would be the last one for every process.
+  int unsigned next_spec;
+
+  task automatic run_next();
+    int index;
+    index = int'(next_spec);
+    next_spec++;
+    run_in_order(index);
   endtask
 
   initial begin
     enc_full_seen = '1;
+    next_spec     = 0;
     @(posedge clk);
     load_specs();
     foreach (specs[i]) spec_done.push_back(1'b0);
-    foreach (specs[i]) launch(i);
+    foreach (specs[i]) begin
+      fork
+        run_next();
+      join_none
+    end
   end
 
   // ===========================================================================

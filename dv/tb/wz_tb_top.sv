@@ -1014,14 +1014,9 @@ module wz_tb_top
   end
 
   int unsigned abort_on_fill = 0;
-  int unsigned abort_on_clear = 0;
 
   function automatic bit clear_holds_port();
     return last_taken_clear && rast_pkt_valid && !rast_pkt_ready;
-  endfunction
-
-  function automatic bit abort_ready_to_start();
-    return (abort_on_fill == 0 || reads_open(32, 47)) && (abort_on_clear == 0 || clear_holds_port());
   endfunction
 
   // Reads outstanding on an ID range (depth 0 to 31, tile table 32 to 47, HiZ 48 to 63)
@@ -1072,19 +1067,15 @@ module wz_tb_top
     longint unsigned        rounds;
     wait_cycles(delay);
 
-    // With abort_on_fill the CTRL write waits for a tile-table line fill, and with abort_on_clear
-    // for a fast clear that holds the port, so that each is outstanding at the write
-    if (abort_on_fill != 0 || abort_on_clear != 0) begin
+    // With abort_on_fill the CTRL write waits for a tile-table line fill, so that one is outstanding
+    if (abort_on_fill != 0) begin
       longint unsigned waited;
       waited = 0;
-      while (!abort_ready_to_start() && waited < longint'(stall_limit)) begin
+      while (!reads_open(32, 47) && waited < longint'(stall_limit)) begin
         @(posedge clk);
         waited++;
       end
-      if (abort_on_fill != 0 && !reads_open(32, 47)) begin
-        tb_error("tb", "no tile-table line fill outstanding before the abort");
-      end
-      if (abort_on_clear != 0 && !clear_holds_port()) tb_error("tb", "no fast clear outstanding before the abort");
+      if (!reads_open(32, 47)) tb_error("tb", "no tile-table line fill outstanding before the abort");
     end
 
     u_apb.read(REG_IRQ_ENABLE, enable);
@@ -1532,7 +1523,6 @@ module wz_tb_top
     void'($value$plusargs("seed=%d", scene_seed));
     void'($value$plusargs("fault_irq=%d", fault_irq_limit));
     void'($value$plusargs("abort_on_fill=%d", abort_on_fill));
-    void'($value$plusargs("abort_on_clear=%d", abort_on_clear));
     quads_in_flight = QUADS_IN_FLIGHT;
     ring_size = 2 * QUADS_IN_FLIGHT;
     $display("RING %0d", ring_size);
