@@ -411,7 +411,9 @@ no stencil.
 
 The ``inject`` command flips one bit (single) or two bits (double) of the
 first word of the named array that the design reads after the packets before
-the command have been accepted. The next tile packet of the scene must lie on
+the command have been accepted. The injections of a scene run in scene order,
+each after the flip of the one before it, so a hook that waits for a
+write-back holds back every later injection until then. The next tile packet of the scene must lie on
 the named tile. The model predicts the outcome as listed in the following
 table, and every other tile and quad must come out exactly as without the
 error. For every injection with a record, IRQ_STATUS.FAULT is cleared and read

@@ -463,7 +463,6 @@ module wz_tb_inject
   // ===========================================================================
 
   longint unsigned detect_cycles[$];
-  bit              spec_done    [$];
 
   // Flips are applied on the falling edge, between the request and the RAM clock edge that serves it
   task automatic run_spec(input inject_spec_t spec);
@@ -851,40 +850,13 @@ module wz_tb_inject
     end
   endtask
 
-  // Each injection waits for its own arming point, so that injections on different arrays can
-  // fire together. Injections on one array still run in scene order, because each takes the
-  // first access after its arming point.
-  task automatic run_in_order(input int index);
-    for (int k = 0; k < index; k++) begin
-      while (specs[k].target == specs[index].target && !spec_done[k]) @(posedge clk);
-    end
-    run_spec(specs[index]);
-    spec_done[index] = 1'b1;
-  endtask
-
-  // Each process takes the next index from a shared count before it first waits. Verilator keeps
-  // an argument captured by a fork in one slot for every call, so an index handed to the fork by
-  // its caller would be the last one for every process.
-  int unsigned next_spec;
-
-  task automatic run_next();
-    int index;
-    index = int'(next_spec);
-    next_spec++;
-    run_in_order(index);
-  endtask
-
+  // Injections run one after another in scene order, each on the first access of its array after
+  // its arming point and after the flip of the one before it
   initial begin
     enc_full_seen = '1;
-    next_spec     = 0;
     @(posedge clk);
     load_specs();
-    foreach (specs[i]) spec_done.push_back(1'b0);
-    foreach (specs[i]) begin
-      fork
-        run_next();
-      join_none
-    end
+    foreach (specs[i]) run_spec(specs[i]);
   end
 
   // ===========================================================================
