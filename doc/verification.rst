@@ -1466,6 +1466,43 @@ address, surface and tile 0, and an exact flush after more traffic. No
 top-level scene injects a double error in the tile-table tags, because the
 model does not predict the loss of a dirty line.
 
+9.9 Injection audit and abort scenes
+------------------------------------
+
+After the checks of section 2.13 were added, every inj_*, abort_* and
+fault scene was run by the runner of ``make test-top`` on one testbench that
+``make tb-build`` built from the RTL of this release. Every inj_* scene
+passed, each record within the bound, and every abort_* scene passed within
+its idle bound. The results that the new checks and scenes add are listed in
+the following table.
+
+=========================  ======  ==================================================
+Scene                      Result  Note
+=========================  ======  ==================================================
+faults_together            pass    24 injections, 14 records held together in the
+                                   FIFO at the first flush and every one timed,
+                                   longest 30 cycles. The second segment's 8
+                                   records also within 30 cycles
+inj_* (47 scenes)          pass    Every record matched on surface and draw index
+                                   and taken once, longest arrival 29 cycles
+                                   (inj_fill_buf_double), every poisoned victim
+                                   RAW where checked
+abort_clear_pending        pass    Idle in 347, 2,810, 704 and 272 cycles against
+                                   bounds of 1,303, 4,180, 1,544 and 1,341. The
+                                   clear held the port at the abort write only in
+                                   the drain abort with invalidation
+abort_* (16 other scenes)  pass    No scene had a fast clear holding the port at
+                                   its abort write (``abort_with_clear`` 0)
+watchdog_bad_return,       pass    The bad-return records taken one each
+fault_overflow
+=========================  ======  ==================================================
+
+Runs of the testbench on the command files of passing scenes, each edited so
+that one expectation can no longer be met, failed as they must: surface 1
+instead of 0 for the inj_dcache_double record, draw index 2 instead of 1 for
+the inj_slot_result record, and an added cause-2 record in inj_dcache_double.
+The unedited inj_dcache_double file passed in the same way.
+
 ==============================================================================
 10 Performance Scenes and Probes
 ==============================================================================
