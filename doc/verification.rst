@@ -882,6 +882,11 @@ abort_outstanding_*        An abort in each of the four modes while depth, HiZ a
 abort_access_*_invalidate  The same two with the depth cache invalidated
                            (abort_access_drain_invalidate and
                            abort_access_discard_invalidate), each followed by a reset
+abort_clear_pending        An abort in each of the four modes 150 cycles after a fast clear
+                           that changes the clear value, with the next packet queued behind
+                           the clear and shader returns outstanding. The ``abort_with_clear``
+                           cover point is printed for each abort but not required, because
+                           the delay decides whether the clear still holds the port
 abort_reset_drain          A reset 200 cycles into a drain abort with fills, write-backs and
                            returns outstanding: no ABORT_DONE follows, CTRL reads 0, and
                            the next segment is exact
