@@ -1505,8 +1505,9 @@ fault_overflow
 Runs of the testbench on the command files of passing scenes, each edited so
 that one expectation can no longer be met, failed as they must: surface 1
 instead of 0 for the inj_dcache_double record, draw index 2 instead of 1 for
-the inj_slot_result record, and an added cause-2 record in inj_dcache_double.
-The unedited inj_dcache_double file passed in the same way.
+the inj_slot_result record, the inj_hazard record expected twice, and an
+added cause-2 record in inj_dcache_double. The unedited inj_dcache_double and
+inj_hazard files passed in the same way.
 
 ==============================================================================
 10 Performance Scenes and Probes
