@@ -1801,17 +1801,33 @@ cache's fill and write-back path.
      - None
      - built
      - ``inj_mem_req_single``, ``inj_mem_req_double``
-   * - Memory address stage, burst splitter, AR and AW registers
+   * - Memory address stage, burst splitter, AR and AW registers, write-order
+       FIFO
      - Request fields and address held three times, computed from the two
        copies of the granted request, and voted bit by bit at the AR and AW
-       ports. Each splitter step starts from the vote.
+       ports. Each splitter step starts from the vote. The splitter's control
+       flags and every write-order record are held three times and voted.
      - Not applicable
      - None within the fault model, because any error confined to one copy is
        outvoted
      - None
      - built
      - ``inj_mem_addr_single``, ``inj_mem_addr_double``,
-       ``inj_mem_waddr_double``
+       ``inj_mem_waddr_double``, ``inj_mem_rsplit_single``,
+       ``inj_mem_wsplit_double``, ``inj_mem_worder_double``
+   * - Memory request address tables (read, write, and the write table's copy
+       for write-buffer records)
+     - SECDED per entry
+     - The request (requester, object, tile)
+     - Read table: every beat of the request returned with its error flag, so
+       the requester fails it as on an error response, and one record per
+       request with address, surface and tile zero. Write tables: the record
+       keeps its cause and carries address, surface and tile zero.
+     - 13 on the read side, the response's own cause or 13 on the write side
+     - built
+     - ``inj_mem_rinfo_single``. The write tables are read only for a record,
+       after an error response or a failing write-buffer beat, and have no
+       scene.
    * - Draw-state table
      - Each entry held three times and voted bit by bit. A copy that
        disagrees with the vote is rewritten from it in the next cycle and
@@ -1885,7 +1901,16 @@ take. The address stage, the burst splitter and the AR and AW registers behind
 the request registers hold the request fields and the address three times,
 computed from the two copies of the granted request and voted bit by bit at
 the AR and AW ports, so a copy that was hit never sends a burst to a wrong
-address. A burst whose copies disagree is counted in COUNTER 8.
+address. The splitter's valid, line, half, first and wait flags and the
+write-order records that steer write data by requester, ID and half are held
+three times and voted in the same way. A burst, a flag set or an order record
+whose copies disagree is counted in COUNTER 8.
+
+The request address tables, which hold each outstanding request's address,
+surface and tile for the fault records and the half of a tile-state line on
+the read side, hold every entry under SECDED. A corrected read-table entry is
+counted once per request, however many beats read it. A write-table entry is
+counted when a record is built from it, because it is read for nothing else.
 
 The packet store's forward window holds the same SECDED words as the store's
 RAM. A window word with a single-bit error is corrected. A window word that

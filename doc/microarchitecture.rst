@@ -1162,8 +1162,13 @@ bit where the burst leaves for the AXI port, one gate level after the AR or AW
 register. Each splitter step and every control decision of the splitter start
 from the vote, so a copy that was hit is set right at the next step. The stage
 valid flags are held once per copy and voted as well, so the copies never fall
-out of step. A burst whose copies disagree at the port is counted in
-COUNTER 8. The same bit flipped in two copies is neither corrected nor
+out of step. The splitter's own flags (valid, and on the write side the line,
+half, first and wait count) are held in a ``wz_vote_reg`` that is rewritten
+from its vote every cycle. Each write-order record, which steers the write
+data by requester, ID and half, is pushed three times into a FIFO three records
+wide and voted at the head. A burst whose copies disagree at the port, a flag
+copy that disagrees with the vote and an order record whose copies disagree
+when it is popped are each counted in COUNTER 8. The same bit flipped in two copies is neither corrected nor
 detected. The write buffer holds
 each beat with a SECDED code per 64-bit word
 and its strobes, and the request ID and last flag under a code of their own.
@@ -1171,7 +1176,11 @@ The decode has its own stage before the AXI register, and the buffer with its
 codes is the module ``wz_mem_wbuf``. A beat whose data cannot
 be corrected is written with no strobe set, its request is answered with a
 write error, and a FAULT_WB_ERROR record is read from a copy of the request
-address table. AXI valid and ready signals are enabled by ``reset_done``, a
+address table. The read address table and both write tables store a SECDED
+code with each entry, decoded where the entry is used. On the read side the
+decode lies between the table's output register and the half select of the
+returned beat, and a per-ID flag makes a request's correction count once and
+its uncorrectable entry log one FAULT_WB_ERROR record. AXI valid and ready signals are enabled by ``reset_done``, a
 flag that the reset synchronizer sets at the edge that ends internal reset
 and that the input reset clears at once. Read data has no ready, and it therefore issues a read only when the
 client has reserved room for it. It never drops a transaction. A tile-state

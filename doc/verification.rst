@@ -797,6 +797,22 @@ inj_mem_addr_double        the three copies of a depth read address in the memor
                            counted once, no output change
 inj_mem_waddr_double       The same double-bit error on the write side, on a write-back
                            address: outvoted at the AW port, counted once
+inj_mem_rsplit_single      The valid flag flipped in one of the three copies of the read
+                           splitter's control while it holds a depth read: outvoted,
+                           counted once, no output change
+inj_mem_wsplit_double      The first and half flags flipped in one copy of the write
+                           splitter's control while it holds a depth write-back:
+                           outvoted, counted once, no output change
+inj_mem_worder_double      Two ID bits flipped in one copy of the write-order record at
+                           the head of the order FIFO, for a depth write-back: outvoted,
+                           counted once, no output change
+inj_mem_rinfo_single       A single-bit error in the read address table entry of a depth
+                           fill, after it is written: corrected at every beat, counted
+                           once, no output change
+inj_dc_wbuf_enc_together   The two write-buffer lines of inj_dc_wbuf_two_lines in the same
+                           flush as a compressed tile whose encoder buffer holds a
+                           double-bit error: three tiles poisoned, each with its own
+                           cause-13 record
 inj_dc_wbuf_two_lines      Double-bit errors in the last write-buffer line of one tile and
                            the first line of the next tile written back, so the two lines
                            leave the buffer back to back: both tiles poisoned, each with

@@ -73,6 +73,10 @@ ARRAYS = {
     "mem_req":     ("dup secded", FAULT_WB_ERROR),
     "mem_addr":    ("vote", FAULT_WB_ERROR),
     "mem_waddr":   ("vote", FAULT_WB_ERROR),
+    "mem_rsplit":  ("vote", FAULT_WB_ERROR),
+    "mem_wsplit":  ("vote", FAULT_WB_ERROR),
+    "mem_worder":  ("vote", FAULT_WB_ERROR),
+    "mem_rinfo":   ("secded", FAULT_WB_ERROR),
     "slot_result": ("parity", FAULT_PARITY_ORDER),
     "slot_return": ("parity", FAULT_PARITY_ORDER),
     "hazard":      ("parity", FAULT_PARITY_HAZARD),
@@ -273,7 +277,8 @@ def settle(model):
             # the tile is written whole at the flush, and the parity error is counted there
             model.dirty_parity_after_flush = 1
             continue
-        if spec["cause"] == 0 and spec["array"] in ("wbuf", "codec_enc", "codec_field", "dc_wbuf", "dc_wbuf_last", "mem_waddr"):
+        if spec["cause"] == 0 and spec["array"] in ("wbuf", "codec_enc", "codec_field", "dc_wbuf", "dc_wbuf_last", "mem_waddr",
+                                                   "mem_wsplit", "mem_worder"):
             # write-back data is read during the flush, and the encoder reads a raw tile's beat twice
             model.ecc_after_flush = (1, 2 if spec["array"] == "codec_enc" else 1)
             continue
@@ -304,10 +309,10 @@ def lose_first_beat(model, spec, surface, whole=False):
     The encoder buffer's check withholds the strobes of every beat from the failing one on, and its
     flip lands in the first beat, so there the whole tile keeps what memory held.
     """
-    # another whole-tile write-buffer victim of the same flush is allowed, because its strobes are
-    # withheld as well and the two tiles are predicted apart
+    # another whole-tile write-buffer or encoder victim of the same flush is allowed, because its
+    # strobes are withheld as well and the tiles are predicted apart
     victims = {other["key"] for other in getattr(model, "injections", [])
-               if other["array"] in ("dc_wbuf", "dc_wbuf_last") and other["cause"] and whole}
+               if other["array"] in ("dc_wbuf", "dc_wbuf_last", "codec_enc") and other["cause"] and whole}
     others = {key for key in model.touched | model.touched_maybe if key != spec["key"] and key not in victims}
     if others:
         raise SceneError("a write-buffer victim must be the only tile drawn between the flushes around it,"

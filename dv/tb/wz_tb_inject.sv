@@ -48,6 +48,10 @@ module wz_tb_inject
     ArrayHizQueueReport,
     ArrayMemAddr,
     ArrayMemWaddr,
+    ArrayMemReadSplit,
+    ArrayMemWriteSplit,
+    ArrayMemWriteOrder,
+    ArrayMemReadInfo,
     ArrayDcWriteBufferLast
   } array_e;
 
@@ -122,6 +126,10 @@ module wz_tb_inject
       "hiz_queue_report": spec.target = ArrayHizQueueReport;
       "mem_addr":       spec.target = ArrayMemAddr;
       "mem_waddr":      spec.target = ArrayMemWaddr;
+      "mem_rsplit":     spec.target = ArrayMemReadSplit;
+      "mem_wsplit":     spec.target = ArrayMemWriteSplit;
+      "mem_worder":     spec.target = ArrayMemWriteOrder;
+      "mem_rinfo":      spec.target = ArrayMemReadInfo;
       "dc_wbuf_last":   spec.target = ArrayDcWriteBufferLast;
       default:          return 1'b0;
     endcase
@@ -869,6 +877,45 @@ module wz_tb_inject
             tb_note("inject", $sformatf("write address copy 0 flipped in the address stage, mask %0h",
                                         mask[ADDR_W-1:0] << 12));
             done = 1'b1;
+          end
+        end
+        ArrayMemReadSplit: begin
+          // Copy 0 of the read splitter's valid flag while it holds a depth read
+          if (wz_tb_top.u_dut.u_mem_if.u_rd.split_valid && !wz_tb_top.u_dut.u_mem_if.u_rd.split_id[AXI_ID_W-1]) begin
+            wz_tb_top.u_dut.u_mem_if.u_rd.u_split_valid.inject_error(0, 1'b1);
+            tb_note("inject", "read splitter valid flag copy 0 flipped");
+            done = 1'b1;
+          end
+        end
+        ArrayMemWriteSplit: begin
+          // Copy 0 of the write splitter's flags while it holds a depth write
+          if (wz_tb_top.u_dut.u_mem_if.u_wr.split_ctl.valid && !wz_tb_top.u_dut.u_mem_if.u_wr.split_id[AXI_ID_W-1]) begin
+            // Bits 0 and 1 of the scene land on the first and half flags
+            wz_tb_top.u_dut.u_mem_if.u_wr.u_split_ctl.inject_error(0, 8'(mask[3:0]) << 4);
+            tb_note("inject", $sformatf("write splitter flags copy 0 flipped, mask %0h", 8'(mask[3:0]) << 4));
+            done = 1'b1;
+          end
+        end
+        ArrayMemWriteOrder: begin
+          // Copy 0 of the head write-order record of a depth write, in its requester and ID bits
+          if (wz_tb_top.u_dut.u_mem_if.u_wr.order_out_valid && wz_tb_top.u_dut.u_mem_if.u_wr.order_out.client == '0) begin
+            wz_tb_top.u_dut.u_mem_if.u_wr.u_order_fifo.inject_error(48'(mask[15:0]) << 8);
+            tb_note("inject", $sformatf("write order record copy 0 flipped at the head, mask %0h", mask[15:0] << 8));
+            done = 1'b1;
+          end
+        end
+        ArrayMemReadInfo: begin
+          // The victim's depth read entry in the read address table, flipped after it is written
+          if (wz_tb_top.u_dut.u_mem_if.u_rd.info_write &&
+              wz_tb_top.u_dut.u_mem_if.u_rd.addr_out_vote.obj == OBJ_DEPTH &&
+              32'(wz_tb_top.u_dut.u_mem_if.u_rd.addr_out_vote.surface) == spec.surface &&
+              32'(wz_tb_top.u_dut.u_mem_if.u_rd.addr_out_vote.tile_x) == spec.tile_x &&
+              32'(wz_tb_top.u_dut.u_mem_if.u_rd.addr_out_vote.tile_y) == spec.tile_y) begin
+            addr = {wz_tb_top.u_dut.u_mem_if.u_rd.addr_out_vote.id, wz_tb_top.u_dut.u_mem_if.u_rd.addr_out_slot_vote};
+            done = 1'b1;
+            @(negedge clk);
+            wz_tb_top.u_dut.u_mem_if.u_rd.u_info_ram.inject_error(addr, mask[63:0]);
+            tb_note("inject", $sformatf("read address table entry %0d flipped after write, mask %0h", addr, mask[63:0]));
           end
         end
         ArrayMemRequest: begin

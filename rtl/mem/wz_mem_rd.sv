@@ -55,6 +55,7 @@ module wz_mem_rd
   } rd_info_t;
 
   localparam int unsigned InfoW = $bits(rd_info_t);
+  localparam int unsigned InfoCheckW = secded_check_w(InfoW);
 
   // IDs 0-31 depth cache, 32-47 tile table, 48-63 HiZ
   function automatic logic [ClientW-1:0] client_of(input logic [1:0] id_high);
@@ -252,9 +253,14 @@ module wz_mem_rd
   // Request address table
   // ===========================================================================
 
-  rd_info_t info_wdata;
-  rd_info_t info_rdata;
-  logic     info_write;
+  rd_info_t                  info_wdata;
+  logic     [InfoCheckW-1:0] info_wcheck;
+  rd_info_t                  info_stored;
+  logic     [InfoCheckW-1:0] info_check;
+  rd_info_t                  info_rdata;
+  logic                      info_single;
+  logic                      info_double;
+  logic                      info_write;
 
   assign info_write         = addr_out_valid && addr_out_ready;
   assign info_wdata.addr    = addr_out_addr_vote;
@@ -263,24 +269,44 @@ module wz_mem_rd
   assign info_wdata.tile_x  = addr_out_vote.tile_x;
   assign info_wdata.tile_y  = addr_out_vote.tile_y;
 
+  wz_secded_enc #(
+      .DATA_W(InfoW)
+  ) u_info_enc (
+      .enc_data (info_wdata),
+      .enc_check(info_wcheck)
+  );
+
   wz_ram_1r1w #(
       .DEPTH(Ids * Slots),
-      .WIDTH(InfoW)
+      .WIDTH(InfoCheckW + InfoW)
   ) u_info_ram (
       .clk      (clk),
       .ram_write(info_write),
       .ram_waddr({addr_out_vote.id, addr_out_slot_vote}),
-      .ram_wdata(info_wdata),
+      .ram_wdata({info_wcheck, info_wdata}),
       .ram_read (r0_valid_q),
       .ram_raddr({r0_id_q, r0_head}),
-      .ram_rdata(info_rdata)
+      .ram_rdata({info_check, info_stored})
+  );
+
+  wz_secded_dec #(
+      .DATA_W(InfoW)
+  ) u_info_dec (
+      .dec_data      (info_stored),
+      .dec_check     (info_check),
+      .dec_data_fixed(info_rdata),
+      .dec_single    (info_single),
+      .dec_double    (info_double)
   );
 
   // ===========================================================================
   // Burst splitter
   // ===========================================================================
 
-  logic                              split_valid_q;
+  logic                              split_valid;
+  logic                              split_valid_next;
+  logic                              split_valid_fixed;
+  logic                              split_fixed_q;
   logic [  Copies-1:0][AXI_ID_W-1:0] split_id_q;
   logic [  Copies-1:0][  ADDR_W-1:0] split_addr_q;
   logic [  Copies-1:0][     BeatW:0] split_left_q;
@@ -312,15 +338,28 @@ module wz_mem_rd
     end
   end
 
-  assign split_emit     = split_valid_q && ar_in_ready;
-  assign split_done     = split_emit && (split_len == split_left);
-  assign addr_out_ready = !split_valid_q || split_done;
+  assign split_emit       = split_valid && ar_in_ready;
+  assign split_done       = split_emit && (split_len == split_left);
+  assign addr_out_ready   = !split_valid || split_done;
+  assign split_valid_next = addr_out_ready ? addr_out_valid : split_valid;
+
+  // Splitter valid flag, three copies voted like the addresses
+  wz_vote_reg #(
+      .WIDTH(1)
+  ) u_split_valid (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .vote_write(1'b1),
+      .vote_wdata(split_valid_next),
+      .vote_rdata(split_valid),
+      .vote_fixed(split_valid_fixed)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      split_valid_q <= 1'b0;
-    end else if (addr_out_ready) begin
-      split_valid_q <= addr_out_valid;
+      split_fixed_q <= 1'b0;
+    end else begin
+      split_fixed_q <= split_valid_fixed;
     end
   end
 
@@ -364,7 +403,7 @@ module wz_mem_rd
   ) u_ar_fifo (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (split_valid_q),
+      .fifo_in_valid (split_valid),
       .fifo_in_ready (ar_in_ready),
       .fifo_in_data  (ar_in),
       .fifo_out_valid(m_axi_arvalid),
@@ -386,7 +425,7 @@ module wz_mem_rd
     end
   end
 
-  assign rd_req_corrected = arb_corrected || ar_fixed_q;
+  assign rd_req_corrected = arb_corrected || ar_fixed_q || split_fixed_q || info_fixed_q;
 
   // ===========================================================================
   // Read data
@@ -432,6 +471,7 @@ module wz_mem_rd
   logic                  r1_decerr_q;
   logic                  r1_log_fault_q;
   logic [           2:0] r1_bursts_q;
+  logic                  r1_finish_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -451,6 +491,28 @@ module wz_mem_rd
       r1_error_q  <= r0_error_q;
       r1_decerr_q <= r0_resp_decerr_q;
       r1_bursts_q <= bursts_q[r0_id_q];
+      r1_finish_q <= r0_finish;
+    end
+  end
+
+  // Address table check, once per request
+  logic [Ids-1:0] info_seen_q;
+  logic           info_bad;
+  logic           info_log;
+  logic           info_fixed_q;
+
+  assign info_bad = r1_valid_q && (info_single || info_double);
+  assign info_log = info_bad && info_double && !info_seen_q[r1_id_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      info_seen_q  <= '0;
+      info_fixed_q <= 1'b0;
+    end else begin
+      if (r1_valid_q) begin
+        info_seen_q[r1_id_q] <= !r1_finish_q && (info_seen_q[r1_id_q] || info_bad);
+      end
+      info_fixed_q <= info_bad && !info_double && !info_seen_q[r1_id_q];
     end
   end
 
@@ -475,7 +537,7 @@ module wz_mem_rd
       out_rdata_q.id    <= r1_id_q;
       out_rdata_q.beat  <= r1_beat_q;
       out_rdata_q.data  <= info_rdata.half ? {r1_data_q[127:0], r1_data_q[255:128]} : r1_data_q;
-      out_rdata_q.error <= r1_error_q;
+      out_rdata_q.error <= r1_error_q || info_double;
     end
   end
 
@@ -487,15 +549,26 @@ module wz_mem_rd
   // Fault records, one per burst with an error response
   // ===========================================================================
 
+  // A request whose table word cannot be corrected fails every beat, and its one record
+  // names no address or tile, because neither is known
   wz_fault_rec_t fault_in;
   logic          fault_in_ready;
+  logic          fault_log;
 
-  assign fault_in.cause    = r1_decerr_q ? FAULT_AXI_DECERR : FAULT_AXI_SLVERR;
-  assign fault_in.addr     = info_rdata.addr + ADDR_W'({r1_bursts_q, {BurstBytesLog2{1'b0}}});
-  assign fault_in.surface  = info_rdata.surface;
-  assign fault_in.tile_x   = info_rdata.tile_x;
-  assign fault_in.tile_y   = info_rdata.tile_y;
-  assign fault_in.draw_idx = '0;
+  assign fault_log = (r1_log_fault_q && !info_double) || info_log;
+
+  always_comb begin
+    fault_in.cause    = r1_decerr_q ? FAULT_AXI_DECERR : FAULT_AXI_SLVERR;
+    fault_in.addr     = info_rdata.addr + ADDR_W'({r1_bursts_q, {BurstBytesLog2{1'b0}}});
+    fault_in.surface  = info_rdata.surface;
+    fault_in.tile_x   = info_rdata.tile_x;
+    fault_in.tile_y   = info_rdata.tile_y;
+    fault_in.draw_idx = '0;
+    if (info_double) begin
+      fault_in       = '0;
+      fault_in.cause = FAULT_WB_ERROR;
+    end
+  end
 
   wz_fifo #(
       .WIDTH($bits(wz_fault_rec_t)),
@@ -503,7 +576,7 @@ module wz_mem_rd
   ) u_fault_fifo (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (r1_log_fault_q),
+      .fifo_in_valid (fault_log),
       .fifo_in_ready (fault_in_ready),
       .fifo_in_data  (fault_in),
       .fifo_out_valid(rd_fault_valid),
@@ -526,7 +599,7 @@ module wz_mem_rd
     end
   end
 
-  assign rd_idle = tracker_empty_q && !push_valid && !addr_busy && !split_valid_q && (ar_count == '0) && !r0_valid_q &&
+  assign rd_idle = tracker_empty_q && !push_valid && !addr_busy && !split_valid && (ar_count == '0) && !r0_valid_q &&
       !r1_valid_q && (out_valid_q == '0) && (fault_count == '0) && (held_valid == '0);
 
   /* verilator lint_off UNUSEDSIGNAL */  // kept for the bound checker

@@ -61,6 +61,9 @@ module wz_mem_wr
     logic [TILE_COORD_W-1:0] tile_y;
   } wr_info_t;
 
+  localparam int unsigned InfoW = $bits(wr_info_t);
+  localparam int unsigned InfoCheckW = secded_check_w(InfoW);
+
   // Order of write data: one record per AW burst
   typedef struct packed {
     logic [ClientW-1:0]  client;
@@ -70,6 +73,15 @@ module wz_mem_wr
     logic                line_write;
     logic                half;
   } w_order_t;
+
+  // Splitter control flags
+  typedef struct packed {
+    logic       valid;
+    logic       line;
+    logic       half;
+    logic       first;
+    logic [3:0] wait_count;
+  } split_ctl_t;
 
   function automatic logic [ClientW-1:0] client_of(input logic [1:0] id_high);
     if (!id_high[1]) return ClientW'(0);
@@ -286,44 +298,65 @@ module wz_mem_wr
   // Request address table
   // ===========================================================================
 
-  wr_info_t                info_wdata;
-  wr_info_t                info_rdata;
-  logic                    info_read;
-  logic     [AXI_ID_W-1:0] info_raddr;
+  wr_info_t                  info_wdata;
+  logic     [InfoCheckW-1:0] info_wcheck;
+  wr_info_t                  info_stored;
+  logic     [InfoCheckW-1:0] info_check;
+  wr_info_t                  info_rdata;
+  logic                      info_single;
+  logic                      info_double;
+  logic                      info_read;
+  logic     [  AXI_ID_W-1:0] info_raddr;
 
   assign info_wdata.addr    = addr_out_addr_vote;
   assign info_wdata.surface = addr_out_vote.surface;
   assign info_wdata.tile_x  = addr_out_vote.tile_x;
   assign info_wdata.tile_y  = addr_out_vote.tile_y;
 
+  wz_secded_enc #(
+      .DATA_W(InfoW)
+  ) u_info_enc (
+      .enc_data (info_wdata),
+      .enc_check(info_wcheck)
+  );
+
   wz_ram_1r1w #(
       .DEPTH(Ids),
-      .WIDTH($bits(wr_info_t))
+      .WIDTH(InfoCheckW + InfoW)
   ) u_info_ram (
       .clk      (clk),
       .ram_write(addr_out_valid && addr_out_ready),
       .ram_waddr(addr_out_vote.id),
-      .ram_wdata(info_wdata),
+      .ram_wdata({info_wcheck, info_wdata}),
       .ram_read (info_read),
       .ram_raddr(info_raddr),
-      .ram_rdata(info_rdata)
+      .ram_rdata({info_check, info_stored})
+  );
+
+  wz_secded_dec #(
+      .DATA_W(InfoW)
+  ) u_info_dec (
+      .dec_data      (info_stored),
+      .dec_check     (info_check),
+      .dec_data_fixed(info_rdata),
+      .dec_single    (info_single),
+      .dec_double    (info_double)
   );
 
   // ===========================================================================
   // Burst splitter and merge
   // ===========================================================================
 
-  logic                                split_valid_q;
   logic [Copies-1:0][AXI_ID_W-1:0]     split_id_q;
   logic [Copies-1:0][  ADDR_W-1:0]     split_addr_q;
   logic [Copies-1:0][     BeatW:0]     split_left_q;
   logic [  AXI_ID_W-1:0]               split_id;
   logic [    ADDR_W-1:0]               split_addr;
   logic [       BeatW:0]               split_left;
-  logic                                split_line_q;
-  logic                                split_half_q;
-  logic                                split_first_q;
-  logic [           3:0]               split_wait_q;
+  split_ctl_t                          split_ctl;
+  split_ctl_t                          split_ctl_next;
+  logic                                split_ctl_fixed;
+  logic                                split_fixed_q;
   logic [     BeatW+1:0]               split_to_page;
   logic [       BeatW:0]               split_len;
   logic                                split_single_line;
@@ -353,46 +386,54 @@ module wz_mem_wr
   end
 
   // The other line of the same beat, next in line
-  assign split_single_line = split_valid_q && split_line_q && split_first_q;
+  assign split_single_line = split_ctl.valid && split_ctl.line && split_ctl.first;
   assign next_line = addr_out_valid && (addr_out_vote.obj == OBJ_TSTATE) && (addr_out_vote.beats == 7'd1);
   assign merge = split_single_line && next_line && (addr_out_addr_vote == split_addr) &&
-      (addr_out_half_vote != split_half_q);
+      (addr_out_half_vote != split_ctl.half);
   assign merge_partner_id = addr_out_vote.id;
 
   // A lone line waits a few cycles for its neighbour
-  assign split_hold = split_single_line && !addr_out_valid && (split_wait_q != 4'(MergeWait));
+  assign split_hold = split_single_line && !addr_out_valid && (split_ctl.wait_count != 4'(MergeWait));
 
-  assign emit_valid = split_valid_q && !split_hold && aw_in_ready && order_in_ready;
+  assign emit_valid = split_ctl.valid && !split_hold && aw_in_ready && order_in_ready;
   assign emit_id = split_id;
   assign emit_last = merge || (split_len == split_left);
   assign split_done = emit_valid && emit_last;
-  assign addr_out_ready = merge ? emit_valid : (!split_valid_q || split_done);
+  assign addr_out_ready = merge ? emit_valid : (!split_ctl.valid || split_done);
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      split_valid_q <= 1'b0;
-    end else if (emit_valid && merge) begin
-      split_valid_q <= 1'b0;
+  always_comb begin
+    split_ctl_next = split_ctl;
+    if (emit_valid && merge) begin
+      split_ctl_next.valid = 1'b0;
     end else if (addr_out_ready) begin
-      split_valid_q <= addr_out_valid;
+      split_ctl_next.valid = addr_out_valid;
     end
-  end
-
-  always_ff @(posedge clk) begin
     if (addr_out_ready && addr_out_valid && !merge) begin
-      split_line_q  <= (addr_out_vote.obj == OBJ_TSTATE) && (addr_out_vote.beats == 7'd1);
-      split_half_q  <= addr_out_half_vote;
-      split_first_q <= 1'b1;
-      split_wait_q  <= '0;
+      split_ctl_next.line       = (addr_out_vote.obj == OBJ_TSTATE) && (addr_out_vote.beats == 7'd1);
+      split_ctl_next.half       = addr_out_half_vote;
+      split_ctl_next.first      = 1'b1;
+      split_ctl_next.wait_count = '0;
     end else begin
       if (emit_valid) begin
-        split_first_q <= 1'b0;
+        split_ctl_next.first = 1'b0;
       end
       if (split_hold) begin
-        split_wait_q <= split_wait_q + 1'b1;
+        split_ctl_next.wait_count = split_ctl.wait_count + 1'b1;
       end
     end
   end
+
+  // The flags decide the line steering of every beat, so they are voted like the addresses
+  wz_vote_reg #(
+      .WIDTH($bits(split_ctl_t))
+  ) u_split_ctl (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .vote_write(1'b1),
+      .vote_wdata(split_ctl_next),
+      .vote_rdata(split_ctl),
+      .vote_fixed(split_ctl_fixed)
+  );
 
   for (genvar c = 0; c < Copies; c++) begin : g_split
     (* keep *)
@@ -456,23 +497,26 @@ module wz_mem_wr
     end
   end
 
-  assign wr_req_corrected = arb_corrected || aw_fixed_q;
+  // Write data order, three copies of each record voted at the head
+  w_order_t [Copies-1:0] order_in;
+  w_order_t [Copies-1:0] order_copies;
+  w_order_t              order_out;
+  logic                  order_out_valid;
+  logic                  order_out_ready;
+  logic     [       2:0] order_count;
+  logic                  order_fixed_q;
 
-  w_order_t       order_in;
-  w_order_t       order_out;
-  logic           order_out_valid;
-  logic           order_out_ready;
-  logic     [2:0] order_count;
-
-  assign order_in.client     = client_of(split_id[AXI_ID_W-1-:2]);
-  assign order_in.id         = split_id;
-  assign order_in.len        = merge ? 5'd1 : 5'(split_len);
-  assign order_in.merged     = merge;
-  assign order_in.line_write = split_line_q;
-  assign order_in.half       = split_half_q;
+  assign order_in[0].client     = client_of(split_id[AXI_ID_W-1-:2]);
+  assign order_in[0].id         = split_id;
+  assign order_in[0].len        = merge ? 5'd1 : 5'(split_len);
+  assign order_in[0].merged     = merge;
+  assign order_in[0].line_write = split_ctl.line;
+  assign order_in[0].half       = split_ctl.half;
+  assign order_in[1]            = order_in[0];
+  assign order_in[2]            = order_in[0];
 
   wz_fifo #(
-      .WIDTH($bits(w_order_t)),
+      .WIDTH(Copies * $bits(w_order_t)),
       .DEPTH(4)
   ) u_order_fifo (
       .clk           (clk),
@@ -482,9 +526,27 @@ module wz_mem_wr
       .fifo_in_data  (order_in),
       .fifo_out_valid(order_out_valid),
       .fifo_out_ready(order_out_ready),
-      .fifo_out_data (order_out),
+      .fifo_out_data (order_copies),
       .fifo_count    (order_count)
   );
+
+  assign order_out = (order_copies[0] & order_copies[1]) | (order_copies[0] & order_copies[2]) |
+      (order_copies[1] & order_copies[2]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      split_fixed_q <= 1'b0;
+      order_fixed_q <= 1'b0;
+    end else begin
+      split_fixed_q <= split_ctl_fixed;
+      order_fixed_q <= order_out_ready &&
+          ((order_copies[0] != order_copies[1]) || (order_copies[1] != order_copies[2]));
+    end
+  end
+
+  logic info_fixed_q;
+
+  assign wr_req_corrected = arb_corrected || aw_fixed_q || split_fixed_q || order_fixed_q || info_fixed_q;
 
   // ===========================================================================
   // Write data
@@ -594,21 +656,35 @@ module wz_mem_wr
 
   // The request's tile is read from a copy of the address table, because the response
   // path owns the read port of the first one
-  wr_info_t data_error_info;
-  logic     data_error_rec_q;
-  logic     data_error_rec_ctl_q;
+  wr_info_t                  data_error_stored;
+  logic     [InfoCheckW-1:0] data_error_check;
+  wr_info_t                  data_error_info;
+  logic                      data_error_single;
+  logic                      data_error_double;
+  logic                      data_error_rec_q;
+  logic                      data_error_rec_ctl_q;
 
   wz_ram_1r1w #(
       .DEPTH(Ids),
-      .WIDTH($bits(wr_info_t))
+      .WIDTH(InfoCheckW + InfoW)
   ) u_info_copy (
       .clk      (clk),
       .ram_write(addr_out_valid && addr_out_ready),
       .ram_waddr(addr_out_vote.id),
-      .ram_wdata(info_wdata),
+      .ram_wdata({info_wcheck, info_wdata}),
       .ram_read (data_error_q1),
       .ram_raddr(data_error_id_q),
-      .ram_rdata(data_error_info)
+      .ram_rdata({data_error_check, data_error_stored})
+  );
+
+  wz_secded_dec #(
+      .DATA_W(InfoW)
+  ) u_info_copy_dec (
+      .dec_data      (data_error_stored),
+      .dec_check     (data_error_check),
+      .dec_data_fixed(data_error_info),
+      .dec_single    (data_error_single),
+      .dec_double    (data_error_double)
   );
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -737,11 +813,15 @@ module wz_mem_wr
   logic                            wb_fault_in_ready;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A table word that cannot be corrected leaves the record's address and tile at zero
+  logic wb_info_unknown;
+
+  assign wb_info_unknown      = data_error_rec_ctl_q || data_error_double;
   assign wb_fault_in.cause    = FAULT_WB_ERROR;
-  assign wb_fault_in.addr     = data_error_rec_ctl_q ? '0 : data_error_info.addr;
-  assign wb_fault_in.surface  = data_error_rec_ctl_q ? '0 : data_error_info.surface;
-  assign wb_fault_in.tile_x   = data_error_rec_ctl_q ? '0 : data_error_info.tile_x;
-  assign wb_fault_in.tile_y   = data_error_rec_ctl_q ? '0 : data_error_info.tile_y;
+  assign wb_fault_in.addr     = wb_info_unknown ? '0 : data_error_info.addr;
+  assign wb_fault_in.surface  = wb_info_unknown ? '0 : data_error_info.surface;
+  assign wb_fault_in.tile_x   = wb_info_unknown ? '0 : data_error_info.tile_x;
+  assign wb_fault_in.tile_y   = wb_info_unknown ? '0 : data_error_info.tile_y;
   assign wb_fault_in.draw_idx = '0;
 
   wz_fifo #(
@@ -761,6 +841,16 @@ module wz_mem_wr
 
   // Response records go first, so a buffer record waits at most for the responses of one cycle
   assign response_log = b1_first && b1_error_q;
+
+  // A table word is counted when a record is built from it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      info_fixed_q <= 1'b0;
+    end else begin
+      info_fixed_q <= (response_log && info_single) ||
+          (data_error_rec_q && !data_error_rec_ctl_q && data_error_single);
+    end
+  end
   assign fault_log    = response_log || wb_fault_valid;
   assign wb_fault_pop = wb_fault_valid && !response_log && fault_in_ready;
 
@@ -772,6 +862,12 @@ module wz_mem_wr
       fault_in.tile_x   = info_rdata.tile_x;
       fault_in.tile_y   = info_rdata.tile_y;
       fault_in.draw_idx = '0;
+      if (info_double) begin
+        fault_in.addr   = '0;
+        fault_in.surface = '0;
+        fault_in.tile_x = '0;
+        fault_in.tile_y = '0;
+      end
     end else begin
       fault_in = wb_fault_out;
     end
@@ -806,7 +902,7 @@ module wz_mem_wr
     end
   end
 
-  assign wr_idle = tracker_empty_q && !push_valid && !addr_busy && !split_valid_q && (aw_count == '0) && (order_count == '0) &&
+  assign wr_idle = tracker_empty_q && !push_valid && !addr_busy && !split_ctl.valid && (aw_count == '0) && (order_count == '0) &&
       wbuf_empty && (b_count == '0) && !b1_valid_q && (resp_valid_q == '0) && (fault_count == '0) &&
       (held_valid == '0) && (wb_fault_count == '0) && !data_error_q1 && !data_error_rec_q;
 
