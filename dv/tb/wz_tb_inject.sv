@@ -41,7 +41,18 @@ module wz_tb_inject
     ArrayHizQueue,
     ArrayMemRequest,
     ArrayTileTableTag,
-    ArrayHizTag
+    ArrayHizTag,
+    ArrayStoreWindow,
+    ArrayStoreForwarded,
+    ArrayHizQueueMarker,
+    ArrayHizQueueReport,
+    ArrayMemAddr,
+    ArrayMemWaddr,
+    ArrayMemReadSplit,
+    ArrayMemWriteSplit,
+    ArrayMemWriteOrder,
+    ArrayMemReadInfo,
+    ArrayDcWriteBufferLast
   } array_e;
 
   typedef struct {
@@ -109,6 +120,17 @@ module wz_tb_inject
       "mem_req":        spec.target = ArrayMemRequest;
       "ttab_tag":       spec.target = ArrayTileTableTag;
       "hiz_tag":        spec.target = ArrayHizTag;
+      "store_window":   spec.target = ArrayStoreWindow;
+      "store_forwarded": spec.target = ArrayStoreForwarded;
+      "hiz_queue_marker": spec.target = ArrayHizQueueMarker;
+      "hiz_queue_report": spec.target = ArrayHizQueueReport;
+      "mem_addr":       spec.target = ArrayMemAddr;
+      "mem_waddr":      spec.target = ArrayMemWaddr;
+      "mem_rsplit":     spec.target = ArrayMemReadSplit;
+      "mem_wsplit":     spec.target = ArrayMemWriteSplit;
+      "mem_worder":     spec.target = ArrayMemWriteOrder;
+      "mem_rinfo":      spec.target = ArrayMemReadInfo;
+      "dc_wbuf_last":   spec.target = ArrayDcWriteBufferLast;
       default:          return 1'b0;
     endcase
     return 1'b1;
@@ -566,7 +588,7 @@ module wz_tb_inject
             while (!(result_read[bank] && result_raddr[bank] == addr)) @(negedge clk);
           end
         end
-        ArrayStore: begin
+        ArrayStore, ArrayStoreForwarded: begin
           if (store_write) begin
             addr = store_waddr;
             done = 1'b1;
@@ -574,6 +596,25 @@ module wz_tb_inject
             wz_tb_top.u_dut.u_tile_front.u_packet_store.u_ram.inject_error(addr, mask);
             tb_note("inject", $sformatf("packet-store entry %0d flipped after write", addr));
             while (!(store_read && store_raddr == addr)) @(negedge clk);
+            if (spec.target == ArrayStoreForwarded && !wz_tb_top.u_dut.u_tile_front.u_packet_store.window_hit()) begin
+              tb_error("inject", $sformatf("packet-store entry %0d was not answered from the window", addr));
+            end
+          end
+        end
+        ArrayStoreWindow: begin
+          // Window place 0 holds the entry that is being written, and it must still be in the
+          // window when it is read
+          if (store_write) begin
+            addr = store_waddr;
+            done = 1'b1;
+            if (!wz_tb_top.u_dut.u_tile_front.u_packet_store.inject_window_error(addr, mask)) begin
+              tb_error("inject", $sformatf("packet-store entry %0d is not in the window as it is written", addr));
+            end
+            tb_note("inject", $sformatf("packet-store window copy of entry %0d flipped as it was written", addr));
+            while (!(store_read && store_raddr == addr)) @(negedge clk);
+            if (!wz_tb_top.u_dut.u_tile_front.u_packet_store.window_hit()) begin
+              tb_error("inject", $sformatf("packet-store entry %0d had left the window when it was read", addr));
+            end
           end
         end
         ArrayMapFree: begin
@@ -740,6 +781,24 @@ module wz_tb_inject
             @(negedge clk);
           end
         end
+        ArrayDcWriteBufferLast: begin
+          // The victim's last line at the head of the depth cache's write buffer, so that the next
+          // tile's first line follows it directly
+          int entry;
+          entry = wz_tb_top.u_dut.u_depth_cache.u_tags.entry_of_key(
+              {2'(spec.surface), 12'(spec.tile_x), 12'(spec.tile_y)});
+          if (entry >= 0 && wz_tb_top.u_dut.u_depth_cache.u_evict.line_out_valid &&
+              wz_tb_top.u_dut.u_depth_cache.u_evict.line_out.last &&
+              32'(wz_tb_top.u_dut.u_depth_cache.u_evict.line_out.entry) == entry) begin
+            wz_tb_top.u_dut.u_depth_cache.u_evict.u_line_fifo.inject_error(
+                mask << ($bits(wz_tb_top.u_dut.u_depth_cache.u_evict.line_out) - LINE_W));
+            tb_note("inject", $sformatf("depth-cache write-buffer last line of entry %0d flipped", entry));
+            done = 1'b1;
+            while (!(wz_tb_top.u_dut.u_depth_cache.u_evict.evict_codec_enc_valid &&
+                     wz_tb_top.u_dut.u_depth_cache.u_evict.codec_evict_enc_ready))
+            @(negedge clk);
+          end
+        end
         ArrayMapLine: begin
           // The victim's map word is flipped once the allocation has written it, and detection is
           // the first bank access that names the entry
@@ -771,6 +830,89 @@ module wz_tb_inject
 
             // Detection is the pop of the corrupted head
             while (!hizq_pop) @(negedge clk);
+          end
+        end
+        ArrayHizQueueMarker: begin
+          // The first marker that waits in the queue is flipped at the head
+          if (hizq_valid && hizq_key.kind == wz_hiz_pkg::OP_MARKER) begin
+            wz_tb_top.u_dut.u_hiz.u_queue.inject_error(mask[383:0], '0);
+            tb_note("inject", $sformatf("HiZ queue head marker body flipped, mask %0h", mask[383:0]));
+            done = 1'b1;
+            while (!hizq_pop) @(negedge clk);
+          end
+        end
+        ArrayHizQueueReport: begin
+          // The victim's range report waits behind a line fill, and its body is flipped at the head
+          if (hizq_valid && hizq_key.kind == wz_hiz_pkg::OP_REPORT && 32'(hizq_key.tile.surface) == spec.surface &&
+              32'(hizq_key.tile.tile_x) == spec.tile_x && 32'(hizq_key.tile.tile_y) == spec.tile_y) begin
+            wz_tb_top.u_dut.u_hiz.u_queue.inject_error(mask[383:0], '0);
+            tb_note("inject", $sformatf("HiZ queue head report body flipped, mask %0h", mask[383:0]));
+            done = 1'b1;
+            while (!hizq_pop) @(negedge clk);
+          end
+        end
+        ArrayMemAddr: begin
+          // Copy 0 of the victim's depth read address in the last address stage, in its page bits
+          if (wz_tb_top.u_dut.u_mem_if.u_rd.u_addr.s3_valid &&
+              wz_tb_top.u_dut.u_mem_if.u_rd.u_addr.g_copy[0].s3_req_q.obj == OBJ_DEPTH &&
+              32'(wz_tb_top.u_dut.u_mem_if.u_rd.u_addr.g_copy[0].s3_req_q.surface) == spec.surface &&
+              32'(wz_tb_top.u_dut.u_mem_if.u_rd.u_addr.g_copy[0].s3_req_q.tile_x) == spec.tile_x &&
+              32'(wz_tb_top.u_dut.u_mem_if.u_rd.u_addr.g_copy[0].s3_req_q.tile_y) == spec.tile_y) begin
+            wz_tb_top.u_dut.u_mem_if.u_rd.u_addr.inject_error(0, mask[ADDR_W-1:0] << 12);
+            tb_note("inject", $sformatf("read address copy 0 flipped in the address stage, mask %0h",
+                                        mask[ADDR_W-1:0] << 12));
+            done = 1'b1;
+          end
+        end
+        ArrayMemWaddr: begin
+          if (wz_tb_top.u_dut.u_mem_if.u_wr.u_addr.s3_valid &&
+              wz_tb_top.u_dut.u_mem_if.u_wr.u_addr.g_copy[0].s3_req_q.obj == OBJ_DEPTH &&
+              32'(wz_tb_top.u_dut.u_mem_if.u_wr.u_addr.g_copy[0].s3_req_q.surface) == spec.surface &&
+              32'(wz_tb_top.u_dut.u_mem_if.u_wr.u_addr.g_copy[0].s3_req_q.tile_x) == spec.tile_x &&
+              32'(wz_tb_top.u_dut.u_mem_if.u_wr.u_addr.g_copy[0].s3_req_q.tile_y) == spec.tile_y) begin
+            wz_tb_top.u_dut.u_mem_if.u_wr.u_addr.inject_error(0, mask[ADDR_W-1:0] << 12);
+            tb_note("inject", $sformatf("write address copy 0 flipped in the address stage, mask %0h",
+                                        mask[ADDR_W-1:0] << 12));
+            done = 1'b1;
+          end
+        end
+        ArrayMemReadSplit: begin
+          // Copy 0 of the read splitter's valid flag while it holds a depth read
+          if (wz_tb_top.u_dut.u_mem_if.u_rd.split_valid && !wz_tb_top.u_dut.u_mem_if.u_rd.split_id[AXI_ID_W-1]) begin
+            wz_tb_top.u_dut.u_mem_if.u_rd.u_split_valid.inject_error(0, 1'b1);
+            tb_note("inject", "read splitter valid flag copy 0 flipped");
+            done = 1'b1;
+          end
+        end
+        ArrayMemWriteSplit: begin
+          // Copy 0 of the write splitter's flags while it holds a depth write
+          if (wz_tb_top.u_dut.u_mem_if.u_wr.split_ctl.valid && !wz_tb_top.u_dut.u_mem_if.u_wr.split_id[AXI_ID_W-1]) begin
+            // Bits 0 and 1 of the scene land on the first and half flags
+            wz_tb_top.u_dut.u_mem_if.u_wr.u_split_ctl.inject_error(0, 8'(mask[3:0]) << 4);
+            tb_note("inject", $sformatf("write splitter flags copy 0 flipped, mask %0h", 8'(mask[3:0]) << 4));
+            done = 1'b1;
+          end
+        end
+        ArrayMemWriteOrder: begin
+          // Copy 0 of the head write-order record of a depth write, in its requester and ID bits
+          if (wz_tb_top.u_dut.u_mem_if.u_wr.order_out_valid && wz_tb_top.u_dut.u_mem_if.u_wr.order_out.client == '0) begin
+            wz_tb_top.u_dut.u_mem_if.u_wr.u_order_fifo.inject_error(48'(mask[15:0]) << 8);
+            tb_note("inject", $sformatf("write order record copy 0 flipped at the head, mask %0h", mask[15:0] << 8));
+            done = 1'b1;
+          end
+        end
+        ArrayMemReadInfo: begin
+          // The victim's depth read entry in the read address table, flipped after it is written
+          if (wz_tb_top.u_dut.u_mem_if.u_rd.info_write &&
+              wz_tb_top.u_dut.u_mem_if.u_rd.addr_out_vote.obj == OBJ_DEPTH &&
+              32'(wz_tb_top.u_dut.u_mem_if.u_rd.addr_out_vote.surface) == spec.surface &&
+              32'(wz_tb_top.u_dut.u_mem_if.u_rd.addr_out_vote.tile_x) == spec.tile_x &&
+              32'(wz_tb_top.u_dut.u_mem_if.u_rd.addr_out_vote.tile_y) == spec.tile_y) begin
+            addr = {wz_tb_top.u_dut.u_mem_if.u_rd.addr_out_vote.id, wz_tb_top.u_dut.u_mem_if.u_rd.addr_out_slot_vote};
+            done = 1'b1;
+            @(negedge clk);
+            wz_tb_top.u_dut.u_mem_if.u_rd.u_info_ram.inject_error(addr, mask[63:0]);
+            tb_note("inject", $sformatf("read address table entry %0d flipped after write, mask %0h", addr, mask[63:0]));
           end
         end
         ArrayMemRequest: begin

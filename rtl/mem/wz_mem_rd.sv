@@ -43,6 +43,7 @@ module wz_mem_rd
   localparam int unsigned FaultCountW = $clog2(FaultDepth + 1);
   localparam int unsigned FaultHeadroom = 4;
   localparam int unsigned BurstBytesLog2 = 9;
+  localparam int unsigned Copies = 3;
 
   // Address table entry, one per outstanding request
   typedef struct packed {
@@ -54,6 +55,7 @@ module wz_mem_rd
   } rd_info_t;
 
   localparam int unsigned InfoW = $bits(rd_info_t);
+  localparam int unsigned InfoCheckW = secded_check_w(InfoW);
 
   // IDs 0-31 depth cache, 32-47 tile table, 48-63 HiZ
   function automatic logic [ClientW-1:0] client_of(input logic [1:0] id_high);
@@ -88,6 +90,7 @@ module wz_mem_rd
   logic        [  AXI_ID_W-1:0]                       push_id;
   logic                                               push_slot;
   wz_mem_req_t                                        push_req;
+  wz_mem_req_t                                        push_copy;
 
   logic                                               r0_valid_q;
   logic        [  AXI_ID_W-1:0]                       r0_id_q;
@@ -158,6 +161,7 @@ module wz_mem_rd
   logic        [CLIENTS-1:0] eligible;
   logic                      grant_valid;
   logic                      addr_in_ready;
+  logic                      arb_corrected;
 
   always_comb begin
     for (int c = 0; c < CLIENTS; c++) begin
@@ -181,7 +185,8 @@ module wz_mem_rd
       .arb_out_valid    (grant_valid),
       .arb_out_ready    (addr_in_ready),
       .arb_out_req      (push_req),
-      .arb_corrected    (rd_req_corrected)
+      .arb_out_copy     (push_copy),
+      .arb_corrected    (arb_corrected)
   );
 
   assign push_valid = grant_valid && addr_in_ready;
@@ -192,26 +197,40 @@ module wz_mem_rd
   // Address generation
   // ===========================================================================
 
-  logic                     addr_out_valid;
-  logic                     addr_out_ready;
+  // The address is computed three times from the two copies of the granted request and
+  // voted at the AR port, so an upset in the address stage, the splitter or the AR
+  // register never sends a burst to a wrong address. Each splitter step starts from the
+  // voted copies, and a burst whose copies disagree is counted as corrected.
+  wz_mem_req_t [Copies-1:0]             addr_in_copies;
+  logic        [Copies-1:0]             addr_in_slots;
+  logic                                 addr_out_valid;
+  logic                                 addr_out_ready;
   /* verilator lint_off UNUSEDSIGNAL */  // object and first beat are used up by the address stage
-  wz_mem_req_t              addr_out_req;
+  wz_mem_req_t [Copies-1:0]             addr_out_req;
+  wz_mem_req_t                          addr_out_vote;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                     addr_out_slot;
-  logic        [ADDR_W-1:0] addr_out_addr;
-  logic                     addr_out_half;
-  logic                     addr_busy;
+  logic        [Copies-1:0]             addr_out_slot;
+  logic        [Copies-1:0][ADDR_W-1:0] addr_out_addr;
+  logic        [Copies-1:0]             addr_out_half;
+  logic                                 addr_out_slot_vote;
+  logic        [ADDR_W-1:0]             addr_out_addr_vote;
+  logic                                 addr_out_half_vote;
+  logic                                 addr_busy;
+
+  assign addr_in_copies = {push_req, push_copy, push_req};
+  assign addr_in_slots  = {Copies{push_slot}};
 
   wz_mem_addr #(
-      .TAG_BITS(1)
+      .TAG_BITS(1),
+      .COPIES  (Copies)
   ) u_addr (
       .clk              (clk),
       .rst_n            (rst_n),
       .front_all_surface(front_all_surface),
       .addr_in_valid    (push_valid),
       .addr_in_ready    (addr_in_ready),
-      .addr_in_req      (push_req),
-      .addr_in_tag      (push_slot),
+      .addr_in_req      (addr_in_copies),
+      .addr_in_tag      (addr_in_slots),
       .addr_out_valid   (addr_out_valid),
       .addr_out_ready   (addr_out_ready),
       .addr_out_req     (addr_out_req),
@@ -221,53 +240,96 @@ module wz_mem_rd
       .addr_busy        (addr_busy)
   );
 
+  assign addr_out_vote      = (addr_out_req[0] & addr_out_req[1]) | (addr_out_req[0] & addr_out_req[2]) |
+      (addr_out_req[1] & addr_out_req[2]);
+  assign addr_out_slot_vote = (addr_out_slot[0] & addr_out_slot[1]) | (addr_out_slot[0] & addr_out_slot[2]) |
+      (addr_out_slot[1] & addr_out_slot[2]);
+  assign addr_out_addr_vote = (addr_out_addr[0] & addr_out_addr[1]) | (addr_out_addr[0] & addr_out_addr[2]) |
+      (addr_out_addr[1] & addr_out_addr[2]);
+  assign addr_out_half_vote = (addr_out_half[0] & addr_out_half[1]) | (addr_out_half[0] & addr_out_half[2]) |
+      (addr_out_half[1] & addr_out_half[2]);
+
   // ===========================================================================
   // Request address table
   // ===========================================================================
 
-  rd_info_t info_wdata;
-  rd_info_t info_rdata;
-  logic     info_write;
+  rd_info_t                  info_wdata;
+  logic     [InfoCheckW-1:0] info_wcheck;
+  rd_info_t                  info_stored;
+  logic     [InfoCheckW-1:0] info_check;
+  rd_info_t                  info_rdata;
+  logic                      info_single;
+  logic                      info_double;
+  logic                      info_write;
 
   assign info_write         = addr_out_valid && addr_out_ready;
-  assign info_wdata.addr    = addr_out_addr;
-  assign info_wdata.half    = addr_out_half;
-  assign info_wdata.surface = addr_out_req.surface;
-  assign info_wdata.tile_x  = addr_out_req.tile_x;
-  assign info_wdata.tile_y  = addr_out_req.tile_y;
+  assign info_wdata.addr    = addr_out_addr_vote;
+  assign info_wdata.half    = addr_out_half_vote;
+  assign info_wdata.surface = addr_out_vote.surface;
+  assign info_wdata.tile_x  = addr_out_vote.tile_x;
+  assign info_wdata.tile_y  = addr_out_vote.tile_y;
+
+  wz_secded_enc #(
+      .DATA_W(InfoW)
+  ) u_info_enc (
+      .enc_data (info_wdata),
+      .enc_check(info_wcheck)
+  );
 
   wz_ram_1r1w #(
       .DEPTH(Ids * Slots),
-      .WIDTH(InfoW)
+      .WIDTH(InfoCheckW + InfoW)
   ) u_info_ram (
       .clk      (clk),
       .ram_write(info_write),
-      .ram_waddr({addr_out_req.id, addr_out_slot}),
-      .ram_wdata(info_wdata),
+      .ram_waddr({addr_out_vote.id, addr_out_slot_vote}),
+      .ram_wdata({info_wcheck, info_wdata}),
       .ram_read (r0_valid_q),
       .ram_raddr({r0_id_q, r0_head}),
-      .ram_rdata(info_rdata)
+      .ram_rdata({info_check, info_stored})
+  );
+
+  wz_secded_dec #(
+      .DATA_W(InfoW)
+  ) u_info_dec (
+      .dec_data      (info_stored),
+      .dec_check     (info_check),
+      .dec_data_fixed(info_rdata),
+      .dec_single    (info_single),
+      .dec_double    (info_double)
   );
 
   // ===========================================================================
   // Burst splitter
   // ===========================================================================
 
-  logic                split_valid_q;
-  logic [AXI_ID_W-1:0] split_id_q;
-  logic [  ADDR_W-1:0] split_addr_q;
-  logic [     BeatW:0] split_left_q;
-  logic [   BeatW+1:0] split_to_page;
-  logic [     BeatW:0] split_len;
-  logic                split_emit;
-  logic                split_done;
-  logic                ar_in_ready;
+  logic                              split_valid;
+  logic                              split_valid_next;
+  logic                              split_valid_fixed;
+  logic                              split_fixed_q;
+  logic [  Copies-1:0][AXI_ID_W-1:0] split_id_q;
+  logic [  Copies-1:0][  ADDR_W-1:0] split_addr_q;
+  logic [  Copies-1:0][     BeatW:0] split_left_q;
+  logic [AXI_ID_W-1:0]               split_id;
+  logic [  ADDR_W-1:0]               split_addr;
+  logic [     BeatW:0]               split_left;
+  logic [   BeatW+1:0]               split_to_page;
+  logic [     BeatW:0]               split_len;
+  logic                              split_emit;
+  logic                              split_done;
+  logic                              ar_in_ready;
+
+  assign split_id = (split_id_q[0] & split_id_q[1]) | (split_id_q[0] & split_id_q[2]) | (split_id_q[1] & split_id_q[2]);
+  assign split_addr = (split_addr_q[0] & split_addr_q[1]) | (split_addr_q[0] & split_addr_q[2]) |
+      (split_addr_q[1] & split_addr_q[2]);
+  assign split_left = (split_left_q[0] & split_left_q[1]) | (split_left_q[0] & split_left_q[2]) |
+      (split_left_q[1] & split_left_q[2]);
 
   // Beats up to the next 4 KB boundary
-  assign split_to_page = (BeatW + 2)'(128) - (BeatW + 2)'(split_addr_q[11:5]);
+  assign split_to_page = (BeatW + 2)'(128) - (BeatW + 2)'(split_addr[11:5]);
 
   always_comb begin
-    split_len = split_left_q;
+    split_len = split_left;
     if (split_len > (BeatW + 1)'(MaxBurst)) begin
       split_len = (BeatW + 1)'(MaxBurst);
     end
@@ -276,51 +338,72 @@ module wz_mem_rd
     end
   end
 
-  assign split_emit     = split_valid_q && ar_in_ready;
-  assign split_done     = split_emit && (split_len == split_left_q);
-  assign addr_out_ready = !split_valid_q || split_done;
+  assign split_emit       = split_valid && ar_in_ready;
+  assign split_done       = split_emit && (split_len == split_left);
+  assign addr_out_ready   = !split_valid || split_done;
+  assign split_valid_next = addr_out_ready ? addr_out_valid : split_valid;
+
+  // Splitter valid flag, three copies voted like the addresses
+  wz_vote_reg #(
+      .WIDTH(1)
+  ) u_split_valid (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .vote_write(1'b1),
+      .vote_wdata(split_valid_next),
+      .vote_rdata(split_valid),
+      .vote_fixed(split_valid_fixed)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      split_valid_q <= 1'b0;
-    end else if (addr_out_ready) begin
-      split_valid_q <= addr_out_valid;
+      split_fixed_q <= 1'b0;
+    end else begin
+      split_fixed_q <= split_valid_fixed;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (addr_out_ready && addr_out_valid) begin
-      split_id_q   <= addr_out_req.id;
-      split_addr_q <= addr_out_addr;
-      split_left_q <= addr_out_req.beats;
-    end else if (split_emit) begin
-      split_addr_q <= split_addr_q + ADDR_W'({split_len, 5'b00000});
-      split_left_q <= split_left_q - split_len;
+  for (genvar c = 0; c < Copies; c++) begin : g_split
+    (* keep *)
+    always_ff @(posedge clk) begin
+      if (addr_out_ready && addr_out_valid) begin
+        split_id_q[c]   <= addr_out_req[c].id;
+        split_addr_q[c] <= addr_out_addr[c];
+        split_left_q[c] <= addr_out_req[c].beats;
+      end else if (split_emit) begin
+        split_id_q[c]   <= split_id;
+        split_addr_q[c] <= split_addr + ADDR_W'({split_len, 5'b00000});
+        split_left_q[c] <= split_left - split_len;
+      end
     end
   end
 
-  // AR channel register
+  // AR channel register, three copies voted at the port
   typedef struct packed {
     logic [AXI_ID_W-1:0]  id;
     logic [ADDR_W-1:0]    addr;
     logic [AXI_LEN_W-1:0] len;
   } ar_entry_t;
 
-  ar_entry_t ar_in;
-  ar_entry_t ar_out;
-  logic [1:0] ar_count;
+  ar_entry_t [Copies-1:0] ar_in;
+  ar_entry_t [Copies-1:0] ar_out;
+  ar_entry_t              ar_vote;
+  logic      [       1:0] ar_count;
+  logic                   ar_fixed_q;
 
-  assign ar_in.id   = split_id_q;
-  assign ar_in.addr = split_addr_q;
-  assign ar_in.len  = AXI_LEN_W'(split_len - 1'b1);
+  for (genvar c = 0; c < Copies; c++) begin : g_ar_in
+    assign ar_in[c].id   = split_id_q[c];
+    assign ar_in[c].addr = split_addr_q[c];
+    assign ar_in[c].len  = AXI_LEN_W'(split_len - 1'b1);
+  end
 
   wz_fifo #(
-      .WIDTH($bits(ar_entry_t)),
+      .WIDTH(Copies * $bits(ar_entry_t)),
       .DEPTH(2)
   ) u_ar_fifo (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (split_valid_q),
+      .fifo_in_valid (split_valid),
       .fifo_in_ready (ar_in_ready),
       .fifo_in_data  (ar_in),
       .fifo_out_valid(m_axi_arvalid),
@@ -329,9 +412,20 @@ module wz_mem_rd
       .fifo_count    (ar_count)
   );
 
-  assign m_axi_arid   = ar_out.id;
-  assign m_axi_araddr = ar_out.addr;
-  assign m_axi_arlen  = ar_out.len;
+  assign ar_vote      = (ar_out[0] & ar_out[1]) | (ar_out[0] & ar_out[2]) | (ar_out[1] & ar_out[2]);
+  assign m_axi_arid   = ar_vote.id;
+  assign m_axi_araddr = ar_vote.addr;
+  assign m_axi_arlen  = ar_vote.len;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ar_fixed_q <= 1'b0;
+    end else begin
+      ar_fixed_q <= m_axi_arvalid && m_axi_arready && ((ar_out[0] != ar_out[1]) || (ar_out[1] != ar_out[2]));
+    end
+  end
+
+  assign rd_req_corrected = arb_corrected || ar_fixed_q || split_fixed_q || info_fixed_q;
 
   // ===========================================================================
   // Read data
@@ -377,6 +471,7 @@ module wz_mem_rd
   logic                  r1_decerr_q;
   logic                  r1_log_fault_q;
   logic [           2:0] r1_bursts_q;
+  logic                  r1_finish_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -396,6 +491,28 @@ module wz_mem_rd
       r1_error_q  <= r0_error_q;
       r1_decerr_q <= r0_resp_decerr_q;
       r1_bursts_q <= bursts_q[r0_id_q];
+      r1_finish_q <= r0_finish;
+    end
+  end
+
+  // Address table check, once per request
+  logic [Ids-1:0] info_seen_q;
+  logic           info_bad;
+  logic           info_log;
+  logic           info_fixed_q;
+
+  assign info_bad = r1_valid_q && (info_single || info_double);
+  assign info_log = info_bad && info_double && !info_seen_q[r1_id_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      info_seen_q  <= '0;
+      info_fixed_q <= 1'b0;
+    end else begin
+      if (r1_valid_q) begin
+        info_seen_q[r1_id_q] <= !r1_finish_q && (info_seen_q[r1_id_q] || info_bad);
+      end
+      info_fixed_q <= info_bad && !info_double && !info_seen_q[r1_id_q];
     end
   end
 
@@ -420,7 +537,7 @@ module wz_mem_rd
       out_rdata_q.id    <= r1_id_q;
       out_rdata_q.beat  <= r1_beat_q;
       out_rdata_q.data  <= info_rdata.half ? {r1_data_q[127:0], r1_data_q[255:128]} : r1_data_q;
-      out_rdata_q.error <= r1_error_q;
+      out_rdata_q.error <= r1_error_q || info_double;
     end
   end
 
@@ -432,15 +549,26 @@ module wz_mem_rd
   // Fault records, one per burst with an error response
   // ===========================================================================
 
+  // A request whose table word cannot be corrected fails every beat, and its one record
+  // names no address or tile, because neither is known
   wz_fault_rec_t fault_in;
   logic          fault_in_ready;
+  logic          fault_log;
 
-  assign fault_in.cause    = r1_decerr_q ? FAULT_AXI_DECERR : FAULT_AXI_SLVERR;
-  assign fault_in.addr     = info_rdata.addr + ADDR_W'({r1_bursts_q, {BurstBytesLog2{1'b0}}});
-  assign fault_in.surface  = info_rdata.surface;
-  assign fault_in.tile_x   = info_rdata.tile_x;
-  assign fault_in.tile_y   = info_rdata.tile_y;
-  assign fault_in.draw_idx = '0;
+  assign fault_log = (r1_log_fault_q && !info_double) || info_log;
+
+  always_comb begin
+    fault_in.cause    = r1_decerr_q ? FAULT_AXI_DECERR : FAULT_AXI_SLVERR;
+    fault_in.addr     = info_rdata.addr + ADDR_W'({r1_bursts_q, {BurstBytesLog2{1'b0}}});
+    fault_in.surface  = info_rdata.surface;
+    fault_in.tile_x   = info_rdata.tile_x;
+    fault_in.tile_y   = info_rdata.tile_y;
+    fault_in.draw_idx = '0;
+    if (info_double) begin
+      fault_in       = '0;
+      fault_in.cause = FAULT_WB_ERROR;
+    end
+  end
 
   wz_fifo #(
       .WIDTH($bits(wz_fault_rec_t)),
@@ -448,7 +576,7 @@ module wz_mem_rd
   ) u_fault_fifo (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (r1_log_fault_q),
+      .fifo_in_valid (fault_log),
       .fifo_in_ready (fault_in_ready),
       .fifo_in_data  (fault_in),
       .fifo_out_valid(rd_fault_valid),
@@ -471,7 +599,7 @@ module wz_mem_rd
     end
   end
 
-  assign rd_idle = tracker_empty_q && !push_valid && !addr_busy && !split_valid_q && (ar_count == '0) && !r0_valid_q &&
+  assign rd_idle = tracker_empty_q && !push_valid && !addr_busy && !split_valid && (ar_count == '0) && !r0_valid_q &&
       !r1_valid_q && (out_valid_q == '0) && (fault_count == '0) && (held_valid == '0);
 
   /* verilator lint_off UNUSEDSIGNAL */  // kept for the bound checker
