@@ -411,13 +411,18 @@ no stencil.
 
 The ``inject`` command flips one bit (single) or two bits (double) of the
 first word of the named array that the design reads after the packets before
-the command have been accepted. The next tile packet of the scene must lie on
+the command have been accepted. The injections of a scene run in scene order,
+each after the flip of the one before it, so a hook that waits for a
+write-back holds back every later injection until then. The next tile packet of the scene must lie on
 the named tile. The model predicts the outcome as listed in the following
 table, and every other tile and quad must come out exactly as without the
 error. For every injection with a record, IRQ_STATUS.FAULT is cleared and read
-as 0 before the injection, the interrupt must rise within 64 cycles of the
-corrupted read, and the record's cause, tile, address, surface and draw index
-are checked.
+as 0 before the injection, unless an earlier injection of the segment may
+still be pending with no idle point between them. The interrupt must rise
+within 64 cycles of each corrupted read, and the record's cause, tile,
+address, surface and draw index are compared at the flush. The expectation of
+an injected record takes exactly one record, so a duplicate record fails the
+scene as a missing one does. The same holds for each bad return.
 
 =====================  =====================================================================
 Injection              Predicted outcome
@@ -503,6 +508,123 @@ known to the model.
 A store victim must hold raw data written no later than the last flush and
 must not be cullable, because its dirty data is dropped and an entry that HiZ
 culls is never read.
+
+2.13 Injection scene audit
+--------------------------
+
+Every injection scene is held to the following checks, which the runner and
+the model apply to any scene with an ``inject`` command, so a new injection
+array gets them as soon as the model names its code and cause.
+
+1. Every tile of every surface is compared sample by sample with the model at
+   each flush, so tiles other than the victim must come out exact.
+2. Every quad report is compared with the model, coverage and poisoned flag
+   included, so exactly the victim's quads are poisoned.
+3. A single-bit error leaves every output as without it. COUNTER 8 is read
+   once per segment against the sum of the corrected errors that the model
+   predicts, and FAULT_COUNT must read 0 at the flush.
+4. A record must match its cause, tile, address range, surface and draw
+   index. Each expectation takes exactly one record, and a record that matches
+   none fails the scene. The packet store and the descriptor queues must give
+   address 0 exactly. Every other record is checked against its address range.
+5. With ``fault_watch`` on, which every injection scene sets, each record must
+   arrive within 64 cycles of the corrupted read (section 2.8).
+6. IRQ_STATUS.FAULT must rise within 64 cycles of each corrupted read and read
+   1 at the flush.
+7. A victim that is poisoned by a tile-poisoning array (depth-cache banks,
+   fill buffer, decoder buffer, tile table, HiZ records and queue, packet
+   store, hit and miss queues, unit map, miss tracker, tags and the
+   write-back buffers), and that no packet draws after the idle point behind
+   the victim, must read back with tile state RAW. Where a packet on the same
+   coordinates follows, the state is not checked.
+8. When more records are due than the 16-entry FIFO holds, FAULT_COUNT must
+   read 16, FAULT_OVERFLOW must account for every expected record that is
+   missing, and IRQ_STATUS.FAULT_OVERFLOW must be set. With nothing dropped,
+   FAULT_OVERFLOW must read 0 and IRQ_STATUS.FAULT_OVERFLOW must be clear.
+
+The address of a cause-7 record is the quad's sequence tag, which the model
+does not predict, so any tag passes. The hazard record is checked against the
+16 quad indices of the tile. The scenes and what each adds to the common
+checks are listed in the following table.
+
+=========================  =========================  ================================================
+Scene                      Injection                  Checked beyond the common checks
+=========================  =========================  ================================================
+inj_dcache_single          dc_bank single             COUNTER 8 reads 1
+inj_dcache_double          dc_bank double             Cause 1, the tile's byte range, the victim
+                                                      quad poisoned, state RAW
+inj_fill_buf_single        fill_buf single            COUNTER 8 reads 1
+inj_fill_buf_double        fill_buf double            Cause 1, the tile's byte range, 20 quads
+                                                      poisoned, state RAW
+inj_fill_buf_two_words     fill_buf, one bit in each  Two corrected words counted as 1, no record
+                           of two code words
+inj_codec_dec_single       codec_dec single           COUNTER 8 reads 1 or 2
+inj_codec_dec_double       codec_dec double           Cause 1, the block's byte range, 20 quads
+                                                      poisoned, state RAW
+inj_codec_enc_single       codec_enc single           COUNTER 8 reads 1 or 2 after the flush
+inj_codec_enc_double       codec_enc double           Cause 13, the tile's first byte, draw 0,
+                                                      memory keeps the tile, state RAW
+inj_codec_enc_double_draw  codec_enc double under     As inj_codec_enc_double, draw 0 although the
+                           draw state 5               tile was drawn under state 5
+inj_codec_field_single     codec_field single         COUNTER 8 reads 1 after the flush
+inj_codec_field_double     codec_field double         As inj_codec_enc_double
+inj_dc_wbuf_single         dc_wbuf single             COUNTER 8 reads 1 after the flush
+inj_dc_wbuf_double         dc_wbuf double             As inj_codec_enc_double
+inj_wbuf_single            wbuf single                COUNTER 8 reads 1 after the flush
+inj_wbuf_double            wbuf double                Cause 13, the tile's first byte, draw 0,
+                                                      the first beat keeps memory, state RAW
+inj_ttab_single            ttab single                COUNTER 8 reads 1
+inj_ttab_double            ttab double                Cause 3, the tile-state bytes, 20 quads
+                                                      poisoned, state RAW
+inj_hiz_single             hiz single                 COUNTER 8 reads 1
+inj_hiz_double             hiz double                 Cause 2, the HiZ record address, 20 quads
+                                                      poisoned, no cull or accept, state RAW
+inj_hiz_queue_single       hiz_queue single           COUNTER 8 reads 1
+inj_hiz_queue_double       hiz_queue double           Cause 12, the HiZ record address, 20 quads
+                                                      poisoned, state RAW
+inj_hiz_tag_single         hiz_tag single             COUNTER 8 reads 1
+inj_ttab_tag_single        ttab_tag single            COUNTER 8 reads 1
+inj_dc_tag_single          dc_tag single              COUNTER 8 reads 1
+inj_dc_dirty_single        dc_dirty single            COUNTER 14 reads 1, tile written whole, no
+                                                      record
+inj_dc_queue_single        dc_queue single            COUNTER 8 reads 1
+inj_dc_queue_entry         dc_queue_entry single      COUNTER 8 reads 1, every tile evicted exact
+inj_dc_queue_entry_double  dc_queue_entry double      Cause 12, address 0, 20 quads poisoned,
+                                                      state RAW
+inj_map_free_single        map_free single            COUNTER 8 reads 1
+inj_map_line               map_line single            Cause 11, the tile's byte range, the victim
+                                                      quad poisoned, state RAW
+inj_miss_tracker           miss single                As inj_map_line
+inj_miss_entry             miss_entry single          As inj_map_line, the other dirty tile exact
+inj_mem_req_single         mem_req single             COUNTER 8 reads 1
+inj_mem_req_double         mem_req double             COUNTER 8 reads 1, no record
+inj_order_ring_single      order_ring single          COUNTER 8 reads 1
+inj_order_ring_double      order_ring double          COUNTER 8 reads 1, no record
+inj_slot_result            slot_result single         Cause 7, draw 1, the quad reported poisoned
+                                                      with empty coverage
+inj_slot_result_pin        slot_result single on a    As inj_slot_result, and the tile unpinned so
+                           late-test quad             that the flush completes
+inj_slot_return            slot_return single         As inj_slot_result
+inj_slot_return_pin        slot_return single on a    As inj_slot_result_pin
+                           late-test quad
+inj_slot_ident             slot_ident single          COUNTER 8 reads 0, no record
+inj_hazard                 hazard single              Cause 8, the quad index, draw 0, no output
+                                                      change
+inj_store_single           store single               COUNTER 8 reads 1
+inj_store_double           store double               Cause 12, address 0, 10 quads poisoned,
+                                                      state RAW
+inj_surface_single         surface single             COUNTER 8 reads 1
+inj_draw_state_single      draw_state single          COUNTER 8 reads 1
+faults_together            every row of the           Fourteen records in the FIFO at once, eight
+                           protection table but       corrected errors summed in COUNTER 8, the
+                           three (section 5)          dirty-bit count, then the memory, codec,
+                                                      HiZ fill, watchdog and bad-return records
+=========================  =========================  ================================================
+
+The scenes that other branches add for the HiZ and tile-table tag doubles, the
+memory address stage, the packet-store window, the two-line depth-cache write
+buffer and the HiZ queue marker take the same checks through the model, as
+long as the model lists their array with its code and cause.
 
 ==============================================================================
 3 Scene Files
@@ -599,8 +721,10 @@ Counters                       Counters 0 to 9, 14 and 15 against the model, BYT
 Commands and interrupt         FLUSH clears, FLUSH_DONE is set, ``irq`` equals the OR of the
                                enabled status bits, IDLE after a flush, no AXI transaction
                                outstanding after a flush
-Faults                         Every record matches an expected cause, tile and address, and
-                               every expected fault appears
+Faults                         Every record matches an expected cause, tile and address (and
+                               surface and draw index for an injected record), every expected
+                               fault appears, one record per injection or bad return, and a
+                               full FIFO accounts for each missing record as dropped
 HiZ                            Culled and accepted tiles within the legal range, the cull
                                invariant from the tag gaps, tags allocated as the
                                specification gives
@@ -707,11 +831,14 @@ abort_hiz_unreliable       Discarding and invalidating aborts on an idle block, 
                            culling nor accepting until a whole-surface fast clear
 abort_fast_clear           A drain while a fast clear is under way in the depth cache, then
                            a discard that drops a partial clear waiting at the tile front
-faults_together            Every fault source with an injection hook, AXI read and write
-                           errors, a HiZ line fill error, a rejected block, a bad return
-                           and the watchdog in one segment, every record timed. The array
-                           records are read at a flush of their own, because with the
-                           watchdog records they could overfill the 16-entry fault FIFO
+faults_together            Every row of the storage protection table in one segment,
+                           except the memory write buffer and the encoder and encoder
+                           field buffers, whose hooks take the first write-back of any
+                           tile. Fourteen records wait in the FIFO together and each is
+                           timed. A second segment holds AXI read and write errors, a HiZ
+                           line fill error, a rejected block, a bad return and the
+                           watchdog, because with the watchdog records the two groups
+                           could overfill the 16-entry fault FIFO
 dc_same_tile_gap1 to 3     Packets for one cold depth tile one, two and three cycles apart at
                            the tag stage with its HiZ line resident, one fill per tile
                            checked on TILES_FILLED
@@ -767,6 +894,11 @@ abort_outstanding_*        An abort in each of the four modes while depth, HiZ a
 abort_access_*_invalidate  The same two with the depth cache invalidated
                            (abort_access_drain_invalidate and
                            abort_access_discard_invalidate), each followed by a reset
+abort_clear_pending        An abort in each of the four modes 150 cycles after a fast clear
+                           that changes the clear value, with the next packet queued behind
+                           the clear and shader returns outstanding. The ``abort_with_clear``
+                           cover point is printed for each abort but not required, because
+                           the delay decides whether the clear still holds the port
 abort_reset_drain          A reset 200 cycles into a drain abort with fills, write-backs and
                            returns outstanding: no ABORT_DONE follows, CTRL reads 0, and
                            the next segment is exact
@@ -809,6 +941,22 @@ inj_mem_addr_double        the three copies of a depth read address in the memor
                            counted once, no output change
 inj_mem_waddr_double       The same double-bit error on the write side, on a write-back
                            address: outvoted at the AW port, counted once
+inj_mem_rsplit_single      The valid flag flipped in one of the three copies of the read
+                           splitter's control while it holds a depth read: outvoted,
+                           counted once, no output change
+inj_mem_wsplit_double      The first and half flags flipped in one copy of the write
+                           splitter's control while it holds a depth write-back:
+                           outvoted, counted once, no output change
+inj_mem_worder_double      Two ID bits flipped in one copy of the write-order record at
+                           the head of the order FIFO, for a depth write-back: outvoted,
+                           counted once, no output change
+inj_mem_rinfo_single       A single-bit error in the read address table entry of a depth
+                           fill, after it is written: corrected at every beat, counted
+                           once, no output change
+inj_dc_wbuf_enc_together   The two write-buffer lines of inj_dc_wbuf_two_lines in the same
+                           flush as a compressed tile whose encoder buffer holds a
+                           double-bit error: three tiles poisoned, each with its own
+                           cause-13 record
 inj_dc_wbuf_two_lines      Double-bit errors in the last write-buffer line of one tile and
                            the first line of the next tile written back, so the two lines
                            leave the buffer back to back: both tiles poisoned, each with
@@ -908,6 +1056,9 @@ abort_with_returns     Issued quads not yet returned at the abort write        a
 abort_with_depth_fill  Read of IDs 0 to 31 outstanding at the abort write      abort_outstanding_*
 abort_with_ttab_fill   Read of IDs 32 to 47 outstanding at the abort write     abort_outstanding_*
 abort_with_hiz_fill    Read of IDs 48 to 63 outstanding at the abort write     abort_outstanding_*
+abort_with_clear       A fast clear was the last packet taken and the next     (counted)
+                       packet waits at the abort write, so the clear holds
+                       the port
 =====================  ======================================================  ======================
 
 ==============================================================================
@@ -1401,8 +1552,46 @@ address, surface and tile 0, and an exact flush after more traffic. No
 top-level scene injects a double error in the tile-table tags, because the
 model does not predict the loss of a dirty line.
 
-9.9 Address copies, store window and HiZ queue word scenes
-----------------------------------------------------------
+9.9 Injection audit and abort scenes
+------------------------------------
+
+After the checks of section 2.13 were added, every inj_*, abort_* and
+fault scene was run by the runner of ``make test-top`` on one testbench that
+``make tb-build`` built from the RTL of this release. Every inj_* scene
+passed, each record within the bound, and every abort_* scene passed within
+its idle bound. The results that the new checks and scenes add are listed in
+the following table.
+
+=========================  ======  ==================================================
+Scene                      Result  Note
+=========================  ======  ==================================================
+faults_together            pass    24 injections, 14 records held together in the
+                                   FIFO at the first flush and every one timed,
+                                   longest 30 cycles. The second segment's 8
+                                   records also within 30 cycles
+inj_* (47 scenes)          pass    Every record matched on surface and draw index
+                                   and taken once, longest arrival 29 cycles
+                                   (inj_fill_buf_double), every poisoned victim
+                                   RAW where checked
+abort_clear_pending        pass    Idle in 347, 2,810, 704 and 272 cycles against
+                                   bounds of 1,303, 4,180, 1,544 and 1,341. The
+                                   clear held the port at the abort write only in
+                                   the drain abort with invalidation
+abort_* (16 other scenes)  pass    No scene had a fast clear holding the port at
+                                   its abort write (``abort_with_clear`` 0)
+watchdog_bad_return,       pass    The bad-return records taken one each
+fault_overflow
+=========================  ======  ==================================================
+
+Runs of the testbench on the command files of passing scenes, each edited so
+that one expectation can no longer be met, failed as they must: surface 1
+instead of 0 for the inj_dcache_double record, draw index 2 instead of 1 for
+the inj_slot_result record, the inj_hazard record expected twice, and an
+added cause-2 record in inj_dcache_double. The unedited inj_dcache_double and
+inj_hazard files passed in the same way.
+
+9.10 Address copies, store window and HiZ queue word scenes
+-----------------------------------------------------------
 
 These scenes were run by the runner of ``make test-top`` on a testbench that
 ``make tb-build`` built from the RTL of this release. Every other inj_* scene

@@ -50,6 +50,10 @@ module wz_tb_inject
     ArrayHizQueueReport,
     ArrayMemAddr,
     ArrayMemWaddr,
+    ArrayMemReadSplit,
+    ArrayMemWriteSplit,
+    ArrayMemWriteOrder,
+    ArrayMemReadInfo,
     ArrayDcWriteBufferLast
   } array_e;
 
@@ -126,6 +130,10 @@ module wz_tb_inject
       "hiz_queue_report": spec.target = ArrayHizQueueReport;
       "mem_addr":       spec.target = ArrayMemAddr;
       "mem_waddr":      spec.target = ArrayMemWaddr;
+      "mem_rsplit":     spec.target = ArrayMemReadSplit;
+      "mem_wsplit":     spec.target = ArrayMemWriteSplit;
+      "mem_worder":     spec.target = ArrayMemWriteOrder;
+      "mem_rinfo":      spec.target = ArrayMemReadInfo;
       "dc_wbuf_last":   spec.target = ArrayDcWriteBufferLast;
       default:          return 1'b0;
     endcase
@@ -485,10 +493,7 @@ module wz_tb_inject
   // Injection sequence
   // ===========================================================================
 
-  longint unsigned detect_cycle;
-  bit              detect_pending;
-  inject_spec_t    active;
-  bit              active_valid;
+  longint unsigned detect_cycles[$];
 
   // Flips are applied on the falling edge, between the request and the RAM clock edge that serves it
   task automatic run_spec(input inject_spec_t spec);
@@ -889,6 +894,45 @@ module wz_tb_inject
             done = 1'b1;
           end
         end
+        ArrayMemReadSplit: begin
+          // Copy 0 of the read splitter's valid flag while it holds a depth read
+          if (wz_tb_top.u_dut.u_mem_if.u_rd.split_valid && !wz_tb_top.u_dut.u_mem_if.u_rd.split_id[AXI_ID_W-1]) begin
+            wz_tb_top.u_dut.u_mem_if.u_rd.u_split_valid.inject_error(0, 1'b1);
+            tb_note("inject", "read splitter valid flag copy 0 flipped");
+            done = 1'b1;
+          end
+        end
+        ArrayMemWriteSplit: begin
+          // Copy 0 of the write splitter's flags while it holds a depth write
+          if (wz_tb_top.u_dut.u_mem_if.u_wr.split_ctl.valid && !wz_tb_top.u_dut.u_mem_if.u_wr.split_id[AXI_ID_W-1]) begin
+            // Bits 0 and 1 of the scene land on the first and half flags
+            wz_tb_top.u_dut.u_mem_if.u_wr.u_split_ctl.inject_error(0, 8'(mask[3:0]) << 4);
+            tb_note("inject", $sformatf("write splitter flags copy 0 flipped, mask %0h", 8'(mask[3:0]) << 4));
+            done = 1'b1;
+          end
+        end
+        ArrayMemWriteOrder: begin
+          // Copy 0 of the head write-order record of a depth write, in its requester and ID bits
+          if (wz_tb_top.u_dut.u_mem_if.u_wr.order_out_valid && wz_tb_top.u_dut.u_mem_if.u_wr.order_out.client == '0) begin
+            wz_tb_top.u_dut.u_mem_if.u_wr.u_order_fifo.inject_error(48'(mask[15:0]) << 8);
+            tb_note("inject", $sformatf("write order record copy 0 flipped at the head, mask %0h", mask[15:0] << 8));
+            done = 1'b1;
+          end
+        end
+        ArrayMemReadInfo: begin
+          // The victim's depth read entry in the read address table, flipped after it is written
+          if (wz_tb_top.u_dut.u_mem_if.u_rd.info_write &&
+              wz_tb_top.u_dut.u_mem_if.u_rd.addr_out_vote.obj == OBJ_DEPTH &&
+              32'(wz_tb_top.u_dut.u_mem_if.u_rd.addr_out_vote.surface) == spec.surface &&
+              32'(wz_tb_top.u_dut.u_mem_if.u_rd.addr_out_vote.tile_x) == spec.tile_x &&
+              32'(wz_tb_top.u_dut.u_mem_if.u_rd.addr_out_vote.tile_y) == spec.tile_y) begin
+            addr = {wz_tb_top.u_dut.u_mem_if.u_rd.addr_out_vote.id, wz_tb_top.u_dut.u_mem_if.u_rd.addr_out_slot_vote};
+            done = 1'b1;
+            @(negedge clk);
+            wz_tb_top.u_dut.u_mem_if.u_rd.u_info_ram.inject_error(addr, mask[63:0]);
+            tb_note("inject", $sformatf("read address table entry %0d flipped after write, mask %0h", addr, mask[63:0]));
+          end
+        end
         ArrayMemRequest: begin
           if (memreq_valid && !memreq_seen && 32'(memreq.surface) == spec.surface && 32'(memreq.tile_x) == spec.tile_x &&
               32'(memreq.tile_y) == spec.tile_y) begin
@@ -960,58 +1004,38 @@ module wz_tb_inject
       endcase
     end
     tb_note("inject", "corrupted word read or checked");
-    active       = spec;
-    active_valid = 1'b1;
     if (spec.cause != 0) begin
-      detect_cycle   = cycle;
-      detect_pending = 1'b1;
+      detect_cycles.push_back(cycle);
       fault_trigger(spec.cause, '0, 1'b1);
     end
   endtask
 
+  // Injections run one after another in scene order, each on the first access of its array after
+  // its arming point and after the flip of the one before it
   initial begin
-    detect_pending = 1'b0;
-    active_valid   = 1'b0;
-    enc_full_seen  = '1;
+    enc_full_seen = '1;
     @(posedge clk);
     load_specs();
     foreach (specs[i]) run_spec(specs[i]);
   end
 
   // ===========================================================================
-  // Fault timing and record fields
+  // Fault timing
   // ===========================================================================
 
-  // The count starts at the read that returns the bad word, which is no later than detection
+  // The count starts at the read that returns the bad word, which is no later than detection. Every
+  // detection has its own deadline. The surface, draw index, tile and address of each record are
+  // compared where the fault FIFO is read, in check_faults of the top level.
   always @(posedge clk) begin
-    if (detect_pending && wz_tb_top.irq) begin
-      tb_note("inject", $sformatf("interrupt %0d cycles after the corrupted read", cycle - detect_cycle));
-      detect_pending <= 1'b0;
-    end else if (detect_pending && cycle - detect_cycle > FaultDeadline) begin
-      tb_error("inject", $sformatf(
-               "no interrupt within %0d cycles of the corrupted read at cycle %0d", FaultDeadline, detect_cycle));
-      detect_pending <= 1'b0;
-    end
-  end
-
-  logic [31:0] info;
-
-  assign info = wz_tb_top.apb_prdata;
-
-  always @(posedge clk) begin
-    if (active_valid && wz_tb_top.apb_psel && wz_tb_top.apb_penable && wz_tb_top.apb_pready
-        && !wz_tb_top.apb_pwrite && wz_tb_top.apb_paddr == REG_FAULT_INFO && info[31]
-        && 32'(info[3:0]) == active.cause) begin
-      if (32'(info[5:4]) != active.surface || 32'(info[9:6]) != active.draw_idx) begin
-        tb_error("inject", $sformatf(
-                 "fault record %08x names surface %0d draw %0d, expected surface %0d draw %0d",
-                 info,
-                 info[5:4],
-                 info[9:6],
-                 active.surface,
-                 active.draw_idx
-                 ));
+    if (detect_cycles.size() != 0 && wz_tb_top.irq) begin
+      foreach (detect_cycles[k]) begin
+        tb_note("inject", $sformatf("interrupt %0d cycles after the corrupted read", cycle - detect_cycles[k]));
       end
+      detect_cycles.delete();
+    end else if (detect_cycles.size() != 0 && cycle - detect_cycles[0] > FaultDeadline) begin
+      tb_error("inject", $sformatf(
+               "no interrupt within %0d cycles of the corrupted read at cycle %0d", FaultDeadline, detect_cycles[0]));
+      void'(detect_cycles.pop_front());
     end
   end
 
