@@ -77,6 +77,9 @@ module wz_tile_table
   logic             [  TTAB_LINES-1:0][             5:0] line_poison_tile_q;
   wz_tile_state_e   [  TTAB_LINES-1:0]                   line_poison_state_q;
   logic             [    SURFACES-1:0]                   surface_lost_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the bound checker
+  logic             [  TTAB_LINES-1:0]                   line_key_lost;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Request choice and tile index
@@ -529,7 +532,8 @@ module wz_tile_table
       .clear_whole_done   (clear_whole_done),
       .clear_whole_surface(clear_whole_surface_q),
       .surface_lost_q     (surface_lost_q),
-      .tag_lost_mark      (ttab_hiz_unreliable_mark)
+      .tag_lost_mark      (ttab_hiz_unreliable_mark),
+      .line_key_lost      (line_key_lost)
   );
 
   // Tag faults behind the access faults

@@ -38,6 +38,13 @@ module wz_tile_table_chk
     input logic                 ttab_front_clear_done,
     input logic                 ttab_hiz_poison_valid,
     input logic                 hiz_ttab_poison_ready,
+    input logic [ TTAB_LINES-1:0] line_key_lost,
+    input logic                   start_evict,
+    input logic [TTAB_LINE_W-1:0] victim_line,
+    input logic                   walk_job,
+    input logic [TTAB_LINE_W-1:0] walk_line_q,
+    input logic                   partner_job,
+    input logic [TTAB_LINE_W-1:0] partner_line_q,
     input wz_hiz_poison_t       ttab_hiz_poison,
     input logic                 owner_valid,
     input logic                 owner_raw,
@@ -249,11 +256,26 @@ module wz_tile_table_chk
   assert property (@(posedge clk) disable iff (!rst_n) corrected_pending_q <= 3'd4)
   else $error("%m: corrected-error count about to wrap");
 
+  // A write-back job takes its address from a line identity that decodes, never from a lost one
+  a_wb_key_checked :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   (start_evict |-> !line_key_lost[victim_line]) and
+                   (walk_job |-> !line_key_lost[walk_line_q]) and
+                   (partner_job |-> !line_key_lost[partner_line_q]))
+  else $error("%m: line written back under an identity whose copies both failed");
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
 
 bind wz_tile_table wz_tile_table_chk u_tile_table_chk (
+    .line_key_lost             (line_key_lost),
+    .start_evict               (start_evict),
+    .victim_line               (victim_line),
+    .walk_job                  (walk_job),
+    .walk_line_q               (walk_line_q),
+    .partner_job               (partner_job),
+    .partner_line_q            (partner_line_q),
     .clk                       (clk),
     .rst_n                     (rst_n),
     .cache_ttab_lookup_valid   (cache_ttab_lookup_valid),

@@ -75,7 +75,8 @@ module wz_ttab_lines
     input  logic                  clear_whole_done,
     input  logic [SURF_IDX_W-1:0] clear_whole_surface,
     output logic [  SURFACES-1:0] surface_lost_q,
-    output logic                  tag_lost_mark
+    output logic                  tag_lost_mark,
+    output logic [TTAB_LINES-1:0] line_key_lost
 );
 
   localparam int unsigned Misses = TTAB_MISSES;
@@ -160,6 +161,7 @@ module wz_ttab_lines
   end
 
   assign tag_corrected = fix_valid;
+  assign line_key_lost = line_key_bad;
 
   // Dropped lines, logged without identity. The tile states of a dirty line since its last
   // write-back are lost, and the line may have held any surface, so every surface answers
