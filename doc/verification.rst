@@ -1325,28 +1325,46 @@ its line fill, and requires one count for the first and, for the second, a
 cause-12 record naming the tile, its draw index and its HiZ record address
 within 64 cycles of the pop, with the tile's state set to RAW.
 
-9.8 Tile-table tag scenes
--------------------------
+9.8 HiZ and tile-table tag scenes
+---------------------------------
 
-The tile-table tag scene was run by the runner of ``make test-top`` on a
-testbench that ``make tb-build`` built from the RTL of this release, together
-with every ttab_*, inj_ttab_* and fast_clear* scene and faults_together. Every
-scene of the run passed. The result of the new scene is listed in the
-following table.
+The tag scenes were run by the runner of ``make test-top`` on a testbench that
+``make tb-build`` built from the RTL of this release, together with every
+hiz_*, inj_hiz_*, ttab_*, inj_ttab_* and fast_clear* scene and
+faults_together. The results of the tag scenes are listed in the following
+table.
 
 =========================  ======  ==================================================
 Scene                      Result  Reason
 =========================  ======  ==================================================
+inj_hiz_tag_single         pass    COUNTER 8 reads 1, no output change
+inj_hiz_tag_double         pass    COUNTER 8 reads 1, no output change
+inj_hiz_tag_both           pass    Record of cause 11 and interrupt 3 cycles after
+                                   the flips, the surface HiZ-unreliable until the
+                                   clear of the whole surface, every quad exact
 inj_ttab_tag_single        pass    COUNTER 8 reads 1, no output change
+inj_ttab_tag_double        pass    COUNTER 8 reads 1, no output change
+inj_ttab_tag_both          pass    Record of cause 11 and interrupt 4 cycles after
+                                   the flips, the two tiles drawn after the loss
+                                   poisoned, every other quad and the image after
+                                   the clear of the whole surface exact
+hiz_occluders_order_4x     fail    The cull target, as listed in the known issues
 =========================  ======  ==================================================
 
-``make unit-ttab`` flips one bit of a random identity copy of a random
-resident line every 20 cycles under traffic and requires one identity
-correction per flip and an exact flush. It then flips the same bit of both
-copies of a clean valid line and requires exactly one record of cause 11 with
-address, surface and tile 0, and an exact flush after more traffic. No
-top-level scene injects a double error in the tile-table tags, because the
-model does not predict the loss of a dirty line.
+Every other scene of the run passed. ``make unit-hiz`` flips one bit of each
+tag copy of a resident line, then two bits of one copy, and requires one
+correction for each, both copies rewritten and an exact flush. It then flips
+two bits of both copies of a dirty line and requires one record of cause 11
+with every other field 0 within 64 cycles, every surface HiZ-unreliable, and
+no HiZ line written by the next flush. ``make unit-ttab`` flips one bit or two
+bits of a random identity copy of a random resident line every 20 cycles under
+traffic and requires one identity correction per flip and an exact flush. It
+then flips two bits of both copies of a clean valid line and requires exactly
+one record of cause 11 with every other field 0, no surface marked, and an
+exact flush after more traffic. At its end it flips two bits of both copies of
+a dirty line and requires every surface to be marked, every one of 16 lookups
+to be answered poisoned with a HiZ poison request and no record of its own, the
+mark to end after a whole-surface clear of every surface, and an exact flush.
 
 ==============================================================================
 10 Performance Scenes and Probes
