@@ -1365,6 +1365,9 @@ exact flush after more traffic. At its end it flips two bits of both copies of
 a dirty line and requires every surface to be marked, every one of 16 lookups
 to be answered poisoned with a HiZ poison request and no record of its own, the
 mark to end after a whole-surface clear of every surface, and an exact flush.
+The HiZ checker asserts that every write-back address comes from a tag copy
+that decodes (``a_wb_tag_checked``), and the tile-table checker that no
+write-back job starts on a line whose identity is lost (``a_wb_key_checked``).
 
 ==============================================================================
 10 Performance Scenes and Probes
