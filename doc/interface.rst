@@ -1879,9 +1879,9 @@ compare, victim choice or write-back address. A line whose copies both fail,
 or decode and disagree, has no identity that it could be written back under,
 so it is never written back. A tile-table line that is being filled or
 written back is dropped once it settles, because its miss or write-back job
-holds its own copy of the identity. A HiZ line holds records that may be wider than
-the copies in memory, and a tile-table line holds tile states that may differ
-from memory, and either may belong to any surface. Every surface is therefore
+holds its own copy of the identity. A HiZ line holds records that may be
+newer than the copies in memory, and a tile-table line holds tile states that
+may differ from memory, and either may belong to any surface. Every surface is therefore
 marked HiZ-unreliable, and after the loss of a dirty tile-table line every
 surface answers its depth-cache lookups RAW and poisoned as well, because a
 tile state older than the tile's data would decode the tile wrongly. A clean
