@@ -1008,8 +1008,13 @@ Each ring slot holds one word of state flags (granted, result, killed,
 issued, returned), the lap bit of its tag, the flag that the quad raised a
 hazard count, and the lane of its return. The word is held three times and
 read through a bitwise vote, and a slot whose copies disagree is rewritten
-from the vote in the next cycle. The ring keeps no hazard index. A killed
-quad releases its count at the position hashed from its early result, and a
+from the vote in the next cycle. The copies are written inline rather than
+through ``wz_vote_reg``, although the vote, the rewrite and the kept copies
+match it. The testbenches flip a bit in a slot chosen at run time through the
+ring's ``inject_error``, and a separate register per slot could be reached only
+at a constant index. A ``wz_vote_reg`` with a word count and a word address on
+its injection call would serve the ring. The ring keeps no hazard index. A
+killed quad releases its count at the position hashed from its early result, and a
 quad whose slot words fail at retirement releases it at the position of its
 identity copy.
 
