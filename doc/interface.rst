@@ -1580,7 +1580,8 @@ cache's fill and write-back path.
      - built
      - ``inj_dcache_single``, ``inj_dcache_double``
    * - Depth-cache write buffer
-     - SECDED (72,64) per 64-bit word, corrected as the line leaves
+     - SECDED (72,64) per 64-bit word and SECDED (21,15) per entry control
+       word, corrected as the entry leaves
      - Tag entry being written back
      - Every beat of the tile written with no strobe set. The tile is
        poisoned and its record logged as the failing line leaves the buffer.
@@ -1833,6 +1834,10 @@ A failing word of the depth-cache write buffer withholds the strobes of the
 whole tile, because the tile's line flags are gathered before its first
 encoded beat is written. The record (cause 13) is logged as the first failing
 line of the tile leaves the buffer, not after the tile's write responses.
+The control word of a buffer entry (pair, last line and bad line flags, cache
+entry, tile format) has its own code. An uncorrectable control word is
+treated as a failing data word of the tile. Inside a tile, the entry of the
+tile's earlier lines is poisoned, because the failing word cannot name it.
 
 A hit or miss queue word is checked when it becomes the head of its queue.
 Only the test for a zero syndrome lies in the path to the data stage. A head

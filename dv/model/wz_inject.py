@@ -53,6 +53,7 @@ ARRAYS = {
     "wbuf":        ("secded", FAULT_WB_ERROR),
     "codec_enc":   ("secded", FAULT_WB_ERROR),
     "dc_wbuf":     ("secded", FAULT_WB_ERROR),
+    "dc_wbuf_control": ("secded", FAULT_WB_ERROR),
     "codec_field": ("secded", FAULT_WB_ERROR),
     "codec_dec":   ("secded", FAULT_ECC_DCACHE),
     "draw_state":  ("secded", FAULT_ECC_TAG),
@@ -163,7 +164,7 @@ def arm(model, item):
     elif spec["array"] == "codec_dec":
         if spec["key"] not in model.block_tiles or model.block_tiles[spec["key"]]["bad"]:
             raise SceneError("a decoder-buffer victim must be a well-formed preloaded block")
-    elif spec["array"] in ("wbuf", "codec_enc", "codec_field", "dc_wbuf"):
+    elif spec["array"] in ("wbuf", "codec_enc", "codec_field", "dc_wbuf", "dc_wbuf_control"):
         # the record carries the first byte address of the write request, which is the tile's
         low = high = low
         if spec["cause"]:
@@ -242,7 +243,7 @@ def settle(model):
 
         if spec["array"] == "wbuf" and spec["cause"]:
             lose_first_beat(model, spec, surface)
-        elif spec["array"] in ("codec_enc", "codec_field", "dc_wbuf") and spec["cause"]:
+        elif spec["array"] in ("codec_enc", "codec_field", "dc_wbuf", "dc_wbuf_control") and spec["cause"]:
             lose_first_beat(model, spec, surface, whole=True)
         elif spec["array"] == "codec_dec" and spec["cause"]:
             # memory keeps the block and the poisoned tile's state becomes RAW
@@ -255,7 +256,7 @@ def settle(model):
             # the tile is written whole at the flush, and the parity error is counted there
             model.dirty_parity_after_flush = 1
             continue
-        if spec["cause"] == 0 and spec["array"] in ("wbuf", "codec_enc", "codec_field", "dc_wbuf"):
+        if spec["cause"] == 0 and spec["array"] in ("wbuf", "codec_enc", "codec_field", "dc_wbuf", "dc_wbuf_control"):
             # write-back data is read during the flush, and the encoder reads a raw tile's beat twice
             model.ecc_after_flush = (1, 2 if spec["array"] == "codec_enc" else 1)
             continue

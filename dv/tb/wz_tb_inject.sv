@@ -34,6 +34,7 @@ module wz_tb_inject
     ArrayMissTracker,
     ArrayMissEntry,
     ArrayDcWriteBuffer,
+    ArrayDcWriteBufferControl,
     ArrayMapLine,
     ArraySurface,
     ArrayOrderRing,
@@ -101,6 +102,7 @@ module wz_tb_inject
       "miss":           spec.target = ArrayMissTracker;
       "miss_entry":     spec.target = ArrayMissEntry;
       "dc_wbuf":        spec.target = ArrayDcWriteBuffer;
+      "dc_wbuf_control": spec.target = ArrayDcWriteBufferControl;
       "map_line":       spec.target = ArrayMapLine;
       "surface":        spec.target = ArraySurface;
       "order_ring":     spec.target = ArrayOrderRing;
@@ -731,16 +733,20 @@ module wz_tb_inject
           end
           if (done) while (!wz_tb_top.u_dut.u_depth_cache.u_miss.miss_tags_fill_done_valid) @(negedge clk);
         end
-        ArrayDcWriteBuffer: begin
+        ArrayDcWriteBuffer, ArrayDcWriteBufferControl: begin
           // The victim's first line at the head of the depth cache's write buffer, before it is
-          // read. The flipped bits count from the line's data field.
+          // read. The flipped bits count from the line's data field, or from the entry's control
+          // word, which sits just above its check bits at the bottom of the entry.
           int entry;
+          int shift;
           entry = wz_tb_top.u_dut.u_depth_cache.u_tags.entry_of_key(
               {2'(spec.surface), 12'(spec.tile_x), 12'(spec.tile_y)});
+          shift = (spec.target == ArrayDcWriteBufferControl) ?
+              int'(wz_pkg::secded_check_w($bits(wz_tb_top.u_dut.u_depth_cache.u_evict.line_control))) :
+              $bits(wz_tb_top.u_dut.u_depth_cache.u_evict.line_out) - LINE_W;
           if (entry >= 0 && wz_tb_top.u_dut.u_depth_cache.u_evict.line_out_valid &&
-              32'(wz_tb_top.u_dut.u_depth_cache.u_evict.line_out.entry) == entry) begin
-            wz_tb_top.u_dut.u_depth_cache.u_evict.u_line_fifo.inject_error(
-                mask << ($bits(wz_tb_top.u_dut.u_depth_cache.u_evict.line_out) - LINE_W));
+              32'(wz_tb_top.u_dut.u_depth_cache.u_evict.line_out.control.entry) == entry) begin
+            wz_tb_top.u_dut.u_depth_cache.u_evict.u_line_fifo.inject_error(mask << shift);
             tb_note("inject", $sformatf("depth-cache write-buffer head line of entry %0d flipped", entry));
             done = 1'b1;
             while (!(wz_tb_top.u_dut.u_depth_cache.u_evict.evict_codec_enc_valid &&

@@ -111,17 +111,25 @@ module wz_dc_evict
     WR_SKIP = 3'd4
   } write_state_e;
 
+  typedef struct packed {
+    logic                     pair;
+    logic                     bad;
+    logic                     last;
+    logic [CACHE_ENTRY_W-1:0] entry;
+    wz_codec_enc_tile_t       tile;
+  } wb_control_t;
+
+  localparam int unsigned ControlW      = $bits(wb_control_t);
+  localparam int unsigned ControlCheckW = secded_check_w(ControlW);
+
   // Line 0 leads the entry, so its data sits in the top bits
   typedef struct packed {
     logic [LINE_W-1:0]        data;
     logic [LINE_CHECK_W-1:0]  check;
     logic [LINE_W-1:0]        data1;
     logic [LINE_CHECK_W-1:0]  check1;
-    logic                     pair;
-    logic                     bad;
-    logic                     last;
-    logic [CACHE_ENTRY_W-1:0] entry;
-    wz_codec_enc_tile_t       tile;
+    wb_control_t              control;
+    logic [ControlCheckW-1:0] control_check;
   } wb_line_t;
 
   // Line errors of one tile, known before its first encoded beat
@@ -480,6 +488,9 @@ module wz_dc_evict
   logic        [         CODEC_LINES-1:0][    LINE_W-1:0] line_fixed;
   logic        [         CODEC_LINES-1:0][LINE_WORDS-1:0] line_single;
   logic        [         CODEC_LINES-1:0][LINE_WORDS-1:0] line_double;
+  wb_control_t                                            line_control;
+  logic                                                   control_single;
+  logic                                                   control_double;
   logic                                                   line_word_bad;
   logic                                                   line_corrected;
   tile_flags_t                                            feed_flags_q;
@@ -492,11 +503,18 @@ module wz_dc_evict
 
   assign line_in.data  = banks_evict_rsp[0].data;
   assign line_in.data1 = banks_evict_rsp[1].data;
-  assign line_in.pair  = rsp_pair;
-  assign line_in.bad   = rsp_bad;
-  assign line_in.last  = pipe_out.tile_last;
-  assign line_in.entry = pipe_out.entry;
-  assign line_in.tile  = pipe_out.tile;
+  assign line_in.control.pair  = rsp_pair;
+  assign line_in.control.bad   = rsp_bad;
+  assign line_in.control.last  = pipe_out.tile_last;
+  assign line_in.control.entry = pipe_out.entry;
+  assign line_in.control.tile  = pipe_out.tile;
+
+  wz_secded_enc #(
+      .DATA_W(ControlW)
+  ) u_control_enc (
+      .enc_data (line_in.control),
+      .enc_check(line_in.control_check)
+  );
 
   wz_secded_words_enc #(
       .WORDS (LINE_WORDS),
@@ -551,19 +569,29 @@ module wz_dc_evict
       .dec_double    (line_double[1])
   );
 
+  wz_secded_dec #(
+      .DATA_W(ControlW)
+  ) u_control_dec (
+      .dec_data      (line_out.control),
+      .dec_check     (line_out.control_check),
+      .dec_data_fixed(line_control),
+      .dec_single    (control_single),
+      .dec_double    (control_double)
+  );
+
   // The second line's checks count only when the entry holds a pair
-  assign line_word_bad              = (|line_double[0]) || (line_out.pair && (|line_double[1]));
-  assign line_corrected             = (|line_single[0]) || (line_out.pair && (|line_single[1]));
+  assign line_word_bad              = (|line_double[0]) || (line_control.pair && (|line_double[1])) || control_double;
+  assign line_corrected             = (|line_single[0]) || (line_control.pair && (|line_single[1])) || control_single;
 
   assign evict_codec_enc_valid      = line_out_valid;
-  assign evict_codec_enc_tile       = line_out.tile;
-  assign evict_codec_enc_lines.data = {line_out.pair ? line_fixed[1] : LINE_W'(0), line_fixed[0]};
-  assign evict_codec_enc_lines.pair = line_out.pair;
-  assign evict_codec_enc_lines.last = line_out.last;
+  assign evict_codec_enc_tile       = line_control.tile;
+  assign evict_codec_enc_lines.data = {line_control.pair ? line_fixed[1] : LINE_W'(0), line_fixed[0]};
+  assign evict_codec_enc_lines.pair = line_control.pair;
+  assign evict_codec_enc_lines.last = line_control.last;
   assign line_pop                   = line_out_valid && codec_evict_enc_ready;
 
   // A bad line still goes through the encoder, and the tile's beats then carry no strobe
-  assign feed_flags.line_bad        = feed_flags_q.line_bad || line_out.bad;
+  assign feed_flags.line_bad        = feed_flags_q.line_bad || line_control.bad;
   assign feed_flags.word_bad        = feed_flags_q.word_bad || line_word_bad;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -571,7 +599,7 @@ module wz_dc_evict
       feed_flags_q <= '0;
     end else begin
       if (line_pop) begin
-        feed_flags_q <= line_out.last ? '0 : feed_flags;
+        feed_flags_q <= line_control.last ? '0 : feed_flags;
       end
     end
   end
@@ -591,7 +619,7 @@ module wz_dc_evict
   ) u_flags_fifo (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (line_pop && line_out.last),
+      .fifo_in_valid (line_pop && line_control.last),
       .fifo_in_ready (flags_room),
       .fifo_in_data  (feed_flags),
       .fifo_out_valid(flags_valid),
@@ -600,7 +628,7 @@ module wz_dc_evict
       .fifo_count    (flags_count)
   );
 
-  assign evict_chk_overflow = (rsp_valid && !pipe_out.clean && !line_room) || (line_pop && line_out.last && !flags_room);
+  assign evict_chk_overflow = (rsp_valid && !pipe_out.clean && !line_room) || (line_pop && line_control.last && !flags_room);
 
   // ===========================================================================
   // Write side
@@ -886,13 +914,31 @@ module wz_dc_evict
   assign line_poison_send = line_poison_q && !early_poison;
   assign poison_take      = poison_pick_valid && !early_poison && !line_poison_q;
 
+  // A control word that fails its code cannot name its entry, so inside a tile the entry of the
+  // tile's earlier lines is poisoned instead
+  logic                     feed_inside_q;
+  logic [CACHE_ENTRY_W-1:0] feed_entry_q;
+  logic [CACHE_ENTRY_W-1:0] line_poison_entry;
+
+  assign line_poison_entry = (control_double && feed_inside_q) ? feed_entry_q : line_control.entry;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feed_inside_q <= 1'b0;
+      feed_entry_q  <= '0;
+    end else if (line_pop) begin
+      feed_inside_q <= !line_control.last;
+      feed_entry_q  <= line_poison_entry;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_poison_q       <= 1'b0;
       line_poison_entry_q <= '0;
     end else if (line_pop && line_word_bad && !feed_flags_q.word_bad) begin
       line_poison_q       <= 1'b1;
-      line_poison_entry_q <= line_out.entry;
+      line_poison_entry_q <= line_poison_entry;
     end else if (line_poison_send) begin
       line_poison_q <= 1'b0;
     end
