@@ -445,6 +445,7 @@ wbuf double            The first write-back beat of the tile keeps the bytes mem
                        the rest of the tile is written, cause 13 with the tile's first byte
                        address and draw index 0
 dc_wbuf double         As for codec_enc double, with draw index 0
+dc_wbuf_control        A double-bit error as for dc_wbuf double
 miss, miss_entry,      Parity only, so a single-bit error poisons the tile as dc_bank double
 map_line               does, cause 11
 hiz_queue double       As for a HiZ record error: the packet's quads and the later quads of
@@ -469,7 +470,9 @@ must be the only tile drawn between the flushes around the injection, so that
 its write-back is the first one after it. The ``dc_wbuf`` flip lands in the victim's
 first line at the head of the depth cache's write buffer, before its first beat
 is read, counting its bits from the line's data field, and its detection is
-that read. The ``miss_entry`` flip lands in the cache-entry field of the
+that read. The ``dc_wbuf_control`` flip lands in the same entry, counting its
+bits from the entry's control word (bit 0 is the compression enable, bit 12
+the last-line flag, bit 13 the bad-line flag and bit 14 the pair flag). The ``miss_entry`` flip lands in the cache-entry field of the
 victim's miss-tracker entry after its first read beat, on the lowest bit that
 makes the field name another resident entry, so every line of the fill is
 written after the flip. The ``map_line`` flip lands in the victim's unit map
@@ -736,6 +739,8 @@ inj_miss_entry             A flipped bit in the cache-entry field of the same en
                            tiles are written back exact
 inj_dc_wbuf_single,        A single-bit and a double-bit error in the first line of the only
 inj_dc_wbuf_double         tile written back, at the head of the depth cache's write buffer
+inj_dc_wbuf_control        A double-bit error in the control word of that line (compression
+                           enable and bad-line flag): every beat without strobes, cause 13
 inj_map_line               A flipped bit in the line-access unit map word of a preloaded tile
                            in every requester's copy: the tile is poisoned (cause 11)
 inj_surface_single         A flipped depth-base bit in one copy of an active surface entry:
@@ -813,6 +818,15 @@ raw tiles and clears one set dirty bit of a resident tile every 211 cycles.
 It requires at least 10 upsets, at least one parity error counted and no more
 counted than upsets, at least one request that writes only part of a plane,
 and the memory image after the final flush.
+
+The ``protect`` test also flips bits in the entry at the tail of the
+write-back buffer, taking in turn two bits of one data word, one bit of the
+control word or its check bits, and two bits among the check bits and the
+bad-line flag. Each double-bit control error must be detected as the entry
+leaves and a cause-13 poison must follow within 64 cycles. The ``wbufctl``
+test makes every double-bit control error hit the pair and last-line flags,
+which set the tile's length at the encoder. It is a known issue, because the
+encoder is then given a tile of the wrong length.
 
 Every run prints two rates of the write-back engine. The read rate counts
 the lines granted to ``evict`` and ``evict1`` over the cycles in which the
