@@ -12,6 +12,7 @@ CACHE_RUNS  ?= smoke:1 raw:1 evict:1 evict:2 random:1 random:2 random:3 ecc:1 ec
 CACHE_RUNS  += queueflip:1 queueflip:2
 CACHE_RUNS  += waitpoison:1 waitpoison:2
 CACHE_RUNS  += dirtyflip:1 dirtyflip:2
+CACHE_RUNS  += queuefull:1 queuefull:2 wbufctl:1
 CACHE_SMALL ?= random:4 evict:3 reset:3 poison:3 wbdepth:2 clear:3
 CACHE_BUILDS ?= 64 32 16
 

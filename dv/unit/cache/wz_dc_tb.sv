@@ -824,6 +824,44 @@ module wz_dc_tb;
     return t;
   endfunction
 
+  // The control word of a write-buffer entry and its check bits sit at the bottom of the entry
+  localparam int unsigned WbControlCheckW = wz_pkg::secded_check_w($bits(u_dut.u_evict.line_control));
+  localparam int unsigned WbControlCodedW = $bits(u_dut.u_evict.line_control) + WbControlCheckW;
+  localparam int unsigned WbControlPair   = $bits(u_dut.u_evict.line_control) - 1;
+  localparam int unsigned WbControlBad    = $bits(u_dut.u_evict.line_control) - 2;
+  localparam int unsigned WbControlLast   = $bits(u_dut.u_evict.line_control) - 3;
+
+  bit          control_length_flips;
+
+  int unsigned control_singles;
+  int unsigned control_doubles;
+  int unsigned control_double_seen;
+  int unsigned control_poison_late;
+  int unsigned control_poison_wait;
+
+  // An uncorrectable control word must poison with the write-back cause within 64 cycles
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      control_double_seen <= 0;
+      control_poison_late <= 0;
+      control_poison_wait <= 0;
+    end else begin
+      if (u_dut.u_evict.line_pop && u_dut.u_evict.control_double) begin
+        control_double_seen <= control_double_seen + 1;
+        control_poison_wait <= 1;
+      end else if (control_poison_wait != 0) begin
+        if (u_dut.u_evict.evict_tags_poison_valid && u_dut.u_evict.evict_tags_poison_cause == FAULT_WB_ERROR) begin
+          control_poison_wait <= 0;
+        end else if (control_poison_wait == 64) begin
+          control_poison_late <= control_poison_late + 1;
+          control_poison_wait <= 0;
+        end else begin
+          control_poison_wait <= control_poison_wait + 1;
+        end
+      end
+    end
+  end
+
   // One injection per call, cycling through the four arrays; the tile named is read first
   task automatic inject_protect();
     int unsigned e;
@@ -873,11 +911,35 @@ module wz_dc_tb;
       default: begin
         if (u_dut.u_evict.u_line_fifo.ram_count_q >= 2) begin
           row = (int'(u_dut.u_evict.u_line_fifo.ram_write_ptr_q) + 7) % 8;
-          // Two bits of one data word, which its SECDED code detects and cannot correct
-          row_bit = $bits(u_dut.u_evict.line_out) - 512 + 64 * (rand32() % 8) + rand32() % 63;
           line_mask = '0;
-          line_mask[row_bit] = 1'b1;
-          line_mask[row_bit+1] = 1'b1;
+          case (protect_done[3] % 3)
+            // Two bits of one data word, which its SECDED code detects and cannot correct
+            0: begin
+              row_bit = $bits(u_dut.u_evict.line_out) - 512 + 64 * (rand32() % 8) + rand32() % 63;
+              line_mask[row_bit] = 1'b1;
+              line_mask[row_bit+1] = 1'b1;
+            end
+            // One bit of the control word or its check bits, which is corrected
+            1: begin
+              row_bit = rand32() % WbControlCodedW;
+              line_mask[row_bit] = 1'b1;
+              control_singles++;
+            end
+            // Two bits of the control word or its check bits, which poison the tile. The protect
+            // runs keep to the check bits and the bad-line flag, which leave the tile's length
+            // alone, and the wbufctl runs hit the pair and last-line flags.
+            default: begin
+              if (control_length_flips) begin
+                line_mask[WbControlCheckW+WbControlLast]  = 1'b1;
+                line_mask[WbControlCheckW+WbControlPair] = 1'b1;
+              end else begin
+                row_bit = rand32() % WbControlCheckW;
+                line_mask[row_bit] = 1'b1;
+                line_mask[(row_bit == WbControlCheckW - 1) ? WbControlCheckW + WbControlBad : row_bit + 1] = 1'b1;
+              end
+              control_doubles++;
+            end
+          endcase
           u_dut.u_evict.u_line_fifo.u_ram.inject_error(row, line_mask);
           protect_done[3]++;
         end
@@ -952,6 +1014,8 @@ module wz_dc_tb;
   longint unsigned               full_queue_cycles;
   longint unsigned               full_queue_reads;
   longint unsigned               full_queue_writes;
+  longint unsigned               full_queue_locked_waits;
+  longint unsigned               full_queue_free_reads;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -964,12 +1028,24 @@ module wz_dc_tb;
       full_queue_cycles <= 0;
       full_queue_reads  <= 0;
       full_queue_writes <= 0;
+      full_queue_locked_waits <= 0;
+      full_queue_free_reads <= 0;
     end else begin
       full_queue_cycles <= full_queue_cycles + longint'($countones(u_dut.u_bank_arb.queue_full));
       full_queue_reads  <= full_queue_reads + longint'($countones(u_dut.u_bank_arb.queue_full &
                                                                    u_dut.u_bank_arb.rd_busy));
       full_queue_writes <= full_queue_writes + longint'($countones(u_dut.u_bank_arb.queue_full &
                                                                     u_dut.u_bank_arb.wr_busy));
+      for (int unsigned r = 0; r < wz_dc_pkg::REQUESTERS; r++) begin
+        if (u_dut.u_bank_arb.req_arb_valid[r] && !u_dut.u_bank_arb.req_arb_req[r].write &&
+            u_dut.u_bank_arb.queue_full[u_dut.u_bank_arb.bank_of[r]]) begin
+          if (u_dut.u_bank_arb.req_arb_req[r].lock) begin
+            full_queue_locked_waits <= full_queue_locked_waits + 1;
+          end else if (u_dut.u_bank_arb.arb_req_grant[r]) begin
+            full_queue_free_reads <= full_queue_free_reads + 1;
+          end
+        end
+      end
       if (u_dut.u_evict.eng_active_q && u_dut.u_evict.eng_clean) begin
         wb_clean_cycles <= wb_clean_cycles + 1;
         wb_clean_lines  <= wb_clean_lines + longint'(u_dut.u_evict.read_grant) +
@@ -1444,6 +1520,20 @@ module wz_dc_tb;
       end
       "random": begin
       end
+      "queuefull": begin
+        // Lanes at full rate on the lines of bank 0 fill that bank's write queue
+        hot_quad          = 1'b1;
+        ready_pct         = 100;
+        tiles_per_surface = 24;
+        void'($value$plusargs("tiles=%d", tiles_per_surface));
+      end
+      "wbufctl": begin
+        tiles_per_surface    = 120;
+        cycles               = 30000;
+        do_protect           = 1'b1;
+        expect_faults        = 1'b1;
+        control_length_flips = 1'b1;
+      end
       "lockpool": begin
         // Early port 0 keeps its locks until its pool is full
         hold_locks = 1'b1;
@@ -1780,6 +1870,10 @@ module wz_dc_tb;
       fail("tiles were written back without an exact range report");
     end
     if (do_protect) begin
+      if (control_doubles == 0 || control_double_seen == 0 || control_poison_late != 0) begin
+        fail($sformatf("write-buffer control words: %0d double flips, %0d detected, %0d poisoned late",
+                       control_doubles, control_double_seen, control_poison_late));
+      end
       foreach (protect_tiles[key]) begin
         if (!lost.exists(key) || !hiz_poisoned.exists(key)) begin
           fail($sformatf("tile key %h with a tag parity error: logged %0d, poisoned %0d", key, lost.exists(key),
@@ -1803,6 +1897,8 @@ module wz_dc_tb;
       end
       $display("wz_dc_tb: injected tag %0d, queue %0d, map %0d, write buffer %0d", protect_done[0], protect_done[1],
                protect_done[2], protect_done[3]);
+      $display("wz_dc_tb: write-buffer control flips single %0d double %0d, doubles detected %0d", control_singles,
+               control_doubles, control_double_seen);
       check_unit_count();
     end
     if (do_wait_poison) begin
@@ -1870,6 +1966,11 @@ module wz_dc_tb;
              wb_enc_transfers);
     $display("wz_dc_tb: full write queues %0d bank cycles, reads without a lock granted in them %0d, writes %0d",
              full_queue_cycles, full_queue_reads, full_queue_writes);
+    $display("wz_dc_tb: at a full queue, locked reads refused %0d requester cycles, reads without a lock granted %0d",
+             full_queue_locked_waits, full_queue_free_reads);
+    if (test_name == "queuefull" && (full_queue_locked_waits == 0 || full_queue_free_reads == 0)) begin
+      fail("queuefull: a full write queue refused no locked read or granted no read without a lock");
+    end
     $display("wz_dc_tb: write-back engine clean-tile reads of planes of 16 lines or more %0.2f lines per clock (%0d lines in %0d cycles)",
              (wb_large_cycles == 0) ? 0.0 : real'(wb_large_lines) / real'(wb_large_cycles), wb_large_lines,
              wb_large_cycles);

@@ -22,6 +22,8 @@ package wz_dc_tb_pkg;
   int unsigned pair_grants;
   // Early read port 0 keeps its locked lines until its pool is full
   bit          hold_locks;
+  // Every packet covers only the quads whose first line sits in bank 0
+  bit          hot_quad;
   int unsigned pool_full_waits;
 
   function automatic int unsigned rand32();

@@ -120,6 +120,14 @@ module wz_dc_tb_stage
     while (d.quad_mask == '0) begin
       d.quad_mask = chance(20) ? 16'(rand32()) : (16'd1 << (rand32() % 16)) | (16'd1 << (rand32() % 16));
     end
+    if (hot_quad) begin
+      d.quad_mask = '0;
+      for (int unsigned q = 0; q < 16; q++) begin
+        if ((q * 4 * samples(d.samples_log2) * bytes_per_sample(d.format) / LINE_BYTES) % wz_dc_pkg::DC_BANKS == 0) begin
+          d.quad_mask[q] = 1'b1;
+        end
+      end
+    end
     d.quad_count     = QUAD_COUNT_W'($countones(d.quad_mask));
     d.test_mode      = wz_test_mode_e'(rand32() % 3);
     d.back_facing    = 1'(rand32());
