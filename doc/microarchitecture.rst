@@ -708,7 +708,13 @@ The buffer holds each 64-bit word under SECDED (``wz_secded_words_enc`` and
 leaves and counted in COUNTER 8. A tile with a bad line (uncorrectable bank
 error or an uncorrectable buffer word) is still encoded, its beats go out with
 no strobe set and it is poisoned. A buffer word poisons the tile as its line
-leaves, so the record does not wait for the write responses.
+leaves, so the record does not wait for the write responses. The entry's
+control word (pair, last and bad flags, cache entry, tile format) has a SECDED
+(21,15) code of its own. A single-bit error is corrected and counted in the
+same way, and a double-bit error is handled as a failing data word. Inside a
+tile the poisoned entry is the one of the tile's earlier lines, because the
+failing word cannot name it. A double-bit error in the pair or last flag still
+gives the encoder a tile of the wrong length (a known issue).
 
 Each tile takes one of 32 pending-write records, and the record index is the
 AXI ID of its first request. The memory interface takes one request per ID

@@ -838,12 +838,18 @@ the runs of ``make unit-cache`` the engine read clean tiles at 1.53 to 1.88
 lines per clock, and planes of 16 lines or more at 1.90 to 1.99, and the
 encoder took 1.96 to 2.00 lines per transfer. The rest of a run's write-back
 time is the encoder, which takes a two-line transfer in four cycles. Every run
-also prints the bank cycles in which a write queue was full. No unit run of
-this release reached a full queue. At the top level only inj_dc_queue_entry
-did, and a full queue granted a read without a lock once there (cover point
-``queue_full_read``). The rule that a full queue still takes such reads and
-writes is therefore checked by the assertions of the depth-cache checker only
-where it occurs, and no test is built to make it occur.
+also prints the bank cycles in which a write queue was full, and the
+requester cycles in which a full queue refused a locked read or granted a
+read without a lock. The ``queuefull`` test makes these happen. Its packets
+cover only the quads whose first line sits in bank 0, on 24 tiles per surface
+with every port ready, and the run fails unless a full queue both refused a
+locked read and granted a read without a lock. Every other check of the run
+applies, including the read data and the memory image. Seeds 1 and 2 reached a
+full queue in 26 and 16 bank cycles, refused locked reads in 7 and 9
+requester cycles and granted 1 and 3 reads without a lock. The margin is
+small, and with 8 tiles per surface (``+tiles=8``, seed 7) no queue filled.
+At the top level only inj_dc_queue_entry reached a full queue (cover point
+``queue_full_read``).
 
 ==============================================================================
 6 Cover Points
