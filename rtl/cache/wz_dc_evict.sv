@@ -119,7 +119,7 @@ module wz_dc_evict
     wz_codec_enc_tile_t       tile;
   } wb_control_t;
 
-  localparam int unsigned ControlW      = $bits(wb_control_t);
+  localparam int unsigned ControlW = $bits(wb_control_t);
   localparam int unsigned ControlCheckW = secded_check_w(ControlW);
 
   // Line 0 leads the entry, so its data sits in the top bits
@@ -501,13 +501,13 @@ module wz_dc_evict
   logic                                                   flags_pop;
   logic        [$clog2(TILE_DEPTH+1)-1:0]                 flags_count;
 
-  assign line_in.data  = banks_evict_rsp[0].data;
+  assign line_in.data = banks_evict_rsp[0].data;
   assign line_in.data1 = banks_evict_rsp[1].data;
-  assign line_in.control.pair  = rsp_pair;
-  assign line_in.control.bad   = rsp_bad;
-  assign line_in.control.last  = pipe_out.tile_last;
+  assign line_in.control.pair = rsp_pair;
+  assign line_in.control.bad = rsp_bad;
+  assign line_in.control.last = pipe_out.tile_last;
   assign line_in.control.entry = pipe_out.entry;
-  assign line_in.control.tile  = pipe_out.tile;
+  assign line_in.control.tile = pipe_out.tile;
 
   wz_secded_enc #(
       .DATA_W(ControlW)
