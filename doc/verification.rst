@@ -450,6 +450,7 @@ wbuf double            The first write-back beat of the tile keeps the bytes mem
                        the rest of the tile is written, cause 13 with the tile's first byte
                        address and draw index 0
 dc_wbuf double         As for codec_enc double, with draw index 0
+dc_wbuf_control        A double-bit error as for dc_wbuf double
 miss, miss_entry,      Parity only, so a single-bit error poisons the tile as dc_bank double
 map_line               does, cause 11
 hiz_queue double       As for a HiZ record error: the packet's quads and the later quads of
@@ -474,7 +475,9 @@ must be the only tile drawn between the flushes around the injection, so that
 its write-back is the first one after it. The ``dc_wbuf`` flip lands in the victim's
 first line at the head of the depth cache's write buffer, before its first beat
 is read, counting its bits from the line's data field, and its detection is
-that read. The ``miss_entry`` flip lands in the cache-entry field of the
+that read. The ``dc_wbuf_control`` flip lands in the same entry, counting its
+bits from the entry's control word (bit 0 is the compression enable, bit 12
+the last-line flag, bit 13 the bad-line flag and bit 14 the pair flag). The ``miss_entry`` flip lands in the cache-entry field of the
 victim's miss-tracker entry after its first read beat, on the lowest bit that
 makes the field name another resident entry, so every line of the fill is
 written after the flip. The ``map_line`` flip lands in the victim's unit map
@@ -875,6 +878,8 @@ inj_miss_entry             A flipped bit in the cache-entry field of the same en
                            tiles are written back exact
 inj_dc_wbuf_single,        A single-bit and a double-bit error in the first line of the only
 inj_dc_wbuf_double         tile written back, at the head of the depth cache's write buffer
+inj_dc_wbuf_control        A double-bit error in the control word of that line (compression
+                           enable and bad-line flag): every beat without strobes, cause 13
 inj_map_line               A flipped bit in the line-access unit map word of a preloaded tile
                            in every requester's copy: the tile is poisoned (cause 11)
 inj_surface_single         A flipped depth-base bit in one copy of an active surface entry:
@@ -1007,6 +1012,15 @@ It requires at least 10 upsets, at least one parity error counted and no more
 counted than upsets, at least one request that writes only part of a plane,
 and the memory image after the final flush.
 
+The ``protect`` test also flips bits in the entry at the tail of the
+write-back buffer, taking in turn two bits of one data word, one bit of the
+control word or its check bits, and two bits among the check bits and the
+bad-line flag. Each double-bit control error must be detected as the entry
+leaves and a cause-13 poison must follow within 64 cycles. The ``wbufctl``
+test makes every double-bit control error hit the pair and last-line flags,
+which set the tile's length at the encoder. It is a known issue, because the
+encoder is then given a tile of the wrong length.
+
 Every run prints two rates of the write-back engine. The read rate counts
 the lines granted to ``evict`` and ``evict1`` over the cycles in which the
 engine reads a clean tile, which passes no encoder, once over all clean tiles
@@ -1017,12 +1031,18 @@ the runs of ``make unit-cache`` the engine read clean tiles at 1.53 to 1.88
 lines per clock, and planes of 16 lines or more at 1.90 to 1.99, and the
 encoder took 1.96 to 2.00 lines per transfer. The rest of a run's write-back
 time is the encoder, which takes a two-line transfer in four cycles. Every run
-also prints the bank cycles in which a write queue was full. No unit run of
-this release reached a full queue. At the top level only inj_dc_queue_entry
-did, and a full queue granted a read without a lock once there (cover point
-``queue_full_read``). The rule that a full queue still takes such reads and
-writes is therefore checked by the assertions of the depth-cache checker only
-where it occurs, and no test is built to make it occur.
+also prints the bank cycles in which a write queue was full, and the
+requester cycles in which a full queue refused a locked read or granted a
+read without a lock. The ``queuefull`` test makes these happen. Its packets
+cover only the quads whose first line sits in bank 0, on 24 tiles per surface
+with every port ready, and the run fails unless a full queue both refused a
+locked read and granted a read without a lock. Every other check of the run
+applies, including the read data and the memory image. Seeds 1 and 2 reached a
+full queue in 26 and 16 bank cycles, refused locked reads in 7 and 9
+requester cycles and granted 1 and 3 reads without a lock. The margin is
+small, and with 8 tiles per surface (``+tiles=8``, seed 7) no queue filled.
+At the top level only inj_dc_queue_entry reached a full queue (cover point
+``queue_full_read``).
 
 ==============================================================================
 6 Cover Points
