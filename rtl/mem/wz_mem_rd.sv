@@ -425,8 +425,6 @@ module wz_mem_rd
     end
   end
 
-  assign rd_req_corrected = arb_corrected || ar_fixed_q || split_fixed_q || info_fixed_q;
-
   // ===========================================================================
   // Read data
   // ===========================================================================
@@ -515,6 +513,8 @@ module wz_mem_rd
       info_fixed_q <= info_bad && !info_double && !info_seen_q[r1_id_q];
     end
   end
+
+  assign rd_req_corrected = arb_corrected || ar_fixed_q || split_fixed_q || info_fixed_q;
 
   // Stage 2: line rotated into place, steered by ID
   logic          [CLIENTS-1:0] out_valid_q;

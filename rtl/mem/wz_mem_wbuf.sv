@@ -76,24 +76,24 @@ module wz_mem_wbuf
     w_coded_in.ctl = {wbuf_in_id, wbuf_in_beat.last};
   end
 
-  for (genvar word = 0; word < Words; word++) begin : g_word_code
-    wz_secded_enc #(
-        .DATA_W(WordW)
-    ) u_encode (
-        .enc_data (w_coded_in.word[word]),
-        .enc_check(w_coded_in.word_check[word])
-    );
+  wz_secded_words_enc #(
+      .WORDS (Words),
+      .WORD_W(WordW)
+  ) u_word_encode (
+      .enc_data (w_coded_in.word),
+      .enc_check(w_coded_in.word_check)
+  );
 
-    wz_secded_dec #(
-        .DATA_W(WordW)
-    ) u_decode (
-        .dec_data      (w_coded_out.word[word]),
-        .dec_check     (w_coded_out.word_check[word]),
-        .dec_data_fixed(w_word_fixed[word]),
-        .dec_single    (w_word_single[word]),
-        .dec_double    (w_word_double[word])
-    );
-  end
+  wz_secded_words_dec #(
+      .WORDS (Words),
+      .WORD_W(WordW)
+  ) u_word_decode (
+      .dec_data      (w_coded_out.word),
+      .dec_check     (w_coded_out.word_check),
+      .dec_data_fixed(w_word_fixed),
+      .dec_single    (w_word_single),
+      .dec_double    (w_word_double)
+  );
 
   wz_secded_enc #(
       .DATA_W(CtlW)
