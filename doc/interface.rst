@@ -1587,7 +1587,8 @@ cache's fill and write-back path.
      - 13
      - built
      - ``inj_dc_wbuf_single``, ``inj_dc_wbuf_double``,
-       ``inj_dc_wbuf_two_lines``
+       ``inj_dc_wbuf_two_lines``, ``inj_dc_wbuf_enc_together``,
+       ``inj_dc_wbuf_enc_close``
    * - Tile table
      - SECDED (6,2) per tile state, scrub on read
      - Position of the state in the line

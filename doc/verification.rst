@@ -809,10 +809,14 @@ inj_mem_worder_double      Two ID bits flipped in one copy of the write-order re
 inj_mem_rinfo_single       A single-bit error in the read address table entry of a depth
                            fill, after it is written: corrected at every beat, counted
                            once, no output change
-inj_dc_wbuf_enc_together   The two write-buffer lines of inj_dc_wbuf_two_lines in the same
-                           flush as a compressed tile whose encoder buffer holds a
-                           double-bit error: three tiles poisoned, each with its own
-                           cause-13 record
+inj_dc_wbuf_enc_together   A double-bit error in the encoder buffer of the first tile
+                           written back, then the two write-buffer lines of
+                           inj_dc_wbuf_two_lines in the next two tiles: three tiles
+                           poisoned, each with its own cause-13 record
+inj_dc_wbuf_enc_close      A double-bit error in the encoder buffer of the first tile
+                           written back and one in the first write-buffer line of the
+                           next, checked within two cycles of each other: both tiles
+                           poisoned, each with its own cause-13 record
 inj_dc_wbuf_two_lines      Double-bit errors in the last write-buffer line of one tile and
                            the first line of the next tile written back, so the two lines
                            leave the buffer back to back: both tiles poisoned, each with
