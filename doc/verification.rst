@@ -1416,12 +1416,39 @@ inj_dc_wbuf_two_lines      pass    The two failing lines left the buffer two cyc
 
 The back-to-back scene does not bring an encoder error of a third tile into the
 same cycles, which is the case in which the single poison register lost a
-request. The two-entry poison queue was checked for that case by reading the
-RTL only. ``make unit-front`` flips one or two bits of the window copy of
+request. Section 9.10 gives the scenes that do. ``make unit-front`` flips one or two bits of the window copy of
 random forwarded entries, beside the flips of their RAM copies, and requires
 one correction count per forwarded read with any flip, the RAM copy's answer
 when the window copy fails, and a record only for two flips in the RAM copy
 of an entry that the window did not answer.
+
+9.10 Splitter flags, write order, address table and poison queue scenes
+-----------------------------------------------------------------------
+
+These scenes were run by the runner of ``make test-top`` on a testbench that
+``make tb-build`` built from the RTL of this release, together with every
+other inj_mem_*, inj_wbuf_*, inj_dc_wbuf_* and inj_codec_enc_* scene,
+faults_together and the eight AXI error scenes, and all 28 passed. The other
+inj_* scenes were not run on this RTL. The results of the new scenes are listed
+in the following table.
+
+=========================  ======  ==================================================
+Scene                      Result  Reason
+=========================  ======  ==================================================
+inj_mem_rsplit_single      pass    COUNTER 8 reads 1, no output change
+inj_mem_wsplit_double      pass    COUNTER 8 reads 1 after the flush, memory exact
+inj_mem_worder_double      pass    COUNTER 8 reads 1 after the flush, memory exact
+inj_mem_rinfo_single       pass    COUNTER 8 reads 1, no output change
+inj_dc_wbuf_enc_together   pass    Encoder check 19 cycles before the first failing
+                                   line, three records within 14 cycles
+inj_dc_wbuf_enc_close      pass    Encoder and write-buffer checks two cycles apart,
+                                   both records within 14 cycles
+=========================  ======  ==================================================
+
+No scene reaches an uncorrectable read-table entry or either write table, and
+the model does not predict a record with address and tile zero. ``make
+unit-mem`` was run on this RTL and passed, and it injects no flip in the
+tables.
 
 ==============================================================================
 10 Performance Scenes and Probes
