@@ -1439,7 +1439,7 @@ inj_mem_rsplit_single      pass    COUNTER 8 reads 1, no output change
 inj_mem_wsplit_double      pass    COUNTER 8 reads 1 after the flush, memory exact
 inj_mem_worder_double      pass    COUNTER 8 reads 1 after the flush, memory exact
 inj_mem_rinfo_single       pass    COUNTER 8 reads 1, no output change
-inj_dc_wbuf_enc_together   pass    Encoder check 19 cycles before the first failing
+inj_dc_wbuf_enc_together   pass    Encoder check 20 cycles before the first failing
                                    line, three records within 14 cycles
 inj_dc_wbuf_enc_close      pass    Encoder and write-buffer checks two cycles apart,
                                    both records within 14 cycles

@@ -863,10 +863,10 @@ module wz_mem_wr
       fault_in.tile_y   = info_rdata.tile_y;
       fault_in.draw_idx = '0;
       if (info_double) begin
-        fault_in.addr   = '0;
+        fault_in.addr    = '0;
         fault_in.surface = '0;
-        fault_in.tile_x = '0;
-        fault_in.tile_y = '0;
+        fault_in.tile_x  = '0;
+        fault_in.tile_y  = '0;
       end
     end else begin
       fault_in = wb_fault_out;
