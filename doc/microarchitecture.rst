@@ -1278,29 +1278,47 @@ lane offset register. The beat part (base and the table terms of the beat's
 first pixel) is summed once per beat and plane. Each lane then adds its
 offset and the negated stored value without any table lookup.
 
-The decoder writes a C41 or C21 block into one of two slots of its buffer and
-captures the header chunks. A buffer row holds the fields of two block beats
-(``2 * MSAA_MAX`` rows per slot, SECDED per 64-bit word), so a C21 transfer
-reads one row. Each slot has its own header checks and plane tables, which
-are set up once the slot's four header chunks are in. Expansion then follows
-the block in. A transfer of four raw beats (two lines) is read once its row
-is written, and the last transfer waits for the whole block, because the
-block length decides the verdict. A C41 block therefore leaves at two lines
-per cycle and a C21 block at one line per cycle, the rate at which its beats
-arrive, depth plane first. A slot is freed at its last row read, and each
-transfer carries its tile record and header verdicts down the read pipeline,
-so the next block can enter the slot at once. Its plane tables are rewritten
-only after the last transfer of the old block has passed the table lookup.
-The reject flag is set on the transfer at which a rule first fails and on
-every later transfer of the block. A RAW fill passes through once every
+The decoder writes each C41 or C21 block into a ring of buffer rows and keeps
+the block's tile, header chunks, beat count and first row in one of four block
+records. A buffer row holds the fields of two block beats (``4 * MSAA_MAX``
+rows, SECDED per 64-bit word), so a C21 transfer reads one row. A block is
+taken when a record and the rows of its declared length are free, and beats
+beyond that length are counted for the verdict but not written. Expansion
+follows the block in. A transfer of four raw beats (two lines) is read once
+its row and the header chunks holding its plane fields are written, and the
+last transfer waits for the whole block, because the block length decides the
+verdict. A C41 block therefore leaves at two lines per cycle and a C21 block
+at one line per cycle, the rate at which its beats arrive, depth plane first.
+A D32F S8 block also waits for one more beat than it has stencil transfers,
+so that it leaves within as many cycles as it has beats. A record and its
+rows are freed at the block's last row read, and each transfer carries its
+tile, header verdicts and plane slopes down the read pipeline, so the next
+block can take the record at once. There is no setup per block, and a block
+of one beat (D16 at 1x in C41) can follow another in every cycle. The reject
+flag is set on the transfer at which a rule first fails and on every later
+transfer of the block. Header chunks that have not arrived read as zero and
+are checked by the later transfers. A RAW fill passes through once every
 earlier block has left, four beats to a transfer. The depth cache sends only
 compressed blocks through the decoder.
 
+The decoder splits a sample's plane sum as the encoder does, but forms the
+lane part in the lane. In the read cycle it reduces, for each plane, the
+transfer part (the base and the slope multiples of the transfer's first pixel)
+and the eight sample-slot terms (the slopes times the sample position) to
+carry-save words built from shifted slopes, and adds them over the next two
+stages. A lane then reduces nine words to two: its plane's transfer part and
+slot term, the slopes shifted by the lane's own pixel bits, and the residual.
+The lane's pixel bits and slot depend only on the lane, the format and the
+sample count, so no lane looks up a table. Lane offsets held per block, as in
+the encoder, were not used, because a 1x D16 block is one beat long and its
+64 lanes would need new offsets for both planes in every cycle.
+
 Every evaluation sum is reduced by carry-save levels to two 44-bit words, and
 the 44-bit add is split into a 22-bit low half and a high half that takes the
-carry in the next stage. The fit's base, the lane offsets and every add of
+carry in the next stage. The fit's base, the lane offsets, every add of
 ``wz_codec_plane_tab`` (the 36-bit slope multiples and the 44-bit sample
-terms) use the same split, so no stage holds an add wider than 22 bits. The
+terms) and the decoder's transfer and slot sums use the same split, so no
+stage holds an add wider than 22 bits. The
 stages of the streaming paths are listed in the following table. The
 encoder's residual pass never stalls, and its output side and the decoder's
 read side each stall as a whole.
@@ -1308,16 +1326,18 @@ read side each stall as a whole.
 =====  ==========================================  ======================  ======================================
 Stage  Encoder residual pass                       Encoder output side     Decoder
 =====  ==========================================  ======================  ======================================
-1      Tile buffer RAM read, beat sums             Field or tile buffer    Block buffer RAM read
-                                                   RAM read
-2      SECDED correction                           SECDED correction       SECDED correction
-3      Carry-save sums with the lane offset        Packing, output         Field extraction, table lookup,
-                                                   register                carry-save sums on 64 lanes
-4      Low half of the add                                                 Low half of the add
-5      High half, floor, residual                                          High half, floor, value
-6      Residual limits, selectors, fields                                  Range and field checks, word format,
+1      Tile buffer RAM read, beat sums             Field or tile buffer    Block buffer RAM read, header checks,
+                                                   RAM read                transfer and slot sums to carry-save
+2      SECDED correction                           SECDED correction       SECDED correction, low half of the
+                                                                           transfer and slot sums
+3      Carry-save sums with the lane offset        Packing, output         High half of the transfer and slot
+                                                   register                sums
+4      Low half of the add                                                 Field extraction, carry-save sums on
+                                                                           64 lanes
+5      High half, floor, residual                                          Low half of the add
+6      Residual limits, selectors, fields                                  High half, floor, value
+7      Verdicts, field buffer write                                        Range and field checks, word format,
                                                                            output register
-7      Verdicts, field buffer write
 =====  ==========================================  ======================  ======================================
 
 The figures measured by ``make unit-codec`` at MSAA_MAX 8, seed 1, are listed
@@ -1340,9 +1360,15 @@ Encoder, one-plane run, raw beats over cycles      288 / 470
 Encoder, one-plane run, input stall cycles         213
 Encoder, one-plane run, lines per clock            0.51              2.00
 Encoder, raw run, lines per clock                  0.52              2.00
-Decoder, one-plane run, raw beats over cycles      288 / 102
-Decoder, one-plane run, lines per clock            1.82              2.00
-Decoder, raw run, lines per clock                  0.53              0.50
+Decoder, one-plane run, raw beats over cycles      288 / 82
+Decoder, one-plane run, lines per clock            2.00              2.00
+Decoder, raw run, lines per clock                  0.51              0.50
+Decoder, 1x blocks alone, input stall cycles       0                 0
+Decoder, 2x blocks alone, input stall cycles       0                 0
+Decoder, 4x blocks alone, input stall cycles       0                 0
+Decoder, 1x blocks alone, lines per clock          1.20              1.24
+Decoder, 2x blocks alone, lines per clock          1.25              1.23
+Decoder, 4x blocks alone, lines per clock          1.30              1.29
 Compressed over raw bytes, one-plane tiles         37.0%
 Compressed over raw bytes, two-plane tiles         71.4%
 Compressed over raw bytes, clear beside a plane    55.8%
@@ -1361,30 +1387,32 @@ wz_codec_enc   393,155  66,787  25      64,541      +939.9 ps    25 min
 wz_codec_dec   295,421  29,470  10      38,592      +687.8 ps    20 min
 =============  =======  ======  ======  ==========  ===========  ==========
 
-Both are far above their function, and neither count was broken down by
-module. The encoder was not restructured in this release. By reading the
-decoder's RTL, its largest part is the 64 lanes' own table lookups, each of
-which selects three 44-bit terms out of two slots, two planes and eight
-entries. The encoder's split of a sum into a beat part and a lane part would
-share one lookup per transfer.
+The encoder is far above its function, and its count was not broken down by
+module. The encoder was not restructured in this release. The decoder's
+earlier figures (295,421 cells, 29,470 flops) came from the 64 lanes' own
+table lookups, each of which selected three 44-bit terms out of two slots, two
+planes and eight entries, and from four sets of plane tables.
 
-The decoder misses two lines per clock between tiles. A slot's setup starts
-when its header chunks are in and takes about 9 cycles, and the two slots let
-only one block wait behind the one being expanded, so a block shorter than
-about 14 beats (the 1x and 2x tiles, and the 4:1 D16 tiles at 4x) is expanded
-at less than its arrival rate. At MSAA_MAX 2 (seed 3) the one-plane run
-reached 0.84 lines per clock. The encoder takes a two-line transfer every four
-cycles, because its capture, residual pass and output side handle one beat
-per cycle.
+The decoder expands blocks of every sample count at the rate their beats
+arrive. At MSAA_MAX 2 (seed 3) the one-plane run reached 2.00 lines per clock,
+and the 1x blocks alone took a block beat in every cycle. The blocks alone at
+1x, 2x and 4x have no more transfers than beats, so their bound is the
+decoder's input, and their output windows are printed beside the sum of each
+block's larger count of beats and transfers. The 1x window exceeds that sum
+by one cycle, because the run starts with a one-beat block, whose transfer
+leaves a cycle sooner after its beat than that of a two-beat block. The
+encoder takes a two-line transfer every four cycles, because its capture,
+residual pass and output side handle one beat per cycle.
 
 The fit takes 13 cycles and a plane set is held from the fit to the choice,
 so a tile shorter than about 16 beats (1x and 2x tiles) is encoded at less
 than one beat per cycle. By the stage counts, the first beat of an encoded
 tile leaves the encoder about ``N + 27`` cycles after the last of its ``N``
 depth beats was taken (range capture 5, fit 13, residual pass ``N`` plus 7
-stages, output side 3), and the first raw beat of a block leaves the decoder
-about 15 cycles after the block's last beat (setup 9, read side 6). One-plane D16 and D24S8 tiles
-land in 4:1. A one-plane D32F tile lands in 4:1 only when its float bits share
+stages, output side 3). A transfer leaves the decoder 9 cycles after the beat
+that completes its row and plane fields (input register 1, beat count 1, read
+side 7), and the last depth transfer of a block 9 cycles after its last beat.
+One-plane D16 and D24S8 tiles land in 4:1. A one-plane D32F tile lands in 4:1 only when its float bits share
 one exponent, which the unit test's steep planes often cross, so most of the
 planar shortfall comes from D32F and from two-plane tiles.
 

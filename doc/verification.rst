@@ -1869,7 +1869,14 @@ last output transfer, against two lines per clock or, where lower, the rate at
 which its block beats arrive at one per clock (a tile needs the larger of its
 block beats and half its lines in cycles). The verdict fails when either rate
 is below its bound, and the simulator prints ``RATE MISSED`` with the run's
-name. Because the rate verdicts are known issues, ``scripts/mutants.py`` takes
+name. The decoder is also timed alone on the planar D16 and D24S8 blocks of
+each sample count below the ceiling, back to back (``decoder 1x blocks
+rate``), because short blocks are where a setup per block would leave gaps.
+Its bound is the sum over the blocks of the larger of block beats and
+transfers. Tiles that encode raw are left out of that run, because the depth
+cache sends only blocks to the decoder. A decoder window ends with the cycle
+of its last transfer, which the runner had read one clock edge too early, so
+decoder rates measured before this was fixed counted one cycle too few. Because the rate verdicts are known issues, ``scripts/mutants.py`` takes
 a run whose only failing verdicts are listed in ``dv/known_issues.tsv`` as a
 survivor, as the test runner does, so that a planted fault is killed only by
 a verdict that passes without it. Row 65 was killed by

@@ -27,7 +27,8 @@ module wz_codec_chk
     input wz_codec_dec_lines_t codec_cache_dec_lines
 );
 
-  localparam int unsigned Pending = 4;
+  // Decoder tiles between input and output: four block records and one tile per read stage
+  localparam int unsigned Pending = 16;
 
   logic                                          enc_in_fire;
   logic                                          enc_out_fire;

@@ -14,7 +14,6 @@ module wz_codec_tb #(
   import wz_pkg::*;
 
   localparam int unsigned WatchdogCycles = 2000000;
-  localparam int unsigned DecSlotBeats = 4 * MSAA_MAX;
 
   typedef logic [AXI_DATA_W-1:0] beat_t;
 
@@ -513,7 +512,9 @@ module wz_codec_tb #(
              label, beats, dec_span, dec_stalls, out_beats);
 
     // Rates over the transfer windows against two lines per clock. The decoder's bound per
-    // tile is also its input, one block beat per clock.
+    // tile is also its input, one block beat per clock. The window's last cycle is written at
+    // the clock edge that ends the collection, so it is read one edge later.
+    @(posedge clk);
     enc_rate = real'(beats / 2) / real'(enc_in_last - enc_in_first + 1);
     dec_bound = 0;
     foreach (picked[i]) begin
@@ -529,6 +530,86 @@ module wz_codec_tb #(
              beats / 2, dec_out_last - dec_out_first + 1, dec_rate, dec_need);
     rate_check(enc_rate >= 2.0, {"encoder takes two lines per clock: ", label});
     rate_check(dec_rate >= dec_need, {"decoder writes two lines per clock or its input bound: ", label});
+  endtask
+
+  // Decoder rate on the planar D16 and D24S8 blocks of one sample count, back to back with
+  // no backpressure. These blocks have no more transfers than beats, so the memory is the
+  // limit when the decoder takes a block beat in every cycle. The output window is printed
+  // against the sum over the blocks of the larger of beats and transfers, which a decoder
+  // that starts a one-beat block sooner than a two-beat one can exceed by a cycle.
+  task automatic measure_decoder(input int samples_log2);
+    enc_case_t picked[$];
+    enc_result_t results[$];
+    int unsigned beats;
+    int unsigned block_total;
+    int unsigned transfer_total;
+    int unsigned dec_stalls;
+    real dec_rate;
+    real dec_need;
+    string label;
+    picked = {};
+    foreach (enc_cases[i]) begin
+      if (enc_cases[i].samples_log2 == samples_log2 && enc_cases[i].format != 2 &&
+          enc_cases[i].name.substr(0, 5) == "planar") begin
+        picked.push_back(enc_cases[i]);
+      end
+    end
+    label = $sformatf("%0dx blocks", 1 << samples_log2);
+    fork
+      begin
+        foreach (picked[i]) drive_enc(picked[i]);
+        enc_in_valid <= 1'b0;
+      end
+      begin
+        foreach (picked[i]) begin
+          enc_result_t r;
+          collect_enc(r);
+          results.push_back(r);
+        end
+      end
+    join
+
+    // Raw tiles do not pass the decoder in the depth cache, so only blocks are timed
+    for (int i = results.size() - 1; i >= 0; i--) begin
+      if (results[i].state == 3) begin
+        results.delete(i);
+        picked.delete(i);
+      end
+    end
+    dec_out_taken = 0;
+    dec_stalls = dec_in_stalls;
+    fork
+      begin
+        foreach (results[i]) begin
+          drive_dec(picked[i].format, picked[i].samples_log2, results[i].state, results[i].beats);
+        end
+        dec_in_valid <= 1'b0;
+      end
+      begin
+        foreach (results[i]) begin
+          dec_result_t d;
+          collect_dec(d);
+          check(d.beats == picked[i].beats && d.reject == 0, {label, " decoder rate run: ", picked[i].name});
+        end
+      end
+    join
+    @(posedge clk);
+    dec_stalls = dec_in_stalls - dec_stalls;
+    beats = 0;
+    block_total = 0;
+    transfer_total = 0;
+    foreach (picked[i]) begin
+      beats += picked[i].beats.size();
+      block_total += results[i].beats.size();
+      transfer_total += (picked[i].beats.size() + 3) / 4;
+    end
+    check(transfer_total <= block_total, {label, " decoder rate run has no more transfers than block beats"});
+    dec_rate = real'(beats / 2) / real'(dec_out_last - dec_out_first + 1);
+    dec_need = real'(beats / 2) / real'(block_total);
+    $display("decoder %s: %0d block beats, %0d input stall cycles", label, block_total, dec_stalls);
+    $display("decoder %s rate: %0d raw lines in %0d cycles, %0.2f lines per clock against %0.2f", label,
+             beats / 2, dec_out_last - dec_out_first + 1, dec_rate, dec_need);
+    rate_check(dec_stalls == 0, {"decoder takes a block beat per clock: ", label});
   endtask
 
   // Decoder vectors: reference-model blocks, valid and malformed
@@ -637,11 +718,11 @@ module wz_codec_tb #(
 
   task automatic inject_decoder(input int index, input bit double_error);
     dec_result_t d;
-    int slot;
+    int row;
     logic [287:0] mask;
     mask = double_error ? 288'h5 << 3 : 288'h1 << 3;
-    slot = int'(u_dut.u_dec.fill_slot_q);
-    // The flip follows the write of the slot's first row, because expansion starts before
+    row  = int'(u_dut.u_dec.in_row_q);
+    // The flip follows the write of the block's first row, because expansion starts before
     // the block is complete
     fork
       begin
@@ -653,11 +734,11 @@ module wz_codec_tb #(
         forever begin
           @(negedge clk);
           if (u_dut.u_dec.u_buf.u_ram.ram_write &&
-              int'(u_dut.u_dec.u_buf.u_ram.ram_waddr) == slot * DecSlotBeats / 2)
+              int'(u_dut.u_dec.u_buf.u_ram.ram_waddr) == row)
             break;
         end
         @(negedge clk);
-        u_dut.u_dec.u_buf.u_ram.inject_error(slot * DecSlotBeats / 2, mask);
+        u_dut.u_dec.u_buf.u_ram.inject_error(row, mask);
       end
       collect_dec(d);
     join
@@ -719,6 +800,7 @@ module wz_codec_tb #(
     run_decoder();
     measure("planar1", "planar");
     measure("random", "raw");
+    for (int samples_log2 = 0; samples_log2 < $clog2(MSAA_MAX); samples_log2++) measure_decoder(samples_log2);
     stall_percent = 30;
     run_encoder(1'b0);
     run_decoder();
