@@ -57,8 +57,8 @@ module wz_codec_dec
     logic signed [1:0][SLOPE_W-1:0] gy;
   } slopes_t;
 
-  // Stage valid bits: p1 buffer read, p2 corrected, p3 lane sums, p4 low half, p5 high
-  // half, p6 checks
+  // Stage valid bits: p1 buffer data corrected, p2 transfer sums, p3 lane sums, p4 low
+  // half, p5 value, p6 checks
   logic      [Stages:1] pipe_valid_q;
   read_tag_t [Stages:1] pipe_tag_q;
 
