@@ -1378,20 +1378,26 @@ Compressed over raw bytes, all planar tiles        56.5%
 The encoder and decoder were synthesized alone at full size (MSAA_MAX 8) with
 ``make -C syn unit-wz_codec_enc`` and ``unit-wz_codec_dec``, with the results
 listed in the following table. Setup is timed at the slow corner at 450 MHz,
-before placement.
+before placement. The decoder row was measured on 2026-12-21 on the RTL
+described above, and the encoder row is from an earlier run.
 
 =============  =======  ======  ======  ==========  ===========  ==========
 Unit           Cells    Flops   Macros  Area (um2)  Setup slack  Synthesis
 =============  =======  ======  ======  ==========  ===========  ==========
 wz_codec_enc   393,155  66,787  25      64,541      +939.9 ps    25 min
-wz_codec_dec   295,421  29,470  10      38,592      +687.8 ps    20 min
+wz_codec_dec   224,852  20,278  10      29,912      +284.2 ps    11 min
 =============  =======  ======  ======  ==========  ===========  ==========
 
 The encoder is far above its function, and its count was not broken down by
-module. The encoder was not restructured in this release. The decoder's
-earlier figures (295,421 cells, 29,470 flops) came from the 64 lanes' own
-table lookups, each of which selected three 44-bit terms out of two slots, two
-planes and eight entries, and from four sets of plane tables.
+module. The encoder was not restructured in this release. The decoder had
+295,421 cells and 29,470 flops (+687.8 ps) before its lanes shared the
+transfer sums, most of them in the 64 lanes' own table lookups, each of which
+selected three 44-bit terms out of two slots, two planes and eight entries,
+and in four sets of plane tables. Its count was not broken down by module
+either. By reading the RTL, most of what remains is the 64 lanes' nine-word
+carry-save trees, their two-stage adds and the registers between them. The
+decoder's worst setup path runs from the tile record on its input port,
+through the row count of the block, to its ready output.
 
 The decoder expands blocks of every sample count at the rate their beats
 arrive. At MSAA_MAX 2 (seed 3) the one-plane run reached 2.00 lines per clock,
