@@ -32,6 +32,10 @@ module wz_codec_dec
   localparam int unsigned BlockW = $clog2(Blocks);
   localparam int unsigned Stages = 6;
 
+  // A D16 plane sum stays within 28 bits (26-bit base, 18-bit slopes over 127 sixteenths of a
+  // pixel), so the lanes that only D16 uses keep that many bits of the 44-bit sum
+  localparam int unsigned D16EvalW = 28;
+
   typedef enum logic [1:0] {
     RD_IDLE,
     RD_PASS,
@@ -625,26 +629,29 @@ module wz_codec_dec
 
     for (genvar lane = 0; lane < SAMPLE_LANES; lane++) begin : g_lane
       localparam int unsigned Index = part * SAMPLE_LANES + lane;
+      localparam int unsigned LaneW = (lane < WORD_LANES) ? EVAL_W : D16EvalW;
 
-      logic        [              5:0] lane_index;
-      logic        [              5:0] lane_pixel;
-      logic        [              2:0] lane_x;
-      logic        [              2:0] lane_y;
-      logic        [              2:0] slot;
-      logic                            select;
-      logic signed [        RES_W-1:0] residual;
-      logic                            reserved;
-      eval_t                           gx;
-      eval_t                           gy;
-      eval_t                           save;
-      eval_t                           carry;
-      eval_t                           save_q;
-      eval_t                           carry_q;
-      logic        [         HALF_W:0] low;
-      logic        [       HALF_W-1:0] low_q;
-      logic                            low_carry_q;
-      logic        [EVAL_W-HALF_W-1:0] save_high_q;
-      logic        [EVAL_W-HALF_W-1:0] carry_high_q;
+      logic        [             5:0] lane_index;
+      logic        [             5:0] lane_pixel;
+      logic        [             2:0] lane_x;
+      logic        [             2:0] lane_y;
+      logic        [             2:0] slot;
+      logic                           select;
+      logic signed [       RES_W-1:0] residual;
+      logic                           reserved;
+      eval_t                          gx;
+      eval_t                          gy;
+      /* verilator lint_off UNUSEDSIGNAL */  // the D16 lanes keep the low bits
+      eval_t                          save;
+      eval_t                          carry;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic        [       LaneW-1:0] save_q;
+      logic        [       LaneW-1:0] carry_q;
+      logic        [        HALF_W:0] low;
+      logic        [      HALF_W-1:0] low_q;
+      logic                           low_carry_q;
+      logic        [LaneW-HALF_W-1:0] save_high_q;
+      logic        [LaneW-HALF_W-1:0] carry_high_q;
 
       // Lane part of the pixel and the sample slot, fixed by lane, format and sample count
       assign lane_index = is_d16(p3_tile.format) ? 6'(Index) : 6'(part * WORD_LANES + lane % WORD_LANES);
@@ -703,23 +710,23 @@ module wz_codec_dec
 
       always_ff @(posedge clk) begin
         if (advance) begin
-          save_q <= save;
-          carry_q <= carry;
+          save_q <= save[LaneW-1:0];
+          carry_q <= carry[LaneW-1:0];
           residual_bad_q[Index] <= reserved;
           select_bad_q[Index] <= select && pipe_tag_q[3].one_plane;
         end
       end
 
-      // The 44-bit add takes two stages, low half first
+      // The add takes two stages, low half first
       assign low = (HALF_W + 1)'(save_q[HALF_W-1:0]) + (HALF_W + 1)'(carry_q[HALF_W-1:0]);
 
       always_ff @(posedge clk) begin
         if (advance) begin
           low_q <= low[HALF_W-1:0];
           low_carry_q <= low[HALF_W];
-          save_high_q <= save_q[EVAL_W-1:HALF_W];
-          carry_high_q <= carry_q[EVAL_W-1:HALF_W];
-          value_q[Index] <= PRED_W'(signed'({save_high_q + carry_high_q + (EVAL_W - HALF_W)'(low_carry_q), low_q}) >>>
+          save_high_q <= save_q[LaneW-1:HALF_W];
+          carry_high_q <= carry_q[LaneW-1:HALF_W];
+          value_q[Index] <= PRED_W'(signed'({save_high_q + carry_high_q + (LaneW - HALF_W)'(low_carry_q), low_q}) >>>
                                     FRAC_W);
         end
       end
