@@ -1309,7 +1309,10 @@ carry-save words built from shifted slopes, and adds them over the next two
 stages. A lane then reduces nine words to two: its plane's transfer part and
 slot term, the slopes shifted by the lane's own pixel bits, and the residual.
 The lane's pixel bits and slot depend only on the lane, the format and the
-sample count, so no lane looks up a table. Lane offsets held per block, as in
+sample count, so no lane looks up a table. Lanes 8 to 15 of each raw beat are
+used by D16 alone and keep 28 bits of the sum, because a D16 plane sum
+(26-bit base, 18-bit slopes over at most 127 sixteenths of a pixel, and the
+residual) stays within that width. Lane offsets held per block, as in
 the encoder, were not used, because a 1x D16 block is one beat long and its
 64 lanes would need new offsets for both planes in every cycle.
 
