@@ -1382,7 +1382,8 @@ The encoder and decoder were synthesized alone at full size (MSAA_MAX 8) with
 ``make -C syn unit-wz_codec_enc`` and ``unit-wz_codec_dec``, with the results
 listed in the following table. Setup is timed at the slow corner at 450 MHz,
 before placement. The decoder row was measured on 2026-12-21 on the RTL
-described above, and the encoder row is from an earlier run.
+described above before its D16 lanes were narrowed to 28 bits, and the
+encoder row is from an earlier run.
 
 =============  =======  ======  ======  ==========  ===========  ==========
 Unit           Cells    Flops   Macros  Area (um2)  Setup slack  Synthesis
