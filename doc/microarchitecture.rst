@@ -1289,8 +1289,9 @@ its row and the header chunks holding its plane fields are written, and the
 last transfer waits for the whole block, because the block length decides the
 verdict. A C41 block therefore leaves at two lines per cycle and a C21 block
 at one line per cycle, the rate at which its beats arrive, depth plane first.
-A D32F S8 block also waits for one more beat than it has stencil transfers,
-so that it leaves within as many cycles as it has beats. A record and its
+The first transfer of a D32F S8 block also waits until the block has one
+beat more than it has stencil transfers, so that a C21 block leaves within as
+many cycles as it has beats. A record and its
 rows are freed at the block's last row read, and each transfer carries its
 tile, header verdicts and plane slopes down the read pipeline, so the next
 block can take the record at once. There is no setup per block, and a block
