@@ -274,6 +274,10 @@ module wz_tb_inject
       1: wz_tb_top.u_dut.u_depth_cache.u_codec.u_enc.g_slot[1].u_buf.u_ram.inject_error(row, mask);
       2: wz_tb_top.u_dut.u_depth_cache.u_codec.u_enc.g_slot[2].u_buf.u_ram.inject_error(row, mask);
       3: wz_tb_top.u_dut.u_depth_cache.u_codec.u_enc.g_slot[3].u_buf.u_ram.inject_error(row, mask);
+      4: wz_tb_top.u_dut.u_depth_cache.u_codec.u_enc.g_slot[4].u_buf.u_ram.inject_error(row, mask);
+      5: wz_tb_top.u_dut.u_depth_cache.u_codec.u_enc.g_slot[5].u_buf.u_ram.inject_error(row, mask);
+      6: wz_tb_top.u_dut.u_depth_cache.u_codec.u_enc.g_slot[6].u_buf.u_ram.inject_error(row, mask);
+      7: wz_tb_top.u_dut.u_depth_cache.u_codec.u_enc.g_slot[7].u_buf.u_ram.inject_error(row, mask);
       default: tb_error("inject", $sformatf("encoder slot %0d has no injection branch", slot));
     endcase
   endtask
@@ -800,7 +804,7 @@ module wz_tb_inject
           end
           enc_full_seen = enc_full;
           if (done) begin
-            for (int row = 0; row < (spec.bit_high >= 0 ? 10 * wz_tb_top.MSAA_MAX : 1); row++) flip_encoder(bank, row, mask);
+            for (int row = 0; row < (spec.bit_high >= 0 ? (10 * wz_tb_top.MSAA_MAX + 3) / 4 : 1); row++) flip_encoder(bank, row, mask);
             tb_note("inject", $sformatf("encoder slot %0d flipped after its last input beat", bank));
             while (!enc_read[bank]) @(negedge clk);
           end

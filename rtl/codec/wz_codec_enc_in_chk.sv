@@ -12,7 +12,7 @@ module wz_codec_enc_in_chk
     input logic [   ENC_SLOT_W-1:0] fill_slot_q,
     input logic [    ENC_SLOTS-1:0] slot_busy_q,
     input logic [    ENC_SLOTS-1:0] slot_full_q,
-    input logic [CODEC_BEATS_W-1:0] in_count_q
+    input logic [CODEC_BEATS_W-1:0] in_row_q
 );
 
   // Sampling the reset in properties is intended, not a second reset domain
@@ -24,11 +24,11 @@ module wz_codec_enc_in_chk
 
   a_fill_free :
   assert property (@(posedge clk) disable iff (!rst_n) in_fire |-> !slot_busy_q[fill_slot_q])
-  else $error("%m: beat taken into a busy slot");
+  else $error("%m: transfer taken into a busy slot");
 
   a_tile_bound :
   assert property (@(posedge clk) disable iff (!rst_n) in_fire |->
-                   in_count_q < CODEC_BEATS_W'(10 * MAX_SAMPLES))
+                   in_row_q < CODEC_BEATS_W'((10 * MAX_SAMPLES) / 4))
   else $error("%m: raw tile longer than the largest tile");
 
   /* verilator lint_on SYNCASYNCNET */

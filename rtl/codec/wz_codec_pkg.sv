@@ -22,10 +22,20 @@ package wz_codec_pkg;
   localparam int unsigned PLANE_IDX_W = 3;
   localparam int unsigned POINTS = 3 * PLANES;
 
-  // Encoder tile slots: a raw tile holds its slot through fill, fit, scan and write-out,
-  // so four slots keep the input at one beat per cycle for tiles of 32 beats and more
-  localparam int unsigned ENC_SLOTS = 4;
-  localparam int unsigned ENC_SLOT_W = 2;
+  // Encoder transfers: two lines, four beats, one buffer row
+  localparam int unsigned XFER_BEATS = 4;
+  localparam int unsigned XFER_W = XFER_BEATS * AXI_DATA_W;
+  localparam int unsigned XFER_LANES = XFER_BEATS * SAMPLE_LANES;
+
+  // Encoder tile slots: a compressed tile holds its slot from its first transfer to its format
+  // choice, about twice its transfers plus 12 cycles, so eight slots keep two lines per clock
+  // for tiles of two transfers and more
+  localparam int unsigned ENC_SLOTS = 8;
+  localparam int unsigned ENC_SLOT_W = 3;
+
+  // Field slots: a compressed tile holds one from its residual pass to its last block beat
+  localparam int unsigned FIELD_SLOTS = 8;
+  localparam int unsigned FIELD_SLOT_W = 3;
 
   // ===========================================================================
   // Block layout
@@ -89,16 +99,35 @@ package wz_codec_pkg;
     logic signed [SLOPE_W-1:0] gy;
   } wz_codec_plane_t;
 
-  // Tile handed from the residual pass to the output side
+  // Captured tile handed from the input side to the fit
   typedef struct packed {
-    wz_codec_enc_info_t    info;
-    wz_format_e            format;
-    logic [1:0]            samples_log2;
-    logic                  pair_b;
-    logic [ENC_SLOT_W-1:0] tile_slot;
-    logic                  side_slot;
-    logic                  error;
-    logic [HEADER_W-1:0]   header;
+    wz_codec_enc_tile_t           tile;
+    logic [POINTS-1:0][31:0]      points;
+    logic [STENCIL_W-1:0]         stencil;
+    logic                         uniform;
+  } wz_codec_enc_rec_t;
+
+  // Fitted planes of one tile, with each lane's offset
+  typedef struct packed {
+    wz_codec_enc_tile_t                     tile;
+    logic                                   skip;
+    logic [STENCIL_W-1:0]                   stencil;
+    logic [PLANES-1:0][SLOPE_W-1:0]         gx;
+    logic [PLANES-1:0][SLOPE_W-1:0]         gy;
+    logic [PLANES-1:0][EVAL_W-1:0]          base;
+    logic [PLANES-1:0][SAMPLE_LANES-1:0][EVAL_W-1:0] lane_off;
+  } wz_codec_enc_set_t;
+
+  // Tile handed from the format choice to the output side
+  typedef struct packed {
+    wz_codec_enc_info_t      info;
+    wz_format_e              format;
+    logic [1:0]              samples_log2;
+    logic                    pair_b;
+    logic [ENC_SLOT_W-1:0]   tile_slot;
+    logic [FIELD_SLOT_W-1:0] field_slot;
+    logic                    error;
+    logic [HEADER_W-1:0]     header;
   } wz_codec_enc_job_t;
 
   // ===========================================================================

@@ -15,6 +15,7 @@ module wz_codec_tb #(
 
   localparam int unsigned WatchdogCycles = 2000000;
   localparam int unsigned DecSlotBeats = 4 * MSAA_MAX;
+  localparam int unsigned EncRepeats = 6;
 
   typedef logic [AXI_DATA_W-1:0] beat_t;
 
@@ -442,6 +443,7 @@ module wz_codec_tb #(
   // stalls are the cycles in which a beat was offered and not taken.
   task automatic measure(input string prefix, input string label);
     enc_case_t picked[$];
+    enc_case_t stream[$];
     enc_result_t results[$];
     int unsigned beats;
     int unsigned start;
@@ -451,7 +453,11 @@ module wz_codec_tb #(
     int unsigned dec_stalls;
     int unsigned out_beats;
     int unsigned dec_bound;
+    int unsigned enc_beats;
+    int unsigned enc_bound;
+    string enc_bound_name;
     real enc_rate;
+    real enc_need;
     real dec_rate;
     real dec_need;
     picked = {};
@@ -464,18 +470,22 @@ module wz_codec_tb #(
         picked.push_back(enc_cases[i]);
       end
     end
-    beats = 0;
-    foreach (picked[i]) beats += picked[i].beats.size();
+    // The encoder streams the tiles several times over, so that its slots cannot hide the
+    // rate at which it frees them
+    stream = {};
+    repeat (EncRepeats) foreach (picked[i]) stream.push_back(picked[i]);
+    enc_beats = 0;
+    foreach (stream[i]) enc_beats += stream[i].beats.size();
     enc_stalls = enc_in_stalls;
     enc_in_taken = 0;
     start = cycle;
     fork
       begin
-        foreach (picked[i]) drive_enc(picked[i]);
+        foreach (stream[i]) drive_enc(stream[i]);
         enc_in_valid <= 1'b0;
       end
       begin
-        foreach (picked[i]) begin
+        foreach (stream[i]) begin
           enc_result_t r;
           collect_enc(r);
           results.push_back(r);
@@ -484,20 +494,35 @@ module wz_codec_tb #(
     join
     enc_span   = cycle - start;
     enc_stalls = enc_in_stalls - enc_stalls;
+    foreach (stream[i]) begin
+      check(results[i].state == results[i % picked.size()].state && results[i].beats == results[i % picked.size()].beats,
+            {label, " rate run repeats its encoding: ", stream[i].name});
+    end
+
+    // A tile needs the larger of its input transfers and its output beats in cycles, because
+    // the output side writes one beat per clock, the rate of the memory's write channel
+    enc_bound = 0;
+    foreach (stream[i]) begin
+      int unsigned transfers;
+      transfers = (stream[i].beats.size() + 3) / 4;
+      enc_bound += (results[i].beats.size() > transfers) ? results[i].beats.size() : transfers;
+    end
+    beats = 0;
+    foreach (picked[i]) beats += picked[i].beats.size();
     out_beats  = 0;
-    foreach (results[i]) out_beats += results[i].beats.size();
+    foreach (picked[i]) out_beats += results[i].beats.size();
     dec_stalls = dec_in_stalls;
     dec_out_taken = 0;
     start = cycle;
     fork
       begin
-        foreach (results[i]) begin
+        foreach (picked[i]) begin
           drive_dec(picked[i].format, picked[i].samples_log2, results[i].state, results[i].beats);
         end
         dec_in_valid <= 1'b0;
       end
       begin
-        foreach (results[i]) begin
+        foreach (picked[i]) begin
           dec_result_t d;
           collect_dec(d);
           check(d.beats == picked[i].beats && d.reject == 0, {label, " rate run: ", picked[i].name
@@ -507,14 +532,15 @@ module wz_codec_tb #(
     join
     dec_span   = cycle - start;
     dec_stalls = dec_in_stalls - dec_stalls;
-    $display("encoder %s: %0d raw beats in %0d cycles, %0d input stall cycles", label, beats,
+    $display("encoder %s: %0d raw beats in %0d cycles, %0d input stall cycles", label, enc_beats,
              enc_span, enc_stalls);
     $display("decoder %s: %0d raw beats in %0d cycles, %0d input stall cycles for %0d block beats",
              label, beats, dec_span, dec_stalls, out_beats);
 
     // Rates over the transfer windows against two lines per clock. The decoder's bound per
     // tile is also its input, one block beat per clock.
-    enc_rate = real'(beats / 2) / real'(enc_in_last - enc_in_first + 1);
+    enc_rate = real'(enc_beats / 2) / real'(enc_in_last - enc_in_first + 1);
+    enc_need = real'(enc_beats / 2) / real'(enc_bound);
     dec_bound = 0;
     foreach (picked[i]) begin
       int unsigned lines;
@@ -523,11 +549,12 @@ module wz_codec_tb #(
     end
     dec_rate = real'(beats / 2) / real'(dec_out_last - dec_out_first + 1);
     dec_need = real'(beats / 2) / real'(dec_bound);
-    $display("encoder %s rate: %0d raw lines in %0d cycles, %0.2f lines per clock against 2.00", label,
-             beats / 2, enc_in_last - enc_in_first + 1, enc_rate);
+    enc_bound_name = (enc_bound * 2 > enc_beats / 2) ? "output" : "input";
+    $display("encoder %s rate: %0d raw lines in %0d cycles, %0.2f lines per clock against %0.2f (%s bound)",
+             label, enc_beats / 2, enc_in_last - enc_in_first + 1, enc_rate, enc_need, enc_bound_name);
     $display("decoder %s rate: %0d raw lines in %0d cycles, %0.2f lines per clock against %0.2f", label,
              beats / 2, dec_out_last - dec_out_first + 1, dec_rate, dec_need);
-    rate_check(enc_rate >= 2.0, {"encoder takes two lines per clock: ", label});
+    rate_check(enc_rate >= enc_need, {"encoder takes two lines per clock or its output bound: ", label});
     rate_check(dec_rate >= dec_need, {"decoder writes two lines per clock or its input bound: ", label});
   endtask
 
@@ -575,9 +602,11 @@ module wz_codec_tb #(
     return -1;
   endfunction
 
-  // Reads of the flipped word in its slot, so that a flip after the last read cannot pass
+  // Reads of the flipped word in its slot, so that a flip after the last read cannot pass. A
+  // slot row holds one transfer of four beats.
   localparam int unsigned EncSlots = wz_codec_pkg::ENC_SLOTS;
-  localparam int unsigned FlipBeat = 1;
+  localparam int unsigned FlipRow = 1;
+  localparam int unsigned FlipBeat = FlipRow * wz_codec_pkg::XFER_BEATS;
 
   logic        [EncSlots-1:0] enc_buf_read;
   int unsigned                enc_buf_raddr [EncSlots];
@@ -590,7 +619,7 @@ module wz_codec_tb #(
   end
 
   always @(posedge clk) begin
-    if (flip_slot >= 0 && enc_buf_read[flip_slot] && enc_buf_raddr[flip_slot] == FlipBeat) begin
+    if (flip_slot >= 0 && enc_buf_read[flip_slot] && enc_buf_raddr[flip_slot] == FlipRow) begin
       flip_reads <= flip_reads + 1;
     end
   end
@@ -608,10 +637,14 @@ module wz_codec_tb #(
         drive_enc(enc_cases[index]);
         enc_in_valid <= 1'b0;
         case (slot)
-          0: u_dut.u_enc.g_slot[0].u_buf.u_ram.inject_error(FlipBeat, mask);
-          1: u_dut.u_enc.g_slot[1].u_buf.u_ram.inject_error(FlipBeat, mask);
-          2: u_dut.u_enc.g_slot[2].u_buf.u_ram.inject_error(FlipBeat, mask);
-          3: u_dut.u_enc.g_slot[3].u_buf.u_ram.inject_error(FlipBeat, mask);
+          0: u_dut.u_enc.g_slot[0].u_buf.u_ram.inject_error(FlipRow, mask);
+          1: u_dut.u_enc.g_slot[1].u_buf.u_ram.inject_error(FlipRow, mask);
+          2: u_dut.u_enc.g_slot[2].u_buf.u_ram.inject_error(FlipRow, mask);
+          3: u_dut.u_enc.g_slot[3].u_buf.u_ram.inject_error(FlipRow, mask);
+          4: u_dut.u_enc.g_slot[4].u_buf.u_ram.inject_error(FlipRow, mask);
+          5: u_dut.u_enc.g_slot[5].u_buf.u_ram.inject_error(FlipRow, mask);
+          6: u_dut.u_enc.g_slot[6].u_buf.u_ram.inject_error(FlipRow, mask);
+          7: u_dut.u_enc.g_slot[7].u_buf.u_ram.inject_error(FlipRow, mask);
           default: $fatal(1, "encoder slot %0d has no injection branch", slot);
         endcase
         flip_slot = slot;
@@ -737,11 +770,12 @@ module wz_codec_tb #(
     check(corrected_count > corrected_before, "decoder buffer correction counted");
     inject_decoder(dec_index, 1'b1);
 
-    // Reset in mid-tile, then a tile in the first cycle after reset
+    // Reset in mid-tile, then a tile in the first cycle after reset. The tile is the longest
+    // one, because a transfer can be taken in every cycle.
     fork
-      drive_enc(enc_cases[0]);
+      drive_enc(enc_cases[first_case(2, $clog2(MSAA_MAX), "random")]);
       begin
-        repeat (3) @(posedge clk);
+        repeat (2) @(posedge clk);
         rst_n <= 1'b0;
       end
     join_any
