@@ -72,14 +72,29 @@ module wz_codec_enc_in
   assign cache_codec_enc_ready = running_q && !slot_busy_q[fill_slot_q] && enc_rec_room;
   assign in_fire = cache_codec_enc_valid && cache_codec_enc_ready;
 
+  // A lone line that does not end the tile waits here for the next one, so that every row
+  // but a plane's odd last line holds four beats. Pairs start on a row.
+  logic              half_q;
+  logic [LINE_W-1:0] half_line_q;
+  logic              row_done;
+  logic [XFER_W-1:0] row_data;
+
+  assign row_done = in_fire && (cache_codec_enc_lines.pair || half_q || cache_codec_enc_lines.last);
+  assign row_data = cache_codec_enc_lines.pair ? cache_codec_enc_lines.data :
+      half_q ? {cache_codec_enc_lines.data[0], half_line_q} : XFER_W'(cache_codec_enc_lines.data[0]);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_slot_q <= '0;
       in_row_q    <= '0;
+      half_q      <= 1'b0;
       i1_valid_q  <= 1'b0;
     end else begin
-      i1_valid_q <= in_fire;
+      i1_valid_q <= row_done;
       if (in_fire) begin
+        half_q <= !row_done;
+      end
+      if (row_done) begin
         in_row_q <= cache_codec_enc_lines.last ? '0 : in_row_q + 1'b1;
         if (cache_codec_enc_lines.last) begin
           fill_slot_q <= next_enc_slot(fill_slot_q);
@@ -89,13 +104,16 @@ module wz_codec_enc_in
   end
 
   always_ff @(posedge clk) begin
-    if (in_fire) begin
+    if (in_fire && !row_done) begin
+      half_line_q <= cache_codec_enc_lines.data[0];
+    end
+    if (row_done) begin
       i1_slot_q <= fill_slot_q;
       i1_last_q <= cache_codec_enc_lines.last;
-      i1_pair_q <= cache_codec_enc_lines.pair;
+      i1_pair_q <= cache_codec_enc_lines.pair || half_q;
       i1_row_q  <= in_row_q;
       i1_tile_q <= cache_codec_enc_tile;
-      i1_data_q <= cache_codec_enc_lines.data;
+      i1_data_q <= row_data;
     end
   end
 
@@ -262,6 +280,6 @@ module wz_codec_enc_in
   assign enc_write_row  = i1_row_q;
   assign enc_write_data = i1_data_q;
   assign enc_slot_full  = slot_full_q;
-  assign enc_in_idle    = (slot_busy_q == '0) && (in_row_q == '0) && !i1_valid_q && (range_valid_q == '0);
+  assign enc_in_idle    = (slot_busy_q == '0) && (in_row_q == '0) && !half_q && !i1_valid_q && (range_valid_q == '0);
 
 endmodule

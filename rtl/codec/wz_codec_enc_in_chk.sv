@@ -12,7 +12,11 @@ module wz_codec_enc_in_chk
     input logic [   ENC_SLOT_W-1:0] fill_slot_q,
     input logic [    ENC_SLOTS-1:0] slot_busy_q,
     input logic [    ENC_SLOTS-1:0] slot_full_q,
-    input logic [CODEC_BEATS_W-1:0] in_row_q
+    input logic [CODEC_BEATS_W-1:0] in_row_q,
+    input logic                     half_q,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the pair flag is checked
+    input wz_codec_lines_t          cache_codec_enc_lines
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // Sampling the reset in properties is intended, not a second reset domain
@@ -30,6 +34,10 @@ module wz_codec_enc_in_chk
   assert property (@(posedge clk) disable iff (!rst_n) in_fire |->
                    in_row_q < CODEC_BEATS_W'((10 * MAX_SAMPLES) / 4))
   else $error("%m: raw tile longer than the largest tile");
+
+  a_pair_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) in_fire && cache_codec_enc_lines.pair |-> !half_q)
+  else $error("%m: a line pair taken after a lone line of the same row");
 
   /* verilator lint_on SYNCASYNCNET */
 

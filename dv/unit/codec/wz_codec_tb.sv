@@ -245,11 +245,31 @@ module wz_codec_tb #(
     return ($urandom % 100) < stall_percent;
   endfunction
 
-  // Two lines (four beats) per transfer, and a lone last line in line 0
+  // Two lines (four beats) per transfer, and a lone last line in line 0. Under backpressure
+  // half of the pairs are sent as two lone lines.
   task automatic drive_enc(input enc_case_t ec);
     for (int i = 0; i < ec.beats.size(); i += 4) begin
       bit pair;
       pair = i + 4 <= ec.beats.size();
+      if (pair && stall_percent != 0 && ($urandom % 2) == 0) begin
+        for (int half = 0; half < 2; half++) begin
+          while (stall()) begin
+            enc_in_valid <= 1'b0;
+            @(posedge clk);
+          end
+          enc_in_valid <= 1'b1;
+          enc_in_tile.format <= wz_format_e'(ec.format);
+          enc_in_tile.samples_log2 <= 2'(ec.samples_log2);
+          enc_in_tile.compress_en <= 1'(ec.compress_en);
+          enc_in_lines.data <= {256'(0), 256'(0), ec.beats[i+2*half+1], ec.beats[i+2*half]};
+          enc_in_lines.pair <= 1'b0;
+          enc_in_lines.last <= half == 1 && i + 4 >= ec.beats.size();
+          @(negedge clk);
+          while (!enc_in_ready) @(negedge clk);
+          @(posedge clk);
+        end
+        continue;
+      end
       while (stall()) begin
         enc_in_valid <= 1'b0;
         @(posedge clk);
