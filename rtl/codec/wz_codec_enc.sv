@@ -104,7 +104,9 @@ module wz_codec_enc
   wz_codec_enc_rec_t                     rec_in;
   logic                                  range_push;
   logic              [             63:0] range_in;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the checker
   logic              [    ENC_SLOTS-1:0] slot_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                  in_idle;
   logic                                  rec_room;
 
@@ -142,8 +144,11 @@ module wz_codec_enc
   logic [                   63:0] range_out;
   logic [$clog2(ENC_SLOTS+1)-1:0] range_count;
 
+  // Read by the checker, which requires room for every push
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                           rec_in_ready;
   logic                           range_in_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wz_fifo #(
       .WIDTH($bits(wz_codec_enc_rec_t)),
