@@ -1243,40 +1243,58 @@ codec_cache_dec_idle        out     logic                  Decoder holds no bloc
 The encoder takes the raw tile in memory order, the depth plane and then,
 for D32F S8, the stencil plane, with ``last`` on the final transfer. A
 transfer holds two lines, or one for the last line of a plane with an odd
-line count (the stencil plane of a 1x tile). The input register passes a
-transfer on one beat per cycle, so the encoder takes two lines only every
-four cycles. It writes the
-tile into one of four slots, each its own buffer of ``10 * MSAA_MAX`` beats
-behind the RAM wrapper with SECDED per 64-bit word, and on the way captures
-the 15 plane points, checks that the stencil is uniform and reduces the exact
-depth range. Three steps then follow in slot order, each on its own tile: the
-fit, the residual pass and the format choice. The fit forms the slopes, builds
-the slope tables of ``wz_codec_plane_tab``, the base and the field check, and
-sums each lane's offset. The residual pass reads the slot once and evaluates
-the five planes of section 9.9 of the interface specification on 16 lanes.
-Fit and choice use one of two plane sets, so the next tile's fit runs while
-the current one is scanned, and a residual pass starts in the cycle after the
-previous one's last read. The pass writes the fields of all three candidates
-into its set's half of the field buffer (``8 * MSAA_MAX`` entries per half,
-SECDED per 64-bit word). The output side packs the chosen fields and adds the
-header chunks, or reads a raw tile back from its slot. It takes the next tile
-in the cycle after the last read of the current one, and each beat carries
-its tile's format, header chunk and info down the read pipeline. A compressed
-tile frees its slot at the choice and a raw one after its last beat. Four
-slots are needed because a raw tile holds its slot from its first input beat
-to its last output beat, about three tile lengths plus 30 cycles. The encoder
-info (state, beat count and the HiZ range codes of section 9.4) is stable with
-every beat of the tile. An uncorrectable buffer error sets ``error`` on the
-beats from that point, and the depth cache then poisons the tile.
+line count (the stencil plane of a 1x tile), and the encoder takes one
+transfer per cycle in every format and sample count. Each transfer is written
+as one row of four beats into one of eight tile slots, each its own buffer of
+``ceil(10 * MSAA_MAX / 4)`` rows behind the RAM wrapper with SECDED per 64-bit
+word. On the way the input side captures the 15 plane points, checks that the
+stencil is uniform over all four beats and reduces the exact depth range of
+the 64 lanes in six compare levels, one per stage. At the last transfer the
+points, the stencil and the tile go into a record queue of four entries, and
+the range follows into a range queue once its last level is out. The input
+waits while the record queue could not take a tile that the transfer might
+end.
 
-A sample's plane sum is split in two parts, because the pixel index of a
-sample is the beat's first pixel plus a lane part whose bits do not overlap.
-The lane part (the pixel bits below the beat's first pixel and the sample
-slot) depends only on the lane, the format and the sample count, so the fit
-sums it once per tile for each lane and plane, four lanes per cycle, into a
-lane offset register. The beat part (base and the table terms of the beat's
-first pixel) is summed once per beat and plane. Each lane then adds its
-offset and the negated stored value without any table lookup.
+The fit is a pipeline of five stages that takes one tile per cycle and holds
+as a whole while its result waits. It forms the slopes, then the multiples 3,
+5, 6 and 7 of each slope in two halves, then the carry-save sums of the base
+and of every lane's offset with the low half of their adds, and finally the
+high halves. No slope table is built. A lane's offset is the part of the plane
+sum that depends on the lane alone (the pixel bits below the beat's first
+pixel and the sample slot), which is the slope times a 7-bit position in
+sixteenths of a pixel and is formed from three multiples per axis. A tile whose
+compression is off or whose stencil is not uniform passes the fit unused and
+is written raw without a residual pass.
+
+The residual pass starts a tile with the last read of the one before and
+reads one row per cycle. It evaluates the five planes of section 9.9 of the
+interface specification on 64 lanes. The beat part of each of the four beats
+(the base and the pixel terms of the beat's first pixel, seven carry-save
+inputs) is summed in the read cycle, so one evaluation per lane and plane
+remains. It reduces the beat part, the lane offset and the negated stored
+value to two words and adds their low 22 bits. The high 22 bits are never
+added. They are compared with all zeros and all ones by a carry-free sum
+test, which is all that the residual limits need, because no field is wider
+than 11 bits. The lane offsets move into the lane stage's register in the
+cycle after the tile's first read, so a tile of one transfer (1x D16) holds
+the next tile back by one cycle. The pass writes the fields of all three
+candidates for the four beats as one row into the tile's field slot (eight
+slots of ``2 * MSAA_MAX`` rows, SECDED per 64-bit word) and accumulates the
+verdicts, which enter a queue at the tile's last row.
+
+The format choice takes the tiles in order, each once its range, its verdicts
+(unless the tile was skipped) and the output side are ready. A queue of six
+entries holds the slopes and bases of the tiles between the start of their
+residual pass and the choice. A compressed tile frees its tile slot at the
+choice and its field slot at its last read. A raw tile frees them the other
+way round. The output side takes the next tile in the cycle of the current
+tile's last read and writes one beat per cycle, the rate of the memory's
+write channel. A C41 beat reads one field row, two C21 beats share one, and
+four raw beats share one tile row. Each beat carries its tile's format, header
+chunk and info down the read pipeline. The encoder info (state, beat count and
+the HiZ range codes of section 9.4) is stable with every beat of the tile. An
+uncorrectable buffer error sets ``error`` on the beats from that point, and
+the depth cache then poisons the tile.
 
 The decoder writes a C41 or C21 block into one of two slots of its buffer and
 captures the header chunks. A buffer row holds the fields of two block beats
@@ -1298,36 +1316,39 @@ compressed blocks through the decoder.
 
 Every evaluation sum is reduced by carry-save levels to two 44-bit words, and
 the 44-bit add is split into a 22-bit low half and a high half that takes the
-carry in the next stage. The fit's base, the lane offsets and every add of
-``wz_codec_plane_tab`` (the 36-bit slope multiples and the 44-bit sample
-terms) use the same split, so no stage holds an add wider than 22 bits. The
-stages of the streaming paths are listed in the following table. The
-encoder's residual pass never stalls, and its output side and the decoder's
-read side each stall as a whole.
+carry in the next stage. The encoder's base and lane offsets, its 36-bit slope
+multiples and every add of the decoder's ``wz_codec_plane_tab`` use the same
+split, and the encoder's residual pass adds only the low half, so no stage
+holds an add wider than 22 bits. The stages of the streaming paths are listed
+in the following table. The encoder's residual pass never stalls, and its
+output side and the decoder's read side each stall as a whole.
 
 =====  ==========================================  ======================  ======================================
 Stage  Encoder residual pass                       Encoder output side     Decoder
 =====  ==========================================  ======================  ======================================
 1      Tile buffer RAM read, beat sums             Field or tile buffer    Block buffer RAM read
                                                    RAM read
-2      SECDED correction                           SECDED correction       SECDED correction
-3      Carry-save sums with the lane offset        Packing, output         Field extraction, table lookup,
-                                                   register                carry-save sums on 64 lanes
-4      Low half of the add                                                 Low half of the add
-5      High half, floor, residual                                          High half, floor, value
-6      Residual limits, selectors, fields                                  Range and field checks, word format,
+2      SECDED correction, lane offsets loaded      SECDED correction,      SECDED correction
+                                                   packing, output
+                                                   register
+3      Carry-save sums with the lane offset, low                           Field extraction, table lookup,
+       half of the add, high half compared                                 carry-save sums on 64 lanes
+4      Residual limits, selectors, fields                                  Low half of the add
+5      Verdicts, field buffer write                                        High half, floor, value
+6                                                                          Range and field checks, word format,
                                                                            output register
-7      Verdicts, field buffer write
 =====  ==========================================  ======================  ======================================
 
 The figures measured by ``make unit-codec`` at MSAA_MAX 8, seed 1, are listed
 in the following table. Each rate run streams the one-plane (or the random,
-raw) D16 and D24S8 tiles at 8x back to back with no backpressure, and its
-cycles include the first tile's input and the last tile's write-out. Input
-stalls are the cycles in which a transfer was offered and not taken. The rates
-are taken over the windows of section 12.3 of the verification plan, against
-two lines per clock, or for the decoder against the rate at which its block
-beats arrive where that is lower. A missed rate fails the run's rate verdict.
+raw) D16 and D24S8 tiles at 8x back to back with no backpressure, the
+encoder's run six times over, and its cycles include the first tile's input
+and the last tile's write-out. Input stalls are the cycles in which a transfer
+was offered and not taken. The rates are taken over the windows of section
+12.3 of the verification plan, against two lines per clock or, where lower,
+against the encoder's output at one beat per clock or the arrival of the
+decoder's block beats at one per clock. A missed rate fails the run's rate
+verdict.
 Every output gap inside a tile with ready held beyond the arrival of its
 block beats fails the test, as does a fast-cleared tile covered beyond its
 anti-diagonal that is not written 2:1.
@@ -1335,11 +1356,11 @@ anti-diagonal that is not written 2:1.
 =================================================  ================  ==========
 Figure                                             Seed 1            Bound
 =================================================  ================  ==========
-Encoder, all tiles, raw beats over cycles          6,550 / 8,379
-Encoder, one-plane run, raw beats over cycles      288 / 470
-Encoder, one-plane run, input stall cycles         213
-Encoder, one-plane run, lines per clock            0.51              2.00
-Encoder, raw run, lines per clock                  0.52              2.00
+Encoder, all tiles, raw beats over cycles          6,550 / 4,013
+Encoder, one-plane run, raw beats over cycles      1,728 / 478
+Encoder, one-plane run, input stall cycles         0
+Encoder, one-plane run, lines per clock            2.00              2.00
+Encoder, raw run, lines per clock                  1.21              0.50
 Decoder, one-plane run, raw beats over cycles      288 / 102
 Decoder, one-plane run, lines per clock            1.82              2.00
 Decoder, raw run, lines per clock                  0.53              0.50
@@ -1361,32 +1382,29 @@ wz_codec_enc   393,155  66,787  25      64,541      +939.9 ps    25 min
 wz_codec_dec   295,421  29,470  10      38,592      +687.8 ps    20 min
 =============  =======  ======  ======  ==========  ===========  ==========
 
-Both are far above their function, and neither count was broken down by
-module. The encoder was not restructured in this release. By reading the
-decoder's RTL, its largest part is the 64 lanes' own table lookups, each of
-which selects three 44-bit terms out of two slots, two planes and eight
-entries. The encoder's split of a sum into a beat part and a lane part would
-share one lookup per transfer.
+@SYNTEXT@
 
 The decoder misses two lines per clock between tiles. A slot's setup starts
 when its header chunks are in and takes about 9 cycles, and the two slots let
 only one block wait behind the one being expanded, so a block shorter than
 about 14 beats (the 1x and 2x tiles, and the 4:1 D16 tiles at 4x) is expanded
 at less than its arrival rate. At MSAA_MAX 2 (seed 3) the one-plane run
-reached 0.84 lines per clock. The encoder takes a two-line transfer every four
-cycles, because its capture, residual pass and output side handle one beat
-per cycle.
+reached 0.84 lines per clock.
 
-The fit takes 13 cycles and a plane set is held from the fit to the choice,
-so a tile shorter than about 16 beats (1x and 2x tiles) is encoded at less
-than one beat per cycle. By the stage counts, the first beat of an encoded
-tile leaves the encoder about ``N + 27`` cycles after the last of its ``N``
-depth beats was taken (range capture 5, fit 13, residual pass ``N`` plus 7
-stages, output side 3), and the first raw beat of a block leaves the decoder
-about 15 cycles after the block's last beat (setup 9, read side 6). One-plane D16 and D24S8 tiles
-land in 4:1. A one-plane D32F tile lands in 4:1 only when its float bits share
-one exponent, which the unit test's steep planes often cross, so most of the
-planar shortfall comes from D32F and from two-plane tiles.
+The encoder takes one transfer per cycle as long as a tile slot is free. A
+compressed tile holds its slot for about twice its transfers plus 13 cycles,
+so the eight slots keep the full rate for tiles of two transfers and more,
+and a C21 tile, which writes as many beats as it has lines, and a raw tile,
+which writes twice as many, are limited by the output side. A tile of one
+transfer (1x D16) is encoded at most every other cycle. By the stage counts,
+the first beat of an encoded tile leaves the encoder about ``T + 15`` cycles
+after the last of its ``T`` depth transfers was taken (record queue 2, fit 5,
+residual pass ``T`` plus 5 stages, choice and output side 3), and the first
+raw beat of a block leaves the decoder about 15 cycles after the block's last
+beat (setup 9, read side 6). One-plane D16 and D24S8 tiles land in 4:1. A
+one-plane D32F tile lands in 4:1 only when its float bits share one exponent,
+which the unit test's steep planes often cross, so most of the planar
+shortfall comes from D32F and from two-plane tiles.
 
 ==============================================================================
 4 Storage

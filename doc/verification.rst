@@ -1862,8 +1862,17 @@ prints one verdict line (``RESULT PASS codec.msaa8.seed1``).
 Each run prints a second verdict for the rates (``codec_rate.msaa8.seed1``),
 so that a missed rate cannot hide a wrong result or the reverse. The one-plane
 and raw rate runs stream tiles at the sample ceiling back to back with no
-backpressure. The encoder's rate is the raw lines it took over the cycles from
-its first to its last input transfer, against two lines per clock. The
+backpressure. The encoder's run streams its tiles six times over, so that its
+eight tile slots cannot take the whole run at the input rate. The encoder's
+rate is the raw lines it took over the cycles from its first to its last
+input transfer, against two lines per clock or, where lower, the rate at
+which its output side writes the tiles at one beat per clock (a tile needs the
+larger of its input transfers and its output beats in cycles). The runner
+prints which bound applies. The output bound was added because a raw tile
+writes two beats per line and the memory's write channel takes one beat per
+clock, so no encoder can take raw tiles at two lines per clock for longer
+than its buffers last. The earlier bound of two lines per clock on the raw run
+could only be met by a run shorter than the buffers. The
 decoder's rate is the raw lines it wrote over the cycles from its first to its
 last output transfer, against two lines per clock or, where lower, the rate at
 which its block beats arrive at one per clock (a tile needs the larger of its
