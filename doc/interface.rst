@@ -2001,8 +2001,8 @@ the last write beat to its response.
 Every dirty tile that the write-back engine takes passes through the encoder
 whole, because its format is chosen from all its samples, even when a single
 line is dirty. A clean tile is only read for its range, at one line per
-cycle, which the terms below cover with room to spare. The encoder takes one 32-byte beat
-per cycle, so a tile occupies it for 2 cycles per raw line. A tile written
+cycle, which the terms below cover with room to spare. The encoder writes one 32-byte beat
+per cycle, so a tile occupies its output side for 2 cycles per raw line. A tile written
 whole sends its raw size or less, at most 2 beats per raw line, and a tile
 written in its dirty lines only sends fewer. The write side takes the
 encoder's beats as they come, so both passes share those 2 cycles per line.
@@ -2010,7 +2010,8 @@ The write side spends at most 2 more cycles on each run of lines (choosing the
 run and issuing its request), and a tile has at most one run per line, which
 gives at most 4 cycles per raw line, plus one cycle per tile to start it
 (``4*N_depth + N_t``). The encoder holds one whole tile before its first
-output beat, so the last tile adds its own input time (``2*L_t``).
+output beat, so the last tile adds its own input time, at most ``2*L_t``
+cycles.
 
 The first ``L_w`` is the last depth write response, after which the HiZ
 records and tile states are final. ``R`` counts the write rounds of the HiZ
