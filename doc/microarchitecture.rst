@@ -1391,12 +1391,23 @@ about 14 beats (the 1x and 2x tiles, and the 4:1 D16 tiles at 4x) is expanded
 at less than its arrival rate. At MSAA_MAX 2 (seed 3) the one-plane run
 reached 0.84 lines per clock.
 
+In the top-level scenes (``make test-top``) the write-back engine still
+offers one line per transfer, so the encoder takes at most one line per clock
+there. On ``perf_frame_layers_d24s8``, ``perf_throughput_4x`` and
+``perf_occluded_4x`` it took 0.31 to 0.37 transfers and wrote 0.63 to 0.74
+beats per clock, and it held a tile in 92.7% to 96.9% of the cycles against
+92.9% to 98.4% with the one-beat encoder. The scenes reached 1.74, 6.16 and
+7.74 samples per clock (1.73, 6.00 and 7.61 with the one-beat encoder), so the
+write-back engine, not the encoder, now sets their rate.
+
 The encoder takes one transfer per cycle as long as a tile slot is free. A
 compressed tile holds its slot for about twice its transfers plus 13 cycles,
-so the eight slots keep the full rate for tiles of two transfers and more,
-and a C21 tile, which writes as many beats as it has lines, and a raw tile,
-which writes twice as many, are limited by the output side. A tile of one
-transfer (1x D16) is encoded at most every other cycle. By the stage counts,
+so the eight slots keep the full rate for tiles of two transfers and more. A
+C21 tile writes as many beats as it has lines and a raw tile twice as many, so
+a stream of them is limited by the output side at one beat per clock. A tile
+of one transfer (1x D16) is encoded at most every other cycle, which was
+argued from the RTL and not measured, because the rate runs use the tiles at
+the sample ceiling. By the stage counts,
 the first beat of an encoded tile leaves the encoder about ``T + 15`` cycles
 after the last of its ``T`` depth transfers was taken (record queue 2, fit 5,
 residual pass ``T`` plus 5 stages, choice and output side 3), and the first

@@ -1890,7 +1890,8 @@ buffer slots, but the injection chose among three branches, so a tile taken
 into slot 3 had its word flipped in slot 2, away from the tile under test.
 With the flip in the right slot the RTL flags the tile. Every slot now has
 its own branch, and a slot without one stops the simulation. The check
-requires the error flag on every output beat from the flipped one on. It
+requires the error flag on every output beat from the first beat of the
+flipped row on, a row holding one transfer of four beats. It
 also counts the reads of that word in the tile's slot after the flip and
 fails when there are none, so a flip made after the encoder's last read of
 the word cannot pass. The top-level injection task had the same three branches and was fixed
