@@ -1382,7 +1382,13 @@ wz_codec_enc   393,155  66,787  25      64,541      +939.9 ps    25 min
 wz_codec_dec   295,421  29,470  10      38,592      +687.8 ps    20 min
 =============  =======  ======  ======  ==========  ===========  ==========
 
-@SYNTEXT@
+The encoder row is the one-beat encoder that this release replaced. The
+two-line encoder was synthesized with the same target on 2026-12-21, and the
+run had not finished when this document was written, so its size and timing
+are not known. The decoder is far above its function, and its count was not
+broken down by module. By reading the decoder's RTL, its largest part is the
+64 lanes' own table lookups, each of which selects three 44-bit terms out of
+two slots, two planes and eight entries.
 
 The decoder misses two lines per clock between tiles. A slot's setup starts
 when its header chunks are in and takes about 9 cycles, and the two slots let
