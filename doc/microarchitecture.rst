@@ -1242,10 +1242,11 @@ codec_cache_dec_idle        out     logic                  Decoder holds no bloc
 
 The encoder takes the raw tile in memory order, the depth plane and then,
 for D32F S8, the stencil plane, with ``last`` on the final transfer. A
-transfer holds two lines, or one for the last line of a plane with an odd
-line count (the stencil plane of a 1x tile), and the encoder takes one
-transfer per cycle in every format and sample count. Each transfer is written
-as one row of four beats into one of eight tile slots, each its own buffer of
+transfer holds two lines or one, and the encoder takes one transfer per cycle
+in every format and sample count. A lone line that does not end its tile
+waits in the input side for the next one, so every row holds four beats but
+the odd last line of a plane (the stencil plane of a 1x tile), and a pair must
+start on a row. Each row is written into one of eight tile slots, each its own buffer of
 ``ceil(10 * MSAA_MAX / 4)`` rows behind the RAM wrapper with SECDED per 64-bit
 word. On the way the input side captures the 15 plane points, checks that the
 stencil is uniform over all four beats and reduces the exact depth range of
