@@ -413,7 +413,11 @@ The ``inject`` command flips one bit (single) or two bits (double) of the
 first word of the named array that the design reads after the packets before
 the command have been accepted. The injections of a scene run in scene order,
 each after the flip of the one before it, so a hook that waits for a
-write-back holds back every later injection until then. The next tile packet of the scene must lie on
+write-back holds back every later injection until then. Injections marked
+``together`` are instead all armed when the first victim packet of their
+segment has been accepted, and each then takes the first access of its own
+array, so they fire in the same window as each other and as the scene-order
+ones. The next tile packet of the scene must lie on
 the named tile. The model predicts the outcome as listed in the following
 table, and every other tile and quad must come out exactly as without the
 error. For every injection with a record, IRQ_STATUS.FAULT is cleared and read
@@ -656,7 +660,8 @@ Command                                       Effect
 ``flush``, ``flush_async``, ``idle``          Flush with checks and dump, flush written with traffic, wait
                                               for idle
 ``reset N``                                   Reset N cycles after this point, with traffic
-``inject A single|double S x y [bits=B,B]``   Bit error in array A on the next read (section 2.11)
+``inject A single|double S x y [bits=B,B]``   Bit error in array A on the next read (section 2.11),
+``[together]``                                armed with the others of the segment marked together
 ``abort discard= invalidate= delay=``         Abort in the given mode, delay cycles after the packets
                                               before it were queued. With ``reset=N`` a reset is made N
                                               cycles after the CTRL write, before the abort ends. With
@@ -827,6 +832,11 @@ faults_together            Every row of the storage protection table in one segm
                            line fill error, a rejected block, a bad return and the
                            watchdog, because with the watchdog records the two groups
                            could overfill the 16-entry fault FIFO
+faults_same_window         Eighteen injections armed together in two segments. The fill
+                           side has map, tracker, HiZ queue, request and address errors
+                           with tag, surface, draw-state and order-ring errors. The
+                           write-back side has both write-buffer lines, the encoder,
+                           field and memory write buffers and the write address copies
 dc_same_tile_gap1 to 3     Packets for one cold depth tile one, two and three cycles apart at
                            the tag stage with its HiZ line resident, one fill per tile
                            checked on TILES_FILLED

@@ -91,8 +91,11 @@ ARRAYS = {
 # =============================================================================
 
 def parse(args):
-    """inject <array> <single|double> <surface> <tile_x> <tile_y> [bits=low[,high]]"""
+    """inject <array> <single|double> <surface> <tile_x> <tile_y> [bits=low[,high]] [together]"""
     bits = None
+    together = bool(args) and args[-1] == "together"
+    if together:
+        args = args[:-1]
     if len(args) == 6 and args[5].startswith("bits="):
         bits = [int(value, 0) for value in args[5][5:].split(",")]
         args = args[:5]
@@ -104,7 +107,7 @@ def parse(args):
     if ARRAYS[args[0]][0] in ("parity", "dirty parity", "spare") and args[1] != "single":
         raise SceneError("a parity array takes a single-bit error only")
     return {"array": args[0], "double": args[1] == "double", "surface": int(args[2], 0),
-            "tile_x": int(args[3], 0), "tile_y": int(args[4], 0), "bits": bits}
+            "tile_x": int(args[3], 0), "tile_y": int(args[4], 0), "bits": bits, "together": together}
 
 
 def tile_range(surface, tile_x, tile_y):
@@ -242,6 +245,12 @@ def settle(model):
     """
     corrected = [0, 0]
     checked = False
+
+    # injections marked together all arm at the count of the first of them in the segment
+    together_arms = [victim_packet(model, spec)[3] for spec in getattr(model, "injections", [])
+                     if spec["together"] and not spec["settled"]]
+    together_arm = min(together_arms) if together_arms else 0
+
     for spec in getattr(model, "injections", []):
         if spec["settled"]:
             # the record is expected once, at the flush that follows the injection
@@ -260,9 +269,9 @@ def settle(model):
         # and a HiZ range report carries no draw either
         record_draw = 0 if (spec["cause"] in (FAULT_PARITY_HAZARD, FAULT_WB_ERROR) or
                             spec["array"] in ("ttab_tag", "hiz_queue_report")) else draw_idx
-        model.inject_lines.append("%d %s %d %d %d %d %d %d %d" % (
-            accepted, spec["array"], low_bit, high_bit, spec["cause"], spec["surface"], record_draw,
-            spec["tile_x"], spec["tile_y"]))
+        model.inject_lines.append("%d %s %d %d %d %d %d %d %d%s" % (
+            together_arm if spec["together"] else accepted, spec["array"], low_bit, high_bit, spec["cause"],
+            spec["surface"], record_draw, spec["tile_x"], spec["tile_y"], " 1" if spec["together"] else ""))
         if spec["cause"]:
             record_fields(model, spec, record_draw)
         if spec["array"] != "store":

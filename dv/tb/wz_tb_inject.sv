@@ -65,9 +65,13 @@ module wz_tb_inject
     int unsigned     draw_idx;
     int unsigned     tile_x;
     int unsigned     tile_y;
+    int unsigned     group;
   } inject_spec_t;
 
+  localparam int unsigned TogetherMax = 32;
+
   inject_spec_t specs[$];
+  inject_spec_t together_specs[$];
 
   // ===========================================================================
   // Injection list
@@ -78,7 +82,7 @@ module wz_tb_inject
     int    count;
     count = $sscanf(
         line,
-        "%d %s %d %d %d %d %d %d %d",
+        "%d %s %d %d %d %d %d %d %d %d",
         spec.arm_packets,
         name,
         spec.bit_low,
@@ -87,9 +91,11 @@ module wz_tb_inject
         spec.surface,
         spec.draw_idx,
         spec.tile_x,
-        spec.tile_y
+        spec.tile_y,
+        spec.group
     );
-    if (count != 9) return 1'b0;
+    if (count == 9) spec.group = 0;
+    else if (count != 10) return 1'b0;
     case (name)
       "dc_bank":        spec.target = ArrayDcBank;
       "ttab":           spec.target = ArrayTileTable;
@@ -148,6 +154,7 @@ module wz_tb_inject
       ) > 0) begin
         if (line.len() < 2) continue;
         if (!parse_spec(line, spec)) tb_error("inject", $sformatf("bad injection line: %s", line));
+        else if (spec.group != 0) together_specs.push_back(spec);
         else specs.push_back(spec);
       end
       $fclose(fd);
@@ -994,11 +1001,27 @@ module wz_tb_inject
 
   // Injections run one after another in scene order, each on the first access of its array after
   // its arming point and after the flip of the one before it
+  bit specs_loaded = 1'b0;
+
   initial begin
     enc_full_seen = '1;
     @(posedge clk);
     load_specs();
+    if (together_specs.size() > TogetherMax) begin
+      tb_error("inject", $sformatf("%0d injections armed together, more than %0d", together_specs.size(), TogetherMax));
+    end
+    specs_loaded = 1'b1;
     foreach (specs[i]) run_spec(specs[i]);
+  end
+
+  // Injections of a group share one arming count and run in processes of their own, so each takes
+  // the first access of its array after that count, in the same cycles as the others. Each process
+  // is a static block, because Verilator shares an argument captured by a fork between processes.
+  for (genvar g = 0; g < TogetherMax; g++) begin : g_together
+    initial begin
+      wait (specs_loaded);
+      if (g < together_specs.size()) run_spec(together_specs[g]);
+    end
   end
 
   // ===========================================================================
@@ -1014,10 +1037,15 @@ module wz_tb_inject
         tb_note("inject", $sformatf("interrupt %0d cycles after the corrupted read", cycle - detect_cycles[k]));
       end
       detect_cycles.delete();
-    end else if (detect_cycles.size() != 0 && cycle - detect_cycles[0] > FaultDeadline) begin
-      tb_error("inject", $sformatf(
-               "no interrupt within %0d cycles of the corrupted read at cycle %0d", FaultDeadline, detect_cycles[0]));
-      void'(detect_cycles.pop_front());
+    end else begin
+      // Detections of injections armed together arrive in any order
+      for (int k = detect_cycles.size() - 1; k >= 0; k--) begin
+        if (cycle - detect_cycles[k] > FaultDeadline) begin
+          tb_error("inject", $sformatf(
+                   "no interrupt within %0d cycles of the corrupted read at cycle %0d", FaultDeadline, detect_cycles[k]));
+          detect_cycles.delete(k);
+        end
+      end
     end
   end
 

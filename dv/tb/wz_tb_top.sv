@@ -544,6 +544,8 @@ module wz_tb_top
     if (pick >= 0) begin
       fault_triggers[pick].used = 1'b1;
       timed_records++;
+      tb_note("tb", $sformatf("fault record cause %0d tile %08x arrived %0d to %0d cycles after its detection", cause,
+                              tile, early - fault_triggers[pick].last_cycle, late - fault_triggers[pick].last_cycle));
       if (late > fault_triggers[pick].last_cycle + worst_delay) worst_delay = late - fault_triggers[pick].last_cycle;
     end else if (late_pick >= 0) begin
       fault_triggers[late_pick].used = 1'b1;
