@@ -832,9 +832,9 @@ faults_together            Every row of the storage protection table in one segm
                            line fill error, a rejected block, a bad return and the
                            watchdog, because with the watchdog records the two groups
                            could overfill the 16-entry fault FIFO
-faults_same_window         Eighteen injections armed together in two segments. The fill
+faults_same_window         Fifteen injections armed together in two segments. The fill
                            side has map, tracker, HiZ queue, request and address errors
-                           with tag, surface, draw-state and order-ring errors. The
+                           with surface, draw-state, map and order-ring errors. The
                            write-back side has both write-buffer lines, the encoder,
                            field and memory write buffers and the write address copies
 dc_same_tile_gap1 to 3     Packets for one cold depth tile one, two and three cycles apart at

@@ -94,8 +94,25 @@ module wz_tb_inject
         spec.tile_y,
         spec.group
     );
-    if (count == 9) spec.group = 0;
-    else if (count != 10) return 1'b0;
+    // A line without a group field is read again, because $sscanf may report the missing
+    // field as the end of input
+    if (count != 10) begin
+      count = $sscanf(
+          line,
+          "%d %s %d %d %d %d %d %d %d",
+          spec.arm_packets,
+          name,
+          spec.bit_low,
+          spec.bit_high,
+          spec.cause,
+          spec.surface,
+          spec.draw_idx,
+          spec.tile_x,
+          spec.tile_y
+      );
+      spec.group = 0;
+      if (count != 9) return 1'b0;
+    end
     case (name)
       "dc_bank":        spec.target = ArrayDcBank;
       "ttab":           spec.target = ArrayTileTable;
