@@ -834,9 +834,10 @@ faults_together            Every row of the storage protection table in one segm
                            could overfill the 16-entry fault FIFO
 faults_same_window         Fifteen injections armed together in two segments. The fill
                            side has map, tracker, HiZ queue, request and address errors
-                           with surface, draw-state, map and order-ring errors. The
-                           write-back side has both write-buffer lines, the encoder,
-                           field and memory write buffers and the write address copies
+                           with surface, draw-state, free-path map and order-ring
+                           errors. The write-back side has both write-buffer lines, the
+                           encoder, field and memory write buffers and the write
+                           address copies
 dc_same_tile_gap1 to 3     Packets for one cold depth tile one, two and three cycles apart at
                            the tag stage with its HiZ line resident, one fill per tile
                            checked on TILES_FILLED
