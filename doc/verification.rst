@@ -1607,6 +1607,26 @@ one correction count per forwarded read with any flip, the RAM copy's answer
 when the window copy fails, and a record only for two flips in the RAM copy
 of an entry that the window did not answer.
 
+
+9.11 Injections armed together
+------------------------------
+
+faults_same_window was run by the runner of ``make test-top`` on a testbench
+that ``make tb-build`` built from the RTL of this release, together with
+faults_together, inj_dc_wbuf_enc_together, inj_store_window,
+inj_hiz_queue_report, inj_mem_waddr_double, inj_dcache_double and inj_hazard,
+which all passed. faults_together timed 14 and then 22 records, each within 30
+cycles. faults_same_window fails and is listed in dv/known_issues.tsv. Its
+fill segment took all three records within 14 cycles (cause 12 for tile 4,0
+and cause 11 for tiles 2,0 and 0,0), but CORRECTED read 5 against the 6 the
+model expects. Its write-back segment took the records of both write-buffer
+lines within 14 cycles, while the encoder flip produced no record for tile 1,2
+and that tile was written normally. In an earlier run, with the encoder victim
+last, the last-line record arrived 61 to 63 cycles after its detection. The
+two segments hold six records, so the 16-entry fault FIFO does not overflow
+and its overflow rule is not exercised by this scene. The tag-key hooks are
+left out, because they need their victim resident when they are armed.
+
 ==============================================================================
 10 Performance Scenes and Probes
 ==============================================================================
