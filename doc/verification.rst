@@ -413,7 +413,11 @@ The ``inject`` command flips one bit (single) or two bits (double) of the
 first word of the named array that the design reads after the packets before
 the command have been accepted. The injections of a scene run in scene order,
 each after the flip of the one before it, so a hook that waits for a
-write-back holds back every later injection until then. The next tile packet of the scene must lie on
+write-back holds back every later injection until then. Injections marked
+``together`` are instead all armed when the first victim packet of their
+segment has been accepted, and each then takes the first access of its own
+array, so they fire in the same window as each other and as the scene-order
+ones. The next tile packet of the scene must lie on
 the named tile. The model predicts the outcome as listed in the following
 table, and every other tile and quad must come out exactly as without the
 error. For every injection with a record, IRQ_STATUS.FAULT is cleared and read
@@ -671,7 +675,8 @@ Command                                       Effect
 ``flush``, ``flush_async``, ``idle``          Flush with checks and dump, flush written with traffic, wait
                                               for idle
 ``reset N``                                   Reset N cycles after this point, with traffic
-``inject A single|double S x y [bits=B,B]``   Bit error in array A on the next read (section 2.11)
+``inject A single|double S x y [bits=B,B]``   Bit error in array A on the next read (section 2.11),
+``[together]``                                armed with the others of the segment marked together
 ``abort discard= invalidate= delay=``         Abort in the given mode, delay cycles after the packets
                                               before it were queued. With ``reset=N`` a reset is made N
                                               cycles after the CTRL write, before the abort ends. With
@@ -842,6 +847,12 @@ faults_together            Every row of the storage protection table in one segm
                            line fill error, a rejected block, a bad return and the
                            watchdog, because with the watchdog records the two groups
                            could overfill the 16-entry fault FIFO
+faults_same_window         Fifteen injections armed together in two segments. The fill
+                           side has map, tracker, HiZ queue, request and address errors
+                           with surface, draw-state, free-path map and order-ring
+                           errors. The write-back side has both write-buffer lines, the
+                           encoder, field and memory write buffers and the write
+                           address copies
 dc_same_tile_gap1 to 3     Packets for one cold depth tile one, two and three cycles apart at
                            the tag stage with its HiZ line resident, one fill per tile
                            checked on TILES_FILLED
@@ -1695,6 +1706,25 @@ No scene reaches an uncorrectable read-table entry or either write table, and
 the model does not predict a record with address and tile zero. ``make
 unit-mem`` was run on this RTL and passed, and it injects no flip in the
 tables.
+
+9.11 Injections armed together
+------------------------------
+
+faults_same_window was run by the runner of ``make test-top`` on a testbench
+that ``make tb-build`` built from the RTL of this release, together with
+faults_together, inj_dc_wbuf_enc_together, inj_store_window,
+inj_hiz_queue_report, inj_mem_waddr_double, inj_dcache_double and inj_hazard,
+which all passed. faults_together timed 14 and then 22 records, each within 30
+cycles. faults_same_window fails and is listed in dv/known_issues.tsv. Its
+fill segment took all three records within 14 cycles (cause 12 for tile 4,0
+and cause 11 for tiles 2,0 and 0,0), but CORRECTED read 5 against the 6 the
+model expects. Its write-back segment took the records of both write-buffer
+lines within 14 cycles, while the encoder flip produced no record for tile 1,2
+and that tile was written normally. In an earlier run, with the encoder victim
+last, the last-line record arrived 61 to 63 cycles after its detection. The
+two segments hold six records, so the 16-entry fault FIFO does not overflow
+and its overflow rule is not exercised by this scene. The tag-key hooks are
+left out, because they need their victim resident when they are armed.
 
 ==============================================================================
 10 Performance Scenes and Probes
