@@ -1469,8 +1469,7 @@ the encoder, were not used, because a 1x D16 block is one beat long and its
 Every evaluation sum is reduced by carry-save levels to two 44-bit words, and
 the 44-bit add is split into a 22-bit low half and a high half that takes the
 carry in the next stage. The encoder's base and lane offsets, its 36-bit slope
-multiples, every add of ``wz_codec_plane_tab`` and the decoder's transfer and
-slot sums use the same split, and the encoder's residual pass adds only the
+multiples and the decoder's transfer and slot sums use the same split, and the encoder's residual pass adds only the
 low half, so no stage holds an add wider than 22 bits. The stages of the
 streaming paths are listed in the following table. The encoder's residual
 pass never stalls, and its output side and the decoder's read side each stall

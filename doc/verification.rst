@@ -1673,13 +1673,13 @@ inj_dc_wbuf_two_lines      pass    The two failing lines left the buffer two cyc
 
 The back-to-back scene does not bring an encoder error of a third tile into the
 same cycles, which is the case in which the single poison register lost a
-request. Section 9.10 gives the scenes that do. ``make unit-front`` flips one or two bits of the window copy of
+request. Section 9.11 gives the scenes that do. ``make unit-front`` flips one or two bits of the window copy of
 random forwarded entries, beside the flips of their RAM copies, and requires
 one correction count per forwarded read with any flip, the RAM copy's answer
 when the window copy fails, and a record only for two flips in the RAM copy
 of an entry that the window did not answer.
 
-9.10 Splitter flags, write order, address table and poison queue scenes
+9.11 Splitter flags, write order, address table and poison queue scenes
 -----------------------------------------------------------------------
 
 These scenes were run by the runner of ``make test-top`` on a testbench that
@@ -1707,7 +1707,7 @@ the model does not predict a record with address and tile zero. ``make
 unit-mem`` was run on this RTL and passed, and it injects no flip in the
 tables.
 
-9.11 Injections armed together
+9.12 Injections armed together
 ------------------------------
 
 faults_same_window was run by the runner of ``make test-top`` on a testbench

@@ -840,8 +840,8 @@ module wz_tb_inject
           entry = wz_tb_top.u_dut.u_depth_cache.u_tags.entry_of_key(
               {2'(spec.surface), 12'(spec.tile_x), 12'(spec.tile_y)});
           if (entry >= 0 && wz_tb_top.u_dut.u_depth_cache.u_evict.line_out_valid &&
-              wz_tb_top.u_dut.u_depth_cache.u_evict.line_out.last &&
-              32'(wz_tb_top.u_dut.u_depth_cache.u_evict.line_out.entry) == entry) begin
+              wz_tb_top.u_dut.u_depth_cache.u_evict.line_control.last &&
+              32'(wz_tb_top.u_dut.u_depth_cache.u_evict.line_control.entry) == entry) begin
             wz_tb_top.u_dut.u_depth_cache.u_evict.u_line_fifo.inject_error(
                 mask << ($bits(wz_tb_top.u_dut.u_depth_cache.u_evict.line_out) - LINE_W));
             tb_note("inject", $sformatf("depth-cache write-buffer last line of entry %0d flipped", entry));

@@ -1,5 +1,4 @@
 rtl/codec/wz_codec_pkg.sv
-rtl/codec/wz_codec_plane_tab.sv
 rtl/codec/wz_codec_buf.sv
 rtl/codec/wz_codec_arrival.sv
 rtl/codec/wz_codec_enc_in.sv
