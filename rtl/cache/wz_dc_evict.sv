@@ -121,6 +121,17 @@ module wz_dc_evict
 
   localparam int unsigned ControlW = $bits(wb_control_t);
   localparam int unsigned ControlCheckW = secded_check_w(ControlW);
+  localparam int unsigned PairCheckW = secded_check_w(1);
+
+  // Feed record of one dirty tile, written as its reads start
+  typedef struct packed {
+    logic [6:0]               lines;
+    logic [CACHE_ENTRY_W-1:0] entry;
+    wz_codec_enc_tile_t       tile;
+  } feed_record_t;
+
+  localparam int unsigned FeedW = $bits(feed_record_t);
+  localparam int unsigned FeedCheckW = secded_check_w(FeedW);
 
   // Line 0 leads the entry, so its data sits in the top bits
   typedef struct packed {
@@ -128,6 +139,8 @@ module wz_dc_evict
     logic [LINE_CHECK_W-1:0]  check;
     logic [LINE_W-1:0]        data1;
     logic [LINE_CHECK_W-1:0]  check1;
+    logic                     pair;
+    logic [PairCheckW-1:0]    pair_check;
     wb_control_t              control;
     logic [ControlCheckW-1:0] control_check;
   } wb_line_t;
@@ -478,31 +491,102 @@ module wz_dc_evict
   end
 
   // ===========================================================================
+  // Feed records
+  // ===========================================================================
+
+  // The feed takes a tile's entry, format and length from this record and a line counter.
+  // The buffer entry keeps its own coded copy, so an uncorrectable error in either one is
+  // covered by the other.
+  feed_record_t                            feed_in;
+  logic         [          FeedCheckW-1:0] feed_in_check;
+  feed_record_t                            feed_out;
+  logic         [          FeedCheckW-1:0] feed_out_check;
+  feed_record_t                            feed_rec;
+  logic                                    feed_push;
+  logic                                    feed_room;
+  logic                                    feed_valid;
+  logic                                    feed_pop;
+  logic                                    feed_single;
+  logic                                    feed_double;
+  logic         [$clog2(TILE_DEPTH+1)-1:0] feed_count;
+  logic         [                     6:0] feed_line_q;
+  logic         [                     6:0] feed_line_next;
+  logic         [                     5:0] feed_depth_lines;
+  logic         [                     5:0] feed_stencil_lines;
+
+  assign feed_push = read_grant && !eng_clean && !eng_stencil_q && (eng_line_q == '0);
+  assign feed_depth_lines = plane_lines(eng_job_q.tile.format, eng_job_q.tile.samples_log2, 1'b0);
+  assign feed_stencil_lines = plane_lines(eng_job_q.tile.format, eng_job_q.tile.samples_log2, 1'b1);
+  assign feed_in.lines = 7'(feed_depth_lines) + (eng_tile_has_stencil ? 7'(feed_stencil_lines) : 7'd0);
+  assign feed_in.entry = eng_job_q.tile.entry;
+  assign feed_in.tile = pipe_in.tile;
+
+  wz_secded_enc #(
+      .DATA_W(FeedW)
+  ) u_feed_enc (
+      .enc_data (feed_in),
+      .enc_check(feed_in_check)
+  );
+
+  wz_fifo #(
+      .WIDTH(FeedW + FeedCheckW),
+      .DEPTH(TILE_DEPTH)
+  ) u_feed_fifo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (feed_push),
+      .fifo_in_ready (feed_room),
+      .fifo_in_data  ({feed_in, feed_in_check}),
+      .fifo_out_valid(feed_valid),
+      .fifo_out_ready(feed_pop),
+      .fifo_out_data ({feed_out, feed_out_check}),
+      .fifo_count    (feed_count)
+  );
+
+  wz_secded_dec #(
+      .DATA_W(FeedW)
+  ) u_feed_dec (
+      .dec_data      (feed_out),
+      .dec_check     (feed_out_check),
+      .dec_data_fixed(feed_rec),
+      .dec_single    (feed_single),
+      .dec_double    (feed_double)
+  );
+
+  // ===========================================================================
   // Line buffer and encoder input
   // ===========================================================================
 
   // One entry holds the lines of one read cycle, and leaves as one encoder transfer
-  wb_line_t                                               line_in;
-  wb_line_t                                               line_out;
-  logic                                                   line_out_valid;
-  logic        [         CODEC_LINES-1:0][    LINE_W-1:0] line_fixed;
-  logic        [         CODEC_LINES-1:0][LINE_WORDS-1:0] line_single;
-  logic        [         CODEC_LINES-1:0][LINE_WORDS-1:0] line_double;
-  wb_control_t                                            line_control;
-  logic                                                   control_single;
-  logic                                                   control_double;
-  logic                                                   line_word_bad;
-  logic                                                   line_corrected;
-  tile_flags_t                                            feed_flags_q;
-  tile_flags_t                                            feed_flags;
-  logic                                                   flags_room;
-  logic                                                   flags_valid;
-  tile_flags_t                                            flags;
-  logic                                                   flags_pop;
-  logic        [$clog2(TILE_DEPTH+1)-1:0]                 flags_count;
+  wb_line_t                                                      line_in;
+  wb_line_t                                                      line_out;
+  logic                                                          line_out_valid;
+  logic               [         CODEC_LINES-1:0][    LINE_W-1:0] line_fixed;
+  logic               [         CODEC_LINES-1:0][LINE_WORDS-1:0] line_single;
+  logic               [         CODEC_LINES-1:0][LINE_WORDS-1:0] line_double;
+  wb_control_t                                                   line_control;
+  logic                                                          control_single;
+  logic                                                          control_double;
+  logic                                                          pair_fixed;
+  logic                                                          pair_single;
+  logic                                                          pair_double;
+  logic                                                          feed_pair;
+  logic                                                          feed_last;
+  wz_codec_enc_tile_t                                            feed_tile;
+  logic               [       CACHE_ENTRY_W-1:0]                 feed_entry;
+  logic                                                          line_word_bad;
+  logic                                                          line_corrected;
+  tile_flags_t                                                   feed_flags_q;
+  tile_flags_t                                                   feed_flags;
+  logic                                                          flags_room;
+  logic                                                          flags_valid;
+  tile_flags_t                                                   flags;
+  logic                                                          flags_pop;
+  logic               [$clog2(TILE_DEPTH+1)-1:0]                 flags_count;
 
   assign line_in.data = banks_evict_rsp[0].data;
   assign line_in.data1 = banks_evict_rsp[1].data;
+  assign line_in.pair = rsp_pair;
   assign line_in.control.pair = rsp_pair;
   assign line_in.control.bad = rsp_bad;
   assign line_in.control.last = pipe_out.tile_last;
@@ -514,6 +598,13 @@ module wz_dc_evict
   ) u_control_enc (
       .enc_data (line_in.control),
       .enc_check(line_in.control_check)
+  );
+
+  wz_secded_enc #(
+      .DATA_W(1)
+  ) u_pair_enc (
+      .enc_data (rsp_pair),
+      .enc_check(line_in.pair_check)
   );
 
   wz_secded_words_enc #(
@@ -579,27 +670,55 @@ module wz_dc_evict
       .dec_double    (control_double)
   );
 
-  // The second line's checks count only when the entry holds a pair
-  assign line_word_bad              = (|line_double[0]) || (line_control.pair && (|line_double[1])) || control_double;
-  assign line_corrected             = (|line_single[0]) || (line_control.pair && (|line_single[1])) || control_single;
+  wz_secded_dec #(
+      .DATA_W(1)
+  ) u_pair_dec (
+      .dec_data      (line_out.pair),
+      .dec_check     (line_out.pair_check),
+      .dec_data_fixed(pair_fixed),
+      .dec_single    (pair_single),
+      .dec_double    (pair_double)
+  );
 
-  assign evict_codec_enc_valid      = line_out_valid;
-  assign evict_codec_enc_tile       = line_control.tile;
-  assign evict_codec_enc_lines.data = {line_control.pair ? line_fixed[1] : LINE_W'(0), line_fixed[0]};
-  assign evict_codec_enc_lines.pair = line_control.pair;
-  assign evict_codec_enc_lines.last = line_control.last;
-  assign line_pop                   = line_out_valid && codec_evict_enc_ready;
+  // Pair flag, entry, format and tile end from whichever copy passes its code
+  assign feed_pair = control_double ? pair_fixed : line_control.pair;
+  assign feed_line_next = feed_line_q + (feed_pair ? 7'd2 : 7'd1);
+  assign feed_last = feed_double ? line_control.last : (feed_line_next >= feed_rec.lines);
+  assign feed_tile = feed_double ? line_control.tile : feed_rec.tile;
+  assign feed_entry = feed_double ? line_control.entry : feed_rec.entry;
+  assign feed_pop = line_pop && feed_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      feed_line_q <= '0;
+    end else if (line_pop) begin
+      feed_line_q <= feed_last ? 7'd0 : feed_line_next;
+    end
+  end
+
+  // The second line's checks count only when the entry holds a pair
+  assign line_word_bad = (|line_double[0]) || (feed_pair && (|line_double[1])) || control_double || pair_double ||
+      feed_double;
+  assign line_corrected = (|line_single[0]) || (feed_pair && (|line_single[1])) || control_single || pair_single ||
+      (feed_single && feed_last);
+
+  assign evict_codec_enc_valid = line_out_valid && feed_valid;
+  assign evict_codec_enc_tile = feed_tile;
+  assign evict_codec_enc_lines.data = {feed_pair ? line_fixed[1] : LINE_W'(0), line_fixed[0]};
+  assign evict_codec_enc_lines.pair = feed_pair;
+  assign evict_codec_enc_lines.last = feed_last;
+  assign line_pop = line_out_valid && feed_valid && codec_evict_enc_ready;
 
   // A bad line still goes through the encoder, and the tile's beats then carry no strobe
-  assign feed_flags.line_bad        = feed_flags_q.line_bad || line_control.bad;
-  assign feed_flags.word_bad        = feed_flags_q.word_bad || line_word_bad;
+  assign feed_flags.line_bad = feed_flags_q.line_bad || (line_control.bad && !control_double);
+  assign feed_flags.word_bad = feed_flags_q.word_bad || line_word_bad;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       feed_flags_q <= '0;
     end else begin
       if (line_pop) begin
-        feed_flags_q <= line_control.last ? '0 : feed_flags;
+        feed_flags_q <= feed_last ? '0 : feed_flags;
       end
     end
   end
@@ -619,7 +738,7 @@ module wz_dc_evict
   ) u_flags_fifo (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (line_pop && line_control.last),
+      .fifo_in_valid (line_pop && feed_last),
       .fifo_in_ready (flags_room),
       .fifo_in_data  (feed_flags),
       .fifo_out_valid(flags_valid),
@@ -628,7 +747,8 @@ module wz_dc_evict
       .fifo_count    (flags_count)
   );
 
-  assign evict_chk_overflow = (rsp_valid && !pipe_out.clean && !line_room) || (line_pop && line_control.last && !flags_room);
+  assign evict_chk_overflow = (rsp_valid && !pipe_out.clean && !line_room) || (line_pop && feed_last && !flags_room) ||
+      (feed_push && !feed_room) || (line_out_valid && !feed_valid);
 
   // ===========================================================================
   // Write side
@@ -914,23 +1034,9 @@ module wz_dc_evict
   assign line_poison_send = line_poison_q && !early_poison;
   assign poison_take      = poison_pick_valid && !early_poison && !line_poison_q;
 
-  // A control word that fails its code cannot name its entry, so inside a tile the entry of the
-  // tile's earlier lines is poisoned instead
-  logic                     feed_inside_q;
-  logic [CACHE_ENTRY_W-1:0] feed_entry_q;
   logic [CACHE_ENTRY_W-1:0] line_poison_entry;
 
-  assign line_poison_entry = (control_double && feed_inside_q) ? feed_entry_q : line_control.entry;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      feed_inside_q <= 1'b0;
-      feed_entry_q  <= '0;
-    end else if (line_pop) begin
-      feed_inside_q <= !line_control.last;
-      feed_entry_q  <= line_poison_entry;
-    end
-  end
+  assign line_poison_entry = feed_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -1073,8 +1179,8 @@ module wz_dc_evict
       (|rec_state_q) || clean_pending_q;
 
   assign evict_tags_idle = (job_count == '0) && !eng_active_q && (inflight_q == '0) && !line_out_valid &&
-      (line_count == '0) && (tile_count == '0) && (flags_count == '0) && (wr_state_q == WR_IDLE) &&
-      codec_evict_enc_idle && !(|rec_state_q) && (tree_busy_q == '0) && !evict_report_valid &&
+      (line_count == '0) && (tile_count == '0) && (flags_count == '0) && (feed_count == '0) &&
+      (wr_state_q == WR_IDLE) && codec_evict_enc_idle && !(|rec_state_q) && (tree_busy_q == '0) && !evict_report_valid &&
       !clean_pending_q;
 
 endmodule

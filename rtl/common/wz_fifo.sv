@@ -88,6 +88,13 @@ module wz_fifo #(
     storage_q[read_ptr_q] = storage_q[read_ptr_q] ^ flip_mask;
   endfunction
 
+  // The newest word, which is not yet at the head when two or more are held
+  function automatic void inject_error_newest(input logic [WIDTH-1:0] flip_mask);
+    int unsigned newest;
+    newest = (int'(write_ptr_q) + DEPTH - 1) % DEPTH;
+    storage_q[newest] = storage_q[newest] ^ flip_mask;
+  endfunction
+
 `endif
 
 endmodule

@@ -838,6 +838,8 @@ module wz_dc_tb;
   int unsigned control_double_seen;
   int unsigned control_poison_late;
   int unsigned control_poison_wait;
+  int unsigned feed_doubles;
+  int unsigned feed_double_seen;
 
   // An uncorrectable control word must poison with the write-back cause within 64 cycles
   always @(posedge clk) begin
@@ -845,9 +847,16 @@ module wz_dc_tb;
       control_double_seen <= 0;
       control_poison_late <= 0;
       control_poison_wait <= 0;
+      feed_double_seen    <= 0;
     end else begin
       if (u_dut.u_evict.line_pop && u_dut.u_evict.control_double) begin
         control_double_seen <= control_double_seen + 1;
+      end
+      if (u_dut.u_evict.feed_pop && u_dut.u_evict.feed_double) begin
+        feed_double_seen <= feed_double_seen + 1;
+      end
+      if (u_dut.u_evict.line_pop && (u_dut.u_evict.control_double || u_dut.u_evict.feed_double) &&
+          !u_dut.u_evict.feed_flags_q.word_bad) begin
         control_poison_wait <= 1;
       end else if (control_poison_wait != 0) begin
         if (u_dut.u_evict.evict_tags_poison_valid && u_dut.u_evict.evict_tags_poison_cause == FAULT_WB_ERROR) begin
@@ -867,6 +876,7 @@ module wz_dc_tb;
     int unsigned e;
     int unsigned row;
     logic [$bits(u_dut.u_evict.line_out)-1:0] line_mask;
+    logic [$bits(u_dut.u_evict.feed_out)+$bits(u_dut.u_evict.feed_out_check)-1:0] feed_mask;
     int unsigned  row_bit;
     e = rand32() % Entries;
     case (protect_kind % 4)
@@ -929,7 +939,14 @@ module wz_dc_tb;
             // runs keep to the check bits and the bad-line flag, which leave the tile's length
             // alone, and the wbufctl runs hit the pair and last-line flags.
             default: begin
-              if (control_length_flips) begin
+              if (control_length_flips && (control_doubles % 2 == 1) && u_dut.u_evict.u_feed_fifo.count_q >= 2) begin
+                // Two bits of the line count in the newest feed record, which is not yet at the head
+                feed_mask = '0;
+                feed_mask[$bits(feed_mask)-7] = 1'b1;
+                feed_mask[$bits(feed_mask)-6] = 1'b1;
+                u_dut.u_evict.u_feed_fifo.inject_error_newest(feed_mask);
+                feed_doubles++;
+              end else if (control_length_flips) begin
                 line_mask[WbControlCheckW+WbControlLast]  = 1'b1;
                 line_mask[WbControlCheckW+WbControlPair] = 1'b1;
               end else begin
@@ -1870,6 +1887,9 @@ module wz_dc_tb;
       fail("tiles were written back without an exact range report");
     end
     if (do_protect) begin
+      if (control_length_flips && (feed_doubles == 0 || feed_double_seen == 0)) begin
+        fail($sformatf("feed records: %0d double flips, %0d detected", feed_doubles, feed_double_seen));
+      end
       if (control_doubles == 0 || control_double_seen == 0 || control_poison_late != 0) begin
         fail($sformatf("write-buffer control words: %0d double flips, %0d detected, %0d poisoned late",
                        control_doubles, control_double_seen, control_poison_late));
@@ -1899,6 +1919,7 @@ module wz_dc_tb;
                protect_done[2], protect_done[3]);
       $display("wz_dc_tb: write-buffer control flips single %0d double %0d, doubles detected %0d", control_singles,
                control_doubles, control_double_seen);
+      $display("wz_dc_tb: feed record double flips %0d, detected %0d", feed_doubles, feed_double_seen);
       check_unit_count();
     end
     if (do_wait_poison) begin
