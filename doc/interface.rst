@@ -1580,8 +1580,9 @@ cache's fill and write-back path.
      - built
      - ``inj_dcache_single``, ``inj_dcache_double``
    * - Depth-cache write buffer
-     - SECDED (72,64) per 64-bit word and SECDED (21,15) per entry control
-       word, corrected as the entry leaves
+     - SECDED (72,64) per 64-bit word, SECDED (21,15) per entry control
+       word, a SECDED pair-flag copy per entry and SECDED (25,19) per tile
+       feed record, corrected as the entry leaves
      - Tag entry being written back
      - Every beat of the tile written with no strobe set. The tile is
        poisoned and its record logged as the failing line leaves the buffer.
@@ -1835,9 +1836,15 @@ whole tile, because the tile's line flags are gathered before its first
 encoded beat is written. The record (cause 13) is logged as the first failing
 line of the tile leaves the buffer, not after the tile's write responses.
 The control word of a buffer entry (pair, last line and bad line flags, cache
-entry, tile format) has its own code. An uncorrectable control word is
-treated as a failing data word of the tile. Inside a tile, the entry of the
-tile's earlier lines is poisoned, because the failing word cannot name it.
+entry, tile format) has its own code. The pair flag has a second copy under a
+code of its own, and the cache entry, format and line count of each tile are
+held in a feed record outside the buffer, also under its own code. The feed
+takes the entry, format and tile end from the record and a line counter, and
+the pair flag from the control word. Where one of these codes fails, the
+value is taken from the other copy and the tile is treated as one with a
+failing data word, so the encoder still receives the tile's exact length and
+the right entry is poisoned. An uncorrectable error in two of these codes of
+the same tile at once is outside the protection.
 
 A hit or miss queue word is checked when it becomes the head of its queue.
 Only the test for a zero syndrome lies in the path to the data stage. A head

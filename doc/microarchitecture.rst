@@ -710,11 +710,17 @@ error or an uncorrectable buffer word) is still encoded, its beats go out with
 no strobe set and it is poisoned. A buffer word poisons the tile as its line
 leaves, so the record does not wait for the write responses. The entry's
 control word (pair, last and bad flags, cache entry, tile format) has a SECDED
-(21,15) code of its own. A single-bit error is corrected and counted in the
-same way, and a double-bit error is handled as a failing data word. Inside a
-tile the poisoned entry is the one of the tile's earlier lines, because the
-failing word cannot name it. A double-bit error in the pair or last flag still
-gives the encoder a tile of the wrong length (a known issue).
+(21,15) code of its own, and the pair flag has a second copy with a (4,1) code.
+As the engine issues a dirty tile's first read, it pushes a feed record (cache
+entry, format, line count) with a SECDED (25,19) code into a queue of
+``TILE_DEPTH`` records. The feed takes the tile's entry, format and last
+transfer from the head record and a line counter. The pair flag comes from the
+control word, or from its copy when the control word fails, and the entry,
+format and last flag come from the control word when the record fails. A
+single-bit error in any of these codes is corrected and counted in the same
+way as a data word, and a double-bit error is handled as a failing data word,
+so the tile is poisoned with its own entry and the encoder still sees its
+exact length.
 
 Each tile takes one of 32 pending-write records, and the record index is the
 AXI ID of its first request. The memory interface takes one request per ID

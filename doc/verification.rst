@@ -824,9 +824,11 @@ write-back buffer, taking in turn two bits of one data word, one bit of the
 control word or its check bits, and two bits among the check bits and the
 bad-line flag. Each double-bit control error must be detected as the entry
 leaves and a cause-13 poison must follow within 64 cycles. The ``wbufctl``
-test makes every double-bit control error hit the pair and last-line flags,
-which set the tile's length at the encoder. It is a known issue, because the
-encoder is then given a tile of the wrong length.
+test makes the double-bit control errors hit the pair and last-line flags,
+which set the tile's length at the encoder, and flips two bits of the line
+count in the newest feed record, behind the head, in every second of them.
+Every flipped feed record must be detected with a cause-13 poison within 64
+cycles, and the encoder input checker requires each tile's exact length.
 
 Every run prints two rates of the write-back engine. The read rate counts
 the lines granted to ``evict`` and ``evict1`` over the cycles in which the
