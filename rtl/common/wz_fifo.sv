@@ -90,8 +90,8 @@ module wz_fifo #(
 
   // The newest word, which is not yet at the head when two or more are held
   function automatic void inject_error_newest(input logic [WIDTH-1:0] flip_mask);
-    int unsigned newest;
-    newest = (int'(write_ptr_q) + DEPTH - 1) % DEPTH;
+    logic [PtrW-1:0] newest;
+    newest = (write_ptr_q == '0) ? PtrW'(DEPTH - 1) : write_ptr_q - 1'b1;
     storage_q[newest] = storage_q[newest] ^ flip_mask;
   endfunction
 
