@@ -273,7 +273,9 @@ module wz_dc_evict
       (range_last_inflight_q || evict_report_valid || clean_pending_q);
   assign read_ok = eng_active_q && (eng_clean || ((32'(line_count) + 32'(inflight_q)) < (LINE_DEPTH - 1))) &&
       !report_hold;
-  assign read_two = read_ok && !read_last_one;
+  // A pair starts at an even line, because the encoder builds its rows from aligned line pairs.
+  // An even line read alone is therefore followed by its odd partner alone.
+  assign read_two = read_ok && !read_last_one && !eng_line_q[0];
   assign read_grant = read_ok && arb_evict_grant[0];
   assign read_pair = read_grant && read_two && arb_evict_grant[1];
   assign read_last = read_grant && (read_pair ? (eng_line_q + 6'd2 == eng_lines) : read_last_one);
