@@ -13,11 +13,10 @@ prove: depth 6
 smtbmc bitwuzla
 
 [script]
-read_slang --top wz_order_formal wz_pkg.sv wz_index_decode.sv wz_hazard_table.sv wz_order_formal.sv
+read_slang --top wz_order_formal wz_pkg.sv wz_hazard_table.sv wz_order_formal.sv
 prep -top wz_order_formal
 
 [files]
 ../../rtl/wz_pkg.sv
-../../rtl/order/wz_index_decode.sv
 ../../rtl/order/wz_hazard_table.sv
 wz_order_formal.sv

@@ -239,30 +239,40 @@ module wz_hazard_table
   logic [Entries-1:0]             parity_next;
   logic [Entries-1:0]             entry_change;
 
-  // Each port's index is decoded once, so that an entry costs one AND per port
+  // Each port's index is decoded once into an entry select, so that an entry costs one AND
+  // per port rather than a full index compare
+  localparam int unsigned Fields = (HazardW + 2) / 3;
+
+  function automatic logic [Entries-1:0] entry_select(input logic valid,
+                                                      input logic [HazardW-1:0] idx);
+    logic [Fields-1:0][7:0] field_hot;
+    logic [ Entries-1:0]    select;
+    for (int f = 0; f < Fields; f++) begin
+      field_hot[f] = '0;
+      field_hot[f][3'(idx>>(3*f))] = 1'b1;
+    end
+    // The entry number is taken as an unsigned vector, because a size cast of the
+    // signed loop index would make field values 4 to 7 negative selects
+    for (int e = 0; e < Entries; e++) begin
+      logic [HazardW-1:0] position;
+      position  = e[HazardW-1:0];
+      select[e] = valid;
+      for (int f = 0; f < Fields; f++) begin
+        select[e] = select[e] && field_hot[f][3'(position>>(3*f))];
+      end
+    end
+    return select;
+  endfunction
+
   logic [   LANES-1:0][Entries-1:0] inc_select;
   logic [DecPorts-1:0][Entries-1:0] dec_select;
 
   for (genvar l = 0; l < LANES; l++) begin : g_inc_select
-    wz_index_decode #(
-        .INDEX_W(HazardW),
-        .OUTPUTS(Entries)
-    ) u_inc_decode (
-        .decode_valid (inc_valid_q[l]),
-        .decode_index (inc_idx_q[l]),
-        .decode_select(inc_select[l])
-    );
+    assign inc_select[l] = entry_select(inc_valid_q[l], inc_idx_q[l]);
   end
 
   for (genvar p = 0; p < DecPorts; p++) begin : g_dec_select
-    wz_index_decode #(
-        .INDEX_W(HazardW),
-        .OUTPUTS(Entries)
-    ) u_dec_decode (
-        .decode_valid (dec_valid_q[p]),
-        .decode_index (dec_idx_q[p]),
-        .decode_select(dec_select[p])
-    );
+    assign dec_select[p] = entry_select(dec_valid_q[p], dec_idx_q[p]);
   end
 
   // The per-entry sum is built for two increment and six decrement ports

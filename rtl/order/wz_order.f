@@ -1,4 +1,3 @@
-rtl/order/wz_index_decode.sv
 rtl/order/wz_order_ring.sv
 rtl/order/wz_hazard_table.sv
 rtl/order/wz_late_slots.sv

@@ -173,7 +173,7 @@ module wz_order_ring
 
   localparam int unsigned StateW = $bits(slot_state_t);
   localparam int unsigned Copies = 3;
-  localparam int unsigned Ports = 5;
+  localparam int unsigned Fields = (SlotW + 2) / 3;
 
   logic [LANES-1:0][SlotW-1:0] retire_slot;
   logic [LANES-1:0][SlotW-1:0] grant_slot;
@@ -185,37 +185,37 @@ module wz_order_ring
     assign return_slot[l] = return_tag[l][SlotW-1:0];
   end
 
+  // Each port's slot is decoded once, in 3-bit fields, so that a slot costs one AND per port
+  function automatic logic [Slots-1:0] slot_select(input logic valid, input logic [SlotW-1:0] slot);
+    logic [Fields-1:0][7:0] field_hot;
+    logic [ Slots-1:0]      select;
+    for (int f = 0; f < Fields; f++) begin
+      field_hot[f] = '0;
+      field_hot[f][3'(slot>>(3*f))] = 1'b1;
+    end
+    for (int s = 0; s < Slots; s++) begin
+      logic [SlotW-1:0] position;
+      position  = s[SlotW-1:0];
+      select[s] = valid;
+      for (int f = 0; f < Fields; f++) begin
+        select[s] = select[s] && field_hot[f][3'(position>>(3*f))];
+      end
+    end
+    return select;
+  endfunction
+
   logic [LANES-1:0][Slots-1:0] retire_select;
   logic [LANES-1:0][Slots-1:0] grant_select;
   logic [LANES-1:0][Slots-1:0] result_select;
   logic [LANES-1:0][Slots-1:0] issue_select;
   logic [LANES-1:0][Slots-1:0] return_select;
 
-  // Each port's slot is decoded once, so that a slot costs one AND per port
   for (genvar l = 0; l < LANES; l++) begin : g_select
-    logic [Ports-1:0]            port_valid;
-    logic [Ports-1:0][SlotW-1:0] port_slot;
-    logic [Ports-1:0][Slots-1:0] port_select;
-
-    assign port_valid = {return_good[l], issue_valid[l], result_valid[l], grant_valid[l], retire_count > 2'(l)};
-    assign port_slot  = {return_slot[l], issue_slot[l], result_slot[l], grant_slot[l], retire_slot[l]};
-
-    for (genvar p = 0; p < Ports; p++) begin : g_port
-      wz_index_decode #(
-          .INDEX_W(SlotW),
-          .OUTPUTS(Slots)
-      ) u_decode (
-          .decode_valid (port_valid[p]),
-          .decode_index (port_slot[p]),
-          .decode_select(port_select[p])
-      );
-    end
-
-    assign retire_select[l] = port_select[0];
-    assign grant_select[l]  = port_select[1];
-    assign result_select[l] = port_select[2];
-    assign issue_select[l]  = port_select[3];
-    assign return_select[l] = port_select[4];
+    assign retire_select[l] = slot_select(retire_count > 2'(l), retire_slot[l]);
+    assign grant_select[l]  = slot_select(grant_valid[l], grant_slot[l]);
+    assign result_select[l] = slot_select(result_valid[l], result_slot[l]);
+    assign issue_select[l]  = slot_select(issue_valid[l], issue_slot[l]);
+    assign return_select[l] = slot_select(return_good[l], return_slot[l]);
   end
 
   // Every slot word is held three times and read through a bitwise vote, because it is
