@@ -296,6 +296,7 @@ module wz_tb_inject
 
   logic [EncSlots-1:0] enc_full;
   logic [EncSlots-1:0] enc_full_seen;
+  bit                  enc_victim_sent = 1'b0;
   logic [EncSlots-1:0] enc_read;
   int unsigned         enc_raddr   [EncSlots];
   logic                dec_write;
@@ -982,15 +983,27 @@ module wz_tb_inject
           done = 1'b1;
         end
         ArrayEncoder: begin
-          // A single error lands in the first beat, a double in every beat, of the first slot that fills
-          for (int k = 0; k < EncSlots && !done; k++) begin
+          // A single error lands in the first beat, a double in every beat, of the slot that fills
+          // after the write-back engine hands over the victim's last lines. Other tiles can be in
+          // the encoder at the same time, so the first slot to fill is not taken blindly.
+          int entry;
+          entry = wz_tb_top.u_dut.u_depth_cache.u_tags.entry_of_key(
+              {2'(spec.surface), 12'(spec.tile_x), 12'(spec.tile_y)});
+          for (int k = 0; k < EncSlots && !done && enc_victim_sent; k++) begin
             if (enc_full[k] && !enc_full_seen[k]) begin
               bank = k;
               done = 1'b1;
             end
           end
           enc_full_seen = enc_full;
+          if (entry >= 0 && wz_tb_top.u_dut.u_depth_cache.u_evict.evict_codec_enc_valid &&
+              wz_tb_top.u_dut.u_depth_cache.u_evict.codec_evict_enc_ready &&
+              wz_tb_top.u_dut.u_depth_cache.u_evict.evict_codec_enc_lines.last &&
+              32'(wz_tb_top.u_dut.u_depth_cache.u_evict.feed_entry) == entry) begin
+            enc_victim_sent = 1'b1;
+          end
           if (done) begin
+            enc_victim_sent = 1'b0;
             for (int row = 0; row < (spec.bit_high >= 0 ? (10 * wz_tb_top.MSAA_MAX + 3) / 4 : 1); row++) flip_encoder(bank, row, mask);
             tb_note("inject", $sformatf("encoder slot %0d flipped after its last input beat", bank));
             while (!enc_read[bank]) @(negedge clk);

@@ -1187,13 +1187,20 @@ module wz_dc_tb;
   tile_id_t enc_first_tile;
   bit       enc_first_flipped;
 
+  // The encoder holds a tile in rows of four beats, one buffer per slot
+  localparam int unsigned EncSlotRows = (10 * MSAA_MAX + 3) / 4;
+
   task automatic flip_encoder_slot(input int unsigned slot);
-    for (int unsigned row = 0; row < 10 * MSAA_MAX; row++) begin
+    for (int unsigned row = 0; row < EncSlotRows; row++) begin
       case (slot)
         0: u_dut.u_codec.u_enc.g_slot[0].u_buf.u_ram.inject_error(row, 3);
         1: u_dut.u_codec.u_enc.g_slot[1].u_buf.u_ram.inject_error(row, 3);
         2: u_dut.u_codec.u_enc.g_slot[2].u_buf.u_ram.inject_error(row, 3);
-        default: u_dut.u_codec.u_enc.g_slot[3].u_buf.u_ram.inject_error(row, 3);
+        3: u_dut.u_codec.u_enc.g_slot[3].u_buf.u_ram.inject_error(row, 3);
+        4: u_dut.u_codec.u_enc.g_slot[4].u_buf.u_ram.inject_error(row, 3);
+        5: u_dut.u_codec.u_enc.g_slot[5].u_buf.u_ram.inject_error(row, 3);
+        6: u_dut.u_codec.u_enc.g_slot[6].u_buf.u_ram.inject_error(row, 3);
+        default: u_dut.u_codec.u_enc.g_slot[7].u_buf.u_ram.inject_error(row, 3);
       endcase
     end
   endtask
@@ -1668,6 +1675,8 @@ module wz_dc_tb;
         void'($value$plusargs("tiles=%d", tiles_per_surface));
       end
       "wbufctl": begin
+        // A slow memory keeps the encoder busy, so write-buffer entries wait to be flipped
+        ready_pct            = 30;
         tiles_per_surface    = 120;
         cycles               = 30000;
         do_protect           = 1'b1;
@@ -1689,6 +1698,7 @@ module wz_dc_tb;
         writes_outstanding_min = 12;
       end
       "protect": begin
+        ready_pct         = 30;
         tiles_per_surface = 120;
         cycles            = 30000;
         do_protect        = 1'b1;
