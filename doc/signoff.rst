@@ -574,7 +574,8 @@ tests and the tile front was not synthesized in this round.
 A fourth round ran on 2026-12-21 for the ordering tracker alone, with
 ``make -C syn unit-wz_order_tracker``, a limit of 60 minutes (50 minutes for
 the second run) and 2 cores (``NUM_CORES=2``) in one of the host's two
-synthesis slots, each run from a copy of this release's tree. The first run
+synthesis slots, each run from a copy of this release's tree (a 60-minute
+limit and the tree with the shared decoder for the third run). The first run
 followed the rebuilt hazard grant (case T5 of section 5), and the second also
 the retire stage's late-request room (case T6). The results are given in the
 following table, with flops counted as in the first round.
@@ -604,6 +605,13 @@ following table, with flops counted as in the first round.
      - 37,925
      - +8.9
      - setup met, 56 macros
+   * - ``wz_order_tracker``, shared decoder
+     - 27.3 min
+     - 172,001
+     - 20,076
+     - 37,907
+     - -93.6
+     - setup failed at one endpoint, the lane 1 hazard grant, 56 macros
 
 In the first run the hazard grant was no longer among the failing paths, and
 the failing endpoints were the read enables of the late-slot macros of bank
@@ -613,7 +621,11 @@ ps) and the late-slot read enables (+128.6 ps). The lane 1 grant spends
 235 ps in the buffer tree that synthesis puts on a hashed index bit, which
 selects among the 512 entries, so its margin after placement depends on how
 that tree is built. Computing the position hash in the split, from its own
-flops, would take the hash off this path. The early and late tests, the HiZ
+flops, would take the hash off this path. A third run replaced the ring's and
+the hazard table's own index decoders by one shared decoder module, which is
+the same logic, and failed setup by 93.6 ps on the same lane 1 grant. The
+shared decoder was therefore taken out again, so the release's RTL is that of
+the second run. The early and late tests, the HiZ
 unit and the depth cache were not run in this round, because their tables in
 flops were not rebuilt.
 
