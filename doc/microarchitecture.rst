@@ -1613,9 +1613,11 @@ Fill buffer                 max(32, 2 x DCACHE_KB)       128 lines         32 li
 HiZ records                 HIZ_ENTRIES, 8 per line      4,096             1,024
 Tile states                 8,192, 64 per line           128 lines         128 lines
 Fault FIFO                  fixed                        16 records        16 records
-Encoder buffer              4 x 10 x MSAA_MAX beats      320 x 288 bits    320 x 288 bits
-Encoder field buffer        2 x 8 x MSAA_MAX entries     128 x 288 bits    128 x 288 bits
-Decoder block buffer        2 x 4 x MSAA_MAX beats       64 x 288 bits     64 x 288 bits
+Encoder buffer              8 x 10 x MSAA_MAX beats,     160 x 1,152 bits  160 x 1,152 bits
+                            4 beats per row
+Encoder field buffer        8 x 2 x MSAA_MAX rows        128 rows          128 rows
+Decoder block buffer        4 x MSAA_MAX rows of two     32 x 432 bits     32 x 432 bits
+                            beats' fields
 ==========================  ===========================  ================  ================
 
 A tile takes as many 512-byte units as its raw footprint, for example two at

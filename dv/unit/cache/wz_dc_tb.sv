@@ -929,7 +929,10 @@ module wz_dc_tb;
         end
       end
       default: begin
-        if (u_dut.u_evict.u_line_fifo.ram_count_q >= 2) begin
+        // The newest entry in the buffer's RAM has not been read while the RAM holds any entry.
+        // The encoder drains the buffer quickly, so the flip waits for a queued entry.
+        for (int unsigned w = 0; w < 90 && u_dut.u_evict.u_line_fifo.ram_count_q == 0; w++) @(negedge clk);
+        if (u_dut.u_evict.u_line_fifo.ram_count_q >= 1) begin
           row = (int'(u_dut.u_evict.u_line_fifo.ram_write_ptr_q) + 7) % 8;
           line_mask = '0;
           case (protect_done[3] % 3)

@@ -44,12 +44,12 @@ The status of each feature in this release is listed below.
 | Per-sample interpolation at the standard 1x, 2x, 4x and 8x positions, 32 samples per clock | built |
 | Early and late depth, stencil and bounds test with update, D16, D24S8, D32F with S8 | built |
 | Ordering tracker: order ring with voted slot words, late slots, hazard table, out-of-order shader return, in-order retirement | built |
-| Depth cache: tags, hit and miss queues, 8 SECDED banks with 4-line write queues, miss tracker, dirty bit per line under parity, raw tiles written in their dirty lines only, clean evicted tiles read for their range without a write, 32 pending-write records that count a tile's unanswered requests, evicting tiles refetched without stalling the tag stage, range reports, poisoning, flush and invalidating flush | built |
+| Depth cache: tags, hit and miss queues, 8 SECDED banks with 4-line write queues, miss tracker, write-back reads and raw fills at two lines per clock, dirty bit per line under parity, raw tiles written in their dirty lines only, clean evicted tiles read for their range without a write, 32 pending-write records that count a tile's unanswered requests, evicting tiles refetched without stalling the tag stage, range reports, poisoning, flush and invalidating flush | built |
 | Tile table with per-tile SECDED and 4 line misses in flight, memory interface with ID reordering, write merging, error capture | built |
 | Fast clear: ordered event, depth-cache drop, HiZ rewrite, tile states at 64 tiles per clock, raw tiles of the old value outside the rectangle when the value changes | built |
 | Abort in drain and discard mode, with write-back or invalidation of the depth cache, HiZ-unreliable marking | built; HiZ and tile-table line write-backs are limited to 12 in flight each (known issue 6) |
 | APB registers, interrupt, flush, fault FIFO, queries, fences, counters, watchdog | built |
-| Lossless 4:1 and 2:1 codec with decode checker, in the depth cache's fill and write-back path, compression enabled per surface | built; the decoder writes two lines per transfer, the encoder takes half a line per clock against two (known issue 5) |
+| Lossless 4:1 and 2:1 codec with decode checker, in the depth cache's fill and write-back path, compression enabled per surface, encoder and decoder at two lines per clock | built; a 1x D16 tile passes the encoder at one transfer every other cycle (known issue 5) |
 
 ## Repository
 
