@@ -930,8 +930,15 @@ module wz_dc_tb;
       end
       default: begin
         // The newest entry in the buffer's RAM has not been read while the RAM holds any entry.
-        // The encoder drains the buffer quickly, so the flip waits for a queued entry.
-        for (int unsigned w = 0; w < 90 && u_dut.u_evict.u_line_fifo.ram_count_q == 0; w++) @(negedge clk);
+        // The encoder drains the buffer faster than it fills, so the handshake between the two is
+        // held shut for a few cycles to let entries queue, on both sides so no transfer is lost.
+        force u_dut.codec_evict_enc_ready = 1'b0;
+        force u_dut.u_codec.cache_codec_enc_valid = 1'b0;
+        for (int unsigned w = 0; w < 40 && (u_dut.u_evict.u_line_fifo.ram_count_q == 0 ||
+                                            (control_length_flips && u_dut.u_evict.u_feed_fifo.count_q < 2)); w++)
+          @(negedge clk);
+        release u_dut.codec_evict_enc_ready;
+        release u_dut.u_codec.cache_codec_enc_valid;
         if (u_dut.u_evict.u_line_fifo.ram_count_q >= 1) begin
           row = (int'(u_dut.u_evict.u_line_fifo.ram_write_ptr_q) + 7) % 8;
           line_mask = '0;
