@@ -638,7 +638,10 @@ that ``perf_resident_4x`` and the raw-tile frame scene
 ``PROBE bank`` of the scene log). The resident scene ran at 18.07 samples per
 clock, so the early lanes used less than two thirds of their budget. The frame
 scene ran at 1.73 samples per clock, limited by the encoder (97.4% busy),
-which takes a two-line transfer in four cycles. A late client is busy only
+which then took a two-line transfer in four cycles. With the two-line encoder
+joined, the frame scene ran at 1.76 samples per clock with the encoder holding
+a tile in 97.6% of the cycles, because a raw tile leaves it at one beat per
+clock; the bank columns were not measured again. A late client is busy only
 while quads of a shader-depth or discard draw retire, and fill and eviction
 only while tiles move. The last column is the case of the frame target with
 every tile visit a miss (4x D24S8, 24 samples per clock, 256 samples per

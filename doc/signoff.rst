@@ -625,7 +625,11 @@ flops, would take the hash off this path. A third run replaced the ring's and
 the hazard table's own index decoders by one shared decoder module, which is
 the same logic, and failed setup by 93.6 ps on the same lane 1 grant. The
 shared decoder was therefore taken out again, so the release's RTL is that of
-the second run. The early and late tests, the HiZ
+the second run. ``make -C syn unit-wz_hiz`` ran beside it with a limit of
+150 minutes, on the tree before this release's SECDED line tags, and was
+stopped in ABC at the limit. The two-line codec encoder was run with
+``make -C syn unit-wz_codec_enc`` and stopped in ABC with 752,732 generic
+gates going in, so it has no result either. The early and late tests, the HiZ
 unit and the depth cache were not run in this round, because their tables in
 flops were not rebuilt.
 

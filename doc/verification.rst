@@ -1948,38 +1948,36 @@ over the beats of the busier channel. A scene that reaches at least 80% of its
 bound is limited by the memory, and any other scene by the block.
 
 The figures of ``perf_frame_*``, perf_throughput_4x, perf_occluded_4x and
-perf_resident_4x, run on the default testbench with the runner of
-``make test-top``, are listed in the following table (read and write in bytes
+perf_resident_4x, run on the default testbench of this release with the
+runner of ``make test-top``, are listed in the following table (read and write in bytes
 per sample, busy shares of the R and W channels, bank reads and writes, and
 encoder occupancy, and ``none`` where the window has no AXI traffic). The
 decoder was idle on every scene but perf_frame_planar_d32fs8, where it was
-busy for 43% of the window.
+busy for 33% of the window.
 
 ===========================  =========  ============  ============  ============  =======  =====  =====  =========
 Scene                        Samples    Read,         R, W busy     Bank reads,   Encoder  AXI    Limit  Limiting
                              per clock  write                       writes        busy     bound         unit
 ===========================  =========  ============  ============  ============  =======  =====  =====  =========
-perf_frame_layers_d24s8      1.93       11.66, 12.88  70.3%, 77.7%  7.2%, 7.4%    97.8%    2.48   block  encoder
-perf_frame_planar_d32fs8     5.41       0.64, 1.24    10.8%, 20.9%  9.5%, 10.0%   95.8%    25.90  block  encoder
-perf_throughput_4x           6.37       2.84, 3.83    56.5%, 76.3%  10.3%, 10.7%  95.5%    8.35   block  encoder
-perf_frame_mesh_d24s8        12.08      0.02, 1.01    0.6%, 38.1%   8.4%, 9.2%    52.2%    31.67  block  tag stage
-perf_frame_occluders_d32fs8  10.68      0.24, 1.83    7.9%, 61.0%   7.8%, 8.4%    85.1%    17.52  block  encoder
-perf_occluded_4x             7.85       0.21, 2.73    5.2%, 67.0%   8.0%, 8.7%    92.5%    11.72  block  encoder
-perf_resident_4x             19.41      0, 0          0%, 0%        16.1%, 16.1%  0%       none   block  split
+perf_frame_layers_d24s8      1.76       11.59, 5.29   63.6%, 29.0%  6.6%, 6.7%    97.6%    2.76   block  encoder
+perf_frame_planar_d32fs8     11.53      0.64, 1.22    23.0%, 44.1%  20.2%, 21.4%  84.5%    26.16  block  encoder
+perf_throughput_4x           6.17       2.84, 3.74    54.7%, 72.1%  10.0%, 10.4%  96.0%    8.56   block  encoder
+perf_frame_mesh_d24s8        13.06      0.01, 1.00    0.2%, 40.8%   9.0%, 9.8%    52.1%    32.00  block  tag stage
+perf_frame_occluders_d32fs8  10.62      0.24, 1.72    7.8%, 57.1%   7.8%, 8.4%    83.8%    18.61  block  encoder
+perf_occluded_4x             7.75       0.21, 2.65    5.1%, 64.3%   7.9%, 8.6%    92.8%    12.06  block  encoder
+perf_resident_4x             18.27      0, 0          0%, 0%        15.2%, 15.2%  0%       none   block  split
 ===========================  =========  ============  ============  ============  =======  =====  =====  =========
 
-No scene is limited by the memory. On every cold frame except the mesh the
-encoder is busy for 85% to 98% of the window while the busier AXI channel
-runs at 21% to 78% of one beat per clock, so the write-back path through the
-encoder sets the pace. The frames write 1.0 to 12.9 bytes per sample.
-perf_frame_layers_d24s8 comes closest to its bound (78%), because its tiles
-take 24.5 bytes per sample on the two channels together. On perf_frame_mesh_d24s8 and perf_resident_4x neither the
-memory nor the encoder is the limit. On the mesh frame the depth-cache tag
-stage refuses descriptors (``hiz_cache_desc`` stalled for 33.9% of the
-window), and the last 4,700 of its 16,277 cycles come after the last report,
-while the flush writes the tiles back. On the resident scene the queue heads
-wait for the split (``cache_split_head`` stalled for 66.5%), as its known
-issue says.
+No scene is limited by the memory. The encoder and decoder take two lines per
+clock and the write-back engine reads two lines per clock, which lifted
+perf_frame_planar_d32fs8 from 5.41 to 11.53 samples per clock. On the cold
+frames the encoder still holds a tile in 84% to 98% of the window, because a
+raw tile leaves it at one beat per clock, the AXI write rate, and a tile waits
+in its slot until its beats are out. perf_throughput_4x comes closest to its
+bound (72%), with the AXI write channel 72.1% busy. On perf_frame_mesh_d24s8
+and perf_resident_4x neither the memory nor the encoder is the limit: on the
+mesh frame the depth-cache tag stage refuses descriptors, and on the resident
+scene the queue heads wait for the split, as its known issue says.
 
 The resident figure depends on the seed as much as on a change of one cycle in
 the hit path. The testbench draws the shader latency (40 to 200 cycles), the

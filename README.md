@@ -126,14 +126,14 @@ each row, on 2026-12-21. Targets are the requirement statement's.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Samples per clock, 4x MSAA, 200-cycle memory, averaged over the six frame scenes | at least 24 | 7.21 | `make test` |
-| Samples per clock, `perf_frame_layers_d24s8`, `perf_frame_mesh_d24s8`, `perf_frame_occluders_d32fs8`, `perf_frame_planar_d32fs8` | at least 24 | 1.73, 12.16, 10.42, 5.36 | `make test` |
-| Samples per clock, `perf_throughput_4x` and `perf_occluded_4x` | at least 24 | 6.00 and 7.61 | `make test` |
-| Samples per clock, resident tiles (`perf_resident_4x`) | 32 | 19.52 | `make test` |
-| HiZ culled tiles over exactly culled tiles, occluder-heavy scenes | at least 90% on each | 89.9% over three scenes (1,154 of 1,283): 99.6% on `perf_occluded_4x`, 85.5% on `hiz_occluders_order_4x`, 80.8% on `occluders_d32fs8_4x` | `make test` |
+| Samples per clock, 4x MSAA, 200-cycle memory, averaged over the six frame scenes | at least 24 | 8.48 | `make test` |
+| Samples per clock, `perf_frame_layers_d24s8`, `perf_frame_mesh_d24s8`, `perf_frame_occluders_d32fs8`, `perf_frame_planar_d32fs8` | at least 24 | 1.76, 13.06, 10.62, 11.53 | `make test` |
+| Samples per clock, `perf_throughput_4x` and `perf_occluded_4x` | at least 24 | 6.17 and 7.75 | `make test` |
+| Samples per clock, resident tiles (`perf_resident_4x`) | 32 | 18.27 | `make test` |
+| HiZ culled tiles over exactly culled tiles, occluder-heavy scenes | at least 90% on each | 89.0% over three scenes (1,142 of 1,283): 99.6% on `perf_occluded_4x`, 85.5% on `hiz_occluders_order_4x`, 76.9% on `occluders_d32fs8_4x` | `make test` |
 | Compressed over uncompressed depth and stencil traffic, planar scenes | at most 55% | 26.2% on `planar_traffic_d24s8_4x`, 28.1% on `perf_frame_planar_d32fs8` | `make test` |
 | Compressed over uncompressed bytes, codec unit test's planar tiles | at most 55% | 59.7% (2x, seed 3), 56.5% (8x, seed 1) | `make unit-codec` |
-| Early-test hit latency (`perf_latency`) | at most 14 cycles | 18 cycles | `make test` |
+| Early-test hit latency (`perf_latency`) | at most 14 cycles | 16 cycles | `make test` |
 | Top-level scenes and verdicts in the default build | all pass | 138 of 145 pass; the 7 others are in `dv/known_issues.tsv` | `make test` |
 | Planted faults killed, of the rows that have joined CI | all | 43 of 43 | `make ci` |
 | Murphi models, 7 configurations | no violation, no deadlock | all pass (not rerun in this release) | `make model` |
@@ -143,20 +143,19 @@ Units synthesized alone at full size with `make -C syn unit-<module>` on
 2026-12-21 (ASAP7 slow corner, 450 MHz) are listed in the sign-off document,
 section 4.1. Setup is met by the tile table (+468.5 ps, 89,803 cells), the
 control unit (+179.1 ps, 35,457 cells), the split (+21.5 ps, 24,624 cells), the
-sample interpolator (+434.1 ps, 83,184 cells) and the tile front (+225.8 ps,
-65,488 cells, after a fix), and, on the RTL of this release's changes, by the
-memory interface (+402.0 ps, 55,094 cells), the codec decoder (+687.8 ps,
-295,421 cells) and the codec encoder (+939.9 ps, 393,155 cells). The ordering
-tracker now finishes in 42 minutes (172,026 cells, 20,076 flops) and fails
-setup by 160.1 ps on its hazard grant. `wz_late_test`, `wz_early_test`,
-`wz_hiz` and `wz_depth_cache` do not finish: the early and late tests and HiZ
-were stopped at their 45- and 60-minute limits in ABC, and the depth cache 3
-minutes into ABC with 1,406,737 generic gates, so none of these has a slack.
-`make -C syn stat-<module>` shows that the held-line table is 520,168 of the
-early test's 699,777 generic gates and 254,804 of the late test's 610,992.
-The final RTL of the depth cache, the early and late tests and the tile front
-was not synthesized in this release. The whole default build (`make synth`)
-was not run in this release, and `make pnr` has not been run.
+sample interpolator (+434.1 ps, 83,184 cells), the tile front (+225.8 ps,
+65,488 cells), the memory interface (+402.0 ps, 55,094 cells, before its
+voted address path) and the ordering tracker (+8.9 ps, 171,070 cells, 27.6
+minutes). The codec decoder met setup by +284.2 ps with 224,852 cells (295,421
+before its lanes shared the transfer sums), measured before its D16 lanes were
+narrowed. The two-line codec encoder was stopped in ABC and has no result.
+`wz_late_test`, `wz_early_test`, `wz_hiz` and `wz_depth_cache` do not finish:
+HiZ was stopped after 150 minutes in ABC in this release, and the early and
+late tests and the depth cache in earlier releases, so none of these has a
+slack. The final RTL of the memory interface, packet store, HiZ, depth cache,
+codec encoder and the early and late tests was not synthesized in this
+release. The whole default build (`make synth`) was not run, and `make pnr`
+has not been run.
 
 ## Known issues
 
@@ -164,19 +163,20 @@ Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by review, a test or reasoning. Failing tests are also listed in
 `dv/known_issues.tsv`, which lets CI pass while they fail.
 
-1. Throughput misses its targets: 7.21 samples per clock averaged over the six frame scenes against 24, and 19.52 on resident tiles against 32 (`make test`). Every frame scene is limited by the block, not by the memory (the runner prints the bound of the busier AXI channel beside each figure). On the raw-tile frames the write-back through the encoder is the limit: the encoder takes one beat per clock and is 92.9% to 98.4% busy on `perf_throughput_4x` (6.00), `perf_occluded_4x` (7.61) and `perf_frame_layers_d24s8` (1.73). Writing raw tiles in their dirty lines only cut the AXI write bytes of `perf_frame_layers_d24s8` from 2,131,968 to 864,256 (write channel 77.7% to 28.7% busy), but the frame fell from 1.93 to 1.73 samples per clock, because clean and partly written tiles still pass the encoder at half a line per clock, and a raw tile written in its dirty lines sends one request per run, whose data waits for its request to reach the memory interface's write queue (read from the RTL, not profiled). On `perf_resident_4x` the hit-queue head waits in 72.3% of the measured cycles, the split's requests to the tracker's hazard and slot grant stall in 18.5%, and the split offers no quad in 16.6%. Miss-queue packets whose tiles are resident follow each other with no idle cycle (`PROBE miss_queue ... gap_cycles 0`). Groups of the same tile still wait behind a refused line read, because the interface specification, section 8.1, requires quads of one tile to reach the shader in primitive order (microarchitecture specification, section 3.6); letting a younger group of the tile issue its reads while it waits is not built.
-2. The early-test hit latency is 18 cycles against 14 (`perf_latency`, which prints the first cycle of each stage). The depth-cache tag compare runs on the descriptor in the cycle HiZ offers it, so the decision adds one cycle after HiZ; a compare from the tile coordinates in the tile front's first cycle is not built. The packet-store entry comes from a four-entry forward window one cycle after the read, which is still issued from the hit-queue head. Interpolation takes 5 cycles against 3, and cannot take fewer until the line response reaches the sample extraction sooner. The microarchitecture specification, section 2.2, lists every cycle.
-3. The cull target is missed on `hiz_occluders_order_4x` (85.5%) and `occluders_d32fs8_4x` (80.8%, 252 of 312); over the three occluder-heavy scenes HiZ culls 89.9% (1,154 of 1,283). On `occluders_d32fs8_4x` a record that held each tile's exact minimum and maximum before every packet would cull 273 of the 312 tiles (87.5%, counted with the reference model's z-buffer outside the test suite), so per-tile ranges cannot reach the target on that scene. On `hiz_occluders_order_4x` the diagonal tiles of each screen rectangle are drawn by two triangles, and the first running range report of such a tile still holds the clear value that the first triangle's whole-line writes carried and the second overwrote, so the next two layers pass HiZ there. The fix belongs in the depth cache's range report and is not made. A HiZ descriptor that writes no depth carries the writer count, not its record's writer number, because the record's number let the depth cache's reference number run backward (review Z5).
-4. Hit path: the packet store's four-entry forward window has no code, and an error in the RAM copy of an entry answered from the window is not reported (found by reasoning). A bank with a full write queue refuses every access in that cycle, not only new locked reads. A quad whose depth line holds other quad positions (1x and 2x D32F S8) takes its depth and stencil locks in one paired read (review H5), which `lock_pairs_d32fs8_2x` requires through the cover points `early_lock_pair` and `late_lock_pair`; at 4x and 8x the hazard table keeps two quads of one position apart, which is argued, not tested. The shorter pixel path and the tag compare beside HiZ were not synthesized, so their timing is not known.
-5. Codec: the encoder's port takes two lines per transfer, but the encoder passes them on one beat per cycle, so it takes 0.51 lines per clock against 2 (`make unit-codec`, verdicts `codec_rate.*`, listed as failing). The encoder (393,155 cells, 66,787 flops) was not restructured. The decoder writes two lines per transfer through two fill ports and expands a block as it arrives. It reaches 1.82 lines per clock at 8x and 0.84 at 2x against 2, because its two slots and 9-cycle setup leave gaps between short blocks, and its area doubled (295,421 cells, 64 lanes). Raw fills go to the banks at one line per clock. A block rejected for the range rule is logged at most 60 cycles after detection (`codec_reject`, bound 64), only 4 cycles inside the bound, because the block reaches the decoder after its fill is complete. Tiles of 1x and 2x pass the encoder at less than one beat per clock.
-6. Abort: HiZ and tile-table line write-backs have 12 write IDs each and the memory interface keeps one write per ID, so a walk over many dirty lines takes one write round trip per 12 lines. The idle bound of the interface specification, section 13.2, counts these rounds and every depth tile that the write-back engine takes at its raw footprint (4 cycles per raw line, review C4). `abort_dirty_line_per_tile` (one dirty line in each of 64 tiles) meets it. Tile-table line writes wait up to 8 cycles for a partner line to merge with in the memory interface (found by reading). No cover point shows a fast clear outstanding at an abort.
-7. Containment: the HiZ and tile-table line tags hold each line's identity twice, the second copy complemented, with parity per copy, where the architecture asks for SECDED per copy. A single flip is corrected and counted (`inj_hiz_tag_single`, `inj_ttab_tag_single`). An error in both copies of a HiZ tag, or a double flip in one copy, marks every surface HiZ-unreliable but logs no record, and the line can still be written back to the address its first copy names. A tile-table line whose copies disagree is dropped without write-back, so its tile states since the last write-back are lost; one record with cause 11 is logged and no tile is poisoned. Neither double case has a test. HiZ still does not synthesize (most of its flops are per-line state read and written at computed indices). The address stage, burst splitter and AR and AW registers behind the memory request registers have no code, so an upset there sends a request to a wrong address undetected (found by reasoning). The line-access copies of the unit map and the miss tracker are parity only, so a single-bit error there poisons a tile instead of being corrected (the interface specification gives the reason; `inj_map_line`, `inj_miss_tracker`). Every line write of a fill takes its cache entry from the miss tracker's copy when the record fails its parity, so a flipped cache-entry field no longer writes into another entry's units (`inj_miss_entry`, record in 8 cycles). The depth cache's write buffer carries SECDED per 64-bit word, and an uncorrectable word withholds the strobes of its whole tile and is logged as its line leaves (`inj_dc_wbuf_double`, 10 cycles). A second uncorrectable write-buffer line of another tile within about two cycles could lose the first poison request, which needs two faults (found by reasoning). The write buffer and the banks share `wz_secded_words_enc` and `wz_secded_words_dec`, while the fill buffer, packet store, memory write buffer and codec buffers keep their own loops. A depth-cache HiZ poison request is sent only after the tile table has taken the RAW state (checker `a_hiz_poison_after_ttab`). The order ring's slot words are held three times and voted (`inj_order_ring_single`, `inj_order_ring_double`), the HiZ queue carries SECDED per 64-bit word with a second copy of its tile, packet and marker fields (`inj_hiz_queue_*`), and each memory request register holds the request twice under SECDED, the second copy complemented (`inj_mem_req_*`). Synthesis merged the three copies of the voted register and the miss tracker's entry copy into one set of flops (seen on `wz_vote_reg` with Yosys); the copies now carry the `keep` attribute, checked on `wz_vote_reg` alone (12 flops for a 4-bit register) and not on the full units. The depth-cache tag identity copy is held complemented. A hit or miss queue word that fails all three of its codes still leaves its entry pinned until reset, which is outside the fault model. Voted tables do not detect the same bit flipped in two copies. Review finding R6 stays open.
-8. Injection: every injection scene of the default build passes, including the HiZ and tile-table tags, the line-access unit map, the surface table, the late slots' identity copy, the order ring, the depth cache's write buffer and dirty bits, the miss tracker's cache entry, the HiZ queue and the memory request registers. A cause-13 record from the write-back path now names draw 0, as the specification requires (`inj_codec_enc_double_draw`). There is no top-level scene for a flip in a marker or report word of the HiZ queue, and `faults_together` does not include the sources added in this release.
-9. A depth tile whose write-back fails is predicted exactly only until it can be evicted. After that the model takes only depth ALWAYS draws on it and leaves their poisoned flag free, so `wb_error_queued_packet` shows that the poisoned path is taken (cover point `cbe_poisoned`) but not which packets took it. The testbench's written-line check counts write-backs from below, so it can miss a repeated write-back, and its line rule covers only tiles preloaded raw.
-10. HiZ: a miss in a set whose lines are all dirty waits for a write response. Tiles written as raw tiles by a fast clear with a new value get a full-range HiZ record, so HiZ does not cull them until the record narrows again. The tile table's write-back retry during a surface commit is checked by its unit test and `ttab_move_write_error`, not by an assertion in its checker as HiZ's is.
-11. CI time misses the aim of 20 minutes on 8 cores: `.ci/run` on a clean clone took 27.6 minutes and 9,542 CPU-seconds on 8 cores (20.4 minutes and 8,645 CPU-seconds in the previous release). The new scenes, the depth-cache unit test's dirty-bit runs and the ordering unit test's random slot flips (684 CPU-seconds against 203) account for most of the growth. At full use of 2 cores the same CPU sum takes at least 80 minutes, inside the two-hour limit of a CI run, but no run was made on 2 cores. Synthesis: `make synth` on the whole default build has not finished (two attempts in earlier releases, not run in this one). The ordering tracker now finishes alone (42 minutes, 172,026 cells, 20,076 flops) but fails setup by 160.1 ps on the hazard grant, which is answered in the request's cycle (case T5 of the sign-off document). The early test, late test, HiZ and depth cache do not finish synthesis alone, because their flop tables are read and written at computed indices by many ports (the sign-off document, section 4.1). `make pnr` has not been run.
+1. Throughput misses its targets: 8.48 samples per clock averaged over the six frame scenes against 24, and 18.27 on resident tiles against 32 (`make test`; the resident figure moves between 18.04 and 20.33 over eight seeds, verification plan section 10). The encoder and decoder now take two lines per clock and the write-back engine reads two lines per clock, which lifted `perf_frame_planar_d32fs8` from 5.36 to 11.53. The raw-tile frames stay limited by write-back: a raw tile leaves the encoder at one beat per clock, the AXI write rate, and on `perf_throughput_4x` (6.17) the AXI write channel is 72.1% busy; `perf_occluded_4x` gives 7.75 and `perf_frame_layers_d24s8` 1.76. On `perf_resident_4x` the split's requests to the tracker's hazard and slot grant stall in about a fifth of the measured cycles while the hit-queue head waits in about three quarters. Groups of the same tile wait behind a refused line read, because letting a younger group issue its reads needs a lock kept free for each parked group (microarchitecture specification, section 3.6); that is not built.
+2. The early-test hit latency is 16 cycles against 14 (`perf_latency`, which prints the first cycle of each stage). The depth-cache tag compare runs on the tile key HiZ shows from its S3 stage, so a directly offered descriptor is decided, becomes the hit-queue head and has its store read issued in the cycle HiZ offers it. The remaining 2 cycles lie between the split output and the test: interpolation takes five stages, and under the rule of one add per stage it needs at least four, so a four-stage interpolator with the line read issued from the split's selection would give 15 cycles. Neither is built (microarchitecture specification, section 2.2).
+3. The cull target is missed on `hiz_occluders_order_4x` (85.5%) and `occluders_d32fs8_4x` (76.9%, 240 of 312, against 80.8% in the previous release; the cause of the drop was not found); over the three occluder-heavy scenes HiZ culls 89.0% (1,142 of 1,283). On `occluders_d32fs8_4x` a record that held each tile's exact minimum and maximum before every packet would cull 87.5%, so per-tile ranges cannot reach the target on that scene. On `hiz_occluders_order_4x` the first running range report of a tile drawn by two triangles still holds the clear value that the second triangle overwrote; the fix belongs in the depth cache's range report and is not made.
+4. Hit path and banks: a bank with a full write queue refuses only locked reads, including the claim of a reserved partner lock, and gives its cycle to a waiting write before a read without a lock; the depth-cache unit run `queuefull` reaches it, no top-level scene does. A quad whose depth line holds other quad positions (1x and 2x D32F S8) takes its depth and stencil locks in one paired read (review H5, `lock_pairs_d32fs8_2x`); at 4x and 8x the hazard table keeps two quads of one position apart, which is argued, not tested. The early tag compare, the queue bypass, the coded store window and the pixel path were not synthesized.
+5. Codec: the encoder takes one two-line transfer per clock and the decoder expands every block at the rate its beats arrive (`make unit-codec`: 2.00 lines per clock on the one-plane runs at 8x and 2x for both, raw runs bounded by the output at one beat per clock). A tile of one transfer (1x D16) is taken by the encoder at most every other cycle (argued from the RTL, not measured), and the write-back engine paces tiles of 2 to 4 depth lines by its range latency, about 8 cycles each. The encoder's synthesis (`make -C syn unit-wz_codec_enc`) was stopped in ABC with 752,732 generic gates going in, so its size and timing are not known and its 64-lane residual pass is probably larger than the one-beat encoder it replaced (393,155 cells). The decoder synthesized at 224,852 cells and +284.2 ps before its D16 lanes were narrowed; the narrowed RTL was not synthesized.
+6. Abort: HiZ and tile-table line write-backs have 12 write IDs each and the memory interface keeps one write per ID, so a walk over many dirty lines takes one write round trip per 12 lines. The idle bound of the interface specification, section 13.2, counts these rounds and every depth tile at its raw footprint (review C4). Only the drain abort with invalidation in `abort_clear_pending` is written while a fast clear holds the rasterizer port (cover point `abort_with_clear`).
+7. Containment: the HiZ and tile-table line tags hold each copy under its own SECDED code, so a single or double flip in one copy is corrected and counted; when both copies fail the line is never written back, one cause-11 record is logged and every surface is marked HiZ-unreliable, and a lost dirty tile-table line makes every surface answer its depth-cache lookups RAW and poisoned until a fast clear of the whole surface (`inj_*_tag_double`, `inj_*_tag_both`). A HiZ poison code held only in a lost line is lost with it, and a partial fast clear with a new value on a marked surface may read stale states (untested). The tag decoders lie in the HiZ L1 compare path, whose slack is unmeasured. The memory interface votes three copies of the address path, the splitter flags and the write-order records and codes its request address tables (`inj_mem_addr_*`, `inj_mem_rsplit_single`, `inj_mem_wsplit_double`, `inj_mem_worder_double`, `inj_mem_rinfo_single`); an uncorrectable address-table word and any flip in the write-side tables are checked by reading only. The packet store's forward window holds SECDED words (`inj_store_window*`, `inj_store_forwarded`). The depth cache's write buffer codes each entry's control word and pair flag and keeps a per-tile feed record under SECDED, so a tile keeps its exact length at the encoder after any single uncorrectable code (unit run `wbufctl`, `inj_dc_wbuf_control`); two uncorrectable codes of one tile at once are outside this. Its poison requests wait in a two-entry queue (`inj_dc_wbuf_two_lines`, `inj_dc_wbuf_enc_*`). The line-access copies of the unit map and the miss tracker are parity only, with the reason in the protection table. Voted tables do not detect the same bit flipped in two copies. The fill buffer and codec buffers keep their own per-word SECDED loops. Review finding R6 stays open while `faults_same_window` fails.
+8. Injection: every injection scene checks its record's cause, tile, address, surface and draw index, one record per expectation, the interrupt within 64 cycles and COUNTER 8 (verification plan, section 2.13). `faults_same_window` arms fifteen injections together; every record arrives within 45 cycles, but COUNTER 8 reads one less than expected in each segment, and it is listed as failing. `faults_together` fires its injections one after another; neither scene includes the tag-key hooks or the first-access double errors, and neither reaches the fault FIFO's overflow accounting. The sequence tag of a cause-7 record is not predicted.
+9. A depth tile whose write-back fails is predicted exactly only until it can be evicted. After that the model takes only depth ALWAYS draws on it, so `wb_error_queued_packet` shows that the poisoned path is taken (cover point `cbe_poisoned`) but not which packets took it. The testbench's written-line check counts write-backs from below and covers only tiles preloaded raw.
+10. HiZ: a miss in a set whose lines are all dirty waits for a write response. Tiles written as raw tiles by a fast clear with a new value get a full-range HiZ record. In the tile-table unit test a whole-surface fast clear ran at about 2 tiles per clock against the architecture's 64 per clock for whole blocks (seen in passing, not investigated).
+11. CI time misses the aim of 20 minutes on 8 cores (see Running for the measured run). Synthesis: `make synth` on the whole default build has not been run in this release. The ordering tracker meets setup alone by 8.9 ps on the hazard grant of lane 1 (27.6 minutes, 171,070 cells); a version with one shared index decoder failed by 93.6 ps on the same path and was not kept, so the margin is thin and computing the position hash in the split would take it off the path. The early test, late test, HiZ and depth cache do not finish synthesis alone (HiZ stopped after 150 minutes in ABC in this release), because their tables in flops (held lines, per-line and per-entry state) are read and written at computed indices by many ports; the microarchitecture document's storage table gives each one's plan, and none was rebuilt. `make pnr` has not been run.
 12. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written.
-13. Planted faults: 45 rows, 43 joined and killed in CI. Row 69 (the reset value of the write-back engine's early-poison flag) survives every run of the depth-cache unit test and has no test yet, so it has not joined; row 49 is waived as equivalent by reasoning, not by eqy. Rows 5, 50, 67 and 70 left the table (their lines are gone or the row does not build). Rows 65 to 73 were drawn in this release for the depth cache and the tile table, and lines inside `ifndef SYNTHESIS` are no longer drawn. A run that fails only on verdicts listed in `dv/known_issues.tsv` counts as a survivor.
+13. Planted faults: rows 51, 74 and 77 left the table (their lines are gone, or the mutant does not build), rows 75 and 76 were drawn for the two-line encoder and row 78 for the two-line write-back engine; row 69 joined with the depth-cache unit run `encfirst`. Rows 49 and 76 are waived as equivalent by reasoning, not by eqy. A run that fails only on verdicts listed in `dv/known_issues.tsv` counts as a survivor.
 14. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
-15. Seed sweep (`make sweep`, outside CI, seeds 9101 to 9120): all 900 runs (nine scenes, 20 seeds, five builds) passed on the previous release. It was not run on this release.
-16. Queries: a quad that retired in the same cycle as a query marker ahead of it was counted before the marker (`queries_fences` read 656 samples against 662 once the shorter pixel path changed the retire timing). A marker at the ring head now retires alone. The rule is old, and no earlier release was checked for it.
+15. Seed sweep (`make sweep`, outside CI): all 900 runs passed two releases ago; it was not run on this release or the one before.
+16. The order ring keeps its own voted copies rather than `wz_vote_reg`, because the testbenches flip slots chosen at run time; the ring's and hazard table's index decoders stay two copies of one decode (see item 11).
+
