@@ -224,35 +224,14 @@ status column gives the state of the covering test or run.
        request-register injection, ``unit-common`` voted register, duplicated
        RAM and protected FIFO
      - open: every array of the protection table has its code and a passing
-       top-level injection scene, but the HiZ and tile-table tags carry parity
-       per copy where the architecture asks for SECDED per copy. An error in
-       both copies of a HiZ tag marks every surface HiZ-unreliable and logs no
-       record, and a tile-table line whose copies disagree is dropped, so its
-       tile states since the last write-back are lost (logged with cause 11, no
-       tile poisoned). Neither double case has a test. The address registers
-       behind the memory request registers have no code. The line-access unit
-       map and the miss tracker are parity only, with the reason in the
-       protection table.
-
-The budget review also found that the 14-cycle hit latency holds only if the
-empty HiZ and hit queues are bypassed. The hit-queue bypass is built and the
-latency is measured by ``perf_latency.scn`` (``make test``). The measured figure
-is given in the README.
-
-==============================================================================
-3 Findings from the Build
-==============================================================================
-
-The faults below were found while the units were built and joined, by unit
-tests, top-level scenes, the block's own performance probes and reasoning
-about the RTL. They were not found by an independent review of the plan.
-Findings B6 to B8 come from the first measurements and amend the budget
-paragraph and the depth-cache eviction rule of the architecture.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 5 33 8 30 16 8
-
+       top-level injection scene, the HiZ and tile-table tags now carry SECDED
+       per copy with their double and both-copy scenes, and the address path,
+       splitter flags, write-order records and address tables behind the
+       memory request registers are voted or coded. The scene that arms
+       injections of every source together (``faults_same_window``) fails on
+       its corrected-error count, and the write-side address tables have no
+       flip test. The line-access unit map and the miss tracker are parity
+       only, with the reason in the protection table.
    * - ID
      - Failing case
      - Severity
