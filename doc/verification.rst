@@ -1490,7 +1490,7 @@ report_queue_1x, shader_depth, equal_prepass, mesh_d32fs8, preload_raw and
 faults_together passed. perf_throughput_4x (6.37 samples per clock) and
 occluders_d32fs8_4x failed as known issues. occluders_d32fs8_4x culled 252 of
 312 tiles (80.8%), against the 256 of 312 recorded for the known issue. The
-base RTL was not run in the same session, so whether the fill timing moved the
+base RTL was not run beside it, so whether the fill timing moved the
 figure is not known. On the raw frames the fill client wrote about 0.4 lines
 per clock with the AXI write channel 76 to 77% busy (perf_frame_layers_d24s8,
 perf_throughput_4x), so those scenes are bound by the write-back of every
