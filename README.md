@@ -70,7 +70,7 @@ The status of each feature in this release is listed below.
 
 The test command is `make ci`, which `.ci/run` calls after installing what it
 needs. It runs every lint, elaboration, planted-fault and test target below
-from one pool of `JOBS` cores (`nproc` in `.ci/run`), and closes with one
+from one pool of `JOBS` cores (`nproc` in `.ci/run`, but at most one per 3.5 GB of available memory), and closes with one
 `N passed, N failed` line. The longest targets start first, and a target
 claims the cores it keeps busy. The top-level testbench is built by its own
 target (`tb-build`, three quarters of the pool), and its scenes (`test-top`)
@@ -100,24 +100,19 @@ uses it. A planted fault is applied to its own copy of the repository, and only
 the testbench of its test is built there, from the objects that its unit's own
 tests left in the compiler cache.
 
-`.ci/run` was run on a clean clone of this release's last tested commit with
-an empty HOME and an empty compiler cache on the 8-core machine on 2026-12-21,
-and passed (320 passed, 0 failed, with the 10 known issues failing as listed).
-It took 27.6 minutes and 9,542 CPU-seconds; another CI run shared the host for
-its first 7 minutes. Its stage times are given in the following table. A
-stage's wall time runs from its first target's start to its last target's end,
-and stages overlap. In that run the ordering tracker's unit test (11 minutes)
-started late and its planted faults ran after it, so the depth-cache and
-ordering unit tests now start first. That change was made after the run and
-has not been timed.
-
-| Stage | Targets | Wall (s) | CPU (s) |
-|---|---|---|---|
-| lint | 7 | 136 | 364 |
-| elab | 25 | 1,139 | 654 |
-| mutants | 43 | 1,314 | 2,597 |
-| test | 16 | 1,609 | 5,926 |
-| total | 91 | 1,654 | 9,542 |
+`.ci/run` was started on a clean clone of this release's last RTL commit with
+an empty HOME and an empty compiler cache on the 8-core, 24 GB machine on
+2026-12-21, with eight jobs. Thirty minutes into the run it had finished the
+testbench build, the top-level scenes (159 passed, the 8 known issues failing
+as listed), the depth-cache, codec and ordering unit tests (the depth-cache run
+`wbufctl` failing as listed), the layout and minimum builds' scenes, the first
+elaborations and the first planted faults (all killed), but the compiler was
+killed for lack of memory while it built the 2x build's testbench, with the
+testbenches of seven planted faults compiling beside it. `.ci/run` now takes
+at most one job per 3.5 GB of available memory (six on that machine). That
+change was made after the run and has not been run, so no total time is given
+for this release; the previous release's run took 27.6 minutes and 9,542
+CPU-seconds, against the aim of 20 minutes.
 
 ## Measured results
 
