@@ -146,9 +146,9 @@ rast_pkt_ready  Out    1      Packet accepted
 rast_pkt        In     744    ``wz_raster_pkt_t``
 ==============  =====  =====  ==========================================
 
-``rast_pkt_ready`` is 0 while a flush runs (section 13.1), while a draw-state
-or surface commit waits (section 4.4), while the packet store is full, and
-whenever the pipeline behind the port is stalled.
+``rast_pkt_ready`` is 0 while a flush runs (section 13.1), while an accepted
+draw-state or surface commit holds the port (section 4.4), while the packet
+store is full, and whenever the pipeline behind the port is stalled.
 
 3.3 Shader issue
 ----------------
@@ -257,7 +257,7 @@ Port          Dir    Width  Description
 apb_psel      In     1
 apb_penable   In     1
 apb_pwrite    In     1
-apb_paddr     In     12     Byte address, bits [1:0] ignored
+apb_paddr     In     12     Byte address, bits [1:0] must be 0
 apb_pwdata    In     32
 apb_pstrb     In     4      Byte strobes, honoured on RW registers
 apb_pprot     In     3      Ignored
@@ -360,18 +360,19 @@ packets has been reported to the color back end.
 -----------
 
 Software writes a staging copy of a draw state or surface over APB (section
-11.7) and then sends a commit event. The commit waits at the input, with
-``rast_pkt_ready`` at 0, until nothing in flight uses the old entry.
+11.7) and then sends a commit event. The commit event is accepted at once
+and then holds the port, with ``rast_pkt_ready`` at 0, until nothing in flight
+uses the old entry. The staging entry is then copied and the port released.
 
 * A draw-state commit of index ``i`` waits until no quad of a packet with
   ``draw_idx = i`` is in flight. A quad is in flight until the early test kills
-  it or the color back end accepts its report.
+  it or its report is offered to the color back end.
 * A surface commit of index ``i`` waits until no quad in flight uses a draw
   state whose surface is ``i``. It then writes back the dirty depth tiles of
   surface ``i``, the dirty tile-table lines and the dirty HiZ lines of that
   surface, and invalidates all of them. The write-back
-  uses the old entry's addresses and format. Only then is the staging entry
-  copied. A line whose write-back fails is written again to its own address
+  uses the old entry's addresses and format. Only when the write-back and the
+  invalidation are done is the staging entry copied and the port released. A line whose write-back fails is written again to its own address
   before the copy (section 12.3), and no line of the old entry serves the new
   one.
 
@@ -529,7 +530,10 @@ late test it is processed in the following order.
    D32F the float bits are kept.
 
 The viewport limits are float32 values of the draw state with
-``0 <= viewport_min <= viewport_max <= 1``. Each clamp or NaN is counted once
+``0 <= viewport_min <= viewport_max <= 1``. With conservative depth
+GREATER_EQUAL (LESS_EQUAL) the shader must return for each pixel a depth not
+below (not above) the interpolated depth of any covered sample of the pixel.
+Otherwise the HiZ records are undefined. Each clamp or NaN is counted once
 per pixel that has a covered sample when the quad enters the late test,
 whether or not the pixel is discarded.
 
@@ -613,10 +617,12 @@ Row  Shader behavior                            Mode          Early test        
 5    Otherwise                                  EARLY         Full test with update                None
 ===  =========================================  ============  ===================================  ================================
 
-A safe reject kills a sample only when its depth test fails and no stencil
-write can be lost, which is the case when the stencil test is off, the
-stencil write mask is 0, or both the fail and depth-fail operations are KEEP.
-HiZ culling also depends on the mode (section 9.5).
+The early test of an EARLY_REJECT draw (a safe reject) writes nothing. It
+kills a sample that fails the bounds test and, when no stencil write can be
+lost, a sample that fails the stencil or the depth test. No stencil write can
+be lost when the stencil test is off, the stencil write mask is 0, or both the
+fail and depth-fail operations are KEEP. HiZ culling also depends on the mode
+(section 9.5).
 
 The late test uses shader depth only when the draw state's shader writes
 depth. Otherwise it uses the interpolated depth of section 6.2. The shader's
@@ -935,7 +941,8 @@ consecutive written lines as one write request (section 10.1). Every other
 tile with a written line is written whole. A line counts as written when the
 early or late test has written a sample of it (section 7.2), even with the
 value it held. A line that a test read for update and left unwritten does not
-count. A cleared tile is filled from the clear value of the active surface
+count. Whether a sample whose stencil operation leaves it unchanged (KEEP, or
+a write mask of 0) counts as written is free. A cleared tile is filled from the clear value of the active surface
 entry without a memory read. Each D24S8 sample word of a cleared tile is
 ``{clear_depth[23:0], clear_stencil}``, and each stencil-plane byte of a
 cleared D32F S8 tile is ``clear_stencil``.
@@ -1198,8 +1205,10 @@ as described in section 12.3. EXOKAY is treated as OKAY.
 
 Registers are 32-bit words at byte addresses. An access completes in its
 access phase with no wait state. PSTRB is honoured per byte on RW registers.
-PSLVERR is 1 for an access to an address not listed in section 11.3 (read
-data 0, write ignored), and for a write to a read-only register other than
+PSTRB[0] also gates the write-one-to-clear bits of IRQ_STATUS. Writes that
+clear a counter or FAULT_OVERFLOW, and writes to FAULT_POP, ignore PSTRB.
+PSLVERR is 1 for an access to an address not listed in section 11.3 or whose
+bits [1:0] are not 0 (read data 0, write ignored), and for a write to a read-only register other than
 those marked RO/clr. A read of a write-only register returns 0 with no error.
 Reserved bits read as 0 and ignore writes. RW fields reset to 0.
 
@@ -1276,7 +1285,8 @@ abort. The STATUS register fields are listed in the following table.
 ======  ==============  ================================================
 Bits    Field           Content
 ======  ==============  ================================================
-0       IDLE            All units are idle and no command runs
+0       IDLE            All units are idle and no command runs (can read
+                        0 in the first two cycles after reset ends)
 1       FLUSH_BUSY      A flush runs
 2       ABORT_BUSY      An abort runs or waits for a flush
 3       FAULT_PENDING   The fault FIFO is not empty
@@ -1331,7 +1341,9 @@ A field that does not apply to a cause reads 0.
 
 The counters are 32 bits, wrap, and are cleared by a write of any value. A
 write clears the counter in the cycle of the write, and an increment in the
-same cycle is lost. The counters are listed in the following table.
+same cycle is lost. A counter counts a port event up to three cycles after
+it, so which events of the three cycles before a clearing write are lost is
+free. The counters are listed in the following table.
 
 ===  ===================  ===========================================================
 n    Name                 Counts
@@ -1345,8 +1357,11 @@ n    Name                 Counts
 6    DEPTH_CLAMPED        Shader depths clamped to the viewport range (section 6.4)
 7    DEPTH_NAN            Shader depths that were NaN
 8    ECC_CORRECTED        Corrected single-bit errors
-9    BUSY_CYCLES          Cycles in which STATUS.IDLE is 0
-10   TILES_FILLED         Depth tiles filled (from memory or from the clear value)
+9    BUSY_CYCLES          Cycles in which STATUS.IDLE is 0, the first cycles
+                          after reset included
+10   TILES_FILLED         Depth tiles filled (from memory or from the clear value),
+                          not counting a fill that ends with an error response or
+                          a rejected block
 11   TILES_WRITTEN        Depth tiles written back
 12   BYTES_READ           Bytes of AXI read data
 13   BYTES_WRITTEN        Bytes of AXI write data with a strobe set
@@ -1489,7 +1504,9 @@ A poisoned tile is confined. The following effects are visible at the ports.
 * The tile's HiZ record holds the poison code, and the tile is neither culled
   nor accepted. Every descriptor of the tile that HiZ tests afterwards carries
   ``poisoned = 1``. The code is written back like any record and survives
-  eviction until a fast clear covers the tile.
+  eviction until a fast clear covers the tile. When the tile's tile-state line
+  cannot be read, memory keeps the tile's old state, and the poison code in
+  its HiZ record marks the tile.
 * Other tiles are processed normally.
 
 The tile table sends a poison request to HiZ for every tile whose state it
@@ -1986,7 +2003,7 @@ increments FAULT_OVERFLOW and sets ``IRQ_STATUS.FAULT`` and
 
 With WATCHDOG set to ``W > 0``, a quad issued at cycle ``t`` that has not
 returned by cycle ``t + W`` is reported once, with cause 9, the quad's tile
-and draw index, its tag in ADDR, and ``IRQ_STATUS.WATCHDOG``. The record appears within 64
+and draw index, its tag in ADDR, SURFACE at 0, and ``IRQ_STATUS.WATCHDOG``. The record appears within 64
 cycles after ``t + W`` and never before. The block keeps waiting for the
 quad, and a later return is processed normally. Changing WATCHDOG applies to
 all outstanding quads from the next cycle.
