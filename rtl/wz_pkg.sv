@@ -62,6 +62,8 @@ package wz_pkg;
   localparam int unsigned QUERY_SLOTS      = 8;
   localparam int unsigned QUERY_IDX_W      = 3;
   localparam int unsigned TAG_W            = 10;
+  localparam int unsigned TAG_EPOCH_W      = 2;
+  localparam int unsigned SHADER_TAG_W     = TAG_EPOCH_W + TAG_W;
   localparam int unsigned SLOT_W           = 9;
   localparam int unsigned STORE_IDX_W      = 9;
   localparam int unsigned CACHE_ENTRY_W    = 7;
@@ -445,6 +447,7 @@ package wz_pkg;
   // Late test request from the ordering tracker at retirement
   typedef struct packed {
     wz_early_result_t              quad;
+    logic                          aborted;
     logic [QUAD_PIXELS-1:0]        discard;
     logic [QUAD_PIXELS*FLOAT_W-1:0] shader_depth;
   } wz_late_req_t;
@@ -460,8 +463,9 @@ package wz_pkg;
   // Shader and color back end ports
   // ===========================================================================
 
+  // Shader tags hold the reset epoch above the ring tag
   typedef struct packed {
-    logic [TAG_W-1:0]              tag;
+    logic [SHADER_TAG_W-1:0]       tag;
     logic [TILE_COORD_W-1:0]       tile_x;
     logic [TILE_COORD_W-1:0]       tile_y;
     logic [QUAD_IDX_W-1:0]         quad_idx;
@@ -470,7 +474,7 @@ package wz_pkg;
   } wz_shader_issue_t;
 
   typedef struct packed {
-    logic [TAG_W-1:0]              tag;
+    logic [SHADER_TAG_W-1:0]       tag;
     logic [QUAD_PIXELS*FLOAT_W-1:0] depth;
     logic [QUAD_PIXELS-1:0]        discard;
   } wz_shader_return_t;

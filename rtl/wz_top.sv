@@ -936,7 +936,6 @@ module wz_top
       .rst_n                  (rst_sync_n),
       .front_all_draw_state   (front_all_draw_state),
       .front_all_surface      (front_all_surface),
-      .ctrl_all_abort_discard (ctrl_all_abort_discard),
       .order_late_req_valid   (order_late_req_valid),
       .late_order_req_ready   (late_order_req_ready),
       .order_late_req         (order_late_req),

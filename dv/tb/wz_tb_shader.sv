@@ -24,6 +24,8 @@ module wz_tb_shader
   } pending_t;
 
   pending_t        pending            [$];
+  // Full shader tag, epoch included, of each outstanding ring tag
+  logic [SHADER_TAG_W-1:0] issued_tag[int unsigned];
   int unsigned     ready_percent = 80;
   int unsigned     latency_min = 1;
   int unsigned     latency_max = 300;
@@ -93,11 +95,11 @@ module wz_tb_shader
 
   function automatic void accept(input wz_shader_issue_t quad);
     int unsigned key;
-    key = int'(quad.tag);
+    key = int'(quad.tag[TAG_W-1:0]);
     if (issued.exists(key)) begin
       tb_error("shader", $sformatf("tag %0d issued again while outstanding", quad.tag));
     end
-    if (int'(quad.tag) >= ring_size) begin
+    if (key >= ring_size) begin
       tb_error("shader", $sformatf("tag %0d outside the ring of %0d", quad.tag, ring_size));
     end
     if (issued_total - returned_total >= quads_in_flight) begin
@@ -109,6 +111,7 @@ module wz_tb_shader
     if (quad.coverage == '0) begin
       tb_error("shader", $sformatf("tag %0d issued with empty coverage", quad.tag));
     end
+    issued_tag[key] = quad.tag;
     issued[key] = '{
         tile_x: quad.tile_x,
         tile_y: quad.tile_y,
@@ -157,13 +160,13 @@ module wz_tb_shader
         for (int lane = 0; lane < LANES; lane++) begin
           if (return_lane_valid[lane]) begin
             int unsigned key;
-            key = int'(return_quad[lane].tag);
-            if (issued.exists(key) && !issued[key].returned) begin
+            key = int'(return_quad[lane].tag[TAG_W-1:0]);
+            if (issued.exists(key) && !issued[key].returned && issued_tag[key] == return_quad[lane].tag) begin
               issued[key].returned = 1'b1;
               returned_total++;
               count_overdue(cycle - issued[key].issue_cycle);
             end else begin
-              fault_trigger(FAULT_BAD_RETURN, ADDR_W'(key));
+              fault_trigger(FAULT_BAD_RETURN, ADDR_W'(return_quad[lane].tag));
             end
           end
         end
@@ -210,7 +213,7 @@ module wz_tb_shader
     if (rst_n && fault_watch && watchdog_bound != 0) begin
       foreach (issued[key]) begin
         if (!issued[key].returned && cycle == issued[key].issue_cycle + longint'(watchdog_bound)) begin
-          fault_trigger(FAULT_WATCHDOG, ADDR_W'(key));
+          fault_trigger(FAULT_WATCHDOG, ADDR_W'(issued_tag[key]));
         end
       end
     end

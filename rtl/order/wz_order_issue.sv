@@ -12,9 +12,10 @@ module wz_order_issue
     localparam int unsigned LogDepth        = QUADS_IN_FLIGHT,
     localparam int unsigned LogW            = $clog2(LogDepth)
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic active,
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   active,
+    input logic [TAG_EPOCH_W-1:0] tag_epoch,
 
     // Early test results
     input  logic             [LANES-1:0] early_order_result_valid,
@@ -134,7 +135,7 @@ module wz_order_issue
   /* verilator lint_off UNUSEDSIGNAL */  // the shader sees only part of the result
   function automatic wz_shader_issue_t issue_of(input wz_early_result_t result);
     wz_shader_issue_t quad;
-    quad.tag      = result.tag;
+    quad.tag      = {tag_epoch, result.tag};
     quad.tile_x   = result.tile_x;
     quad.tile_y   = result.tile_y;
     quad.quad_idx = result.quad_idx;
@@ -370,7 +371,7 @@ module wz_order_issue
   always_comb begin
     watch_fault          = '0;
     watch_fault.cause    = FAULT_WATCHDOG;
-    watch_fault.addr     = ADDR_W'(report_out.quad[watch_fault_lane].tag);
+    watch_fault.addr     = ADDR_W'({tag_epoch, TAG_W'(report_out.quad[watch_fault_lane].tag)});
     watch_fault.tile_x   = report_out.quad[watch_fault_lane].tile_x;
     watch_fault.tile_y   = report_out.quad[watch_fault_lane].tile_y;
     watch_fault.draw_idx = report_out.quad[watch_fault_lane].draw_idx;

@@ -30,13 +30,13 @@ module wz_order_retire
     output logic                  marker_pop,
 
     // Slot flags of the two scanned entries
-    output logic [LANES-1:0][  SlotW-1:0] scan_slot,
-    input  logic [LANES-1:0]              scan_granted,
-    input  logic [LANES-1:0]              scan_result,
-    input  logic [LANES-1:0]              scan_killed,
-    input  logic [LANES-1:0]              scan_returned,
-    input  logic [LANES-1:0]              scan_return_lane,
-    input  logic [LANES-1:0]              scan_counted,
+    output logic [LANES-1:0][SlotW-1:0] scan_slot,
+    input  logic [LANES-1:0]            scan_granted,
+    input  logic [LANES-1:0]            scan_result,
+    input  logic [LANES-1:0]            scan_killed,
+    input  logic [LANES-1:0]            scan_returned,
+    input  logic [LANES-1:0]            scan_return_lane,
+    input  logic [LANES-1:0]            scan_counted,
 
     // Slot storage reads
     output logic             [1:0]                         bank_read,
@@ -72,12 +72,12 @@ module wz_order_retire
     output logic      [      6:0]                 order_ctrl_passed_samples,
 
     // Parity failures
-    output logic          [LANES-1:0]              skip_dec_valid,
-    output wz_hazard_req_t [LANES-1:0]              skip_dec,
-    output logic                                   parity_fault_valid,
-    output wz_fault_rec_t                          parity_fault,
-    input  logic                                   parity_fault_ready,
-    output logic                                   retire_idle
+    output logic           [LANES-1:0] skip_dec_valid,
+    output wz_hazard_req_t [LANES-1:0] skip_dec,
+    output logic                       parity_fault_valid,
+    output wz_fault_rec_t              parity_fault,
+    input  logic                       parity_fault_ready,
+    output logic                       retire_idle
 );
 
   localparam int unsigned CompDepth = 16;
@@ -104,13 +104,13 @@ module wz_order_retire
   } comp_kind_e;
 
   typedef struct packed {
-    item_kind_e         kind;
-    logic [RingW-1:0]   tag;
-    logic               return_lane;
-    logic               counted;
-    wz_event_e          marker_code;
-    logic               marker_flag;
-    logic [31:0]        marker_arg;
+    item_kind_e       kind;
+    logic [RingW-1:0] tag;
+    logic             return_lane;
+    logic             counted;
+    wz_event_e        marker_code;
+    logic             marker_flag;
+    logic [31:0]      marker_arg;
   } item_t;
 
   // Coverage holds the marker argument for a marker entry
@@ -257,9 +257,9 @@ module wz_order_retire
 
     assign read_bad[l]  = read_valid_q[l] && (read_item_q[l].kind == ItemQuad) &&
         (!result_ok || (read_result[l].needs_late && !return_ok));
-    // An abort in discard mode reports every issued quad that reaches this stage with empty
-    // coverage. A quad with the late flag still goes to the late test, which makes no update
-    // under the discard but unpins the tile and releases the hazard count.
+    // The discard decision is taken here once and goes with the quad to the late test, so a
+    // quad reported normally always gets its late update. An aborted quad still goes to the
+    // late test, which makes no update but unpins the tile and releases the hazard count.
     assign read_abort[l] = read_valid_q[l] && (read_item_q[l].kind == ItemQuad) && ctrl_all_abort_discard;
 
     // Tile identity from the result word, or from its copy when the result word is bad
@@ -339,25 +339,26 @@ module wz_order_retire
   logic late_room_one;
   logic late_room_two;
 
-  assign late_free     = !(late_valid_q != '0) || late_order_req_ready;
-  assign late_room_one = late_free && ((credit_q + CreditW'(1)) <= CreditW'(LateCredits));
-  assign late_room_two = late_free && ((credit_q + CreditW'(2)) <= CreditW'(LateCredits));
+  assign late_free            = !(late_valid_q != '0) || late_order_req_ready;
+  assign late_room_one        = late_free && ((credit_q + CreditW'(1)) <= CreditW'(LateCredits));
+  assign late_room_two        = late_free && ((credit_q + CreditW'(2)) <= CreditW'(LateCredits));
 
-  assign late_count = 2'(read_late[0]) + 2'(read_late[1]);
-  assign late_space = late_count[1] ? late_room_two : (!late_count[0] || late_room_one);
-  assign comp_space = comp_in_ready == '1;
-  assign fault_space = (read_bad == '0) || (fault_valid_q == '0);
-  assign read_move = read_valid_any && late_space && comp_space && fault_space;
+  assign late_count           = 2'(read_late[0]) + 2'(read_late[1]);
+  assign late_space           = late_count[1] ? late_room_two : (!late_count[0] || late_room_one);
+  assign comp_space           = comp_in_ready == '1;
+  assign fault_space          = (read_bad == '0) || (fault_valid_q == '0);
+  assign read_move            = read_valid_any && late_space && comp_space && fault_space;
 
   // Late request register
-  assign late_fire = (late_valid_q != '0) && late_order_req_ready;
+  assign late_fire            = (late_valid_q != '0) && late_order_req_ready;
   assign order_late_req_valid = active ? late_valid_q : '0;
-  assign order_late_req = late_req_q;
+  assign order_late_req       = late_req_q;
 
-  function automatic wz_late_req_t late_req_of(input wz_early_result_t result,
+  function automatic wz_late_req_t late_req_of(input wz_early_result_t result, input logic aborted,
                                                input logic [ReturnW-1:0] return_data);
     wz_late_req_t req;
     req.quad         = result;
+    req.aborted      = aborted;
     req.discard      = return_data[QUAD_PIXELS-1:0];
     req.shader_depth = return_data[ReturnW-1:QUAD_PIXELS];
     return req;
@@ -376,11 +377,11 @@ module wz_order_retire
   always_ff @(posedge clk) begin
     if (read_move && (late_count != '0)) begin
       late_req_q[0] <= read_late[0] ? late_req_of(
-          read_late_quad[0], read_return[0]
+          read_late_quad[0], read_abort[0], read_return[0]
       ) : late_req_of(
-          read_late_quad[1], read_return[1]
+          read_late_quad[1], read_abort[1], read_return[1]
       );
-      late_req_q[1] <= late_req_of(read_late_quad[1], read_return[1]);
+      late_req_q[1] <= late_req_of(read_late_quad[1], read_abort[1], read_return[1]);
     end
   end
 

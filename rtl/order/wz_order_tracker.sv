@@ -81,7 +81,9 @@ module wz_order_tracker
   localparam int unsigned ReturnW = QUAD_PIXELS * FLOAT_W + QUAD_PIXELS;
 
   if ((QUADS_IN_FLIGHT & (QUADS_IN_FLIGHT - 1)) != 0 || QUADS_IN_FLIGHT < 8) begin : g_size_error
-    $error("wz_order_tracker: QUADS_IN_FLIGHT %0d is not a power of two of at least 8", QUADS_IN_FLIGHT);
+    $error(
+        "wz_order_tracker: QUADS_IN_FLIGHT %0d is not a power of two of at least 8", QUADS_IN_FLIGHT
+    );
   end
 
   if (RingW > TAG_W || SlotW > SLOT_W) begin : g_width_error
@@ -254,6 +256,31 @@ module wz_order_tracker
   );
 
   // ===========================================================================
+  // Tag epoch
+  // ===========================================================================
+
+  // The shader array keeps its quads through a reset of this block, so a return can name a
+  // tag issued before the reset. The epoch is deliberately left out of reset, because only
+  // a flop that keeps its value can tell those tags apart, and it steps once as reset ends.
+  // Its power-up value is arbitrary.
+  logic [TAG_EPOCH_W-1:0] epoch_q;
+  logic                   epoch_stepped_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_stepped_q <= 1'b0;
+    end else if (reset_done) begin
+      epoch_stepped_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (reset_done && !epoch_stepped_q) begin
+      epoch_q <= epoch_q + 1'b1;
+    end
+  end
+
+  // ===========================================================================
   // Early results, shader issue and watchdog
   // ===========================================================================
 
@@ -263,6 +290,7 @@ module wz_order_tracker
       .clk                     (clk),
       .rst_n                   (rst_n),
       .active                  (reset_done),
+      .tag_epoch               (epoch_q),
       .early_order_result_valid(early_order_result_valid),
       .order_early_result_ready(order_early_result_ready),
       .early_order_result      (early_order_result),
@@ -291,7 +319,7 @@ module wz_order_tracker
   // Shader return
   // ===========================================================================
 
-  // Returns are registered and always taken; a tag outside the ring is refused
+  // Returns are registered and always taken. A tag outside the ring or of an earlier epoch is refused.
   logic              [LANES-1:0] return_valid_q;
   wz_shader_return_t [LANES-1:0] return_q;
   logic              [LANES-1:0] return_bad;
@@ -314,12 +342,14 @@ module wz_order_tracker
 
   for (genvar l = 0; l < LANES; l++) begin : g_return
     logic tag_in_ring;
+    logic tag_in_epoch;
     if (TAG_W > RingW) begin : g_tag_range
       assign tag_in_ring = (return_q[l].tag[TAG_W-1:RingW] == '0);
     end else begin : g_tag_full
       assign tag_in_ring = 1'b1;
     end
-    assign return_valid[l] = return_valid_q[l] && tag_in_ring;
+    assign tag_in_epoch    = return_q[l].tag[SHADER_TAG_W-1:TAG_W] == epoch_q;
+    assign return_valid[l] = return_valid_q[l] && tag_in_ring && tag_in_epoch;
     assign return_tag[l]   = return_q[l].tag[RingW-1:0];
     assign return_slot[l]  = return_q[l].tag[SlotW-1:0];
     assign return_data[l]  = {return_q[l].depth, return_q[l].discard};
@@ -419,8 +449,8 @@ module wz_order_tracker
   // finds the queue full is dropped and its records are counted by control as overflow, because
   // shader returns are never refused and a rogue shader can return two bad tags every cycle.
   typedef struct packed {
-    logic [LANES-1:0]            lane_valid;
-    logic [LANES-1:0][TAG_W-1:0] tag;
+    logic [LANES-1:0]                   lane_valid;
+    logic [LANES-1:0][SHADER_TAG_W-1:0] tag;
   } bad_entry_t;
 
   bad_entry_t          bad_in;

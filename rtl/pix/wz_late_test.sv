@@ -13,7 +13,6 @@ module wz_late_test
     input wz_surface_t    [   SURFACES-1:0] front_all_surface,
 
     // Requests and results, in ring order
-    input  logic                        ctrl_all_abort_discard,
     input  logic            [LANES-1:0] order_late_req_valid,
     output logic                        late_order_req_ready,
     input  wz_late_req_t    [LANES-1:0] order_late_req,
@@ -62,6 +61,7 @@ module wz_late_test
   wz_quad_t [LANES-1:0]      in_quad;
   logic     [LANES-1:0]      in_lines;
   logic     [LANES-1:0]      in_lock;
+  logic     [LANES-1:0]      in_update;
   logic     [LANES-1:0][1:0] in_unpin;
 
   function automatic logic tile_needed(input wz_draw_state_t state);
@@ -101,12 +101,13 @@ module wz_late_test
       in_quad[lane].plane_a = early.plane_a;
       in_quad[lane].plane_b = early.plane_b;
       in_quad[lane].plane_c = early.plane_c;
-      // a request taken during a discard abort reads and writes no line
-      in_lines[lane] = tile_needed(state) && !early.poisoned && !ctrl_all_abort_discard;
-      in_lock[lane]              = !ctrl_all_abort_discard
+      // aborted requests read and write no line
+      in_lines[lane] = tile_needed(state) && !early.poisoned && !order_late_req[lane].aborted;
+      in_lock[lane]              = !order_late_req[lane].aborted
                                 && ((state.depth_test_en && state.depth_write_en)
                                     || (state.stencil_en && surface.format != FMT_D16 && face.write_mask != '0));
       in_unpin[lane] = tile_needed(state) ? UnpinAlways : UnpinNever;
+      in_update[lane] = !order_late_req[lane].aborted;
     end
   end
 
@@ -168,7 +169,7 @@ module wz_late_test
       .pipe_in_quad           (in_quad),
       .pipe_in_lines          (in_lines),
       .pipe_in_lock           (in_lock),
-      .pipe_in_update         ({LANES{!ctrl_all_abort_discard}}),
+      .pipe_in_update         (in_update),
       .pipe_in_reject         ('0),
       .pipe_in_unpin          (in_unpin),
       .pipe_out_free          ('1),
@@ -210,19 +211,19 @@ module wz_late_test
     end
   end
 
-  logic       [  LANES-1:0][     QUAD_COV_W-1:0][       ZFIX_W-1:0]                    eval_zfix;
-  logic       [  LANES-1:0]                                                            eval_valid;
-  logic       [  LANES-1:0][     QUAD_COV_W-1:0][SAMPLE_WORD_W-1:0]                    interp_word;
-  logic       [  LANES-1:0][     QUAD_COV_W-1:0]                                       interp_valid;
-  logic       [  LANES-1:0][    QUAD_PIXELS-1:0][SAMPLE_WORD_W-1:0]                    shader_word;
-  logic       [  LANES-1:0][    QUAD_PIXELS-1:0]                                       shader_valid;
-  logic       [  LANES-1:0][    QUAD_PIXELS-1:0]                                       shader_clamped;
-  logic       [  LANES-1:0][    QUAD_PIXELS-1:0]                                       shader_nan;
-  wz_format_e [  LANES-1:0][          EvalLat:1]                                       eval_format_q;
-  logic       [  LANES-1:0][TestLat:ShaderLat+1][  QUAD_PIXELS-1:0][SAMPLE_WORD_W-1:0] shader_word_q;
-  logic       [  TestLat:1][          LANES-1:0]                                       side_shader_q;
-  logic       [ShaderLat:1][          LANES-1:0][  QUAD_PIXELS-1:0]                    side_counted_q;
-  logic       [TestLat-1:1]                                                            side_valid_q;
+  logic [LANES-1:0][QUAD_COV_W-1:0][ZFIX_W-1:0] eval_zfix;
+  logic [LANES-1:0] eval_valid;
+  logic [LANES-1:0][QUAD_COV_W-1:0][SAMPLE_WORD_W-1:0] interp_word;
+  logic [LANES-1:0][QUAD_COV_W-1:0] interp_valid;
+  logic [LANES-1:0][QUAD_PIXELS-1:0][SAMPLE_WORD_W-1:0] shader_word;
+  logic [LANES-1:0][QUAD_PIXELS-1:0] shader_valid;
+  logic [LANES-1:0][QUAD_PIXELS-1:0] shader_clamped;
+  logic [LANES-1:0][QUAD_PIXELS-1:0] shader_nan;
+  wz_format_e [LANES-1:0][EvalLat:1] eval_format_q;
+  logic [LANES-1:0][TestLat:ShaderLat+1][QUAD_PIXELS-1:0][SAMPLE_WORD_W-1:0] shader_word_q;
+  logic [TestLat:1][LANES-1:0] side_shader_q;
+  logic [ShaderLat:1][LANES-1:0][QUAD_PIXELS-1:0] side_counted_q;
+  logic [TestLat-1:1] side_valid_q;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     wz_plane_eval u_plane_eval (

@@ -179,6 +179,7 @@ module wz_order_tb
     int unsigned reset_at;
     int unsigned abort_at;
     int unsigned watchdog_bound;
+    bit          stale_returns;
   } test_cfg_t;
 
   test_cfg_t cfg;
@@ -215,6 +216,8 @@ module wz_order_tb
     bit                             final_poison;
     longint unsigned                issue_cycle;
     bit                             abort_window;
+    bit                             late_aborted;
+    logic [SHADER_TAG_W-1:0]        shader_tag;
   } entry_t;
 
   typedef struct {
@@ -316,6 +319,8 @@ module wz_order_tb
     e.final_poison = 1'b0;
     e.issue_cycle  = 0;
     e.abort_window = 1'b0;
+    e.late_aborted = 1'b0;
+    e.shader_tag   = '0;
     return e;
   endfunction
 
@@ -767,6 +772,28 @@ module wz_order_tb
   // ===========================================================================
 
   timed_t          shader_pending [$];
+  logic [SHADER_TAG_W-1:0] stale_tags[$];
+  longint unsigned stale_deadline;
+  int unsigned     cover_stale_alias;
+  logic [TAG_EPOCH_W-1:0] epoch_seen;
+  logic [TAG_EPOCH_W-1:0] epoch_before;
+  bit              epoch_known;
+  bit              epoch_before_known;
+
+  // Every quad of one reset segment carries the same epoch, and a new segment a different one
+  function automatic void check_epoch(input logic [SHADER_TAG_W-1:0] tag);
+    logic [TAG_EPOCH_W-1:0] epoch;
+    epoch = tag[SHADER_TAG_W-1:TAG_W];
+    if (!epoch_known) begin
+      if (epoch_before_known && epoch == epoch_before) begin
+        fail($sformatf("tag epoch %0d unchanged across a reset", epoch));
+      end
+      epoch_seen  = epoch;
+      epoch_known = 1'b1;
+    end else if (epoch != epoch_seen) begin
+      fail($sformatf("tag epoch %0d, earlier quads of this segment had %0d", epoch, epoch_seen));
+    end
+  endfunction
   int unsigned     bad_left;
   int unsigned     overdue_left;
   longint unsigned bad_next_cycle;
@@ -789,12 +816,14 @@ module wz_order_tb
               shd_issue_quad[l].draw_idx != entry[seq].draw_idx) begin
             fail($sformatf("issue payload of seq %0d", seq));
           end
+          check_epoch(shd_issue_quad[l].tag);
           entry[seq].issued      = 1'b1;
           entry[seq].issue_cycle = cycle;
+          entry[seq].shader_tag  = shd_issue_quad[l].tag;
           if (overdue_left > 0 && chance(5)) begin
             overdue_left--;
             entry[seq].latency = OverdueLatency;
-            fault_expected.push_back('{FAULT_WATCHDOG, ADDR_W'(seq % Ring)});
+            fault_expected.push_back('{FAULT_WATCHDOG, ADDR_W'(shd_issue_quad[l].tag)});
           end else begin
             entry[seq].latency = urange(1, cfg.shader_max);
           end
@@ -832,7 +861,7 @@ module wz_order_tb
         entry[seq].depth    = {$urandom, $urandom, $urandom, $urandom};
         entry[seq].discard  = chance(30) ? 4'($urandom) : 4'd0;
         lanes[lane]         = 1'b1;
-        quad[lane].tag      = TAG_W'(seq % Ring);
+        quad[lane].tag      = entry[seq].shader_tag;
         quad[lane].depth    = entry[seq].depth;
         quad[lane].discard  = entry[seq].discard;
         schedule_return_error(seq, lane);
@@ -845,7 +874,7 @@ module wz_order_tb
     // tag beyond the ring stands for a tag that is not outstanding
     if (bad_left > 0 && cycle >= bad_next_cycle && lanes != 2'b11 && lanes != 2'b10 && chance(20)) begin
       int unsigned lane;
-      logic [TAG_W-1:0] tag;
+      logic [SHADER_TAG_W-1:0] tag;
       bit usable;
       usable = 1'b1;
       if (lanes == 2'b01) begin
@@ -853,10 +882,10 @@ module wz_order_tb
         tag  = quad[0].tag;
       end else if (Ring < (1 << TAG_W) && chance(50)) begin
         lane = $urandom % 2;
-        tag  = TAG_W'(Ring + ($urandom % ((1 << TAG_W) - Ring)));
+        tag  = {epoch_seen, TAG_W'(Ring + ($urandom % ((1 << TAG_W) - Ring)))};
       end else begin
         lane   = $urandom % 2;
-        tag    = TAG_W'((seq_tail - 1) % Ring);
+        tag    = {epoch_seen, TAG_W'((seq_tail - 1) % Ring)};
         usable = seq_tail > 0 && !entry[seq_tail-1].marker && !entry[seq_tail-1].granted;
       end
       if (usable) begin
@@ -869,6 +898,30 @@ module wz_order_tb
         bad_next_cycle = cycle + urange(1, 40);
       end
     end
+
+    // A return from before the reset goes out once a new quad holds its ring tag, or late in the run
+    if (stale_tags.size() != 0 && cycle >= bad_next_cycle && lanes != 2'b11 && lanes != 2'b10) begin
+      int unsigned             seq;
+      logic [SHADER_TAG_W-1:0] tag;
+      bit                      aliased;
+      tag     = stale_tags[0];
+      seq     = seq_of_tag(TAG_W'(tag));
+      aliased = seq_tail > 0 && seq < seq_tail && entry[seq].issued && !entry[seq].returned &&
+          entry[seq].shader_tag[TAG_W-1:0] == tag[TAG_W-1:0];
+      if (aliased || cycle >= stale_deadline) begin
+        int unsigned lane;
+        lane               = (lanes == 2'b01) ? 1 : 0;
+        lanes[lane]        = 1'b1;
+        quad[lane].tag     = tag;
+        quad[lane].depth   = '1;
+        quad[lane].discard = '0;
+        fault_expected.push_back('{FAULT_BAD_RETURN, ADDR_W'(tag)});
+        void'(stale_tags.pop_front());
+        if (aliased) cover_stale_alias++;
+        bad_next_cycle = cycle + urange(2, 12);
+      end
+    end
+
     shd_return_valid      <= (lanes != '0);
     shd_return_lane_valid <= lanes;
     shd_return_quad       <= quad;
@@ -1084,6 +1137,10 @@ module wz_order_tb
               fail($sformatf("late request shader data of seq %0d", seq));
             end
           end
+          if (order_late_req[l].aborted && !entry[seq].abort_window) begin
+            fail($sformatf("late request of seq %0d aborted outside an abort", seq));
+          end
+          entry[seq].late_aborted = order_late_req[l].aborted;
           item.seq          = seq;
           item.dec_cycle    = cycle + urange(1, 8);
           item.result_cycle = item.dec_cycle + urange(0, 6);
@@ -1215,6 +1272,13 @@ module wz_order_tb
           if (entry[seq].result.needs_late && !entry[seq].late_done) begin
             fail($sformatf("seq %0d reported before its late result", seq));
           end
+
+          // The late test must have acted on the same discard decision as the report
+          if ((entry[seq].result.needs_late || entry[seq].corrupt) && entry[seq].late_done &&
+              cbe_quad[l].tag == TAG_W'(seq % Ring) && cbe_quad[l].aborted != entry[seq].late_aborted) begin
+            fail($sformatf("seq %0d reported aborted %0d after a late request aborted %0d", seq,
+                           cbe_quad[l].aborted, entry[seq].late_aborted));
+          end
           if (entry[seq].abort_window && cbe_quad[l].aborted) begin
             coverage = '0;
             poisoned = entry[seq].corrupt || poisoned;
@@ -1342,6 +1406,11 @@ module wz_order_tb
     end
     early_fifo.delete();
     shader_pending.delete();
+    stale_tags.delete();
+    cover_stale_alias  = 0;
+    epoch_before       = epoch_seen;
+    epoch_before_known = epoch_known;
+    epoch_known        = 1'b0;
     late_fifo.delete();
     late_dec_fifo.delete();
     late_result_fifo.delete();
@@ -1429,7 +1498,7 @@ module wz_order_tb
         if (entry[s].marker) return 1'b0;
       end
     end
-    return (fault_expected.size() == 0);
+    return (fault_expected.size() == 0) && (stale_tags.size() == 0);
   endfunction
 
   task automatic apply_reset(input int unsigned cycles);
@@ -1469,9 +1538,18 @@ module wz_order_tb
 
     // Reset in the middle of traffic, then the test runs again from the first cycle
     if (cfg.reset_at > 0) begin
+      logic [SHADER_TAG_W-1:0] stale[$];
       while (cycle - start < cfg.reset_at) @(posedge clk);
-      $display("[%0d] %s: reset with %0d entries allocated", cycle, cfg.name, seq_tail);
+      while (cfg.stale_returns && shader_pending.size() < 8 && cycle - start < cfg.reset_at + 20000) @(posedge clk);
+      foreach (shader_pending[i]) stale.push_back(entry[shader_pending[i].seq].shader_tag);
+      $display("[%0d] %s: reset with %0d entries allocated, %0d quads at the shader", cycle, cfg.name, seq_tail,
+               stale.size());
       apply_reset(2);
+      if (cfg.stale_returns) begin
+        stale.shuffle();
+        stale_tags     = stale;
+        stale_deadline = cycle + 3000;
+      end
       last_progress = cycle;
     end
 
@@ -1508,6 +1586,10 @@ module wz_order_tb
     if (cfg.name == "ring_full" && cover_alloc_full == 0) fail("ring never full");
     if (cfg.name == "slots_full" && cover_window_refused == 0) fail("no quad refused for lack of a slot");
     if (cfg.name == "alias" && cover_lane1_forward == 0) fail("lane 1 never held by lane 0's increment");
+    if (cfg.stale_returns && (cover_stale_alias == 0 || stale_tags.size() != 0)) begin
+      fail($sformatf("%0d returns from before the reset met a new quad on their tag, %0d not sent",
+                     cover_stale_alias, stale_tags.size()));
+    end
     if (cfg.abort_at > 0 && (cover_aborted == 0 || cover_abort_killed == 0)) begin
       fail($sformatf("abort reported %0d quads aborted and killed %0d", cover_aborted, cover_abort_killed));
     end
@@ -1710,6 +1792,15 @@ module wz_order_tb
     // Reset in the middle of traffic
     c = base_cfg("reset");
     c.reset_at = 700;
+    if (only == "" || only == c.name) run_test(c);
+
+    // Returns of quads issued before a reset, sent while new quads hold their tags
+    c                = base_cfg("reset_old_return");
+    c.reset_at       = 700;
+    c.tile_span      = 64;
+    c.needs_tile_pct = 20;
+    c.shader_max     = 600;
+    c.stale_returns  = 1'b1;
     if (only == "" || only == c.name) run_test(c);
 
     // Every bit of every copy must have been flipped over the whole run

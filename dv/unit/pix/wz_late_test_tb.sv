@@ -42,7 +42,6 @@ module wz_late_test_tb;
       .rst_n                  (rst_n),
       .front_all_draw_state   (draw_state),
       .front_all_surface      (surface),
-      .ctrl_all_abort_discard (abort_discard),
       .order_late_req_valid   (req_valid),
       .late_order_req_ready   (req_ready),
       .order_late_req         (req),
@@ -182,9 +181,9 @@ module wz_late_test_tb;
     state         = draw_state[quad.draw_idx];
     entry         = quad.cache_entry;
     needs_tile    = state.depth_test_en || state.stencil_en || state.bounds_en;
-    // a request taken during a discard abort reads no line and updates nothing
-    line_poisoned = needs_tile && !quad.poisoned && entry == cache.poison_entry && !abort_discard;
-    kind          = (needs_tile && !quad.poisoned && !line_poisoned && !abort_discard) ? 0 : 2;
+    // an aborted request reads no line and updates nothing
+    line_poisoned = needs_tile && !quad.poisoned && entry == cache.poison_entry && !request.aborted;
+    kind          = (needs_tile && !quad.poisoned && !line_poisoned && !request.aborted) ? 0 : 2;
     pass          = '0;
     covered       = quad.coverage;
     for (int pixel = 0; pixel < 4; pixel++) begin
@@ -337,6 +336,7 @@ module wz_late_test_tb;
     request.quad.slot     = SLOT_W'($urandom());
     next_tag              = next_tag + 1'b1;
     last_quad[entry]      = request.quad;
+    request.aborted       = abort_discard && ($urandom_range(0, 3) != 0);
     request.discard       = ($urandom_range(0, 3) == 0) ? 4'($urandom()) : 4'd0;
     for (int pixel = 0; pixel < 4; pixel++) begin
       request.shader_depth[pixel*32+:32] = random_float(draw_state[draw]);
@@ -572,7 +572,7 @@ module wz_late_test_tb;
     run_phase("poisoned_lines", 400, -1, -1, 80, 5, 0);
     cache.poison_entry = -1;
 
-    // Discard abort: no line is read or written, hazard releases and unpins still come
+    // Discard abort: aborted requests, mixed with normal ones, read and write no line
     abort_discard = 1'b1;
     run_phase("abort_discard", 300, -1, -1, 80, 5, 0);
     abort_discard = 1'b0;
