@@ -93,7 +93,12 @@ A reset abandons all transactions in flight at all ports.
   the block, and must not release the block from reset while a response to a
   transaction issued before the reset can still arrive.
 * Quads issued to the shader before the reset are forgotten. A return of one
-  of their tags after reset is a bad return (section 12.5).
+  of their tags after reset is a bad return (section 12.5), and it does not
+  complete a quad issued after the reset with the same ring tag. The shader
+  tag holds a 2-bit epoch (section 8.4) that steps once at the end of every
+  reset, so this holds for quads issued 1, 2 or 3 resets apart. Returns of
+  quads issued a multiple of 4 resets apart cannot be told apart, so the
+  system must not return a quad that was issued 4 or more resets earlier.
 * An APB transfer in progress is abandoned with no effect.
 * Packets accepted from the rasterizer and quads not yet reported to the color
   back end are lost.
@@ -113,7 +118,7 @@ order given for each port, and both valid lanes move in one transfer. A mask
 with lane 1 valid and lane 0 invalid is never driven by the block. On the
 shader return port any mask is allowed, including lane 1 alone. A transfer
 whose mask is zero carries no quad. In a packed lane array lane 0 occupies the
-low bits. Lane ``i`` of ``shd_issue_quad`` is bits ``[74*i+73 : 74*i]``.
+low bits. Lane ``i`` of ``shd_issue_quad`` is bits ``[76*i+75 : 76*i]``.
 
 ==============================================================================
 3 Ports
@@ -162,7 +167,7 @@ Port                  Dir    Width  Description
 shd_issue_valid       Out    1      Transfer valid
 shd_issue_ready       In     1      Transfer accepted
 shd_issue_lane_valid  Out    2      Lane valid mask
-shd_issue_quad        Out    148    Two ``wz_shader_issue_t``
+shd_issue_quad        Out    152    Two ``wz_shader_issue_t``
 ====================  =====  =====  ====================================
 
 3.4 Shader return
@@ -177,7 +182,7 @@ Port                   Dir    Width  Description
 shd_return_valid       In     1      Transfer valid
 shd_return_ready       Out    1      1 in every cycle outside reset
 shd_return_lane_valid  In     2      Lane valid mask, any value
-shd_return_quad        In     284    Two ``wz_shader_return_t``
+shd_return_quad        In     288    Two ``wz_shader_return_t``
 =====================  =====  =====  ===================================
 
 3.5 Color back end
@@ -635,12 +640,12 @@ issued and produces nothing at the color back end.
 ----------------
 
 Each issued quad carries the fields listed in the following table, with bit
-73 the most significant.
+75 the most significant.
 
 ==========  =====  =====  ==================================================
 Field       Bits   Width  Content
 ==========  =====  =====  ==================================================
-tag         73:64  10     Sequence tag
+tag         75:64  12     Shader tag (section 8.4)
 tile_x      63:52  12     Tile column
 tile_y      51:40  12     Tile row
 quad_idx    39:36  4      Quad index in the tile (section 5.1)
@@ -658,12 +663,12 @@ shader.
 -----------------
 
 Each returned result carries the fields listed in the following table, with
-bit 141 the most significant.
+bit 143 the most significant.
 
 ==========  =======  =====  ================================================
 Field       Bits     Width  Content
 ==========  =======  =====  ================================================
-tag         141:132  10     Tag of the issued quad
+tag         143:132  12     Shader tag of the issued quad
 depth       131:4    128    float32 depth of pixel ``k`` in bits
                             ``[32*k+35 : 32*k+4]`` of the result
 discard     3:0      4      Bit ``k`` discards pixel ``k`` of the quad
@@ -709,6 +714,13 @@ events.
 A tag is unique among the quads in flight. It is reused only after its quad has
 been reported to the color back end (or killed). A tag is therefore never
 issued to the shader twice before the first issue has been reported.
+
+The shader ports carry a 12-bit shader tag. Bits 9:0 hold the sequence tag
+and bits 11:10 the epoch. The epoch is the same for every quad issued between
+two resets, and it steps by one, modulo 4, at the end of every reset. Its
+value after power-up is undefined. A return is outstanding only if its epoch
+is the current one. The color back end report carries the 10-bit sequence
+tag alone.
 
 ==============================================================================
 9 Memory Layout and HiZ
@@ -1464,8 +1476,8 @@ of the affected memory object (the burst address for an AXI error), and its
 tile, surface and draw index name the affected tile and the packet or quad
 that found the fault. A write-back error (cause 13) is found by no packet, so
 its draw index reads 0. Causes 7 to 10 have no memory object, and their
-address field holds the quad index (cause 8) or the sequence tag (causes 7, 9
-and 10) instead. A record of the packet store or a descriptor queue (cause 12)
+address field holds the quad index (cause 8), the sequence tag (cause 7) or
+the 12-bit shader tag (causes 9 and 10) instead. A record of the packet store or a descriptor queue (cause 12)
 has address 0 and names the packet's tile. A record of a HiZ or tile-table line
 whose tag is lost (cause 11) names nothing, and every field but the cause
 reads 0. A record is in the
@@ -1972,7 +1984,9 @@ the same bit flipped in two copies of an order-ring slot word.
 A shader return whose tag is not outstanding at the shader is logged with
 cause 10 and otherwise ignored. This covers a tag that was never issued, a tag
 already returned, a second lane carrying the tag of the first lane, and a
-return after a reset. ADDR holds the returned tag, and the tile fields read 0.
+return after a reset of a quad issued before it, whose epoch differs from the
+current one (section 8.4). ADDR holds the returned 12-bit shader tag, and the
+tile fields read 0.
 
 Returns are never refused, and a shader can return two bad tags in every
 cycle, which is faster than records can be logged. The block therefore holds
@@ -1986,7 +2000,7 @@ increments FAULT_OVERFLOW and sets ``IRQ_STATUS.FAULT`` and
 
 With WATCHDOG set to ``W > 0``, a quad issued at cycle ``t`` that has not
 returned by cycle ``t + W`` is reported once, with cause 9, the quad's tile
-and draw index, its tag in ADDR, and ``IRQ_STATUS.WATCHDOG``. The record appears within 64
+and draw index, its 12-bit shader tag in ADDR, and ``IRQ_STATUS.WATCHDOG``. The record appears within 64
 cycles after ``t + W`` and never before. The block keeps waiting for the
 quad, and a later return is processed normally. Changing WATCHDOG applies to
 all outstanding quads from the next cycle.
@@ -2019,7 +2033,8 @@ Bit 2    Bit 3       Behavior
 =======  ==========  ==========================================================
 0        0           Drain. In-flight packets complete normally. The caches
                      are written back.
-1        0           Discard. Packets not yet tagged are dropped. Tagged quads
+1        0           Discard. Tile packets that have not left the HiZ test
+                     are dropped without a tag. Tagged quads
                      not yet issued retire silently. Issued quads are waited
                      for, take no late test and are reported with empty
                      coverage and ``aborted = 1``. The caches are written back.
@@ -2043,8 +2058,11 @@ transaction completes before the abort ends. The abort then sets
 In discard mode, an issued quad that is reported after the CTRL write is
 reported either normally or with ``aborted = 1``, empty coverage and its own
 poisoned flag, because quads already past the retirement read are completed
-normally. Each issued quad is still reported exactly once in primitive order.
-A quad reported with ``aborted = 1`` makes no late update.
+normally. The choice is made once for each quad, when the retirement reads
+it. A quad reported normally has had its late test and its late update, and
+a quad reported with ``aborted = 1`` makes no late update. Each issued quad
+is still reported exactly once in primitive order. A dropped packet produces
+nothing at any port and is not counted as culled.
 
 With the memory accepting one beat per cycle and the color back end accepting
 every transfer, the abort reaches idle within the following number of cycles
@@ -2052,16 +2070,21 @@ of the CTRL write:
 
 ::
 
-   T_idle <= max(T_R, T_F) + N_q/2 + 4*N_depth + N_t + 2*L_t + W_t + N_hiz + N_ttab + L_w
+   T_idle <= max(T_R, T_F) + N_p + N_q + 4*N_depth + N_t + 2*L_t + W_t + N_hiz + N_ttab + L_w
              + R*(L_w + 32) + 64
 
    R = ceil(N_hiz/12) + ceil(N_ttab/12) + 1
 
 ``T_R`` is the cycle of the last shader return of a quad issued before the
 abort ends, and ``T_F`` the cycle of the last read response of a fill issued
-before the abort ends. ``N_q`` is the number of order-ring entries at
-``max(T_R, T_F)``, at most ``2 * QUADS_IN_FLIGHT``, which retire at two per
-cycle. ``N_t`` is the number of depth tiles that the write-back engine takes
+before the abort ends. ``N_p`` is the number of tile packets that have not
+left the HiZ test at ``max(T_R, T_F)``, which HiZ drops at one per cycle.
+``N_q`` is the number of order-ring entries at ``max(T_R, T_F)``, at most
+``2 * QUADS_IN_FLIGHT``. An entry leaves in one cycle or less. The
+retirement takes two entries per cycle, but a quad that is tagged and not
+issued must first pass the split, which takes one packet per cycle and two of
+its quads per cycle (one at 8x). A packet of one quad, and every quad at 8x,
+therefore costs one cycle per entry. ``N_t`` is the number of depth tiles that the write-back engine takes
 after the CTRL write. These are the dirty tiles (none with bit 3 set) and the
 tiles evicted for misses of in-flight packets. ``N_depth`` is the sum of their
 raw footprints in 64-byte lines, depth and stencil planes together, whatever

@@ -89,7 +89,8 @@ are bypassed when they are empty.
 2. The HiZ unit looks the tile up. A miss requests a fill and parks the
    descriptor in an in-order queue while later tiles are looked up. At the
    queue head the tile is tested and its record updated. A culled packet
-   frees its store entry and ends here.
+   frees its store entry and ends here, and so does every tile packet tested
+   during a discard abort.
 3. The depth cache allocates one order-ring tag per quad, looks the tile up
    and places the descriptor in the hit queue or the miss queue. A miss
    reserves the tile's data units, takes a tag entry and a miss entry, and
@@ -391,6 +392,13 @@ tile, however close behind it the request is, and the HiZ checker compares
 the record used at S3 with a shadow of every record write. A descriptor that
 writes no depth carries the record's own writer number to the depth cache, so
 that a report which includes it can still be applied.
+
+During a discard abort S3 treats no packet as a writer, and S4 drops every
+tile packet that it does not cull. A dropped packet leaves through the cull
+port, which frees its store entry and its draw-state count, so it takes no
+order-ring tag. It is counted neither as culled nor as accepted. The writer
+rule and the drop both follow the abort signal of the cycle in S3, so a
+packet is never a writer and dropped at once.
 
 Four fill slots keep four line misses in flight, and hits to other lines
 pass under them through the queue. A fill asks the tile table for the states
@@ -1092,7 +1100,11 @@ and adds its final covered samples to the passed-sample count. Control adds a
 cycle's samples to the open queries before it applies that cycle's marker, so
 a marker at the ring head retires alone and the quad behind it waits a cycle.
 A return whose
-tag is not outstanding is logged as a bad return and dropped. Bad returns wait
+tag is not outstanding, or whose epoch is not the current one, is logged as a
+bad return and dropped. The epoch is a 2-bit flop outside reset that steps in
+the first cycle out of every reset and is issued above the ring tag, so that
+a return of a quad issued before a reset cannot complete the quad that holds
+its ring tag after it. Bad returns wait
 for the fault port in a queue of 8 transfers, and a transfer that finds it
 full is counted by control as dropped records. A hazard-table parity record
 carries the position of the quad that read the entry, and it is sent as soon
@@ -1129,9 +1141,11 @@ against the programmed bound, so no search is needed.
 While control drives ``ctrl_all_abort_discard``, every quad that reaches the
 retirement read is reported with empty coverage and the aborted flag. A quad
 with the late flag is still sent to the late test, because the late test
-unpins its tile and releases its hazard count, and under the discard it makes
-no update. Quads not yet issued are killed by the split, which sees the same
-signal, and retire silently.
+unpins its tile and releases its hazard count. The aborted flag goes with the
+late request, and the late test makes no update for a request that carries
+it, so the report and the late update always follow one decision. Quads not
+yet issued are killed by the split, which sees the same signal, and retire
+silently.
 
 3.8 Late test
 -------------
@@ -1141,9 +1155,9 @@ depth (counting both per pixel), or re-evaluates the plane when the shader
 does not write depth, removes discarded pixels, runs the same tests with
 update, and writes the lines. For a quad that raised a hazard count, it
 signals the decrement when its write holds the line interlock. It then unpins
-the tile and returns results in request order. A request taken during a
-discard abort reads and writes no line and keeps its coverage, and its hazard
-count and pin are released as usual.
+the tile and returns results in request order. A request marked aborted
+reads and writes no line and keeps its coverage, and its hazard count and pin
+are released as usual.
 
 3.9 Tile table
 --------------

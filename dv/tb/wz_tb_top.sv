@@ -1178,10 +1178,10 @@ module wz_tb_top
     u_apb.check(REG_CTRL, {28'd0, invalidate, discard, 2'b00}, 32'hF);
     u_apb.check(REG_IRQ_STATUS, 32'h8, 32'h8);
 
-    // T_idle <= max(T_R, T_F) + N_q/2 + 4*N_depth + N_t + 2*L_t + W_t + N_hiz + N_ttab + L_w
+    // T_idle <= max(T_R, T_F) + N_p + N_q + 4*N_depth + N_t + 2*L_t + W_t + N_hiz + N_ttab + L_w
     //           + R*(L_w + 32) + 64,
-    // R = ceil(N_hiz/12) + ceil(N_ttab/12) + 1, from the CTRL write. N_q is the ring bound at the
-    // last return or fill. N_depth and N_t are the raw lines and the count of the depth tiles that the
+    // R = ceil(N_hiz/12) + ceil(N_ttab/12) + 1, from the CTRL write. N_p + N_q is the bound on
+    // untagged packets and ring entries at the last return or fill. N_depth and N_t are the raw lines and the count of the depth tiles that the
     // write-back engine took after the CTRL write, L_t the raw lines of the largest tile, and the
     // HiZ and tile-table counts are the lines written back (a HiZ line one beat, a tile-table line
     // one strobe half).
@@ -1194,7 +1194,7 @@ module wz_tb_top
     end
     ttab_lines = u_mem.ttab_lines_written - ttab_lines_before;
     rounds = (longint'(abort_hiz_beats) + 11) / 12 + (ttab_lines + 11) / 12 + 1;
-    bound = last_event + (abort_ring + 1) / 2 + 4 * longint'(depth_lines) + longint'(abort_encoded_tiles) +
+    bound = last_event + abort_ring + 4 * longint'(depth_lines) + longint'(abort_encoded_tiles) +
         2 * 5 * longint'(MSAA_MAX) + TTAB_LINES
         + longint'(abort_hiz_beats) + ttab_lines + write_latency_max + rounds * (write_latency_max + 32) + 64;
     $display("MEASURE abort_idle %0d cycles, bound %0d (last return or fill %0d, ring entries %0d, depth tiles %0d of %0d lines, depth beats written %0d, HiZ %0d, tile table %0d, write latency %0d)",
@@ -1596,13 +1596,14 @@ module wz_tb_top
     end
   end
 
-  // Order-ring entries at most: tags of the packets accepted in this segment, as if none were
-  // culled, less the quads already reported, which retired one tag each
+  // Order-ring entries and untagged packets together at most: tags of the packets accepted in this
+  // segment, as if none were culled, less the quads already reported, which retired one tag each.
+  // An untagged packet counts at least one tag.
   function automatic longint unsigned ring_entries();
     longint unsigned tags;
     tags = u_raster.tags_accepted - segment_tags;
     tags = (tags > longint'(u_cbe.segment_count())) ? tags - longint'(u_cbe.segment_count()) : 0;
-    return (tags < longint'(ring_size)) ? tags : longint'(ring_size);
+    return tags;
   endfunction
 
   function automatic int unsigned issued_not_returned();

@@ -494,6 +494,7 @@ module wz_hiz
   // ===========================================================================
 
   logic                              out_culled;
+  logic                              out_dropped;
   logic                              out_accepted;
   logic    [              Tiles-1:0] out_write_mask;
   logic                              out_dirty;
@@ -605,6 +606,7 @@ module wz_hiz
       .out_valid             (out_valid),
       .out_op                (out_op),
       .out_culled            (out_culled),
+      .out_dropped           (out_dropped),
       .out_accepted          (out_accepted),
       .out_write_mask        (out_write_mask),
       .out_dirty             (out_dirty),
@@ -632,7 +634,9 @@ module wz_hiz
   wz_desc_t desc_queued;
   logic     desc_bypass;
 
-  assign out_desc_push = out_valid && ((out_op.kind == OP_MARKER) || (out_op.kind == OP_DESC && !out_culled));
+  // A packet tested during a discard abort is dropped before it takes a tag, and released as a cull
+  assign out_desc_push = out_valid && ((out_op.kind == OP_MARKER) ||
+      (out_op.kind == OP_DESC && !out_culled && !out_dropped));
 
   wz_fifo #(
       .WIDTH($bits(wz_desc_t)),
@@ -659,12 +663,12 @@ module wz_hiz
   assign hiz_cache_peek_valid     = pipe_peek_valid;
   assign hiz_cache_peek           = pipe_peek;
 
-  assign hiz_front_cull_valid     = out_valid && out_culled;
+  assign hiz_front_cull_valid     = out_valid && (out_culled || out_dropped);
   assign hiz_front_cull_store_idx = out_op.desc.store_idx;
   assign hiz_front_cull_draw      = out_op.desc.draw_idx;
   assign hiz_ctrl_culled_tile     = out_valid && out_culled;
   assign hiz_ctrl_culled_samples  = (out_valid && out_culled) ? out_op.desc.sample_count : '0;
-  assign hiz_ctrl_accepted_tile   = out_valid && out_accepted;
+  assign hiz_ctrl_accepted_tile   = out_valid && out_accepted && !out_dropped;
 
   // ===========================================================================
   // Fault records and tile states for poisoned tiles

@@ -39,6 +39,7 @@ module wz_hiz_pipe
     output logic                         out_valid,
     output hiz_op_t                      out_op,
     output logic                         out_culled,
+    output logic                         out_dropped,
     output logic                         out_accepted,
     output logic    [HIZ_LINE_TILES-1:0] out_write_mask,
     output logic                         out_dirty,
@@ -472,6 +473,7 @@ module wz_hiz_pipe
   logic                        s4_queue_fault_q;
   logic                        s4_install_error_q;
   logic                        s4_culled_q;
+  logic                        s4_dropped_q;
   logic                        s4_accepted_q;
   logic                        s4_poisoned_q;
   logic       [     SEQ_W-1:0] s4_seq_q;
@@ -505,6 +507,7 @@ module wz_hiz_pipe
       s4_corrected_q <= corrected;
       s4_queue_fault_q <= queue_poison;
       s4_culled_q <= rules_culled;
+      s4_dropped_q <= ctrl_all_abort_discard;
       s4_accepted_q <= rules_accepted;
       s4_poisoned_q <= rules_poisoned || rec_double[s3_op_q.slot];
       s4_seq_q <= writer_seq_q;
@@ -610,6 +613,7 @@ module wz_hiz_pipe
 
   assign out_valid         = s4_valid_q;
   assign out_culled        = s4_culled_q && (s4_op_q.kind == OP_DESC);
+  assign out_dropped       = s4_dropped_q && !s4_culled_q && (s4_op_q.kind == OP_DESC);
   assign out_accepted      = s4_accepted_q && (s4_op_q.kind == OP_DESC);
   assign out_write_mask    = s4_write_q;
   assign out_dirty         = s4_dirty_q;
