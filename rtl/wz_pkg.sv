@@ -364,11 +364,13 @@ package wz_pkg;
     logic [TILE_SAMPLE_CNT_W-1:0]  sample_count;
   } wz_desc_range_t;
 
-  // Queue head offered by the depth cache to the data stage
+  // Queue head offered by the depth cache to the data stage. A miss-queue packet is counted
+  // at its tag entry (entry_counted) until the data stage has granted its last quad.
   typedef struct packed {
     wz_desc_t                      desc;
     logic [TAG_W-1:0]              first_tag;
     logic [CACHE_ENTRY_W-1:0]      cache_entry;
+    logic                          entry_counted;
     logic                          tile_poisoned;
   } wz_grant_t;
 

@@ -60,6 +60,7 @@ module wz_dc_queues
     logic                     writes_depth;
     logic                     writes_stencil;
     logic [CACHE_ENTRY_W-1:0] cache_entry;
+    logic                     entry_counted;
   } tile_word_t;
 
   localparam int unsigned TileW = $bits(tile_word_t);
@@ -77,6 +78,7 @@ module wz_dc_queues
     word.writes_depth   = grant.desc.writes_depth;
     word.writes_stencil = grant.desc.writes_stencil;
     word.cache_entry    = grant.cache_entry;
+    word.entry_counted  = grant.entry_counted;
     return word;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -91,6 +93,7 @@ module wz_dc_queues
     result.desc.writes_depth   = word.writes_depth;
     result.desc.writes_stencil = word.writes_stencil;
     result.cache_entry         = word.cache_entry;
+    result.entry_counted       = word.entry_counted;
     return result;
   endfunction
 
@@ -274,14 +277,16 @@ module wz_dc_queues
         cache_split_head[q].desc.needs_tile     = 1'b0;
         cache_split_head[q].desc.writes_depth   = 1'b0;
         cache_split_head[q].desc.writes_stencil = 1'b0;
+        cache_split_head[q].entry_counted       = 1'b0;
       end
       cache_split_head[q].tile_poisoned = head_bad[q] ||
           (has_tile[q] && (tags_all_poisoned[grant.cache_entry[EntryW-1:0]] ||
           (queue_tags_poison_valid && queue_tags_poison_entry == grant.cache_entry)));
     end
 
+    // A miss-queue packet that is counted at no entry needs no tile and waits for nothing
     assign cache_split_head_valid[q] = bypass || (out_valid[q] && (fix_valid_q || word_clean) &&
-        (q == 0 || tile_lost[q] || tags_all_resident[grant.cache_entry[EntryW-1:0]]));
+        (q == 0 || tile_lost[q] || !grant.entry_counted || tags_all_resident[grant.cache_entry[EntryW-1:0]]));
   end
 
   // A miss packet stays counted at its tag entry until the data stage has granted its

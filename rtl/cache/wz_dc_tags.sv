@@ -432,6 +432,8 @@ module wz_dc_tags
   logic                      hit_queued;
   logic                      hit_leaving;
   logic                      no_tile_s2;
+  logic                      no_tile_counted;
+  logic                      count_missq;
   logic                      tag_ok;
   logic         [       2:0] need_depth_units;
   logic                      need_stencil_unit;
@@ -457,6 +459,12 @@ module wz_dc_tags
   assign hit_leaving = hit_s2 && (hit_state == ENT_WB) && ent_wb_drop_q[dec_index] &&
       !(done_accept && done_entry == dec_index);
   assign no_tile_s2 = !dec_desc.needs_tile && !dec_desc.writes_depth && !dec_desc.writes_stencil;
+
+  // A packet that needs no tile access goes to the miss queue too. In the hit queue it could
+  // pass older packets of its tile that wait for a fill, and, holding no pin, be passed by
+  // younger ones after the tile was evicted. It is counted at the tile's entry when there is
+  // one, so later packets of the tile queue behind it, but it takes no pin.
+  assign no_tile_counted = no_tile_s2 && hit_s2 && (hit_state == ENT_FILL || hit_state == ENT_RES);
   assign tag_ok = dec_tag_done || order_cache_alloc_ready;
 
   assign need_depth_units = depth_units(dec_desc.format, dec_desc.samples_log2);
@@ -475,7 +483,7 @@ module wz_dc_tags
       if (dec_desc.is_marker) begin
         go_marker = 1'b1;
       end else if (no_tile_s2) begin
-        go_hit = queue_tags_hit_room;
+        go_missq = queue_tags_miss_room;
       end else if (hit_leaving) begin
         alloc_defer = 1'b1;
         go_alloc = queue_tags_miss_room && free_entry_valid_q && (units_tags_ready_count >= 4'(need_units));
@@ -493,6 +501,7 @@ module wz_dc_tags
   end
 
   assign s2_advance  = go_marker || go_hit || go_missq || go_alloc;
+  assign count_missq = go_missq && (!no_tile_s2 || no_tile_counted);
   assign alloc_now   = go_alloc;
   assign alloc_entry = free_entry_q;
 
@@ -511,7 +520,9 @@ module wz_dc_tags
     tags_queue_grant = '0;
     tags_queue_grant.desc = dec_desc;
     tags_queue_grant.first_tag = dec_tag_done ? dec_first_tag : order_cache_alloc_tag;
-    tags_queue_grant.cache_entry   = no_tile_s2 ? '0 : CACHE_ENTRY_W'(go_alloc ? free_entry_q : dec_index);
+    tags_queue_grant.cache_entry   = (no_tile_s2 && !no_tile_counted) ? '0 :
+        CACHE_ENTRY_W'(go_alloc ? free_entry_q : dec_index);
+    tags_queue_grant.entry_counted = count_missq || go_alloc;
     tags_queue_grant.tile_poisoned = 1'b0;
   end
 
@@ -742,7 +753,7 @@ module wz_dc_tags
         wz_fault_cause_e cause;
 
         // Pins count unfinished quads, so the order in which quads finish does not matter
-        if ((go_hit && !no_tile_s2 || go_missq) && dec_index == EntryW'(e)) begin
+        if ((go_hit || go_missq) && !no_tile_s2 && dec_index == EntryW'(e)) begin
           ent_pins_q[e] <= ent_pins_q[e] + PinW'(dec_desc.quad_count) - PinW'(unpin_count[e]);
         end else if (go_alloc && free_entry_q == EntryW'(e)) begin
           ent_pins_q[e] <= PinW'(dec_desc.quad_count) - PinW'(unpin_count[e]);
@@ -750,7 +761,7 @@ module wz_dc_tags
           ent_pins_q[e] <= ent_pins_q[e] - PinW'(unpin_count[e]);
         end
 
-        if ((go_missq && dec_index == EntryW'(e)) || (go_alloc && free_entry_q == EntryW'(e))) begin
+        if ((count_missq && dec_index == EntryW'(e)) || (go_alloc && free_entry_q == EntryW'(e))) begin
           if (!(queue_tags_miss_pop && queue_tags_miss_pop_entry == CACHE_ENTRY_W'(e))) begin
             ent_queued_q[e] <= ent_queued_q[e] + 1'b1;
           end
@@ -965,7 +976,7 @@ module wz_dc_tags
   // Range report bookkeeping
   // ===========================================================================
 
-  assign tags_report_touch_valid        = (go_hit && !no_tile_s2) || go_missq || go_alloc;
+  assign tags_report_touch_valid        = ((go_hit || go_missq) && !no_tile_s2) || go_alloc;
   assign tags_report_touch_alloc        = go_alloc;
   assign tags_report_touch_entry        = CACHE_ENTRY_W'(go_alloc ? free_entry_q : dec_index);
   assign tags_report_touch_format       = dec_desc.format;

@@ -421,7 +421,7 @@ module wz_quad_split
 
   assign split_cache_head_pop = read_take;
 
-  assign split_cache_miss_done_valid = advance[MISS] && desc_uses_tile(front_grant[MISS].desc);
+  assign split_cache_miss_done_valid = advance[MISS] && front_grant[MISS].entry_counted;
   assign split_cache_miss_done_entry = front_grant[MISS].cache_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -106,7 +106,7 @@ module wz_dc_tb;
   logic                                                cache_ctrl_idle;
 
   // The stage model takes a packet whole, so a miss packet is done when it is popped
-  assign split_cache_miss_done_valid = split_cache_head_pop[1] && desc_uses_tile(cache_split_head[1].desc);
+  assign split_cache_miss_done_valid = split_cache_head_pop[1] && cache_split_head[1].entry_counted;
   assign split_cache_miss_done_entry = cache_split_head[1].cache_entry;
 
   wz_depth_cache #(
@@ -816,7 +816,7 @@ module wz_dc_tb;
   localparam int unsigned Entries = DCACHE_KB * 1024 / 512;
 
   // Queue word: grant, tile-field code, grant code
-  localparam int unsigned QueueTileW = SURF_IDX_W + 2 * TILE_COORD_W + 3 + CACHE_ENTRY_W;
+  localparam int unsigned QueueTileW = SURF_IDX_W + 2 * TILE_COORD_W + 3 + CACHE_ENTRY_W + 1;
   localparam int unsigned QueueGrantChkLow = $bits(wz_grant_t) + secded_check_w(QueueTileW);
   localparam int unsigned QueueWordW = QueueGrantChkLow + secded_check_w($bits(wz_grant_t));
 

@@ -483,11 +483,12 @@ module wz_dc_tb_stage
             t.tile_x  = g.desc.tile_x;
             t.tile_y  = g.desc.tile_y;
             has_tile  = g.desc.needs_tile || g.desc.writes_depth || g.desc.writes_stencil;
+            // Packets of one tile leave in order, including those that need no tile access
+            if (last_seq.exists(tkey(t)) && last_seq[tkey(t)] > a.seq) begin
+              fail($sformatf("tile (%0d,%0d,%0d) packet passed an older one", t.surface, t.tile_x, t.tile_y));
+            end
+            last_seq[tkey(t)] = a.seq;
             if (has_tile) begin
-              if (last_seq.exists(tkey(t)) && last_seq[tkey(t)] > a.seq) begin
-                fail($sformatf("tile (%0d,%0d,%0d) packet passed an older one", t.surface, t.tile_x, t.tile_y));
-              end
-              last_seq[tkey(t)] = a.seq;
               if (inval_done_flag) begin
                 touched_after[tkey(t)] = 1;
               end
