@@ -93,6 +93,8 @@ module wz_tile_table
   logic             [TTAB_BLOCK_W-1:0]                   s1_block_q;
   logic             [             5:0]                   s1_tile_q;
   logic                                                  s1_ready;
+  logic                                                  intake_hold;
+  logic                                                  input_empty;
   logic                                                  input_idle;
 
   wz_ttab_input u_input (
@@ -119,6 +121,8 @@ module wz_tile_table
       .s1_block_q             (s1_block_q),
       .s1_tile_q              (s1_tile_q),
       .s1_ready               (s1_ready),
+      .intake_hold            (intake_hold),
+      .input_empty            (input_empty),
       .input_idle             (input_idle)
   );
 
@@ -549,7 +553,7 @@ module wz_tile_table
   logic pipe_drained;
   logic write_idle;
   logic wb_corrected;
-  assign pipe_drained = !s2_valid_q && !s3_valid_q && !park_head_valid && (miss_active == '0);
+  assign pipe_drained = input_empty && !s2_valid_q && !s3_valid_q && !park_head_valid && (miss_active == '0);
 
   wz_ttab_write u_write (
       .clk                        (clk),
@@ -568,6 +572,7 @@ module wz_tile_table
       .victim_line                (victim_line),
       .pipe_drained               (pipe_drained),
       .job_ready                  (job_ready),
+      .intake_hold                (intake_hold),
       .walk_hold                  (walk_hold),
       .freeze                     (freeze),
       .walk_job                   (walk_job),

@@ -29,6 +29,8 @@ module wz_ttab_input
     output logic                [TTAB_BLOCK_W-1:0] s1_block_q,
     output logic                [             5:0] s1_tile_q,
     input  logic                                   s1_ready,
+    input  logic                                   intake_hold,
+    output logic                                   input_empty,
     output logic                                   input_idle
 );
 
@@ -44,6 +46,7 @@ module wz_ttab_input
   ttab_request_t       head_request;
   logic                in_valid;
   logic                in_ready;
+  logic                fifo_ready;
   logic                head_valid;
   logic                head_ready;
   logic          [2:0] in_count;
@@ -102,6 +105,7 @@ module wz_ttab_input
     end
   end
 
+  assign in_ready                = fifo_ready && !intake_hold;
   assign clear_req_ready         = in_ready && take_clear;
   assign ttab_cache_update_ready = in_ready && take_cache_update;
   assign ttab_hiz_update_ready   = in_ready && take_hiz_update;
@@ -114,8 +118,8 @@ module wz_ttab_input
   ) u_in_fifo (
       .clk           (clk),
       .rst_n         (rst_n),
-      .fifo_in_valid (in_valid),
-      .fifo_in_ready (in_ready),
+      .fifo_in_valid (in_valid && !intake_hold),
+      .fifo_in_ready (fifo_ready),
       .fifo_in_data  (in_request),
       .fifo_out_valid(head_valid),
       .fifo_out_ready(head_ready),
@@ -158,6 +162,7 @@ module wz_ttab_input
     end
   end
 
-  assign input_idle = !in_valid && (in_count == '0) && !s1_valid_q;
+  assign input_empty = (in_count == '0) && !s1_valid_q;
+  assign input_idle  = !in_valid && input_empty;
 
 endmodule

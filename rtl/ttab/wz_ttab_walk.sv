@@ -42,6 +42,7 @@ module wz_ttab_walk
     output ttab_job_t       job_out,
 
     // Walk
+    output logic                   intake_hold,
     output logic                   walk_hold,
     output logic                   freeze,
     output logic                   walk_job,
@@ -135,10 +136,12 @@ module wz_ttab_walk
   // Walk over every line
   // ===========================================================================
 
-  // New requests are held from the start, and the walk begins once the parked requests and
-  // their misses have finished
-  assign walk_hold  = (walk_state_q != WALK_IDLE);
-  assign freeze     = (walk_state_q == WALK_RUN) || (walk_state_q == WALK_WAIT);
+  // The ports take no request from the start. Requests taken before it, queued or parked,
+  // are applied first, so that no state update reaches a line after its write-back and
+  // dirties it again behind a flush. The walk begins once they and their misses are done.
+  assign intake_hold = (walk_state_q == WALK_START);
+  assign walk_hold   = (walk_state_q == WALK_RUN) || (walk_state_q == WALK_WAIT);
+  assign freeze      = walk_hold;
   assign walk_match = walk_flush_q || (line_surface_q[walk_line_q] == walk_surface_q);
 
   // The other line of the same 32-byte beat follows at once, so the two writes merge
