@@ -45,13 +45,15 @@ Makefile runs ``synth`` and ``pnr`` with the build folders ``build/synth`` and
      - ``pnr-unit-<module>`` for all ten units
      - one file per unit
 
-Each summary gives the worst setup and hold slack at both corners, the number
-of violating endpoints over both corners, and the cell count, macro count and
-area per unit.
+Each summary gives, for setup and for hold at each corner, the worst slack
+over every path group (the clock group and, after layout, the recovery and
+removal group) and the number of endpoints with negative slack in any group.
+It also gives the cell count, macro count and area per unit.
 The ten worst setup paths at WC and hold paths at BC are written beside it.
 A target fails when its check fails: ``make synth`` and ``unit-<module>`` on
-negative setup slack at WC, ``make pnr`` on negative setup or hold slack at
-either corner, an unrouted net or a router DRC violation.
+a setup violator at WC, ``make pnr`` on a setup or hold violator at either
+corner, an unrouted net or a router DRC violation. A corner and check with no
+timed path fails too.
 
 ==============================================================================
 2 Constraints

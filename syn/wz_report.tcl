@@ -28,25 +28,37 @@ proc emit { line } {
 # =============================================================================
 
 emit "design $::env(DESIGN_NAME) build $::env(FLOW_VARIANT) stage $::env(WZ_REPORT_STAGE)"
-emit [format "%-8s %-6s %12s" corner check "worst (ps)"]
+emit [format "%-8s %-6s %12s %10s" corner check "worst (ps)" violators]
 foreach corner {WC BC} {
   foreach check {max min} {
+    # The worst path of every group, clock groups and the recovery and removal group alike,
+    # and every endpoint with negative slack in any group
+    set slack 0.0
     set ends [find_timing_paths -path_delay $check -scenes $corner -group_path_count 1]
-    set slack [expr { [llength $ends] ? [[lindex $ends 0] slack] : 0.0 }]
+    foreach path $ends {
+      if { $path == [lindex $ends 0] || [$path slack] < $slack } {
+        set slack [$path slack]
+      }
+    }
+    set violators 0
+    foreach path [find_timing_paths -path_delay $check -scenes $corner -group_path_count 1000000 \
+      -endpoint_path_count 1 -slack_max 0] {
+      if { [$path slack] < 0 } {
+        incr violators
+      }
+    }
     set kind [expr { $check == "max" ? "setup" : "hold" }]
-    emit [format "%-8s %-6s %12s" $corner $kind \
-      [expr { [llength $ends] ? [sta::format_time $slack 1] : "none" }]]
+    emit [format "%-8s %-6s %12s %10d" $corner $kind \
+      [expr { [llength $ends] ? [sta::format_time $slack 1] : "none" }] $violators]
     # Before layout only setup at the slow corner decides, because hold is repaired after clock tree synthesis
-    if { $slack < 0 && ($final || ($corner == "WC" && $check == "max")) } {
-      lappend failures "$kind at $corner"
+    if { ($slack < 0 || $violators > 0) && ($final || ($corner == "WC" && $check == "max")) } {
+      lappend failures "$violators $kind violators at $corner"
     }
     if { ![llength $ends] } {
       lappend failures "no $kind path at $corner"
     }
   }
 }
-emit [format "%-15s %12d" "setup violators" [sta::endpoint_violation_count max]]
-emit [format "%-15s %12d" "hold violators" [sta::endpoint_violation_count min]]
 
 # =============================================================================
 # Cells and area by unit
