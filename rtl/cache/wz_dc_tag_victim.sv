@@ -19,6 +19,7 @@ module wz_dc_tag_victim
     input logic       [ENTRIES-1:0]                 ent_writing,
     input logic       [ENTRIES-1:0]                 ent_idle,
     input logic       [ENTRIES-1:0]                 ent_busy,
+    input logic       [ENTRIES-1:0]                 ent_queued,
     input logic       [ENTRIES-1:0]                 ent_poisoned,
     input logic       [ENTRIES-1:0]                 ent_dirty,
     input logic       [ENTRIES-1:0][   DIRTY_W-1:0] ent_dirty_lines,
@@ -365,10 +366,12 @@ module wz_dc_tag_victim
     end
   end
 
+  // Late updates of packets before the clear can still pin a tile of its rectangle, and the
+  // clear waits for them. No such packet can still be queued or wait for a fill.
   always_comb begin
-    victim_chk_clear_pinned = 1'b0;
+    victim_chk_clear_pinned = (mode == PICK_CLEAR) && pick_drop && (ent_busy[pick] || !ent_resident[pick]);
     for (int unsigned e = 0; e < ENTRIES; e++) begin
-      if (clear_left[e] && (ent_busy[e] || ent_filling[e])) begin
+      if (clear_left[e] && (ent_queued[e] || ent_filling[e])) begin
         victim_chk_clear_pinned = 1'b1;
       end
     end

@@ -610,6 +610,7 @@ module wz_dc_tags
   logic [Entries-1:0] view_writing;
   logic [Entries-1:0] view_idle;
   logic [Entries-1:0] view_busy;
+  logic [Entries-1:0] view_queued;
   logic               victim_wb;
   logic               victim_drop;
   logic [ EntryW-1:0] victim_entry;
@@ -621,7 +622,8 @@ module wz_dc_tags
     assign view_resident[e] = (ent_state_q[e] == ENT_RES);
     assign view_filling[e]  = (ent_state_q[e] == ENT_FILL);
     assign view_writing[e]  = (ent_state_q[e] == ENT_WB);
-    assign view_busy[e]     = (ent_pins_q[e] != '0) || (ent_queued_q[e] != '0);
+    assign view_queued[e]   = (ent_queued_q[e] != '0);
+    assign view_busy[e]     = (ent_pins_q[e] != '0) || view_queued[e];
     assign view_idle[e]     = !view_busy[e] && !(s2_valid_q && match_s2_q[e]) && !(peek_valid_q && match_peek_q[e]);
   end
 
@@ -637,6 +639,7 @@ module wz_dc_tags
       .ent_writing(view_writing),
       .ent_idle(view_idle),
       .ent_busy(view_busy),
+      .ent_queued(view_queued),
       .ent_poisoned(ent_poisoned_q),
       .ent_dirty(view_dirty),
       .ent_dirty_lines(view_dirty_lines),

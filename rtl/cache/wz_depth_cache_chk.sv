@@ -342,7 +342,8 @@ module wz_depth_cache_chk
   // Fast clear and report reference numbers
   // ===========================================================================
 
-  // Every packet before a fast clear has retired, so no tile it drops is pinned or filling
+  // A fast clear drops no tile that is pinned, queued or filling. Every packet before it has
+  // retired, so only late updates can still pin a tile of its rectangle while it waits.
   a_clear_unpinned :
   assert property (!tags_chk_clear_pinned);
 
