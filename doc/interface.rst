@@ -60,8 +60,8 @@ active low). All ports, including APB, are synchronous to ``clk``. Because
 there is only one clock domain, a reset of one domain is a reset of the whole
 block.
 
-``rst_n`` is asserted asynchronously and is released through a two-flop
-synchronizer inside the block. Internal reset ends at the second rising edge
+``rst_n`` is asserted asynchronously and is released through a three-flop
+synchronizer inside the block. Internal reset ends at the third rising edge
 of ``clk`` at which ``rst_n`` is sampled high, and the block is out of reset
 from the cycle that follows. APB is ready in that first cycle. A stream
 transfer offered in that cycle is held by its source until the block accepts

@@ -220,7 +220,7 @@ single ready. No unit raises a valid or a ready while it is in reset. A ready
 that must be high in every cycle outside reset (``shd_return_ready``) and
 every port enable of the tile front, tracker and memory interface come from
 ``reset_done``, the out-of-reset flag that the reset synchronizer keeps in a
-flop beside its last stage, so the reset net is never used as logic. A unit
+flop beside its release flop, so the reset net is never used as logic. A unit
 drives exactly the signals whose names begin with its own prefix.
 
 3.1 Tile front
@@ -494,7 +494,9 @@ checker asserts. The outcomes are listed in the following table.
 ===================================================  ============================
 Lookup                                               Outcome
 ===================================================  ============================
-No tile needed and nothing written                   Hit queue, no tile reference
+No tile needed and nothing written                   Miss queue, counted at the
+                                                     tile's entry if it has one,
+                                                     no pin
 Resident tile with no packet in the miss queue       Hit queue
 Tile filling, or with packets in the miss queue      Miss queue
 Tile absent                                          Miss queue, fill requested
@@ -547,7 +549,12 @@ when the pipeline is idle.
 
 The two queue heads are offered to the data stage, the hit queue on lane 0 and
 the miss queue on lane 1. The miss head is offered only when its tile is
-resident, and a head stays stable until it is popped. A grant pushed into the
+resident, or at once when it needs no tile and is counted at no entry, and a
+head stays stable until it is popped. A packet that needs no tile access is
+placed in the miss queue so that every unfinished packet of a tile is in one
+queue. In the hit queue it would hold no pin, so it could pass older packets
+of its tile that wait for a fill, and a younger packet of the tile that missed
+after an eviction could pass it. A grant pushed into the
 empty hit queue is offered as the head in its push cycle, so the data stage
 issues its store read then, and it is stored only if the data stage does not
 take it. The grant has not passed the queue RAM, so the head check does not
@@ -1234,7 +1241,11 @@ tile of the rectangle in its block, or the block's first tile when the block
 holds none, because a clear or materialize request whose line refill failed
 writes nothing and logs a record of cause 3 at the state address of the tile
 it names.
-Lines are written back on eviction, flush and surface invalidate.
+Lines are written back on eviction, flush and surface invalidate. A flush or
+invalidate walk stops the request ports at its start and begins once every
+request already taken (queued, in the pipeline or parked) has been applied,
+so a state update taken before the walk is in the line that the walk writes
+back and leaves it clean.
 
 The identity of each line (surface and block) is held twice in
 ``wz_ttab_lines``, the second copy complemented so that synthesis keeps both,
@@ -1335,7 +1346,10 @@ that the depth tiles' range reports dirtied. The tile table is not flushed
 early, because its walk holds tile-state lookups while it runs.
 
 ``apb_pready`` and ``irq`` are qualified by an out-of-reset flag that the reset
-synchronizer keeps in a flop beside its last stage. The flag falls with
+synchronizer keeps in a flop beside its release flop. Two stages synchronize
+``rst_n``, and both the release flop (the reset of every unit) and the flag
+sample the second stage, so they rise at the same edge even when ``rst_n``
+rises inside the recovery window of the first stage. The flag falls with
 ``rst_n`` and rises at the edge that ends internal reset, so APB is ready in the
 first cycle out of reset and the reset net is not used as logic. An abort written
 during a flush is kept pending until the flush ends. Retired markers update the

@@ -9,9 +9,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/wz_pkg.sv"
 // The byte-wide culled-sample increment is replaced by HiZ's full-width count at the top
 lint_off -rule UNUSEDSIGNAL -file "*rtl/wz_top.sv" -match "*unit_ctrl_count_inc*"
 
-// The reset-done flag samples the synchronized reset one edge after it releases, by design
-lint_off -rule SYNCASYNCNET -file "*rtl/common/wz_sync_reset.sv" -match "*sync_stage2_q*"
-
 // The testbench flips the held request copies through the arbiter's own injection function
 lint_off -rule MULTIDRIVEN -file "*rtl/mem/wz_mem_arb.sv" -match "*held_*_q*"
 

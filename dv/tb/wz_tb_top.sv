@@ -265,22 +265,25 @@ module wz_tb_top
   // Port rules not owned by one model
   // ===========================================================================
 
-  // Internal reset ends at the second edge that samples rst_n high
+  // Internal reset ends at the third edge that samples rst_n high
   logic rst_seen_1;
   logic rst_seen_2;
+  logic rst_seen_3;
   logic reset_window;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rst_seen_1 <= 1'b0;
       rst_seen_2 <= 1'b0;
+      rst_seen_3 <= 1'b0;
     end else begin
       rst_seen_1 <= 1'b1;
       rst_seen_2 <= rst_seen_1;
+      rst_seen_3 <= rst_seen_2;
     end
   end
 
-  assign reset_window = !(rst_n && rst_seen_1 && rst_seen_2);
+  assign reset_window = !(rst_n && rst_seen_1 && rst_seen_2 && rst_seen_3);
 
   // Transfers in the first cycle after internal reset, and the interrupt, sampled at the clock edge
   logic first_cycle_done;
@@ -986,7 +989,7 @@ module wz_tb_top
     // return is pushed half a cycle later, still ahead of the internal reset release
     @(negedge clk);
     u_shader.push_bad_return();
-    wait_cycles(1);
+    wait_cycles(2);
 
     // the APB setup phase, the held packet and the return all meet the first cycle after internal reset
     u_apb.check(REG_ID, BLOCK_ID, 32'hFFFF_FFFF);

@@ -75,7 +75,7 @@ module wz_clocking_tb;
       edges++;
       check(reset_done == rst_n_sync, "reset-done flag apart from the reset output");
     end
-    check(edges == 2, $sformatf("reset released after %0d edges", edges));
+    check(edges == 3, $sformatf("reset released after %0d edges", edges));
     repeat ($urandom_range(0, 3)) @(posedge clk);
     check(rst_n_sync == 1'b1, "reset output dropped without input");
   endtask
