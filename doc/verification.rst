@@ -981,6 +981,11 @@ inj_dc_wbuf_two_lines      Double-bit errors in the last write-buffer line of on
                            the first line of the next tile written back, so the two lines
                            leave the buffer back to back: both tiles poisoned, each with
                            its own cause-13 record
+tile_order_no_access       Raw D24S8 tiles that are not resident, with 300-cycle reads,
+                           each drawn by a packet that tests and writes depth and then by a
+                           packet with the depth test off and no stencil test, which needs
+                           no tile access. The runner's issue-order check requires every
+                           quad of a tile to reach the shader in primitive order
 =========================  ================================================================
 
 5.1 Depth-cache unit testbench
