@@ -1004,6 +1004,9 @@ tests ``ecc``, ``random``, ``evict``,
 holds well-formed blocks on the first two tiles of each surface, so every
 seed takes one.
 
+Every run checks that the queue heads of one tile leave in packet order,
+including packets that need no tile access.
+
 Every run checks that no RAW tile-state update of a poisoned entry is taken
 while the write-back record of the same tile has not yet sent its own
 update. The ``waitpoison`` test makes that case happen. Write responses take
