@@ -981,6 +981,11 @@ inj_dc_wbuf_two_lines      Double-bit errors in the last write-buffer line of on
                            the first line of the next tile written back, so the two lines
                            leave the buffer back to back: both tiles poisoned, each with
                            its own cause-13 record
+tile_order_no_access       Raw D24S8 tiles that are not resident, with 300-cycle reads,
+                           each drawn by a packet that tests and writes depth and then by a
+                           packet with the depth test off and no stencil test, which needs
+                           no tile access. The runner's issue-order check requires every
+                           quad of a tile to reach the shader in primitive order
 =========================  ================================================================
 
 5.1 Depth-cache unit testbench
@@ -998,6 +1003,9 @@ tests ``ecc``, ``random``, ``evict``,
 16 KB builds outside CI, and all 180 runs passed. Every seed of ``poison``
 holds well-formed blocks on the first two tiles of each surface, so every
 seed takes one.
+
+Every run checks that the queue heads of one tile leave in packet order,
+including packets that need no tile access.
 
 Every run checks that no RAW tile-state update of a poisoned entry is taken
 while the write-back record of the same tile has not yet sent its own
