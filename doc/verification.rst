@@ -981,6 +981,12 @@ inj_dc_wbuf_two_lines      Double-bit errors in the last write-buffer line of on
                            the first line of the next tile written back, so the two lines
                            leave the buffer back to back: both tiles poisoned, each with
                            its own cause-13 record
+poison_request_deadlock    Minimum build. Depth-tile and HiZ line write-backs that fail in
+                           flushes and evictions on a D16 and a D32F S8 surface, with
+                           packets for the failing tiles close behind, so that a poisoned
+                           entry leaves the depth cache while a descriptor waits for that
+                           entry. The scene must end with every packet reported and the
+                           surfaces exact
 =========================  ================================================================
 
 5.1 Depth-cache unit testbench
