@@ -987,6 +987,11 @@ poison_request_deadlock    Minimum build. Depth-tile and HiZ line write-backs th
                            entry leaves the depth cache while a descriptor waits for that
                            entry. The scene must end with every packet reported and the
                            surfaces exact
+lock_cross_early_late      Late packets with shader depth and storage writes on quads 3 to
+                           13 of one D16 tile, each followed at once by an early packet
+                           with depth writes on quads 2 and 8, so that both test pipelines
+                           read groups that straddle the tile's two depth lines. Every quad
+                           must be reported and the surface exact
 =========================  ================================================================
 
 5.1 Depth-cache unit testbench
