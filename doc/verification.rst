@@ -998,6 +998,11 @@ unpin_multiline_8x         D32F S8 at 8x, where each quad spans two depth lines 
                            memory latencies, so that tiles are evicted while the last lines
                            of their quads may still wait for a bank. The surface must be
                            exact
+tile_order_no_access       Raw D24S8 tiles that are not resident, with 300-cycle reads,
+                           each drawn by a packet that tests and writes depth and then by a
+                           packet with the depth test off and no stencil test, which needs
+                           no tile access. The runner's issue-order check requires every
+                           quad of a tile to reach the shader in primitive order
 =========================  ================================================================
 
 5.1 Depth-cache unit testbench
