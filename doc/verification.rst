@@ -1003,6 +1003,11 @@ tile_order_no_access       Raw D24S8 tiles that are not resident, with 300-cycle
                            packet with the depth test off and no stencil test, which needs
                            no tile access. The runner's issue-order check requires every
                            quad of a tile to reach the shader in primitive order
+abort_discard_drop_untagged  Minimum build. A discarding abort while quads are at the shader
+                           and full-coverage packets that write no depth wait untagged in
+                           the packet store, followed by a reset. ABORT_DONE must come
+                           within the idle bound (section 2.10), which counts no untagged
+                           packet
 =========================  ================================================================
 
 5.1 Depth-cache unit testbench
