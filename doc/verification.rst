@@ -981,11 +981,37 @@ inj_dc_wbuf_two_lines      Double-bit errors in the last write-buffer line of on
                            the first line of the next tile written back, so the two lines
                            leave the buffer back to back: both tiles poisoned, each with
                            its own cause-13 record
+poison_request_deadlock    Minimum build. Depth-tile and HiZ line write-backs that fail in
+                           flushes and evictions on a D16 and a D32F S8 surface, with
+                           packets for the failing tiles close behind, so that a poisoned
+                           entry leaves the depth cache while a descriptor waits for that
+                           entry. The scene must end with every packet reported and the
+                           surfaces exact
+lock_cross_early_late      Late packets with shader depth and storage writes on quads 3 to
+                           13 of one D16 tile, each followed at once by an early packet
+                           with depth writes on quads 2 and 8, so that both test pipelines
+                           read groups that straddle the tile's two depth lines. Every quad
+                           must be reported and the surface exact
+unpin_multiline_8x         D32F S8 at 8x, where each quad spans two depth lines and a
+                           stencil line, with small triangles of mixed modes spread over a
+                           surface far larger than the depth cache and short shader and
+                           memory latencies, so that tiles are evicted while the last lines
+                           of their quads may still wait for a bank. The surface must be
+                           exact
 tile_order_no_access       Raw D24S8 tiles that are not resident, with 300-cycle reads,
                            each drawn by a packet that tests and writes depth and then by a
                            packet with the depth test off and no stencil test, which needs
                            no tile access. The runner's issue-order check requires every
                            quad of a tile to reach the shader in primitive order
+abort_discard_drop_untagged  Minimum build. A discarding abort while quads are at the shader
+                           and full-coverage packets that write no depth wait untagged in
+                           the packet store, followed by a reset. ABORT_DONE must come
+                           within the idle bound (section 2.10), which counts no untagged
+                           packet
+abort_discard_tagged_drain  A discarding abort with invalidation while the order ring is
+                           full of quads of full-coverage 8x packets that write no depth,
+                           tagged and not issued, followed by a reset. ABORT_DONE must come
+                           within the idle bound (section 2.10)
 =========================  ================================================================
 
 5.1 Depth-cache unit testbench
