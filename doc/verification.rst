@@ -253,7 +253,10 @@ patterns, and a rate of special values (NaN of both signs, infinities, -0.0,
 denormals, 1.0 and values just above it). A draw state without a program
 returns arbitrary 32-bit depths. A scene keeps one program per draw-state
 index. For conservative depth the model checks that the program keeps its
-promise against the interpolated depth and rejects the scene otherwise.
+promise against the interpolated depth and rejects the scene otherwise. A
+depth that keeps the promise before the viewport clamp keeps it, because the
+clamp to a limit on the far side of the interpolated depth is the case that
+the HiZ rules must cover.
 
 2.7 Compressed blocks
 ---------------------
@@ -668,7 +671,8 @@ Command                                       Effect
 ``error read|write SLVERR|DECERR S x y``      AXI error range over one tile's depth or stencil, or with
                                               ``hiz`` one failing burst on the tile's HiZ line, or with
                                               ``ttab`` one failing write of the tile's state line or
-                                              every read of the beat that holds it
+                                              every read of the beat that holds it. ``hiz every`` on a
+                                              write fails every HiZ write of the surface
 ``clear S [x0 y0 x1 y1]``                     Fast-clear event
 ``fence V [irq]``                             Fence event
 ``query_begin S``, ``query_end S``            Query events
@@ -931,6 +935,19 @@ hiz_clean_evict_range      A wall, then a shader-depth draw behind it that widen
                            HiZ record to the viewport range and writes nothing, then a
                            larger surface that evicts the clean tiles, then hidden
                            draws with the 90% cull-ratio target
+hiz_conservative_clamp     Shader-depth writers with conservative depth clamped to a
+                           viewport limit whose bits below the HiZ code are not zero, at
+                           D32F S8 and D24S8 in both directions, then probes between the
+                           stored value and the code boundary, which must be issued
+hiz_report_newest_writer   A full-tile writer and two non-writers on one D16 tile, 32 to 38
+                           packets of another tile, then a writer that raises part of the
+                           tile and a LESS probe above the old range, four times, on the
+                           minimum build: a running report labelled with the non-writers'
+                           number must not narrow the second writer's record
+hiz_wb_error_persistent    Every HiZ write of a 32x32-tile D16 surface fails (SLVERR) after
+                           one writer per tile, then two draws over a second surface of the
+                           same size on the minimum build: its packets are processed with
+                           the failures logged, and its image is exact
 abort_dirty_line_per_tile  A full 64 KB cache of clean tiles, one written line in each,
                            then a drain abort against the bound with every dirty tile at
                            its raw footprint (``abort_dirty_bound=1``)
