@@ -200,6 +200,7 @@ module wz_top
   logic                             hiz_cache_desc_direct;
   logic                             hiz_cache_peek_valid;
   wz_tile_ref_t                     hiz_cache_peek;
+  logic [HIZ_SEQ_W-1:0]             hiz_cache_writer_count;
 
   logic                             hiz_front_cull_valid;
   logic [STORE_IDX_W-1:0]           hiz_front_cull_store_idx;
@@ -564,6 +565,7 @@ module wz_top
       .hiz_cache_desc_direct     (hiz_cache_desc_direct),
       .hiz_cache_peek_valid      (hiz_cache_peek_valid),
       .hiz_cache_peek            (hiz_cache_peek),
+      .hiz_cache_writer_count    (hiz_cache_writer_count),
       .hiz_front_cull_valid      (hiz_front_cull_valid),
       .hiz_front_cull_store_idx  (hiz_front_cull_store_idx),
       .hiz_front_cull_draw       (hiz_front_cull_draw),
@@ -642,6 +644,7 @@ module wz_top
       .front_cache_desc_direct     (hiz_cache_desc_direct),
       .front_cache_peek_valid      (hiz_cache_peek_valid),
       .front_cache_peek            (hiz_cache_peek),
+      .hiz_cache_writer_count      (hiz_cache_writer_count),
       .front_all_surface           (front_all_surface),
       .cache_order_alloc_valid     (cache_order_alloc_valid),
       .order_cache_alloc_ready     (order_cache_alloc_ready),

@@ -14,15 +14,14 @@ module wz_dc_report
     input logic clk,
     input logic rst_n,
 
-    // Descriptors that reached a tile, and the writer count they carry
+    // Descriptors that reached a tile with their record numbers, and the HiZ writer count
     input logic                           tags_report_touch_valid,
     input logic                           tags_report_touch_alloc,
     input logic       [CACHE_ENTRY_W-1:0] tags_report_touch_entry,
     input wz_format_e                     tags_report_touch_format,
     input logic       [              1:0] tags_report_touch_samples_log2,
     input logic       [    HIZ_SEQ_W-1:0] tags_report_touch_seq,
-    input logic                           tags_report_seq_valid,
-    input logic       [    HIZ_SEQ_W-1:0] tags_report_seq,
+    input logic       [    HIZ_SEQ_W-1:0] hiz_cache_writer_count,
 
     // Entry status
     input logic         [dc_units(DCACHE_KB)-1:0] tags_all_reportable,
@@ -68,28 +67,27 @@ module wz_dc_report
   // Entry state
   // ===========================================================================
 
-  logic       [  Entries-1:0]                              ent_seq_valid_q;
-  logic       [  Entries-1:0][  HIZ_SEQ_W-1:0]             ent_seq_q;
-  logic       [  Entries-1:0]                              ent_started_q;
-  logic       [  Entries-1:0][ HIZ_CODE_W-1:0]             ent_lo_q;
-  logic       [  Entries-1:0][ HIZ_CODE_W-1:0]             ent_hi_q;
-  logic       [  Entries-1:0][   MaxLines-1:0]             ent_written_q;
-  logic       [  Entries-1:0][   MaxLines-1:0]             ent_needed_q;
-  wz_format_e [  Entries-1:0]                              ent_format_q;
-  logic       [HIZ_SEQ_W-1:0]                              seq_now_q;
+  logic       [Entries-1:0]                              ent_seq_valid_q;
+  logic       [Entries-1:0][  HIZ_SEQ_W-1:0]             ent_seq_q;
+  logic       [Entries-1:0]                              ent_started_q;
+  logic       [Entries-1:0][ HIZ_CODE_W-1:0]             ent_lo_q;
+  logic       [Entries-1:0][ HIZ_CODE_W-1:0]             ent_hi_q;
+  logic       [Entries-1:0][   MaxLines-1:0]             ent_written_q;
+  logic       [Entries-1:0][   MaxLines-1:0]             ent_needed_q;
+  wz_format_e [Entries-1:0]                              ent_format_q;
 
   // ===========================================================================
   // Lane ranges: format lookup, line tree, then codes merged across lanes
   // ===========================================================================
 
-  logic       [    Lanes-1:0]                              tree_out_valid;
-  logic       [    Lanes-1:0][DEPTH_KEY_W-1:0]             tree_out_min;
-  logic       [    Lanes-1:0][DEPTH_KEY_W-1:0]             tree_out_max;
-  lane_tag_t  [    Lanes-1:0]                              tree_out_tag;
-  logic       [    Lanes-1:0]                              lane_valid;
-  lane_tag_t  [    Lanes-1:0]                              lane_tag;
-  logic       [    Lanes-1:0][            1:0][EntryW-1:0] tree_entry_q;
-  logic       [    Lanes-1:0][            1:0]             tree_valid_q;
+  logic       [  Lanes-1:0]                              tree_out_valid;
+  logic       [  Lanes-1:0][DEPTH_KEY_W-1:0]             tree_out_min;
+  logic       [  Lanes-1:0][DEPTH_KEY_W-1:0]             tree_out_max;
+  lane_tag_t  [  Lanes-1:0]                              tree_out_tag;
+  logic       [  Lanes-1:0]                              lane_valid;
+  lane_tag_t  [  Lanes-1:0]                              lane_tag;
+  logic       [  Lanes-1:0][            1:0][EntryW-1:0] tree_entry_q;
+  logic       [  Lanes-1:0][            1:0]             tree_valid_q;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
     assign lane_valid[l] = lane_report_write_valid[l] && !lane_report_write[l].addr.stencil_plane;
@@ -323,13 +321,9 @@ module wz_dc_report
   // Entry updates
   // ===========================================================================
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_now_q <= '0;
-    end else if (tags_report_seq_valid) begin
-      seq_now_q <= tags_report_seq;
-    end
-  end
+  logic [HIZ_SEQ_W-1:0] touch_seq_age;
+
+  assign touch_seq_age = hiz_cache_writer_count - tags_report_touch_seq;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -361,7 +355,7 @@ module wz_dc_report
         end
 
         // Reference number dropped once the writer count has moved half the space on
-        if (ent_seq_valid_q[e] && (seq_now_q - ent_seq_q[e]) >= SeqHalf) begin
+        if (ent_seq_valid_q[e] && (hiz_cache_writer_count - ent_seq_q[e]) >= SeqHalf) begin
           ent_seq_valid_q[e] <= 1'b0;
         end
 
@@ -378,8 +372,10 @@ module wz_dc_report
           ent_written_q[e] <= ent_written_q[e] | lines;
         end
 
+        // A number equal to the writer count is not taken, because the next writer takes it
+        // again, and neither is one half the space old, which a record without a number gives
         if (tags_report_touch_valid && tags_report_touch_entry == CACHE_ENTRY_W'(e)) begin
-          ent_seq_valid_q[e] <= 1'b1;
+          ent_seq_valid_q[e] <= (touch_seq_age != '0) && (touch_seq_age < SeqHalf);
           ent_seq_q[e]       <= tags_report_touch_seq;
           if (tags_report_touch_alloc) begin
             ent_started_q[e] <= 1'b0;
@@ -397,7 +393,7 @@ module wz_dc_report
   for (genvar e = 0; e < Entries; e++) begin : g_chk
     assign report_chk_seq_valid[e] = ent_seq_valid_q[e];
     assign report_tags_seq_valid[e] = ent_seq_valid_q[e];
-    assign report_chk_seq_age[e]   = seq_now_q - ent_seq_q[e];
+    assign report_chk_seq_age[e] = hiz_cache_writer_count - ent_seq_q[e];
   end
 
   assign report_idle = !cache_hiz_report_valid && !evict_report_valid && (exact_count == '0);

@@ -20,6 +20,7 @@ module wz_depth_cache
     input  logic                       front_cache_desc_direct,
     input  logic                       front_cache_peek_valid,
     input  wz_tile_ref_t               front_cache_peek,
+    input  logic        [HIZ_SEQ_W-1:0] hiz_cache_writer_count,
     input  wz_surface_t [SURFACES-1:0] front_all_surface,
 
     // Order ring allocation
@@ -218,8 +219,6 @@ module wz_depth_cache
   wz_format_e tags_report_touch_format;
   logic [1:0] tags_report_touch_samples_log2;
   logic [HIZ_SEQ_W-1:0] tags_report_touch_seq;
-  logic tags_report_seq_valid;
-  logic [HIZ_SEQ_W-1:0] tags_report_seq;
   logic [Units-1:0] tags_all_reportable;
   wz_tile_ref_t [Units-1:0] tags_all_tile;
 
@@ -391,8 +390,10 @@ module wz_depth_cache
       .tags_report_touch_format      (tags_report_touch_format),
       .tags_report_touch_samples_log2(tags_report_touch_samples_log2),
       .tags_report_touch_seq         (tags_report_touch_seq),
-      .tags_report_seq_valid         (tags_report_seq_valid),
-      .tags_report_seq               (tags_report_seq),
+      /* verilator lint_off PINCONNECTEMPTY */  // numbers are aged by the HiZ writer count instead
+      .tags_report_seq_valid         (),
+      .tags_report_seq               (),
+      /* verilator lint_on PINCONNECTEMPTY */
       .tags_all_reportable           (tags_all_reportable),
       .tags_all_tile                 (tags_all_tile),
       .tags_pin_underflow            (tags_pin_underflow),
@@ -724,8 +725,7 @@ module wz_depth_cache
       .tags_report_touch_format      (tags_report_touch_format),
       .tags_report_touch_samples_log2(tags_report_touch_samples_log2),
       .tags_report_touch_seq         (tags_report_touch_seq),
-      .tags_report_seq_valid         (tags_report_seq_valid),
-      .tags_report_seq               (tags_report_seq),
+      .hiz_cache_writer_count        (hiz_cache_writer_count),
       .tags_all_reportable           (tags_all_reportable),
       .tags_all_poisoned             (tags_all_poisoned),
       .tags_all_tile                 (tags_all_tile),

@@ -90,7 +90,8 @@ module wz_depth_cache_chk
     input logic evict_chk_overflow,
     input logic tags_chk_clear_pinned,
     input logic [dc_units(DCACHE_KB)-1:0] report_chk_seq_valid,
-    input logic [dc_units(DCACHE_KB)-1:0][HIZ_SEQ_W-1:0] report_chk_seq_age
+    input logic [dc_units(DCACHE_KB)-1:0][HIZ_SEQ_W-1:0] report_chk_seq_age,
+    input logic [HIZ_SEQ_W-1:0] hiz_cache_writer_count
 );
 
   localparam int unsigned Misses = dc_miss_entries(DCACHE_KB);
@@ -346,11 +347,17 @@ module wz_depth_cache_chk
   a_clear_unpinned :
   assert property (!tags_chk_clear_pinned);
 
-  // A reference number is dropped before the writer count can come back to it
+  // A reference number names a writer that has passed HiZ, and is dropped before the writer
+  // count can come back to it
   for (genvar e = 0; e < dc_units(DCACHE_KB); e++) begin : g_seq
     a_seq_age :
-    assert property (report_chk_seq_valid[e] |-> report_chk_seq_age[e] <= (HIZ_SEQ_W'(1) << (HIZ_SEQ_W - 1)));
+    assert property (report_chk_seq_valid[e] |-> report_chk_seq_age[e] != '0 &&
+                         report_chk_seq_age[e] <= (HIZ_SEQ_W'(1) << (HIZ_SEQ_W - 1)));
   end
+
+  a_report_seq_passed :
+  assert property (cache_hiz_report_valid |-> hiz_cache_writer_count != cache_hiz_report.seq)
+  else $error("a range report carries writer %0d, which has not passed HiZ", cache_hiz_report.seq);
 
   // ===========================================================================
   // Fills: exactly the requested beats per miss entry

@@ -26,10 +26,12 @@ module wz_test_mode
   wz_stencil_face_t face;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Reverse-Z swap
+  // Disabled test and reverse-Z swap
   always_comb begin
     depth_func = mode_draw_state.depth_func;
-    if (mode_draw_state.reverse_z) begin
+    if (!mode_draw_state.depth_test_en) begin
+      depth_func = CMP_ALWAYS;
+    end else if (mode_draw_state.reverse_z) begin
       unique case (mode_draw_state.depth_func)
         CMP_LESS:    depth_func = CMP_GREATER;
         CMP_LEQUAL:  depth_func = CMP_GEQUAL;

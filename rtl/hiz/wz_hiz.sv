@@ -29,6 +29,7 @@ module wz_hiz
     output logic                             hiz_cache_desc_direct,
     output logic                             hiz_cache_peek_valid,
     output wz_tile_ref_t                     hiz_cache_peek,
+    output logic           [  HIZ_SEQ_W-1:0] hiz_cache_writer_count,
     output logic                             hiz_front_cull_valid,
     output logic           [STORE_IDX_W-1:0] hiz_front_cull_store_idx,
     output logic           [ DRAW_IDX_W-1:0] hiz_front_cull_draw,
@@ -619,7 +620,8 @@ module wz_hiz
       .out_install_error     (out_install_error),
       .out_busy              (out_busy),
       .out_peek_valid        (pipe_peek_valid),
-      .out_peek              (pipe_peek)
+      .out_peek              (pipe_peek),
+      .out_writer_count      (hiz_cache_writer_count)
   );
 
 

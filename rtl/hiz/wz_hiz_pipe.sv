@@ -36,24 +36,25 @@ module wz_hiz_pipe
     input  logic [    HIZ_SLOT_W-1:0]      fill_pipe_req_slot,
 
     // Results of the last stage
-    output logic                         out_valid,
-    output hiz_op_t                      out_op,
-    output logic                         out_culled,
-    output logic                         out_accepted,
-    output logic    [HIZ_LINE_TILES-1:0] out_write_mask,
-    output logic                         out_dirty,
-    output logic    [HIZ_LINE_TILES-1:0] out_installed,
-    output logic    [    AXI_DATA_W-1:0] out_wb_data,
-    output logic    [    AXI_STRB_W-1:0] out_wb_strb,
-    output logic                         out_fault,
-    output logic    [    HIZ_SLOT_W-1:0] out_fault_slot,
-    output logic    [HIZ_LINE_TILES-1:0] out_fault_mask,
-    output logic                         out_corrected,
-    output logic                         out_queue_fault,
-    output logic                         out_install_error,
-    output logic                         out_busy,
-    output logic                         out_peek_valid,
-    output wz_tile_ref_t                 out_peek
+    output logic                              out_valid,
+    output hiz_op_t                           out_op,
+    output logic                              out_culled,
+    output logic                              out_accepted,
+    output logic         [HIZ_LINE_TILES-1:0] out_write_mask,
+    output logic                              out_dirty,
+    output logic         [HIZ_LINE_TILES-1:0] out_installed,
+    output logic         [    AXI_DATA_W-1:0] out_wb_data,
+    output logic         [    AXI_STRB_W-1:0] out_wb_strb,
+    output logic                              out_fault,
+    output logic         [    HIZ_SLOT_W-1:0] out_fault_slot,
+    output logic         [HIZ_LINE_TILES-1:0] out_fault_mask,
+    output logic                              out_corrected,
+    output logic                              out_queue_fault,
+    output logic                              out_install_error,
+    output logic                              out_busy,
+    output logic                              out_peek_valid,
+    output wz_tile_ref_t                      out_peek,
+    output logic         [     HIZ_SEQ_W-1:0] out_writer_count
 );
 
   localparam int unsigned LineW = $clog2(LINES);
@@ -107,6 +108,8 @@ module wz_hiz_pipe
   hiz_op_t                     s2_op_q;
   logic                        s2_read_q;
   hiz_range_t                  s2_viewport_q;
+  logic       [HIZ_CODE_W-1:0] s2_viewport_min_ceil_q;
+  logic       [HIZ_CODE_W-1:0] s2_viewport_max_floor_q;
   logic       [HIZ_CODE_W-1:0] s2_bounds_min_ceil_q;
   logic       [HIZ_CODE_W-1:0] s2_bounds_max_code_q;
   logic       [HIZ_CODE_W-1:0] s2_bounds_max_floor_q;
@@ -129,6 +132,12 @@ module wz_hiz_pipe
       );
       s2_viewport_q.hi <= hiz_ceil_code(
           depth_value_key(s1_format, viewport_value(s1_draw.viewport_max, s1_format, 1'b1))
+      );
+      s2_viewport_min_ceil_q <= hiz_ceil_code(
+          depth_value_key(s1_format, viewport_value(s1_draw.viewport_min, s1_format, 1'b1))
+      );
+      s2_viewport_max_floor_q <= hiz_floor_code(
+          depth_value_key(s1_format, viewport_value(s1_draw.viewport_max, s1_format, 1'b0))
       );
       s2_bounds_min_ceil_q <= hiz_ceil_code(depth_value_key(s1_format, s1_draw.bounds_min));
       s2_bounds_max_code_q <= hiz_key_code(depth_value_key(s1_format, s1_draw.bounds_max));
@@ -180,6 +189,8 @@ module wz_hiz_pipe
   logic                        s3_valid_q;
   hiz_op_t                     s3_op_q;
   hiz_range_t                  s3_viewport_q;
+  logic       [HIZ_CODE_W-1:0] s3_viewport_min_ceil_q;
+  logic       [HIZ_CODE_W-1:0] s3_viewport_max_floor_q;
   logic       [HIZ_CODE_W-1:0] s3_bounds_min_ceil_q;
   logic       [HIZ_CODE_W-1:0] s3_bounds_max_code_q;
   logic       [HIZ_CODE_W-1:0] s3_bounds_max_floor_q;
@@ -200,17 +211,19 @@ module wz_hiz_pipe
 
   always_ff @(posedge clk) begin
     if (s2_valid_q) begin
-      s3_op_q               <= s2_op_q;
-      s3_viewport_q         <= s2_viewport_q;
-      s3_bounds_min_ceil_q  <= s2_bounds_min_ceil_q;
-      s3_bounds_max_code_q  <= s2_bounds_max_code_q;
-      s3_bounds_max_floor_q <= s2_bounds_max_floor_q;
-      s3_clear_q            <= s2_clear_q;
-      s3_entry_q            <= s2_entry;
-      s3_rec_single_q       <= s2_rec_single & {Tiles{s2_read_q}};
-      s3_rec_double_q       <= s2_rec_double & {Tiles{s2_read_q}};
-      s3_seq_single_q       <= s2_seq_single & {Tiles{s2_read_q}};
-      s3_seq_double_q       <= s2_seq_double & {Tiles{s2_read_q}};
+      s3_op_q                 <= s2_op_q;
+      s3_viewport_q           <= s2_viewport_q;
+      s3_viewport_min_ceil_q  <= s2_viewport_min_ceil_q;
+      s3_viewport_max_floor_q <= s2_viewport_max_floor_q;
+      s3_bounds_min_ceil_q    <= s2_bounds_min_ceil_q;
+      s3_bounds_max_code_q    <= s2_bounds_max_code_q;
+      s3_bounds_max_floor_q   <= s2_bounds_max_floor_q;
+      s3_clear_q              <= s2_clear_q;
+      s3_entry_q              <= s2_entry;
+      s3_rec_single_q         <= s2_rec_single & {Tiles{s2_read_q}};
+      s3_rec_double_q         <= s2_rec_double & {Tiles{s2_read_q}};
+      s3_seq_single_q         <= s2_seq_single & {Tiles{s2_read_q}};
+      s3_seq_double_q         <= s2_seq_double & {Tiles{s2_read_q}};
     end
   end
 
@@ -252,12 +265,12 @@ module wz_hiz_pipe
 
   assign queue_poison = s3_op_q.queue_bad &&
       (s3_op_q.kind == OP_DESC || s3_op_q.kind == OP_REPORT || s3_op_q.kind == OP_POISON);
-  assign live       = meta_pipe_tile_valid & ~forwarded;
+  assign live = meta_pipe_tile_valid & ~forwarded;
   assign rec_double = (s3_rec_double_q & live) | (own_slot & {Tiles{queue_poison}});
   assign rec_single = s3_rec_single_q & live & ~s3_rec_double_q;
   assign seq_double = s3_seq_double_q & live;
   assign seq_single = s3_seq_single_q & live & ~s3_seq_double_q;
-  assign own_slot   = Tiles'(1) << s3_op_q.slot;
+  assign own_slot = Tiles'(1) << s3_op_q.slot;
 
   // Uncorrectable records become the poison code
   hiz_entry_t [Tiles-1:0] checked;
@@ -301,26 +314,37 @@ module wz_hiz_pipe
   wz_hiz_rules #(
       .SEQ_W(SEQ_W)
   ) u_rules (
-      .rules_desc            (s3_desc),
-      .rules_draw            (s3_draw),
-      .rules_entry           (checked[s3_op_q.slot]),
-      .rules_unreliable      (pipe_unreliable[s3_op_q.tile.surface]),
-      .rules_abort_discard   (ctrl_all_abort_discard),
-      .rules_writer_seq      (writer_seq_q),
-      .rules_viewport        (s3_viewport_q),
-      .rules_bounds_min_ceil (s3_bounds_min_ceil_q),
-      .rules_bounds_max_code (s3_bounds_max_code_q),
-      .rules_bounds_max_floor(s3_bounds_max_floor_q),
-      .rules_culled          (rules_culled),
-      .rules_accepted        (rules_accepted),
-      .rules_poisoned        (rules_poisoned),
-      .rules_writer          (rules_writer),
-      .rules_entry_next      (rules_entry_next)
+      .rules_desc              (s3_desc),
+      .rules_draw              (s3_draw),
+      .rules_entry             (checked[s3_op_q.slot]),
+      .rules_unreliable        (pipe_unreliable[s3_op_q.tile.surface]),
+      .rules_abort_discard     (ctrl_all_abort_discard),
+      .rules_writer_seq        (writer_seq_q),
+      .rules_viewport          (s3_viewport_q),
+      .rules_viewport_min_ceil (s3_viewport_min_ceil_q),
+      .rules_viewport_max_floor(s3_viewport_max_floor_q),
+      .rules_bounds_min_ceil   (s3_bounds_min_ceil_q),
+      .rules_bounds_max_code   (s3_bounds_max_code_q),
+      .rules_bounds_max_floor  (s3_bounds_max_floor_q),
+      .rules_culled            (rules_culled),
+      .rules_accepted          (rules_accepted),
+      .rules_poisoned          (rules_poisoned),
+      .rules_writer            (rules_writer),
+      .rules_entry_next        (rules_entry_next)
   );
 
   logic is_desc;
 
   assign is_desc = s3_valid_q && (s3_op_q.kind == OP_DESC);
+
+  // A descriptor carries its record's writer number, so that a report including it matches the
+  // record until the next writer passes. A record without a number gives one half the space
+  // behind the writer count, which the depth cache never takes.
+  localparam logic [SEQ_W-1:0] SeqHalf = SEQ_W'(1) << (SEQ_W - 1);
+
+  logic [SEQ_W-1:0] desc_seq;
+
+  assign desc_seq = rules_entry_next.seq_valid ? SEQ_W'(rules_entry_next.seq) : writer_seq_q - SeqHalf;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -484,8 +508,6 @@ module wz_hiz_pipe
     end
   end
 
-  // A packet that writes no depth carries the record's own writer number, so that a
-  // report which includes it still matches the record
   always_ff @(posedge clk) begin
     if (s3_valid_q) begin
       s4_op_q      <= s3_op_q;
@@ -507,7 +529,7 @@ module wz_hiz_pipe
       s4_culled_q <= rules_culled;
       s4_accepted_q <= rules_accepted;
       s4_poisoned_q <= rules_poisoned || rec_double[s3_op_q.slot];
-      s4_seq_q <= writer_seq_q;
+      s4_seq_q <= desc_seq;
     end
   end
 
@@ -628,5 +650,7 @@ module wz_hiz_pipe
   end
 
   assign out_busy = s1_valid_q || s2_valid_q || s3_valid_q || s4_valid_q;
+
+  assign out_writer_count = HIZ_SEQ_W'(writer_seq_q);
 
 endmodule

@@ -6,7 +6,8 @@ module wz_hiz_pipe_chk
   import wz_pkg::*;
   import wz_hiz_pkg::*;
 #(
-    parameter int unsigned LINES = 512
+    parameter int unsigned LINES = 512,
+    parameter int unsigned SEQ_W = HIZ_SEQ_W
 ) (
     input logic                            clk,
     input logic                            rst_n,
@@ -21,7 +22,10 @@ module wz_hiz_pipe_chk
     input logic       [HIZ_LINE_TILES-1:0] s3_seq_double_q,
     input logic                            s4_valid_q,
     input logic       [HIZ_LINE_TILES-1:0] s4_write_q,
-    input hiz_entry_t [HIZ_LINE_TILES-1:0] s4_entry_q
+    input hiz_entry_t [HIZ_LINE_TILES-1:0] s4_entry_q,
+    input logic                            rules_writer,
+    input logic       [         SEQ_W-1:0] writer_seq_q,
+    input logic       [         SEQ_W-1:0] s4_seq_q
 );
 
   localparam int unsigned LineW = $clog2(LINES);
@@ -67,10 +71,51 @@ module wz_hiz_pipe_chk
         s3_op_q.slot
     );
 
+  // ===========================================================================
+  // Record numbers on descriptors
+  // ===========================================================================
+
+  // A writer carries its own number and any other packet the number its record holds, or,
+  // without one, a number half the space behind the writer count
+  localparam logic [SEQ_W-1:0] SeqHalf = SEQ_W'(1) << (SEQ_W - 1);
+
+  logic             record_seq_check_q;
+  logic [SEQ_W-1:0] record_seq_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_seq_check_q <= 1'b0;
+    end else begin
+      record_seq_check_q <= tested && (s3_op_q.kind == OP_DESC);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rules_writer) begin
+      record_seq_q <= writer_seq_q;
+    end else if (expected.seq_valid) begin
+      record_seq_q <= SEQ_W'(expected.seq);
+    end else begin
+      record_seq_q <= writer_seq_q - SeqHalf;
+    end
+  end
+
+  a_desc_seq_record :
+  assert property (@(posedge clk) disable iff (!rst_n) s4_valid_q && record_seq_check_q |-> s4_seq_q == record_seq_q)
+  else
+    $error(
+        "%m: descriptor of line %0d tile %0d carries writer %0d, expected %0d",
+        s4_op_q.line,
+        s4_op_q.slot,
+        s4_seq_q,
+        record_seq_q
+    );
+
 endmodule
 
 bind wz_hiz_pipe wz_hiz_pipe_chk #(
-    .LINES(LINES)
+    .LINES(LINES),
+    .SEQ_W(SEQ_W)
 ) u_hiz_pipe_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -83,5 +128,8 @@ bind wz_hiz_pipe wz_hiz_pipe_chk #(
     .s3_seq_double_q     (s3_seq_double_q),
     .s4_valid_q          (s4_valid_q),
     .s4_write_q          (s4_write_q),
-    .s4_entry_q          (s4_entry_q)
+    .s4_entry_q          (s4_entry_q),
+    .rules_writer        (rules_writer),
+    .writer_seq_q        (writer_seq_q),
+    .s4_seq_q            (s4_seq_q)
 );

@@ -17,6 +17,8 @@ module wz_hiz_rules
     input  logic                            rules_abort_discard,
     input  logic           [     SEQ_W-1:0] rules_writer_seq,
     input  hiz_range_t                      rules_viewport,
+    input  logic           [HIZ_CODE_W-1:0] rules_viewport_min_ceil,
+    input  logic           [HIZ_CODE_W-1:0] rules_viewport_max_floor,
     input  logic           [HIZ_CODE_W-1:0] rules_bounds_min_ceil,
     input  logic           [HIZ_CODE_W-1:0] rules_bounds_max_code,
     input  logic           [HIZ_CODE_W-1:0] rules_bounds_max_floor,
@@ -126,15 +128,17 @@ module wz_hiz_rules
   assign packet.lo = lo;
   assign packet.hi = hi;
 
-  // Shader depth may land anywhere in the viewport, conservative depth only on its own side
+  // Shader depth may land anywhere in the viewport, conservative depth only on its own side.
+  // A depth clamped to the near limit is stored as that limit, so the narrowed end reaches
+  // the ceiling code of the lower limit or the floor code of the upper one.
   always_comb begin
     writable = packet;
     if (rules_draw.shader_writes_depth) begin
       writable = rules_viewport;
       if (rules_draw.cons_depth == CONS_GREATER_EQUAL) begin
-        writable.lo = (lo < rules_viewport.hi) ? lo : rules_viewport.hi;
+        writable.lo = (lo < rules_viewport_max_floor) ? lo : rules_viewport_max_floor;
       end else if (rules_draw.cons_depth == CONS_LESS_EQUAL) begin
-        writable.hi = (hi > rules_viewport.lo) ? hi : rules_viewport.lo;
+        writable.hi = (hi > rules_viewport_min_ceil) ? hi : rules_viewport_min_ceil;
       end
     end
   end

@@ -104,6 +104,10 @@ module wz_dc_tb;
   logic                                                cache_ctrl_tile_written;
   logic                                                cache_ctrl_dirty_parity;
   logic                                                cache_ctrl_idle;
+  logic            [ HIZ_SEQ_W-1:0]                    hiz_cache_writer_count;
+
+  // The count HiZ would show: the number that its next writer takes
+  assign hiz_cache_writer_count = HIZ_SEQ_W'(u_stage.writer_count + 1);
 
   // The stage model takes a packet whole, so a miss packet is done when it is popped
   assign split_cache_miss_done_valid = split_cache_head_pop[1] && desc_uses_tile(cache_split_head[1].desc);
@@ -122,6 +126,7 @@ module wz_dc_tb;
       .front_cache_desc_direct     (front_cache_desc_direct),
       .front_cache_peek_valid      (front_cache_peek_valid),
       .front_cache_peek            (front_cache_peek),
+      .hiz_cache_writer_count      (hiz_cache_writer_count),
       .front_all_surface           (front_all_surface),
       .cache_order_alloc_valid     (cache_order_alloc_valid),
       .order_cache_alloc_ready     (order_cache_alloc_ready),

@@ -99,6 +99,7 @@ module wz_dc_tb_stage
   int unsigned packets_sent;
   int unsigned packets_popped;
   int unsigned writer_count;
+  int unsigned tile_writer     [longint];
   bit          seq_sent        [longint]      [int];
 
   function automatic wz_desc_t make_desc();
@@ -142,12 +143,18 @@ module wz_dc_tb_stage
     d.writes_stencil = (surf.format != FMT_D16) && chance(30);
     d.stencil_test   = d.writes_stencil || ((surf.format != FMT_D16) && chance(20));
     d.needs_tile     = chance(92);
-    // Writer numbers as HiZ would give them, one per depth-writing packet
+    // Record numbers as HiZ gives them: a writer takes the next number, any other packet
+    // carries its tile's last writer, or without one a number half the space behind the count
     if (d.writes_depth) begin
       writer_count++;
+      tile_writer[tkey(t)] = writer_count;
     end
-    d.hiz_seq = HIZ_SEQ_W'(writer_count);
-    seq_sent[tkey(t)][int'(d.hiz_seq)] = 1;
+    if (tile_writer.exists(tkey(t))) begin
+      d.hiz_seq = HIZ_SEQ_W'(tile_writer[tkey(t)]);
+      seq_sent[tkey(t)][int'(d.hiz_seq)] = 1;
+    end else begin
+      d.hiz_seq = HIZ_SEQ_W'(writer_count + 1 + (1 << (HIZ_SEQ_W - 1)));
+    end
     return d;
   endfunction
 

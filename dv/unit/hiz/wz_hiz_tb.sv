@@ -120,6 +120,7 @@ module wz_hiz_tb;
   logic                                  out_direct;
   logic                                  peek_valid;
   wz_tile_ref_t                          peek;
+  logic [HIZ_SEQ_W-1:0]                  writer_count_out;
 
   wz_hiz #(
       .HIZ_ENTRIES(Entries),
@@ -141,6 +142,7 @@ module wz_hiz_tb;
       .hiz_cache_desc_direct     (out_direct),
       .hiz_cache_peek_valid      (peek_valid),
       .hiz_cache_peek            (peek),
+      .hiz_cache_writer_count    (writer_count_out),
       .hiz_front_cull_valid      (cull_valid),
       .hiz_front_cull_store_idx  (cull_store),
       .hiz_front_cull_draw       (cull_draw),
@@ -571,7 +573,7 @@ module wz_hiz_tb;
     wz_draw_state_t ds;
     wz_cmp_e fn;
     wz_stencil_face_t face;
-    logic [15:0] lo, hi, tmin, tmax, bmin_ceil, bmax_code, bmax_floor, wlo, whi, vlo, vhi;
+    logic [15:0] lo, hi, tmin, tmax, bmin_ceil, bmax_code, bmax_floor, wlo, whi, vlo, vhi, vloc, vhif;
     bit cull_cmp, acc_cmp, cull_b, inside_b, safe, usable, full;
     int unsigned key;
     key = tile_key(
@@ -622,17 +624,21 @@ module wz_hiz_tb;
     v.culled = usable && safe && (cull_cmp || cull_b) && (d.test_mode == MODE_EARLY || d.test_mode == MODE_EARLY_REJECT);
     v.accepted = usable && !v.culled && acc_cmp && inside_b && d.test_mode == MODE_EARLY;
     v.writer = d.writes_depth && !v.culled && !abort_discard && !v.poisoned;
-    v.seq = writer_count % (1 << SeqW);
+    // A record without a writer number gives one half the number space behind the count
+    v.seq = r.seq_valid ? r.seq : (writer_count + (1 << SeqW) - (1 << (SeqW - 1))) % (1 << SeqW);
     if (v.writer) begin
+      v.seq = writer_count % (1 << SeqW);
       wlo = lo;
       whi = hi;
       if (ds.shader_writes_depth) begin
         vlo = fmt_floor(vp_value(ds.viewport_min, d.format, 0), d.format);
+        vloc = fmt_ceil(vp_value(ds.viewport_min, d.format, 1), d.format);
+        vhif = fmt_floor(vp_value(ds.viewport_max, d.format, 0), d.format);
         vhi = fmt_ceil(vp_value(ds.viewport_max, d.format, 1), d.format);
         wlo = vlo;
         whi = vhi;
-        if (ds.cons_depth == CONS_GREATER_EQUAL) wlo = (lo < vhi) ? lo : vhi;
-        if (ds.cons_depth == CONS_LESS_EQUAL) whi = (hi > vlo) ? hi : vlo;
+        if (ds.cons_depth == CONS_GREATER_EQUAL) wlo = (lo < vhif) ? lo : vhif;
+        if (ds.cons_depth == CONS_LESS_EQUAL) whi = (hi > vloc) ? hi : vloc;
       end
       full = d.full_cover && !unreliable[d.surface] && d.test_mode == MODE_EARLY && !ds.shader_writes_depth &&
           !d.stencil_test && !ds.shader_discards && !ds.bounds_en && lo <= hi;
@@ -819,10 +825,6 @@ module wz_hiz_tb;
           longint unsigned taken;
           taken = accepted_at.pop_front();
           if (cycle - taken < min_latency) min_latency = cycle - taken;
-        end
-        // The writer number of a packet that writes no depth is free
-        if (!e.writes_depth && !e.is_marker) begin
-          e.hiz_seq = out_desc.hiz_seq;
         end
         if (out_desc != e) $display("  got %p\n  exp %p", out_desc, e);
         check(out_desc == e, $sformatf(
@@ -1509,6 +1511,9 @@ module wz_hiz_tb;
         check(changed == 0, $sformatf("%0d HiZ lines written after the tag was lost", changed));
       end
     end
+
+    check(writer_count_out == HIZ_SEQ_W'(writer_count % (1 << SeqW)), $sformatf(
+          "writer count %0d at the depth cache port, %0d writers passed", writer_count_out, writer_count));
 
     $display("hit latency %0d cycles from descriptor taken to descriptor out", min_latency);
     $display("%0d passed, %0d failed", passed, failed);
