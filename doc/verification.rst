@@ -253,7 +253,10 @@ patterns, and a rate of special values (NaN of both signs, infinities, -0.0,
 denormals, 1.0 and values just above it). A draw state without a program
 returns arbitrary 32-bit depths. A scene keeps one program per draw-state
 index. For conservative depth the model checks that the program keeps its
-promise against the interpolated depth and rejects the scene otherwise.
+promise against the interpolated depth and rejects the scene otherwise. A
+depth that keeps the promise before the viewport clamp keeps it, because the
+clamp to a limit on the far side of the interpolated depth is the case that
+the HiZ rules must cover.
 
 2.7 Compressed blocks
 ---------------------
@@ -931,6 +934,10 @@ hiz_clean_evict_range      A wall, then a shader-depth draw behind it that widen
                            HiZ record to the viewport range and writes nothing, then a
                            larger surface that evicts the clean tiles, then hidden
                            draws with the 90% cull-ratio target
+hiz_conservative_clamp     Shader-depth writers with conservative depth clamped to a
+                           viewport limit whose bits below the HiZ code are not zero, at
+                           D32F S8 and D24S8 in both directions, then probes between the
+                           stored value and the code boundary, which must be issued
 abort_dirty_line_per_tile  A full 64 KB cache of clean tiles, one written line in each,
                            then a drain abort against the bound with every dirty tile at
                            its raw footprint (``abort_dirty_bound=1``)

@@ -49,10 +49,17 @@ def packet_range(packet, fmt):
 
 
 def viewport_codes(state, fmt):
-    """Viewport range of a draw state as record codes."""
-    values, _, _ = fm.shader_depth_to_format(np.array([state.vp_min, state.vp_max], dtype=np.uint32), fmt,
-                                             state.vp_min, state.vp_max)
-    return value_codes(int(values[0]), int(values[1]), fmt)
+    """Viewport range of a draw state as record codes, vlo and vhi.
+
+    For D16 and D24S8 the limits lie one format unit outside the late test's conversion, because a
+    clamped shader depth can round to either neighbour of floor(f * 2^n).
+    """
+    if fmt == fm.FMT_D32FS8:
+        return value_codes(state.vp_min, state.vp_max, fmt)
+    bits = 16 if fmt == fm.FMT_D16 else 24
+    low = max(int(np.floor(fm.bits_to_float(state.vp_min) * (1 << bits))) - 1, 0)
+    high = min(int(np.floor(fm.bits_to_float(state.vp_max) * (1 << bits))) + 1, (1 << bits) - 1)
+    return value_codes(low, high, fmt)
 
 
 def union(first, second):

@@ -693,7 +693,9 @@ class RefModel:
                 delta["clamped"] = int((clamped & pixel_issued).sum())
                 delta["nan"] = int((is_nan & pixel_issued).sum())
                 if mode == fm.MODE_EARLY_REJECT:
-                    self.check_promise(state, incoming, interpolated, alive, packet)
+                    unclamped, _, _ = fm.shader_depth_to_format(depth_bits, surface.format, 0, fm.FLOAT_ONE_BITS)
+                    unclamped = np.broadcast_to(unclamped.astype(np.int64)[:, None], alive.shape)
+                    self.check_promise(state, incoming, unclamped, interpolated, alive, packet)
             else:
                 incoming = interpolated
             final = zbuffer.test(tx, ty, alive, incoming, state, face, update=True)
@@ -901,12 +903,14 @@ class RefModel:
                     hiz.raise_min(tile, codes[0])
         return outcome, legal_cull, legal_accept
 
-    def check_promise(self, state, shader, interpolated, alive, packet):
+    def check_promise(self, state, shader, unclamped, interpolated, alive, packet):
+        """The promise holds for the shader's own depth. The viewport clamp can move a kept promise
+        across the interpolated depth, so a sample breaks it only before and after the clamp."""
         func = fm.effective_depth_func(state.func, state.reverse_z)
         if func in (fm.CMP["LESS"], fm.CMP["LEQUAL"]):
-            broken = alive & (shader < interpolated)
+            broken = alive & (shader < interpolated) & (unclamped < interpolated)
         else:
-            broken = alive & (shader > interpolated)
+            broken = alive & (shader > interpolated) & (unclamped > interpolated)
         if broken.any():
             raise SceneError("conservative depth promise broken by primitive %d at tile (%d, %d)" % (
                 packet.prim, packet.tile_x, packet.tile_y))
