@@ -938,6 +938,11 @@ hiz_conservative_clamp     Shader-depth writers with conservative depth clamped 
                            viewport limit whose bits below the HiZ code are not zero, at
                            D32F S8 and D24S8 in both directions, then probes between the
                            stored value and the code boundary, which must be issued
+hiz_report_newest_writer   A full-tile writer and two non-writers on one D16 tile, 32 to 38
+                           packets of another tile, then a writer that raises part of the
+                           tile and a LESS probe above the old range, four times, on the
+                           minimum build: a running report labelled with the non-writers'
+                           number must not narrow the second writer's record
 abort_dirty_line_per_tile  A full 64 KB cache of clean tiles, one written line in each,
                            then a drain abort against the bound with every dirty tile at
                            its raw footprint (``abort_dirty_bound=1``)
