@@ -943,6 +943,10 @@ hiz_report_newest_writer   A full-tile writer and two non-writers on one D16 til
                            tile and a LESS probe above the old range, four times, on the
                            minimum build: a running report labelled with the non-writers'
                            number must not narrow the second writer's record
+test_mode_depth_off        Draws with the depth test off, shader depth, a conservative-
+                           depth mode and the bounds test over preloaded raw D24S8 tiles
+                           (LESS with GREATER_EQUAL, GEQUAL with LESS_EQUAL, reverse-Z):
+                           LATE mode, every covered sample issued
 abort_dirty_line_per_tile  A full 64 KB cache of clean tiles, one written line in each,
                            then a drain abort against the bound with every dirty tile at
                            its raw footprint (``abort_dirty_bound=1``)
