@@ -981,6 +981,11 @@ inj_dc_wbuf_two_lines      Double-bit errors in the last write-buffer line of on
                            the first line of the next tile written back, so the two lines
                            leave the buffer back to back: both tiles poisoned, each with
                            its own cause-13 record
+lock_cross_early_late      Late packets with shader depth and storage writes on quads 3 to
+                           13 of one D16 tile, each followed at once by an early packet
+                           with depth writes on quads 2 and 8, so that both test pipelines
+                           read groups that straddle the tile's two depth lines. Every quad
+                           must be reported and the surface exact
 =========================  ================================================================
 
 5.1 Depth-cache unit testbench
