@@ -986,6 +986,12 @@ lock_cross_early_late      Late packets with shader depth and storage writes on 
                            with depth writes on quads 2 and 8, so that both test pipelines
                            read groups that straddle the tile's two depth lines. Every quad
                            must be reported and the surface exact
+unpin_multiline_8x         D32F S8 at 8x, where each quad spans two depth lines and a
+                           stencil line, with small triangles of mixed modes spread over a
+                           surface far larger than the depth cache and short shader and
+                           memory latencies, so that tiles are evicted while the last lines
+                           of their quads may still wait for a bank. The surface must be
+                           exact
 =========================  ================================================================
 
 5.1 Depth-cache unit testbench
