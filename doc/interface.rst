@@ -2175,7 +2175,8 @@ The cases on one depth tile are listed in the following table.
        a slot stalls only its own queue.
    * - Eviction
      - Only a tile with no pinned quad is evicted. A tile is pinned from its
-       packet's tag stage until the last quad has finished its update.
+       packet's tag stage until the last quad has finished its update, which
+       is when every line that the quad locked has been written.
    * - Miss on a tile being written back
      - Waits for the response of every write request of the tile, in
        whatever order they arrive, then fills from memory.

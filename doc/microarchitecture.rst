@@ -973,7 +973,11 @@ EARLY_REJECT quads only lose samples that fail depth with no stencil write at
 stake. LATE quads are not tested. Both of the latter carry the late flag. A
 quad with no surviving sample is killed, which sends a release pulse to the
 tile front and an unpin pulse to the depth cache. A surviving EARLY quad
-unpins after its write. A poisoned quad passes every test and writes nothing.
+unpins after its write. A quad's unpin is counted on the held entry of its
+first line, and that entry also records the other held entries of the quad
+(the second depth line at 8x with 32-bit samples, and the stencil line). The
+unpin is sent only once each of them has been written, because the tile can
+be evicted in the cycle after its pin count reaches zero. A poisoned quad passes every test and writes nothing.
 
 Lines are kept in a table of held lines, 32 entries in the early test and 16
 in the late test. A quad whose line is already held and locked shares that

@@ -106,6 +106,28 @@ module wz_dc_tags_chk
     else $error("lane write %0d granted into entry %0d, which is not resident", w, arb_tags_dirty_entry[w]);
   end
 
+  // A quad sends its unpin only after every line it locked has been written, so a lane write
+  // lands in an entry that keeps a pin after the unpins of the same cycle. A resident entry
+  // with no pin left can be picked for write-back in the next cycle.
+  logic [Entries-1:0][2:0] unpins_now;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      unpins_now[e] = '0;
+      for (int l = 0; l < LANES; l++) begin
+        unpins_now[e] = unpins_now[e] + 3'(early_cache_unpin_valid[l] && early_cache_unpin_entry[l] == CACHE_ENTRY_W'(e))
+                                      + 3'(late_cache_unpin_valid[l] && late_cache_unpin_entry[l] == CACHE_ENTRY_W'(e));
+      end
+    end
+  end
+
+  for (genvar w = 0; w < 2 * LANES; w++) begin : g_lane_write_pinned
+    a_write_pinned :
+    assert property (arb_tags_dirty_valid[w] |->
+                     ent_pins_q[arb_tags_dirty_entry[w][EntryW-1:0]] > (TAG_W + 1)'(unpins_now[arb_tags_dirty_entry[w][EntryW-1:0]]))
+    else $error("lane write %0d granted into entry %0d, which no quad pins", w, arb_tags_dirty_entry[w]);
+  end
+
   // ===========================================================================
   // Poison events from the split
   // ===========================================================================

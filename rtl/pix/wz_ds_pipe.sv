@@ -232,6 +232,7 @@ module wz_ds_pipe
   logic [Slots-1:0]                    done_valid;
   logic [Slots-1:0][       EntryW-1:0] done_entry;
   logic [Slots-1:0][              1:0] done_unpins;
+  logic [Slots-1:0][        Slots-1:0] done_after;
   logic [Slots-1:0][   LINE_BYTES-1:0] done_byte_en;
   logic [Slots-1:0][       LINE_W-1:0] done_data;
   logic [LANES-1:0]                    direct_unpin_valid;
@@ -270,6 +271,7 @@ module wz_ds_pipe
       .hold_done_valid        (done_valid),
       .hold_done_entry        (done_entry),
       .hold_done_unpins       (done_unpins),
+      .hold_done_after        (done_after),
       .hold_done_byte_en      (done_byte_en),
       .hold_done_data         (done_data),
       .hold_direct_unpin_valid(direct_unpin_valid),
@@ -496,6 +498,7 @@ module wz_ds_pipe
     done_valid   = '0;
     done_entry   = test_group.slot_entry;
     done_unpins  = '0;
+    done_after   = '0;
     done_byte_en = slot_byte_en;
     done_data    = slot_data;
     for (int slot = 0; slot < Slots; slot++) begin
@@ -524,8 +527,15 @@ module wz_ds_pipe
       unpin = test_valid && test_group.lane_valid[lane]
            && (test_group.unpin[lane] == UnpinAlways
                || (test_group.unpin[lane] == UnpinIfKilled && test_pass[lane] == '0));
+      // The unpin rides on the first line and leaves only once the quad's other lines are
+      // written too, because the tile may be evicted as soon as its pin count reaches zero.
       if (unpin && test_group.lines[lane]) begin
         done_unpins[test_group.slot_alias[3*lane]] = done_unpins[test_group.slot_alias[3*lane]] + 2'd1;
+        for (int part = 1; part < 3; part++) begin
+          if (test_group.slot_used[3*lane+part]) begin
+            done_after[test_group.slot_alias[3*lane]][3*lane+part] = 1'b1;
+          end
+        end
       end else if (unpin) begin
         direct_unpin_valid[lane] = 1'b1;
         direct_unpin_entry[lane] = test_group.quad[lane].cache_entry;

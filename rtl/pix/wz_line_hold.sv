@@ -45,6 +45,7 @@ module wz_line_hold
     input logic [SLOTS-1:0]                           hold_done_valid,
     input logic [SLOTS-1:0][$clog2(LINE_ENTRIES)-1:0] hold_done_entry,
     input logic [SLOTS-1:0][                     1:0] hold_done_unpins,
+    input logic [SLOTS-1:0][                 SLOTS-1:0] hold_done_after,
     input logic [SLOTS-1:0][          LINE_BYTES-1:0] hold_done_byte_en,
     input logic [SLOTS-1:0][              LINE_W-1:0] hold_done_data,
     input logic [LANES-1:0]                           hold_direct_unpin_valid,
@@ -89,6 +90,7 @@ module wz_line_hold
   logic          [LINE_ENTRIES-1:0][      ShareW-1:0] entry_shares_q;
   logic          [LINE_ENTRIES-1:0][       IdleW-1:0] entry_idle_q;
   logic          [LINE_ENTRIES-1:0][      UnpinW-1:0] entry_unpins_q;
+  logic          [LINE_ENTRIES-1:0][LINE_ENTRIES-1:0] entry_unpin_wait_q;
   logic          [LINE_ENTRIES-1:0][      LINE_W-1:0] entry_data_q;
   logic          [LINE_ENTRIES-1:0]                   entry_modified_q;
 
@@ -592,7 +594,7 @@ module wz_line_hold
     port             = 0;
     for (int entry = 0; entry < LINE_ENTRIES; entry++) begin
       draining[entry] = entry_valid_q[entry] && !entry_locked_q[entry] && entry_refs_q[entry] == '0
-                     && entry_unpins_q[entry] != '0;
+                     && entry_unpins_q[entry] != '0 && entry_unpin_wait_q[entry] == '0;
     end
     for (int lane = 0; lane < LANES; lane++) begin
       if (hold_direct_unpin_valid[lane]) begin
@@ -742,6 +744,49 @@ module wz_line_hold
       entry_shares_q  <= entry_shares_next;
       entry_idle_q    <= entry_idle_next;
       entry_unpins_q  <= entry_unpins_next;
+    end
+  end
+
+  // Other lines of the unpinning quads, which must be written before the unpins leave
+  logic [       SLOTS-1:0][LINE_ENTRIES-1:0] done_onehot;
+  logic [LINE_ENTRIES-1:0]                   written_now;
+  logic [LINE_ENTRIES-1:0][LINE_ENTRIES-1:0] entry_unpin_wait_next;
+
+  always_comb begin
+    written_now = '0;
+    for (int port = 0; port < LANES; port++) begin
+      if (write_accept[port]) begin
+        written_now[write_entry_q[port]] = 1'b1;
+      end
+    end
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      done_onehot[slot] = '0;
+      done_onehot[slot][hold_done_entry[slot]] = 1'b1;
+    end
+    for (int entry = 0; entry < LINE_ENTRIES; entry++) begin
+      entry_unpin_wait_next[entry] = entry_unpin_wait_q[entry];
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (hold_done_valid[slot] && hold_done_entry[slot] == EntryW'(entry)) begin
+          for (int other = 0; other < SLOTS; other++) begin
+            if (hold_done_after[slot][other]) begin
+              entry_unpin_wait_next[entry] = entry_unpin_wait_next[entry]
+                                          | (done_onehot[other] & entry_locked_q);
+            end
+          end
+        end
+      end
+      entry_unpin_wait_next[entry] = entry_unpin_wait_next[entry] & ~written_now;
+      if (allocated_now[entry]) begin
+        entry_unpin_wait_next[entry] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_unpin_wait_q <= '0;
+    end else begin
+      entry_unpin_wait_q <= entry_unpin_wait_next;
     end
   end
 
