@@ -2132,6 +2132,11 @@ The cases are listed in the following table.
    * - Two positions that share a hazard-table entry
      - A waiting quad proceeds once it is the oldest quad of the ring that has
        not completed. The wait only delays it.
+   * - Older late-test quads and younger early-test quads on other positions
+       of the same lines
+     - The late test goes first (section 14.2). An early quad that holds a
+       line the late test waits for gives it up and reads it again after the
+       late write. Equal to in-order processing.
    * - Two quads on one position in one cycle
      - Lane 1 sees lane 0's count and write. Equal to in-order processing.
    * - Returns in any order
@@ -2144,10 +2149,15 @@ The cases are listed in the following table.
 At most one read-modify-write of a depth-cache line is in flight among the
 early test, the late test, fills, write-backs and scrubs. The holder locks the
 line with its read and unlocks it with its write. Other requests for the line
-wait. The late test wins conflicts with the early test. The early test
-forwards its own pending writes to a younger quad on the same line, so
-back-to-back quads on one line do not stall. A requester is granted within
-16 cycles of the line becoming unlocked.
+wait. The late test wins conflicts with the early test. A late-test read that
+finds its line, or the partner line of a paired read, locked by the early test
+for quads that still wait for other lines makes the early test write that
+line back and read it again once the late test has written it. A line that the
+early test holds for quads that have all their lines is kept until their
+write. No requester therefore holds a line while it waits for a line held by a
+requester that waits for it. The early test forwards its own pending writes to
+a younger quad on the same line, so back-to-back quads on one line do not
+stall. A requester is granted within 16 cycles of the line becoming unlocked.
 
 14.3 Same tile
 --------------

@@ -1006,6 +1006,25 @@ wait, and quads of one tile still reach the shader in primitive order. A group
 that shares a tile with an older parked group neither reads nor leaves before
 it, which also keeps two reads of one line out of one cycle.
 
+A parked group can hold a line that the late test needs, while it waits for a
+line that the late test holds. The bank arbiter therefore shows, for each late
+read port, the line that the read finds locked by an early pool, either its
+own line or the partner line of a pair (``cache_early_yield_valid`` and
+``cache_early_yield_addr``). The early test registers these and gives up a
+matching held entry whose data has arrived and whose every reference comes
+from a group in the park slots. It writes the entry back through its write
+port, keeps it in the table with its references, and then reads it again
+with a plain locked read. An entry with no reference at all is simply written
+back. The late read is granted ahead of that read, because late lanes have
+the higher priority. A re-read takes a port only in a cycle in which no group
+request is shown on it, and keeps the port until it is accepted, so no shown
+request is withdrawn. A group that references an entry being given up or read
+again does not leave the park slots until that read is accepted. No such cycle
+forms within the early test, because a line that the table holds is shared
+rather than read again, and a group never reads ahead of an older parked group
+of its tile. Within the late test only the one parked group can wait, and every
+other late group has all its lines.
+
 Groups of one tile are never reordered in the early test, even when their
 lines differ. The interface specification (section 8.1) requires quads of one
 tile to reach the shader in primitive order, and the tracker issues quads in

@@ -328,6 +328,8 @@ module wz_top
   logic [LANES-1:0]                 early_cache_wr_valid;
   wz_line_wr_req_t [LANES-1:0]      early_cache_wr_req;
   logic [LANES-1:0]                 cache_early_wr_ready;
+  logic [LANES-1:0]                 cache_early_yield_valid;
+  wz_line_addr_t [LANES-1:0]        cache_early_yield_addr;
 
   logic [LANES-1:0]                 late_cache_rd_valid;
   wz_line_rd_req_t [LANES-1:0]      late_cache_rd_req;
@@ -660,6 +662,8 @@ module wz_top
       .early_cache_wr_valid        (early_cache_wr_valid),
       .early_cache_wr_req          (early_cache_wr_req),
       .cache_early_wr_ready        (cache_early_wr_ready),
+      .cache_early_yield_valid     (cache_early_yield_valid),
+      .cache_early_yield_addr      (cache_early_yield_addr),
       .late_cache_rd_valid         (late_cache_rd_valid),
       .late_cache_rd_req           (late_cache_rd_req),
       .cache_late_rd_ready         (cache_late_rd_ready),
@@ -854,6 +858,8 @@ module wz_top
       .early_cache_wr_valid     (early_cache_wr_valid),
       .early_cache_wr_req       (early_cache_wr_req),
       .cache_early_wr_ready     (cache_early_wr_ready),
+      .cache_early_yield_valid  (cache_early_yield_valid),
+      .cache_early_yield_addr   (cache_early_yield_addr),
       .early_cache_unpin_valid  (early_cache_unpin_valid),
       .early_cache_unpin_entry  (early_cache_unpin_entry),
       .early_order_result_valid (early_order_result_valid),

@@ -546,6 +546,15 @@ bind wz_top wz_tb_cover #(
            || (early_cache_rd_valid[1] && cache_early_rd_ready[1] && early_cache_rd_req[1].pair))
 );
 
+// A late read finds its line locked by the early test
+bind wz_top wz_tb_cover #(
+    .NAME("early_yield")
+) u_cover_early_yield (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .hit  (|cache_early_yield_valid)
+);
+
 bind wz_top wz_tb_cover #(
     .NAME("late_lock_pair")
 ) u_cover_late_lock_pair (

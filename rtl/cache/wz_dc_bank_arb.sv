@@ -46,6 +46,10 @@ module wz_dc_bank_arb
     output logic          [LOCK_POOLS*LOCKS_PER_POOL-1:0] arb_lock_reserved,
     output logic          [                 DC_BANKS-1:0] arb_chk_queue_full,
 
+    // Lines the late test waits for while the early test holds them
+    output logic          [LANES-1:0] arb_early_yield_valid,
+    output wz_line_addr_t [LANES-1:0] arb_early_yield_addr,
+
     output logic arb_idle
 );
 
@@ -129,6 +133,36 @@ module wz_dc_bank_arb
           pool_slot[p] = SlotW'(k);
         end
       end
+    end
+  end
+
+  // ===========================================================================
+  // Early locks wanted by the late test
+  // ===========================================================================
+
+  // A late read that finds its line or its partner line locked by the early test names that
+  // line, and the early test gives the lock up if only parked groups hold it. Without this,
+  // a parked early group and the late test can each hold a line of one tile that the other
+  // waits for.
+  always_comb begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      logic line_early;
+      logic partner_early;
+      line_early    = 1'b0;
+      partner_early = 1'b0;
+      for (int unsigned k = PipeLocks; k < 2 * PipeLocks; k++) begin
+        if (lock_valid_q[k] && lock_addr_q[k] == req_arb_req[REQ_LATE_RD0+l].addr) begin
+          line_early = 1'b1;
+        end
+        if (lock_valid_q[k] && lock_addr_q[k] == req_arb_pair_addr[REQ_LATE_RD0+l]) begin
+          partner_early = 1'b1;
+        end
+      end
+      arb_early_yield_valid[l] = req_arb_valid[REQ_LATE_RD0+l] && !req_arb_req[REQ_LATE_RD0+l].write
+                              && req_arb_req[REQ_LATE_RD0+l].lock
+                              && (line_early || (req_arb_pair[REQ_LATE_RD0+l] && partner_early));
+      arb_early_yield_addr[l] = line_early ? req_arb_req[REQ_LATE_RD0+l].addr
+                                           : req_arb_pair_addr[REQ_LATE_RD0+l];
     end
   end
 

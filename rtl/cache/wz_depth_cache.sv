@@ -44,6 +44,8 @@ module wz_depth_cache
     input  logic            [LANES-1:0] early_cache_wr_valid,
     input  wz_line_wr_req_t [LANES-1:0] early_cache_wr_req,
     output logic            [LANES-1:0] cache_early_wr_ready,
+    output logic            [LANES-1:0] cache_early_yield_valid,
+    output wz_line_addr_t   [LANES-1:0] cache_early_yield_addr,
 
     // Late lanes
     input  logic            [LANES-1:0] late_cache_rd_valid,
@@ -549,6 +551,8 @@ module wz_depth_cache
       .arb_lock_addr        (arb_lock_addr),
       .arb_lock_reserved    (arb_lock_reserved),
       .arb_chk_queue_full   (arb_chk_queue_full),
+      .arb_early_yield_valid(cache_early_yield_valid),
+      .arb_early_yield_addr (cache_early_yield_addr),
       .arb_idle             (arb_idle)
   );
 

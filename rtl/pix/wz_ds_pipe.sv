@@ -48,6 +48,8 @@ module wz_ds_pipe
     output logic            [LANES-1:0]                    pipe_cache_wr_valid,
     output wz_line_wr_req_t [LANES-1:0]                    pipe_cache_wr_req,
     input  logic            [LANES-1:0]                    cache_pipe_wr_ready,
+    input  logic            [LANES-1:0]                    cache_pipe_yield_valid,
+    input  wz_line_addr_t   [LANES-1:0]                    cache_pipe_yield_addr,
     output logic            [LANES-1:0]                    pipe_cache_unpin_valid,
     output logic            [LANES-1:0][CACHE_ENTRY_W-1:0] pipe_cache_unpin_entry,
 
@@ -284,6 +286,8 @@ module wz_ds_pipe
       .hold_cache_wr_valid    (pipe_cache_wr_valid),
       .hold_cache_wr_req      (pipe_cache_wr_req),
       .cache_hold_wr_ready    (cache_pipe_wr_ready),
+      .cache_hold_yield_valid (cache_pipe_yield_valid),
+      .cache_hold_yield_addr  (cache_pipe_yield_addr),
       .hold_cache_unpin_valid (pipe_cache_unpin_valid),
       .hold_cache_unpin_entry (pipe_cache_unpin_entry),
       .hold_idle              (hold_idle)

@@ -34,6 +34,8 @@ module wz_early_test
     output logic            [LANES-1:0]                    early_cache_wr_valid,
     output wz_line_wr_req_t [LANES-1:0]                    early_cache_wr_req,
     input  logic            [LANES-1:0]                    cache_early_wr_ready,
+    input  logic            [LANES-1:0]                    cache_early_yield_valid,
+    input  wz_line_addr_t   [LANES-1:0]                    cache_early_yield_addr,
     output logic            [LANES-1:0]                    early_cache_unpin_valid,
     output logic            [LANES-1:0][CACHE_ENTRY_W-1:0] early_cache_unpin_entry,
 
@@ -153,6 +155,8 @@ module wz_early_test
       .pipe_cache_wr_valid    (early_cache_wr_valid),
       .pipe_cache_wr_req      (early_cache_wr_req),
       .cache_pipe_wr_ready    (cache_early_wr_ready),
+      .cache_pipe_yield_valid (cache_early_yield_valid),
+      .cache_pipe_yield_addr  (cache_early_yield_addr),
       .pipe_cache_unpin_valid (early_cache_unpin_valid),
       .pipe_cache_unpin_entry (early_cache_unpin_entry),
       .pipe_idle              (pipe_idle)

@@ -189,6 +189,8 @@ module wz_late_test
       .pipe_cache_wr_valid    (late_cache_wr_valid),
       .pipe_cache_wr_req      (late_cache_wr_req),
       .cache_pipe_wr_ready    (cache_late_wr_ready),
+      .cache_pipe_yield_valid ('0),
+      .cache_pipe_yield_addr  ('0),
       .pipe_cache_unpin_valid (late_cache_unpin_valid),
       .pipe_cache_unpin_entry (late_cache_unpin_entry),
       .pipe_idle              (pipe_idle)

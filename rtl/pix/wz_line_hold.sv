@@ -60,6 +60,8 @@ module wz_line_hold
     output logic            [LANES-1:0]                    hold_cache_wr_valid,
     output wz_line_wr_req_t [LANES-1:0]                    hold_cache_wr_req,
     input  logic            [LANES-1:0]                    cache_hold_wr_ready,
+    input  logic            [LANES-1:0]                    cache_hold_yield_valid,
+    input  wz_line_addr_t   [LANES-1:0]                    cache_hold_yield_addr,
     output logic            [LANES-1:0]                    hold_cache_unpin_valid,
     output logic            [LANES-1:0][CACHE_ENTRY_W-1:0] hold_cache_unpin_entry,
 
@@ -91,6 +93,9 @@ module wz_line_hold
   logic          [LINE_ENTRIES-1:0][       IdleW-1:0] entry_idle_q;
   logic          [LINE_ENTRIES-1:0][      UnpinW-1:0] entry_unpins_q;
   logic          [LINE_ENTRIES-1:0][LINE_ENTRIES-1:0] entry_unpin_wait_q;
+  logic          [LINE_ENTRIES-1:0]                   entry_loaded_q;
+  logic          [LINE_ENTRIES-1:0]                   entry_yield_q;
+  logic          [LINE_ENTRIES-1:0]                   entry_reread_q;
   logic          [LINE_ENTRIES-1:0][      LINE_W-1:0] entry_data_q;
   logic          [LINE_ENTRIES-1:0]                   entry_modified_q;
 
@@ -241,6 +246,7 @@ module wz_line_hold
   logic          [          PARKS-1:0][        LANES-1:0]            park_key_valid_q;
   logic          [          PARKS-1:0][        LANES-1:0][KEY_W-1:0] park_key_q;
   logic          [          PARKS-1:0][    PAYLOAD_W-1:0]            park_payload_q;
+  logic          [          PARKS-1:0][        SLOTS-1:0]            park_ref_q;
 
   logic          [          Cands-1:0]                               cand_valid;
   logic          [          Cands-1:0][        SLOTS-1:0]            cand_pending;
@@ -259,6 +265,8 @@ module wz_line_hold
   logic          [          Cands-1:0]                               cand_blocked;
   logic          [          Cands-1:0][        SLOTS-1:0]            cand_pending_next;
   logic          [          Cands-1:0]                               cand_leave;
+  logic          [          Cands-1:0][        SLOTS-1:0]            cand_ref;
+  logic          [          Cands-1:0]                               cand_away;
 
   logic          [          LANES-1:0]                               port_used;
   logic          [          LANES-1:0][$clog2(Cands)-1:0]            port_cand;
@@ -306,6 +314,7 @@ module wz_line_hold
       cand_key_valid[park] = park_key_valid_q[park];
       cand_key[park]       = park_key_q[park];
       cand_payload[park]   = park_payload_q[park];
+      cand_ref[park]       = park_ref_q[park];
     end
     cand_valid[FRESH]     = fresh_start;
     cand_pending[FRESH]   = slot_new;
@@ -320,6 +329,7 @@ module wz_line_hold
     cand_key_valid[FRESH] = hold_key_valid;
     cand_key[FRESH]       = hold_key;
     cand_payload[FRESH]   = hold_payload;
+    cand_ref[FRESH]       = hold_slot_used & hold_slot_primary;
   end
 
   // Tile overlap with an older group still parked
@@ -339,6 +349,18 @@ module wz_line_hold
     end
   end
 
+  // A group whose line was given up to the late test stays until the line is read again
+  always_comb begin
+    for (int cand = 0; cand < Cands; cand++) begin
+      cand_away[cand] = 1'b0;
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        if (cand_ref[cand][slot] && (entry_yield_q[cand_entry[cand][slot]] || entry_reread_q[cand_entry[cand][slot]])) begin
+          cand_away[cand] = 1'b1;
+        end
+      end
+    end
+  end
+
   // A partner read waits until its lead read has been accepted. It keeps its port while
   // it waits, so that a younger group's request shown on the port is never withdrawn.
   always_comb begin
@@ -350,12 +372,20 @@ module wz_line_hold
     end
   end
 
+  logic            [LANES-1:0] group_rd_valid;
+  wz_line_rd_req_t [LANES-1:0] group_rd_req;
+  logic            [LANES-1:0] reread_show;
+  entry_idx_t      [LANES-1:0] reread_entry;
+  logic            [LANES-1:0] reread_accept;
+  logic            [LANES-1:0] reread_hold_q;
+  entry_idx_t      [LANES-1:0] reread_entry_q;
+
   always_comb begin
-    hold_cache_rd_valid = '0;
-    hold_cache_rd_req   = '0;
-    port_used           = '0;
-    port_cand           = '0;
-    port_slot           = '0;
+    group_rd_valid = '0;
+    group_rd_req   = '0;
+    port_used      = '0;
+    port_cand      = '0;
+    port_slot      = '0;
     for (int port = 0; port < LANES; port++) begin
       for (int cand = Cands - 1; cand >= 0; cand--) begin
         for (int slot = SLOTS - 1; slot >= 0; slot--) begin
@@ -366,24 +396,75 @@ module wz_line_hold
           end
         end
       end
-      if (port_used[port] && !cand_blocked[port_cand[port]] && cand_ready[port_cand[port]][port_slot[port]]) begin
-        hold_cache_rd_valid[port]    = 1'b1;
-        hold_cache_rd_req[port].addr = cand_addr[port_cand[port]][port_slot[port]];
-        hold_cache_rd_req[port].lock = cand_lock[port_cand[port]][port_slot[port]];
+      if (port_used[port] && !cand_blocked[port_cand[port]] && cand_ready[port_cand[port]][port_slot[port]]
+          && !reread_hold_q[port]) begin
+        group_rd_valid[port]    = 1'b1;
+        group_rd_req[port].addr = cand_addr[port_cand[port]][port_slot[port]];
+        group_rd_req[port].lock = cand_lock[port_cand[port]][port_slot[port]];
         if (cand_lead[port_cand[port]][port_slot[port]]) begin
-          hold_cache_rd_req[port].pair      = 1'b1;
-          hold_cache_rd_req[port].pair_addr =
+          group_rd_req[port].pair      = 1'b1;
+          group_rd_req[port].pair_addr =
               cand_addr[port_cand[port]][cand_partner[port_cand[port]][port_slot[port]]];
         end
       end
     end
   end
 
+  // A line given up to the late test is read again with a plain locked read. It takes a port
+  // only where no group request is shown, and keeps it until accepted, so that no shown
+  // request is ever withdrawn.
+  always_comb begin
+    logic [LINE_ENTRIES-1:0] wanted;
+    wanted = entry_reread_q;
+    for (int port = 0; port < LANES; port++) begin
+      reread_show[port]  = reread_hold_q[port];
+      reread_entry[port] = reread_entry_q[port];
+      if (reread_hold_q[port]) begin
+        wanted[reread_entry_q[port]] = 1'b0;
+      end
+    end
+    for (int port = 0; port < LANES; port++) begin
+      if (!reread_hold_q[port] && !group_rd_valid[port]) begin
+        for (int entry = LINE_ENTRIES - 1; entry >= 0; entry--) begin
+          if (wanted[entry] && !(group_rd_valid[1-port] && group_rd_req[1-port].addr == entry_addr_q[entry])) begin
+            reread_show[port]  = 1'b1;
+            reread_entry[port] = EntryW'(entry);
+          end
+        end
+        if (reread_show[port]) begin
+          wanted[reread_entry[port]] = 1'b0;
+        end
+      end
+    end
+    for (int port = 0; port < LANES; port++) begin
+      hold_cache_rd_valid[port] = group_rd_valid[port] || reread_show[port];
+      hold_cache_rd_req[port]   = group_rd_req[port];
+      if (reread_show[port]) begin
+        hold_cache_rd_req[port]      = '0;
+        hold_cache_rd_req[port].addr = entry_addr_q[reread_entry[port]];
+        hold_cache_rd_req[port].lock = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reread_hold_q <= '0;
+    end else begin
+      reread_hold_q <= reread_show & ~cache_hold_rd_ready;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    reread_entry_q <= reread_entry;
+  end
+
   // Acceptance in its own block, so that the request does not look like it depends on the ready
   always_comb begin
     logic taken;
     for (int port = 0; port < LANES; port++) begin
-      port_accept[port] = hold_cache_rd_valid[port] && cache_hold_rd_ready[port];
+      port_accept[port]   = group_rd_valid[port] && cache_hold_rd_ready[port];
+      reread_accept[port] = reread_show[port] && cache_hold_rd_ready[port];
     end
     cand_pending_next = cand_pending;
     for (int port = 0; port < LANES; port++) begin
@@ -394,7 +475,7 @@ module wz_line_hold
     cand_leave = '0;
     taken      = 1'b0;
     for (int cand = 0; cand < Cands; cand++) begin
-      if (!taken && cand_valid[cand] && !cand_blocked[cand] && cand_pending_next[cand] == '0) begin
+      if (!taken && cand_valid[cand] && !cand_blocked[cand] && cand_pending_next[cand] == '0 && !cand_away[cand]) begin
         cand_leave[cand] = 1'b1;
         taken            = 1'b1;
       end
@@ -457,6 +538,7 @@ module wz_line_hold
         park_key_valid_q[park] <= cand_key_valid[park_source[park]];
         park_key_q[park]       <= cand_key[park_source[park]];
         park_payload_q[park]   <= cand_payload[park_source[park]];
+        park_ref_q[park]       <= cand_ref[park_source[park]];
       end
     end
   end
@@ -470,7 +552,7 @@ module wz_line_hold
       track_valid_q <= '0;
     end else begin
       for (int port = 0; port < LANES; port++) begin
-        track_valid_q[port] <= {track_valid_q[port][DC_RD_LAT-1:1], port_accept[port]};
+        track_valid_q[port] <= {track_valid_q[port][DC_RD_LAT-1:1], port_accept[port] || reread_accept[port]};
       end
     end
   end
@@ -478,7 +560,8 @@ module wz_line_hold
   always_ff @(posedge clk) begin
     for (int port = 0; port < LANES; port++) begin
       track_entry_q[port] <= {
-        track_entry_q[port][DC_RD_LAT-1:1], cand_entry[port_cand[port]][port_slot[port]]
+        track_entry_q[port][DC_RD_LAT-1:1],
+        reread_show[port] ? reread_entry[port] : cand_entry[port_cand[port]][port_slot[port]]
       };
     end
   end
@@ -517,6 +600,58 @@ module wz_line_hold
         ($bits(locked_entries))'(LANES * PORT_LOCKS);
   end
 
+  // Lines the late test waits for. A line that only parked groups hold is written back as it
+  // stands and read again later, which the late test then sees as an ordinary unlock. A line
+  // held for a group that has left the park slots is written after its test as usual.
+  logic       [       LANES-1:0]                                yield_valid_q;
+  wz_line_addr_t [    LANES-1:0]                                yield_addr_q;
+  logic       [LINE_ENTRIES-1:0][$clog2(PARKS+1)-1:0]           parked_refs;
+  logic       [LINE_ENTRIES-1:0]                                leaving_ref;
+  logic       [LINE_ENTRIES-1:0]                                give_up;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      yield_valid_q <= '0;
+    end else begin
+      yield_valid_q <= cache_hold_yield_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    yield_addr_q <= cache_hold_yield_addr;
+  end
+
+  always_comb begin
+    for (int entry = 0; entry < LINE_ENTRIES; entry++) begin
+      logic wanted;
+      parked_refs[entry] = '0;
+      leaving_ref[entry] = 1'b0;
+      for (int park = 0; park < PARKS; park++) begin
+        logic held;
+        held = 1'b0;
+        for (int slot = 0; slot < SLOTS; slot++) begin
+          if (park_valid_q[park] && park_ref_q[park][slot] && park_entry_q[park][slot] == EntryW'(entry)) begin
+            held = 1'b1;
+          end
+        end
+        parked_refs[entry] = parked_refs[entry] + {{($bits(parked_refs[entry]) - 1) {1'b0}}, held};
+        if (held && cand_leave[park]) begin
+          leaving_ref[entry] = 1'b1;
+        end
+      end
+      wanted = 1'b0;
+      for (int port = 0; port < LANES; port++) begin
+        if (yield_valid_q[port] && yield_addr_q[port] == entry_addr_q[entry]) begin
+          wanted = 1'b1;
+        end
+      end
+      give_up[entry] = wanted && entry_valid_q[entry] && entry_locked_q[entry] && !entry_release_q[entry]
+                    && entry_loaded_q[entry] && !entry_yield_q[entry] && !entry_reread_q[entry]
+                    && entry_refs_q[entry] == RefW'(parked_refs[entry]) && !matched_now[entry]
+                    && !leaving_ref[entry];
+    end
+  end
+
   always_comb begin
     logic [LINE_ENTRIES-1:0] candidate;
     for (int entry = 0; entry < LINE_ENTRIES; entry++) begin
@@ -524,6 +659,7 @@ module wz_line_hold
                       && entry_refs_next[entry] == '0
                       && (entry_idle_q[entry] == IdleW'(HOLD_CYCLES) || short_of_entries || short_of_locks
                           || entry_shares_q[entry] >= ShareW'(SHARE_CAP));
+      candidate[entry] = candidate[entry] || give_up[entry];
     end
     for (int port = 0; port < LANES; port++) begin
       write_select[port]       = 1'b0;
@@ -650,6 +786,9 @@ module wz_line_hold
   logic [LINE_ENTRIES-1:0][ IdleW-1:0] entry_idle_next;
   logic [LINE_ENTRIES-1:0][UnpinW-1:0] entry_unpins_next;
   logic [LINE_ENTRIES-1:0]             entry_lock_alloc;
+  logic [LINE_ENTRIES-1:0]             entry_loaded_next;
+  logic [LINE_ENTRIES-1:0]             entry_yield_next;
+  logic [LINE_ENTRIES-1:0]             entry_reread_next;
 
   // References: one per group holding the entry, taken at issue and returned by the test
   always_comb begin
@@ -692,6 +831,17 @@ module wz_line_hold
         entry_idle_next[entry] = entry_idle_q[entry] + 1'b1;
       end
       entry_unpins_next[entry] = entry_unpins_q[entry];
+      entry_loaded_next[entry] = entry_loaded_q[entry];
+      entry_yield_next[entry]  = entry_yield_q[entry];
+      entry_reread_next[entry] = entry_reread_q[entry];
+      for (int port = 0; port < LANES; port++) begin
+        if (track_valid_q[port][DC_RD_LAT] && track_entry_q[port][DC_RD_LAT] == EntryW'(entry)) begin
+          entry_loaded_next[entry] = 1'b1;
+        end
+        if (reread_accept[port] && reread_entry[port] == EntryW'(entry)) begin
+          entry_reread_next[entry] = 1'b0;
+        end
+      end
       if (matched_now[entry]) begin
         entry_shares_next[entry] = entry_shares_next[entry] + 1'b1;
       end
@@ -706,10 +856,18 @@ module wz_line_hold
       for (int port = 0; port < LANES; port++) begin
         if (write_select[port] && write_select_entry[port] == EntryW'(entry)) begin
           entry_release_next[entry] = 1'b1;
+          entry_yield_next[entry]   = give_up[entry] && entry_refs_q[entry] != '0;
         end
+        // A line given up stays in the table, locked for its parked groups, and waits for its
+        // new read
         if (write_accept[port] && write_entry_q[port] == EntryW'(entry)) begin
           entry_release_next[entry] = 1'b0;
-          entry_locked_next[entry]  = 1'b0;
+          entry_locked_next[entry]  = entry_yield_q[entry];
+          entry_yield_next[entry]   = 1'b0;
+          if (entry_yield_q[entry]) begin
+            entry_reread_next[entry] = 1'b1;
+            entry_loaded_next[entry] = 1'b0;
+          end
         end
       end
       if (entry_valid_q[entry] && !entry_locked_next[entry] && entry_refs_next[entry] == '0
@@ -723,6 +881,9 @@ module wz_line_hold
         entry_shares_next[entry]  = '0;
         entry_idle_next[entry]    = '0;
         entry_unpins_next[entry]  = '0;
+        entry_loaded_next[entry]  = 1'b0;
+        entry_yield_next[entry]   = 1'b0;
+        entry_reread_next[entry]  = 1'b0;
       end
     end
   end
@@ -736,6 +897,9 @@ module wz_line_hold
       entry_shares_q  <= '0;
       entry_idle_q    <= '0;
       entry_unpins_q  <= '0;
+      entry_loaded_q  <= '0;
+      entry_yield_q   <= '0;
+      entry_reread_q  <= '0;
     end else begin
       entry_valid_q   <= entry_valid_next;
       entry_locked_q  <= entry_locked_next;
@@ -744,6 +908,9 @@ module wz_line_hold
       entry_shares_q  <= entry_shares_next;
       entry_idle_q    <= entry_idle_next;
       entry_unpins_q  <= entry_unpins_next;
+      entry_loaded_q  <= entry_loaded_next;
+      entry_yield_q   <= entry_yield_next;
+      entry_reread_q  <= entry_reread_next;
     end
   end
 
@@ -802,6 +969,11 @@ module wz_line_hold
       entry_modified_next[entry] = entry_modified_q[entry];
       entry_poisoned_next[entry] = entry_poisoned_q[entry];
       entry_addr_next[entry]     = entry_addr_q[entry];
+      for (int port = 0; port < LANES; port++) begin
+        if (write_accept[port] && write_entry_q[port] == EntryW'(entry) && entry_yield_q[entry]) begin
+          entry_modified_next[entry] = 1'b0;
+        end
+      end
       for (int slot = 0; slot < SLOTS; slot++) begin
         if (fresh_start && slot_new[slot] && slot_alloc_entry[slot] == EntryW'(entry)) begin
           entry_addr_next[entry]     = hold_slot_addr[slot];

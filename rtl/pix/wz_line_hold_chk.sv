@@ -7,6 +7,8 @@ module wz_line_hold_chk
 #(
     parameter  int unsigned PARKS = 1,
     parameter  int unsigned SLOTS = 6,
+    parameter  int unsigned ENTRIES = 16,
+    localparam int unsigned EntryW = $clog2(ENTRIES),
     localparam int unsigned SlotW = $clog2(SLOTS),
     localparam int unsigned CandW = $clog2(PARKS + 1)
 ) (
@@ -33,7 +35,12 @@ module wz_line_hold_chk
     input logic            [LANES-1:0]                       port_accept,
     input logic            [LANES-1:0][CandW-1:0]            port_cand,
     input logic            [LANES-1:0][SlotW-1:0]            port_slot,
-    input wz_line_rd_req_t [LANES-1:0]                       hold_cache_rd_req
+    input wz_line_rd_req_t [LANES-1:0]                       hold_cache_rd_req,
+    input logic            [LANES-1:0]                       cache_hold_rd_ready,
+    input logic            [LANES-1:0]                       reread_show,
+    input logic            [LANES-1:0][EntryW-1:0]           reread_entry,
+    input logic            [  PARKS:0]                       cand_away,
+    input logic            [ENTRIES-1:0]                     give_up
 );
 
   /* verilator lint_off SYNCASYNCNET */  // the reset only disables the assertions here
@@ -87,6 +94,21 @@ module wz_line_hold_chk
     end
   end
 
+  // A line given up to the late test is read again with a plain locked read, and no group
+  // that holds it leaves before that read is accepted
+  for (genvar port = 0; port < LANES; port++) begin : g_reread
+    a_reread_plain :
+    assert property (reread_show[port] |-> hold_cache_rd_req[port].lock && !hold_cache_rd_req[port].pair
+                     && !port_accept[port]);
+    a_reread_stable :
+    assert property (reread_show[port] && !cache_hold_rd_ready[port] |=> reread_show[port]
+                     && $stable(reread_entry[port]));
+  end
+  a_leave_present :
+  assert property ((cand_leave & cand_away) == '0);
+  c_give_up :
+  cover property (give_up != '0);
+
   // A younger group leaves while an older one stays parked
   c_pass :
   cover property (park_valid_q[0] && !cand_leave[0] && hold_leave);
@@ -96,8 +118,9 @@ module wz_line_hold_chk
 endmodule
 
 bind wz_line_hold wz_line_hold_chk #(
-    .PARKS(PARKS),
-    .SLOTS(SLOTS)
+    .PARKS  (PARKS),
+    .SLOTS  (SLOTS),
+    .ENTRIES(LINE_ENTRIES)
 ) u_wz_line_hold_chk (
     .clk              (clk),
     .rst_n            (rst_n),
@@ -122,5 +145,10 @@ bind wz_line_hold wz_line_hold_chk #(
     .port_accept      (port_accept),
     .port_cand        (port_cand),
     .port_slot        (port_slot),
-    .hold_cache_rd_req(hold_cache_rd_req)
+    .hold_cache_rd_req(hold_cache_rd_req),
+    .cache_hold_rd_ready(cache_hold_rd_ready),
+    .reread_show      (reread_show),
+    .reread_entry     (reread_entry),
+    .cand_away        (cand_away),
+    .give_up          (give_up)
 );

@@ -76,6 +76,8 @@ module wz_early_test_tb;
       .early_cache_wr_valid     (wr_valid),
       .early_cache_wr_req       (wr_req),
       .cache_early_wr_ready     (wr_ready),
+      .cache_early_yield_valid  ('0),
+      .cache_early_yield_addr   ('0),
       .early_cache_unpin_valid  (unpin_valid),
       .early_cache_unpin_entry  (unpin_entry),
       .early_order_result_valid (result_valid),
