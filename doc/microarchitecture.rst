@@ -988,7 +988,11 @@ EARLY_REJECT quads only lose samples that fail depth with no stencil write at
 stake. LATE quads are not tested. Both of the latter carry the late flag. A
 quad with no surviving sample is killed, which sends a release pulse to the
 tile front and an unpin pulse to the depth cache. A surviving EARLY quad
-unpins after its write. A poisoned quad passes every test and writes nothing.
+unpins after its write. A quad's unpin is counted on the held entry of its
+first line, and that entry also records the other held entries of the quad
+(the second depth line at 8x with 32-bit samples, and the stencil line). The
+unpin is sent only once each of them has been written, because the tile can
+be evicted in the cycle after its pin count reaches zero. A poisoned quad passes every test and writes nothing.
 
 Lines are kept in a table of held lines, 32 entries in the early test and 16
 in the late test. A quad whose line is already held and locked shares that
@@ -1016,6 +1020,25 @@ tile with any older parked group, so only the quads of the refused line's tile
 wait, and quads of one tile still reach the shader in primitive order. A group
 that shares a tile with an older parked group neither reads nor leaves before
 it, which also keeps two reads of one line out of one cycle.
+
+A parked group can hold a line that the late test needs, while it waits for a
+line that the late test holds. The bank arbiter therefore shows, for each late
+read port, the line that the read finds locked by an early pool, either its
+own line or the partner line of a pair (``cache_early_yield_valid`` and
+``cache_early_yield_addr``). The early test registers these and gives up a
+matching held entry whose data has arrived and whose every reference comes
+from a group in the park slots. It writes the entry back through its write
+port, keeps it in the table with its references, and then reads it again
+with a plain locked read. An entry with no reference at all is simply written
+back. The late read is granted ahead of that read, because late lanes have
+the higher priority. A re-read takes a port only in a cycle in which no group
+request is shown on it, and keeps the port until it is accepted, so no shown
+request is withdrawn. A group that references an entry being given up or read
+again does not leave the park slots until that read is accepted. No such cycle
+forms within the early test, because a line that the table holds is shared
+rather than read again, and a group never reads ahead of an older parked group
+of its tile. Within the late test only the one parked group can wait, and every
+other late group has all its lines.
 
 Groups of one tile are never reordered in the early test, even when their
 lines differ. The interface specification (section 8.1) requires quads of one
