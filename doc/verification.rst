@@ -986,6 +986,10 @@ tile_order_no_access       Raw D24S8 tiles that are not resident, with 300-cycle
                            packet with the depth test off and no stencil test, which needs
                            no tile access. The runner's issue-order check requires every
                            quad of a tile to reach the shader in primitive order
+clear_after_late           Groups of five late packets with storage writes on a D24S8
+                           surface of 2x2 tiles, each followed at once by a fast clear of
+                           part of the surface that holds the tile drawn last. The design
+                           assertion a_clear_unpinned and the surface check apply
 =========================  ================================================================
 
 5.1 Depth-cache unit testbench
