@@ -1033,6 +1033,10 @@ abort_discard_tagged_drain  A discarding abort with invalidation while the order
                            full of quads of full-coverage 8x packets that write no depth,
                            tagged and not issued, followed by a reset. ABORT_DONE must come
                            within the idle bound (section 2.10)
+clear_after_late           Groups of five late packets with storage writes on a D24S8
+                           surface of 2x2 tiles, each followed at once by a fast clear of
+                           part of the surface that holds the tile drawn last. The design
+                           assertion a_clear_unpinned and the surface check apply
 =========================  ================================================================
 
 5.1 Depth-cache unit testbench
