@@ -948,6 +948,10 @@ hiz_wb_error_persistent    Every HiZ write of a 32x32-tile D16 surface fails (SL
                            one writer per tile, then two draws over a second surface of the
                            same size on the minimum build: its packets are processed with
                            the failures logged, and its image is exact
+test_mode_depth_off        Draws with the depth test off, shader depth, a conservative-
+                           depth mode and the bounds test over preloaded raw D24S8 tiles
+                           (LESS with GREATER_EQUAL, GEQUAL with LESS_EQUAL, reverse-Z):
+                           LATE mode, every covered sample issued
 abort_dirty_line_per_tile  A full 64 KB cache of clean tiles, one written line in each,
                            then a drain abort against the bound with every dirty tile at
                            its raw footprint (``abort_dirty_bound=1``)

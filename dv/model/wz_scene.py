@@ -112,7 +112,8 @@ class DrawState:
             face.fail_op == fm.SOP["KEEP"] and face.depth_fail_op == fm.SOP["KEEP"])
 
     def test_mode(self):
-        func = fm.effective_depth_func(self.func, self.reverse_z)
+        # a disabled depth test is ALWAYS, which no conservative-depth mode keeps culling for
+        func = fm.effective_depth_func(self.func, self.reverse_z) if self.depth_test else fm.CMP["ALWAYS"]
         keeps_culling = ((self.cons_depth == fm.CONS_GREATER_EQUAL and func in (fm.CMP["LESS"], fm.CMP["LEQUAL"]))
                          or (self.cons_depth == fm.CONS_LESS_EQUAL
                              and func in (fm.CMP["GREATER"], fm.CMP["GEQUAL"])))
