@@ -174,7 +174,10 @@ sample killed by the early test anyway, so the quad stream is exact. Where a
 legal cull removes quads that would otherwise be issued (an EARLY_REJECT
 packet outside the bounds, or the first packets of a tile whose depth fill
 fails before the poison reaches HiZ), the packet's quads form an optional
-group that the color back end model accepts either whole or not at all. The
+group that the color back end model accepts either whole or not at all. Once
+a packet that cannot be culled has reached a poisoned tile, every later packet
+of the tile is handled as poisoned, including one that HiZ tested before the
+poisoning reached it, so none of them may be culled. The
 counters that depend on culling are checked as ranges, as listed in the
 following table.
 
@@ -281,8 +284,9 @@ the block bytes as a raw tile. The record of a rejected block has cause 6 and
 the block's address. With an AXI error on the block the record of the error
 (cause 4 or 5) may come as well in this release, and it is the required one
 once the codec is built. A rejected block without an AXI error is refilled
-later as a raw tile at a time the specification leaves free, so the model
-allows one packet on such a tile.
+later as a raw tile at a time the specification leaves free. With HiZ built
+the tile's record keeps the poison code, so every later packet on the tile is
+predicted poisoned. Without it the model allows one packet on such a tile.
 
 2.8 Fault record timing
 -----------------------
@@ -952,6 +956,11 @@ test_mode_depth_off        Draws with the depth test off, shader depth, a conser
                            depth mode and the bounds test over preloaded raw D24S8 tiles
                            (LESS with GREATER_EQUAL, GEQUAL with LESS_EQUAL, reverse-Z):
                            LATE mode, every covered sample issued
+poison_window_reject       A rejected 4:1 block (code 0) on one D16 tile of a compressed
+                           surface with 120-cycle reads, a full-coverage writer on it and
+                           two more packets with its plane accepted while its fill is
+                           outstanding: all three issued whole and reported poisoned, none
+                           culled
 abort_dirty_line_per_tile  A full 64 KB cache of clean tiles, one written line in each,
                            then a drain abort against the bound with every dirty tile at
                            its raw footprint (``abort_dirty_bound=1``)

@@ -221,6 +221,8 @@ class RefModel:
         self.ttab_failed_read = set()
         self.tstate_memory = {}
         self.hiz_poisoned_tiles = set()
+        # poisoned tiles that a packet has certainly reached, so that every later packet is poisoned
+        self.poison_reached = set()
         self.hiz_touched_lines = set()
         self.hiz_written_lines = set()
         self.hiz_built = scene.options.get("hiz", "built" if HIZ_BUILT_IN_RELEASE else "absent") == "built"
@@ -376,6 +378,7 @@ class RefModel:
         for ty in range(y0, y1 + 1):
             for tx in range(x0, x1 + 1):
                 hiz.records[(tx, ty)] = None
+                self.poison_reached.discard((active.depth_base, tx, ty))
         if (x0, y0, x1, y1) == (0, 0, active.tiles_w - 1, active.tiles_h - 1):
             self.hiz_unreliable.discard(active.depth_base)
             wz_inject.surface_cleared(self, active.depth_base)
@@ -605,7 +608,8 @@ class RefModel:
         block = self.block_tiles[tile_key]
         block["touches"] += 1
         rejected = block["bad"] or not CODEC_BUILT_IN_RELEASE
-        if rejected and block["axi"] is None and block["touches"] > 1:
+        # with HiZ built the record keeps the poison code, so every later packet is poisoned as well
+        if rejected and block["axi"] is None and block["touches"] > 1 and not self.hiz_built:
             raise SceneError("tile (%d, %d) holds a rejected block and takes one packet only, because the"
                              " time of its refill as a raw tile is free" % (tx, ty))
         if (rejected or block["axi"] is not None) and tile_key not in self.poisoned_tiles:
@@ -872,7 +876,13 @@ class RefModel:
         eligible = mode != fm.MODE_LATE and not unreliable
         # a tile poisoned by a depth fill error can still be culled or accepted before the poison reaches HiZ
         eligible = eligible and (packet.tile_x, packet.tile_y) not in self.hiz_poisoned_key(surface)
-        legal_cull = eligible and safe and not exact_pass.any()
+        # a packet behind one that reached the poisoned tile is handled as poisoned and never culled, whenever
+        # HiZ tested it. An accept only lets the quads pass, as the poisoning does.
+        tile_key = (surface.depth_base, tx, ty)
+        reached = self.hiz_built and tile_key in self.poison_reached
+        legal_cull = eligible and not reached and safe and not exact_pass.any()
+        if poisoned and not legal_cull:
+            self.poison_reached.add(tile_key)
         legal_accept = eligible and mode == fm.MODE_EARLY and not (coverage & ~(depth_pass & bounds_pass)).any()
         if not legal_cull and wh.written_codes(state, codes, fmt) is not None:
             self.hiz_written_lines.add(line)
@@ -1188,6 +1198,7 @@ class RefModel:
         self.hiz_lines = set()
         self.hiz_lost = False
         self.hiz_unreliable = set()
+        self.poison_reached = set()
         self.ttab_lost = set()
         self.drawn_tiles = set()
         self.exact_culls = 0
