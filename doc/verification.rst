@@ -174,7 +174,10 @@ sample killed by the early test anyway, so the quad stream is exact. Where a
 legal cull removes quads that would otherwise be issued (an EARLY_REJECT
 packet outside the bounds, or the first packets of a tile whose depth fill
 fails before the poison reaches HiZ), the packet's quads form an optional
-group that the color back end model accepts either whole or not at all. The
+group that the color back end model accepts either whole or not at all. Once
+a packet that cannot be culled has reached a poisoned tile, every later packet
+of the tile is handled as poisoned, including one that HiZ tested before the
+poisoning reached it, so none of them may be culled. The
 counters that depend on culling are checked as ranges, as listed in the
 following table.
 
@@ -281,8 +284,9 @@ the block bytes as a raw tile. The record of a rejected block has cause 6 and
 the block's address. With an AXI error on the block the record of the error
 (cause 4 or 5) may come as well in this release, and it is the required one
 once the codec is built. A rejected block without an AXI error is refilled
-later as a raw tile at a time the specification leaves free, so the model
-allows one packet on such a tile.
+later as a raw tile at a time the specification leaves free. With HiZ built
+the tile's record keeps the poison code, so every later packet on the tile is
+predicted poisoned. Without it the model allows one packet on such a tile.
 
 2.8 Fault record timing
 -----------------------
@@ -350,6 +354,13 @@ and expects one record of cause 3 at the tile-state byte of the first tile of
 the rectangle in the line (the tile with the lowest index). A clear that
 changes the clear value over such a line, and surfaces under 8 tiles in
 either direction, are not modeled.
+
+A ``ttab`` read range marked ``once`` fails only the first read of the beat,
+which the scene must cause by the HiZ line fill of the named tile's first
+packet. That tile alone is installed poisoned with state RAW and its HiZ record
+takes the poison code, so all its quads are predicted poisoned, and one cause 4
+or 5 record must name it. The tile must hold a preloaded block, which memory
+keeps and the surface check reads as a raw tile. Every other tile is exact.
 
 2.10 Abort idle bound
 ---------------------
@@ -672,7 +683,8 @@ Command                                       Effect
                                               ``hiz`` one failing burst on the tile's HiZ line, or with
                                               ``ttab`` one failing write of the tile's state line or
                                               every read of the beat that holds it. ``hiz every`` on a
-                                              write fails every HiZ write of the surface
+                                              write fails every HiZ write of the surface, and ``ttab
+                                              once`` on a read fails only the first read of the beat
 ``clear S [x0 y0 x1 y1]``                     Fast-clear event
 ``fence V [irq]``                             Fence event
 ``query_begin S``, ``query_end S``            Query events
@@ -952,6 +964,16 @@ test_mode_depth_off        Draws with the depth test off, shader depth, a conser
                            depth mode and the bounds test over preloaded raw D24S8 tiles
                            (LESS with GREATER_EQUAL, GEQUAL with LESS_EQUAL, reverse-Z):
                            LATE mode, every covered sample issued
+poison_window_reject       A rejected 4:1 block (code 0) on one D16 tile of a compressed
+                           surface with 120-cycle reads, a full-coverage writer on it and
+                           two more packets with its plane accepted while its fill is
+                           outstanding: all three issued whole and reported poisoned, none
+                           culled
+ttab_fill_error_hiz        The first read of a compressed D16 surface's tile-state line
+                           fails while the HiZ line fill of tile 1,0 asks for the states of
+                           its tiles: tile 1,0 alone poisoned with one record naming it,
+                           tile 0,0 and the others unchanged after the flush and drawn
+                           exact
 abort_dirty_line_per_tile  A full 64 KB cache of clean tiles, one written line in each,
                            then a drain abort against the bound with every dirty tile at
                            its raw footprint (``abort_dirty_bound=1``)

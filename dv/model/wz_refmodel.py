@@ -221,6 +221,8 @@ class RefModel:
         self.ttab_failed_read = set()
         self.tstate_memory = {}
         self.hiz_poisoned_tiles = set()
+        # poisoned tiles that a packet has certainly reached, so that every later packet is poisoned
+        self.poison_reached = set()
         self.hiz_touched_lines = set()
         self.hiz_written_lines = set()
         self.hiz_built = scene.options.get("hiz", "built" if HIZ_BUILT_IN_RELEASE else "absent") == "built"
@@ -376,6 +378,7 @@ class RefModel:
         for ty in range(y0, y1 + 1):
             for tx in range(x0, x1 + 1):
                 hiz.records[(tx, ty)] = None
+                self.poison_reached.discard((active.depth_base, tx, ty))
         if (x0, y0, x1, y1) == (0, 0, active.tiles_w - 1, active.tiles_h - 1):
             self.hiz_unreliable.discard(active.depth_base)
             wz_inject.surface_cleared(self, active.depth_base)
@@ -605,7 +608,8 @@ class RefModel:
         block = self.block_tiles[tile_key]
         block["touches"] += 1
         rejected = block["bad"] or not CODEC_BUILT_IN_RELEASE
-        if rejected and block["axi"] is None and block["touches"] > 1:
+        # with HiZ built the record keeps the poison code, so every later packet is poisoned as well
+        if rejected and block["axi"] is None and block["touches"] > 1 and not self.hiz_built:
             raise SceneError("tile (%d, %d) holds a rejected block and takes one packet only, because the"
                              " time of its refill as a raw tile is free" % (tx, ty))
         if (rejected or block["axi"] is not None) and tile_key not in self.poisoned_tiles:
@@ -872,7 +876,13 @@ class RefModel:
         eligible = mode != fm.MODE_LATE and not unreliable
         # a tile poisoned by a depth fill error can still be culled or accepted before the poison reaches HiZ
         eligible = eligible and (packet.tile_x, packet.tile_y) not in self.hiz_poisoned_key(surface)
-        legal_cull = eligible and safe and not exact_pass.any()
+        # a packet behind one that reached the poisoned tile is handled as poisoned and never culled, whenever
+        # HiZ tested it. An accept only lets the quads pass, as the poisoning does.
+        tile_key = (surface.depth_base, tx, ty)
+        reached = self.hiz_built and tile_key in self.poison_reached
+        legal_cull = eligible and not reached and safe and not exact_pass.any()
+        if poisoned and not legal_cull:
+            self.poison_reached.add(tile_key)
         legal_accept = eligible and mode == fm.MODE_EARLY and not (coverage & ~(depth_pass & bounds_pass)).any()
         if not legal_cull and wh.written_codes(state, codes, fmt) is not None:
             self.hiz_written_lines.add(line)
@@ -990,6 +1000,9 @@ class RefModel:
                 continue
             if direction == "ttabcommit":
                 expected_faults.append((cause, (key[0], 0xFFF, 0xFFF), low, high, ""))
+                continue
+            if direction == "ttabonce" and key in self.touched:
+                expected_faults.append((cause, key, low, high, " once"))
                 continue
             if direction == "hizevery":
                 # one record per failed line write, far more than the FIFO holds, so all but the first
@@ -1188,6 +1201,7 @@ class RefModel:
         self.hiz_lines = set()
         self.hiz_lost = False
         self.hiz_unreliable = set()
+        self.poison_reached = set()
         self.ttab_lost = set()
         self.drawn_tiles = set()
         self.exact_culls = 0
@@ -1226,7 +1240,7 @@ class RefModel:
         index = fm.tile_index(item.tile_x, item.tile_y, surface.log2_w, surface.log2_h)
         key = (surface.depth_base, item.tile_x, item.tile_y)
         cause = 4 if item.response == "SLVERR" else 5
-        if key in self.block_tiles:
+        if key in self.block_tiles and not (item.obj == "ttab" and getattr(item, "once", False)):
             block = self.block_tiles[key]
             if item.direction != "read" or item.obj != "depth":
                 raise SceneError("an error range on a block tile is a depth read error")
@@ -1240,6 +1254,18 @@ class RefModel:
             else:
                 # the fill may still read the block before it is rejected
                 self.fault_specs.append((cause, "blockoptional", key, block["low"], block["high"]))
+            return
+        if item.obj == "ttab" and item.direction == "read" and getattr(item, "once", False):
+            # only the first read of the beat fails, and it is made for the named tile's HiZ line fill, so
+            # that tile alone is installed poisoned with state RAW and its HiZ record takes the poison code
+            if key not in self.block_tiles:
+                raise SceneError("a tile-state read error with once needs a preloaded block on the tile")
+            low = (surface.tstate_base + (index // wz_inject.TSTATE_LINE_TILES) * 16) & ~31
+            high = low + 31
+            self.error_ranges.append((item.response, "read", low, high, 1))
+            self.block_tiles[key]["axi"] = cause
+            self.hiz_poisoned_tiles.add(key)
+            self.fault_specs.append((cause, "ttabonce", key, low, high))
             return
         if item.obj == "ttab" and item.direction == "read":
             # every read of the beat fails, so both state lines in it stay unreadable and every tile of
