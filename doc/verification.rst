@@ -1019,6 +1019,10 @@ abort_discard_late_read    Minimum build. Late draws with shader depth whose dep
                            test applied (empty coverage, not aborted) or aborted with empty
                            coverage. The surface after such an abort is not checked,
                            because the model continues only after the reset
+clear_after_late           Groups of five late packets with storage writes on a D24S8
+                           surface of 2x2 tiles, each followed at once by a fast clear of
+                           part of the surface that holds the tile drawn last. The design
+                           assertion a_clear_unpinned and the surface check apply
 =========================  ================================================================
 
 5.1 Depth-cache unit testbench
