@@ -1496,7 +1496,12 @@ The tile table sends a poison request to HiZ for every tile whose state it
 finds uncorrectable and for every tile whose raw write of a fast clear fails
 (section 9.8). The depth cache sends one for every tile that it poisons, and
 only after the tile table has taken the tile's RAW state, so HiZ never holds
-the poison code of a tile whose state is not yet RAW.
+the poison code of a tile whose state is not yet RAW. A tile-state answer to
+a HiZ line fill is flagged poisoned when the tile table holds the tile
+poisoned or could not read its line, and HiZ installs the poison code for
+every tile so answered. A tile that the tile table installs poisoned after a
+failed line fill therefore gets the poison code whether the depth cache or
+HiZ looked it up.
 
 12.3 Memory errors
 ------------------
@@ -1520,17 +1525,33 @@ Tile-table line fill        Only the requesting tile is installed, as poisoned
                             and is read again later.
 Tile-table line write-back  The line stays resident and is excluded from
                             replacement, because its memory copy is lost.
-                            A later write-back writes it again.
+                            A later write-back writes it again. See below
+                            for repeated failures.
 HiZ line fill               Only the requesting tile is installed, as
                             poisoned with state RAW. The rest of the line
                             stays invalid and is read again later.
 HiZ line write-back         The line stays resident and is excluded from
                             replacement. A later write-back writes it again.
+                            See below for repeated failures.
 Raw tile of a fast clear    The tile is poisoned (section 9.8).
 ==========================  ==================================================
 
 A HiZ line fill names the requesting tile in its request, so its record names
-that tile and carries the address of the line.
+that tile and carries the address of the line. It asks the tile table for the
+state of the requesting tile first, and for the other tiles of the line only
+after that answer, so a tile-state line fill that it starts names the
+requesting tile too. When the requesting tile is answered poisoned, only that
+tile is installed in HiZ, with the poison code, and the other tiles are not
+looked up.
+
+A line miss that finds every way of its set excluded writes one of the
+excluded lines again, so it never waits for ever. A HiZ or tile-table line
+whose write fails four times in a row outside a surface commit is dropped,
+and memory keeps an older copy of its tiles. A dropped HiZ line marks its
+surface HiZ-unreliable. A dropped tile-table line marks its surface as having
+lost tile states and HiZ-unreliable. Either mark has the effect described for
+a lost line tag in section 12.4 and ends with a fast clear of the whole
+surface. Every failed write is logged as in the table above.
 
 A surface commit writes back and invalidates the lines of the old entry before
 it copies the new one (section 4.4), so the old entry's addresses are still in

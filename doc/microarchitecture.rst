@@ -376,7 +376,9 @@ A line is pinned from L2 until its request leaves S4, so it cannot be
 evicted while a request waits for it. A miss takes a free way, else a clean
 unpinned one in round-robin order. When only dirty lines are left, L2 starts
 the write-back of one of them and holds until its response frees the way, so
-a set full of dirty lines costs one write round trip. A tag written by an
+a set full of dirty lines costs one write round trip. A line kept after a
+failed write is chosen only when no other way can be freed, and is then
+written again in the same way. A tag written by an
 allocation in L2 is compared again for the request behind it in L1.
 
 The record pipeline never stalls. An operation enters S1 only when the
@@ -393,9 +395,15 @@ writes no depth carries the record's own writer number to the depth cache, so
 that a report which includes it can still be applied.
 
 Four fill slots keep four line misses in flight, and hits to other lines
-pass under them through the queue. A fill asks the tile table for the states
-of the line's 8 tiles, one slot at a time so that the tile position is the
-query ID, and installs the line once its data and all states are in. A
+pass under them through the queue. The slot offered to the memory interface
+is held until it is taken. A fill asks the tile table for the states of the
+line's 8 tiles, one slot at a time so that the tile position is the query ID,
+and installs the line once its data and all states are in. The requesting
+tile is asked first and alone, and the other seven follow its answer, so a
+tile-state line read that the fill starts names the requesting tile. When
+that answer is poisoned the other tiles are not asked, and the install takes
+only the requesting tile, with the poison code, as for a read error. Any
+other tile answered poisoned is installed with the poison code. A
 cleared tile takes the union of its memory record and the clear value, and a
 poison code in the record is then ignored. A line whose installed records
 differ from memory becomes dirty. The fill request names the tile that
@@ -416,6 +424,9 @@ eviction response the line is dropped unless it was pinned or written again
 meanwhile. An error response keeps the line dirty and excluded from
 replacement (``meta_held_q``), so the next request never reads the older
 record from memory. A later write response without error ends the exclusion.
+``meta_fails_q`` counts the failed writes of each line in a row. The fourth
+failure of a write that is not part of a surface invalidate drops the line
+once it has no pins, and marks its surface HiZ-unreliable.
 
 Flush, surface invalidate and fast clear are walks over all lines, after the
 lookup stages, the queue, the pipeline and the fills have drained. The walk
@@ -1195,6 +1206,10 @@ miss when the write response arrives. An evicting line stays until its write
 response, and a request to it parks and retries, so the line data stays in
 the RAM for as long as its pending-write record waits. Write-backs use IDs 32
 to 43. An error response keeps the line dirty and excluded from replacement.
+A miss whose set has nothing else writes a kept line again as its victim. The
+fourth failed write of a line in a row, outside a surface invalidate, drops
+the line, and its surface is marked as having lost tile states and
+HiZ-unreliable, as for a lost dirty line below but for that surface only.
 During a surface invalidate the walk notes every failed write of its own jobs.
 When its jobs have all been answered and a write failed, it walks the lines
 again and writes the kept lines of the surface to their old addresses, because

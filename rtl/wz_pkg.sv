@@ -660,9 +660,11 @@ package wz_pkg;
     wz_tile_ref_t                  tile;
   } wz_hiz_ttab_lookup_t;
 
+  // Poisoned: the tile table holds the tile poisoned or could not read its line
   typedef struct packed {
     logic [HIZ_REQ_ID_W-1:0]       id;
     wz_tile_state_e                state;
+    logic                          poisoned;
   } wz_hiz_ttab_state_t;
 
   // Fast-clear command, sent by the tile front to each unit in turn

@@ -173,7 +173,7 @@ module wz_top
   logic                             ctrl_cache_flush_inval;
   logic                             ctrl_all_abort_discard;
   logic                             ctrl_hiz_abort_mark;
-  logic                             ttab_hiz_unreliable_mark;
+  logic [SURFACES-1:0]              ttab_hiz_unreliable_mark;
   logic                             cache_ctrl_ecc_corrected;
   logic [1:0]                       cache_ctrl_copy_corrected;
   logic                             mem_ctrl_ecc_corrected;
@@ -592,7 +592,8 @@ module wz_top
       .hiz_ttab_poison_ready     (hiz_ttab_poison_ready),
       .ttab_hiz_poison           (ttab_hiz_poison),
       .ctrl_all_abort_discard    (ctrl_all_abort_discard),
-      .ctrl_hiz_abort_mark       (ctrl_hiz_abort_mark || ttab_hiz_unreliable_mark),
+      .ctrl_hiz_abort_mark       (ctrl_hiz_abort_mark),
+      .ttab_hiz_unreliable_mark  (ttab_hiz_unreliable_mark),
       .ctrl_hiz_flush_req        (ctrl_hiz_flush_req),
       .hiz_ctrl_flush_done       (hiz_ctrl_flush_done),
       .hiz_ctrl_fault_valid      (src_ctrl_fault_valid[4]),

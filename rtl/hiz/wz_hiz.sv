@@ -68,6 +68,7 @@ module wz_hiz
     // Control
     input  logic                                  ctrl_all_abort_discard,
     input  logic                                  ctrl_hiz_abort_mark,
+    input  logic          [         SURFACES-1:0] ttab_hiz_unreliable_mark,
     input  logic                                  ctrl_hiz_flush_req,
     output logic                                  hiz_ctrl_flush_done,
     output logic                                  hiz_ctrl_fault_valid,
@@ -103,6 +104,7 @@ module wz_hiz
   localparam int unsigned TagChkW = secded_check_w(TagW);
   localparam int unsigned Tiles = HIZ_LINE_TILES;
   localparam int unsigned PinW = 5;
+  localparam int unsigned TriesW = HIZ_TRIES_W;
   localparam int unsigned QueueDepth = 16;
   localparam int unsigned OutDepth = 8;
   localparam int unsigned SideDepth = 8;
@@ -138,6 +140,7 @@ module wz_hiz
   logic    [         Lines-1:0]              meta_evicting_q;
   logic    [         Lines-1:0]              meta_held_q;
   logic    [         Lines-1:0][   PinW-1:0] meta_pins_q;
+  logic    [         Lines-1:0][ TriesW-1:0] meta_fails_q;
   logic    [      SURFACES-1:0]              unreliable_q;
 
   // ===========================================================================
@@ -342,6 +345,7 @@ module wz_hiz
   logic         [    AXI_DATA_W-1:0]                   fill_pipe_data;
   logic         [         Tiles-1:0][             1:0] fill_pipe_states;
   logic                                                fill_pipe_error;
+  logic         [         Tiles-1:0]                   fill_pipe_poison;
   logic         [    HIZ_SLOT_W-1:0]                   fill_pipe_req_slot;
   logic         [     HIZ_FILLS-1:0]                   fill_busy;
   logic                                                wb_alloc_ready;
@@ -389,6 +393,7 @@ module wz_hiz
       .fill_pipe_data         (fill_pipe_data),
       .fill_pipe_states       (fill_pipe_states),
       .fill_pipe_error        (fill_pipe_error),
+      .fill_pipe_poison       (fill_pipe_poison),
       .fill_pipe_req_slot     (fill_pipe_req_slot),
       .fill_busy              (fill_busy),
       .wb_alloc_ready         (wb_alloc_ready),
@@ -601,6 +606,7 @@ module wz_hiz
       .fill_pipe_data        (fill_pipe_data),
       .fill_pipe_states      (fill_pipe_states),
       .fill_pipe_error       (fill_pipe_error),
+      .fill_pipe_poison      (fill_pipe_poison),
       .fill_pipe_req_slot    (fill_pipe_req_slot),
       .out_valid             (out_valid),
       .out_op                (out_op),
@@ -805,6 +811,17 @@ module wz_hiz
   assign pin_up_count   = meta_pins_q[pin_line[LineW-1:0]] + PinW'(1);
   assign pin_down_count = meta_pins_q[out_op.line[LineW-1:0]] - PinW'(1);
 
+  // A line whose write fails the last try in a row is dropped, unless a commit writes it, which
+  // drops its own lines. Memory then holds older records, so the surface is marked.
+  logic                  wb_fail_last;
+  logic                  wb_drop;
+  logic [SURF_IDX_W-1:0] wb_drop_surface;
+
+  assign wb_fail_last = meta_fails_q[wb_done_line[LineW-1:0]] == TriesW'(HIZ_INVAL_TRIES - 1);
+  assign wb_drop = wb_done_valid && wb_done_error && (wb_done_kind != WB_INVAL) && wb_fail_last &&
+      (meta_pins_q[wb_done_line[LineW-1:0]] == '0) && !out_pinned;
+  assign wb_drop_surface = meta_tag_read[wb_done_line[LineW-1:0]][TagW-1-:SURF_IDX_W];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       meta_valid_q      <= '0;
@@ -814,6 +831,7 @@ module wz_hiz
       meta_evicting_q   <= '0;
       meta_held_q       <= '0;
       meta_pins_q       <= '0;
+      meta_fails_q      <= '0;
     end else begin
       // Allocation and fills
       if (l2_alloc) begin
@@ -821,6 +839,7 @@ module wz_hiz
         meta_dirty_q[alloc_line[LineW-1:0]]      <= 1'b0;
         meta_tile_valid_q[alloc_line[LineW-1:0]] <= '0;
         meta_held_q[alloc_line[LineW-1:0]]       <= 1'b0;
+        meta_fails_q[alloc_line[LineW-1:0]]      <= '0;
       end
       if (fill_alloc_valid && fill_alloc_ready) begin
         meta_filling_q[fill_alloc_line[LineW-1:0]] <= 1'b1;
@@ -861,11 +880,19 @@ module wz_hiz
       end
 
       // Write responses: a line written again or pinned since its read stays. An error keeps
-      // the line, because memory holds an older record, and a surface invalidate writes it again.
+      // the line, because memory holds an older record, and a later write-back writes it again.
       if (wb_done_valid) begin
         meta_evicting_q[wb_done_line[LineW-1:0]] <= 1'b0;
-        meta_held_q[wb_done_line[LineW-1:0]] <= wb_done_error;
-        if (wb_done_error) begin
+        meta_held_q[wb_done_line[LineW-1:0]] <= wb_done_error && !wb_drop;
+        if (!wb_done_error || wb_drop) begin
+          meta_fails_q[wb_done_line[LineW-1:0]] <= '0;
+        end else if (!wb_fail_last) begin
+          meta_fails_q[wb_done_line[LineW-1:0]] <= meta_fails_q[wb_done_line[LineW-1:0]] + 1'b1;
+        end
+        if (wb_drop) begin
+          meta_valid_q[wb_done_line[LineW-1:0]] <= 1'b0;
+          meta_dirty_q[wb_done_line[LineW-1:0]] <= 1'b0;
+        end else if (wb_done_error) begin
           meta_dirty_q[wb_done_line[LineW-1:0]] <= 1'b1;
         end else if (wb_done_kind == WB_INVAL || (wb_done_kind == WB_EVICT &&
                      !meta_dirty_q[wb_done_line[LineW-1:0]] && meta_pins_q[wb_done_line[LineW-1:0]] == '0 &&
@@ -1020,13 +1047,25 @@ module wz_hiz
   // HiZ-unreliable surfaces
   // ===========================================================================
 
+  logic [SURFACES-1:0] unreliable_mark;
+  logic [SURFACES-1:0] unreliable_clear;
+
+  always_comb begin
+    unreliable_mark = ttab_hiz_unreliable_mark;
+    if (wb_drop) begin
+      unreliable_mark[wb_drop_surface] = 1'b1;
+    end
+  end
+
+  assign unreliable_clear = (hiz_front_clear_done && clear_whole_q) ? (SURFACES'(1) << clear_surface) : '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unreliable_q <= '0;
     end else if (ctrl_hiz_abort_mark || tag_lost_new) begin
       unreliable_q <= '1;
-    end else if (hiz_front_clear_done && clear_whole_q) begin
-      unreliable_q[clear_surface] <= 1'b0;
+    end else begin
+      unreliable_q <= (unreliable_q & ~unreliable_clear) | unreliable_mark;
     end
   end
 

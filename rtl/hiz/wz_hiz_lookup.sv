@@ -244,13 +244,18 @@ module wz_hiz_lookup
   assign hit_tile_valid = meta_tile_valid_q[hit_line[LineW-1:0]][l2_op_q.slot];
   assign hit_filling    = meta_filling_q[hit_line[LineW-1:0]];
 
-  // Victim: a free way, else a clean one, else write a dirty one back first
+  // Victim: a free way, else a clean one, else write a dirty one back first. A line kept after
+  // a failed write is written again only when no other way can be freed, so a set of kept
+  // lines cannot stop the lookup.
   logic                                free_found;
   logic [HIZ_WAY_W-1:0]                free_way;
   logic                                clean_found;
   logic [HIZ_WAY_W-1:0]                clean_way;
   logic                                dirty_found;
   logic [HIZ_WAY_W-1:0]                dirty_way;
+  logic                                kept_found;
+  logic [HIZ_WAY_W-1:0]                kept_way;
+  logic [     Ways-1:0]                way_kept;
   logic [     Sets-1:0][HIZ_WAY_W-1:0] rotate_q;
 
   always_comb begin
@@ -260,6 +265,13 @@ module wz_hiz_lookup
     clean_way   = '0;
     dirty_found = 1'b0;
     dirty_way   = '0;
+    kept_found  = 1'b0;
+    kept_way    = '0;
+    for (int w = 0; w < Ways; w++) begin
+      way_kept[w] = way_valid[w] && way_dirty[w] && meta_held_q[{HIZ_WAY_W'(w), l2_set_q}] &&
+          (meta_pins_q[{HIZ_WAY_W'(w), l2_set_q}] == '0) && !meta_filling_q[{HIZ_WAY_W'(w), l2_set_q}] &&
+          !way_evicting[w];
+    end
     for (int k = Ways - 1; k >= 0; k--) begin
       logic [HIZ_WAY_W-1:0] w;
       w = HIZ_WAY_W'(k) + rotate_q[l2_set_q];
@@ -274,6 +286,10 @@ module wz_hiz_lookup
       if (way_valid[w] && way_eligible[w] && way_dirty[w]) begin
         dirty_found = 1'b1;
         dirty_way   = w;
+      end
+      if (way_kept[w]) begin
+        kept_found = 1'b1;
+        kept_way   = w;
       end
     end
   end
@@ -325,7 +341,7 @@ module wz_hiz_lookup
           l2_pin        = l2_alloc;
           l2_done       = l2_alloc;
         end else begin
-          l2_evict = dirty_found && (way_evicting == '0) && evict_in_ready;
+          l2_evict = (dirty_found || kept_found) && (way_evicting == '0) && evict_in_ready;
         end
       end
     end
@@ -351,6 +367,6 @@ module wz_hiz_lookup
   end
 
   assign alloc_line   = line_of(l2_alloc_way, l2_set_q);
-  assign evict_victim = line_of(dirty_way, l2_set_q);
+  assign evict_victim = line_of(dirty_found ? dirty_way : kept_way, l2_set_q);
 
 endmodule

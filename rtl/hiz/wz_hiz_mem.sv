@@ -29,6 +29,7 @@ module wz_hiz_mem
     output logic [    AXI_DATA_W-1:0]      fill_pipe_data,
     output logic [HIZ_LINE_TILES-1:0][1:0] fill_pipe_states,
     output logic                           fill_pipe_error,
+    output logic [HIZ_LINE_TILES-1:0]      fill_pipe_poison,
     output logic [    HIZ_SLOT_W-1:0]      fill_pipe_req_slot,
     output logic [     HIZ_FILLS-1:0]      fill_busy,
 
@@ -103,6 +104,8 @@ module wz_hiz_mem
   logic         [     Fills-1:0][AXI_DATA_W-1:0]      rdata_q;
   logic         [     Fills-1:0]                      error_q;
   logic         [     Fills-1:0][     Tiles-1:0][1:0] tstate_q;
+  logic         [     Fills-1:0][     Tiles-1:0]      tpoison_q;
+  logic         [     Fills-1:0]                      state_failed_q;
 
   logic                                               alloc_free;
   logic         [HIZ_FILL_W-1:0]                      alloc_slot;
@@ -133,22 +136,39 @@ module wz_hiz_mem
   assign fill_alloc_ready = alloc_free;
   assign alloc = fill_alloc_valid && alloc_free;
 
-  // Memory request, lowest waiting slot first
+  // Memory request, lowest waiting slot first, held until taken
   logic                          request_any;
   logic         [HIZ_FILL_W-1:0] request_slot;
+  logic                          lowest_any;
+  logic         [HIZ_FILL_W-1:0] lowest_slot;
+  logic                          offer_held_q;
+  logic         [HIZ_FILL_W-1:0] offer_slot_q;
   /* verilator lint_off UNUSEDSIGNAL */  // only the tile counts of a surface entry are read here
   wz_surface_t                   request_surface;
   /* verilator lint_on UNUSEDSIGNAL */
   wz_tile_ref_t                  request_tile;
 
   always_comb begin
-    request_any  = 1'b0;
-    request_slot = '0;
+    lowest_any  = 1'b0;
+    lowest_slot = '0;
     for (int f = Fills - 1; f >= 0; f--) begin
       if (request_q[f]) begin
-        request_any  = 1'b1;
-        request_slot = HIZ_FILL_W'(f);
+        lowest_any  = 1'b1;
+        lowest_slot = HIZ_FILL_W'(f);
       end
+    end
+  end
+
+  assign request_any  = offer_held_q || lowest_any;
+  assign request_slot = offer_held_q ? offer_slot_q : lowest_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_held_q <= 1'b0;
+      offer_slot_q <= '0;
+    end else begin
+      offer_held_q <= request_any && !mem_hiz_rd_ready;
+      offer_slot_q <= request_slot;
     end
   end
 
@@ -176,13 +196,19 @@ module wz_hiz_mem
   // Tile-state queries, one slot at a time so the tile position is the query ID
   // ===========================================================================
 
+  // The requesting tile is asked first and alone, so a tile-state fill that this query starts
+  // names it. When its answer is poisoned the other tiles are not asked, because their lookups
+  // would start fills of their own and poison them if the line cannot be read.
   logic                              query_head_valid;
   logic        [     HIZ_FILL_W-1:0] query_slot;
   logic        [       HIZ_SLOT_W:0] query_sent_q;
   logic        [       HIZ_SLOT_W:0] query_answered_q;
+  logic                              query_stop_q;
+  logic                              query_first_poisoned;
   logic                              query_done;
   logic                              query_fifo_ready;
   logic        [$clog2(Fills+1)-1:0] query_count;
+  logic        [     HIZ_SLOT_W-1:0] query_position;
   /* verilator lint_off UNUSEDSIGNAL */  // only the tile counts of a surface entry are read here
   wz_surface_t                       query_surface;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -203,32 +229,40 @@ module wz_hiz_mem
   );
 
   assign query_surface = front_all_surface[record[query_slot].surface];
-  assign hiz_ttab_lookup_valid = query_head_valid && (query_sent_q != 4'(Tiles));
-  assign hiz_ttab_lookup.id = HIZ_REQ_ID_W'(query_sent_q);
+  assign query_position = record[query_slot].req_slot + query_sent_q[HIZ_SLOT_W-1:0];
+  assign hiz_ttab_lookup_valid = query_head_valid && !query_stop_q && (query_sent_q != 4'(Tiles)) &&
+      ((query_sent_q == '0) || (query_answered_q != '0));
+  assign hiz_ttab_lookup.id = HIZ_REQ_ID_W'(query_position);
   assign hiz_ttab_lookup.tile = tile_of_index(
       record[query_slot].surface,
       {
-        record[query_slot].line_index, query_sent_q[HIZ_SLOT_W-1:0]
+        record[query_slot].line_index, query_position
       },
       query_surface.tiles_x_log2,
       query_surface.tiles_y_log2
   );
 
-  assign query_done = query_head_valid && (query_answered_q == 4'(Tiles));
+  assign query_first_poisoned = ttab_hiz_state_valid && (query_answered_q == '0) && ttab_hiz_state.poisoned;
+  assign query_done = query_head_valid && ((query_answered_q == 4'(Tiles)) || query_stop_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       query_sent_q     <= '0;
       query_answered_q <= '0;
+      query_stop_q     <= 1'b0;
     end else if (query_done) begin
       query_sent_q     <= '0;
       query_answered_q <= '0;
+      query_stop_q     <= 1'b0;
     end else begin
       if (hiz_ttab_lookup_valid && ttab_hiz_lookup_ready) begin
         query_sent_q <= query_sent_q + 1'b1;
       end
       if (ttab_hiz_state_valid) begin
         query_answered_q <= query_answered_q + 1'b1;
+      end
+      if (query_first_poisoned) begin
+        query_stop_q <= 1'b1;
       end
     end
   end
@@ -277,7 +311,11 @@ module wz_hiz_mem
       error_q[rdata_slot] <= mem_hiz_rdata.error;
     end
     if (ttab_hiz_state_valid) begin
-      tstate_q[query_slot][ttab_hiz_state.id] <= ttab_hiz_state.state;
+      tstate_q[query_slot][ttab_hiz_state.id]  <= ttab_hiz_state.state;
+      tpoison_q[query_slot][ttab_hiz_state.id] <= ttab_hiz_state.poisoned;
+    end
+    if (query_done) begin
+      state_failed_q[query_slot] <= query_stop_q;
     end
   end
 
@@ -303,7 +341,8 @@ module wz_hiz_mem
 
   assign fill_pipe_data          = rdata_q[pipe_fill_slot];
   assign fill_pipe_states        = tstate_q[pipe_fill_slot];
-  assign fill_pipe_error         = error_q[pipe_fill_slot];
+  assign fill_pipe_error         = error_q[pipe_fill_slot] || state_failed_q[pipe_fill_slot];
+  assign fill_pipe_poison        = tpoison_q[pipe_fill_slot];
   assign fill_pipe_req_slot      = record[pipe_fill_slot].req_slot;
   assign fill_busy               = busy;
 

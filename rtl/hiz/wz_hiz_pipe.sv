@@ -33,6 +33,7 @@ module wz_hiz_pipe
     input  logic [    AXI_DATA_W-1:0]      fill_pipe_data,
     input  logic [HIZ_LINE_TILES-1:0][1:0] fill_pipe_states,
     input  logic                           fill_pipe_error,
+    input  logic [HIZ_LINE_TILES-1:0]      fill_pipe_poison,
     input  logic [    HIZ_SLOT_W-1:0]      fill_pipe_req_slot,
 
     // Results of the last stage
@@ -360,7 +361,7 @@ module wz_hiz_pipe
       install_entry[t].seq_valid = 1'b0;
       install_entry[t].seq       = '0;
       install_entry[t].range     = memory_range;
-      if (fill_pipe_error) begin
+      if (fill_pipe_error || fill_pipe_poison[t]) begin
         install_entry[t].range.lo = HIZ_POISON_LO;
         install_entry[t].range.hi = HIZ_POISON_HI;
       end else if (wz_tile_state_e'(fill_pipe_states[t]) == TSTATE_CLEARED) begin

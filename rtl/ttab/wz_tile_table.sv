@@ -60,7 +60,7 @@ module wz_tile_table
     input  logic                                 ctrl_ttab_fault_ready,
     output wz_fault_rec_t                        ttab_ctrl_fault,
     output logic                                 ttab_ctrl_ecc_corrected,
-    output logic                                 ttab_hiz_unreliable_mark,
+    output logic                [  SURFACES-1:0] ttab_hiz_unreliable_mark,
     output logic                                 ttab_ctrl_idle
 );
 
@@ -210,6 +210,7 @@ module wz_tile_table
   logic          [    TTAB_LINE_W-1:0]                   wb_done_line;
   logic                                                  wb_done_evict;
   logic                                                  wb_done_error;
+  logic                                                  wb_done_force;
   logic                                                  walk_hold;
   logic                                                  freeze;
   logic                                                  walk_job;
@@ -489,6 +490,7 @@ module wz_tile_table
       .wb_done_line       (wb_done_line),
       .wb_done_evict      (wb_done_evict),
       .wb_done_error      (wb_done_error),
+      .wb_done_force      (wb_done_force),
       .miss_evicting      (miss_evicting),
       .miss_line          (miss_line),
       .miss_surface       (miss_surface),
@@ -613,6 +615,7 @@ module wz_tile_table
       .ttab_hiz_poison_valid      (ttab_hiz_poison_valid),
       .hiz_ttab_poison_ready      (hiz_ttab_poison_ready),
       .ttab_hiz_poison            (ttab_hiz_poison),
+      .wb_done_force              (wb_done_force),
       .write_idle                 (write_idle)
   );
 

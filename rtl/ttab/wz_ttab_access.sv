@@ -265,8 +265,15 @@ module wz_ttab_access
     endcase
   end
 
+  // A lookup of a surface whose states were lost answers HiZ RAW, but not poisoned, because
+  // the tile table has not poisoned that tile
+  logic s3_hiz_poisoned;
+
+  assign s3_hiz_poisoned = (s3_op_q == OP_RAM) ? (s3_double || s3_line_poison) : s3_poisoned;
+
   logic                              state_valid_q;
   logic                              state_hiz_q;
+  logic                              state_hiz_poisoned_q;
   wz_ttab_state_t                    state_q;
   logic           [HIZ_REQ_ID_W-1:0] state_hiz_id_q;
 
@@ -282,19 +289,21 @@ module wz_ttab_access
 
   always_ff @(posedge clk) begin
     if (s3_valid_q) begin
-      state_q.cache_entry <= s3_request_q.cache_entry;
-      state_q.state       <= s3_answer;
-      state_q.poisoned    <= s3_poisoned;
-      state_hiz_id_q      <= s3_request_q.hiz_id;
+      state_q.cache_entry  <= s3_request_q.cache_entry;
+      state_q.state        <= s3_answer;
+      state_q.poisoned     <= s3_poisoned;
+      state_hiz_id_q       <= s3_request_q.hiz_id;
+      state_hiz_poisoned_q <= s3_hiz_poisoned;
     end
   end
 
-  assign ttab_cache_state_valid = state_valid_q && !state_hiz_q;
-  assign ttab_cache_state       = state_q;
-  assign ttab_hiz_state_valid   = state_valid_q && state_hiz_q;
-  assign ttab_hiz_state.id      = state_hiz_id_q;
-  assign ttab_hiz_state.state   = state_q.state;
-  assign answer_busy            = state_valid_q;
+  assign ttab_cache_state_valid  = state_valid_q && !state_hiz_q;
+  assign ttab_cache_state        = state_q;
+  assign ttab_hiz_state_valid    = state_valid_q && state_hiz_q;
+  assign ttab_hiz_state.id       = state_hiz_id_q;
+  assign ttab_hiz_state.state    = state_q.state;
+  assign ttab_hiz_state.poisoned = state_hiz_poisoned_q;
+  assign answer_busy             = state_valid_q;
 
   // ===========================================================================
   // Records: uncorrectable states and fast clears on unreadable lines

@@ -18,6 +18,7 @@ module wz_ttab_lines
     input logic [TTAB_LINE_W-1:0]                   wb_done_line,
     input logic                                     wb_done_evict,
     input logic                                     wb_done_error,
+    input logic                                     wb_done_force,
     input logic [TTAB_MISSES-1:0]                   miss_evicting,
     input logic [TTAB_MISSES-1:0][ TTAB_LINE_W-1:0] miss_line,
     input logic [TTAB_MISSES-1:0][  SURF_IDX_W-1:0] miss_surface,
@@ -75,7 +76,7 @@ module wz_ttab_lines
     input  logic                  clear_whole_done,
     input  logic [SURF_IDX_W-1:0] clear_whole_surface,
     output logic [  SURFACES-1:0] surface_lost_q,
-    output logic                  tag_lost_mark,
+    output logic [  SURFACES-1:0] tag_lost_mark,
     output logic [TTAB_LINES-1:0] line_key_lost
 );
 
@@ -166,27 +167,29 @@ module wz_ttab_lines
   // Dropped lines, logged without identity. The tile states of a dirty line since its last
   // write-back are lost, and the line may have held any surface, so every surface answers
   // RAW and poisons each tile it is asked for until a fast clear covers the whole surface.
-  logic lost_dirty;
+  // A line dropped after its last failed write marks only its own surface.
+  logic                lost_dirty;
+  logic                wb_drop;
+  logic [SURFACES-1:0] lost_mark;
+  logic [SURFACES-1:0] lost_clear;
 
   assign lost_dirty = (line_drop & line_dirty_q) != '0;
+  assign lost_mark  = lost_dirty ? '1 : wb_drop ? (SURFACES'(1) << line_surface_q[wb_done_line]) : '0;
+  assign lost_clear = clear_whole_done ? (SURFACES'(1) << clear_whole_surface) : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tag_fault_q    <= 1'b0;
       surface_lost_q <= '0;
-      tag_lost_mark  <= 1'b0;
+      tag_lost_mark  <= '0;
     end else begin
-      tag_lost_mark <= lost_dirty;
+      tag_lost_mark <= lost_mark;
       if (line_drop != '0) begin
         tag_fault_q <= 1'b1;
       end else if (tag_fault_ready) begin
         tag_fault_q <= 1'b0;
       end
-      if (lost_dirty) begin
-        surface_lost_q <= '1;
-      end else if (clear_whole_done) begin
-        surface_lost_q[clear_whole_surface] <= 1'b0;
-      end
+      surface_lost_q <= (surface_lost_q & ~lost_clear) | lost_mark;
     end
   end
 
@@ -258,9 +261,17 @@ module wz_ttab_lines
   // A write-back that frees the victim of a miss hands the line straight to its fill. An
   // error response keeps the line, also during an invalidate, because its memory copy is
   // older than the line.
-  logic                   claim_line_valid;
-  logic [TTAB_LINE_W-1:0] claim_line;
-  logic                   s3_clears_poison;
+  logic                                     claim_line_valid;
+  logic [TTAB_LINE_W-1:0]                   claim_line;
+  logic                                     s3_clears_poison;
+
+  // Failed writes of each line in a row. The last one drops the line, except in a surface
+  // invalidate, whose walk drops its own lines.
+  logic [ TTAB_LINES-1:0][TTAB_TRIES_W-1:0] line_fails_q;
+  logic                                     wb_fail_last;
+
+  assign wb_fail_last = line_fails_q[wb_done_line] == TTAB_TRIES_W'(TTAB_INVAL_TRIES - 1);
+  assign wb_drop = wb_done_valid && wb_done_error && !wb_done_force && wb_fail_last;
 
   always_comb begin
     evict_take = 1'b0;
@@ -286,6 +297,7 @@ module wz_ttab_lines
       line_dirty_q  <= '0;
       line_pinned_q <= '0;
       line_poison_q <= '0;
+      line_fails_q  <= '0;
     end else begin
       for (int l = 0; l < TTAB_LINES; l++) begin
         if (line_drop[l]) begin
@@ -307,7 +319,17 @@ module wz_ttab_lines
 
       // Write-back answered
       if (wb_done_valid) begin
-        if (wb_done_error) begin
+        if (!wb_done_error || wb_drop) begin
+          line_fails_q[wb_done_line] <= '0;
+        end else if (!wb_fail_last) begin
+          line_fails_q[wb_done_line] <= line_fails_q[wb_done_line] + 1'b1;
+        end
+        if (wb_drop) begin
+          line_held_state_q[wb_done_line] <= LINE_INVALID;
+          line_dirty_q[wb_done_line] <= 1'b0;
+          line_pinned_q[wb_done_line] <= 1'b0;
+          line_poison_q[wb_done_line] <= 1'b0;
+        end else if (wb_done_error) begin
           line_held_state_q[wb_done_line] <= LINE_VALID;
           line_dirty_q[wb_done_line] <= 1'b1;
           line_pinned_q[wb_done_line] <= 1'b1;

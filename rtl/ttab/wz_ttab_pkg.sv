@@ -33,7 +33,7 @@ package wz_ttab_pkg;
   localparam int unsigned TTAB_RAW_ID_BASE = 44;
   localparam int unsigned TTAB_RAW_IDS = 4;
 
-  // Writes of one line during a surface invalidate before it is dropped
+  // Failed writes of one line in a row before it is dropped
   localparam int unsigned TTAB_INVAL_TRIES = 4;
   localparam int unsigned TTAB_TRIES_W = 2;
 

@@ -173,26 +173,33 @@ module wz_ttab_tags
   // ===========================================================================
 
   // An invalid way, then a clean one, then a dirty one to write back. Lines with a miss in
-  // flight, or in the stage behind, are never taken.
+  // flight, or in the stage behind, are never taken. A line kept after a failed write is
+  // written again only when the set has nothing else, so kept lines cannot stop the lookup.
+  // The finished miss of a replayed request no longer holds its line, so the same kept line is
+  // written again until it is dropped.
   always_comb begin
     logic found_clean;
     logic found_dirty;
+    logic found_kept;
     logic [WayW-1:0] clean_way;
     logic [WayW-1:0] dirty_way;
+    logic [WayW-1:0] kept_way;
     victim_found = 1'b0;
     victim_way   = '0;
     victim_dirty = 1'b0;
     found_clean  = 1'b0;
     found_dirty  = 1'b0;
+    found_kept   = 1'b0;
     clean_way    = '0;
     dirty_way    = '0;
+    kept_way     = '0;
     for (int w = Ways - 1; w >= 0; w--) begin
       logic [LineW-1:0] line;
       logic             owned;
       line  = {s2_set, WayW'(w)};
       owned = s3_valid_q && (s3_line_q == line);
       for (int m = 0; m < Misses; m++) begin
-        if (miss_active[m] && miss_line[m] == line) begin
+        if (miss_active[m] && miss_line[m] == line && !(s2_replay_q && s2_has_miss_q && s2_miss_q == MissW'(m))) begin
           owned = 1'b1;
         end
       end
@@ -207,6 +214,9 @@ module wz_ttab_tags
         end else if (line_state_q[line] == LINE_VALID && !line_pinned_q[line]) begin
           found_dirty = 1'b1;
           dirty_way   = WayW'(w);
+        end else if (line_state_q[line] == LINE_VALID && line_dirty_q[line]) begin
+          found_kept = 1'b1;
+          kept_way   = WayW'(w);
         end
       end
     end
@@ -216,6 +226,10 @@ module wz_ttab_tags
     end else if (!victim_found && found_dirty) begin
       victim_found = 1'b1;
       victim_way   = dirty_way;
+      victim_dirty = 1'b1;
+    end else if (!victim_found && found_kept) begin
+      victim_found = 1'b1;
+      victim_way   = kept_way;
       victim_dirty = 1'b1;
     end
   end

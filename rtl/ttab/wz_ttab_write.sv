@@ -67,6 +67,7 @@ module wz_ttab_write
     output logic                                                    ttab_hiz_poison_valid,
     input  logic                                                    hiz_ttab_poison_ready,
     output wz_hiz_poison_t                                          ttab_hiz_poison,
+    output logic                                                    wb_done_force,
     output logic                                                    write_idle
 );
 
@@ -77,7 +78,6 @@ module wz_ttab_write
   ttab_job_t       job_out;
   logic            walk_idle;
   logic            wb_idle;
-  logic            wb_done_force;
 
   // ===========================================================================
   // Write-backs, flush and invalidate walk

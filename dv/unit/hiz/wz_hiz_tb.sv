@@ -24,6 +24,7 @@ module wz_hiz_tb;
   localparam logic [ADDR_W-1:0] HizBase2 = 40'h00_0003_0000;
   localparam logic [ADDR_W-1:0] HizBase3 = 40'h00_0004_0000;
   localparam logic [ADDR_W-1:0] HizBaseQueue = 40'h00_0005_0000;
+  localparam logic [ADDR_W-1:0] HizBaseWide = 40'h00_0006_0000;
   localparam int unsigned HizTagW = SURF_IDX_W + wz_hiz_pkg::LINE_INDEX_W - $clog2(Entries / 64);
   localparam int unsigned InvalTries = 4;
 
@@ -170,6 +171,7 @@ module wz_hiz_tb;
       .ttab_hiz_poison           (tpoison),
       .ctrl_all_abort_discard    (abort_discard),
       .ctrl_hiz_abort_mark       (abort_mark),
+      .ttab_hiz_unreliable_mark  ('0),
       .ctrl_hiz_flush_req        (flush_req),
       .hiz_ctrl_flush_done       (flush_done),
       .hiz_ctrl_fault_valid      (fault_valid),
@@ -237,6 +239,7 @@ module wz_hiz_tb;
   bit read_error_armed[longint unsigned];
   bit write_error_armed[longint unsigned];
   bit write_error_sticky[longint unsigned];
+  bit write_error_every = 1'b0;
   int unsigned write_errors_at[longint unsigned];
   int unsigned max_latency = 40;
   int unsigned fills_seen = 0;
@@ -303,7 +306,7 @@ module wz_hiz_tb;
         check(wdata.last, "single-beat write carries last");
         if (!memory.exists(p.addr)) memory[p.addr] = '0;
         // A write that will be answered with an error leaves memory unchanged
-        if (!write_error_armed.exists(p.addr) && !write_error_sticky.exists(p.addr)) begin
+        if (!write_error_armed.exists(p.addr) && !write_error_sticky.exists(p.addr) && !write_error_every) begin
           for (int b = 0; b < AXI_STRB_W; b++) begin
             if (wdata.strb[b]) memory[p.addr][8*b+:8] = wdata.data[8*b+:8];
           end
@@ -343,8 +346,9 @@ module wz_hiz_tb;
         wresp_valid <= 1'b1;
         wresp.id <= writes[pick].id;
         wresp.error <= write_error_armed.exists(writes[pick].addr) ||
-            write_error_sticky.exists(writes[pick].addr);
-        if (write_error_armed.exists(writes[pick].addr) || write_error_sticky.exists(writes[pick].addr)) begin
+            write_error_sticky.exists(writes[pick].addr) || write_error_every;
+        if (write_error_armed.exists(writes[pick].addr) || write_error_sticky.exists(writes[pick].addr) ||
+            write_error_every) begin
           if (!write_errors_at.exists(writes[pick].addr)) write_errors_at[writes[pick].addr] = 0;
           write_errors_at[writes[pick].addr]++;
         end
@@ -366,10 +370,13 @@ module wz_hiz_tb;
   // ===========================================================================
 
   wz_tile_state_e tile_state[int unsigned];
+  bit state_poisoned[int unsigned];
+  int unsigned lookups_seen[$];
   typedef struct {
     longint unsigned due;
     logic [HIZ_REQ_ID_W-1:0] id;
     wz_tile_state_e state;
+    bit poisoned;
   } answer_t;
   answer_t answers[$];
   wz_ttab_update_t updates_seen[$];
@@ -393,7 +400,10 @@ module wz_hiz_tb;
       a.due = cycle + $urandom_range(1, 12);
       a.id = lookup.id;
       a.state = tile_state.exists(key) ? tile_state[key] : TSTATE_CLEARED;
+      a.poisoned = state_poisoned.exists(key);
+      if (a.poisoned) a.state = TSTATE_RAW;
       answers.push_back(a);
+      lookups_seen.push_back(key);
     end
     if (answers.size() != 0) begin
       int pick;
@@ -404,6 +414,7 @@ module wz_hiz_tb;
         state_valid <= 1'b1;
         state_rsp.id <= answers[pick].id;
         state_rsp.state <= answers[pick].state;
+        state_rsp.poisoned <= answers[pick].poisoned;
         answers.delete(pick);
       end
     end
@@ -515,6 +526,7 @@ module wz_hiz_tb;
     addr = longint'(surfaces[surface].hiz_base) + longint'(index / 8) * 32;
     line_key = tile_key(surface, index / 8);
     if (model.exists(tile_key(surface, index)) && model[tile_key(surface, index)].present) return;
+    if (state_poisoned.exists(tile_key(surface, index))) fill_fails = 1;
     if (fill_fails) begin
       model_rec_t r;
       r.lo = 16'hFFFF;
@@ -540,6 +552,10 @@ module wz_hiz_tb;
             surfaces[surface].clear_depth,
             surfaces[surface].format
         );
+        if (state_poisoned.exists(key)) begin
+          model[key].lo = 16'hFFFF;
+          model[key].hi = 16'h0000;
+        end
       end
     end
     line_touched[line_key] = 1;
@@ -1508,6 +1524,119 @@ module wz_hiz_tb;
         end
         check(changed == 0, $sformatf("%0d HiZ lines written after the tag was lost", changed));
       end
+    end
+
+    // Phase 11: a line fill asks for the requesting tile's state first. When that answer is
+    // poisoned, only the requesting tile is installed, with the poison code, and no other tile
+    // is looked up. A poisoned answer for another tile installs the poison code for that tile.
+    begin
+      int unsigned key;
+      int unsigned updates_before;
+      int unsigned index;
+      inval_idx   <= 2'd1;
+      inval_valid <= 1'b1;
+      @(posedge clk);
+      inval_valid <= 1'b0;
+      while (!inval_done) @(posedge clk);
+      foreach (model[k]) if ((k >> 24) == 1) model[k].present = 0;
+      state_poisoned[tile_key(1, 1)] = 1;
+      lookups_seen.delete();
+      updates_before = updates_seen.size();
+      send_desc(1, 1, 0, 1, 16'h1000, 16'h100);
+      drain(3000);
+      check(lookups_seen.size() == 1 && lookups_seen[0] == tile_key(1, 1), $sformatf(
+            "poisoned requesting tile looked up alone (%0d lookups)", lookups_seen.size()));
+      check(updates_seen.size() == updates_before + 1 && updates_seen[$].surface == 1 &&
+              updates_seen[$].tile_x == 1 && updates_seen[$].tile_y == 0,
+            "poisoned requesting tile set RAW");
+      index = spec_index(0, 2, 5, 3);
+      check(index == 8, "tile (0,2) of surface 1 opens line 1");
+      state_poisoned[tile_key(1, spec_index(0, 3, 5, 3))] = 1;
+      lookups_seen.delete();
+      send_desc(1, 0, 2, 1, 16'h1000, 16'h100);
+      drain(3000);
+      check(lookups_seen.size() == 8 && lookups_seen[0] == tile_key(1, index), $sformatf(
+            "line looked up from its requesting tile (%0d lookups)", lookups_seen.size()));
+      flush();
+      drain(3000);
+      key = tile_key(1, spec_index(0, 3, 5, 3));
+      check(model.exists(key) && model[key].present && model[key].lo == 16'hFFFF,
+            "poisoned tile of the line installed with the poison code");
+      check_memory("after poisoned tile-state answers");
+      state_poisoned.delete();
+    end
+
+    // Phase 12: every HiZ write fails. A flush keeps the 8 dirty lines of one set, and a miss in
+    // that set writes one of them again until its fourth failed write drops it and marks its
+    // surface HiZ-unreliable.
+    begin
+      int unsigned kept_lines[$];
+      int unsigned tiles_x[8];
+      int unsigned tiles_y[8];
+      int unsigned dropped;
+      surfaces[3].format = FMT_D16;
+      surfaces[3].tiles_x_log2 = 4'd5;
+      surfaces[3].tiles_y_log2 = 4'd5;
+      surfaces[3].hiz_base = HizBaseWide;
+      surfaces[3].clear_depth = 32'h0000_8000;
+      repeat (4) @(posedge clk);
+      clear_cmd <= '0;
+      clear_cmd.surface <= 2'd3;
+      clear_cmd.x1 <= 12'd31;
+      clear_cmd.y1 <= 12'd31;
+      clear_cmd.clear_depth <= 32'h0000_8000;
+      clear_valid <= 1'b1;
+      @(posedge clk);
+      while (!clear_ready) @(posedge clk);
+      clear_valid <= 1'b0;
+      while (!clear_done) @(posedge clk);
+      @(posedge clk);
+      check(!u_dut.unreliable_q[3], "surface 3 reliable after its whole-surface clear");
+      unreliable[3] = 0;
+      for (int k = 0; k < 8; k++) begin
+        for (int y = 0; y < 32; y++) begin
+          for (int x = 0; x < 32; x++) begin
+            if (spec_index(x, y, 5, 5) == 128 * k) begin
+              tiles_x[k] = x;
+              tiles_y[k] = y;
+            end
+          end
+        end
+        send_desc(3, tiles_x[k], tiles_y[k], 1, 16'h1000, 16'h100);
+        drain(3000);
+      end
+      for (int k = 0; k < 8; k++) begin
+        int unsigned line;
+        line = find_line_of(3, tiles_x[k], tiles_y[k]);
+        check(line != 32'hFFFF_FFFF && u_dut.meta_dirty_q[line], $sformatf("line %0d of the set resident and dirty", k));
+        kept_lines.push_back(line);
+      end
+      write_error_every = 1'b1;
+      flush();
+      foreach (kept_lines[k]) begin
+        check(u_dut.meta_held_q[kept_lines[k]], $sformatf("line %0d kept after its failed flush write", k));
+      end
+      send_desc(1, 0, 0, 1, 16'h1000, 16'h100);
+      drain(20000);
+      check(find_line_of(1, 0, 0) != 32'hFFFF_FFFF, "miss in a set of kept lines installs its line");
+      dropped = 0;
+      for (int k = 0; k < 8; k++) begin
+        longint unsigned addr;
+        addr = longint'(HizBaseWide) + longint'(128 * k / 8) * 32;
+        if (find_line_of(3, tiles_x[k], tiles_y[k]) == 32'hFFFF_FFFF) begin
+          dropped++;
+          check(write_errors_at.exists(addr) && write_errors_at[addr] == InvalTries, $sformatf(
+                "dropped line %0d failed %0d writes", k, write_errors_at.exists(addr) ? write_errors_at[addr] : 0));
+        end
+      end
+      check(dropped == 1, $sformatf("%0d kept lines dropped", dropped));
+      check(u_dut.unreliable_q[3], "surface of the dropped line HiZ-unreliable");
+      unreliable[3] = 1;
+      write_error_every = 1'b0;
+      foreach (model[k]) if ((k >> 24) == 3) model[k].present = 0;
+      flush();
+      drain(3000);
+      check_memory("after a line dropped for failed writes");
     end
 
     $display("hit latency %0d cycles from descriptor taken to descriptor out", min_latency);

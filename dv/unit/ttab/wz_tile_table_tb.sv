@@ -59,7 +59,7 @@ module wz_tile_table_tb #(
   wz_fault_rec_t                  fault;
   logic                           corrected;
   logic                           idle;
-  logic                           unreliable_mark;
+  logic [SURFACES-1:0]            unreliable_mark;
 
   logic                hiz_lookup_valid;
   logic                hiz_lookup_ready;
@@ -187,6 +187,7 @@ module wz_tile_table_tb #(
   int unsigned     tag_faults_allowed;
   int unsigned     unreliable_marks;
   bit              states_lost;
+  int unsigned     hiz_poisoned_seen;
   int unsigned     tag_faults_seen;
   int unsigned     tag_corrected_seen;
   int unsigned     fills;
@@ -505,6 +506,9 @@ module wz_tile_table_tb #(
           end
         end
         check(ok, $sformatf("HiZ answer for tile %h state %0d, expected %0d", h.key, hiz_state.state, h.expected));
+        check(!hiz_state.poisoned || (poison_allowed.exists(h.key) && hiz_state.state == TSTATE_RAW), $sformatf(
+              "HiZ answer for tile %h poisoned without a cause", h.key));
+        if (hiz_state.poisoned) hiz_poisoned_seen++;
         hiz_checked++;
       end
       if (lookup_valid && lookup_ready) begin
@@ -662,7 +666,7 @@ module wz_tile_table_tb #(
       end
 
       if (corrected) corrected_seen++;
-      if (unreliable_mark) unreliable_marks++;
+      if (unreliable_mark != '0) unreliable_marks++;
       if (u_dut.tag_corrected) tag_corrected_seen++;
       if (fault_valid && fault_ready && fault.cause == FAULT_ECC_TAG) begin
         check(tag_faults_seen < tag_faults_allowed, "tag fault without an injected tag error");
@@ -1148,6 +1152,7 @@ module wz_tile_table_tb #(
     tag_faults_allowed = 0;
     unreliable_marks = 0;
     states_lost = 1'b0;
+    hiz_poisoned_seen = 0;
     tag_faults_seen = 0;
     tag_corrected_seen = 0;
     fills = 0;
@@ -1478,13 +1483,94 @@ module wz_tile_table_tb #(
       flush_and_compare(1'b1);
     end
 
+    // Every way of one set holds a line kept after a failed write. A miss in that set writes
+    // one of them again until its fourth failed write in a row drops it, and the dropped dirty
+    // line marks its own surface only as having lost tile states.
+    begin
+      addr_t kept[8];
+      addr_t index;
+      int unsigned marks_before;
+      int unsigned dropped;
+      int unsigned lines_in_set;
+      wz_ttab_update_t u;
+      hiz_percent = 0;
+      surf[2].tiles_x_log2 = 4'd7;
+      surf[2].tiles_y_log2 = 4'd6;
+      for (int k = 0; k < 8; k++) begin
+        int unsigned tx;
+        int unsigned ty;
+        for (int y = 0; y < 64; y++) begin
+          for (int x = 0; x < 128; x++) begin
+            if (index_of(2, x, y) == addr_t'(1024 * k)) begin
+              tx = x;
+              ty = y;
+            end
+          end
+        end
+        index     = index_of(2, tx, ty);
+        u.surface = SURF_IDX_W'(2);
+        u.tile_x  = TILE_COORD_W'(tx);
+        u.tile_y  = TILE_COORD_W'(ty);
+        u.state   = wz_tile_state_e'(reference_state(tile_key(2, index)) ^ 2'd1);
+        directed_update.push_back(u);
+        wait_quiet();
+        kept[k] = line_addr(2, index);
+        line_writes[kept[k]] = 0;
+        line_write_errors[kept[k]] = 0;
+      end
+      lines_in_set = 0;
+      for (int l = 0; l < 128; l++) begin
+        if (u_dut.line_state_q[l] == 2 && u_dut.line_dirty_q[l] && u_dut.line_surface_q[l] == 2 &&
+            u_dut.line_block_q[l] % 16 == 0 && u_dut.line_block_q[l] < 128) begin
+          lines_in_set++;
+        end
+      end
+      check(lines_in_set == 8, $sformatf("%0d dirty lines of surface 2 in set 0", lines_in_set));
+      for (int k = 0; k < 8; k++) fail_writes[kept[k]] = 100;
+      flush_and_compare(1'b0);
+      marks_before = unreliable_marks;
+      directed.push_back('{CACHE_ENTRY_W'($urandom()), SURF_IDX_W'(0), TILE_COORD_W'(0), TILE_COORD_W'(0)});
+      wait_quiet();
+      dropped = 0;
+      for (int k = 0; k < 8; k++) begin
+        bit resident;
+        resident = 1'b0;
+        for (int l = 0; l < 128; l++) begin
+          if (u_dut.line_state_q[l] != 0 && u_dut.line_surface_q[l] == 2 && u_dut.line_block_q[l] == 16 * k) begin
+            resident = 1'b1;
+          end
+        end
+        if (!resident) begin
+          dropped++;
+          check(line_write_errors[kept[k]] == 4, $sformatf(
+                "dropped line %h failed %0d writes", kept[k], line_write_errors[kept[k]]));
+          foreach (reference[key]) if (key / 64 == kept[k]) reference.delete(key);
+        end
+        fail_writes.delete(kept[k]);
+      end
+      check(dropped == 1, $sformatf("%0d kept lines dropped", dropped));
+      check(u_dut.surface_lost_q == SURFACES'(4) && unreliable_marks == marks_before + 1, $sformatf(
+            "dropped line marked surfaces %b with %0d HiZ marks", u_dut.surface_lost_q, unreliable_marks - marks_before));
+      flush_and_compare(1'b1);
+      fast_clear(2, 0, 0, 127, 63, 1'b0, 1'b1);
+      foreach (reference[key]) begin
+        if (key >= tile_key(2, 0) && key < tile_key(2, 0) + 64 + 16 * (addr_t'(1) << 13)) begin
+          reference[key] = 2'd0;
+          poison_allowed.delete(key);
+        end
+      end
+      check(u_dut.surface_lost_q == '0, "a whole-surface clear ends the lost states of the dropped line");
+      flush_and_compare(1'b1);
+    end
+
     if (!CacheInOrder) begin
       $display("%0d depth-cache answers passed an older lookup", answers_passed);
       check(answers_passed > 100, "too few depth-cache answers out of order");
     end
     $display("lookups %0d, updates %0d, fills %0d, write-backs %0d, paired %0d", lookups_checked,
              updates_taken, fills, writebacks, merges_possible);
-    $display("poisoned %0d, corrected %0d, ecc faults %0d", poisoned_seen, corrected_seen, faults_ecc);
+    $display("poisoned %0d, HiZ answers poisoned %0d, corrected %0d, ecc faults %0d", poisoned_seen,
+             hiz_poisoned_seen, corrected_seen, faults_ecc);
     check(merges_possible != 0, "no write-back was followed by the other line of its beat");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) begin
