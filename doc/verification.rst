@@ -668,7 +668,8 @@ Command                                       Effect
 ``error read|write SLVERR|DECERR S x y``      AXI error range over one tile's depth or stencil, or with
                                               ``hiz`` one failing burst on the tile's HiZ line, or with
                                               ``ttab`` one failing write of the tile's state line or
-                                              every read of the beat that holds it
+                                              every read of the beat that holds it. ``hiz every`` on a
+                                              write fails every HiZ write of the surface
 ``clear S [x0 y0 x1 y1]``                     Fast-clear event
 ``fence V [irq]``                             Fence event
 ``query_begin S``, ``query_end S``            Query events
@@ -931,6 +932,10 @@ hiz_clean_evict_range      A wall, then a shader-depth draw behind it that widen
                            HiZ record to the viewport range and writes nothing, then a
                            larger surface that evicts the clean tiles, then hidden
                            draws with the 90% cull-ratio target
+hiz_wb_error_persistent    Every HiZ write of a 32x32-tile D16 surface fails (SLVERR) after
+                           one writer per tile, then two draws over a second surface of the
+                           same size on the minimum build: its packets are processed with
+                           the failures logged, and its image is exact
 abort_dirty_line_per_tile  A full 64 KB cache of clean tiles, one written line in each,
                            then a drain abort against the bound with every dirty tile at
                            its raw footprint (``abort_dirty_bound=1``)

@@ -65,6 +65,10 @@ CODEC_BUILT_IN_RELEASE = True
 
 FAULT_CODEC_REJECT = 6
 
+# Records allowed at one flush for a surface whose every HiZ write fails: four writes of each line of
+# the largest HiZ cache, and as many again for lines written by eviction
+HIZ_EVERY_RECORDS = 2 * 4 * 512
+
 # Smallest depth cache of the parameter range. While the tiles drawn since the last flush fit in it,
 # no tile needs to be evicted, so a dirty tile is written back only by the flush.
 DCACHE_MIN_BYTES = 16 * 1024
@@ -983,6 +987,15 @@ class RefModel:
             if direction == "ttabcommit":
                 expected_faults.append((cause, (key[0], 0xFFF, 0xFFF), low, high, ""))
                 continue
+            if direction == "hizevery":
+                # one record per failed line write, far more than the FIFO holds, so all but the first
+                # are optional and account for the dropped ones
+                written = any(base == key[0] for base, _ in self.hiz_written_lines)
+                expected_faults.append((cause, (key[0], 0xFFF, 0xFFF), low, high,
+                                        " once" if written else " optional once"))
+                expected_faults += [(cause, (key[0], 0xFFF, 0xFFF), low, high, " optional once")] * HIZ_EVERY_RECORDS
+                remaining.append(spec)
+                continue
             if direction == "hizwrite" and line in self.hiz_written_lines:
                 # a line write-back names no single tile
                 expected_faults.append((cause, (key[0], 0xFFF, 0xFFF), low, high, ""))
@@ -1246,6 +1259,13 @@ class RefModel:
             high = low + 31
             self.error_ranges.append((item.response, "write", low, high, 1))
             self.fault_specs.append((cause, "ttabwrite", key, low, high))
+            return
+        if item.obj == "hiz" and item.direction == "write" and getattr(item, "every", False):
+            # every HiZ write of the surface fails, so lines stay excluded and may be dropped in turn
+            low = surface.hiz_base
+            high = surface.hiz_base + ((surface.tiles_w * surface.tiles_h * 4 + 31) & ~31) - 1
+            self.error_ranges.append((item.response, "write", low, high, 0))
+            self.fault_specs.append((cause, "hizevery", key, low, high))
             return
         if key not in self.preload_image and not (item.obj == "hiz" and item.direction == "write"):
             raise SceneError("an error range needs a preloaded raw tile")

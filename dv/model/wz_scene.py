@@ -537,7 +537,8 @@ class Scene:
         elif op == "error":
             self.items.append(Item("error", direction=args[0], response=args[1].upper(), index=parse_int(args[2]),
                                    tile_x=parse_int(args[3]), tile_y=parse_int(args[4]),
-                                   obj=args[5] if len(args) > 5 else "depth"))
+                                   obj=args[5] if len(args) > 5 else "depth",
+                                   every=len(args) > 6 and args[6] == "every"))
         elif op == "abort":
             pairs = dict(split_pairs(args))
             self.items.append(Item("abort", discard=parse_int(pairs.get("discard", "0")),
