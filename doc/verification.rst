@@ -348,6 +348,13 @@ the rectangle in the line (the tile with the lowest index). A clear that
 changes the clear value over such a line, and surfaces under 8 tiles in
 either direction, are not modeled.
 
+A ``ttab`` read range marked ``once`` fails only the first read of the beat,
+which the scene must cause by the HiZ line fill of the named tile's first
+packet. That tile alone is installed poisoned with state RAW and its HiZ record
+takes the poison code, so all its quads are predicted poisoned, and one cause 4
+or 5 record must name it. The tile must hold a preloaded block, which memory
+keeps and the surface check reads as a raw tile. Every other tile is exact.
+
 2.10 Abort idle bound
 ---------------------
 
@@ -669,7 +676,8 @@ Command                                       Effect
                                               ``hiz`` one failing burst on the tile's HiZ line, or with
                                               ``ttab`` one failing write of the tile's state line or
                                               every read of the beat that holds it. ``hiz every`` on a
-                                              write fails every HiZ write of the surface
+                                              write fails every HiZ write of the surface, and ``ttab
+                                              once`` on a read fails only the first read of the beat
 ``clear S [x0 y0 x1 y1]``                     Fast-clear event
 ``fence V [irq]``                             Fence event
 ``query_begin S``, ``query_end S``            Query events
@@ -936,6 +944,11 @@ hiz_wb_error_persistent    Every HiZ write of a 32x32-tile D16 surface fails (SL
                            one writer per tile, then two draws over a second surface of the
                            same size on the minimum build: its packets are processed with
                            the failures logged, and its image is exact
+ttab_fill_error_hiz        The first read of a compressed D16 surface's tile-state line
+                           fails while the HiZ line fill of tile 1,0 asks for the states of
+                           its tiles: tile 1,0 alone poisoned with one record naming it,
+                           tile 0,0 and the others unchanged after the flush and drawn
+                           exact
 abort_dirty_line_per_tile  A full 64 KB cache of clean tiles, one written line in each,
                            then a drain abort against the bound with every dirty tile at
                            its raw footprint (``abort_dirty_bound=1``)

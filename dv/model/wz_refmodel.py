@@ -987,6 +987,9 @@ class RefModel:
             if direction == "ttabcommit":
                 expected_faults.append((cause, (key[0], 0xFFF, 0xFFF), low, high, ""))
                 continue
+            if direction == "ttabonce" and key in self.touched:
+                expected_faults.append((cause, key, low, high, " once"))
+                continue
             if direction == "hizevery":
                 # one record per failed line write, far more than the FIFO holds, so all but the first
                 # are optional and account for the dropped ones
@@ -1222,7 +1225,7 @@ class RefModel:
         index = fm.tile_index(item.tile_x, item.tile_y, surface.log2_w, surface.log2_h)
         key = (surface.depth_base, item.tile_x, item.tile_y)
         cause = 4 if item.response == "SLVERR" else 5
-        if key in self.block_tiles:
+        if key in self.block_tiles and not (item.obj == "ttab" and getattr(item, "once", False)):
             block = self.block_tiles[key]
             if item.direction != "read" or item.obj != "depth":
                 raise SceneError("an error range on a block tile is a depth read error")
@@ -1236,6 +1239,18 @@ class RefModel:
             else:
                 # the fill may still read the block before it is rejected
                 self.fault_specs.append((cause, "blockoptional", key, block["low"], block["high"]))
+            return
+        if item.obj == "ttab" and item.direction == "read" and getattr(item, "once", False):
+            # only the first read of the beat fails, and it is made for the named tile's HiZ line fill, so
+            # that tile alone is installed poisoned with state RAW and its HiZ record takes the poison code
+            if key not in self.block_tiles:
+                raise SceneError("a tile-state read error with once needs a preloaded block on the tile")
+            low = (surface.tstate_base + (index // wz_inject.TSTATE_LINE_TILES) * 16) & ~31
+            high = low + 31
+            self.error_ranges.append((item.response, "read", low, high, 1))
+            self.block_tiles[key]["axi"] = cause
+            self.hiz_poisoned_tiles.add(key)
+            self.fault_specs.append((cause, "ttabonce", key, low, high))
             return
         if item.obj == "ttab" and item.direction == "read":
             # every read of the beat fails, so both state lines in it stay unreadable and every tile of

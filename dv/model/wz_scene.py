@@ -538,7 +538,8 @@ class Scene:
             self.items.append(Item("error", direction=args[0], response=args[1].upper(), index=parse_int(args[2]),
                                    tile_x=parse_int(args[3]), tile_y=parse_int(args[4]),
                                    obj=args[5] if len(args) > 5 else "depth",
-                                   every=len(args) > 6 and args[6] == "every"))
+                                   every=len(args) > 6 and args[6] == "every",
+                                   once=len(args) > 6 and args[6] == "once"))
         elif op == "abort":
             pairs = dict(split_pairs(args))
             self.items.append(Item("abort", discard=parse_int(pairs.get("discard", "0")),
