@@ -613,6 +613,13 @@ Row  Shader behavior                            Mode          Early test        
 5    Otherwise                                  EARLY         Full test with update                None
 ===  =========================================  ============  ===================================  ================================
 
+With conservative depth GREATER_EQUAL the shader must return, for each pixel,
+a depth at or above the interpolated depth of every covered sample of the
+pixel, and with LESS_EQUAL at or below it. The promise is kept when the
+returned value keeps it, or when the value after the processing of section
+6.4 keeps it against the interpolated format value. A draw whose shader breaks
+the promise has an undefined result for the tiles it covers.
+
 A safe reject kills a sample only when its depth test fails and no stencil
 write can be lost, which is the case when the stencil test is off, the
 stencil write mask is 0, or both the fail and depth-fail operations are KEEP.
@@ -867,8 +874,8 @@ order.
    ``[wlo, whi]`` that it can write. Without shader depth that is
    ``[range_lo, range_hi]``. With shader depth it is the viewport range
    ``[vlo, vhi]``, narrowed for conservative depth GREATER_EQUAL to
-   ``[min(range_lo, vhi), vhi]`` and for LESS_EQUAL to
-   ``[vlo, max(range_hi, vlo)]``.
+   ``[min(range_lo, vhif), vhi]`` and for LESS_EQUAL to
+   ``[vlo, max(range_hi, vloc)]``.
 2. A writer in EARLY mode with ``full_cover = 1``, ``range_lo <= range_hi``,
    no shader depth, no discard, the stencil test and the bounds test off, on
    a surface that is not HiZ-unreliable, updates the record instead as
@@ -885,24 +892,38 @@ order.
    memory, or rewritten by a fast clear, accepts no report until a writer
    passes it.
 
-The viewport codes are ``vlo``, the floor code of the lower limit, and
-``vhi``, the ceiling code of the upper limit. For D32F the limits are the
-float bits of ``viewport_min`` and ``viewport_max``. For D16 and D24S8 they
-are one format unit outside the late test's conversion (section 6.4). With
-``u = floor(f * 2^n)`` for ``n`` = 16 or 24, the lower limit is
-``max(u - 1, 0)`` and the upper limit is ``min(u + 1, 2^n - 1)``.
+Each viewport limit ``f`` has a low value and a high value, between which
+the late test's conversion of ``f`` (section 6.4) always lies. For D32F both
+are the float bits of ``f``. For D16 and D24S8, with ``u = floor(f * 2^n)``
+for ``n`` = 16 or 24, the low value is ``max(u - 1, 0)`` and the high value
+is ``min(u + 1, 2^n - 1)``. The viewport codes are listed in the following
+table.
+
+=========  ====================================================
+Code       Value
+=========  ====================================================
+``vlo``    Floor code of the low value of ``viewport_min``
+``vloc``   Ceiling code of the high value of ``viewport_min``
+``vhif``   Floor code of the low value of ``viewport_max``
+``vhi``    Ceiling code of the high value of ``viewport_max``
+=========  ====================================================
 
 Each writer takes the next number of a writer count, which starts at 0 after
 reset and wraps at ``2^12``, and the record keeps that number. The descriptor
 passed to the depth cache carries the record's number in ``hiz_seq``, which
 for a writer is its own number and for any other packet the number of the
-last writer that passed the record, when the record holds one. A report is applied when
-the record is not poisoned, holds a writer number, and that number equals the
-report's ``seq``. Equality is the whole test, so the depth cache must drop a
-number once the writer count has advanced by half its range. A report for a
-tile whose line is not resident is dropped. Every tile written back or dropped
-by eviction or flush, while it holds a reference number and is not poisoned,
-sends exactly one exact report, and the depth cache never gives one up.
+last writer that passed the record. A packet whose record holds no number
+carries the writer count minus ``2^11``. The depth cache keeps the
+``hiz_seq`` of the newest descriptor that reached a tile as the tile's
+reference number and labels every report of the tile with it. Its age is the
+writer count minus the number, modulo ``2^12``. A number whose age is 0 or at
+least ``2^11`` when it arrives is not kept, and a kept number is dropped once
+its age reaches ``2^11``. A report is applied when the record is not
+poisoned, holds a writer number, and that number equals the report's
+``seq``. A report for a tile whose line is not resident is dropped. Every
+tile written back or dropped by eviction or flush, while it holds a reference
+number and is not poisoned, sends exactly one exact report, and the depth
+cache never gives one up.
 
 A tile whose state is cleared has the range of its surface's clear value. A
 HiZ fill of a cleared tile installs the union of the memory record and the

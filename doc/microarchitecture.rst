@@ -389,8 +389,10 @@ same line and tile. Every update (widening, replacement, report, poison,
 install and clear) therefore reaches the test of each later request on its
 tile, however close behind it the request is, and the HiZ checker compares
 the record used at S3 with a shadow of every record write. A descriptor that
-writes no depth carries the record's own writer number to the depth cache, so
-that a report which includes it can still be applied.
+writes no depth carries the writer number of its record as S3 found it to the
+depth cache, so that a report which includes it can still be applied, and the
+checker compares that number with the shadow too. The writer count itself
+goes to the depth cache on ``hiz_cache_writer_count``.
 
 Four fill slots keep four line misses in flight, and hits to other lines
 pass under them through the queue. A fill asks the tile table for the states
@@ -814,9 +816,11 @@ last report. The entry is then reported (``exact`` = 0) when it is resident,
 has no pins and no queued packet, and none of its lane writes is still in the
 tree. A write-back reports the exact range (``exact`` = 1) from the lines as
 they leave the banks. A report clears the running range and the written lines.
-The reference number is dropped once the writer count seen at the tag stage is
-half the sequence space (2,048) ahead of it, and a tile without a reference
-number sends no report. A poisoned tile sends no report.
+The reference number is aged by ``hiz_cache_writer_count`` and not by the
+numbers that descriptors carry, which repeat and go back as records are
+passed. A number that arrives with age 0 or at least 2,048 is not kept, a kept
+number is dropped at age 2,048, and a tile without a reference number sends no
+report. A poisoned tile sends no report.
 
 An exact report is written into the exact report queue (tile, range codes and
 reference number) in the cycle the write-back's range tree finishes, so its
