@@ -981,6 +981,11 @@ inj_dc_wbuf_two_lines      Double-bit errors in the last write-buffer line of on
                            the first line of the next tile written back, so the two lines
                            leave the buffer back to back: both tiles poisoned, each with
                            its own cause-13 record
+abort_discard_drop_untagged  Minimum build. A discarding abort while quads are at the shader
+                           and full-coverage packets that write no depth wait untagged in
+                           the packet store, followed by a reset. ABORT_DONE must come
+                           within the idle bound (section 2.10), which counts no untagged
+                           packet
 =========================  ================================================================
 
 5.1 Depth-cache unit testbench
