@@ -986,6 +986,10 @@ abort_discard_drop_untagged  Minimum build. A discarding abort while quads are a
                            the packet store, followed by a reset. ABORT_DONE must come
                            within the idle bound (section 2.10), which counts no untagged
                            packet
+abort_discard_tagged_drain  A discarding abort with invalidation while the order ring is
+                           full of quads of full-coverage 8x packets that write no depth,
+                           tagged and not issued, followed by a reset. ABORT_DONE must come
+                           within the idle bound (section 2.10)
 =========================  ================================================================
 
 5.1 Depth-cache unit testbench
