@@ -990,6 +990,13 @@ abort_discard_tagged_drain  A discarding abort with invalidation while the order
                            full of quads of full-coverage 8x packets that write no depth,
                            tagged and not issued, followed by a reset. ABORT_DONE must come
                            within the idle bound (section 2.10)
+abort_discard_late_read    Minimum build. Late draws with shader depth whose depths all
+                           fail against cleared D16 tiles, each layer cut by a discarding
+                           abort at a different delay and followed by a reset. A quad
+                           reported after the CTRL write must come either with its late
+                           test applied (empty coverage, not aborted) or aborted with empty
+                           coverage. The surface after such an abort is not checked,
+                           because the model continues only after the reset
 =========================  ================================================================
 
 5.1 Depth-cache unit testbench
