@@ -665,6 +665,8 @@ module wz_hiz_tb;
   longint unsigned accepted_at[$];
   longint unsigned min_latency = 1000;
   wz_desc_t expected_cull[$];
+  bit expected_drop[$];
+  int unsigned drops = 0;
   int unsigned tiles_out[int unsigned];
   bit fail_next_fill[int unsigned];
   int unsigned culls = 0;
@@ -793,8 +795,10 @@ module wz_hiz_tb;
         e.hiz_accept = v.accepted;
         e.poisoned = v.poisoned;
         e.hiz_seq = HIZ_SEQ_W'(v.seq);
-        if (v.culled) begin
+        // A discard abort drops every packet that is not culled, through the cull port
+        if (v.culled || abort_discard) begin
           expected_cull.push_back(e);
+          expected_drop.push_back(!v.culled);
         end else begin
           expected_out.push_back(e);
           accepted_at.push_back(cycle);
@@ -856,12 +860,16 @@ module wz_hiz_tb;
         check(0, $sformatf("cull of store %0d not expected", cull_store));
       end else begin
         wz_desc_t e;
-        e = expected_cull.pop_front();
+        bit       dropped;
+        e       = expected_cull.pop_front();
+        dropped = expected_drop.pop_front();
+        if (dropped) e.sample_count = '0;
         check(culled_samples == e.sample_count, $sformatf(
               "cull of store %0d counts %0d samples, expected %0d", cull_store, culled_samples, e.sample_count));
         check(cull_store == e.store_idx && cull_draw == e.draw_idx, $sformatf(
               "cull store %0d expected %0d", cull_store, e.store_idx));
-        culls++;
+        if (dropped) drops++;
+        else culls++;
       end
     end
     if (rst_n && corrected) corrected_count++;
@@ -1351,13 +1359,14 @@ module wz_hiz_tb;
           end
         end
       end
-      // Discarding abort: packets are tested but make no update
+      // Discarding abort: packets are tested, make no update, and are dropped unless culled
       abort_discard = 1'b1;
       for (int n = 0; n < 100; n++) begin
         send_desc(0, $urandom_range(0, 15), $urandom_range(0, 15), 2 * $urandom_range(0, 7),
                   $urandom_range(0, 16'hE000), 16'h1000);
       end
       drain(5000);
+      check(drops > 0, "no packet dropped by the discarding abort");
       abort_discard = 1'b0;
       abort_mark <= 1'b1;
       @(posedge clk);
