@@ -767,6 +767,55 @@ module wz_tile_table_tb #(
     end
   endtask
 
+  // Updates still being taken when a flush starts must reach memory with that flush, and every
+  // line must be clean after it
+  task automatic flush_behind_updates(input int unsigned rounds);
+    for (int unsigned n = 0; n < rounds; n++) begin
+      int unsigned     waited;
+      int unsigned     s;
+      int unsigned     x;
+      int unsigned     y;
+      wz_ttab_update_t u;
+      wait_quiet();
+      // Enough updates to lines that mostly miss to fill the parked queue, so the last ones
+      // wait in the input queue when the flush starts
+      for (int unsigned i = 0; i < 10 + $urandom_range(8); i++) begin
+        random_tile(s, x, y);
+        u.surface = SURF_IDX_W'(s);
+        u.tile_x  = TILE_COORD_W'(x);
+        u.tile_y  = TILE_COORD_W'(y);
+        u.state   = wz_tile_state_e'($urandom_range(3));
+        directed_update.push_back(u);
+      end
+      while (directed_update.size() != 0 || (update_valid && !cache_taken)) @(posedge clk);
+      @(negedge clk);
+      flush_req = 1'b1;
+      @(negedge clk);
+      flush_req = 1'b0;
+      waited = 0;
+      while (!flush_done && waited < 50000) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(flush_done, "flush behind updates did not finish");
+      repeat (3) @(posedge clk);
+      foreach (reference[key]) begin
+        line_t m;
+        m = memory_line(key / 64);
+        if (!poison_allowed.exists(key)) begin
+          check(m[2*(key%64)+:2] == reference[key], $sformatf(
+                "memory tile %h holds %0d expected %0d after a flush behind updates", key, m[2*(key%64)+:2],
+                reference[key]));
+        end
+      end
+      wait_quiet();
+      for (int l = 0; l < wz_ttab_pkg::TTAB_LINES; l++) begin
+        check(!(u_dut.line_state_q[l] == wz_ttab_pkg::LINE_VALID && u_dut.line_dirty_q[l]),
+              $sformatf("line %0d dirty after a flush behind updates", l));
+      end
+    end
+  endtask
+
   task automatic request_invalidate(input int unsigned s);
     int unsigned waited;
     @(negedge clk);
@@ -1199,6 +1248,9 @@ module wz_tile_table_tb #(
     repeat (PhaseCycles) @(posedge clk);
     flush_and_compare(1'b1);
     block_span  = 24;
+
+    // Flushes that start while updates are still being taken
+    flush_behind_updates(40);
 
     // Corrected errors change nothing
     generate_on = 1'b1;
