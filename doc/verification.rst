@@ -332,7 +332,10 @@ smallest depth cache), or once a flush has written the tile back. After that
 the tile takes only early draws with depth ALWAYS and no stencil or bounds
 test, whose quads pass whole, and their poisoned flag is left free. Later
 records for the tile are optional. A scene that must show the poisoned path
-requires the ``cbe_poisoned`` cover point.
+requires the ``cbe_poisoned`` cover point. With ``option poison_sticky=1`` the
+flag is free only until the first poisoned report of the tile, and every later
+report of the tile must be poisoned, because every packet behind the poisoned
+one is handled as poisoned and HiZ keeps the poison code.
 
 A ``ttab`` range fails the first write of the tile's state line. The line
 stays resident and dirty, so at that flush memory holds the old states and the
@@ -981,6 +984,11 @@ poison_window_reject       A rejected 4:1 block (code 0) on one D16 tile of a co
                            two more packets with its plane accepted while its fill is
                            outstanding: all three issued whole and reported poisoned, none
                            culled
+poison_window_wb_error     Three tiles whose depth write-backs fail (SLVERR, DECERR) during
+                           eviction with 800-cycle write responses, and ALWAYS packets for
+                           them at every distance before and after the failure, on the
+                           minimum build: once a report of such a tile is poisoned, every
+                           later one must be (poison_sticky)
 ttab_fill_error_hiz        The first read of a compressed D16 surface's tile-state line
                            fails while the HiZ line fill of tile 1,0 asks for the states of
                            its tiles: tile 1,0 alone poisoned with one record naming it,
@@ -1258,6 +1266,8 @@ check_fills          0         At 1, TILES_FILLED is checked at every flush agai
                                cache, with no clear, abort, reset or error in the scene
 measure_traffic      0         At 1, the scene runs again with compression off
                                (section 7)
+poison_sticky        0         At 1, a free poisoned flag must stay set for a tile
+                               once one of its reports has it (section 2.9)
 shd_ready            80        Percent of cycles with shader issue ready
 shd_lat_min          1         Shortest shader latency
 shd_lat_max          300       Longest shader latency

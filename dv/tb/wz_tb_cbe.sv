@@ -23,6 +23,7 @@ module wz_tb_cbe
     logic [QUAD_COV_W-1:0]   final_coverage;
     bit                      poisoned;
     bit                      poisoned_free;
+    bit                      poisoned_sticky;
     bit                      aborted;
     int unsigned             group;
   } expect_t;
@@ -41,6 +42,7 @@ module wz_tb_cbe
   int unsigned                 cover_pairs;
   int unsigned                 cover_stalls;
   int unsigned                 cover_poisoned;
+  bit                          tile_poisoned      [string];
 
   initial begin
     void'($value$plusargs("cbe_ready=%d", ready_percent));
@@ -85,11 +87,13 @@ module wz_tb_cbe
         tb_error("cbe", $sformatf("unparsed line in %s", path));
         break;
       end
-      // 2 leaves the flag free, for a tile whose poisoning depends on eviction timing
-      e.poisoned      = poisoned[0];
-      e.poisoned_free = (poisoned == 2);
-      e.aborted       = aborted[0];
-      e.group    = group;
+      // 2 leaves the flag free, for a tile whose poisoning depends on eviction timing. 3 leaves it free
+      // until the tile's first poisoned report, after which every report of the tile must be poisoned.
+      e.poisoned        = poisoned[0];
+      e.poisoned_free   = (poisoned == 2) || (poisoned == 3);
+      e.poisoned_sticky = (poisoned == 3);
+      e.aborted         = aborted[0];
+      e.group           = group;
       expected.push_back(e);
     end
     segment_start.push_back(expected.size());
@@ -176,6 +180,7 @@ module wz_tb_cbe
     expect_t     e;
     issued_t     rec;
     string       where;
+    string       tile_key;
     key = int'(seen.tag);
     received++;
     if (have_last_tag && ((int'(seen.tag) - int'(last_tag) + ring_size) % ring_size) == 0) begin
@@ -263,6 +268,12 @@ module wz_tb_cbe
                ));
       mismatches++;
     end
+    tile_key = $sformatf("%0d %0d %0d", segment, e.tile_x, e.tile_y);
+    if (e.poisoned_sticky && tile_poisoned.exists(tile_key) && !seen.poisoned) begin
+      tb_error("cbe", $sformatf("%s: not poisoned after an earlier report of the tile was poisoned", where));
+      mismatches++;
+    end
+    if (e.poisoned_sticky && seen.poisoned) tile_poisoned[tile_key] = 1'b1;
     if (seen.coverage != e.final_coverage || (seen.poisoned != e.poisoned && !e.poisoned_free)
         || seen.aborted != e.aborted) begin
       tb_error("cbe", $sformatf(
