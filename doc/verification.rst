@@ -975,6 +975,11 @@ ttab_wb_error_persistent   Every tile-table write of a 128x128-tile D16 surface 
                            drawn, then two draws over a 32x32-tile surface: every packet is
                            processed with the failures logged, and the second surface is
                            exact
+hiz_fill_request_stable    EARLY and EARLY_REJECT draws over a 16x16-tile D16 and a
+                           32x32-tile D24S8 surface with fixed 200-cycle reads, 150-cycle
+                           write responses and a 40-cycle shader on the minimum build, so
+                           that HiZ line fills of both surfaces wait together: the design's
+                           own check that a waiting fill request holds must not fire
 test_mode_depth_off        Draws with the depth test off, shader depth, a conservative-
                            depth mode and the bounds test over preloaded raw D24S8 tiles
                            (LESS with GREATER_EQUAL, GEQUAL with LESS_EQUAL, reverse-Z):
