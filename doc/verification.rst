@@ -332,7 +332,10 @@ smallest depth cache), or once a flush has written the tile back. After that
 the tile takes only early draws with depth ALWAYS and no stencil or bounds
 test, whose quads pass whole, and their poisoned flag is left free. Later
 records for the tile are optional. A scene that must show the poisoned path
-requires the ``cbe_poisoned`` cover point.
+requires the ``cbe_poisoned`` cover point. With ``option poison_sticky=1`` the
+flag is free only until the first poisoned report of the tile, and every later
+report of the tile must be poisoned, because every packet behind the poisoned
+one is handled as poisoned and HiZ keeps the poison code.
 
 A ``ttab`` range fails the first write of the tile's state line. The line
 stays resident and dirty, so at that flush memory holds the old states and the
@@ -354,6 +357,12 @@ and expects one record of cause 3 at the tile-state byte of the first tile of
 the rectangle in the line (the tile with the lowest index). A clear that
 changes the clear value over such a line, and surfaces under 8 tiles in
 either direction, are not modeled.
+
+With ``ttab every`` each failed line write is a record of the error's cause
+in the surface's tile-state region, and one is required at the first flush at
+which a state line of the surface is dirty. From that flush on the surface's
+memory image is not checked, because a line that keeps failing may be dropped
+with its tile states.
 
 A ``ttab`` read range marked ``once`` fails only the first read of the beat,
 which the scene must cause by the HiZ line fill of the named tile's first
@@ -682,9 +691,10 @@ Command                                       Effect
 ``error read|write SLVERR|DECERR S x y``      AXI error range over one tile's depth or stencil, or with
                                               ``hiz`` one failing burst on the tile's HiZ line, or with
                                               ``ttab`` one failing write of the tile's state line or
-                                              every read of the beat that holds it. ``hiz every`` on a
-                                              write fails every HiZ write of the surface, and ``ttab
-                                              once`` on a read fails only the first read of the beat
+                                              every read of the beat that holds it. ``hiz every`` or
+                                              ``ttab every`` on a write fails every HiZ or tile-table
+                                              write of the surface, and ``ttab once`` on a read fails
+                                              only the first read of the beat
 ``clear S [x0 y0 x1 y1]``                     Fast-clear event
 ``fence V [irq]``                             Fence event
 ``query_begin S``, ``query_end S``            Query events
@@ -960,6 +970,16 @@ hiz_wb_error_persistent    Every HiZ write of a 32x32-tile D16 surface fails (SL
                            one writer per tile, then two draws over a second surface of the
                            same size on the minimum build: its packets are processed with
                            the failures logged, and its image is exact
+ttab_wb_error_persistent   Every tile-table write of a 128x128-tile D16 surface fails
+                           (SLVERR) while one tile row in every row of state-line blocks is
+                           drawn, then two draws over a 32x32-tile surface: every packet is
+                           processed with the failures logged, and the second surface is
+                           exact
+hiz_fill_request_stable    EARLY and EARLY_REJECT draws over a 16x16-tile D16 and a
+                           32x32-tile D24S8 surface with fixed 200-cycle reads, 150-cycle
+                           write responses and a 40-cycle shader on the minimum build, so
+                           that HiZ line fills of both surfaces wait together: the design's
+                           own check that a waiting fill request holds must not fire
 test_mode_depth_off        Draws with the depth test off, shader depth, a conservative-
                            depth mode and the bounds test over preloaded raw D24S8 tiles
                            (LESS with GREATER_EQUAL, GEQUAL with LESS_EQUAL, reverse-Z):
@@ -969,6 +989,11 @@ poison_window_reject       A rejected 4:1 block (code 0) on one D16 tile of a co
                            two more packets with its plane accepted while its fill is
                            outstanding: all three issued whole and reported poisoned, none
                            culled
+poison_window_wb_error     Three tiles whose depth write-backs fail (SLVERR, DECERR) during
+                           eviction with 800-cycle write responses, and ALWAYS packets for
+                           them at every distance before and after the failure, on the
+                           minimum build: once a report of such a tile is poisoned, every
+                           later one must be (poison_sticky)
 ttab_fill_error_hiz        The first read of a compressed D16 surface's tile-state line
                            fails while the HiZ line fill of tile 1,0 asks for the states of
                            its tiles: tile 1,0 alone poisoned with one record naming it,
@@ -1291,6 +1316,8 @@ check_fills          0         At 1, TILES_FILLED is checked at every flush agai
                                cache, with no clear, abort, reset or error in the scene
 measure_traffic      0         At 1, the scene runs again with compression off
                                (section 7)
+poison_sticky        0         At 1, a free poisoned flag must stay set for a tile
+                               once one of its reports has it (section 2.9)
 shd_ready            80        Percent of cycles with shader issue ready
 shd_lat_min          1         Shortest shader latency
 shd_lat_max          300       Longest shader latency
