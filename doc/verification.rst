@@ -674,6 +674,8 @@ Command                                       Effect
 ``query_begin S``, ``query_end S``            Query events
 ``flush``, ``flush_async``, ``idle``          Flush with checks and dump, flush written with traffic, wait
                                               for idle
+``flush clean``                               Flush that must find every line clean, with no AXI write
+                                              burst after the end of the previous flush
 ``reset N``                                   Reset N cycles after this point, with traffic. With
                                               ``keep=1`` the shader keeps its quads across the reset and
                                               returns one of them under its old tag once a new quad takes
@@ -1033,6 +1035,10 @@ reset_old_return           A reset while quads are at the shader, which keeps th
                            new quad's own return is held back for 3000 cycles. The old
                            return must be logged as a bad return (cause 10) and ignored,
                            and the new quad must wait for its own return
+flush_twice_ttab           Compressed surfaces larger than the depth cache with
+                           backpressure on every output and long AXI stalls, each flush
+                           followed at once by a flush clean, which must see no AXI write
+                           burst because the first flush left every line clean
 =========================  ================================================================
 
 5.1 Depth-cache unit testbench

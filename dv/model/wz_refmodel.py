@@ -933,7 +933,8 @@ class RefModel:
 
     def item_flush(self, _item):
         wz_inject.settle(self)
-        self.emit("F %d %d" % (len(self.checkpoints), self.segment_quads))
+        clean = getattr(_item, "clean", 0)
+        self.emit("F %d %d" % (len(self.checkpoints), self.segment_quads) + (" 1" if clean else ""))
         self.written_since_flush = set()
         # a failed write-back leaves memory as it was, and every failing fill or write-back is logged
         expected_faults = []

@@ -515,7 +515,11 @@ class Scene:
             self.items.append(Item(op, value=parse_int(args[0]), irq=int(len(args) > 1 and args[1] == "irq")))
         elif op == "watchdog":
             self.items.append(Item("watchdog", bound=parse_int(args[0])))
-        elif op in ("flush", "idle", "sync", "bad_return", "flush_async"):
+        elif op == "flush":
+            if args and args != ["clean"]:
+                raise SceneError("flush takes only the word clean")
+            self.items.append(Item(op, clean=int(bool(args))))
+        elif op in ("idle", "sync", "bad_return", "flush_async"):
             self.items.append(Item(op))
         elif op == "reset":
             pairs = dict(split_pairs(args[1:]))

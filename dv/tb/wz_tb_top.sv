@@ -634,6 +634,7 @@ module wz_tb_top
   int unsigned     reset_hold = 6;
   string           cmd_path;
   string           mem_path;
+  longint unsigned flush_end_writes;
 
   function automatic logic [31:0] build_word();
     return {12'd0, 4'($clog2(HIZ_ENTRIES)), 8'(DCACHE_KB), 4'($clog2(QUADS_IN_FLIGHT)), 4'($clog2(MSAA_MAX))};
@@ -1411,8 +1412,20 @@ module wz_tb_top
           do_idle(a);
         end
         "F": begin
-          void'($sscanf(line, "F %d %d", a, b));
+          c = 0;
+          void'($sscanf(line, "F %d %d %d", a, b, c));
           do_flush(a, b);
+
+          // A flush right after another must find every line clean and write nothing
+          if (c != 0) begin
+            $display("MEASURE flush_writes %0d AXI write bursts since the previous flush",
+                     u_mem.write_bursts - flush_end_writes);
+            if (u_mem.write_bursts != flush_end_writes) begin
+              tb_error("tb", $sformatf("flush %0d: %0d AXI write bursts after the previous flush, expected none", a,
+                                       u_mem.write_bursts - flush_end_writes));
+            end
+          end
+          flush_end_writes = u_mem.write_bursts;
         end
         "L": begin
           probe_armed = 1'b1;
