@@ -959,7 +959,8 @@ class RefModel:
 
     def item_flush(self, _item):
         wz_inject.settle(self)
-        self.emit("F %d %d" % (len(self.checkpoints), self.segment_quads))
+        clean = getattr(_item, "clean", 0)
+        self.emit("F %d %d" % (len(self.checkpoints), self.segment_quads) + (" 1" if clean else ""))
         self.written_since_flush = set()
         # a failed write-back leaves memory as it was, and every failing fill or write-back is logged
         expected_faults = []
@@ -1198,8 +1199,12 @@ class RefModel:
     def item_reset(self, item):
         if self.block_tiles:
             raise SceneError("a scene with preloaded blocks takes no reset")
-        self.emit("X %d %08x" % (item.delay, RESET_FENCE + self.segment))
+        keep = getattr(item, "keep", 0)
+        self.emit("X %d %08x" % (item.delay, RESET_FENCE + self.segment) + (" 1" if keep else ""))
         self.reset_segment()
+        # the old quad that the shader returns after the reset is one more bad return
+        if keep:
+            self.bad_returns += 1
 
     def reset_segment(self):
         self.abort_unpredicted = False

@@ -516,10 +516,16 @@ class Scene:
             self.items.append(Item(op, value=parse_int(args[0]), irq=int(len(args) > 1 and args[1] == "irq")))
         elif op == "watchdog":
             self.items.append(Item("watchdog", bound=parse_int(args[0])))
-        elif op in ("flush", "idle", "sync", "bad_return", "flush_async"):
+        elif op == "flush":
+            if args and args != ["clean"]:
+                raise SceneError("flush takes only the word clean")
+            self.items.append(Item(op, clean=int(bool(args))))
+        elif op in ("idle", "sync", "bad_return", "flush_async"):
             self.items.append(Item(op))
         elif op == "reset":
-            self.items.append(Item("reset", delay=parse_int(args[0]) if args else 0))
+            pairs = dict(split_pairs(args[1:]))
+            self.items.append(Item("reset", delay=parse_int(args[0]) if args else 0,
+                                   keep=parse_int(pairs.get("keep", "0"))))
         elif op == "pause":
             self.items.append(Item("pause", cycles=parse_int(args[0])))
         elif op == "empty":
