@@ -348,6 +348,12 @@ the rectangle in the line (the tile with the lowest index). A clear that
 changes the clear value over such a line, and surfaces under 8 tiles in
 either direction, are not modeled.
 
+With ``ttab every`` each failed line write is a record of the error's cause
+in the surface's tile-state region, and one is required at the first flush at
+which a state line of the surface is dirty. From that flush on the surface's
+memory image is not checked, because a line that keeps failing may be dropped
+with its tile states.
+
 A ``ttab`` read range marked ``once`` fails only the first read of the beat,
 which the scene must cause by the HiZ line fill of the named tile's first
 packet. That tile alone is installed poisoned with state RAW and its HiZ record
@@ -675,9 +681,10 @@ Command                                       Effect
 ``error read|write SLVERR|DECERR S x y``      AXI error range over one tile's depth or stencil, or with
                                               ``hiz`` one failing burst on the tile's HiZ line, or with
                                               ``ttab`` one failing write of the tile's state line or
-                                              every read of the beat that holds it. ``hiz every`` on a
-                                              write fails every HiZ write of the surface, and ``ttab
-                                              once`` on a read fails only the first read of the beat
+                                              every read of the beat that holds it. ``hiz every`` or
+                                              ``ttab every`` on a write fails every HiZ or tile-table
+                                              write of the surface, and ``ttab once`` on a read fails
+                                              only the first read of the beat
 ``clear S [x0 y0 x1 y1]``                     Fast-clear event
 ``fence V [irq]``                             Fence event
 ``query_begin S``, ``query_end S``            Query events
@@ -944,6 +951,11 @@ hiz_wb_error_persistent    Every HiZ write of a 32x32-tile D16 surface fails (SL
                            one writer per tile, then two draws over a second surface of the
                            same size on the minimum build: its packets are processed with
                            the failures logged, and its image is exact
+ttab_wb_error_persistent   Every tile-table write of a 128x128-tile D16 surface fails
+                           (SLVERR) while one tile row in every row of state-line blocks is
+                           drawn, then two draws over a 32x32-tile surface: every packet is
+                           processed with the failures logged, and the second surface is
+                           exact
 ttab_fill_error_hiz        The first read of a compressed D16 surface's tile-state line
                            fails while the HiZ line fill of tile 1,0 asks for the states of
                            its tiles: tile 1,0 alone poisoned with one record naming it,

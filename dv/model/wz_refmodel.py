@@ -69,6 +69,9 @@ FAULT_CODEC_REJECT = 6
 # the largest HiZ cache, and as many again for lines written by eviction
 HIZ_EVERY_RECORDS = 2 * 4 * 512
 
+# The same for tile-table writes: four writes of each of the 128 tile-table lines, and as many again
+TTAB_EVERY_RECORDS = 2 * 4 * 128
+
 # Smallest depth cache of the parameter range. While the tiles drawn since the last flush fit in it,
 # no tile needs to be evicted, so a dirty tile is written back only by the flush.
 DCACHE_MIN_BYTES = 16 * 1024
@@ -221,6 +224,8 @@ class RefModel:
         self.ttab_failed_read = set()
         self.tstate_memory = {}
         self.hiz_poisoned_tiles = set()
+        # surfaces whose memory image is no longer predicted, because their tile states may be lost
+        self.unchecked_surfaces = set()
         self.hiz_touched_lines = set()
         self.hiz_written_lines = set()
         self.hiz_built = scene.options.get("hiz", "built" if HIZ_BUILT_IN_RELEASE else "absent") == "built"
@@ -579,12 +584,15 @@ class RefModel:
         line_index = len(self.commands)
         offset = 0
         passed = 0
+        # the flag is free, and with poison_sticky it must stay set once a report of the tile has it
+        flag = 3 if self.scene.options.get("poison_sticky") == "1" else 2
         for quad in range(16):
             if not coverage[4 * quad:4 * quad + 4].any():
                 continue
             offset += 1
             bits = quad_bits(full, quad)
-            self.expect.append("Q %03x %03x %x %x %08x %08x 2 0 0" % (tx, ty, quad, packet.draw_idx, bits, bits))
+            self.expect.append("Q %03x %03x %x %x %08x %08x %d 0 0" % (tx, ty, quad, packet.draw_idx, bits, bits,
+                                                                       flag))
             self.entry_items.append((item_index, offset - 1))
             self.segment_quads += 1
             self.expect_surface.append((self.segment, surface.depth_base, tx, ty))
@@ -990,6 +998,17 @@ class RefModel:
             if direction == "ttabonce" and key in self.touched:
                 expected_faults.append((cause, key, low, high, " once"))
                 continue
+            if direction == "ttabevery":
+                surface = self.regions[key[0]]
+                lines = -(-surface.tiles_w * surface.tiles_h // wz_inject.TSTATE_LINE_TILES)
+                dirty = any(self.tstate_line_dirty((key[0],) + self.line_tile(surface, line)) for line in range(lines))
+                if dirty:
+                    self.unchecked_surfaces.add(key[0])
+                expected_faults.append((cause, (key[0], 0xFFF, 0xFFF), low, high,
+                                        " once" if dirty else " optional once"))
+                expected_faults += [(cause, (key[0], 0xFFF, 0xFFF), low, high, " optional once")] * TTAB_EVERY_RECORDS
+                remaining.append(spec)
+                continue
             if direction == "hizevery":
                 # one record per failed line write, far more than the FIFO holds, so all but the first
                 # are optional and account for the dropped ones
@@ -1048,6 +1067,8 @@ class RefModel:
             self.apb_read(REG_QUERY_STATUS, active | (done << 8), 0xFFFF)
         regions = []
         for key, zbuffer in self.zbuffers.items():
+            if key in self.unchecked_surfaces:
+                continue
             depth, stencil = zbuffer.snapshot()
             surface = self.regions[key]
             memory = self.tstate_memory.setdefault(key, zbuffer.cleared.copy())
@@ -1074,6 +1095,14 @@ class RefModel:
         surface = self.regions[key[0]]
         index = fm.tile_index(key[1], key[2], surface.log2_w, surface.log2_h)
         return key[0], index // wz_inject.TSTATE_LINE_TILES
+
+    def line_tile(self, surface, line_index):
+        """Coordinates of one tile of a tile-state line."""
+        for ty in range(surface.tiles_h):
+            for tx in range(surface.tiles_w):
+                if fm.tile_index(tx, ty, surface.log2_w, surface.log2_h) // wz_inject.TSTATE_LINE_TILES == line_index:
+                    return tx, ty
+        raise SceneError("tile-state line %d holds no tile" % line_index)
 
     def tstate_line_mask(self, surface, line_index):
         mask = np.zeros((surface.tiles_h, surface.tiles_w), dtype=bool)
@@ -1251,6 +1280,14 @@ class RefModel:
             self.block_tiles[key]["axi"] = cause
             self.hiz_poisoned_tiles.add(key)
             self.fault_specs.append((cause, "ttabonce", key, low, high))
+            return
+        if item.obj == "ttab" and item.direction == "write" and getattr(item, "every", False):
+            # every tile-table write of the surface fails, so its lines stay excluded and may be dropped
+            # with their tile states lost, after which the surface's memory image is not predicted
+            low = surface.tstate_base
+            high = surface.tstate_base + ((surface.tiles_w * surface.tiles_h // 4 + 31) & ~31) - 1
+            self.error_ranges.append((item.response, "write", low, high, 0))
+            self.fault_specs.append((cause, "ttabevery", key, low, high))
             return
         if item.obj == "ttab" and item.direction == "read":
             # every read of the beat fails, so both state lines in it stay unreadable and every tile of
