@@ -956,6 +956,11 @@ ttab_wb_error_persistent   Every tile-table write of a 128x128-tile D16 surface 
                            drawn, then two draws over a 32x32-tile surface: every packet is
                            processed with the failures logged, and the second surface is
                            exact
+hiz_fill_request_stable    EARLY and EARLY_REJECT draws over a 16x16-tile D16 and a
+                           32x32-tile D24S8 surface with fixed 200-cycle reads, 150-cycle
+                           write responses and a 40-cycle shader on the minimum build, so
+                           that HiZ line fills of both surfaces wait together: the design's
+                           own check that a waiting fill request holds must not fire
 ttab_fill_error_hiz        The first read of a compressed D16 surface's tile-state line
                            fails while the HiZ line fill of tile 1,0 asks for the states of
                            its tiles: tile 1,0 alone poisoned with one record naming it,

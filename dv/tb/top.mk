@@ -65,7 +65,8 @@ test-top: $(TB_SIM)
 # subset of scenes. Every build must reach the common cover points, and the
 # smallest must also fill its late slots and its order ring.
 RANGE_BUILDS       := min layout msaa2 msaa4
-RANGE_CASES_min    := range_1x evict_refetch_shader_depth report_queue_1x hiz_wb_error_persistent
+RANGE_CASES_min    := range_1x evict_refetch_shader_depth report_queue_1x hiz_wb_error_persistent \
+                      hiz_fill_request_stable
 RANGE_CASES_layout := range_1x stencil_d32fs8_8x evict_refetch_shader_depth miss_units_cleared_16k
 RANGE_CASES_msaa2  := range_1x commits_backpressure evict_refetch_shader_depth
 RANGE_CASES_msaa4  := range_1x shader_depth
