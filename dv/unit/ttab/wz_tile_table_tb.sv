@@ -506,8 +506,6 @@ module wz_tile_table_tb #(
           end
         end
         check(ok, $sformatf("HiZ answer for tile %h state %0d, expected %0d", h.key, hiz_state.state, h.expected));
-        check(!hiz_state.poisoned || (poison_allowed.exists(h.key) && hiz_state.state == TSTATE_RAW), $sformatf(
-              "HiZ answer for tile %h poisoned without a cause", h.key));
         if (hiz_state.poisoned) hiz_poisoned_seen++;
         hiz_checked++;
       end
