@@ -674,7 +674,11 @@ Command                                       Effect
 ``query_begin S``, ``query_end S``            Query events
 ``flush``, ``flush_async``, ``idle``          Flush with checks and dump, flush written with traffic, wait
                                               for idle
-``reset N``                                   Reset N cycles after this point, with traffic
+``reset N``                                   Reset N cycles after this point, with traffic. With
+                                              ``keep=1`` the shader keeps its quads across the reset and
+                                              returns one of them under its old tag once a new quad takes
+                                              the same ring index, holding back the new quad's own return
+                                              for 3000 cycles. The old return is one more bad return
 ``inject A single|double S x y [bits=B,B]``   Bit error in array A on the next read (section 2.11),
 ``[together]``                                armed with the others of the segment marked together
 ``abort discard= invalidate= delay=``         Abort in the given mode, delay cycles after the packets
@@ -997,6 +1001,12 @@ abort_discard_late_read    Minimum build. Late draws with shader depth whose dep
                            test applied (empty coverage, not aborted) or aborted with empty
                            coverage. The surface after such an abort is not checked,
                            because the model continues only after the reset
+reset_old_return           A reset while quads are at the shader, which keeps them (reset
+                           keep=1). After the reset one old quad returns under the tag it
+                           was issued with, once a new quad takes its ring index, while the
+                           new quad's own return is held back for 3000 cycles. The old
+                           return must be logged as a bad return (cause 10) and ignored,
+                           and the new quad must wait for its own return
 =========================  ================================================================
 
 5.1 Depth-cache unit testbench

@@ -1139,8 +1139,12 @@ class RefModel:
     def item_reset(self, item):
         if self.block_tiles:
             raise SceneError("a scene with preloaded blocks takes no reset")
-        self.emit("X %d %08x" % (item.delay, RESET_FENCE + self.segment))
+        keep = getattr(item, "keep", 0)
+        self.emit("X %d %08x" % (item.delay, RESET_FENCE + self.segment) + (" 1" if keep else ""))
         self.reset_segment()
+        # the old quad that the shader returns after the reset is one more bad return
+        if keep:
+            self.bad_returns += 1
 
     def reset_segment(self):
         self.abort_unpredicted = False

@@ -518,7 +518,9 @@ class Scene:
         elif op in ("flush", "idle", "sync", "bad_return", "flush_async"):
             self.items.append(Item(op))
         elif op == "reset":
-            self.items.append(Item("reset", delay=parse_int(args[0]) if args else 0))
+            pairs = dict(split_pairs(args[1:]))
+            self.items.append(Item("reset", delay=parse_int(args[0]) if args else 0,
+                                   keep=parse_int(pairs.get("keep", "0"))))
         elif op == "pause":
             self.items.append(Item("pause", cycles=parse_int(args[0])))
         elif op == "empty":

@@ -21,6 +21,7 @@ module wz_tb_shader
   typedef struct {
     wz_shader_return_t quad;
     longint unsigned   due_cycle;
+    bit                stale;
   } pending_t;
 
   pending_t        pending            [$];
@@ -42,6 +43,12 @@ module wz_tb_shader
   int unsigned     cover_issue_pairs;
   int unsigned     cover_issue_stalls;
   int unsigned     cover_return_lane1;
+
+  // Quads kept across a reset, one of which returns once a new quad takes its ring index
+  bit                          keep_stale;
+  pending_t                    stale          [$];
+  int unsigned                 stale_hold = 3000;
+  logic        [LANES-1:0]     return_stale;
 
   initial begin
     void'($value$plusargs("shd_ready=%d", ready_percent));
@@ -68,7 +75,7 @@ module wz_tb_shader
     while (issued.exists(tag) && tag + 1 < ring_size) tag++;
     quad     = '0;
     quad.tag = TAG_W'(tag);
-    pending.push_back('{quad: quad, due_cycle: cycle});
+    pending.push_back('{quad: quad, due_cycle: cycle, stale: 1'b0});
     bad_returns++;
   endfunction
 
@@ -121,9 +128,26 @@ module wz_tb_shader
         issue_cycle: cycle,
         returned: 0
     };
-    pending.push_back('{quad: shade(quad), due_cycle: cycle + 64'($urandom_range(latency_max, latency_min))
-                      });
+    pending.push_back('{quad: shade(quad), due_cycle: cycle + 64'($urandom_range(latency_max, latency_min)),
+                        stale: 1'b0});
     quads_issued++;
+
+    // The old quad of this ring index returns now with the tag it was issued under, and the new
+    // quad's own return is held back so that only the old one can complete it
+    if (stale.size() != 0) begin
+      int match;
+      match = -1;
+      foreach (stale[i]) begin
+        if (match < 0 && int'(stale[i].quad.tag) % ring_size == key % ring_size) match = i;
+      end
+      if (match >= 0) begin
+        pending[pending.size()-1].due_cycle = cycle + longint'(stale_hold);
+        pending.push_back('{quad: stale[match].quad, due_cycle: cycle, stale: 1'b1});
+        tb_note("shader", $sformatf("tag %0d issued before the reset returns after tag %0d is issued",
+                                    stale[match].quad.tag, quad.tag));
+        stale.delete();
+      end
+    end
   endfunction
 
   // Issue side
@@ -151,17 +175,24 @@ module wz_tb_shader
   // Return side: any two due quads, in random order, any lane mask
   always @(posedge clk) begin
     if (!rst_n) begin
+      if (keep_stale) begin
+        stale = pending;
+        keep_stale = 1'b0;
+      end
       pending.delete();
       returned_total = 0;
       return_valid      <= 1'b0;
       return_lane_valid <= '0;
+      return_stale      <= '0;
     end else begin
       if (return_valid && return_ready) begin
         for (int lane = 0; lane < LANES; lane++) begin
           if (return_lane_valid[lane]) begin
             int unsigned key;
             key = int'(return_quad[lane].tag[TAG_W-1:0]);
-            if (issued.exists(key) && !issued[key].returned && issued_tag[key] == return_quad[lane].tag) begin
+            if (return_stale[lane]) begin
+              fault_trigger(FAULT_BAD_RETURN, ADDR_W'(return_quad[lane].tag));
+            end else if (issued.exists(key) && !issued[key].returned && issued_tag[key] == return_quad[lane].tag) begin
               issued[key].returned = 1'b1;
               returned_total++;
               count_overdue(cycle - issued[key].issue_cycle);
@@ -175,7 +206,9 @@ module wz_tb_shader
         int                            due   [$];
         logic              [LANES-1:0] lanes;
         wz_shader_return_t [LANES-1:0] quads;
+        logic              [LANES-1:0] stales;
         return_valid <= 1'b0;
+        stales = '0;
         due.delete();
         lanes = '0;
         quads = '0;
@@ -187,14 +220,17 @@ module wz_tb_shader
           int unsigned count;
           count = (due.size() > 1 && chance(60)) ? 2 : 1;
           for (int lane = 0; lane < int'(count); lane++) begin
-            quads[lane] = pending[due[lane]].quad;
-            lanes[lane] = 1'b1;
+            quads[lane]  = pending[due[lane]].quad;
+            stales[lane] = pending[due[lane]].stale;
+            lanes[lane]  = 1'b1;
           end
           // a lone quad goes out on either lane
           if (count == 1 && chance(30)) begin
-            quads[1] = quads[0];
-            quads[0] = '0;
-            lanes    = 2'b10;
+            quads[1]  = quads[0];
+            quads[0]  = '0;
+            stales[1] = stales[0];
+            stales[0] = 1'b0;
+            lanes     = 2'b10;
             cover_return_lane1++;
           end
           due = due[0:count-1];
@@ -203,6 +239,7 @@ module wz_tb_shader
           return_valid      <= 1'b1;
           return_lane_valid <= lanes;
           return_quad       <= quads;
+          return_stale      <= stales;
         end
       end
     end

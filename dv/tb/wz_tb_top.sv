@@ -1432,7 +1432,9 @@ module wz_tb_top
           end
         end
         "X": begin
-          void'($sscanf(line, "X %d %h", a, b));
+          c = 0;
+          void'($sscanf(line, "X %d %h %d", a, b, c));
+          u_shader.keep_stale = c != 0;
           do_reset(a, b);
         end
         "Z": begin
