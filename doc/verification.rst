@@ -360,9 +360,9 @@ so the check never fails a design that meets the bound.
 Term       Measured as
 =========  ===================================================================
 T_R, T_F   Last shader return and last AXI read beat while the abort runs
-N_q        Tags of the packets accepted in the segment (as if none were
-           culled) less the quads reported, at the last return or read beat,
-           at most ``2 * QUADS_IN_FLIGHT``
+N_p + N_q  Tags of the packets accepted in the segment (as if none were
+           culled) less the quads reported, at the last return or read beat.
+           An untagged packet holds at least one such tag
 N_depth    AXI write beats of IDs 0 to 31 after the CTRL write, two per line,
            and 0 with ABORT_INVALIDATE
 W_t        128
@@ -988,8 +988,7 @@ inj_dc_wbuf_two_lines      Double-bit errors in the last write-buffer line of on
 abort_discard_drop_untagged  Minimum build. A discarding abort while quads are at the shader
                            and full-coverage packets that write no depth wait untagged in
                            the packet store, followed by a reset. ABORT_DONE must come
-                           within the idle bound (section 2.10), which counts no untagged
-                           packet
+                           within the idle bound (section 2.10)
 abort_discard_tagged_drain  A discarding abort with invalidation while the order ring is
                            full of quads of full-coverage 8x packets that write no depth,
                            tagged and not issued, followed by a reset. ABORT_DONE must come
