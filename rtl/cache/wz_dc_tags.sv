@@ -149,8 +149,6 @@ module wz_dc_tags
     output wz_format_e                             tags_report_touch_format,
     output logic         [                    1:0] tags_report_touch_samples_log2,
     output logic         [          HIZ_SEQ_W-1:0] tags_report_touch_seq,
-    output logic                                   tags_report_seq_valid,
-    output logic         [          HIZ_SEQ_W-1:0] tags_report_seq,
     output logic         [dc_units(DCACHE_KB)-1:0] tags_all_reportable,
     output wz_tile_ref_t [dc_units(DCACHE_KB)-1:0] tags_all_tile,
 
@@ -985,8 +983,6 @@ module wz_dc_tags
   assign tags_report_touch_format       = dec_desc.format;
   assign tags_report_touch_samples_log2 = dec_desc.samples_log2;
   assign tags_report_touch_seq          = dec_desc.hiz_seq;
-  assign tags_report_seq_valid          = s2_advance && !dec_desc.is_marker;
-  assign tags_report_seq                = dec_desc.hiz_seq;
 
   // ===========================================================================
   // Checker view and idle

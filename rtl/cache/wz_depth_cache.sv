@@ -392,10 +392,6 @@ module wz_depth_cache
       .tags_report_touch_format      (tags_report_touch_format),
       .tags_report_touch_samples_log2(tags_report_touch_samples_log2),
       .tags_report_touch_seq         (tags_report_touch_seq),
-      /* verilator lint_off PINCONNECTEMPTY */  // numbers are aged by the HiZ writer count instead
-      .tags_report_seq_valid         (),
-      .tags_report_seq               (),
-      /* verilator lint_on PINCONNECTEMPTY */
       .tags_all_reportable           (tags_all_reportable),
       .tags_all_tile                 (tags_all_tile),
       .tags_pin_underflow            (tags_pin_underflow),
