@@ -228,6 +228,9 @@ class RefModel:
         self.poison_reached = set()
         # surfaces whose memory image is no longer predicted, because their tile states may be lost
         self.unchecked_surfaces = set()
+        # surfaces whose tile-table lines may be dropped with their states lost, so that any later
+        # tile of theirs may be installed poisoned
+        self.lost_state_surfaces = set()
         self.hiz_touched_lines = set()
         self.hiz_written_lines = set()
         self.hiz_built = scene.options.get("hiz", "built" if HIZ_BUILT_IN_RELEASE else "absent") == "built"
@@ -754,8 +757,9 @@ class RefModel:
             if not issued_bits:
                 continue
             final_bits = quad_bits(full_final, quad)
+            flag = 2 if not poisoned and surface.depth_base in self.lost_state_surfaces else int(poisoned)
             self.expect.append("Q %03x %03x %x %x %08x %08x %d 0 %d" % (
-                tx, ty, quad, packet.draw_idx, issued_bits, final_bits, int(poisoned), group))
+                tx, ty, quad, packet.draw_idx, issued_bits, final_bits, flag, group))
             self.entry_items.append((item_index, offset - 1))
             self.segment_quads += 1
             self.expect_surface.append((self.segment, surface.depth_base, tx, ty))
@@ -1308,6 +1312,7 @@ class RefModel:
             high = surface.tstate_base + ((surface.tiles_w * surface.tiles_h // 4 + 31) & ~31) - 1
             self.error_ranges.append((item.response, "write", low, high, 0))
             self.fault_specs.append((cause, "ttabevery", key, low, high))
+            self.lost_state_surfaces.add(surface.depth_base)
             return
         if item.obj == "ttab" and item.direction == "read":
             # every read of the beat fails, so both state lines in it stay unreadable and every tile of
