@@ -795,318 +795,318 @@ Progress                       A handshake on some port within ``stall_limit`` c
 
 The scenes run by ``make test-top`` are listed in the following table.
 
-=========================  ================================================================
-Scene                      Purpose
-=========================  ================================================================
-planar_d24s8_4x            Planar draws over the whole target, crossing planes
-occluders_d32fs8_4x        Occluder first, then many hidden triangles
-mesh_d16                   Overlapping meshes at 1x, 2x, 4x and 8x (D16)
-mesh_d24s8                 The same at D24S8
-mesh_d32fs8                The same at D32F S8
-stencil_d24s8_4x           Every stencil operation and function, faces, masks
-stencil_d32fs8_8x          Stencil plane at 8x, bounds on float depth
-stencil_overlay            Stencil-masked overlays with depth writes off
-equal_prepass              Depth prepass then EQUAL passes, with and without discard
-mixed_modes                Early, early-reject and late modes interleaved, conservative
-                           depth in both directions, reverse-Z, early override
-hazard_back_to_back        Shader-depth quad followed back to back by early quads on the
-                           same pixels
-compare_funcs_d16          Every compare function, reverse-Z, bounds, depth test off
-shader_depth               NaN, infinities, -0.0, values outside narrow viewports, counters
-commits_backpressure       Draw-state commits between draws under input backpressure
-queries_fences             Query slots and fences, fence interrupt
-registers                  Access rules, reserved bits and strobes of the register map
-preload_raw                Fills of raw tiles in every format
-cache_eviction             A surface far larger than the depth cache, then 4:1 tiles of a
-                           second surface refilled several at a time
-surface_commit             Surface commits with resident tiles, a new region
-tile_index_shapes          Non-square surfaces and the tile index
-axi_read_error             SLVERR and DECERR on fills, poisoned quads, fault records
-axi_write_error            Failed write-backs leave the memory image
-fast_clear                 Fast-clear events (depth-cache and HiZ steps not built)
-reset_midtraffic           Reset with traffic in flight, first-cycle transfers
-watchdog_bad_return        Overdue returns and a return of an unused tag
-flush_with_traffic         Flush written while packets arrive
-perf_throughput_4x         Samples per clock, visible draws on cold tiles
-perf_occluded_4x           Samples per clock, occluder-heavy
-perf_latency               Early-test hit latency
-hiz_occluders_order_4x     Occluder layers front to back and back to front, cull ratio target
-hiz_conservative_depth     Conservative depth in both directions, zmin culling off
-hiz_shader_then_early      Shader-depth quads followed by early quads on the same pixels
-lock_pairs_d32fs8_2x       Shader-depth and early draws with stencil writes on the same 2x
-                           D32F S8 tiles, paired lock reads required from both test pipelines
-hiz_compare_funcs          Every compare function with and without reverse-Z, record updates
-hiz_stencil_overlay        Accepted overlays masked by the stencil test
-hiz_surface_commit         Surface commits with HiZ lines resident
-hiz_bounds_discard         Early-reject draws outside the depth bounds, optional culls
-hiz_axi_read_error         SLVERR and DECERR on HiZ line fills, one tile poisoned each
-hiz_axi_write_error        SLVERR and DECERR on HiZ line write-backs
-ttab_axi_write_error       SLVERR and DECERR on tile-table line write-backs, memory keeping
-                           the old states until the next flush
-wb_error_queued_packet     Depth-tile write-backs that fail during eviction while packets
-                           for the tile follow closely, poisoned path required
-fast_clear_evict           A fast-cleared tile partly covered, then evicted
-fast_clear_resident        Fast clears after a flush with tiles and records resident
-fast_clear_evicting        A fast clear with write-backs in flight
-abort_drain                Abort in drain mode with fills, write-backs and returns outstanding
-abort_discard              The same in discard mode, followed by a reset
-abort_drain_invalidate     Drain with the depth cache invalidated, followed by a reset
-abort_discard_invalidate   Discard with the depth cache invalidated, followed by a reset
-fault_overflow             Twenty bad returns against a sixteen-record fault FIFO
-busy_cycles                BUSY_CYCLES over a window of traffic and while idle
-mixed_random_2721 to 2723  Early, early-reject, late, discard and shader depth with stencil on
-                           and off, random geometry on three seeds
-inj_* (31 scenes)          Single and double errors in the depth-cache banks, the tile table,
-                           the HiZ records, the packet store, the memory write buffer, the
-                           fill buffer, the free-path unit map, the miss queue and its
-                           cache-entry field, the miss tracker, the tag keys,
-                           the draw-state table and the codec buffers, late-slot result and
-                           return parity and hazard parity, each on one victim tile
-planar_traffic_d24s8_4x    Planar frame at 4x D24S8 with compression on, traffic figure
-codec_reject               Ill-formed blocks (residual, header, code, range) and a
-                           well-formed one, each poisoning only its tile, records timed
-codec_axi_error            SLVERR and DECERR on fills of 4:1 and 2:1 tiles with packets
-                           queued behind each fill
-abort_hiz_unreliable       Discarding and invalidating aborts on an idle block, HiZ neither
-                           culling nor accepting until a whole-surface fast clear
-abort_fast_clear           A drain while a fast clear is under way in the depth cache, then
-                           a discard that drops a partial clear waiting at the tile front
-faults_together            Every row of the storage protection table in one segment,
-                           except the memory write buffer and the encoder and encoder
-                           field buffers, whose hooks take the first write-back of any
-                           tile. Fourteen records wait in the FIFO together and each is
-                           timed. A second segment holds AXI read and write errors, a HiZ
-                           line fill error, a rejected block, a bad return and the
-                           watchdog, because with the watchdog records the two groups
-                           could overfill the 16-entry fault FIFO
-faults_same_window         Fifteen injections armed together in two segments. The fill
-                           side has map, tracker, HiZ queue, request and address errors
-                           with surface, draw-state, free-path map and order-ring
-                           errors. The write-back side has both write-buffer lines, the
-                           encoder, field and memory write buffers and the write
-                           address copies
-dc_same_tile_gap1 to 3     Packets for one cold depth tile one, two and three cycles apart at
-                           the tag stage with its HiZ line resident, one fill per tile
-                           checked on TILES_FILLED
-dc_same_tile_run           Three packets for one cold depth tile back to back, then two cold
-                           tiles alternating five times, one fill per tile checked
-inj_fill_buf_two_words     One flipped bit in each of two 64-bit words of a fill-buffer line,
-                           both corrected
-hiz_same_tile_gaps         Same-tile packets back to back and one or two offers apart
-                           (another tile's packet or an idle cycle between them), on
-                           resident HiZ records and on cold depth tiles
-fast_clear_ttab_error      A partial fast clear whose edge block's tile-state line fails
-                           its fill and every refill: cause 3 for the line, the line left
-                           unchanged, and every later draw on its tiles poisoned
-hiz_move_write_error       SLVERR on the HiZ line write-back of a surface commit that
-                           moves the surface: the same tiles of the new surface are neither
-                           culled nor accepted by the kept line's records
-ttab_move_write_error      SLVERR on the tile-table line write-back of a surface commit that
-                           moves the surface: the line is written again to its old address,
-                           and the tiles of the new surface read their own states
-inj_dc_queue_entry         A single-bit error in the cache-entry field of a miss-queue word
-                           while 32 other tiles hold pins: the word is corrected, every tile
-                           exact and evicted, the scene ends idle
-inj_dc_queue_entry_double  A double-bit error in the cache-entry field of a miss-queue word,
-                           which defeats the grant code and the tile code: the word's copy of
-                           the tile fields names the tile, the tile is poisoned and its pins
-                           released, and the flush after it completes
-inj_miss_tracker           A flipped bit in the tile record of the miss-tracker entry of a
-                           preloaded tile during its fill: the record fails its parity check
-                           at completion, the tile is installed poisoned and a cause-11
-                           record names it
-inj_miss_entry             A flipped bit in the cache-entry field of the same entry after its
-                           first read beat, so that the field names another resident, dirty
-                           entry: every line still reaches the victim's units, and the other
-                           tiles are written back exact
-inj_dc_wbuf_single,        A single-bit and a double-bit error in the first line of the only
-inj_dc_wbuf_double         tile written back, at the head of the depth cache's write buffer
-inj_dc_wbuf_control        A double-bit error in the control word of that line (compression
-                           enable and bad-line flag): every beat without strobes, cause 13
-inj_map_line               A flipped bit in the line-access unit map word of a preloaded tile
-                           in every requester's copy: the tile is poisoned (cause 11)
-inj_surface_single         A flipped depth-base bit in one copy of an active surface entry:
-                           outvoted, counted once, no output change
-inj_codec_enc_double_draw  inj_codec_enc_double drawn under draw state 5: the cause-13
-                           record names draw 0
-abort_access_drain         A drain abort in mid-traffic with a packet held at the port, taken
-                           in the first cycle that reads ABORT_DONE
-abort_access_discard       The same for a discarding abort, followed by a reset
-abort_outstanding_*        An abort in each of the four modes while depth, HiZ and
-                           tile-table line fills, write-backs and shader returns are
-                           outstanding, with packets waiting at the port. The CTRL
-                           write waits for a tile-table line fill of a new surface
-                           (``abort_on_fill=1``), and each scene requires the six
-                           ``abort_with_*`` cover points. A fast clear runs shortly
-                           before, but no cover point shows it outstanding
-abort_access_*_invalidate  The same two with the depth cache invalidated
-                           (abort_access_drain_invalidate and
-                           abort_access_discard_invalidate), each followed by a reset
-abort_clear_pending        An abort in each of the four modes 150 cycles after a fast clear
-                           that changes the clear value, with the next packet queued behind
-                           the clear and shader returns outstanding. The ``abort_with_clear``
-                           cover point is printed for each abort but not required, because
-                           the delay decides whether the clear still holds the port
-abort_reset_drain          A reset 200 cycles into a drain abort with fills, write-backs and
-                           returns outstanding: no ABORT_DONE follows, CTRL reads 0, and
-                           the next segment is exact
-abort_reset_discard        The same 100 cycles into a discarding abort
-miss_units_cleared_16k     One raw miss with a 400-cycle fill, followed back to back by
-                           misses on 127 cleared tiles, more than any cache holds. It
-                           is also run on the 16 KB layout build, where the cleared
-                           misses would take every unit ahead of the raw one
-evict_partial_responses    Raw tiles with two quad rows written in each tile row, so a
-                           write-back of only the written lines is several bursts, whose
-                           responses come back up to 800 cycles apart, while packets
-                           for the tile row four rows back follow closely
-hiz_clean_evict_range      A wall, then a shader-depth draw behind it that widens every
-                           HiZ record to the viewport range and writes nothing, then a
-                           larger surface that evicts the clean tiles, then hidden
-                           draws with the 90% cull-ratio target
-hiz_conservative_clamp     Shader-depth writers with conservative depth clamped to a
-                           viewport limit whose bits below the HiZ code are not zero, at
-                           D32F S8 and D24S8 in both directions, then probes between the
-                           stored value and the code boundary, which must be issued
-hiz_report_newest_writer   A full-tile writer and two non-writers on one D16 tile, 32 to 38
-                           packets of another tile, then a writer that raises part of the
-                           tile and a LESS probe above the old range, four times, on the
-                           minimum build: a running report labelled with the non-writers'
-                           number must not narrow the second writer's record
-hiz_wb_error_persistent    Every HiZ write of a 32x32-tile D16 surface fails (SLVERR) after
-                           one writer per tile, then two draws over a second surface of the
-                           same size on the minimum build: its packets are processed with
-                           the failures logged, and its image is exact
-ttab_wb_error_persistent   Every tile-table write of a 128x128-tile D16 surface fails
-                           (SLVERR) while one tile row in every row of state-line blocks is
-                           drawn, then two draws over a 32x32-tile surface: every packet is
-                           processed with the failures logged, and the second surface is
-                           exact
-hiz_fill_request_stable    EARLY and EARLY_REJECT draws over a 16x16-tile D16 and a
-                           32x32-tile D24S8 surface with fixed 200-cycle reads, 150-cycle
-                           write responses and a 40-cycle shader on the minimum build, so
-                           that HiZ line fills of both surfaces wait together: the design's
-                           own check that a waiting fill request holds must not fire
-test_mode_depth_off        Draws with the depth test off, shader depth, a conservative-
-                           depth mode and the bounds test over preloaded raw D24S8 tiles
-                           (LESS with GREATER_EQUAL, GEQUAL with LESS_EQUAL, reverse-Z):
-                           LATE mode, every covered sample issued
-poison_window_reject       A rejected 4:1 block (code 0) on one D16 tile of a compressed
-                           surface with 120-cycle reads, a full-coverage writer on it and
-                           two more packets with its plane accepted while its fill is
-                           outstanding: all three issued whole and reported poisoned, none
-                           culled
-poison_window_wb_error     Three tiles whose depth write-backs fail (SLVERR, DECERR) during
-                           eviction with 800-cycle write responses, and ALWAYS packets for
-                           them at every distance before and after the failure, on the
-                           minimum build: once a report of such a tile is poisoned, every
-                           later one must be (poison_sticky)
-ttab_fill_error_hiz        The first read of a compressed D16 surface's tile-state line
-                           fails while the HiZ line fill of tile 1,0 asks for the states of
-                           its tiles: tile 1,0 alone poisoned with one record naming it,
-                           tile 0,0 and the others unchanged after the flush and drawn
-                           exact
-abort_dirty_line_per_tile  A full 64 KB cache of clean tiles, one written line in each,
-                           then a drain abort against the bound with every dirty tile at
-                           its raw footprint (``abort_dirty_bound=1``)
-dirty_clean_evict          Tiles filled, passed by draws that write nothing, evicted and
-                           flushed, with the write-back check (section 2.12)
-dirty_raw_lines            Raw tiles of two formats with a few quad rows written, written
-                           back by eviction and flush, with the write-back check
-inj_store_window,          A single-bit and a double-bit error in the forward-window copy
-inj_store_window_double    of one packet's store entry as it is written, which must still
-                           be in the window at its read: corrected in the window, or
-                           answered from the RAM copy, counted once, no output change
-inj_store_forwarded        A double-bit error in the RAM copy of a store entry that the
-                           window answers: counted once, nothing poisoned or logged
-inj_hiz_queue_marker       A double-bit error in the body of a fence marker's HiZ queue
-                           word while it waits behind a packet's line fill: rebuilt from
-                           the key copy, counted once, no output change
-inj_hiz_queue_report       A double-bit error in the body of a range report's HiZ queue
-                           word while it waits behind another tile's line fill: the
-                           tile's HiZ record is poisoned and a cause-12 record logged,
-                           the tile's depth and quads exact
-inj_mem_addr_single,       A single-bit and a double-bit error in the page bits of one of
-inj_mem_addr_double        the three copies of a depth read address in the memory
-                           interface's last address stage: outvoted at the AR port,
-                           counted once, no output change
-inj_mem_waddr_double       The same double-bit error on the write side, on a write-back
-                           address: outvoted at the AW port, counted once
-inj_mem_rsplit_single      The valid flag flipped in one of the three copies of the read
-                           splitter's control while it holds a depth read: outvoted,
-                           counted once, no output change
-inj_mem_wsplit_double      The first and half flags flipped in one copy of the write
-                           splitter's control while it holds a depth write-back:
-                           outvoted, counted once, no output change
-inj_mem_worder_double      Two ID bits flipped in one copy of the write-order record at
-                           the head of the order FIFO, for a depth write-back: outvoted,
-                           counted once, no output change
-inj_mem_rinfo_single       A single-bit error in the read address table entry of a depth
-                           fill, after it is written: corrected at every beat, counted
-                           once, no output change
-inj_dc_wbuf_enc_together   A double-bit error in the encoder buffer of the first tile
-                           written back, then the two write-buffer lines of
-                           inj_dc_wbuf_two_lines in the next two tiles: three tiles
-                           poisoned, each with its own cause-13 record
-inj_dc_wbuf_enc_close      A double-bit error in the encoder buffer of the first tile
-                           written back and one in the first write-buffer line of the
-                           next, checked within two cycles of each other: both tiles
-                           poisoned, each with its own cause-13 record
-inj_dc_wbuf_two_lines      Double-bit errors in the last write-buffer line of one tile and
-                           the first line of the next tile written back, so the two lines
-                           leave the buffer back to back: both tiles poisoned, each with
-                           its own cause-13 record
-poison_request_deadlock    Minimum build. Depth-tile and HiZ line write-backs that fail in
-                           flushes and evictions on a D16 and a D32F S8 surface, with
-                           packets for the failing tiles close behind, so that a poisoned
-                           entry leaves the depth cache while a descriptor waits for that
-                           entry. The scene must end with every packet reported and the
-                           surfaces exact
-lock_cross_early_late      Late packets with shader depth and storage writes on quads 3 to
-                           13 of one D16 tile, each followed at once by an early packet
-                           with depth writes on quads 2 and 8, so that both test pipelines
-                           read groups that straddle the tile's two depth lines. Every quad
-                           must be reported and the surface exact
-unpin_multiline_8x         D32F S8 at 8x, where each quad spans two depth lines and a
-                           stencil line, with small triangles of mixed modes spread over a
-                           surface far larger than the depth cache and short shader and
-                           memory latencies, so that tiles are evicted while the last lines
-                           of their quads may still wait for a bank. The surface must be
-                           exact
-tile_order_no_access       Raw D24S8 tiles that are not resident, with 300-cycle reads,
-                           each drawn by a packet that tests and writes depth and then by a
-                           packet with the depth test off and no stencil test, which needs
-                           no tile access. The runner's issue-order check requires every
-                           quad of a tile to reach the shader in primitive order
-abort_discard_drop_untagged  Minimum build. A discarding abort while quads are at the shader
-                           and full-coverage packets that write no depth wait untagged in
-                           the packet store, followed by a reset. ABORT_DONE must come
-                           within the idle bound (section 2.10)
-abort_discard_tagged_drain  A discarding abort with invalidation while the order ring is
-                           full of quads of full-coverage 8x packets that write no depth,
-                           tagged and not issued, followed by a reset. ABORT_DONE must come
-                           within the idle bound (section 2.10)
-abort_discard_late_read    Minimum build. Late draws with shader depth whose depths all
-                           fail against cleared D16 tiles, each layer cut by a discarding
-                           abort at a different delay and followed by a reset. A quad
-                           reported after the CTRL write must come either with its late
-                           test applied (empty coverage, not aborted) or aborted with empty
-                           coverage. The surface after such an abort is not checked,
-                           because the model continues only after the reset
-clear_after_late           Groups of five late packets with storage writes on a D24S8
-                           surface of 2x2 tiles, each followed at once by a fast clear of
-                           part of the surface that holds the tile drawn last. The design
-                           assertion a_clear_unpinned and the surface check apply
-reset_old_return           A reset while quads are at the shader, which keeps them (reset
-                           keep=1). After the reset one old quad returns under the tag it
-                           was issued with, once a new quad takes its ring index, while the
-                           new quad's own return is held back for 3000 cycles. The old
-                           return must be logged as a bad return (cause 10) and ignored,
-                           and the new quad must wait for its own return
-flush_twice_ttab           Compressed surfaces larger than the depth cache with
-                           backpressure on every output and long AXI stalls, each flush
-                           followed at once by a flush clean, which must see no AXI write
-                           burst because the first flush left every line clean
-=========================  ================================================================
+=============================  ================================================================
+Scene                          Purpose
+=============================  ================================================================
+planar_d24s8_4x                Planar draws over the whole target, crossing planes
+occluders_d32fs8_4x            Occluder first, then many hidden triangles
+mesh_d16                       Overlapping meshes at 1x, 2x, 4x and 8x (D16)
+mesh_d24s8                     The same at D24S8
+mesh_d32fs8                    The same at D32F S8
+stencil_d24s8_4x               Every stencil operation and function, faces, masks
+stencil_d32fs8_8x              Stencil plane at 8x, bounds on float depth
+stencil_overlay                Stencil-masked overlays with depth writes off
+equal_prepass                  Depth prepass then EQUAL passes, with and without discard
+mixed_modes                    Early, early-reject and late modes interleaved, conservative
+                               depth in both directions, reverse-Z, early override
+hazard_back_to_back            Shader-depth quad followed back to back by early quads on the
+                               same pixels
+compare_funcs_d16              Every compare function, reverse-Z, bounds, depth test off
+shader_depth                   NaN, infinities, -0.0, values outside narrow viewports, counters
+commits_backpressure           Draw-state commits between draws under input backpressure
+queries_fences                 Query slots and fences, fence interrupt
+registers                      Access rules, reserved bits and strobes of the register map
+preload_raw                    Fills of raw tiles in every format
+cache_eviction                 A surface far larger than the depth cache, then 4:1 tiles of a
+                               second surface refilled several at a time
+surface_commit                 Surface commits with resident tiles, a new region
+tile_index_shapes              Non-square surfaces and the tile index
+axi_read_error                 SLVERR and DECERR on fills, poisoned quads, fault records
+axi_write_error                Failed write-backs leave the memory image
+fast_clear                     Fast-clear events (depth-cache and HiZ steps not built)
+reset_midtraffic               Reset with traffic in flight, first-cycle transfers
+watchdog_bad_return            Overdue returns and a return of an unused tag
+flush_with_traffic             Flush written while packets arrive
+perf_throughput_4x             Samples per clock, visible draws on cold tiles
+perf_occluded_4x               Samples per clock, occluder-heavy
+perf_latency                   Early-test hit latency
+hiz_occluders_order_4x         Occluder layers front to back and back to front, cull ratio target
+hiz_conservative_depth         Conservative depth in both directions, zmin culling off
+hiz_shader_then_early          Shader-depth quads followed by early quads on the same pixels
+lock_pairs_d32fs8_2x           Shader-depth and early draws with stencil writes on the same 2x
+                               D32F S8 tiles, paired lock reads required from both test pipelines
+hiz_compare_funcs              Every compare function with and without reverse-Z, record updates
+hiz_stencil_overlay            Accepted overlays masked by the stencil test
+hiz_surface_commit             Surface commits with HiZ lines resident
+hiz_bounds_discard             Early-reject draws outside the depth bounds, optional culls
+hiz_axi_read_error             SLVERR and DECERR on HiZ line fills, one tile poisoned each
+hiz_axi_write_error            SLVERR and DECERR on HiZ line write-backs
+ttab_axi_write_error           SLVERR and DECERR on tile-table line write-backs, memory keeping
+                               the old states until the next flush
+wb_error_queued_packet         Depth-tile write-backs that fail during eviction while packets
+                               for the tile follow closely, poisoned path required
+fast_clear_evict               A fast-cleared tile partly covered, then evicted
+fast_clear_resident            Fast clears after a flush with tiles and records resident
+fast_clear_evicting            A fast clear with write-backs in flight
+abort_drain                    Abort in drain mode with fills, write-backs and returns outstanding
+abort_discard                  The same in discard mode, followed by a reset
+abort_drain_invalidate         Drain with the depth cache invalidated, followed by a reset
+abort_discard_invalidate       Discard with the depth cache invalidated, followed by a reset
+fault_overflow                 Twenty bad returns against a sixteen-record fault FIFO
+busy_cycles                    BUSY_CYCLES over a window of traffic and while idle
+mixed_random_2721              to 2723  Early, early-reject, late, discard and shader depth with stencil on
+                               and off, random geometry on three seeds
+inj_*                          (31 scenes)          Single and double errors in the depth-cache banks, the tile table,
+                               the HiZ records, the packet store, the memory write buffer, the
+                               fill buffer, the free-path unit map, the miss queue and its
+                               cache-entry field, the miss tracker, the tag keys,
+                               the draw-state table and the codec buffers, late-slot result and
+                               return parity and hazard parity, each on one victim tile
+planar_traffic_d24s8_4x        Planar frame at 4x D24S8 with compression on, traffic figure
+codec_reject                   Ill-formed blocks (residual, header, code, range) and a
+                               well-formed one, each poisoning only its tile, records timed
+codec_axi_error                SLVERR and DECERR on fills of 4:1 and 2:1 tiles with packets
+                               queued behind each fill
+abort_hiz_unreliable           Discarding and invalidating aborts on an idle block, HiZ neither
+                               culling nor accepting until a whole-surface fast clear
+abort_fast_clear               A drain while a fast clear is under way in the depth cache, then
+                               a discard that drops a partial clear waiting at the tile front
+faults_together                Every row of the storage protection table in one segment,
+                               except the memory write buffer and the encoder and encoder
+                               field buffers, whose hooks take the first write-back of any
+                               tile. Fourteen records wait in the FIFO together and each is
+                               timed. A second segment holds AXI read and write errors, a HiZ
+                               line fill error, a rejected block, a bad return and the
+                               watchdog, because with the watchdog records the two groups
+                               could overfill the 16-entry fault FIFO
+faults_same_window             Fifteen injections armed together in two segments. The fill
+                               side has map, tracker, HiZ queue, request and address errors
+                               with surface, draw-state, free-path map and order-ring
+                               errors. The write-back side has both write-buffer lines, the
+                               encoder, field and memory write buffers and the write
+                               address copies
+dc_same_tile_gap1              to 3     Packets for one cold depth tile one, two and three cycles apart at
+                               the tag stage with its HiZ line resident, one fill per tile
+                               checked on TILES_FILLED
+dc_same_tile_run               Three packets for one cold depth tile back to back, then two cold
+                               tiles alternating five times, one fill per tile checked
+inj_fill_buf_two_words         One flipped bit in each of two 64-bit words of a fill-buffer line,
+                               both corrected
+hiz_same_tile_gaps             Same-tile packets back to back and one or two offers apart
+                               (another tile's packet or an idle cycle between them), on
+                               resident HiZ records and on cold depth tiles
+fast_clear_ttab_error          A partial fast clear whose edge block's tile-state line fails
+                               its fill and every refill: cause 3 for the line, the line left
+                               unchanged, and every later draw on its tiles poisoned
+hiz_move_write_error           SLVERR on the HiZ line write-back of a surface commit that
+                               moves the surface: the same tiles of the new surface are neither
+                               culled nor accepted by the kept line's records
+ttab_move_write_error          SLVERR on the tile-table line write-back of a surface commit that
+                               moves the surface: the line is written again to its old address,
+                               and the tiles of the new surface read their own states
+inj_dc_queue_entry             A single-bit error in the cache-entry field of a miss-queue word
+                               while 32 other tiles hold pins: the word is corrected, every tile
+                               exact and evicted, the scene ends idle
+inj_dc_queue_entry_double      A double-bit error in the cache-entry field of a miss-queue word,
+                               which defeats the grant code and the tile code: the word's copy of
+                               the tile fields names the tile, the tile is poisoned and its pins
+                               released, and the flush after it completes
+inj_miss_tracker               A flipped bit in the tile record of the miss-tracker entry of a
+                               preloaded tile during its fill: the record fails its parity check
+                               at completion, the tile is installed poisoned and a cause-11
+                               record names it
+inj_miss_entry                 A flipped bit in the cache-entry field of the same entry after its
+                               first read beat, so that the field names another resident, dirty
+                               entry: every line still reaches the victim's units, and the other
+                               tiles are written back exact
+inj_dc_wbuf_single,            A single-bit and a double-bit error in the first line of the only
+inj_dc_wbuf_double             tile written back, at the head of the depth cache's write buffer
+inj_dc_wbuf_control            A double-bit error in the control word of that line (compression
+                               enable and bad-line flag): every beat without strobes, cause 13
+inj_map_line                   A flipped bit in the line-access unit map word of a preloaded tile
+                               in every requester's copy: the tile is poisoned (cause 11)
+inj_surface_single             A flipped depth-base bit in one copy of an active surface entry:
+                               outvoted, counted once, no output change
+inj_codec_enc_double_draw      inj_codec_enc_double drawn under draw state 5: the cause-13
+                               record names draw 0
+abort_access_drain             A drain abort in mid-traffic with a packet held at the port, taken
+                               in the first cycle that reads ABORT_DONE
+abort_access_discard           The same for a discarding abort, followed by a reset
+abort_outstanding_*            An abort in each of the four modes while depth, HiZ and
+                               tile-table line fills, write-backs and shader returns are
+                               outstanding, with packets waiting at the port. The CTRL
+                               write waits for a tile-table line fill of a new surface
+                               (``abort_on_fill=1``), and each scene requires the six
+                               ``abort_with_*`` cover points. A fast clear runs shortly
+                               before, but no cover point shows it outstanding
+abort_access_*_invalidate      The same two with the depth cache invalidated
+                               (abort_access_drain_invalidate and
+                               abort_access_discard_invalidate), each followed by a reset
+abort_clear_pending            An abort in each of the four modes 150 cycles after a fast clear
+                               that changes the clear value, with the next packet queued behind
+                               the clear and shader returns outstanding. The ``abort_with_clear``
+                               cover point is printed for each abort but not required, because
+                               the delay decides whether the clear still holds the port
+abort_reset_drain              A reset 200 cycles into a drain abort with fills, write-backs and
+                               returns outstanding: no ABORT_DONE follows, CTRL reads 0, and
+                               the next segment is exact
+abort_reset_discard            The same 100 cycles into a discarding abort
+miss_units_cleared_16k         One raw miss with a 400-cycle fill, followed back to back by
+                               misses on 127 cleared tiles, more than any cache holds. It
+                               is also run on the 16 KB layout build, where the cleared
+                               misses would take every unit ahead of the raw one
+evict_partial_responses        Raw tiles with two quad rows written in each tile row, so a
+                               write-back of only the written lines is several bursts, whose
+                               responses come back up to 800 cycles apart, while packets
+                               for the tile row four rows back follow closely
+hiz_clean_evict_range          A wall, then a shader-depth draw behind it that widens every
+                               HiZ record to the viewport range and writes nothing, then a
+                               larger surface that evicts the clean tiles, then hidden
+                               draws with the 90% cull-ratio target
+hiz_conservative_clamp         Shader-depth writers with conservative depth clamped to a
+                               viewport limit whose bits below the HiZ code are not zero, at
+                               D32F S8 and D24S8 in both directions, then probes between the
+                               stored value and the code boundary, which must be issued
+hiz_report_newest_writer       A full-tile writer and two non-writers on one D16 tile, 32 to 38
+                               packets of another tile, then a writer that raises part of the
+                               tile and a LESS probe above the old range, four times, on the
+                               minimum build: a running report labelled with the non-writers'
+                               number must not narrow the second writer's record
+hiz_wb_error_persistent        Every HiZ write of a 32x32-tile D16 surface fails (SLVERR) after
+                               one writer per tile, then two draws over a second surface of the
+                               same size on the minimum build: its packets are processed with
+                               the failures logged, and its image is exact
+ttab_wb_error_persistent       Every tile-table write of a 128x128-tile D16 surface fails
+                               (SLVERR) while one tile row in every row of state-line blocks is
+                               drawn, then two draws over a 32x32-tile surface: every packet is
+                               processed with the failures logged, and the second surface is
+                               exact
+hiz_fill_request_stable        EARLY and EARLY_REJECT draws over a 16x16-tile D16 and a
+                               32x32-tile D24S8 surface with fixed 200-cycle reads, 150-cycle
+                               write responses and a 40-cycle shader on the minimum build, so
+                               that HiZ line fills of both surfaces wait together: the design's
+                               own check that a waiting fill request holds must not fire
+test_mode_depth_off            Draws with the depth test off, shader depth, a conservative-
+                               depth mode and the bounds test over preloaded raw D24S8 tiles
+                               (LESS with GREATER_EQUAL, GEQUAL with LESS_EQUAL, reverse-Z):
+                               LATE mode, every covered sample issued
+poison_window_reject           A rejected 4:1 block (code 0) on one D16 tile of a compressed
+                               surface with 120-cycle reads, a full-coverage writer on it and
+                               two more packets with its plane accepted while its fill is
+                               outstanding: all three issued whole and reported poisoned, none
+                               culled
+poison_window_wb_error         Three tiles whose depth write-backs fail (SLVERR, DECERR) during
+                               eviction with 800-cycle write responses, and ALWAYS packets for
+                               them at every distance before and after the failure, on the
+                               minimum build: once a report of such a tile is poisoned, every
+                               later one must be (poison_sticky)
+ttab_fill_error_hiz            The first read of a compressed D16 surface's tile-state line
+                               fails while the HiZ line fill of tile 1,0 asks for the states of
+                               its tiles: tile 1,0 alone poisoned with one record naming it,
+                               tile 0,0 and the others unchanged after the flush and drawn
+                               exact
+abort_dirty_line_per_tile      A full 64 KB cache of clean tiles, one written line in each,
+                               then a drain abort against the bound with every dirty tile at
+                               its raw footprint (``abort_dirty_bound=1``)
+dirty_clean_evict              Tiles filled, passed by draws that write nothing, evicted and
+                               flushed, with the write-back check (section 2.12)
+dirty_raw_lines                Raw tiles of two formats with a few quad rows written, written
+                               back by eviction and flush, with the write-back check
+inj_store_window,              A single-bit and a double-bit error in the forward-window copy
+inj_store_window_double        of one packet's store entry as it is written, which must still
+                               be in the window at its read: corrected in the window, or
+                               answered from the RAM copy, counted once, no output change
+inj_store_forwarded            A double-bit error in the RAM copy of a store entry that the
+                               window answers: counted once, nothing poisoned or logged
+inj_hiz_queue_marker           A double-bit error in the body of a fence marker's HiZ queue
+                               word while it waits behind a packet's line fill: rebuilt from
+                               the key copy, counted once, no output change
+inj_hiz_queue_report           A double-bit error in the body of a range report's HiZ queue
+                               word while it waits behind another tile's line fill: the
+                               tile's HiZ record is poisoned and a cause-12 record logged,
+                               the tile's depth and quads exact
+inj_mem_addr_single,           A single-bit and a double-bit error in the page bits of one of
+inj_mem_addr_double            the three copies of a depth read address in the memory
+                               interface's last address stage: outvoted at the AR port,
+                               counted once, no output change
+inj_mem_waddr_double           The same double-bit error on the write side, on a write-back
+                               address: outvoted at the AW port, counted once
+inj_mem_rsplit_single          The valid flag flipped in one of the three copies of the read
+                               splitter's control while it holds a depth read: outvoted,
+                               counted once, no output change
+inj_mem_wsplit_double          The first and half flags flipped in one copy of the write
+                               splitter's control while it holds a depth write-back:
+                               outvoted, counted once, no output change
+inj_mem_worder_double          Two ID bits flipped in one copy of the write-order record at
+                               the head of the order FIFO, for a depth write-back: outvoted,
+                               counted once, no output change
+inj_mem_rinfo_single           A single-bit error in the read address table entry of a depth
+                               fill, after it is written: corrected at every beat, counted
+                               once, no output change
+inj_dc_wbuf_enc_together       A double-bit error in the encoder buffer of the first tile
+                               written back, then the two write-buffer lines of
+                               inj_dc_wbuf_two_lines in the next two tiles: three tiles
+                               poisoned, each with its own cause-13 record
+inj_dc_wbuf_enc_close          A double-bit error in the encoder buffer of the first tile
+                               written back and one in the first write-buffer line of the
+                               next, checked within two cycles of each other: both tiles
+                               poisoned, each with its own cause-13 record
+inj_dc_wbuf_two_lines          Double-bit errors in the last write-buffer line of one tile and
+                               the first line of the next tile written back, so the two lines
+                               leave the buffer back to back: both tiles poisoned, each with
+                               its own cause-13 record
+poison_request_deadlock        Minimum build. Depth-tile and HiZ line write-backs that fail in
+                               flushes and evictions on a D16 and a D32F S8 surface, with
+                               packets for the failing tiles close behind, so that a poisoned
+                               entry leaves the depth cache while a descriptor waits for that
+                               entry. The scene must end with every packet reported and the
+                               surfaces exact
+lock_cross_early_late          Late packets with shader depth and storage writes on quads 3 to
+                               13 of one D16 tile, each followed at once by an early packet
+                               with depth writes on quads 2 and 8, so that both test pipelines
+                               read groups that straddle the tile's two depth lines. Every quad
+                               must be reported and the surface exact
+unpin_multiline_8x             D32F S8 at 8x, where each quad spans two depth lines and a
+                               stencil line, with small triangles of mixed modes spread over a
+                               surface far larger than the depth cache and short shader and
+                               memory latencies, so that tiles are evicted while the last lines
+                               of their quads may still wait for a bank. The surface must be
+                               exact
+tile_order_no_access           Raw D24S8 tiles that are not resident, with 300-cycle reads,
+                               each drawn by a packet that tests and writes depth and then by a
+                               packet with the depth test off and no stencil test, which needs
+                               no tile access. The runner's issue-order check requires every
+                               quad of a tile to reach the shader in primitive order
+abort_discard_drop_untagged    Minimum build. A discarding abort while quads are at the shader
+                               and full-coverage packets that write no depth wait untagged in
+                               the packet store, followed by a reset. ABORT_DONE must come
+                               within the idle bound (section 2.10)
+abort_discard_tagged_drain     A discarding abort with invalidation while the order ring is
+                               full of quads of full-coverage 8x packets that write no depth,
+                               tagged and not issued, followed by a reset. ABORT_DONE must come
+                               within the idle bound (section 2.10)
+abort_discard_late_read        Minimum build. Late draws with shader depth whose depths all
+                               fail against cleared D16 tiles, each layer cut by a discarding
+                               abort at a different delay and followed by a reset. A quad
+                               reported after the CTRL write must come either with its late
+                               test applied (empty coverage, not aborted) or aborted with empty
+                               coverage. The surface after such an abort is not checked,
+                               because the model continues only after the reset
+clear_after_late               Groups of five late packets with storage writes on a D24S8
+                               surface of 2x2 tiles, each followed at once by a fast clear of
+                               part of the surface that holds the tile drawn last. The design
+                               assertion a_clear_unpinned and the surface check apply
+reset_old_return               A reset while quads are at the shader, which keeps them (reset
+                               keep=1). After the reset one old quad returns under the tag it
+                               was issued with, once a new quad takes its ring index, while the
+                               new quad's own return is held back for 3000 cycles. The old
+                               return must be logged as a bad return (cause 10) and ignored,
+                               and the new quad must wait for its own return
+flush_twice_ttab               Compressed surfaces larger than the depth cache with
+                               backpressure on every output and long AXI stalls, each flush
+                               followed at once by a flush clean, which must see no AXI write
+                               burst because the first flush left every line clean
+=============================  ================================================================
 
 5.1 Depth-cache unit testbench
 ------------------------------
@@ -2308,32 +2308,29 @@ an output, and at most two rows are waived.
 Each unit holds rows in proportion to its size. Size is counted as logic lines
 (lines of the unit's file list that are neither blank nor comment, checkers
 excluded) and as mutable lines (lines that an operator of the list can change).
-The table holds 39 rows, which are shared out as in the following table.
+The table holds 46 rows, which are shared out as in the following table. The
+sizes were counted on this release's RTL.
 
 =======  ===========  =======  ====  ======  ======
 Unit     Logic lines  Mutable  Rows  Joined  Waived
 =======  ===========  =======  ====  ======  ======
-order    1,954        307      4     4       0
-mem      1,688        228      4     4       0
-ttab     3,228        420      3     3       0
-pix      2,868        460      6     6       0
-front    1,250        165      5     5       0
+order    2,083        334      3     3       0
+mem      2,031        296      4     4       0
+ttab     3,540        487      6     6       0
+pix      3,231        536      6     6       0
+front    1,337        184      5     5       0
 ctrl     926          155      2     2       0
-cache    4,993        931      3     3       0
-hiz      2,435        365      5     5       0
-codec    2,177        407      7     6       1
-total    21,519       3,438    39    38      1
+cache    5,710        1,064    8     7       0
+hiz      2,835        443      5     5       0
+codec    2,454        401      7     5       2
+total    24,147       3,900    46    43      2
 =======  ===========  =======  ====  ======  ======
 
-The order tracker, memory interface and pixel units hold 14 rows for 6,510
-logic lines and 995 mutable lines. At that rate the control unit's share is
-2.0 rows by logic lines and 2.2 by mutable lines, the tile front's 2.7 and
-2.3, and the HiZ unit's 5.2 and 5.1, so those three already held their share.
-The codec's share is 4.7 and 5.7 rows, and one of its five rows was waived, so
-two rows (52 and 53) were drawn for it with
-``scripts/mutants.py draw --unit codec --count 2``. The depth cache (10.7 rows
-by logic lines) and the tile table (6.9) hold fewer rows than their size
-gives. No rows were drawn for them in this release.
+Row 78 of the depth cache has not joined, because no test kills it yet. The
+two codec waivers (rows 49 and 76) are argued as equivalent, not proved with
+eqy. At 46 rows for 3,900 mutable lines the depth cache's share is 12.5 rows
+and the tile table's 5.7, so the depth cache holds fewer rows than its size
+gives. No rows were drawn in this release.
 
 12.2 Rows run in this release
 -----------------------------
