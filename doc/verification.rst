@@ -1858,6 +1858,61 @@ two segments hold six records, so the 16-entry fault FIFO does not overflow
 and its overflow rule is not exercised by this scene. The tag-key hooks are
 left out, because they need their victim resident when they are armed.
 
+9.13 Scenes for ordering, poisoning, numbering and write-error defects
+----------------------------------------------------------------------
+
+The scenes in the following table were written for defects of the earlier
+release from the specification alone. Each was run on the earlier release's
+RTL with the simulators that ``make tb-build`` and the minimum build's rule
+built from it (``earlier``), and on this release's joined RTL (``now``), each
+on its own seed line. A minimum-build scene runs with ``--max-samples 1
+--clamp-samples`` as ``test-range-min`` does.
+
+===========================  =======  ==============================================  =====================
+Scene                        Build    Earlier                                         Now
+===========================  =======  ==============================================  =====================
+hiz_report_newest_writer     min      395 of 404 quads reported, one probe culled     passes
+hiz_conservative_clamp       default  16 tiles culled, none culled by the exact test  passes
+test_mode_depth_off          default  issued coverage 0c02070b, expected 0f020f0b     passes
+ttab_fill_error_hiz          default  tile (0,0) poisoned instead of (1,0)            passes
+hiz_wb_error_persistent      min      progress watchdog, 16,512 of 41,344 reported    passes
+ttab_wb_error_persistent     min      progress watchdog, 4,032 of 33,024 reported     passes on min, stops
+                                                                                      on default (listed)
+lock_cross_early_late        default  progress watchdog, 940 of 960 reported          passes
+abort_discard_late_read      min      issued coverage reported without a late test    passes on min (listed
+                                                                                      on default)
+abort_discard_drop_untagged  min      idle after 870 cycles against 803               passes
+abort_discard_tagged_drain   default  idle after 1,627 cycles against 1,207           passes
+reset_old_return             default  tag 313 reported before its own return          passes
+tile_order_no_access         default  quad 39 of tile (0,0) issued before quad 0      passes
+poison_window_reject         default  two packets culled on the rejected tile         fails (listed)
+poison_window_wb_error       min      progress watchdog after failed write-backs      fails (listed)
+poison_request_deadlock      min      progress watchdog, 118 of 11,346 reported       fails (listed)
+unpin_multiline_8x           default  passes                                          passes
+clear_after_late             default  passes                                          passes
+flush_twice_ttab             default  passes                                          passes
+hiz_fill_request_stable      min      passes                                          passes
+===========================  =======  ==============================================  =====================
+
+Four scenes pass on the earlier RTL as well, so they do not show the defect
+they were written for. unpin_multiline_8x never puts a quad's second line
+behind its first line's write (at 8x the issue port does not pair quads), and
+the mend of the unpin, which waits for every line that the quad locked, rests
+on the checker assertion ``a_write_pinned`` and reasoning. clear_after_late
+did not make ``a_clear_unpinned`` fire on the earlier RTL, and the assertion
+now checks that a fast clear drops no pinned, queued or filling entry.
+flush_twice_ttab wrote no burst in its second flush on the earlier RTL. The
+tile-table unit testbench's rounds of flushes right behind state updates fail
+29 checks on the earlier RTL (seed 1) and pass now (seeds 1 to 3).
+hiz_fill_request_stable did not make ``a_read_stable`` fire in 16 runs.
+
+The HiZ unit testbench checks the record number of every descriptor, and
+fails seeds 1 to 3 on the earlier RTL (110 failures each) and passes them
+now. The depth-cache unit testbench checks the per-tile order of every packet
+and failed ``smoke:1``, ``random:1``, ``random:2`` and ``evict:1`` on the
+earlier RTL. The ordering unit testbench's ``reset_old_return`` fails on a
+copy with the epoch compare removed and passes on the RTL.
+
 ==============================================================================
 10 Performance Scenes and Probes
 ==============================================================================
