@@ -16,7 +16,9 @@ specifications.
 
 Findings O1 to O5 concern ordinary operation, L1 to L4 limits, errors and mode
 changes, and B1 to B5 the budgets. Findings R1 to R6 come from the second
-review, and H1 from the review of the hit-path amendment. Severity is critical for a wrong result, a silent corruption, a hang,
+review, and H1 from the review of the hit-path amendment. Findings D1 to D10
+are defects that verification found after the RTL was written and whose fixes
+changed rules of the specification. Severity is critical for a wrong result, a silent corruption, a hang,
 a lost write or a target missed by a wide margin, major for a smaller missed
 target or a broken confinement, and minor otherwise.
 
@@ -763,3 +765,91 @@ reviewed from the plan alone. The findings are listed in the following table.
        COUNTER 14.
      - ``inj_dc_dirty_single.scn``, ``unit-cache`` run ``dirtyflip``
      - passes
+   * - D1
+     - A non-writing packet left HiZ with the number the next writer would
+       take, so a running range report labelled with it narrowed that
+       writer's record, and a later packet was culled over a stored sample
+       that passes.
+     - Critical
+     - A descriptor carries its record's number (a writer its own), and the
+       depth cache ages its numbers by HiZ's writer count.
+     - ``hiz_report_newest_writer.scn``, ``unit-hiz``
+     - passes
+   * - D2
+     - A shader-depth writer with conservative depth LESS_EQUAL, clamped up to
+       the lower viewport limit, got the range ``[vlo, vlo]``, one code short
+       of the stored value (GREATER_EQUAL mirrors it).
+     - Critical
+     - The narrowed end takes the ceiling code of the lower limit's high value
+       (the floor code of the upper limit's low value).
+     - ``hiz_conservative_clamp.scn``
+     - passes
+   * - D3
+     - A quad read for retirement before a discard abort and taken by the late
+       test after it was reported normally with neither its late test nor
+       its late update.
+     - Critical
+     - The retirement's aborted decision travels with the late request, and
+       the late test acts on it alone.
+     - ``abort_discard_late_read.scn``
+     - passes on the minimum build
+   * - D4
+     - With every HiZ line write failing, every way ended excluded from
+       replacement and the next line miss waited for ever.
+     - Critical
+     - A miss in a set of excluded lines writes one again, and a line is
+       dropped after four failed writes in a row with its surface marked.
+     - ``hiz_wb_error_persistent.scn``, ``ttab_wb_error_persistent.scn``,
+       ``unit-hiz``, ``unit-ttab``
+     - HiZ passes; the tile-table scene passes on the minimum build and
+       stops on the default build (known issue)
+   * - D5
+     - A tile-state fill made for a HiZ line fill was requested by the line's
+       first tile, which was poisoned instead of the requesting tile.
+     - Major
+     - The requesting tile's state is asked first and alone, and every tile
+       installed poisoned gets the poison code in HiZ.
+     - ``ttab_fill_error_hiz.scn``
+     - passes
+   * - D6
+     - A late group held line 0 of a tile and waited for line 1, which a
+       parked early group held while it waited for line 0.
+     - Critical
+     - The early test gives up a line that a late read finds locked by a
+       parked group, and reads it again.
+     - ``lock_cross_early_late.scn``
+     - passes
+   * - D7
+     - A quad spanning two lines unpinned its tile when its first line was
+       written, so the tile could be evicted before the second.
+     - Critical
+     - The unpin waits until every line the quad locked is written.
+     - ``unpin_multiline_8x.scn``, checker ``a_write_pinned``
+     - passes, but the scene did not show the fault on the earlier RTL
+   * - D8
+     - A shader return of a tag issued before a reset completed the new quad
+       that took the same ring index.
+     - Critical
+     - The shader tag carries an epoch that steps once per reset, and a
+       return is good only in the current epoch.
+     - ``reset_old_return.scn``, ``unit-order``
+     - passes
+   * - D9
+     - A discarding abort tagged the packets waiting untagged and drained
+       tagged quads slower than the idle bound assumed.
+     - Major
+     - HiZ drops untagged packets during a discarding abort, and the bound
+       counts one split cycle per packet.
+     - ``abort_discard_drop_untagged.scn``, ``abort_discard_tagged_drain.scn``
+     - passes
+   * - D10
+     - Packets of a tile that HiZ tests between a full-coverage writer's
+       replacement and the tile's poisoning are culled, and a descriptor can
+       reach the depth cache after the poisoned entry was dropped. A dropped
+       tile's poison request waits behind a descriptor that waits for the
+       tile's entry.
+     - Critical
+     - Not fixed in this release.
+     - ``poison_window_reject.scn``, ``poison_window_wb_error.scn``,
+       ``poison_request_deadlock.scn``
+     - fail (known issues)
