@@ -1077,6 +1077,10 @@ tile_order_no_access           Raw D24S8 tiles that are not resident, with 300-c
                                packet with the depth test off and no stencil test, which needs
                                no tile access. The runner's issue-order check requires every
                                quad of a tile to reach the shader in primitive order
+flush_late_traffic             Late packets with shader depth and storage writes alternating
+                               with early packets with depth writes on one D16 tile, and a
+                               flush written with their quads in flight. The flush must
+                               complete
 abort_discard_drop_untagged    Minimum build. A discarding abort while quads are at the shader
                                and full-coverage packets that write no depth wait untagged in
                                the packet store, followed by a reset. ABORT_DONE must come
