@@ -966,6 +966,10 @@ module wz_tb_top
     @(posedge clk);
     rst_n <= 1'b0;
     @(posedge clk);
+
+    // An abort cut by this reset stays in force until the reset is applied, so a report made
+    // before this edge may still be an aborted one
+    u_cbe.abort_window = 1'b0;
     @(posedge clk);
     u_raster.flush();
     segment_tags = u_raster.tags_accepted;
@@ -1119,7 +1123,6 @@ module wz_tb_top
       wait_cycles(reset_after);
       if (irq) tb_error("tb", $sformatf("abort done within %0d cycles, before the reset", reset_after));
       abort_tracking = 1'b0;
-      u_cbe.abort_window = 1'b0;
       u_raster.paused = 1'b0;
       do_reset(0, fence_value);
       u_apb.check(REG_CTRL, 32'h0, 32'hF);

@@ -181,5 +181,6 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 21. The shader tag's epoch flop is not reset on purpose, so a four-state simulation started from X (the synthesized netlist in Icarus) must deposit it, and two returns whose quads were issued four or more resets apart are not told apart.
 22. Abort: on the default build `abort_discard_late_read` reports that the rasterizer port is not ready in the first cycle after a discarding abort reaches idle (also on the earlier RTL), listed. The discard abort's idle bound now counts one split cycle per tagged packet not yet issued and every untagged packet; the split's rate of one packet per cycle is argued from the RTL.
 23. A flush written while late and early quads of one tile are still in flight does not complete (`flush_late_traffic`, also on the earlier RTL): every quad is reported, but CTRL.FLUSH stays 1 and STATUS.IDLE 0. The cause has not been analysed; the scene is listed.
-24. `make pnr` and `make synth` were not run in this release. The layout report now takes the worst slack over every path group and fails on any setup or hold violator at either corner, so whether the layout meets timing is not known.
+24. An uncorrectable hit- or miss-queue word of a packet that needs no tile access is logged and its quads complete poisoned, but its tile is not poisoned, where the interface specification's protection table poisons the tile for every such word. Since such packets now wait in the miss queue, the depth-cache unit run `protect` (seed 1) flips one and fails; it is listed.
+25. `make pnr` and `make synth` were not run in this release. The layout report now takes the worst slack over every path group and fails on any setup or hold violator at either corner, so whether the layout meets timing is not known.
 
