@@ -251,7 +251,8 @@ module wz_tile_front_tb;
   function automatic wz_test_mode_e expected_mode(input wz_draw_state_t ds);
     int func;
     bit keeps;
-    func = int'(ds.depth_func);
+    // A disabled depth test resolves as ALWAYS
+    func = ds.depth_test_en ? int'(ds.depth_func) : 7;
     if (ds.reverse_z) begin
       case (func)
         1: func = 4;
