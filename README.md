@@ -117,19 +117,19 @@ CPU-seconds, against the aim of 20 minutes.
 ## Measured results
 
 The figures below were measured on this release by the make target named in
-each row, on 2026-12-21. Targets are the requirement statement's.
+each row, on 2026-12-23. Targets are the requirement statement's.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Samples per clock, 4x MSAA, 200-cycle memory, averaged over the six frame scenes | at least 24 | 8.48 | `make test` |
-| Samples per clock, `perf_frame_layers_d24s8`, `perf_frame_mesh_d24s8`, `perf_frame_occluders_d32fs8`, `perf_frame_planar_d32fs8` | at least 24 | 1.76, 13.06, 10.62, 11.53 | `make test` |
-| Samples per clock, `perf_throughput_4x` and `perf_occluded_4x` | at least 24 | 6.17 and 7.75 | `make test` |
-| Samples per clock, resident tiles (`perf_resident_4x`) | 32 | 18.27 | `make test` |
-| HiZ culled tiles over exactly culled tiles, occluder-heavy scenes | at least 90% on each | 89.0% over three scenes (1,142 of 1,283): 99.6% on `perf_occluded_4x`, 85.5% on `hiz_occluders_order_4x`, 76.9% on `occluders_d32fs8_4x` | `make test` |
-| Compressed over uncompressed depth and stencil traffic, planar scenes | at most 55% | 26.2% on `planar_traffic_d24s8_4x`, 28.1% on `perf_frame_planar_d32fs8` | `make test` |
+| Samples per clock, 4x MSAA, 200-cycle memory, averaged over the six frame scenes | at least 24 | 8.46 | `make test` |
+| Samples per clock, `perf_frame_layers_d24s8`, `perf_frame_mesh_d24s8`, `perf_frame_occluders_d32fs8`, `perf_frame_planar_d32fs8` | at least 24 | 1.76, 13.06, 10.62, 11.44 | `make test` |
+| Samples per clock, `perf_throughput_4x` and `perf_occluded_4x` | at least 24 | 6.16 and 7.74 | `make test` |
+| Samples per clock, resident tiles (`perf_resident_4x`) | 32 | 18.41 | `make test` |
+| HiZ culled tiles over exactly culled tiles, occluder-heavy scenes | at least 90% on each | 89.2% over three scenes (1,144 of 1,283): 99.6% on `perf_occluded_4x`, 85.9% on `hiz_occluders_order_4x`, 76.9% on `occluders_d32fs8_4x` | `make test` |
+| Compressed over uncompressed depth and stencil traffic, planar scenes | at most 55% | 27.2% over `planar_traffic_d24s8_4x` and `perf_frame_planar_d32fs8` together | `make test` |
 | Compressed over uncompressed bytes, codec unit test's planar tiles | at most 55% | 59.7% (2x, seed 3), 56.5% (8x, seed 1) | `make unit-codec` |
 | Early-test hit latency (`perf_latency`) | at most 14 cycles | 16 cycles | `make test` |
-| Top-level scenes and verdicts in the default build | all pass | 159 of 167 pass; the 8 others are in `dv/known_issues.tsv` | `make test` |
+| Top-level scenes and verdicts in the default build | all pass | 172 of 187 pass; the 15 others are in `dv/known_issues.tsv` | `make test` |
 | Planted faults killed, of the rows that have joined CI | all | 43 of 43 (row 78 survives and has not joined) | `make ci` |
 | Murphi models, 7 configurations | no violation, no deadlock | all pass (not rerun in this release) | `make model` |
 | Hazard-table order and release-bound proof, k-induction depth 6 | proved | proved | `make formal` |
@@ -158,9 +158,9 @@ Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by review, a test or reasoning. Failing tests are also listed in
 `dv/known_issues.tsv`, which lets CI pass while they fail.
 
-1. Throughput misses its targets: 8.48 samples per clock averaged over the six frame scenes against 24, and 18.27 on resident tiles against 32 (`make test`; the resident figure moves between 18.04 and 20.33 over eight seeds, verification plan section 10). The encoder and decoder now take two lines per clock and the write-back engine reads two lines per clock, which lifted `perf_frame_planar_d32fs8` from 5.36 to 11.53. The raw-tile frames stay limited by write-back: a raw tile leaves the encoder at one beat per clock, the AXI write rate, and on `perf_throughput_4x` (6.17) the AXI write channel is 72.1% busy; `perf_occluded_4x` gives 7.75 and `perf_frame_layers_d24s8` 1.76. On `perf_resident_4x` the split's requests to the tracker's hazard and slot grant stall in about a fifth of the measured cycles while the hit-queue head waits in about three quarters. Groups of the same tile wait behind a refused line read, because letting a younger group issue its reads needs a lock kept free for each parked group (microarchitecture specification, section 3.6); that is not built.
+1. Throughput misses its targets: 8.46 samples per clock averaged over the six frame scenes against 24, and 18.41 on resident tiles against 32 (`make test`; the resident figure moves between 18.04 and 20.33 over eight seeds, verification plan section 10). The encoder and decoder now take two lines per clock and the write-back engine reads two lines per clock, which lifted `perf_frame_planar_d32fs8` from 5.36 to 11.44. The raw-tile frames stay limited by write-back: a raw tile leaves the encoder at one beat per clock, the AXI write rate, and on `perf_throughput_4x` (6.16) the AXI write channel is 72.1% busy; `perf_occluded_4x` gives 7.74 and `perf_frame_layers_d24s8` 1.76. On `perf_resident_4x` the split's requests to the tracker's hazard and slot grant stall in about a fifth of the measured cycles while the hit-queue head waits in about three quarters. Groups of the same tile wait behind a refused line read, because letting a younger group issue its reads needs a lock kept free for each parked group (microarchitecture specification, section 3.6); that is not built.
 2. The early-test hit latency is 16 cycles against 14 (`perf_latency`, which prints the first cycle of each stage). The depth-cache tag compare runs on the tile key HiZ shows from its S3 stage, so a directly offered descriptor is decided, becomes the hit-queue head and has its store read issued in the cycle HiZ offers it. The remaining 2 cycles lie between the split output and the test: interpolation takes five stages, and under the rule of one add per stage it needs at least four, so a four-stage interpolator with the line read issued from the split's selection would give 15 cycles. Neither is built (microarchitecture specification, section 2.2).
-3. The cull target is missed on `hiz_occluders_order_4x` (85.5%) and `occluders_d32fs8_4x` (76.9%, 240 of 312, against 80.8% in the previous release; the cause of the drop was not found); over the three occluder-heavy scenes HiZ culls 89.0% (1,142 of 1,283). On `occluders_d32fs8_4x` a record that held each tile's exact minimum and maximum before every packet would cull 87.5%, so per-tile ranges cannot reach the target on that scene. On `hiz_occluders_order_4x` the first running range report of a tile drawn by two triangles still holds the clear value that the second triangle overwrote; the fix belongs in the depth cache's range report and is not made.
+3. The cull target is missed on `hiz_occluders_order_4x` (85.9%) and `occluders_d32fs8_4x` (76.9%, 240 of 312, against 80.8% in the previous release; the cause of the drop was not found); over the three occluder-heavy scenes HiZ culls 89.2% (1,144 of 1,283). On `occluders_d32fs8_4x` a record that held each tile's exact minimum and maximum before every packet would cull 87.5%, so per-tile ranges cannot reach the target on that scene. On `hiz_occluders_order_4x` the first running range report of a tile drawn by two triangles still holds the clear value that the second triangle overwrote; the fix belongs in the depth cache's range report and is not made.
 4. Hit path and banks: a bank with a full write queue refuses only locked reads, including the claim of a reserved partner lock, and gives its cycle to a waiting write before a read without a lock; the depth-cache unit run `queuefull` reaches it, no top-level scene does. A quad whose depth line holds other quad positions (1x and 2x D32F S8) takes its depth and stencil locks in one paired read (review H5, `lock_pairs_d32fs8_2x`); at 4x and 8x the hazard table keeps two quads of one position apart, which is argued, not tested. The early tag compare, the queue bypass, the coded store window and the pixel path were not synthesized.
 5. Codec: the encoder takes one two-line transfer per clock and the decoder expands every block at the rate its beats arrive (`make unit-codec`: 2.00 lines per clock on the one-plane runs at 8x and 2x for both, raw runs bounded by the output at one beat per clock). A tile of one transfer (1x D16) is taken by the encoder at most every other cycle (argued from the RTL, not measured), and the write-back engine paces tiles of 2 to 4 depth lines by its range latency, about 8 cycles each. The encoder's synthesis (`make -C syn unit-wz_codec_enc`) was stopped in ABC with 752,732 generic gates going in, so its size and timing are not known and its 64-lane residual pass is probably larger than the one-beat encoder it replaced (393,155 cells). The decoder synthesized at 224,852 cells and +284.2 ps before its D16 lanes were narrowed; the narrowed RTL was not synthesized.
 6. Abort: HiZ and tile-table line write-backs have 12 write IDs each and the memory interface keeps one write per ID, so a walk over many dirty lines takes one write round trip per 12 lines. The idle bound of the interface specification, section 13.2, counts these rounds and every depth tile at its raw footprint (review C4). Only the drain abort with invalidation in `abort_clear_pending` is written while a fast clear holds the rasterizer port (cover point `abort_with_clear`).
