@@ -203,6 +203,10 @@ module wz_quad_split_tb;
         end
       end
     end
+
+    // A miss packet is counted at its tag entry when it uses the tile, and a packet that needs no
+    // tile access is counted there when its tile has an entry
+    packet.grant.entry_counted = (queue == 1) && (desc_uses_tile(packet.grant.desc) || $urandom_range(0, 1) == 0);
     return packet;
   endfunction
 
@@ -317,7 +321,7 @@ module wz_quad_split_tb;
             $error("queue %0d popped without its store read", queue);
             errors++;
           end
-          if (queue == 1 && desc_uses_tile(packet.grant.desc)) miss_open.push_back(packet);
+          if (queue == 1 && packet.grant.entry_counted) miss_open.push_back(packet);
         end
       end
       // a miss packet is done only after its last quad
