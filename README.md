@@ -100,19 +100,17 @@ uses it. A planted fault is applied to its own copy of the repository, and only
 the testbench of its test is built there, from the objects that its unit's own
 tests left in the compiler cache.
 
-`.ci/run` was started on a clean clone of this release's last RTL commit with
-an empty HOME and an empty compiler cache on the 8-core, 24 GB machine on
-2026-12-21, with eight jobs. Thirty minutes into the run it had finished the
-testbench build, the top-level scenes (159 passed, the 8 known issues failing
-as listed), the depth-cache, codec and ordering unit tests (the depth-cache run
-`wbufctl` failing as listed), the layout and minimum builds' scenes, the first
-elaborations and the first planted faults (all killed), but the compiler was
-killed for lack of memory while it built the 2x build's testbench, with the
-testbenches of seven planted faults compiling beside it. `.ci/run` now takes
-at most one job per 3.5 GB of available memory (six on that machine). That
-change was made after the run and has not been run, so no total time is given
-for this release; the previous release's run took 27.6 minutes and 9,542
-CPU-seconds, against the aim of 20 minutes.
+`.ci/run` was started on a clean clone of this release's tree with an empty
+HOME and an empty compiler cache on the 8-core, 24 GB machine on 2026-12-23,
+with six jobs and with other testbench builds on the same host. It took 63.8
+minutes and 18,222 CPU-seconds, against the aim of 20 minutes, and ended with
+356 passed and 6 failed, the 16 known issues failing as listed. The six
+failures were mended or listed in the commits after that clone and were run
+again alone: the tile-front and quad-split unit models (`make unit-front`, and
+`make unit-pix` for all five benches, pass), planted fault 22 (killed in 114 s
+by `make mutant-22`; in the CI run it ran into the wall-clock limit beside the
+other builds), the depth-cache run `protect` seed 1 and `abort_reset_discard`
+(both listed). No full run was made after those commits.
 
 ## Measured results
 
@@ -130,7 +128,7 @@ each row, on 2026-12-23. Targets are the requirement statement's.
 | Compressed over uncompressed bytes, codec unit test's planar tiles | at most 55% | 59.7% (2x, seed 3), 56.5% (8x, seed 1) | `make unit-codec` |
 | Early-test hit latency (`perf_latency`) | at most 14 cycles | 16 cycles | `make test` |
 | Top-level scenes and verdicts in the default build | all pass | 172 of 187 pass; the 15 others are in `dv/known_issues.tsv` | `make test` |
-| Planted faults killed, of the rows that have joined CI | all | 43 of 43 (row 78 survives and has not joined) | `make ci` |
+| Planted faults killed, of the rows that have joined CI | all | 42 of 43 in the CI run above, and row 22 killed when run alone afterwards; row 78 survives and has not joined | `make ci` |
 | Murphi models, 7 configurations | no violation, no deadlock | all pass (not rerun in this release) | `make model` |
 | Hazard-table order and release-bound proof, k-induction depth 6 | proved | proved | `make formal` |
 
