@@ -173,7 +173,7 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 15. Seed sweep (`make sweep`, outside CI): all 900 runs passed two releases ago; it was not run on this release or the one before.
 16. The order ring keeps its own voted copies rather than `wz_vote_reg`, because the testbenches flip slots chosen at run time; the ring's and hazard table's index decoders stay two copies of one decode (see item 11).
 17. Poisoning windows are open. Packets of a tile that HiZ tests between a full-coverage writer's replacement and the tile's poisoning (the writer's block rejected, or a write-back failing) are culled and produce nothing, and a descriptor that HiZ tested before the poisoning reached it can reach the depth cache after the poisoned entry was dropped and be filled from memory unpoisoned (`poison_window_reject`, `poison_window_wb_error`). On the minimum build a dropped tile's poison request can wait behind a descriptor that waits for that tile's entry, and the block stops (`poison_request_deadlock`; the same stop ends `poison_window_wb_error` and `wb_error_queued_packet` clamped to 1x). These scenes fail and are listed in `dv/known_issues.tsv`. On the default build `poison_request_deadlock` runs to the end but its first flush differs from the model in one stencil byte of a tile whose write-back fails, on this and the earlier release's RTL, probably through the second of these windows (argued from the RTL, not traced).
-18. Write-backs that keep failing: a HiZ line or tile-table line in a set of excluded lines is written again and dropped after four failed writes in a row, with its surface marked (`hiz_wb_error_persistent`, `ttab_wb_error_persistent` on the minimum build). On the default build `ttab_wb_error_persistent` still stops on the progress watchdog with 991 packets waiting, listed. A dropped HiZ line loses any poison code it held, because memory keeps the older records, so such a tile is no longer reported poisoned. A surface marked as having lost tile states poisons every tile of it that the depth cache looks up, not only the tiles of the lost line, and a lookup that waits on another tile's failed tile-state fill is answered poisoned with no record naming its own tile.
+18. Write-backs that keep failing: a HiZ line or tile-table line in a set of excluded lines is written again and dropped after four failed writes in a row, with its surface marked (`hiz_wb_error_persistent`, `ttab_wb_error_persistent` on the minimum build). On the default build `ttab_wb_error_persistent` still stops on the progress watchdog with 991 packets waiting, listed. A dropped HiZ line loses any poison code it held, because memory keeps the older records, so such a tile is no longer reported poisoned. A surface marked as having lost tile states poisons every tile of it that the depth cache looks up, not only the tiles of the lost line, and a lookup that waits on another tile's failed tile-state fill is answered poisoned with no record naming its own tile. A tile-table unit check that every poisoned answer to HiZ has a recorded cause failed on seed 3 for one tile key and was left out of the bench; whether the bench loses the cause or the tile table flags a tile it does not hold poisoned was not analysed.
 19. Some mends have no test that fails on the earlier RTL: the unpin of a quad that spans several lines (`unpin_multiline_8x` passes on both, the checker `a_write_pinned` guards it), the fast-clear pin assertion (`clear_after_late`), the HiZ fill request held until taken (`hiz_fill_request_stable`), and the tile-state line dirtied after a flush at the top level (`flush_twice_ttab`; the tile-table unit rounds do fail on the earlier RTL). The reset synchronizer's change cannot be shown in simulation.
 20. Line locks: the early test gives up a line that a late read finds locked by a parked early group; the choice sits combinationally behind the depth cache's read-ready and has not been synthesized, and no cycle bound from a refused late read to the give-up is stated. The unpin wait masks add a 32 by 32 flop array to the early test and 16 by 16 to the late test.
 21. The shader tag's epoch flop is not reset on purpose, so a four-state simulation started from X (the synthesized netlist in Icarus) must deposit it, and two returns whose quads were issued four or more resets apart are not told apart.
