@@ -743,9 +743,9 @@ module wz_tile_table_tb #(
     check(lookups_expected.size() == 0 && idle, "block did not go idle");
   endtask
 
-  task automatic flush_and_compare(input bit expect_exact);
+  // Flush request and wait for its end
+  task automatic run_flush(input string what);
     int unsigned waited;
-    wait_quiet();
     @(negedge clk);
     flush_req = 1'b1;
     @(negedge clk);
@@ -755,8 +755,13 @@ module wz_tile_table_tb #(
       @(posedge clk);
       waited++;
     end
-    check(flush_done, "flush did not finish");
+    check(flush_done, {what, " did not finish"});
     repeat (3) @(posedge clk);
+  endtask
+
+  task automatic flush_and_compare(input bit expect_exact);
+    wait_quiet();
+    run_flush("flush");
     if (expect_exact) begin
       foreach (reference[key]) begin
         line_t m;
@@ -773,7 +778,6 @@ module wz_tile_table_tb #(
   // line must be clean after it
   task automatic flush_behind_updates(input int unsigned rounds);
     for (int unsigned n = 0; n < rounds; n++) begin
-      int unsigned     waited;
       int unsigned     s;
       int unsigned     x;
       int unsigned     y;
@@ -790,17 +794,7 @@ module wz_tile_table_tb #(
         directed_update.push_back(u);
       end
       while (directed_update.size() != 0 || (update_valid && !cache_taken)) @(posedge clk);
-      @(negedge clk);
-      flush_req = 1'b1;
-      @(negedge clk);
-      flush_req = 1'b0;
-      waited = 0;
-      while (!flush_done && waited < 50000) begin
-        @(posedge clk);
-        waited++;
-      end
-      check(flush_done, "flush behind updates did not finish");
-      repeat (3) @(posedge clk);
+      run_flush("flush behind updates");
       foreach (reference[key]) begin
         line_t m;
         m = memory_line(key / 64);
