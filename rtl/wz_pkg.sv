@@ -357,6 +357,12 @@ package wz_pkg;
     logic                          hiz_accept;
     logic                          poisoned;
     logic [HIZ_SEQ_W-1:0]          hiz_seq;
+    // Direct update confirmed by the depth cache
+    logic                          direct_update;
+    logic [HIZ_CODE_W-1:0]         direct_lo;
+    logic [HIZ_CODE_W-1:0]         direct_hi;
+    // Fence behind every descriptor tested before a depth-cache poison request
+    logic                          poison_ack;
   } wz_desc_t;
 
   // Range of a tile descriptor, which reaches the HiZ test after the descriptor itself
