@@ -13,9 +13,6 @@ HIZ_CULLED = "culled"
 HIZ_ACCEPTED = "accepted"
 HIZ_AMBIGUOUS = "ambiguous"
 
-LESS_SIDE = (fm.CMP["LESS"], fm.CMP["LEQUAL"])
-GREATER_SIDE = (fm.CMP["GREATER"], fm.CMP["GEQUAL"])
-
 
 # =============================================================================
 # Codes
@@ -139,22 +136,6 @@ class HizSurface:
         if current is not None and not is_poison(current):
             self.records[tile] = union(current, codes)
 
-    def replace(self, tile, codes):
-        if tile in self.records and not is_poison(self.records[tile] or FULL_RANGE):
-            self.records[tile] = codes
-
-    # A record that is not known after a fast clear is still bounded by a full-coverage writer, because
-    # the design's record, whatever it holds, is lowered (or raised) to the writer's range
-    def lower_max(self, tile, high):
-        current = self.records.get(tile, FULL_RANGE) or FULL_RANGE
-        if not is_poison(current):
-            self.records[tile] = (current[0], min(current[1], high))
-
-    def raise_min(self, tile, low):
-        current = self.records.get(tile, FULL_RANGE) or FULL_RANGE
-        if not is_poison(current):
-            self.records[tile] = (max(current[0], low), current[1])
-
     def poison(self, tile):
         self.records[tile] = (1, 0)
 
@@ -167,10 +148,3 @@ def written_codes(state, packet_codes, fmt):
         # shader depth lands anywhere in the viewport, which also covers the conservative side
         return union(viewport_codes(state, fmt), packet_codes)
     return packet_codes
-
-
-def full_update(state, mode, coverage, samples):
-    """A packet that may replace or tighten the record (rule 2)."""
-    return (mode == fm.MODE_EARLY and bool(coverage[:, :samples].all()) and state.depth_test
-            and state.depth_write and not state.writes_depth and not state.discards and not state.bounds
-            and not state.stencil)

@@ -914,19 +914,12 @@ class RefModel:
         self.hiz_counts["accepted"][0] += int(outcome == wh.HIZ_ACCEPTED)
         self.hiz_counts["accepted"][1] += int(legal_accept)
 
-        # updates of a packet that passes
+        # updates of a packet that passes. A full-coverage writer's direct range is a report, which
+        # the loosest record never takes.
         if outcome != wh.HIZ_CULLED and not poisoned and not unreliable:
             written = wh.written_codes(state, codes, fmt)
             if written is not None:
                 hiz.widen(tile, written)
-            if wh.full_update(state, mode, coverage, surface.samples):
-                func = fm.effective_depth_func(state.func, state.reverse_z)
-                if outcome == wh.HIZ_ACCEPTED:
-                    hiz.replace(tile, codes)
-                elif func in wh.LESS_SIDE:
-                    hiz.lower_max(tile, codes[1])
-                elif func in wh.GREATER_SIDE:
-                    hiz.raise_min(tile, codes[0])
         return outcome, legal_cull, legal_accept
 
     def check_promise(self, state, shader, unclamped, interpolated, alive, packet):

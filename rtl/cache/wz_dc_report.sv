@@ -21,10 +21,15 @@ module wz_dc_report
     input wz_format_e                     tags_report_touch_format,
     input logic       [              1:0] tags_report_touch_samples_log2,
     input logic       [    HIZ_SEQ_W-1:0] tags_report_touch_seq,
+    input logic                           tags_report_touch_direct,
+    input logic       [   HIZ_CODE_W-1:0] tags_report_touch_direct_lo,
+    input logic       [   HIZ_CODE_W-1:0] tags_report_touch_direct_hi,
     input logic       [    HIZ_SEQ_W-1:0] hiz_cache_writer_count,
 
     // Entry status
     input logic         [dc_units(DCACHE_KB)-1:0] tags_all_reportable,
+    input logic         [dc_units(DCACHE_KB)-1:0] tags_all_installed,
+    input logic         [dc_units(DCACHE_KB)-1:0] tags_all_free,
     input logic         [dc_units(DCACHE_KB)-1:0] tags_all_poisoned,
     input wz_tile_ref_t [dc_units(DCACHE_KB)-1:0] tags_all_tile,
 
@@ -67,27 +72,35 @@ module wz_dc_report
   // Entry state
   // ===========================================================================
 
-  logic       [Entries-1:0]                              ent_seq_valid_q;
-  logic       [Entries-1:0][  HIZ_SEQ_W-1:0]             ent_seq_q;
-  logic       [Entries-1:0]                              ent_started_q;
-  logic       [Entries-1:0][ HIZ_CODE_W-1:0]             ent_lo_q;
-  logic       [Entries-1:0][ HIZ_CODE_W-1:0]             ent_hi_q;
-  logic       [Entries-1:0][   MaxLines-1:0]             ent_written_q;
-  logic       [Entries-1:0][   MaxLines-1:0]             ent_needed_q;
-  wz_format_e [Entries-1:0]                              ent_format_q;
+  logic       [Entries-1:0]                 ent_seq_valid_q;
+  logic       [Entries-1:0][ HIZ_SEQ_W-1:0] ent_seq_q;
+  logic       [Entries-1:0]                 ent_started_q;
+  logic       [Entries-1:0][HIZ_CODE_W-1:0] ent_lo_q;
+  logic       [Entries-1:0][HIZ_CODE_W-1:0] ent_hi_q;
+  logic       [Entries-1:0][  MaxLines-1:0] ent_written_q;
+  logic       [Entries-1:0][  MaxLines-1:0] ent_needed_q;
+  wz_format_e [Entries-1:0]                 ent_format_q;
+  logic       [Entries-1:0]                 ent_direct_q;
+  logic       [Entries-1:0][HIZ_CODE_W-1:0] ent_direct_lo_q;
+  logic       [Entries-1:0][HIZ_CODE_W-1:0] ent_direct_hi_q;
+  logic       [Entries-1:0][ HIZ_SEQ_W-1:0] ent_seq_age;
+
+  for (genvar e = 0; e < Entries; e++) begin : g_age
+    assign ent_seq_age[e] = hiz_cache_writer_count - ent_seq_q[e];
+  end
 
   // ===========================================================================
   // Lane ranges: format lookup, line tree, then codes merged across lanes
   // ===========================================================================
 
-  logic       [  Lanes-1:0]                              tree_out_valid;
-  logic       [  Lanes-1:0][DEPTH_KEY_W-1:0]             tree_out_min;
-  logic       [  Lanes-1:0][DEPTH_KEY_W-1:0]             tree_out_max;
-  lane_tag_t  [  Lanes-1:0]                              tree_out_tag;
-  logic       [  Lanes-1:0]                              lane_valid;
-  lane_tag_t  [  Lanes-1:0]                              lane_tag;
-  logic       [  Lanes-1:0][            1:0][EntryW-1:0] tree_entry_q;
-  logic       [  Lanes-1:0][            1:0]             tree_valid_q;
+  logic      [Lanes-1:0]                              tree_out_valid;
+  logic      [Lanes-1:0][DEPTH_KEY_W-1:0]             tree_out_min;
+  logic      [Lanes-1:0][DEPTH_KEY_W-1:0]             tree_out_max;
+  lane_tag_t [Lanes-1:0]                              tree_out_tag;
+  logic      [Lanes-1:0]                              lane_valid;
+  lane_tag_t [Lanes-1:0]                              lane_tag;
+  logic      [Lanes-1:0][            1:0][EntryW-1:0] tree_entry_q;
+  logic      [Lanes-1:0][            1:0]             tree_valid_q;
 
   for (genvar l = 0; l < Lanes; l++) begin : g_lane
     assign lane_valid[l] = lane_report_write_valid[l] && !lane_report_write[l].addr.stencil_plane;
@@ -191,6 +204,7 @@ module wz_dc_report
   logic [ EntryW-1:0] pick_q;
   logic               pick_ok;
   logic               running_take;
+  logic               direct_take;
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
@@ -217,6 +231,37 @@ module wz_dc_report
 
   // The registered choice is checked again against the entry as it is now
   assign pick_ok = pick_valid_q && ent_ready[pick_q];
+
+  // ===========================================================================
+  // Direct report choice
+  // ===========================================================================
+
+  // A direct range waits until its tile is installed and not poisoned, because a fill that
+  // is rejected or fails leaves the writer's range unwritten
+  logic [Entries-1:0] direct_ready;
+  logic               direct_pick_valid_q;
+  logic [ EntryW-1:0] direct_pick_q;
+  logic               direct_pick_ok;
+
+  assign direct_ready = ent_direct_q & ent_seq_valid_q & tags_all_installed & ~tags_all_poisoned;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      direct_pick_valid_q <= 1'b0;
+      direct_pick_q       <= '0;
+    end else begin
+      direct_pick_valid_q <= 1'b0;
+      direct_pick_q       <= '0;
+      for (int e = Entries - 1; e >= 0; e--) begin
+        if (direct_ready[e] && !(direct_take && direct_pick_q == EntryW'(e))) begin
+          direct_pick_valid_q <= 1'b1;
+          direct_pick_q       <= EntryW'(e);
+        end
+      end
+    end
+  end
+
+  assign direct_pick_ok = direct_pick_valid_q && direct_ready[direct_pick_q];
 
   // ===========================================================================
   // Exact report queue
@@ -275,39 +320,46 @@ module wz_dc_report
   // Report port
   // ===========================================================================
 
-  // A running report that is offered stays until taken, and exact reports go first
-  // otherwise. Running reports are optional, so they wait behind exact ones.
-  logic           running_valid_q;
-  wz_hiz_report_t running_q;
+  // An offered report stays until taken. Exact reports go first, then direct ones, and
+  // running reports, which are optional, wait behind both.
+  logic           offer_valid_q;
+  wz_hiz_report_t offer_q;
 
-  assign running_take = pick_ok && !exact_valid && (!running_valid_q || hiz_cache_report_ready);
-  assign exact_take   = exact_valid && !running_valid_q && hiz_cache_report_ready;
+  assign direct_take = direct_pick_ok && !exact_valid && (!offer_valid_q || hiz_cache_report_ready);
+  assign running_take = pick_ok && !exact_valid && !direct_pick_ok && (!offer_valid_q || hiz_cache_report_ready);
+  assign exact_take = exact_valid && !offer_valid_q && hiz_cache_report_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      running_valid_q <= 1'b0;
-    end else if (running_take) begin
-      running_valid_q <= 1'b1;
+      offer_valid_q <= 1'b0;
+    end else if (direct_take || running_take) begin
+      offer_valid_q <= 1'b1;
     end else if (hiz_cache_report_ready) begin
-      running_valid_q <= 1'b0;
+      offer_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (running_take) begin
-      running_q.tile     <= tags_all_tile[pick_q];
-      running_q.range_lo <= ent_lo_q[pick_q];
-      running_q.range_hi <= ent_hi_q[pick_q];
-      running_q.seq      <= ent_seq_q[pick_q];
-      running_q.exact    <= 1'b0;
+    if (direct_take) begin
+      offer_q.tile     <= tags_all_tile[direct_pick_q];
+      offer_q.range_lo <= ent_direct_lo_q[direct_pick_q];
+      offer_q.range_hi <= ent_direct_hi_q[direct_pick_q];
+      offer_q.seq      <= ent_seq_q[direct_pick_q];
+      offer_q.exact    <= 1'b0;
+    end else if (running_take) begin
+      offer_q.tile     <= tags_all_tile[pick_q];
+      offer_q.range_lo <= ent_lo_q[pick_q];
+      offer_q.range_hi <= ent_hi_q[pick_q];
+      offer_q.seq      <= ent_seq_q[pick_q];
+      offer_q.exact    <= 1'b0;
     end
   end
 
-  assign cache_hiz_report_valid = running_valid_q || exact_valid;
+  assign cache_hiz_report_valid = offer_valid_q || exact_valid;
 
   always_comb begin
-    if (running_valid_q) begin
-      cache_hiz_report = running_q;
+    if (offer_valid_q) begin
+      cache_hiz_report = offer_q;
     end else begin
       cache_hiz_report.tile     = exact_head.tile;
       cache_hiz_report.range_lo = exact_head.range_lo;
@@ -335,6 +387,9 @@ module wz_dc_report
       ent_written_q   <= '0;
       ent_needed_q    <= '0;
       ent_format_q    <= '{default: FMT_D16};
+      ent_direct_q    <= '0;
+      ent_direct_lo_q <= '0;
+      ent_direct_hi_q <= '0;
     end else begin
       for (int unsigned e = 0; e < Entries; e++) begin
         logic                  lead;
@@ -355,8 +410,14 @@ module wz_dc_report
         end
 
         // Reference number dropped once the writer count has moved half the space on
-        if (ent_seq_valid_q[e] && (hiz_cache_writer_count - ent_seq_q[e]) >= SeqHalf) begin
+        if (ent_seq_valid_q[e] && ent_seq_age[e] >= SeqHalf) begin
           ent_seq_valid_q[e] <= 1'b0;
+        end
+
+        // A direct range is sent once, and given up with its number or its tile
+        if ((direct_take && direct_pick_q == EntryW'(e)) || !ent_seq_valid_q[e] || tags_all_poisoned[e] ||
+            tags_all_free[e]) begin
+          ent_direct_q[e] <= 1'b0;
         end
 
         // A report starts a new running range
@@ -377,6 +438,15 @@ module wz_dc_report
         if (tags_report_touch_valid && tags_report_touch_entry == CACHE_ENTRY_W'(e)) begin
           ent_seq_valid_q[e] <= (touch_seq_age != '0) && (touch_seq_age < SeqHalf);
           ent_seq_q[e]       <= tags_report_touch_seq;
+
+          // The newest direct writer replaces a pending range, and any other number voids it
+          if (tags_report_touch_direct) begin
+            ent_direct_q[e]    <= (touch_seq_age != '0) && (touch_seq_age < SeqHalf);
+            ent_direct_lo_q[e] <= tags_report_touch_direct_lo;
+            ent_direct_hi_q[e] <= tags_report_touch_direct_hi;
+          end else if (tags_report_touch_alloc || tags_report_touch_seq != ent_seq_q[e]) begin
+            ent_direct_q[e] <= 1'b0;
+          end
           if (tags_report_touch_alloc) begin
             ent_started_q[e] <= 1'b0;
             ent_written_q[e] <= '0;
@@ -393,9 +463,9 @@ module wz_dc_report
   for (genvar e = 0; e < Entries; e++) begin : g_chk
     assign report_chk_seq_valid[e] = ent_seq_valid_q[e];
     assign report_tags_seq_valid[e] = ent_seq_valid_q[e];
-    assign report_chk_seq_age[e] = hiz_cache_writer_count - ent_seq_q[e];
+    assign report_chk_seq_age[e] = ent_seq_age[e];
   end
 
-  assign report_idle = !cache_hiz_report_valid && !evict_report_valid && (exact_count == '0);
+  assign report_idle = !cache_hiz_report_valid && !evict_report_valid && (exact_count == '0) && !(|direct_ready);
 
 endmodule

@@ -149,7 +149,12 @@ module wz_dc_tags
     output wz_format_e                             tags_report_touch_format,
     output logic         [                    1:0] tags_report_touch_samples_log2,
     output logic         [          HIZ_SEQ_W-1:0] tags_report_touch_seq,
+    output logic                                   tags_report_touch_direct,
+    output logic         [         HIZ_CODE_W-1:0] tags_report_touch_direct_lo,
+    output logic         [         HIZ_CODE_W-1:0] tags_report_touch_direct_hi,
     output logic         [dc_units(DCACHE_KB)-1:0] tags_all_reportable,
+    output logic         [dc_units(DCACHE_KB)-1:0] tags_all_installed,
+    output logic         [dc_units(DCACHE_KB)-1:0] tags_all_free,
     output wz_tile_ref_t [dc_units(DCACHE_KB)-1:0] tags_all_tile,
 
     // Checker view
@@ -919,6 +924,8 @@ module wz_dc_tags
     assign tags_all_resident[e]     = (ent_state_q[e] == ENT_RES) || (ent_state_q[e] == ENT_WB);
     assign tags_all_poisoned[e]     = ent_poisoned_q[e];
     assign tags_all_reportable[e]   = (ent_state_q[e] == ENT_RES) && view_idle[e];
+    assign tags_all_installed[e]    = (ent_state_q[e] == ENT_RES);
+    assign tags_all_free[e]         = (ent_state_q[e] == ENT_FREE);
     assign tags_all_tile[e].surface = ent_name[e][KeyW-1-:SURF_IDX_W];
     assign tags_all_tile[e].tile_x  = ent_name[e][2*TILE_COORD_W-1-:TILE_COORD_W];
     assign tags_all_tile[e].tile_y  = ent_name[e][TILE_COORD_W-1:0];
@@ -983,6 +990,9 @@ module wz_dc_tags
   assign tags_report_touch_format       = dec_desc.format;
   assign tags_report_touch_samples_log2 = dec_desc.samples_log2;
   assign tags_report_touch_seq          = dec_desc.hiz_seq;
+  assign tags_report_touch_direct       = dec_desc.direct_update;
+  assign tags_report_touch_direct_lo    = dec_desc.direct_lo;
+  assign tags_report_touch_direct_hi    = dec_desc.direct_hi;
 
   // ===========================================================================
   // Checker view and idle

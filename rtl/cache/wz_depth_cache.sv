@@ -221,7 +221,12 @@ module wz_depth_cache
   wz_format_e tags_report_touch_format;
   logic [1:0] tags_report_touch_samples_log2;
   logic [HIZ_SEQ_W-1:0] tags_report_touch_seq;
+  logic tags_report_touch_direct;
+  logic [HIZ_CODE_W-1:0] tags_report_touch_direct_lo;
+  logic [HIZ_CODE_W-1:0] tags_report_touch_direct_hi;
   logic [Units-1:0] tags_all_reportable;
+  logic [Units-1:0] tags_all_installed;
+  logic [Units-1:0] tags_all_free;
   wz_tile_ref_t [Units-1:0] tags_all_tile;
 
   logic tags_fault_valid;
@@ -392,7 +397,12 @@ module wz_depth_cache
       .tags_report_touch_format      (tags_report_touch_format),
       .tags_report_touch_samples_log2(tags_report_touch_samples_log2),
       .tags_report_touch_seq         (tags_report_touch_seq),
+      .tags_report_touch_direct      (tags_report_touch_direct),
+      .tags_report_touch_direct_lo   (tags_report_touch_direct_lo),
+      .tags_report_touch_direct_hi   (tags_report_touch_direct_hi),
       .tags_all_reportable           (tags_all_reportable),
+      .tags_all_installed            (tags_all_installed),
+      .tags_all_free                 (tags_all_free),
       .tags_all_tile                 (tags_all_tile),
       .tags_pin_underflow            (tags_pin_underflow),
       .tags_chk_clear_pinned         (tags_chk_clear_pinned),
@@ -725,8 +735,13 @@ module wz_depth_cache
       .tags_report_touch_format      (tags_report_touch_format),
       .tags_report_touch_samples_log2(tags_report_touch_samples_log2),
       .tags_report_touch_seq         (tags_report_touch_seq),
+      .tags_report_touch_direct      (tags_report_touch_direct),
+      .tags_report_touch_direct_lo   (tags_report_touch_direct_lo),
+      .tags_report_touch_direct_hi   (tags_report_touch_direct_hi),
       .hiz_cache_writer_count        (hiz_cache_writer_count),
       .tags_all_reportable           (tags_all_reportable),
+      .tags_all_installed            (tags_all_installed),
+      .tags_all_free                 (tags_all_free),
       .tags_all_poisoned             (tags_all_poisoned),
       .tags_all_tile                 (tags_all_tile),
       .lane_report_write_valid       (lane_report_write_valid),

@@ -295,6 +295,8 @@ module wz_hiz_pipe
   logic                       rules_poisoned;
   logic                       rules_writer;
   hiz_entry_t                 rules_entry_next;
+  logic                       rules_direct;
+  hiz_range_t                 rules_direct_range;
   wz_draw_state_t             s3_draw;
 
   assign s3_draw = front_all_draw_state[s3_op_q.desc.draw_idx];
@@ -332,7 +334,9 @@ module wz_hiz_pipe
       .rules_accepted          (rules_accepted),
       .rules_poisoned          (rules_poisoned),
       .rules_writer            (rules_writer),
-      .rules_entry_next        (rules_entry_next)
+      .rules_entry_next        (rules_entry_next),
+      .rules_direct            (rules_direct),
+      .rules_direct_range      (rules_direct_range)
   );
 
   logic is_desc;
@@ -357,8 +361,7 @@ module wz_hiz_pipe
   end
 
   // Report with a matching writer number. The record and the report both bound the tile, so
-  // the record is narrowed to their overlap. A running report can be wider than a record that
-  // a full-coverage writer replaced after the report's first write, and must not widen it.
+  // the record is narrowed to their overlap and a report never widens it.
   hiz_entry_t own_entry;
   hiz_range_t report_overlap;
   logic       report_applies;
@@ -502,6 +505,8 @@ module wz_hiz_pipe
   logic                        s4_accepted_q;
   logic                        s4_poisoned_q;
   logic       [     SEQ_W-1:0] s4_seq_q;
+  logic                        s4_direct_q;
+  hiz_range_t                  s4_direct_range_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -534,6 +539,8 @@ module wz_hiz_pipe
       s4_accepted_q <= rules_accepted;
       s4_poisoned_q <= rules_poisoned || rec_double[s3_op_q.slot];
       s4_seq_q <= desc_seq;
+      s4_direct_q <= is_desc && rules_direct;
+      s4_direct_range_q <= rules_direct_range;
     end
   end
 
@@ -626,6 +633,9 @@ module wz_hiz_pipe
       out_op.desc.hiz_accept = s4_accepted_q;
       out_op.desc.poisoned   = s4_poisoned_q;
       out_op.desc.hiz_seq    = HIZ_SEQ_W'(s4_seq_q);
+      out_op.desc.direct_update = s4_direct_q;
+      out_op.desc.direct_lo  = s4_direct_q ? s4_direct_range_q.lo : '0;
+      out_op.desc.direct_hi  = s4_direct_q ? s4_direct_range_q.hi : '0;
     end
   end
 

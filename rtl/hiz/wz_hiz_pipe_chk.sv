@@ -24,6 +24,11 @@ module wz_hiz_pipe_chk
     input logic       [HIZ_LINE_TILES-1:0] s4_write_q,
     input hiz_entry_t [HIZ_LINE_TILES-1:0] s4_entry_q,
     input logic                            rules_writer,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the range is compared
+    input hiz_entry_t                      rules_entry_next,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                            rules_direct,
+    input hiz_range_t                      rules_direct_range,
     input logic       [         SEQ_W-1:0] writer_seq_q,
     input logic       [         SEQ_W-1:0] s4_seq_q
 );
@@ -111,6 +116,29 @@ module wz_hiz_pipe_chk
         record_seq_q
     );
 
+  // ===========================================================================
+  // Direct ranges
+  // ===========================================================================
+
+  // The direct range is a writer's, ordered, and inside the widened record, so applying it
+  // later under the writer's number can only narrow the record
+  a_direct_writer :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q && rules_direct |->
+      (s3_op_q.kind == OP_DESC) && rules_writer && !is_poison(
+      rules_direct_range
+  ) && (rules_direct_range.lo >= rules_entry_next.range.lo) &&
+      (rules_direct_range.hi <= rules_entry_next.range.hi))
+  else
+    $error(
+        "%m: direct range [%0h, %0h] of line %0d tile %0d outside the writer's record [%0h, %0h]",
+        rules_direct_range.lo,
+        rules_direct_range.hi,
+        s3_op_q.line,
+        s3_op_q.slot,
+        rules_entry_next.range.lo,
+        rules_entry_next.range.hi
+    );
+
 endmodule
 
 bind wz_hiz_pipe wz_hiz_pipe_chk #(
@@ -130,6 +158,9 @@ bind wz_hiz_pipe wz_hiz_pipe_chk #(
     .s4_write_q          (s4_write_q),
     .s4_entry_q          (s4_entry_q),
     .rules_writer        (rules_writer),
+    .rules_entry_next    (rules_entry_next),
+    .rules_direct        (rules_direct),
+    .rules_direct_range  (rules_direct_range),
     .writer_seq_q        (writer_seq_q),
     .s4_seq_q            (s4_seq_q)
 );

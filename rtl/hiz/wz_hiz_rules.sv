@@ -26,7 +26,9 @@ module wz_hiz_rules
     output logic                            rules_accepted,
     output logic                            rules_poisoned,
     output logic                            rules_writer,
-    output hiz_entry_t                      rules_entry_next
+    output hiz_entry_t                      rules_entry_next,
+    output logic                            rules_direct,
+    output hiz_range_t                      rules_direct_range
 );
 
   // ===========================================================================
@@ -157,15 +159,21 @@ module wz_hiz_rules
       rules_entry_next.range     = widened;
       rules_entry_next.seq_valid = 1'b1;
       rules_entry_next.seq       = HIZ_SEQ_W'(rules_writer_seq);
-      if (full_update && rules_accepted) begin
-        rules_entry_next.range = packet;
-      end else if (full_update && (func == CMP_LESS || func == CMP_LEQUAL)) begin
-        rules_entry_next.range.lo = (tmin < lo) ? tmin : lo;
-        rules_entry_next.range.hi = (tmax < hi) ? tmax : hi;
-      end else if (full_update && (func == CMP_GREATER || func == CMP_GEQUAL)) begin
-        rules_entry_next.range.lo = (tmin > lo) ? tmin : lo;
-        rules_entry_next.range.hi = (tmax > hi) ? tmax : hi;
-      end
+    end
+  end
+
+  // Direct range, sent back by the depth cache once the tile is resident and unpoisoned
+  assign rules_direct = full_update && (rules_accepted || func == CMP_LESS || func == CMP_LEQUAL ||
+                                        func == CMP_GREATER || func == CMP_GEQUAL);
+
+  always_comb begin
+    rules_direct_range = packet;
+    if (!rules_accepted && (func == CMP_LESS || func == CMP_LEQUAL)) begin
+      rules_direct_range.lo = (tmin < lo) ? tmin : lo;
+      rules_direct_range.hi = (tmax < hi) ? tmax : hi;
+    end else if (!rules_accepted && (func == CMP_GREATER || func == CMP_GEQUAL)) begin
+      rules_direct_range.lo = (tmin > lo) ? tmin : lo;
+      rules_direct_range.hi = (tmax > hi) ? tmax : hi;
     end
   end
 

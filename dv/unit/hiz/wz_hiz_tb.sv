@@ -569,6 +569,9 @@ module wz_hiz_tb;
     bit poisoned;
     bit writer;
     int unsigned seq;
+    bit direct;
+    logic [15:0] direct_lo;
+    logic [15:0] direct_hi;
   } verdict_t;
 
   function automatic wz_cmp_e effective_func(input wz_draw_state_t ds);
@@ -592,6 +595,9 @@ module wz_hiz_tb;
     logic [15:0] lo, hi, tmin, tmax, bmin_ceil, bmax_code, bmax_floor, wlo, whi, vlo, vhi, vloc, vhif;
     bit cull_cmp, acc_cmp, cull_b, inside_b, safe, usable, full;
     int unsigned key;
+    v.direct = 0;
+    v.direct_lo = '0;
+    v.direct_hi = '0;
     key = tile_key(
         d.surface,
         spec_index(
@@ -656,21 +662,24 @@ module wz_hiz_tb;
         if (ds.cons_depth == CONS_GREATER_EQUAL) wlo = (lo < vhif) ? lo : vhif;
         if (ds.cons_depth == CONS_LESS_EQUAL) whi = (hi > vloc) ? hi : vloc;
       end
+      // A full-coverage writer widens as any writer and carries its direct range
       full = d.full_cover && !unreliable[d.surface] && d.test_mode == MODE_EARLY && !ds.shader_writes_depth &&
           !d.stencil_test && !ds.shader_discards && !ds.bounds_en && lo <= hi;
       if (full && v.accepted) begin
-        r.lo = lo;
-        r.hi = hi;
+        v.direct = 1;
+        v.direct_lo = lo;
+        v.direct_hi = hi;
       end else if (full && (fn == CMP_LESS || fn == CMP_LEQUAL)) begin
-        r.lo = (tmin < lo) ? tmin : lo;
-        r.hi = (tmax < hi) ? tmax : hi;
+        v.direct = 1;
+        v.direct_lo = (tmin < lo) ? tmin : lo;
+        v.direct_hi = (tmax < hi) ? tmax : hi;
       end else if (full && (fn == CMP_GREATER || fn == CMP_GEQUAL)) begin
-        r.lo = (tmin > lo) ? tmin : lo;
-        r.hi = (tmax > hi) ? tmax : hi;
-      end else begin
-        r.lo = (tmin < wlo) ? tmin : wlo;
-        r.hi = (tmax > whi) ? tmax : whi;
+        v.direct = 1;
+        v.direct_lo = (tmin > lo) ? tmin : lo;
+        v.direct_hi = (tmax > hi) ? tmax : hi;
       end
+      r.lo = (tmin < wlo) ? tmin : wlo;
+      r.hi = (tmax > whi) ? tmax : whi;
       r.seq_valid = 1;
       r.seq = v.seq;
       writer_count++;
@@ -694,6 +703,7 @@ module wz_hiz_tb;
   int unsigned culls = 0;
   int unsigned accepts = 0;
   int unsigned poisoned_out = 0;
+  wz_desc_t direct_out[$];
   int unsigned corrected_count = 0;
   int unsigned culled_counted = 0;
   int unsigned accepted_counted = 0;
@@ -817,6 +827,9 @@ module wz_hiz_tb;
         e.hiz_accept = v.accepted;
         e.poisoned = v.poisoned;
         e.hiz_seq = HIZ_SEQ_W'(v.seq);
+        e.direct_update = v.direct;
+        e.direct_lo = v.direct_lo;
+        e.direct_hi = v.direct_hi;
         // A discard abort drops every packet that is not culled, through the cull port
         if (v.culled || abort_discard) begin
           expected_cull.push_back(e);
@@ -870,6 +883,7 @@ module wz_hiz_tb;
           )] = 1;
         end
         if (out_desc.hiz_accept && !out_desc.is_marker) accepts++;
+        if (out_desc.direct_update && out_desc == e) direct_out.push_back(out_desc);
         if (out_desc.poisoned) poisoned_out++;
       end
     end
@@ -1188,6 +1202,22 @@ module wz_hiz_tb;
       end
     end
     drain(5000);
+
+    // Direct ranges return as the depth cache would send them, late and in any order, so a
+    // range whose writer has been passed by another must leave the record alone
+    begin
+      int unsigned direct_sent;
+      direct_sent = 0;
+      direct_out.shuffle();
+      while (direct_out.size() != 0) begin
+        wz_desc_t d;
+        d = direct_out.pop_front();
+        send_report(d.surface, d.tile_x, d.tile_y, d.direct_lo, d.direct_hi, d.hiz_seq);
+        direct_sent++;
+      end
+      drain(5000);
+      check(direct_sent > 0, $sformatf("%0d direct ranges sent back", direct_sent));
+    end
 
     // Phase 3: flush, then memory must hold every record
     flush();
