@@ -894,11 +894,15 @@ order.
    ``[vlo, max(range_hi, vloc)]``.
 2. A writer in EARLY mode with ``full_cover = 1``, ``range_lo <= range_hi``,
    no shader depth, no discard, the stencil test and the bounds test off, on
-   a surface that is not HiZ-unreliable, updates the record instead as
-   follows. If it is
-   accepted, the record becomes ``[range_lo, range_hi]``. Otherwise under LESS
-   or LEQUAL it becomes ``[min(tmin, range_lo), min(tmax, range_hi)]``, and
-   under GREATER or GEQUAL ``[max(tmin, range_lo), max(tmax, range_hi)]``.
+   a surface that is not HiZ-unreliable, also has a direct range. If it is
+   accepted, that range is ``[range_lo, range_hi]``. Otherwise under LESS or
+   LEQUAL it is ``[min(tmin, range_lo), min(tmax, range_hi)]``, and under
+   GREATER or GEQUAL ``[max(tmin, range_lo), max(tmax, range_hi)]``, taken
+   from the record before the writer widens it. The depth cache returns the
+   direct range as a report labelled with the writer's number once the tile
+   is resident and not poisoned, and gives it up if the tile is poisoned or
+   dropped first, or if a descriptor with another number reaches the tile
+   first.
 3. The depth cache reports a tile's exact range when the tile is written back,
    and its running range when every quad has been rewritten since the last
    report. A report is applied only if no depth-writing packet has passed the

@@ -388,7 +388,7 @@ write-back queue can take everything already in the pipeline, so a full
 downstream queue holds the issue stage and nothing else. Because the RAMs
 return the old word when a row is read and written in one cycle, S3 takes
 the record from the writes of the three previous cycles when they name the
-same line and tile. Every update (widening, replacement, report, poison,
+same line and tile. Every update (widening, report, poison,
 install and clear) therefore reaches the test of each later request on its
 tile, however close behind it the request is, and the HiZ checker compares
 the record used at S3 with a shadow of every record write. A descriptor that
@@ -396,6 +396,13 @@ writes no depth carries the writer number of its record as S3 found it to the
 depth cache, so that a report which includes it can still be applied, and the
 checker compares that number with the shadow too. The writer count itself
 goes to the depth cache on ``hiz_cache_writer_count``.
+
+A full-coverage writer under rule 2 of the HiZ update rules only widens the
+record at S3. The range that rule 2 gives, computed from the record before
+the widening, leaves S4 on the descriptor (``direct_update``, ``direct_lo``,
+``direct_hi``) and comes back from the depth cache as an ordinary report with
+the writer's number. The record is not narrowed earlier, because the writer's
+fill can still be rejected or fail, and the writer then writes nothing.
 
 During a discard abort S3 treats no packet as a writer, and S4 drops every
 tile packet that it does not cull. A dropped packet leaves through the cull
@@ -832,6 +839,9 @@ Running range            Minimum floor code and maximum ceiling code of the
                          depth lines written since the last report
 Written lines            One bit per depth-plane line written since the last
                          report
+Direct range             Direct range codes of the newest descriptor that
+                         reached the tile with ``direct_update`` = 1, with a
+                         valid bit
 =======================  =====================================================
 
 The running range is taken from the whole lines that the early and late lanes
@@ -848,11 +858,21 @@ passed. A number that arrives with age 0 or at least 2,048 is not kept, a kept
 number is dropped at age 2,048, and a tile without a reference number sends no
 report. A poisoned tile sends no report.
 
+A direct range is kept under the reference number that its descriptor set. A
+descriptor with another number, the entry's poisoning, the loss of the number
+and the entry being freed all clear it. Once the entry is resident and not
+poisoned, which for a miss is after its fill is installed and for a hit is at
+once, the range is picked into the report port and sent with ``exact`` = 0.
+It does not restart the running range. The report checker keeps its own
+shadow of each entry's direct writer and asserts that a direct report is sent
+once, under that writer's number, from an entry that is installed and has not
+been poisoned since the writer reached it.
+
 An exact report is written into the exact report queue (tile, range codes and
 reference number) in the cycle the write-back's range tree finishes, so its
 entry can be reused at once and eviction never waits for HiZ. The queue drains
-to the report port independently of the tag stage, and exact reports go ahead
-of running ones. A running report that is already offered stays on the port
+to the report port independently of the tag stage. Exact reports go ahead of
+direct ones, and direct ones ahead of running ones. A direct or running report that is already offered stays on the port
 until HiZ takes it. This breaks the cycle in which an eviction waits for HiZ,
 HiZ waits for the tag stage and the tag stage waits for the units or the entry
 that the eviction frees.

@@ -995,6 +995,9 @@ poison_window_reject           A rejected 4:1 block (code 0) on one D16 tile of 
                                two more packets with its plane accepted while its fill is
                                outstanding: all three issued whole and reported poisoned, none
                                culled
+poison_window_axi_error        The case of poison_window_reject with a valid 4:1 block whose
+                               depth fill ends in SLVERR: all three packets issued whole and
+                               reported poisoned, none culled
 poison_window_wb_error         Three tiles whose depth write-backs fail (SLVERR, DECERR) during
                                eviction with 800-cycle write responses, and ALWAYS packets for
                                them at every distance before and after the failure, on the
