@@ -1193,6 +1193,26 @@ small, and with 8 tiles per surface (``+tiles=8``, seed 7) no queue filled.
 At the top level only inj_dc_queue_entry reached a full queue (cover point
 ``queue_full_read``).
 
+5.2 Pixel path unit testbench
+-----------------------------
+
+``make unit-pix`` runs each testbench of ``UNIT_PIX_BENCHES`` on seeds 1 and
+7, and then each named case of ``UNIT_PIX_CASES`` on the same seeds. The early
+test testbench has its model of the depth cache's line ports count the pins of
+each entry as quads are handed over. An unpin of an
+entry with no pin fails the run, and so does a lane write into an entry with no
+pin left after the unpins of the same cycle. When the last pin of an entry
+leaves while a line of that entry is still held, the run fails as well,
+because the tile can be evicted in the next cycle.
+
+The named case ``unpin_multiline`` of the early test testbench sends D32F S8
+quads at 8x, each of which holds two depth lines and, with the stencil test on,
+a stencil line. Every quad is an early quad and unpins in the early test. The
+model refuses each write of an odd depth line for 16 cycles, as a busy bank
+would, so the first line of a quad is written well before its second. The case
+fails unless at least one write cycle per group was held and at least one group
+in eight brought an entry to its last unpin.
+
 ==============================================================================
 6 Cover Points
 ==============================================================================

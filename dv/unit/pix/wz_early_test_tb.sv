@@ -206,6 +206,7 @@ module wz_early_test_tb;
     want.plane_a     = quad.plane_a;
     want.plane_b     = quad.plane_b;
     want.plane_c     = quad.plane_c;
+    if (quad.needs_tile) cache.pins[entry]++;
     if (quad.needs_tile && (quad.test_mode == MODE_EARLY || want.killed)) expect_unpins[entry]++;
     if (want.killed) expect_releases++;
     expect_killed += $countones(quad.coverage & ~pass);
@@ -585,8 +586,43 @@ module wz_early_test_tb;
     finish_phase("latency");
   endtask
 
+  // Quads of two depth lines (D32F S8 at 8x), each written while its odd line waits
+  // hold cycles for its bank. Every quad unpins here, so the last unpin of an entry is
+  // frequent, and it must come after every line of the entry has been written.
+  task automatic unpin_phase(input string name, input int groups, input int hold);
+    int held_before;
+    int last_before;
+    reset_phase();
+    ready_percent        = 100;
+    foreign_percent      = 0;
+    result_ready_percent = 100;
+    fixed_early          = 1'b1;
+    cache.odd_line_hold  = hold;
+    setup_entries(int'(FMT_D32FS8), 3);
+    for (int draw = 0; draw < DRAW_STATES; draw++) draw_state[draw] = random_state(0);
+    held_before = cache.held_writes;
+    last_before = cache.last_unpins;
+    for (int group = 0; group < groups; group++) begin
+      @(negedge clk);
+      while ($urandom_range(0, 99) < 85) @(negedge clk);
+      drive_group(-1);
+    end
+    finish_phase(name);
+    $display("%s: %0d write cycles held, %0d last unpins of an entry", name, cache.held_writes - held_before,
+             cache.last_unpins - last_before);
+    if (cache.held_writes - held_before < groups || cache.last_unpins - last_before < groups / 8) begin
+      $error("%s: too few held writes (%0d) or last unpins (%0d)", name, cache.held_writes - held_before,
+             cache.last_unpins - last_before);
+      errors++;
+    end
+    cache.odd_line_hold = 0;
+    fixed_early         = 1'b0;
+  endtask
+
   initial begin
     int unsigned seed;
+    string       test_case;
+    int          min_results;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors = 0;
@@ -609,48 +645,60 @@ module wz_early_test_tb;
     repeat (2) @(posedge clk);
 
     cycle = 0;
-    measure_latency();
-
-    // Back-to-back groups on one line are forwarded without a stall, and a stream of
-    // groups over many lines at 4x runs at one group per clock
-    rate_phase("same_line", 60, 2, 4, 2, 0);
-    rate_phase("resident_stream", 400, -1, -1, 2, 70);
-
-    // Quads without coverage, as the split sends them during a discard abort
-    empty_percent = 30;
-    run_phase("abort_discard", 400, -1, -1, 80, 5, 80, 10);
-    empty_percent = 0;
-
-    // Every format and sample count at full rate, then with stalls everywhere, then mixed surfaces.
-    // One call site keeps the compiled testbench small.
-    for (int phase = 0; phase < 28; phase++) begin
-      int format;
-      int samples;
-      bit stall;
-      format = (phase < 24) ? (phase % 12) / 4 : -1;
-      samples = (phase < 24) ? phase % 4 : -1;
-      stall = (phase >= 12);
-      // the last phase reads entry 3 as uncorrectable throughout
-      cache.poison_entry = (phase == 27) ? 3 : -1;
-      if (phase == 25) begin
-        // reset in mid-traffic: groups in flight are dropped with the reset that starts the next phase
-        ready_percent = 70;
-        for (int group = 0; group < 60; group++) begin
-          @(negedge clk);
-          drive_group(-1);
-        end
+    cache.count_pins = 1'b1;
+    min_results = 5000;
+    if ($value$plusargs("case=%s", test_case)) begin
+      min_results = 200;
+      if (test_case == "unpin_multiline") begin
+        unpin_phase(test_case, 400, 16);
+      end else begin
+        $error("unknown case %s", test_case);
+        errors++;
       end
-      run_phase($sformatf(
-                "%s_fmt%0d_x%0d",
-                (phase == 27) ? "poisoned_lines" : (phase >= 25) ? "after_reset" : stall ? "stall" : "full",
-                format,
-                (samples < 0) ? 0 : 1 << samples
-                ), (phase >= 24) ? 1000 : 300, format, samples, stall ? 60 : 100, stall ? 10 : 0,
-                stall ? 60 : 100, stall ? 20 : 0);
+    end else begin
+      measure_latency();
+
+      // Back-to-back groups on one line are forwarded without a stall, and a stream of
+      // groups over many lines at 4x runs at one group per clock
+      rate_phase("same_line", 60, 2, 4, 2, 0);
+      rate_phase("resident_stream", 400, -1, -1, 2, 70);
+
+      // Quads without coverage, as the split sends them during a discard abort
+      empty_percent = 30;
+      run_phase("abort_discard", 400, -1, -1, 80, 5, 80, 10);
+      empty_percent = 0;
+
+      // Every format and sample count at full rate, then with stalls everywhere, then mixed surfaces.
+      // One call site keeps the compiled testbench small.
+      for (int phase = 0; phase < 28; phase++) begin
+        int format;
+        int samples;
+        bit stall;
+        format = (phase < 24) ? (phase % 12) / 4 : -1;
+        samples = (phase < 24) ? phase % 4 : -1;
+        stall = (phase >= 12);
+        // the last phase reads entry 3 as uncorrectable throughout
+        cache.poison_entry = (phase == 27) ? 3 : -1;
+        if (phase == 25) begin
+          // reset in mid-traffic: groups in flight are dropped with the reset that starts the next phase
+          ready_percent = 70;
+          for (int group = 0; group < 60; group++) begin
+            @(negedge clk);
+            drive_group(-1);
+          end
+        end
+        run_phase($sformatf(
+                  "%s_fmt%0d_x%0d",
+                  (phase == 27) ? "poisoned_lines" : (phase >= 25) ? "after_reset" : stall ? "stall" : "full",
+                  format,
+                  (samples < 0) ? 0 : 1 << samples
+                  ), (phase >= 24) ? 1000 : 300, format, samples, stall ? 60 : 100, stall ? 10 : 0,
+                  stall ? 60 : 100, stall ? 20 : 0);
+      end
     end
 
     if (cache.errors != 0) errors += cache.errors;
-    if (results_checked < 5000) begin
+    if (results_checked < min_results) begin
       $error("only %0d results checked", results_checked);
       errors++;
     end

@@ -34,6 +34,10 @@ module wz_pix_cache_model
   int                                      lock_view    [ENTRIES] [Lines];
   int                                      foreign_left [ENTRIES] [Lines];
   int                                      unpins       [ENTRIES];
+  // Quads holding each entry, counted up by the testbench as the tag stage pins them
+  int                                      pins         [ENTRIES];
+  bit                                      count_pins;
+  int                                      last_unpins;
   int                                      errors;
   int                                      reads;
   int                                      locked_reads;
@@ -41,6 +45,10 @@ module wz_pix_cache_model
   int                                      refusals;
   // Every read of this entry returns an uncorrectable line
   int                                      poison_entry;
+  // Cycles that the bank of odd depth lines refuses a write before granting it
+  int                                      odd_line_hold;
+  int                                      held_writes;
+  int                                      hold_wait    [LANES];
 
   logic            [ LANES-1:0]            ready_roll;
   logic            [ LANES-1:0]            write_roll;
@@ -55,6 +63,11 @@ module wz_pix_cache_model
     return addr.cache_entry < ENTRIES;
   endfunction
 
+  function automatic bit odd_line_held(input int port);
+    return wr_valid[port] && !wr_req[port].addr.stencil_plane && wr_req[port].addr.line[0]
+        && hold_wait[port] < odd_line_hold;
+  endfunction
+
   always_comb begin
     for (int port = 0; port < LANES; port++) begin
       rd_ready[port] = 1'b0;
@@ -65,7 +78,7 @@ module wz_pix_cache_model
       if (port == 1 && rd_ready[0] && rd_valid[1] && rd_req[1].addr == rd_req[0].addr) begin
         rd_ready[port] = 1'b0;
       end
-      wr_ready[port] = rst_n && write_roll[port];
+      wr_ready[port] = rst_n && write_roll[port] && !odd_line_held(port);
     end
   end
 
@@ -78,16 +91,55 @@ module wz_pix_cache_model
       ready_roll <= '0;
       write_roll <= '0;
       for (int entry = 0; entry < ENTRIES; entry++) begin
+        pins[entry] = 0;
         for (int line = 0; line < Lines; line++) begin
           line_lock[entry][line]    = 0;
           foreign_left[entry][line] = 0;
           lock_view[entry][line] <= 0;
         end
       end
+      for (int port = 0; port < LANES; port++) hold_wait[port] <= 0;
     end else begin
       for (int port = 0; port < LANES; port++) begin
         ready_roll[port] <= ($urandom_range(0, 99) < ready_percent);
         write_roll[port] <= ($urandom_range(0, 99) < ready_percent);
+      end
+
+      // Bank hold of odd depth lines
+      for (int port = 0; port < LANES; port++) begin
+        if (odd_line_held(port)) begin
+          hold_wait[port] <= hold_wait[port] + 1;
+          held_writes++;
+        end else if (wr_valid[port] && wr_ready[port]) begin
+          hold_wait[port] <= 0;
+        end
+      end
+
+      // Unpins ahead of the writes of the same cycle, so that every write must still find a
+      // pin on its entry. An entry without pins can be evicted in the next cycle, which a
+      // line of it that the unit still holds would then be written into.
+      for (int port = 0; port < LANES; port++) begin
+        if (unpin_valid[port]) begin
+          if (unpin_entry[port] < ENTRIES) begin
+            unpins[unpin_entry[port]]++;
+            pins[unpin_entry[port]]--;
+            if (count_pins && pins[unpin_entry[port]] < 0) begin
+              $error("unpin of entry %0d, which no quad pins", unpin_entry[port]);
+              errors++;
+            end else if (count_pins && pins[unpin_entry[port]] == 0) begin
+              last_unpins++;
+              for (int line = 0; line < Lines; line++) begin
+                if (line_lock[unpin_entry[port]][line] == 1) begin
+                  $error("last unpin of entry %0d while line %0d is still held", unpin_entry[port], line);
+                  errors++;
+                end
+              end
+            end
+          end else begin
+            $error("unpin of entry %0d", unpin_entry[port]);
+            errors++;
+          end
+        end
       end
 
       // Writes: only the holder writes, always a full line with unlock
@@ -100,6 +152,10 @@ module wz_pix_cache_model
             $error("write to a line not held: entry %0d line %0d", wr_req[port].addr.cache_entry, line);
             errors++;
           end else begin
+            if (count_pins && pins[wr_req[port].addr.cache_entry] <= 0) begin
+              $error("write of line %0d into entry %0d, which no quad pins", line, wr_req[port].addr.cache_entry);
+              errors++;
+            end
             line_data[wr_req[port].addr.cache_entry][line] = wr_req[port].data;
             if (wr_req[port].unlock) line_lock[wr_req[port].addr.cache_entry][line] = 0;
           end
@@ -154,15 +210,6 @@ module wz_pix_cache_model
         end
       end
 
-      for (int port = 0; port < LANES; port++) begin
-        if (unpin_valid[port]) begin
-          if (unpin_entry[port] < ENTRIES) unpins[unpin_entry[port]]++;
-          else begin
-            $error("unpin of entry %0d", unpin_entry[port]);
-            errors++;
-          end
-        end
-      end
     end
   end
 
@@ -194,6 +241,10 @@ module wz_pix_cache_model
     writes = 0;
     refusals = 0;
     poison_entry = -1;
+    odd_line_hold = 0;
+    count_pins = 0;
+    held_writes = 0;
+    last_unpins = 0;
     for (int entry = 0; entry < ENTRIES; entry++) unpins[entry] = 0;
   end
 
