@@ -781,7 +781,11 @@ Abort                          The idle bound of the specification from the CTRL
                                seen, rasterizer and shader return ready in the first cycle
                                after idle, no AXI transaction open at idle and none started
                                before the next packet is accepted, aborted reports with empty
-                               coverage. With ``access=1`` the held packet is taken in the
+                               coverage. A commit or fast clear left on the wire and taken in
+                               the cycle that reads ABORT_DONE holds the port (Interface
+                               Specification, sections 4.4 and 9.8), so the rasterizer check
+                               then waits for the port to return within ``stall_limit``
+                               cycles. With ``access=1`` the held packet is taken in the
                                first cycle that reads ABORT_DONE. After a reset during an
                                abort, CTRL reads 0 and ABORT_DONE stays clear
 Progress                       A handshake on some port within ``stall_limit`` cycles while

@@ -1075,6 +1075,8 @@ module wz_tb_top
     longint unsigned        ttab_lines_before;
     longint unsigned        ttab_lines;
     longint unsigned        rounds;
+    bit                     held_by_event;
+    longint unsigned        held_cycles;
     wait_cycles(delay);
 
     // With abort_on_fill the CTRL write waits for a tile-table line fill, so that one is outstanding
@@ -1150,7 +1152,24 @@ module wz_tb_top
       tb_error("tb", $sformatf("abort done but ready is low: raster %b shader return %b", rast_pkt_ready,
                                shd_return_ready));
     end
+
+    // A commit or fast clear left on the wire and taken as the abort ends holds the port on its own
+    held_by_event = rast_pkt_valid && rast_pkt_ready && rast_pkt.is_event &&
+        (rast_pkt.event_pkt.code == EVT_DRAW_COMMIT || rast_pkt.event_pkt.code == EVT_SURF_COMMIT ||
+         rast_pkt.event_pkt.code == EVT_FAST_CLEAR);
     @(posedge clk);
+    if (held_by_event) begin
+      held_cycles = 0;
+      while (!rast_pkt_ready && held_cycles < longint'(stall_limit)) begin
+        @(posedge clk);
+        held_cycles++;
+      end
+      if (!rast_pkt_ready) begin
+        tb_error("tb", $sformatf("port still held %0d cycles after a commit taken as the abort ended", held_cycles));
+      end else begin
+        tb_note("tb", $sformatf("commit taken as the abort ended held the port for %0d cycles", held_cycles));
+      end
+    end
     if (!rast_pkt_ready || !shd_return_ready) begin
       tb_error("tb", $sformatf("first cycle after the abort: raster ready %b shader return ready %b",
                                rast_pkt_ready, shd_return_ready));
