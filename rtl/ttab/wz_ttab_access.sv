@@ -317,10 +317,16 @@ module wz_ttab_access
   wz_surface_t s3_surface;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign s3_surface = front_all_surface[s3_request_q.tile.surface];
-  assign ecc_fault  = s3_valid_q && (s3_op_q == OP_RAM) && s3_double;
-  assign clear_lost = s3_valid_q && (s3_op_q == OP_FILL_FAILED) && s3_request_q.is_clear;
-  assign fault_push = ecc_fault || clear_lost || s3_lost_poison;
+  // A poison request of a lost surface is dropped while two entries wait, so that the queue
+  // keeps room for HiZ lookups, whose fills may be what holds HiZ from taking poison requests.
+  // HiZ uses no record of that surface until its whole-surface fast clear.
+  logic        lost_poison_sent;
+
+  assign s3_surface       = front_all_surface[s3_request_q.tile.surface];
+  assign ecc_fault        = s3_valid_q && (s3_op_q == OP_RAM) && s3_double;
+  assign clear_lost       = s3_valid_q && (s3_op_q == OP_FILL_FAILED) && s3_request_q.is_clear;
+  assign lost_poison_sent = s3_lost_poison && (fault_count < 3'(TTAB_FAULT_DEPTH - 2));
+  assign fault_push       = ecc_fault || clear_lost || lost_poison_sent;
 
   always_comb begin
     fault_in              = '0;
