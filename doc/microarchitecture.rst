@@ -1318,8 +1318,13 @@ states written since its last write-back, and it may have held any surface,
 so every surface is marked as having lost tile states, and HiZ marks every
 surface HiZ-unreliable. A depth-cache lookup on a marked surface is answered
 RAW and poisoned, its state is written RAW and a HiZ poison request is sent,
-with no record of its own. A HiZ lookup on a marked surface is answered RAW. A
-fast clear of the whole surface in which every line was read ends the mark.
+with no record of its own. That request is dropped while two entries wait in
+the access fault queue, because every request that hits needs room in that
+queue, and a HiZ lookup must not wait for HiZ to take poison requests while
+HiZ waits for its answer. HiZ uses no record of a HiZ-unreliable surface, so
+the dropped request changes no HiZ decision. A HiZ lookup on a marked surface
+is answered RAW. A fast clear of the whole surface in which every line was
+read ends the mark.
 
 3.10 Memory interface
 ---------------------
