@@ -1193,6 +1193,19 @@ small, and with 8 tiles per surface (``+tiles=8``, seed 7) no queue filled.
 At the top level only inj_dc_queue_entry reached a full queue (cover point
 ``queue_full_read``).
 
+5.2 HiZ unit testbench
+----------------------
+
+``make unit-hiz`` runs seeds 1, 2 and 3. In every cycle after a fill read
+was offered and not taken, the testbench requires the same request to be
+offered again. In its last phase the memory model answers reads after 60
+cycles and holds fill-read ready low once the first line's read is taken.
+A second line then waits in slot 1, the first line's slot is freed, and a
+third line starts to wait in the lower slot 0. After ready returns, the two
+reads must be taken in the order in which they were offered, and the memory
+image after a flush must match the model. A request that moves to the lower
+slot fails both checks and the assertion ``a_read_stable``.
+
 ==============================================================================
 6 Cover Points
 ==============================================================================

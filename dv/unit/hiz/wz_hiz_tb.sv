@@ -244,6 +244,9 @@ module wz_hiz_tb;
   bit write_error_every = 1'b0;
   int unsigned write_errors_at[longint unsigned];
   int unsigned max_latency = 40;
+  int unsigned read_latency = 0;
+  bit read_hold = 1'b0;
+  longint unsigned reads_taken[$];
   int unsigned fills_seen = 0;
   int unsigned writes_seen = 0;
   int unsigned fills_open = 0;
@@ -272,7 +275,7 @@ module wz_hiz_tb;
   wz_mem_req_t write_reqs[$];
   longint unsigned open_write_addr[$];
 
-  assign rd_ready = rst_n && ($urandom_range(0, 3) != 0);
+  assign rd_ready = rst_n && !read_hold && ($urandom_range(0, 3) != 0);
   assign wr_ready = rst_n && ($urandom_range(0, 3) != 0);
   assign wdata_ready = rst_n && ($urandom_range(0, 3) != 0);
 
@@ -287,9 +290,10 @@ module wz_hiz_tb;
       foreach (open_write_addr[i]) begin
         check(open_write_addr[i] != p.addr, $sformatf("read of %h overtakes its write", p.addr));
       end
-      p.due = cycle + $urandom_range(1, max_latency);
+      p.due = cycle + ((read_latency != 0) ? read_latency : $urandom_range(1, max_latency));
       p.id  = rd_req.id;
       reads.push_back(p);
+      reads_taken.push_back(p.addr);
       fills_seen++;
       fills_open++;
       if (fills_open > fills_open_max) fills_open_max = fills_open;
@@ -319,6 +323,22 @@ module wz_hiz_tb;
         writes_seen++;
       end
     end
+  end
+
+  // Fill request held while it waits
+  bit          rd_waiting = 1'b0;
+  wz_mem_req_t rd_waiting_req;
+  int unsigned rd_wait_checks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && rd_waiting) begin
+      check(rd_valid && rd_req == rd_waiting_req, $sformatf(
+            "fill request of %h held while it waits, offered %0d %h", beat_address(rd_waiting_req), rd_valid,
+            beat_address(rd_req)));
+      rd_wait_checks++;
+    end
+    rd_waiting = rst_n && rd_valid && !rd_ready;
+    rd_waiting_req = rd_req;
   end
 
   // One read beat and one write response per cycle, oldest due first
@@ -1651,6 +1671,71 @@ module wz_hiz_tb;
       drain(3000);
       check_memory("after a line dropped for failed writes");
     end
+
+    // Phase 13: memory holds fill reads back while a lower fill slot starts to wait. The line
+    // offered first stays offered, unchanged, and is read first.
+    begin
+      int unsigned tiles_x[3];
+      int unsigned tiles_y[3];
+      longint unsigned line_addr[3];
+      int unsigned waited;
+      int unsigned reads_before;
+      flush();
+      drain(3000);
+      inval_idx   <= 2'd0;
+      inval_valid <= 1'b1;
+      @(posedge clk);
+      inval_valid <= 1'b0;
+      while (!inval_done) @(posedge clk);
+      foreach (model[k]) if ((k >> 24) == 0) model[k].present = 0;
+      for (int k = 0; k < 3; k++) begin
+        for (int y = 0; y < 16; y++) begin
+          for (int x = 0; x < 16; x++) begin
+            if (spec_index(x, y, 4, 4) == 8 * k + 3) begin
+              tiles_x[k] = x;
+              tiles_y[k] = y;
+            end
+          end
+        end
+        line_addr[k] = longint'(surfaces[0].hiz_base) + longint'(k) * 32;
+      end
+      read_latency = 60;
+      reads_before = fills_seen;
+      send_desc(0, tiles_x[0], tiles_y[0], 0, 16'h4000, 16'h1000);
+      waited = 0;
+      while (fills_seen == reads_before && waited < 200) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(fills_seen == reads_before + 1, "first line read taken before the hold");
+      read_hold <= 1'b1;
+      send_desc(0, tiles_x[1], tiles_y[1], 2, 16'h4000, 16'h1000);
+
+      // The first line installs and frees its slot while the second line's read waits
+      waited = 0;
+      while ((expected_out.size() > 1 || u_dut.u_mem.busy[0]) && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(u_dut.u_mem.busy == 4'b0010 && u_dut.u_mem.request_q == 4'b0010, $sformatf(
+            "second line waits in slot 1 alone (busy %b, requests %b)", u_dut.u_mem.busy,
+            u_dut.u_mem.request_q));
+      send_desc(0, tiles_x[2], tiles_y[2], 4, 16'h4000, 16'h1000);
+      repeat (16) @(posedge clk);
+      check(u_dut.u_mem.request_q == 4'b0011, $sformatf(
+            "third line waits in the lower slot 0 (requests %b)", u_dut.u_mem.request_q));
+      reads_taken.delete();
+      read_hold <= 1'b0;
+      drain(3000);
+      check(reads_taken.size() == 2 && reads_taken[0] == line_addr[1] && reads_taken[1] == line_addr[2],
+            $sformatf("held line read first (%0d reads, first %h)", reads_taken.size(),
+                      (reads_taken.size() != 0) ? reads_taken[0] : 0));
+      read_latency = 0;
+      flush();
+      drain(3000);
+      check_memory("after fill reads held back");
+    end
+    check(rd_wait_checks > 0, $sformatf("%0d cycles of a waiting fill request checked", rd_wait_checks));
 
     $display("hit latency %0d cycles from descriptor taken to descriptor out", min_latency);
     $display("%0d passed, %0d failed", passed, failed);
