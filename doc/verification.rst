@@ -1061,6 +1061,12 @@ poison_request_deadlock        Minimum build. Depth-tile and HiZ line write-back
                                entry leaves the depth cache while a descriptor waits for that
                                entry. The scene must end with every packet reported and the
                                surfaces exact
+poison_window_fill_error_1x,   Depth and stencil fills that end in SLVERR or DECERR, on 4:1,
+poison_window_fill_error_4x    2:1 and raw tiles of D16, D24S8 and D32F S8 surfaces at 1x and
+                               4x with 120-cycle reads, each under a full-coverage LESS writer
+                               followed by two packets with its plane while the fill is
+                               outstanding: every packet of such a tile issued whole and
+                               reported poisoned, none culled, also after the flush
 lock_cross_early_late          Late packets with shader depth and storage writes on quads 3 to
                                13 of one D16 tile, each followed at once by an early packet
                                with depth writes on quads 2 and 8, so that both test pipelines
