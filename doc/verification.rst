@@ -1067,6 +1067,12 @@ poison_window_fill_error_4x    2:1 and raw tiles of D16, D24S8 and D32F S8 surfa
                                followed by two packets with its plane while the fill is
                                outstanding: every packet of such a tile issued whole and
                                reported poisoned, none culled, also after the flush
+poison_window_reject_kinds     Rejected blocks of every kind that a preloaded block can carry
+                               (code, header bit, reserved residual, decoded range), 4:1 and
+                               2:1, on D16 2x, D24S8 4x and D32F S8 1x surfaces with 150-cycle
+                               reads, each under a full-coverage LESS writer with two packets
+                               of its plane close behind: all issued whole and reported
+                               poisoned, none culled, the tiles still poisoned after the flush
 lock_cross_early_late          Late packets with shader depth and storage writes on quads 3 to
                                13 of one D16 tile, each followed at once by an early packet
                                with depth writes on quads 2 and 8, so that both test pipelines
