@@ -201,6 +201,7 @@ class RefModel:
         self.touched_maybe = set()
         self.changed = set()
         self.wb_error_tiles = {}
+        self.wb_poisoned = set()
         self.wb_dirty = set()
         self.wb_first_dirty = set()
         self.segment_tiles = set()
@@ -387,6 +388,7 @@ class RefModel:
             for tx in range(x0, x1 + 1):
                 hiz.records[(tx, ty)] = None
                 self.poison_reached.discard((active.depth_base, tx, ty))
+                self.wb_poisoned.discard((active.depth_base, tx, ty))
         if (x0, y0, x1, y1) == (0, 0, active.tiles_w - 1, active.tiles_h - 1):
             self.hiz_unreliable.discard(active.depth_base)
             wz_inject.surface_cleared(self, active.depth_base)
@@ -592,6 +594,8 @@ class RefModel:
         passed = 0
         # the flag is free, and with poison_sticky it must stay set once a report of the tile has it
         flag = 3 if self.scene.options.get("poison_sticky") == "1" else 2
+        if tile_key in self.wb_poisoned:
+            flag = 1
         for quad in range(16):
             if not coverage[4 * quad:4 * quad + 4].any():
                 continue
@@ -986,6 +990,8 @@ class RefModel:
                 expected_faults.append((cause, key, low, high, "" if required else " optional"))
                 if key in self.wb_error_tiles and key in self.wb_dirty:
                     self.wb_error_tiles[key] = "failed"
+                    # the flush ends after the failed write, so HiZ holds the poison code from here on
+                    self.wb_poisoned.add(key)
                 depth, stencil = self.preload_image[key]
                 self.zbuffers[key[0]].depth[key[2], key[1]] = depth
                 self.zbuffers[key[0]].stencil[key[2], key[1]] = stencil
@@ -1223,6 +1229,7 @@ class RefModel:
         self.touched = set()
         self.changed = set()
         self.wb_error_tiles = {}
+        self.wb_poisoned = set()
         self.wb_dirty = set()
         self.wb_first_dirty = set()
         self.segment_tiles = set()
