@@ -1073,6 +1073,12 @@ poison_window_reject_kinds     Rejected blocks of every kind that a preloaded bl
                                reads, each under a full-coverage LESS writer with two packets
                                of its plane close behind: all issued whole and reported
                                poisoned, none culled, the tiles still poisoned after the flush
+poison_flush_wb_run            Minimum build and default. Ten D24S8 depth write-backs and one
+                               D16 HiZ line write-back that fail in one flush, written while
+                               packets of other tiles and of a second surface arrive, then
+                               full-coverage packets on the poisoned tiles between exact
+                               traffic: no stop, every later packet of a poisoned tile
+                               reported with ``poisoned = 1``, other tiles exact
 lock_cross_early_late          Late packets with shader depth and storage writes on quads 3 to
                                13 of one D16 tile, each followed at once by an early packet
                                with depth writes on quads 2 and 8, so that both test pipelines
