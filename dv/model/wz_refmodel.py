@@ -389,6 +389,12 @@ class RefModel:
                 hiz.records[(tx, ty)] = None
                 self.poison_reached.discard((active.depth_base, tx, ty))
                 self.wb_poisoned.discard((active.depth_base, tx, ty))
+                if inside[ty, tx]:
+                    # the tile is filled from the clear value from now on, so its poisoning and its block end
+                    key = (active.depth_base, tx, ty)
+                    self.poisoned_tiles.discard(key)
+                    self.hiz_poisoned_tiles.discard(key)
+                    self.block_tiles.pop(key, None)
         if (x0, y0, x1, y1) == (0, 0, active.tiles_w - 1, active.tiles_h - 1):
             self.hiz_unreliable.discard(active.depth_base)
             wz_inject.surface_cleared(self, active.depth_base)
