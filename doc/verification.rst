@@ -1079,6 +1079,13 @@ poison_flush_wb_run            Minimum build and default. Ten D24S8 depth write-
                                full-coverage packets on the poisoned tiles between exact
                                traffic: no stop, every later packet of a poisoned tile
                                reported with ``poisoned = 1``, other tiles exact
+poison_clear_commit            A rejected 4:1 block, a rejected 2:1 block and fills that end in
+                               SLVERR or DECERR on D16 1x and D32F S8 4x tiles under
+                               full-coverage writers, then fast clears of the rejected tiles
+                               (one with a new clear value) with packets of them in flight,
+                               and a commit of the D16 surface: packets before each clear
+                               poisoned, cleared tiles exact afterwards, the other failed
+                               tiles still poisoned after the commit
 lock_cross_early_late          Late packets with shader depth and storage writes on quads 3 to
                                13 of one D16 tile, each followed at once by an early packet
                                with depth writes on quads 2 and 8, so that both test pipelines
