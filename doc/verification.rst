@@ -1068,6 +1068,31 @@ poison_request_deadlock        Minimum build. Depth-tile and HiZ line write-back
                                entry leaves the depth cache while a descriptor waits for that
                                entry. The scene must end with every packet reported and the
                                surfaces exact
+poison_window_fill_error_1x,   Depth and stencil fills that end in SLVERR or DECERR, on 4:1,
+poison_window_fill_error_4x    2:1 and raw tiles of D16, D24S8 and D32F S8 surfaces at 1x and
+                               4x with 120-cycle reads, each under a full-coverage LESS writer
+                               followed by two packets with its plane while the fill is
+                               outstanding: every packet of such a tile issued whole and
+                               reported poisoned, none culled, also after the flush
+poison_window_reject_kinds     Rejected blocks of every kind that a preloaded block can carry
+                               (code, header bit, reserved residual, decoded range), 4:1 and
+                               2:1, on D16 2x, D24S8 4x and D32F S8 1x surfaces with 150-cycle
+                               reads, each under a full-coverage LESS writer with two packets
+                               of its plane close behind: all issued whole and reported
+                               poisoned, none culled, the tiles still poisoned after the flush
+poison_flush_wb_run            Minimum build and default. Ten D24S8 depth write-backs and one
+                               D16 HiZ line write-back that fail in one flush, written while
+                               packets of other tiles and of a second surface arrive, then
+                               full-coverage packets on the poisoned tiles between exact
+                               traffic: no stop, every later packet of a poisoned tile
+                               reported with ``poisoned = 1``, other tiles exact
+poison_clear_commit            A rejected 4:1 block, a rejected 2:1 block and fills that end in
+                               SLVERR or DECERR on D16 1x and D32F S8 4x tiles under
+                               full-coverage writers, then fast clears of the rejected tiles
+                               (one with a new clear value) with packets of them in flight,
+                               and a commit of the D16 surface: packets before each clear
+                               poisoned, cleared tiles exact afterwards, the other failed
+                               tiles still poisoned after the commit
 lock_cross_early_late          Late packets with shader depth and storage writes on quads 3 to
                                13 of one D16 tile, each followed at once by an early packet
                                with depth writes on quads 2 and 8, so that both test pipelines
