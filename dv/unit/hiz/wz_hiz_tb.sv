@@ -1429,6 +1429,7 @@ module wz_hiz_tb;
       end
       // Discarding abort: packets are tested, make no update, and are dropped unless culled
       abort_discard = 1'b1;
+      send_desc(0, 1, 1, 14, 16'h4000, 16'h1000);
       for (int n = 0; n < 100; n++) begin
         send_desc(0, $urandom_range(0, 15), $urandom_range(0, 15), 2 * $urandom_range(0, 7),
                   $urandom_range(0, 16'hE000), 16'h1000);
