@@ -792,7 +792,7 @@ reviewed from the plan alone. The findings are listed in the following table.
      - The retirement's aborted decision travels with the late request, and
        the late test acts on it alone.
      - ``abort_discard_late_read.scn``
-     - passes on the minimum build
+     - passes
    * - D4
      - With every HiZ line write failing, every way ended excluded from
        replacement and the next line miss waited for ever.
@@ -801,8 +801,7 @@ reviewed from the plan alone. The findings are listed in the following table.
        dropped after four failed writes in a row with its surface marked.
      - ``hiz_wb_error_persistent.scn``, ``ttab_wb_error_persistent.scn``,
        ``unit-hiz``, ``unit-ttab``
-     - HiZ passes; the tile-table scene passes on the minimum build and
-       stops on the default build (known issue)
+     - passes on the minimum and default builds
    * - D5
      - A tile-state fill made for a HiZ line fill was requested by the line's
        first tile, which was poisoned instead of the requesting tile.
@@ -824,8 +823,9 @@ reviewed from the plan alone. The findings are listed in the following table.
        written, so the tile could be evicted before the second.
      - Critical
      - The unpin waits until every line the quad locked is written.
-     - ``unpin_multiline_8x.scn``, checker ``a_write_pinned``
-     - passes, but the scene did not show the fault on the earlier RTL
+     - ``unpin_multiline_8x.scn``, ``unit-pix`` case ``unpin_multiline``,
+       checker ``a_write_pinned``
+     - passes; the unit case fails with the unpin wait removed
    * - D8
      - A shader return of a tag issued before a reset completed the new quad
        that took the same ring index.
@@ -844,12 +844,28 @@ reviewed from the plan alone. The findings are listed in the following table.
      - passes
    * - D10
      - Packets of a tile that HiZ tests between a full-coverage writer's
-       replacement and the tile's poisoning are culled, and a descriptor can
-       reach the depth cache after the poisoned entry was dropped. A dropped
-       tile's poison request waits behind a descriptor that waits for the
-       tile's entry.
+       replacement and the tile's poisoning are culled.
+     - Critical
+     - The writer widens the record, and its direct range is sent back by the
+       depth cache as a report once the tile is resident and unpoisoned.
+     - ``poison_window_reject.scn``, ``poison_window_axi_error.scn``,
+       ``poison_window_reject_kinds.scn``
+     - passes
+   * - D11
+     - A descriptor can reach the depth cache after its tile's poisoned entry
+       was dropped and is filled unpoisoned. A dropped tile's poison request
+       waits behind a descriptor that waits for the tile's entry.
      - Critical
      - Not fixed in this release.
-     - ``poison_window_reject.scn``, ``poison_window_wb_error.scn``,
-       ``poison_request_deadlock.scn``
+     - ``poison_window_wb_error.scn``, ``poison_clear_commit.scn``,
+       ``poison_request_deadlock.scn``, ``poison_flush_wb_run.scn``
      - fail (known issues)
+   * - D12
+     - A surface that lost tile states filled the tile table's fault queue
+       with HiZ poison requests, whose hits then waited on HiZ, which waited
+       on a tile-state answer.
+     - Critical
+     - Such a surface's poison request is queued only while fewer than two
+       wait and is dropped otherwise.
+     - ``ttab_wb_error_persistent.scn`` (default build)
+     - passes

@@ -40,7 +40,7 @@ The status of each feature in this release is listed below.
 |---|---|
 | Rasterizer tile and event packets, draw-state and surface commits in stream order | built |
 | Conservative tile depth range, test-mode resolution (early, early reject, late) | built |
-| HiZ: 8-way cache of 16-bit zmin and zmax per tile, SECDED per record, 4 line fills in flight, cull and accept under all compare functions, widening, full-coverage replacement, range reports by sequence number, cleared-tile union, poison code | built |
+| HiZ: 8-way cache of 16-bit zmin and zmax per tile, SECDED per record, 4 line fills in flight, cull and accept under all compare functions, widening, full-coverage direct update confirmed by the depth cache, range reports by sequence number, cleared-tile union, poison code | built |
 | Per-sample interpolation at the standard 1x, 2x, 4x and 8x positions, 32 samples per clock | built |
 | Early and late depth, stencil and bounds test with update, D16, D24S8, D32F with S8 | built |
 | Ordering tracker: order ring with voted slot words, late slots, hazard table, out-of-order shader return, in-order retirement | built |
@@ -119,15 +119,15 @@ each row, on 2026-12-23. Targets are the requirement statement's.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Samples per clock, 4x MSAA, 200-cycle memory, averaged over the six frame scenes | at least 24 | 8.46 | `make test` |
-| Samples per clock, `perf_frame_layers_d24s8`, `perf_frame_mesh_d24s8`, `perf_frame_occluders_d32fs8`, `perf_frame_planar_d32fs8` | at least 24 | 1.76, 13.06, 10.62, 11.44 | `make test` |
-| Samples per clock, `perf_throughput_4x` and `perf_occluded_4x` | at least 24 | 6.16 and 7.74 | `make test` |
-| Samples per clock, resident tiles (`perf_resident_4x`) | 32 | 18.41 | `make test` |
-| HiZ culled tiles over exactly culled tiles, occluder-heavy scenes | at least 90% on each | 89.2% over three scenes (1,144 of 1,283): 99.6% on `perf_occluded_4x`, 85.9% on `hiz_occluders_order_4x`, 76.9% on `occluders_d32fs8_4x` | `make test` |
+| Samples per clock, 4x MSAA, 200-cycle memory, averaged over the six frame scenes | at least 24 | 8.45 | `make test` |
+| Samples per clock, `perf_frame_layers_d24s8`, `perf_frame_mesh_d24s8`, `perf_frame_occluders_d32fs8`, `perf_frame_planar_d32fs8` | at least 24 | 1.77, 13.05, 10.60, 11.38 | `make test` |
+| Samples per clock, `perf_throughput_4x` and `perf_occluded_4x` | at least 24 | 6.15 and 7.72 | `make test` |
+| Samples per clock, resident tiles (`perf_resident_4x`) | 32 | 19.60 | `make test` |
+| HiZ culled tiles over exactly culled tiles, occluder-heavy scenes | at least 90% on each | 87.3% over three scenes (1,120 of 1,283): 98.4% on `perf_occluded_4x`, 82.0% on `hiz_occluders_order_4x`, 76.9% on `occluders_d32fs8_4x` | `make test` |
 | Compressed over uncompressed depth and stencil traffic, planar scenes | at most 55% | 27.2% over `planar_traffic_d24s8_4x` and `perf_frame_planar_d32fs8` together | `make test` |
 | Compressed over uncompressed bytes, codec unit test's planar tiles | at most 55% | 59.7% (2x, seed 3), 56.5% (8x, seed 1) | `make unit-codec` |
 | Early-test hit latency (`perf_latency`) | at most 14 cycles | 16 cycles | `make test` |
-| Top-level scenes and verdicts in the default build | all pass | 172 of 187 pass; the 15 others are in `dv/known_issues.tsv` | `make test` |
+| Top-level scenes and verdicts in the default build | all pass | 179 of 193 pass; the 14 others are in `dv/known_issues.tsv` | `make test` |
 | Planted faults killed, of the rows that have joined CI | all | 42 of 43 in the CI run above, and row 22 killed when run alone afterwards; row 78 survives and has not joined | `make ci` |
 | Murphi models, 7 configurations | no violation, no deadlock | all pass (not rerun in this release) | `make model` |
 | Hazard-table order and release-bound proof, k-induction depth 6 | proved | proved | `make formal` |
@@ -156,9 +156,9 @@ Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by review, a test or reasoning. Failing tests are also listed in
 `dv/known_issues.tsv`, which lets CI pass while they fail.
 
-1. Throughput misses its targets: 8.46 samples per clock averaged over the six frame scenes against 24, and 18.41 on resident tiles against 32 (`make test`; the resident figure moves between 18.04 and 20.33 over eight seeds, verification plan section 10). The encoder and decoder now take two lines per clock and the write-back engine reads two lines per clock, which lifted `perf_frame_planar_d32fs8` from 5.36 to 11.44. The raw-tile frames stay limited by write-back: a raw tile leaves the encoder at one beat per clock, the AXI write rate, and on `perf_throughput_4x` (6.16) the AXI write channel is 72.1% busy; `perf_occluded_4x` gives 7.74 and `perf_frame_layers_d24s8` 1.76. On `perf_resident_4x` the split's requests to the tracker's hazard and slot grant stall in about a fifth of the measured cycles while the hit-queue head waits in about three quarters. Groups of the same tile wait behind a refused line read, because letting a younger group issue its reads needs a lock kept free for each parked group (microarchitecture specification, section 3.6); that is not built.
+1. Throughput misses its targets: 8.45 samples per clock averaged over the six frame scenes against 24, and 19.60 on resident tiles against 32 (`make test`; the resident figure moves between 18.04 and 20.33 over eight seeds, verification plan section 10). The encoder and decoder now take two lines per clock and the write-back engine reads two lines per clock, which lifted `perf_frame_planar_d32fs8` from 5.36 to 11.38. The raw-tile frames stay limited by write-back: a raw tile leaves the encoder at one beat per clock, the AXI write rate, and on `perf_throughput_4x` (6.15) the AXI write channel is 72.1% busy; `perf_occluded_4x` gives 7.72 and `perf_frame_layers_d24s8` 1.77. On `perf_resident_4x` the split's requests to the tracker's hazard and slot grant stall in about a fifth of the measured cycles while the hit-queue head waits in about three quarters. Groups of the same tile wait behind a refused line read, because letting a younger group issue its reads needs a lock kept free for each parked group (microarchitecture specification, section 3.6); that is not built.
 2. The early-test hit latency is 16 cycles against 14 (`perf_latency`, which prints the first cycle of each stage). The depth-cache tag compare runs on the tile key HiZ shows from its S3 stage, so a directly offered descriptor is decided, becomes the hit-queue head and has its store read issued in the cycle HiZ offers it. The remaining 2 cycles lie between the split output and the test: interpolation takes five stages, and under the rule of one add per stage it needs at least four, so a four-stage interpolator with the line read issued from the split's selection would give 15 cycles. Neither is built (microarchitecture specification, section 2.2).
-3. The cull target is missed on `hiz_occluders_order_4x` (85.9%) and `occluders_d32fs8_4x` (76.9%, 240 of 312, against 80.8% in the previous release; the cause of the drop was not found); over the three occluder-heavy scenes HiZ culls 89.2% (1,144 of 1,283). On `occluders_d32fs8_4x` a record that held each tile's exact minimum and maximum before every packet would cull 87.5%, so per-tile ranges cannot reach the target on that scene. On `hiz_occluders_order_4x` the first running range report of a tile drawn by two triangles still holds the clear value that the second triangle overwrote; the fix belongs in the depth cache's range report and is not made.
+3. The cull target is missed on `hiz_occluders_order_4x` (82.0%) and `occluders_d32fs8_4x` (76.9%, 240 of 312, against 80.8% two releases ago; the cause of that drop was not found); over the three occluder-heavy scenes HiZ culls 87.3% (1,120 of 1,283). A full-coverage writer's direct range now reaches the HiZ record only when the depth cache reports its tile resident and unpoisoned, which took `hiz_occluders_order_4x` from 85.9% to 82.0% and `perf_occluded_4x` from 99.6% to 98.4%. On `occluders_d32fs8_4x` a record that held each tile's exact minimum and maximum before every packet would cull 87.5%, so per-tile ranges cannot reach the target on that scene. On `hiz_occluders_order_4x` the first running range report of a tile drawn by two triangles still holds the clear value that the second triangle overwrote; the fix belongs in the depth cache's range report and is not made.
 4. Hit path and banks: a bank with a full write queue refuses only locked reads, including the claim of a reserved partner lock, and gives its cycle to a waiting write before a read without a lock; the depth-cache unit run `queuefull` reaches it, no top-level scene does. A quad whose depth line holds other quad positions (1x and 2x D32F S8) takes its depth and stencil locks in one paired read (review H5, `lock_pairs_d32fs8_2x`); at 4x and 8x the hazard table keeps two quads of one position apart, which is argued, not tested. The early tag compare, the queue bypass, the coded store window and the pixel path were not synthesized.
 5. Codec: the encoder takes one two-line transfer per clock and the decoder expands every block at the rate its beats arrive (`make unit-codec`: 2.00 lines per clock on the one-plane runs at 8x and 2x for both, raw runs bounded by the output at one beat per clock). A tile of one transfer (1x D16) is taken by the encoder at most every other cycle (argued from the RTL, not measured), and the write-back engine paces tiles of 2 to 4 depth lines by its range latency, about 8 cycles each. The encoder's synthesis (`make -C syn unit-wz_codec_enc`) was stopped in ABC with 752,732 generic gates going in, so its size and timing are not known and its 64-lane residual pass is probably larger than the one-beat encoder it replaced (393,155 cells). The decoder synthesized at 224,852 cells and +284.2 ps before its D16 lanes were narrowed; the narrowed RTL was not synthesized.
 6. Abort: HiZ and tile-table line write-backs have 12 write IDs each and the memory interface keeps one write per ID, so a walk over many dirty lines takes one write round trip per 12 lines. The idle bound of the interface specification, section 13.2, counts these rounds and every depth tile at its raw footprint (review C4). Only the drain abort with invalidation in `abort_clear_pending` is written while a fast clear holds the rasterizer port (cover point `abort_with_clear`).
@@ -172,13 +172,13 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 14. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
 15. Seed sweep (`make sweep`, outside CI): all 900 runs passed two releases ago; it was not run on this release or the one before.
 16. The order ring keeps its own voted copies rather than `wz_vote_reg`, because the testbenches flip slots chosen at run time; the ring's and hazard table's index decoders stay two copies of one decode (see item 11).
-17. Poisoning windows are open. Packets of a tile that HiZ tests between a full-coverage writer's replacement and the tile's poisoning (the writer's block rejected, or a write-back failing) are culled and produce nothing, and a descriptor that HiZ tested before the poisoning reached it can reach the depth cache after the poisoned entry was dropped and be filled from memory unpoisoned (`poison_window_reject`, `poison_window_wb_error`). On the minimum build a dropped tile's poison request can wait behind a descriptor that waits for that tile's entry, and the block stops (`poison_request_deadlock`; the same stop ends `poison_window_wb_error` and `wb_error_queued_packet` clamped to 1x). These scenes fail and are listed in `dv/known_issues.tsv`. On the default build `poison_request_deadlock` runs to the end but its first flush differs from the model in one stencil byte of a tile whose write-back fails, on this and the earlier release's RTL, probably through the second of these windows (argued from the RTL, not traced).
-18. Write-backs that keep failing: a HiZ line or tile-table line in a set of excluded lines is written again and dropped after four failed writes in a row, with its surface marked (`hiz_wb_error_persistent`, `ttab_wb_error_persistent` on the minimum build). On the default build `ttab_wb_error_persistent` still stops on the progress watchdog with 991 packets waiting, listed. A dropped HiZ line loses any poison code it held, because memory keeps the older records, so such a tile is no longer reported poisoned. A surface marked as having lost tile states poisons every tile of it that the depth cache looks up, not only the tiles of the lost line, and a lookup that waits on another tile's failed tile-state fill is answered poisoned with no record naming its own tile. A tile-table unit check that every poisoned answer to HiZ has a recorded cause failed on seed 3 for one tile key and was left out of the bench; whether the bench loses the cause or the tile table flags a tile it does not hold poisoned was not analysed.
-19. Some mends have no test that fails on the earlier RTL: the unpin of a quad that spans several lines (`unpin_multiline_8x` passes on both, the checker `a_write_pinned` guards it), the fast-clear pin assertion (`clear_after_late`), the HiZ fill request held until taken (`hiz_fill_request_stable`), and the tile-state line dirtied after a flush at the top level (`flush_twice_ttab`; the tile-table unit rounds do fail on the earlier RTL). The reset synchronizer's change cannot be shown in simulation.
+17. Poisoning windows in the depth cache are open. A descriptor that HiZ tested before its tile's poisoning (a failed write-back, a fill error or a rejected block) can reach the depth cache after the poisoned entry was dropped and is then filled from memory unpoisoned (`poison_window_wb_error`, `poison_clear_commit`). On the minimum build a dropped tile's poison request can wait behind a descriptor that waits for that tile's entry, and the block stops (`poison_request_deadlock`, `poison_flush_wb_run`; the same stop ends `poison_window_wb_error` and `wb_error_queued_packet` clamped to 1x). On the default build `poison_request_deadlock` runs to the end but its first flush differs from the model in one stencil byte of a tile whose write-back fails, probably through the same window (argued from the RTL, not traced). The HiZ culling window is closed: a full-coverage writer no longer replaces the record at its test (`poison_window_reject`, `poison_window_axi_error`, `poison_window_reject_kinds` pass). `poison_window_fill_error_1x` and `_4x` fail on a second fault record that a later packet's fill of the failed tile logs after the first flush; the interface specification does not say whether a poisoned descriptor reads its tile, and this is not settled. These scenes are listed in `dv/known_issues.tsv`. The direct range is reported once the tile is known resident and unpoisoned, not once the writer has written, so a fault that poisons the tile between those two points (a bank ECC error, a failed write-back) leaves HiZ with the narrowed record until the tile's poison request arrives (argued from the RTL, no scene reaches it).
+18. Write-backs that keep failing: a HiZ line or tile-table line in a set of excluded lines is written again and dropped after four failed writes in a row, with its surface marked (`hiz_wb_error_persistent`, `ttab_wb_error_persistent` on the minimum and default builds). A surface that has lost tile states would send HiZ one poison request per depth-cache lookup; those requests are queued only while fewer than two wait and dropped otherwise, because HiZ takes a tile-table poison request only when its lookup entry is free and the tile table's hits wait for room in the same queue. The same wait can still close through poison requests for uncorrectable tile states or failed raw-tile writes of a fast clear, three of which fill the queue while HiZ is held (argued from the RTL, not shown by a test). A dropped HiZ line loses any poison code it held, because memory keeps the older records, so such a tile is no longer reported poisoned. A surface marked as having lost tile states poisons every tile of it that the depth cache looks up, not only the tiles of the lost line, and a lookup that waits on another tile's failed tile-state fill is answered poisoned with no record naming its own tile. A tile-table unit check that every poisoned answer to HiZ has a recorded cause failed on seed 3 for one tile key and was left out of the bench; whether the bench loses the cause or the tile table flags a tile it does not hold poisoned was not analysed.
+19. Two mends have no test that fails on the earlier RTL: the fast-clear pin assertion (`clear_after_late` passes before and after; with the old condition put back into the checker it did not fire in 16 seeds and 54 variants at 1x, and the 8x runs that the reading of the late test's write hold points to were not made), and the tile-state line dirtied after a flush at the top level (`flush_twice_ttab`; the tile-table unit rounds do fail on the earlier RTL). The reset synchronizer's change cannot be shown in simulation. The multi-line unpin (`make unit-pix`, case `unpin_multiline`) and the held HiZ fill request (`make unit-hiz`, its last phase) now have unit cases that fail with the mend taken out and pass.
 20. Line locks: the early test gives up a line that a late read finds locked by a parked early group; the choice sits combinationally behind the depth cache's read-ready and has not been synthesized, and no cycle bound from a refused late read to the give-up is stated. The unpin wait masks add a 32 by 32 flop array to the early test and 16 by 16 to the late test.
 21. The shader tag's epoch flop is not reset on purpose, so a four-state simulation started from X (the synthesized netlist in Icarus) must deposit it, and two returns whose quads were issued four or more resets apart are not told apart.
-22. Abort: on the default build `abort_discard_late_read` reports that the rasterizer port is not ready in the first cycle after a discarding abort reaches idle (also on the earlier RTL), listed. The discard abort's idle bound now counts one split cycle per tagged packet not yet issued and every untagged packet; the split's rate of one packet per cycle is argued from the RTL.
-23. A flush written while late and early quads of one tile are still in flight does not complete (`flush_late_traffic`, also on the earlier RTL): every quad is reported, but CTRL.FLUSH stays 1 and STATUS.IDLE 0. The cause has not been analysed; the scene is listed.
+22. Abort: a draw-state commit, surface commit or fast clear taken in the cycle a discarding abort reaches idle holds the rasterizer port for one more cycle, as sections 3.2 and 4.4 of the interface specification allow for any accepted commit; the testbench waits for that commit before it checks the port (`abort_discard_late_read`). The discard abort's idle bound counts one split cycle per tagged packet not yet issued and every untagged packet; the split's rate of one packet per cycle is argued from the RTL.
+23. A flush written while late and early quads of one tile are in flight does not complete within the testbench's limit (`flush_late_traffic`, also on the earlier RTL). On seed 4101 the ordering tracker drains until cycle 18,916, because each late packet alternates with an early one on the same samples and each pair waits about one slow shader return; the limit of four stall limits from the CTRL write ends at 18,351, and the depth cache's flush had not finished when the run stopped about 60 cycles after the drain, so the memory image compare fails too. Whether that flush completes was not shown.
 24. An uncorrectable hit- or miss-queue word of a packet that needs no tile access is logged and its quads complete poisoned, but its tile is not poisoned, where the interface specification's protection table poisons the tile for every such word. Since such packets now wait in the miss queue, the depth-cache unit run `protect` (seed 1) flips one and fails; it is listed.
 25. `make pnr` and `make synth` were not run in this release. The layout report now takes the worst slack over every path group and fails on any setup or hold violator at either corner, so whether the layout meets timing is not known.
 
