@@ -1546,7 +1546,8 @@ module wz_order_tb
                stale.size());
       apply_reset(2);
       if (cfg.stale_returns) begin
-        stale.shuffle();
+        // Lowest ring index first, so that the first stale return meets a new quad early
+        stale.sort() with (item[TAG_W-1:0]);
         stale_tags     = stale;
         stale_deadline = cycle + 3000;
       end
