@@ -101,16 +101,18 @@ the testbench of its test is built there, from the objects that its unit's own
 tests left in the compiler cache.
 
 `.ci/run` was started on a clean clone of this release's tree with an empty
-HOME and an empty compiler cache on the 8-core, 24 GB machine on 2026-12-23,
-with six jobs and with other testbench builds on the same host. It took 63.8
-minutes and 18,222 CPU-seconds, against the aim of 20 minutes, and ended with
-356 passed and 6 failed, the 16 known issues failing as listed. The six
-failures were mended or listed in the commits after that clone and were run
-again alone: the tile-front and quad-split unit models (`make unit-front`, and
-`make unit-pix` for all five benches, pass), planted fault 22 (killed in 114 s
-by `make mutant-22`; in the CI run it ran into the wall-clock limit beside the
-other builds), the depth-cache run `protect` seed 1 and `abort_reset_discard`
-(both listed). No full run was made after those commits.
+HOME on the 8-core, 24 GB machine on 2026-12-23, with six jobs. For its first
+half hour the host let at most two Verilator runs go at once, and other
+testbench builds shared it. It took 53.1 minutes and 16,897 CPU-seconds,
+against the aim of 20 minutes, and ended with 373 passed and 1 failed, the 18
+known issues failing as listed. The failure was the ordering unit run at 512
+quads in flight, seed 3, whose stale-return case sent every return from
+before the reset at its deadline without one meeting a new quad on its tag,
+so the case's own reach check failed. The ordering RTL was unchanged, and the
+same run passes on the previous release's tree. The case now sends the stale
+returns lowest ring index first, and `make unit-order` (both sizes, seeds 1
+to 3) and the planted faults 1, 3 and 4 of the ordering unit were run again
+after that change and pass or are killed. No full run was made after it.
 
 ## Measured results
 
@@ -128,7 +130,7 @@ each row, on 2026-12-23. Targets are the requirement statement's.
 | Compressed over uncompressed bytes, codec unit test's planar tiles | at most 55% | 59.7% (2x, seed 3), 56.5% (8x, seed 1) | `make unit-codec` |
 | Early-test hit latency (`perf_latency`) | at most 14 cycles | 16 cycles | `make test` |
 | Top-level scenes and verdicts in the default build | all pass | 179 of 193 pass; the 14 others are in `dv/known_issues.tsv` | `make test` |
-| Planted faults killed, of the rows that have joined CI | all | 42 of 43 in the CI run above, and row 22 killed when run alone afterwards; row 78 survives and has not joined | `make ci` |
+| Planted faults killed, of the rows that have joined CI | all | 43 of 43 in the CI run above; row 78 survives and has not joined | `make ci` |
 | Murphi models, 7 configurations | no violation, no deadlock | all pass (not rerun in this release) | `make model` |
 | Hazard-table order and release-bound proof, k-induction depth 6 | proved | proved | `make formal` |
 
