@@ -1973,6 +1973,47 @@ now checks that a fast clear drops no pinned, queued or filling entry.
 flush_twice_ttab wrote no burst in its second flush on the earlier RTL. The
 tile-table unit testbench's rounds of flushes right behind state updates fail
 29 checks on the earlier RTL (seed 1) and pass now (seeds 1 to 3).
+
+9.14 Scenes for the poisoning windows and the write-error stops
+---------------------------------------------------------------
+
+The scenes in the following table were run on the previous release's RTL
+(``earlier``) and on this release's RTL (``now``) with the default build's
+simulator, or the minimum build's where the table says so, each on its own
+seed line.
+
+===========================  =======  ==============================================  ======================
+Scene                        Build    Earlier                                         Now
+===========================  =======  ==============================================  ======================
+ttab_wb_error_persistent     default  progress watchdog, 4,124 of 33,024 reported     passes (also on min)
+abort_discard_late_read      default  rasterizer port not ready after the abort       passes
+poison_window_reject         default  packets culled on the rejected tile             passes
+poison_window_axi_error      default  packets culled on the tile whose fill fails     passes
+poison_window_reject_kinds   default  quad 288 culled                                 passes
+poison_window_fill_error_1x  default  quad 179 culled                                 fails (listed)
+poison_window_fill_error_4x  default  quad 184 culled                                 fails (listed)
+poison_clear_commit          default  quads 162 to 177 reported with poisoned = 0     fails (listed)
+poison_flush_wb_run          min      progress watchdog at cycle 22,438               fails (listed)
+===========================  =======  ==============================================  ======================
+
+The two fill-error scenes now fail on a second fault record for the failed
+tile, logged when a later packet's fill reads the failing range again after
+the first flush, which the model does not expect. poison_clear_commit still
+shows the depth cache's window, and poison_flush_wb_run passes on the default
+build and stops on the minimum build before its flush. In the abort scene a
+commit taken in the cycle the abort reaches idle holds the port for one
+cycle, as the interface specification allows, and the testbench now waits for
+it.
+
+Two unit cases were written for mends that no scene had shown. The early-test
+case ``unpin_multiline`` of ``make unit-pix`` fails on seeds 1 and 7 with the
+quad's wait for its other lines taken out of ``wz_ds_pipe`` (last unpin of an
+entry while one of its lines is still held) and passes on this release's RTL.
+The last phase of ``make unit-hiz`` fails on seeds 1 to 3 with the held fill
+offer taken out of ``wz_hiz_mem`` (``a_read_stable`` and the testbench's own
+checks) and passes now. Both earlier copies were scratch copies of this
+release's files with only the mend removed, because the files of the release
+before the mends no longer fit the surrounding RTL.
 hiz_fill_request_stable did not make ``a_read_stable`` fire in 16 runs.
 
 The HiZ unit testbench checks the record number of every descriptor, and
