@@ -213,19 +213,23 @@ module wz_dc_report
     end
   end
 
+  // Lowest ready entry, leaving out the one taken in this cycle
+  function automatic logic [EntryW:0] first_ready(
+      input logic [Entries-1:0] ready, input logic taken, input logic [EntryW-1:0] taken_entry);
+    logic [EntryW:0] choice;
+    choice = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (ready[e] && !(taken && taken_entry == EntryW'(e))) choice = {1'b1, EntryW'(e)};
+    end
+    return choice;
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pick_valid_q <= 1'b0;
       pick_q       <= '0;
     end else begin
-      pick_valid_q <= 1'b0;
-      pick_q       <= '0;
-      for (int e = Entries - 1; e >= 0; e--) begin
-        if (ent_ready[e] && !(running_take && pick_q == EntryW'(e))) begin
-          pick_valid_q <= 1'b1;
-          pick_q       <= EntryW'(e);
-        end
-      end
+      {pick_valid_q, pick_q} <= first_ready(ent_ready, running_take, pick_q);
     end
   end
 
@@ -250,14 +254,7 @@ module wz_dc_report
       direct_pick_valid_q <= 1'b0;
       direct_pick_q       <= '0;
     end else begin
-      direct_pick_valid_q <= 1'b0;
-      direct_pick_q       <= '0;
-      for (int e = Entries - 1; e >= 0; e--) begin
-        if (direct_ready[e] && !(direct_take && direct_pick_q == EntryW'(e))) begin
-          direct_pick_valid_q <= 1'b1;
-          direct_pick_q       <= EntryW'(e);
-        end
-      end
+      {direct_pick_valid_q, direct_pick_q} <= first_ready(direct_ready, direct_take, direct_pick_q);
     end
   end
 
