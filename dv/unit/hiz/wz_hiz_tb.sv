@@ -1094,6 +1094,16 @@ module wz_hiz_tb;
   endtask
 
   // Memory after a flush holds the model's range for every touched tile
+  // Surface invalidate, and the model forgets the surface's records
+  task automatic invalidate_surface(input int unsigned surface);
+    inval_idx   <= 2'(surface);
+    inval_valid <= 1'b1;
+    @(posedge clk);
+    inval_valid <= 1'b0;
+    while (!inval_done) @(posedge clk);
+    foreach (model[k]) if ((k >> 24) == surface) model[k].present = 0;
+  endtask
+
   task automatic check_memory(input string phase);
     int unsigned bad;
     bad = 0;
@@ -1354,12 +1364,7 @@ module wz_hiz_tb;
       longint unsigned addr;
       int unsigned updates_before;
       updates_before = updates_seen.size();
-      inval_idx   <= 2'd1;
-      inval_valid <= 1'b1;
-      @(posedge clk);
-      inval_valid <= 1'b0;
-      while (!inval_done) @(posedge clk);
-      foreach (model[k]) if ((k >> 24) == 1) model[k].present = 0;
+      invalidate_surface(1);
       addr = longint'(HizBase1);
       read_error_armed[addr] = 1;
       fail_next_fill[tile_key(1, 0)] = 1;
@@ -1597,12 +1602,7 @@ module wz_hiz_tb;
       int unsigned key;
       int unsigned updates_before;
       int unsigned index;
-      inval_idx   <= 2'd1;
-      inval_valid <= 1'b1;
-      @(posedge clk);
-      inval_valid <= 1'b0;
-      while (!inval_done) @(posedge clk);
-      foreach (model[k]) if ((k >> 24) == 1) model[k].present = 0;
+      invalidate_surface(1);
       state_poisoned[tile_key(1, 1)] = 1;
       lookups_seen.delete();
       updates_before = updates_seen.size();
@@ -1713,12 +1713,7 @@ module wz_hiz_tb;
       int unsigned reads_before;
       flush();
       drain(3000);
-      inval_idx   <= 2'd0;
-      inval_valid <= 1'b1;
-      @(posedge clk);
-      inval_valid <= 1'b0;
-      while (!inval_done) @(posedge clk);
-      foreach (model[k]) if ((k >> 24) == 0) model[k].present = 0;
+      invalidate_surface(0);
       for (int k = 0; k < 3; k++) begin
         for (int y = 0; y < 16; y++) begin
           for (int x = 0; x < 16; x++) begin
