@@ -1555,6 +1555,14 @@ every tile so answered. A tile that the tile table installs poisoned after a
 failed line fill therefore gets the poison code whether the depth cache or
 HiZ looked it up.
 
+A descriptor that carries ``poisoned = 1``, or that finds its tile poisoned in
+the depth cache, makes no tile access. It allocates no cache entry and takes
+no pin, so it starts no fill and no write-back, reads no line and logs no
+fault record. Its quads leave in tile order behind the older quads of the
+tile and are reported as above. The depth cache recognizes the poisoned tile
+until HiZ has taken the tile's poison request and every descriptor that HiZ
+sent before has passed the tag stage.
+
 12.3 Memory errors
 ------------------
 
@@ -2260,9 +2268,11 @@ The cases on one depth tile are listed in the following table.
      - A hit on a resident tile with no queued miss packets passes the waiting
        packets. Quads of one tile stay in primitive order.
    * - Cache space
-     - A tile's data units are reserved at the tag stage in packet order. A
-       packet that cannot reserve waits there, and younger packets wait behind
-       it. A waiting packet depends only on older packets.
+     - A tile's data units and its entry are reserved at the tag stage in
+       packet order. A packet that cannot reserve them waits there, and
+       younger packets wait behind it. A waiting packet starts the eviction of
+       an idle resident tile, whether it lacks units or an entry, and depends
+       only on older packets.
    * - Late slots
      - A quad takes a late slot at the data stage, before the early test. One
        slot is kept for the oldest unfinished quad of the ring. A quad without
@@ -2276,15 +2286,19 @@ The cases on one depth tile are listed in the following table.
        whatever order they arrive, then fills from memory.
    * - Write-back error with a packet waiting for the tile
      - The tile becomes resident and poisoned without a fill, and the waiting
-       packets proceed with the poisoned flag.
+       packets proceed with the poisoned flag. A packet that arrives after the
+       error takes no entry and proceeds at once with the poisoned flag.
    * - Surface commit with tiles resident
      - Dirty tiles of the surface index are written back with the old entry and
        every tile of the index is invalidated in the depth cache, HiZ and tile
        table before the new entry is copied.
    * - Fill error with packets queued
      - The tile becomes resident and poisoned, and the queued packets proceed
-       with the poisoned flag. The entry is dropped once no quad pins it and
-       the tile table has recorded the poisoning.
+       with the poisoned flag. Later packets of the tile take no entry and
+       leave behind them with the poisoned flag. The entry is dropped once no
+       quad pins it and the tile table has recorded the poisoning, and it is
+       recognized as poisoned until HiZ has taken the tile's poison request
+       (section 12.2).
    * - Flush with traffic
      - Applies to packets accepted before the CTRL write. Later packets wait at
        the port.

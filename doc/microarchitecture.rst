@@ -525,6 +525,8 @@ Lookup                                               Outcome
 No tile needed and nothing written                   Miss queue, counted at the
                                                      tile's entry if it has one,
                                                      no pin
+Descriptor poisoned, or tile poisoned in any state  As no tile needed, with the
+                                                     poisoned flag
 Resident tile with no packet in the miss queue       Hit queue
 Tile filling, or with packets in the miss queue      Miss queue
 Tile absent                                          Miss queue, fill requested
@@ -552,9 +554,12 @@ lane write lands in a resident entry and that every poison event of the split
 names one. The HiZ checker asserts that a direct offer follows the key shown
 for it.
 
-A miss reserves the tile's data units at the tag stage, in packet order. If
-no unit can be freed, the tag stage waits, and every later packet waits behind
-it. A tag entry holds a pin count, raised by the quad count at the tag stage
+A miss reserves the tile's data units and a free entry at the tag stage, in
+packet order. A miss that waits for either starts the eviction of an idle
+resident entry. For entries this happens only while no entry is on its way
+out (a dropping write-back, or a dropped entry whose notifications are still
+pending), so a single wait evicts a single tile. If no unit or entry can be
+freed, the tag stage waits, and every later packet waits behind it. A tag entry holds a pin count, raised by the quad count at the tag stage
 and lowered by one per unpin pulse from the early or late test. The count is
 of unfinished quads, so quads of one packet may finish in any order, and the
 tile stays pinned until the last of them has finished. An entry with pins is
@@ -574,6 +579,26 @@ old entry has been released, because the old entry's write-back sets the tile
 state to its chosen format first. The tag stage therefore never waits
 for a memory round trip, except behind a flush, which control starts only
 when the pipeline is idle.
+
+A poisoned entry that leaves the array, dropped or at the end of a failed
+write-back, keeps its key as a kept tag. It holds no units and no pins and
+keeps matching until HiZ has taken the tile's poison request and neither the
+decision stage nor the shown key matches it. Only then is the key released,
+and the entry is reused once its fault record and tile-table update are out
+as well. HiZ marks every descriptor of the tile that it still holds when it
+takes the request, so a descriptor that HiZ tested before the poisoning
+either meets the kept tag or arrives marked, and it never fills the tile
+unpoisoned. A descriptor of a poisoned tile takes no pin, so its quads hold
+``needs_tile`` low at the split and ``pinned`` low in the early result, and
+neither test unpins for them. The hazard counts still follow
+``needs_tile`` of the descriptor, which the tag stage leaves unchanged.
+
+Four waits could otherwise close a loop between HiZ and the tag stage, and
+each is removed. HiZ takes a poison request whatever its output is doing, so
+a kept tag is released within a few cycles of its tile-table update. The tag
+stage accepts every finished write-back record at once, so entries and units
+return without waiting for notifications. A packet for a poisoned tile needs
+no entry, and a packet that needs an entry starts an eviction.
 
 The two queue heads are offered to the data stage, the hit queue on lane 0 and
 the miss queue on lane 1. The miss head is offered only when its tile is
