@@ -435,6 +435,8 @@ package wz_pkg;
     wz_test_mode_e                 test_mode;
     logic                          back_facing;
     logic                          poisoned;
+    // Quad holds a pin on its tag entry until the late test
+    logic                          pinned;
     logic [QUAD_COV_W-1:0]         coverage;
     logic signed [PLANE_A_W-1:0]   plane_a;
     logic signed [PLANE_BC_W-1:0]  plane_b;
@@ -796,10 +798,10 @@ package wz_pkg;
   // Small helpers
   // ===========================================================================
 
-  // A packet that reads or writes its depth tile
-  /* verilator lint_off UNUSEDSIGNAL */  // three flags of the descriptor are read
+  // A packet that reads or writes its depth tile. A poisoned packet makes no tile access.
+  /* verilator lint_off UNUSEDSIGNAL */  // four flags of the descriptor are read
   function automatic logic desc_uses_tile(input wz_desc_t desc);
-    return desc.needs_tile || desc.writes_depth || desc.writes_stencil;
+    return (desc.needs_tile || desc.writes_depth || desc.writes_stencil) && !desc.poisoned;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

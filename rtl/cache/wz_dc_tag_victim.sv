@@ -26,6 +26,8 @@ module wz_dc_tag_victim
     input logic       [ENTRIES-1:0]                 ent_raw_in_memory,
     input logic       [ENTRIES-1:0]                 ent_has_seq,
     input logic       [ENTRIES-1:0]                 ent_notify_pending,
+    input logic       [ENTRIES-1:0]                 ent_kept,
+    input logic       [ENTRIES-1:0]                 ent_leaving,
     input logic       [ENTRIES-1:0][     KEY_W-1:0] ent_name,
     input wz_format_e [ENTRIES-1:0]                 ent_format,
     input logic       [ENTRIES-1:0][           1:0] ent_samples,
@@ -34,6 +36,7 @@ module wz_dc_tag_victim
     // Unit demand of the tag stage
     input logic       s2_wants_units,
     input logic [2:0] s2_need_units,
+    input logic       s2_wants_entry,
     input logic       alloc_take,
     input logic       units_tags_returned_valid,
     input logic [2:0] units_tags_returned_count,
@@ -66,6 +69,7 @@ module wz_dc_tag_victim
     output logic [$clog2(ENTRIES)-1:0] victim_entry,
     output logic                       victim_done,
     output logic [        ENTRIES-1:0] victim_leave,
+    output logic                       victim_keep,
 
     // Flush, fast clear and surface invalidate
     input  logic                           ctrl_cache_flush_req,
@@ -137,6 +141,7 @@ module wz_dc_tag_victim
   logic                          pick_wb;
   logic                          pick_drop;
   logic                          need_evict_q;
+  logic                          need_entry_q;
   logic       [  UnitCountW-1:0] free_units_q;
   logic       [  UnitCountW-1:0] pending_units_q;
   logic                          done_accept;
@@ -167,7 +172,7 @@ module wz_dc_tag_victim
       mode = clear_go_q ? PICK_CLEAR : PICK_NONE;
     end else if (|(evictable & ent_poisoned)) begin
       mode = PICK_POISON;
-    end else if (need_evict_q) begin
+    end else if (need_evict_q || need_entry_q) begin
       mode = PICK_EVICT;
     end else begin
       mode = PICK_NONE;
@@ -257,6 +262,10 @@ module wz_dc_tag_victim
   assign victim_drop                      = pick_drop;
   assign victim_entry                     = pick;
 
+  // A poisoned tile dropped by a clear or a surface invalidate is not kept, because later
+  // packets of its tile are no longer poisoned
+  assign victim_keep                      = pick_drop && (mode != PICK_CLEAR) && (mode != PICK_INVAL);
+
   // ===========================================================================
   // Write-back jobs and completion
   // ===========================================================================
@@ -273,8 +282,9 @@ module wz_dc_tag_victim
   assign tags_evict_job.dirty             = ent_dirty_lines[pick];
   assign tags_evict_job.raw_in_memory     = ent_raw_in_memory[pick];
 
-  // A poisoned tile finishes only once its fault record and poison requests are out
-  assign tags_evict_done_ready            = !ent_notify_pending[evict_tags_done_entry[EntryW-1:0]];
+  // A finished record is taken at once, and a poisoned tile keeps its tag until its HiZ
+  // request is out, so no record waits behind the notifications of another
+  assign tags_evict_done_ready            = 1'b1;
   assign done_accept                      = evict_tags_done_valid && tags_evict_done_ready;
   assign victim_done                      = done_accept;
 
@@ -310,6 +320,7 @@ module wz_dc_tag_victim
       free_units_q    <= UnitCountW'(ENTRIES);
       pending_units_q <= '0;
       need_evict_q    <= 1'b0;
+      need_entry_q    <= 1'b0;
     end else begin
       free_units_q <= free_units_q - (alloc_take ? UnitCountW'(s2_need_units) : '0) +
           (units_tags_returned_valid ? UnitCountW'(units_tags_returned_count) : '0);
@@ -318,6 +329,8 @@ module wz_dc_tag_victim
           (((pick_wb && mode != PICK_FLUSH) || pick_drop) ? UnitCountW'(pick_units) : '0) -
           (units_tags_returned_valid ? UnitCountW'(units_tags_released_count) : '0);
       need_evict_q <= s2_wants_units && ((free_units_q + pending_units_q) < UnitCountW'(s2_need_units));
+      // One eviction per wait for an entry, since the entry on its way out will be taken
+      need_entry_q <= s2_wants_entry && !(|ent_leaving) && !pick_wb && !pick_drop;
     end
   end
 
@@ -329,13 +342,24 @@ module wz_dc_tag_victim
   logic inval_finish;
   logic clear_finish;
 
-  assign flush_finish = flush_q && !(|(flush_left | ent_writing)) && evict_tags_idle && !evict_tags_done_valid &&
-      !tags_units_free_valid;
-  assign inval_finish = !flush_q && inval_q && !(|inval_left) && evict_tags_idle && !evict_tags_done_valid;
+  logic [ENTRIES-1:0] clear_kept;
+  logic [ENTRIES-1:0] inval_kept;
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_kept
+    assign clear_kept[e] = ent_kept[e] && in_clear_rect(ent_name[e]);
+    assign inval_kept[e] = ent_kept[e] && (ent_name[e][KEY_W-1-:SURF_IDX_W] == inval_idx_q);
+  end
+
+  // Commands finish only once the kept tags they cover stop matching
+  assign flush_finish = flush_q && !(|(flush_left | ent_writing | ent_kept)) && evict_tags_idle &&
+      !evict_tags_done_valid && !tags_units_free_valid;
+  assign inval_finish = !flush_q && inval_q && !(|(inval_left | inval_kept)) && evict_tags_idle &&
+      !evict_tags_done_valid;
 
   // A fast clear waits for write-backs and range reports before it drops anything
   assign cache_front_clear_ready = out_of_reset_q && !clear_q;
-  assign clear_finish = clear_q && clear_go_q && (mode == PICK_CLEAR) && !(|clear_left) && !tags_units_free_valid;
+  assign clear_finish = clear_q && clear_go_q && (mode == PICK_CLEAR) && !(|(clear_left | clear_kept)) &&
+      !tags_units_free_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

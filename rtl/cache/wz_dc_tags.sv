@@ -9,7 +9,9 @@
 // and is poisoned, so its tile is refetched in a new entry.
 //
 // A packet for a tile that is being written back and dropped takes a new entry, which
-// stops the old one from matching. The new entry reserves units at once and requests
+// stops the old one from matching. A packet for a poisoned tile, or one that HiZ marked
+// poisoned, takes no entry and no pin and leaves through the miss queue like a packet that
+// needs no tile. The new entry reserves units at once and requests
 // its fill only when the old entry's last write response has arrived, so the fill
 // reads what the write-back wrote.
 module wz_dc_tags
@@ -210,6 +212,10 @@ module wz_dc_tags
   logic            [Entries-1:0]                 ent_refill_q;
   logic            [Entries-1:0]                 ent_waiting_q;
 
+  // Poisoned entry that has left but still matches
+  logic            [Entries-1:0]                 ent_kept_q;
+  logic            [Entries-1:0]                 kept_release;
+
   logic            [Entries-1:0]                 ent_parity_bad;
   logic            [Entries-1:0]                 ent_matchable;
   logic            [Entries-1:0]                 ent_notify_pending;
@@ -224,7 +230,7 @@ module wz_dc_tags
 
     assign key_ok                = (^ent_key_q[e]) == ent_parity_q[e];
     assign copy_ok               = (^ent_key_copy_q[e]) == ent_parity_copy_q[e];
-    assign in_use                = ent_state_q[e] != ENT_FREE;
+    assign in_use                = (ent_state_q[e] != ENT_FREE) || ent_kept_q[e];
     assign ent_parity_bad[e]     = in_use && ((!key_ok && !copy_ok) ||
         (key_ok && copy_ok && (ent_key_q[e] != ~ent_key_copy_q[e])));
     assign ent_matchable[e]      = in_use && !ent_parity_bad[e] && !ent_superseded_q[e];
@@ -316,6 +322,7 @@ module wz_dc_tags
   logic     [ EntryW-1:0] alloc_entry;
   logic     [Entries-1:0] leave_onehot;
   logic     [Entries-1:0] supersede_onehot;
+  logic     [Entries-1:0] unmatch_onehot;
 
   assign s1_valid = front_cache_desc_valid;
   assign desc_s1 = front_cache_desc;
@@ -372,10 +379,10 @@ module wz_dc_tags
         match_s1_fwd[e]   = alloc_key_match;
         match_peek_fwd[e] = alloc_peek_match;
       end else begin
-        match_s1_fwd[e]   = cam_match_s1[e] && !leave_onehot[e] && !supersede_onehot[e] && !ent_parity_bad[e];
-        match_peek_fwd[e] = cam_match_peek[e] && !leave_onehot[e] && !supersede_onehot[e] && !ent_parity_bad[e];
+        match_s1_fwd[e]   = cam_match_s1[e] && !unmatch_onehot[e] && !ent_parity_bad[e];
+        match_peek_fwd[e] = cam_match_peek[e] && !unmatch_onehot[e] && !ent_parity_bad[e];
       end
-      match_s2_fwd[e] = match_s2_q[e] && !leave_onehot[e] && !supersede_onehot[e] && !ent_parity_bad[e];
+      match_s2_fwd[e] = match_s2_q[e] && !unmatch_onehot[e] && !ent_parity_bad[e];
     end
   end
 
@@ -435,6 +442,7 @@ module wz_dc_tags
   logic                      hit_queued;
   logic                      hit_leaving;
   logic                      no_tile_s2;
+  logic                      poisoned_s2;
   logic                      no_tile_counted;
   logic                      count_missq;
   logic                      tag_ok;
@@ -461,12 +469,14 @@ module wz_dc_tags
   // A write-back that ends in this cycle frees the entry, and the packet then misses
   assign hit_leaving = hit_s2 && (hit_state == ENT_WB) && ent_wb_drop_q[dec_index] &&
       !(done_accept && done_entry == dec_index);
-  assign no_tile_s2 = !dec_desc.needs_tile && !dec_desc.writes_depth && !dec_desc.writes_stencil;
+  assign poisoned_s2 = dec_desc.poisoned || (hit_s2 && ent_poisoned_q[dec_index]);
+  assign no_tile_s2 = !desc_uses_tile(dec_desc) || poisoned_s2;
 
   // A packet that needs no tile access goes to the miss queue too. In the hit queue it could
   // pass older packets of its tile that wait for a fill, and, holding no pin, be passed by
   // younger ones after the tile was evicted. It is counted at the tile's entry when there is
-  // one, so later packets of the tile queue behind it, but it takes no pin.
+  // one, so later packets of the tile queue behind it, but it takes no pin. A packet for a
+  // poisoned tile is handled the same way, whatever state the entry is in.
   assign no_tile_counted = no_tile_s2 && hit_s2 && (hit_state == ENT_FILL || hit_state == ENT_RES);
   assign tag_ok = dec_tag_done || order_cache_alloc_ready;
 
@@ -527,6 +537,10 @@ module wz_dc_tags
         CACHE_ENTRY_W'(go_alloc ? free_entry_q : dec_index);
     tags_queue_grant.entry_counted = count_missq || go_alloc;
     tags_queue_grant.tile_poisoned = 1'b0;
+    if (poisoned_s2) begin
+      tags_queue_grant.desc.poisoned      = 1'b1;
+      tags_queue_grant.desc.direct_update = 1'b0;
+    end
   end
 
   assign tags_queue_hit_push  = go_hit;
@@ -584,7 +598,7 @@ module wz_dc_tags
     for (int unsigned e = 0; e < Entries; e++) begin
       // A dropped entry is reused only once its fault record and poison requests are out
       free_vec[e] = (ent_state_q[e] == ENT_FREE) && !(alloc_now && (free_entry_q == EntryW'(e))) &&
-          !ent_notify_pending[e] && !ent_has_successor_q[e];
+          !ent_notify_pending[e] && !ent_has_successor_q[e] && !ent_kept_q[e];
     end
   end
 
@@ -618,7 +632,9 @@ module wz_dc_tags
   logic               victim_drop;
   logic [ EntryW-1:0] victim_entry;
   logic               victim_done;
+  logic               victim_keep;
   logic               victim_idle;
+  logic [Entries-1:0] view_leaving;
 
   for (genvar e = 0; e < Entries; e++) begin : g_view
     assign view_free[e]     = (ent_state_q[e] == ENT_FREE);
@@ -628,6 +644,10 @@ module wz_dc_tags
     assign view_queued[e]   = (ent_queued_q[e] != '0);
     assign view_busy[e]     = (ent_pins_q[e] != '0) || view_queued[e];
     assign view_idle[e]     = !view_busy[e] && !(s2_valid_q && match_s2_q[e]) && !(peek_valid_q && match_peek_q[e]);
+    // An entry that waits for HiZ to take its poison request is not counted as leaving, so
+    // a packet short of entries never depends on HiZ's descriptor output
+    assign view_leaving[e]  = (view_writing[e] && ent_wb_drop_q[e]) ||
+        (view_free[e] && ent_fault_q[e] && !ent_hiz_pending_q[e] && !ent_kept_q[e]);
   end
 
   wz_dc_tag_victim #(
@@ -649,12 +669,15 @@ module wz_dc_tags
       .ent_raw_in_memory(ent_raw_in_memory_q),
       .ent_has_seq(report_tags_seq_valid),
       .ent_notify_pending(ent_notify_pending),
+      .ent_kept(ent_kept_q),
+      .ent_leaving(view_leaving),
       .ent_name(ent_name),
       .ent_format(ent_format_q),
       .ent_samples(ent_samples_q),
       .ent_draw(ent_draw_q),
       .s2_wants_units(s2_valid_q && !s2_advance && !desc_s2_q.is_marker && wants_alloc),
       .s2_need_units(need_units),
+      .s2_wants_entry(s2_valid_q && !s2_advance && !desc_s2_q.is_marker && wants_alloc && !free_entry_valid_q),
       .alloc_take(go_alloc),
       .units_tags_returned_valid(units_tags_returned_valid),
       .units_tags_returned_count(units_tags_returned_count),
@@ -679,6 +702,7 @@ module wz_dc_tags
       .victim_entry(victim_entry),
       .victim_done(victim_done),
       .victim_leave(leave_onehot),
+      .victim_keep(victim_keep),
       .ctrl_cache_flush_req(ctrl_cache_flush_req),
       .ctrl_cache_flush_inval(ctrl_cache_flush_inval),
       .cache_ctrl_flush_done(cache_ctrl_flush_done),
@@ -694,6 +718,38 @@ module wz_dc_tags
   );
 
   assign done_accept = victim_done;
+
+  // ===========================================================================
+  // Kept tags
+  // ===========================================================================
+
+  // A poisoned entry that leaves keeps matching, with no units, until HiZ has taken its
+  // poison request and no descriptor at the decision stage or behind the shown key matches
+  // it. A descriptor that HiZ tested earlier then meets the tag and takes no tile access.
+  logic [Entries-1:0] keep_onehot;
+
+  always_comb begin
+    keep_onehot = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (ent_poisoned_q[e] && !ent_superseded_q[e] && !ent_parity_bad[e] &&
+          ((done_accept && evict_tags_done_drop && done_entry == EntryW'(e)) ||
+           (victim_keep && victim_entry == EntryW'(e)))) begin
+        keep_onehot[e] = 1'b1;
+      end
+      kept_release[e] = ent_kept_q[e] && !ent_hiz_pending_q[e] && !(s2_valid_q && match_s2_q[e]) &&
+          !(peek_valid_q && match_peek_q[e]);
+    end
+  end
+
+  assign unmatch_onehot = (leave_onehot & ~keep_onehot) | supersede_onehot | kept_release;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_kept_q <= '0;
+    end else begin
+      ent_kept_q <= (ent_kept_q & ~kept_release & ~ent_parity_bad) | keep_onehot;
+    end
+  end
 
   // The entry waiting on a finished write-back is released, poisoned if the write-back failed
   logic              succ_release;
@@ -1016,7 +1072,7 @@ module wz_dc_tags
   end
 
   assign tags_idle = !s1_valid && !s2_valid_q && victim_idle && notify_idle && !(|ent_refill_q) &&
-      !(|ent_has_successor_q);
+      !(|ent_has_successor_q) && !(|ent_kept_q);
 
 `ifndef SYNTHESIS
 

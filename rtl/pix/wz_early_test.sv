@@ -190,6 +190,7 @@ module wz_early_test
       result[lane].test_mode = quad.test_mode;
       result[lane].back_facing = quad.back_facing;
       result[lane].poisoned = quad.poisoned || test_line_poisoned[lane];
+      result[lane].pinned = quad.needs_tile;
       result[lane].coverage = test_pass[lane];
       result[lane].plane_a = quad.plane_a;
       result[lane].plane_b = quad.plane_b;

@@ -106,7 +106,7 @@ module wz_late_test
       in_lock[lane]              = !order_late_req[lane].aborted
                                 && ((state.depth_test_en && state.depth_write_en)
                                     || (state.stencil_en && surface.format != FMT_D16 && face.write_mask != '0));
-      in_unpin[lane] = tile_needed(state) ? UnpinAlways : UnpinNever;
+      in_unpin[lane] = (tile_needed(state) && early.pinned) ? UnpinAlways : UnpinNever;
       in_update[lane] = !order_late_req[lane].aborted;
     end
   end

@@ -366,7 +366,8 @@ module wz_quad_split
       out_quad[lane].samples_log2 = desc.samples_log2;
       out_quad[lane].test_mode    = desc.test_mode;
       out_quad[lane].back_facing  = desc.back_facing;
-      out_quad[lane].needs_tile   = desc.needs_tile;
+      // A grant of a poisoned tile holds no pin, so its quads read no line and unpin nothing
+      out_quad[lane].needs_tile   = desc.needs_tile && !desc.poisoned;
       out_quad[lane].hiz_accept   = desc.hiz_accept;
       out_quad[lane].poisoned     = desc.poisoned || select_grant.tile_poisoned || select_data_bad;
       out_quad[lane].slot         = order_split_slot[lane];
