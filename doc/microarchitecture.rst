@@ -557,8 +557,10 @@ for it.
 A miss reserves the tile's data units and a free entry at the tag stage, in
 packet order. A miss that waits for either starts the eviction of an idle
 resident entry. For entries this happens only while no entry is on its way
-out (a dropping write-back, or a dropped entry whose notifications are still
-pending), so a single wait evicts a single tile. If no unit or entry can be
+out (a dropping write-back, or a dropped entry that waits for its fault
+record alone), so a single wait evicts a single tile. A dropped entry that
+waits for HiZ to take its poison request does not count, so the wait never
+depends on HiZ's descriptor output. If no unit or entry can be
 freed, the tag stage waits, and every later packet waits behind it. A tag entry holds a pin count, raised by the quad count at the tag stage
 and lowered by one per unpin pulse from the early or late test. The count is
 of unfinished quads, so quads of one packet may finish in any order, and the

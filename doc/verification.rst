@@ -1171,6 +1171,20 @@ its key copy are flipped (at most once in 300 cycles), so the copy passes its
 parity and disagrees with the key. Each such tile must be logged, poisoned at
 HiZ and end RAW in the testbench's tile table.
 
+The ``pwait`` and ``pfill`` tests use one surface of one-unit tiles (D16 at
+2x), 300 tiles against the entries of the build, so entries run short while
+units are free. ``pwait`` fails 10% of the write responses, which take 150
+cycles, and ``pfill`` fails 6% of the fills. In both the testbench's HiZ
+takes a poison request only in a cycle in which the descriptor port is not
+stalled, which is the strictest order a HiZ can impose, and from the cycle
+it takes a request it marks every descriptor of the tile that it still
+holds or sends later with ``poisoned = 1``. The run fails if a tile is
+filled after HiZ took its poison request, if no packet of a poisoned tile
+left the tag stage, or on the progress watchdog. The tags checker asserts
+that a packet marked poisoned, or one that finds its tile poisoned, takes no
+entry and no hit, leaves marked, and that a kept tag holds no pin, is not
+reused and is not filled.
+
 The ``encfirst`` test holds write responses back for 200 cycles and flips two
 bits in every beat of the first encoder slot that fills after reset, so the
 first write-back after reset leaves with failing beats. It requires the

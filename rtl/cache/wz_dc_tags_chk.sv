@@ -39,7 +39,16 @@ module wz_dc_tags_chk
     input logic     [        dc_units(DCACHE_KB)-1:0][                      TAG_W:0] ent_pins_q,
     input logic                                                                      cache_hiz_poison_valid,
     input logic     [        dc_units(DCACHE_KB)-1:0]                                ent_ttab_pending_q,
-    input logic     [$clog2(dc_units(DCACHE_KB))-1:0]                                hiz_entry_q
+    input logic     [$clog2(dc_units(DCACHE_KB))-1:0]                                hiz_entry_q,
+    input logic     [        dc_units(DCACHE_KB)-1:0]                                ent_poisoned_q,
+    input logic     [        dc_units(DCACHE_KB)-1:0]                                ent_kept_q,
+    input logic                                                                      go_hit,
+    input logic                                                                      go_missq,
+    input logic     [$clog2(dc_units(DCACHE_KB))-1:0]                                free_entry_q,
+    input logic                                                                      tags_units_take_valid,
+    input logic                                                                      tags_miss_alloc_valid,
+    input dc_tile_t                                                                  tags_miss_alloc,
+    input wz_grant_t                                                                 tags_queue_grant
 );
 
   localparam int unsigned Entries = dc_units(DCACHE_KB);
@@ -158,6 +167,39 @@ module wz_dc_tags_chk
     assert property (late_cache_unpin_valid[l] |-> ent_pins_q[late_cache_unpin_entry[l][EntryW-1:0]] != '0)
     else $error("late lane %0d unpins entry %0d, which holds no pin", l, late_cache_unpin_entry[l]);
   end
+
+  // ===========================================================================
+  // Poisoned tiles and kept tags
+  // ===========================================================================
+
+  // A packet marked poisoned, or one that finds its tile poisoned in any state, makes no
+  // tile access: no entry, no pin, no fill, and it leaves marked through the miss queue
+  logic poisoned_now;
+
+  assign poisoned_now = dec_valid && !dec_desc.is_marker && (dec_desc.poisoned || (|(shadow_match & ent_poisoned_q)));
+
+  a_poisoned_no_alloc :
+  assert property (poisoned_now |-> !go_alloc && !go_hit)
+  else $error("packet of a poisoned tile %h allocated or hit an entry", key_now);
+
+  a_poisoned_marked :
+  assert property (poisoned_now && go_missq |-> tags_queue_grant.desc.poisoned && !tags_queue_grant.desc.direct_update)
+  else $error("packet of a poisoned tile %h left the tag stage unmarked", key_now);
+
+  // A kept tag holds no pin and no units, and its entry is not reused or filled
+  for (genvar e = 0; e < Entries; e++) begin : g_kept
+    a_kept_empty :
+    assert property (ent_kept_q[e] |-> ent_state_q[e] == 2'd0 && ent_pins_q[e] == '0 && ent_poisoned_q[e])
+    else $error("kept tag %0d holds pins or data", e);
+  end
+
+  a_kept_not_taken :
+  assert property (go_alloc || tags_units_take_valid |-> !ent_kept_q[free_entry_q])
+  else $error("entry %0d reused while its tag is kept", free_entry_q);
+
+  a_kept_not_filled :
+  assert property (tags_miss_alloc_valid |-> !ent_kept_q[tags_miss_alloc.entry[EntryW-1:0]])
+  else $error("fill requested for kept entry %0d", tags_miss_alloc.entry);
 
 endmodule
 

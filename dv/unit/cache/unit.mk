@@ -11,6 +11,7 @@ CACHE_RUNS  ?= smoke:1 raw:1 evict:1 evict:2 random:1 random:2 random:3 ecc:1 ec
                protect:1 protect:2 lockpool:1 lockpool:2
 CACHE_RUNS  += queueflip:1 queueflip:2
 CACHE_RUNS  += waitpoison:1 waitpoison:2
+CACHE_RUNS  += pwait:1 pwait:2 pfill:1 pfill:2
 CACHE_RUNS  += dirtyflip:1 dirtyflip:2
 CACHE_RUNS  += encfirst:1
 CACHE_RUNS  += queuefull:1 queuefull:2 wbufctl:1

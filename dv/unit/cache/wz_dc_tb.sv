@@ -238,6 +238,8 @@ module wz_dc_tb;
   bit          do_protect;
   bit          do_queue_flip;
   bit          do_wait_poison;
+  bit          hiz_coupled;
+  int          single_surface;
   bit          do_dirty_flip;
   bit          do_enc_first;
   int unsigned clear_tiles            [longint];
@@ -583,6 +585,9 @@ module wz_dc_tb;
       .gen_enable              (gen_enable),
       .ready_pct               (ready_pct),
       .expect_faults           (expect_faults),
+      .hiz_marks               (hiz_coupled),
+      .hiz_take_valid          (cache_hiz_poison_valid && hiz_cache_poison_ready),
+      .hiz_take_tile           (cache_hiz_poison.tile),
       .front_cache_desc_valid  (front_cache_desc_valid),
       .cache_front_desc_ready  (cache_front_desc_ready),
       .front_cache_desc        (front_cache_desc),
@@ -679,7 +684,10 @@ module wz_dc_tb;
     end else begin
       // Reports are taken at once, so the tile has not changed when the check runs
       hiz_cache_report_ready <= 1'b1;
-      hiz_cache_poison_ready <= chance(ready_pct);
+      // A coupled HiZ takes a poison request only while its descriptor output moves, the
+      // strictest order a HiZ can impose on the depth cache
+      hiz_cache_poison_ready <= chance(ready_pct) &&
+          !(hiz_coupled && front_cache_desc_valid && !cache_front_desc_ready);
       if (cache_hiz_report_valid && hiz_cache_report_ready) begin
         tile_id_t t;
         int unsigned age;
@@ -740,6 +748,17 @@ module wz_dc_tb;
                  hi
                  ));
           end
+        end
+      end
+      // A tile that HiZ has marked poisoned is never filled again
+      if (hiz_coupled && u_dut.u_tags.tags_miss_alloc_valid) begin
+        tile_id_t t;
+        t.surface = u_dut.u_tags.tags_miss_alloc.surface;
+        t.tile_x  = u_dut.u_tags.tags_miss_alloc.tile_x;
+        t.tile_y  = u_dut.u_tags.tags_miss_alloc.tile_y;
+        if (u_stage.marked_since.exists(tkey(t)) && u_stage.marked_since[tkey(t)] < cycle - 1) begin
+          fail($sformatf("fill of tile (%0d,%0d,%0d), which HiZ marked poisoned at cycle %0d", t.surface, t.tile_x,
+                         t.tile_y, u_stage.marked_since[tkey(t)]));
         end
       end
       if (cache_hiz_poison_valid && hiz_cache_poison_ready) begin
@@ -1651,6 +1670,8 @@ module wz_dc_tb;
     do_seqwrap             = 1'b0;
     do_protect             = 1'b0;
     do_wait_poison         = 1'b0;
+    hiz_coupled            = 1'b0;
+    single_surface         = -1;
     do_queue_flip          = 1'b0;
     do_dirty_flip          = 1'b0;
     do_enc_first           = 1'b0;
@@ -1728,6 +1749,26 @@ module wz_dc_tb;
         tiles_per_surface = 120;
         wresp_latency     = 150;
         do_wait_poison    = 1'b1;
+        expect_faults     = 1'b1;
+      end
+      "pwait": begin
+        // Failed write-backs behind slow write responses, with packets of the failed tiles
+        // waiting while HiZ holds their poison requests behind its stalled output. Tiles of
+        // one unit each, more than the entries, so entries run short while units are free.
+        single_surface    = 1;
+        tiles_per_surface = 300;
+        wresp_latency     = 150;
+        wresp_error_pct   = 10;
+        hiz_coupled       = 1'b1;
+        expect_faults     = 1'b1;
+      end
+      "pfill": begin
+        // Failed fills with packets queued and HiZ holding the poison requests as above
+        single_surface    = 1;
+        tiles_per_surface = 300;
+        error_pct         = 6;
+        latency_max       = 120;
+        hiz_coupled       = 1'b1;
         expect_faults     = 1'b1;
       end
       "queueflip": begin
@@ -1811,7 +1852,7 @@ module wz_dc_tb;
     for (int unsigned s = 0; s < SURFACES; s++) begin
       int unsigned made;
       made = 0;
-      while (made < tiles_per_surface) begin
+      while (made < tiles_per_surface && (single_surface < 0 || int'(s) == single_surface)) begin
         tile_id_t t;
         bit dup;
         t.surface = 2'(s);
@@ -2044,6 +2085,13 @@ module wz_dc_tb;
         end
       end
     end
+    if (hiz_coupled) begin
+      if (u_stage.no_access_heads == 0) begin
+        fail("no packet of a poisoned tile left the tag stage");
+      end
+      $display("wz_dc_tb: %0d tiles poisoned at HiZ, %0d packets of poisoned tiles with no tile access",
+               hiz_poisoned.size(), u_stage.no_access_heads);
+    end
     if (!expect_faults && resets == 0 && mem_writes != 0 && reports_exact == 0) begin
       fail("tiles were written back without an exact range report");
     end
@@ -2063,7 +2111,8 @@ module wz_dc_tb;
       end
       foreach (queue_tiles[key]) begin
         if (!lost.exists(key) || !hiz_poisoned.exists(key)) begin
-          fail($sformatf("tile key %h behind a queue parity error was not logged and poisoned", key));
+          fail($sformatf("tile key %h behind a queue parity error: logged %0d, poisoned %0d", key, lost.exists(key),
+                         hiz_poisoned.exists(key)));
         end
       end
       if (u_stage.faults_by_cause[FAULT_ECC_STORE] == 0 || u_stage.faults_by_cause[FAULT_WB_ERROR] == 0 ||

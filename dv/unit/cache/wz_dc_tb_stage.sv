@@ -14,6 +14,9 @@ module wz_dc_tb_stage
     input bit                         gen_enable,
     input int unsigned                ready_pct,
     input bit                         expect_faults,
+    input bit                         hiz_marks,
+    input logic                       hiz_take_valid,
+    input wz_tile_ref_t               hiz_take_tile,
 
     output logic                                           front_cache_desc_valid,
     input  logic                                           cache_front_desc_ready,
@@ -96,6 +99,8 @@ module wz_dc_tb_stage
   int unsigned quads_out;
   int unsigned last_seq        [longint];
   int unsigned poisoned_heads  [longint];
+  longint      marked_since    [longint];
+  int unsigned no_access_heads;
   int unsigned packets_sent;
   int unsigned packets_popped;
   int unsigned writer_count;
@@ -143,6 +148,7 @@ module wz_dc_tb_stage
     d.writes_stencil = (surf.format != FMT_D16) && chance(30);
     d.stencil_test   = d.writes_stencil || ((surf.format != FMT_D16) && chance(20));
     d.needs_tile     = chance(92);
+    d.poisoned       = marked_since.exists(tkey(t));
     // Record numbers as HiZ gives them: a writer takes the next number, any other packet
     // carries its tile's last writer, or without one a number half the space behind the count
     if (d.writes_depth) begin
@@ -156,6 +162,10 @@ module wz_dc_tb_stage
       d.hiz_seq = HIZ_SEQ_W'(writer_count + 1 + (1 << (HIZ_SEQ_W - 1)));
     end
     return d;
+  endfunction
+
+  function automatic bit same_tile(input wz_desc_t d, input tile_id_t t);
+    return !d.is_marker && d.surface == t.surface && d.tile_x == t.tile_x && d.tile_y == t.tile_y;
   endfunction
 
   // ===========================================================================
@@ -380,6 +390,31 @@ module wz_dc_tb_stage
     end else begin
 
       // -----------------------------------------------------------------------
+      // HiZ marks
+      // -----------------------------------------------------------------------
+
+      // Once HiZ takes a poison request, every descriptor of the tile that it still holds or
+      // sends later carries the poisoned flag
+      if (hiz_marks && hiz_take_valid) begin
+        tile_id_t t;
+        t.surface = hiz_take_tile.surface;
+        t.tile_x  = hiz_take_tile.tile_x;
+        t.tile_y  = hiz_take_tile.tile_y;
+        if (!marked_since.exists(tkey(t))) begin
+          marked_since[tkey(t)] = cycle;
+        end
+        foreach (backlog[i]) begin
+          if (same_tile(backlog[i], t)) backlog[i].poisoned = 1'b1;
+        end
+        if (peek_on && same_tile(peek_desc, t)) begin
+          peek_desc.poisoned = 1'b1;
+        end
+        if (front_cache_desc_valid && !cache_front_desc_ready && same_tile(front_cache_desc, t)) begin
+          front_cache_desc.poisoned <= 1'b1;
+        end
+      end
+
+      // -----------------------------------------------------------------------
       // Descriptor input
       // -----------------------------------------------------------------------
 
@@ -480,16 +515,30 @@ module wz_dc_tb_stage
           if (!by_tag.exists(int'(g.first_tag))) begin
             fail($sformatf("head %0d with unknown tag %0d", q, g.first_tag));
           end else begin
-            alloc_t a;
+            alloc_t   a;
+            wz_desc_t want;
             a = by_tag[int'(g.first_tag)];
             by_tag.delete(int'(g.first_tag));
-            if (a.desc != g.desc) begin
-              fail($sformatf("head %0d descriptor differs from its allocation", q));
-            end
             t.surface = g.desc.surface;
             t.tile_x  = g.desc.tile_x;
             t.tile_y  = g.desc.tile_y;
-            has_tile  = g.desc.needs_tile || g.desc.writes_depth || g.desc.writes_stencil;
+            // A packet that met its tile poisoned at the tag stage leaves marked, with no tile access
+            want = a.desc;
+            if (g.desc.poisoned && !a.desc.poisoned) begin
+              want.poisoned      = 1'b1;
+              want.direct_update = 1'b0;
+              poisoned_heads[tkey(t)] = 1;
+              if (!tainted.exists(tkey(t))) begin
+                taint(t);
+              end
+            end
+            if (g.desc.poisoned) begin
+              no_access_heads++;
+            end
+            if (want != g.desc) begin
+              fail($sformatf("head %0d descriptor differs from its allocation", q));
+            end
+            has_tile  = desc_uses_tile(g.desc);
             // Packets of one tile leave in order, including those that need no tile access
             if (last_seq.exists(tkey(t)) && last_seq[tkey(t)] > a.seq) begin
               fail($sformatf("tile (%0d,%0d,%0d) packet passed an older one", t.surface, t.tile_x, t.tile_y));

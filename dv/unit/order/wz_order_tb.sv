@@ -702,6 +702,7 @@ module wz_order_tb
     result.test_mode   = entry[seq].mode;
     result.back_facing = 1'($urandom);
     result.poisoned    = chance(2);
+    result.pinned      = 1'($urandom);
     result.coverage    = killed ? '0 : ($urandom | 32'h1);
     result.plane_a     = {4'($urandom), 32'($urandom)};
     result.plane_b     = $urandom;

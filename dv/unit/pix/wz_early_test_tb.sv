@@ -202,6 +202,7 @@ module wz_early_test_tb;
     want.test_mode   = quad.test_mode;
     want.back_facing = quad.back_facing;
     want.poisoned    = quad.poisoned || line_poisoned;
+    want.pinned      = quad.needs_tile;
     want.coverage    = pass;
     want.plane_a     = quad.plane_a;
     want.plane_b     = quad.plane_b;

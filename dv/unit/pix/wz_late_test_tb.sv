@@ -233,7 +233,7 @@ module wz_late_test_tb;
     want.poisoned = quad.poisoned || line_poisoned;
     expect_q.push_back(want);
     if (needs_tile) begin
-      expect_unpins[entry]++;
+      if (quad.pinned) expect_unpins[entry]++;
       if (quad.test_mode == MODE_EARLY_REJECT || quad.test_mode == MODE_LATE) expect_hz_q.push_back(quad.tag);
     end
   endfunction
@@ -319,6 +319,8 @@ module wz_late_test_tb;
       request.quad.test_mode   = ($urandom_range(0, 1) != 0) ? MODE_LATE : MODE_EARLY_REJECT;
       request.quad.back_facing = $urandom_range(0, 1);
       request.quad.poisoned    = ($urandom_range(0, 29) == 0);
+      // A quad of a poisoned tile that took no pin at the tag stage
+      request.quad.pinned      = !request.quad.poisoned || ($urandom_range(0, 1) != 0);
       while (request.quad.coverage == '0) begin
         for (int pixel = 0; pixel < 4; pixel++) begin
           for (int sample = 0; sample < entry_samples[entry]; sample ++) begin

@@ -115,6 +115,7 @@ module wz_quad_split_tb;
 
   // Expected quads by tag
   wz_quad_t                     expect_quad         [logic          [TAG_W-1:0]];
+  bit                           expect_hz_tile      [logic          [TAG_W-1:0]];
   int                           expect_queue        [logic          [TAG_W-1:0]];
   logic            [SLOT_W-1:0] granted_slot        [logic          [TAG_W-1:0]];
   int                           last_quad_of_queue  [           2];
@@ -188,7 +189,8 @@ module wz_quad_split_tb;
           want.samples_log2 = packet.grant.desc.samples_log2;
           want.test_mode    = packet.grant.desc.test_mode;
           want.back_facing  = packet.grant.desc.back_facing;
-          want.needs_tile   = packet.grant.desc.needs_tile;
+          // A poisoned grant holds no pin, so its quads read no line and unpin nothing
+          want.needs_tile   = packet.grant.desc.needs_tile && !packet.grant.desc.poisoned;
           want.hiz_accept   = packet.grant.desc.hiz_accept;
           want.poisoned     = packet.grant.desc.poisoned || packet.grant.tile_poisoned;
           want.coverage     = abort_discard ? '0 : packet.data.coverage[quad*32+:32];
@@ -196,6 +198,7 @@ module wz_quad_split_tb;
           want.plane_b      = packet.data.plane_b;
           want.plane_c      = packet.data.plane_c;
           expect_quad[tag]  = want;
+          expect_hz_tile[tag] = packet.grant.desc.needs_tile;
           pending_tags[queue].push_back(tag);
           expect_queue[tag] = queue;
           quads_expected++;
@@ -305,7 +308,7 @@ module wz_quad_split_tb;
             errors++;
           end else if (hz_req[lane].quad_idx != expect_quad[hz_req[lane].tag].quad_idx
                        || hz_req[lane].tile_x != expect_quad[hz_req[lane].tag].tile_x
-                       || hz_req[lane].late_update != (expect_quad[hz_req[lane].tag].needs_tile && !abort_discard
+                       || hz_req[lane].late_update != (expect_hz_tile[hz_req[lane].tag] && !abort_discard
                                                        && expect_quad[hz_req[lane].tag].test_mode != MODE_EARLY)
                        || (abort_discard && hz_req[lane].needs_tile)) begin
             $error("hazard request for tag %0d has the wrong position", hz_req[lane].tag);
