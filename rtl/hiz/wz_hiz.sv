@@ -149,6 +149,10 @@ module wz_hiz
   // ===========================================================================
 
   logic                                    walk_active;
+  logic                                    mark_valid;
+  wz_tile_ref_t                            mark_tile;
+  logic                                    ttab_intake_valid_q;
+  logic                                    cache_intake_valid_q;
   logic                                    l1_valid_q;
   logic                                    l2_valid_q;
   /* verilator lint_off UNUSEDSIGNAL */  // only the fill fields of the waiting request are read here
@@ -175,6 +179,11 @@ module wz_hiz
   logic    [HIZ_LINE_MAX_W-1:0]            evict_victim;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A depth-cache poison request marks every held descriptor of its tile in the cycle it is
+  // taken, so the descriptor leaves poisoned even when it was tested before the poisoning
+  assign mark_valid = cache_hiz_poison_valid && hiz_cache_poison_ready;
+  assign mark_tile  = cache_hiz_poison.tile;
+
   wz_hiz_lookup #(
       .LINES     (Lines),
       .LINE_TAG_W(TagW),
@@ -196,6 +205,10 @@ module wz_hiz
       .hiz_ttab_poison_ready (hiz_ttab_poison_ready),
       .ttab_hiz_poison       (ttab_hiz_poison),
       .walk_active           (walk_active),
+      .mark_valid            (mark_valid),
+      .mark_tile             (mark_tile),
+      .ttab_intake_valid_q   (ttab_intake_valid_q),
+      .cache_intake_valid_q  (cache_intake_valid_q),
       .meta_valid_q          (meta_valid_q),
       .meta_tag_q            (meta_tag_read),
       .meta_dirty_q          (meta_dirty_q),
@@ -314,6 +327,64 @@ module wz_hiz
   assign bypass_take  = bypass_offer && head_take;
   assign head_valid   = queue_valid || bypass_offer;
   assign head         = queue_valid ? queue_head : queue_in;
+
+  // Flop copy of each queued operation's tile and mark, in the order of the queue, because the
+  // RAM cannot be searched
+  localparam int unsigned QueueW = $clog2(QueueDepth);
+
+  logic                                    queue_write;
+  logic                                    queue_read;
+  logic         [    QueueW-1:0]           queue_write_ptr_q;
+  logic         [    QueueW-1:0]           queue_read_ptr_q;
+  logic         [QueueDepth-1:0]           queue_desc_q;
+  wz_tile_ref_t [QueueDepth-1:0]           queue_tile_q;
+  logic         [QueueDepth-1:0]           queue_mark_q;
+  logic         [QueueDepth-1:0]           queue_mark;
+  logic                                    l2_mark;
+  logic                                    head_mark;
+
+  assign queue_write = queue_push && !bypass_take && queue_in_ready;
+  assign queue_read  = head_take && queue_valid;
+  assign l2_mark     = mark_valid && (queue_in.kind == OP_DESC) && (queue_in.tile == mark_tile);
+
+  for (genvar q = 0; q < QueueDepth; q++) begin : g_queue_mark
+    assign queue_mark[q] = mark_valid && queue_desc_q[q] && (queue_tile_q[q] == mark_tile);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        queue_desc_q[q] <= 1'b0;
+        queue_mark_q[q] <= 1'b0;
+      end else if (queue_write && queue_write_ptr_q == QueueW'(q)) begin
+        queue_desc_q[q] <= (queue_in.kind == OP_DESC);
+        queue_mark_q[q] <= queue_in.desc.poisoned || l2_mark;
+      end else if (queue_mark[q]) begin
+        queue_mark_q[q] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (queue_write && queue_write_ptr_q == QueueW'(q)) begin
+        queue_tile_q[q] <= queue_in.tile;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_write_ptr_q <= '0;
+      queue_read_ptr_q  <= '0;
+    end else begin
+      if (queue_write) begin
+        queue_write_ptr_q <= queue_write_ptr_q + 1'b1;
+      end
+      if (queue_read) begin
+        queue_read_ptr_q <= queue_read_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  assign head_mark = queue_valid ? (queue_mark_q[queue_read_ptr_q] || queue_mark[queue_read_ptr_q]) :
+      (queue_in.desc.poisoned || l2_mark);
 
   logic head_tile_valid;
   logic head_filling;
@@ -551,6 +622,9 @@ module wz_hiz
 
   always_comb begin
     issue_op = head;
+    if (head.kind == OP_DESC) begin
+      issue_op.desc.poisoned = head_mark;
+    end
     if (install_go) begin
       issue_op              = '0;
       issue_op.kind         = OP_INSTALL;
@@ -600,6 +674,8 @@ module wz_hiz
       .ctrl_all_abort_discard(ctrl_all_abort_discard),
       .pipe_in_valid         (issue_valid),
       .pipe_in_op            (issue_op),
+      .mark_valid            (mark_valid),
+      .mark_tile             (mark_tile),
       .pipe_range            (front_hiz_range),
       .pipe_range_pop        (hiz_front_range_pop),
       .pipe_meta_line        (pipe_meta_line),
@@ -661,10 +737,76 @@ module wz_hiz
       .fifo_count    (desc_count)
   );
 
+  // Marks of the queued descriptors, with pointers that follow the queue's own
+  localparam int unsigned OutW = $clog2(OutDepth);
+
+  logic                                  desc_write;
+  logic                                  desc_read;
+  logic         [  OutW-1:0]             desc_write_ptr_q;
+  logic         [  OutW-1:0]             desc_read_ptr_q;
+  logic         [OutDepth-1:0]           desc_is_desc_q;
+  wz_tile_ref_t [OutDepth-1:0]           desc_tile_q;
+  logic         [OutDepth-1:0]           desc_mark_q;
+  logic         [OutDepth-1:0]           desc_mark;
+  logic                                  out_mark;
+  wz_desc_t                              desc_head;
+
+  assign desc_write = out_desc_push && !(desc_bypass && cache_hiz_desc_ready) && desc_in_ready;
+  assign desc_read  = cache_hiz_desc_ready && desc_queue_valid;
+  assign out_mark   = mark_valid && (out_op.kind == OP_DESC) && (out_op.tile == mark_tile);
+
+  for (genvar d = 0; d < OutDepth; d++) begin : g_desc_mark
+    assign desc_mark[d] = mark_valid && desc_is_desc_q[d] && (desc_tile_q[d] == mark_tile);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        desc_is_desc_q[d] <= 1'b0;
+        desc_mark_q[d]    <= 1'b0;
+      end else if (desc_write && desc_write_ptr_q == OutW'(d)) begin
+        desc_is_desc_q[d] <= (out_op.kind == OP_DESC);
+        desc_mark_q[d]    <= out_mark;
+      end else if (desc_mark[d]) begin
+        desc_mark_q[d] <= 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (desc_write && desc_write_ptr_q == OutW'(d)) begin
+        desc_tile_q[d] <= out_op.tile;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      desc_write_ptr_q <= '0;
+      desc_read_ptr_q  <= '0;
+    end else begin
+      if (desc_write) begin
+        desc_write_ptr_q <= desc_write_ptr_q + 1'b1;
+      end
+      if (desc_read) begin
+        desc_read_ptr_q <= desc_read_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  // A marked descriptor leaves poisoned, with no direct range and no acceptance
+  always_comb begin
+    desc_head = desc_queued;
+    if (desc_mark_q[desc_read_ptr_q]) begin
+      desc_head.poisoned      = 1'b1;
+      desc_head.hiz_accept    = 1'b0;
+      desc_head.direct_update = 1'b0;
+      desc_head.direct_lo     = '0;
+      desc_head.direct_hi     = '0;
+    end
+  end
+
   // The empty queue is passed, and a descriptor the depth cache does not take is queued
   assign desc_bypass              = out_desc_push && !desc_queue_valid;
   assign hiz_cache_desc_valid     = desc_queue_valid || desc_bypass;
-  assign hiz_cache_desc           = desc_queue_valid ? desc_queued : out_op.desc;
+  assign hiz_cache_desc           = desc_queue_valid ? desc_head : out_op.desc;
 
   // The depth cache compares the tile of S3 a cycle ahead, for the direct offer from S4
   assign hiz_cache_desc_direct    = desc_bypass && (out_op.kind == OP_DESC);
@@ -1086,7 +1228,7 @@ module wz_hiz
       idle_q <= 1'b0;
     end else begin
       idle_q <= pipeline_empty && !out_busy && mem_idle && (desc_count == '0) && (fault_count == '0) &&
-          (update_count == '0) && walk_idle && !tag_fault_q;
+          (update_count == '0) && walk_idle && !tag_fault_q && !ttab_intake_valid_q && !cache_intake_valid_q;
     end
   end
 

@@ -31,6 +31,12 @@ module wz_hiz_lookup
     input  wz_hiz_poison_t ttab_hiz_poison,
     input  logic           walk_active,
 
+    // Poison marks of held descriptors
+    input  logic           mark_valid,
+    input  wz_tile_ref_t   mark_tile,
+    output logic           ttab_intake_valid_q,
+    output logic           cache_intake_valid_q,
+
     // Line state
     input logic [LINES-1:0]                     meta_valid_q,
     input logic [LINES-1:0][    LINE_TAG_W-1:0] meta_tag_q,
@@ -97,20 +103,82 @@ module wz_hiz_lookup
     end
   end
 
+  // Poison intake, one request per port. A request waits here only while L0 is busy, so the
+  // depth cache never waits on the descriptor output to hand over a poisoned tile.
+  wz_hiz_poison_t ttab_intake_q;
+  wz_hiz_poison_t cache_intake_q;
+  logic           intake_held;
+  logic           ttab_take;
+  logic           cache_take;
+  logic           ttab_direct;
+  logic           cache_direct;
+  logic           ttab_intake_load;
+  logic           cache_intake_load;
+  logic           ttab_intake_pop;
+  logic           cache_intake_pop;
+
   assign l0_ready = active_q && !walk_active && (!l1_valid_q || l1_advance);
 
-  assign hiz_ttab_poison_ready = l0_ready;
-  assign hiz_cache_poison_ready = l0_ready && !ttab_hiz_poison_valid;
-  assign hiz_cache_report_ready = l0_ready && !ttab_hiz_poison_valid && !cache_hiz_poison_valid;
-  assign hiz_front_desc_ready   = l0_ready && !ttab_hiz_poison_valid && !cache_hiz_poison_valid &&
+  assign hiz_ttab_poison_ready  = active_q && !ttab_intake_valid_q;
+  assign hiz_cache_poison_ready = active_q && !cache_intake_valid_q;
+  assign ttab_take              = ttab_hiz_poison_valid && hiz_ttab_poison_ready;
+  assign cache_take             = cache_hiz_poison_valid && hiz_cache_poison_ready;
+
+  assign intake_held  = ttab_intake_valid_q || cache_intake_valid_q;
+  assign ttab_direct  = l0_ready && !intake_held && ttab_take;
+  assign cache_direct = l0_ready && !intake_held && !ttab_hiz_poison_valid && cache_take;
+
+  assign hiz_cache_report_ready = l0_ready && !intake_held && !ttab_hiz_poison_valid && !cache_hiz_poison_valid;
+  assign hiz_front_desc_ready   = l0_ready && !intake_held && !ttab_hiz_poison_valid && !cache_hiz_poison_valid &&
       !cache_hiz_report_valid;
 
-  assign l0_take = l0_ready && (ttab_hiz_poison_valid || cache_hiz_poison_valid || cache_hiz_report_valid ||
-                                front_hiz_desc_valid);
+  assign l0_take = l0_ready && (intake_held || ttab_hiz_poison_valid || cache_hiz_poison_valid ||
+                                cache_hiz_report_valid || front_hiz_desc_valid);
 
+  assign ttab_intake_pop   = l0_ready && ttab_intake_valid_q;
+  assign cache_intake_pop  = l0_ready && !ttab_intake_valid_q && cache_intake_valid_q;
+  assign ttab_intake_load  = ttab_take && !ttab_direct;
+  assign cache_intake_load = cache_take && !cache_direct;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ttab_intake_valid_q  <= 1'b0;
+      cache_intake_valid_q <= 1'b0;
+    end else begin
+      if (ttab_intake_load) begin
+        ttab_intake_valid_q <= 1'b1;
+      end else if (ttab_intake_pop) begin
+        ttab_intake_valid_q <= 1'b0;
+      end
+      if (cache_intake_load) begin
+        cache_intake_valid_q <= 1'b1;
+      end else if (cache_intake_pop) begin
+        cache_intake_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ttab_intake_load) begin
+      ttab_intake_q <= ttab_hiz_poison;
+    end
+    if (cache_intake_load) begin
+      cache_intake_q <= cache_hiz_poison;
+    end
+  end
+
+  // Held requests first, then the ports in their order
   always_comb begin
     l0_op = '0;
-    if (ttab_hiz_poison_valid) begin
+    if (ttab_intake_valid_q) begin
+      l0_op.kind          = OP_POISON;
+      l0_op.tile          = ttab_intake_q.tile;
+      l0_op.desc.draw_idx = ttab_intake_q.draw_idx;
+    end else if (cache_intake_valid_q) begin
+      l0_op.kind          = OP_POISON;
+      l0_op.tile          = cache_intake_q.tile;
+      l0_op.desc.draw_idx = cache_intake_q.draw_idx;
+    end else if (ttab_hiz_poison_valid) begin
       l0_op.kind          = OP_POISON;
       l0_op.tile          = ttab_hiz_poison.tile;
       l0_op.desc.draw_idx = ttab_hiz_poison.draw_idx;
@@ -145,12 +213,22 @@ module wz_hiz_lookup
     end
   end
 
+  // A descriptor's poisoned bit is its mark until S4. No descriptor enters in a cycle that
+  // takes a depth-cache poison request, so L0 needs no compare.
+  logic l1_mark;
+  logic l2_mark;
+
+  assign l1_mark = mark_valid && (l1_op_q.kind == OP_DESC) && (l1_op_q.tile == mark_tile);
+  assign l2_mark = mark_valid && (l2_op_q.kind == OP_DESC) && (l2_op_q.tile == mark_tile);
+
   always_ff @(posedge clk) begin
     if (l0_take) begin
       l1_op_q <= l0_op;
       l1_index_q <= tile_index(
           l0_op.tile.tile_x, l0_op.tile.tile_y, l0_surface.tiles_x_log2, l0_surface.tiles_y_log2
       );
+    end else if (l1_mark) begin
+      l1_op_q.desc.poisoned <= 1'b1;
     end
   end
 
@@ -188,14 +266,18 @@ module wz_hiz_lookup
 
   always_ff @(posedge clk) begin
     if (l1_advance) begin
-      l2_op_q            <= l1_op_q;
-      l2_op_q.slot       <= l1_index_q[HIZ_SLOT_W-1:0];
-      l2_op_q.line_index <= l1_index_q[TILE_INDEX_W-1:HIZ_SLOT_W];
-      l2_set_q           <= l1_set;
-      l2_tag_q           <= l1_tag;
-      l2_match_q         <= l1_match;
+      l2_op_q               <= l1_op_q;
+      l2_op_q.slot          <= l1_index_q[HIZ_SLOT_W-1:0];
+      l2_op_q.line_index    <= l1_index_q[TILE_INDEX_W-1:HIZ_SLOT_W];
+      l2_op_q.desc.poisoned <= l1_op_q.desc.poisoned || l1_mark;
+      l2_set_q              <= l1_set;
+      l2_tag_q              <= l1_tag;
+      l2_match_q            <= l1_match;
     end else if (l2_valid_q) begin
       l2_match_q <= match;
+      if (l2_mark) begin
+        l2_op_q.desc.poisoned <= 1'b1;
+      end
     end
   end
 

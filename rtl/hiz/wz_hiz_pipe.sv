@@ -20,6 +20,10 @@ module wz_hiz_pipe
     input logic    pipe_in_valid,
     input hiz_op_t pipe_in_op,
 
+    // Poison marks of descriptors in flight
+    input logic         mark_valid,
+    input wz_tile_ref_t mark_tile,
+
     // Range of the descriptor at the test stage
     input  wz_desc_range_t pipe_range,
     output logic           pipe_range_pop,
@@ -125,9 +129,17 @@ module wz_hiz_pipe
     end
   end
 
+  // A descriptor's poisoned bit is its mark. A marked descriptor is tested as a poisoned tile.
+  logic s1_mark;
+  logic s2_mark;
+
+  assign s1_mark = mark_valid && (s1_op_q.kind == OP_DESC) && (s1_op_q.tile == mark_tile);
+  assign s2_mark = mark_valid && (s2_op_q.kind == OP_DESC) && (s2_op_q.tile == mark_tile);
+
   always_ff @(posedge clk) begin
     if (s1_valid_q) begin
       s2_op_q <= s1_op_q;
+      s2_op_q.desc.poisoned <= s1_op_q.desc.poisoned || s1_mark;
       s2_read_q <= s1_read;
       s2_viewport_q.lo <= hiz_floor_code(
           depth_value_key(s1_format, viewport_value(s1_draw.viewport_min, s1_format, 1'b0))
@@ -214,6 +226,7 @@ module wz_hiz_pipe
   always_ff @(posedge clk) begin
     if (s2_valid_q) begin
       s3_op_q                 <= s2_op_q;
+      s3_op_q.desc.poisoned   <= s2_op_q.desc.poisoned || s2_mark;
       s3_viewport_q           <= s2_viewport_q;
       s3_viewport_min_ceil_q  <= s2_viewport_min_ceil_q;
       s3_viewport_max_floor_q <= s2_viewport_max_floor_q;
@@ -228,6 +241,10 @@ module wz_hiz_pipe
       s3_seq_double_q         <= s2_seq_double & {Tiles{s2_read_q}};
     end
   end
+
+  logic s3_mark;
+
+  assign s3_mark = mark_valid && (s3_op_q.kind == OP_DESC) && (s3_op_q.tile == mark_tile);
 
   assign pipe_meta_line = s3_op_q.line;
   assign pipe_fill_slot = s3_op_q.fill;
@@ -344,13 +361,14 @@ module wz_hiz_pipe
   assign is_desc = s3_valid_q && (s3_op_q.kind == OP_DESC);
 
   // A descriptor carries its record's writer number, so that a report including it matches the
-  // record until the next writer passes. A record without a number gives one half the space
-  // behind the writer count, which the depth cache never takes.
+  // record until the next writer passes. A record without a number, or a marked descriptor, gives
+  // one half the space behind the writer count, which the depth cache never takes.
   localparam logic [SEQ_W-1:0] SeqHalf = SEQ_W'(1) << (SEQ_W - 1);
 
   logic [SEQ_W-1:0] desc_seq;
 
-  assign desc_seq = rules_entry_next.seq_valid ? SEQ_W'(rules_entry_next.seq) : writer_seq_q - SeqHalf;
+  assign desc_seq = (rules_entry_next.seq_valid && !s3_op_q.desc.poisoned) ? SEQ_W'(rules_entry_next.seq) :
+      writer_seq_q - SeqHalf;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -537,9 +555,9 @@ module wz_hiz_pipe
       s4_culled_q <= rules_culled;
       s4_dropped_q <= ctrl_all_abort_discard;
       s4_accepted_q <= rules_accepted;
-      s4_poisoned_q <= rules_poisoned || rec_double[s3_op_q.slot];
+      s4_poisoned_q <= rules_poisoned || rec_double[s3_op_q.slot] || s3_mark;
       s4_seq_q <= desc_seq;
-      s4_direct_q <= is_desc && rules_direct;
+      s4_direct_q <= is_desc && rules_direct && !s3_mark;
       s4_direct_range_q <= rules_direct_range;
     end
   end
@@ -630,7 +648,7 @@ module wz_hiz_pipe
   always_comb begin
     out_op = s4_op_q;
     if (s4_op_q.kind == OP_DESC) begin
-      out_op.desc.hiz_accept = s4_accepted_q;
+      out_op.desc.hiz_accept = s4_accepted_q && !s4_poisoned_q;
       out_op.desc.poisoned   = s4_poisoned_q;
       out_op.desc.hiz_seq    = HIZ_SEQ_W'(s4_seq_q);
       out_op.desc.direct_update = s4_direct_q;

@@ -110,7 +110,7 @@ module wz_hiz_rules
   assign stencil_safe = !rules_desc.stencil_test || (face.write_mask == '0) ||
       ((face.fail_op == SOP_KEEP) && (face.depth_fail_op == SOP_KEEP));
 
-  assign rules_poisoned = is_poison(rules_entry.range);
+  assign rules_poisoned = is_poison(rules_entry.range) || rules_desc.poisoned;
   assign usable = !rules_poisoned && !rules_unreliable;
 
   assign rules_culled = usable && stencil_safe && (cmp_cull || bounds_cull) &&
