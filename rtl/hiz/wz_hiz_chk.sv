@@ -86,7 +86,22 @@ module wz_hiz_chk
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                                                       hiz_ctrl_flush_done,
     input logic                                                       hiz_front_surf_inval_done,
-    input logic                                                       hiz_front_clear_done
+    input logic                                                       hiz_front_clear_done,
+    input logic                                                       cache_hiz_report_valid,
+    input logic                                                       hiz_cache_report_ready,
+    input logic                                                       cache_hiz_poison_valid,
+    input logic                                                       hiz_cache_poison_ready,
+    /* verilator lint_off UNUSEDSIGNAL */  // marks follow the tile only
+    input wz_hiz_poison_t                                             cache_hiz_poison,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                                       hiz_ttab_poison_ready,
+    input logic                                                       lookup_active,
+    input logic                                                       ttab_intake_valid,
+    input logic                                                       ttab_intake_pop,
+    input wz_hiz_poison_t                                             ttab_intake,
+    input logic                                                       cache_intake_valid,
+    input logic                                                       cache_intake_pop,
+    input wz_hiz_poison_t                                             cache_intake
 );
 
   localparam int unsigned LineW = $clog2(LINES);
@@ -138,6 +153,12 @@ module wz_hiz_chk
     end
   end
 
+  logic cache_poison_take;
+  logic desc_leave;
+
+  assign cache_poison_take = cache_hiz_poison_valid && hiz_cache_poison_ready;
+  assign desc_leave = hiz_cache_desc_valid && cache_hiz_desc_ready && !hiz_cache_desc.is_marker;
+
   // Sampling the reset in properties is intended, not a second reset domain
   /* verilator lint_off SYNCASYNCNET */
 
@@ -175,11 +196,29 @@ module wz_hiz_chk
   // Stream stability
   // ===========================================================================
 
+  // A waiting descriptor changes only by its poison mark
+  function automatic wz_desc_t marked(input wz_desc_t desc);
+    wz_desc_t result;
+    result               = desc;
+    result.poisoned      = 1'b1;
+    result.hiz_accept    = 1'b0;
+    result.direct_update = 1'b0;
+    result.direct_lo     = '0;
+    result.direct_hi     = '0;
+    return result;
+  endfunction
+
   a_desc_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (hiz_cache_desc_valid && !cache_hiz_desc_ready) |=>
-                   hiz_cache_desc_valid && $stable(
+                   hiz_cache_desc_valid && ($stable(
       hiz_cache_desc
-  ))
+  ) || (hiz_cache_desc == marked(
+      $past(hiz_cache_desc)
+  ) && $past(
+      cache_poison_take
+  ) && $past(
+      cache_hiz_poison.tile
+  ) == {hiz_cache_desc.surface, hiz_cache_desc.tile_x, hiz_cache_desc.tile_y})))
   else $error("%m: descriptor changed while waiting");
 
   a_lookup_stable :
@@ -376,6 +415,88 @@ module wz_hiz_chk
                    !hiz_cache_desc.is_marker)
   else $error("%m: direct flag without a tile descriptor");
 
+  // ===========================================================================
+  // Poison intake and marks
+  // ===========================================================================
+
+  a_intake_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_active |->
+                   (hiz_ttab_poison_ready == !ttab_intake_valid) && (hiz_cache_poison_ready == !cache_intake_valid))
+  else $error("%m: poison request refused with its intake register empty");
+
+  a_intake_first :
+  assert property (@(posedge clk) disable iff (!rst_n) (ttab_intake_valid || cache_intake_valid) |->
+                   !(front_hiz_desc_valid && hiz_front_desc_ready) &&
+                   !(cache_hiz_report_valid && hiz_cache_report_ready))
+  else $error("%m: descriptor or report taken ahead of a held poison request");
+
+  a_intake_ttab_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (ttab_intake_valid && !ttab_intake_pop) |=>
+                   ttab_intake_valid && $stable(
+      ttab_intake
+  ))
+  else $error("%m: held tile-table poison request changed");
+
+  a_intake_cache_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) (cache_intake_valid && !cache_intake_pop) |=>
+                   cache_intake_valid && $stable(
+      cache_intake
+  ))
+  else $error("%m: held depth-cache poison request changed");
+
+  // Packets inside HiZ by store index, and those whose tile's depth-cache poison request was
+  // taken while they were inside
+  localparam int unsigned Stores = 1 << STORE_IDX_W;
+
+  logic         [Stores-1:0] inside_q;
+  logic         [Stores-1:0] marked_q;
+  wz_tile_ref_t              inside_tile_q[Stores];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inside_q <= '0;
+      marked_q <= '0;
+    end else begin
+      if (cache_poison_take) begin
+        for (int i = 0; i < Stores; i++) begin
+          if (inside_q[i] && inside_tile_q[i] == cache_hiz_poison.tile) begin
+            marked_q[i] <= 1'b1;
+          end
+        end
+      end
+      if (desc_leave) begin
+        inside_q[hiz_cache_desc.store_idx] <= 1'b0;
+        marked_q[hiz_cache_desc.store_idx] <= 1'b0;
+      end
+      if (hiz_front_cull_valid) begin
+        inside_q[hiz_front_cull_store_idx] <= 1'b0;
+        marked_q[hiz_front_cull_store_idx] <= 1'b0;
+      end
+      if (order_in && !front_hiz_desc.is_marker) begin
+        inside_q[front_hiz_desc.store_idx] <= 1'b1;
+        marked_q[front_hiz_desc.store_idx] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (order_in && !front_hiz_desc.is_marker) begin
+      inside_tile_q[front_hiz_desc.store_idx] <= {
+        front_hiz_desc.surface, front_hiz_desc.tile_x, front_hiz_desc.tile_y
+      };
+    end
+  end
+
+  a_marked_poisoned :
+  assert property (@(posedge clk) disable iff (!rst_n) (desc_leave && marked_q[hiz_cache_desc.store_idx]) |->
+                   hiz_cache_desc.poisoned && !hiz_cache_desc.direct_update && !hiz_cache_desc.hiz_accept)
+  else $error("%m: descriptor of a tile poisoned while it was inside left without the poisoned flag");
+
+  a_inside_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (order_in && !front_hiz_desc.is_marker) |->
+                   !inside_q[front_hiz_desc.store_idx])
+  else $error("%m: store index taken twice inside HiZ");
+
   /* verilator lint_on SYNCASYNCNET */
 
 endmodule
@@ -455,5 +576,18 @@ bind wz_hiz wz_hiz_chk #(
     .alloc_line                (alloc_line),
     .hiz_ctrl_flush_done       (hiz_ctrl_flush_done),
     .hiz_front_surf_inval_done (hiz_front_surf_inval_done),
-    .hiz_front_clear_done      (hiz_front_clear_done)
+    .hiz_front_clear_done      (hiz_front_clear_done),
+    .cache_hiz_report_valid    (cache_hiz_report_valid),
+    .hiz_cache_report_ready    (hiz_cache_report_ready),
+    .cache_hiz_poison_valid    (cache_hiz_poison_valid),
+    .hiz_cache_poison_ready    (hiz_cache_poison_ready),
+    .cache_hiz_poison          (cache_hiz_poison),
+    .hiz_ttab_poison_ready     (hiz_ttab_poison_ready),
+    .lookup_active             (u_lookup.active_q),
+    .ttab_intake_valid         (ttab_intake_valid_q),
+    .ttab_intake_pop           (u_lookup.ttab_intake_pop),
+    .ttab_intake               (u_lookup.ttab_intake_q),
+    .cache_intake_valid        (cache_intake_valid_q),
+    .cache_intake_pop          (u_lookup.cache_intake_pop),
+    .cache_intake              (u_lookup.cache_intake_q)
 );
