@@ -714,6 +714,11 @@ module wz_hiz_tb;
 
   wz_desc_t expected_out[$];
   longint unsigned accepted_at[$];
+  // Writer number a descriptor carries when it is tested as poisoned
+  int unsigned expected_poison_seq[$];
+  bit out_hold = 1'b0;
+  bit out_always = 1'b0;
+  int unsigned marked_out = 0;
   longint unsigned min_latency = 1000;
   wz_desc_t expected_cull[$];
   bit expected_drop[$];
@@ -780,7 +785,8 @@ module wz_hiz_tb;
       model[tile_key(tpoison.tile.surface, idx)].lo = 16'hFFFF;
       model[tile_key(tpoison.tile.surface, idx)].hi = 16'h0000;
       model[tile_key(tpoison.tile.surface, idx)].seq_valid = 0;
-    end else if (rst_n && cpoison_valid && cpoison_ready) begin
+    end
+    if (rst_n && cpoison_valid && cpoison_ready) begin
       int unsigned idx;
       idx = spec_index(
         cpoison.tile.tile_x,
@@ -792,7 +798,8 @@ module wz_hiz_tb;
       model[tile_key(cpoison.tile.surface, idx)].lo = 16'hFFFF;
       model[tile_key(cpoison.tile.surface, idx)].hi = 16'h0000;
       model[tile_key(cpoison.tile.surface, idx)].seq_valid = 0;
-    end else if (rst_n && report_valid && report_ready) begin
+    end
+    if (rst_n && report_valid && report_ready) begin
       int unsigned key;
       key = tile_key(
         report.tile.surface,
@@ -857,15 +864,22 @@ module wz_hiz_tb;
         end else begin
           expected_out.push_back(e);
           accepted_at.push_back(cycle);
+          expected_poison_seq.push_back((writer_count + (1 << SeqW) - (1 << (SeqW - 1)) - v.writer) %
+                                        (1 << SeqW));
         end
       end else begin
         expected_out.push_back(e);
         accepted_at.push_back(cycle);
+        expected_poison_seq.push_back(0);
       end
     end
   end
 
-  assign out_ready = rst_n && ($urandom_range(0, 4) != 0);
+  bit out_ready_draw = 1'b0;
+
+  always @(negedge clk) out_ready_draw = $urandom_range(0, 4) != 0;
+
+  assign out_ready = rst_n && !out_hold && (out_always || out_ready_draw);
 
   always @(posedge clk) begin
     if (rst_n && out_valid && out_ready) begin
@@ -874,6 +888,7 @@ module wz_hiz_tb;
         check(0, "descriptor out with none expected");
       end else begin
         e = expected_out.pop_front();
+        if (expected_poison_seq.size() != 0) void'(expected_poison_seq.pop_front());
         if (accepted_at.size() != 0) begin
           longint unsigned taken;
           taken = accepted_at.pop_front();
@@ -922,6 +937,21 @@ module wz_hiz_tb;
               "cull store %0d expected %0d", cull_store, e.store_idx));
         if (dropped) drops++;
         else culls++;
+      end
+    end
+    // A depth-cache poison request marks every descriptor of its tile that has not left yet
+    if (rst_n && cpoison_valid && cpoison_ready) begin
+      for (int i = 0; i < expected_out.size(); i++) begin
+        if (!expected_out[i].is_marker && expected_out[i].surface == cpoison.tile.surface &&
+            expected_out[i].tile_x == cpoison.tile.tile_x && expected_out[i].tile_y == cpoison.tile.tile_y) begin
+          expected_out[i].poisoned = 1'b1;
+          expected_out[i].hiz_accept = 1'b0;
+          expected_out[i].direct_update = 1'b0;
+          expected_out[i].direct_lo = '0;
+          expected_out[i].direct_hi = '0;
+          expected_out[i].hiz_seq = HIZ_SEQ_W'(expected_poison_seq[i]);
+          marked_out++;
+        end
       end
     end
     if (rst_n && corrected) corrected_count++;
@@ -1763,10 +1793,178 @@ module wz_hiz_tb;
     end
     check(rd_wait_checks > 0, $sformatf("%0d cycles of a waiting fill request checked", rd_wait_checks));
 
+    // Phase 14: a depth-cache poison request marks the descriptors of its tile held anywhere in HiZ
+    drain(3000);
+    poison_marks_held();
+    poison_marks_in_flight();
+
     $display("hit latency %0d cycles from descriptor taken to descriptor out", min_latency);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
+
+  // ===========================================================================
+  // Poison marks
+  // ===========================================================================
+
+  // A LATE packet that writes no depth is neither culled, accepted nor a writer, so its
+  // verdict is the same whether it is tested before or after its tile is poisoned
+  function automatic wz_desc_t late_plain(input int unsigned x, input int unsigned y);
+    wz_desc_t d;
+    d = '0;
+    d.store_idx = STORE_IDX_W'(store_next++);
+    d.tile_x = TILE_COORD_W'(x);
+    d.tile_y = TILE_COORD_W'(y);
+    d.surface = 2'd0;
+    d.draw_idx = 4'd14;
+    d.format = surfaces[0].format;
+    d.range_lo = 16'($urandom_range(0, 16'h8000));
+    d.range_hi = d.range_lo + 16'($urandom_range(0, 16'h4000));
+    d.quad_mask = '1;
+    d.quad_count = 5'd16;
+    d.sample_count = TILE_SAMPLE_CNT_W'($urandom_range(1, 512));
+    d.test_mode = MODE_LATE;
+    d.needs_tile = 1'b1;
+    return d;
+  endfunction
+
+  // Packets back to back, valid held high from the first to the last
+  task automatic send_late_stream(input int unsigned xs[$], input int unsigned ys[$]);
+    for (int n = 0; n < xs.size(); n++) begin
+      desc_in <= late_plain(xs[n], ys[n]);
+      desc_valid <= 1'b1;
+      @(posedge clk);
+      while (!desc_ready) @(posedge clk);
+    end
+    desc_valid <= 1'b0;
+  endtask
+
+  function automatic bit is_tile(input wz_hiz_pkg::hiz_op_t op, input int unsigned x, input int unsigned y);
+    return op.kind == wz_hiz_pkg::OP_DESC && op.tile.surface == 2'd0 && op.tile.tile_x == TILE_COORD_W'(x) &&
+        op.tile.tile_y == TILE_COORD_W'(y);
+  endfunction
+
+  task automatic offer_cache_poison(input int unsigned x, input int unsigned y);
+    cpoison.tile.surface <= 2'd0;
+    cpoison.tile.tile_x <= TILE_COORD_W'(x);
+    cpoison.tile.tile_y <= TILE_COORD_W'(y);
+    cpoison.draw_idx <= '0;
+    cpoison_valid <= 1'b1;
+  endtask
+
+  // Descriptor output held: tile (5,6) waits in the output queue, the operation queue, L2 and
+  // L1 between packets of other tiles when its poison request comes
+  task automatic poison_marks_held();
+    int unsigned marked_before;
+    int unsigned poisoned_before;
+    int unsigned waited;
+    int unsigned in_queue;
+    int unsigned in_out_queue;
+    int unsigned xs[$];
+    int unsigned ys[$];
+    bit taken;
+    bit left;
+    marked_before = marked_out;
+    send_late_stream('{5, 6, 7, 5}, '{6, 6, 6, 9});
+    drain(3000);
+    poisoned_before = poisoned_out;
+    out_hold <= 1'b1;
+    xs.delete();
+    ys.delete();
+    for (int n = 0; n < 30; n++) begin
+      xs.push_back((n % 2 == 0) ? 5 : ((n % 4 == 1) ? 6 : ((n % 8 == 3) ? 7 : 5)));
+      ys.push_back((n % 2 == 0) ? 6 : ((n % 4 == 1) ? 6 : ((n % 8 == 3) ? 6 : 9)));
+    end
+    fork
+      send_late_stream(xs, ys);
+    join_none
+    repeat (120) @(posedge clk);
+    in_queue = 0;
+    for (int q = 0; q < 16; q++) begin
+      if (((q + 16 - u_dut.queue_read_ptr_q) % 16) < u_dut.queue_count && u_dut.queue_desc_q[q] &&
+          u_dut.queue_tile_q[q] == {2'd0, TILE_COORD_W'(5), TILE_COORD_W'(6)}) in_queue++;
+    end
+    in_out_queue = 0;
+    for (int d = 0; d < 8; d++) begin
+      if (((d + 8 - u_dut.desc_read_ptr_q) % 8) < u_dut.desc_count && u_dut.desc_is_desc_q[d] &&
+          u_dut.desc_tile_q[d] == {2'd0, TILE_COORD_W'(5), TILE_COORD_W'(6)}) in_out_queue++;
+    end
+    check(in_out_queue >= 2 && in_queue >= 2, $sformatf(
+          "tile (5,6) held %0d times in the output queue and %0d times in the operation queue",
+          in_out_queue, in_queue));
+    check(u_dut.u_lookup.l1_valid_q && u_dut.u_lookup.l2_valid_q &&
+          (is_tile(u_dut.u_lookup.l1_op_q, 5, 6) || is_tile(u_dut.u_lookup.l2_op_q, 5, 6)),
+          "L1 and L2 held, one of them with tile (5,6)");
+    offer_cache_poison(5, 6);
+    taken = 1'b0;
+    left = 1'b0;
+    waited = 0;
+    while (!taken && waited < 4) begin
+      @(posedge clk);
+      taken = cpoison_ready;
+      left = left || out_valid && out_ready;
+      waited++;
+    end
+    cpoison_valid <= 1'b0;
+    check(taken && !left, $sformatf("poison request taken while the output is held (%0d cycles)", waited));
+    repeat (8) @(posedge clk);
+    out_hold <= 1'b0;
+    wait fork;
+    drain(5000);
+    $display("poison marks: %0d held descriptors of tile (5,6) marked", marked_out - marked_before);
+    check(marked_out - marked_before >= 8, $sformatf("%0d held descriptors of tile (5,6) marked",
+          marked_out - marked_before));
+    check(poisoned_out - poisoned_before >= marked_out - marked_before, $sformatf(
+          "%0d descriptors left poisoned, %0d marked", poisoned_out - poisoned_before, marked_out - marked_before));
+  endtask
+
+  // Output open: tile (9,6) back to back, so that S1 to S4, L1, L2 and the direct offer hold it
+  // when its poison request comes
+  task automatic poison_marks_in_flight();
+    int unsigned marked_before;
+    int unsigned xs[$];
+    int unsigned ys[$];
+    bit stages;
+    int unsigned waited;
+    marked_before = marked_out;
+    send_late_stream('{9}, '{6});
+    drain(3000);
+    out_always <= 1'b1;
+    xs.delete();
+    ys.delete();
+    for (int n = 0; n < 40; n++) begin
+      xs.push_back(9);
+      ys.push_back(6);
+    end
+    fork
+      send_late_stream(xs, ys);
+    join_none
+    stages = 1'b0;
+    waited = 0;
+    while (!stages && waited < 200) begin
+      @(negedge clk);
+      stages = u_dut.u_pipe.s1_valid_q && u_dut.u_pipe.s2_valid_q && u_dut.u_pipe.s3_valid_q &&
+          u_dut.u_pipe.s4_valid_q && is_tile(u_dut.u_pipe.s1_op_q, 9, 6) && is_tile(u_dut.u_pipe.s2_op_q, 9, 6) &&
+          is_tile(u_dut.u_pipe.s3_op_q, 9, 6) && is_tile(u_dut.u_pipe.s4_op_q, 9, 6) &&
+          is_tile(u_dut.u_lookup.l2_op_q, 9, 6) && u_dut.u_lookup.l2_valid_q;
+      waited++;
+    end
+    check(stages, "S1 to S4 and L2 hold tile (9,6) together");
+    cpoison.tile.surface = 2'd0;
+    cpoison.tile.tile_x = TILE_COORD_W'(9);
+    cpoison.tile.tile_y = TILE_COORD_W'(6);
+    cpoison.draw_idx = '0;
+    cpoison_valid = 1'b1;
+    @(posedge clk);
+    check(cpoison_ready, "poison request taken while the pipeline is full");
+    cpoison_valid <= 1'b0;
+    wait fork;
+    drain(3000);
+    out_always <= 1'b0;
+    $display("poison marks: %0d descriptors of tile (9,6) in flight marked", marked_out - marked_before);
+    check(marked_out - marked_before >= 5, $sformatf("%0d descriptors of tile (9,6) in flight marked",
+          marked_out - marked_before));
+  endtask
 
   // ===========================================================================
   // Surface commit with a failing line write-back
