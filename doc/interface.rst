@@ -1538,7 +1538,12 @@ A poisoned tile is confined. The following effects are visible at the ports.
   to RAW.
 * The tile's HiZ record holds the poison code, and the tile is neither culled
   nor accepted. Every descriptor of the tile that HiZ tests afterwards carries
-  ``poisoned = 1``. The code is written back like any record and survives
+  ``poisoned = 1``. From the cycle after HiZ accepts the depth cache's poison
+  request for the tile, every descriptor of the tile that HiZ sends to the
+  depth cache carries ``poisoned = 1``, ``hiz_accept = 0`` and
+  ``direct_update = 0``, including descriptors that HiZ tested before the
+  request. A descriptor that HiZ has not yet tested is then tested as a
+  poisoned tile and updates no record. The code is written back like any record and survives
   eviction until a fast clear covers the tile. When the tile's tile-state line
   cannot be read, memory keeps the tile's old state, and the poison code in
   its HiZ record marks the tile.
@@ -2298,10 +2303,18 @@ The cases on one depth tile are listed in the following table.
 14.4 Same HiZ line
 ------------------
 
-Requests that reach HiZ (descriptors, range reports and poison requests) are
-handled in the order in which their ports accept them, and at most one is
-accepted per cycle. A poison request from the tile table goes first, then one
-from the depth cache, then a report, then a descriptor. A test and an update
+Requests that reach HiZ (descriptors, range reports and poison requests)
+enter its lookup one per cycle. HiZ holds up to one poison request per port,
+and it accepts a poison request in every cycle in which it holds none from the
+same port, whatever its lookup and its descriptor output are doing. Reports
+and descriptors are handled in the order in which their ports accept them,
+and neither is accepted while a poison request is offered or held, so a held
+request enters the lookup ahead of every later report and descriptor. Among
+the requests that wait to enter, a poison request from the tile table goes
+first, then one from the depth cache, then a report, then a descriptor. A
+descriptor that waits at the depth cache's port keeps its fields, except
+that the marking of section 12.2 can set its ``poisoned`` flag and clear
+``hiz_accept`` and ``direct_update``. A test and an update
 of the same tile in consecutive cycles are forwarded, and the test sees the
 update. A miss on a
 line being written back waits for its write response. A fill that installs

@@ -349,7 +349,7 @@ offered to the depth cache from S4 directly.
 =====  ================  ===========================================================
 Stage  Module            Work
 =====  ================  ===========================================================
-L0     wz_hiz_lookup     Choice among the request ports, tile index from the surface
+L0     wz_hiz_lookup     Choice among held poison requests and the request ports, tile index
 L1     wz_hiz_lookup     Tag compare of the 8 ways of the set
 L2     wz_hiz_lookup     Hit or allocation, fill request, pin, queue entry or bypass
 Q      wz_hiz            In-order queue, head waits until its tile is valid
@@ -367,6 +367,51 @@ head is withheld for one cycle while its decoded copy is registered, so a
 bypassed hit never passes the check and its latency is unchanged. A corrected
 word is counted when its operation leaves S4, and an uncorrectable one poisons
 its tile at S3 as an uncorrectable record does.
+
+Each poison port has a one-entry intake register, and a request is taken
+whenever the register of its port is empty. It enters L0 directly when L0 can
+take an operation and nothing is held, and waits in the register otherwise.
+Held requests enter L0 at the next cycle in which L0 can take an operation,
+the tile-table request first, and no report or descriptor is taken while a
+request is held or offered. The take of a depth-cache request therefore never
+waits for L0, which waits for the descriptor output. HiZ is not idle while a
+request is held.
+
+In the cycle a depth-cache poison request is taken, its tile is compared with
+every descriptor that HiZ holds between L0 and its output, and a match marks
+the descriptor. The mark is the descriptor's ``poisoned`` bit, which the tile
+front sends at 0. The places are listed in the following table.
+
+=========================  =====  ==================================================
+Place                      Marks  Holder of the mark
+=========================  =====  ==================================================
+L1                         1      ``l1_op_q``
+L2, bypass into S1         1      ``l2_op_q``, applied to the queue or S1 on a move
+Operation queue            16     Flop copy of tile and mark per slot
+Queue head                 \-     Mark of the head slot, applied on issue into S1
+S1, S2, S3                 3      Operation of the stage, applied on the move
+S4 and its direct offer    1      ``s4_poisoned_q`` and ``s4_direct_q``
+Descriptor queue           8      Flop tile and mark per slot
+=========================  =====  ==================================================
+
+The operation queue is a RAM, which cannot be searched, so the flop copy of
+each slot is written and read with pointers that follow the queue's own. Each
+compare is a flop against the request's tile, registered into a mark bit, and
+a descriptor that moves in the cycle of the take is compared on its way into
+the next place. L0 needs no compare, because no descriptor is taken in a
+cycle that takes a depth-cache request. A marked descriptor is tested at S3
+as a poisoned tile: neither culled nor accepted, no record update and no
+direct range, with the writer number of a record that has none. A descriptor
+compared at S3 or later leaves with ``poisoned = 1``, ``hiz_accept = 0`` and
+``direct_update = 0``. A marked descriptor waiting in the descriptor queue
+changes only in these fields. Tile-table poison requests mark nothing.
+
+The intake and the marks close two gaps between HiZ and the depth cache.
+The depth cache frees a poisoned entry only after HiZ takes its request, and
+HiZ no longer waits for the depth cache to take a descriptor before it takes
+the request, so the entry returns within a few cycles. A descriptor that HiZ
+tested before the poisoning either meets the depth cache's poisoned entry or
+carries the mark, so it never fills the tile from memory unpoisoned.
 
 A descriptor enters L0 in the cycle after its packet is accepted and reaches S3
 no earlier than five cycles later, which is the cycle in which the tile front
