@@ -47,8 +47,10 @@ module wz_dc_tags_chk
     input logic     [$clog2(dc_units(DCACHE_KB))-1:0]                                free_entry_q,
     input logic                                                                      tags_units_take_valid,
     input logic                                                                      tags_miss_alloc_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // the entry field and the grant's poison flags are read
     input dc_tile_t                                                                  tags_miss_alloc,
     input wz_grant_t                                                                 tags_queue_grant
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned Entries = dc_units(DCACHE_KB);
