@@ -98,7 +98,7 @@ module wz_hiz_pipe_chk
   always_ff @(posedge clk) begin
     if (rules_writer) begin
       record_seq_q <= writer_seq_q;
-    end else if (expected.seq_valid) begin
+    end else if (expected.seq_valid && !s3_op_q.desc.poisoned) begin
       record_seq_q <= SEQ_W'(expected.seq);
     end else begin
       record_seq_q <= writer_seq_q - SeqHalf;
