@@ -32,10 +32,10 @@ module wz_hiz_lookup
     input  logic           walk_active,
 
     // Poison marks of held descriptors
-    input  logic           mark_valid,
-    input  wz_tile_ref_t   mark_tile,
-    output logic           ttab_intake_valid_q,
-    output logic           cache_intake_valid_q,
+    input  logic         mark_valid,
+    input  wz_tile_ref_t mark_tile,
+    output logic         ttab_intake_valid_q,
+    output logic         cache_intake_valid_q,
 
     // Line state
     input logic [LINES-1:0]                     meta_valid_q,
@@ -119,13 +119,13 @@ module wz_hiz_lookup
 
   assign l0_ready = active_q && !walk_active && (!l1_valid_q || l1_advance);
 
-  assign hiz_ttab_poison_ready  = active_q && !ttab_intake_valid_q;
+  assign hiz_ttab_poison_ready = active_q && !ttab_intake_valid_q;
   assign hiz_cache_poison_ready = active_q && !cache_intake_valid_q;
-  assign ttab_take              = ttab_hiz_poison_valid && hiz_ttab_poison_ready;
-  assign cache_take             = cache_hiz_poison_valid && hiz_cache_poison_ready;
+  assign ttab_take = ttab_hiz_poison_valid && hiz_ttab_poison_ready;
+  assign cache_take = cache_hiz_poison_valid && hiz_cache_poison_ready;
 
-  assign intake_held  = ttab_intake_valid_q || cache_intake_valid_q;
-  assign ttab_direct  = l0_ready && !intake_held && ttab_take;
+  assign intake_held = ttab_intake_valid_q || cache_intake_valid_q;
+  assign ttab_direct = l0_ready && !intake_held && ttab_take;
   assign cache_direct = l0_ready && !intake_held && !ttab_hiz_poison_valid && cache_take;
 
   assign hiz_cache_report_ready = l0_ready && !intake_held && !ttab_hiz_poison_valid && !cache_hiz_poison_valid;
@@ -135,9 +135,9 @@ module wz_hiz_lookup
   assign l0_take = l0_ready && (intake_held || ttab_hiz_poison_valid || cache_hiz_poison_valid ||
                                 cache_hiz_report_valid || front_hiz_desc_valid);
 
-  assign ttab_intake_pop   = l0_ready && ttab_intake_valid_q;
-  assign cache_intake_pop  = l0_ready && !ttab_intake_valid_q && cache_intake_valid_q;
-  assign ttab_intake_load  = ttab_take && !ttab_direct;
+  assign ttab_intake_pop = l0_ready && ttab_intake_valid_q;
+  assign cache_intake_pop = l0_ready && !ttab_intake_valid_q && cache_intake_valid_q;
+  assign ttab_intake_load = ttab_take && !ttab_direct;
   assign cache_intake_load = cache_take && !cache_direct;
 
   always_ff @(posedge clk or negedge rst_n) begin
