@@ -10,7 +10,7 @@ UNIT_PIX_TB     := dv/unit/pix
 UNIT_PIX_SEEDS  ?= 1 7
 UNIT_PIX_BENCHES ?= wz_depth_convert_tb wz_sample_interp_tb wz_quad_split_tb wz_early_test_tb wz_late_test_tb
 # Named cases that run on their own, as testbench:case
-UNIT_PIX_CASES  ?= wz_early_test_tb:unpin_multiline
+UNIT_PIX_CASES  ?= wz_early_test_tb:unpin_multiline wz_late_test_tb:unpin_multiline
 UNIT_PIX_VFLAGS := --binary --timing --timescale 1ns/1ps --assert --x-initial unique --x-assign unique \
                    --unroll-count 8 -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O0 -I$(UNIT_PIX_TB) -j 2 --build-jobs 2
 UNIT_PIX_RUN    := +verilator+rand+reset+2

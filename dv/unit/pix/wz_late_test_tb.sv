@@ -125,6 +125,18 @@ module wz_late_test_tb;
 
   `include "wz_pix_shadow.svh"
 
+  // A line that the quad writes depth into or changes the stencil of must be written before its
+  // entry's last unpin. A stencil write under a zero write mask takes no lock and writes nothing.
+  function automatic void mark_owed(input int entry, input int quad, input int pixel, input int sample,
+                                    input bit depth_write, input bit stencil_write);
+    int offset;
+    offset = depth_offset(entry_format[entry], entry_samples[entry], quad, pixel, sample);
+    if (depth_write || (stencil_write && entry_format[entry] == FMT_D24S8)) cache.owed[entry][offset/64] = 1'b1;
+    if (stencil_write && entry_format[entry] == FMT_D32FS8) begin
+      cache.owed[entry][32+stencil_offset(entry_samples[entry], quad, pixel, sample)/64] = 1'b1;
+    end
+  endfunction
+
   // Round half up of f * (2^n - 1) for a float in [0, 1]
   function automatic logic [31:0] float_unorm(input logic [31:0] bits, input int n);
     int           exponent;
@@ -200,6 +212,7 @@ module wz_late_test_tb;
       for (int sample = 0; sample < entry_samples[entry]; sample ++) begin
         sample_result_t outcome;
         logic [31:0]    incoming;
+        logic [7:0]     shadow_before;
         if (state.shader_writes_depth) incoming = pixel_word;
         else
           incoming = format_word(
@@ -208,6 +221,7 @@ module wz_late_test_tb;
               ),
               entry_format[entry]
           );
+        shadow_before = shadow_stencil(entry, quad.quad_idx, pixel, sample);
         outcome = test_sample(
             state,
             entry_format[entry],
@@ -225,6 +239,8 @@ module wz_late_test_tb;
         if (kind == 0) begin
           shadow_write(entry, quad.quad_idx, pixel, sample, outcome.depth_write, incoming,
                        outcome.stencil_write, outcome.new_stencil);
+          mark_owed(entry, quad.quad_idx, pixel, sample, outcome.depth_write,
+                    outcome.stencil_write && outcome.new_stencil != shadow_before);
         end
       end
     end
@@ -233,6 +249,7 @@ module wz_late_test_tb;
     want.poisoned = quad.poisoned || line_poisoned;
     expect_q.push_back(want);
     if (needs_tile) begin
+      cache.pins[entry]++;
       expect_unpins[entry]++;
       if (quad.test_mode == MODE_EARLY_REJECT || quad.test_mode == MODE_LATE) expect_hz_q.push_back(quad.tag);
     end
@@ -299,6 +316,11 @@ module wz_late_test_tb;
       state.stencil_en = 1'b0;
       state.bounds_en = 1'b0;
       state.shader_writes_depth = 1'b0;
+    end else if (style == 3) begin
+      // nearly every quad locks and writes its lines
+      state.depth_test_en  = 1'b1;
+      state.depth_write_en = ($urandom_range(0, 9) != 0);
+      state.stencil_en     = ($urandom_range(0, 1) != 0);
     end
     return state;
   endfunction
@@ -533,8 +555,44 @@ module wz_late_test_tb;
     finish_phase(name);
   endtask
 
+  // Quads of two depth lines and a stencil line at 8x, whose writes the model refuses for some
+  // cycles as a busy bank would: odd depth lines for odd_hold cycles, and every line for up to
+  // any_hold cycles. Groups are spaced so that entries often drain to their last unpin.
+  task automatic unpin_phase(input string name, input int groups, input wz_format_e format, input int odd_hold,
+                             input int any_hold);
+    int held_before;
+    int last_before;
+    reset_phase();
+    ready_percent       = 80;
+    foreign_percent     = 5;
+    cache.odd_line_hold = odd_hold;
+    cache.line_hold_max = any_hold;
+    setup_entries(int'(format), 3);
+    for (int draw = 0; draw < DRAW_STATES; draw++) draw_state[draw] = random_state(3);
+    held_before = cache.held_writes;
+    last_before = cache.last_unpins;
+    for (int group = 0; group < groups; group++) begin
+      @(negedge clk);
+      while ($urandom_range(0, 99) < 85) @(negedge clk);
+      drive_group(0);
+    end
+    finish_phase(name);
+    $display("%s: %0d write cycles held, %0d last unpins of an entry", name, cache.held_writes - held_before,
+             cache.last_unpins - last_before);
+    if (cache.held_writes - held_before < groups || cache.last_unpins - last_before < groups / 8) begin
+      $error("%s: too few held writes (%0d) or last unpins (%0d)", name, cache.held_writes - held_before,
+             cache.last_unpins - last_before);
+      errors++;
+    end
+    cache.odd_line_hold = 0;
+    cache.line_hold_max = 0;
+  endtask
+
   initial begin
     int unsigned seed;
+    string       test_case;
+    int          min_results;
+    int          min_interp;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     errors = 0;
@@ -550,36 +608,53 @@ module wz_late_test_tb;
     rst_n = 1'b0;
     repeat (2) @(posedge clk);
 
-    for (int format = 0; format < 3; format++) begin
-      for (int samples = 0; samples < 4; samples++) begin
-        run_phase($sformatf("fmt%0d_x%0d", format, 1 << samples), 250, format, samples, 100, 0, 0);
-        run_phase($sformatf("stall_fmt%0d_x%0d", format, 1 << samples), 250, format, samples, 60, 10, 0);
+    cache.count_pins = 1'b1;
+    min_results = 5000;
+    min_interp = 1000;
+    if ($value$plusargs("case=%s", test_case)) begin
+      min_results = 200;
+      min_interp  = 0;
+      if (test_case == "unpin_multiline") begin
+        unpin_phase("multiline_d32fs8_odd", 300, FMT_D32FS8, 16, 0);
+        unpin_phase("multiline_d32fs8_any", 300, FMT_D32FS8, 0, 12);
+        unpin_phase("multiline_d24s8_odd", 300, FMT_D24S8, 16, 0);
+        unpin_phase("multiline_d24s8_any", 300, FMT_D24S8, 0, 12);
+      end else begin
+        $error("unknown case %s", test_case);
+        errors++;
       end
+    end else begin
+      for (int format = 0; format < 3; format++) begin
+        for (int samples = 0; samples < 4; samples++) begin
+          run_phase($sformatf("fmt%0d_x%0d", format, 1 << samples), 250, format, samples, 100, 0, 0);
+          run_phase($sformatf("stall_fmt%0d_x%0d", format, 1 << samples), 250, format, samples, 60, 10, 0);
+        end
+      end
+      run_phase("equal_prepass", 600, -1, -1, 80, 5, 1);
+
+      // Reset in mid-traffic
+      reset_phase();
+      setup_entries(-1, -1);
+      for (int group = 0; group < 40; group++) begin
+        @(negedge clk);
+        drive_group(0);
+      end
+      run_phase("after_reset", 400, -1, -1, 70, 5, 0);
+
+      // Entry 3 reads as uncorrectable throughout
+      cache.poison_entry = 3;
+      run_phase("poisoned_lines", 400, -1, -1, 80, 5, 0);
+      cache.poison_entry = -1;
+
+      // Discard abort: aborted requests, mixed with normal ones, read and write no line
+      abort_discard = 1'b1;
+      run_phase("abort_discard", 300, -1, -1, 80, 5, 0);
+      abort_discard = 1'b0;
+      run_phase("after_abort", 200, -1, -1, 80, 5, 0);
     end
-    run_phase("equal_prepass", 600, -1, -1, 80, 5, 1);
-
-    // Reset in mid-traffic
-    reset_phase();
-    setup_entries(-1, -1);
-    for (int group = 0; group < 40; group++) begin
-      @(negedge clk);
-      drive_group(0);
-    end
-    run_phase("after_reset", 400, -1, -1, 70, 5, 0);
-
-    // Entry 3 reads as uncorrectable throughout
-    cache.poison_entry = 3;
-    run_phase("poisoned_lines", 400, -1, -1, 80, 5, 0);
-    cache.poison_entry = -1;
-
-    // Discard abort: aborted requests, mixed with normal ones, read and write no line
-    abort_discard = 1'b1;
-    run_phase("abort_discard", 300, -1, -1, 80, 5, 0);
-    abort_discard = 1'b0;
-    run_phase("after_abort", 200, -1, -1, 80, 5, 0);
 
     errors += cache.errors;
-    if (results_checked < 5000 || compared_interp < 1000) begin
+    if (results_checked < min_results || compared_interp < min_interp) begin
       $error("too few checks: %0d results, %0d interpolations", results_checked, compared_interp);
       errors++;
     end

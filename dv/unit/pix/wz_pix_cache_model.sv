@@ -47,8 +47,13 @@ module wz_pix_cache_model
   int                                      poison_entry;
   // Cycles that the bank of odd depth lines refuses a write before granting it
   int                                      odd_line_hold;
+  // Most cycles that any line write is refused, drawn for each write
+  int                                      line_hold_max;
   int                                      held_writes;
   int                                      hold_wait    [LANES];
+  int                                      hold_target  [LANES];
+  // Lines that a quad handed to the unit changes, set by the testbench and cleared by a write
+  bit                                      owed         [ENTRIES] [Lines];
 
   logic            [ LANES-1:0]            ready_roll;
   logic            [ LANES-1:0]            write_roll;
@@ -63,9 +68,9 @@ module wz_pix_cache_model
     return addr.cache_entry < ENTRIES;
   endfunction
 
-  function automatic bit odd_line_held(input int port);
-    return wr_valid[port] && !wr_req[port].addr.stencil_plane && wr_req[port].addr.line[0]
-        && hold_wait[port] < odd_line_hold;
+  function automatic bit write_held(input int port);
+    return wr_valid[port] && (hold_wait[port] < hold_target[port]
+        || (!wr_req[port].addr.stencil_plane && wr_req[port].addr.line[0] && hold_wait[port] < odd_line_hold));
   endfunction
 
   always_comb begin
@@ -78,7 +83,7 @@ module wz_pix_cache_model
       if (port == 1 && rd_ready[0] && rd_valid[1] && rd_req[1].addr == rd_req[0].addr) begin
         rd_ready[port] = 1'b0;
       end
-      wr_ready[port] = rst_n && write_roll[port] && !odd_line_held(port);
+      wr_ready[port] = rst_n && write_roll[port] && !write_held(port);
     end
   end
 
@@ -93,25 +98,30 @@ module wz_pix_cache_model
       for (int entry = 0; entry < ENTRIES; entry++) begin
         pins[entry] = 0;
         for (int line = 0; line < Lines; line++) begin
+          owed[entry][line]         = 0;
           line_lock[entry][line]    = 0;
           foreign_left[entry][line] = 0;
           lock_view[entry][line] <= 0;
         end
       end
-      for (int port = 0; port < LANES; port++) hold_wait[port] <= 0;
+      for (int port = 0; port < LANES; port++) begin
+        hold_wait[port]   <= 0;
+        hold_target[port] <= 0;
+      end
     end else begin
       for (int port = 0; port < LANES; port++) begin
         ready_roll[port] <= ($urandom_range(0, 99) < ready_percent);
         write_roll[port] <= ($urandom_range(0, 99) < ready_percent);
       end
 
-      // Bank hold of odd depth lines
+      // Bank hold of odd depth lines, and of any line for a drawn number of cycles
       for (int port = 0; port < LANES; port++) begin
-        if (odd_line_held(port)) begin
+        if (write_held(port)) begin
           hold_wait[port] <= hold_wait[port] + 1;
           held_writes++;
         end else if (wr_valid[port] && wr_ready[port]) begin
           hold_wait[port] <= 0;
+          if (line_hold_max != 0) hold_target[port] <= $urandom_range(0, line_hold_max);
         end
       end
 
@@ -131,6 +141,9 @@ module wz_pix_cache_model
               for (int line = 0; line < Lines; line++) begin
                 if (line_lock[unpin_entry[port]][line] == 1) begin
                   $error("last unpin of entry %0d while line %0d is still held", unpin_entry[port], line);
+                  errors++;
+                end else if (owed[unpin_entry[port]][line]) begin
+                  $error("last unpin of entry %0d before line %0d was written", unpin_entry[port], line);
                   errors++;
                 end
               end
@@ -157,6 +170,7 @@ module wz_pix_cache_model
               errors++;
             end
             line_data[wr_req[port].addr.cache_entry][line] = wr_req[port].data;
+            owed[wr_req[port].addr.cache_entry][line]      = 0;
             if (wr_req[port].unlock) line_lock[wr_req[port].addr.cache_entry][line] = 0;
           end
         end
@@ -228,6 +242,7 @@ module wz_pix_cache_model
   task automatic clear_locks();
     for (int entry = 0; entry < ENTRIES; entry++) begin
       for (int line = 0; line < Lines; line++) begin
+        owed[entry][line]      = 0;
         line_lock[entry][line] = 0;
         lock_view[entry][line] = 0;
       end
@@ -242,6 +257,7 @@ module wz_pix_cache_model
     refusals = 0;
     poison_entry = -1;
     odd_line_hold = 0;
+    line_hold_max = 0;
     count_pins = 0;
     held_writes = 0;
     last_unpins = 0;
