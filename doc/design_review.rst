@@ -823,9 +823,9 @@ reviewed from the plan alone. The findings are listed in the following table.
        written, so the tile could be evicted before the second.
      - Critical
      - The unpin waits until every line the quad locked is written.
-     - ``unpin_multiline_8x.scn``, ``unit-pix`` case ``unpin_multiline``,
-       checker ``a_write_pinned``
-     - passes; the unit case fails with the unpin wait removed
+     - ``unpin_multiline_8x.scn``, ``unit-pix`` cases ``unpin_multiline``
+       of the early and late test testbenches, checker ``a_write_pinned``
+     - passes; both unit cases fail with the unpin wait removed
    * - D8
      - A shader return of a tag issued before a reset completed the new quad
        that took the same ring index.

@@ -1230,12 +1230,18 @@ At the top level only inj_dc_queue_entry reached a full queue (cover point
 
 ``make unit-pix`` runs each testbench of ``UNIT_PIX_BENCHES`` on seeds 1 and
 7, and then each named case of ``UNIT_PIX_CASES`` on the same seeds. The early
-test testbench has its model of the depth cache's line ports count the pins of
-each entry as quads are handed over. An unpin of an
+and late test testbenches have their model of the depth cache's line ports
+count the pins of each entry as quads are handed over. An unpin of an
 entry with no pin fails the run, and so does a lane write into an entry with no
 pin left after the unpins of the same cycle. When the last pin of an entry
 leaves while a line of that entry is still held, the run fails as well,
-because the tile can be evicted in the next cycle.
+because the tile can be evicted in the next cycle. The late test testbench
+also marks each line that a handed-over quad writes depth into or changes the
+stencil of, from its own model, and a write of the line clears the mark. An
+entry's last unpin with a marked line fails the run, whatever the unit locked.
+A write of the line on behalf of an older quad clears the mark too, so a
+younger quad whose update goes into a later write of the same line is not
+checked by the mark.
 
 The named case ``unpin_multiline`` of the early test testbench sends D32F S8
 quads at 8x, each of which holds two depth lines and, with the stencil test on,
@@ -1244,6 +1250,16 @@ model refuses each write of an odd depth line for 16 cycles, as a busy bank
 would, so the first line of a quad is written well before its second. The case
 fails unless at least one write cycle per group was held and at least one group
 in eight brought an entry to its last unpin.
+
+The named case ``unpin_multiline`` of the late test testbench sends late quads
+at 8x in four phases of 300 groups, two on D32F S8 and two on D24S8 surfaces.
+Depth writes are on in nine draws of ten and the stencil test in half of them.
+Reads are refused in a fifth of the cycles and lines are taken now and then by
+another requester. In the first phase of each format every write of an odd
+depth line is refused for 16 cycles. In the second every line write, stencil
+lines included, is refused for a number of cycles drawn from 0 to 12 for each
+write, so any line of a quad can be written last. Each phase has the same two
+floors as the early case.
 
 5.3 HiZ unit testbench
 ----------------------
@@ -2009,6 +2025,14 @@ Two unit cases were written for mends that no scene had shown. The early-test
 case ``unpin_multiline`` of ``make unit-pix`` fails on seeds 1 and 7 with the
 quad's wait for its other lines taken out of ``wz_ds_pipe`` (last unpin of an
 entry while one of its lines is still held) and passes on this release's RTL.
+The late-test case ``unpin_multiline`` fails on seeds 1 and 7, and the full
+late test testbench on seed 1, on each of four scratch copies of
+``wz_ds_pipe`` or ``wz_line_hold``: the wait for the quad's other lines
+removed, the wait for its stencil line alone removed, the unpin sent before
+the first line's write is accepted, and the unpin sent directly from the test
+stage. Each run stops on the last unpin of an entry while one of its lines is
+still held. The late test testbench without pin counting passes all four
+copies on seeds 1 and 7.
 The last phase of ``make unit-hiz`` fails on seeds 1 to 3 with the held fill
 offer taken out of ``wz_hiz_mem`` (``a_read_stable`` and the testbench's own
 checks) and passes now. Both earlier copies were scratch copies of this
