@@ -126,7 +126,8 @@ module wz_late_test_tb;
   `include "wz_pix_shadow.svh"
 
   // A line that the quad writes depth into or changes the stencil of must be written before its
-  // entry's last unpin. A stencil write under a zero write mask takes no lock and writes nothing.
+  // entry's last unpin. The caller passes only stencil values that change, because a stencil write
+  // under a zero write mask takes no lock and writes nothing.
   function automatic void mark_owed(input int entry, input int quad, input int pixel, input int sample,
                                     input bit depth_write, input bit stencil_write);
     int offset;
@@ -555,9 +556,9 @@ module wz_late_test_tb;
     finish_phase(name);
   endtask
 
-  // Quads of two depth lines and a stencil line at 8x, whose writes the model refuses for some
-  // cycles as a busy bank would: odd depth lines for odd_hold cycles, and every line for up to
-  // any_hold cycles. Groups are spaced so that entries often drain to their last unpin.
+  // Late quads at 8x, of two depth lines each and a stencil line on D32F S8. The model refuses
+  // their writes as a busy bank would, odd depth lines for odd_hold cycles and every line for
+  // up to any_hold cycles. Groups are spaced so that entries often drain to their last unpin.
   task automatic unpin_phase(input string name, input int groups, input wz_format_e format, input int odd_hold,
                              input int any_hold);
     int held_before;
