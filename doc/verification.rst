@@ -1129,8 +1129,15 @@ abort_discard_late_read        Minimum build. Late draws with shader depth whose
                                coverage. The surface after such an abort is not checked,
                                because the model continues only after the reset
 clear_after_late               Groups of five late packets with storage writes on a D24S8
-                               surface of 2x2 tiles, each followed at once by a fast clear of
-                               part of the surface that holds the tile drawn last. The design
+                               surface of 2x2 tiles, each followed by a fast clear of part of
+                               the surface that holds the tile drawn last. The clear's staging
+                               write waits for a fence, so the late writes have landed before
+                               the clear is taken. The design assertion a_clear_unpinned and
+                               the surface check apply
+clear_after_late_8x            The same groups with stencil writes on a D32F S8 surface at 8x,
+                               each after a flush, so that the clear's staging write needs no
+                               fence. The clear is taken while the late test still writes the
+                               three lines of the last quads and pins their tile. The design
                                assertion a_clear_unpinned and the surface check apply
 reset_old_return               A reset while quads are at the shader, which keeps them (reset
                                keep=1). After the reset one old quad returns under the tag it
@@ -1959,6 +1966,8 @@ poison_window_wb_error       min      progress watchdog after failed write-backs
 poison_request_deadlock      min      progress watchdog, 118 of 11,346 reported       fails (listed)
 unpin_multiline_8x           default  passes                                          passes
 clear_after_late             default  passes                                          passes
+clear_after_late_8x          default  earlier checker condition: a_clear_unpinned     passes
+                                      fails 5 times, first at cycle 1,172
 flush_twice_ttab             default  passes                                          passes
 hiz_fill_request_stable      min      passes                                          passes
 ===========================  =======  ==============================================  =====================
@@ -1968,11 +1977,16 @@ they were written for. unpin_multiline_8x never puts a quad's second line
 behind its first line's write (at 8x the issue port does not pair quads), and
 the mend of the unpin, which waits for every line that the quad locked, rests
 on the checker assertion ``a_write_pinned`` and reasoning. clear_after_late
-did not make ``a_clear_unpinned`` fire on the earlier RTL, and the assertion
-now checks that a fast clear drops no pinned, queued or filling entry.
-flush_twice_ttab wrote no burst in its second flush on the earlier RTL. The
-tile-table unit testbench's rounds of flushes right behind state updates fail
-29 checks on the earlier RTL (seed 1) and pass now (seeds 1 to 3).
+does not make ``a_clear_unpinned`` fire on the earlier RTL, because the fence
+and the staging writes before each clear leave time for the late writes to
+land. clear_after_late_8x was run on a copy of this release's RTL with the
+earlier condition of ``a_clear_unpinned`` put back, and the assertion failed
+there on its own seed and on seeds 11 to 14 (two to five times in each run).
+All five runs pass now. The assertion now checks that a fast clear drops no pinned, queued or
+filling entry. flush_twice_ttab wrote no burst in its second flush on the
+earlier RTL. The tile-table unit testbench's rounds of flushes right behind
+state updates fail 29 checks on the earlier RTL (seed 1) and pass now (seeds 1
+to 3).
 
 9.14 Scenes for the poisoning windows and the write-error stops
 ---------------------------------------------------------------

@@ -176,7 +176,7 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 16. The order ring keeps its own voted copies rather than `wz_vote_reg`, because the testbenches flip slots chosen at run time; the ring's and hazard table's index decoders stay two copies of one decode (see item 11).
 17. Poisoning windows in the depth cache are open. A descriptor that HiZ tested before its tile's poisoning (a failed write-back, a fill error or a rejected block) can reach the depth cache after the poisoned entry was dropped and is then filled from memory unpoisoned (`poison_window_wb_error`, `poison_clear_commit`). On the minimum build a dropped tile's poison request can wait behind a descriptor that waits for that tile's entry, and the block stops (`poison_request_deadlock`, `poison_flush_wb_run`; the same stop ends `poison_window_wb_error` and `wb_error_queued_packet` clamped to 1x). On the default build `poison_request_deadlock` runs to the end but its first flush differs from the model in one stencil byte of a tile whose write-back fails, probably through the same window (argued from the RTL, not traced). The HiZ culling window is closed: a full-coverage writer no longer replaces the record at its test (`poison_window_reject`, `poison_window_axi_error`, `poison_window_reject_kinds` pass). `poison_window_fill_error_1x` and `_4x` fail on a second fault record that a later packet's fill of the failed tile logs after the first flush; the interface specification does not say whether a poisoned descriptor reads its tile, and this is not settled. These scenes are listed in `dv/known_issues.tsv`. The direct range is reported once the tile is known resident and unpoisoned, not once the writer has written, so a fault that poisons the tile between those two points (a bank ECC error, a failed write-back) leaves HiZ with the narrowed record until the tile's poison request arrives (argued from the RTL, no scene reaches it).
 18. Write-backs that keep failing: a HiZ line or tile-table line in a set of excluded lines is written again and dropped after four failed writes in a row, with its surface marked (`hiz_wb_error_persistent`, `ttab_wb_error_persistent` on the minimum and default builds). A surface that has lost tile states would send HiZ one poison request per depth-cache lookup; those requests are queued only while fewer than two wait and dropped otherwise, because HiZ takes a tile-table poison request only when its lookup entry is free and the tile table's hits wait for room in the same queue. The same wait can still close through poison requests for uncorrectable tile states or failed raw-tile writes of a fast clear, three of which fill the queue while HiZ is held (argued from the RTL, not shown by a test). A dropped HiZ line loses any poison code it held, because memory keeps the older records, so such a tile is no longer reported poisoned. A surface marked as having lost tile states poisons every tile of it that the depth cache looks up, not only the tiles of the lost line, and a lookup that waits on another tile's failed tile-state fill is answered poisoned with no record naming its own tile. A tile-table unit check that every poisoned answer to HiZ has a recorded cause failed on seed 3 for one tile key and was left out of the bench; whether the bench loses the cause or the tile table flags a tile it does not hold poisoned was not analysed.
-19. Two mends have no test that fails on the earlier RTL: the fast-clear pin assertion (`clear_after_late` passes before and after; with the old condition put back into the checker it did not fire in 16 seeds and 54 variants at 1x, and the 8x runs that the reading of the late test's write hold points to were not made), and the tile-state line dirtied after a flush at the top level (`flush_twice_ttab`; the tile-table unit rounds do fail on the earlier RTL). The reset synchronizer's change cannot be shown in simulation. The multi-line unpin (`make unit-pix`, case `unpin_multiline`) and the held HiZ fill request (`make unit-hiz`, its last phase) now have unit cases that fail with the mend taken out and pass.
+19. One mend has no top-level test that fails on the earlier RTL: the tile-state line dirtied after a flush (`flush_twice_ttab`; the tile-table unit rounds do fail on the earlier RTL). The fast-clear pin assertion has one: `clear_after_late_8x` makes `a_clear_unpinned` with its earlier condition fail five times, on a copy of this release's RTL with that condition put back, and passes now. `clear_after_late` passes before and after, because the fence before each of its clears leaves time for the late writes to land. The reset synchronizer's change cannot be shown in simulation. The multi-line unpin (`make unit-pix`, case `unpin_multiline`) and the held HiZ fill request (`make unit-hiz`, its last phase) now have unit cases that fail with the mend taken out and pass.
 20. Line locks: the early test gives up a line that a late read finds locked by a parked early group; the choice sits combinationally behind the depth cache's read-ready and has not been synthesized, and no cycle bound from a refused late read to the give-up is stated. The unpin wait masks add a 32 by 32 flop array to the early test and 16 by 16 to the late test.
 21. The shader tag's epoch flop is not reset on purpose, so a four-state simulation started from X (the synthesized netlist in Icarus) must deposit it, and two returns whose quads were issued four or more resets apart are not told apart.
 22. Abort: a draw-state commit, surface commit or fast clear taken in the cycle a discarding abort reaches idle holds the rasterizer port for one more cycle, as sections 3.2 and 4.4 of the interface specification allow for any accepted commit; the testbench waits for that commit before it checks the port (`abort_discard_late_read`). The discard abort's idle bound counts one split cycle per tagged packet not yet issued and every untagged packet; the split's rate of one packet per cycle is argued from the RTL.
