@@ -1137,7 +1137,8 @@ clear_after_late               Groups of five late packets with storage writes o
 clear_after_late_8x            The same groups with stencil writes on a D32F S8 surface at 8x,
                                each after a flush, so that the clear's staging write needs no
                                fence. The clear is taken while the late test still writes the
-                               three lines of the last quads and pins their tile. The design
+                               three lines of the last quads and pins their tile, which the
+                               required cover point clear_pin_wait counts. The design
                                assertion a_clear_unpinned and the surface check apply
 reset_old_return               A reset while quads are at the shader, which keeps them (reset
                                keep=1). After the reset one old quad returns under the tag it
@@ -2136,6 +2137,8 @@ ring_full            Allocation offered while the order ring has no room for a
                      whole packet
 late_slots_full      Hazard request outside the late-slot window
 late_quad            Late-test request taken
+clear_pin_wait       Fast clear held in the depth cache while a tile of its
+                     rectangle is pinned (required by clear_after_late_8x)
 ===================  ===========================================================
 
 10.3 Build range

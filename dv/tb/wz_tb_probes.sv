@@ -513,6 +513,15 @@ bind wz_dc_tag_victim wz_tb_cover #(
     .hit  (need_evict_q && !flush_q && !inval_q && (pick_wb || pick_drop))
 );
 
+// A fast clear waits for a late update's pin on a tile of its rectangle
+bind wz_dc_tag_victim wz_tb_cover #(
+    .NAME("clear_pin_wait")
+) u_cover_clear_pin_wait (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .hit  (clear_q && |(clear_left & ent_busy))
+);
+
 bind wz_order_ring wz_tb_cover #(
     .NAME("ring_full")
 ) u_cover_ring_full (
