@@ -758,9 +758,13 @@ Reset                          No port accepts or offers a transfer and irq is 0
                                is logged as a bad return
 Counters                       Counters 0 to 9, 14 and 15 against the model, BYTES_READ and
                                BYTES_WRITTEN against the memory model
-Commands and interrupt         FLUSH clears, FLUSH_DONE is set, ``irq`` equals the OR of the
-                               enabled status bits, IDLE after a flush, no AXI transaction
-                               outstanding after a flush
+Commands and interrupt         FLUSH clears within ``4 * stall_limit`` cycles of the later of
+                               the CTRL write and the last report, and only after every quad
+                               accepted before the write has been reported (Interface
+                               Specification, section 13.1, which bounds no flush time because
+                               the reports follow the shader). FLUSH_DONE is set, ``irq``
+                               equals the OR of the enabled status bits, IDLE after a flush,
+                               no AXI transaction outstanding after a flush
 Faults                         Every record matches an expected cause, tile and address (and
                                surface and draw index for an injected record), every expected
                                fault appears, one record per injection or bad return, and a

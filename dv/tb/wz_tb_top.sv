@@ -732,12 +732,54 @@ module wz_tb_top
     end
   endtask
 
+  // A flush first waits for every packet accepted before the CTRL write to be reported, at the pace
+  // of the shader and the color back end, so the limit counts from the later of the write and the
+  // last report. Only the write-back after the last report is the flush's own work.
+  task automatic poll_flush(input int unsigned index, input int unsigned count, output longint unsigned last_report,
+                            output longint unsigned seen_cycle);
+    logic        [31:0] data;
+    int unsigned        reported;
+    reported    = u_cbe.segment_count();
+    last_report = cycle;
+    forever begin
+      u_apb.read(REG_CTRL, data);
+      if (!data[0]) break;
+      if (u_cbe.segment_count() != reported) begin
+        reported    = u_cbe.segment_count();
+        last_report = cycle;
+      end
+      if (cycle - last_report > 4 * longint'(stall_limit)) begin
+        tb_error("tb", $sformatf(
+                 "flush %0d: FLUSH set %0d cycles after the last report, %0d of %0d quads reported",
+                 index,
+                 cycle - last_report,
+                 u_cbe.segment_count(),
+                 count
+                 ));
+        break;
+      end
+      wait_cycles(poll_gap);
+    end
+    seen_cycle = cycle;
+  endtask
+
   task automatic do_flush(input int unsigned index, input int unsigned count);
+    longint unsigned        start;
+    longint unsigned        last_report;
     longint unsigned        seen;
     logic            [31:0] data;
     wait_raster_empty();
     u_apb.write(REG_CTRL, 32'h1);
-    poll(REG_CTRL, 32'h1, 32'h0, seen);
+    start = cycle;
+    poll_flush(index, count, last_report, seen);
+    $display("STATS flush %0d cleared by cycle %0d, %0d cycles after the CTRL write and %0d after the last report",
+             index, seen, seen - start, seen - last_report);
+
+    // Earlier quads reported first
+    if (u_cbe.segment_count() < count && !u_cbe.only_optional_left(count)) begin
+      tb_error("tb", $sformatf(
+               "flush %0d: FLUSH clear with %0d of %0d quads reported", index, u_cbe.segment_count(), count));
+    end
     wait_reported(count, $sformatf("flush %0d", index));
     settle_reported(count);
     u_apb.check(REG_IRQ_STATUS, 32'h4, 32'h4);

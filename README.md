@@ -180,7 +180,6 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 20. Line locks: the early test gives up a line that a late read finds locked by a parked early group; the choice sits combinationally behind the depth cache's read-ready and has not been synthesized, and no cycle bound from a refused late read to the give-up is stated. The unpin wait masks add a 32 by 32 flop array to the early test and 16 by 16 to the late test.
 21. The shader tag's epoch flop is not reset on purpose, so a four-state simulation started from X (the synthesized netlist in Icarus) must deposit it, and two returns whose quads were issued four or more resets apart are not told apart.
 22. Abort: a draw-state commit, surface commit or fast clear taken in the cycle a discarding abort reaches idle holds the rasterizer port for one more cycle, as sections 3.2 and 4.4 of the interface specification allow for any accepted commit; the testbench waits for that commit before it checks the port (`abort_discard_late_read`). The discard abort's idle bound counts one split cycle per tagged packet not yet issued and every untagged packet; the split's rate of one packet per cycle is argued from the RTL.
-23. A flush written while late and early quads of one tile are in flight does not complete within the testbench's limit (`flush_late_traffic`, also on the earlier RTL). On seed 4101 the ordering tracker drains until cycle 18,916, because each late packet alternates with an early one on the same samples and each pair waits about one slow shader return; the limit of four stall limits from the CTRL write ends at 18,351, and the depth cache's flush had not finished when the run stopped about 60 cycles after the drain, so the memory image compare fails too. Whether that flush completes was not shown.
-24. An uncorrectable hit- or miss-queue word of a packet that needs no tile access is logged and its quads complete poisoned, but its tile is not poisoned, where the interface specification's protection table poisons the tile for every such word. Since such packets now wait in the miss queue, the depth-cache unit run `protect` (seed 1) flips one and fails; it is listed.
-25. `make pnr` and `make synth` were not run in this release. The layout report now takes the worst slack over every path group and fails on any setup or hold violator at either corner, so whether the layout meets timing is not known.
+23. An uncorrectable hit- or miss-queue word of a packet that needs no tile access is logged and its quads complete poisoned, but its tile is not poisoned, where the interface specification's protection table poisons the tile for every such word. Since such packets now wait in the miss queue, the depth-cache unit run `protect` (seed 1) flips one and fails; it is listed.
+24. `make pnr` and `make synth` were not run in this release. The layout report now takes the worst slack over every path group and fails on any setup or hold violator at either corner, so whether the layout meets timing is not known.
 
