@@ -964,6 +964,14 @@ class RefModel:
         self.queries_active.discard(item.value)
         self.queries_done[item.value] = self.query_counts[item.value]
 
+    def flush_started(self):
+        """Packets after a flush command wait at the port until it completes (interface section 13.1),
+        so a failing tile that is dirty at the command is poisoned for every one of them."""
+        for _cause, direction, key, _low, _high in self.fault_specs:
+            if direction == "write" and key in self.wb_error_tiles and key in self.wb_dirty:
+                self.wb_error_tiles[key] = "failed"
+                self.wb_poisoned.add(key)
+
     def item_flush(self, _item):
         wz_inject.settle(self)
         clean = getattr(_item, "clean", 0)
@@ -977,16 +985,24 @@ class RefModel:
             cause, direction, key, low, high = spec
             line = (key[0], low)
             fields = self.record_fields.get(spec, "")
+            # one record per failing burst, so a raw tile above 512 bytes can leave several, and the
+            # optional extras account for the ones that a full FIFO drops
+            lines64 = (high - low + 1) // 64
+            burst_extras = [(cause, key, low, high, " optional")] * (
+                (-(-lines64 // 8) if direction == "read" else -(-lines64 // 2)) - 1)
             if direction == "read" and key in self.touched:
                 expected_faults.append((cause, key, low, high, fields))
+                expected_faults += burst_extras
             elif direction == "read" and key in self.touched_maybe:
                 # every packet of the tile may have been culled, so the fill may never have been read
                 expected_faults.append((cause, key, low, high, " optional" + fields))
+                expected_faults += burst_extras
             if direction == "write" and (key in self.changed or key in self.wb_dirty):
                 # a tile made dirty for the first time fails at least once, by eviction or by this flush,
                 # but a tile left poisoned by an earlier failure may have nothing left to write back
                 required = key in self.wb_first_dirty
                 expected_faults.append((cause, key, low, high, "" if required else " optional"))
+                expected_faults += burst_extras
                 if key in self.wb_error_tiles and key in self.wb_dirty:
                     self.wb_error_tiles[key] = "failed"
                     # the flush ends after the failed write, so HiZ holds the poison code from here on
@@ -1470,6 +1486,9 @@ class RefModel:
                 self.bad_returns += 1
             elif item.kind == "flush_async":
                 self.emit("H")
+                # the command races the raster queue unless an idle point has emptied it
+                if self.previous_kind == "idle":
+                    self.flush_started()
             elif item.kind == "sync":
                 self.fence_sync()
             elif item.kind == "pause":
