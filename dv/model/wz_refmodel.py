@@ -64,6 +64,8 @@ HIZ_LINES_RESIDENT = 128
 CODEC_BUILT_IN_RELEASE = True
 
 FAULT_CODEC_REJECT = 6
+FAULT_AXI_SLVERR = 4
+FAULT_AXI_DECERR = 5
 
 # Records allowed at one flush for a surface whose every HiZ write fails: four writes of each line of
 # the largest HiZ cache, and as many again for lines written by eviction
@@ -244,6 +246,8 @@ class RefModel:
         self.write_packets = {}
         self.written_lines = {}
         self.written_since_flush = set()
+        self.segment_lines = {}
+        self.segment_cleared = set()
         self.preloaded_raw = set()
 
     @property
@@ -392,6 +396,7 @@ class RefModel:
                 if inside[ty, tx]:
                     # the tile is filled from the clear value from now on, so its poisoning and its block end
                     key = (active.depth_base, tx, ty)
+                    self.segment_cleared.add(key)
                     self.poisoned_tiles.discard(key)
                     self.hiz_poisoned_tiles.discard(key)
                     self.block_tiles.pop(key, None)
@@ -808,7 +813,7 @@ class RefModel:
             return
         self.write_packets[tile_key] = self.write_packets.get(tile_key, 0) + 1
         self.written_since_flush.add(tile_key)
-        lines = self.written_lines.setdefault(tile_key, set())
+        lines = set()
         size = fm.bytes_per_sample(surface.format)
         separate = surface.format == fm.FMT_D32FS8
         for pixel, sample in zip(*np.nonzero(depth_written | (stencil_written if not separate else False))):
@@ -816,6 +821,8 @@ class RefModel:
         if separate:
             for pixel, sample in zip(*np.nonzero(stencil_written)):
                 lines.add((1, (int(pixel) * samples + int(sample)) // 64))
+        self.written_lines.setdefault(tile_key, set()).update(lines)
+        self.segment_lines.setdefault(tile_key, set()).update(lines)
 
     def raw_tile_lines(self, surface):
         """64-byte lines of one raw tile, with its stencil plane."""
@@ -977,6 +984,8 @@ class RefModel:
         clean = getattr(_item, "clean", 0)
         self.emit("F %d %d" % (len(self.checkpoints), self.segment_quads) + (" 1" if clean else ""))
         self.written_since_flush = set()
+        segment_lines, self.segment_lines = self.segment_lines, {}
+        segment_cleared, self.segment_cleared = self.segment_cleared, set()
         # a failed write-back leaves memory as it was, and every failing fill or write-back is logged
         expected_faults = []
         failed_lines = set()
@@ -985,24 +994,46 @@ class RefModel:
             cause, direction, key, low, high = spec
             line = (key[0], low)
             fields = self.record_fields.get(spec, "")
-            # one record per failing burst, so a raw tile above 512 bytes can leave several, and the
-            # optional extras account for the ones that a full FIFO drops
+            # One record per failing burst (interface section 12.3). A fill of a raw tile is one burst
+            # per 512 bytes, and any number of fills may fail. A write-back moves each run of dirty
+            # lines as bursts of up to 512 bytes, and a tile whose write-back fails is poisoned and
+            # never written again, so its records are bounded by one write-back: one per 512 bytes
+            # when the segment's exact packets wrote every line of the range, one per two lines
+            # otherwise. The first record takes the expectation and the next ones the optional
+            # extras, so a full FIFO may drop at most the bound in all, and a record beyond the
+            # bound of a write-back is unexpected.
             lines64 = (high - low + 1) // 64
-            burst_extras = [(cause, key, low, high, " optional")] * (
-                (-(-lines64 // 8) if direction == "read" else -(-lines64 // 2)) - 1)
+            if cause not in (FAULT_AXI_SLVERR, FAULT_AXI_DECERR):
+                bursts = 0
+            elif direction == "read":
+                bursts = -(-lines64 // 8)
+            else:
+                surface = self.regions[key[0]]
+                plane = int(surface.format == fm.FMT_D32FS8 and low >= surface.stencil_base)
+                written = {line for part, line in segment_lines.get(key, set()) if part == plane}
+                bursts = -(-lines64 // 8) if len(written) == lines64 else -(-lines64 // 2)
+
+            def expect_records(optional, fields=""):
+                if bursts == 0 or (bursts == 1 and direction == "read"):
+                    expected_faults.append((cause, key, low, high, optional + fields))
+                    return
+                expected_faults.append((cause, key, low, high, optional + " once" + fields))
+                expected_faults.extend([(cause, key, low, high, " optional once" + fields)] * (bursts - 1))
+                # a fast clear ends the poisoning, so a tile cleared in the segment can fail again
+                if direction == "read" or key in segment_cleared:
+                    expected_faults.pop()
+                    expected_faults.append((cause, key, low, high, " optional" + fields))
+
             if direction == "read" and key in self.touched:
-                expected_faults.append((cause, key, low, high, fields))
-                expected_faults += burst_extras
+                expect_records("", fields)
             elif direction == "read" and key in self.touched_maybe:
                 # every packet of the tile may have been culled, so the fill may never have been read
-                expected_faults.append((cause, key, low, high, " optional" + fields))
-                expected_faults += burst_extras
+                expect_records(" optional", fields)
             if direction == "write" and (key in self.changed or key in self.wb_dirty):
                 # a tile made dirty for the first time fails at least once, by eviction or by this flush,
                 # but a tile left poisoned by an earlier failure may have nothing left to write back
                 required = key in self.wb_first_dirty
-                expected_faults.append((cause, key, low, high, "" if required else " optional"))
-                expected_faults += burst_extras
+                expect_records("" if required else " optional")
                 if key in self.wb_error_tiles and key in self.wb_dirty:
                     self.wb_error_tiles[key] = "failed"
                     # the flush ends after the failed write, so HiZ holds the poison code from here on
@@ -1299,7 +1330,7 @@ class RefModel:
         surface = self.surfaces[item.index]
         index = fm.tile_index(item.tile_x, item.tile_y, surface.log2_w, surface.log2_h)
         key = (surface.depth_base, item.tile_x, item.tile_y)
-        cause = 4 if item.response == "SLVERR" else 5
+        cause = FAULT_AXI_SLVERR if item.response == "SLVERR" else FAULT_AXI_DECERR
         if key in self.block_tiles and not (item.obj == "ttab" and getattr(item, "once", False)):
             block = self.block_tiles[key]
             if item.direction != "read" or item.obj != "depth":
