@@ -331,7 +331,19 @@ it takes to be once the tiles drawn since the last flush exceed 16 KB (the
 smallest depth cache), or once a flush has written the tile back. After that
 the tile takes only early draws with depth ALWAYS and no stencil or bounds
 test, whose quads pass whole, and their poisoned flag is left free. Later
-records for the tile are optional. A scene that must show the poisoned path
+records for the tile are optional. Packets after a flush wait at the port
+until it completes, so the flag is expected set for every packet behind a
+completed flush, and behind a ``flush_async`` that follows ``idle``, because
+the idle point empties the raster queue before the command is written.
+Each failing burst logs its own record, and a raw tile above 512 bytes, or a
+write-back of several runs of written lines, is several bursts. A fill error
+range therefore takes at least one record and any number more, of which up to
+one per 512 bytes may be dropped by a full FIFO. A tile whose write-back fails
+is poisoned and writes nothing again until a fast clear covers it, so a write
+error range takes at most one write-back's records in a flush segment: one
+per 512 bytes when the segment's exact packets wrote every line of the range,
+and one per two 64-byte lines otherwise. A further record is unexpected. A
+tile cleared in the segment can fail again and keeps no upper bound. A scene that must show the poisoned path
 requires the ``cbe_poisoned`` cover point. With ``option poison_sticky=1`` the
 flag is free only until the first poisoned report of the tile, and every later
 report of the tile must be poisoned, because every packet behind the poisoned
@@ -1093,6 +1105,28 @@ poison_clear_commit            A rejected 4:1 block, a rejected 2:1 block and fi
                                and a commit of the D16 surface: packets before each clear
                                poisoned, cleared tiles exact afterwards, the other failed
                                tiles still poisoned after the commit
+poison_all_entries_min         Minimum build. Every tile of an 8x8 D24S8 surface (16 KB of raw
+                               tiles) made dirty by one packet, then at an idle point a flush
+                               whose 64 depth write-backs all end in SLVERR or DECERR, with
+                               packets of a D16 surface and of the poisoned tiles waiting at
+                               the port: no stop, every later quad of a poisoned tile issued
+                               whole with ``poisoned = 1``, the D16 tiles exact
+poison_all_entries_4x          The flush of poison_all_entries_min on an 8x8 D24S8 4x surface
+                               (64 KB of raw tiles, the default cache), with 48 of the 64
+                               records dropped by the full fault FIFO
+poison_evict_wb_4x             Eight dirty D24S8 4x tiles whose write-backs fail when
+                               whole-target D32F S8 4x draws (80 KB) evict them, with 800-cycle
+                               write responses and packets of the eight tiles at every distance:
+                               no stop, every report after the first poisoned one of a tile
+                               poisoned (poison_sticky), all of them after the flush
+poison_backed_up_path          Three rejected blocks (code, reserved residual, decoded range) and
+                               two failed fills (SLVERR on a 4:1 block, DECERR on a raw tile) of
+                               a D16 2x surface under full-coverage writers, with 400-cycle reads,
+                               a 200 to 500-cycle shader and LATE packets of a D24S8 4x surface
+                               queued between each writer and the later packets of its plane:
+                               those are issued whole and poisoned, none culled, and after the
+                               flush the failing tiles take packets with no fill and no second
+                               record
 lock_cross_early_late          Late packets with shader depth and storage writes on quads 3 to
                                13 of one D16 tile, each followed at once by an early packet
                                with depth writes on quads 2 and 8, so that both test pipelines
@@ -2022,6 +2056,32 @@ now. The depth-cache unit testbench checks the per-tile order of every packet
 and failed ``smoke:1``, ``random:1``, ``random:2`` and ``evict:1`` on the
 earlier RTL. The ordering unit testbench's ``reset_old_return`` fails on a
 copy with the epoch compare removed and passes on the RTL.
+
+9.15 Scenes for many poisoned tiles and a backed-up descriptor path
+--------------------------------------------------------------------
+
+The scenes in the following table were run on this release's RTL with the
+default build's simulator and with the minimum build's, the latter with
+``--max-samples 1 --clamp-samples``.
+
+=========================  ===============================================  ===============================================
+Scene                      Default build                                    Minimum build
+=========================  ===============================================  ===============================================
+poison_all_entries_min     passes, 48 of 64 records dropped                 stops before the idle point, 512 of 1,024
+                                                                            quads reported (listed)
+poison_all_entries_4x      passes, 112 of 128 records dropped               stops as poison_all_entries_min
+poison_evict_wb_4x         22 records for eight failing tiles, at most 16   progress watchdog after 520 of 6,885 quads
+                           allowed (listed)
+poison_backed_up_path      cause-4 records for tile (3,2) after the flush   the same records (clamped)
+                           (listed)
+=========================  ===============================================  ===============================================
+
+In poison_evict_wb_4x the AXI log shows tiles (0,0), (1,0) and (3,0) written
+at their eviction, read again after the error response and written back a
+second time. Poisoned reports are not flagged wrong there, because until a
+report of the tile is poisoned the flag is free. The culling window does not
+show in poison_backed_up_path: its later packets are issued whole and
+reported poisoned.
 
 ==============================================================================
 10 Performance Scenes and Probes

@@ -183,4 +183,5 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 23. A flush written while late and early quads of one tile are in flight does not complete within the testbench's limit (`flush_late_traffic`, also on the earlier RTL). On seed 4101 the ordering tracker drains until cycle 18,916, because each late packet alternates with an early one on the same samples and each pair waits about one slow shader return; the limit of four stall limits from the CTRL write ends at 18,351, and the depth cache's flush had not finished when the run stopped about 60 cycles after the drain, so the memory image compare fails too. Whether that flush completes was not shown.
 24. An uncorrectable hit- or miss-queue word of a packet that needs no tile access is logged and its quads complete poisoned, but its tile is not poisoned, where the interface specification's protection table poisons the tile for every such word. Since such packets now wait in the miss queue, the depth-cache unit run `protect` (seed 1) flips one and fails; it is listed.
 25. `make pnr` and `make synth` were not run in this release. The layout report now takes the worst slack over every path group and fails on any setup or hold violator at either corner, so whether the layout meets timing is not known.
+26. Poisoned tiles under load: on the minimum build a flush or eviction in which the write-backs of a cache full of dirty tiles fail stops the block (`poison_all_entries_min`, which passes on the default build, as does its 4x form `poison_all_entries_4x`). On the default build a tile whose eviction write-back fails is refilled from memory and written back again (`poison_evict_wb_4x`), and a tile whose fill failed is read again after the flush while the descriptor path is backed up (`poison_backed_up_path`). These scenes are listed in `dv/known_issues.tsv`.
 
