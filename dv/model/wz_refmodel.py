@@ -248,6 +248,7 @@ class RefModel:
         self.written_since_flush = set()
         self.segment_lines = {}
         self.segment_cleared = set()
+        self.read_failed = set()
         self.preloaded_raw = set()
 
     @property
@@ -397,6 +398,7 @@ class RefModel:
                     # the tile is filled from the clear value from now on, so its poisoning and its block end
                     key = (active.depth_base, tx, ty)
                     self.segment_cleared.add(key)
+                    self.read_failed.discard(key)
                     self.poisoned_tiles.discard(key)
                     self.hiz_poisoned_tiles.discard(key)
                     self.block_tiles.pop(key, None)
@@ -1024,8 +1026,13 @@ class RefModel:
                     expected_faults.pop()
                     expected_faults.append((cause, key, low, high, " optional" + fields))
 
-            if direction == "read" and key in self.touched:
+            if direction == "read" and cause in (FAULT_AXI_SLVERR, FAULT_AXI_DECERR) and key in self.read_failed:
+                # the tile stays poisoned, and a poisoned descriptor makes no tile access
+                pass
+            elif direction == "read" and key in self.touched:
                 expect_records("", fields)
+                if cause in (FAULT_AXI_SLVERR, FAULT_AXI_DECERR) and self.hiz_built:
+                    self.read_failed.add(key)
             elif direction == "read" and key in self.touched_maybe:
                 # every packet of the tile may have been culled, so the fill may never have been read
                 expect_records(" optional", fields)
