@@ -182,4 +182,5 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 22. Abort: a draw-state commit, surface commit or fast clear taken in the cycle a discarding abort reaches idle holds the rasterizer port for one more cycle, as sections 3.2 and 4.4 of the interface specification allow for any accepted commit; the testbench waits for that commit before it checks the port (`abort_discard_late_read`). The discard abort's idle bound counts one split cycle per tagged packet not yet issued and every untagged packet; the split's rate of one packet per cycle is argued from the RTL.
 23. An uncorrectable hit- or miss-queue word of a packet that needs no tile access is logged and its quads complete poisoned, but its tile is not poisoned, where the interface specification's protection table poisons the tile for every such word. Since such packets now wait in the miss queue, the depth-cache unit run `protect` (seeds 1 and 2) flips one and fails; both are listed.
 24. `make pnr` and `make synth` were not run in this release. The layout report now takes the worst slack over every path group and fails on any setup or hold violator at either corner, so whether the layout meets timing is not known.
+25. Poisoned tiles under load: on the minimum build a flush or eviction in which the write-backs of a cache full of dirty tiles fail stops the block (`poison_all_entries_min`, which passes on the default build, as does its 4x form `poison_all_entries_4x`). On the default build a tile whose eviction write-back fails is refilled from memory and written back again (`poison_evict_wb_4x`), and a tile whose fill failed is read again after the flush while the descriptor path is backed up (`poison_backed_up_path`). These scenes are listed in `dv/known_issues.tsv`.
 
