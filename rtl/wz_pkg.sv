@@ -446,6 +446,7 @@ package wz_pkg;
   // Copy of a late slot's tile identity, kept under its own parity
   typedef struct packed {
     logic                          needs_late;
+    logic                          pinned;
     logic [CACHE_ENTRY_W-1:0]      cache_entry;
     logic [SURF_IDX_W-1:0]         surface;
     logic [TILE_COORD_W-1:0]       tile_x;

@@ -109,6 +109,7 @@ module wz_late_slots
     logic                      ident_rparity;
 
     assign ident_wdata.needs_late  = result_wdata.needs_late;
+    assign ident_wdata.pinned      = result_wdata.pinned;
     assign ident_wdata.cache_entry = result_wdata.cache_entry;
     assign ident_wdata.surface     = result_wdata.surface;
     assign ident_wdata.tile_x      = result_wdata.tile_x;

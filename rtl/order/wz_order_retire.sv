@@ -266,6 +266,7 @@ module wz_order_retire
     always_comb begin
       if (result_ok) begin
         read_ident[l].needs_late  = read_result[l].needs_late;
+        read_ident[l].pinned      = read_result[l].pinned;
         read_ident[l].cache_entry = read_result[l].cache_entry;
         read_ident[l].surface     = read_result[l].surface;
         read_ident[l].tile_x      = read_result[l].tile_x;
@@ -295,6 +296,7 @@ module wz_order_retire
         read_late_quad[l].tag         = TAG_W'(read_item_q[l].tag);
         read_late_quad[l].slot        = SLOT_W'(read_item_q[l].tag[SlotW-1:0]);
         read_late_quad[l].needs_late  = 1'b1;
+        read_late_quad[l].pinned      = read_ident[l].pinned;
         read_late_quad[l].cache_entry = read_ident[l].cache_entry;
         read_late_quad[l].surface     = read_ident[l].surface;
         read_late_quad[l].tile_x      = read_ident[l].tile_x;
