@@ -1722,7 +1722,7 @@ cache's fill and write-back path.
      - built
      - ``inj_slot_return``, ``inj_slot_return_pin``
    * - Late slots, identity copy (tile, quad index, cache entry, draw index,
-       late flag)
+       late flag, pinned flag)
      - Parity per entry
      - Read only when the early result fails
      - Both words failing is outside the fault model. A failing copy beside a

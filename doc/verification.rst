@@ -2117,28 +2117,27 @@ copy with the epoch compare removed and passes on the RTL.
 9.15 Scenes for many poisoned tiles and a backed-up descriptor path
 --------------------------------------------------------------------
 
-The scenes in the following table were run on this release's RTL with the
-default build's simulator and with the minimum build's, the latter with
-``--max-samples 1 --clamp-samples``.
+The scenes in the following table were run with the default build's simulator
+and with the minimum build's, the latter with ``--max-samples 1
+--clamp-samples``, on the previous release's RTL and on this release's.
 
-=========================  ===============================================  ===============================================
-Scene                      Default build                                    Minimum build
-=========================  ===============================================  ===============================================
-poison_all_entries_min     passes, 48 of 64 records dropped                 stops before the idle point, 512 of 1,024
-                                                                            quads reported (listed)
-poison_all_entries_4x      passes, 112 of 128 records dropped               stops as poison_all_entries_min
-poison_evict_wb_4x         22 records for eight failing tiles, at most 16   progress watchdog after 520 of 6,885 quads
-                           allowed (listed)
-poison_backed_up_path      cause-4 records for tile (3,2) after the flush   the same records (clamped)
-                           (listed)
-=========================  ===============================================  ===============================================
+=========================  ==============================================  ==============================================
+Scene                      Previous release                                This release
+=========================  ==============================================  ==============================================
+poison_all_entries_min     default passes; minimum stops before the idle   passes in both builds
+                           point, 512 of 1,024 quads reported
+poison_all_entries_4x      default passes, 112 of 128 records dropped      passes
+poison_evict_wb_4x         22 records for eight failing tiles, at most 16  passes
+                           allowed
+poison_backed_up_path      cause-4 records for tile (3,2) after the flush  passes
+=========================  ==============================================  ==============================================
 
-In poison_evict_wb_4x the AXI log shows tiles (0,0), (1,0) and (3,0) written
-at their eviction, read again after the error response and written back a
-second time. Poisoned reports are not flagged wrong there, because until a
-report of the tile is poisoned the flag is free. The culling window does not
-show in poison_backed_up_path: its later packets are issued whole and
-reported poisoned.
+In poison_evict_wb_4x on the previous release the AXI log showed tiles (0,0),
+(1,0) and (3,0) written at their eviction, read again after the error
+response and written back a second time. Poisoned reports are not flagged
+wrong there, because until a report of the tile is poisoned the flag is free.
+The culling window does not show in poison_backed_up_path: its later packets
+are issued whole and reported poisoned.
 
 ==============================================================================
 10 Performance Scenes and Probes

@@ -1108,6 +1108,7 @@ module wz_order_tb
     quad.tile_x      = entry[seq].result.tile_x;
     quad.tile_y      = entry[seq].result.tile_y;
     quad.draw_idx    = entry[seq].result.draw_idx;
+    quad.pinned      = entry[seq].result.pinned;
     quad.test_mode   = MODE_EARLY;
     quad.poisoned    = 1'b1;
     return quad;
