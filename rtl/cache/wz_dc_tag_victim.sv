@@ -270,17 +270,17 @@ module wz_dc_tag_victim
   // Write-back jobs and completion
   // ===========================================================================
 
-  assign tags_evict_push = pick_wb;
-  assign tags_evict_job.tile.entry = CACHE_ENTRY_W'(pick);
-  assign tags_evict_job.tile.surface = ent_name[pick][KEY_W-1-:SURF_IDX_W];
-  assign tags_evict_job.tile.tile_x = ent_name[pick][2*TILE_COORD_W-1-:TILE_COORD_W];
-  assign tags_evict_job.tile.tile_y = ent_name[pick][TILE_COORD_W-1:0];
-  assign tags_evict_job.tile.format = ent_format[pick];
+  assign tags_evict_push                  = pick_wb;
+  assign tags_evict_job.tile.entry        = CACHE_ENTRY_W'(pick);
+  assign tags_evict_job.tile.surface      = ent_name[pick][KEY_W-1-:SURF_IDX_W];
+  assign tags_evict_job.tile.tile_x       = ent_name[pick][2*TILE_COORD_W-1-:TILE_COORD_W];
+  assign tags_evict_job.tile.tile_y       = ent_name[pick][TILE_COORD_W-1:0];
+  assign tags_evict_job.tile.format       = ent_format[pick];
   assign tags_evict_job.tile.samples_log2 = ent_samples[pick];
-  assign tags_evict_job.tile.draw_idx = ent_draw[pick];
-  assign tags_evict_job.drop = (mode != PICK_FLUSH);
-  assign tags_evict_job.dirty = ent_dirty_lines[pick];
-  assign tags_evict_job.raw_in_memory = ent_raw_in_memory[pick];
+  assign tags_evict_job.tile.draw_idx     = ent_draw[pick];
+  assign tags_evict_job.drop              = (mode != PICK_FLUSH);
+  assign tags_evict_job.dirty             = ent_dirty_lines[pick];
+  assign tags_evict_job.raw_in_memory     = ent_raw_in_memory[pick];
 
   // A finished record is taken at once, and a poisoned tile keeps its tag until its HiZ
   // request is out, so no record waits behind the notifications of another
