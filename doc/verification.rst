@@ -2073,17 +2073,16 @@ abort_discard_late_read      default  rasterizer port not ready after the abort 
 poison_window_reject         default  packets culled on the rejected tile             passes
 poison_window_axi_error      default  packets culled on the tile whose fill fails     passes
 poison_window_reject_kinds   default  quad 288 culled                                 passes
-poison_window_fill_error_1x  default  quad 179 culled                                 fails (listed)
-poison_window_fill_error_4x  default  quad 184 culled                                 fails (listed)
-poison_clear_commit          default  quads 162 to 177 reported with poisoned = 0     fails (listed)
-poison_flush_wb_run          min      progress watchdog at cycle 22,438               fails (listed)
+poison_window_fill_error_1x  default  quad 179 culled                                 passes
+poison_window_fill_error_4x  default  quad 184 culled                                 passes
+poison_clear_commit          default  quads 162 to 177 reported with poisoned = 0     passes
+poison_flush_wb_run          min      progress watchdog at cycle 22,438               passes
 ===========================  =======  ==============================================  ======================
 
-The two fill-error scenes now fail on a second fault record for the failed
-tile, logged when a later packet's fill reads the failing range again after
-the first flush, which the model does not expect. poison_clear_commit still
-shows the depth cache's window, and poison_flush_wb_run passes on the default
-build and stops on the minimum build before its flush. In the abort scene a
+The ``Now`` column is this release's RTL, on which a poisoned descriptor
+makes no tile access and HiZ marks the descriptors it holds when it takes a
+poison request. The two fill-error scenes therefore log no second record for
+the failed tile after the first flush. In the abort scene a
 commit taken in the cycle the abort reaches idle holds the port for one
 cycle, as the interface specification allows, and the testbench now waits for
 it.
