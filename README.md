@@ -100,19 +100,20 @@ uses it. A planted fault is applied to its own copy of the repository, and only
 the testbench of its test is built there, from the objects that its unit's own
 tests left in the compiler cache.
 
-`.ci/run` was started on a clean clone of this release's tree with an empty
-HOME on the 8-core, 24 GB machine on 2026-12-23, with six jobs. For its first
-half hour the host let at most two Verilator runs go at once, and other
-testbench builds shared it. It took 53.1 minutes and 16,897 CPU-seconds,
-against the aim of 20 minutes, and ended with 373 passed and 1 failed, the 18
-known issues failing as listed. The failure was the ordering unit run at 512
-quads in flight, seed 3, whose stale-return case sent every return from
-before the reset at its deadline without one meeting a new quad on its tag,
-so the case's own reach check failed. The ordering RTL was unchanged, and the
-same run passes on the previous release's tree. The case now sends the stale
-returns lowest ring index first, and `make unit-order` (both sizes, seeds 1
-to 3) and the planted faults 1, 3 and 4 of the ordering unit were run again
-after that change and pass or are killed. No full run was made after it.
+`.ci/run` was started on a clean clone of this release's tree, three commits
+before its last code change, with an empty HOME on the 8-core, 24 GB machine on
+2026-12-23, with six jobs, while other testbench builds and scene runs shared
+the host and at most two Verilator runs went at once. It took 82.2 minutes and
+20,789 CPU-seconds, against the aim of 20 minutes, and ended with 387 passed
+and 3 failed, the 14 known issues failing as listed. Two failures were the
+late-slot injection scenes `inj_slot_result_pin` and `inj_slot_return_pin`,
+which stopped on the progress watchdog because the identity copy of a late
+slot did not hold the new pinned flag. The third was planted fault 30, whose
+line had been reformatted. Both were mended after the run: the two scenes,
+`poison_clear_commit`, `flush_with_traffic`, the other late-slot injection
+scenes, `make unit-order`, `make lint` (default and minimum) and planted fault
+30 were run again and pass or are killed. No full run was made after the
+mends.
 
 ## Measured results
 
@@ -130,7 +131,7 @@ each row, on 2026-12-23. Targets are the requirement statement's.
 | Compressed over uncompressed bytes, codec unit test's planar tiles | at most 55% | 59.7% (2x, seed 3), 56.5% (8x, seed 1) | `make unit-codec` |
 | Early-test hit latency (`perf_latency`) | at most 14 cycles | 16 cycles | `make test` |
 | Top-level scenes and verdicts in the default build | all pass | 188 of 198 pass; the 10 others are in `dv/known_issues.tsv` | `make test` |
-| Planted faults killed, of the rows that have joined CI | all | 43 of 43 in the CI run above; row 78 survives and has not joined | `make ci` |
+| Planted faults killed, of the rows that have joined CI | all | 43 of 43: 42 in the CI run above and row 30 when run again after its line was restored; row 78 survives and has not joined | `make ci` |
 | Murphi models, 7 configurations | no violation, no deadlock | all pass (not rerun in this release) | `make model` |
 | Hazard-table order and release-bound proof, k-induction depth 6 | proved | proved | `make formal` |
 
