@@ -382,17 +382,17 @@ every descriptor that HiZ holds between L0 and its output, and a match marks
 the descriptor. The mark is the descriptor's ``poisoned`` bit, which the tile
 front sends at 0. The places are listed in the following table.
 
-=========================  =====  ==================================================
+=========================  =====  ===========================================================
 Place                      Marks  Holder of the mark
-=========================  =====  ==================================================
+=========================  =====  ===========================================================
 L1                         1      ``l1_op_q``
 L2, bypass into S1         1      ``l2_op_q``, applied to the queue or S1 on a move
-Operation queue            16     Flop copy of tile and mark per slot
+Operation queue            16     Flop copy of tile and mark per slot (``wz_hiz_mark_queue``)
 Queue head                 \-     Mark of the head slot, applied on issue into S1
 S1, S2, S3                 3      Operation of the stage, applied on the move
 S4 and its direct offer    1      ``s4_poisoned_q`` and ``s4_direct_q``
-Descriptor queue           8      Flop tile and mark per slot
-=========================  =====  ==================================================
+Descriptor queue           8      Flop tile and mark per slot (``wz_hiz_mark_queue``)
+=========================  =====  ===========================================================
 
 The operation queue is a RAM, which cannot be searched, so the flop copy of
 each slot is written and read with pointers that follow the queue's own. Each

@@ -4,5 +4,6 @@ rtl/hiz/wz_hiz_pipe.sv
 rtl/hiz/wz_hiz_mem.sv
 rtl/hiz/wz_hiz_notes.sv
 rtl/hiz/wz_hiz_walk.sv
+rtl/hiz/wz_hiz_mark_queue.sv
 rtl/hiz/wz_hiz_lookup.sv
 rtl/hiz/wz_hiz.sv

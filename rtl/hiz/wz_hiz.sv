@@ -328,63 +328,29 @@ module wz_hiz
   assign head_valid   = queue_valid || bypass_offer;
   assign head         = queue_valid ? queue_head : queue_in;
 
-  // Flop copy of each queued operation's tile and mark, in the order of the queue, because the
-  // RAM cannot be searched
-  localparam int unsigned QueueW = $clog2(QueueDepth);
+  // Tile and mark of each queued operation, because the RAM cannot be searched
+  logic l2_mark;
+  logic queue_head_mark;
+  logic head_mark;
 
-  logic                                    queue_write;
-  logic                                    queue_read;
-  logic         [    QueueW-1:0]           queue_write_ptr_q;
-  logic         [    QueueW-1:0]           queue_read_ptr_q;
-  logic         [QueueDepth-1:0]           queue_desc_q;
-  wz_tile_ref_t [QueueDepth-1:0]           queue_tile_q;
-  logic         [QueueDepth-1:0]           queue_mark_q;
-  logic         [QueueDepth-1:0]           queue_mark;
-  logic                                    l2_mark;
-  logic                                    head_mark;
+  assign l2_mark = op_marked(queue_in, mark_valid, mark_tile);
 
-  assign queue_write = queue_push && !bypass_take && queue_in_ready;
-  assign queue_read  = head_take && queue_valid;
-  assign l2_mark     = mark_valid && (queue_in.kind == OP_DESC) && (queue_in.tile == mark_tile);
+  wz_hiz_mark_queue #(
+      .DEPTH(QueueDepth)
+  ) u_queue_marks (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mark_valid     (mark_valid),
+      .mark_tile      (mark_tile),
+      .queue_push     (queue_push && !bypass_take && queue_in_ready),
+      .queue_push_desc(queue_in.kind == OP_DESC),
+      .queue_push_tile(queue_in.tile),
+      .queue_push_mark(queue_in.desc.poisoned || l2_mark),
+      .queue_pop      (head_take && queue_valid),
+      .head_mark      (queue_head_mark)
+  );
 
-  for (genvar q = 0; q < QueueDepth; q++) begin : g_queue_mark
-    assign queue_mark[q] = mark_valid && queue_desc_q[q] && (queue_tile_q[q] == mark_tile);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        queue_desc_q[q] <= 1'b0;
-        queue_mark_q[q] <= 1'b0;
-      end else if (queue_write && queue_write_ptr_q == QueueW'(q)) begin
-        queue_desc_q[q] <= (queue_in.kind == OP_DESC);
-        queue_mark_q[q] <= queue_in.desc.poisoned || l2_mark;
-      end else if (queue_mark[q]) begin
-        queue_mark_q[q] <= 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (queue_write && queue_write_ptr_q == QueueW'(q)) begin
-        queue_tile_q[q] <= queue_in.tile;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_write_ptr_q <= '0;
-      queue_read_ptr_q  <= '0;
-    end else begin
-      if (queue_write) begin
-        queue_write_ptr_q <= queue_write_ptr_q + 1'b1;
-      end
-      if (queue_read) begin
-        queue_read_ptr_q <= queue_read_ptr_q + 1'b1;
-      end
-    end
-  end
-
-  assign head_mark = queue_valid ? (queue_mark_q[queue_read_ptr_q] || queue_mark[queue_read_ptr_q]) :
-      (queue_in.desc.poisoned || l2_mark);
+  assign head_mark = queue_valid ? queue_head_mark : (queue_in.desc.poisoned || l2_mark);
 
   logic head_tile_valid;
   logic head_filling;
@@ -737,64 +703,35 @@ module wz_hiz
       .fifo_count    (desc_count)
   );
 
-  // Marks of the queued descriptors, with pointers that follow the queue's own
-  localparam int unsigned OutW = $clog2(OutDepth);
+  // Marks of the queued descriptors
+  logic     out_mark;
+  logic     desc_head_mark;
+  wz_desc_t desc_head;
 
-  logic                                  desc_write;
-  logic                                  desc_read;
-  logic         [  OutW-1:0]             desc_write_ptr_q;
-  logic         [  OutW-1:0]             desc_read_ptr_q;
-  logic         [OutDepth-1:0]           desc_is_desc_q;
-  wz_tile_ref_t [OutDepth-1:0]           desc_tile_q;
-  logic         [OutDepth-1:0]           desc_mark_q;
-  logic         [OutDepth-1:0]           desc_mark;
-  logic                                  out_mark;
-  wz_desc_t                              desc_head;
+  assign out_mark = op_marked(out_op, mark_valid, mark_tile);
 
-  assign desc_write = out_desc_push && !(desc_bypass && cache_hiz_desc_ready) && desc_in_ready;
-  assign desc_read  = cache_hiz_desc_ready && desc_queue_valid;
-  assign out_mark   = mark_valid && (out_op.kind == OP_DESC) && (out_op.tile == mark_tile);
-
-  for (genvar d = 0; d < OutDepth; d++) begin : g_desc_mark
-    assign desc_mark[d] = mark_valid && desc_is_desc_q[d] && (desc_tile_q[d] == mark_tile);
-
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) begin
-        desc_is_desc_q[d] <= 1'b0;
-        desc_mark_q[d]    <= 1'b0;
-      end else if (desc_write && desc_write_ptr_q == OutW'(d)) begin
-        desc_is_desc_q[d] <= (out_op.kind == OP_DESC);
-        desc_mark_q[d]    <= out_mark;
-      end else if (desc_mark[d]) begin
-        desc_mark_q[d] <= 1'b1;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (desc_write && desc_write_ptr_q == OutW'(d)) begin
-        desc_tile_q[d] <= out_op.tile;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      desc_write_ptr_q <= '0;
-      desc_read_ptr_q  <= '0;
-    end else begin
-      if (desc_write) begin
-        desc_write_ptr_q <= desc_write_ptr_q + 1'b1;
-      end
-      if (desc_read) begin
-        desc_read_ptr_q <= desc_read_ptr_q + 1'b1;
-      end
-    end
-  end
+  // A head taken in the cycle of a request leaves unmarked, because the depth cache still holds
+  // the tile's poisoned tag in that cycle
+  wz_hiz_mark_queue #(
+      .DEPTH    (OutDepth),
+      .HEAD_LIVE(1'b0)
+  ) u_desc_marks (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .mark_valid     (mark_valid),
+      .mark_tile      (mark_tile),
+      .queue_push     (out_desc_push && !(desc_bypass && cache_hiz_desc_ready) && desc_in_ready),
+      .queue_push_desc(out_op.kind == OP_DESC),
+      .queue_push_tile(out_op.tile),
+      .queue_push_mark(out_mark),
+      .queue_pop      (cache_hiz_desc_ready && desc_queue_valid),
+      .head_mark      (desc_head_mark)
+  );
 
   // A marked descriptor leaves poisoned, with no direct range and no acceptance
   always_comb begin
     desc_head = desc_queued;
-    if (desc_mark_q[desc_read_ptr_q]) begin
+    if (desc_head_mark) begin
       desc_head.poisoned      = 1'b1;
       desc_head.hiz_accept    = 1'b0;
       desc_head.direct_update = 1'b0;

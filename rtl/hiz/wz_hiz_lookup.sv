@@ -218,8 +218,8 @@ module wz_hiz_lookup
   logic l1_mark;
   logic l2_mark;
 
-  assign l1_mark = mark_valid && (l1_op_q.kind == OP_DESC) && (l1_op_q.tile == mark_tile);
-  assign l2_mark = mark_valid && (l2_op_q.kind == OP_DESC) && (l2_op_q.tile == mark_tile);
+  assign l1_mark = op_marked(l1_op_q, mark_valid, mark_tile);
+  assign l2_mark = op_marked(l2_op_q, mark_valid, mark_tile);
 
   always_ff @(posedge clk) begin
     if (l0_take) begin

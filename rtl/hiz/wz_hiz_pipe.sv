@@ -133,8 +133,8 @@ module wz_hiz_pipe
   logic s1_mark;
   logic s2_mark;
 
-  assign s1_mark = mark_valid && (s1_op_q.kind == OP_DESC) && (s1_op_q.tile == mark_tile);
-  assign s2_mark = mark_valid && (s2_op_q.kind == OP_DESC) && (s2_op_q.tile == mark_tile);
+  assign s1_mark = op_marked(s1_op_q, mark_valid, mark_tile);
+  assign s2_mark = op_marked(s2_op_q, mark_valid, mark_tile);
 
   always_ff @(posedge clk) begin
     if (s1_valid_q) begin
@@ -244,7 +244,7 @@ module wz_hiz_pipe
 
   logic s3_mark;
 
-  assign s3_mark = mark_valid && (s3_op_q.kind == OP_DESC) && (s3_op_q.tile == mark_tile);
+  assign s3_mark = op_marked(s3_op_q, mark_valid, mark_tile);
 
   assign pipe_meta_line = s3_op_q.line;
   assign pipe_fill_slot = s3_op_q.fill;

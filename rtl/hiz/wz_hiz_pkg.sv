@@ -189,6 +189,13 @@ package wz_hiz_pkg;
     return SAMPLE_WORD_W'(widened);
   endfunction
 
+  // A descriptor of the tile whose depth-cache poison request is taken in this cycle
+  /* verilator lint_off UNUSEDSIGNAL */  // only the kind and tile are compared
+  function automatic logic op_marked(input hiz_op_t op, input logic mark_valid, input wz_tile_ref_t mark_tile);
+    return mark_valid && (op.kind == OP_DESC) && (op.tile == mark_tile);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic logic is_poison(input hiz_range_t range);
     return range.lo > range.hi;
   endfunction

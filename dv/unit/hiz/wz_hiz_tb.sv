@@ -1881,13 +1881,13 @@ module wz_hiz_tb;
     repeat (120) @(posedge clk);
     in_queue = 0;
     for (int q = 0; q < 16; q++) begin
-      if (((q + 16 - u_dut.queue_read_ptr_q) % 16) < u_dut.queue_count && u_dut.queue_desc_q[q] &&
-          u_dut.queue_tile_q[q] == {2'd0, TILE_COORD_W'(5), TILE_COORD_W'(6)}) in_queue++;
+      if (((q + 16 - u_dut.u_queue_marks.read_ptr_q) % 16) < u_dut.queue_count && u_dut.u_queue_marks.slot_desc_q[q] &&
+          u_dut.u_queue_marks.slot_tile_q[q] == {2'd0, TILE_COORD_W'(5), TILE_COORD_W'(6)}) in_queue++;
     end
     in_out_queue = 0;
     for (int d = 0; d < 8; d++) begin
-      if (((d + 8 - u_dut.desc_read_ptr_q) % 8) < u_dut.desc_count && u_dut.desc_is_desc_q[d] &&
-          u_dut.desc_tile_q[d] == {2'd0, TILE_COORD_W'(5), TILE_COORD_W'(6)}) in_out_queue++;
+      if (((d + 8 - u_dut.u_desc_marks.read_ptr_q) % 8) < u_dut.desc_count && u_dut.u_desc_marks.slot_desc_q[d] &&
+          u_dut.u_desc_marks.slot_tile_q[d] == {2'd0, TILE_COORD_W'(5), TILE_COORD_W'(6)}) in_out_queue++;
     end
     check(in_out_queue >= 2 && in_queue >= 2, $sformatf(
           "tile (5,6) held %0d times in the output queue and %0d times in the operation queue",
