@@ -570,7 +570,7 @@ Lookup                                               Outcome
 No tile needed and nothing written                   Miss queue, counted at the
                                                      tile's entry if it has one,
                                                      no pin
-Descriptor poisoned, or tile poisoned in any state  As no tile needed, with the
+Descriptor poisoned, or tile poisoned in any state   As no tile needed, with the
                                                      poisoned flag
 Resident tile with no packet in the miss queue       Hit queue
 Tile filling, or with packets in the miss queue      Miss queue
