@@ -859,7 +859,8 @@ reviewed from the plan alone. The findings are listed in the following table.
      - Not fixed in this release.
      - ``poison_window_wb_error.scn``, ``poison_clear_commit.scn``,
        ``poison_request_deadlock.scn``, ``poison_flush_wb_run.scn``
-     - fail (known issues)
+     - fail (known issues), except ``poison_request_deadlock.scn``, which
+       passes
    * - D12
      - A surface that lost tile states filled the tile table's fault queue
        with HiZ poison requests, whose hits then waited on HiZ, which waited

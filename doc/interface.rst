@@ -1534,8 +1534,9 @@ A poisoned tile is confined. The following effects are visible at the ports.
   already issued to the shader, passes the depth, stencil and bounds tests,
   writes nothing, and is reported with ``poisoned = 1``.
 * The poisoned depth tile is dropped from the cache without write-back, so
-  memory keeps the last image written before the fault. Its tile state is set
-  to RAW.
+  memory keeps the last image written before the fault, which after a failed
+  write-back includes the bursts of it that succeeded (section 12.3). Its tile
+  state is set to RAW.
 * The tile's HiZ record holds the poison code, and the tile is neither culled
   nor accepted. Every descriptor of the tile that HiZ tests afterwards carries
   ``poisoned = 1``. From the cycle after HiZ accepts the depth cache's poison
@@ -1600,6 +1601,17 @@ HiZ line write-back         The line stays resident and is excluded from
                             See below for repeated failures.
 Raw tile of a fast clear    The tile is poisoned (section 9.8).
 ==========================  ==================================================
+
+A depth tile write-back can be several bursts, one per run of written lines
+and, for a raw D32F S8 tile, one per plane (sections 9.3 and 10.1). The bursts
+of a tile do not wait for each other's responses, so a burst that fails leaves
+its bytes as they were while the other bursts write theirs. Memory can
+therefore hold the new stencil plane of a tile next to its old depth plane, or
+new lines next to old ones. Every byte so written comes from packets that were
+processed before the write-back started, because the tile's later packets wait
+for its write responses or for the flush (sections 13.1 and 14.3). The tile is
+poisoned before it is read again and stays so until a fast clear covers it, so
+the mixed image is never read as good.
 
 A HiZ line fill names the requesting tile in its request, so its record names
 that tile and carries the address of the line. It asks the tile table for the

@@ -860,7 +860,9 @@ encodes raw again is walked line by line, each run of dirty lines is one
 write request, and the beats of clean lines are taken from the encoder and
 dropped. Any other dirty tile is written whole, as one block for 4:1 and 2:1
 and as one request per plane for a raw tile. A clean tile keeps its tile
-state.
+state. The requests of a tile do not wait for each other's responses, so when
+one fails the others still write their data (interface specification, section
+12.3).
 The buffer holds each 64-bit word under SECDED (``wz_secded_words_enc`` and
 ``wz_secded_words_dec``), and a single-bit error is corrected as the entry
 leaves and counted in COUNTER 8. A tile with a bad line (uncorrectable bank

@@ -320,34 +320,40 @@ detection.
 2.9 Memory write errors
 -----------------------
 
-A depth or stencil write error range fails every write-back of its tile, so
-memory keeps the preloaded image, which the surface check expects at every
-flush. The first write-back after the tile is made dirty must fail and log a
-record. A write-back that fails during eviction leaves the tile resident and
-poisoned until its entry is dropped, and a later miss fills the old image
-again, so what a later packet on the tile sees depends on eviction timing.
-The model therefore predicts exactly only until an eviction is possible, which
-it takes to be once the tiles drawn since the last flush exceed 16 KB (the
-smallest depth cache), or once a flush has written the tile back. After that
-the tile takes only early draws with depth ALWAYS and no stencil or bounds
-test, whose quads pass whole, and their poisoned flag is left free. Later
-records for the tile are optional. Packets after a flush wait at the port
-until it completes, so the flag is expected set for every packet behind a
-completed flush, and behind a ``flush_async`` that follows ``idle``, because
-the idle point empties the raster queue before the command is written.
+A depth or stencil write error range fails every write of its plane of the
+tile, so that plane keeps the preloaded image, which the surface check expects
+at every flush. The other plane of a raw D32F S8 tile is written by bursts of
+its own and holds the tile's contents at the failed write-back. The model
+takes them from its buffer, which no later draw of the tile changes. A tile
+that encodes as C41 or C21 is one block, so both planes keep the preloaded
+image. A stencil write error range needs compression off, because a compressed
+tile writes no stencil plane. The first write-back after the tile is made
+dirty must fail and log a record. A write-back that fails during eviction
+leaves the tile resident and poisoned until its entry is dropped, and a later
+miss fills the old image again, so what a later packet on the tile sees
+depends on eviction timing. The model therefore predicts exactly only until an
+eviction is possible, which it takes to be once the tiles drawn since the last
+flush exceed 16 KB (the smallest depth cache), or once a flush has written the
+tile back. After that the tile takes only early draws with depth ALWAYS and no
+stencil or bounds test, whose quads pass whole, and their poisoned flag is
+left free. Later records for the tile are optional. Packets after a flush wait
+at the port until it completes, so the flag is expected set for every packet
+behind a completed flush, and behind a ``flush_async`` that follows ``idle``,
+because the idle point empties the raster queue before the command is written.
 Each failing burst logs its own record, and a raw tile above 512 bytes, or a
 write-back of several runs of written lines, is several bursts. A fill error
 range therefore takes at least one record and any number more, of which up to
 one per 512 bytes may be dropped by a full FIFO. A tile whose write-back fails
 is poisoned and writes nothing again until a fast clear covers it, so a write
-error range takes at most one write-back's records in a flush segment: one
-per 512 bytes when the segment's exact packets wrote every line of the range,
-and one per two 64-byte lines otherwise. A further record is unexpected. A
-tile cleared in the segment can fail again and keeps no upper bound. A scene that must show the poisoned path
-requires the ``cbe_poisoned`` cover point. With ``option poison_sticky=1`` the
-flag is free only until the first poisoned report of the tile, and every later
-report of the tile must be poisoned, because every packet behind the poisoned
-one is handled as poisoned and HiZ keeps the poison code.
+error range takes at most one write-back's records in a flush segment: one per
+512 bytes when the segment's exact packets wrote every line of the range, and
+one per two 64-byte lines otherwise. A further record is unexpected. A tile
+cleared in the segment can fail again and keeps no upper bound. A scene that
+must show the poisoned path requires the ``cbe_poisoned`` cover point. With
+``option poison_sticky=1`` the flag is free only until the first poisoned
+report of the tile, and every later report of the tile must be poisoned,
+because every packet behind the poisoned one is handled as poisoned and HiZ
+keeps the poison code.
 
 A ``ttab`` range fails the first write of the tile's state line. The line
 stays resident and dirty, so at that flush memory holds the old states and the
@@ -865,6 +871,8 @@ ttab_axi_write_error           SLVERR and DECERR on tile-table line write-backs,
                                the old states until the next flush
 wb_error_queued_packet         Depth-tile write-backs that fail during eviction while packets
                                for the tile follow closely, poisoned path required
+wb_error_stencil_plane         D32F S8 write-backs that fail on one plane: a raw tile keeps
+                               the other plane's write, a compressed one keeps both planes
 fast_clear_evict               A fast-cleared tile partly covered, then evicted
 fast_clear_resident            Fast clears after a flush with tiles and records resident
 fast_clear_evicting            A fast clear with write-backs in flight
@@ -2032,7 +2040,7 @@ reset_old_return             default  tag 313 reported before its own return    
 tile_order_no_access         default  quad 39 of tile (0,0) issued before quad 0      passes
 poison_window_reject         default  two packets culled on the rejected tile         fails (listed)
 poison_window_wb_error       min      progress watchdog after failed write-backs      fails (listed)
-poison_request_deadlock      min      progress watchdog, 118 of 11,346 reported       fails (listed)
+poison_request_deadlock      min      progress watchdog, 118 of 11,346 reported       passes
 unpin_multiline_8x           default  passes                                          passes
 clear_after_late             default  passes                                          passes
 clear_after_late_8x          default  earlier checker condition: a_clear_unpinned     passes
@@ -2055,7 +2063,10 @@ All five runs pass now. The assertion now checks that a fast clear drops no pinn
 filling entry. flush_twice_ttab wrote no burst in its second flush on the
 earlier RTL. The tile-table unit testbench's rounds of flushes right behind
 state updates fail 29 checks on the earlier RTL (seed 1) and pass now (seeds 1
-to 3).
+to 3). poison_request_deadlock ran to the end on both builds but differed from
+the model in one stencil byte, because a failed depth-plane write-back still
+writes the stencil plane. The model now expects that plane (section 2.9), and
+the RTL is unchanged.
 
 9.14 Scenes for the poisoning windows and the write-error stops
 ---------------------------------------------------------------

@@ -981,6 +981,27 @@ class RefModel:
                 self.wb_error_tiles[key] = "failed"
                 self.wb_poisoned.add(key)
 
+    def failed_write_image(self, key, low):
+        """Memory image of a tile whose write-back failed on the range starting at low.
+
+        A raw D32F S8 tile is written as a depth plane and a stencil plane, and the plane outside the
+        failing range is still written (interface section 12.3). The buffer holds what it wrote, because
+        after the failure the tile takes no stencil draw and no depth draw that the model applies. A
+        tile that encodes as one block keeps both planes.
+        """
+        surface = self.regions[key[0]]
+        zbuffer = self.zbuffers[key[0]]
+        tx, ty = key[1], key[2]
+        depth, stencil = self.preload_image[key]
+        split = surface.format == fm.FMT_D32FS8 and ws.encode_block(
+            zbuffer.depth[ty, tx], zbuffer.stencil[ty, tx], surface.format, surface.samples,
+            compress=bool(surface.compress))[0] == fm.TSTATE_RAW
+        stencil_range = split and low >= surface.stencil_base
+        if not stencil_range:
+            zbuffer.depth[ty, tx] = depth
+        if not split or stencil_range:
+            zbuffer.stencil[ty, tx] = stencil
+
     def item_flush(self, _item):
         wz_inject.settle(self)
         clean = getattr(_item, "clean", 0)
@@ -1045,9 +1066,7 @@ class RefModel:
                     self.wb_error_tiles[key] = "failed"
                     # the flush ends after the failed write, so HiZ holds the poison code from here on
                     self.wb_poisoned.add(key)
-                depth, stencil = self.preload_image[key]
-                self.zbuffers[key[0]].depth[key[2], key[1]] = depth
-                self.zbuffers[key[0]].stencil[key[2], key[1]] = stencil
+                self.failed_write_image(key, low)
             if direction in ("block", "blockoptional") and (key in self.touched or key in self.touched_maybe):
                 required = direction == "block" and key in self.touched
                 expected_faults.append((cause, key, low, high, "" if required else " optional"))
@@ -1421,6 +1440,9 @@ class RefModel:
             self.fault_specs.append((cause, "hiz" + item.direction, key, low, high))
             return
         if item.obj == "stencil":
+            if item.direction == "write" and surface.compress:
+                raise SceneError("a stencil write error range needs compression off, because a compressed"
+                                 " tile writes no stencil plane")
             low = surface.stencil_base + index * 64 * surface.samples
             high = low + 64 * surface.samples - 1
         else:
