@@ -972,7 +972,9 @@ for it (section 9.9). A tile whose write-back fails is poisoned and takes
 RAW. A tile in which no line has been written since its fill is not written
 back and keeps its state. A tile that memory holds as RAW and that the encoder
 chooses as RAW again is written back in its written lines only, each run of
-consecutive written lines as one write request (section 10.1). Every other
+consecutive written lines as one write request (section 10.1). The stencil
+plane of a D32F S8 tile has lines of its own (section 9.3), so such a
+write-back leaves out a plane in which no line was written. Every other
 tile with a written line is written whole. A line counts as written when the
 early or late test has written a sample of it (section 7.2), even with the
 value it held. A line that a test read for update and left unwritten does not

@@ -321,16 +321,24 @@ detection.
 -----------------------
 
 A depth or stencil write error range fails every write of its plane of the
-tile, so that plane keeps the preloaded image, which the surface check expects
-at every flush. The other plane of a raw D32F S8 tile is written by bursts of
-its own and holds the tile's contents at the failed write-back. The model
-takes them from its buffer, which no later draw of the tile changes. A tile
-that encodes as C41 or C21 is one block, so both planes keep the preloaded
-image. A stencil write error range needs compression off, because a compressed
-tile writes no stencil plane. The first write-back after the tile is made
-dirty must fail and log a record. A write-back that fails during eviction
-leaves the tile resident and poisoned until its entry is dropped, and a later
-miss fills the old image again, so what a later packet on the tile sees
+tile, so that plane keeps the image that memory last took, which the surface
+check expects at every flush. The other plane of a raw D32F S8 tile is written
+by bursts of its own and holds the tile's contents at the failed write-back.
+The model takes them from its buffer, which no later draw of the tile changes.
+A tile that encodes as C41 or C21 is one block in the depth plane, so both
+planes keep memory's image, and a depth range fails the write-back whichever
+plane the draws wrote. A stencil write error range needs compression off,
+because a compressed tile writes no stencil plane.
+
+A raw tile that memory holds as RAW is written back in its written lines only
+(interface specification, sections 9.7 and 10.1), so a range on a D32F S8
+plane that no draw has written since the last write-back meets no burst. That
+write-back succeeds and logs nothing, and the model takes the tile's contents
+as memory's image from then on. A tile that memory holds as CLEARED is written
+whole and meets the range. The first write-back that meets the range must
+fail and log a record. A write-back that fails during eviction leaves the tile
+resident and poisoned until its entry is dropped, and a later miss fills the
+old image again, so what a later packet on the tile sees
 depends on eviction timing. The model therefore predicts exactly only until an
 eviction is possible, which it takes to be once the tiles drawn since the last
 flush exceed 16 KB (the smallest depth cache), or once a flush has written the
@@ -873,6 +881,9 @@ wb_error_queued_packet         Depth-tile write-backs that fail during eviction 
                                for the tile follow closely, poisoned path required
 wb_error_stencil_plane         D32F S8 write-backs that fail on one plane: a raw tile keeps
                                the other plane's write, a compressed one keeps both planes
+wb_error_one_plane_clean       D32F S8 write error ranges on a plane that the draws leave
+                               unwritten, which meet no burst, and a compressed tile that fails
+                               after such a write-back
 fast_clear_evict               A fast-cleared tile partly covered, then evicted
 fast_clear_resident            Fast clears after a flush with tiles and records resident
 fast_clear_evicting            A fast clear with write-backs in flight

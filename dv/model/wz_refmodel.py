@@ -751,7 +751,8 @@ class RefModel:
         if not zbuffer.same_tile(tx, ty, before):
             self.changed.add(tile_key)
         self.record_written(surface, state, face, tile_key, active, final, poisoned)
-        if self.wb_error_tiles.get(tile_key) == "clean" and final.any() and (state.depth_write or state.stencil):
+        if self.wb_error_tiles.get(tile_key) == "clean" and final.any() and (state.depth_write or state.stencil) \
+                and self.write_range_met(tile_key, self.segment_lines.get(tile_key, set()), self.segment_cleared):
             self.wb_error_tiles[tile_key] = "dirty"
             self.wb_dirty.add(tile_key)
             self.wb_first_dirty.add(tile_key)
@@ -981,6 +982,34 @@ class RefModel:
                 self.wb_error_tiles[key] = "failed"
                 self.wb_poisoned.add(key)
 
+    def write_meets_range(self, key, low, lines, cleared):
+        """Whether the tile's write-back sends a burst into the failing range that starts at low.
+
+        A tile that memory holds as RAW and that encodes as RAW again is written in its written lines
+        only (interface sections 9.7 and 10.1), so a D32F S8 range on a plane that no draw has written
+        since the last write-back meets no burst. A tile that encodes as one block writes the depth
+        plane alone, and every other tile is written whole.
+        """
+        surface = self.regions[key[0]]
+        if surface.format != fm.FMT_D32FS8:
+            return True
+        zbuffer = self.zbuffers[key[0]]
+        tx, ty = key[1], key[2]
+        stencil_range = low >= surface.stencil_base
+        raw = ws.encode_block(zbuffer.depth[ty, tx], zbuffer.stencil[ty, tx], surface.format, surface.samples,
+                              compress=bool(surface.compress))[0] == fm.TSTATE_RAW
+        if not raw:
+            return not stencil_range
+        memory = self.tstate_memory.get(key[0])
+        if key in cleared or (memory is not None and memory[ty, tx]):
+            return True
+        return any(part == int(stencil_range) for part, _ in lines)
+
+    def write_range_met(self, key, lines, cleared):
+        return any(self.write_meets_range(key, low, lines, cleared)
+                   for _cause, direction, spec_key, low, _high in self.fault_specs
+                   if direction == "write" and spec_key == key)
+
     def failed_write_image(self, key, low):
         """Memory image of a tile whose write-back failed on the range starting at low.
 
@@ -1057,7 +1086,12 @@ class RefModel:
             elif direction == "read" and key in self.touched_maybe:
                 # every packet of the tile may have been culled, so the fill may never have been read
                 expect_records(" optional", fields)
-            if direction == "write" and (key in self.changed or key in self.wb_dirty):
+            if direction == "write" and key in self.changed and self.wb_error_tiles.get(key) != "failed" and \
+                    not self.write_meets_range(key, low, segment_lines.get(key, set()), segment_cleared):
+                # the write-back succeeds, and memory holds the buffer's image from here on
+                self.wb_error_tiles[key] = "clean"
+                self.preload_image[key] = self.zbuffers[key[0]].snapshot_tile(key[1], key[2])
+            elif direction == "write" and (key in self.changed or key in self.wb_dirty):
                 # a tile made dirty for the first time fails at least once, by eviction or by this flush,
                 # but a tile left poisoned by an earlier failure may have nothing left to write back
                 required = key in self.wb_first_dirty
