@@ -1970,6 +1970,12 @@ takes the cache entry from the copy when the record fails, so a flip in the
 record never places a line in the units of another entry. The record is checked again when the fill completes,
 and a failing record poisons the tile that the copy names.
 
+The encoder buffer sends the beats of a raw D32F S8 tile as one sequence, the
+depth plane first and the stencil plane after it. A failing depth beat
+therefore withholds the strobes of the whole stencil plane too, while the
+depth beats ahead of a failing stencil beat are written. The tile is poisoned
+in both cases, so the mixed image is never read as good (section 12.2).
+
 A failing word of the depth-cache write buffer withholds the strobes of the
 whole tile, because the tile's line flags are gathered before its first
 encoded beat is written. The record (cause 13) is logged as the first failing

@@ -622,6 +622,8 @@ inj_codec_enc_double       codec_enc double           Cause 13, the tile's first
                                                       memory keeps the tile, state RAW
 inj_codec_enc_double_draw  codec_enc double under     As inj_codec_enc_double, draw 0 although the
                            draw state 5               tile was drawn under state 5
+inj_codec_enc_d32fs8       codec_enc double on a raw  As inj_codec_enc_double, and memory keeps the
+                           D32F S8 tile               stencil plane although its burst is sent
 inj_codec_field_single     codec_field single         COUNTER 8 reads 1 after the flush
 inj_codec_field_double     codec_field double         As inj_codec_enc_double
 inj_dc_wbuf_single         dc_wbuf single             COUNTER 8 reads 1 after the flush

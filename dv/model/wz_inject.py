@@ -424,7 +424,8 @@ def lose_first_beat(model, spec, surface, whole=False):
     """A beat written with no strobe keeps the bytes memory held, and the rest of the tile is written.
 
     The encoder buffer's check withholds the strobes of every beat from the failing one on, and its
-    flip lands in the first beat, so there the whole tile keeps what memory held.
+    flip lands in the first beat, so there the whole tile keeps what memory held. The stencil plane of
+    a raw D32F S8 tile follows its depth plane in the same beat sequence, so it keeps memory's too.
     """
     # the depth cache's write-buffer hook waits for the victim's own line, so other tiles may be drawn,
     # and another whole-tile write-buffer or encoder victim of the same flush is allowed, because its
