@@ -972,7 +972,9 @@ for it (section 9.9). A tile whose write-back fails is poisoned and takes
 RAW. A tile in which no line has been written since its fill is not written
 back and keeps its state. A tile that memory holds as RAW and that the encoder
 chooses as RAW again is written back in its written lines only, each run of
-consecutive written lines as one write request (section 10.1). Every other
+consecutive written lines as one write request (section 10.1). The stencil
+plane of a D32F S8 tile has lines of its own (section 9.3), so such a
+write-back leaves out a plane in which no line was written. Every other
 tile with a written line is written whole. A line counts as written when the
 early or late test has written a sample of it (section 7.2), even with the
 value it held. A line that a test read for update and left unwritten does not
@@ -1967,6 +1969,12 @@ write, from the buffer and from the decoder, checks the entry's record and
 takes the cache entry from the copy when the record fails, so a flip in the
 record never places a line in the units of another entry. The record is checked again when the fill completes,
 and a failing record poisons the tile that the copy names.
+
+The encoder buffer sends the beats of a raw D32F S8 tile as one sequence, the
+depth plane first and the stencil plane after it. A failing depth beat
+therefore withholds the strobes of the whole stencil plane too, while the
+depth beats ahead of a failing stencil beat are written. The tile is poisoned
+in both cases, so the mixed image is never read as good (section 12.2).
 
 A failing word of the depth-cache write buffer withholds the strobes of the
 whole tile, because the tile's line flags are gathered before its first
