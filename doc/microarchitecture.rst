@@ -922,8 +922,11 @@ read. Because a lane write carries every sample of its line, the running range
 holds every value of the tile once each depth line has been written since the
 last report. The entry is then reported (``exact`` = 0) when it is resident,
 has no pins and no queued packet, and none of its lane writes is still in the
-tree. A write-back reports the exact range (``exact`` = 1) from the lines as
-they leave the banks. A report clears the running range and the written lines.
+tree. A line written more than once since the last report keeps the values of
+its older writes in the range, so a tile that two triangles share is reported
+with the values that the second one replaced. A write-back reports the exact
+range (``exact`` = 1) from the lines as they leave the banks. A report clears
+the running range and the written lines.
 The reference number is aged by ``hiz_cache_writer_count`` and not by the
 numbers that descriptors carry, which repeat and go back as records are
 passed. A number that arrives with age 0 or at least 2,048 is not kept, a kept

@@ -161,7 +161,7 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 
 1. Throughput misses its targets: 8.45 samples per clock averaged over the six frame scenes against 24, and 19.60 on resident tiles against 32 (`make test`; the resident figure moves between 18.04 and 20.33 over eight seeds, verification plan section 10). The encoder and decoder now take two lines per clock and the write-back engine reads two lines per clock, which lifted `perf_frame_planar_d32fs8` from 5.36 to 11.38. The raw-tile frames stay limited by write-back: a raw tile leaves the encoder at one beat per clock, the AXI write rate, and on `perf_throughput_4x` (6.15) the AXI write channel is 72.1% busy; `perf_occluded_4x` gives 7.72 and `perf_frame_layers_d24s8` 1.77. On `perf_resident_4x` the split's requests to the tracker's hazard and slot grant stall in about a fifth of the measured cycles while the hit-queue head waits in about three quarters. Groups of the same tile wait behind a refused line read, because letting a younger group issue its reads needs a lock kept free for each parked group (microarchitecture specification, section 3.6); that is not built.
 2. The early-test hit latency is 16 cycles against 14 (`perf_latency`, which prints the first cycle of each stage). The depth-cache tag compare runs on the tile key HiZ shows from its S3 stage, so a directly offered descriptor is decided, becomes the hit-queue head and has its store read issued in the cycle HiZ offers it. The remaining 2 cycles lie between the split output and the test: interpolation takes five stages, and under the rule of one add per stage it needs at least four, so a four-stage interpolator with the line read issued from the split's selection would give 15 cycles. Neither is built (microarchitecture specification, section 2.2).
-3. The cull target is missed on `hiz_occluders_order_4x` (82.0%) and `occluders_d32fs8_4x` (76.9%, 240 of 312, against 80.8% two releases ago; the cause of that drop was not found); over the three occluder-heavy scenes HiZ culls 87.3% (1,120 of 1,283). A full-coverage writer's direct range now reaches the HiZ record only when the depth cache reports its tile resident and unpoisoned, which took `hiz_occluders_order_4x` from 85.9% to 82.0% and `perf_occluded_4x` from 99.6% to 98.4%. On `occluders_d32fs8_4x` a record that held each tile's exact minimum and maximum before every packet would cull 87.5%, so per-tile ranges cannot reach the target on that scene. On `hiz_occluders_order_4x` the first running range report of a tile drawn by two triangles still holds the clear value that the second triangle overwrote; the fix belongs in the depth cache's range report and is not made.
+3. The cull target is missed on `hiz_occluders_order_4x` (82.0%) and `occluders_d32fs8_4x` (76.9%, 240 of 312, against 80.8% two releases ago; the cause of that drop was not found); over the three occluder-heavy scenes HiZ culls 87.3% (1,120 of 1,283). A full-coverage writer's direct range now reaches the HiZ record only when the depth cache reports its tile resident and unpoisoned, which took `hiz_occluders_order_4x` from 85.9% to 82.0% and `perf_occluded_4x` from 99.6% to 98.4%. On `occluders_d32fs8_4x` a record that held each tile's exact minimum and maximum before every packet would cull 87.5%, so per-tile ranges cannot reach the target on that scene. On `hiz_occluders_order_4x` the running range report of a tile that two triangles share still holds the value that the second triangle overwrote (the clear value or the layer behind). The running range is the union of the lines written since the last report, and the first triangle writes each shared quad's line while its other samples still hold the older value, so the union keeps that value after the second triangle has replaced it. A trace of the scene found 30 of its 264 running reports wider than the newest writes of the tile's lines, all on the diagonal tiles of a rectangle, and 13 of 61 on `occluders_d32fs8_4x`. A union cannot give up a value that a later write replaced, so an exact running report needs the range of each line's newest write. One form is a 1R1W RAM per bank beside the lane range trees, 512 rows of 32 bits each in the default build, because a lane write's bank is the low three bits of its line and a bank takes one write per cycle. The entry's rows would be read when its report is taken. This is not built. With the running report given each line's newest range in a simulation-only copy of the RTL that was not kept, `hiz_occluders_order_4x` culled 95.0% (438 of 461), `occluders_d32fs8_4x` 84.0% (262 of 312) and `perf_occluded_4x` 98.4%, 93.7% over the three. These figures and the trace come from `dv/model/wz_top_test.py` run on simulators built from such copies, not from a make target of this tree.
 4. Hit path and banks: a bank with a full write queue refuses only locked reads, including the claim of a reserved partner lock, and gives its cycle to a waiting write before a read without a lock; the depth-cache unit run `queuefull` reaches it, no top-level scene does. A quad whose depth line holds other quad positions (1x and 2x D32F S8) takes its depth and stencil locks in one paired read (review H5, `lock_pairs_d32fs8_2x`); at 4x and 8x the hazard table keeps two quads of one position apart, which is argued, not tested. The early tag compare, the queue bypass, the coded store window and the pixel path were not synthesized.
 5. Codec: the encoder takes one two-line transfer per clock and the decoder expands every block at the rate its beats arrive (`make unit-codec`: 2.00 lines per clock on the one-plane runs at 8x and 2x for both, raw runs bounded by the output at one beat per clock). A tile of one transfer (1x D16) is taken by the encoder at most every other cycle (argued from the RTL, not measured), and the write-back engine paces tiles of 2 to 4 depth lines by its range latency, about 8 cycles each. The encoder's synthesis (`make -C syn unit-wz_codec_enc`) was stopped in ABC with 752,732 generic gates going in, so its size and timing are not known and its 64-lane residual pass is probably larger than the one-beat encoder it replaced (393,155 cells). The decoder synthesized at 224,852 cells and +284.2 ps before its D16 lanes were narrowed; the narrowed RTL was not synthesized.
 6. Abort: HiZ and tile-table line write-backs have 12 write IDs each and the memory interface keeps one write per ID, so a walk over many dirty lines takes one write round trip per 12 lines. The idle bound of the interface specification, section 13.2, counts these rounds and every depth tile at its raw footprint (review C4). Only the drain abort with invalidation in `abort_clear_pending` is written while a fast clear holds the rasterizer port (cover point `abort_with_clear`).
