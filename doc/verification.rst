@@ -112,6 +112,14 @@ DEPTH_CLAMPED and DEPTH_NAN, the query results, the FENCE value and the fault
 records of injected memory errors. A quad whose issued coverage is empty is
 not expected at any port.
 
+A quad of a poisoned tile passes the depth, stencil and bounds tests in every
+test mode and writes nothing (Interface Specification, section 12.2). In
+EARLY_REJECT and LATE modes it is issued with its whole coverage, and its
+final coverage is that coverage less the pixels that the shader discards,
+because the discard mask is applied in the late test (section 7.3). Its
+shader depth is clamped and counted as for any quad that enters the late
+test (section 6.4).
+
 The color back end model matches each report to the expected stream by
 position. Its tag must be outstanding at the shader and already returned, the
 issue record of that tag must name the expected tile, quad and draw index, and

@@ -696,10 +696,8 @@ class RefModel:
         _, legal_cull, _ = self.hiz_packet(packet, state, surface, zbuffer, coverage,
                                           interpolated, face, mode, poisoned)
 
-        if poisoned:
+        if poisoned and mode == fm.MODE_EARLY:
             # a poisoned quad passes every test and writes nothing
-            if mode != fm.MODE_EARLY:
-                raise SceneError("the model covers poisoned tiles in EARLY mode only")
             issued = coverage.copy()
             final = issued
             active = np.zeros_like(coverage)
@@ -710,7 +708,7 @@ class RefModel:
         else:
             issued = coverage.copy()
             safe = state.safe_reject(face) or not fm.has_stencil(surface.format)
-            if mode == fm.MODE_EARLY_REJECT and safe and state.depth_test:
+            if mode == fm.MODE_EARLY_REJECT and safe and state.depth_test and not poisoned:
                 # a safe reject looks at the depth test alone
                 func = fm.effective_depth_func(state.func, state.reverse_z)
                 stored = zbuffer.depth[ty, tx].astype(np.int64)
@@ -734,8 +732,13 @@ class RefModel:
                     self.check_promise(state, incoming, unclamped, interpolated, alive, packet)
             else:
                 incoming = interpolated
-            final = zbuffer.test(tx, ty, alive, incoming, state, face, update=True)
-            active = alive
+            if poisoned:
+                # the late test passes every sample that the shader kept and writes nothing
+                final = alive
+                active = np.zeros_like(coverage)
+            else:
+                final = zbuffer.test(tx, ty, alive, incoming, state, face, update=True)
+                active = alive
 
         # a packet that may be culled and still issues quads has them only when HiZ lets it through
         optional = legal_cull and bool(issued.any())
