@@ -158,7 +158,13 @@ The model checks its own record against the exact test and stops the scene
 if the record would cull a tile with a passing sample or accept one with a
 failing sample. The bounds test only takes acceptance away in the model HiZ,
 because the specification does not fix how bounds are compared with record
-codes. Poisoned tiles are neither culled nor accepted.
+codes. Poisoned tiles are neither culled nor accepted. HiZ may still accept
+a packet of a poisoned tile that it tested before the depth cache's poison
+request arrived, so within a flush segment such an accept is allowed. Once a
+flush has completed after a packet with a tile access reached the poisoned
+tile, or after the tile's write-back failed, HiZ holds the tile's poison code
+(Interface Specification, sections 12.2 and 13.1), and ACCEPTED_TILES may no
+longer count a packet of the tile.
 
 A record that the model no longer knows after a fast clear is still bounded
 by a full-coverage EARLY writer. Whatever the design holds, the writer lowers

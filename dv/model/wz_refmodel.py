@@ -229,6 +229,10 @@ class RefModel:
         self.hiz_poisoned_tiles = set()
         # poisoned tiles that a packet has certainly reached, so that every later packet is poisoned
         self.poison_reached = set()
+        # poisoned tiles that a packet with a tile access reached, and those whose poison code HiZ
+        # certainly holds because a flush completed after it
+        self.poison_accessed = set()
+        self.hiz_poison_known = set()
         # surfaces whose memory image is no longer predicted, because their tile states may be lost
         self.unchecked_surfaces = set()
         # surfaces whose tile-table lines may be dropped with their states lost, so that any later
@@ -393,6 +397,8 @@ class RefModel:
             for tx in range(x0, x1 + 1):
                 hiz.records[(tx, ty)] = None
                 self.poison_reached.discard((active.depth_base, tx, ty))
+                self.poison_accessed.discard((active.depth_base, tx, ty))
+                self.hiz_poison_known.discard((active.depth_base, tx, ty))
                 self.wb_poisoned.discard((active.depth_base, tx, ty))
                 if inside[ty, tx]:
                     # the tile is filled from the clear value from now on, so its poisoning and its block end
@@ -695,6 +701,9 @@ class RefModel:
         # HiZ test against the loosest legal record, and what the exact test allows
         _, legal_cull, _ = self.hiz_packet(packet, state, surface, zbuffer, coverage,
                                           interpolated, face, mode, poisoned)
+        skips = (state.depth_write == 0 or not state.depth_test) and not state.stencil
+        if poisoned and coverage.any() and not legal_cull and not skips:
+            self.poison_accessed.add(tile_key)
 
         if poisoned and mode == fm.MODE_EARLY:
             # a poisoned quad passes every test and writes nothing
@@ -917,7 +926,9 @@ class RefModel:
         legal_cull = eligible and not reached and safe and not exact_pass.any()
         if poisoned and not legal_cull:
             self.poison_reached.add(tile_key)
-        legal_accept = eligible and mode == fm.MODE_EARLY and not (coverage & ~(depth_pass & bounds_pass)).any()
+        # HiZ neither culls nor accepts a tile whose poison code it holds (interface section 12.2)
+        legal_accept = (eligible and mode == fm.MODE_EARLY and tile_key not in self.hiz_poison_known
+                        and not (coverage & ~(depth_pass & bounds_pass)).any())
         if not legal_cull and wh.written_codes(state, codes, fmt) is not None:
             self.hiz_written_lines.add(line)
         self.exact_culls += int(legal_cull)
@@ -1105,6 +1116,9 @@ class RefModel:
                 continue
             remaining.append(spec)
         self.fault_specs = remaining
+        # the depth cache sends its poison requests before the flush completes, so HiZ holds the poison
+        # code of every tile poisoned so far (interface sections 12.2 and 13.1)
+        self.hiz_poison_known |= self.poison_accessed | self.wb_poisoned
         self.touched = set()
         self.touched_maybe = set()
         self.changed = set()
@@ -1303,6 +1317,8 @@ class RefModel:
         self.hiz_lost = False
         self.hiz_unreliable = set()
         self.poison_reached = set()
+        self.poison_accessed = set()
+        self.hiz_poison_known = set()
         self.ttab_lost = set()
         self.drawn_tiles = set()
         self.exact_culls = 0
