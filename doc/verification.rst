@@ -166,6 +166,12 @@ tile, or after the tile's write-back failed, HiZ holds the tile's poison code
 (Interface Specification, sections 12.2 and 13.1), and ACCEPTED_TILES may no
 longer count a packet of the tile.
 
+A surface whose every HiZ write fails may drop a line after four failed
+writes, which marks it HiZ-unreliable (Interface Specification, section
+12.3) at a time the model does not know. Once such a surface has had a line
+written at a flush, the model HiZ's culls and accepts on it no longer raise
+the lower ends of the counter ranges.
+
 A record that the model no longer knows after a fast clear is still bounded
 by a full-coverage EARLY writer. Whatever the design holds, the writer lowers
 its maximum to the writer's upper code under LESS and LEQUAL (or raises its

@@ -219,6 +219,9 @@ class RefModel:
         self.hiz_lines = set()
         self.hiz_lost = False
         self.hiz_unreliable = set()
+        # surfaces whose every HiZ write fails and whose lines have been written, so that a line may
+        # have been dropped after four failed writes
+        self.hiz_maybe_unreliable = set()
         self.optional_groups = 0
         self.abort_unpredicted = False
         self.hiz_error_lines = {}
@@ -940,11 +943,13 @@ class RefModel:
         if outcome == wh.HIZ_ACCEPTED and not legal_accept:
             raise SceneError("model HiZ record %s accepts tile (%d, %d) of primitive %d, which has a failing sample"
                              % (record, tx, ty, packet.prim))
-        self.hiz_counts["culled"][0] += int(outcome == wh.HIZ_CULLED)
+        # a surface that may have dropped a HiZ line may be HiZ-unreliable, so its culls and accepts are free
+        sure = surface.depth_base not in self.hiz_maybe_unreliable
+        self.hiz_counts["culled"][0] += int(sure and outcome == wh.HIZ_CULLED)
         self.hiz_counts["culled"][1] += int(legal_cull)
-        self.hiz_counts["culled_samples"][0] += int(coverage.sum()) if outcome == wh.HIZ_CULLED else 0
+        self.hiz_counts["culled_samples"][0] += int(coverage.sum()) if sure and outcome == wh.HIZ_CULLED else 0
         self.hiz_counts["culled_samples"][1] += int(coverage.sum()) if legal_cull else 0
-        self.hiz_counts["accepted"][0] += int(outcome == wh.HIZ_ACCEPTED)
+        self.hiz_counts["accepted"][0] += int(sure and outcome == wh.HIZ_ACCEPTED)
         self.hiz_counts["accepted"][1] += int(legal_accept)
 
         # updates of a packet that passes. A full-coverage writer's direct range is a report, which
@@ -1105,6 +1110,8 @@ class RefModel:
                 # one record per failed line write, far more than the FIFO holds, so all but the first
                 # are optional and account for the dropped ones
                 written = any(base == key[0] for base, _ in self.hiz_written_lines)
+                if written:
+                    self.hiz_maybe_unreliable.add(key[0])
                 expected_faults.append((cause, (key[0], 0xFFF, 0xFFF), low, high,
                                         " once" if written else " optional once"))
                 expected_faults += [(cause, (key[0], 0xFFF, 0xFFF), low, high, " optional once")] * HIZ_EVERY_RECORDS
@@ -1316,6 +1323,7 @@ class RefModel:
         self.hiz_lines = set()
         self.hiz_lost = False
         self.hiz_unreliable = set()
+        self.hiz_maybe_unreliable = set()
         self.poison_reached = set()
         self.poison_accessed = set()
         self.hiz_poison_known = set()
