@@ -1046,8 +1046,10 @@ class RefModel:
                     expected_faults.append((cause, key, low, high, " optional" + fields))
 
             if direction == "read" and cause in (FAULT_AXI_SLVERR, FAULT_AXI_DECERR) and key in self.read_failed:
-                # the tile stays poisoned, and a poisoned descriptor makes no tile access
-                pass
+                # the tile stays poisoned, and a poisoned descriptor makes no tile access. A dropped HiZ
+                # line loses the poison code (interface section 12.4), so the tile may be filled again.
+                if key[0] in self.hiz_maybe_unreliable and (key in self.touched or key in self.touched_maybe):
+                    expected_faults.append((cause, key, low, high, " optional" + fields))
             elif direction == "read" and key in self.touched:
                 expect_records("", fields)
                 if cause in (FAULT_AXI_SLVERR, FAULT_AXI_DECERR) and self.hiz_built:
@@ -1070,6 +1072,14 @@ class RefModel:
             if direction in ("block", "blockoptional") and (key in self.touched or key in self.touched_maybe):
                 required = direction == "block" and key in self.touched
                 expected_faults.append((cause, key, low, high, "" if required else " optional"))
+                remaining.append((cause, "blockdone", key, low, high))
+                continue
+            if direction == "blockdone":
+                # a failed fill of the block is logged again only after a dropped HiZ line lost the
+                # tile's poison code (interface section 12.4)
+                if key[0] in self.hiz_maybe_unreliable and (key in self.touched or key in self.touched_maybe):
+                    expected_faults.append((cause, key, low, high, " optional"))
+                remaining.append(spec)
                 continue
             if direction in ("ttabclear", "tagloss"):
                 expected_faults.append((cause, key, low, high, ""))
