@@ -353,7 +353,9 @@ poisoned until its entry is dropped, and a later miss fills the old image
 again, so what a later packet on the tile sees depends on eviction timing.
 The model therefore predicts exactly only until an eviction is possible, which
 it takes to be once the tiles drawn since the last flush exceed 16 KB (the
-smallest depth cache), or once a flush has written the tile back. After that
+smallest depth cache), each counted in whole 512-byte units because the cache
+holds one tile per tag entry of that size (Microarchitecture Specification,
+section 4), or once a flush has written the tile back. After that
 the tile takes only early draws with depth ALWAYS and no stencil or bounds
 test, whose quads pass whole, and their poisoned flag is left free. Later
 records for the tile are optional. Packets after a flush wait at the port

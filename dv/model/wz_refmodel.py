@@ -77,6 +77,7 @@ TTAB_EVERY_RECORDS = 2 * 4 * 128
 # Smallest depth cache of the parameter range. While the tiles drawn since the last flush fit in it,
 # no tile needs to be evicted, so a dirty tile is written back only by the flush.
 DCACHE_MIN_BYTES = 16 * 1024
+DCACHE_UNIT_BYTES = 512
 FULL_RANGE_RECORD = 0xFFFF0000
 
 
@@ -577,13 +578,15 @@ class RefModel:
             packet.z_min, packet.z_max, self.segment_quads))
 
     def footprint(self):
-        """Raw bytes of the tiles drawn since the last flush, stencil plane included."""
+        """Cache bytes of the tiles drawn since the last flush, stencil plane included. A tile takes
+        whole 512-byte units of the depth cache, so a small tile counts as a full unit."""
         total = 0
         for base, _, _ in self.segment_tiles:
             surface = self.regions[base]
-            total += fm.raw_tile_bytes(surface.format, surface.samples)
+            size = fm.raw_tile_bytes(surface.format, surface.samples)
             if surface.format == fm.FMT_D32FS8:
-                total += 64 * surface.samples
+                size += 64 * surface.samples
+            total += -(-size // DCACHE_UNIT_BYTES) * DCACHE_UNIT_BYTES
         return total
 
     def wb_error_packet(self, packet, state, surface, zbuffer, coverage, interpolated, face, mode, tile_key):
