@@ -1158,6 +1158,36 @@ poison_backed_up_path          Three rejected blocks (code, reserved residual, d
                                those are issued whole and poisoned, none culled, and after the
                                flush the failing tiles take packets with no fill and no second
                                record
+poison_random_blocks_1x,       Rejected blocks of every kind, valid blocks and raw tiles whose
+poison_random_blocks_4x,       every depth or stencil fill fails, on a D24S8 1x, D16 4x or
+poison_random_blocks_8x        D32F S8 8x surface under random EARLY, EARLY_REJECT (shader
+                               discard), LATE (storage writes) and stencil draws, with
+                               whole-target draws of a second surface evicting its tiles, one
+                               failing HiZ line write and a fast clear over some of the
+                               poisoned tiles: every quad of a poisoned tile issued whole and
+                               reported poisoned, none culled once a packet has reached it,
+                               cleared tiles exact afterwards
+poison_random_wb_4x            Depth write-backs that fail by eviction and by flush on a 4x
+                               D24S8 surface (ALWAYS draws on the failing tiles, LESS and LATE
+                               draws beside them), rejected blocks on a 4x D16 surface under
+                               random draws of three modes, failing HiZ line writes on both and
+                               whole-target D32F S8 draws evicting between them, 400 to
+                               600-cycle write responses: every report after the first poisoned
+                               one of a tile poisoned (poison_sticky), other tiles exact
+poison_random_blocks_min,      Minimum build and default. The mixes of poison_random_blocks_1x
+poison_random_wb_min           and poison_random_wb_4x at 1x, with 16 KB of surface and 16 KB of
+                               evicting D16 tiles, so that the smallest cache evicts throughout
+poison_accept_counter          Tiles poisoned by failed write-backs, failed depth and stencil
+                               fills and rejected blocks, then, after the flush, full-coverage
+                               ALWAYS draws that HiZ accepts on every other tile:
+                               ACCEPTED_TILES counts exactly the packets of the tiles that are
+                               not poisoned, every quad of a poisoned tile is reported
+                               poisoned, and a fast-cleared tile is accepted again
+poison_hiz_line_dropped        A raw tile whose every fill fails and a 4:1 block whose every
+                               read fails on a surface whose every HiZ write fails, so that its
+                               two HiZ lines are dropped after the fourth flush: every later
+                               quad of the two tiles still reported poisoned, nothing culled,
+                               the other tiles exact
 lock_cross_early_late          Late packets with shader depth and storage writes on quads 3 to
                                13 of one D16 tile, each followed at once by an early packet
                                with depth writes on quads 2 and 8, so that both test pipelines

@@ -68,7 +68,8 @@ RANGE_BUILDS       := min layout msaa2 msaa4
 RANGE_CASES_min    := range_1x evict_refetch_shader_depth report_queue_1x poison_request_deadlock \
                       abort_discard_drop_untagged abort_discard_late_read hiz_report_newest_writer \
                       hiz_wb_error_persistent hiz_fill_request_stable ttab_wb_error_persistent \
-                      poison_flush_wb_run poison_all_entries_min
+                      poison_flush_wb_run poison_all_entries_min poison_random_blocks_min \
+                      poison_random_wb_min
 RANGE_CASES_layout := range_1x stencil_d32fs8_8x evict_refetch_shader_depth miss_units_cleared_16k
 RANGE_CASES_msaa2  := range_1x commits_backpressure evict_refetch_shader_depth
 RANGE_CASES_msaa4  := range_1x shader_depth
