@@ -167,7 +167,7 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 6. Abort: HiZ and tile-table line write-backs have 12 write IDs each and the memory interface keeps one write per ID, so a walk over many dirty lines takes one write round trip per 12 lines. The idle bound of the interface specification, section 13.2, counts these rounds and every depth tile at its raw footprint (review C4). Only the drain abort with invalidation in `abort_clear_pending` is written while a fast clear holds the rasterizer port (cover point `abort_with_clear`).
 7. Containment: the HiZ and tile-table line tags hold each copy under its own SECDED code, so a single or double flip in one copy is corrected and counted; when both copies fail the line is never written back, one cause-11 record is logged and every surface is marked HiZ-unreliable, and a lost dirty tile-table line makes every surface answer its depth-cache lookups RAW and poisoned until a fast clear of the whole surface (`inj_*_tag_double`, `inj_*_tag_both`). A HiZ poison code held only in a lost line is lost with it, and a partial fast clear with a new value on a marked surface may read stale states (untested). The tag decoders lie in the HiZ L1 compare path, whose slack is unmeasured. The memory interface votes three copies of the address path, the splitter flags and the write-order records and codes its request address tables (`inj_mem_addr_*`, `inj_mem_rsplit_single`, `inj_mem_wsplit_double`, `inj_mem_worder_double`, `inj_mem_rinfo_single`); an uncorrectable address-table word and any flip in the write-side tables are checked by reading only. The packet store's forward window holds SECDED words (`inj_store_window*`, `inj_store_forwarded`). The depth cache's write buffer codes each entry's control word and pair flag and keeps a per-tile feed record under SECDED, so a tile keeps its exact length at the encoder after any single uncorrectable code (`inj_dc_wbuf_control`, unit runs `protect`); the unit run `wbufctl` no longer reaches a queued feed record with the two-line encoder and fails on its own check, listed in `dv/known_issues.tsv`; two uncorrectable codes of one tile at once are outside this. Its poison requests wait in a two-entry queue (`inj_dc_wbuf_two_lines`, `inj_dc_wbuf_enc_*`). The line-access copies of the unit map and the miss tracker are parity only, with the reason in the protection table. Voted tables do not detect the same bit flipped in two copies. The fill buffer and codec buffers keep their own per-word SECDED loops. Review finding R6 stays open while `faults_same_window` fails.
 8. Injection: every injection scene checks its record's cause, tile, address, surface and draw index, one record per expectation, the interrupt within 64 cycles and COUNTER 8 (verification plan, section 2.13). `faults_same_window` arms fifteen injections together; every record arrives within 45 cycles, but COUNTER 8 reads one less than expected in each segment, and it is listed as failing. `faults_together` fires its injections one after another; neither scene includes the tag-key hooks or the first-access double errors, and neither reaches the fault FIFO's overflow accounting. The sequence tag of a cause-7 record is not predicted.
-9. A depth tile whose write-back fails is predicted exactly only until it can be evicted. After that the model takes only depth ALWAYS draws on it, so `wb_error_queued_packet` shows that the poisoned path is taken (cover point `cbe_poisoned`) but not which packets took it. The testbench's written-line check counts write-backs from below and covers only tiles preloaded raw.
+9. A depth tile whose write-back fails is predicted exactly only until it can be evicted. After that the model takes only depth ALWAYS draws on it, so `wb_error_queued_packet` shows that the poisoned path is taken (cover point `cbe_poisoned`) but not which packets took it. The testbench's written-line check counts write-backs from below and covers only tiles preloaded raw. The model takes eviction to be possible once the tiles drawn since the last flush exceed 16 KB in whole 512-byte cache units. The `poison_sticky` mark of a tile is not cleared by a fast clear, so a scene with that option must not clear a tile whose write-back fails.
 10. HiZ: a miss in a set whose lines are all dirty waits for a write response. Tiles written as raw tiles by a fast clear with a new value get a full-range HiZ record. In the tile-table unit test a whole-surface fast clear ran at about 2 tiles per clock against the architecture's 64 per clock for whole blocks (seen in passing, not investigated).
 11. CI time misses the aim of 20 minutes on 8 cores (see Running for the measured run). Synthesis: `make synth` on the whole default build has not been run in this release. The ordering tracker meets setup alone by 8.9 ps on the hazard grant of lane 1 (27.6 minutes, 171,070 cells); a version with one shared index decoder failed by 93.6 ps on the same path and was not kept, so the margin is thin and computing the position hash in the split would take it off the path. The early test, late test, HiZ and depth cache do not finish synthesis alone (HiZ stopped after 150 minutes in ABC in this release), because their tables in flops (held lines, per-line and per-entry state) are read and written at computed indices by many ports; the microarchitecture document's storage table gives each one's plan, and none was rebuilt. `make pnr` has not been run.
 12. Coverage (line, branch and cover points) has not been measured, and the depth-cache proof that misses are neither lost nor duplicated has not been written.
@@ -175,8 +175,8 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 14. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
 15. Seed sweep (`make sweep`, outside CI): all 900 runs passed two releases ago; it was not run on this release or the one before.
 16. The order ring keeps its own voted copies rather than `wz_vote_reg`, because the testbenches flip slots chosen at run time; the ring's and hazard table's index decoders stay two copies of one decode (see item 11).
-17. Poisoning: a descriptor that carries `poisoned = 1`, or that meets a poisoned entry of the depth cache, makes no tile access, and a dropped poisoned tag keeps matching, with no units, until HiZ has taken the tile's poison request. HiZ takes poison requests into an intake register per port whatever its output does, and marks every descriptor of the tile that it holds when it takes a depth-cache request. `poison_clear_commit`, `poison_window_fill_error_1x` and `_4x`, `poison_evict_wb_4x`, `poison_backed_up_path`, `poison_all_entries_4x` and `poison_all_entries_min` pass in the default build, and `poison_flush_wb_run` and `poison_all_entries_min` pass in the minimum build, where they stopped before. `poison_request_deadlock` no longer stops in the minimum build but fails there as in the default build (below). The remaining stencil byte may come from the poison code that a dropped HiZ line loses (item 18), because the scene's HiZ write-backs fail too (argued, not traced). `poison_request_deadlock` in the default build runs to the end but differs from the model in one stencil byte of a tile whose write-back fails, after this release's model change for packets behind an idle flush command; with the earlier model it passed, and which side is wrong was not analysed. `poison_window_wb_error` passed once in 1,896 s outside CI but runs past the runner's 600 s limit: a packet short of a cache entry starts one eviction at a time, and the entry is free only at the write response, so with 800-cycle write responses new tiles of one unit enter at about one per write response. A wait for an entry can also evict one tile more than it needs. A marked descriptor leaves with `hiz_accept = 0`, while the accepted-tile counter counts the test result, so the counter can include it. The intake and the 30 mark compares were not synthesized. The direct range is reported once the tile is known resident and unpoisoned, not once the writer has written, so a fault that poisons the tile between those two points (a bank ECC error, a failed write-back) leaves HiZ with the narrowed record until the tile's poison request arrives (argued from the RTL, no scene reaches it).
-18. Write-backs that keep failing: a HiZ line or tile-table line in a set of excluded lines is written again and dropped after four failed writes in a row, with its surface marked (`hiz_wb_error_persistent`, `ttab_wb_error_persistent` on the minimum and default builds). A surface that has lost tile states would send HiZ one poison request per depth-cache lookup; those requests are queued only while fewer than two wait and dropped otherwise, because HiZ takes a tile-table poison request only when its lookup entry is free and the tile table's hits wait for room in the same queue. The same wait can still close through poison requests for uncorrectable tile states or failed raw-tile writes of a fast clear, three of which fill the queue while HiZ is held (argued from the RTL, not shown by a test). A dropped HiZ line loses any poison code it held, because memory keeps the older records, so such a tile is no longer reported poisoned. A surface marked as having lost tile states poisons every tile of it that the depth cache looks up, not only the tiles of the lost line, and a lookup that waits on another tile's failed tile-state fill is answered poisoned with no record naming its own tile. A tile-table unit check that every poisoned answer to HiZ has a recorded cause failed on seed 3 for one tile key and was left out of the bench; whether the bench loses the cause or the tile table flags a tile it does not hold poisoned was not analysed.
+17. Poisoning: a descriptor that carries `poisoned = 1`, or that meets a poisoned entry of the depth cache, makes no tile access, and a dropped poisoned tag keeps matching, with no units, until HiZ has taken the tile's poison request. HiZ takes poison requests into an intake register per port whatever its output does, and marks every descriptor of the tile that it holds when it takes a depth-cache request. `poison_clear_commit`, `poison_window_fill_error_1x` and `_4x`, `poison_evict_wb_4x`, `poison_backed_up_path`, `poison_all_entries_4x` and `poison_all_entries_min` pass in the default build, and `poison_flush_wb_run` and `poison_all_entries_min` pass in the minimum build, where they stopped before. `poison_request_deadlock` no longer stops in the minimum build but fails there as in the default build (below). The remaining stencil byte may come from the poison code that a dropped HiZ line loses (item 18), because the scene's HiZ write-backs fail too (argued, not traced). `poison_request_deadlock` in the default build runs to the end but differs from the model in one stencil byte of a tile whose write-back fails, after this release's model change for packets behind an idle flush command; with the earlier model it passed, and which side is wrong was not analysed. `poison_window_wb_error` passed once in 1,896 s outside CI but runs past the runner's 600 s limit: a packet short of a cache entry starts one eviction at a time, and the entry is free only at the write response, so with 800-cycle write responses new tiles of one unit enter at about one per write response. A wait for an entry can also evict one tile more than it needs. A marked descriptor leaves with `hiz_accept = 0`, while the accepted-tile counter counts the test result, so the counter can include it. That case cannot be seen at the ports, because HiZ may also accept such a packet legally before the poison request arrives. `poison_accept_counter` checks the counter only where HiZ must already hold the poison code, after a flush, and there it passes. The intake and the 30 mark compares were not synthesized. The direct range is reported once the tile is known resident and unpoisoned, not once the writer has written, so a fault that poisons the tile between those two points (a bank ECC error, a failed write-back) leaves HiZ with the narrowed record until the tile's poison request arrives (argued from the RTL, no scene reaches it).
+18. Write-backs that keep failing: a HiZ line or tile-table line in a set of excluded lines is written again and dropped after four failed writes in a row, with its surface marked (`hiz_wb_error_persistent`, `ttab_wb_error_persistent` on the minimum and default builds). A surface that has lost tile states would send HiZ one poison request per depth-cache lookup; those requests are queued only while fewer than two wait and dropped otherwise, because HiZ takes a tile-table poison request only when its lookup entry is free and the tile table's hits wait for room in the same queue. The same wait can still close through poison requests for uncorrectable tile states or failed raw-tile writes of a fast clear, three of which fill the queue while HiZ is held (argued from the RTL, not shown by a test). A dropped HiZ line loses any poison code it held, because memory keeps the older records, so such a tile is no longer reported poisoned. A tile whose every fill fails is filled again after the drop, fails again and stays reported poisoned (`poison_hiz_line_dropped`), while a rejected block or a tile whose write-back failed is filled again unpoisoned, as the interface specification, section 12.4, allows for a poison code held only in a lost line; no scene shows the latter. A surface marked as having lost tile states poisons every tile of it that the depth cache looks up, not only the tiles of the lost line, and a lookup that waits on another tile's failed tile-state fill is answered poisoned with no record naming its own tile. A tile-table unit check that every poisoned answer to HiZ has a recorded cause failed on seed 3 for one tile key and was left out of the bench; whether the bench loses the cause or the tile table flags a tile it does not hold poisoned was not analysed.
 19. One mend has no top-level test that fails on the earlier RTL: the tile-state line dirtied after a flush (`flush_twice_ttab`; the tile-table unit rounds do fail on the earlier RTL). The fast-clear pin assertion has one: `clear_after_late_8x` makes `a_clear_unpinned` with its earlier condition fail five times, on a copy of this release's RTL with that condition put back, and passes now. `clear_after_late` passes before and after, because the fence before each of its clears leaves time for the late writes to land. The reset synchronizer's change cannot be shown in simulation. The multi-line unpin (`make unit-pix`, case `unpin_multiline` of the early and late test testbenches) and the held HiZ fill request (`make unit-hiz`, its last phase) now have unit cases that fail with the mend taken out and pass.
 20. Line locks: the early test gives up a line that a late read finds locked by a parked early group; the choice sits combinationally behind the depth cache's read-ready and has not been synthesized, and no cycle bound from a refused late read to the give-up is stated. The unpin wait masks add a 32 by 32 flop array to the early test and 16 by 16 to the late test.
 21. The shader tag's epoch flop is not reset on purpose, so a four-state simulation started from X (the synthesized netlist in Icarus) must deposit it, and two returns whose quads were issued four or more resets apart are not told apart.
