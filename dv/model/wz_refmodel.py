@@ -412,6 +412,11 @@ class RefModel:
                     self.poisoned_tiles.discard(key)
                     self.hiz_poisoned_tiles.discard(key)
                     self.block_tiles.pop(key, None)
+                    # a block that no packet has read yet is never read now, so it logs no record
+                    read = key in self.touched or key in self.touched_maybe
+                    self.fault_specs = [spec for spec in self.fault_specs if not (
+                        spec[2] == key and (spec[1] == "blockdone" or (
+                            spec[1] in ("block", "blockoptional") and not read)))]
         if (x0, y0, x1, y1) == (0, 0, active.tiles_w - 1, active.tiles_h - 1):
             self.hiz_unreliable.discard(active.depth_base)
             wz_inject.surface_cleared(self, active.depth_base)
