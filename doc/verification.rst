@@ -1174,6 +1174,9 @@ poison_random_wb_4x            Depth write-backs that fail by eviction and by fl
                                whole-target D32F S8 draws evicting between them, 400 to
                                600-cycle write responses: every report after the first poisoned
                                one of a tile poisoned (poison_sticky), other tiles exact
+poison_random_wb_8x            The mix of poison_random_wb_4x at 8x, with D24S8 failing tiles,
+                               D32F S8 blocks under a stencil-writing EARLY_REJECT draw and
+                               whole-target D16 draws evicting
 poison_random_blocks_min,      Minimum build and default. The mixes of poison_random_blocks_1x
 poison_random_wb_min           and poison_random_wb_4x at 1x, with 16 KB of surface and 16 KB of
                                evicting D16 tiles, so that the smallest cache evicts throughout
