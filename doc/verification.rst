@@ -1178,14 +1178,15 @@ poison_random_wb_8x            The mix of poison_random_wb_4x at 8x, with D24S8 
                                D32F S8 blocks under a stencil-writing EARLY_REJECT draw and
                                whole-target D16 draws evicting
 poison_random_blocks_min,      Minimum build and default. The mixes of poison_random_blocks_1x
-poison_random_wb_min           and poison_random_wb_4x at 1x, with 16 KB of surface and 16 KB of
-                               evicting D16 tiles, so that the smallest cache evicts throughout
+poison_random_wb_min           and poison_random_wb_4x at 1x, with at least 16 KB of surface
+                               tiles and 16 KB of evicting D16 tiles, so that the smallest
+                               cache evicts throughout
 poison_accept_counter          Tiles poisoned by failed write-backs, failed depth and stencil
                                fills and rejected blocks, then, after the flush, full-coverage
                                ALWAYS draws that HiZ accepts on every other tile:
-                               ACCEPTED_TILES counts exactly the packets of the tiles that are
-                               not poisoned, every quad of a poisoned tile is reported
-                               poisoned, and a fast-cleared tile is accepted again
+                               ACCEPTED_TILES counts no packet of a tile whose poison code HiZ
+                               holds, every quad of a poisoned tile is reported poisoned, and
+                               a fast-cleared tile is accepted again
 poison_hiz_line_dropped        A raw tile whose every fill fails and a 4:1 block whose every
                                read fails on a surface whose every HiZ write fails, so that its
                                two HiZ lines are dropped after the fourth flush: every later
