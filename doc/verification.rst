@@ -347,7 +347,8 @@ detection.
 
 A depth or stencil write error range fails every write-back of its tile, so
 memory keeps the preloaded image, which the surface check expects at every
-flush. The first write-back after the tile is made dirty must fail and log a
+flush. On a D32F S8 surface the range covers one plane, and the other plane
+is written as its own bursts, so it takes the write-back. The first write-back after the tile is made dirty must fail and log a
 record. A write-back that fails during eviction leaves the tile resident and
 poisoned until its entry is dropped, and a later miss fills the old image
 again, so what a later packet on the tile sees depends on eviction timing.

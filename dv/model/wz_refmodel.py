@@ -1075,8 +1075,16 @@ class RefModel:
                     # the flush ends after the failed write, so HiZ holds the poison code from here on
                     self.wb_poisoned.add(key)
                 depth, stencil = self.preload_image[key]
-                self.zbuffers[key[0]].depth[key[2], key[1]] = depth
-                self.zbuffers[key[0]].stencil[key[2], key[1]] = stencil
+                surface = self.regions[key[0]]
+                # the planes of a D32F S8 tile are written as separate bursts, so the plane that the
+                # range does not cover takes its write-back (interface sections 9.3 and 12.3)
+                separate = surface.format == fm.FMT_D32FS8
+                plane_bytes = surface.tiles_w * surface.tiles_h * 64 * surface.samples
+                stencil_range = separate and surface.stencil_base <= low < surface.stencil_base + plane_bytes
+                if not separate or not stencil_range:
+                    self.zbuffers[key[0]].depth[key[2], key[1]] = depth
+                if not separate or stencil_range:
+                    self.zbuffers[key[0]].stencil[key[2], key[1]] = stencil
             if direction in ("block", "blockoptional") and (key in self.touched or key in self.touched_maybe):
                 required = direction == "block" and key in self.touched
                 expected_faults.append((cause, key, low, high, "" if required else " optional"))
