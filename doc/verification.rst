@@ -112,6 +112,14 @@ DEPTH_CLAMPED and DEPTH_NAN, the query results, the FENCE value and the fault
 records of injected memory errors. A quad whose issued coverage is empty is
 not expected at any port.
 
+A quad of a poisoned tile passes the depth, stencil and bounds tests in every
+test mode and writes nothing (Interface Specification, section 12.2). In
+EARLY_REJECT and LATE modes it is issued with its whole coverage, and its
+final coverage is that coverage less the pixels that the shader discards,
+because the discard mask is applied in the late test (section 7.3). Its
+shader depth is clamped and counted as for any quad that enters the late
+test (section 6.4).
+
 The color back end model matches each report to the expected stream by
 position. Its tag must be outstanding at the shader and already returned, the
 issue record of that tag must name the expected tile, quad and draw index, and
@@ -150,7 +158,24 @@ The model checks its own record against the exact test and stops the scene
 if the record would cull a tile with a passing sample or accept one with a
 failing sample. The bounds test only takes acceptance away in the model HiZ,
 because the specification does not fix how bounds are compared with record
-codes. Poisoned tiles are neither culled nor accepted.
+codes. Poisoned tiles are neither culled nor accepted. HiZ may still accept
+a packet of a poisoned tile that it tested before the depth cache's poison
+request arrived, so within a flush segment such an accept is allowed. Once a
+flush has completed after a packet with a tile access reached the poisoned
+tile, or after the tile's write-back failed, HiZ holds the tile's poison code
+(Interface Specification, sections 12.2 and 13.1), and ACCEPTED_TILES may no
+longer count a packet of the tile.
+
+A surface whose every HiZ write fails may drop a line after four failed
+writes, which marks it HiZ-unreliable (Interface Specification, section
+12.3) at a time the model does not know. Once such a surface has had a line
+written at a flush, the model HiZ's culls and accepts on it no longer raise
+the lower ends of the counter ranges. A dropped line loses the poison codes it
+held (section 12.4), so a tile whose every fill fails may be filled, and fail,
+again, and its further records are optional. A rejected block without an AXI
+error on such a surface would then be filled as a raw tile without the
+poisoned flag, which the model does not predict, so scenes leave such blocks
+off these surfaces.
 
 A record that the model no longer knows after a fast clear is still bounded
 by a full-coverage EARLY writer. Whatever the design holds, the writer lowers
@@ -337,12 +362,13 @@ write-back succeeds and logs nothing, and the model takes the tile's contents
 as memory's image from then on. A tile that memory holds as CLEARED is written
 whole and meets the range. The first write-back that meets the range must
 fail and log a record. A write-back that fails during eviction leaves the tile
-resident and poisoned until its entry is dropped, and a later miss fills the
-old image again, so what a later packet on the tile sees
-depends on eviction timing. The model therefore predicts exactly only until an
-eviction is possible, which it takes to be once the tiles drawn since the last
-flush exceed 16 KB (the smallest depth cache), or once a flush has written the
-tile back. After that the tile takes only early draws with depth ALWAYS and no
+resident and poisoned until its entry is dropped, and which later packets
+reach the tile before its poisoning depends on eviction timing. The model
+therefore predicts exactly only until an eviction is possible, which it takes
+to be once the tiles drawn since the last flush exceed 16 KB (the smallest
+depth cache), each counted in whole 512-byte units because the cache holds one
+tile per tag entry of that size (Microarchitecture Specification, section 4),
+or once a flush has written the tile back. After that the tile takes only early draws with depth ALWAYS and no
 stencil or bounds test, whose quads pass whole, and their poisoned flag is
 left free. Later records for the tile are optional. Packets after a flush wait
 at the port until it completes, so the flag is expected set for every packet
@@ -1152,6 +1178,40 @@ poison_backed_up_path          Three rejected blocks (code, reserved residual, d
                                those are issued whole and poisoned, none culled, and after the
                                flush the failing tiles take packets with no fill and no second
                                record
+poison_random_blocks_1x,       Rejected blocks of every kind, valid blocks and raw tiles whose
+poison_random_blocks_4x,       every depth or stencil fill fails, on a D24S8 1x, D16 4x or
+poison_random_blocks_8x        D32F S8 8x surface under random EARLY, EARLY_REJECT (shader
+                               discard), LATE (storage writes) and stencil draws, with
+                               whole-target draws of a second surface evicting its tiles, one
+                               failing HiZ line write and a fast clear over some of the
+                               poisoned tiles: every quad of a poisoned tile issued whole and
+                               reported poisoned, none culled once a packet has reached it,
+                               cleared tiles exact afterwards
+poison_random_wb_4x            Depth write-backs that fail by eviction and by flush on a 4x
+                               D24S8 surface (ALWAYS draws on the failing tiles, LESS and LATE
+                               draws beside them), rejected blocks on a 4x D16 surface under
+                               random draws of three modes, failing HiZ line writes on both and
+                               whole-target D32F S8 draws evicting between them, 400 to
+                               600-cycle write responses: every report after the first poisoned
+                               one of a tile poisoned (poison_sticky), other tiles exact
+poison_random_wb_8x            The mix of poison_random_wb_4x at 8x, with D24S8 failing tiles,
+                               D32F S8 blocks under a stencil-writing EARLY_REJECT draw and
+                               whole-target D16 draws evicting
+poison_random_blocks_min,      Minimum build and default. The mixes of poison_random_blocks_1x
+poison_random_wb_min           and poison_random_wb_4x at 1x, with at least 16 KB of surface
+                               tiles and 16 KB of evicting D16 tiles, so that the smallest
+                               cache evicts throughout
+poison_accept_counter          Tiles poisoned by failed write-backs, failed depth and stencil
+                               fills and rejected blocks, then, after the flush, full-coverage
+                               ALWAYS draws that HiZ accepts on every other tile:
+                               ACCEPTED_TILES counts no packet of a tile whose poison code HiZ
+                               holds, every quad of a poisoned tile is reported poisoned, and
+                               a fast-cleared tile is accepted again
+poison_hiz_line_dropped        A raw tile whose every fill fails and a 4:1 block whose every
+                               read fails on a surface whose every HiZ write fails, so that its
+                               two HiZ lines are dropped after the fourth flush: every later
+                               quad of the two tiles still reported poisoned, nothing culled,
+                               the other tiles exact
 lock_cross_early_late          Late packets with shader depth and storage writes on quads 3 to
                                13 of one D16 tile, each followed at once by an early packet
                                with depth writes on quads 2 and 8, so that both test pipelines

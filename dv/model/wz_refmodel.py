@@ -77,6 +77,7 @@ TTAB_EVERY_RECORDS = 2 * 4 * 128
 # Smallest depth cache of the parameter range. While the tiles drawn since the last flush fit in it,
 # no tile needs to be evicted, so a dirty tile is written back only by the flush.
 DCACHE_MIN_BYTES = 16 * 1024
+DCACHE_UNIT_BYTES = 512
 FULL_RANGE_RECORD = 0xFFFF0000
 
 
@@ -219,6 +220,9 @@ class RefModel:
         self.hiz_lines = set()
         self.hiz_lost = False
         self.hiz_unreliable = set()
+        # surfaces whose every HiZ write fails and whose lines have been written, so that a line may
+        # have been dropped after four failed writes
+        self.hiz_maybe_unreliable = set()
         self.optional_groups = 0
         self.abort_unpredicted = False
         self.hiz_error_lines = {}
@@ -229,6 +233,10 @@ class RefModel:
         self.hiz_poisoned_tiles = set()
         # poisoned tiles that a packet has certainly reached, so that every later packet is poisoned
         self.poison_reached = set()
+        # poisoned tiles that a packet with a tile access reached, and those whose poison code HiZ
+        # certainly holds because a flush completed after it
+        self.poison_accessed = set()
+        self.hiz_poison_known = set()
         # surfaces whose memory image is no longer predicted, because their tile states may be lost
         self.unchecked_surfaces = set()
         # surfaces whose tile-table lines may be dropped with their states lost, so that any later
@@ -393,6 +401,8 @@ class RefModel:
             for tx in range(x0, x1 + 1):
                 hiz.records[(tx, ty)] = None
                 self.poison_reached.discard((active.depth_base, tx, ty))
+                self.poison_accessed.discard((active.depth_base, tx, ty))
+                self.hiz_poison_known.discard((active.depth_base, tx, ty))
                 self.wb_poisoned.discard((active.depth_base, tx, ty))
                 if inside[ty, tx]:
                     # the tile is filled from the clear value from now on, so its poisoning and its block end
@@ -402,6 +412,11 @@ class RefModel:
                     self.poisoned_tiles.discard(key)
                     self.hiz_poisoned_tiles.discard(key)
                     self.block_tiles.pop(key, None)
+                    # a block that no packet has read yet is never read now, so it logs no record
+                    read = key in self.touched or key in self.touched_maybe
+                    self.fault_specs = [spec for spec in self.fault_specs if not (
+                        spec[2] == key and (spec[1] == "blockdone" or (
+                            spec[1] in ("block", "blockoptional") and not read)))]
         if (x0, y0, x1, y1) == (0, 0, active.tiles_w - 1, active.tiles_h - 1):
             self.hiz_unreliable.discard(active.depth_base)
             wz_inject.surface_cleared(self, active.depth_base)
@@ -568,13 +583,15 @@ class RefModel:
             packet.z_min, packet.z_max, self.segment_quads))
 
     def footprint(self):
-        """Raw bytes of the tiles drawn since the last flush, stencil plane included."""
+        """Cache bytes of the tiles drawn since the last flush, stencil plane included. A tile takes
+        whole 512-byte units of the depth cache, so a small tile counts as a full unit."""
         total = 0
         for base, _, _ in self.segment_tiles:
             surface = self.regions[base]
-            total += fm.raw_tile_bytes(surface.format, surface.samples)
+            size = fm.raw_tile_bytes(surface.format, surface.samples)
             if surface.format == fm.FMT_D32FS8:
-                total += 64 * surface.samples
+                size += 64 * surface.samples
+            total += -(-size // DCACHE_UNIT_BYTES) * DCACHE_UNIT_BYTES
         return total
 
     def wb_error_packet(self, packet, state, surface, zbuffer, coverage, interpolated, face, mode, tile_key):
@@ -695,11 +712,12 @@ class RefModel:
         # HiZ test against the loosest legal record, and what the exact test allows
         _, legal_cull, _ = self.hiz_packet(packet, state, surface, zbuffer, coverage,
                                           interpolated, face, mode, poisoned)
+        skips = (state.depth_write == 0 or not state.depth_test) and not state.stencil
+        if poisoned and coverage.any() and not legal_cull and not skips:
+            self.poison_accessed.add(tile_key)
 
-        if poisoned:
+        if poisoned and mode == fm.MODE_EARLY:
             # a poisoned quad passes every test and writes nothing
-            if mode != fm.MODE_EARLY:
-                raise SceneError("the model covers poisoned tiles in EARLY mode only")
             issued = coverage.copy()
             final = issued
             active = np.zeros_like(coverage)
@@ -710,7 +728,7 @@ class RefModel:
         else:
             issued = coverage.copy()
             safe = state.safe_reject(face) or not fm.has_stencil(surface.format)
-            if mode == fm.MODE_EARLY_REJECT and safe and state.depth_test:
+            if mode == fm.MODE_EARLY_REJECT and safe and state.depth_test and not poisoned:
                 # a safe reject looks at the depth test alone
                 func = fm.effective_depth_func(state.func, state.reverse_z)
                 stored = zbuffer.depth[ty, tx].astype(np.int64)
@@ -734,8 +752,13 @@ class RefModel:
                     self.check_promise(state, incoming, unclamped, interpolated, alive, packet)
             else:
                 incoming = interpolated
-            final = zbuffer.test(tx, ty, alive, incoming, state, face, update=True)
-            active = alive
+            if poisoned:
+                # the late test passes every sample that the shader kept and writes nothing
+                final = alive
+                active = np.zeros_like(coverage)
+            else:
+                final = zbuffer.test(tx, ty, alive, incoming, state, face, update=True)
+                active = alive
 
         # a packet that may be culled and still issues quads has them only when HiZ lets it through
         optional = legal_cull and bool(issued.any())
@@ -915,7 +938,9 @@ class RefModel:
         legal_cull = eligible and not reached and safe and not exact_pass.any()
         if poisoned and not legal_cull:
             self.poison_reached.add(tile_key)
-        legal_accept = eligible and mode == fm.MODE_EARLY and not (coverage & ~(depth_pass & bounds_pass)).any()
+        # HiZ neither culls nor accepts a tile whose poison code it holds (interface section 12.2)
+        legal_accept = (eligible and mode == fm.MODE_EARLY and tile_key not in self.hiz_poison_known
+                        and not (coverage & ~(depth_pass & bounds_pass)).any())
         if not legal_cull and wh.written_codes(state, codes, fmt) is not None:
             self.hiz_written_lines.add(line)
         self.exact_culls += int(legal_cull)
@@ -927,11 +952,13 @@ class RefModel:
         if outcome == wh.HIZ_ACCEPTED and not legal_accept:
             raise SceneError("model HiZ record %s accepts tile (%d, %d) of primitive %d, which has a failing sample"
                              % (record, tx, ty, packet.prim))
-        self.hiz_counts["culled"][0] += int(outcome == wh.HIZ_CULLED)
+        # a surface that may have dropped a HiZ line may be HiZ-unreliable, so its culls and accepts are free
+        sure = surface.depth_base not in self.hiz_maybe_unreliable
+        self.hiz_counts["culled"][0] += int(sure and outcome == wh.HIZ_CULLED)
         self.hiz_counts["culled"][1] += int(legal_cull)
-        self.hiz_counts["culled_samples"][0] += int(coverage.sum()) if outcome == wh.HIZ_CULLED else 0
+        self.hiz_counts["culled_samples"][0] += int(coverage.sum()) if sure and outcome == wh.HIZ_CULLED else 0
         self.hiz_counts["culled_samples"][1] += int(coverage.sum()) if legal_cull else 0
-        self.hiz_counts["accepted"][0] += int(outcome == wh.HIZ_ACCEPTED)
+        self.hiz_counts["accepted"][0] += int(sure and outcome == wh.HIZ_ACCEPTED)
         self.hiz_counts["accepted"][1] += int(legal_accept)
 
         # updates of a packet that passes. A full-coverage writer's direct range is a report, which
@@ -1077,8 +1104,10 @@ class RefModel:
                     expected_faults.append((cause, key, low, high, " optional" + fields))
 
             if direction == "read" and cause in (FAULT_AXI_SLVERR, FAULT_AXI_DECERR) and key in self.read_failed:
-                # the tile stays poisoned, and a poisoned descriptor makes no tile access
-                pass
+                # the tile stays poisoned, and a poisoned descriptor makes no tile access. A dropped HiZ
+                # line loses the poison code (interface section 12.4), so the tile may be filled again.
+                if key[0] in self.hiz_maybe_unreliable and (key in self.touched or key in self.touched_maybe):
+                    expected_faults.append((cause, key, low, high, " optional" + fields))
             elif direction == "read" and key in self.touched:
                 expect_records("", fields)
                 if cause in (FAULT_AXI_SLVERR, FAULT_AXI_DECERR) and self.hiz_built:
@@ -1104,6 +1133,14 @@ class RefModel:
             if direction in ("block", "blockoptional") and (key in self.touched or key in self.touched_maybe):
                 required = direction == "block" and key in self.touched
                 expected_faults.append((cause, key, low, high, "" if required else " optional"))
+                remaining.append((cause, "blockdone", key, low, high))
+                continue
+            if direction == "blockdone":
+                # a failed fill of the block is logged again only after a dropped HiZ line lost the
+                # tile's poison code (interface section 12.4)
+                if key[0] in self.hiz_maybe_unreliable and (key in self.touched or key in self.touched_maybe):
+                    expected_faults.append((cause, key, low, high, " optional"))
+                remaining.append(spec)
                 continue
             if direction in ("ttabclear", "tagloss"):
                 expected_faults.append((cause, key, low, high, ""))
@@ -1144,6 +1181,8 @@ class RefModel:
                 # one record per failed line write, far more than the FIFO holds, so all but the first
                 # are optional and account for the dropped ones
                 written = any(base == key[0] for base, _ in self.hiz_written_lines)
+                if written:
+                    self.hiz_maybe_unreliable.add(key[0])
                 expected_faults.append((cause, (key[0], 0xFFF, 0xFFF), low, high,
                                         " once" if written else " optional once"))
                 expected_faults += [(cause, (key[0], 0xFFF, 0xFFF), low, high, " optional once")] * HIZ_EVERY_RECORDS
@@ -1155,6 +1194,9 @@ class RefModel:
                 continue
             remaining.append(spec)
         self.fault_specs = remaining
+        # the depth cache sends its poison requests before the flush completes, so HiZ holds the poison
+        # code of every tile poisoned so far (interface sections 12.2 and 13.1)
+        self.hiz_poison_known |= self.poison_accessed | self.wb_poisoned
         self.touched = set()
         self.touched_maybe = set()
         self.changed = set()
@@ -1352,7 +1394,10 @@ class RefModel:
         self.hiz_lines = set()
         self.hiz_lost = False
         self.hiz_unreliable = set()
+        self.hiz_maybe_unreliable = set()
         self.poison_reached = set()
+        self.poison_accessed = set()
+        self.hiz_poison_known = set()
         self.ttab_lost = set()
         self.drawn_tiles = set()
         self.exact_culls = 0
