@@ -1642,12 +1642,24 @@ a compressed fill poisons the tile in the same way as on a raw one.
 Each storage array carries an error code. The code of each array, how the
 affected tile is named, and the response to an uncorrectable error are listed
 in the following table. A corrected error changes no output. It is scrubbed
-where the table says so and counted in COUNTER 8. The column "Built" states
-whether the protection is in this release, and the column "Top-level test"
-names the injection scenes that pass against the reference model. An array
-with no passing scene has been checked only by its unit test or not at all.
-The codec's buffers are built in the codec unit, which sits in the depth
-cache's fill and write-back path.
+where the table says so and counted in COUNTER 8.
+
+COUNTER 8 adds one for each corrected access of an array, however many code
+words of the accessed entry were corrected. Corrections in different arrays in
+the same cycle are all added in that cycle's increment. Within one array, the
+draw-state and surface tables count every entry that their vote rewrites in
+the cycle. The order ring, the depth-cache tags, the hit and miss queues
+together, and the memory request registers of each direction count at most one
+correction per cycle, so two corrections in one of them in the same cycle count
+as one. The depth-cache banks and the tile table pass their corrections on at
+one per cycle, so their count can arrive a few cycles after the read. The banks
+drop corrections while more than 240 are waiting.
+
+The column "Built" states whether the protection is in this release, and the
+column "Top-level test" names the injection scenes that pass against the
+reference model. An array with no passing scene has been checked only by its
+unit test or not at all. The codec's buffers are built in the codec unit, which
+sits in the depth cache's fill and write-back path.
 
 .. list-table::
    :header-rows: 1

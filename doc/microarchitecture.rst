@@ -284,18 +284,20 @@ A fast clear waits until every quad count is zero and the pipeline is empty,
 sends the rectangle and clear value of the staging entry to the depth cache,
 HiZ and the tile table in turn (valid and ready, then a one-cycle done from
 each), and copies the clear value and rectangle into the active entry. Query,
-fence and fast-clear events also become marker descriptors with one ring
-entry and no quads. The active tables are flops, reset to zero, and are
-broadcast to every unit. Each entry of the draw-state and surface tables is
-a ``wz_vote_reg``, held three times, and every unit reads the bit-by-bit
-vote, which costs one gate level on the broadcast where a SECDED decode would
-cost a stage. A copy that disagrees with the vote is rewritten from it in the
-next cycle and counted in COUNTER 8. While control holds the input, the port
-is not ready. The tile front reports idle when it holds no packet, no commit or
-clear is pending and no fault record waits. The commit and fast-clear sequence
-and the two active tables form the module ``wz_front_commit``, which takes the
-event from the port with the pipeline-empty and quad-count conditions and
-drives the invalidate and clear handshakes and the table broadcast.
+fence and fast-clear events also become marker descriptors with one ring entry
+and no quads. The active tables are flops, reset to zero, and are broadcast to
+every unit. Each entry of the draw-state and surface tables is a
+``wz_vote_reg``, held three times, and every unit reads the bit-by-bit vote,
+which costs one gate level on the broadcast where a SECDED decode would cost a
+stage. A copy that disagrees with the vote is rewritten from it in the next
+cycle. The entries rewritten in a cycle are counted in a register, and the
+count is added to COUNTER 8 one cycle later. While control holds the input,
+the port is not ready. The tile front reports idle when it holds no packet, no
+commit or clear is pending and no fault record waits. The commit and
+fast-clear sequence and the two active tables form the module
+``wz_front_commit``, which takes the event from the port with the
+pipeline-empty and quad-count conditions and drives the invalidate and clear
+handshakes and the table broadcast.
 
 The data stage reads a store entry by index, and the data arrives exactly two
 cycles later (``STORE_RD_LAT``). The read frees the entry. The four newest
@@ -1473,7 +1475,10 @@ source raising valid, which leaves the rest of the 64-cycle fault budget to
 the source. Records lost in the tracker's bad-return queue arrive as a count
 and are added to the overflow counter. Counter increments are 10 bits per
 counter per cycle, because a culled tile can hold 512 samples, and the busy
-counter is driven inside control from STATUS.IDLE.
+counter is driven inside control from STATUS.IDLE. The tile front, the depth
+cache and both memory directions report the corrected errors of a cycle as a
+count of ``CORRECTED_W`` (5) bits, and the increment of COUNTER 8 is the sum of
+every unit's count and correction flag at the top level.
 
 One command sequencer runs flushes and aborts. It holds the input, waits until
 every unit has been idle for 4 cycles in a row, flushes the depth cache, and

@@ -783,6 +783,9 @@ package wz_pkg;
   // Increment per counter per cycle, wide enough for a culled tile of 512 samples
   localparam int unsigned COUNT_INC_W         = 10;
 
+  // Corrections one unit reports in one cycle, wide enough for every voted table entry at once
+  localparam int unsigned CORRECTED_W         = 5;
+
   // Query results, one word per slot
   localparam logic [APB_ADDR_W-1:0] REG_QUERY_BASE    = 12'h080;
 

@@ -162,7 +162,8 @@ module wz_top
   wz_fault_rec_t [FAULT_SOURCES-1:0] src_ctrl_fault;
 
   // Counter increments, one byte per counter per cycle from the units, widened for control
-  logic [COUNTERS-1:0][7:0]         unit_ctrl_count_inc;
+  localparam int unsigned UNIT_INC_W = 8;
+  logic [COUNTERS-1:0][UNIT_INC_W-1:0] unit_ctrl_count_inc;
   logic [COUNTERS-1:0][COUNT_INC_W-1:0] ctrl_count_inc;
   logic [TILE_SAMPLE_CNT_W-1:0]     hiz_ctrl_culled_samples;
   logic [1:0]                       order_ctrl_fault_lost;
@@ -174,11 +175,11 @@ module wz_top
   logic                             ctrl_all_abort_discard;
   logic                             ctrl_hiz_abort_mark;
   logic [SURFACES-1:0]              ttab_hiz_unreliable_mark;
-  logic                             cache_ctrl_ecc_corrected;
+  logic [CORRECTED_W-1:0]           cache_ctrl_ecc_corrected;
   logic [1:0]                       cache_ctrl_copy_corrected;
   logic                             mem_ctrl_ecc_corrected;
   logic                             order_ctrl_ecc_corrected;
-  logic [                      1:0] mem_ctrl_req_corrected;
+  logic [1:0][CORRECTED_W-1:0]      mem_ctrl_req_corrected;
   logic                             ttab_ctrl_ecc_corrected;
   logic                             cache_ctrl_tile_filled;
   logic                             cache_ctrl_tile_written;
@@ -218,7 +219,7 @@ module wz_top
   wz_fault_rec_t                    cache_fault;
   logic                             cache_unit_idle;
   logic [CACHE_ENTRY_W-1:0]         split_cache_poison_entry;
-  logic                             front_ctrl_ecc_corrected;
+  logic [CORRECTED_W-1:0]           front_ctrl_ecc_corrected;
 
   logic [LANES-1:0]                 early_front_release_valid;
   logic [LANES-1:0][DRAW_IDX_W-1:0] early_front_release_draw;
@@ -1131,11 +1132,12 @@ module wz_top
   assign unit_ctrl_count_inc[CNT_ACCEPTED_TILES] = {7'd0, hiz_ctrl_accepted_tile};
   assign unit_ctrl_count_inc[CNT_SAMPLES_PASSED] = order_ctrl_passed_valid ? {1'b0, order_ctrl_passed_samples} : '0;
   assign unit_ctrl_count_inc[CNT_BUSY_CYCLES]    = '0;  // counted inside control from STATUS.IDLE
-  assign unit_ctrl_count_inc[CNT_ECC_CORRECTED]  = {7'd0, cache_ctrl_ecc_corrected} + {7'd0, ttab_ctrl_ecc_corrected} +
-      {7'd0, hiz_ctrl_ecc_corrected} + {7'd0, front_ctrl_ecc_corrected} + {7'd0, cache_ctrl_copy_corrected[0]} +
-      {7'd0, cache_ctrl_copy_corrected[1]} +
-      {7'd0, mem_ctrl_ecc_corrected} + {7'd0, order_ctrl_ecc_corrected} + {7'd0, mem_ctrl_req_corrected[0]} +
-      {7'd0, mem_ctrl_req_corrected[1]};
+  assign unit_ctrl_count_inc[CNT_ECC_CORRECTED]  = UNIT_INC_W'(cache_ctrl_ecc_corrected) +
+      UNIT_INC_W'(ttab_ctrl_ecc_corrected) + UNIT_INC_W'(hiz_ctrl_ecc_corrected) +
+      UNIT_INC_W'(front_ctrl_ecc_corrected) + UNIT_INC_W'(cache_ctrl_copy_corrected[0]) +
+      UNIT_INC_W'(cache_ctrl_copy_corrected[1]) + UNIT_INC_W'(mem_ctrl_ecc_corrected) +
+      UNIT_INC_W'(order_ctrl_ecc_corrected) + UNIT_INC_W'(mem_ctrl_req_corrected[0]) +
+      UNIT_INC_W'(mem_ctrl_req_corrected[1]);
   assign unit_ctrl_count_inc[CNT_TILES_FILLED]   = {7'd0, cache_ctrl_tile_filled};
   assign unit_ctrl_count_inc[CNT_TILES_WRITTEN]  = {7'd0, cache_ctrl_tile_written};
   assign unit_ctrl_count_inc[CNT_DIRTY_PARITY]   = {7'd0, cache_ctrl_dirty_parity};

@@ -112,15 +112,15 @@ module wz_depth_cache
     output logic                           cache_front_surf_inval_done,
 
     // Faults, counters and idle
-    output logic          cache_ctrl_fault_valid,
-    input  logic          ctrl_cache_fault_ready,
-    output wz_fault_rec_t cache_ctrl_fault,
-    output logic          cache_ctrl_ecc_corrected,
-    output logic [1:0]    cache_ctrl_copy_corrected,
-    output logic          cache_ctrl_tile_filled,
-    output logic          cache_ctrl_tile_written,
-    output logic          cache_ctrl_dirty_parity,
-    output logic          cache_ctrl_idle
+    output logic                            cache_ctrl_fault_valid,
+    input  logic                            ctrl_cache_fault_ready,
+    output wz_fault_rec_t                   cache_ctrl_fault,
+    output logic          [CORRECTED_W-1:0] cache_ctrl_ecc_corrected,
+    output logic          [            1:0] cache_ctrl_copy_corrected,
+    output logic                            cache_ctrl_tile_filled,
+    output logic                            cache_ctrl_tile_written,
+    output logic                            cache_ctrl_dirty_parity,
+    output logic                            cache_ctrl_idle
 );
 
   localparam int unsigned Units = dc_units(DCACHE_KB);
@@ -650,9 +650,9 @@ module wz_depth_cache
       .codec_cache_dec_idle (codec_miss_dec_idle)
   );
 
-  // A codec correction in the same cycle as a bank correction is counted once
-  assign cache_ctrl_ecc_corrected = banks_ecc_corrected || (codec_corrected != '0) || queue_corrected ||
-      miss_ecc_corrected || evict_ecc_corrected;
+  // Corrections of every array, summed
+  assign cache_ctrl_ecc_corrected = CORRECTED_W'(banks_ecc_corrected) + CORRECTED_W'(codec_corrected) +
+      CORRECTED_W'(queue_corrected) + CORRECTED_W'(miss_ecc_corrected) + CORRECTED_W'(evict_ecc_corrected);
 
   // ===========================================================================
   // Miss tracker and fills

@@ -16,7 +16,7 @@ module wz_front_commit
     input  logic           [   SURFACES-1:0] commit_surface_busy,
     output logic                             commit_busy_next,
     output logic                             commit_idle,
-    output logic                             commit_table_fixed,
+    output logic           [CORRECTED_W-1:0] commit_fixed_count,
     input  wz_draw_state_t [DRAW_STATES-1:0] ctrl_front_draw_staging,
     input  wz_surface_t    [   SURFACES-1:0] ctrl_front_surf_staging,
     output wz_draw_state_t [DRAW_STATES-1:0] front_all_draw_state,
@@ -230,8 +230,29 @@ module wz_front_commit
   logic        [DRAW_STATES-1:0] draw_fixed;
   logic        [   SURFACES-1:0] surface_fixed;
   wz_surface_t [   SURFACES-1:0] surface_next;
+  logic        [CORRECTED_W-1:0] fixed_count;
+  logic        [CORRECTED_W-1:0] fixed_count_q;
 
-  assign commit_table_fixed = (|draw_fixed) || (|surface_fixed);
+  // Entries rewritten by their vote, each counted
+  always_comb begin
+    fixed_count = '0;
+    for (int entry = 0; entry < DRAW_STATES; entry++) begin
+      fixed_count = fixed_count + CORRECTED_W'(draw_fixed[entry]);
+    end
+    for (int entry = 0; entry < SURFACES; entry++) begin
+      fixed_count = fixed_count + CORRECTED_W'(surface_fixed[entry]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fixed_count_q <= '0;
+    end else begin
+      fixed_count_q <= fixed_count;
+    end
+  end
+
+  assign commit_fixed_count = fixed_count_q;
 
   for (genvar draw = 0; draw < DRAW_STATES; draw++) begin : g_draw_table
     wz_vote_reg #(

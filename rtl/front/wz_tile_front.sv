@@ -62,7 +62,7 @@ module wz_tile_front
     output logic                                              front_ctrl_fault_valid,
     input  logic                                              ctrl_front_fault_ready,
     output wz_fault_rec_t                                     front_ctrl_fault,
-    output logic                                              front_ctrl_ecc_corrected,
+    output logic            [CORRECTED_W-1:0]                 front_ctrl_ecc_corrected,
     output logic                                              front_ctrl_idle
 );
 
@@ -687,7 +687,7 @@ module wz_tile_front
   logic                   all_retired;
   logic [DRAW_STATES-1:0] draw_busy;
   logic                   commit_idle;
-  logic                   commit_table_fixed;
+  logic [CORRECTED_W-1:0] commit_fixed_count;
 
   assign pipe_empty  = !valid_s1 && !range_busy;
   assign all_retired = pipe_empty && (draw_count_q == '0) && !cull_valid_q;
@@ -698,7 +698,7 @@ module wz_tile_front
     end
   end
 
-  assign front_ctrl_ecc_corrected = store_rd_single || commit_table_fixed;
+  assign front_ctrl_ecc_corrected = CORRECTED_W'(store_rd_single) + commit_fixed_count;
 
   wz_front_commit u_commit (
       .clk                         (clk),
@@ -712,7 +712,7 @@ module wz_tile_front
       .commit_surface_busy         (surface_busy),
       .commit_busy_next            (commit_busy_next),
       .commit_idle                 (commit_idle),
-      .commit_table_fixed          (commit_table_fixed),
+      .commit_fixed_count          (commit_fixed_count),
       .ctrl_front_draw_staging     (ctrl_front_draw_staging),
       .ctrl_front_surf_staging     (ctrl_front_surf_staging),
       .front_all_draw_state        (front_all_draw_state),

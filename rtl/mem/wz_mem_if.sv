@@ -95,14 +95,14 @@ module wz_mem_if
     output logic                  m_axi_rready,
 
     // Control
-    output logic                mem_ctrl_fault_valid,
-    input  logic                ctrl_mem_fault_ready,
-    output wz_fault_rec_t       mem_ctrl_fault,
-    output logic          [7:0] mem_ctrl_bytes_read,
-    output logic          [7:0] mem_ctrl_bytes_written,
-    output logic                mem_ctrl_ecc_corrected,
-    output logic          [1:0] mem_ctrl_req_corrected,
-    output logic                mem_ctrl_idle
+    output logic                                 mem_ctrl_fault_valid,
+    input  logic                                 ctrl_mem_fault_ready,
+    output wz_fault_rec_t                        mem_ctrl_fault,
+    output logic          [7:0]                  mem_ctrl_bytes_read,
+    output logic          [7:0]                  mem_ctrl_bytes_written,
+    output logic                                 mem_ctrl_ecc_corrected,
+    output logic          [1:0][CORRECTED_W-1:0] mem_ctrl_req_corrected,
+    output logic                                 mem_ctrl_idle
 );
 
   localparam int unsigned Clients = 3;

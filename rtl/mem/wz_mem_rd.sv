@@ -7,31 +7,31 @@ module wz_mem_rd
 #(
     parameter int unsigned CLIENTS = 3
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  wz_surface_t   [  SURFACES-1:0] front_all_surface,
-    input  logic          [   CLIENTS-1:0] client_rd_valid,
-    output logic          [   CLIENTS-1:0] client_rd_ready,
-    input  wz_mem_req_t   [   CLIENTS-1:0] client_rd_req,
-    output logic          [   CLIENTS-1:0] client_rdata_valid,
-    output wz_mem_rdata_t                  client_rdata,
-    output logic          [  AXI_ID_W-1:0] m_axi_arid,
-    output logic          [    ADDR_W-1:0] m_axi_araddr,
-    output logic          [ AXI_LEN_W-1:0] m_axi_arlen,
-    output logic                           m_axi_arvalid,
-    input  logic                           m_axi_arready,
-    input  logic          [  AXI_ID_W-1:0] m_axi_rid,
-    input  logic          [AXI_DATA_W-1:0] m_axi_rdata,
-    input  logic          [           1:0] m_axi_rresp,
-    input  logic                           m_axi_rlast,
-    input  logic                           m_axi_rvalid,
-    output logic                           m_axi_rready,
-    output logic                           rd_fault_valid,
-    input  logic                           rd_fault_ready,
-    output wz_fault_rec_t                  rd_fault,
-    output logic                           rd_beat_done,
-    output logic                           rd_req_corrected,
-    output logic                           rd_idle
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  wz_surface_t   [   SURFACES-1:0] front_all_surface,
+    input  logic          [    CLIENTS-1:0] client_rd_valid,
+    output logic          [    CLIENTS-1:0] client_rd_ready,
+    input  wz_mem_req_t   [    CLIENTS-1:0] client_rd_req,
+    output logic          [    CLIENTS-1:0] client_rdata_valid,
+    output wz_mem_rdata_t                   client_rdata,
+    output logic          [   AXI_ID_W-1:0] m_axi_arid,
+    output logic          [     ADDR_W-1:0] m_axi_araddr,
+    output logic          [  AXI_LEN_W-1:0] m_axi_arlen,
+    output logic                            m_axi_arvalid,
+    input  logic                            m_axi_arready,
+    input  logic          [   AXI_ID_W-1:0] m_axi_rid,
+    input  logic          [ AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic          [            1:0] m_axi_rresp,
+    input  logic                            m_axi_rlast,
+    input  logic                            m_axi_rvalid,
+    output logic                            m_axi_rready,
+    output logic                            rd_fault_valid,
+    input  logic                            rd_fault_ready,
+    output wz_fault_rec_t                   rd_fault,
+    output logic                            rd_beat_done,
+    output logic          [CORRECTED_W-1:0] rd_req_corrected,
+    output logic                            rd_idle
 );
 
   localparam int unsigned Ids = 1 << AXI_ID_W;
@@ -514,7 +514,8 @@ module wz_mem_rd
     end
   end
 
-  assign rd_req_corrected = arb_corrected || ar_fixed_q || split_fixed_q || info_fixed_q;
+  assign rd_req_corrected = CORRECTED_W'(arb_corrected) + CORRECTED_W'(ar_fixed_q) + CORRECTED_W'(split_fixed_q) +
+      CORRECTED_W'(info_fixed_q);
 
   // Stage 2: line rotated into place, steered by ID
   logic          [CLIENTS-1:0] out_valid_q;

@@ -9,36 +9,36 @@ module wz_mem_wr
 #(
     parameter int unsigned CLIENTS = 3
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  wz_surface_t   [  SURFACES-1:0] front_all_surface,
-    input  logic          [   CLIENTS-1:0] client_wr_valid,
-    output logic          [   CLIENTS-1:0] client_wr_ready,
-    input  wz_mem_req_t   [   CLIENTS-1:0] client_wr_req,
-    input  logic          [   CLIENTS-1:0] client_wdata_valid,
-    output logic          [   CLIENTS-1:0] client_wdata_ready,
-    input  wz_mem_wdata_t [   CLIENTS-1:0] client_wdata,
-    output logic          [   CLIENTS-1:0] client_wresp_valid,
-    output wz_mem_wresp_t                  client_wresp,
-    output logic          [  AXI_ID_W-1:0] m_axi_awid,
-    output logic          [    ADDR_W-1:0] m_axi_awaddr,
-    output logic          [ AXI_LEN_W-1:0] m_axi_awlen,
-    output logic                           m_axi_awvalid,
-    input  logic                           m_axi_awready,
-    output logic          [AXI_DATA_W-1:0] m_axi_wdata,
-    output logic          [AXI_STRB_W-1:0] m_axi_wstrb,
-    output logic                           m_axi_wlast,
-    output logic                           m_axi_wvalid,
-    input  logic                           m_axi_wready,
-    input  logic          [  AXI_ID_W-1:0] m_axi_bid,
-    input  logic          [           1:0] m_axi_bresp,
-    input  logic                           m_axi_bvalid,
-    output logic                           m_axi_bready,
-    output logic                           wr_fault_valid,
-    input  logic                           wr_fault_ready,
-    output wz_fault_rec_t                  wr_fault,
-    output logic                           wr_ecc_corrected,
-    output logic                           wr_req_corrected,
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  wz_surface_t   [   SURFACES-1:0] front_all_surface,
+    input  logic          [    CLIENTS-1:0] client_wr_valid,
+    output logic          [    CLIENTS-1:0] client_wr_ready,
+    input  wz_mem_req_t   [    CLIENTS-1:0] client_wr_req,
+    input  logic          [    CLIENTS-1:0] client_wdata_valid,
+    output logic          [    CLIENTS-1:0] client_wdata_ready,
+    input  wz_mem_wdata_t [    CLIENTS-1:0] client_wdata,
+    output logic          [    CLIENTS-1:0] client_wresp_valid,
+    output wz_mem_wresp_t                   client_wresp,
+    output logic          [   AXI_ID_W-1:0] m_axi_awid,
+    output logic          [     ADDR_W-1:0] m_axi_awaddr,
+    output logic          [  AXI_LEN_W-1:0] m_axi_awlen,
+    output logic                            m_axi_awvalid,
+    input  logic                            m_axi_awready,
+    output logic          [ AXI_DATA_W-1:0] m_axi_wdata,
+    output logic          [ AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                            m_axi_wlast,
+    output logic                            m_axi_wvalid,
+    input  logic                            m_axi_wready,
+    input  logic          [   AXI_ID_W-1:0] m_axi_bid,
+    input  logic          [            1:0] m_axi_bresp,
+    input  logic                            m_axi_bvalid,
+    output logic                            m_axi_bready,
+    output logic                            wr_fault_valid,
+    input  logic                            wr_fault_ready,
+    output wz_fault_rec_t                   wr_fault,
+    output logic                            wr_ecc_corrected,
+    output logic          [CORRECTED_W-1:0] wr_req_corrected,
     output logic                           wr_idle
 );
 
@@ -546,7 +546,8 @@ module wz_mem_wr
 
   logic info_fixed_q;
 
-  assign wr_req_corrected = arb_corrected || aw_fixed_q || split_fixed_q || order_fixed_q || info_fixed_q;
+  assign wr_req_corrected = CORRECTED_W'(arb_corrected) + CORRECTED_W'(aw_fixed_q) + CORRECTED_W'(split_fixed_q) +
+      CORRECTED_W'(order_fixed_q) + CORRECTED_W'(info_fixed_q);
 
   // ===========================================================================
   // Write data

@@ -101,7 +101,7 @@ module wz_dc_tb;
   logic                                                cache_ctrl_fault_valid;
   logic                                                ctrl_cache_fault_ready;
   wz_fault_rec_t                                       cache_ctrl_fault;
-  logic                                                cache_ctrl_ecc_corrected;
+  logic            [CORRECTED_W-1:0]                   cache_ctrl_ecc_corrected;
   logic                                                cache_ctrl_tile_filled;
   logic                                                cache_ctrl_tile_written;
   logic                                                cache_ctrl_dirty_parity;

@@ -54,7 +54,7 @@ module wz_dc_tb_stage
     input  logic                                           cache_ctrl_fault_valid,
     output logic                                           ctrl_cache_fault_ready,
     input  wz_fault_rec_t                                  cache_ctrl_fault,
-    input  logic                                           cache_ctrl_ecc_corrected
+    input  logic            [CORRECTED_W-1:0]              cache_ctrl_ecc_corrected
 );
 
   localparam int unsigned RdLat = 3;
@@ -766,9 +766,7 @@ module wz_dc_tb_stage
         end
       end
       ctrl_cache_fault_ready <= chance(ready_pct);
-      if (cache_ctrl_ecc_corrected) begin
-        corrected_seen++;
-      end
+      corrected_seen += int'(cache_ctrl_ecc_corrected);
 
       if (cycle - last_progress > WatchdogCycles && (!agents_idle() || by_tag.size() != 0 || sent.size() != 0)) begin
         fail("no progress within the watchdog bound");

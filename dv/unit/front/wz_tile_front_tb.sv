@@ -65,6 +65,7 @@ module wz_tile_front_tb;
   logic                                              fault_valid;
   logic                                              fault_ready;
   wz_fault_rec_t                                     fault;
+  logic            [CORRECTED_W-1:0]                 corrected;
   logic            [                2:0]             clear_valid;
   logic            [                2:0]             clear_ready;
   wz_clear_cmd_t   [                2:0]             clear_cmd;
@@ -128,6 +129,7 @@ module wz_tile_front_tb;
       .front_ctrl_fault_valid      (fault_valid),
       .ctrl_front_fault_ready      (fault_ready),
       .front_ctrl_fault            (fault),
+      .front_ctrl_ecc_corrected    (corrected),
       .front_ctrl_idle             (front_idle)
   );
 
@@ -1456,6 +1458,98 @@ module wz_tile_front_tb;
     finish_test("front_store_ecc", start_errors);
   endtask
 
+  // Upsets in copy 0 of voted table entries, several in one cycle
+  localparam int unsigned DrawW = $bits(wz_draw_state_t);
+
+  // Sampled between edges, so a count shown for one cycle only is seen once
+  int unsigned corrected_total = 0;
+
+  always @(negedge clk) corrected_total += int'(corrected);
+  localparam int unsigned SurfaceW = $bits(wz_surface_t);
+
+  function automatic logic [DrawW-1:0] draw_flip();
+    return DrawW'(1) << ($urandom % DrawW);
+  endfunction
+
+  function automatic logic [SurfaceW-1:0] surface_flip();
+    return SurfaceW'(1) << ($urandom % SurfaceW);
+  endfunction
+
+  // Generate scopes cannot be indexed by a variable, so every entry has its own line
+  task automatic flip_tables(input logic [DRAW_STATES-1:0] draws, input logic [SURFACES-1:0] surfaces);
+    if (draws[0]) u_dut.u_commit.g_draw_table[0].u_entry.inject_error(0, draw_flip());
+    if (draws[1]) u_dut.u_commit.g_draw_table[1].u_entry.inject_error(0, draw_flip());
+    if (draws[2]) u_dut.u_commit.g_draw_table[2].u_entry.inject_error(0, draw_flip());
+    if (draws[3]) u_dut.u_commit.g_draw_table[3].u_entry.inject_error(0, draw_flip());
+    if (draws[4]) u_dut.u_commit.g_draw_table[4].u_entry.inject_error(0, draw_flip());
+    if (draws[5]) u_dut.u_commit.g_draw_table[5].u_entry.inject_error(0, draw_flip());
+    if (draws[6]) u_dut.u_commit.g_draw_table[6].u_entry.inject_error(0, draw_flip());
+    if (draws[7]) u_dut.u_commit.g_draw_table[7].u_entry.inject_error(0, draw_flip());
+    if (draws[8]) u_dut.u_commit.g_draw_table[8].u_entry.inject_error(0, draw_flip());
+    if (draws[9]) u_dut.u_commit.g_draw_table[9].u_entry.inject_error(0, draw_flip());
+    if (draws[10]) u_dut.u_commit.g_draw_table[10].u_entry.inject_error(0, draw_flip());
+    if (draws[11]) u_dut.u_commit.g_draw_table[11].u_entry.inject_error(0, draw_flip());
+    if (draws[12]) u_dut.u_commit.g_draw_table[12].u_entry.inject_error(0, draw_flip());
+    if (draws[13]) u_dut.u_commit.g_draw_table[13].u_entry.inject_error(0, draw_flip());
+    if (draws[14]) u_dut.u_commit.g_draw_table[14].u_entry.inject_error(0, draw_flip());
+    if (draws[15]) u_dut.u_commit.g_draw_table[15].u_entry.inject_error(0, draw_flip());
+    if (surfaces[0]) u_dut.u_commit.g_surface_table[0].u_entry.inject_error(0, surface_flip());
+    if (surfaces[1]) u_dut.u_commit.g_surface_table[1].u_entry.inject_error(0, surface_flip());
+    if (surfaces[2]) u_dut.u_commit.g_surface_table[2].u_entry.inject_error(0, surface_flip());
+    if (surfaces[3]) u_dut.u_commit.g_surface_table[3].u_entry.inject_error(0, surface_flip());
+  endtask
+
+  // Every entry rewritten by its vote adds one to the count, however many are rewritten at once
+  task automatic test_table_votes();
+    int unsigned                     start_errors;
+    int unsigned                     counted;
+    logic           [DRAW_STATES-1:0] draws;
+    logic           [   SURFACES-1:0] surfaces;
+    wz_draw_state_t [DRAW_STATES-1:0] draw_before;
+    wz_surface_t    [   SURFACES-1:0] surface_before;
+    start_errors = errors;
+    void'($urandom(61));
+    p_gap = 0;
+    p_desc_ready = 100;
+    p_hold = 0;
+    p_inject = 0;
+    apply_reset(3);
+    program_tables();
+    run_until_drained(20000);
+    for (int round = 0; round < 12; round++) begin
+      case (round)
+        0: begin
+          draws = 16'h0010;
+          surfaces = '0;
+        end
+        1: begin
+          draws = 16'h0208;
+          surfaces = 4'b0010;
+        end
+        2: begin
+          draws = '1;
+          surfaces = '1;
+        end
+        default: begin
+          draws = DRAW_STATES'($urandom);
+          surfaces = SURFACES'($urandom);
+        end
+      endcase
+      draw_before = active_draw;
+      surface_before = active_surf;
+      counted = corrected_total;
+      flip_tables(draws, surfaces);
+      for (int i = 0; i < 4; i++) tick();
+      counted = corrected_total - counted;
+      check(counted == $countones(draws) + $countones(surfaces), $sformatf(
+            "%0d corrections counted for %0d draw-state and %0d surface entries flipped together", counted,
+            $countones(draws), $countones(surfaces)));
+      check(active_draw == draw_before && active_surf == surface_before,
+            "a voted table read differs after its copies were rewritten");
+    end
+    finish_test("front_table_votes", start_errors);
+  endtask
+
   // HiZ culls freeing store entries and draw references beside the split's reads
   task automatic test_culls();
     int unsigned start_errors;
@@ -1570,6 +1664,7 @@ module wz_tile_front_tb;
     test_store_full();
     test_reset_mid_traffic();
     test_store_ecc();
+    test_table_votes();
     test_rate();
 
     begin

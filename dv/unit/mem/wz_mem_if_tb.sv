@@ -90,7 +90,7 @@ module wz_mem_if_tb;
   logic          [           7:0] bytes_read;
   logic          [           7:0] bytes_written;
   logic                           ecc_corrected;
-  logic          [           1:0] req_corrected;
+  logic          [1:0][CORRECTED_W-1:0] req_corrected;
   logic                           idle;
 
   // Reset-done flag, as the top level's reset synchronizer gives it
