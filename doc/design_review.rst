@@ -230,10 +230,11 @@ status column gives the state of the covering test or run.
        per copy with their double and both-copy scenes, and the address path,
        splitter flags, write-order records and address tables behind the
        memory request registers are voted or coded. The scene that arms
-       injections of every source together (``faults_same_window``) fails on
-       its corrected-error count, and the write-side address tables have no
-       flip test. The line-access unit map and the miss tracker are parity
-       only, with the reason in the protection table.
+       injections of every source together (``faults_same_window``) passes,
+       with corrections of different arrays in one cycle each counted. The
+       write-side address tables have no flip test. The line-access unit map
+       and the miss tracker are parity only, with the reason in the
+       protection table.
    * - ID
      - Failing case
      - Severity

@@ -899,12 +899,16 @@ faults_together                Every row of the storage protection table in one 
                                line fill error, a rejected block, a bad return and the
                                watchdog, because with the watchdog records the two groups
                                could overfill the 16-entry fault FIFO
-faults_same_window             Fifteen injections armed together in two segments. The fill
-                               side has map, tracker, HiZ queue, request and address errors
-                               with surface, draw-state, free-path map and order-ring
-                               errors. The write-back side has both write-buffer lines, the
-                               encoder, field and memory write buffers and the write
-                               address copies
+faults_same_window             Seventeen injections armed together in three segments. The
+                               fill side has map, tracker, HiZ queue, request and address
+                               errors with surface, draw-state, free-path map and order-ring
+                               errors, the surface and draw-state flips landing in one
+                               cycle. The write-back side has both write-buffer lines, the
+                               encoder and the memory write buffer and write address
+                               copies. The third segment puts the memory write buffer,
+                               field buffer and write address errors on one tile that
+                               compresses, because a failed tile never reaches the field
+                               buffer
 dc_same_tile_gap1              to 3     Packets for one cold depth tile one, two and three cycles apart at
                                the tag stage with its HiZ line resident, one fill per tile
                                checked on TILES_FILLED
@@ -1987,21 +1991,22 @@ tables.
 9.12 Injections armed together
 ------------------------------
 
-faults_same_window was run by the runner of ``make test-top`` on a testbench
-that ``make tb-build`` built from the RTL of this release, together with
-faults_together, inj_dc_wbuf_enc_together, inj_store_window,
-inj_hiz_queue_report, inj_mem_waddr_double, inj_dcache_double and inj_hazard,
-which all passed. faults_together timed 14 and then 22 records, each within 30
-cycles. faults_same_window fails and is listed in dv/known_issues.tsv. Its
-fill segment took all three records within 14 cycles (cause 12 for tile 4,0
-and cause 11 for tiles 2,0 and 0,0), but CORRECTED read 5 against the 6 the
-model expects. Its write-back segment took the records of both write-buffer
-lines within 14 cycles, while the encoder flip produced no record for tile 1,2
-and that tile was written normally. In an earlier run, with the encoder victim
-last, the last-line record arrived 61 to 63 cycles after its detection. The
-two segments hold six records, so the 16-entry fault FIFO does not overflow
-and its overflow rule is not exercised by this scene. The tag-key hooks are
-left out, because they need their victim resident when they are armed.
+faults_same_window, faults_together, fault_overflow and every inj_* scene (70
+scenes) were run by the runner of ``make test-top`` on a testbench that ``make
+tb-build`` built from the RTL of this release, and all passed. faults_together
+timed 14 and then 21 records, each within 22 cycles. faults_same_window took
+the three records of its fill segment within 43 cycles (cause 12 for tile 4,0
+and cause 11 for tiles 0,0 and 2,0) and the three cause-13 records of its
+write-back segment within 14 cycles. Its surface and draw-state flips are
+corrected in the same cycle, and CORRECTED reads 6, 2 and 3 after the three
+segments, as the model expects.
+
+The injection hooks of a segment run in processes of their own, and the
+testbench fails the scene when any armed injection has not reached its access
+by the end of the scene. The three segments hold six records, so the 16-entry
+fault FIFO does not overflow and its overflow rule is not exercised by this
+scene. The tag-key hooks are left out, because they need their victim resident
+when they are armed.
 
 9.13 Scenes for ordering, poisoning, numbering and write-error defects
 ----------------------------------------------------------------------

@@ -525,6 +525,7 @@ module wz_tb_inject
   // ===========================================================================
 
   longint unsigned detect_cycles[$];
+  int unsigned     finished = 0;
 
   // Flips are applied on the falling edge, between the request and the RAM clock edge that serves it
   task automatic run_spec(input inject_spec_t spec);
@@ -1051,6 +1052,7 @@ module wz_tb_inject
       endcase
     end
     tb_note("inject", "corrupted word read or checked");
+    finished++;
     if (spec.cause != 0) begin
       detect_cycles.push_back(cycle);
       fault_trigger(spec.cause, '0, 1'b1);
@@ -1081,6 +1083,16 @@ module wz_tb_inject
       if (g < together_specs.size()) run_spec(together_specs[g]);
     end
   end
+
+  // An injection whose access never came would otherwise pass unnoticed, because its process
+  // simply waits past the end of the scene
+  function automatic void check_finished();
+    int unsigned armed;
+    armed = specs.size() + together_specs.size();
+    if (finished != armed) begin
+      tb_error("inject", $sformatf("%0d of %0d injections never reached their access", armed - finished, armed));
+    end
+  endfunction
 
   // ===========================================================================
   // Fault timing

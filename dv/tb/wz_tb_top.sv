@@ -1633,6 +1633,7 @@ module wz_tb_top
       join_none
     end
     run_commands();
+    u_inject.check_finished();
     if (issued.size() != 0) begin
       tb_error("tb", $sformatf("%0d quads issued to the shader were never reported", issued.size()));
     end
