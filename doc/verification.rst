@@ -2001,6 +2001,13 @@ write-back segment within 14 cycles. Its surface and draw-state flips are
 corrected in the same cycle, and CORRECTED reads 6, 2 and 3 after the three
 segments, as the model expects.
 
+``make unit-front`` case front_table_votes flips copy 0 of one entry, of three
+entries and of all 20 draw-state and surface entries in one cycle, then of
+random sets, and checks that the count of corrections equals the number of
+entries flipped and that the voted tables read unchanged. It passes, and on a
+copy of the RTL with the voted entries merged into one flag it fails on every
+round that flips more than one entry.
+
 The injection hooks of a segment run in processes of their own, and the
 testbench fails the scene when any armed injection has not reached its access
 by the end of the scene. The three segments hold six records, so the 16-entry
