@@ -1985,6 +1985,17 @@ word also holds a copy of those fields under a code of its own. The copy then
 names the tile and the entry, the quads release the pins that the packet took,
 and the tile is poisoned.
 
+The tile is poisoned whatever the packet needs. A packet that is counted at a
+cache entry poisons that entry, which holds the tile until the packet is done.
+The tile of any other packet (one that needs no tile access, or one of a
+poisoned tile, that found no entry in the fill or resident state) waits in a
+poison queue of four requests. When the head of that queue finds the tile in a
+cache entry, that entry is poisoned. Otherwise the depth cache sends the
+tile's RAW state to the tile table and then its poison request to HiZ, and it
+poisons every entry opened for the tile until HiZ has taken the request and
+the tag stage has decided every descriptor that HiZ sent before. The pop of
+the queue word never waits for the poison queue.
+
 A HiZ queue word is checked in the same way when it becomes the head of the
 queue. A word whose body cannot be corrected takes its tile, packet and
 marker fields from the second copy. The operation then poisons its tile in
@@ -2046,7 +2057,10 @@ An error in both copies of a depth-cache tag identity or of a memory request, in
 early result and the identity copy of one late slot, in the ID and last-flag
 code of a write-buffer beat, or in all three codes of a queue word, is outside
 the fault model. The block then logs the fault with the tile fields at 0, and a queue
-word that fails all three leaves its entry pinned until reset. The same bit
+word that fails all three leaves its entry pinned until reset. A fifth
+uncorrectable queue word that needs the poison queue while four requests wait
+in it is outside the fault model too. Its record is logged, but its tile is not
+poisoned. The same bit
 flipped in two copies of a draw-state or surface entry, or of a memory
 address behind the request registers, is outside the fault model as well,
 and it is neither corrected nor detected. The same holds for

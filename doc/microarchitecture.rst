@@ -1016,6 +1016,21 @@ tile and frees the units found in an owner table, which holds the owning entry
 of every unit taken (flops, because a failed free compares every unit at
 once). No unit is then lost until reset, and no unit of another tile is freed.
 
+An uncorrectable queue word of a packet that holds no counted entry hands its
+tile to a four-entry poison queue in ``wz_dc_queues``. The queue head compares
+its tile with every entry that is not free. A match is poisoned through the
+queue's entry poison port, whose own requests then keep the tile table ahead of
+HiZ. With no match, the head sends the RAW update and then the HiZ request,
+each merged in ``wz_depth_cache`` with the tag stage's requests on a port that
+the first source offered keeps until it is taken. The compare keeps running
+until a cycle after HiZ has taken the request in which the tag stage can
+accept a descriptor, so any entry opened for the tile by a descriptor that HiZ
+tested earlier is poisoned before its fill is used. A tile can then be sent
+to HiZ and the tile table twice, which changes nothing. The pop does not wait
+for room, because HiZ takes a second poison request only while its
+descriptor output moves, and that output can wait for room in the miss queue.
+A request that finds the poison queue full is dropped after its record.
+
 Records of the depth cache name a tile, and ``wz_top`` passes them through a
 second instance of the memory interface's address pipeline (``wz_mem_addr``),
 which fills in the tile's byte address. Queue records (cause 12) keep address 0.

@@ -14,21 +14,25 @@ module wz_dc_queues
 #(
     parameter int unsigned DCACHE_KB   = DCACHE_KB_DEFAULT,
     parameter int unsigned HITQ_DEPTH  = 32,
-    parameter int unsigned MISSQ_DEPTH = 128
+    parameter int unsigned MISSQ_DEPTH = 128,
+    parameter int unsigned POISON_DEPTH = 4
 ) (
     input logic clk,
     input logic rst_n,
 
     // Pushes from the tag stage
-    input  logic                                tags_queue_hit_push,
-    input  logic                                tags_queue_miss_push,
-    input  wz_grant_t                           tags_queue_grant,
-    output logic                                queue_tags_hit_room,
-    output logic                                queue_tags_miss_room,
-    output logic                                queue_tags_miss_pop,
-    output logic      [      CACHE_ENTRY_W-1:0] queue_tags_miss_pop_entry,
-    input  logic      [dc_units(DCACHE_KB)-1:0] tags_all_resident,
-    input  logic      [dc_units(DCACHE_KB)-1:0] tags_all_poisoned,
+    input  logic                                   tags_queue_hit_push,
+    input  logic                                   tags_queue_miss_push,
+    input  wz_grant_t                              tags_queue_grant,
+    output logic                                   queue_tags_hit_room,
+    output logic                                   queue_tags_miss_room,
+    output logic                                   queue_tags_miss_pop,
+    output logic         [      CACHE_ENTRY_W-1:0] queue_tags_miss_pop_entry,
+    input  logic         [dc_units(DCACHE_KB)-1:0] tags_all_resident,
+    input  logic         [dc_units(DCACHE_KB)-1:0] tags_all_poisoned,
+    input  logic         [dc_units(DCACHE_KB)-1:0] tags_all_free,
+    input  wz_tile_ref_t [dc_units(DCACHE_KB)-1:0] tags_all_tile,
+    input  logic                                   cache_front_desc_ready,
 
     // Heads to the data stage
     output logic      [LANES-1:0] cache_split_head_valid,
@@ -43,6 +47,14 @@ module wz_dc_queues
     output wz_fault_rec_t                     queue_fault,
     output logic                              queue_tags_poison_valid,
     output logic          [CACHE_ENTRY_W-1:0] queue_tags_poison_entry,
+
+    // Poisoning of a tile that no entry holds
+    output logic            queue_ttab_update_valid,
+    input  logic            ttab_queue_update_ready,
+    output wz_ttab_update_t queue_ttab_update,
+    output logic            queue_hiz_poison_valid,
+    input  logic            hiz_queue_poison_ready,
+    output wz_hiz_poison_t  queue_hiz_poison,
 
     output logic queues_idle
 );
@@ -300,14 +312,28 @@ module wz_dc_queues
   // ===========================================================================
 
   // The packet's quads complete with the poisoned flag, so the writes they drop poison
-  // the tile too. A word whose tile code failed names no tile and poisons none.
-  logic pop_bad;
-  logic pop_bad_lane;
-  logic pop_tile_ok;
+  // the tile too. A packet counted at an entry poisons that entry, which holds its tile
+  // until the packet is done. Any other packet hands its tile to the poison queue below.
+  // A word whose tile code failed names no tile and poisons none.
+  logic      pop_bad;
+  logic      pop_bad_lane;
+  logic      pop_tile_ok;
+  logic      pop_entry_ok;
+  logic      pop_entry_poison;
+  logic      pop_tile_poison;
+  wz_grant_t pop_grant;
 
-  assign pop_bad      = |(head_bad & split_cache_head_pop);
-  assign pop_bad_lane = !(head_bad[0] && split_cache_head_pop[0]);
-  assign pop_tile_ok  = has_tile[pop_bad_lane];
+  assign pop_bad          = |(head_bad & split_cache_head_pop);
+  assign pop_bad_lane     = !(head_bad[0] && split_cache_head_pop[0]);
+  assign pop_grant        = cache_split_head[pop_bad_lane];
+  assign pop_tile_ok      = !tile_lost[pop_bad_lane];
+  assign pop_entry_ok     = has_tile[pop_bad_lane] || (pop_tile_ok && pop_grant.entry_counted);
+  assign pop_entry_poison = pop_bad && pop_entry_ok;
+  assign pop_tile_poison  = pop_bad && pop_tile_ok && !pop_entry_ok;
+
+  // Entry poisoning, from the pop or from the watch of a queued tile
+  logic              watch_fire;
+  logic [EntryW-1:0] watch_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -315,22 +341,151 @@ module wz_dc_queues
       queue_tags_poison_valid <= 1'b0;
     end else begin
       queue_fault_valid       <= pop_bad;
-      queue_tags_poison_valid <= pop_bad && pop_tile_ok;
+      queue_tags_poison_valid <= pop_entry_poison || watch_fire;
     end
   end
 
   always_ff @(posedge clk) begin
     if (pop_bad) begin
-      queue_fault.cause <= FAULT_ECC_STORE;
-      queue_fault.addr <= '0;
-      queue_fault.surface     <= tile_lost[pop_bad_lane] ? '0 : cache_split_head[pop_bad_lane].desc.surface;
-      queue_fault.tile_x      <= tile_lost[pop_bad_lane] ? '0 : cache_split_head[pop_bad_lane].desc.tile_x;
-      queue_fault.tile_y      <= tile_lost[pop_bad_lane] ? '0 : cache_split_head[pop_bad_lane].desc.tile_y;
-      queue_fault.draw_idx <= cache_split_head[pop_bad_lane].desc.draw_idx;
-      queue_tags_poison_entry <= cache_split_head[pop_bad_lane].cache_entry;
+      queue_fault.cause    <= FAULT_ECC_STORE;
+      queue_fault.addr     <= '0;
+      queue_fault.surface  <= tile_lost[pop_bad_lane] ? '0 : pop_grant.desc.surface;
+      queue_fault.tile_x   <= tile_lost[pop_bad_lane] ? '0 : pop_grant.desc.tile_x;
+      queue_fault.tile_y   <= tile_lost[pop_bad_lane] ? '0 : pop_grant.desc.tile_y;
+      queue_fault.draw_idx <= pop_grant.desc.draw_idx;
+    end
+    if (pop_entry_poison) begin
+      queue_tags_poison_entry <= pop_grant.cache_entry;
+    end else if (watch_fire) begin
+      queue_tags_poison_entry <= CACHE_ENTRY_W'(watch_entry);
     end
   end
 
-  assign queues_idle = !out_valid[0] && !out_valid[1] && (hit_count == '0) && (miss_count == '0);
+  // ===========================================================================
+  // Poison queue
+  // ===========================================================================
+
+  // A tile that an entry holds is poisoned at that entry, whose own requests keep the tile
+  // table ahead of HiZ. Otherwise the tile's RAW state and then its HiZ poison request are
+  // sent from here. Until HiZ has taken the request and the tag stage has decided every
+  // descriptor that HiZ sent before, any entry that is opened for the tile is poisoned too,
+  // so no fill of the tile is used with the RAW state.
+  //
+  // The pop never waits for this queue, because HiZ takes a poison request only while its
+  // descriptor output moves, and that output waits for queue room. A request that finds the
+  // queue full is dropped, and its tile is only logged.
+  typedef enum logic [2:0] {
+    POISON_LOOKUP = 3'd0,
+    POISON_ENTRY  = 3'd1,
+    POISON_TTAB   = 3'd2,
+    POISON_HIZ    = 3'd3,
+    POISON_SETTLE = 3'd4,
+    POISON_LAST   = 3'd5
+  } poison_phase_e;
+
+  logic           poison_push_ready;
+  logic           poison_head_valid;
+  wz_hiz_poison_t poison_head;
+  logic           poison_pop;
+  poison_phase_e  poison_phase_q;
+  wz_hiz_poison_t pop_poison;
+
+  assign pop_poison.tile.surface = pop_grant.desc.surface;
+  assign pop_poison.tile.tile_x  = pop_grant.desc.tile_x;
+  assign pop_poison.tile.tile_y  = pop_grant.desc.tile_y;
+  assign pop_poison.draw_idx     = pop_grant.desc.draw_idx;
+
+  wz_fifo #(
+      .WIDTH($bits(wz_hiz_poison_t)),
+      .DEPTH(POISON_DEPTH)
+  ) u_poison_queue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fifo_in_valid (pop_tile_poison && poison_push_ready),
+      .fifo_in_ready (poison_push_ready),
+      .fifo_in_data  (pop_poison),
+      .fifo_out_valid(poison_head_valid),
+      .fifo_out_ready(poison_pop),
+      .fifo_out_data (poison_head),
+      .fifo_count    ()
+  );
+
+  // Entries that hold the head's tile
+  logic [Entries-1:0] tile_held;
+  logic [Entries-1:0] tile_unpoisoned;
+
+  always_comb begin
+    watch_entry = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      tile_held[e]       = !tags_all_free[e] && (tags_all_tile[e] == poison_head.tile);
+      tile_unpoisoned[e] = tile_held[e] && !tags_all_poisoned[e] &&
+          !(queue_tags_poison_valid && queue_tags_poison_entry == CACHE_ENTRY_W'(e));
+      if (tile_unpoisoned[e]) begin
+        watch_entry = EntryW'(e);
+      end
+    end
+  end
+
+  assign watch_fire = poison_head_valid && (|tile_unpoisoned) && !pop_entry_poison;
+
+  // Phases of the head request
+  logic hiz_taken_now;
+
+  assign queue_ttab_update_valid   = poison_head_valid && (poison_phase_q == POISON_TTAB);
+  assign queue_ttab_update.surface = poison_head.tile.surface;
+  assign queue_ttab_update.tile_x  = poison_head.tile.tile_x;
+  assign queue_ttab_update.tile_y  = poison_head.tile.tile_y;
+  assign queue_ttab_update.state   = TSTATE_RAW;
+  assign queue_hiz_poison_valid    = poison_head_valid && (poison_phase_q == POISON_HIZ);
+  assign queue_hiz_poison          = poison_head;
+  assign hiz_taken_now             = queue_hiz_poison_valid && hiz_queue_poison_ready;
+
+  // An entry found at the lookup is poisoned by the watch, one cycle later at most
+  assign poison_pop = poison_head_valid && (poison_phase_q == POISON_LAST ||
+      (poison_phase_q == POISON_ENTRY && !(|tile_unpoisoned)));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_phase_q <= POISON_LOOKUP;
+    end else begin
+      unique case (poison_phase_q)
+        POISON_LOOKUP: begin
+          if (poison_head_valid) begin
+            poison_phase_q <= (|tile_held) ? POISON_ENTRY : POISON_TTAB;
+          end
+        end
+        POISON_ENTRY: begin
+          if (poison_pop) begin
+            poison_phase_q <= POISON_LOOKUP;
+          end
+        end
+        POISON_TTAB: begin
+          if (ttab_queue_update_ready) begin
+            poison_phase_q <= POISON_HIZ;
+          end
+        end
+        POISON_HIZ: begin
+          if (hiz_taken_now) begin
+            poison_phase_q <= POISON_SETTLE;
+          end
+        end
+        // The tag stage can take a descriptor only once the one it holds is decided
+        POISON_SETTLE: begin
+          if (cache_front_desc_ready) begin
+            poison_phase_q <= POISON_LAST;
+          end
+        end
+        POISON_LAST: begin
+          poison_phase_q <= POISON_LOOKUP;
+        end
+        default: begin
+          poison_phase_q <= POISON_LOOKUP;
+        end
+      endcase
+    end
+  end
+
+  assign queues_idle = !out_valid[0] && !out_valid[1] && (hit_count == '0) && (miss_count == '0) &&
+      !poison_head_valid;
 
 endmodule

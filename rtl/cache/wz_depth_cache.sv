@@ -215,6 +215,18 @@ module wz_depth_cache
   logic poison_ttab_update_valid;
   logic ttab_poison_update_ready;
   wz_ttab_update_t poison_ttab_update;
+  logic tags_ttab_update_valid;
+  logic ttab_tags_update_ready;
+  wz_ttab_update_t tags_ttab_update;
+  logic queue_ttab_update_valid;
+  logic ttab_queue_update_ready;
+  wz_ttab_update_t queue_ttab_update;
+  logic tags_hiz_poison_valid;
+  logic hiz_tags_poison_ready;
+  wz_hiz_poison_t tags_hiz_poison;
+  logic queue_hiz_poison_valid;
+  logic hiz_queue_poison_ready;
+  wz_hiz_poison_t queue_hiz_poison;
   logic tags_report_touch_valid;
   logic tags_report_touch_alloc;
   logic [CACHE_ENTRY_W-1:0] tags_report_touch_entry;
@@ -385,12 +397,12 @@ module wz_depth_cache
       .tags_fault_valid              (tags_fault_valid),
       .fault_tags_ready              (fault_tags_ready),
       .tags_fault                    (tags_fault),
-      .cache_hiz_poison_valid        (cache_hiz_poison_valid),
-      .hiz_cache_poison_ready        (hiz_cache_poison_ready),
-      .cache_hiz_poison              (cache_hiz_poison),
-      .poison_ttab_update_valid      (poison_ttab_update_valid),
-      .ttab_poison_update_ready      (ttab_poison_update_ready),
-      .poison_ttab_update            (poison_ttab_update),
+      .cache_hiz_poison_valid        (tags_hiz_poison_valid),
+      .hiz_cache_poison_ready        (hiz_tags_poison_ready),
+      .cache_hiz_poison              (tags_hiz_poison),
+      .poison_ttab_update_valid      (tags_ttab_update_valid),
+      .ttab_poison_update_ready      (ttab_tags_update_ready),
+      .poison_ttab_update            (tags_ttab_update),
       .tags_report_touch_valid       (tags_report_touch_valid),
       .tags_report_touch_alloc       (tags_report_touch_alloc),
       .tags_report_touch_entry       (tags_report_touch_entry),
@@ -431,6 +443,9 @@ module wz_depth_cache
       .queue_tags_miss_pop_entry(queue_tags_miss_pop_entry),
       .tags_all_resident        (tags_all_resident),
       .tags_all_poisoned        (tags_all_poisoned),
+      .tags_all_free            (tags_all_free),
+      .tags_all_tile            (tags_all_tile),
+      .cache_front_desc_ready   (cache_front_desc_ready),
       .cache_split_head_valid   (cache_split_head_valid),
       .cache_split_head         (cache_split_head),
       .split_cache_head_pop     (split_cache_head_pop),
@@ -441,6 +456,12 @@ module wz_depth_cache
       .queue_fault              (queue_fault),
       .queue_tags_poison_valid  (queue_tags_poison_valid),
       .queue_tags_poison_entry  (queue_tags_poison_entry),
+      .queue_ttab_update_valid  (queue_ttab_update_valid),
+      .ttab_queue_update_ready  (ttab_queue_update_ready),
+      .queue_ttab_update        (queue_ttab_update),
+      .queue_hiz_poison_valid   (queue_hiz_poison_valid),
+      .hiz_queue_poison_ready   (hiz_queue_poison_ready),
+      .queue_hiz_poison         (queue_hiz_poison),
       .queues_idle              (queues_idle)
   );
 
@@ -758,6 +779,40 @@ module wz_depth_cache
       .report_chk_seq_age            (report_chk_seq_age),
       .report_idle                   (report_idle)
   );
+
+  // ===========================================================================
+  // Poison requests of the tags and the queues
+  // ===========================================================================
+
+  // In both merges the source offered first keeps the port until its request is taken
+  logic queue_ttab_owns_q;
+  logic queue_ttab_owns;
+  logic queue_hiz_owns_q;
+  logic queue_hiz_owns;
+
+  assign queue_ttab_owns = tags_ttab_update_valid ? (queue_ttab_owns_q && queue_ttab_update_valid) :
+      queue_ttab_update_valid;
+  assign poison_ttab_update_valid = tags_ttab_update_valid || queue_ttab_update_valid;
+  assign poison_ttab_update = queue_ttab_owns ? queue_ttab_update : tags_ttab_update;
+  assign ttab_tags_update_ready = ttab_poison_update_ready && !queue_ttab_owns;
+  assign ttab_queue_update_ready = ttab_poison_update_ready && queue_ttab_owns;
+
+  assign queue_hiz_owns = tags_hiz_poison_valid ? (queue_hiz_owns_q && queue_hiz_poison_valid) :
+      queue_hiz_poison_valid;
+  assign cache_hiz_poison_valid = tags_hiz_poison_valid || queue_hiz_poison_valid;
+  assign cache_hiz_poison = queue_hiz_owns ? queue_hiz_poison : tags_hiz_poison;
+  assign hiz_tags_poison_ready = hiz_cache_poison_ready && !queue_hiz_owns;
+  assign hiz_queue_poison_ready = hiz_cache_poison_ready && queue_hiz_owns;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_ttab_owns_q <= 1'b0;
+      queue_hiz_owns_q  <= 1'b0;
+    end else begin
+      queue_ttab_owns_q <= queue_ttab_owns && !ttab_poison_update_ready;
+      queue_hiz_owns_q  <= queue_hiz_owns && !hiz_cache_poison_ready;
+    end
+  end
 
   // ===========================================================================
   // Tile-table updates from write-back and poisoning
