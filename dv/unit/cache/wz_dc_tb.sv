@@ -878,6 +878,9 @@ module wz_dc_tb;
   int unsigned control_poison_wait;
   int unsigned feed_doubles;
   int unsigned feed_double_seen;
+  int unsigned poison_queue_pushes;
+  int unsigned poison_queue_direct;
+  int unsigned poison_queue_entries;
 
   // An uncorrectable control word must poison with the write-back cause within 64 cycles
   always @(posedge clk) begin
@@ -886,7 +889,20 @@ module wz_dc_tb;
       control_poison_late <= 0;
       control_poison_wait <= 0;
       feed_double_seen    <= 0;
+      poison_queue_pushes  <= 0;
+      poison_queue_direct  <= 0;
+      poison_queue_entries <= 0;
     end else begin
+      // Tiles of uncorrectable queue words that hold no entry, sent direct or found in an entry
+      if (u_dut.u_queues.pop_tile_poison) begin
+        poison_queue_pushes <= poison_queue_pushes + 1;
+      end
+      if (u_dut.u_queues.queue_hiz_poison_valid && u_dut.u_queues.hiz_queue_poison_ready) begin
+        poison_queue_direct <= poison_queue_direct + 1;
+      end
+      if (u_dut.u_queues.watch_fire) begin
+        poison_queue_entries <= poison_queue_entries + 1;
+      end
       if (u_dut.u_evict.line_pop && u_dut.u_evict.control_double) begin
         control_double_seen <= control_double_seen + 1;
       end
@@ -916,6 +932,7 @@ module wz_dc_tb;
     logic [$bits(u_dut.u_evict.line_out)-1:0] line_mask;
     logic [$bits(u_dut.u_evict.feed_out)+$bits(u_dut.u_evict.feed_out_check)-1:0] feed_mask;
     int unsigned  row_bit;
+    bit           feed_due;
     e = rand32() % Entries;
     case (protect_kind % 4)
       0: begin
@@ -960,11 +977,22 @@ module wz_dc_tb;
         // The newest entry in the buffer's RAM has not been read while the RAM holds any entry.
         // The encoder drains the buffer faster than it fills, so the handshake between the two is
         // held shut for a few cycles to let entries queue, on both sides so no transfer is lost.
+        // A feed-record flip needs a second dirty tile's record behind the head. The handshake is
+        // then opened every fourth cycle, so the engine reaches the next tile while the buffer
+        // still holds the last lines of the one before.
+        feed_due = control_length_flips && (protect_done[3] % 3 == 2) && (control_doubles % 2 == 1);
         force u_dut.codec_evict_enc_ready = 1'b0;
         force u_dut.u_codec.cache_codec_enc_valid = 1'b0;
-        for (int unsigned w = 0; w < 40 && (u_dut.u_evict.u_line_fifo.ram_count_q == 0 ||
-                                            (control_length_flips && u_dut.u_evict.u_feed_fifo.count_q < 2)); w++)
+        for (int unsigned w = 0; w < (feed_due ? 600 : 40) && (u_dut.u_evict.u_line_fifo.ram_count_q == 0 ||
+                                            (control_length_flips && u_dut.u_evict.u_feed_fifo.count_q < 2)); w++) begin
+          if (feed_due && w % 4 == 3) begin
+            release u_dut.codec_evict_enc_ready;
+            release u_dut.u_codec.cache_codec_enc_valid;
+          end
           @(negedge clk);
+          force u_dut.codec_evict_enc_ready = 1'b0;
+          force u_dut.u_codec.cache_codec_enc_valid = 1'b0;
+        end
         release u_dut.codec_evict_enc_ready;
         release u_dut.u_codec.cache_codec_enc_valid;
         if (u_dut.u_evict.u_line_fifo.ram_count_q >= 1) begin
@@ -2130,6 +2158,8 @@ module wz_dc_tb;
       $display("wz_dc_tb: write-buffer control flips single %0d double %0d, doubles detected %0d", control_singles,
                control_doubles, control_double_seen);
       $display("wz_dc_tb: feed record double flips %0d, detected %0d", feed_doubles, feed_double_seen);
+      $display("wz_dc_tb: poison queue tiles %0d, sent to HiZ %0d, entry poisons %0d", poison_queue_pushes,
+               poison_queue_direct, poison_queue_entries);
       check_unit_count();
     end
     if (do_wait_poison) begin
