@@ -1035,8 +1035,10 @@ Records of the depth cache name a tile, and ``wz_top`` passes them through a
 second instance of the memory interface's address pipeline (``wz_mem_addr``),
 which fills in the tile's byte address. Queue records (cause 12) keep address 0.
 
-A fast clear command (``front_cache_clear``) waits until no tile is being
-written back and no range report is pending, then drops every resident tile of
+A fast clear command (``front_cache_clear``) is taken only while the poison
+queue of ``wz_dc_queues`` is empty, so no tile of an older packet is poisoned
+after the clear has covered it. It then waits until no tile is being
+written back and no range report is pending, drops every resident tile of
 the surface inside the rectangle without write-back, and pulses
 ``cache_front_clear_done``. The checker asserts that none of these tiles is
 pinned, filling or has a queued packet. A flush with ``ctrl_cache_flush_inval``

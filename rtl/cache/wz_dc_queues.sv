@@ -55,6 +55,7 @@ module wz_dc_queues
     output logic            queue_hiz_poison_valid,
     input  logic            hiz_queue_poison_ready,
     output wz_hiz_poison_t  queue_hiz_poison,
+    output logic            queue_poison_idle,
 
     output logic queues_idle
 );
@@ -484,6 +485,8 @@ module wz_dc_queues
       endcase
     end
   end
+
+  assign queue_poison_idle = !poison_head_valid && !pop_tile_poison;
 
   assign queues_idle = !out_valid[0] && !out_valid[1] && (hit_count == '0) && (miss_count == '0) &&
       !poison_head_valid;

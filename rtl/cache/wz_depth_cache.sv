@@ -227,6 +227,8 @@ module wz_depth_cache
   logic queue_hiz_poison_valid;
   logic hiz_queue_poison_ready;
   wz_hiz_poison_t queue_hiz_poison;
+  logic queue_poison_idle;
+  logic tags_front_clear_ready;
   logic tags_report_touch_valid;
   logic tags_report_touch_alloc;
   logic [CACHE_ENTRY_W-1:0] tags_report_touch_entry;
@@ -383,8 +385,8 @@ module wz_depth_cache
       .ctrl_cache_flush_req          (ctrl_cache_flush_req),
       .ctrl_cache_flush_inval        (ctrl_cache_flush_inval),
       .cache_ctrl_flush_done         (cache_ctrl_flush_done),
-      .front_cache_clear_valid       (front_cache_clear_valid),
-      .cache_front_clear_ready       (cache_front_clear_ready),
+      .front_cache_clear_valid       (front_cache_clear_valid && queue_poison_idle),
+      .cache_front_clear_ready       (tags_front_clear_ready),
       .front_cache_clear             (front_cache_clear),
       .cache_front_clear_done        (cache_front_clear_done),
       .evict_writing                 (evict_writing),
@@ -462,6 +464,7 @@ module wz_depth_cache
       .queue_hiz_poison_valid   (queue_hiz_poison_valid),
       .hiz_queue_poison_ready   (hiz_queue_poison_ready),
       .queue_hiz_poison         (queue_hiz_poison),
+      .queue_poison_idle        (queue_poison_idle),
       .queues_idle              (queues_idle)
   );
 
@@ -783,6 +786,10 @@ module wz_depth_cache
   // ===========================================================================
   // Poison requests of the tags and the queues
   // ===========================================================================
+
+  // A fast clear is taken only once the tiles of older packets have left the poison queue,
+  // so that none of them is poisoned after the clear has covered it
+  assign cache_front_clear_ready = tags_front_clear_ready && queue_poison_idle;
 
   // In both merges the source offered first keeps the port until its request is taken
   logic queue_ttab_owns_q;
