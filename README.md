@@ -165,7 +165,7 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 4. Hit path and banks: a bank with a full write queue refuses only locked reads, including the claim of a reserved partner lock, and gives its cycle to a waiting write before a read without a lock; the depth-cache unit run `queuefull` reaches it, no top-level scene does. A quad whose depth line holds other quad positions (1x and 2x D32F S8) takes its depth and stencil locks in one paired read (review H5, `lock_pairs_d32fs8_2x`); at 4x and 8x the hazard table keeps two quads of one position apart, which is argued, not tested. The early tag compare, the queue bypass, the coded store window and the pixel path were not synthesized.
 5. Codec: the encoder takes one two-line transfer per clock and the decoder expands every block at the rate its beats arrive (`make unit-codec`: 2.00 lines per clock on the one-plane runs at 8x and 2x for both, raw runs bounded by the output at one beat per clock). A tile of one transfer (1x D16) is taken by the encoder at most every other cycle (argued from the RTL, not measured), and the write-back engine paces tiles of 2 to 4 depth lines by its range latency, about 8 cycles each. The encoder's synthesis (`make -C syn unit-wz_codec_enc`) was stopped in ABC with 752,732 generic gates going in, so its size and timing are not known and its 64-lane residual pass is probably larger than the one-beat encoder it replaced (393,155 cells). The decoder synthesized at 224,852 cells and +284.2 ps before its D16 lanes were narrowed; the narrowed RTL was not synthesized.
 6. Abort: HiZ and tile-table line write-backs have 12 write IDs each and the memory interface keeps one write per ID, so a walk over many dirty lines takes one write round trip per 12 lines. The idle bound of the interface specification, section 13.2, counts these rounds and every depth tile at its raw footprint (review C4). Only the drain abort with invalidation in `abort_clear_pending` is written while a fast clear holds the rasterizer port (cover point `abort_with_clear`).
-7. Containment: the HiZ and tile-table line tags hold each copy under its own SECDED code, so a single or double flip in one copy is corrected and counted; when both copies fail the line is never written back, one cause-11 record is logged and every surface is marked HiZ-unreliable, and a lost dirty tile-table line makes every surface answer its depth-cache lookups RAW and poisoned until a fast clear of the whole surface (`inj_*_tag_double`, `inj_*_tag_both`). A HiZ poison code held only in a lost line is lost with it, and a partial fast clear with a new value on a marked surface may read stale states (untested). The tag decoders lie in the HiZ L1 compare path, whose slack is unmeasured. The memory interface votes three copies of the address path, the splitter flags and the write-order records and codes its request address tables (`inj_mem_addr_*`, `inj_mem_rsplit_single`, `inj_mem_wsplit_double`, `inj_mem_worder_double`, `inj_mem_rinfo_single`); an uncorrectable address-table word and any flip in the write-side tables are checked by reading only. The packet store's forward window holds SECDED words (`inj_store_window*`, `inj_store_forwarded`). The depth cache's write buffer codes each entry's control word and pair flag and keeps a per-tile feed record under SECDED, so a tile keeps its exact length at the encoder after any single uncorrectable code (`inj_dc_wbuf_control`, unit runs `protect`); the unit run `wbufctl` no longer reaches a queued feed record with the two-line encoder and fails on its own check, listed in `dv/known_issues.tsv`; two uncorrectable codes of one tile at once are outside this. Its poison requests wait in a two-entry queue (`inj_dc_wbuf_two_lines`, `inj_dc_wbuf_enc_*`). The line-access copies of the unit map and the miss tracker are parity only, with the reason in the protection table. Voted tables do not detect the same bit flipped in two copies. The fill buffer and codec buffers keep their own per-word SECDED loops. Review finding R6 stays open while `faults_same_window` fails.
+7. Containment: the HiZ and tile-table line tags hold each copy under its own SECDED code, so a single or double flip in one copy is corrected and counted; when both copies fail the line is never written back, one cause-11 record is logged and every surface is marked HiZ-unreliable, and a lost dirty tile-table line makes every surface answer its depth-cache lookups RAW and poisoned until a fast clear of the whole surface (`inj_*_tag_double`, `inj_*_tag_both`). A HiZ poison code held only in a lost line is lost with it, and a partial fast clear with a new value on a marked surface may read stale states (untested). The tag decoders lie in the HiZ L1 compare path, whose slack is unmeasured. The memory interface votes three copies of the address path, the splitter flags and the write-order records and codes its request address tables (`inj_mem_addr_*`, `inj_mem_rsplit_single`, `inj_mem_wsplit_double`, `inj_mem_worder_double`, `inj_mem_rinfo_single`); an uncorrectable address-table word and any flip in the write-side tables are checked by reading only. The packet store's forward window holds SECDED words (`inj_store_window*`, `inj_store_forwarded`). The depth cache's write buffer codes each entry's control word and pair flag and keeps a per-tile feed record under SECDED, so a tile keeps its exact length at the encoder after any single uncorrectable code (`inj_dc_wbuf_control`, unit runs `protect` and `wbufctl`, the latter holding the encoder's handshake in bursts so that a feed record queues behind the head); two uncorrectable codes of one tile at once are outside this. Its poison requests wait in a two-entry queue (`inj_dc_wbuf_two_lines`, `inj_dc_wbuf_enc_*`). The line-access copies of the unit map and the miss tracker are parity only, with the reason in the protection table. Voted tables do not detect the same bit flipped in two copies. The fill buffer and codec buffers keep their own per-word SECDED loops. Review finding R6 stays open while `faults_same_window` fails.
 8. Injection: every injection scene checks its record's cause, tile, address, surface and draw index, one record per expectation, the interrupt within 64 cycles and COUNTER 8 (verification plan, section 2.13). `faults_same_window` arms fifteen injections together; every record arrives within 45 cycles, but COUNTER 8 reads one less than expected in each segment, and it is listed as failing. `faults_together` fires its injections one after another; neither scene includes the tag-key hooks or the first-access double errors, and neither reaches the fault FIFO's overflow accounting. The sequence tag of a cause-7 record is not predicted.
 9. A depth tile whose write-back fails is predicted exactly only until it can be evicted. After that the model takes only depth ALWAYS draws on it, so `wb_error_queued_packet` shows that the poisoned path is taken (cover point `cbe_poisoned`) but not which packets took it. The testbench's written-line check counts write-backs from below and covers only tiles preloaded raw.
 10. HiZ: a miss in a set whose lines are all dirty waits for a write response. Tiles written as raw tiles by a fast clear with a new value get a full-range HiZ record. In the tile-table unit test a whole-surface fast clear ran at about 2 tiles per clock against the architecture's 64 per clock for whole blocks (seen in passing, not investigated).
@@ -181,6 +181,6 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 20. Line locks: the early test gives up a line that a late read finds locked by a parked early group; the choice sits combinationally behind the depth cache's read-ready and has not been synthesized, and no cycle bound from a refused late read to the give-up is stated. The unpin wait masks add a 32 by 32 flop array to the early test and 16 by 16 to the late test.
 21. The shader tag's epoch flop is not reset on purpose, so a four-state simulation started from X (the synthesized netlist in Icarus) must deposit it, and two returns whose quads were issued four or more resets apart are not told apart.
 22. Abort: a draw-state commit, surface commit or fast clear taken in the cycle a discarding abort reaches idle holds the rasterizer port for one more cycle, as sections 3.2 and 4.4 of the interface specification allow for any accepted commit; the testbench waits for that commit before it checks the port (`abort_discard_late_read`). The discard abort's idle bound counts one split cycle per tagged packet not yet issued and every untagged packet; the split's rate of one packet per cycle is argued from the RTL.
-23. An uncorrectable hit- or miss-queue word of a packet that needs no tile access is logged and its quads complete poisoned, but its tile is not poisoned, where the interface specification's protection table poisons the tile for every such word. Since such packets now wait in the miss queue, the depth-cache unit run `protect` (seeds 1 and 2) flips one and fails; both are listed.
+23. An uncorrectable hit- or miss-queue word of a packet that holds no counted cache entry poisons its tile through a poison queue of four requests, which the pop never waits for (interface specification, section 12.4). A fifth such word while four requests wait is logged but its tile is not poisoned, no test fills the queue, and the queue's flops carry no code. The unit runs `protect` (seeds 1 and 2) each send one tile to HiZ from the queue. A fast clear is taken only once the queue is empty, so an older packet's tile is not poisoned after the clear; no test holds a clear behind a waiting request.
 24. `make pnr` and `make synth` were not run in this release. The layout report now takes the worst slack over every path group and fails on any setup or hold violator at either corner, so whether the layout meets timing is not known.
 
