@@ -1261,6 +1261,22 @@ which set the tile's length at the encoder, and flips two bits of the line
 count in the newest feed record, behind the head, in every second of them.
 Every flipped feed record must be detected with a cause-13 poison within 64
 cycles, and the encoder input checker requires each tile's exact length.
+A feed record queues behind the head only while the write-back engine starts
+the next tile before the encoder has taken the last lines of the one before.
+When a feed-record flip is due, the test therefore holds the handshake between
+the write buffer and the encoder shut on both sides and opens it every fourth
+cycle, for up to 600 cycles. The run fails if no feed record was flipped or
+none was detected.
+
+Every fourth injection of the ``protect`` test flips two bits (the
+``tile_poisoned`` bit and a grant check bit) of the newest miss-queue word,
+and every tile so hit must be logged and poisoned at HiZ. The ``protectq``
+test instead flips the newest word, at least two words behind the head, of a
+packet that needs no tile access. Such a packet poisons the entry it is
+counted at, or its tile goes through the depth cache's poison queue. The run
+fails unless both happened at least once. Every protect run prints how many
+tiles went through the poison queue, how many of them were sent to HiZ from
+it and how many entries it poisoned.
 
 Every run prints two rates of the write-back engine. The read rate counts
 the lines granted to ``evict`` and ``evict1`` over the cycles in which the

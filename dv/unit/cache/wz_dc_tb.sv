@@ -236,6 +236,7 @@ module wz_dc_tb;
   bit          do_abort;
   bit          do_seqwrap;
   bit          do_protect;
+  bit          queue_no_tile;
   bit          do_queue_flip;
   bit          do_wait_poison;
   bit          hiz_coupled;
@@ -850,6 +851,7 @@ module wz_dc_tb;
 
   int unsigned protect_kind;
   int          queue_flip_ptr[2] = '{-1, -1};
+  int          queue_no_tile_row = -1;
   int unsigned protect_done [4];
   int unsigned protect_tiles[longint];
   int unsigned queue_tiles  [longint];
@@ -881,6 +883,7 @@ module wz_dc_tb;
   int unsigned poison_queue_pushes;
   int unsigned poison_queue_direct;
   int unsigned poison_queue_entries;
+  int unsigned poison_counted_no_tile;
 
   // An uncorrectable control word must poison with the write-back cause within 64 cycles
   always @(posedge clk) begin
@@ -892,7 +895,11 @@ module wz_dc_tb;
       poison_queue_pushes  <= 0;
       poison_queue_direct  <= 0;
       poison_queue_entries <= 0;
+      poison_counted_no_tile <= 0;
     end else begin
+      if (u_dut.u_queues.pop_entry_poison && !u_dut.u_queues.has_tile[u_dut.u_queues.pop_bad_lane]) begin
+        poison_counted_no_tile <= poison_counted_no_tile + 1;
+      end
       // Tiles of uncorrectable queue words that hold no entry, sent direct or found in an entry
       if (u_dut.u_queues.pop_tile_poison) begin
         poison_queue_pushes <= poison_queue_pushes + 1;
@@ -955,6 +962,20 @@ module wz_dc_tb;
           queue_flip_ptr[1] = int'(u_dut.u_queues.u_miss_queue.ram_write_ptr_q);
           row = (int'(u_dut.u_queues.u_miss_queue.ram_write_ptr_q) + 127) % 128;
           g = wz_grant_t'(u_dut.u_queues.u_miss_queue.u_ram.peek(row));
+          // The newest word of a packet that needs no tile, kept two words away from the head. The
+          // word flipped last time is skipped, because flipping it again would restore it.
+          if (queue_no_tile) begin
+            for (int unsigned k = 1; k + 2 < u_dut.u_queues.u_miss_queue.ram_count_q &&
+                 (desc_uses_tile(g.desc) || int'(row) == queue_no_tile_row); k++) begin
+              row = (int'(u_dut.u_queues.u_miss_queue.ram_write_ptr_q) + 127 - k) % 128;
+              g   = wz_grant_t'(u_dut.u_queues.u_miss_queue.u_ram.peek(row));
+            end
+            if (int'(row) == queue_no_tile_row) begin
+              row = (int'(u_dut.u_queues.u_miss_queue.ram_write_ptr_q) + 127) % 128;
+              g   = wz_grant_t'(u_dut.u_queues.u_miss_queue.u_ram.peek(row));
+            end
+            queue_no_tile_row = int'(row);
+          end
           queue_tiles[tkey({g.desc.surface, g.desc.tile_x, g.desc.tile_y})] = 1;
           // The poisoned bit and the first check bit of the grant code: uncorrectable, but the
           // tile code still names the tile and the descriptor is intact
@@ -1701,6 +1722,7 @@ module wz_dc_tb;
     hiz_coupled            = 1'b0;
     single_surface         = -1;
     do_queue_flip          = 1'b0;
+    queue_no_tile          = 1'b0;
     do_dirty_flip          = 1'b0;
     do_enc_first           = 1'b0;
     queue_flips            = 0;
@@ -1764,6 +1786,15 @@ module wz_dc_tb;
         cleared_pct            = 100;
         wresp_latency          = 200;
         writes_outstanding_min = 12;
+      end
+      "protectq": begin
+        // The queue flips pick packets that need no tile access, held at an entry or at none
+        ready_pct         = 30;
+        tiles_per_surface = 120;
+        cycles            = 30000;
+        do_protect        = 1'b1;
+        queue_no_tile     = 1'b1;
+        expect_faults     = 1'b1;
       end
       "protect": begin
         ready_pct         = 30;
@@ -2160,6 +2191,12 @@ module wz_dc_tb;
       $display("wz_dc_tb: feed record double flips %0d, detected %0d", feed_doubles, feed_double_seen);
       $display("wz_dc_tb: poison queue tiles %0d, sent to HiZ %0d, entry poisons %0d", poison_queue_pushes,
                poison_queue_direct, poison_queue_entries);
+      $display("wz_dc_tb: uncorrectable words of packets with no tile access poisoned at their entry %0d",
+               poison_counted_no_tile);
+      if (queue_no_tile && (poison_queue_direct == 0 || poison_counted_no_tile == 0)) begin
+        fail($sformatf("packets with no tile access: %0d tiles sent from the poison queue, %0d poisoned at an entry",
+                       poison_queue_direct, poison_counted_no_tile));
+      end
       check_unit_count();
     end
     if (do_wait_poison) begin
