@@ -322,7 +322,9 @@ module wz_dc_queues
   logic      pop_entry_ok;
   logic      pop_entry_poison;
   logic      pop_tile_poison;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the tile, the draw index and the entry are taken
   wz_grant_t pop_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign pop_bad          = |(head_bad & split_cache_head_pop);
   assign pop_bad_lane     = !(head_bad[0] && split_cache_head_pop[0]);
@@ -385,6 +387,7 @@ module wz_dc_queues
   } poison_phase_e;
 
   logic           poison_push_ready;
+  logic [$clog2(POISON_DEPTH+1)-1:0] poison_count;
   logic           poison_head_valid;
   wz_hiz_poison_t poison_head;
   logic           poison_pop;
@@ -408,7 +411,7 @@ module wz_dc_queues
       .fifo_out_valid(poison_head_valid),
       .fifo_out_ready(poison_pop),
       .fifo_out_data (poison_head),
-      .fifo_count    ()
+      .fifo_count    (poison_count)
   );
 
   // Entries that hold the head's tile
@@ -486,9 +489,9 @@ module wz_dc_queues
     end
   end
 
-  assign queue_poison_idle = !poison_head_valid && !pop_tile_poison;
+  assign queue_poison_idle = (poison_count == '0) && !pop_tile_poison;
 
   assign queues_idle = !out_valid[0] && !out_valid[1] && (hit_count == '0) && (miss_count == '0) &&
-      !poison_head_valid;
+      (poison_count == '0);
 
 endmodule
