@@ -236,6 +236,7 @@ module wz_dc_tb;
   bit          do_abort;
   bit          do_seqwrap;
   bit          do_protect;
+  bit          queue_no_tile;
   bit          do_queue_flip;
   bit          do_wait_poison;
   bit          hiz_coupled;
@@ -850,6 +851,7 @@ module wz_dc_tb;
 
   int unsigned protect_kind;
   int          queue_flip_ptr[2] = '{-1, -1};
+  int          queue_no_tile_row = -1;
   int unsigned protect_done [4];
   int unsigned protect_tiles[longint];
   int unsigned queue_tiles  [longint];
@@ -878,6 +880,10 @@ module wz_dc_tb;
   int unsigned control_poison_wait;
   int unsigned feed_doubles;
   int unsigned feed_double_seen;
+  int unsigned poison_queue_pushes;
+  int unsigned poison_queue_direct;
+  int unsigned poison_queue_entries;
+  int unsigned poison_counted_no_tile;
 
   // An uncorrectable control word must poison with the write-back cause within 64 cycles
   always @(posedge clk) begin
@@ -886,7 +892,24 @@ module wz_dc_tb;
       control_poison_late <= 0;
       control_poison_wait <= 0;
       feed_double_seen    <= 0;
+      poison_queue_pushes  <= 0;
+      poison_queue_direct  <= 0;
+      poison_queue_entries <= 0;
+      poison_counted_no_tile <= 0;
     end else begin
+      if (u_dut.u_queues.pop_entry_poison && !u_dut.u_queues.has_tile[u_dut.u_queues.pop_bad_lane]) begin
+        poison_counted_no_tile <= poison_counted_no_tile + 1;
+      end
+      // Tiles of uncorrectable queue words that hold no entry, sent direct or found in an entry
+      if (u_dut.u_queues.pop_tile_poison) begin
+        poison_queue_pushes <= poison_queue_pushes + 1;
+      end
+      if (u_dut.u_queues.queue_hiz_poison_valid && u_dut.u_queues.hiz_queue_poison_ready) begin
+        poison_queue_direct <= poison_queue_direct + 1;
+      end
+      if (u_dut.u_queues.watch_fire) begin
+        poison_queue_entries <= poison_queue_entries + 1;
+      end
       if (u_dut.u_evict.line_pop && u_dut.u_evict.control_double) begin
         control_double_seen <= control_double_seen + 1;
       end
@@ -916,6 +939,7 @@ module wz_dc_tb;
     logic [$bits(u_dut.u_evict.line_out)-1:0] line_mask;
     logic [$bits(u_dut.u_evict.feed_out)+$bits(u_dut.u_evict.feed_out_check)-1:0] feed_mask;
     int unsigned  row_bit;
+    bit           feed_due;
     e = rand32() % Entries;
     case (protect_kind % 4)
       0: begin
@@ -938,6 +962,20 @@ module wz_dc_tb;
           queue_flip_ptr[1] = int'(u_dut.u_queues.u_miss_queue.ram_write_ptr_q);
           row = (int'(u_dut.u_queues.u_miss_queue.ram_write_ptr_q) + 127) % 128;
           g = wz_grant_t'(u_dut.u_queues.u_miss_queue.u_ram.peek(row));
+          // The newest word of a packet that needs no tile, kept two words away from the head. The
+          // word flipped last time is skipped, because flipping it again would restore it.
+          if (queue_no_tile) begin
+            for (int unsigned k = 1; k + 2 < u_dut.u_queues.u_miss_queue.ram_count_q &&
+                 (desc_uses_tile(g.desc) || int'(row) == queue_no_tile_row); k++) begin
+              row = (int'(u_dut.u_queues.u_miss_queue.ram_write_ptr_q) + 127 - k) % 128;
+              g   = wz_grant_t'(u_dut.u_queues.u_miss_queue.u_ram.peek(row));
+            end
+            if (int'(row) == queue_no_tile_row) begin
+              row = (int'(u_dut.u_queues.u_miss_queue.ram_write_ptr_q) + 127) % 128;
+              g   = wz_grant_t'(u_dut.u_queues.u_miss_queue.u_ram.peek(row));
+            end
+            queue_no_tile_row = int'(row);
+          end
           queue_tiles[tkey({g.desc.surface, g.desc.tile_x, g.desc.tile_y})] = 1;
           // The poisoned bit and the first check bit of the grant code: uncorrectable, but the
           // tile code still names the tile and the descriptor is intact
@@ -960,11 +998,22 @@ module wz_dc_tb;
         // The newest entry in the buffer's RAM has not been read while the RAM holds any entry.
         // The encoder drains the buffer faster than it fills, so the handshake between the two is
         // held shut for a few cycles to let entries queue, on both sides so no transfer is lost.
+        // A feed-record flip needs a second dirty tile's record behind the head. The handshake is
+        // then opened every fourth cycle, so the engine reaches the next tile while the buffer
+        // still holds the last lines of the one before.
+        feed_due = control_length_flips && (protect_done[3] % 3 == 2) && (control_doubles % 2 == 1);
         force u_dut.codec_evict_enc_ready = 1'b0;
         force u_dut.u_codec.cache_codec_enc_valid = 1'b0;
-        for (int unsigned w = 0; w < 40 && (u_dut.u_evict.u_line_fifo.ram_count_q == 0 ||
-                                            (control_length_flips && u_dut.u_evict.u_feed_fifo.count_q < 2)); w++)
+        for (int unsigned w = 0; w < (feed_due ? 600 : 40) && (u_dut.u_evict.u_line_fifo.ram_count_q == 0 ||
+                                            (control_length_flips && u_dut.u_evict.u_feed_fifo.count_q < 2)); w++) begin
+          if (feed_due && w % 4 == 3) begin
+            release u_dut.codec_evict_enc_ready;
+            release u_dut.u_codec.cache_codec_enc_valid;
+          end
           @(negedge clk);
+          force u_dut.codec_evict_enc_ready = 1'b0;
+          force u_dut.u_codec.cache_codec_enc_valid = 1'b0;
+        end
         release u_dut.codec_evict_enc_ready;
         release u_dut.u_codec.cache_codec_enc_valid;
         if (u_dut.u_evict.u_line_fifo.ram_count_q >= 1) begin
@@ -1673,6 +1722,7 @@ module wz_dc_tb;
     hiz_coupled            = 1'b0;
     single_surface         = -1;
     do_queue_flip          = 1'b0;
+    queue_no_tile          = 1'b0;
     do_dirty_flip          = 1'b0;
     do_enc_first           = 1'b0;
     queue_flips            = 0;
@@ -1736,6 +1786,15 @@ module wz_dc_tb;
         cleared_pct            = 100;
         wresp_latency          = 200;
         writes_outstanding_min = 12;
+      end
+      "protectq": begin
+        // The queue flips pick packets that need no tile access, held at an entry or at none
+        ready_pct         = 30;
+        tiles_per_surface = 120;
+        cycles            = 30000;
+        do_protect        = 1'b1;
+        queue_no_tile     = 1'b1;
+        expect_faults     = 1'b1;
       end
       "protect": begin
         ready_pct         = 30;
@@ -2130,6 +2189,14 @@ module wz_dc_tb;
       $display("wz_dc_tb: write-buffer control flips single %0d double %0d, doubles detected %0d", control_singles,
                control_doubles, control_double_seen);
       $display("wz_dc_tb: feed record double flips %0d, detected %0d", feed_doubles, feed_double_seen);
+      $display("wz_dc_tb: poison queue tiles %0d, sent to HiZ %0d, entry poisons %0d", poison_queue_pushes,
+               poison_queue_direct, poison_queue_entries);
+      $display("wz_dc_tb: uncorrectable words of packets with no tile access poisoned at their entry %0d",
+               poison_counted_no_tile);
+      if (queue_no_tile && (poison_queue_direct == 0 || poison_counted_no_tile == 0)) begin
+        fail($sformatf("packets with no tile access: %0d tiles sent from the poison queue, %0d poisoned at an entry",
+                       poison_queue_direct, poison_counted_no_tile));
+      end
       check_unit_count();
     end
     if (do_wait_poison) begin
