@@ -600,18 +600,35 @@ names one. The HiZ checker asserts that a direct offer follows the key shown
 for it.
 
 A miss reserves the tile's data units and a free entry at the tag stage, in
-packet order. A miss that waits for either starts the eviction of an idle
-resident entry. For entries this happens only while no entry is on its way
-out (a dropping write-back, or a dropped entry that waits for its fault
-record alone), so a single wait evicts a single tile. A dropped entry that
-waits for HiZ to take its poison request does not count, so the wait never
-depends on HiZ's descriptor output. If no unit or entry can be
-freed, the tag stage waits, and every later packet waits behind it. A tag entry holds a pin count, raised by the quad count at the tag stage
+packet order. A miss that waits for either starts the eviction of idle
+resident entries. For units, evictions start until the free units and those of
+the tiles already leaving cover the packet. An evicted entry is free only at
+its last write response, so for entries the tag stage keeps a lead of
+evictions in flight. While the packet waits with no free entry, an eviction
+can start in every cycle as long as fewer than ``EVICT_LEAD`` entries are on
+their way out (a dropping write-back, or a dropped entry that waits for its
+fault record alone). ``EVICT_LEAD`` is a parameter of the victim choice and is
+a quarter of the entries (32 at 64 KB, 16 at 32 KB and 8 at 16 KB). Misses
+therefore enter at up to ``EVICT_LEAD`` per write round trip instead of one.
+At 64 KB the lead equals the 32 pending-write records of the write-back
+engine, and at the engine's pace of about 8 cycles per small tile it covers
+the 200-cycle write latency of the performance budget. The count of entries on
+their way out is registered, and the evictions picked in that cycle and in the
+current one are added to it. No eviction for an entry starts once a free entry
+has been offered, so a run of misses that ends leaves at most ``EVICT_LEAD``
+entries evicted ahead of need. A dropped entry that waits for HiZ to take its
+poison request does not count as leaving, so the wait never depends on HiZ's
+descriptor output. If no unit or entry can be freed, the tag stage waits, and
+every later packet waits behind it.
+A tag entry holds a pin count, raised by the quad count at the tag stage
 and lowered by one per unpin pulse from the early or late test. The count is
 of unfinished quads, so quads of one packet may finish in any order, and the
 tile stays pinned until the last of them has finished. An entry with pins is
 never evicted, and the checker asserts that no entry starts a write-back or
-leaves the array with pins.
+leaves the array with pins. The victim checker asserts that every victim is
+resident with no pin and no queued packet, and that an eviction for an entry
+alone starts only after a cycle in which the packet waited with no free entry
+and only while fewer than ``EVICT_LEAD`` dropping write-backs are outstanding.
 
 A packet for a tile that is being evicted is handled like a miss. It takes a
 new tag entry and reserves units in packet order, and the old entry stops

@@ -1231,6 +1231,12 @@ that a packet marked poisoned, or one that finds its tile poisoned, takes no
 entry and no hit, leaves marked, and that a kept tag holds no pin, is not
 reused and is not filled.
 
+The ``lead`` test uses the same surface with 400 cleared tiles and write
+responses of 800 cycles, so every new tile waits for an entry. It requires at
+least 12 write requests outstanding at once, which one eviction per wait for
+an entry never reaches. The victim checker asserts that such an eviction
+starts with fewer than ``EVICT_LEAD`` dropping write-backs outstanding.
+
 The ``encfirst`` test holds write responses back for 200 cycles and flips two
 bits in every beat of the first encoder slot that fills after reset, so the
 first write-back after reset leaves with failing beats. It requires the

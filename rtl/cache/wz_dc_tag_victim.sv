@@ -6,8 +6,9 @@ module wz_dc_tag_victim
   import wz_pkg::*;
   import wz_dc_pkg::*;
 #(
-    parameter int unsigned ENTRIES = 128,
-    parameter int unsigned KEY_W   = SURF_IDX_W + 2 * TILE_COORD_W
+    parameter int unsigned ENTRIES    = 128,
+    parameter int unsigned KEY_W      = SURF_IDX_W + 2 * TILE_COORD_W,
+    parameter int unsigned EVICT_LEAD = ENTRIES / 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -91,6 +92,7 @@ module wz_dc_tag_victim
 
   localparam int unsigned EntryW = $clog2(ENTRIES);
   localparam int unsigned UnitCountW = $clog2(ENTRIES + 1) + 1;
+  localparam int unsigned LeaveCountW = $clog2(ENTRIES + 1) + 1;
 
   typedef enum logic [2:0] {
     PICK_NONE   = 3'd0,
@@ -315,6 +317,29 @@ module wz_dc_tag_victim
       ent_samples[evict_tags_units_free_entry[EntryW-1:0]]
   ) : pick_units;
 
+  // ===========================================================================
+  // Eviction lead for a packet short of an entry
+  // ===========================================================================
+
+  // An evicted entry is free only at its write response, so while the head waits for an
+  // entry up to EVICT_LEAD evictions are kept in flight. The count of entries on their way
+  // out is a cycle old, and the picks of that cycle and of this one are added to it.
+  logic [LeaveCountW-1:0] leave_count_q;
+  logic                   picked_q;
+  logic [LeaveCountW-1:0] lead_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leave_count_q <= '0;
+      picked_q      <= 1'b0;
+    end else begin
+      leave_count_q <= LeaveCountW'($countones(ent_leaving));
+      picked_q      <= pick_wb || pick_drop;
+    end
+  end
+
+  assign lead_count = leave_count_q + LeaveCountW'(picked_q) + LeaveCountW'(pick_wb || pick_drop);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_units_q    <= UnitCountW'(ENTRIES);
@@ -329,8 +354,7 @@ module wz_dc_tag_victim
           (((pick_wb && mode != PICK_FLUSH) || pick_drop) ? UnitCountW'(pick_units) : '0) -
           (units_tags_returned_valid ? UnitCountW'(units_tags_released_count) : '0);
       need_evict_q <= s2_wants_units && ((free_units_q + pending_units_q) < UnitCountW'(s2_need_units));
-      // One eviction per wait for an entry, since the entry on its way out will be taken
-      need_entry_q <= s2_wants_entry && !(|ent_leaving) && !pick_wb && !pick_drop;
+      need_entry_q <= s2_wants_entry && (lead_count < LeaveCountW'(EVICT_LEAD));
     end
   end
 

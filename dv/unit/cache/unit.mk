@@ -14,6 +14,7 @@ CACHE_RUNS  += waitpoison:1 waitpoison:2
 CACHE_RUNS  += pwait:1 pwait:2 pfill:1 pfill:2
 CACHE_RUNS  += dirtyflip:1 dirtyflip:2
 CACHE_RUNS  += encfirst:1
+CACHE_RUNS  += lead:1 lead:2
 CACHE_RUNS  += queuefull:1 queuefull:2 wbufctl:1
 CACHE_SMALL ?= random:4 evict:3 reset:3 poison:3 wbdepth:2 clear:3
 CACHE_BUILDS ?= 64 32 16

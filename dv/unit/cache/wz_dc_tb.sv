@@ -1737,6 +1737,18 @@ module wz_dc_tb;
         wresp_latency          = 200;
         writes_outstanding_min = 12;
       end
+      "lead": begin
+        // Tiles of one unit each, more than the entries, behind 800-cycle write responses.
+        // Units return early, so entries run short, and a lead of evictions must overlap.
+        cycles                 = 20000;
+        single_surface         = 1;
+        tiles_per_surface      = 400;
+        ready_pct              = 100;
+        latency_max            = 20;
+        cleared_pct            = 100;
+        wresp_latency          = 800;
+        writes_outstanding_min = 12;
+      end
       "protect": begin
         ready_pct         = 30;
         tiles_per_surface = 120;
