@@ -1233,9 +1233,11 @@ reused and is not filled.
 
 The ``lead`` test uses the same surface with 400 cleared tiles and write
 responses of 800 cycles, so every new tile waits for an entry. It requires at
-least 12 write requests outstanding at once, which one eviction per wait for
-an entry never reaches. The victim checker asserts that such an eviction
-starts with fewer than ``EVICT_LEAD`` dropping write-backs outstanding.
+least 800 packets to leave the queues in a run of 20,000 traffic cycles. With
+one eviction at a time for a packet short of an entry, 262 and 220 left on
+seeds 1 and 2.
+The victim checker asserts that an eviction for an entry starts with fewer
+than ``EVICT_LEAD`` dropping write-backs outstanding.
 
 The ``encfirst`` test holds write responses back for 200 cycles and flips two
 bits in every beat of the first encoder slot that fills after reset, so the

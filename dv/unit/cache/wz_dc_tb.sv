@@ -249,6 +249,7 @@ module wz_dc_tb;
   int unsigned wresp_latency;
   int unsigned wresp_error_pct;
   int unsigned writes_outstanding_min;
+  int unsigned packets_popped_min;
   int unsigned writes_outstanding_max;
   int unsigned beats_dropped;
   int unsigned mem_errors;
@@ -1682,6 +1683,7 @@ module wz_dc_tb;
     wresp_latency          = 0;
     wresp_error_pct        = 0;
     writes_outstanding_min = 0;
+    packets_popped_min     = 0;
     expect_faults          = 1'b0;
     expect_evictions       = 1'b1;
     case (test_name)
@@ -1740,14 +1742,14 @@ module wz_dc_tb;
       "lead": begin
         // Tiles of one unit each, more than the entries, behind 800-cycle write responses.
         // Units return early, so entries run short, and a lead of evictions must overlap.
-        cycles                 = 20000;
-        single_surface         = 1;
-        tiles_per_surface      = 400;
-        ready_pct              = 100;
-        latency_max            = 20;
-        cleared_pct            = 100;
-        wresp_latency          = 800;
-        writes_outstanding_min = 12;
+        cycles             = 20000;
+        single_surface     = 1;
+        tiles_per_surface  = 400;
+        ready_pct          = 100;
+        latency_max        = 20;
+        cleared_pct        = 100;
+        wresp_latency      = 800;
+        packets_popped_min = 800;
       end
       "protect": begin
         ready_pct         = 30;
@@ -2171,6 +2173,9 @@ module wz_dc_tb;
     end
     if (writes_outstanding_max < writes_outstanding_min) begin
       fail($sformatf("at most %0d writes were outstanding, below %0d", writes_outstanding_max, writes_outstanding_min));
+    end
+    if (u_stage.packets_popped < packets_popped_min) begin
+      fail($sformatf("%0d packets popped, below %0d", u_stage.packets_popped, packets_popped_min));
     end
     if (expect_evictions && ttab_updates == 0) begin
       fail("no tile was written back during traffic");
