@@ -1385,7 +1385,7 @@ n    Name                 Counts
 ===  ===================  ===========================================================
 0    CULLED_TILES         Tile packets culled by HiZ
 1    CULLED_SAMPLES       Covered samples of culled packets
-2    ACCEPTED_TILES       Tile packets accepted by HiZ
+2    ACCEPTED_TILES       Tile packets that leave HiZ with ``hiz_accept = 1``
 3    QUADS_ISSUED         Quads issued to the shader
 4    SAMPLES_PASSED       Samples in the final coverage of reported quads
 5    EARLY_KILLED         Covered samples killed by the early test
@@ -1544,7 +1544,8 @@ A poisoned tile is confined. The following effects are visible at the ports.
   ``direct_update = 0``, including descriptors that HiZ tested before the
   request. A descriptor that HiZ has not yet tested is then tested as a
   poisoned tile and updates no record. The code is written back like any record and survives
-  eviction until a fast clear covers the tile. When the tile's tile-state line
+  eviction, and the loss of its line after failed writes (section 12.3), until a fast clear
+  covers the tile. When the tile's tile-state line
   cannot be read, memory keeps the tile's old state, and the poison code in
   its HiZ record marks the tile.
 * Other tiles are processed normally.
@@ -1617,6 +1618,14 @@ surface HiZ-unreliable. A dropped tile-table line marks its surface as having
 lost tile states and HiZ-unreliable. Either mark has the effect described for
 a lost line tag in section 12.4 and ends with a fast clear of the whole
 surface. Every failed write is logged as in the table above.
+
+HiZ keeps the poison codes that a dropped HiZ line holds, for up to 4 lines.
+Every later fill of such a line installs the poison code for those tiles, so
+each stays poisoned until a fast clear covers it. A drop that finds codes of
+4 other lines kept marks its surface as having lost poison codes. Every
+descriptor of a surface so marked that HiZ tests carries ``poisoned = 1``,
+until a fast clear of the whole surface. A surface commit ends the kept codes
+and the mark of its surface, because they belong to the old entry.
 
 A surface commit writes back and invalidates the lines of the old entry before
 it copies the new one (section 4.4), so the old entry's addresses are still in

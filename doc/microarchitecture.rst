@@ -405,6 +405,9 @@ direct range, with the writer number of a record that has none. A descriptor
 compared at S3 or later leaves with ``poisoned = 1``, ``hiz_accept = 0`` and
 ``direct_update = 0``. A marked descriptor waiting in the descriptor queue
 changes only in these fields. Tile-table poison requests mark nothing.
+COUNTER 2 counts a descriptor as it leaves for the depth cache with
+``hiz_accept = 1``, after any mark, so a descriptor marked after its test is
+not counted as accepted.
 
 The intake and the marks close two gaps between HiZ and the depth cache.
 The depth cache frees a poisoned entry only after HiZ takes its request, and
@@ -489,6 +492,19 @@ record from memory. A later write response without error ends the exclusion.
 ``meta_fails_q`` counts the failed writes of each line in a row. The fourth
 failure of a write that is not part of a surface invalidate drops the line
 once it has no pins, and marks its surface HiZ-unreliable.
+
+``meta_poison_q`` holds one bit per record of each line, set when S4 writes
+the poison code into the record and cleared when it writes any other value
+or the line is allocated. A dropped line whose bits are not all clear passes
+them to ``wz_hiz_lost``, a table of 4 entries of surface, line index and
+tile mask, where a drop of a line already in the table merges its mask. The
+table is compared with the surface and line index of the fill slot that S3
+installs, and a match adds its tiles to the poisoned tiles of the install, so
+the refilled line holds the poison code again and is written back with it.
+The fast clear removes the tiles of its rectangle when it completes, and a
+surface invalidate removes every entry of its surface. A drop that finds the
+table full sets a per-surface bit instead, and every descriptor of that
+surface issues into S1 marked, until a fast clear of the whole surface.
 
 Flush, surface invalidate and fast clear are walks over all lines, after the
 lookup stages, the queue, the pipeline and the fills have drained. The walk

@@ -1334,6 +1334,19 @@ reads must be taken in the order in which they were offered, and the memory
 image after a flush must match the model. A request that moves to the lower
 slot fails both checks and the assertion ``a_read_stable``.
 
+The two last phases cover kept poison codes and the accepted-tile counter.
+In the first, each of the 8 lines of one set holds the
+poison code of one tile, every HiZ write fails, and a miss in the set drops
+one of the lines after its fourth failed write. A packet on the dropped
+line's poisoned tile must then leave poisoned, twice, and a packet on
+another tile of that line unpoisoned. A fast clear of the poisoned tile alone
+must empty the kept entry, and a packet after it must leave unpoisoned. In
+the second, four EARLY packets that HiZ accepts wait in the descriptor queue
+while a depth-cache poison request for their tile is taken, and the
+accepted-tile counter must count exactly the descriptors that leave with
+``hiz_accept = 1``. The assertions ``a_drop_kept`` and ``a_clear_ends`` of
+``wz_hiz_lost_chk`` check every drop and every whole-surface clear.
+
 ==============================================================================
 6 Cover Points
 ==============================================================================

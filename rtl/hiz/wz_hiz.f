@@ -5,5 +5,6 @@ rtl/hiz/wz_hiz_mem.sv
 rtl/hiz/wz_hiz_notes.sv
 rtl/hiz/wz_hiz_walk.sv
 rtl/hiz/wz_hiz_mark_queue.sv
+rtl/hiz/wz_hiz_lost.sv
 rtl/hiz/wz_hiz_lookup.sv
 rtl/hiz/wz_hiz.sv

@@ -110,6 +110,7 @@ module wz_hiz
   localparam int unsigned OutDepth = 8;
   localparam int unsigned SideDepth = 8;
   localparam int unsigned EvictDepth = 4;
+  localparam int unsigned LostDepth = 4;
 
   if (HIZ_ENTRIES < 1024 || HIZ_ENTRIES > 4096 || (HIZ_ENTRIES & (HIZ_ENTRIES - 1)) != 0) begin : g_bad_entries
     $error("wz_hiz: HIZ_ENTRIES %0d outside 1024 to 4096 or not a power of two", HIZ_ENTRIES);
@@ -142,7 +143,10 @@ module wz_hiz
   logic    [         Lines-1:0]              meta_held_q;
   logic    [         Lines-1:0][   PinW-1:0] meta_pins_q;
   logic    [         Lines-1:0][ TriesW-1:0] meta_fails_q;
+  logic    [         Lines-1:0][  Tiles-1:0] meta_poison_q;
   logic    [      SURFACES-1:0]              unreliable_q;
+  logic    [      SURFACES-1:0]              lost_all_q;
+  logic    [         Tiles-1:0]              lost_fill_poison;
 
   // ===========================================================================
   // Lookup
@@ -385,6 +389,8 @@ module wz_hiz
   logic                                                fill_pipe_error;
   logic         [         Tiles-1:0]                   fill_pipe_poison;
   logic         [    HIZ_SLOT_W-1:0]                   fill_pipe_req_slot;
+  logic         [    SURF_IDX_W-1:0]                   fill_pipe_surface;
+  logic         [  LINE_INDEX_W-1:0]                   fill_pipe_line_index;
   logic         [     HIZ_FILLS-1:0]                   fill_busy;
   logic                                                wb_alloc_ready;
   logic         [      HIZ_WB_W-1:0]                   wb_alloc_id;
@@ -433,6 +439,8 @@ module wz_hiz
       .fill_pipe_error        (fill_pipe_error),
       .fill_pipe_poison       (fill_pipe_poison),
       .fill_pipe_req_slot     (fill_pipe_req_slot),
+      .fill_pipe_surface      (fill_pipe_surface),
+      .fill_pipe_line_index   (fill_pipe_line_index),
       .fill_busy              (fill_busy),
       .wb_alloc_ready         (wb_alloc_ready),
       .wb_alloc_id            (wb_alloc_id),
@@ -538,8 +546,8 @@ module wz_hiz
 
   logic                              out_culled;
   logic                              out_dropped;
-  logic                              out_accepted;
   logic    [              Tiles-1:0] out_write_mask;
+  logic    [              Tiles-1:0] out_poison_mask;
   logic                              out_dirty;
   logic    [              Tiles-1:0] out_installed;
   logic                              out_fault;
@@ -589,7 +597,7 @@ module wz_hiz
   always_comb begin
     issue_op = head;
     if (head.kind == OP_DESC) begin
-      issue_op.desc.poisoned = head_mark;
+      issue_op.desc.poisoned = head_mark || lost_all_q[head.tile.surface];
     end
     if (install_go) begin
       issue_op              = '0;
@@ -650,14 +658,14 @@ module wz_hiz
       .fill_pipe_data        (fill_pipe_data),
       .fill_pipe_states      (fill_pipe_states),
       .fill_pipe_error       (fill_pipe_error),
-      .fill_pipe_poison      (fill_pipe_poison),
+      .fill_pipe_poison      (fill_pipe_poison | lost_fill_poison),
       .fill_pipe_req_slot    (fill_pipe_req_slot),
       .out_valid             (out_valid),
       .out_op                (out_op),
       .out_culled            (out_culled),
       .out_dropped           (out_dropped),
-      .out_accepted          (out_accepted),
       .out_write_mask        (out_write_mask),
+      .out_poison_mask       (out_poison_mask),
       .out_dirty             (out_dirty),
       .out_installed         (out_installed),
       .out_wb_data           (out_wb_data),
@@ -755,7 +763,8 @@ module wz_hiz
   assign hiz_front_cull_draw      = out_op.desc.draw_idx;
   assign hiz_ctrl_culled_tile     = out_valid && out_culled;
   assign hiz_ctrl_culled_samples  = (out_valid && out_culled) ? out_op.desc.sample_count : '0;
-  assign hiz_ctrl_accepted_tile   = out_valid && out_accepted && !out_dropped;
+  assign hiz_ctrl_accepted_tile   = hiz_cache_desc_valid && cache_hiz_desc_ready && !hiz_cache_desc.is_marker &&
+      hiz_cache_desc.hiz_accept;
 
   // ===========================================================================
   // Fault records and tile states for poisoned tiles
@@ -917,6 +926,7 @@ module wz_hiz
       meta_held_q       <= '0;
       meta_pins_q       <= '0;
       meta_fails_q      <= '0;
+      meta_poison_q     <= '0;
     end else begin
       // Allocation and fills
       if (l2_alloc) begin
@@ -925,6 +935,13 @@ module wz_hiz
         meta_tile_valid_q[alloc_line[LineW-1:0]] <= '0;
         meta_held_q[alloc_line[LineW-1:0]]       <= 1'b0;
         meta_fails_q[alloc_line[LineW-1:0]]      <= '0;
+      end
+      if (out_valid && out_write_mask != '0) begin
+        meta_poison_q[out_op.line[LineW-1:0]] <= (meta_poison_q[out_op.line[LineW-1:0]] & ~out_write_mask) |
+            out_poison_mask;
+      end
+      if (l2_alloc) begin
+        meta_poison_q[alloc_line[LineW-1:0]] <= '0;
       end
       if (fill_alloc_valid && fill_alloc_ready) begin
         meta_filling_q[fill_alloc_line[LineW-1:0]] <= 1'b1;
@@ -1155,6 +1172,32 @@ module wz_hiz
   end
 
   // ===========================================================================
+  // Poison codes of dropped lines
+  // ===========================================================================
+
+  wz_hiz_lost #(
+      .DEPTH(LostDepth)
+  ) u_lost (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .front_all_surface(front_all_surface),
+      .drop_valid       (wb_drop),
+      .drop_surface     (wb_drop_surface),
+      .drop_line_index  ({meta_tag_read[wb_done_line[LineW-1:0]][TagW-SURF_IDX_W-1:0], wb_done_line[SetW-1:0]}),
+      .drop_poison      (meta_poison_q[wb_done_line[LineW-1:0]]),
+      .clear_take       (front_hiz_clear_valid && hiz_front_clear_ready),
+      .clear_cmd        (front_hiz_clear),
+      .clear_done       (hiz_front_clear_done),
+      .inval_take       (front_hiz_surf_inval_valid),
+      .inval_idx        (front_hiz_surf_inval_idx),
+      .inval_done       (hiz_front_surf_inval_done),
+      .fill_surface     (fill_pipe_surface),
+      .fill_line_index  (fill_pipe_line_index),
+      .fill_poison      (lost_fill_poison),
+      .lost_all_q       (lost_all_q)
+  );
+
+  // ===========================================================================
   // Idle
   // ===========================================================================
 
@@ -1175,7 +1218,7 @@ module wz_hiz
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_signals;
   assign unused_signals = desc_in_ready || fault_in_ready || update_in_ready || (queue_count != '0) ||
-      (evict_count != '0) || (out_write_mask != '0) || l2_drop || (wb_busy != '0) || (wb_surface != '0) ||
+      (evict_count != '0) || l2_drop || (wb_busy != '0) || (wb_surface != '0) ||
       (wb_line_index != '0) || (out_fault_slot != '0);
   /* verilator lint_on UNUSEDSIGNAL */
 

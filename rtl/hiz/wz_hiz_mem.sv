@@ -31,6 +31,8 @@ module wz_hiz_mem
     output logic                           fill_pipe_error,
     output logic [HIZ_LINE_TILES-1:0]      fill_pipe_poison,
     output logic [    HIZ_SLOT_W-1:0]      fill_pipe_req_slot,
+    output logic [    SURF_IDX_W-1:0]      fill_pipe_surface,
+    output logic [  LINE_INDEX_W-1:0]      fill_pipe_line_index,
     output logic [     HIZ_FILLS-1:0]      fill_busy,
 
     // Write-back slots
@@ -344,6 +346,8 @@ module wz_hiz_mem
   assign fill_pipe_error         = error_q[pipe_fill_slot] || state_failed_q[pipe_fill_slot];
   assign fill_pipe_poison        = tpoison_q[pipe_fill_slot];
   assign fill_pipe_req_slot      = record[pipe_fill_slot].req_slot;
+  assign fill_pipe_surface       = record[pipe_fill_slot].surface;
+  assign fill_pipe_line_index    = record[pipe_fill_slot].line_index;
   assign fill_busy               = busy;
 
   // ===========================================================================

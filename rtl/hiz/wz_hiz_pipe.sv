@@ -45,8 +45,8 @@ module wz_hiz_pipe
     output hiz_op_t                           out_op,
     output logic                              out_culled,
     output logic                              out_dropped,
-    output logic                              out_accepted,
     output logic         [HIZ_LINE_TILES-1:0] out_write_mask,
+    output logic         [HIZ_LINE_TILES-1:0] out_poison_mask,
     output logic                              out_dirty,
     output logic         [HIZ_LINE_TILES-1:0] out_installed,
     output logic         [    AXI_DATA_W-1:0] out_wb_data,
@@ -665,7 +665,6 @@ module wz_hiz_pipe
   assign out_valid         = s4_valid_q;
   assign out_culled        = s4_culled_q && (s4_op_q.kind == OP_DESC);
   assign out_dropped       = s4_dropped_q && !s4_culled_q && (s4_op_q.kind == OP_DESC);
-  assign out_accepted      = s4_accepted_q && (s4_op_q.kind == OP_DESC);
   assign out_write_mask    = s4_write_q;
   assign out_dirty         = s4_dirty_q;
   assign out_installed     = s4_installed_q;
@@ -675,6 +674,10 @@ module wz_hiz_pipe
   assign out_corrected     = s4_corrected_q;
   assign out_queue_fault   = s4_queue_fault_q;
   assign out_install_error = s4_install_error_q;
+
+  for (genvar t = 0; t < Tiles; t++) begin : g_poison_written
+    assign out_poison_mask[t] = s4_write_q[t] && is_poison(s4_entry_q[t].range);
+  end
 
   // Tiles that are not resident keep their memory copy through the strobes
   for (genvar t = 0; t < Tiles; t++) begin : g_beat

@@ -393,6 +393,7 @@ module wz_hiz_tb;
 
   wz_tile_state_e tile_state[int unsigned];
   bit state_poisoned[int unsigned];
+  bit lost_poisoned[int unsigned];
   int unsigned lookups_seen[$];
   typedef struct {
     longint unsigned due;
@@ -574,7 +575,7 @@ module wz_hiz_tb;
             surfaces[surface].clear_depth,
             surfaces[surface].format
         );
-        if (state_poisoned.exists(key)) begin
+        if (state_poisoned.exists(key) || lost_poisoned.exists(key)) begin
           model[key].lo = 16'hFFFF;
           model[key].hi = 16'h0000;
         end
@@ -1798,6 +1799,13 @@ module wz_hiz_tb;
     poison_marks_held();
     poison_marks_in_flight();
 
+    // Phase 15: a line that holds poison codes is dropped after failed writes, and its poisoned
+    // tile is installed poisoned again until a fast clear covers it
+    lost_poison_line();
+
+    // Phase 16: acceptance is counted as a descriptor leaves, after any poison mark
+    accepted_after_mark();
+
     $display("hit latency %0d cycles from descriptor taken to descriptor out", min_latency);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
@@ -1964,6 +1972,179 @@ module wz_hiz_tb;
     $display("poison marks: %0d descriptors of tile (9,6) in flight marked", marked_out - marked_before);
     check(marked_out - marked_before >= 5, $sformatf("%0d descriptors of tile (9,6) in flight marked",
           marked_out - marked_before));
+  endtask
+
+  // ===========================================================================
+  // Poison codes of dropped lines and the accepted-tile counter
+  // ===========================================================================
+
+  task automatic poison_tile(input int unsigned surface, input int unsigned x, input int unsigned y);
+    cpoison.tile.surface <= SURF_IDX_W'(surface);
+    cpoison.tile.tile_x <= TILE_COORD_W'(x);
+    cpoison.tile.tile_y <= TILE_COORD_W'(y);
+    cpoison.draw_idx <= '0;
+    cpoison_valid <= 1'b1;
+    @(posedge clk);
+    while (!cpoison_ready) @(posedge clk);
+    cpoison_valid <= 1'b0;
+  endtask
+
+  task automatic clear_surface3(input int unsigned x0, input int unsigned y0, input int unsigned x1,
+                                input int unsigned y1);
+    clear_cmd <= '0;
+    clear_cmd.surface <= 2'd3;
+    clear_cmd.x0 <= TILE_COORD_W'(x0);
+    clear_cmd.y0 <= TILE_COORD_W'(y0);
+    clear_cmd.x1 <= TILE_COORD_W'(x1);
+    clear_cmd.y1 <= TILE_COORD_W'(y1);
+    clear_cmd.clear_depth <= surfaces[3].clear_depth;
+    clear_valid <= 1'b1;
+    @(posedge clk);
+    while (!clear_ready) @(posedge clk);
+    clear_valid <= 1'b0;
+    while (!clear_done) @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  task automatic lost_poison_line();
+    int unsigned tiles_x[8];
+    int unsigned tiles_y[8];
+    int unsigned lost;
+    int unsigned poisoned_before;
+    int unsigned key;
+    drain(3000);
+    invalidate_surface(3);
+    clear_surface3(0, 0, 31, 31);
+    unreliable[3] = 0;
+    for (int k = 0; k < 8; k++) begin
+      for (int y = 0; y < 32; y++) begin
+        for (int x = 0; x < 32; x++) begin
+          if (spec_index(x, y, 5, 5) == 128 * k) begin
+            tiles_x[k] = x;
+            tiles_y[k] = y;
+          end
+        end
+      end
+      send_desc(3, tiles_x[k], tiles_y[k], 1, 16'h1000, 16'h100);
+      drain(3000);
+      poison_tile(3, tiles_x[k], tiles_y[k]);
+      drain(3000);
+    end
+    for (int k = 0; k < 8; k++) begin
+      int unsigned line;
+      line = find_line_of(3, tiles_x[k], tiles_y[k]);
+      check(line != 32'hFFFF_FFFF && u_dut.meta_poison_q[line] == 8'h01, $sformatf(
+            "line %0d of the set resident with the poison code of its first tile", k));
+    end
+
+    // One of the kept lines is dropped by a miss in the set
+    invalidate_surface(1);
+    write_error_every = 1'b1;
+    flush();
+    send_desc(1, 0, 0, 1, 16'h1000, 16'h100);
+    drain(20000);
+    write_error_every = 1'b0;
+    lost = 8;
+    for (int k = 0; k < 8; k++) begin
+      if (find_line_of(3, tiles_x[k], tiles_y[k]) == 32'hFFFF_FFFF) lost = k;
+    end
+    check(lost < 8, "one line of poisoned tiles dropped");
+    if (lost < 8) begin
+      key = tile_key(3, 128 * lost);
+      lost_poisoned[key] = 1;
+      check(u_dut.u_lost.entry_valid_q != '0, "poison code of the dropped line kept");
+      unreliable[3] = 1;
+      foreach (model[k]) if ((k >> 24) == 3) model[k].present = 0;
+      flush();
+      drain(3000);
+
+      // The refilled line installs the poison code of its first tile only
+      poisoned_before = poisoned_out;
+      send_desc(3, tiles_x[lost], tiles_y[lost], 1, 16'h1000, 16'h100);
+      drain(3000);
+      check(poisoned_out == poisoned_before + 1, "tile of the dropped line still poisoned after its refill");
+      poisoned_before = poisoned_out;
+      send_desc(3, tiles_x[lost] + 1, tiles_y[lost], 1, 16'h1000, 16'h100);
+      drain(3000);
+      check(poisoned_out == poisoned_before, "other tile of the dropped line not poisoned");
+      send_desc(3, tiles_x[lost], tiles_y[lost], 1, 16'h1000, 16'h100);
+      drain(3000);
+      check(poisoned_out == poisoned_before + 1, "later packet on the tile still poisoned");
+      $display("lost poison: line of tile (%0d,%0d) dropped, its packets after the refill poisoned",
+               tiles_x[lost], tiles_y[lost]);
+
+      // A fast clear of the tile alone ends its poisoning
+      clear_surface3(tiles_x[lost], tiles_y[lost], tiles_x[lost], tiles_y[lost]);
+      lost_poisoned.delete(key);
+      if (model.exists(key) && model[key].present) begin
+        model[key].lo = 16'h8000;
+        model[key].hi = 16'h8000;
+        model[key].seq_valid = 0;
+      end
+      tile_state[key] = TSTATE_CLEARED;
+      check(u_dut.u_lost.entry_valid_q == '0, "fast clear of the tile empties its entry");
+      poisoned_before = poisoned_out;
+      send_desc(3, tiles_x[lost], tiles_y[lost], 1, 16'h1000, 16'h100);
+      drain(3000);
+      check(poisoned_out == poisoned_before, "tile not poisoned after its fast clear");
+    end
+    flush();
+    drain(3000);
+    check_memory("after a line with a poison code dropped");
+  endtask
+
+  // Early packets that pass ALWAYS are accepted, and a poison request marks them while the
+  // output is held
+  task automatic accepted_after_mark();
+    wz_desc_t d;
+    int unsigned counted_before;
+    int unsigned accepts_before;
+    int unsigned marked_before;
+    invalidate_surface(3);
+    clear_surface3(0, 0, 31, 31);
+    unreliable[3] = 0;
+    draw_states[11] = always_writer(2'd3);
+    draw_states[11].depth_write_en = 1'b0;
+    send_desc(3, 6, 9, 11, 16'h1000, 16'h100);
+    drain(3000);
+    counted_before = accepted_counted;
+    accepts_before = accepts;
+    marked_before = marked_out;
+    out_hold <= 1'b1;
+    for (int n = 0; n < 4; n++) begin
+      d = '0;
+      d.store_idx = STORE_IDX_W'(store_next++);
+      d.tile_x = TILE_COORD_W'(6);
+      d.tile_y = TILE_COORD_W'(9);
+      d.surface = 2'd3;
+      d.draw_idx = 4'd11;
+      d.format = surfaces[3].format;
+      d.range_lo = 16'h2000;
+      d.range_hi = 16'h2100;
+      d.quad_mask = '1;
+      d.quad_count = 5'd16;
+      d.sample_count = TILE_SAMPLE_CNT_W'(64);
+      d.test_mode = MODE_EARLY;
+      d.needs_tile = 1'b1;
+      desc_in <= d;
+      desc_valid <= 1'b1;
+      @(posedge clk);
+      while (!desc_ready) @(posedge clk);
+    end
+    desc_valid <= 1'b0;
+    repeat (40) @(posedge clk);
+    poison_tile(3, 6, 9);
+    repeat (4) @(posedge clk);
+    out_hold <= 1'b0;
+    drain(3000);
+    $display("accepted after mark: %0d marked, counter %0d, descriptors out accepted %0d",
+             marked_out - marked_before, accepted_counted - counted_before, accepts - accepts_before);
+    check(marked_out - marked_before == 4, $sformatf("%0d accepted descriptors marked", marked_out - marked_before));
+    check(accepted_counted - counted_before == accepts - accepts_before, $sformatf(
+          "accepted-tile counter %0d, descriptors leaving accepted %0d", accepted_counted - counted_before,
+          accepts - accepts_before));
+    invalidate_surface(3);
+    clear_surface3(0, 0, 31, 31);
   endtask
 
   // ===========================================================================
