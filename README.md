@@ -175,7 +175,7 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 14. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
 15. Seed sweep (`make sweep`, outside CI): all 900 runs passed two releases ago; it was not run on this release or the one before.
 16. The order ring keeps its own voted copies rather than `wz_vote_reg`, because the testbenches flip slots chosen at run time; the ring's and hazard table's index decoders stay two copies of one decode (see item 11).
-17. Poisoning: a descriptor that carries `poisoned = 1`, or that meets a poisoned entry of the depth cache, makes no tile access, and a dropped poisoned tag keeps matching, with no units, until HiZ has taken the tile's poison request. HiZ takes poison requests into an intake register per port whatever its output does, and marks every descriptor of the tile that it holds when it takes a depth-cache request. `poison_clear_commit`, `poison_window_fill_error_1x` and `_4x`, `poison_evict_wb_4x`, `poison_backed_up_path`, `poison_all_entries_4x` and `poison_all_entries_min` pass in the default build, and `poison_flush_wb_run` and `poison_all_entries_min` pass in the minimum build, where they stopped before. `poison_request_deadlock` no longer stops in the minimum build but fails there as in the default build (below). The remaining stencil byte may come from the poison code that a dropped HiZ line loses (item 18), because the scene's HiZ write-backs fail too (argued, not traced). `poison_request_deadlock` in the default build runs to the end but differs from the model in one stencil byte of a tile whose write-back fails, after this release's model change for packets behind an idle flush command; with the earlier model it passed, and which side is wrong was not analysed. `poison_window_wb_error` passed once in 1,896 s outside CI but runs past the runner's 600 s limit: a packet short of a cache entry starts one eviction at a time, and the entry is free only at the write response, so with 800-cycle write responses new tiles of one unit enter at about one per write response. A wait for an entry can also evict one tile more than it needs. The intake and the 30 mark compares were not synthesized. The direct range is reported once the tile is known resident and unpoisoned, not once the writer has written, so a fault that poisons the tile between those two points (a bank ECC error, a failed write-back) leaves HiZ with the narrowed record until the tile's poison request arrives (argued from the RTL, no scene reaches it).
+17. Poisoning: a descriptor that carries `poisoned = 1`, or that meets a poisoned entry of the depth cache, makes no tile access, and a dropped poisoned tag keeps matching, with no units, until HiZ has taken the tile's poison request. HiZ takes poison requests into an intake register per port whatever its output does, and marks every descriptor of the tile that it holds when it takes a depth-cache request. `poison_clear_commit`, `poison_window_fill_error_1x` and `_4x`, `poison_evict_wb_4x`, `poison_backed_up_path`, `poison_all_entries_4x` and `poison_all_entries_min` pass in the default build, and `poison_flush_wb_run` and `poison_all_entries_min` pass in the minimum build, where they stopped before. `poison_request_deadlock` no longer stops in the minimum build but fails there as in the default build (below). The stencil byte does not come from a dropped HiZ line: each HiZ error range of the scene fails one write, so no line is dropped, and the scene fails in the same way with dropped lines keeping their poison codes. `poison_request_deadlock` in the default build runs to the end but differs from the model in one stencil byte of a tile whose write-back fails, after this release's model change for packets behind an idle flush command; with the earlier model it passed, and which side is wrong was not analysed. `poison_window_wb_error` passed once in 1,896 s outside CI but runs past the runner's 600 s limit: a packet short of a cache entry starts one eviction at a time, and the entry is free only at the write response, so with 800-cycle write responses new tiles of one unit enter at about one per write response. A wait for an entry can also evict one tile more than it needs. The intake and the 30 mark compares were not synthesized. The direct range is reported once the tile is known resident and unpoisoned, not once the writer has written, so a fault that poisons the tile between those two points (a bank ECC error, a failed write-back) leaves HiZ with the narrowed record until the tile's poison request arrives (argued from the RTL, no scene reaches it).
 18. Write-backs that keep failing: a HiZ line or tile-table line in a set of excluded lines is written again and dropped after four failed writes in a row, with its surface marked (`hiz_wb_error_persistent`, `ttab_wb_error_persistent` on the minimum and default builds). A surface that has lost tile states would send HiZ one poison request per depth-cache lookup; those requests are queued only while fewer than two wait and dropped otherwise, because HiZ takes a tile-table poison request into a one-entry intake register that empties only when its lookup stage takes an operation, and the tile table's hits wait for room in the same queue. The same wait can still close through poison requests for uncorrectable tile states or failed raw-tile writes of a fast clear: the lookup stage can wait on a line fill, the fill on a tile-state answer, and the answer on room in the tile table's queue, whose head waits for the intake register (argued from the RTL, not shown by a test). A dropped HiZ line passes the poison codes it held to a table of 4 lines, and every later fill of the line installs them, until a fast clear covers the tile (`make unit-hiz`, last phases). A drop that finds the table full marks the whole surface poisoned until a fast clear of the whole surface, a path that no test reaches; no top-level scene drops a line that holds a poison code, because the model allows no later packet on an injected tile. A surface marked as having lost tile states poisons every tile of it that the depth cache looks up, not only the tiles of the lost line, and a lookup that waits on another tile's failed tile-state fill is answered poisoned with no record naming its own tile. A tile-table unit check that every poisoned answer to HiZ has a recorded cause failed on seed 3 for one tile key and was left out of the bench; whether the bench loses the cause or the tile table flags a tile it does not hold poisoned was not analysed.
 19. One mend has no top-level test that fails on the earlier RTL: the tile-state line dirtied after a flush (`flush_twice_ttab`; the tile-table unit rounds do fail on the earlier RTL). The fast-clear pin assertion has one: `clear_after_late_8x` makes `a_clear_unpinned` with its earlier condition fail five times, on a copy of this release's RTL with that condition put back, and passes now. `clear_after_late` passes before and after, because the fence before each of its clears leaves time for the late writes to land. The reset synchronizer's change cannot be shown in simulation. The multi-line unpin (`make unit-pix`, case `unpin_multiline` of the early and late test testbenches) and the held HiZ fill request (`make unit-hiz`, its last phase) now have unit cases that fail with the mend taken out and pass.
 20. Line locks: the early test gives up a line that a late read finds locked by a parked early group; the choice sits combinationally behind the depth cache's read-ready and has not been synthesized, and no cycle bound from a refused late read to the give-up is stated. The unpin wait masks add a 32 by 32 flop array to the early test and 16 by 16 to the late test.
