@@ -46,7 +46,9 @@ module wz_hiz_lost
   logic          [     DEPTH-1:0][  SURF_IDX_W-1:0] entry_surface_q;
   logic          [     DEPTH-1:0][LINE_INDEX_W-1:0] entry_line_index_q;
   logic          [     DEPTH-1:0][       Tiles-1:0] entry_poison_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the surface and rectangle are read here
   wz_clear_cmd_t                                    clear_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                             clear_whole_q;
   logic          [SURF_IDX_W-1:0]                   inval_surface_q;
 
