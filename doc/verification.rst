@@ -170,12 +170,11 @@ A surface whose every HiZ write fails may drop a line after four failed
 writes, which marks it HiZ-unreliable (Interface Specification, section
 12.3) at a time the model does not know. Once such a surface has had a line
 written at a flush, the model HiZ's culls and accepts on it no longer raise
-the lower ends of the counter ranges. A dropped line loses the poison codes it
-held (section 12.4), so a tile whose every fill fails may be filled, and fail,
-again, and its further records are optional. A rejected block without an AXI
-error on such a surface would then be filled as a raw tile without the
-poisoned flag, which the model does not predict, so scenes leave such blocks
-off these surfaces.
+the lower ends of the counter ranges. A dropped line hands the poison codes
+it held to HiZ's table of lost codes, and the next fill of the line installs
+them again (Interface Specification, section 12.3), so the model keeps every
+later packet of such a tile poisoned. Whether the tile is read again in
+between is not fixed, so its further fill records are optional.
 
 A record that the model no longer knows after a fast clear is still bounded
 by a full-coverage EARLY writer. Whatever the design holds, the writer lowers
