@@ -100,25 +100,16 @@ uses it. A planted fault is applied to its own copy of the repository, and only
 the testbench of its test is built there, from the objects that its unit's own
 tests left in the compiler cache.
 
-`.ci/run` was started on a clean clone of this release's tree, three commits
-before its last code change, with an empty HOME on the 8-core, 24 GB machine on
-2026-12-23, with six jobs, while other testbench builds and scene runs shared
-the host and at most two Verilator runs went at once. It took 82.2 minutes and
-20,789 CPU-seconds, against the aim of 20 minutes, and ended with 387 passed
-and 3 failed, the 14 known issues failing as listed. Two failures were the
-late-slot injection scenes `inj_slot_result_pin` and `inj_slot_return_pin`,
-which stopped on the progress watchdog because the identity copy of a late
-slot did not hold the new pinned flag. The third was planted fault 30, whose
-line had been reformatted. Both were mended after the run: the two scenes,
-`poison_clear_commit`, `flush_with_traffic`, the other late-slot injection
-scenes, `make unit-order`, `make lint` (default and minimum) and planted fault
-30 were run again and pass or are killed. No full run was made after the
-mends.
+`.ci/run` was started on a clean clone of this release's tree with an empty
+HOME on the 8-core, 24 GB machine on 2026-12-24, with six jobs and no other
+work on the host. It took 65.3 minutes and 23,302 CPU-seconds, against the aim
+of 20 minutes, and ended with 413 passed and 0 failed, the 9 known issues
+failing as listed.
 
 ## Measured results
 
 The figures below were measured on this release by the make target named in
-each row, on 2026-12-23. Targets are the requirement statement's.
+each row, on 2026-12-24. Targets are the requirement statement's.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
@@ -130,8 +121,8 @@ each row, on 2026-12-23. Targets are the requirement statement's.
 | Compressed over uncompressed depth and stencil traffic, planar scenes | at most 55% | 27.2% over `planar_traffic_d24s8_4x` and `perf_frame_planar_d32fs8` together | `make test` |
 | Compressed over uncompressed bytes, codec unit test's planar tiles | at most 55% | 59.7% (2x, seed 3), 56.5% (8x, seed 1) | `make unit-codec` |
 | Early-test hit latency (`perf_latency`) | at most 14 cycles | 16 cycles | `make test` |
-| Top-level scenes and verdicts in the default build | all pass | 188 of 198 passed in the CI run above; 9 of the 10 others are in `dv/known_issues.tsv`, and `poison_request_deadlock` passes since, as do the later `wb_error_stencil_plane`, `wb_error_one_plane_clean` and `inj_codec_enc_d32fs8` (all run alone) | `make test` |
-| Planted faults killed, of the rows that have joined CI | all | 43 of 43: 42 in the CI run above and row 30 when run again after its line was restored; row 78 survives and has not joined | `make ci` |
+| Top-level scenes and verdicts in the default build | all pass | 203 of 210 passed in the CI run above; the 7 others are in `dv/known_issues.tsv` | `make test` |
+| Planted faults killed, of the rows that have joined CI | all | 43 of 43 in the CI run above; row 78 survives and has not joined | `make ci` |
 | Murphi models, 7 configurations | no violation, no deadlock | all pass (not rerun in this release) | `make model` |
 | Hazard-table order and release-bound proof, k-induction depth 6 | proved | proved | `make formal` |
 
