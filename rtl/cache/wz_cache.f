@@ -4,6 +4,7 @@ rtl/cache/wz_dc_tag_notify.sv
 rtl/cache/wz_dc_tag_victim.sv
 rtl/cache/wz_dc_tags.sv
 rtl/cache/wz_dc_queues.sv
+rtl/cache/wz_dc_port_merge.sv
 rtl/cache/wz_dc_units.sv
 rtl/cache/wz_dc_bank_arb.sv
 rtl/cache/wz_dc_banks.sv

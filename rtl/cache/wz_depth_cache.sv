@@ -791,35 +791,37 @@ module wz_depth_cache
   // so that none of them is poisoned after the clear has covered it
   assign cache_front_clear_ready = tags_front_clear_ready && queue_poison_idle;
 
-  // In both merges the source offered first keeps the port until its request is taken
-  logic queue_ttab_owns_q;
-  logic queue_ttab_owns;
-  logic queue_hiz_owns_q;
-  logic queue_hiz_owns;
+  wz_dc_port_merge #(
+      .WIDTH($bits(wz_ttab_update_t))
+  ) u_ttab_merge (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .first_merge_valid (tags_ttab_update_valid),
+      .merge_first_ready (ttab_tags_update_ready),
+      .first_merge_data  (tags_ttab_update),
+      .second_merge_valid(queue_ttab_update_valid),
+      .merge_second_ready(ttab_queue_update_ready),
+      .second_merge_data (queue_ttab_update),
+      .merge_port_valid  (poison_ttab_update_valid),
+      .port_merge_ready  (ttab_poison_update_ready),
+      .merge_port_data   (poison_ttab_update)
+  );
 
-  assign queue_ttab_owns = tags_ttab_update_valid ? (queue_ttab_owns_q && queue_ttab_update_valid) :
-      queue_ttab_update_valid;
-  assign poison_ttab_update_valid = tags_ttab_update_valid || queue_ttab_update_valid;
-  assign poison_ttab_update = queue_ttab_owns ? queue_ttab_update : tags_ttab_update;
-  assign ttab_tags_update_ready = ttab_poison_update_ready && !queue_ttab_owns;
-  assign ttab_queue_update_ready = ttab_poison_update_ready && queue_ttab_owns;
-
-  assign queue_hiz_owns = tags_hiz_poison_valid ? (queue_hiz_owns_q && queue_hiz_poison_valid) :
-      queue_hiz_poison_valid;
-  assign cache_hiz_poison_valid = tags_hiz_poison_valid || queue_hiz_poison_valid;
-  assign cache_hiz_poison = queue_hiz_owns ? queue_hiz_poison : tags_hiz_poison;
-  assign hiz_tags_poison_ready = hiz_cache_poison_ready && !queue_hiz_owns;
-  assign hiz_queue_poison_ready = hiz_cache_poison_ready && queue_hiz_owns;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_ttab_owns_q <= 1'b0;
-      queue_hiz_owns_q  <= 1'b0;
-    end else begin
-      queue_ttab_owns_q <= queue_ttab_owns && !ttab_poison_update_ready;
-      queue_hiz_owns_q  <= queue_hiz_owns && !hiz_cache_poison_ready;
-    end
-  end
+  wz_dc_port_merge #(
+      .WIDTH($bits(wz_hiz_poison_t))
+  ) u_hiz_merge (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .first_merge_valid (tags_hiz_poison_valid),
+      .merge_first_ready (hiz_tags_poison_ready),
+      .first_merge_data  (tags_hiz_poison),
+      .second_merge_valid(queue_hiz_poison_valid),
+      .merge_second_ready(hiz_queue_poison_ready),
+      .second_merge_data (queue_hiz_poison),
+      .merge_port_valid  (cache_hiz_poison_valid),
+      .port_merge_ready  (hiz_cache_poison_ready),
+      .merge_port_data   (cache_hiz_poison)
+  );
 
   // ===========================================================================
   // Tile-table updates from write-back and poisoning
