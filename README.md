@@ -100,8 +100,10 @@ uses it. A planted fault is applied to its own copy of the repository, and only
 the testbench of its test is built there, from the objects that its unit's own
 tests left in the compiler cache.
 
-`.ci/run` was started on a clean clone of this release's tree with an empty
-HOME on the 8-core, 24 GB machine on 2026-12-24, with six jobs and no other
+`.ci/run` was started on a clean clone of this release's tree, one commit
+before the last code change (the two poison ports of the depth cache put
+through one module, checked after it by lint, `elab-min`, nine depth-cache
+unit runs and ten scenes), with an empty HOME on the 8-core, 24 GB machine on 2026-12-24, with six jobs and no other
 work on the host. It took 65.3 minutes and 23,302 CPU-seconds, against the aim
 of 20 minutes, and ended with 413 passed and 0 failed, the 9 known issues
 failing as listed.
