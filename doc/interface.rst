@@ -716,7 +716,8 @@ issued samples that are not discarded and survive the late test.
 
 Tags are allocated in primitive order from a ring of ``2 * QUADS_IN_FLIGHT``
 entries. Each tile packet that is not culled takes one tag for each quad with
-a covered sample, in ascending quad index. Each query, fast-clear and fence
+a covered sample, in ascending quad index, and so does a provisionally culled
+packet (section 9.5). Each query, fast-clear and fence
 event takes one tag. Tags are consecutive modulo the ring size, and bits of the
 10-bit tag field above the ring size are 0. The tags seen at the color back end
 are therefore increasing modulo the ring size, with gaps for killed quads and
@@ -877,6 +878,31 @@ bounds when ``tmax < bmin`` or ``tmin > bmax``, and wholly inside when
 A culled packet takes no sequence tag and produces nothing at any port. Its
 tiles are counted in COUNTER 0 and its covered samples in COUNTER 1.
 
+A tile that is not culled against its record is culled provisionally when it
+would be culled against the tile's provisional range (section 9.6) under the
+same conditions: the compare or bounds condition with ``[tmin, tmax]`` taken
+from the provisional range, the safe-reject condition and the EARLY or
+EARLY_REJECT mode. A provisionally culled packet is not accepted, is not a
+writer and updates neither the record nor the provisional range. HiZ sends it
+on to the depth cache, where it makes no tile access and waits in tile order
+as a packet that needs no tile access does, and it takes its sequence tags.
+The data stage confirms or refuses the cull when it takes the packet. The cull
+is refused when the descriptor carries ``poisoned = 1``, when the tile is
+poisoned, or when the packet's store entry fails its check, and the packet's
+quads are then processed as quads of a poisoned tile (section 12.2).
+Otherwise the cull is confirmed and the packet's quads are killed before
+issue, so they produce nothing at any port and leave a gap in the tags.
+
+A confirmed provisional cull is counted in COUNTER 0 and COUNTER 1 when it is
+confirmed. While a discarding abort is in progress (section 13.2) whether a
+provisional cull that reaches the depth cache is confirmed or refused is free,
+and either way its quads produce nothing at the ports. A fault that poisons the
+tile after its provisional culls were confirmed and before the writer that set
+the provisional range has written it (an uncorrectable error in one of the
+tile's bank lines that the writer reads) leaves those culls standing. The
+writer's own quads and every later quad of the tile are still reported with
+``poisoned = 1``.
+
 9.6 HiZ update
 --------------
 
@@ -903,6 +929,19 @@ order.
    is resident and not poisoned, and gives it up if the tile is poisoned or
    dropped first, or if a descriptor with another number reaches the tile
    first.
+
+   When such a writer passes, HiZ also sets the tile's provisional range to
+   its direct range, which the HiZ test uses for provisional culls (section
+   9.5) until the direct report arrives. Every later writer that passes the
+   tile widens the provisional range as rule 1 widens the record. HiZ gives up
+   a tile's provisional range when the record takes the poison code, when a
+   fast clear rewrites the record, when the surface is marked HiZ-unreliable,
+   and when the record applies the direct report of the writer that set it;
+   it may give it up at any other time, and holds provisional ranges for a
+   bounded number of tiles. A provisional range bounds every sample of the
+   tile once the writer that set it has taken its test, so a provisionally
+   culled packet fails the exact test on every covered sample unless that
+   writer never writes, which happens only when its tile is poisoned first.
 3. The depth cache reports a tile's exact range when the tile is written back,
    and its running range when every quad has been rewritten since the last
    report. A report is applied only if no depth-writing packet has passed the
@@ -1385,8 +1424,10 @@ free. The counters are listed in the following table.
 ===  ===================  ===========================================================
 n    Name                 Counts
 ===  ===================  ===========================================================
-0    CULLED_TILES         Tile packets culled by HiZ
-1    CULLED_SAMPLES       Covered samples of culled packets
+0    CULLED_TILES         Tile packets culled by HiZ, a provisional cull when
+                          it is confirmed (section 9.5)
+1    CULLED_SAMPLES       Covered samples of culled packets, counted with
+                          their tile
 2    ACCEPTED_TILES       Tile packets that leave HiZ with ``hiz_accept = 1``
 3    QUADS_ISSUED         Quads issued to the shader
 4    SAMPLES_PASSED       Samples in the final coverage of reported quads
@@ -1564,7 +1605,8 @@ every tile so answered. A tile that the tile table installs poisoned after a
 failed line fill therefore gets the poison code whether the depth cache or
 HiZ looked it up.
 
-A descriptor that carries ``poisoned = 1``, or that finds its tile poisoned in
+A provisionally culled packet whose cull is refused (section 9.5) is processed
+as such a descriptor. A descriptor that carries ``poisoned = 1``, or that finds its tile poisoned in
 the depth cache, makes no tile access. It allocates no cache entry and takes
 no pin, so it starts no fill and no write-back, reads no line and logs no
 fault record. Its quads leave in tile order behind the older quads of the

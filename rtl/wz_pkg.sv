@@ -355,6 +355,8 @@ package wz_pkg;
     logic                          stencil_test;
     logic                          needs_tile;
     logic                          hiz_accept;
+    // Culled against the tile's provisional range: the depth cache confirms or refuses the cull
+    logic                          cull_pending;
     logic                          poisoned;
     logic [HIZ_SEQ_W-1:0]          hiz_seq;
     // Direct update confirmed by the depth cache
