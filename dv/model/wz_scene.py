@@ -439,6 +439,49 @@ class Scene:
                     continue
                 break
 
+    def add_tiles(self, draw_idx, count, cover, depth, near):
+        """Tile packets drawn directly, each a near-flat plane over a random share of the pixels.
+
+        count is a number of packets on random tiles, or None for one full pass in row-major order.
+        A share near[0] of the packets takes its depth from the range near[1:] instead.
+        """
+        state = self.states.get(draw_idx)
+        if state is None or state.surface not in self.surfaces:
+            raise SceneError("draw with undefined draw state %d" % draw_idx)
+        surface = self.surfaces[state.surface]
+        if count is None:
+            tiles = [(tx, ty) for ty in range(surface.tiles_h) for tx in range(surface.tiles_w)]
+        else:
+            tiles = [(int(self.rng.integers(0, surface.tiles_w)), int(self.rng.integers(0, surface.tiles_h)))
+                     for _ in range(count)]
+        for tx, ty in tiles:
+            z_lo, z_hi = depth
+            if near is not None and self.rng.random() < near[0]:
+                z_lo, z_hi = near[1], near[2]
+            centre = int(self.rng.integers(z_lo, z_hi + 1))
+            # a slope of at most 1/4096 of the range across the tile
+            slope = fm.ZFIX_ONE // (4096 * TILE_UNITS)
+            plane_b = int(self.rng.integers(-slope, slope + 1))
+            plane_c = int(self.rng.integers(-slope, slope + 1))
+            plane_a = centre - (plane_b + plane_c) * (TILE_UNITS // 2)
+            corners = [plane_a + plane_b * x + plane_c * y for x in (0, TILE_UNITS) for y in (0, TILE_UNITS)]
+            if min(corners) < 0 or max(corners) > fm.ZFIX_ONE:
+                raise SceneError("tile depth range leaves [0, 1]")
+            share = float(self.rng.uniform(cover[0], cover[1]))
+            pixels = max(1, int(round(share * 64)))
+            chosen = self.rng.permutation(64)[:pixels]
+            packet = TilePacket()
+            packet.tile_x, packet.tile_y = tx, ty
+            packet.draw_idx = draw_idx
+            packet.back = 0
+            packet.coverage = np.zeros((64, 8), dtype=bool)
+            packet.coverage[chosen, :surface.samples] = True
+            packet.plane_a, packet.plane_b, packet.plane_c = plane_a, plane_b, plane_c
+            packet.z_min, packet.z_max = min(corners), max(corners)
+            packet.prim = self.prim
+            self.prim += 1
+            self.items.append(Item("packet", packet=packet))
+
     # -------------------------------------------------------------------------
     # Lines
     # -------------------------------------------------------------------------
@@ -512,6 +555,20 @@ class Scene:
                 area = [parse_pixels(v) for v in pairs["area"].split(",")]
             back_rate = float(pairs.get("back", "0"))
             self.add_random(draw_idx, count, size_min, size_max, z_lo, z_hi, area, back_rate)
+        elif op == "tiles":
+            # tiles <draw> <count|each> <cover_lo> <cover_hi> <z_lo> <z_hi> [near=share,z_lo,z_hi]
+            draw_idx = parse_int(args[0])
+            count = None if args[1] == "each" else parse_int(args[1])
+            cover = (float(args[2]), float(args[3]))
+            if not 0.0 < cover[0] <= cover[1] <= 1.0:
+                raise SceneError("tile coverage share outside (0, 1]")
+            depth = (parse_depth(args[4]), parse_depth(args[5]))
+            pairs = dict(split_pairs(args[6:]))
+            near = None
+            if "near" in pairs:
+                values = pairs["near"].split(",")
+                near = (float(values[0]), parse_depth(values[1]), parse_depth(values[2]))
+            self.add_tiles(draw_idx, count, cover, depth, near)
         elif op in ("fence", "query_begin", "query_end"):
             self.items.append(Item(op, value=parse_int(args[0]), irq=int(len(args) > 1 and args[1] == "irq")))
         elif op == "watchdog":
