@@ -250,6 +250,13 @@ class RefModel:
         # tag-taking items and the item of every expected quad, one list per reset segment
         self.segment_tag_items = [[]]
         self.segment_entry_items = [[]]
+        # tag items whose quads a confirmed provisional cull may kill, and segments whose reports a
+        # discarding abort may thin out, so that the killed-quad check skips them
+        self.segment_provisional_items = [set()]
+        self.segment_abort_discard = set()
+        # provisional range per tile, and tiles whose bank-line error may follow confirmed provisional culls
+        self.provisional_ranges = {}
+        self.provisional_poison_tiles = set()
         # written samples per tile for the write-back checks: packets, lines, tiles since the last flush
         self.write_packets = {}
         self.written_lines = {}
@@ -397,6 +404,7 @@ class RefModel:
 
         # a record filled later unites the memory copy, which may be older than the clear
         hiz = self.hiz_surface(active)
+        self.provisional_forget(active.depth_base, (x0, y0, x1, y1))
         for ty in range(y0, y1 + 1):
             for tx in range(x0, x1 + 1):
                 hiz.records[(tx, ty)] = None
@@ -712,6 +720,8 @@ class RefModel:
         # HiZ test against the loosest legal record, and what the exact test allows
         _, legal_cull, _ = self.hiz_packet(packet, state, surface, zbuffer, coverage,
                                           interpolated, face, mode, poisoned)
+        provisional_free = self.provisional_packet(packet, state, surface, zbuffer, coverage, face, mode,
+                                                   tile_key, legal_cull)
         skips = (state.depth_write == 0 or not state.depth_test) and not state.stencil
         if poisoned and coverage.any() and not legal_cull and not skips:
             self.poison_accessed.add(tile_key)
@@ -761,7 +771,7 @@ class RefModel:
                 active = alive
 
         # a packet that may be culled and still issues quads has them only when HiZ lets it through
-        optional = legal_cull and bool(issued.any())
+        optional = (legal_cull or provisional_free) and bool(issued.any())
         if coverage.any():
             (self.touched_maybe if legal_cull else self.touched).add(tile_key)
             # a packet that may be culled, or that skips the cache, need not fill its tile
@@ -789,6 +799,8 @@ class RefModel:
         tags = sum(1 for quad in range(16) if coverage[4 * quad:4 * quad + 4].any())
         self.tag_items.append(("P", tags, legal_cull, "tile %d,%d draw %d primitive %d" % (
             tx, ty, packet.draw_idx, packet.prim)))
+        if provisional_free:
+            self.segment_provisional_items[-1].add(item_index)
         offset = 0
         for quad in range(16):
             if not coverage[4 * quad:4 * quad + 4].any():
@@ -980,6 +992,84 @@ class RefModel:
         if broken.any():
             raise SceneError("conservative depth promise broken by primitive %d at tile (%d, %d)" % (
                 packet.prim, packet.tile_x, packet.tile_y))
+
+    # -------------------------------------------------------------------------
+    # Provisional culls
+    # -------------------------------------------------------------------------
+
+    def provisional_packet(self, packet, state, surface, zbuffer, coverage, face, mode, tile_key, legal_cull):
+        """Whether a confirmed provisional cull may kill the quads of a packet that the exact test passes.
+
+        A packet culled against a provisional range fails every sample once the writer that set the
+        range has written (Interface Specification, sections 9.5 and 9.6), so its cull is already a
+        legal one. The exception is a tile whose bank line fails an uncorrectable read after the
+        provisional culls behind it were confirmed, which leaves them standing over the samples that
+        the poisoned writer never wrote. The model then allows every packet behind the victim that
+        its provisional range culls. That range is formed from the tile's exact contents, which no
+        record undercuts, so the model allows every cull that the block may make.
+        """
+        if not self.hiz_built or not coverage.any():
+            return False
+        fmt = surface.format
+        codes = wh.packet_range(packet, fmt)
+        free = False
+        if tile_key in self.provisional_poison_tiles or self.bank_victim(tile_key):
+            self.provisional_poison_tiles.add(tile_key)
+            provisional = self.provisional_ranges.get(tile_key)
+            safe = state.safe_reject(face) or not fm.has_stencil(fmt)
+            free = (not legal_cull and provisional is not None
+                    and wh.hiz_test(state, mode, safe, codes, provisional) == wh.HIZ_CULLED)
+            if free:
+                # a confirmed provisional cull counts in CULLED_TILES and CULLED_SAMPLES
+                self.hiz_counts["culled"][1] += 1
+                self.hiz_counts["culled_samples"][1] += int(coverage.sum())
+
+        # A writer that may be culled need not widen the range, and if it passes it may set a range of
+        # its own, so the model narrows by its direct range and otherwise leaves the range alone.
+        written = wh.written_codes(state, codes, fmt)
+        if written is None or surface.depth_base in self.hiz_unreliable:
+            return free
+        stored = zbuffer.depth[packet.tile_y, packet.tile_x]
+        exact = wh.value_codes(int(stored.min()), int(stored.max()), fmt)
+        direct = self.direct_range(state, coverage, mode, codes, exact)
+        current = self.provisional_ranges.get(tile_key)
+        if direct is not None and legal_cull and current is not None:
+            self.provisional_ranges[tile_key] = self.direct_range(state, coverage, mode, direct, current)
+        elif direct is not None and not legal_cull:
+            self.provisional_ranges[tile_key] = direct
+        elif current is not None and not legal_cull:
+            self.provisional_ranges[tile_key] = wh.union(current, written)
+        return free
+
+    @staticmethod
+    def direct_range(state, coverage, mode, codes, record):
+        """Direct range of a full-coverage EARLY writer over a record (rule 2 of section 9.6), or None."""
+        if (mode != fm.MODE_EARLY or state.writes_depth or state.discards or state.stencil or state.bounds
+                or codes[0] > codes[1] or not coverage.all()):
+            return None
+        func = fm.effective_depth_func(state.func, state.reverse_z)
+        if func in (fm.CMP["LESS"], fm.CMP["LEQUAL"]):
+            return min(record[0], codes[0]), min(record[1], codes[1])
+        if func in (fm.CMP["GREATER"], fm.CMP["GEQUAL"]):
+            return max(record[0], codes[0]), max(record[1], codes[1])
+        return codes if func == fm.CMP["ALWAYS"] else None
+
+    def bank_victim(self, tile_key):
+        """The packet is the first one after an uncorrectable depth-cache bank injection on its tile."""
+        for spec in getattr(self, "injections", []):
+            if (spec["array"] == "dc_bank" and spec["cause"] and spec["key"] == tile_key and not spec["settled"]
+                    and not any(line[0] == "T" for line in self.commands[spec["command_pos"]:])):
+                return True
+        return False
+
+    def provisional_forget(self, base, rect):
+        """A fast clear gives up the provisional ranges of the tiles it rewrites."""
+        x0, y0, x1, y1 = rect
+        for key in [key for key in self.provisional_ranges if key[0] == base
+                    and x0 <= key[1] <= x1 and y0 <= key[2] <= y1]:
+            del self.provisional_ranges[key]
+        self.provisional_poison_tiles = {key for key in self.provisional_poison_tiles if not (
+            key[0] == base and x0 <= key[1] <= x1 and y0 <= key[2] <= y1)}
 
     # -------------------------------------------------------------------------
     # Events and testbench actions
@@ -1403,6 +1493,9 @@ class RefModel:
         self.exact_culls = 0
         self.segment_tag_items.append([])
         self.segment_entry_items.append([])
+        self.segment_provisional_items.append(set())
+        self.provisional_ranges = {}
+        self.provisional_poison_tiles = set()
         self.touched = set()
         self.touched_maybe = set()
         self.changed = set()
@@ -1557,6 +1650,8 @@ class RefModel:
             line += " %d" % sum(self.raw_tile_lines(self.scene_regions[key[0]]) for key in self.written_since_flush)
         self.emit(line)
         self.written_since_flush = set()
+        if item.discard:
+            self.segment_abort_discard.add(self.segment)
         if not (item.discard or item.invalidate):
             return
         quiet = self.previous_kind == "flush" or (self.previous_kind == "idle" and not item.invalidate)

@@ -150,6 +150,20 @@ def cull_gap_problem(items, first, last, gap, ring):
     return "tag gap %d matches no set of culled packets" % gap
 
 
+def killed_quads_problem(items, provisional, entries, first, last):
+    """Whether the expected quads skipped between two reports may all be killed by confirmed provisional culls.
+
+    A provisionally culled packet keeps its tags, so the tag gap cannot tell it from a packet that
+    was let through. Its issued quads are missing from the reports instead, which only a packet whose
+    cull is legal allows. first and last are the expected-quad indices of the two reports.
+    """
+    for entry in range(first + 1, last):
+        item = entries[entry][0]
+        if not items[item][2] and item not in provisional:
+            return "a quad of %s was killed, but the exact test passes a sample of that packet" % items[item][3]
+    return None
+
+
 def check_cull_invariant(model, directory, name, ring):
     """HiZ never culls a tile holding a sample that the exact test passes, judged from the tag gaps."""
     path = os.path.join(directory, "order.txt")
@@ -161,6 +175,9 @@ def check_cull_invariant(model, directory, name, ring):
             break
         items = model.segment_tag_items[segment]
         entries = model.segment_entry_items[segment]
+        provisional = model.segment_provisional_items[segment]
+        # a discarding abort retires quads without a report
+        thinned = segment in model.segment_abort_discard
         previous = None
         for tag, entry in reports:
             if entry >= len(entries):
@@ -169,9 +186,11 @@ def check_cull_invariant(model, directory, name, ring):
             if previous is not None and here > previous[1]:
                 gap = (tag - previous[0]) % ring
                 problem = cull_gap_problem(items, previous[1], here, gap, ring)
+                if problem is None and not thinned:
+                    problem = killed_quads_problem(items, provisional, entries, previous[2], entry)
                 if problem:
                     lines.append("%s: between the reports of tags %d and %d: %s" % (name, previous[0], tag, problem))
-            previous = (tag, here)
+            previous = (tag, here, entry)
     return lines[:10]
 
 
@@ -189,6 +208,20 @@ def cull_checker_self_check():
     # nothing culled
     if cull_gap_problem(items, (0, 2), (4, 0), 1 + 2 + 4 + 1, 16) is not None:
         problems.append("a stream without culls is reported")
+
+    # provisional culls keep their tags and kill the packet's quads: a's three quads are entries 0 to 2,
+    # b's two 3 and 4, c's four 5 to 8, d's one 9, and e stands for a packet that only a bank-line
+    # error after a confirmed provisional cull may lose
+    entries = [(0, 0), (0, 1), (0, 2), (1, 0), (1, 1), (2, 0), (2, 1), (2, 2), (2, 3), (4, 0)]
+    if cull_gap_problem(items, (0, 2), (4, 0), 1 + 2 + 4 + 1, 16) is not None or \
+            killed_quads_problem(items, set(), entries, 2, 5) is not None:
+        problems.append("a legal provisional cull is reported")
+    if killed_quads_problem(items, set(), entries, 4, 9) is None:
+        problems.append("a provisional cull of a packet with a passing sample is not reported")
+    if killed_quads_problem(items, {2}, entries, 4, 9) is not None:
+        problems.append("a provisional cull left standing by a later bank-line error is reported")
+    if cull_gap_problem(items, (1, 1), (4, 0), 1 + 1, 16) is None:
+        problems.append("a record cull of a packet that only a provisional cull may lose is not reported")
     return problems
 
 
