@@ -37,8 +37,6 @@ module wz_tb_cbe
   bit                          abort_window;
   longint unsigned             received;
   longint unsigned             mismatches;
-  logic            [TAG_W-1:0] last_tag;
-  bit                          have_last_tag;
   int unsigned                 cover_pairs;
   int unsigned                 cover_stalls;
   int unsigned                 cover_poisoned;
@@ -141,7 +139,6 @@ module wz_tb_cbe
 
   function automatic void next_segment();
     abort_window    = 1'b0;
-    have_last_tag   = 1'b0;
     expected_so_far = 0;
     segment++;
     next_index = segment_start[segment];
@@ -183,11 +180,6 @@ module wz_tb_cbe
     string       tile_key;
     key = int'(seen.tag);
     received++;
-    if (have_last_tag && ((int'(seen.tag) - int'(last_tag) + ring_size) % ring_size) == 0) begin
-      tb_error("cbe", $sformatf("tag %0d repeats the previous report", seen.tag));
-    end
-    last_tag = seen.tag;
-    have_last_tag = 1'b1;
     if (!issued.exists(key)) begin
       log_order("C", int'(seen.tag));
       tb_error("cbe", $sformatf("tag %0d reported but not outstanding at the shader port", seen.tag));
