@@ -201,8 +201,32 @@ fails before the poison reaches HiZ), the packet's quads form an optional
 group that the color back end model accepts either whole or not at all. Once
 a packet that cannot be culled has reached a poisoned tile, every later packet
 of the tile is handled as poisoned, including one that HiZ tested before the
-poisoning reached it, so none of them may be culled. The
-counters that depend on culling are checked as ranges, as listed in the
+poisoning reached it, so none of them may be culled by its record.
+
+A provisionally culled packet takes its tags, and a confirmed cull kills its
+quads before issue (Interface Specification, section 9.5). A packet culled
+against a provisional range fails every covered sample once the writer that
+set the range has written, so a legal cull as defined above covers it, and
+its quads form the same optional group. A refused provisional cull is
+processed as the tile's poisoned packets are, so its quads are expected with
+``poisoned = 1`` and issued with their whole coverage.
+
+One case needs more. An uncorrectable error in a bank line of the tile can
+be read after provisional culls behind it were confirmed, and those culls
+then stand, although the model handles every later packet of the tile as
+poisoned and never culled. From the first packet after such a depth-cache
+bank injection until the end of the segment, the model therefore also lets
+a confirmed provisional cull kill the quads of every packet of the tile that
+the tile's provisional range culls. The model keeps that range as section
+9.6 sets and widens it, except that the direct range is taken from the
+tile's exact contents, which no record undercuts, only packets that cannot
+be culled widen it, and the model never gives it up within the segment, so
+it allows every such cull that the block can make. Such a packet adds to the
+upper ends of the ranges of CULLED_TILES and CULLED_SAMPLES, its quads are an
+optional group with ``poisoned = 1``, and it may never be culled by its
+record. A fast clear of the tile ends the case.
+
+The counters that depend on culling are checked as ranges, as listed in the
 following table.
 
 ==========================  =============================================================
@@ -236,9 +260,19 @@ packets that were culled. The runner solves this modulo the ring size and
 fails the scene when the distance can only be explained by culling a packet
 whose cull is not legal, or by no set of culls at all. Where many packets lie
 between two reports, several sets can explain the distance and the check is
-weaker. The CULLED_TILES range above bounds the total. The runner's self-check
-applies the same function to a made-up stream with one forbidden cull and
-fails every test if that cull is not found.
+weaker. The CULLED_TILES range above bounds the total.
+
+A provisionally culled packet keeps its tags, so the tag distance cannot tell
+a confirmed provisional cull from a packet that passed. Its issued quads are
+missing from the reports instead. The runner therefore also fails the scene
+when an expected quad between two consecutive reports was not reported and
+its packet may neither be culled legally nor be killed by a provisional cull
+that a bank-line error left standing. A segment with a discarding abort is
+exempt from this part, because the abort retires quads without a report. The
+runner's self-check applies both functions to a made-up stream with a
+forbidden cull by record, a forbidden provisional cull, a legal one and one
+left standing by a bank-line error, and fails every test if any verdict is
+wrong.
 
 2.5 Z-buffer and decoder
 ------------------------
@@ -736,6 +770,10 @@ Command                                       Effect
 ``mesh I x0 y0 x1 y1 c r z00 z10 z01 z11``    Jittered mesh of c by r cells, depth blended from the
                                               corners, optional jitter last
 ``random I count min max zlo zhi``            Random triangles, with ``area=`` and ``back=``
+``tiles I count|each clo chi zlo zhi``        Tile packets drawn directly, on random tiles or one on each
+                                              tile in row order, each a nearly flat plane over a random
+                                              share of the pixels between clo and chi. With
+                                              ``near=p,zlo,zhi`` a share p takes its depth from that range
 ``empty I x y``                               Tile packet with no covered sample
 ``preload S x0 y0 x1 y1``                     Raw tiles with random contents in the initial image
 ``preload_block S x y c41|c21``               A compressed block from the model's encoder in the initial
@@ -892,6 +930,17 @@ perf_throughput_4x             Samples per clock, visible draws on cold tiles
 perf_occluded_4x               Samples per clock, occluder-heavy
 perf_latency                   Early-test hit latency
 hiz_occluders_order_4x         Occluder layers front to back and back to front, cull ratio target
+hiz_cull_direct_*              One 4x4-tile surface. Sixteen full-coverage EARLY LESS writers
+                               at 1/8 of the range, one per tile, then right behind them 300
+                               packets on random tiles with 40 to 100% of the pixels covered,
+                               nine in ten between 1/3 and 5/6 of the range and the rest in
+                               front of the occluders. The cull ratio must reach 89%, which
+                               needs provisional culls against the occluders' unconfirmed
+                               direct ranges. The 300 packets write depth in
+                               hiz_cull_direct_<f>_write_<n>x (f is d16, d24s8 or d32fs8, n is
+                               4, 2 or 1) and do not in hiz_cull_direct_<f>_nowrite_4x. The 2x
+                               scenes also run on the MSAA_MAX 2 build and the 1x scenes on the
+                               minimum build
 hiz_conservative_depth         Conservative depth in both directions, zmin culling off
 hiz_shader_then_early          Shader-depth quads followed by early quads on the same pixels
 lock_pairs_d32fs8_2x           Shader-depth and early draws with stencil writes on the same 2x
@@ -2394,11 +2443,13 @@ Build       MSAA    Quads   Cache     HiZ      Scenes
 ==========  ======  ======  ========  =======  ================================
 min         1x      64      16 KB     1,024    range_1x,
                                                evict_refetch_shader_depth,
-                                               report_queue_1x
+                                               report_queue_1x,
+                                               hiz_cull_direct_<f>_write_1x
 layout      8x      64      16 KB     1,024    range_1x, stencil_d32fs8_8x,
                                                evict_refetch_shader_depth,
                                                miss_units_cleared_16k
-msaa2       2x      128     32 KB     2,048    range_1x, commits_backpressure
+msaa2       2x      128     32 KB     2,048    range_1x, commits_backpressure,
+                                               hiz_cull_direct_<f>_write_2x
 msaa4       4x      256     64 KB     4,096    range_1x, shader_depth
 ==========  ======  ======  ========  =======  ================================
 
