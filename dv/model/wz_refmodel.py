@@ -1636,6 +1636,8 @@ class RefModel:
         On a block left idle by a flush nothing is dropped, and the same holds for a discard after an
         idle point, so the scene goes on.
         """
+        if item.discard:
+            self.segment_abort_discard.add(self.segment)
         if item.reset:
             # a reset that lands while the abort runs ends it, and the segment starts again from memory
             if self.block_tiles:
@@ -1650,8 +1652,6 @@ class RefModel:
             line += " %d" % sum(self.raw_tile_lines(self.scene_regions[key[0]]) for key in self.written_since_flush)
         self.emit(line)
         self.written_since_flush = set()
-        if item.discard:
-            self.segment_abort_discard.add(self.segment)
         if not (item.discard or item.invalidate):
             return
         quiet = self.previous_kind == "flush" or (self.previous_kind == "idle" and not item.invalidate)
