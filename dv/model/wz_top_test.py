@@ -527,7 +527,10 @@ def run_case(path, sim, build, extra_args, max_samples=8, compress_off=False, se
         result["cull_ratio"] = (value, exact)
         result["measures"].append("hiz culled tiles %d of %d culled by the exact test (%s)" % (
             value, exact, "%.1f%%" % (100.0 * value / exact) if exact else "none to cull"))
-        if "target_cull_ratio" in scene.options and exact:
+        if "target_cull_ratio" in scene.options and not exact:
+            measure_ok = False
+            result["lines"].append("the exact test culls no tile, so the cull-ratio target cannot be judged")
+        elif "target_cull_ratio" in scene.options:
             target = float(scene.options["target_cull_ratio"])
             if value < target * exact:
                 measure_ok = False
