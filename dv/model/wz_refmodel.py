@@ -196,6 +196,8 @@ class RefModel:
         self.segment_quads = 0
         self.expect_surface = []
         self.poisoned_tiles = set()
+        # quads reported alike whether or not their tile is poisoned, by tile, since the last flush
+        self.poison_neutral = {}
         self.preload_image = {}
         self.fault_specs = []
         self.record_fields = {}
@@ -565,9 +567,11 @@ class RefModel:
         face = state.back if packet.back else state.front
         _, legal_cull, _ = self.hiz_packet(packet, state, surface, zbuffer, coverage, interpolated, face, mode,
                                            False)
-        if legal_cull:
+        if legal_cull and not self.store_victim_read():
             raise SceneError("the packet-store victim at tile (%d, %d) may be culled, so its entry may never be"
                              " read" % (packet.tile_x, packet.tile_y))
+        if self.store_victim_read():
+            self.free_older_poison_flags(tile_key)
         tags = sum(1 for quad in range(16) if coverage[4 * quad:4 * quad + 4].any())
         self.tag_items.append(("P", tags, False, "tile %d,%d draw %d primitive %d (store error)" % (
             packet.tile_x, packet.tile_y, packet.draw_idx, packet.prim)))
@@ -581,6 +585,26 @@ class RefModel:
             packet.tile_x, packet.tile_y, packet.draw_idx, packet.back, packet.coverage_int(),
             packet.plane_a & ((1 << 36) - 1), packet.plane_b & 0xFFFFFFFF, packet.plane_c & 0xFFFFFFFF,
             packet.z_min, packet.z_max, self.segment_quads))
+
+    def note_poison_neutral(self, tile_key, state, mode, poisoned, covered_bits, issued_bits, final_bits):
+        """An EARLY quad that passes whole and writes nothing is reported alike on a poisoned tile."""
+        if self.store_victim_read() and mode == fm.MODE_EARLY and not poisoned and not state.stencil \
+                and not (state.depth_test and state.depth_write) and covered_bits == issued_bits == final_bits:
+            self.poison_neutral.setdefault(tile_key, []).append(len(self.expect) - 1)
+
+    def free_older_poison_flags(self, tile_key):
+        """Quads of the tile still being split or tested when the victim's entry fails may see the poisoning
+        (interface section 12.2), so the flag of each neutral quad since the last flush is free."""
+        for index in self.poison_neutral.pop(tile_key, []):
+            words = self.expect[index].split()
+            words[7] = "2"
+            self.expect[index] = " ".join(words)
+
+    def store_victim_read(self):
+        """A victim that the exact test culls still has its entry read when the scene places it behind a
+        full-coverage writer whose fill is outstanding. The record is then still widened by that writer,
+        and a provisional cull is refused only at the data stage, after the entry is read."""
+        return self.scene.options.get("store_victim_window") == "1"
 
     def footprint(self):
         """Cache bytes of the tiles drawn since the last flush, stencil plane included. A tile takes
@@ -785,6 +809,8 @@ class RefModel:
         full_final = np.zeros((64, 8), dtype=bool)
         full_issued[:, :samples] = issued
         full_final[:, :samples] = final
+        full_cover = np.zeros((64, 8), dtype=bool)
+        full_cover[:, :samples] = coverage
         item_index = len(self.tag_items)
         tags = sum(1 for quad in range(16) if coverage[4 * quad:4 * quad + 4].any())
         self.tag_items.append(("P", tags, legal_cull, "tile %d,%d draw %d primitive %d" % (
@@ -801,6 +827,8 @@ class RefModel:
             flag = 2 if not poisoned and surface.depth_base in self.lost_state_surfaces else int(poisoned)
             self.expect.append("Q %03x %03x %x %x %08x %08x %d 0 %d" % (
                 tx, ty, quad, packet.draw_idx, issued_bits, final_bits, flag, group))
+            self.note_poison_neutral(tile_key, state, mode, poisoned, quad_bits(full_cover, quad), issued_bits,
+                                     final_bits)
             self.entry_items.append((item_index, offset - 1))
             self.segment_quads += 1
             self.expect_surface.append((self.segment, surface.depth_base, tx, ty))
@@ -1063,6 +1091,7 @@ class RefModel:
         clean = getattr(_item, "clean", 0)
         self.emit("F %d %d" % (len(self.checkpoints), self.segment_quads) + (" 1" if clean else ""))
         self.written_since_flush = set()
+        self.poison_neutral = {}
         segment_lines, self.segment_lines = self.segment_lines, {}
         segment_cleared, self.segment_cleared = self.segment_cleared, set()
         # a failed write-back leaves memory as it was, and every failing fill or write-back is logged
@@ -1372,6 +1401,7 @@ class RefModel:
         self.segment_quads = 0
         self.expect_surface = []
         self.poisoned_tiles = set()
+        self.poison_neutral = {}
         self.preload_image = {}
         self.fault_specs = []
         self.touched = set()
@@ -1414,8 +1444,6 @@ class RefModel:
         self.surfaces, self.states = {}, {}
         for surface in self.scene_regions.values():
             self.region_init(surface)
-        for preload in list(self.preloads):
-            self.replay_preload(preload)
         for index, surface in sorted(surfaces.items()):
             self.staging(("surface", index), REG_SURF_BASE + ENTRY_STRIDE * index, surface_words(surface))
             self.event(EVT_SURF_COMMIT, index)
@@ -1424,6 +1452,9 @@ class RefModel:
             zbuffer = self.zbuffers[surface.depth_base]
             zbuffer.depth[zbuffer.cleared] = surface.clear_value()
             zbuffer.stencil[zbuffer.cleared] = surface.clear_stencil
+        # the preloaded tiles are replayed into the committed surfaces, which they need for their layout
+        for preload in list(self.preloads):
+            self.replay_preload(preload)
         for index, state in sorted(states.items()):
             self.staging(("state", index), REG_DRAW_BASE + ENTRY_STRIDE * index, draw_state_words(state))
             self.event(EVT_DRAW_COMMIT, index)
