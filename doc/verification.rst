@@ -1272,6 +1272,38 @@ flush_twice_ttab               Compressed surfaces larger than the depth cache w
                                backpressure on every output and long AXI stalls, each flush
                                followed at once by a flush clean, which must see no AXI write
                                burst because the first flush left every line clean
+hiz_pending_fill_error_1x,     Full-coverage LESS occluders on every tile of a 4x4-tile D16 1x,
+hiz_pending_fill_error_4x,     D24S8 4x or D32F S8 8x surface with 150-cycle reads, three of
+hiz_pending_fill_error_8x      whose fills end in SLVERR, in DECERR and in a rejected 4:1 block,
+                               then about 120 packets behind them, most on the failing tiles:
+                               every packet of a failing tile issued whole and reported
+                               poisoned, none culled
+hiz_pending_store_error        A double-bit packet-store error in a packet behind a
+                               full-coverage D32F S8 8x writer that fails everywhere and waits
+                               for its fill, on a tile whose record an EQUAL writer widened:
+                               the entry is read and logged (cause 12), the next packet of the
+                               tile is reported poisoned (store_victim_window)
+hiz_pending_fast_clear         Full-coverage occluders at 0.125 on a D24S8 4x surface, then a
+                               fast clear of half of it to 0.5 and packets between the two
+                               depths: on the cleared tiles these pass and must not be culled
+hiz_pending_second_writer      An occluder at 0.2 and, right behind it on the same tile, a
+                               partial ALWAYS writer or a full-coverage GREATER writer at 0.6,
+                               then packets at 0.3 to 0.5: those that meet the second writer's
+                               samples pass and must not be culled
+hiz_pending_evict_min          Minimum build and default. Occluders on three D16 tiles, second
+                               writers at 0.7 before and after small packets on 200 other HiZ
+                               lines (more than the minimum build's 128), then packets at 0.5,
+                               which pass on the second writers' samples
+hiz_pending_abort_drain,       Occluders on every tile of a preloaded D24S8 4x surface and 46
+hiz_pending_abort_discard      packets behind and in front of them, with a drain or discard
+                               abort written while the depth fills are outstanding
+                               (abort_with_depth_fill), the discard followed by a reset: every
+                               issued quad reported exactly once, ABORT_DONE within the idle
+                               bound
+hiz_pending_funcs              Full-coverage occluders under LESS, LEQUAL, GREATER, GEQUAL and
+                               reverse-Z in both directions, each followed by packets behind
+                               it, at its depth and in front: packets at the occluder's depth
+                               pass under LEQUAL and GEQUAL and must not be culled
 =============================  ================================================================
 
 5.1 Depth-cache unit testbench
@@ -1599,6 +1631,14 @@ measure_traffic      0         At 1, the scene runs again with compression off
                                (section 7)
 poison_sticky        0         At 1, a free poisoned flag must stay set for a tile
                                once one of its reports has it (section 2.9)
+store_victim_window  0         At 1, a packet-store victim that the exact test culls
+                               is still read and fails, because the scene tests it
+                               while its tile's record is widened and the
+                               full-coverage writer ahead of it waits for its fill.
+                               The quads of that tile since the last flush that pass
+                               whole and write nothing then have a free poisoned
+                               flag, because they may still be split or tested when
+                               the entry fails
 shd_ready            80        Percent of cycles with shader issue ready
 shd_lat_min          1         Shortest shader latency
 shd_lat_max          300       Longest shader latency
