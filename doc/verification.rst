@@ -1300,6 +1300,11 @@ hiz_pending_abort_discard      packets behind and in front of them, with a drain
                                (abort_with_depth_fill), the discard followed by a reset: every
                                issued quad reported exactly once, ABORT_DONE within the idle
                                bound
+hiz_pending_alias              Full-coverage occluders at 0.8 on D24S8 4x tiles whose indices
+                               share their low bits with another tile of the surface (0,0 and
+                               0,4 of 8x8 tiles) or with a tile of a second surface, each
+                               followed at once by an occluder at 0.2 on that tile: packets at
+                               0.5 on the first tiles pass and must not be culled
 hiz_pending_funcs              Full-coverage occluders under LESS, LEQUAL, GREATER, GEQUAL and
                                reverse-Z in both directions, each followed by packets behind
                                it, at its depth and in front: packets at the occluder's depth
@@ -2309,6 +2314,38 @@ response and written back a second time. Poisoned reports are not flagged
 wrong there, because until a report of the tile is poisoned the flag is free.
 The culling window does not show in poison_backed_up_path: its later packets
 are issued whole and reported poisoned.
+
+9.16 Scenes for provisional culls and poisoning
+-----------------------------------------------
+
+The hiz_pending_ scenes were run on the previous release's RTL with the
+default, minimum and MSAA_MAX 2 simulators (the latter two with
+``--max-samples 1`` or ``2`` and ``--clamp-samples``), and with the default
+build's simulator on RTL whose HiZ culls provisionally while the depth cache
+still processes a provisionally culled packet as an ordinary one. Every scene
+passed in every run listed in the following table.
+
+=================================  ===========================================  ==============
+Scene                              Previous release                             Provisional
+=================================  ===========================================  ==============
+hiz_pending_fill_error_1x, 4x, 8x  passes (8x only on default, seeds 11 to 13)  passes
+hiz_pending_store_error            passes in all three builds                   passes
+hiz_pending_fast_clear             passes, 123 of 123 exact culls culled        passes
+hiz_pending_second_writer          passes in all three builds                   passes
+hiz_pending_evict_min              passes on min and default                    passes
+hiz_pending_abort_drain, discard   passes in all three builds                   passes
+hiz_pending_funcs                  passes in all three builds                   passes
+hiz_pending_alias                  passes on default                            passes
+poison_window_* (five scenes)      passes                                       passes
+=================================  ===========================================  ==============
+
+COUNTER 0 does not count a provisional cull in this RTL, and no port shows
+the cull-pending flag, so these runs do not show how many packets were culled
+provisionally. hiz_pending_fill_error_8x clamped to 1x or 2x fails on the
+previous release in every build. Its D32F preload is mostly small values, so
+the memory record of a tile whose fill fails already culls the packets behind
+the occluder before the poison code reaches HiZ, and the model forbids every
+cull of a tile once a packet has reached its poisoning.
 
 ==============================================================================
 10 Performance Scenes and Probes
