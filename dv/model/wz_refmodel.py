@@ -635,7 +635,7 @@ class RefModel:
                                                                        flag))
             self.entry_items.append((item_index, offset - 1))
             self.segment_quads += 1
-            self.expect_surface.append((self.segment, surface.depth_base, tx, ty))
+            self.expect_surface.append((self.segment, surface.depth_base, tx, ty, quad, packet.draw_idx))
             passed += bin(bits).count("1")
         for name, value in (("issued", tags), ("passed", passed)):
             self.counts[name][0] += value
@@ -803,7 +803,7 @@ class RefModel:
                 tx, ty, quad, packet.draw_idx, issued_bits, final_bits, flag, group))
             self.entry_items.append((item_index, offset - 1))
             self.segment_quads += 1
-            self.expect_surface.append((self.segment, surface.depth_base, tx, ty))
+            self.expect_surface.append((self.segment, surface.depth_base, tx, ty, quad, packet.draw_idx))
             delta["issued"] += 1
             passed = bin(final_bits).count("1")
             delta["passed"] += passed
@@ -1370,7 +1370,6 @@ class RefModel:
         self.written_since_flush = set()
         self.segment += 1
         self.segment_quads = 0
-        self.expect_surface = []
         self.poisoned_tiles = set()
         self.preload_image = {}
         self.fault_specs = []

@@ -62,8 +62,8 @@ def check_issue_order(model, directory, name):
     if not os.path.exists(path):
         return ["%s: issue order log missing" % name]
     expected = {}
-    for segment, surface, tile_x, tile_y in model.expect_surface:
-        expected.setdefault(segment, []).append((surface, tile_x, tile_y))
+    for segment, surface, tile_x, tile_y, quad, draw in model.expect_surface:
+        expected.setdefault(segment, []).append(((surface, tile_x, tile_y), quad, draw))
     with open(path) as handle:
         events = [line.split()[:3] for line in handle if line.strip()]
     events.append(["S", "0", "-1"])
@@ -84,10 +84,13 @@ def check_issue_order(model, directory, name):
             for _, order in sorted(pairs):
                 if order >= len(quads):
                     continue
-                key = quads[order]
+                key = quads[order][0]
                 if last.get(key, -1) > order:
-                    lines.append("%s: quad #%d of tile %d,%d reached the shader before the older quad #%d" % (
-                        name, last[key], key[1], key[2], order))
+                    younger = quads[last[key]]
+                    lines.append("%s: quad #%d of tile %d,%d (quad %d, draw %d) reached the shader before the older"
+                                 " quad #%d (quad %d, draw %d)" % (name, last[key], key[1], key[2], younger[1],
+                                                                  younger[2], order, quads[order][1],
+                                                                  quads[order][2]))
                 last[key] = max(order, last.get(key, -1))
             segment += 1
             open_issues = {}
