@@ -66,8 +66,11 @@ every ``flush`` of the scene writes CTRL.FLUSH, polls it, checks FLUSH_DONE,
 the interrupt, the counters and the fault FIFO, and dumps the memory model to
 a file. After the run the decoder reads each surface from each dump through
 its tile states and compares it sample by sample with the NumPy buffer of the
-same point of the scene. A test passes when the simulator reports no error,
-every dump matches and every target and cover point set in the scene is met.
+same point of the scene. The runner also reads the testbench's log of shader
+issues and color back end reports and checks, in every reset segment, that the
+quads of each tile reached the shader in primitive order. A test passes when
+the simulator reports no error, every dump matches, the issue order holds and
+every target and cover point set in the scene is met.
 
 Table writes are ordered with the stream by the commit events. Before a
 staging entry is written again while its last commit may still wait, the
@@ -1231,6 +1234,25 @@ tile_order_no_access           Raw D24S8 tiles that are not resident, with 300-c
                                packet with the depth test off and no stencil test, which needs
                                no tile access. The runner's issue-order check requires every
                                quad of a tile to reach the shader in primitive order
+tile_order_resident_1x         Four resident D16 tiles at 1x with no gap between packets.
+                               Packets with the depth test off and no stencil or bounds test,
+                               which need no tile access, follow LESS, GREATER and shader-depth
+                               LESS packets on the same tile, directly and behind quads that
+                               wait for a late write or a late slot. The issue-order check and
+                               the surface check apply
+tile_order_resident_4x,        The same mix on D24S8 tiles at 4x and on D32F S8 tiles at 8x
+tile_order_resident_8x
+tile_order_poison_block_4x     The same mix at 4x on four resident tiles, a tile whose 4:1
+                               block is rejected and a tile whose fill ends in SLVERR. Every
+                               quad of the two poisoned tiles, those that need no tile access
+                               included, must be reported poisoned
+tile_order_evict               Two hot D24S8 tiles at 4x take the mix while bands of 16 other
+                               tiles and random triangles keep the cache evicting, with
+                               shader latencies of 40 to 220 cycles. Run at 1x in the minimum
+                               build, where 128 one-unit tiles meet 32 units
+tile_order_fast_clear          The mix on eight resident D24S8 tiles at 4x, with a fast clear
+                               of four tiles straight behind it, the mix again, and a clear of
+                               the whole surface before the last packets
 flush_late_traffic             Late packets with shader depth and storage writes alternating
                                with early packets with depth writes on one D16 tile, and a
                                flush written with their quads in flight. The flush must
@@ -2394,11 +2416,17 @@ Build       MSAA    Quads   Cache     HiZ      Scenes
 ==========  ======  ======  ========  =======  ================================
 min         1x      64      16 KB     1,024    range_1x,
                                                evict_refetch_shader_depth,
-                                               report_queue_1x
+                                               report_queue_1x,
+                                               tile_order_resident_1x,
+                                               tile_order_poison_block_4x,
+                                               tile_order_evict
 layout      8x      64      16 KB     1,024    range_1x, stencil_d32fs8_8x,
                                                evict_refetch_shader_depth,
                                                miss_units_cleared_16k
-msaa2       2x      128     32 KB     2,048    range_1x, commits_backpressure
+msaa2       2x      128     32 KB     2,048    range_1x, commits_backpressure,
+                                               tile_order_resident_1x,
+                                               tile_order_resident_4x,
+                                               tile_order_fast_clear
 msaa4       4x      256     64 KB     4,096    range_1x, shader_depth
 ==========  ======  ======  ========  =======  ================================
 

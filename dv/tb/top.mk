@@ -69,9 +69,11 @@ RANGE_CASES_min    := range_1x evict_refetch_shader_depth report_queue_1x poison
                       abort_discard_drop_untagged abort_discard_late_read hiz_report_newest_writer \
                       hiz_wb_error_persistent hiz_fill_request_stable ttab_wb_error_persistent \
                       poison_flush_wb_run poison_all_entries_min poison_random_blocks_min \
-                      poison_random_wb_min
+                      poison_random_wb_min tile_order_resident_1x tile_order_poison_block_4x \
+                      tile_order_evict
 RANGE_CASES_layout := range_1x stencil_d32fs8_8x evict_refetch_shader_depth miss_units_cleared_16k
-RANGE_CASES_msaa2  := range_1x commits_backpressure evict_refetch_shader_depth
+RANGE_CASES_msaa2  := range_1x commits_backpressure evict_refetch_shader_depth tile_order_resident_1x \
+                      tile_order_resident_4x tile_order_fast_clear
 RANGE_CASES_msaa4  := range_1x shader_depth
 RANGE_COVER        := dc_miss,dc_evict,late_quad,raster_stall,issue_stall,cbe_stall
 RANGE_COVER_min    := $(RANGE_COVER),ring_full,late_slots_full
