@@ -1253,6 +1253,11 @@ tile_order_evict               Two hot D24S8 tiles at 4x take the mix while band
 tile_order_fast_clear          The mix on eight resident D24S8 tiles at 4x, with a fast clear
                                of four tiles straight behind it, the mix again, and a clear of
                                the whole surface before the last packets
+tile_order_access_kinds        Every kind of packet that needs no tile access (depth test off,
+                               ALWAYS without depth writes, LESS without depth writes that HiZ
+                               accepts) beside packets with the depth test off that read the
+                               tile for a bounds or stencil test, behind shader-depth packets on
+                               four resident D24S8 tiles at 4x
 flush_late_traffic             Late packets with shader depth and storage writes alternating
                                with early packets with depth writes on one D16 tile, and a
                                flush written with their quads in flight. The flush must

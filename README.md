@@ -176,5 +176,5 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 22. Abort: a draw-state commit, surface commit or fast clear taken in the cycle a discarding abort reaches idle holds the rasterizer port for one more cycle, as sections 3.2 and 4.4 of the interface specification allow for any accepted commit; the testbench waits for that commit before it checks the port (`abort_discard_late_read`). The discard abort's idle bound counts one split cycle per tagged packet not yet issued and every untagged packet; the split's rate of one packet per cycle is argued from the RTL.
 23. An uncorrectable hit- or miss-queue word of a packet that holds no counted cache entry poisons its tile through a poison queue of four requests, which the pop never waits for (interface specification, section 12.4). A fifth such word while four requests wait is logged but its tile is not poisoned, no test fills the queue, and the queue's flops carry no code. The unit runs `protect` (seeds 1 and 2) each send one tile to HiZ from the queue, and `protectq` (seeds 1 and 2) four, with every flipped tile logged and poisoned. `protectq` fails on its own check that a word of a packet with no tile access was poisoned at the entry its packet is counted at, which none was, so that path is untested; both seeds are listed. A fast clear is taken only once the queue is empty, so an older packet's tile is not poisoned after the clear; no test holds a clear behind a waiting request.
 24. `make pnr` and `make synth` were not run in this release. The layout report now takes the worst slack over every path group and fails on any setup or hold violator at either corner, so whether the layout meets timing is not known.
-25. Tile order at the shader port: on resident tiles, quads of a packet that needs no tile access (depth test off, stencil and bounds tests off) can reach the shader before older quads of the same tile that wait for a late slot or a late write, and the packets of the tile behind them can then be tested out of primitive order, which changes issued and final coverage. `tile_order_resident_1x` fails in the default, minimum and MSAA_MAX 2 builds, `tile_order_evict` in the default and minimum builds, `tile_order_resident_4x` and `tile_order_fast_clear` in the default and MSAA_MAX 2 builds, and `tile_order_resident_8x` in the default build (`make test-top`, `test-range-min`, `test-range-msaa2`). Quads of such packets on a tile poisoned by a rejected block or a failed fill are reported with `poisoned = 0` (`tile_order_poison_block_4x`, default and minimum builds). All are listed in `dv/known_issues.tsv`.
+25. Tile order at the shader port: on resident tiles, quads of a packet that needs no tile access (depth test off, stencil and bounds tests off) can reach the shader before older quads of the same tile that wait for a late slot or a late write, and the packets of the tile behind them can then be tested out of primitive order, which changes issued and final coverage. `tile_order_resident_1x` fails in the default, minimum and MSAA_MAX 2 builds, `tile_order_evict` in the default and minimum builds, `tile_order_resident_4x` and `tile_order_fast_clear` in the default and MSAA_MAX 2 builds, and `tile_order_resident_8x` and `tile_order_access_kinds` in the default build (`make test-top`, `test-range-min`, `test-range-msaa2`). Quads of such packets on a tile poisoned by a rejected block or a failed fill are reported with `poisoned = 0` (`tile_order_poison_block_4x`, default and minimum builds). All are listed in `dv/known_issues.tsv`.
 
