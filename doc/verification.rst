@@ -2297,6 +2297,49 @@ wrong there, because until a report of the tile is poisoned the flag is free.
 The culling window does not show in poison_backed_up_path: its later packets
 are issued whole and reported poisoned.
 
+9.16 Scenes for tile order at the shader port
+---------------------------------------------
+
+The scenes in the following table mix packets that need no tile access with
+packets that test and write depth on tiles that are already resident. They
+were run with the simulators of the previous release (default, minimum and
+MSAA_MAX 2 builds, the last two with ``--max-samples`` at their ceiling and
+``--clamp-samples``) on their own seed lines, which were chosen among failing
+seeds. The last column counts the failing runs in a sweep of eight seeds per
+build, given as default, minimum and MSAA_MAX 2. The Build column names the
+builds whose ``make test`` targets run the scene.
+
+==========================  =======  ================================================  ==========
+Scene                       Build    First failure on its own seed                     Sweep
+==========================  =======  ================================================  ==========
+tile_order_resident_1x      all      quad 49 of tile (0,0) issued before quad 14       2, 3, 3
+tile_order_resident_4x      default  late test of quad 138 passes two samples more     8, 3, 4
+                            and      than in-order processing
+                            msaa2
+tile_order_resident_8x      default  quad 164 issued with coverage 72ff0072, not       2, 3, 5
+                                     8d00ff8d
+tile_order_poison_block_4x  default  quad 115 of the rejected tile reported with       8, 8, 8
+                            and min  ``poisoned = 0``
+tile_order_evict            default  quad 124 of tile (0,0) issued before quad 38,     3, 2, 3
+                            and min  and quad 2245 before quad 2202 in min
+tile_order_fast_clear       default  quad 133 of tile (0,0) issued before quad 53      8, 0, 2
+                            and
+                            msaa2
+tile_order_access_kinds     default  quad 111 of tile (0,0) issued before quad 82      3, 3, 3
+==========================  =======  ================================================  ==========
+
+In every disorder seen the younger quad belongs to a packet with the depth
+test off and the older quads to a packet of the same tile that tests depth,
+in most runs a shader-depth packet that waits for a late slot or for an older
+late write. The coverage failures of
+tile_order_resident_4x and tile_order_resident_8x come from packets of the
+tile that were tested out of primitive order, which the issue-order check
+cannot report once the color back end check has failed. In
+tile_order_poison_block_4x the quads are issued in primitive order, and only
+the quads of packets that need no tile access lose the poisoned flag, on both
+the rejected tile and the tile whose fill fails. The minimum build passes
+tile_order_fast_clear on twelve seeds.
+
 ==============================================================================
 10 Performance Scenes and Probes
 ==============================================================================
