@@ -66,8 +66,11 @@ every ``flush`` of the scene writes CTRL.FLUSH, polls it, checks FLUSH_DONE,
 the interrupt, the counters and the fault FIFO, and dumps the memory model to
 a file. After the run the decoder reads each surface from each dump through
 its tile states and compares it sample by sample with the NumPy buffer of the
-same point of the scene. A test passes when the simulator reports no error,
-every dump matches and every target and cover point set in the scene is met.
+same point of the scene. The runner also reads the testbench's log of shader
+issues and color back end reports and checks, in every reset segment, that the
+quads of each tile reached the shader in primitive order. A test passes when
+the simulator reports no error, every dump matches, the issue order holds and
+every target and cover point set in the scene is met.
 
 Table writes are ordered with the stream by the commit events. Before a
 staging entry is written again while its last commit may still wait, the
@@ -1280,6 +1283,30 @@ tile_order_no_access           Raw D24S8 tiles that are not resident, with 300-c
                                packet with the depth test off and no stencil test, which needs
                                no tile access. The runner's issue-order check requires every
                                quad of a tile to reach the shader in primitive order
+tile_order_resident_1x         Four resident D16 tiles at 1x with no gap between packets.
+                               Packets with the depth test off and no stencil or bounds test,
+                               which need no tile access, follow LESS, GREATER and shader-depth
+                               LESS packets on the same tile, directly and behind quads that
+                               wait for a late write or a late slot. The issue-order check and
+                               the surface check apply
+tile_order_resident_4x,        The same mix on D24S8 tiles at 4x and on D32F S8 tiles at 8x
+tile_order_resident_8x
+tile_order_poison_block_4x     The same mix at 4x on four resident tiles, a tile whose 4:1
+                               block is rejected and a tile whose fill ends in SLVERR. Every
+                               quad of the two poisoned tiles, those that need no tile access
+                               included, must be reported poisoned
+tile_order_evict               Two hot D24S8 tiles at 4x take the mix while bands of 16 other
+                               tiles and random triangles keep the cache evicting, with
+                               shader latencies of 40 to 220 cycles. Run at 1x in the minimum
+                               build, where 128 one-unit tiles meet 32 units
+tile_order_fast_clear          The mix on eight resident D24S8 tiles at 4x, with a fast clear
+                               of four tiles straight behind it, the mix again, and a clear of
+                               the whole surface before the last packets
+tile_order_access_kinds        Every kind of packet that needs no tile access (depth test off,
+                               ALWAYS without depth writes, LESS without depth writes that HiZ
+                               accepts) beside packets with the depth test off that read the
+                               tile for a bounds or stencil test, behind shader-depth packets on
+                               four resident D24S8 tiles at 4x
 flush_late_traffic             Late packets with shader depth and storage writes alternating
                                with early packets with depth writes on one D16 tile, and a
                                flush written with their quads in flight. The flush must
@@ -2367,7 +2394,7 @@ are issued whole and reported poisoned.
 9.16 Scenes for provisional culls and poisoning
 -----------------------------------------------
 
-The hiz_pending_ scenes were run on the previous release's RTL with the
+The ``hiz_pending_*`` scenes were run on the previous release's RTL with the
 default, minimum and MSAA_MAX 2 simulators (the latter two with
 ``--max-samples 1`` or ``2`` and ``--clamp-samples``), and with the default
 build's simulator on RTL whose HiZ culls provisionally while the depth cache
@@ -2395,6 +2422,49 @@ previous release in every build. Its D32F preload is mostly small values, so
 the memory record of a tile whose fill fails already culls the packets behind
 the occluder before the poison code reaches HiZ, and the model forbids every
 cull of a tile once a packet has reached its poisoning.
+=======
+9.17 Scenes for tile order at the shader port
+---------------------------------------------
+
+The scenes in the following table mix packets that need no tile access with
+packets that test and write depth on tiles that are already resident. They
+were run with the simulators of the previous release (default, minimum and
+MSAA_MAX 2 builds, the last two with ``--max-samples`` at their ceiling and
+``--clamp-samples``) on their own seed lines, which were chosen among failing
+seeds. The last column counts the failing runs in a sweep of eight seeds per
+build, given as default, minimum and MSAA_MAX 2. The Build column names the
+builds whose ``make test`` targets run the scene.
+
+==========================  =======  ================================================  ==========
+Scene                       Build    First failure on its own seed                     Sweep
+==========================  =======  ================================================  ==========
+tile_order_resident_1x      all      quad 49 of tile (0,0) issued before quad 14       2, 3, 3
+tile_order_resident_4x      default  late test of quad 138 passes two samples more     8, 3, 4
+                            and      than in-order processing
+                            msaa2
+tile_order_resident_8x      default  quad 164 issued with coverage 72ff0072, not       2, 3, 5
+                                     8d00ff8d
+tile_order_poison_block_4x  default  quad 115 of the rejected tile reported with       8, 8, 8
+                            and min  ``poisoned = 0``
+tile_order_evict            default  quad 124 of tile (0,0) issued before quad 38,     3, 2, 3
+                            and min  and quad 2245 before quad 2202 in min
+tile_order_fast_clear       default  quad 133 of tile (0,0) issued before quad 53      8, 0, 2
+                            and
+                            msaa2
+tile_order_access_kinds     default  quad 111 of tile (0,0) issued before quad 82      3, 3, 3
+==========================  =======  ================================================  ==========
+
+In every disorder seen the younger quad belongs to a packet with the depth
+test off and the older quads to a packet of the same tile that tests depth,
+in most runs a shader-depth packet that waits for a late slot or for an older
+late write. The coverage failures of
+tile_order_resident_4x and tile_order_resident_8x come from packets of the
+tile that were tested out of primitive order, which the issue-order check
+cannot report once the color back end check has failed. In
+tile_order_poison_block_4x the quads are issued in primitive order, and only
+the quads of packets that need no tile access lose the poisoned flag, on both
+the rejected tile and the tile whose fill fails. The minimum build passes
+tile_order_fast_clear on twelve seeds.
 
 ==============================================================================
 10 Performance Scenes and Probes
@@ -2522,11 +2592,19 @@ min         1x      64      16 KB     1,024    range_1x,
                                                evict_refetch_shader_depth,
                                                report_queue_1x,
                                                hiz_cull_direct_<f>_write_1x
+
+                                               tile_order_resident_1x,
+                                               tile_order_poison_block_4x,
+                                               tile_order_evict
 layout      8x      64      16 KB     1,024    range_1x, stencil_d32fs8_8x,
                                                evict_refetch_shader_depth,
                                                miss_units_cleared_16k
 msaa2       2x      128     32 KB     2,048    range_1x, commits_backpressure,
                                                hiz_cull_direct_<f>_write_2x
+
+                                               tile_order_resident_1x,
+                                               tile_order_resident_4x,
+                                               tile_order_fast_clear
 msaa4       4x      256     64 KB     4,096    range_1x, shader_depth
 ==========  ======  ======  ========  =======  ================================
 

@@ -667,7 +667,7 @@ class RefModel:
                                                                        flag))
             self.entry_items.append((item_index, offset - 1))
             self.segment_quads += 1
-            self.expect_surface.append((self.segment, surface.depth_base, tx, ty))
+            self.expect_surface.append((self.segment, surface.depth_base, tx, ty, quad, packet.draw_idx))
             passed += bin(bits).count("1")
         for name, value in (("issued", tags), ("passed", passed)):
             self.counts[name][0] += value
@@ -843,7 +843,7 @@ class RefModel:
                                      final_bits)
             self.entry_items.append((item_index, offset - 1))
             self.segment_quads += 1
-            self.expect_surface.append((self.segment, surface.depth_base, tx, ty))
+            self.expect_surface.append((self.segment, surface.depth_base, tx, ty, quad, packet.draw_idx))
             delta["issued"] += 1
             passed = bin(final_bits).count("1")
             delta["passed"] += passed
@@ -1489,7 +1489,6 @@ class RefModel:
         self.written_since_flush = set()
         self.segment += 1
         self.segment_quads = 0
-        self.expect_surface = []
         self.poisoned_tiles = set()
         self.poison_neutral = {}
         self.preload_image = {}
