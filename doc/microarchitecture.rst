@@ -585,11 +585,6 @@ checker asserts. The outcomes are listed in the following table.
 ===================================================  ============================
 Lookup                                               Outcome
 ===================================================  ============================
-No tile needed and nothing written                   Miss queue, counted at the
-                                                     tile's entry if it has one,
-                                                     no pin
-Descriptor poisoned, or tile poisoned in any state   As no tile needed, with the
-                                                     poisoned flag
 Resident tile with no packet in the miss queue       Hit queue
 Tile filling, or with packets in the miss queue      Miss queue
 Tile absent                                          Miss queue, fill requested
@@ -599,6 +594,44 @@ Tile being evicted                                   Miss queue, new entry, fill
 Tile being written back by a flush                   Tag stage waits for the last
                                                      write response
 ===================================================  ============================
+
+A packet with no tile access takes no entry, no units and no pin, starts no
+fill and makes no range-report touch, so it changes neither the tile's
+reference number nor a pending direct range. Such a packet needs no tile and
+writes nothing, carries ``poisoned``, finds its tile poisoned in any entry
+state, or is a provisional cull (``cull_pending``, which its grant keeps for
+the data stage). It joins the queue that holds the older unfinished packets of
+its tile, as the following table shows.
+
+===================================================  ============================
+Entry of the tile                                    Outcome
+===================================================  ============================
+Resident with no packet in the miss queue            Hit queue, counted as
+                                                     pinless at the entry
+Written back by a flush, entry kept                  Hit queue, counted as
+                                                     pinless at the entry
+Filling, or resident with packets in the miss queue  Miss queue, counted as
+                                                     queued at the entry
+Absent, kept poisoned tag, or written back and       Miss queue, counted at no
+dropped                                              entry
+===================================================  ============================
+
+Every unfinished packet of a tile is therefore in one queue. A resident entry
+with nothing queued has its unfinished packets in the hit queue, and one that
+is filling or has a queued packet has them in the miss queue. An entry that
+is absent, kept or leaving has none, because an entry with a pin, a queued
+packet or a pinless packet is never chosen as a victim. A pinless count is
+raised at the push and lowered when the data stage has granted the packet's
+last quad (``split_cache_hit_done_valid`` with the cache entry). While it is
+non-zero the entry is not evicted, dropped by a flush, a clear or a surface
+invalidate, or freed, so no younger packet of the tile can miss and pass the
+pinless packet through the miss queue. The count covers the hit queue and the
+data stage's contexts (``2 * HITQ_DEPTH``). The tags checker asserts that the
+count neither wraps nor is released at an entry that holds none, that it is
+raised only at a resident entry or one kept by a flush, and that no entry with
+a non-zero count is picked, left or freed. It also asserts that a packet with
+no tile access takes no entry, no units and no report touch, and that a
+provisional cull keeps its flag.
 
 The tile key is compared with every entry one cycle before the decision,
 either on the key HiZ shows or on the offered descriptor. An allocation, a
@@ -644,7 +677,7 @@ of unfinished quads, so quads of one packet may finish in any order, and the
 tile stays pinned until the last of them has finished. An entry with pins is
 never evicted, and the checker asserts that no entry starts a write-back or
 leaves the array with pins. The victim checker asserts that every victim is
-resident with no pin and no queued packet, and that an eviction for an entry
+resident with no pin, no queued packet and no pinless packet, and that an eviction for an entry
 alone starts only after a cycle in which the packet waited with no free entry
 and only while fewer than ``EVICT_LEAD`` dropping write-backs are outstanding.
 
@@ -684,12 +717,10 @@ no entry, and a packet that needs an entry starts an eviction.
 
 The two queue heads are offered to the data stage, the hit queue on lane 0 and
 the miss queue on lane 1. The miss head is offered only when its tile is
-resident, or at once when it needs no tile and is counted at no entry, and a
-head stays stable until it is popped. A packet that needs no tile access is
-placed in the miss queue so that every unfinished packet of a tile is in one
-queue. In the hit queue it would hold no pin, so it could pass older packets
-of its tile that wait for a fill, and a younger packet of the tile that missed
-after an eviction could pass it. A grant pushed into the
+resident, or at once when it is counted at no entry, and a head stays stable
+until it is popped. Because every unfinished packet of a tile is in one queue,
+the data stage can take the two heads in any order and still keep each
+tile's packets in primitive order. A grant pushed into the
 empty hit queue is offered as the head in its push cycle, so the data stage
 issues its store read then, and it is stored only if the data stage does not
 take it. The grant has not passed the queue RAM, so the head check does not

@@ -280,6 +280,8 @@ module wz_top
   logic [LANES-1:0]                 split_cache_head_pop;
   logic                             split_cache_miss_done_valid;
   logic [CACHE_ENTRY_W-1:0]         split_cache_miss_done_entry;
+  logic                             split_cache_hit_done_valid;
+  logic [CACHE_ENTRY_W-1:0]         split_cache_hit_done_entry;
 
   logic [LANES-1:0]                 split_order_hz_valid;
   wz_hazard_req_t [LANES-1:0]       split_order_hz_req;
@@ -659,6 +661,8 @@ module wz_top
       .split_cache_head_pop        (split_cache_head_pop),
       .split_cache_miss_done_valid (split_cache_miss_done_valid),
       .split_cache_miss_done_entry (split_cache_miss_done_entry),
+      .split_cache_hit_done_valid  (split_cache_hit_done_valid),
+      .split_cache_hit_done_entry  (split_cache_hit_done_entry),
       .early_cache_rd_valid        (early_cache_rd_valid),
       .early_cache_rd_req          (early_cache_rd_req),
       .cache_early_rd_ready        (cache_early_rd_ready),
@@ -797,6 +801,8 @@ module wz_top
       .split_cache_head_pop      (split_cache_head_pop),
       .split_cache_miss_done_valid(split_cache_miss_done_valid),
       .split_cache_miss_done_entry(split_cache_miss_done_entry),
+      .split_cache_hit_done_valid (split_cache_hit_done_valid),
+      .split_cache_hit_done_entry (split_cache_hit_done_entry),
       .order_all_ring_head       (order_all_ring_head),
       .split_front_store_rd_valid(split_front_store_rd_valid),
       .split_front_store_rd_idx  (split_front_store_rd_idx),

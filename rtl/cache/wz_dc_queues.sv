@@ -279,7 +279,9 @@ module wz_dc_queues
     assign grant        = bypass ? tags_queue_grant : (fix_valid_q ? fix_grant_q : raw_grant);
     assign head_bad[q]  = !bypass && fix_valid_q && fix_grant_lost_q;
     assign tile_lost[q] = !bypass && fix_valid_q && fix_tile_lost_q;
-    assign has_tile[q]  = desc_uses_tile(grant.desc) && !tile_lost[q];
+    // A provisional cull that is counted at no entry names no tile in its entry field
+    assign has_tile[q]  = desc_uses_tile(grant.desc) && (!grant.desc.cull_pending || grant.entry_counted) &&
+        !tile_lost[q];
 
     // A head whose tile code failed refers to no tile, so its quads unpin no entry. The tag
     // entry shows a queue poison two cycles after the pop, so the head read in between

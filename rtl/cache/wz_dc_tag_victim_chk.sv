@@ -40,8 +40,8 @@ module wz_dc_tag_victim_chk #(
   // Victim state
   // ===========================================================================
 
-  // Every mode picks a resident entry with no pin and no queued packet. A filling entry and
-  // a kept poisoned tag are not resident.
+  // Every mode picks a resident entry with no pin, no queued packet and no pinless hit-queue
+  // packet. A filling entry and a kept poisoned tag are not resident.
   a_pick_resident_idle :
   assert property (picked |-> ent_resident[pick] && !ent_busy[pick] && !ent_kept[pick])
   else $error("victim entry %0d picked while pinned, queued, filling or kept", pick);

@@ -9,16 +9,19 @@
 // and is poisoned, so its tile is refetched in a new entry.
 //
 // A packet for a tile that is being written back and dropped takes a new entry, which
-// stops the old one from matching. A packet for a poisoned tile, or one that HiZ marked
-// poisoned, takes no entry and no pin and leaves through the miss queue like a packet that
-// needs no tile. The new entry reserves units at once and requests
+// stops the old one from matching. The new entry reserves units at once and requests
 // its fill only when the old entry's last write response has arrived, so the fill
 // reads what the write-back wrote.
+//
+// A packet with no tile access (no tile use, a poisoned tile or descriptor, or a provisional
+// cull) takes no entry and no pin. It joins the queue that holds the older packets of its
+// tile and is counted at the tile's entry until the data stage has granted its last quad.
 module wz_dc_tags
   import wz_pkg::*;
   import wz_dc_pkg::*;
 #(
     parameter int unsigned DCACHE_KB   = DCACHE_KB_DEFAULT,
+    parameter int unsigned HITQ_DEPTH  = 32,
     parameter int unsigned MISSQ_DEPTH = 128
 ) (
     input logic clk,
@@ -48,6 +51,8 @@ module wz_dc_tags
     input  logic                                queue_tags_miss_room,
     input  logic                                queue_tags_miss_pop,
     input  logic      [      CACHE_ENTRY_W-1:0] queue_tags_miss_pop_entry,
+    input  logic                                split_tags_hit_done_valid,
+    input  logic      [      CACHE_ENTRY_W-1:0] split_tags_hit_done_entry,
     output logic      [dc_units(DCACHE_KB)-1:0] tags_all_resident,
     output logic      [dc_units(DCACHE_KB)-1:0] tags_all_poisoned,
 
@@ -171,6 +176,8 @@ module wz_dc_tags
   localparam int unsigned EntryW = $clog2(Entries);
   localparam int unsigned PinW = TAG_W + 1;
   localparam int unsigned QueuedW = $clog2(MISSQ_DEPTH + 1);
+  // Hit queue and the data stage's read-ahead contexts
+  localparam int unsigned PinlessW = $clog2(2 * HITQ_DEPTH + 1);
   localparam int unsigned KeyW = SURF_IDX_W + 2 * TILE_COORD_W;
 
   typedef enum logic [1:0] {
@@ -199,6 +206,7 @@ module wz_dc_tags
   logic            [Entries-1:0]                 ent_raw_in_memory_q;
   logic            [Entries-1:0][      PinW-1:0] ent_pins_q;
   logic            [Entries-1:0][   QueuedW-1:0] ent_queued_q;
+  logic            [Entries-1:0][  PinlessW-1:0] ent_pinless_q;
   logic            [Entries-1:0]                 ent_fault_q;
   logic            [Entries-1:0]                 ent_hiz_pending_q;
   logic            [Entries-1:0]                 ent_ttab_pending_q;
@@ -444,6 +452,8 @@ module wz_dc_tags
   logic                      no_tile_s2;
   logic                      poisoned_s2;
   logic                      no_tile_counted;
+  logic                      no_tile_hit;
+  logic                      count_pinless;
   logic                      count_missq;
   logic                      tag_ok;
   logic         [       2:0] need_depth_units;
@@ -470,14 +480,18 @@ module wz_dc_tags
   assign hit_leaving = hit_s2 && (hit_state == ENT_WB) && ent_wb_drop_q[dec_index] &&
       !(done_accept && done_entry == dec_index);
   assign poisoned_s2 = dec_desc.poisoned || (hit_s2 && ent_poisoned_q[dec_index]);
-  assign no_tile_s2 = !desc_uses_tile(dec_desc) || poisoned_s2;
+  assign no_tile_s2 = !desc_uses_tile(dec_desc) || poisoned_s2 || dec_desc.cull_pending;
 
-  // A packet that needs no tile access goes to the miss queue too. In the hit queue it could
-  // pass older packets of its tile that wait for a fill, and, holding no pin, be passed by
-  // younger ones after the tile was evicted. It is counted at the tile's entry when there is
-  // one, so later packets of the tile queue behind it, but it takes no pin. A packet for a
-  // poisoned tile is handled the same way, whatever state the entry is in.
-  assign no_tile_counted = no_tile_s2 && hit_s2 && (hit_state == ENT_FILL || hit_state == ENT_RES);
+  // A packet with no tile access follows the older packets of its tile. Behind a fill or a
+  // queued miss packet it joins the miss queue, counted as a miss packet. On a resident
+  // entry with nothing queued, or one that a flush writes back and keeps, the older packets
+  // are in the hit queue, so it joins them there. There it is counted as pinless, which
+  // keeps the entry from eviction so that no younger packet of the tile can miss past it.
+  // With no entry, or one that leaves, nothing older of the tile is queued, and it joins the
+  // miss queue uncounted. A poisoned entry follows the same rules in every state.
+  assign no_tile_counted = no_tile_s2 && hit_s2 && (hit_state == ENT_FILL || (hit_state == ENT_RES && hit_queued));
+  assign no_tile_hit = no_tile_s2 && hit_s2 && ((hit_state == ENT_RES && !hit_queued) ||
+      (hit_state == ENT_WB && !ent_wb_drop_q[dec_index]));
   assign tag_ok = dec_tag_done || order_cache_alloc_ready;
 
   assign need_depth_units = depth_units(dec_desc.format, dec_desc.samples_log2);
@@ -495,6 +509,8 @@ module wz_dc_tags
     if (dec_valid && tag_ok) begin
       if (dec_desc.is_marker) begin
         go_marker = 1'b1;
+      end else if (no_tile_hit) begin
+        go_hit = queue_tags_hit_room;
       end else if (no_tile_s2) begin
         go_missq = queue_tags_miss_room;
       end else if (hit_leaving) begin
@@ -515,6 +531,7 @@ module wz_dc_tags
 
   assign s2_advance  = go_marker || go_hit || go_missq || go_alloc;
   assign count_missq = go_missq && (!no_tile_s2 || no_tile_counted);
+  assign count_pinless = go_hit && no_tile_s2;
   assign alloc_now   = go_alloc;
   assign alloc_entry = free_entry_q;
 
@@ -533,9 +550,9 @@ module wz_dc_tags
     tags_queue_grant = '0;
     tags_queue_grant.desc = dec_desc;
     tags_queue_grant.first_tag = dec_tag_done ? dec_first_tag : order_cache_alloc_tag;
-    tags_queue_grant.cache_entry   = (no_tile_s2 && !no_tile_counted) ? '0 :
+    tags_queue_grant.cache_entry   = (no_tile_s2 && !no_tile_counted && !no_tile_hit) ? '0 :
         CACHE_ENTRY_W'(go_alloc ? free_entry_q : dec_index);
-    tags_queue_grant.entry_counted = count_missq || go_alloc;
+    tags_queue_grant.entry_counted = count_missq || go_alloc || count_pinless;
     tags_queue_grant.tile_poisoned = 1'b0;
     if (poisoned_s2) begin
       tags_queue_grant.desc.poisoned      = 1'b1;
@@ -642,7 +659,7 @@ module wz_dc_tags
     assign view_filling[e]  = (ent_state_q[e] == ENT_FILL);
     assign view_writing[e]  = (ent_state_q[e] == ENT_WB);
     assign view_queued[e]   = (ent_queued_q[e] != '0);
-    assign view_busy[e]     = (ent_pins_q[e] != '0) || view_queued[e];
+    assign view_busy[e]     = (ent_pins_q[e] != '0) || view_queued[e] || (ent_pinless_q[e] != '0);
     assign view_idle[e]     = !view_busy[e] && !(s2_valid_q && match_s2_q[e]) && !(peek_valid_q && match_peek_q[e]);
     // An entry that waits for HiZ to take its poison request is not counted as leaving, so
     // a packet short of entries never depends on HiZ's descriptor output
@@ -792,6 +809,7 @@ module wz_dc_tags
       ent_raw_in_memory_q <= '0;
       ent_pins_q          <= '0;
       ent_queued_q        <= '0;
+      ent_pinless_q       <= '0;
       ent_fault_q         <= '0;
       ent_hiz_pending_q   <= '0;
       ent_ttab_pending_q  <= '0;
@@ -829,6 +847,14 @@ module wz_dc_tags
           end
         end else if (queue_tags_miss_pop && queue_tags_miss_pop_entry == CACHE_ENTRY_W'(e)) begin
           ent_queued_q[e] <= ent_queued_q[e] - 1'b1;
+        end
+
+        if (count_pinless && dec_index == EntryW'(e)) begin
+          if (!(split_tags_hit_done_valid && split_tags_hit_done_entry == CACHE_ENTRY_W'(e))) begin
+            ent_pinless_q[e] <= ent_pinless_q[e] + 1'b1;
+          end
+        end else if (split_tags_hit_done_valid && split_tags_hit_done_entry == CACHE_ENTRY_W'(e)) begin
+          ent_pinless_q[e] <= ent_pinless_q[e] - 1'b1;
         end
 
         // Parity follows the bits that change, so an upset bit stays visible after later writes

@@ -6,7 +6,8 @@ module wz_dc_tags_chk
   import wz_pkg::*;
   import wz_dc_pkg::*;
 #(
-    parameter int unsigned DCACHE_KB = DCACHE_KB_DEFAULT
+    parameter int unsigned DCACHE_KB  = DCACHE_KB_DEFAULT,
+    parameter int unsigned HITQ_DEPTH = 32
 ) (
     input logic                                                                      clk,
     input logic                                                                      rst_n,
@@ -47,6 +48,17 @@ module wz_dc_tags_chk
     input logic     [$clog2(dc_units(DCACHE_KB))-1:0]                                free_entry_q,
     input logic                                                                      tags_units_take_valid,
     input logic                                                                      tags_miss_alloc_valid,
+    input logic                                                                      no_tile_s2,
+    input logic                                                                      count_pinless,
+    input logic     [        dc_units(DCACHE_KB)-1:0][ $clog2(2*HITQ_DEPTH+1)-1:0]  ent_pinless_q,
+    input logic     [        dc_units(DCACHE_KB)-1:0]                                ent_wb_drop_q,
+    input logic                                                                      split_tags_hit_done_valid,
+    input logic     [              CACHE_ENTRY_W-1:0]                                split_tags_hit_done_entry,
+    input logic                                                                      victim_wb,
+    input logic                                                                      victim_drop,
+    input logic     [$clog2(dc_units(DCACHE_KB))-1:0]                                victim_entry,
+    input logic     [        dc_units(DCACHE_KB)-1:0]                                leave_onehot,
+    input logic                                                                      tags_report_touch_valid,
     /* verilator lint_off UNUSEDSIGNAL */  // the entry field and the grant's poison flags are read
     input dc_tile_t                                                                  tags_miss_alloc,
     input wz_grant_t                                                                 tags_queue_grant
@@ -181,12 +193,71 @@ module wz_dc_tags_chk
   assign poisoned_now = dec_valid && !dec_desc.is_marker && (dec_desc.poisoned || (|(shadow_match & ent_poisoned_q)));
 
   a_poisoned_no_alloc :
-  assert property (poisoned_now |-> !go_alloc && !go_hit)
-  else $error("packet of a poisoned tile %h allocated or hit an entry", key_now);
+  assert property (poisoned_now |-> no_tile_s2 && !go_alloc)
+  else $error("packet of a poisoned tile %h allocated an entry", key_now);
 
   a_poisoned_marked :
-  assert property (poisoned_now && go_missq |-> tags_queue_grant.desc.poisoned && !tags_queue_grant.desc.direct_update)
+  assert property (poisoned_now && (go_missq || go_hit) |->
+                   tags_queue_grant.desc.poisoned && !tags_queue_grant.desc.direct_update)
   else $error("packet of a poisoned tile %h left the tag stage unmarked", key_now);
+
+  // ===========================================================================
+  // Packets with no tile access
+  // ===========================================================================
+
+  logic no_access_now;
+
+  assign no_access_now = dec_valid && !dec_desc.is_marker && no_tile_s2;
+
+  // A provisional cull is routed as a packet with no tile access and keeps its flag
+  a_pending_no_access :
+  assert property (dec_valid && !dec_desc.is_marker && dec_desc.cull_pending |-> no_tile_s2)
+  else $error("provisionally culled packet of tile %h treated as a tile access", key_now);
+
+  a_pending_kept :
+  assert property (dec_valid && dec_desc.cull_pending && (go_hit || go_missq) |-> tags_queue_grant.desc.cull_pending)
+  else $error("provisionally culled packet of tile %h lost its flag at the tag stage", key_now);
+
+  // No entry, no units, no fill and no report touch, so the reference number and a pending
+  // direct range of the tile are left as they were
+  a_no_access_untouched :
+  assert property (no_access_now |-> !go_alloc && !tags_units_take_valid && !tags_report_touch_valid)
+  else $error("packet of tile %h with no tile access took an entry, units or a report touch", key_now);
+
+  // A hit-queue packet with no tile access is counted at a resident entry, or at one that a
+  // flush writes back and keeps, and no tile-using hit packet is counted
+  a_pinless_entry :
+  assert property (count_pinless |-> (ent_state_q[dec_index] == 2'd2 ||
+                                      (ent_state_q[dec_index] == 2'd3 && !ent_wb_drop_q[dec_index])))
+  else $error("pinless hit packet counted at entry %0d in state %0d", dec_index, ent_state_q[dec_index]);
+
+  a_hit_counted_pinless :
+  assert property (go_hit |-> tags_queue_grant.entry_counted == no_tile_s2)
+  else $error("hit packet of tile %h counted %0d with no-tile %0d", key_now, tags_queue_grant.entry_counted,
+              no_tile_s2);
+
+  // The count never wraps in either direction
+  a_pinless_no_overflow :
+  assert property (count_pinless && !(split_tags_hit_done_valid && split_tags_hit_done_entry[EntryW-1:0] == dec_index)
+                   |-> ent_pinless_q[dec_index] != '1)
+  else $error("pinless count of entry %0d overflows", dec_index);
+
+  a_pinless_no_underflow :
+  assert property (split_tags_hit_done_valid |->
+                   ent_pinless_q[split_tags_hit_done_entry[EntryW-1:0]] != '0 ||
+                   (count_pinless && dec_index == split_tags_hit_done_entry[EntryW-1:0]))
+  else $error("pinless hit packet done at entry %0d, which counts none", split_tags_hit_done_entry);
+
+  // An entry with a pinless packet is never written back, dropped, freed or left
+  a_pinless_not_picked :
+  assert property (victim_wb || victim_drop |-> ent_pinless_q[victim_entry] == '0)
+  else $error("entry %0d picked for write-back or drop with pinless hit packets", victim_entry);
+
+  for (genvar e = 0; e < Entries; e++) begin : g_pinless
+    a_pinless_not_free :
+    assert property (ent_pinless_q[e] != '0 |-> ent_state_q[e] != 2'd0 && !leave_onehot[e])
+    else $error("entry %0d freed or left with pinless hit packets", e);
+  end
 
   // A kept tag holds no pin and no units, and its entry is not reused or filled
   for (genvar e = 0; e < Entries; e++) begin : g_kept
@@ -205,4 +276,7 @@ module wz_dc_tags_chk
 
 endmodule
 
-bind wz_dc_tags wz_dc_tags_chk #(.DCACHE_KB(DCACHE_KB)) u_dc_tags_chk (.*);
+bind wz_dc_tags wz_dc_tags_chk #(
+    .DCACHE_KB (DCACHE_KB),
+    .HITQ_DEPTH(HITQ_DEPTH)
+) u_dc_tags_chk (.*);

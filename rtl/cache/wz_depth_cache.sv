@@ -35,6 +35,8 @@ module wz_depth_cache
     input  logic      [LANES-1:0] split_cache_head_pop,
     input  logic                     split_cache_miss_done_valid,
     input  logic [CACHE_ENTRY_W-1:0] split_cache_miss_done_entry,
+    input  logic                     split_cache_hit_done_valid,
+    input  logic [CACHE_ENTRY_W-1:0] split_cache_hit_done_entry,
 
     // Early lanes
     input  logic            [LANES-1:0] early_cache_rd_valid,
@@ -307,6 +309,7 @@ module wz_depth_cache
 
   wz_dc_tags #(
       .DCACHE_KB  (DCACHE_KB),
+      .HITQ_DEPTH (HitqDepth),
       .MISSQ_DEPTH(MissqDepth)
   ) u_tags (
       .clk                           (clk),
@@ -328,6 +331,8 @@ module wz_depth_cache
       .queue_tags_miss_room          (queue_tags_miss_room),
       .queue_tags_miss_pop           (queue_tags_miss_pop),
       .queue_tags_miss_pop_entry     (queue_tags_miss_pop_entry),
+      .split_tags_hit_done_valid     (split_cache_hit_done_valid),
+      .split_tags_hit_done_entry     (split_cache_hit_done_entry),
       .tags_all_resident             (tags_all_resident),
       .tags_all_poisoned             (tags_all_poisoned),
       .tags_miss_alloc_valid         (tags_miss_alloc_valid),

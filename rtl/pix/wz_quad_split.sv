@@ -21,6 +21,10 @@ module wz_quad_split
     output logic                     split_cache_miss_done_valid,
     output logic [CACHE_ENTRY_W-1:0] split_cache_miss_done_entry,
 
+    // Pinless hit-queue packet fully granted
+    output logic                     split_cache_hit_done_valid,
+    output logic [CACHE_ENTRY_W-1:0] split_cache_hit_done_entry,
+
     // Packet store
     output logic                              split_front_store_rd_valid,
     output logic            [STORE_IDX_W-1:0] split_front_store_rd_idx,
@@ -424,6 +428,8 @@ module wz_quad_split
 
   assign split_cache_miss_done_valid = advance[MISS] && front_grant[MISS].entry_counted;
   assign split_cache_miss_done_entry = front_grant[MISS].cache_entry;
+  assign split_cache_hit_done_valid  = advance[HIT] && front_grant[HIT].entry_counted;
+  assign split_cache_hit_done_entry  = front_grant[HIT].cache_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
