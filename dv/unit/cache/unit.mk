@@ -17,7 +17,8 @@ CACHE_RUNS  += encfirst:1
 CACHE_RUNS  += lead:1 lead:2
 CACHE_RUNS  += queuefull:1 queuefull:2 wbufctl:1
 CACHE_RUNS  += protectq:1 protectq:2
-CACHE_SMALL ?= random:4 evict:3 reset:3 poison:3 wbdepth:2 clear:3
+CACHE_RUNS  += noaccess:1 noaccess:2 noevict:1 noevict:2 cullpend:1 cullpend:2
+CACHE_SMALL ?= random:4 evict:3 reset:3 poison:3 wbdepth:2 clear:3 noevict:3
 CACHE_BUILDS ?= 64 32 16
 
 CACHE_SRC := rtl/wz_lint.vlt rtl/wz_pkg.sv rtl/common/wz_ram_pkg.sv rtl/common/wz_secded_pkg.sv rtl/common/wz_parity.sv \

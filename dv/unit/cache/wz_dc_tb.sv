@@ -38,6 +38,8 @@ module wz_dc_tb;
   logic            [     LANES-1:0]                    split_cache_head_pop;
   logic                                                split_cache_miss_done_valid;
   logic            [CACHE_ENTRY_W-1:0]                 split_cache_miss_done_entry;
+  logic                                                split_cache_hit_done_valid;
+  logic            [CACHE_ENTRY_W-1:0]                 split_cache_hit_done_entry;
 
   logic            [     LANES-1:0]                    early_cache_rd_valid;
   wz_line_rd_req_t [     LANES-1:0]                    early_cache_rd_req;
@@ -114,6 +116,8 @@ module wz_dc_tb;
   // The stage model takes a packet whole, so a miss packet is done when it is popped
   assign split_cache_miss_done_valid = split_cache_head_pop[1] && cache_split_head[1].entry_counted;
   assign split_cache_miss_done_entry = cache_split_head[1].cache_entry;
+  assign split_cache_hit_done_valid  = split_cache_head_pop[0] && cache_split_head[0].entry_counted;
+  assign split_cache_hit_done_entry  = cache_split_head[0].cache_entry;
 
   wz_depth_cache #(
       .MSAA_MAX       (MSAA_MAX),
@@ -139,6 +143,8 @@ module wz_dc_tb;
       .split_cache_head_pop        (split_cache_head_pop),
       .split_cache_miss_done_valid (split_cache_miss_done_valid),
       .split_cache_miss_done_entry (split_cache_miss_done_entry),
+      .split_cache_hit_done_valid  (split_cache_hit_done_valid),
+      .split_cache_hit_done_entry  (split_cache_hit_done_entry),
       .early_cache_rd_valid        (early_cache_rd_valid),
       .early_cache_rd_req          (early_cache_rd_req),
       .cache_early_rd_ready        (cache_early_rd_ready),
@@ -964,10 +970,14 @@ module wz_dc_tb;
           row = (int'(u_dut.u_queues.u_miss_queue.ram_write_ptr_q) + 127) % 128;
           g = wz_grant_t'(u_dut.u_queues.u_miss_queue.u_ram.peek(row));
           // The newest word of a packet that needs no tile, kept two words away from the head. The
-          // word flipped last time is skipped, because flipping it again would restore it.
+          // word flipped last time is skipped, because flipping it again would restore it. Every
+          // other flip looks for one counted at an entry, which is rarer in the miss queue.
           if (queue_no_tile) begin
+            bit want_counted;
+            want_counted = (protect_done[1] % 2) == 1;
             for (int unsigned k = 1; k + 2 < u_dut.u_queues.u_miss_queue.ram_count_q &&
-                 (desc_uses_tile(g.desc) || int'(row) == queue_no_tile_row); k++) begin
+                 (desc_uses_tile(g.desc) || (want_counted && !g.entry_counted) || int'(row) == queue_no_tile_row);
+                 k++) begin
               row = (int'(u_dut.u_queues.u_miss_queue.ram_write_ptr_q) + 127 - k) % 128;
               g   = wz_grant_t'(u_dut.u_queues.u_miss_queue.u_ram.peek(row));
             end
@@ -1759,6 +1769,38 @@ module wz_dc_tb;
       end
       "random": begin
       end
+      "noaccess": begin
+        // Resident tiles, many packets with no tile access, and a hit-queue head that is
+        // taken slowly, so packets of a tile wait in the hit queue while later ones arrive
+        cycles            = 8000;
+        tiles_per_surface = 4;
+        ready_pct         = 100;
+        latency_max       = 10;
+        cleared_pct       = 100;
+        no_access_pct     = 40;
+        hit_pop_pct       = 20;
+        miss_pop_pct      = 95;
+        expect_evictions  = 1'b0;
+      end
+      "noevict": begin
+        // The same mix over more tiles than the cache holds, so entries with pinless
+        // hit-queue packets are passed over by eviction
+        cycles            = 15000;
+        tiles_per_surface = 120;
+        ready_pct         = 90;
+        no_access_pct     = 40;
+        hit_pop_pct       = 25;
+        miss_pop_pct      = 95;
+      end
+      "cullpend": begin
+        // Provisional culls keep the bits of their draw and must make no tile access
+        cycles            = 10000;
+        tiles_per_surface = 40;
+        no_access_pct     = 15;
+        cull_pending_pct  = 30;
+        hit_pop_pct       = 30;
+        miss_pop_pct      = 95;
+      end
       "queuefull": begin
         // Lanes at full rate on the lines of bank 0 fill that bank's write queue
         hot_quad          = 1'b1;
@@ -2260,6 +2302,12 @@ module wz_dc_tb;
     if (hold_locks && pool_full_waits == 0) begin
       fail("the held locks never filled the pool of early port 0");
     end
+    if (no_access_pct != 0 && u_stage.pinless_heads == 0) begin
+      fail("no packet with no tile access left through the hit queue");
+    end
+    if (cull_pending_pct != 0 && u_stage.pending_heads == 0) begin
+      fail("no provisionally culled packet left the tag stage");
+    end
     if ((test_name == "random" || test_name == "evict") && pair_grants == 0) begin
       fail("no paired depth and stencil lock was granted");
     end
@@ -2279,6 +2327,8 @@ module wz_dc_tb;
     $display("wz_dc_tb: clean evictions %0d, partial write requests %0d, dirty bits upset %0d, parity errors %0d",
              clean_evictions, partial_requests, dirty_flips, dirty_parity_seen);
     $display("wz_dc_tb: shortest hit path %0d cycles from descriptor to head", u_stage.min_hit_latency);
+    $display("wz_dc_tb: pinless hit-queue packets %0d, provisional culls %0d", u_stage.pinless_heads,
+             u_stage.pending_heads);
     $display("wz_dc_tb: write-back engine clean-tile reads %0.2f lines per clock (%0d lines in %0d cycles), %0.2f lines per encoder transfer (%0d transfers)",
              (wb_clean_cycles == 0) ? 0.0 : real'(wb_clean_lines) / real'(wb_clean_cycles), wb_clean_lines,
              wb_clean_cycles, (wb_enc_transfers == 0) ? 0.0 : real'(wb_enc_lines) / real'(wb_enc_transfers),

@@ -24,6 +24,11 @@ package wz_dc_tb_pkg;
   bit          hold_locks;
   // Every packet covers only the quads whose first line sits in bank 0
   bit          hot_quad;
+  // Share of packets with no tile access and of provisional culls, and head pop rates
+  int unsigned no_access_pct;
+  int unsigned cull_pending_pct;
+  int unsigned hit_pop_pct = 70;
+  int unsigned miss_pop_pct = 70;
   int unsigned pool_full_waits;
 
   function automatic int unsigned rand32();

@@ -101,6 +101,8 @@ module wz_dc_tb_stage
   int unsigned poisoned_heads  [longint];
   longint      marked_since    [longint];
   int unsigned no_access_heads;
+  int unsigned pending_heads;
+  int unsigned pinless_heads;
   int unsigned packets_sent;
   int unsigned packets_popped;
   int unsigned writer_count;
@@ -148,10 +150,18 @@ module wz_dc_tb_stage
     d.writes_stencil = (surf.format != FMT_D16) && chance(30);
     d.stencil_test   = d.writes_stencil || ((surf.format != FMT_D16) && chance(20));
     d.needs_tile     = chance(92);
+    if (no_access_pct != 0 && chance(no_access_pct)) begin
+      d.writes_depth   = 1'b0;
+      d.writes_stencil = 1'b0;
+      d.stencil_test   = 1'b0;
+      d.needs_tile     = 1'b0;
+    end
+    // A provisional cull keeps the bits of its draw but is no writer
+    d.cull_pending   = (cull_pending_pct != 0) && chance(cull_pending_pct);
     d.poisoned       = marked_since.exists(tkey(t));
     // Record numbers as HiZ gives them: a writer takes the next number, any other packet
     // carries its tile's last writer, or without one a number half the space behind the count
-    if (d.writes_depth) begin
+    if (d.writes_depth && !d.cull_pending) begin
       writer_count++;
       tile_writer[tkey(t)] = writer_count;
     end
@@ -538,7 +548,13 @@ module wz_dc_tb_stage
             if (want != g.desc) begin
               fail($sformatf("head %0d descriptor differs from its allocation", q));
             end
-            has_tile  = desc_uses_tile(g.desc);
+            has_tile  = desc_uses_tile(g.desc) && !g.desc.cull_pending;
+            if (g.desc.cull_pending) begin
+              pending_heads++;
+            end
+            if (q == 0 && g.entry_counted) begin
+              pinless_heads++;
+            end
             // Packets of one tile leave in order, including those that need no tile access
             if (last_seq.exists(tkey(t)) && last_seq[tkey(t)] > a.seq) begin
               fail($sformatf("tile (%0d,%0d,%0d) packet passed an older one", t.surface, t.tile_x, t.tile_y));
@@ -568,7 +584,7 @@ module wz_dc_tb_stage
           end
         end
       end
-      pop_enable <= {chance(70), chance(70)};
+      pop_enable <= {chance(miss_pop_pct), chance(hit_pop_pct)};
 
       // -----------------------------------------------------------------------
       // Line agents
