@@ -612,8 +612,8 @@ Written back by a flush, entry kept                  Hit queue, counted as
                                                      pinless at the entry
 Filling, or resident with packets in the miss queue  Miss queue, counted as
                                                      queued at the entry
-Absent, kept poisoned tag, or written back and       Miss queue, counted at no
-dropped                                              entry
+Absent, a kept poisoned tag, or being dropped        Miss queue, counted at no
+                                                     entry
 ===================================================  ============================
 
 Every unfinished packet of a tile is therefore in one queue. A resident entry
