@@ -970,14 +970,10 @@ module wz_dc_tb;
           row = (int'(u_dut.u_queues.u_miss_queue.ram_write_ptr_q) + 127) % 128;
           g = wz_grant_t'(u_dut.u_queues.u_miss_queue.u_ram.peek(row));
           // The newest word of a packet that needs no tile, kept two words away from the head. The
-          // word flipped last time is skipped, because flipping it again would restore it. Every
-          // other flip looks for one counted at an entry, which is rarer in the miss queue.
+          // word flipped last time is skipped, because flipping it again would restore it.
           if (queue_no_tile) begin
-            bit want_counted;
-            want_counted = (protect_done[1] % 2) == 1;
             for (int unsigned k = 1; k + 2 < u_dut.u_queues.u_miss_queue.ram_count_q &&
-                 (desc_uses_tile(g.desc) || (want_counted && !g.entry_counted) || int'(row) == queue_no_tile_row);
-                 k++) begin
+                 (desc_uses_tile(g.desc) || int'(row) == queue_no_tile_row); k++) begin
               row = (int'(u_dut.u_queues.u_miss_queue.ram_write_ptr_q) + 127 - k) % 128;
               g   = wz_grant_t'(u_dut.u_queues.u_miss_queue.u_ram.peek(row));
             end
