@@ -782,8 +782,8 @@ package wz_pkg;
   localparam int unsigned CNT_DIRTY_PARITY    = 14;
   localparam int unsigned COUNTERS            = 16;
 
-  // Increment per counter per cycle, wide enough for a culled tile of 512 samples
-  localparam int unsigned COUNT_INC_W         = 10;
+  // Increment per counter per cycle, wide enough for two culled tiles of 512 samples
+  localparam int unsigned COUNT_INC_W         = 11;
 
   // Corrections one unit reports in one cycle, wide enough for every voted table entry at once
   localparam int unsigned CORRECTED_W         = 5;

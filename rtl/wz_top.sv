@@ -166,6 +166,8 @@ module wz_top
   logic [COUNTERS-1:0][UNIT_INC_W-1:0] unit_ctrl_count_inc;
   logic [COUNTERS-1:0][COUNT_INC_W-1:0] ctrl_count_inc;
   logic [TILE_SAMPLE_CNT_W-1:0]     hiz_ctrl_culled_samples;
+  logic                             split_ctrl_culled_tile;
+  logic [TILE_SAMPLE_CNT_W-1:0]     split_ctrl_culled_samples;
   logic [1:0]                       order_ctrl_fault_lost;
 
   // Flush and abort
@@ -462,10 +464,15 @@ module wz_top
       .unit_ctrl_count_inc      (ctrl_count_inc)
   );
 
-  // A culled tile can count up to 512 samples in one cycle, so HiZ drives its counter at full width
+  // HiZ and the data stage can each cull a tile of 512 samples in one cycle, so the culled
+  // samples bypass the byte-wide increments
+  if (COUNT_INC_W <= TILE_SAMPLE_CNT_W) begin : g_bad_count_inc
+    $error("wz_top: COUNT_INC_W cannot hold two culled tiles");
+  end
+
   for (genvar counter = 0; counter < COUNTERS; counter++) begin : g_count_inc
     if (counter == CNT_CULLED_SAMPLES) begin : g_wide
-      assign ctrl_count_inc[counter] = COUNT_INC_W'(hiz_ctrl_culled_samples);
+      assign ctrl_count_inc[counter] = COUNT_INC_W'(hiz_ctrl_culled_samples) + COUNT_INC_W'(split_ctrl_culled_samples);
     end else begin : g_byte
       assign ctrl_count_inc[counter] = COUNT_INC_W'(unit_ctrl_count_inc[counter]);
     end
@@ -815,6 +822,8 @@ module wz_top
       .early_split_ready         (early_split_ready),
       .split_early_lane_valid    (split_early_lane_valid),
       .split_early_quad          (split_early_quad),
+      .split_ctrl_culled_tile    (split_ctrl_culled_tile),
+      .split_ctrl_culled_samples (split_ctrl_culled_samples),
       .split_ctrl_idle           (split_ctrl_idle)
   );
 
@@ -1127,8 +1136,9 @@ module wz_top
   // Counter increments
   // ===========================================================================
 
-  assign unit_ctrl_count_inc[CNT_CULLED_TILES]   = {7'd0, hiz_ctrl_culled_tile};
-  assign unit_ctrl_count_inc[CNT_CULLED_SAMPLES] = '0;  // driven at full width by HiZ
+  assign unit_ctrl_count_inc[CNT_CULLED_TILES]   = UNIT_INC_W'(hiz_ctrl_culled_tile) +
+      UNIT_INC_W'(split_ctrl_culled_tile);
+  assign unit_ctrl_count_inc[CNT_CULLED_SAMPLES] = '0;  // driven at full width above
   assign unit_ctrl_count_inc[CNT_ACCEPTED_TILES] = {7'd0, hiz_ctrl_accepted_tile};
   assign unit_ctrl_count_inc[CNT_SAMPLES_PASSED] = order_ctrl_passed_valid ? {1'b0, order_ctrl_passed_samples} : '0;
   assign unit_ctrl_count_inc[CNT_BUSY_CYCLES]    = '0;  // counted inside control from STATUS.IDLE

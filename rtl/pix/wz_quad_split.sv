@@ -48,6 +48,10 @@ module wz_quad_split
     output logic     [LANES-1:0] split_early_lane_valid,
     output wz_quad_t [LANES-1:0] split_early_quad,
 
+    // Confirmed provisional culls
+    output logic                         split_ctrl_culled_tile,
+    output logic [TILE_SAMPLE_CNT_W-1:0] split_ctrl_culled_samples,
+
     output logic split_ctrl_idle
 );
 
@@ -58,6 +62,14 @@ module wz_quad_split
   function automatic logic [TAG_W-1:0] ring_step(input logic [TAG_W-1:0] tag, input logic [1:0] step);
     return TAG_W'(RingW'(tag + TAG_W'(step)));
   endfunction
+
+  // A provisionally culled grant holds no pin, and its cache entry is valid only when it is
+  // counted there, so only then can a poisoning of that entry reach it
+  function automatic logic grant_on_entry(input wz_grant_t grant);
+    if (grant.desc.cull_pending) return grant.entry_counted && !grant.desc.poisoned;
+    return desc_uses_tile(grant.desc);
+  endfunction
+
   localparam int unsigned Queues = 2;
   localparam int unsigned Contexts = STORE_RD_LAT + 2;
   localparam int unsigned CtxW = $clog2(Contexts);
@@ -225,6 +237,28 @@ module wz_quad_split
   end
 
   // ===========================================================================
+  // Provisional culls
+  // ===========================================================================
+
+  // A cull is decided at the first granted quad of its packet and held until the packet
+  // leaves, because a store error of a younger packet of the tile can still mark the
+  // context poisoned
+  logic [Queues-1:0] cull_held_q;
+  logic [Queues-1:0] front_pending;
+  logic [Queues-1:0] front_cull_kill;
+  logic [Queues-1:0] front_cull_new;
+
+  always_comb begin
+    for (int queue = 0; queue < Queues; queue++) begin
+      logic refused;
+      refused                = front_grant[queue].desc.poisoned || front_grant[queue].tile_poisoned;
+      front_pending[queue]   = front_grant[queue].desc.cull_pending;
+      front_cull_kill[queue] = front_pending[queue] && (cull_held_q[queue] || !refused);
+      front_cull_new[queue]  = front_pending[queue] && !cull_held_q[queue] && !refused && !front_data_bad[queue];
+    end
+  end
+
+  // ===========================================================================
   // Quad selection
   // ===========================================================================
 
@@ -243,6 +277,8 @@ module wz_quad_split
   logic            [     LANES-1:0][QUAD_IDX_W-1:0] lane_quad;
   logic            [     LANES-1:0]                 lane_granted;
   logic            [TILE_QUADS-1:0]                 mask_after;
+  logic                                             select_pending;
+  logic                                             select_culled;
 
   always_comb begin
     logic [Queues-1:0] candidate;
@@ -272,6 +308,8 @@ module wz_quad_split
     select_mask     = front_mask[select_queue];
     select_tag      = front_tag[select_queue];
     select_tag_next = front_tag_next[select_queue];
+    select_pending  = front_pending[select_queue];
+    select_culled   = front_cull_kill[select_queue];
   end
 
   // Lowest two quads left in each mask, found before the queue select
@@ -311,7 +349,8 @@ module wz_quad_split
   end
 
   // During a discard abort every quad still takes its slot, so that it retires through
-  // the ring, but it neither waits on nor raises a hazard count
+  // the ring, but it neither waits on nor raises a hazard count. Neither does a quad of a
+  // provisional cull, whichever way the cull is decided, because it reads and writes nothing.
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       wz_desc_t desc;
@@ -323,8 +362,8 @@ module wz_quad_split
       split_order_hz_req[lane].tile_y = desc.tile_y;
       split_order_hz_req[lane].quad_idx = lane_quad[lane];
       split_order_hz_req[lane].test_mode = desc.test_mode;
-      split_order_hz_req[lane].needs_tile = desc.needs_tile && !ctrl_all_abort_discard;
-      split_order_hz_req[lane].late_update = desc.needs_tile && !ctrl_all_abort_discard
+      split_order_hz_req[lane].needs_tile = desc.needs_tile && !select_pending && !ctrl_all_abort_discard;
+      split_order_hz_req[lane].late_update = desc.needs_tile && !select_pending && !ctrl_all_abort_discard
                                           && (desc.test_mode == MODE_EARLY_REJECT || desc.test_mode == MODE_LATE);
     end
     lane_granted[0] = lane_present[0] && order_split_hz_grant[0];
@@ -344,8 +383,9 @@ module wz_quad_split
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       lane_coverage[lane] = select_data.coverage[{lane_quad[lane], 2'd0, 3'd0}+:QUAD_COV_W];
-      // A quad whose store entry failed its check has no coverage to trust, so it retires unissued
-      if (ctrl_all_abort_discard || select_data_bad) begin
+      // A quad whose store entry failed its check has no coverage to trust, so it retires
+      // unissued, and so does every quad of a confirmed cull
+      if (ctrl_all_abort_discard || select_data_bad || select_culled) begin
         lane_coverage[lane] = '0;
       end
     end
@@ -366,8 +406,8 @@ module wz_quad_split
       out_quad[lane].samples_log2 = desc.samples_log2;
       out_quad[lane].test_mode    = desc.test_mode;
       out_quad[lane].back_facing  = desc.back_facing;
-      // A grant of a poisoned tile holds no pin, so its quads read no line and unpin nothing
-      out_quad[lane].needs_tile   = desc.needs_tile && !desc.poisoned;
+      // A poisoned or provisionally culled grant holds no pin, so its quads read no line and unpin nothing
+      out_quad[lane].needs_tile   = desc.needs_tile && !desc.poisoned && !desc.cull_pending;
       out_quad[lane].hiz_accept   = desc.hiz_accept;
       out_quad[lane].poisoned     = desc.poisoned || select_grant.tile_poisoned || select_data_bad;
       out_quad[lane].slot         = order_split_slot[lane];
@@ -469,7 +509,7 @@ module wz_quad_split
     for (int queue = 0; queue < Queues; queue++) begin
       for (int ctx = 0; ctx < Contexts; ctx++) begin
         if (store_poison_now && ctx_valid_q[queue][ctx] && ctx_grant_q[queue][ctx].cache_entry == store_poison_entry_now
-            && desc_uses_tile(ctx_grant_q[queue][ctx].desc)) begin
+            && grant_on_entry(ctx_grant_q[queue][ctx])) begin
           ctx_grant_q[queue][ctx].tile_poisoned <= 1'b1;
         end
       end
@@ -478,7 +518,7 @@ module wz_quad_split
         if ((store_poison_now && cache_split_head[queue].cache_entry == store_poison_entry_now) ||
             (split_cache_poison_valid && cache_split_head[queue].cache_entry == split_cache_poison_entry)) begin
           ctx_grant_q[queue][ctx_back_q[queue]].tile_poisoned <= cache_split_head[queue].tile_poisoned ||
-              desc_uses_tile(cache_split_head[queue].desc);
+              grant_on_entry(cache_split_head[queue]);
         end
         ctx_mask_q[queue][ctx_back_q[queue]]     <= cache_split_head[queue].desc.quad_mask;
         ctx_tag_q[queue][ctx_back_q[queue]]      <= cache_split_head[queue].first_tag;
@@ -506,6 +546,32 @@ module wz_quad_split
   end
 
   // ===========================================================================
+  // Confirmed culls
+  // ===========================================================================
+
+  logic cull_count;
+
+  assign cull_count = |(split_here & front_cull_new);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cull_held_q               <= '0;
+      split_ctrl_culled_tile    <= 1'b0;
+      split_ctrl_culled_samples <= '0;
+    end else begin
+      for (int queue = 0; queue < Queues; queue++) begin
+        if (advance[queue]) begin
+          cull_held_q[queue] <= 1'b0;
+        end else if (split_here[queue] && front_cull_new[queue]) begin
+          cull_held_q[queue] <= 1'b1;
+        end
+      end
+      split_ctrl_culled_tile    <= cull_count;
+      split_ctrl_culled_samples <= cull_count ? select_grant.desc.sample_count : '0;
+    end
+  end
+
+  // ===========================================================================
   // Store error poisons the tile
   // ===========================================================================
 
@@ -515,7 +581,7 @@ module wz_quad_split
   logic      arriving_has_tile;
 
   assign arriving_grant    = ctx_grant_q[read_queue_q[STORE_RD_LAT]][read_ctx_q[STORE_RD_LAT]];
-  assign arriving_has_tile = desc_uses_tile(arriving_grant.desc);
+  assign arriving_has_tile = desc_uses_tile(arriving_grant.desc) && !arriving_grant.desc.cull_pending;
 
   assign store_poison_now = slow_arrive && front_split_store_rd_poisoned && arriving_has_tile;
   assign store_poison_entry_now = arriving_grant.cache_entry;
