@@ -35,6 +35,11 @@ module wz_quad_split_tb;
   wz_quad_t        [      LANES-1:0]             out_quad;
   logic                                          idle;
   logic                                          abort_discard;
+  logic                                          store_rd_poisoned;
+  logic                                          poison_valid;
+  logic            [  CACHE_ENTRY_W-1:0]         poison_entry;
+  logic                                          culled_tile;
+  logic            [TILE_SAMPLE_CNT_W-1:0]       culled_samples;
 
   wz_quad_split #(
       .MSAA_MAX       (8),
@@ -53,11 +58,9 @@ module wz_quad_split_tb;
       .front_split_store_rd_data (store_rd_data),
       .front_split_store_fwd_valid(store_fwd_valid),
       .front_split_store_fwd_data(store_fwd_data),
-      .front_split_store_rd_poisoned(1'b0),
-      /* verilator lint_off PINCONNECTEMPTY */
-      .split_cache_poison_valid  (),
-      .split_cache_poison_entry  (),
-      /* verilator lint_on PINCONNECTEMPTY */
+      .front_split_store_rd_poisoned(store_rd_poisoned),
+      .split_cache_poison_valid  (poison_valid),
+      .split_cache_poison_entry  (poison_entry),
       .split_order_hz_valid      (hz_valid),
       .split_order_hz_req        (hz_req),
       .order_split_hz_grant      (hz_grant),
@@ -67,6 +70,8 @@ module wz_quad_split_tb;
       .early_split_ready         (out_ready),
       .split_early_lane_valid    (out_lane_valid),
       .split_early_quad          (out_quad),
+      .split_ctrl_culled_tile    (culled_tile),
+      .split_ctrl_culled_samples (culled_samples),
       .split_ctrl_idle           (idle)
   );
 
@@ -83,6 +88,7 @@ module wz_quad_split_tb;
     wz_grant_t       grant;
     wz_store_entry_t data;
     int              queue;
+    bit              store_bad;
   } packet_t;
 
   // Miss packets popped and not yet reported done
@@ -112,6 +118,24 @@ module wz_quad_split_tb;
   int                           window_quads;
   logic            [ TAG_W-1:0] retire_tag;
   int                           retire_wait;
+  int                           pending_percent;
+  int                           store_bad_percent;
+  bit                           store_bad           [StoreEntries];
+  bit                           entry_poisoned      [1 << CACHE_ENTRY_W];
+  logic            [TILE_SAMPLE_CNT_W-1:0] cull_samples_at   [logic [TAG_W-1:0]];
+  int                           poison_expected     [logic [CACHE_ENTRY_W-1:0]];
+  bit                           count_due;
+  logic            [TILE_SAMPLE_CNT_W-1:0] count_due_samples;
+  int                           culls_expected;
+  int                           culls_seen;
+  longint                       cull_samples_expected;
+  longint                       cull_samples_seen;
+  int                           pending_refused;
+  bit                           late_mark_ok;
+  int                           late_marks;
+  logic            [ TAG_W-1:0] watch_tag;
+  bit                           watch_seen;
+  bit                           poisoned_free       [logic [TAG_W-1:0]];
 
   // Expected quads by tag
   wz_quad_t                     expect_quad         [logic          [TAG_W-1:0]];
@@ -122,12 +146,12 @@ module wz_quad_split_tb;
   logic            [ TAG_W-1:0] last_tag_of_queue   [           2];
   bit                           seen_any            [           2];
 
-  function automatic packet_t make_packet(input int queue);
+  // Random packet, not yet given a store entry or tags
+  function automatic packet_t random_packet(input int queue);
     packet_t packet;
     int      samples_log2;
     packet.queue                   = queue;
     packet.grant                   = '0;
-    packet.grant.desc.store_idx    = STORE_IDX_W'(next_store);
     packet.grant.desc.tile_x       = TILE_COORD_W'($urandom());
     packet.grant.desc.tile_y       = TILE_COORD_W'($urandom());
     packet.grant.desc.surface      = SURF_IDX_W'($urandom());
@@ -161,12 +185,58 @@ module wz_quad_split_tb;
         end
       end
     end
-    packet.grant.desc.quad_count = QUAD_COUNT_W'($countones(packet.grant.desc.quad_mask));
-    packet.grant.first_tag       = next_tag;
-    next_tag                     = TAG_W'(RingW'(next_tag + TAG_W'(packet.grant.desc.quad_count)));
-    store[next_store]            = packet.data;
-    store_reads[next_store]      = 0;
-    next_store                   = (next_store + 1) % StoreEntries;
+    packet.grant.desc.quad_count   = QUAD_COUNT_W'($countones(packet.grant.desc.quad_mask));
+    packet.grant.desc.sample_count = TILE_SAMPLE_CNT_W'($countones(packet.data.coverage));
+    packet.store_bad               = 1'b0;
+
+    // A provisionally culled packet holds no pin, and its store entry fails its check now and then
+    if (pending_percent > 0 && $urandom_range(0, 99) < pending_percent) begin
+      packet.grant.desc.cull_pending   = 1'b1;
+      packet.grant.desc.writes_depth   = $urandom_range(0, 1);
+      packet.grant.desc.test_mode      = wz_test_mode_e'($urandom_range(0, 1));
+      packet.grant.desc.poisoned       = ($urandom_range(0, 9) == 0);
+      packet.grant.tile_poisoned       = ($urandom_range(0, 9) == 0);
+      packet.store_bad                 = ($urandom_range(0, 99) < store_bad_percent);
+    end
+
+    // A miss packet is counted at its tag entry when it uses the tile, and a packet that needs no
+    // tile access is counted there when its tile has an entry
+    packet.grant.entry_counted = (queue == 1) && (has_entry(packet.grant) || $urandom_range(0, 1) == 0);
+    return packet;
+  endfunction
+
+  // Whether a poisoning of the grant's cache entry reaches it
+  function automatic bit has_entry(input wz_grant_t grant);
+    if (grant.desc.cull_pending) return grant.entry_counted && !grant.desc.poisoned;
+    return desc_uses_tile(grant.desc);
+  endfunction
+
+  // Gives the packet its store entry and tags and records what must come out. A marked packet
+  // follows a store error of its tile in its queue.
+  function automatic void book_packet(ref packet_t packet, input bit marked);
+    bit poisoned;
+    bit confirmed;
+    packet.grant.desc.store_idx = STORE_IDX_W'(next_store);
+    packet.grant.first_tag      = next_tag;
+    next_tag                    = TAG_W'(RingW'(next_tag + TAG_W'(packet.grant.desc.quad_count)));
+    store[next_store]           = packet.data;
+    store_reads[next_store]     = 0;
+    store_bad[next_store]       = packet.store_bad;
+    next_store                  = (next_store + 1) % StoreEntries;
+
+    poisoned  = packet.grant.desc.poisoned || packet.grant.tile_poisoned || packet.store_bad || marked;
+    confirmed = packet.grant.desc.cull_pending && !poisoned;
+    if (confirmed) begin
+      cull_samples_at[packet.grant.first_tag] = packet.grant.desc.sample_count;
+      culls_expected++;
+      cull_samples_expected += packet.grant.desc.sample_count;
+    end else if (packet.grant.desc.cull_pending) begin
+      pending_refused++;
+    end
+    if (packet.store_bad && !packet.grant.desc.cull_pending && desc_uses_tile(packet.grant.desc)) begin
+      if (!poison_expected.exists(packet.grant.cache_entry)) poison_expected[packet.grant.cache_entry] = 0;
+      poison_expected[packet.grant.cache_entry]++;
+    end
 
     // expected quads, in ascending quad order
     begin
@@ -189,27 +259,32 @@ module wz_quad_split_tb;
           want.samples_log2 = packet.grant.desc.samples_log2;
           want.test_mode    = packet.grant.desc.test_mode;
           want.back_facing  = packet.grant.desc.back_facing;
-          // A poisoned grant holds no pin, so its quads read no line and unpin nothing
-          want.needs_tile   = packet.grant.desc.needs_tile && !packet.grant.desc.poisoned;
+          // A poisoned or provisionally culled grant holds no pin, so its quads read no line
+          want.needs_tile   = packet.grant.desc.needs_tile && !packet.grant.desc.poisoned &&
+              !packet.grant.desc.cull_pending;
           want.hiz_accept   = packet.grant.desc.hiz_accept;
-          want.poisoned     = packet.grant.desc.poisoned || packet.grant.tile_poisoned;
-          want.coverage     = abort_discard ? '0 : packet.data.coverage[quad*32+:32];
+          want.poisoned     = poisoned;
+          want.coverage     = (abort_discard || packet.store_bad || confirmed) ? '0 : packet.data.coverage[quad*32+:32];
           want.plane_a      = packet.data.plane_a;
           want.plane_b      = packet.data.plane_b;
           want.plane_c      = packet.data.plane_c;
           expect_quad[tag]  = want;
-          expect_hz_tile[tag] = packet.grant.desc.needs_tile;
-          pending_tags[queue].push_back(tag);
-          expect_queue[tag] = queue;
+          // a confirmed cull stands when a younger packet poisons the tile while it is split
+          if (confirmed && late_mark_ok) poisoned_free[tag] = 1'b1;
+          expect_hz_tile[tag] = packet.grant.desc.needs_tile && !packet.grant.desc.cull_pending;
+          pending_tags[packet.queue].push_back(tag);
+          expect_queue[tag] = packet.queue;
           quads_expected++;
           rank++;
         end
       end
     end
+  endfunction
 
-    // A miss packet is counted at its tag entry when it uses the tile, and a packet that needs no
-    // tile access is counted there when its tile has an entry
-    packet.grant.entry_counted = (queue == 1) && (desc_uses_tile(packet.grant.desc) || $urandom_range(0, 1) == 0);
+  function automatic packet_t make_packet(input int queue);
+    packet_t packet;
+    packet = random_packet(queue);
+    book_packet(packet, 1'b0);
     return packet;
   endfunction
 
@@ -219,6 +294,10 @@ module wz_quad_split_tb;
     for (int queue = 0; queue < 2; queue++) begin
       head_valid[queue] = rst_n && queue_q[queue].size() != 0 && (queue == 0 || resident_q[queue]);
       head[queue]       = (queue_q[queue].size() != 0) ? queue_q[queue][0].grant : '0;
+      // the tag entry shows a store-error poisoning from the cycle after the split reports it
+      if (queue_q[queue].size() != 0 && has_entry(head[queue]) && entry_poisoned[head[queue].cache_entry]) begin
+        head[queue].tile_poisoned = 1'b1;
+      end
     end
   end
 
@@ -241,7 +320,9 @@ module wz_quad_split_tb;
   logic [StoreRdLat:1][STORE_IDX_W-1:0] store_pipe_idx;
   // About half the reads are answered a cycle early from the store's forward window, and
   // their RAM data two cycles after the read is then garbage that the split must drop
-  assign store_fwd_valid = store_pipe_valid[1] && fwd_roll;
+  // An entry that fails its check is never forwarded, and its RAM read is flagged
+  assign store_fwd_valid = store_pipe_valid[1] && fwd_roll && !store_bad[store_pipe_idx[1]];
+  assign store_rd_poisoned = store_pipe_valid[StoreRdLat] && !store_pipe_fwd_q && store_bad[store_pipe_idx[StoreRdLat]];
   assign store_fwd_data  = store_fwd_valid ? store[store_pipe_idx[1]] : wz_store_entry_t'({$urandom(), $urandom()});
   assign store_rd_data = (store_pipe_valid[StoreRdLat] && !store_pipe_fwd_q) ? store[store_pipe_idx[StoreRdLat]]
                                                       : wz_store_entry_t'({$urandom(), $urandom()});
@@ -310,8 +391,11 @@ module wz_quad_split_tb;
                        || hz_req[lane].tile_x != expect_quad[hz_req[lane].tag].tile_x
                        || hz_req[lane].late_update != (expect_hz_tile[hz_req[lane].tag] && !abort_discard
                                                        && expect_quad[hz_req[lane].tag].test_mode != MODE_EARLY)
-                       || (abort_discard && hz_req[lane].needs_tile)) begin
-            $error("hazard request for tag %0d has the wrong position", hz_req[lane].tag);
+                       || hz_req[lane].needs_tile != (expect_hz_tile[hz_req[lane].tag] && !abort_discard)) begin
+            $error("hazard request for tag %0d has the wrong position: quad %0d tile %0d late %0d needs %0d, expected %0d %0d tile %0d mode %0d",
+                   hz_req[lane].tag, hz_req[lane].quad_idx, hz_req[lane].tile_x, hz_req[lane].late_update,
+                   hz_req[lane].needs_tile, expect_quad[hz_req[lane].tag].quad_idx, expect_hz_tile[hz_req[lane].tag],
+                   expect_quad[hz_req[lane].tag].tile_x, expect_quad[hz_req[lane].tag].test_mode);
             errors++;
           end
         end
@@ -342,6 +426,40 @@ module wz_quad_split_tb;
           end
         end
       end
+      // a confirmed cull is counted once, in the cycle after its first quad is granted
+      if (count_due) begin
+        if (!culled_tile || culled_samples != count_due_samples) begin
+          $error("confirmed cull counted as %0d tiles and %0d samples, expected 1 and %0d", culled_tile,
+                 culled_samples, count_due_samples);
+          errors++;
+        end
+      end else if (culled_tile) begin
+        $error("cull counted with no confirmed packet");
+        errors++;
+      end
+      if (!culled_tile && culled_samples != '0) begin
+        $error("culled samples %0d without a culled tile", culled_samples);
+        errors++;
+      end
+      if (culled_tile) begin
+        culls_seen++;
+        cull_samples_seen += culled_samples;
+      end
+      if (hz_grant[0] && hz_req[0].tag == watch_tag) watch_seen = 1'b1;
+      count_due = hz_grant[0] && cull_samples_at.exists(hz_req[0].tag);
+      if (count_due) begin
+        count_due_samples = cull_samples_at[hz_req[0].tag];
+        cull_samples_at.delete(hz_req[0].tag);
+      end
+      if (poison_valid) begin
+        if (!poison_expected.exists(poison_entry) || poison_expected[poison_entry] == 0) begin
+          $error("store poisoning of entry %0d, expected none", poison_entry);
+          errors++;
+        end else begin
+          poison_expected[poison_entry]--;
+        end
+        entry_poisoned[poison_entry] = 1'b1;
+      end
       cycle++;
       // output checks
       if (out_valid && out_ready) begin
@@ -364,6 +482,11 @@ module wz_quad_split_tb;
             end else begin
               want      = expect_quad[tag];
               want.slot = granted_slot[tag];
+              if (poisoned_free.exists(tag)) begin
+                want.poisoned = out_quad[lane].poisoned;
+                if (out_quad[lane].poisoned) late_marks++;
+                poisoned_free.delete(tag);
+              end
               queue     = expect_queue[tag];
               if (out_quad[lane] !== want) begin
                 $error("quad tag %0d differs: %h, expected %h", tag, out_quad[lane], want);
@@ -449,6 +572,108 @@ module wz_quad_split_tb;
     end
   endtask
 
+  // Every confirmed cull counted exactly once, every refusal seen, every store poisoning sent
+  task automatic check_culls(input string name);
+    if (culls_seen != culls_expected || cull_samples_seen != cull_samples_expected) begin
+      $error("%s: %0d culls of %0d samples counted, expected %0d of %0d", name, culls_seen, cull_samples_seen,
+             culls_expected, cull_samples_expected);
+      errors++;
+    end
+    if (cull_samples_at.size() != 0 || count_due) begin
+      $error("%s: %0d confirmed culls never counted", name, cull_samples_at.size());
+      errors++;
+    end
+    foreach (poison_expected[entry]) begin
+      if (poison_expected[entry] != 0) begin
+        $error("%s: store poisoning of entry %0d never sent", name, entry);
+        errors++;
+      end
+    end
+    $display("%s: %0d culls confirmed (%0d samples), %0d refused", name, culls_seen, cull_samples_seen,
+             pending_refused);
+  endtask
+
+  // Pending packet of the given entry with no refusal cause of its own
+  function automatic packet_t pending_packet(input int queue, input logic [CACHE_ENTRY_W-1:0] entry,
+                                             input bit counted);
+    packet_t packet;
+    packet                           = random_packet(queue);
+    packet.grant.desc.cull_pending   = 1'b1;
+    packet.grant.desc.test_mode      = wz_test_mode_e'($urandom_range(0, 1));
+    packet.grant.desc.poisoned       = 1'b0;
+    packet.grant.tile_poisoned       = 1'b0;
+    packet.grant.cache_entry         = entry;
+    packet.grant.entry_counted       = counted;
+    packet.store_bad                 = 1'b0;
+    return packet;
+  endfunction
+
+  // Ordinary packet that uses the tile of the given entry
+  function automatic packet_t tile_packet(input int queue, input logic [CACHE_ENTRY_W-1:0] entry);
+    packet_t packet;
+    packet                           = random_packet(queue);
+    packet.grant.desc.cull_pending   = 1'b0;
+    packet.grant.desc.needs_tile     = 1'b1;
+    packet.grant.desc.poisoned       = 1'b0;
+    packet.grant.tile_poisoned       = 1'b0;
+    packet.grant.cache_entry         = entry;
+    packet.grant.entry_counted       = (queue == 1);
+    packet.store_bad                 = 1'b0;
+    return packet;
+  endfunction
+
+  // A store error in a miss packet poisons its tile, and the pending packets of that tile behind
+  // it are refused, whether the split holds them read ahead or reads them later. A pending packet
+  // that is counted at no entry, and one of another tile, are still confirmed.
+  task automatic store_poison_round(input logic [CACHE_ENTRY_W-1:0] entry, input logic [CACHE_ENTRY_W-1:0] other);
+    packet_t packet;
+    @(negedge clk);
+    for (int count = 0; count < 3; count++) begin
+      packet = pending_packet(count % 2, other, count % 2 == 1);
+      book_packet(packet, 1'b0);
+      queue_q[packet.queue].push_back(packet);
+    end
+    // a full 8x pending packet of the tile, still being split when the error arrives
+    force_samples = 3;
+    force_quads = 16;
+    packet = pending_packet(1, entry, 1'b1);
+    force_samples = -1;
+    force_quads = 0;
+    late_mark_ok = 1'b1;
+    book_packet(packet, 1'b0);
+    late_mark_ok = 1'b0;
+    queue_q[1].push_back(packet);
+    // the error is queued once that packet is confirmed, so its outcome does not hang on timing
+    watch_tag  = packet.grant.first_tag;
+    watch_seen = 1'b0;
+    while (!watch_seen) @(negedge clk);
+    packet = tile_packet(1, entry);
+    packet.store_bad = 1'b1;
+    book_packet(packet, 1'b0);
+    queue_q[1].push_back(packet);
+    // read ahead beside the error, with an entry field that the poisoning must not reach
+    packet = pending_packet(1, entry, 1'b0);
+    book_packet(packet, 1'b0);
+    queue_q[1].push_back(packet);
+    for (int count = 0; count < 2; count++) begin
+      packet = pending_packet(1, entry, 1'b1);
+      book_packet(packet, 1'b1);
+      queue_q[1].push_back(packet);
+    end
+    packet = tile_packet(0, other);
+    book_packet(packet, 1'b0);
+    queue_q[0].push_back(packet);
+    packet = tile_packet(1, entry);
+    book_packet(packet, 1'b1);
+    queue_q[1].push_back(packet);
+    packet = pending_packet(1, entry, 1'b1);
+    book_packet(packet, 1'b1);
+    queue_q[1].push_back(packet);
+    packet = pending_packet(1, other, 1'b1);
+    book_packet(packet, 1'b0);
+    queue_q[1].push_back(packet);
+  endtask
+
   task automatic reset_all();
     @(negedge clk);
     rst_n = 1'b0;
@@ -459,6 +684,9 @@ module wz_quad_split_tb;
     pending_tags[0].delete();
     pending_tags[1].delete();
     miss_open.delete();
+    cull_samples_at.delete();
+    poisoned_free.delete();
+    count_due = 1'b0;
     expect_quad.delete();
     expect_queue.delete();
     granted_slot.delete();
@@ -485,6 +713,16 @@ module wz_quad_split_tb;
     abort_discard = 1'b0;
     force_samples = -1;
     force_quads = 0;
+    pending_percent = 0;
+    store_bad_percent = 0;
+    count_due = 1'b0;
+    culls_expected = 0;
+    culls_seen = 0;
+    cull_samples_expected = 0;
+    cull_samples_seen = 0;
+    pending_refused = 0;
+    late_mark_ok = 1'b0;
+    late_marks = 0;
     cycle = 0;
     window_quads = 0;
     grant_percent = 100;
@@ -595,6 +833,64 @@ module wz_quad_split_tb;
     fill_queues(30, -1);
     drain("abort_discard", 4000);
     abort_discard = 1'b0;
+
+    // Provisional culls among ordinary packets of both queues. A confirmed cull comes out with
+    // no coverage and no tile access and is counted once, and a refused one (descriptor
+    // poisoned, tile poisoned, store entry failing its check) comes out as a poisoned packet.
+    pending_percent = 40;
+    store_bad_percent = 15;
+    grant_percent = 75;
+    ready_percent = 75;
+    resident_percent = 70;
+    seen_any = '{0, 0};
+    for (int round = 0; round < 2; round++) begin
+      fill_queues(90, -1);
+      drain("provisional_culls", 8000);
+      check_culls("provisional_culls");
+    end
+    force_quads = 16;
+    force_samples = 3;
+    fill_queues(12, -1);
+    drain("provisional_culls_8x_full", 4000);
+    check_culls("provisional_culls_8x_full");
+    force_quads = 0;
+    force_samples = -1;
+    pending_percent = 0;
+    store_bad_percent = 0;
+    if (culls_seen == 0 || pending_refused == 0) begin
+      $error("provisional culls: %0d confirmed and %0d refused, both expected", culls_seen, pending_refused);
+      errors++;
+    end
+
+    // Store errors that poison a tile behind and ahead of its pending packets
+    for (int round = 0; round < 6; round++) begin
+      grant_percent    = (round < 3) ? 100 : 70;
+      ready_percent    = (round < 3) ? 100 : 70;
+      resident_percent = (round < 3) ? 100 : 60;
+      seen_any = '{0, 0};
+      store_poison_round(CACHE_ENTRY_W'(10 + 2 * round), CACHE_ENTRY_W'(11 + 2 * round));
+      drain($sformatf("store_poison_%0d", round), 4000);
+      check_culls($sformatf("store_poison_%0d", round));
+    end
+    for (int entry = 0; entry < (1 << CACHE_ENTRY_W); entry++) entry_poisoned[entry] = 1'b0;
+    $display("store_poison: %0d quads of confirmed culls marked poisoned while their packet was split", late_marks);
+    if (late_marks == 0) begin
+      $error("store_poison: no store error arrived while a confirmed cull was split");
+      errors++;
+    end
+
+    // During a discard abort a clean pending packet is still confirmed and counted
+    grant_percent = 100;
+    ready_percent = 100;
+    resident_percent = 100;
+    abort_discard = 1'b1;
+    pending_percent = 50;
+    seen_any = '{0, 0};
+    fill_queues(30, -1);
+    drain("provisional_culls_abort", 4000);
+    check_culls("provisional_culls_abort");
+    abort_discard = 1'b0;
+    pending_percent = 0;
 
     // Reset in mid-traffic, then packets from the first cycle after it
     grant_percent = 80;
