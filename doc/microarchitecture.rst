@@ -1117,6 +1117,51 @@ lies inside the packet and its first tag would look like the youngest. The
 order and the ring-head match are registered, so they can be one cycle late,
 which changes only the priority of that cycle.
 
+A packet that HiZ culled provisionally (``cull_pending``) holds no pin and
+reaches the data stage like a packet that needs no tile access. Its cull is
+decided when the first quad of the packet is granted, with the outcome listed
+in the following table.
+
+==========================================  =============================================  ====================
+Condition at the first granted quad         Quads of the packet                            Counted
+==========================================  =============================================  ====================
+Descriptor ``poisoned``, tile poisoned in   Leave as quads of a poisoned tile, with        No
+the grant or by a store-error mark, or      ``poisoned`` set and their coverage (empty
+store entry failing its check               after a store error)
+Otherwise                                   Leave with empty coverage, so the early test   COUNTER 0 by 1,
+                                            kills them with no line read or unpin and      COUNTER 1 by
+                                            they retire through the ring unissued          ``sample_count``
+==========================================  =============================================  ====================
+
+Every quad of a provisionally culled packet leaves with ``needs_tile`` clear
+and asks for no hazard wait and no late update, whichever way the cull is
+decided, because it reads and writes no line. The decision is held in a flop
+per queue until the packet's last quad is granted. A store error of a younger
+packet of the same tile can mark the context poisoned while the packet is
+being split, and a confirmed cull must stand. The kill is formed from the
+registered context and the held decision, and the store check result gates
+only the count, so the decision adds no logic to the grant path.
+
+A store-error mark reaches a provisionally culled packet only when the packet
+is counted at a cache entry (``entry_counted``), because the entry field of any
+other such grant names no tile. A store error of the provisionally culled
+packet itself poisons no tile, as for every packet that makes no tile access.
+
+A confirmed cull is reported one cycle after its first quad is granted, on the
+outputs listed in the following table. The top level adds them to the HiZ
+culls of the same cycle.
+
+=============================  =====  ================================================
+Signal                         Width  Meaning
+=============================  =====  ================================================
+``split_ctrl_culled_tile``     1      One provisional cull confirmed
+``split_ctrl_culled_samples``  10     Its ``sample_count``, and 0 in any other cycle
+=============================  =====  ================================================
+
+During a discard abort the cull is decided in the same way, so a provisional
+cull with no refusal cause is still confirmed and counted. Its quads leave
+with empty coverage, as every quad does during the abort.
+
 During a discard abort (``ctrl_all_abort_discard``) every quad is still
 offered for its slot, so that it retires through the ring, but with
 ``needs_tile`` and ``late_update`` clear, and it leaves with empty coverage.
@@ -1528,9 +1573,11 @@ query results and interrupt state, and arbitrates the six fault sources
 robin into a 16-record FIFO. A record reaches the FIFO within 8 cycles of its
 source raising valid, which leaves the rest of the 64-cycle fault budget to
 the source. Records lost in the tracker's bad-return queue arrive as a count
-and are added to the overflow counter. Counter increments are 10 bits per
-counter per cycle, because a culled tile can hold 512 samples, and the busy
-counter is driven inside control from STATUS.IDLE. The tile front, the depth
+and are added to the overflow counter. Counter increments are 11 bits per
+counter per cycle, because HiZ and the data stage can each count a culled tile
+of 512 samples in the same cycle, and the top level adds the two increments of
+COUNTER 0 and of COUNTER 1. The busy counter is driven inside control from
+STATUS.IDLE. The tile front, the depth
 cache and both memory directions report the corrected errors of a cycle as a
 count of ``CORRECTED_W`` (5) bits, and the increment of COUNTER 8 is the sum of
 every unit's count and correction flag at the top level.
