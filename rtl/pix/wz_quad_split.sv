@@ -65,10 +65,12 @@ module wz_quad_split
 
   // A provisionally culled grant holds no pin, and its cache entry is valid only when it is
   // counted there, so only then can a poisoning of that entry reach it
+  /* verilator lint_off UNUSEDSIGNAL */  // the grant is read in part
   function automatic logic grant_on_entry(input wz_grant_t grant);
     if (grant.desc.cull_pending) return grant.entry_counted && !grant.desc.poisoned;
     return desc_uses_tile(grant.desc);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   localparam int unsigned Queues = 2;
   localparam int unsigned Contexts = STORE_RD_LAT + 2;
