@@ -454,6 +454,58 @@ the widening, leaves S4 on the descriptor (``direct_update``, ``direct_lo``,
 the writer's number. The record is not narrowed earlier, because the writer's
 fill can still be rejected or fail, and the writer then writes nothing.
 
+Until that report arrives, the tile's provisional range carries the direct
+range to the test. ``wz_hiz_pend`` holds HIZ_PEND_ENTRIES (32) provisional
+ranges in flops, one per value of the low five bits of the tile index, which
+are the tile's position in its line and the low two bits of its line index.
+Each entry holds the surface, the line index, the range and the number of the
+writer that set it. A writer of another tile with the same low bits replaces
+the entry, which loses only culls. The table is read at S2, beside the record
+read, and the entry's tile is compared there and registered. The operation
+ahead, at S3 in that cycle, writes its entry at the same clock edge, so the
+index and tile compare with it are registered as well, and S3 takes that
+write in place of the read when the indices match. S3 tests the packet
+against the provisional range with a second copy of the compare and bounds
+conditions, in parallel with the record compare. A packet that is not culled
+against the record but is culled against the provisional range leaves S4
+with ``cull_pending = 1``, ``hiz_accept = 0`` and ``direct_update = 0``. It is
+not a writer, is not counted in COUNTER 0 or 1, keeps its store entry and is
+queued for the depth cache as any other packet.
+
+The entry changes on the events listed in the following table. An update from
+S3 is applied after a give-up from S4 at the same edge, because the operation
+at S3 is the younger one, and a surface give-up is applied last.
+
+========================================================  =====  ==============================
+Event                                                     Stage  Entry
+========================================================  =====  ==============================
+Writer with a direct range (rule 2)                       S3     Set to the direct range
+Other writer of the tile                                  S3     Widened by the writer's range
+Descriptor marked or tested as poisoned                   S3     Given up
+Report applied with the number of the writer that set it  S3     Given up
+Record written with the poison code by any operation      S4     Given up
+Record rewritten by a fast clear                          S4     Given up
+Fast clear or surface invalidate taken                    \-     Every entry of the surface
+Surface marked HiZ-unreliable                             \-     Every entry of the surface
+Abort, abort mark or lost line tag                        \-     Every entry
+========================================================  =====  ==============================
+
+The surface give-ups are registered once in ``wz_hiz`` before they reach the
+table. The test ignores the provisional range of a poisoned record, a marked
+descriptor and a HiZ-unreliable surface directly, so the extra cycle opens no
+window. A descriptor marked after S3 leaves with ``cull_pending`` cleared
+together with ``hiz_accept``, so a descriptor with ``poisoned = 1`` never
+carries a provisional cull.
+
+The table keeps no state in the HiZ cache. A line that is evicted and filled
+again leaves its tiles' provisional ranges in place, and the refilled record,
+which holds no writer number, never gives them up through a report. The range
+stays conservative because only writers change a tile's samples between the
+set and the give-up, and every writer passes S3 and widens the range whether
+or not its line is resident. The writer number in an entry only decides when
+a report gives the range up, so a number that has wrapped can at worst give
+a range up early.
+
 During a discard abort S3 treats no packet as a writer, and S4 drops every
 tile packet that it does not cull. A dropped packet leaves through the cull
 port, which frees its store entry and its draw-state count, so it takes no

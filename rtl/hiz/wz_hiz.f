@@ -1,5 +1,6 @@
 rtl/hiz/wz_hiz_pkg.sv
 rtl/hiz/wz_hiz_rules.sv
+rtl/hiz/wz_hiz_pend.sv
 rtl/hiz/wz_hiz_pipe.sv
 rtl/hiz/wz_hiz_mem.sv
 rtl/hiz/wz_hiz_notes.sv

@@ -631,6 +631,7 @@ module wz_hiz
 
   logic         pipe_peek_valid;
   wz_tile_ref_t pipe_peek;
+  logic         [SURFACES-1:0] pend_drop_q;
 
   /* verilator lint_off UNUSEDSIGNAL */  // line numbers are carried at the width of the largest build
   logic [HIZ_LINE_MAX_W-1:0] pipe_meta_line;
@@ -645,6 +646,7 @@ module wz_hiz
       .front_all_draw_state  (front_all_draw_state),
       .front_all_surface     (front_all_surface),
       .pipe_unreliable       (unreliable_q),
+      .pipe_pend_drop        (pend_drop_q),
       .ctrl_all_abort_discard(ctrl_all_abort_discard),
       .pipe_in_valid         (issue_valid),
       .pipe_in_op            (issue_op),
@@ -736,12 +738,13 @@ module wz_hiz
       .head_mark      (desc_head_mark)
   );
 
-  // A marked descriptor leaves poisoned, with no direct range and no acceptance
+  // A marked descriptor leaves poisoned, with no direct range, no acceptance and no provisional cull
   always_comb begin
     desc_head = desc_queued;
     if (desc_head_mark) begin
       desc_head.poisoned      = 1'b1;
       desc_head.hiz_accept    = 1'b0;
+      desc_head.cull_pending  = 1'b0;
       desc_head.direct_update = 1'b0;
       desc_head.direct_lo     = '0;
       desc_head.direct_hi     = '0;
@@ -1168,6 +1171,30 @@ module wz_hiz
       unreliable_q <= '1;
     end else begin
       unreliable_q <= (unreliable_q & ~unreliable_clear) | unreliable_mark;
+    end
+  end
+
+  // Surfaces whose provisional ranges are given up: HiZ-unreliable, cleared, invalidated or aborted
+  logic [SURFACES-1:0] pend_drop;
+
+  always_comb begin
+    pend_drop = unreliable_q | unreliable_mark;
+    if (ctrl_all_abort_discard || ctrl_hiz_abort_mark || tag_lost_new) begin
+      pend_drop = '1;
+    end
+    if (front_hiz_clear_valid && hiz_front_clear_ready) begin
+      pend_drop[front_hiz_clear.surface] = 1'b1;
+    end
+    if (front_hiz_surf_inval_valid) begin
+      pend_drop[front_hiz_surf_inval_idx] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_drop_q <= '0;
+    end else begin
+      pend_drop_q <= pend_drop;
     end
   end
 

@@ -202,6 +202,7 @@ module wz_hiz_chk
     result               = desc;
     result.poisoned      = 1'b1;
     result.hiz_accept    = 1'b0;
+    result.cull_pending  = 1'b0;
     result.direct_update = 1'b0;
     result.direct_lo     = '0;
     result.direct_hi     = '0;
@@ -220,6 +221,12 @@ module wz_hiz_chk
       cache_hiz_poison.tile
   ) == {hiz_cache_desc.surface, hiz_cache_desc.tile_x, hiz_cache_desc.tile_y})))
   else $error("%m: descriptor changed while waiting");
+
+  // The depth cache refuses the provisional cull of a poisoned descriptor, so none is offered
+  a_pend_unpoisoned :
+  assert property (@(posedge clk) disable iff (!rst_n) hiz_cache_desc_valid && hiz_cache_desc.poisoned |->
+                   !hiz_cache_desc.cull_pending)
+  else $error("%m: poisoned descriptor of store %0d offered cull-pending", hiz_cache_desc.store_idx);
 
   a_lookup_stable :
   assert property (@(posedge clk) disable iff (!rst_n) (hiz_ttab_lookup_valid && !ttab_hiz_lookup_ready) |=>

@@ -14,6 +14,7 @@ module wz_hiz_pipe
     input wz_draw_state_t [DRAW_STATES-1:0] front_all_draw_state,
     input wz_surface_t    [   SURFACES-1:0] front_all_surface,
     input logic           [   SURFACES-1:0] pipe_unreliable,
+    input logic           [   SURFACES-1:0] pipe_pend_drop,
     input logic                             ctrl_all_abort_discard,
 
     // Issue
@@ -332,6 +333,17 @@ module wz_hiz_pipe
     end
   end
 
+  // Provisional range of the tile
+  logic                   pend_hit;
+  hiz_range_t             pend_range;
+  logic       [SEQ_W-1:0] pend_seq;
+  logic                   rules_pend_culled;
+  hiz_range_t             rules_writable;
+  logic                   pend_set;
+  logic                   pend_widen;
+  logic                   pend_drop;
+  logic       [Tiles-1:0] s4_pend_drop_mask;
+
   wz_hiz_rules #(
       .SEQ_W(SEQ_W)
   ) u_rules (
@@ -347,10 +359,14 @@ module wz_hiz_pipe
       .rules_bounds_min_ceil   (s3_bounds_min_ceil_q),
       .rules_bounds_max_code   (s3_bounds_max_code_q),
       .rules_bounds_max_floor  (s3_bounds_max_floor_q),
+      .rules_pend_valid        (pend_hit),
+      .rules_pend_range        (pend_range),
       .rules_culled            (rules_culled),
+      .rules_pend_culled       (rules_pend_culled),
       .rules_accepted          (rules_accepted),
       .rules_poisoned          (rules_poisoned),
       .rules_writer            (rules_writer),
+      .rules_writable          (rules_writable),
       .rules_entry_next        (rules_entry_next),
       .rules_direct            (rules_direct),
       .rules_direct_range      (rules_direct_range)
@@ -394,6 +410,14 @@ module wz_hiz_pipe
   ) && !is_poison(
       report_overlap
   ) && own_entry.seq_valid && (SEQ_W'(own_entry.seq) == SEQ_W'(s3_op_q.report_seq));
+
+  // Provisional range updates. A writer that sets a range has a direct range, and the range is
+  // given up once the record applies that writer's report or the descriptor is marked.
+  assign pend_set = is_desc && rules_direct && !s3_mark;
+  assign pend_widen = is_desc && rules_writer;
+  assign pend_drop = (is_desc && (s3_mark || rules_poisoned)) ||
+      (s3_valid_q && (s3_op_q.kind == OP_REPORT) && report_applies &&
+       (pend_seq == SEQ_W'(s3_op_q.report_seq)));
 
   // Install: a cleared tile takes the union with the clear value, and a poison code there is void
   hiz_entry_t [Tiles-1:0] install_entry;
@@ -519,6 +543,7 @@ module wz_hiz_pipe
   logic                        s4_queue_fault_q;
   logic                        s4_install_error_q;
   logic                        s4_culled_q;
+  logic                        s4_pend_culled_q;
   logic                        s4_dropped_q;
   logic                        s4_accepted_q;
   logic                        s4_poisoned_q;
@@ -553,6 +578,7 @@ module wz_hiz_pipe
       s4_corrected_q <= corrected;
       s4_queue_fault_q <= queue_poison;
       s4_culled_q <= rules_culled;
+      s4_pend_culled_q <= is_desc && rules_pend_culled;
       s4_dropped_q <= ctrl_all_abort_discard;
       s4_accepted_q <= rules_accepted;
       s4_poisoned_q <= rules_poisoned || rec_double[s3_op_q.slot] || s3_mark;
@@ -561,6 +587,32 @@ module wz_hiz_pipe
       s4_direct_range_q <= rules_direct_range;
     end
   end
+
+  // Provisional ranges, read at S2 beside the record read and updated from S3 and S4
+  wz_hiz_pend #(
+      .SEQ_W(SEQ_W)
+  ) u_pend (
+      .clk                      (clk),
+      .rst_n                    (rst_n),
+      .pend_lookup_valid_s2     (s2_valid_q),
+      .pend_lookup_surface_s2   (s2_op_q.tile.surface),
+      .pend_lookup_line_index_s2(s2_op_q.line_index),
+      .pend_lookup_slot_s2      (s2_op_q.slot),
+      .pend_hit_s3              (pend_hit),
+      .pend_range_s3            (pend_range),
+      .pend_seq_s3              (pend_seq),
+      .pend_set_s3              (pend_set),
+      .pend_set_range_s3        (rules_direct_range),
+      .pend_set_seq_s3          (writer_seq_q),
+      .pend_widen_s3            (pend_widen),
+      .pend_widen_range_s3      (rules_writable),
+      .pend_drop_s3             (pend_drop),
+      .pend_drop_valid_s4       (s4_valid_q),
+      .pend_drop_surface_s4     (s4_op_q.tile.surface),
+      .pend_drop_line_index_s4  (s4_op_q.line_index),
+      .pend_drop_mask_s4        (s4_pend_drop_mask),
+      .pend_drop_surfaces       (pipe_pend_drop)
+  );
 
   // History of written lines
   logic                            h5_valid_q;
@@ -649,6 +701,7 @@ module wz_hiz_pipe
     out_op = s4_op_q;
     if (s4_op_q.kind == OP_DESC) begin
       out_op.desc.hiz_accept = s4_accepted_q && !s4_poisoned_q;
+      out_op.desc.cull_pending = s4_pend_culled_q && !s4_poisoned_q;
       out_op.desc.poisoned   = s4_poisoned_q;
       out_op.desc.hiz_seq    = HIZ_SEQ_W'(s4_seq_q);
       out_op.desc.direct_update = s4_direct_q;
@@ -678,6 +731,9 @@ module wz_hiz_pipe
   for (genvar t = 0; t < Tiles; t++) begin : g_poison_written
     assign out_poison_mask[t] = s4_write_q[t] && is_poison(s4_entry_q[t].range);
   end
+
+  // Records that take the poison code or a clear value give up their provisional ranges
+  assign s4_pend_drop_mask = out_poison_mask | ((s4_op_q.kind == OP_CLEAR) ? s4_op_q.clear_mask : '0);
 
   // Tiles that are not resident keep their memory copy through the strobes
   for (genvar t = 0; t < Tiles; t++) begin : g_beat

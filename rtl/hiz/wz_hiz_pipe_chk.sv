@@ -30,7 +30,18 @@ module wz_hiz_pipe_chk
     input logic                            rules_direct,
     input hiz_range_t                      rules_direct_range,
     input logic       [         SEQ_W-1:0] writer_seq_q,
-    input logic       [         SEQ_W-1:0] s4_seq_q
+    input logic       [         SEQ_W-1:0] s4_seq_q,
+    input logic                            rules_culled,
+    input logic                            rules_accepted,
+    input logic                            rules_poisoned,
+    input logic                            rules_pend_culled,
+    input logic                            pend_hit,
+    input logic       [      SURFACES-1:0] pipe_unreliable,
+    input logic                            out_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // only the kind and the HiZ result fields are read
+    input hiz_op_t                         out_op,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                            out_culled
 );
 
   localparam int unsigned LineW = $clog2(LINES);
@@ -139,6 +150,29 @@ module wz_hiz_pipe_chk
         rules_entry_next.range.hi
     );
 
+  // ===========================================================================
+  // Provisional culls
+  // ===========================================================================
+
+  // A provisional cull is a descriptor's only verdict, on a usable record with a provisional range
+  a_pend_cull_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q && rules_pend_culled |->
+      (s3_op_q.kind == OP_DESC) && pend_hit && !rules_culled && !rules_accepted && !rules_writer &&
+      !rules_direct && !rules_poisoned && !pipe_unreliable[s3_op_q.tile.surface])
+  else $error("%m: provisional cull of line %0d tile %0d with another verdict", s3_op_q.line, s3_op_q.slot);
+
+  // It leaves for the depth cache as a plain packet, neither accepted nor direct nor culled
+  a_pend_cull_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && (out_op.kind == OP_DESC) && out_op.desc.cull_pending |->
+      !out_op.desc.hiz_accept && !out_op.desc.direct_update && !out_culled)
+  else $error("%m: cull-pending descriptor of store %0d accepted, direct or culled", out_op.desc.store_idx);
+
+  a_pend_cull_marker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && (out_op.kind == OP_MARKER) |-> !out_op.desc.cull_pending)
+  else $error("%m: marker leaves cull-pending");
+
 endmodule
 
 bind wz_hiz_pipe wz_hiz_pipe_chk #(
@@ -162,5 +196,14 @@ bind wz_hiz_pipe wz_hiz_pipe_chk #(
     .rules_direct        (rules_direct),
     .rules_direct_range  (rules_direct_range),
     .writer_seq_q        (writer_seq_q),
-    .s4_seq_q            (s4_seq_q)
+    .s4_seq_q            (s4_seq_q),
+    .rules_culled        (rules_culled),
+    .rules_accepted      (rules_accepted),
+    .rules_poisoned      (rules_poisoned),
+    .rules_pend_culled   (rules_pend_culled),
+    .pend_hit            (pend_hit),
+    .pipe_unreliable     (pipe_unreliable),
+    .out_valid           (out_valid),
+    .out_op              (out_op),
+    .out_culled          (out_culled)
 );

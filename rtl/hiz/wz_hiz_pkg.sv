@@ -29,6 +29,8 @@ package wz_hiz_pkg;
   localparam int unsigned HIZ_WB_ID_BASE = 52;
   localparam int unsigned HIZ_INVAL_TRIES = 4;
   localparam int unsigned HIZ_TRIES_W = 2;
+  localparam int unsigned HIZ_PEND_ENTRIES = 32;
+  localparam int unsigned HIZ_PEND_W = $clog2(HIZ_PEND_ENTRIES);
 
   localparam logic [HIZ_CODE_W-1:0] HIZ_POISON_LO = 16'hFFFF;
   localparam logic [HIZ_CODE_W-1:0] HIZ_POISON_HI = 16'h0000;
@@ -65,6 +67,14 @@ package wz_hiz_pkg;
     WB_FLUSH = 2'd1,
     WB_INVAL = 2'd2
   } hiz_wb_kind_e;
+
+  // Provisional range of one tile, set by a full-coverage writer before its direct report
+  typedef struct packed {
+    logic [SURF_IDX_W-1:0]   surface;
+    logic [LINE_INDEX_W-1:0] line_index;
+    logic [HIZ_SEQ_W-1:0]    seq;
+    hiz_range_t              range;
+  } hiz_pend_t;
 
   // One operation of the record pipeline
   typedef struct packed {
@@ -193,6 +203,14 @@ package wz_hiz_pkg;
   /* verilator lint_off UNUSEDSIGNAL */  // only the kind and tile are compared
   function automatic logic op_marked(input hiz_op_t op, input logic mark_valid, input wz_tile_ref_t mark_tile);
     return mark_valid && (op.kind == OP_DESC) && (op.tile == mark_tile);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Provisional range slot of a tile: the low bits of its tile index
+  /* verilator lint_off UNUSEDSIGNAL */  // only the low line index bits choose the slot
+  function automatic logic [HIZ_PEND_W-1:0] pend_slot_of(input logic [LINE_INDEX_W-1:0] line_index,
+                                                          input logic [HIZ_SLOT_W-1:0] slot);
+    return {line_index[HIZ_PEND_W-HIZ_SLOT_W-1:0], slot};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

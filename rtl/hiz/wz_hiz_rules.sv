@@ -22,10 +22,14 @@ module wz_hiz_rules
     input  logic           [HIZ_CODE_W-1:0] rules_bounds_min_ceil,
     input  logic           [HIZ_CODE_W-1:0] rules_bounds_max_code,
     input  logic           [HIZ_CODE_W-1:0] rules_bounds_max_floor,
+    input  logic                            rules_pend_valid,
+    input  hiz_range_t                      rules_pend_range,
     output logic                            rules_culled,
+    output logic                            rules_pend_culled,
     output logic                            rules_accepted,
     output logic                            rules_poisoned,
     output logic                            rules_writer,
+    output hiz_range_t                      rules_writable,
     output hiz_entry_t                      rules_entry_next,
     output logic                            rules_direct,
     output hiz_range_t                      rules_direct_range
@@ -102,6 +106,32 @@ module wz_hiz_rules
     endcase
   end
 
+  // Same compare against the provisional range, in parallel with the record's
+  logic [HIZ_CODE_W-1:0] pmin;
+  logic [HIZ_CODE_W-1:0] pmax;
+  logic                  pend_cmp_cull;
+  logic                  pend_bounds_cull;
+  logic                  pend_fails;
+
+  assign pmin = rules_pend_range.lo;
+  assign pmax = rules_pend_range.hi;
+
+  always_comb begin
+    pend_cmp_cull = 1'b0;
+    case (func)
+      CMP_NEVER:   pend_cmp_cull = 1'b1;
+      CMP_LESS:    pend_cmp_cull = lo >= pmax;
+      CMP_LEQUAL:  pend_cmp_cull = lo > pmax;
+      CMP_GREATER: pend_cmp_cull = hi <= pmin;
+      CMP_GEQUAL:  pend_cmp_cull = hi < pmin;
+      CMP_EQUAL:   pend_cmp_cull = (hi < pmin) || (lo > pmax);
+      default:     pend_cmp_cull = 1'b0;
+    endcase
+  end
+
+  assign pend_bounds_cull = rules_draw.bounds_en &&
+      ((pmax < rules_bounds_min_ceil) || (pmin > rules_bounds_max_code));
+
   assign bounds_cull   = rules_draw.bounds_en && ((tmax < rules_bounds_min_ceil) || (tmin > rules_bounds_max_code));
   assign bounds_inside = !rules_draw.bounds_en ||
       ((tmin >= rules_bounds_min_ceil) && (tmax <= rules_bounds_max_floor));
@@ -115,8 +145,12 @@ module wz_hiz_rules
 
   assign rules_culled = usable && stencil_safe && (cmp_cull || bounds_cull) &&
       ((rules_desc.test_mode == MODE_EARLY) || (rules_desc.test_mode == MODE_EARLY_REJECT));
+  // Kept apart from the record cull, so that acceptance and the writer rule see both in parallel
+  assign pend_fails = usable && rules_pend_valid && stencil_safe && (pend_cmp_cull || pend_bounds_cull) &&
+      ((rules_desc.test_mode == MODE_EARLY) || (rules_desc.test_mode == MODE_EARLY_REJECT));
+  assign rules_pend_culled = pend_fails && !rules_culled;
   assign rules_accepted = usable && !rules_culled && cmp_accept && bounds_inside &&
-      (rules_desc.test_mode == MODE_EARLY);
+      (rules_desc.test_mode == MODE_EARLY) && !pend_fails;
 
   // ===========================================================================
   // Update
@@ -145,7 +179,9 @@ module wz_hiz_rules
     end
   end
 
-  assign rules_writer = rules_desc.writes_depth && !rules_culled && !rules_abort_discard && !rules_poisoned;
+  assign rules_writer = rules_desc.writes_depth && !rules_culled && !rules_abort_discard && !rules_poisoned &&
+      !pend_fails;
+  assign rules_writable = writable;
   assign widened = range_union(rules_entry.range, writable);
 
   // A packet range with its ends crossed would write the poison code, so it only widens

@@ -94,6 +94,7 @@ module wz_hiz_tb;
   wz_hiz_poison_t                        tpoison;
   logic                                  abort_discard = 1'b0;
   logic                                  abort_mark = 1'b0;
+  logic [SURFACES-1:0]                   unreliable_mark = '0;
   logic                                  flush_req = 1'b0;
   logic                                  flush_done;
   logic                                  fault_valid;
@@ -173,7 +174,7 @@ module wz_hiz_tb;
       .ttab_hiz_poison           (tpoison),
       .ctrl_all_abort_discard    (abort_discard),
       .ctrl_hiz_abort_mark       (abort_mark),
-      .ttab_hiz_unreliable_mark  ('0),
+      .ttab_hiz_unreliable_mark  (unreliable_mark),
       .ctrl_hiz_flush_req        (flush_req),
       .hiz_ctrl_flush_done       (flush_done),
       .hiz_ctrl_fault_valid      (fault_valid),
@@ -463,6 +464,33 @@ module wz_hiz_tb;
   int unsigned writer_count = 0;
   bit unreliable[SURFACES];
 
+  // Provisional ranges as the unit holds them, one per low bits of the tile index, so that a
+  // later writer of another tile with the same low bits replaces the range
+  localparam int unsigned PendSlots = wz_hiz_pkg::HIZ_PEND_ENTRIES;
+
+  typedef struct {
+    bit valid;
+    int unsigned key;
+    logic [15:0] lo;
+    logic [15:0] hi;
+    int unsigned seq;
+  } pend_rec_t;
+
+  pend_rec_t pend[PendSlots];
+  int unsigned pend_out = 0;
+
+  function automatic void pend_drop(input int unsigned key);
+    if (pend[key%PendSlots].valid && pend[key%PendSlots].key == key) pend[key%PendSlots].valid = 0;
+  endfunction
+
+  function automatic void pend_drop_surface(input int unsigned surface);
+    for (int i = 0; i < PendSlots; i++) if ((pend[i].key >> 24) == surface) pend[i].valid = 0;
+  endfunction
+
+  function automatic void pend_drop_all();
+    for (int i = 0; i < PendSlots; i++) pend[i].valid = 0;
+  endfunction
+
   function automatic logic [15:0] fmt_code(input logic [31:0] d, input wz_format_e f);
     return (f == FMT_D16) ? d[15:0] : (f == FMT_D24S8) ? d[23:8] : d[29:14];
   endfunction
@@ -558,6 +586,7 @@ module wz_hiz_tb;
       r.seq = 0;
       r.present = 1;
       model[tile_key(surface, index)] = r;
+      pend_drop(tile_key(surface, index));
       line_touched[line_key] = 1;
       return;
     end
@@ -578,6 +607,7 @@ module wz_hiz_tb;
         if (state_poisoned.exists(key) || lost_poisoned.exists(key)) begin
           model[key].lo = 16'hFFFF;
           model[key].hi = 16'h0000;
+          pend_drop(key);
         end
       end
     end
@@ -586,6 +616,7 @@ module wz_hiz_tb;
 
   typedef struct {
     bit culled;
+    bit pending;
     bit accepted;
     bit poisoned;
     bit writer;
@@ -614,7 +645,8 @@ module wz_hiz_tb;
     wz_cmp_e fn;
     wz_stencil_face_t face;
     logic [15:0] lo, hi, tmin, tmax, bmin_ceil, bmax_code, bmax_floor, wlo, whi, vlo, vhi, vloc, vhif;
-    bit cull_cmp, acc_cmp, cull_b, inside_b, safe, usable, full;
+    logic [15:0] pmin, pmax;
+    bit cull_cmp, acc_cmp, cull_b, inside_b, safe, usable, full, pend_hit, pend_cmp, pend_b;
     int unsigned key;
     v.direct = 0;
     v.direct_lo = '0;
@@ -665,8 +697,28 @@ module wz_hiz_tb;
     v.poisoned = r.lo > r.hi;
     usable = !v.poisoned && !unreliable[d.surface];
     v.culled = usable && safe && (cull_cmp || cull_b) && (d.test_mode == MODE_EARLY || d.test_mode == MODE_EARLY_REJECT);
-    v.accepted = usable && !v.culled && acc_cmp && inside_b && d.test_mode == MODE_EARLY;
-    v.writer = d.writes_depth && !v.culled && !abort_discard && !v.poisoned;
+    // The same compare against the tile's provisional range
+    if (abort_discard) pend_drop_all();
+    if (unreliable[d.surface]) pend_drop_surface(d.surface);
+    pend_hit = pend[key%PendSlots].valid && pend[key%PendSlots].key == key;
+    pmin = pend[key%PendSlots].lo;
+    pmax = pend[key%PendSlots].hi;
+    pend_cmp = 0;
+    case (fn)
+      CMP_NEVER: pend_cmp = 1;
+      CMP_LESS: pend_cmp = lo >= pmax;
+      CMP_LEQUAL: pend_cmp = lo > pmax;
+      CMP_GREATER: pend_cmp = hi <= pmin;
+      CMP_GEQUAL: pend_cmp = hi < pmin;
+      CMP_EQUAL: pend_cmp = (hi < pmin) || (lo > pmax);
+      default: pend_cmp = 0;
+    endcase
+    pend_b = ds.bounds_en && ((pmax < bmin_ceil) || (pmin > bmax_code));
+    v.pending = usable && pend_hit && !v.culled && safe && (pend_cmp || pend_b) &&
+        (d.test_mode == MODE_EARLY || d.test_mode == MODE_EARLY_REJECT);
+    v.accepted = usable && !v.culled && acc_cmp && inside_b && d.test_mode == MODE_EARLY && !v.pending;
+    v.writer = d.writes_depth && !v.culled && !abort_discard && !v.poisoned && !v.pending;
+    if (v.poisoned) pend_drop(key);
     // A record without a writer number gives one half the number space behind the count
     v.seq = r.seq_valid ? r.seq : (writer_count + (1 << SeqW) - (1 << (SeqW - 1))) % (1 << SeqW);
     if (v.writer) begin
@@ -698,6 +750,13 @@ module wz_hiz_tb;
         v.direct = 1;
         v.direct_lo = (tmin > lo) ? tmin : lo;
         v.direct_hi = (tmax > hi) ? tmax : hi;
+      end
+      // A direct writer sets the provisional range, and any other writer widens it
+      if (v.direct) begin
+        pend[key%PendSlots] = '{1, key, v.direct_lo, v.direct_hi, v.seq};
+      end else if (pend_hit) begin
+        pend[key%PendSlots].lo = (pmin < wlo) ? pmin : wlo;
+        pend[key%PendSlots].hi = (pmax > whi) ? pmax : whi;
       end
       r.lo = (tmin < wlo) ? tmin : wlo;
       r.hi = (tmax > whi) ? tmax : whi;
@@ -786,6 +845,7 @@ module wz_hiz_tb;
       model[tile_key(tpoison.tile.surface, idx)].lo = 16'hFFFF;
       model[tile_key(tpoison.tile.surface, idx)].hi = 16'h0000;
       model[tile_key(tpoison.tile.surface, idx)].seq_valid = 0;
+      pend_drop(tile_key(tpoison.tile.surface, idx));
     end
     if (rst_n && cpoison_valid && cpoison_ready) begin
       int unsigned idx;
@@ -799,6 +859,7 @@ module wz_hiz_tb;
       model[tile_key(cpoison.tile.surface, idx)].lo = 16'hFFFF;
       model[tile_key(cpoison.tile.surface, idx)].hi = 16'h0000;
       model[tile_key(cpoison.tile.surface, idx)].seq_valid = 0;
+      pend_drop(tile_key(cpoison.tile.surface, idx));
     end
     if (rst_n && report_valid && report_ready) begin
       int unsigned key;
@@ -822,6 +883,10 @@ module wz_hiz_tb;
         if (lo <= hi) begin
           model[key].lo = lo;
           model[key].hi = hi;
+          if (pend[key%PendSlots].valid && pend[key%PendSlots].key == key &&
+              pend[key%PendSlots].seq == (report.seq % (1 << SeqW))) begin
+            pend[key%PendSlots].valid = 0;
+          end
         end
       end
     end else if (rst_n && desc_valid && desc_ready) begin
@@ -853,6 +918,7 @@ module wz_hiz_tb;
         end
         v = model_desc(desc_in);
         e.hiz_accept = v.accepted;
+        e.cull_pending = v.pending;
         e.poisoned = v.poisoned;
         e.hiz_seq = HIZ_SEQ_W'(v.seq);
         e.direct_update = v.direct;
@@ -921,6 +987,7 @@ module wz_hiz_tb;
         if (out_desc.hiz_accept && !out_desc.is_marker) accepts++;
         if (out_desc.direct_update && out_desc == e) direct_out.push_back(out_desc);
         if (out_desc.poisoned) poisoned_out++;
+        if (out_desc.cull_pending) pend_out++;
       end
     end
     if (rst_n && cull_valid) begin
@@ -947,6 +1014,7 @@ module wz_hiz_tb;
             expected_out[i].tile_x == cpoison.tile.tile_x && expected_out[i].tile_y == cpoison.tile.tile_y) begin
           expected_out[i].poisoned = 1'b1;
           expected_out[i].hiz_accept = 1'b0;
+          expected_out[i].cull_pending = 1'b0;
           expected_out[i].direct_update = 1'b0;
           expected_out[i].direct_lo = '0;
           expected_out[i].direct_hi = '0;
@@ -1133,6 +1201,7 @@ module wz_hiz_tb;
     inval_valid <= 1'b0;
     while (!inval_done) @(posedge clk);
     foreach (model[k]) if ((k >> 24) == surface) model[k].present = 0;
+    pend_drop_surface(surface);
   endtask
 
   task automatic check_memory(input string phase);
@@ -1445,6 +1514,7 @@ module wz_hiz_tb;
       @(posedge clk);
       while (!clear_ready) @(posedge clk);
       clear_valid <= 1'b0;
+      pend_drop_surface(0);
       while (!clear_done) @(posedge clk);
       foreach (model[k]) begin
         if ((k >> 24) == 0 && model[k].present) begin
@@ -1478,6 +1548,7 @@ module wz_hiz_tb;
       abort_mark <= 1'b0;
       unreliable[0] = 1;
       unreliable[1] = 1;
+      pend_drop_all();
       for (int n = 0; n < 300; n++) begin
         send_desc(0, $urandom_range(0, 15), $urandom_range(0, 15), 2 * $urandom_range(0, 7),
                   $urandom_range(0, 16'hE000), 16'h1000);
@@ -1684,6 +1755,7 @@ module wz_hiz_tb;
       @(posedge clk);
       while (!clear_ready) @(posedge clk);
       clear_valid <= 1'b0;
+      pend_drop_surface(3);
       while (!clear_done) @(posedge clk);
       @(posedge clk);
       check(!u_dut.unreliable_q[3], "surface 3 reliable after its whole-surface clear");
@@ -1806,10 +1878,162 @@ module wz_hiz_tb;
     // Phase 16: acceptance is counted as a descriptor leaves, after any poison mark
     accepted_after_mark();
 
+    // Phase 17: provisional culls behind full-coverage writers and their give-up rules
+    provisional_culls();
+
     $display("hit latency %0d cycles from descriptor taken to descriptor out", min_latency);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
+
+  // ===========================================================================
+  // Provisional culls
+  // ===========================================================================
+
+  // An EARLY packet of surface 3 with a given range, mode and coverage
+  task automatic send_exact(input int unsigned index, input int unsigned draw, input logic [15:0] lo,
+                            input logic [15:0] hi, input wz_test_mode_e mode, input bit full);
+    wz_desc_t d;
+    d = '0;
+    for (int y = 0; y < 32; y++) begin
+      for (int x = 0; x < 32; x++) begin
+        if (spec_index(x, y, 5, 5) == index) begin
+          d.tile_x = TILE_COORD_W'(x);
+          d.tile_y = TILE_COORD_W'(y);
+        end
+      end
+    end
+    d.store_idx = STORE_IDX_W'(store_next++);
+    d.surface = 2'd3;
+    d.draw_idx = DRAW_IDX_W'(draw);
+    d.format = surfaces[3].format;
+    d.range_lo = lo;
+    d.range_hi = hi;
+    d.quad_mask = '1;
+    d.quad_count = 5'd16;
+    d.sample_count = TILE_SAMPLE_CNT_W'(256);
+    d.test_mode = mode;
+    d.full_cover = full;
+    d.writes_depth = draw_states[draw].depth_test_en && draw_states[draw].depth_write_en;
+    d.needs_tile = 1'b1;
+    desc_in <= d;
+    desc_valid <= 1'b1;
+    @(posedge clk);
+    while (!desc_ready) @(posedge clk);
+    desc_valid <= 1'b0;
+  endtask
+
+  // Surface 3 is cleared to 0x8000, so a near writer is accepted and sets the provisional range
+  // [0x1000, 0x1000], which a packet behind it at 0x4000 fails against while the widened record
+  // [0x1000, 0x8000] does not cull it
+  localparam logic [15:0] Near = 16'h1000;
+  localparam logic [15:0] Mid = 16'h4000;
+
+  task automatic expect_pending(input string what, input int unsigned pend_before, input int unsigned count);
+    drain(3000);
+    check(pend_out - pend_before == count, $sformatf("%s: %0d cull-pending descriptors, expected %0d", what,
+                                                pend_out - pend_before, count));
+  endtask
+
+  task automatic provisional_culls();
+    int unsigned pend_before;
+    int unsigned culls_before;
+    int unsigned counted_before;
+    int unsigned key;
+    draw_states[12] = always_writer(2'd3);
+    draw_states[12].depth_func = CMP_LESS;
+    draw_states[13] = draw_states[12];
+    draw_states[13].depth_write_en = 1'b0;
+    out_always <= 1'b1;
+
+    // Packets right behind the writer, in EARLY, EARLY_REJECT and LATE mode
+    pend_before = pend_out;
+    counted_before = culled_counted;
+    send_exact(12'h181, 12, Near, Near, MODE_EARLY, 1'b1);
+    send_exact(12'h181, 13, Mid, Mid + 16'h800, MODE_EARLY, 1'b0);
+    send_exact(12'h181, 13, Mid, Mid + 16'h800, MODE_EARLY_REJECT, 1'b0);
+    send_exact(12'h181, 13, Mid, Mid + 16'h800, MODE_LATE, 1'b0);
+    send_exact(12'h181, 12, Mid, Mid + 16'h800, MODE_EARLY, 1'b1);
+    expect_pending("behind a full-coverage writer", pend_before, 3);
+    check(culled_counted == counted_before, "provisional culls are not counted as culled by HiZ");
+
+    // A second writer widens the provisional range, so a packet in front of it is not culled
+    pend_before = pend_out;
+    send_exact(12'h18A, 12, Near, Near, MODE_EARLY, 1'b1);
+    send_exact(12'h18A, 12, 16'h6000, 16'h7000, MODE_LATE, 1'b0);
+    send_exact(12'h18A, 13, 16'h5000, 16'h5800, MODE_EARLY, 1'b0);
+    send_exact(12'h18A, 13, 16'h7800, 16'h7900, MODE_EARLY, 1'b0);
+    expect_pending("after a widening writer", pend_before, 1);
+
+    // A poison request gives the range up
+    pend_before = pend_out;
+    send_exact(12'h193, 12, Near, Near, MODE_EARLY, 1'b1);
+    drain(3000);
+    poison_tile(3, tile_x_of(12'h193), tile_y_of(12'h193));
+    send_exact(12'h193, 13, Mid, Mid + 16'h800, MODE_EARLY, 1'b0);
+    expect_pending("after a poison request", pend_before, 0);
+
+    // A fast clear of the tile rewrites its samples, so the range must go with the record
+    pend_before = pend_out;
+    send_exact(12'h19C, 12, Near, Near, MODE_EARLY, 1'b1);
+    drain(3000);
+    clear_surface3(tile_x_of(12'h19C), tile_y_of(12'h19C), tile_x_of(12'h19C), tile_y_of(12'h19C));
+    key = tile_key(3, 12'h19C);
+    model[key].lo = 16'h8000;
+    model[key].hi = 16'h8000;
+    model[key].seq_valid = 0;
+    send_exact(12'h19C, 13, Mid, Mid + 16'h800, MODE_EARLY, 1'b0);
+    expect_pending("after a fast clear", pend_before, 0);
+
+    // The writer's own direct report narrows the record, which then culls in its own right
+    pend_before = pend_out;
+    culls_before = culls;
+    send_exact(12'h1AE, 12, Near, Near, MODE_EARLY, 1'b1);
+    drain(3000);
+    key = tile_key(3, 12'h1AE);
+    send_report(3, tile_x_of(12'h1AE), tile_y_of(12'h1AE), Near, Near, model[key].seq);
+    send_exact(12'h1AE, 13, Mid, Mid + 16'h800, MODE_EARLY, 1'b0);
+    expect_pending("after the writer's report", pend_before, 0);
+    check(culls - culls_before == 1, $sformatf("%0d culls against the narrowed record", culls - culls_before));
+
+    // A writer of another tile with the same low index bits takes the slot
+    pend_before = pend_out;
+    send_exact(12'h1B7, 12, Near, Near, MODE_EARLY, 1'b1);
+    send_exact(12'h1D7, 12, Near, Near, MODE_EARLY, 1'b1);
+    send_exact(12'h1B7, 13, Mid, Mid + 16'h800, MODE_EARLY, 1'b0);
+    send_exact(12'h1D7, 13, Mid, Mid + 16'h800, MODE_EARLY, 1'b0);
+    expect_pending("after a slot replacement", pend_before, 1);
+
+    // A surface marked HiZ-unreliable gives its ranges up
+    pend_before = pend_out;
+    send_exact(12'h1A5, 12, Near, Near, MODE_EARLY, 1'b1);
+    drain(3000);
+    unreliable_mark <= 4'b1000;
+    @(posedge clk);
+    unreliable_mark <= '0;
+    unreliable[3] = 1;
+    @(posedge clk);
+    send_exact(12'h1A5, 13, Mid, Mid + 16'h800, MODE_EARLY, 1'b0);
+    expect_pending("on a HiZ-unreliable surface", pend_before, 0);
+    invalidate_surface(3);
+    clear_surface3(0, 0, 31, 31);
+    unreliable[3] = 0;
+    send_exact(12'h1A5, 13, Mid, Mid + 16'h800, MODE_EARLY, 1'b0);
+    expect_pending("after the surface is reliable again", pend_before, 0);
+
+    out_always <= 1'b0;
+    $display("provisional culls: %0d cull-pending descriptors out", pend_out);
+  endtask
+
+  function automatic int unsigned tile_x_of(input int unsigned index);
+    for (int y = 0; y < 32; y++) for (int x = 0; x < 32; x++) if (spec_index(x, y, 5, 5) == index) return x;
+    return 0;
+  endfunction
+
+  function automatic int unsigned tile_y_of(input int unsigned index);
+    for (int y = 0; y < 32; y++) for (int x = 0; x < 32; x++) if (spec_index(x, y, 5, 5) == index) return y;
+    return 0;
+  endfunction
 
   // ===========================================================================
   // Poison marks
@@ -2002,6 +2226,7 @@ module wz_hiz_tb;
     @(posedge clk);
     while (!clear_ready) @(posedge clk);
     clear_valid <= 1'b0;
+    pend_drop_surface(3);
     while (!clear_done) @(posedge clk);
     @(posedge clk);
   endtask
