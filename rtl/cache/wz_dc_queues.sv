@@ -283,6 +283,7 @@ module wz_dc_queues
     assign has_tile[q]  = desc_uses_tile(grant.desc) && (!grant.desc.cull_pending || grant.entry_counted) &&
         !tile_lost[q];
 
+    // A packet counted at an entry takes the entry's poisoning, also with no tile access.
     // A head whose tile code failed refers to no tile, so its quads unpin no entry. The tag
     // entry shows a queue poison two cycles after the pop, so the head read in between
     // takes it from the poison request itself.
@@ -295,7 +296,7 @@ module wz_dc_queues
         cache_split_head[q].entry_counted       = 1'b0;
       end
       cache_split_head[q].tile_poisoned = head_bad[q] ||
-          (has_tile[q] && (tags_all_poisoned[grant.cache_entry[EntryW-1:0]] ||
+          ((has_tile[q] || (grant.entry_counted && !tile_lost[q])) && (tags_all_poisoned[grant.cache_entry[EntryW-1:0]] ||
           (queue_tags_poison_valid && queue_tags_poison_entry == grant.cache_entry)));
     end
 
