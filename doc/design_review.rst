@@ -871,3 +871,28 @@ reviewed from the plan alone. The findings are listed in the following table.
        wait and is dropped otherwise.
      - ``ttab_wb_error_persistent.scn`` (default build)
      - passes
+   * - D13
+     - A packet that needs no tile access, a poisoned packet or a
+       provisionally culled packet on a resident tile left through the miss
+       queue and was issued ahead of older quads of its tile in the hit
+       queue.
+     - Critical
+     - Such a packet joins the queue that holds the older packets of its
+       tile. In the hit queue it is counted at its entry until its last quad
+       is granted, and the entry is not evicted while counted.
+     - ``tile_order_resident_1x.scn``, ``_4x``, ``_8x``,
+       ``tile_order_evict.scn``, ``tile_order_fast_clear.scn``,
+       ``tile_order_access_kinds.scn``, unit runs ``noaccess``,
+       ``noevict`` and ``cullpend``
+     - passes
+   * - D14
+     - Packets behind a full-coverage writer were tested against the widened
+       record until the depth cache confirmed the writer's direct range, so
+       the cull ratio fell.
+     - Major
+     - HiZ keeps a provisional range per tile and culls provisionally
+       against it. The data stage confirms the cull, or refuses it for a
+       poisoned tile, whose quads are then reported poisoned.
+     - ``hiz_cull_direct_*.scn``, ``hiz_pending_*.scn``, ``make unit-hiz``
+       phase 17, ``make unit-pix`` provisional-cull cases
+     - passes, except ``hiz_pending_store_error.scn`` (known issue)

@@ -2415,14 +2415,17 @@ hiz_pending_alias                  passes on default                            
 poison_window_* (five scenes)      passes                                       passes
 =================================  ===========================================  ==============
 
-COUNTER 0 does not count a provisional cull in this RTL, and no port shows
-the cull-pending flag, so these runs do not show how many packets were culled
-provisionally. hiz_pending_fill_error_8x clamped to 1x or 2x fails on the
+COUNTER 0 does not count a provisional cull in that RTL, and no port shows
+the cull-pending flag, so those runs do not show how many packets were culled
+provisionally. On this release, whose data stage confirms provisional culls,
+every ``hiz_pending_*`` scene passes in the default build except
+hiz_pending_store_error, which fails in the default and minimum builds and is
+listed as a known issue, and the MSAA_MAX 2 subset passes. hiz_pending_fill_error_8x clamped to 1x or 2x fails on the
 previous release in every build. Its D32F preload is mostly small values, so
 the memory record of a tile whose fill fails already culls the packets behind
 the occluder before the poison code reaches HiZ, and the model forbids every
 cull of a tile once a packet has reached its poisoning.
-=======
+
 9.17 Scenes for tile order at the shader port
 ---------------------------------------------
 
@@ -2464,7 +2467,9 @@ cannot report once the color back end check has failed. In
 tile_order_poison_block_4x the quads are issued in primitive order, and only
 the quads of packets that need no tile access lose the poisoned flag, on both
 the rejected tile and the tile whose fill fails. The minimum build passes
-tile_order_fast_clear on twelve seeds.
+tile_order_fast_clear on twelve seeds. On this release every ``tile_order_*`` scene passes in
+the default build and in the range subsets of the minimum and MSAA_MAX 2
+builds, tile_order_poison_block_4x included.
 
 ==============================================================================
 10 Performance Scenes and Probes

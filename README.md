@@ -119,11 +119,11 @@ each row, on 2026-12-24. Targets are the requirement statement's.
 | Samples per clock, `perf_frame_layers_d24s8`, `perf_frame_mesh_d24s8`, `perf_frame_occluders_d32fs8`, `perf_frame_planar_d32fs8` | at least 24 | 1.77, 13.05, 10.60, 11.38 | `make test` |
 | Samples per clock, `perf_throughput_4x` and `perf_occluded_4x` | at least 24 | 6.15 and 7.72 | `make test` |
 | Samples per clock, resident tiles (`perf_resident_4x`) | 32 | 19.60 | `make test` |
-| HiZ culled tiles over exactly culled tiles, occluder-heavy scenes | at least 90% on each | 87.3% over three scenes (1,120 of 1,283): 98.4% on `perf_occluded_4x`, 82.0% on `hiz_occluders_order_4x`, 76.9% on `occluders_d32fs8_4x` | `make test` |
+| HiZ culled tiles over exactly culled tiles, occluder-heavy scenes | at least 90% on each | 89.2% over three scenes (1,144 of 1,283): 99.6% on `perf_occluded_4x`, 85.9% on `hiz_occluders_order_4x`, 76.9% on `occluders_d32fs8_4x` | `make test` |
 | Compressed over uncompressed depth and stencil traffic, planar scenes | at most 55% | 27.2% over `planar_traffic_d24s8_4x` and `perf_frame_planar_d32fs8` together | `make test` |
 | Compressed over uncompressed bytes, codec unit test's planar tiles | at most 55% | 59.7% (2x, seed 3), 56.5% (8x, seed 1) | `make unit-codec` |
 | Early-test hit latency (`perf_latency`) | at most 14 cycles | 16 cycles | `make test` |
-| Top-level scenes and verdicts in the default build | all pass | 203 of 210 passed in the CI run above; the 7 others are in `dv/known_issues.tsv` | `make test` |
+| Top-level scenes and verdicts in the default build | all pass | 232 of 240 passed in `make test-top` on this release; the 8 others are in `dv/known_issues.tsv` | `make test` |
 | Planted faults killed, of the rows that have joined CI | all | 43 of 43 in the CI run above; row 78 survives and has not joined | `make ci` |
 | Murphi models, 7 configurations | no violation, no deadlock | all pass (not rerun in this release) | `make model` |
 | Hazard-table order and release-bound proof, k-induction depth 6 | proved | proved | `make formal` |
@@ -154,7 +154,7 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 
 1. Throughput misses its targets: 8.45 samples per clock averaged over the six frame scenes against 24, and 19.60 on resident tiles against 32 (`make test`; the resident figure moves between 18.04 and 20.33 over eight seeds, verification plan section 10). The encoder and decoder now take two lines per clock and the write-back engine reads two lines per clock, which lifted `perf_frame_planar_d32fs8` from 5.36 to 11.38. The raw-tile frames stay limited by write-back: a raw tile leaves the encoder at one beat per clock, the AXI write rate, and on `perf_throughput_4x` (6.15) the AXI write channel is 72.1% busy; `perf_occluded_4x` gives 7.72 and `perf_frame_layers_d24s8` 1.77. On `perf_resident_4x` the split's requests to the tracker's hazard and slot grant stall in about a fifth of the measured cycles while the hit-queue head waits in about three quarters. Groups of the same tile wait behind a refused line read, because letting a younger group issue its reads needs a lock kept free for each parked group (microarchitecture specification, section 3.6); that is not built.
 2. The early-test hit latency is 16 cycles against 14 (`perf_latency`, which prints the first cycle of each stage). The depth-cache tag compare runs on the tile key HiZ shows from its S3 stage, so a directly offered descriptor is decided, becomes the hit-queue head and has its store read issued in the cycle HiZ offers it. The remaining 2 cycles lie between the split output and the test: interpolation takes five stages, and under the rule of one add per stage it needs at least four, so a four-stage interpolator with the line read issued from the split's selection would give 15 cycles. Neither is built (microarchitecture specification, section 2.2).
-3. The cull target is missed on `hiz_occluders_order_4x` (82.0%) and `occluders_d32fs8_4x` (76.9%, 240 of 312, against 80.8% two releases ago; the cause of that drop was not found); over the three occluder-heavy scenes HiZ culls 87.3% (1,120 of 1,283). A full-coverage writer's direct range now reaches the HiZ record only when the depth cache reports its tile resident and unpoisoned, which took `hiz_occluders_order_4x` from 85.9% to 82.0% and `perf_occluded_4x` from 99.6% to 98.4%. On `occluders_d32fs8_4x` a record that held each tile's exact minimum and maximum before every packet would cull 87.5%, so per-tile ranges cannot reach the target on that scene. On `hiz_occluders_order_4x` the running range report of a tile that two triangles share still holds the value that the second triangle overwrote (the clear value or the layer behind). The running range is the union of the lines written since the last report, and the first triangle writes each shared quad's line while its other samples still hold the older value, so the union keeps that value after the second triangle has replaced it. A trace of the scene found 30 of its 264 running reports wider than the newest writes of the tile's lines, all on the diagonal tiles of a rectangle, and 13 of 61 on `occluders_d32fs8_4x`. A union cannot give up a value that a later write replaced, so an exact running report needs the range of each line's newest write. One form is a 1R1W RAM per bank beside the lane range trees, 512 rows of 32 bits each in the default build, because a lane write's bank is the low three bits of its line and a bank takes one write per cycle. The entry's rows would be read when its report is taken. This is not built. With the running report given each line's newest range in a simulation-only copy of the RTL that was not kept, `hiz_occluders_order_4x` culled 95.0% (438 of 461), `occluders_d32fs8_4x` 84.0% (262 of 312) and `perf_occluded_4x` 98.4%, 93.7% over the three. These figures and the trace come from `dv/model/wz_top_test.py` run on simulators built from such copies, not from a make target of this tree.
+3. The cull target is missed on `hiz_occluders_order_4x` (85.9%, 396 of 461) and `occluders_d32fs8_4x` (76.9%, 240 of 312, against 80.8% three releases ago; the cause of that drop was not found); over the three occluder-heavy scenes HiZ culls 89.2% (1,144 of 1,283), with `perf_occluded_4x` at 99.6%. A full-coverage writer's direct range reaches the HiZ record when the depth cache confirms its tile, and until then HiZ culls provisionally against a provisional range, which the data stage confirms (interface specification, section 9.5). The twelve `hiz_cull_direct_*` scenes (the report's case of sixteen occluders and 300 packets behind them, in three formats and three builds) hold the ratio to 89% and cull 98.5% to 100% (`make test`); on the previous release they culled 9.3% to 87.5%. On `occluders_d32fs8_4x` a record that held each tile's exact minimum and maximum before every packet would cull 87.5%, so per-tile ranges cannot reach the target on that scene. On `hiz_occluders_order_4x` the running range report of a tile that two triangles share still holds the value that the second triangle overwrote (the clear value or the layer behind). The running range is the union of the lines written since the last report, and the first triangle writes each shared quad's line while its other samples still hold the older value, so the union keeps that value after the second triangle has replaced it. A trace of the scene found 30 of its 264 running reports wider than the newest writes of the tile's lines, all on the diagonal tiles of a rectangle, and 13 of 61 on `occluders_d32fs8_4x`. A union cannot give up a value that a later write replaced, so an exact running report needs the range of each line's newest write. One form is a 1R1W RAM per bank beside the lane range trees, 512 rows of 32 bits each in the default build, because a lane write's bank is the low three bits of its line and a bank takes one write per cycle. The entry's rows would be read when its report is taken. This is not built. With the running report given each line's newest range in a simulation-only copy of the RTL that was not kept, `hiz_occluders_order_4x` culled 95.0% (438 of 461), `occluders_d32fs8_4x` 84.0% (262 of 312) and `perf_occluded_4x` 98.4%, 93.7% over the three. These figures and the trace come from `dv/model/wz_top_test.py` run on simulators built from such copies, not from a make target of this tree.
 4. Hit path and banks: a bank with a full write queue refuses only locked reads, including the claim of a reserved partner lock, and gives its cycle to a waiting write before a read without a lock; the depth-cache unit run `queuefull` reaches it, no top-level scene does. A quad whose depth line holds other quad positions (1x and 2x D32F S8) takes its depth and stencil locks in one paired read (review H5, `lock_pairs_d32fs8_2x`); at 4x and 8x the hazard table keeps two quads of one position apart, which is argued, not tested. The early tag compare, the queue bypass, the coded store window and the pixel path were not synthesized.
 5. Codec: the encoder takes one two-line transfer per clock and the decoder expands every block at the rate its beats arrive (`make unit-codec`: 2.00 lines per clock on the one-plane runs at 8x and 2x for both, raw runs bounded by the output at one beat per clock). A tile of one transfer (1x D16) is taken by the encoder at most every other cycle (argued from the RTL, not measured), and the write-back engine paces tiles of 2 to 4 depth lines by its range latency, about 8 cycles each. The encoder's synthesis (`make -C syn unit-wz_codec_enc`) was stopped in ABC with 752,732 generic gates going in, so its size and timing are not known and its 64-lane residual pass is probably larger than the one-beat encoder it replaced (393,155 cells). The decoder synthesized at 224,852 cells and +284.2 ps before its D16 lanes were narrowed; the narrowed RTL was not synthesized.
 6. Abort: HiZ and tile-table line write-backs have 12 write IDs each and the memory interface keeps one write per ID, so a walk over many dirty lines takes one write round trip per 12 lines. The idle bound of the interface specification, section 13.2, counts these rounds and every depth tile at its raw footprint (review C4). Only the drain abort with invalidation in `abort_clear_pending` is written while a fast clear holds the rasterizer port (cover point `abort_with_clear`).
@@ -168,7 +168,7 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 14. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
 15. Seed sweep (`make sweep`, outside CI): all 900 runs passed two releases ago; it was not run on this release or the one before.
 16. The order ring keeps its own voted copies rather than `wz_vote_reg`, because the testbenches flip slots chosen at run time; the ring's and hazard table's index decoders stay two copies of one decode (see item 11).
-17. Poisoning: a descriptor that carries `poisoned = 1`, or that meets a poisoned entry of the depth cache, makes no tile access, and a dropped poisoned tag keeps matching, with no units, until HiZ has taken the tile's poison request. HiZ takes poison requests into an intake register per port whatever its output does, and marks every descriptor of the tile that it holds when it takes a depth-cache request. `poison_clear_commit`, `poison_window_fill_error_1x` and `_4x`, `poison_evict_wb_4x`, `poison_backed_up_path`, `poison_all_entries_4x` and `poison_all_entries_min` pass in the default build, and `poison_flush_wb_run` and `poison_all_entries_min` pass in the minimum build, where they stopped before. `poison_request_deadlock` passes in the default and minimum builds. A raw D32F S8 tile is written back as a depth plane and a stencil plane, so when one plane's write fails the other is still written, and the tile is poisoned until a fast clear covers it (interface specification, section 12.3). `poison_window_wb_error` passes in the default build (`make test-top`, 102,088 cycles), because a packet short of a cache entry keeps up to `EVICT_LEAD` evictions in flight (32 at 64 KB). A run of misses that ends can leave up to `EVICT_LEAD` entries evicted ahead of need, which the performance scenes do not show. The accepted-tile counter counts descriptors that leave HiZ with `hiz_accept = 1`, so a descriptor marked after its test is not counted (`make unit-hiz`). At the ports this differs from a legal accept only where HiZ must already hold the poison code, after a flush, which `poison_accept_counter` checks. The intake and the 30 mark compares were not synthesized. The direct range is reported once the tile is known resident and unpoisoned, not once the writer has written, so a fault that poisons the tile between those two points (a bank ECC error, a failed write-back) leaves HiZ with the narrowed record until the tile's poison request arrives (argued from the RTL, no scene reaches it).
+17. Poisoning: a descriptor that carries `poisoned = 1`, or that meets a poisoned entry of the depth cache, makes no tile access, and a dropped poisoned tag keeps matching, with no units, until HiZ has taken the tile's poison request. HiZ takes poison requests into an intake register per port whatever its output does, and marks every descriptor of the tile that it holds when it takes a depth-cache request. `poison_clear_commit`, `poison_window_fill_error_1x` and `_4x`, `poison_evict_wb_4x`, `poison_backed_up_path`, `poison_all_entries_4x` and `poison_all_entries_min` pass in the default build, and `poison_flush_wb_run` and `poison_all_entries_min` pass in the minimum build, where they stopped before. `poison_request_deadlock` passes in the default and minimum builds. A raw D32F S8 tile is written back as a depth plane and a stencil plane, so when one plane's write fails the other is still written, and the tile is poisoned until a fast clear covers it (interface specification, section 12.3). `poison_window_wb_error` passes in the default build (`make test-top`, 102,088 cycles), because a packet short of a cache entry keeps up to `EVICT_LEAD` evictions in flight (32 at 64 KB). A run of misses that ends can leave up to `EVICT_LEAD` entries evicted ahead of need, which the performance scenes do not show. The accepted-tile counter counts descriptors that leave HiZ with `hiz_accept = 1`, so a descriptor marked after its test is not counted (`make unit-hiz`). At the ports this differs from a legal accept only where HiZ must already hold the poison code, after a flush, which `poison_accept_counter` checks. The intake and the 30 mark compares were not synthesized. The direct range is reported once the tile is known resident and unpoisoned, not once the writer has written, so a fault that poisons the tile between those two points (a bank ECC error, a failed write-back) leaves HiZ with the narrowed record until the tile's poison request arrives (argued from the RTL, no scene reaches it). Provisional culls have the same window: the data stage confirms a cull once the packet's grant shows its tile unpoisoned, so an uncorrectable error in a line that the writer reads afterwards leaves the confirmed culls standing (interface specification, section 9.5), and no scene reaches that case. HiZ keeps 32 provisional ranges, one per value of the low five bits of the tile index, so tiles that share those bits replace each other's range and lose culls (`hiz_pending_alias`). The provisional table was not synthesized, and the random phases of `make unit-hiz` make no provisional cull, so its forwarding is checked by the directed phase only. A provisional cull that would die whole in the early test anyway is visible at the ports only through COUNTER 0 and 1. The depth cache counts a packet with no tile access that waits in the hit queue at its entry, which keeps the entry from eviction and from its range report until the packet's last quad is granted; when both copies of an entry's key fail, a new entry for the tile can open while older hit packets still hold the old one, so a younger miss could pass them (argued from the RTL, no test).
 18. Write-backs that keep failing: a HiZ line or tile-table line in a set of excluded lines is written again and dropped after four failed writes in a row, with its surface marked (`hiz_wb_error_persistent`, `ttab_wb_error_persistent` on the minimum and default builds). A surface that has lost tile states would send HiZ one poison request per depth-cache lookup; those requests are queued only while fewer than two wait and dropped otherwise, because HiZ takes a tile-table poison request into a one-entry intake register that empties only when its lookup stage takes an operation, and the tile table's hits wait for room in the same queue. The same wait can still close through poison requests for uncorrectable tile states or failed raw-tile writes of a fast clear: the lookup stage can wait on a line fill, the fill on a tile-state answer, and the answer on room in the tile table's queue, whose head waits for the intake register (argued from the RTL, not shown by a test). A dropped HiZ line passes the poison codes it held to a table of 4 lines, and every later fill of the line installs them, until a fast clear covers the tile (`make unit-hiz`, last phases). A drop that finds the table full marks the whole surface poisoned until a fast clear of the whole surface, a path that no test reaches. `poison_hiz_line_dropped` drops the lines of a surface whose every HiZ write fails and checks that later packets of its failing tiles stay poisoned. A surface marked as having lost tile states poisons every tile of it that the depth cache looks up, not only the tiles of the lost line, and a lookup that waits on another tile's failed tile-state fill is answered poisoned with no record naming its own tile. A tile-table unit check that every poisoned answer to HiZ has a recorded cause failed on seed 3 for one tile key and was left out of the bench; whether the bench loses the cause or the tile table flags a tile it does not hold poisoned was not analysed.
 19. One mend has no top-level test that fails on the earlier RTL: the tile-state line dirtied after a flush (`flush_twice_ttab`; the tile-table unit rounds do fail on the earlier RTL). The fast-clear pin assertion has one: `clear_after_late_8x` makes `a_clear_unpinned` with its earlier condition fail five times, on a copy of this release's RTL with that condition put back, and passes now. `clear_after_late` passes before and after, because the fence before each of its clears leaves time for the late writes to land. The reset synchronizer's change cannot be shown in simulation. The multi-line unpin (`make unit-pix`, case `unpin_multiline` of the early and late test testbenches) and the held HiZ fill request (`make unit-hiz`, its last phase) now have unit cases that fail with the mend taken out and pass.
 20. Line locks: the early test gives up a line that a late read finds locked by a parked early group; the choice sits combinationally behind the depth cache's read-ready and has not been synthesized, and no cycle bound from a refused late read to the give-up is stated. The unpin wait masks add a 32 by 32 flop array to the early test and 16 by 16 to the late test.
@@ -176,5 +176,5 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 22. Abort: a draw-state commit, surface commit or fast clear taken in the cycle a discarding abort reaches idle holds the rasterizer port for one more cycle, as sections 3.2 and 4.4 of the interface specification allow for any accepted commit; the testbench waits for that commit before it checks the port (`abort_discard_late_read`). The discard abort's idle bound counts one split cycle per tagged packet not yet issued and every untagged packet; the split's rate of one packet per cycle is argued from the RTL.
 23. An uncorrectable hit- or miss-queue word of a packet that holds no counted cache entry poisons its tile through a poison queue of four requests, which the pop never waits for (interface specification, section 12.4). A fifth such word while four requests wait is logged but its tile is not poisoned, no test fills the queue, and the queue's flops carry no code. The unit runs `protect` (seeds 1 and 2) each send one tile to HiZ from the queue, and `protectq` (seeds 1 and 2) four, with every flipped tile logged and poisoned. `protectq` fails on its own check that a word of a packet with no tile access was poisoned at the entry its packet is counted at, which none was, so that path is untested; both seeds are listed. A fast clear is taken only once the queue is empty, so an older packet's tile is not poisoned after the clear; no test holds a clear behind a waiting request.
 24. `make pnr` and `make synth` were not run in this release. The layout report now takes the worst slack over every path group and fails on any setup or hold violator at either corner, so whether the layout meets timing is not known.
-25. Tile order at the shader port: on resident tiles, quads of a packet that needs no tile access (depth test off, stencil and bounds tests off) can reach the shader before older quads of the same tile that wait for a late slot or a late write, and the packets of the tile behind them can then be tested out of primitive order, which changes issued and final coverage. `tile_order_resident_1x` fails in the default, minimum and MSAA_MAX 2 builds, `tile_order_evict` in the default and minimum builds, `tile_order_resident_4x` and `tile_order_fast_clear` in the default and MSAA_MAX 2 builds, and `tile_order_resident_8x` and `tile_order_access_kinds` in the default build (`make test-top`, `test-range-min`, `test-range-msaa2`). Quads of such packets on a tile poisoned by a rejected block or a failed fill are reported with `poisoned = 0` (`tile_order_poison_block_4x`, default and minimum builds). All are listed in `dv/known_issues.tsv`.
+25. `hiz_pending_store_error` fails in the default and minimum builds: after a double error in the packet-store entry of a packet that the occluder's provisional range culls, the ten quads of the older packet of the same tile are not reported and the rest of the stream is matched one packet off. It passes on RTL whose depth cache treats provisionally culled packets as ordinary ones. Whether the injected error lands on the older packet's entry or the design loses its quads was not analysed. The clamped 1x and 2x runs of `hiz_pending_fill_error_8x` fail on the previous release too and are not in the range lists, because the model forbids every cull of a tile once a packet has reached its poisoning while a cull against the memory record in the window before HiZ holds the poison code is not forbidden by the specification; which of the two is changed is open. The color back end model no longer fails a report whose tag equals the previous report's, because killed quads let a whole ring of tags pass between two reports.
 
