@@ -895,4 +895,4 @@ reviewed from the plan alone. The findings are listed in the following table.
        poisoned tile, whose quads are then reported poisoned.
      - ``hiz_cull_direct_*.scn``, ``hiz_pending_*.scn``, ``make unit-hiz``
        phase 17, ``make unit-pix`` provisional-cull cases
-     - passes, except ``hiz_pending_store_error.scn`` (known issue)
+     - passes

@@ -1227,8 +1227,12 @@ only the count, so the decision adds no logic to the grant path.
 
 A store-error mark reaches a provisionally culled packet only when the packet
 is counted at a cache entry (``entry_counted``), because the entry field of any
-other such grant names no tile. A store error of the provisionally culled
-packet itself poisons no tile, as for every packet that makes no tile access.
+other such grant names no tile. For the same reason a store error of the
+provisionally culled packet itself poisons its tile through that entry only
+when the packet is counted there. The later packets of the tile are then
+refused, as behind a store error of a packet that uses the tile. A store error
+of a packet that is counted at no entry, or that makes no tile access for any
+other reason, poisons no tile.
 
 A confirmed cull is reported one cycle after its first quad is granted, on the
 outputs listed in the following table. The top level adds them to the HiZ

@@ -2418,9 +2418,8 @@ poison_window_* (five scenes)      passes                                       
 COUNTER 0 does not count a provisional cull in that RTL, and no port shows
 the cull-pending flag, so those runs do not show how many packets were culled
 provisionally. On this release, whose data stage confirms provisional culls,
-every ``hiz_pending_*`` scene passes in the default build except
-hiz_pending_store_error, which fails in the default and minimum builds and is
-listed as a known issue, and the MSAA_MAX 2 subset passes. hiz_pending_fill_error_8x clamped to 1x or 2x fails on the
+every ``hiz_pending_*`` scene passes in the default build, and the MSAA_MAX 2
+subset passes. hiz_pending_fill_error_8x clamped to 1x or 2x fails on the
 previous release in every build. Its D32F preload is mostly small values, so
 the memory record of a tile whose fill fails already culls the packets behind
 the occluder before the poison code reaches HiZ, and the model forbids every

@@ -155,11 +155,14 @@ module wz_dc_tags_chk
   // Poison events from the split
   // ===========================================================================
 
-  // The split names the entry of a packet it has popped, which is resident and pinned. An
-  // event for any other entry poisons a tile that no packet has touched, and tells the
-  // tile table and HiZ of it while an older copy of the tile may still be written back.
+  // The split names the entry of a packet it has popped, which is resident and pinned or,
+  // for a packet with no tile access counted there, resident or written back and kept. An
+  // event for any other entry poisons a tile that no packet has touched, and tells the tile
+  // table and HiZ of it while an older copy of the tile may still be written back.
   a_split_poison_resident :
-  assert property (split_tags_poison_valid |-> ent_state_q[split_tags_poison_entry[EntryW-1:0]] == 2'd2)
+  assert property (split_tags_poison_valid |-> ent_state_q[split_tags_poison_entry[EntryW-1:0]] == 2'd2 ||
+                   (ent_state_q[split_tags_poison_entry[EntryW-1:0]] == 2'd3 &&
+                    !ent_wb_drop_q[split_tags_poison_entry[EntryW-1:0]]))
   else $error("split poison names entry %0d, which is not resident", split_tags_poison_entry);
 
   // A HiZ poison request waits until the tile table has taken the entry's RAW state

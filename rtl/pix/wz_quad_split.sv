@@ -589,7 +589,7 @@ module wz_quad_split
   logic      arriving_has_tile;
 
   assign arriving_grant    = ctx_grant_q[read_queue_q[STORE_RD_LAT]][read_ctx_q[STORE_RD_LAT]];
-  assign arriving_has_tile = desc_uses_tile(arriving_grant.desc) && !arriving_grant.desc.cull_pending;
+  assign arriving_has_tile = grant_on_entry(arriving_grant);
 
   assign store_poison_now = slow_arrive && front_split_store_rd_poisoned && arriving_has_tile;
   assign store_poison_entry_now = arriving_grant.cache_entry;

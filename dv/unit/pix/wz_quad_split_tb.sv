@@ -202,6 +202,9 @@ module wz_quad_split_tb;
     // A miss packet is counted at its tag entry when it uses the tile, and a packet that needs no
     // tile access is counted there when its tile has an entry
     packet.grant.entry_counted = (queue == 1) && (has_entry(packet.grant) || $urandom_range(0, 1) == 0);
+    // A store error of a counted pending packet poisons its entry for every later random packet
+    // that shares it, so here it stays uncounted and store_poison_round tests the counted case
+    if (packet.store_bad && !packet.grant.desc.poisoned) packet.grant.entry_counted = 1'b0;
     return packet;
   endfunction
 
@@ -233,7 +236,7 @@ module wz_quad_split_tb;
     end else if (packet.grant.desc.cull_pending) begin
       pending_refused++;
     end
-    if (packet.store_bad && !packet.grant.desc.cull_pending && desc_uses_tile(packet.grant.desc)) begin
+    if (packet.store_bad && has_entry(packet.grant)) begin
       if (!poison_expected.exists(packet.grant.cache_entry)) poison_expected[packet.grant.cache_entry] = 0;
       poison_expected[packet.grant.cache_entry]++;
     end
@@ -624,8 +627,10 @@ module wz_quad_split_tb;
 
   // A store error in a miss packet poisons its tile, and the pending packets of that tile behind
   // it are refused, whether the split holds them read ahead or reads them later. A pending packet
-  // that is counted at no entry, and one of another tile, are still confirmed.
-  task automatic store_poison_round(input logic [CACHE_ENTRY_W-1:0] entry, input logic [CACHE_ENTRY_W-1:0] other);
+  // that is counted at no entry, and one of another tile, are still confirmed. The failing packet
+  // is a tile packet or a pending packet counted at the entry.
+  task automatic store_poison_round(input logic [CACHE_ENTRY_W-1:0] entry, input logic [CACHE_ENTRY_W-1:0] other,
+                                    input bit pending_error);
     packet_t packet;
     @(negedge clk);
     for (int count = 0; count < 3; count++) begin
@@ -647,7 +652,7 @@ module wz_quad_split_tb;
     watch_tag  = packet.grant.first_tag;
     watch_seen = 1'b0;
     while (!watch_seen) @(negedge clk);
-    packet = tile_packet(1, entry);
+    packet = pending_error ? pending_packet(1, entry, 1'b1) : tile_packet(1, entry);
     packet.store_bad = 1'b1;
     book_packet(packet, 1'b0);
     queue_q[1].push_back(packet);
@@ -868,7 +873,7 @@ module wz_quad_split_tb;
       ready_percent    = (round < 3) ? 100 : 70;
       resident_percent = (round < 3) ? 100 : 60;
       seen_any = '{0, 0};
-      store_poison_round(CACHE_ENTRY_W'(10 + 2 * round), CACHE_ENTRY_W'(11 + 2 * round));
+      store_poison_round(CACHE_ENTRY_W'(10 + 2 * round), CACHE_ENTRY_W'(11 + 2 * round), round % 2 == 1);
       drain($sformatf("store_poison_%0d", round), 4000);
       check_culls($sformatf("store_poison_%0d", round));
     end

@@ -176,5 +176,5 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 22. Abort: a draw-state commit, surface commit or fast clear taken in the cycle a discarding abort reaches idle holds the rasterizer port for one more cycle, as sections 3.2 and 4.4 of the interface specification allow for any accepted commit; the testbench waits for that commit before it checks the port (`abort_discard_late_read`). The discard abort's idle bound counts one split cycle per tagged packet not yet issued and every untagged packet; the split's rate of one packet per cycle is argued from the RTL.
 23. An uncorrectable hit- or miss-queue word of a packet that holds no counted cache entry poisons its tile through a poison queue of four requests, which the pop never waits for (interface specification, section 12.4). A fifth such word while four requests wait is logged but its tile is not poisoned, no test fills the queue, and the queue's flops carry no code. The unit runs `protect` (seeds 1 and 2) each send one tile to HiZ from the queue, and `protectq` (seeds 1 and 2) four, with every flipped tile logged and poisoned. `protectq` fails on its own check that a word of a packet with no tile access was poisoned at the entry its packet is counted at, which none was, so that path is untested; both seeds are listed. A fast clear is taken only once the queue is empty, so an older packet's tile is not poisoned after the clear; no test holds a clear behind a waiting request.
 24. `make pnr` and `make synth` were not run in this release. The layout report now takes the worst slack over every path group and fails on any setup or hold violator at either corner, so whether the layout meets timing is not known.
-25. `hiz_pending_store_error` fails in the default and minimum builds: after a double error in the packet-store entry of a packet that the occluder's provisional range culls, the ten quads of the older packet of the same tile are not reported and the rest of the stream is matched one packet off. It passes on RTL whose depth cache treats provisionally culled packets as ordinary ones. Whether the injected error lands on the older packet's entry or the design loses its quads was not analysed. The clamped 1x and 2x runs of `hiz_pending_fill_error_8x` fail on the previous release too and are not in the range lists, because the model forbids every cull of a tile once a packet has reached its poisoning while a cull against the memory record in the window before HiZ holds the poison code is not forbidden by the specification; which of the two is changed is open. The color back end model no longer fails a report whose tag equals the previous report's, because killed quads let a whole ring of tags pass between two reports.
+25. A packet-store error of a packet that is counted at no depth-cache entry, or that makes no tile access (a provisional cull behind no older packet of its tile, or a packet with no depth or stencil use), poisons no tile, because the data stage can name a tile only through a counted entry. Section 12.4 of the interface specification poisons the tile on every store error, so a later packet of such a tile is processed unpoisoned. The clamped 1x and 2x runs of `hiz_pending_fill_error_8x` fail on the previous release too and are not in the range lists, because the model forbids every cull of a tile once a packet has reached its poisoning while a cull against the memory record in the window before HiZ holds the poison code is not forbidden by the specification; which of the two is changed is open. The color back end model no longer fails a report whose tag equals the previous report's, because killed quads let a whole ring of tags pass between two reports.
 
