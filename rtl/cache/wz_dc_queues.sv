@@ -279,11 +279,11 @@ module wz_dc_queues
     assign grant        = bypass ? tags_queue_grant : (fix_valid_q ? fix_grant_q : raw_grant);
     assign head_bad[q]  = !bypass && fix_valid_q && fix_grant_lost_q;
     assign tile_lost[q] = !bypass && fix_valid_q && fix_tile_lost_q;
-    // A provisional cull that is counted at no entry names no tile in its entry field
-    assign has_tile[q]  = desc_uses_tile(grant.desc) && (!grant.desc.cull_pending || grant.entry_counted) &&
+    // The entry field names the tile for a packet that uses it, and for any packet counted
+    // there. A provisional cull counted at no entry names no tile.
+    assign has_tile[q]  = ((desc_uses_tile(grant.desc) && !grant.desc.cull_pending) || grant.entry_counted) &&
         !tile_lost[q];
 
-    // A packet counted at an entry takes the entry's poisoning, also with no tile access.
     // A head whose tile code failed refers to no tile, so its quads unpin no entry. The tag
     // entry shows a queue poison two cycles after the pop, so the head read in between
     // takes it from the poison request itself.
@@ -296,7 +296,7 @@ module wz_dc_queues
         cache_split_head[q].entry_counted       = 1'b0;
       end
       cache_split_head[q].tile_poisoned = head_bad[q] ||
-          ((has_tile[q] || (grant.entry_counted && !tile_lost[q])) && (tags_all_poisoned[grant.cache_entry[EntryW-1:0]] ||
+          (has_tile[q] && (tags_all_poisoned[grant.cache_entry[EntryW-1:0]] ||
           (queue_tags_poison_valid && queue_tags_poison_entry == grant.cache_entry)));
     end
 
@@ -333,7 +333,7 @@ module wz_dc_queues
   assign pop_bad_lane     = !(head_bad[0] && split_cache_head_pop[0]);
   assign pop_grant        = cache_split_head[pop_bad_lane];
   assign pop_tile_ok      = !tile_lost[pop_bad_lane];
-  assign pop_entry_ok     = has_tile[pop_bad_lane] || (pop_tile_ok && pop_grant.entry_counted);
+  assign pop_entry_ok     = has_tile[pop_bad_lane];
   assign pop_entry_poison = pop_bad && pop_entry_ok;
   assign pop_tile_poison  = pop_bad && pop_tile_ok && !pop_entry_ok;
 
