@@ -131,11 +131,17 @@ module wz_hiz_pipe_chk
   // Direct ranges
   // ===========================================================================
 
+  // The rules see every operation at S3 and give verdicts from whatever descriptor fields it
+  // carries, so a verdict is checked only where the pipe reads it, on a descriptor.
+  logic s3_desc_valid;
+
+  assign s3_desc_valid = s3_valid_q && (s3_op_q.kind == OP_DESC);
+
   // The direct range is a writer's, ordered, and inside the widened record, so applying it
   // later under the writer's number can only narrow the record
   a_direct_writer :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q && rules_direct |->
-      (s3_op_q.kind == OP_DESC) && rules_writer && !is_poison(
+  assert property (@(posedge clk) disable iff (!rst_n) s3_desc_valid && rules_direct |->
+      rules_writer && !is_poison(
       rules_direct_range
   ) && (rules_direct_range.lo >= rules_entry_next.range.lo) &&
       (rules_direct_range.hi <= rules_entry_next.range.hi))
@@ -156,8 +162,8 @@ module wz_hiz_pipe_chk
 
   // A provisional cull is a descriptor's only verdict, on a usable record with a provisional range
   a_pend_cull_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) s3_valid_q && rules_pend_culled |->
-      (s3_op_q.kind == OP_DESC) && pend_hit && !rules_culled && !rules_accepted && !rules_writer &&
+  assert property (@(posedge clk) disable iff (!rst_n) s3_desc_valid && rules_pend_culled |->
+      pend_hit && !rules_culled && !rules_accepted && !rules_writer &&
       !rules_direct && !rules_poisoned && !pipe_unreliable[s3_op_q.tile.surface])
   else $error("%m: provisional cull of line %0d tile %0d with another verdict", s3_op_q.line, s3_op_q.slot);
 
