@@ -16,7 +16,8 @@ UNIT_HIZ_DEPS   := rtl/wz_lint.vlt rtl/wz_pkg.sv $(shell cat rtl/common/wz_commo
 .PHONY: unit-hiz
 unit-hiz: $(UNIT_HIZ_DIR)/obj/Vwz_hiz_tb
 	for seed in $(UNIT_HIZ_SEEDS); do \
-	  $(UNIT_HIZ_DIR)/obj/Vwz_hiz_tb +verilator+rand+reset+2 +seed=$$seed > $(UNIT_HIZ_DIR)/seed$$seed.log 2>&1 \
+	  $(UNIT_HIZ_DIR)/obj/Vwz_hiz_tb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
+	    > $(UNIT_HIZ_DIR)/seed$$seed.log 2>&1 \
 	    || { cat $(UNIT_HIZ_DIR)/seed$$seed.log; exit 1; }; \
 	  grep -H -E "^[0-9]+ passed, 0 failed" $(UNIT_HIZ_DIR)/seed$$seed.log || exit 1; \
 	done

@@ -444,6 +444,14 @@ module wz_hiz_tb;
     end
     if (rst_n && update_valid && update_ready) begin
       updates_seen.push_back(update);
+      // A later line fill must find the state that HiZ wrote
+      tile_state[tile_key(
+          update.surface,
+          spec_index(
+              update.tile_x,
+              update.tile_y,
+              surfaces[update.surface].tiles_x_log2,
+              surfaces[update.surface].tiles_y_log2))] = update.state;
     end
   end
 
@@ -460,6 +468,7 @@ module wz_hiz_tb;
   } model_rec_t;
 
   model_rec_t model[int unsigned];
+  int unsigned pend_reports_model = 0;
   bit line_touched[int unsigned];
   int unsigned writer_count = 0;
   bit unreliable[SURFACES];
@@ -789,6 +798,10 @@ module wz_hiz_tb;
   int unsigned accepts = 0;
   int unsigned poisoned_out = 0;
   wz_desc_t direct_out[$];
+  int unsigned directs_out = 0;
+  bit record_outputs = 1'b0;
+  wz_desc_t outputs_seen[int];
+  bit culls_seen[int];
   int unsigned corrected_count = 0;
   int unsigned culled_counted = 0;
   int unsigned accepted_counted = 0;
@@ -871,6 +884,7 @@ module wz_hiz_tb;
           surfaces[report.tile.surface].tiles_x_log2,
           surfaces[report.tile.surface].tiles_y_log2)
       );
+      if (pend[key%PendSlots].valid && pend[key%PendSlots].key == key) pend_reports_model++;
       if (model.exists(
               key
           ) && model[key].present && model[key].lo <= model[key].hi && model[key].seq_valid &&
@@ -985,7 +999,15 @@ module wz_hiz_tb;
           )] = 1;
         end
         if (out_desc.hiz_accept && !out_desc.is_marker) accepts++;
-        if (out_desc.direct_update && out_desc == e) direct_out.push_back(out_desc);
+        if (out_desc.direct_update && out_desc == e) begin
+          directs_out++;
+          if (report_live && $urandom_range(0, 3) != 0) begin
+            report_wait.push_back('{cycle + longint'($urandom_range(0, 40)), out_desc});
+          end else begin
+            direct_out.push_back(out_desc);
+          end
+        end
+        if (record_outputs) outputs_seen[int'(out_desc.store_idx)] = out_desc;
         if (out_desc.poisoned) poisoned_out++;
         if (out_desc.cull_pending) pend_out++;
       end
@@ -1005,6 +1027,7 @@ module wz_hiz_tb;
               "cull store %0d expected %0d", cull_store, e.store_idx));
         if (dropped) drops++;
         else culls++;
+        if (record_outputs) culls_seen[int'(cull_store)] = 1;
       end
     end
     // A depth-cache poison request marks every descriptor of its tile that has not left yet
@@ -1029,6 +1052,60 @@ module wz_hiz_tb;
     if (rst_n && fault_valid && fault_ready) begin
       faults_seen.push_back(fault);
       fault_cycles.push_back(cycle);
+    end
+  end
+
+  // ===========================================================================
+  // Direct reports during random traffic
+  // ===========================================================================
+
+  // Most direct ranges come back a random number of cycles after their writer leaves, as the
+  // depth cache returns them after a fill. A number that has aged half the number space by
+  // then is given up, because the depth cache drops such a reference number.
+  typedef struct {
+    longint unsigned due;
+    wz_desc_t        desc;
+  } report_wait_t;
+
+  bit           report_live = 1'b0;
+  report_wait_t report_wait[$];
+  bit           report_sending = 1'b0;
+  int unsigned  live_reports_sent = 0;
+  int unsigned  live_reports_aged = 0;
+
+  initial begin
+    forever begin
+      int pick;
+      @(posedge clk);
+      pick = -1;
+      foreach (report_wait[i]) if (pick < 0 && report_wait[i].due <= cycle) pick = i;
+      if (pick >= 0) begin
+        wz_desc_t d;
+        d = report_wait[pick].desc;
+        report_wait.delete(pick);
+        if (((writer_count + (1 << SeqW) - int'(d.hiz_seq)) % (1 << SeqW)) >= (1 << (SeqW - 1))) begin
+          live_reports_aged++;
+        end else begin
+          report_sending = 1'b1;
+          send_report(d.surface, d.tile_x, d.tile_y, d.direct_lo, d.direct_hi, d.hiz_seq);
+          report_sending = 1'b0;
+          live_reports_sent++;
+        end
+      end
+    end
+  end
+
+  // Reports that reach the test stage while their tile holds a provisional range. A report
+  // carries no descriptor fields, so the rules' verdict on it is void, and the second count
+  // only shows how often that verdict reads as a provisional cull.
+  int unsigned pend_reports_tested = 0;
+  int unsigned pend_reports_as_cull = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_pipe.s3_valid_q && u_dut.u_pipe.s3_op_q.kind == wz_hiz_pkg::OP_REPORT &&
+        u_dut.u_pipe.pend_hit) begin
+      pend_reports_tested++;
+      if (u_dut.u_pipe.rules_pend_culled) pend_reports_as_cull++;
     end
   end
 
@@ -1073,9 +1150,9 @@ module wz_hiz_tb;
     return ds;
   endfunction
 
-  task automatic send_desc(input int unsigned surface, input int unsigned x, input int unsigned y,
-                           input int unsigned draw, input int unsigned center,
-                           input int unsigned spread);
+  function automatic wz_desc_t random_desc(input int unsigned surface, input int unsigned x,
+                                            input int unsigned y, input int unsigned draw,
+                                            input int unsigned center, input int unsigned spread);
     wz_desc_t d;
     int unsigned a;
     int unsigned b;
@@ -1105,11 +1182,60 @@ module wz_hiz_tb;
     d.writes_depth = draw_states[draw].depth_test_en && draw_states[draw].depth_write_en;
     d.stencil_test = draw_states[draw].stencil_en;
     d.needs_tile = 1'b1;
+    return d;
+  endfunction
+
+  task automatic drive_desc(input wz_desc_t d);
     desc_in <= d;
     desc_valid <= 1'b1;
     @(posedge clk);
     while (!desc_ready) @(posedge clk);
     desc_valid <= 1'b0;
+  endtask
+
+  task automatic send_desc(input int unsigned surface, input int unsigned x, input int unsigned y,
+                           input int unsigned draw, input int unsigned center,
+                           input int unsigned spread);
+    drive_desc(random_desc(surface, x, y, draw, center, spread));
+  endtask
+
+  // A full-coverage EARLY writer of draw 12 or 13 with one to four packets of its tile behind
+  localparam int unsigned MinPendCulls = 20;
+  localparam int unsigned MinPendReports = 30;
+  localparam wz_cmp_e DirectFuncs[4] = '{CMP_LESS, CMP_LEQUAL, CMP_GREATER, CMP_GEQUAL};
+
+  int unsigned writer_bursts = 0;
+
+  task automatic send_writer_burst(input int unsigned surface);
+    wz_desc_t    d;
+    int unsigned x;
+    int unsigned y;
+    int unsigned front;
+    wz_cmp_e     func;
+    x = $urandom_range(0, (1 << surfaces[surface].tiles_x_log2) - 1);
+    y = $urandom_range(0, (1 << surfaces[surface].tiles_y_log2) - 1);
+    func = effective_func(draw_states[12+surface]);
+
+    // Writer range toward the side its compare keeps, so that it usually passes
+    front = (func == CMP_LESS || func == CMP_LEQUAL) ? $urandom_range(0, 16'h6000) :
+        $urandom_range(16'h8000, 16'hE000);
+    d = random_desc(surface, x, y, 12 + surface, front, $urandom_range(0, 16'h800));
+    d.test_mode = MODE_EARLY;
+    d.full_cover = 1'b1;
+    if (d.range_lo > d.range_hi) d.range_lo = d.range_hi;
+    drive_desc(d);
+    writer_bursts++;
+
+    repeat ($urandom_range(1, 4)) begin
+      int unsigned draw;
+      case ($urandom_range(0, 2))
+        0: draw = 12 + surface;
+        1: draw = 14 + surface;
+        default: draw = 2 * $urandom_range(0, 7) + surface;
+      endcase
+      if ($urandom_range(0, 2) == 0) @(posedge clk);
+      drive_desc(random_desc(surface, x, y, draw, $urandom_range(0, 16'hE000), $urandom_range(0, 16'h2000)));
+    end
   endtask
 
   // A LATE packet of draw 14 whose range lies inside the record, so it only takes a number
@@ -1264,6 +1390,15 @@ module wz_hiz_tb;
     surfaces[2].clear_depth = 32'h00FF_FFFF;
     for (int d = 0; d < DRAW_STATES; d++) draw_states[d] = random_draw(d % 2);
 
+    // Full-coverage writers of surfaces 0 and 1, and the same tests without the write
+    for (int s = 0; s < 2; s++) begin
+      draw_states[12+s] = always_writer(SURF_IDX_W'(s));
+      draw_states[12+s].depth_func = DirectFuncs[$urandom_range(0, 3)];
+      draw_states[12+s].reverse_z = $urandom_range(0, 1);
+      draw_states[14+s] = draw_states[12+s];
+      draw_states[14+s].depth_write_en = 1'b0;
+    end
+
     // Memory records and tile states: some raw with real ranges, some cleared
     for (int s = 0; s < 3; s++) begin
       int unsigned tiles;
@@ -1285,12 +1420,17 @@ module wz_hiz_tb;
     rst_n <= 1'b1;
     @(posedge clk);
 
-    // Phase 1: random tiles and draws, every compare function, hits under misses
+    // Phase 1: random tiles and draws, every compare function, hits under misses. Some packets
+    // are full-coverage writers followed by packets of their tile, and most of their direct
+    // ranges come back while the packets behind them still meet the provisional range.
+    report_live = 1'b1;
     for (int n = 0; n < 3000; n++) begin
       int unsigned s;
       s = $urandom_range(0, 1);
       if ($urandom_range(0, 40) == 0) begin
         send_marker();
+      end else if ($urandom_range(0, 5) == 0) begin
+        send_writer_burst(s);
       end else begin
         int unsigned draw;
         draw = 2 * $urandom_range(0, 7) + s;
@@ -1301,6 +1441,27 @@ module wz_hiz_tb;
       if ($urandom_range(0, 5) == 0) @(posedge clk);
     end
     drain(5000);
+    begin
+      int unsigned waited;
+      waited = 0;
+      while ((report_wait.size() != 0 || report_sending) && waited < 5000) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(waited < 5000, "direct reports of phase 1 returned");
+    end
+    report_live = 1'b0;
+    drain(5000);
+    $display("phase 1: %0d writer bursts, %0d direct ranges out, %0d returned, %0d given up as aged",
+             writer_bursts, directs_out, live_reports_sent, live_reports_aged);
+    $display("phase 1: %0d cull-pending descriptors, %0d reports met a provisional range (%0d at S3, %0d compared as a cull)",
+             pend_out, pend_reports_model, pend_reports_tested, pend_reports_as_cull);
+    check(pend_out >= MinPendCulls, $sformatf("phase 1 saw %0d provisional culls, at least %0d needed", pend_out,
+                                              MinPendCulls));
+    check(pend_reports_model >= MinPendReports, $sformatf(
+          "phase 1 saw %0d reports meet a provisional range, at least %0d needed", pend_reports_model, MinPendReports));
+    check(pend_reports_tested == pend_reports_model, $sformatf(
+          "%0d reports tested against a provisional range, %0d expected", pend_reports_tested, pend_reports_model));
     check(culls > 0 && accepts > 0, $sformatf(
           "phase 1 saw %0d culls and %0d accepts", culls, accepts));
     check(fills_open_max >= 2, $sformatf("fills in flight reached %0d", fills_open_max));
@@ -1668,7 +1829,14 @@ module wz_hiz_tb;
         drain(3000);
         check_memory("after a double flip in one tag copy");
 
-        send_desc(1, 2, 0, 13, 16'h0001, 16'h0);
+        // The range is pinned, because a crossed random range would leave the line clean
+        begin
+          wz_desc_t d;
+          d = random_desc(1, 2, 0, 13, 16'h0001, 16'h0);
+          d.range_lo = 16'h0001;
+          d.range_hi = 16'h0001;
+          drive_desc(d);
+        end
         drain(3000);
         check(u_dut.meta_dirty_q[line], "line of tile (2,0) dirty before the flips in both copies");
         memory_before = memory;
@@ -1881,6 +2049,9 @@ module wz_hiz_tb;
     // Phase 17: provisional culls behind full-coverage writers and their give-up rules
     provisional_culls();
 
+    // Phase 18: direct reports that meet the provisional range of their tile
+    reports_on_provisional_ranges();
+
     $display("hit latency %0d cycles from descriptor taken to descriptor out", min_latency);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
@@ -2023,6 +2194,272 @@ module wz_hiz_tb;
 
     out_always <= 1'b0;
     $display("provisional culls: %0d cull-pending descriptors out", pend_out);
+  endtask
+
+  // ===========================================================================
+  // Direct reports on provisional ranges
+  // ===========================================================================
+
+  int unsigned fate_culls = 0;
+  int unsigned fate_accepts = 0;
+
+  task automatic send_tracked(output int store, input int unsigned index, input int unsigned draw,
+                              input logic [15:0] lo, input logic [15:0] hi, input bit full);
+    store = int'(STORE_IDX_W'(store_next));
+    send_exact(index, draw, lo, hi, MODE_EARLY, full);
+  endtask
+
+  task automatic expect_fate(input string what, input int store, input bit culled, input bit pending,
+                             input bit accepted, input bit poisoned);
+    if (culled) begin
+      fate_culls++;
+      check(culls_seen.exists(store) && !outputs_seen.exists(store), $sformatf(
+            "%s: store %0d culled by HiZ (culled %0d, left %0d)", what, store, culls_seen.exists(store),
+            outputs_seen.exists(store)));
+    end else begin
+      if (accepted) fate_accepts++;
+      check(outputs_seen.exists(store) && !culls_seen.exists(store), $sformatf(
+            "%s: store %0d left for the depth cache (culled %0d, left %0d)", what, store, culls_seen.exists(store),
+            outputs_seen.exists(store)));
+      if (outputs_seen.exists(store)) begin
+        wz_desc_t d;
+        d = outputs_seen[store];
+        check(d.cull_pending == pending && d.hiz_accept == accepted && d.poisoned == poisoned, $sformatf(
+              "%s: store %0d left cull-pending %0d accepted %0d poisoned %0d, expected %0d %0d %0d", what, store,
+              d.cull_pending, d.hiz_accept, d.poisoned, pending, accepted, poisoned));
+      end
+    end
+  endtask
+
+  task automatic expect_direct(input string what, input int store, input bit direct, input logic [15:0] lo,
+                               input logic [15:0] hi);
+    if (outputs_seen.exists(store)) begin
+      wz_desc_t d;
+      d = outputs_seen[store];
+      check(d.direct_update == direct && (!direct || (d.direct_lo == lo && d.direct_hi == hi)), $sformatf(
+            "%s: store %0d direct %0d [%h, %h], expected %0d [%h, %h]", what, store, d.direct_update, d.direct_lo,
+            d.direct_hi, direct, lo, hi));
+    end
+  endtask
+
+  function automatic int unsigned number_of(input int store);
+    return outputs_seen.exists(store) ? int'(outputs_seen[store].hiz_seq) : 32'hFFFF_FFFF;
+  endfunction
+
+  task automatic expect_number(input string what, input int store, input int unsigned number);
+    check(number_of(store) == number, $sformatf("%s: store %0d carries writer %0d, expected %0d", what, store,
+                                                number_of(store), number));
+  endtask
+
+  task automatic wait_out(input int store);
+    int unsigned waited;
+    waited = 0;
+    while (!outputs_seen.exists(store) && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+  endtask
+
+  task automatic report_tile(input int unsigned index, input logic [15:0] lo, input logic [15:0] hi,
+                             input int unsigned number);
+    send_report(3, tile_x_of(index), tile_y_of(index), lo, hi, number);
+  endtask
+
+  function automatic logic [31:0] memory_record(input int unsigned index);
+    longint unsigned addr;
+    addr = longint'(surfaces[3].hiz_base) + longint'(index / 8) * 32;
+    return memory.exists(addr) ? memory[addr][32*(index%8)+:32] : 32'd0;
+  endfunction
+
+  // Surface 3 tiles with records [0x2000, 0x9000], except tile 4 at [0x0000, 0x3000], in
+  // different lines and provisional slots. Draw 0 is the writer, so a report at the test stage
+  // is judged with draw 0's compare and empty descriptor fields.
+  localparam int unsigned ReportTiles[6] = '{12'h208, 12'h211, 12'h21A, 12'h223, 12'h22C, 12'h235};
+  localparam int unsigned FillLatency = 300;
+
+  task automatic reports_on_provisional_ranges();
+    int unsigned tested_before;
+    int unsigned as_cull_before;
+    int unsigned culled_before;
+    int unsigned accepted_before;
+    int unsigned number;
+    int w;
+    int v;
+    int a;
+    int b;
+    int c;
+    int e;
+    int unsigned t;
+    drain(3000);
+    invalidate_surface(3);
+    foreach (ReportTiles[i]) begin
+      longint unsigned addr;
+      t = ReportTiles[i];
+      addr = longint'(surfaces[3].hiz_base) + longint'(t / 8) * 32;
+      if (!memory.exists(addr)) memory[addr] = '0;
+      memory[addr][32*(t%8)+:32] = (i == 4) ? 32'h3000_0000 : 32'h9000_2000;
+      tile_state[tile_key(3, t)] = TSTATE_RAW;
+    end
+    draw_states[0] = always_writer(2'd3);
+    draw_states[0].depth_func = CMP_LESS;
+    draw_states[1] = always_writer(2'd3);
+    draw_states[1].depth_test_en = 1'b0;
+    draw_states[1].depth_write_en = 1'b0;
+    draw_states[2] = draw_states[0];
+    draw_states[2].depth_write_en = 1'b0;
+    draw_states[3] = always_writer(2'd3);
+    draw_states[4] = draw_states[2];
+    draw_states[4].depth_func = CMP_GEQUAL;
+    outputs_seen.delete();
+    culls_seen.delete();
+    record_outputs = 1'b1;
+    out_always <= 1'b1;
+    fate_culls = 0;
+    fate_accepts = 0;
+    tested_before = pend_reports_tested;
+    as_cull_before = pend_reports_as_cull;
+    culled_before = culled_counted;
+    accepted_before = accepted_counted;
+
+    // Writer at depth 0, a packet with the depth test off and one behind the range, then the
+    // writer's report one fill latency later
+    t = ReportTiles[0];
+    send_tracked(w, t, 0, 16'h0000, 16'h0000, 1'b1);
+    send_tracked(a, t, 1, 16'h5000, 16'h5000, 1'b1);
+    send_tracked(b, t, 2, 16'h3000, 16'h3800, 1'b0);
+    drain(3000);
+    number = number_of(w);
+    repeat (FillLatency) @(posedge clk);
+    report_tile(t, 16'h0000, 16'h0000, number);
+    send_tracked(c, t, 2, 16'h3000, 16'h3800, 1'b0);
+    drain(3000);
+    expect_fate("matching report, writer", w, 0, 0, 1, 0);
+    expect_direct("matching report, writer", w, 1, 16'h0000, 16'h0000);
+    expect_fate("matching report, depth test off", a, 0, 0, 1, 0);
+    expect_direct("matching report, depth test off", a, 0, '0, '0);
+    expect_number("matching report, depth test off", a, number);
+    expect_fate("matching report, behind the range", b, 0, 1, 0, 0);
+    expect_number("matching report, behind the range", b, number);
+    expect_fate("matching report, after it", c, 1, 0, 0, 0);
+
+    // A stale number leaves the range held, and the writer's own number gives it up
+    t = ReportTiles[1];
+    send_tracked(w, t, 0, 16'h0000, 16'h0000, 1'b1);
+    drain(3000);
+    number = number_of(w);
+    report_tile(t, 16'h0000, 16'h0000, (number + (1 << SeqW) - 1) % (1 << SeqW));
+    send_tracked(b, t, 2, 16'h3000, 16'h3800, 1'b0);
+    drain(3000);
+    repeat (FillLatency) @(posedge clk);
+    report_tile(t, 16'h0000, 16'h0000, number);
+    send_tracked(c, t, 2, 16'h3000, 16'h3800, 1'b0);
+    drain(3000);
+    expect_fate("stale report, writer", w, 0, 0, 1, 0);
+    expect_fate("stale report, after it", b, 0, 1, 0, 0);
+    expect_fate("stale report, after the matching one", c, 1, 0, 0, 0);
+
+    // A second writer widens the range and takes the record, so the first writer's report is
+    // stale. The second writer's exact report narrows the record, which then culls.
+    t = ReportTiles[2];
+    send_tracked(w, t, 0, 16'h0000, 16'h0000, 1'b1);
+    send_tracked(v, t, 3, 16'h4000, 16'h5000, 1'b0);
+    drain(3000);
+    number = number_of(w);
+    expect_number("widened range, second writer", v, (number + 1) % (1 << SeqW));
+    expect_direct("widened range, second writer", v, 0, '0, '0);
+    repeat (FillLatency) @(posedge clk);
+    report_tile(t, 16'h0000, 16'h0000, number);
+    send_tracked(b, t, 2, 16'h6000, 16'h7000, 1'b0);
+    send_tracked(e, t, 2, 16'h4800, 16'h4900, 1'b0);
+    drain(3000);
+    report_tile(t, 16'h0000, 16'h5000, number_of(v));
+    send_tracked(c, t, 2, 16'h6000, 16'h7000, 1'b0);
+    drain(3000);
+    expect_fate("widened range, first writer", w, 0, 0, 1, 0);
+    expect_fate("widened range, second writer", v, 0, 0, 1, 0);
+    expect_fate("widened range, behind it", b, 0, 1, 0, 0);
+    expect_fate("widened range, inside it", e, 0, 0, 0, 0);
+    expect_fate("widened range, after the second report", c, 1, 0, 0, 0);
+
+    // A poison request between the writer and its report gives the range up, and the report
+    // then finds a poisoned record
+    t = ReportTiles[3];
+    send_tracked(w, t, 0, 16'h0000, 16'h0000, 1'b1);
+    send_tracked(b, t, 2, 16'h3000, 16'h3800, 1'b0);
+    drain(3000);
+    number = number_of(w);
+    poison_tile(3, tile_x_of(t), tile_y_of(t));
+    drain(3000);
+    report_tile(t, 16'h0000, 16'h0000, number);
+    send_tracked(c, t, 2, 16'h3000, 16'h3800, 1'b0);
+    drain(3000);
+    expect_fate("poison between, writer", w, 0, 0, 1, 0);
+    expect_fate("poison between, before the request", b, 0, 1, 0, 0);
+    expect_fate("poison between, after the report", c, 0, 0, 0, 1);
+
+    // GEQUAL writer on a record that reaches 0, reported as soon as it leaves
+    draw_states[0].depth_func = CMP_GEQUAL;
+    t = ReportTiles[4];
+    send_tracked(w, t, 0, 16'h5000, 16'h5000, 1'b1);
+    send_tracked(b, t, 4, 16'h1000, 16'h2000, 1'b0);
+    wait_out(w);
+    report_tile(t, 16'h5000, 16'h5000, number_of(w));
+    drain(3000);
+    send_tracked(c, t, 4, 16'h1000, 16'h2000, 1'b0);
+    send_tracked(e, t, 4, 16'h5000, 16'h6000, 1'b0);
+    drain(3000);
+    expect_fate("GEQUAL writer", w, 0, 0, 1, 0);
+    expect_direct("GEQUAL writer", w, 1, 16'h5000, 16'h5000);
+    expect_fate("GEQUAL writer, behind the range", b, 0, 1, 0, 0);
+    expect_fate("GEQUAL writer, after its report", c, 1, 0, 0, 0);
+    expect_fate("GEQUAL writer, in front after its report", e, 0, 0, 1, 0);
+    draw_states[0].depth_func = CMP_LESS;
+
+    // A second full-coverage writer sets the range again, so only its own report gives it up
+    t = ReportTiles[5];
+    send_tracked(w, t, 0, 16'h1000, 16'h1000, 1'b1);
+    send_tracked(v, t, 0, 16'h0800, 16'h0800, 1'b1);
+    drain(3000);
+    report_tile(t, 16'h1000, 16'h1000, number_of(w));
+    send_tracked(b, t, 2, 16'h0C00, 16'h0D00, 1'b0);
+    drain(3000);
+    report_tile(t, 16'h0800, 16'h0800, number_of(v));
+    send_tracked(c, t, 2, 16'h0C00, 16'h0D00, 1'b0);
+    drain(3000);
+    expect_fate("second direct writer, first", w, 0, 0, 1, 0);
+    expect_direct("second direct writer, first", w, 1, 16'h1000, 16'h1000);
+    expect_fate("second direct writer", v, 0, 0, 1, 0);
+    expect_direct("second direct writer", v, 1, 16'h0800, 16'h0800);
+    expect_number("second direct writer", v, (number_of(w) + 1) % (1 << SeqW));
+    expect_fate("second direct writer, behind its range", b, 0, 1, 0, 0);
+    expect_fate("second direct writer, after its report", c, 1, 0, 0, 0);
+
+    // Counters and the records in memory
+    check(culled_counted - culled_before == fate_culls, $sformatf(
+          "culled-tile counter %0d, HiZ culls %0d", culled_counted - culled_before, fate_culls));
+    check(accepted_counted - accepted_before == fate_accepts, $sformatf(
+          "accepted-tile counter %0d, accepted descriptors %0d", accepted_counted - accepted_before, fate_accepts));
+    check(pend_reports_tested - tested_before == 8, $sformatf(
+          "%0d reports tested against a held provisional range, 8 sent", pend_reports_tested - tested_before));
+    record_outputs = 1'b0;
+    out_always <= 1'b0;
+    flush();
+    drain(3000);
+    check(memory_record(ReportTiles[0]) == 32'h0000_0000, $sformatf(
+          "record after a matching report %h", memory_record(ReportTiles[0])));
+    check(memory_record(ReportTiles[1]) == 32'h0000_0000, $sformatf(
+          "record after a stale and a matching report %h", memory_record(ReportTiles[1])));
+    check(memory_record(ReportTiles[2]) == 32'h5000_0000, $sformatf(
+          "record after a widening writer's report %h", memory_record(ReportTiles[2])));
+    check(memory_record(ReportTiles[3]) == 32'h0000_FFFF, $sformatf(
+          "record after a poison request %h", memory_record(ReportTiles[3])));
+    check(memory_record(ReportTiles[4]) == 32'h5000_5000, $sformatf(
+          "record after a GEQUAL writer's report %h", memory_record(ReportTiles[4])));
+    check(memory_record(ReportTiles[5]) == 32'h0800_0800, $sformatf(
+          "record after the second direct writer's report %h", memory_record(ReportTiles[5])));
+    check_memory("after reports on provisional ranges");
+    $display("reports on provisional ranges: %0d tested against a held range, %0d compared as a cull",
+             pend_reports_tested - tested_before, pend_reports_as_cull - as_cull_before);
   endtask
 
   function automatic int unsigned tile_x_of(input int unsigned index);
