@@ -36,12 +36,16 @@ module wz_hiz_pipe_chk
     input logic                            rules_poisoned,
     input logic                            rules_pend_culled,
     input logic                            pend_hit,
+    input logic                            pend_set,
+    input logic                            pend_widen,
+    input logic                            pend_drop,
     input logic       [      SURFACES-1:0] pipe_unreliable,
     input logic                            out_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // only the kind and the HiZ result fields are read
+    /* verilator lint_off UNUSEDSIGNAL */  // only the kind and the descriptor are read
     input hiz_op_t                         out_op,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                            out_culled
+    input logic                            out_culled,
+    input logic                            out_dropped
 );
 
   localparam int unsigned LineW = $clog2(LINES);
@@ -179,6 +183,50 @@ module wz_hiz_pipe_chk
       out_valid && (out_op.kind == OP_MARKER) |-> !out_op.desc.cull_pending)
   else $error("%m: marker leaves cull-pending");
 
+  // ===========================================================================
+  // Verdicts of other operations
+  // ===========================================================================
+
+  // Reports, poison requests, markers and line operations also reach the rules, with the
+  // descriptor fields they carry. Their verdicts must not count a writer, set or widen a
+  // provisional range, cull, or alter a marker on its way to the depth cache. A report still
+  // gives up the provisional range of the writer whose report the record applies.
+  logic                 s3_other;
+  logic                 other_s4_q;
+  logic                 other_pend_q;
+  logic     [SEQ_W-1:0] other_count_q;
+  wz_desc_t             other_desc_q;
+
+  assign s3_other = s3_valid_q && (s3_op_q.kind != OP_DESC);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      other_s4_q <= 1'b0;
+    end else begin
+      other_s4_q <= s3_other;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s3_other) begin
+      other_pend_q  <= pend_set || pend_widen || (pend_drop && (s3_op_q.kind != OP_REPORT));
+      other_count_q <= writer_seq_q;
+      other_desc_q  <= s3_op_q.desc;
+    end
+  end
+
+  a_verdict_desc_only :
+  assert property (@(posedge clk) disable iff (!rst_n) other_s4_q |->
+      !other_pend_q && (writer_seq_q == other_count_q) && !out_culled && !out_dropped &&
+      ((out_op.kind != OP_MARKER) || (out_op.desc == other_desc_q)))
+  else
+    $error(
+        "%m: operation of kind %0d on line %0d tile %0d acted on a verdict",
+        s4_op_q.kind,
+        s4_op_q.line,
+        s4_op_q.slot
+    );
+
 endmodule
 
 bind wz_hiz_pipe wz_hiz_pipe_chk #(
@@ -208,8 +256,12 @@ bind wz_hiz_pipe wz_hiz_pipe_chk #(
     .rules_poisoned      (rules_poisoned),
     .rules_pend_culled   (rules_pend_culled),
     .pend_hit            (pend_hit),
+    .pend_set            (pend_set),
+    .pend_widen          (pend_widen),
+    .pend_drop           (pend_drop),
     .pipe_unreliable     (pipe_unreliable),
     .out_valid           (out_valid),
     .out_op              (out_op),
-    .out_culled          (out_culled)
+    .out_culled          (out_culled),
+    .out_dropped         (out_dropped)
 );
