@@ -1555,6 +1555,17 @@ reads must be taken in the order in which they were offered, and the memory
 image after a flush must match the model. A request that moves to the lower
 slot fails both checks and the assertion ``a_read_stable``.
 
+A descriptor whose HiZ queue word fails its check meets its record as the
+poison code, so it must leave poisoned and carry the number of a record that
+holds none (section 9.6 of the interface specification). One phase sends such
+a descriptor to a tile whose record holds a writer number, and the descriptor
+waits behind a line fill of another surface, so that its own line hits. The
+testbench compares its number with the model, and ``a_desc_seq_record`` of
+``wz_hiz_pipe_chk`` compares it with the checker's shadow of the records. The
+assertion stopped seed 1 at this phase while it expected the record's number
+for such a descriptor, and all three seeds pass with the failed queue word
+treated as a poisoned record.
+
 The two last phases cover kept poison codes and the accepted-tile counter.
 In the first, each of the 8 lines of one set holds the
 poison code of one tile, every HiZ write fails, and a miss in the set drops

@@ -92,7 +92,8 @@ module wz_hiz_pipe_chk
   // ===========================================================================
 
   // A writer carries its own number and any other packet the number its record holds, or,
-  // without one, a number half the space behind the writer count
+  // without one, a number half the space behind the writer count. A descriptor whose queue
+  // word failed meets its record as the poison code, which holds no number.
   localparam logic [SEQ_W-1:0] SeqHalf = SEQ_W'(1) << (SEQ_W - 1);
 
   logic             record_seq_check_q;
@@ -109,7 +110,7 @@ module wz_hiz_pipe_chk
   always_ff @(posedge clk) begin
     if (rules_writer) begin
       record_seq_q <= writer_seq_q;
-    end else if (expected.seq_valid && !s3_op_q.desc.poisoned) begin
+    end else if (expected.seq_valid && !s3_op_q.desc.poisoned && !s3_op_q.queue_bad) begin
       record_seq_q <= SEQ_W'(expected.seq);
     end else begin
       record_seq_q <= writer_seq_q - SeqHalf;

@@ -1459,6 +1459,36 @@ module wz_hiz_tb;
             "tile of the failed queue word set to RAW");
     end
 
+    // Phase 4c: a queue word error on a descriptor of a resident tile whose record holds a writer
+    // number. The descriptor waits behind another surface's line fill, so its own line is a hit.
+    begin
+      int unsigned faults_before;
+      int unsigned index;
+      int unsigned key;
+      index = spec_index(3, 5, 4, 4);
+      key   = tile_key(0, index);
+      send_late_inside(3, 5, 16'h5000);
+      drain(2000);
+      check(model.exists(key) && model[key].seq_valid, "tile (3,5) of surface 0 holds a writer number");
+
+      faults_before = faults_seen.size();
+      invalidate_surface(1);
+      read_latency = 200;
+      send_desc(1, 3, 1, 1, 16'h1000, 16'h100);
+      model[key].lo = 16'hFFFF;
+      model[key].hi = 16'h0000;
+      model[key].seq_valid = 0;
+      queue_flip(0, 3, 5, 2'b11);
+      send_desc(0, 3, 5, 0, 16'h4000, 16'h100);
+      drain(3000);
+      read_latency = 0;
+      check(queue_flips == 3, "double-bit queue flip applied behind a fill");
+      check(
+          faults_seen.size() == faults_before + 1 && faults_seen[$].cause == FAULT_ECC_STORE &&
+              faults_seen[$].surface == 0 && faults_seen[$].tile_x == 3 && faults_seen[$].tile_y == 5,
+          "queue error behind a fill logs one fault record for its tile");
+    end
+
     // Phase 5: fill error poisons only the requesting tile, write-back error keeps the line
     begin
       longint unsigned addr;
