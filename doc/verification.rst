@@ -702,6 +702,10 @@ inj_hiz_double             hiz double                 Cause 2, the HiZ record ad
 inj_hiz_queue_single       hiz_queue single           COUNTER 8 reads 1
 inj_hiz_queue_double       hiz_queue double           Cause 12, the HiZ record address, 20 quads
                                                       poisoned, state RAW
+inj_hiz_queue_double_hit   hiz_queue double on a      As inj_hiz_queue_double, and the record
+                           resident tile whose        number of the failed descriptor is checked
+                           record holds a writer      by ``a_desc_seq_record``
+                           number, behind a fill
 inj_hiz_tag_single         hiz_tag single             COUNTER 8 reads 1
 inj_ttab_tag_single        ttab_tag single            COUNTER 8 reads 1
 inj_dc_tag_single          dc_tag single              COUNTER 8 reads 1
