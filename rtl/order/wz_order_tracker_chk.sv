@@ -106,7 +106,8 @@ module wz_order_tracker_chk
   else $error("%m: ring head quad held");
 
   // Per-position order: a quad that needs the tile is granted past the table only as the ring
-  // head, so its entry holds no count, applied or in flight, of an older late update
+  // head, so its entry holds no count, applied or in flight, of an older late update. Lane 1
+  // is granted only beside lane 0, whose increment of this cycle is older.
   for (genvar l = 0; l < LANES; l++) begin : g_position_order
     logic head;
     assign head = split_order_hz_req[l].tag[RingW-1:0] == order_all_ring_head[RingW-1:0];
@@ -115,6 +116,7 @@ module wz_order_tracker_chk
     assert property (@(posedge clk) disable iff (!rst_n)
         order_split_hz_grant[l] && split_order_hz_req[l].needs_tile && !head |->
         hazard_count[hazard_req_idx[l]] == '0 &&
+        !((l == 1) && split_order_hz_req[0].late_update && hazard_req_idx[0] == hazard_req_idx[l]) &&
         !(hazard_grant_valid[0] && hazard_grant_idx[0] == hazard_req_idx[l]) &&
         !(hazard_grant_valid[1] && hazard_grant_idx[1] == hazard_req_idx[l]))
     else $error("%m: lane %0d passed a pending late update of its entry", l);
