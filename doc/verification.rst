@@ -702,6 +702,10 @@ inj_hiz_double             hiz double                 Cause 2, the HiZ record ad
 inj_hiz_queue_single       hiz_queue single           COUNTER 8 reads 1
 inj_hiz_queue_double       hiz_queue double           Cause 12, the HiZ record address, 20 quads
                                                       poisoned, state RAW
+inj_hiz_queue_double_hit   hiz_queue double on a      As inj_hiz_queue_double, and the record
+                           resident tile whose        number of the failed descriptor is checked
+                           record holds a writer      by ``a_desc_seq_record``
+                           number, behind a fill
 inj_hiz_tag_single         hiz_tag single             COUNTER 8 reads 1
 inj_ttab_tag_single        ttab_tag single            COUNTER 8 reads 1
 inj_dc_tag_single          dc_tag single              COUNTER 8 reads 1
@@ -1554,6 +1558,17 @@ third line starts to wait in the lower slot 0. After ready returns, the two
 reads must be taken in the order in which they were offered, and the memory
 image after a flush must match the model. A request that moves to the lower
 slot fails both checks and the assertion ``a_read_stable``.
+
+A descriptor whose HiZ queue word fails its check meets its record as the
+poison code, so it must leave poisoned and carry the number of a record that
+holds none (section 9.6 of the interface specification). One phase sends such
+a descriptor to a tile whose record holds a writer number, and the descriptor
+waits behind a line fill of another surface, so that its own line hits. The
+testbench compares its number with the model, and ``a_desc_seq_record`` of
+``wz_hiz_pipe_chk`` compares it with the checker's shadow of the records. The
+assertion stopped seed 1 at this phase while it expected the record's number
+for such a descriptor, and all three seeds pass with the failed queue word
+treated as a poisoned record.
 
 The two last phases cover kept poison codes and the accepted-tile counter.
 In the first, each of the 8 lines of one set holds the
