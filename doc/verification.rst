@@ -1565,10 +1565,7 @@ holds none (section 9.6 of the interface specification). One phase sends such
 a descriptor to a tile whose record holds a writer number, and the descriptor
 waits behind a line fill of another surface, so that its own line hits. The
 testbench compares its number with the model, and ``a_desc_seq_record`` of
-``wz_hiz_pipe_chk`` compares it with the checker's shadow of the records. The
-assertion stopped seed 1 at this phase while it expected the record's number
-for such a descriptor, and all three seeds pass with the failed queue word
-treated as a poisoned record.
+``wz_hiz_pipe_chk`` compares it with the checker's shadow of the records.
 
 The two last phases cover kept poison codes and the accepted-tile counter.
 In the first, each of the 8 lines of one set holds the
