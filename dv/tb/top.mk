@@ -65,6 +65,8 @@ test-top: $(TB_SIM)
 # subset of scenes. Every build must reach the common cover points, and the
 # smallest must also fill its late slots and its order ring.
 RANGE_BUILDS       := min layout msaa2 msaa4
+RANGE_REPORT       := hiz_pending_report_d24s8_1x hiz_pending_report_d16_1x hiz_pending_report_culled_1x \
+                      hiz_pending_report_d32fs8_2x hiz_pending_report_passed_2x hiz_pending_report_tiles_2x
 RANGE_CASES_min    := range_1x evict_refetch_shader_depth report_queue_1x poison_request_deadlock \
                       abort_discard_drop_untagged abort_discard_late_read hiz_report_newest_writer \
                       hiz_wb_error_persistent hiz_fill_request_stable ttab_wb_error_persistent \
@@ -72,12 +74,12 @@ RANGE_CASES_min    := range_1x evict_refetch_shader_depth report_queue_1x poison
                       poison_random_wb_min hiz_cull_direct_d16_write_1x hiz_cull_direct_d24s8_write_1x \
                       hiz_cull_direct_d32fs8_write_1x hiz_pending_fill_error_1x hiz_pending_evict_min \
                       hiz_pending_store_error tile_order_resident_1x tile_order_poison_block_4x \
-                      tile_order_evict
+                      tile_order_evict $(RANGE_REPORT)
 RANGE_CASES_layout := range_1x stencil_d32fs8_8x evict_refetch_shader_depth miss_units_cleared_16k
 RANGE_CASES_msaa2  := range_1x commits_backpressure evict_refetch_shader_depth hiz_cull_direct_d16_write_2x \
                       hiz_cull_direct_d24s8_write_2x hiz_cull_direct_d32fs8_write_2x hiz_pending_fill_error_4x \
                       hiz_pending_second_writer hiz_pending_abort_discard tile_order_resident_1x \
-                      tile_order_resident_4x tile_order_fast_clear
+                      tile_order_resident_4x tile_order_fast_clear $(RANGE_REPORT)
 RANGE_CASES_msaa4  := range_1x shader_depth
 RANGE_COVER        := dc_miss,dc_evict,late_quad,raster_stall,issue_stall,cbe_stall
 RANGE_COVER_min    := $(RANGE_COVER),ring_full,late_slots_full
