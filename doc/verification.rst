@@ -2444,13 +2444,12 @@ still held. The later packets of the tile have the depth test off (D24S8 at
 1x, 4x and 8x, D16 at 1x, D32F S8 at 2x), are culled against the provisional
 range and confirmed (``hiz_pending_report_culled_1x``) or pass it
 (``hiz_pending_report_passed_2x``), and ``hiz_pending_report_tiles_2x`` has
-writers on all sixteen tiles of its surface in flight together. Every scene
-made the checker assertion ``a_pend_cull_alone`` fail in the default, minimum
-and MSAA_MAX 2 builds while the assertion still took range reports as well as
-descriptors, and passes now. With the writer at 0.0001 or 0.3 instead, the
-D24S8 1x scene did not make that assertion fail in the default build. The 1x
-and 2x scenes are part of the range subsets of the minimum and MSAA_MAX 2
-builds.
+writers on all sixteen tiles of its surface in flight together. The writer is
+placed at depth 0 because its provisional range then ends at code 0, and a
+range report, whose descriptor fields are zero, meets such a range at the test
+stage as a cull would. The checkers ``a_pend_cull_alone`` and
+``a_direct_writer`` must take no verdict from it. The 1x and 2x scenes are
+part of the range subsets of the minimum and MSAA_MAX 2 builds.
 
 9.17 Scenes for tile order at the shader port
 ---------------------------------------------
