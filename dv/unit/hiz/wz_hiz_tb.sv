@@ -56,7 +56,7 @@ module wz_hiz_tb;
 
   wz_draw_state_t      [DRAW_STATES-1:0] draw_states;
   wz_surface_t         [   SURFACES-1:0] surfaces;
-  logic                                  desc_valid;
+  logic                                  desc_valid = 1'b0;
   logic                                  desc_ready;
   logic                                  range_valid;
   wz_desc_range_t                        range_value;
@@ -252,6 +252,8 @@ module wz_hiz_tb;
   int unsigned writes_seen = 0;
   int unsigned fills_open = 0;
   int unsigned fills_open_max = 0;
+  int unsigned read_beats_sent = 0;
+  int unsigned write_responses_sent = 0;
 
   function automatic longint unsigned beat_address(input wz_mem_req_t req);
     int unsigned index;
@@ -359,6 +361,7 @@ module wz_hiz_tb;
         if (read_error_armed.exists(reads[pick].addr)) read_error_armed.delete(reads[pick].addr);
         reads.delete(pick);
         fills_open--;
+        read_beats_sent++;
       end
     end
     if (writes.size() != 0) begin
@@ -384,6 +387,7 @@ module wz_hiz_tb;
           end
         end
         writes.delete(pick);
+        write_responses_sent++;
       end
     end
   end
@@ -403,6 +407,8 @@ module wz_hiz_tb;
     bit poisoned;
   } answer_t;
   answer_t answers[$];
+  int unsigned lookups_taken = 0;
+  int unsigned answers_sent = 0;
   wz_ttab_update_t updates_seen[$];
 
   assign lookup_ready = rst_n && ($urandom_range(0, 2) != 0);
@@ -428,6 +434,7 @@ module wz_hiz_tb;
       if (a.poisoned) a.state = TSTATE_RAW;
       answers.push_back(a);
       lookups_seen.push_back(key);
+      lookups_taken++;
     end
     if (answers.size() != 0) begin
       int pick;
@@ -440,6 +447,7 @@ module wz_hiz_tb;
         state_rsp.state <= answers[pick].state;
         state_rsp.poisoned <= answers[pick].poisoned;
         answers.delete(pick);
+        answers_sent++;
       end
     end
     if (rst_n && update_valid && update_ready) begin
@@ -800,6 +808,7 @@ module wz_hiz_tb;
   wz_desc_t direct_out[$];
   int unsigned directs_out = 0;
   bit record_outputs = 1'b0;
+  int unsigned outs_taken = 0;
   wz_desc_t outputs_seen[int];
   bit culls_seen[int];
   int unsigned corrected_count = 0;
@@ -1008,6 +1017,7 @@ module wz_hiz_tb;
           end
         end
         if (record_outputs) outputs_seen[int'(out_desc.store_idx)] = out_desc;
+        outs_taken++;
         if (out_desc.poisoned) poisoned_out++;
         if (out_desc.cull_pending) pend_out++;
       end
@@ -1121,6 +1131,192 @@ module wz_hiz_tb;
   end
 
   // ===========================================================================
+  // Request drivers
+  // ===========================================================================
+
+  // Every request port has one driver. A task queues its request, the driver offers the queue
+  // head from a falling edge, and the head leaves the queue only at the rising edge that sees
+  // valid and ready, so valid never drops before its transfer and no two tasks write a port.
+  localparam int unsigned PortDesc = 0;
+  localparam int unsigned PortReport = 1;
+  localparam int unsigned PortCachePoison = 2;
+  localparam int unsigned PortTtabPoison = 3;
+  localparam int unsigned PortClear = 4;
+  localparam int unsigned Ports = 5;
+
+  localparam string PortNames[Ports] = '{
+      "descriptors", "reports", "cache poison requests", "tile-table poison requests", "clears"
+  };
+
+  wz_desc_t       desc_queue   [$];
+  wz_hiz_report_t report_queue [$];
+  wz_hiz_poison_t cpoison_queue[$];
+  wz_hiz_poison_t tpoison_queue[$];
+  wz_clear_cmd_t  clear_queue  [$];
+
+  int unsigned port_sent [Ports] = '{default: 0};
+  int unsigned port_taken[Ports] = '{default: 0};
+  int unsigned phase_sent [Ports] = '{default: 0};
+  int unsigned phase_taken[Ports] = '{default: 0};
+  int unsigned head_mismatches = 0;
+  longint unsigned taken_cycle[Ports];
+
+  always @(negedge clk) begin
+    desc_valid = rst_n && desc_queue.size() != 0;
+    if (desc_queue.size() != 0) desc_in = desc_queue[0];
+    report_valid = rst_n && report_queue.size() != 0;
+    if (report_queue.size() != 0) report = report_queue[0];
+    cpoison_valid = rst_n && cpoison_queue.size() != 0;
+    if (cpoison_queue.size() != 0) cpoison = cpoison_queue[0];
+    tpoison_valid = rst_n && tpoison_queue.size() != 0;
+    if (tpoison_queue.size() != 0) tpoison = tpoison_queue[0];
+    clear_valid = rst_n && clear_queue.size() != 0;
+    if (clear_queue.size() != 0) clear_cmd = clear_queue[0];
+  end
+
+  // Handshakes
+  always @(posedge clk) begin
+    if (rst_n && desc_valid && desc_ready) begin
+      if (desc_queue.size() == 0 || desc_in != desc_queue[0]) head_mismatches++;
+      if (desc_queue.size() != 0) void'(desc_queue.pop_front());
+      port_taken[PortDesc]++;
+      taken_cycle[PortDesc] = cycle;
+    end
+    if (rst_n && report_valid && report_ready) begin
+      if (report_queue.size() == 0 || report != report_queue[0]) head_mismatches++;
+      if (report_queue.size() != 0) void'(report_queue.pop_front());
+      port_taken[PortReport]++;
+      taken_cycle[PortReport] = cycle;
+    end
+    if (rst_n && cpoison_valid && cpoison_ready) begin
+      if (cpoison_queue.size() == 0 || cpoison != cpoison_queue[0]) head_mismatches++;
+      if (cpoison_queue.size() != 0) void'(cpoison_queue.pop_front());
+      port_taken[PortCachePoison]++;
+      taken_cycle[PortCachePoison] = cycle;
+    end
+    if (rst_n && tpoison_valid && tpoison_ready) begin
+      if (tpoison_queue.size() == 0 || tpoison != tpoison_queue[0]) head_mismatches++;
+      if (tpoison_queue.size() != 0) void'(tpoison_queue.pop_front());
+      port_taken[PortTtabPoison]++;
+      taken_cycle[PortTtabPoison] = cycle;
+    end
+    if (rst_n && clear_valid && clear_ready) begin
+      if (clear_queue.size() == 0 || clear_cmd != clear_queue[0]) head_mismatches++;
+      if (clear_queue.size() != 0) void'(clear_queue.pop_front());
+      port_taken[PortClear]++;
+      taken_cycle[PortClear] = cycle;
+    end
+  end
+
+  function automatic bit requests_waiting();
+    return desc_queue.size() != 0 || report_queue.size() != 0 || cpoison_queue.size() != 0 ||
+        tpoison_queue.size() != 0 || clear_queue.size() != 0;
+  endfunction
+
+  // Returns once the DUT has taken the port's requests up to the given count
+  task automatic wait_taken(input int unsigned port, input int unsigned count);
+    wait (port_taken[port] >= count);
+  endtask
+
+  task automatic offer_desc(input wz_desc_t d);
+    desc_queue.push_back(d);
+    port_sent[PortDesc]++;
+  endtask
+
+  task automatic drive_desc(input wz_desc_t d);
+    offer_desc(d);
+    wait_taken(PortDesc, port_sent[PortDesc]);
+  endtask
+
+  task automatic drive_report(input wz_hiz_report_t r);
+    report_queue.push_back(r);
+    port_sent[PortReport]++;
+    wait_taken(PortReport, port_sent[PortReport]);
+  endtask
+
+  task automatic offer_cache_poison_request(input wz_hiz_poison_t p);
+    cpoison_queue.push_back(p);
+    port_sent[PortCachePoison]++;
+  endtask
+
+  task automatic drive_cache_poison(input wz_hiz_poison_t p);
+    offer_cache_poison_request(p);
+    wait_taken(PortCachePoison, port_sent[PortCachePoison]);
+  endtask
+
+  task automatic drive_ttab_poison(input wz_hiz_poison_t p);
+    tpoison_queue.push_back(p);
+    port_sent[PortTtabPoison]++;
+    wait_taken(PortTtabPoison, port_sent[PortTtabPoison]);
+  endtask
+
+  task automatic drive_clear(input wz_clear_cmd_t c);
+    clear_queue.push_back(c);
+    port_sent[PortClear]++;
+    wait_taken(PortClear, port_sent[PortClear]);
+  endtask
+
+  function automatic wz_hiz_poison_t poison_request(input int unsigned surface, input int unsigned x,
+                                                    input int unsigned y);
+    wz_hiz_poison_t p;
+    p = '0;
+    p.tile.surface = SURF_IDX_W'(surface);
+    p.tile.tile_x = TILE_COORD_W'(x);
+    p.tile.tile_y = TILE_COORD_W'(y);
+    return p;
+  endfunction
+
+  function automatic wz_clear_cmd_t clear_request(input int unsigned surface, input int unsigned x0,
+                                                  input int unsigned y0, input int unsigned x1,
+                                                  input int unsigned y1, input logic [31:0] depth);
+    wz_clear_cmd_t c;
+    c = '0;
+    c.surface = SURF_IDX_W'(surface);
+    c.x0 = TILE_COORD_W'(x0);
+    c.y0 = TILE_COORD_W'(y0);
+    c.x1 = TILE_COORD_W'(x1);
+    c.y1 = TILE_COORD_W'(y1);
+    c.clear_depth = depth;
+    return c;
+  endfunction
+
+  // Every request a phase sent must have been taken exactly once when the phase ends
+  task automatic phase_end(input string phase);
+    int unsigned waited;
+    string counts;
+    waited = 0;
+    while (requests_waiting() && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    counts = "";
+    for (int p = 0; p < Ports; p++) begin
+      int unsigned sent;
+      int unsigned taken;
+      sent  = port_sent[p] - phase_sent[p];
+      taken = port_taken[p] - phase_taken[p];
+      check(taken == sent, $sformatf("%s: %0d %s sent, %0d taken", phase, sent, PortNames[p], taken));
+      if (sent != 0 || taken != 0) counts = {counts, $sformatf(", %0d/%0d %s", taken, sent, PortNames[p])};
+      phase_sent[p]  = port_sent[p];
+      phase_taken[p] = port_taken[p];
+    end
+    check(head_mismatches == 0, $sformatf("%s: %0d requests taken that were not the queue head", phase,
+                                          head_mismatches));
+    head_mismatches = 0;
+    $display("%s: taken/sent%s", phase, counts);
+
+    // Answers of the memory and tile-table models
+    waited = 0;
+    while ((reads.size() != 0 || writes.size() != 0 || answers.size() != 0) && waited < 5000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(read_beats_sent == fills_seen && write_responses_sent == writes_seen && answers_sent == lookups_taken,
+          $sformatf("%s: %0d of %0d fill reads, %0d of %0d writes and %0d of %0d state lookups answered", phase,
+                    read_beats_sent, fills_seen, write_responses_sent, writes_seen, answers_sent, lookups_taken));
+  endtask
+
+  // ===========================================================================
   // Stimulus
   // ===========================================================================
 
@@ -1185,14 +1381,6 @@ module wz_hiz_tb;
     return d;
   endfunction
 
-  task automatic drive_desc(input wz_desc_t d);
-    desc_in <= d;
-    desc_valid <= 1'b1;
-    @(posedge clk);
-    while (!desc_ready) @(posedge clk);
-    desc_valid <= 1'b0;
-  endtask
-
   task automatic send_desc(input int unsigned surface, input int unsigned x, input int unsigned y,
                            input int unsigned draw, input int unsigned center,
                            input int unsigned spread);
@@ -1200,8 +1388,8 @@ module wz_hiz_tb;
   endtask
 
   // A full-coverage EARLY writer of draw 12 or 13 with one to four packets of its tile behind
-  localparam int unsigned MinPendCulls = 20;
-  localparam int unsigned MinPendReports = 30;
+  localparam int unsigned MinPendCulls = 200;
+  localparam int unsigned MinPendReports = 120;
   localparam wz_cmp_e DirectFuncs[4] = '{CMP_LESS, CMP_LEQUAL, CMP_GREATER, CMP_GEQUAL};
 
   int unsigned writer_bursts = 0;
@@ -1255,11 +1443,7 @@ module wz_hiz_tb;
     d.test_mode = MODE_LATE;
     d.writes_depth = 1'b1;
     d.needs_tile = 1'b1;
-    desc_in <= d;
-    desc_valid <= 1'b1;
-    @(posedge clk);
-    while (!desc_ready) @(posedge clk);
-    desc_valid <= 1'b0;
+    drive_desc(d);
   endtask
 
   task automatic send_marker();
@@ -1268,33 +1452,29 @@ module wz_hiz_tb;
     d.is_marker = 1'b1;
     d.marker_code = EVT_FENCE;
     d.marker_arg = 32'(store_next++);
-    desc_in <= d;
-    desc_valid <= 1'b1;
-    @(posedge clk);
-    while (!desc_ready) @(posedge clk);
-    desc_valid <= 1'b0;
+    drive_desc(d);
   endtask
 
   task automatic send_report(input int unsigned surface, input int unsigned x, input int unsigned y,
                              input logic [15:0] lo, input logic [15:0] hi, input int unsigned seq);
-    report.tile.surface <= SURF_IDX_W'(surface);
-    report.tile.tile_x <= TILE_COORD_W'(x);
-    report.tile.tile_y <= TILE_COORD_W'(y);
-    report.range_lo <= lo;
-    report.range_hi <= hi;
-    report.seq <= HIZ_SEQ_W'(seq);
-    report.exact <= 1'b1;
-    report_valid <= 1'b1;
-    @(posedge clk);
-    while (!report_ready) @(posedge clk);
-    report_valid <= 1'b0;
+    wz_hiz_report_t r;
+    r = '0;
+    r.tile.surface = SURF_IDX_W'(surface);
+    r.tile.tile_x = TILE_COORD_W'(x);
+    r.tile.tile_y = TILE_COORD_W'(y);
+    r.range_lo = lo;
+    r.range_hi = hi;
+    r.seq = HIZ_SEQ_W'(seq);
+    r.exact = 1'b1;
+    drive_report(r);
   endtask
 
   task automatic drain(input int unsigned limit);
     int unsigned waited;
     waited = 0;
     repeat (4) @(posedge clk);
-    while ((expected_out.size() != 0 || expected_cull.size() != 0 || !idle) && waited < limit) begin
+    while ((requests_waiting() || expected_out.size() != 0 || expected_cull.size() != 0 || !idle) &&
+           waited < limit) begin
       @(posedge clk);
       waited++;
     end
@@ -1370,7 +1550,6 @@ module wz_hiz_tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     debug = $test$plusargs("debug");
     void'($urandom(seed));
-    desc_valid = 1'b0;
     draw_states = '0;
     surfaces = '0;
     surfaces[0].format = FMT_D24S8;
@@ -1468,6 +1647,8 @@ module wz_hiz_tb;
     check(culled_counted == culls && accepted_counted == accepts, $sformatf(
           "counters %0d culled %0d accepted", culled_counted, accepted_counted));
 
+    phase_end("phase 1");
+
     // Phase 2: reports against the writer number, including a stale one
     for (int n = 0; n < 300; n++) begin
       int unsigned keys[$];
@@ -1510,6 +1691,8 @@ module wz_hiz_tb;
       check(direct_sent > 0, $sformatf("%0d direct ranges sent back", direct_sent));
     end
 
+    phase_end("phase 2");
+
     // Phase 3: flush, then memory must hold every record
     flush();
     drain(5000);
@@ -1536,6 +1719,8 @@ module wz_hiz_tb;
     flush();
     drain(3000);
     check_memory("after reports on clean lines");
+
+    phase_end("phase 3");
 
     // Phase 4: single-bit errors change nothing, double-bit errors poison one tile
     begin
@@ -1577,6 +1762,8 @@ module wz_hiz_tb;
         check(0, "tile (0,0) resident for the error test");
       end
     end
+
+    phase_end("phase 4");
 
     // Phase 4b: queue word errors on descriptors that wait at the queue head for their line fill
     begin
@@ -1620,6 +1807,8 @@ module wz_hiz_tb;
             "tile of the failed queue word set to RAW");
     end
 
+    phase_end("phase 4b");
+
     // Phase 4c: a queue word error on a descriptor of a resident tile whose record holds a writer
     // number. The descriptor waits behind another surface's line fill, so its own line is a hit.
     begin
@@ -1650,6 +1839,8 @@ module wz_hiz_tb;
           "queue error behind a fill logs one fault record for its tile");
     end
 
+    phase_end("phase 4c");
+
     // Phase 5: fill error poisons only the requesting tile, write-back error keeps the line
     begin
       longint unsigned addr;
@@ -1673,38 +1864,16 @@ module wz_hiz_tb;
       check_memory("after write error and second flush");
     end
 
+    phase_end("phase 5");
+
     // Phase 6: poison requests, fast clear and abort
     begin
-      tpoison.tile.surface <= 2'd0;
-      tpoison.tile.tile_x <= 12'd3;
-      tpoison.tile.tile_y <= 12'd2;
-      tpoison.draw_idx <= '0;
-      tpoison_valid <= 1'b1;
-      @(posedge clk);
-      while (!tpoison_ready) @(posedge clk);
-      tpoison_valid <= 1'b0;
+      drive_ttab_poison(poison_request(0, 3, 2));
       send_desc(0, 3, 2, 0, 16'h100, 16'h10);
-      cpoison.tile.surface <= 2'd1;
-      cpoison.tile.tile_x <= 12'd9;
-      cpoison.tile.tile_y <= 12'd5;
-      cpoison.draw_idx <= '0;
-      cpoison_valid <= 1'b1;
-      @(posedge clk);
-      while (!cpoison_ready) @(posedge clk);
-      cpoison_valid <= 1'b0;
+      drive_cache_poison(poison_request(1, 9, 5));
       send_desc(1, 9, 5, 1, 16'h100, 16'h10);
       drain(3000);
-      clear_cmd <= '0;
-      clear_cmd.surface <= 2'd0;
-      clear_cmd.x0 <= 12'd0;
-      clear_cmd.y0 <= 12'd0;
-      clear_cmd.x1 <= 12'd7;
-      clear_cmd.y1 <= 12'd3;
-      clear_cmd.clear_depth <= 32'h0080_0000;
-      clear_valid <= 1'b1;
-      @(posedge clk);
-      while (!clear_ready) @(posedge clk);
-      clear_valid <= 1'b0;
+      drive_clear(clear_request(0, 0, 0, 7, 3, 32'h0080_0000));
       pend_drop_surface(0);
       while (!clear_done) @(posedge clk);
       foreach (model[k]) begin
@@ -1750,11 +1919,15 @@ module wz_hiz_tb;
       check_memory("after poison, clear and abort");
     end
 
+    phase_end("phase 6");
+
     // Phase 7: a surface commit that moves the surface while a dirty line's write-back fails.
     // The line is written again to its old address before the commit takes effect, and after
     // the last allowed try it is dropped; it never serves or reaches the new surface.
     commit_with_write_error(HizBase2, 0);
     commit_with_write_error(HizBase3, 1);
+
+    phase_end("phase 7");
 
     // Phase 8: two uncorrectable records found by one line write-back are both logged and
     // both set RAW, and memory gets the poison code for each
@@ -1806,6 +1979,8 @@ module wz_hiz_tb;
       end
     end
 
+    phase_end("phase 8");
+
     // Phase 9: a flipped tag bit in either copy of a resident line is rewritten from the other
     // copy and counted once, and the line still serves its tiles and writes back to its address
     begin
@@ -1835,6 +2010,8 @@ module wz_hiz_tb;
       end
     end
 
+    phase_end("phase 9");
+
     // Phase 10: two flips in one tag copy are corrected from the other copy. Two flips in both
     // copies of a dirty line leave no identity: one record with every field at 0, every surface
     // HiZ-unreliable, and the line never written back.
@@ -1859,12 +2036,17 @@ module wz_hiz_tb;
         drain(3000);
         check_memory("after a double flip in one tag copy");
 
-        // The range is pinned, because a crossed random range would leave the line clean
+        // The range is pinned outside the record, because a crossed random range, or a record
+        // that phase 1 already widened to it, would leave the line clean
         begin
           wz_desc_t d;
+          model_rec_t r;
+          r = model[tile_key(1, spec_index(2, 0, 5, 3))];
           d = random_desc(1, 2, 0, 13, 16'h0001, 16'h0);
-          d.range_lo = 16'h0001;
-          d.range_hi = 16'h0001;
+          d.range_lo = (r.lo != 16'h0000) ? r.lo - 16'h1 : r.hi + 16'h1;
+          d.range_hi = d.range_lo;
+          check(r.lo != 16'h0000 || r.hi < 16'hFFFE, $sformatf("record of tile (2,0) [%h, %h] leaves room to widen",
+                                                           r.lo, r.hi));
           drive_desc(d);
         end
         drain(3000);
@@ -1893,6 +2075,7 @@ module wz_hiz_tb;
       end
     end
 
+    phase_end("phase 10");
     check(writer_count_out == HIZ_SEQ_W'(writer_count % (1 << SeqW)), $sformatf(
           "writer count %0d at the depth cache port, %0d writers passed", writer_count_out, writer_count));
     // Phase 11: a line fill asks for the requesting tile's state first. When that answer is
@@ -1930,6 +2113,8 @@ module wz_hiz_tb;
       state_poisoned.delete();
     end
 
+    phase_end("phase 11");
+
     // Phase 12: every HiZ write fails. A flush keeps the 8 dirty lines of one set, and a miss in
     // that set writes one of them again until its fourth failed write drops it and marks its
     // surface HiZ-unreliable.
@@ -1944,15 +2129,7 @@ module wz_hiz_tb;
       surfaces[3].hiz_base = HizBaseWide;
       surfaces[3].clear_depth = 32'h0000_8000;
       repeat (4) @(posedge clk);
-      clear_cmd <= '0;
-      clear_cmd.surface <= 2'd3;
-      clear_cmd.x1 <= 12'd31;
-      clear_cmd.y1 <= 12'd31;
-      clear_cmd.clear_depth <= 32'h0000_8000;
-      clear_valid <= 1'b1;
-      @(posedge clk);
-      while (!clear_ready) @(posedge clk);
-      clear_valid <= 1'b0;
+      drive_clear(clear_request(3, 0, 0, 31, 31, 32'h0000_8000));
       pend_drop_surface(3);
       while (!clear_done) @(posedge clk);
       @(posedge clk);
@@ -2003,6 +2180,8 @@ module wz_hiz_tb;
       drain(3000);
       check_memory("after a line dropped for failed writes");
     end
+
+    phase_end("phase 12");
 
     // Phase 13: memory holds fill reads back while a lower fill slot starts to wait. The line
     // offered first stays offered, unchanged, and is read first.
@@ -2064,23 +2243,35 @@ module wz_hiz_tb;
     end
     check(rd_wait_checks > 0, $sformatf("%0d cycles of a waiting fill request checked", rd_wait_checks));
 
+    phase_end("phase 13");
+
     // Phase 14: a depth-cache poison request marks the descriptors of its tile held anywhere in HiZ
     drain(3000);
     poison_marks_held();
     poison_marks_in_flight();
 
+    phase_end("phase 14");
+
     // Phase 15: a line that holds poison codes is dropped after failed writes, and its poisoned
     // tile is installed poisoned again until a fast clear covers it
     lost_poison_line();
 
+    phase_end("phase 15");
+
     // Phase 16: acceptance is counted as a descriptor leaves, after any poison mark
     accepted_after_mark();
+
+    phase_end("phase 16");
 
     // Phase 17: provisional culls behind full-coverage writers and their give-up rules
     provisional_culls();
 
+    phase_end("phase 17");
+
     // Phase 18: direct reports that meet the provisional range of their tile
     reports_on_provisional_ranges();
+
+    phase_end("phase 18");
 
     $display("hit latency %0d cycles from descriptor taken to descriptor out", min_latency);
     $display("%0d passed, %0d failed", passed, failed);
@@ -2117,11 +2308,7 @@ module wz_hiz_tb;
     d.full_cover = full;
     d.writes_depth = draw_states[draw].depth_test_en && draw_states[draw].depth_write_en;
     d.needs_tile = 1'b1;
-    desc_in <= d;
-    desc_valid <= 1'b1;
-    @(posedge clk);
-    while (!desc_ready) @(posedge clk);
-    desc_valid <= 1'b0;
+    drive_desc(d);
   endtask
 
   // Surface 3 is cleared to 0x8000, so a near writer is accepted and sets the provisional range
@@ -2529,27 +2716,14 @@ module wz_hiz_tb;
 
   // Packets back to back, valid held high from the first to the last
   task automatic send_late_stream(input int unsigned xs[$], input int unsigned ys[$]);
-    for (int n = 0; n < xs.size(); n++) begin
-      desc_in <= late_plain(xs[n], ys[n]);
-      desc_valid <= 1'b1;
-      @(posedge clk);
-      while (!desc_ready) @(posedge clk);
-    end
-    desc_valid <= 1'b0;
+    for (int n = 0; n < xs.size(); n++) offer_desc(late_plain(xs[n], ys[n]));
+    wait_taken(PortDesc, port_sent[PortDesc]);
   endtask
 
   function automatic bit is_tile(input wz_hiz_pkg::hiz_op_t op, input int unsigned x, input int unsigned y);
     return op.kind == wz_hiz_pkg::OP_DESC && op.tile.surface == 2'd0 && op.tile.tile_x == TILE_COORD_W'(x) &&
         op.tile.tile_y == TILE_COORD_W'(y);
   endfunction
-
-  task automatic offer_cache_poison(input int unsigned x, input int unsigned y);
-    cpoison.tile.surface <= 2'd0;
-    cpoison.tile.tile_x <= TILE_COORD_W'(x);
-    cpoison.tile.tile_y <= TILE_COORD_W'(y);
-    cpoison.draw_idx <= '0;
-    cpoison_valid <= 1'b1;
-  endtask
 
   // Descriptor output held: tile (5,6) waits in the output queue, the operation queue, L2 and
   // L1 between packets of other tiles when its poison request comes
@@ -2561,8 +2735,8 @@ module wz_hiz_tb;
     int unsigned in_out_queue;
     int unsigned xs[$];
     int unsigned ys[$];
-    bit taken;
-    bit left;
+    int unsigned outs_before;
+    longint unsigned offered;
     marked_before = marked_out;
     send_late_stream('{5, 6, 7, 5}, '{6, 6, 6, 9});
     drain(3000);
@@ -2594,18 +2768,12 @@ module wz_hiz_tb;
     check(u_dut.u_lookup.l1_valid_q && u_dut.u_lookup.l2_valid_q &&
           (is_tile(u_dut.u_lookup.l1_op_q, 5, 6) || is_tile(u_dut.u_lookup.l2_op_q, 5, 6)),
           "L1 and L2 held, one of them with tile (5,6)");
-    offer_cache_poison(5, 6);
-    taken = 1'b0;
-    left = 1'b0;
-    waited = 0;
-    while (!taken && waited < 4) begin
-      @(posedge clk);
-      taken = cpoison_ready;
-      left = left || out_valid && out_ready;
-      waited++;
-    end
-    cpoison_valid <= 1'b0;
-    check(taken && !left, $sformatf("poison request taken while the output is held (%0d cycles)", waited));
+    outs_before = outs_taken;
+    offered = cycle;
+    drive_cache_poison(poison_request(0, 5, 6));
+    check(taken_cycle[PortCachePoison] - offered <= 4 && outs_taken == outs_before, $sformatf(
+          "poison request taken while the output is held (%0d cycles, %0d descriptors left)",
+          taken_cycle[PortCachePoison] - offered, outs_taken - outs_before));
     repeat (8) @(posedge clk);
     out_hold <= 1'b0;
     wait fork;
@@ -2625,6 +2793,7 @@ module wz_hiz_tb;
     int unsigned ys[$];
     bit stages;
     int unsigned waited;
+    longint unsigned offered;
     marked_before = marked_out;
     send_late_stream('{9}, '{6});
     drain(3000);
@@ -2649,14 +2818,10 @@ module wz_hiz_tb;
       waited++;
     end
     check(stages, "S1 to S4 and L2 hold tile (9,6) together");
-    cpoison.tile.surface = 2'd0;
-    cpoison.tile.tile_x = TILE_COORD_W'(9);
-    cpoison.tile.tile_y = TILE_COORD_W'(6);
-    cpoison.draw_idx = '0;
-    cpoison_valid = 1'b1;
-    @(posedge clk);
-    check(cpoison_ready, "poison request taken while the pipeline is full");
-    cpoison_valid <= 1'b0;
+    offered = cycle;
+    drive_cache_poison(poison_request(0, 9, 6));
+    check(taken_cycle[PortCachePoison] - offered <= 2, $sformatf(
+          "poison request taken while the pipeline is full (%0d cycles)", taken_cycle[PortCachePoison] - offered));
     wait fork;
     drain(3000);
     out_always <= 1'b0;
@@ -2670,29 +2835,12 @@ module wz_hiz_tb;
   // ===========================================================================
 
   task automatic poison_tile(input int unsigned surface, input int unsigned x, input int unsigned y);
-    cpoison.tile.surface <= SURF_IDX_W'(surface);
-    cpoison.tile.tile_x <= TILE_COORD_W'(x);
-    cpoison.tile.tile_y <= TILE_COORD_W'(y);
-    cpoison.draw_idx <= '0;
-    cpoison_valid <= 1'b1;
-    @(posedge clk);
-    while (!cpoison_ready) @(posedge clk);
-    cpoison_valid <= 1'b0;
+    drive_cache_poison(poison_request(surface, x, y));
   endtask
 
   task automatic clear_surface3(input int unsigned x0, input int unsigned y0, input int unsigned x1,
                                 input int unsigned y1);
-    clear_cmd <= '0;
-    clear_cmd.surface <= 2'd3;
-    clear_cmd.x0 <= TILE_COORD_W'(x0);
-    clear_cmd.y0 <= TILE_COORD_W'(y0);
-    clear_cmd.x1 <= TILE_COORD_W'(x1);
-    clear_cmd.y1 <= TILE_COORD_W'(y1);
-    clear_cmd.clear_depth <= surfaces[3].clear_depth;
-    clear_valid <= 1'b1;
-    @(posedge clk);
-    while (!clear_ready) @(posedge clk);
-    clear_valid <= 1'b0;
+    drive_clear(clear_request(3, x0, y0, x1, y1, surfaces[3].clear_depth));
     pend_drop_surface(3);
     while (!clear_done) @(posedge clk);
     @(posedge clk);
@@ -2818,12 +2966,9 @@ module wz_hiz_tb;
       d.sample_count = TILE_SAMPLE_CNT_W'(64);
       d.test_mode = MODE_EARLY;
       d.needs_tile = 1'b1;
-      desc_in <= d;
-      desc_valid <= 1'b1;
-      @(posedge clk);
-      while (!desc_ready) @(posedge clk);
+      offer_desc(d);
     end
-    desc_valid <= 1'b0;
+    wait_taken(PortDesc, port_sent[PortDesc]);
     repeat (40) @(posedge clk);
     poison_tile(3, 6, 9);
     repeat (4) @(posedge clk);
