@@ -1549,10 +1549,23 @@ floors as the early case.
 5.3 HiZ unit testbench
 ----------------------
 
-``make unit-hiz`` runs seeds 1, 2 and 3. In every cycle after a fill read
-was offered and not taken, the testbench requires the same request to be
-offered again. In its last phase the memory model answers reads after 60
-cycles and holds fill-read ready low once the first line's read is taken.
+``make unit-hiz`` runs seeds 1, 2 and 3. Each request port that the
+testbench drives (descriptors, range reports, both poison ports and fast
+clears) has one driver. It offers the head of its queue from a falling edge
+and removes it only at the rising edge where valid and ready are both 1, so
+a task that sends a request returns once the unit has taken it. Every phase
+ends by comparing the requests sent on each port with those taken, and the
+fill reads, line writes and tile-state lookups of the unit with the answers
+of the memory and tile-table models. Any difference fails the run. Earlier
+tasks set valid themselves and could return with valid never seen high, and
+on seed 1 the unit took 1,576 of the 4,168 descriptors of phase 1. Phase 1
+must now see at least 200 provisional culls and 120 direct reports that meet
+a held provisional range (248 and 154 were the least over seeds 1 to 40).
+
+In every cycle after a fill read was offered and not taken, the testbench
+requires the same request to be offered again. In its last phase the memory
+model answers reads after 60 cycles and holds fill-read ready low once the
+first line's read is taken.
 A second line then waits in slot 1, the first line's slot is freed, and a
 third line starts to wait in the lower slot 0. After ready returns, the two
 reads must be taken in the order in which they were offered, and the memory
