@@ -3149,6 +3149,9 @@ module wz_hiz_tb;
   initial begin
     #2000000;
     $display("FAIL: watchdog");
+    for (int p = 0; p < Ports; p++) begin
+      $display("  %s: %0d sent, %0d taken", PortNames[p], port_sent[p], port_taken[p]);
+    end
     $display("%0d passed, %0d failed", passed, failed + 1);
     $finish;
   end
