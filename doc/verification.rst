@@ -1556,14 +1556,12 @@ and removes it only at the rising edge where valid and ready are both 1, so
 a task that sends a request returns once the unit has taken it. Every phase
 ends by comparing the requests sent on each port with those taken, and the
 fill reads, line writes and tile-state lookups of the unit with the answers
-of the memory and tile-table models. Any difference fails the run. Earlier
-tasks set valid themselves and could return with valid never seen high, and
-on seed 1 the unit took 1,576 of the 4,168 descriptors of phase 1. Phase 1
-must now see at least 200 provisional culls and 120 direct reports that meet
-a held provisional range (248 and 154 were the least over seeds 1 to 40).
+of the memory and tile-table models. Any difference fails the run. Phase 1
+must see at least 200 provisional culls and 120 direct reports that meet a
+held provisional range (248 and 154 were the least over seeds 1 to 40).
 
 In every cycle after a fill read was offered and not taken, the testbench
-requires the same request to be offered again. In its last phase the memory
+requires the same request to be offered again. In phase 13 the memory
 model answers reads after 60 cycles and holds fill-read ready low once the
 first line's read is taken.
 A second line then waits in slot 1, the first line's slot is freed, and a
@@ -1580,7 +1578,7 @@ waits behind a line fill of another surface, so that its own line hits. The
 testbench compares its number with the model, and ``a_desc_seq_record`` of
 ``wz_hiz_pipe_chk`` compares it with the checker's shadow of the records.
 
-The two last phases cover kept poison codes and the accepted-tile counter.
+Phases 15 and 16 cover kept poison codes and the accepted-tile counter.
 In the first, each of the 8 lines of one set holds the
 poison code of one tile, every HiZ write fails, and a miss in the set drops
 one of the lines after its fourth failed write. A packet on the dropped
@@ -2377,7 +2375,7 @@ the first line's write is accepted, and the unpin sent directly from the test
 stage. Each run stops on the last unpin of an entry while one of its lines is
 still held. The late test testbench without pin counting passes all four
 copies on seeds 1 and 7.
-The last phase of ``make unit-hiz`` fails on seeds 1 to 3 with the held fill
+Phase 13 of ``make unit-hiz`` fails on seeds 1 to 3 with the held fill
 offer taken out of ``wz_hiz_mem`` (``a_read_stable`` and the testbench's own
 checks) and passes now. Both earlier copies were scratch copies of this
 release's files with only the mend removed, because the files of the release
