@@ -166,7 +166,7 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 14. The reset-quiet checkers start one clock edge after reset is first seen, because with random initial state an asynchronous reset that starts low produces no edge in simulation.
 15. Seed sweep (`make sweep`, outside CI): all 900 runs passed two releases ago; it was not run on this release or the one before.
 16. The order ring keeps its own voted copies rather than `wz_vote_reg`, because the testbenches flip slots chosen at run time; the ring's and hazard table's index decoders stay two copies of one decode (see item 11).
-17. Poisoning: a descriptor that carries `poisoned = 1`, or that meets a poisoned entry of the depth cache, makes no tile access, and a dropped poisoned tag keeps matching, with no units, until HiZ has taken the tile's poison request. HiZ takes poison requests into an intake register per port whatever its output does, and marks every descriptor of the tile that it holds when it takes a depth-cache request. `poison_clear_commit`, `poison_window_fill_error_1x` and `_4x`, `poison_evict_wb_4x`, `poison_backed_up_path`, `poison_all_entries_4x` and `poison_all_entries_min` pass in the default build, and `poison_flush_wb_run` and `poison_all_entries_min` pass in the minimum build, where they stopped before. `poison_request_deadlock` passes in the default and minimum builds. A raw D32F S8 tile is written back as a depth plane and a stencil plane, so when one plane's write fails the other is still written, and the tile is poisoned until a fast clear covers it (interface specification, section 12.3). `poison_window_wb_error` passes in the default build (`make test-top`, 102,088 cycles), because a packet short of a cache entry keeps up to `EVICT_LEAD` evictions in flight (32 at 64 KB). A run of misses that ends can leave up to `EVICT_LEAD` entries evicted ahead of need, which the performance scenes do not show. The accepted-tile counter counts descriptors that leave HiZ with `hiz_accept = 1`, so a descriptor marked after its test is not counted (`make unit-hiz`). At the ports this differs from a legal accept only where HiZ must already hold the poison code, after a flush, which `poison_accept_counter` checks. The intake and the 30 mark compares were not synthesized. The direct range is reported once the tile is known resident and unpoisoned, not once the writer has written, so a fault that poisons the tile between those two points (a bank ECC error, a failed write-back) leaves HiZ with the narrowed record until the tile's poison request arrives (argued from the RTL, no scene reaches it). Provisional culls have the same window: the data stage confirms a cull once the packet's grant shows its tile unpoisoned, so an uncorrectable error in a line that the writer reads afterwards leaves the confirmed culls standing (interface specification, section 9.5), and no scene reaches that case. HiZ keeps 32 provisional ranges, one per value of the low five bits of the tile index, so tiles that share those bits replace each other's range and lose culls (`hiz_pending_alias`). The provisional table was not synthesized, and the random phases of `make unit-hiz` make no provisional cull, so its forwarding is checked by the directed phase only. A provisional cull that would die whole in the early test anyway is visible at the ports only through COUNTER 0 and 1. The depth cache counts a packet with no tile access that waits in the hit queue at its entry, which keeps the entry from eviction and from its range report until the packet's last quad is granted; when both copies of an entry's key fail, a new entry for the tile can open while older hit packets still hold the old one, so a younger miss could pass them (argued from the RTL, no test).
+17. Poisoning: a descriptor that carries `poisoned = 1`, or that meets a poisoned entry of the depth cache, makes no tile access, and a dropped poisoned tag keeps matching, with no units, until HiZ has taken the tile's poison request. HiZ takes poison requests into an intake register per port whatever its output does, and marks every descriptor of the tile that it holds when it takes a depth-cache request. `poison_clear_commit`, `poison_window_fill_error_1x` and `_4x`, `poison_evict_wb_4x`, `poison_backed_up_path`, `poison_all_entries_4x` and `poison_all_entries_min` pass in the default build, and `poison_flush_wb_run` and `poison_all_entries_min` pass in the minimum build, where they stopped before. `poison_request_deadlock` passes in the default and minimum builds. A raw D32F S8 tile is written back as a depth plane and a stencil plane, so when one plane's write fails the other is still written, and the tile is poisoned until a fast clear covers it (interface specification, section 12.3). `poison_window_wb_error` passes in the default build (`make test-top`, 102,088 cycles), because a packet short of a cache entry keeps up to `EVICT_LEAD` evictions in flight (32 at 64 KB). A run of misses that ends can leave up to `EVICT_LEAD` entries evicted ahead of need, which the performance scenes do not show. The accepted-tile counter counts descriptors that leave HiZ with `hiz_accept = 1`, so a descriptor marked after its test is not counted (`make unit-hiz`). At the ports this differs from a legal accept only where HiZ must already hold the poison code, after a flush, which `poison_accept_counter` checks. The intake and the 30 mark compares were not synthesized. The direct range is reported once the tile is known resident and unpoisoned, not once the writer has written, so a fault that poisons the tile between those two points (a bank ECC error, a failed write-back) leaves HiZ with the narrowed record until the tile's poison request arrives (argued from the RTL, no scene reaches it). Provisional culls have the same window: the data stage confirms a cull once the packet's grant shows its tile unpoisoned, so an uncorrectable error in a line that the writer reads afterwards leaves the confirmed culls standing (interface specification, section 9.5), and no scene reaches that case. HiZ keeps 32 provisional ranges, one per value of the low five bits of the tile index, so tiles that share those bits replace each other's range and lose culls (`hiz_pending_alias`). The provisional table was not synthesized. A provisional cull that would die whole in the early test anyway is visible at the ports only through COUNTER 0 and 1. The depth cache counts a packet with no tile access that waits in the hit queue at its entry, which keeps the entry from eviction and from its range report until the packet's last quad is granted; when both copies of an entry's key fail, a new entry for the tile can open while older hit packets still hold the old one, so a younger miss could pass them (argued from the RTL, no test).
 18. Write-backs that keep failing: a HiZ line or tile-table line in a set of excluded lines is written again and dropped after four failed writes in a row, with its surface marked (`hiz_wb_error_persistent`, `ttab_wb_error_persistent` on the minimum and default builds). A surface that has lost tile states would send HiZ one poison request per depth-cache lookup; those requests are queued only while fewer than two wait and dropped otherwise, because HiZ takes a tile-table poison request into a one-entry intake register that empties only when its lookup stage takes an operation, and the tile table's hits wait for room in the same queue. The same wait can still close through poison requests for uncorrectable tile states or failed raw-tile writes of a fast clear: the lookup stage can wait on a line fill, the fill on a tile-state answer, and the answer on room in the tile table's queue, whose head waits for the intake register (argued from the RTL, not shown by a test). A dropped HiZ line passes the poison codes it held to a table of 4 lines, and every later fill of the line installs them, until a fast clear covers the tile (`make unit-hiz`, last phases). A drop that finds the table full marks the whole surface poisoned until a fast clear of the whole surface, a path that no test reaches. `poison_hiz_line_dropped` drops the lines of a surface whose every HiZ write fails and checks that later packets of its failing tiles stay poisoned. A surface marked as having lost tile states poisons every tile of it that the depth cache looks up, not only the tiles of the lost line, and a lookup that waits on another tile's failed tile-state fill is answered poisoned with no record naming its own tile. A tile-table unit check that every poisoned answer to HiZ has a recorded cause failed on seed 3 for one tile key and was left out of the bench; whether the bench loses the cause or the tile table flags a tile it does not hold poisoned was not analysed.
 19. One mend has no top-level test that fails on the earlier RTL: the tile-state line dirtied after a flush (`flush_twice_ttab`; the tile-table unit rounds do fail on the earlier RTL). The fast-clear pin assertion has one: `clear_after_late_8x` makes `a_clear_unpinned` with its earlier condition fail five times, on a copy of this release's RTL with that condition put back, and passes now. `clear_after_late` passes before and after, because the fence before each of its clears leaves time for the late writes to land. The reset synchronizer's change cannot be shown in simulation. The multi-line unpin (`make unit-pix`, case `unpin_multiline` of the early and late test testbenches) and the held HiZ fill request (`make unit-hiz`, its last phase) now have unit cases that fail with the mend taken out and pass.
 20. Line locks: the early test gives up a line that a late read finds locked by a parked early group; the choice sits combinationally behind the depth cache's read-ready and has not been synthesized, and no cycle bound from a refused late read to the give-up is stated. The unpin wait masks add a 32 by 32 flop array to the early test and 16 by 16 to the late test.
@@ -175,4 +175,5 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 23. An uncorrectable hit- or miss-queue word of a packet that holds no counted cache entry poisons its tile through a poison queue of four requests, which the pop never waits for (interface specification, section 12.4). A fifth such word while four requests wait is logged but its tile is not poisoned, no test fills the queue, and the queue's flops carry no code. The unit runs `protect` (seeds 1 and 2) each send one tile to HiZ from the queue, and `protectq` (seeds 1 and 2) four, with every flipped tile logged and poisoned. `protectq` fails on its own check that a word of a packet with no tile access was poisoned at the entry its packet is counted at, which none was, so that path is untested; both seeds are listed. A fast clear is taken only once the queue is empty, so an older packet's tile is not poisoned after the clear; no test holds a clear behind a waiting request.
 24. `make pnr` and `make synth` were not run in this release. The layout report now takes the worst slack over every path group and fails on any setup or hold violator at either corner, so whether the layout meets timing is not known.
 25. A packet-store error of a packet that is counted at no depth-cache entry, or that makes no tile access (a provisional cull behind no older packet of its tile, or a packet with no depth or stencil use), poisons no tile, because the data stage can name a tile only through a counted entry. Section 12.4 of the interface specification poisons the tile on every store error, so a later packet of such a tile is processed unpoisoned. The clamped 1x and 2x runs of `hiz_pending_fill_error_8x` fail on the previous release too and are not in the range lists, because the model forbids every cull of a tile once a packet has reached its poisoning while a cull against the memory record in the window before HiZ holds the poison code is not forbidden by the specification; which of the two is changed is open. The color back end model no longer fails a report whose tag equals the previous report's, because killed quads let a whole ring of tags pass between two reports.
+26. Checkers. HiZ's rules give verdicts for every operation at the test stage, and the checkers read them for descriptors only, as the record pipeline does (`a_pend_cull_alone`, `a_direct_writer`, and `a_verdict_desc_only` for what other operations may change). A HiZ queue word whose body fails while its key survives is rebuilt from the key, and a marker then keeps any flipped bit in its other descriptor fields, which HiZ passes on unchanged, so a flipped `cull_pending` would stop the simulation at `a_pend_cull_marker` and reach the depth cache (argued from the RTL, no scene reaches it). `a_update_forwarded` does not check the record that a line write-back reads, and `a_result_killed` of the early test checks lane 0 only.
 
