@@ -178,5 +178,5 @@ weakness found by review, a test or reasoning. Failing tests are also listed in
 26. Checkers. HiZ's rules give verdicts for every operation at the test stage, and the checkers read them for descriptors only, as the record pipeline does (`a_pend_cull_alone`, `a_direct_writer`, and `a_verdict_desc_only` for what other operations may change). A HiZ queue word whose body fails while its key survives is rebuilt from the key, and a marker then keeps any flipped bit in its other descriptor fields, which HiZ passes on unchanged, so a flipped `cull_pending` would stop the simulation at `a_pend_cull_marker` and reach the depth cache (argued from the RTL, no scene reaches it). `a_update_forwarded` does not check the record that a line write-back reads, and `a_result_killed` of the early test checks lane 0 only.
 27. On a D16 surface the tile front sets a descriptor's `stencil_test` from the draw state whatever the format, so HiZ refuses the safe reject under a stencil state that could lose writes and culls nothing, although a D16 surface ignores its stencil state (interface specification, section 6.3). Only COUNTER 0 and 1 and the work done differ, and the surface and quads are right. `hiz_cull_d16_stencil_state` fails (known issue).
 28. The reference model's early test of an EARLY_REJECT draw looks at the depth test alone, while section 7.3 of the interface specification also kills samples that fail the bounds test and, when no stencil write can be lost, the stencil test. The block kills them and the model expects them issued, so `early_reject_bounds_discard` and `early_reject_stencil_never` fail (known issues), and so do random scenes that hold such draws (`make test-top-random`, outside CI).
-29. Seed runs outside CI that fail the same way on this release and on the previous one, not analysed: `hiz_pending_fill_error_8x` on seeds 7001 and 7005 in the default build and on every seed run in the MSAA_MAX 2 build (item 25); `hiz_pending_store_error` in the minimum build on seed 7002; `poison_flush_wb_run` in the minimum build on seed 7001 (the cause-4 record of a failing HiZ line write arrives after the second flush); `inj_store_double` in the MSAA_MAX 2 build on seed 7001 (no interrupt within 64 cycles of the corrupted read, as in the minimum build); random scenes of seeds 8042, 8058 and 8064 in the MSAA_MAX 2 build (COUNTER 0 below the model's lower bound).
+29. Seed runs outside CI that fail the same way on this release and on the previous one, not analysed: `hiz_pending_fill_error_8x` on seeds 7001 and 7005 in the default build and on every seed run in the MSAA_MAX 2 build (item 25); `hiz_pending_store_error` in the minimum build on seed 7002; `poison_flush_wb_run` in the minimum build on seed 7001 (the cause-4 record of a failing HiZ line write arrives after the second flush); `inj_store_double` in the MSAA_MAX 2 build on seed 7001 (no interrupt within 64 cycles of the corrupted read, as in the minimum build); the runner's random scenes of seeds 8042, 8058 and 8064 in the MSAA_MAX 2 build (COUNTER 0 below the model's lower bound).
 
