@@ -2507,6 +2507,42 @@ tile_order_fast_clear on twelve seeds. On this release every ``tile_order_*`` sc
 the default build and in the range subsets of the minimum and MSAA_MAX 2
 builds, tile_order_poison_block_4x included.
 
+9.18 Seed campaign with slow fills
+----------------------------------
+
+Top-level runs with 300-cycle memory reads were made with the simulators of
+the previous release and of this one. The runner's random scenes were given
+``+mem_rd_lat=300 +mem_rd_jitter=0``, which a scene that sets its own latency
+overrides, and the ``hiz_pending_*``, ``hiz_cull_direct_*`` and
+``tile_order_*`` scenes and the three occluder scenes were run on new seeds.
+In the reduced builds the scenes of their range lists were also run on new
+seeds, with scenes written for the campaign (a full-coverage EARLY writer
+followed by other packets of its tile) that are not kept. The runs are listed
+in the following table, given as runs, passes and failures of
+``a_pend_cull_alone``.
+
+===========  ===========================  ================  ================
+Build        Scenes                       Previous release  This release
+===========  ===========================  ================  ================
+default      random and seeded     252, 217, 1       420, 366, 0
+minimum      listed, random and written   186, 161, 16      209, 197, 0
+MSAA_MAX 2   listed, random and written   189, 153, 18      212, 188, 0
+===========  ===========================  ================  ================
+
+Every other failure was the same on both releases, down to the cycle of its
+first error, and the figure-only failures of the occluder and performance
+scenes are known issues. The random scene of seed 7127 with 300-cycle reads,
+which stopped on ``a_pend_cull_alone`` with the previous release, is kept as
+``hiz_pending_report_random``. The failures that were not target misses fall
+into three groups, each listed in the known issues of the README. First,
+HiZ culls no D16 tile under a draw state with an unsafe stencil state,
+although a D16 surface ignores its stencil state
+(``hiz_cull_d16_stencil_state``). Second, the model's safe reject of an
+EARLY_REJECT draw looks at the depth test alone
+(``early_reject_bounds_discard``, ``early_reject_stencil_never``). Third, a
+few seeds of existing scenes fail in the reduced builds. The three new scenes
+fail and are listed in ``dv/known_issues.tsv``.
+
 ==============================================================================
 10 Performance Scenes and Probes
 ==============================================================================
