@@ -2524,7 +2524,7 @@ in the following table, given as runs, passes and failures of
 ===========  ===========================  ================  ================
 Build        Scenes                       Previous release  This release
 ===========  ===========================  ================  ================
-default      random and seeded     252, 217, 1       420, 366, 0
+default      random and seeded            252, 217, 1       420, 366, 0
 minimum      listed, random and written   186, 161, 16      209, 197, 0
 MSAA_MAX 2   listed, random and written   189, 153, 18      212, 188, 0
 ===========  ===========================  ================  ================
