@@ -102,9 +102,10 @@ tests left in the compiler cache.
 
 `.ci/run` was started on a clean clone of this release's tree, one commit
 before this paragraph, with an empty HOME on the 8-core, 24 GB machine on
-2026-12-24, with five jobs (the memory limit) and no other work on the host.
-It took 53.7 minutes and 16,757 CPU-seconds, against the aim of 20 minutes,
-and ended with 469 passed and 0 failed, the 9 known issues failing as listed.
+2026-12-24, with five jobs (the memory limit). Other simulations and lint runs
+shared the host for its first 20 minutes. It took 105.2 minutes and 32,068
+CPU-seconds, against the aim of 20 minutes, and ended with 491 passed and 0
+failed, the 12 known issues failing as listed.
 
 ## Measured results
 
@@ -121,7 +122,7 @@ each row, on 2026-12-24. Targets are the requirement statement's.
 | Compressed over uncompressed depth and stencil traffic, planar scenes | at most 55% | 27.2% over `planar_traffic_d24s8_4x` and `perf_frame_planar_d32fs8` together | `make test` |
 | Compressed over uncompressed bytes, codec unit test's planar tiles | at most 55% | 59.7% (2x, seed 3), 56.5% (8x, seed 1) | `make unit-codec` |
 | Early-test hit latency (`perf_latency`) | at most 14 cycles | 16 cycles | `make test` |
-| Top-level scenes and verdicts in the default build | all pass | 233 of 240 passed in the CI run above; the 7 others are in `dv/known_issues.tsv` | `make test` |
+| Top-level scenes and verdicts in the default build | all pass | 243 of 253 passed in the CI run above; the 10 others are in `dv/known_issues.tsv` | `make test` |
 | Planted faults killed, of the rows that have joined CI | all | 43 of 43 in the CI run above; row 78 survives and has not joined | `make ci` |
 | Murphi models, 7 configurations | no violation, no deadlock | all pass (not rerun in this release) | `make model` |
 | Hazard-table order and release-bound proof, k-induction depth 6 | proved | proved | `make formal` |
