@@ -255,6 +255,25 @@ module wz_hiz_tb;
   int unsigned read_beats_sent = 0;
   int unsigned write_responses_sent = 0;
 
+  // Record words in memory, eight tiles to a 32-byte line
+  function automatic longint unsigned record_address(input longint unsigned base, input int unsigned index);
+    return base + longint'(index / 8) * 32;
+  endfunction
+
+  function automatic logic [31:0] memory_record(input longint unsigned base, input int unsigned index);
+    longint unsigned addr;
+    addr = record_address(base, index);
+    return memory.exists(addr) ? memory[addr][32*(index%8)+:32] : 32'd0;
+  endfunction
+
+  function automatic void set_memory_record(input longint unsigned base, input int unsigned index,
+                                            input logic [31:0] value);
+    longint unsigned addr;
+    addr = record_address(base, index);
+    if (!memory.exists(addr)) memory[addr] = '0;
+    memory[addr][32*(index%8)+:32] = value;
+  endfunction
+
   function automatic longint unsigned beat_address(input wz_mem_req_t req);
     int unsigned index;
     index = spec_index(
@@ -264,7 +283,7 @@ module wz_hiz_tb;
         surfaces[req.surface].tiles_y_log2
     );
     // A request may name any tile of its line and moves the line's beat
-    return longint'(surfaces[req.surface].hiz_base) + longint'(index / 8) * 32;
+    return record_address(surfaces[req.surface].hiz_base, index);
   endfunction
 
   typedef struct {
@@ -591,7 +610,7 @@ module wz_hiz_tb;
                              input bit fill_fails);
     longint unsigned addr;
     int unsigned line_key;
-    addr = longint'(surfaces[surface].hiz_base) + longint'(index / 8) * 32;
+    addr = record_address(surfaces[surface].hiz_base, index);
     line_key = tile_key(surface, index / 8);
     if (model.exists(tile_key(surface, index)) && model[tile_key(surface, index)].present) return;
     if (state_poisoned.exists(tile_key(surface, index))) fill_fails = 1;
@@ -1517,12 +1536,10 @@ module wz_hiz_tb;
       if (model[key].present) begin
         int unsigned surface;
         int unsigned index;
-        longint unsigned addr;
         logic [31:0] word;
         surface = key >> 24;
         index = key & 32'hFF_FFFF;
-        addr = longint'(surfaces[surface].hiz_base) + longint'(index / 8) * 32;
-        word = memory.exists(addr) ? memory[addr][32*(index%8)+:32] : 32'd0;
+        word = memory_record(surfaces[surface].hiz_base, index);
         if (word != {model[key].hi, model[key].lo}) begin
           if (bad < 5)
             $display(
@@ -1583,14 +1600,11 @@ module wz_hiz_tb;
       int unsigned tiles;
       tiles = 1 << (surfaces[s].tiles_x_log2 + surfaces[s].tiles_y_log2);
       for (int i = 0; i < tiles; i++) begin
-        longint unsigned addr;
         logic [15:0] lo;
         logic [15:0] hi;
-        addr = longint'(surfaces[s].hiz_base) + longint'(i / 8) * 32;
-        if (!memory.exists(addr)) memory[addr] = '0;
         lo = 16'($urandom_range(0, 16'hC000));
         hi = lo + 16'($urandom_range(0, 16'h3000));
-        memory[addr][32*(i%8)+:32] = {hi, lo};
+        set_memory_record(surfaces[s].hiz_base, i, {hi, lo});
         tile_state[tile_key(s, i)] = $urandom_range(0, 2) ? TSTATE_RAW : TSTATE_CLEARED;
       end
     end
@@ -2482,12 +2496,6 @@ module wz_hiz_tb;
     send_report(3, tile_x_of(index), tile_y_of(index), lo, hi, number);
   endtask
 
-  function automatic logic [31:0] memory_record(input int unsigned index);
-    longint unsigned addr;
-    addr = longint'(surfaces[3].hiz_base) + longint'(index / 8) * 32;
-    return memory.exists(addr) ? memory[addr][32*(index%8)+:32] : 32'd0;
-  endfunction
-
   // Surface 3 tiles with records [0x2000, 0x9000], except tile 4 at [0x0000, 0x3000], in
   // different lines and provisional slots. Draw 0 is the writer, so a report at the test stage
   // is judged with draw 0's compare and empty descriptor fields.
@@ -2510,11 +2518,8 @@ module wz_hiz_tb;
     drain(3000);
     invalidate_surface(3);
     foreach (ReportTiles[i]) begin
-      longint unsigned addr;
       t = ReportTiles[i];
-      addr = longint'(surfaces[3].hiz_base) + longint'(t / 8) * 32;
-      if (!memory.exists(addr)) memory[addr] = '0;
-      memory[addr][32*(t%8)+:32] = (i == 4) ? 32'h3000_0000 : 32'h9000_2000;
+      set_memory_record(surfaces[3].hiz_base, t, (i == 4) ? 32'h3000_0000 : 32'h9000_2000);
       tile_state[tile_key(3, t)] = TSTATE_RAW;
     end
     draw_states[0] = always_writer(2'd3);
@@ -2662,18 +2667,18 @@ module wz_hiz_tb;
     out_always <= 1'b0;
     flush();
     drain(3000);
-    check(memory_record(ReportTiles[0]) == 32'h0000_0000, $sformatf(
-          "record after a matching report %h", memory_record(ReportTiles[0])));
-    check(memory_record(ReportTiles[1]) == 32'h0000_0000, $sformatf(
-          "record after a stale and a matching report %h", memory_record(ReportTiles[1])));
-    check(memory_record(ReportTiles[2]) == 32'h5000_0000, $sformatf(
-          "record after a widening writer's report %h", memory_record(ReportTiles[2])));
-    check(memory_record(ReportTiles[3]) == 32'h0000_FFFF, $sformatf(
-          "record after a poison request %h", memory_record(ReportTiles[3])));
-    check(memory_record(ReportTiles[4]) == 32'h5000_5000, $sformatf(
-          "record after a GEQUAL writer's report %h", memory_record(ReportTiles[4])));
-    check(memory_record(ReportTiles[5]) == 32'h0800_0800, $sformatf(
-          "record after the second direct writer's report %h", memory_record(ReportTiles[5])));
+    check(memory_record(surfaces[3].hiz_base, ReportTiles[0]) == 32'h0000_0000, $sformatf(
+          "record after a matching report %h", memory_record(surfaces[3].hiz_base, ReportTiles[0])));
+    check(memory_record(surfaces[3].hiz_base, ReportTiles[1]) == 32'h0000_0000, $sformatf(
+          "record after a stale and a matching report %h", memory_record(surfaces[3].hiz_base, ReportTiles[1])));
+    check(memory_record(surfaces[3].hiz_base, ReportTiles[2]) == 32'h5000_0000, $sformatf(
+          "record after a widening writer's report %h", memory_record(surfaces[3].hiz_base, ReportTiles[2])));
+    check(memory_record(surfaces[3].hiz_base, ReportTiles[3]) == 32'h0000_FFFF, $sformatf(
+          "record after a poison request %h", memory_record(surfaces[3].hiz_base, ReportTiles[3])));
+    check(memory_record(surfaces[3].hiz_base, ReportTiles[4]) == 32'h5000_5000, $sformatf(
+          "record after a GEQUAL writer's report %h", memory_record(surfaces[3].hiz_base, ReportTiles[4])));
+    check(memory_record(surfaces[3].hiz_base, ReportTiles[5]) == 32'h0800_0800, $sformatf(
+          "record after the second direct writer's report %h", memory_record(surfaces[3].hiz_base, ReportTiles[5])));
     check_memory("after reports on provisional ranges");
     $display("reports on provisional ranges: %0d tested against a held range, %0d compared as a cull",
              pend_reports_tested - tested_before, pend_reports_as_cull - as_cull_before);
@@ -3036,12 +3041,9 @@ module wz_hiz_tb;
     surfaces[0].hiz_base = new_base;
     foreach (model[k]) if ((k >> 24) == 0) model[k].present = 0;
     for (int i = 0; i < 256; i++) begin
-      longint unsigned addr;
       logic [15:0] lo;
-      addr = longint'(new_base) + longint'(i / 8) * 32;
-      if (!memory.exists(addr)) memory[addr] = '0;
       lo = 16'($urandom_range(0, 16'hC000));
-      memory[addr][32*(i%8)+:32] = {lo + 16'($urandom_range(0, 16'h3000)), lo};
+      set_memory_record(new_base, i, {lo + 16'($urandom_range(0, 16'h3000)), lo});
       tile_state[tile_key(0, i)] = $urandom_range(0, 2) ? TSTATE_RAW : TSTATE_CLEARED;
     end
     for (int n = 0; n < 8; n++) begin
