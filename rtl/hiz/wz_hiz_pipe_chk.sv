@@ -51,6 +51,12 @@ module wz_hiz_pipe_chk
   localparam int unsigned LineW = $clog2(LINES);
   localparam int unsigned Tiles = HIZ_LINE_TILES;
 
+  // The rules see every operation at S3 and give verdicts from whatever descriptor fields it
+  // carries, so a verdict is checked only where the pipe reads it, on a descriptor.
+  logic s3_desc_valid;
+
+  assign s3_desc_valid = s3_valid_q && (s3_op_q.kind == OP_DESC);
+
   // ===========================================================================
   // Shadow of every record write
   // ===========================================================================
@@ -107,7 +113,7 @@ module wz_hiz_pipe_chk
     if (!rst_n) begin
       record_seq_check_q <= 1'b0;
     end else begin
-      record_seq_check_q <= tested && (s3_op_q.kind == OP_DESC);
+      record_seq_check_q <= tested && s3_desc_valid;
     end
   end
 
@@ -135,12 +141,6 @@ module wz_hiz_pipe_chk
   // ===========================================================================
   // Direct ranges
   // ===========================================================================
-
-  // The rules see every operation at S3 and give verdicts from whatever descriptor fields it
-  // carries, so a verdict is checked only where the pipe reads it, on a descriptor.
-  logic s3_desc_valid;
-
-  assign s3_desc_valid = s3_valid_q && (s3_op_q.kind == OP_DESC);
 
   // The direct range is a writer's, ordered, and inside the widened record, so applying it
   // later under the writer's number can only narrow the record
@@ -198,7 +198,7 @@ module wz_hiz_pipe_chk
   logic     [SEQ_W-1:0] other_count_q;
   wz_desc_t             other_desc_q;
 
-  assign s3_other = s3_valid_q && (s3_op_q.kind != OP_DESC);
+  assign s3_other = s3_valid_q && !s3_desc_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
